@@ -1,0 +1,414 @@
+Context store
+=============
+
+The context store (``vtr_ctx_store``) keeps three records for every
+connection: the configuration, the requester record and the responder
+record. Each record type lives in its own SRAM indexed by the local
+connection index. Requester and responder records that are in use also sit
+in a 64-line fully associative cache, and every locked read-modify-write goes
+through that cache. Configuration records never enter the cache.
+
+Several clients share the store, each with its own request port and its own
+response port. One request enters the pipeline per cycle, and the pipeline
+never stalls. A request that cannot proceed (a lock on a locked record, or a
+lock miss with every line locked) is parked at its client and retried later.
+
+Operations
+----------
+
+Every request names an operation, a record type, a connection index and a
+generation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Record
+     - Effect
+     - Response
+   * - snapshot
+     - configuration
+     - reads the configuration SRAM
+     - record and mismatch flag
+   * - snapshot
+     - requester, responder
+     - reads the cache line on a hit, the record SRAM on a miss
+     - record and mismatch flag
+   * - lock
+     - requester, responder
+     - takes the lock and returns the record, filling a line on a miss
+     - record and mismatch flag
+   * - writeback
+     - configuration
+     - writes the whole configuration record
+     - none
+   * - writeback
+     - requester, responder
+     - writes the locked line, marks it dirty and frees the lock
+     - none
+   * - release
+     - requester, responder
+     - frees the lock and leaves the data unchanged
+     - none
+
+The mismatch flag is set when the request's generation differs from the
+generation field of the configuration record as read in the same pass. A
+lock answered with the mismatch flag holds no lock, so its client must not
+write it back. Writebacks and releases do not check the generation, because
+the lock they end was granted under a matching one.
+
+A lock on a configuration record, and a release of one, are not allowed. The
+store treats the first as a snapshot and the second as no operation, and the
+checker flags both.
+
+Records are returned in the low bits of the 512-bit response data, and the
+bits above the record are zero.
+
+Creating a connection
+---------------------
+
+The command path creates a connection by writing its configuration with the
+new generation, then locking the requester and responder records with that
+generation and writing back their initial values. A lock taken under the old
+generation before the configuration write is still served in order, and the
+command path's own lock waits for its writeback.
+
+Pipeline
+--------
+
+The pipeline has three stages. Request acceptance is stage A, the tag lookup
+and every change of tag state is stage L, and the data stage is stage R. A
+response enters its client's response FIFO at the end of stage R, so it is
+valid on the response port two cycles after stage L at the earliest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - A
+     - picks one request among the clients and registers it
+   * - 1
+     - L
+     - compares the tags, picks a victim, updates valid, tag, lock and dirty
+       bits, issues the RAM reads and the configuration write
+   * - 2
+     - R
+     - takes the read data through the bypasses, checks the generation,
+       writes the cache data RAM and the evicted record, undoes a lock on a
+       generation mismatch and pushes the response
+   * - 3
+     - out
+     - the response is valid on the response port if its FIFO was empty
+
+Stage A
+~~~~~~~
+
+Each client offers at most one candidate, from one of three classes. A
+single round-robin pointer serves every class, and the highest class with a
+candidate wins.
+
+1. A writeback or release at the client's request port.
+2. The client's parked lock, once it has been woken.
+3. A snapshot or lock at the request port, if the client has no parked lock,
+   has a free response credit, and has no lock in stage L.
+
+A request from the port is accepted (``s_req_ready``) in the cycle it wins.
+A parked lock that wins leaves its parking slot and enters stage L again.
+
+Each client has ``RESP_DEPTH`` credits (default 4), one per entry of its
+response FIFO. A credit is taken when a snapshot or lock is accepted at the
+port and returned when its response is accepted at the response port, so a
+parked lock keeps its credit and the FIFO never overflows.
+
+A client with a lock in stage L is not offered in class 3 because that lock
+may park there, and a later snapshot or lock from the same client must not
+overtake it. Its writebacks and releases are still offered, since a parked
+client may hold other locks that it has to return.
+
+Stage L
+~~~~~~~
+
+The connection index and record type are compared against all 64 tags. The
+result selects one of the following actions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Condition
+     - Action in stage L
+   * - configuration snapshot
+     -
+     - read the configuration SRAM
+   * - configuration write
+     -
+     - write the configuration SRAM
+   * - snapshot
+     - hit
+     - read the line, read the configuration
+   * - snapshot
+     - miss
+     - read the record SRAM, read the configuration
+   * - lock
+     - hit, unlocked
+     - set the lock bit, read the line, read the configuration
+   * - lock
+     - hit, locked
+     - park
+   * - lock
+     - miss, an unlocked line exists
+     - allocate the victim line (new tag, valid, locked, clean), read the
+       victim's data, read the record SRAM, read the configuration
+   * - lock
+     - miss, every line locked
+     - park
+   * - writeback
+     - hit (always, as the line is locked)
+     - clear the lock bit, set the dirty bit, wake matching parked locks
+   * - release
+     - hit (always)
+     - clear the lock bit, wake matching parked locks
+
+All changes to valid, tag, lock and dirty bits take effect at the end of
+stage L, so the request that follows in the next cycle sees them. This is
+what keeps two locks of one record apart, with no comparison between stages.
+
+The victim is the first invalid line if there is one. Otherwise it is the
+first unlocked line at or after a rotating pointer, which then moves past the
+chosen line. A locked line is never a victim. The victim's data is written to
+its record SRAM in stage R only when the line was valid and dirty.
+
+Stage R
+~~~~~~~
+
+The cache data RAM is written only in stage R, either with the fill data of a
+lock miss or with the data of a writeback. Evicted records are written to
+their record SRAM only in stage R. The configuration SRAM is written only in
+stage L.
+
+A lock granted in stage L whose generation turns out not to match in stage R
+has its lock bit cleared at the end of stage R, and parked locks on the same
+record are woken. A line filled by such a lock stays valid and clean.
+
+Bypasses
+~~~~~~~~
+
+The RAMs return old data when a read and a write of one address fall in the
+same cycle. Two bypasses cover the cases where this can happen. Each
+compares in stage L and registers the write data, and the registered copy
+replaces the RAM output in stage R.
+
+* Cache data RAM. A line read in stage L in the cycle that stage R writes the
+  same line takes the stage R write data. This forwards a writeback to a lock
+  of the same record that enters stage L in the next cycle, so the waiting
+  lock gets the written-back value without an SRAM read. It also covers a
+  snapshot of a line that is being filled and the eviction of a line whose
+  writeback is being written.
+* Record SRAMs. A record read in stage L in the cycle that stage R writes the
+  same record as an eviction takes the evicted data. This covers a snapshot
+  or lock miss on a record evicted one cycle earlier.
+
+A read issued one cycle or more after a write sees the write in the RAM
+itself, so no other bypass exists. The configuration SRAM has one port and
+all its accesses happen in stage L, so it needs none.
+
+Parking and waking
+~~~~~~~~~~~~~~~~~~
+
+Each client has one parking slot that holds the lock's record type,
+connection index and generation. A parked slot is woken when, at the end of
+any cycle, one of these events names its record:
+
+* a writeback or release in stage L,
+* a generation mismatch undo in stage R.
+
+A slot parked for a miss with every line locked is woken by any of these
+events, whatever record it names. An event in the same cycle as the parking
+wakes the slot at once. A woken slot competes in class 2 of stage A and, if
+the record is still locked when it reaches stage L again, parks again.
+
+Timing of one record's lock loop
+--------------------------------
+
+A lock accepted in cycle 0 reaches stage L in cycle 1 and its response is
+valid in cycle 3. A writeback accepted in cycle ``w`` frees the lock at the
+end of cycle ``w + 1``. A second lock of the same record accepted in cycle
+``w + 1`` reads the line in stage L in cycle ``w + 2`` while the writeback's
+data is written, so it is bypassed, and its response is valid in cycle
+``w + 4``. A client that writes back ``k`` cycles after the response becomes
+valid can therefore lock one record every ``4 + k`` cycles, which gives the
+receive path two cycles of its own in a six-cycle packet slot. A second lock
+that was already parked is woken at the end of cycle ``w + 1``, wins stage A
+in cycle ``w + 2`` and reads the line in cycle ``w + 3``.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Wrapper
+     - Accesses per cycle
+   * - configuration SRAM
+     - ``CONN_COUNT`` x 512
+     - ``vtr_ram_1p``
+     - one read or write in stage L
+   * - requester SRAM
+     - ``CONN_COUNT`` x 448
+     - ``vtr_ram_1r1w``
+     - read in stage L, eviction write in stage R
+   * - responder SRAM
+     - ``CONN_COUNT`` x 320
+     - ``vtr_ram_1r1w``
+     - read in stage L, eviction write in stage R
+   * - cache data
+     - 64 x 448
+     - ``vtr_ram_1r1w``
+     - read in stage L, write in stage R
+   * - tags
+     - 64 x (valid, record type, index, lock, dirty)
+     - flops
+     -
+   * - response FIFOs
+     - ``RESP_DEPTH`` x 513 per client
+     - ``vtr_fifo`` in flops
+     -
+
+At the default size the three SRAMs hold about 5 Mbit and map to the
+platform's one-port RAMs and register files through the wrappers. The cache
+data RAM maps to register files.
+
+Reset and initialization
+------------------------
+
+Reset clears the tags, the parking slots, the credits and the response
+FIFOs. After reset falls, the store writes zero to every entry of the three
+SRAMs, one index per cycle, and then raises ``init_done``. No request is
+accepted before ``init_done``. The cache data RAM is not cleared, because
+every line is invalid after reset.
+
+Ports
+-----
+
+``N`` is ``CLIENT_COUNT`` and ``W`` is ``$clog2(CONN_COUNT)``. Per-client
+fields are packed with client 0 in the low bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Meaning
+   * - ``clk``
+     - 1
+     - in
+     - clock
+   * - ``rst``
+     - 1
+     - in
+     - synchronous reset, active high
+   * - ``init_done``
+     - 1
+     - out
+     - initialization sweep finished
+   * - ``s_req_valid``
+     - N
+     - in
+     - request valid
+   * - ``s_req_ready``
+     - N
+     - out
+     - request accepted
+   * - ``s_req_op``
+     - 2N
+     - in
+     - operation (``VTR_CTX_OP_*``)
+   * - ``s_req_rec``
+     - 2N
+     - in
+     - record type (``VTR_CTX_REC_*``)
+   * - ``s_req_conn``
+     - W N
+     - in
+     - connection index
+   * - ``s_req_gen``
+     - 8N
+     - in
+     - generation
+   * - ``s_req_data``
+     - 512N
+     - in
+     - writeback data, record in the low bits
+   * - ``m_rsp_valid``
+     - N
+     - out
+     - response valid
+   * - ``m_rsp_ready``
+     - N
+     - in
+     - response accepted
+   * - ``m_rsp_data``
+     - 512N
+     - out
+     - record, zero above its width
+   * - ``m_rsp_mismatch``
+     - N
+     - out
+     - generation mismatch, no lock taken
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``CONN_COUNT``
+     - 4096
+     - connections, 64 to 4,096, a power of two
+   * - ``CLIENT_COUNT``
+     - 5
+     - clients, 4 or more
+   * - ``LINE_COUNT``
+     - 64
+     - cache lines (tests may shrink it)
+   * - ``RESP_DEPTH``
+     - 4
+     - response FIFO entries per client, a power of two
+
+Rules for clients and verifiers
+-------------------------------
+
+* Responses of one client come back in the order of its snapshots and locks.
+* A snapshot returns the value of the record after every writeback accepted
+  before it, from any client. A snapshot of a locked record returns the last
+  written-back value.
+* A lock is answered with the value left by the last writeback of the
+  record, from whichever client held it.
+* A client must accept a writeback or release of every lock it holds within
+  16 cycles (``VTR_CTX_LOCK_CYCLES``) of accepting the lock's response, and
+  should accept lock responses promptly, because the record stays locked
+  meanwhile.
+* A client must not lock a record it already holds, and must not write back
+  or release a record it does not hold.
+* A client must not wait for anything outside the store while it holds a
+  lock, except the store's own responses.
+* Requests accepted in one cycle are never more than one, and acceptance
+  order is the order in which requests take effect, except that a parked
+  lock takes effect when it later passes stage L.
+
+Not built
+---------
+
+* No lock timeout in hardware. A lock held past its limit is a client fault,
+  caught by the checker in simulation.
+* No least-recently-used replacement. The rotating victim pointer is enough
+  because lines are recycled as connections go idle.
+* Progress of a parked lock relies on class 2 beating new requests and on
+  round-robin order among clients. It is not proved in the presence of a
+  client that re-locks the same record at once after every writeback.
