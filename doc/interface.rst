@@ -47,7 +47,941 @@ Parameter       Range        Default  Meaning
 
 ``CONN_COUNT`` must be a power of two. The other sizes are fixed.
 
-=============.. list-table::
+=================================== ==========================================
+Resource                            Size
+=================================== ==========================================
+Memory regions                      1,024
+Translation cache entries           256
+Active context cache lines          64
+Completion queues                   1,024
+Interrupt vectors                   64
+Send descriptors held on chip       2,048
+Responder read work items           1,024
+Receive descriptor cache entries    1,024
+Gap pool entries                    4,096 in 8 banks
+Ingress buffer                      32 KiB
+Transmit staging buffer             48 KiB
+Pacing wheels (fine, coarse)        4,096 slots of 8 cycles, 4,096 of 32,768
+Timer wheels (near, far)            2,048 slots of 1 tick, 1,024 of 1,024
+Window                              64 PSNs per direction
+=================================== ==========================================
+
+Ports
+-----
+
+``vtr_top`` has one clock and one reset. There is no interrupt wire, because
+interrupts are memory writes on ``m_axi``.
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+======== === ===== ==================================================
+Port     Dir Width Description
+======== === ===== ==================================================
+``clk``  in  1     333 MHz clock for the whole subsystem and its ports
+``rst``  in  1     synchronous active-high reset, also the reset of all four interfaces
+======== === ===== ==================================================
+
+Register port (AXI4-Lite slave)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===================== === ===== ============================================
+Port                  Dir Width Description
+===================== === ===== ============================================
+``s_axil_awaddr``     in  16    write address, byte address
+``s_axil_awprot``     in  3     ignored
+``s_axil_awvalid``    in  1
+``s_axil_awready``    out 1
+``s_axil_wdata``      in  32
+``s_axil_wstrb``      in  4     must be all ones
+``s_axil_wvalid``     in  1
+``s_axil_wready``     out 1
+``s_axil_bresp``      out 2     OKAY or SLVERR
+``s_axil_bvalid``     out 1
+``s_axil_bready``     in  1
+``s_axil_araddr``     in  16    read address, byte address
+``s_axil_arprot``     in  3     ignored
+``s_axil_arvalid``    in  1
+``s_axil_arready``    out 1
+``s_axil_rdata``      out 32
+``s_axil_rresp``      out 2     always OKAY
+``s_axil_rvalid``     out 1
+``s_axil_rready``     in  1
+===================== === ===== ============================================
+
+- Address bits 1:0 are ignored. Every register is 32 bits.
+- AW and W can arrive in either order or together. The port takes one write
+  and one read at a time, and a write's effect is complete when its B response
+  is sent. Writes take effect in the order they are accepted.
+- A write with ``wstrb`` other than ``4'b1111`` changes nothing and answers
+  SLVERR.
+- Writes to read-only or unused addresses are ignored and answer OKAY. Reads
+  of unused addresses return zero.
+- SLVERR is also returned for a command or doorbell written during
+  initialization and for a mailbox write while a command is busy. These
+  writes have no effect.
+
+Host port (AXI4 master)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+===================== === ===== ============================================
+Port                  Dir Width Description
+===================== === ===== ============================================
+``m_axi_awid``        out 8     write ID, see below
+``m_axi_awaddr``      out 64    64-byte aligned
+``m_axi_awlen``       out 8     beats minus one, at most 63
+``m_axi_awsize``      out 3     always ``3'b110`` (64 bytes)
+``m_axi_awburst``     out 2     always INCR (``2'b01``)
+``m_axi_awlock``      out 1     always 0
+``m_axi_awcache``     out 4     always ``4'b0011``
+``m_axi_awprot``      out 3     always ``3'b000``
+``m_axi_awqos``       out 4     always 0
+``m_axi_awvalid``     out 1
+``m_axi_awready``     in  1
+``m_axi_wdata``       out 512
+``m_axi_wstrb``       out 64
+``m_axi_wlast``       out 1
+``m_axi_wvalid``      out 1
+``m_axi_wready``      in  1
+``m_axi_bid``         in  8
+``m_axi_bresp``       in  2
+``m_axi_bvalid``      in  1
+``m_axi_bready``      out 1
+``m_axi_arid``        out 8     read tag, 0 to ``READ_TAGS`` - 1
+``m_axi_araddr``      out 64    64-byte aligned
+``m_axi_arlen``       out 8     beats minus one, at most 3
+``m_axi_arsize``      out 3     always ``3'b110``
+``m_axi_arburst``     out 2     always INCR
+``m_axi_arlock``      out 1     always 0
+``m_axi_arcache``     out 4     always ``4'b0011``
+``m_axi_arprot``      out 3     always ``3'b000``
+``m_axi_arqos``       out 4     always 0
+``m_axi_arvalid``     out 1
+``m_axi_arready``     in  1
+``m_axi_rid``         in  8
+``m_axi_rdata``       in  512
+``m_axi_rresp``       in  2
+``m_axi_rlast``       in  1
+``m_axi_rvalid``      in  1
+``m_axi_rready``      out 1
+===================== === ===== ============================================
+
+The host port follows AXI4 with these rules.
+
+- Every burst is INCR with 64-byte beats and a 64-byte aligned address. A
+  burst never crosses a 4 KiB boundary.
+- A read is at most 256 bytes (four beats). ARID is the read tag. A tag is
+  not reused until the last R beat of its read has been taken, so the ARIDs of
+  reads in flight are distinct. R data of different IDs may come back in any
+  order. Two tags are held back for descriptor fetch and two for page walks.
+- Writes use three IDs: ``8'h00`` for data placement, ``8'h01`` for CQEs and
+  ``8'h02`` for interrupt messages. W beats follow AW order, and W may start
+  before its AW is accepted.
+- ``bready`` and ``rready`` may be held low for backpressure, but never wait
+  on ``awready``, ``wready`` or ``arready``.
+- Placement writes are issued in packet order on their one ID, so their B
+  responses return in order. A CQE is issued only after the B responses of
+  every placement write it covers, and an interrupt message only after the B
+  responses of the CQEs it announces.
+- SLVERR or DECERR on a read or write moves the connection that caused it to
+  error (status ``HOST_ERROR``). On a CQE write it moves the CQ to error. On
+  an interrupt message it is counted and nothing else happens.
+
+Transmit stream (AXI4-Stream master)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================== === ===== ==========================================
+Port                     Dir Width Description
+======================== === ===== ==========================================
+``m_axis_tx_tdata``      out 512   frame bytes, byte 0 in bits 7:0
+``m_axis_tx_tkeep``      out 64    valid bytes
+``m_axis_tx_tlast``      out 1     last beat of a frame
+``m_axis_tx_tvalid``     out 1
+``m_axis_tx_tready``     in  1
+======================== === ===== ==========================================
+
+- A frame runs from the Ethernet destination address to the CRC-32 trailer
+  of the transport. The MAC adds preamble and FCS. No frame is shorter than
+  94 bytes, so the MAC never pads.
+- ``tkeep`` is all ones on every beat except the last. On the last beat it is
+  contiguous from byte 0 and not zero.
+- Once the first beat of a frame is valid, ``tvalid`` stays high until the
+  beat with ``tlast`` is taken. The MAC may hold ``tready`` low at any time.
+- Frames are 94 to 4,210 bytes (2 to 66 beats).
+
+Receive stream (AXI4-Stream slave)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================== === ===== ==========================================
+Port                     Dir Width Description
+======================== === ===== ==========================================
+``s_axis_rx_tdata``      in  512   frame bytes, byte 0 in bits 7:0
+``s_axis_rx_tkeep``      in  64    valid bytes
+``s_axis_rx_tlast``      in  1     last beat of a frame
+``s_axis_rx_tuser``      in  1     on the last beat, the MAC found an error
+``s_axis_rx_tvalid``     in  1
+``s_axis_rx_tready``     out 1
+======================== === ===== ==========================================
+
+- The MAC removes the FCS and flags a bad FCS or a PHY error with ``tuser`` on
+  the last beat. ``tuser`` on other beats is ignored.
+- ``tvalid`` may drop between beats of a frame.
+- ``s_axis_rx_tready`` is low in reset and during initialization and high at
+  every other time. The block never stalls the MAC. A frame that finds no
+  room in the ingress buffer is dropped whole and counted (``OVERFLOW``).
+- A malformed stream is handled frame by frame, and every frame ends at the
+  beat with ``tlast``:
+
+  - a beat other than the last whose ``tkeep`` is not all ones, or a last beat
+    whose ``tkeep`` is zero or not contiguous from byte 0, drops the frame
+    (``LENGTH``);
+  - a frame longer than the ingress limit of 4,224 bytes (66 beats) is
+    dropped (``LENGTH``), and its beats past the limit are taken and discarded;
+  - a frame shorter than its headers and trailer, or whose length disagrees
+    with the IP and UDP length fields, is dropped (``LENGTH``).
+
+Registers
+---------
+
+Registers are 32 bits wide at 4-byte aligned addresses in a 64 KiB space.
+Doorbells sit in their own 4 KiB page at ``0x1000`` and statistics in the
+page at ``0x2000``. Access types are RO (read-only), RW (read and write), WO
+(write-only, reads return zero), RC (a read removes the value) and W1C (write
+one to clear).
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x0000``
+     - ``ID``
+     - RO
+     - 0x5654524E
+     - ASCII ``VTRN``
+   * - ``0x0004``
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - 31:16 major, 15:0 minor
+   * - ``0x0008``
+     - ``PARAMS``
+     - RO
+     - build
+     - 12:0 ``CONN_COUNT``, 19:16 ``GAP_RANGES``, 31:24 ``READ_TAGS``
+   * - ``0x0010``
+     - ``CONTROL``
+     - RW
+     - 0
+     - 0 ``ENABLE``
+   * - ``0x0014``
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 ``INIT_DONE``, 1 ``CMD_BUSY``, 2 ``EVENT_PENDING``
+   * - ``0x0020``
+     - ``MAC_LO``
+     - RW
+     - 0
+     - local MAC bits 31:0
+   * - ``0x0024``
+     - ``MAC_HI``
+     - RW
+     - 0
+     - 15:0 local MAC bits 47:32
+   * - ``0x0028``
+     - ``IP4``
+     - RW
+     - 0
+     - local IPv4 address
+   * - ``0x0030``
+     - ``IP6_0``
+     - RW
+     - 0
+     - local IPv6 bits 31:0
+   * - ``0x0034``
+     - ``IP6_1``
+     - RW
+     - 0
+     - local IPv6 bits 63:32
+   * - ``0x0038``
+     - ``IP6_2``
+     - RW
+     - 0
+     - local IPv6 bits 95:64
+   * - ``0x003C``
+     - ``IP6_3``
+     - RW
+     - 0
+     - local IPv6 bits 127:96
+   * - ``0x0040``
+     - ``UDP_PORT``
+     - RW
+     - 0x000012B8
+     - 15:0 UDP destination port of every frame
+   * - ``0x0044``
+     - ``DESC_CREDIT``
+     - RW
+     - 0x00080010
+     - 6:0 send descriptors held per connection (1 to 64), 21:16 receive
+       descriptors cached per connection (1 to 32)
+   * - ``0x0048``
+     - ``ACK_COALESCE``
+     - RW
+     - 8
+     - 6:0 packets applied per ACK (1 to 64)
+   * - ``0x004C``
+     - ``CC_DECREASE``
+     - RW
+     - 0x0000C000
+     - 15:0 rate factor on an ECN echo, 0.16 fixed point
+   * - ``0x0050``
+     - ``CC_INTERVAL``
+     - RW
+     - 50
+     - 15:0 ticks between two decreases of one connection
+   * - ``0x0054``
+     - ``CC_INCREASE``
+     - RW
+     - 0x0000F5C3
+     - additive step, bytes per cycle in 8.24 fixed point
+   * - ``0x0058``
+     - ``CC_SWEEP``
+     - RW
+     - 64
+     - 15:0 ticks between increase sweeps (16 or more)
+   * - ``0x005C``
+     - ``RNR_DELAY``
+     - RW
+     - 64
+     - 19:0 ticks to wait after an RNR NAK (8 to 1,001,001)
+   * - ``0x0060``
+     - ``RETRY_LIMIT``
+     - RW
+     - 7
+     - 3:0 timeouts allowed before error
+   * - ``0x0064``
+     - ``EVENT_VECTOR``
+     - RW
+     - 0
+     - 5:0 vector, 31 enable
+   * - ``0x0068``
+     - ``EVENT_STATUS``
+     - RO, W1C
+     - 0
+     - 6:0 events queued, 31 overflow (W1C)
+   * - ``0x006C``
+     - ``EVENT_DATA``
+     - RC
+     - 0
+     - 31 valid, 30:28 type, 27:20 cause, 11:0 index
+   * - ``0x0070``
+     - ``STATS_CONTROL``
+     - WO
+     - 0
+     - 0 ``CLEAR``
+
+- ``PARAMS`` reads the build's values, so 0x80081000 for the default build
+  (4,096 connections, 8 ranges, 128 tags).
+- ``ENABLE`` clear stops the pacer's releases and drops every received frame
+  as ``NOT_READY``. Commands and doorbells work either way. Clearing it does
+  not cut a frame already on the transmit stream.
+- ``INIT_DONE`` is set when the initialization sweep after reset ends.
+  ``EVENT_PENDING`` is set while the event FIFO is not empty.
+- The CC step reset value is 10 Mb/s (0.00375 bytes per cycle). The decrease
+  factor reset value is 0.75.
+- A value written outside a field's stated range is clamped to the range.
+
+Asynchronous events
+~~~~~~~~~~~~~~~~~~~
+
+Events the host did not ask for are queued in a 64-entry FIFO read through
+``EVENT_DATA``. A read of ``EVENT_DATA`` returns the oldest event with bit 31
+set and removes it, or returns zero when the FIFO is empty. When an event is
+queued and ``EVENT_VECTOR`` bit 31 is set, the vector's interrupt message is
+sent. An event that finds the FIFO full is lost and sets the overflow bit.
+
+==== ========================== ====================== ==================
+Type Event                      Cause (27:20)          Index (11:0)
+==== ========================== ====================== ==================
+1    connection entered error   completion status      connection index
+2    CQ entered error           0 overflow, 6 host     CQ number
+==== ========================== ====================== ==================
+
+Command mailbox
+~~~~~~~~~~~~~~~
+
+========== ============== ====== ===== =========================================
+Offset     Name           Access Reset Fields
+========== ============== ====== ===== =========================================
+``0x0100`` ``CMD_ARG0``   RW     0     argument words 0 to 23 at ``0x0100 + 4n``
+``0x015C`` ``CMD_ARG23``  RW     0
+``0x0180`` ``CMD_RES0``   RO     0     result words 0 to 7 at ``0x0180 + 4n``
+``0x019C`` ``CMD_RES7``   RO     0
+``0x01C0`` ``CMD_OPCODE`` WO     0     7:0 opcode, the write starts the command
+``0x01C4`` ``CMD_STATUS`` RO     0     31 busy, 15:8 opcode, 7:0 error code
+========== ============== ====== ===== =========================================
+
+Software writes the arguments, then the opcode. ``CMD_STATUS`` busy is set
+in the cycle the opcode write is accepted and clears when the command is
+complete. The results and the error code are valid once busy is clear. A
+command that returns an error changes nothing. One command runs at a time.
+An opcode or argument written while busy answers SLVERR and is dropped. An
+opcode written during initialization answers SLVERR and sets the error code
+to ``INITIALIZING``.
+
+Doorbells
+~~~~~~~~~
+
+========== =============== ====== ===========================================
+Offset     Name            Access Fields
+========== =============== ====== ===========================================
+``0x1000`` ``SQ_DOORBELL`` WO     31:20 connection index, 15:0 producer index
+``0x1004`` ``RQ_DOORBELL`` WO     31:20 connection index, 15:0 producer index
+``0x1008`` ``CQ_DOORBELL`` WO     31:22 CQ number, 20 arm, 15:0 consumer index
+========== =============== ====== ===========================================
+
+A doorbell carries its connection or CQ in the written value, so 4,096
+connections need no address space of their own. Their rules are given under
+`Doorbells and queues`_.
+
+Statistics
+~~~~~~~~~~
+
+Every counter is 48 bits and occupies two words. The low word is at the
+counter's offset and bits 47:32 at offset + 4. A read of the low word also
+copies bits 47:32 into a holding register, which the next read of the high
+word returns, so a low-then-high pair is consistent. Counters wrap modulo
+2^48. Writing 1 to ``STATS_CONTROL.CLEAR`` clears every counter and both
+lateness maximums at once, and reset clears them too. An event in the cycle
+of the clear is lost.
+
+Receive drop counters sit at ``0x2000 + 8 * cause``. Each received frame is
+counted in ``RX_FRAMES`` and, when it is dropped, in exactly one drop
+counter, the lowest-numbered cause that applies.
+
+==== ================= ========== ============================================
+Code Cause             Offset     Frame dropped because
+==== ================= ========== ============================================
+0    ``MAC_ERROR``     ``0x2000`` ``tuser`` set on the last beat
+1    ``ETHERTYPE``     ``0x2008`` EtherType is neither IPv4 nor IPv6
+2    ``DST_MAC``       ``0x2010`` destination MAC is not the local MAC
+3    ``IP_HEADER``     ``0x2018`` IP version, header length, fragment or next header wrong
+4    ``IP_CSUM``       ``0x2020`` IPv4 header checksum wrong
+5    ``DST_IP``        ``0x2028`` destination IP is not the local address
+6    ``UDP_PORT``      ``0x2030`` UDP destination port is not ``UDP_PORT``
+7    ``UDP_CSUM``      ``0x2038`` UDP checksum wrong, or zero on IPv6
+8    ``LENGTH``        ``0x2040`` stream format or a length field wrong
+9    ``CRC``           ``0x2048`` transport CRC-32 trailer wrong
+10   ``OPCODE``        ``0x2050`` unknown transport opcode
+11   ``UNKNOWN_CONN``  ``0x2058`` destination connection not in the hash table
+12   ``SRC_MISMATCH``  ``0x2060`` source IP or IP version differs from the connection
+13   ``NOT_READY``     ``0x2068`` connection not ready, stale generation, or ``ENABLE`` clear
+14   ``WINDOW``        ``0x2070`` PSN outside the window, or an ACK beyond the next PSN
+15   ``DUPLICATE``     ``0x2078`` PSN already received, or a stale ACK
+16   ``NO_RANGE``      ``0x2080`` a new missing range would be needed and none is free
+17   ``RNR``           ``0x2088`` no receive descriptor or no responder slot (RNR NAK sent)
+18   ``ACCESS``        ``0x2090`` region or SEND length fault (access NAK sent)
+19   ``INVALID``       ``0x2098`` header fields inconsistent for the opcode (invalid NAK sent)
+20   ``OVERFLOW``      ``0x20A0`` no room in the ingress buffer
+==== ================= ========== ============================================
+
+========== ===================== ==============================================
+Offset     Counter               Counts
+========== ===================== ==============================================
+``0x2100`` ``TX_FRAMES``         frames sent on ``m_axis_tx``
+``0x2108`` ``TX_BYTES``          their bytes, Ethernet header through CRC trailer
+``0x2110`` ``TX_ACKS``           ACK frames sent, NAKs included
+``0x2118`` ``TX_RETRANSMITS``    data packets sent again
+``0x2120`` ``RX_FRAMES``         frames taken on ``s_axis_rx``
+``0x2128`` ``RX_BYTES``          their bytes
+``0x2130`` ``RX_ADMITTED``       data packets admitted
+``0x2138`` ``RX_ACKS``           ACK frames accepted, NAKs included
+``0x2140`` ``TIMEOUTS``          retransmission timer expiries
+``0x2148`` ``RETRY_EXCEEDED``    connections moved to error by the retry limit
+``0x2150`` ``NAK_TX_RNR``        NAKs sent, by syndrome
+``0x2158`` ``NAK_TX_ACCESS``
+``0x2160`` ``NAK_TX_INVALID``
+``0x2168`` ``NAK_RX_RNR``        NAKs received, by syndrome
+``0x2170`` ``NAK_RX_ACCESS``
+``0x2178`` ``NAK_RX_INVALID``
+``0x2180`` ``ECN_CE_RX``         data frames received with CE
+``0x2188`` ``ECN_ECHO_RX``       ACKs received with ``ECN_ECHO``
+``0x2190`` ``CC_DECREASES``      rate decreases applied
+``0x2198`` ``HOST_ERRORS``       SLVERR or DECERR responses on ``m_axi``
+``0x21A0`` ``CQ_OVERFLOWS``      CQEs discarded because their CQ was full or in error
+``0x21A8`` ``DOORBELL_ERRORS``   doorbells ignored
+``0x21B0`` ``CONN_ERRORS``       connections that entered error
+========== ===================== ==============================================
+
+Every frame taken is admitted, accepted as an ACK, dropped under one cause,
+or still in flight, so once traffic stops ``RX_FRAMES`` equals
+``RX_ADMITTED`` plus ``RX_ACKS`` plus the drop counters.
+
+Pacing lateness is kept as two histograms of eight bins and two maximums.
+Release lateness is the release cycle minus the ideal departure rounded up to
+a cycle. Port lateness is the cycle the frame's first beat is taken on
+``m_axis_tx`` minus the same ideal departure. ACK frames are not paced and
+not counted here.
+
+========== ====================== ======================================
+Offset     Counter                Lateness in cycles
+========== ====================== ======================================
+``0x2200`` ``RELEASE_LATE_BIN0``  0
+``0x2208`` ``RELEASE_LATE_BIN1``  1 to 3
+``0x2210`` ``RELEASE_LATE_BIN2``  4 to 7
+``0x2218`` ``RELEASE_LATE_BIN3``  8 to 11
+``0x2220`` ``RELEASE_LATE_BIN4``  12 to 16
+``0x2228`` ``RELEASE_LATE_BIN5``  17 to 32
+``0x2230`` ``RELEASE_LATE_BIN6``  33 to 64
+``0x2238`` ``RELEASE_LATE_BIN7``  65 or more
+``0x2240`` ``PORT_LATE_BIN0``     0 to 15
+``0x2248`` ``PORT_LATE_BIN1``     16 to 63
+``0x2250`` ``PORT_LATE_BIN2``     64 to 255
+``0x2258`` ``PORT_LATE_BIN3``     256 to 1,023
+``0x2260`` ``PORT_LATE_BIN4``     1,024 to 4,095
+``0x2268`` ``PORT_LATE_BIN5``     4,096 to 16,383
+``0x2270`` ``PORT_LATE_BIN6``     16,384 to 65,535
+``0x2278`` ``PORT_LATE_BIN7``     65,536 or more
+``0x2280`` ``RELEASE_LATE_MAX``   largest release lateness, saturates at 2^32 - 1
+``0x2288`` ``PORT_LATE_MAX``      largest port lateness, saturates at 2^32 - 1
+========== ====================== ======================================
+
+The release target is met when bins 5 to 7 stay zero. The two maximums are
+32 bits and read as one word each.
+
+Commands
+--------
+
+Every command names its object by index and takes its arguments from fixed
+words, so a field has the same word and bits in every command that uses it.
+Unused argument words are ignored.
+
+========== ===================== ======================================
+Opcode     Command               Arguments
+========== ===================== ======================================
+``0x01``   ``CONN_CREATE``       ARG0 to ARG20
+``0x02``   ``CONN_MODIFY``       ARG0, ARG21 and the fields it selects
+``0x03``   ``CONN_DESTROY``      ARG0
+``0x04``   ``CONN_QUERY``        ARG0
+``0x10``   ``REGION_REGISTER``   ARG0 to ARG8
+``0x11``   ``REGION_DEREGISTER`` ARG0
+``0x20``   ``CQ_CREATE``         ARG0 to ARG3
+``0x21``   ``CQ_DESTROY``        ARG0
+``0x30``   ``VECTOR_SET``        ARG0 to ARG3
+========== ===================== ======================================
+
+==== ================== ======================================================
+Code Error              Meaning
+==== ================== ======================================================
+0    ``OK``             done
+1    ``BAD_ARGUMENT``   unknown opcode or an argument out of range
+2    ``IN_USE``         the connection or CQ index is taken, the local connection number is already known, or a connection still names the CQ
+3    ``NOT_FOUND``      the connection, region or CQ named is not created
+4    ``HASH_FULL``      the hash bucket of the local connection number is full
+5    ``INITIALIZING``   the opcode was written during initialization
+6    ``REGION_BUSY``    the region index is already registered
+==== ================== ======================================================
+
+When several errors apply, the lowest code is reported.
+
+Connection create
+~~~~~~~~~~~~~~~~~
+
+======= ======= ================================================================
+Word    Bits    Field
+======= ======= ================================================================
+ARG0    11:0    connection index, 0 to ``CONN_COUNT`` - 1
+ARG0    13:12   MTU code: 0 is 1 KiB, 1 is 2 KiB, 2 is 4 KiB
+ARG0    14      retransmit mode: 0 preempt, 1 wait
+ARG0    15      1 for IPv6, 0 for IPv4
+ARG0    19:16   send queue size, log2 entries, 1 to 15
+ARG0    23:20   receive queue size, log2 entries, 1 to 15
+ARG1    23:0    local connection number, the number peers put in their packets
+ARG2    23:0    remote connection number, put in every packet sent
+ARG3    31:0    remote MAC bits 31:0 (the next hop)
+ARG4    15:0    remote MAC bits 47:32
+ARG4    31:16   UDP source port
+ARG5-8  31:0    remote IP address, bits 31:0 in ARG5, an IPv4 address in ARG5 alone
+ARG9    15:0    protection domain
+ARG10   9:0     send CQ
+ARG10   25:16   receive CQ
+ARG11   31:0    send queue base bits 31:0
+ARG12   31:0    send queue base bits 63:32
+ARG13   31:0    receive queue base bits 31:0
+ARG14   31:0    receive queue base bits 63:32
+ARG15   23:0    initial send PSN
+ARG16   23:0    initial receive PSN, the peer's initial send PSN
+ARG17   19:0    initial RTO in ticks, 8 to 1,001,001
+ARG18   31:0    peak rate, bytes per cycle, 8.24 fixed point
+ARG19   31:0    average rate, bytes per cycle, 8.24 fixed point
+ARG20   31:0    burst size in bytes
+======= ======= ================================================================
+
+Result: ``CMD_RES0`` bits 7:0 hold the new generation of the index, which is
+incremented by every create of it.
+
+Create fails with ``BAD_ARGUMENT`` when the index is out of range, the MTU
+code is 3, a queue size is out of range, a queue base is not aligned to the
+smaller of the queue's size in bytes and 4 KiB, the RTO is out of range, a
+rate is outside 0x0000F5C3 to 0x25800000 (10 Mb/s to 100 Gb/s), the average
+exceeds the peak, the burst is zero, or the burst takes 2^27 cycles or more
+at the average rate (burst at or above 8 times the raw average). It fails
+with ``IN_USE`` when the index is not free or the local connection number is
+already in the hash table, with ``NOT_FOUND`` when either CQ is not created,
+and with ``HASH_FULL`` when the number's bucket already holds four entries.
+
+A created connection is ``READY`` with both ring indices, the send and read
+sequences and the receive sequence at zero. Its CC rate starts at the peak.
+
+Software must give every incarnation a local connection number that was not
+used in the previous 1 s (the largest RTO), so that packets and ACKs of a
+destroyed connection still in the network miss in the hash table. We
+recommend a rotating count in the upper bits of the number and a random
+initial PSN.
+
+Connection modify
+~~~~~~~~~~~~~~~~~
+
+ARG0 bits 11:0 name the connection and ARG21 selects the changes. Each field
+keeps its word and bits from the create table.
+
+======= ==== ================================ =========================
+Word    Bit  Change                           Fields used
+======= ==== ================================ =========================
+ARG21   0    rates                            ARG18, ARG19, ARG20
+ARG21   1    retransmit mode                  ARG0 bit 14
+ARG21   2    RTO                              ARG17
+ARG21   3    move to error                    none
+======= ==== ================================ =========================
+
+- New rates apply to the next departure that the pacer computes after the
+  command completes. The CC rate is reset to the new peak.
+- A new retransmit mode applies at the builder's next choice of packet.
+- A new RTO applies from the next arming of the timer.
+- Move to error puts the connection in ``ERROR`` with cause ``FLUSHED``
+  (see `Errors`_). A connection already in error stays in it.
+
+Errors: ``NOT_FOUND`` when the connection is free, ``BAD_ARGUMENT`` for the
+range rules of create.
+
+Connection destroy
+~~~~~~~~~~~~~~~~~~
+
+ARG0 bits 11:0 name the connection. Destroy removes the hash entry at once,
+so later packets are dropped as ``UNKNOWN_CONN``, puts the connection in
+``DRAIN`` and stops its pacing, timer and ACKs. It then waits until every
+host read that was outstanding for the connection when the command started
+has returned its last R beat (the data is discarded), discards its
+descriptors without writing CQEs, returns its gap ranges to the pool and sets
+the state to ``FREE``. The command completes after all of that. A frame of
+the connection already on ``m_axis_tx`` is finished. Software that wants
+flush completions moves the connection to error first and waits for them.
+
+Errors: ``NOT_FOUND`` when the connection is free.
+
+Connection query
+~~~~~~~~~~~~~~~~
+
+ARG0 bits 11:0 name the connection. The results are one snapshot and are not
+atomic with traffic.
+
+======== ======= ===================================================
+Word     Bits    Field
+======== ======= ===================================================
+RES0     1:0     state: 1 ``READY``, 2 ``ERROR``, 3 ``DRAIN``
+RES0     15:8    generation
+RES0     23:16   error cause, a completion status (0 while ready)
+RES1     23:0    next PSN to send
+RES2     23:0    oldest unacknowledged PSN
+RES3     23:0    expected PSN (receive side, admission view)
+RES4     23:0    placed PSN (receive side)
+RES5     3:0     retries since the cumulative PSN last advanced
+RES6     19:0    current RTO in ticks
+RES7     15:0    send queue consumer index
+RES7     31:16   receive queue consumer index
+======== ======= ===================================================
+
+Errors: ``NOT_FOUND`` when the connection is free.
+
+Region register
+~~~~~~~~~~~~~~~
+
+======= ======= ==========================================================
+Word    Bits    Field
+======= ======= ==========================================================
+ARG0    9:0     region index
+ARG0    19:16   rights: 16 local read, 17 local write, 18 remote read, 19 remote write
+ARG0    25:24   page size: 0 is 4 KiB, 1 is 64 KiB, 2 is 2 MiB
+ARG1    31:0    key, bits 9:0 equal to the index
+ARG2    15:0    protection domain
+ARG3-4  31:0    base virtual address, bits 31:0 in ARG3
+ARG5-6  31:0    length in bytes, bits 31:0 in ARG5
+ARG7-8  31:0    page-table base address, bits 31:0 in ARG7, 64-byte aligned
+======= ======= ==========================================================
+
+Errors: ``BAD_ARGUMENT`` when bits 9:0 of the key differ from the index, the
+length is zero, base plus length passes 2^64, the page code is 3 or the page
+table is misaligned, and ``REGION_BUSY`` when the index is registered.
+
+Region deregister
+~~~~~~~~~~~~~~~~~
+
+ARG0 bits 9:0 name the region. Deregister refuses new walks and new
+admissions against the region at once, waits for its outstanding walks and
+discards their results, invalidates its translation cache entries, and
+completes only after every placement write that was checked against the
+region has its B response. After completion no host access uses the region.
+A packet refused by the deregister is NAKed (``ACCESS``), and a transmit
+payload read refused by it completes its descriptor with ``LOCAL_ACCESS``.
+
+Errors: ``NOT_FOUND`` when the region is not registered.
+
+CQ create and destroy
+~~~~~~~~~~~~~~~~~~~~~
+
+======= ======= ==========================================================
+Word    Bits    Field
+======= ======= ==========================================================
+ARG0    9:0     CQ number
+ARG0    19:16   size, log2 entries, 1 to 15
+ARG0    29:24   interrupt vector
+ARG1-2  31:0    ring base, bits 31:0 in ARG1, aligned to the smaller of the ring size and 4 KiB
+ARG3    15:0    moderation count, 1 to 65,535
+ARG3    31:16   moderation time in ticks, 0 for none
+======= ======= ==========================================================
+
+Create fails with ``BAD_ARGUMENT`` for a value out of range or a misaligned
+base and with ``IN_USE`` when the CQ exists. A new CQ has producer and
+consumer index zero and is not armed. Destroy (ARG0 bits 9:0) fails with
+``IN_USE`` while a connection names the CQ and with ``NOT_FOUND`` when the
+CQ does not exist.
+
+Interrupt vector set
+~~~~~~~~~~~~~~~~~~~~
+
+======= ======= ==========================================================
+Word    Bits    Field
+======= ======= ==========================================================
+ARG0    5:0     vector
+ARG0    8       mask
+ARG1-2  31:0    message address, bits 31:0 in ARG1, 4-byte aligned
+ARG3    31:0    message data
+======= ======= ==========================================================
+
+Errors: ``BAD_ARGUMENT`` for a misaligned address. Vectors are zero and
+masked after reset. A message raised on a masked vector is held pending and
+sent when a later set clears the mask, once for any number of raises.
+
+Doorbells and queues
+--------------------
+
+Rings live in host memory. A ring has 2^n entries and its indices are
+free-running 16-bit counts, so entry ``i`` is at ``base + (i mod 2^n) x
+entry size`` and the ring is full when producer minus consumer is 2^n.
+
+- ``SQ_DOORBELL`` gives the new producer index of a send queue. Descriptors
+  from the previous producer index up to the new one are posted. The block
+  reads them in order, holding at most ``DESC_CREDIT`` bits 6:0 of them per
+  connection.
+- ``RQ_DOORBELL`` gives the new producer index of a receive queue. A SEND
+  whose receive sequence lies below it finds its descriptor posted.
+- ``CQ_DOORBELL`` gives the new consumer index of a CQ, and with bit 20 set
+  also arms it.
+
+Doorbell rules:
+
+- A doorbell is a posted write. Its effect is never lost, whatever the
+  connection is doing, and a later doorbell supersedes an earlier one that
+  has not been acted on.
+- A doorbell that names an index at or beyond ``CONN_COUNT``, a free
+  connection or a CQ that does not exist, or that moves the producer index
+  back or past a full ring, is ignored and counted in ``DOORBELL_ERRORS``. A
+  CQ doorbell whose consumer index passes the producer index is ignored and
+  counted the same way.
+- Send and receive descriptors posted to a connection in error complete with
+  ``FLUSHED``.
+- During initialization a doorbell answers SLVERR and is dropped.
+
+Send descriptor
+~~~~~~~~~~~~~~~
+
+64 bytes, little-endian.
+
+====== ===== ================ ==============================================
+Byte   Size  Field            Meaning
+====== ===== ================ ==============================================
+0      1     opcode           1 SEND, 2 WRITE, 3 READ
+1      1     flags            bit 0 signaled, other bits reserved
+2      2     reserved
+4      4     length           message length in bytes, below 2^31
+8      8     work id          returned in the CQE
+16     8     local address    source of a SEND or WRITE, sink of a READ
+24     4     local key
+28     4     remote key       WRITE target or READ source
+32     8     remote address
+40     24    reserved
+====== ===== ================ ==============================================
+
+A signaled descriptor gets a CQE when it completes. An unsignaled one gets a
+CQE only when it completes with an error status. A descriptor with an unknown
+opcode, reserved flag bits set or a length of 2^31 or more completes with
+``LENGTH`` and moves the connection to error.
+
+Receive descriptor
+~~~~~~~~~~~~~~~~~~
+
+32 bytes, little-endian.
+
+====== ===== ================ ==============================================
+Byte   Size  Field            Meaning
+====== ===== ================ ==============================================
+0      8     work id          returned in the CQE
+8      8     address          start of the buffer
+16     4     key              region of the buffer
+20     4     length           buffer length in bytes
+24     8     reserved
+====== ===== ================ ==============================================
+
+Completion queue entry
+~~~~~~~~~~~~~~~~~~~~~~
+
+32 bytes, little-endian, written as one beat with 32 strobes set.
+
+====== ===== ================ ==============================================
+Byte   Size  Field            Meaning
+====== ===== ================ ==============================================
+0      8     work id          from the descriptor
+8      4     byte count       message length (receive) or descriptor length
+12     4     connection       bits 11:0 connection index, other bits zero
+16     4     ring index       16-bit ring index of the descriptor, upper bits zero
+20     1     opcode           1 SEND, 2 WRITE, 3 READ, 0x81 receive
+21     1     status           completion status
+22     1     reserved
+23     1     flags            bit 7 phase, other bits zero
+24     8     reserved
+====== ===== ================ ==============================================
+
+The CQE written at producer count ``p`` of a ring of 2^n entries has phase
+``1 - ((p >> n) & 1)``, so the first pass writes phase 1 over a ring that
+software zeroed. A CQE is never written over an entry that software has not
+consumed (see `Completions and interrupts`_).
+
+================== ==== ======================================================
+Status             Code Meaning
+================== ==== ======================================================
+``SUCCESS``        0    completed
+``LOCAL_ACCESS``   1    a local buffer failed its key, domain, bounds, rights or presence check
+``REMOTE_ACCESS``  2    the peer sent an access NAK
+``REMOTE_INVALID`` 3    the peer sent an invalid-request NAK, or a read response did not match
+``RETRY_EXCEEDED`` 4    more timeouts than ``RETRY_LIMIT``
+``FLUSHED``        5    the connection was in error
+``HOST_ERROR``     6    a host read or write returned SLVERR or DECERR
+``LENGTH``         7    the descriptor was malformed
+================== ==== ======================================================
+
+Interrupt message
+~~~~~~~~~~~~~~~~~
+
+An interrupt message is one write on ID ``8'h02``: a single beat at the
+vector's address rounded down to 64 bytes, with the four strobes of the
+address's 4-byte word set and the vector's 32-bit data in those bytes,
+little-endian.
+
+Regions, keys and page tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A key is the region index in bits 9:0 and a software tag in bits 31:10. An
+access is allowed only when all of these hold:
+
+- the region is registered and its stored key equals the key;
+- its protection domain equals the connection's;
+- the bytes lie within ``[base, base + length)``;
+- the region grants the right (local read for a SEND or WRITE source, local
+  write for a receive buffer and a READ sink, remote write for a WRITE target,
+  remote read for a READ source);
+- every page touched is present.
+
+An access of zero bytes is not checked. The page table is a flat array of
+8-byte little-endian entries, one per page that the region touches. The
+entry for virtual address ``v`` is at ``table + 8 x ((v >> s) - (base >>
+s))`` for a page of 2^s bytes. Bit 0 is present and bits 63:12 hold the host
+physical address of the page, whose bits below the page size must be zero.
+The translation of ``v`` is that page address plus ``v mod 2^s``. Walks read
+64 bytes (eight entries) at a time.
+
+Wire format
+-----------
+
+A frame is Ethernet II, then IPv4 or IPv6, then UDP, a 48-byte transport
+header, the payload and a 4-byte CRC-32 trailer.
+
+========== ================ ================ ==============================
+Layer      IPv4 offset      IPv6 offset      Size
+========== ================ ================ ==============================
+Ethernet   0                0                14
+IP         14               14               20 or 40
+UDP        34               54               8
+Transport  42               62               48
+Payload    90               110              0 to one MTU
+CRC        90 + payload     110 + payload    4
+========== ================ ================ ==============================
+
+Header overhead is 94 bytes on IPv4 and 114 on IPv6.
+
+Ethernet and IP
+~~~~~~~~~~~~~~~
+
+- Ethernet: destination is the connection's remote MAC, source is the local
+  MAC, EtherType 0x0800 or 0x86DD. No VLAN tag.
+- IPv4: version and length 0x45, DSCP 0 with the ECN code point below, total
+  length, identification 0, flags DF (0x4000) with fragment offset 0, TTL 64,
+  protocol 17, header checksum, source ``IP4``, destination the remote IP. No
+  options.
+- IPv6: version 6, traffic class DSCP 0 with the ECN code point, flow label 0,
+  payload length, next header 17, hop limit 64, source ``IP6``, destination
+  the remote IP. No extension headers.
+- ECN: data frames are sent ECT(0) (``2'b10``) and ACK frames Not-ECT.
+- UDP: source port from the connection, destination port ``UDP_PORT``,
+  length, checksum. The checksum is zero on IPv4. On IPv6 it covers the
+  pseudo-header, UDP header, transport header, payload and CRC trailer.
+
+Transport header
+~~~~~~~~~~~~~~~~
+
+Offsets are from the start of the transport header.
+
+====== ===== ============== ==================================================
+Offset Size  Field          Meaning
+====== ===== ============== ==================================================
+0      1     opcode         1 SEND, 2 WRITE, 3 READ_REQUEST, 4 READ_RESPONSE, 5 ACK
+1      1     flags          7 ACK_REQ, 6 ECN_ECHO, 5 SACK_VALID, 4 LAST, 3 FIRST
+2      1     syndrome       ACK only: 0 OK, 1 RNR, 2 access, 3 invalid request
+3      2     reserved
+5      3     connection     destination connection number (the receiver's local number)
+8      1     reserved
+9      3     PSN            data: the packet's PSN. ACK: the cumulative PSN
+12     4     message id     see below
+16     4     offset         byte offset of the payload in its message
+20     4     message length bytes in the whole message
+24     4     key            see below
+28     8     address        see below
+36     1     reserved
+37     3     SACK base      ACK only: equal to the cumulative PSN
+40     8     SACK bitmap    ACK only: bit i set when PSN base + i is received and placed
+====== ===== ============== ==================================================
+
+Bit 0 of the SACK bitmap is bit 0 of byte 47. Fields that an opcode does not
+use are zero. The opcodes use the message id, key and address as follows.
+
+.. list-table::
    :header-rows: 1
 
    * - Opcode
@@ -141,3 +1075,293 @@ Admission refuses a packet with a NAK.
 - ``ACCESS``: a WRITE, READ_REQUEST or READ_RESPONSE that fails its region
   check, or a SEND whose message length exceeds its receive buffer or whose
   buffer fails its check.
+
+Transport
+---------
+
+Each direction of a connection has its own 24-bit PSN space. A side sends
+SEND, WRITE, READ_REQUEST and READ_RESPONSE packets in its transmit PSN
+space, starting at the initial send PSN, and acknowledges the peer's space
+with ACK frames. ACK frames have no PSN of their own. Both ends must program
+the same MTU.
+
+Receive side
+~~~~~~~~~~~~
+
+The receiver keeps an expected PSN ``E`` (every PSN before it admitted), the
+highest PSN admitted, and up to ``GAP_RANGES`` missing ranges between them.
+For a data packet with PSN ``p`` let ``d = (p - E) mod 2^24``.
+
+- ``d`` below 64: in the window. The packet is a ``DUPLICATE`` when ``p`` was
+  already admitted, and otherwise goes on to admission.
+- ``d`` from 64 to 2^23 - 1: dropped as ``WINDOW``.
+- ``d`` of 2^23 or more: an old PSN, dropped as ``DUPLICATE``.
+
+A duplicate requests an ACK and is never admitted, so a late duplicate of a
+completed SEND is never taken for a new message, even after its buffer was
+reposted. A packet whose admission would need a missing range beyond
+``GAP_RANGES``, or a range when the pool has none free for it, is dropped as
+``NO_RANGE`` and recovered by retransmission. A refused packet (NAKed or
+dropped) leaves ``E``, the highest PSN and the ranges unchanged.
+
+An admitted packet is placed with 64-byte aligned writes at ``address +
+offset`` for a WRITE or READ_RESPONSE, and at the receive buffer's address
+plus offset for a SEND. Packets of one connection are admitted and placed in
+arrival order, out of PSN order when the network reorders them. The receiver
+then applies each packet, in admission order, once all its writes and those
+of every earlier admitted packet have their B responses (the write fence).
+Applying a packet moves the placed PSN ``P`` and the placed bitmap up to the
+admission state that the packet saw, so ``P`` never passes a PSN whose bytes
+are not in host memory. As ``P`` passes PSNs, they are acted on in PSN order.
+
+- The last packet of a SEND completes the next receive descriptor (in
+  receive sequence order) with a receive CQE whose byte count is the message
+  length.
+- A READ_REQUEST queues its READ_RESPONSE message. Reads are therefore served
+  in PSN order, after every earlier write of the connection is placed.
+- The last packet of a READ_RESPONSE completes the oldest outstanding read.
+  Its read sequence must match, and a mismatch moves the connection to error
+  with ``REMOTE_INVALID``.
+
+A WRITE makes no CQE at the receiver.
+
+ACKs
+~~~~
+
+An ACK is requested by a packet with ACK_REQ, by the ``ACK_COALESCE``-th
+packet applied since the last ACK, by the placed bitmap turning non-zero or
+back to zero, by a duplicate, and by every NAK. A connection has at most one
+ACK request queued, and the ACK is built from the newest placed PSN and
+bitmap when it is sent, so it can cover later packets than the one that asked
+for it. An ACK never covers a PSN whose bytes are not placed.
+
+ACK frames leave between data frames and ahead of them, with at most four
+ACK frames in a row while data is waiting. They are not paced.
+
+Send side
+~~~~~~~~~
+
+The sender keeps its next PSN ``N`` and its oldest unacknowledged PSN ``U``.
+It sends a new PSN only while ``N - U`` is below 64. Every message takes the
+connection's next transmit message sequence when its first packet is sent.
+The connection sends one primary message at a time, whole, in posting order.
+READ_RESPONSE messages and send queue messages of one connection are
+interleaved by message, in an order that is free.
+
+An ACK or NAK with cumulative PSN ``C`` where ``U < C <= N`` moves ``U`` to
+``C``. The SACK bitmap marks PSNs as selectively acknowledged, and the
+highest such PSN is ``H``. A PSN ``p`` in ``[U, N)`` becomes a hole when it
+is not selectively acknowledged, ``p + 3 <= H`` (a reordering allowance of
+three), and it has not been retransmitted since the last timeout. A hole is
+sent again with its original offset, re-reading its data from host memory.
+
+- Preempt mode: holes are sent before any new packet.
+- Wait mode: holes wait until the current primary message has sent its last
+  packet. When the window is closed (``N - U`` is 64), holes are sent at
+  once, because the primary message cannot move.
+
+A send descriptor is retired when ``C`` passes the PSN of its last packet.
+A READ descriptor also waits until its READ_RESPONSE has been placed. CQEs of
+the send queue are written in posting order.
+
+Timers and retries
+~~~~~~~~~~~~~~~~~~
+
+The retransmission timer of a connection is armed while ``[U, N)`` is not
+empty and is restarted whenever ``U`` advances. It fires at the tick of its
+deadline or the one after, never earlier, and exactly once per arming. On
+expiry the sender marks ``U`` as a hole, forgets which PSNs it has
+retransmitted, doubles the RTO up to 1,001,001 ticks and counts a retry. When
+the retries exceed ``RETRY_LIMIT`` the connection enters error with
+``RETRY_EXCEEDED``. The RTO and the retry count return to their programmed
+values whenever ``U`` advances.
+
+An RNR NAK for PSN ``p`` stops new packets for ``RNR_DELAY`` ticks. Then
+every PSN in ``[p, N)`` that is not selectively acknowledged is sent again.
+An RNR NAK does not count as a retry, and the timer is stopped during the
+wait. An access NAK completes the descriptor holding ``p`` with
+``REMOTE_ACCESS`` and an invalid NAK with ``REMOTE_INVALID``, and both move
+the connection to error.
+
+ECN and congestion control
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A data frame received with CE marks the connection, and its next ACK carries
+ECN_ECHO. On an ACK with ECN_ECHO the sender multiplies its CC rate by
+``CC_DECREASE / 65536``, at most once per ``CC_INTERVAL`` ticks, and never
+below 10 Mb/s. Every ``CC_SWEEP`` ticks each connection whose CC rate is
+below its peak gains ``CC_INCREASE``, up to the peak. The pacer uses the
+smaller of the programmed rate and the CC rate for both the peak and the
+average.
+
+Pacing
+------
+
+Pacing counts frame bytes as they leave on ``m_axis_tx``, from the Ethernet
+header through the CRC trailer. Rates are bytes per cycle in 8.24 fixed
+point (100 Gb/s is 37.5 bytes per cycle). A release is the pacer letting
+one data packet of the connection go to the builder. Its departure is its
+release cycle.
+
+The pacer computes an ideal departure for every packet from the ideal
+schedule, never from an earlier actual release, so neither rounding nor
+lateness builds up.
+
+- A burst starts at its ideal start ``S``. Packet ``k`` of the burst departs
+  at ``S + (bytes of packets 0 to k-1 of the burst) / peak``.
+- A burst ends with the packet that brings its bytes to the burst size or
+  beyond, or earlier when the connection runs out of work.
+- The next burst starts at ``S + (bytes of the burst) / average``.
+- A connection woken after running out of work starts a burst at the later
+  of that time and the cycle its wake-up reaches the pacer.
+
+A release is never before its ideal departure, rounded up to a cycle, and
+must be at most 16 cycles (48 ns) after it. When a release is more than 16
+cycles late, the connection's whole schedule moves later by the excess, so a
+late connection never catches up with a burst above its peak. Lateness of 16
+cycles or less is recovered as planned.
+
+The peak is checked on the releases as a leaky bucket (the generic cell rate
+algorithm) at the peak rate with a tolerance of 16 cycles. With ``T`` the
+bucket's theoretical time, a release of ``L`` bytes at cycle ``t`` conforms
+when ``t >= T - 16``, and then ``T`` becomes ``max(t, T) + L / peak``. Every
+release must conform.
+
+A rate respecified mid-burst applies from the next departure that the pacer
+computes after the command completes. The departure already computed stands,
+and the conformance check uses the peak in force when each departure was
+computed.
+
+The rate of a connection is measured over whole bursts that cover at least
+10,000 packets while the connection has work all the time: their frame bytes
+divided by the cycles from the first packet's release to the release of the
+first packet of the following burst. It must be within 0.1% of the average.
+
+The pacing figures are taken at the release. At the MAC port a frame also
+waits for its payload read and for any frame already on the stream, so the
+port lateness is longer and is reported beside the release figure (see
+`Statistics`_), not bounded.
+
+Completions and interrupts
+--------------------------
+
+- Send queue CQEs of a connection are written in posting order, receive
+  CQEs in receive queue order. CQEs of different connections on one CQ
+  interleave in an order that is free.
+- A CQE is written only after the B responses of every placement write it
+  covers.
+- The producer index of a CQ counts CQEs issued. A CQE that would make the
+  producer index pass the consumer index by the ring size is not written. The
+  CQ enters error, raises event type 2 and counts the CQE in
+  ``CQ_OVERFLOWS``, as it does every later CQE for it. A CQ in error stays so
+  until it is destroyed.
+- ``CQ_DOORBELL`` with bit 20 arms the CQ. An armed CQ sends its vector's
+  interrupt message, and disarms, when the CQEs issued since the arm reach
+  the moderation count, or when the moderation time has passed since the
+  first of them. If CQEs were already issued beyond the doorbell's consumer
+  index when it arms, the message is sent at once, so a wake-up is never
+  lost. The message is issued after the B responses of the CQEs it
+  announces.
+- The interrupt message uses the vector's address and data at the time the
+  message is issued.
+
+Reset and initialization
+------------------------
+
+There is one clock domain, so there is one reset. ``rst`` is also the reset
+of the AXI4-Lite, AXI4 and both stream interfaces, so the interconnect, the
+register master and the MAC are reset together with the block. The
+testbench's models abandon their transfers on it, and host memory keeps its
+contents.
+
+While ``rst`` is high every valid and ready output is low. A reset clears
+every register to its reset value, all connections, regions, CQs, vectors,
+events and statistics, and drops everything in flight. The peer sees a silent
+end, and its connections time out into error.
+
+After ``rst`` falls an initialization sweep clears the control RAMs and fills
+the free lists. It ends within 16,384 cycles, when ``STATUS.INIT_DONE`` is
+set. During it:
+
+- the AXI4-Lite port answers from the first cycle after reset, and register
+  reads and writes work;
+- command opcodes and doorbells answer SLVERR and have no effect;
+- ``s_axis_rx_tready`` is low, and ``m_axis_tx`` and ``m_axi`` issue nothing.
+
+The register values written during the sweep are kept. ``ENABLE`` is still
+clear when the sweep ends.
+
+Errors
+------
+
+========================================== =======================================================
+Case                                       Action
+========================================== =======================================================
+Malformed frame, header, checksum, CRC     drop, count by cause
+Unknown connection, source mismatch,       drop, count
+connection not ready
+PSN out of window                          drop, count
+Duplicate PSN or stale ACK                 drop, count, request an ACK (data only)
+New range needed and none free             drop, count
+SEND without a posted receive descriptor,  drop, count, RNR NAK. The sender waits ``RNR_DELAY`` and resends, not counted as a retry
+READ_REQUEST without a free responder slot
+Region fault, SEND longer than its buffer  drop, count, access NAK. The sender completes the descriptor with ``REMOTE_ACCESS`` and enters error
+Inconsistent header for the opcode         drop, count, invalid NAK. The sender completes the descriptor with ``REMOTE_INVALID`` and enters error
+Local buffer fails its check               descriptor completes with ``LOCAL_ACCESS``, connection enters error
+Malformed send descriptor                  descriptor completes with ``LENGTH``, connection enters error
+Host SLVERR or DECERR                      the connection (or CQ) enters error with ``HOST_ERROR``
+Retry limit passed                         ``RETRY_EXCEEDED``, connection enters error
+CQ overflow                                CQ enters error, CQEs for it are counted and discarded
+Bad command                                command status has the error, nothing changes
+========================================== =======================================================
+
+A connection that enters error raises event type 1 with its cause. Its
+oldest outstanding send descriptor completes with the cause and every other
+outstanding or later-posted send or receive descriptor with ``FLUSHED``, all
+signaled or not. Packets for it are dropped as ``NOT_READY`` and no ACK is
+sent. The connection stays in error until it is destroyed.
+
+Concurrent requests
+-------------------
+
+Where two requests meet on one connection, address or resource, the outcome
+is as follows.
+
+- **Receive path and ACK engine on the responder record.** Both update it by
+  locked read-modify-write, one after the other, in either order. An ACK
+  reflects every packet applied before it was built.
+- **Packet builder and ACK engine on the requester record.** The same. An
+  ACK that arrives while a packet is built is applied before or after it. A
+  PSN selectively acknowledged while its retransmission is being built may
+  still be sent, and the receiver drops it as a duplicate.
+- **Timer expiry and an advancing ACK.** Each arming is counted. An expiry
+  of an arming already replaced by a restart is ignored.
+- **Doorbell during service.** The connection keeps a pending wake-up, so
+  descriptors posted while it is being served are sent without another
+  doorbell. Two doorbells before the first is acted on count as the later.
+- **Modify during traffic.** Rates, mode and RTO apply from the next
+  decision that uses them, as given for the command. Move to error stops the
+  connection at once; a frame already on the stream is finished.
+- **Destroy during traffic.** Packets already past the hash lookup are
+  dropped by generation (``NOT_READY``), later ones miss (``UNKNOWN_CONN``).
+  Outstanding reads are waited for and their data discarded. The destroy
+  completes after that.
+- **Deregister with writes in flight and walks outstanding.** New admissions
+  and walks for the region are refused from the command's start. Outstanding
+  walks finish and are discarded. The command completes after the last B
+  response of a write checked against the region.
+- **Two packets writing the same host bytes.** Placement writes go out in
+  admission order on one ID, so the packet admitted last wins. Admission
+  order across connections, and across the network, is free, so software
+  must not post overlapping buffers and rely on the result.
+- **CQ doorbell and a CQE write.** Consumer index updates and CQE writes are
+  handled one at a time in the completion unit in an order that is free. A
+  CQE is never written over an unconsumed entry, and arming sees every CQE
+  issued before it.
+- **Two connections on one CQ.** Their CQEs interleave freely. Each
+  connection's own order holds.
+- **Command while another runs.** Refused with SLVERR.
+- **Doorbell during a command.** A doorbell for a connection whose create
+  has not completed is ignored and counted. Software waits for the create.
+- **Interrupt raised while its vector is being set.** The message takes the
+  vector as it is when the message is issued.
