@@ -177,8 +177,8 @@ The host port follows AXI4 with these rules.
 - Writes use three IDs: ``8'h00`` for data placement, ``8'h01`` for CQEs and
   ``8'h02`` for interrupt messages. W beats follow AW order, and W may start
   before its AW is accepted.
-- ``bready`` and ``rready`` may be held low for backpressure, but never wait
-  on ``awready``, ``wready`` or ``arready``.
+- The block may hold ``bready`` and ``rready`` low, but neither depends on
+  ``awready``, ``wready`` or ``arready``.
 - Placement writes are issued in packet order on their one ID, so their B
   responses return in order. A CQE is issued only after the B responses of
   every placement write it covers, and an interrupt message only after the B
