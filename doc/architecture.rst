@@ -1,0 +1,430 @@
+Architecture
+============
+
+Vettore-RNIC is one synchronous block on one 333 MHz clock with one
+synchronous reset. Thirteen units sit between the register port, the host
+port and the two MAC streams, and ``vtr_top`` only instantiates and connects
+them. What the ports and registers show is fixed in :doc:`interface`. This
+note covers how the units share the work, where state lives, and the budgets
+the units are built to. Each unit's own note is listed at the end.
+
+.. code-block:: text
+
+                 AXI4-Lite                          AXI4 host memory
+                     |                                     |
+                 vtr_csr ---- commands ----+        vtr_host_port
+                     |                     |         |     |     |
+               doorbells            vtr_ctx_store   reads writes B/R
+                     |                     |         |     |
+     vtr_wq_fetch -> vtr_pacer -> vtr_tx_builder -> m_axis_tx -> MAC
+           ^            ^   ^          ^
+           |          vtr_cc |     ACK requests
+           |            ^  vtr_rto_timer  |
+           |            |         ^       |
+     s_axis_rx -> vtr_rx_parser -> vtr_gap_tracker -> vtr_placement -> vtr_completion
+                        |                   |
+                        +-> vtr_ack_engine <+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - Module
+     - Job
+     - Main storage
+   * - ``vtr_csr``
+     - AXI4-Lite registers, command mailbox, doorbells, events, statistics
+     - flops
+   * - ``vtr_ctx_store``
+     - configuration, requester and responder records, 64-line active cache
+       with locked read-modify-write and forwarding
+     - three record SRAMs, cache
+   * - ``vtr_wq_fetch``
+     - send and receive rings, descriptor prefetch with per-connection
+       credit, descriptor store, responder read work, receive descriptor cache
+     - queue state, 2,048 send descriptors, 1,024 read work items, 1,024
+       receive descriptors
+   * - ``vtr_pacer``
+     - rate state, reciprocal unit, fine and coarse wheels, releases
+     - rate SRAM, wheel slot SRAMs
+   * - ``vtr_tx_builder``
+     - choice of retransmission or primary data, segmentation, payload reads,
+       staging, header build, CRC-32 and UDP checksum, ACK frames, the
+       transmit stream
+     - staging, two 1R1W banks by beat parity
+   * - ``vtr_rx_parser``
+     - ingress buffer, IPv4 and IPv6 parsing, CRC and checksums, hash lookup,
+       source check, drop counting
+     - ingress buffer, hash table
+   * - ``vtr_placement``
+     - region table, key, bounds and rights checks, page walks with a
+       look-ahead port, translation cache, realigned writes, write fence,
+       transmit payload translation
+     - region SRAM, translation cache
+   * - ``vtr_gap_tracker``
+     - expected and highest PSN, missing ranges from the shared pool, window
+       and duplicate verdicts, SACK snapshot
+     - gap SRAM, 8 pool banks with free lists
+   * - ``vtr_ack_engine``
+     - receive side ACK requests and ACK contents; send side cumulative
+       advance, hole marking, retirement, ECN echo to CC, timer restarts
+     - pending ACK queue
+   * - ``vtr_rto_timer``
+     - two-level timer wheel, backoff, retry count
+     - timer SRAM, slot heads and tails
+   * - ``vtr_cc``
+     - multiplicative decrease on ECN echo, additive increase sweep
+     - CC SRAM
+   * - ``vtr_completion``
+     - CQEs in order, CQ moderation and arming, interrupt messages, events
+     - CQ SRAM, vector table
+   * - ``vtr_host_port``
+     - AXI4 master, read tag pool with reserves, R routing, write
+       arbitration, B routing
+     - tag table
+
+The library (``rtl/lib``) holds the FIFO, skid buffer, round-robin arbiter,
+the one-port and 1R1W RAM wrappers and the two-stage 512-bit CRC-32.
+
+Receive pipeline
+----------------
+
+1. **Ingress.** Whole frames are written to the 32 KiB ingress buffer. The
+   header of each frame is also passed at once to placement's walker through
+   a look-ahead port, so a translation miss is walked while the frame is
+   still arriving. A frame that finds no room is dropped whole.
+2. **Parse and CRC.** The parser checks the Ethernet, IP and UDP headers,
+   the checksums and the CRC trailer. A packet is never placed before its
+   CRC passes, because a flipped header bit could otherwise send payload into
+   a buffer of another message. This is the one store-and-forward point.
+3. **Lookup.** A 4-way hash table maps the destination connection number to
+   the local index, and the source address is checked against the
+   configuration snapshot. The generation read here travels with the packet.
+4. **Gap read and admission.** The gap tracker reads the connection's gap
+   word and its ranges (one access per pool bank) and gives a verdict. Beside
+   it, admission checks the receive descriptor, the region, the SEND length
+   and a free responder slot. A duplicate requests an ACK and stops here.
+5. **Commit.** Only a packet that is both accepted and admitted changes the
+   gap state. The packet takes with it a snapshot of the new expected PSN and
+   the 64-bit bitmap from the same read.
+6. **Placement.** Placement translates through the cache, splits at page and
+   4 KiB boundaries and issues realigned writes in packet order on one write
+   ID, so B responses return in order.
+7. **Write fence.** Every admitted packet enters a FIFO in admission order
+   with its connection, PSN, flags and snapshot, and leaves when the B
+   responses of its writes and of all earlier packets are back. Packets with
+   no writes pass in order too.
+8. **Responder update.** The packet leaving the fence locks the responder
+   record, writes its snapshot as the placed PSN and bitmap, and acts on the
+   PSNs the placed PSN passes: receive completions, completion of the oldest
+   read, queuing of read response work.
+9. **Completions and ACKs.** Completions go to the completion unit, retire
+   requests and ECN marks to the ACK engine, ACK requests to the ACK engine,
+   which builds each ACK from the newest responder record.
+
+The snapshot rule is what keeps ACKs honest. The snapshot taken after packet
+``p`` covers exactly the packets admitted up to ``p``, and all of them have
+left the fence when ``p`` does, so the placed view never claims a PSN whose
+bytes are not in host memory.
+
+Transmit pipeline
+-----------------
+
+1. **Wake-up.** A doorbell, an admitted READ_REQUEST reaching the placed
+   PSN, a marked hole, a reopened window, an RNR wait ending or a timeout
+   sends a wake-up to the pacer.
+2. **Schedule.** The pacer keeps each connection idle, scheduled or in
+   service. A wake-up of an idle connection inserts it at the later of now
+   and its next departure. A wake-up during service sets a pending bit.
+3. **Release.** A fine slot's list is read one slot before it opens and its
+   entries are released at their exact cycles, or in the next free cycle
+   when several fall due together.
+4. **Build.** The builder picks a retransmission or the next primary packet
+   by the connection's mode, locks the requester record, segments, checks
+   and translates the local buffer, allocates staging for the whole packet
+   and issues payload reads of at most 256 bytes, one tag each. A tag is
+   freed at its last R beat.
+5. **Checksum pass.** When a packet's data is all staged, an in-order pass
+   computes the CRC-32 and, on IPv6, the UDP checksum that covers the CRC.
+6. **Send pass.** The frame streams out without gaps. The two staging banks
+   by beat parity let both passes read a beat every cycle.
+7. **Report.** The builder returns the frame bytes and whether work remains,
+   and the pacer computes the next departure and reinserts or idles the
+   connection.
+
+ACK frames from the ACK engine go between data frames, at most four in a
+row while data waits.
+
+Pacing arithmetic
+-----------------
+
+Rates are held as 8.24 fixed-point bytes per cycle. A pipelined reciprocal
+unit (table seed and Newton-Raphson, no divide operator) turns the effective
+peak and average, the smaller of the programmed rate and the CC rate, into
+cycles per byte whenever either changes. Departure times are 40.8 fixed-point
+cycle counts. Each departure is computed from the ideal schedule, never from
+an actual release, and a release more than 16 cycles late shifts the whole
+schedule by the excess, so catching up can never exceed the peak.
+
+The fine wheel has 4,096 slots of 8 cycles (98.3 us) and the coarse wheel
+4,096 slots of 2^15 cycles (403 ms). A coarse slot is moved into the fine
+wheel ahead of time, and an entry only enters a fine slot that the pointer
+has passed in the current turn, so entries never alias. Slots are linked
+lists with head and tail, so an insert or a splice is one access.
+
+Send side reliability
+---------------------
+
+Every transmitted message takes the connection's next transmit message
+sequence. The message-start bitmap, aligned to the oldest unacknowledged
+PSN, gives a PSN's message by a population count, and the descriptor store
+finds the descriptor by a set-associative lookup on connection and sequence.
+A retransmission re-reads its payload from host memory at ``index x MTU``,
+so there is no retransmit buffer.
+
+The timer wheel has 2,048 near slots of one tick and 1,024 far slots of
+1,024 ticks. Slot lists are doubly linked, so a restart unlinks the entry
+and inserts it at its new deadline at once. A far slot is cascaded at least
+1,024 ticks before it opens, so every entry of a near slot is due, and the
+slot is spliced onto the expiry queue at its tick in one access. That splice
+is the firing. Each arming carries a count, so an expiry of a replaced
+arming is dropped.
+
+State ownership
+---------------
+
+Every field has one writer. The context store serializes the two records
+that several units update, and each unit keeps its own RAMs for the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - State
+     - Written by
+     - Kept in
+   * - Configuration: addresses, ports, remote connection, MTU, queues, CQs,
+       domain, mode, generation, state
+     - commands
+     - context store, configuration SRAM
+   * - Requester record: next and oldest unacknowledged PSN, message-start,
+       hole and retransmitted bitmaps, cursor, sequences, retry count, RNR wait
+     - builder and ACK engine, locked
+     - context store
+   * - Responder record: placed PSN and bitmap, message-end and read-request
+       bitmaps, receive sequence, reads done, ECN seen, coalescing count,
+       pending NAK
+     - fence exit and ACK engine, locked
+     - context store
+   * - Expected PSN, highest PSN, range pointers
+     - gap tracker
+     - gap SRAM and pool
+   * - Rates, reciprocals, burst state, next departure, wheel links
+     - pacer (rates from commands, caps from CC)
+     - pacer
+   * - CC rate and its timestamps
+     - CC
+     - CC SRAM
+   * - Deadline, RTO, backoff, links, arming count
+     - timers
+     - timer SRAM
+   * - Ring indices, credit, descriptors, read work
+     - work-queue fetch
+     - work-queue fetch
+   * - Regions, translations
+     - commands, walker
+     - placement
+   * - CQ indices, arming, moderation, vectors
+     - completion unit, commands
+     - completion unit
+
+A locked record is written back within 16 cycles, and no client waits on
+anything outside the store while holding a lock. A second lock of the same
+record waits and is answered with the written-back value, forwarded without
+a second SRAM read.
+
+RAMs
+----
+
+RAMs sit behind ``vtr_ram_1p`` and ``vtr_ram_1r1w``. An array over 4,096
+bits maps to the ASAP7 macros, with the tiling that gives the smallest
+footprint. The table is our estimate for the default build. The unit notes
+give the final widths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 14 34
+
+   * - RAM
+     - Depth x width
+     - Kind
+     - Macros
+   * - Context configuration
+     - 4,096 x 512
+     - 1P
+     - 32 ``fakeram7_256x256``
+   * - Context requester
+     - 4,096 x 448
+     - 1P
+     - 24 ``fakeram7_2048x39``
+   * - Context responder
+     - 4,096 x 320
+     - 1P
+     - 18 ``fakeram7_2048x39``
+   * - Gap word
+     - 4,096 x 128
+     - 1P
+     - 8 ``fakeram7_2048x39``
+   * - Gap pool (8 banks)
+     - 512 x 48 each
+     - 1P
+     - 32 ``fakeram7_128x64``
+   * - Hash table
+     - 1,024 x 148
+     - 1P
+     - 20 ``fakeram7_256x32``
+   * - Pacer rate state
+     - 4,096 x 320
+     - 1P
+     - 18 ``fakeram7_2048x39``
+   * - Pacer fine and coarse slots
+     - 4,096 x 25 each
+     - 1P
+     - 4 ``fakeram7_2048x39``
+   * - Timer entries
+     - 4,096 x 80
+     - 1P
+     - 6 ``fakeram7_2048x39``
+   * - Timer near and far slots
+     - 2,048 x 25, 1,024 x 25
+     - 1P
+     - 1 ``fakeram7_2048x39``, 4 ``fakeram7_256x32``
+   * - CC state
+     - 4,096 x 48
+     - 1P
+     - 4 ``fakeram7_2048x39``
+   * - Queue state
+     - 4,096 x 96
+     - 1P
+     - 6 ``fakeram7_2048x39``
+   * - Send descriptor store
+     - 2,048 x 320
+     - 1P
+     - 9 ``fakeram7_2048x39``
+   * - Read work items
+     - 1,024 x 288
+     - 1P
+     - 36 ``fakeram7_256x32``
+   * - Receive descriptor cache
+     - 1,024 x 224
+     - 1P
+     - 4 ``fakeram7_256x256``
+   * - Region table
+     - 1,024 x 256
+     - 1P
+     - 4 ``fakeram7_256x256``
+   * - Translation cache
+     - 256 x 128
+     - 1P
+     - 4 ``fakeram7_128x64``
+   * - Staging (2 banks)
+     - 384 x 512 each
+     - 1R1W
+     - 48 ``fakeregfile_128x64``
+   * - Ingress buffer
+     - 512 x 512
+     - 1R1W
+     - 32 ``fakeregfile_128x64``
+   * - CQ state
+     - 1,024 x 192
+     - 1P
+     - 24 ``fakeram7_128x64``
+   * - Vector table
+     - 64 x 98
+     - 1P
+     - 4 ``fakeram7_64x25``
+   * - Read tag table
+     - 128 x 64
+     - 1P
+     - 1 ``fakeram7_128x64``
+
+That is about 343 macros and 1,280 bits of context per connection. The
+layout runs at 256 connections, where the per-connection RAMs shrink by 16.
+
+Budgets
+-------
+
+We recomputed every budget from the requirements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Item
+     - Figure
+   * - Logic per stage
+     - One 32-bit add and a mux (about 1.1 ns at the slow corner) or one
+       16x16 multiply (about 1.5 ns) in the 3.0 ns cycle. Wider multiplies
+       take two stages.
+   * - Stream capacity
+     - 64 bytes a cycle is 170.7 Gb/s, so 100 Gb/s of frames uses 59% of it.
+   * - Transmit
+     - A 4 KiB packet is a 4,190-byte frame on IPv4 and 4,210 on IPv6, 66
+       beats either way. 100 Gb/s of payload is one packet per 109.2 cycles.
+   * - Staging reads
+     - The checksum pass and the send pass each read 66 beats per 109
+       cycles, 132 reads in all, which one read port cannot give. Two banks
+       by beat parity give each pass a beat every cycle.
+   * - Receive
+     - A 64-byte payload packet is a 158-byte frame (178 on IPv6), 3 beats.
+       One every 6 cycles is 55.5 million packets a second, so every
+       per-packet RAM port and read-modify-write loop has 6 cycles.
+   * - Gap tracker
+     - One gap-word read and write and at most one read and one write per
+       pool bank per packet, two accesses per 6 cycles on one-port RAMs.
+   * - Host reads
+     - 12.5 GB/s at 1 us is 12,500 bytes in flight, 49 tags of 256 bytes.
+       128 tags (four held back) cover 124 x 256 bytes, 2.5 us of latency.
+       At 32 tags the payload tags cover 7 KiB, so the full rate holds only
+       up to 0.57 us of host latency.
+   * - Host writes
+     - A 4 KiB packet at an unaligned address is 65 write beats per 109
+       cycles, 60% of the write channel, plus CQEs.
+   * - Staging space
+     - 12.5 GB/s for 2.6 us of host latency is 32.5 KB, plus one frame in
+       each pass, about 41 KB against 48 KiB.
+   * - Ingress
+     - 32 KiB holds seven 4 KiB frames, 1.5 us at the full stream rate.
+       With eight walks outstanding and the next page prefetched, 4 KiB
+       packets at 100 Gb/s need about three new pages a microsecond. Small
+       packets at one per 6 cycles are sustained only while they hit in the
+       translation cache.
+   * - Pacing
+     - At 90% of line rate, 158-byte frames come due one every 4.7 cycles
+       and 4 KiB frames one every 124. The pacer releases at most one a
+       cycle, and the 16-cycle tolerance absorbs collisions within a slot.
+   * - Slowest rate
+     - A 4,210-byte frame at 10 Mb/s is 1.12 million cycles (3.4 ms). A
+       burst gap is bounded at 2^27 cycles, the coarse wheel's span.
+   * - Timers
+     - A tick is 333 cycles. The far wheel spans 1,048,576 ticks, more than
+       the largest RTO of 1,001,001. A full slot of 4,096 entries is spliced
+       in one access and handled at one entry a cycle, 12.3 ticks.
+   * - Context
+     - 512 + 448 + 320 bits per connection, 5 Mbit at 4,096 connections.
+
+The 100 Gb/s payload target exceeds what a 100 GbE line carries once
+preamble, FCS and gap are counted (about 97 Gb/s at 4 KiB). The link model
+runs at the stream's rate, so the target is measured at the streams.
+
+Unit notes
+----------
+
+.. toctree::
+   :maxdepth: 1
+   :glob:
+
+   arch/*
