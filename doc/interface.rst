@@ -512,7 +512,7 @@ Offset     Counter               Counts
 ``0x2168`` ``NAK_RX_RNR``        NAKs received, by syndrome
 ``0x2170`` ``NAK_RX_ACCESS``
 ``0x2178`` ``NAK_RX_INVALID``
-``0x2180`` ``ECN_CE_RX``         data frames received with CE
+``0x2180`` ``ECN_CE_RX``         admitted data frames with CE
 ``0x2188`` ``ECN_ECHO_RX``       ACKs received with ``ECN_ECHO``
 ``0x2190`` ``CC_DECREASES``      rate decreases applied
 ``0x2198`` ``HOST_ERRORS``       SLVERR or DECERR responses on ``m_axi``
@@ -705,8 +705,8 @@ RES3     23:0    expected PSN (receive side, admission view)
 RES4     23:0    placed PSN (receive side)
 RES5     3:0     retries since the cumulative PSN last advanced
 RES6     19:0    current RTO in ticks
-RES7     15:0    send queue consumer index
-RES7     31:16   receive queue consumer index
+RES7     15:0    send queue consumer index (descriptors completed)
+RES7     31:16   receive queue consumer index (descriptors completed)
 ======== ======= ===================================================
 
 Errors: ``NOT_FOUND`` when the connection is free.
@@ -791,8 +791,11 @@ entry size`` and the ring is full when producer minus consumer is 2^n.
   from the previous producer index up to the new one are posted. The block
   reads them in order, holding at most ``DESC_CREDIT`` bits 6:0 of them per
   connection.
-- ``RQ_DOORBELL`` gives the new producer index of a receive queue. A SEND
-  whose receive sequence lies below it finds its descriptor posted.
+- ``RQ_DOORBELL`` gives the new producer index of a receive queue. The
+  descriptor of a SEND with message id ``m`` is posted when ``(m - R) mod
+  2^16`` is below ``(producer - R) mod 2^16``, where ``R`` is the next
+  receive sequence to complete. The block keeps up to ``DESC_CREDIT`` bits
+  21:16 posted receive descriptors cached per connection, fetched ahead.
 - ``CQ_DOORBELL`` gives the new consumer index of a CQ, and with bit 20 set
   also arms it.
 
@@ -802,10 +805,13 @@ Doorbell rules:
   connection is doing, and a later doorbell supersedes an earlier one that
   has not been acted on.
 - A doorbell that names an index at or beyond ``CONN_COUNT``, a free
-  connection or a CQ that does not exist, or that moves the producer index
-  back or past a full ring, is ignored and counted in ``DOORBELL_ERRORS``. A
-  CQ doorbell whose consumer index passes the producer index is ignored and
-  counted the same way.
+  connection or a CQ that does not exist is ignored and counted in
+  ``DOORBELL_ERRORS``.
+- A producer index ``q`` replacing ``p`` on a ring whose block-side consumer
+  index is ``c`` is taken only when ``(p - c) <= (q - c) <= 2^n``, all
+  modulo 2^16. A CQ consumer index ``q`` replacing ``c`` with producer index
+  ``p`` is taken only when ``(q - c) <= (p - c)``. Any other doorbell is
+  ignored and counted the same way.
 - Send and receive descriptors posted to a connection in error complete with
   ``FLUSHED``.
 - During initialization a doorbell answers SLVERR and is dropped.
@@ -1058,7 +1064,10 @@ dropped and counted once, under the lowest-numbered cause that applies.
 4. Frame length against the IP length, payload length by opcode (16 for a
    READ_REQUEST, zero for an ACK), CRC trailer, opcode.
 5. Hash lookup of the destination connection, then the source IP and IP
-   version against the connection, then its state and ``ENABLE``.
+   version against the connection, then its state and ``ENABLE``. The hash
+   table has ``CONN_COUNT / 4`` buckets of four entries, and a number's
+   bucket is the number modulo ``CONN_COUNT / 4``. Software that puts the
+   connection index in the low bits of its numbers never fills a bucket.
 6. For an ACK: a cumulative PSN beyond the next PSN to send is a ``WINDOW``
    drop, and one below the oldest unacknowledged PSN is a ``DUPLICATE`` drop.
 7. For data: the PSN window and duplicates (see `Receive side`_), the gap
@@ -1069,9 +1078,12 @@ Admission refuses a packet with a NAK.
 - ``INVALID``: the payload is longer than the MTU, a packet other than the
   last is shorter than the MTU, the offset is not a multiple of the MTU,
   offset plus payload passes the message length, FIRST or LAST disagrees with
-  the offset, or a READ_RESPONSE is not for an outstanding read.
-- ``RNR``: a SEND whose receive descriptor is not posted, or a READ_REQUEST
-  when no responder slot is free.
+  the offset, a READ_REQUEST asks for 2^31 bytes or more, or a READ_RESPONSE
+  carries a read sequence that is not outstanding.
+- ``RNR``: a SEND whose receive descriptor is not posted or not yet cached,
+  or a READ_REQUEST when no responder slot is free. Whether a posted
+  descriptor is cached yet depends on timing, so the model allows an RNR NAK
+  there and checks that the SEND completes after its retry.
 - ``ACCESS``: a WRITE, READ_REQUEST or READ_RESPONSE that fails its region
   check, or a SEND whose message length exceeds its receive buffer or whose
   buffer fails its check.
@@ -1149,8 +1161,9 @@ READ_RESPONSE messages and send queue messages of one connection are
 interleaved by message, in an order that is free.
 
 An ACK or NAK with cumulative PSN ``C`` where ``U < C <= N`` moves ``U`` to
-``C``. The SACK bitmap marks PSNs as selectively acknowledged, and the
-highest such PSN is ``H``. A PSN ``p`` in ``[U, N)`` becomes a hole when it
+``C``, and one with ``C`` equal to ``U`` changes only the SACK state. The
+SACK bitmap marks PSNs as selectively acknowledged (bits naming PSNs at or
+beyond ``N`` are ignored), and the highest such PSN is ``H``. A PSN ``p`` in ``[U, N)`` becomes a hole when it
 is not selectively acknowledged, ``p + 3 <= H`` (a reordering allowance of
 three), and it has not been retransmitted since the last timeout. A hole is
 sent again with its original offset, re-reading its data from host memory.
@@ -1168,26 +1181,33 @@ Timers and retries
 ~~~~~~~~~~~~~~~~~~
 
 The retransmission timer of a connection is armed while ``[U, N)`` is not
-empty and is restarted whenever ``U`` advances. It fires at the tick of its
-deadline or the one after, never earlier, and exactly once per arming. On
-expiry the sender marks ``U`` as a hole, forgets which PSNs it has
-retransmitted, doubles the RTO up to 1,001,001 ticks and counts a retry. When
-the retries exceed ``RETRY_LIMIT`` the connection enters error with
-``RETRY_EXCEEDED``. The RTO and the retry count return to their programmed
-values whenever ``U`` advances.
+empty or a READ is waiting for its response, and is restarted whenever ``U``
+advances or a READ_RESPONSE packet of the connection is applied. It fires at
+the tick of its deadline or the one after, never earlier, and exactly once
+per arming. On expiry the sender marks ``U`` as a hole (when ``[U, N)`` is
+not empty), forgets which PSNs it has retransmitted, doubles the RTO up to
+1,001,001 ticks and counts a retry. An expiry that finds the retry count
+already at ``RETRY_LIMIT`` moves the connection to error with
+``RETRY_EXCEEDED`` instead, so a limit of 0 allows no retry. The RTO and the
+retry count return to their programmed values whenever ``U`` advances.
+Keeping the timer armed for a READ means that a READ whose responder has
+failed still ends, in error.
 
 An RNR NAK for PSN ``p`` stops new packets for ``RNR_DELAY`` ticks. Then
 every PSN in ``[p, N)`` that is not selectively acknowledged is sent again.
 An RNR NAK does not count as a retry, and the timer is stopped during the
-wait. An access NAK completes the descriptor holding ``p`` with
-``REMOTE_ACCESS`` and an invalid NAK with ``REMOTE_INVALID``, and both move
-the connection to error.
+wait. An access NAK for ``p`` moves the connection to error with
+``REMOTE_ACCESS`` and an invalid NAK with ``REMOTE_INVALID``, after the
+NAK's cumulative PSN is applied. The descriptor holding ``p`` takes the
+cause. A READ_RESPONSE has no descriptor, so only the error and its event
+follow.
 
 ECN and congestion control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A data frame received with CE marks the connection, and its next ACK carries
-ECN_ECHO. On an ACK with ECN_ECHO the sender multiplies its CC rate by
+An admitted data frame received with CE sets the connection's ECN-seen bit
+when it leaves the write fence. The next ACK built for the connection carries
+ECN_ECHO and clears the bit. On an ACK with ECN_ECHO the sender multiplies its CC rate by
 ``CC_DECREASE / 65536``, at most once per ``CC_INTERVAL`` ticks, and never
 below 10 Mb/s. Every ``CC_SWEEP`` ticks each connection whose CC rate is
 below its peak gains ``CC_INCREASE``, up to the peak. The pacer uses the
@@ -1199,9 +1219,9 @@ Pacing
 
 Pacing counts frame bytes as they leave on ``m_axis_tx``, from the Ethernet
 header through the CRC trailer. Rates are bytes per cycle in 8.24 fixed
-point (100 Gb/s is 37.5 bytes per cycle). A release is the pacer letting
-one data packet of the connection go to the builder. Its departure is its
-release cycle.
+point (100 Gb/s is 37.5 bytes per cycle). A release is the pacer letting one data packet of the connection go to the
+builder, and it is the packet's departure. Retransmissions are paced like
+any data packet. ACK frames are not paced.
 
 The pacer computes an ideal departure for every packet from the ideal
 schedule, never from an earlier actual release, so neither rounding nor
@@ -1258,9 +1278,9 @@ Completions and interrupts
 - ``CQ_DOORBELL`` with bit 20 arms the CQ. An armed CQ sends its vector's
   interrupt message, and disarms, when the CQEs issued since the arm reach
   the moderation count, or when the moderation time has passed since the
-  first of them. If CQEs were already issued beyond the doorbell's consumer
-  index when it arms, the message is sent at once, so a wake-up is never
-  lost. The message is issued after the B responses of the CQEs it
+  first of them, counted in whole ticks. If CQEs were already issued beyond
+  the doorbell's consumer index when it arms, the message is sent at once,
+  so a wake-up is never lost. The message is issued after the B responses of the CQEs it
   announces.
 - The interrupt message uses the vector's address and data at the time the
   message is issued.
@@ -1315,10 +1335,13 @@ CQ overflow                                CQ enters error, CQEs for it are coun
 Bad command                                command status has the error, nothing changes
 ========================================== =======================================================
 
-A connection that enters error raises event type 1 with its cause. Its
-oldest outstanding send descriptor completes with the cause and every other
-outstanding or later-posted send or receive descriptor with ``FLUSHED``, all
-signaled or not. Packets for it are dropped as ``NOT_READY`` and no ACK is
+A connection that enters error raises event type 1 with its cause. The
+send descriptor the error belongs to, if there is one, completes with the
+cause: the one holding ``U`` for a timeout, the one holding the refused PSN
+for a NAK, the one being read for a local or host error on the transmit
+side. Every other outstanding or later-posted send or receive descriptor
+completes with ``FLUSHED``, signaled or not, and send CQEs keep posting
+order. Packets for it are dropped as ``NOT_READY`` and no ACK is
 sent. The connection stays in error until it is destroyed.
 
 Concurrent requests
