@@ -1109,6 +1109,9 @@ For a data packet with PSN ``p`` let ``d = (p - E) mod 2^24``.
 - ``d`` from 64 to 2^23 - 1: dropped as ``WINDOW``.
 - ``d`` of 2^23 or more: an old PSN, dropped as ``DUPLICATE``.
 
+This holds as long as the network delivers no data packet after its sender
+has moved 2^23 - 64 PSNs past it, about 150 ms at the highest packet rate.
+
 A duplicate requests an ACK and is never admitted, so a late duplicate of a
 completed SEND is never taken for a new message, even after its buffer was
 reposted. A packet whose admission would need a missing range beyond
