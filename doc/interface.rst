@@ -1166,10 +1166,11 @@ interleaved by message, in an order that is free.
 An ACK or NAK with cumulative PSN ``C`` where ``U < C <= N`` moves ``U`` to
 ``C``, and one with ``C`` equal to ``U`` changes only the SACK state. The
 SACK bitmap marks PSNs as selectively acknowledged (bits naming PSNs at or
-beyond ``N`` are ignored), and the highest such PSN is ``H``. A PSN ``p`` in ``[U, N)`` becomes a hole when it
-is not selectively acknowledged, ``p + 3 <= H`` (a reordering allowance of
-three), and it has not been retransmitted since the last timeout. A hole is
-sent again with its original offset, re-reading its data from host memory.
+beyond ``N`` are ignored), and the highest such PSN is ``H``. A PSN ``p`` in
+``[U, N)`` becomes a hole when it is not selectively acknowledged, ``p + 3
+<= H`` (a reordering allowance of three), and it has not been retransmitted
+since the last timeout. A hole is sent again with its original offset,
+re-reading its data from host memory.
 
 - Preempt mode: holes are sent before any new packet.
 - Wait mode: holes wait until the current primary message has sent its last
