@@ -1223,9 +1223,10 @@ Pacing
 
 Pacing counts frame bytes as they leave on ``m_axis_tx``, from the Ethernet
 header through the CRC trailer. Rates are bytes per cycle in 8.24 fixed
-point (100 Gb/s is 37.5 bytes per cycle). A release is the pacer letting one data packet of the connection go to the
-builder, and it is the packet's departure. Retransmissions are paced like
-any data packet. ACK frames are not paced.
+point (100 Gb/s is 37.5 bytes per cycle). A release is the pacer letting one
+data packet of the connection go to the builder, and it is the packet's
+departure. Retransmissions are paced like any data packet. ACK frames are
+not paced.
 
 The pacer computes an ideal departure for every packet from the ideal
 schedule, never from an earlier actual release, so neither rounding nor
