@@ -226,9 +226,13 @@ Port                     Dir Width Description
 - The MAC removes the FCS and flags a bad FCS or a PHY error with ``tuser`` on
   the last beat. ``tuser`` on other beats is ignored.
 - ``tvalid`` may drop between beats of a frame.
-- ``s_axis_rx_tready`` is low in reset and during initialization and high at
-  every other time. The block never stalls the MAC. A frame that finds no
-  room in the ingress buffer is dropped whole and counted (``OVERFLOW``).
+- ``s_axis_rx_tready`` is low in reset and during initialization. After
+  that it falls only when the ingress buffer has no room for the next beat,
+  and rises again as soon as placement frees a frame. Because the buffer
+  drains faster than the line fills it while translations hit, this happens
+  only behind a run of translation misses or host write backpressure. The
+  MAC side must hold the frame while ``tready`` is low (there are no pause
+  frames, so a MAC without its own FIFO drops it there).
 - A malformed stream is handled frame by frame, and every frame ends at the
   beat with ``tlast``:
 
@@ -236,7 +240,8 @@ Port                     Dir Width Description
     whose ``tkeep`` is zero or not contiguous from byte 0, drops the frame
     (``LENGTH``);
   - a frame longer than the ingress limit of 4,224 bytes (66 beats) is
-    dropped (``LENGTH``), and its beats past the limit are taken and discarded;
+    dropped (``OVERFLOW``), and its beats past the limit are taken and
+    discarded;
   - a frame shorter than its headers and trailer, or whose length disagrees
     with the IP and UDP length fields, is dropped (``LENGTH``).
 
@@ -490,7 +495,7 @@ Code Cause             Offset     Frame dropped because
 17   ``RNR``           ``0x2088`` no receive descriptor or no responder slot (RNR NAK sent)
 18   ``ACCESS``        ``0x2090`` region or SEND length fault (access NAK sent)
 19   ``INVALID``       ``0x2098`` header fields inconsistent for the opcode (invalid NAK sent)
-20   ``OVERFLOW``      ``0x20A0`` no room in the ingress buffer
+20   ``OVERFLOW``      ``0x20A0`` frame longer than the ingress limit
 ==== ================= ========== ============================================
 
 ========== ===================== ==============================================
