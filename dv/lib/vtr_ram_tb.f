@@ -1,0 +1,4 @@
+-f rtl/lib/lib.f
+-f dv/lib/sva.f
+dv/lib/vtr_ram_tb_lanes.sv
+dv/lib/vtr_ram_tb.sv

@@ -1,0 +1,5 @@
+rtl/lib/vtr_fifo.v
+rtl/lib/vtr_skid.v
+rtl/lib/vtr_rr_arb.v
+rtl/lib/vtr_ram_1p.v
+rtl/lib/vtr_ram_1r1w.v
