@@ -1,0 +1,558 @@
+// Receive gap tracker: expected PSN, missing ranges and PSN verdicts per connection.
+`include "vtr_defs.vh"
+
+module vtr_gap_tracker #(
+    parameter CONN_COUNT = `VTR_CONN_MAX,        // power of two, 16 or more
+    parameter GAP_RANGES = `VTR_GAP_RANGES_MAX,  // 2 to 8
+    parameter PSN_W      = `VTR_PSN_W,
+    parameter WINDOW     = `VTR_WINDOW,          // power of two
+    parameter TAG_W      = 8,
+    parameter CONN_W     = $clog2(CONN_COUNT)    // derived
+) (
+    input  wire clk,
+    input  wire rst,
+    output wire init_done,
+
+    input  wire              s_lookup_valid,
+    output wire              s_lookup_ready,
+    input  wire [CONN_W-1:0] s_lookup_conn,
+    input  wire [ PSN_W-1:0] s_lookup_psn,
+    input  wire [ TAG_W-1:0] s_lookup_tag,
+
+    output wire                      m_verdict_valid,
+    input  wire                      m_verdict_ready,
+    output wire [        CONN_W-1:0] m_verdict_conn,
+    output wire [         PSN_W-1:0] m_verdict_psn,
+    output wire [         TAG_W-1:0] m_verdict_tag,
+    output wire [`VTR_VERDICT_W-1:0] m_verdict_code,
+    output wire [         PSN_W-1:0] m_verdict_expected,
+    output wire [        WINDOW-1:0] m_verdict_bitmap,
+    output wire                      m_verdict_gap_opened,
+    output wire                      m_verdict_gap_closed,
+
+    input  wire s_decide_valid,
+    output wire s_decide_ready,
+    input  wire s_decide_commit,
+
+    input  wire              s_cmd_valid,
+    output wire              s_cmd_ready,
+    input  wire              s_cmd_destroy,
+    input  wire [CONN_W-1:0] s_cmd_conn,
+    input  wire [ PSN_W-1:0] s_cmd_psn
+);
+
+  // SIZES
+  localparam BANKS = `VTR_GAP_BANKS;
+  localparam BANK_W = $clog2(BANKS);
+  localparam BANK_DEPTH = CONN_COUNT / BANKS;
+  localparam IDX_W = $clog2(BANK_DEPTH);
+  localparam OFS_W = $clog2(WINDOW);
+  localparam TOP_W = OFS_W + 1;
+  localparam ENTRY_W = 2 * OFS_W;
+  localparam SLOT_W = 1 + IDX_W;
+  localparam GAP_W = PSN_W + TOP_W + GAP_RANGES * SLOT_W;
+  localparam COUNT_W = $clog2(BANK_DEPTH + 1);
+  localparam [CONN_W-1:0] LAST_CONN = {CONN_W{1'b1}};
+
+  // RESET AND SWEEP
+  reg               init_done_reg;
+  reg  [CONN_W-1:0] sweep_index_reg;
+  wire              sweep_push;
+  wire              sweep_step;
+  wire [ BANKS-1:0] fifo_s_ready;
+
+  assign init_done  = init_done_reg;
+  assign sweep_push = !init_done_reg && (sweep_index_reg[CONN_W-1:IDX_W] == {BANK_W{1'b0}});
+  assign sweep_step = !init_done_reg && (!sweep_push || (&fifo_s_ready));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      init_done_reg   <= 1'b0;
+      sweep_index_reg <= {CONN_W{1'b0}};
+    end else if (sweep_step) begin
+      sweep_index_reg <= sweep_index_reg + 1'b1;
+      if (sweep_index_reg == LAST_CONN) begin
+        init_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  // PIPELINE REGISTERS
+  // Front: f1 waits on the gap word, f2 on the range entries, h holds the
+  // assembled view until the update loop is free.
+  reg                           f1_valid_reg;
+  reg  [            CONN_W-1:0] f1_conn_reg;
+  reg  [             PSN_W-1:0] f1_psn_reg;
+  reg  [             TAG_W-1:0] f1_tag_reg;
+  reg                           f1_held_reg;
+  reg  [             GAP_W-1:0] f1_word_reg;
+  reg                           f2_valid_reg;
+  reg  [            CONN_W-1:0] f2_conn_reg;
+  reg  [             PSN_W-1:0] f2_psn_reg;
+  reg  [             TAG_W-1:0] f2_tag_reg;
+  reg  [             GAP_W-1:0] f2_word_reg;
+  reg                           h_valid_reg;
+  reg  [            CONN_W-1:0] h_conn_reg;
+  reg  [             PSN_W-1:0] h_psn_reg;
+  reg  [             TAG_W-1:0] h_tag_reg;
+  reg  [             GAP_W-1:0] h_word_reg;
+  reg  [GAP_RANGES*ENTRY_W-1:0] h_entry_reg;
+
+  // Update loop: r1, r2, then the verdict register, then the wait for the
+  // admission decision.
+  reg                           r1_valid_reg;
+  reg                           r2_valid_reg;
+  reg                           out_valid_reg;
+  reg                           wait_reg;
+
+  // Forwarded view of the last committed connection
+  reg                           fwd_valid_reg;
+  reg  [            CONN_W-1:0] fwd_conn_reg;
+  reg  [             GAP_W-1:0] fwd_word_reg;
+  reg  [GAP_RANGES*ENTRY_W-1:0] fwd_entry_reg;
+
+  // Write stage
+  reg                           w_valid_reg;
+  reg  [            CONN_W-1:0] w_conn_reg;
+  reg  [             GAP_W-1:0] w_word_reg;
+  reg  [             BANKS-1:0] w_bank_we_reg;
+  reg  [       BANKS*IDX_W-1:0] w_bank_addr_reg;
+  reg  [     BANKS*ENTRY_W-1:0] w_bank_data_reg;
+
+  // Commands
+  reg                           cmd_busy_reg;
+  reg                           cmd_destroy_reg;
+  reg  [            CONN_W-1:0] cmd_conn_reg;
+  reg  [             PSN_W-1:0] cmd_psn_reg;
+
+  wire                          loop_busy;
+  wire                          pipe_idle;
+  wire                          lookup_fire;
+  wire                          cmd_fire;
+  wire                          decide_fire;
+  wire                          h_take;
+
+  assign loop_busy = r1_valid_reg || r2_valid_reg || out_valid_reg || wait_reg;
+  assign pipe_idle = !f1_valid_reg && !f2_valid_reg && !h_valid_reg && !loop_busy && !w_valid_reg;
+  assign h_take = h_valid_reg && !loop_busy;
+
+  // A lookup enters only with the front empty, so at most one commit (from
+  // the packet in the loop) can land while its view is in flight, and the
+  // forwarded view then covers it. Commands win over lookups and run with
+  // the whole pipeline drained.
+  assign s_lookup_ready = init_done_reg && !s_cmd_valid && !cmd_busy_reg && !f1_valid_reg &&
+      !f2_valid_reg && !h_valid_reg && !w_valid_reg;
+  assign s_cmd_ready = init_done_reg && !cmd_busy_reg && pipe_idle;
+  assign s_decide_ready = out_valid_reg || wait_reg;
+
+  assign lookup_fire = s_lookup_valid && s_lookup_ready;
+  assign cmd_fire = s_cmd_valid && s_cmd_ready;
+  assign decide_fire = s_decide_valid && s_decide_ready;
+
+  // GAP WORD RAM
+  reg                          gap_en;
+  reg                          gap_we;
+  reg  [           CONN_W-1:0] gap_addr;
+  reg  [            GAP_W-1:0] gap_wdata;
+  wire [            GAP_W-1:0] gap_rdata;
+  wire [            GAP_W-1:0] cmd_word;
+  wire [GAP_RANGES*SLOT_W-1:0] no_slots = {GAP_RANGES * SLOT_W{1'b0}};
+
+  assign cmd_word = cmd_destroy_reg ? {GAP_W{1'b0}} : {no_slots, {TOP_W{1'b0}}, cmd_psn_reg};
+
+  always @* begin
+    gap_en    = 1'b0;
+    gap_we    = 1'b0;
+    gap_addr  = s_lookup_conn;
+    gap_wdata = w_word_reg;
+    if (!init_done_reg) begin
+      gap_en    = 1'b1;
+      gap_we    = 1'b1;
+      gap_addr  = sweep_index_reg;
+      gap_wdata = {GAP_W{1'b0}};
+    end else if (cmd_busy_reg) begin
+      gap_en    = 1'b1;
+      gap_we    = 1'b1;
+      gap_addr  = cmd_conn_reg;
+      gap_wdata = cmd_word;
+    end else if (w_valid_reg) begin
+      gap_en   = 1'b1;
+      gap_we   = 1'b1;
+      gap_addr = w_conn_reg;
+    end else if (cmd_fire) begin
+      gap_en   = 1'b1;
+      gap_addr = s_cmd_conn;
+    end else if (lookup_fire) begin
+      gap_en = 1'b1;
+    end
+  end
+
+  vtr_ram_1p #(
+      .DEPTH(CONN_COUNT),
+      .WIDTH(GAP_W)
+  ) u_gap_ram (
+      .clk  (clk),
+      .en   (gap_en),
+      .we   (gap_we),
+      .addr (gap_addr),
+      .wdata(gap_wdata),
+      .rdata(gap_rdata)
+  );
+
+  // FRONT STAGE 1
+  // The gap word is kept in f1_word_reg if a commit write takes the bank
+  // ports in this cycle, and the entry reads go out one cycle later.
+  wire [       GAP_W-1:0] f1_word;
+  wire                    f1_issue;
+  wire [       BANKS-1:0] bank_read_en;
+  wire [ BANKS*IDX_W-1:0] bank_read_addr;
+
+  wire [BANKS*SLOT_W-1:0] f1_slots;
+  wire [BANKS*SLOT_W-1:0] cmd_slots;
+
+  assign f1_word  = f1_held_reg ? f1_word_reg : gap_rdata;
+  assign f1_issue = f1_valid_reg && !w_valid_reg;
+
+  // Slot fields padded to one per bank, so a slot number past GAP_RANGES
+  // reads as an empty slot.
+  generate
+    if (GAP_RANGES < BANKS) begin : g_pad
+      assign f1_slots  = {{(BANKS - GAP_RANGES) * SLOT_W{1'b0}}, f1_word[GAP_W-1:PSN_W+TOP_W]};
+      assign cmd_slots = {{(BANKS - GAP_RANGES) * SLOT_W{1'b0}}, gap_rdata[GAP_W-1:PSN_W+TOP_W]};
+    end else begin : g_full
+      assign f1_slots  = f1_word[GAP_W-1:PSN_W+TOP_W];
+      assign cmd_slots = gap_rdata[GAP_W-1:PSN_W+TOP_W];
+    end
+  endgenerate
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_read
+      wire [BANK_W-1:0] slot_of_bank = bank[BANK_W-1:0] - f1_conn_reg[BANK_W-1:0];
+      wire [SLOT_W-1:0] slot_field = f1_slots[slot_of_bank*SLOT_W+:SLOT_W];
+
+      assign bank_read_en[bank] = f1_issue && slot_field[IDX_W];
+      assign bank_read_addr[bank*IDX_W+:IDX_W] = slot_field[IDX_W-1:0];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f1_valid_reg <= 1'b0;
+      f1_held_reg  <= 1'b0;
+      f2_valid_reg <= 1'b0;
+      h_valid_reg  <= 1'b0;
+    end else begin
+      if (lookup_fire) begin
+        f1_valid_reg <= 1'b1;
+        f1_held_reg  <= 1'b0;
+      end else if (f1_issue) begin
+        f1_valid_reg <= 1'b0;
+      end else if (f1_valid_reg) begin
+        f1_held_reg <= 1'b1;
+      end
+      f2_valid_reg <= f1_issue;
+      if (f2_valid_reg) begin
+        h_valid_reg <= 1'b1;
+      end else if (h_take) begin
+        h_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lookup_fire) begin
+      f1_conn_reg <= s_lookup_conn;
+      f1_psn_reg  <= s_lookup_psn;
+      f1_tag_reg  <= s_lookup_tag;
+    end
+    if (f1_valid_reg && !f1_held_reg) begin
+      f1_word_reg <= gap_rdata;
+    end
+    if (f1_issue) begin
+      f2_conn_reg <= f1_conn_reg;
+      f2_psn_reg  <= f1_psn_reg;
+      f2_tag_reg  <= f1_tag_reg;
+      f2_word_reg <= f1_word;
+    end
+  end
+
+  // RANGE POOL BANKS
+  wire [BANKS*ENTRY_W-1:0] bank_rdata;
+  wire [  BANKS*IDX_W-1:0] fifo_head;
+  wire [        BANKS-1:0] fifo_head_valid;
+  wire [BANKS*COUNT_W-1:0] fifo_count;
+  wire [        BANKS-1:0] bank_avail;
+  reg  [        BANKS-1:0] fifo_push;
+  reg  [  BANKS*IDX_W-1:0] fifo_push_data;
+  wire [        BANKS-1:0] fifo_pop;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      wire bank_we = w_valid_reg && w_bank_we_reg[bank];
+
+      vtr_ram_1p #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(ENTRY_W)
+      ) u_entry_ram (
+          .clk  (clk),
+          .en   (bank_we || bank_read_en[bank]),
+          .we   (bank_we),
+          .addr (bank_we ? w_bank_addr_reg[bank*IDX_W+:IDX_W] : bank_read_addr[bank*IDX_W+:IDX_W]),
+          .wdata(w_bank_data_reg[bank*ENTRY_W+:ENTRY_W]),
+          .rdata(bank_rdata[bank*ENTRY_W+:ENTRY_W])
+      );
+
+      vtr_fifo #(
+          .WIDTH(IDX_W),
+          .DEPTH(BANK_DEPTH)
+      ) u_free_list (
+          .clk        (clk),
+          .rst        (rst),
+          .s_valid    (fifo_push[bank]),
+          .s_ready    (fifo_s_ready[bank]),
+          .s_data     (fifo_push_data[bank*IDX_W+:IDX_W]),
+          .m_valid    (fifo_head_valid[bank]),
+          .m_ready    (fifo_pop[bank]),
+          .m_data     (fifo_head[bank*IDX_W+:IDX_W]),
+          .count      (fifo_count[bank*COUNT_W+:COUNT_W]),
+          .almost_full()
+      );
+
+      assign bank_avail[bank] = (fifo_count[bank*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}});
+    end
+  endgenerate
+
+  // FRONT STAGE 2
+  // Slot k of connection c sits in bank (k + c) mod 8.
+  reg     [GAP_RANGES*ENTRY_W-1:0] f2_entry;
+  integer                          slot_index;
+  reg     [            BANK_W-1:0] f2_bank;
+
+  always @* begin
+    f2_entry = {GAP_RANGES * ENTRY_W{1'b0}};
+    for (slot_index = 0; slot_index < GAP_RANGES; slot_index = slot_index + 1) begin
+      f2_bank = slot_index[BANK_W-1:0] + f2_conn_reg[BANK_W-1:0];
+      f2_entry[slot_index*ENTRY_W+:ENTRY_W] = bank_rdata[f2_bank*ENTRY_W+:ENTRY_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f2_valid_reg) begin
+      h_conn_reg  <= f2_conn_reg;
+      h_psn_reg   <= f2_psn_reg;
+      h_tag_reg   <= f2_tag_reg;
+      h_word_reg  <= f2_word_reg;
+      h_entry_reg <= f2_entry;
+    end
+  end
+
+  // UPDATE LOOP
+  wire                          use_fwd;
+  wire [             GAP_W-1:0] view_word;
+  wire [GAP_RANGES*ENTRY_W-1:0] view_entry;
+  wire                          out_accept;
+  wire                          commit;
+
+  wire [            CONN_W-1:0] out_conn;
+  wire [GAP_RANGES*ENTRY_W-1:0] out_entry;
+  wire [  GAP_RANGES*IDX_W-1:0] out_index;
+  wire [        GAP_RANGES-1:0] out_valid_slots;
+  wire [             TOP_W-1:0] out_top;
+  wire [        GAP_RANGES-1:0] out_alloc;
+  wire [        GAP_RANGES-1:0] out_free;
+  wire [        GAP_RANGES-1:0] out_write;
+
+  assign use_fwd    = fwd_valid_reg && (fwd_conn_reg == h_conn_reg);
+  assign view_word  = use_fwd ? fwd_word_reg : h_word_reg;
+  assign view_entry = use_fwd ? fwd_entry_reg : h_entry_reg;
+
+  vtr_gap_update #(
+      .CONN_W    (CONN_W),
+      .GAP_RANGES(GAP_RANGES),
+      .PSN_W     (PSN_W),
+      .WINDOW    (WINDOW),
+      .TAG_W     (TAG_W),
+      .IDX_W     (IDX_W)
+  ) u_update (
+      .clk         (clk),
+      .s_valid     (h_take),
+      .r1_valid    (r1_valid_reg),
+      .r2_valid    (r2_valid_reg),
+      .s_conn      (h_conn_reg),
+      .s_psn       (h_psn_reg),
+      .s_tag       (h_tag_reg),
+      .s_word      (view_word),
+      .s_entry     (view_entry),
+      .bank_avail  (bank_avail),
+      .m_conn      (out_conn),
+      .m_psn       (m_verdict_psn),
+      .m_tag       (m_verdict_tag),
+      .m_code      (m_verdict_code),
+      .m_expected  (m_verdict_expected),
+      .m_bitmap    (m_verdict_bitmap),
+      .m_gap_opened(m_verdict_gap_opened),
+      .m_gap_closed(m_verdict_gap_closed),
+      .m_top       (out_top),
+      .m_slot_valid(out_valid_slots),
+      .m_slot_index(out_index),
+      .m_slot_entry(out_entry),
+      .m_alloc     (out_alloc),
+      .m_free      (out_free),
+      .m_write     (out_write)
+  );
+
+  // Loop occupancy mirrors the update module's stages.
+  always @(posedge clk) begin
+    if (rst) begin
+      r1_valid_reg  <= 1'b0;
+      r2_valid_reg  <= 1'b0;
+      out_valid_reg <= 1'b0;
+      wait_reg      <= 1'b0;
+    end else begin
+      r1_valid_reg <= h_take;
+      r2_valid_reg <= r1_valid_reg;
+      if (r2_valid_reg) begin
+        out_valid_reg <= 1'b1;
+      end else if (out_valid_reg && (m_verdict_ready || decide_fire)) begin
+        out_valid_reg <= 1'b0;
+      end
+      if (decide_fire) begin
+        wait_reg <= 1'b0;
+      end else if (out_valid_reg && m_verdict_ready) begin
+        wait_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign m_verdict_valid = out_valid_reg;
+  assign m_verdict_conn  = out_conn;
+  assign out_accept      = (m_verdict_code == `VTR_VERDICT_ACCEPT);
+  assign commit          = decide_fire && s_decide_commit && out_accept;
+
+  // COMMIT
+  // The new range takes the head of its bank's free list in the decision
+  // cycle, and the forwarded view is loaded from the same values the write
+  // stage stores one cycle later.
+  reg     [GAP_RANGES*IDX_W-1:0] post_index;
+  reg     [           GAP_W-1:0] post_word;
+  reg     [           BANKS-1:0] commit_bank_we;
+  reg     [     BANKS*IDX_W-1:0] commit_bank_addr;
+  reg     [   BANKS*ENTRY_W-1:0] commit_bank_data;
+  reg     [           BANKS-1:0] alloc_bank;
+  reg     [           BANKS-1:0] free_bank;
+  reg     [     BANKS*IDX_W-1:0] free_data;
+  reg     [          BANK_W-1:0] commit_slot_bank;
+  integer                        commit_slot;
+
+  always @* begin
+    alloc_bank       = {BANKS{1'b0}};
+    free_bank        = {BANKS{1'b0}};
+    free_data        = {BANKS * IDX_W{1'b0}};
+    post_index       = out_index;
+    commit_bank_we   = {BANKS{1'b0}};
+    commit_bank_addr = {BANKS * IDX_W{1'b0}};
+    commit_bank_data = {BANKS * ENTRY_W{1'b0}};
+    for (commit_slot = 0; commit_slot < GAP_RANGES; commit_slot = commit_slot + 1) begin
+      commit_slot_bank = commit_slot[BANK_W-1:0] + out_conn[BANK_W-1:0];
+      if (out_alloc[commit_slot]) begin
+        alloc_bank[commit_slot_bank] = 1'b1;
+        post_index[commit_slot*IDX_W+:IDX_W] = fifo_head[commit_slot_bank*IDX_W+:IDX_W];
+      end
+      if (out_free[commit_slot]) begin
+        free_bank[commit_slot_bank] = 1'b1;
+        free_data[commit_slot_bank*IDX_W+:IDX_W] = out_index[commit_slot*IDX_W+:IDX_W];
+      end
+    end
+    for (commit_slot = 0; commit_slot < GAP_RANGES; commit_slot = commit_slot + 1) begin
+      commit_slot_bank = commit_slot[BANK_W-1:0] + out_conn[BANK_W-1:0];
+      if (out_write[commit_slot]) begin
+        commit_bank_we[commit_slot_bank] = 1'b1;
+        commit_bank_addr[commit_slot_bank*IDX_W+:IDX_W] = post_index[commit_slot*IDX_W+:IDX_W];
+        commit_bank_data[commit_slot_bank*ENTRY_W+:ENTRY_W] =
+            out_entry[commit_slot*ENTRY_W+:ENTRY_W];
+      end
+    end
+    post_word = {GAP_W{1'b0}};
+    post_word[PSN_W-1:0] = m_verdict_expected;
+    post_word[PSN_W+:TOP_W] = out_top;
+    for (commit_slot = 0; commit_slot < GAP_RANGES; commit_slot = commit_slot + 1) begin
+      post_word[PSN_W+TOP_W+commit_slot*SLOT_W+:SLOT_W] = {
+        out_valid_slots[commit_slot], post_index[commit_slot*IDX_W+:IDX_W]
+      };
+    end
+  end
+
+  assign fifo_pop = commit ? alloc_bank : {BANKS{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      w_valid_reg   <= 1'b0;
+      fwd_valid_reg <= 1'b0;
+    end else begin
+      w_valid_reg <= commit;
+      if (commit) begin
+        fwd_valid_reg <= 1'b1;
+      end else if (cmd_busy_reg) begin
+        fwd_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit) begin
+      w_conn_reg      <= out_conn;
+      w_word_reg      <= post_word;
+      w_bank_we_reg   <= commit_bank_we;
+      w_bank_addr_reg <= commit_bank_addr;
+      w_bank_data_reg <= commit_bank_data;
+      fwd_conn_reg    <= out_conn;
+      fwd_word_reg    <= post_word;
+      fwd_entry_reg   <= out_entry;
+    end
+  end
+
+  // COMMANDS
+  // Create and destroy both return every range the connection still holds,
+  // so a create over a live connection cannot leak pool entries.
+  always @(posedge clk) begin
+    if (rst) begin
+      cmd_busy_reg <= 1'b0;
+    end else begin
+      cmd_busy_reg <= cmd_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_fire) begin
+      cmd_destroy_reg <= s_cmd_destroy;
+      cmd_conn_reg    <= s_cmd_conn;
+      cmd_psn_reg     <= s_cmd_psn;
+    end
+  end
+
+  // FREE LIST PUSHES
+  integer              push_bank;
+  reg     [BANK_W-1:0] cmd_slot;
+  reg     [SLOT_W-1:0] cmd_field;
+
+  always @* begin
+    fifo_push      = {BANKS{1'b0}};
+    fifo_push_data = {BANKS * IDX_W{1'b0}};
+    for (push_bank = 0; push_bank < BANKS; push_bank = push_bank + 1) begin
+      cmd_slot  = push_bank[BANK_W-1:0] - cmd_conn_reg[BANK_W-1:0];
+      cmd_field = cmd_slots[cmd_slot*SLOT_W+:SLOT_W];
+      if (sweep_push) begin
+        fifo_push[push_bank] = &fifo_s_ready;
+        fifo_push_data[push_bank*IDX_W+:IDX_W] = sweep_index_reg[IDX_W-1:0];
+      end else if (cmd_busy_reg) begin
+        fifo_push[push_bank] = cmd_field[IDX_W];
+        fifo_push_data[push_bank*IDX_W+:IDX_W] = cmd_field[IDX_W-1:0];
+      end else begin
+        fifo_push[push_bank] = commit && free_bank[push_bank];
+        fifo_push_data[push_bank*IDX_W+:IDX_W] = free_data[push_bank*IDX_W+:IDX_W];
+      end
+    end
+  end
+
+endmodule
