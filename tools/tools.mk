@@ -1,0 +1,51 @@
+# EXECUTABLES
+SIM_EXE    ?= poppy
+SYNTH_EXE  ?= gatesyn
+ROUTER_EXE ?= laypnr
+EQUIV_EXE  ?= eqcheck
+
+# SIMULATION
+# The test runner calls this hook with tool-neutral options (see the hook itself).
+SIM_HOOK := tools/sim_run.sh
+
+# ELABORATION CHECK
+# The chip rules with --no-latches refuse latches, combinational loops, and
+# undriven or multiply driven nets. Without them the lint only parses.
+ELAB_CMD = $(SYNTH_EXE) --run-record $(ELAB_DIR)/record.json lint \
+	--top $(TOP) \
+	--rules chip \
+	--no-latches \
+	--no-async \
+	--rising-only \
+	--no-three-state \
+	--clock clk \
+	--reset rst \
+	-f $(RTL_FILELIST)
+
+# SYNTHESIS
+SYNTH_CMD = $(SYNTH_EXE) --run-record $(SYNTH_DIR)/record.json tools/synth.tcl \
+	-top $(TOP) \
+	-filelist $(RTL_FILELIST) \
+	-sdc $(SDC) \
+	-out $(SYNTH_DIR) \
+	-threads $(JOBS) \
+	-defines "$(SYNTH_DEFINES)" \
+	-params "$(SYNTH_PARAMS)" \
+	-libs "$(SYNTH_LIBS)" \
+	-macro_libs "$(SYNTH_MACRO_LIBS)" \
+	-dont_use "$(SYNTH_DONT_USE)"
+
+# LAYOUT
+# The router takes OpenROAD's command line, so the stock flow runs it as its OpenROAD.
+OPENROAD_EXE := $(shell command -v $(ROUTER_EXE))
+
+# EQUIVALENCE
+# Takes a job file written next to the netlist; exit 0 is the only pass.
+EQUIV_CMD = $(EQUIV_EXE) --config
+
+# VERSIONS
+TOOL_VERSIONS = \
+	$(SIM_EXE) --version; \
+	$(SYNTH_EXE) --version; \
+	$(ROUTER_EXE) --version; \
+	$(EQUIV_EXE) --version
