@@ -219,15 +219,14 @@ Parking and waking
 ~~~~~~~~~~~~~~~~~~
 
 Each client has one parking slot that holds the lock's record type,
-connection index and generation. A parked slot is woken when, at the end of
-any cycle, one of these events names its record:
+connection index and generation. A parked slot is woken at the end of a cycle
+in which a writeback or release of its record passes stage L.
 
-* a writeback or release in stage L,
-* a generation mismatch undo in stage R.
-
-A slot parked for a miss with every line locked is woken by any of these
-events, whatever record it names. An event in the same cycle as the parking
-wakes the slot at once. A woken slot competes in class 2 of stage A and, if
+A generation mismatch undo in stage R frees a lock taken one cycle earlier,
+so the only lock that can be waiting on it is one that parks in stage L in
+that same cycle. Such a slot is woken at once. A slot parked for a miss with
+every line locked is woken by any writeback, release or undo, whatever record
+it names. A woken slot competes in class 2 of stage A and, if
 the record is still locked when it reaches stage L again, parks again.
 
 Timing of one record's lock loop
@@ -398,12 +397,71 @@ Rules for clients and verifiers
   or release a record it does not hold.
 * A client must not wait for anything outside the store while it holds a
   lock, except the store's own responses.
+* Locks held together must be taken in one order by every client (requester
+  record before responder record, lower index first), because a lock that
+  waits for another client's lock would otherwise deadlock.
 * Requests accepted in one cycle are never more than one, and acceptance
   order is the order in which requests take effect, except that a parked
   lock takes effect when it later passes stage L.
 
+Throughput
+----------
+
+The pipeline takes one request per cycle and never stalls. A locked
+read-modify-write is two requests (the lock and its writeback), so on hits
+the store sustains one new lock every two cycles across clients, with the
+other cycle taken by a writeback. The unit bench measures 1.00 requests and
+0.50 locked updates per cycle with five clients on hits. One client can lock
+one record every six cycles when it writes back two cycles after the
+response, which is the receive path's budget.
+
+Verification
+------------
+
+The unit bench (``vtr_ctx_store_tb``) runs several clients against a
+reference model of the three record types, with random response
+backpressure and random initial state. The model updates a record when its
+writeback is accepted, answers a snapshot with the record as it stood at
+acceptance, and answers a lock with the record as it stands when the
+response is taken. It also tracks the holder of every lock. The tests are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``random_few``
+     - every client on three connections, parking, bypasses, creates under
+       traffic
+   * - ``random_many``, ``full_random``
+     - random traffic over all connections at 256 and 4,096 connections
+   * - ``thrash``
+     - connections in rotation, more records than lines, dirty evictions
+       and the record SRAM bypass
+   * - ``forward``
+     - a parked lock answered with the written-back value, the writeback
+       bypass, a snapshot of a locked record, the six-cycle receive loop
+   * - ``generation``
+     - mismatch on snapshots and locks, the undo of a parked lock, a lock
+       parking behind an undo
+   * - ``lock_timeout``
+     - a lock held past 16 cycles is reported by the checker
+   * - ``throughput``
+     - requests and locked updates per cycle on hits
+   * - ``reset``
+     - resets in mid-traffic, the sweep length, a request waiting from the
+       first cycle after reset, every record zero after the sweep
+
+The ``small`` variants run with 64 connections and 4 lines, so every line
+can be locked at once and misses are frequent.
+
 Not built
 ---------
+
+* A second issue slot for writebacks. It would let locks enter every cycle,
+  but a writeback and a fill would then compete for the cache data RAM's
+  write port.
 
 * No lock timeout in hardware. A lock held past its limit is a client fault,
   caught by the checker in simulation.

@@ -1,0 +1,3 @@
+dv/ctx_store/vtr_ctx_tags_chk.sv
+dv/ctx_store/vtr_ctx_store_chk.sv
+dv/ctx_store/vtr_ctx_store_bind.sv

@@ -1,0 +1,2 @@
+rtl/ctx_store/vtr_ctx_tags.v
+rtl/ctx_store/vtr_ctx_store.v
