@@ -1,0 +1,176 @@
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := help
+
+TOP          ?= vtr_top
+RTL_FILELIST ?= rtl/vtr.f
+RTL_TOP_FILE ?= rtl/vtr_top.v
+BUILD        ?= build
+JOBS         ?= $(shell nproc)
+PYTHON       ?= python3
+VERILATOR    ?= verilator
+SLANG        ?= slang
+SBY          ?= sby
+
+# Test selection: T is a regular expression on test names, SIM is verilator, sim or all.
+T   ?=
+SIM ?= all
+
+include tools/tools.mk
+
+# LINT
+# Each configuration is a comma-separated list of top parameters.
+LINT_CONFIGS  := default CONN_COUNT=256 CONN_COUNT=64,GAP_RANGES=2,READ_TAGS=32
+LINT_WAIVERS   = $(sort $(wildcard rtl/lint/*.vlt))
+SLANG_OPTIONS := -Werror --error-limit 0
+LINT_TIMEOUT  ?= 600
+
+# ELABORATION
+ELAB_DIR      ?= $(BUILD)/elab
+ELAB_TIMEOUT  ?= 900
+
+# SYNTHESIS
+# Slow corner, regular threshold voltage. The macros' libraries come last because
+# the first library sets the units.
+PLATFORM_DIR     = $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR    = $(PLATFORM_DIR)/lib/NLDM
+SYNTH_LIBS       = $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACRO_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib))
+SYNTH_DONT_USE   = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_DEFINES   ?= VTR_MACROS
+SYNTH_PARAMS    ?=
+SYNTH_DIR       ?= $(BUILD)/synth
+SYNTH_TIMEOUT   ?= 3600
+SDC             ?= syn/vtr.sdc
+
+# LAYOUT
+PNR_DIR         ?= $(BUILD)/pnr
+PNR_PARAMS      ?= CONN_COUNT=256
+PNR_TIMEOUT     ?= 7200
+
+# MUTANTS AND PROOFS
+MUTANT_TABLE    ?= dv/mutants/mutants.tsv
+FORMAL_TIMEOUT  ?= 1800
+
+# CI step limits in seconds
+CI_LINT_TIMEOUT    ?= 900
+CI_TEST_TIMEOUT    ?= 3000
+CI_ELAB_TIMEOUT    ?= 600
+CI_MUTANTS_TIMEOUT ?= 1500
+
+.PHONY: help lint test coverage elab synth mutants model formal pnr ci clean tool-versions
+
+help:
+	@echo "targets: lint test coverage elab synth mutants model formal pnr ci clean"
+	@echo "options: T=<test regex> SIM=verilator|sim|all JOBS=<n>"
+
+# A check prints exactly one PASS or FAIL line, and on failure the end of its log.
+# $(call check,NAME,LOG,COMMAND)
+check = if $(3) >$(2) 2>&1; then echo "PASS $(1)"; \
+	else echo "FAIL $(1) (log $(2))"; tail -n 25 $(2) | sed 's/^/    /'; false; fi
+
+# Lint runs every configuration with both linters; a missing top fails every check.
+lint:
+	@mkdir -p $(BUILD)/lint; \
+	status=0; \
+	for config in $(LINT_CONFIGS); do \
+	  verilator_params=""; slang_params=""; \
+	  if [ "$$config" != default ]; then \
+	    for param in $${config//,/ }; do \
+	      verilator_params+=" -G$$param"; slang_params+=" -G $$param"; \
+	    done; \
+	  fi; \
+	  for linter in verilator slang; do \
+	    name="lint $$linter $$config"; \
+	    log=$(BUILD)/lint/$$linter-$${config//[=,]/_}.log; \
+	    if [ ! -f $(RTL_FILELIST) ] || [ ! -f $(RTL_TOP_FILE) ]; then \
+	      echo "FAIL $$name ($(RTL_FILELIST) or $(RTL_TOP_FILE) is missing)"; status=1; continue; \
+	    fi; \
+	    if [ $$linter = verilator ]; then \
+	      command="timeout $(LINT_TIMEOUT) $(VERILATOR) --lint-only -Wall --top-module $(TOP) $$verilator_params $(LINT_WAIVERS) -f $(RTL_FILELIST)"; \
+	    else \
+	      command="timeout $(LINT_TIMEOUT) $(SLANG) --top $(TOP) $$slang_params $(SLANG_OPTIONS) -f $(RTL_FILELIST)"; \
+	    fi; \
+	    $(call check,$$name,$$log,$$command) || status=1; \
+	  done; \
+	done; \
+	exit $$status
+
+test:
+	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --sim $(SIM) --sim-hook $(SIM_HOOK) \
+	  --out $(BUILD)/test $(if $(T),--filter '$(T)')
+
+coverage:
+	@$(PYTHON) scripts/run_tests.py --coverage --jobs $(JOBS) --out $(BUILD)/coverage \
+	  $(if $(T),--filter '$(T)')
+
+elab:
+	@mkdir -p $(ELAB_DIR); \
+	if [ ! -f $(RTL_FILELIST) ] || [ ! -f $(RTL_TOP_FILE) ]; then \
+	  echo "FAIL elab ($(RTL_FILELIST) or $(RTL_TOP_FILE) is missing)"; exit 1; \
+	fi; \
+	$(call check,elab,$(ELAB_DIR)/elab.log,timeout $(ELAB_TIMEOUT) $(ELAB_CMD))
+
+synth:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -d "$(ASAP7_LIB_DIR)" ]; then \
+	  echo "FAIL synth (FLOW_HOME must point at OpenROAD-flow-scripts with the asap7 platform)"; exit 1; \
+	fi; \
+	if [ ! -f $(RTL_FILELIST) ] || [ ! -f $(RTL_TOP_FILE) ]; then \
+	  echo "FAIL synth ($(RTL_FILELIST) or $(RTL_TOP_FILE) is missing)"; exit 1; \
+	fi; \
+	mkdir -p $(SYNTH_DIR); \
+	$(call check,synth $(TOP) $(SYNTH_PARAMS),$(SYNTH_DIR)/synth.log,timeout $(SYNTH_TIMEOUT) $(SYNTH_CMD)) || exit 1; \
+	cat $(SYNTH_DIR)/summary.txt
+
+mutants:
+	@$(PYTHON) scripts/run_mutants.py --table $(MUTANT_TABLE) --jobs $(JOBS) --out $(BUILD)/mutants
+
+model:
+	$(MAKE) -C dv/murphi
+
+formal:
+	@mkdir -p $(BUILD)/formal; \
+	proofs=$$(find dv/formal -name '*.sby' 2>/dev/null | sort); \
+	if [ -z "$$proofs" ]; then echo "FAIL formal (no .sby file under dv/formal)"; exit 1; fi; \
+	status=0; \
+	for proof in $$proofs; do \
+	  name=$$(basename $$proof .sby); \
+	  log=$(BUILD)/formal/$$name.log; \
+	  $(call check,formal $$name,$$log,timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(CURDIR)/$(BUILD)/formal/$$name $$proof) || status=1; \
+	done; \
+	exit $$status
+
+# The layout takes its own synthesis at the reduced size, then the stock flow with
+# the router as its OpenROAD.
+pnr:
+	@$(MAKE) --no-print-directory synth SYNTH_DIR=$(PNR_DIR)/synth SYNTH_PARAMS="$(PNR_PARAMS)"
+	timeout $(PNR_TIMEOUT) $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow \
+	  VTR_ROOT=$(CURDIR) \
+	  VTR_NETLIST=$(CURDIR)/$(PNR_DIR)/synth/$(TOP).v \
+	  OPENROAD_EXE=$(OPENROAD_EXE) \
+	  NUM_CORES=$(JOBS)
+
+# CI runs every step, whatever the one before gave, and marks the end of each.
+ci:
+	@status=0; \
+	for step in lint:$(CI_LINT_TIMEOUT) test:$(CI_TEST_TIMEOUT) elab:$(CI_ELAB_TIMEOUT) mutants:$(CI_MUTANTS_TIMEOUT); do \
+	  target=$${step%%:*}; \
+	  start=$$(date +%s); \
+	  timeout $${step##*:} $(MAKE) --no-print-directory $$target; \
+	  code=$$?; \
+	  echo "STEP $$target exit $$code after $$(( $$(date +%s) - start )) s"; \
+	  [ $$code -eq 0 ] || status=1; \
+	done; \
+	exit $$status
+
+tool-versions:
+	@$(TOOL_VERSIONS); $(VERILATOR) --version; $(SLANG) --version; $(SBY) --version
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,146 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import shutil
+import signal
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+COPIED = ("rtl", "dv")
+MAX_WAIVED = 2
+
+
+def read_table(path):
+    """Returns the rows as dictionaries and a list of problems."""
+    rows = []
+    problems = []
+    with open(path) as handle:
+        for line_number, line in enumerate(handle, 1):
+            text = line.rstrip("\n")
+            if not text.strip() or text.startswith("#") or text.startswith("id\t"):
+                continue
+            fields = text.split("\t")
+            if len(fields) < 8:
+                problems.append(f"{os.path.relpath(path, ROOT)}:{line_number} has {len(fields)}"
+                                " fields, not 8 or 9")
+                continue
+            row = dict(zip(("id", "unit", "file", "line", "old_text", "new_text", "test",
+                            "enabled", "note"), fields + [""]))
+            if row["enabled"] not in ("yes", "no", "waived") or not row["line"].isdigit():
+                problems.append(f"{os.path.relpath(path, ROOT)}:{line_number} unparsed"
+                                f" (enabled {row['enabled']!r}, line {row['line']!r})")
+                continue
+            row["line"] = int(row["line"])
+            rows.append(row)
+    return rows, problems
+
+
+def apply_fault(copy_root, row):
+    path = os.path.join(copy_root, row["file"])
+    if not os.path.exists(path):
+        return f"{row['file']} is gone"
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = row["line"] - 1
+    if index >= len(lines) or row["old_text"] not in lines[index]:
+        return f"old text is not on line {row['line']}"
+    lines[index] = lines[index].replace(row["old_text"], row["new_text"], 1)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return ""
+
+
+def run_mutant(row, tests, out_dir, threads):
+    """Returns (outcome, detail): killed, survived or error."""
+    copy_root = os.path.join(out_dir, row["id"])
+    shutil.rmtree(copy_root, ignore_errors=True)
+    os.makedirs(copy_root)
+    for folder in COPIED:
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy_root, folder), symlinks=True)
+    problem = apply_fault(copy_root, row)
+    if problem:
+        return "error", problem
+    test = tests.get(row["test"])
+    if test is None:
+        return "error", f"no test named {row['test']!r} in the manifests"
+
+    build_dir = os.path.join(copy_root, "build")
+    binary, reason = run_tests.verilator_build(test, copy_root, build_dir, threads, False)
+    if binary is None:
+        return "error", f"{reason} ({os.path.relpath(build_dir, ROOT)}/build.log)"
+    for seed in test.seeds:
+        ok, reason, log_path, _ = run_tests.verilator_run(test, seed, copy_root, build_dir,
+                                                          binary, False)
+        if reason == "time-out":
+            return "error", f"wall-clock time-out, seed {seed} ({os.path.relpath(log_path, ROOT)})"
+        if not ok:
+            return "killed", f"{test.name} seed {seed}: {reason}"
+    return "survived", f"{test.name} passed on seeds {','.join(map(str, test.seeds))}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Runs the enabled rows of the mutant table.")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--out", default="build/mutants")
+    parser.add_argument("--only", default="", help="comma-separated ids, enabled or not")
+    args = parser.parse_args()
+    signal.signal(signal.SIGTERM, run_tests.stop_everything)
+    signal.signal(signal.SIGINT, run_tests.stop_everything)
+
+    table = os.path.join(ROOT, args.table)
+    if not os.path.exists(table):
+        print(f"FAIL mutants ({args.table} is missing)", flush=True)
+        return 1
+    rows, problems = read_table(table)
+    tests, _ = run_tests.read_manifests(ROOT)
+    tests = {test.name: test for test in tests}
+    for problem in problems:
+        print(f"FAIL mutants {problem}", flush=True)
+
+    waived = [row for row in rows if row["enabled"] == "waived"]
+    for row in waived:
+        if not row["note"].partition("waived:")[2].strip():
+            problems.append(f"{row['id']} is waived with no reason")
+            print(f"FAIL mutant {row['id']} waived with no \"waived: reason\" in note", flush=True)
+    if len(waived) > MAX_WAIVED:
+        problems.append("too many waivers")
+        print(f"FAIL mutants {len(waived)} rows waived, {MAX_WAIVED} at most", flush=True)
+
+    if args.only:
+        chosen = set(args.only.split(","))
+        selected = [row for row in rows if row["id"] in chosen]
+    else:
+        selected = [row for row in rows if row["enabled"] in ("yes", "waived")]
+    if not selected:
+        print(f"mutants: no enabled row in {args.table}", flush=True)
+        return 1 if problems else 0
+
+    out_dir = os.path.abspath(args.out)
+    os.makedirs(out_dir, exist_ok=True)
+    threads = max(1, args.jobs // len(selected))
+    counts = {"killed": 0, "survived": 0, "waived": 0, "error": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_mutant, row, tests, out_dir, threads): row for row in selected}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome, detail = future.result()
+            if outcome == "survived" and row["enabled"] == "waived":
+                outcome = "waived"
+            counts[outcome] += 1
+            status = "PASS" if outcome in ("killed", "waived") else "FAIL"
+            print(f"{status} mutant {row['id']} {outcome} ({row['file']}:{row['line']}; {detail})",
+                  flush=True)
+
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived,"
+          f" {counts['waived']} survived and waived, {counts['error']} errors", flush=True)
+    failed = counts["survived"] + counts["error"] + len(problems)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,453 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
+SIMULATORS = ("verilator", "sim")
+MANIFEST_FIELDS = ("name", "top", "filelist", "seeds", "timeout_s", "c_sources", "plusargs")
+
+VERILATOR_BUILD = [
+    "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique",
+]
+VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user"]
+
+FAIL_PATTERNS = re.compile(r"\bFAIL|%Error|Assertion failed|\$error")
+VERDICT_PASS = "TEST PASSED"
+VERDICT_FAIL = "TEST FAILED"
+
+print_lock = threading.Lock()
+active_groups = set()
+active_lock = threading.Lock()
+
+
+def say(line):
+    with print_lock:
+        print(line, flush=True)
+
+
+# MANIFESTS
+
+class Test:
+    def __init__(self, fields, manifest, line_number):
+        self.name = fields[0]
+        self.top = fields[1]
+        self.filelist = fields[2]
+        self.seeds = [int(seed) for seed in fields[3].split(",")]
+        self.timeout = float(fields[4])
+        self.c_sources = [] if fields[5] == "-" else fields[5].split()
+        self.plusargs = [] if fields[6] == "-" else fields[6].split()
+        self.dut = fields[7] if len(fields) > 7 and fields[7] != "-" else ""
+        self.manifest = manifest
+        self.line_number = line_number
+
+
+def read_manifests(root):
+    """Returns the tests and a list of problems, each a check that failed."""
+    tests = []
+    problems = []
+    names = {}
+    for manifest in sorted(glob.glob(os.path.join(root, "dv", "**", "tests.tsv"), recursive=True)):
+        relative = os.path.relpath(manifest, root)
+        with open(manifest) as handle:
+            for line_number, line in enumerate(handle, 1):
+                text = line.rstrip("\n")
+                if not text.strip() or text.lstrip().startswith("#"):
+                    continue
+                fields = [field.strip() for field in text.split("\t")]
+                where = f"{relative}:{line_number}"
+                if len(fields) < len(MANIFEST_FIELDS) or len(fields) > len(MANIFEST_FIELDS) + 1:
+                    problems.append(f"{where} has {len(fields)} tab-separated fields, not 7 or 8")
+                    continue
+                try:
+                    test = Test(fields, relative, line_number)
+                except ValueError as error:
+                    problems.append(f"{where} unparsed ({error})")
+                    continue
+                if not re.fullmatch(r"[A-Za-z0-9_]+", test.name):
+                    problems.append(f"{where} bad test name {test.name!r}")
+                    continue
+                if not test.seeds or min(test.seeds) <= 0 or test.timeout <= 0:
+                    problems.append(f"{where} seeds and timeout must be positive")
+                    continue
+                if test.name in names:
+                    problems.append(f"{where} repeats test {test.name} of {names[test.name]}")
+                    continue
+                names[test.name] = where
+                tests.append(test)
+    return tests, problems
+
+
+def read_known_failing(root):
+    """Reads dv/known_failing.tsv: name, then optionally verilator|sim|all, then the reason."""
+    known = {}
+    problems = []
+    path = os.path.join(root, "dv", "known_failing.tsv")
+    if not os.path.exists(path):
+        return known, problems
+    with open(path) as handle:
+        for line_number, line in enumerate(handle, 1):
+            text = line.rstrip("\n")
+            if not text.strip() or text.lstrip().startswith("#"):
+                continue
+            fields = [field.strip() for field in text.split("\t")]
+            if len(fields) < 2 or not fields[0]:
+                problems.append(f"dv/known_failing.tsv:{line_number} needs a name and a reason")
+                continue
+            simulators = set(SIMULATORS)
+            reason = fields[1:]
+            if fields[1] in SIMULATORS + ("all",):
+                if fields[1] != "all":
+                    simulators = {fields[1]}
+                reason = fields[2:]
+            if not " ".join(reason).strip():
+                problems.append(f"dv/known_failing.tsv:{line_number} gives no reason")
+                continue
+            known.setdefault(fields[0], set()).update(simulators)
+    return known, problems
+
+
+# PROCESSES
+
+def run_process(command, log_path, timeout, cwd, append=False):
+    """Runs a command in its own process group. Returns (exit code or None on time-out, seconds)."""
+    start = time.time()
+    with open(log_path, "a" if append else "w") as log:
+        log.write("$ " + " ".join(command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, cwd=cwd, start_new_session=True)
+        except OSError as error:
+            log.write(f"cannot start: {error}\n")
+            return 127, time.time() - start
+        with active_lock:
+            active_groups.add(process.pid)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            kill_group(process.pid)
+            process.wait()
+            code = None
+            log.write(f"\nkilled after {timeout:.0f} s\n")
+        finally:
+            with active_lock:
+                active_groups.discard(process.pid)
+    return code, time.time() - start
+
+
+def kill_group(pid):
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def stop_everything(signal_number, frame):
+    with active_lock:
+        for pid in list(active_groups):
+            kill_group(pid)
+    say(f"FAIL runner stopped by signal {signal_number}")
+    os._exit(3)
+
+
+def judge(code, log_path, skip_lines=0):
+    """Passes a run only on exit 0, exactly one TEST PASSED, and no failure message."""
+    if code is None:
+        return False, "time-out"
+    passed = 0
+    failed = 0
+    message = ""
+    with open(log_path, errors="replace") as log:
+        for index, line in enumerate(log):
+            if index < skip_lines:
+                continue
+            text = line.strip()
+            if text == VERDICT_PASS:
+                passed += 1
+            elif text == VERDICT_FAIL:
+                failed += 1
+            elif FAIL_PATTERNS.search(text) and not message:
+                message = text[:120]
+    if failed:
+        return False, VERDICT_FAIL
+    if message:
+        return False, message
+    if code != 0:
+        return False, f"exit {code}"
+    if passed != 1:
+        return False, f"{passed} lines {VERDICT_PASS}"
+    return True, ""
+
+
+# VERILATOR
+
+def verilator_build(test, root, build_dir, threads, coverage):
+    os.makedirs(build_dir, exist_ok=True)
+    log_path = os.path.join(build_dir, "build.log")
+    object_dir = os.path.join(build_dir, "obj")
+    shutil.rmtree(object_dir, ignore_errors=True)
+    command = VERILATOR_BUILD + ["-j", str(threads)]
+    if coverage:
+        command += VERILATOR_COVERAGE
+    command += ["-f", test.filelist, "--top-module", test.top, "--Mdir", object_dir]
+    if test.c_sources:
+        command += [os.path.join(root, source) for source in test.c_sources]
+        command += ["-LDFLAGS", "-lz"]
+    code, seconds = run_process(command, log_path, BUILD_TIMEOUT, root)
+    binary = os.path.join(object_dir, "V" + test.top)
+    if code is None:
+        return None, "build time-out"
+    if code != 0 or not os.path.exists(binary):
+        return None, "build failed"
+    return binary, ""
+
+
+def verilator_run(test, seed, root, build_dir, binary, coverage):
+    log_path = os.path.join(build_dir, f"seed{seed}.log")
+    command = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+seed={seed}"]
+    command += test.plusargs
+    if coverage:
+        command.append("+verilator+coverage+file+" + os.path.join(build_dir, f"seed{seed}.dat"))
+    code, seconds = run_process(command, log_path, test.timeout, root)
+    ok, reason = judge(code, log_path, skip_lines=1)
+    return ok, reason, log_path, seconds
+
+
+# TEAM SIMULATOR
+
+def sim_run(test, seed, root, build_dir, hook):
+    os.makedirs(build_dir, exist_ok=True)
+    log_path = os.path.join(build_dir, f"seed{seed}.log")
+    command = [os.path.join(root, hook), "--filelist", test.filelist, "--top", test.top,
+               "--seed", str(seed)]
+    if test.dut:
+        command += ["--dut", test.dut]
+    for source in test.c_sources:
+        command += ["--c", source]
+    command += ["--", f"+seed={seed}"] + test.plusargs
+    code, seconds = run_process(command, log_path, test.timeout + COMPILE_ALLOWANCE, root)
+    ok, reason = judge(code, log_path, skip_lines=1)
+    return ok, reason, log_path, seconds
+
+
+# SCHEDULING
+
+class Runner:
+    def __init__(self, args, tests, known):
+        self.args = args
+        self.tests = tests
+        self.known = known
+        self.results = []
+        self.results_lock = threading.Lock()
+        builds = sum(1 for _ in tests) if args.sim in ("all", "verilator") else 0
+        self.build_threads = max(1, args.jobs // max(1, builds))
+
+    def record(self, test, simulator, seed, ok, reason, log_path, seconds):
+        expected_fail = simulator in self.known.get(test.name, ())
+        if ok:
+            status = "XPASS" if expected_fail else "PASS"
+        else:
+            status = "XFAIL" if expected_fail else "FAIL"
+        line = f"{status} {test.name} {simulator} {seed}"
+        if reason:
+            line += f" ({reason}; {os.path.relpath(log_path, ROOT)})"
+        else:
+            line += f" ({seconds:.1f} s)"
+        with self.results_lock:
+            self.results.append((test.name, simulator, seed, status, line))
+        say(line)
+
+    def verilator_job(self, test):
+        build_dir = os.path.join(self.args.out, "verilator", test.name) if not self.args.coverage \
+            else os.path.join(self.args.out, test.name)
+        binary, reason = verilator_build(test, self.args.root, build_dir, self.build_threads,
+                                         self.args.coverage)
+        if binary is None:
+            for seed in test.seeds:
+                self.record(test, "verilator", seed, False, reason,
+                            os.path.join(build_dir, "build.log"), 0.0)
+            return []
+        return [(self.verilator_seed_job, test, seed, build_dir, binary) for seed in test.seeds]
+
+    def verilator_seed_job(self, test, seed, build_dir, binary):
+        ok, reason, log_path, seconds = verilator_run(test, seed, self.args.root, build_dir,
+                                                      binary, self.args.coverage)
+        self.record(test, "verilator", seed, ok, reason, log_path, seconds)
+        return []
+
+    def sim_job(self, test, seed):
+        build_dir = os.path.join(self.args.out, "sim", test.name)
+        ok, reason, log_path, seconds = sim_run(test, seed, self.args.root, build_dir,
+                                                self.args.sim_hook)
+        self.record(test, "sim", seed, ok, reason, log_path, seconds)
+        return []
+
+    def run(self):
+        jobs = []
+        if self.args.sim in ("all", "verilator") or self.args.coverage:
+            jobs += [(self.verilator_job, test) for test in self.tests]
+        if self.args.sim in ("all", "sim") and not self.args.coverage:
+            jobs += [(self.sim_job, test, seed) for test in self.tests for seed in test.seeds]
+        with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
+            pending = {pool.submit(job[0], *job[1:]) for job in jobs}
+            while pending:
+                done, pending = concurrent.futures.wait(
+                    pending, return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    for job in future.result():
+                        pending.add(pool.submit(job[0], *job[1:]))
+        return sorted(self.results)
+
+
+# COVERAGE
+
+def coverage_summary(out_dir, root):
+    data = sorted(glob.glob(os.path.join(out_dir, "*", "seed*.dat")))
+    if not data:
+        say("FAIL coverage no coverage data was written")
+        return False
+    merged = os.path.join(out_dir, "merged.dat")
+    info = os.path.join(out_dir, "merged.info")
+    log_path = os.path.join(out_dir, "merge.log")
+    code, _ = run_process(["verilator_coverage", "--write", merged] + data, log_path, 900, root)
+    if code == 0:
+        code, _ = run_process(["verilator_coverage", "--write-info", info, merged], log_path,
+                              900, root, append=True)
+    if code == 0:
+        code, _ = run_process(["verilator_coverage", "--annotate",
+                               os.path.join(out_dir, "annotated"), merged],
+                              log_path, 900, root, append=True)
+    if code != 0:
+        say(f"FAIL coverage merge ({log_path})")
+        return False
+
+    # Lines are DA records, branches the if, else and case arms among the BRDA records.
+    files = {}
+    current = None
+    with open(info) as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("SF:"):
+                path = os.path.relpath(os.path.join(root, line[3:]), root)
+                current = files.setdefault(path, {"lines": {}, "branches": {}})
+            elif line.startswith("DA:") and current is not None:
+                number, count = line[3:].split(",")[:2]
+                current["lines"][number] = max(current["lines"].get(number, 0), int(count))
+            elif line.startswith("BRDA:") and current is not None:
+                number, block, kind, count = line[5:].split(",")[:4]
+                if kind != "block":
+                    key = (number, block, kind, len(current["branches"]))
+                    current["branches"][key] = 0 if count == "-" else int(count)
+    rows = []
+    totals = [0, 0, 0, 0]
+    for path in sorted(files):
+        if not path.startswith("rtl" + os.sep):
+            continue
+        lines = files[path]["lines"]
+        branches = files[path]["branches"]
+        line_hit = sum(1 for count in lines.values() if count > 0)
+        branch_hit = sum(1 for count in branches.values() if count > 0)
+        rows.append((path, line_hit, len(lines), branch_hit, len(branches)))
+        totals = [totals[0] + line_hit, totals[1] + len(lines),
+                  totals[2] + branch_hit, totals[3] + len(branches)]
+
+    def percent(hit, total):
+        return f"{100.0 * hit / total:6.1f}%" if total else "     -"
+
+    text = [f"{'file':56} {'lines':>15} {'branches':>15}"]
+    for path, line_hit, line_total, branch_hit, branch_total in rows:
+        text.append(f"{path:56} {percent(line_hit, line_total)} {line_hit:4}/{line_total:<4}"
+                    f" {percent(branch_hit, branch_total)} {branch_hit:4}/{branch_total:<4}")
+    text.append(f"{'total':56} {percent(totals[0], totals[1])} {totals[0]:4}/{totals[1]:<4}"
+                f" {percent(totals[2], totals[3])} {totals[2]:4}/{totals[3]:<4}")
+    with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
+        handle.write("\n".join(text) + "\n")
+    say("\n".join(text))
+    if not rows:
+        say("FAIL coverage no RTL file under rtl/ was covered")
+        return False
+    return True
+
+
+# MAIN
+
+# The team simulator compiles and runs in one call, so its runs get this much more time.
+BUILD_TIMEOUT = 900
+COMPILE_ALLOWANCE = 120
+
+
+def main():
+    global BUILD_TIMEOUT, COMPILE_ALLOWANCE
+    parser = argparse.ArgumentParser(description="Runs the tests of every dv/**/tests.tsv.")
+    parser.add_argument("--sim", choices=("all",) + SIMULATORS, default="all")
+    parser.add_argument("--filter", default="", help="regular expression on test names")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--out", default="build/test")
+    parser.add_argument("--sim-hook", default="tools/sim_run.sh")
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator alone, with line and branch coverage merged in --out")
+    parser.add_argument("--build-timeout", type=float, default=BUILD_TIMEOUT)
+    parser.add_argument("--compile-allowance", type=float, default=COMPILE_ALLOWANCE)
+    args = parser.parse_args()
+    BUILD_TIMEOUT = args.build_timeout
+    COMPILE_ALLOWANCE = args.compile_allowance
+    args.root = ROOT
+    args.out = os.path.abspath(args.out)
+    args.jobs = max(1, args.jobs)
+    signal.signal(signal.SIGTERM, stop_everything)
+    signal.signal(signal.SIGINT, stop_everything)
+
+    tests, problems = read_manifests(ROOT)
+    known, known_problems = read_known_failing(ROOT)
+    problems += known_problems
+    for problem in problems:
+        say(f"FAIL manifest {problem}")
+    if args.filter:
+        pattern = re.compile(args.filter)
+        tests = [test for test in tests if pattern.search(test.name)]
+    for test in tests:
+        if not test.dut and args.sim in ("all", "sim") and not args.coverage:
+            say(f"note: {test.name} names no DUT module, so the simulator starts it in four states")
+    if not tests:
+        say("FAIL test no test matched" + (f" {args.filter!r}" if args.filter else ""))
+        return 1
+
+    if os.path.isdir(args.out) and not args.filter and args.sim == "all":
+        shutil.rmtree(args.out, ignore_errors=True)
+    os.makedirs(args.out, exist_ok=True)
+    start = time.time()
+    results = Runner(args, tests, known).run()
+    elapsed = time.time() - start
+
+    counts = {status: 0 for status in ("PASS", "FAIL", "XFAIL", "XPASS")}
+    for result in results:
+        counts[result[3]] += 1
+    failed = counts["FAIL"] + len(problems)
+    total = (f"{counts['PASS']} passed, {failed} failed, {counts['XFAIL']} known failing,"
+             f" {counts['XPASS']} known failing that passed, in {elapsed:.0f} s")
+    with open(os.path.join(args.out, "summary.txt"), "w") as handle:
+        for problem in problems:
+            handle.write(f"FAIL manifest {problem}\n")
+        for result in results:
+            handle.write(result[4] + "\n")
+        handle.write(total + "\n")
+    say(("coverage runs: " if args.coverage else "tests: ") + total)
+
+    ok = failed == 0
+    if args.coverage:
+        ok = coverage_summary(args.out, ROOT) and ok
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,29 @@
+# DESIGN
+VTR_ROOT    := $(abspath $(dir $(DESIGN_CONFIG))/../..)
+VTR_NETLIST ?= $(VTR_ROOT)/build/pnr/synth/vtr_top.v
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = vtr_top
+export DESIGN_NICKNAME = vtr
+
+# The netlist comes from the project's own synthesis at the reduced size.
+export SYNTH_NETLIST_FILES = $(VTR_NETLIST)
+export VERILOG_FILES       = $(VTR_NETLIST)
+export SDC_FILE            = $(VTR_ROOT)/syn/vtr.sdc
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# The platform's RAM and register-file macros have no layout, so their GDS cells stay empty.
+export ADDITIONAL_LEFS  = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef $(PLATFORM_DIR)/lef/fakeregfile_*.lef))
+export ADDITIONAL_LIBS  = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib))
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# FLOORPLAN
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY    = 0.55
