@@ -1,0 +1,342 @@
+Pacer and transmit scheduler
+============================
+
+The pacer (``vtr_pacer``) decides when each connection may send its next
+packet. It holds a peak rate, an average rate and a burst size for every
+connection, computes each departure from the connection's ideal schedule, keeps
+scheduled connections on a two-level timing wheel, and offers each one to the
+packet builder in the cycle of its departure. The builder sends one packet per
+release and reports the frame bytes it sent and whether work remains. The pacer
+then computes the next departure from that report.
+
+Schedule
+--------
+
+A connection sends in bursts at its peak rate. Packet *k* of a burst departs at
+the burst's ideal start plus the bytes before it divided by the peak. A burst
+closes with the packet that brings its byte count to the programmed burst size
+or beyond, and the next burst starts at the closing burst's ideal start plus
+its byte count divided by the average. A burst size of zero closes every burst
+after one packet, which paces the connection at its average alone. Bytes are
+frame bytes as sent on the transmit stream, from the Ethernet header through
+the CRC trailer.
+
+Every departure is computed from the ideal schedule, never from an actual
+release, so neither rounding nor a late release accumulates. The release
+happens at the departure cycle, the fractional time rounded up, or in the next
+free cycle when several connections fall due together. A release is never
+before its departure.
+
+The rates in use are ``min(programmed, cap)`` for the peak and the average,
+where the cap comes from congestion control. Both are then held between
+10 Mb/s (0.00375 bytes per cycle) and about 170 Gb/s (just under 64 bytes per
+cycle), and the average never exceeds the peak. A programmed rate of zero
+therefore paces at 10 Mb/s. The burst saturates at 262,143 bytes, which keeps
+every departure within the coarse wheel's span at the lowest rate.
+
+Lateness rule
+~~~~~~~~~~~~~
+
+When a release comes more than 16 cycles (48 ns) after its departure, the
+connection's whole schedule moves later by the excess, so the release sits
+exactly 16 cycles after its moved departure. Lateness of 16 cycles or less is
+recovered as planned. The rule covers a connection that went idle and was woken
+long after its next departure, a closed window, and a builder that holds off
+releases. A connection never catches up with a burst above its peak.
+
+Connection states
+~~~~~~~~~~~~~~~~~
+
+Each connection is idle, scheduled or in service, with a pending bit.
+
+- A wake-up of an idle connection schedules it at ``max(now, departure)``. A
+  wake-up of a scheduled connection changes nothing. A wake-up during service
+  sets the pending bit.
+- A release moves the connection into service and applies the lateness rule.
+- The builder's report computes the next departure. When work remains or the
+  pending bit is set, the connection is scheduled again, otherwise it goes
+  idle. The pending bit is cleared.
+- A report for a connection that is not in service is ignored.
+
+We chose to accept a wake-up port only in the cycle its wake-up enters the
+pipeline, and the release handshake has priority over every input. Acceptance
+order is therefore processing order, and a wake-up that races a release is
+either seen before it (and the builder finds the work) or after it (and sets
+the pending bit).
+
+Rate changes and clear
+~~~~~~~~~~~~~~~~~~~~~~
+
+A rate write or a cap update takes effect from the next departure computed
+after it. The departure that is already computed (the scheduled one, or the
+one of the packet in service) is kept, and a new burst starts there with the
+new rates. A clear, which the register block issues at connection create and
+destroy, sets the peak, average and burst to zero, removes the cap, and starts
+the schedule at the clear cycle. A connection that is on a wheel when it is
+cleared keeps its release cycle, because the wheel lists are singly linked and
+cannot be unlinked. The builder drops such a release by generation.
+
+Arithmetic
+----------
+
+Rates are 8.24 fixed-point bytes per cycle. Internally a departure is a 40.24
+fixed-point cycle count. The shared 40.8 time format is too coarse: 10,000
+bursts rounded at 2^-8 cycles can drift by 39 cycles.
+
+The reciprocal unit (``vtr_pacer_recip``) turns a rate into cycles per byte
+whenever a rate or cap changes. It clamps the rate, normalizes it to *m* in
+[2^31, 2^32), looks up an 11-bit seed in a 256-entry table indexed by the eight
+bits below the leading one, and runs two Newton-Raphson steps. A last stage
+finds the smallest *k* with ``m * (y + k) >= 2^63`` from the low 36 bits of the
+product, so the result is exactly ``ceil(2^63 / m)``. The mantissa (33 bits)
+and a shift (0 to 14) are stored. The seed table is a generated constant
+(``scripts/gen_pacer_seed.py``). No stage has more than a 24x11, 21x21 or
+18x18 multiply.
+
+A departure offset is ``bytes * mantissa * 2 >> shift`` in units of 2^-24
+cycles, with the shifted-out bits rounded up. The reciprocal is never below the
+exact value, so a departure is never computed early, and it is at most 2^-31
+above, so 10,000 packets at the lowest rate drift by at most a few cycles and
+at 88 Mb/s by well under one.
+
+Pipeline
+--------
+
+One operation enters the schedule pipeline per cycle: a release, a report, a
+wake-up, a clear, a rate write or a cap update, in that priority. An operation
+waits while any operation on the same connection is in the pipeline or while
+that connection is held in the release register. A report, clear, rate write or
+cap update also waits while a rate change of its connection is in the
+reciprocal path. A wake-up and a release need only the schedule record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - arbitration and hazard check, read of the rate and schedule records
+   * - 1
+     - burst byte count and close test, mantissa select, new rates and caps
+   * - 2
+     - two partial products (19x17, 19x16), effective average
+   * - 3
+     - product
+   * - 4
+     - scale by the shift, carry of the dropped bits
+   * - 5
+     - departure = burst start + offset
+   * - 6
+     - round up, lateness and lead tests, next state, insert decision
+   * - 7
+     - schedule record write, insert into the wheel queue, lateness output
+
+Rate changes also enter the reciprocal path from stage 2. The two reciprocal
+units take 15 cycles, and the rate record is written when they finish. The
+schedule write of stage 7 has already restarted the burst by then, using the
+old reciprocals.
+
+Wheels
+------
+
+The fine wheel has 4,096 slots of 8 cycles and the coarse wheel 4,096 slots of
+2^15 cycles, which is one fine turn. A slot is a singly linked list with its
+head in a slot RAM and the links in a per-connection link RAM. Insertion is at
+the head, one read and one write. Tails are not kept, because no list is ever
+spliced whole: the cascade moves entries one at a time to their own fine slots.
+
+The wheel engine (``vtr_pacer_wheel``) issues one operation per cycle into a
+read stage and an execute stage. A head read in the cycle of a write to the
+same slot is forwarded from a one-entry write register.
+
+Fine wheel
+~~~~~~~~~~
+
+A cursor names the last fine slot read out. The cursor reads slot *s* while
+slot *s - 1* is open, so each list is read one slot before it opens. An insert
+whose slot is at or before the cursor goes straight to the release queues,
+one up to 4,095 slots ahead goes to its fine slot, and a later one to its
+coarse slot.
+
+The list entries go into eight release queues, one per cycle within a slot.
+In each cycle the pacer takes the queue head that is due in the next cycle,
+starting with the queue whose cycle passed longest ago, into the release
+register. The release is then offered in its due cycle.
+
+Cascade
+~~~~~~~
+
+An entry may enter a fine slot only after the cursor has passed that slot in
+the current turn. A coarse slot is therefore moved in two passes.
+
+- When the cursor reaches the middle of the turn before coarse slot *c*, the
+  pass walks slot *c*. Entries in the first half of their fine turn go to their
+  fine slots. The others go to a hold list.
+- When the cursor reaches the start of turn *c*, the pass walks the hold list
+  into the fine wheel.
+
+Inserts aimed at coarse slot *c* after its first pass has begun go to the hold
+list. Each pass has 2,048 slots (16,384 cycles) before its first entry is due,
+and the cursor does not cross the next pass boundary until the pass has ended,
+so an overrun delays releases and loses nothing.
+
+RAMs
+----
+
+All RAMs are 1R1W and go through ``vtr_ram_1r1w``, which maps them to
+``fakeregfile`` tiles in the synthesis build. The sizes are for the default
+4,096 connections.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Entries x bits
+     - Contents
+   * - rate record
+     - 4,096 x 188
+     - peak, average, burst, cap, both mantissas and shifts
+   * - schedule record
+     - 4,096 x 85
+     - burst start (40.24), bytes in the burst, state, pending bit
+   * - link
+     - 4,096 x 28
+     - next connection with its valid bit, fine slot, cycle within the slot
+   * - fine heads
+     - 4,096 x 13
+     - head connection with its valid bit
+   * - coarse heads
+     - 4,096 x 13
+     - head connection with its valid bit
+
+The release queues (8 x 4 entries) and the insert queue (32 entries) are
+flops. After reset the pacer writes every rate and schedule record and every
+head (4,096 cycles) and asserts ``init_done``. The link RAM is read only
+through valid heads and is not cleared.
+
+Ports
+-----
+
+Parameters are ``CONN_COUNT`` (64 to 4,096) and ``WAKE_PORTS`` (default 4).
+Every input stream is valid/ready and is accepted only after ``init_done``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``, ``rst``
+     - in
+     - 1
+     - clock, synchronous reset
+   * - ``init_done``
+     - out
+     - 1
+     - initialization sweep finished
+   * - ``time_now``
+     - out
+     - 40
+     - cycles since ``init_done``, the pacer's time base
+   * - ``s_rate_*``
+     - in
+     - conn, peak 32, average 32, burst 32
+     - rate write (8.24 bytes per cycle, burst in bytes)
+   * - ``s_clear_*``
+     - in
+     - conn
+     - clear of the rate state at create and destroy
+   * - ``s_cap_*``
+     - in
+     - conn, rate 32
+     - congestion control cap, all ones for none
+   * - ``s_wake_*``
+     - in
+     - ``WAKE_PORTS`` x (conn, cause 3)
+     - wake-ups, merged round-robin inside the pacer
+   * - ``s_report_*``
+     - in
+     - conn, bytes 16, more 1
+     - builder report after each release
+   * - ``m_release_*``
+     - out
+     - conn
+     - release to the builder
+   * - ``stat_*``
+     - out
+     - valid, conn, ideal 40, late 16
+     - a release's departure cycle (rounded up) and its lateness in cycles,
+       saturated, a few cycles after the release
+
+Rules for verification
+----------------------
+
+- A release is never before its departure and, when the pacer knew the
+  departure at least 24 cycles ahead, at most 16 cycles after it with the
+  release port ready. A departure that has already passed is released at most
+  about 20 cycles after the wake-up or report that scheduled it.
+- The peak is checked on the releases as a leaky bucket at the peak rate with a
+  tolerance of 16 cycles. The bucket's increment for a packet uses the peak in
+  force when its report is processed.
+- The rate over whole bursts equals the average within 0.1%.
+- At most one input transfer or release is accepted per cycle, and the model
+  can apply them in acceptance order.
+- Only a wake-up of an idle connection, or a report with work remaining or a
+  pending wake-up, schedules a connection, and every scheduled connection is
+  released exactly once.
+
+Tests
+-----
+
+The testbench (``dv/pacer``) acts as the builder and checks every release
+against its own model of the ideal schedule, in double-precision arithmetic
+with 0.01 cycles of slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic and checks
+   * - ``pacer_recip``
+     - 20,000 rates including every power of two and the clamp limits,
+       against exact 128-bit division
+   * - ``pacer_rates``
+     - 1,024 connections summing to 90% of the line rate, 12 packets each,
+       1 KiB to 4 KiB frames, peaks up to four times the average, bursts of
+       up to four frames. Lateness, peak bucket and rate per connection.
+   * - ``pacer_extremes``
+     - 10 Mb/s, 100 Mb/s, 1 Gb/s, 10 Gb/s, 100 Gb/s and four-frame bursts at
+       line rate over 1 Gb/s
+   * - ``pacer_respecify``
+     - 64 connections with 300 rate writes, cap updates and clears in
+       mid-burst
+   * - ``pacer_race``
+     - wake-ups echoed within 12 cycles of a release on four ports, reports
+       without work, 2,000 stray wake-ups, a connection stalled for 80,000
+       cycles and resumed
+   * - ``pacer_backpressure``
+     - release port ready 60% of the time with stalls of 200 to 2,000 cycles.
+       Never early, peak bucket and lateness rule.
+   * - ``pacer_reset``
+     - reset in mid-traffic, every input offered from the first cycle after
+       reset, traffic again
+   * - ``pacer_rates_full``
+     - 1,024 connections for 10,000 packets each (``tests_long.tsv``, outside
+       CI)
+
+Every test passes in both simulators. Measured with seed 1 in ``pacer_rates``,
+the largest lateness of a release known in time is under 3 cycles, and the
+worst rate error is under 0.003%.
+
+Not built
+---------
+
+- Retransmission preemption is the builder's choice per connection. The
+  pacer paces the connection's packets, primary or retransmitted, alike.
+- The wake-up cause is not used.
+- The lateness at the MAC port is not measured here, because a frame also waits
+  for its payload and for the frame ahead of it on the stream.
+- The release queues compare 32 bits of time, so a release port held off for
+  more than 2^31 cycles is not supported. A connection idle for more than
+  2^39 cycles may wait up to 2^28 cycles before it is released.

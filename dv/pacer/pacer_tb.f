@@ -1,0 +1,6 @@
++incdir+rtl
+-f rtl/lib/lib.f
+-f rtl/pacer/pacer.f
+-f dv/lib/sva.f
+-f dv/pacer/sva.f
+dv/pacer/vtr_pacer_tb.sv

@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/pacer/vtr_pacer_seed.v
+rtl/pacer/vtr_pacer_recip.v
+rtl/pacer/vtr_pacer_wheel.v
+rtl/pacer/vtr_pacer.v
