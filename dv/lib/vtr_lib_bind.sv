@@ -74,3 +74,14 @@ bind vtr_ram_1r1w vtr_ram_1r1w_chk #(
     .raddr(raddr),
     .rdata(rdata)
 );
+
+bind vtr_crc32_512 vtr_crc32_512_chk u_vtr_crc32_512_chk (
+    .clk    (clk),
+    .rst    (rst),
+    .s_valid(s_valid),
+    .s_first(s_first),
+    .s_last (s_last),
+    .s_start(s_start),
+    .s_end  (s_end),
+    .m_valid(m_valid)
+);

@@ -3,3 +3,4 @@ rtl/lib/vtr_skid.v
 rtl/lib/vtr_rr_arb.v
 rtl/lib/vtr_ram_1p.v
 rtl/lib/vtr_ram_1r1w.v
+rtl/lib/vtr_crc32_512.v
