@@ -1,0 +1,234 @@
+Retransmission timers
+=====================
+
+``vtr_rto_timer`` keeps one retransmission timer per connection on a two-level
+wheel. A tick is 333 cycles (999 ns). The near wheel has 2,048 slots of one
+tick and the far wheel 1,024 slots of 1,024 ticks, so the wheel spans 2^20
+ticks, which covers the largest RTO of 1,001,001 ticks with room to spare.
+Every slot holds a doubly linked list of connections, so an entry can be
+unlinked and relinked at its new deadline in a fixed number of accesses.
+
+Each tick, the near slot of that tick is spliced onto the expiry queue in one
+access. That splice is the firing, so every entry in a near slot must be due at
+exactly that tick. We keep it so by moving each far slot into the near wheel
+one far period (1,024 ticks) before it opens, and by placing an entry in the
+near wheel only when its deadline falls in the current or the next far period.
+
+Operation
+---------
+
+A connection is created with its initial RTO, which is clamped to the range
+8 to 1,001,001 ticks. An arm command (also used to restart) takes the
+connection out of whatever list it is on and links it at the tail of the slot
+of its new deadline. The deadline is
+
+    deadline = tick + RTO + 1
+
+where ``tick`` is ``tick_now`` in the cycle after the command is accepted.
+The extra tick rounds the command's position inside its tick up, so a timer
+never fires early in real time. When the reset-backoff flag is set, the RTO
+returns to the initial RTO and the retry count to zero first. Each arm
+increments the connection's 4-bit arming count.
+
+The expiry queue is drained in order onto ``m_expiry``. Taking an entry off the
+queue doubles the connection's RTO up to 1,001,001 ticks, counts a retry
+(saturating at 31) and flags ``retry_exceeded`` when the new retry count is
+above ``retry_limit``. These updates are made when the expiry is loaded into
+the output register, so a command accepted while the expiry waits for
+``m_expiry_ready`` already sees them. The timer is not rearmed by an expiry.
+The ACK engine rearms it after it has acted on the expiry.
+
+A command that reaches a connection whose expiry is still on the queue
+withdraws that expiry, because a restart or a cancel makes it obsolete. Once
+an expiry is in the output register it is delivered.
+
+Engine
+------
+
+All list updates go through one engine, so no two updates ever overlap and the
+RAM hazards reduce to one rule: a read issued in a cycle sees every write of
+the cycles before it. The engine steps are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Cycles
+     - Steps
+   * - Arm or restart
+     - 4
+     - read the entry and its links, unlink and compute the deadline, choose
+       the slot and read its tail, link at the tail
+   * - Cancel, create, destroy
+     - 2
+     - read the entry and its links, unlink and write the record
+   * - Expiry pop
+     - 2
+     - read the queue head, unlink it and load the output register
+   * - Splice
+     - 2
+     - read the slot head and tail, append the list to the expiry queue
+   * - Cascade step
+     - 5
+     - read the far slot head, then the arm steps with the stored deadline
+
+The splice has priority over everything and always runs within 8 cycles of
+the tick starting. Commands go next. When cascade or pop work waits, it gets
+one operation after every three commands, and cascade and pop alternate
+between themselves. A restart every 6 cycles therefore still leaves time for
+both. A cascade of a full far slot of 4,096 entries takes about 20,000 cycles
+against the 341,000 cycles of a far period.
+
+An entry on the expiry queue is told from one still in its near slot by its
+deadline: a near entry whose deadline is at or before the last spliced tick is
+on the queue. The comparison is modulo 2^21 ticks, so an expiry must leave the
+queue within 2^20 ticks (about 1 s) of its firing.
+
+RAMs
+----
+
+All five arrays are above 4,096 bits and sit behind ``vtr_ram_1r1w``, which
+maps them to the 1R1W register file macros. After reset the engine clears the
+slot heads, slot tails and entry records in 4,096 cycles and then raises
+``init_done``. The link arrays need no clearing because an entry's links are
+written when it is linked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Depth x width
+     - Contents
+   * - next
+     - 4,096 x 13
+     - next entry in the list, with a valid bit
+   * - prev
+     - 4,096 x 13
+     - previous entry in the list, with a valid bit
+   * - entry
+     - 4,096 x 72
+     - state (2), deadline (21), arming count (4), RTO (20), initial RTO (20),
+       retry count (5)
+   * - head
+     - 3,072 x 13
+     - first entry of each near and far slot
+   * - tail
+     - 3,072 x 13
+     - last entry of each near and far slot
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_arm_valid``, ``s_arm_ready``
+     - in, out
+     - 1
+     - arm, restart or cancel, from the ACK engine
+   * - ``s_arm_conn``
+     - in
+     - 12
+     - connection index
+   * - ``s_arm_cancel``
+     - in
+     - 1
+     - cancel instead of arm
+   * - ``s_arm_reset_backoff``
+     - in
+     - 1
+     - return to the initial RTO and clear the retry count before arming
+   * - ``s_setup_valid``, ``s_setup_ready``
+     - in, out
+     - 1
+     - create or destroy, from the command path
+   * - ``s_setup_conn``
+     - in
+     - 12
+     - connection index
+   * - ``s_setup_destroy``
+     - in
+     - 1
+     - destroy instead of create
+   * - ``s_setup_rto``
+     - in
+     - 20
+     - initial RTO in ticks
+   * - ``retry_limit``
+     - in
+     - 4
+     - global retry limit register
+   * - ``m_expiry_valid``, ``m_expiry_ready``
+     - out, in
+     - 1
+     - one expiry
+   * - ``m_expiry_conn``
+     - out
+     - 12
+     - connection index
+   * - ``m_expiry_count``
+     - out
+     - 4
+     - arming count of the arming that fired
+   * - ``m_expiry_retry_exceeded``
+     - out
+     - 1
+     - retry count is above the limit, the connection goes to error
+   * - ``m_expiry_deadline``
+     - out
+     - 21
+     - tick at which the arming fired
+   * - ``init_done``
+     - out
+     - 1
+     - initialization sweep finished
+   * - ``tick_now``
+     - out
+     - 21
+     - current tick
+   * - ``fire_valid``, ``fire_tick``
+     - out
+     - 1, 21
+     - pulse after each splice, with the tick spliced
+
+Arm commands to a connection that was never created or has been destroyed are
+ignored. A create on a live connection cancels its timer first. Commands are
+served in acceptance order, and when both inputs are valid they take turns.
+The tick counter starts when ``init_done`` rises. No input is accepted and no
+expiry is offered before then.
+
+Parameters ``NEAR_SLOTS``, ``FAR_SLOTS`` (both powers of two), ``TICK_CYCLES``,
+``RTO_MIN`` and ``RTO_MAX`` let a testbench shrink the wheel and the tick. The
+far slot length is always ``NEAR_SLOTS / 2`` ticks, and ``RTO_MAX`` must stay
+below ``(FAR_SLOTS - 2) * NEAR_SLOTS / 2``.
+
+Rules for verification
+----------------------
+
+- An arming fires, that is, appears in a splice, at its deadline tick, which
+  is no earlier than ``RTO x 333`` cycles after the command was accepted and no
+  later than one tick plus 8 cycles after that.
+- An arming fires at most once, and is delivered on ``m_expiry`` exactly once
+  unless a later command on its connection withdraws it first.
+- ``m_expiry_deadline`` equals the deadline given above, and the expiries come
+  out in firing order.
+- After an expiry, the next arming without reset-backoff uses the doubled RTO,
+  capped at 1,001,001 ticks.
+- ``retry_exceeded`` is set when the retry count after the expiry is above
+  ``retry_limit``, so with a limit of L the first L expiries after a reset of
+  backoff are retried.
+
+The bound checker asserts that a near slot is never spliced late, that a far
+cascade finishes inside its far period, that an entry is linked only into the
+slot of its own deadline and ahead of the wheel pointer, that the queue holds
+only due entries, and that no arming is popped twice.
+
+Not built
+---------
+
+The unit does not check generations. The ACK engine drops an expiry whose
+connection has since been destroyed and created again.

@@ -1,0 +1,37 @@
+// Checker bind for the retransmission timers.
+bind vtr_rto_timer vtr_rto_timer_chk #(
+    .CONN_COUNT(CONN_COUNT),
+    .NEAR_SLOTS(NEAR_SLOTS),
+    .FAR_SLOTS (FAR_SLOTS),
+    .CONN_W    (CONN_W),
+    .TICK_W    (TICK_W),
+    .SLOT_W    (SLOT_W)
+) u_vtr_rto_timer_chk (
+    .clk                (clk),
+    .rst                (rst),
+    .init_done          (init_done),
+    .s_arm_valid        (s_arm_valid),
+    .s_arm_ready        (s_arm_ready),
+    .s_setup_valid      (s_setup_valid),
+    .s_setup_ready      (s_setup_ready),
+    .m_expiry_valid     (m_expiry_valid),
+    .m_expiry_ready     (m_expiry_ready),
+    .m_expiry_conn      (m_expiry_conn),
+    .engine_reg         (engine_reg),
+    .op_reg             (op_reg),
+    .entry_reg          (entry_reg),
+    .tick_step          (tick_step),
+    .period_step        (period_step),
+    .splice_pending_reg (splice_pending_reg),
+    .cascade_pending_reg(cascade_pending_reg),
+    .now_reg            (now_reg),
+    .spliced_tick_reg   (spliced_tick_reg),
+    .slot_reg           (slot_reg),
+    .placed_deadline    (placed_info_reg[DEADLINE_LO+:TICK_W]),
+    .entry_state        (entry_state),
+    .entry_queued       (entry_queued),
+    .placed_near        (placed_near),
+    .prev_rdata         (prev_rdata),
+    .expiry_head_reg    (expiry_head_reg),
+    .expiry_tail_reg    (expiry_tail_reg)
+);

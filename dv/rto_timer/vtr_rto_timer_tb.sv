@@ -1,0 +1,493 @@
+// Unit testbench of the retransmission timers against a reference model.
+`include "vtr_defs.vh"
+
+module vtr_rto_timer_tb;
+
+`ifdef RTO_TB_SMALL
+  localparam CONN_COUNT = 16;
+  localparam NEAR_SLOTS = 16;
+  localparam FAR_SLOTS = 8;
+  localparam TICK_CYCLES = 32;
+  localparam RTO_MIN = 1;
+  localparam RTO_MAX = 40;
+  localparam RTO_DRAW = 40;
+`else
+  localparam CONN_COUNT = 4096;
+  localparam NEAR_SLOTS = 2048;
+  localparam FAR_SLOTS = 1024;
+  localparam TICK_CYCLES = 64;
+  localparam RTO_MIN = 8;
+  localparam RTO_MAX = 1001001;
+  localparam RTO_DRAW = 3000;
+`endif
+  localparam CONN_W = $clog2(CONN_COUNT);
+  localparam TICK_W = $clog2(NEAR_SLOTS) + $clog2(FAR_SLOTS);
+  localparam RTO_W = `VTR_RTO_W;
+  localparam COUNT_W = `VTR_ARM_COUNT_W;
+  localparam RETRY_W = 4;
+  localparam RETRY_SATURATE = 31;
+  localparam TICK_MASK = (1 << TICK_W) - 1;
+  localparam SPLICE_SLACK = 9;  // one cycle of command latency and eight of splice latency
+
+  // DUT
+  logic               clk;
+  logic               rst;
+  logic               s_arm_valid;
+  logic               s_arm_ready;
+  logic [ CONN_W-1:0] s_arm_conn;
+  logic               s_arm_cancel;
+  logic               s_arm_reset_backoff;
+  logic               s_setup_valid;
+  logic               s_setup_ready;
+  logic [ CONN_W-1:0] s_setup_conn;
+  logic               s_setup_destroy;
+  logic [  RTO_W-1:0] s_setup_rto;
+  logic [RETRY_W-1:0] retry_limit;
+  logic               m_expiry_valid;
+  logic               m_expiry_ready;
+  logic [ CONN_W-1:0] m_expiry_conn;
+  logic [COUNT_W-1:0] m_expiry_count;
+  logic               m_expiry_retry_exceeded;
+  logic [ TICK_W-1:0] m_expiry_deadline;
+  logic               init_done;
+  logic [ TICK_W-1:0] tick_now;
+  logic               fire_valid;
+  logic [ TICK_W-1:0] fire_tick;
+
+  vtr_rto_timer #(
+      .CONN_COUNT (CONN_COUNT),
+      .NEAR_SLOTS (NEAR_SLOTS),
+      .FAR_SLOTS  (FAR_SLOTS),
+      .TICK_CYCLES(TICK_CYCLES),
+      .RTO_MIN    (RTO_MIN),
+      .RTO_MAX    (RTO_MAX),
+      .RETRY_W    (RETRY_W)
+  ) dut (
+      .clk                    (clk),
+      .rst                    (rst),
+      .s_arm_valid            (s_arm_valid),
+      .s_arm_ready            (s_arm_ready),
+      .s_arm_conn             (s_arm_conn),
+      .s_arm_cancel           (s_arm_cancel),
+      .s_arm_reset_backoff    (s_arm_reset_backoff),
+      .s_setup_valid          (s_setup_valid),
+      .s_setup_ready          (s_setup_ready),
+      .s_setup_conn           (s_setup_conn),
+      .s_setup_destroy        (s_setup_destroy),
+      .s_setup_rto            (s_setup_rto),
+      .retry_limit            (retry_limit),
+      .m_expiry_valid         (m_expiry_valid),
+      .m_expiry_ready         (m_expiry_ready),
+      .m_expiry_conn          (m_expiry_conn),
+      .m_expiry_count         (m_expiry_count),
+      .m_expiry_retry_exceeded(m_expiry_retry_exceeded),
+      .m_expiry_deadline      (m_expiry_deadline),
+      .init_done              (init_done),
+      .tick_now               (tick_now),
+      .fire_valid             (fire_valid),
+      .fire_tick              (fire_tick)
+  );
+
+  // REFERENCE MODEL
+  bit     created          [CONN_COUNT];
+  int     rto_init         [CONN_COUNT];
+  int     rto              [CONN_COUNT];
+  int     retry            [CONN_COUNT];
+  int     arm_count        [CONN_COUNT];
+  bit     live             [CONN_COUNT];
+  bit     live_fired       [CONN_COUNT];
+  bit     live_resolved    [CONN_COUNT];
+  longint live_cycle       [CONN_COUNT];
+  int     live_rto         [CONN_COUNT];
+  int     live_deadline    [CONN_COUNT];
+  int     live_number      [CONN_COUNT];
+
+  longint cycle;
+  int     errors;
+  int     expiries;
+  int     exceeded_count;
+  int     withdrawn;
+  int     firings;
+  int     max_fire_late;
+  int     max_group;
+  bit     offered_before;
+  bit     arm_pending;
+  int     arm_pending_conn;
+  string  scenario;
+  int     seed;
+  int     ready_percent;
+
+  function automatic int clamp_rto(input int value);
+    if (value < RTO_MIN) return RTO_MIN;
+    if (value > RTO_MAX) return RTO_MAX;
+    return value;
+  endfunction
+
+  task automatic model_reset();
+    for (int conn = 0; conn < CONN_COUNT; conn++) begin
+      created[conn]   = 1'b0;
+      live[conn]      = 1'b0;
+      arm_count[conn] = 0;
+    end
+    arm_pending    = 1'b0;
+    offered_before = 1'b0;
+  endtask
+
+  function automatic void fail(input string message);
+    errors++;
+    $display("FAIL cycle %0d: %s", cycle, message);
+  endfunction
+
+  // MONITOR
+  always @(posedge clk) begin
+    cycle++;
+    if (rst) begin
+      model_reset();
+    end else begin
+      // Deadline of the arming accepted in the previous cycle
+      if (arm_pending) begin
+        live_deadline[arm_pending_conn] = (int'(tick_now) + live_rto[arm_pending_conn] + 1) & TICK_MASK;
+        live_resolved[arm_pending_conn] = 1'b1;
+        arm_pending = 1'b0;
+      end
+
+      // Firing of one tick
+      if (fire_valid) begin
+        int group;
+        group = 0;
+        for (int conn = 0; conn < CONN_COUNT; conn++) begin
+          if (live[conn] && live_resolved[conn] && !live_fired[conn] &&
+              (live_deadline[conn] == int'(fire_tick))) begin
+            longint due;
+            longint late;
+            due = live_cycle[conn] + longint'(live_rto[conn]) * TICK_CYCLES;
+            late = cycle - due;
+            live_fired[conn] = 1'b1;
+            group++;
+            if (cycle < due) begin
+              fail($sformatf("conn %0d fired %0d cycles before its deadline", conn, due - cycle));
+            end else if (late > TICK_CYCLES + SPLICE_SLACK) begin
+              fail($sformatf("conn %0d fired %0d cycles after its deadline", conn, late));
+            end
+            if (late > max_fire_late) max_fire_late = int'(late);
+          end
+        end
+        firings += group;
+        if (group > max_group) max_group = group;
+      end
+
+      // Expiry offered
+      if (m_expiry_valid && !offered_before) begin
+        int conn;
+        conn = int'(m_expiry_conn);
+        if (!live[conn]) begin
+          fail($sformatf("expiry of conn %0d with no live arming", conn));
+        end else begin
+          if (!live_fired[conn]) begin
+            fail($sformatf("expiry of conn %0d before its tick fired", conn));
+          end
+          if (int'(m_expiry_count) != live_number[conn]) begin
+            fail($sformatf(
+                 "conn %0d arming count %0d, expected %0d", conn, m_expiry_count, live_number[conn]
+                 ));
+          end
+          if (int'(m_expiry_deadline) != live_deadline[conn]) begin
+            fail($sformatf(
+                 "conn %0d deadline %0d, expected %0d", conn, m_expiry_deadline, live_deadline[conn]
+                 ));
+          end
+          rto[conn]   = (2 * rto[conn] > RTO_MAX) ? RTO_MAX : 2 * rto[conn];
+          retry[conn] = (retry[conn] < RETRY_SATURATE) ? retry[conn] + 1 : retry[conn];
+          if (m_expiry_retry_exceeded != (retry[conn] > int'(retry_limit))) begin
+            fail($sformatf(
+                 "conn %0d retry exceeded %0b after %0d retries",
+                 conn,
+                 m_expiry_retry_exceeded,
+                 retry[conn]
+                 ));
+          end
+          if (m_expiry_retry_exceeded) exceeded_count++;
+          live[conn] = 1'b0;
+          expiries++;
+        end
+      end
+      offered_before = m_expiry_valid && !m_expiry_ready;
+
+      // Commands
+      if (s_arm_valid && s_arm_ready) begin
+        int conn;
+        conn = int'(s_arm_conn);
+        if (!init_done) fail("arm accepted during initialization");
+        if (live[conn] && live_fired[conn]) withdrawn++;
+        if (s_arm_cancel) begin
+          live[conn] = 1'b0;
+        end else if (created[conn]) begin
+          if (s_arm_reset_backoff) begin
+            rto[conn]   = rto_init[conn];
+            retry[conn] = 0;
+          end
+          arm_count[conn]     = (arm_count[conn] + 1) % (1 << COUNT_W);
+          live[conn]          = 1'b1;
+          live_fired[conn]    = 1'b0;
+          live_resolved[conn] = 1'b0;
+          live_cycle[conn]    = cycle;
+          live_rto[conn]      = rto[conn];
+          live_number[conn]   = arm_count[conn];
+          arm_pending         = 1'b1;
+          arm_pending_conn    = conn;
+        end
+      end
+      if (s_setup_valid && s_setup_ready) begin
+        int conn;
+        conn = int'(s_setup_conn);
+        if (!init_done) fail("setup accepted during initialization");
+        if (live[conn] && live_fired[conn]) withdrawn++;
+        live[conn] = 1'b0;
+        if (s_setup_destroy) begin
+          created[conn] = 1'b0;
+        end else begin
+          created[conn]   = 1'b1;
+          rto_init[conn]  = clamp_rto(int'(s_setup_rto));
+          rto[conn]       = rto_init[conn];
+          retry[conn]     = 0;
+          arm_count[conn] = 0;
+        end
+      end
+
+      // Armings whose tick passed without a firing
+      if (cycle % TICK_CYCLES == 0) begin
+        for (int conn = 0; conn < CONN_COUNT; conn++) begin
+          if (live[conn] && !live_fired[conn] &&
+              (cycle > live_cycle[conn] + longint'(live_rto[conn] + 1) * TICK_CYCLES + SPLICE_SLACK)) begin
+            fail($sformatf("conn %0d missed its firing", conn));
+            live[conn] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // DRIVERS
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    m_expiry_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // The drivers change inputs at the falling edge, so the monitor and the DUT
+  // sample them settled at the rising edge.
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic arm(input int conn, input bit cancel, input bit reset_backoff);
+    s_arm_valid         = 1'b1;
+    s_arm_conn          = conn[CONN_W-1:0];
+    s_arm_cancel        = cancel;
+    s_arm_reset_backoff = reset_backoff;
+    #1;
+    while (!s_arm_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    s_arm_valid = 1'b0;
+  endtask
+
+  task automatic setup(input int conn, input bit destroy, input int value);
+    s_setup_valid   = 1'b1;
+    s_setup_conn    = conn[CONN_W-1:0];
+    s_setup_destroy = destroy;
+    s_setup_rto     = value[RTO_W-1:0];
+    #1;
+    while (!s_setup_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    s_setup_valid = 1'b0;
+  endtask
+
+  task automatic pulse_reset(input int length);
+    rst = 1'b1;
+    wait_cycles(length);
+    rst = 1'b0;
+  endtask
+
+  // Every arming must reach the output before the drain ends.
+  task automatic drain(input longint limit);
+    longint start;
+    bit     busy;
+    start = cycle;
+    do begin
+      wait_cycles(64);
+      busy = 1'b0;
+      for (int conn = 0; conn < CONN_COUNT; conn++) begin
+        if (live[conn]) busy = 1'b1;
+      end
+    end while (busy && (cycle - start < limit));
+    if (busy) fail("armings still live at the end of the drain");
+    wait_cycles(4 * TICK_CYCLES);
+  endtask
+
+  function automatic int draw_rto();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 3) return $urandom_range(RTO_MIN);
+    if (pick < 10) return RTO_MIN;
+    if (pick < 20) return $urandom_range(RTO_DRAW, RTO_MIN);
+    return $urandom_range(RTO_DRAW / 4, RTO_MIN);
+  endfunction
+
+  // SCENARIOS
+  task automatic random_traffic(input int operations);
+    for (int index = 0; index < operations; index++) begin
+      int conn;
+      int pick;
+      conn = $urandom_range(CONN_COUNT - 1);
+      pick = $urandom_range(99);
+      if (pick < 45) arm(conn, 1'b0, $urandom_range(1));
+      else if (pick < 60) arm(conn, 1'b1, 1'b0);
+      else if (pick < 63) setup(conn, 1'b1, 0);
+      else if (pick < 68) setup(conn, 1'b0, draw_rto());
+      else arm(conn, 1'b0, 1'b0);
+      wait_cycles($urandom_range(4));
+    end
+  endtask
+
+  task automatic create_and_arm_all();
+    for (int conn = 0; conn < CONN_COUNT; conn++) begin
+      setup(conn, 1'b0, draw_rto());
+    end
+    for (int conn = 0; conn < CONN_COUNT; conn++) begin
+      arm(conn, 1'b0, 1'b1);
+    end
+  endtask
+
+  task automatic run_spread(input bit with_reset);
+    int operations;
+    operations = (CONN_COUNT > 64) ? 20000 : 100000;
+    create_and_arm_all();
+    random_traffic(operations / 2);
+    if (with_reset) begin
+      pulse_reset(3);
+      // Offered in the first cycle after reset, taken only after the sweep
+      setup(1, 1'b0, draw_rto());
+      arm(1, 1'b0, 1'b1);
+      create_and_arm_all();
+    end
+    random_traffic(operations / 2);
+    drain(longint'(RTO_DRAW + 8) * TICK_CYCLES * 4);
+  endtask
+
+  // Every connection is armed to expire in the same tick.
+  task automatic run_one_tick();
+    int target;
+    target = (int'(tick_now) + ((CONN_COUNT * 12) / TICK_CYCLES) + 64) & TICK_MASK;
+    for (int conn = 0; conn < CONN_COUNT; conn++) begin
+      int tries;
+      tries = 0;
+      do begin
+        int lead;
+        lead = ((target - int'(tick_now)) & TICK_MASK) - 1;
+        setup(conn, 1'b0, lead);
+        arm(conn, 1'b0, 1'b1);
+        wait_cycles(1);
+        tries++;
+      end while ((live_deadline[conn] != target) && (tries < 4));
+      if (live_deadline[conn] != target) fail($sformatf("conn %0d could not be aimed", conn));
+    end
+    drain(longint'(CONN_COUNT) * 16 + 4096 * TICK_CYCLES);
+    if (max_group != CONN_COUNT) begin
+      fail($sformatf("largest firing held %0d armings, expected %0d", max_group, CONN_COUNT));
+    end
+  endtask
+
+  // Backoff doubling up to the cap, retry limit, and reset of backoff
+  task automatic run_backoff();
+    int conns;
+    conns = 4;
+    retry_limit = 4'd3;
+    setup(0, 1'b0, 1);
+    setup(1, 1'b0, 3);
+    setup(2, 1'b0, RTO_MAX / 2 + 1);
+    setup(3, 1'b0, RTO_MAX + 100);
+    for (int round = 0; round < 7; round++) begin
+      for (int conn = 0; conn < conns; conn++) begin
+        arm(conn, 1'b0, (round == 0) || (round == 5));
+      end
+      drain(longint'(RTO_MAX + 8) * TICK_CYCLES * 2);
+    end
+    if (exceeded_count == 0) fail("no expiry reported the retry limit");
+    // A restart in the tick of the deadline withdraws or beats the expiry
+    for (int round = 0; round < 40; round++) begin
+      arm(0, 1'b0, 1'b1);
+      wait_cycles(TICK_CYCLES + $urandom_range(2 * TICK_CYCLES));
+    end
+    drain(longint'(RTO_MAX + 8) * TICK_CYCLES * 2);
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "spread";
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
+    void'($urandom(seed));
+    cycle               = 0;
+    errors              = 0;
+    expiries            = 0;
+    exceeded_count      = 0;
+    withdrawn           = 0;
+    firings             = 0;
+    max_fire_late       = 0;
+    max_group           = 0;
+    rst                 = 1'b1;
+    s_arm_valid         = 1'b0;
+    s_arm_conn          = '0;
+    s_arm_cancel        = 1'b0;
+    s_arm_reset_backoff = 1'b0;
+    s_setup_valid       = 1'b0;
+    s_setup_conn        = '0;
+    s_setup_destroy     = 1'b0;
+    s_setup_rto         = '0;
+    retry_limit         = 4'd7;
+    m_expiry_ready      = 1'b0;
+    model_reset();
+    wait_cycles(5);
+    rst = 1'b0;
+
+    // Offered in the first cycle after reset, taken only after the sweep
+    setup(0, 1'b0, RTO_MIN);
+    wait (init_done);
+    wait_cycles(1);
+
+    case (scenario)
+      "spread":   run_spread(1'b0);
+      "reset":    run_spread(1'b1);
+      "one_tick": run_one_tick();
+      "backoff":  run_backoff();
+      default:    fail($sformatf("unknown scenario %s", scenario));
+    endcase
+
+    $display("scenario %s: %0d firings, %0d expiries, %0d withdrawn, %0d retry exceeded", scenario,
+             firings, expiries, withdrawn, exceeded_count);
+    $display("largest firing %0d armings, latest firing %0d cycles after its deadline", max_group,
+             max_fire_late);
+    if (expiries == 0) fail("no expiry seen");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    longint limit;
+    if (!$value$plusargs("watchdog=%d", limit)) limit = 64'd40000000;
+    wait (cycle >= limit);
+    $display("FAIL watchdog expired at cycle %0d", cycle);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

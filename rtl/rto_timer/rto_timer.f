@@ -1,0 +1,1 @@
+rtl/rto_timer/vtr_rto_timer.v
