@@ -1,0 +1,2 @@
+dv/cc/vtr_cc_chk.sv
+dv/cc/vtr_cc_bind.sv

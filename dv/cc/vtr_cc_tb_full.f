@@ -1,0 +1,7 @@
++incdir+rtl
++define+CC_TB_FULL
+-f rtl/lib/lib.f
+-f rtl/cc/cc.f
+-f dv/lib/sva.f
+-f dv/cc/sva.f
+dv/cc/vtr_cc_tb.sv

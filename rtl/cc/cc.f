@@ -1,0 +1,1 @@
+rtl/cc/vtr_cc.v
