@@ -1,4 +1,3 @@
-/* zlib's crc32 for the testbenches, one byte per call. */
 #include <zlib.h>
 
 /* Some simulators build this file as C++, so keep C linkage for the import. */

@@ -2,7 +2,7 @@
 module vtr_ram_tb;
 
   localparam int WATCHDOG_CYCLES = 20000;
-  localparam int LANES = 8;
+  localparam int LANES = 10;
 
   logic        clk;
   logic        start;
@@ -123,6 +123,37 @@ module vtr_ram_tb;
       .done      (done[7])
   );
 
+  // NAMED MACROS
+  // Each names a macro other than the one the footprint rule picks.
+  vtr_ram_1p_tb_lane #(
+      .DEPTH(512),
+      .WIDTH(32),
+      .LANE (8),
+      .MACRO("fakeram7_128x64")
+  ) u_1p_named (
+      .clk   (clk),
+      .start (start),
+      .seed  (seed),
+      .errors(errors[8]),
+      .reads (reads[8]),
+      .done  (done[8])
+  );
+
+  vtr_ram_1r1w_tb_lane #(
+      .DEPTH(256),
+      .WIDTH(64),
+      .LANE (9),
+      .MACRO("fakeregfile_64x64")
+  ) u_1r1w_named (
+      .clk       (clk),
+      .start     (start),
+      .seed      (seed),
+      .errors    (errors[9]),
+      .reads     (reads[9]),
+      .collisions(collisions[9]),
+      .done      (done[9])
+  );
+
   // CLOCK AND WATCHDOG
   initial begin
     clk = 1'b0;
@@ -174,6 +205,11 @@ module vtr_ram_tb;
     check_mapping("1r1w 100x70", u_1r1w_odd.u_dut.CHOICE, u_1r1w_odd.u_dut.g_macro.TILES_DEEP,
                   u_1r1w_odd.u_dut.g_macro.TILES_WIDE, 2, 1, 2, failures);
     check_mapping("1r1w 16x8", u_1r1w_small.u_dut.CHOICE, 0, 0, -1, 0, 0, failures);
+    check_mapping("1p 512x32 named", u_1p_named.u_dut.CHOICE, u_1p_named.u_dut.g_macro.TILES_DEEP,
+                  u_1p_named.u_dut.g_macro.TILES_WIDE, 4, 4, 1, failures);
+    check_mapping("1r1w 256x64 named", u_1r1w_named.u_dut.CHOICE,
+                  u_1r1w_named.u_dut.g_macro.TILES_DEEP, u_1r1w_named.u_dut.g_macro.TILES_WIDE, 1,
+                  4, 1, failures);
 `else
     check_mapping("1p 4096x100", u_1p_big.u_dut.CHOICE, 0, 0, -1, 0, 0, failures);
     check_mapping("1r1w 768x512", u_1r1w_big.u_dut.CHOICE, 0, 0, -1, 0, 0, failures);
@@ -213,7 +249,7 @@ module vtr_ram_tb;
         $display("FAIL lane %0d: only %0d reads checked", l, reads[l]);
         total_errors++;
       end
-      if (l >= 4 && collisions[l] < 100) begin
+      if ((l >= 4 && l < 8 || l == 9) && collisions[l] < 100) begin
         $display("FAIL lane %0d: only %0d collisions", l, collisions[l]);
         total_errors++;
       end

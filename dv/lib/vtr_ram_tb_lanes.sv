@@ -2,7 +2,8 @@
 module vtr_ram_1p_tb_lane #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 32,
-    parameter int LANE  = 0
+    parameter int LANE = 0,
+    parameter [8*24-1:0] MACRO = "AUTO"
 ) (
     input  logic        clk,
     input  logic        start,
@@ -29,7 +30,8 @@ module vtr_ram_1p_tb_lane #(
 
   vtr_ram_1p #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .MACRO(MACRO)
   ) u_dut (
       .clk  (clk),
       .en   (en),
@@ -127,7 +129,8 @@ endmodule
 module vtr_ram_1r1w_tb_lane #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 32,
-    parameter int LANE  = 0
+    parameter int LANE = 0,
+    parameter [8*24-1:0] MACRO = "AUTO"
 ) (
     input  logic        clk,
     input  logic        start,
@@ -156,7 +159,8 @@ module vtr_ram_1r1w_tb_lane #(
 
   vtr_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .MACRO(MACRO)
   ) u_dut (
       .clk  (clk),
       .we   (we),

@@ -23,8 +23,9 @@ module vtr_crc32_512 (
 
   // CONSTANT MATRICES
   // The register is kept in zlib's reflected form, and bit i of a beat
-  // enters the register i-th. All tables below are built at elaboration
-  // from the bit-serial update, with a zero data bit for each shift.
+  // enters the register i-th. The tables are built at elaboration from the
+  // bit-serial update with zero data bits, so coverage skips these functions.
+  // verilator coverage_off
   function [CRC_WIDTH-1:0] shift_zero(input [CRC_WIDTH-1:0] state, input integer bits);
     integer k;
     reg [CRC_WIDTH-1:0] value;
@@ -108,6 +109,7 @@ module vtr_crc32_512 (
       init_table = table_bits;
     end
   endfunction
+  // verilator coverage_on
 
   localparam [64*CRC_WIDTH-1:0] INIT_TABLE = init_table(INIT);
 

@@ -21,6 +21,9 @@ module vtr_ram_1p #(
   localparam MACRO_COUNT = 9;
   localparam FLOP_LIMIT_BITS = 4096;
 
+  // Coverage skips the functions below because they run at elaboration
+  // only.
+  // verilator coverage_off
   function integer macro_depth(input integer index);
     begin
       case (index)
@@ -110,6 +113,7 @@ module vtr_ram_1p #(
       end
     end
   endfunction
+  // verilator coverage_on
 
   // CHOICE
   // CHOICE is -1 for flops. Without VTR_MACROS every size stays in flops.

@@ -1,6 +1,4 @@
 // Simple dual-port RAM (one write, one read) with a one-cycle read.
-// A read of the address written in the same cycle returns the old data, as
-// the register-file macros do, so a user that needs the new data forwards it.
 module vtr_ram_1r1w #(
     parameter DEPTH = 256,
     parameter WIDTH = 32,
@@ -24,6 +22,9 @@ module vtr_ram_1r1w #(
   localparam MACRO_COUNT = 3;
   localparam FLOP_LIMIT_BITS = 4096;
 
+  // Coverage skips the functions below because they run at elaboration
+  // only.
+  // verilator coverage_off
   function integer macro_depth(input integer index);
     begin
       case (index)
@@ -93,6 +94,7 @@ module vtr_ram_1r1w #(
       end
     end
   endfunction
+  // verilator coverage_on
 
   // CHOICE
   // CHOICE is -1 for flops. Without VTR_MACROS every size stays in flops.
@@ -106,6 +108,9 @@ module vtr_ram_1r1w #(
   localparam CHOICE = !USE_MACROS ? -1 :
       (MACRO == "FLOP") ? -1 : (MACRO == "AUTO") ? AUTO_CHOICE : NAMED_MACRO;
 
+  // A read of the address written in the same cycle returns the old data in
+  // both builds, as the register-file macros do. A user that needs the new
+  // data forwards it.
   generate
     if (CHOICE < 0) begin : g_flop
 
