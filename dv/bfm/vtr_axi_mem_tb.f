@@ -1,0 +1,3 @@
+dv/bfm/vtr_dv_pkg.sv
+dv/bfm/vtr_axi_mem.sv
+dv/bfm/vtr_axi_mem_tb.sv
