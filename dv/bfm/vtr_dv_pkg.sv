@@ -385,19 +385,32 @@ package vtr_dv_pkg;
     return ~fold16(sum16(frame, ETH_BYTES, IP4_BYTES, ETH_BYTES + 10));
   endfunction
 
-  // UDP checksum over the IPv6 pseudo-header and the UDP datagram, with the
-  // checksum field itself counted as zero
-  function automatic bit [15:0] udp6_checksum(vtr_frame frame);
+  // UDP checksum over the pseudo-header and the datagram of the UDP length
+  // field, with the checksum field itself counted as zero. Bytes missing from
+  // a short frame count as absent, so such a frame fails the check.
+  function automatic bit [15:0] udp_checksum(vtr_frame frame);
     bit [31:0] sum = 0;
+    bit        ipv6;
+    int        udp;
     int        udp_length;
+    int        present;
     bit [15:0] result;
-    udp_length = frame.size() - ETH_BYTES - IP6_BYTES;
-    sum += sum16(frame, ETH_BYTES + 8, 32, -1);
+    ipv6 = frame.get16(12) == ETHERTYPE_IPV6;
+    udp = ETH_BYTES + (ipv6 ? IP6_BYTES : IP4_BYTES);
+    udp_length = int'(frame.get16(udp + 4));
+    present = frame.size() - udp;
+    if (present > udp_length) present = udp_length;
+    if (ipv6) sum += sum16(frame, ETH_BYTES + 8, 32, -1);
+    else sum += sum16(frame, ETH_BYTES + 12, 8, -1);
     sum += 32'(udp_length[15:0]);
     sum += 32'd17;
-    sum += sum16(frame, ETH_BYTES + IP6_BYTES, udp_length, ETH_BYTES + IP6_BYTES + 6);
+    sum += sum16(frame, udp, present, udp + 6);
     result = ~fold16(sum);
     return result == 16'h0000 ? 16'hFFFF : result;
+  endfunction
+
+  function automatic bit [15:0] udp6_checksum(vtr_frame frame);
+    return udp_checksum(frame);
   endfunction
 
   function automatic void fix_ip4_checksum(vtr_frame frame);
@@ -559,7 +572,13 @@ package vtr_dv_pkg;
     if (header.ipv6) begin
       if (frame.get16(udp + 6) == 16'h0000 || frame.get16(udp + 6) != udp6_checksum(frame))
         return PARSE_UDP_CSUM;
-    end else if (frame.get16(udp + 6) != 16'h0000) begin
+    end else if (frame.get16(
+            udp + 6
+        ) != 16'h0000 && frame.get16(
+            udp + 6
+        ) != udp_checksum(
+            frame
+        )) begin
       return PARSE_UDP_CSUM;
     end
 
@@ -585,6 +604,8 @@ package vtr_dv_pkg;
     header.sack_map = frame.get64(th + 40);
     payload_offset = th + TH_BYTES;
     payload_length = frame.size() - th - TH_BYTES - CRC_BYTES;
+    if (header.opcode == OPC_READ_REQ && payload_length != 16) return PARSE_LENGTH;
+    if (header.opcode == OPC_ACK && payload_length != 0) return PARSE_LENGTH;
     if (crc32_range(frame, th, frame.size() - th) != CRC_RESIDUE) return PARSE_CRC;
     if (header.opcode < OPC_SEND || header.opcode > OPC_ACK) return PARSE_OPCODE;
     return PARSE_OK;
@@ -592,6 +613,47 @@ package vtr_dv_pkg;
 
   function automatic bit [31:0] frame_crc(vtr_frame frame);
     return frame.get32(frame.size() - 4);
+  endfunction
+
+  // Reads a frame written as hex bytes separated by white space
+  function automatic vtr_frame load_frame(string path);
+    vtr_frame frame;
+    int handle;
+    int value;
+    handle = $fopen(path, "r");
+    if (handle == 0) return null;
+    frame = new();
+    while ($fscanf(handle, "%h", value) == 1) frame.data.push_back(8'(value));
+    $fclose(handle);
+    return frame;
+  endfunction
+
+  // One row of the frame case list
+  typedef struct {
+    string name;
+    int    version;
+    int    conn;
+    string outcome;
+    int    length;
+  } frame_case_t;
+
+  function automatic void load_cases(string folder, output frame_case_t cases[$]);
+    int handle;
+    string line;
+    cases.delete();
+    handle = $fopen({folder, "/cases.tsv"}, "r");
+    if (handle == 0) return;
+    while ($fgets(
+        line, handle
+    ) > 0) begin
+      frame_case_t row;
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(
+              line, "%s %d %d %s %d", row.name, row.version, row.conn, row.outcome, row.length
+          ) == 5)
+        cases.push_back(row);
+    end
+    $fclose(handle);
   endfunction
 
 endpackage
