@@ -6,7 +6,8 @@ module vtr_gap_tracker_chk #(
     parameter int WINDOW     = 64,
     parameter int TAG_W      = 8,
     parameter int CONN_W     = 12,
-    parameter int DECIDE_MAX = 4
+    parameter int DECIDE_MAX = 4,
+    parameter int TRACKED    = 5
 ) (
     input logic clk,
     input logic rst,
@@ -289,24 +290,122 @@ module vtr_gap_tracker_chk #(
   end
 
   // Free entries plus held entries fill every bank
-  always_ff @(posedge clk) begin
-    if (!rst && init_done && !sweeping) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        automatic int held = 0;
-        for (int entry = 0; entry < BANK_DEPTH; entry++) begin
-          held += owned[bank][entry] ? 1 : 0;
-        end
-        a_pool_conserved :
-        assert (held + int'(fifo_count[bank*COUNT_W+:COUNT_W]) == BANK_DEPTH)
-        else
-          $error(
-              "%m: bank %0d holds %0d entries and lists %0d free",
-              bank,
-              held,
-              fifo_count[bank*COUNT_W+:COUNT_W]
-          );
+  logic pool_balanced;
+
+  always_comb begin
+    pool_balanced = 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      automatic int held = 0;
+      for (int entry = 0; entry < BANK_DEPTH; entry++) begin
+        held += owned[bank][entry] ? 1 : 0;
       end
+      if (held + int'(fifo_count[bank*COUNT_W+:COUNT_W]) != BANK_DEPTH) pool_balanced = 1'b0;
     end
   end
+
+  a_pool_conserved :
+  assert property (@(posedge clk) disable iff (rst) init_done && !sweeping |-> pool_balanced)
+  else $error("%m: a bank's held and free entries do not add up to its size");
+
+  // ABSTRACT MODEL OF ONE CONNECTION
+  // The tracked connection is kept as its expected PSN and a received bitmap
+  // above it, with no ranges. A range is needed exactly when a packet adds a
+  // run of missing PSNs below the highest received one.
+  logic [ PSN_W-1:0] model_expected;
+  logic [WINDOW-1:0] model_received;
+  logic [ PSN_W-1:0] distance;
+  logic              late;
+  logic              outside;
+  logic              seen;
+  logic [WINDOW-1:0] after_received;
+  logic              needs_range;
+  logic              ranges_full;
+  int                advance;
+  logic [ PSN_W-1:0] after_expected;
+  logic [WINDOW-1:0] after_bitmap;
+  logic              tracked_verdict;
+
+  function automatic int missing_runs(input logic [WINDOW-1:0] received);
+    int top = 0;
+    int runs = 0;
+    for (int index = 0; index < WINDOW; index++) begin
+      if (received[index]) top = index + 1;
+    end
+    for (int index = 0; index < WINDOW; index++) begin
+      if (index < top && !received[index] && (index == 0 || received[index-1])) runs++;
+    end
+    return runs;
+  endfunction
+
+  always_comb begin
+    distance = m_verdict_psn - model_expected;
+    late = distance[PSN_W-1];
+    outside = !late && (distance >= WINDOW);
+    seen = !late && !outside && model_received[distance[$clog2(WINDOW)-1:0]];
+    after_received = model_received;
+    if (!late && !outside) after_received[distance[$clog2(WINDOW)-1:0]] = 1'b1;
+    needs_range = missing_runs(after_received) > missing_runs(model_received);
+    ranges_full = missing_runs(model_received) >= GAP_RANGES;
+    advance = 0;
+    for (int index = 0; index < WINDOW; index++) begin
+      if (after_received[index] && advance == index) advance = index + 1;
+    end
+    after_expected = model_expected + advance[PSN_W-1:0];
+    after_bitmap = after_received >> advance;
+    tracked_verdict = m_verdict_valid && int'(m_verdict_conn) == TRACKED;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      model_expected <= '0;
+      model_received <= '0;
+    end else if (s_cmd_valid && s_cmd_ready && int'(s_cmd_conn) == TRACKED) begin
+      model_expected <= s_cmd_destroy ? '0 : s_cmd_psn;
+      model_received <= '0;
+    end else if (s_decide_valid && s_decide_ready && s_decide_commit &&
+                 int'(m_verdict_conn) == TRACKED) begin
+      model_expected <= after_expected;
+      model_received <= after_bitmap;
+    end
+  end
+
+  a_model_duplicate :
+  assert property (@(posedge clk) disable iff (rst)
+      tracked_verdict && (late || seen) |-> m_verdict_code == 2'd1)
+  else $error("%m: duplicate of connection %0d not reported as one", TRACKED);
+
+  a_model_window :
+  assert property (@(posedge clk) disable iff (rst)
+      tracked_verdict && outside |-> m_verdict_code == 2'd2)
+  else $error("%m: PSN outside the window of connection %0d not reported", TRACKED);
+
+  a_model_accept :
+  assert property (@(posedge clk) disable iff (rst)
+      tracked_verdict && !late && !outside && !seen && !needs_range |-> m_verdict_code == 2'd0)
+  else $error("%m: packet of connection %0d that needs no range not accepted", TRACKED);
+
+  a_model_no_range :
+  assert property (@(posedge clk) disable iff (rst)
+      tracked_verdict && m_verdict_code == 2'd3 |-> !late && !outside && !seen && needs_range)
+  else $error("%m: connection %0d dropped for a range it does not need", TRACKED);
+
+  a_model_ranges_full :
+  assert property (@(posedge clk) disable iff (rst)
+      tracked_verdict && !late && !outside && !seen && needs_range && ranges_full
+      |-> m_verdict_code == 2'd3)
+  else $error("%m: connection %0d took a range beyond its slots", TRACKED);
+
+  a_model_snapshot :
+  assert property (@(posedge clk) disable iff (rst)
+      tracked_verdict && m_verdict_code == 2'd0
+      |-> m_verdict_expected == after_expected && m_verdict_bitmap == after_bitmap &&
+          m_verdict_gap_opened == needs_range)
+  else $error("%m: snapshot of connection %0d differs from the model", TRACKED);
+
+  a_model_current :
+  assert property (@(posedge clk) disable iff (rst)
+      tracked_verdict && m_verdict_code != 2'd0
+      |-> m_verdict_expected == model_expected && m_verdict_bitmap == model_received)
+  else $error("%m: state of connection %0d differs from the model", TRACKED);
 
 endmodule
