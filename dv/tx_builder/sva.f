@@ -1,0 +1,3 @@
+dv/tx_builder/vtr_tx_builder_chk.sv
+dv/tx_builder/vtr_tx_stage_chk.sv
+dv/tx_builder/vtr_tx_builder_bind.sv

@@ -1,0 +1,265 @@
+// Port rules of the packet builder.
+`include "vtr_defs.vh"
+
+module vtr_tx_builder_chk #(
+    parameter CONN_W = 12
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      init_done,
+    input logic                      s_release_valid,
+    input logic                      s_release_ready,
+    input logic                      m_report_valid,
+    input logic                      m_report_ready,
+    input logic [        CONN_W-1:0] m_report_conn,
+    input logic [              15:0] m_report_bytes,
+    input logic                      m_report_more,
+    input logic                      m_ctx_req_valid,
+    input logic                      m_ctx_req_ready,
+    input logic [ `VTR_CTX_OP_W-1:0] m_ctx_req_op,
+    input logic [`VTR_CTX_REC_W-1:0] m_ctx_req_rec,
+    input logic [        CONN_W-1:0] m_ctx_req_conn,
+    input logic                      s_ctx_rsp_valid,
+    input logic                      s_ctx_rsp_ready,
+    input logic                      s_ctx_rsp_mismatch,
+    input logic                      m_actx_req_valid,
+    input logic                      m_actx_req_ready,
+    input logic [ `VTR_CTX_OP_W-1:0] m_actx_req_op,
+    input logic [`VTR_CTX_REC_W-1:0] m_actx_req_rec,
+    input logic [        CONN_W-1:0] m_actx_req_conn,
+    input logic                      s_actx_rsp_valid,
+    input logic                      s_actx_rsp_ready,
+    input logic                      s_actx_rsp_mismatch,
+    input logic                      m_sdesc_valid,
+    input logic                      m_sdesc_ready,
+    input logic [        CONN_W-1:0] m_sdesc_conn,
+    input logic [`VTR_MSG_SEQ_W-1:0] m_sdesc_seq,
+    input logic                      m_txck_valid,
+    input logic                      m_txck_ready,
+    input logic [   `VTR_ADDR_W-1:0] m_txck_vaddr,
+    input logic                      m_pay_ar_valid,
+    input logic                      m_pay_ar_ready,
+    input logic [              63:0] m_pay_ar_addr,
+    input logic [               8:0] m_pay_ar_bytes,
+    input logic [               7:0] m_pay_ar_cookie,
+    input logic                      m_arm_valid,
+    input logic                      m_arm_ready,
+    input logic [        CONN_W-1:0] m_arm_conn,
+    input logic                      m_fault_valid,
+    input logic                      m_fault_ready,
+    input logic [        CONN_W-1:0] m_fault_conn,
+    input logic                      s_ackreq_valid,
+    input logic                      s_ackreq_ready,
+    input logic                      s_pay_r_valid,
+    input logic                      s_pay_r_ready,
+    input logic                      m_axis_tx_tvalid,
+    input logic                      m_axis_tx_tready,
+    input logic [             511:0] m_axis_tx_tdata,
+    input logic [              63:0] m_axis_tx_tkeep,
+    input logic                      m_axis_tx_tlast
+);
+
+  // HANDSHAKES
+  vtr_handshake_chk #(
+      .WIDTH(CONN_W + 17)
+  ) u_report (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_report_valid),
+      .ready(m_report_ready),
+      .data ({m_report_conn, m_report_bytes, m_report_more})
+  );
+
+  vtr_handshake_chk #(
+      .WIDTH(CONN_W + 4)
+  ) u_ctx (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ctx_req_valid),
+      .ready(m_ctx_req_ready),
+      .data ({m_ctx_req_op, m_ctx_req_rec, m_ctx_req_conn})
+  );
+
+  vtr_handshake_chk #(
+      .WIDTH(CONN_W + 4)
+  ) u_actx (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_actx_req_valid),
+      .ready(m_actx_req_ready),
+      .data ({m_actx_req_op, m_actx_req_rec, m_actx_req_conn})
+  );
+
+  vtr_handshake_chk #(
+      .WIDTH(CONN_W + `VTR_MSG_SEQ_W)
+  ) u_sdesc (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_sdesc_valid),
+      .ready(m_sdesc_ready),
+      .data ({m_sdesc_conn, m_sdesc_seq})
+  );
+
+  vtr_handshake_chk #(
+      .WIDTH(`VTR_ADDR_W)
+  ) u_txck (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_txck_valid),
+      .ready(m_txck_ready),
+      .data (m_txck_vaddr)
+  );
+
+  vtr_handshake_chk #(
+      .WIDTH(64 + 9 + 8)
+  ) u_ar (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_pay_ar_valid),
+      .ready(m_pay_ar_ready),
+      .data ({m_pay_ar_addr, m_pay_ar_bytes, m_pay_ar_cookie})
+  );
+
+  vtr_handshake_chk #(
+      .WIDTH(CONN_W)
+  ) u_arm (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_arm_valid),
+      .ready(m_arm_ready),
+      .data (m_arm_conn)
+  );
+
+  vtr_handshake_chk #(
+      .WIDTH(CONN_W)
+  ) u_fault (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_fault_valid),
+      .ready(m_fault_ready),
+      .data (m_fault_conn)
+  );
+
+  vtr_handshake_chk #(
+      .WIDTH(512 + 64 + 1)
+  ) u_stream (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_axis_tx_tvalid),
+      .ready(m_axis_tx_tready),
+      .data ({m_axis_tx_tdata, m_axis_tx_tkeep, m_axis_tx_tlast})
+  );
+
+  // PAYLOAD READS
+  a_read_size :
+  assert property (@(posedge clk) disable iff (rst)
+      m_pay_ar_valid |-> m_pay_ar_bytes != 9'd0 && m_pay_ar_bytes <= 9'd256)
+  else $error("%m: payload read of %0d bytes", m_pay_ar_bytes);
+
+  a_read_in_page :
+  assert property (@(posedge clk) disable iff (rst)
+      m_pay_ar_valid |-> ((m_pay_ar_addr + m_pay_ar_bytes - 1) >> 12) == (m_pay_ar_addr >> 12))
+  else $error("%m: payload read crosses 4 KiB");
+
+  // NOTHING BEFORE INITIALIZATION
+  a_no_release_before_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_release_ready)
+  else $error("%m: release accepted before initialization");
+
+  a_no_ackreq_before_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_ackreq_ready)
+  else $error("%m: ACK request accepted before initialization");
+
+  a_no_read_data_before_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> !m_pay_ar_valid)
+  else $error("%m: payload read before initialization");
+
+  // TRANSMIT STREAM
+  logic in_frame_reg;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_frame_reg <= 1'b0;
+    end else if (m_axis_tx_tvalid && m_axis_tx_tready) begin
+      in_frame_reg <= !m_axis_tx_tlast;
+    end
+  end
+
+  a_no_gap_in_frame :
+  assert property (@(posedge clk) disable iff (rst) in_frame_reg |-> m_axis_tx_tvalid)
+  else $error("%m: tvalid dropped inside a frame");
+
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (rst)
+      m_axis_tx_tvalid && !m_axis_tx_tlast |-> m_axis_tx_tkeep == {64{1'b1}})
+  else $error("%m: partial tkeep before the last beat");
+
+  a_keep_contiguous :
+  assert property (@(posedge clk) disable iff (rst)
+      m_axis_tx_tvalid && m_axis_tx_tlast |->
+      m_axis_tx_tkeep[0] && ((m_axis_tx_tkeep & (m_axis_tx_tkeep + 64'd1)) == 64'd0))
+  else $error("%m: last tkeep not contiguous from byte 0");
+
+  // LOCK HOLD TIME
+  // A lock is answered in request order, so the bench keeps the operations
+  // in flight per client and counts from the lock response to its end.
+  logic [`VTR_CTX_OP_W-1:0] data_ops[$];
+  logic [`VTR_CTX_OP_W-1:0] ack_ops[$];
+  logic data_holding;
+  logic ack_holding;
+  int data_held;
+  int ack_held;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      data_ops.delete();
+      ack_ops.delete();
+      data_holding <= 1'b0;
+      ack_holding <= 1'b0;
+      data_held <= 0;
+      ack_held <= 0;
+    end else begin
+      if (m_ctx_req_valid && m_ctx_req_ready &&
+          (m_ctx_req_op == `VTR_CTX_OP_SNAPSHOT || m_ctx_req_op == `VTR_CTX_OP_LOCK)) begin
+        data_ops.push_back(m_ctx_req_op);
+      end
+      if (s_ctx_rsp_valid && s_ctx_rsp_ready && data_ops.size() != 0) begin
+        if (data_ops.pop_front() == `VTR_CTX_OP_LOCK && !s_ctx_rsp_mismatch) data_holding <= 1'b1;
+      end
+      if (m_ctx_req_valid && m_ctx_req_ready &&
+          (m_ctx_req_op == `VTR_CTX_OP_WRITEBACK || m_ctx_req_op == `VTR_CTX_OP_RELEASE)) begin
+        data_holding <= 1'b0;
+      end
+      data_held <= data_holding ? data_held + 1 : 0;
+
+      if (m_actx_req_valid && m_actx_req_ready &&
+          (m_actx_req_op == `VTR_CTX_OP_SNAPSHOT || m_actx_req_op == `VTR_CTX_OP_LOCK)) begin
+        ack_ops.push_back(m_actx_req_op);
+      end
+      if (s_actx_rsp_valid && s_actx_rsp_ready && ack_ops.size() != 0) begin
+        if (ack_ops.pop_front() == `VTR_CTX_OP_LOCK && !s_actx_rsp_mismatch) ack_holding <= 1'b1;
+      end
+      if (m_actx_req_valid && m_actx_req_ready &&
+          (m_actx_req_op == `VTR_CTX_OP_WRITEBACK || m_actx_req_op == `VTR_CTX_OP_RELEASE)) begin
+        ack_holding <= 1'b0;
+      end
+      ack_held <= ack_holding ? ack_held + 1 : 0;
+    end
+  end
+
+  a_data_lock_time :
+  assert property (@(posedge clk) disable iff (rst) data_held <= `VTR_CTX_LOCK_CYCLES)
+  else $error("%m: requester lock held past the limit");
+
+  a_ack_lock_time :
+  assert property (@(posedge clk) disable iff (rst) ack_held <= `VTR_CTX_LOCK_CYCLES)
+  else $error("%m: responder lock held past the limit");
+
+  // A lock is never requested while this client holds one
+  a_single_lock :
+  assert property (@(posedge clk) disable iff (rst)
+      m_ctx_req_valid && m_ctx_req_op == `VTR_CTX_OP_LOCK |-> !data_holding)
+  else $error("%m: second lock while holding one");
+
+  wire unused_ok = &{1'b0, s_pay_r_valid, s_pay_r_ready, s_release_valid, s_ackreq_valid};
+
+endmodule

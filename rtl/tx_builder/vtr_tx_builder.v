@@ -1,0 +1,476 @@
+// Packet builder: data and ACK frames from pacer releases to the transmit stream.
+`include "vtr_defs.vh"
+
+module vtr_tx_builder #(
+    parameter CONN_COUNT    = `VTR_CONN_MAX,
+    parameter STAGING_BEATS = `VTR_STAGING_BYTES / `VTR_BEAT_BYTES,
+    parameter SLOT_COUNT    = 32,
+    parameter COOKIE_COUNT  = `VTR_TAG_MAX,
+    parameter CONN_W        = $clog2(CONN_COUNT)                     // derived
+) (
+    input  wire clk,
+    input  wire rst,
+    output wire init_done,
+
+    // Global registers
+    input wire [ 47:0] cfg_local_mac,
+    input wire [ 31:0] cfg_local_ip4,
+    input wire [127:0] cfg_local_ip6,
+    input wire [ 15:0] cfg_udp_port,
+
+    // Pacer
+    input  wire              s_release_valid,
+    output wire              s_release_ready,
+    input  wire [CONN_W-1:0] s_release_conn,
+    output wire              m_report_valid,
+    input  wire              m_report_ready,
+    output wire [CONN_W-1:0] m_report_conn,
+    output wire [      15:0] m_report_bytes,
+    output wire              m_report_more,
+
+    // Context store, data client
+    output wire                      m_ctx_req_valid,
+    input  wire                      m_ctx_req_ready,
+    output wire [ `VTR_CTX_OP_W-1:0] m_ctx_req_op,
+    output wire [`VTR_CTX_REC_W-1:0] m_ctx_req_rec,
+    output wire [        CONN_W-1:0] m_ctx_req_conn,
+    output wire [    `VTR_GEN_W-1:0] m_ctx_req_gen,
+    output wire [             511:0] m_ctx_req_data,
+    input  wire                      s_ctx_rsp_valid,
+    output wire                      s_ctx_rsp_ready,
+    input  wire [             511:0] s_ctx_rsp_data,
+    input  wire                      s_ctx_rsp_mismatch,
+
+    // Context store, ACK client
+    output wire                      m_actx_req_valid,
+    input  wire                      m_actx_req_ready,
+    output wire [ `VTR_CTX_OP_W-1:0] m_actx_req_op,
+    output wire [`VTR_CTX_REC_W-1:0] m_actx_req_rec,
+    output wire [        CONN_W-1:0] m_actx_req_conn,
+    output wire [    `VTR_GEN_W-1:0] m_actx_req_gen,
+    output wire [             511:0] m_actx_req_data,
+    input  wire                      s_actx_rsp_valid,
+    output wire                      s_actx_rsp_ready,
+    input  wire [             511:0] s_actx_rsp_data,
+    input  wire                      s_actx_rsp_mismatch,
+
+    // Work-queue fetch, send descriptors and read response work
+    output wire                      m_sdesc_valid,
+    input  wire                      m_sdesc_ready,
+    output wire [        CONN_W-1:0] m_sdesc_conn,
+    output wire [    `VTR_GEN_W-1:0] m_sdesc_gen,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_sdesc_seq,
+    output wire                      m_sdesc_take,
+    output wire [    `VTR_PSN_W-1:0] m_sdesc_first_psn,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_sdesc_send_seq,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_sdesc_read_seq,
+    input  wire                      s_sdesc_valid,
+    output wire                      s_sdesc_ready,
+    input  wire                      s_sdesc_hit,
+    input  wire                      s_sdesc_read_response,
+    input  wire [               7:0] s_sdesc_opcode,
+    input  wire [    `VTR_LEN_W-1:0] s_sdesc_length,
+    input  wire [   `VTR_ADDR_W-1:0] s_sdesc_laddr,
+    input  wire [    `VTR_KEY_W-1:0] s_sdesc_lkey,
+    input  wire [   `VTR_ADDR_W-1:0] s_sdesc_raddr,
+    input  wire [    `VTR_KEY_W-1:0] s_sdesc_rkey,
+    input  wire [`VTR_MSG_SEQ_W-1:0] s_sdesc_msg_id,
+    input  wire [    `VTR_PSN_W-1:0] s_sdesc_first_psn,
+
+    // Placement transmit check
+    output wire                   m_txck_valid,
+    input  wire                   m_txck_ready,
+    output wire [     CONN_W-1:0] m_txck_conn,
+    output wire [ `VTR_GEN_W-1:0] m_txck_gen,
+    output wire [ `VTR_KEY_W-1:0] m_txck_key,
+    output wire [`VTR_ADDR_W-1:0] m_txck_vaddr,
+    output wire [           12:0] m_txck_len,
+    output wire                   m_txck_remote,
+    input  wire                   s_txck_valid,
+    output wire                   s_txck_ready,
+    input  wire                   s_txck_ok,
+    input  wire [`VTR_ADDR_W-1:0] s_txck_paddr,
+    input  wire [`VTR_ADDR_W-1:0] s_txck_paddr_next,
+    input  wire [`VTR_PAGE_W-1:0] s_txck_page,
+
+    // Host port, payload client
+    output wire         m_pay_ar_valid,
+    input  wire         m_pay_ar_ready,
+    output wire [ 63:0] m_pay_ar_addr,
+    output wire [  8:0] m_pay_ar_bytes,
+    output wire [  7:0] m_pay_ar_cookie,
+    input  wire         s_pay_r_valid,
+    output wire         s_pay_r_ready,
+    input  wire [  7:0] s_pay_r_cookie,
+    input  wire [511:0] s_pay_r_data,
+    input  wire         s_pay_r_last,
+    input  wire         s_pay_r_error,
+
+    // Timer arming
+    output wire              m_arm_valid,
+    input  wire              m_arm_ready,
+    output wire [CONN_W-1:0] m_arm_conn,
+
+    // Transmit faults
+    output wire                      m_fault_valid,
+    input  wire                      m_fault_ready,
+    output wire [        CONN_W-1:0] m_fault_conn,
+    output wire [    `VTR_GEN_W-1:0] m_fault_gen,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_fault_seq,
+    output wire [     `VTR_ST_W-1:0] m_fault_status,
+
+    // ACK requests
+    input  wire                  s_ackreq_valid,
+    output wire                  s_ackreq_ready,
+    input  wire [    CONN_W-1:0] s_ackreq_conn,
+    input  wire [`VTR_GEN_W-1:0] s_ackreq_gen,
+    input  wire [`VTR_SYN_W-1:0] s_ackreq_syndrome,
+    input  wire [`VTR_PSN_W-1:0] s_ackreq_nak_psn,
+
+    // Transmit stream
+    output wire         m_axis_tx_tvalid,
+    input  wire         m_axis_tx_tready,
+    output wire [511:0] m_axis_tx_tdata,
+    output wire [ 63:0] m_axis_tx_tkeep,
+    output wire         m_axis_tx_tlast
+);
+
+  localparam SLOT_W = $clog2(SLOT_COUNT);
+  localparam STAGE_AW = $clog2(STAGING_BEATS);
+
+  // INITIALIZATION
+  // No RAM holds control state here, so work is taken from the second cycle
+  // after reset.
+  reg init_done_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      init_done_reg <= 1'b0;
+    end else begin
+      init_done_reg <= 1'b1;
+    end
+  end
+  assign init_done = init_done_reg;
+
+  // SEGMENTATION AND RECORD UPDATE
+  wire                      space_ok;
+  wire                      pkt_valid;
+  wire                      pkt_ready;
+  wire [            1023:0] pkt_header;
+  wire [               6:0] pkt_header_bytes;
+  wire [              12:0] pkt_payload_bytes;
+  wire [              20:0] pkt_vaddr;
+  wire [              63:0] pkt_paddr;
+  wire [              63:0] pkt_paddr_next;
+  wire [   `VTR_PAGE_W-1:0] pkt_page;
+  wire [        CONN_W-1:0] pkt_conn;
+  wire [    `VTR_GEN_W-1:0] pkt_gen;
+  wire [`VTR_MSG_SEQ_W-1:0] pkt_seq;
+  wire                      access_fault_valid;
+  wire                      access_fault_ready;
+  wire [        CONN_W-1:0] access_fault_conn;
+  wire [    `VTR_GEN_W-1:0] access_fault_gen;
+  wire [`VTR_MSG_SEQ_W-1:0] access_fault_seq;
+
+  vtr_tx_segment #(
+      .CONN_W(CONN_W)
+  ) u_segment (
+      .clk                 (clk),
+      .rst                 (rst),
+      .ready_to_run        (init_done_reg),
+      .local_mac           (cfg_local_mac),
+      .local_ip4           (cfg_local_ip4),
+      .local_ip6           (cfg_local_ip6),
+      .udp_port            (cfg_udp_port),
+      .s_release_valid     (s_release_valid),
+      .s_release_ready     (s_release_ready),
+      .s_release_conn      (s_release_conn),
+      .m_report_valid      (m_report_valid),
+      .m_report_ready      (m_report_ready),
+      .m_report_conn       (m_report_conn),
+      .m_report_bytes      (m_report_bytes),
+      .m_report_more       (m_report_more),
+      .m_ctx_valid         (m_ctx_req_valid),
+      .m_ctx_ready         (m_ctx_req_ready),
+      .m_ctx_op            (m_ctx_req_op),
+      .m_ctx_rec           (m_ctx_req_rec),
+      .m_ctx_conn          (m_ctx_req_conn),
+      .m_ctx_gen           (m_ctx_req_gen),
+      .m_ctx_data          (m_ctx_req_data),
+      .s_ctx_valid         (s_ctx_rsp_valid),
+      .s_ctx_ready         (s_ctx_rsp_ready),
+      .s_ctx_data          (s_ctx_rsp_data),
+      .s_ctx_mismatch      (s_ctx_rsp_mismatch),
+      .m_desc_valid        (m_sdesc_valid),
+      .m_desc_ready        (m_sdesc_ready),
+      .m_desc_conn         (m_sdesc_conn),
+      .m_desc_gen          (m_sdesc_gen),
+      .m_desc_seq          (m_sdesc_seq),
+      .m_desc_take         (m_sdesc_take),
+      .m_desc_first_psn    (m_sdesc_first_psn),
+      .m_desc_send_seq     (m_sdesc_send_seq),
+      .m_desc_read_seq     (m_sdesc_read_seq),
+      .s_desc_valid        (s_sdesc_valid),
+      .s_desc_ready        (s_sdesc_ready),
+      .s_desc_hit          (s_sdesc_hit),
+      .s_desc_read_response(s_sdesc_read_response),
+      .s_desc_opcode       (s_sdesc_opcode),
+      .s_desc_length       (s_sdesc_length),
+      .s_desc_laddr        (s_sdesc_laddr),
+      .s_desc_lkey         (s_sdesc_lkey),
+      .s_desc_raddr        (s_sdesc_raddr),
+      .s_desc_rkey         (s_sdesc_rkey),
+      .s_desc_msg_id       (s_sdesc_msg_id),
+      .s_desc_first_psn    (s_sdesc_first_psn),
+      .m_txck_valid        (m_txck_valid),
+      .m_txck_ready        (m_txck_ready),
+      .m_txck_conn         (m_txck_conn),
+      .m_txck_gen          (m_txck_gen),
+      .m_txck_key          (m_txck_key),
+      .m_txck_vaddr        (m_txck_vaddr),
+      .m_txck_len          (m_txck_len),
+      .m_txck_remote       (m_txck_remote),
+      .s_txck_valid        (s_txck_valid),
+      .s_txck_ready        (s_txck_ready),
+      .s_txck_ok           (s_txck_ok),
+      .s_txck_paddr        (s_txck_paddr),
+      .s_txck_paddr_next   (s_txck_paddr_next),
+      .s_txck_page         (s_txck_page),
+      .m_arm_valid         (m_arm_valid),
+      .m_arm_ready         (m_arm_ready),
+      .m_arm_conn          (m_arm_conn),
+      .m_fault_valid       (access_fault_valid),
+      .m_fault_ready       (access_fault_ready),
+      .m_fault_conn        (access_fault_conn),
+      .m_fault_gen         (access_fault_gen),
+      .m_fault_seq         (access_fault_seq),
+      .space_ok            (space_ok),
+      .m_pkt_valid         (pkt_valid),
+      .m_pkt_ready         (pkt_ready),
+      .m_pkt_header        (pkt_header),
+      .m_pkt_header_bytes  (pkt_header_bytes),
+      .m_pkt_payload_bytes (pkt_payload_bytes),
+      .m_pkt_vaddr         (pkt_vaddr),
+      .m_pkt_paddr         (pkt_paddr),
+      .m_pkt_paddr_next    (pkt_paddr_next),
+      .m_pkt_page          (pkt_page),
+      .m_pkt_conn          (pkt_conn),
+      .m_pkt_gen           (pkt_gen),
+      .m_pkt_seq           (pkt_seq)
+  );
+
+  // STAGING AND READ ENGINE
+  wire [        SLOT_W-1:0] sum_ptr;
+  wire                      sum_go;
+  wire [      STAGE_AW-1:0] sum_base;
+  wire [               6:0] sum_header_bytes;
+  wire [              12:0] sum_payload_bytes;
+  wire [               5:0] sum_align;
+  wire                      sum_rd_valid;
+  wire [      STAGE_AW-1:0] sum_rd_addr;
+  wire                      sum_rd_grant;
+  wire [             511:0] sum_rd_data;
+  wire                      sum_done_valid;
+  wire [        SLOT_W-1:0] sum_done_slot;
+  wire [              31:0] sum_done_crc;
+  wire [              15:0] sum_done_udp;
+  wire [        SLOT_W-1:0] send_ptr;
+  wire                      send_go;
+  wire [      STAGE_AW-1:0] send_base;
+  wire [               6:0] send_header_bytes;
+  wire [              12:0] send_payload_bytes;
+  wire [               5:0] send_align;
+  wire                      send_rd_valid;
+  wire [      STAGE_AW-1:0] send_rd_addr;
+  wire                      send_rd_grant;
+  wire [             511:0] send_rd_data;
+  wire [        SLOT_W-1:0] result_slot;
+  wire [              31:0] result_crc;
+  wire [              15:0] result_udp;
+  wire                      result_error;
+  wire                      free_valid;
+  wire [        SLOT_W-1:0] free_slot;
+  wire                      host_fault_valid;
+  wire                      host_fault_ready;
+  wire [        CONN_W-1:0] host_fault_conn;
+  wire [    `VTR_GEN_W-1:0] host_fault_gen;
+  wire [`VTR_MSG_SEQ_W-1:0] host_fault_seq;
+
+  vtr_tx_stage #(
+      .CONN_W       (CONN_W),
+      .STAGING_BEATS(STAGING_BEATS),
+      .SLOT_COUNT   (SLOT_COUNT),
+      .COOKIE_COUNT (COOKIE_COUNT)
+  ) u_stage (
+      .clk                (clk),
+      .rst                (rst),
+      .space_ok           (space_ok),
+      .s_pkt_valid        (pkt_valid),
+      .s_pkt_ready        (pkt_ready),
+      .s_pkt_header       (pkt_header),
+      .s_pkt_header_bytes (pkt_header_bytes),
+      .s_pkt_payload_bytes(pkt_payload_bytes),
+      .s_pkt_vaddr        (pkt_vaddr),
+      .s_pkt_paddr        (pkt_paddr),
+      .s_pkt_paddr_next   (pkt_paddr_next),
+      .s_pkt_page         (pkt_page),
+      .s_pkt_conn         (pkt_conn),
+      .s_pkt_gen          (pkt_gen),
+      .s_pkt_seq          (pkt_seq),
+      .m_ar_valid         (m_pay_ar_valid),
+      .m_ar_ready         (m_pay_ar_ready),
+      .m_ar_addr          (m_pay_ar_addr),
+      .m_ar_bytes         (m_pay_ar_bytes),
+      .m_ar_cookie        (m_pay_ar_cookie),
+      .s_r_valid          (s_pay_r_valid),
+      .s_r_ready          (s_pay_r_ready),
+      .s_r_cookie         (s_pay_r_cookie),
+      .s_r_data           (s_pay_r_data),
+      .s_r_last           (s_pay_r_last),
+      .s_r_error          (s_pay_r_error),
+      .sum_ptr            (sum_ptr),
+      .sum_go             (sum_go),
+      .sum_base           (sum_base),
+      .sum_header_bytes   (sum_header_bytes),
+      .sum_payload_bytes  (sum_payload_bytes),
+      .sum_align          (sum_align),
+      .sum_rd_valid       (sum_rd_valid),
+      .sum_rd_addr        (sum_rd_addr),
+      .sum_rd_grant       (sum_rd_grant),
+      .sum_rd_data        (sum_rd_data),
+      .s_sum_valid        (sum_done_valid),
+      .s_sum_slot         (sum_done_slot),
+      .s_sum_crc          (sum_done_crc),
+      .s_sum_udp          (sum_done_udp),
+      .send_ptr           (send_ptr),
+      .send_go            (send_go),
+      .send_base          (send_base),
+      .send_header_bytes  (send_header_bytes),
+      .send_payload_bytes (send_payload_bytes),
+      .send_align         (send_align),
+      .send_rd_valid      (send_rd_valid),
+      .send_rd_addr       (send_rd_addr),
+      .send_rd_grant      (send_rd_grant),
+      .send_rd_data       (send_rd_data),
+      .result_slot        (result_slot),
+      .result_crc         (result_crc),
+      .result_udp         (result_udp),
+      .result_error       (result_error),
+      .s_free_valid       (free_valid),
+      .s_free_slot        (free_slot),
+      .m_fault_valid      (host_fault_valid),
+      .m_fault_ready      (host_fault_ready),
+      .m_fault_conn       (host_fault_conn),
+      .m_fault_gen        (host_fault_gen),
+      .m_fault_seq        (host_fault_seq)
+  );
+
+  // CHECKSUM PASS
+  vtr_tx_csum #(
+      .STAGING_BEATS(STAGING_BEATS),
+      .SLOT_W       (SLOT_W)
+  ) u_csum (
+      .clk               (clk),
+      .rst               (rst),
+      .slot_ptr          (sum_ptr),
+      .slot_go           (sum_go),
+      .slot_base         (sum_base),
+      .slot_header_bytes (sum_header_bytes),
+      .slot_payload_bytes(sum_payload_bytes),
+      .slot_align        (sum_align),
+      .m_rd_valid        (sum_rd_valid),
+      .m_rd_addr         (sum_rd_addr),
+      .rd_grant          (sum_rd_grant),
+      .rd_data           (sum_rd_data),
+      .m_sum_valid       (sum_done_valid),
+      .m_sum_slot        (sum_done_slot),
+      .m_sum_crc         (sum_done_crc),
+      .m_sum_udp         (sum_done_udp)
+  );
+
+  // ACK FRAMES
+  wire         ack_valid;
+  wire         ack_ready;
+  wire [511:0] ack_data;
+  wire [ 63:0] ack_keep;
+  wire         ack_last;
+
+  vtr_tx_ack #(
+      .CONN_W(CONN_W)
+  ) u_ack (
+      .clk              (clk),
+      .rst              (rst),
+      .ready_to_run     (init_done_reg),
+      .local_mac        (cfg_local_mac),
+      .local_ip4        (cfg_local_ip4),
+      .local_ip6        (cfg_local_ip6),
+      .udp_port         (cfg_udp_port),
+      .s_ackreq_valid   (s_ackreq_valid),
+      .s_ackreq_ready   (s_ackreq_ready),
+      .s_ackreq_conn    (s_ackreq_conn),
+      .s_ackreq_gen     (s_ackreq_gen),
+      .s_ackreq_syndrome(s_ackreq_syndrome),
+      .s_ackreq_nak_psn (s_ackreq_nak_psn),
+      .m_ctx_valid      (m_actx_req_valid),
+      .m_ctx_ready      (m_actx_req_ready),
+      .m_ctx_op         (m_actx_req_op),
+      .m_ctx_rec        (m_actx_req_rec),
+      .m_ctx_conn       (m_actx_req_conn),
+      .m_ctx_gen        (m_actx_req_gen),
+      .m_ctx_data       (m_actx_req_data),
+      .s_ctx_valid      (s_actx_rsp_valid),
+      .s_ctx_ready      (s_actx_rsp_ready),
+      .s_ctx_data       (s_actx_rsp_data),
+      .s_ctx_mismatch   (s_actx_rsp_mismatch),
+      .m_valid          (ack_valid),
+      .m_ready          (ack_ready),
+      .m_data           (ack_data),
+      .m_keep           (ack_keep),
+      .m_last           (ack_last)
+  );
+
+  // SEND PASS
+  vtr_tx_send #(
+      .STAGING_BEATS(STAGING_BEATS),
+      .SLOT_W       (SLOT_W)
+  ) u_send (
+      .clk               (clk),
+      .rst               (rst),
+      .slot_ptr          (send_ptr),
+      .slot_go           (send_go),
+      .slot_base         (send_base),
+      .slot_header_bytes (send_header_bytes),
+      .slot_payload_bytes(send_payload_bytes),
+      .slot_align        (send_align),
+      .m_rd_valid        (send_rd_valid),
+      .m_rd_addr         (send_rd_addr),
+      .rd_grant          (send_rd_grant),
+      .rd_data           (send_rd_data),
+      .result_slot       (result_slot),
+      .result_crc        (result_crc),
+      .result_udp        (result_udp),
+      .result_error      (result_error),
+      .m_free_valid      (free_valid),
+      .m_free_slot       (free_slot),
+      .s_ack_valid       (ack_valid),
+      .s_ack_ready       (ack_ready),
+      .s_ack_data        (ack_data),
+      .s_ack_keep        (ack_keep),
+      .s_ack_last        (ack_last),
+      .m_axis_tx_tvalid  (m_axis_tx_tvalid),
+      .m_axis_tx_tready  (m_axis_tx_tready),
+      .m_axis_tx_tdata   (m_axis_tx_tdata),
+      .m_axis_tx_tkeep   (m_axis_tx_tkeep),
+      .m_axis_tx_tlast   (m_axis_tx_tlast)
+  );
+
+  // FAULTS
+  // A host read error goes ahead of an access fault.
+  assign m_fault_valid = host_fault_valid || access_fault_valid;
+  assign m_fault_conn = host_fault_valid ? host_fault_conn : access_fault_conn;
+  assign m_fault_gen = host_fault_valid ? host_fault_gen : access_fault_gen;
+  assign m_fault_seq = host_fault_valid ? host_fault_seq : access_fault_seq;
+  assign m_fault_status = host_fault_valid ? `VTR_ST_HOST_ERROR : `VTR_ST_LOCAL_ACCESS;
+  assign host_fault_ready = m_fault_ready;
+  assign access_fault_ready = m_fault_ready && !host_fault_valid;
+
+endmodule

@@ -1,0 +1,238 @@
+// Send pass: frame assembly and the transmit stream with ACK frames between.
+module vtr_tx_send #(
+    parameter STAGING_BEATS = 768,
+    parameter SLOT_W        = 5,
+    parameter ACK_RUN       = 4,                     // ACK frames in a row while data waits
+    parameter STAGE_AW      = $clog2(STAGING_BEATS)  // derived
+) (
+    input wire clk,
+    input wire rst,
+
+    output wire [  SLOT_W-1:0] slot_ptr,
+    input  wire                slot_go,
+    input  wire [STAGE_AW-1:0] slot_base,
+    input  wire [         6:0] slot_header_bytes,
+    input  wire [        12:0] slot_payload_bytes,
+    input  wire [         5:0] slot_align,
+
+    output wire                m_rd_valid,
+    output wire [STAGE_AW-1:0] m_rd_addr,
+    input  wire                rd_grant,
+    input  wire [       511:0] rd_data,
+
+    output wire [SLOT_W-1:0] result_slot,
+    input  wire [      31:0] result_crc,
+    input  wire [      15:0] result_udp,
+    input  wire              result_error,
+    output wire              m_free_valid,
+    output wire [SLOT_W-1:0] m_free_slot,
+
+    // ACK frames
+    input  wire         s_ack_valid,
+    output wire         s_ack_ready,
+    input  wire [511:0] s_ack_data,
+    input  wire [ 63:0] s_ack_keep,
+    input  wire         s_ack_last,
+
+    output wire         m_axis_tx_tvalid,
+    input  wire         m_axis_tx_tready,
+    output wire [511:0] m_axis_tx_tdata,
+    output wire [ 63:0] m_axis_tx_tkeep,
+    output wire         m_axis_tx_tlast
+);
+
+  localparam DATA_DEPTH = 8;
+  localparam ACK_DEPTH = 4;
+  localparam BEAT_W = 512 + 64 + 1;
+  localparam [6:0] IP6_HEADER_BYTES = 7'd110;
+  localparam UDP6_CSUM_BYTE = 60;
+
+  // FRAME BEATS
+  wire              beat_valid;
+  wire              beat_ready;
+  wire [     511:0] beat_data;
+  wire              beat_last;
+  wire [       6:0] beat_index;
+  wire [SLOT_W-1:0] beat_slot;
+  wire [       6:0] beat_header_bytes;
+  wire [      12:0] beat_payload_bytes;
+
+  vtr_tx_reader #(
+      .STAGING_BEATS(STAGING_BEATS),
+      .SLOT_W       (SLOT_W)
+  ) u_reader (
+      .clk               (clk),
+      .rst               (rst),
+      .slot_ptr          (slot_ptr),
+      .slot_go           (slot_go),
+      .slot_base         (slot_base),
+      .slot_header_bytes (slot_header_bytes),
+      .slot_payload_bytes(slot_payload_bytes),
+      .slot_align        (slot_align),
+      .m_rd_valid        (m_rd_valid),
+      .m_rd_addr         (m_rd_addr),
+      .rd_grant          (rd_grant),
+      .rd_data           (rd_data),
+      .m_valid           (beat_valid),
+      .m_ready           (beat_ready),
+      .m_data            (beat_data),
+      .m_first           (),
+      .m_last            (beat_last),
+      .m_index           (beat_index),
+      .m_slot            (beat_slot),
+      .m_header_bytes    (beat_header_bytes),
+      .m_payload_bytes   (beat_payload_bytes)
+  );
+
+  assign result_slot = beat_slot;
+
+  // TRAILER AND CHECKSUM INSERTION
+  wire [  12:0] trailer_pos;
+  wire [   6:0] frame_tail;  // frame bytes modulo 128
+  wire [   6:0] bytes_left;  // frame bytes from this beat on, modulo 128
+  wire [1023:0] trailer_window;
+  wire [ 127:0] trailer_mask;
+  wire [ 511:0] trailer_data;
+  wire [  63:0] trailer_keep;
+  wire [  63:0] keep;
+  reg  [ 511:0] assembled;
+  wire          ipv6;
+
+  assign trailer_pos = {6'd0, beat_header_bytes} + beat_payload_bytes;
+  assign frame_tail = trailer_pos[6:0] + 7'd4;
+  assign bytes_left = frame_tail - {beat_index[0], 6'd0};
+  assign trailer_window = {992'd0, result_crc} << {trailer_pos[5:0], 3'b000};
+  assign trailer_mask = {124'd0, 4'hF} << trailer_pos[5:0];
+  assign trailer_data = (beat_index == trailer_pos[12:6]) ? trailer_window[511:0] :
+      trailer_window[1023:512];
+  assign trailer_keep = (beat_index == trailer_pos[12:6]) ? trailer_mask[63:0] :
+      (beat_index == trailer_pos[12:6] + 1'b1) ? trailer_mask[127:64] : 64'd0;
+  assign keep = beat_last ? ~({64{1'b1}} << bytes_left[5:0]) | {64{bytes_left[6]}} : {64{1'b1}};
+  assign ipv6 = beat_header_bytes >= IP6_HEADER_BYTES;
+
+  integer position;
+  always @* begin
+    for (position = 0; position < 64; position = position + 1) begin
+      assembled[position*8+:8] = trailer_keep[position] ? trailer_data[position*8+:8] :
+          beat_data[position*8+:8];
+    end
+    if (ipv6 && beat_index == 7'd0) begin
+      assembled[UDP6_CSUM_BYTE*8+:8]     = result_udp[15:8];
+      assembled[(UDP6_CSUM_BYTE+1)*8+:8] = result_udp[7:0];
+    end
+  end
+
+  // DATA FRAME QUEUE
+  wire              data_s_ready;
+  wire              data_valid;
+  wire              data_ready;
+  wire [BEAT_W-1:0] data_beat;
+  wire [       3:0] data_count;
+  reg  [       3:0] data_frames_reg;  // complete frames queued
+  wire              data_push;
+
+  assign beat_ready = data_s_ready;
+  assign data_push = beat_valid && data_s_ready && !result_error;
+  assign m_free_valid = beat_valid && data_s_ready && beat_last;
+  assign m_free_slot = beat_slot;
+
+  vtr_fifo #(
+      .WIDTH  (BEAT_W),
+      .DEPTH  (DATA_DEPTH),
+      .STORAGE("FLOP")
+  ) u_data_fifo (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (data_push),
+      .s_ready    (data_s_ready),
+      .s_data     ({assembled, keep, beat_last}),
+      .m_valid    (data_valid),
+      .m_ready    (data_ready),
+      .m_data     (data_beat),
+      .count      (data_count),
+      .almost_full()
+  );
+
+  // ACK FRAME QUEUE
+  wire              ack_valid;
+  wire              ack_ready;
+  wire [BEAT_W-1:0] ack_beat;
+  reg  [       2:0] ack_frames_reg;
+
+  vtr_fifo #(
+      .WIDTH  (BEAT_W),
+      .DEPTH  (ACK_DEPTH),
+      .STORAGE("FLOP")
+  ) u_ack_fifo (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (s_ack_valid),
+      .s_ready    (s_ack_ready),
+      .s_data     ({s_ack_data, s_ack_keep, s_ack_last}),
+      .m_valid    (ack_valid),
+      .m_ready    (ack_ready),
+      .m_data     (ack_beat),
+      .count      (),
+      .almost_full()
+  );
+
+  // STREAM ARBITRATION
+  // A data frame starts once two beats are queued or it is queued whole.
+  // The send pass then delivers a beat every cycle, so tvalid holds to the
+  // end of the frame. An ACK frame starts only when queued whole.
+  reg        in_frame_reg;
+  reg        ack_selected_reg;
+  reg  [2:0] ack_run_reg;
+  wire       data_eligible;
+  wire       ack_eligible;
+  wire       choose_ack;
+  wire       start;
+  wire       beat_taken;
+  wire       frame_end;
+  wire       data_last_push;
+  wire       data_last_pop;
+  wire       ack_last_push;
+  wire       ack_last_pop;
+
+  assign data_eligible = (data_frames_reg != 4'd0) || (data_count >= 4'd2);
+  assign ack_eligible = ack_frames_reg != 3'd0;
+  assign choose_ack = ack_eligible && (!data_eligible || ack_run_reg < ACK_RUN);
+  assign start = !in_frame_reg && (data_eligible || ack_eligible);
+  assign m_axis_tx_tvalid = in_frame_reg && (ack_selected_reg ? ack_valid : data_valid);
+  assign m_axis_tx_tdata = ack_selected_reg ? ack_beat[BEAT_W-1-:512] : data_beat[BEAT_W-1-:512];
+  assign m_axis_tx_tkeep = ack_selected_reg ? ack_beat[64:1] : data_beat[64:1];
+  assign m_axis_tx_tlast = ack_selected_reg ? ack_beat[0] : data_beat[0];
+  assign beat_taken = m_axis_tx_tvalid && m_axis_tx_tready;
+  assign frame_end = beat_taken && m_axis_tx_tlast;
+  assign data_ready = in_frame_reg && !ack_selected_reg && m_axis_tx_tready;
+  assign ack_ready = in_frame_reg && ack_selected_reg && m_axis_tx_tready;
+  assign data_last_push = data_push && beat_last;
+  assign data_last_pop = data_valid && data_ready && data_beat[0];
+  assign ack_last_push = s_ack_valid && s_ack_ready && s_ack_last;
+  assign ack_last_pop = ack_valid && ack_ready && ack_beat[0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      in_frame_reg     <= 1'b0;
+      ack_selected_reg <= 1'b0;
+      ack_run_reg      <= 3'd0;
+      data_frames_reg  <= 4'd0;
+      ack_frames_reg   <= 3'd0;
+    end else begin
+      if (start) begin
+        in_frame_reg     <= 1'b1;
+        ack_selected_reg <= choose_ack;
+        if (!choose_ack) begin
+          ack_run_reg <= 3'd0;
+        end else if (ack_run_reg != ACK_RUN) begin
+          ack_run_reg <= ack_run_reg + 1'b1;
+        end
+      end else if (frame_end) begin
+        in_frame_reg <= 1'b0;
+      end
+      data_frames_reg <= data_frames_reg + {3'd0, data_last_push} - {3'd0, data_last_pop};
+      ack_frames_reg  <= ack_frames_reg + {2'd0, ack_last_push} - {2'd0, ack_last_pop};
+    end
+  end
+
+endmodule
