@@ -18,7 +18,7 @@ module vtr_rto_timer_tb;
   localparam TICK_CYCLES = 64;
   localparam RTO_MIN = 8;
   localparam RTO_MAX = 1001001;
-  localparam RTO_DRAW = 3000;
+  localparam RTO_DRAW = 6000;
 `endif
   localparam CONN_W = $clog2(CONN_COUNT);
   localparam TICK_W = $clog2(NEAR_SLOTS) + $clog2(FAR_SLOTS);
@@ -110,6 +110,7 @@ module vtr_rto_timer_tb;
   int     firings;
   int     max_fire_late;
   int     max_group;
+  int     cascades;
   bit     offered_before;
   bit     arm_pending;
   int     arm_pending_conn;
@@ -141,6 +142,9 @@ module vtr_rto_timer_tb;
   // MONITOR
   always @(posedge clk) begin
     cycle++;
+
+    // Far entries moved to the near wheel, counted only to show coverage
+    if (!rst && dut.engine_reg == 3'd2 && dut.op_reg == 3'd5) cascades++;
     if (rst) begin
       model_reset();
     end else begin
@@ -341,19 +345,35 @@ module vtr_rto_timer_tb;
   endfunction
 
   // SCENARIOS
-  task automatic random_traffic(input int operations);
+  task automatic random_arms(input int operations);
     for (int index = 0; index < operations; index++) begin
       int conn;
       int pick;
       conn = $urandom_range(CONN_COUNT - 1);
       pick = $urandom_range(99);
-      if (pick < 45) arm(conn, 1'b0, $urandom_range(1));
-      else if (pick < 60) arm(conn, 1'b1, 1'b0);
-      else if (pick < 63) setup(conn, 1'b1, 0);
-      else if (pick < 68) setup(conn, 1'b0, draw_rto());
+      if (pick < 50) arm(conn, 1'b0, $urandom_range(1));
+      else if (pick < 68) arm(conn, 1'b1, 1'b0);
       else arm(conn, 1'b0, 1'b0);
       wait_cycles($urandom_range(4));
     end
+  endtask
+
+  // Creates and destroys run on their own port beside the arms.
+  task automatic random_setups(input int operations);
+    for (int index = 0; index < operations; index++) begin
+      int conn;
+      conn = $urandom_range(CONN_COUNT - 1);
+      if ($urandom_range(99) < 40) setup(conn, 1'b1, 0);
+      else setup(conn, 1'b0, draw_rto());
+      wait_cycles($urandom_range(60));
+    end
+  endtask
+
+  task automatic random_traffic(input int operations);
+    fork
+      random_arms(operations);
+      random_setups(operations / 16);
+    join
   endtask
 
   task automatic create_and_arm_all();
@@ -420,6 +440,11 @@ module vtr_rto_timer_tb;
       drain(longint'(RTO_MAX + 8) * TICK_CYCLES * 2);
     end
     if (exceeded_count == 0) fail("no expiry reported the retry limit");
+    // The retry count saturates
+    for (int round = 0; round < 36; round++) begin
+      arm(0, 1'b0, 1'b0);
+      drain(longint'(RTO_MAX + 8) * TICK_CYCLES * 2);
+    end
     // A restart in the tick of the deadline withdraws or beats the expiry
     for (int round = 0; round < 40; round++) begin
       arm(0, 1'b0, 1'b1);
@@ -442,6 +467,7 @@ module vtr_rto_timer_tb;
     firings             = 0;
     max_fire_late       = 0;
     max_group           = 0;
+    cascades            = 0;
     rst                 = 1'b1;
     s_arm_valid         = 1'b0;
     s_arm_conn          = '0;
@@ -472,8 +498,10 @@ module vtr_rto_timer_tb;
 
     $display("scenario %s: %0d firings, %0d expiries, %0d withdrawn, %0d retry exceeded", scenario,
              firings, expiries, withdrawn, exceeded_count);
-    $display("largest firing %0d armings, latest firing %0d cycles after its deadline", max_group,
-             max_fire_late);
+    $display(
+        "largest firing %0d armings, latest firing %0d cycles after its deadline, %0d cascaded",
+        max_group, max_fire_late, cascades);
+    if (scenario == "spread" && cascades == 0) fail("no far entry was cascaded");
     if (expiries == 0) fail("no expiry seen");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
