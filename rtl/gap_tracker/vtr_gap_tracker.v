@@ -110,6 +110,7 @@ module vtr_gap_tracker #(
   reg  [            CONN_W-1:0] fwd_conn_reg;
   reg  [             GAP_W-1:0] fwd_word_reg;
   reg  [GAP_RANGES*ENTRY_W-1:0] fwd_entry_reg;
+  reg                           use_fwd_reg;
 
   // Write stage
   reg                           w_valid_reg;
@@ -363,7 +364,7 @@ module vtr_gap_tracker #(
   wire [        GAP_RANGES-1:0] out_free;
   wire [        GAP_RANGES-1:0] out_write;
 
-  assign use_fwd    = fwd_valid_reg && (fwd_conn_reg == h_conn_reg);
+  assign use_fwd    = use_fwd_reg;
   assign view_word  = use_fwd ? fwd_word_reg : h_word_reg;
   assign view_entry = use_fwd ? fwd_entry_reg : h_entry_reg;
 
@@ -509,6 +510,21 @@ module vtr_gap_tracker #(
       fwd_conn_reg    <= out_conn;
       fwd_word_reg    <= post_word;
       fwd_entry_reg   <= out_entry;
+    end
+  end
+
+  // The forwarding match is taken one cycle early from the next values of
+  // both sides, so the wide view mux at R0 hangs off a flop rather than a
+  // connection compare.
+  wire              fwd_valid_next = commit || (fwd_valid_reg && !cmd_busy_reg);
+  wire [CONN_W-1:0] fwd_conn_next = commit ? out_conn : fwd_conn_reg;
+  wire [CONN_W-1:0] h_conn_next = f2_valid_reg ? f2_conn_reg : h_conn_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      use_fwd_reg <= 1'b0;
+    end else begin
+      use_fwd_reg <= fwd_valid_next && (fwd_conn_next == h_conn_next);
     end
   end
 
