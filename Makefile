@@ -73,7 +73,7 @@ help:
 check = if $(3) >$(2) 2>&1; then echo "PASS $(1)"; \
 	else echo "FAIL $(1) (log $(2))"; tail -n 25 $(2) | sed 's/^/    /'; false; fi
 
-# Lint runs every configuration with both linters; a missing top fails every check.
+# Lint runs every configuration with both linters. A missing top fails every check.
 lint:
 	@mkdir -p $(BUILD)/lint; \
 	status=0; \

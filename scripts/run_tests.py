@@ -212,12 +212,12 @@ def verilator_build(test, root, build_dir, threads, coverage):
     return binary, ""
 
 
-def verilator_run(test, seed, root, build_dir, binary, coverage):
-    log_path = os.path.join(build_dir, f"seed{seed}.log")
+def verilator_run(test, seed, root, log_dir, binary, coverage):
+    log_path = os.path.join(log_dir, f"seed{seed}.log")
     command = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+seed={seed}"]
     command += test.plusargs
     if coverage:
-        command.append("+verilator+coverage+file+" + os.path.join(build_dir, f"seed{seed}.dat"))
+        command.append("+verilator+coverage+file+" + os.path.join(log_dir, f"seed{seed}.dat"))
     code, seconds = run_process(command, log_path, test.timeout, root)
     ok, reason = judge(code, log_path, skip_lines=1)
     return ok, reason, log_path, seconds
@@ -249,7 +249,7 @@ class Runner:
         self.known = known
         self.results = []
         self.results_lock = threading.Lock()
-        builds = sum(1 for _ in tests) if args.sim in ("all", "verilator") else 0
+        builds = len({(test.top, test.filelist, tuple(test.c_sources)) for test in tests})
         self.build_threads = max(1, args.jobs // max(1, builds))
 
     def record(self, test, simulator, seed, ok, reason, log_path, seconds):
@@ -267,20 +267,30 @@ class Runner:
             self.results.append((test.name, simulator, seed, status, line))
         say(line)
 
-    def verilator_job(self, test):
-        build_dir = os.path.join(self.args.out, "verilator", test.name) if not self.args.coverage \
-            else os.path.join(self.args.out, test.name)
-        binary, reason = verilator_build(test, self.args.root, build_dir, self.build_threads,
+    def verilator_job(self, key, tests):
+        """Builds once for every test that shares a top, file list and C sources."""
+        top, filelist, _ = key
+        name = re.sub(r"[^A-Za-z0-9_]+", "_", f"{top}__{os.path.splitext(filelist)[0]}")
+        if key[2]:
+            name += "__dpi"
+        base = self.args.out if self.args.coverage else os.path.join(self.args.out, "verilator")
+        build_dir = os.path.join(base, "_builds", name)
+        binary, reason = verilator_build(tests[0], self.args.root, build_dir, self.build_threads,
                                          self.args.coverage)
-        if binary is None:
+        jobs = []
+        for test in tests:
+            log_dir = os.path.join(base, test.name)
+            os.makedirs(log_dir, exist_ok=True)
             for seed in test.seeds:
-                self.record(test, "verilator", seed, False, reason,
-                            os.path.join(build_dir, "build.log"), 0.0)
-            return []
-        return [(self.verilator_seed_job, test, seed, build_dir, binary) for seed in test.seeds]
+                if binary is None:
+                    self.record(test, "verilator", seed, False, reason,
+                                os.path.join(build_dir, "build.log"), 0.0)
+                else:
+                    jobs.append((self.verilator_seed_job, test, seed, log_dir, binary))
+        return jobs
 
-    def verilator_seed_job(self, test, seed, build_dir, binary):
-        ok, reason, log_path, seconds = verilator_run(test, seed, self.args.root, build_dir,
+    def verilator_seed_job(self, test, seed, log_dir, binary):
+        ok, reason, log_path, seconds = verilator_run(test, seed, self.args.root, log_dir,
                                                       binary, self.args.coverage)
         self.record(test, "verilator", seed, ok, reason, log_path, seconds)
         return []
@@ -295,7 +305,11 @@ class Runner:
     def run(self):
         jobs = []
         if self.args.sim in ("all", "verilator") or self.args.coverage:
-            jobs += [(self.verilator_job, test) for test in self.tests]
+            groups = {}
+            for test in self.tests:
+                key = (test.top, test.filelist, tuple(test.c_sources))
+                groups.setdefault(key, []).append(test)
+            jobs += [(self.verilator_job, key, tests) for key, tests in groups.items()]
         if self.args.sim in ("all", "sim") and not self.args.coverage:
             jobs += [(self.sim_job, test, seed) for test in self.tests for seed in test.seeds]
         with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
