@@ -1,0 +1,1 @@
+rtl/host_port/vtr_host_port.v
