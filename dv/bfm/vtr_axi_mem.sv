@@ -79,6 +79,8 @@ module vtr_axi_mem #(
   // ==========================================================================
 
   bit [511:0] store[longint unsigned];  // by beat address, unwritten bytes read as zero
+  longint landed_cycle[longint unsigned];  // by beat, cycle of the latest write
+  bit [63:0] landed_mask[longint unsigned];  // by beat, bytes of the latest write
   vtr_axi_txn aw_waiting[$];
   vtr_axi_txn w_done[$];
   vtr_axi_txn w_open;
@@ -188,6 +190,15 @@ module vtr_axi_mem #(
     for (int index = 0; index < count; index++) write_byte(addr + 64'(index), value);
   endfunction
 
+  // Cycle the byte landed, when the latest write of its beat covered it,
+  // else -1. Only a write through the bus counts.
+  function automatic longint landed(longint unsigned addr);
+    bit [63:0] mask;
+    if (!landed_cycle.exists(addr >> 6)) return -1;
+    mask = landed_mask[addr>>6];
+    return mask[addr[5:0]] ? landed_cycle[addr>>6] : -1;
+  endfunction
+
   function automatic bit idle();
     return pending_writes == 0 && pending_reads == 0 && aw_waiting.size() == 0 && w_done.size() == 0 &&
         w_open == null;
@@ -247,9 +258,10 @@ module vtr_axi_mem #(
 
   function automatic void accept_aw();
     vtr_axi_txn txn = new();
-    txn.id   = 32'(s_axi_awid);
+    txn.id = 32'(s_axi_awid);
     txn.addr = 64'(s_axi_awaddr);
-    txn.len  = int'(s_axi_awlen);
+    txn.len = int'(s_axi_awlen);
+    txn.accepted = cycle;
     check_address("AW", txn.addr, s_axi_awlen, s_axi_awsize, s_axi_awburst, MAX_WRITE_BEATS);
     aw_waiting.push_back(txn);
   endfunction
@@ -317,6 +329,8 @@ module vtr_axi_mem #(
         for (int lane = 0; lane < BEAT_BYTES; lane++)
         if (txn.strb[index][lane]) beat[8*lane+:8] = txn.data[index][8*lane+:8];
         store[beat_addr] = beat;
+        landed_cycle[beat_addr] = cycle;
+        landed_mask[beat_addr] = txn.strb[index];
       end
     end else begin
       error_responses++;
@@ -354,9 +368,10 @@ module vtr_axi_mem #(
 
   function automatic void accept_ar();
     vtr_axi_txn txn = new();
-    txn.id   = 32'(s_axi_arid);
+    txn.id = 32'(s_axi_arid);
     txn.addr = 64'(s_axi_araddr);
-    txn.len  = int'(s_axi_arlen);
+    txn.len = int'(s_axi_arlen);
+    txn.accepted = cycle;
     check_address("AR", txn.addr, s_axi_arlen, s_axi_arsize, s_axi_arburst, MAX_READ_BEATS);
     if (UNIQUE_READ_IDS) begin
       assert (!reads_in_flight[txn.id])

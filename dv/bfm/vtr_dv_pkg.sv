@@ -74,6 +74,7 @@ package vtr_dv_pkg;
     int                      len;  // beats minus one
     bit              [  1:0] resp;
     longint                  due;  // first cycle its response may start
+    longint                  accepted;  // cycle its AW or AR was taken
     longint                  cycle;  // cycle its response completed
     int                      serial;  // acceptance order across IDs
     int                      beat;  // next R beat to send
