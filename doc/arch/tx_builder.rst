@@ -73,8 +73,9 @@ bytes with work remaining, so the pacer releases the connection again.
 Record update
 ~~~~~~~~~~~~~
 
-The lock response is written back after one cycle of update logic, well
-inside the 16-cycle limit.
+The lock response is written back after two cycles of update logic (the
+distances from the locked ``U`` in the first, the bitmaps in the second),
+well inside the 16-cycle limit.
 
 .. list-table::
    :header-rows: 1
@@ -106,10 +107,11 @@ Pipeline
 
 The front end handles one release at a time. Its states are the two
 snapshots, the choice (two cycles), the descriptor lookup, three cycles of
-size arithmetic, the translation, the lock, the update, the writeback, the
-arm, the header and the staging hand-off. With single-cycle neighbours a
-release takes about 30 cycles, against 109 cycles for a 4 KiB frame at
-100 Gb/s.
+size arithmetic, the translation, the lock, two update cycles, the
+writeback, the arm, the header and the staging hand-off. With single-cycle
+neighbours a release takes about 30 cycles, against 109 cycles for a 4 KiB
+frame at 100 Gb/s. The staging, checksum and send passes overlap with the
+front end and with each other, so several packets are in flight behind it.
 
 Staging
 ~~~~~~~
@@ -139,8 +141,10 @@ address at the page boundary. Each read takes a cookie (0 to
 first line and a beat count. A cookie is freed at its last R beat. A packet
 is staged when all its reads were issued and none is outstanding.
 
-A header write and an R beat aimed at the same bank in the same cycle cannot
-both be written, so ``s_pay_r_ready`` drops for that cycle.
+The two header beats of a packet are written in the two cycles after its
+allocation, and ``s_pay_r_ready`` is low during them. This keeps the ready
+free of any path from the offered cookie, at a cost of two cycles of R
+bandwidth per packet.
 
 Checksum pass
 ~~~~~~~~~~~~~

@@ -292,20 +292,33 @@ module vtr_tx_builder_tb;
   );
 
   // Requests of the bench client, one at a time
+  // The bench client is driven from the falling edge. Its acceptance and its
+  // response are seen by a monitor on the rising edge, as the store sees them.
+  logic         tb_req_taken = 1'b0;
+  logic         tb_rsp_seen = 1'b0;
+  logic [511:0] tb_rsp_data = '0;
+
+  always @(posedge clk) begin
+    tb_req_taken <= tb_req_valid && ctx_req_ready[TB_CLIENT];
+    tb_rsp_seen  <= ctx_rsp_valid[TB_CLIENT];
+    tb_rsp_data  <= ctx_rsp_data[TB_CLIENT*512+:512];
+  end
+
   task automatic ctx_request(input [1:0] op, input [1:0] rec, input int conn, input [7:0] gen,
                              input [511:0] data, output [511:0] response);
-    tb_req_op    <= op;
-    tb_req_rec   <= rec;
-    tb_req_conn  <= conn[CONN_W-1:0];
-    tb_req_gen   <= gen;
-    tb_req_data  <= data;
-    tb_req_valid <= 1'b1;
-    do @(posedge clk); while (!ctx_req_ready[TB_CLIENT]);
-    tb_req_valid <= 1'b0;
+    @(negedge clk);
+    tb_req_op    = op;
+    tb_req_rec   = rec;
+    tb_req_conn  = conn[CONN_W-1:0];
+    tb_req_gen   = gen;
+    tb_req_data  = data;
+    tb_req_valid = 1'b1;
+    do @(negedge clk); while (!tb_req_taken);
+    tb_req_valid = 1'b0;
     response = '0;
     if (op == `VTR_CTX_OP_SNAPSHOT || op == `VTR_CTX_OP_LOCK) begin
-      do @(posedge clk); while (!ctx_rsp_valid[TB_CLIENT]);
-      response = ctx_rsp_data[TB_CLIENT*512+:512];
+      while (!tb_rsp_seen) @(negedge clk);
+      response = tb_rsp_data;
     end
   endtask
 
@@ -354,6 +367,9 @@ module vtr_tx_builder_tb;
   longint unsigned ack_frames = 0;
   longint unsigned payload_bytes_sent = 0;
   longint unsigned retransmissions = 0;
+  longint unsigned window_closed = 0;
+  longint unsigned holes_waiting = 0;
+  longint unsigned faults_seen = 0;
   longint unsigned first_data_cycle = 0;
   longint unsigned last_data_cycle = 0;
 
@@ -516,6 +532,8 @@ module vtr_tx_builder_tb;
       return;
     end
     rtx = has_hole && (!wait_mode || !req[`VTR_REQ_CUR_VALID] || !window_open);
+    if (!window_open) window_closed++;
+    if (has_hole && !rtx) holes_waiting++;
     if (!rtx && !window_open) begin
       push_report(conn, 0, 0);
       return;
@@ -673,9 +691,8 @@ module vtr_tx_builder_tb;
   // PACER MODEL
   int release_queue[$];
 
-  initial begin
-    forever begin
-      @(posedge clk);
+  always @(posedge clk) begin
+    begin
       if (rst) begin
         release_valid <= 1'b0;
       end else if (release_valid && release_ready) begin
@@ -691,9 +708,8 @@ module vtr_tx_builder_tb;
 
   // A release may be taken in the same edge that sets it up, so the check
   // above runs before a new one is offered.
-  initial begin
-    forever begin
-      @(posedge clk);
+  always @(posedge clk) begin
+    begin
       report_ready <= !rst && ($urandom % 4 != 0);
       if (!rst && report_valid && report_ready) begin
         checks++;
@@ -732,9 +748,8 @@ module vtr_tx_builder_tb;
   end
 
   // TIMER AND FAULT SINKS
-  initial begin
-    forever begin
-      @(posedge clk);
+  always @(posedge clk) begin
+    begin
       arm_ready   <= !rst && ($urandom % 3 != 0);
       fault_ready <= !rst && ($urandom % 2 != 0);
       if (!rst && arm_valid && arm_ready) begin
@@ -758,6 +773,7 @@ module vtr_tx_builder_tb;
         if (index < 0) begin
           fail($sformatf("unexpected fault conn %0d status %0d", fault_conn, fault_status));
         end else begin
+          faults_seen++;
           expect_fault_conn.delete(index);
           expect_fault_status.delete(index);
         end
@@ -768,75 +784,87 @@ module vtr_tx_builder_tb;
   // WORK-QUEUE FETCH MODEL
   // The bench answers from the same bound table that the reference model
   // fills, so a take is answered with the item the model popped.
-  initial begin
-    forever begin
-      @(posedge clk);
-      if (rst) begin
-        sdesc_ready     <= 1'b0;
-        sdesc_rsp_valid <= 1'b0;
-      end else if (sdesc_rsp_valid && sdesc_rsp_ready) begin
-        sdesc_rsp_valid <= 1'b0;
-      end else if (sdesc_valid && sdesc_ready) begin
-        longint key;
-        work_t  w;
-        sdesc_ready <= 1'b0;
-        key = (longint'(sdesc_conn) << 16) | sdesc_seq;
-        repeat ($urandom % 4) @(posedge clk);
-        sdesc_hit <= bound.exists(key);
-        if (bound.exists(key)) begin
-          w = bound[key];
-          if (sdesc_take && w.first_psn != sdesc_first_psn) begin
-            fail($sformatf(
-                 "take for conn %0d seq %0d with first PSN %0h, expected %0h",
-                 sdesc_conn,
-                 sdesc_seq,
-                 sdesc_first_psn,
-                 w.first_psn
-                 ));
-          end
-          sdesc_read_response <= w.read_response;
-          sdesc_opcode        <= w.opcode;
-          sdesc_length        <= w.length;
-          sdesc_laddr         <= w.laddr;
-          sdesc_lkey          <= w.lkey;
-          sdesc_raddr         <= w.raddr;
-          sdesc_rkey          <= w.rkey;
-          sdesc_msg_id        <= w.msg_id;
-          sdesc_rsp_first_psn <= w.first_psn;
+  int     sdesc_delay = 0;
+  bit     sdesc_pending = 0;
+  longint sdesc_key;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sdesc_ready     <= 1'b0;
+      sdesc_rsp_valid <= 1'b0;
+      sdesc_pending = 0;
+    end else if (sdesc_rsp_valid && sdesc_rsp_ready) begin
+      sdesc_rsp_valid <= 1'b0;
+    end else if (sdesc_pending && sdesc_delay != 0) begin
+      sdesc_delay--;
+    end else if (sdesc_pending) begin
+      work_t w;
+      sdesc_pending = 0;
+      sdesc_hit <= bound.exists(sdesc_key);
+      if (bound.exists(sdesc_key)) begin
+        w = bound[sdesc_key];
+        if (sdesc_take && w.first_psn != sdesc_first_psn) begin
+          fail($sformatf(
+               "take for conn %0d seq %0d with first PSN %0h, expected %0h",
+               sdesc_conn,
+               sdesc_seq,
+               sdesc_first_psn,
+               w.first_psn
+               ));
         end
-        sdesc_rsp_valid <= 1'b1;
-      end else begin
-        sdesc_ready <= $urandom % 2;
+        sdesc_read_response <= w.read_response;
+        sdesc_opcode        <= w.opcode;
+        sdesc_length        <= w.length;
+        sdesc_laddr         <= w.laddr;
+        sdesc_lkey          <= w.lkey;
+        sdesc_raddr         <= w.raddr;
+        sdesc_rkey          <= w.rkey;
+        sdesc_msg_id        <= w.msg_id;
+        sdesc_rsp_first_psn <= w.first_psn;
       end
+      sdesc_rsp_valid <= 1'b1;
+    end else if (sdesc_valid && sdesc_ready) begin
+      sdesc_ready <= 1'b0;
+      sdesc_key = (longint'(sdesc_conn) << 16) | sdesc_seq;
+      sdesc_delay = $urandom % 4;
+      sdesc_pending = 1;
+    end else begin
+      sdesc_ready <= $urandom % 2;
     end
   end
 
   // PLACEMENT TRANSMIT CHECK MODEL
-  initial begin
-    forever begin
-      @(posedge clk);
-      if (rst) begin
-        txck_ready     <= 1'b0;
-        txck_rsp_valid <= 1'b0;
-      end else if (txck_rsp_valid && txck_rsp_ready) begin
-        txck_rsp_valid <= 1'b0;
-      end else if (txck_valid && txck_ready) begin
-        int shift;
-        int conn;
-        longint unsigned boundary;
-        conn = txck_conn;
-        txck_ready <= 1'b0;
-        repeat ($urandom % 5) @(posedge clk);
-        shift = page_shift(page_model[conn]);
-        boundary = ((txck_vaddr >> shift) + 1) << shift;
-        txck_ok <= txck_key != FAULT_KEY;
-        txck_paddr <= translate(conn, txck_vaddr);
-        txck_paddr_next <= translate(conn, boundary);
-        txck_page <= page_model[conn];
-        txck_rsp_valid <= 1'b1;
-      end else begin
-        txck_ready <= $urandom % 2;
-      end
+  int txck_delay = 0;
+  bit txck_pending = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      txck_ready     <= 1'b0;
+      txck_rsp_valid <= 1'b0;
+      txck_pending = 0;
+    end else if (txck_rsp_valid && txck_rsp_ready) begin
+      txck_rsp_valid <= 1'b0;
+    end else if (txck_pending && txck_delay != 0) begin
+      txck_delay--;
+    end else if (txck_pending) begin
+      int              shift;
+      int              conn;
+      longint unsigned boundary;
+      txck_pending = 0;
+      conn = txck_conn;
+      shift = page_shift(page_model[conn]);
+      boundary = ((txck_vaddr >> shift) + 1) << shift;
+      txck_ok         <= txck_key != FAULT_KEY;
+      txck_paddr      <= translate(conn, txck_vaddr);
+      txck_paddr_next <= translate(conn, boundary);
+      txck_page       <= page_model[conn];
+      txck_rsp_valid  <= 1'b1;
+    end else if (txck_valid && txck_ready) begin
+      txck_ready <= 1'b0;
+      txck_delay   = $urandom % 5;
+      txck_pending = 1;
+    end else begin
+      txck_ready <= $urandom % 2;
     end
   end
 
@@ -859,9 +887,8 @@ module vtr_tx_builder_tb;
   int r_ready_seen = 0;
   int max_reads = 0;
 
-  initial begin
-    forever begin
-      @(posedge clk);
+  always @(posedge clk) begin
+    begin
       if (rst) begin
         reads.delete();
         foreach (cookie_busy[i]) cookie_busy[i] = 0;
@@ -1024,9 +1051,8 @@ module vtr_tx_builder_tb;
       fail($sformatf("%s frame for conn %0d: %s", ack ? "ACK" : "data", want.conn, diff));
   endtask
 
-  initial begin
-    forever begin
-      @(posedge clk);
+  always @(posedge clk) begin
+    begin
       if (rst) begin
         tx_tready <= 1'b0;
         in_frame = 0;
@@ -1063,9 +1089,8 @@ module vtr_tx_builder_tb;
   int ackreq_syn_q [$];
   int ackreq_psn_q [$];
 
-  initial begin
-    forever begin
-      @(posedge clk);
+  always @(posedge clk) begin
+    begin
       if (rst) begin
         ackreq_valid <= 1'b0;
       end else if (ackreq_valid && ackreq_ready) begin
@@ -1321,6 +1346,13 @@ module vtr_tx_builder_tb;
   endtask
 
   // TRAFFIC
+  int ack_chance = 4;
+
+  function automatic bit window_full(input int conn);
+    return ((req_model[conn][`VTR_REQ_NEXT_PSN] - req_model[conn][`VTR_REQ_UNA_PSN]) & 24'hFFFFFF)
+        >= 64;
+  endfunction
+
   task automatic run_traffic(input int steps, input int work_per_conn, input bit acks,
                              input bit retransmit, input int gap);
     for (int conn = 0; conn < conn_total; conn++) begin
@@ -1332,7 +1364,7 @@ module vtr_tx_builder_tb;
       if (!busy[conn] && created[conn]) begin
         int pick;
         pick = $urandom % 16;
-        if (retransmit && pick < 4) begin
+        if (retransmit && (pick < ack_chance || (window_full(conn) && pick < 8))) begin
           ack_update(conn);
         end else if (retransmit && pick == 4) begin
           set_mode(conn, $urandom % 2, ($urandom % 4 == 0));
@@ -1374,8 +1406,12 @@ module vtr_tx_builder_tb;
 
     // A release and an ACK request wait from the first cycle after reset
     release_queue.push_back(0);
+    ackreq_conn_q.push_back(0);
+    ackreq_gen_q.push_back(0);
+    ackreq_syn_q.push_back(`VTR_SYN_OK);
+    ackreq_psn_q.push_back(0);
     rst <= 1'b0;
-    @(posedge clk);
+    @(negedge clk);
     if (release_ready) fail("release taken before initialization");
     wait (ctx_init_done);
     repeat (2) @(posedge clk);
@@ -1389,6 +1425,24 @@ module vtr_tx_builder_tb;
       end
       "retransmit": begin
         run_traffic(6000, 10, 1'b1, 1'b1, 4);
+        wait_idle(60000);
+
+        // Long messages and rare ACKs, so windows close and wait mode holds holes
+        force_mtu  = `VTR_MTU_1K;
+        ack_chance = 0;
+        for (int conn = 0; conn < conn_total; conn++) begin
+          create_conn(conn);
+          for (int i = 0; i < 2; i++) begin
+            work_t w;
+            w = random_work(conn);
+            w.read_response = 0;
+            w.opcode = (i == 0) ? `VTR_SDESC_OP_WRITE : `VTR_SDESC_OP_SEND;
+            w.length = 60000 + $urandom % 30000;
+            w.lkey = 0;
+            posted[conn].push_back(w);
+          end
+        end
+        run_traffic(40000, 0, 1'b0, 1'b1, 1);
         wait_idle(60000);
       end
       "mtu": begin
@@ -1417,12 +1471,17 @@ module vtr_tx_builder_tb;
         end
         run_traffic(1500, 0, 1'b0, 1'b0, 4);
         wait_idle(60000);
+        if (faults_seen == 0) fail("no fault was raised");
       end
       "reset": begin
         run_traffic(800, 6, 1'b1, 1'b1, 3);
         do_reset(3);
         release_queue.push_back(1);
-        @(posedge clk);
+        ackreq_conn_q.push_back(1);
+        ackreq_gen_q.push_back(0);
+        ackreq_syn_q.push_back(`VTR_SYN_OK);
+        ackreq_psn_q.push_back(0);
+        @(negedge clk);
         if (release_ready) fail("release taken during the initialization after reset");
         wait (ctx_init_done);
         repeat (2) @(posedge clk);
@@ -1488,6 +1547,9 @@ module vtr_tx_builder_tb;
     $display(
         "summary: %0d data frames, %0d retransmissions, %0d ACK frames, %0d checks, %0d errors",
         data_frames, retransmissions, ack_frames, checks, errors);
+    $display("summary: %0d releases with the window closed, %0d with a hole held back by wait mode",
+             window_closed, holes_waiting);
+    $display("summary: %0d faults", faults_seen);
     if (errors == 0 && checks > 0 && (data_frames > 0)) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -464,13 +464,28 @@ module vtr_tx_builder #(
   );
 
   // FAULTS
-  // A host read error goes ahead of an access fault.
-  assign m_fault_valid = host_fault_valid || access_fault_valid;
-  assign m_fault_conn = host_fault_valid ? host_fault_conn : access_fault_conn;
-  assign m_fault_gen = host_fault_valid ? host_fault_gen : access_fault_gen;
-  assign m_fault_seq = host_fault_valid ? host_fault_seq : access_fault_seq;
-  assign m_fault_status = host_fault_valid ? `VTR_ST_HOST_ERROR : `VTR_ST_LOCAL_ACCESS;
-  assign host_fault_ready = m_fault_ready;
-  assign access_fault_ready = m_fault_ready && !host_fault_valid;
+  // A host read error goes ahead of an access fault, and a fault offered to
+  // the port stays selected until it is taken.
+  reg  fault_waiting_reg;
+  reg  fault_host_reg;
+  wire fault_host;
+
+  assign fault_host = fault_waiting_reg ? fault_host_reg : host_fault_valid;
+  assign m_fault_valid = fault_host ? host_fault_valid : access_fault_valid;
+  assign m_fault_conn = fault_host ? host_fault_conn : access_fault_conn;
+  assign m_fault_gen = fault_host ? host_fault_gen : access_fault_gen;
+  assign m_fault_seq = fault_host ? host_fault_seq : access_fault_seq;
+  assign m_fault_status = fault_host ? `VTR_ST_HOST_ERROR : `VTR_ST_LOCAL_ACCESS;
+  assign host_fault_ready = m_fault_ready && fault_host;
+  assign access_fault_ready = m_fault_ready && !fault_host;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fault_waiting_reg <= 1'b0;
+    end else begin
+      fault_waiting_reg <= m_fault_valid && !m_fault_ready;
+    end
+    fault_host_reg <= fault_host;
+  end
 
 endmodule

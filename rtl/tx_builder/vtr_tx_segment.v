@@ -128,6 +128,7 @@ module vtr_tx_segment #(
   localparam [4:0] S_ALLOC = 5'd21;
   localparam [4:0] S_FAULT = 5'd22;
   localparam [4:0] S_REPORT = 5'd23;
+  localparam [4:0] S_MEASURE = 5'd24;
 
   localparam BITMAP_W = `VTR_BITMAP_W;
   localparam PSN_W = `VTR_PSN_W;
@@ -251,15 +252,21 @@ module vtr_tx_segment #(
   wire [  BITMAP_W-1:0] mask_after;
   reg  [`VTR_REQ_W-1:0] record_next;
 
-  assign locked_una = record_reg[`VTR_REQ_UNA_PSN];
+  assign locked_una   = record_reg[`VTR_REQ_UNA_PSN];
   assign locked_holes = record_reg[`VTR_REQ_HOLES];
-  assign position = (rtx_reg ? psn_reg : record_reg[`VTR_REQ_NEXT_PSN]) - locked_una;
-  assign locked_outstanding = record_reg[`VTR_REQ_NEXT_PSN] - locked_una;
+  // The distances from the locked una are registered in their own cycle,
+  // ahead of the bitmap updates that use them.
+  reg [PSN_W-1:0] position_reg;
+  reg [PSN_W-1:0] locked_outstanding_reg;
+  reg [PSN_W-1:0] outstanding_after_reg;
+
+  assign position = position_reg;
+  assign locked_outstanding = locked_outstanding_reg;
   assign position_bit = {{(BITMAP_W - 1) {1'b0}}, 1'b1} << position[5:0];
   assign still_hole = (position < locked_outstanding) && (position < `VTR_WINDOW) &&
       |(locked_holes & position_bit);
   assign next_after = record_reg[`VTR_REQ_NEXT_PSN] + {{(PSN_W - 1) {1'b0}}, !rtx_reg};
-  assign outstanding_after = next_after - locked_una;
+  assign outstanding_after = outstanding_after_reg;
   assign holes_after = rtx_reg ? (locked_holes & ~position_bit) : locked_holes;
   assign mask_after = (outstanding_after >= `VTR_WINDOW) ? {BITMAP_W{1'b1}} :
       ~({BITMAP_W{1'b1}} << outstanding_after[5:0]);
@@ -443,9 +450,12 @@ module vtr_tx_segment #(
             if (s_ctx_mismatch) begin
               finish(16'd0, 1'b0);
             end else begin
-              state_reg <= S_UPDATE;
+              state_reg <= S_MEASURE;
             end
           end
+        end
+        S_MEASURE: begin
+          state_reg <= S_UPDATE;
         end
         S_UPDATE: begin
           if (rtx_reg && !still_hole) begin
@@ -587,6 +597,12 @@ module vtr_tx_segment #(
 
     if (state_reg == S_LOCK_WAIT && rsp_take) begin
       record_reg <= s_ctx_data[`VTR_REQ_W-1:0];
+    end
+
+    if (state_reg == S_MEASURE) begin
+      position_reg <= (rtx_reg ? psn_reg : record_reg[`VTR_REQ_NEXT_PSN]) - locked_una;
+      locked_outstanding_reg <= record_reg[`VTR_REQ_NEXT_PSN] - locked_una;
+      outstanding_after_reg <= next_after - locked_una;
     end
 
     if (state_reg == S_UPDATE) begin

@@ -323,7 +323,9 @@ module vtr_tx_stage #(
 
   assign r_index = s_r_cookie[COOKIE_W-1:0];
   assign r_addr = ring_add(cookie_beat_reg[r_index], {5'd0, cookie_count_reg[r_index]});
-  assign s_r_ready = !(header_write && (header_addr_reg[0] == r_addr[0])) && fault_ready;
+  // Read data waits while a header is written, so that ready does not
+  // depend on the cookie of the beat offered.
+  assign s_r_ready = !header_write && fault_ready;
   assign r_take = s_r_valid && s_r_ready;
   assign fault_push = r_take && s_r_last && s_r_error && !slot_error_reg[cookie_slot_reg[r_index]];
 
