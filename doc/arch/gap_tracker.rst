@@ -270,11 +270,56 @@ Rules for verification
 
 The bound checker (``vtr_gap_tracker_chk``) asserts these rules, the stream
 rules of the three handshakes, the freshness of every view (through a write
-count per connection) and pool ownership entry by entry. The unit bench
-drives lossy, duplicated and reordered traffic against a reference model at
-64 and 4,096 connections, with 8 and 2 ranges, and checks every verdict and
-snapshot. The formal proof in ``dv/formal/gap_tracker`` covers a small
-configuration.
+count per connection) and pool ownership entry by entry. It also follows one
+connection (index 5) with an abstract model that keeps only the expected PSN
+and a received bitmap, and asserts each verdict and snapshot against it.
+
+The unit bench drives lossy, duplicated and reordered traffic against a
+reference model of the ranges and checks every verdict and snapshot. Its
+tests are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Size
+     - What it adds
+   * - ``gap_tracker_random``
+     - 64 connections, 8 ranges
+     - 6% loss, aborts, verdict backpressure, create and destroy under
+       traffic, PSN wraparound, resets in mid-traffic
+   * - ``gap_tracker_exhaust``
+     - 64 connections, 8 ranges
+     - 40% loss on every connection, so banks run empty
+   * - ``gap_tracker_rate``
+     - 64 connections, 8 ranges
+     - one lookup every 6 cycles with the decision 2 cycles late, one
+       connection back to back and then a mix, no lookup held back
+   * - ``gap_tracker_ranges2``
+     - 64 connections, 2 ranges
+     - 20% loss, so the slots run out
+   * - ``gap_tracker_full``
+     - 4,096 connections, 8 ranges
+     - the default size, traffic on 256 of them
+
+Formal proof
+------------
+
+The proof in ``dv/formal/gap_tracker`` runs at 16 connections, 2 ranges,
+5-bit PSNs and an 8-PSN window. Its harness drives every input freely from
+reset, assumes only the decision rules above, and asserts two properties as
+immediate assertions:
+
+* pool conservation: after the sweep, every entry of every bank is on its
+  free list or in exactly one slot of one connection, counting a gap word
+  that waits in the write stage in place of the one in memory;
+* verdict correctness for connection 5 against the same abstract model as
+  the checker.
+
+The proof is bounded at a depth of 34 cycles from reset. The sweep takes 17 of
+them, and the cover task (``reach``) shows that a no-range verdict is reached
+by step 33. An unbounded attempt with PDR did not converge within half an
+hour, so none is claimed.
 
 Not built
 ---------

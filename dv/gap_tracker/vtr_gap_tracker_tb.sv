@@ -311,6 +311,7 @@ module vtr_gap_tracker_tb;
   int      count_commit;
   int      count_abort;
   int      count_wrap;
+  int      count_pool_empty;
   int      count_same_conn;
   int      count_stall;
   int      count_commands;
@@ -394,6 +395,11 @@ module vtr_gap_tracker_tb;
       errors++;
     end
     count_code[predict_code]++;
+    if (predict_code == VERDICT_NO_RANGE) begin
+      int used = 0;
+      foreach (predict_valid[slot]) used += predict_valid[slot];
+      if (used < GAP_RANGES) count_pool_empty++;
+    end
     if (predict_code == VERDICT_ACCEPT) begin
       count_opened += predict_opened;
       count_closed += predict_closed;
@@ -631,7 +637,8 @@ module vtr_gap_tracker_tb;
              count_code[1], count_code[2], count_code[3]);
     $display("commits %0d aborts %0d opened %0d closed %0d wraps %0d same-connection %0d",
              count_commit, count_abort, count_opened, count_closed, count_wrap, count_same_conn);
-    $display("commands %0d resets %0d", count_commands, count_resets);
+    $display("commands %0d resets %0d no-range with a free slot %0d", count_commands, count_resets,
+             count_pool_empty);
     check_coverage();
     if (errors == 0) begin
       $display("PASS gap tracker, seed %0d", seed);
@@ -647,11 +654,11 @@ module vtr_gap_tracker_tb;
   task automatic check_coverage();
     if (rate_mode) return;
     if (count_code[VERDICT_ACCEPT] == 0 || count_code[VERDICT_DUPLICATE] == 0 ||
-        count_opened == 0 || count_closed == 0 || count_abort == 0) begin
+        count_opened == 0 || count_closed == 0 || count_abort == 0 || count_wrap == 0) begin
       $display("FAIL traffic missed a basic case");
       errors++;
     end
-    if (loss_percent >= 30 && count_code[VERDICT_NO_RANGE] == 0) begin
+    if (loss_percent >= 30 && count_pool_empty == 0) begin
       $display("FAIL lossy traffic never exhausted a connection or the pool");
       errors++;
     end
