@@ -355,6 +355,25 @@ Frames are compared byte for byte, with the trailer from zlib's crc32.
      - 4 KiB WRITEs on four connections with 1 us host latency and 90%
        ``tready``, payload rate printed and checked against 100 Gb/s
 
+The bench also checks every descriptor lookup (connection, sequence, take)
+and every translation request (connection, key, address, length, remote
+right) against the model, and at the end compares every requester and
+responder record in the store with the model.
+
+Measured with both simulators on the seeds of the test list:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Payload rate, 4 KiB WRITEs, 1 us host latency, 90% ``tready``
+     - 143 to 146 Gb/s (53.6 to 54.7 bytes a cycle), target 100 Gb/s
+   * - Payload reads in flight
+     - 124, the host model's limit
+   * - Frames compared byte for byte per run
+     - 40 to 800 data frames and up to 230 ACK frames
+
 Not built
 ---------
 

@@ -360,6 +360,9 @@ module vtr_tx_builder_tb;
   int expect_report_bytes[$];
   bit expect_report_more[$];
   int expect_arm[$];
+  longint expect_lookup[$];  // connection, sequence and take flag
+  longint unsigned expect_xlat_addr[$];
+  longint expect_xlat_key[$];  // connection, key, length and remote flag
   int expect_fault_conn[$];
   int expect_fault_status[$];
 
@@ -553,6 +556,7 @@ module vtr_tx_builder_tb;
       seq = req[`VTR_REQ_CUR_VALID] ? 16'(req[`VTR_REQ_TX_MSG_SEQ] - 1) : req[`VTR_REQ_TX_MSG_SEQ];
     end
     key = (longint'(conn) << 16) | seq;
+    expect_lookup.push_back((key << 1) | take);
     if (take) begin
       if (posted[conn].size() == 0) begin
         push_report(conn, 0, 0);
@@ -582,6 +586,12 @@ module vtr_tx_builder_tb;
     payload = (remaining > mtu) ? mtu : remaining;
     last = remaining <= mtu;
     first = offset == 0;
+
+    if (payload != 0) begin
+      expect_xlat_addr.push_back(w.laddr + offset);
+      expect_xlat_key.push_back(
+          (longint'(conn) << 48) | (longint'(w.lkey) << 16) | (payload << 1) | w.read_response);
+    end
 
     // Local access fault
     if (payload != 0 && w.lkey == FAULT_KEY) begin
@@ -825,6 +835,18 @@ module vtr_tx_builder_tb;
       sdesc_rsp_valid <= 1'b1;
     end else if (sdesc_valid && sdesc_ready) begin
       sdesc_ready <= 1'b0;
+      checks++;
+      if (expect_lookup.size() == 0 ||
+          expect_lookup[0] != ((((longint'(sdesc_conn) << 16) | sdesc_seq) << 1) | sdesc_take)) begin
+        fail($sformatf(
+             "descriptor lookup conn %0d seq %0d take %0d not expected",
+             sdesc_conn,
+             sdesc_seq,
+             sdesc_take
+             ));
+      end else begin
+        void'(expect_lookup.pop_front());
+      end
       sdesc_key = (longint'(sdesc_conn) << 16) | sdesc_seq;
       sdesc_delay = $urandom % 4;
       sdesc_pending = 1;
@@ -861,6 +883,22 @@ module vtr_tx_builder_tb;
       txck_rsp_valid  <= 1'b1;
     end else if (txck_valid && txck_ready) begin
       txck_ready <= 1'b0;
+      checks++;
+      if (expect_xlat_addr.size() == 0 || expect_xlat_addr[0] != txck_vaddr ||
+          expect_xlat_key[0] != ((longint'(txck_conn) << 48) | (longint'(txck_key) << 16) |
+                                 (longint'(txck_len) << 1) | txck_remote)) begin
+        fail($sformatf(
+             "translation conn %0d key %h vaddr %h len %0d remote %0d not expected",
+             txck_conn,
+             txck_key,
+             txck_vaddr,
+             txck_len,
+             txck_remote
+             ));
+      end else begin
+        void'(expect_xlat_addr.pop_front());
+        void'(expect_xlat_key.pop_front());
+      end
       txck_delay   = $urandom % 5;
       txck_pending = 1;
     end else begin
@@ -1332,6 +1370,9 @@ module vtr_tx_builder_tb;
     expect_report_bytes.delete();
     expect_report_more.delete();
     expect_arm.delete();
+    expect_lookup.delete();
+    expect_xlat_addr.delete();
+    expect_xlat_key.delete();
     expect_fault_conn.delete();
     expect_fault_status.delete();
     bound.delete();

@@ -129,6 +129,7 @@ module vtr_tx_segment #(
   localparam [4:0] S_FAULT = 5'd22;
   localparam [4:0] S_REPORT = 5'd23;
   localparam [4:0] S_MEASURE = 5'd24;
+  localparam [4:0] S_LOCATE = 5'd25;
 
   localparam BITMAP_W = `VTR_BITMAP_W;
   localparam PSN_W = `VTR_PSN_W;
@@ -220,7 +221,10 @@ module vtr_tx_segment #(
   assign outstanding = next_psn_reg - una_psn_reg;
   assign in_flight_mask = (outstanding >= `VTR_WINDOW) ? {BITMAP_W{1'b1}} :
       ~({BITMAP_W{1'b1}} << outstanding[5:0]);
-  assign live_holes = holes_reg & in_flight_mask;
+  // The holes in flight are registered before the priority encoder, which
+  // also feeds the message-start mask.
+  reg [BITMAP_W-1:0] live_holes_reg;
+  assign live_holes = live_holes_reg;
 
   always @* begin
     lowest_hole = 6'd0;
@@ -394,6 +398,9 @@ module vtr_tx_segment #(
           end
         end
         S_DECIDE: begin
+          state_reg <= S_LOCATE;
+        end
+        S_LOCATE: begin
           state_reg <= S_CHOOSE;
         end
         S_CHOOSE: begin
@@ -536,6 +543,10 @@ module vtr_tx_segment #(
 
     if (state_reg == S_DECIDE) begin
       window_open_reg <= outstanding < `VTR_WINDOW;
+      live_holes_reg  <= holes_reg & in_flight_mask;
+    end
+
+    if (state_reg == S_LOCATE) begin
       has_hole_reg <= |live_holes;
       hole_index_reg <= lowest_hole;
       start_below_reg <= msg_start_reg & ~{{(BITMAP_W - 1) {1'b0}}, 1'b1} &
