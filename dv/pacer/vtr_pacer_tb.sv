@@ -4,7 +4,11 @@
 
 module vtr_pacer_tb;
 
+`ifdef PACER_TB_CONN_COUNT
+  parameter CONN_COUNT = `PACER_TB_CONN_COUNT;
+`else
   parameter CONN_COUNT = 4096;
+`endif
   localparam CONN_W = $clog2(CONN_COUNT);
   localparam WAKE_PORTS = 4;
 
@@ -363,6 +367,7 @@ module vtr_pacer_tb;
     integer bytes;
     bit more;
     longint due;
+    bit stray;  // for a connection that is never in service
   } report_item_t;
   typedef struct {
     integer conn;
@@ -425,6 +430,7 @@ module vtr_pacer_tb;
       if (m_release_valid && m_release_ready) begin
         report_item_t item;
         integer c;
+        item.stray = 0;
         c = m_release_conn;
         on_release(c, now);
         item.conn  = c;
@@ -439,7 +445,9 @@ module vtr_pacer_tb;
           send_wake(c, now + $urandom_range(12, 0));
         end
       end
-      if (s_report_valid && s_report_ready) begin
+      if (s_report_valid && s_report_ready && report_queue[0].stray) begin
+        void'(report_queue.pop_front());
+      end else if (s_report_valid && s_report_ready) begin
         on_report(s_report_conn, s_report_bytes, s_report_more, now);
         void'(report_queue.pop_front());
       end
@@ -723,6 +731,7 @@ module vtr_pacer_tb;
   endtask
 
   task automatic run_respecify();
+    integer burst;
     integer c;
     integer action;
     setup_population(64, 0.9, 100000, 0);
@@ -736,8 +745,10 @@ module vtr_pacer_tb;
       if (action < 5) begin
         real average;
         average = 0.9 * LINE_RATE / 64.0 * real'($urandom_range(150, 50)) / 100.0;
-        program_rate(c, average, average * real'($urandom_range(4, 1)), $urandom_range(3, 0
-                     ) * frame_bytes[c]);
+        // Some bursts saturate at 262,143 bytes
+        burst = ($urandom_range(9, 0) == 0) ? $urandom_range(2000000, 262144) :
+            $urandom_range(3, 0) * frame_bytes[c];
+        program_rate(c, average, average * real'($urandom_range(4, 1)), burst);
       end else if (action < 9) begin
         rate_item_t item;
         item.conn = c;
@@ -763,6 +774,18 @@ module vtr_pacer_tb;
     repeat (80000) @(posedge clk);
     stalled[3] = 0;
     send_wake(3, cycle + 1);
+    // A report outside service is ignored. Only a build with idle
+    // connections can take one.
+    for (int k = 0; k < ((CONN_COUNT > 64) ? 20 : 0); k++) begin
+      report_item_t item;
+      item.conn  = CONN_COUNT - 1;
+      item.bytes = 4210;
+      item.more  = 1;
+      item.due   = cycle;
+      item.stray = 1;
+      report_queue.push_back(item);
+      repeat ($urandom_range(3000, 100)) @(posedge clk);
+    end
     // Spurious wake-ups of every kind
     for (int k = 0; k < 2000; k++) begin
       send_wake($urandom_range(63, 0), cycle + $urandom_range(100000, 1));
@@ -774,6 +797,9 @@ module vtr_pacer_tb;
     setup_population(64, 0.9, 100, 0);
     wait_programmed();
     start_population(64, 0, 2000);
+    for (int k = 0; k < 4000; k++) begin
+      send_wake($urandom_range(63, 0), cycle + $urandom_range(1000000, 1));
+    end
     drain(4000000);
   endtask
 
@@ -856,6 +882,8 @@ module vtr_pacer_tb;
         check_tolerance = 0;
         ready_percent = 60;
         long_stall_percent = 5;
+        more_percent = 80;
+        echo_wake_percent = 30;
         run_backpressure();
       end
       "reset": run_reset();
