@@ -92,6 +92,7 @@ module vtr_axi_mem #(
   bit reads_in_flight[IDS];
   int pending_writes;
   int pending_reads;
+  int peak_reads;  // most reads in flight at once
 
   vtr_rng rng;
   longint cycle;
@@ -384,6 +385,7 @@ module vtr_axi_mem #(
     txn.beat = 0;
     r_queue[txn.id].push_back(txn);
     pending_reads++;
+    if (pending_reads > peak_reads) peak_reads = pending_reads;
   endfunction
 
   function automatic void complete_r();

@@ -76,6 +76,8 @@ module vtr_link_lane #(
 
   int frames_in;
   int frames_out;
+  longint first_out;  // cycle of the first beat taken on the receiving port
+  longint last_out;  // cycle of the last beat taken
   int lost;
   int duplicated;
   int reordered;
@@ -335,6 +337,8 @@ module vtr_link_lane #(
       m_axis_tuser  <= 1'b0;
     end else begin
       if (m_axis_tvalid && m_axis_tready) begin
+        if (frames_out == 0 && delivering_beat == 0) first_out = cycle;
+        last_out = cycle;
         delivering_beat++;
         if (m_axis_tlast) begin
           delivering = null;

@@ -209,7 +209,7 @@ package vtr_model_pkg;
     bit [31:0] lkey;
     bit [31:0] rkey;
     longint unsigned rva;
-    int seq_number;  // receive seq_number of a SEND, read seq_number of a READ
+    int seq_number;  // receive sequence of a SEND, read sequence of a READ
     byte unsigned data[$];  // bytes the message carries, taken when it is posted
     bit [7:0] status;  // the completion status it must get
     bit expect_cqe;
@@ -265,10 +265,12 @@ package vtr_model_pkg;
     int read_sequence;
     vtr_msg posted[$];  // send queue in posting order, until completed
     vtr_recv receives[$];  // receive queue in posting order, until completed
-    vtr_msg sends_in[$];  // the peer's SENDs in receive seq_number order, until completed
-    vtr_msg reads_out[$];  // READs by read seq_number
+    vtr_msg sends_in[$];  // the peer's SENDs in receive sequence order, until completed
+    vtr_msg reads_out[$];  // READs by read sequence
     bit in_error;
     bit [7:0] error_cause;
+    bit failing;  // will enter error with error_cause at a point the bench cannot tell
+    bit failed;
 
     // Wire, for the direction this end sends
     vtr_packet packets[int];  // by PSN
@@ -485,6 +487,39 @@ package vtr_model_pkg;
       ends[end_index].conns.delete(index);
     endfunction
 
+    // A reset clears every object of the instance. Its peers' connections
+    // will time out, at a point the bench cannot tell.
+    function void reset_end(int end_index);
+      vtr_end fresh;
+      foreach (ends[end_index].conns[index]) begin
+        vtr_conn conn;
+        conn = ends[end_index].conns[index];
+        if (conn.peer != null) expect_failure(conn.peer, ST_RETRY_EXCEEDED);
+      end
+      fresh = new(end_index);
+      fresh.image_data = ends[end_index].image_data;
+      fresh.image_mask = ends[end_index].image_mask;
+      ends[end_index] = fresh;
+    endfunction
+
+    // Every message of the connection from now on may complete with success
+    // until one completes with the cause; those after it are flushed. Their
+    // destination bytes are forgotten, because the point is not known.
+    function void expect_failure(vtr_conn conn, bit [7:0] cause);
+      conn.failing = 1;
+      conn.error_cause = cause;
+      foreach (conn.posted[position]) begin
+        vtr_msg msg;
+        msg = conn.posted[position];
+        msg.signaled = 1;
+        if (msg.opcode == DESC_WRITE)
+          forget_bytes(conn.peer.end_index, msg.rkey, msg.rva, msg.length);
+        if (msg.opcode == DESC_READ) forget_bytes(conn.end_index, msg.lkey, msg.lva, msg.length);
+        if (msg.opcode == DESC_SEND && msg.landing != null)
+          forget_bytes(conn.peer.end_index, msg.rkey, msg.rva, msg.length);
+      end
+    endfunction
+
     function void set_vector(int end_index, int vector, bit [63:0] addr, bit [31:0] data,
                              bit masked);
       ends[end_index].vector_addr[vector]   = addr;
@@ -585,11 +620,11 @@ package vtr_model_pkg;
         end
       end
 
-      // SENDs of the peer meet receive descriptors in seq_number order
+      // SENDs of the peer meet receive descriptors in sequence order
       foreach (conn.sends_in[position]) begin
         vtr_msg msg;
         msg = conn.sends_in[position];
-        if (msg.landing != null) continue;
+        if (msg.landing != null || msg.status != ST_SUCCESS || !msg.transfers) continue;
         foreach (conn.receives[slot]) begin
           if (conn.receives[slot].ring_index != msg.seq_number || conn.receives[slot].flushed)
             continue;
@@ -611,7 +646,7 @@ package vtr_model_pkg;
     endfunction
 
     // Bytes whose final value the model cannot tell, such as the part of a
-    // faulted message placed deadline its fault
+    // faulted message placed before its fault
     function void forget_bytes(int end_index, bit [31:0] key, longint unsigned va, int count);
       vtr_region region;
       region = ends[end_index].region_of(key);
@@ -736,6 +771,7 @@ package vtr_model_pkg;
         msg  = null;
         foreach (conn.sends_in[position])
         if (conn.sends_in[position].landing == recv) msg = conn.sends_in[position];
+        if (conn.failing && seen.status == ST_FLUSHED) recv.flushed = 1;
         if (msg == null && !recv.flushed && !conn.in_error) begin
           fail($sformatf(
                "end %0d conn %0d: receive CQE deadline its SEND was posted: %s",
@@ -782,9 +818,17 @@ package vtr_model_pkg;
           return;
         end
 
-        // Unsignaled messages deadline it completed without a CQE
+        // Unsignaled messages before it completed without a CQE
         for (int skipped = 0; skipped <= position; skipped++) conn.posted[skipped].done = 1;
         for (int skipped = 0; skipped <= position; skipped++) void'(conn.posted.pop_front());
+        if (conn.failing) begin
+          if (!conn.failed && seen.status == conn.error_cause) begin
+            conn.failed = 1;
+            msg.status  = conn.error_cause;
+          end else if (conn.failed) begin
+            msg.status = ST_FLUSHED;
+          end
+        end
         expected = make_cqe(conn, msg.wr_id, msg.length, msg.ring_index, msg.opcode, msg.status);
         if (msg.status == ST_SUCCESS && seen.status == ST_SUCCESS) begin
           if (msg.opcode == DESC_READ)
@@ -815,7 +859,7 @@ package vtr_model_pkg;
       if (conn.posted[position].expect_cqe && conn.posted[position].needs_cqe()) count++;
       foreach (conn.receives[slot]) begin
         bit bound;
-        bound = conn.receives[slot].flushed || conn.in_error;
+        bound = conn.receives[slot].flushed || conn.in_error || conn.failing;
         foreach (conn.sends_in[position])
         if (conn.sends_in[position].landing == conn.receives[slot]) bound = 1;
         if (bound) count++;
@@ -1178,7 +1222,7 @@ package vtr_model_pkg;
     endfunction
 
     // Finds the message a new packet belongs to. Primary messages go out in
-    // posting order, whole; a READ_RESPONSE names its read seq_number.
+    // posting order, whole; a READ_RESPONSE names its read sequence.
     function vtr_msg bind_message(vtr_conn conn, vtr_hdr_t header);
       vtr_msg msg;
       if (header.opcode == OPC_READ_RESP) begin

@@ -114,6 +114,12 @@ module vtr_top_env #(
   int incarnation[2][int];
   bit check_acks = 1;  // check the bytes every ACK covers
   bit auto_consume = 1;  // move CQ consumer indices forward as CQEs arrive
+  bit model_frames = 1;  // feed transmitted frames to the model
+  bit model_cqes = 1;  // feed CQE and interrupt writes to the model
+  bit keep_frames = 0;  // keep a copy of every transmitted frame in sent
+  vtr_frame sent[2][$];
+  longint first_data[2];  // cycle of the first and last data frame sent by each end
+  longint last_data[2];
   int data_frames[2];
   int ack_frames[2];
   longint payload_bytes[2];
@@ -354,16 +360,15 @@ module vtr_top_env #(
            ));
   endtask
 
+  int tx_base[2];  // frames the link took before the last reset of each instance
+
   task automatic check_tx_count(int end_index);
     longint unsigned frames;
+    int taken;
     counter(end_index, STAT_TX_FRAMES, frames);
-    if (frames != longint'(end_index == 0 ? u_link.ab.frames_in : u_link.ba.frames_in))
-      fail($sformatf(
-           "end %0d: TX_FRAMES %0d, the link took %0d",
-           end_index,
-           frames,
-           end_index == 0 ? u_link.ab.frames_in : u_link.ba.frames_in
-           ));
+    taken = (end_index == 0 ? u_link.ab.frames_in : u_link.ba.frames_in) - tx_base[end_index];
+    if (frames != longint'(taken))
+      fail($sformatf("end %0d: TX_FRAMES %0d, the link took %0d", end_index, frames, taken));
   endtask
 
   // ==========================================================================
@@ -388,6 +393,7 @@ module vtr_top_env #(
           end
         end
         1: begin
+          if (!model_cqes) continue;
           for (int half = 0; half < 2; half++) begin
             bit [31:0] lanes;
             lanes = txn.strb[beat][32*half+:32];
@@ -399,7 +405,9 @@ module vtr_top_env #(
                               txn.accepted, spans);
           end
         end
-        2: model.observe_interrupt(end_index, beat_addr, txn.data[beat], txn.strb[beat]);
+        2:
+        if (model_cqes)
+          model.observe_interrupt(end_index, beat_addr, txn.data[beat], txn.strb[beat]);
         default: fail($sformatf("end %0d: write with ID %0d", end_index, txn.id));
       endcase
     end
@@ -414,10 +422,14 @@ module vtr_top_env #(
     if (parse_frame(frame, header, payload_offset, payload_length) == PARSE_OK) begin
       if (header.opcode == OPC_ACK) ack_frames[end_index]++;
       else begin
+        if (data_frames[end_index] == 0) first_data[end_index] = frame.cycle;
+        last_data[end_index] = frame.cycle;
         data_frames[end_index]++;
         payload_bytes[end_index] += payload_length;
       end
     end
+    if (keep_frames) sent[end_index].push_back(frame);
+    if (!model_frames) return;
     model.observe_frame(end_index, frame, spans);
     if (check_acks) check_spans(spans);
   endfunction
@@ -521,6 +533,14 @@ module vtr_top_env #(
 
   task automatic region(int end_index, int index, bit [3:0] rights, int page_code, bit [15:0] pd,
                         longint unsigned va, longint unsigned length, output bit [31:0] key);
+    region_keyed(end_index, index, {22'(rng.next32()), 10'(index)}, rights, page_code, pd, va,
+                 length);
+    key = model.ends[end_index].regions[index].key;
+  endtask
+
+  task automatic region_keyed(int end_index, int index, bit [31:0] key, bit [3:0] rights,
+                              int page_code, bit [15:0] pd, longint unsigned va,
+                              longint unsigned length);
     vtr_region entry = new();
     cmd_args_t args;
     cmd_results_t results;
@@ -531,7 +551,6 @@ module vtr_top_env #(
     int order[$];
     longint unsigned base;
 
-    key = {22'(rng.next32()), 10'(index)};
     entry.index = index;
     entry.key = key;
     entry.pd = pd;
@@ -875,15 +894,18 @@ module vtr_top_env #(
   // One CQ (number 0), one vector and one region (index 1, every right) at
   // each instance, for the tests that need nothing special
   task automatic basic_setup(int page_code, longint unsigned length);
-    for (int end_index = 0; end_index < 2; end_index++) begin
-      vector_set(end_index, 0, 0);
-      cq_create(end_index, 0, 12, 0, 1, 0);
-      data_va[end_index] = 64'h0000_1000_0000_0000 + 64'(end_index) * 64'h0000_0100_0000_0000 +
-          64'(rng.range(0, 15)) * (64'h1 << page_shift(page_code));
-      region(end_index, 1, 4'hF, page_code, 16'h1, data_va[end_index], length, data_key[end_index]);
-      data_next[end_index] = data_va[end_index];
-      data_end[end_index]  = data_va[end_index] + length;
-    end
+    for (int end_index = 0; end_index < 2; end_index++)
+      basic_setup_end(end_index, page_code, length);
+  endtask
+
+  task automatic basic_setup_end(int end_index, int page_code, longint unsigned length);
+    vector_set(end_index, 0, 0);
+    cq_create(end_index, 0, 12, 0, 1, 0);
+    data_va[end_index] = 64'h0000_1000_0000_0000 + 64'(end_index) * 64'h0000_0100_0000_0000 +
+        64'(rng.range(0, 15)) * (64'h1 << page_shift(page_code));
+    region(end_index, 1, 4'hF, page_code, 16'h1, data_va[end_index], length, data_key[end_index]);
+    data_next[end_index] = data_va[end_index];
+    data_end[end_index]  = data_va[end_index] + length;
   endtask
 
   // A buffer at an unaligned address of the basic region, with guard bytes
@@ -953,6 +975,86 @@ module vtr_top_env #(
       check_rx_balance(end_index);
       check_tx_count(end_index);
     end
+  endtask
+
+  // ==========================================================================
+  // CONDITIONS
+  // ==========================================================================
+
+  // Backpressure on every port around both instances, in percent of cycles
+  // that a ready or valid is offered
+  task automatic backpressure(int percent);
+    u_a.u_mem.set_backpressure(percent, percent, percent, percent, percent);
+    u_b.u_mem.set_backpressure(percent, percent, percent, percent, percent);
+    u_link.ab.tx_ready_percent = percent;
+    u_link.ba.tx_ready_percent = percent;
+    u_link.ab.rx_valid_percent = percent;
+    u_link.ba.rx_valid_percent = percent;
+  endtask
+
+  task automatic host_latency(int cycles, int extra);
+    u_a.u_mem.set_latency(cycles, extra);
+    u_b.u_mem.set_latency(cycles, extra);
+  endtask
+
+  // Points the basic buffers of one instance at another region
+  task automatic use_region(int end_index, int index);
+    vtr_region entry;
+    entry = model.ends[end_index].regions[index];
+    data_key[end_index] = entry.key;
+    data_va[end_index] = entry.base;
+    data_next[end_index] = entry.base;
+    data_end[end_index] = entry.base + entry.length;
+  endtask
+
+  // Oldest asynchronous event, or zero
+  task automatic event_data(int end_index, output bit [31:0] value);
+    reg_read(end_index, REG_EVENT_DATA, value);
+  endtask
+
+  task automatic expect_event(int end_index, int kind, bit [7:0] cause, int index);
+    bit [31:0] value;
+    event_data(end_index, value);
+    if (!value[31] || value[30:28] != 3'(kind) || value[27:20] != cause || value[11:0] != 12'(index))
+      fail($sformatf(
+           "end %0d: event %h, expected type %0d cause %0d index %0d",
+           end_index,
+           value,
+           kind,
+           cause,
+           index
+           ));
+  endtask
+
+  task automatic query_state(int end_index, int index, output bit [1:0] state,
+                             output bit [7:0] cause);
+    cmd_results_t results;
+    conn_query(end_index, index, results);
+    state = results[0][1:0];
+    cause = results[0][23:16];
+  endtask
+
+  // A reset of one instance alone, with an access in the first cycle after
+  // it; the model forgets everything the instance held
+  task automatic reset_end(int end_index, int cycles);
+    bit [31:0] value;
+    bit [ 1:0] resp;
+    set_reset(end_index, 1'b1);
+    repeat (cycles) @(posedge clk);
+    tx_base[end_index] = end_index == 0 ? u_link.ab.frames_in : u_link.ba.frames_in;
+    set_reset(end_index, 1'b0);
+    if (end_index == 0) u_a.u_lite.read(REG_ID, value, resp);
+    else u_b.u_lite.read(REG_ID, value, resp);
+    if (resp != RESP_OKAY || value != 32'h5654_524E)
+      fail($sformatf(
+           "end %0d: ID read in the first cycle after reset gave %h, response %0d",
+           end_index,
+           value,
+           resp
+           ));
+    model.reset_end(end_index);
+    wait_init(end_index);
+    program_globals(end_index);
   endtask
 
   // ==========================================================================
