@@ -227,6 +227,31 @@ cascade finishes inside its far period, that an entry is linked only into the
 slot of its own deadline and ahead of the wheel pointer, that the queue holds
 only due entries, and that no arming is popped twice.
 
+Formal proof
+------------
+
+The SymbiYosys proof in ``dv/formal/rto_timer`` runs the unit at 2
+connections, 8 near slots, 4 far slots, a 10-cycle tick and RTOs of 1 to 7
+ticks, with the expiry output always ready and accepted commands at least 12
+cycles apart, so that the small wheel's far periods stay long enough for their
+cascades. A shadow model beside it computes every arming's deadline tick from
+the commands alone and checks that:
+
+- an expiry is offered only for a live arming whose deadline tick has fired,
+  with that deadline, its arming count and the right retry verdict, and at
+  most once per arming;
+- every arming fires in its own deadline tick, within 7 cycles of the tick
+  starting, and is offered within 24 cycles of firing;
+- the wheel rules of the bound checker hold on the internal state (slot of
+  the deadline, lead over the wheel pointer, due entries only on the queue,
+  splice and cascade in time).
+
+The default task is a bounded check to a depth of 64 cycles, which covers the
+13-cycle initialization, the commands and the first firings. The unbounded
+task (``prove``, abc pdr) and the reachability task (``reach``) are kept in
+the file but did not finish within 15 minutes, so they are not run by
+default.
+
 Not built
 ---------
 
