@@ -203,7 +203,7 @@ Storage
      - 128 x 17 bits
      - flops
    * - Reader queues, output queues
-     - 4 x 512 per reader, 8 + 4 x 577
+     - 4 x 512 per reader, 4 x 577 for data and for ACK frames
      - ``vtr_fifo`` in flops
 
 Ports
@@ -383,3 +383,7 @@ Not built
   counted the frame's bytes.
 - The builder does not check the descriptor (opcode, length). The
   work-queue fetch completes malformed descriptors itself.
+- The unit has been simulated and linted but not synthesized on its own.
+  The IPv4 header checksum (eight words and two folds, from registered
+  fields) and the 64-bit population count of the retransmission lookup are
+  each done in one cycle and are the paths to watch at 3.0 ns.

@@ -41,7 +41,7 @@ module vtr_tx_send #(
     output wire         m_axis_tx_tlast
 );
 
-  localparam DATA_DEPTH = 8;
+  localparam DATA_DEPTH = 4;
   localparam ACK_DEPTH = 4;
   localparam BEAT_W = 512 + 64 + 1;
   localparam [6:0] IP6_HEADER_BYTES = 7'd110;
@@ -123,13 +123,13 @@ module vtr_tx_send #(
   end
 
   // DATA FRAME QUEUE
-  wire              data_s_ready;
-  wire              data_valid;
-  wire              data_ready;
-  wire [BEAT_W-1:0] data_beat;
-  wire [       3:0] data_count;
-  reg  [       3:0] data_frames_reg;  // complete frames queued
-  wire              data_push;
+  wire                            data_s_ready;
+  wire                            data_valid;
+  wire                            data_ready;
+  wire [              BEAT_W-1:0] data_beat;
+  wire [$clog2(DATA_DEPTH+1)-1:0] data_count;
+  reg  [                     3:0] data_frames_reg;  // complete frames queued
+  wire                            data_push;
 
   assign beat_ready = data_s_ready;
   assign data_push = beat_valid && data_s_ready && !result_error;
@@ -194,7 +194,7 @@ module vtr_tx_send #(
   wire       ack_last_push;
   wire       ack_last_pop;
 
-  assign data_eligible = (data_frames_reg != 4'd0) || (data_count >= 4'd2);
+  assign data_eligible = (data_frames_reg != 4'd0) || (data_count >= 2);
   assign ack_eligible = ack_frames_reg != 3'd0;
   assign choose_ack = ack_eligible && (!data_eligible || ack_run_reg < ACK_RUN);
   assign start = !in_frame_reg && (data_eligible || ack_eligible);
