@@ -67,6 +67,22 @@ module vtr_rto_timer_chk #(
   assign arm_step = (engine_reg == ENG_UNLINK) && (op_reg == OP_ARM);
   assign cascade_step = (engine_reg == ENG_UNLINK) && (op_reg == OP_CASCADE);
 
+  // Commands taken on one port while the other port waited
+  logic arm_passed_setup;
+  logic setup_passed_arm;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      arm_passed_setup <= 1'b0;
+      setup_passed_arm <= 1'b0;
+    end else begin
+      if (s_setup_valid && s_setup_ready) arm_passed_setup <= 1'b0;
+      else if (s_arm_valid && s_arm_ready && s_setup_valid) arm_passed_setup <= 1'b1;
+      if (s_arm_valid && s_arm_ready) setup_passed_arm <= 1'b0;
+      else if (s_setup_valid && s_setup_ready && s_arm_valid) setup_passed_arm <= 1'b1;
+    end
+  end
+
   // Armings popped and not yet rearmed
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -95,6 +111,13 @@ module vtr_rto_timer_chk #(
   a_no_expiry_in_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !m_expiry_valid)
   else $error("%m: expiry offered before the initialization sweep finished");
+
+  // The two command ports take turns when both wait.
+  a_ports_alternate :
+  assert property (@(posedge clk) disable iff (rst)
+      !(s_arm_valid && s_arm_ready && s_setup_valid && arm_passed_setup) &&
+      !(s_setup_valid && s_setup_ready && s_arm_valid && setup_passed_arm))
+  else $error("%m: one command port was served twice while the other waited");
 
   // WHEEL TIMING
   a_splice_in_tick :
