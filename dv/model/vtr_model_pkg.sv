@@ -444,9 +444,12 @@ package vtr_model_pkg;
       ends[1] = new(1);
     endfunction
 
+    bit faults_expected;  // a self-test is provoking faults on purpose
+
     function void fail(string message);
       errors.push_back(message);
-      $display("FAIL model: %s", message);
+      if (faults_expected) $display("model caught: %s", message);
+      else $display("FAIL model: %s", message);
     endfunction
 
     // ------------------------------------------------------------------------
@@ -1165,7 +1168,7 @@ package vtr_model_pkg;
         msg = first.msg;
       end else begin
         // A new PSN follows the highest one sent
-        if (conn.any_sent && header.psn != conn.highest_psn + 1)
+        if (conn.any_sent && header.psn != 24'(conn.highest_psn + 24'd1))
           fail($sformatf(
                "end %0d conn %0d: new PSN %h after %h",
                conn.end_index,
