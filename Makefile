@@ -139,8 +139,8 @@ formal:
 	status=0; \
 	for proof in $$proofs; do \
 	  name=$$(basename $$proof .sby); \
-	  log=$(BUILD)/formal/$$name.log; \
-	  $(call check,formal $$name,$$log,timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(CURDIR)/$(BUILD)/formal/$$name $$proof) || status=1; \
+	  command="timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$(basename $$proof)"; \
+	  $(call check,formal $$name,$(abspath $(BUILD))/formal/$$name.log,(cd $$(dirname $$proof) && $$command)) || status=1; \
 	done; \
 	exit $$status
 

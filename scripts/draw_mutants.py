@@ -10,10 +10,10 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 COLUMNS = ("id", "unit", "file", "line", "old_text", "new_text", "test", "enabled", "note")
 HEADER = [
-    "# Deliberate test bugs: each row is a one-line RTL fault that scripts/run_mutants.py applies to",
+    "# Deliberate test bugs. Each row is a one-line RTL fault that scripts/run_mutants.py applies to",
     "# a copy of rtl/ and dv/ under build/mutants/, never to the tree. Draws only add rows, and a row",
-    "# is removed only when it does not build or its line is gone. enabled is yes, no or waived; a",
-    "# waived row is a survivor that is accepted, with \"waived: reason\" in note (two at most).",
+    "# is removed only when it does not build or its line is gone. The column enabled is yes, no or",
+    "# waived. A waived row is an accepted survivor with \"waived: reason\" in note, two at most.",
     "\t".join(COLUMNS),
 ]
 
