@@ -1,0 +1,53 @@
+RUMUR   ?= rumur
+CC      ?= gcc
+CFLAGS  ?= -O2 -mcx16
+BUILD   ?= ../../build/model
+TIMEOUT ?= 300
+
+RUNS := retransmit retransmit_acks retransmit_wrap retransmit_w1 \
+        retransmit_progress ctx_pipeline
+
+# MODEL AND CONSTANTS PER RUN
+retransmit_MODEL          := retransmit.m
+retransmit_SET            := NMSG=2 MAXP=4 CAP_DATA=2 CAP_ACK=1 LIVE_CHECK=0
+retransmit_acks_MODEL     := retransmit.m
+retransmit_acks_SET       := NMSG=2 MAXP=4 CAP_DATA=1 CAP_ACK=2 LIVE_CHECK=0
+retransmit_wrap_MODEL     := retransmit.m
+retransmit_wrap_SET       := NMSG=4 MAXP=8 CAP_DATA=2 CAP_ACK=1 BAD_WRITES=0 FIXED=1 LATE_COVER=1 LIVE_CHECK=0
+retransmit_w1_MODEL       := retransmit.m
+retransmit_w1_SET         := W=1 DATA_LIFE=7 NMSG=2 MAXP=4 CAP_DATA=2 CAP_ACK=1
+retransmit_progress_MODEL := retransmit.m
+retransmit_progress_SET   := NMSG=2 MAXP=4 CAP_DATA=1 CAP_ACK=1 PROGRESS_RUN=1
+ctx_pipeline_MODEL        := ctx_pipeline.m
+ctx_pipeline_SET          :=
+
+.PHONY: all $(RUNS)
+
+all:
+	@mkdir -p $(BUILD); \
+	status=0; \
+	for run in $(RUNS); do \
+	  $(MAKE) --no-print-directory $$run || status=1; \
+	done; \
+	exit $$status
+
+# A constant is set by rewriting its declaration line, so the name must match
+# one "  NAME: value;" line of the model.
+$(RUNS):
+	@mkdir -p $(BUILD)
+	@sed -e '' $(foreach kv,$($@_SET),-e 's/^  $(firstword $(subst =, ,$(kv))): [0-9]*;/  $(firstword $(subst =, ,$(kv))): $(lastword $(subst =, ,$(kv)));/') \
+	  $($@_MODEL) > $(BUILD)/$@.m
+	@for kv in $($@_SET); do \
+	  grep -q "^  $${kv%%=*}: $${kv#*=};" $(BUILD)/$@.m || { echo "FAIL $@ (no constant $${kv%%=*})"; exit 1; }; \
+	done
+	@$(RUMUR) --deadlock-detection stuck $(BUILD)/$@.m --output $(BUILD)/$@.c
+	@$(CC) $(CFLAGS) -o $(BUILD)/$@ $(BUILD)/$@.c -lpthread
+	@start=$$(date +%s); \
+	if timeout $(TIMEOUT) stdbuf -oL $(BUILD)/$@ > $(BUILD)/$@.log 2>&1 && \
+	   grep -q 'No error found' $(BUILD)/$@.log; then \
+	  echo "PASS $@ ($$(grep -o '[0-9]* states, [0-9]* rules fired' $(BUILD)/$@.log), $$(( $$(date +%s) - start )) s)"; \
+	else \
+	  echo "FAIL $@ (log $(BUILD)/$@.log)"; \
+	  grep -v 'thread [0-9]*:' $(BUILD)/$@.log | tail -n 25 | sed 's/^/    /'; \
+	  exit 1; \
+	fi
