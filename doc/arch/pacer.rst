@@ -356,8 +356,19 @@ simulator used for coverage.
      - 0.0003%
 
 The rates test runs 12 packets per connection, not 10,000, so its rate figure
-rests on spans of 0.4 to 2.3 million cycles. The 10,000-packet run is
-``pacer_rates_full``.
+rests on spans of 0.4 to 2.3 million cycles.
+
+The 10,000-packet run (``pacer_rates_full``, frames of 94 to 600 bytes, so
+that it ends in 269 million cycles) took 54 minutes in the coverage
+simulator and has not been run in the team simulator. It made 10,240,000
+releases. The largest lateness of a release known in time was 14.97 cycles,
+the largest time from acceptance to a release already due was 24 cycles, and
+the worst rate error over whole bursts was 0.000014%. Every connection
+drained. The run still failed with 43,985 errors. The testbench prints only
+the first 20, and those were all from the statistics cross-check, whose slack
+was then too tight for the drift of the rounded-up reciprocals. The slack has
+been widened since, and the full run has not been repeated, so the kind of
+the other errors is not known.
 
 Not built
 ---------

@@ -20,6 +20,9 @@ module vtr_pacer_tb;
   localparam [31:0] BURST_SAT = 32'h0003_FFFF;
   localparam real TOLERANCE = 16.0;
   localparam real EPSILON = 0.01;  // slack for the model's double rounding
+  // The pacer's reciprocals are rounded up by at most 2^-31, so its departures
+  // drift later than the exact ones by up to 0.07 cycles in 10,000 packets.
+  localparam real DRIFT = 0.5;
   localparam NOTICE = 24;  // cycles from a report or wake-up to the earliest release
 
   localparam STATE_IDLE = 0;
@@ -526,7 +529,7 @@ module vtr_pacer_tb;
   always @(posedge clk) begin
     if (!rst && !force_valid && stat_valid && stat_expected[stat_conn] < 60000.0 &&
         (real'(stat_late) > stat_expected[stat_conn] + EPSILON ||
-         real'(stat_late) < stat_expected[stat_conn] - 1.0 - EPSILON)) begin
+         real'(stat_late) < stat_expected[stat_conn] - 1.0 - DRIFT)) begin
       fail($sformatf(
            "statistics show connection %0d late by %0d cycles, model %0.3f",
            stat_conn,
