@@ -1,0 +1,324 @@
+Work-queue fetch
+================
+
+The work-queue fetch (``vtr_wq_fetch``) reads send and receive descriptors
+from the host rings, holds them on chip and hands them out. The packet
+builder takes send work by transmit message sequence, admission looks up
+receive descriptors by receive sequence, and the ACK engine retires and
+consumes them. The unit also holds the responder read work items, writes
+nothing to host memory and produces the completion of every descriptor it
+holds.
+
+We keep four stores:
+
+* the queue state, one word per connection with the ring bases and sizes,
+  the producer, fetch and consumer indices, the binding counters and the
+  error state;
+* the send store, 2,048 send descriptors of 360 bits, and beside it the
+  read work store, 1,024 responder read work items;
+* the message map, a set-associative table that finds a send descriptor or
+  a read work item by connection and key, with no search;
+* the receive cache, 1,024 receive descriptors, set-associative on
+  connection and receive sequence.
+
+Queue state
+-----------
+
+Ring indices are free-running 16-bit counts, as on the host side. For the
+send queue we keep the producer index (doorbell), the fetch index (next
+descriptor to read), the take index (next descriptor to bind to a message)
+and the done index (descriptors completed). For the receive queue we keep
+the producer, fetch and done indices, and done is also the next receive
+sequence to complete. The binding counters are the next message sequence to
+bind, the next to retire, and the head and tail of the activated read work
+queue.
+
+Send descriptors held by a connection are ``fetch - done``, bounded by
+``DESC_CREDIT`` bits 6:0, and receive descriptors cached are ``fetch -
+done`` on the receive ring, bounded by bits 21:16. The credit is read when
+a fetch is issued, so a lower credit applies from the next fetch.
+
+Message map
+-----------
+
+Every entry holds a kind, a connection, a generation, a 16-bit key and a
+pointer into the send store (0 to 2,047) or the read work store (2,048 up).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Key
+     - Meaning
+   * - ``MSG``
+     - transmit message sequence
+     - bound to a message by the builder, until retired
+   * - ``SQ``
+     - send queue index
+     - fetched, not yet bound
+   * - ``ACT``
+     - activation count
+     - activated read work item, not yet bound
+
+The set is the low bits of the key, XORed with the connection index
+bit-reversed and with the kind in the top bits, so the consecutive keys of
+one connection fall in different sets and connections with nearby indices
+fall in distant stripes. We use 512 sets of 8 ways (4,096 entries for at
+most 3,072 live ones).
+
+A take binds by moving the entry from its ``SQ`` or ``ACT`` key to its
+``MSG`` key. The ``MSG`` set is written first and the source set is read
+afterwards, so a move inside one set needs no special case.
+
+Operation
+---------
+
+Every operation runs in one engine, one at a time, picked round robin among
+the waiting inputs, so the queue state, the map and the stores have no
+read-modify-write hazards. An operation reads the queue state word in its
+first cycle and writes it in its last. The receive cache has its own
+arbiter, in which a lookup from admission goes ahead of an engine request,
+so admission sees a lookup every three cycles whatever the engine does.
+
+Doorbell
+  The new producer index ``q`` replacing ``p`` with done index ``c`` is taken
+  when ``(p - c) <= (q - c) <= 2^n``. A doorbell for a connection that is not
+  created, or that breaks the rule, is ignored and pulses ``db_ignored``.
+  A taken doorbell queues the connection for a fetch.
+
+Fetch issue
+  A connection waits in the fetch queue (one entry per connection at most).
+  When it leaves, one read is issued for the send ring if it has posted
+  descriptors, no read in flight and credit left, else for the receive ring.
+  A read covers at most 256 bytes (4 send or 8 receive descriptors), ends at
+  the next 256-byte boundary of the ring and never passes the ring end, so it
+  never crosses 4 KiB either. The connection is queued again while either
+  ring still has work. Each ring has at most one read in flight.
+
+Fetch data
+  Each R beat holds one send descriptor or two receive descriptors. A send
+  descriptor takes a free send slot and an ``SQ`` entry, and wakes the pacer
+  (``DOORBELL``). A receive descriptor takes a receive cache way. When the
+  set is full the descriptor is dropped, the fetch index is wound back to it
+  and the connection is queued again, so it is read again later. Beats of a
+  read whose connection was destroyed since (generation or state differs)
+  are discarded. A beat with an error moves the connection to error with
+  ``HOST_ERROR`` and discards the rest of the read.
+
+Send lookup and take
+  A lookup finds the ``MSG`` entry of (connection, sequence). When it misses
+  and ``take`` is set, the next work item is bound to the sequence: the
+  oldest activated read work item first, else the next send descriptor. The
+  store records ``first_psn`` and the message id (``send_seq`` for a SEND,
+  ``read_seq`` for a READ, the sequence for a WRITE, the item's read
+  sequence for a read response). A second take of a bound sequence returns
+  the bound item. When nothing is queued, or the ``MSG`` set is full, the
+  answer is a miss. A full set also wakes the pacer, so the builder asks
+  again.
+
+Retire
+  ``sdesc_retire`` names a first sequence and a count. Each message is
+  freed in order. A send descriptor completes with ``SUCCESS`` (a CQE only
+  when signaled) and advances the send done index. A read work item frees
+  its slot with no completion.
+
+Responder slots
+  ``rslot_alloc`` is granted when more than one slot is free, or when one is
+  free and the request's PSN is the expected PSN. The item is written at
+  once and becomes visible to the builder only by ``rwork_activate``, which
+  appends it to the connection's ``ACT`` queue and wakes the pacer
+  (``READ_REQ``). An activation whose generation is stale frees the slot.
+
+Receive consume
+  ``rdesc_consume`` removes the cached descriptor of the sequence, completes
+  it with the byte count given and advances the receive done index.
+
+Errors and flush
+----------------
+
+A connection enters error through a transmit fault from the builder, a
+fault from the ACK engine, a receive fault, a host read error on its own
+descriptor fetch, or the move-to-error command. We then flush it in one
+walk: the bound messages from the retire sequence up (the one named by the
+fault gets its status, every other ``FLUSHED``), the unbound send
+descriptors in ring order, the activated read items (freed with no
+completion) and the cached receive descriptors in ring order (``FLUSHED``).
+After the walk the rings keep being fetched with no credit limit, and every
+descriptor read completes at once with ``FLUSHED``. Send CQEs therefore keep
+posting order, and error CQEs are written whether signaled or not. Our own
+host read errors are also reported on ``m_error`` so the connection state
+and the event can be set elsewhere.
+
+Destroy runs the same walk with no completions, marks the queue state free
+and then waits until every descriptor read that was in flight when the
+command started has returned its last beat. The command then completes.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Wrapper and macro class
+   * - Queue state
+     - ``CONN_COUNT`` x 372
+     - ``vtr_ram_1p``, SRAM
+   * - Send store
+     - 2,048 x 360
+     - ``vtr_ram_1p``, SRAM
+   * - Read work store
+     - 1,024 x 284
+     - ``vtr_ram_1p``, SRAM
+   * - Message map
+     - 512 x 8 x 51
+     - ``vtr_ram_1p``, SRAM
+   * - Receive cache
+     - 256 x 4 x 229
+     - ``vtr_ram_1p``, SRAM
+   * - Send and read free lists
+     - 2,048 x 11, 1,024 x 10
+     - ``vtr_fifo`` in RAM
+   * - Fetch queue
+     - ``CONN_COUNT`` x 12
+     - ``vtr_fifo`` in RAM
+   * - Read cookies
+     - 8 x 50
+     - flops
+
+After reset the unit clears the queue state, the map and the receive cache
+and fills both free lists, one address a cycle for ``max(CONN_COUNT,
+2,048)`` cycles, then raises ``init_done``. Every input is held off until
+then.
+
+Ports
+-----
+
+``W`` is ``$clog2(CONN_COUNT)``. Every stream is valid/ready and a field
+holds while valid waits for ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Direction
+     - Fields
+     - Meaning
+   * - ``clk``, ``rst``, ``init_done``
+     -
+     -
+     - clock, synchronous reset, sweep finished
+   * - ``cfg_send_credit``, ``cfg_recv_credit``
+     - in
+     - 7, 6
+     - ``DESC_CREDIT`` bits 6:0 and 21:16
+   * - ``s_cmd_*``
+     - in
+     - op 2, conn W, gen 8, sq_base 64, sq_log 4, rq_base 64, rq_log 4,
+       send_cq 10, recv_cq 10
+     - op 0 create, 1 destroy, 2 move to error
+   * - ``m_cmd_done_valid``, ``m_cmd_done_status``
+     - out
+     - status 2
+     - one pulse per command when it is complete; status 0 done, 1 the
+       connection was not created
+   * - ``s_db_*``
+     - in
+     - recv 1, conn W, index 16
+     - send (0) or receive (1) queue doorbell
+   * - ``db_ignored``
+     - out
+     -
+     - pulse per ignored doorbell
+   * - ``m_desc_ar_*``
+     - out
+     - addr 64, bytes 9, cookie 8
+     - descriptor read, to the host port's desc client
+   * - ``s_desc_r_*``
+     - in
+     - cookie 8, data 512, last, error
+     - its beats
+   * - ``m_wake_*``
+     - out
+     - conn W, cause 3
+     - ``DOORBELL`` or ``READ_REQ`` wake-up to the pacer
+   * - ``s_sdesc_*``
+     - in
+     - conn W, gen 8, seq 16, take, first_psn 24, send_seq 16, read_seq 16
+     - builder lookup
+   * - ``m_sdesc_*``
+     - out
+     - hit, read_response, opcode 8, length 32, laddr 64, lkey 32, raddr 64,
+       rkey 32, msg_id 16, first_psn 24
+     - its answer; for a read response ``laddr``/``lkey`` are the source and
+       ``raddr``/``rkey`` the echoed sink
+   * - ``s_rdesc_*``
+     - in
+     - conn W, gen 8, seq 16
+     - admission lookup of a receive descriptor
+   * - ``m_rdesc_*``
+     - out
+     - hit, addr 64, key 32, length 32
+     - its answer
+   * - ``s_rslot_*``
+     - in
+     - conn W, gen 8, expected, psn 24, msg_id 32, key 32, vaddr 64, len 32,
+       sink_key 32, sink_vaddr 64
+     - responder slot request from admission
+   * - ``m_rslot_*``
+     - out
+     - granted, slot 10
+     - its answer
+   * - ``s_rdesc_consume_*``
+     - in
+     - conn W, gen 8, seq 16, byte_count 32
+     - receive completion from the ACK engine
+   * - ``s_rwork_activate_*``
+     - in
+     - conn W, gen 8, rslot 10
+     - read work made visible
+   * - ``s_sdesc_retire_*``
+     - in
+     - conn W, gen 8, seq 16, count 16
+     - messages retired, first sequence and count
+   * - ``s_tx_fault_*``
+     - in
+     - conn W, gen 8, seq 16, status 8
+     - builder fault on message ``seq``
+   * - ``s_ack_fault_*``
+     - in
+     - conn W, gen 8, seq 16, status 8
+     - ACK engine fault on message ``seq``
+   * - ``s_rx_fault_*``
+     - in
+     - conn W, gen 8, status 8
+     - receive-side fault, no message named
+   * - ``m_cqe_*``
+     - out
+     - conn W, gen 8, cq 10, recv, opcode 8, status 8, wr_id 64,
+       byte_count 32, ring_index 16
+     - completion to write, in posting order per ring; opcode in CQE coding
+   * - ``m_error_*``
+     - out
+     - conn W, gen 8, status 8
+     - the unit moved the connection to error (host read error)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``CONN_COUNT``
+     - 4096
+     - connections
+   * - ``MAP_SETS``, ``MAP_WAYS``
+     - 512, 8
+     - message map
+   * - ``RECV_SETS``, ``RECV_WAYS``
+     - 256, 4
+     - receive cache
+   * - ``COOKIES``
+     - 8
+     - descriptor reads in flight, at most 16
