@@ -368,7 +368,10 @@ drained. The run still failed with 43,985 errors. The testbench prints only
 the first 20, and those were all from the statistics cross-check, whose slack
 was then too tight for the drift of the rounded-up reciprocals. The slack has
 been widened since, and the full run has not been repeated, so the kind of
-the other errors is not known.
+the other errors is not known. The same traffic for 1,000 packets per
+connection, with the widened slack, passes: 1,024,000 releases, a largest
+lateness of 14.30 cycles for releases known in time, and a worst rate error of
+0.00015%, in under three minutes.
 
 Not built
 ---------
