@@ -523,8 +523,11 @@ package vtr_model_pkg;
       end
     endfunction
 
+    // Messages raised while a vector was masked are sent once when it is unmasked
     function void set_vector(int end_index, int vector, bit [63:0] addr, bit [31:0] data,
                              bit masked);
+      if (!masked && ends[end_index].vector_masked[vector] && ends[end_index].interrupts_due[vector] > 1)
+        ends[end_index].interrupts_due[vector] = 1;
       ends[end_index].vector_addr[vector]   = addr;
       ends[end_index].vector_data[vector]   = data;
       ends[end_index].vector_masked[vector] = masked;
@@ -1157,6 +1160,13 @@ package vtr_model_pkg;
         first = conn.packets[int'(header.psn)];
         first.sent++;
         conn.retransmissions++;
+        if (!header.flags[FLAG_ACK_REQ])
+          fail($sformatf(
+               "end %0d conn %0d PSN %h: retransmission without ACK_REQ",
+               conn.end_index,
+               conn.index,
+               header.psn
+               ));
         if (first.opcode != packet.opcode || first.msg_id != packet.msg_id || first.offset != packet.offset ||
             first.msg_len != packet.msg_len || first.payload_length != packet.payload_length)
           fail($sformatf(

@@ -857,6 +857,13 @@ module vtr_top_env #(
     else u_b.u_lite.rq_doorbell(index, conn.rq_producer);
   endtask
 
+  // Arms a CQ with a consumer index that leaves CQEs pending
+  task automatic cq_arm_at(int end_index, int number, int consumer);
+    model.arm_cq(end_index, number, consumer);
+    if (end_index == 0) u_a.u_lite.cq_doorbell(number, 1, consumer & 16'hFFFF);
+    else u_b.u_lite.cq_doorbell(number, 1, consumer & 16'hFFFF);
+  endtask
+
   // Moves a CQ's consumer index up to every CQE seen, arming it if asked
   task automatic cq_doorbell(int end_index, int number, bit arm);
     vtr_cq cq;

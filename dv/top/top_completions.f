@@ -1,0 +1,2 @@
+-f dv/top/env.f
+dv/top/vtr_top_completions_tb.sv
