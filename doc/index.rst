@@ -13,4 +13,5 @@ bitmaps and paces every connection to a peak, an average and a burst.
    architecture
    design_review
    verification
+   models
    known_issues

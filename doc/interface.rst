@@ -1116,6 +1116,11 @@ For a data packet with PSN ``p`` let ``d = (p - E) mod 2^24``.
 
 This holds as long as the network delivers no data packet after its sender
 has moved 2^23 - 64 PSNs past it, about 150 ms at the highest packet rate.
+The same bound holds for ACKs: no ACK is delivered after its sender's
+cumulative PSN has moved 2^23 - 64 PSNs past the one it carries. The
+retransmission model shows that both bounds could be relaxed to 2^24 - 64,
+and we keep the stricter figure so that a late packet is told from an early
+one by the sign of ``d``.
 
 A duplicate requests an ACK and is never admitted, so a late duplicate of a
 completed SEND is never taken for a new message, even after its buffer was
@@ -1202,10 +1207,17 @@ retry count return to their programmed values whenever ``U`` advances.
 Keeping the timer armed for a READ means that a READ whose responder has
 failed still ends, in error.
 
-An RNR NAK for PSN ``p`` stops new packets for ``RNR_DELAY`` ticks. Then
-every PSN in ``[p, N)`` that is not selectively acknowledged is sent again.
-An RNR NAK does not count as a retry, and the timer is stopped during the
-wait. An access NAK for ``p`` moves the connection to error with
+An RNR NAK for PSN ``p`` stops every packet of the connection, new ones and
+retransmissions alike, for ``RNR_DELAY`` ticks. Then every PSN in ``[p, N)``
+that is not selectively acknowledged is sent again. An RNR NAK does not
+count as a retry, and the timer is stopped during the wait. An RNR NAK that
+arrives during the wait is ignored except for its cumulative PSN and SACK
+bitmap. A PSN that a SACK names loses its hole mark, so it is never sent
+again.
+
+At the receiver a connection has at most one NAK waiting to be sent. While
+it waits, a second refusal of the same connection is dropped and counted,
+but no second NAK is queued, so the first refused PSN is the one named. An access NAK for ``p`` moves the connection to error with
 ``REMOTE_ACCESS`` and an invalid NAK with ``REMOTE_INVALID``, after the
 NAK's cumulative PSN is applied. The descriptor holding ``p`` takes the
 cause. A READ_RESPONSE has no descriptor, so only the error and its event
