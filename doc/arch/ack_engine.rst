@@ -1,0 +1,247 @@
+ACK and SACK engine
+===================
+
+The ACK engine (``vtr_ack_engine``) keeps both ends of reliability for every
+connection. On the receive side it applies each packet that leaves the write
+fence to the responder record and asks the packet builder for ACK frames. On
+the send side it applies ACK frames, timer expiries and completed reads to
+the requester record, retires messages and wakes the pacer. Both records live
+in the context store, and every change is a locked read-modify-write. The
+engine caches nothing across operations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Module
+     - Job
+   * - Receiver side
+     - ``vtr_ack_rx``
+     - responder record update, pending table, drain of passed PSNs
+   * - Sender side
+     - ``vtr_ack_tx``
+     - requester record update, RNR waits, output queues
+   * - Request queue
+     - ``vtr_ack_queue``
+     - ordinary ACK requests and NAK requests to the builder
+
+Receiver side
+-------------
+
+Each event (a placed packet or a duplicate) locks the responder record. The
+lock response is valid three cycles after the request, the first update
+stage works on the response as it is taken, the second stage registers the
+new record, and the writeback follows, so one connection takes one event
+every six cycles.
+
+- The packet's own bit is set at ``PSN - PLACED_PSN`` in the message-end and
+  read-request bitmaps. A SEND or READ_RESPONSE last packet sets message-end,
+  a READ_REQUEST sets read-request, and the last packet of a READ_RESPONSE
+  sets both.
+- The placed PSN and bitmap are replaced by the packet's snapshot. The
+  bitmaps shift right by the advance, and the bits shifted out go to the
+  drain queue with the old placed PSN, receive sequence and read count.
+- ``RECV_SEQ`` and ``READ_DONE`` advance by the number of SEND and
+  READ_RESPONSE ends passed, ``ECN_SEEN`` takes the packet's CE mark.
+- An ACK is wanted for ACK_REQ, a gap change, the placed bitmap turning zero
+  or non-zero, a duplicate, or the ``ACK_COALESCE``-th packet since the last
+  request. A request is queued only when ``ACK_QUEUED`` is clear, and the
+  bit is then set. The builder clears it when it builds the ACK.
+
+The drain walks the passed bits in PSN order, one a cycle. A SEND end sends
+``rdesc_consume`` with the receive sequence and the message length. A
+READ_REQUEST sends ``rwork_activate`` with its responder slot. A
+READ_RESPONSE end whose read sequence matches the expected one is passed to
+the send side as a completed read, and a mismatch raises ``REMOTE_INVALID``
+on the receive fault port.
+
+A packet whose own bit stays above the placed PSN keeps its length, slot or
+read sequence in the pending table (``PEND_DEPTH`` entries in flops, matched
+on connection, generation and PSN) until the drain reaches it. A host write
+error is not applied and raises ``HOST_ERROR`` on the receive fault port.
+
+Sender side
+-----------
+
+One event at a time locks the requester record. The sources, highest first,
+are completed reads, ended RNR waits, timer expiries and ACK frames. An
+expiry first takes a configuration snapshot for the generation and is
+dropped unless the connection is ``READY``. All output queues must have room
+before an event starts, so nothing waits outside the store under a lock.
+
+ACK frames with ``U < C <= N`` move una to ``C`` and shift the message-start,
+hole and retransmitted bitmaps. A frame with ``C`` outside ``[U, N]`` is
+stale and dropped. ``UNA_MSG_SEQ`` stays the sequence of the message that
+holds una: it advances by the start bits at positions 1 to the advance, and
+when una reaches the next PSN it becomes ``TX_MSG_SEQ`` less one while a
+message is in progress.
+
+- Selectively acknowledged PSNs lose their hole bit. ``HIGH_SACK`` keeps the
+  highest one while it stays inside ``[U, N)``.
+- A PSN ``p`` becomes a hole when it is not acknowledged in this frame, not
+  retransmitted, and ``p + 3`` is at or below the highest SACK. A new hole
+  wakes the pacer with HOLE, and an advance out of a closed window wakes it
+  with WINDOW.
+- An advance clears the retry count and restarts the timer with backoff
+  reset, or cancels it when nothing is outstanding and no read waits.
+- An RNR NAK sets ``RNR_WAIT``, cancels the timer and starts a wait of
+  ``RNR_DELAY`` ticks. Waits end in order, so one FIFO of deadlines serves
+  every connection. At the end every PSN from the refused one up becomes a
+  hole with its retransmitted bit cleared, and the pacer gets an RNR wake-up.
+- An access or invalid NAK raises a fault with the status and the sequence
+  of the message holding the refused PSN.
+- ECN_ECHO on a valid frame sends the connection to congestion control.
+
+An expiry with work outstanding marks una as a hole, clears the
+retransmitted bitmap, counts a retry in the record, wakes the pacer with
+TIMEOUT and rearms the timer. With ``retry_exceeded`` it raises
+``RETRY_EXCEEDED`` for the message holding una instead.
+
+Retirement is counted in transmit sequences. The record keeps the oldest
+unretired sequence in bits 398:383 (``RETIRE_SEQ``), and every event moves it
+to ``UNA_MSG_SEQ`` while no READ waits for its response (``READ_SEQ`` equal
+to ``READ_DONE``). While a read waits nothing retires, so a READ never
+retires ahead of its data. One ``sdesc_retire`` names the first sequence and
+the count. The work-queue fetch skips read-response sequences, which have no
+descriptor, and writes the send CQEs.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Kind
+   * - Pending table
+     - 32 x 74 bits
+     - flops
+   * - Drain queue
+     - 4 x 221 bits
+     - ``vtr_fifo`` in flops
+   * - ACK request queue
+     - 32 x 20 bits
+     - ``vtr_fifo``
+   * - NAK ring
+     - 8 x 52 bits
+     - flops, compared on arrival
+   * - RNR waits
+     - 16 x 65 bits
+     - ``vtr_fifo``
+   * - Output queues
+     - 4 entries each
+     - ``vtr_fifo`` in flops
+
+Ports
+-----
+
+``W`` is ``$clog2(CONN_COUNT)``. Every stream is valid/ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Direction
+     - Fields
+     - Meaning
+   * - ``cfg_ack_coalesce``, ``cfg_rnr_delay``, ``tick_now``
+     - in
+     - 7, 20, ``TICK_W``
+     - global registers and the timer's tick count
+   * - ``s_placed_*``
+     - in
+     - conn, gen, psn, opcode, flags, msg_id, msg_len, ecn_ce, rslot 10,
+       snapshot_psn, snapshot_map, gap_changed, write_error
+     - packets leaving the write fence
+   * - ``s_dup_*``
+     - in
+     - conn, gen
+     - duplicates
+   * - ``s_nak_*``
+     - in
+     - conn, gen, psn, syndrome
+     - refusals from admission
+   * - ``m_rctx_req_*``, ``s_rctx_rsp_*``
+     - out, in
+     - as the context store
+     - responder record client
+   * - ``m_qctx_req_*``, ``s_qctx_rsp_*``
+     - out, in
+     - as the context store
+     - requester and configuration client
+   * - ``m_ackreq_*``
+     - out
+     - conn, gen, syndrome, nak_psn
+     - ACK and NAK requests to the builder
+   * - ``m_rdesc_consume_*``
+     - out
+     - conn, gen, seq 16, byte_count 32
+     - a receive descriptor completed
+   * - ``m_rwork_activate_*``
+     - out
+     - conn, gen, rslot 10
+     - read response work made visible
+   * - ``m_rfault_*``
+     - out
+     - conn, gen, status
+     - host write error, read sequence mismatch
+   * - ``s_ack_in_*``
+     - in
+     - conn, gen, psn, syndrome, flags, nak_psn, sack_base, sack_map
+     - ACK frames from the parser
+   * - ``s_expiry_*``
+     - in
+     - conn, retry_exceeded
+     - timer expiries
+   * - ``m_wake_*``
+     - out
+     - conn, cause
+     - HOLE, WINDOW, TIMEOUT, RNR
+   * - ``m_ecn_*``
+     - out
+     - conn
+     - ECN echoes to congestion control
+   * - ``m_arm_*``
+     - out
+     - conn, cancel, reset_backoff
+     - timer restart and cancel
+   * - ``m_sdesc_retire_*``
+     - out
+     - conn, gen, seq 16, count 16
+     - messages retired in sequence order
+   * - ``m_fault_*``
+     - out
+     - conn, gen, seq 16, status
+     - connection error with the message that takes it
+   * - ``ack_stale``, ``nak_merged``
+     - out
+     -
+     - statistics pulses
+
+Rules for verifiers
+-------------------
+
+- A message is retired only after an ACK with ``C`` past its last PSN was
+  applied, in sequence order, and never while a READ waits.
+- A hole is marked only at least three PSNs below the highest SACK, or at
+  una by an expiry, or from the refused PSN at the end of an RNR wait.
+- At most one ordinary request per connection is queued. A NAK arriving while
+  one for the same connection is queued is dropped.
+- Receive completions come in receive sequence order and read activations in
+  PSN order.
+- Both locks are written back within 16 cycles of their response.
+
+Not built
+---------
+
+- The pending table stalls the fence exit when full, which can hang if the
+  packet that fills the hole is behind the stalled one. The lengths and slots
+  belong with the receive descriptor and read work in the work-queue fetch.
+- Retirement stops entirely while any READ waits for its response.
+- The ends of an RNR wait resend selectively acknowledged PSNs, because the
+  record has no SACK bitmap.
+- An expiry that was already in the timer's output register when the engine
+  restarted the timer is acted on, which resends una once more.
+- The timer is restarted when a read completes, not on every READ_RESPONSE
+  packet.

@@ -1,0 +1,129 @@
+// Stream, lock and table rules of the ACK engine.
+module vtr_ack_engine_chk #(
+    parameter CONN_W = 12
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      init_done,
+    // streams out
+    input logic                      m_ackreq_valid,
+    input logic                      m_ackreq_ready,
+    input logic [ CONN_W+8+8+24-1:0] m_ackreq_data,
+    input logic                      m_rdesc_consume_valid,
+    input logic                      m_rdesc_consume_ready,
+    input logic [CONN_W+8+16+32-1:0] m_rdesc_consume_data,
+    input logic                      m_rwork_activate_valid,
+    input logic                      m_rwork_activate_ready,
+    input logic [   CONN_W+8+10-1:0] m_rwork_activate_data,
+    input logic                      m_rfault_valid,
+    input logic                      m_rfault_ready,
+    input logic [    CONN_W+8+8-1:0] m_rfault_data,
+    input logic                      m_sdesc_retire_valid,
+    input logic                      m_sdesc_retire_ready,
+    input logic                      m_arm_valid,
+    input logic                      m_arm_ready,
+    input logic                      m_wake_valid,
+    input logic                      m_wake_ready,
+    input logic                      m_fault_valid,
+    input logic                      m_fault_ready,
+    input logic                      m_ecn_valid,
+    input logic                      m_ecn_ready,
+    // inputs taken
+    input logic                      s_placed_ready,
+    input logic                      s_dup_ready,
+    input logic                      s_ack_in_ready,
+    input logic                      s_expiry_ready,
+    input logic                      s_nak_ready,
+    // internals
+    input logic [               2:0] rx_state,
+    input logic [               2:0] tx_state,
+    input logic                      rx_rsp_take,
+    input logic                      tx_rsp_take,
+    input logic                      rx_write_done,
+    input logic                      tx_write_done,
+    input logic                      rx_mismatch,
+    input logic                      tx_mismatch,
+    input logic                      pend_insert,
+    input logic                      pend_full,
+    input logic                      pend_remove,
+    input logic                      pend_hit,
+    input logic                      drain_push,
+    input logic                      drain_space
+);
+
+  // STREAMS
+  vtr_handshake_chk #(
+      .WIDTH(CONN_W + 40)
+  ) u_ackreq_chk (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ackreq_valid),
+      .ready(m_ackreq_ready),
+      .data (m_ackreq_data)
+  );
+  vtr_handshake_chk #(
+      .WIDTH(CONN_W + 56)
+  ) u_consume_chk (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rdesc_consume_valid),
+      .ready(m_rdesc_consume_ready),
+      .data (m_rdesc_consume_data)
+  );
+  vtr_handshake_chk #(
+      .WIDTH(CONN_W + 18)
+  ) u_activate_chk (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rwork_activate_valid),
+      .ready(m_rwork_activate_ready),
+      .data (m_rwork_activate_data)
+  );
+  vtr_handshake_chk #(
+      .WIDTH(CONN_W + 16)
+  ) u_rfault_chk (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rfault_valid),
+      .ready(m_rfault_ready),
+      .data (m_rfault_data)
+  );
+
+  // NOTHING BEFORE INITIALIZATION
+  a_quiet_before_init :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && !init_done |-> !s_placed_ready && !s_dup_ready && !s_ack_in_ready && !s_expiry_ready)
+  else $error("%m: input taken before init_done");
+
+  // LOCK HOLD TIME
+  // A lock granted at the response must be written back within 16 cycles.
+  a_rx_lock_short :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && rx_rsp_take && !rx_mismatch |-> ##[1:16] rx_write_done)
+  else $error("%m: responder lock held too long");
+
+  a_tx_lock_short :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && tx_rsp_take && !tx_mismatch && tx_state == 3'd4 |-> ##[1:16] tx_write_done)
+  else $error("%m: requester lock held too long");
+
+  // TABLES
+  a_pend_room :
+  assert property (@(posedge clk) disable iff (rst) !rst && pend_insert |-> !pend_full || pend_remove)
+  else $error("%m: pending table insert while full");
+
+  a_pend_found :
+  assert property (@(posedge clk) disable iff (rst) !rst && pend_remove |-> pend_hit)
+  else $error("%m: pending entry removed without a match");
+
+  a_drain_room :
+  assert property (@(posedge clk) disable iff (rst) !rst && drain_push |-> drain_space)
+  else $error("%m: drain queue push while full");
+
+  // COVERAGE
+  c_pend_insert :
+  cover property (@(posedge clk) disable iff (rst) pend_insert);
+  c_rx_tx_same_cycle :
+  cover property (@(posedge clk) disable iff (rst) rx_write_done && tx_write_done);
+
+endmodule

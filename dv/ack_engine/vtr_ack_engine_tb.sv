@@ -1,0 +1,938 @@
+// Unit testbench of the ACK engine with the context store and end models.
+`include "vtr_defs.vh"
+
+module vtr_ack_engine_tb;
+
+  localparam CONN_COUNT = 64;
+  localparam CONN_W = 6;
+  localparam NCONN = 4;  // connections in use
+  localparam TICK_CYCLES = 16;
+  localparam WATCHDOG = 400000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+
+  int seed;
+  string scenario;
+  int failures = 0;
+  int ready_pct = 80;
+
+  // DUT PORTS
+  logic [6:0] cfg_ack_coalesce = 7'd4;
+  logic [19:0] cfg_rnr_delay = 20'd8;
+  logic [20:0] tick_now = '0;
+  logic init_done;
+
+  logic placed_valid, placed_ready;
+  logic [CONN_W-1:0] placed_conn;
+  logic [7:0] placed_gen, placed_opcode, placed_flags;
+  logic [23:0] placed_psn, placed_snap_psn;
+  logic [31:0] placed_msg_id, placed_msg_len;
+  logic placed_ecn, placed_gap_changed, placed_write_error;
+  logic [ 9:0] placed_rslot;
+  logic [63:0] placed_snap_map;
+  logic dup_valid, dup_ready;
+  logic [CONN_W-1:0] dup_conn;
+  logic [7:0] dup_gen;
+
+  logic ackin_valid, ackin_ready;
+  logic [CONN_W-1:0] ackin_conn;
+  logic [7:0] ackin_gen, ackin_syndrome, ackin_flags;
+  logic [23:0] ackin_psn, ackin_nak_psn, ackin_sack_base;
+  logic [63:0] ackin_sack_map;
+  logic expiry_valid, expiry_ready, expiry_exceeded;
+  logic [CONN_W-1:0] expiry_conn;
+
+  logic nak_valid, nak_ready;
+  logic [CONN_W-1:0] nak_conn;
+  logic [7:0] nak_gen, nak_syndrome;
+  logic [23:0] nak_psn;
+
+  logic ackreq_valid, ackreq_ready;
+  logic [CONN_W-1:0] ackreq_conn;
+  logic [7:0] ackreq_gen, ackreq_syndrome;
+  logic [23:0] ackreq_nak_psn;
+  logic consume_valid, consume_ready;
+  logic [CONN_W-1:0] consume_conn;
+  logic [7:0] consume_gen;
+  logic [15:0] consume_seq;
+  logic [31:0] consume_bytes;
+  logic activate_valid, activate_ready;
+  logic [CONN_W-1:0] activate_conn;
+  logic [7:0] activate_gen;
+  logic [9:0] activate_rslot;
+  logic rfault_valid, rfault_ready;
+  logic [CONN_W-1:0] rfault_conn;
+  logic [7:0] rfault_gen, rfault_status;
+  logic wake_valid, wake_ready;
+  logic [CONN_W-1:0] wake_conn;
+  logic [2:0] wake_cause;
+  logic ecn_valid, ecn_ready;
+  logic [CONN_W-1:0] ecn_conn;
+  logic arm_valid, arm_ready, arm_cancel, arm_backoff;
+  logic [CONN_W-1:0] arm_conn;
+  logic retire_valid, retire_ready;
+  logic [CONN_W-1:0] retire_conn;
+  logic [7:0] retire_gen;
+  logic [15:0] retire_seq, retire_count;
+  logic fault_valid, fault_ready;
+  logic [CONN_W-1:0] fault_conn;
+  logic [7:0] fault_gen, fault_status;
+  logic [15:0] fault_seq;
+  logic ack_stale, nak_merged;
+
+  // CONTEXT STORE, CLIENTS 0 (RESPONDER), 1 (REQUESTER), 2 (BENCH), 3 (IDLE)
+  logic [3:0] req_valid, req_ready, rsp_valid, rsp_ready, rsp_mismatch;
+  logic [7:0] req_op, req_rec;
+  logic [4*CONN_W-1:0] req_conn;
+  logic [31:0] req_gen;
+  logic [2047:0] req_data, rsp_data;
+
+  logic b_valid = 0, b_rsp_ready = 0;
+  logic [1:0] b_op, b_rec;
+  logic [CONN_W-1:0] b_conn;
+  logic [7:0] b_gen;
+  logic [511:0] b_data;
+
+  assign req_valid[3] = 1'b0;
+  assign req_op[7:6] = '0;
+  assign req_rec[7:6] = '0;
+  assign req_conn[4*CONN_W-1:3*CONN_W] = '0;
+  assign req_gen[31:24] = '0;
+  assign req_data[2047:1536] = '0;
+  assign rsp_ready[3] = 1'b1;
+  assign req_valid[2] = b_valid;
+  assign req_op[5:4] = b_op;
+  assign req_rec[5:4] = b_rec;
+  assign req_conn[3*CONN_W-1:2*CONN_W] = b_conn;
+  assign req_gen[23:16] = b_gen;
+  assign req_data[1535:1024] = b_data;
+  assign rsp_ready[2] = b_rsp_ready;
+
+  vtr_ctx_store #(
+      .CONN_COUNT  (CONN_COUNT),
+      .CLIENT_COUNT(4),
+      .LINE_COUNT  (8)
+  ) u_store (
+      .clk           (clk),
+      .rst           (rst),
+      .init_done     (init_done),
+      .s_req_valid   (req_valid),
+      .s_req_ready   (req_ready),
+      .s_req_op      (req_op),
+      .s_req_rec     (req_rec),
+      .s_req_conn    (req_conn),
+      .s_req_gen     (req_gen),
+      .s_req_data    (req_data),
+      .m_rsp_valid   (rsp_valid),
+      .m_rsp_ready   (rsp_ready),
+      .m_rsp_data    (rsp_data),
+      .m_rsp_mismatch(rsp_mismatch)
+  );
+
+  vtr_ack_engine #(
+      .CONN_COUNT(CONN_COUNT),
+      .PEND_DEPTH(32)
+  ) dut (
+      .clk                       (clk),
+      .rst                       (rst),
+      .init_done                 (init_done),
+      .cfg_ack_coalesce          (cfg_ack_coalesce),
+      .cfg_rnr_delay             (cfg_rnr_delay),
+      .tick_now                  (tick_now),
+      .s_placed_valid            (placed_valid),
+      .s_placed_ready            (placed_ready),
+      .s_placed_conn             (placed_conn),
+      .s_placed_gen              (placed_gen),
+      .s_placed_psn              (placed_psn),
+      .s_placed_opcode           (placed_opcode),
+      .s_placed_flags            (placed_flags),
+      .s_placed_msg_id           (placed_msg_id),
+      .s_placed_msg_len          (placed_msg_len),
+      .s_placed_ecn_ce           (placed_ecn),
+      .s_placed_rslot            (placed_rslot),
+      .s_placed_snapshot_psn     (placed_snap_psn),
+      .s_placed_snapshot_map     (placed_snap_map),
+      .s_placed_gap_changed      (placed_gap_changed),
+      .s_placed_write_error      (placed_write_error),
+      .s_dup_valid               (dup_valid),
+      .s_dup_ready               (dup_ready),
+      .s_dup_conn                (dup_conn),
+      .s_dup_gen                 (dup_gen),
+      .m_rctx_req_valid          (req_valid[0]),
+      .m_rctx_req_ready          (req_ready[0]),
+      .m_rctx_req_op             (req_op[1:0]),
+      .m_rctx_req_rec            (req_rec[1:0]),
+      .m_rctx_req_conn           (req_conn[CONN_W-1:0]),
+      .m_rctx_req_gen            (req_gen[7:0]),
+      .m_rctx_req_data           (req_data[511:0]),
+      .s_rctx_rsp_valid          (rsp_valid[0]),
+      .s_rctx_rsp_ready          (rsp_ready[0]),
+      .s_rctx_rsp_data           (rsp_data[511:0]),
+      .s_rctx_rsp_mismatch       (rsp_mismatch[0]),
+      .m_rdesc_consume_valid     (consume_valid),
+      .m_rdesc_consume_ready     (consume_ready),
+      .m_rdesc_consume_conn      (consume_conn),
+      .m_rdesc_consume_gen       (consume_gen),
+      .m_rdesc_consume_seq       (consume_seq),
+      .m_rdesc_consume_byte_count(consume_bytes),
+      .m_rwork_activate_valid    (activate_valid),
+      .m_rwork_activate_ready    (activate_ready),
+      .m_rwork_activate_conn     (activate_conn),
+      .m_rwork_activate_gen      (activate_gen),
+      .m_rwork_activate_rslot    (activate_rslot),
+      .m_rfault_valid            (rfault_valid),
+      .m_rfault_ready            (rfault_ready),
+      .m_rfault_conn             (rfault_conn),
+      .m_rfault_gen              (rfault_gen),
+      .m_rfault_status           (rfault_status),
+      .s_ack_in_valid            (ackin_valid),
+      .s_ack_in_ready            (ackin_ready),
+      .s_ack_in_conn             (ackin_conn),
+      .s_ack_in_gen              (ackin_gen),
+      .s_ack_in_psn              (ackin_psn),
+      .s_ack_in_syndrome         (ackin_syndrome),
+      .s_ack_in_flags            (ackin_flags),
+      .s_ack_in_nak_psn          (ackin_nak_psn),
+      .s_ack_in_sack_base        (ackin_sack_base),
+      .s_ack_in_sack_map         (ackin_sack_map),
+      .s_expiry_valid            (expiry_valid),
+      .s_expiry_ready            (expiry_ready),
+      .s_expiry_conn             (expiry_conn),
+      .s_expiry_retry_exceeded   (expiry_exceeded),
+      .m_qctx_req_valid          (req_valid[1]),
+      .m_qctx_req_ready          (req_ready[1]),
+      .m_qctx_req_op             (req_op[3:2]),
+      .m_qctx_req_rec            (req_rec[3:2]),
+      .m_qctx_req_conn           (req_conn[2*CONN_W-1:CONN_W]),
+      .m_qctx_req_gen            (req_gen[15:8]),
+      .m_qctx_req_data           (req_data[1023:512]),
+      .s_qctx_rsp_valid          (rsp_valid[1]),
+      .s_qctx_rsp_ready          (rsp_ready[1]),
+      .s_qctx_rsp_data           (rsp_data[1023:512]),
+      .s_qctx_rsp_mismatch       (rsp_mismatch[1]),
+      .m_wake_valid              (wake_valid),
+      .m_wake_ready              (wake_ready),
+      .m_wake_conn               (wake_conn),
+      .m_wake_cause              (wake_cause),
+      .m_ecn_valid               (ecn_valid),
+      .m_ecn_ready               (ecn_ready),
+      .m_ecn_conn                (ecn_conn),
+      .m_arm_valid               (arm_valid),
+      .m_arm_ready               (arm_ready),
+      .m_arm_conn                (arm_conn),
+      .m_arm_cancel              (arm_cancel),
+      .m_arm_reset_backoff       (arm_backoff),
+      .m_sdesc_retire_valid      (retire_valid),
+      .m_sdesc_retire_ready      (retire_ready),
+      .m_sdesc_retire_conn       (retire_conn),
+      .m_sdesc_retire_gen        (retire_gen),
+      .m_sdesc_retire_seq        (retire_seq),
+      .m_sdesc_retire_count      (retire_count),
+      .m_fault_valid             (fault_valid),
+      .m_fault_ready             (fault_ready),
+      .m_fault_conn              (fault_conn),
+      .m_fault_gen               (fault_gen),
+      .m_fault_seq               (fault_seq),
+      .m_fault_status            (fault_status),
+      .ack_stale                 (ack_stale),
+      .s_nak_valid               (nak_valid),
+      .s_nak_ready               (nak_ready),
+      .s_nak_conn                (nak_conn),
+      .s_nak_gen                 (nak_gen),
+      .s_nak_psn                 (nak_psn),
+      .s_nak_syndrome            (nak_syndrome),
+      .m_ackreq_valid            (ackreq_valid),
+      .m_ackreq_ready            (ackreq_ready),
+      .m_ackreq_conn             (ackreq_conn),
+      .m_ackreq_gen              (ackreq_gen),
+      .m_ackreq_syndrome         (ackreq_syndrome),
+      .m_ackreq_nak_psn          (ackreq_nak_psn),
+      .nak_merged                (nak_merged)
+  );
+
+  // TICKS AND RANDOM READY
+  int cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle % TICK_CYCLES == TICK_CYCLES - 1) tick_now <= tick_now + 1'b1;
+  end
+
+  always @(negedge clk) begin
+    consume_ready  <= ($urandom_range(99) < ready_pct);
+    activate_ready <= ($urandom_range(99) < ready_pct);
+    rfault_ready   <= ($urandom_range(99) < ready_pct);
+    wake_ready     <= ($urandom_range(99) < ready_pct);
+    ecn_ready      <= ($urandom_range(99) < ready_pct);
+    arm_ready      <= ($urandom_range(99) < ready_pct);
+    retire_ready   <= ($urandom_range(99) < ready_pct);
+    fault_ready    <= ($urandom_range(99) < ready_pct);
+  end
+
+  function automatic void fail(string msg);
+    $display("FAIL %0t: %s", $time, msg);
+    failures++;
+  endfunction
+
+  // BENCH CONTEXT CLIENT
+  task automatic ctx_op(input logic [1:0] op, input logic [1:0] rec, input int conn,
+                        input logic [7:0] gen, input logic [511:0] data,
+                        output logic [511:0] result, output logic mismatch);
+    @(negedge clk);
+    b_valid = 1;
+    b_op = op;
+    b_rec = rec;
+    b_conn = conn[CONN_W-1:0];
+    b_gen = gen;
+    b_data = data;
+    do @(posedge clk); while (!req_ready[2]);
+    @(negedge clk);
+    b_valid  = 0;
+    result   = '0;
+    mismatch = 0;
+    if (op == `VTR_CTX_OP_SNAPSHOT || op == `VTR_CTX_OP_LOCK) begin
+      b_rsp_ready = 1;
+      do @(posedge clk); while (!rsp_valid[2]);
+      result   = rsp_data[1535:1024];
+      mismatch = rsp_mismatch[2];
+      @(negedge clk);
+      b_rsp_ready = 0;
+    end
+  endtask
+
+  task automatic rec_lock(input logic [1:0] rec, input int conn, output logic [511:0] value);
+    logic mm;
+    ctx_op(`VTR_CTX_OP_LOCK, rec, conn, 8'd1, '0, value, mm);
+    if (mm) fail("bench lock mismatch");
+  endtask
+
+  task automatic rec_write(input logic [1:0] rec, input int conn, input logic [511:0] value);
+    logic [511:0] dummy;
+    logic mm;
+    ctx_op(`VTR_CTX_OP_WRITEBACK, rec, conn, 8'd1, value, dummy, mm);
+  endtask
+
+  // Connection setup: READY with generation 1 and the given initial PSNs.
+  int tx_init[NCONN];
+  int rx_init[NCONN];
+  task automatic create(input int conn);
+    logic [511:0] value;
+    value = '0;
+    value[`VTR_CFG_STATE] = `VTR_CS_READY;
+    value[`VTR_CFG_GEN] = 8'd1;
+    rec_write(`VTR_CTX_REC_CFG, conn, value);
+    rec_lock(`VTR_CTX_REC_REQ, conn, value);
+    value = '0;
+    value[`VTR_REQ_NEXT_PSN] = tx_init[conn];
+    value[`VTR_REQ_UNA_PSN] = tx_init[conn];
+    value[`VTR_REQ_HIGH_SACK] = tx_init[conn];
+    rec_write(`VTR_CTX_REC_REQ, conn, value);
+    rec_lock(`VTR_CTX_REC_RSP, conn, value);
+    value = '0;
+    value[`VTR_RSP_PLACED_PSN] = rx_init[conn];
+    rec_write(`VTR_CTX_REC_RSP, conn, value);
+  endtask
+
+  // Responder record handling of an ACK request, as the builder does it.
+  int acks_built[NCONN];
+  int naks_built[NCONN];
+  task automatic build_ack(input int conn, input logic [7:0] syndrome);
+    logic [511:0] value;
+    rec_lock(`VTR_CTX_REC_RSP, conn, value);
+    value[`VTR_RSP_ECN_SEEN] = 1'b0;
+    if (syndrome == `VTR_SYN_OK) value[`VTR_RSP_ACK_QUEUED] = 1'b0;
+    rec_write(`VTR_CTX_REC_RSP, conn, value);
+    if (syndrome == `VTR_SYN_OK) acks_built[conn]++;
+    else naks_built[conn]++;
+  endtask
+
+  // ======================================================================
+  // RECEIVE SIDE MODEL
+  // ======================================================================
+  typedef struct {
+    logic [7:0] opcode;
+    bit last;
+    bit ack_req;
+    int msg_id;
+    int msg_len;
+    int rslot;
+  } rx_pkt_t;
+
+  rx_pkt_t rx_pkts[NCONN][$];  // by PSN offset from rx_init
+  bit rx_admitted[NCONN][int];
+  int rx_expected[NCONN];  // offset of the first packet not admitted
+  int exp_consume_seq[NCONN];
+  int exp_consume_len[NCONN][$];
+  int exp_rslot[NCONN][$];
+  int rx_reads[NCONN];
+  int rslot_next = 0;
+
+  task automatic rx_build(input int conn, input int messages);
+    int send_seq = 0, read_seq = 0;
+    for (int m = 0; m < messages; m++) begin
+      int kind = $urandom_range(3);
+      int packets = (kind == 2) ? 1 : $urandom_range(1, 3);
+      int len = (packets - 1) * 1024 + $urandom_range(1, 1024);
+      for (int p = 0; p < packets; p++) begin
+        rx_pkt_t pkt;
+        pkt.opcode = (kind == 0) ? `VTR_OPC_SEND : (kind == 1) ? `VTR_OPC_WRITE :
+            (kind == 2) ? `VTR_OPC_READ_REQ : `VTR_OPC_READ_RESP;
+        pkt.last = (p == packets - 1);
+        pkt.ack_req = pkt.last && ($urandom_range(3) == 0);
+        pkt.msg_len = len;
+        pkt.msg_id = (kind == 0) ? send_seq : (kind == 3) ? read_seq : m;
+        pkt.rslot = (kind == 2) ? rslot_next % 1024 : 0;
+        rx_pkts[conn].push_back(pkt);
+      end
+      if (kind == 0) begin
+        exp_consume_len[conn].push_back(len);
+        send_seq++;
+      end
+      if (kind == 2) begin
+        exp_rslot[conn].push_back(rslot_next % 1024);
+        rslot_next++;
+      end
+      if (kind == 3) begin
+        read_seq++;
+      end
+    end
+    rx_reads[conn] = read_seq;
+  endtask
+
+  task automatic send_placed(input int conn, input int offset);
+    rx_pkt_t pkt = rx_pkts[conn][offset];
+    logic [63:0] map;
+    int e;
+    rx_admitted[conn][offset] = 1;
+    e = rx_expected[conn];
+    while (rx_admitted[conn].exists(e)) e++;
+    rx_expected[conn] = e;
+    map = '0;
+    for (int i = 1; i < 64; i++) if (rx_admitted[conn].exists(e + i)) map[i] = 1'b1;
+    @(negedge clk);
+    placed_valid = 1;
+    placed_conn = conn[CONN_W-1:0];
+    placed_gen = 8'd1;
+    placed_psn = rx_init[conn] + offset;
+    placed_opcode = pkt.opcode;
+    placed_flags = {pkt.ack_req, 3'b000, pkt.last, 3'b000};
+    placed_msg_id = pkt.msg_id;
+    placed_msg_len = pkt.msg_len;
+    placed_ecn = ($urandom_range(7) == 0);
+    placed_rslot = pkt.rslot[9:0];
+    placed_snap_psn = rx_init[conn] + e;
+    placed_snap_map = map;
+    placed_gap_changed = 1'b0;
+    placed_write_error = 1'b0;
+    do @(posedge clk); while (!placed_ready);
+    @(negedge clk);
+    placed_valid = 0;
+  endtask
+
+  task automatic send_dup(input int conn);
+    @(negedge clk);
+    dup_valid = 1;
+    dup_conn  = conn[CONN_W-1:0];
+    dup_gen   = 8'd1;
+    do @(posedge clk); while (!dup_ready);
+    @(negedge clk);
+    dup_valid = 0;
+  endtask
+
+  // Admission in random order inside a window of eight packets.
+  task automatic rx_traffic();
+    int total = 0, sent = 0;
+    for (int c = 0; c < NCONN; c++) total += rx_pkts[c].size();
+    while (sent < total) begin
+      int c = $urandom_range(NCONN - 1);
+      int lo = rx_expected[c];
+      int hi = lo + 8;
+      int pick;
+      if (hi > rx_pkts[c].size()) hi = rx_pkts[c].size();
+      if (lo >= hi) continue;
+      if ($urandom_range(15) == 0) begin
+        send_dup(c);
+        continue;
+      end
+      pick = $urandom_range(lo, hi - 1);
+      if (rx_admitted[c].exists(pick)) continue;
+      send_placed(c, pick);
+      sent++;
+    end
+  endtask
+
+  // Receive outputs against the model.
+  always @(posedge clk) begin
+    if (!rst && consume_valid && consume_ready) begin
+      int c = consume_conn;
+      if (exp_consume_len[c].size() == 0) fail($sformatf("conn %0d unexpected consume", c));
+      else begin
+        int len = exp_consume_len[c].pop_front();
+        if (consume_seq != exp_consume_seq[c][15:0] || consume_bytes != len)
+          fail($sformatf(
+               "conn %0d consume seq %0d bytes %0d, expected %0d %0d",
+               c,
+               consume_seq,
+               consume_bytes,
+               exp_consume_seq[c],
+               len
+               ));
+        exp_consume_seq[c]++;
+      end
+    end
+    if (!rst && activate_valid && activate_ready) begin
+      int c = activate_conn;
+      if (exp_rslot[c].size() == 0) fail($sformatf("conn %0d unexpected activate", c));
+      else begin
+        int slot = exp_rslot[c].pop_front();
+        if (activate_rslot != slot)
+          fail($sformatf("conn %0d activate slot %0d, expected %0d", c, activate_rslot, slot));
+      end
+    end
+    if (!rst && rfault_valid && rfault_ready) begin
+      fail($sformatf("conn %0d unexpected receive fault %0h", rfault_conn, rfault_status));
+    end
+  end
+
+  // Builder model for ACK requests.
+  logic [CONN_W-1:0] ack_pending[$];
+  logic [7:0] ack_pending_syn[$];
+  always @(negedge clk)
+    ackreq_ready <= !rst && ack_pending.size() < 2 && ($urandom_range(
+        99
+    ) < ready_pct);
+  always @(posedge clk) begin
+    if (!rst && ackreq_valid && ackreq_ready) begin
+      ack_pending.push_back(ackreq_conn);
+      ack_pending_syn.push_back(ackreq_syndrome);
+    end
+  end
+
+  bit stop_agent = 0;
+  task automatic ack_agent();
+    while (!stop_agent) begin
+      if (ack_pending.size() != 0) begin
+        int c = ack_pending.pop_front();
+        logic [7:0] syn = ack_pending_syn.pop_front();
+        build_ack(c, syn);
+      end else @(negedge clk);
+    end
+  endtask
+
+  task automatic rx_check_end();
+    logic [511:0] value;
+    logic mm;
+    for (int c = 0; c < NCONN; c++) begin
+      ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_RSP, c, 8'd1, '0, value, mm);
+      if (value[`VTR_RSP_PLACED_PSN] != 24'(rx_init[c] + rx_pkts[c].size()))
+        fail($sformatf("conn %0d placed PSN %0h", c, value[`VTR_RSP_PLACED_PSN]));
+      if (value[`VTR_RSP_PLACED_MAP] != 0 || value[`VTR_RSP_MSG_END] != 0 ||
+          value[`VTR_RSP_READ_REQ] != 0)
+        fail($sformatf("conn %0d bitmaps left", c));
+      if (value[`VTR_RSP_ACK_QUEUED]) fail($sformatf("conn %0d ACK still queued", c));
+      if (exp_consume_len[c].size() != 0 || exp_rslot[c].size() != 0)
+        fail($sformatf("conn %0d completions missing", c));
+      if (acks_built[c] == 0) fail($sformatf("conn %0d no ACK", c));
+      ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_REQ, c, 8'd1, '0, value, mm);
+      if (value[`VTR_REQ_READ_DONE] != 16'(rx_reads[c]))
+        fail($sformatf(
+             "conn %0d reads done %0d, expected %0d", c, value[`VTR_REQ_READ_DONE], rx_reads[c]));
+    end
+  endtask
+
+  // ======================================================================
+  // SEND SIDE MODEL
+  // ======================================================================
+  typedef struct {
+    int first;  // PSN offset of the first packet
+    int packets;
+    bit is_read;
+    int read_seq;
+  } tx_msg_t;
+
+  tx_msg_t tx_msgs[NCONN][$];
+  int tx_next_msg[NCONN];  // next message to start
+  int tx_cur_left[NCONN];  // packets left in the current message
+  bit tx_got[NCONN][int];  // offsets received by the peer
+  int tx_cum[NCONN];  // peer cumulative offset
+  int tx_high_sent_ack[NCONN];  // highest SACKed offset delivered to the DUT
+  int tx_max_cum_in[NCONN];  // highest cumulative offset delivered to the DUT
+  int tx_retired[NCONN];  // messages retired
+  int tx_read_resp[NCONN];  // read responses placed
+  bit tx_expired[NCONN];
+  int tx_rx_next[NCONN];  // receive-side offset for read responses
+  int holes_sent = 0, hole_wakes = 0, ecn_sent = 0, ecn_seen = 0, rtx_packets = 0;
+  int loss_pct = 5;
+
+  typedef struct {
+    int conn;
+    int c;
+    logic [63:0] map;
+    bit ecn;
+    int due;
+  } ack_frame_t;
+  ack_frame_t ack_flight[$];
+  typedef struct {
+    int conn;
+    int offset;
+    int due;
+  } pkt_t;
+  pkt_t data_flight[$];
+
+  task automatic tx_build(input int conn, input int messages);
+    int off = 0, reads = 0;
+    for (int m = 0; m < messages; m++) begin
+      tx_msg_t msg;
+      msg.is_read = ($urandom_range(4) == 0);
+      msg.packets = msg.is_read ? 1 : $urandom_range(1, 4);
+      msg.first = off;
+      msg.read_seq = reads;
+      if (msg.is_read) reads++;
+      off += msg.packets;
+      tx_msgs[conn].push_back(msg);
+    end
+  endtask
+
+  function automatic int tx_total(input int conn);
+    tx_msg_t last = tx_msgs[conn][tx_msgs[conn].size()-1];
+    return last.first + last.packets;
+  endfunction
+
+  // One builder decision on a locked requester record.
+  task automatic builder_step(input int conn);
+    logic [511:0] v;
+    int n, u, out, hole;
+    bit mode_wait;
+    rec_lock(`VTR_CTX_REC_REQ, conn, v);
+    n = v[`VTR_REQ_NEXT_PSN] - tx_init[conn];
+    u = 24'(v[`VTR_REQ_UNA_PSN] - tx_init[conn]);
+    out = n - u;
+    hole = -1;
+    if (!v[`VTR_REQ_RNR_WAIT]) begin
+      for (int i = 0; i < out && i < 64; i++) begin
+        if (v[`VTR_REQ_HOLES][i] && hole < 0) hole = i;
+      end
+    end
+    if (hole >= 0) begin
+      // allowance check against what the DUT was told
+      if (!(tx_high_sent_ack[conn] >= u + hole + 3) && !(tx_expired[conn] && hole == 0) &&
+          scenario != "nak")
+        fail($sformatf(
+             "conn %0d hole at %0d marked without SACK %0d", conn, u + hole, tx_high_sent_ack[conn]
+             ));
+      tx_expired[conn] = 0;
+      v[`VTR_REQ_HOLES] = v[`VTR_REQ_HOLES] & ~(64'd1 << hole);
+      v[`VTR_REQ_RETRANSMITTED] = v[`VTR_REQ_RETRANSMITTED] | (64'd1 << hole);
+      rtx_packets++;
+      transmit(conn, u + hole);
+    end else if (!v[`VTR_REQ_RNR_WAIT] && out < 64 &&
+                 (tx_cur_left[conn] > 0 || tx_next_msg[conn] < tx_msgs[conn].size())) begin
+      if (tx_cur_left[conn] == 0) begin
+        tx_msg_t msg = tx_msgs[conn][tx_next_msg[conn]];
+        if (msg.first != n) fail("builder model lost its place");
+        tx_cur_left[conn] = msg.packets;
+        v[`VTR_REQ_MSG_START] = v[`VTR_REQ_MSG_START] | (64'd1 << out);
+        v[`VTR_REQ_TX_MSG_SEQ] = v[`VTR_REQ_TX_MSG_SEQ] + 1'b1;
+        if (msg.is_read) v[`VTR_REQ_READ_SEQ] = v[`VTR_REQ_READ_SEQ] + 1'b1;
+        tx_next_msg[conn]++;
+      end
+      tx_cur_left[conn]--;
+      v[`VTR_REQ_CUR_VALID] = tx_cur_left[conn] != 0;
+      v[`VTR_REQ_NEXT_PSN]  = v[`VTR_REQ_NEXT_PSN] + 1'b1;
+      transmit(conn, n);
+    end
+    rec_write(`VTR_CTX_REC_REQ, conn, v);
+  endtask
+
+  task automatic transmit(input int conn, input int offset);
+    pkt_t p;
+    if ($urandom_range(99) < loss_pct) return;
+    p.conn = conn;
+    p.offset = offset;
+    p.due = cycle + $urandom_range(5, 60);
+    data_flight.push_back(p);
+  endtask
+
+  // Peer: receives data, answers with ACK frames, serves reads in order.
+  task automatic peer_step();
+    for (int i = 0; i < data_flight.size(); i++) begin
+      if (data_flight[i].due <= cycle) begin
+        pkt_t p = data_flight[i];
+        ack_frame_t a;
+        data_flight.delete(i);
+        tx_got[p.conn][p.offset] = 1;
+        while (tx_got[p.conn].exists(tx_cum[p.conn])) tx_cum[p.conn]++;
+        a.conn = p.conn;
+        a.c = tx_cum[p.conn];
+        a.map = '0;
+        for (int k = 1; k < 64; k++) if (tx_got[p.conn].exists(a.c + k)) a.map[k] = 1'b1;
+        a.ecn = ($urandom_range(9) == 0);
+        a.due = cycle + $urandom_range(5, 80);
+        if ($urandom_range(99) >= 10) ack_flight.push_back(a);
+        return;
+      end
+    end
+  endtask
+
+  task automatic deliver_ack();
+    for (int i = 0; i < ack_flight.size(); i++) begin
+      if (ack_flight[i].due <= cycle) begin
+        ack_frame_t a = ack_flight[i];
+        int top = -1;
+        ack_flight.delete(i);
+        for (int k = 0; k < 64; k++) if (a.map[k]) top = k;
+        send_ack(a.conn, a.c, a.map, a.ecn, `VTR_SYN_OK, 0);
+        if (top > 0 && a.c + top > tx_high_sent_ack[a.conn]) tx_high_sent_ack[a.conn] = a.c + top;
+        if (a.c > tx_max_cum_in[a.conn]) tx_max_cum_in[a.conn] = a.c;
+        return;
+      end
+    end
+  endtask
+
+  task automatic send_ack(input int conn, input int c, input logic [63:0] map, input bit ecn,
+                          input logic [7:0] syndrome, input int nak_offset);
+    @(negedge clk);
+    ackin_valid = 1;
+    ackin_conn = conn[CONN_W-1:0];
+    ackin_gen = 8'd1;
+    ackin_psn = tx_init[conn] + c;
+    ackin_sack_base = tx_init[conn] + c;
+    ackin_sack_map = map;
+    ackin_syndrome = syndrome;
+    ackin_nak_psn = tx_init[conn] + nak_offset;
+    ackin_flags = {1'b0, ecn, |map, 5'b0};
+    do @(posedge clk); while (!ackin_ready);
+    @(negedge clk);
+    ackin_valid = 0;
+    if (ecn) ecn_sent++;
+  endtask
+
+  task automatic send_expiry(input int conn, input bit exceeded);
+    @(negedge clk);
+    expiry_valid = 1;
+    expiry_conn = conn[CONN_W-1:0];
+    expiry_exceeded = exceeded;
+    do @(posedge clk); while (!expiry_ready);
+    @(negedge clk);
+    expiry_valid = 0;
+  endtask
+
+  // Read responses for READs whose request the peer holds, in read order.
+  task automatic serve_reads(input int conn);
+    int done = tx_read_resp[conn];
+    foreach (tx_msgs[conn][m]) begin
+      tx_msg_t msg = tx_msgs[conn][m];
+      if (msg.is_read && msg.read_seq == done && tx_got[conn].exists(msg.first)) begin
+        rx_pkt_t pkt;
+        int off = tx_rx_next[conn];
+        pkt.opcode = `VTR_OPC_READ_RESP;
+        pkt.last = 1;
+        pkt.ack_req = 0;
+        pkt.msg_id = done;
+        pkt.msg_len = 64;
+        pkt.rslot = 0;
+        rx_pkts[conn].push_back(pkt);
+        send_placed(conn, off);
+        tx_rx_next[conn]++;
+        tx_read_resp[conn]++;
+        return;
+      end
+    end
+  endtask
+
+  // Retirement checks.
+  always @(posedge clk) begin
+    if (!rst && retire_valid && retire_ready) begin
+      int c = retire_conn;
+      if (retire_seq != 16'(tx_retired[c]))
+        fail($sformatf("conn %0d retire from %0d, expected %0d", c, retire_seq, tx_retired[c]));
+      for (int k = 0; k < retire_count; k++) begin
+        int m = tx_retired[c] + k;
+        if (m >= tx_msgs[c].size()) fail($sformatf("conn %0d retired unsent message", c));
+        else begin
+          tx_msg_t msg = tx_msgs[c][m];
+          if (msg.first + msg.packets > tx_max_cum_in[c])
+            fail($sformatf("conn %0d message %0d retired before its ACK", c, m));
+          if (msg.is_read && msg.read_seq >= tx_read_resp[c])
+            fail($sformatf("conn %0d read %0d retired before its response", c, m));
+        end
+      end
+      tx_retired[c] += retire_count;
+    end
+    if (!rst && wake_valid && wake_ready && wake_cause == `VTR_WAKE_HOLE) hole_wakes++;
+    if (!rst && ecn_valid && ecn_ready) ecn_seen++;
+  end
+
+  // Timer model: armed state per connection from the engine's commands.
+  bit armed[NCONN];
+  always @(posedge clk) begin
+    if (!rst && arm_valid && arm_ready && arm_conn < NCONN) armed[arm_conn] = !arm_cancel;
+  end
+
+  task automatic tx_traffic();
+    int idle_cycles[NCONN];
+    bit all_done;
+    do begin
+      int c = $urandom_range(NCONN - 1);
+      int progress_before = tx_retired[c] + tx_max_cum_in[c];
+      builder_step(c);
+      peer_step();
+      deliver_ack();
+      peer_step();
+      deliver_ack();
+      serve_reads(c);
+      if (ack_flight.size() == 0 && data_flight.size() == 0) begin
+        for (int k = 0; k < NCONN; k++) begin
+          idle_cycles[k]++;
+          if (idle_cycles[k] > 40 && armed[k]) begin
+            tx_expired[k] = 1;
+            send_expiry(k, 0);
+            idle_cycles[k] = 0;
+          end
+        end
+      end
+      if (tx_retired[c] + tx_max_cum_in[c] != progress_before) idle_cycles[c] = 0;
+      all_done = 1;
+      for (int k = 0; k < NCONN; k++) if (tx_retired[k] != tx_msgs[k].size()) all_done = 0;
+    end while (!all_done);
+  endtask
+
+  // ======================================================================
+  // SCENARIOS
+  // ======================================================================
+  task automatic reset_bench(input int cycles);
+    rst = 1;
+    placed_valid = 0;
+    dup_valid = 0;
+    ackin_valid = 0;
+    expiry_valid = 0;
+    nak_valid = 0;
+    b_valid = 0;
+    b_rsp_ready = 0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst = 0;
+  endtask
+
+  task automatic nak_directed();
+    logic [511:0] v;
+    logic mm;
+    int start_tick;
+    // four packets in two messages, then an RNR NAK for the second packet
+    tx_msgs[0].delete();
+    tx_msgs[0].push_back('{first: 0, packets: 2, is_read: 0, read_seq: 0});
+    tx_msgs[0].push_back('{first: 2, packets: 2, is_read: 0, read_seq: 0});
+    loss_pct = 100;
+    repeat (4) builder_step(0);
+    send_ack(0, 0, 64'b0, 0, `VTR_SYN_RNR, 1);
+    start_tick = tick_now;
+    wait (wake_valid && wake_ready && wake_cause == `VTR_WAKE_RNR);
+    if (tick_now - start_tick < cfg_rnr_delay)
+      fail($sformatf("RNR wait ended after %0d ticks", tick_now - start_tick));
+    @(negedge clk);
+    ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_REQ, 0, 8'd1, '0, v, mm);
+    if (v[`VTR_REQ_RNR_WAIT] || v[`VTR_REQ_HOLES][3:0] != 4'b1110)
+      fail($sformatf("after RNR wait holes %0h", v[`VTR_REQ_HOLES][3:0]));
+    // cumulative over the first message, then an access NAK inside the second
+    tx_max_cum_in[0] = 2;
+    send_ack(0, 2, 64'b0, 0, `VTR_SYN_ACCESS, 3);
+    wait (fault_valid && fault_ready);
+    if (fault_status != `VTR_ST_REMOTE_ACCESS || fault_seq != 16'd1)
+      fail($sformatf("access NAK fault status %0h seq %0d", fault_status, fault_seq));
+    repeat (20) @(posedge clk);
+    if (tx_retired[0] != 1) fail($sformatf("retired %0d after access NAK", tx_retired[0]));
+    // an expiry past the retry limit
+    send_expiry(0, 1);
+    wait (fault_valid && fault_ready);
+    if (fault_status != `VTR_ST_RETRY_EXCEEDED || fault_seq != 16'd1)
+      fail($sformatf("expiry fault status %0h seq %0d", fault_status, fault_seq));
+    // NAK requests from admission: a second one for the connection is merged
+    @(negedge clk);
+    nak_valid = 1;
+    nak_conn = 1;
+    nak_gen = 1;
+    nak_psn = 24'h10;
+    nak_syndrome = `VTR_SYN_RNR;
+    ready_hold = 1;
+    do @(posedge clk); while (!nak_ready);
+    @(negedge clk);
+    nak_psn = 24'h11;
+    do @(posedge clk); while (!nak_ready);
+    @(negedge clk);
+    nak_valid  = 0;
+    ready_hold = 0;
+    repeat (40) @(posedge clk);
+    if (naks_built[1] != 1) fail($sformatf("%0d NAKs built, expected 1", naks_built[1]));
+  endtask
+
+  bit ready_hold = 0;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "rx";
+    void'($value$plusargs("ready=%d", ready_pct));
+    void'($urandom(seed));
+    placed_valid = 0;
+    dup_valid = 0;
+    ackin_valid = 0;
+    expiry_valid = 0;
+    nak_valid = 0;
+    for (int c = 0; c < NCONN; c++) begin
+      tx_init[c] = (c == 1) ? 24'hFFFFF0 : $urandom_range(0, 24'hFFFFFF);
+      rx_init[c] = (c == 2) ? 24'hFFFFF8 : $urandom_range(0, 24'hFFFFFF);
+    end
+    reset_bench(8);
+    if (scenario == "reset") begin
+      // an input offered from the first cycle after reset, reset again in traffic
+      fork
+        send_dup(0);
+      join_none
+      wait (init_done);
+      repeat (200) @(posedge clk);
+      reset_bench(3);
+      disable fork;
+      dup_valid = 0;
+    end
+    wait (init_done);
+    for (int c = 0; c < NCONN; c++) create(c);
+    fork
+      ack_agent();
+    join_none
+    if (scenario == "rx" || scenario == "reset") begin
+      for (int c = 0; c < NCONN; c++) rx_build(c, 40);
+      rx_traffic();
+      repeat (300) @(posedge clk);
+      stop_agent = 1;
+      repeat (20) @(posedge clk);
+      rx_check_end();
+    end else if (scenario == "tx") begin
+      for (int c = 0; c < NCONN; c++) tx_build(c, 30);
+      tx_traffic();
+      repeat (100) @(posedge clk);
+      if (hole_wakes == 0) fail("no hole was marked");
+      if (ecn_seen == 0 || ecn_seen > ecn_sent)
+        fail($sformatf("ECN echoes %0d of %0d", ecn_seen, ecn_sent));
+      $display("tx: %0d retransmissions, %0d hole wake-ups, %0d ECN echoes", rtx_packets,
+               hole_wakes, ecn_seen);
+      stop_agent = 1;
+    end else if (scenario == "nak") begin
+      nak_directed();
+      stop_agent = 1;
+    end else begin
+      fail({"unknown scenario ", scenario});
+    end
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("FAIL watchdog after %0d cycles", WATCHDOG);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,138 @@
+// ACK and NAK request queue in front of the packet builder.
+`include "vtr_defs.vh"
+
+module vtr_ack_queue #(
+    parameter CONN_COUNT = `VTR_CONN_MAX,
+    parameter ACK_DEPTH  = 32,                 // ordinary requests, power of two
+    parameter NAK_DEPTH  = 8,                  // NAK requests, power of two
+    parameter CONN_W     = $clog2(CONN_COUNT)  // derived
+) (
+    input wire clk,
+    input wire rst,
+
+    // ordinary requests from the receiver side
+    input  wire                  s_ack_valid,
+    output wire                  s_ack_ready,
+    input  wire [    CONN_W-1:0] s_ack_conn,
+    input  wire [`VTR_GEN_W-1:0] s_ack_gen,
+
+    // NAK requests from admission
+    input  wire                  s_nak_valid,
+    output wire                  s_nak_ready,
+    input  wire [    CONN_W-1:0] s_nak_conn,
+    input  wire [`VTR_GEN_W-1:0] s_nak_gen,
+    input  wire [`VTR_PSN_W-1:0] s_nak_psn,
+    input  wire [`VTR_SYN_W-1:0] s_nak_syndrome,
+
+    // requests to the packet builder
+    output wire                  m_ackreq_valid,
+    input  wire                  m_ackreq_ready,
+    output wire [    CONN_W-1:0] m_ackreq_conn,
+    output wire [`VTR_GEN_W-1:0] m_ackreq_gen,
+    output wire [`VTR_SYN_W-1:0] m_ackreq_syndrome,
+    output wire [`VTR_PSN_W-1:0] m_ackreq_nak_psn,
+
+    output wire nak_merged  // a NAK dropped behind a queued one
+);
+
+  localparam ACK_W = CONN_W + `VTR_GEN_W;
+  localparam NAK_W = CONN_W + `VTR_GEN_W + `VTR_PSN_W + `VTR_SYN_W;
+  localparam NAK_AW = $clog2(NAK_DEPTH);
+
+  // ORDINARY REQUESTS
+  wire             ack_out_valid;
+  wire             ack_out_ready;
+  wire [ACK_W-1:0] ack_out_data;
+
+  vtr_fifo #(
+      .WIDTH(ACK_W),
+      .DEPTH(ACK_DEPTH)
+  ) u_ack_fifo (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (s_ack_valid),
+      .s_ready    (s_ack_ready),
+      .s_data     ({s_ack_conn, s_ack_gen}),
+      .m_valid    (ack_out_valid),
+      .m_ready    (ack_out_ready),
+      .m_data     (ack_out_data),
+      .count      (),
+      .almost_full()
+  );
+
+  // NAK RING
+  // The ring sits in flops so that every entry can be compared with an
+  // arriving NAK. A NAK for a connection that already has one queued is
+  // dropped, and the first refused PSN is the one resent after the wait.
+  reg  [    NAK_W-1:0] nak_data_reg  [0:NAK_DEPTH-1];
+  reg  [NAK_DEPTH-1:0] nak_valid_reg;
+  reg  [   NAK_AW-1:0] nak_head_reg;
+  reg  [   NAK_AW-1:0] nak_tail_reg;
+  wire [NAK_DEPTH-1:0] nak_same;
+  wire                 nak_full;
+  wire                 nak_push;
+  wire                 nak_pop;
+  wire                 nak_hit;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < NAK_DEPTH; entry = entry + 1) begin : g_nak_match
+      assign nak_same[entry] = nak_valid_reg[entry] &&
+          (nak_data_reg[entry][NAK_W-1-:CONN_W] == s_nak_conn);
+    end
+  endgenerate
+
+  assign nak_hit = |nak_same;
+  assign nak_full = nak_valid_reg[nak_tail_reg];
+  assign s_nak_ready = !rst && (!nak_full || nak_hit);
+  assign nak_push = s_nak_valid && s_nak_ready && !nak_hit;
+  assign nak_merged = s_nak_valid && s_nak_ready && nak_hit;
+
+  always @(posedge clk) begin
+    if (nak_push) begin
+      nak_data_reg[nak_tail_reg] <= {s_nak_conn, s_nak_gen, s_nak_psn, s_nak_syndrome};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      nak_valid_reg <= {NAK_DEPTH{1'b0}};
+      nak_head_reg  <= {NAK_AW{1'b0}};
+      nak_tail_reg  <= {NAK_AW{1'b0}};
+    end else begin
+      if (nak_push) begin
+        nak_tail_reg <= nak_tail_reg + 1'b1;
+      end
+      if (nak_pop) begin
+        nak_head_reg <= nak_head_reg + 1'b1;
+      end
+      if (nak_push) begin
+        nak_valid_reg[nak_tail_reg] <= 1'b1;
+      end
+      if (nak_pop) begin
+        nak_valid_reg[nak_head_reg] <= 1'b0;
+      end
+    end
+  end
+
+  // OUTPUT
+  // NAKs go first. Ordinary requests wait behind them, which is safe because
+  // the builder drains both at the same rate.
+  wire             nak_out_valid;
+  wire [NAK_W-1:0] nak_out_data;
+
+  assign nak_out_valid = nak_valid_reg[nak_head_reg];
+  assign nak_out_data = nak_data_reg[nak_head_reg];
+  assign nak_pop = nak_out_valid && m_ackreq_ready;
+  assign ack_out_ready = m_ackreq_ready && !nak_out_valid;
+
+  assign m_ackreq_valid = nak_out_valid || ack_out_valid;
+  assign m_ackreq_conn = nak_out_valid ? nak_out_data[NAK_W-1-:CONN_W] :
+      ack_out_data[ACK_W-1-:CONN_W];
+  assign m_ackreq_gen = nak_out_valid ?
+      nak_out_data[`VTR_PSN_W+`VTR_SYN_W+:`VTR_GEN_W] : ack_out_data[`VTR_GEN_W-1:0];
+  assign m_ackreq_syndrome = nak_out_valid ? nak_out_data[`VTR_SYN_W-1:0] : `VTR_SYN_OK;
+  assign m_ackreq_nak_psn = nak_out_valid ? nak_out_data[`VTR_SYN_W+:`VTR_PSN_W] :
+      {`VTR_PSN_W{1'b0}};
+
+endmodule
