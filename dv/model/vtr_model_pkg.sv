@@ -269,6 +269,7 @@ package vtr_model_pkg;
     vtr_msg reads_out[$];  // READs by read sequence
     bit in_error;
     bit [7:0] error_cause;
+    int rto;  // programmed RTO in ticks
     bit failing;  // will enter error with error_cause at a point the bench cannot tell
     bit failed;
 

@@ -736,6 +736,7 @@ module vtr_top_env #(
     conn.sq_log = cfg.sq_log;
     conn.rq_log = cfg.rq_log;
     conn.send_psn = end_index == 0 ? cfg.psn_a : cfg.psn_b;
+    conn.rto = cfg.rto;
     conn.recv_psn = end_index == 0 ? cfg.psn_b : cfg.psn_a;
     return conn;
   endfunction
@@ -976,11 +977,79 @@ module vtr_top_env #(
   endtask
 
   // The checks every data test ends with
+  bit check_events = 1;  // no asynchronous event may be left unread at the end
+
   task automatic end_checks();
+    repeat (5000) @(posedge clk);
     check_memory();
     for (int end_index = 0; end_index < 2; end_index++) begin
       check_rx_balance(end_index);
       check_tx_count(end_index);
+      check_ack_state(end_index);
+      if (check_events) reg_expect(end_index, REG_EVENT_DATA, 32'h0, 32'h8000_0000);
+    end
+  endtask
+
+  // Once traffic has stopped, every healthy connection has acknowledged
+  // everything both ways and completed everything it was given
+  task automatic check_ack_state(int end_index);
+    foreach (model.ends[end_index].conns[index]) begin
+      vtr_conn conn;
+      cmd_results_t results;
+      bit [23:0] next;
+      bit [23:0] peer_next;
+      conn = model.ends[end_index].conns[index];
+      if (conn.failing || conn.in_error || conn.peer == null || conn.peer.failing || conn.peer.in_error)
+        continue;
+      if (!model.ends[conn.peer.end_index].conns.exists(conn.peer.index)) continue;
+      if (model.ends[conn.peer.end_index].conns[conn.peer.index] != conn.peer) continue;
+      next = conn.any_sent ? conn.highest_psn + 24'd1 : conn.send_psn;
+      peer_next = conn.peer.any_sent ? conn.peer.highest_psn + 24'd1 : conn.peer.send_psn;
+      conn_query(end_index, conn.index, results);
+      if (results[0][1:0] != 2'd1 || results[0][15:8] != conn.generation)
+        fail($sformatf("end %0d conn %0d: query state word %h", end_index, conn.index, results[0]));
+      if (results[1][23:0] != next || results[2][23:0] != next)
+        fail($sformatf(
+             "end %0d conn %0d: next PSN %h and oldest unacknowledged %h, the wire shows %h sent",
+             end_index,
+             conn.index,
+             results[1][23:0],
+             results[2][23:0],
+             next
+             ));
+      if (results[3][23:0] != peer_next || results[4][23:0] != peer_next)
+        fail($sformatf(
+             "end %0d conn %0d: expected PSN %h and placed PSN %h, the peer sent up to %h",
+             end_index,
+             conn.index,
+             results[3][23:0],
+             results[4][23:0],
+             peer_next
+             ));
+      if (results[5][3:0] != 0 || (conn.rto != 0 && results[6][19:0] != 20'(conn.rto)))
+        fail($sformatf(
+             "end %0d conn %0d: retries %0d and RTO %0d at rest",
+             end_index,
+             conn.index,
+             results[5][3:0],
+             results[6][19:0]
+             ));
+      if (results[7][15:0] != 16'(conn.sq_producer))
+        fail($sformatf(
+             "end %0d conn %0d: send queue consumer %0d, %0d posted",
+             end_index,
+             conn.index,
+             results[7][15:0],
+             conn.sq_producer
+             ));
+      if (results[7][31:16] != 16'(conn.rq_producer - conn.receives.size()))
+        fail($sformatf(
+             "end %0d conn %0d: receive queue consumer %0d, expected %0d",
+             end_index,
+             conn.index,
+             results[7][31:16],
+             conn.rq_producer - conn.receives.size()
+             ));
     end
   endtask
 
