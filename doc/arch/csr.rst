@@ -1,0 +1,415 @@
+Register block
+==============
+
+``vtr_csr`` is the AXI4-Lite slave of the block. It holds the global
+registers, the command mailbox, the doorbell forwarding, the event FIFO and
+every statistics counter. It is also the only writer of the configuration
+record, so every change of a connection's state goes through it: the
+commands, and the errors that other units report.
+
+A command runs in one sequencer. It first checks every argument and every
+piece of state it depends on (the configuration record, the hash bucket, the
+CQ and region tables) and only then starts changing things, one unit
+operation at a time. A command that fails a check changes nothing. A
+command never has to be undone, because a unit is only asked for a change
+that cannot be refused.
+
+Register port
+-------------
+
+We take one write and one read at a time. AW and W are accepted together or
+in either order, and the write is acted on once both are held. Register
+writes take one cycle, a doorbell waits until its unit takes it, and the B
+response follows. A read is answered three cycles after AR is accepted: the
+first cycle registers the address, the second selects the raw value (for a
+counter its two 24-bit halves and a pending carry) and the third adds the
+carry and registers ``rdata``. The AXI4-Lite port answers from the first
+cycle after reset, also during the initialization sweep.
+
+A write answers SLVERR, with no effect, when ``wstrb`` is not all ones, when
+it is a command opcode or a doorbell written during the sweep, or when it is
+an opcode or argument written while a command is busy. An opcode written
+during the sweep also sets ``CMD_STATUS`` to the opcode with error
+``INITIALIZING``.
+
+Global registers are held clamped, so a value written outside a field's range
+reads back as the nearest legal value. ``DESC_CREDIT`` is clamped to 1 to 64
+and 1 to 32, ``ACK_COALESCE`` to 1 to 64, ``CC_SWEEP`` to 16 or more and
+``RNR_DELAY`` to 8 to 1,001,001.
+
+Command sequencer
+-----------------
+
+The sequencer walks the steps below for each opcode. A check step reads state
+and records the lowest error code that applies. After the last check the
+sequencer either finishes with that code or runs the action steps. Each
+action step issues one operation on one port and waits for its answer
+(``done`` for the units with a done port, the handshake for the units that
+act on acceptance).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Command
+     - Checks
+     - Actions, in order
+   * - ``CONN_CREATE``
+     - argument ranges, configuration snapshot (state ``FREE``), CQ table
+       (both CQs created), hash query (number not present, bucket not full)
+     - configuration writeback (``READY``, generation + 1), requester lock
+       and writeback, responder lock and writeback, gap create, timer
+       create, pacer clear, pacer rates, CC rate, work-queue create,
+       placement connection, ACK engine create, CQ reference counts, hash
+       insert
+   * - ``CONN_MODIFY``
+     - argument ranges of the selected fields, configuration snapshot
+       (not ``FREE``)
+     - pacer rates and CC rate (bit 0), configuration writeback (bits 1, 2
+       and 3), timer create with the new RTO (bit 2), and for bit 3 on a
+       ``READY`` connection the work-queue and ACK engine error operations
+       and the event
+   * - ``CONN_DESTROY``
+     - configuration snapshot (not ``FREE``)
+     - hash remove, configuration writeback (``DRAIN``), pacer clear, timer
+       destroy, ACK engine destroy, wait for the read tags busy at the
+       start, work-queue destroy, gap destroy, CQ reference counts,
+       configuration writeback (``FREE``)
+   * - ``CONN_QUERY``
+     - configuration snapshot (not ``FREE``)
+     - requester and responder snapshots, results
+   * - ``REGION_REGISTER``
+     - argument ranges, region table
+     - placement register
+   * - ``REGION_DEREGISTER``
+     - region table
+     - placement deregister
+   * - ``CQ_CREATE``
+     - argument ranges, CQ table
+     - completion CQ create
+   * - ``CQ_DESTROY``
+     - CQ table, CQ reference count
+     - completion CQ destroy
+   * - ``VECTOR_SET``
+     - address alignment
+     - completion vector set
+
+The hash entry is inserted last at create and removed first at destroy, so a
+packet is looked up only while every unit holds the connection. Destroy
+snapshots ``tag_busy`` of the host port after the hash remove and waits until
+every tag of that snapshot has been free once. The snapshot covers every read
+of every connection, so the wait can be longer than strictly needed, but it
+is bounded by the host latency.
+
+The generation is read from the configuration record and incremented at
+create. Destroy keeps it, so the next create of the index moves on.
+
+Connection errors
+~~~~~~~~~~~~~~~~~
+
+Units that move a connection to error report it on ``s_error``
+(connection, generation and completion status). The sequencer takes a report
+between commands. When the configuration record still has that generation
+and is ``READY``, it writes the record as ``ERROR`` with the cause, queues
+event type 1 and counts ``CONN_ERRORS``. Otherwise the report is dropped. The
+reporting unit has already stopped the connection's traffic, so we send no
+operation back to it. Move to error by ``CONN_MODIFY`` does the same with
+cause ``FLUSHED`` and, because no unit has seen the error yet, also sends
+the error operation to the work-queue fetch and the ACK engine.
+
+The error cause lives in bits 455:448 of the configuration record, above the
+fields that ``rtl/vtr_defs.vh`` names.
+
+Command ports
+-------------
+
+The units built first have their own command ports, and we drive them as they
+are.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Unit
+     - Port
+     - Use
+   * - context store
+     - one client, ``m_ctx_req_*``, ``s_ctx_rsp_*``
+     - configuration snapshot and writeback, requester and responder lock and
+       writeback at create, snapshots for query
+   * - receive parser
+     - ``m_hash_cmd_*``, ``s_hash_cmd_done_*``
+     - op 0 query, 1 insert, 2 remove, by local connection number; status
+       bit 0 found, bit 1 full
+   * - gap tracker
+     - ``m_gap_cmd_*``
+     - create with the initial receive PSN, destroy
+   * - timers
+     - ``m_timer_setup_*``
+     - create with the RTO, destroy
+   * - pacer
+     - ``m_pacer_clear_*``, ``m_pacer_rate_*``
+     - clear at create and destroy, rates at create and modify
+   * - CC
+     - ``m_cc_rate_*``
+     - peak at create and modify
+   * - host port
+     - ``tag_busy``
+     - read tags busy, for the destroy wait
+
+The units built alongside take a generic port. The csr drives
+``m_<unit>_cmd_valid``, ``op`` (2 bits), ``index`` (12 bits, the connection,
+region, CQ or vector), ``gen`` (8 bits) and ``data``, holds them until
+``m_<unit>_cmd_ready``, and then waits for one ``s_<unit>_cmd_done_valid``
+pulse with ``s_<unit>_cmd_done_status`` (4 bits). Only one operation is
+outstanding on a port. A unit must answer every operation it accepts, also
+one for a connection it does not hold.
+
+Placement, ``m_placement_cmd_*``, data 248 bits. The status is the command
+error code (0 ``OK``, 3 ``NOT_FOUND``, 6 ``REGION_BUSY``), and any other value
+than 0 ends the command with it.
+
+==== ============== ========== ==================================================
+Op   Operation      Index      Data fields used
+==== ============== ========== ==================================================
+0    register       region     base, length, table, key, domain, rights, page
+1    deregister     region     none
+2    connection     connection domain, MTU (sent at create, with the generation)
+==== ============== ========== ==================================================
+
+======== =====================================
+Bits     Field
+======== =====================================
+63:0     base virtual address
+127:64   length in bytes
+191:128  page-table base
+223:192  key
+239:224  protection domain
+243:240  rights (``VTR_ACC_*`` bit order)
+245:244  page size code
+247:246  MTU code
+======== =====================================
+
+Work-queue fetch, ``m_wq_cmd_*``, data 156 bits. The status is ignored.
+
+==== ============== ========== ==================================================
+Op   Operation      Index      Data fields used
+==== ============== ========== ==================================================
+0    create         connection all
+1    destroy        connection none
+2    move to error  connection none
+==== ============== ========== ==================================================
+
+======== =====================================
+Bits     Field
+======== =====================================
+63:0     send queue base
+127:64   receive queue base
+131:128  send queue size, log2 entries
+135:132  receive queue size, log2 entries
+145:136  send CQ
+155:146  receive CQ
+======== =====================================
+
+Completion unit, ``m_completion_cmd_*``, data 106 bits. The status is
+ignored.
+
+==== ============== ========== ==================================================
+Op   Operation      Index      Data fields used
+==== ============== ========== ==================================================
+0    CQ create      CQ         ring base, size, vector, moderation count and time
+1    CQ destroy     CQ         none
+2    vector set     vector     address, data, mask
+==== ============== ========== ==================================================
+
+For a CQ create:
+
+======== =====================================
+Bits     Field
+======== =====================================
+63:0     ring base
+67:64    size, log2 entries
+73:68    interrupt vector
+89:74    moderation count
+105:90   moderation time in ticks
+======== =====================================
+
+For a vector set:
+
+======== =====================================
+Bits     Field
+======== =====================================
+63:0     message address
+95:64    message data
+96       mask
+======== =====================================
+
+ACK engine, ``m_ack_cmd_*``, data 24 bits (the initial send PSN at create,
+zero otherwise). The status is ignored.
+
+==== ============== ========== ==================================================
+Op   Operation      Index      Meaning
+==== ============== ========== ==================================================
+0    create         connection forget any request queued for the index
+1    destroy        connection stop ACKs and drop queued requests
+2    move to error  connection stop ACKs for the connection
+==== ============== ========== ==================================================
+
+Doorbells
+---------
+
+A doorbell is checked for its index (below ``CONN_COUNT``, or a created CQ)
+and then passed on. Send and receive queue doorbells go to the work-queue
+fetch on ``m_wq_db_*`` (``recv`` set for the receive queue), CQ doorbells to
+the completion unit on ``m_cq_db_*``. The units apply the index rules
+themselves and pulse ``wq_db_ignored`` and ``cq_db_ignored``, which we count
+in ``DOORBELL_ERRORS`` together with our own refusals. The B response of a
+doorbell is sent when its unit has taken it.
+
+Events
+------
+
+Events wait in a 64-entry FIFO of flops. A read of ``EVENT_DATA`` pops it.
+Type 1 comes from the sequencer, type 2 from the completion unit on
+``s_cq_event_*``. A type 1 event has priority over a type 2 event in the same
+cycle, and the other waits. When an event is pushed and ``EVENT_VECTOR`` bit
+31 is set, a request for the vector's message is raised on ``m_event_irq_*``.
+Requests raised while one waits are merged into it.
+
+Statistics
+----------
+
+Each counter is 48 bits, kept as two 24-bit halves with a registered carry
+between them, so no adder is longer than 24 bits. A read adds the pending
+carry to the upper half. Reading a low word copies bits 47:32 into the
+holding register, which any high word read returns.
+
+Counter increments arrive on ``stat_inc``, two bits per counter in the order
+of the table at ``0x2100`` (counter ``n`` at ``0x2100 + 8n``), so two
+sources may be added in one cycle. Frame counters and byte counters come from
+the frame ports (``stat_tx_frame_*`` and ``stat_rx_frame_*``), and their
+``stat_inc`` bits are ignored. Drop causes come from the receive parser on
+``stat_drop_*``. The lateness histograms take the release lateness from the
+pacer (``stat_release_*``) and the port lateness from the builder
+(``stat_port_*``). A clear and an increment in the same cycle leave the
+counter at zero.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Wrapper and macro class
+   * - CQ reference counts
+     - 1,024 x 14
+     - ``vtr_ram_1p``, SRAM
+   * - CQ and region tables
+     - 1,024 + 1,024 bits
+     - flops
+   * - Event FIFO
+     - 64 x 32
+     - ``vtr_fifo``, flops
+   * - Counters
+     - 64 x 49
+     - flops
+
+The reference counts are cleared by our own sweep of 1,024 cycles after reset.
+``STATUS.INIT_DONE`` is the AND of that sweep and ``units_init_done``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``clk``, ``rst``
+     - in
+     - clock, synchronous reset
+   * - ``units_init_done``
+     - in
+     - every other unit has finished its sweep
+   * - ``init_done``
+     - out
+     - our sweep and ``units_init_done``
+   * - ``s_axil_*``
+     - in/out
+     - AXI4-Lite slave, as in the interface note
+   * - ``cfg_*``
+     - out
+     - global register values: enable, MAC, IPv4, IPv6, UDP port, send and
+       receive credit, coalescing, CC factor, interval, step and sweep, RNR
+       delay, retry limit
+   * - ``m_ctx_req_*``, ``s_ctx_rsp_*``
+     - out/in
+     - context store client
+   * - ``m_hash_cmd_*``, ``s_hash_cmd_done_*``
+     - out/in
+     - receive parser hash table
+   * - ``m_gap_cmd_*``
+     - out
+     - destroy, conn, psn
+   * - ``m_timer_setup_*``
+     - out
+     - conn, destroy, rto
+   * - ``m_pacer_rate_*``, ``m_pacer_clear_*``
+     - out
+     - conn, peak, average, burst
+   * - ``m_cc_rate_*``
+     - out
+     - conn, peak
+   * - ``tag_busy``
+     - in
+     - host port read tags busy
+   * - ``m_<unit>_cmd_*``, ``s_<unit>_cmd_done_*``
+     - out/in
+     - generic ports of placement, work-queue fetch, completion unit and
+       ACK engine
+   * - ``m_wq_db_*``
+     - out
+     - recv, conn, index
+   * - ``m_cq_db_*``
+     - out
+     - cq, index, arm
+   * - ``wq_db_ignored``, ``cq_db_ignored``
+     - in
+     - doorbells refused by the units
+   * - ``s_error_*``
+     - in
+     - ``ERROR_PORTS`` connection error reports: conn, gen, status
+   * - ``s_cq_event_*``
+     - in
+     - CQ entered error: cq, cause
+   * - ``m_event_irq_*``
+     - out
+     - event interrupt request: vector
+   * - ``stat_*``
+     - in
+     - counter increments, frames, drops and lateness
+
+Verification rules
+------------------
+
+- AXI4-Lite: at most one write and one read in flight, a response only after
+  its request, payload stable while valid waits for ready.
+- Every command port holds its payload while valid waits for ready, and a
+  generic port never has two operations outstanding.
+- ``CMD_STATUS`` busy is set exactly while the sequencer is not idle.
+- No command port is driven while ``init_done`` is low.
+
+Not built
+---------
+
+- ``CONN_QUERY`` takes the expected PSN (``RES3``) from the responder's placed
+  PSN and the current RTO (``RES6``) from the configured RTO, and returns zero
+  for the send queue consumer index, because the gap tracker, the timers and
+  the work-queue fetch have no query port.
+- A modify of the RTO reuses the timer's create, which cancels a running
+  arming. The timer is armed again at the next packet sent or ACK that
+  advances.
