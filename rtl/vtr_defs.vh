@@ -55,6 +55,9 @@
 `define VTR_TIME_FRAC_W         8
 `define VTR_RELEASE_TOL_CYCLES  16      // 48 ns at 333 MHz
 
+// Congestion control
+`define VTR_RATE_FLOOR          62915   // 10 Mb/s in bytes per cycle, 8.24
+
 // Retransmission timers
 `define VTR_TICK_CYCLES         333
 `define VTR_NEAR_SLOTS          2048
@@ -64,6 +67,8 @@
 `define VTR_RTO_MIN_TICKS       8       // 8 us
 `define VTR_RTO_MAX_TICKS       1001001 // 1 s
 `define VTR_ARM_COUNT_W         4
+`define VTR_RETRY_W             4
+`define VTR_TICK_W              21      // wheel span 2^20 ticks plus one bit
 `define VTR_REORDER_ALLOWANCE   3
 
 // Host bus
@@ -325,7 +330,7 @@
 `define VTR_REQ_HOLES           199:136
 `define VTR_REQ_RETRANSMITTED   263:200
 `define VTR_REQ_TX_MSG_SEQ      279:264 // next transmit message sequence
-`define VTR_REQ_UNA_MSG_SEQ     295:280 // sequence of the oldest unretired message
+`define VTR_REQ_UNA_MSG_SEQ     295:280 // sequence of the message holding una
 `define VTR_REQ_CUR_OFFSET      327:296 // byte offset in the current message
 `define VTR_REQ_SEND_SEQ        343:328 // next receive sequence at the peer
 `define VTR_REQ_READ_SEQ        359:344 // next read sequence
@@ -334,6 +339,7 @@
 `define VTR_REQ_RNR_WAIT        380
 `define VTR_REQ_CUR_VALID       381
 `define VTR_REQ_CUR_RTX         382     // current packet is a retransmission
+`define VTR_REQ_RETIRE_SEQ      398:383 // sequence of the oldest unretired message
 
 // Responder record, owned by the receive path and the ACK engine
 `define VTR_RSP_W               320
