@@ -153,9 +153,12 @@ module vtr_host_port #(
 
   // INITIALIZATION
   // The sweep loads every tag into its free list; nothing is accepted before.
+  // A tag advances only when its free list takes it, because the lists hold
+  // ready low in the first cycle after reset.
   reg              init_done_reg;
   reg  [TAG_W-1:0] sweep_tag_reg;
   wire             sweep_active;
+  wire             sweep_taken;
 
   assign init_done    = init_done_reg;
   assign sweep_active = !init_done_reg;
@@ -164,7 +167,7 @@ module vtr_host_port #(
     if (rst) begin
       init_done_reg <= 1'b0;
       sweep_tag_reg <= {TAG_W{1'b0}};
-    end else if (sweep_active) begin
+    end else if (sweep_active && sweep_taken) begin
       sweep_tag_reg <= sweep_tag_reg + 1'b1;
       if (sweep_tag_reg == LAST_TAG) begin
         init_done_reg <= 1'b1;
@@ -197,6 +200,8 @@ module vtr_host_port #(
   assign push_walk   = (sweep_active || free_valid) && (push_tag >= WALK_TAG0) &&
       (push_tag < SHARED_TAG0);
   assign push_shared = (sweep_active || free_valid) && (push_tag >= SHARED_TAG0);
+  assign sweep_taken = (push_desc && desc_push_ready) || (push_walk && walk_push_ready) ||
+      (push_shared && shared_push_ready);
 
   vtr_fifo #(
       .WIDTH  (TAG_W),
@@ -286,19 +291,46 @@ module vtr_host_port #(
 
   assign ar_accept = ar_grant_valid && ar_out_ready;
 
+  // The pool chosen for a waiting grant is held, so a reserve tag freed in
+  // the meantime cannot change the tag under the waiting request.
+  reg        ar_wait_reg;
+  reg  [1:0] ar_wait_index_reg;
+  reg        ar_wait_reserve_reg;
+  wire       desc_held;
+  wire       walk_held;
+  wire       desc_use_reserve;
+  wire       walk_use_reserve;
+
+  assign desc_held = ar_wait_reg && (ar_wait_index_reg == CLIENT_DESC);
+  assign walk_held = ar_wait_reg && (ar_wait_index_reg == CLIENT_WALK);
+  assign desc_use_reserve = desc_held ? ar_wait_reserve_reg : desc_tag_valid;
+  assign walk_use_reserve = walk_held ? ar_wait_reserve_reg : walk_tag_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ar_wait_reg         <= 1'b0;
+      ar_wait_index_reg   <= 2'd0;
+      ar_wait_reserve_reg <= 1'b0;
+    end else begin
+      ar_wait_reg <= ar_grant_valid && !ar_accept;
+      ar_wait_index_reg <= ar_grant_index;
+      ar_wait_reserve_reg <= (ar_grant_index == CLIENT_DESC) ? desc_use_reserve : walk_use_reserve;
+    end
+  end
+
   always @* begin
     case (ar_grant_index)
       CLIENT_DESC: begin
         ar_addr   = s_desc_ar_addr;
         ar_bytes  = s_desc_ar_bytes;
         ar_cookie = s_desc_ar_cookie;
-        ar_tag    = desc_tag_valid ? desc_tag : shared_tag;
+        ar_tag    = desc_use_reserve ? desc_tag : shared_tag;
       end
       CLIENT_WALK: begin
         ar_addr   = s_walk_ar_addr;
         ar_bytes  = s_walk_ar_bytes;
         ar_cookie = s_walk_ar_cookie;
-        ar_tag    = walk_tag_valid ? walk_tag : shared_tag;
+        ar_tag    = walk_use_reserve ? walk_tag : shared_tag;
       end
       default: begin
         ar_addr   = s_pay_ar_addr;
@@ -313,10 +345,10 @@ module vtr_host_port #(
   assign s_pay_ar_ready = ar_accept && ar_grant[CLIENT_PAY];
   assign s_walk_ar_ready = ar_accept && ar_grant[CLIENT_WALK];
 
-  assign desc_tag_pop = s_desc_ar_ready && desc_tag_valid;
-  assign walk_tag_pop = s_walk_ar_ready && walk_tag_valid;
-  assign shared_tag_pop = s_pay_ar_ready || (s_desc_ar_ready && !desc_tag_valid) ||
-      (s_walk_ar_ready && !walk_tag_valid);
+  assign desc_tag_pop = s_desc_ar_ready && desc_use_reserve;
+  assign walk_tag_pop = s_walk_ar_ready && walk_use_reserve;
+  assign shared_tag_pop = s_pay_ar_ready || (s_desc_ar_ready && !desc_use_reserve) ||
+      (s_walk_ar_ready && !walk_use_reserve);
 
   // Beats covered from the 64-byte-aligned start to the last byte
   assign ar_end_offset = {4'd0, ar_addr[5:0]} + {1'b0, ar_bytes} - 10'd1;

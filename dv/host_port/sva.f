@@ -1,0 +1,2 @@
+dv/host_port/vtr_host_port_chk.sv
+dv/host_port/vtr_host_port_bind.sv
