@@ -96,9 +96,13 @@ module vtr_model_tb;
     return header;
   endfunction
 
+  int capture[2];  // open files for +capture=<prefix>, one per sending end
+
   function automatic int observe(int end_index, vtr_frame frame);
     vtr_span spans[$];
     frame.cycle = now;
+    if (capture[end_index] != 0 && !model.faults_expected)
+      $fdisplay(capture[end_index], "%0d %s", now, frame.hex());
     model.observe_frame(end_index, frame, spans);
     return check(spans);
   endfunction
@@ -310,9 +314,14 @@ module vtr_model_tb;
     int caught;
     int before_faults;
     vtr_span spans[$];
+    string prefix;
 
     model = new();
     rng   = new(plusarg_seed(), 64'h30D);
+    if ($value$plusargs("capture=%s", prefix)) begin
+      capture[0] = $fopen({prefix, "_a.txt"}, "w");
+      capture[1] = $fopen({prefix, "_b.txt"}, "w");
+    end
     setup();
 
     // An ideal transport raises no fault, across the PSN wrap
@@ -412,6 +421,8 @@ module vtr_model_tb;
       fail("a completion before its message was sent went unnoticed");
 
     model.faults_expected = 0;
+    if (capture[0] != 0) $fclose(capture[0]);
+    if (capture[1] != 0) $fclose(capture[1]);
     $display("model self-test: %0d frames, %0d ACKs, %0d CQEs checked, %0d planted faults caught",
              model.frames_checked, model.acks_checked, model.cqes_checked, model.errors.size());
     if (errors == 0) $display("TEST PASSED");
