@@ -277,6 +277,14 @@ module vtr_ack_engine_tb;
   endfunction
 
   // BENCH CONTEXT CLIENT
+  // The ACK agent and the builder model share client 2, so each locked
+  // read-modify-write holds the port until its writeback.
+  bit client_busy = 0;
+  task automatic client_take();
+    while (client_busy) @(negedge clk);
+    client_busy = 1;
+  endtask
+
   task automatic ctx_op(input logic [1:0] op, input logic [1:0] rec, input int conn,
                         input logic [7:0] gen, input logic [511:0] data,
                         output logic [511:0] result, output logic mismatch);
@@ -340,10 +348,12 @@ module vtr_ack_engine_tb;
   int naks_built[NCONN];
   task automatic build_ack(input int conn, input logic [7:0] syndrome);
     logic [511:0] value;
+    client_take();
     rec_lock(`VTR_CTX_REC_RSP, conn, value);
     value[`VTR_RSP_ECN_SEEN] = 1'b0;
     if (syndrome == `VTR_SYN_OK) value[`VTR_RSP_ACK_QUEUED] = 1'b0;
     rec_write(`VTR_CTX_REC_RSP, conn, value);
+    client_busy = 0;
     if (syndrome == `VTR_SYN_OK) acks_built[conn]++;
     else naks_built[conn]++;
   endtask
@@ -353,6 +363,7 @@ module vtr_ack_engine_tb;
   // ======================================================================
   typedef struct {
     logic [7:0] opcode;
+    bit first;
     bit last;
     bit ack_req;
     int msg_id;
@@ -379,6 +390,7 @@ module vtr_ack_engine_tb;
         rx_pkt_t pkt;
         pkt.opcode = (kind == 0) ? `VTR_OPC_SEND : (kind == 1) ? `VTR_OPC_WRITE :
             (kind == 2) ? `VTR_OPC_READ_REQ : `VTR_OPC_READ_RESP;
+        pkt.first = (p == 0);
         pkt.last = (p == packets - 1);
         pkt.ack_req = pkt.last && ($urandom_range(3) == 0);
         pkt.msg_len = len;
@@ -417,7 +429,10 @@ module vtr_ack_engine_tb;
     placed_gen = 8'd1;
     placed_psn = rx_init[conn] + offset;
     placed_opcode = pkt.opcode;
-    placed_flags = {pkt.ack_req, 3'b000, pkt.last, 3'b000};
+    placed_flags = '0;
+    placed_flags[`VTR_FLAG_ACK_REQ] = pkt.ack_req;
+    placed_flags[`VTR_FLAG_LAST] = pkt.last;
+    placed_flags[`VTR_FLAG_FIRST] = pkt.first;
     placed_msg_id = pkt.msg_id;
     placed_msg_len = pkt.msg_len;
     placed_ecn = ($urandom_range(7) == 0);
@@ -466,10 +481,10 @@ module vtr_ack_engine_tb;
   // Receive outputs against the model.
   always @(posedge clk) begin
     if (!rst && consume_valid && consume_ready) begin
-      int c = consume_conn;
+      automatic int c = consume_conn;
       if (exp_consume_len[c].size() == 0) fail($sformatf("conn %0d unexpected consume", c));
       else begin
-        int len = exp_consume_len[c].pop_front();
+        automatic int len = exp_consume_len[c].pop_front();
         if (consume_seq != exp_consume_seq[c][15:0] || consume_bytes != len)
           fail($sformatf(
                "conn %0d consume seq %0d bytes %0d, expected %0d %0d",
@@ -483,10 +498,10 @@ module vtr_ack_engine_tb;
       end
     end
     if (!rst && activate_valid && activate_ready) begin
-      int c = activate_conn;
+      automatic int c = activate_conn;
       if (exp_rslot[c].size() == 0) fail($sformatf("conn %0d unexpected activate", c));
       else begin
-        int slot = exp_rslot[c].pop_front();
+        automatic int slot = exp_rslot[c].pop_front();
         if (activate_rslot != slot)
           fail($sformatf("conn %0d activate slot %0d, expected %0d", c, activate_rslot, slot));
       end
@@ -524,6 +539,7 @@ module vtr_ack_engine_tb;
   task automatic rx_check_end();
     logic [511:0] value;
     logic mm;
+    client_take();
     for (int c = 0; c < NCONN; c++) begin
       ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_RSP, c, 8'd1, '0, value, mm);
       if (value[`VTR_RSP_PLACED_PSN] != 24'(rx_init[c] + rx_pkts[c].size()))
@@ -533,13 +549,15 @@ module vtr_ack_engine_tb;
         fail($sformatf("conn %0d bitmaps left", c));
       if (value[`VTR_RSP_ACK_QUEUED]) fail($sformatf("conn %0d ACK still queued", c));
       if (exp_consume_len[c].size() != 0 || exp_rslot[c].size() != 0)
-        fail($sformatf("conn %0d completions missing", c));
+        fail($sformatf("conn %0d completions missing (%0d receives, %0d reads)", c,
+                       exp_consume_len[c].size(), exp_rslot[c].size()));
       if (acks_built[c] == 0) fail($sformatf("conn %0d no ACK", c));
       ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_REQ, c, 8'd1, '0, value, mm);
       if (value[`VTR_REQ_READ_DONE] != 16'(rx_reads[c]))
         fail($sformatf(
              "conn %0d reads done %0d, expected %0d", c, value[`VTR_REQ_READ_DONE], rx_reads[c]));
     end
+    client_busy = 0;
   endtask
 
   // ======================================================================
@@ -604,9 +622,9 @@ module vtr_ack_engine_tb;
   task automatic builder_step(input int conn);
     logic [511:0] v;
     int n, u, out, hole;
-    bit mode_wait;
+    client_take();
     rec_lock(`VTR_CTX_REC_REQ, conn, v);
-    n = v[`VTR_REQ_NEXT_PSN] - tx_init[conn];
+    n = 24'(v[`VTR_REQ_NEXT_PSN] - tx_init[conn]);
     u = 24'(v[`VTR_REQ_UNA_PSN] - tx_init[conn]);
     out = n - u;
     hole = -1;
@@ -644,6 +662,7 @@ module vtr_ack_engine_tb;
       transmit(conn, n);
     end
     rec_write(`VTR_CTX_REC_REQ, conn, v);
+    client_busy = 0;
   endtask
 
   task automatic transmit(input int conn, input int offset);
@@ -728,6 +747,7 @@ module vtr_ack_engine_tb;
         rx_pkt_t pkt;
         int off = tx_rx_next[conn];
         pkt.opcode = `VTR_OPC_READ_RESP;
+        pkt.first = 1;
         pkt.last = 1;
         pkt.ack_req = 0;
         pkt.msg_id = done;
@@ -745,14 +765,14 @@ module vtr_ack_engine_tb;
   // Retirement checks.
   always @(posedge clk) begin
     if (!rst && retire_valid && retire_ready) begin
-      int c = retire_conn;
+      automatic int c = retire_conn;
       if (retire_seq != 16'(tx_retired[c]))
         fail($sformatf("conn %0d retire from %0d, expected %0d", c, retire_seq, tx_retired[c]));
       for (int k = 0; k < retire_count; k++) begin
-        int m = tx_retired[c] + k;
+        automatic int m = tx_retired[c] + k;
         if (m >= tx_msgs[c].size()) fail($sformatf("conn %0d retired unsent message", c));
         else begin
-          tx_msg_t msg = tx_msgs[c][m];
+          automatic tx_msg_t msg = tx_msgs[c][m];
           if (msg.first + msg.packets > tx_max_cum_in[c])
             fail($sformatf("conn %0d message %0d retired before its ACK", c, m));
           if (msg.is_read && msg.read_seq >= tx_read_resp[c])
@@ -831,8 +851,9 @@ module vtr_ack_engine_tb;
     wait (wake_valid && wake_ready && wake_cause == `VTR_WAKE_RNR);
     if (tick_now - start_tick < cfg_rnr_delay)
       fail($sformatf("RNR wait ended after %0d ticks", tick_now - start_tick));
-    @(negedge clk);
+    client_take();
     ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_REQ, 0, 8'd1, '0, v, mm);
+    client_busy = 0;
     if (v[`VTR_REQ_RNR_WAIT] || v[`VTR_REQ_HOLES][3:0] != 4'b1110)
       fail($sformatf("after RNR wait holes %0h", v[`VTR_REQ_HOLES][3:0]));
     // cumulative over the first message, then an access NAK inside the second
