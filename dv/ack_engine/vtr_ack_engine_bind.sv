@@ -47,5 +47,7 @@ bind vtr_ack_engine vtr_ack_engine_chk #(
     .pend_remove(u_rx.pend_remove),
     .pend_hit(u_rx.pend_hit),
     .drain_push(u_rx.drain_in_valid),
-    .drain_space(u_rx.drain_space)
+    .drain_space(u_rx.drain_space),
+    .pend_free(pend_free),
+    .pend_reserve(pend_reserve)
 );

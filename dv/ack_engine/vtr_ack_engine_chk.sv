@@ -48,7 +48,9 @@ module vtr_ack_engine_chk #(
     input logic                      pend_remove,
     input logic                      pend_hit,
     input logic                      drain_push,
-    input logic                      drain_space
+    input logic                      drain_space,
+    input logic                      pend_free,
+    input logic                      pend_reserve
 );
 
   // STREAMS
@@ -92,7 +94,8 @@ module vtr_ack_engine_chk #(
   // NOTHING BEFORE INITIALIZATION
   a_quiet_before_init :
   assert property (@(posedge clk) disable iff (rst)
-      !rst && !init_done |-> !s_placed_ready && !s_dup_ready && !s_ack_in_ready && !s_expiry_ready)
+      !rst && !init_done |->
+      !s_placed_ready && !s_dup_ready && !s_ack_in_ready && !s_expiry_ready && !s_nak_ready)
   else $error("%m: input taken before init_done");
 
   // LOCK HOLD TIME
@@ -109,7 +112,7 @@ module vtr_ack_engine_chk #(
 
   // TABLES
   a_pend_room :
-  assert property (@(posedge clk) disable iff (rst) !rst && pend_insert |-> !pend_full || pend_remove)
+  assert property (@(posedge clk) disable iff (rst) !rst && pend_insert |-> !pend_full)
   else $error("%m: pending table insert while full");
 
   a_pend_found :
@@ -119,6 +122,11 @@ module vtr_ack_engine_chk #(
   a_drain_room :
   assert property (@(posedge clk) disable iff (rst) !rst && drain_push |-> drain_space)
   else $error("%m: drain queue push while full");
+
+  // RESERVATIONS
+  a_reserve_free :
+  assert property (@(posedge clk) disable iff (rst) !rst && pend_reserve |-> pend_free)
+  else $error("%m: pending entry reserved while none is free");
 
   // COVERAGE
   c_pend_insert :

@@ -8,6 +8,11 @@ module vtr_ack_engine_tb;
   localparam NCONN = 4;  // connections in use
   localparam TICK_CYCLES = 16;
   localparam WATCHDOG = 400000;
+`ifdef ACK_TB_PEND_DEPTH
+  localparam PEND_DEPTH = `ACK_TB_PEND_DEPTH;
+`else
+  localparam PEND_DEPTH = 32;
+`endif
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -24,6 +29,8 @@ module vtr_ack_engine_tb;
   logic [19:0] cfg_rnr_delay = 20'd8;
   logic [20:0] tick_now = '0;
   logic init_done;
+  logic pend_free;
+  logic pend_reserve = 1'b0;
 
   logic placed_valid, placed_ready;
   logic [CONN_W-1:0] placed_conn;
@@ -134,7 +141,7 @@ module vtr_ack_engine_tb;
 
   vtr_ack_engine #(
       .CONN_COUNT(CONN_COUNT),
-      .PEND_DEPTH(32)
+      .PEND_DEPTH(PEND_DEPTH)
   ) dut (
       .clk                       (clk),
       .rst                       (rst),
@@ -142,6 +149,8 @@ module vtr_ack_engine_tb;
       .cfg_ack_coalesce          (cfg_ack_coalesce),
       .cfg_rnr_delay             (cfg_rnr_delay),
       .tick_now                  (tick_now),
+      .pend_free                 (pend_free),
+      .pend_reserve              (pend_reserve),
       .s_placed_valid            (placed_valid),
       .s_placed_ready            (placed_ready),
       .s_placed_conn             (placed_conn),
@@ -456,6 +465,30 @@ module vtr_ack_engine_tb;
     dup_valid = 0;
   endtask
 
+  // Admission reserves a pending entry for a message end or read request
+  // that lands above the expected PSN, and drops the packet when none is
+  // free. The dropped packet is offered again later, as a retransmission.
+  int reserve_refused = 0;
+  function automatic bit needs_entry(input int conn, input int offset);
+    rx_pkt_t pkt = rx_pkts[conn][offset];
+    return offset != rx_expected[conn] && (pkt.opcode == `VTR_OPC_READ_REQ ||
+        (pkt.last && (pkt.opcode == `VTR_OPC_SEND || pkt.opcode == `VTR_OPC_READ_RESP)));
+  endfunction
+
+  task automatic reserve_for(input int conn, input int offset, output bit granted);
+    granted = 1;
+    if (!needs_entry(conn, offset)) return;
+    @(negedge clk);
+    if (!pend_free) begin
+      reserve_refused++;
+      granted = 0;
+      return;
+    end
+    pend_reserve = 1;
+    @(negedge clk);
+    pend_reserve = 0;
+  endtask
+
   // Admission in random order inside a window of eight packets.
   task automatic rx_traffic();
     int total = 0, sent = 0;
@@ -465,6 +498,7 @@ module vtr_ack_engine_tb;
       int lo = rx_expected[c];
       int hi = lo + 8;
       int pick;
+      bit granted;
       if (hi > rx_pkts[c].size()) hi = rx_pkts[c].size();
       if (lo >= hi) continue;
       if ($urandom_range(15) == 0) begin
@@ -473,10 +507,16 @@ module vtr_ack_engine_tb;
       end
       pick = $urandom_range(lo, hi - 1);
       if (rx_admitted[c].exists(pick)) continue;
+      reserve_for(c, pick, granted);
+      if (!granted) continue;
       send_placed(c, pick);
       sent++;
     end
   endtask
+
+  // Every packet that needs an entry was reserved, so none may wait for one.
+  int table_stalls = 0;
+  always @(posedge clk) if (!rst && placed_valid && dut.u_rx.in_stall) table_stalls++;
 
   // Receive outputs against the model.
   always @(posedge clk) begin
@@ -549,8 +589,12 @@ module vtr_ack_engine_tb;
         fail($sformatf("conn %0d bitmaps left", c));
       if (value[`VTR_RSP_ACK_QUEUED]) fail($sformatf("conn %0d ACK still queued", c));
       if (exp_consume_len[c].size() != 0 || exp_rslot[c].size() != 0)
-        fail($sformatf("conn %0d completions missing (%0d receives, %0d reads)", c,
-                       exp_consume_len[c].size(), exp_rslot[c].size()));
+        fail($sformatf(
+             "conn %0d completions missing (%0d receives, %0d reads)",
+             c,
+             exp_consume_len[c].size(),
+             exp_rslot[c].size()
+             ));
       if (acks_built[c] == 0) fail($sformatf("conn %0d no ACK", c));
       ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_REQ, c, 8'd1, '0, value, mm);
       if (value[`VTR_REQ_READ_DONE] != 16'(rx_reads[c]))
@@ -925,6 +969,10 @@ module vtr_ack_engine_tb;
       for (int c = 0; c < NCONN; c++) rx_build(c, 40);
       rx_traffic();
       repeat (300) @(posedge clk);
+      if (table_stalls != 0)
+        fail($sformatf("fence exit waited %0d cycles for the table", table_stalls));
+      if (PEND_DEPTH < 8 && reserve_refused == 0) fail("pending table never ran out");
+      $display("rx: %0d reservations refused", reserve_refused);
       stop_agent = 1;
       repeat (20) @(posedge clk);
       rx_check_end();

@@ -9,6 +9,7 @@ module vtr_ack_queue #(
 ) (
     input wire clk,
     input wire rst,
+    input wire enable, // initialization finished
 
     // ordinary requests from the receiver side
     input  wire                  s_ack_valid,
@@ -84,7 +85,7 @@ module vtr_ack_queue #(
 
   assign nak_hit = |nak_same;
   assign nak_full = nak_valid_reg[nak_tail_reg];
-  assign s_nak_ready = !rst && (!nak_full || nak_hit);
+  assign s_nak_ready = enable && (!nak_full || nak_hit);
   assign nak_push = s_nak_valid && s_nak_ready && !nak_hit;
   assign nak_merged = s_nak_valid && s_nak_ready && nak_hit;
 

@@ -12,6 +12,10 @@ module vtr_ack_rx #(
 
     input wire [6:0] cfg_ack_coalesce,
 
+    // pending entries reserved by admission
+    output wire pend_free,
+    input  wire pend_reserve,
+
     // packets leaving the write fence
     input  wire                     s_placed_valid,
     output wire                     s_placed_ready,
@@ -88,6 +92,8 @@ module vtr_ack_rx #(
   localparam SEQ_W = `VTR_MSG_SEQ_W;
   localparam [PSN_W-1:0] MAP_SIZE = 64;
   localparam PEND_AW = (PEND_DEPTH > 1) ? $clog2(PEND_DEPTH) : 1;
+  localparam PEND_CW = $clog2(PEND_DEPTH + 1);
+  localparam [PEND_CW:0] PEND_LIMIT = PEND_DEPTH[PEND_CW:0];
   localparam DRAIN_W = CONN_W + `VTR_GEN_W + PSN_W + 2 * MAP_W + 2 * SEQ_W + 1 + 6 + 32;
 
   localparam [2:0] S_IDLE = 3'd0;
@@ -111,6 +117,7 @@ module vtr_ack_rx #(
   reg  [     PSN_W-1:0] snap_psn_reg;
   reg  [     MAP_W-1:0] snap_map_reg;
   reg                   gap_changed_reg;
+  reg                   keep_reg;
 
   wire                  drain_space;
   wire                  pend_full;
@@ -118,9 +125,20 @@ module vtr_ack_rx #(
   wire                  mismatch_fault;
   wire                  start_placed;
   wire                  start_dup;
+  wire                  in_keep;
+  wire [     PSN_W-1:0] in_ahead;
+  wire                  in_stall;
+  reg  [   PEND_CW-1:0] reserved_reg;
 
+  // A message end or read request at or above its own snapshot stays above
+  // the placed PSN, so it needs a pending entry when it is applied.
+  assign in_ahead = s_placed_psn - s_placed_snapshot_psn;
+  assign in_keep = !in_ahead[PSN_W-1] && (s_placed_opcode == `VTR_OPC_READ_REQ ||
+      (s_placed_flags[`VTR_FLAG_LAST] &&
+       (s_placed_opcode == `VTR_OPC_SEND || s_placed_opcode == `VTR_OPC_READ_RESP)));
+  assign in_stall = in_keep && (reserved_reg == {PEND_CW{1'b0}}) && pend_full;
   assign start_placed = (state_reg == S_IDLE) && enable && s_placed_valid &&
-      (s_placed_write_error ? !mismatch_fault : (drain_space && !pend_full && m_ack_space));
+      (s_placed_write_error ? !mismatch_fault : (drain_space && !in_stall && m_ack_space));
   assign start_dup = (state_reg == S_IDLE) && enable && !s_placed_valid && s_dup_valid &&
       m_ack_space;
   assign s_placed_ready = start_placed;
@@ -139,6 +157,7 @@ module vtr_ack_rx #(
       snap_psn_reg    <= s_placed_snapshot_psn;
       snap_map_reg    <= s_placed_snapshot_map;
       gap_changed_reg <= s_placed_gap_changed;
+      keep_reg        <= in_keep;
       if (s_placed_opcode == `VTR_OPC_SEND) begin
         data_reg <= s_placed_msg_len;
       end else if (s_placed_opcode == `VTR_OPC_READ_REQ) begin
@@ -153,6 +172,7 @@ module vtr_ack_rx #(
       ack_flag_reg    <= 1'b1;
       ecn_reg         <= 1'b0;
       gap_changed_reg <= 1'b0;
+      keep_reg        <= 1'b0;
     end
   end
 
@@ -326,8 +346,6 @@ module vtr_ack_rx #(
   // PENDING TABLE
   // Message ends and read requests placed above the placed PSN keep their
   // length, slot or read sequence here until the placed PSN passes them.
-  // A full table stalls the fence exit, which can hang if the packet that
-  // would fill the hole is behind the stalled one.
   reg     [PEND_DEPTH-1:0] pend_valid_reg;
   reg     [    CONN_W-1:0] pend_conn_reg   [0:PEND_DEPTH-1];
   reg     [`VTR_GEN_W-1:0] pend_gen_reg    [0:PEND_DEPTH-1];
@@ -345,6 +363,44 @@ module vtr_ack_rx #(
 
   assign pend_full   = &pend_valid_reg;
   assign pend_insert = write_done && own_keep_reg;
+
+  // RESERVATIONS
+  // Admission takes an entry for every packet that will need one, and the
+  // entry is spent when that packet is applied or dropped here. With every
+  // such packet reserved, the fence exit never waits for the table.
+  reg  [PEND_CW-1:0] pend_used;
+  wire               event_end;
+
+  always @* begin
+    pend_used = {PEND_CW{1'b0}};
+    for (entry = 0; entry < PEND_DEPTH; entry = entry + 1) begin
+      pend_used = pend_used + {{(PEND_CW - 1) {1'b0}}, pend_valid_reg[entry]};
+    end
+  end
+
+  assign pend_free = enable && ({1'b0, pend_used} + {1'b0, reserved_reg} < PEND_LIMIT);
+  assign event_end = !dup_reg && (write_done || (rsp_take && s_ctx_rsp_mismatch) || fault_take);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reserved_reg <= {PEND_CW{1'b0}};
+    end else begin
+      reserved_reg <= reserved_reg + {{(PEND_CW - 1) {1'b0}}, pend_reserve && pend_free} -
+          {{(PEND_CW - 1) {1'b0}}, event_end && keep_reg && (reserved_reg != {PEND_CW{1'b0}})};
+    end
+  end
+
+  // STALE GENERATIONS
+  // Entries of an earlier generation of a connection are never reached by
+  // the drain, so the first locked event of the new generation frees them.
+  wire [PEND_DEPTH-1:0] pend_stale;
+  genvar stale_index;
+  generate
+    for (stale_index = 0; stale_index < PEND_DEPTH; stale_index = stale_index + 1) begin : g_stale
+      assign pend_stale[stale_index] = rsp_take && !s_ctx_rsp_mismatch &&
+          pend_conn_reg[stale_index] == conn_reg && pend_gen_reg[stale_index] != gen_reg;
+    end
+  endgenerate
 
   always @* begin
     pend_free_index = {PEND_AW{1'b0}};
@@ -380,6 +436,7 @@ module vtr_ack_rx #(
     if (rst) begin
       pend_valid_reg <= {PEND_DEPTH{1'b0}};
     end else begin
+      pend_valid_reg <= pend_valid_reg & ~pend_stale;
       if (pend_remove) begin
         pend_valid_reg[pend_hit_index] <= 1'b0;
       end

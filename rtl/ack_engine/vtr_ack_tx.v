@@ -92,7 +92,6 @@ module vtr_ack_tx #(
   localparam MAP_W = `VTR_BITMAP_W;
   localparam SEQ_W = `VTR_MSG_SEQ_W;
   localparam GEN_W = `VTR_GEN_W;
-  localparam RETIRE_LSB = 383;  // oldest unretired message, above CUR_RTX
   localparam [PSN_W-1:0] MAP_SIZE = 64;
 
   localparam [1:0] E_ACK = 2'd0;
@@ -350,7 +349,7 @@ module vtr_ack_tx #(
   assign una_seq_next = (out_new_reg == 7'd0) ?
       rec_reg[`VTR_REQ_TX_MSG_SEQ] - {{(SEQ_W - 1) {1'b0}}, rec_reg[`VTR_REQ_CUR_VALID]} :
       rec_reg[`VTR_REQ_UNA_MSG_SEQ] + {9'd0, pass_count};
-  assign retire_seq = rec_reg[RETIRE_LSB+:SEQ_W];
+  assign retire_seq = rec_reg[`VTR_REQ_RETIRE_SEQ];
   assign read_done_next = rec_reg[`VTR_REQ_READ_DONE] + {{(SEQ_W - 1) {1'b0}}, kind_reg == E_RDONE};
   assign reads_out = rec_reg[`VTR_REQ_READ_SEQ] != read_done_next;
   // A message is retired only once no read is waiting for its response, so
@@ -458,7 +457,7 @@ module vtr_ack_tx #(
         end
       end
     endcase
-    rec_next[RETIRE_LSB+:SEQ_W] = retire_limit;
+    rec_next[`VTR_REQ_RETIRE_SEQ] = retire_limit;
   end
 
   // FINAL REGISTERS
