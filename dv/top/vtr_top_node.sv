@@ -233,7 +233,7 @@ module vtr_top_node #(
   a_fixed_ar :
   assert property (@(posedge clk) disable iff (rst) axi_arvalid |->
       axi_arlock == 1'b0 && axi_arcache == 4'b0011 && axi_arprot == 3'b000 && axi_arqos == 4'h0 &&
-      int'(axi_arid) < READ_TAGS)
+      int'(axi_arid) < READ_TAGS && axi_arlen <= 8'd3)
   else $error("%m: AR fixed fields or tag outside the specification");
   a_quiet_in_reset :
   assert property (@(posedge clk) rst && $past(
@@ -254,7 +254,7 @@ module vtr_top_node #(
       }
   ))
   else $error("%m: a handshake output is unknown");
-  a_rready_alone :
+  a_register_read_okay :
   assert property (@(posedge clk) disable iff (rst) axil_rvalid |-> axil_rresp == 2'b00)
   else $error("%m: register read answered with an error");
 
