@@ -388,6 +388,7 @@ module vtr_ack_engine_tb;
   int exp_rslot[NCONN][$];
   int rx_reads[NCONN];
   int rslot_next = 0;
+  int restarts[NCONN];  // timer restarts seen, counted by the timer model
 
   task automatic rx_build(input int conn, input int messages);
     int send_seq = 0, read_seq = 0;
@@ -551,18 +552,24 @@ module vtr_ack_engine_tb;
     end
   end
 
-  // Builder model for ACK requests.
+  // Builder model for ACK requests. The NAK scenario holds it off to make
+  // two refusals meet in the queue.
+  bit ready_hold = 0;
   logic [CONN_W-1:0] ack_pending[$];
   logic [7:0] ack_pending_syn[$];
   always @(negedge clk)
-    ackreq_ready <= !rst && ack_pending.size() < 2 && ($urandom_range(
+    ackreq_ready <= !rst && !ready_hold && ack_pending.size() < 2 && ($urandom_range(
         99
     ) < ready_pct);
+  int merges = 0;
+  logic [23:0] last_nak_psn;
   always @(posedge clk) begin
     if (!rst && ackreq_valid && ackreq_ready) begin
       ack_pending.push_back(ackreq_conn);
       ack_pending_syn.push_back(ackreq_syndrome);
+      if (ackreq_syndrome != `VTR_SYN_OK) last_nak_psn <= ackreq_nak_psn;
     end
+    if (!rst && nak_merged) merges++;
   end
 
   bit stop_agent = 0;
@@ -577,6 +584,7 @@ module vtr_ack_engine_tb;
   endtask
 
   task automatic rx_check_end();
+    int resp_packets;
     logic [511:0] value;
     logic mm;
     client_take();
@@ -596,6 +604,14 @@ module vtr_ack_engine_tb;
              exp_rslot[c].size()
              ));
       if (acks_built[c] == 0) fail($sformatf("conn %0d no ACK", c));
+      // one restart per READ_RESPONSE packet and one per completed read
+      resp_packets = 0;
+      for (int k = 0; k < rx_pkts[c].size(); k++)
+      if (rx_pkts[c][k].opcode == `VTR_OPC_READ_RESP) resp_packets++;
+      if (restarts[c] != resp_packets + rx_reads[c])
+        fail($sformatf(
+             "conn %0d %0d timer restarts, expected %0d", c, restarts[c], resp_packets + rx_reads[c]
+             ));
       ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_REQ, c, 8'd1, '0, value, mm);
       if (value[`VTR_REQ_READ_DONE] != 16'(rx_reads[c]))
         fail($sformatf(
@@ -666,15 +682,17 @@ module vtr_ack_engine_tb;
   task automatic builder_step(input int conn);
     logic [511:0] v;
     int n, u, out, hole;
+    logic [63:0] holes;
     client_take();
     rec_lock(`VTR_CTX_REC_REQ, conn, v);
     n = 24'(v[`VTR_REQ_NEXT_PSN] - tx_init[conn]);
     u = 24'(v[`VTR_REQ_UNA_PSN] - tx_init[conn]);
     out = n - u;
     hole = -1;
+    holes = v[`VTR_REQ_HOLES];
     if (!v[`VTR_REQ_RNR_WAIT]) begin
       for (int i = 0; i < out && i < 64; i++) begin
-        if (v[`VTR_REQ_HOLES][i] && hole < 0) hole = i;
+        if (holes[i] && hole < 0) hole = i;
       end
     end
     if (hole >= 0) begin
@@ -785,7 +803,7 @@ module vtr_ack_engine_tb;
   // Read responses for READs whose request the peer holds, in read order.
   task automatic serve_reads(input int conn);
     int done = tx_read_resp[conn];
-    foreach (tx_msgs[conn][m]) begin
+    for (int m = 0; m < tx_msgs[conn].size(); m++) begin
       tx_msg_t msg = tx_msgs[conn][m];
       if (msg.is_read && msg.read_seq == done && tx_got[conn].exists(msg.first)) begin
         rx_pkt_t pkt;
@@ -832,7 +850,10 @@ module vtr_ack_engine_tb;
   // Timer model: armed state per connection from the engine's commands.
   bit armed[NCONN];
   always @(posedge clk) begin
-    if (!rst && arm_valid && arm_ready && arm_conn < NCONN) armed[arm_conn] = !arm_cancel;
+    if (!rst && arm_valid && arm_ready && arm_conn < NCONN) begin
+      armed[arm_conn] = !arm_cancel;
+      if (!arm_cancel && !arm_backoff) restarts[arm_conn]++;
+    end
   end
 
   task automatic tx_traffic();
@@ -882,6 +903,7 @@ module vtr_ack_engine_tb;
 
   task automatic nak_directed();
     logic [511:0] v;
+    logic [63:0] holes;
     logic mm;
     int start_tick;
     // four packets in two messages, then an RNR NAK for the second packet
@@ -898,8 +920,9 @@ module vtr_ack_engine_tb;
     client_take();
     ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_REQ, 0, 8'd1, '0, v, mm);
     client_busy = 0;
-    if (v[`VTR_REQ_RNR_WAIT] || v[`VTR_REQ_HOLES][3:0] != 4'b1110)
-      fail($sformatf("after RNR wait holes %0h", v[`VTR_REQ_HOLES][3:0]));
+    holes = v[`VTR_REQ_HOLES];
+    if (v[`VTR_REQ_RNR_WAIT] || holes[3:0] != 4'b1110)
+      fail($sformatf("after RNR wait holes %0h", holes[3:0]));
     // cumulative over the first message, then an access NAK inside the second
     tx_max_cum_in[0] = 2;
     send_ack(0, 2, 64'b0, 0, `VTR_SYN_ACCESS, 3);
@@ -930,9 +953,9 @@ module vtr_ack_engine_tb;
     ready_hold = 0;
     repeat (40) @(posedge clk);
     if (naks_built[1] != 1) fail($sformatf("%0d NAKs built, expected 1", naks_built[1]));
+    if (merges != 1 || last_nak_psn != 24'h10)
+      fail($sformatf("%0d NAKs merged, PSN %0h named", merges, last_nak_psn));
   endtask
-
-  bit ready_hold = 0;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

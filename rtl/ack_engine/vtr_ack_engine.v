@@ -141,6 +141,9 @@ module vtr_ack_engine #(
   wire                  ack_ready;
   wire [    CONN_W-1:0] ack_conn;
   wire [`VTR_GEN_W-1:0] ack_gen;
+  wire                  restart_valid;
+  wire                  restart_ready;
+  wire [    CONN_W-1:0] restart_conn;
   wire                  rdone_valid;
   wire                  rdone_ready;
   wire [    CONN_W-1:0] rdone_conn;
@@ -201,6 +204,9 @@ module vtr_ack_engine #(
       .m_rwork_activate_conn     (m_rwork_activate_conn),
       .m_rwork_activate_gen      (m_rwork_activate_gen),
       .m_rwork_activate_rslot    (m_rwork_activate_rslot),
+      .m_restart_valid           (restart_valid),
+      .m_restart_ready           (restart_ready),
+      .m_restart_conn            (restart_conn),
       .m_rdone_valid             (rdone_valid),
       .m_rdone_ready             (rdone_ready),
       .m_rdone_conn              (rdone_conn),
@@ -237,6 +243,9 @@ module vtr_ack_engine #(
       .s_expiry_ready         (s_expiry_ready),
       .s_expiry_conn          (s_expiry_conn),
       .s_expiry_retry_exceeded(s_expiry_retry_exceeded),
+      .s_restart_valid        (restart_valid),
+      .s_restart_ready        (restart_ready),
+      .s_restart_conn         (restart_conn),
       .s_rdone_valid          (rdone_valid),
       .s_rdone_ready          (rdone_ready),
       .s_rdone_conn           (rdone_conn),

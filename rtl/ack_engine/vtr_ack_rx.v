@@ -73,6 +73,11 @@ module vtr_ack_rx #(
     output wire [`VTR_GEN_W-1:0] m_rwork_activate_gen,
     output wire [           9:0] m_rwork_activate_rslot,
 
+    // timer restarts for applied read responses, to the sender side
+    output wire              m_restart_valid,
+    input  wire              m_restart_ready,
+    output wire [CONN_W-1:0] m_restart_conn,
+
     // completed reads, to the sender side
     output wire                  m_rdone_valid,
     input  wire                  m_rdone_ready,
@@ -120,6 +125,7 @@ module vtr_ack_rx #(
   reg                   keep_reg;
 
   wire                  drain_space;
+  wire                  restart_space;
   wire                  pend_full;
   wire                  fault_take;
   wire                  mismatch_fault;
@@ -138,7 +144,9 @@ module vtr_ack_rx #(
        (s_placed_opcode == `VTR_OPC_SEND || s_placed_opcode == `VTR_OPC_READ_RESP)));
   assign in_stall = in_keep && (reserved_reg == {PEND_CW{1'b0}}) && pend_full;
   assign start_placed = (state_reg == S_IDLE) && enable && s_placed_valid &&
-      (s_placed_write_error ? !mismatch_fault : (drain_space && !in_stall && m_ack_space));
+      (s_placed_write_error ? !mismatch_fault :
+       (drain_space && !in_stall && m_ack_space &&
+        (restart_space || s_placed_opcode != `VTR_OPC_READ_RESP)));
   assign start_dup = (state_reg == S_IDLE) && enable && !s_placed_valid && s_dup_valid &&
       m_ack_space;
   assign s_placed_ready = start_placed;
@@ -445,6 +453,24 @@ module vtr_ack_rx #(
       end
     end
   end
+
+  // TIMER RESTARTS
+  vtr_fifo #(
+      .WIDTH  (CONN_W),
+      .DEPTH  (4),
+      .STORAGE("FLOP")
+  ) u_restart_fifo (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (write_done && !dup_reg && opcode_reg == `VTR_OPC_READ_RESP),
+      .s_ready    (restart_space),
+      .s_data     (conn_reg),
+      .m_valid    (m_restart_valid),
+      .m_ready    (m_restart_ready),
+      .m_data     (m_restart_conn),
+      .count      (),
+      .almost_full()
+  );
 
   // DRAIN QUEUE
   wire               drain_in_valid;

@@ -38,6 +38,11 @@ module vtr_ack_tx #(
     input  wire [    CONN_W-1:0] s_rdone_conn,
     input  wire [`VTR_GEN_W-1:0] s_rdone_gen,
 
+    // timer restarts for applied read responses
+    input  wire              s_restart_valid,
+    output wire              s_restart_ready,
+    input  wire [CONN_W-1:0] s_restart_conn,
+
     // requester record client of the context store
     output wire                      m_ctx_req_valid,
     input  wire                      m_ctx_req_ready,
@@ -175,7 +180,11 @@ module vtr_ack_tx #(
   wire                  take_expiry;
   wire                  take_ack;
 
-  assign idle = (state_reg == S_IDLE) && enable && all_space;
+  // Read response restarts go first and only between events, so a restart
+  // never lands behind the cancel of the completed read it belongs to, and
+  // an event always finds its output queues with room.
+  assign s_restart_ready = (state_reg == S_IDLE) && enable && arm_space;
+  assign idle = (state_reg == S_IDLE) && enable && all_space && !s_restart_valid;
   assign take_rdone = idle && s_rdone_valid;
   assign take_rnr = idle && !s_rdone_valid && rnr_due;
   assign take_expiry = idle && !s_rdone_valid && !rnr_due && s_expiry_valid;
@@ -601,6 +610,9 @@ module vtr_ack_tx #(
       .almost_full()
   );
 
+  wire arm_event;
+  assign arm_event = write_done && arm_reg;
+
   vtr_fifo #(
       .WIDTH  (CONN_W + 2),
       .DEPTH  (4),
@@ -608,9 +620,9 @@ module vtr_ack_tx #(
   ) u_arm_fifo (
       .clk        (clk),
       .rst        (rst),
-      .s_valid    (write_done && arm_reg),
+      .s_valid    (arm_event || (s_restart_valid && s_restart_ready)),
       .s_ready    (arm_space),
-      .s_data     ({conn_reg, cancel_reg, backoff_reg}),
+      .s_data     (arm_event ? {conn_reg, cancel_reg, backoff_reg} : {s_restart_conn, 2'b00}),
       .m_valid    (m_arm_valid),
       .m_ready    (m_arm_ready),
       .m_data     ({m_arm_conn, m_arm_cancel, m_arm_reset_backoff}),
