@@ -57,8 +57,34 @@ on the receive fault port.
 
 A packet whose own bit stays above the placed PSN keeps its length, slot or
 read sequence in the pending table (``PEND_DEPTH`` entries in flops, matched
-on connection, generation and PSN) until the drain reaches it. A host write
-error is not applied and raises ``HOST_ERROR`` on the receive fault port.
+on connection, generation and PSN) until the drain reaches it. These are
+exactly the SEND and READ_RESPONSE last packets and the READ_REQUESTs whose
+PSN is at or above their own snapshot PSN, which means the packets that were
+admitted above the expected PSN. A host write error is not applied and
+raises ``HOST_ERROR`` on the receive fault port.
+
+Admission reserves an entry for each such packet when it commits it, by
+pulsing ``pend_reserve`` in a cycle where ``pend_free`` is high. When
+``pend_free`` is low it must drop the packet, which the sender recovers by
+retransmission. The reservation is spent when the packet leaves the fence,
+whether it is applied, refused for a stale generation or carries a write
+error. Because ``pend_free`` counts held and reserved entries together, a
+reserved packet always finds room and the fence exit never waits for the
+table. A packet admitted at the expected PSN never needs an entry, so the
+packet that fills a hole is never refused for lack of one, and the table
+always drains. A packet that needs an entry and arrives with no
+reservation outstanding is still taken while the table has room, and
+otherwise waits at the fence exit.
+
+Entries of an earlier generation of a connection are never reached by the
+drain. The first locked event of the connection's new generation frees
+them.
+
+Every applied READ_RESPONSE packet restarts the connection's retransmission
+timer. The restart goes through a four-entry queue to the send side, which
+puts it on ``m_arm`` (no cancel, no backoff reset) between two events and
+ahead of any waiting event. The restart therefore always precedes the
+cancel that the completion of the same read may send.
 
 Sender side
 -----------
@@ -97,8 +123,8 @@ retransmitted bitmap, counts a retry in the record, wakes the pacer with
 TIMEOUT and rearms the timer. With ``retry_exceeded`` it raises
 ``RETRY_EXCEEDED`` for the message holding una instead.
 
-Retirement is counted in transmit sequences. The record keeps the oldest
-unretired sequence in bits 398:383 (``RETIRE_SEQ``), and every event moves it
+Retirement is counted in transmit sequences. The requester record keeps the
+oldest unretired sequence in its ``RETIRE_SEQ`` field, and every event moves it
 to ``UNA_MSG_SEQ`` while no READ waits for its response (``READ_SEQ`` equal
 to ``READ_DONE``). While a read waits nothing retires, so a READ never
 retires ahead of its data. One ``sdesc_retire`` names the first sequence and
@@ -115,8 +141,11 @@ Storage
      - Size
      - Kind
    * - Pending table
-     - 32 x 74 bits
+     - ``PEND_DEPTH`` (32) x 74 bits
      - flops
+   * - Timer restart queue
+     - 4 x ``W`` bits
+     - ``vtr_fifo`` in flops
    * - Drain queue
      - 4 x 221 bits
      - ``vtr_fifo`` in flops
@@ -149,6 +178,10 @@ Ports
      - in
      - 7, 20, ``TICK_W``
      - global registers and the timer's tick count
+   * - ``pend_free``, ``pend_reserve``
+     - out, in
+     -
+     - a pending entry is free, and admission takes one (a one-cycle pulse)
    * - ``s_placed_*``
      - in
      - conn, gen, psn, opcode, flags, msg_id, msg_len, ecn_ce, rslot 10,
@@ -231,17 +264,26 @@ Rules for verifiers
 - Receive completions come in receive sequence order and read activations in
   PSN order.
 - Both locks are written back within 16 cycles of their response.
+- ``pend_reserve`` is asserted only while ``pend_free`` is high. While every
+  packet that needs a pending entry was reserved, ``s_placed_ready`` never
+  waits for the table.
+- Each applied READ_RESPONSE packet gives one ``m_arm`` with neither cancel
+  nor reset-backoff.
+- NAK requests, like every other input, are refused until ``init_done``.
 
 Not built
 ---------
 
-- The pending table stalls the fence exit when full, which can hang if the
-  packet that fills the hole is behind the stalled one. The lengths and slots
-  belong with the receive descriptor and read work in the work-queue fetch.
+- The table holds ``PEND_DEPTH`` (32) out-of-order message ends and read
+  requests for all connections together. Past that, admission drops such
+  packets and they are recovered by retransmission, which costs goodput when
+  many lossy connections hold entries for a whole RTO. An admission that does
+  not reserve brings back the old stall, which can hang the fence exit when
+  the packet that fills the hole is behind the stalled one.
+- Entries of a destroyed connection whose index is not created again stay
+  held until reset.
 - Retirement stops entirely while any READ waits for its response.
 - The ends of an RNR wait resend selectively acknowledged PSNs, because the
   record has no SACK bitmap.
 - An expiry that was already in the timer's output register when the engine
   restarted the timer is acted on, which resends una once more.
-- The timer is restarted when a read completes, not on every READ_RESPONSE
-  packet.
