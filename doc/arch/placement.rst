@@ -1,0 +1,213 @@
+Placement and protection
+========================
+
+Placement (``vtr_placement``) admits every parsed data packet beside the gap
+tracker's verdict, writes admitted payload straight to its final host address,
+and reports each admitted packet to the ACK engine once all of its host writes
+have their B responses. It also checks and translates the transmit payload of
+the packet builder. We keep 1,024 memory regions, a 256-entry translation
+cache and a page walker with eight walks outstanding.
+
+The unit is split into these files:
+
+* ``vtr_plc_region``: region table, per-connection domain and MTU, commands
+  and the deregister drain;
+* ``vtr_plc_xlat``: translation cache and page walker;
+* ``vtr_plc_resolve``: translation of the first and last page of one access;
+* ``vtr_plc_hint``: look-ahead walks from parser hints;
+* ``vtr_plc_admit``: the admission pipeline and the gap decision;
+* ``vtr_plc_txck``: the transmit check;
+* ``vtr_plc_write``: realigned host writes and ingress frees;
+* ``vtr_plc_fence``: the write fence.
+
+Admission
+---------
+
+A packet enters admission in the same cycle as its gap lookup, so the gap
+tracker works while the checks run. The stages are:
+
+* S1: the connection's domain and MTU are read. The header is checked
+  against the MTU (``INVALID``), and a SEND looks up its receive descriptor.
+* S2: the region entry is read with the packet key, or with the descriptor's
+  key for a SEND. The start address is the address plus the offset, or the
+  buffer plus the offset for a SEND.
+* S3: key, domain and right are compared, and the end address is formed.
+* S4: bounds are checked and the first and last page are translated. A miss
+  holds the packet here until its walk returns.
+* S5: the decision. The verdict is held with its ready low until every fact
+  is known, then taken in the same cycle as the decision, so the gap
+  tracker's rule of a decision within two cycles of the handshake always
+  holds.
+
+The right needed is remote write for a WRITE, local write for a
+READ_RESPONSE and a SEND buffer, and remote read for a READ_REQUEST source.
+An access of zero bytes is not checked. Refusals take the first cause in
+this order: ``INVALID``, ``RNR`` (no receive descriptor), ``ACCESS``. A
+READ_REQUEST that passes every check asks the work-queue fetch for a
+responder slot in S5. The request carries whether the PSN is the expected
+one, which is the case exactly when the verdict's new expected PSN lies above
+the PSN. A refusal of the slot is an RNR NAK.
+
+A verdict other than accept is aborted. A duplicate asks for an ACK, and
+window and no-range verdicts are only counted. A refused packet is aborted,
+NAKed and counted, so gap state never moves for it. Every packet, admitted or
+not, sends a job to the write engine, so the ingress buffer is freed in
+arrival order.
+
+Translation
+-----------
+
+The cache has 64 sets of 4 ways. An entry is tagged with the region index
+and the virtual page number at the region's page size, and holds the frame
+address (bits 63:12). The set index is the low six bits of the page number
+XORed with the region index. Valid bits are flops, so a flush takes one
+cycle. A lookup is granted by fixed priority (admission, transmit check,
+hints) and answered two cycles later. A fill that writes a set in the cycle
+it is read turns that lookup into a miss, because the RAM returns old data.
+
+The walker takes a walk request by the same priority, forms the entry
+address ``table + 8 x (vpn - base vpn)`` over two stages, and drops a request
+whose page is already being walked. Up to eight walks are outstanding, each
+with its own cookie on the host port's walk client. A returning line fills the
+cache with the requested entry and, one cycle later, with the next entry of
+the same line when it is present (next-page prefetch). Every walk end is
+broadcast with its page and result, and a waiting requester takes the frame
+from the broadcast, so a fill lost to a replacement never repeats a walk.
+
+Hints from the parser probe the cache and start a walk on a miss. The hint
+path handles one hint at a time and its ready is low while it works, so the
+parser drops hints rather than waiting.
+
+Writes and the fence
+--------------------
+
+A packet's payload of ``L`` bytes at physical address ``A`` becomes
+``ceil((A mod 64 + L) / 64)`` aligned beats with byte strobes, in one burst,
+or two when the bytes cross a 4 KiB boundary. The second burst takes the
+physical address of the boundary, so a packet that crosses a page is split at
+the page. Host beat ``k`` is built from ingress beats ``q + k`` and
+``q + k + 1`` shifted by ``(payload byte - A) mod 64``. All placement writes
+use one AXI ID, so B responses return in admission order.
+
+The fence is a FIFO of 64 entries in admission order. The head takes the B
+responses of its own bursts (zero, one or two) and then leaves as a
+``placed`` event carrying the gap snapshot of its commit. A B error sets
+``write_error`` in the event.
+
+Deregister
+----------
+
+Deregister writes an invalid entry into every copy of the region table, then
+raises a block on the region. From then on a packet of the region is refused
+at its decision (``ACCESS``), a walk for it is answered at once as a fault, and
+the cache is flushed. The command completes when the fence has popped every
+entry it held when the block rose, no walk of the region is outstanding, and
+no packet checked against the region is left in admission.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Wrapper
+   * - Region table, three copies (admission, transmit, hints)
+     - 1,024 x 242 bits each
+     - ``vtr_ram_1r1w``
+   * - Connection domain and MTU, two copies
+     - ``CONN_COUNT`` x 18 bits each
+     - ``vtr_ram_1r1w``
+   * - Cache ways, four
+     - 64 x 114 bits each
+     - ``vtr_ram_1r1w``
+   * - Fence
+     - 64 entries of the event
+     - ``vtr_fifo``
+
+Each reader of the region table runs at its own rate, so the table is held
+once per reader and every write goes to all copies.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Direction
+     - Fields
+   * - ``s_cmd_*``, ``m_cmd_done_valid``, ``m_cmd_status``
+     - in, out
+     - op (register, deregister, connection), conn, region, rights, page,
+       key, pd, base, length, table, mtu; status OK, NOT_FOUND or
+       REGION_BUSY
+   * - ``s_xlat_hint_*``
+     - in
+     - conn, gen, key, vaddr, len
+   * - ``s_pkt_*``
+     - in
+     - the parsed packet, as the parser gives it
+   * - ``ingress_rd_*``, ``m_ingress_free_*``
+     - out
+     - ingress read port and frees in order
+   * - ``m_lookup_*``, ``s_verdict_*``, ``m_decide_*``
+     - out, in, out
+     - gap tracker client
+   * - ``m_rdesc_*``, ``s_rdesc_*``
+     - out, in
+     - conn, gen, seq; hit, addr, key, length
+   * - ``m_rslot_*``, ``s_rslot_*``
+     - out, in
+     - conn, gen, expected, psn, msg_id, key, vaddr, len, sink key and
+       address; granted, slot
+   * - ``m_nak_*``, ``m_dup_ack_*``
+     - out
+     - conn, gen, psn, syndrome; conn, gen
+   * - ``m_placed_*``
+     - out
+     - conn, gen, psn, opcode, flags, msg_id, msg_len, ecn_ce, rslot,
+       snapshot_psn, snapshot_map, gap_changed, write_error
+   * - ``m_drop_valid``, ``m_drop_cause``
+     - out
+     - one pulse per refused or dropped packet
+   * - ``s_txck_*``, ``m_txck_*``
+     - in, out
+     - conn, gen, key, vaddr, len, remote; ok, paddr, paddr_next, page
+   * - ``m_walk_ar_*``, ``s_walk_r_*``
+     - out, in
+     - host port walk client
+   * - ``m_place_aw_*``, ``m_place_w_*``, ``s_place_b_*``
+     - out, in
+     - host port placement client
+
+Parameters are ``CONN_COUNT``, ``INGRESS_BEATS`` and ``FENCE_DEPTH``.
+
+Rules for verification
+----------------------
+
+* Every verdict is taken in the cycle of its decision.
+* Placed events leave in admission order, and each follows the landing of
+  every byte its packet wrote.
+* No burst crosses 4 KiB, and no write touches a byte outside an admitted
+  packet's translated range.
+* Ingress frees come in arrival order with the frame's beat count.
+* After reset nothing is accepted until ``init_done``.
+
+The bench (``vtr_placement_tb``) runs placement with the gap tracker, the
+host port and the AXI4 memory model, against a model of regions, page
+tables, the gap window and admission written from the specification. The
+``dereg`` and ``reset`` plusargs select deregister and reset under traffic.
+
+Not built
+---------
+
+* The READ_RESPONSE read sequence check (``INVALID``) is left to the ACK
+  engine, which sees the requester record.
+* A walk that fails on a host error is a fault (``ACCESS`` NAK), not a move
+  to error.
+* The transmit check handles one request at a time (about ten cycles on a
+  hit), which meets 4 KiB packets at line rate but not small ones.
+* A duplicate fill can put a page in two ways of a set. Both hold the same
+  frame.

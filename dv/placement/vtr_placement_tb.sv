@@ -1,0 +1,1319 @@
+// Unit bench for placement with the gap tracker, the host port and the AXI4 memory model.
+`include "vtr_defs.vh"
+`include "vtr_plc_defs.vh"
+
+module vtr_placement_tb;
+  import vtr_dv_pkg::*;
+
+  // SIZES
+  localparam int CONN_COUNT = 64;
+  localparam int CONN_W = 6;
+  localparam int INGRESS_BEATS = 512;
+  localparam int ADDR_W = 9;
+  localparam int READ_TAGS = 32;
+  localparam int REGIONS_USED = 6;
+  localparam int CONNS_USED = 4;
+  localparam longint PHYS_BASE = 64'h0000_0040_0000_0000;
+
+  // CLOCK, RESET AND SETTINGS
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1.5 clk = ~clk;
+
+  int unsigned seed = 1;
+  int packets = 600;
+  bit do_dereg = 0;
+  bit do_reset = 0;
+  int latency = 60;
+  int errors = 0;
+  longint cycle = 0;
+  vtr_rng rng;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Handshakes taken at the last rising edge
+  logic pkt_fired = 1'b0;
+  logic cmd_fired = 1'b0;
+  logic txck_fired = 1'b0;
+  always @(posedge clk) begin
+    pkt_fired  <= pkt_valid && pkt_ready;
+    cmd_fired  <= cmd_valid && cmd_ready;
+    txck_fired <= txck_valid && txck_ready;
+  end
+
+  // Bench inputs change on the falling edge, so every handshake is seen alike
+  // by both simulators.
+  logic placed_ready_draw = 1'b0;
+  logic nak_ready_draw = 1'b0;
+  logic dup_ready_draw = 1'b0;
+  logic txck_ready_draw = 1'b0;
+  always @(negedge clk) begin
+    if (rng != null) begin
+      placed_ready_draw <= rng.percent(80);
+      nak_ready_draw    <= rng.percent(70);
+      dup_ready_draw    <= rng.percent(70);
+      txck_ready_draw   <= rng.percent(60);
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $display("FAIL %0t %s", $time, message);
+  endfunction
+
+  // ==========================================================================
+  // DUT AND NEIGHBOURS
+  // ==========================================================================
+
+  logic init_done;
+  logic cmd_valid, cmd_ready;
+  logic [1:0] cmd_op;
+  logic [CONN_W-1:0] cmd_conn;
+  logic [9:0] cmd_region;
+  logic [3:0] cmd_rights;
+  logic [1:0] cmd_page;
+  logic [31:0] cmd_key;
+  logic [15:0] cmd_pd;
+  logic [63:0] cmd_base, cmd_length, cmd_table;
+  logic [1:0] cmd_mtu;
+  logic cmd_done;
+  logic [3:0] cmd_status;
+
+  logic hint_valid, hint_ready;
+  logic [CONN_W-1:0] hint_conn;
+  logic [31:0] hint_key;
+  logic [63:0] hint_vaddr;
+
+  logic pkt_valid, pkt_ready;
+  logic [CONN_W-1:0] pkt_conn;
+  logic [7:0] pkt_opcode, pkt_flags;
+  logic [23:0] pkt_psn;
+  logic [31:0] pkt_msg_id, pkt_offset, pkt_msg_len, pkt_key;
+  logic [63:0] pkt_vaddr;
+  logic [12:0] pkt_len;
+  logic [ADDR_W-1:0] pkt_beat;
+  logic [5:0] pkt_byte;
+  logic [6:0] pkt_frame_beats;
+
+  logic ing_rd_en;
+  logic [ADDR_W-1:0] ing_rd_addr;
+  logic [511:0] ing_rd_data;
+  logic free_valid, free_ready;
+  logic [6:0] free_beats;
+
+  logic lookup_valid, lookup_ready;
+  logic [CONN_W-1:0] lookup_conn;
+  logic [23:0] lookup_psn;
+  logic verdict_valid, verdict_ready;
+  logic [ 1:0] verdict_code;
+  logic [23:0] verdict_expected;
+  logic [63:0] verdict_bitmap;
+  logic verdict_opened, verdict_closed;
+  logic decide_valid, decide_ready, decide_commit;
+  logic [CONN_W-1:0] verdict_conn;
+  logic [23:0] verdict_psn;
+  logic [7:0] verdict_tag;
+
+  logic rdesc_valid, rdesc_ready;
+  logic [CONN_W-1:0] rdesc_conn;
+  logic [15:0] rdesc_seq;
+  logic rdesc_rsp_valid, rdesc_rsp_ready, rdesc_hit;
+  logic [63:0] rdesc_addr;
+  logic [31:0] rdesc_key, rdesc_length;
+  logic rslot_valid, rslot_ready, rslot_expected;
+  logic rslot_rsp_valid, rslot_rsp_ready, rslot_granted;
+
+  logic nak_valid;
+  wire nak_ready;
+  logic [CONN_W-1:0] nak_conn;
+  logic [23:0] nak_psn;
+  logic [7:0] nak_syndrome;
+  logic dup_valid;
+  wire dup_ready;
+  logic [CONN_W-1:0] dup_conn;
+  logic placed_valid;
+  wire placed_ready;
+  logic [CONN_W-1:0] placed_conn;
+  logic [23:0] placed_psn, placed_snap_psn;
+  logic [7:0] placed_opcode;
+  logic [63:0] placed_snap_map;
+  logic placed_error;
+  logic drop_valid;
+  logic [4:0] drop_cause;
+
+  logic txck_valid, txck_ready, txck_remote;
+  logic [CONN_W-1:0] txck_conn;
+  logic [31:0] txck_key;
+  logic [63:0] txck_vaddr;
+  logic [12:0] txck_len;
+  logic txck_rsp_valid, txck_ok;
+  wire txck_rsp_ready;
+  logic [63:0] txck_paddr, txck_paddr_next;
+  logic [1:0] txck_page;
+
+  logic walk_ar_valid, walk_ar_ready, walk_r_valid, walk_r_ready, walk_r_last, walk_r_error;
+  logic [63:0] walk_ar_addr;
+  logic [ 8:0] walk_ar_bytes;
+  logic [7:0] walk_ar_cookie, walk_r_cookie;
+  logic [511:0] walk_r_data;
+  logic place_aw_valid, place_aw_ready, place_w_valid, place_w_ready, place_w_last;
+  logic place_b_valid, place_b_ready, place_b_error;
+  logic [63:0] place_aw_addr, place_w_strb;
+  logic [  7:0] place_aw_len;
+  logic [511:0] place_w_data;
+
+  vtr_placement #(
+      .CONN_COUNT   (CONN_COUNT),
+      .INGRESS_BEATS(INGRESS_BEATS)
+  ) dut (
+      .clk                  (clk),
+      .rst                  (rst),
+      .init_done            (init_done),
+      .s_cmd_valid          (cmd_valid),
+      .s_cmd_ready          (cmd_ready),
+      .s_cmd_op             (cmd_op),
+      .s_cmd_conn           (cmd_conn),
+      .s_cmd_region         (cmd_region),
+      .s_cmd_rights         (cmd_rights),
+      .s_cmd_page           (cmd_page),
+      .s_cmd_key            (cmd_key),
+      .s_cmd_pd             (cmd_pd),
+      .s_cmd_base           (cmd_base),
+      .s_cmd_length         (cmd_length),
+      .s_cmd_table          (cmd_table),
+      .s_cmd_mtu            (cmd_mtu),
+      .m_cmd_done_valid     (cmd_done),
+      .m_cmd_status         (cmd_status),
+      .s_xlat_hint_valid    (hint_valid),
+      .s_xlat_hint_ready    (hint_ready),
+      .s_xlat_hint_conn     (hint_conn),
+      .s_xlat_hint_gen      (8'd0),
+      .s_xlat_hint_key      (hint_key),
+      .s_xlat_hint_vaddr    (hint_vaddr),
+      .s_xlat_hint_len      (13'd64),
+      .s_pkt_valid          (pkt_valid),
+      .s_pkt_ready          (pkt_ready),
+      .s_pkt_conn           (pkt_conn),
+      .s_pkt_gen            (8'd0),
+      .s_pkt_opcode         (pkt_opcode),
+      .s_pkt_flags          (pkt_flags),
+      .s_pkt_psn            (pkt_psn),
+      .s_pkt_msg_id         (pkt_msg_id),
+      .s_pkt_offset         (pkt_offset),
+      .s_pkt_msg_len        (pkt_msg_len),
+      .s_pkt_key            (pkt_key),
+      .s_pkt_vaddr          (pkt_vaddr),
+      .s_pkt_ecn_ce         (1'b0),
+      .s_pkt_payload_len    (pkt_len),
+      .s_pkt_payload_beat   (pkt_beat),
+      .s_pkt_payload_byte   (pkt_byte),
+      .s_pkt_frame_beats    (pkt_frame_beats),
+      .s_pkt_sink_key       (32'd0),
+      .s_pkt_sink_vaddr     (64'd0),
+      .ingress_rd_en        (ing_rd_en),
+      .ingress_rd_addr      (ing_rd_addr),
+      .ingress_rd_data      (ing_rd_data),
+      .m_ingress_free_valid (free_valid),
+      .m_ingress_free_ready (free_ready),
+      .m_ingress_free_beats (free_beats),
+      .m_lookup_valid       (lookup_valid),
+      .m_lookup_ready       (lookup_ready),
+      .m_lookup_conn        (lookup_conn),
+      .m_lookup_psn         (lookup_psn),
+      .s_verdict_valid      (verdict_valid),
+      .s_verdict_ready      (verdict_ready),
+      .s_verdict_code       (verdict_code),
+      .s_verdict_expected   (verdict_expected),
+      .s_verdict_bitmap     (verdict_bitmap),
+      .s_verdict_gap_opened (verdict_opened),
+      .s_verdict_gap_closed (verdict_closed),
+      .m_decide_valid       (decide_valid),
+      .m_decide_ready       (decide_ready),
+      .m_decide_commit      (decide_commit),
+      .m_rdesc_valid        (rdesc_valid),
+      .m_rdesc_ready        (rdesc_ready),
+      .m_rdesc_conn         (rdesc_conn),
+      .m_rdesc_gen          (),
+      .m_rdesc_seq          (rdesc_seq),
+      .s_rdesc_valid        (rdesc_rsp_valid),
+      .s_rdesc_ready        (rdesc_rsp_ready),
+      .s_rdesc_hit          (rdesc_hit),
+      .s_rdesc_addr         (rdesc_addr),
+      .s_rdesc_key          (rdesc_key),
+      .s_rdesc_length       (rdesc_length),
+      .m_rslot_valid        (rslot_valid),
+      .m_rslot_ready        (rslot_ready),
+      .m_rslot_conn         (),
+      .m_rslot_gen          (),
+      .m_rslot_expected     (rslot_expected),
+      .m_rslot_psn          (),
+      .m_rslot_msg_id       (),
+      .m_rslot_key          (),
+      .m_rslot_vaddr        (),
+      .m_rslot_len          (),
+      .m_rslot_sink_key     (),
+      .m_rslot_sink_vaddr   (),
+      .s_rslot_valid        (rslot_rsp_valid),
+      .s_rslot_ready        (rslot_rsp_ready),
+      .s_rslot_granted      (rslot_granted),
+      .s_rslot_slot         (10'd5),
+      .m_nak_valid          (nak_valid),
+      .m_nak_ready          (nak_ready),
+      .m_nak_conn           (nak_conn),
+      .m_nak_gen            (),
+      .m_nak_psn            (nak_psn),
+      .m_nak_syndrome       (nak_syndrome),
+      .m_dup_ack_valid      (dup_valid),
+      .m_dup_ack_ready      (dup_ready),
+      .m_dup_ack_conn       (dup_conn),
+      .m_dup_ack_gen        (),
+      .m_placed_valid       (placed_valid),
+      .m_placed_ready       (placed_ready),
+      .m_placed_conn        (placed_conn),
+      .m_placed_gen         (),
+      .m_placed_psn         (placed_psn),
+      .m_placed_opcode      (placed_opcode),
+      .m_placed_flags       (),
+      .m_placed_msg_id      (),
+      .m_placed_msg_len     (),
+      .m_placed_ecn_ce      (),
+      .m_placed_rslot       (),
+      .m_placed_snapshot_psn(placed_snap_psn),
+      .m_placed_snapshot_map(placed_snap_map),
+      .m_placed_gap_changed (),
+      .m_placed_write_error (placed_error),
+      .m_drop_valid         (drop_valid),
+      .m_drop_cause         (drop_cause),
+      .s_txck_valid         (txck_valid),
+      .s_txck_ready         (txck_ready),
+      .s_txck_conn          (txck_conn),
+      .s_txck_gen           (8'd0),
+      .s_txck_key           (txck_key),
+      .s_txck_vaddr         (txck_vaddr),
+      .s_txck_len           (txck_len),
+      .s_txck_remote        (txck_remote),
+      .m_txck_valid         (txck_rsp_valid),
+      .m_txck_ready         (txck_rsp_ready),
+      .m_txck_ok            (txck_ok),
+      .m_txck_paddr         (txck_paddr),
+      .m_txck_paddr_next    (txck_paddr_next),
+      .m_txck_page          (txck_page),
+      .m_walk_ar_valid      (walk_ar_valid),
+      .m_walk_ar_ready      (walk_ar_ready),
+      .m_walk_ar_addr       (walk_ar_addr),
+      .m_walk_ar_bytes      (walk_ar_bytes),
+      .m_walk_ar_cookie     (walk_ar_cookie),
+      .s_walk_r_valid       (walk_r_valid),
+      .s_walk_r_ready       (walk_r_ready),
+      .s_walk_r_cookie      (walk_r_cookie),
+      .s_walk_r_data        (walk_r_data),
+      .s_walk_r_last        (walk_r_last),
+      .s_walk_r_error       (walk_r_error),
+      .m_place_aw_valid     (place_aw_valid),
+      .m_place_aw_ready     (place_aw_ready),
+      .m_place_aw_addr      (place_aw_addr),
+      .m_place_aw_len       (place_aw_len),
+      .m_place_w_valid      (place_w_valid),
+      .m_place_w_ready      (place_w_ready),
+      .m_place_w_data       (place_w_data),
+      .m_place_w_strb       (place_w_strb),
+      .m_place_w_last       (place_w_last),
+      .s_place_b_valid      (place_b_valid),
+      .s_place_b_ready      (place_b_ready),
+      .s_place_b_error      (place_b_error)
+  );
+
+  logic gap_init_done;
+
+  vtr_gap_tracker #(
+      .CONN_COUNT(CONN_COUNT),
+      .GAP_RANGES(8)
+  ) gap (
+      .clk                 (clk),
+      .rst                 (rst),
+      .init_done           (gap_init_done),
+      .s_lookup_valid      (lookup_valid),
+      .s_lookup_ready      (lookup_ready),
+      .s_lookup_conn       (lookup_conn),
+      .s_lookup_psn        (lookup_psn),
+      .s_lookup_tag        (8'd0),
+      .m_verdict_valid     (verdict_valid),
+      .m_verdict_ready     (verdict_ready),
+      .m_verdict_conn      (verdict_conn),
+      .m_verdict_psn       (verdict_psn),
+      .m_verdict_tag       (verdict_tag),
+      .m_verdict_code      (verdict_code),
+      .m_verdict_expected  (verdict_expected),
+      .m_verdict_bitmap    (verdict_bitmap),
+      .m_verdict_gap_opened(verdict_opened),
+      .m_verdict_gap_closed(verdict_closed),
+      .s_decide_valid      (decide_valid),
+      .s_decide_ready      (decide_ready),
+      .s_decide_commit     (decide_commit),
+      .s_cmd_valid         (1'b0),
+      .s_cmd_ready         (),
+      .s_cmd_destroy       (1'b0),
+      .s_cmd_conn          ('0),
+      .s_cmd_psn           (24'd0)
+  );
+
+  logic [7:0] axi_awid, axi_bid, axi_arid, axi_rid;
+  logic [63:0] axi_awaddr, axi_araddr, axi_wstrb;
+  logic [7:0] axi_awlen, axi_arlen;
+  logic [2:0] axi_awsize, axi_arsize;
+  logic [1:0] axi_awburst, axi_arburst, axi_bresp, axi_rresp;
+  logic axi_awvalid, axi_awready, axi_wvalid, axi_wready, axi_wlast, axi_bvalid, axi_bready;
+  logic axi_arvalid, axi_arready, axi_rvalid, axi_rready, axi_rlast;
+  logic [511:0] axi_wdata, axi_rdata;
+
+  vtr_host_port #(
+      .READ_TAGS(READ_TAGS)
+  ) host (
+      .clk             (clk),
+      .rst             (rst),
+      .init_done       (),
+      .tag_busy        (),
+      .s_desc_ar_valid (1'b0),
+      .s_desc_ar_ready (),
+      .s_desc_ar_addr  (64'd0),
+      .s_desc_ar_bytes (9'd0),
+      .s_desc_ar_cookie(8'd0),
+      .m_desc_r_valid  (),
+      .m_desc_r_ready  (1'b1),
+      .m_desc_r_cookie (),
+      .m_desc_r_data   (),
+      .m_desc_r_last   (),
+      .m_desc_r_error  (),
+      .s_pay_ar_valid  (1'b0),
+      .s_pay_ar_ready  (),
+      .s_pay_ar_addr   (64'd0),
+      .s_pay_ar_bytes  (9'd0),
+      .s_pay_ar_cookie (8'd0),
+      .m_pay_r_valid   (),
+      .m_pay_r_ready   (1'b1),
+      .m_pay_r_cookie  (),
+      .m_pay_r_data    (),
+      .m_pay_r_last    (),
+      .m_pay_r_error   (),
+      .s_walk_ar_valid (walk_ar_valid),
+      .s_walk_ar_ready (walk_ar_ready),
+      .s_walk_ar_addr  (walk_ar_addr),
+      .s_walk_ar_bytes (walk_ar_bytes),
+      .s_walk_ar_cookie(walk_ar_cookie),
+      .m_walk_r_valid  (walk_r_valid),
+      .m_walk_r_ready  (walk_r_ready),
+      .m_walk_r_cookie (walk_r_cookie),
+      .m_walk_r_data   (walk_r_data),
+      .m_walk_r_last   (walk_r_last),
+      .m_walk_r_error  (walk_r_error),
+      .s_place_aw_valid(place_aw_valid),
+      .s_place_aw_ready(place_aw_ready),
+      .s_place_aw_addr (place_aw_addr),
+      .s_place_aw_len  (place_aw_len),
+      .s_place_w_valid (place_w_valid),
+      .s_place_w_ready (place_w_ready),
+      .s_place_w_data  (place_w_data),
+      .s_place_w_strb  (place_w_strb),
+      .s_place_w_last  (place_w_last),
+      .m_place_b_valid (place_b_valid),
+      .m_place_b_ready (place_b_ready),
+      .m_place_b_error (place_b_error),
+      .s_cqe_aw_valid  (1'b0),
+      .s_cqe_aw_ready  (),
+      .s_cqe_aw_addr   (64'd0),
+      .s_cqe_aw_len    (8'd0),
+      .s_cqe_w_valid   (1'b0),
+      .s_cqe_w_ready   (),
+      .s_cqe_w_data    (512'd0),
+      .s_cqe_w_strb    (64'd0),
+      .s_cqe_w_last    (1'b0),
+      .m_cqe_b_valid   (),
+      .m_cqe_b_ready   (1'b1),
+      .m_cqe_b_error   (),
+      .s_msix_aw_valid (1'b0),
+      .s_msix_aw_ready (),
+      .s_msix_aw_addr  (64'd0),
+      .s_msix_aw_len   (8'd0),
+      .s_msix_w_valid  (1'b0),
+      .s_msix_w_ready  (),
+      .s_msix_w_data   (512'd0),
+      .s_msix_w_strb   (64'd0),
+      .s_msix_w_last   (1'b0),
+      .m_msix_b_valid  (),
+      .m_msix_b_ready  (1'b1),
+      .m_msix_b_error  (),
+      .m_axi_awid      (axi_awid),
+      .m_axi_awaddr    (axi_awaddr),
+      .m_axi_awlen     (axi_awlen),
+      .m_axi_awsize    (axi_awsize),
+      .m_axi_awburst   (axi_awburst),
+      .m_axi_awlock    (),
+      .m_axi_awcache   (),
+      .m_axi_awprot    (),
+      .m_axi_awqos     (),
+      .m_axi_awvalid   (axi_awvalid),
+      .m_axi_awready   (axi_awready),
+      .m_axi_wdata     (axi_wdata),
+      .m_axi_wstrb     (axi_wstrb),
+      .m_axi_wlast     (axi_wlast),
+      .m_axi_wvalid    (axi_wvalid),
+      .m_axi_wready    (axi_wready),
+      .m_axi_bid       (axi_bid),
+      .m_axi_bresp     (axi_bresp),
+      .m_axi_bvalid    (axi_bvalid),
+      .m_axi_bready    (axi_bready),
+      .m_axi_arid      (axi_arid),
+      .m_axi_araddr    (axi_araddr),
+      .m_axi_arlen     (axi_arlen),
+      .m_axi_arsize    (axi_arsize),
+      .m_axi_arburst   (axi_arburst),
+      .m_axi_arlock    (),
+      .m_axi_arcache   (),
+      .m_axi_arprot    (),
+      .m_axi_arqos     (),
+      .m_axi_arvalid   (axi_arvalid),
+      .m_axi_arready   (axi_arready),
+      .m_axi_rid       (axi_rid),
+      .m_axi_rdata     (axi_rdata),
+      .m_axi_rresp     (axi_rresp),
+      .m_axi_rlast     (axi_rlast),
+      .m_axi_rvalid    (axi_rvalid),
+      .m_axi_rready    (axi_rready)
+  );
+
+  vtr_axi_mem mem (
+      .clk          (clk),
+      .rst          (rst),
+      .s_axi_awid   (axi_awid),
+      .s_axi_awaddr (axi_awaddr),
+      .s_axi_awlen  (axi_awlen),
+      .s_axi_awsize (axi_awsize),
+      .s_axi_awburst(axi_awburst),
+      .s_axi_awvalid(axi_awvalid),
+      .s_axi_awready(axi_awready),
+      .s_axi_wdata  (axi_wdata),
+      .s_axi_wstrb  (axi_wstrb),
+      .s_axi_wlast  (axi_wlast),
+      .s_axi_wvalid (axi_wvalid),
+      .s_axi_wready (axi_wready),
+      .s_axi_bid    (axi_bid),
+      .s_axi_bresp  (axi_bresp),
+      .s_axi_bvalid (axi_bvalid),
+      .s_axi_bready (axi_bready),
+      .s_axi_arid   (axi_arid),
+      .s_axi_araddr (axi_araddr),
+      .s_axi_arlen  (axi_arlen),
+      .s_axi_arsize (axi_arsize),
+      .s_axi_arburst(axi_arburst),
+      .s_axi_arvalid(axi_arvalid),
+      .s_axi_arready(axi_arready),
+      .s_axi_rid    (axi_rid),
+      .s_axi_rdata  (axi_rdata),
+      .s_axi_rresp  (axi_rresp),
+      .s_axi_rlast  (axi_rlast),
+      .s_axi_rvalid (axi_rvalid),
+      .s_axi_rready (axi_rready)
+  );
+
+  // ==========================================================================
+  // REFERENCE MODEL
+  // ==========================================================================
+
+  typedef struct {
+    bit valid;
+    bit [31:0] key;
+    bit [15:0] pd;
+    longint unsigned base;
+    longint unsigned length;
+    bit [3:0] rights;
+    bit [1:0] page;
+    longint unsigned table_base;
+  } region_t;
+
+  region_t regions[REGIONS_USED];
+  bit [15:0] conn_pd[CONNS_USED];
+  bit [1:0] conn_mtu[CONNS_USED];
+  bit dereg_pending[REGIONS_USED];
+
+  function automatic int shift_of(bit [1:0] page);
+    return page == `VTR_PAGE_64K ? 16 : (page == `VTR_PAGE_2M ? 21 : 12);
+  endfunction
+
+  // Translation of one byte, or -1 when its page is not present.
+  function automatic longint translate(int index, longint unsigned va);
+    int s;
+    longint unsigned entry;
+    s = shift_of(regions[index].page);
+    entry = mem.read64(regions[index].table_base + 8 * ((va >> s) - (regions[index].base >> s)));
+    if (!entry[0]) return -1;
+    return longint'({entry[63:12], 12'd0} | (va & ((64'd1 << s) - 1)));
+  endfunction
+
+  // Key, domain, bounds, rights and presence of an access of len bytes.
+  function automatic bit access_ok(bit [31:0] key, int conn, longint unsigned va,
+                                   longint unsigned len, int right, bit need_pages);
+    int index;
+    index = key[9:0];
+    if (len == 0) return 1;
+    if (index >= REGIONS_USED) return 0;
+    if (!regions[index].valid || regions[index].key != key) return 0;
+    if (regions[index].pd != conn_pd[conn]) return 0;
+    if (!regions[index].rights[right]) return 0;
+    if (va < regions[index].base || va + len > regions[index].base + regions[index].length)
+      return 0;
+    if (need_pages) begin
+      for (longint unsigned a = va; a < va + len; a += 4096) begin
+        if (translate(index, a) < 0) return 0;
+      end
+      if (translate(index, va + len - 1) < 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Gap state per connection: expected PSN and received PSNs above it.
+  bit [23:0] expected[CONNS_USED];
+  bit [63:0] received[CONNS_USED];
+
+  // Receive descriptors: fixed table, sequence below 8 posted.
+  function automatic bit rdesc_posted(int conn, int seq);
+    return seq < 8;
+  endfunction
+  function automatic longint unsigned rdesc_buffer(int conn, int seq);
+    return regions[1].base + 64'h4000 * conn + 64'h800 * seq;
+  endfunction
+
+  typedef struct {
+    int conn;
+    bit [7:0] opcode;
+    bit [7:0] flags;
+    bit [23:0] psn;
+    bit [31:0] msg_id;
+    bit [31:0] offset;
+    bit [31:0] msg_len;
+    bit [31:0] key;
+    longint unsigned vaddr;
+    int len;
+    int frame_start;
+    int frame_beats;
+    int header;
+    byte unsigned data[];
+    bit maybe;  // may be refused by a deregister in progress
+  } packet_t;
+
+  packet_t sent[$];  // handed to placement, awaiting its decision
+  packet_t committed[$];  // awaiting the placed event
+  longint commit_cycle[$];
+  bit [23:0] commit_snapshot[$];
+  bit [7:0] expected_image[longint unsigned];
+  bit touched_block[longint unsigned];
+  int nak_expected[$];  // syndrome per expected NAK, in order
+  bit [23:0] nak_psn_expected[$];
+  int dup_expected = 0;
+  int commits = 0;
+  int naks = 0;
+  int drops = 0;
+  bit rslot_grants[$];
+
+  // INGRESS BUFFER
+  logic [511:0] ingress[INGRESS_BEATS];
+  int ingress_head = 0;  // next beat to allocate
+  int ingress_used = 0;
+  int frames_out[$];
+
+  always @(posedge clk) begin
+    if (ing_rd_en) ing_rd_data <= ingress[ing_rd_addr];
+  end
+
+  // Frees come back in order with the frame's beat count.
+  assign free_ready = !rst;
+  always @(posedge clk) begin
+    if (!rst && free_valid && free_ready) begin
+      if (frames_out.size() == 0) fail("free with no frame outstanding");
+      else begin
+        int beats;
+        beats = frames_out.pop_front();
+        if (beats != free_beats)
+          fail($sformatf("free of %0d beats, expected %0d", free_beats, beats));
+        ingress_used -= beats;
+      end
+    end
+  end
+
+  // DECISION MONITOR
+  // Each decision belongs to the oldest packet handed over, and the model
+  // judges it with the gap and region state of that moment.
+  always @(posedge clk) begin
+    if (!rst && decide_valid) begin
+      packet_t p;
+      int code;
+      int syndrome;
+      bit [23:0] d;
+      bit accept_ok;
+      if (sent.size() == 0) begin
+        fail("decision with no packet");
+      end else begin
+        p = sent.pop_front();
+        d = p.psn - expected[p.conn];
+        if (d >= 24'h800000) code = `VTR_VERDICT_DUPLICATE;
+        else if (d >= 64) code = `VTR_VERDICT_WINDOW;
+        else if (d != 0 && received[p.conn][d]) code = `VTR_VERDICT_DUPLICATE;
+        else code = `VTR_VERDICT_ACCEPT;
+        if (verdict_code != code[1:0] || verdict_psn != p.psn)
+          fail($sformatf(
+               "verdict %0d for psn %0h, model %0d psn %0h", verdict_code, verdict_psn, code, p.psn
+               ));
+        syndrome  = judge(p);
+        accept_ok = (code == `VTR_VERDICT_ACCEPT) && (syndrome == `VTR_SYN_OK);
+        if (p.opcode == `VTR_OPC_READ_REQ && accept_ok) begin
+          if (rslot_grants.size() == 0) fail("no slot answer seen");
+          else if (!rslot_grants.pop_front()) begin
+            accept_ok = 0;
+            syndrome  = `VTR_SYN_RNR;
+          end
+        end
+        if (p.maybe && code == `VTR_VERDICT_ACCEPT && syndrome == `VTR_SYN_OK && !decide_commit) begin
+          accept_ok = 0;
+          syndrome  = `VTR_SYN_ACCESS;
+        end
+        if (decide_commit != accept_ok)
+          fail($sformatf(
+               "conn %0d psn %0h opcode %0d commit %0d, model %0d (syndrome %0d)",
+               p.conn,
+               p.psn,
+               p.opcode,
+               decide_commit,
+               accept_ok,
+               syndrome
+               ));
+        if (code == `VTR_VERDICT_DUPLICATE) dup_expected++;
+        if (code == `VTR_VERDICT_ACCEPT && !accept_ok) begin
+          nak_expected.push_back(syndrome);
+          nak_psn_expected.push_back(p.psn);
+        end
+        if (decide_commit) begin
+          commits++;
+          received[p.conn][d] = 1'b1;
+          while (received[p.conn][0] || d == 0) begin
+            received[p.conn] = received[p.conn] >> 1;
+            expected[p.conn]++;
+            d = 24'hFFFFFF;
+          end
+          if (verdict_expected != expected[p.conn])
+            fail($sformatf("snapshot %0h, model %0h", verdict_expected, expected[p.conn]));
+          apply_writes(p);
+          committed.push_back(p);
+          commit_cycle.push_back(cycle);
+          commit_snapshot.push_back(expected[p.conn]);
+        end
+      end
+    end
+  end
+
+  function automatic int judge(packet_t p);
+    int mtu;
+    bit last;
+    bit first;
+    longint unsigned va;
+    mtu   = 1024 << conn_mtu[p.conn];
+    last  = p.flags[`VTR_FLAG_LAST];
+    first = p.flags[`VTR_FLAG_FIRST];
+    if (p.opcode == `VTR_OPC_READ_REQ) begin
+      if (p.msg_len[31]) return `VTR_SYN_INVALID;
+      if (!access_ok(p.key, p.conn, p.vaddr, p.msg_len, `VTR_ACC_REMOTE_READ, 0))
+        return `VTR_SYN_ACCESS;
+      return `VTR_SYN_OK;
+    end
+    if (p.len > mtu || (!last && p.len != mtu) || (p.offset % mtu) != 0 ||
+        longint'(p.offset) + p.len > longint'(p.msg_len) || first != (p.offset == 0) ||
+        last != (longint'(p.offset) + p.len == longint'(p.msg_len)))
+      return `VTR_SYN_INVALID;
+    if (p.opcode == `VTR_OPC_SEND) begin
+      if (!rdesc_posted(p.conn, p.msg_id)) return `VTR_SYN_RNR;
+      if (p.msg_len > 32'h800) return `VTR_SYN_ACCESS;
+      va = rdesc_buffer(p.conn, p.msg_id) + p.offset;
+      if (!access_ok({22'd0, 10'd1} | regions[1].key, p.conn, va, p.len, `VTR_ACC_LOCAL_WRITE, 1))
+        return `VTR_SYN_ACCESS;
+      return `VTR_SYN_OK;
+    end
+    va = p.vaddr + p.offset;
+    if (!access_ok(
+            p.key,
+            p.conn,
+            va,
+            p.len,
+            p.opcode == `VTR_OPC_WRITE ? `VTR_ACC_REMOTE_WRITE : `VTR_ACC_LOCAL_WRITE,
+            1
+        ))
+      return `VTR_SYN_ACCESS;
+    return `VTR_SYN_OK;
+  endfunction
+
+  function automatic void apply_writes(packet_t p);
+    longint unsigned va;
+    int index;
+    longint pa;
+    if (p.opcode == `VTR_OPC_READ_REQ) return;
+    if (p.opcode == `VTR_OPC_SEND) begin
+      va = rdesc_buffer(p.conn, p.msg_id) + p.offset;
+      index = 1;
+    end else begin
+      va = p.vaddr + p.offset;
+      index = p.key[9:0];
+    end
+    for (int i = 0; i < p.len; i++) begin
+      pa = translate(index, va + i);
+      expected_image[pa] = p.data[i];
+    end
+  endfunction
+
+  // PLACED MONITOR
+  // A placed event must follow the landing of every byte its packet wrote.
+
+  always @(posedge clk) begin
+    if (!rst && placed_valid && placed_ready) begin
+      packet_t p;
+      longint c;
+      bit [23:0] snapshot;
+      if (committed.size() == 0) fail("placed event with nothing committed");
+      else begin
+        p = committed.pop_front();
+        c = commit_cycle.pop_front();
+        snapshot = commit_snapshot.pop_front();
+        if (placed_conn != p.conn || placed_psn != p.psn || placed_opcode != p.opcode)
+          fail($sformatf(
+               "placed conn %0d psn %0h, expected conn %0d psn %0h",
+               placed_conn,
+               placed_psn,
+               p.conn,
+               p.psn
+               ));
+        if (placed_snap_psn != snapshot) fail("placed snapshot differs from its commit");
+        if (placed_error) fail("write error reported");
+        check_landed(p, c);
+      end
+    end
+  end
+
+  function automatic void check_landed(packet_t p, longint since);
+    longint unsigned va;
+    int index;
+    longint pa;
+    if (p.opcode == `VTR_OPC_READ_REQ || p.len == 0) return;
+    if (p.opcode == `VTR_OPC_SEND) begin
+      va = rdesc_buffer(p.conn, p.msg_id) + p.offset;
+      index = 1;
+    end else begin
+      va = p.vaddr + p.offset;
+      index = p.key[9:0];
+    end
+    for (int i = 0; i < p.len; i++) begin
+      pa = translate(index, va + i);
+      if (mem.landed(pa) < since) begin
+        fail($sformatf("placed psn %0h before byte %0d landed", p.psn, i));
+        return;
+      end
+    end
+  endfunction
+
+  // NAK, DUPLICATE AND DROP MONITORS
+
+  always @(posedge clk) begin
+    if (!rst && nak_valid && nak_ready) begin
+      naks++;
+      if (nak_expected.size() == 0) fail("unexpected NAK");
+      else begin
+        int syndrome;
+        bit [23:0] psn;
+        syndrome = nak_expected.pop_front();
+        psn = nak_psn_expected.pop_front();
+        if (nak_syndrome != syndrome[7:0] || nak_psn != psn)
+          fail(
+              $sformatf(
+              "NAK syndrome %0d psn %0h, expected %0d psn %0h", nak_syndrome, nak_psn, syndrome, psn
+              ));
+      end
+    end
+    if (!rst && dup_valid && dup_ready) begin
+      dup_expected--;
+      if (dup_expected < 0) fail("unexpected duplicate ACK request");
+    end
+    if (!rst && drop_valid) drops++;
+  end
+
+  // AW MONITOR, for the final image check
+  always @(posedge clk) begin
+    if (!rst && place_aw_valid && place_aw_ready) begin
+      touched_block[place_aw_addr>>12] = 1'b1;
+      if ((place_aw_addr & 64'hFFF) + (place_aw_len + 1) * 64 > 4096) fail("burst crosses 4 KiB");
+    end
+  end
+
+  // WORK-QUEUE FETCH STAND-IN
+  logic rdesc_busy = 1'b0;
+  assign rdesc_ready = !rst && !rdesc_busy;
+  always @(posedge clk) begin
+    if (rst) begin
+      rdesc_busy <= 1'b0;
+      rdesc_rsp_valid <= 1'b0;
+    end else begin
+      if (rdesc_valid && rdesc_ready) begin
+        rdesc_busy      <= 1'b1;
+        rdesc_rsp_valid <= 1'b1;
+        rdesc_hit       <= rdesc_posted(rdesc_conn, rdesc_seq);
+        rdesc_addr      <= rdesc_buffer(rdesc_conn, rdesc_seq);
+        rdesc_key       <= regions[1].key;
+        rdesc_length    <= 32'h800;
+      end
+      if (rdesc_rsp_valid && rdesc_rsp_ready) begin
+        rdesc_rsp_valid <= 1'b0;
+        rdesc_busy      <= 1'b0;
+      end
+    end
+  end
+
+  logic rslot_busy = 1'b0;
+  assign rslot_ready = !rst && !rslot_busy;
+  always @(posedge clk) begin
+    if (rst) begin
+      rslot_busy <= 1'b0;
+      rslot_rsp_valid <= 1'b0;
+    end else begin
+      if (rslot_valid && rslot_ready) begin
+        bit grant;
+        grant = rng.percent(75);
+        rslot_busy      <= 1'b1;
+        rslot_rsp_valid <= 1'b1;
+        rslot_granted   <= grant;
+        rslot_grants.push_back(grant);
+      end
+      if (rslot_rsp_valid && rslot_rsp_ready) begin
+        rslot_rsp_valid <= 1'b0;
+        rslot_busy      <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // STIMULUS
+  // ==========================================================================
+
+  task automatic command(bit [1:0] op, int index, int conn);
+    @(negedge clk);
+    cmd_valid  <= 1'b1;
+    cmd_op     <= op;
+    cmd_region <= 10'(index);
+    cmd_conn   <= CONN_W'(conn);
+    if (op == `VTR_PLC_CMD_REGISTER) begin
+      cmd_rights <= regions[index].rights;
+      cmd_page   <= regions[index].page;
+      cmd_key    <= regions[index].key;
+      cmd_pd     <= regions[index].pd;
+      cmd_base   <= regions[index].base;
+      cmd_length <= regions[index].length;
+      cmd_table  <= regions[index].table_base;
+    end else begin
+      cmd_pd  <= conn < CONNS_USED ? conn_pd[conn] : 16'd0;
+      cmd_mtu <= conn < CONNS_USED ? conn_mtu[conn] : 2'd0;
+    end
+    do @(negedge clk); while (!cmd_fired);
+    cmd_valid <= 1'b0;
+    while (!cmd_done) @(negedge clk);
+    if (cmd_status != 0) fail($sformatf("command %0d status %0d", op, cmd_status));
+  endtask
+
+  // Regions: 0 and 1 with 4 KiB pages, 2 with 64 KiB, 3 with 2 MiB, 4 without
+  // remote write, 5 in another domain. Every 7th page of region 0 is absent.
+  task automatic build_regions();
+    longint unsigned frame;
+    frame = PHYS_BASE;
+    for (int r = 0; r < REGIONS_USED; r++) begin
+      int s;
+      int pages;
+      regions[r].valid = 1;
+      regions[r].key = {22'(rng.next32()), 10'(r)};
+      regions[r].pd = (r == 5) ? 16'h77 : 16'h10;
+      regions[r].page = (r == 2) ? `VTR_PAGE_64K : ((r == 3) ? `VTR_PAGE_2M : `VTR_PAGE_4K);
+      s = shift_of(regions[r].page);
+      regions[r].base = 64'h0000_1000_0000_0000 + 64'h0100_0000 * r + (rng.below(64) << 6) +
+          ((r == 3) ? 64'h0 : 64'h0);
+      regions[r].length = (r == 3) ? 64'h30_0000 : ((r == 2) ? 64'h2_8000 : 64'h1_0000);
+      regions[r].rights = (r == 4) ? 4'b0111 : 4'b1111;
+      regions[r].table_base = 64'h0000_0020_0000_0000 + 64'h10_0000 * r;
+      pages = int'(((regions[r].base + regions[r].length - 1) >> s) - (regions[r].base >> s)) + 1;
+      frame = (frame + (64'd1 << s) - 1) & ~((64'd1 << s) - 1);
+      for (int p = 0; p < pages; p++) begin
+        bit [63:0] entry;
+        entry = frame + 64'(pages - 1 - p) * (64'd1 << s);
+        entry[0] = !(r == 0 && (p % 7) == 3);
+        mem.write64(regions[r].table_base + 8 * p, entry);
+      end
+      frame += 64'(pages) * (64'd1 << s);
+      dereg_pending[r] = 0;
+    end
+  endtask
+
+  task automatic setup();
+    for (int c = 0; c < CONNS_USED; c++) begin
+      expected[c] = 24'd0;
+      received[c] = 64'd0;
+      command(`VTR_PLC_CMD_CONN, 0, c);
+    end
+    for (int r = 0; r < REGIONS_USED; r++) command(`VTR_PLC_CMD_REGISTER, r, 0);
+  endtask
+
+  // One packet into the ingress buffer and onto the packet port.
+  task automatic send_packet(packet_t p);
+    int beats;
+    int position;
+    p.header = rng.percent(50) ? `VTR_PAYLOAD_OFS4 : `VTR_PAYLOAD_OFS6;
+    beats = (p.header + p.len + 4 + 63) / 64;
+    @(negedge clk);
+    while (ingress_used + beats > INGRESS_BEATS) @(negedge clk);
+    p.frame_start = ingress_head;
+    p.frame_beats = beats;
+    for (int b = 0; b < beats; b++) ingress[(ingress_head+b)%INGRESS_BEATS] = {16{rng.next32()}};
+    for (int i = 0; i < p.len; i++) begin
+      position = (p.frame_start * 64 + p.header + i) % (INGRESS_BEATS * 64);
+      ingress[position/64][8*(position%64)+:8] = p.data[i];
+    end
+    ingress_head = (ingress_head + beats) % INGRESS_BEATS;
+    ingress_used += beats;
+    if (rng.percent(50)) begin
+      hint_valid <= 1'b1;
+      hint_conn  <= CONN_W'(p.conn);
+      hint_key   <= p.key;
+      hint_vaddr <= p.vaddr + p.offset;
+    end
+    pkt_valid       <= 1'b1;
+    pkt_conn        <= CONN_W'(p.conn);
+    pkt_opcode      <= p.opcode;
+    pkt_flags       <= p.flags;
+    pkt_psn         <= p.psn;
+    pkt_msg_id      <= p.msg_id;
+    pkt_offset      <= p.offset;
+    pkt_msg_len     <= p.msg_len;
+    pkt_key         <= p.key;
+    pkt_vaddr       <= p.vaddr;
+    pkt_len         <= 13'(p.opcode == `VTR_OPC_READ_REQ ? 16 : p.len);
+    pkt_beat        <= ADDR_W'((p.frame_start + p.header / 64) % INGRESS_BEATS);
+    pkt_byte        <= 6'(p.header % 64);
+    pkt_frame_beats <= 7'(beats);
+    frames_out.push_back(beats);
+    sent.push_back(p);
+    do @(negedge clk); while (!pkt_fired);
+    hint_valid <= 1'b0;
+    pkt_valid  <= 1'b0;
+    repeat (rng.below(4)) @(negedge clk);
+  endtask
+
+  bit [23:0] next_psn[CONNS_USED];
+  bit [15:0] next_seq[CONNS_USED];
+
+  // A message of random kind and size, cut into packets; some packets are
+  // faulted, swapped with the next, repeated or thrown out of the window.
+  task automatic make_message(output packet_t list[$]);
+    packet_t p;
+    int conn;
+    int mtu;
+    int length;
+    int kind;
+    int region;
+    longint unsigned room;
+    list = {};
+    conn = rng.below(CONNS_USED);
+    mtu = 1024 << conn_mtu[conn];
+    kind = rng.below(100);
+    p.conn = conn;
+    p.maybe = 0;
+    p.key = 0;
+    p.vaddr = 0;
+    p.msg_id = 0;
+    if (kind < 60) begin
+      p.opcode = (kind < 50) ? `VTR_OPC_WRITE : `VTR_OPC_READ_RESP;
+      region = (rng.percent(8)) ? 4 + rng.below(2) : rng.below(4);
+      p.key = regions[region].key;
+      if (rng.percent(3)) p.key[31:10] = ~p.key[31:10];
+      length = rng.percent(20) ? rng.below(3 * mtu) : rng.below(200);
+      room = regions[region].length - length;
+      p.vaddr = regions[region].base +
+          (rng.percent(5) ? room + 64 : rng.below(int'(room & 32'hFFFFFFF)));
+    end else if (kind < 85) begin
+      p.opcode = `VTR_OPC_SEND;
+      p.msg_id = rng.below(10);
+      length   = rng.percent(10) ? 2048 + rng.below(2048) : rng.below(2048);
+    end else begin
+      p.opcode = `VTR_OPC_READ_REQ;
+      region = rng.below(6);
+      p.key = regions[region].key;
+      length = rng.below(8192);
+      p.vaddr = regions[region].base + rng.below(1024);
+    end
+    p.msg_len = length;
+    if (p.opcode == `VTR_OPC_READ_REQ) begin
+      p.offset = 0;
+      p.flags = 8'h18;
+      p.len = 0;
+      p.psn = next_psn[conn]++;
+      list.push_back(p);
+      return;
+    end
+    for (int offset = 0; offset == 0 || offset < length; offset += mtu) begin
+      p.offset = offset;
+      p.len = (length - offset > mtu) ? mtu : length - offset;
+      p.flags = 0;
+      p.flags[`VTR_FLAG_FIRST] = (offset == 0);
+      p.flags[`VTR_FLAG_LAST] = (offset + p.len == length);
+      if (rng.percent(2)) p.offset += 4;
+      p.data = new[p.len];
+      foreach (p.data[i]) p.data[i] = 8'(1 + rng.below(255));
+      p.psn = next_psn[conn]++;
+      list.push_back(p);
+      if (length == 0) break;
+    end
+  endtask
+
+  task automatic traffic(int count);
+    packet_t list[$];
+    packet_t held[$];
+    int done;
+    done = 0;
+    while (done < count) begin
+      make_message(list);
+      foreach (list[i]) held.push_back(list[i]);
+      while (held.size() > 0 && done < count) begin
+        packet_t p;
+        if (held.size() > 1 && rng.percent(10)) begin
+          p = held[1];
+          held.delete(1);
+        end else begin
+          p = held.pop_front();
+        end
+        if (rng.percent(4)) begin
+          packet_t stray;
+          stray = p;
+          stray.psn = p.psn + 24'd200;
+          send_packet(stray);
+        end
+        send_packet(p);
+        if (rng.percent(5)) send_packet(p);
+        done++;
+      end
+    end
+    foreach (held[i]) send_packet(held[i]);
+  endtask
+
+  // TRANSMIT CHECKS
+  task automatic transmit_checks(int count);
+    for (int n = 0; n < count; n++) begin
+      int region;
+      int conn;
+      bit remote;
+      longint unsigned va;
+      int len;
+      bit ok;
+      longint pa;
+      @(negedge clk);
+      region = rng.below(REGIONS_USED);
+      conn = rng.below(CONNS_USED);
+      remote = rng.percent(50);
+      len = rng.below(4097);
+      va = regions[region].base + rng.below(int'(regions[region].length & 32'hFFFFFFF));
+      txck_valid  <= 1'b1;
+      txck_conn   <= CONN_W'(conn);
+      txck_key    <= rng.percent(5) ? regions[region].key ^ 32'h400 : regions[region].key;
+      txck_vaddr  <= va;
+      txck_len    <= 13'(len);
+      txck_remote <= remote;
+      do @(negedge clk); while (!txck_fired);
+      txck_valid <= 1'b0;
+      ok = access_ok(txck_key, conn, va, len, remote ? `VTR_ACC_REMOTE_READ : `VTR_ACC_LOCAL_READ,
+                     1);
+      while (!(txck_rsp_valid && txck_rsp_ready)) @(negedge clk);
+      if (txck_ok != ok) fail($sformatf("transmit check ok %0d, model %0d", txck_ok, ok));
+      if (ok && len > 0) begin
+        pa = translate(region, va);
+        if (txck_paddr != pa) fail($sformatf("transmit paddr %0h, model %0h", txck_paddr, pa));
+        if (((va + len - 1) >> shift_of(
+                regions[region].page
+            )) != (va >> shift_of(
+                regions[region].page
+            ))) begin
+          longint unsigned next_page;
+          next_page = ((va >> shift_of(regions[region].page)) + 1) <<
+              shift_of(regions[region].page);
+          if (txck_paddr_next != translate(region, next_page)) fail("transmit next page differs");
+        end
+      end
+    end
+  endtask
+
+
+  assign placed_ready = !rst && placed_ready_draw;
+  assign nak_ready = !rst && nak_ready_draw;
+  assign dup_ready = !rst && dup_ready_draw;
+  assign txck_rsp_ready = !rst && txck_ready_draw;
+
+  // FINAL IMAGE
+  task automatic check_image();
+    int checked;
+    checked = 0;
+    foreach (touched_block[block]) begin
+      for (longint unsigned a = block << 12; a < (block + 1) << 12; a++) begin
+        bit [7:0] want;
+        want = expected_image.exists(a) ? expected_image[a] : 8'h00;
+        if (mem.read_byte(a) != want) begin
+          fail($sformatf("host byte %0h is %0h, expected %0h", a, mem.read_byte(a), want));
+          return;
+        end
+        checked++;
+      end
+    end
+    $display("image check: %0d bytes in %0d blocks", checked, touched_block.size());
+  endtask
+
+  task automatic drain();
+    int wait_cycles;
+    wait_cycles = 0;
+    while ((sent.size() != 0 || committed.size() != 0 || nak_expected.size() != 0 || !mem.idle()) &&
+           wait_cycles < 200000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (wait_cycles >= 200000) fail("pipeline did not drain");
+    repeat (50) @(posedge clk);
+  endtask
+
+  // DEREGISTER UNDER TRAFFIC
+  task automatic dereg_scenario();
+    packet_t p;
+    int region;
+    region = 0;
+    fork
+      begin
+        repeat (300) @(posedge clk);
+        foreach (sent[i]) if (sent[i].key == regions[region].key) sent[i].maybe = 1;
+        dereg_pending[region] = 1;
+        cmd_valid <= 1'b1;
+        cmd_op    <= `VTR_PLC_CMD_DEREGISTER;
+        cmd_region <= 10'(region);
+        do @(negedge clk); while (!cmd_fired);
+        cmd_valid <= 1'b0;
+        regions[region].valid = 0;
+        while (!cmd_done) @(negedge clk);
+        foreach (committed[i])
+        if (committed[i].opcode != `VTR_OPC_SEND && committed[i].key == regions[region].key)
+          fail("deregister completed before a write of the region was placed");
+        $display("deregister completed at cycle %0d", cycle);
+      end
+      traffic(packets / 2);
+    join
+  endtask
+
+  // Packets to a region being deregistered may go either way.
+  always @(posedge clk) begin
+    foreach (dereg_pending[r])
+    if (dereg_pending[r] && !regions[r].valid) begin
+      foreach (sent[i]) if (sent[i].key == regions[r].key) sent[i].maybe = 1;
+    end
+  end
+
+  // ==========================================================================
+  // MAIN
+  // ==========================================================================
+
+  initial begin
+    longint watchdog_limit;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("packets=%d", packets));
+    void'($value$plusargs("latency=%d", latency));
+    do_dereg = $test$plusargs("dereg");
+    do_reset = $test$plusargs("reset");
+    rng = new(seed, 64'h504C43);
+    mem.set_latency(latency, latency / 2);
+    mem.set_backpressure(80, 80, 90, 70, 80);
+    cmd_valid  = 0;
+    pkt_valid  = 0;
+    hint_valid = 0;
+    txck_valid = 0;
+    for (int c = 0; c < CONNS_USED; c++) begin
+      conn_pd[c]  = 16'h10;
+      conn_mtu[c] = 2'(c % 3);
+      next_psn[c] = 24'd0;
+    end
+    build_regions();
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+
+    // The first cycle after reset must see nothing accepted.
+    pkt_valid <= 1'b1;
+    @(posedge clk);
+    if (pkt_ready || cmd_ready || txck_ready) fail("a port accepted work before initialization");
+    pkt_valid <= 1'b0;
+    while (!(init_done && gap_init_done)) @(posedge clk);
+
+    setup();
+    if (do_reset) begin
+      fork
+        traffic(packets / 3);
+        begin
+          repeat (400) @(posedge clk);
+        end
+      join_any
+      disable fork;
+      rst <= 1'b1;
+      pkt_valid <= 1'b0;
+      hint_valid <= 1'b0;
+      @(posedge clk);
+      sent = {};
+      committed = {};
+      commit_cycle = {};
+      commit_snapshot = {};
+      nak_expected = {};
+      nak_psn_expected = {};
+      frames_out = {};
+      rslot_grants = {};
+      dup_expected = 0;
+      ingress_used = 0;
+      ingress_head = 0;
+      expected_image.delete();
+      touched_block.delete();
+      repeat (4) @(posedge clk);
+      rst <= 1'b0;
+      pkt_valid <= 1'b1;
+      @(posedge clk);
+      if (pkt_ready) fail("a packet was accepted in the first cycle after reset");
+      pkt_valid <= 1'b0;
+      while (!(init_done && gap_init_done)) @(posedge clk);
+      repeat (latency * 3) @(posedge clk);
+      // Writes that were abandoned by the reset may have landed, so the image
+      // is checked only over blocks written after it.
+      touched_block.delete();
+      expected_image.delete();
+      for (int c = 0; c < CONNS_USED; c++) next_psn[c] = 24'd0;
+      setup();
+    end
+    if (do_dereg) dereg_scenario();
+    else traffic(packets);
+    transmit_checks(60);
+    drain();
+    if (!do_reset) check_image();
+    if (dup_expected != 0) fail($sformatf("%0d duplicate ACK requests missing", dup_expected));
+    $display("commits %0d NAKs %0d drops %0d", commits, naks, drops);
+    if (commits < packets / 4) fail("too few packets committed");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    int limit;
+    limit = 400000;
+    void'($value$plusargs("watchdog=%d", limit));
+    repeat (limit) @(posedge clk);
+    $display("FAIL watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,812 @@
+// Receive admission of placement: header, descriptor, region and slot checks beside the gap verdict.
+`include "vtr_defs.vh"
+`include "vtr_plc_defs.vh"
+
+module vtr_plc_admit #(
+    parameter CONN_COUNT = `VTR_CONN_MAX,
+    parameter ADDR_W = 9,  // ingress beat address
+    parameter CONN_W = $clog2(CONN_COUNT),  // derived
+    parameter JOB_W = 1 + 13 + 6 + 58 + 58 + 7 + 7 + ADDR_W + 6 + 7 + 7,
+    parameter FENCE_W = CONN_W + `VTR_GEN_W + 24 + 8 + 8 + 32 + 32 + 1 + 10 + 24 + 64 + 1 + 2
+) (
+    input wire clk,
+    input wire rst,
+    input wire enable,
+
+    // PARSED PACKETS
+    input  wire                     s_pkt_valid,
+    output wire                     s_pkt_ready,
+    input  wire [       CONN_W-1:0] s_pkt_conn,
+    input  wire [   `VTR_GEN_W-1:0] s_pkt_gen,
+    input  wire [   `VTR_OPC_W-1:0] s_pkt_opcode,
+    input  wire [              7:0] s_pkt_flags,
+    input  wire [   `VTR_PSN_W-1:0] s_pkt_psn,
+    input  wire [`VTR_MSG_ID_W-1:0] s_pkt_msg_id,
+    input  wire [   `VTR_LEN_W-1:0] s_pkt_offset,
+    input  wire [   `VTR_LEN_W-1:0] s_pkt_msg_len,
+    input  wire [   `VTR_KEY_W-1:0] s_pkt_key,
+    input  wire [  `VTR_ADDR_W-1:0] s_pkt_vaddr,
+    input  wire                     s_pkt_ecn_ce,
+    input  wire [             12:0] s_pkt_payload_len,
+    input  wire [       ADDR_W-1:0] s_pkt_payload_beat,
+    input  wire [              5:0] s_pkt_payload_byte,
+    input  wire [              6:0] s_pkt_frame_beats,
+    input  wire [   `VTR_KEY_W-1:0] s_pkt_sink_key,
+    input  wire [  `VTR_ADDR_W-1:0] s_pkt_sink_vaddr,
+
+    // GAP TRACKER
+    output wire                      m_lookup_valid,
+    input  wire                      m_lookup_ready,
+    output wire [        CONN_W-1:0] m_lookup_conn,
+    output wire [    `VTR_PSN_W-1:0] m_lookup_psn,
+    input  wire                      s_verdict_valid,
+    output wire                      s_verdict_ready,
+    input  wire [`VTR_VERDICT_W-1:0] s_verdict_code,
+    input  wire [    `VTR_PSN_W-1:0] s_verdict_expected,
+    input  wire [ `VTR_BITMAP_W-1:0] s_verdict_bitmap,
+    input  wire                      s_verdict_gap_opened,
+    input  wire                      s_verdict_gap_closed,
+    output wire                      m_decide_valid,
+    input  wire                      m_decide_ready,
+    output wire                      m_decide_commit,
+
+    // RECEIVE DESCRIPTOR LOOKUP
+    output wire                      m_rdesc_valid,
+    input  wire                      m_rdesc_ready,
+    output wire [        CONN_W-1:0] m_rdesc_conn,
+    output wire [    `VTR_GEN_W-1:0] m_rdesc_gen,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_rdesc_seq,
+    input  wire                      s_rdesc_valid,
+    output wire                      s_rdesc_ready,
+    input  wire                      s_rdesc_hit,
+    input  wire [   `VTR_ADDR_W-1:0] s_rdesc_addr,
+    input  wire [    `VTR_KEY_W-1:0] s_rdesc_key,
+    input  wire [    `VTR_LEN_W-1:0] s_rdesc_length,
+
+    // RESPONDER SLOT
+    output wire                     m_rslot_valid,
+    input  wire                     m_rslot_ready,
+    output wire [       CONN_W-1:0] m_rslot_conn,
+    output wire [   `VTR_GEN_W-1:0] m_rslot_gen,
+    output wire                     m_rslot_expected,
+    output wire [   `VTR_PSN_W-1:0] m_rslot_psn,
+    output wire [`VTR_MSG_ID_W-1:0] m_rslot_msg_id,
+    output wire [   `VTR_KEY_W-1:0] m_rslot_key,
+    output wire [  `VTR_ADDR_W-1:0] m_rslot_vaddr,
+    output wire [   `VTR_LEN_W-1:0] m_rslot_len,
+    output wire [   `VTR_KEY_W-1:0] m_rslot_sink_key,
+    output wire [  `VTR_ADDR_W-1:0] m_rslot_sink_vaddr,
+    input  wire                     s_rslot_valid,
+    output wire                     s_rslot_ready,
+    input  wire                     s_rslot_granted,
+    input  wire [              9:0] s_rslot_slot,
+
+    // TABLES
+    output wire                       conn_re,
+    output wire [         CONN_W-1:0] conn_addr,
+    input  wire [`VTR_PLC_CONN_W-1:0] conn_data,
+    output wire                       region_re,
+    output wire [  `VTR_REGION_W-1:0] region_addr,
+    input  wire [ `VTR_PLC_REG_W-1:0] region_data,
+
+    // TRANSLATION
+    output wire                        resolve_start,
+    output wire [   `VTR_REGION_W-1:0] resolve_region,
+    output wire [     `VTR_PAGE_W-1:0] resolve_page,
+    output wire [                63:0] resolve_base,
+    output wire [                57:0] resolve_table,
+    output wire [  `VTR_PLC_VPN_W-1:0] resolve_vpn_first,
+    output wire [  `VTR_PLC_VPN_W-1:0] resolve_vpn_last,
+    input  wire                        resolve_done,
+    input  wire                        resolve_ok,
+    input  wire [`VTR_PLC_FRAME_W-1:0] resolve_frame_first,
+    input  wire [`VTR_PLC_FRAME_W-1:0] resolve_frame_last,
+
+    // REFUSALS AND DROPS
+    output wire                   m_nak_valid,
+    input  wire                   m_nak_ready,
+    output wire [     CONN_W-1:0] m_nak_conn,
+    output wire [ `VTR_GEN_W-1:0] m_nak_gen,
+    output wire [ `VTR_PSN_W-1:0] m_nak_psn,
+    output wire [ `VTR_SYN_W-1:0] m_nak_syndrome,
+    output wire                   m_dup_valid,
+    input  wire                   m_dup_ready,
+    output wire [     CONN_W-1:0] m_dup_conn,
+    output wire [ `VTR_GEN_W-1:0] m_dup_gen,
+    output wire                   m_drop_valid,
+    output wire [`VTR_DROP_W-1:0] m_drop_cause,
+
+    // WRITE JOBS AND FENCE ENTRIES
+    output wire               m_job_valid,
+    input  wire               m_job_ready,
+    output wire [  JOB_W-1:0] m_job_data,
+    output wire               m_fence_valid,
+    input  wire               m_fence_ready,
+    output wire [FENCE_W-1:0] m_fence_data,
+
+    // DEREGISTER
+    input  wire                     dereg_active,
+    input  wire [`VTR_REGION_W-1:0] dereg_region,
+    output wire                     admit_busy
+);
+
+  // PAGE HELPERS
+  function [`VTR_PLC_VPN_W-1:0] vpn_of(input [63:0] address, input [`VTR_PAGE_W-1:0] page);
+    case (page)
+      `VTR_PAGE_64K: vpn_of = {4'd0, address[63:16]};
+      `VTR_PAGE_2M:  vpn_of = {9'd0, address[63:21]};
+      default:       vpn_of = address[63:12];
+    endcase
+  endfunction
+
+  function [63:0] mask_of(input [`VTR_PAGE_W-1:0] page);
+    case (page)
+      `VTR_PAGE_64K: mask_of = 64'h0000_0000_0000_FFFF;
+      `VTR_PAGE_2M:  mask_of = 64'h0000_0000_001F_FFFF;
+      default:       mask_of = 64'h0000_0000_0000_0FFF;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // S1: HEADER CHECKS AND RECEIVE DESCRIPTOR
+  // ==========================================================================
+
+  reg                        s1_valid_reg;
+  reg                        s1_fresh_reg;
+  reg  [         CONN_W-1:0] s1_conn_reg;
+  reg  [     `VTR_GEN_W-1:0] s1_gen_reg;
+  reg  [     `VTR_OPC_W-1:0] s1_opcode_reg;
+  reg  [                7:0] s1_flags_reg;
+  reg  [     `VTR_PSN_W-1:0] s1_psn_reg;
+  reg  [  `VTR_MSG_ID_W-1:0] s1_msg_id_reg;
+  reg  [     `VTR_LEN_W-1:0] s1_offset_reg;
+  reg  [     `VTR_LEN_W-1:0] s1_msg_len_reg;
+  reg  [     `VTR_KEY_W-1:0] s1_key_reg;
+  reg  [    `VTR_ADDR_W-1:0] s1_vaddr_reg;
+  reg                        s1_ecn_reg;
+  reg  [               12:0] s1_len_reg;
+  reg  [         ADDR_W-1:0] s1_beat_reg;
+  reg  [                5:0] s1_byte_reg;
+  reg  [                6:0] s1_frame_beats_reg;
+  reg  [     `VTR_KEY_W-1:0] s1_sink_key_reg;
+  reg  [    `VTR_ADDR_W-1:0] s1_sink_vaddr_reg;
+  reg  [`VTR_PLC_CONN_W-1:0] s1_conn_data_reg;
+  reg                        s1_sent_reg;
+  reg                        s1_got_reg;
+  reg                        s1_rdesc_hit_reg;
+  reg  [    `VTR_ADDR_W-1:0] s1_rdesc_addr_reg;
+  reg  [     `VTR_KEY_W-1:0] s1_rdesc_key_reg;
+  reg  [     `VTR_LEN_W-1:0] s1_rdesc_length_reg;
+
+  wire                       s1_take;
+  wire                       s1_advance;
+  wire                       s2_take;
+  wire                       pkt_fire;
+  wire [`VTR_PLC_CONN_W-1:0] s1_conn_data;
+  wire                       s1_send;
+  wire                       s1_read_req;
+  wire                       s1_data_op;
+  wire [               12:0] mtu_bytes;
+  wire [       `VTR_LEN_W:0] s1_reach;
+  wire                       s1_offset_misaligned;
+  wire                       s1_invalid;
+  wire                       s1_ready;
+
+  assign s1_take = enable && (!s1_valid_reg || s1_advance);
+  assign pkt_fire = s_pkt_valid && s_pkt_ready;
+  assign s_pkt_ready = s1_take && m_lookup_ready;
+  assign m_lookup_valid = !rst && s_pkt_valid && s1_take;
+  assign m_lookup_conn = s_pkt_conn;
+  assign m_lookup_psn = s_pkt_psn;
+  assign conn_re = pkt_fire;
+  assign conn_addr = s_pkt_conn;
+
+  assign s1_conn_data = s1_fresh_reg ? conn_data : s1_conn_data_reg;
+  assign s1_send = (s1_opcode_reg == `VTR_OPC_SEND);
+  assign s1_read_req = (s1_opcode_reg == `VTR_OPC_READ_REQ);
+  assign s1_data_op = s1_send || (s1_opcode_reg == `VTR_OPC_WRITE) ||
+      (s1_opcode_reg == `VTR_OPC_READ_RESP);
+  assign mtu_bytes = 13'd1024 << s1_conn_data[`VTR_PLC_CONN_MTU];
+  assign s1_reach = {1'b0, s1_offset_reg} + {20'd0, s1_len_reg};
+  assign s1_offset_misaligned = (s1_offset_reg[9:0] != 10'd0) ||
+      ((s1_conn_data[`VTR_PLC_CONN_MTU] != `VTR_MTU_1K) && s1_offset_reg[10]) ||
+      ((s1_conn_data[`VTR_PLC_CONN_MTU] == `VTR_MTU_4K) && s1_offset_reg[11]);
+  assign s1_invalid = s1_read_req ? s1_msg_len_reg[31] :
+      (!s1_data_op || (s1_len_reg > mtu_bytes) ||
+       (!s1_flags_reg[`VTR_FLAG_LAST] && (s1_len_reg != mtu_bytes)) || s1_offset_misaligned ||
+       (s1_reach > {1'b0, s1_msg_len_reg}) ||
+       (s1_flags_reg[`VTR_FLAG_FIRST] != (s1_offset_reg == 32'd0)) ||
+       (s1_flags_reg[`VTR_FLAG_LAST] != (s1_reach == {1'b0, s1_msg_len_reg})));
+
+  assign m_rdesc_valid = !rst && s1_valid_reg && s1_send && !s1_sent_reg;
+  assign m_rdesc_conn = s1_conn_reg;
+  assign m_rdesc_gen = s1_gen_reg;
+  assign m_rdesc_seq = s1_msg_id_reg[`VTR_MSG_SEQ_W-1:0];
+  assign s_rdesc_ready = !rst && s1_valid_reg && s1_send && s1_sent_reg && !s1_got_reg;
+  assign s1_ready = !s1_send || s1_got_reg;
+  assign s1_advance = s1_valid_reg && s1_ready && s2_take;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s1_valid_reg <= 1'b0;
+      s1_fresh_reg <= 1'b0;
+    end else begin
+      if (s1_take) begin
+        s1_valid_reg <= pkt_fire;
+      end
+      s1_fresh_reg <= pkt_fire;
+    end
+    s1_conn_data_reg <= s1_conn_data;
+    if (pkt_fire) begin
+      s1_conn_reg        <= s_pkt_conn;
+      s1_gen_reg         <= s_pkt_gen;
+      s1_opcode_reg      <= s_pkt_opcode;
+      s1_flags_reg       <= s_pkt_flags;
+      s1_psn_reg         <= s_pkt_psn;
+      s1_msg_id_reg      <= s_pkt_msg_id;
+      s1_offset_reg      <= s_pkt_offset;
+      s1_msg_len_reg     <= s_pkt_msg_len;
+      s1_key_reg         <= s_pkt_key;
+      s1_vaddr_reg       <= s_pkt_vaddr;
+      s1_ecn_reg         <= s_pkt_ecn_ce;
+      s1_len_reg         <= s_pkt_payload_len;
+      s1_beat_reg        <= s_pkt_payload_beat;
+      s1_byte_reg        <= s_pkt_payload_byte;
+      s1_frame_beats_reg <= s_pkt_frame_beats;
+      s1_sink_key_reg    <= s_pkt_sink_key;
+      s1_sink_vaddr_reg  <= s_pkt_sink_vaddr;
+      s1_sent_reg        <= 1'b0;
+      s1_got_reg         <= 1'b0;
+    end else begin
+      if (m_rdesc_valid && m_rdesc_ready) begin
+        s1_sent_reg <= 1'b1;
+      end
+      if (s_rdesc_valid && s_rdesc_ready) begin
+        s1_got_reg          <= 1'b1;
+        s1_rdesc_hit_reg    <= s_rdesc_hit;
+        s1_rdesc_addr_reg   <= s_rdesc_addr;
+        s1_rdesc_key_reg    <= s_rdesc_key;
+        s1_rdesc_length_reg <= s_rdesc_length;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // S2: REGION ENTRY
+  // ==========================================================================
+
+  reg                       s2_valid_reg;
+  reg                       s2_fresh_reg;
+  reg  [        CONN_W-1:0] s2_conn_reg;
+  reg  [    `VTR_GEN_W-1:0] s2_gen_reg;
+  reg  [    `VTR_OPC_W-1:0] s2_opcode_reg;
+  reg  [               7:0] s2_flags_reg;
+  reg  [    `VTR_PSN_W-1:0] s2_psn_reg;
+  reg  [ `VTR_MSG_ID_W-1:0] s2_msg_id_reg;
+  reg  [    `VTR_LEN_W-1:0] s2_msg_len_reg;
+  reg  [    `VTR_KEY_W-1:0] s2_key_reg;
+  reg  [   `VTR_ADDR_W-1:0] s2_vaddr_reg;
+  reg                       s2_ecn_reg;
+  reg  [              12:0] s2_len_reg;
+  reg  [        ADDR_W-1:0] s2_beat_reg;
+  reg  [               5:0] s2_byte_reg;
+  reg  [               6:0] s2_frame_beats_reg;
+  reg  [    `VTR_KEY_W-1:0] s2_sink_key_reg;
+  reg  [   `VTR_ADDR_W-1:0] s2_sink_vaddr_reg;
+  reg  [     `VTR_PD_W-1:0] s2_pd_reg;
+  reg  [    `VTR_KEY_W-1:0] s2_check_key_reg;  // key the access is checked against
+  reg  [   `VTR_ADDR_W-1:0] s2_start_reg;
+  reg  [    `VTR_LEN_W-1:0] s2_access_len_reg;
+  reg  [    `VTR_ACC_W-1:0] s2_right_reg;  // one-hot right needed
+  reg                       s2_invalid_reg;
+  reg                       s2_rnr_reg;
+  reg                       s2_too_long_reg;
+  reg  [`VTR_PLC_REG_W-1:0] s2_region_data_reg;
+
+  wire                      s2_advance;
+  wire                      s3_take;
+  wire [`VTR_PLC_REG_W-1:0] s2_region;
+  wire [    `VTR_KEY_W-1:0] s1_check_key;
+  wire [    `VTR_ACC_W-1:0] s1_right;
+
+  assign s2_take = !s2_valid_reg || s2_advance;
+  assign s2_advance = s2_valid_reg && s3_take;
+  assign s1_check_key = s1_send ? s1_rdesc_key_reg : s1_key_reg;
+  assign s1_right = (s1_opcode_reg == `VTR_OPC_WRITE) ? (4'd1 << `VTR_ACC_REMOTE_WRITE) :
+      (s1_read_req ? (4'd1 << `VTR_ACC_REMOTE_READ) : (4'd1 << `VTR_ACC_LOCAL_WRITE));
+  assign region_re = s1_advance;
+  assign region_addr = s1_check_key[`VTR_KEY_INDEX];
+  assign s2_region = s2_fresh_reg ? region_data : s2_region_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s2_valid_reg <= 1'b0;
+      s2_fresh_reg <= 1'b0;
+    end else begin
+      if (s2_take) begin
+        s2_valid_reg <= s1_advance;
+      end
+      s2_fresh_reg <= s1_advance;
+    end
+    s2_region_data_reg <= s2_region;
+    if (s1_advance) begin
+      s2_conn_reg <= s1_conn_reg;
+      s2_gen_reg <= s1_gen_reg;
+      s2_opcode_reg <= s1_opcode_reg;
+      s2_flags_reg <= s1_flags_reg;
+      s2_psn_reg <= s1_psn_reg;
+      s2_msg_id_reg <= s1_msg_id_reg;
+      s2_msg_len_reg <= s1_msg_len_reg;
+      s2_key_reg <= s1_key_reg;
+      s2_vaddr_reg <= s1_vaddr_reg;
+      s2_ecn_reg <= s1_ecn_reg;
+      s2_len_reg <= s1_len_reg;
+      s2_beat_reg <= s1_beat_reg;
+      s2_byte_reg <= s1_byte_reg;
+      s2_frame_beats_reg <= s1_frame_beats_reg;
+      s2_sink_key_reg <= s1_sink_key_reg;
+      s2_sink_vaddr_reg <= s1_sink_vaddr_reg;
+      s2_pd_reg <= s1_conn_data[`VTR_PLC_CONN_PD];
+      s2_check_key_reg <= s1_check_key;
+      s2_start_reg       <= (s1_send ? s1_rdesc_addr_reg : s1_vaddr_reg) +
+          (s1_read_req ? 64'd0 : {32'd0, s1_offset_reg});
+      s2_access_len_reg <= s1_read_req ? s1_msg_len_reg : {19'd0, s1_len_reg};
+      s2_right_reg <= s1_right;
+      s2_invalid_reg <= s1_invalid;
+      s2_rnr_reg <= s1_send && !s1_rdesc_hit_reg;
+      s2_too_long_reg <= s1_send && (s1_msg_len_reg > s1_rdesc_length_reg);
+    end
+  end
+
+  // ==========================================================================
+  // S3: KEY, DOMAIN AND RIGHTS
+  // ==========================================================================
+
+  reg                       s3_valid_reg;
+  reg  [        CONN_W-1:0] s3_conn_reg;
+  reg  [    `VTR_GEN_W-1:0] s3_gen_reg;
+  reg  [    `VTR_OPC_W-1:0] s3_opcode_reg;
+  reg  [               7:0] s3_flags_reg;
+  reg  [    `VTR_PSN_W-1:0] s3_psn_reg;
+  reg  [ `VTR_MSG_ID_W-1:0] s3_msg_id_reg;
+  reg  [    `VTR_LEN_W-1:0] s3_msg_len_reg;
+  reg  [    `VTR_KEY_W-1:0] s3_key_reg;
+  reg  [   `VTR_ADDR_W-1:0] s3_vaddr_reg;
+  reg                       s3_ecn_reg;
+  reg  [              12:0] s3_len_reg;
+  reg  [        ADDR_W-1:0] s3_beat_reg;
+  reg  [               5:0] s3_byte_reg;
+  reg  [               6:0] s3_frame_beats_reg;
+  reg  [    `VTR_KEY_W-1:0] s3_sink_key_reg;
+  reg  [   `VTR_ADDR_W-1:0] s3_sink_vaddr_reg;
+  reg  [ `VTR_REGION_W-1:0] s3_region_reg;
+  reg  [   `VTR_ADDR_W-1:0] s3_start_reg;
+  reg  [     `VTR_ADDR_W:0] s3_end_reg;
+  reg                       s3_empty_reg;  // zero bytes, not checked
+  reg                       s3_invalid_reg;
+  reg                       s3_rnr_reg;
+  reg                       s3_access_reg;
+  reg  [`VTR_PLC_REG_W-1:0] s3_entry_reg;
+
+  wire                      s3_advance;
+  wire                      s4_take;
+  wire                      s2_entry_fault;
+
+  assign s3_take = !s3_valid_reg || s3_advance;
+  assign s3_advance = s3_valid_reg && s4_take;
+  assign s2_entry_fault = !s2_region[`VTR_PLC_REG_VALID] ||
+      (s2_region[`VTR_PLC_REG_KEY] != s2_check_key_reg) ||
+      (s2_region[`VTR_PLC_REG_PD] != s2_pd_reg) ||
+      ((s2_region[`VTR_PLC_REG_RIGHTS] & s2_right_reg) == 4'd0);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s3_valid_reg <= 1'b0;
+    end else if (s3_take) begin
+      s3_valid_reg <= s2_advance;
+    end
+    if (s2_advance) begin
+      s3_conn_reg        <= s2_conn_reg;
+      s3_gen_reg         <= s2_gen_reg;
+      s3_opcode_reg      <= s2_opcode_reg;
+      s3_flags_reg       <= s2_flags_reg;
+      s3_psn_reg         <= s2_psn_reg;
+      s3_msg_id_reg      <= s2_msg_id_reg;
+      s3_msg_len_reg     <= s2_msg_len_reg;
+      s3_key_reg         <= s2_key_reg;
+      s3_vaddr_reg       <= s2_vaddr_reg;
+      s3_ecn_reg         <= s2_ecn_reg;
+      s3_len_reg         <= s2_len_reg;
+      s3_beat_reg        <= s2_beat_reg;
+      s3_byte_reg        <= s2_byte_reg;
+      s3_frame_beats_reg <= s2_frame_beats_reg;
+      s3_sink_key_reg    <= s2_sink_key_reg;
+      s3_sink_vaddr_reg  <= s2_sink_vaddr_reg;
+      s3_region_reg      <= s2_check_key_reg[`VTR_KEY_INDEX];
+      s3_start_reg       <= s2_start_reg;
+      s3_end_reg         <= {1'b0, s2_start_reg} + {33'd0, s2_access_len_reg};
+      s3_empty_reg       <= (s2_access_len_reg == 32'd0);
+      s3_invalid_reg     <= s2_invalid_reg;
+      s3_rnr_reg         <= s2_rnr_reg;
+      s3_access_reg      <= s2_too_long_reg || ((s2_access_len_reg != 32'd0) && s2_entry_fault);
+      s3_entry_reg       <= s2_region;
+    end
+  end
+
+  // ==========================================================================
+  // S4: BOUNDS AND TRANSLATION
+  // ==========================================================================
+
+  reg                         s4_valid_reg;
+  reg                         s4_first_reg;
+  reg                         s4_resolved_reg;
+  reg                         s4_resolve_ok_reg;
+  reg  [`VTR_PLC_FRAME_W-1:0] s4_frame_first_reg;
+  reg  [`VTR_PLC_FRAME_W-1:0] s4_frame_last_reg;
+  reg  [          CONN_W-1:0] s4_conn_reg;
+  reg  [      `VTR_GEN_W-1:0] s4_gen_reg;
+  reg  [      `VTR_OPC_W-1:0] s4_opcode_reg;
+  reg  [                 7:0] s4_flags_reg;
+  reg  [      `VTR_PSN_W-1:0] s4_psn_reg;
+  reg  [   `VTR_MSG_ID_W-1:0] s4_msg_id_reg;
+  reg  [      `VTR_LEN_W-1:0] s4_msg_len_reg;
+  reg  [      `VTR_KEY_W-1:0] s4_key_reg;
+  reg  [     `VTR_ADDR_W-1:0] s4_vaddr_reg;
+  reg                         s4_ecn_reg;
+  reg  [                12:0] s4_len_reg;
+  reg  [          ADDR_W-1:0] s4_beat_reg;
+  reg  [                 5:0] s4_byte_reg;
+  reg  [                 6:0] s4_frame_beats_reg;
+  reg  [      `VTR_KEY_W-1:0] s4_sink_key_reg;
+  reg  [     `VTR_ADDR_W-1:0] s4_sink_vaddr_reg;
+  reg  [   `VTR_REGION_W-1:0] s4_region_reg;
+  reg  [     `VTR_ADDR_W-1:0] s4_start_reg;
+  reg  [     `VTR_ADDR_W-1:0] s4_boundary_reg;  // next 4 KiB boundary
+  reg  [     `VTR_PAGE_W-1:0] s4_page_reg;
+  reg  [                63:0] s4_base_reg;
+  reg  [                57:0] s4_table_reg;
+  reg  [  `VTR_PLC_VPN_W-1:0] s4_vpn_first_reg;
+  reg  [  `VTR_PLC_VPN_W-1:0] s4_vpn_last_reg;
+  reg                         s4_write_reg;  // has host writes
+  reg                         s4_invalid_reg;
+  reg                         s4_rnr_reg;
+  reg                         s4_access_reg;
+
+  wire                        s4_advance;
+  wire                        s4_ready;
+  wire                        s5_take;
+  wire                        s3_bounds_fault;
+  wire                        s3_fault;
+  wire [     `VTR_ADDR_W-1:0] s3_last_byte;
+
+  assign s4_take = !s4_valid_reg || s4_advance;
+  assign s4_ready = !s4_write_reg || s4_resolved_reg;
+  assign s4_advance = s4_valid_reg && s4_ready && s5_take;
+  assign s3_bounds_fault = !s3_empty_reg &&
+      ((s3_start_reg < s3_entry_reg[`VTR_PLC_REG_BASE]) ||
+       (s3_end_reg > s3_entry_reg[`VTR_PLC_REG_END]));
+  assign s3_fault = s3_invalid_reg || s3_rnr_reg || s3_access_reg || s3_bounds_fault;
+  assign s3_last_byte = s3_end_reg[63:0] - 64'd1;
+
+  assign resolve_start = s4_valid_reg && s4_first_reg && s4_write_reg;
+  assign resolve_region = s4_region_reg;
+  assign resolve_page = s4_page_reg;
+  assign resolve_base = s4_base_reg;
+  assign resolve_table = s4_table_reg;
+  assign resolve_vpn_first = s4_vpn_first_reg;
+  assign resolve_vpn_last = s4_vpn_last_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s4_valid_reg <= 1'b0;
+      s4_first_reg <= 1'b0;
+    end else begin
+      if (s4_take) begin
+        s4_valid_reg <= s3_advance;
+      end
+      s4_first_reg <= s3_advance;
+    end
+    if (s3_advance) begin
+      s4_resolved_reg <= 1'b0;
+    end else if (resolve_done) begin
+      s4_resolved_reg    <= 1'b1;
+      s4_resolve_ok_reg  <= resolve_ok;
+      s4_frame_first_reg <= resolve_frame_first;
+      s4_frame_last_reg  <= resolve_frame_last;
+    end
+    if (s3_advance) begin
+      s4_conn_reg        <= s3_conn_reg;
+      s4_gen_reg         <= s3_gen_reg;
+      s4_opcode_reg      <= s3_opcode_reg;
+      s4_flags_reg       <= s3_flags_reg;
+      s4_psn_reg         <= s3_psn_reg;
+      s4_msg_id_reg      <= s3_msg_id_reg;
+      s4_msg_len_reg     <= s3_msg_len_reg;
+      s4_key_reg         <= s3_key_reg;
+      s4_vaddr_reg       <= s3_vaddr_reg;
+      s4_ecn_reg         <= s3_ecn_reg;
+      s4_len_reg         <= s3_len_reg;
+      s4_beat_reg        <= s3_beat_reg;
+      s4_byte_reg        <= s3_byte_reg;
+      s4_frame_beats_reg <= s3_frame_beats_reg;
+      s4_sink_key_reg    <= s3_sink_key_reg;
+      s4_sink_vaddr_reg  <= s3_sink_vaddr_reg;
+      s4_region_reg      <= s3_region_reg;
+      s4_start_reg       <= s3_start_reg;
+      s4_boundary_reg    <= {s3_start_reg[63:12] + 52'd1, 12'd0};
+      s4_page_reg        <= s3_entry_reg[`VTR_PLC_REG_PAGE];
+      s4_base_reg        <= s3_entry_reg[`VTR_PLC_REG_BASE];
+      s4_table_reg       <= s3_entry_reg[`VTR_PLC_REG_TABLE];
+      s4_vpn_first_reg   <= vpn_of(s3_start_reg, s3_entry_reg[`VTR_PLC_REG_PAGE]);
+      s4_vpn_last_reg    <= vpn_of(s3_last_byte, s3_entry_reg[`VTR_PLC_REG_PAGE]);
+      s4_write_reg       <= !s3_fault && !s3_empty_reg && (s3_opcode_reg != `VTR_OPC_READ_REQ);
+      s4_invalid_reg     <= s3_invalid_reg;
+      s4_rnr_reg         <= s3_rnr_reg;
+      s4_access_reg      <= s3_access_reg || s3_bounds_fault;
+    end
+  end
+
+  // WRITE PLAN
+  // Physical addresses of the access start and of the next 4 KiB boundary,
+  // and the realignment between the ingress buffer and the host beats.
+  wire [63:0] page_mask;
+  wire [63:0] phys_first;
+  wire [63:0] phys_second;
+  wire [13:0] span;
+  wire [6:0] beats;
+  wire [6:0] room;
+  wire [6:0] beats_first;
+  wire [5:0] shift;
+  wire [ADDR_W-1:0] first_beat;
+  wire [6:0] end_byte;
+  wire [JOB_W-1:0] job;
+
+  assign page_mask = mask_of(s4_page_reg);
+  assign phys_first = ({s4_frame_first_reg, 12'd0} & ~page_mask) | (s4_start_reg & page_mask);
+  assign phys_second = ({s4_frame_last_reg, 12'd0} & ~page_mask) | (s4_boundary_reg & page_mask);
+  assign span = {8'd0, s4_start_reg[5:0]} + {1'b0, s4_len_reg} + 14'd63;
+  assign beats = span[12:6];
+  assign room = 7'd64 - {1'b0, phys_first[11:6]};
+  assign beats_first = (beats < room) ? beats : room;
+  assign shift = s4_byte_reg - s4_start_reg[5:0];
+  assign first_beat = s4_beat_reg - {{(ADDR_W - 1) {1'b0}}, (s4_byte_reg < s4_start_reg[5:0])};
+  assign end_byte = {1'b0, s4_start_reg[5:0] + s4_len_reg[5:0] - 6'd1} + 7'd1;
+  assign job = {
+    1'b0,
+    s4_len_reg,
+    s4_start_reg[5:0],
+    phys_first[63:6],
+    phys_second[63:6],
+    beats,
+    beats_first,
+    first_beat,
+    shift,
+    end_byte,
+    s4_frame_beats_reg
+  };
+
+  // ==========================================================================
+  // S5: DECISION
+  // ==========================================================================
+
+  reg                      s5_valid_reg;
+  reg  [       CONN_W-1:0] s5_conn_reg;
+  reg  [   `VTR_GEN_W-1:0] s5_gen_reg;
+  reg  [   `VTR_OPC_W-1:0] s5_opcode_reg;
+  reg  [              7:0] s5_flags_reg;
+  reg  [   `VTR_PSN_W-1:0] s5_psn_reg;
+  reg  [`VTR_MSG_ID_W-1:0] s5_msg_id_reg;
+  reg  [   `VTR_LEN_W-1:0] s5_msg_len_reg;
+  reg  [   `VTR_KEY_W-1:0] s5_key_reg;
+  reg  [  `VTR_ADDR_W-1:0] s5_vaddr_reg;
+  reg                      s5_ecn_reg;
+  reg  [   `VTR_KEY_W-1:0] s5_sink_key_reg;
+  reg  [  `VTR_ADDR_W-1:0] s5_sink_vaddr_reg;
+  reg  [`VTR_REGION_W-1:0] s5_region_reg;
+  reg                      s5_write_reg;
+  reg  [              1:0] s5_bursts_reg;
+  reg  [   `VTR_SYN_W-1:0] s5_syndrome_reg;  // OK when admissible
+  reg  [  `VTR_DROP_W-1:0] s5_cause_reg;
+  reg  [        JOB_W-1:0] s5_job_reg;
+  reg                      s5_slot_sent_reg;
+  reg                      s5_slot_got_reg;
+  reg                      s5_slot_granted_reg;
+  reg  [              9:0] s5_slot_reg;
+
+  wire                     s5_read_req;
+  wire                     verdict_accept;
+  wire                     verdict_duplicate;
+  wire                     s5_refused;
+  wire                     s5_dereg_hit;
+  wire                     slot_wait;
+  wire                     commit;
+  wire                     need_nak;
+  wire                     resources;
+  wire                     decide_fire;
+  wire [   `VTR_SYN_W-1:0] nak_syndrome;
+  wire [   `VTR_PSN_W-1:0] expected_distance;
+
+  assign s5_take = !s5_valid_reg || decide_fire;
+  assign s5_read_req = (s5_opcode_reg == `VTR_OPC_READ_REQ);
+  assign verdict_accept = (s_verdict_code == `VTR_VERDICT_ACCEPT);
+  assign verdict_duplicate = (s_verdict_code == `VTR_VERDICT_DUPLICATE);
+  assign s5_refused = (s5_syndrome_reg != `VTR_SYN_OK);
+  assign s5_dereg_hit = dereg_active && s5_write_reg && (s5_region_reg == dereg_region);
+
+  // The PSN is the expected one exactly when the commit moves the expected
+  // PSN past it, which shows as the new expected PSN lying above the PSN.
+  assign expected_distance = s5_psn_reg - s_verdict_expected;
+  assign m_rslot_valid = !rst && s5_valid_reg && s_verdict_valid && verdict_accept && !s5_refused &&
+      s5_read_req && !s5_slot_sent_reg;
+  assign m_rslot_conn = s5_conn_reg;
+  assign m_rslot_gen = s5_gen_reg;
+  assign m_rslot_expected = expected_distance[`VTR_PSN_W-1];
+  assign m_rslot_psn = s5_psn_reg;
+  assign m_rslot_msg_id = s5_msg_id_reg;
+  assign m_rslot_key = s5_key_reg;
+  assign m_rslot_vaddr = s5_vaddr_reg;
+  assign m_rslot_len = s5_msg_len_reg;
+  assign m_rslot_sink_key = s5_sink_key_reg;
+  assign m_rslot_sink_vaddr = s5_sink_vaddr_reg;
+  assign s_rslot_ready = !rst && s5_valid_reg && s5_slot_sent_reg && !s5_slot_got_reg;
+
+  assign slot_wait = verdict_accept && !s5_refused && s5_read_req && !s5_slot_got_reg;
+  assign commit = verdict_accept && !s5_refused && !s5_dereg_hit &&
+      (!s5_read_req || s5_slot_granted_reg);
+  assign nak_syndrome = s5_refused ? s5_syndrome_reg :
+      (s5_dereg_hit ? `VTR_SYN_ACCESS : `VTR_SYN_RNR);
+  assign need_nak = verdict_accept && !commit;
+
+  reg                   nak_valid_reg;
+  reg [     CONN_W-1:0] nak_conn_reg;
+  reg [ `VTR_GEN_W-1:0] nak_gen_reg;
+  reg [ `VTR_PSN_W-1:0] nak_psn_reg;
+  reg [ `VTR_SYN_W-1:0] nak_syndrome_reg;
+  reg                   dup_valid_reg;
+  reg [     CONN_W-1:0] dup_conn_reg;
+  reg [ `VTR_GEN_W-1:0] dup_gen_reg;
+  reg                   drop_valid_reg;
+  reg [`VTR_DROP_W-1:0] drop_cause_reg;
+
+  assign resources = m_job_ready && (!commit || m_fence_ready) &&
+      (!need_nak || !nak_valid_reg || m_nak_ready) &&
+      (!verdict_duplicate || !dup_valid_reg || m_dup_ready);
+  assign decide_fire = !rst && s5_valid_reg && s_verdict_valid && !slot_wait && resources;
+  assign s_verdict_ready = decide_fire;
+  assign m_decide_valid = decide_fire;
+  assign m_decide_commit = commit;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s5_valid_reg <= 1'b0;
+    end else if (s5_take) begin
+      s5_valid_reg <= s4_advance;
+    end
+    if (s4_advance) begin
+      s5_conn_reg <= s4_conn_reg;
+      s5_gen_reg <= s4_gen_reg;
+      s5_opcode_reg <= s4_opcode_reg;
+      s5_flags_reg <= s4_flags_reg;
+      s5_psn_reg <= s4_psn_reg;
+      s5_msg_id_reg <= s4_msg_id_reg;
+      s5_msg_len_reg <= s4_msg_len_reg;
+      s5_key_reg <= s4_key_reg;
+      s5_vaddr_reg <= s4_vaddr_reg;
+      s5_ecn_reg <= s4_ecn_reg;
+      s5_sink_key_reg <= s4_sink_key_reg;
+      s5_sink_vaddr_reg <= s4_sink_vaddr_reg;
+      s5_region_reg <= s4_region_reg;
+      s5_write_reg <= s4_write_reg && s4_resolve_ok_reg;
+      s5_bursts_reg       <= (s4_write_reg && s4_resolve_ok_reg) ?
+          ((beats > beats_first) ? 2'd2 : 2'd1) : 2'd0;
+      s5_job_reg <= job | {(s4_write_reg && s4_resolve_ok_reg), {(JOB_W - 1) {1'b0}}};
+      s5_slot_sent_reg <= 1'b0;
+      s5_slot_got_reg <= 1'b0;
+      s5_syndrome_reg <= `VTR_SYN_OK;
+      s5_cause_reg <= `VTR_DROP_ACCESS;
+      if (s4_access_reg || (s4_write_reg && !s4_resolve_ok_reg)) begin
+        s5_syndrome_reg <= `VTR_SYN_ACCESS;
+      end
+      if (s4_rnr_reg) begin
+        s5_syndrome_reg <= `VTR_SYN_RNR;
+        s5_cause_reg    <= `VTR_DROP_RNR;
+      end
+      if (s4_invalid_reg) begin
+        s5_syndrome_reg <= `VTR_SYN_INVALID;
+        s5_cause_reg    <= `VTR_DROP_INVALID;
+      end
+    end else begin
+      if (m_rslot_valid && m_rslot_ready) begin
+        s5_slot_sent_reg <= 1'b1;
+      end
+      if (s_rslot_valid && s_rslot_ready) begin
+        s5_slot_got_reg     <= 1'b1;
+        s5_slot_granted_reg <= s_rslot_granted;
+        s5_slot_reg         <= s_rslot_slot;
+      end
+    end
+  end
+
+  // OUTPUT REGISTERS
+  always @(posedge clk) begin
+    if (rst) begin
+      nak_valid_reg  <= 1'b0;
+      dup_valid_reg  <= 1'b0;
+      drop_valid_reg <= 1'b0;
+    end else begin
+      if (m_nak_ready) begin
+        nak_valid_reg <= 1'b0;
+      end
+      if (m_dup_ready) begin
+        dup_valid_reg <= 1'b0;
+      end
+      drop_valid_reg <= decide_fire && !commit;
+      if (decide_fire && need_nak) begin
+        nak_valid_reg <= 1'b1;
+      end
+      if (decide_fire && verdict_duplicate) begin
+        dup_valid_reg <= 1'b1;
+      end
+    end
+    if (decide_fire && need_nak) begin
+      nak_conn_reg     <= s5_conn_reg;
+      nak_gen_reg      <= s5_gen_reg;
+      nak_psn_reg      <= s5_psn_reg;
+      nak_syndrome_reg <= nak_syndrome;
+    end
+    if (decide_fire && verdict_duplicate) begin
+      dup_conn_reg <= s5_conn_reg;
+      dup_gen_reg  <= s5_gen_reg;
+    end
+    case (s_verdict_code)
+      `VTR_VERDICT_DUPLICATE: drop_cause_reg <= `VTR_DROP_DUPLICATE;
+      `VTR_VERDICT_WINDOW:    drop_cause_reg <= `VTR_DROP_WINDOW;
+      `VTR_VERDICT_NO_RANGE:  drop_cause_reg <= `VTR_DROP_NO_RANGE;
+      default: begin
+        drop_cause_reg <= s5_refused ? s5_cause_reg :
+            (s5_dereg_hit ? `VTR_DROP_ACCESS : `VTR_DROP_RNR);
+      end
+    endcase
+  end
+
+  assign m_nak_valid = nak_valid_reg;
+  assign m_nak_conn = nak_conn_reg;
+  assign m_nak_gen = nak_gen_reg;
+  assign m_nak_psn = nak_psn_reg;
+  assign m_nak_syndrome = nak_syndrome_reg;
+  assign m_dup_valid = dup_valid_reg;
+  assign m_dup_conn = dup_conn_reg;
+  assign m_dup_gen = dup_gen_reg;
+  assign m_drop_valid = drop_valid_reg;
+  assign m_drop_cause = drop_cause_reg;
+
+  // Every packet sends a job, so the ingress buffer is freed in order; only
+  // a committed packet with a translated access writes.
+  assign m_job_valid = decide_fire;
+  assign m_job_data = commit ? s5_job_reg : {1'b0, s5_job_reg[JOB_W-2:0]};
+  assign m_fence_valid = decide_fire && commit;
+  assign m_fence_data = {
+    s5_conn_reg,
+    s5_gen_reg,
+    s5_psn_reg,
+    s5_opcode_reg,
+    s5_flags_reg,
+    s5_msg_id_reg,
+    s5_msg_len_reg,
+    s5_ecn_reg,
+    s5_slot_reg,
+    s_verdict_expected,
+    s_verdict_bitmap,
+    (s_verdict_gap_opened || s_verdict_gap_closed),
+    (commit ? s5_bursts_reg : 2'd0)
+  };
+
+  assign admit_busy = (s2_valid_reg && (s2_check_key_reg[`VTR_KEY_INDEX] == dereg_region)) ||
+      (s3_valid_reg && (s3_region_reg == dereg_region)) ||
+      (s4_valid_reg && (s4_region_reg == dereg_region)) ||
+      (s5_valid_reg && (s5_region_reg == dereg_region));
+
+  wire unused_decide_ready;
+  assign unused_decide_ready = m_decide_ready;
+
+endmodule
