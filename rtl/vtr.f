@@ -1,0 +1,56 @@
++incdir+rtl
++incdir+rtl/placement
+rtl/lib/vtr_fifo.v
+rtl/lib/vtr_skid.v
+rtl/lib/vtr_rr_arb.v
+rtl/lib/vtr_ram_1p.v
+rtl/lib/vtr_ram_1r1w.v
+rtl/lib/vtr_crc32_512.v
+rtl/lib/vtr_stream_merge.v
+rtl/ctx_store/vtr_ctx_tags.v
+rtl/ctx_store/vtr_ctx_store.v
+rtl/host_port/vtr_host_port.v
+rtl/csr/vtr_csr_counter.v
+rtl/csr/vtr_csr_stats.v
+rtl/csr/vtr_csr_seq.v
+rtl/csr/vtr_csr.v
+rtl/rx_parser/vtr_rx_csum.v
+rtl/rx_parser/vtr_rx_ingress.v
+rtl/rx_parser/vtr_rx_hash.v
+rtl/rx_parser/vtr_rx_parser.v
+rtl/placement/vtr_plc_region.v
+rtl/placement/vtr_plc_xlat.v
+rtl/placement/vtr_plc_resolve.v
+rtl/placement/vtr_plc_hint.v
+rtl/placement/vtr_plc_admit.v
+rtl/placement/vtr_plc_txck.v
+rtl/placement/vtr_plc_write.v
+rtl/placement/vtr_plc_fence.v
+rtl/placement/vtr_placement.v
+rtl/gap_tracker/vtr_gap_update.v
+rtl/gap_tracker/vtr_gap_tracker.v
+rtl/wq_fetch/vtr_wq_map.v
+rtl/wq_fetch/vtr_wq_rcache.v
+rtl/wq_fetch/vtr_wq_fetch.v
+rtl/completion/vtr_cpl_writer.v
+rtl/completion/vtr_completion.v
+rtl/ack_engine/vtr_ack_queue.v
+rtl/ack_engine/vtr_ack_rx.v
+rtl/ack_engine/vtr_ack_tx.v
+rtl/ack_engine/vtr_ack_engine.v
+rtl/rto_timer/vtr_rto_timer.v
+rtl/cc/vtr_cc.v
+rtl/pacer/vtr_pacer_seed.v
+rtl/pacer/vtr_pacer_recip.v
+rtl/pacer/vtr_pacer_wheel.v
+rtl/pacer/vtr_pacer.v
+rtl/tx_builder/vtr_tx_header.v
+rtl/tx_builder/vtr_tx_sum.v
+rtl/tx_builder/vtr_tx_reader.v
+rtl/tx_builder/vtr_tx_segment.v
+rtl/tx_builder/vtr_tx_stage.v
+rtl/tx_builder/vtr_tx_csum.v
+rtl/tx_builder/vtr_tx_send.v
+rtl/tx_builder/vtr_tx_ack.v
+rtl/tx_builder/vtr_tx_builder.v
+rtl/vtr_top.v
