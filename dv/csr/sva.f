@@ -1,0 +1,2 @@
+dv/csr/vtr_csr_chk.sv
+dv/csr/vtr_csr_bind.sv

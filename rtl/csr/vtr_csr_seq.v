@@ -1,0 +1,1233 @@
+// Command sequencer: argument checks, then unit operations one at a time.
+`include "vtr_defs.vh"
+
+module vtr_csr_seq #(
+    parameter CONN_COUNT  = `VTR_CONN_MAX,
+    parameter READ_TAGS   = `VTR_TAG_MAX,
+    parameter ERROR_PORTS = 4,
+    parameter CONN_W      = $clog2(CONN_COUNT)  // derived
+) (
+    input  wire clk,
+    input  wire rst,
+    input  wire units_init_done,
+    output wire init_done,
+
+    // MAILBOX
+    input  wire                     s_start_valid,   // opcode accepted while idle
+    input  wire [              7:0] s_start_opcode,
+    input  wire                     s_init_refused,  // opcode written during the sweep
+    input  wire [        24*32-1:0] args,
+    output wire                     cmd_busy,
+    output wire [              7:0] cmd_opcode,
+    output wire [              7:0] cmd_error,
+    output wire [         8*32-1:0] cmd_results,
+    output wire [`VTR_CQ_COUNT-1:0] cq_table,
+
+    // EVENTS
+    output wire        m_event_valid,  // connection entered error
+    output wire [31:0] m_event_data,
+
+    // CONNECTION ERROR REPORTS
+    input  wire [           ERROR_PORTS-1:0] s_error_valid,
+    output wire [           ERROR_PORTS-1:0] s_error_ready,
+    input  wire [    ERROR_PORTS*CONN_W-1:0] s_error_conn,
+    input  wire [ERROR_PORTS*`VTR_GEN_W-1:0] s_error_gen,
+    input  wire [ ERROR_PORTS*`VTR_ST_W-1:0] s_error_status,
+
+    // CONTEXT STORE
+    output wire                      m_ctx_req_valid,
+    input  wire                      m_ctx_req_ready,
+    output reg  [ `VTR_CTX_OP_W-1:0] m_ctx_req_op,
+    output reg  [`VTR_CTX_REC_W-1:0] m_ctx_req_rec,
+    output wire [        CONN_W-1:0] m_ctx_req_conn,
+    output wire [    `VTR_GEN_W-1:0] m_ctx_req_gen,
+    output reg  [    `VTR_CFG_W-1:0] m_ctx_req_data,
+    input  wire                      s_ctx_rsp_valid,
+    output wire                      s_ctx_rsp_ready,
+    input  wire [    `VTR_CFG_W-1:0] s_ctx_rsp_data,
+    input  wire                      s_ctx_rsp_mismatch,
+
+    // HASH TABLE
+    output wire                       m_hash_cmd_valid,
+    input  wire                       m_hash_cmd_ready,
+    output reg  [                1:0] m_hash_cmd_op,
+    output wire [`VTR_CONN_IDX_W-1:0] m_hash_cmd_index,
+    output wire [     `VTR_GEN_W-1:0] m_hash_cmd_gen,
+    output wire [`VTR_CONN_NUM_W-1:0] m_hash_cmd_data,
+    input  wire                       s_hash_cmd_done_valid,
+    input  wire [                1:0] s_hash_cmd_done_status,
+
+    // GAP TRACKER, TIMERS, PACER, CC
+    output wire                   m_gap_cmd_valid,
+    input  wire                   m_gap_cmd_ready,
+    output wire                   m_gap_cmd_destroy,
+    output wire [     CONN_W-1:0] m_gap_cmd_conn,
+    output wire [ `VTR_PSN_W-1:0] m_gap_cmd_psn,
+    output wire                   m_timer_setup_valid,
+    input  wire                   m_timer_setup_ready,
+    output wire [     CONN_W-1:0] m_timer_setup_conn,
+    output wire                   m_timer_setup_destroy,
+    output wire [ `VTR_RTO_W-1:0] m_timer_setup_rto,
+    output wire                   m_pacer_clear_valid,
+    input  wire                   m_pacer_clear_ready,
+    output wire [     CONN_W-1:0] m_pacer_clear_conn,
+    output wire                   m_pacer_rate_valid,
+    input  wire                   m_pacer_rate_ready,
+    output wire [     CONN_W-1:0] m_pacer_rate_conn,
+    output wire [`VTR_RATE_W-1:0] m_pacer_rate_peak,
+    output wire [`VTR_RATE_W-1:0] m_pacer_rate_average,
+    output wire [           31:0] m_pacer_rate_burst,
+    output wire                   m_cc_rate_valid,
+    input  wire                   m_cc_rate_ready,
+    output wire [     CONN_W-1:0] m_cc_rate_conn,
+    output wire [`VTR_RATE_W-1:0] m_cc_rate_peak,
+
+    // HOST PORT
+    input wire [READ_TAGS-1:0] tag_busy,
+
+    // GENERIC UNIT PORTS
+    output wire                       m_placement_cmd_valid,
+    input  wire                       m_placement_cmd_ready,
+    output reg  [                1:0] m_placement_cmd_op,
+    output wire [`VTR_CONN_IDX_W-1:0] m_placement_cmd_index,
+    output wire [     `VTR_GEN_W-1:0] m_placement_cmd_gen,
+    output wire [              247:0] m_placement_cmd_data,
+    input  wire                       s_placement_cmd_done_valid,
+    input  wire [                3:0] s_placement_cmd_done_status,
+    output wire                       m_wq_cmd_valid,
+    input  wire                       m_wq_cmd_ready,
+    output reg  [                1:0] m_wq_cmd_op,
+    output wire [`VTR_CONN_IDX_W-1:0] m_wq_cmd_index,
+    output wire [     `VTR_GEN_W-1:0] m_wq_cmd_gen,
+    output wire [              155:0] m_wq_cmd_data,
+    input  wire                       s_wq_cmd_done_valid,
+    input  wire [                3:0] s_wq_cmd_done_status,
+    output wire                       m_completion_cmd_valid,
+    input  wire                       m_completion_cmd_ready,
+    output reg  [                1:0] m_completion_cmd_op,
+    output wire [`VTR_CONN_IDX_W-1:0] m_completion_cmd_index,
+    output wire [     `VTR_GEN_W-1:0] m_completion_cmd_gen,
+    output wire [              105:0] m_completion_cmd_data,
+    input  wire                       s_completion_cmd_done_valid,
+    input  wire [                3:0] s_completion_cmd_done_status,
+    output wire                       m_ack_cmd_valid,
+    input  wire                       m_ack_cmd_ready,
+    output reg  [                1:0] m_ack_cmd_op,
+    output wire [`VTR_CONN_IDX_W-1:0] m_ack_cmd_index,
+    output wire [     `VTR_GEN_W-1:0] m_ack_cmd_gen,
+    output wire [               23:0] m_ack_cmd_data,
+    input  wire                       s_ack_cmd_done_valid,
+    input  wire [                3:0] s_ack_cmd_done_status
+);
+
+  // ==========================================================================
+  // CONSTANTS
+  // ==========================================================================
+
+  localparam REGIONS = `VTR_REGION_COUNT;
+  localparam CQS = `VTR_CQ_COUNT;
+  localparam REF_W = 14;  // a connection may name one CQ twice
+  localparam ERR_PORT_W = (ERROR_PORTS > 1) ? $clog2(ERROR_PORTS) : 1;
+
+  // Error cause in the configuration record, above the named fields
+  localparam CAUSE_LO = 448;
+
+  localparam [7:0] OP_CONN_CREATE = 8'h01;
+  localparam [7:0] OP_CONN_MODIFY = 8'h02;
+  localparam [7:0] OP_CONN_DESTROY = 8'h03;
+  localparam [7:0] OP_CONN_QUERY = 8'h04;
+  localparam [7:0] OP_REGION_REGISTER = 8'h10;
+  localparam [7:0] OP_REGION_DEREGISTER = 8'h11;
+  localparam [7:0] OP_CQ_CREATE = 8'h20;
+  localparam [7:0] OP_CQ_DESTROY = 8'h21;
+  localparam [7:0] OP_VECTOR_SET = 8'h30;
+
+  localparam [3:0] ERR_OK = 4'd0;
+  localparam [3:0] ERR_BAD_ARGUMENT = 4'd1;
+  localparam [3:0] ERR_IN_USE = 4'd2;
+  localparam [3:0] ERR_NOT_FOUND = 4'd3;
+  localparam [3:0] ERR_HASH_FULL = 4'd4;
+  localparam [3:0] ERR_INITIALIZING = 4'd5;
+  localparam [3:0] ERR_REGION_BUSY = 4'd6;
+
+  localparam [31:0] RATE_MIN = 32'h0000F5C3;
+  localparam [31:0] RATE_MAX = 32'h25800000;
+  localparam [19:0] RTO_MIN = `VTR_RTO_MIN_TICKS;
+  localparam [19:0] RTO_MAX = `VTR_RTO_MAX_TICKS;
+
+  localparam [1:0] HASH_QUERY = 2'd0;
+  localparam [1:0] HASH_INSERT = 2'd1;
+  localparam [1:0] HASH_REMOVE = 2'd2;
+
+  localparam [1:0] UNIT_CREATE = 2'd0;
+  localparam [1:0] UNIT_DESTROY = 2'd1;
+  localparam [1:0] UNIT_ERROR = 2'd2;
+  localparam [1:0] PLC_REGISTER = 2'd0;
+  localparam [1:0] PLC_DEREGISTER = 2'd1;
+  localparam [1:0] PLC_CONN = 2'd2;
+  localparam [1:0] CMP_CQ_CREATE = 2'd0;
+  localparam [1:0] CMP_CQ_DESTROY = 2'd1;
+  localparam [1:0] CMP_VECTOR_SET = 2'd2;
+
+  // Steps
+  localparam STEP_W = 6;
+  localparam [STEP_W-1:0] S_IDLE = 6'd0;
+  localparam [STEP_W-1:0] S_CHECK = 6'd1;
+  localparam [STEP_W-1:0] S_DECIDE = 6'd2;
+  localparam [STEP_W-1:0] S_CFG_SNAP = 6'd3;
+  localparam [STEP_W-1:0] S_CFG_WAIT = 6'd4;
+  localparam [STEP_W-1:0] S_HASH_QUERY = 6'd5;
+  localparam [STEP_W-1:0] S_REF_CHECK = 6'd6;
+  localparam [STEP_W-1:0] S_C_CFG = 6'd7;
+  localparam [STEP_W-1:0] S_C_REQ_LOCK = 6'd8;
+  localparam [STEP_W-1:0] S_C_REQ_WB = 6'd9;
+  localparam [STEP_W-1:0] S_C_RSP_LOCK = 6'd10;
+  localparam [STEP_W-1:0] S_C_RSP_WB = 6'd11;
+  localparam [STEP_W-1:0] S_C_GAP = 6'd12;
+  localparam [STEP_W-1:0] S_C_TIMER = 6'd13;
+  localparam [STEP_W-1:0] S_C_PCLR = 6'd14;
+  localparam [STEP_W-1:0] S_C_PRATE = 6'd15;
+  localparam [STEP_W-1:0] S_C_CC = 6'd16;
+  localparam [STEP_W-1:0] S_C_WQ = 6'd17;
+  localparam [STEP_W-1:0] S_C_PLC = 6'd18;
+  localparam [STEP_W-1:0] S_C_ACK = 6'd19;
+  localparam [STEP_W-1:0] S_C_REF = 6'd20;
+  localparam [STEP_W-1:0] S_C_HASH = 6'd21;
+  localparam [STEP_W-1:0] S_M_PRATE = 6'd22;
+  localparam [STEP_W-1:0] S_M_CC = 6'd23;
+  localparam [STEP_W-1:0] S_M_CFG = 6'd24;
+  localparam [STEP_W-1:0] S_M_TIMER = 6'd25;
+  localparam [STEP_W-1:0] S_M_WQ = 6'd26;
+  localparam [STEP_W-1:0] S_M_ACK = 6'd27;
+  localparam [STEP_W-1:0] S_M_EVENT = 6'd28;
+  localparam [STEP_W-1:0] S_D_HASH = 6'd29;
+  localparam [STEP_W-1:0] S_D_CFG = 6'd30;
+  localparam [STEP_W-1:0] S_D_PCLR = 6'd31;
+  localparam [STEP_W-1:0] S_D_TIMER = 6'd32;
+  localparam [STEP_W-1:0] S_D_ACK = 6'd33;
+  localparam [STEP_W-1:0] S_D_WAIT = 6'd34;
+  localparam [STEP_W-1:0] S_D_WQ = 6'd35;
+  localparam [STEP_W-1:0] S_D_GAP = 6'd36;
+  localparam [STEP_W-1:0] S_D_REF = 6'd37;
+  localparam [STEP_W-1:0] S_D_FREE = 6'd38;
+  localparam [STEP_W-1:0] S_Q_REQ = 6'd39;
+  localparam [STEP_W-1:0] S_Q_RSP = 6'd40;
+  localparam [STEP_W-1:0] S_PLC_OP = 6'd41;
+  localparam [STEP_W-1:0] S_CMP_OP = 6'd42;
+  localparam [STEP_W-1:0] S_E_SNAP = 6'd43;
+  localparam [STEP_W-1:0] S_E_WB = 6'd44;
+  localparam [STEP_W-1:0] S_E_EVENT = 6'd45;
+  localparam [STEP_W-1:0] S_FINISH = 6'd46;
+
+  // ==========================================================================
+  // ARGUMENT FIELDS
+  // ==========================================================================
+
+  wire [31:0] arg[0:23];
+
+  genvar word;
+  generate
+    for (word = 0; word < 24; word = word + 1) begin : g_arg
+      assign arg[word] = args[32*word+:32];
+    end
+  endgenerate
+
+  wire [`VTR_CONN_IDX_W-1:0] conn_index = arg[0][11:0];
+  wire [`VTR_MTU_W-1:0] conn_mtu = arg[0][13:12];
+  wire conn_rtx_mode = arg[0][14];
+  wire conn_ipv6 = arg[0][15];
+  wire [3:0] conn_sq_log = arg[0][19:16];
+  wire [3:0] conn_rq_log = arg[0][23:20];
+  wire [23:0] conn_local_number = arg[1][23:0];
+  wire [23:0] conn_remote_number = arg[2][23:0];
+  wire [47:0] conn_remote_mac = {arg[4][15:0], arg[3]};
+  wire [15:0] conn_sport = arg[4][31:16];
+  wire [127:0] conn_remote_ip = conn_ipv6 ? {arg[8], arg[7], arg[6], arg[5]} : {96'd0, arg[5]};
+  wire [15:0] conn_pd = arg[9][15:0];
+  wire [`VTR_CQ_W-1:0] conn_send_cq = arg[10][9:0];
+  wire [`VTR_CQ_W-1:0] conn_recv_cq = arg[10][25:16];
+  wire [63:0] conn_sq_base = {arg[12], arg[11]};
+  wire [63:0] conn_rq_base = {arg[14], arg[13]};
+  wire [23:0] conn_send_psn = arg[15][23:0];
+  wire [23:0] conn_recv_psn = arg[16][23:0];
+  wire [19:0] conn_rto = arg[17][19:0];
+  wire [31:0] conn_peak = arg[18];
+  wire [31:0] conn_average = arg[19];
+  wire [31:0] conn_burst = arg[20];
+  wire [3:0] modify_mask = arg[21][3:0];
+
+  wire [`VTR_REGION_W-1:0] region_index = arg[0][9:0];
+  wire [`VTR_ACC_W-1:0] region_rights = arg[0][19:16];
+  wire [`VTR_PAGE_W-1:0] region_page = arg[0][25:24];
+  wire [31:0] region_key = arg[1];
+  wire [15:0] region_pd = arg[2][15:0];
+  wire [63:0] region_base = {arg[4], arg[3]};
+  wire [63:0] region_length = {arg[6], arg[5]};
+  wire [63:0] region_table = {arg[8], arg[7]};
+
+  wire [`VTR_CQ_W-1:0] cq_index = arg[0][9:0];
+  wire [3:0] cq_log = arg[0][19:16];
+  wire [`VTR_VECTOR_W-1:0] cq_vector = arg[0][29:24];
+  wire [63:0] cq_base = {arg[2], arg[1]};
+  wire [15:0] cq_mod_count = arg[3][15:0];
+  wire [15:0] cq_mod_time = arg[3][31:16];
+
+  wire [`VTR_VECTOR_W-1:0] vector_index = arg[0][5:0];
+  wire vector_mask = arg[0][8];
+  wire [63:0] vector_addr = {arg[2], arg[1]};
+  wire [31:0] vector_data = arg[3];
+
+  // ==========================================================================
+  // ARGUMENT CHECKS
+  // ==========================================================================
+
+  // Ring bases align to the ring size in bytes, capped at a 4 KiB page
+  function [11:0] align_mask;
+    input [3:0] log_entries;
+    input [3:0] entry_shift;
+    reg [4:0] shift;
+    begin
+      shift = {1'b0, log_entries} + {1'b0, entry_shift};
+      if (shift >= 5'd12) begin
+        align_mask = 12'hFFF;
+      end else begin
+        align_mask = (12'd1 << shift) - 12'd1;
+      end
+    end
+  endfunction
+
+  wire index_bad = ({1'b0, conn_index} >= CONN_COUNT);
+  wire rto_bad = (conn_rto < RTO_MIN) || (conn_rto > RTO_MAX);
+  wire rates_bad = (conn_peak < RATE_MIN) || (conn_peak > RATE_MAX) ||
+      (conn_average < RATE_MIN) || (conn_average > RATE_MAX) || (conn_average > conn_peak) ||
+      (conn_burst == 32'd0) || ({3'd0, conn_burst} >= {conn_average, 3'd0});
+  wire sq_base_bad = |(conn_sq_base[11:0] & align_mask(conn_sq_log, 4'd6));
+  wire rq_base_bad = |(conn_rq_base[11:0] & align_mask(conn_rq_log, 4'd5));
+  wire create_bad = index_bad || (conn_mtu == 2'd3) || (conn_sq_log == 4'd0) ||
+      (conn_rq_log == 4'd0) || sq_base_bad || rq_base_bad || rto_bad || rates_bad;
+  wire modify_bad = index_bad || (modify_mask[0] && rates_bad) || (modify_mask[2] && rto_bad);
+
+  wire [32:0] region_low_sum = {1'b0, region_base[31:0]} + {1'b0, region_length[31:0]};
+  wire region_shape_bad = (region_key[`VTR_KEY_INDEX] != region_index) ||
+      (region_length == 64'd0) || (region_page == 2'd3) || (region_table[5:0] != 6'd0);
+
+  wire cq_bad = (cq_log == 4'd0) || |(cq_base[11:0] & align_mask(
+      cq_log, 4'd5
+  )) || (cq_mod_count == 16'd0);
+  wire vector_bad = (vector_addr[1:0] != 2'b00);
+
+  // ==========================================================================
+  // STATE
+  // ==========================================================================
+
+  reg [STEP_W-1:0] step_reg;
+  reg sent_reg;  // operation of this step accepted, waiting for done
+  reg [2:0] phase_reg;  // reference count sub-steps
+  reg pending_reg;  // opcode accepted, not yet started
+  reg busy_reg;
+  reg [7:0] opcode_reg;
+  reg [3:0] error_reg;
+  reg [31:0] result_reg[0:7];
+  reg bad_reg;
+  reg region_carry_reg;
+  reg region_low_zero_reg;
+  reg region_shape_bad_reg;
+  reg [`VTR_CFG_W-1:0] cfg_reg;
+  reg [`VTR_REQ_W-1:0] req_reg;
+  reg [`VTR_GEN_W-1:0] gen_reg;  // generation of the operations
+  reg [READ_TAGS-1:0] tag_wait_reg;
+  reg [REGIONS-1:0] region_table_reg;
+  reg [CQS-1:0] cq_table_reg;
+  reg event_valid_reg;
+  reg [31:0] event_data_reg;
+
+  // Error report being served
+  reg report_reg;
+  reg [CONN_W-1:0] report_conn_reg;
+  reg [`VTR_ST_W-1:0] report_status_reg;
+
+  // Initialization sweep of the reference counts
+  reg sweep_done_reg;
+  reg [`VTR_CQ_W-1:0] sweep_addr_reg;
+
+  wire [`VTR_CS_W-1:0] cfg_state = cfg_reg[`VTR_CFG_STATE];
+  wire [`VTR_GEN_W-1:0] cfg_gen = cfg_reg[`VTR_CFG_GEN];
+
+  assign init_done = sweep_done_reg && units_init_done;
+
+  // ==========================================================================
+  // ERROR REPORT SELECTION
+  // ==========================================================================
+
+  reg     [ERR_PORT_W-1:0] report_pick;
+  reg                      report_any;
+  integer                  port;
+
+  always @(*) begin
+    report_pick = {ERR_PORT_W{1'b0}};
+    report_any  = 1'b0;
+    for (port = ERROR_PORTS - 1; port >= 0; port = port - 1) begin
+      if (s_error_valid[port]) begin
+        report_pick = port[ERR_PORT_W-1:0];
+        report_any  = 1'b1;
+      end
+    end
+  end
+
+  wire take_report = (step_reg == S_IDLE) && init_done && report_any && !pending_reg;
+  wire take_command = (step_reg == S_IDLE) && init_done && pending_reg;
+
+  genvar error_port;
+  generate
+    for (error_port = 0; error_port < ERROR_PORTS; error_port = error_port + 1) begin : g_ready
+      localparam [ERR_PORT_W-1:0] PORT_ID = error_port;
+      assign s_error_ready[error_port] = take_report && (report_pick == PORT_ID);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // PORT HANDSHAKES
+  // ==========================================================================
+
+  wire step_ctx_req = (step_reg == S_CFG_SNAP) || (step_reg == S_C_CFG) ||
+      (step_reg == S_C_REQ_LOCK) || (step_reg == S_C_REQ_WB) || (step_reg == S_C_RSP_LOCK) ||
+      (step_reg == S_C_RSP_WB) || (step_reg == S_M_CFG) || (step_reg == S_D_CFG) ||
+      (step_reg == S_D_FREE) || (step_reg == S_Q_REQ) || (step_reg == S_Q_RSP) ||
+      (step_reg == S_E_SNAP) || (step_reg == S_E_WB);
+  wire step_ctx_answer = (step_reg == S_CFG_SNAP) || (step_reg == S_C_REQ_LOCK) ||
+      (step_reg == S_C_RSP_LOCK) || (step_reg == S_Q_REQ) || (step_reg == S_Q_RSP) ||
+      (step_reg == S_E_SNAP);
+  wire step_hash = (step_reg == S_HASH_QUERY) || (step_reg == S_C_HASH) || (step_reg == S_D_HASH);
+  wire step_gap = (step_reg == S_C_GAP) || (step_reg == S_D_GAP);
+  wire step_timer = (step_reg == S_C_TIMER) || (step_reg == S_M_TIMER) || (step_reg == S_D_TIMER);
+  wire step_pclr = (step_reg == S_C_PCLR) || (step_reg == S_D_PCLR);
+  wire step_prate = (step_reg == S_C_PRATE) || (step_reg == S_M_PRATE);
+  wire step_cc = (step_reg == S_C_CC) || (step_reg == S_M_CC);
+  wire step_wq = (step_reg == S_C_WQ) || (step_reg == S_M_WQ) || (step_reg == S_D_WQ);
+  wire step_plc = (step_reg == S_C_PLC) || (step_reg == S_PLC_OP);
+  wire step_cmp = (step_reg == S_CMP_OP);
+  wire step_ack = (step_reg == S_C_ACK) || (step_reg == S_M_ACK) || (step_reg == S_D_ACK);
+
+  assign m_ctx_req_valid = step_ctx_req && !sent_reg;
+  assign s_ctx_rsp_ready = step_ctx_answer && sent_reg;
+  assign m_hash_cmd_valid = step_hash && !sent_reg;
+  assign m_gap_cmd_valid = step_gap;
+  assign m_timer_setup_valid = step_timer;
+  assign m_pacer_clear_valid = step_pclr;
+  assign m_pacer_rate_valid = step_prate;
+  assign m_cc_rate_valid = step_cc;
+  assign m_wq_cmd_valid = step_wq && !sent_reg;
+  assign m_placement_cmd_valid = step_plc && !sent_reg;
+  assign m_completion_cmd_valid = step_cmp && !sent_reg;
+  assign m_ack_cmd_valid = step_ack && !sent_reg;
+
+  wire ctx_fire = m_ctx_req_valid && m_ctx_req_ready;
+  wire ctx_answer = s_ctx_rsp_valid && s_ctx_rsp_ready;
+  wire hash_fire = m_hash_cmd_valid && m_hash_cmd_ready;
+  wire wq_fire = m_wq_cmd_valid && m_wq_cmd_ready;
+  wire plc_fire = m_placement_cmd_valid && m_placement_cmd_ready;
+  wire cmp_fire = m_completion_cmd_valid && m_completion_cmd_ready;
+  wire ack_fire = m_ack_cmd_valid && m_ack_cmd_ready;
+
+  // A step with a done port ends on done; a done in the cycle of the
+  // handshake is taken too.
+  wire hash_done = (sent_reg || hash_fire) && s_hash_cmd_done_valid;
+  wire wq_done = (sent_reg || wq_fire) && s_wq_cmd_done_valid;
+  wire plc_done = (sent_reg || plc_fire) && s_placement_cmd_done_valid;
+  wire cmp_done = (sent_reg || cmp_fire) && s_completion_cmd_done_valid;
+  wire ack_done = (sent_reg || ack_fire) && s_ack_cmd_done_valid;
+
+  // ==========================================================================
+  // PAYLOADS
+  // ==========================================================================
+
+  wire [CONN_W-1:0] op_conn = report_reg ? report_conn_reg : conn_index[CONN_W-1:0];
+
+  // New configuration record at create
+  reg [`VTR_CFG_W-1:0] create_cfg;
+  always @(*) begin
+    create_cfg                       = {`VTR_CFG_W{1'b0}};
+    create_cfg[`VTR_CFG_STATE]       = `VTR_CS_READY;
+    create_cfg[`VTR_CFG_GEN]         = gen_reg;
+    create_cfg[`VTR_CFG_MTU]         = conn_mtu;
+    create_cfg[`VTR_CFG_RTX_MODE]    = conn_rtx_mode;
+    create_cfg[`VTR_CFG_IPV6]        = conn_ipv6;
+    create_cfg[`VTR_CFG_LOCAL_CONN]  = conn_local_number;
+    create_cfg[`VTR_CFG_REMOTE_CONN] = conn_remote_number;
+    create_cfg[`VTR_CFG_REMOTE_MAC]  = conn_remote_mac;
+    create_cfg[`VTR_CFG_UDP_SPORT]   = conn_sport;
+    create_cfg[`VTR_CFG_REMOTE_IP]   = conn_remote_ip;
+    create_cfg[`VTR_CFG_PD]          = conn_pd;
+    create_cfg[`VTR_CFG_SEND_CQ]     = conn_send_cq;
+    create_cfg[`VTR_CFG_RECV_CQ]     = conn_recv_cq;
+    create_cfg[`VTR_CFG_SQ_LOG]      = conn_sq_log;
+    create_cfg[`VTR_CFG_RQ_LOG]      = conn_rq_log;
+    create_cfg[`VTR_CFG_SQ_BASE]     = conn_sq_base;
+    create_cfg[`VTR_CFG_RQ_BASE]     = conn_rq_base;
+    create_cfg[`VTR_CFG_RTO_INIT]    = conn_rto;
+  end
+
+  // Modified configuration record
+  reg [`VTR_CFG_W-1:0] modify_cfg;
+  always @(*) begin
+    modify_cfg = cfg_reg;
+    if (modify_mask[1]) begin
+      modify_cfg[`VTR_CFG_RTX_MODE] = conn_rtx_mode;
+    end
+    if (modify_mask[2]) begin
+      modify_cfg[`VTR_CFG_RTO_INIT] = conn_rto;
+    end
+    if (modify_mask[3] && (cfg_state == `VTR_CS_READY)) begin
+      modify_cfg[`VTR_CFG_STATE]      = `VTR_CS_ERROR;
+      modify_cfg[CAUSE_LO+:`VTR_ST_W] = `VTR_ST_FLUSHED;
+    end
+  end
+
+  reg [`VTR_CFG_W-1:0] error_cfg;
+  always @(*) begin
+    error_cfg                      = cfg_reg;
+    error_cfg[`VTR_CFG_STATE]      = `VTR_CS_ERROR;
+    error_cfg[CAUSE_LO+:`VTR_ST_W] = report_status_reg;
+  end
+
+  // Initial requester and responder records
+  reg [`VTR_REQ_W-1:0] req_init;
+  reg [`VTR_RSP_W-1:0] rsp_init;
+  always @(*) begin
+    req_init                      = {`VTR_REQ_W{1'b0}};
+    req_init[`VTR_REQ_NEXT_PSN]   = conn_send_psn;
+    req_init[`VTR_REQ_UNA_PSN]    = conn_send_psn;
+    req_init[`VTR_REQ_HIGH_SACK]  = conn_send_psn;
+    rsp_init                      = {`VTR_RSP_W{1'b0}};
+    rsp_init[`VTR_RSP_PLACED_PSN] = conn_recv_psn;
+  end
+
+  always @(*) begin
+    m_ctx_req_op   = `VTR_CTX_OP_WRITEBACK;
+    m_ctx_req_rec  = `VTR_CTX_REC_CFG;
+    m_ctx_req_data = {`VTR_CFG_W{1'b0}};
+    case (step_reg)
+      S_CFG_SNAP, S_E_SNAP: begin
+        m_ctx_req_op = `VTR_CTX_OP_SNAPSHOT;
+      end
+      S_Q_REQ: begin
+        m_ctx_req_op  = `VTR_CTX_OP_SNAPSHOT;
+        m_ctx_req_rec = `VTR_CTX_REC_REQ;
+      end
+      S_Q_RSP: begin
+        m_ctx_req_op  = `VTR_CTX_OP_SNAPSHOT;
+        m_ctx_req_rec = `VTR_CTX_REC_RSP;
+      end
+      S_C_CFG: begin
+        m_ctx_req_data = create_cfg;
+      end
+      S_C_REQ_LOCK: begin
+        m_ctx_req_op  = `VTR_CTX_OP_LOCK;
+        m_ctx_req_rec = `VTR_CTX_REC_REQ;
+      end
+      S_C_REQ_WB: begin
+        m_ctx_req_rec  = `VTR_CTX_REC_REQ;
+        m_ctx_req_data = {{(`VTR_CFG_W - `VTR_REQ_W) {1'b0}}, req_init};
+      end
+      S_C_RSP_LOCK: begin
+        m_ctx_req_op  = `VTR_CTX_OP_LOCK;
+        m_ctx_req_rec = `VTR_CTX_REC_RSP;
+      end
+      S_C_RSP_WB: begin
+        m_ctx_req_rec  = `VTR_CTX_REC_RSP;
+        m_ctx_req_data = {{(`VTR_CFG_W - `VTR_RSP_W) {1'b0}}, rsp_init};
+      end
+      S_M_CFG: begin
+        m_ctx_req_data = modify_cfg;
+      end
+      S_D_CFG: begin
+        m_ctx_req_data = cfg_reg;
+        m_ctx_req_data[`VTR_CFG_STATE] = `VTR_CS_DRAIN;
+      end
+      S_D_FREE: begin
+        m_ctx_req_data = cfg_reg;
+        m_ctx_req_data[`VTR_CFG_STATE] = `VTR_CS_FREE;
+      end
+      S_E_WB: begin
+        m_ctx_req_data = error_cfg;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign m_ctx_req_conn = op_conn;
+  assign m_ctx_req_gen  = gen_reg;
+
+  always @(*) begin
+    case (step_reg)
+      S_C_HASH: m_hash_cmd_op = HASH_INSERT;
+      S_D_HASH: m_hash_cmd_op = HASH_REMOVE;
+      default:  m_hash_cmd_op = HASH_QUERY;
+    endcase
+  end
+  assign m_hash_cmd_index = conn_index;
+  assign m_hash_cmd_gen = gen_reg;
+  assign m_hash_cmd_data = (step_reg == S_D_HASH) ? cfg_reg[`VTR_CFG_LOCAL_CONN] :
+      conn_local_number;
+
+  assign m_gap_cmd_destroy = (step_reg == S_D_GAP);
+  assign m_gap_cmd_conn = op_conn;
+  assign m_gap_cmd_psn = conn_recv_psn;
+  assign m_timer_setup_conn = op_conn;
+  assign m_timer_setup_destroy = (step_reg == S_D_TIMER);
+  assign m_timer_setup_rto = conn_rto;
+  assign m_pacer_clear_conn = op_conn;
+  assign m_pacer_rate_conn = op_conn;
+  assign m_pacer_rate_peak = conn_peak;
+  assign m_pacer_rate_average = conn_average;
+  assign m_pacer_rate_burst = conn_burst;
+  assign m_cc_rate_conn = op_conn;
+  assign m_cc_rate_peak = conn_peak;
+
+  always @(*) begin
+    case (step_reg)
+      S_M_WQ:  m_wq_cmd_op = UNIT_ERROR;
+      S_D_WQ:  m_wq_cmd_op = UNIT_DESTROY;
+      default: m_wq_cmd_op = UNIT_CREATE;
+    endcase
+    case (step_reg)
+      S_M_ACK: m_ack_cmd_op = UNIT_ERROR;
+      S_D_ACK: m_ack_cmd_op = UNIT_DESTROY;
+      default: m_ack_cmd_op = UNIT_CREATE;
+    endcase
+    if (step_reg == S_C_PLC) begin
+      m_placement_cmd_op = PLC_CONN;
+    end else if (opcode_reg == OP_REGION_DEREGISTER) begin
+      m_placement_cmd_op = PLC_DEREGISTER;
+    end else begin
+      m_placement_cmd_op = PLC_REGISTER;
+    end
+    if (opcode_reg == OP_CQ_DESTROY) begin
+      m_completion_cmd_op = CMP_CQ_DESTROY;
+    end else if (opcode_reg == OP_VECTOR_SET) begin
+      m_completion_cmd_op = CMP_VECTOR_SET;
+    end else begin
+      m_completion_cmd_op = CMP_CQ_CREATE;
+    end
+  end
+
+  assign m_wq_cmd_index = conn_index;
+  assign m_wq_cmd_gen = gen_reg;
+  assign m_wq_cmd_data = {
+    conn_recv_cq, conn_send_cq, conn_rq_log, conn_sq_log, conn_rq_base, conn_sq_base
+  };
+  assign m_ack_cmd_index = conn_index;
+  assign m_ack_cmd_gen = gen_reg;
+  assign m_ack_cmd_data = conn_send_psn;
+
+  assign m_placement_cmd_index = (step_reg == S_C_PLC) ? conn_index : {2'd0, region_index};
+  assign m_placement_cmd_gen = (step_reg == S_C_PLC) ? gen_reg : {`VTR_GEN_W{1'b0}};
+  assign m_placement_cmd_data = {
+    conn_mtu,
+    region_page,
+    region_rights,
+    (step_reg == S_C_PLC) ? conn_pd : region_pd,
+    region_key,
+    region_table,
+    region_length,
+    region_base
+  };
+
+  assign m_completion_cmd_index = (opcode_reg == OP_VECTOR_SET) ? {6'd0, vector_index} :
+      {2'd0, cq_index};
+  assign m_completion_cmd_gen = {`VTR_GEN_W{1'b0}};
+  assign m_completion_cmd_data = (opcode_reg == OP_VECTOR_SET) ?
+      {9'd0, vector_mask, vector_data, vector_addr} :
+      {cq_mod_time, cq_mod_count, cq_vector, cq_log, cq_base};
+
+  // ==========================================================================
+  // CQ REFERENCE COUNTS
+  // ==========================================================================
+
+  reg ref_en;
+  reg ref_we;
+  reg [`VTR_CQ_W-1:0] ref_addr;
+  reg [REF_W-1:0] ref_wdata;
+  wire [REF_W-1:0] ref_rdata;
+
+  // Create counts both CQs up and destroy counts them down, in four phases:
+  // read the send CQ, write it, read the receive CQ, write it.
+  wire [`VTR_CQ_W-1:0] ref_send_cq = (step_reg == S_D_REF) ? cfg_reg[`VTR_CFG_SEND_CQ] :
+      conn_send_cq;
+  wire [`VTR_CQ_W-1:0] ref_recv_cq = (step_reg == S_D_REF) ? cfg_reg[`VTR_CFG_RECV_CQ] :
+      conn_recv_cq;
+  wire [REF_W-1:0] ref_updated = (step_reg == S_D_REF) ? (ref_rdata - 1'b1) : (ref_rdata + 1'b1);
+
+  always @(*) begin
+    ref_en    = 1'b0;
+    ref_we    = 1'b0;
+    ref_addr  = cq_index;
+    ref_wdata = ref_updated;
+    if (!sweep_done_reg) begin
+      ref_en    = 1'b1;
+      ref_we    = 1'b1;
+      ref_addr  = sweep_addr_reg;
+      ref_wdata = {REF_W{1'b0}};
+    end else if ((step_reg == S_C_REF) || (step_reg == S_D_REF)) begin
+      ref_en   = (phase_reg < 3'd4);
+      ref_we   = phase_reg[0];
+      ref_addr = phase_reg[1] ? ref_recv_cq : ref_send_cq;
+    end else if ((step_reg == S_DECIDE) && (opcode_reg == OP_CQ_DESTROY)) begin
+      ref_en = 1'b1;
+    end
+  end
+
+  vtr_ram_1p #(
+      .DEPTH(CQS),
+      .WIDTH(REF_W)
+  ) u_ref_ram (
+      .clk  (clk),
+      .en   (ref_en),
+      .we   (ref_we),
+      .addr (ref_addr),
+      .wdata(ref_wdata),
+      .rdata(ref_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_done_reg <= 1'b0;
+      sweep_addr_reg <= {`VTR_CQ_W{1'b0}};
+    end else if (!sweep_done_reg) begin
+      sweep_addr_reg <= sweep_addr_reg + 1'b1;
+      if (sweep_addr_reg == {`VTR_CQ_W{1'b1}}) begin
+        sweep_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // SEQUENCER
+  // ==========================================================================
+
+  wire cfg_free = (cfg_state == `VTR_CS_FREE);
+  wire conn_command = (opcode_reg == OP_CONN_CREATE) || (opcode_reg == OP_CONN_MODIFY) ||
+      (opcode_reg == OP_CONN_DESTROY) || (opcode_reg == OP_CONN_QUERY);
+  wire cqs_missing = !cq_table_reg[conn_send_cq] || !cq_table_reg[conn_recv_cq];
+  wire error_to_ready = modify_mask[3] && (cfg_state == `VTR_CS_READY);
+  wire [32:0] region_high_sum = {1'b0, region_base[63:32]} + {1'b0, region_length[63:32]} +
+      {32'd0, region_carry_reg};
+  wire region_end_bad = region_high_sum[32] &&
+      ((region_high_sum[31:0] != 32'd0) || !region_low_zero_reg);
+
+  // Steps after the rate steps of a modify
+  function [STEP_W-1:0] modify_after_rates;
+    input [1:0] mask;  // mode and RTO bits
+    input to_error;
+    begin
+      if (mask[0] || mask[1] || to_error) begin
+        modify_after_rates = S_M_CFG;
+      end else begin
+        modify_after_rates = S_FINISH;
+      end
+    end
+  endfunction
+
+  function [STEP_W-1:0] modify_after_cfg;
+    input rto;
+    input to_error;
+    begin
+      if (rto) begin
+        modify_after_cfg = S_M_TIMER;
+      end else if (to_error) begin
+        modify_after_cfg = S_M_WQ;
+      end else begin
+        modify_after_cfg = S_FINISH;
+      end
+    end
+  endfunction
+
+  integer result_index;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      step_reg         <= S_IDLE;
+      sent_reg         <= 1'b0;
+      phase_reg        <= 3'd0;
+      pending_reg      <= 1'b0;
+      busy_reg         <= 1'b0;
+      opcode_reg       <= 8'd0;
+      error_reg        <= ERR_OK;
+      report_reg       <= 1'b0;
+      region_table_reg <= {REGIONS{1'b0}};
+      cq_table_reg     <= {CQS{1'b0}};
+      event_valid_reg  <= 1'b0;
+      for (result_index = 0; result_index < 8; result_index = result_index + 1) begin
+        result_reg[result_index] <= 32'd0;
+      end
+    end else begin
+      event_valid_reg <= 1'b0;
+
+      if (s_start_valid) begin
+        pending_reg <= 1'b1;
+        busy_reg    <= 1'b1;
+        opcode_reg  <= s_start_opcode;
+        error_reg   <= ERR_OK;
+        for (result_index = 0; result_index < 8; result_index = result_index + 1) begin
+          result_reg[result_index] <= 32'd0;
+        end
+      end else if (s_init_refused) begin
+        opcode_reg <= s_start_opcode;
+        error_reg  <= ERR_INITIALIZING;
+      end
+
+      // Operations with a done port
+      if (ctx_fire || hash_fire || wq_fire || plc_fire || cmp_fire || ack_fire) begin
+        sent_reg <= 1'b1;
+      end
+
+      case (step_reg)
+        S_IDLE: begin
+          if (take_report) begin
+            report_reg        <= 1'b1;
+            report_conn_reg   <= s_error_conn[report_pick*CONN_W+:CONN_W];
+            gen_reg           <= s_error_gen[report_pick*`VTR_GEN_W+:`VTR_GEN_W];
+            report_status_reg <= s_error_status[report_pick*`VTR_ST_W+:`VTR_ST_W];
+            step_reg          <= S_E_SNAP;
+          end else if (take_command) begin
+            pending_reg <= 1'b0;
+            report_reg  <= 1'b0;
+            step_reg    <= S_CHECK;
+          end
+        end
+
+        S_CHECK: begin
+          region_carry_reg     <= region_low_sum[32];
+          region_low_zero_reg  <= (region_low_sum[31:0] == 32'd0);
+          region_shape_bad_reg <= region_shape_bad;
+          case (opcode_reg)
+            OP_CONN_CREATE:                                          bad_reg <= create_bad;
+            OP_CONN_MODIFY:                                          bad_reg <= modify_bad;
+            OP_CQ_CREATE:                                            bad_reg <= cq_bad;
+            OP_VECTOR_SET:                                           bad_reg <= vector_bad;
+            OP_CONN_DESTROY, OP_CONN_QUERY:                          bad_reg <= index_bad;
+            OP_REGION_REGISTER, OP_REGION_DEREGISTER, OP_CQ_DESTROY: bad_reg <= 1'b0;
+            default:                                                 bad_reg <= 1'b1;
+          endcase
+          step_reg <= S_DECIDE;
+        end
+
+        S_DECIDE: begin
+          if (conn_command) begin
+            if (index_bad || (bad_reg && (opcode_reg == OP_CONN_CREATE))) begin
+              error_reg <= ERR_BAD_ARGUMENT;
+              step_reg  <= S_FINISH;
+            end else begin
+              step_reg <= S_CFG_SNAP;
+            end
+          end else begin
+            case (opcode_reg)
+              OP_REGION_REGISTER: begin
+                if (region_shape_bad_reg || region_end_bad) begin
+                  error_reg <= ERR_BAD_ARGUMENT;
+                  step_reg  <= S_FINISH;
+                end else if (region_table_reg[region_index]) begin
+                  error_reg <= ERR_REGION_BUSY;
+                  step_reg  <= S_FINISH;
+                end else begin
+                  step_reg <= S_PLC_OP;
+                end
+              end
+              OP_REGION_DEREGISTER: begin
+                if (!region_table_reg[region_index]) begin
+                  error_reg <= ERR_NOT_FOUND;
+                  step_reg  <= S_FINISH;
+                end else begin
+                  step_reg <= S_PLC_OP;
+                end
+              end
+              OP_CQ_CREATE: begin
+                if (bad_reg) begin
+                  error_reg <= ERR_BAD_ARGUMENT;
+                  step_reg  <= S_FINISH;
+                end else if (cq_table_reg[cq_index]) begin
+                  error_reg <= ERR_IN_USE;
+                  step_reg  <= S_FINISH;
+                end else begin
+                  step_reg <= S_CMP_OP;
+                end
+              end
+              OP_CQ_DESTROY: begin
+                // The reference count is read in this cycle
+                if (!cq_table_reg[cq_index]) begin
+                  error_reg <= ERR_NOT_FOUND;
+                  step_reg  <= S_FINISH;
+                end else begin
+                  step_reg <= S_REF_CHECK;
+                end
+              end
+              OP_VECTOR_SET: begin
+                if (bad_reg) begin
+                  error_reg <= ERR_BAD_ARGUMENT;
+                  step_reg  <= S_FINISH;
+                end else begin
+                  step_reg <= S_CMP_OP;
+                end
+              end
+              default: begin
+                error_reg <= ERR_BAD_ARGUMENT;
+                step_reg  <= S_FINISH;
+              end
+            endcase
+          end
+        end
+
+        S_REF_CHECK: begin
+          if (ref_rdata != {REF_W{1'b0}}) begin
+            error_reg <= ERR_IN_USE;
+            step_reg  <= S_FINISH;
+          end else begin
+            step_reg <= S_CMP_OP;
+          end
+        end
+
+        // Configuration snapshot of a connection command
+        S_CFG_SNAP: begin
+          if (ctx_answer) begin
+            sent_reg <= 1'b0;
+            cfg_reg  <= s_ctx_rsp_data;
+            step_reg <= S_CFG_WAIT;
+          end
+        end
+
+        S_CFG_WAIT: begin
+          gen_reg <= cfg_gen;
+          case (opcode_reg)
+            OP_CONN_CREATE: begin
+              gen_reg <= cfg_gen + 1'b1;
+              if (!cfg_free) begin
+                error_reg <= ERR_IN_USE;
+                step_reg  <= S_FINISH;
+              end else begin
+                step_reg <= S_HASH_QUERY;
+              end
+            end
+            OP_CONN_MODIFY: begin
+              if (bad_reg) begin
+                error_reg <= ERR_BAD_ARGUMENT;
+                step_reg  <= S_FINISH;
+              end else if (cfg_free) begin
+                error_reg <= ERR_NOT_FOUND;
+                step_reg  <= S_FINISH;
+              end else if (modify_mask[0]) begin
+                step_reg <= S_M_PRATE;
+              end else begin
+                step_reg <= modify_after_rates(modify_mask[2:1], error_to_ready);
+              end
+            end
+            OP_CONN_DESTROY: begin
+              if (cfg_free) begin
+                error_reg <= ERR_NOT_FOUND;
+                step_reg  <= S_FINISH;
+              end else begin
+                step_reg <= S_D_HASH;
+              end
+            end
+            default: begin
+              if (cfg_free) begin
+                error_reg <= ERR_NOT_FOUND;
+                step_reg  <= S_FINISH;
+              end else begin
+                result_reg[0] <= {8'd0, cfg_reg[CAUSE_LO+:8], cfg_gen, 6'd0, cfg_state};
+                result_reg[5] <= 32'd0;
+                result_reg[6] <= {12'd0, cfg_reg[`VTR_CFG_RTO_INIT]};
+                step_reg      <= S_Q_REQ;
+              end
+            end
+          endcase
+        end
+
+        S_HASH_QUERY: begin
+          if (hash_done) begin
+            sent_reg <= 1'b0;
+            if (s_hash_cmd_done_status[0]) begin
+              error_reg <= ERR_IN_USE;
+              step_reg  <= S_FINISH;
+            end else if (cqs_missing) begin
+              error_reg <= ERR_NOT_FOUND;
+              step_reg  <= S_FINISH;
+            end else if (s_hash_cmd_done_status[1]) begin
+              error_reg <= ERR_HASH_FULL;
+              step_reg  <= S_FINISH;
+            end else begin
+              step_reg <= S_C_CFG;
+            end
+          end
+        end
+
+        // Create
+        S_C_CFG: begin
+          if (ctx_fire) begin
+            sent_reg <= 1'b0;
+            step_reg <= S_C_REQ_LOCK;
+          end
+        end
+        S_C_REQ_LOCK: begin
+          if (ctx_answer) begin
+            sent_reg <= 1'b0;
+            step_reg <= s_ctx_rsp_mismatch ? S_C_RSP_LOCK : S_C_REQ_WB;
+          end
+        end
+        S_C_REQ_WB: begin
+          if (ctx_fire) begin
+            sent_reg <= 1'b0;
+            step_reg <= S_C_RSP_LOCK;
+          end
+        end
+        S_C_RSP_LOCK: begin
+          if (ctx_answer) begin
+            sent_reg <= 1'b0;
+            step_reg <= s_ctx_rsp_mismatch ? S_C_GAP : S_C_RSP_WB;
+          end
+        end
+        S_C_RSP_WB: begin
+          if (ctx_fire) begin
+            sent_reg <= 1'b0;
+            step_reg <= S_C_GAP;
+          end
+        end
+        S_C_GAP: begin
+          if (m_gap_cmd_ready) step_reg <= S_C_TIMER;
+        end
+        S_C_TIMER: begin
+          if (m_timer_setup_ready) step_reg <= S_C_PCLR;
+        end
+        S_C_PCLR: begin
+          if (m_pacer_clear_ready) step_reg <= S_C_PRATE;
+        end
+        S_C_PRATE: begin
+          if (m_pacer_rate_ready) step_reg <= S_C_CC;
+        end
+        S_C_CC: begin
+          if (m_cc_rate_ready) step_reg <= S_C_WQ;
+        end
+        S_C_WQ: begin
+          if (wq_done) begin
+            sent_reg <= 1'b0;
+            step_reg <= S_C_PLC;
+          end
+        end
+        S_C_PLC: begin
+          if (plc_done) begin
+            sent_reg <= 1'b0;
+            step_reg <= S_C_ACK;
+          end
+        end
+        S_C_ACK: begin
+          if (ack_done) begin
+            sent_reg  <= 1'b0;
+            phase_reg <= 3'd0;
+            step_reg  <= S_C_REF;
+          end
+        end
+        S_C_REF: begin
+          phase_reg <= phase_reg + 1'b1;
+          if (phase_reg == 3'd3) begin
+            step_reg <= S_C_HASH;
+          end
+        end
+        S_C_HASH: begin
+          if (hash_done) begin
+            sent_reg      <= 1'b0;
+            result_reg[0] <= {24'd0, gen_reg};
+            step_reg      <= S_FINISH;
+          end
+        end
+
+        // Modify
+        S_M_PRATE: begin
+          if (m_pacer_rate_ready) step_reg <= S_M_CC;
+        end
+        S_M_CC: begin
+          if (m_cc_rate_ready) step_reg <= modify_after_rates(modify_mask[2:1], error_to_ready);
+        end
+        S_M_CFG: begin
+          if (ctx_fire) begin
+            sent_reg <= 1'b0;
+            step_reg <= modify_after_cfg(modify_mask[2], error_to_ready);
+          end
+        end
+        S_M_TIMER: begin
+          if (m_timer_setup_ready) step_reg <= error_to_ready ? S_M_WQ : S_FINISH;
+        end
+        S_M_WQ: begin
+          if (wq_done) begin
+            sent_reg <= 1'b0;
+            step_reg <= S_M_ACK;
+          end
+        end
+        S_M_ACK: begin
+          if (ack_done) begin
+            sent_reg <= 1'b0;
+            step_reg <= S_M_EVENT;
+          end
+        end
+        S_M_EVENT: begin
+          event_valid_reg <= 1'b1;
+          event_data_reg <= {1'b0, 3'd1, `VTR_ST_FLUSHED, 8'd0, conn_index};
+          step_reg <= S_FINISH;
+        end
+
+        // Destroy
+        S_D_HASH: begin
+          if (hash_done) begin
+            sent_reg <= 1'b0;
+            step_reg <= S_D_CFG;
+          end
+        end
+        S_D_CFG: begin
+          if (ctx_fire) begin
+            sent_reg     <= 1'b0;
+            tag_wait_reg <= tag_busy;
+            step_reg     <= S_D_PCLR;
+          end
+        end
+        S_D_PCLR: begin
+          tag_wait_reg <= tag_wait_reg & tag_busy;
+          if (m_pacer_clear_ready) step_reg <= S_D_TIMER;
+        end
+        S_D_TIMER: begin
+          tag_wait_reg <= tag_wait_reg & tag_busy;
+          if (m_timer_setup_ready) step_reg <= S_D_ACK;
+        end
+        S_D_ACK: begin
+          tag_wait_reg <= tag_wait_reg & tag_busy;
+          if (ack_done) begin
+            sent_reg <= 1'b0;
+            step_reg <= S_D_WAIT;
+          end
+        end
+        S_D_WAIT: begin
+          tag_wait_reg <= tag_wait_reg & tag_busy;
+          if ((tag_wait_reg & tag_busy) == {READ_TAGS{1'b0}}) begin
+            step_reg <= S_D_WQ;
+          end
+        end
+        S_D_WQ: begin
+          if (wq_done) begin
+            sent_reg <= 1'b0;
+            step_reg <= S_D_GAP;
+          end
+        end
+        S_D_GAP: begin
+          if (m_gap_cmd_ready) begin
+            phase_reg <= 3'd0;
+            step_reg  <= S_D_REF;
+          end
+        end
+        S_D_REF: begin
+          phase_reg <= phase_reg + 1'b1;
+          if (phase_reg == 3'd3) begin
+            step_reg <= S_D_FREE;
+          end
+        end
+        S_D_FREE: begin
+          if (ctx_fire) begin
+            sent_reg <= 1'b0;
+            step_reg <= S_FINISH;
+          end
+        end
+
+        // Query
+        S_Q_REQ: begin
+          if (ctx_answer) begin
+            sent_reg <= 1'b0;
+            req_reg  <= s_ctx_rsp_data[`VTR_REQ_W-1:0];
+            step_reg <= S_Q_RSP;
+          end
+        end
+        S_Q_RSP: begin
+          if (ctx_answer) begin
+            sent_reg      <= 1'b0;
+            result_reg[1] <= {8'd0, req_reg[`VTR_REQ_NEXT_PSN]};
+            result_reg[2] <= {8'd0, req_reg[`VTR_REQ_UNA_PSN]};
+            result_reg[3] <= {8'd0, s_ctx_rsp_data[`VTR_RSP_PLACED_PSN]};
+            result_reg[4] <= {8'd0, s_ctx_rsp_data[`VTR_RSP_PLACED_PSN]};
+            result_reg[5] <= {28'd0, req_reg[`VTR_REQ_RETRY]};
+            result_reg[7] <= {s_ctx_rsp_data[`VTR_RSP_RECV_SEQ], 16'd0};
+            step_reg      <= S_FINISH;
+          end
+        end
+
+        // Regions, CQs and vectors
+        S_PLC_OP: begin
+          if (plc_done) begin
+            sent_reg <= 1'b0;
+            if (s_placement_cmd_done_status != ERR_OK) begin
+              error_reg <= s_placement_cmd_done_status;
+            end else begin
+              region_table_reg[region_index] <= (opcode_reg == OP_REGION_REGISTER);
+            end
+            step_reg <= S_FINISH;
+          end
+        end
+        S_CMP_OP: begin
+          if (cmp_done) begin
+            sent_reg <= 1'b0;
+            if (opcode_reg == OP_CQ_CREATE) begin
+              cq_table_reg[cq_index] <= 1'b1;
+            end else if (opcode_reg == OP_CQ_DESTROY) begin
+              cq_table_reg[cq_index] <= 1'b0;
+            end
+            step_reg <= S_FINISH;
+          end
+        end
+
+        // Error reports
+        S_E_SNAP: begin
+          if (ctx_answer) begin
+            sent_reg <= 1'b0;
+            cfg_reg <= s_ctx_rsp_data;
+            report_reg <= !s_ctx_rsp_mismatch && (s_ctx_rsp_data[`VTR_CFG_STATE] == `VTR_CS_READY);
+            step_reg   <= (s_ctx_rsp_mismatch ||
+                (s_ctx_rsp_data[`VTR_CFG_STATE] != `VTR_CS_READY)) ? S_IDLE : S_E_WB;
+          end
+        end
+        S_E_WB: begin
+          if (ctx_fire) begin
+            sent_reg <= 1'b0;
+            step_reg <= S_E_EVENT;
+          end
+        end
+        S_E_EVENT: begin
+          event_valid_reg <= 1'b1;
+          event_data_reg <= {
+            1'b0, 3'd1, report_status_reg, 8'd0, {(12 - CONN_W) {1'b0}}, report_conn_reg
+          };
+          report_reg <= 1'b0;
+          step_reg <= S_IDLE;
+        end
+
+        default: begin
+          busy_reg <= pending_reg;
+          step_reg <= S_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // OUTPUTS
+  // ==========================================================================
+
+  assign cmd_busy = busy_reg;
+  assign cmd_opcode = opcode_reg;
+  assign cmd_error = {4'd0, error_reg};
+  assign cq_table = cq_table_reg;
+  assign m_event_valid = event_valid_reg;
+  assign m_event_data = event_data_reg;
+
+  genvar result_word;
+  generate
+    for (result_word = 0; result_word < 8; result_word = result_word + 1) begin : g_result
+      assign cmd_results[32*result_word+:32] = result_reg[result_word];
+    end
+  endgenerate
+
+endmodule
