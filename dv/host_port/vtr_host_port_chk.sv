@@ -31,6 +31,12 @@ module vtr_host_port_chk #(
     input logic [ID_W-1:0] m_axi_awid,
     input logic [    63:0] m_axi_awaddr,
     input logic [     7:0] m_axi_awlen,
+    input logic [     2:0] m_axi_awsize,
+    input logic [     1:0] m_axi_awburst,
+    input logic            m_axi_awlock,
+    input logic [     3:0] m_axi_awcache,
+    input logic [     2:0] m_axi_awprot,
+    input logic [     3:0] m_axi_awqos,
     input logic            m_axi_awvalid,
     input logic            m_axi_awready,
     input logic [   511:0] m_axi_wdata,
@@ -44,6 +50,12 @@ module vtr_host_port_chk #(
     input logic [ID_W-1:0] m_axi_arid,
     input logic [    63:0] m_axi_araddr,
     input logic [     7:0] m_axi_arlen,
+    input logic [     2:0] m_axi_arsize,
+    input logic [     1:0] m_axi_arburst,
+    input logic            m_axi_arlock,
+    input logic [     3:0] m_axi_arcache,
+    input logic [     2:0] m_axi_arprot,
+    input logic [     3:0] m_axi_arqos,
     input logic            m_axi_arvalid,
     input logic            m_axi_arready,
     input logic [ID_W-1:0] m_axi_rid,
@@ -55,6 +67,21 @@ module vtr_host_port_chk #(
   localparam int RSVD = 2;
   localparam int CLIENT_PAY = 1;
   localparam int CLIENT_WALK = 2;
+
+  // FIXED ATTRIBUTES
+  // Every burst is INCR of 64-byte beats, normal non-exclusive, modifiable
+  // and bufferable, unprivileged secure data, with no QoS.
+  a_aw_attributes :
+  assert property (@(posedge clk) disable iff (rst) !rst && m_axi_awvalid |->
+      m_axi_awsize == 3'b110 && m_axi_awburst == 2'b01 && !m_axi_awlock &&
+      m_axi_awcache == 4'b0011 && m_axi_awprot == 3'b000 && m_axi_awqos == 4'd0)
+  else $error("%m: AW attributes differ from the fixed values");
+
+  a_ar_attributes :
+  assert property (@(posedge clk) disable iff (rst) !rst && m_axi_arvalid |->
+      m_axi_arsize == 3'b110 && m_axi_arburst == 2'b01 && !m_axi_arlock &&
+      m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000 && m_axi_arqos == 4'd0)
+  else $error("%m: AR attributes differ from the fixed values");
 
   // HANDSHAKE RULES
   vtr_handshake_chk #(

@@ -108,6 +108,11 @@ module vtr_rto_timer_chk #(
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !s_arm_ready && !s_setup_ready)
   else $error("%m: command accepted before the initialization sweep finished");
 
+  // Initialization done is shown only once the sweep has cleared the wheel.
+  a_init_after_sweep :
+  assert property (@(posedge clk) disable iff (rst) init_done |-> engine_reg != 3'd0)
+  else $error("%m: initialization done shown while the sweep still runs");
+
   a_no_expiry_in_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !m_expiry_valid)
   else $error("%m: expiry offered before the initialization sweep finished");
