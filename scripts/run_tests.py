@@ -51,12 +51,12 @@ class Test:
         self.line_number = line_number
 
 
-def read_manifests(root):
+def read_manifests(root, manifest_name="tests.tsv"):
     """Returns the tests and a list of problems, each a check that failed."""
     tests = []
     problems = []
     names = {}
-    for manifest in sorted(glob.glob(os.path.join(root, "dv", "**", "tests.tsv"), recursive=True)):
+    for manifest in sorted(glob.glob(os.path.join(root, "dv", "**", manifest_name), recursive=True)):
         relative = os.path.relpath(manifest, root)
         with open(manifest) as handle:
             for line_number, line in enumerate(handle, 1):
@@ -410,6 +410,8 @@ def main():
     parser.add_argument("--sim-hook", default="tools/sim_run.sh")
     parser.add_argument("--coverage", action="store_true",
                         help="Verilator alone, with line and branch coverage merged in --out")
+    parser.add_argument("--manifest", default="tests.tsv",
+                        help="manifest file name to glob for, tests_long.tsv for the long runs")
     parser.add_argument("--build-timeout", type=float, default=BUILD_TIMEOUT)
     parser.add_argument("--compile-allowance", type=float, default=COMPILE_ALLOWANCE)
     args = parser.parse_args()
@@ -421,7 +423,7 @@ def main():
     signal.signal(signal.SIGTERM, stop_everything)
     signal.signal(signal.SIGINT, stop_everything)
 
-    tests, problems = read_manifests(ROOT)
+    tests, problems = read_manifests(ROOT, args.manifest)
     known, known_problems = read_known_failing(ROOT)
     problems += known_problems
     for problem in problems:
