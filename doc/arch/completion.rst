@@ -35,8 +35,10 @@ CQE writes and messages
 - A message request carries the count of CQEs issued up to and including
   the one that raised it. It leaves only once that many CQE B responses have
   returned, so a message never overtakes the CQEs it announces.
-- A masked vector keeps a pending bit instead of sending. A vector set that
-  clears the mask of a pending vector sends one message.
+- A message raised on a masked vector sets the vector's pending bit and is
+  not queued. The mask is read when the message is raised, so a message
+  already queued is sent even if its vector is masked while it waits. A
+  vector set that clears the mask of a pending vector queues one message.
 - The message is one beat at the vector address rounded down to 64 bytes,
   with the four strobes of the addressed word and the data in every word.
 - An error response on a CQE write puts its CQ in error and raises event
@@ -90,7 +92,8 @@ Ports
 Port                            Dir Description
 =============================== === =============================================
 ``s_cmd_*``                     in  ``op`` (0 CQ create, 1 destroy, 2 query,
-                                    3 vector set), ``index`` (CQ or vector),
+                                    3 vector set), ``index`` (CQ or vector,
+                                    ``INDEX_W`` bits, the wider of the two),
                                     ``data`` (mailbox words 0 to 3)
 ``m_cmd_done_valid``, ``status`` out 0 OK, 2 ``IN_USE``, 3 ``NOT_FOUND``
 ``s_cqdb_*``                    in  ``cq``, ``consumer``, ``arm``

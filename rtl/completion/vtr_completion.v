@@ -6,21 +6,22 @@ module vtr_completion #(
     parameter VECTOR_COUNT = `VTR_VECTOR_COUNT,
     parameter TICK_CYCLES  = `VTR_TICK_CYCLES,
     parameter CONN_W       = `VTR_CONN_IDX_W,
-    parameter CQ_W         = $clog2(CQ_COUNT),     // derived
-    parameter VECTOR_W     = $clog2(VECTOR_COUNT)  // derived
+    parameter CQ_W         = $clog2(CQ_COUNT),                    // derived
+    parameter VECTOR_W     = $clog2(VECTOR_COUNT),                // derived
+    parameter INDEX_W      = (CQ_W > VECTOR_W) ? CQ_W : VECTOR_W  // derived
 ) (
     input  wire clk,
     input  wire rst,
     output wire init_done,
 
     // COMMANDS
-    input  wire            s_cmd_valid,
-    output wire            s_cmd_ready,
-    input  wire [     1:0] s_cmd_op,
-    input  wire [CQ_W-1:0] s_cmd_index,       // CQ number or vector
-    input  wire [   127:0] s_cmd_data,        // argument words 0 to 3
-    output wire            m_cmd_done_valid,
-    output wire [     7:0] m_cmd_done_status,
+    input  wire               s_cmd_valid,
+    output wire               s_cmd_ready,
+    input  wire [        1:0] s_cmd_op,
+    input  wire [INDEX_W-1:0] s_cmd_index,       // CQ number or vector
+    input  wire [      127:0] s_cmd_data,        // argument words 0 to 3
+    output wire               m_cmd_done_valid,
+    output wire [        7:0] m_cmd_done_status,
 
     // CQ DOORBELLS
     input  wire            s_cqdb_valid,
@@ -344,7 +345,7 @@ module vtr_completion #(
       s_scqe_conn, s_scqe_wr_id, s_scqe_byte_count, s_scqe_index, s_scqe_opcode, s_scqe_status
     };
     case (grant_index)
-      SRC_CMD: issue_cq = s_cmd_index;
+      SRC_CMD: issue_cq = s_cmd_index[CQ_W-1:0];
       SRC_HOST_ERROR: issue_cq = host_error_cq;
       SRC_TIMER: issue_cq = hint_cq;
       SRC_DOORBELL: issue_cq = s_cqdb_cq;
@@ -375,7 +376,7 @@ module vtr_completion #(
   reg  [     CQ_W-1:0] s1_cq_reg;
   reg  [CQE_REQ_W-1:0] s1_cqe_reg;
   reg  [          1:0] s1_cmd_op_reg;
-  reg  [     CQ_W-1:0] s1_cmd_index_reg;
+  reg  [  INDEX_W-1:0] s1_cmd_index_reg;
   reg  [        127:0] s1_cmd_data_reg;
   reg  [         15:0] s1_consumer_reg;
   reg                  s1_arm_reg;
@@ -440,7 +441,7 @@ module vtr_completion #(
   reg [     CQ_W-1:0] s2_cq_reg;
   reg [CQE_REQ_W-1:0] s2_cqe_reg;
   reg [          1:0] s2_cmd_op_reg;
-  reg [     CQ_W-1:0] s2_cmd_index_reg;
+  reg [  INDEX_W-1:0] s2_cmd_index_reg;
   reg [        127:0] s2_cmd_data_reg;
   reg [         15:0] s2_consumer_reg;
   reg                 s2_arm_reg;

@@ -188,16 +188,18 @@ module vtr_cpl_writer #(
   end
 
   // MESSAGE QUEUE
-  reg                   unmask_send;
-  wire                  msix_push;
-  wire [  VECTOR_W-1:0] msix_push_vector;
-  wire                  msix_ready;
-  wire                  msix_valid;
-  wire [MSIX_REQ_W-1:0] msix_head;
-  wire                  msix_pop;
-  wire [          15:0] msix_wait;
-  wire                  msix_due;
-  wire [  VECTOR_W-1:0] msix_vector;
+  reg  [VECTOR_COUNT-1:0] mask_reg;
+  reg                     unmask_send;
+  wire                    msix_raise_masked;
+  wire                    msix_push;
+  wire [    VECTOR_W-1:0] msix_push_vector;
+  wire                    msix_ready;
+  wire                    msix_valid;
+  wire [  MSIX_REQ_W-1:0] msix_head;
+  wire                    msix_pop;
+  wire [            15:0] msix_wait;
+  wire                    msix_due;
+  wire [    VECTOR_W-1:0] msix_vector;
 
   vtr_fifo #(
       .WIDTH      (MSIX_REQ_W),
@@ -217,7 +219,8 @@ module vtr_cpl_writer #(
       .almost_full(msix_almost_full)
   );
 
-  assign msix_push = s_msix_valid || unmask_send;
+  assign msix_raise_masked = s_msix_valid && mask_reg[s_msix_vector];
+  assign msix_push = (s_msix_valid && !msix_raise_masked) || unmask_send;
   assign msix_push_vector = unmask_send ? vector_index : s_msix_vector;
   assign msix_vector = msix_head[MSIX_REQ_W-1-:VECTOR_W];
   assign msix_wait = msix_head[15:0] - cqe_done_reg;
@@ -225,8 +228,9 @@ module vtr_cpl_writer #(
 
   // VECTOR TABLE
   // Address and data sit in a RAM, mask and pending bits in flops. A message
-  // raised on a masked vector only sets its pending bit.
-  reg  [ VECTOR_COUNT-1:0] mask_reg;
+  // raised on a masked vector only sets its pending bit. The mask is looked at
+  // when the message is raised, and a message already queued is sent even if
+  // its vector is masked while it waits.
   reg  [ VECTOR_COUNT-1:0] pending_reg;
   reg  [ VECTOR_COUNT-1:0] pending_next;
   reg  [ VECTOR_COUNT-1:0] mask_next;
@@ -238,13 +242,11 @@ module vtr_cpl_writer #(
   wire                     msix_aw_take;
   wire                     msix_w_take;
   wire                     msix_busy;
-  wire                     msix_masked;
 
   assign msix_aw_take = msix_aw_pending_reg && m_msix_aw_ready;
   assign msix_w_take = msix_w_pending_reg && m_msix_w_ready;
   assign msix_busy = msix_read_reg || msix_aw_pending_reg || msix_w_pending_reg;
-  assign msix_masked = mask_reg[msix_vector];
-  assign msix_pop = msix_due && (!msix_busy || msix_masked);
+  assign msix_pop = msix_due && !msix_busy;
 
   vtr_ram_1r1w #(
       .DEPTH(VECTOR_COUNT),
@@ -254,7 +256,7 @@ module vtr_cpl_writer #(
       .we   (vector_write),
       .waddr(vector_index),
       .wdata({vector_address[63:2], vector_data}),
-      .re   (msix_pop && !msix_masked),
+      .re   (msix_pop),
       .raddr(msix_vector),
       .rdata(vector_rdata)
   );
@@ -265,8 +267,8 @@ module vtr_cpl_writer #(
     pending_next = pending_reg;
     mask_next    = mask_reg;
     unmask_send  = 1'b0;
-    if (msix_pop && msix_masked) begin
-      pending_next[msix_vector] = 1'b1;
+    if (msix_raise_masked) begin
+      pending_next[s_msix_vector] = 1'b1;
     end
     if (vector_write) begin
       mask_next[vector_index] = vector_mask;
@@ -294,7 +296,7 @@ module vtr_cpl_writer #(
       msix_aw_pending_reg <= 1'b0;
       msix_w_pending_reg  <= 1'b0;
     end else begin
-      msix_read_reg <= msix_pop && !msix_masked;
+      msix_read_reg <= msix_pop;
       if (msix_read_reg) begin
         msix_aw_pending_reg <= 1'b1;
         msix_w_pending_reg  <= 1'b1;
