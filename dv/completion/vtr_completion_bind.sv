@@ -11,7 +11,7 @@ bind vtr_completion vtr_completion_chk u_vtr_completion_chk (
     .msix_fifo_ready (writer.msix_ready),
     .host_error_push (host_error_push),
     .host_error_ready(host_error_push_ready),
-    .msix_read       (writer.msix_pop && !writer.msix_masked),
+    .msix_read       (writer.msix_pop),
     .msix_due        (writer.msix_due),
     .m_cqe_aw_valid  (m_cqe_aw_valid),
     .m_cqe_aw_ready  (m_cqe_aw_ready),

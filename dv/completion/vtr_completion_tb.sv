@@ -6,6 +6,7 @@ module vtr_completion_tb;
 
   localparam int CQ_COUNT = 16;
   localparam int CQ_W = 4;
+  localparam int INDEX_W = 6;
   localparam int TICK_CYCLES = 16;
   localparam int VECTORS = 64;
   localparam int EVENT_VECTOR = 63;
@@ -24,7 +25,7 @@ module vtr_completion_tb;
   logic init_done;
   logic cmd_valid, cmd_ready;
   logic [1:0] cmd_op;
-  logic [CQ_W-1:0] cmd_index;
+  logic [INDEX_W-1:0] cmd_index;
   logic [127:0] cmd_data;
   logic cmd_done_valid;
   logic [7:0] cmd_done_status;
@@ -341,6 +342,10 @@ module vtr_completion_tb;
   longint expect_db_errors;
   longint seen_overflows;
   longint seen_db_errors;
+  // Statistic pulses due one and two cycles after the accepting edge, so that
+  // operations dropped by a reset are not expected
+  bit [1:0] overflow_due;
+  bit [1:0] db_error_due;
   longint cqe_b_seen;
   longint cycle = 0;
   longint tick;
@@ -349,6 +354,8 @@ module vtr_completion_tb;
   int messages_seen;
   int cqes_seen;
   bit late_flagged[CQ_COUNT];
+  int cqe_write_cq[$];  // CQ of each CQE write awaiting its B response
+  int host_error_cq[$];  // CQs whose CQE write was answered with an error
   vtr_rng rng;
   string scenario;
   bit traffic_on;
@@ -373,6 +380,8 @@ module vtr_completion_tb;
     end
     expect_event.delete();
     expect_status.delete();
+    cqe_write_cq.delete();
+    host_error_cq.delete();
     written = 0;
     cqe_b_seen = 0;
   endfunction
@@ -399,12 +408,12 @@ module vtr_completion_tb;
     cqe_t entry;
     bit [15:0] slot;
     if (!cqs[cq].exists || cqs[cq].error) begin
-      expect_overflows++;
+      overflow_due[0] = 1;
       return;
     end
     if (16'(cqs[cq].producer - cqs[cq].consumer) == 16'(1 << cqs[cq].log_size)) begin
-      expect_overflows++;
-      cqs[cq].error = 1;
+      overflow_due[0] = 1;
+      cqs[cq].error   = 1;
       raise_event(2, 0, cq);
       return;
     end
@@ -431,7 +440,7 @@ module vtr_completion_tb;
   function automatic void model_doorbell(int cq, bit [15:0] consumer, bit arm);
     if (!cqs[cq].exists ||
         16'(consumer - cqs[cq].consumer) > 16'(cqs[cq].producer - cqs[cq].consumer)) begin
-      expect_db_errors++;
+      db_error_due[0] = 1;
       return;
     end
     cqs[cq].consumer = consumer;
@@ -484,7 +493,19 @@ module vtr_completion_tb;
     if (rst) begin
       tick = 0;
       tick_divider = 0;
+      overflow_due = 0;
+      db_error_due = 0;
     end else begin
+      // Statistic pulses of operations taken two edges ago
+      if (stat_overflow !== overflow_due[1])
+        fail($sformatf("overflow pulse %b, expected %b", stat_overflow, overflow_due[1]));
+      if (stat_db_error !== db_error_due[1])
+        fail($sformatf("doorbell error pulse %b, expected %b", stat_db_error, db_error_due[1]));
+      expect_overflows += overflow_due[1];
+      expect_db_errors += db_error_due[1];
+      overflow_due = {overflow_due[0], 1'b0};
+      db_error_due = {db_error_due[0], 1'b0};
+
       // A timer firing is decided by the unit; the model checks it was due.
       if (dut.s2_valid_reg && dut.s2_source_reg == 3'd2 && dut.fire) begin
         int cq;
@@ -501,6 +522,20 @@ module vtr_completion_tb;
                cqs[cq].time_ticks
                ));
         fire(cq);
+      end
+
+      // A host error is applied when the unit takes it, and it must come
+      // from a CQE write that the bus saw answered with an error.
+      if (dut.s2_valid_reg && dut.s2_source_reg == 3'd1) begin
+        int cq;
+        cq = int'(dut.s2_cq_reg);
+        if (host_error_cq.size() == 0 || host_error_cq[0] != cq)
+          fail($sformatf("CQ %0d: host error taken with no error response", cq));
+        if (host_error_cq.size() != 0) void'(host_error_cq.pop_front());
+        if (cqs[cq].exists && !cqs[cq].error) begin
+          cqs[cq].error = 1;
+          raise_event(2, `VTR_ST_HOST_ERROR, cq);
+        end
       end
 
       if (cmd_valid && cmd_ready) model_cmd(cmd_op, int'(cmd_index), cmd_data);
@@ -622,6 +657,12 @@ module vtr_completion_tb;
       w_order.delete();
       strb_order.delete();
     end else begin
+      if (awvalid && awready && awid == 1) cqe_write_cq.push_back(int'((awaddr - RING_BASE) >> 16));
+      if (bvalid && bready && bid == 1) begin
+        if (cqe_write_cq.size() == 0) fail("CQE write response with no write");
+        else if (bresp != 2'b00) host_error_cq.push_back(cqe_write_cq[0]);
+        if (cqe_write_cq.size() != 0) void'(cqe_write_cq.pop_front());
+      end
       if (awvalid && awready) begin
         aw_t entry;
         entry.id = int'(awid);
@@ -675,18 +716,20 @@ module vtr_completion_tb;
   end
 
   // SOFTWARE SIDE
-  // Drivers change inputs and look at ready on the falling edge, so a
-  // handshake is seen exactly as the rising edge takes it.
+  // Drivers change inputs on the falling edge and sample ready on the rising
+  // edge, before the edge's register updates. Ready is combinational from
+  // valid, so reading it in the time step that raised valid would see the
+  // old value and repeat the handshake.
   task automatic command(bit [1:0] op, int index, bit [127:0] data);
     @(negedge clk);
     cmd_valid = 1'b1;
     cmd_op    = op;
-    cmd_index = CQ_W'(index);
+    cmd_index = INDEX_W'(index);
     cmd_data  = data;
-    while (!cmd_ready) @(negedge clk);
+    do @(posedge clk); while (!cmd_ready);
     @(negedge clk);
     cmd_valid = 1'b0;
-    while (!cmd_done_valid) @(negedge clk);
+    while (!cmd_done_valid) @(posedge clk);
   endtask
 
   task automatic doorbell(int cq, bit [15:0] consumer, bit arm);
@@ -695,7 +738,7 @@ module vtr_completion_tb;
     db_cq       = CQ_W'(cq);
     db_consumer = consumer;
     db_arm      = arm;
-    while (!db_ready) @(negedge clk);
+    do @(posedge clk); while (!db_ready);
     @(negedge clk);
     db_valid = 1'b0;
   endtask
@@ -705,7 +748,7 @@ module vtr_completion_tb;
     cerr_valid = 1'b1;
     cerr_conn  = 12'(conn);
     cerr_cause = 8'(cause);
-    while (!cerr_ready) @(negedge clk);
+    do @(posedge clk); while (!cerr_ready);
     @(negedge clk);
     cerr_valid = 1'b0;
   endtask
@@ -724,6 +767,7 @@ module vtr_completion_tb;
   task automatic set_vector(int vector, bit mask);
     bit [127:0] data;
     data = '0;
+    data[5:0] = 6'(vector);
     data[8] = mask;
     data[95:32] = VECTOR_BASE + 64'(vector * 4);
     data[127:96] = VECTOR_DATA + 32'(vector);
@@ -859,8 +903,7 @@ module vtr_completion_tb;
         wait (directed_cq < 0);
         traffic_on = 0;
         repeat (300) @(posedge clk);
-        cqs[ERROR_CQ].error = 1;
-        raise_event(2, `VTR_ST_HOST_ERROR, ERROR_CQ);
+        if (!cqs[ERROR_CQ].error) fail("the CQ answered with an error did not enter error");
         // Masked vector: the message is held and sent once at unmask
         set_vector(0, 1);
         doorbell(0, cqs[0].producer, 1'b1);
