@@ -123,11 +123,20 @@ module vtr_top #(
   wire wq_init_done;
   wire completion_init_done;
   wire units_init_done;
-  wire csr_init_done_unused;
+  wire system_init_done;
+
+  wire parser_rx_tvalid;
+  wire parser_rx_tready;
 
   assign units_init_done = ctx_init_done && pacer_init_done && gap_init_done &&
       timer_init_done && cc_init_done && host_init_done && tx_init_done &&
       rx_init_done && placement_init_done && wq_init_done && completion_init_done;
+
+  // Receive stream gate
+  // The parser opens its stream when its own sweep ends, but the interface
+  // keeps tready low until every unit is initialized, so both sides are held.
+  assign parser_rx_tvalid = s_axis_rx_tvalid && system_init_done;
+  assign s_axis_rx_tready = parser_rx_tready && system_init_done;
 
   // GLOBAL REGISTERS
   wire                                   cfg_enable;
@@ -647,7 +656,7 @@ module vtr_top #(
       .clk                         (clk),
       .rst                         (rst),
       .units_init_done             (units_init_done),
-      .init_done                   (csr_init_done_unused),
+      .init_done                   (system_init_done),
       .s_axil_awaddr               (s_axil_awaddr),
       .s_axil_awprot               (s_axil_awprot),
       .s_axil_awvalid              (s_axil_awvalid),
@@ -1012,8 +1021,8 @@ module vtr_top #(
       .s_axis_rx_tkeep     (s_axis_rx_tkeep),
       .s_axis_rx_tlast     (s_axis_rx_tlast),
       .s_axis_rx_tuser     (s_axis_rx_tuser),
-      .s_axis_rx_tvalid    (s_axis_rx_tvalid),
-      .s_axis_rx_tready    (s_axis_rx_tready),
+      .s_axis_rx_tvalid    (parser_rx_tvalid),
+      .s_axis_rx_tready    (parser_rx_tready),
       .cfg_enable          (cfg_enable),
       .cfg_local_mac       (cfg_local_mac),
       .cfg_local_ip4       (cfg_local_ip4),
