@@ -1,0 +1,1818 @@
+// Unit bench for the work-queue fetch, with host memory, builder, admission and ACK engine models.
+`timescale 1ns / 1ps
+`include "vtr_defs.vh"
+
+module vtr_wq_fetch_tb;
+
+  localparam CONN_COUNT = 64;
+  localparam CONN_W = $clog2(CONN_COUNT);
+  localparam SEND_SLOTS = 256;
+  localparam READ_SLOTS = 32;
+  localparam MAP_SETS = 64;
+  localparam MAP_WAYS = 8;
+  localparam RECV_SETS = 32;
+  localparam RECV_WAYS = 4;
+  localparam COOKIES = 8;
+  localparam ACTIVE = 8;  // connections in use at once
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1.5 clk = ~clk;
+
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // SCENARIO
+  string test_name;
+  int unsigned seed;
+  int errors = 0;
+  int checks = 0;
+  bit traffic_on = 1'b0;  // random traffic threads run
+  bit posting_on = 1'b0;  // new descriptors are posted
+  int read_latency_min = 4;
+  int read_latency_max = 40;
+  int error_beat_pct = 0;  // per mille of R beats with an error
+  int fault_rate = 0;  // per mille of cycles with a fault offered
+  int malformed_pct = 0;  // percent of malformed send descriptors
+
+  function automatic void fail(input string text);
+    errors++;
+    $display("FAIL %0t %s", $time, text);
+  endfunction
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  logic init_done;
+  logic [6:0] cfg_send_credit = 7'd8;
+  logic [5:0] cfg_recv_credit = 6'd4;
+
+  logic cmd_valid = 1'b0;
+  logic cmd_ready;
+  logic [1:0] cmd_op = '0;
+  logic [CONN_W-1:0] cmd_conn = '0;
+  logic [7:0] cmd_gen = '0;
+  logic [63:0] cmd_sq_base = '0;
+  logic [3:0] cmd_sq_log = '0;
+  logic [63:0] cmd_rq_base = '0;
+  logic [3:0] cmd_rq_log = '0;
+  logic [9:0] cmd_send_cq = '0;
+  logic [9:0] cmd_recv_cq = '0;
+  logic cmd_done_valid;
+  logic [1:0] cmd_done_status;
+
+  logic db_valid = 1'b0;
+  logic db_ready;
+  logic db_recv = 1'b0;
+  logic [CONN_W-1:0] db_conn = '0;
+  logic [15:0] db_index = '0;
+  logic db_ignored;
+
+  logic ar_valid;
+  logic ar_ready = 1'b0;
+  logic [63:0] ar_addr;
+  logic [8:0] ar_bytes;
+  logic [7:0] ar_cookie;
+  logic r_valid = 1'b0;
+  logic r_ready;
+  logic [7:0] r_cookie = '0;
+  logic [511:0] r_data = '0;
+  logic r_last = 1'b0;
+  logic r_error = 1'b0;
+
+  logic wake_valid;
+  logic wake_ready = 1'b0;
+  logic [CONN_W-1:0] wake_conn;
+  logic [2:0] wake_cause;
+
+  logic sdesc_valid = 1'b0;
+  logic sdesc_ready;
+  logic [CONN_W-1:0] sdesc_conn = '0;
+  logic [7:0] sdesc_gen = '0;
+  logic [15:0] sdesc_seq = '0;
+  logic sdesc_take = 1'b0;
+  logic [23:0] sdesc_first_psn = '0;
+  logic [15:0] sdesc_send_seq = '0;
+  logic [15:0] sdesc_read_seq = '0;
+  logic sdesc_rsp_valid;
+  logic sdesc_rsp_ready = 1'b0;
+  logic sdesc_hit;
+  logic sdesc_read_response;
+  logic [7:0] sdesc_opcode;
+  logic [31:0] sdesc_length;
+  logic [63:0] sdesc_laddr;
+  logic [31:0] sdesc_lkey;
+  logic [63:0] sdesc_raddr;
+  logic [31:0] sdesc_rkey;
+  logic [15:0] sdesc_msg_id;
+  logic [23:0] sdesc_rsp_first_psn;
+
+  logic rdesc_valid = 1'b0;
+  logic rdesc_ready;
+  logic [CONN_W-1:0] rdesc_conn = '0;
+  logic [7:0] rdesc_gen = '0;
+  logic [15:0] rdesc_seq = '0;
+  logic rdesc_rsp_valid;
+  logic rdesc_rsp_ready = 1'b0;
+  logic rdesc_hit;
+  logic [63:0] rdesc_addr;
+  logic [31:0] rdesc_key;
+  logic [31:0] rdesc_length;
+
+  logic rslot_valid = 1'b0;
+  logic rslot_ready;
+  logic [CONN_W-1:0] rslot_conn = '0;
+  logic [7:0] rslot_gen = '0;
+  logic rslot_expected = 1'b0;
+  logic [31:0] rslot_msg_id = '0;
+  logic [31:0] rslot_key = '0;
+  logic [63:0] rslot_vaddr = '0;
+  logic [31:0] rslot_len = '0;
+  logic [31:0] rslot_sink_key = '0;
+  logic [63:0] rslot_sink_vaddr = '0;
+  logic rslot_rsp_valid;
+  logic rslot_rsp_ready = 1'b0;
+  logic rslot_granted;
+  logic [9:0] rslot_slot;
+
+  logic consume_valid = 1'b0;
+  logic consume_ready;
+  logic [CONN_W-1:0] consume_conn = '0;
+  logic [7:0] consume_gen = '0;
+  logic [15:0] consume_seq = '0;
+  logic [31:0] consume_bytes = '0;
+  logic activate_valid = 1'b0;
+  logic activate_ready;
+  logic [CONN_W-1:0] activate_conn = '0;
+  logic [7:0] activate_gen = '0;
+  logic [9:0] activate_rslot = '0;
+  logic retire_valid = 1'b0;
+  logic retire_ready;
+  logic [CONN_W-1:0] retire_conn = '0;
+  logic [7:0] retire_gen = '0;
+  logic [15:0] retire_seq = '0;
+  logic [15:0] retire_count = '0;
+
+  logic fault_valid = 1'b0;
+  logic [1:0] fault_port = '0;  // 0 builder, 1 ACK engine, 2 receive side
+  logic tx_fault_ready;
+  logic ack_fault_ready;
+  logic rx_fault_ready;
+  logic [CONN_W-1:0] fault_conn = '0;
+  logic [7:0] fault_gen = '0;
+  logic [15:0] fault_seq = '0;
+  logic [7:0] fault_status = '0;
+  logic fault_ready;
+  assign fault_ready = (fault_port == 2'd0) ? tx_fault_ready :
+      (fault_port == 2'd1) ? ack_fault_ready : rx_fault_ready;
+
+  logic cqe_valid;
+  logic cqe_ready = 1'b0;
+  logic [CONN_W-1:0] cqe_conn;
+  logic [7:0] cqe_gen;
+  logic [9:0] cqe_cq;
+  logic cqe_recv;
+  logic [7:0] cqe_opcode;
+  logic [7:0] cqe_status;
+  logic [63:0] cqe_wr_id;
+  logic [31:0] cqe_byte_count;
+  logic [15:0] cqe_ring_index;
+
+  logic error_valid;
+  logic error_ready = 1'b0;
+  logic [CONN_W-1:0] error_conn;
+  logic [7:0] error_gen;
+  logic [7:0] error_status;
+
+  vtr_wq_fetch #(
+      .CONN_COUNT(CONN_COUNT),
+      .SEND_SLOTS(SEND_SLOTS),
+      .READ_SLOTS(READ_SLOTS),
+      .MAP_SETS  (MAP_SETS),
+      .MAP_WAYS  (MAP_WAYS),
+      .RECV_SETS (RECV_SETS),
+      .RECV_WAYS (RECV_WAYS),
+      .COOKIES   (COOKIES)
+  ) dut (
+      .clk                       (clk),
+      .rst                       (rst),
+      .init_done                 (init_done),
+      .cfg_send_credit           (cfg_send_credit),
+      .cfg_recv_credit           (cfg_recv_credit),
+      .s_cmd_valid               (cmd_valid),
+      .s_cmd_ready               (cmd_ready),
+      .s_cmd_op                  (cmd_op),
+      .s_cmd_conn                (cmd_conn),
+      .s_cmd_gen                 (cmd_gen),
+      .s_cmd_sq_base             (cmd_sq_base),
+      .s_cmd_sq_log              (cmd_sq_log),
+      .s_cmd_rq_base             (cmd_rq_base),
+      .s_cmd_rq_log              (cmd_rq_log),
+      .s_cmd_send_cq             (cmd_send_cq),
+      .s_cmd_recv_cq             (cmd_recv_cq),
+      .m_cmd_done_valid          (cmd_done_valid),
+      .m_cmd_done_status         (cmd_done_status),
+      .s_db_valid                (db_valid),
+      .s_db_ready                (db_ready),
+      .s_db_recv                 (db_recv),
+      .s_db_conn                 (db_conn),
+      .s_db_index                (db_index),
+      .db_ignored                (db_ignored),
+      .m_desc_ar_valid           (ar_valid),
+      .m_desc_ar_ready           (ar_ready),
+      .m_desc_ar_addr            (ar_addr),
+      .m_desc_ar_bytes           (ar_bytes),
+      .m_desc_ar_cookie          (ar_cookie),
+      .s_desc_r_valid            (r_valid),
+      .s_desc_r_ready            (r_ready),
+      .s_desc_r_cookie           (r_cookie),
+      .s_desc_r_data             (r_data),
+      .s_desc_r_last             (r_last),
+      .s_desc_r_error            (r_error),
+      .m_wake_valid              (wake_valid),
+      .m_wake_ready              (wake_ready),
+      .m_wake_conn               (wake_conn),
+      .m_wake_cause              (wake_cause),
+      .s_sdesc_valid             (sdesc_valid),
+      .s_sdesc_ready             (sdesc_ready),
+      .s_sdesc_conn              (sdesc_conn),
+      .s_sdesc_gen               (sdesc_gen),
+      .s_sdesc_seq               (sdesc_seq),
+      .s_sdesc_take              (sdesc_take),
+      .s_sdesc_first_psn         (sdesc_first_psn),
+      .s_sdesc_send_seq          (sdesc_send_seq),
+      .s_sdesc_read_seq          (sdesc_read_seq),
+      .m_sdesc_valid             (sdesc_rsp_valid),
+      .m_sdesc_ready             (sdesc_rsp_ready),
+      .m_sdesc_hit               (sdesc_hit),
+      .m_sdesc_read_response     (sdesc_read_response),
+      .m_sdesc_opcode            (sdesc_opcode),
+      .m_sdesc_length            (sdesc_length),
+      .m_sdesc_laddr             (sdesc_laddr),
+      .m_sdesc_lkey              (sdesc_lkey),
+      .m_sdesc_raddr             (sdesc_raddr),
+      .m_sdesc_rkey              (sdesc_rkey),
+      .m_sdesc_msg_id            (sdesc_msg_id),
+      .m_sdesc_first_psn         (sdesc_rsp_first_psn),
+      .s_rdesc_valid             (rdesc_valid),
+      .s_rdesc_ready             (rdesc_ready),
+      .s_rdesc_conn              (rdesc_conn),
+      .s_rdesc_gen               (rdesc_gen),
+      .s_rdesc_seq               (rdesc_seq),
+      .m_rdesc_valid             (rdesc_rsp_valid),
+      .m_rdesc_ready             (rdesc_rsp_ready),
+      .m_rdesc_hit               (rdesc_hit),
+      .m_rdesc_addr              (rdesc_addr),
+      .m_rdesc_key               (rdesc_key),
+      .m_rdesc_length            (rdesc_length),
+      .s_rslot_valid             (rslot_valid),
+      .s_rslot_ready             (rslot_ready),
+      .s_rslot_conn              (rslot_conn),
+      .s_rslot_gen               (rslot_gen),
+      .s_rslot_expected          (rslot_expected),
+      .s_rslot_psn               (24'd0),
+      .s_rslot_msg_id            (rslot_msg_id),
+      .s_rslot_key               (rslot_key),
+      .s_rslot_vaddr             (rslot_vaddr),
+      .s_rslot_len               (rslot_len),
+      .s_rslot_sink_key          (rslot_sink_key),
+      .s_rslot_sink_vaddr        (rslot_sink_vaddr),
+      .m_rslot_valid             (rslot_rsp_valid),
+      .m_rslot_ready             (rslot_rsp_ready),
+      .m_rslot_granted           (rslot_granted),
+      .m_rslot_slot              (rslot_slot),
+      .s_rdesc_consume_valid     (consume_valid),
+      .s_rdesc_consume_ready     (consume_ready),
+      .s_rdesc_consume_conn      (consume_conn),
+      .s_rdesc_consume_gen       (consume_gen),
+      .s_rdesc_consume_seq       (consume_seq),
+      .s_rdesc_consume_byte_count(consume_bytes),
+      .s_rwork_activate_valid    (activate_valid),
+      .s_rwork_activate_ready    (activate_ready),
+      .s_rwork_activate_conn     (activate_conn),
+      .s_rwork_activate_gen      (activate_gen),
+      .s_rwork_activate_rslot    (activate_rslot),
+      .s_sdesc_retire_valid      (retire_valid),
+      .s_sdesc_retire_ready      (retire_ready),
+      .s_sdesc_retire_conn       (retire_conn),
+      .s_sdesc_retire_gen        (retire_gen),
+      .s_sdesc_retire_seq        (retire_seq),
+      .s_sdesc_retire_count      (retire_count),
+      .s_tx_fault_valid          (fault_valid && fault_port == 2'd0),
+      .s_tx_fault_ready          (tx_fault_ready),
+      .s_tx_fault_conn           (fault_conn),
+      .s_tx_fault_gen            (fault_gen),
+      .s_tx_fault_seq            (fault_seq),
+      .s_tx_fault_status         (fault_status),
+      .s_ack_fault_valid         (fault_valid && fault_port == 2'd1),
+      .s_ack_fault_ready         (ack_fault_ready),
+      .s_ack_fault_conn          (fault_conn),
+      .s_ack_fault_gen           (fault_gen),
+      .s_ack_fault_seq           (fault_seq),
+      .s_ack_fault_status        (fault_status),
+      .s_rx_fault_valid          (fault_valid && fault_port == 2'd2),
+      .s_rx_fault_ready          (rx_fault_ready),
+      .s_rx_fault_conn           (fault_conn),
+      .s_rx_fault_gen            (fault_gen),
+      .s_rx_fault_status         (fault_status),
+      .m_cqe_valid               (cqe_valid),
+      .m_cqe_ready               (cqe_ready),
+      .m_cqe_conn                (cqe_conn),
+      .m_cqe_gen                 (cqe_gen),
+      .m_cqe_cq                  (cqe_cq),
+      .m_cqe_recv                (cqe_recv),
+      .m_cqe_opcode              (cqe_opcode),
+      .m_cqe_status              (cqe_status),
+      .m_cqe_wr_id               (cqe_wr_id),
+      .m_cqe_byte_count          (cqe_byte_count),
+      .m_cqe_ring_index          (cqe_ring_index),
+      .m_error_valid             (error_valid),
+      .m_error_ready             (error_ready),
+      .m_error_conn              (error_conn),
+      .m_error_gen               (error_gen),
+      .m_error_status            (error_status)
+  );
+
+  // ==========================================================================
+  // MODEL STATE
+  // ==========================================================================
+
+  typedef struct {
+    bit read;  // read response work item
+    int index;  // send queue index
+    int slot;  // read work slot
+    int first_psn;
+    int msg_id;
+  } bound_t;
+
+  typedef struct {
+    int conn;
+    int msg_id;
+    longint key;
+    longint vaddr;
+    longint len;
+    longint sink_key;
+    longint sink_vaddr;
+  } work_t;
+
+  bit created[CONN_COUNT];
+  bit in_error[CONN_COUNT];
+  bit busy_conn[CONN_COUNT];  // a destroy or directed step owns it
+  byte unsigned gen_of[CONN_COUNT];
+  longint unsigned sq_base[CONN_COUNT];
+  longint unsigned rq_base[CONN_COUNT];
+  int sq_log[CONN_COUNT];
+  int rq_log[CONN_COUNT];
+  int sq_prod[CONN_COUNT];
+  int rq_prod[CONN_COUNT];
+  int sq_take[CONN_COUNT];  // next send index to bind
+  int sq_fixed[CONN_COUNT];  // send indices below have a known final status
+  int tx_seq[CONN_COUNT];
+  int send_seq[CONN_COUNT];
+  int read_seq[CONN_COUNT];
+  int retire_next[CONN_COUNT];
+  int rq_next[CONN_COUNT];  // next receive sequence to consume
+  int sq_cqe_next[CONN_COUNT];
+  int rq_cqe_next[CONN_COUNT];
+  int sq_seen[CONN_COUNT];  // send indices known completed by the host
+  int rq_seen[CONN_COUNT];
+  bit consume_wait[CONN_COUNT];
+  bit last_read[CONN_COUNT];  // the last item bound was read work
+  int read_wakes_expected[CONN_COUNT];
+  int read_wakes_seen[CONN_COUNT];
+  bit doorbell_wake_owed[CONN_COUNT];
+  int errors_expected[CONN_COUNT];
+  int errors_seen[CONN_COUNT];
+  int stat_sq_status[longint];  // (conn, index) to expected status, once known
+  int stat_rq_status[longint];
+  int stat_rq_bytes[longint];
+  bit [511:0] sdesc_copy[longint];  // (conn, index) to the posted descriptor
+  bit [255:0] rdesc_copy[longint];
+  bound_t bound[longint];  // (conn, seq)
+  int act_queue[CONN_COUNT][$];  // activated read work slots
+  int alloc_queue[CONN_COUNT][$];  // granted, not yet activated: generation and slot
+  work_t work[READ_SLOTS];
+  bit slot_used[READ_SLOTS];
+  int slots_free = READ_SLOTS;  // slots the DUT has surely freed
+  int slots_freeing = 0;  // frees handed over and maybe not yet done
+  int ignored_expected = 0;
+  int ignored_seen = 0;
+  int cqe_count = 0;
+  int take_hits = 0;
+  int lookups_done = 0;
+  int reads_issued = 0;
+  int rdesc_hits = 0;
+  int rslot_refusals = 0;
+  int parked = 0;  // connections whose malformed descriptor is still open
+
+  bit [511:0] host_mem[longint];  // 64-byte lines
+
+  typedef struct {
+    int conn;
+    int gen;
+    int cq;
+    bit recv;
+    int opcode;
+    int status;
+    longint wr_id;
+    longint bytes;
+    int index;
+  } cqe_t;
+
+  cqe_t deferred[$];  // completions of a connection whose outcome is still open
+
+  function automatic longint skey(input int conn, input int index);
+    return (longint'(conn) << 20) | longint'(index & 16'hFFFF);
+  endfunction
+
+  function automatic longint bkey(input int conn, input int seq);
+    return (longint'(conn) << 20) | longint'(seq & 16'hFFFF);
+  endfunction
+
+  function automatic int dist16(input int a, input int b);
+    return (a - b) & 16'hFFFF;
+  endfunction
+
+  function automatic int urand(input int lo, input int hi);
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  // DESCRIPTOR CONTENT
+  function automatic bit [511:0] make_sdesc(input int conn, input int index);
+    bit [511:0] d;
+    d = '0;
+    d[`VTR_SDESC_OPCODE] = 8'(urand(1, 3));
+    d[`VTR_SDESC_FLAGS] = 8'($urandom % 2);
+    d[`VTR_SDESC_LENGTH] = 32'($urandom % 20000);
+    d[`VTR_SDESC_WR_ID] = {8'hA5, 8'(gen_of[conn]), 16'(conn), 16'(index), 16'($urandom)};
+    d[`VTR_SDESC_LADDR] = {$urandom, $urandom};
+    d[`VTR_SDESC_LKEY] = $urandom;
+    d[`VTR_SDESC_RKEY] = $urandom;
+    d[`VTR_SDESC_RADDR] = {$urandom, $urandom};
+    d[511:320] = {6{$urandom}};
+    if (urand(1, 100) <= malformed_pct) begin
+      case ($urandom % 3)
+        0: d[`VTR_SDESC_OPCODE] = 8'h07;
+        1: d[`VTR_SDESC_FLAGS] = 8'h04;
+        default: d[`VTR_SDESC_LENGTH] = 32'h8000_0000;
+      endcase
+    end
+    return d;
+  endfunction
+
+  function automatic bit is_malformed(input bit [511:0] d);
+    return !(d[`VTR_SDESC_OPCODE] inside {8'h01, 8'h02, 8'h03}) ||
+        (d[`VTR_SDESC_FLAGS] & 8'hFE) != 0 || d[`VTR_SDESC_LENGTH] >= 32'h8000_0000;
+  endfunction
+
+  function automatic bit [255:0] make_rdesc(input int conn, input int index);
+    bit [255:0] d;
+    d = '0;
+    d[`VTR_RDESC_WR_ID] = {8'h5A, 8'(gen_of[conn]), 16'(conn), 16'(index), 16'($urandom)};
+    d[`VTR_RDESC_ADDR] = {$urandom, $urandom};
+    d[`VTR_RDESC_KEY] = $urandom;
+    d[`VTR_RDESC_LENGTH] = $urandom % 70000;
+    d[255:192] = {$urandom, $urandom};
+    return d;
+  endfunction
+
+  // ==========================================================================
+  // ERROR MODEL
+  // ==========================================================================
+
+  // Every send descriptor from the oldest unretired one completes with
+  // FLUSHED, except the one the fault names. Receive descriptors likewise.
+  task automatic enter_error(input int conn, input bit named, input int seq, input int status);
+    int named_index;
+    named_index = -1;
+    if (named && bound.exists(bkey(conn, seq)) && !bound[bkey(conn, seq)].read) begin
+      named_index = bound[bkey(conn, seq)].index;
+    end
+    in_error[conn] = 1'b1;
+    for (
+        int i = sq_fixed[conn];
+        dist16(i, sq_fixed[conn]) < dist16(sq_prod[conn], sq_fixed[conn]);
+        i++
+    ) begin
+      stat_sq_status[skey(conn, i)] = (i == named_index) ? status : `VTR_ST_FLUSHED;
+    end
+    sq_fixed[conn] = sq_prod[conn];
+    for (
+        int i = rq_next[conn]; dist16(i, rq_next[conn]) < dist16(rq_prod[conn], rq_next[conn]); i++
+    ) begin
+      stat_rq_status[skey(conn, i)] = `VTR_ST_FLUSHED;
+      stat_rq_bytes[skey(conn, i)]  = 0;
+    end
+    rq_next[conn] = rq_prod[conn];
+    // Activated and unbound read work is dropped with the connection.
+    for (int k = 0; k < act_queue[conn].size(); k++) free_slot(act_queue[conn][k]);
+    act_queue[conn].delete();
+    for (
+        int s = retire_next[conn];
+        dist16(s, retire_next[conn]) < dist16(tx_seq[conn], retire_next[conn]);
+        s++
+    ) begin
+      if (bound.exists(bkey(conn, s))) begin
+        if (bound[bkey(conn, s)].read) free_slot(bound[bkey(conn, s)].slot);
+        bound.delete(bkey(conn, s));
+      end
+    end
+    retire_next[conn] = tx_seq[conn];
+  endtask
+
+  // A parked connection may already have freed its read work in the DUT, so
+  // a slot granted again is taken off it.
+  function automatic bit forget_parked_slot(input int slot);
+    for (int c = 0; c < CONN_COUNT; c++) begin
+      if (!busy_conn[c]) continue;
+      for (int k = 0; k < act_queue[c].size(); k++) begin
+        if (act_queue[c][k] == slot) begin
+          act_queue[c].delete(k);
+          return 1'b1;
+        end
+      end
+      foreach (bound[key]) begin
+        if ((key >> 20) == c && bound[key].read && bound[key].slot == slot) begin
+          bound[key].slot  = -1;
+          bound[key].read  = 1'b0;
+          bound[key].index = -1;
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void free_slot(input int slot);
+    slot_used[slot] = 1'b0;
+    slots_freeing++;
+  endfunction
+
+  // ==========================================================================
+  // COMMANDS AND DOORBELLS
+  // ==========================================================================
+
+  task automatic command(input int op, input int conn);
+    @(posedge clk);
+    cmd_valid <= 1'b1;
+    cmd_op    <= 2'(op);
+    cmd_conn  <= CONN_W'(conn);
+    cmd_gen   <= gen_of[conn];
+    cmd_sq_base <= sq_base[conn];
+    cmd_sq_log  <= 4'(sq_log[conn]);
+    cmd_rq_base <= rq_base[conn];
+    cmd_rq_log  <= 4'(rq_log[conn]);
+    cmd_send_cq <= 10'(conn + 100);
+    cmd_recv_cq <= 10'(conn + 200);
+    do @(posedge clk); while (!(cmd_valid && cmd_ready));
+    if (op == 2) enter_error(conn, 1'b0, 0, `VTR_ST_FLUSHED);
+    cmd_valid <= 1'b0;
+    while (!cmd_done_valid) @(posedge clk);
+    checks++;
+    if (cmd_done_status != 2'd0)
+      fail($sformatf("command %0d conn %0d status %0d", op, conn, cmd_done_status));
+  endtask
+
+  task automatic create(input int conn);
+    gen_of[conn]++;
+    sq_log[conn] = urand(2, 4);
+    rq_log[conn] = urand(1, 4);
+    // A fresh base per incarnation, aligned to the ring size.
+    sq_base[conn] = 64'h0000_1000_0000_0000 + (longint'(conn) << 24) + (longint'(gen_of[conn]) << 16);
+    rq_base[conn] = 64'h0000_2000_0000_0000 + (longint'(conn) << 24) + (longint'(gen_of[conn]) << 16);
+    sq_prod[conn] = 0;
+    rq_prod[conn] = 0;
+    sq_take[conn] = 0;
+    sq_fixed[conn] = 0;
+    tx_seq[conn] = 0;
+    send_seq[conn] = 0;
+    read_seq[conn] = 0;
+    retire_next[conn] = 0;
+    rq_next[conn] = 0;
+    sq_cqe_next[conn] = 0;
+    rq_cqe_next[conn] = 0;
+    sq_seen[conn] = 0;
+    rq_seen[conn] = 0;
+    in_error[conn] = 1'b0;
+    consume_wait[conn] = 1'b0;
+    last_read[conn] = 1'b0;
+    doorbell_wake_owed[conn] = 1'b0;
+    act_queue[conn].delete();
+    begin
+      longint stale[$];
+      foreach (stat_sq_status[k]) if ((k >> 20) == conn) stale.push_back(k);
+      foreach (stale[k]) stat_sq_status.delete(stale[k]);
+      stale.delete();
+      foreach (stat_rq_status[k]) if ((k >> 20) == conn) stale.push_back(k);
+      foreach (stale[k]) stat_rq_status.delete(stale[k]);
+    end
+    command(0, conn);
+    created[conn] = 1'b1;
+  endtask
+
+  task automatic ring(input int conn, input bit recv, input int index);
+    @(posedge clk);
+    db_valid <= 1'b1;
+    db_recv  <= recv;
+    db_conn  <= CONN_W'(conn);
+    db_index <= 16'(index);
+    do @(posedge clk); while (!(db_valid && db_ready));
+    db_valid <= 1'b0;
+  endtask
+
+  // Post up to count descriptors, as far as the ring has room.
+  task automatic post(input int conn, input bit recv, input int count);
+    int size;
+    int room;
+    size = recv ? (1 << rq_log[conn]) : (1 << sq_log[conn]);
+    room = size -
+        (recv ? dist16(rq_prod[conn], rq_seen[conn]) : dist16(sq_prod[conn], sq_seen[conn]));
+    if (count > room) count = room;
+    if (count <= 0 || !created[conn]) return;
+    for (int k = 0; k < count; k++) begin
+      if (recv) begin
+        int i;
+        longint addr;
+        bit [255:0] d;
+        i = rq_prod[conn];
+        d = make_rdesc(conn, i);
+        rdesc_copy[skey(conn, i)] = d;
+        addr = rq_base[conn] + longint'((i % size) * 32);
+        if (!host_mem.exists(addr & ~64'd63)) host_mem[addr&~64'd63] = '0;
+        if (addr[5]) host_mem[addr&~64'd63][511:256] = d;
+        else host_mem[addr&~64'd63][255:0] = d;
+        if (in_error[conn]) begin
+          stat_rq_status[skey(conn, i)] = `VTR_ST_FLUSHED;
+          stat_rq_bytes[skey(conn, i)] = 0;
+          rq_next[conn] = (i + 1) & 16'hFFFF;
+        end
+        rq_prod[conn] = (i + 1) & 16'hFFFF;
+      end else begin
+        int i;
+        bit [511:0] d;
+        i = sq_prod[conn];
+        d = make_sdesc(conn, i);
+        sdesc_copy[skey(conn, i)] = d;
+        host_mem[sq_base[conn]+longint'((i%size)*64)] = d;
+        if (in_error[conn]) begin
+          stat_sq_status[skey(conn, i)] = `VTR_ST_FLUSHED;
+          sq_fixed[conn] = (i + 1) & 16'hFFFF;
+        end
+        sq_prod[conn] = (i + 1) & 16'hFFFF;
+      end
+    end
+    if (!recv && !in_error[conn]) doorbell_wake_owed[conn] = 1'b1;
+    ring(conn, recv, recv ? rq_prod[conn] : sq_prod[conn]);
+  endtask
+
+  // ==========================================================================
+  // HOST MEMORY
+  // ==========================================================================
+
+  typedef struct {
+    longint addr;
+    int beats;
+    int sent;
+    int cookie;
+    longint due;
+    int conn;
+    byte unsigned gen;
+    bit error;
+  } hread_t;
+
+  hread_t reads[$];
+
+  function automatic int find_ring(input longint addr, output bit recv);
+    recv = 1'b0;
+    for (int c = 0; c < CONN_COUNT; c++) begin
+      if (created[c]) begin
+        if (addr >= sq_base[c] && addr < sq_base[c] + (64 << sq_log[c])) begin
+          recv = 1'b0;
+          return c;
+        end
+        if (addr >= rq_base[c] && addr < rq_base[c] + (32 << rq_log[c])) begin
+          recv = 1'b1;
+          return c;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // AR checks: only posted descriptors, within the credit, in one ring lap,
+  // at most 256 bytes and inside one 4 KiB page.
+  always @(posedge clk) begin
+    if (rst) begin
+      ar_ready <= 1'b0;
+    end else begin
+      if (ar_valid && ar_ready) begin
+        int conn;
+        bit recv;
+        int entry;
+        int size;
+        int slot;
+        int index;
+        int count;
+        hread_t r;
+        r.conn = -1;
+        r.gen  = 0;
+        checks++;
+        reads_issued++;
+        conn  = find_ring(ar_addr, recv);
+        entry = recv ? 32 : 64;
+        if (conn < 0) begin
+          fail($sformatf("descriptor read at %h outside every ring", ar_addr));
+        end else begin
+          size = recv ? (1 << rq_log[conn]) : (1 << sq_log[conn]);
+          slot = int'((ar_addr - (recv ? rq_base[conn] : sq_base[conn])) / entry);
+          count = ar_bytes / entry;
+          index = ((recv ? rq_prod[conn] : sq_prod[conn]) - size +
+                   ((slot - (recv ? rq_prod[conn] : sq_prod[conn])) & (size - 1))) & 16'hFFFF;
+          if (ar_bytes == 0 || ar_bytes > 256 || ar_bytes % entry != 0 ||
+              ar_addr % entry != 0) begin
+            fail($sformatf("descriptor read %h bytes %0d malformed", ar_addr, ar_bytes));
+          end
+          if ((ar_addr >> 12) != ((ar_addr + ar_bytes - 1) >> 12)) begin
+            fail($sformatf("descriptor read %h bytes %0d crosses 4 KiB", ar_addr, ar_bytes));
+          end
+          if (slot + count > size) begin
+            fail($sformatf("descriptor read %h bytes %0d passes the ring end", ar_addr, ar_bytes));
+          end
+          if (dist16(
+                  index + count, recv ? rq_seen[conn] : sq_seen[conn]
+              ) > dist16(
+                  recv ? rq_prod[conn] : sq_prod[conn], recv ? rq_seen[conn] : sq_seen[conn]
+              )) begin
+            fail($sformatf(
+                 "conn %0d reads %s index %0d count %0d beyond producer %0d",
+                 conn,
+                 recv ? "receive" : "send",
+                 index,
+                 count,
+                 recv ? rq_prod[conn] : sq_prod[conn]
+                 ));
+          end
+          if (!recv && !in_error[conn] && !busy_conn[conn] && dist16(
+                  index + count, retire_next_index(conn)
+              ) > cfg_send_credit) begin
+            fail($sformatf(
+                 "conn %0d send read index %0d count %0d passes the credit of %0d",
+                 conn,
+                 index,
+                 count,
+                 cfg_send_credit
+                 ));
+          end
+          if (recv && !in_error[conn] && dist16(
+                  index + count, rq_next[conn]
+              ) > cfg_recv_credit) begin
+            fail($sformatf(
+                 "conn %0d receive read index %0d count %0d passes the credit of %0d",
+                 conn,
+                 index,
+                 count,
+                 cfg_recv_credit
+                 ));
+          end
+          r.conn = conn;
+          r.gen  = gen_of[conn];
+        end
+        r.addr = ar_addr & ~64'd63;
+        r.beats = int'((((ar_addr + ar_bytes - 1) & ~64'd63) - (ar_addr & ~64'd63)) / 64) + 1;
+        r.sent = 0;
+        r.cookie = ar_cookie;
+        r.due = cycle + urand(read_latency_min, read_latency_max);
+        r.error = 1'b0;
+        foreach (reads[k]) begin
+          if (reads[k].cookie == ar_cookie)
+            fail($sformatf("cookie %0d reused in flight", ar_cookie));
+        end
+        reads.push_back(r);
+      end
+      ar_ready <= ($urandom % 3) != 0;
+    end
+  end
+
+  // The send index below which descriptors are surely released by retire.
+  function automatic int retire_next_index(input int conn);
+    int oldest;
+    oldest = sq_take[conn];
+    for (
+        int s = retire_next[conn];
+        dist16(s, retire_next[conn]) < dist16(tx_seq[conn], retire_next[conn]);
+        s++
+    ) begin
+      if (bound.exists(bkey(conn, s)) && !bound[bkey(conn, s)].read) begin
+        return bound[bkey(conn, s)].index;
+      end
+    end
+    return oldest;
+  endfunction
+
+  // R beats, interleaved across reads that are due.
+  int r_pick;
+  always @(posedge clk) begin
+    if (rst) begin
+      r_valid <= 1'b0;
+      reads.delete();
+    end else begin
+      if (r_valid && r_ready) begin
+        reads[r_pick].sent++;
+        if (r_error && reads[r_pick].conn >= 0 && created[reads[r_pick].conn] &&
+            gen_of[reads[r_pick].conn] == reads[r_pick].gen && !in_error[reads[r_pick].conn] &&
+            !reads[r_pick].error) begin
+          enter_error(reads[r_pick].conn, 1'b0, 0, `VTR_ST_HOST_ERROR);
+          errors_expected[reads[r_pick].conn]++;
+        end
+        if (r_error) reads[r_pick].error = 1'b1;
+        if (reads[r_pick].sent == reads[r_pick].beats) reads.delete(r_pick);
+        r_valid <= 1'b0;
+      end
+      if (!(r_valid && !r_ready)) begin
+        int due[$];
+        due.delete();
+        foreach (reads[k]) if (reads[k].due <= cycle) due.push_back(k);
+        if (due.size() != 0 && ($urandom % 4) != 0) begin
+          int k;
+          longint line;
+          k = due[$urandom%due.size()];
+          line = reads[k].addr + longint'(reads[k].sent * 64);
+          r_pick <= k;
+          r_valid <= 1'b1;
+          r_cookie <= 8'(reads[k].cookie);
+          r_data <= host_mem.exists(line) ? host_mem[line] : {16{32'hDEAD_BEEF}};
+          r_last <= reads[k].sent + 1 == reads[k].beats;
+          r_error <= (urand(
+              1, 1000
+          ) <= error_beat_pct) && reads[k].conn >= 0 && !busy_conn[reads[k].conn] && !held(
+              reads[k].conn
+          );
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // BUILDER MODEL
+  // ==========================================================================
+
+  int lk_state = 0;
+  int lk_conn;
+  int lk_seq;
+  bit lk_take;
+  int lk_first_psn;
+
+  // A connection with a lookup in flight is left alone by every source of
+  // errors, retirement and activation, so the model can apply each lookup
+  // when its answer arrives.
+  int rd_state = 0;
+  int rd_conn;
+  function automatic bit held(input int conn);
+    return (lk_state != 0 && lk_conn == conn) || (rd_state != 0 && rd_conn == conn);
+  endfunction
+
+  function automatic int pick_conn(input bit allow_error);
+    int list[$];
+    for (int c = 0; c < CONN_COUNT; c++) begin
+      if (created[c] && !busy_conn[c] && (allow_error || !in_error[c])) list.push_back(c);
+    end
+    if (list.size() == 0) return -1;
+    return list[$urandom%list.size()];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sdesc_valid     <= 1'b0;
+      sdesc_rsp_ready <= 1'b0;
+      lk_state = 0;
+    end else begin
+      sdesc_rsp_ready <= ($urandom % 3) != 0;
+      if (lk_state == 1 && sdesc_valid && sdesc_ready) begin
+        sdesc_valid <= 1'b0;
+        lk_state = 2;
+      end else if (lk_state == 2 && sdesc_rsp_valid && sdesc_rsp_ready) begin
+        check_lookup();
+        lk_state = 0;
+      end else if (lk_state == 0 && traffic_on && ($urandom % 4) == 0) begin
+        int conn;
+        conn = pick_conn(1'b1);
+        if (conn >= 0) begin
+          int kind;
+          kind = $urandom % 8;
+          lk_conn = conn;
+          lk_take = 1'b0;
+          if (kind < 5) begin
+            lk_seq  = tx_seq[conn];
+            lk_take = 1'b1;
+          end else if (kind < 7 && dist16(tx_seq[conn], retire_next[conn]) != 0) begin
+            lk_seq = (retire_next[conn] + ($urandom % dist16(tx_seq[conn], retire_next[conn]))) &
+                16'hFFFF;
+          end else begin
+            lk_seq = (tx_seq[conn] + urand(1, 5)) & 16'hFFFF;
+          end
+          lk_first_psn = $urandom & 24'hFFFFFF;
+          sdesc_valid     <= 1'b1;
+          sdesc_conn      <= CONN_W'(conn);
+          sdesc_gen       <= gen_of[conn] ^ 8'(($urandom % 20) == 0);
+          sdesc_seq       <= 16'(lk_seq);
+          sdesc_take      <= lk_take;
+          sdesc_first_psn <= 24'(lk_first_psn);
+          sdesc_send_seq  <= 16'(send_seq[conn]);
+          sdesc_read_seq  <= 16'(read_seq[conn]);
+          lk_state = 1;
+        end
+      end
+    end
+  end
+
+  task automatic check_lookup();
+    int conn;
+    bit stale;
+    bit bound_now;
+    conn  = lk_conn;
+    stale = sdesc_gen != gen_of[conn];
+    checks++;
+    lookups_done++;
+    bound_now = bound.exists(bkey(conn, lk_seq));
+    if (stale || in_error[conn]) begin
+      if (sdesc_hit)
+        fail($sformatf(
+             "lookup conn %0d seq %0d hit while %s", conn, lk_seq, stale ? "stale" : "in error"));
+      return;
+    end
+    if (bound_now) begin
+      bound_t b;
+      b = bound[bkey(conn, lk_seq)];
+      if (!sdesc_hit) begin
+        fail($sformatf("lookup conn %0d seq %0d missed a bound message", conn, lk_seq));
+      end else begin
+        compare_item(conn, b);
+      end
+      return;
+    end
+    if (!lk_take) begin
+      if (sdesc_hit)
+        fail($sformatf("lookup conn %0d seq %0d hit with nothing bound", conn, lk_seq));
+      return;
+    end
+
+    // Take: read work and send descriptors take turns when both wait, and
+    // read work goes first after a send descriptor. A miss with work queued
+    // can only be a malformed descriptor bound and refused.
+    if (sdesc_hit && sdesc_read_response) begin
+      bound_t b;
+      if (act_queue[conn].size() == 0) begin
+        fail($sformatf("take conn %0d seq %0d gave read work with none queued", conn, lk_seq));
+        return;
+      end
+      last_read[conn] = 1'b1;
+      b.read = 1'b1;
+      b.slot = act_queue[conn].pop_front();
+      b.index = -1;
+      b.first_psn = lk_first_psn;
+      b.msg_id = work[b.slot].msg_id & 16'hFFFF;
+      bound[bkey(conn, lk_seq)] = b;
+      tx_seq[conn] = (tx_seq[conn] + 1) & 16'hFFFF;
+      take_hits++;
+      compare_item(conn, b);
+    end else if (sdesc_hit) begin
+      bound_t b;
+      bit [511:0] d;
+      if (sq_take[conn] == sq_prod[conn]) begin
+        fail($sformatf("take conn %0d seq %0d hit with nothing posted", conn, lk_seq));
+        return;
+      end
+      if (act_queue[conn].size() != 0 && !last_read[conn]) begin
+        fail($sformatf(
+             "take conn %0d seq %0d gave a send descriptor ahead of read work", conn, lk_seq));
+      end
+      d = sdesc_copy[skey(conn, sq_take[conn])];
+      last_read[conn] = 1'b0;
+      b.read = 1'b0;
+      b.slot = -1;
+      b.index = sq_take[conn];
+      b.first_psn = lk_first_psn;
+      b.msg_id = (d[`VTR_SDESC_OPCODE] == `VTR_SDESC_OP_SEND) ? send_seq[conn] :
+          (d[`VTR_SDESC_OPCODE] == `VTR_SDESC_OP_READ) ? read_seq[conn] : lk_seq;
+      if (d[`VTR_SDESC_OPCODE] == `VTR_SDESC_OP_SEND)
+        send_seq[conn] = (send_seq[conn] + 1) & 16'hFFFF;
+      if (d[`VTR_SDESC_OPCODE] == `VTR_SDESC_OP_READ)
+        read_seq[conn] = (read_seq[conn] + 1) & 16'hFFFF;
+      bound[bkey(conn, lk_seq)] = b;
+      sq_take[conn] = (sq_take[conn] + 1) & 16'hFFFF;
+      tx_seq[conn] = (tx_seq[conn] + 1) & 16'hFFFF;
+      take_hits++;
+      compare_item(conn, b);
+    end else if (act_queue[conn].size() != 0 && !last_read[conn]) begin
+      fail($sformatf("take conn %0d seq %0d gave nothing with read work queued", conn, lk_seq));
+    end else if (sq_take[conn] != sq_prod[conn] && is_malformed(
+            sdesc_copy[skey(conn, sq_take[conn])]
+        )) begin
+      // Either not fetched yet, or bound and refused as malformed. The error
+      // output tells them apart, and the connection is parked until then.
+      busy_conn[conn] = 1'b1;
+      parked++;
+      fork
+        settle_malformed(conn, lk_seq, sq_take[conn]);
+      join_none
+    end else if (act_queue[conn].size() != 0) begin
+      fail($sformatf("take conn %0d seq %0d gave nothing with read work queued", conn, lk_seq));
+    end
+  endtask
+
+  // Wait for the malformed descriptor's error, or take it again.
+  task automatic settle_malformed(input int conn, input int seq, input int index);
+    repeat (200) @(posedge clk);
+    if (errors_seen[conn] > errors_expected[conn]) begin
+      bound_t b;
+      b.read = 1'b0;
+      b.slot = -1;
+      b.index = index;
+      b.first_psn = 0;
+      b.msg_id = 0;
+      bound[bkey(conn, seq)] = b;
+      sq_take[conn] = (sq_take[conn] + 1) & 16'hFFFF;
+      tx_seq[conn] = (tx_seq[conn] + 1) & 16'hFFFF;
+      enter_error(conn, 1'b1, seq, `VTR_ST_LENGTH);
+      errors_expected[conn]++;
+    end
+    flush_deferred(conn);
+    busy_conn[conn] = 1'b0;
+    parked--;
+  endtask
+
+  task automatic compare_item(input int conn, input bound_t b);
+    if (b.read) begin
+      work_t w;
+      w = work[b.slot];
+      if (!sdesc_read_response || sdesc_length != 32'(w.len) || sdesc_laddr != 64'(w.vaddr) ||
+          sdesc_lkey != 32'(w.key) || sdesc_raddr != 64'(w.sink_vaddr) ||
+          sdesc_rkey != 32'(w.sink_key) || sdesc_msg_id != 16'(b.msg_id) ||
+          sdesc_rsp_first_psn != 24'(b.first_psn)) begin
+        fail($sformatf(
+             "conn %0d seq %0d read work item differs (len %0d/%0d msg %0d/%0d psn %h/%h)",
+             conn,
+             lk_seq,
+             sdesc_length,
+             w.len,
+             sdesc_msg_id,
+             b.msg_id,
+             sdesc_rsp_first_psn,
+             b.first_psn
+             ));
+      end
+    end else begin
+      bit [511:0] d;
+      d = sdesc_copy[skey(conn, b.index)];
+      if (sdesc_read_response || sdesc_opcode != d[`VTR_SDESC_OPCODE] ||
+          sdesc_length != d[`VTR_SDESC_LENGTH] || sdesc_laddr != d[`VTR_SDESC_LADDR] ||
+          sdesc_lkey != d[`VTR_SDESC_LKEY] || sdesc_raddr != d[`VTR_SDESC_RADDR] ||
+          sdesc_rkey != d[`VTR_SDESC_RKEY] || sdesc_msg_id != 16'(b.msg_id) ||
+          sdesc_rsp_first_psn != 24'(b.first_psn)) begin
+        fail($sformatf(
+             "conn %0d seq %0d send descriptor %0d differs (op %0d/%0d msg %0d/%0d)",
+             conn,
+             lk_seq,
+             b.index,
+             sdesc_opcode,
+             d[`VTR_SDESC_OPCODE],
+             sdesc_msg_id,
+             b.msg_id
+             ));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // ADMISSION MODEL
+  // ==========================================================================
+
+  int rd_seq;
+  int rs_state = 0;
+  work_t rs_work;
+  bit rs_expected;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rdesc_valid     <= 1'b0;
+      rdesc_rsp_ready <= 1'b0;
+      rd_state = 0;
+    end else begin
+      rdesc_rsp_ready <= ($urandom % 3) != 0;
+      if (rd_state == 1 && rdesc_valid && rdesc_ready) begin
+        rdesc_valid <= 1'b0;
+        rd_state = 2;
+      end else if (rd_state == 2 && rdesc_rsp_valid && rdesc_rsp_ready) begin
+        checks++;
+        if (rdesc_hit) begin
+          bit [255:0] d;
+          rdesc_hits++;
+          if (in_error[rd_conn] || dist16(
+                  rd_seq, rq_next[rd_conn]
+              ) >= dist16(
+                  rq_prod[rd_conn], rq_next[rd_conn]
+              )) begin
+            fail($sformatf(
+                 "receive lookup conn %0d seq %0d hit, posted %0d to %0d",
+                 rd_conn,
+                 rd_seq,
+                 rq_next[rd_conn],
+                 rq_prod[rd_conn]
+                 ));
+          end else begin
+            d = rdesc_copy[skey(rd_conn, rd_seq)];
+            if (rdesc_addr != d[`VTR_RDESC_ADDR] || rdesc_key != d[`VTR_RDESC_KEY] ||
+                rdesc_length != d[`VTR_RDESC_LENGTH]) begin
+              fail($sformatf(
+                   "receive lookup conn %0d seq %0d returned other fields", rd_conn, rd_seq));
+            end
+            if (rd_seq == rq_next[rd_conn]) consume_wait[rd_conn] = 1'b1;
+          end
+        end
+        rd_state = 0;
+      end else if (rd_state == 0 && traffic_on && ($urandom % 3) == 0) begin
+        int conn;
+        conn = pick_conn(1'b0);
+        if (conn >= 0 && !consume_wait[conn]) begin
+          rd_conn = conn;
+          rd_seq  = (rq_next[conn] + (($urandom % 4) == 0 ? urand(1, 3) : 0)) & 16'hFFFF;
+          rdesc_valid <= 1'b1;
+          rdesc_conn  <= CONN_W'(conn);
+          rdesc_gen   <= gen_of[conn];
+          rdesc_seq   <= 16'(rd_seq);
+          rd_state = 1;
+        end
+      end
+    end
+  end
+
+  // Responder slots: a grant needs two free slots, or one at the expected PSN.
+  always @(posedge clk) begin
+    if (rst) begin
+      rslot_valid     <= 1'b0;
+      rslot_rsp_ready <= 1'b0;
+      rs_state = 0;
+    end else begin
+      rslot_rsp_ready <= ($urandom % 3) != 0;
+      if (rs_state == 1 && rslot_valid && rslot_ready) begin
+        rslot_valid <= 1'b0;
+        rs_state = 2;
+      end else if (rs_state == 2 && rslot_rsp_valid && rslot_rsp_ready) begin
+        int lo;
+        int hi;
+        checks++;
+        lo = slots_free;
+        hi = slots_free + slots_freeing;
+        if (rslot_granted) begin
+          if (parked != 0 && slot_used[rslot_slot] && forget_parked_slot(rslot_slot)) begin
+            // Freed by the error walk of a parked connection.
+          end else if (parked == 0 && (hi == 0 || (hi == 1 && !rs_expected))) begin
+            fail($sformatf("slot granted with at most %0d free, expected %0d", hi, rs_expected));
+          end else if (slot_used[rslot_slot]) begin
+            fail($sformatf("slot %0d granted twice", rslot_slot));
+          end else if (slots_free != 0) begin
+            slots_free--;
+          end else if (slots_freeing != 0) begin
+            slots_freeing--;
+          end
+          slot_used[rslot_slot] = 1'b1;
+          work[rslot_slot] = rs_work;
+          alloc_queue[rs_work.conn].push_back(
+              (int'(gen_of[rs_work.conn]) << 16) | int'(rslot_slot));
+        end else begin
+          rslot_refusals++;
+          if (parked == 0 && (lo > 1 || (lo == 1 && rs_expected))) begin
+            fail($sformatf("slot refused with %0d free, expected %0d", lo, rs_expected));
+          end
+        end
+        rs_state = 0;
+      end else if (rs_state == 0 && traffic_on && parked == 0 && ($urandom % 6) == 0) begin
+        int conn;
+        conn = pick_conn(1'b0);
+        if (conn >= 0) begin
+          rs_work.conn = conn;
+          rs_work.msg_id = $urandom;
+          rs_work.key = $urandom;
+          rs_work.vaddr = {$urandom, $urandom};
+          rs_work.len = $urandom % 100000;
+          rs_work.sink_key = $urandom;
+          rs_work.sink_vaddr = {$urandom, $urandom};
+          rs_expected = ($urandom % 4) == 0;
+          rslot_valid      <= 1'b1;
+          rslot_conn       <= CONN_W'(conn);
+          rslot_gen        <= gen_of[conn];
+          rslot_expected   <= rs_expected;
+          rslot_msg_id     <= 32'(rs_work.msg_id);
+          rslot_key        <= 32'(rs_work.key);
+          rslot_vaddr      <= 64'(rs_work.vaddr);
+          rslot_len        <= 32'(rs_work.len);
+          rslot_sink_key   <= 32'(rs_work.sink_key);
+          rslot_sink_vaddr <= 64'(rs_work.sink_vaddr);
+          rs_state = 1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ACK ENGINE MODEL
+  // ==========================================================================
+
+  // Retire bound messages in order, consume admitted receive descriptors and
+  // activate granted read work, one channel each.
+  always @(posedge clk) begin
+    if (rst) begin
+      retire_valid   <= 1'b0;
+      consume_valid  <= 1'b0;
+      activate_valid <= 1'b0;
+    end else begin
+      // Retire
+      if (retire_valid && retire_ready) begin
+        int conn;
+        conn = retire_conn;
+        retire_valid <= 1'b0;
+        if (!in_error[conn] && retire_gen == gen_of[conn]) begin
+          for (int k = 0; k < retire_count; k++) begin
+            int s;
+            bound_t b;
+            s = (retire_seq + k) & 16'hFFFF;
+            b = bound[bkey(conn, s)];
+            if (b.read) begin
+              free_slot(b.slot);
+            end else begin
+              stat_sq_status[skey(conn, b.index)] = `VTR_ST_SUCCESS;
+              sq_fixed[conn] = (b.index + 1) & 16'hFFFF;
+            end
+            bound.delete(bkey(conn, s));
+          end
+          retire_next[conn] = (retire_seq + retire_count) & 16'hFFFF;
+        end
+      end else if (!retire_valid && traffic_on && ($urandom % 5) == 0) begin
+        int conn;
+        conn = pick_conn(1'b0);
+        if (conn >= 0 && !held(conn) && dist16(tx_seq[conn], retire_next[conn]) != 0) begin
+          retire_valid <= 1'b1;
+          retire_conn  <= CONN_W'(conn);
+          retire_gen   <= gen_of[conn];
+          retire_seq   <= 16'(retire_next[conn]);
+          retire_count <= 16'(urand(1, dist16(tx_seq[conn], retire_next[conn])));
+        end
+      end
+
+      // Consume
+      if (consume_valid && consume_ready) begin
+        int conn;
+        conn = consume_conn;
+        consume_valid <= 1'b0;
+        if (!in_error[conn]) begin
+          stat_rq_status[skey(conn, consume_seq)] = `VTR_ST_SUCCESS;
+          stat_rq_bytes[skey(conn, consume_seq)] = consume_bytes;
+          rq_next[conn] = (consume_seq + 1) & 16'hFFFF;
+        end
+        consume_wait[conn] = 1'b0;
+      end else if (!consume_valid && traffic_on && ($urandom % 3) == 0) begin
+        int conn;
+        conn = pick_conn(1'b0);
+        if (conn >= 0 && consume_wait[conn]) begin
+          consume_valid <= 1'b1;
+          consume_conn  <= CONN_W'(conn);
+          consume_gen   <= gen_of[conn];
+          consume_seq   <= 16'(rq_next[conn]);
+          consume_bytes <= $urandom % 5000;
+        end
+      end
+
+      // Activate
+      if (activate_valid && activate_ready) begin
+        int conn;
+        conn = activate_conn;
+        activate_valid <= 1'b0;
+        if (!in_error[conn] && activate_gen == gen_of[conn]) begin
+          act_queue[conn].push_back(int'(activate_rslot));
+          read_wakes_expected[conn]++;
+        end else begin
+          free_slot(activate_rslot);
+        end
+      end else if (!activate_valid && traffic_on && ($urandom % 4) == 0) begin
+        int conn;
+        conn = pick_conn(1'b1);
+        if (conn >= 0 && !held(conn) && alloc_queue[conn].size() != 0) begin
+          int entry;
+          entry = alloc_queue[conn].pop_front();
+          activate_valid <= 1'b1;
+          activate_conn  <= CONN_W'(conn);
+          activate_gen   <= 8'(entry >> 16);
+          activate_rslot <= 10'(entry & 16'hFFFF);
+        end
+      end
+    end
+  end
+
+  // Faults, in the error test only.
+  always @(posedge clk) begin
+    if (rst) begin
+      fault_valid <= 1'b0;
+    end else if (fault_valid && fault_ready) begin
+      int conn;
+      conn = fault_conn;
+      fault_valid <= 1'b0;
+      if (!in_error[conn] && fault_gen == gen_of[conn]) begin
+        enter_error(conn, fault_port != 2'd2, fault_seq, fault_status);
+      end
+    end else if (!fault_valid && traffic_on && urand(1, 1000) <= fault_rate) begin
+      int conn;
+      conn = pick_conn(1'b0);
+      if (conn >= 0 && !held(conn)) begin
+        fault_valid <= 1'b1;
+        fault_port <= 2'($urandom % 3);
+        fault_conn <= CONN_W'(conn);
+        fault_gen <= gen_of[conn];
+        fault_seq <= 16'((retire_next[conn] + ($urandom % (dist16(
+            tx_seq[conn], retire_next[conn]
+        ) + 1))) & 16'hFFFF);
+        fault_status <= 8'(urand(1, 4));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // OUTPUT SINKS
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cqe_ready   <= 1'b0;
+      wake_ready  <= 1'b0;
+      error_ready <= 1'b0;
+    end else begin
+      cqe_ready   <= ($urandom % 4) != 0;
+      wake_ready  <= ($urandom % 3) != 0;
+      error_ready <= ($urandom % 2) != 0;
+      if (cqe_valid && cqe_ready) begin
+        cqe_t e;
+        e.conn = cqe_conn;
+        e.gen = cqe_gen;
+        e.cq = cqe_cq;
+        e.recv = cqe_recv;
+        e.opcode = cqe_opcode;
+        e.status = cqe_status;
+        e.wr_id = cqe_wr_id;
+        e.bytes = cqe_byte_count;
+        e.index = cqe_ring_index;
+        if (busy_conn[e.conn]) deferred.push_back(e);
+        else check_cqe(e);
+      end
+      if (wake_valid && wake_ready) begin
+        checks++;
+        if (!created[wake_conn]) fail($sformatf("wake-up for free conn %0d", wake_conn));
+        if (wake_cause == `VTR_WAKE_READ_REQ) read_wakes_seen[wake_conn]++;
+        else if (wake_cause == `VTR_WAKE_DOORBELL) doorbell_wake_owed[wake_conn] = 1'b0;
+        else fail($sformatf("wake-up cause %0d", wake_cause));
+      end
+      if (error_valid && error_ready) begin
+        checks++;
+        errors_seen[error_conn]++;
+        if (error_gen != gen_of[error_conn])
+          fail($sformatf("error for stale conn %0d", error_conn));
+        if (error_status != `VTR_ST_HOST_ERROR && error_status != `VTR_ST_LENGTH) begin
+          fail($sformatf("error status %0d", error_status));
+        end
+      end
+      if (db_ignored) ignored_seen++;
+    end
+  end
+
+  task automatic flush_deferred(input int conn);
+    cqe_t keep[$];
+    foreach (deferred[k]) begin
+      if (deferred[k].conn == conn) check_cqe(deferred[k]);
+      else keep.push_back(deferred[k]);
+    end
+    deferred = keep;
+  endtask
+
+  task automatic check_cqe(input cqe_t e);
+    int conn;
+    longint k;
+    conn = e.conn;
+    checks++;
+    cqe_count++;
+    k = skey(conn, e.index);
+    if (e.gen != gen_of[conn]) begin
+      fail($sformatf("completion for conn %0d generation %0d, now %0d", conn, e.gen, gen_of[conn]));
+      return;
+    end
+    if (e.recv) begin
+      bit [255:0] d;
+      if (e.index != rq_cqe_next[conn]) begin
+        fail($sformatf(
+             "receive completion conn %0d index %0d, expected %0d", conn, e.index, rq_cqe_next[conn]
+             ));
+      end
+      if (!stat_rq_status.exists(k)) begin
+        fail($sformatf("receive completion conn %0d index %0d not due", conn, e.index));
+        return;
+      end
+      d = rdesc_copy[k];
+      if (e.status != stat_rq_status[k] || e.bytes != stat_rq_bytes[k] ||
+          e.wr_id != d[`VTR_RDESC_WR_ID] || e.opcode != `VTR_CQE_OP_RECV ||
+          e.cq != conn + 200) begin
+        fail($sformatf(
+             "receive completion conn %0d index %0d status %0d/%0d bytes %0d/%0d",
+             conn,
+             e.index,
+             e.status,
+             stat_rq_status[k],
+             e.bytes,
+             stat_rq_bytes[k]
+             ));
+      end
+      rq_cqe_next[conn] = (e.index + 1) & 16'hFFFF;
+      rq_seen[conn] = rq_cqe_next[conn];
+    end else begin
+      bit [511:0] d;
+      // Unsignaled successes are skipped.
+      while (sq_cqe_next[conn] != e.index) begin
+        longint s;
+        s = skey(conn, sq_cqe_next[conn]);
+        if (!stat_sq_status.exists(
+                s
+            ) || stat_sq_status[s] != `VTR_ST_SUCCESS ||
+                sdesc_copy[s][8+`VTR_SDESC_FLAG_SIGNALED]) begin
+          fail(
+              $sformatf(
+              "send completion conn %0d index %0d skips index %0d", conn, e.index, sq_cqe_next[conn]
+              ));
+          break;
+        end
+        sq_cqe_next[conn] = (sq_cqe_next[conn] + 1) & 16'hFFFF;
+      end
+      if (!stat_sq_status.exists(k)) begin
+        fail($sformatf("send completion conn %0d index %0d not due", conn, e.index));
+        return;
+      end
+      d = sdesc_copy[k];
+      if (e.status != stat_sq_status[k] || e.wr_id != d[`VTR_SDESC_WR_ID] ||
+          e.bytes != d[`VTR_SDESC_LENGTH] || e.opcode != d[`VTR_SDESC_OPCODE] ||
+          e.cq != conn + 100) begin
+        fail($sformatf(
+             "send completion conn %0d index %0d status %0d/%0d",
+             conn,
+             e.index,
+             e.status,
+             stat_sq_status[k]
+             ));
+      end
+      if (e.status == `VTR_ST_SUCCESS && !d[8+`VTR_SDESC_FLAG_SIGNALED]) begin
+        fail($sformatf("unsignaled send conn %0d index %0d completed", conn, e.index));
+      end
+      sq_cqe_next[conn] = (e.index + 1) & 16'hFFFF;
+      sq_seen[conn] = sq_cqe_next[conn];
+    end
+  endtask
+
+  // Nothing is accepted during the sweep.
+  always @(posedge clk) begin
+    if (!rst && !init_done && (cmd_ready || db_ready || sdesc_ready || rdesc_ready ||
+                               rslot_ready || consume_ready || activate_ready || retire_ready ||
+                               r_ready || tx_fault_ready)) begin
+      fail("a port accepted a transfer before init_done");
+    end
+  end
+
+  // ==========================================================================
+  // SCENARIOS
+  // ==========================================================================
+
+  int conns[$];
+
+  task automatic reset_dut(input int cycles);
+    rst <= 1'b1;
+    repeat (cycles) @(posedge clk);
+    traffic_on = 1'b0;
+    posting_on = 1'b0;
+    // The model forgets everything but host memory and generations.
+    for (int c = 0; c < CONN_COUNT; c++) begin
+      created[c]   = 1'b0;
+      in_error[c]  = 1'b0;
+      busy_conn[c] = 1'b0;
+      act_queue[c].delete();
+      alloc_queue[c].delete();
+      read_wakes_expected[c] = 0;
+      read_wakes_seen[c] = 0;
+      errors_expected[c] = 0;
+      errors_seen[c] = 0;
+      doorbell_wake_owed[c] = 1'b0;
+    end
+    bound.delete();
+    for (int s = 0; s < READ_SLOTS; s++) slot_used[s] = 1'b0;
+    slots_free = READ_SLOTS;
+    slots_freeing = 0;
+    ignored_expected = 0;
+    ignored_seen = 0;
+    cmd_valid <= 1'b0;
+    db_valid <= 1'b0;
+    rst <= 1'b0;
+  endtask
+
+  task automatic start_connections(input int count);
+    conns.delete();
+    while (conns.size() < count) begin
+      int c;
+      c = $urandom % CONN_COUNT;
+      if (!(c inside {conns})) conns.push_back(c);
+    end
+    foreach (conns[k]) create(conns[k]);
+  endtask
+
+  // Post random batches to random connections while traffic runs.
+  task automatic run_traffic(input int cycles);
+    longint stop;
+    stop = cycle + cycles;
+    traffic_on = 1'b1;
+    while (cycle < stop) begin
+      int conn;
+      repeat (urand(2, 30)) @(posedge clk);
+      conn = pick_conn(1'b1);
+      if (conn >= 0 && posting_on) begin
+        post(conn, $urandom % 2, urand(1, 6));
+        if (($urandom % 10) == 0) post(conn, 1'b0, urand(1, 3));
+      end
+      if (($urandom % 40) == 0 && conn >= 0 && !busy_conn[conn]) begin
+        // A doorbell that moves the producer back is ignored.
+        if (dist16(sq_prod[conn], sq_seen[conn]) != 0) begin
+          ignored_expected++;
+          ring(conn, 1'b0, (sq_prod[conn] - 1) & 16'hFFFF);
+        end
+      end
+      if (($urandom % 60) == 0) begin
+        int c;
+        c = $urandom % CONN_COUNT;
+        if (!created[c] && !busy_conn[c]) begin
+          ignored_expected++;
+          ring(c, 1'b0, 1);
+        end
+      end
+    end
+  endtask
+
+  // Stop posting, let every posted descriptor be taken, retired or consumed.
+  task automatic drain(input int cycles);
+    posting_on = 1'b0;
+    traffic_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    traffic_on = 1'b0;
+    repeat (300) @(posedge clk);
+  endtask
+
+  task automatic final_checks();
+    for (int c = 0; c < CONN_COUNT; c++) begin
+      if (!created[c]) continue;
+      if (read_wakes_seen[c] != read_wakes_expected[c]) begin
+        fail($sformatf(
+             "conn %0d READ_REQ wake-ups %0d, expected %0d",
+             c,
+             read_wakes_seen[c],
+             read_wakes_expected[c]
+             ));
+      end
+      if (doorbell_wake_owed[c] && !in_error[c] && sq_take[c] != sq_prod[c]) begin
+        fail($sformatf(
+             "conn %0d got no DOORBELL wake-up after its last doorbell (take %0d, posted %0d)",
+             c,
+             sq_take[c],
+             sq_prod[c]
+             ));
+      end
+      if (errors_seen[c] != errors_expected[c]) begin
+        fail($sformatf(
+             "conn %0d errors reported %0d, expected %0d", c, errors_seen[c], errors_expected[c]));
+      end
+      // Every descriptor with a known outcome has its completion.
+      for (
+          int i = sq_cqe_next[c];
+          dist16(i, sq_cqe_next[c]) < dist16(sq_fixed[c], sq_cqe_next[c]);
+          i++
+      ) begin
+        longint s;
+        s = skey(c, i);
+        if (stat_sq_status[s] != `VTR_ST_SUCCESS || sdesc_copy[s][8+`VTR_SDESC_FLAG_SIGNALED]) begin
+          fail($sformatf("conn %0d send index %0d never completed", c, i));
+          break;
+        end
+      end
+      if (rq_cqe_next[c] != rq_next[c]) begin
+        fail($sformatf(
+             "conn %0d receive completions stop at %0d, expected %0d", c, rq_cqe_next[c], rq_next[c]
+             ));
+      end
+      if (in_error[c] && (sq_fixed[c] != sq_prod[c])) begin
+        fail($sformatf("conn %0d in error with send descriptors not flushed", c));
+      end
+    end
+    if (ignored_seen != ignored_expected) begin
+      fail($sformatf("ignored doorbells %0d, expected %0d", ignored_seen, ignored_expected));
+    end
+  endtask
+
+  // Fill the responder slots down to the reserved one and check both grants.
+  task automatic slot_request(input int conn, input bit exp);
+    wait (rs_state == 0);
+    @(posedge clk);
+    rs_work.conn = conn;
+    rs_work.msg_id = $urandom;
+    rs_work.key = $urandom;
+    rs_work.vaddr = $urandom;
+    rs_work.len = $urandom;
+    rs_work.sink_key = $urandom;
+    rs_work.sink_vaddr = $urandom;
+    rs_expected = exp;
+    rslot_valid      <= 1'b1;
+    rslot_conn       <= CONN_W'(conn);
+    rslot_gen        <= gen_of[conn];
+    rslot_expected   <= exp;
+    rslot_msg_id     <= 32'(rs_work.msg_id);
+    rslot_key        <= 32'(rs_work.key);
+    rslot_vaddr      <= 64'(rs_work.vaddr);
+    rslot_len        <= 32'(rs_work.len);
+    rslot_sink_key   <= 32'(rs_work.sink_key);
+    rslot_sink_vaddr <= 64'(rs_work.sink_vaddr);
+    rs_state = 1;
+    wait (rs_state == 0);
+  endtask
+
+  task automatic reserved_slot_check(input int conn);
+    int refused;
+    traffic_on = 1'b0;
+    repeat (100) @(posedge clk);
+    slots_free = slots_free + slots_freeing;
+    slots_freeing = 0;
+    refused = rslot_refusals;
+    while (rslot_refusals == refused) slot_request(conn, 1'b0);
+    checks++;
+    if (slots_free != 1) fail($sformatf("first refusal with %0d slots free", slots_free));
+    slot_request(conn, 1'b1);
+    slot_request(conn, 1'b1);
+    if (slots_free != 0) fail($sformatf("%0d responder slots left after filling", slots_free));
+    $display("reserved slot: held back until a request at the expected PSN");
+  endtask
+
+  // Destroy one connection with descriptor reads outstanding, then create it
+  // again; the old reads must not reach the new incarnation.
+  task automatic destroy_check(input int conn);
+    longint issued;
+    int outstanding;
+    busy_conn[conn] = 1'b1;
+    repeat (60) @(posedge clk);
+    post(conn, 1'b0, 3);
+    post(conn, 1'b1, 3);
+    repeat (8) @(posedge clk);
+    outstanding = 0;
+    foreach (reads[k]) if (reads[k].conn == conn) outstanding++;
+    @(posedge clk);
+    cmd_valid <= 1'b1;
+    cmd_op    <= 2'd1;
+    cmd_conn  <= CONN_W'(conn);
+    do @(posedge clk); while (!(cmd_valid && cmd_ready));
+    cmd_valid <= 1'b0;
+    issued = cycle;
+    // The walk frees the activated and bound read work at once. Granted
+    // slots not yet activated stay taken until their activation arrives
+    // with the old generation.
+    for (int k = 0; k < act_queue[conn].size(); k++) free_slot(act_queue[conn][k]);
+    act_queue[conn].delete();
+    for (
+        int s = retire_next[conn];
+        dist16(s, retire_next[conn]) < dist16(tx_seq[conn], retire_next[conn]);
+        s++
+    ) begin
+      if (bound.exists(bkey(conn, s))) begin
+        if (bound[bkey(conn, s)].read) free_slot(bound[bkey(conn, s)].slot);
+        bound.delete(bkey(conn, s));
+      end
+    end
+    while (!cmd_done_valid) @(posedge clk);
+    checks++;
+    foreach (reads[k]) begin
+      if (reads[k].conn == conn && reads[k].gen == gen_of[conn]) begin
+        fail($sformatf("destroy of conn %0d completed with a read outstanding", conn));
+      end
+    end
+    $display("destroy conn %0d: %0d reads outstanding, done after %0d cycles", conn, outstanding,
+             cycle - issued);
+    flush_deferred(conn);
+    created[conn] = 1'b0;
+    read_wakes_expected[conn] = 0;
+    read_wakes_seen[conn] = 0;
+    errors_expected[conn] = 0;
+    errors_seen[conn] = 0;
+    create(conn);
+    busy_conn[conn] = 1'b0;
+  endtask
+
+  // Destroy one connection while its traffic is quiet.
+  task automatic quiet_destroy(input int conn);
+    busy_conn[conn] = 1'b1;
+    repeat (400) @(posedge clk);
+    destroy_check(conn);
+  endtask
+
+  // ==========================================================================
+  // MAIN
+  // ==========================================================================
+
+  longint unsigned watchdog_limit = 400000;
+  initial begin
+    wait (cycle >= watchdog_limit);
+    $display("FAIL watchdog expired at cycle %0d", cycle);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int c = 0; c < CONN_COUNT; c++) gen_of[c] = 8'($urandom);
+    cfg_send_credit = 7'(urand(1, 8));
+    cfg_recv_credit = 6'(urand(1, 4));
+    $display("test %s seed %0d send credit %0d receive credit %0d", test_name, seed,
+             cfg_send_credit, cfg_recv_credit);
+
+    // A command offered in the first cycle after reset waits for the sweep.
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    start_connections(ACTIVE);
+
+    case (test_name)
+      "basic": begin
+        reserved_slot_check(conns[0]);
+        posting_on = 1'b1;
+        run_traffic(12000);
+        drain(4000);
+      end
+      "errors": begin
+        malformed_pct = 3;
+        error_beat_pct = 4;
+        fault_rate = 3;
+        posting_on = 1'b1;
+        run_traffic(8000);
+        for (int k = 0; k < 2; k++) begin
+          int c;
+          c = pick_conn(1'b0);
+          if (c >= 0) begin
+            busy_conn[c] = 1'b1;
+            repeat (100) @(posedge clk);
+            command(2, c);
+            flush_deferred(c);
+            busy_conn[c] = 1'b0;
+          end
+        end
+        run_traffic(3000);
+        fault_rate = 0;
+        error_beat_pct = 0;
+        drain(4000);
+      end
+      "destroy": begin
+        read_latency_min = 150;
+        read_latency_max = 400;
+        posting_on = 1'b1;
+        fork
+          run_traffic(10000);
+          begin
+            repeat (1500) @(posedge clk);
+            destroy_check(conns[1]);
+            repeat (1500) @(posedge clk);
+            destroy_check(conns[2]);
+            repeat (800) @(posedge clk);
+            quiet_destroy(conns[3]);
+          end
+        join
+        drain(5000);
+      end
+      "reset": begin
+        posting_on = 1'b1;
+        run_traffic(3000);
+        reset_dut(urand(1, 4));
+        // Traffic restarts at once, and the first command waits for the sweep.
+        start_connections(ACTIVE);
+        posting_on = 1'b1;
+        run_traffic(5000);
+        drain(4000);
+      end
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+      end
+    endcase
+
+    final_checks();
+    $display("checks %0d, completions %0d, takes %0d, lookups %0d, reads %0d, receive hits %0d",
+             checks, cqe_count, take_hits, lookups_done, reads_issued, rdesc_hits);
+    if (errors == 0 && checks > 0 && take_hits > 0 && cqe_count > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

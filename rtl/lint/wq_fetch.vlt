@@ -1,0 +1,23 @@
+`verilator_config
+
+// The descriptor read cookie is eight bits wide on the host port, and the
+// unit uses only as many low bits as it has cookies.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*s_desc_r_cookie*"
+
+// The responder slot request carries the whole READ_REQUEST. The slot
+// decision needs only the expected-PSN bit, and the read sequence is 16 bits.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*s_rslot_conn*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*s_rslot_gen*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*s_rslot_psn*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*s_rslot_msg_id*"
+
+// The fetch queue holds every connection at most once, so it never fills.
+// The bound checker asserts its ready instead.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*fetch_ready*"
+
+// Receive descriptors are 32 bytes, and bytes 24 to 31 are reserved. A
+// completion needs only the work id of a cached entry, and admission needs
+// everything but it.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*rq_half*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*rc_data*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*rc_look_data*"

@@ -1,0 +1,2061 @@
+// Work-queue fetch: host rings, descriptor store, responder read work and receive cache.
+`include "vtr_defs.vh"
+
+module vtr_wq_fetch #(
+    parameter CONN_COUNT = `VTR_CONN_MAX,
+    parameter SEND_SLOTS = `VTR_SEND_DESC_COUNT,  // power of two
+    parameter READ_SLOTS = `VTR_READ_WORK_COUNT,  // power of two, at most 1,024
+    parameter MAP_SETS   = 512,
+    parameter MAP_WAYS   = 8,
+    parameter RECV_SETS  = 256,
+    parameter RECV_WAYS  = 4,
+    parameter COOKIES    = 8,                     // 2 to 16
+    parameter CONN_W     = $clog2(CONN_COUNT)     // derived
+) (
+    input  wire clk,
+    input  wire rst,
+    output wire init_done,
+
+    input wire [6:0] cfg_send_credit,
+    input wire [5:0] cfg_recv_credit,
+
+    // Commands
+    input  wire                  s_cmd_valid,
+    output wire                  s_cmd_ready,
+    input  wire [           1:0] s_cmd_op,
+    input  wire [    CONN_W-1:0] s_cmd_conn,
+    input  wire [`VTR_GEN_W-1:0] s_cmd_gen,
+    input  wire [          63:0] s_cmd_sq_base,
+    input  wire [           3:0] s_cmd_sq_log,
+    input  wire [          63:0] s_cmd_rq_base,
+    input  wire [           3:0] s_cmd_rq_log,
+    input  wire [ `VTR_CQ_W-1:0] s_cmd_send_cq,
+    input  wire [ `VTR_CQ_W-1:0] s_cmd_recv_cq,
+    output reg                   m_cmd_done_valid,
+    output reg  [           1:0] m_cmd_done_status,
+
+    // Doorbells
+    input  wire              s_db_valid,
+    output wire              s_db_ready,
+    input  wire              s_db_recv,
+    input  wire [CONN_W-1:0] s_db_conn,
+    input  wire [      15:0] s_db_index,
+    output reg               db_ignored,
+
+    // Descriptor reads
+    output reg          m_desc_ar_valid,
+    input  wire         m_desc_ar_ready,
+    output reg  [ 63:0] m_desc_ar_addr,
+    output reg  [  8:0] m_desc_ar_bytes,
+    output reg  [  7:0] m_desc_ar_cookie,
+    input  wire         s_desc_r_valid,
+    output wire         s_desc_r_ready,
+    input  wire [  7:0] s_desc_r_cookie,
+    input  wire [511:0] s_desc_r_data,
+    input  wire         s_desc_r_last,
+    input  wire         s_desc_r_error,
+
+    // Wake-ups to the pacer
+    output wire                   m_wake_valid,
+    input  wire                   m_wake_ready,
+    output wire [     CONN_W-1:0] m_wake_conn,
+    output wire [`VTR_WAKE_W-1:0] m_wake_cause,
+
+    // Packet builder lookup
+    input  wire                      s_sdesc_valid,
+    output wire                      s_sdesc_ready,
+    input  wire [        CONN_W-1:0] s_sdesc_conn,
+    input  wire [    `VTR_GEN_W-1:0] s_sdesc_gen,
+    input  wire [`VTR_MSG_SEQ_W-1:0] s_sdesc_seq,
+    input  wire                      s_sdesc_take,
+    input  wire [    `VTR_PSN_W-1:0] s_sdesc_first_psn,
+    input  wire [`VTR_MSG_SEQ_W-1:0] s_sdesc_send_seq,
+    input  wire [`VTR_MSG_SEQ_W-1:0] s_sdesc_read_seq,
+    output reg                       m_sdesc_valid,
+    input  wire                      m_sdesc_ready,
+    output reg                       m_sdesc_hit,
+    output reg                       m_sdesc_read_response,
+    output reg  [               7:0] m_sdesc_opcode,
+    output reg  [    `VTR_LEN_W-1:0] m_sdesc_length,
+    output reg  [   `VTR_ADDR_W-1:0] m_sdesc_laddr,
+    output reg  [    `VTR_KEY_W-1:0] m_sdesc_lkey,
+    output reg  [   `VTR_ADDR_W-1:0] m_sdesc_raddr,
+    output reg  [    `VTR_KEY_W-1:0] m_sdesc_rkey,
+    output reg  [`VTR_MSG_SEQ_W-1:0] m_sdesc_msg_id,
+    output reg  [    `VTR_PSN_W-1:0] m_sdesc_first_psn,
+
+    // Admission: receive descriptor lookup
+    input  wire                      s_rdesc_valid,
+    output wire                      s_rdesc_ready,
+    input  wire [        CONN_W-1:0] s_rdesc_conn,
+    input  wire [    `VTR_GEN_W-1:0] s_rdesc_gen,
+    input  wire [`VTR_MSG_SEQ_W-1:0] s_rdesc_seq,
+    output wire                      m_rdesc_valid,
+    input  wire                      m_rdesc_ready,
+    output wire                      m_rdesc_hit,
+    output wire [   `VTR_ADDR_W-1:0] m_rdesc_addr,
+    output wire [    `VTR_KEY_W-1:0] m_rdesc_key,
+    output wire [    `VTR_LEN_W-1:0] m_rdesc_length,
+
+    // Admission: responder slot
+    input  wire                     s_rslot_valid,
+    output wire                     s_rslot_ready,
+    input  wire [       CONN_W-1:0] s_rslot_conn,
+    input  wire [   `VTR_GEN_W-1:0] s_rslot_gen,
+    input  wire                     s_rslot_expected,
+    input  wire [   `VTR_PSN_W-1:0] s_rslot_psn,
+    input  wire [`VTR_MSG_ID_W-1:0] s_rslot_msg_id,
+    input  wire [   `VTR_KEY_W-1:0] s_rslot_key,
+    input  wire [  `VTR_ADDR_W-1:0] s_rslot_vaddr,
+    input  wire [   `VTR_LEN_W-1:0] s_rslot_len,
+    input  wire [   `VTR_KEY_W-1:0] s_rslot_sink_key,
+    input  wire [  `VTR_ADDR_W-1:0] s_rslot_sink_vaddr,
+    output reg                      m_rslot_valid,
+    input  wire                     m_rslot_ready,
+    output reg                      m_rslot_granted,
+    output reg  [              9:0] m_rslot_slot,
+
+    // ACK engine
+    input  wire                      s_rdesc_consume_valid,
+    output wire                      s_rdesc_consume_ready,
+    input  wire [        CONN_W-1:0] s_rdesc_consume_conn,
+    input  wire [    `VTR_GEN_W-1:0] s_rdesc_consume_gen,
+    input  wire [`VTR_MSG_SEQ_W-1:0] s_rdesc_consume_seq,
+    input  wire [    `VTR_LEN_W-1:0] s_rdesc_consume_byte_count,
+    input  wire                      s_rwork_activate_valid,
+    output wire                      s_rwork_activate_ready,
+    input  wire [        CONN_W-1:0] s_rwork_activate_conn,
+    input  wire [    `VTR_GEN_W-1:0] s_rwork_activate_gen,
+    input  wire [               9:0] s_rwork_activate_rslot,
+    input  wire                      s_sdesc_retire_valid,
+    output wire                      s_sdesc_retire_ready,
+    input  wire [        CONN_W-1:0] s_sdesc_retire_conn,
+    input  wire [    `VTR_GEN_W-1:0] s_sdesc_retire_gen,
+    input  wire [`VTR_MSG_SEQ_W-1:0] s_sdesc_retire_seq,
+    input  wire [`VTR_MSG_SEQ_W-1:0] s_sdesc_retire_count,
+
+    // Faults
+    input  wire                      s_tx_fault_valid,
+    output wire                      s_tx_fault_ready,
+    input  wire [        CONN_W-1:0] s_tx_fault_conn,
+    input  wire [    `VTR_GEN_W-1:0] s_tx_fault_gen,
+    input  wire [`VTR_MSG_SEQ_W-1:0] s_tx_fault_seq,
+    input  wire [     `VTR_ST_W-1:0] s_tx_fault_status,
+    input  wire                      s_ack_fault_valid,
+    output wire                      s_ack_fault_ready,
+    input  wire [        CONN_W-1:0] s_ack_fault_conn,
+    input  wire [    `VTR_GEN_W-1:0] s_ack_fault_gen,
+    input  wire [`VTR_MSG_SEQ_W-1:0] s_ack_fault_seq,
+    input  wire [     `VTR_ST_W-1:0] s_ack_fault_status,
+    input  wire                      s_rx_fault_valid,
+    output wire                      s_rx_fault_ready,
+    input  wire [        CONN_W-1:0] s_rx_fault_conn,
+    input  wire [    `VTR_GEN_W-1:0] s_rx_fault_gen,
+    input  wire [     `VTR_ST_W-1:0] s_rx_fault_status,
+
+    // Completions
+    output wire                      m_cqe_valid,
+    input  wire                      m_cqe_ready,
+    output wire [        CONN_W-1:0] m_cqe_conn,
+    output wire [    `VTR_GEN_W-1:0] m_cqe_gen,
+    output wire [     `VTR_CQ_W-1:0] m_cqe_cq,
+    output wire                      m_cqe_recv,
+    output wire [               7:0] m_cqe_opcode,
+    output wire [     `VTR_ST_W-1:0] m_cqe_status,
+    output wire [              63:0] m_cqe_wr_id,
+    output wire [    `VTR_LEN_W-1:0] m_cqe_byte_count,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_cqe_ring_index,
+
+    // Connections moved to error here
+    output wire                  m_error_valid,
+    input  wire                  m_error_ready,
+    output wire [    CONN_W-1:0] m_error_conn,
+    output wire [`VTR_GEN_W-1:0] m_error_gen,
+    output wire [ `VTR_ST_W-1:0] m_error_status
+);
+
+  // ==========================================================================
+  // CONSTANTS
+  // ==========================================================================
+
+  localparam SEQ_W = `VTR_MSG_SEQ_W;
+  localparam SEND_W = $clog2(SEND_SLOTS);
+  localparam READ_W = $clog2(READ_SLOTS);
+  localparam PTR_W = $clog2(SEND_SLOTS + READ_SLOTS);
+  localparam COOKIE_W = $clog2(COOKIES);
+  localparam MAP_SET_W = $clog2(MAP_SETS);
+  localparam RECV_SET_W = $clog2(RECV_SETS);
+  localparam SWEEP_TABLES = (MAP_SETS > RECV_SETS) ? MAP_SETS : RECV_SETS;
+  localparam SWEEP_COUNT = (CONN_COUNT > SWEEP_TABLES) ? CONN_COUNT : SWEEP_TABLES;
+  localparam SWEEP_W = $clog2(SWEEP_COUNT + 1);
+
+  localparam KIND_MSG = 2'd0;
+  localparam KIND_SQ = 2'd1;
+  localparam MAP_FIND = 2'd0;
+  localparam MAP_INSERT = 2'd1;
+  localparam MAP_REMOVE = 2'd2;
+
+  localparam CMD_CREATE = 2'd0;
+  localparam CMD_DESTROY = 2'd1;
+  localparam CMD_ERROR = 2'd2;
+
+  // Engine sources, also the arbiter's request bits
+  localparam SRC_RDATA = 0;
+  localparam SRC_CONSUME = 1;
+  localparam SRC_ACTIVATE = 2;
+  localparam SRC_RETIRE = 3;
+  localparam SRC_LOOKUP = 4;
+  localparam SRC_TX_FAULT = 5;
+  localparam SRC_ACK_FAULT = 6;
+  localparam SRC_RX_FAULT = 7;
+  localparam SRC_DB = 8;
+  localparam SRC_ISSUE = 9;
+  localparam SRC_CMD = 10;
+  localparam SRC_COUNT = 11;
+  localparam SRC_W = 4;
+
+  // Queue state word
+  localparam Q_VALID = 0;
+  localparam Q_ERROR = 1;
+  localparam Q_GEN = 2;
+  localparam Q_SQ_LOG = 10;
+  localparam Q_RQ_LOG = 14;
+  localparam Q_SEND_CQ = 18;
+  localparam Q_RECV_CQ = 28;
+  localparam Q_SQ_BASE = 38;
+  localparam Q_RQ_BASE = 102;
+  localparam Q_SQ_PROD = 166;
+  localparam Q_SQ_FETCH = 182;
+  localparam Q_SQ_TAKE = 198;
+  localparam Q_SQ_DONE = 214;
+  localparam Q_RQ_PROD = 230;
+  localparam Q_RQ_FETCH = 246;
+  localparam Q_RQ_DONE = 262;
+  localparam Q_BIND = 278;
+  localparam Q_RETIRE = 294;
+  localparam Q_SQ_BUSY = 310;
+  localparam Q_RQ_BUSY = 311;
+  localparam Q_QUEUED = 312;
+  localparam Q_ACT_VALID = 313;
+  localparam Q_ACT_HEAD = 314;
+  localparam Q_ACT_TAIL = 324;
+  localparam Q_ERR_NAMED = 334;
+  localparam Q_ERR_SEQ = 335;
+  localparam Q_ERR_STATUS = 351;
+  localparam Q_LAST_READ = 359;
+  localparam QS_W = 360;
+
+  // Send store word
+  localparam SW_OPCODE = 0;
+  localparam SW_FLAGS = 8;
+  localparam SW_LENGTH = 16;
+  localparam SW_WR_ID = 48;
+  localparam SW_LADDR = 112;
+  localparam SW_LKEY = 176;
+  localparam SW_RKEY = 208;
+  localparam SW_RADDR = 240;
+  localparam SW_RING = 304;
+  localparam SW_FIRST_PSN = 320;
+  localparam SW_MSG_ID = 344;
+  localparam SEND_WORD_W = 360;
+
+  // Read work word
+  localparam RW_READ_SEQ = 0;
+  localparam RW_KEY = 16;
+  localparam RW_VADDR = 48;
+  localparam RW_LEN = 112;
+  localparam RW_SINK_KEY = 144;
+  localparam RW_SINK_VADDR = 176;
+  localparam RW_FIRST_PSN = 240;
+  localparam READ_WORD_W = 264;
+
+  // Engine states
+  localparam S_IDLE = 6'd0;
+  localparam S_QRD = 6'd1;
+  localparam S_QGET = 6'd2;
+  localparam S_QWR = 6'd3;
+  localparam S_DB = 6'd4;
+  localparam S_IS_COUNT = 6'd5;
+  localparam S_IS_ISSUE = 6'd6;
+  localparam S_RD_BEAT = 6'd7;
+  localparam S_RD_SQ_MAP = 6'd8;
+  localparam S_RD_SQ_WAKE = 6'd9;
+  localparam S_RD_RQ = 6'd10;
+  localparam S_RD_RQ_WAIT = 6'd11;
+  localparam S_RD_FLUSH = 6'd12;
+  localparam S_RD_END = 6'd13;
+  localparam S_LK_FIND = 6'd14;
+  localparam S_LK_ACT = 6'd15;
+  localparam S_LK_SQ = 6'd16;
+  localparam S_LK_INSERT = 6'd17;
+  localparam S_LK_REMOVE = 6'd18;
+  localparam S_LK_READ = 6'd19;
+  localparam S_LK_GET = 6'd20;
+  localparam S_LK_BIND = 6'd21;
+  localparam S_LK_MISS = 6'd22;
+  localparam S_RT_NEXT = 6'd23;
+  localparam S_RT_WAIT = 6'd24;
+  localparam S_RT_STEP = 6'd25;
+  localparam S_CS_WAIT = 6'd26;
+  localparam S_CS_CQE = 6'd27;
+  localparam S_ACTIVATE = 6'd28;
+  localparam S_FAULT = 6'd29;
+  localparam S_CMD = 6'd30;
+  localparam S_ERROR = 6'd31;
+  localparam S_WK_MSG = 6'd32;
+  localparam S_WK_MSG_WAIT = 6'd33;
+  localparam S_WK_SQ = 6'd34;
+  localparam S_WK_SQ_WAIT = 6'd35;
+  localparam S_WK_ACT = 6'd36;
+  localparam S_WK_ACT_WAIT = 6'd37;
+  localparam S_WK_RQ = 6'd38;
+  localparam S_WK_RQ_WAIT = 6'd39;
+  localparam S_WK_END = 6'd40;
+  localparam S_SD_READ = 6'd41;
+  localparam S_SD_GET = 6'd42;
+  localparam S_SD_DONE = 6'd43;
+  localparam S_LK_WAKE = 6'd44;
+  localparam S_WK_RQ_CQE = 6'd45;
+  localparam S_LK_POP = 6'd46;
+
+  integer i;
+
+  // ==========================================================================
+  // INITIALIZATION SWEEP
+  // ==========================================================================
+
+  // The free lists are filled by their own counters, because a FIFO may
+  // hold off its first pushes after reset.
+  localparam SEND_FILL_W = $clog2(SEND_SLOTS + 1);
+  localparam READ_FILL_W = $clog2(READ_SLOTS + 1);
+
+  reg  [    SWEEP_W-1:0] sweep_reg;
+  reg                    sweep_done_reg;
+  reg  [SEND_FILL_W-1:0] send_fill_reg;
+  reg  [READ_FILL_W-1:0] read_fill_reg;
+  reg                    init_done_reg;
+  wire                   sweeping;
+  wire                   send_filling;
+  wire                   read_filling;
+  wire                   send_fill_take;
+  wire                   read_fill_take;
+
+  assign sweeping = !sweep_done_reg;
+  assign send_filling = (send_fill_reg != SEND_SLOTS[SEND_FILL_W-1:0]);
+  assign read_filling = (read_fill_reg != READ_SLOTS[READ_FILL_W-1:0]);
+  assign init_done = init_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_reg      <= {SWEEP_W{1'b0}};
+      sweep_done_reg <= 1'b0;
+      send_fill_reg  <= {SEND_FILL_W{1'b0}};
+      read_fill_reg  <= {READ_FILL_W{1'b0}};
+      init_done_reg  <= 1'b0;
+    end else begin
+      if (sweeping) begin
+        sweep_reg <= sweep_reg + 1'b1;
+        if (sweep_reg == SWEEP_COUNT[SWEEP_W-1:0] - 1'b1) begin
+          sweep_done_reg <= 1'b1;
+        end
+      end
+      if (send_fill_take) begin
+        send_fill_reg <= send_fill_reg + 1'b1;
+      end
+      if (read_fill_take) begin
+        read_fill_reg <= read_fill_reg + 1'b1;
+      end
+      init_done_reg <= sweep_done_reg && !send_filling && !read_filling;
+    end
+  end
+
+  // ==========================================================================
+  // STORES
+  // ==========================================================================
+
+  // Queue state
+  reg               qs_en;
+  reg               qs_we;
+  reg  [CONN_W-1:0] qs_addr;
+  reg  [  QS_W-1:0] qs_wdata;
+  wire [  QS_W-1:0] qs_rdata;
+
+  vtr_ram_1p #(
+      .DEPTH(CONN_COUNT),
+      .WIDTH(QS_W)
+  ) u_queue_state (
+      .clk  (clk),
+      .en   (sweeping || qs_en),
+      .we   (sweeping || qs_we),
+      .addr (sweeping ? sweep_reg[CONN_W-1:0] : qs_addr),
+      .wdata(sweeping ? {QS_W{1'b0}} : qs_wdata),
+      .rdata(qs_rdata)
+  );
+
+  // Send store
+  reg                    send_en;
+  reg                    send_we;
+  reg  [     SEND_W-1:0] send_addr;
+  reg  [SEND_WORD_W-1:0] send_wdata;
+  wire [SEND_WORD_W-1:0] send_rdata;
+
+  vtr_ram_1p #(
+      .DEPTH(SEND_SLOTS),
+      .WIDTH(SEND_WORD_W)
+  ) u_send_store (
+      .clk  (clk),
+      .en   (send_en),
+      .we   (send_we),
+      .addr (send_addr),
+      .wdata(send_wdata),
+      .rdata(send_rdata)
+  );
+
+  // Read work store, written by the slot allocator and by binding
+  reg                    rslot_we_reg;
+  reg  [     READ_W-1:0] rslot_waddr_reg;
+  reg  [READ_WORD_W-1:0] rslot_wdata_reg;
+  reg                    read_we;
+  reg  [     READ_W-1:0] read_waddr;
+  reg  [READ_WORD_W-1:0] read_wdata;
+  reg                    read_re;
+  reg  [     READ_W-1:0] read_raddr;
+  wire [READ_WORD_W-1:0] read_rdata;
+
+  vtr_ram_1r1w #(
+      .DEPTH(READ_SLOTS),
+      .WIDTH(READ_WORD_W)
+  ) u_read_store (
+      .clk  (clk),
+      .we   (rslot_we_reg || read_we),
+      .waddr(rslot_we_reg ? rslot_waddr_reg : read_waddr),
+      .wdata(rslot_we_reg ? rslot_wdata_reg : read_wdata),
+      .re   (read_re),
+      .raddr(read_raddr),
+      .rdata(read_rdata)
+  );
+
+  // Activated read work queues, linked through the slots
+  reg               next_en;
+  reg               next_we;
+  reg  [READ_W-1:0] next_addr;
+  reg  [READ_W-1:0] next_wdata;
+  wire [READ_W-1:0] next_rdata;
+
+  vtr_ram_1p #(
+      .DEPTH(READ_SLOTS),
+      .WIDTH(READ_W)
+  ) u_read_next (
+      .clk  (clk),
+      .en   (next_en),
+      .we   (next_we),
+      .addr (next_addr),
+      .wdata(next_wdata),
+      .rdata(next_rdata)
+  );
+
+  // Free lists, filled by the sweep
+  reg               send_free_push;
+  reg  [SEND_W-1:0] send_free_slot;
+  reg               send_free_pop;
+  wire              send_free_valid;
+  wire [SEND_W-1:0] send_free_head;
+  wire              send_free_ready;
+
+  assign send_fill_take = send_filling && send_free_ready;
+
+  vtr_fifo #(
+      .WIDTH  (SEND_W),
+      .DEPTH  (SEND_SLOTS),
+      .STORAGE("RAM")
+  ) u_send_free (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (send_filling || send_free_push),
+      .s_ready    (send_free_ready),
+      .s_data     (send_filling ? send_fill_reg[SEND_W-1:0] : send_free_slot),
+      .m_valid    (send_free_valid),
+      .m_ready    (send_free_pop),
+      .m_data     (send_free_head),
+      .count      (),
+      .almost_full()
+  );
+
+  localparam READ_COUNT_W = $clog2(READ_SLOTS + 1);
+
+  reg                     read_free_push;
+  reg  [      READ_W-1:0] read_free_slot;
+  wire                    read_free_pop;
+  wire                    read_free_valid;
+  wire [      READ_W-1:0] read_free_head;
+  wire [READ_COUNT_W-1:0] read_free_count;
+  wire                    read_free_ready;
+
+  assign read_fill_take = read_filling && read_free_ready;
+
+  vtr_fifo #(
+      .WIDTH  (READ_W),
+      .DEPTH  (READ_SLOTS),
+      .STORAGE("RAM")
+  ) u_read_free (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (read_filling || read_free_push),
+      .s_ready    (read_free_ready),
+      .s_data     (read_filling ? read_fill_reg[READ_W-1:0] : read_free_slot),
+      .m_valid    (read_free_valid),
+      .m_ready    (read_free_pop),
+      .m_data     (read_free_head),
+      .count      (read_free_count),
+      .almost_full()
+  );
+
+  // Connections waiting for a fetch, each at most once
+  reg               fetch_push;
+  reg  [CONN_W-1:0] fetch_push_conn;
+  wire              fetch_pop;
+  wire              fetch_valid;
+  wire [CONN_W-1:0] fetch_conn;
+  wire              fetch_ready;
+
+  vtr_fifo #(
+      .WIDTH(CONN_W),
+      .DEPTH(CONN_COUNT)
+  ) u_fetch_queue (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (fetch_push),
+      .s_ready    (fetch_ready),
+      .s_data     (fetch_push_conn),
+      .m_valid    (fetch_valid),
+      .m_ready    (fetch_pop),
+      .m_data     (fetch_conn),
+      .count      (),
+      .almost_full()
+  );
+
+  // Message map
+  reg              map_valid;
+  reg  [      1:0] map_code;
+  reg  [      1:0] map_kind;
+  reg  [     15:0] map_key;
+  reg  [PTR_W-1:0] map_ptr;
+  wire             map_ready;
+  wire             map_done;
+  wire             map_hit;
+  wire             map_full;
+  wire [PTR_W-1:0] map_hit_ptr;
+
+  // Receive cache
+  reg              rc_valid;
+  reg              rc_remove;
+  reg  [     15:0] rc_seq;
+  wire             rc_ready;
+  wire             rc_done;
+  wire             rc_hit;
+  wire             rc_full;
+  wire [    191:0] rc_data;
+  wire [    191:0] rc_look_data;
+
+  // ==========================================================================
+  // OUTPUT QUEUES
+  // ==========================================================================
+
+  localparam CQE_W = CONN_W + `VTR_GEN_W + `VTR_CQ_W + 1 + 8 + `VTR_ST_W + 64 + 32 + 16;
+  localparam WAKE_W = CONN_W + `VTR_WAKE_W;
+  localparam ERROR_W = CONN_W + `VTR_GEN_W + `VTR_ST_W;
+
+  reg                    cqe_push;
+  reg  [      CQE_W-1:0] cqe_data;
+  wire                   cqe_space;
+  reg                    wake_push;
+  reg  [     CONN_W-1:0] wake_conn;  // also the connection of an error
+  reg  [`VTR_WAKE_W-1:0] wake_cause;
+  reg  [ `VTR_GEN_W-1:0] error_gen;
+  wire                   wake_space;
+  reg                    error_push;
+  reg  [  `VTR_ST_W-1:0] error_status;
+  wire                   error_space;
+
+  vtr_fifo #(
+      .WIDTH  (CQE_W),
+      .DEPTH  (4),
+      .STORAGE("FLOP")
+  ) u_cqe_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(cqe_push),
+      .s_ready(cqe_space),
+      .s_data(cqe_data),
+      .m_valid(m_cqe_valid),
+      .m_ready(m_cqe_ready),
+      .m_data({
+        m_cqe_conn,
+        m_cqe_gen,
+        m_cqe_cq,
+        m_cqe_recv,
+        m_cqe_opcode,
+        m_cqe_status,
+        m_cqe_wr_id,
+        m_cqe_byte_count,
+        m_cqe_ring_index
+      }),
+      .count(),
+      .almost_full()
+  );
+
+  vtr_fifo #(
+      .WIDTH  (WAKE_W),
+      .DEPTH  (4),
+      .STORAGE("FLOP")
+  ) u_wake_queue (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (wake_push),
+      .s_ready    (wake_space),
+      .s_data     ({wake_conn, wake_cause}),
+      .m_valid    (m_wake_valid),
+      .m_ready    (m_wake_ready),
+      .m_data     ({m_wake_conn, m_wake_cause}),
+      .count      (),
+      .almost_full()
+  );
+
+  vtr_fifo #(
+      .WIDTH  (ERROR_W),
+      .DEPTH  (2),
+      .STORAGE("FLOP")
+  ) u_error_queue (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (error_push),
+      .s_ready    (error_space),
+      .s_data     ({wake_conn, error_gen, error_status}),
+      .m_valid    (m_error_valid),
+      .m_ready    (m_error_ready),
+      .m_data     ({m_error_conn, m_error_gen, m_error_status}),
+      .count      (),
+      .almost_full()
+  );
+
+  // ==========================================================================
+  // READ COOKIES
+  // ==========================================================================
+
+  reg [   COOKIES-1:0] ck_busy_reg;
+  reg [    CONN_W-1:0] ck_conn_reg   [0:COOKIES-1];
+  reg [`VTR_GEN_W-1:0] ck_gen_reg    [0:COOKIES-1];
+  reg [   COOKIES-1:0] ck_recv_reg;
+  reg [   COOKIES-1:0] ck_fail_reg;
+  reg [          15:0] ck_index_reg  [0:COOKIES-1];  // next descriptor of the read
+  reg [           3:0] ck_count_reg  [0:COOKIES-1];  // descriptors still to come
+  reg [  COOKIE_W-1:0] ck_free_index;
+  reg                  ck_free_found;
+
+  always @* begin
+    ck_free_found = 1'b0;
+    ck_free_index = {COOKIE_W{1'b0}};
+    for (i = COOKIES - 1; i >= 0; i = i - 1) begin
+      if (!ck_busy_reg[i]) begin
+        ck_free_found = 1'b1;
+        ck_free_index = i[COOKIE_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ARBITRATION
+  // ==========================================================================
+
+  reg  [          5:0] state_reg;
+  reg                  destroy_wait_reg;
+  reg  [  COOKIES-1:0] destroy_snap_reg;
+  wire [SRC_COUNT-1:0] request;
+  wire [SRC_COUNT-1:0] grant;
+  wire [    SRC_W-1:0] grant_index;
+  wire                 grant_valid;
+  wire                 accept;
+
+  assign request[SRC_RDATA]     = s_desc_r_valid;
+  assign request[SRC_CONSUME]   = s_rdesc_consume_valid;
+  assign request[SRC_ACTIVATE]  = s_rwork_activate_valid;
+  assign request[SRC_RETIRE]    = s_sdesc_retire_valid;
+  assign request[SRC_LOOKUP]    = s_sdesc_valid && !m_sdesc_valid;
+  assign request[SRC_TX_FAULT]  = s_tx_fault_valid;
+  assign request[SRC_ACK_FAULT] = s_ack_fault_valid;
+  assign request[SRC_RX_FAULT]  = s_rx_fault_valid;
+  assign request[SRC_DB]        = s_db_valid;
+  assign request[SRC_ISSUE]     = fetch_valid && ck_free_found && !m_desc_ar_valid;
+  assign request[SRC_CMD]       = s_cmd_valid && !destroy_wait_reg;
+
+  vtr_rr_arb #(
+      .N(SRC_COUNT)
+  ) u_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (init_done_reg ? request : {SRC_COUNT{1'b0}}),
+      .accept     (accept),
+      .lock       (1'b0),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
+  );
+
+  assign accept = (state_reg == S_IDLE) && init_done_reg && grant_valid;
+  assign s_desc_r_ready = accept && grant[SRC_RDATA];
+  assign s_rdesc_consume_ready = accept && grant[SRC_CONSUME];
+  assign s_rwork_activate_ready = accept && grant[SRC_ACTIVATE];
+  assign s_sdesc_retire_ready = accept && grant[SRC_RETIRE];
+  assign s_sdesc_ready = accept && grant[SRC_LOOKUP];
+  assign s_tx_fault_ready = accept && grant[SRC_TX_FAULT];
+  assign s_ack_fault_ready = accept && grant[SRC_ACK_FAULT];
+  assign s_rx_fault_ready = accept && grant[SRC_RX_FAULT];
+  assign s_db_ready = accept && grant[SRC_DB];
+  assign fetch_pop = accept && grant[SRC_ISSUE];
+  assign s_cmd_ready = accept && grant[SRC_CMD];
+
+  // ==========================================================================
+  // ENGINE REGISTERS
+  // ==========================================================================
+
+  reg  [      SRC_W-1:0] op_reg;
+  reg  [     CONN_W-1:0] conn_reg;
+  reg  [ `VTR_GEN_W-1:0] gen_reg;
+  reg  [      SEQ_W-1:0] key_reg;  // sequence, ring index or doorbell index
+  reg  [      SEQ_W-1:0] count_reg;
+  reg                    flag_reg;  // take, receive ring or named fault
+  reg  [  `VTR_ST_W-1:0] status_reg;
+  reg  [ `VTR_PSN_W-1:0] first_psn_reg;
+  reg  [      SEQ_W-1:0] send_seq_reg;
+  reg  [      SEQ_W-1:0] read_seq_reg;
+  reg  [ `VTR_LEN_W-1:0] byte_count_reg;
+  reg  [     READ_W-1:0] rslot_reg;
+  reg  [            1:0] cmd_op_reg;
+  reg  [           63:0] cmd_sq_base_reg;
+  reg  [            3:0] cmd_sq_log_reg;
+  reg  [           63:0] cmd_rq_base_reg;
+  reg  [            3:0] cmd_rq_log_reg;
+  reg  [  `VTR_CQ_W-1:0] cmd_send_cq_reg;
+  reg  [  `VTR_CQ_W-1:0] cmd_recv_cq_reg;
+  reg  [          511:0] beat_reg;
+  reg  [   COOKIE_W-1:0] cookie_reg;
+  reg                    beat_last_reg;
+  reg                    beat_error_reg;
+  reg  [      PTR_W-1:0] ptr_reg;
+  reg                    from_act_reg;  // the bound item came off the read queue
+  reg                    bind_reg;
+  reg                    cqe_mode_reg;  // completions are written during the walk
+  reg  [            5:0] ret_state_reg;  // where a descriptor completion returns to
+  reg  [            5:0] walk_ret_reg;
+  reg  [SEND_WORD_W-1:0] word_reg;
+  reg  [READ_WORD_W-1:0] read_word_reg;
+  reg                    second_reg;  // second half of a receive beat
+  reg  [           15:0] ck_index_work;
+  reg  [            3:0] ck_count_work;
+  reg                    ck_fail_work;
+
+  // Queue state fields
+  reg                    q_valid;
+  reg                    q_error;
+  reg  [ `VTR_GEN_W-1:0] q_gen;
+  reg  [            3:0] q_sq_log;
+  reg  [            3:0] q_rq_log;
+  reg  [  `VTR_CQ_W-1:0] q_send_cq;
+  reg  [  `VTR_CQ_W-1:0] q_recv_cq;
+  reg  [           63:0] q_sq_base;
+  reg  [           63:0] q_rq_base;
+  reg  [      SEQ_W-1:0] q_sq_prod;
+  reg  [      SEQ_W-1:0] q_sq_fetch;
+  reg  [      SEQ_W-1:0] q_sq_take;
+  reg  [      SEQ_W-1:0] q_sq_done;
+  reg  [      SEQ_W-1:0] q_rq_prod;
+  reg  [      SEQ_W-1:0] q_rq_fetch;
+  reg  [      SEQ_W-1:0] q_rq_done;
+  reg  [      SEQ_W-1:0] q_bind;
+  reg  [      SEQ_W-1:0] q_retire;
+  reg                    q_sq_busy;
+  reg                    q_rq_busy;
+  reg                    q_queued;
+  reg                    q_act_valid;
+  reg  [     READ_W-1:0] q_act_head;
+  reg  [     READ_W-1:0] q_act_tail;
+  reg                    q_err_named;
+  reg  [      SEQ_W-1:0] q_err_seq;
+  reg  [  `VTR_ST_W-1:0] q_err_status;
+  reg                    q_last_read;  // the last item bound was read work
+
+  wire                   live;
+  wire                   live_now;
+  assign live = q_valid && (q_gen == gen_reg);
+  assign live_now = qs_rdata[Q_VALID] && (qs_rdata[Q_GEN+:`VTR_GEN_W] == gen_reg);
+
+  // FETCH NEED
+  wire [SEQ_W-1:0] sq_held;
+  wire [SEQ_W-1:0] rq_held;
+  wire             sq_need;
+  wire             rq_need;
+
+  assign sq_held = q_sq_fetch - q_sq_done;
+  assign rq_held = q_rq_fetch - q_rq_done;
+  assign sq_need = q_valid && !q_sq_busy && (q_sq_fetch != q_sq_prod) &&
+      (q_error || (sq_held < {9'd0, cfg_send_credit}));
+  assign rq_need = q_valid && !q_rq_busy && (q_rq_fetch != q_rq_prod) &&
+      (q_error || (rq_held < {10'd0, cfg_recv_credit}));
+
+  // DOORBELL RULE
+  wire [SEQ_W-1:0] db_old;
+  wire [SEQ_W-1:0] db_done;
+  wire [      3:0] db_log;
+  wire [SEQ_W-1:0] db_new_span;
+  wire [SEQ_W-1:0] db_old_span;
+  wire             db_take;
+
+  assign db_old = flag_reg ? q_rq_prod : q_sq_prod;
+  assign db_done = flag_reg ? q_rq_done : q_sq_done;
+  assign db_log = flag_reg ? q_rq_log : q_sq_log;
+  assign db_new_span = key_reg - db_done;
+  assign db_old_span = db_old - db_done;
+  assign db_take = q_valid && (db_old_span <= db_new_span) &&
+      ({1'b0, db_new_span} <= (17'd1 << db_log));
+
+  // FETCH SIZE
+  // The read stops at the next 256-byte boundary of the ring and at the ring
+  // end, which also keeps it inside one 4 KiB page.
+  reg              is_recv_reg;
+  reg  [      3:0] is_avail_reg;
+  reg  [      3:0] is_room_reg;
+  reg  [      3:0] is_align_reg;
+  reg  [      3:0] is_end_reg;
+  reg  [SEQ_W-1:0] is_slot_reg;
+  wire [SEQ_W-1:0] is_index;
+  wire [SEQ_W-1:0] is_prod;
+  wire [SEQ_W-1:0] is_held;
+  wire [      3:0] is_log;
+  wire [SEQ_W-1:0] is_mask;
+  wire [SEQ_W-1:0] is_slot;
+  wire [     16:0] is_to_end;
+  wire [SEQ_W-1:0] is_avail;
+  wire [SEQ_W-1:0] is_room;
+  wire [      3:0] is_per_read;
+  wire [      3:0] is_count;
+  wire [      3:0] is_min_a;
+  wire [      3:0] is_min_b;
+
+  function [3:0] clip8;
+    input [16:0] value;
+    begin
+      clip8 = (value > 17'd8) ? 4'd8 : value[3:0];
+    end
+  endfunction
+
+  assign is_index = sq_need ? q_sq_fetch : q_rq_fetch;
+  assign is_prod = sq_need ? q_sq_prod : q_rq_prod;
+  assign is_held = sq_need ? sq_held : rq_held;
+  assign is_log = sq_need ? q_sq_log : q_rq_log;
+  assign is_mask = ~({SEQ_W{1'b1}} << is_log);
+  assign is_slot = is_index & is_mask;
+  assign is_to_end = (17'd1 << is_log) - {1'b0, is_slot};
+  assign is_avail = is_prod - is_index;
+  assign is_room = (sq_need ? {9'd0, cfg_send_credit} : {10'd0, cfg_recv_credit}) - is_held;
+  assign is_per_read = sq_need ? (4'd4 - {2'd0, is_index[1:0]}) : (4'd8 - {1'b0, is_index[2:0]});
+  assign is_min_a = (is_avail_reg < is_room_reg) ? is_avail_reg : is_room_reg;
+  assign is_min_b = (is_align_reg < is_end_reg) ? is_align_reg : is_end_reg;
+  assign is_count = (is_min_a < is_min_b) ? is_min_a : is_min_b;
+
+  // READ BEAT
+  // A send beat is one descriptor. A receive beat holds two, and the first
+  // one of a read may sit in the upper half.
+  wire [          255:0] rq_half;  // upper 64 bits reserved
+  wire [SEND_WORD_W-1:0] beat_send_word;
+  wire                   malformed;
+
+  assign rq_half = ck_index_work[0] ? beat_reg[511:256] : beat_reg[255:0];
+  assign beat_send_word = {
+    16'd0,
+    24'd0,
+    ck_index_work,
+    beat_reg[`VTR_SDESC_RADDR],
+    beat_reg[`VTR_SDESC_RKEY],
+    beat_reg[`VTR_SDESC_LKEY],
+    beat_reg[`VTR_SDESC_LADDR],
+    beat_reg[`VTR_SDESC_WR_ID],
+    beat_reg[`VTR_SDESC_LENGTH],
+    beat_reg[`VTR_SDESC_FLAGS],
+    beat_reg[`VTR_SDESC_OPCODE]
+  };
+
+  // A descriptor with an unknown opcode, reserved flags or a length of 2^31
+  // or more is completed here with LENGTH.
+  assign malformed = !from_act_reg &&
+      ((word_reg[SW_OPCODE+:8] != `VTR_SDESC_OP_SEND &&
+        word_reg[SW_OPCODE+:8] != `VTR_SDESC_OP_WRITE &&
+        word_reg[SW_OPCODE+:8] != `VTR_SDESC_OP_READ) ||
+       (word_reg[SW_FLAGS+1+:7] != 7'd0) || word_reg[SW_LENGTH+31]);
+
+  // Message id recorded at binding
+  reg [SEQ_W-1:0] bind_msg_id;
+  always @* begin
+    if (from_act_reg) begin
+      bind_msg_id = read_word_reg[RW_READ_SEQ+:SEQ_W];
+    end else if (word_reg[SW_OPCODE+:8] == `VTR_SDESC_OP_SEND) begin
+      bind_msg_id = send_seq_reg;
+    end else if (word_reg[SW_OPCODE+:8] == `VTR_SDESC_OP_READ) begin
+      bind_msg_id = read_seq_reg;
+    end else begin
+      bind_msg_id = key_reg;
+    end
+  end
+
+  wire ptr_is_read;
+  assign ptr_is_read = (ptr_reg >= SEND_SLOTS[PTR_W-1:0]);
+
+  wire signaled_or_error;
+  assign signaled_or_error = (status_reg != `VTR_ST_SUCCESS) ||
+      word_reg[SW_FLAGS+`VTR_SDESC_FLAG_SIGNALED];
+
+  wire [`VTR_ST_W-1:0] walk_status;
+  assign walk_status = (q_err_named && q_retire == q_err_seq) ? q_err_status : `VTR_ST_FLUSHED;
+
+  // ==========================================================================
+  // ENGINE
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    qs_en            <= 1'b0;
+    qs_we            <= 1'b0;
+    send_en          <= 1'b0;
+    send_we          <= 1'b0;
+    read_we          <= 1'b0;
+    read_re          <= 1'b0;
+    next_en          <= 1'b0;
+    next_we          <= 1'b0;
+    send_free_push   <= 1'b0;
+    send_free_pop    <= 1'b0;
+    read_free_push   <= 1'b0;
+    fetch_push       <= 1'b0;
+    map_valid        <= map_valid && !map_ready;
+    rc_valid         <= rc_valid && !rc_ready;
+    cqe_push         <= cqe_push && !cqe_space;
+    wake_push        <= wake_push && !wake_space;
+    error_push       <= error_push && !error_space;
+    db_ignored       <= 1'b0;
+    m_cmd_done_valid <= 1'b0;
+
+    if (rst) begin
+      state_reg        <= S_IDLE;
+      m_sdesc_valid    <= 1'b0;
+      m_desc_ar_valid  <= 1'b0;
+      ck_busy_reg      <= {COOKIES{1'b0}};
+      destroy_wait_reg <= 1'b0;
+      map_valid        <= 1'b0;
+      rc_valid         <= 1'b0;
+      cqe_push         <= 1'b0;
+      wake_push        <= 1'b0;
+      error_push       <= 1'b0;
+    end else begin
+      if (m_sdesc_valid && m_sdesc_ready) begin
+        m_sdesc_valid <= 1'b0;
+      end
+      if (m_desc_ar_valid && m_desc_ar_ready) begin
+        m_desc_ar_valid <= 1'b0;
+      end
+
+      case (state_reg)
+
+        // ACCEPT
+        S_IDLE: begin
+          if (accept) begin
+            op_reg <= grant_index;
+            state_reg <= S_QRD;
+            flag_reg <= 1'b0;
+            case (grant_index)
+              SRC_RDATA[SRC_W-1:0]: begin
+                conn_reg       <= ck_conn_reg[s_desc_r_cookie[COOKIE_W-1:0]];
+                gen_reg        <= ck_gen_reg[s_desc_r_cookie[COOKIE_W-1:0]];
+                cookie_reg     <= s_desc_r_cookie[COOKIE_W-1:0];
+                beat_reg       <= s_desc_r_data;
+                beat_last_reg  <= s_desc_r_last;
+                beat_error_reg <= s_desc_r_error;
+                flag_reg       <= ck_recv_reg[s_desc_r_cookie[COOKIE_W-1:0]];
+                ck_index_work  <= ck_index_reg[s_desc_r_cookie[COOKIE_W-1:0]];
+                ck_count_work  <= ck_count_reg[s_desc_r_cookie[COOKIE_W-1:0]];
+                ck_fail_work   <= ck_fail_reg[s_desc_r_cookie[COOKIE_W-1:0]];
+              end
+              SRC_CONSUME[SRC_W-1:0]: begin
+                conn_reg       <= s_rdesc_consume_conn;
+                gen_reg        <= s_rdesc_consume_gen;
+                key_reg        <= s_rdesc_consume_seq;
+                byte_count_reg <= s_rdesc_consume_byte_count;
+              end
+              SRC_ACTIVATE[SRC_W-1:0]: begin
+                conn_reg  <= s_rwork_activate_conn;
+                gen_reg   <= s_rwork_activate_gen;
+                rslot_reg <= s_rwork_activate_rslot[READ_W-1:0];
+              end
+              SRC_RETIRE[SRC_W-1:0]: begin
+                conn_reg  <= s_sdesc_retire_conn;
+                gen_reg   <= s_sdesc_retire_gen;
+                key_reg   <= s_sdesc_retire_seq;
+                count_reg <= s_sdesc_retire_count;
+              end
+              SRC_LOOKUP[SRC_W-1:0]: begin
+                conn_reg      <= s_sdesc_conn;
+                gen_reg       <= s_sdesc_gen;
+                key_reg       <= s_sdesc_seq;
+                flag_reg      <= s_sdesc_take;
+                first_psn_reg <= s_sdesc_first_psn;
+                send_seq_reg  <= s_sdesc_send_seq;
+                read_seq_reg  <= s_sdesc_read_seq;
+              end
+              SRC_TX_FAULT[SRC_W-1:0]: begin
+                conn_reg   <= s_tx_fault_conn;
+                gen_reg    <= s_tx_fault_gen;
+                key_reg    <= s_tx_fault_seq;
+                status_reg <= s_tx_fault_status;
+                flag_reg   <= 1'b1;
+              end
+              SRC_ACK_FAULT[SRC_W-1:0]: begin
+                conn_reg   <= s_ack_fault_conn;
+                gen_reg    <= s_ack_fault_gen;
+                key_reg    <= s_ack_fault_seq;
+                status_reg <= s_ack_fault_status;
+                flag_reg   <= 1'b1;
+              end
+              SRC_RX_FAULT[SRC_W-1:0]: begin
+                conn_reg   <= s_rx_fault_conn;
+                gen_reg    <= s_rx_fault_gen;
+                status_reg <= s_rx_fault_status;
+              end
+              SRC_DB[SRC_W-1:0]: begin
+                conn_reg <= s_db_conn;
+                key_reg  <= s_db_index;
+                flag_reg <= s_db_recv;
+              end
+              SRC_ISSUE[SRC_W-1:0]: begin
+                conn_reg <= fetch_conn;
+              end
+              default: begin
+                conn_reg        <= s_cmd_conn;
+                gen_reg         <= s_cmd_gen;
+                cmd_op_reg      <= s_cmd_op;
+                cmd_sq_base_reg <= s_cmd_sq_base;
+                cmd_sq_log_reg  <= s_cmd_sq_log;
+                cmd_rq_base_reg <= s_cmd_rq_base;
+                cmd_rq_log_reg  <= s_cmd_rq_log;
+                cmd_send_cq_reg <= s_cmd_send_cq;
+                cmd_recv_cq_reg <= s_cmd_recv_cq;
+                status_reg      <= `VTR_ST_FLUSHED;
+              end
+            endcase
+          end
+        end
+
+        // QUEUE STATE READ
+        S_QRD: begin
+          qs_en     <= 1'b1;
+          qs_addr   <= conn_reg;
+          state_reg <= S_QGET;
+        end
+
+        S_QGET: begin
+          if (!qs_en) begin
+            q_valid      <= qs_rdata[Q_VALID];
+            q_error      <= qs_rdata[Q_ERROR];
+            q_gen        <= qs_rdata[Q_GEN+:8];
+            q_sq_log     <= qs_rdata[Q_SQ_LOG+:4];
+            q_rq_log     <= qs_rdata[Q_RQ_LOG+:4];
+            q_send_cq    <= qs_rdata[Q_SEND_CQ+:10];
+            q_recv_cq    <= qs_rdata[Q_RECV_CQ+:10];
+            q_sq_base    <= qs_rdata[Q_SQ_BASE+:64];
+            q_rq_base    <= qs_rdata[Q_RQ_BASE+:64];
+            q_sq_prod    <= qs_rdata[Q_SQ_PROD+:16];
+            q_sq_fetch   <= qs_rdata[Q_SQ_FETCH+:16];
+            q_sq_take    <= qs_rdata[Q_SQ_TAKE+:16];
+            q_sq_done    <= qs_rdata[Q_SQ_DONE+:16];
+            q_rq_prod    <= qs_rdata[Q_RQ_PROD+:16];
+            q_rq_fetch   <= qs_rdata[Q_RQ_FETCH+:16];
+            q_rq_done    <= qs_rdata[Q_RQ_DONE+:16];
+            q_bind       <= qs_rdata[Q_BIND+:16];
+            q_retire     <= qs_rdata[Q_RETIRE+:16];
+            q_sq_busy    <= qs_rdata[Q_SQ_BUSY];
+            q_rq_busy    <= qs_rdata[Q_RQ_BUSY];
+            q_queued     <= qs_rdata[Q_QUEUED];
+            q_act_valid  <= qs_rdata[Q_ACT_VALID];
+            q_act_head   <= qs_rdata[Q_ACT_HEAD+:READ_W];
+            q_act_tail   <= qs_rdata[Q_ACT_TAIL+:READ_W];
+            q_err_named  <= qs_rdata[Q_ERR_NAMED];
+            q_err_seq    <= qs_rdata[Q_ERR_SEQ+:16];
+            q_err_status <= qs_rdata[Q_ERR_STATUS+:8];
+            q_last_read  <= qs_rdata[Q_LAST_READ];
+            case (op_reg)
+              SRC_RDATA[SRC_W-1:0]:     state_reg <= S_RD_BEAT;
+              SRC_CONSUME[SRC_W-1:0]:   state_reg <= S_CS_WAIT;
+              SRC_ACTIVATE[SRC_W-1:0]:  state_reg <= S_ACTIVATE;
+              SRC_RETIRE[SRC_W-1:0]:    state_reg <= S_RT_NEXT;
+              SRC_LOOKUP[SRC_W-1:0]:    state_reg <= S_LK_FIND;
+              SRC_TX_FAULT[SRC_W-1:0]:  state_reg <= S_FAULT;
+              SRC_ACK_FAULT[SRC_W-1:0]: state_reg <= S_FAULT;
+              SRC_RX_FAULT[SRC_W-1:0]:  state_reg <= S_FAULT;
+              SRC_DB[SRC_W-1:0]:        state_reg <= S_DB;
+              SRC_ISSUE[SRC_W-1:0]:     state_reg <= S_IS_COUNT;
+              default:                  state_reg <= S_CMD;
+            endcase
+            // A stale generation never reaches the map or the cache, which
+            // are searched with the current one.
+            if (op_reg == SRC_CONSUME[SRC_W-1:0]) begin
+              if (live_now) begin
+                rc_valid  <= 1'b1;
+                rc_remove <= 1'b1;
+                rc_seq    <= key_reg;
+              end else begin
+                state_reg <= S_IDLE;
+              end
+            end
+            if (op_reg == SRC_LOOKUP[SRC_W-1:0]) begin
+              if (live_now) begin
+                map_valid <= 1'b1;
+                map_code  <= MAP_FIND;
+                map_kind  <= KIND_MSG;
+                map_key   <= key_reg;
+              end else begin
+                state_reg <= S_LK_MISS;
+              end
+            end
+          end
+        end
+
+        // DOORBELL
+        S_DB: begin
+          if (db_take) begin
+            if (flag_reg) begin
+              q_rq_prod <= key_reg;
+            end else begin
+              q_sq_prod <= key_reg;
+            end
+            state_reg <= S_QWR;
+          end else begin
+            db_ignored <= 1'b1;
+            state_reg  <= S_IDLE;
+          end
+        end
+
+        // FETCH ISSUE
+        S_IS_COUNT: begin
+          q_queued     <= 1'b0;
+          is_recv_reg  <= !sq_need;
+          is_avail_reg <= clip8({1'b0, is_avail});
+          is_room_reg  <= q_error ? 4'd8 : clip8({1'b0, is_room});
+          is_align_reg <= is_per_read;
+          is_end_reg   <= clip8(is_to_end);
+          is_slot_reg  <= is_slot;
+          state_reg    <= (sq_need || rq_need) ? S_IS_ISSUE : S_QWR;
+        end
+
+        S_IS_ISSUE: begin
+          m_desc_ar_valid <= 1'b1;
+          m_desc_ar_cookie <= {{(8 - COOKIE_W) {1'b0}}, ck_free_index};
+          ck_busy_reg[ck_free_index] <= 1'b1;
+          ck_conn_reg[ck_free_index] <= conn_reg;
+          ck_gen_reg[ck_free_index] <= q_gen;
+          ck_recv_reg[ck_free_index] <= is_recv_reg;
+          ck_fail_reg[ck_free_index] <= 1'b0;
+          ck_count_reg[ck_free_index] <= is_count;
+          if (is_recv_reg) begin
+            m_desc_ar_addr <= q_rq_base + {43'd0, is_slot_reg, 5'd0};
+            m_desc_ar_bytes <= {is_count, 5'd0};
+            ck_index_reg[ck_free_index] <= q_rq_fetch;
+            q_rq_fetch <= q_rq_fetch + {12'd0, is_count};
+            q_rq_busy <= 1'b1;
+          end else begin
+            m_desc_ar_addr <= q_sq_base + {42'd0, is_slot_reg, 6'd0};
+            m_desc_ar_bytes <= {is_count[2:0], 6'd0};
+            ck_index_reg[ck_free_index] <= q_sq_fetch;
+            q_sq_fetch <= q_sq_fetch + {12'd0, is_count};
+            q_sq_busy <= 1'b1;
+          end
+          state_reg <= S_QWR;
+        end
+
+        // READ DATA
+        S_RD_BEAT: begin
+          if (!live || ck_fail_work || ck_count_work == 4'd0) begin
+            state_reg <= S_RD_END;
+          end else if (beat_error_reg) begin
+            ck_fail_work <= 1'b1;
+            if (flag_reg) begin
+              q_rq_fetch <= ck_index_work;
+            end else begin
+              q_sq_fetch <= ck_index_work;
+            end
+            if (q_error) begin
+              state_reg <= S_RD_END;
+            end else begin
+              status_reg <= `VTR_ST_HOST_ERROR;
+              flag_reg   <= 1'b0;
+              state_reg  <= S_ERROR;
+            end
+          end else if (flag_reg) begin
+            state_reg <= S_RD_RQ;
+          end else if (q_error) begin
+            ptr_reg    <= {PTR_W{1'b0}};
+            word_reg   <= beat_send_word;
+            status_reg <= `VTR_ST_FLUSHED;
+            state_reg  <= S_RD_FLUSH;
+          end else if (!send_free_valid) begin
+            ck_fail_work <= 1'b1;
+            q_sq_fetch   <= ck_index_work;
+            state_reg    <= S_RD_END;
+          end else begin
+            map_valid <= 1'b1;
+            map_code  <= MAP_INSERT;
+            map_kind  <= KIND_SQ;
+            map_key   <= ck_index_work;
+            map_ptr   <= {{(PTR_W - SEND_W) {1'b0}}, send_free_head};
+            state_reg <= S_RD_SQ_MAP;
+          end
+        end
+
+        S_RD_SQ_MAP: begin
+          if (map_done) begin
+            if (map_full) begin
+              ck_fail_work <= 1'b1;
+              q_sq_fetch   <= ck_index_work;
+              state_reg    <= S_RD_END;
+            end else begin
+              send_en       <= 1'b1;
+              send_we       <= 1'b1;
+              send_addr     <= send_free_head;
+              send_wdata    <= beat_send_word;
+              send_free_pop <= 1'b1;
+              ck_index_work <= ck_index_work + 1'b1;
+              ck_count_work <= ck_count_work - 1'b1;
+              wake_push     <= 1'b1;
+              wake_conn     <= conn_reg;
+              wake_cause    <= `VTR_WAKE_DOORBELL;
+              state_reg     <= S_RD_SQ_WAKE;
+            end
+          end
+        end
+
+        S_RD_SQ_WAKE: begin
+          if (!wake_push) begin
+            state_reg <= S_RD_END;
+          end
+        end
+
+        // Flushed on arrival: the descriptor completes at once.
+        S_RD_FLUSH: begin
+          if (!cqe_push) begin
+            cqe_push <= 1'b1;
+            cqe_data <= {
+              conn_reg,
+              q_gen,
+              q_send_cq,
+              1'b0,
+              word_reg[SW_OPCODE+:8],
+              `VTR_ST_FLUSHED,
+              word_reg[SW_WR_ID+:64],
+              word_reg[SW_LENGTH+:32],
+              ck_index_work
+            };
+            q_sq_take <= q_sq_take + 1'b1;
+            q_sq_done <= q_sq_done + 1'b1;
+            ck_index_work <= ck_index_work + 1'b1;
+            ck_count_work <= ck_count_work - 1'b1;
+            state_reg <= S_RD_END;
+          end
+        end
+
+        S_RD_RQ: begin
+          if (q_error) begin
+            if (!cqe_push) begin
+              cqe_push <= 1'b1;
+              cqe_data <= {
+                conn_reg,
+                q_gen,
+                q_recv_cq,
+                1'b1,
+                `VTR_CQE_OP_RECV,
+                `VTR_ST_FLUSHED,
+                rq_half[`VTR_RDESC_WR_ID],
+                32'd0,
+                ck_index_work
+              };
+              q_rq_done <= q_rq_done + 1'b1;
+              ck_index_work <= ck_index_work + 1'b1;
+              ck_count_work <= ck_count_work - 1'b1;
+              second_reg <= !ck_index_work[0];
+              state_reg <= S_RD_RQ_WAIT;
+            end
+          end else begin
+            rc_valid  <= 1'b1;
+            rc_remove <= 1'b0;
+            rc_seq    <= ck_index_work;
+            state_reg <= S_RD_RQ_WAIT;
+          end
+        end
+
+        S_RD_RQ_WAIT: begin
+          if (q_error) begin
+            if (second_reg && ck_count_work != 4'd0) begin
+              state_reg <= S_RD_RQ;
+            end else begin
+              state_reg <= S_RD_END;
+            end
+          end else if (rc_done) begin
+            if (rc_full) begin
+              ck_fail_work <= 1'b1;
+              q_rq_fetch   <= ck_index_work;
+              state_reg    <= S_RD_END;
+            end else begin
+              ck_index_work <= ck_index_work + 1'b1;
+              ck_count_work <= ck_count_work - 1'b1;
+              if (!ck_index_work[0] && ck_count_work != 4'd1) begin
+                state_reg <= S_RD_RQ;
+              end else begin
+                state_reg <= S_RD_END;
+              end
+            end
+          end
+        end
+
+        S_RD_END: begin
+          ck_index_reg[cookie_reg] <= ck_index_work;
+          ck_count_reg[cookie_reg] <= ck_count_work;
+          ck_fail_reg[cookie_reg]  <= ck_fail_work;
+          if (beat_last_reg) begin
+            ck_busy_reg[cookie_reg] <= 1'b0;
+            if (live) begin
+              if (ck_recv_reg[cookie_reg]) begin
+                q_rq_busy <= 1'b0;
+              end else begin
+                q_sq_busy <= 1'b0;
+              end
+            end
+          end
+          state_reg <= live ? S_QWR : S_IDLE;
+        end
+
+        // SEND LOOKUP AND TAKE
+        S_LK_FIND: begin
+          if (map_done) begin
+            bind_reg     <= 1'b0;
+            from_act_reg <= 1'b0;
+            if (map_hit) begin
+              ptr_reg   <= map_hit_ptr;
+              state_reg <= S_LK_READ;
+            end else if (!flag_reg || !live || q_error) begin
+              state_reg <= S_LK_MISS;
+            end else if (map_full) begin
+              wake_push  <= 1'b1;
+              wake_conn  <= conn_reg;
+              wake_cause <= `VTR_WAKE_DOORBELL;
+              state_reg  <= S_LK_WAKE;
+            end else if (q_act_valid && !q_last_read) begin
+              state_reg <= S_LK_POP;
+            end else begin
+              map_valid <= 1'b1;
+              map_code  <= MAP_FIND;
+              map_kind  <= KIND_SQ;
+              map_key   <= q_sq_take;
+              state_reg <= S_LK_SQ;
+            end
+          end
+        end
+
+        // Read work and send descriptors take turns when both wait, so
+        // neither side of the connection starves the other.
+        S_LK_POP: begin
+          from_act_reg <= 1'b1;
+          ptr_reg      <= SEND_SLOTS[PTR_W-1:0] + {{(PTR_W - READ_W) {1'b0}}, q_act_head};
+          next_en      <= 1'b1;
+          next_addr    <= q_act_head;
+          state_reg    <= S_LK_ACT;
+        end
+
+        S_LK_WAKE: begin
+          if (!wake_push) begin
+            state_reg <= S_LK_MISS;
+          end
+        end
+
+        S_LK_ACT: begin
+          if (!next_en) begin
+            if (q_act_head == q_act_tail) begin
+              q_act_valid <= 1'b0;
+            end else begin
+              q_act_head <= next_rdata;
+            end
+            map_valid <= 1'b1;
+            map_code  <= MAP_INSERT;
+            map_kind  <= KIND_MSG;
+            map_key   <= key_reg;
+            map_ptr   <= ptr_reg;
+            state_reg <= S_LK_INSERT;
+          end
+        end
+
+        S_LK_SQ: begin
+          if (map_done) begin
+            if (map_hit) begin
+              ptr_reg   <= map_hit_ptr;
+              map_valid <= 1'b1;
+              map_code  <= MAP_INSERT;
+              map_kind  <= KIND_MSG;
+              map_key   <= key_reg;
+              map_ptr   <= map_hit_ptr;
+              state_reg <= S_LK_INSERT;
+            end else if (q_act_valid) begin
+              state_reg <= S_LK_POP;
+            end else begin
+              state_reg <= S_LK_MISS;
+            end
+          end
+        end
+
+        S_LK_INSERT: begin
+          if (map_done) begin
+            bind_reg    <= 1'b1;
+            q_bind      <= key_reg + 1'b1;
+            q_last_read <= from_act_reg;
+            if (from_act_reg) begin
+              state_reg <= S_LK_READ;
+            end else begin
+              map_valid <= 1'b1;
+              map_code  <= MAP_REMOVE;
+              map_kind  <= KIND_SQ;
+              map_key   <= q_sq_take;
+              q_sq_take <= q_sq_take + 1'b1;
+              state_reg <= S_LK_REMOVE;
+            end
+          end
+        end
+
+        S_LK_REMOVE: begin
+          if (map_done) begin
+            state_reg <= S_LK_READ;
+          end
+        end
+
+        S_LK_READ: begin
+          if (ptr_is_read) begin
+            read_re    <= 1'b1;
+            read_raddr <= ptr_reg[READ_W-1:0] - SEND_SLOTS[READ_W-1:0];
+          end else begin
+            send_en   <= 1'b1;
+            send_addr <= ptr_reg[SEND_W-1:0];
+          end
+          from_act_reg <= ptr_is_read;
+          state_reg    <= S_LK_GET;
+        end
+
+        S_LK_GET: begin
+          if (!send_en && !read_re) begin
+            word_reg      <= send_rdata;
+            read_word_reg <= read_rdata;
+            state_reg     <= S_LK_BIND;
+          end
+        end
+
+        S_LK_BIND: begin
+          if (bind_reg && from_act_reg && rslot_we_reg) begin
+            // The slot allocator owns the write port this cycle.
+            state_reg <= S_LK_BIND;
+          end else begin
+            if (bind_reg) begin
+              if (from_act_reg) begin
+                read_we    <= 1'b1;
+                read_waddr <= ptr_reg[READ_W-1:0] - SEND_SLOTS[READ_W-1:0];
+                read_wdata <= {first_psn_reg, read_word_reg[RW_FIRST_PSN-1:0]};
+              end else begin
+                send_en    <= 1'b1;
+                send_we    <= 1'b1;
+                send_addr  <= ptr_reg[SEND_W-1:0];
+                send_wdata <= {bind_msg_id, first_psn_reg, word_reg[SW_FIRST_PSN-1:0]};
+              end
+            end
+            m_sdesc_valid         <= 1'b1;
+            m_sdesc_hit           <= !(bind_reg && malformed);
+            m_sdesc_read_response <= from_act_reg;
+            if (from_act_reg) begin
+              m_sdesc_opcode    <= 8'd0;
+              m_sdesc_length    <= read_word_reg[RW_LEN+:32];
+              m_sdesc_laddr     <= read_word_reg[RW_VADDR+:64];
+              m_sdesc_lkey      <= read_word_reg[RW_KEY+:32];
+              m_sdesc_raddr     <= read_word_reg[RW_SINK_VADDR+:64];
+              m_sdesc_rkey      <= read_word_reg[RW_SINK_KEY+:32];
+              m_sdesc_msg_id    <= read_word_reg[RW_READ_SEQ+:16];
+              m_sdesc_first_psn <= bind_reg ? first_psn_reg : read_word_reg[RW_FIRST_PSN+:24];
+            end else begin
+              m_sdesc_opcode    <= word_reg[SW_OPCODE+:8];
+              m_sdesc_length    <= word_reg[SW_LENGTH+:32];
+              m_sdesc_laddr     <= word_reg[SW_LADDR+:64];
+              m_sdesc_lkey      <= word_reg[SW_LKEY+:32];
+              m_sdesc_raddr     <= word_reg[SW_RADDR+:64];
+              m_sdesc_rkey      <= word_reg[SW_RKEY+:32];
+              m_sdesc_msg_id    <= bind_reg ? bind_msg_id : word_reg[SW_MSG_ID+:16];
+              m_sdesc_first_psn <= bind_reg ? first_psn_reg : word_reg[SW_FIRST_PSN+:24];
+            end
+            if (bind_reg && malformed) begin
+              status_reg <= `VTR_ST_LENGTH;
+              flag_reg   <= 1'b1;
+              state_reg  <= S_ERROR;
+            end else begin
+              state_reg <= bind_reg ? S_QWR : S_IDLE;
+            end
+          end
+        end
+
+        S_LK_MISS: begin
+          m_sdesc_valid <= 1'b1;
+          m_sdesc_hit   <= 1'b0;
+          state_reg     <= S_IDLE;
+        end
+
+        // RETIRE
+        S_RT_NEXT: begin
+          if (!live || q_error || count_reg == {SEQ_W{1'b0}}) begin
+            state_reg <= live ? S_QWR : S_IDLE;
+          end else begin
+            map_valid <= 1'b1;
+            map_code  <= MAP_REMOVE;
+            map_kind  <= KIND_MSG;
+            map_key   <= key_reg;
+            state_reg <= S_RT_WAIT;
+          end
+        end
+
+        S_RT_WAIT: begin
+          if (map_done) begin
+            ptr_reg <= map_hit_ptr;
+            if (!map_hit) begin
+              state_reg <= S_RT_STEP;
+            end else if (map_hit_ptr >= SEND_SLOTS[PTR_W-1:0]) begin
+              read_free_push <= 1'b1;
+              read_free_slot <= map_hit_ptr[READ_W-1:0] - SEND_SLOTS[READ_W-1:0];
+              state_reg      <= S_RT_STEP;
+            end else begin
+              status_reg    <= `VTR_ST_SUCCESS;
+              cqe_mode_reg  <= 1'b1;
+              ret_state_reg <= S_RT_STEP;
+              state_reg     <= S_SD_READ;
+            end
+          end
+        end
+
+        S_RT_STEP: begin
+          q_retire  <= key_reg + 1'b1;
+          key_reg   <= key_reg + 1'b1;
+          count_reg <= count_reg - 1'b1;
+          state_reg <= S_RT_NEXT;
+        end
+
+        // SEND DESCRIPTOR COMPLETION
+        S_SD_READ: begin
+          send_en   <= 1'b1;
+          send_addr <= ptr_reg[SEND_W-1:0];
+          state_reg <= S_SD_GET;
+        end
+
+        S_SD_GET: begin
+          if (!send_en) begin
+            word_reg  <= send_rdata;
+            state_reg <= S_SD_DONE;
+          end
+        end
+
+        S_SD_DONE: begin
+          if (!cqe_push) begin
+            cqe_push <= cqe_mode_reg && signaled_or_error;
+            cqe_data <= {
+              conn_reg,
+              q_gen,
+              q_send_cq,
+              1'b0,
+              word_reg[SW_OPCODE+:8],
+              status_reg,
+              word_reg[SW_WR_ID+:64],
+              word_reg[SW_LENGTH+:32],
+              word_reg[SW_RING+:16]
+            };
+            send_free_push <= 1'b1;
+            send_free_slot <= ptr_reg[SEND_W-1:0];
+            q_sq_done <= q_sq_done + 1'b1;
+            state_reg <= ret_state_reg;
+          end
+        end
+
+        // RECEIVE CONSUME
+        S_CS_WAIT: begin
+          if (rc_done) begin
+            if (rc_hit && live && !q_error) begin
+              state_reg <= S_CS_CQE;
+            end else begin
+              state_reg <= S_IDLE;
+            end
+          end
+        end
+
+        S_CS_CQE: begin
+          if (!cqe_push) begin
+            cqe_push <= 1'b1;
+            cqe_data <= {
+              conn_reg,
+              q_gen,
+              q_recv_cq,
+              1'b1,
+              `VTR_CQE_OP_RECV,
+              `VTR_ST_SUCCESS,
+              rc_data[`VTR_RDESC_WR_ID],
+              byte_count_reg,
+              key_reg
+            };
+            q_rq_done <= key_reg + 1'b1;
+            state_reg <= S_QWR;
+          end
+        end
+
+        // READ WORK ACTIVATION
+        S_ACTIVATE: begin
+          if (!live || q_error) begin
+            read_free_push <= 1'b1;
+            read_free_slot <= rslot_reg;
+            state_reg      <= S_IDLE;
+          end else if (!wake_push) begin
+            if (q_act_valid) begin
+              next_en    <= 1'b1;
+              next_we    <= 1'b1;
+              next_addr  <= q_act_tail;
+              next_wdata <= rslot_reg;
+            end else begin
+              q_act_head <= rslot_reg;
+            end
+            q_act_valid <= 1'b1;
+            q_act_tail  <= rslot_reg;
+            wake_push   <= 1'b1;
+            wake_conn   <= conn_reg;
+            wake_cause  <= `VTR_WAKE_READ_REQ;
+            state_reg   <= S_QWR;
+          end
+        end
+
+        // FAULTS
+        S_FAULT: begin
+          if (!live || q_error) begin
+            state_reg <= S_IDLE;
+          end else begin
+            q_error      <= 1'b1;
+            q_err_named  <= flag_reg;
+            q_err_seq    <= key_reg;
+            q_err_status <= status_reg;
+            cqe_mode_reg <= 1'b1;
+            walk_ret_reg <= S_QWR;
+            state_reg    <= S_WK_MSG;
+          end
+        end
+
+        // Error found here: reported on m_error, then the same walk.
+        S_ERROR: begin
+          if (!error_push && !wake_push) begin
+            error_push   <= 1'b1;
+            wake_conn    <= conn_reg;
+            error_gen    <= q_gen;
+            error_status <= status_reg;
+            q_error      <= 1'b1;
+            q_err_named  <= flag_reg;
+            q_err_seq    <= key_reg;
+            q_err_status <= status_reg;
+            cqe_mode_reg <= 1'b1;
+            walk_ret_reg <= (op_reg == SRC_RDATA[SRC_W-1:0]) ? S_RD_END : S_QWR;
+            state_reg    <= S_WK_MSG;
+          end
+        end
+
+        // COMMANDS
+        S_CMD: begin
+          case (cmd_op_reg)
+            CMD_CREATE: begin
+              q_valid           <= 1'b1;
+              q_error           <= 1'b0;
+              q_gen             <= gen_reg;
+              q_sq_log          <= cmd_sq_log_reg;
+              q_rq_log          <= cmd_rq_log_reg;
+              q_send_cq         <= cmd_send_cq_reg;
+              q_recv_cq         <= cmd_recv_cq_reg;
+              q_sq_base         <= cmd_sq_base_reg;
+              q_rq_base         <= cmd_rq_base_reg;
+              q_sq_prod         <= 16'd0;
+              q_sq_fetch        <= 16'd0;
+              q_sq_take         <= 16'd0;
+              q_sq_done         <= 16'd0;
+              q_rq_prod         <= 16'd0;
+              q_rq_fetch        <= 16'd0;
+              q_rq_done         <= 16'd0;
+              q_bind            <= 16'd0;
+              q_retire          <= 16'd0;
+              q_sq_busy         <= 1'b0;
+              q_rq_busy         <= 1'b0;
+              q_act_valid       <= 1'b0;
+              q_err_named       <= 1'b0;
+              q_err_seq         <= 16'd0;
+              q_err_status      <= 8'd0;
+              q_last_read       <= 1'b0;
+              m_cmd_done_valid  <= 1'b1;
+              m_cmd_done_status <= 2'd0;
+              state_reg         <= S_QWR;
+            end
+            CMD_DESTROY: begin
+              if (!q_valid) begin
+                m_cmd_done_valid  <= 1'b1;
+                m_cmd_done_status <= 2'd1;
+                state_reg         <= S_IDLE;
+              end else begin
+                gen_reg      <= q_gen;
+                cqe_mode_reg <= 1'b0;
+                walk_ret_reg <= S_QWR;
+                state_reg    <= S_WK_MSG;
+              end
+            end
+            CMD_ERROR: begin
+              if (!q_valid) begin
+                m_cmd_done_valid  <= 1'b1;
+                m_cmd_done_status <= 2'd1;
+                state_reg         <= S_IDLE;
+              end else if (q_error) begin
+                m_cmd_done_valid  <= 1'b1;
+                m_cmd_done_status <= 2'd0;
+                state_reg         <= S_IDLE;
+              end else begin
+                q_error      <= 1'b1;
+                q_err_named  <= 1'b0;
+                q_err_status <= `VTR_ST_FLUSHED;
+                cqe_mode_reg <= 1'b1;
+                walk_ret_reg <= S_QWR;
+                state_reg    <= S_WK_MSG;
+              end
+            end
+            default: begin
+              m_cmd_done_valid  <= 1'b1;
+              m_cmd_done_status <= 2'd1;
+              state_reg         <= S_IDLE;
+            end
+          endcase
+        end
+
+        // WALK
+        // Bound messages first, then unbound send descriptors, activated read
+        // work and cached receive descriptors, each in ring order. A walk
+        // stops at the first missing entry, which is still being read.
+        S_WK_MSG: begin
+          if (q_retire == q_bind) begin
+            state_reg <= S_WK_SQ;
+          end else begin
+            map_valid <= 1'b1;
+            map_code  <= MAP_REMOVE;
+            map_kind  <= KIND_MSG;
+            map_key   <= q_retire;
+            state_reg <= S_WK_MSG_WAIT;
+          end
+        end
+
+        S_WK_MSG_WAIT: begin
+          if (map_done) begin
+            ptr_reg  <= map_hit_ptr;
+            q_retire <= q_retire + 1'b1;
+            if (!map_hit) begin
+              state_reg <= S_WK_MSG;
+            end else if (map_hit_ptr >= SEND_SLOTS[PTR_W-1:0]) begin
+              read_free_push <= 1'b1;
+              read_free_slot <= map_hit_ptr[READ_W-1:0] - SEND_SLOTS[READ_W-1:0];
+              state_reg      <= S_WK_MSG;
+            end else begin
+              status_reg    <= walk_status;
+              ret_state_reg <= S_WK_MSG;
+              state_reg     <= S_SD_READ;
+            end
+          end
+        end
+
+        S_WK_SQ: begin
+          if (q_sq_take == q_sq_fetch) begin
+            state_reg <= S_WK_ACT;
+          end else begin
+            map_valid <= 1'b1;
+            map_code  <= MAP_REMOVE;
+            map_kind  <= KIND_SQ;
+            map_key   <= q_sq_take;
+            state_reg <= S_WK_SQ_WAIT;
+          end
+        end
+
+        S_WK_SQ_WAIT: begin
+          if (map_done) begin
+            ptr_reg <= map_hit_ptr;
+            if (!map_hit) begin
+              state_reg <= S_WK_ACT;
+            end else begin
+              q_sq_take     <= q_sq_take + 1'b1;
+              status_reg    <= `VTR_ST_FLUSHED;
+              ret_state_reg <= S_WK_SQ;
+              state_reg     <= S_SD_READ;
+            end
+          end
+        end
+
+        S_WK_ACT: begin
+          if (!q_act_valid) begin
+            state_reg <= S_WK_RQ;
+          end else begin
+            read_free_push <= 1'b1;
+            read_free_slot <= q_act_head;
+            if (q_act_head == q_act_tail) begin
+              q_act_valid <= 1'b0;
+              state_reg   <= S_WK_RQ;
+            end else begin
+              next_en   <= 1'b1;
+              next_addr <= q_act_head;
+              state_reg <= S_WK_ACT_WAIT;
+            end
+          end
+        end
+
+        S_WK_ACT_WAIT: begin
+          if (!next_en) begin
+            q_act_head <= next_rdata;
+            state_reg  <= S_WK_ACT;
+          end
+        end
+
+        S_WK_RQ: begin
+          if (q_rq_done == q_rq_fetch) begin
+            state_reg <= S_WK_END;
+          end else begin
+            rc_valid  <= 1'b1;
+            rc_remove <= 1'b1;
+            rc_seq    <= q_rq_done;
+            state_reg <= S_WK_RQ_WAIT;
+          end
+        end
+
+        S_WK_RQ_WAIT: begin
+          if (rc_done) begin
+            state_reg <= rc_hit ? S_WK_RQ_CQE : S_WK_END;
+          end
+        end
+
+        S_WK_RQ_CQE: begin
+          if (!cqe_push) begin
+            cqe_push <= cqe_mode_reg;
+            cqe_data <= {
+              conn_reg,
+              q_gen,
+              q_recv_cq,
+              1'b1,
+              `VTR_CQE_OP_RECV,
+              `VTR_ST_FLUSHED,
+              rc_data[`VTR_RDESC_WR_ID],
+              32'd0,
+              q_rq_done
+            };
+            q_rq_done <= q_rq_done + 1'b1;
+            state_reg <= S_WK_RQ;
+          end
+        end
+
+        S_WK_END: begin
+          if (op_reg == SRC_CMD[SRC_W-1:0]) begin
+            if (cmd_op_reg == CMD_DESTROY) begin
+              q_valid          <= 1'b0;
+              q_error          <= 1'b0;
+              destroy_wait_reg <= 1'b1;
+            end else begin
+              m_cmd_done_valid  <= 1'b1;
+              m_cmd_done_status <= 2'd0;
+            end
+          end
+          state_reg <= walk_ret_reg;
+        end
+
+        // QUEUE STATE WRITE
+        S_QWR: begin
+          qs_en <= 1'b1;
+          qs_we <= 1'b1;
+          qs_addr <= conn_reg;
+          qs_wdata <= {
+            q_last_read,
+            q_err_status,
+            q_err_seq,
+            q_err_named,
+            {(10 - READ_W) {1'b0}},
+            q_act_tail,
+            {(10 - READ_W) {1'b0}},
+            q_act_head,
+            q_act_valid,
+            q_queued || sq_need || rq_need,
+            q_rq_busy,
+            q_sq_busy,
+            q_retire,
+            q_bind,
+            q_rq_done,
+            q_rq_fetch,
+            q_rq_prod,
+            q_sq_done,
+            q_sq_take,
+            q_sq_fetch,
+            q_sq_prod,
+            q_rq_base,
+            q_sq_base,
+            q_recv_cq,
+            q_send_cq,
+            q_rq_log,
+            q_sq_log,
+            q_gen,
+            q_error,
+            q_valid
+          };
+          fetch_push <= !q_queued && (sq_need || rq_need);
+          fetch_push_conn <= conn_reg;
+          state_reg <= S_IDLE;
+        end
+
+        default: begin
+          state_reg <= S_IDLE;
+        end
+      endcase
+
+      // The command completes once every descriptor read that was in flight
+      // at the end of its walk has returned, so no beat of the old
+      // incarnation is left.
+      if (destroy_wait_reg && state_reg == S_IDLE && (destroy_snap_reg & ck_busy_reg) == 0) begin
+        destroy_wait_reg  <= 1'b0;
+        m_cmd_done_valid  <= 1'b1;
+        m_cmd_done_status <= 2'd0;
+      end
+    end
+  end
+
+  // DESTROY SNAPSHOT
+
+  always @(posedge clk) begin
+    if (rst) begin
+      destroy_snap_reg <= {COOKIES{1'b0}};
+    end else if (state_reg == S_WK_END && op_reg == SRC_CMD[SRC_W-1:0] &&
+                 cmd_op_reg == CMD_DESTROY) begin
+      destroy_snap_reg <= ck_busy_reg;
+    end else begin
+      destroy_snap_reg <= destroy_snap_reg & ck_busy_reg;
+    end
+  end
+
+  // ==========================================================================
+  // RESPONDER SLOTS
+  // ==========================================================================
+
+  // One slot is held back for a request at the expected PSN, which is served
+  // in order at once, so the pool always drains.
+  wire rslot_accept;
+  wire rslot_grant;
+
+  assign rslot_grant = read_free_valid &&
+      ((read_free_count > 1) || (read_free_count == 1 && s_rslot_expected));
+  // A request waits while the engine writes a binding into the read store,
+  // so the two writers never meet on its one write port.
+  assign rslot_accept = s_rslot_valid && !m_rslot_valid && init_done_reg &&
+      (state_reg != S_LK_BIND);
+  assign s_rslot_ready = rslot_accept;
+  assign read_free_pop = rslot_accept && rslot_grant;
+
+  always @(posedge clk) begin
+    rslot_we_reg <= 1'b0;
+    if (rst) begin
+      m_rslot_valid <= 1'b0;
+    end else begin
+      if (m_rslot_valid && m_rslot_ready) begin
+        m_rslot_valid <= 1'b0;
+      end
+      if (rslot_accept) begin
+        m_rslot_valid   <= 1'b1;
+        m_rslot_granted <= rslot_grant;
+        m_rslot_slot    <= {{(10 - READ_W) {1'b0}}, read_free_head};
+        rslot_we_reg    <= rslot_grant;
+      end
+    end
+    rslot_waddr_reg <= read_free_head;
+    rslot_wdata_reg <= {
+      24'd0,
+      s_rslot_sink_vaddr,
+      s_rslot_sink_key,
+      s_rslot_len,
+      s_rslot_vaddr,
+      s_rslot_key,
+      s_rslot_msg_id[15:0]
+    };
+  end
+
+  // ==========================================================================
+  // MAP AND RECEIVE CACHE
+  // ==========================================================================
+
+  vtr_wq_map #(
+      .CONN_W(CONN_W),
+      .SETS  (MAP_SETS),
+      .WAYS  (MAP_WAYS),
+      .PTR_W (PTR_W)
+  ) u_map (
+      .clk        (clk),
+      .rst        (rst),
+      .clear_valid(sweeping && (sweep_reg < MAP_SETS)),
+      .clear_set  (sweep_reg[MAP_SET_W-1:0]),
+      .s_op_valid (map_valid),
+      .s_op_ready (map_ready),
+      .s_op_code  (map_code),
+      .s_op_kind  (map_kind),
+      .s_op_conn  (conn_reg),
+      .s_op_gen   (q_gen),
+      .s_op_key   (map_key),
+      .s_op_ptr   (map_ptr),
+      .m_done     (map_done),
+      .m_hit      (map_hit),
+      .m_full     (map_full),
+      .m_ptr      (map_hit_ptr)
+  );
+
+  wire rc_look_hit;
+
+  vtr_wq_rcache #(
+      .CONN_W(CONN_W),
+      .SETS  (RECV_SETS),
+      .WAYS  (RECV_WAYS)
+  ) u_rcache (
+      .clk         (clk),
+      .rst         (rst),
+      .clear_valid (sweeping && (sweep_reg < RECV_SETS)),
+      .clear_set   (sweep_reg[RECV_SET_W-1:0]),
+      .s_look_valid(s_rdesc_valid && init_done_reg),
+      .s_look_ready(s_rdesc_ready),
+      .s_look_conn (s_rdesc_conn),
+      .s_look_gen  (s_rdesc_gen),
+      .s_look_seq  (s_rdesc_seq),
+      .m_look_valid(m_rdesc_valid),
+      .m_look_ready(m_rdesc_ready),
+      .m_look_hit  (rc_look_hit),
+      .m_look_data (rc_look_data),
+      .s_op_valid  (rc_valid),
+      .s_op_ready  (rc_ready),
+      .s_op_remove (rc_remove),
+      .s_op_conn   (conn_reg),
+      .s_op_gen    (q_gen),
+      .s_op_seq    (rc_seq),
+      .s_op_data   (rq_half[191:0]),
+      .m_done      (rc_done),
+      .m_hit       (rc_hit),
+      .m_full      (rc_full),
+      .m_data      (rc_data)
+  );
+
+  assign m_rdesc_hit    = rc_look_hit;
+  assign m_rdesc_addr   = rc_look_data[`VTR_RDESC_ADDR];
+  assign m_rdesc_key    = rc_look_data[`VTR_RDESC_KEY];
+  assign m_rdesc_length = rc_look_data[`VTR_RDESC_LENGTH];
+
+endmodule

@@ -1,0 +1,177 @@
+// Set-associative message map of the work-queue fetch.
+`include "vtr_defs.vh"
+
+module vtr_wq_map #(
+    parameter CONN_W  = 12,
+    parameter SETS    = 512,                            // power of two, 16 or more
+    parameter WAYS    = 8,
+    parameter PTR_W   = 12,
+    parameter SET_W   = $clog2(SETS),                   // derived
+    parameter WAY_W   = (WAYS > 1) ? $clog2(WAYS) : 1,  // derived
+    parameter ENTRY_W = 27 + CONN_W + PTR_W             // derived
+) (
+    input wire clk,
+    input wire rst,
+
+    // Initialization sweep
+    input wire             clear_valid,
+    input wire [SET_W-1:0] clear_set,
+
+    // One operation at a time
+    input  wire                  s_op_valid,
+    output wire                  s_op_ready,
+    input  wire [           1:0] s_op_code,
+    input  wire [           1:0] s_op_kind,
+    input  wire [    CONN_W-1:0] s_op_conn,
+    input  wire [`VTR_GEN_W-1:0] s_op_gen,
+    input  wire [          15:0] s_op_key,
+    input  wire [     PTR_W-1:0] s_op_ptr,
+    output reg                   m_done,
+    output reg                   m_hit,
+    output reg                   m_full,
+    output reg  [     PTR_W-1:0] m_ptr
+);
+
+  localparam OP_INSERT = 2'd1;
+  localparam OP_REMOVE = 2'd2;
+
+  localparam S_IDLE = 2'd0;
+  localparam S_READ = 2'd1;
+  localparam S_WRITE = 2'd2;
+
+  localparam WORD_W = WAYS * ENTRY_W;
+  localparam E_PTR = 0;
+  localparam E_KEY = PTR_W;  // then generation, connection and kind
+  localparam E_VALID = PTR_W + 26 + CONN_W;
+  localparam TAG_W = 26 + CONN_W;
+
+  reg  [       1:0] state_reg;
+  reg  [       1:0] code_reg;
+  reg  [ TAG_W-1:0] tag_reg;
+  reg  [ PTR_W-1:0] ptr_reg;
+  reg  [ SET_W-1:0] set_reg;
+  reg  [WORD_W-1:0] word_reg;
+  reg               write_reg;
+
+  wire [WORD_W-1:0] ram_rdata;
+  wire [ SET_W-1:0] op_set;
+  wire [ TAG_W-1:0] op_tag;
+
+  // SET INDEX
+  // The connection index is bit-reversed into the set so that neighbouring
+  // connections land in distant stripes, and the kind moves the key spaces
+  // apart.
+  function [SET_W-1:0] set_of;
+    input [CONN_W-1:0] conn;
+    input [1:0] kind;
+    input [SET_W-1:0] key;
+    integer i;
+    reg [SET_W-1:0] spread;
+    begin
+      spread = {SET_W{1'b0}};
+      for (i = 0; i < CONN_W; i = i + 1) begin
+        spread[SET_W-1-(i%SET_W)] = spread[SET_W-1-(i%SET_W)] ^ conn[i];
+      end
+      set_of = key ^ spread ^ ({{(SET_W - 2) {1'b0}}, kind} << (SET_W - 4));
+    end
+  endfunction
+
+  assign op_set = set_of(s_op_conn, s_op_kind, s_op_key[SET_W-1:0]);
+  assign op_tag = {s_op_kind, s_op_conn, s_op_gen, s_op_key};
+  assign s_op_ready = (state_reg == S_IDLE) && !clear_valid;
+
+  // WAY MATCH
+  reg                 match_found;
+  reg     [WAY_W-1:0] match_way;
+  reg                 free_found;
+  reg     [WAY_W-1:0] free_way;
+  reg     [PTR_W-1:0] match_ptr;
+  integer             w;
+
+  always @* begin
+    match_found = 1'b0;
+    match_way   = {WAY_W{1'b0}};
+    match_ptr   = {PTR_W{1'b0}};
+    free_found  = 1'b0;
+    free_way    = {WAY_W{1'b0}};
+    for (w = WAYS - 1; w >= 0; w = w - 1) begin
+      if (ram_rdata[w*ENTRY_W+E_VALID] && ram_rdata[w*ENTRY_W+E_KEY+:TAG_W] == tag_reg) begin
+        match_found = 1'b1;
+        match_way   = w[WAY_W-1:0];
+        match_ptr   = ram_rdata[w*ENTRY_W+E_PTR+:PTR_W];
+      end
+      if (!ram_rdata[w*ENTRY_W+E_VALID]) begin
+        free_found = 1'b1;
+        free_way   = w[WAY_W-1:0];
+      end
+    end
+  end
+
+  // CONTROL
+  always @(posedge clk) begin
+    m_done    <= 1'b0;
+    write_reg <= 1'b0;
+    if (rst) begin
+      state_reg <= S_IDLE;
+    end else begin
+      case (state_reg)
+        S_IDLE: begin
+          if (s_op_valid && s_op_ready) begin
+            state_reg <= S_READ;
+          end
+        end
+        S_READ: begin
+          state_reg <= S_WRITE;
+        end
+        default: begin
+          state_reg <= S_IDLE;
+        end
+      endcase
+    end
+
+    if (state_reg == S_IDLE) begin
+      code_reg <= s_op_code;
+      tag_reg  <= op_tag;
+      ptr_reg  <= s_op_ptr;
+      set_reg  <= op_set;
+    end
+
+    if (state_reg == S_READ) begin
+      word_reg <= ram_rdata;
+      m_hit    <= match_found;
+      m_full   <= !free_found;
+      m_ptr    <= match_ptr;
+      m_done   <= !rst;
+      if (code_reg == OP_INSERT && free_found) begin
+        word_reg[free_way*ENTRY_W+:ENTRY_W] <= {1'b1, tag_reg, ptr_reg};
+        write_reg <= 1'b1;
+      end
+      if (code_reg == OP_REMOVE && match_found) begin
+        word_reg[match_way*ENTRY_W+E_VALID] <= 1'b0;
+        write_reg <= 1'b1;
+      end
+    end
+  end
+
+  // STORAGE
+  wire             ram_en;
+  wire             ram_we;
+  wire [SET_W-1:0] ram_addr;
+
+  assign ram_we   = clear_valid || write_reg;
+  assign ram_en   = ram_we || (state_reg == S_IDLE && s_op_valid && s_op_ready);
+  assign ram_addr = clear_valid ? clear_set : write_reg ? set_reg : op_set;
+
+  vtr_ram_1p #(
+      .DEPTH(SETS),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(clear_valid ? {WORD_W{1'b0}} : word_reg),
+      .rdata(ram_rdata)
+  );
+
+endmodule

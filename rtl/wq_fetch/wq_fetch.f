@@ -1,0 +1,3 @@
+rtl/wq_fetch/vtr_wq_map.v
+rtl/wq_fetch/vtr_wq_rcache.v
+rtl/wq_fetch/vtr_wq_fetch.v
