@@ -882,13 +882,22 @@ With every port budgeted, the thinnest port paths are in the ACK engine.
 The context store's ``s_req_ready`` is 15 levels from ``init_done_reg``
 (62 ps). Every other port path keeps more than 130 ps.
 
+We also synthesized ``vtr_top`` with the same raised limit, in about four
+minutes. It holds 478,849 cells (106,538 registers) and 1,433 macros, and
+misses the clock by 9 ps by the estimate. The path crosses two units in 50
+levels. The CSR drives ``m_placement_cmd_data`` from its argument registers
+through muxes, and the placement unit adds ``s_cmd_base`` and
+``s_cmd_length`` into ``cmd_end`` before ``region.entry_reg``. Neither unit
+run shows it, because each side alone keeps its share of the cycle.
+
 Units close to the clock
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 These units miss the clock in the plain report on a path of logic, not only
 through macro fan-out, and keep less than 200 ps by the estimate. The rto
 timer misses in the plain report only through macro fan-out, which layout
-buffers, so it needs no change.
+buffers, so it needs no change. The last item is the path that the whole
+design misses.
 
 - **Placement** must synthesize first. We would split ``w_fifo`` into two
   FIFOs of 8 x 289 bits that share one handshake, each under the limit, or
@@ -927,3 +936,6 @@ buffers, so it needs no change.
   address in it. The interrupt decision on ``s2_rec_reg`` feeds the writer's
   interrupt FIFO in the same cycle, and a register between them would remove
   the other two paths.
+- **Commands from the CSR to placement.** The CSR should drive its command
+  outputs from registers, or the placement unit should register the command
+  before it forms ``cmd_end``, so the whole design meets the clock.
