@@ -162,17 +162,25 @@ module vtr_ram_1p #(
       localparam MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
       localparam ROW_WIDTH = (TILES_DEEP > 1) ? $clog2(TILES_DEEP) : 1;
       localparam ROW_BITS = TILES_WIDE * MACRO_WIDTH;
+      localparam ROWS_PADDED = 1 << ROW_WIDTH;  // read mux rows, a power of two
 
       reg  [MACRO_ADDR_WIDTH+ROW_WIDTH-1:0] addr_wide;
       wire [          MACRO_ADDR_WIDTH-1:0] macro_addr;
       wire [                 ROW_WIDTH-1:0] row_index;
       reg  [                  ROW_BITS-1:0] wdata_wide;
-      wire [       TILES_DEEP*ROW_BITS-1:0] tile_rdata;
+      wire [      ROWS_PADDED*ROW_BITS-1:0] tile_rdata;
       reg  [                 ROW_WIDTH-1:0] row_select_reg;
 
       assign macro_addr = addr_wide[MACRO_ADDR_WIDTH-1:0];
       assign row_index  = addr_wide[MACRO_ADDR_WIDTH+:ROW_WIDTH];
       assign rdata      = tile_rdata[row_select_reg*ROW_BITS+:WIDTH];
+
+      // Rows past the last tile read as zero, so the read mux never indexes
+      // past the tiles when the depth needs a row count that is not a power of two.
+      if (ROWS_PADDED > TILES_DEEP) begin : g_pad
+        assign tile_rdata[ROWS_PADDED*ROW_BITS-1:TILES_DEEP*ROW_BITS] =
+            {((ROWS_PADDED - TILES_DEEP) * ROW_BITS){1'b0}};
+      end
 
       always @* begin
         addr_wide                 = {(MACRO_ADDR_WIDTH + ROW_WIDTH) {1'b0}};
