@@ -4,14 +4,27 @@
 module vtr_completion_tb;
   import vtr_dv_pkg::*;
 
+  // Full size: every CQ number width and the real tick, with the CQs in use
+  // spread over the whole RAM
+`ifdef VTR_CPL_TB_FULL
+  localparam int CQ_COUNT = `VTR_CQ_COUNT;
+  localparam int CQ_W = `VTR_CQ_W;
+  localparam int INDEX_W = `VTR_CQ_W;
+  localparam int TICK_CYCLES = `VTR_TICK_CYCLES;
+  localparam int CQS_USED = 16;
+  localparam int CQ_STRIDE = 61;
+`else
   localparam int CQ_COUNT = 16;
   localparam int CQ_W = 4;
   localparam int INDEX_W = 6;
   localparam int TICK_CYCLES = 16;
+  localparam int CQS_USED = 8;
+  localparam int CQ_STRIDE = 1;
+`endif
   localparam int VECTORS = 64;
   localparam int EVENT_VECTOR = 63;
-  localparam int CQS_USED = 8;
-  localparam int ERROR_CQ = 7;
+  localparam int ERROR_CQ = (CQS_USED - 1) * CQ_STRIDE;
+  localparam int SWEEP_TICKS = (CQ_COUNT + TICK_CYCLES - 1) / TICK_CYCLES;
   localparam longint RING_BASE = 64'h4000_0000;
   localparam longint VECTOR_BASE = 64'h9000_0000;
   localparam bit [31:0] VECTOR_DATA = 32'hD000_0000;
@@ -342,6 +355,9 @@ module vtr_completion_tb;
   longint expect_db_errors;
   longint seen_overflows;
   longint seen_db_errors;
+  longint expect_msix_errors;
+  longint seen_msix_errors;
+  bit msix_error_on;  // messages to the event vector's line get DECERR
   // Statistic pulses due one and two cycles after the accepting edge, so that
   // operations dropped by a reset are not expected
   bit [1:0] overflow_due;
@@ -361,6 +377,9 @@ module vtr_completion_tb;
   bit traffic_on;
   int cqe_percent;
   int directed_cq = -1;  // the next send CQE goes to this CQ
+  int min_log = 1;  // ring sizes of the CQs made by setup
+  int log_span = 5;
+  int steady_rounds;
 
   function automatic void fail(string message);
     errors++;
@@ -554,12 +573,12 @@ module vtr_completion_tb;
       end
       if (stat_overflow) seen_overflows++;
       if (stat_db_error) seen_db_errors++;
-      if (stat_msix_error) fail("interrupt message answered with an error");
+      if (stat_msix_error) seen_msix_errors++;
 
       // Moderation time must not be overrun by more than the sweep allows
       foreach (cqs[cq]) begin
         if (cqs[cq].exists && cqs[cq].armed && cqs[cq].pending > 0 && cqs[cq].time_ticks != 0 &&
-            tick - cqs[cq].first > cqs[cq].time_ticks + 3 && !late_flagged[cq]) begin
+            tick - cqs[cq].first > cqs[cq].time_ticks + SWEEP_TICKS + 2 && !late_flagged[cq]) begin
           late_flagged[cq] = 1;
           fail($sformatf(
                "CQ %0d: no message %0d ticks after its first CQE, time %0d",
@@ -649,6 +668,8 @@ module vtr_completion_tb;
            ));
     void'(expect_msg[vector].pop_front());
     messages_seen++;
+    if (msix_error_on && aw.addr == ((VECTOR_BASE + 64'(EVENT_VECTOR * 4)) & ~64'h3F))
+      expect_msix_errors++;
   endfunction
 
   always @(posedge clk) begin
@@ -699,7 +720,9 @@ module vtr_completion_tb;
                   unsigned'(cqe_percent)
               ))) begin
             cqe_valid[channel] <= 1'b1;
-            cqe_cq[channel]    <= CQ_W'(directed_cq >= 0 ? directed_cq : rng.below(CQS_USED - 1));
+            cqe_cq[channel] <= CQ_W'(directed_cq >= 0 ? directed_cq : cq_number(
+                rng.below(CQS_USED - 1)
+            ));
             if (channel == 0) directed_cq = -1;
             cqe_conn[channel]   <= 12'(rng.next32());
             cqe_wr_id[channel]  <= {rng.next32(), rng.next32()};
@@ -753,11 +776,16 @@ module vtr_completion_tb;
     cerr_valid = 1'b0;
   endtask
 
-  task automatic create_cq(int cq, int log_size, int count, int time_ticks);
+  function automatic int cq_number(int unsigned order);
+    return int'(order) * CQ_STRIDE;
+  endfunction
+
+  task automatic create_cq(int cq, int vector, int log_size, int count, int time_ticks);
     bit [127:0] data;
     data = '0;
+    data[9:0] = 10'(cq);
     data[19:16] = 4'(log_size);
-    data[29:24] = 6'(cq);
+    data[29:24] = 6'(vector);
     data[95:32] = RING_BASE + 64'(cq) * 64'h10000;
     data[111:96] = 16'(count);
     data[127:112] = 16'(time_ticks);
@@ -777,11 +805,12 @@ module vtr_completion_tb;
   task automatic setup();
     wait (init_done);
     @(posedge clk);
-    for (int cq = 0; cq < CQS_USED; cq++)
-      create_cq(cq, 1 + int'(rng.below(5)), 1 + int'(rng.below(4)), int'(rng.below(5)));
-    create_cq(3, 2, 1, 0);  // IN_USE
-    command(1, 12, '0);  // NOT_FOUND
-    command(2, 2, '0);
+    for (int order = 0; order < CQS_USED; order++)
+      create_cq(cq_number(order), order, min_log + int'(rng.below(log_span)), 1 + int'(rng.below(4
+                )), int'(rng.below(5)));
+    create_cq(cq_number(3), 3, 2, 1, 0);  // IN_USE
+    command(1, cq_number(CQS_USED - 1) + 1, '0);  // NOT_FOUND
+    command(2, cq_number(2), '0);
     for (int vector = 0; vector < CQS_USED; vector++) set_vector(vector, 0);
     set_vector(EVENT_VECTOR, 0);
   endtask
@@ -792,7 +821,7 @@ module vtr_completion_tb;
       int cq;
       int step;
       repeat (int'(rng.below(40))) @(posedge clk);
-      cq   = int'(rng.below(CQS_USED));
+      cq   = cq_number(rng.below(CQS_USED));
       step = int'(16'(cqs[cq].producer - cqs[cq].consumer));
       case (rng.below(
           10
@@ -801,6 +830,27 @@ module vtr_completion_tb;
         1: conn_error(int'(rng.below(4096)), 4);
         default:
         doorbell(cq, cqs[cq].consumer + 16'(rng.below(unsigned'(step + 1))), rng.percent(60));
+      endcase
+    end
+  endtask
+
+  // Software that keeps up: it visits the CQs in turn, consumes every CQE
+  // issued so far and mostly arms, with a stale doorbell or a connection
+  // error now and then
+  task automatic consumer(int rounds);
+    int order;
+    order = 0;
+    repeat (rounds) begin
+      int cq;
+      repeat (int'(rng.below(10))) @(posedge clk);
+      cq = cq_number(order);
+      order = (order + 1) % CQS_USED;
+      case (rng.below(
+          40
+      ))
+        0: doorbell(cq, cqs[cq].producer + 16'd1, 1'b1);
+        1: conn_error(int'(rng.below(4096)), 3);
+        default: doorbell(cq, cqs[cq].producer, rng.percent(70));
       endcase
     end
   endtask
@@ -853,6 +903,10 @@ module vtr_completion_tb;
       fail($sformatf("%0d CQEs discarded, expected %0d", seen_overflows, expect_overflows));
     if (seen_db_errors != expect_db_errors)
       fail($sformatf("%0d doorbell errors, expected %0d", seen_db_errors, expect_db_errors));
+    repeat (100) @(posedge clk);
+    if (seen_msix_errors != expect_msix_errors)
+      fail($sformatf(
+           "%0d message errors counted, expected %0d", seen_msix_errors, expect_msix_errors));
   endtask
 
   initial begin
@@ -880,6 +934,9 @@ module vtr_completion_tb;
     expect_db_errors = 0;
     seen_overflows = 0;
     seen_db_errors = 0;
+    expect_msix_errors = 0;
+    seen_msix_errors = 0;
+    msix_error_on = 0;
     messages_seen = 0;
     cqes_seen = 0;
     model_reset();
@@ -887,6 +944,17 @@ module vtr_completion_tb;
     mem.set_backpressure(ready_percent, ready_percent, 100, ready_percent, 100);
     mem.add_error(RING_BASE + 64'(ERROR_CQ) * 64'h10000, RING_BASE + 64'(ERROR_CQ + 1) * 64'h10000,
                   RESP_SLVERR, 0, 1);
+    if (scenario == "errors") begin
+      // Messages on the event vector's line are answered with DECERR
+      msix_error_on = 1;
+      mem.add_error((VECTOR_BASE + 64'(EVENT_VECTOR * 4)) & ~64'h3F,
+                    ((VECTOR_BASE + 64'(EVENT_VECTOR * 4)) & ~64'h3F) + 64, RESP_DECERR, 0, 1);
+    end
+    if (scenario == "steady") begin
+      min_log  = 4;
+      log_span = 3;
+    end
+    if (!$value$plusargs("rounds=%d", steady_rounds)) steady_rounds = 400;
 
     rst = 1'b1;
     repeat (4) @(posedge clk);
@@ -896,8 +964,8 @@ module vtr_completion_tb;
     case (scenario)
       "errors": begin
         // A CQE that gets SLVERR puts its CQ in error, later ones are discarded
-        create_cq(ERROR_CQ, 3, 1, 0);
-        set_vector(ERROR_CQ, 0);
+        create_cq(ERROR_CQ, CQS_USED - 1, 3, 1, 0);
+        set_vector(CQS_USED - 1, 0);
         directed_cq = ERROR_CQ;
         traffic_on  = 1;
         wait (directed_cq < 0);
@@ -914,6 +982,14 @@ module vtr_completion_tb;
         repeat (400) @(posedge clk);
         set_vector(0, 0);
         finish_checks();
+      end
+      "steady": begin
+        traffic_on = 1;
+        consumer(steady_rounds);
+        finish_checks();
+        if (seen_overflows != 0)
+          fail($sformatf(
+               "%0d of %0d CQEs discarded while software kept up", seen_overflows, cqes_seen));
       end
       "reset": begin
         traffic_on = 1;
@@ -934,8 +1010,9 @@ module vtr_completion_tb;
       end
     endcase
 
-    $display("CQEs %0d, messages %0d, discarded %0d, doorbell errors %0d", cqes_seen,
-             messages_seen, seen_overflows, seen_db_errors);
+    $display(
+        "CQs %0d, CQEs %0d, messages %0d, discarded %0d, doorbell errors %0d, message errors %0d",
+        CQ_COUNT, cqes_seen, messages_seen, seen_overflows, seen_db_errors, seen_msix_errors);
     if (cqes_seen < 20 || messages_seen < 5) fail("too little traffic to mean anything");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
