@@ -12,6 +12,7 @@ module vtr_placement_tb;
   localparam int ADDR_W = 9;
   localparam int READ_TAGS = 32;
   localparam int REGIONS_USED = 6;
+  localparam int GAP_RANGES = 8;
   localparam int CONNS_USED = 4;
   localparam longint PHYS_BASE = 64'h0000_0040_0000_0000;
 
@@ -35,10 +36,19 @@ module vtr_placement_tb;
   logic pkt_fired = 1'b0;
   logic cmd_fired = 1'b0;
   logic txck_fired = 1'b0;
+  logic txck_answered = 1'b0;
+  logic txck_answer_ok;
+  logic [63:0] txck_answer_paddr, txck_answer_paddr_next;
   always @(posedge clk) begin
-    pkt_fired  <= pkt_valid && pkt_ready;
-    cmd_fired  <= cmd_valid && cmd_ready;
-    txck_fired <= txck_valid && txck_ready;
+    pkt_fired     <= pkt_valid && pkt_ready;
+    cmd_fired     <= cmd_valid && cmd_ready;
+    txck_fired    <= txck_valid && txck_ready;
+    txck_answered <= txck_rsp_valid && txck_rsp_ready;
+    if (txck_rsp_valid && txck_rsp_ready) begin
+      txck_answer_ok         <= txck_ok;
+      txck_answer_paddr      <= txck_paddr;
+      txck_answer_paddr_next <= txck_paddr_next;
+    end
   end
 
   // Bench inputs change on the falling edge, so every handshake is seen alike
@@ -327,7 +337,7 @@ module vtr_placement_tb;
 
   vtr_gap_tracker #(
       .CONN_COUNT(CONN_COUNT),
-      .GAP_RANGES(8)
+      .GAP_RANGES(GAP_RANGES)
   ) gap (
       .clk                 (clk),
       .rst                 (rst),
@@ -657,6 +667,8 @@ module vtr_placement_tb;
         if (d >= 24'h800000) code = `VTR_VERDICT_DUPLICATE;
         else if (d >= 64) code = `VTR_VERDICT_WINDOW;
         else if (d != 0 && received[p.conn][d]) code = `VTR_VERDICT_DUPLICATE;
+        else if (needs_range(received[p.conn], d) && ranges_of(received[p.conn]) >= GAP_RANGES)
+          code = `VTR_VERDICT_NO_RANGE;
         else code = `VTR_VERDICT_ACCEPT;
         if (verdict_code != code[1:0] || verdict_psn != p.psn)
           fail($sformatf(
@@ -708,6 +720,27 @@ module vtr_placement_tb;
       end
     end
   end
+
+  // Missing ranges of the gap tracker: runs of missing PSNs below the highest
+  // received one, and whether receiving offset d opens or splits one.
+  function automatic int top_of(bit [63:0] map);
+    for (int i = 63; i > 0; i--) if (map[i]) return i + 1;
+    return 0;
+  endfunction
+
+  function automatic int ranges_of(bit [63:0] map);
+    int count;
+    count = 0;
+    for (int i = 0; i < top_of(map); i++) if (!map[i] && (i == 0 || map[i-1])) count++;
+    return count;
+  endfunction
+
+  function automatic bit needs_range(bit [63:0] map, int d);
+    int top;
+    top = top_of(map);
+    if (d >= top) return d > top;
+    return d > 0 && !map[d-1] && !map[d+1];
+  endfunction
 
   function automatic int judge(packet_t p);
     int mtu;
@@ -794,6 +827,46 @@ module vtr_placement_tb;
     end
   end
 
+  // LANDING MONITOR
+  // Bytes of each placement burst are recorded from W and stamped with the
+  // bench cycle of the burst's B response. One write ID keeps B in AW order.
+  longint byte_landed[longint unsigned];
+  longint unsigned burst_address[$];
+  longint unsigned burst_bytes[$][$];
+  longint unsigned open_bytes[$];
+  int w_beat = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      burst_address = {};
+      burst_bytes = {};
+      open_bytes = {};
+      w_beat = 0;
+    end else begin
+      if (place_aw_valid && place_aw_ready) burst_address.push_back(place_aw_addr);
+      if (place_w_valid && place_w_ready) begin
+        longint unsigned beat_address;
+        beat_address = ((burst_address[burst_bytes.size()] >> 6) + 64'(w_beat)) << 6;
+        for (int lane = 0; lane < 64; lane++)
+        if (place_w_strb[lane]) open_bytes.push_back(beat_address + 64'(lane));
+        w_beat++;
+        if (place_w_last) begin
+          burst_bytes.push_back(open_bytes);
+          open_bytes = {};
+          w_beat = 0;
+        end
+      end
+      if (place_b_valid && place_b_ready) begin
+        if (burst_bytes.size() == 0) fail("placement B with no burst written");
+        else begin
+          foreach (burst_bytes[0][i]) byte_landed[burst_bytes[0][i]] = cycle;
+          void'(burst_address.pop_front());
+          burst_bytes.pop_front();
+        end
+      end
+    end
+  end
+
   function automatic void check_landed(packet_t p, longint since);
     longint unsigned va;
     int index;
@@ -808,7 +881,7 @@ module vtr_placement_tb;
     end
     for (int i = 0; i < p.len; i++) begin
       pa = translate(index, va + i);
-      if (mem.landed(pa) < since) begin
+      if (!byte_landed.exists(pa) || byte_landed[pa] < since) begin
         fail($sformatf("placed psn %0h before byte %0d landed", p.psn, i));
         return;
       end
@@ -1128,11 +1201,13 @@ module vtr_placement_tb;
       txck_valid <= 1'b0;
       ok = access_ok(txck_key, conn, va, len, remote ? `VTR_ACC_REMOTE_READ : `VTR_ACC_LOCAL_READ,
                      1);
-      while (!(txck_rsp_valid && txck_rsp_ready)) @(negedge clk);
-      if (txck_ok != ok) fail($sformatf("transmit check ok %0d, model %0d", txck_ok, ok));
+      while (!txck_answered) @(negedge clk);
+      if (txck_answer_ok != ok)
+        fail($sformatf("transmit check ok %0d, model %0d", txck_answer_ok, ok));
       if (ok && len > 0) begin
         pa = translate(region, va);
-        if (txck_paddr != pa) fail($sformatf("transmit paddr %0h, model %0h", txck_paddr, pa));
+        if (txck_answer_paddr != pa)
+          fail($sformatf("transmit paddr %0h, model %0h", txck_answer_paddr, pa));
         if (((va + len - 1) >> shift_of(
                 regions[region].page
             )) != (va >> shift_of(
@@ -1141,7 +1216,8 @@ module vtr_placement_tb;
           longint unsigned next_page;
           next_page = ((va >> shift_of(regions[region].page)) + 1) <<
               shift_of(regions[region].page);
-          if (txck_paddr_next != translate(region, next_page)) fail("transmit next page differs");
+          if (txck_answer_paddr_next != translate(region, next_page))
+            fail("transmit next page differs");
         end
       end
     end
@@ -1179,7 +1255,14 @@ module vtr_placement_tb;
       @(posedge clk);
       wait_cycles++;
     end
-    if (wait_cycles >= 200000) fail("pipeline did not drain");
+    if (wait_cycles >= 200000)
+      fail($sformatf(
+           "pipeline did not drain: %0d sent, %0d committed, %0d NAKs owed, memory idle %0d",
+           sent.size(),
+           committed.size(),
+           nak_expected.size(),
+           mem.idle()
+           ));
     repeat (50) @(posedge clk);
   endtask
 
@@ -1294,7 +1377,9 @@ module vtr_placement_tb;
     end
     if (do_dereg) dereg_scenario();
     else traffic(packets);
+    $display("traffic sent by cycle %0d", cycle);
     transmit_checks(60);
+    $display("transmit checks done by cycle %0d", cycle);
     drain();
     if (!do_reset) check_image();
     if (dup_expected != 0) fail($sformatf("%0d duplicate ACK requests missing", dup_expected));
@@ -1311,7 +1396,8 @@ module vtr_placement_tb;
     limit = 400000;
     void'($value$plusargs("watchdog=%d", limit));
     repeat (limit) @(posedge clk);
-    $display("FAIL watchdog expired");
+    $display("FAIL watchdog expired: %0d sent, %0d committed, %0d NAKs owed, %0d frames out",
+             sent.size(), committed.size(), nak_expected.size(), frames_out.size());
     $display("TEST FAILED");
     $finish;
   end
