@@ -116,6 +116,9 @@ Rules for verification
   a producer keeps all CQEs of one work queue on one channel.
 - A doorbell is ignored and pulses ``stat_doorbell_error`` when its CQ does
   not exist or ``(q - c) > (p - c)``.
+- The ``stat_*`` overflow and doorbell pulses come from stage 2, two cycles
+  after the edge that accepted the operation. An operation still in the
+  pipeline when ``rst`` rises is dropped without a pulse.
 - The generation inputs are not looked at.
 
 Not built

@@ -13,6 +13,8 @@ bind vtr_completion vtr_completion_chk u_vtr_completion_chk (
     .host_error_ready(host_error_push_ready),
     .msix_read       (writer.msix_pop),
     .msix_due        (writer.msix_due),
+    .msix_raise      (writer.s_msix_valid),
+    .vector_write    (writer.vector_write),
     .m_cqe_aw_valid  (m_cqe_aw_valid),
     .m_cqe_aw_ready  (m_cqe_aw_ready),
     .m_cqe_aw_addr   (m_cqe_aw_addr),

@@ -14,6 +14,8 @@ module vtr_completion_chk (
     input logic host_error_ready,
     input logic msix_read,
     input logic msix_due,
+    input logic msix_raise,
+    input logic vector_write,
 
     input logic         m_cqe_aw_valid,
     input logic         m_cqe_aw_ready,
@@ -104,6 +106,11 @@ module vtr_completion_chk (
   a_message_after_b :
   assert property (@(posedge clk) disable iff (rst) msix_read |-> msix_due)
   else $error("%m: a message left before the B responses of its CQEs");
+
+  // The pending bit update assumes a raise and a vector set never meet
+  a_raise_not_with_set :
+  assert property (@(posedge clk) disable iff (rst) !(msix_raise && vector_write))
+  else $error("%m: a message was raised in the cycle of a vector set");
 
   // SHAPE
   a_cqe_strobes :
