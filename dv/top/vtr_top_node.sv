@@ -235,10 +235,13 @@ module vtr_top_node #(
       axi_arlock == 1'b0 && axi_arcache == 4'b0011 && axi_arprot == 3'b000 && axi_arqos == 4'h0 &&
       int'(axi_arid) < READ_TAGS && axi_arlen <= 8'd3)
   else $error("%m: AR fixed fields or tag outside the specification");
+  // Outputs are checked from the second edge of a reset, once the first has
+  // cleared the registers that drive them
+  int reset_edges = 0;
+  always @(posedge clk) reset_edges <= rst ? reset_edges + 1 : 0;
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst && $past(
-      rst
-  ) |-> !axi_awvalid && !axi_wvalid && !axi_arvalid && !m_axis_tx_tvalid && !s_axis_rx_tready &&
+  assert property (@(posedge clk) rst && reset_edges >= 1 |-> !axi_awvalid && !axi_wvalid && !axi_arvalid && !m_axis_tx_tvalid && !s_axis_rx_tready &&
       !axil_awready && !axil_wready && !axil_arready && !axil_bvalid && !axil_rvalid)
   else $error("%m: a valid or ready output is high in reset");
   a_known_outputs :

@@ -137,6 +137,7 @@ module vtr_top_registers_tb;
     env.reg_write(0, REG_SQ_DOORBELL, {12'd5, 4'h0, 16'd1});
     env.reg_write(0, REG_RQ_DOORBELL, {12'd6, 4'h0, 16'd1});
     env.reg_write(0, REG_CQ_DOORBELL, {10'd7, 1'b0, 1'b1, 4'h0, 16'd0});
+    repeat (200) @(posedge env.clk);
     env.counter(0, STAT_DOORBELL_ERRORS, count);
     if (count != 3) env.fail($sformatf("DOORBELL_ERRORS is %0d after three bad doorbells", count));
 
@@ -144,11 +145,13 @@ module vtr_top_registers_tb;
     env.basic_setup(0, 64'h1_0000);
     env.conn_pair(env.default_conn(3, 3));
     env.reg_write(0, REG_SQ_DOORBELL, {12'd3, 4'h0, 16'd0});
+    repeat (200) @(posedge env.clk);
     env.counter(0, STAT_DOORBELL_ERRORS, count);
     if (count != 3) env.fail($sformatf("DOORBELL_ERRORS is %0d after a good doorbell", count));
 
     // A producer index beyond the ring size is ignored and counted
     env.reg_write(0, REG_SQ_DOORBELL, {12'd3, 4'h0, 16'd200});
+    repeat (200) @(posedge env.clk);
     env.counter(0, STAT_DOORBELL_ERRORS, count);
     if (count != 4)
       env.fail($sformatf("DOORBELL_ERRORS is %0d after an oversized producer index", count));
