@@ -26,5 +26,7 @@ bind vtr_placement vtr_placement_chk u_vtr_placement_chk (
     .m_walk_ar_addr  (m_walk_ar_addr),
     .m_txck_valid    (m_txck_valid),
     .m_txck_ready    (m_txck_ready),
-    .m_txck_ok       (m_txck_ok)
+    .m_txck_ok       (m_txck_ok),
+    .pend_free       (pend_free),
+    .pend_reserve    (pend_reserve)
 );

@@ -26,7 +26,9 @@ module vtr_placement_chk (
     input logic [63:0] m_walk_ar_addr,
     input logic m_txck_valid,
     input logic m_txck_ready,
-    input logic m_txck_ok
+    input logic m_txck_ok,
+    input logic pend_free,
+    input logic pend_reserve
 );
 
   // DECISION RULE
@@ -86,6 +88,16 @@ module vtr_placement_chk (
       m_txck_ok
   ))
   else $error("transmit answer changed while waiting");
+
+  // PENDING ENTRIES
+  a_reserve_when_free :
+  assert property (@(posedge clk) disable iff (rst) !rst && pend_reserve |-> pend_free)
+  else $error("pending entry reserved while none is free");
+
+  a_reserve_on_commit :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && pend_reserve |-> m_decide_valid && m_decide_commit)
+  else $error("pending entry reserved without a commit");
 
   // BURSTS
   a_aw_4k :

@@ -149,6 +149,8 @@ module vtr_placement_tb;
   logic [63:0] placed_snap_map;
   logic placed_error;
   logic drop_valid;
+  logic pend_free;
+  logic pend_reserve;
   logic [4:0] drop_cause;
 
   logic txck_valid, txck_ready, txck_remote;
@@ -294,6 +296,8 @@ module vtr_placement_tb;
       .m_placed_write_error (placed_error),
       .m_drop_valid         (drop_valid),
       .m_drop_cause         (drop_cause),
+      .pend_free            (pend_free),
+      .pend_reserve         (pend_reserve),
       .s_txck_valid         (txck_valid),
       .s_txck_ready         (txck_ready),
       .s_txck_conn          (txck_conn),
@@ -608,6 +612,7 @@ module vtr_placement_tb;
     int header;
     byte unsigned data[];
     bit maybe;  // may be refused by a deregister in progress
+    bit stray;  // thrown out of the window, never resent
   } packet_t;
 
   packet_t sent[$];  // handed to placement, awaiting its decision
@@ -618,6 +623,9 @@ module vtr_placement_tb;
   bit touched_block[longint unsigned];
   int nak_expected[$];  // syndrome per expected NAK, in order
   bit [23:0] nak_psn_expected[$];
+  bit nak_optional[$];
+  int pend_drops = 0;
+  int pend_reserves = 0;
   int dup_expected = 0;
   int commits = 0;
   int naks = 0;
@@ -659,6 +667,8 @@ module vtr_placement_tb;
       int syndrome;
       bit [23:0] d;
       bit accept_ok;
+      bit pend_drop;
+      bit optional_nak;
       if (sent.size() == 0) begin
         fail("decision with no packet");
       end else begin
@@ -674,8 +684,17 @@ module vtr_placement_tb;
           fail($sformatf(
                "verdict %0d for psn %0h, model %0d psn %0h", verdict_code, verdict_psn, code, p.psn
                ));
-        syndrome  = judge(p);
+        syndrome = judge(p);
         accept_ok = (code == `VTR_VERDICT_ACCEPT) && (syndrome == `VTR_SYN_OK);
+        pend_drop = accept_ok && d != 0 && !pend_free && (p.opcode == `VTR_OPC_READ_REQ ||
+            (p.flags[`VTR_FLAG_LAST] && (p.opcode == `VTR_OPC_SEND || p.opcode == `VTR_OPC_READ_RESP)));
+        optional_nak = 0;
+        if (pend_drop) begin
+          // A packet of a region being deregistered may be NAKed instead.
+          accept_ok = 0;
+          optional_nak = p.maybe;
+          syndrome = `VTR_SYN_ACCESS;
+        end
         if (p.opcode == `VTR_OPC_READ_REQ && accept_ok) begin
           if (rslot_grants.size() == 0) fail("no slot answer seen");
           else if (!rslot_grants.pop_front()) begin
@@ -698,10 +717,17 @@ module vtr_placement_tb;
                syndrome
                ));
         if (code == `VTR_VERDICT_DUPLICATE) dup_expected++;
-        if (code == `VTR_VERDICT_ACCEPT && !accept_ok) begin
+        if (code == `VTR_VERDICT_ACCEPT && !accept_ok && (!pend_drop || optional_nak)) begin
           nak_expected.push_back(syndrome);
           nak_psn_expected.push_back(p.psn);
+          nak_optional.push_back(optional_nak);
         end
+        if (pend_drop) pend_drops++;
+        if (!decide_commit && !p.stray && code != `VTR_VERDICT_DUPLICATE)
+          resend.push_back(repair(p));
+        if (pend_reserve != (decide_commit && d != 0 && (p.opcode == `VTR_OPC_READ_REQ ||
+            (p.flags[`VTR_FLAG_LAST] && (p.opcode == `VTR_OPC_SEND || p.opcode == `VTR_OPC_READ_RESP)))))
+          fail($sformatf("conn %0d psn %0h pending reservation %0d", p.conn, p.psn, pend_reserve));
         if (decide_commit) begin
           commits++;
           received[p.conn][d] = 1'b1;
@@ -779,6 +805,26 @@ module vtr_placement_tb;
         ))
       return `VTR_SYN_ACCESS;
     return `VTR_SYN_OK;
+  endfunction
+
+  // RESENDS
+  // A refused or dropped packet is sent again, as its sender would after the
+  // NAK or the timeout, so the expected PSN keeps moving. A packet that no
+  // resend could make acceptable is turned into a WRITE to region 1.
+  packet_t resend[$];
+
+  function automatic packet_t repair(packet_t p);
+    packet_t r;
+    int mtu;
+    r = p;
+    r.maybe = 0;
+    mtu = 1024 << conn_mtu[p.conn];
+    if (r.opcode != `VTR_OPC_READ_REQ) r.offset = r.offset & ~32'(mtu - 1);
+    if (judge(r) == `VTR_SYN_OK) return r;
+    if (r.opcode == `VTR_OPC_SEND) r.opcode = `VTR_OPC_WRITE;
+    r.key   = regions[1].key;
+    r.vaddr = regions[1].base + 64 * rng.below(256);
+    return r;
   endfunction
 
   function automatic void apply_writes(packet_t p);
@@ -897,8 +943,14 @@ module vtr_placement_tb;
       else begin
         int syndrome;
         bit [23:0] psn;
+        while (nak_optional.size() > 1 && nak_optional[0] && nak_psn_expected[0] != nak_psn) begin
+          void'(nak_expected.pop_front());
+          void'(nak_psn_expected.pop_front());
+          void'(nak_optional.pop_front());
+        end
         syndrome = nak_expected.pop_front();
         psn = nak_psn_expected.pop_front();
+        void'(nak_optional.pop_front());
         if (nak_syndrome != syndrome[7:0] || nak_psn != psn)
           fail(
               $sformatf(
@@ -919,6 +971,21 @@ module vtr_placement_tb;
       touched_block[place_aw_addr>>12] = 1'b1;
       if ((place_aw_addr & 64'hFFF) + (place_aw_len + 1) * 64 > 4096) fail("burst crosses 4 KiB");
     end
+  end
+
+  // ACK ENGINE STAND-IN
+  // As in the ACK engine, only a reservation lowers pend_free. Entries come
+  // back at random, standing in for the placed PSN passing them.
+  localparam int PEND_LIMIT = 1;
+  int pend_taken = 0;
+  assign pend_free = !rst && (pend_taken < PEND_LIMIT);
+  always @(posedge clk) begin
+    if (!rst && pend_reserve) pend_reserves++;
+    if (rst) pend_taken <= 0;
+    else if (rng != null)
+      pend_taken <= pend_taken + (pend_reserve ? 1 : 0) - ((pend_taken > 0 && rng.percent(
+          1
+      )) ? 1 : 0);
   end
 
   // WORK-QUEUE FETCH STAND-IN
@@ -1098,6 +1165,7 @@ module vtr_placement_tb;
     kind = rng.below(100);
     p.conn = conn;
     p.maybe = 0;
+    p.stray = 0;
     p.key = 0;
     p.vaddr = 0;
     p.msg_id = 0;
@@ -1155,7 +1223,7 @@ module vtr_placement_tb;
       foreach (list[i]) held.push_back(list[i]);
       while (held.size() > 0 && done < count) begin
         packet_t p;
-        if (held.size() > 1 && rng.percent(10)) begin
+        if (held.size() > 1 && rng.percent(25)) begin
           p = held[1];
           held.delete(1);
         end else begin
@@ -1165,14 +1233,20 @@ module vtr_placement_tb;
           packet_t stray;
           stray = p;
           stray.psn = p.psn + 24'd200;
+          stray.stray = 1;
           send_packet(stray);
         end
         send_packet(p);
         if (rng.percent(5)) send_packet(p);
+        if (resend.size() > 0 && rng.percent(60)) send_packet(resend.pop_front());
         done++;
       end
     end
     foreach (held[i]) send_packet(held[i]);
+    while (resend.size() > 0 || sent.size() > 0) begin
+      if (resend.size() > 0) send_packet(resend.pop_front());
+      else @(negedge clk);
+    end
   endtask
 
   // TRANSMIT CHECKS
@@ -1247,10 +1321,17 @@ module vtr_placement_tb;
     $display("image check: %0d bytes in %0d blocks", checked, touched_block.size());
   endtask
 
+  function automatic int naks_owed();
+    int count;
+    count = 0;
+    foreach (nak_optional[i]) if (!nak_optional[i]) count++;
+    return count;
+  endfunction
+
   task automatic drain();
     int wait_cycles;
     wait_cycles = 0;
-    while ((sent.size() != 0 || committed.size() != 0 || nak_expected.size() != 0 || !mem.idle()) &&
+    while ((sent.size() != 0 || committed.size() != 0 || naks_owed() != 0 || !mem.idle()) &&
            wait_cycles < 200000) begin
       @(posedge clk);
       wait_cycles++;
@@ -1353,7 +1434,9 @@ module vtr_placement_tb;
       commit_snapshot = {};
       nak_expected = {};
       nak_psn_expected = {};
+      nak_optional = {};
       frames_out = {};
+      resend = {};
       rslot_grants = {};
       dup_expected = 0;
       ingress_used = 0;
@@ -1383,7 +1466,9 @@ module vtr_placement_tb;
     drain();
     if (!do_reset) check_image();
     if (dup_expected != 0) fail($sformatf("%0d duplicate ACK requests missing", dup_expected));
-    $display("commits %0d NAKs %0d drops %0d", commits, naks, drops);
+    $display("commits %0d NAKs %0d drops %0d, pending entries %0d taken, %0d wanting", commits,
+             naks, drops, pend_reserves, pend_drops);
+    if (pend_drops == 0) fail("no packet met a full pending table");
     if (commits < packets / 4) fail("too few packets committed");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

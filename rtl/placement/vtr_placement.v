@@ -144,6 +144,10 @@ module vtr_placement #(
     output wire                   m_drop_valid,
     output wire [`VTR_DROP_W-1:0] m_drop_cause,
 
+    // ACK ENGINE PENDING ENTRIES
+    input  wire pend_free,
+    output wire pend_reserve,
+
     // TRANSMIT CHECK
     input  wire                   s_txck_valid,
     output wire                   s_txck_ready,
@@ -519,6 +523,8 @@ module vtr_placement #(
       .m_dup_gen           (m_dup_ack_gen),
       .m_drop_valid        (m_drop_valid),
       .m_drop_cause        (m_drop_cause),
+      .pend_free           (pend_free),
+      .pend_reserve        (pend_reserve),
       .m_job_valid         (job_valid),
       .m_job_ready         (job_ready),
       .m_job_data          (job_data),

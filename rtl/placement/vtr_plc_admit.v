@@ -116,6 +116,10 @@ module vtr_plc_admit #(
     output wire                   m_drop_valid,
     output wire [`VTR_DROP_W-1:0] m_drop_cause,
 
+    // ACK ENGINE PENDING ENTRIES
+    input  wire pend_free,
+    output wire pend_reserve,
+
     // WRITE JOBS AND FENCE ENTRIES
     output wire               m_job_valid,
     input  wire               m_job_ready,
@@ -619,6 +623,9 @@ module vtr_plc_admit #(
   wire                     s5_refused;
   wire                     s5_dereg_hit;
   wire                     slot_wait;
+  wire                     s5_above;
+  wire                     s5_pend_kind;
+  wire                     pend_short;
   wire                     commit;
   wire                     need_nak;
   wire                     resources;
@@ -636,8 +643,21 @@ module vtr_plc_admit #(
   // The PSN is the expected one exactly when the commit moves the expected
   // PSN past it, which shows as the new expected PSN lying above the PSN.
   assign expected_distance = s5_psn_reg - s_verdict_expected;
+  assign s5_above = !expected_distance[`VTR_PSN_W-1];
+
+  // PENDING ENTRY
+  // A SEND or READ_RESPONSE last packet or a READ_REQUEST admitted above the
+  // expected PSN holds an ACK engine entry until the placed PSN reaches it.
+  // Without a free entry it is dropped as no-range. A READ_REQUEST is judged
+  // before its slot request, so a granted slot is never thrown away, and only
+  // this reservation lowers pend_free, so it stays high until the decision.
+  assign s5_pend_kind = s5_read_req || (s5_flags_reg[`VTR_FLAG_LAST] &&
+      ((s5_opcode_reg == `VTR_OPC_SEND) || (s5_opcode_reg == `VTR_OPC_READ_RESP)));
+  assign pend_short = verdict_accept && !s5_refused && !s5_dereg_hit && s5_pend_kind && s5_above &&
+      !pend_free && !s5_slot_sent_reg;
+
   assign m_rslot_valid = !rst && s5_valid_reg && s_verdict_valid && verdict_accept && !s5_refused &&
-      s5_read_req && !s5_slot_sent_reg;
+      s5_read_req && !s5_slot_sent_reg && !pend_short;
   assign m_rslot_conn = s5_conn_reg;
   assign m_rslot_gen = s5_gen_reg;
   assign m_rslot_expected = expected_distance[`VTR_PSN_W-1];
@@ -650,12 +670,13 @@ module vtr_plc_admit #(
   assign m_rslot_sink_vaddr = s5_sink_vaddr_reg;
   assign s_rslot_ready = !rst && s5_valid_reg && s5_slot_sent_reg && !s5_slot_got_reg;
 
-  assign slot_wait = verdict_accept && !s5_refused && s5_read_req && !s5_slot_got_reg;
-  assign commit = verdict_accept && !s5_refused && !s5_dereg_hit &&
+  assign slot_wait = verdict_accept && !s5_refused && s5_read_req && !s5_slot_got_reg && !pend_short;
+  assign commit = verdict_accept && !s5_refused && !s5_dereg_hit && !pend_short &&
       (!s5_read_req || s5_slot_granted_reg);
   assign nak_syndrome = s5_refused ? s5_syndrome_reg :
       (s5_dereg_hit ? `VTR_SYN_ACCESS : `VTR_SYN_RNR);
-  assign need_nak = verdict_accept && !commit;
+  assign need_nak = verdict_accept && !commit && !pend_short;
+  assign pend_reserve = decide_fire && commit && s5_pend_kind && s5_above && pend_free;
 
   reg                   nak_valid_reg;
   reg [     CONN_W-1:0] nak_conn_reg;
@@ -764,7 +785,7 @@ module vtr_plc_admit #(
       `VTR_VERDICT_NO_RANGE:  drop_cause_reg <= `VTR_DROP_NO_RANGE;
       default: begin
         drop_cause_reg <= s5_refused ? s5_cause_reg :
-            (s5_dereg_hit ? `VTR_DROP_ACCESS : `VTR_DROP_RNR);
+            (s5_dereg_hit ? `VTR_DROP_ACCESS : (pend_short ? `VTR_DROP_NO_RANGE : `VTR_DROP_RNR));
       end
     endcase
   end
