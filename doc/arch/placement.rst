@@ -48,6 +48,16 @@ responder slot in S5. The request carries whether the PSN is the expected
 one, which is the case exactly when the verdict's new expected PSN lies above
 the PSN. A refusal of the slot is an RNR NAK.
 
+A SEND or READ_RESPONSE last packet, or a READ_REQUEST, that is admitted
+above the expected PSN keeps an entry of the ACK engine's pending table until
+the placed PSN reaches it. Admission reserves that entry by pulsing
+``pend_reserve`` with the commit, and when ``pend_free`` is low it drops the
+packet as ``NO_RANGE`` with no NAK, so the sender recovers it by
+retransmission. A READ_REQUEST is judged before it asks for a slot, so a
+granted slot is never thrown away. This is safe because only our own
+reservation lowers ``pend_free``, which therefore stays high from the slot
+request to the decision.
+
 A verdict other than accept is aborted. A duplicate asks for an ACK, and
 window and no-range verdicts are only counted. A refused packet is aborted,
 NAKed and counted, so gap state never moves for it. Every packet, admitted or
@@ -172,6 +182,10 @@ Ports
    * - ``m_drop_valid``, ``m_drop_cause``
      - out
      - one pulse per refused or dropped packet
+   * - ``pend_free``, ``pend_reserve``
+     - in, out
+     - a pending entry of the ACK engine is free; admission takes one (a
+       one-cycle pulse, only while ``pend_free`` is high)
    * - ``s_txck_*``, ``m_txck_*``
      - in, out
      - conn, gen, key, vaddr, len, remote; ok, paddr, paddr_next, page
@@ -188,6 +202,8 @@ Rules for verification
 ----------------------
 
 * Every verdict is taken in the cycle of its decision.
+* ``pend_reserve`` rises only with a commit and while ``pend_free`` is high,
+  exactly for the packets that need a pending entry.
 * Placed events leave in admission order, and each follows the landing of
   every byte its packet wrote.
 * No burst crosses 4 KiB, and no write touches a byte outside an admitted
@@ -197,8 +213,13 @@ Rules for verification
 
 The bench (``vtr_placement_tb``) runs placement with the gap tracker, the
 host port and the AXI4 memory model, against a model of regions, page
-tables, the gap window and admission written from the specification. The
-``dereg`` and ``reset`` plusargs select deregister and reset under traffic.
+tables, the gap window with its missing ranges and admission written from
+the specification. A refused or dropped packet is sent again, repaired when
+needed, so the expected PSN keeps moving as it would with a real sender. A
+stand-in for the ACK engine holds one pending entry and frees it at random.
+Landing is checked per byte from the placement write channel, stamped at the
+burst's B response. The ``dereg`` and ``reset`` plusargs select deregister
+and reset under traffic.
 
 Not built
 ---------
