@@ -314,6 +314,7 @@ module vtr_csr_tb;
   // Every operation a unit takes is logged as one line, and the bench
   // compares the log with the sequence its model expects.
   string op_log[$];
+  string db_log[$];
   int ready_percent = 70;
   int done_delay_max = 12;
 
@@ -359,6 +360,7 @@ module vtr_csr_tb;
     for (int bucket = 0; bucket < BUCKETS; bucket++)
       for (int way = 0; way < 4; way++) hash_valid_way[bucket][way] = 0;
     op_log.delete();
+    db_log.delete();
     tags_armed = 0;
   endtask
 
@@ -504,9 +506,9 @@ module vtr_csr_tb;
 
       // Doorbells
       if (wq_db_valid && wq_db_ready)
-        op_log.push_back($sformatf("db r%0d c%0d x%h", wq_db_recv, wq_db_conn, wq_db_index));
+        db_log.push_back($sformatf("db r%0d c%0d x%h", wq_db_recv, wq_db_conn, wq_db_index));
       if (cq_db_valid && cq_db_ready)
-        op_log.push_back($sformatf("cqdb q%0d a%0d x%h", cq_db_cq, cq_db_arm, cq_db_index));
+        db_log.push_back($sformatf("cqdb q%0d a%0d x%h", cq_db_cq, cq_db_arm, cq_db_index));
       wq_db_ready <= rng.percent(ready_percent);
       cq_db_ready <= rng.percent(ready_percent);
 
@@ -524,6 +526,13 @@ module vtr_csr_tb;
   // ==========================================================================
 
   typedef bit [31:0] args_t[24];
+
+  typedef struct {
+    int conn;
+    int gen;
+    bit [7:0] status;
+  } report_t;
+
 
   int m_state[CONN_COUNT];
   int m_gen[CONN_COUNT];
@@ -995,7 +1004,7 @@ module vtr_csr_tb;
   endtask
 
   // One command with its prediction and checks
-  task automatic run_command(bit [7:0] opcode, args_t args);
+  task automatic run_command(bit [7:0] opcode, args_t args, bit concurrent = 0);
     string expected[$];
     bit [31:0] predicted[8];
     bit [31:0] results[8];
@@ -1005,7 +1014,33 @@ module vtr_csr_tb;
     plc_inject = (opcode == 8'h10) && rng.percent(15);
     err = predict(opcode, args, expected, predicted);
     foreach (args[word]) driver_args[word] = args[word];
-    drv.command(opcode, driver_args, 24, status, results);
+    if (concurrent) begin
+      // A report and a doorbell arrive while the command runs. The report is
+      // served after the command, so its operations follow.
+      report_t report;
+      bit raised = 0;
+      fork
+        drv.command(opcode, driver_args, 24, status, results);
+        begin
+          while (!dut.cmd_busy) @(posedge clk);
+          if (rng.percent(60)) begin
+            raise_report(report);
+            raised = 1;
+          end
+        end
+        begin
+          while (!dut.cmd_busy) @(posedge clk);
+          wait_cycles(rng.below(20));
+          doorbell(1, opcode == 8'h01 ? int'(args[0][11:0]) : -1);
+        end
+      join
+      if (raised) begin
+        wait_cycles(150);
+        expect_report(report, expected);
+      end
+    end else begin
+      drv.command(opcode, driver_args, 24, status, results);
+    end
     if (status != 8'(err))
       fail($sformatf("command %h returned %0d, expected %0d", opcode, status, err));
     compare_log($sformatf("command %h", opcode), expected);
@@ -1021,27 +1056,37 @@ module vtr_csr_tb;
   endtask
 
   // An error report from a unit, served between commands
-  task automatic report_error();
-    int conn = rng.below(6);
-    int gen = rng.percent(80) ? m_gen[conn] : m_gen[conn] + 1;
+  task automatic raise_report(output report_t report);
     int port = rng.below(ERROR_PORTS);
-    bit [7:0] status = 8'(rng.range(1, 7));
-    string expected[$];
-    error_conn[port*CONN_W+:CONN_W] <= CONN_W'(conn);
-    error_gen[port*8+:8] <= 8'(gen);
-    error_status[port*8+:8] <= status;
+    report.conn = rng.below(6);
+    report.gen = (rng.percent(80) ? m_gen[report.conn] : m_gen[report.conn] + 1) % 256;
+    report.status = 8'(rng.range(1, 7));
+    error_conn[port*CONN_W+:CONN_W] <= CONN_W'(report.conn);
+    error_gen[port*8+:8] <= 8'(report.gen);
+    error_status[port*8+:8] <= report.status;
     error_valid[port] <= 1'b1;
     do @(posedge clk); while (!error_ready[port]);
     error_valid[port] <= 1'b0;
+  endtask
+
+  function automatic void expect_report(report_t report, ref string expected[$]);
+    int conn = report.conn;
     expected.push_back($sformatf("ctx o0 r0 c%0d", conn));
-    if (m_state[conn] == 1 && (gen % 256) == m_gen[conn]) begin
+    if (m_state[conn] == 1 && report.gen == m_gen[conn]) begin
       m_cfg[conn][1:0] = 2'd2;
-      m_cfg[conn][CAUSE_LO+:8] = status;
+      m_cfg[conn][CAUSE_LO+:8] = report.status;
       m_state[conn] = 2;
       expected.push_back($sformatf("ctx wb r0 c%0d d%h", conn, m_cfg[conn]));
-      m_events.push_back({1'b1, 3'd1, status, 8'd0, 12'(conn)});
+      m_events.push_back({1'b1, 3'd1, report.status, 8'd0, 12'(conn)});
       m_conn_errors++;
     end
+  endfunction
+
+  task automatic report_error();
+    report_t report;
+    string   expected[$];
+    raise_report(report);
+    expect_report(report, expected);
     wait_cycles(150);
     compare_log("error report", expected);
   endtask
@@ -1057,13 +1102,16 @@ module vtr_csr_tb;
     rsp_mem[conn][231:216] = rng.next32();
   endtask
 
-  task automatic doorbell();
-    int kind = rng.below(3);
+  // A doorbell for the connection of a create in flight is refused only
+  // while the create runs, so a concurrent doorbell never names it.
+  task automatic doorbell(bit queues_only, int avoid = -1);
+    int kind = queues_only ? rng.below(2) : rng.below(3);
     bit [31:0] value = rng.next32();
     string expected[$];
     if (kind < 2) begin
       value[31:20] = rng.percent(80) ? 12'(rng.below(CONN_COUNT)) :
           12'(CONN_COUNT + rng.below(4096 - CONN_COUNT));
+      if (int'(value[31:20]) == avoid) value[31:20] = 12'(avoid + 1);
       if (value[31:20] < CONN_COUNT)
         expected.push_back($sformatf("db r%0d c%0d x%h", kind, value[25:20], value[15:0]));
       drv.write_reg(kind == 0 ? A_SQ_DB : A_RQ_DB, value);
@@ -1074,7 +1122,11 @@ module vtr_csr_tb;
       drv.write_reg(A_CQ_DB, value);
     end
     if (expected.size() == 0) doorbell_refusals++;
-    compare_log("doorbell", expected);
+    if (db_log.size() != expected.size())
+      fail($sformatf("doorbell forwarded %0d times, expected %0d", db_log.size(), expected.size()));
+    else if (expected.size() > 0 && db_log[0] != expected[0])
+      fail($sformatf("doorbell forwarded as %s, expected %s", db_log[0], expected[0]));
+    db_log.delete();
   endtask
 
   int doorbell_refusals = 0;
@@ -1126,10 +1178,10 @@ module vtr_csr_tb;
         pick -= weights[index];
         index++;
       end
-      run_command(opcodes[index], random_args(opcodes[index]));
+      run_command(opcodes[index], random_args(opcodes[index]), rng.percent(20));
       if (rng.percent(10)) report_error();
       if (rng.percent(20)) touch_records();
-      if (rng.percent(25)) doorbell();
+      if (rng.percent(25)) doorbell(0, -1);
       if (cycle % 2 == 0 && rng.percent(5)) check_events();
     end
     check_events();
@@ -1285,6 +1337,36 @@ module vtr_csr_tb;
     do drv.read_reg(A_CMD_STATUS, value); while (value[31]);
     if (value[7:0] != 8'd3) fail($sformatf("query of a free connection returned %0d", value[7:0]));
     drv.read_expect(A_CMD_ARG0, 32'd1, 32'hFFFFFFFF);
+
+    // Queue doorbells for a connection under create are refused and counted
+    // until the create completes.
+    ready_percent = 70;
+    args = '{default: 0};
+    args[0] = 32'h0001_0000;
+    args[3] = 32'h1;
+    drv.command_expect(8'h20, args, 4, 8'd0, results);
+    args = '{default: 0};
+    args[0] = 32'h0011_0001;
+    args[1] = 32'h0000_0021;
+    args[17] = 32'd100;
+    args[18] = 32'h0100_0000;
+    args[19] = 32'h0080_0000;
+    args[20] = 32'd4096;
+    ready_percent = 2;
+    foreach (args[word]) drv.write_reg(A_CMD_ARG0 + 16'(4 * word), args[word]);
+    drv.write_reg(A_CMD_OPCODE, 32'h01);
+    db_log.delete();
+    drv.write_reg(A_SQ_DB, 32'h0010_0005);
+    drv.write_reg(A_RQ_DB, 32'h0020_0006);
+    if (db_log.size() != 1 || db_log[0] != "db r1 c2 x0006")
+      fail($sformatf("doorbells during a create forwarded as %p", db_log));
+    do drv.read_reg(A_CMD_STATUS, value); while (value[31]);
+    if (value[7:0] != 8'd0) fail($sformatf("create returned %0d", value[7:0]));
+    drv.read_expect(16'h21A8, 32'd1, 32'hFFFFFFFF);
+    db_log.delete();
+    drv.write_reg(A_SQ_DB, 32'h0010_0005);
+    if (db_log.size() != 1 || db_log[0] != "db r0 c1 x0005")
+      fail($sformatf("doorbell after the create forwarded as %p", db_log));
     ready_percent = 70;
     op_log.delete();
   endtask

@@ -321,6 +321,10 @@ module vtr_csr #(
   wire [11:0] db_conn = w_data_reg[31:20];
   wire [`VTR_CQ_W-1:0] db_cq = w_data_reg[31:22];
 
+  // A queue doorbell for the connection being created is refused until the
+  // create completes, even once the work-queue fetch holds the connection.
+  wire db_creating = seq_busy && (seq_opcode == 8'h01) && (db_conn == arg_reg[0][11:0]);
+
   assign s_axil_awready = !rst && (wr_state_reg == WS_IDLE) && !aw_held_reg;
   assign s_axil_wready  = !rst && (wr_state_reg == WS_IDLE) && !w_held_reg;
   assign s_axil_bvalid  = !rst && (wr_state_reg == WS_RESP);
@@ -449,7 +453,7 @@ module vtr_csr #(
                 A_SQ_DOORBELL, A_RQ_DOORBELL: begin
                   if (!init_done) begin
                     bresp_reg <= `VTR_RESP_SLVERR;
-                  end else if ({1'b0, db_conn} >= CONN_COUNT) begin
+                  end else if (({1'b0, db_conn} >= CONN_COUNT) || db_creating) begin
                     doorbell_error_reg <= 1'b1;
                   end else begin
                     db_recv_reg  <= (aw_addr_reg == A_RQ_DOORBELL);
