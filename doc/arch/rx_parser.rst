@@ -441,8 +441,15 @@ outcome with a receive model written from the interface specification. It
 models the context store's configuration snapshots and the hash table, and
 acts as placement (it reads back and compares every payload byte, then frees
 in order after a delay) and as the ACK engine. The scenario is chosen by
-``+test``, and ``+test=all`` (the registered test) runs them all in turn,
-each after its own reset.
+``+test``, and each one is registered as its own test (``rx_parser_<name>``)
+on the one build. ``+test=all`` runs them all in turn, each after its own
+reset.
+
+The model's prediction, hint and frame byte count are functions that take
+the model's state as arguments, and the scenarios are started from a single
+place. Verilator inlines every task that touches module variables at each
+of its call sites, so a model called from many scenarios would make the
+bench's C++ several megabytes long and its build take minutes.
 
 .. list-table::
    :header-rows: 1
@@ -467,9 +474,22 @@ each after its own reset.
    * - ``reset``
      - reset in mid-frame three times, then a beat and a command offered in
        the first cycle after reset
+   * - ``cases``
+     - every frame under ``dv/tests/cases/`` one at a time, then all of them
+       back to back with backpressure
 
 Every test starts with a beat and a command offered in the first cycle after
 reset and checks that neither is taken before ``init_done``.
+
+The ``cases`` test programs the local addresses, the UDP port and the two
+connections that ``setup.svh`` gives, reads each frame and its outcome from
+``cases.tsv``, and checks the parser's outcome against it. A drop cause that
+the parser decides must be the drop that it counts. A cause that placement
+or the ACK engine decides (``WINDOW``, ``DUPLICATE``, ``ACCESS``,
+``INVALID`` and the like) means that the frame must leave as a packet, or as
+an ACK for opcode 5, with the fields that the receive model parses. The
+bench also checks that its own receive model agrees with every case, so the
+generator and the model check each other.
 
 Not built
 ---------

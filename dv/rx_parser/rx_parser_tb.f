@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/tests/cases
 -f rtl/lib/lib.f
 -f rtl/rx_parser/rx_parser.f
 -f dv/lib/sva.f

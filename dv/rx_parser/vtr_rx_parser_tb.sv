@@ -48,6 +48,9 @@ module vtr_rx_parser_tb;
   logic init_done;
   logic cfg_enable;
   logic [15:0] cfg_udp_port;
+  logic [47:0] local_mac;
+  logic [31:0] local_ip4;
+  logic [127:0] local_ip6;
   logic cmd_valid, cmd_ready, cmd_done_valid;
   logic [1:0] cmd_op, cmd_status;
   logic [11:0] cmd_index;
@@ -105,9 +108,9 @@ module vtr_rx_parser_tb;
       .s_axis_rx_tvalid    (rx_tvalid),
       .s_axis_rx_tready    (rx_tready),
       .cfg_enable          (cfg_enable),
-      .cfg_local_mac       (LOCAL_MAC),
-      .cfg_local_ip4       (LOCAL_IP4),
-      .cfg_local_ip6       (LOCAL_IP6),
+      .cfg_local_mac       (local_mac),
+      .cfg_local_ip4       (local_ip4),
+      .cfg_local_ip6       (local_ip6),
       .cfg_udp_port        (cfg_udp_port),
       .s_cmd_valid         (cmd_valid),
       .s_cmd_ready         (cmd_ready),
@@ -351,6 +354,23 @@ module vtr_rx_parser_tb;
 
   int model_wr_ptr = 0;
 
+  // Receive configuration that the model checks against
+  typedef struct {
+    bit [47:0] mac;
+    bit [31:0] ip4;
+    bit [127:0] ip6;
+    bit [15:0] udp_port;
+    bit enable;
+  } station_t;
+
+  typedef struct {
+    bit [11:0] conn;
+    bit [7:0] gen;
+    bit [31:0] key;
+    bit [63:0] vaddr;
+    int len;
+  } hint_t;
+
   function automatic int mbyte(Frame f, int i);
     /*verilator no_inline_task*/
     int b = i / 64;
@@ -365,7 +385,12 @@ module vtr_rx_parser_tb;
     return v;
   endfunction
 
-  function automatic expect_t predict(Frame f);
+  // The model's state comes in as arguments, so the simulator compiles one
+  // copy of it rather than one per call site.
+  function automatic expect_t predict(Frame f, station_t st,
+                                      const ref bit [19:0] hashes[bit [23:0]],
+                                      const ref cfg_t cfgs[CONN_COUNT], ref int wr_ptr);
+    /*verilator no_inline_task*/
     expect_t e;
     int cause = -1;
     bit keep_bad = 0;
@@ -389,7 +414,7 @@ module vtr_rx_parser_tb;
     n = 64 * (f.beats - 1) + last_count;
     stored = (f.beats > MAX_BEATS) ? MAX_BEATS : f.beats;
     e.frame_beats = stored;
-    e.payload_beat = (model_wr_ptr + 1) % INGRESS_BEATS;
+    e.payload_beat = (wr_ptr + 1) % INGRESS_BEATS;
 
     etype = mbe(f, 12, 2);
     v4 = (etype == 16'h0800);
@@ -410,7 +435,7 @@ module vtr_rx_parser_tb;
 
     if (f.tuser) cause = D_MAC_ERROR;
     else if (!v4 && !v6) cause = D_ETHERTYPE;
-    else if (mbe(f, 0, 6) != LOCAL_MAC) cause = D_DST_MAC;
+    else if (mbe(f, 0, 6) != st.mac) cause = D_DST_MAC;
     else if (v6 ? ((mbyte(
             f, 14
         ) >> 4) != 6 || mbyte(
@@ -424,8 +449,8 @@ module vtr_rx_parser_tb;
         ) != 17))
       cause = D_IP_HEADER;
     else if (!v6 && ip4_csum_bad(f)) cause = D_IP_CSUM;
-    else if (v6 ? (dst != LOCAL_IP6) : (dst[31:0] != LOCAL_IP4)) cause = D_DST_IP;
-    else if (mbe(f, udp + 2, 2) != cfg_udp_port) cause = D_UDP_PORT;
+    else if (v6 ? (dst != st.ip6) : (dst[31:0] != st.ip4)) cause = D_DST_IP;
+    else if (mbe(f, udp + 2, 2) != st.udp_port) cause = D_UDP_PORT;
     else if ((v6 && ucsum == 0) || ((v6 || ucsum != 0) && udp_sum_bad(f, v6, udp_len)))
       cause = D_UDP_CSUM;
     else if (keep_bad || n < overhead || n != (v6 ? ip_len + 54 : ip_len + 14) ||
@@ -445,23 +470,23 @@ module vtr_rx_parser_tb;
 
     if (cause < 0) begin
       bit [23:0] number = mbe(f, th + 5, 3);
-      if (!hash_model.exists(number)) cause = D_UNKNOWN;
+      if (!hashes.exists(number)) cause = D_UNKNOWN;
       else begin
-        bit [11:0] index = hash_model[number][19:8];
-        bit [ 7:0] gen = hash_model[number][7:0];
+        bit [11:0] index = hashes[number][19:8];
+        bit [ 7:0] gen = hashes[number][7:0];
         e.conn = index;
         e.gen  = gen;
-        if (cfg_table[index].gen != gen) cause = D_NOT_READY;
-        else if (cfg_table[index].ipv6 != v6 ||
-                 (v6 ? cfg_table[index].remote_ip != src :
-                       cfg_table[index].remote_ip[31:0] != src[31:0]))
+        if (cfgs[index].gen != gen) cause = D_NOT_READY;
+        else if (cfgs[index].ipv6 != v6 ||
+                 (v6 ? cfgs[index].remote_ip != src :
+                       cfgs[index].remote_ip[31:0] != src[31:0]))
           cause = D_SRC;
-        else if (cfg_table[index].state != `VTR_CS_READY || !cfg_enable) cause = D_NOT_READY;
+        else if (cfgs[index].state != `VTR_CS_READY || !st.enable) cause = D_NOT_READY;
         else if (f.beats > MAX_BEATS) cause = D_OVERFLOW;
       end
     end
 
-    model_wr_ptr = (model_wr_ptr + stored) % INGRESS_BEATS;
+    wr_ptr = (wr_ptr + stored) % INGRESS_BEATS;
     if (cause >= 0) begin
       e.kind  = 0;
       e.cause = cause;
@@ -508,13 +533,6 @@ module vtr_rx_parser_tb;
   expect_t expect_pkts[$];
   expect_t expect_acks[$];
   int expect_drops[$];
-  typedef struct {
-    bit [11:0] conn;
-    bit [7:0] gen;
-    bit [31:0] key;
-    bit [63:0] vaddr;
-    int len;
-  } hint_t;
   hint_t expect_hints[$];
   int frames_sent = 0;
   int outcomes = 0;
@@ -526,6 +544,7 @@ module vtr_rx_parser_tb;
   longint unsigned bytes_sent = 0;
   longint unsigned bytes_counted = 0;
   int drop_histogram[32];
+  int drop_histogram_last = -1;
 
   task automatic fail(string message);
     errors++;
@@ -536,38 +555,58 @@ module vtr_rx_parser_tb;
   Frame tx_queue[$];
 
   function automatic void enqueue(Frame f);
-    expect_t e = predict(f);
-    spec_hint(f, e);
-    case (e.kind)
-      0: expect_drops.push_back(e.cause);
-      1: expect_pkts.push_back(e);
-      default: expect_acks.push_back(e);
-    endcase
+    station_t st = '{local_mac, local_ip4, local_ip6, cfg_udp_port, cfg_enable};
+    add_frame(f, st, hash_model, cfg_table, model_wr_ptr, expect_drops, expect_pkts, expect_acks,
+              expect_hints, tx_queue);
     frames_sent++;
-    bytes_sent += (64 * (f.beats - 1));
-    for (int k = 0; k < 64; k++) if (f.keeps[f.beats-1][k]) bytes_sent++;
-    tx_queue.push_back(f);
+    bytes_sent += sent_bytes(f);
+  endfunction
+
+  // Bytes that the parser counts: whole middle beats, and the kept bytes of the last
+  function automatic int sent_bytes(Frame f);
+    /*verilator no_inline_task*/
+    int count = 64 * (f.beats - 1);
+    for (int k = 0; k < 64; k++) if (f.keeps[f.beats-1][k]) count++;
+    return count;
+  endfunction
+
+  // Predicts a frame's outcome and hint, and queues the frame to be sent
+  function automatic void add_frame(Frame f, station_t st, const ref bit [19:0] hashes[bit [23:0]],
+                                    const ref cfg_t cfgs[CONN_COUNT], ref int wr_ptr,
+                                    ref int drops[$], ref expect_t pkts[$], ref expect_t acks[$],
+                                    ref hint_t hints[$], ref Frame frames[$]);
+    /*verilator no_inline_task*/
+    expect_t e = predict(f, st, hashes, cfgs, wr_ptr);
+    hint_t   h;
+    if (hint_of(f, e, hashes, h)) hints.push_back(h);
+    case (e.kind)
+      0: drops.push_back(e.cause);
+      1: pkts.push_back(e);
+      default: acks.push_back(e);
+    endcase
+    frames.push_back(f);
   endfunction
 
   // A hint is expected for a WRITE or READ_RESPONSE that passes its header
   // checks and hits in the table, whatever its CRC.
-  function automatic void spec_hint(Frame f, expect_t e);
-    hint_t h;
+  function automatic bit hint_of(Frame f, expect_t e, const ref bit [19:0] hashes[bit [23:0]],
+                                 output hint_t h);
+    /*verilator no_inline_task*/
     bit v6 = (mbe(f, 12, 2) == 16'h86DD);
     int th = v6 ? 62 : 42;
     int udp = v6 ? 54 : 34;
     int len = int'(mbe(f, udp + 4, 2)) - 60;
     bit [23:0] number = mbe(f, th + 5, 3);
-    if (f.beats < 2 || !(mbyte(f, th) == 2 || mbyte(f, th) == 4)) return;
-    if (len <= 0 || len > 4096 || !hash_model.exists(number)) return;
-    if (e.kind == 0 && e.cause <= D_UDP_PORT && e.cause != D_MAC_ERROR) return;
-    if (e.kind == 0 && e.cause == D_OPCODE) return;
-    h.conn  = hash_model[number][19:8];
-    h.gen   = hash_model[number][7:0];
+    if (f.beats < 2 || !(mbyte(f, th) == 2 || mbyte(f, th) == 4)) return 0;
+    if (len <= 0 || len > 4096 || !hashes.exists(number)) return 0;
+    if (e.kind == 0 && e.cause <= D_UDP_PORT && e.cause != D_MAC_ERROR) return 0;
+    if (e.kind == 0 && e.cause == D_OPCODE) return 0;
+    h.conn  = hashes[number][19:8];
+    h.gen   = hashes[number][7:0];
     h.key   = mbe(f, th + 24, 4);
     h.vaddr = mbe(f, th + 28, 8) + mbe(f, th + 16, 4);
     h.len   = len;
-    expect_hints.push_back(h);
+    return 1;
   endfunction
 
   initial begin
@@ -585,6 +624,7 @@ module vtr_rx_parser_tb;
   longint unsigned last_start;
 
   function automatic bit [511:0] beat_data(Frame f, int b);
+    /*verilator no_inline_task*/
     bit [511:0] line = '0;
     for (int k = 0; k < 64; k++) if (64 * b + k < f.bytes.size()) line[k*8+:8] = f.bytes[64*b+k];
     return line;
@@ -705,6 +745,7 @@ module vtr_rx_parser_tb;
     if (!rst && drop_valid) begin
       drops_seen++;
       drop_histogram[drop_cause]++;
+      drop_histogram_last = drop_cause;
       if (expect_drops.size() == 0) fail($sformatf("unexpected drop, cause %0d", drop_cause));
       else begin
         automatic int c = expect_drops.pop_front();
@@ -877,6 +918,9 @@ module vtr_rx_parser_tb;
     cmd_data = 0;
     cfg_enable = 1;
     cfg_udp_port = `VTR_UDP_PORT_DEFAULT;
+    local_mac = LOCAL_MAC;
+    local_ip4 = LOCAL_IP4;
+    local_ip6 = LOCAL_IP6;
   end
 
   // CONNECTIONS
@@ -903,12 +947,13 @@ module vtr_rx_parser_tb;
     end
   endtask
 
-  function automatic spec_t random_spec(int conns);
+  function automatic spec_t random_spec(int conns, const ref cfg_t cfgs[CONN_COUNT]);
+    /*verilator no_inline_task*/
     spec_t s;
     int c = $urandom_range(conns - 1);
     int r = $urandom_range(99);
-    s.ipv6 = cfg_table[c].ipv6;
-    s.src_ip = cfg_table[c].remote_ip;
+    s.ipv6 = cfgs[c].ipv6;
+    s.src_ip = cfgs[c].remote_ip;
     s.number = number_of(c);
     s.ecn = $urandom_range(3);
     s.opcode = (r < 30) ? 2 : (r < 50) ? 1 : (r < 65) ? 4 : (r < 80) ? 5 : 3;
@@ -1006,7 +1051,7 @@ module vtr_rx_parser_tb;
 
   // An oversized frame: an IPv4 frame of 4,300 payload bytes, 69 beats
   function automatic Frame oversized(int c);
-    spec_t s = random_spec(1);
+    spec_t s = random_spec(1, cfg_table);
     s.ipv6 = cfg_table[c].ipv6;
     s.src_ip = cfg_table[c].remote_ip;
     s.number = number_of(c);
@@ -1057,7 +1102,7 @@ module vtr_rx_parser_tb;
   // that neither is taken before the sweep ends.
   task automatic first_cycle_access();
     Frame f;
-    spec_t s = random_spec(1);
+    spec_t s = random_spec(1, cfg_table);
     bit [1:0] status;
     int taken_early = 0;
     enqueue(build(s));
@@ -1090,7 +1135,7 @@ module vtr_rx_parser_tb;
     // Each cause on IPv4 and IPv6, then good frames of every opcode
     for (int v = 0; v < 2; v++) begin
       for (int code = 0; code <= 17; code++) begin
-        spec_t s = random_spec(8);
+        spec_t s = random_spec(8, cfg_table);
         int c = v;
         s.ipv6   = cfg_table[c].ipv6;
         s.src_ip = cfg_table[c].remote_ip;
@@ -1098,7 +1143,7 @@ module vtr_rx_parser_tb;
         enqueue(corrupt(s, code));
       end
       for (int op = 1; op <= 5; op++) begin
-        spec_t s = random_spec(8);
+        spec_t s = random_spec(8, cfg_table);
         s.ipv6 = cfg_table[v].ipv6;
         s.src_ip = cfg_table[v].remote_ip;
         s.number = number_of(v);
@@ -1110,7 +1155,7 @@ module vtr_rx_parser_tb;
     // Not ready, stale generation, disabled, overflow
     cfg_table[2].state = `VTR_CS_ERROR;
     begin
-      spec_t s = random_spec(8);
+      spec_t s = random_spec(8, cfg_table);
       s.ipv6   = cfg_table[2].ipv6;
       s.src_ip = cfg_table[2].remote_ip;
       s.number = number_of(2);
@@ -1118,7 +1163,7 @@ module vtr_rx_parser_tb;
     end
     cfg_table[3].gen = cfg_table[3].gen + 1;
     begin
-      spec_t s = random_spec(8);
+      spec_t s = random_spec(8, cfg_table);
       s.ipv6   = cfg_table[3].ipv6;
       s.src_ip = cfg_table[3].remote_ip;
       s.number = number_of(3);
@@ -1132,7 +1177,7 @@ module vtr_rx_parser_tb;
     cfg_table[3].gen = cfg_table[3].gen - 1;
     cfg_enable = 0;
     begin
-      spec_t s = random_spec(8);
+      spec_t s = random_spec(8, cfg_table);
       enqueue(build(s));
     end
     drive_frames();
@@ -1150,7 +1195,7 @@ module vtr_rx_parser_tb;
     free_delay_max = 40;
     gap_max = 2;
     for (int i = 0; i < count; i++) begin
-      spec_t s = random_spec(16);
+      spec_t s = random_spec(16, cfg_table);
       int code = ($urandom_range(3) == 0) ? $urandom_range(16) : 0;
       if ($urandom_range(60) == 0) enqueue(oversized($urandom_range(15)));
       else enqueue(corrupt(s, code));
@@ -1167,7 +1212,7 @@ module vtr_rx_parser_tb;
     stall_count = 0;
     create_connections(8);
     for (int i = 0; i < count; i++) begin
-      spec_t s = random_spec(8);
+      spec_t s = random_spec(8, cfg_table);
       int c = 2 * $urandom_range(3);
       s.ipv6 = 0;
       s.src_ip = cfg_table[c].remote_ip;
@@ -1198,7 +1243,7 @@ module vtr_rx_parser_tb;
     // Large frames back to back at the full stream rate
     stalls = 0;
     for (int i = 0; i < 12; i++) begin
-      spec_t s = random_spec(8);
+      spec_t s = random_spec(8, cfg_table);
       int c = $urandom_range(7);
       s.ipv6 = cfg_table[c].ipv6;
       s.src_ip = cfg_table[c].remote_ip;
@@ -1230,7 +1275,7 @@ module vtr_rx_parser_tb;
     create_connections(8);
     hold_frees = 1;
     for (int i = 0; i < 40; i++) begin
-      spec_t s = random_spec(8);
+      spec_t s = random_spec(8, cfg_table);
       s.opcode = 2;
       s.payload_len = 1024 + $urandom_range(3000);
       enqueue(build(s));
@@ -1262,7 +1307,7 @@ module vtr_rx_parser_tb;
     // Many small frames: the frame slots fill first
     hold_frees = 1;
     for (int i = 0; i < FRAME_SLOTS + 8; i++) begin
-      spec_t s = random_spec(8);
+      spec_t s = random_spec(8, cfg_table);
       s.opcode = 1;
       s.payload_len = 8;
       enqueue(build(s));
@@ -1291,7 +1336,7 @@ module vtr_rx_parser_tb;
       cfg_table[c].remote_ip = 128'h0A00_0999;
     end
     for (int k = 0; k < 4; k++) begin
-      spec_t s = random_spec(1);
+      spec_t s = random_spec(1, cfg_table);
       s.ipv6   = 0;
       s.src_ip = 128'h0A00_0999;
       s.number = 24'h400000 + BUCKETS * k + 5;
@@ -1308,7 +1353,7 @@ module vtr_rx_parser_tb;
     cfg_table[24].ipv6 = 0;
     cfg_table[24].remote_ip = 128'h0A00_0999;
     for (int k = 0; k < 5; k++) begin
-      spec_t s = random_spec(1);
+      spec_t s = random_spec(1, cfg_table);
       s.ipv6   = 0;
       s.src_ip = 128'h0A00_0999;
       s.number = 24'h400000 + BUCKETS * k + 5;
@@ -1330,7 +1375,7 @@ module vtr_rx_parser_tb;
     free_delay_max = 10;
     for (int round = 0; round < 3; round++) begin
       for (int i = 0; i < 30; i++)
-      enqueue(corrupt(random_spec(8), $urandom_range(3) == 0 ? $urandom_range(16) : 0));
+      enqueue(corrupt(random_spec(8, cfg_table), $urandom_range(3) == 0 ? $urandom_range(16) : 0));
       fork
         drive_frames();
       join_none
@@ -1343,7 +1388,145 @@ module vtr_rx_parser_tb;
       first_cycle_access();
       create_connections(8);
     end
-    for (int i = 0; i < 40; i++) enqueue(corrupt(random_spec(8), 0));
+    for (int i = 0; i < 40; i++) enqueue(corrupt(random_spec(8, cfg_table), 0));
+    drive_frames();
+    wait_drained(50000);
+  endtask
+
+  // FRAME CASES
+  // Frames from the project's frame generator. Each names the outcome it must
+  // have at the end of the receive path, and a cause that placement or the
+  // ACK engine decides means that the parser must pass the frame on.
+  `include "setup.svh"
+
+  localparam int CASE_GEN4 = 8'h41;
+  localparam int CASE_GEN6 = 8'h61;
+
+  // Parser outcome of a case: kind 0 drop, 1 packet, 2 ACK
+  function automatic void case_outcome(string outcome, int opcode, output int kind,
+                                       output int cause);
+    /*verilator no_inline_task*/
+    kind  = 0;
+    cause = -1;
+    case (outcome)
+      "MAC_ERROR": cause = D_MAC_ERROR;
+      "ETHERTYPE": cause = D_ETHERTYPE;
+      "DST_MAC": cause = D_DST_MAC;
+      "IP_HEADER": cause = D_IP_HEADER;
+      "IP_CSUM": cause = D_IP_CSUM;
+      "DST_IP": cause = D_DST_IP;
+      "UDP_PORT": cause = D_UDP_PORT;
+      "UDP_CSUM": cause = D_UDP_CSUM;
+      "LENGTH": cause = D_LENGTH;
+      "CRC": cause = D_CRC;
+      "OPCODE": cause = D_OPCODE;
+      "UNKNOWN_CONN": cause = D_UNKNOWN;
+      "SRC_MISMATCH": cause = D_SRC;
+      "NOT_READY": cause = D_NOT_READY;
+      "OVERFLOW": cause = D_OVERFLOW;
+      "ADMIT": kind = 1;
+      "ACK": kind = 2;
+      "WINDOW", "DUPLICATE", "NO_RANGE", "RNR", "ACCESS", "INVALID": kind = (opcode == 5) ? 2 : 1;
+      default: kind = -1;
+    endcase
+  endfunction
+
+  function automatic Frame read_case(string path);
+    /*verilator no_inline_task*/
+    Frame f = new();
+    int fd = $fopen(path, "r");
+    int unsigned value;
+    if (fd == 0) return null;
+    while ($fscanf(fd, "%h", value) == 1) f.bytes.push_back(8'(value));
+    $fclose(fd);
+    f.tuser = 1'b0;
+    set_keeps(f);
+    return f;
+  endfunction
+
+  task automatic run_cases();
+    string dir = "dv/tests/cases";
+    string line, name, outcome;
+    int fd, version, conn, length, kind, cause, count;
+    Frame frames[$];
+    void'($value$plusargs("cases=%s", dir));
+    local_mac = CASE_LOCAL_MAC;
+    local_ip4 = CASE_LOCAL_IP4;
+    local_ip6 = CASE_LOCAL_IP6;
+    cfg_udp_port = CASE_UDP_PORT;
+    cfg_table[CASE_CONN4_INDEX] = '{`VTR_CS_READY, CASE_GEN4, 1'b0, 128'(CASE_PEER_IP4)};
+    cfg_table[CASE_CONN6_INDEX] = '{`VTR_CS_READY, CASE_GEN6, 1'b1, CASE_PEER_IP6};
+    insert_checked(CASE_CONN4_LOCAL, 12'(CASE_CONN4_INDEX), 8'(CASE_GEN4));
+    insert_checked(CASE_CONN6_LOCAL, 12'(CASE_CONN6_INDEX), 8'(CASE_GEN6));
+    fd = $fopen({dir, "/cases.tsv"}, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", dir, "/cases.tsv"});
+      return;
+    end
+
+    // One case at a time, so each outcome is checked on its own
+    forever begin
+      Frame f;
+      expect_t e;
+      int errors_before = errors;
+      int seen_before[3], seen_after[3];
+      if ($fgets(line, fd) == 0) break;
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%s %d %d %s %d", name, version, conn, outcome, length) != 5) begin
+        fail({"unreadable case line: ", line});
+        continue;
+      end
+      f = read_case({dir, "/", name, ".hex"});
+      if (f == null || f.bytes.size() != length) begin
+        fail($sformatf("case %s: frame file missing or not %0d bytes", name, length));
+        continue;
+      end
+      case_outcome(outcome, mbyte(f, version == 6 ? 62 : 42), kind, cause);
+      if (kind < 0) begin
+        fail($sformatf("case %s: unknown outcome %s", name, outcome));
+        continue;
+      end
+
+      // The model must agree with the generator before the parser is judged
+      begin
+        station_t st = '{local_mac, local_ip4, local_ip6, cfg_udp_port, cfg_enable};
+        int saved_ptr = model_wr_ptr;
+        e = predict(f, st, hash_model, cfg_table, saved_ptr);
+      end
+      if (e.kind != kind || (kind == 0 && e.cause != cause) || (kind != 0 && e.conn != conn))
+        fail($sformatf(
+             "case %s: model gives kind %0d cause %0d, the case %s", name, e.kind, e.cause, outcome
+             ));
+      seen_before = '{drops_seen, pkts_seen, acks_seen};
+      enqueue(f);
+      drive_frames();
+      wait_drained(3000);
+      seen_after = '{drops_seen, pkts_seen, acks_seen};
+      foreach (seen_after[k])
+      if (seen_after[k] - seen_before[k] != (k == kind))
+        fail($sformatf(
+             "case %s: %0d outcomes of kind %0d, expected %s",
+             name,
+             seen_after[k] - seen_before[k],
+             k,
+             outcome
+             ));
+      if (kind == 0 && drops_seen == seen_before[0] + 1 && drop_histogram_last != cause)
+        fail($sformatf("case %s: dropped as %0d, expected %s", name, drop_histogram_last, outcome));
+      if (errors == errors_before) $display("PASS case %s: %s", name, outcome);
+      frames.push_back(f);
+      count++;
+    end
+    $fclose(fd);
+    if (count < 50) fail($sformatf("only %0d cases read", count));
+
+    // All of them again, back to back and with backpressure
+    pkt_ready_pct  = 50;
+    ack_ready_pct  = 50;
+    hint_ready_pct = 50;
+    ctx_ready_pct  = 60;
+    free_delay_max = 20;
+    foreach (frames[i]) enqueue(frames[i]);
     drive_frames();
     wait_drained(50000);
   endtask
@@ -1359,13 +1542,26 @@ module vtr_rx_parser_tb;
     hold_frees = 0;
     frame_period = 0;
     cfg_enable = 1;
+    cfg_udp_port = `VTR_UDP_PORT_DEFAULT;
+    local_mac = LOCAL_MAC;
+    local_ip4 = LOCAL_IP4;
+    local_ip6 = LOCAL_IP6;
   endtask
 
-  // Every scenario in turn, each after its own reset
-  task automatic run_all();
-    string names[6] = '{"directed", "hash", "rate", "full", "random", "reset"};
+  // MAIN
+  // The scenarios run from one place, so the simulator compiles each once.
+  // With +test=all they run in turn, each after its own reset.
+  initial begin
+    string names[$];
+    if (test_name == "all")
+      names = '{"directed", "hash", "rate", "full", "random", "reset", "cases"};
+    else names = '{test_name};
+    $display("%s: seed %0d", test_name, seed);
+    repeat (4) @(posedge clk);
+    rst <= 0;
+    first_cycle_access();
+    $display("%s: initialization done at cycle %0d", test_name, cycle);
     foreach (names[i]) begin
-      $display("all: %s at cycle %0d", names[i], cycle);
       if (i > 0) begin
         wait_drained(1000);
         check_empty(names[i-1]);
@@ -1374,34 +1570,18 @@ module vtr_rx_parser_tb;
         driver_abort = 0;
         first_cycle_access();
       end
+      $display("%s: %s at cycle %0d", test_name, names[i], cycle);
       case (names[i])
         "directed": run_directed();
         "hash": run_hash();
         "rate": run_rate(200);
         "full": run_full();
-        "random": run_random(300);
-        default: run_reset();
+        "random": run_random(test_name == "all" ? 300 : 400);
+        "reset": run_reset();
+        "cases": run_cases();
+        default: fail({"unknown test ", names[i]});
       endcase
     end
-  endtask
-
-  // MAIN
-  initial begin
-    $display("%s: seed %0d", test_name, seed);
-    repeat (4) @(posedge clk);
-    rst <= 0;
-    first_cycle_access();
-    $display("%s: initialization done at cycle %0d", test_name, cycle);
-    case (test_name)
-      "directed": run_directed();
-      "random": run_random(400);
-      "rate": run_rate(200);
-      "full": run_full();
-      "hash": run_hash();
-      "reset": run_reset();
-      "all": run_all();
-      default: fail({"unknown test ", test_name});
-    endcase
     wait_drained(1000);
     final_checks();
   end
@@ -1435,30 +1615,6 @@ module vtr_rx_parser_tb;
     else $display("TEST FAILED");
     $finish;
   endtask
-
-  // TRACE
-  bit trace = 0;
-  initial trace = $test$plusargs("trace");
-
-  always @(posedge clk) begin
-    if (trace && cycle < 200)
-      $display(
-          "%0d rst %b tv %b tr %b tl %b | s1v %b idx %0d last %b hev %b e1 %b h1 %b | held %0d fr %0d",
-          cycle,
-          rst,
-          rx_tvalid,
-          rx_tready,
-          rx_tlast,
-          dut.u_ingress.s1_valid_reg,
-          dut.u_ingress.s1_index_reg,
-          dut.u_ingress.s1_last_reg,
-          dut.u_ingress.hdr_event,
-          dut.u_ingress.e1_valid_reg,
-          dut.u_ingress.h1_valid_reg,
-          dut.beats_held_reg,
-          dut.frames_held_reg
-      );
-  end
 
   // WATCHDOG
   initial begin
