@@ -109,7 +109,9 @@ Connection errors
 
 Units that move a connection to error report it on ``s_error``
 (connection, generation and completion status). The sequencer takes a report
-between commands. When the configuration record still has that generation
+only when it is idle and no opcode is waiting, so a report that arrives
+during a command is served after it. Among several ports the lowest one
+wins. When the configuration record still has that generation
 and is ``READY``, it writes the record as ``ERROR`` with the cause, queues
 event type 1 and counts ``CONN_ERRORS``. Otherwise the report is dropped. The
 reporting unit has already stopped the connection's traffic, so we send no
@@ -162,8 +164,11 @@ The units built alongside take a generic port. The csr drives
 region, CQ or vector), ``gen`` (8 bits) and ``data``, holds them until
 ``m_<unit>_cmd_ready``, and then waits for one ``s_<unit>_cmd_done_valid``
 pulse with ``s_<unit>_cmd_done_status`` (4 bits). Only one operation is
-outstanding on a port. A unit must answer every operation it accepts, also
-one for a connection it does not hold.
+outstanding on a port, and a done in the cycle of the handshake counts. A
+unit must answer every operation it accepts, also one for a connection it
+does not hold, or the command never completes. The generation is that of the
+connection for connection operations and zero for region, CQ and vector
+operations.
 
 Placement, ``m_placement_cmd_*``, data 248 bits. The status is the command
 error code (0 ``OK``, 3 ``NOT_FOUND``, 6 ``REGION_BUSY``), and any other value
@@ -259,7 +264,9 @@ Doorbells
 ---------
 
 A doorbell is checked for its index (below ``CONN_COUNT``, or a created CQ)
-and then passed on. Send and receive queue doorbells go to the work-queue
+and then passed on. A send or receive queue doorbell for the connection that
+a running ``CONN_CREATE`` names is refused too, because the work-queue fetch
+already holds the connection before the create completes. Send and receive queue doorbells go to the work-queue
 fetch on ``m_wq_db_*`` (``recv`` set for the receive queue), CQ doorbells to
 the completion unit on ``m_cq_db_*``. The units apply the index rules
 themselves and pulse ``wq_db_ignored`` and ``cq_db_ignored``, which we count
@@ -272,7 +279,8 @@ Events
 Events wait in a 64-entry FIFO of flops. A read of ``EVENT_DATA`` pops it.
 Type 1 comes from the sequencer, type 2 from the completion unit on
 ``s_cq_event_*``. A type 1 event has priority over a type 2 event in the same
-cycle, and the other waits. When an event is pushed and ``EVENT_VECTOR`` bit
+cycle, and the other waits. ``s_cq_event_ready`` never waits for room: an
+event that finds the FIFO full is dropped and sets the overflow bit. When an event is pushed and ``EVENT_VECTOR`` bit
 31 is set, a request for the vector's message is raised on ``m_event_irq_*``.
 Requests raised while one waits are merged into it.
 
@@ -396,12 +404,41 @@ Ports
 Verification rules
 ------------------
 
+The bound checker (``dv/csr/vtr_csr_chk.sv``) holds these rules.
+
 - AXI4-Lite: at most one write and one read in flight, a response only after
-  its request, payload stable while valid waits for ready.
-- Every command port holds its payload while valid waits for ready, and a
-  generic port never has two operations outstanding.
-- ``CMD_STATUS`` busy is set exactly while the sequencer is not idle.
-- No command port is driven while ``init_done`` is low.
+  its request, B and R held with stable payload until taken, only OKAY or
+  SLVERR, and every ready and valid low in reset.
+- The context store and hash ports hold their payload while valid waits for
+  ready. A generic port and the hash port never have two operations
+  outstanding, and the handshake-only ports keep their step until taken.
+- At most one unit operation is driven at a time, none during the sweep, and
+  none outside a busy command except the error reports, which use only the
+  context store.
+
+The bench (``dv/csr/vtr_csr_tb.sv``) runs at 64 connections with models of
+every unit port. It predicts each command's error code, its unit operations
+in order with their payloads, the records written and the results, and
+compares them with a log of what the models took. Unit models answer after
+random delays and with random ready. Placement refuses a register now and
+then. Scenarios are chosen by plusarg:
+
+=============== ===========================================================
+Scenario        Checks
+=============== ===========================================================
+``registers``   reset values, an access in the first cycle after reset,
+                SLVERR during the sweep, read-back with clamping, partial
+                strobes, unused addresses, busy refusals, doorbells during a
+                create
+``commands``    300 random commands with argument faults, error reports and
+                doorbells between and during commands, the destroy wait on
+                read tags, events and the two internal counters
+``stats``       every counter and bin under random increments, the carry
+                into the upper half, clear, event overflow and the event
+                interrupt
+``reset``       reset in the middle of a create, then reset values and more
+                commands
+=============== ===========================================================
 
 Not built
 ---------
@@ -411,5 +448,9 @@ Not built
   for the send queue consumer index, because the gap tracker, the timers and
   the work-queue fetch have no query port.
 - A modify of the RTO reuses the timer's create, which cancels a running
-  arming. The timer is armed again at the next packet sent or ACK that
-  advances.
+  arming. The timer is armed again only by the next packet sent from an empty
+  window or the next ACK that advances, so a connection whose packets are all
+  lost at that moment waits for traffic. The timers need a setup flag that
+  changes the initial RTO and keeps the arming.
+- The high word of a counter is only reached after 2^32 increments, so the
+  bench checks the holding register at zero only.
