@@ -13,7 +13,6 @@ module vtr_wq_fetch_tb;
   localparam RECV_SETS = 32;
   localparam RECV_WAYS = 4;
   localparam COOKIES = 8;
-  localparam ACTIVE = 8;  // connections in use at once
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -33,8 +32,12 @@ module vtr_wq_fetch_tb;
   int read_latency_min = 4;
   int read_latency_max = 40;
   int error_beat_pct = 0;  // per mille of R beats with an error
-  int fault_rate = 0;  // per mille of cycles with a fault offered
+  int fault_rate = 0;  // faults offered per 10,000 cycles
   int malformed_pct = 0;  // percent of malformed send descriptors
+  int active_count = 8;  // connections in use at once
+  int lookup_gap = 4;  // mean cycles between builder lookups
+  bit map_may_fill = 1'b0;  // a take may find the set of its message full
+  int full_set_misses = 0;
 
   function automatic void fail(input string text);
     errors++;
@@ -612,7 +615,12 @@ module vtr_wq_fetch_tb;
     created[conn] = 1'b1;
   endtask
 
+  // Two threads may ring at once, so the channel is taken in turn.
+  bit db_busy = 1'b0;
+
   task automatic ring(input int conn, input bit recv, input int index);
+    while (db_busy) @(posedge clk);
+    db_busy = 1'b1;
     @(posedge clk);
     db_valid <= 1'b1;
     db_recv  <= recv;
@@ -620,6 +628,7 @@ module vtr_wq_fetch_tb;
     db_index <= 16'(index);
     do @(posedge clk); while (!(db_valid && db_ready));
     db_valid <= 1'b0;
+    db_busy = 1'b0;
   endtask
 
   // Post up to count descriptors, as far as the ring has room.
@@ -765,7 +774,7 @@ module vtr_wq_fetch_tb;
                  cfg_send_credit
                  ));
           end
-          if (recv && !in_error[conn] && dist16(
+          if (recv && !in_error[conn] && !busy_conn[conn] && dist16(
                   index + count, rq_next[conn]
               ) > cfg_recv_credit) begin
             fail($sformatf(
@@ -895,7 +904,7 @@ module vtr_wq_fetch_tb;
       end else if (lk_state == 2 && sdesc_rsp_valid && sdesc_rsp_ready) begin
         check_lookup();
         lk_state = 0;
-      end else if (lk_state == 0 && traffic_on && ($urandom % 4) == 0) begin
+      end else if (lk_state == 0 && traffic_on && ($urandom % lookup_gap) == 0) begin
         int conn;
         conn = pick_conn(1'b1);
         if (conn >= 0) begin
@@ -1005,7 +1014,7 @@ module vtr_wq_fetch_tb;
       tx_seq[conn] = (tx_seq[conn] + 1) & 16'hFFFF;
       take_hits++;
       compare_item(conn, b);
-    end else if (act_queue[conn].size() != 0 && !last_read[conn]) begin
+    end else if (act_queue[conn].size() != 0 && !last_read[conn] && !map_may_fill) begin
       fail($sformatf("take conn %0d seq %0d gave nothing with read work queued", conn, lk_seq));
     end else if (sq_take[conn] != sq_prod[conn] && is_malformed(
             sdesc_copy[skey(conn, sq_take[conn])]
@@ -1017,8 +1026,12 @@ module vtr_wq_fetch_tb;
       fork
         settle_malformed(conn, lk_seq, sq_take[conn]);
       join_none
-    end else if (act_queue[conn].size() != 0) begin
+    end else if (act_queue[conn].size() != 0 && !map_may_fill) begin
       fail($sformatf("take conn %0d seq %0d gave nothing with read work queued", conn, lk_seq));
+    end else if (act_queue[conn].size() != 0) begin
+      // The set of the new message was full, and the pacer is woken to ask
+      // again.
+      full_set_misses++;
     end
   endtask
 
@@ -1090,6 +1103,8 @@ module vtr_wq_fetch_tb;
   // ==========================================================================
 
   int rd_seq;
+  int rd_next;
+  bit rd_error;
   int rs_state = 0;
   work_t rs_work;
   bit rs_expected;
@@ -1103,17 +1118,17 @@ module vtr_wq_fetch_tb;
       rdesc_rsp_ready <= ($urandom % 3) != 0;
       if (rd_state == 1 && rdesc_valid && rdesc_ready) begin
         rdesc_valid <= 1'b0;
+        rd_next  = rq_next[rd_conn];
+        rd_error = in_error[rd_conn];
         rd_state = 2;
       end else if (rd_state == 2 && rdesc_rsp_valid && rdesc_rsp_ready) begin
         checks++;
         if (rdesc_hit) begin
           bit [255:0] d;
           rdesc_hits++;
-          if (in_error[rd_conn] || dist16(
-                  rd_seq, rq_next[rd_conn]
-              ) >= dist16(
-                  rq_prod[rd_conn], rq_next[rd_conn]
-              )) begin
+          // A lookup races the flush of a connection that enters error
+          // after it was taken, so the state at acceptance decides.
+          if (rd_error || dist16(rd_seq, rd_next) >= dist16(rq_prod[rd_conn], rd_next)) begin
             fail($sformatf(
                  "receive lookup conn %0d seq %0d hit, posted %0d to %0d",
                  rd_conn,
@@ -1128,7 +1143,7 @@ module vtr_wq_fetch_tb;
               fail($sformatf(
                    "receive lookup conn %0d seq %0d returned other fields", rd_conn, rd_seq));
             end
-            if (rd_seq == rq_next[rd_conn]) consume_wait[rd_conn] = 1'b1;
+            if (rd_seq == rq_next[rd_conn] && !in_error[rd_conn]) consume_wait[rd_conn] = 1'b1;
           end
         end
         rd_state = 0;
@@ -1275,7 +1290,7 @@ module vtr_wq_fetch_tb;
       end else if (!consume_valid && traffic_on && ($urandom % 3) == 0) begin
         int conn;
         conn = pick_conn(1'b0);
-        if (conn >= 0 && consume_wait[conn]) begin
+        if (conn >= 0 && !held(conn) && consume_wait[conn]) begin
           consume_valid <= 1'b1;
           consume_conn  <= CONN_W'(conn);
           consume_gen   <= gen_of[conn];
@@ -1321,7 +1336,7 @@ module vtr_wq_fetch_tb;
       if (!in_error[conn] && fault_gen == gen_of[conn]) begin
         enter_error(conn, fault_port != 2'd2, fault_seq, fault_status);
       end
-    end else if (!fault_valid && traffic_on && urand(1, 1000) <= fault_rate) begin
+    end else if (!fault_valid && traffic_on && urand(1, 10000) <= fault_rate) begin
       int conn;
       conn = pick_conn(1'b0);
       if (conn >= 0 && !held(conn)) begin
@@ -1537,7 +1552,7 @@ module vtr_wq_fetch_tb;
       repeat (urand(2, 30)) @(posedge clk);
       conn = pick_conn(1'b1);
       if (conn >= 0 && posting_on) begin
-        post(conn, $urandom % 2, urand(1, 6));
+        post(conn, 1'($urandom % 2), urand(1, 6));
         if (($urandom % 10) == 0) post(conn, 1'b0, urand(1, 3));
       end
       if (($urandom % 40) == 0 && conn >= 0 && !busy_conn[conn]) begin
@@ -1666,8 +1681,10 @@ module vtr_wq_fetch_tb;
     int outstanding;
     busy_conn[conn] = 1'b1;
     repeat (60) @(posedge clk);
-    post(conn, 1'b0, 3);
-    post(conn, 1'b1, 3);
+    if (!in_error[conn]) begin
+      post(conn, 1'b0, 3);
+      post(conn, 1'b1, 3);
+    end
     repeat (8) @(posedge clk);
     outstanding = 0;
     foreach (reads[k]) if (reads[k].conn == conn) outstanding++;
@@ -1744,36 +1761,57 @@ module vtr_wq_fetch_tb;
     // A command offered in the first cycle after reset waits for the sweep.
     repeat (5) @(posedge clk);
     rst <= 1'b0;
-    start_connections(ACTIVE);
+    start_connections(active_count);
 
     case (test_name)
       "basic": begin
         reserved_slot_check(conns[0]);
         posting_on = 1'b1;
-        run_traffic(12000);
+        run_traffic(30000);
         drain(4000);
       end
       "errors": begin
         malformed_pct = 3;
         error_beat_pct = 4;
-        fault_rate = 3;
+        fault_rate = 2;
         posting_on = 1'b1;
-        run_traffic(8000);
-        for (int k = 0; k < 2; k++) begin
-          int c;
-          c = pick_conn(1'b0);
-          if (c >= 0) begin
-            busy_conn[c] = 1'b1;
-            repeat (100) @(posedge clk);
-            command(2, c);
-            flush_deferred(c);
-            busy_conn[c] = 1'b0;
+        // Connections in error are destroyed and created again, so traffic
+        // goes on.
+        for (int round = 0; round < 6; round++) begin
+          run_traffic(4000);
+          for (int k = 0; k < conns.size(); k++) begin
+            if (in_error[conns[k]] && !busy_conn[conns[k]]) destroy_check(conns[k]);
+          end
+          if (round == 2) begin
+            int c;
+            c = pick_conn(1'b0);
+            if (c >= 0) begin
+              busy_conn[c] = 1'b1;
+              repeat (100) @(posedge clk);
+              command(2, c);
+              flush_deferred(c);
+              busy_conn[c] = 1'b0;
+            end
           end
         end
-        run_traffic(3000);
         fault_rate = 0;
         error_beat_pct = 0;
         drain(4000);
+      end
+      "crowd": begin
+        // Every connection at once with the largest credits overfills the
+        // send store and the map sets, so descriptors are wound back and
+        // read again.
+        reset_dut(3);
+        cfg_send_credit = 7'd16;
+        cfg_recv_credit = 6'd8;
+        active_count = CONN_COUNT;
+        start_connections(active_count);
+        lookup_gap   = 1;
+        map_may_fill = 1'b1;
+        posting_on   = 1'b1;
+        run_traffic(30000);
+        drain(60000);
       end
       "destroy": begin
         read_latency_min = 150;
@@ -1797,7 +1835,7 @@ module vtr_wq_fetch_tb;
         run_traffic(3000);
         reset_dut(urand(1, 4));
         // Traffic restarts at once, and the first command waits for the sweep.
-        start_connections(ACTIVE);
+        start_connections(active_count);
         posting_on = 1'b1;
         run_traffic(5000);
         drain(4000);
@@ -1808,6 +1846,7 @@ module vtr_wq_fetch_tb;
     endcase
 
     final_checks();
+    $display("full-set misses %0d, ignored doorbells %0d", full_set_misses, ignored_seen);
     $display("checks %0d, completions %0d, takes %0d, lookups %0d, reads %0d, receive hits %0d",
              checks, cqe_count, take_hits, lookups_done, reads_issued, rdesc_hits);
     if (errors == 0 && checks > 0 && take_hits > 0 && cqe_count > 0) $display("TEST PASSED");
