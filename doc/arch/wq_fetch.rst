@@ -76,9 +76,15 @@ Operation
 Every operation runs in one engine, one at a time, picked round robin among
 the waiting inputs, so the queue state, the map and the stores have no
 read-modify-write hazards. An operation reads the queue state word in its
-first cycle and writes it in its last. The receive cache has its own
-arbiter, in which a lookup from admission goes ahead of an engine request,
-so admission sees a lookup every three cycles whatever the engine does.
+first cycles and writes it in its last. A map or cache access takes three
+cycles. A doorbell takes about 6 cycles, a lookup that hits about 12, a take
+about 25, a retire about 12 per message and a descriptor beat about 10.
+
+Two paths stay outside the engine because the receive path needs them every
+six cycles. The receive cache has its own arbiter, in which admission lookups
+and engine requests take turns, so a lookup is answered at most six cycles
+after it is offered. The responder slot allocator owns the read store's
+write port and the read free list, and answers in one cycle.
 
 Doorbell
   The new producer index ``q`` replacing ``p`` with done index ``c`` is taken
@@ -107,14 +113,22 @@ Fetch data
 
 Send lookup and take
   A lookup finds the ``MSG`` entry of (connection, sequence). When it misses
-  and ``take`` is set, the next work item is bound to the sequence: the
-  oldest activated read work item first, else the next send descriptor. The
-  store records ``first_psn`` and the message id (``send_seq`` for a SEND,
-  ``read_seq`` for a READ, the sequence for a WRITE, the item's read
-  sequence for a read response). A second take of a bound sequence returns
-  the bound item. When nothing is queued, or the ``MSG`` set is full, the
-  answer is a miss. A full set also wakes the pacer, so the builder asks
-  again.
+  and ``take`` is set, the next work item is bound to the sequence. Read
+  work and send descriptors take turns when both wait: after a send
+  descriptor the oldest activated read work item goes first, and after a
+  read work item the next send descriptor goes first if it has been
+  fetched. This keeps a peer that sends a stream of READ_REQUESTs from
+  starving the local send queue. The store records ``first_psn`` and the
+  message id (``send_seq`` for a SEND, ``read_seq`` for a READ, the sequence
+  for a WRITE, the item's read sequence for a read response). A second take
+  of a bound sequence returns the bound item. When nothing is queued, or the
+  ``MSG`` set is full, the answer is a miss. A full set also wakes the pacer
+  (``DOORBELL``), so the builder asks again.
+
+  The send descriptor is checked when it is bound. A descriptor with an
+  unknown opcode, reserved flag bits set or a length of 2^31 or more is
+  answered with a miss, completes with ``LENGTH`` and moves the connection
+  to error (reported on ``m_error``).
 
 Retire
   ``sdesc_retire`` names a first sequence and a count. Each message is
@@ -126,8 +140,15 @@ Responder slots
   ``rslot_alloc`` is granted when more than one slot is free, or when one is
   free and the request's PSN is the expected PSN. The item is written at
   once and becomes visible to the builder only by ``rwork_activate``, which
-  appends it to the connection's ``ACT`` queue and wakes the pacer
-  (``READ_REQ``). An activation whose generation is stale frees the slot.
+  appends it to the connection's activated queue (a list linked through a
+  1,024 x 10 next-slot RAM, head and tail in the queue state) and wakes the
+  pacer (``READ_REQ``). An activation whose generation is stale, or that
+  finds the connection in error, frees the slot. The ACK engine must
+  therefore pass on every activation, whatever the connection's state,
+  because a slot granted to a connection that was destroyed before its
+  activation is freed only by that activation. A request waits while the
+  engine writes a binding into the read store, so the two never meet on the
+  store's one write port.
 
 Receive consume
   ``rdesc_consume`` removes the cached descriptor of the sequence, completes
@@ -146,8 +167,13 @@ completion) and the cached receive descriptors in ring order (``FLUSHED``).
 After the walk the rings keep being fetched with no credit limit, and every
 descriptor read completes at once with ``FLUSHED``. Send CQEs therefore keep
 posting order, and error CQEs are written whether signaled or not. Our own
-host read errors are also reported on ``m_error`` so the connection state
-and the event can be set elsewhere.
+host read errors and malformed descriptors are also reported on
+``m_error`` so the connection state and the event can be set elsewhere.
+
+The walk runs in the engine, so a receive lookup from admission that was
+taken before it can still hit a descriptor that the walk then flushes.
+Admission must therefore drop packets of a connection in error by its
+context state, as the specification requires, and not rely on the cache.
 
 Destroy runs the same walk with no completions, marks the queue state free
 and then waits until every descriptor read that was in flight when the
@@ -163,13 +189,16 @@ Storage
      - Size
      - Wrapper and macro class
    * - Queue state
-     - ``CONN_COUNT`` x 372
+     - ``CONN_COUNT`` x 360
      - ``vtr_ram_1p``, SRAM
    * - Send store
      - 2,048 x 360
      - ``vtr_ram_1p``, SRAM
    * - Read work store
-     - 1,024 x 284
+     - 1,024 x 264
+     - ``vtr_ram_1r1w``, SRAM
+   * - Activated read queues
+     - 1,024 x 10
      - ``vtr_ram_1p``, SRAM
    * - Message map
      - 512 x 8 x 51
@@ -187,10 +216,10 @@ Storage
      - 8 x 50
      - flops
 
-After reset the unit clears the queue state, the map and the receive cache
-and fills both free lists, one address a cycle for ``max(CONN_COUNT,
-2,048)`` cycles, then raises ``init_done``. Every input is held off until
-then.
+After reset the unit clears the queue state, the map and the receive cache,
+one address a cycle for ``max(CONN_COUNT, MAP_SETS, RECV_SETS)`` cycles, and
+fills both free lists beside it, one slot a cycle. It then raises
+``init_done``. Every input is held off until then.
 
 Ports
 -----
@@ -322,3 +351,89 @@ holds while valid waits for ready.
    * - ``COOKIES``
      - 8
      - descriptor reads in flight, at most 16
+   * - ``SEND_SLOTS``, ``READ_SLOTS``
+     - 2048, 1024
+     - send store and responder slots, powers of two, ``READ_SLOTS`` at
+       most 1,024
+
+Rules for verifiers
+-------------------
+
+- Nothing is accepted before ``init_done``.
+- A descriptor read names only posted descriptors, at most 256 bytes, inside
+  one ring lap and one 4 KiB page. Send reads keep ``fetch - done`` within
+  ``DESC_CREDIT`` bits 6:0 and receive reads within bits 21:16, except in
+  error.
+- Each ring has at most one read in flight, and a cookie is not reused
+  before the last beat of its read.
+- A take returns the items of a connection in the order given above, and
+  every lookup of a bound sequence returns the same item, ``first_psn`` and
+  message id until it is retired.
+- Send completions of a connection come in ring order. A signaled
+  descriptor gets one, an unsignaled one only with an error status. Receive
+  completions come in ring order with the byte count of ``rdesc_consume``,
+  or zero when flushed.
+- After an error every posted descriptor not yet completed completes with
+  ``FLUSHED``, except the one named by the fault.
+- ``rslot_alloc`` grants exactly when two slots are free, or one and the
+  request is at the expected PSN.
+- A destroy completes only when no descriptor read of the connection is in
+  flight, and writes no completion.
+
+Tests
+-----
+
+The unit bench (``dv/wq_fetch``) drives every port from models of host
+memory (reads answered with random latency, interleaved across reads, random
+ready and optional error beats), the builder, admission and the ACK engine.
+A reference model written from this note predicts every lookup answer,
+completion, wake-up, error report and slot decision, and checks every
+descriptor read against the posted rings and the credit. The build uses 64
+connections, 256 send slots, 32 responder slots, a 64 x 8 map and a 32 x 4
+receive cache, so the sets and the store fill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``basic``
+     - the reserved responder slot, then eight connections with random
+       posts, ring wraparound, doorbells during service, ignored doorbells,
+       takes, lookups, retires, receive lookups and consumes, read work
+   * - ``errors``
+     - builder, ACK engine and receive faults, host read errors, malformed
+       descriptors and move-to-error, with flushes checked in ring order;
+       connections in error are destroyed and created again
+   * - ``destroy``
+     - destroy with descriptor reads outstanding (150 to 400 cycles of host
+       latency), then create again; old data must not reach the new
+       incarnation
+   * - ``reset``
+     - reset in mid-traffic, a command offered in the first cycle after
+       reset, traffic again
+   * - ``crowd``
+     - all 64 connections with the largest credits, so the send store runs
+       out, map sets fill and descriptors are wound back and read again
+
+Every test runs on fixed seeds in Verilator and in the simulator, with the
+bound checker (``vtr_wq_fetch_chk``) and the library checkers.
+
+Not built
+---------
+
+- ``vtr_wq_fetch.v`` holds the whole engine in about 1,900 lines and should
+  be split (fetch, binding and retirement, walk).
+- The map and the receive cache are set-associative with no overflow
+  store. A full set winds a fetch back and reads it again later, and a take
+  into a full set answers a miss and wakes the pacer, so both retry until
+  an entry of that set is freed. When the credits of all connections add up
+  to more than the send store, a connection can wait a long time for a
+  slot. Neither case has a bound.
+- The queue state does not export the consumer indices for
+  ``CONN_QUERY`` (RES7).
+- The engine serves one operation at a time. Its rate (about one take per
+  25 cycles, one retired message per 12) is enough for 4 KiB packets but not
+  for a stream of small messages on many connections.
+- The unit has been simulated and linted but not synthesized. Only the
+  reduced build above has been run.
