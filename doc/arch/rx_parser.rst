@@ -442,8 +442,8 @@ models the context store's configuration snapshots and the hash table, and
 acts as placement (it reads back and compares every payload byte, then frees
 in order after a delay) and as the ACK engine. The scenario is chosen by
 ``+test``, and each one is registered as its own test (``rx_parser_<name>``)
-on the one build. ``+test=all`` runs them all in turn, each after its own
-reset.
+on the one build. ``rx_parser_all`` (``+test=all``) runs them all in turn,
+each after its own reset.
 
 The model's prediction, hint and frame byte count are functions that take
 the model's state as arguments, and the scenarios are started from a single
