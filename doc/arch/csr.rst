@@ -72,8 +72,8 @@ act on acceptance).
    * - ``CONN_DESTROY``
      - configuration snapshot (not ``FREE``)
      - hash remove, configuration writeback (``DRAIN``), pacer clear, timer
-       destroy, ACK engine destroy, wait for the read tags busy at the
-       start, work-queue destroy, gap destroy, CQ reference counts,
+       destroy, ACK engine destroy, wait for the read tags busy at that
+       point, work-queue destroy, gap destroy, CQ reference counts,
        configuration writeback (``FREE``)
    * - ``CONN_QUERY``
      - configuration snapshot (not ``FREE``)
@@ -96,10 +96,10 @@ act on acceptance).
 
 The hash entry is inserted last at create and removed first at destroy, so a
 packet is looked up only while every unit holds the connection. Destroy
-snapshots ``tag_busy`` of the host port after the hash remove and waits until
-every tag of that snapshot has been free once. The snapshot covers every read
-of every connection, so the wait can be longer than strictly needed, but it
-is bounded by the host latency.
+takes ``tag_busy`` of the host port once pacing, timer and ACKs are stopped,
+and waits until every tag of that set has been free once. The set covers the
+reads of every connection, so the wait can be longer than strictly needed,
+but it is bounded by the host latency.
 
 The generation is read from the configuration record and incremented at
 create. Destroy keeps it, so the next create of the index moves on.

@@ -1083,24 +1083,24 @@ module vtr_csr_seq #(
         end
         S_D_CFG: begin
           if (ctx_fire) begin
-            sent_reg     <= 1'b0;
-            tag_wait_reg <= tag_busy;
-            step_reg     <= S_D_PCLR;
+            sent_reg <= 1'b0;
+            step_reg <= S_D_PCLR;
           end
         end
         S_D_PCLR: begin
-          tag_wait_reg <= tag_wait_reg & tag_busy;
           if (m_pacer_clear_ready) step_reg <= S_D_TIMER;
         end
         S_D_TIMER: begin
-          tag_wait_reg <= tag_wait_reg & tag_busy;
           if (m_timer_setup_ready) step_reg <= S_D_ACK;
         end
+
+        // The read tags are taken once the pacer, timer and ACKs are stopped,
+        // so the set covers every read the connection can still have.
         S_D_ACK: begin
-          tag_wait_reg <= tag_wait_reg & tag_busy;
           if (ack_done) begin
-            sent_reg <= 1'b0;
-            step_reg <= S_D_WAIT;
+            sent_reg     <= 1'b0;
+            tag_wait_reg <= tag_busy;
+            step_reg     <= S_D_WAIT;
           end
         end
         S_D_WAIT: begin
