@@ -70,8 +70,7 @@ Translation
 The cache has 64 sets of 4 ways. An entry is tagged with the region index
 and the virtual page number at the region's page size, and holds the frame
 address (bits 63:12). The set index is the low six bits of the page number
-XORed with the region index. Valid bits are flops, so a flush takes one
-cycle. A lookup is granted by fixed priority (admission, transmit check,
+XORed with the region index. Valid bits are flops. A lookup is granted by fixed priority (admission, transmit check,
 hints) and answered two cycles later. A fill that writes a set in the cycle
 it is read turns that lookup into a miss, because the RAM returns old data.
 
@@ -104,15 +103,26 @@ responses of its own bursts (zero, one or two) and then leaves as a
 ``placed`` event carrying the gap snapshot of its commit. A B error sets
 ``write_error`` in the event.
 
+A walk whose read returns SLVERR or DECERR is a host error, not a fault. A
+packet that waits on it is committed with no writes, and its fence entry
+carries the burst code 3, so it leaves at its turn with ``write_error`` set
+and the ACK engine moves its connection to error. The transmit check answers
+such a walk as not ``ok``.
+
 Deregister
 ----------
 
 Deregister writes an invalid entry into every copy of the region table, then
 raises a block on the region. From then on a packet of the region is refused
-at its decision (``ACCESS``), a walk for it is answered at once as a fault, and
-the cache is flushed. The command completes when the fence has popped every
-entry it held when the block rose, no walk of the region is outstanding, and
-no packet checked against the region is left in admission.
+at its decision (``ACCESS``) and a walk for it is answered at once as a
+fault. The cache is then swept: each of the 64 sets is read once and the
+ways tagged with the region are cleared, so other regions keep their
+entries. Lookups wait during the sweep (66 cycles), and a fill that meets the
+sweep in its set may be lost, which only costs a later walk. Walks of the
+region still outstanding are marked so their results fill nothing. The command completes when the fence has popped every
+entry it held when the block rose, no walk of the region is outstanding, the
+sweep is over, and no packet checked against the region is left in
+admission.
 
 Storage
 -------
@@ -219,15 +229,18 @@ needed, so the expected PSN keeps moving as it would with a real sender. A
 stand-in for the ACK engine holds one pending entry and frees it at random.
 Landing is checked per byte from the placement write channel, stamped at the
 burst's B response. The ``dereg`` and ``reset`` plusargs select deregister
-and reset under traffic.
+and reset under traffic. The deregister run first fills the cache with the
+region's pages and afterwards registers the region again over new frames, so
+a translation that outlived the deregister would misplace data. One line of
+region 0's page table answers walks with SLVERR.
 
 Not built
 ---------
 
 * The READ_RESPONSE read sequence check (``INVALID``) is left to the ACK
   engine, which sees the requester record.
-* A walk that fails on a host error is a fault (``ACCESS`` NAK), not a move
-  to error.
+* A walk host error seen by the transmit check gives only ``ok`` low, so
+  the packet builder cannot tell it from an access fault.
 * The transmit check handles one request at a time (about ten cycles on a
   hit), which meets 4 KiB packets at line rate but not small ones.
 * A duplicate fill can put a page in two ways of a set. Both hold the same

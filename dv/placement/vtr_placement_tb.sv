@@ -553,6 +553,19 @@ module vtr_placement_tb;
     return page == `VTR_PAGE_64K ? 16 : (page == `VTR_PAGE_2M ? 21 : 12);
   endfunction
 
+  // One line of region 0's page table answers its walks with SLVERR.
+  localparam int SYN_HOST = 255;  // bench code for a walk host error
+  longint unsigned walk_error_low;
+  longint unsigned walk_error_high;
+
+  function automatic bit walk_fails(int index, longint unsigned va);
+    int s;
+    longint unsigned entry_address;
+    s = shift_of(regions[index].page);
+    entry_address = regions[index].table_base + 8 * ((va >> s) - (regions[index].base >> s));
+    return entry_address >= walk_error_low && entry_address < walk_error_high;
+  endfunction
+
   // Translation of one byte, or -1 when its page is not present.
   function automatic longint translate(int index, longint unsigned va);
     int s;
@@ -577,9 +590,9 @@ module vtr_placement_tb;
       return 0;
     if (need_pages) begin
       for (longint unsigned a = va; a < va + len; a += 4096) begin
-        if (translate(index, a) < 0) return 0;
+        if (translate(index, a) < 0 || walk_fails(index, a)) return 0;
       end
-      if (translate(index, va + len - 1) < 0) return 0;
+      if (translate(index, va + len - 1) < 0 || walk_fails(index, va + len - 1)) return 0;
     end
     return 1;
   endfunction
@@ -613,6 +626,7 @@ module vtr_placement_tb;
     byte unsigned data[];
     bit maybe;  // may be refused by a deregister in progress
     bit stray;  // thrown out of the window, never resent
+    bit host_error;  // its walk fails, so it is placed as a write error
   } packet_t;
 
   packet_t sent[$];  // handed to placement, awaiting its decision
@@ -626,6 +640,7 @@ module vtr_placement_tb;
   bit nak_optional[$];
   int pend_drops = 0;
   int pend_reserves = 0;
+  int host_errors = 0;
   int dup_expected = 0;
   int commits = 0;
   int naks = 0;
@@ -685,7 +700,8 @@ module vtr_placement_tb;
                "verdict %0d for psn %0h, model %0d psn %0h", verdict_code, verdict_psn, code, p.psn
                ));
         syndrome = judge(p);
-        accept_ok = (code == `VTR_VERDICT_ACCEPT) && (syndrome == `VTR_SYN_OK);
+        accept_ok = (code == `VTR_VERDICT_ACCEPT) &&
+            (syndrome == `VTR_SYN_OK || syndrome == SYN_HOST);
         pend_drop = accept_ok && d != 0 && !pend_free && (p.opcode == `VTR_OPC_READ_REQ ||
             (p.flags[`VTR_FLAG_LAST] && (p.opcode == `VTR_OPC_SEND || p.opcode == `VTR_OPC_READ_RESP)));
         optional_nak = 0;
@@ -702,7 +718,7 @@ module vtr_placement_tb;
             syndrome  = `VTR_SYN_RNR;
           end
         end
-        if (p.maybe && code == `VTR_VERDICT_ACCEPT && syndrome == `VTR_SYN_OK && !decide_commit) begin
+        if (p.maybe && code == `VTR_VERDICT_ACCEPT && accept_ok && !decide_commit) begin
           accept_ok = 0;
           syndrome  = `VTR_SYN_ACCESS;
         end
@@ -738,7 +754,9 @@ module vtr_placement_tb;
           end
           if (verdict_expected != expected[p.conn])
             fail($sformatf("snapshot %0h, model %0h", verdict_expected, expected[p.conn]));
-          apply_writes(p);
+          p.host_error = (syndrome == SYN_HOST);
+          if (p.host_error) host_errors++;
+          else apply_writes(p);
           committed.push_back(p);
           commit_cycle.push_back(cycle);
           commit_snapshot.push_back(expected[p.conn]);
@@ -790,9 +808,9 @@ module vtr_placement_tb;
       if (!rdesc_posted(p.conn, p.msg_id)) return `VTR_SYN_RNR;
       if (p.msg_len > 32'h800) return `VTR_SYN_ACCESS;
       va = rdesc_buffer(p.conn, p.msg_id) + p.offset;
-      if (!access_ok({22'd0, 10'd1} | regions[1].key, p.conn, va, p.len, `VTR_ACC_LOCAL_WRITE, 1))
+      if (!access_ok({22'd0, 10'd1} | regions[1].key, p.conn, va, p.len, `VTR_ACC_LOCAL_WRITE, 0))
         return `VTR_SYN_ACCESS;
-      return `VTR_SYN_OK;
+      return pages_syndrome(1, va, p.len);
     end
     va = p.vaddr + p.offset;
     if (!access_ok(
@@ -801,9 +819,22 @@ module vtr_placement_tb;
             va,
             p.len,
             p.opcode == `VTR_OPC_WRITE ? `VTR_ACC_REMOTE_WRITE : `VTR_ACC_LOCAL_WRITE,
-            1
+            0
         ))
       return `VTR_SYN_ACCESS;
+    return pages_syndrome(p.key[9:0], va, p.len);
+  endfunction
+
+  // The first page and then the last is translated, and the first failure
+  // decides: a host error on the walk read, or an absent page.
+  function automatic int pages_syndrome(int index, longint unsigned va, int len);
+    longint unsigned a;
+    if (len == 0) return `VTR_SYN_OK;
+    for (int k = 0; k < 2; k++) begin
+      a = (k == 0) ? va : va + len - 1;
+      if (walk_fails(index, a)) return SYN_HOST;
+      if (translate(index, a) < 0) return `VTR_SYN_ACCESS;
+    end
     return `VTR_SYN_OK;
   endfunction
 
@@ -867,8 +898,9 @@ module vtr_placement_tb;
                p.psn
                ));
         if (placed_snap_psn != snapshot) fail("placed snapshot differs from its commit");
-        if (placed_error) fail("write error reported");
-        check_landed(p, c);
+        if (placed_error != p.host_error)
+          fail($sformatf("psn %0h write error %0d, model %0d", p.psn, placed_error, p.host_error));
+        if (!p.host_error) check_landed(p, c);
       end
     end
   end
@@ -1090,6 +1122,9 @@ module vtr_placement_tb;
       frame += 64'(pages) * (64'd1 << s);
       dereg_pending[r] = 0;
     end
+    walk_error_low  = regions[0].table_base + 64;
+    walk_error_high = regions[0].table_base + 128;
+    mem.add_error(walk_error_low, walk_error_high, 2'b10, 1'b1, 1'b0);
   endtask
 
   task automatic setup();
@@ -1166,6 +1201,7 @@ module vtr_placement_tb;
     p.conn = conn;
     p.maybe = 0;
     p.stray = 0;
+    p.host_error = 0;
     p.key = 0;
     p.vaddr = 0;
     p.msg_id = 0;
@@ -1250,7 +1286,8 @@ module vtr_placement_tb;
   endtask
 
   // TRANSMIT CHECKS
-  task automatic transmit_checks(int count);
+  // With a region given, page n of that region is checked, to fill the cache.
+  task automatic transmit_checks(int count, int only_region = -1);
     for (int n = 0; n < count; n++) begin
       int region;
       int conn;
@@ -1265,6 +1302,12 @@ module vtr_placement_tb;
       remote = rng.percent(50);
       len = rng.below(4097);
       va = regions[region].base + rng.below(int'(regions[region].length & 32'hFFFFFFF));
+      if (only_region >= 0) begin
+        region = only_region;
+        len = 64;
+        va = ((regions[region].base >> 12) + n) << 12;
+        if (n == 0) va = regions[region].base;
+      end
       txck_valid  <= 1'b1;
       txck_conn   <= CONN_W'(conn);
       txck_key    <= rng.percent(5) ? regions[region].key ^ 32'h400 : regions[region].key;
@@ -1351,7 +1394,9 @@ module vtr_placement_tb;
   task automatic dereg_scenario();
     packet_t p;
     int region;
+    int pages;
     region = 0;
+    transmit_checks(17, region);
     fork
       begin
         repeat (300) @(posedge clk);
@@ -1371,6 +1416,20 @@ module vtr_placement_tb;
       end
       traffic(packets / 2);
     join
+
+    // Register the region again over a new table and new frames, so a cache
+    // entry that outlived the deregister would misplace data.
+    drain();
+    regions[region].table_base += 64'h8_0000;
+    pages = int'(((regions[region].base + regions[region].length - 1) >> 12) -
+                 (regions[region].base >> 12)) + 1;
+    for (int page = 0; page < pages; page++)
+      mem.write64(regions[region].table_base + 8 * page,
+                  PHYS_BASE + 64'h1_0000_0000 + 64'(page) * 4096 + 64'd1);
+    regions[region].valid = 1;
+    dereg_pending[region] = 0;
+    command(`VTR_PLC_CMD_REGISTER, region, 0);
+    traffic(packets / 4);
   endtask
 
   // Packets to a region being deregistered may go either way.
@@ -1469,6 +1528,8 @@ module vtr_placement_tb;
     $display("commits %0d NAKs %0d drops %0d, pending entries %0d taken, %0d wanting", commits,
              naks, drops, pend_reserves, pend_drops);
     if (pend_drops == 0) fail("no packet met a full pending table");
+    $display("%0d packets placed as walk host errors", host_errors);
+    if (!do_dereg && host_errors == 0) fail("no walk met a host error");
     if (commits < packets / 4) fail("too few packets committed");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

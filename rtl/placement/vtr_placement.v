@@ -287,6 +287,7 @@ module vtr_placement #(
   wire [  RW-1:0] done_region;
   wire [  VW-1:0] done_vpn;
   wire            done_ok;
+  wire            done_error;
   wire [  FW-1:0] done_frame;
   wire [     7:0] walk_pending;
 
@@ -312,6 +313,7 @@ module vtr_placement #(
       .m_done_region   (done_region),
       .m_done_vpn      (done_vpn),
       .m_done_ok       (done_ok),
+      .m_done_error    (done_error),
       .m_done_frame    (done_frame),
       .m_walk_ar_valid (m_walk_ar_valid),
       .m_walk_ar_ready (m_walk_ar_ready),
@@ -341,8 +343,12 @@ module vtr_placement #(
   wire [2*VW-1:0] resolve_vpn_last;
   wire [     1:0] resolve_done;
   wire [     1:0] resolve_ok;
+  wire [     1:0] resolve_error;
+  wire            unused_txck_error;  // the transmit check answers any failure as not ok
   wire [2*FW-1:0] resolve_frame_first;
   wire [2*FW-1:0] resolve_frame_last;
+
+  assign unused_txck_error = resolve_error[1];
 
   genvar g;
   generate
@@ -360,6 +366,7 @@ module vtr_placement #(
           .idle         (),
           .done         (resolve_done[g]),
           .ok           (resolve_ok[g]),
+          .error        (resolve_error[g]),
           .frame_first  (resolve_frame_first[g*FW+:FW]),
           .frame_last   (resolve_frame_last[g*FW+:FW]),
           .m_look_valid (look_valid[g]),
@@ -380,6 +387,7 @@ module vtr_placement #(
           .s_done_region(done_region),
           .s_done_vpn   (done_vpn),
           .s_done_ok    (done_ok),
+          .s_done_error (done_error),
           .s_done_frame (done_frame)
       );
     end
@@ -509,6 +517,7 @@ module vtr_placement #(
       .resolve_vpn_last    (resolve_vpn_last[0+:VW]),
       .resolve_done        (resolve_done[0]),
       .resolve_ok          (resolve_ok[0]),
+      .resolve_error       (resolve_error[0]),
       .resolve_frame_first (resolve_frame_first[0+:FW]),
       .resolve_frame_last  (resolve_frame_last[0+:FW]),
       .m_nak_valid         (m_nak_valid),

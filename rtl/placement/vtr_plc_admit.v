@@ -99,6 +99,7 @@ module vtr_plc_admit #(
     output wire [  `VTR_PLC_VPN_W-1:0] resolve_vpn_last,
     input  wire                        resolve_done,
     input  wire                        resolve_ok,
+    input  wire                        resolve_error,
     input  wire [`VTR_PLC_FRAME_W-1:0] resolve_frame_first,
     input  wire [`VTR_PLC_FRAME_W-1:0] resolve_frame_last,
 
@@ -445,6 +446,7 @@ module vtr_plc_admit #(
   reg                         s4_first_reg;
   reg                         s4_resolved_reg;
   reg                         s4_resolve_ok_reg;
+  reg                         s4_resolve_error_reg;
   reg  [`VTR_PLC_FRAME_W-1:0] s4_frame_first_reg;
   reg  [`VTR_PLC_FRAME_W-1:0] s4_frame_last_reg;
   reg  [          CONN_W-1:0] s4_conn_reg;
@@ -515,6 +517,7 @@ module vtr_plc_admit #(
     end else if (resolve_done) begin
       s4_resolved_reg    <= 1'b1;
       s4_resolve_ok_reg  <= resolve_ok;
+      s4_resolve_error_reg <= resolve_error;
       s4_frame_first_reg <= resolve_frame_first;
       s4_frame_last_reg  <= resolve_frame_last;
     end
@@ -608,6 +611,7 @@ module vtr_plc_admit #(
   reg  [  `VTR_ADDR_W-1:0] s5_sink_vaddr_reg;
   reg  [`VTR_REGION_W-1:0] s5_region_reg;
   reg                      s5_write_reg;
+  reg                      s5_host_error_reg;  // a walk for the access failed on the host
   reg  [              1:0] s5_bursts_reg;
   reg  [   `VTR_SYN_W-1:0] s5_syndrome_reg;  // OK when admissible
   reg  [  `VTR_DROP_W-1:0] s5_cause_reg;
@@ -718,6 +722,7 @@ module vtr_plc_admit #(
       s5_sink_vaddr_reg <= s4_sink_vaddr_reg;
       s5_region_reg <= s4_region_reg;
       s5_write_reg <= s4_write_reg && s4_resolve_ok_reg;
+      s5_host_error_reg <= s4_write_reg && !s4_resolve_ok_reg && s4_resolve_error_reg;
       s5_bursts_reg       <= (s4_write_reg && s4_resolve_ok_reg) ?
           ((beats > beats_first) ? 2'd2 : 2'd1) : 2'd0;
       s5_job_reg <= job | {(s4_write_reg && s4_resolve_ok_reg), {(JOB_W - 1) {1'b0}}};
@@ -725,7 +730,7 @@ module vtr_plc_admit #(
       s5_slot_got_reg <= 1'b0;
       s5_syndrome_reg <= `VTR_SYN_OK;
       s5_cause_reg <= `VTR_DROP_ACCESS;
-      if (s4_access_reg || (s4_write_reg && !s4_resolve_ok_reg)) begin
+      if (s4_access_reg || (s4_write_reg && !s4_resolve_ok_reg && !s4_resolve_error_reg)) begin
         s5_syndrome_reg <= `VTR_SYN_ACCESS;
       end
       if (s4_rnr_reg) begin
@@ -819,7 +824,7 @@ module vtr_plc_admit #(
     s_verdict_expected,
     s_verdict_bitmap,
     (s_verdict_gap_opened || s_verdict_gap_closed),
-    (commit ? s5_bursts_reg : 2'd0)
+    (commit ? (s5_host_error_reg ? `VTR_PLC_BURSTS_ERROR : s5_bursts_reg) : 2'd0)
   };
 
   assign admit_busy = (s2_valid_reg && (s2_check_key_reg[`VTR_KEY_INDEX] == dereg_region)) ||

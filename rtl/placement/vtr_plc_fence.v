@@ -1,5 +1,6 @@
 // Write fence: admitted packets leave in admission order once their host writes have B responses.
 `include "vtr_defs.vh"
+`include "vtr_plc_defs.vh"
 
 module vtr_plc_fence #(
     parameter CONN_W = 12,
@@ -42,6 +43,7 @@ module vtr_plc_fence #(
   wire               head_valid;
   wire [FENCE_W-1:0] head_data;
   wire [        1:0] head_bursts;
+  wire               head_host_error;
   reg  [        1:0] seen_reg;
   reg                error_reg;
   reg                out_valid_reg;
@@ -68,7 +70,10 @@ module vtr_plc_fence #(
 
   // B responses on the placement ID return in issue order, and writes are
   // issued in admission order, so every B belongs to the head.
-  assign head_bursts = head_data[1:0];
+  // A packet whose walk failed on the host has no writes and leaves as a
+  // write error, which moves its connection to error.
+  assign head_host_error = (head_data[1:0] == `VTR_PLC_BURSTS_ERROR);
+  assign head_bursts = head_host_error ? 2'd0 : head_data[1:0];
   assign m_place_b_ready_out = !rst && head_valid && (seen_reg != head_bursts);
   assign b_fire = m_place_b_valid_in && m_place_b_ready_out;
   assign head_done = head_valid && (seen_reg == head_bursts) && (!out_valid_reg || m_placed_ready);
@@ -95,7 +100,7 @@ module vtr_plc_fence #(
     end
     if (head_done) begin
       out_data_reg  <= head_data;
-      out_error_reg <= error_reg;
+      out_error_reg <= error_reg || head_host_error;
     end
   end
 

@@ -17,6 +17,7 @@ module vtr_plc_resolve (
     output wire                        idle,
     output wire                        done,         // one cycle
     output wire                        ok,
+    output wire                        error,        // a walk returned a host error
     output wire [`VTR_PLC_FRAME_W-1:0] frame_first,
     output wire [`VTR_PLC_FRAME_W-1:0] frame_last,
 
@@ -41,6 +42,7 @@ module vtr_plc_resolve (
     input  wire [   `VTR_REGION_W-1:0] s_done_region,
     input  wire [  `VTR_PLC_VPN_W-1:0] s_done_vpn,
     input  wire                        s_done_ok,
+    input  wire                        s_done_error,
     input  wire [`VTR_PLC_FRAME_W-1:0] s_done_frame
 );
 
@@ -67,6 +69,8 @@ module vtr_plc_resolve (
   wire                        two_pages;
   wire                        result_valid;
   wire                        result_ok;
+  wire                        result_error;
+  reg                         error_reg;
   wire [`VTR_PLC_FRAME_W-1:0] result_frame;
   wire                        walk_match;
 
@@ -78,11 +82,13 @@ module vtr_plc_resolve (
   // between the miss and the walk request is never missed.
   reg seen_reg;
   reg seen_ok_reg;
+  reg seen_error_reg;
   reg [`VTR_PLC_FRAME_W-1:0] seen_frame_reg;
 
   assign result_valid = ((state_reg == ST_HIT) && s_hit_valid && s_hit) ||
       ((state_reg == ST_WAIT) && (walk_match || seen_reg));
   assign result_ok = (state_reg == ST_HIT) ? 1'b1 : (walk_match ? s_done_ok : seen_ok_reg);
+  assign result_error = (state_reg == ST_WAIT) && (walk_match ? s_done_error : seen_error_reg);
   assign result_frame = (state_reg == ST_HIT) ? s_hit_frame :
       (walk_match ? s_done_frame : seen_frame_reg);
 
@@ -139,10 +145,12 @@ module vtr_plc_resolve (
       vpn_last_reg  <= vpn_last;
       second_reg    <= 1'b0;
       ok_reg        <= 1'b1;
+      error_reg     <= 1'b0;
     end
     if (result_valid) begin
       second_reg <= 1'b1;
       ok_reg     <= ok_reg && result_ok;
+      error_reg  <= error_reg || result_error;
       if (!second_reg) begin
         frame_first_reg <= result_frame;
       end
@@ -153,6 +161,7 @@ module vtr_plc_resolve (
     end else if (walk_match) begin
       seen_reg       <= 1'b1;
       seen_ok_reg    <= s_done_ok;
+      seen_error_reg <= s_done_error;
       seen_frame_reg <= s_done_frame;
     end
   end
@@ -160,6 +169,7 @@ module vtr_plc_resolve (
   assign idle          = (state_reg == ST_IDLE);
   assign done          = (state_reg == ST_DONE);
   assign ok            = ok_reg;
+  assign error         = error_reg;
   assign frame_first   = frame_first_reg;
   assign frame_last    = frame_last_reg;
 

@@ -33,6 +33,7 @@ module vtr_plc_xlat #(
     output wire [   `VTR_REGION_W-1:0] m_done_region,
     output wire [  `VTR_PLC_VPN_W-1:0] m_done_vpn,
     output wire                        m_done_ok,
+    output wire                        m_done_error,   // host error on the walk read
     output wire [`VTR_PLC_FRAME_W-1:0] m_done_frame,
 
     // HOST PORT WALK CLIENT
@@ -85,6 +86,30 @@ module vtr_plc_xlat #(
   // TRANSLATION CACHE
   // ==========================================================================
 
+  // DEREGISTER SWEEP
+  // A deregister reads every set once and clears the ways that hold the
+  // region, so other regions keep their entries. Lookups wait the 64 cycles.
+  reg             sweep_active_reg;
+  reg [SET_W-1:0] sweep_set_reg;
+  reg             sweep_check_reg;
+  reg [SET_W-1:0] sweep_check_set_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_active_reg <= 1'b0;
+      sweep_check_reg  <= 1'b0;
+    end else begin
+      sweep_check_reg <= sweep_active_reg;
+      if (flush) begin
+        sweep_active_reg <= 1'b1;
+      end else if (sweep_active_reg && (&sweep_set_reg)) begin
+        sweep_active_reg <= 1'b0;
+      end
+    end
+    sweep_set_reg       <= flush ? {SET_W{1'b0}} : sweep_set_reg + {{(SET_W - 1) {1'b0}}, 1'b1};
+    sweep_check_set_reg <= sweep_set_reg;
+  end
+
   // LOOKUP ARBITER
   reg     [ CLIENTS-1:0] look_grant;
   reg     [CLIENT_W-1:0] look_client;
@@ -100,7 +125,7 @@ module vtr_plc_xlat #(
         look_client = c[CLIENT_W-1:0];
       end
     end
-    if (!enable) begin
+    if (!enable || sweep_active_reg) begin
       look_grant = {CLIENTS{1'b0}};
     end
   end
@@ -161,13 +186,32 @@ module vtr_plc_xlat #(
     end
   end
 
+  // A fill and a sweep clear of one set in the same cycle both apply, so the
+  // fill may be lost, which only costs a later walk.
+  reg [WAYS-1:0] sweep_clear;
+
+  always @* begin
+    sweep_clear = {WAYS{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      sweep_clear[w] = sweep_check_reg && (way_rdata[w*ENTRY_W+FW+VW+:RW] == dereg_region);
+    end
+  end
+
   always @(posedge clk) begin
-    if (rst || flush) begin
+    if (rst) begin
       way_valid_reg <= {`VTR_TLB_ENTRIES{1'b0}};
       victim_reg    <= 2'd0;
-    end else if (fill_valid) begin
-      way_valid_reg[fill_set*WAYS+:WAYS] <= way_valid_reg[fill_set*WAYS+:WAYS] | fill_way;
-      victim_reg <= victim_reg + 1'b1;
+    end else begin
+      if (fill_valid) begin
+        way_valid_reg[fill_set*WAYS+:WAYS] <= way_valid_reg[fill_set*WAYS+:WAYS] | fill_way;
+        victim_reg <= victim_reg + 1'b1;
+      end
+      if (sweep_check_reg) begin
+        way_valid_reg[sweep_check_set_reg*WAYS+:WAYS] <=
+            (way_valid_reg[sweep_check_set_reg*WAYS+:WAYS] |
+             ((fill_valid && (fill_set == sweep_check_set_reg)) ? fill_way : {WAYS{1'b0}})) &
+            ~sweep_clear;
+      end
     end
   end
 
@@ -182,8 +226,8 @@ module vtr_plc_xlat #(
           .we   (fill_valid && fill_way[g]),
           .waddr(fill_set),
           .wdata({fill_region, fill_vpn, fill_frame}),
-          .re   (look_fire),
-          .raddr(set_of(look_region, look_vpn)),
+          .re   (look_fire || sweep_active_reg),
+          .raddr(sweep_active_reg ? sweep_set_reg : set_of(look_region, look_vpn)),
           .rdata(way_rdata[g*ENTRY_W+:ENTRY_W])
       );
     end
@@ -358,7 +402,7 @@ module vtr_plc_xlat #(
   assign m_walk_ar_bytes = 9'd64;
   assign m_walk_ar_cookie = {{(8 - WALK_W) {1'b0}}, free_index};
   assign w2_done = (w2_refused ? refuse_fire : (duplicate || (m_walk_ar_valid && m_walk_ar_ready)));
-  assign walk_busy = busy_comb;
+  assign walk_busy = busy_comb || sweep_active_reg || sweep_check_reg;
   assign walk_pending = mshr_valid_reg;
 
   // RESULTS
@@ -423,6 +467,7 @@ module vtr_plc_xlat #(
   assign m_done_region = r_fire ? mshr_region_reg[r_index*RW+:RW] : w2_region_reg;
   assign m_done_vpn    = r_fire ? mshr_vpn_reg[r_index*VW+:VW] : w2_vpn_reg;
   assign m_done_ok     = r_fire && r_ok;
+  assign m_done_error  = r_fire && s_walk_r_error && !mshr_discard_reg[r_index];
   assign m_done_frame  = r_entry[63:12];
 
   wire unused_last;
