@@ -557,6 +557,8 @@ module vtr_wq_fetch_tb;
   // COMMANDS AND DOORBELLS
   // ==========================================================================
 
+  int cmd_expect = 0;
+
   task automatic command(input int op, input int conn);
     @(posedge clk);
     cmd_valid <= 1'b1;
@@ -570,11 +572,11 @@ module vtr_wq_fetch_tb;
     cmd_send_cq <= 10'(conn + 100);
     cmd_recv_cq <= 10'(conn + 200);
     do @(posedge clk); while (!(cmd_valid && cmd_ready));
-    if (op == 2) enter_error(conn, 1'b0, 0, `VTR_ST_FLUSHED);
+    if (op == 2 && created[conn] && !in_error[conn]) enter_error(conn, 1'b0, 0, `VTR_ST_FLUSHED);
     cmd_valid <= 1'b0;
     while (!cmd_done_valid) @(posedge clk);
     checks++;
-    if (cmd_done_status != 2'd0)
+    if (cmd_done_status != 2'(cmd_expect))
       fail($sformatf("command %0d conn %0d status %0d", op, conn, cmd_done_status));
   endtask
 
@@ -872,6 +874,10 @@ module vtr_wq_fetch_tb;
   int lk_seq;
   bit lk_take;
   int lk_first_psn;
+  int lk_act_size;  // state when the lookup was taken
+  bit lk_error;
+  bit lk_bound_now;
+  bound_t lk_bound;
 
   // A connection with a lookup in flight is left alone by every source of
   // errors, retirement and activation, so the model can apply each lookup
@@ -880,6 +886,14 @@ module vtr_wq_fetch_tb;
   int rd_conn;
   function automatic bit held(input int conn);
     return (lk_state != 0 && lk_conn == conn) || (rd_state != 0 && rd_conn == conn);
+  endfunction
+
+  // A request offered and not yet taken holds its connection as well.
+  function automatic bit offered(input int conn);
+    return (retire_valid && retire_conn == CONN_W'(conn)) ||
+        (activate_valid && activate_conn == CONN_W'(conn)) ||
+        (consume_valid && consume_conn == CONN_W'(conn)) ||
+        (fault_valid && fault_conn == CONN_W'(conn));
   endfunction
 
   function automatic int pick_conn(input bit allow_error);
@@ -900,6 +914,10 @@ module vtr_wq_fetch_tb;
       sdesc_rsp_ready <= ($urandom % 3) != 0;
       if (lk_state == 1 && sdesc_valid && sdesc_ready) begin
         sdesc_valid <= 1'b0;
+        lk_act_size = act_queue[lk_conn].size();
+        lk_error = in_error[lk_conn];
+        lk_bound_now = bound.exists(bkey(lk_conn, lk_seq));
+        if (lk_bound_now) lk_bound = bound[bkey(lk_conn, lk_seq)];
         lk_state = 2;
       end else if (lk_state == 2 && sdesc_rsp_valid && sdesc_rsp_ready) begin
         check_lookup();
@@ -907,7 +925,7 @@ module vtr_wq_fetch_tb;
       end else if (lk_state == 0 && traffic_on && ($urandom % lookup_gap) == 0) begin
         int conn;
         conn = pick_conn(1'b1);
-        if (conn >= 0) begin
+        if (conn >= 0 && !offered(conn)) begin
           int kind;
           kind = $urandom % 8;
           lk_conn = conn;
@@ -944,8 +962,8 @@ module vtr_wq_fetch_tb;
     stale = sdesc_gen != gen_of[conn];
     checks++;
     lookups_done++;
-    bound_now = bound.exists(bkey(conn, lk_seq));
-    if (stale || in_error[conn]) begin
+    bound_now = lk_bound_now;
+    if (stale || lk_error) begin
       if (sdesc_hit)
         fail($sformatf(
              "lookup conn %0d seq %0d hit while %s", conn, lk_seq, stale ? "stale" : "in error"));
@@ -953,7 +971,7 @@ module vtr_wq_fetch_tb;
     end
     if (bound_now) begin
       bound_t b;
-      b = bound[bkey(conn, lk_seq)];
+      b = lk_bound;
       if (!sdesc_hit) begin
         fail($sformatf("lookup conn %0d seq %0d missed a bound message", conn, lk_seq));
       end else begin
@@ -972,7 +990,7 @@ module vtr_wq_fetch_tb;
     // can only be a malformed descriptor bound and refused.
     if (sdesc_hit && sdesc_read_response) begin
       bound_t b;
-      if (act_queue[conn].size() == 0) begin
+      if (lk_act_size == 0) begin
         fail($sformatf("take conn %0d seq %0d gave read work with none queued", conn, lk_seq));
         return;
       end
@@ -993,7 +1011,7 @@ module vtr_wq_fetch_tb;
         fail($sformatf("take conn %0d seq %0d hit with nothing posted", conn, lk_seq));
         return;
       end
-      if (act_queue[conn].size() != 0 && !last_read[conn]) begin
+      if (lk_act_size != 0 && !last_read[conn]) begin
         fail($sformatf(
              "take conn %0d seq %0d gave a send descriptor ahead of read work", conn, lk_seq));
       end
@@ -1014,7 +1032,7 @@ module vtr_wq_fetch_tb;
       tx_seq[conn] = (tx_seq[conn] + 1) & 16'hFFFF;
       take_hits++;
       compare_item(conn, b);
-    end else if (act_queue[conn].size() != 0 && !last_read[conn] && !map_may_fill) begin
+    end else if (lk_act_size != 0 && !last_read[conn] && !map_may_fill) begin
       fail($sformatf("take conn %0d seq %0d gave nothing with read work queued", conn, lk_seq));
     end else if (sq_take[conn] != sq_prod[conn] && is_malformed(
             sdesc_copy[skey(conn, sq_take[conn])]
@@ -1026,9 +1044,9 @@ module vtr_wq_fetch_tb;
       fork
         settle_malformed(conn, lk_seq, sq_take[conn]);
       join_none
-    end else if (act_queue[conn].size() != 0 && !map_may_fill) begin
+    end else if (lk_act_size != 0 && !map_may_fill) begin
       fail($sformatf("take conn %0d seq %0d gave nothing with read work queued", conn, lk_seq));
-    end else if (act_queue[conn].size() != 0) begin
+    end else if (lk_act_size != 0) begin
       // The set of the new message was full, and the pacer is woken to ask
       // again.
       full_set_misses++;
@@ -1150,7 +1168,7 @@ module vtr_wq_fetch_tb;
       end else if (rd_state == 0 && traffic_on && ($urandom % 3) == 0) begin
         int conn;
         conn = pick_conn(1'b0);
-        if (conn >= 0 && !consume_wait[conn]) begin
+        if (conn >= 0 && !offered(conn) && !consume_wait[conn]) begin
           rd_conn = conn;
           rd_seq  = (rq_next[conn] + (($urandom % 4) == 0 ? urand(1, 3) : 0)) & 16'hFFFF;
           rdesc_valid <= 1'b1;
@@ -1270,7 +1288,7 @@ module vtr_wq_fetch_tb;
         if (conn >= 0 && !held(conn) && dist16(tx_seq[conn], retire_next[conn]) != 0) begin
           retire_valid <= 1'b1;
           retire_conn  <= CONN_W'(conn);
-          retire_gen   <= gen_of[conn];
+          retire_gen   <= gen_of[conn] ^ 8'(($urandom % 16) == 0);
           retire_seq   <= 16'(retire_next[conn]);
           retire_count <= 16'(urand(1, dist16(tx_seq[conn], retire_next[conn])));
         end
@@ -1281,19 +1299,23 @@ module vtr_wq_fetch_tb;
         int conn;
         conn = consume_conn;
         consume_valid <= 1'b0;
-        if (!in_error[conn]) begin
-          stat_rq_status[skey(conn, consume_seq)] = `VTR_ST_SUCCESS;
-          stat_rq_bytes[skey(conn, consume_seq)] = consume_bytes;
-          rq_next[conn] = (consume_seq + 1) & 16'hFFFF;
+        if (consume_gen != gen_of[conn]) begin
+          // A stale consume is dropped, and the descriptor waits.
+        end else begin
+          if (!in_error[conn]) begin
+            stat_rq_status[skey(conn, consume_seq)] = `VTR_ST_SUCCESS;
+            stat_rq_bytes[skey(conn, consume_seq)] = consume_bytes;
+            rq_next[conn] = (consume_seq + 1) & 16'hFFFF;
+          end
+          consume_wait[conn] = 1'b0;
         end
-        consume_wait[conn] = 1'b0;
       end else if (!consume_valid && traffic_on && ($urandom % 3) == 0) begin
         int conn;
         conn = pick_conn(1'b0);
         if (conn >= 0 && !held(conn) && consume_wait[conn]) begin
           consume_valid <= 1'b1;
           consume_conn  <= CONN_W'(conn);
-          consume_gen   <= gen_of[conn];
+          consume_gen   <= gen_of[conn] ^ 8'(($urandom % 16) == 0);
           consume_seq   <= 16'(rq_next[conn]);
           consume_bytes <= $urandom % 5000;
         end
@@ -1797,6 +1819,22 @@ module vtr_wq_fetch_tb;
         fault_rate = 0;
         error_beat_pct = 0;
         drain(4000);
+        // Commands on a free index fail, and moving a connection in error
+        // to error again changes nothing.
+        begin
+          int free_conn;
+          free_conn = 0;
+          while (created[free_conn]) free_conn++;
+          cmd_expect = 1;
+          command(1, free_conn);
+          command(2, free_conn);
+          command(3, free_conn);
+          cmd_expect = 0;
+          command(2, conns[0]);
+          command(2, conns[0]);
+          // The rest of the ring is read and flushed after the command.
+          repeat (2000) @(posedge clk);
+        end
       end
       "crowd": begin
         // Every connection at once with the largest credits overfills the
