@@ -204,13 +204,22 @@ module vtr_plc_write #(
   };
 
   // OUTPUT QUEUES
-  wire w_fifo_valid;
-  wire [W_W-1:0] w_fifo_data;
-  wire aw_fifo_valid;
-  wire [AW_W-1:0] aw_fifo_data;
+  // The W queue is two queues of half the width that push and pop together,
+  // because synthesis keeps an array of at most 4,096 bits in flops.
+  localparam W_LOW_W = W_W / 2;
+  localparam W_HIGH_W = W_W - W_LOW_W;
+
+  wire                w_fifo_valid;
+  wire                w_high_valid;
+  wire                w_high_ready;
+  wire [ W_LOW_W-1:0] w_fifo_low;
+  wire [W_HIGH_W-1:0] w_fifo_high;
+  wire [     W_W-1:0] w_fifo_data;
+  wire                aw_fifo_valid;
+  wire [    AW_W-1:0] aw_fifo_data;
 
   vtr_fifo #(
-      .WIDTH  (W_W),
+      .WIDTH  (W_LOW_W),
       .DEPTH  (W_DEPTH),
       .STORAGE("FLOP")
   ) w_fifo (
@@ -218,13 +227,32 @@ module vtr_plc_write #(
       .rst        (rst),
       .s_valid    (w_push),
       .s_ready    (w_ready_in),
-      .s_data     (w_data),
+      .s_data     (w_data[W_LOW_W-1:0]),
       .m_valid    (w_fifo_valid),
       .m_ready    (m_place_w_ready),
-      .m_data     (w_fifo_data),
+      .m_data     (w_fifo_low),
       .count      (w_count),
       .almost_full()
   );
+
+  vtr_fifo #(
+      .WIDTH  (W_HIGH_W),
+      .DEPTH  (W_DEPTH),
+      .STORAGE("FLOP")
+  ) w_fifo_upper (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (w_push),
+      .s_ready    (w_high_ready),
+      .s_data     (w_data[W_W-1:W_LOW_W]),
+      .m_valid    (w_high_valid),
+      .m_ready    (m_place_w_ready),
+      .m_data     (w_fifo_high),
+      .count      (),
+      .almost_full()
+  );
+
+  assign w_fifo_data = {w_fifo_high, w_fifo_low};
 
   vtr_fifo #(
       .WIDTH  (AW_W),
@@ -254,6 +282,6 @@ module vtr_plc_write #(
   wire [12:0] unused_len;
   wire        unused_w_ready;
   assign unused_len     = job_len;
-  assign unused_w_ready = w_ready_in;
+  assign unused_w_ready = w_ready_in & w_high_ready & w_high_valid;
 
 endmodule
