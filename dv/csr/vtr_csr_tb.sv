@@ -916,7 +916,7 @@ module vtr_csr_tb;
     return 32'h0000F5C3 + rng.below(32'h25800000 - 32'h0000F5C3 + 1);
   endfunction
 
-  function automatic args_t random_args(bit [7:0] opcode);
+  function automatic args_t random_args(bit [7:0] opcode, bit faults = 1);
     args_t args;
     int sq_log = rng.range(1, 15);
     int rq_log = rng.range(1, 15);
@@ -934,7 +934,9 @@ module vtr_csr_tb;
           2'(rng.below(3)),
           12'(rng.below(6))
         };
-        args[1] = {8'd0, 24'(rng.below(3) + BUCKETS * rng.below(6))};
+        // Numbers crowd a few buckets, so buckets fill up and numbers repeat
+        args[1] = rng.percent(50) ? {8'd0, 24'(BUCKETS * rng.below(8))} :
+            {8'd0, 24'(rng.below(3) + BUCKETS * rng.below(6))};
         args[10] = {6'd0, 10'(rng.below(4)), 6'd0, 10'(rng.below(4))};
         args[11] = args[11] & ~32'hFFF;
         args[13] = args[13] & ~32'hFFF;
@@ -964,7 +966,7 @@ module vtr_csr_tb;
     endcase
 
     // One field out of range now and then
-    if (rng.percent(15)) begin
+    if (faults && rng.percent(15)) begin
       case (rng.below(
           10
       ))
@@ -1013,6 +1015,7 @@ module vtr_csr_tb;
     cmd_args_t driver_args;
     plc_inject = (opcode == 8'h10) && rng.percent(15);
     err = predict(opcode, args, expected, predicted);
+    error_counts[err]++;
     foreach (args[word]) driver_args[word] = args[word];
     if (concurrent) begin
       // A report and a doorbell arrive while the command runs. The report is
@@ -1130,6 +1133,7 @@ module vtr_csr_tb;
   endtask
 
   int doorbell_refusals = 0;
+  int error_counts[8];
 
   task automatic check_events();
     bit [31:0] value;
@@ -1168,9 +1172,21 @@ module vtr_csr_tb;
   // SCENARIOS
   // ==========================================================================
 
+  // Three CQs first, so most creates get past the CQ check
+  task automatic create_cqs();
+    for (int cq = 0; cq < 3; cq++) begin
+      args_t args = random_args(8'h20);
+      args[0] = {2'd0, 6'(cq), 4'd0, 4'd4, 6'd0, 10'(cq)};
+      args[1] = 32'h0;
+      args[3] = 32'h0001_0001;
+      if (!m_cq[cq]) run_command(8'h20, args);
+    end
+  endtask
+
   task automatic run_commands(int count);
     bit [7:0] opcodes[10] = '{8'h01, 8'h02, 8'h03, 8'h04, 8'h10, 8'h11, 8'h20, 8'h21, 8'h30, 8'h07};
     int weights[10] = '{26, 12, 12, 8, 10, 6, 12, 6, 4, 4};
+    create_cqs();
     for (int step = 0; step < count; step++) begin
       int pick = rng.below(100);
       int index = 0;
@@ -1185,6 +1201,29 @@ module vtr_csr_tb;
       if (cycle % 2 == 0 && rng.percent(5)) check_events();
     end
     check_events();
+    $display("commands by error code: %p", error_counts);
+  endtask
+
+  // Four numbers fill one bucket, a fifth finds it full and a repeated
+  // number is in use.
+  task automatic fill_bucket();
+    create_cqs();
+    for (int conn = 0; conn < 6; conn++) begin
+      if (m_state[conn] != 0) begin
+        args_t args = random_args(8'h03, 0);
+        args[0][11:0] = 12'(conn);
+        run_command(8'h03, args);
+      end
+    end
+    for (int conn = 0; conn < 6; conn++) begin
+      args_t args = random_args(8'h01, 0);
+      args[0][11:0] = 12'(conn);
+      args[1] = (conn == 5) ? 32'(BUCKETS) : 32'(BUCKETS * (conn + 1));
+      args[10] = 32'h0001_0002;
+      run_command(8'h01, args);
+    end
+    if (error_counts[4] == 0 || m_state[4] != 0 || m_state[5] != 0 || m_state[3] != 1)
+      fail("the bucket fill did not end as planned");
   endtask
 
   task automatic scenario_commands();
@@ -1192,6 +1231,8 @@ module vtr_csr_tb;
     release_reset(40);
     wait_init();
     run_commands(300);
+    fill_bucket();
+    check_events();
     drv.read_counter(16'h21A8, value);
     if (value != longint'(doorbell_refusals))
       fail($sformatf("DOORBELL_ERRORS is %0d, expected %0d", value, doorbell_refusals));
@@ -1491,6 +1532,9 @@ module vtr_csr_tb;
     check_counters();
 
     // Clear
+    drv.read_expect(16'h2284, 32'h0, 32'hFFFFFFFF);
+    drv.read_expect(16'h2300, 32'h0, 32'hFFFFFFFF);
+    drv.read_expect(16'h2FF8, 32'h0, 32'hFFFFFFFF);
     drv.write_reg(A_STATS_CONTROL, 32'd1);
     foreach (m_counts[index]) m_counts[index] = 0;
     m_release_max = 0;
