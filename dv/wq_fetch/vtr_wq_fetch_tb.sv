@@ -1365,7 +1365,7 @@ module vtr_wq_fetch_tb;
         fault_valid <= 1'b1;
         fault_port <= 2'($urandom % 3);
         fault_conn <= CONN_W'(conn);
-        fault_gen <= gen_of[conn];
+        fault_gen <= gen_of[conn] ^ 8'(($urandom % 4) == 0);
         fault_seq <= 16'((retire_next[conn] + ($urandom % (dist16(
             tx_seq[conn], retire_next[conn]
         ) + 1))) & 16'hFFFF);
