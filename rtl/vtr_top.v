@@ -95,7 +95,6 @@ module vtr_top #(
   localparam WAKE_PORTS = 2;
   localparam ARM_W = CONN_W + 2;
   localparam DROP_DEPTH = 4;
-  localparam CMD_DATA_W = 128;
 
   // Context store client numbers
   localparam CLIENT_CSR = 0;
@@ -235,6 +234,9 @@ module vtr_top #(
   wire [                     105:0] completion_cmd_data;
   wire                              completion_cmd_done_valid;
   wire [                       7:0] completion_cmd_done_status;
+  wire                              completion_vector_set;
+  wire [                       1:0] completion_unit_op;
+  wire [                     127:0] completion_unit_data;
 
   wire                              ack_cmd_valid;
   wire                              ack_cmd_ready;
@@ -814,6 +816,16 @@ module vtr_top #(
       ack_cmd_done_reg <= ack_cmd_valid;
     end
   end
+
+  // Completion command layout
+  // The register block packs its arguments by field and numbers vector set 2,
+  // while the completion unit takes mailbox words and numbers it 3.
+  assign completion_vector_set = completion_cmd_op == 2'd2;
+  assign completion_unit_op = completion_vector_set ? 2'd3 : completion_cmd_op;
+  assign completion_unit_data = completion_vector_set ?
+      {completion_cmd_data[95:64], completion_cmd_data[63:0], 23'd0, completion_cmd_data[96], 8'd0} :
+      {completion_cmd_data[105:90], completion_cmd_data[89:74], completion_cmd_data[63:0],
+       2'd0, completion_cmd_data[73:68], 4'd0, completion_cmd_data[67:64], 16'd0};
 
   // Statistics increments
   assign stat_inc[2*STAT_HOST_ERRORS+:2] = {1'b0, msix_error};
@@ -1449,9 +1461,9 @@ module vtr_top #(
       .init_done           (completion_init_done),
       .s_cmd_valid         (completion_cmd_valid),
       .s_cmd_ready         (completion_cmd_ready),
-      .s_cmd_op            (completion_cmd_op),
+      .s_cmd_op            (completion_unit_op),
       .s_cmd_index         (completion_cmd_index[CQ_W-1:0]),
-      .s_cmd_data          ({{(CMD_DATA_W - 106) {1'b0}}, completion_cmd_data}),
+      .s_cmd_data          (completion_unit_data),
       .m_cmd_done_valid    (completion_cmd_done_valid),
       .m_cmd_done_status   (completion_cmd_done_status),
       .s_cqdb_valid        (cq_db_valid),
