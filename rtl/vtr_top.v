@@ -108,6 +108,9 @@ module vtr_top #(
   localparam STAT_COUNTERS = 23;
   localparam STAT_HOST_ERRORS = 19;
   localparam STAT_CQ_OVERFLOWS = 20;
+  localparam STAT_RX_ADMITTED = 6;
+  localparam STAT_RX_ACKS = 7;
+  localparam [15:0] BEAT_BYTES = `VTR_BEAT_BYTES;
 
   // INITIALIZATION
   wire ctx_init_done;
@@ -294,6 +297,12 @@ module vtr_top #(
   wire [                      39:0] release_stat_ideal_unused;
   wire [                      15:0] release_stat_late;
   wire                              cq_overflow;
+  wire                              tx_beat;
+  reg  [                       6:0] tx_last_bytes;
+  integer                           tx_lane;
+  reg  [                      15:0] tx_frame_sum_reg;
+  reg  [                      15:0] tx_frame_bytes_reg;
+  reg                               tx_frame_done_reg;
   wire                              msix_error;
   wire                              ack_stale_unused;
   wire                              nak_merged_unused;
@@ -794,8 +803,8 @@ module vtr_top #(
       .stat_drop_valid             (stat_drop_valid),
       .stat_drop_cause             (stat_drop_cause),
       .stat_inc                    (stat_inc),
-      .stat_tx_frame_valid         (1'b0),
-      .stat_tx_frame_bytes         (16'd0),
+      .stat_tx_frame_valid         (tx_frame_done_reg),
+      .stat_tx_frame_bytes         (tx_frame_bytes_reg),
       .stat_rx_frame_valid         (rx_frame_valid),
       .stat_rx_frame_bytes         (rx_frame_bytes),
       .stat_release_valid          (release_stat_valid),
@@ -828,11 +837,47 @@ module vtr_top #(
        2'd0, completion_cmd_data[73:68], 4'd0, completion_cmd_data[67:64], 16'd0};
 
   // Statistics increments
+  // Only admission, accepted ACKs and the completion unit's pulses are
+  // counted here. The other causes have no unit output yet.
   assign stat_inc[2*STAT_HOST_ERRORS+:2] = {1'b0, msix_error};
   assign stat_inc[2*STAT_CQ_OVERFLOWS+:2] = {1'b0, cq_overflow};
-  assign stat_inc[2*STAT_HOST_ERRORS-1:0] = {(2 * STAT_HOST_ERRORS) {1'b0}};
+  assign stat_inc[2*STAT_RX_ACKS+:2] = {1'b0, ack_in_valid && ack_in_ready};
+  assign stat_inc[2*STAT_RX_ADMITTED+:2] = {1'b0, decide_valid && decide_ready && decide_commit};
+  assign stat_inc[2*STAT_RX_ADMITTED-1:0] = {(2 * STAT_RX_ADMITTED) {1'b0}};
+  assign stat_inc[2*STAT_HOST_ERRORS-1:2*STAT_RX_ACKS+2] =
+      {(2 * (STAT_HOST_ERRORS - STAT_RX_ACKS - 1)) {1'b0}};
   assign stat_inc[2*STAT_COUNTERS-1:2*STAT_CQ_OVERFLOWS+2] =
       {(2 * (STAT_COUNTERS - STAT_CQ_OVERFLOWS - 1)) {1'b0}};
+
+  // Transmit frame bytes
+  assign tx_beat = m_axis_tx_tvalid && m_axis_tx_tready;
+
+  // Every beat but the last is full, and the last beat's keep is contiguous
+  // from byte 0, so its count is one past its highest kept byte.
+  always @* begin
+    tx_last_bytes = 7'd0;
+    for (tx_lane = 0; tx_lane < `VTR_AXIS_KEEP_W; tx_lane = tx_lane + 1) begin
+      if (m_axis_tx_tkeep[tx_lane]) tx_last_bytes = tx_lane[6:0] + 7'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tx_frame_bytes_reg <= 16'd0;
+      tx_frame_sum_reg   <= 16'd0;
+      tx_frame_done_reg  <= 1'b0;
+    end else begin
+      tx_frame_done_reg <= tx_beat && m_axis_tx_tlast;
+      if (tx_beat) begin
+        if (m_axis_tx_tlast) begin
+          tx_frame_sum_reg   <= 16'd0;
+          tx_frame_bytes_reg <= tx_frame_sum_reg + {9'd0, tx_last_bytes};
+        end else begin
+          tx_frame_sum_reg <= tx_frame_sum_reg + BEAT_BYTES;
+        end
+      end
+    end
+  end
 
   // Receive drop merge
   // Drop pulses have no ready, so each source waits in its own FIFO and the two
