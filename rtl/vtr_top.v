@@ -505,7 +505,8 @@ module vtr_top #(
   wire [         `VTR_BITMAP_W-1:0] placed_snapshot_map;
   wire                              placed_gap_changed;
   wire                              placed_write_error;
-  wire                              pend_free_unused;
+  wire                              pend_free;
+  wire                              pend_reserve;
 
   // ACK ENGINE TO WORK-QUEUE FETCH
   wire                              rdesc_consume_valid;
@@ -1271,6 +1272,8 @@ module vtr_top #(
       .m_placed_snapshot_map(placed_snapshot_map),
       .m_placed_gap_changed (placed_gap_changed),
       .m_placed_write_error (placed_write_error),
+      .pend_free            (pend_free),
+      .pend_reserve         (pend_reserve),
       .m_drop_valid         (placement_drop_valid),
       .m_drop_cause         (placement_drop_cause),
       .s_txck_valid         (txck_valid),
@@ -1596,8 +1599,8 @@ module vtr_top #(
       .cfg_ack_coalesce          (cfg_ack_coalesce),
       .cfg_rnr_delay             (cfg_rnr_delay),
       .tick_now                  (tick_now),
-      .pend_free                 (pend_free_unused),
-      .pend_reserve              (1'b0),
+      .pend_free                 (pend_free),
+      .pend_reserve              (pend_reserve),
       .s_placed_valid            (placed_valid),
       .s_placed_ready            (placed_ready),
       .s_placed_conn             (placed_conn),
