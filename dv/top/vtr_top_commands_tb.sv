@@ -287,10 +287,15 @@ module vtr_top_commands_tb;
     fork
       env.conn_destroy(0, 50);
       begin
-        repeat (200) @(posedge env.clk);
-        env.reg_expect(0, REG_STATUS, 32'h2, 32'h2);
-        env.reg_write_expect(0, REG_CMD_ARG0, 32'd1, RESP_SLVERR);
-        env.reg_write_expect(0, REG_CMD_OPCODE, {24'h0, CMD_CONN_QUERY}, RESP_SLVERR);
+        bit [31:0] status;
+        longint deadline;
+        deadline = env.cycle + 20000;
+        do env.reg_read(0, REG_STATUS, status); while (!status[1] && env.cycle < deadline);
+        if (!status[1]) env.fail("CMD_BUSY never showed while the destroy waited for its reads");
+        else begin
+          env.reg_write_expect(0, REG_CMD_ARG0, 32'd50, RESP_SLVERR);
+          env.reg_write_expect(0, REG_CMD_OPCODE, {24'h0, CMD_CONN_DESTROY}, RESP_SLVERR);
+        end
       end
     join
     env.model.forget_bytes(0, msg.lkey, msg.lva, msg.length);

@@ -618,7 +618,10 @@ module vtr_top_env #(
     cq.moderation_count = count;
     cq.moderation_time = ticks;
     cq.base = alloc(end_index, bytes, bytes < 4096 ? bytes : 4096);
-    host_zero(end_index, cq.base, int'(bytes));
+    // The ring belongs to the block, so it is zeroed outside the model's image
+    for (longint unsigned offset = 0; offset < bytes; offset++)
+      if (end_index == 0) u_a.u_mem.write_byte(cq.base + offset, 8'h00);
+      else u_b.u_mem.write_byte(cq.base + offset, 8'h00);
     args = '{default: 0};
     args[0] = 32'(number) | 32'(log_size) << 16 | 32'(vector) << 24;
     args[1] = cq.base[31:0];
@@ -1150,6 +1153,13 @@ module vtr_top_env #(
          ack_frames[1],
          model.cqes_checked,
          model.acks_checked
+         ));
+    note($sformatf(
+         "host memory A %0d reads %0d writes, B %0d reads %0d writes",
+         u_a.u_mem.reads_done,
+         u_a.u_mem.writes_done,
+         u_b.u_mem.reads_done,
+         u_b.u_mem.writes_done
          ));
     if (u_link.ab.capture_file != 0) $fclose(u_link.ab.capture_file);
     if (u_link.ba.capture_file != 0) $fclose(u_link.ba.capture_file);
