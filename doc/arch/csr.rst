@@ -216,38 +216,22 @@ Bits     Field
 155:146  receive CQ
 ======== =====================================
 
-Completion unit, ``m_completion_cmd_*``, data 106 bits. The status is
-ignored.
+Completion unit, ``m_completion_cmd_*``, data 128 bits. The data is
+argument words 0 to 3 unchanged (``ARG0`` in bits 31:0), so the fields sit
+where the command tables of the interface put them, and the completion unit
+decodes them. The index is the CQ number or, for a vector set, the vector.
+The status uses the mailbox error codes. A nonzero status becomes the
+command's error code and leaves the CQ table unchanged.
 
 ==== ============== ========== ==================================================
 Op   Operation      Index      Data fields used
 ==== ============== ========== ==================================================
-0    CQ create      CQ         ring base, size, vector, moderation count and time
+0    CQ create      CQ         size, vector, ring base, moderation count and time
 1    CQ destroy     CQ         none
-2    vector set     vector     address, data, mask
+3    vector set     vector     mask, message address and data
 ==== ============== ========== ==================================================
 
-For a CQ create:
-
-======== =====================================
-Bits     Field
-======== =====================================
-63:0     ring base
-67:64    size, log2 entries
-73:68    interrupt vector
-89:74    moderation count
-105:90   moderation time in ticks
-======== =====================================
-
-For a vector set:
-
-======== =====================================
-Bits     Field
-======== =====================================
-63:0     message address
-95:64    message data
-96       mask
-======== =====================================
+Op 2 (CQ query) is not sent.
 
 ACK engine, ``m_ack_cmd_*``, data 24 bits (the initial send PSN at create,
 zero otherwise). The status is ignored.

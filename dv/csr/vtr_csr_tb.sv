@@ -99,7 +99,7 @@ module vtr_csr_tb;
   logic [7:0] unit_gen[4];
   logic [247:0] plc_data;
   logic [155:0] wq_data;
-  logic [105:0] cmp_data;
+  logic [127:0] cmp_data;
   logic [23:0] ack_data;
   logic [3:0] plc_status;
 
@@ -235,7 +235,7 @@ module vtr_csr_tb;
       .m_completion_cmd_gen        (unit_gen[2]),
       .m_completion_cmd_data       (cmp_data),
       .s_completion_cmd_done_valid (unit_done[2]),
-      .s_completion_cmd_done_status(4'd0),
+      .s_completion_cmd_done_status(8'd0),
       .m_ack_cmd_valid             (unit_valid[3]),
       .m_ack_cmd_ready             (unit_ready[3]),
       .m_ack_cmd_op                (unit_op[3]),
@@ -863,14 +863,7 @@ module vtr_csr_tb;
         expected.push_back($sformatf(
                            "cmp o0 i%0d d%h",
                            cq,
-                           {
-                             args[3][31:16],
-                             args[3][15:0],
-                             args[0][29:24],
-                             args[0][19:16],
-                             args[2],
-                             args[1]
-                           }
+                           {args[3], args[2], args[1], args[0]}
                            ));
         m_cq[cq] = 1;
         return 0;
@@ -883,14 +876,7 @@ module vtr_csr_tb;
         expected.push_back($sformatf(
                            "cmp o1 i%0d d%h",
                            cq,
-                           {
-                             args[3][31:16],
-                             args[3][15:0],
-                             args[0][29:24],
-                             args[0][19:16],
-                             args[2],
-                             args[1]
-                           }
+                           {args[3], args[2], args[1], args[0]}
                            ));
         m_cq[cq] = 0;
         return 0;
@@ -899,8 +885,7 @@ module vtr_csr_tb;
       8'h30: begin
         if (args[1][1:0] != 0) return 1;
         expected.push_back(
-            $sformatf("cmp o2 i%0d d%h", args[0][5:0], {9'd0, args[0][8], args[3], args[2], args[1]}
-            ));
+            $sformatf("cmp o3 i%0d d%h", args[0][5:0], {args[3], args[2], args[1], args[0]}));
         return 0;
       end
 

@@ -107,9 +107,9 @@ module vtr_csr_seq #(
     output reg  [                1:0] m_completion_cmd_op,
     output wire [`VTR_CONN_IDX_W-1:0] m_completion_cmd_index,
     output wire [     `VTR_GEN_W-1:0] m_completion_cmd_gen,
-    output wire [              105:0] m_completion_cmd_data,
+    output wire [              127:0] m_completion_cmd_data,      // argument words 0 to 3
     input  wire                       s_completion_cmd_done_valid,
-    input  wire [                3:0] s_completion_cmd_done_status,
+    input  wire [                7:0] s_completion_cmd_done_status,
     output wire                       m_ack_cmd_valid,
     input  wire                       m_ack_cmd_ready,
     output reg  [                1:0] m_ack_cmd_op,
@@ -167,7 +167,7 @@ module vtr_csr_seq #(
   localparam [1:0] PLC_CONN = 2'd2;
   localparam [1:0] CMP_CQ_CREATE = 2'd0;
   localparam [1:0] CMP_CQ_DESTROY = 2'd1;
-  localparam [1:0] CMP_VECTOR_SET = 2'd2;
+  localparam [1:0] CMP_VECTOR_SET = 2'd3;
 
   // Steps
   localparam STEP_W = 6;
@@ -267,15 +267,11 @@ module vtr_csr_seq #(
 
   wire [`VTR_CQ_W-1:0] cq_index = arg[0][9:0];
   wire [3:0] cq_log = arg[0][19:16];
-  wire [`VTR_VECTOR_W-1:0] cq_vector = arg[0][29:24];
   wire [63:0] cq_base = {arg[2], arg[1]};
   wire [15:0] cq_mod_count = arg[3][15:0];
-  wire [15:0] cq_mod_time = arg[3][31:16];
 
   wire [`VTR_VECTOR_W-1:0] vector_index = arg[0][5:0];
-  wire vector_mask = arg[0][8];
   wire [63:0] vector_addr = {arg[2], arg[1]};
-  wire [31:0] vector_data = arg[3];
 
   // ==========================================================================
   // ARGUMENT CHECKS
@@ -637,9 +633,7 @@ module vtr_csr_seq #(
   assign m_completion_cmd_index = (opcode_reg == OP_VECTOR_SET) ? {6'd0, vector_index} :
       {2'd0, cq_index};
   assign m_completion_cmd_gen = {`VTR_GEN_W{1'b0}};
-  assign m_completion_cmd_data = (opcode_reg == OP_VECTOR_SET) ?
-      {9'd0, vector_mask, vector_data, vector_addr} :
-      {cq_mod_time, cq_mod_count, cq_vector, cq_log, cq_base};
+  assign m_completion_cmd_data = {arg[3], arg[2], arg[1], arg[0]};
 
   // ==========================================================================
   // CQ REFERENCE COUNTS
@@ -1170,7 +1164,9 @@ module vtr_csr_seq #(
         S_CMP_OP: begin
           if (cmp_done) begin
             sent_reg <= 1'b0;
-            if (opcode_reg == OP_CQ_CREATE) begin
+            if (s_completion_cmd_done_status != {4'd0, ERR_OK}) begin
+              error_reg <= s_completion_cmd_done_status[3:0];
+            end else if (opcode_reg == OP_CQ_CREATE) begin
               cq_table_reg[cq_index] <= 1'b1;
             end else if (opcode_reg == OP_CQ_DESTROY) begin
               cq_table_reg[cq_index] <= 1'b0;
