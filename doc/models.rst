@@ -40,7 +40,8 @@ Requester
   packet is sent. Every kind and length is explored.
 - Preempt mode sends holes before new packets. Wait mode sends holes at a
   message boundary, and inside a message only while the window is closed.
-  Both modes are explored from reset.
+  The mode is set at reset and never changes, so every size is run once
+  per mode.
 - ACK_REQ is set on the last packet of a message, on every retransmission
   and on the packet that fills the window.
 - The timer may expire at any time while ``[U, N)`` is not empty, so every
@@ -138,7 +139,7 @@ one on which the link stops losing packets and the timer fires only when
 needed.
 
 Cover points check that wait mode sends a hole from inside a message with
-the window closed, that an RNR NAK is in flight, and, in the wrap run, that
+the window closed, that an RNR NAK is in flight, and, in the wrap runs, that
 a data packet falls more than the late-duplicate range behind ``E``.
 
 Pipeline model
@@ -162,13 +163,13 @@ other copy of its record, including data in flight in stage R.
 
 Clients follow the client rules of the note: locks in ascending order,
 never a second lock of a held record, writeback or release only of a held
-lock. Client 0 may hold two locks, so that a lock can park on a cache whose
-lines are all locked. A lock may carry an old generation, which is all a
-configuration write changes for a lock, so configuration writes are left
-out. In each cycle one client offers
-a request at its port, and parked locks compete on their own. A second
-offer would only lose the arbitration or win it in place of the first, so
-every outcome of stage A is still reached.
+lock. Client 0 may hold more locks than the other clients, so that a lock
+can park on a cache whose lines are all locked. A lock may carry an old
+generation, which is all a configuration write changes for a lock, so
+configuration writes are left out. In each cycle one client offers a request
+at its port, and parked locks compete on their own. A second offer would
+only lose the arbitration or win it in place of the first, so every outcome
+of stage A is still reached.
 
 .. list-table::
    :header-rows: 1
@@ -196,6 +197,10 @@ every outcome of stage A is still reached.
 Sizes and runs
 --------------
 
+A run must finish well inside its five-minute limit on a shared machine, so
+we keep every run near two minutes or less. Runs that were too large were
+split into runs that share the rest of their sizes.
+
 .. list-table::
    :header-rows: 1
 
@@ -204,51 +209,127 @@ Sizes and runs
      - States
      - Rules fired
      - Time (s)
-   * - ``retransmit``
-     - W 2, 2 messages, link of 2 packets and 1 ACK
-     - 5,405,896
-     - 57,462,910
-     - 476
-   * - ``retransmit_acks``
-     - W 2, 2 messages, link of 1 packet and 2 ACKs
-     - 7,610,491
-     - 74,907,366
-     - 552
-   * - ``retransmit_wrap``
-     - W 2, 4 two-packet messages alternating SEND and WRITE, no access
-       error, link of 2 packets and 1 ACK
-     - 4,989,919
-     - 56,171,365
-     - 548
+   * - ``retransmit_preempt``
+     - preempt mode, W 2, 2 messages, link of 2 packets and 1 ACK
+     - 2,669,581
+     - 28,386,181
+     - 49
+   * - ``retransmit_wait``
+     - wait mode, otherwise as ``retransmit_preempt``
+     - 2,736,315
+     - 29,076,729
+     - 33
+   * - ``retransmit_acks_preempt_1``
+     - preempt mode, W 2, 2 messages of which the first has one packet, link
+       of 1 packet and 2 ACKs
+     - 1,259,021
+     - 12,277,638
+     - 11
+   * - ``retransmit_acks_preempt_2``
+     - as ``retransmit_acks_preempt_1`` with a first message of two packets
+     - 2,488,099
+     - 24,593,077
+     - 10
+   * - ``retransmit_acks_wait_1``
+     - wait mode, otherwise as ``retransmit_acks_preempt_1``
+     - 1,305,857
+     - 12,751,277
+     - 10
+   * - ``retransmit_acks_wait_2``
+     - wait mode, otherwise as ``retransmit_acks_preempt_2``
+     - 2,557,520
+     - 25,285,378
+     - 22
+   * - ``retransmit_wrap_preempt``
+     - preempt mode, W 2, 4 two-packet messages alternating SEND and WRITE,
+       no access error, link of 2 packets and 1 ACK
+     - 2,470,188
+     - 27,839,163
+     - 96
+   * - ``retransmit_wrap_wait``
+     - wait mode, otherwise as ``retransmit_wrap_preempt``
+     - 2,519,731
+     - 28,332,202
+     - 43
    * - ``retransmit_w1``
-     - W 1 (window smaller than a message), 2 messages, link of 2 packets
-       and 1 ACK
+     - both modes, W 1 (window smaller than a message), 2 messages, link of
+       2 packets and 1 ACK
      - 222,082
      - 2,278,290
-     - 29 to 198
+     - 4
    * - ``retransmit_progress``
-     - W 2, 2 messages, link of 1 packet and 1 ACK, retries not counted
+     - both modes, W 2, 2 messages, link of 1 packet and 1 ACK, retries not
+       counted
      - 793,748
      - 5,722,732
-     - 50
-   * - ``ctx_pipeline``
-     - 3 records, 2 lines, 2 clients, FIFO depth 1, up to 2 locks for
-       client 0 and 1 for client 1
-     - 641,966
-     - 17,109,292
-     - 1,073
+     - 14
+   * - ``ctx_pipeline_lines``
+     - 2 records, 2 lines, 2 clients, up to 2 locks for client 0 and 1 for
+       client 1
+     - 57,810
+     - 1,066,012
+     - 11
+   * - ``ctx_pipeline_evict``
+     - 2 records, 1 line, 2 clients, 1 lock each
+     - 6,054
+     - 95,522
+     - 2
+   * - ``ctx_pipeline_one``
+     - 3 records, 2 lines, 1 client with up to 3 locks
+     - 19,145
+     - 204,436
+     - 2
 
 Every retransmission run has a reordering allowance of 1, a late-duplicate
-range of 4, a fence of 2 packets and a retry limit of 1.
+range of 4, a fence of 2 packets and a retry limit of 1. Every pipeline run
+has response FIFOs one entry deep. The ``_w1``, ``_progress`` and pipeline
+runs check liveness, and the other eight check safety and deadlock only.
 
 Every run reported no error, and every cover point was reached. The times
-are wall-clock seconds measured while the 8-core machine ran other jobs at a
-load average of 40 to 60, and they vary by several times from run to run
-(``retransmit_w1`` took 198 s once and 29 s once). Four runs took longer
-than the five-minute limit under that load, so ``make model`` passes its
-limit only on a machine with cores to spare, which we have not measured.
-Liveness checking dominates the time of ``ctx_pipeline`` and is left out
-of the three largest retransmission runs, which check safety only.
+are wall-clock seconds of one ``make -C dv/murphi`` that ran every run in
+turn, on the 8-core machine while it ran other jobs at a load average of
+17 to 23. Times vary widely with the load. In an earlier make, with a
+second make running beside it, ``retransmit_wrap_preempt`` took 30 s and
+``retransmit_w1`` 32 s. The slowest run of either make took 96 s, about a
+third of the limit.
+
+What the runs cover
+~~~~~~~~~~~~~~~~~~~
+
+Earlier the protocol was checked in three runs that explored both modes
+(``retransmit``, ``retransmit_acks`` and ``retransmit_wrap``, which took 476
+s to 552 s while they ran side by side on the loaded machine), and the pipeline in one run of 3 records, 2 lines
+and 2 clients with up to 2 locks for client 0 (``ctx_pipeline``, 641,966
+states, 1,073 s, most of it in the liveness check).
+
+- The retransmission runs lose nothing by the split. No rule changes the
+  mode, so the states of the two modes are disjoint, and each pair of runs
+  explores exactly the states of the old run. The state counts add up to
+  the old counts: 5,405,896 for ``retransmit`` and 4,989,919 for
+  ``retransmit_wrap``. The ACK runs are split once more by the length of
+  the first message, which no rule changes either once it is chosen. Only
+  the states before the first message starts are in both halves, so the
+  four ACK runs hold 7,610,497 states, 6 more than the 7,610,491 of
+  ``retransmit_acks``. The wait-mode cover point is checked in the wait
+  runs, the only ones that can reach it.
+- Every pipeline run checks every invariant and the liveness property, and
+  together they reach every cover point, but no run holds two clients and
+  three records at once. What that leaves out is any case that needs both a choice
+  of victim and a second client: a victim pointer that skips a line locked
+  by the other client, a lock of client 1 that parks on two lines locked by
+  client 0, and a snapshot of a third record by one client that races an
+  eviction between two lines caused by the other. ``ctx_pipeline_one``
+  checks the victim choice, parking on a full cache and dirty eviction with
+  two lines and one client, ``ctx_pipeline_evict`` checks eviction, full
+  parking and the SRAM bypass with two clients on one line, and
+  ``ctx_pipeline_lines`` checks two clients racing on two cached records
+  without eviction.
+- Two sizes between the old run and these were tried and dropped: 3
+  records, 2 lines and 2 clients with one lock each, and the same with
+  client 0 holding two locks and client 1 only taking snapshots. Both
+  reached more than 120,000 states, and the liveness check proves only
+  about 700 to 5,000 states a second on this model, so neither would finish
+  inside two minutes.
 
 Decisions
 ---------
@@ -288,7 +369,7 @@ was a fault of the model itself and was fixed there:
   through stage L, which owns the lock for that cycle.
 - Cover points that the small runs cannot reach (a packet behind the
   late-duplicate range needs seven PSNs) were reported as errors, so that
-  cover point is checked in the wrap run only.
+  cover point is checked in the wrap runs only.
 
 Three gaps in the specification came out of the retransmission model, and
 each is given as a directed test for the top-level bench.
@@ -319,11 +400,13 @@ What the models leave out
   destroy and generations in the retransmission model.
 - The ACK lifetime bound is stated but never reached, because runs that
   reorder ACKs send only four PSNs. The data bound is reached in the wrap
-  run.
+  runs.
 - The pipeline model holds one record type, no configuration writes and no
-  snapshot mismatch flag, and it does not model reset, the initialization sweep, the 16-cycle lock
-  limit or throughput. Its FIFOs are one entry deep, so a client has one
-  response outstanding at a time.
+  snapshot mismatch flag, and it does not model reset, the initialization
+  sweep, the 16-cycle lock limit or throughput. Its FIFOs are one entry
+  deep, so a client has one response outstanding at a time.
+- No pipeline run holds two clients and three records at once, so the
+  cases listed under the runs above are not checked.
 - Progress of a parked lock against a client that re-locks the same record
   at once after every writeback is not checked. Liveness here means that
   some path drains the store, not that every path does.

@@ -4,22 +4,44 @@ CFLAGS  ?= -O2 -mcx16
 BUILD   ?= ../../build/model
 TIMEOUT ?= 300
 
-RUNS := retransmit retransmit_acks retransmit_wrap retransmit_w1 \
-        retransmit_progress ctx_pipeline
+RUNS := retransmit_preempt retransmit_wait \
+        retransmit_acks_preempt_1 retransmit_acks_preempt_2 \
+        retransmit_acks_wait_1 retransmit_acks_wait_2 \
+        retransmit_wrap_preempt retransmit_wrap_wait \
+        retransmit_w1 retransmit_progress \
+        ctx_pipeline_lines ctx_pipeline_evict ctx_pipeline_one
 
 # MODEL AND CONSTANTS PER RUN
-retransmit_MODEL          := retransmit.m
-retransmit_SET            := NMSG=2 MAXP=4 CAP_DATA=2 CAP_ACK=1 LIVE_CHECK=0
-retransmit_acks_MODEL     := retransmit.m
-retransmit_acks_SET       := NMSG=2 MAXP=4 CAP_DATA=1 CAP_ACK=2 LIVE_CHECK=0
-retransmit_wrap_MODEL     := retransmit.m
-retransmit_wrap_SET       := NMSG=4 MAXP=8 CAP_DATA=2 CAP_ACK=1 BAD_WRITES=0 FIXED=1 LATE_COVER=1 LIVE_CHECK=0
-retransmit_w1_MODEL       := retransmit.m
-retransmit_w1_SET         := W=1 DATA_LIFE=7 NMSG=2 MAXP=4 CAP_DATA=2 CAP_ACK=1
-retransmit_progress_MODEL := retransmit.m
-retransmit_progress_SET   := NMSG=2 MAXP=4 CAP_DATA=1 CAP_ACK=1 PROGRESS_RUN=1
-ctx_pipeline_MODEL        := ctx_pipeline.m
-ctx_pipeline_SET          :=
+# No rule changes the retransmission mode, so a safety run is split into one
+# run per mode that together reach the states of one run of both.
+retransmit_preempt_MODEL       := retransmit.m
+retransmit_preempt_SET         := NMSG=2 MAXP=4 CAP_DATA=2 CAP_ACK=1 LIVE_CHECK=0 MODES=1 FIRST_MODE=0
+retransmit_wait_MODEL          := retransmit.m
+retransmit_wait_SET            := NMSG=2 MAXP=4 CAP_DATA=2 CAP_ACK=1 LIVE_CHECK=0 MODES=1 FIRST_MODE=1
+# The ACK runs are also split by the length of the first message.
+ACKS_SET                       := NMSG=2 MAXP=4 CAP_DATA=1 CAP_ACK=2 LIVE_CHECK=0 MODES=1
+retransmit_acks_preempt_1_MODEL := retransmit.m
+retransmit_acks_preempt_1_SET   := $(ACKS_SET) FIRST_MODE=0 FIRST_LEN=1
+retransmit_acks_preempt_2_MODEL := retransmit.m
+retransmit_acks_preempt_2_SET   := $(ACKS_SET) FIRST_MODE=0 FIRST_LEN=2
+retransmit_acks_wait_1_MODEL    := retransmit.m
+retransmit_acks_wait_1_SET      := $(ACKS_SET) FIRST_MODE=1 FIRST_LEN=1
+retransmit_acks_wait_2_MODEL    := retransmit.m
+retransmit_acks_wait_2_SET      := $(ACKS_SET) FIRST_MODE=1 FIRST_LEN=2
+retransmit_wrap_preempt_MODEL  := retransmit.m
+retransmit_wrap_preempt_SET    := NMSG=4 MAXP=8 CAP_DATA=2 CAP_ACK=1 BAD_WRITES=0 FIXED=1 LATE_COVER=1 LIVE_CHECK=0 MODES=1 FIRST_MODE=0
+retransmit_wrap_wait_MODEL     := retransmit.m
+retransmit_wrap_wait_SET       := NMSG=4 MAXP=8 CAP_DATA=2 CAP_ACK=1 BAD_WRITES=0 FIXED=1 LATE_COVER=1 LIVE_CHECK=0 MODES=1 FIRST_MODE=1
+retransmit_w1_MODEL            := retransmit.m
+retransmit_w1_SET              := W=1 DATA_LIFE=7 NMSG=2 MAXP=4 CAP_DATA=2 CAP_ACK=1
+retransmit_progress_MODEL      := retransmit.m
+retransmit_progress_SET        := NMSG=2 MAXP=4 CAP_DATA=1 CAP_ACK=1 PROGRESS_RUN=1
+ctx_pipeline_lines_MODEL       := ctx_pipeline.m
+ctx_pipeline_lines_SET         := KEYS=2
+ctx_pipeline_evict_MODEL       := ctx_pipeline.m
+ctx_pipeline_evict_SET         := KEYS=2 LINES=1 MAX_LOCKS=1
+ctx_pipeline_one_MODEL         := ctx_pipeline.m
+ctx_pipeline_one_SET           := CLIENTS=1 MAX_LOCKS=3
 
 .PHONY: all $(RUNS)
 

@@ -7,7 +7,8 @@ const
   KEYS: 3;             -- records (connection and record type)
   LINES: 2;
   DEPTH: 1;            -- response FIFO entries and credits per client
-  MAX_LOCKS: 2;        -- locks client 0 holds or waits for at once, client 1 takes one
+  MAX_LOCKS: 2;        -- locks client 0 holds or waits for at once
+  OTHER_LOCKS: 1;      -- the same for every other client
 
 type
   client_t: 0..CLIENTS-1;
@@ -133,7 +134,7 @@ begin
   case SNAP:
     return true;
   case LOCK:
-    if LockCount(c) >= (c = 0 ? MAX_LOCKS : 1) then
+    if LockCount(c) >= (c = 0 ? MAX_LOCKS : OTHER_LOCKS) then
       return false;
     end;
     for j: key_t do
@@ -449,13 +450,22 @@ end;
 -- CYCLE
 -- ============================================================================
 
+-- The rule names two response ports even where there is one client.
+function Pending(c: 0..1): boolean;
+begin
+  if c >= CLIENTS then
+    return false;
+  end;
+  return fifo_count[c] > 0;
+end;
+
 -- One client offers a request at its port in a cycle. A second offer could
 -- only lose the arbitration or win it in place of this one, so every outcome
 -- of stage A is still reached. Parked locks compete on their own.
 ruleset offer: client_t; x: choice_t; pop0: boolean; pop1: boolean do
   rule "clock"
     Legal(offer, x) & (x != 0 | offer = 0) &
-    (!pop0 | fifo_count[0] > 0) & (!pop1 | fifo_count[1] > 0)
+    (!pop0 | Pending(0)) & (!pop1 | Pending(1))
   ==>
   var undo: boolean;
   var undo_key: key_t;
@@ -473,8 +483,9 @@ ruleset offer: client_t; x: choice_t; pop0: boolean; pop1: boolean do
       choice[i] := 0;
     end;
     choice[offer] := x;
-    pop[0] := pop0;
-    pop[1] := pop1;
+    for i: client_t do
+      pop[i] := i = 0 ? pop0 : pop1;
+    end;
 
     -- stage A decides on the state at the start of the cycle
     best := 0;
@@ -669,11 +680,14 @@ cover "parked lock answered by the writeback bypass"
   stage_r.valid & stage_r.op = WRITEBACK & stage_l.valid & stage_l.op = LOCK &
   stage_l.key = stage_r.key;
 
+-- Where the sizes cannot evict a record, or cannot lock every line while a
+-- lock waits, the cover points that need it are trivially true.
 cover "lock parked on a full cache"
+  KEYS <= LINES | MAX_LOCKS + (CLIENTS - 1) * OTHER_LOCKS <= LINES |
   exists c: client_t do slot[c].valid & slot[c].full end;
 
 cover "undo of a mismatched lock"
   stage_r.valid & stage_r.granted & stage_r.mismatch;
 
 cover "dirty eviction"
-  stage_r.valid & stage_r.evict;
+  KEYS <= LINES | stage_r.valid & stage_r.evict;

@@ -23,6 +23,9 @@ const
   LATE_COVER: 0;       -- 1 where the sizes let a packet fall behind the window
   LIVE_CHECK: 1;       -- 0 drops the liveness check, which is slow on large runs
   PROGRESS_RUN: 0;     -- 1 stops counting retries so progress is strict
+  FIRST_MODE: 0;       -- 0 preempt, 1 wait
+  MODES: 2;            -- 1 explores only the first mode
+  FIRST_LEN: 0;        -- 1 or 2 fixes the length of the first message
 
 type
   abs_t: 0..MAXP;
@@ -579,10 +582,14 @@ end;
 -- RULES
 -- ============================================================================
 
-ruleset start_mode: mode_t do
+ruleset i: 0..MODES-1 do
   startstate "reset"
   begin
-    mode := start_mode;
+    if FIRST_MODE + i = 0 then
+      mode := PREEMPT;
+    else
+      mode := WAIT;
+    end;
     undefine msg_kind;
     undefine msg_len;
     undefine msg_first;
@@ -637,7 +644,8 @@ ruleset kind: kind_t; len: len_t do
   rule "send first packet of a message"
     ChoosePrimary() & !InMessage() & data_count < CAP_DATA &
     s_next + len <= MAXP & (kind != BAD_WRITE | BAD_WRITES = 1) &
-    (FIXED = 0 | (len = MAXLEN & (kind = SEND) = (s_started % 2 = 0)))
+    (FIXED = 0 | (len = MAXLEN & (kind = SEND) = (s_started % 2 = 0))) &
+    (FIRST_LEN = 0 | s_started > 0 | len = FIRST_LEN)
   ==>
   begin
     msg_kind[s_started] := kind;
@@ -838,6 +846,7 @@ liveness "every message completes"
   s_cause = RETRY_ERROR;
 
 cover "wait mode retransmits inside a message"
+  (MODES = 1 & FIRST_MODE = 0) |
   mode = WAIT & InMessage() & !WindowOpen() & ChooseRetransmit();
 
 cover "late packet dropped as out of window"
