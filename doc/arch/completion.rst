@@ -2,8 +2,8 @@ Completion unit
 ===============
 
 ``vtr_completion`` writes CQEs into the CQ rings in host memory, moderates
-interrupts per CQ, sends MSI-X-style interrupt messages and keeps the
-asynchronous event queue. Every request, whatever its source, is one
+interrupts per CQ and sends MSI-X-style interrupt messages, including the
+event vector's message that the register block requests. Every request, whatever its source, is one
 operation on a single read-modify-write pipeline over the CQ state RAM, so
 doorbells, CQEs, timers and commands on one CQ are applied one at a time in
 the order they were issued.
@@ -12,14 +12,14 @@ Pipeline
 --------
 
 - **Issue.** A round-robin arbiter picks among eight sources: commands, CQE
-  host errors, moderation timer hints, CQ doorbells, connection error events
+  host errors, moderation timer hints, CQ doorbells, event interrupt requests
   and the send, receive and flush CQE channels. An operation is issued only
-  every other cycle and only while the CQE and message queues have room for
-  two more entries. The CQ record read starts in the issue cycle.
+  every other cycle and only while the CQE, message and CQ event queues have
+  room for two more entries. The CQ record read starts in the issue cycle.
 - **Stage 1.** The RAM data arrives. When the previous operation wrote the
   same CQ in the issue cycle, the written record is forwarded instead.
 - **Stage 2.** The record is updated and written back, and the stage pushes
-  at most one CQE, one message request and one event.
+  at most one CQE, one message request and one CQ event.
 
 Issuing every other cycle gives 167 M operations per second, which covers a
 receive CQE every six cycles plus send CQEs and doorbells. The forwarding
@@ -62,12 +62,20 @@ Overflow and events
 -------------------
 
 A CQE that finds ``producer - consumer`` equal to the ring size is not
-written. The CQ enters error and raises event type 2 with cause 0, and that
-CQE and every later one for the CQ pulse ``stat_cq_overflow``. A CQE for a CQ
-that does not exist is discarded and counted the same way. Events go to a
-64-entry FIFO. An event that finds it full is lost and sets the overflow
-flag. With ``cfg_event_enable`` set, every queued event also sends a message
-on ``cfg_event_vector``.
+written. The CQ enters error and reports it on ``m_cq_event_*`` with cause 0,
+and that CQE and every later one for the CQ pulse ``stat_cq_overflow``. A CQE
+for a CQ that does not exist is discarded and counted the same way. A host
+error on a CQE write reports cause 6 (``HOST_ERROR``).
+
+The event FIFO read through ``EVENT_DATA`` is the register block's. It turns
+each report into event type 2, and when ``EVENT_VECTOR`` enables it, asks for
+the event vector's message on ``s_event_irq_*``. We keep only a four-entry
+queue for the reports, so a slow ready does not stall stage 2, and stop the
+issue while it is nearly full, so no report is lost here. An event interrupt
+request is an operation of its own. In stage 2 it pushes a message request
+on its vector with the count of CQEs issued so far, so it follows the same
+rules as a CQ's message: it leaves after the B responses of every CQE issued
+before it, and a masked vector holds it pending.
 
 RAMs
 ----
@@ -101,10 +109,8 @@ Port                            Dir Description
                                     ``byte_count``, ``index``, ``opcode``,
                                     ``status``
 ``s_rcqe_*``                    in  the same without ``opcode`` (0x81)
-``s_cerr_*``                    in  ``conn``, ``cause``: event type 1
-``cfg_event_vector``, ``enable`` in  from ``EVENT_VECTOR``
-``event_pop``, ``event_head``   --  ``EVENT_DATA`` read and value
-``event_count``, ``overflow``   out ``EVENT_STATUS``
+``m_cq_event_*``                out ``cq``, ``cause``: CQ entered error
+``s_event_irq_*``               in  ``vector``: event message request
 ``stat_*``                      out overflow, doorbell error, message error pulses
 ``m_cqe_*``, ``m_msix_*``       out host port write clients, with their B inputs
 =============================== === =============================================
@@ -114,6 +120,9 @@ Rules for verification
 
 - CQEs of one channel keep their order. Channels are interleaved freely, so
   a producer keeps all CQEs of one work queue on one channel.
+- Every CQ that enters error is reported once on ``m_cq_event_*``, in the
+  order of stage 2. The message of an event interrupt request is written
+  after the B responses of every CQE issued before the request was taken.
 - A doorbell is ignored and pulses ``stat_doorbell_error`` when its CQ does
   not exist or ``(q - c) > (p - c)``.
 - The ``stat_*`` overflow and doorbell pulses come from stage 2, two cycles

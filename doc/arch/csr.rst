@@ -266,7 +266,9 @@ Type 1 comes from the sequencer, type 2 from the completion unit on
 cycle, and the other waits. ``s_cq_event_ready`` never waits for room: an
 event that finds the FIFO full is dropped and sets the overflow bit. When an event is pushed and ``EVENT_VECTOR`` bit
 31 is set, a request for the vector's message is raised on ``m_event_irq_*``.
-Requests raised while one waits are merged into it.
+Requests raised while one waits are merged into it. The completion unit takes
+the request and writes the message, after the B responses of the CQEs it has
+issued, and holds it while the vector is masked.
 
 Statistics
 ----------

@@ -11,6 +11,8 @@ bind vtr_completion vtr_completion_chk u_vtr_completion_chk (
     .msix_fifo_ready (writer.msix_ready),
     .host_error_push (host_error_push),
     .host_error_ready(host_error_push_ready),
+    .event_push      (event_push),
+    .event_ready     (event_ready),
     .msix_read       (writer.msix_pop),
     .msix_due        (writer.msix_due),
     .msix_raise      (writer.s_msix_valid),
@@ -28,5 +30,8 @@ bind vtr_completion vtr_completion_chk u_vtr_completion_chk (
     .m_msix_w_valid  (m_msix_w_valid),
     .m_msix_w_ready  (m_msix_w_ready),
     .m_msix_w_data   (m_msix_w_data),
-    .m_msix_w_strb   (m_msix_w_strb)
+    .m_msix_w_strb   (m_msix_w_strb),
+    .m_cq_event_valid(m_cq_event_valid),
+    .m_cq_event_ready(m_cq_event_ready),
+    .m_cq_event_data (18'({m_cq_event_cq, m_cq_event_cause}))
 );

@@ -12,6 +12,8 @@ module vtr_completion_chk (
     input logic msix_fifo_ready,
     input logic host_error_push,
     input logic host_error_ready,
+    input logic event_push,
+    input logic event_ready,
     input logic msix_read,
     input logic msix_due,
     input logic msix_raise,
@@ -30,7 +32,10 @@ module vtr_completion_chk (
     input logic         m_msix_w_valid,
     input logic         m_msix_w_ready,
     input logic [511:0] m_msix_w_data,
-    input logic [ 63:0] m_msix_w_strb
+    input logic [ 63:0] m_msix_w_strb,
+    input logic         m_cq_event_valid,
+    input logic         m_cq_event_ready,
+    input logic [ 17:0] m_cq_event_data
 );
 
   // OUTPUT HANDSHAKES
@@ -74,6 +79,16 @@ module vtr_completion_chk (
       .data ({m_msix_w_data, m_msix_w_strb})
   );
 
+  vtr_handshake_chk #(
+      .WIDTH(18)
+  ) u_cq_event (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_cq_event_valid),
+      .ready(m_cq_event_ready),
+      .data (m_cq_event_data)
+  );
+
   // PIPELINE
   a_no_work_before_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !issue)
@@ -101,6 +116,10 @@ module vtr_completion_chk (
   a_host_error_room :
   assert property (@(posedge clk) disable iff (rst) host_error_push |-> host_error_ready)
   else $error("%m: a host error was pushed into a full queue");
+
+  a_event_room :
+  assert property (@(posedge clk) disable iff (rst) event_push |-> event_ready)
+  else $error("%m: a CQ event was pushed into a full queue");
 
   // A message is read from the vector table only once its CQEs are answered
   a_message_after_b :

@@ -53,13 +53,11 @@ module vtr_completion_tb;
   logic [15:0] cqe_index[3];
   logic [7:0] cqe_opcode[3];
   logic [7:0] cqe_status[3];
-  logic cerr_valid, cerr_ready;
-  logic [11:0] cerr_conn;
-  logic [7:0] cerr_cause;
-  logic event_pop;
-  logic [31:0] event_head;
-  logic [6:0] event_count;
-  logic event_overflow;
+  logic cq_event_valid, cq_event_ready;
+  logic [CQ_W-1:0] cq_event_cq;
+  logic [7:0] cq_event_cause;
+  logic irq_valid, irq_ready;
+  logic [5:0] irq_vector;
   logic stat_overflow, stat_db_error, stat_msix_error;
 
   logic cqe_aw_valid, cqe_aw_ready, cqe_w_valid, cqe_w_ready, cqe_w_last;
@@ -77,88 +75,84 @@ module vtr_completion_tb;
       .CQ_COUNT   (CQ_COUNT),
       .TICK_CYCLES(TICK_CYCLES)
   ) dut (
-      .clk                 (clk),
-      .rst                 (rst),
-      .init_done           (init_done),
-      .s_cmd_valid         (cmd_valid),
-      .s_cmd_ready         (cmd_ready),
-      .s_cmd_op            (cmd_op),
-      .s_cmd_index         (cmd_index),
-      .s_cmd_data          (cmd_data),
-      .m_cmd_done_valid    (cmd_done_valid),
-      .m_cmd_done_status   (cmd_done_status),
-      .s_cqdb_valid        (db_valid),
-      .s_cqdb_ready        (db_ready),
-      .s_cqdb_cq           (db_cq),
-      .s_cqdb_consumer     (db_consumer),
-      .s_cqdb_arm          (db_arm),
-      .s_scqe_valid        (cqe_valid[0]),
-      .s_scqe_ready        (cqe_ready[0]),
-      .s_scqe_conn         (cqe_conn[0]),
-      .s_scqe_gen          (8'd0),
-      .s_scqe_cq           (cqe_cq[0]),
-      .s_scqe_wr_id        (cqe_wr_id[0]),
-      .s_scqe_byte_count   (cqe_bytes[0]),
-      .s_scqe_index        (cqe_index[0]),
-      .s_scqe_opcode       (cqe_opcode[0]),
-      .s_scqe_status       (cqe_status[0]),
-      .s_rcqe_valid        (cqe_valid[1]),
-      .s_rcqe_ready        (cqe_ready[1]),
-      .s_rcqe_conn         (cqe_conn[1]),
-      .s_rcqe_gen          (8'd0),
-      .s_rcqe_cq           (cqe_cq[1]),
-      .s_rcqe_wr_id        (cqe_wr_id[1]),
-      .s_rcqe_byte_count   (cqe_bytes[1]),
-      .s_rcqe_index        (cqe_index[1]),
-      .s_rcqe_status       (cqe_status[1]),
-      .s_fcqe_valid        (cqe_valid[2]),
-      .s_fcqe_ready        (cqe_ready[2]),
-      .s_fcqe_conn         (cqe_conn[2]),
-      .s_fcqe_gen          (8'd0),
-      .s_fcqe_cq           (cqe_cq[2]),
-      .s_fcqe_wr_id        (cqe_wr_id[2]),
-      .s_fcqe_byte_count   (cqe_bytes[2]),
-      .s_fcqe_index        (cqe_index[2]),
-      .s_fcqe_opcode       (cqe_opcode[2]),
-      .s_fcqe_status       (cqe_status[2]),
-      .s_cerr_valid        (cerr_valid),
-      .s_cerr_ready        (cerr_ready),
-      .s_cerr_conn         (cerr_conn),
-      .s_cerr_cause        (cerr_cause),
-      .cfg_event_vector    (6'(EVENT_VECTOR)),
-      .cfg_event_enable    (1'b1),
-      .event_pop           (event_pop),
-      .event_head          (event_head),
-      .event_count         (event_count),
-      .event_overflow      (event_overflow),
-      .event_overflow_clear(1'b0),
-      .stat_cq_overflow    (stat_overflow),
-      .stat_doorbell_error (stat_db_error),
-      .stat_msix_error     (stat_msix_error),
-      .m_cqe_aw_valid      (cqe_aw_valid),
-      .m_cqe_aw_ready      (cqe_aw_ready),
-      .m_cqe_aw_addr       (cqe_aw_addr),
-      .m_cqe_aw_len        (cqe_aw_len),
-      .m_cqe_w_valid       (cqe_w_valid),
-      .m_cqe_w_ready       (cqe_w_ready),
-      .m_cqe_w_data        (cqe_w_data),
-      .m_cqe_w_strb        (cqe_w_strb),
-      .m_cqe_w_last        (cqe_w_last),
-      .s_cqe_b_valid       (cqe_b_valid),
-      .s_cqe_b_ready       (cqe_b_ready),
-      .s_cqe_b_error       (cqe_b_error),
-      .m_msix_aw_valid     (msix_aw_valid),
-      .m_msix_aw_ready     (msix_aw_ready),
-      .m_msix_aw_addr      (msix_aw_addr),
-      .m_msix_aw_len       (msix_aw_len),
-      .m_msix_w_valid      (msix_w_valid),
-      .m_msix_w_ready      (msix_w_ready),
-      .m_msix_w_data       (msix_w_data),
-      .m_msix_w_strb       (msix_w_strb),
-      .m_msix_w_last       (msix_w_last),
-      .s_msix_b_valid      (msix_b_valid),
-      .s_msix_b_ready      (msix_b_ready),
-      .s_msix_b_error      (msix_b_error)
+      .clk                (clk),
+      .rst                (rst),
+      .init_done          (init_done),
+      .s_cmd_valid        (cmd_valid),
+      .s_cmd_ready        (cmd_ready),
+      .s_cmd_op           (cmd_op),
+      .s_cmd_index        (cmd_index),
+      .s_cmd_data         (cmd_data),
+      .m_cmd_done_valid   (cmd_done_valid),
+      .m_cmd_done_status  (cmd_done_status),
+      .s_cqdb_valid       (db_valid),
+      .s_cqdb_ready       (db_ready),
+      .s_cqdb_cq          (db_cq),
+      .s_cqdb_consumer    (db_consumer),
+      .s_cqdb_arm         (db_arm),
+      .s_scqe_valid       (cqe_valid[0]),
+      .s_scqe_ready       (cqe_ready[0]),
+      .s_scqe_conn        (cqe_conn[0]),
+      .s_scqe_gen         (8'd0),
+      .s_scqe_cq          (cqe_cq[0]),
+      .s_scqe_wr_id       (cqe_wr_id[0]),
+      .s_scqe_byte_count  (cqe_bytes[0]),
+      .s_scqe_index       (cqe_index[0]),
+      .s_scqe_opcode      (cqe_opcode[0]),
+      .s_scqe_status      (cqe_status[0]),
+      .s_rcqe_valid       (cqe_valid[1]),
+      .s_rcqe_ready       (cqe_ready[1]),
+      .s_rcqe_conn        (cqe_conn[1]),
+      .s_rcqe_gen         (8'd0),
+      .s_rcqe_cq          (cqe_cq[1]),
+      .s_rcqe_wr_id       (cqe_wr_id[1]),
+      .s_rcqe_byte_count  (cqe_bytes[1]),
+      .s_rcqe_index       (cqe_index[1]),
+      .s_rcqe_status      (cqe_status[1]),
+      .s_fcqe_valid       (cqe_valid[2]),
+      .s_fcqe_ready       (cqe_ready[2]),
+      .s_fcqe_conn        (cqe_conn[2]),
+      .s_fcqe_gen         (8'd0),
+      .s_fcqe_cq          (cqe_cq[2]),
+      .s_fcqe_wr_id       (cqe_wr_id[2]),
+      .s_fcqe_byte_count  (cqe_bytes[2]),
+      .s_fcqe_index       (cqe_index[2]),
+      .s_fcqe_opcode      (cqe_opcode[2]),
+      .s_fcqe_status      (cqe_status[2]),
+      .m_cq_event_valid   (cq_event_valid),
+      .m_cq_event_ready   (cq_event_ready),
+      .m_cq_event_cq      (cq_event_cq),
+      .m_cq_event_cause   (cq_event_cause),
+      .s_event_irq_valid  (irq_valid),
+      .s_event_irq_ready  (irq_ready),
+      .s_event_irq_vector (irq_vector),
+      .stat_cq_overflow   (stat_overflow),
+      .stat_doorbell_error(stat_db_error),
+      .stat_msix_error    (stat_msix_error),
+      .m_cqe_aw_valid     (cqe_aw_valid),
+      .m_cqe_aw_ready     (cqe_aw_ready),
+      .m_cqe_aw_addr      (cqe_aw_addr),
+      .m_cqe_aw_len       (cqe_aw_len),
+      .m_cqe_w_valid      (cqe_w_valid),
+      .m_cqe_w_ready      (cqe_w_ready),
+      .m_cqe_w_data       (cqe_w_data),
+      .m_cqe_w_strb       (cqe_w_strb),
+      .m_cqe_w_last       (cqe_w_last),
+      .s_cqe_b_valid      (cqe_b_valid),
+      .s_cqe_b_ready      (cqe_b_ready),
+      .s_cqe_b_error      (cqe_b_error),
+      .m_msix_aw_valid    (msix_aw_valid),
+      .m_msix_aw_ready    (msix_aw_ready),
+      .m_msix_aw_addr     (msix_aw_addr),
+      .m_msix_aw_len      (msix_aw_len),
+      .m_msix_w_valid     (msix_w_valid),
+      .m_msix_w_ready     (msix_w_ready),
+      .m_msix_w_data      (msix_w_data),
+      .m_msix_w_strb      (msix_w_strb),
+      .m_msix_w_last      (msix_w_last),
+      .s_msix_b_valid     (msix_b_valid),
+      .s_msix_b_ready     (msix_b_ready),
+      .s_msix_b_error     (msix_b_error)
   );
 
   // HOST PORT AND MEMORY
@@ -348,7 +342,9 @@ module vtr_completion_tb;
   longint expect_msg[VECTORS][$];  // CQEs answered before the message
   bit vector_mask[VECTORS];
   bit vector_pend[VECTORS];
-  bit [31:0] expect_event[$];
+  bit [17:0] expect_event[$];  // CQ and cause
+  int irq_requests[$];  // vectors the register block still has to request
+  int events_seen;
   bit [7:0] expect_status[$];
   longint written;  // CQEs written, in pipeline order
   longint expect_overflows;
@@ -398,6 +394,7 @@ module vtr_completion_tb;
       vector_pend[vector] = 0;
     end
     expect_event.delete();
+    irq_requests.delete();
     expect_status.delete();
     cqe_write_cq.delete();
     host_error_cq.delete();
@@ -410,9 +407,8 @@ module vtr_completion_tb;
     else expect_msg[vector].push_back(after);
   endfunction
 
-  function automatic void raise_event(int kind, int cause, int index);
-    expect_event.push_back({1'b1, 3'(kind), 8'(cause), 8'd0, 12'(index)});
-    raise_message(EVENT_VECTOR, 0);
+  function automatic void raise_event(int cause, int cq);
+    expect_event.push_back({10'(cq), 8'(cause)});
   endfunction
 
   function automatic void fire(int cq);
@@ -433,7 +429,7 @@ module vtr_completion_tb;
     if (16'(cqs[cq].producer - cqs[cq].consumer) == 16'(1 << cqs[cq].log_size)) begin
       overflow_due[0] = 1;
       cqs[cq].error   = 1;
-      raise_event(2, 0, cq);
+      raise_event(0, cq);
       return;
     end
     slot = cqs[cq].producer & 16'((1 << cqs[cq].log_size) - 1);
@@ -553,13 +549,13 @@ module vtr_completion_tb;
         if (host_error_cq.size() != 0) void'(host_error_cq.pop_front());
         if (cqs[cq].exists && !cqs[cq].error) begin
           cqs[cq].error = 1;
-          raise_event(2, `VTR_ST_HOST_ERROR, cq);
+          raise_event(`VTR_ST_HOST_ERROR, cq);
         end
       end
 
       if (cmd_valid && cmd_ready) model_cmd(cmd_op, int'(cmd_index), cmd_data);
       if (db_valid && db_ready) model_doorbell(int'(db_cq), db_consumer, db_arm);
-      if (cerr_valid && cerr_ready) raise_event(1, int'(cerr_cause), int'(cerr_conn));
+      if (irq_valid && irq_ready) raise_message(int'(irq_vector), written);
       for (int channel = 0; channel < 3; channel++)
       if (cqe_valid[channel] && cqe_ready[channel])
         model_cqe(channel, int'(cqe_cq[channel]), cqe_conn[channel], cqe_wr_id[channel],
@@ -709,6 +705,33 @@ module vtr_completion_tb;
     end
   end
 
+  // REGISTER BLOCK
+  // Takes CQ events with random ready and asks for the event vector's
+  // message for each, as the register block does with its event FIFO.
+  always @(posedge clk) begin
+    if (rst) begin
+      cq_event_ready <= 1'b0;
+      irq_valid <= 1'b0;
+    end else begin
+      if (cq_event_valid && cq_event_ready) begin
+        events_seen++;
+        if (expect_event.size() == 0)
+          fail($sformatf("unexpected CQ event: CQ %0d cause %0d", cq_event_cq, cq_event_cause));
+        else if ({10'(cq_event_cq), cq_event_cause} != expect_event[0])
+          fail($sformatf(
+               "CQ event %h, expected %h", {10'(cq_event_cq), cq_event_cause}, expect_event[0]));
+        if (expect_event.size() != 0) void'(expect_event.pop_front());
+        irq_requests.push_back(EVENT_VECTOR);
+      end
+      cq_event_ready <= rng.percent(60);
+      if (irq_valid && irq_ready) irq_valid <= 1'b0;
+      if ((!irq_valid || irq_ready) && irq_requests.size() != 0 && rng.percent(50)) begin
+        irq_valid  <= 1'b1;
+        irq_vector <= 6'(irq_requests.pop_front());
+      end
+    end
+  end
+
   // CQE SOURCES
   always @(posedge clk) begin
     if (rst) begin
@@ -766,14 +789,10 @@ module vtr_completion_tb;
     db_valid = 1'b0;
   endtask
 
-  task automatic conn_error(int conn, int cause);
+  // An event the register block raised by itself, such as a connection error
+  task automatic event_request(int vector);
     @(negedge clk);
-    cerr_valid = 1'b1;
-    cerr_conn  = 12'(conn);
-    cerr_cause = 8'(cause);
-    do @(posedge clk); while (!cerr_ready);
-    @(negedge clk);
-    cerr_valid = 1'b0;
+    irq_requests.push_back(vector);
   endtask
 
   function automatic int cq_number(int unsigned order);
@@ -827,7 +846,7 @@ module vtr_completion_tb;
           10
       ))
         0: doorbell(cq, cqs[cq].producer + 16'd1, 1'b0);
-        1: conn_error(int'(rng.below(4096)), 4);
+        1: event_request(rng.percent(75) ? EVENT_VECTOR : int'(rng.below(CQS_USED)));
         default:
         doorbell(cq, cqs[cq].consumer + 16'(rng.below(unsigned'(step + 1))), rng.percent(60));
       endcase
@@ -849,7 +868,7 @@ module vtr_completion_tb;
           40
       ))
         0: doorbell(cq, cqs[cq].producer + 16'd1, 1'b1);
-        1: conn_error(int'(rng.below(4096)), 3);
+        1: event_request(EVENT_VECTOR);
         default: doorbell(cq, cqs[cq].producer, rng.percent(70));
       endcase
     end
@@ -863,6 +882,7 @@ module vtr_completion_tb;
   endtask
 
   function automatic bit drained();
+    if (expect_event.size() != 0 || irq_requests.size() != 0 || irq_valid) return 0;
     foreach (expect_cqe[cq]) if (expect_cqe[cq].size() != 0) return 0;
     foreach (expect_msg[vector]) if (expect_msg[vector].size() != 0) return 0;
     return 1;
@@ -887,18 +907,7 @@ module vtr_completion_tb;
         fail($sformatf("vector %0d: %0d messages never sent", vector, expect_msg[vector].size()));
     end
 
-    // Events in order
-    while (event_head[31]) begin
-      if (expect_event.size() == 0) fail($sformatf("unexpected event %h", event_head));
-      else if (event_head != expect_event[0])
-        fail($sformatf("event %h, expected %h", event_head, expect_event[0]));
-      if (expect_event.size() != 0) void'(expect_event.pop_front());
-      @(negedge clk);
-      event_pop = 1'b1;
-      @(negedge clk);
-      event_pop = 1'b0;
-    end
-    if (expect_event.size() != 0) fail($sformatf("%0d events missing", expect_event.size()));
+    if (expect_event.size() != 0) fail($sformatf("%0d CQ events missing", expect_event.size()));
     if (seen_overflows != expect_overflows)
       fail($sformatf("%0d CQEs discarded, expected %0d", seen_overflows, expect_overflows));
     if (seen_db_errors != expect_db_errors)
@@ -920,16 +929,13 @@ module vtr_completion_tb;
     traffic_on = 0;
     cmd_valid = 0;
     db_valid = 0;
-    cerr_valid = 0;
-    event_pop = 0;
+    events_seen = 0;
     cmd_op = 0;
     cmd_index = 0;
     cmd_data = 0;
     db_cq = 0;
     db_consumer = 0;
     db_arm = 0;
-    cerr_conn = 0;
-    cerr_cause = 0;
     expect_overflows = 0;
     expect_db_errors = 0;
     seen_overflows = 0;
@@ -982,6 +988,7 @@ module vtr_completion_tb;
         repeat (400) @(posedge clk);
         set_vector(0, 0);
         finish_checks();
+        if (events_seen == 0) fail("the host error raised no CQ event");
       end
       "steady": begin
         traffic_on = 1;
@@ -1011,8 +1018,9 @@ module vtr_completion_tb;
     endcase
 
     $display(
-        "CQs %0d, CQEs %0d, messages %0d, discarded %0d, doorbell errors %0d, message errors %0d",
-        CQ_COUNT, cqes_seen, messages_seen, seen_overflows, seen_db_errors, seen_msix_errors);
+        "CQs %0d, CQEs %0d, messages %0d, CQ events %0d, discarded %0d, doorbell errors %0d, message errors %0d",
+        CQ_COUNT, cqes_seen, messages_seen, events_seen, seen_overflows, seen_db_errors,
+        seen_msix_errors);
     if (cqes_seen < 20 || messages_seen < 5) fail("too little traffic to mean anything");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
@@ -1026,8 +1034,8 @@ module vtr_completion_tb;
     wait (cycle >= limit);
     $display("FAIL watchdog expired at cycle %0d", cycle);
     $display(
-        "state: cmd %0d db %0d cerr %0d cqe %b room %0d cqe full %0d msix full %0d written %0d b %0d",
-        cmd_valid, db_valid, cerr_valid, cqe_valid, dut.room, dut.cqe_out_almost_full,
+        "state: cmd %0d db %0d irq %0d cqe %b room %0d cqe full %0d msix full %0d written %0d b %0d",
+        cmd_valid, db_valid, irq_valid, cqe_valid, dut.room, dut.cqe_out_almost_full,
         dut.msix_almost_full, written, cqe_b_seen);
     $display("TEST FAILED");
     $finish;

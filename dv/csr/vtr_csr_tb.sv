@@ -860,11 +860,7 @@ module vtr_csr_tb;
             ) || args[3][15:0] == 0)
           return 1;
         if (m_cq[cq]) return 2;
-        expected.push_back($sformatf(
-                           "cmp o0 i%0d d%h",
-                           cq,
-                           {args[3], args[2], args[1], args[0]}
-                           ));
+        expected.push_back($sformatf("cmp o0 i%0d d%h", cq, {args[3], args[2], args[1], args[0]}));
         m_cq[cq] = 1;
         return 0;
       end
@@ -873,19 +869,15 @@ module vtr_csr_tb;
         int cq = int'(args[0][9:0]);
         if (!m_cq[cq]) return 3;
         if (m_cq_refs[cq] != 0) return 2;
-        expected.push_back($sformatf(
-                           "cmp o1 i%0d d%h",
-                           cq,
-                           {args[3], args[2], args[1], args[0]}
-                           ));
+        expected.push_back($sformatf("cmp o1 i%0d d%h", cq, {args[3], args[2], args[1], args[0]}));
         m_cq[cq] = 0;
         return 0;
       end
 
       8'h30: begin
         if (args[1][1:0] != 0) return 1;
-        expected.push_back(
-            $sformatf("cmp o3 i%0d d%h", args[0][5:0], {args[3], args[2], args[1], args[0]}));
+        expected.push_back($sformatf(
+                           "cmp o3 i%0d d%h", args[0][5:0], {args[3], args[2], args[1], args[0]}));
         return 0;
       end
 

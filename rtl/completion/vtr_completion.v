@@ -65,20 +65,16 @@ module vtr_completion #(
     input  wire [`VTR_OPC_W-1:0] s_fcqe_opcode,
     input  wire [ `VTR_ST_W-1:0] s_fcqe_status,
 
-    // CONNECTION ERROR EVENTS
-    input  wire                 s_cerr_valid,
-    output wire                 s_cerr_ready,
-    input  wire [   CONN_W-1:0] s_cerr_conn,
-    input  wire [`VTR_ST_W-1:0] s_cerr_cause,
+    // CQ ERROR EVENTS
+    output wire            m_cq_event_valid,
+    input  wire            m_cq_event_ready,
+    output wire [CQ_W-1:0] m_cq_event_cq,
+    output wire [     7:0] m_cq_event_cause,
 
-    // EVENT QUEUE
-    input  wire [VECTOR_W-1:0] cfg_event_vector,
-    input  wire                cfg_event_enable,
-    input  wire                event_pop,
-    output wire [        31:0] event_head,           // bit 31 set when an event is queued
-    output wire [         6:0] event_count,
-    output wire                event_overflow,
-    input  wire                event_overflow_clear,
+    // EVENT INTERRUPT REQUESTS
+    input  wire                s_event_irq_valid,
+    output wire                s_event_irq_ready,
+    input  wire [VECTOR_W-1:0] s_event_irq_vector,
 
     // STATISTICS
     output wire stat_cq_overflow,
@@ -128,16 +124,14 @@ module vtr_completion #(
   localparam SRC_HOST_ERROR = 1;
   localparam SRC_TIMER = 2;
   localparam SRC_DOORBELL = 3;
-  localparam SRC_CONN_ERROR = 4;
+  localparam SRC_EVENT_IRQ = 4;
   localparam SRC_SEND = 5;
   localparam SRC_RECV = 6;
   localparam SRC_FLUSH = 7;
 
-  localparam [2:0] EVENT_CONN_ERROR = 3'd1;
-  localparam [2:0] EVENT_CQ_ERROR = 3'd2;
   localparam [7:0] CAUSE_OVERFLOW = 8'd0;
-  localparam EVENT_W = 3 + 8 + 12;
-  localparam EVENT_DEPTH = 64;
+  localparam EVENT_W = CQ_W + 8;
+  localparam EVENT_DEPTH = 4;
 
   localparam [CQ_W-1:0] LAST_CQ = CQ_COUNT[CQ_W-1:0] - 1'b1;
   localparam TICK_W = 17;
@@ -299,14 +293,16 @@ module vtr_completion #(
   reg                s1_valid_reg;
   wire               cqe_out_almost_full;
   wire               msix_almost_full;
+  wire               event_almost_full;
 
-  assign room = init_done_reg && !s1_valid_reg && !cqe_out_almost_full && !msix_almost_full;
+  assign room = init_done_reg && !s1_valid_reg && !cqe_out_almost_full && !msix_almost_full &&
+      !event_almost_full;
 
   assign request[SRC_CMD] = s_cmd_valid;
   assign request[SRC_HOST_ERROR] = host_error_valid;
   assign request[SRC_TIMER] = hint_valid;
   assign request[SRC_DOORBELL] = s_cqdb_valid;
-  assign request[SRC_CONN_ERROR] = s_cerr_valid;
+  assign request[SRC_EVENT_IRQ] = s_event_irq_valid;
   assign request[SRC_SEND] = s_scqe_valid;
   assign request[SRC_RECV] = s_rcqe_valid;
   assign request[SRC_FLUSH] = s_fcqe_valid;
@@ -324,16 +320,16 @@ module vtr_completion #(
       .grant_valid(grant_valid)
   );
 
-  assign issue          = grant_valid;
+  assign issue             = grant_valid;
 
-  assign s_cmd_ready    = issue && grant[SRC_CMD];
-  assign host_error_pop = issue && grant[SRC_HOST_ERROR];
-  assign hint_pop       = issue && grant[SRC_TIMER];
-  assign s_cqdb_ready   = issue && grant[SRC_DOORBELL];
-  assign s_cerr_ready   = issue && grant[SRC_CONN_ERROR];
-  assign s_scqe_ready   = issue && grant[SRC_SEND];
-  assign s_rcqe_ready   = issue && grant[SRC_RECV];
-  assign s_fcqe_ready   = issue && grant[SRC_FLUSH];
+  assign s_cmd_ready       = issue && grant[SRC_CMD];
+  assign host_error_pop    = issue && grant[SRC_HOST_ERROR];
+  assign hint_pop          = issue && grant[SRC_TIMER];
+  assign s_cqdb_ready      = issue && grant[SRC_DOORBELL];
+  assign s_event_irq_ready = issue && grant[SRC_EVENT_IRQ];
+  assign s_scqe_ready      = issue && grant[SRC_SEND];
+  assign s_rcqe_ready      = issue && grant[SRC_RECV];
+  assign s_fcqe_ready      = issue && grant[SRC_FLUSH];
 
   // Operation fields of the granted source
   reg [     CQ_W-1:0] issue_cq;
@@ -349,7 +345,7 @@ module vtr_completion #(
       SRC_HOST_ERROR: issue_cq = host_error_cq;
       SRC_TIMER: issue_cq = hint_cq;
       SRC_DOORBELL: issue_cq = s_cqdb_cq;
-      SRC_CONN_ERROR: issue_cq = {CQ_W{1'b0}};
+      SRC_EVENT_IRQ: issue_cq = {CQ_W{1'b0}};
       SRC_RECV: begin
         issue_cq = s_rcqe_cq;
         issue_cqe = {
@@ -380,8 +376,7 @@ module vtr_completion #(
   reg  [        127:0] s1_cmd_data_reg;
   reg  [         15:0] s1_consumer_reg;
   reg                  s1_arm_reg;
-  reg  [   CONN_W-1:0] s1_cerr_conn_reg;
-  reg  [          7:0] s1_cerr_cause_reg;
+  reg  [ VECTOR_W-1:0] s1_event_vector_reg;
   wire [    REC_W-1:0] rec_rdata;
   wire                 rec_we;
   wire [     CQ_W-1:0] rec_waddr;
@@ -397,16 +392,15 @@ module vtr_completion #(
       s1_valid_reg <= issue;
     end
     if (issue) begin
-      s1_source_reg     <= grant_index;
-      s1_cq_reg         <= issue_cq;
-      s1_cqe_reg        <= issue_cqe;
-      s1_cmd_op_reg     <= s_cmd_op;
-      s1_cmd_index_reg  <= s_cmd_index;
-      s1_cmd_data_reg   <= s_cmd_data;
-      s1_consumer_reg   <= s_cqdb_consumer;
-      s1_arm_reg        <= s_cqdb_arm;
-      s1_cerr_conn_reg  <= s_cerr_conn;
-      s1_cerr_cause_reg <= s_cerr_cause;
+      s1_source_reg       <= grant_index;
+      s1_cq_reg           <= issue_cq;
+      s1_cqe_reg          <= issue_cqe;
+      s1_cmd_op_reg       <= s_cmd_op;
+      s1_cmd_index_reg    <= s_cmd_index;
+      s1_cmd_data_reg     <= s_cmd_data;
+      s1_consumer_reg     <= s_cqdb_consumer;
+      s1_arm_reg          <= s_cqdb_arm;
+      s1_event_vector_reg <= s_event_irq_vector;
     end
   end
 
@@ -445,8 +439,7 @@ module vtr_completion #(
   reg [        127:0] s2_cmd_data_reg;
   reg [         15:0] s2_consumer_reg;
   reg                 s2_arm_reg;
-  reg [   CONN_W-1:0] s2_cerr_conn_reg;
-  reg [          7:0] s2_cerr_cause_reg;
+  reg [ VECTOR_W-1:0] s2_event_vector_reg;
   reg [    REC_W-1:0] s2_rec_reg;
 
   always @(posedge clk) begin
@@ -463,8 +456,7 @@ module vtr_completion #(
     s2_cmd_data_reg <= s1_cmd_data_reg;
     s2_consumer_reg <= s1_consumer_reg;
     s2_arm_reg <= s1_arm_reg;
-    s2_cerr_conn_reg <= s1_cerr_conn_reg;
-    s2_cerr_cause_reg <= s1_cerr_cause_reg;
+    s2_event_vector_reg <= s1_event_vector_reg;
     s2_rec_reg <= (last_we_reg && (last_waddr_reg == s1_cq_reg)) ? last_wdata_reg : rec_rdata;
   end
 
@@ -502,9 +494,8 @@ module vtr_completion #(
   reg               fire;
   reg               cqe_push;
   reg               event_push;
-  reg  [       2:0] event_type;
   reg  [       7:0] event_cause;
-  reg  [      11:0] event_index;
+  reg               event_message;
   reg               cmd_done;
   reg  [       7:0] cmd_status;
   reg               vector_write;
@@ -519,9 +510,8 @@ module vtr_completion #(
     fire           = 1'b0;
     cqe_push       = 1'b0;
     event_push     = 1'b0;
-    event_type     = EVENT_CQ_ERROR;
     event_cause    = CAUSE_OVERFLOW;
-    event_index    = {{(12 - CQ_W) {1'b0}}, s2_cq_reg};
+    event_message  = 1'b0;
     cmd_done       = 1'b0;
     cmd_status     = STATUS_OK;
     vector_write   = 1'b0;
@@ -607,11 +597,8 @@ module vtr_completion #(
           end
         end
 
-        SRC_CONN_ERROR: begin
-          event_push  = 1'b1;
-          event_type  = EVENT_CONN_ERROR;
-          event_cause = s2_cerr_cause_reg;
-          event_index = {{(12 - CONN_W) {1'b0}}, s2_cerr_conn_reg};
+        SRC_EVENT_IRQ: begin
+          event_message = 1'b1;
         end
 
         default: begin
@@ -681,12 +668,11 @@ module vtr_completion #(
     cqe_data[`VTR_CQE_PHASE_BIT] = cqe_phase;
   end
 
-  // EVENT QUEUE
+  // CQ ERROR EVENTS
+  // The register block queues the event. The few entries here only cover its
+  // ready, and the issue stops while they are nearly full, so no event is lost.
   wire               event_ready;
-  wire               event_valid;
-  wire [EVENT_W-1:0] event_data;
-  wire [        6:0] event_level;
-  reg                event_overflow_reg;
+  wire [EVENT_W-1:0] event_out;
 
   vtr_fifo #(
       .WIDTH  (EVENT_W),
@@ -695,36 +681,25 @@ module vtr_completion #(
   ) event_fifo (
       .clk        (clk),
       .rst        (rst),
-      .s_valid    (event_push && event_ready),
+      .s_valid    (event_push),
       .s_ready    (event_ready),
-      .s_data     ({event_type, event_cause, event_index}),
-      .m_valid    (event_valid),
-      .m_ready    (event_pop),
-      .m_data     (event_data),
-      .count      (event_level),
-      .almost_full()
+      .s_data     ({s2_cq_reg, event_cause}),
+      .m_valid    (m_cq_event_valid),
+      .m_ready    (m_cq_event_ready),
+      .m_data     (event_out),
+      .count      (),
+      .almost_full(event_almost_full)
   );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      event_overflow_reg <= 1'b0;
-    end else if (event_push && !event_ready) begin
-      event_overflow_reg <= 1'b1;
-    end else if (event_overflow_clear) begin
-      event_overflow_reg <= 1'b0;
-    end
-  end
-
-  assign event_head = {event_valid, event_data[EVENT_W-1-:11], 8'd0, event_data[11:0]};
-  assign event_count = event_level;
-  assign event_overflow = event_overflow_reg;
+  assign m_cq_event_cq    = event_out[EVENT_W-1-:CQ_W];
+  assign m_cq_event_cause = event_out[7:0];
 
   // MESSAGE REQUESTS
   // A message waits for the B responses of every CQE issued before it.
   reg  [15:0] cqe_issued_reg;
   wire [15:0] cqe_issued_next = cqe_issued_reg + {15'd0, cqe_push};
-  wire        msix_push = fire || (event_push && cfg_event_enable);
-  wire [ 5:0] msix_push_vector = fire ? rec_vector : cfg_event_vector;
+  wire        msix_push = fire || event_message;
+  wire [ 5:0] msix_push_vector = fire ? rec_vector : s2_event_vector_reg;
 
   always @(posedge clk) begin
     if (rst) begin

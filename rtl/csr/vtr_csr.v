@@ -123,7 +123,7 @@ module vtr_csr #(
     output wire [                1:0] m_completion_cmd_op,
     output wire [`VTR_CONN_IDX_W-1:0] m_completion_cmd_index,
     output wire [     `VTR_GEN_W-1:0] m_completion_cmd_gen,
-    output wire [              127:0] m_completion_cmd_data,        // argument words 0 to 3
+    output wire [              127:0] m_completion_cmd_data,         // argument words 0 to 3
     input  wire                       s_completion_cmd_done_valid,
     input  wire [                7:0] s_completion_cmd_done_status,
     output wire                       m_ack_cmd_valid,

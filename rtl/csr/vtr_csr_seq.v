@@ -107,7 +107,7 @@ module vtr_csr_seq #(
     output reg  [                1:0] m_completion_cmd_op,
     output wire [`VTR_CONN_IDX_W-1:0] m_completion_cmd_index,
     output wire [     `VTR_GEN_W-1:0] m_completion_cmd_gen,
-    output wire [              127:0] m_completion_cmd_data,      // argument words 0 to 3
+    output wire [              127:0] m_completion_cmd_data,         // argument words 0 to 3
     input  wire                       s_completion_cmd_done_valid,
     input  wire [                7:0] s_completion_cmd_done_status,
     output wire                       m_ack_cmd_valid,
@@ -267,11 +267,11 @@ module vtr_csr_seq #(
 
   wire [`VTR_CQ_W-1:0] cq_index = arg[0][9:0];
   wire [3:0] cq_log = arg[0][19:16];
-  wire [63:0] cq_base = {arg[2], arg[1]};
+  wire [11:0] cq_base_low = arg[1][11:0];
   wire [15:0] cq_mod_count = arg[3][15:0];
 
   wire [`VTR_VECTOR_W-1:0] vector_index = arg[0][5:0];
-  wire [63:0] vector_addr = {arg[2], arg[1]};
+  wire [1:0] vector_addr_low = arg[1][1:0];
 
   // ==========================================================================
   // ARGUMENT CHECKS
@@ -307,10 +307,10 @@ module vtr_csr_seq #(
   wire region_shape_bad = (region_key[`VTR_KEY_INDEX] != region_index) ||
       (region_length == 64'd0) || (region_page == 2'd3) || (region_table[5:0] != 6'd0);
 
-  wire cq_bad = (cq_log == 4'd0) || |(cq_base[11:0] & align_mask(
+  wire cq_bad = (cq_log == 4'd0) || |(cq_base_low & align_mask(
       cq_log, 4'd5
   )) || (cq_mod_count == 16'd0);
-  wire vector_bad = (vector_addr[1:0] != 2'b00);
+  wire vector_bad = (vector_addr_low != 2'b00);
 
   // ==========================================================================
   // STATE

@@ -10,3 +10,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/completion/vtr_completion.v" -match "*arg0*
 lint_off -rule UNUSEDSIGNAL -file "*/completion/vtr_cpl_writer.v" -match "*vector_address*"
 // A vector set uses only the low bits of the command index.
 lint_off -rule UNUSEDSIGNAL -file "*/completion/vtr_completion.v" -match "*s2_cmd_index_reg*"
+// The CQ event queue's ready is read only by the bound checker, because the
+// issue stops while the queue is nearly full.
+lint_off -rule UNUSEDSIGNAL -file "*/completion/vtr_completion.v" -match "*event_ready*"
