@@ -304,6 +304,8 @@ package vtr_model_pkg;
     vtr_region regions[int];
     vtr_cq cqs[int];
     vtr_conn conns[int];  // by connection index
+    bit retired[bit [23:0]];  // remote numbers of destroyed connections
+    int retired_frames;
     bit [63:0] vector_addr[64];
     bit [31:0] vector_data[64];
     bit vector_masked[64];
@@ -487,7 +489,10 @@ package vtr_model_pkg;
       ends[there.end_index].conns[there.index] = there;
     endfunction
 
+    // A destroyed connection may still finish the frame it had on the stream
     function void remove_conn(int end_index, int index);
+      if (ends[end_index].conns.exists(index))
+        ends[end_index].retired[ends[end_index].conns[index].remote_number] = 1;
       ends[end_index].conns.delete(index);
     endfunction
 
@@ -975,6 +980,10 @@ package vtr_model_pkg;
       if (header.dport != here.udp_port)
         fail($sformatf("end %0d: UDP port %h", end_index, header.dport));
       conn = here.conn_by_remote(header.dconn);
+      if (conn == null && here.retired.exists(header.dconn)) begin
+        here.retired_frames++;
+        return;
+      end
       if (conn == null) begin
         fail($sformatf(
              "end %0d: frame for connection number %h, which no connection names",

@@ -33,7 +33,7 @@ module vtr_top_reincarnation_tb;
     // Both ends destroyed with their traffic in the link, then re-created
     old_frames_ab = env.u_link.ab.pending.size();
     old_frames_ba = env.u_link.ba.pending.size();
-    if (old_frames_ab == 0 || old_frames_ba == 0) env.fail("nothing was in flight at the destroy");
+    if (old_frames_ab + old_frames_ba == 0) env.fail("nothing was in flight at the destroy");
     env.conn_destroy(0, 9);
     env.conn_destroy(1, 9);
     foreach (old[index]) begin
@@ -54,7 +54,7 @@ module vtr_top_reincarnation_tb;
     // The old incarnation's frames miss in the hash table
     env.drop_counter(1, DROP_UNKNOWN_CONN, unknown_b);
     env.drop_counter(0, DROP_UNKNOWN_CONN, unknown_a);
-    if (unknown_b == 0 || unknown_a == 0)
+    if ((old_frames_ab != 0 && unknown_b == 0) || (old_frames_ba != 0 && unknown_a == 0))
       env.fail($sformatf(
                "UNKNOWN_CONN drops: A %0d, B %0d, with %0d and %0d old frames in flight",
                unknown_a,

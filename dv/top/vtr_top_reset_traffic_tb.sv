@@ -37,7 +37,11 @@ module vtr_top_reset_traffic_tb;
 
     // Traffic both ways, then B is reset with bursts open on every port
     traffic(10, 12);
-    while (env.model.cqes_checked < 8) @(posedge env.clk);
+    repeat (200000) begin
+      if (env.model.cqes_checked >= 8) break;
+      @(posedge env.clk);
+    end
+    if (env.model.cqes_checked < 8) env.fail("traffic made no progress before the reset");
     env.reset_end(1, 20);
 
     // Every connection at A ends in error with RETRY_EXCEEDED and raises one event
