@@ -1005,7 +1005,9 @@ module vtr_completion_tb;
         traffic_on = 1;
         setup();
         software(40);
-        reset_pulse(1);
+        // Two cycles, because the memory model's W stability property is not
+        // disabled when it starts in the last reset cycle in the simulator.
+        reset_pulse(2);
         setup();
         software(60);
         finish_checks();
