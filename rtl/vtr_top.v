@@ -175,488 +175,485 @@ module vtr_top #(
   assign ctx_req_conn[CLIENT_RX*CONN_W+:CONN_W] = rx_ctx_conn_index[CONN_W-1:0];
 
   // UNIT COMMANDS
-  wire                              hash_cmd_valid;
-  wire                              hash_cmd_ready;
-  wire [                       1:0] hash_cmd_op;
-  wire [                 IDX_W-1:0] hash_cmd_index;
-  wire [            `VTR_GEN_W-1:0] hash_cmd_gen;
-  wire [       `VTR_CONN_NUM_W-1:0] hash_cmd_data;
-  wire                              hash_cmd_done_valid;
-  wire [                       1:0] hash_cmd_done_status;
+  wire                                 hash_cmd_valid;
+  wire                                 hash_cmd_ready;
+  wire    [                       1:0] hash_cmd_op;
+  wire    [                 IDX_W-1:0] hash_cmd_index;
+  wire    [            `VTR_GEN_W-1:0] hash_cmd_gen;
+  wire    [       `VTR_CONN_NUM_W-1:0] hash_cmd_data;
+  wire                                 hash_cmd_done_valid;
+  wire    [                       1:0] hash_cmd_done_status;
 
-  wire                              gap_cmd_valid;
-  wire                              gap_cmd_ready;
-  wire                              gap_cmd_destroy;
-  wire [                CONN_W-1:0] gap_cmd_conn;
-  wire [            `VTR_PSN_W-1:0] gap_cmd_psn;
+  wire                                 gap_cmd_valid;
+  wire                                 gap_cmd_ready;
+  wire                                 gap_cmd_destroy;
+  wire    [                CONN_W-1:0] gap_cmd_conn;
+  wire    [            `VTR_PSN_W-1:0] gap_cmd_psn;
 
-  wire                              timer_setup_valid;
-  wire                              timer_setup_ready;
-  wire [                CONN_W-1:0] timer_setup_conn;
-  wire                              timer_setup_destroy;
-  wire [            `VTR_RTO_W-1:0] timer_setup_rto;
+  wire                                 timer_setup_valid;
+  wire                                 timer_setup_ready;
+  wire    [                CONN_W-1:0] timer_setup_conn;
+  wire                                 timer_setup_destroy;
+  wire    [            `VTR_RTO_W-1:0] timer_setup_rto;
 
-  wire                              pacer_clear_valid;
-  wire                              pacer_clear_ready;
-  wire [                CONN_W-1:0] pacer_clear_conn;
-  wire                              pacer_rate_valid;
-  wire                              pacer_rate_ready;
-  wire [                CONN_W-1:0] pacer_rate_conn;
-  wire [           `VTR_RATE_W-1:0] pacer_rate_peak;
-  wire [           `VTR_RATE_W-1:0] pacer_rate_average;
-  wire [                      31:0] pacer_rate_burst;
+  wire                                 pacer_clear_valid;
+  wire                                 pacer_clear_ready;
+  wire    [                CONN_W-1:0] pacer_clear_conn;
+  wire                                 pacer_rate_valid;
+  wire                                 pacer_rate_ready;
+  wire    [                CONN_W-1:0] pacer_rate_conn;
+  wire    [           `VTR_RATE_W-1:0] pacer_rate_peak;
+  wire    [           `VTR_RATE_W-1:0] pacer_rate_average;
+  wire    [                      31:0] pacer_rate_burst;
 
-  wire                              cc_rate_valid;
-  wire                              cc_rate_ready;
-  wire [                CONN_W-1:0] cc_rate_conn;
-  wire [           `VTR_RATE_W-1:0] cc_rate_peak;
+  wire                                 cc_rate_valid;
+  wire                                 cc_rate_ready;
+  wire    [                CONN_W-1:0] cc_rate_conn;
+  wire    [           `VTR_RATE_W-1:0] cc_rate_peak;
 
-  wire                              placement_cmd_valid;
-  wire                              placement_cmd_ready;
-  wire [                       1:0] placement_cmd_op;
-  wire [                 IDX_W-1:0] placement_cmd_index;
-  wire [            `VTR_GEN_W-1:0] placement_cmd_gen_unused;
-  wire [                     247:0] placement_cmd_data;
-  wire                              placement_cmd_done_valid;
-  wire [                       3:0] placement_cmd_done_status;
+  wire                                 placement_cmd_valid;
+  wire                                 placement_cmd_ready;
+  wire    [                       1:0] placement_cmd_op;
+  wire    [                 IDX_W-1:0] placement_cmd_index;
+  wire    [            `VTR_GEN_W-1:0] placement_cmd_gen_unused;
+  wire    [                     247:0] placement_cmd_data;
+  wire                                 placement_cmd_done_valid;
+  wire    [                       3:0] placement_cmd_done_status;
 
-  wire                              wq_cmd_valid;
-  wire                              wq_cmd_ready;
-  wire [                       1:0] wq_cmd_op;
-  wire [                 IDX_W-1:0] wq_cmd_index;
-  wire [            `VTR_GEN_W-1:0] wq_cmd_gen;
-  wire [                     155:0] wq_cmd_data;
-  wire                              wq_cmd_done_valid;
-  wire [                       1:0] wq_cmd_done_status;
+  wire                                 wq_cmd_valid;
+  wire                                 wq_cmd_ready;
+  wire    [                       1:0] wq_cmd_op;
+  wire    [                 IDX_W-1:0] wq_cmd_index;
+  wire    [            `VTR_GEN_W-1:0] wq_cmd_gen;
+  wire    [                     155:0] wq_cmd_data;
+  wire                                 wq_cmd_done_valid;
+  wire    [                       1:0] wq_cmd_done_status;
 
-  wire                              completion_cmd_valid;
-  wire                              completion_cmd_ready;
-  wire [                       1:0] completion_cmd_op;
-  wire [                 IDX_W-1:0] completion_cmd_index;
-  wire [            `VTR_GEN_W-1:0] completion_cmd_gen_unused;
-  wire [                     105:0] completion_cmd_data;
-  wire                              completion_cmd_done_valid;
-  wire [                       7:0] completion_cmd_done_status;
-  wire                              completion_vector_set;
-  wire [                       1:0] completion_unit_op;
-  wire [                     127:0] completion_unit_data;
+  wire                                 completion_cmd_valid;
+  wire                                 completion_cmd_ready;
+  wire    [                       1:0] completion_cmd_op;
+  wire    [                 IDX_W-1:0] completion_cmd_index;
+  wire    [            `VTR_GEN_W-1:0] completion_cmd_gen_unused;
+  wire    [                     127:0] completion_cmd_data;
+  wire                                 completion_cmd_done_valid;
+  wire    [                       7:0] completion_cmd_done_status;
 
-  wire                              ack_cmd_valid;
-  wire                              ack_cmd_ready;
-  wire [                       1:0] ack_cmd_op_unused;
-  wire [                 IDX_W-1:0] ack_cmd_index_unused;
-  wire [            `VTR_GEN_W-1:0] ack_cmd_gen_unused;
-  wire [                      23:0] ack_cmd_data_unused;
-  reg                               ack_cmd_done_reg;
+  wire                                 ack_cmd_valid;
+  wire                                 ack_cmd_ready;
+  wire    [                       1:0] ack_cmd_op_unused;
+  wire    [                 IDX_W-1:0] ack_cmd_index_unused;
+  wire    [            `VTR_GEN_W-1:0] ack_cmd_gen_unused;
+  wire    [                      23:0] ack_cmd_data_unused;
+  reg                                  ack_cmd_done_reg;
 
   // DOORBELLS
-  wire                              wq_db_valid;
-  wire                              wq_db_ready;
-  wire                              wq_db_recv;
-  wire [                CONN_W-1:0] wq_db_conn;
-  wire [                      15:0] wq_db_index;
-  wire                              wq_db_ignored;
-  wire                              cq_db_valid;
-  wire                              cq_db_ready;
-  wire [             `VTR_CQ_W-1:0] cq_db_cq;
-  wire [                      15:0] cq_db_index;
-  wire                              cq_db_arm;
-  wire                              cq_db_ignored;
+  wire                                 wq_db_valid;
+  wire                                 wq_db_ready;
+  wire                                 wq_db_recv;
+  wire    [                CONN_W-1:0] wq_db_conn;
+  wire    [                      15:0] wq_db_index;
+  wire                                 wq_db_ignored;
+  wire                                 cq_db_valid;
+  wire                                 cq_db_ready;
+  wire    [             `VTR_CQ_W-1:0] cq_db_cq;
+  wire    [                      15:0] cq_db_index;
+  wire                                 cq_db_arm;
+  wire                                 cq_db_ignored;
 
   // ERRORS AND EVENTS
-  wire                              wq_error_valid;
-  wire                              wq_error_ready;
-  wire [                CONN_W-1:0] wq_error_conn;
-  wire [            `VTR_GEN_W-1:0] wq_error_gen;
-  wire [             `VTR_ST_W-1:0] wq_error_status;
-  wire                              cq_event_ready_unused;
-  wire                              event_irq_valid_unused;
-  wire [         `VTR_VECTOR_W-1:0] event_irq_vector_unused;
+  wire                                 wq_error_valid;
+  wire                                 wq_error_ready;
+  wire    [                CONN_W-1:0] wq_error_conn;
+  wire    [            `VTR_GEN_W-1:0] wq_error_gen;
+  wire    [             `VTR_ST_W-1:0] wq_error_status;
+  wire                                 cq_event_valid;
+  wire                                 cq_event_ready;
+  wire    [             `VTR_CQ_W-1:0] cq_event_cq;
+  wire    [                       7:0] cq_event_cause;
+  wire                                 event_irq_valid;
+  wire                                 event_irq_ready;
+  wire    [         `VTR_VECTOR_W-1:0] event_irq_vector;
 
   // STATISTICS
-  wire [       2*STAT_COUNTERS-1:0] stat_inc;
-  wire                              rx_drop_valid;
-  wire [           `VTR_DROP_W-1:0] rx_drop_cause;
-  wire                              placement_drop_valid;
-  wire [           `VTR_DROP_W-1:0] placement_drop_cause;
-  wire [                       1:0] drop_queue_valid;
-  wire [                       1:0] drop_queue_ready;
-  wire [         2*`VTR_DROP_W-1:0] drop_queue_cause;
-  wire                              drop_rx_ready_unused;
-  wire                              drop_placement_ready_unused;
-  wire [  $clog2(DROP_DEPTH+1)-1:0] drop_rx_count_unused;
-  wire [  $clog2(DROP_DEPTH+1)-1:0] drop_placement_count_unused;
-  wire                              drop_rx_full_unused;
-  wire                              drop_placement_full_unused;
-  wire                              stat_drop_valid;
-  wire [           `VTR_DROP_W-1:0] stat_drop_cause;
-  wire                              rx_frame_valid;
-  wire [                      16:0] rx_frame_bytes;
-  wire                              release_stat_valid;
-  wire [                CONN_W-1:0] release_stat_conn_unused;
-  wire [                      39:0] release_stat_ideal_unused;
-  wire [                      15:0] release_stat_late;
-  wire                              cq_overflow;
-  wire                              tx_beat;
-  reg  [                       6:0] tx_last_bytes;
-  integer                           tx_lane;
-  reg  [                      15:0] tx_frame_sum_reg;
-  reg  [                      15:0] tx_frame_bytes_reg;
-  reg                               tx_frame_done_reg;
-  wire                              msix_error;
-  wire                              ack_stale_unused;
-  wire                              nak_merged_unused;
+  wire    [       2*STAT_COUNTERS-1:0] stat_inc;
+  wire                                 rx_drop_valid;
+  wire    [           `VTR_DROP_W-1:0] rx_drop_cause;
+  wire                                 placement_drop_valid;
+  wire    [           `VTR_DROP_W-1:0] placement_drop_cause;
+  wire    [                       1:0] drop_queue_valid;
+  wire    [                       1:0] drop_queue_ready;
+  wire    [         2*`VTR_DROP_W-1:0] drop_queue_cause;
+  wire                                 drop_rx_ready_unused;
+  wire                                 drop_placement_ready_unused;
+  wire    [  $clog2(DROP_DEPTH+1)-1:0] drop_rx_count_unused;
+  wire    [  $clog2(DROP_DEPTH+1)-1:0] drop_placement_count_unused;
+  wire                                 drop_rx_full_unused;
+  wire                                 drop_placement_full_unused;
+  wire                                 stat_drop_valid;
+  wire    [           `VTR_DROP_W-1:0] stat_drop_cause;
+  wire                                 rx_frame_valid;
+  wire    [                      16:0] rx_frame_bytes;
+  wire                                 release_stat_valid;
+  wire    [                CONN_W-1:0] release_stat_conn_unused;
+  wire    [                      39:0] release_stat_ideal_unused;
+  wire    [                      15:0] release_stat_late;
+  wire                                 cq_overflow;
+  wire                                 tx_beat;
+  reg     [                       6:0] tx_last_bytes;
+  integer                              tx_lane;
+  reg     [                      15:0] tx_frame_sum_reg;
+  reg     [                      15:0] tx_frame_bytes_reg;
+  reg                                  tx_frame_done_reg;
+  wire                                 msix_error;
+  wire                                 ack_stale_unused;
+  wire                                 nak_merged_unused;
 
   // HOST PORT CLIENTS
-  wire [             READ_TAGS-1:0] tag_busy;
+  wire    [             READ_TAGS-1:0] tag_busy;
 
-  wire                              desc_ar_valid;
-  wire                              desc_ar_ready;
-  wire [                      63:0] desc_ar_addr;
-  wire [                       8:0] desc_ar_bytes;
-  wire [                       7:0] desc_ar_cookie;
-  wire                              desc_r_valid;
-  wire                              desc_r_ready;
-  wire [                       7:0] desc_r_cookie;
-  wire [                     511:0] desc_r_data;
-  wire                              desc_r_last;
-  wire                              desc_r_error;
+  wire                                 desc_ar_valid;
+  wire                                 desc_ar_ready;
+  wire    [                      63:0] desc_ar_addr;
+  wire    [                       8:0] desc_ar_bytes;
+  wire    [                       7:0] desc_ar_cookie;
+  wire                                 desc_r_valid;
+  wire                                 desc_r_ready;
+  wire    [                       7:0] desc_r_cookie;
+  wire    [                     511:0] desc_r_data;
+  wire                                 desc_r_last;
+  wire                                 desc_r_error;
 
-  wire                              pay_ar_valid;
-  wire                              pay_ar_ready;
-  wire [                      63:0] pay_ar_addr;
-  wire [                       8:0] pay_ar_bytes;
-  wire [                       7:0] pay_ar_cookie;
-  wire                              pay_r_valid;
-  wire                              pay_r_ready;
-  wire [                       7:0] pay_r_cookie;
-  wire [                     511:0] pay_r_data;
-  wire                              pay_r_last;
-  wire                              pay_r_error;
+  wire                                 pay_ar_valid;
+  wire                                 pay_ar_ready;
+  wire    [                      63:0] pay_ar_addr;
+  wire    [                       8:0] pay_ar_bytes;
+  wire    [                       7:0] pay_ar_cookie;
+  wire                                 pay_r_valid;
+  wire                                 pay_r_ready;
+  wire    [                       7:0] pay_r_cookie;
+  wire    [                     511:0] pay_r_data;
+  wire                                 pay_r_last;
+  wire                                 pay_r_error;
 
-  wire                              walk_ar_valid;
-  wire                              walk_ar_ready;
-  wire [                      63:0] walk_ar_addr;
-  wire [                       8:0] walk_ar_bytes;
-  wire [                       7:0] walk_ar_cookie;
-  wire                              walk_r_valid;
-  wire                              walk_r_ready;
-  wire [                       7:0] walk_r_cookie;
-  wire [                     511:0] walk_r_data;
-  wire                              walk_r_last;
-  wire                              walk_r_error;
+  wire                                 walk_ar_valid;
+  wire                                 walk_ar_ready;
+  wire    [                      63:0] walk_ar_addr;
+  wire    [                       8:0] walk_ar_bytes;
+  wire    [                       7:0] walk_ar_cookie;
+  wire                                 walk_r_valid;
+  wire                                 walk_r_ready;
+  wire    [                       7:0] walk_r_cookie;
+  wire    [                     511:0] walk_r_data;
+  wire                                 walk_r_last;
+  wire                                 walk_r_error;
 
-  wire                              place_aw_valid;
-  wire                              place_aw_ready;
-  wire [                      63:0] place_aw_addr;
-  wire [                       7:0] place_aw_len;
-  wire                              place_w_valid;
-  wire                              place_w_ready;
-  wire [                     511:0] place_w_data;
-  wire [                      63:0] place_w_strb;
-  wire                              place_w_last;
-  wire                              place_b_valid;
-  wire                              place_b_ready;
-  wire                              place_b_error;
+  wire                                 place_aw_valid;
+  wire                                 place_aw_ready;
+  wire    [                      63:0] place_aw_addr;
+  wire    [                       7:0] place_aw_len;
+  wire                                 place_w_valid;
+  wire                                 place_w_ready;
+  wire    [                     511:0] place_w_data;
+  wire    [                      63:0] place_w_strb;
+  wire                                 place_w_last;
+  wire                                 place_b_valid;
+  wire                                 place_b_ready;
+  wire                                 place_b_error;
 
-  wire                              cqe_aw_valid;
-  wire                              cqe_aw_ready;
-  wire [                      63:0] cqe_aw_addr;
-  wire [                       7:0] cqe_aw_len;
-  wire                              cqe_w_valid;
-  wire                              cqe_w_ready;
-  wire [                     511:0] cqe_w_data;
-  wire [                      63:0] cqe_w_strb;
-  wire                              cqe_w_last;
-  wire                              cqe_b_valid;
-  wire                              cqe_b_ready;
-  wire                              cqe_b_error;
+  wire                                 cqe_aw_valid;
+  wire                                 cqe_aw_ready;
+  wire    [                      63:0] cqe_aw_addr;
+  wire    [                       7:0] cqe_aw_len;
+  wire                                 cqe_w_valid;
+  wire                                 cqe_w_ready;
+  wire    [                     511:0] cqe_w_data;
+  wire    [                      63:0] cqe_w_strb;
+  wire                                 cqe_w_last;
+  wire                                 cqe_b_valid;
+  wire                                 cqe_b_ready;
+  wire                                 cqe_b_error;
 
-  wire                              msix_aw_valid;
-  wire                              msix_aw_ready;
-  wire [                      63:0] msix_aw_addr;
-  wire [                       7:0] msix_aw_len;
-  wire                              msix_w_valid;
-  wire                              msix_w_ready;
-  wire [                     511:0] msix_w_data;
-  wire [                      63:0] msix_w_strb;
-  wire                              msix_w_last;
-  wire                              msix_b_valid;
-  wire                              msix_b_ready;
-  wire                              msix_b_error;
+  wire                                 msix_aw_valid;
+  wire                                 msix_aw_ready;
+  wire    [                      63:0] msix_aw_addr;
+  wire    [                       7:0] msix_aw_len;
+  wire                                 msix_w_valid;
+  wire                                 msix_w_ready;
+  wire    [                     511:0] msix_w_data;
+  wire    [                      63:0] msix_w_strb;
+  wire                                 msix_w_last;
+  wire                                 msix_b_valid;
+  wire                                 msix_b_ready;
+  wire                                 msix_b_error;
 
   // RECEIVE PATH
-  wire                              hint_valid;
-  wire                              hint_ready;
-  wire [                 IDX_W-1:0] hint_conn_index;
-  wire [            `VTR_GEN_W-1:0] hint_gen;
-  wire [            `VTR_KEY_W-1:0] hint_key;
-  wire [           `VTR_ADDR_W-1:0] hint_vaddr;
-  wire [                      12:0] hint_len;
+  wire                                 hint_valid;
+  wire                                 hint_ready;
+  wire    [                 IDX_W-1:0] hint_conn_index;
+  wire    [            `VTR_GEN_W-1:0] hint_gen;
+  wire    [            `VTR_KEY_W-1:0] hint_key;
+  wire    [           `VTR_ADDR_W-1:0] hint_vaddr;
+  wire    [                      12:0] hint_len;
 
-  wire                              pkt_valid;
-  wire                              pkt_ready;
-  wire [                 IDX_W-1:0] pkt_conn_index;
-  wire [            `VTR_GEN_W-1:0] pkt_gen;
-  wire [            `VTR_OPC_W-1:0] pkt_opcode;
-  wire [                       7:0] pkt_flags;
-  wire [            `VTR_PSN_W-1:0] pkt_psn;
-  wire [         `VTR_MSG_ID_W-1:0] pkt_msg_id;
-  wire [            `VTR_LEN_W-1:0] pkt_offset;
-  wire [            `VTR_LEN_W-1:0] pkt_msg_len;
-  wire [            `VTR_KEY_W-1:0] pkt_key;
-  wire [           `VTR_ADDR_W-1:0] pkt_vaddr;
-  wire                              pkt_ecn_ce;
-  wire [                      12:0] pkt_payload_len;
-  wire [        INGRESS_ADDR_W-1:0] pkt_payload_beat;
-  wire [                       5:0] pkt_payload_byte;
-  wire [                       6:0] pkt_frame_beats;
-  wire [            `VTR_KEY_W-1:0] pkt_sink_key;
-  wire [           `VTR_ADDR_W-1:0] pkt_sink_vaddr;
+  wire                                 pkt_valid;
+  wire                                 pkt_ready;
+  wire    [                 IDX_W-1:0] pkt_conn_index;
+  wire    [            `VTR_GEN_W-1:0] pkt_gen;
+  wire    [            `VTR_OPC_W-1:0] pkt_opcode;
+  wire    [                       7:0] pkt_flags;
+  wire    [            `VTR_PSN_W-1:0] pkt_psn;
+  wire    [         `VTR_MSG_ID_W-1:0] pkt_msg_id;
+  wire    [            `VTR_LEN_W-1:0] pkt_offset;
+  wire    [            `VTR_LEN_W-1:0] pkt_msg_len;
+  wire    [            `VTR_KEY_W-1:0] pkt_key;
+  wire    [           `VTR_ADDR_W-1:0] pkt_vaddr;
+  wire                                 pkt_ecn_ce;
+  wire    [                      12:0] pkt_payload_len;
+  wire    [        INGRESS_ADDR_W-1:0] pkt_payload_beat;
+  wire    [                       5:0] pkt_payload_byte;
+  wire    [                       6:0] pkt_frame_beats;
+  wire    [            `VTR_KEY_W-1:0] pkt_sink_key;
+  wire    [           `VTR_ADDR_W-1:0] pkt_sink_vaddr;
 
-  wire                              ingress_rd_en;
-  wire [        INGRESS_ADDR_W-1:0] ingress_rd_addr;
-  wire [      `VTR_AXIS_DATA_W-1:0] ingress_rd_data;
-  wire                              ingress_free_valid;
-  wire                              ingress_free_ready;
-  wire [                       6:0] ingress_free_beats;
+  wire                                 ingress_rd_en;
+  wire    [        INGRESS_ADDR_W-1:0] ingress_rd_addr;
+  wire    [      `VTR_AXIS_DATA_W-1:0] ingress_rd_data;
+  wire                                 ingress_free_valid;
+  wire                                 ingress_free_ready;
+  wire    [                       6:0] ingress_free_beats;
 
-  wire                              ack_in_valid;
-  wire                              ack_in_ready;
-  wire [                 IDX_W-1:0] ack_in_conn_index;
-  wire [            `VTR_GEN_W-1:0] ack_in_gen;
-  wire [            `VTR_PSN_W-1:0] ack_in_psn;
-  wire [            `VTR_SYN_W-1:0] ack_in_syndrome;
-  wire [                       7:0] ack_in_flags;
-  wire [            `VTR_PSN_W-1:0] ack_in_nak_psn;
-  wire [            `VTR_PSN_W-1:0] ack_in_sack_base;
-  wire [         `VTR_BITMAP_W-1:0] ack_in_sack_map;
+  wire                                 ack_in_valid;
+  wire                                 ack_in_ready;
+  wire    [                 IDX_W-1:0] ack_in_conn_index;
+  wire    [            `VTR_GEN_W-1:0] ack_in_gen;
+  wire    [            `VTR_PSN_W-1:0] ack_in_psn;
+  wire    [            `VTR_SYN_W-1:0] ack_in_syndrome;
+  wire    [                       7:0] ack_in_flags;
+  wire    [            `VTR_PSN_W-1:0] ack_in_nak_psn;
+  wire    [            `VTR_PSN_W-1:0] ack_in_sack_base;
+  wire    [         `VTR_BITMAP_W-1:0] ack_in_sack_map;
 
-  wire                              lookup_valid;
-  wire                              lookup_ready;
-  wire [                CONN_W-1:0] lookup_conn;
-  wire [            `VTR_PSN_W-1:0] lookup_psn;
-  wire                              verdict_valid;
-  wire                              verdict_ready;
-  wire [                CONN_W-1:0] verdict_conn_unused;
-  wire [            `VTR_PSN_W-1:0] verdict_psn_unused;
-  wire [                       7:0] verdict_tag_unused;
-  wire [        `VTR_VERDICT_W-1:0] verdict_code;
-  wire [            `VTR_PSN_W-1:0] verdict_expected;
-  wire [           `VTR_WINDOW-1:0] verdict_bitmap;
-  wire                              verdict_gap_opened;
-  wire                              verdict_gap_closed;
-  wire                              decide_valid;
-  wire                              decide_ready;
-  wire                              decide_commit;
+  wire                                 lookup_valid;
+  wire                                 lookup_ready;
+  wire    [                CONN_W-1:0] lookup_conn;
+  wire    [            `VTR_PSN_W-1:0] lookup_psn;
+  wire                                 verdict_valid;
+  wire                                 verdict_ready;
+  wire    [                CONN_W-1:0] verdict_conn_unused;
+  wire    [            `VTR_PSN_W-1:0] verdict_psn_unused;
+  wire    [                       7:0] verdict_tag_unused;
+  wire    [        `VTR_VERDICT_W-1:0] verdict_code;
+  wire    [            `VTR_PSN_W-1:0] verdict_expected;
+  wire    [           `VTR_WINDOW-1:0] verdict_bitmap;
+  wire                                 verdict_gap_opened;
+  wire                                 verdict_gap_closed;
+  wire                                 decide_valid;
+  wire                                 decide_ready;
+  wire                                 decide_commit;
 
-  wire                              rdesc_valid;
-  wire                              rdesc_ready;
-  wire [                CONN_W-1:0] rdesc_conn;
-  wire [            `VTR_GEN_W-1:0] rdesc_gen;
-  wire [        `VTR_MSG_SEQ_W-1:0] rdesc_seq;
-  wire                              rdesc_rsp_valid;
-  wire                              rdesc_rsp_ready;
-  wire                              rdesc_rsp_hit;
-  wire [           `VTR_ADDR_W-1:0] rdesc_rsp_addr;
-  wire [            `VTR_KEY_W-1:0] rdesc_rsp_key;
-  wire [            `VTR_LEN_W-1:0] rdesc_rsp_length;
+  wire                                 rdesc_valid;
+  wire                                 rdesc_ready;
+  wire    [                CONN_W-1:0] rdesc_conn;
+  wire    [            `VTR_GEN_W-1:0] rdesc_gen;
+  wire    [        `VTR_MSG_SEQ_W-1:0] rdesc_seq;
+  wire                                 rdesc_rsp_valid;
+  wire                                 rdesc_rsp_ready;
+  wire                                 rdesc_rsp_hit;
+  wire    [           `VTR_ADDR_W-1:0] rdesc_rsp_addr;
+  wire    [            `VTR_KEY_W-1:0] rdesc_rsp_key;
+  wire    [            `VTR_LEN_W-1:0] rdesc_rsp_length;
 
-  wire                              rslot_valid;
-  wire                              rslot_ready;
-  wire [                CONN_W-1:0] rslot_conn;
-  wire [            `VTR_GEN_W-1:0] rslot_gen;
-  wire                              rslot_expected;
-  wire [            `VTR_PSN_W-1:0] rslot_psn;
-  wire [         `VTR_MSG_ID_W-1:0] rslot_msg_id;
-  wire [            `VTR_KEY_W-1:0] rslot_key;
-  wire [           `VTR_ADDR_W-1:0] rslot_vaddr;
-  wire [            `VTR_LEN_W-1:0] rslot_len;
-  wire [            `VTR_KEY_W-1:0] rslot_sink_key;
-  wire [           `VTR_ADDR_W-1:0] rslot_sink_vaddr;
-  wire                              rslot_rsp_valid;
-  wire                              rslot_rsp_ready;
-  wire                              rslot_rsp_granted;
-  wire [                       9:0] rslot_rsp_slot;
+  wire                                 rslot_valid;
+  wire                                 rslot_ready;
+  wire    [                CONN_W-1:0] rslot_conn;
+  wire    [            `VTR_GEN_W-1:0] rslot_gen;
+  wire                                 rslot_expected;
+  wire    [            `VTR_PSN_W-1:0] rslot_psn;
+  wire    [         `VTR_MSG_ID_W-1:0] rslot_msg_id;
+  wire    [            `VTR_KEY_W-1:0] rslot_key;
+  wire    [           `VTR_ADDR_W-1:0] rslot_vaddr;
+  wire    [            `VTR_LEN_W-1:0] rslot_len;
+  wire    [            `VTR_KEY_W-1:0] rslot_sink_key;
+  wire    [           `VTR_ADDR_W-1:0] rslot_sink_vaddr;
+  wire                                 rslot_rsp_valid;
+  wire                                 rslot_rsp_ready;
+  wire                                 rslot_rsp_granted;
+  wire    [                       9:0] rslot_rsp_slot;
 
-  wire                              nak_valid;
-  wire                              nak_ready;
-  wire [                CONN_W-1:0] nak_conn;
-  wire [            `VTR_GEN_W-1:0] nak_gen;
-  wire [            `VTR_PSN_W-1:0] nak_psn;
-  wire [            `VTR_SYN_W-1:0] nak_syndrome;
-  wire                              dup_ack_valid;
-  wire                              dup_ack_ready;
-  wire [                CONN_W-1:0] dup_ack_conn;
-  wire [            `VTR_GEN_W-1:0] dup_ack_gen;
+  wire                                 nak_valid;
+  wire                                 nak_ready;
+  wire    [                CONN_W-1:0] nak_conn;
+  wire    [            `VTR_GEN_W-1:0] nak_gen;
+  wire    [            `VTR_PSN_W-1:0] nak_psn;
+  wire    [            `VTR_SYN_W-1:0] nak_syndrome;
+  wire                                 dup_ack_valid;
+  wire                                 dup_ack_ready;
+  wire    [                CONN_W-1:0] dup_ack_conn;
+  wire    [            `VTR_GEN_W-1:0] dup_ack_gen;
 
-  wire                              placed_valid;
-  wire                              placed_ready;
-  wire [                CONN_W-1:0] placed_conn;
-  wire [            `VTR_GEN_W-1:0] placed_gen;
-  wire [            `VTR_PSN_W-1:0] placed_psn;
-  wire [            `VTR_OPC_W-1:0] placed_opcode;
-  wire [                       7:0] placed_flags;
-  wire [         `VTR_MSG_ID_W-1:0] placed_msg_id;
-  wire [            `VTR_LEN_W-1:0] placed_msg_len;
-  wire                              placed_ecn_ce;
-  wire [                       9:0] placed_rslot;
-  wire [            `VTR_PSN_W-1:0] placed_snapshot_psn;
-  wire [         `VTR_BITMAP_W-1:0] placed_snapshot_map;
-  wire                              placed_gap_changed;
-  wire                              placed_write_error;
-  wire                              pend_free;
-  wire                              pend_reserve;
+  wire                                 placed_valid;
+  wire                                 placed_ready;
+  wire    [                CONN_W-1:0] placed_conn;
+  wire    [            `VTR_GEN_W-1:0] placed_gen;
+  wire    [            `VTR_PSN_W-1:0] placed_psn;
+  wire    [            `VTR_OPC_W-1:0] placed_opcode;
+  wire    [                       7:0] placed_flags;
+  wire    [         `VTR_MSG_ID_W-1:0] placed_msg_id;
+  wire    [            `VTR_LEN_W-1:0] placed_msg_len;
+  wire                                 placed_ecn_ce;
+  wire    [                       9:0] placed_rslot;
+  wire    [            `VTR_PSN_W-1:0] placed_snapshot_psn;
+  wire    [         `VTR_BITMAP_W-1:0] placed_snapshot_map;
+  wire                                 placed_gap_changed;
+  wire                                 placed_write_error;
+  wire                                 pend_free;
+  wire                                 pend_reserve;
 
   // ACK ENGINE TO WORK-QUEUE FETCH
-  wire                              rdesc_consume_valid;
-  wire                              rdesc_consume_ready;
-  wire [                CONN_W-1:0] rdesc_consume_conn;
-  wire [            `VTR_GEN_W-1:0] rdesc_consume_gen;
-  wire [        `VTR_MSG_SEQ_W-1:0] rdesc_consume_seq;
-  wire [            `VTR_LEN_W-1:0] rdesc_consume_byte_count;
-  wire                              rwork_activate_valid;
-  wire                              rwork_activate_ready;
-  wire [                CONN_W-1:0] rwork_activate_conn;
-  wire [            `VTR_GEN_W-1:0] rwork_activate_gen;
-  wire [                       9:0] rwork_activate_rslot;
-  wire                              sdesc_retire_valid;
-  wire                              sdesc_retire_ready;
-  wire [                CONN_W-1:0] sdesc_retire_conn;
-  wire [            `VTR_GEN_W-1:0] sdesc_retire_gen;
-  wire [        `VTR_MSG_SEQ_W-1:0] sdesc_retire_seq;
-  wire [        `VTR_MSG_SEQ_W-1:0] sdesc_retire_count;
+  wire                                 rdesc_consume_valid;
+  wire                                 rdesc_consume_ready;
+  wire    [                CONN_W-1:0] rdesc_consume_conn;
+  wire    [            `VTR_GEN_W-1:0] rdesc_consume_gen;
+  wire    [        `VTR_MSG_SEQ_W-1:0] rdesc_consume_seq;
+  wire    [            `VTR_LEN_W-1:0] rdesc_consume_byte_count;
+  wire                                 rwork_activate_valid;
+  wire                                 rwork_activate_ready;
+  wire    [                CONN_W-1:0] rwork_activate_conn;
+  wire    [            `VTR_GEN_W-1:0] rwork_activate_gen;
+  wire    [                       9:0] rwork_activate_rslot;
+  wire                                 sdesc_retire_valid;
+  wire                                 sdesc_retire_ready;
+  wire    [                CONN_W-1:0] sdesc_retire_conn;
+  wire    [            `VTR_GEN_W-1:0] sdesc_retire_gen;
+  wire    [        `VTR_MSG_SEQ_W-1:0] sdesc_retire_seq;
+  wire    [        `VTR_MSG_SEQ_W-1:0] sdesc_retire_count;
 
   // FAULTS
-  wire                              tx_fault_valid;
-  wire                              tx_fault_ready;
-  wire [                CONN_W-1:0] tx_fault_conn;
-  wire [            `VTR_GEN_W-1:0] tx_fault_gen;
-  wire [        `VTR_MSG_SEQ_W-1:0] tx_fault_seq;
-  wire [             `VTR_ST_W-1:0] tx_fault_status;
-  wire                              ack_fault_valid;
-  wire                              ack_fault_ready;
-  wire [                CONN_W-1:0] ack_fault_conn;
-  wire [            `VTR_GEN_W-1:0] ack_fault_gen;
-  wire [        `VTR_MSG_SEQ_W-1:0] ack_fault_seq;
-  wire [             `VTR_ST_W-1:0] ack_fault_status;
-  wire                              rx_fault_valid;
-  wire                              rx_fault_ready;
-  wire [                CONN_W-1:0] rx_fault_conn;
-  wire [            `VTR_GEN_W-1:0] rx_fault_gen;
-  wire [             `VTR_ST_W-1:0] rx_fault_status;
+  wire                                 tx_fault_valid;
+  wire                                 tx_fault_ready;
+  wire    [                CONN_W-1:0] tx_fault_conn;
+  wire    [            `VTR_GEN_W-1:0] tx_fault_gen;
+  wire    [        `VTR_MSG_SEQ_W-1:0] tx_fault_seq;
+  wire    [             `VTR_ST_W-1:0] tx_fault_status;
+  wire                                 ack_fault_valid;
+  wire                                 ack_fault_ready;
+  wire    [                CONN_W-1:0] ack_fault_conn;
+  wire    [            `VTR_GEN_W-1:0] ack_fault_gen;
+  wire    [        `VTR_MSG_SEQ_W-1:0] ack_fault_seq;
+  wire    [             `VTR_ST_W-1:0] ack_fault_status;
+  wire                                 rx_fault_valid;
+  wire                                 rx_fault_ready;
+  wire    [                CONN_W-1:0] rx_fault_conn;
+  wire    [            `VTR_GEN_W-1:0] rx_fault_gen;
+  wire    [             `VTR_ST_W-1:0] rx_fault_status;
 
   // COMPLETIONS
-  wire                              cqe_valid;
-  wire                              cqe_ready;
-  wire [                CONN_W-1:0] cqe_conn;
-  wire [            `VTR_GEN_W-1:0] cqe_gen;
-  wire [             `VTR_CQ_W-1:0] cqe_cq;
-  wire                              cqe_recv;
-  wire [                       7:0] cqe_opcode;
-  wire [             `VTR_ST_W-1:0] cqe_status;
-  wire [                      63:0] cqe_wr_id;
-  wire [            `VTR_LEN_W-1:0] cqe_byte_count;
-  wire [        `VTR_MSG_SEQ_W-1:0] cqe_ring_index;
-  wire [                 IDX_W-1:0] cqe_conn_index;
-  wire                              scqe_ready;
-  wire                              rcqe_ready;
-  wire                              fcqe_ready_unused;
-  wire                              cerr_ready_unused;
-  wire [                      31:0] event_head_unused;
-  wire [                       6:0] event_count_unused;
-  wire                              event_overflow_unused;
+  wire                                 cqe_valid;
+  wire                                 cqe_ready;
+  wire    [                CONN_W-1:0] cqe_conn;
+  wire    [            `VTR_GEN_W-1:0] cqe_gen;
+  wire    [             `VTR_CQ_W-1:0] cqe_cq;
+  wire                                 cqe_recv;
+  wire    [                       7:0] cqe_opcode;
+  wire    [             `VTR_ST_W-1:0] cqe_status;
+  wire    [                      63:0] cqe_wr_id;
+  wire    [            `VTR_LEN_W-1:0] cqe_byte_count;
+  wire    [        `VTR_MSG_SEQ_W-1:0] cqe_ring_index;
+  wire    [                 IDX_W-1:0] cqe_conn_index;
+  wire                                 scqe_ready;
+  wire                                 rcqe_ready;
+  wire                                 fcqe_ready_unused;
 
   // TRANSMIT PATH
-  wire                              release_valid;
-  wire                              release_ready;
-  wire [                CONN_W-1:0] release_conn;
-  wire                              report_valid;
-  wire                              report_ready;
-  wire [                CONN_W-1:0] report_conn;
-  wire [                      15:0] report_bytes;
-  wire                              report_more;
+  wire                                 release_valid;
+  wire                                 release_ready;
+  wire    [                CONN_W-1:0] release_conn;
+  wire                                 report_valid;
+  wire                                 report_ready;
+  wire    [                CONN_W-1:0] report_conn;
+  wire    [                      15:0] report_bytes;
+  wire                                 report_more;
 
-  wire [            WAKE_PORTS-1:0] wake_valid;
-  wire [            WAKE_PORTS-1:0] wake_ready;
-  wire [     WAKE_PORTS*CONN_W-1:0] wake_conn;
-  wire [WAKE_PORTS*`VTR_WAKE_W-1:0] wake_cause;
-  wire [                      39:0] time_now_unused;
+  wire    [            WAKE_PORTS-1:0] wake_valid;
+  wire    [            WAKE_PORTS-1:0] wake_ready;
+  wire    [     WAKE_PORTS*CONN_W-1:0] wake_conn;
+  wire    [WAKE_PORTS*`VTR_WAKE_W-1:0] wake_cause;
+  wire    [                      39:0] time_now_unused;
 
-  wire                              cap_valid;
-  wire                              cap_ready;
-  wire [                CONN_W-1:0] cap_conn;
-  wire [           `VTR_RATE_W-1:0] cap_rate;
-  wire                              ecn_valid;
-  wire                              ecn_ready;
-  wire [                CONN_W-1:0] ecn_conn;
+  wire                                 cap_valid;
+  wire                                 cap_ready;
+  wire    [                CONN_W-1:0] cap_conn;
+  wire    [           `VTR_RATE_W-1:0] cap_rate;
+  wire                                 ecn_valid;
+  wire                                 ecn_ready;
+  wire    [                CONN_W-1:0] ecn_conn;
 
-  wire                              sdesc_valid;
-  wire                              sdesc_ready;
-  wire [                CONN_W-1:0] sdesc_conn;
-  wire [            `VTR_GEN_W-1:0] sdesc_gen;
-  wire [        `VTR_MSG_SEQ_W-1:0] sdesc_seq;
-  wire                              sdesc_take;
-  wire [            `VTR_PSN_W-1:0] sdesc_first_psn;
-  wire [        `VTR_MSG_SEQ_W-1:0] sdesc_send_seq;
-  wire [        `VTR_MSG_SEQ_W-1:0] sdesc_read_seq;
-  wire                              sdesc_rsp_valid;
-  wire                              sdesc_rsp_ready;
-  wire                              sdesc_rsp_hit;
-  wire                              sdesc_rsp_read_response;
-  wire [                       7:0] sdesc_rsp_opcode;
-  wire [            `VTR_LEN_W-1:0] sdesc_rsp_length;
-  wire [           `VTR_ADDR_W-1:0] sdesc_rsp_laddr;
-  wire [            `VTR_KEY_W-1:0] sdesc_rsp_lkey;
-  wire [           `VTR_ADDR_W-1:0] sdesc_rsp_raddr;
-  wire [            `VTR_KEY_W-1:0] sdesc_rsp_rkey;
-  wire [        `VTR_MSG_SEQ_W-1:0] sdesc_rsp_msg_id;
-  wire [            `VTR_PSN_W-1:0] sdesc_rsp_first_psn;
+  wire                                 sdesc_valid;
+  wire                                 sdesc_ready;
+  wire    [                CONN_W-1:0] sdesc_conn;
+  wire    [            `VTR_GEN_W-1:0] sdesc_gen;
+  wire    [        `VTR_MSG_SEQ_W-1:0] sdesc_seq;
+  wire                                 sdesc_take;
+  wire    [            `VTR_PSN_W-1:0] sdesc_first_psn;
+  wire    [        `VTR_MSG_SEQ_W-1:0] sdesc_send_seq;
+  wire    [        `VTR_MSG_SEQ_W-1:0] sdesc_read_seq;
+  wire                                 sdesc_rsp_valid;
+  wire                                 sdesc_rsp_ready;
+  wire                                 sdesc_rsp_hit;
+  wire                                 sdesc_rsp_read_response;
+  wire    [                       7:0] sdesc_rsp_opcode;
+  wire    [            `VTR_LEN_W-1:0] sdesc_rsp_length;
+  wire    [           `VTR_ADDR_W-1:0] sdesc_rsp_laddr;
+  wire    [            `VTR_KEY_W-1:0] sdesc_rsp_lkey;
+  wire    [           `VTR_ADDR_W-1:0] sdesc_rsp_raddr;
+  wire    [            `VTR_KEY_W-1:0] sdesc_rsp_rkey;
+  wire    [        `VTR_MSG_SEQ_W-1:0] sdesc_rsp_msg_id;
+  wire    [            `VTR_PSN_W-1:0] sdesc_rsp_first_psn;
 
-  wire                              txck_valid;
-  wire                              txck_ready;
-  wire [                CONN_W-1:0] txck_conn;
-  wire [            `VTR_GEN_W-1:0] txck_gen;
-  wire [            `VTR_KEY_W-1:0] txck_key;
-  wire [           `VTR_ADDR_W-1:0] txck_vaddr;
-  wire [                      12:0] txck_len;
-  wire                              txck_remote;
-  wire                              txck_rsp_valid;
-  wire                              txck_rsp_ready;
-  wire                              txck_rsp_ok;
-  wire [           `VTR_ADDR_W-1:0] txck_rsp_paddr;
-  wire [           `VTR_ADDR_W-1:0] txck_rsp_paddr_next;
-  wire [           `VTR_PAGE_W-1:0] txck_rsp_page;
+  wire                                 txck_valid;
+  wire                                 txck_ready;
+  wire    [                CONN_W-1:0] txck_conn;
+  wire    [            `VTR_GEN_W-1:0] txck_gen;
+  wire    [            `VTR_KEY_W-1:0] txck_key;
+  wire    [           `VTR_ADDR_W-1:0] txck_vaddr;
+  wire    [                      12:0] txck_len;
+  wire                                 txck_remote;
+  wire                                 txck_rsp_valid;
+  wire                                 txck_rsp_ready;
+  wire                                 txck_rsp_ok;
+  wire    [           `VTR_ADDR_W-1:0] txck_rsp_paddr;
+  wire    [           `VTR_ADDR_W-1:0] txck_rsp_paddr_next;
+  wire    [           `VTR_PAGE_W-1:0] txck_rsp_page;
 
-  wire                              ackreq_valid;
-  wire                              ackreq_ready;
-  wire [                CONN_W-1:0] ackreq_conn;
-  wire [            `VTR_GEN_W-1:0] ackreq_gen;
-  wire [            `VTR_SYN_W-1:0] ackreq_syndrome;
-  wire [            `VTR_PSN_W-1:0] ackreq_nak_psn;
+  wire                                 ackreq_valid;
+  wire                                 ackreq_ready;
+  wire    [                CONN_W-1:0] ackreq_conn;
+  wire    [            `VTR_GEN_W-1:0] ackreq_gen;
+  wire    [            `VTR_SYN_W-1:0] ackreq_syndrome;
+  wire    [            `VTR_PSN_W-1:0] ackreq_nak_psn;
 
   // TIMERS
-  wire                              tx_arm_valid;
-  wire                              tx_arm_ready;
-  wire [                CONN_W-1:0] tx_arm_conn;
-  wire                              ack_arm_valid;
-  wire                              ack_arm_ready;
-  wire [                CONN_W-1:0] ack_arm_conn;
-  wire                              ack_arm_cancel;
-  wire                              ack_arm_reset_backoff;
-  wire                              arm_valid;
-  wire                              arm_ready;
-  wire [                 ARM_W-1:0] arm_data;
+  wire                                 tx_arm_valid;
+  wire                                 tx_arm_ready;
+  wire    [                CONN_W-1:0] tx_arm_conn;
+  wire                                 ack_arm_valid;
+  wire                                 ack_arm_ready;
+  wire    [                CONN_W-1:0] ack_arm_conn;
+  wire                                 ack_arm_cancel;
+  wire                                 ack_arm_reset_backoff;
+  wire                                 arm_valid;
+  wire                                 arm_ready;
+  wire    [                 ARM_W-1:0] arm_data;
 
-  wire                              expiry_valid;
-  wire                              expiry_ready;
-  wire [                CONN_W-1:0] expiry_conn;
-  wire [      `VTR_ARM_COUNT_W-1:0] expiry_count_unused;
-  wire                              expiry_retry_exceeded;
-  wire [                TICK_W-1:0] expiry_deadline_unused;
-  wire [                TICK_W-1:0] tick_now;
-  wire                              fire_valid_unused;
-  wire [                TICK_W-1:0] fire_tick_unused;
+  wire                                 expiry_valid;
+  wire                                 expiry_ready;
+  wire    [                CONN_W-1:0] expiry_conn;
+  wire    [      `VTR_ARM_COUNT_W-1:0] expiry_count_unused;
+  wire                                 expiry_retry_exceeded;
+  wire    [                TICK_W-1:0] expiry_deadline_unused;
+  wire    [                TICK_W-1:0] tick_now;
+  wire                                 fire_valid_unused;
+  wire    [                TICK_W-1:0] fire_tick_unused;
 
   // REGISTER BLOCK
   vtr_csr #(
@@ -768,7 +765,7 @@ module vtr_top #(
       .m_completion_cmd_gen        (completion_cmd_gen_unused),
       .m_completion_cmd_data       (completion_cmd_data),
       .s_completion_cmd_done_valid (completion_cmd_done_valid),
-      .s_completion_cmd_done_status(completion_cmd_done_status[3:0]),
+      .s_completion_cmd_done_status(completion_cmd_done_status),
       .m_ack_cmd_valid             (ack_cmd_valid),
       .m_ack_cmd_ready             (ack_cmd_ready),
       .m_ack_cmd_op                (ack_cmd_op_unused),
@@ -794,13 +791,13 @@ module vtr_top #(
       .s_error_conn                (wq_error_conn),
       .s_error_gen                 (wq_error_gen),
       .s_error_status              (wq_error_status),
-      .s_cq_event_valid            (1'b0),
-      .s_cq_event_ready            (cq_event_ready_unused),
-      .s_cq_event_cq               ({`VTR_CQ_W{1'b0}}),
-      .s_cq_event_cause            (8'd0),
-      .m_event_irq_valid           (event_irq_valid_unused),
-      .m_event_irq_ready           (1'b0),
-      .m_event_irq_vector          (event_irq_vector_unused),
+      .s_cq_event_valid            (cq_event_valid),
+      .s_cq_event_ready            (cq_event_ready),
+      .s_cq_event_cq               (cq_event_cq),
+      .s_cq_event_cause            (cq_event_cause),
+      .m_event_irq_valid           (event_irq_valid),
+      .m_event_irq_ready           (event_irq_ready),
+      .m_event_irq_vector          (event_irq_vector),
       .stat_drop_valid             (stat_drop_valid),
       .stat_drop_cause             (stat_drop_cause),
       .stat_inc                    (stat_inc),
@@ -826,16 +823,6 @@ module vtr_top #(
       ack_cmd_done_reg <= ack_cmd_valid;
     end
   end
-
-  // Completion command layout
-  // The register block packs its arguments by field and numbers vector set 2,
-  // while the completion unit takes mailbox words and numbers it 3.
-  assign completion_vector_set = completion_cmd_op == 2'd2;
-  assign completion_unit_op = completion_vector_set ? 2'd3 : completion_cmd_op;
-  assign completion_unit_data = completion_vector_set ?
-      {completion_cmd_data[95:64], completion_cmd_data[63:0], 23'd0, completion_cmd_data[96], 8'd0} :
-      {completion_cmd_data[105:90], completion_cmd_data[89:74], completion_cmd_data[63:0],
-       2'd0, completion_cmd_data[73:68], 4'd0, completion_cmd_data[67:64], 16'd0};
 
   // Statistics increments
   // Only admission, accepted ACKs and the completion unit's pulses are
@@ -1504,88 +1491,84 @@ module vtr_top #(
 
   // COMPLETION UNIT
   vtr_completion u_completion (
-      .clk                 (clk),
-      .rst                 (rst),
-      .init_done           (completion_init_done),
-      .s_cmd_valid         (completion_cmd_valid),
-      .s_cmd_ready         (completion_cmd_ready),
-      .s_cmd_op            (completion_unit_op),
-      .s_cmd_index         (completion_cmd_index[CQ_W-1:0]),
-      .s_cmd_data          (completion_unit_data),
-      .m_cmd_done_valid    (completion_cmd_done_valid),
-      .m_cmd_done_status   (completion_cmd_done_status),
-      .s_cqdb_valid        (cq_db_valid),
-      .s_cqdb_ready        (cq_db_ready),
-      .s_cqdb_cq           (cq_db_cq),
-      .s_cqdb_consumer     (cq_db_index),
-      .s_cqdb_arm          (cq_db_arm),
-      .s_scqe_valid        (cqe_valid && !cqe_recv),
-      .s_scqe_ready        (scqe_ready),
-      .s_scqe_conn         (cqe_conn_index),
-      .s_scqe_gen          (cqe_gen),
-      .s_scqe_cq           (cqe_cq),
-      .s_scqe_wr_id        (cqe_wr_id),
-      .s_scqe_byte_count   (cqe_byte_count),
-      .s_scqe_index        (cqe_ring_index),
-      .s_scqe_opcode       (cqe_opcode),
-      .s_scqe_status       (cqe_status),
-      .s_rcqe_valid        (cqe_valid && cqe_recv),
-      .s_rcqe_ready        (rcqe_ready),
-      .s_rcqe_conn         (cqe_conn_index),
-      .s_rcqe_gen          (cqe_gen),
-      .s_rcqe_cq           (cqe_cq),
-      .s_rcqe_wr_id        (cqe_wr_id),
-      .s_rcqe_byte_count   (cqe_byte_count),
-      .s_rcqe_index        (cqe_ring_index),
-      .s_rcqe_status       (cqe_status),
-      .s_fcqe_valid        (1'b0),
-      .s_fcqe_ready        (fcqe_ready_unused),
-      .s_fcqe_conn         ({IDX_W{1'b0}}),
-      .s_fcqe_gen          ({`VTR_GEN_W{1'b0}}),
-      .s_fcqe_cq           ({CQ_W{1'b0}}),
-      .s_fcqe_wr_id        (64'd0),
-      .s_fcqe_byte_count   (32'd0),
-      .s_fcqe_index        (16'd0),
-      .s_fcqe_opcode       ({`VTR_OPC_W{1'b0}}),
-      .s_fcqe_status       ({`VTR_ST_W{1'b0}}),
-      .s_cerr_valid        (1'b0),
-      .s_cerr_ready        (cerr_ready_unused),
-      .s_cerr_conn         ({IDX_W{1'b0}}),
-      .s_cerr_cause        ({`VTR_ST_W{1'b0}}),
-      .cfg_event_vector    ({`VTR_VECTOR_W{1'b0}}),
-      .cfg_event_enable    (1'b0),
-      .event_pop           (1'b0),
-      .event_head          (event_head_unused),
-      .event_count         (event_count_unused),
-      .event_overflow      (event_overflow_unused),
-      .event_overflow_clear(1'b0),
-      .stat_cq_overflow    (cq_overflow),
-      .stat_doorbell_error (cq_db_ignored),
-      .stat_msix_error     (msix_error),
-      .m_cqe_aw_valid      (cqe_aw_valid),
-      .m_cqe_aw_ready      (cqe_aw_ready),
-      .m_cqe_aw_addr       (cqe_aw_addr),
-      .m_cqe_aw_len        (cqe_aw_len),
-      .m_cqe_w_valid       (cqe_w_valid),
-      .m_cqe_w_ready       (cqe_w_ready),
-      .m_cqe_w_data        (cqe_w_data),
-      .m_cqe_w_strb        (cqe_w_strb),
-      .m_cqe_w_last        (cqe_w_last),
-      .s_cqe_b_valid       (cqe_b_valid),
-      .s_cqe_b_ready       (cqe_b_ready),
-      .s_cqe_b_error       (cqe_b_error),
-      .m_msix_aw_valid     (msix_aw_valid),
-      .m_msix_aw_ready     (msix_aw_ready),
-      .m_msix_aw_addr      (msix_aw_addr),
-      .m_msix_aw_len       (msix_aw_len),
-      .m_msix_w_valid      (msix_w_valid),
-      .m_msix_w_ready      (msix_w_ready),
-      .m_msix_w_data       (msix_w_data),
-      .m_msix_w_strb       (msix_w_strb),
-      .m_msix_w_last       (msix_w_last),
-      .s_msix_b_valid      (msix_b_valid),
-      .s_msix_b_ready      (msix_b_ready),
-      .s_msix_b_error      (msix_b_error)
+      .clk                (clk),
+      .rst                (rst),
+      .init_done          (completion_init_done),
+      .s_cmd_valid        (completion_cmd_valid),
+      .s_cmd_ready        (completion_cmd_ready),
+      .s_cmd_op           (completion_cmd_op),
+      .s_cmd_index        (completion_cmd_index[CQ_W-1:0]),
+      .s_cmd_data         (completion_cmd_data),
+      .m_cmd_done_valid   (completion_cmd_done_valid),
+      .m_cmd_done_status  (completion_cmd_done_status),
+      .s_cqdb_valid       (cq_db_valid),
+      .s_cqdb_ready       (cq_db_ready),
+      .s_cqdb_cq          (cq_db_cq),
+      .s_cqdb_consumer    (cq_db_index),
+      .s_cqdb_arm         (cq_db_arm),
+      .s_scqe_valid       (cqe_valid && !cqe_recv),
+      .s_scqe_ready       (scqe_ready),
+      .s_scqe_conn        (cqe_conn_index),
+      .s_scqe_gen         (cqe_gen),
+      .s_scqe_cq          (cqe_cq),
+      .s_scqe_wr_id       (cqe_wr_id),
+      .s_scqe_byte_count  (cqe_byte_count),
+      .s_scqe_index       (cqe_ring_index),
+      .s_scqe_opcode      (cqe_opcode),
+      .s_scqe_status      (cqe_status),
+      .s_rcqe_valid       (cqe_valid && cqe_recv),
+      .s_rcqe_ready       (rcqe_ready),
+      .s_rcqe_conn        (cqe_conn_index),
+      .s_rcqe_gen         (cqe_gen),
+      .s_rcqe_cq          (cqe_cq),
+      .s_rcqe_wr_id       (cqe_wr_id),
+      .s_rcqe_byte_count  (cqe_byte_count),
+      .s_rcqe_index       (cqe_ring_index),
+      .s_rcqe_status      (cqe_status),
+      .s_fcqe_valid       (1'b0),
+      .s_fcqe_ready       (fcqe_ready_unused),
+      .s_fcqe_conn        ({IDX_W{1'b0}}),
+      .s_fcqe_gen         ({`VTR_GEN_W{1'b0}}),
+      .s_fcqe_cq          ({CQ_W{1'b0}}),
+      .s_fcqe_wr_id       (64'd0),
+      .s_fcqe_byte_count  (32'd0),
+      .s_fcqe_index       (16'd0),
+      .s_fcqe_opcode      ({`VTR_OPC_W{1'b0}}),
+      .s_fcqe_status      ({`VTR_ST_W{1'b0}}),
+      .m_cq_event_valid   (cq_event_valid),
+      .m_cq_event_ready   (cq_event_ready),
+      .m_cq_event_cq      (cq_event_cq),
+      .m_cq_event_cause   (cq_event_cause),
+      .s_event_irq_valid  (event_irq_valid),
+      .s_event_irq_ready  (event_irq_ready),
+      .s_event_irq_vector (event_irq_vector),
+      .stat_cq_overflow   (cq_overflow),
+      .stat_doorbell_error(cq_db_ignored),
+      .stat_msix_error    (msix_error),
+      .m_cqe_aw_valid     (cqe_aw_valid),
+      .m_cqe_aw_ready     (cqe_aw_ready),
+      .m_cqe_aw_addr      (cqe_aw_addr),
+      .m_cqe_aw_len       (cqe_aw_len),
+      .m_cqe_w_valid      (cqe_w_valid),
+      .m_cqe_w_ready      (cqe_w_ready),
+      .m_cqe_w_data       (cqe_w_data),
+      .m_cqe_w_strb       (cqe_w_strb),
+      .m_cqe_w_last       (cqe_w_last),
+      .s_cqe_b_valid      (cqe_b_valid),
+      .s_cqe_b_ready      (cqe_b_ready),
+      .s_cqe_b_error      (cqe_b_error),
+      .m_msix_aw_valid    (msix_aw_valid),
+      .m_msix_aw_ready    (msix_aw_ready),
+      .m_msix_aw_addr     (msix_aw_addr),
+      .m_msix_aw_len      (msix_aw_len),
+      .m_msix_w_valid     (msix_w_valid),
+      .m_msix_w_ready     (msix_w_ready),
+      .m_msix_w_data      (msix_w_data),
+      .m_msix_w_strb      (msix_w_strb),
+      .m_msix_w_last      (msix_w_last),
+      .s_msix_b_valid     (msix_b_valid),
+      .s_msix_b_ready     (msix_b_ready),
+      .s_msix_b_error     (msix_b_error)
   );
 
   // ACK ENGINE
