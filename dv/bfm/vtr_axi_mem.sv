@@ -480,7 +480,7 @@ module vtr_axi_mem #(
   // ==========================================================================
 
   property p_stable_aw;
-    @(posedge clk) disable iff (rst) s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
+    @(posedge clk) disable iff (rst) !rst && s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
         s_axi_awid
     ) && $stable(
         s_axi_awaddr
@@ -489,7 +489,7 @@ module vtr_axi_mem #(
     );
   endproperty
   property p_stable_w;
-    @(posedge clk) disable iff (rst) s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
+    @(posedge clk) disable iff (rst) !rst && s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
         s_axi_wdata
     ) && $stable(
         s_axi_wstrb
@@ -498,7 +498,7 @@ module vtr_axi_mem #(
     );
   endproperty
   property p_stable_ar;
-    @(posedge clk) disable iff (rst) s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(
+    @(posedge clk) disable iff (rst) !rst && s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid && $stable(
         s_axi_arid
     ) && $stable(
         s_axi_araddr
