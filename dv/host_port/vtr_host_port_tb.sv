@@ -503,10 +503,10 @@ module vtr_host_port_tb;
     end
   end
 
-  // Responses for unknown cookies are flagged in check_r; here every R beat
-  // must also belong to a client that has the read open.
+  // Responses for unknown cookies are flagged in check_r. Descriptor and walk
+  // beats wait in their own buffers, so several clients may see R at once,
+  // but a B response goes to one client at a time.
   always @(posedge clk) begin
-    if (!rst && $countones(r_valid) > 1) fail("R valid on more than one client");
     if (!rst && $countones(b_valid) > 1) fail("B valid on more than one client");
   end
 

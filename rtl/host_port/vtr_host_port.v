@@ -270,11 +270,32 @@ module vtr_host_port #(
   wire [        9:0] ar_end_offset;
   wire [        7:0] ar_len;
 
+  // Descriptor and walk reads also need room for all their beats in their
+  // client's R buffer, so a stalled client never holds the shared R channel.
+  localparam DESC_BUFFER = 16;
+  localparam WALK_BUFFER = 8;
+  localparam CREDIT_W = 5;
+  localparam BUFFER_W = 8 + 512 + 2;  // cookie, data, last, error
+
+  reg  [CREDIT_W-1:0] desc_credit_reg;
+  reg  [CREDIT_W-1:0] walk_credit_reg;
+  wire [         9:0] desc_end_offset;
+  wire [         9:0] walk_end_offset;
+  wire [CREDIT_W-1:0] desc_beats;
+  wire [CREDIT_W-1:0] walk_beats;
+  wire                desc_pop;
+  wire                walk_pop;
+
+  assign desc_end_offset = {4'd0, s_desc_ar_addr[5:0]} + {1'b0, s_desc_ar_bytes} - 10'd1;
+  assign walk_end_offset = {4'd0, s_walk_ar_addr[5:0]} + {1'b0, s_walk_ar_bytes} - 10'd1;
+  assign desc_beats = {1'b0, desc_end_offset[9:6]} + 1'b1;
+  assign walk_beats = {1'b0, walk_end_offset[9:6]} + 1'b1;
+
   assign ar_request[CLIENT_DESC] = init_done_reg && s_desc_ar_valid &&
-      (desc_tag_valid || shared_tag_valid);
+      (desc_tag_valid || shared_tag_valid) && (desc_credit_reg >= desc_beats);
   assign ar_request[CLIENT_PAY] = init_done_reg && s_pay_ar_valid && shared_tag_valid;
   assign ar_request[CLIENT_WALK] = init_done_reg && s_walk_ar_valid &&
-      (walk_tag_valid || shared_tag_valid);
+      (walk_tag_valid || shared_tag_valid) && (walk_credit_reg >= walk_beats);
 
   vtr_rr_arb #(
       .N(CLIENTS)
@@ -354,6 +375,19 @@ module vtr_host_port #(
   assign ar_end_offset = {4'd0, ar_addr[5:0]} + {1'b0, ar_bytes} - 10'd1;
   assign ar_len = {4'd0, ar_end_offset[9:6]};
 
+  // R BUFFER CREDITS
+  always @(posedge clk) begin
+    if (rst) begin
+      desc_credit_reg <= DESC_BUFFER[CREDIT_W-1:0];
+      walk_credit_reg <= WALK_BUFFER[CREDIT_W-1:0];
+    end else begin
+      desc_credit_reg <= desc_credit_reg - ((s_desc_ar_valid && s_desc_ar_ready) ?
+          desc_beats : {CREDIT_W{1'b0}}) + {{(CREDIT_W - 1) {1'b0}}, desc_pop};
+      walk_credit_reg <= walk_credit_reg - ((s_walk_ar_valid && s_walk_ar_ready) ?
+          walk_beats : {CREDIT_W{1'b0}}) + {{(CREDIT_W - 1) {1'b0}}, walk_pop};
+    end
+  end
+
   // TAG TABLE
   reg  [          1:0] tag_client_reg[0:READ_TAGS-1];
   reg  [          7:0] tag_cookie_reg[0:READ_TAGS-1];
@@ -426,24 +460,72 @@ module vtr_host_port #(
   assign r_last = r_in_data[0];
   assign r_client = tag_client_reg[r_tag];
 
-  assign m_desc_r_valid = r_in_valid && (r_client == CLIENT_DESC);
-  assign m_pay_r_valid = r_in_valid && (r_client == CLIENT_PAY);
-  assign m_walk_r_valid = r_in_valid && (r_client == CLIENT_WALK);
-  assign m_desc_r_cookie = tag_cookie_reg[r_tag];
-  assign m_pay_r_cookie = tag_cookie_reg[r_tag];
-  assign m_walk_r_cookie = tag_cookie_reg[r_tag];
-  assign m_desc_r_data = r_data;
-  assign m_pay_r_data = r_data;
-  assign m_walk_r_data = r_data;
-  assign m_desc_r_last = r_last;
-  assign m_pay_r_last = r_last;
-  assign m_walk_r_last = r_last;
-  assign m_desc_r_error = (r_resp != `VTR_RESP_OKAY);
-  assign m_pay_r_error = (r_resp != `VTR_RESP_OKAY);
-  assign m_walk_r_error = (r_resp != `VTR_RESP_OKAY);
+  wire                r_error;
+  wire [BUFFER_W-1:0] r_entry;
+  wire                desc_r_push;
+  wire                desc_buffer_ready;
+  wire                walk_r_push;
+  wire                walk_buffer_ready;
+  wire [BUFFER_W-1:0] desc_entry;
+  wire [BUFFER_W-1:0] walk_entry;
 
-  assign r_in_ready = (r_client == CLIENT_DESC) ? m_desc_r_ready :
-      (r_client == CLIENT_PAY) ? m_pay_r_ready : m_walk_r_ready;
+  assign r_error = (r_resp != `VTR_RESP_OKAY);
+  assign r_entry = {tag_cookie_reg[r_tag], r_data, r_last, r_error};
+  assign desc_r_push = r_in_valid && (r_client == CLIENT_DESC);
+  assign walk_r_push = r_in_valid && (r_client == CLIENT_WALK);
+
+  // Payload beats go straight to the builder, which takes them as they come.
+  assign m_pay_r_valid = r_in_valid && (r_client == CLIENT_PAY);
+  assign m_pay_r_cookie = tag_cookie_reg[r_tag];
+  assign m_pay_r_data = r_data;
+  assign m_pay_r_last = r_last;
+  assign m_pay_r_error = r_error;
+
+  vtr_fifo #(
+      .WIDTH(BUFFER_W),
+      .DEPTH(DESC_BUFFER)
+  ) desc_buffer (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (desc_r_push),
+      .s_ready    (desc_buffer_ready),
+      .s_data     (r_entry),
+      .m_valid    (m_desc_r_valid),
+      .m_ready    (m_desc_r_ready),
+      .m_data     (desc_entry),
+      .count      (),
+      .almost_full()
+  );
+
+  vtr_fifo #(
+      .WIDTH(BUFFER_W),
+      .DEPTH(WALK_BUFFER)
+  ) walk_buffer (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (walk_r_push),
+      .s_ready    (walk_buffer_ready),
+      .s_data     (r_entry),
+      .m_valid    (m_walk_r_valid),
+      .m_ready    (m_walk_r_ready),
+      .m_data     (walk_entry),
+      .count      (),
+      .almost_full()
+  );
+
+  assign m_desc_r_cookie = desc_entry[BUFFER_W-1-:8];
+  assign m_desc_r_data = desc_entry[2+:512];
+  assign m_desc_r_last = desc_entry[1];
+  assign m_desc_r_error = desc_entry[0];
+  assign m_walk_r_cookie = walk_entry[BUFFER_W-1-:8];
+  assign m_walk_r_data = walk_entry[2+:512];
+  assign m_walk_r_last = walk_entry[1];
+  assign m_walk_r_error = walk_entry[0];
+  assign desc_pop = m_desc_r_valid && m_desc_r_ready;
+  assign walk_pop = m_walk_r_valid && m_walk_r_ready;
+
+  assign r_in_ready = (r_client == CLIENT_DESC) ? desc_buffer_ready :
+      (r_client == CLIENT_PAY) ? m_pay_r_ready : walk_buffer_ready;
   assign r_take = r_in_valid && r_in_ready;
 
   assign free_valid = r_take && r_last;

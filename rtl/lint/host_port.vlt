@@ -5,4 +5,4 @@
 lint_off -rule UNUSEDSIGNAL -file "*/host_port/vtr_host_port.v" -match "*m_axi_rid*"
 lint_off -rule UNUSEDSIGNAL -file "*/host_port/vtr_host_port.v" -match "*b_in_data*"
 // Only the beat of the last byte sets the burst length.
-lint_off -rule UNUSEDSIGNAL -file "*/host_port/vtr_host_port.v" -match "*ar_end_offset*"
+lint_off -rule UNUSEDSIGNAL -file "*/host_port/vtr_host_port.v" -match "*_end_offset*"
