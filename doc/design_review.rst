@@ -30,7 +30,9 @@ First review
        accepted and admitted is committed. A refused packet leaves the gap
        state alone and gets a NAK naming its PSN.
      - ``top_admission_refusal`` (SEND before its descriptor, bounds fault
-       mid-message, CQE order and contents). Not written yet.
+       mid-message, CQE order and contents). Written; fails until traffic
+       flows between two instances (see :doc:`known_issues`). Admission is
+       also checked in ``placement_traffic``.
    * - 2
      - Two READs are swapped on the link. The responder serves the second
        first, and its response completes the first read at the requester
@@ -39,7 +41,7 @@ First review
      - A READ_REQUEST is served only when the placed PSN passes it, and a
        READ_RESPONSE carries the read sequence, which must match the oldest
        outstanding read.
-     - ``top_read_reorder``. Not written yet.
+     - ``top_read_reorder``. Written; fails until traffic flows.
    * - 3
      - A READ then a WRITE. The ACK covering both arrives before the read
        data, retirement stops at the READ, the timer is disarmed, and
@@ -47,7 +49,9 @@ First review
      - high
      - A completed read sends a retire request to the ACK engine, which
        reruns in-order retirement.
-     - ``top_read_then_write`` with a completion watchdog. Not written yet.
+     - ``top_read_then_write`` with a completion watchdog. Written; fails
+       until traffic flows. Retirement after a read is checked in
+       ``ack_engine_tx``.
    * - 4
      - One staging read port serves both the checksum pass and the send
        pass, 128 reads per 109 cycles, which caps transmit near 85 Gb/s.
@@ -55,8 +59,8 @@ First review
      - high
      - Staging is two 1R1W banks by beat parity. Staging is allocated per
        packet apart from tags, and a tag is freed at its last R beat.
-     - ``top_throughput`` (IPv4 and IPv6, payload rate and peak tag use).
-       Not written yet.
+     - ``top_throughput`` (written; fails until traffic flows) and
+       ``tx_builder_throughput`` (142.8 to 145.7 Gb/s at the builder).
    * - 5
      - Departures chained off actual releases fall 3.7% short of the rate
        with a few cycles of lateness each, and anchoring the next burst on
@@ -65,9 +69,10 @@ First review
      - Every departure comes from the ideal schedule, slots are read one
        slot early and entries released at their exact cycle, and the peak
        is checked as a leaky bucket with the 48 ns tolerance.
-     - Pacer unit bench: 1,024 connections at up to 90% of line rate,
-       lateness histogram, rate over 10,000 packets, peak conformance,
-       mid-burst rate change. Not written yet.
+     - ``pacer_rates``, ``pacer_respecify`` and ``pacer_rates_full``
+       (``make measure``): 1,024 connections at 90% of line rate for 10,000
+       packets, largest lateness 14.97 cycles, worst rate error 0.000014%,
+       no peak violation.
    * - 6
      - A connection is destroyed and re-created while an old packet is in
        the network. The old packet passes the window check, writes stale
@@ -78,7 +83,7 @@ First review
        specification gives software a 1 s quiet time before a number is
        reused.
      - ``top_reincarnation`` (old data and ACKs counted as
-       ``UNKNOWN_CONN``). Not written yet.
+       ``UNKNOWN_CONN``). Written; fails until traffic flows.
    * - 7
      - One end is reset with a write burst half sent and reads outstanding.
        After the sweep a new burst's beats complete the old one, and a
@@ -88,8 +93,9 @@ First review
        and MAC reset with the block, and the bench's models abandon their
        transfers on it.
      - ``top_reset_traffic`` (reset of one end mid-traffic, access in the
-       first cycle after reset, peer times out into error). Not written
-       yet.
+       first cycle after reset, peer times out into error). Written; fails
+       until traffic flows. Reset and the first access after it are checked
+       by ``top_init`` and every unit's reset test.
    * - 8
      - A lazy restart leaves an entry due at T+5 in slot T, so splicing at T
        fires it five ticks early, or checking each entry of a full slot
@@ -98,9 +104,8 @@ First review
      - Doubly linked slot lists with eager restart, far slots cascaded at
        least 1,024 ticks ahead, the splice at the tick is the firing, and
        each arming carries a count.
-     - Timer unit bench ``vtr_rto_timer_tb`` (all connections armed, one
-       full tick, restarts racing deadlines, backoff). The SymbiYosys proof
-       is not written yet.
+     - ``rto_timer_spread``, ``rto_timer_one_tick``, ``rto_timer_races``
+       and the bounded SymbiYosys proof ``dv/formal/rto_timer`` (depth 64).
    * - 9
      - Both ends post 2,048 reads and fill both descriptor stores. No
        READ_REQUEST finds room for its response work, so no read completes.
@@ -108,7 +113,7 @@ First review
      - Responder read work has its own partition of 1,024, and a
        READ_REQUEST is admitted only with a free slot, else RNR NAK not
        counted as a retry.
-     - ``top_read_flood``. Not written yet.
+     - ``top_read_flood``. Written; fails until traffic flows.
    * - 10
      - The 48 ns bound cannot hold at the MAC port, because a payload read
        follows the release and about 40% of 4 KiB frames meet a frame
@@ -118,8 +123,8 @@ First review
        reported beside it. Holding prefetched frames to a launch time was
        rejected, because it adds its lead to every packet and still cannot
        beat serialization.
-     - Pacer unit bench (release figure) and ``top_pacing`` (port figure
-       from the lateness statistics). Neither is written yet.
+     - ``pacer_rates_full`` for the release figure. ``top_pacing`` for the
+       port figure is written and fails until traffic flows.
    * - 11
      - 64-byte packets every 6 cycles with ranges open cost about 19 pool
        accesses per packet.
@@ -128,8 +133,8 @@ First review
        (k + c) mod 8, so one access per bank returns every range. Inline
        offsets with the pool reduced to a counter were rejected, because the
        requirements name a shared pool.
-     - Gap tracker unit bench at one packet per 6 cycles, pool exhaustion
-       with every connection lossy, SymbiYosys proof. Not written yet.
+     - ``gap_tracker_rate``, ``gap_tracker_exhaust`` and the bounded
+       SymbiYosys proof ``dv/formal/gap_tracker`` (depth 34).
 
 Second review
 -------------
@@ -150,9 +155,10 @@ Second review
      - high
      - Pending retransmissions are sent whenever the primary message cannot
        send because the window is closed.
-     - Murphi model of the retransmission protocol (wait mode, window 2,
-       two-packet messages) and ``top_wait_long_message``. The top-level
-       test is not written yet.
+     - Murphi runs ``retransmit_wait`` and ``retransmit_w1`` (window
+       smaller than a message), ``tx_builder_retransmit`` (window closed in
+       wait mode) and ``top_wait_long_message`` (written; fails until
+       traffic flows).
    * - 2
      - ACKs are built, and READs served, from the gap tracker's admission
        state, ahead of the B responses of the writes they depend on. A
@@ -162,16 +168,19 @@ Second review
        only a packet leaving it updates the responder record with the gap
        snapshot taken at its commit. ACKs, read service and CQEs use that
        record.
-     - Murphi model of the retransmission protocol (fence of depth 2) and
-       ``top_fence_order`` with slow B responses. The top-level test is not
-       written yet.
+     - Murphi model of the retransmission protocol (fence of depth 2),
+       ``placement_traffic`` (every placed event after all its bytes have
+       their B responses) and ``top_fence_order`` (written; fails until
+       traffic flows).
    * - 3
      - READ_REQUESTs arriving out of order take every responder slot while
        the one at the expected PSN is refused, so no slot ever drains.
      - high
      - One slot is held back for a READ_REQUEST whose PSN is the expected
        PSN, and that request is served at once.
-     - ``top_read_slots``. Not written yet.
+     - ``top_read_flood`` (written; fails until traffic flows) and
+       ``wq_fetch_basic`` (the held-back slot rule, also asserted in the
+       unit's checker).
    * - 4
      - A page walk in flight when its region is deregistered returns after
        the cache is invalidated and restores a stale translation.
@@ -179,7 +188,8 @@ Second review
      - Deregister blocks new walks and admissions for the region, waits for
        its outstanding walks and discards their results, then invalidates
        the cache and waits for the region's writes.
-     - Placement unit bench ``placement_deregister``. Not written yet.
+     - ``placement_dereg``: the region's pages are cached, then
+       deregistered and registered again over new frames.
    * - 5
      - After a delay the pacer catches up on its ideal schedule and sends a
        burst above the peak.
@@ -187,7 +197,8 @@ Second review
      - A release more than 16 cycles late moves the connection's whole
        schedule later by the excess. Lateness within 16 cycles is recovered
        as planned.
-     - Pacer unit bench, late-release case. Not written yet.
+     - ``pacer_backpressure`` (release port stalled 200 to 2,000 cycles,
+       checked against the peak bucket) and ``pacer_race``.
    * - 6
      - A translation miss blocks the head packet for a host read, so at the
        required throughput the ingress buffer overflows.
@@ -195,4 +206,5 @@ Second review
      - Translation starts when the header enters the ingress buffer, through
        a look-ahead port, with at least eight walks outstanding. Placement
        itself stays in order after the CRC check.
-     - ``top_throughput`` with a cold translation cache. Not written yet.
+     - ``top_throughput`` and ``top_rx_small`` (written; fail until traffic
+       flows).
