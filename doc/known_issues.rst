@@ -25,11 +25,10 @@ End-to-end traffic
     a wake-up into its full wake-up queue;
   - the pacer takes no wake-up while its release register is held.
 
-  The planned fix is per-client R buffers for descriptor and walk reads in
-  the host port, with an AR issued only when the client's buffer has room
-  for all its beats, so no client can hold the shared R channel. A first
-  version of that change passed the host port's Verilator tests but failed
-  its reset test in the team simulator, so it was not landed. Letting the
+  The host port now buffers descriptor and walk read data per client, with
+  an AR issued only when the client's buffer has room for all its beats, so
+  no client can hold the shared R channel. Whether that alone lets traffic
+  flow with many connections is not yet shown at the top level. Letting the
   pacer take wake-ups while a release waits would also break the cycle.
 
 - Because of the stall, every top-level test that needs traffic between the
@@ -40,7 +39,10 @@ End-to-end traffic
   the pacing figures at the top level. These tests are kept in
   ``dv/top/tests_e2e.tsv`` and run by ``make test-e2e``, outside CI, because
   each one builds the whole two-instance bench (about 6 minutes) and runs to
-  its cycle limit before it fails. They join CI once traffic flows.
+  its cycle limit before it fails. They join CI once traffic flows. Besides
+  the stall, ``top_commands`` showed CQEs written outside every CQ before
+  the register block and the completion unit were made to agree on the CQ
+  create layout, and has not been run since.
 
 - The design-review cases that need traffic (SEND before its descriptor,
   bounds fault mid-message, reads swapped by the link, read then write with
@@ -48,6 +50,16 @@ End-to-end traffic
   responder slots, wait mode with a lost first packet of a long message,
   the write fence under slow B responses, small packets with translation
   misses) are written as top-level tests and fail for the same reason.
+
+Failing tests in CI
+-------------------
+
+- ``top_wire_format`` fails on two of its cases. A READ_RESPONSE that
+  matches no outstanding read is admitted and placed (the target bytes
+  change) instead of being refused with ``INVALID``, and a packet whose
+  payload is longer than the connection's MTU is not refused with
+  ``INVALID`` either. Placement does not yet check the read sequence of a
+  READ_RESPONSE nor the payload length against the MTU.
 
 Integration
 -----------
