@@ -30,8 +30,8 @@ First review
        accepted and admitted is committed. A refused packet leaves the gap
        state alone and gets a NAK naming its PSN.
      - ``top_admission_refusal`` (SEND before its descriptor, bounds fault
-       mid-message, CQE order and contents). Written; fails until traffic
-       flows between two instances (see :doc:`known_issues`). Admission is
+       mid-message, CQE order and contents). Written; not yet
+       passing (see :doc:`known_issues`). Admission is
        also checked in ``placement_traffic``.
    * - 2
      - Two READs are swapped on the link. The responder serves the second
@@ -41,7 +41,7 @@ First review
      - A READ_REQUEST is served only when the placed PSN passes it, and a
        READ_RESPONSE carries the read sequence, which must match the oldest
        outstanding read.
-     - ``top_read_reorder``. Written; fails until traffic flows.
+     - ``top_read_reorder``. Written; not yet passing.
    * - 3
      - A READ then a WRITE. The ACK covering both arrives before the read
        data, retirement stops at the READ, the timer is disarmed, and
@@ -49,8 +49,8 @@ First review
      - high
      - A completed read sends a retire request to the ACK engine, which
        reruns in-order retirement.
-     - ``top_read_then_write`` with a completion watchdog. Written; fails
-       until traffic flows. Retirement after a read is checked in
+     - ``top_read_then_write`` with a completion watchdog. Written; not yet
+       passing. Retirement after a read is checked in
        ``ack_engine_tx``.
    * - 4
      - One staging read port serves both the checksum pass and the send
@@ -59,7 +59,7 @@ First review
      - high
      - Staging is two 1R1W banks by beat parity. Staging is allocated per
        packet apart from tags, and a tag is freed at its last R beat.
-     - ``top_throughput`` (written; fails until traffic flows) and
+     - ``top_throughput`` (written; not yet passing) and
        ``tx_builder_throughput`` (142.8 to 145.7 Gb/s at the builder).
    * - 5
      - Departures chained off actual releases fall 3.7% short of the rate
@@ -83,7 +83,7 @@ First review
        specification gives software a 1 s quiet time before a number is
        reused.
      - ``top_reincarnation`` (old data and ACKs counted as
-       ``UNKNOWN_CONN``). Written; fails until traffic flows.
+       ``UNKNOWN_CONN``). Written; not yet passing.
    * - 7
      - One end is reset with a write burst half sent and reads outstanding.
        After the sweep a new burst's beats complete the old one, and a
@@ -93,8 +93,8 @@ First review
        and MAC reset with the block, and the bench's models abandon their
        transfers on it.
      - ``top_reset_traffic`` (reset of one end mid-traffic, access in the
-       first cycle after reset, peer times out into error). Written; fails
-       until traffic flows. Reset and the first access after it are checked
+       first cycle after reset, peer times out into error). Written; not yet
+       passing. Reset and the first access after it are checked
        by ``top_init`` and every unit's reset test.
    * - 8
      - A lazy restart leaves an entry due at T+5 in slot T, so splicing at T
@@ -113,7 +113,7 @@ First review
      - Responder read work has its own partition of 1,024, and a
        READ_REQUEST is admitted only with a free slot, else RNR NAK not
        counted as a retry.
-     - ``top_read_flood``. Written; fails until traffic flows.
+     - ``top_read_flood``. Written; not yet passing.
    * - 10
      - The 48 ns bound cannot hold at the MAC port, because a payload read
        follows the release and about 40% of 4 KiB frames meet a frame
@@ -124,7 +124,7 @@ First review
        rejected, because it adds its lead to every packet and still cannot
        beat serialization.
      - ``pacer_rates_full`` for the release figure. ``top_pacing`` for the
-       port figure is written and fails until traffic flows.
+       port figure is written and not yet passing.
    * - 11
      - 64-byte packets every 6 cycles with ranges open cost about 19 pool
        accesses per packet.
@@ -157,8 +157,8 @@ Second review
        send because the window is closed.
      - Murphi runs ``retransmit_wait`` and ``retransmit_w1`` (window
        smaller than a message), ``tx_builder_retransmit`` (window closed in
-       wait mode) and ``top_wait_long_message`` (written; fails until
-       traffic flows).
+       wait mode) and ``top_wait_long_message`` (written; not yet
+       passing).
    * - 2
      - ACKs are built, and READs served, from the gap tracker's admission
        state, ahead of the B responses of the writes they depend on. A
@@ -170,15 +170,15 @@ Second review
        record.
      - Murphi model of the retransmission protocol (fence of depth 2),
        ``placement_traffic`` (every placed event after all its bytes have
-       their B responses) and ``top_fence_order`` (written; fails until
-       traffic flows).
+       their B responses) and ``top_fence_order`` (written; not yet
+       passing).
    * - 3
      - READ_REQUESTs arriving out of order take every responder slot while
        the one at the expected PSN is refused, so no slot ever drains.
      - high
      - One slot is held back for a READ_REQUEST whose PSN is the expected
        PSN, and that request is served at once.
-     - ``top_read_flood`` (written; fails until traffic flows) and
+     - ``top_read_flood`` (written; not yet passing) and
        ``wq_fetch_basic`` (the held-back slot rule, also asserted in the
        unit's checker).
    * - 4
@@ -206,5 +206,4 @@ Second review
      - Translation starts when the header enters the ingress buffer, through
        a look-ahead port, with at least eight walks outstanding. Placement
        itself stays in order after the CRC check.
-     - ``top_throughput`` and ``top_rx_small`` (written; fail until traffic
-       flows).
+     - ``top_throughput`` and ``top_rx_small`` (written; not yet passing).

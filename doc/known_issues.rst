@@ -10,36 +10,40 @@ without failing.
 End-to-end traffic
 ------------------
 
-- Traffic between two instances stops after the first data frame when two
-  or more connections are active. ``top_smoke`` (6 connections) fails with
-  every completion outstanding. A probe with one connection completed SEND,
-  WRITE and READ both ways with correct CQEs, so the path itself is
-  connected. The stall is a cycle across four units:
+- Traffic between two instances first stopped after the first data frame
+  when two or more connections were active. The stall was a cycle across
+  four units:
 
   - the packet builder holds a release while it waits for its transmit
     check from placement;
-  - placement's page walk data waits on the host port's shared R channel
-    behind a descriptor beat, because the host port follows only the ready
+  - placement's page walk data waited on the host port's shared R channel
+    behind a descriptor beat, because the host port followed only the ready
     of the client at the head;
-  - the work-queue fetch does not take that beat, because it waits to push
+  - the work-queue fetch did not take that beat, because it waited to push
     a wake-up into its full wake-up queue;
   - the pacer takes no wake-up while its release register is held.
 
   The host port now buffers descriptor and walk read data per client, with
-  an AR issued only when the client's buffer has room for all its beats, so
-  no client can hold the shared R channel. Whether that alone lets traffic
-  flow with many connections is not yet shown at the top level. Letting the
-  pacer take wake-ups while a release waits would also break the cycle.
+  an AR issued only when the client's buffer has room for all its beats.
+  With that change ``top_smoke`` (6 connections, SEND, WRITE and READ both
+  ways) exchanged 130 data frames and 76 to 78 ACK frames in each direction
+  and all 168 CQEs came back, checked against the reference model. The test
+  still fails, on the send queue consumer index that ``CONN_QUERY`` returns
+  (always 0, see below). The pacer's refusal of wake-ups while a release
+  waits is still a weakness.
 
-- Because of the stall, every top-level test that needs traffic between the
-  two instances fails, and the top-level targets are unmeasured: payload
+- The other two-instance tests have not been run since the host port
+  change. Before it, every top-level test that needed traffic between the
+  two instances failed, and the top-level targets are unmeasured: payload
   throughput in both directions at once (100 Gb/s target), the receive rate
   of 64-byte-payload packets at the top level (one every 6 cycles target),
   goodput under 0.1% loss and 1% reordering (95% of lossless target), and
   the pacing figures at the top level. These tests are kept in
   ``dv/top/tests_e2e.tsv`` and run by ``make test-e2e``, outside CI, because
   each one builds the whole two-instance bench (about 6 minutes) and runs to
-  its cycle limit before it fails. They join CI once traffic flows. Besides
+  its cycle limit when it fails, and because none of them has been run in the
+  team simulator, whose run time for two instances is not known. They join
+  CI as they pass. Besides
   the stall, ``top_commands`` showed CQEs written outside every CQ before
   the register block and the completion unit were made to agree on the CQ
   create layout, and has not been run since.
@@ -49,7 +53,8 @@ End-to-end traffic
   the ACK ahead of the data, destroy and re-create, more reads than
   responder slots, wait mode with a lost first packet of a long message,
   the write fence under slow B responses, small packets with translation
-  misses) are written as top-level tests and fail for the same reason.
+  misses) are written as top-level tests in ``dv/top/tests_e2e.tsv`` and
+  have not been run since the host port change.
 
 Failing tests in CI
 -------------------

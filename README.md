@@ -50,12 +50,14 @@ Every one of the thirteen units is built to its planned microarchitecture
 with a bound SystemVerilog checker and its own tests, and `rtl/vtr_top.v`
 connects all of them. The top level lints, elaborates and comes out of reset
 (`make test T=top_init`), and its registers answer as specified
-(`make test T=top_registers`). **Traffic does not yet flow end to end** in
-the top-level tests: a probe with one connection completed SEND, WRITE and
-READ both ways, but with several connections the two instances stall after
-the first frame. Until that is fixed, the transport features below are
-shown only by the unit tests named beside them, the two-instance tests run
-outside CI (`make test-e2e`), and the top-level targets are unmeasured.
+(`make test T=top_registers`). Traffic between two instances has just
+begun to flow: in `top_smoke` (6 connections, SEND, WRITE and READ both
+ways) 130 data frames went each way and all 168 completions came back as
+the reference model predicts, but the test still fails on a connection
+query field, and the other two-instance tests have not been run since. They
+stay outside CI (`make test-e2e`) until they pass, so the transport features
+below are shown by the unit tests named beside them, and the top-level
+targets are unmeasured.
 `doc/known_issues.rst` lists every failing test, missed target and missing
 piece.
 
@@ -102,7 +104,7 @@ yet.
 ```
 make lint       # Verilator -Wall and slang, default and parameter corners
 make test       # every unit test and the single-instance top-level tests, in Verilator and the team simulator
-make test-e2e   # the two-instance top-level tests (outside CI until traffic flows)
+make test-e2e   # the two-instance top-level tests (outside CI until they pass)
 make elab       # whole design read by synthesis: no latch, loop, undriven or multiply driven net
 make mutants    # the drawn one-line faults of dv/mutants/mutants.tsv
 make measure    # long measurement runs, outside CI
