@@ -105,7 +105,7 @@ test:
 	  --out $(BUILD)/test $(if $(T),--filter '$(T)')
 
 # The two-instance top-level tests that need traffic (tests_e2e.tsv), outside CI
-# until traffic flows between two instances
+# until they pass
 test-e2e:
 	@$(PYTHON) scripts/run_tests.py --manifest tests_e2e.tsv --jobs $(JOBS) --sim $(SIM) \
 	  --sim-hook $(SIM_HOOK) --out $(BUILD)/test-e2e $(if $(T),--filter '$(T)')
