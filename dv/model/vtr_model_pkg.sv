@@ -448,6 +448,7 @@ package vtr_model_pkg;
     endfunction
 
     bit faults_expected;  // a self-test is provoking faults on purpose
+    bit verbose;  // print every CQE and message start, for triage
 
     function void fail(string message);
       errors.push_back(message);
@@ -625,7 +626,7 @@ package vtr_model_pkg;
         msg = conn.posted[position];
         if (msg.expect_cqe || msg.done) continue;
         msg.expect_cqe = 1;
-        if (msg.status == ST_SUCCESS && msg.transfers) begin
+        if (msg.status == ST_SUCCESS && msg.transfers && !conn.failing) begin
           if (msg.opcode == DESC_WRITE)
             ends[conn.peer.end_index].expect_bytes(msg.rkey, msg.rva, msg.data);
           if (msg.opcode == DESC_READ) here.expect_bytes(msg.lkey, msg.lva, msg.data);
@@ -725,6 +726,7 @@ package vtr_model_pkg;
       end
       seen = decode_cqe(raw);
       cqes_checked++;
+      if (verbose) $display("model: end %0d CQ %0d CQE %s", end_index, cq.number, seen.image());
 
       // Slot and phase follow the producer count
       slot = int'((pa - cq.base) / CQE_BYTES);
@@ -1286,6 +1288,14 @@ package vtr_model_pkg;
              ));
         return null;
       end
+      if (verbose)
+        $display(
+            "model: end %0d conn %0d PSN %h starts ring index %0d",
+            conn.end_index,
+            conn.index,
+            header.psn,
+            conn.next_primary
+        );
       conn.next_primary = (conn.next_primary + 1) & 16'hFFFF;
       conn.current = msg;
       return msg;

@@ -139,6 +139,7 @@ module vtr_top_env #(
       u_link.ab.capture_file = $fopen({capture_prefix, "_a.txt"}, "w");
       u_link.ba.capture_file = $fopen({capture_prefix, "_b.txt"}, "w");
     end
+    model.verbose = $test$plusargs("model_verbose");
     u_a.u_mem.log_writes = 1;
     u_b.u_mem.log_writes = 1;
   end
@@ -361,6 +362,16 @@ module vtr_top_env #(
   endtask
 
   int tx_base[2];  // frames the link took before the last reset of each instance
+
+  // Prints every drop counter that is not zero, for triage
+  task automatic report_drops(int end_index);
+    longint unsigned value;
+    for (int cause = 0; cause < DROP_CAUSES; cause++) begin
+      drop_counter(end_index, cause, value);
+      if (value != 0)
+        note($sformatf("end %0d: %0d frames dropped with cause %0d", end_index, value, cause));
+    end
+  endtask
 
   task automatic check_tx_count(int end_index);
     longint unsigned frames;

@@ -4,8 +4,8 @@ module vtr_top_recovery_tb;
   import vtr_model_pkg::*;
 
   localparam int PAIRS = 8;
-  localparam int MESSAGES = 8;
-  localparam int LENGTH = 16384;
+  localparam int MESSAGES = 64;
+  localparam int LENGTH = 8192;
   localparam real TARGET = 0.95;
 
   vtr_top_env env ();
@@ -36,6 +36,7 @@ module vtr_top_recovery_tb;
     env.basic_setup(1, 64'h0400_0000);
     for (int pair = 0; pair < 2 * PAIRS; pair++) begin
       cfg = env.default_conn(30 + pair, 30 + pair);
+      cfg.mtu_code = 0;
       cfg.rto = 16;
       env.conn_pair(cfg);
     end

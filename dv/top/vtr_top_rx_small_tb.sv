@@ -75,6 +75,7 @@ module vtr_top_rx_small_tb;
         PACKETS, cycles, spacing);
     if (cycles > longint'(SPACING * PACKETS + 64))
       env.fail($sformatf("receive path took one packet every %0.2f cycles", spacing));
+    env.report_drops(0);
     env.counter(0, STAT_RX_ADMITTED, value);
     if (value != PACKETS) env.fail($sformatf("%0d of %0d packets admitted", value, PACKETS));
 

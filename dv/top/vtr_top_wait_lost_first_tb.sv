@@ -25,8 +25,11 @@ module vtr_top_wait_lost_first_tb;
     env.ring_both(0, 11);
     env.wait_quiet(1000000);
     if (env.u_link.ab.rule_drops != 1) env.fail("the first packet was not dropped");
+    if (conn.retransmissions != 1)
+      env.fail($sformatf(
+               "%0d packets sent again on the wire for one lost packet", conn.retransmissions));
     env.counter(0, STAT_TX_RETRANSMITS, value);
-    if (value != 1) env.fail($sformatf("%0d retransmissions for one lost packet", value));
+    if (value != 1) env.fail($sformatf("TX_RETRANSMITS is %0d for one lost packet", value));
     env.query_state(0, 11, state, cause);
     if (state != 2'd1)
       env.fail($sformatf("connection left READY: state %0d cause %0d", state, cause));
