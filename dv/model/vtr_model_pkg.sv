@@ -505,6 +505,17 @@ package vtr_model_pkg;
         vtr_conn conn;
         conn = ends[end_index].conns[index];
         if (conn.peer != null) expect_failure(conn.peer, ST_RETRY_EXCEEDED);
+
+        // Its own messages stop wherever they were
+        foreach (conn.posted[position]) begin
+          vtr_msg msg;
+          msg = conn.posted[position];
+          if (msg.opcode == DESC_WRITE)
+            forget_bytes(conn.peer.end_index, msg.rkey, msg.rva, msg.length);
+          if (msg.opcode == DESC_READ) forget_bytes(end_index, msg.lkey, msg.lva, msg.length);
+          if (msg.opcode == DESC_SEND && msg.landing != null)
+            forget_bytes(conn.peer.end_index, msg.rkey, msg.rva, msg.length);
+        end
       end
       fresh = new(end_index);
       fresh.image_data = ends[end_index].image_data;
