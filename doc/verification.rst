@@ -48,16 +48,19 @@ link model, each with its own AXI4 memory model and AXI4-Lite driver.
   ``dv/tests/cases`` with its generator script beside them, and the bench
   injects them on ``s_axis_rx``.
 
-Unit benches exist only for the hardest units: the context store, the gap
-tracker, the pacer, the timers and placement. The library has small benches
-of its own. Every bench is self-checking, runs on fixed seeds from random
-initial state with assertions on, has a cycle watchdog, and ends with one
-``TEST PASSED`` or ``TEST FAILED`` line.
+Every unit has a bench of its own with a model of its neighbours, and the
+context store, gap tracker, pacer, timers and placement carry the deepest
+ones, which measure their targets over full populations. The library has
+small benches of its own. Every bench is self-checking, runs on fixed seeds
+from random initial state with assertions on, has a cycle watchdog, and
+ends with one ``TEST PASSED`` or ``TEST FAILED`` line.
 
 Tests
 -----
 
-Top-level tests, in ``dv/top/tests.tsv``:
+Top-level tests. The single-instance ones are in ``dv/top/tests.tsv`` and
+run in CI, and the two-instance ones are in ``dv/top/tests_e2e.tsv`` and run
+by ``make test-e2e`` until they pass:
 
 .. list-table::
    :header-rows: 1
