@@ -32,29 +32,48 @@ End-to-end traffic
   (always 0, see below). The pacer's refusal of wake-ups while a release
   waits is still a weakness.
 
-- The other two-instance tests have not been run since the host port
-  change. Before it, every top-level test that needed traffic between the
-  two instances failed, and the top-level targets are unmeasured: payload
-  throughput in both directions at once (100 Gb/s target), the receive rate
-  of 64-byte-payload packets at the top level (one every 6 cycles target),
-  goodput under 0.1% loss and 1% reordering (95% of lossless target), and
-  the pacing figures at the top level. These tests are kept in
-  ``dv/top/tests_e2e.tsv`` and run by ``make test-e2e``, outside CI, because
-  each one builds the whole two-instance bench (about 6 minutes) and runs to
-  its cycle limit when it fails, and because none of them has been run in the
-  team simulator, whose run time for two instances is not known. They join
-  CI as they pass. Besides
-  the stall, ``top_commands`` showed CQEs written outside every CQ before
-  the register block and the completion unit were made to agree on the CQ
-  create layout, and has not been run since.
+- The two-instance tests were then run in the team simulator (the whole
+  set takes about 215 s there). ``top_registers``, ``top_destroy_reads``
+  and ``top_deregister`` pass. These fail only because ``CONN_QUERY``
+  returns 0 for the queue consumer indices, with every other check passing
+  (host memory image, CQE order and contents, the write fence on CQEs and
+  ACKs, every transmitted frame, ACK state): ``top_smoke``,
+  ``top_traffic``, ``top_commands``, ``top_completions``,
+  ``top_fence_order``, ``top_psn_wrap``, ``top_late_duplicate``,
+  ``top_read_reorder``, ``top_read_then_write``, ``top_read_slots``,
+  ``top_wait_long_message``, ``top_rate_change`` and ``top_recovery``
+  (which measured 98.9% goodput at 0.1% loss and 1% reordering against the
+  95% target).
+- Failing on the design:
 
-- The design-review cases that need traffic (SEND before its descriptor,
-  bounds fault mid-message, reads swapped by the link, read then write with
-  the ACK ahead of the data, destroy and re-create, more reads than
-  responder slots, wait mode with a lost first packet of a long message,
-  the write fence under slow B responses, small packets with translation
-  misses) are written as top-level tests in ``dv/top/tests_e2e.tsv`` and
-  have not been run since the host port change.
+  - ``top_reset_traffic``: after the peer resets, the survivor's
+    connections complete with ``RETRY_EXCEEDED`` and then ``FLUSHED``, but
+    the query still shows READY, no event is raised, and after the flush
+    the first packet of the flushed message is still sent.
+  - ``top_admission_refusal``: after a bounds fault mid-message the sender
+    neither completes the WRITE with ``REMOTE_ACCESS`` nor enters error, and
+    later messages are placed.
+  - ``top_rx_small``: back-to-back 64-byte WRITEs at one every 6 cycles are
+    mostly dropped (``LENGTH``, ``OVERFLOW``, ``INVALID``) with ``tready``
+    low for long stretches, although spaced frames are taken.
+  - ``top_throughput`` and ``top_read_flood``: with 64 connection pairs a
+    doorbell write gets no B response and the register port hangs.
+  - ``top_read_flood``: with more READs than responder slots the last READ
+    of every connection end never completes.
+  - ``top_gap_exhaustion`` (64 connections, 2 ranges, 4% loss): no message
+    completes and no ``NO_RANGE`` drop is counted.
+  - ``top_reincarnation``: messages on a re-created connection never
+    complete.
+  - ``top_pacing``: release lateness reaches 874 cycles against 16, and
+    connection rates are off by up to 4%.
+  - ``top_ecn_cc``, ``top_wait_lost_first`` and ``top_admission_refusal``
+    also fail on counters that no unit drives yet (ECN, CC decreases,
+    retransmissions).
+
+- These tests stay in ``dv/top/tests_e2e.tsv``, run by ``make test-e2e``
+  outside CI, until they pass, so the top-level throughput (100 Gb/s both
+  ways) and receive-rate targets are unmeasured. Each builds the whole
+  two-instance bench in about 5 minutes in the coverage simulator.
 
 Failing tests in CI
 -------------------
