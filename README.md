@@ -53,11 +53,13 @@ connects all of them. The top level lints, elaborates and comes out of reset
 (`make test T=top_registers`). Traffic between two instances has just
 begun to flow: in `top_smoke` (6 connections, SEND, WRITE and READ both
 ways) 130 data frames went each way and all 168 completions came back as
-the reference model predicts, but the test still fails on a connection
-query field, and the other two-instance tests have not been run since. They
-stay outside CI (`make test-e2e`) until they pass, so the transport features
-below are shown by the unit tests named beside them, and the top-level
-targets are unmeasured.
+the reference model predicts. Thirteen two-instance tests, among them
+traffic, PSN wrap, late duplicates, the write fence, reordered reads, wait
+mode and recovery under loss, pass every check except one connection-query
+field; `top_destroy_reads` and `top_deregister` pass; the others fail on the
+design as `doc/known_issues.rst` lists. The two-instance tests stay outside
+CI (`make test-e2e`) until they pass, so the features below are shown by the
+unit tests named beside them, and the throughput targets are unmeasured.
 `doc/known_issues.rst` lists every failing test, missed target and missing
 piece.
 
@@ -90,8 +92,8 @@ piece.
 | Transmit: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 142.8 to 145.7 Gb/s at the builder alone, with a host port model | `make test T=tx_builder_throughput` |
 | Receive: one 64-byte-payload packet every 6 cycles | 5.99 cycles per packet at the parser alone | `make test T=rx_parser_rate` |
 | Gap tracker at one packet every 6 cycles | no lookup held back | `make test T=gap_tracker_rate` |
-| Throughput in both directions at once, end to end | not measured (no end-to-end traffic yet) | `make test T=top_throughput` |
-| Recovery at 0.1% loss and 1% reordering | not measured | `make test T=top_recovery` |
+| Throughput in both directions at once, end to end | not measured (the test hangs the register port with 64 connection pairs) | `make test-e2e T=top_throughput` |
+| Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless | 98.9% in the team simulator (the test still fails on a connection-query field, see known issues) | `make test-e2e T=top_recovery SIM=sim` |
 | 333 MHz on ASAP7, each unit at full size | 12 of 13 units meet the clock by the layout estimate; placement was refused by synthesis (an 8 x 577 FIFO in flops, since split and not yet rerun) | `make synth TOP=<unit>`, see `doc/architecture.rst` |
 
 The pacing figures are at the scheduler's release, as the specification
