@@ -34,7 +34,7 @@ End-to-end traffic
 
 - The two-instance tests were then run in the team simulator (the whole
   set takes about 215 s there). ``top_registers``, ``top_destroy_reads``
-  and ``top_deregister`` pass. These fail only because ``CONN_QUERY``
+  and ``top_deregister`` pass, and run in CI. These fail only because ``CONN_QUERY``
   returns 0 for the queue consumer indices, with every other check passing
   (host memory image, CQE order and contents, the write fence on CQEs and
   ACKs, every transmitted frame, ACK state): ``top_smoke``,
