@@ -93,13 +93,11 @@ Integration
   pulse, so the engine never clears per-connection state of its own on
   destroy. Its pending-entry table frees entries of an old generation at the
   first event of the new one.
-- The register block's ``CONN_QUERY`` fills three result fields
-  approximately: the expected PSN is the placed PSN, the RTO is the
-  configured one, and the send queue consumer index is 0, because the gap
-  tracker, timers and work-queue fetch have no query port.
-- A connection modify that changes the RTO reuses the timer's create, which
-  cancels a running arming. A connection whose packets are all lost at that
-  moment waits for new traffic.
+- The register block's ``CONN_QUERY`` returns the retire sequence as the
+  send queue consumer index. It also counts the read responses that the
+  connection has sent and does not move on a flush, so the two-instance
+  tests with READs fail on it. The work-queue fetch has no query port for
+  its done index.
 - Statistics without a source yet: ``TX_ACKS``, retransmissions, timeouts,
   NAKs by syndrome, ECN marks and the MAC-port lateness histogram read zero.
 - The receive parser holds at most 64 frames, so ``s_axis_rx_tready`` can

@@ -194,7 +194,19 @@ module vtr_top #(
   wire                                 timer_setup_ready;
   wire    [                CONN_W-1:0] timer_setup_conn;
   wire                                 timer_setup_destroy;
+  wire                                 timer_setup_modify;
   wire    [            `VTR_RTO_W-1:0] timer_setup_rto;
+
+  wire                                 gap_query_valid;
+  wire                                 gap_query_ready;
+  wire    [                CONN_W-1:0] gap_query_conn;
+  wire                                 gap_answer_valid;
+  wire    [            `VTR_PSN_W-1:0] gap_answer_expected;
+  wire                                 timer_query_valid;
+  wire                                 timer_query_ready;
+  wire    [                CONN_W-1:0] timer_query_conn;
+  wire                                 timer_answer_valid;
+  wire    [            `VTR_RTO_W-1:0] timer_answer_rto;
 
   wire                                 pacer_clear_valid;
   wire                                 pacer_clear_ready;
@@ -727,7 +739,18 @@ module vtr_top #(
       .m_timer_setup_ready         (timer_setup_ready),
       .m_timer_setup_conn          (timer_setup_conn),
       .m_timer_setup_destroy       (timer_setup_destroy),
+      .m_timer_setup_modify        (timer_setup_modify),
       .m_timer_setup_rto           (timer_setup_rto),
+      .m_gap_query_valid           (gap_query_valid),
+      .m_gap_query_ready           (gap_query_ready),
+      .m_gap_query_conn            (gap_query_conn),
+      .s_gap_query_valid           (gap_answer_valid),
+      .s_gap_query_expected        (gap_answer_expected),
+      .m_timer_query_valid         (timer_query_valid),
+      .m_timer_query_ready         (timer_query_ready),
+      .m_timer_query_conn          (timer_query_conn),
+      .s_timer_query_valid         (timer_answer_valid),
+      .s_timer_query_rto           (timer_answer_rto),
       .m_pacer_clear_valid         (pacer_clear_valid),
       .m_pacer_clear_ready         (pacer_clear_ready),
       .m_pacer_clear_conn          (pacer_clear_conn),
@@ -1332,7 +1355,12 @@ module vtr_top #(
       .s_cmd_ready         (gap_cmd_ready),
       .s_cmd_destroy       (gap_cmd_destroy),
       .s_cmd_conn          (gap_cmd_conn),
-      .s_cmd_psn           (gap_cmd_psn)
+      .s_cmd_psn           (gap_cmd_psn),
+      .s_query_valid       (gap_query_valid),
+      .s_query_ready       (gap_query_ready),
+      .s_query_conn        (gap_query_conn),
+      .m_query_valid       (gap_answer_valid),
+      .m_query_expected    (gap_answer_expected)
   );
 
   // WORK-QUEUE FETCH
@@ -1725,7 +1753,13 @@ module vtr_top #(
       .s_setup_ready          (timer_setup_ready),
       .s_setup_conn           (timer_setup_conn),
       .s_setup_destroy        (timer_setup_destroy),
+      .s_setup_modify         (timer_setup_modify),
       .s_setup_rto            (timer_setup_rto),
+      .s_query_valid          (timer_query_valid),
+      .s_query_ready          (timer_query_ready),
+      .s_query_conn           (timer_query_conn),
+      .m_query_valid          (timer_answer_valid),
+      .m_query_rto            (timer_answer_rto),
       .retry_limit            (cfg_retry_limit),
       .m_expiry_valid         (expiry_valid),
       .m_expiry_ready         (expiry_ready),

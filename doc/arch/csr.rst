@@ -66,7 +66,7 @@ act on acceptance).
      - argument ranges of the selected fields, configuration snapshot
        (not ``FREE``)
      - pacer rates and CC rate (bit 0), configuration writeback (bits 1, 2
-       and 3), timer create with the new RTO (bit 2), and for bit 3 on a
+       and 3), timer modify with the new RTO (bit 2), and for bit 3 on a
        ``READY`` connection the work-queue and ACK engine error operations
        and the event
    * - ``CONN_DESTROY``
@@ -77,7 +77,8 @@ act on acceptance).
        configuration writeback (``FREE``)
    * - ``CONN_QUERY``
      - configuration snapshot (not ``FREE``)
-     - requester and responder snapshots, results
+     - requester and responder snapshots, gap tracker query (expected
+       PSN), timer query (current RTO), results
    * - ``REGION_REGISTER``
      - argument ranges, region table
      - placement register
@@ -429,14 +430,10 @@ Scenario        Checks
 Not built
 ---------
 
-- ``CONN_QUERY`` takes the expected PSN (``RES3``) from the responder's placed
-  PSN and the current RTO (``RES6``) from the configured RTO, and returns zero
-  for the send queue consumer index, because the gap tracker, the timers and
-  the work-queue fetch have no query port.
-- A modify of the RTO reuses the timer's create, which cancels a running
-  arming. The timer is armed again only by the next packet sent from an empty
-  window or the next ACK that advances, so a connection whose packets are all
-  lost at that moment waits for traffic. The timers need a setup flag that
-  changes the initial RTO and keeps the arming.
+- ``CONN_QUERY`` returns the requester's retire sequence as the send queue
+  consumer index. That sequence counts every transmit message, read
+  responses included, and a flush does not move it, so it is too high once
+  the connection has answered a READ and too low after a flush. The
+  work-queue fetch holds the real done index and has no query port.
 - The high word of a counter is only reached after 2^32 increments, so the
   bench checks the holding register at zero only.

@@ -136,6 +136,12 @@ Create also returns any ranges still held, so a create without a destroy
 cannot leak entries. A lookup taken after the command handshake sees its
 effect.
 
+A query (``s_query_valid``) is taken like a command once the pipeline has
+drained, with a command going first. It reads the gap word, and in the next
+cycle ``m_query_valid`` pulses with the expected PSN on ``m_query_expected``.
+There is no ready on the answer. The command path uses it for the expected
+PSN of ``CONN_QUERY``.
+
 Reset and initialization
 ------------------------
 

@@ -42,6 +42,18 @@ A command that reaches a connection whose expiry is still on the queue
 withdraws that expiry, because a restart or a cancel makes it obsolete. Once
 an expiry is in the output register it is delivered.
 
+A cancel with the reset-backoff flag also returns the RTO to the initial RTO
+and clears the retry count, because the ACK engine cancels with that flag
+when the cumulative PSN advances and nothing is left outstanding.
+
+A modify (``s_setup_modify``) sets both the initial and the current RTO and
+leaves the entry where it is, so a running arming still fires at its old
+deadline and the new RTO applies from the next arming. A query reads the
+current RTO without touching the entry. Both take two engine cycles like a
+cancel, and the query answer is a single pulse on ``m_query_valid`` two
+cycles after the handshake. The query of a destroyed connection returns its
+last RTO.
+
 Engine
 ------
 
@@ -154,10 +166,26 @@ Ports
      - in
      - 1
      - destroy instead of create
+   * - ``s_setup_modify``
+     - in
+     - 1
+     - change the RTO and keep the arming, instead of create
    * - ``s_setup_rto``
      - in
      - 20
      - initial RTO in ticks
+   * - ``s_query_valid``, ``s_query_ready``
+     - in, out
+     - 1
+     - RTO query, from the command path
+   * - ``s_query_conn``
+     - in
+     - 12
+     - connection index
+   * - ``m_query_valid``, ``m_query_rto``
+     - out
+     - 1, 20
+     - answer pulse with the current RTO, no ready
    * - ``retry_limit``
      - in
      - 4
@@ -197,7 +225,8 @@ Ports
 
 Arm commands to a connection that was never created or has been destroyed are
 ignored. A create on a live connection cancels its timer first. Commands are
-served in acceptance order, and when both inputs are valid they take turns.
+served in acceptance order, and when arms and setups or queries are both
+valid they take turns.
 The tick counter starts when ``init_done`` rises. No input is accepted and no
 expiry is offered before then.
 

@@ -79,7 +79,13 @@ module vtr_csr_tb;
   logic gap_valid, gap_ready, gap_destroy;
   logic [CONN_W-1:0] gap_conn;
   logic [23:0] gap_psn;
-  logic timer_valid, timer_ready, timer_destroy;
+  logic timer_valid, timer_ready, timer_destroy, timer_modify;
+  logic gapq_valid, gapq_ready, gapq_answer;
+  logic [CONN_W-1:0] gapq_conn;
+  logic [23:0] gapq_expected;
+  logic timerq_valid, timerq_ready, timerq_answer;
+  logic [CONN_W-1:0] timerq_conn;
+  logic [19:0] timerq_rto;
   logic [CONN_W-1:0] timer_conn;
   logic [19:0] timer_rto;
   logic pclr_valid, pclr_ready;
@@ -197,7 +203,18 @@ module vtr_csr_tb;
       .m_timer_setup_ready         (timer_ready),
       .m_timer_setup_conn          (timer_conn),
       .m_timer_setup_destroy       (timer_destroy),
+      .m_timer_setup_modify        (timer_modify),
       .m_timer_setup_rto           (timer_rto),
+      .m_gap_query_valid           (gapq_valid),
+      .m_gap_query_ready           (gapq_ready),
+      .m_gap_query_conn            (gapq_conn),
+      .s_gap_query_valid           (gapq_answer),
+      .s_gap_query_expected        (gapq_expected),
+      .m_timer_query_valid         (timerq_valid),
+      .m_timer_query_ready         (timerq_ready),
+      .m_timer_query_conn          (timerq_conn),
+      .s_timer_query_valid         (timerq_answer),
+      .s_timer_query_rto           (timerq_rto),
       .m_pacer_clear_valid         (pclr_valid),
       .m_pacer_clear_ready         (pclr_ready),
       .m_pacer_clear_conn          (pclr_conn),
@@ -341,6 +358,21 @@ module vtr_csr_tb;
   int hash_done_due[$];
   logic [1:0] hash_done_status[$];
 
+  // Query answers of the gap tracker and the timers, a value per connection
+  // that only the bench knows
+  int gapq_due[$];
+  int timerq_due[$];
+  logic [23:0] gapq_value[$];
+  logic [19:0] timerq_value[$];
+
+  function automatic logic [23:0] gap_secret(int conn);
+    return 24'(conn * 7919 + 24'h5A5A17);
+  endfunction
+
+  function automatic logic [19:0] timer_secret(int conn);
+    return 20'(conn * 104729 + 20'h3C3C1);
+  endfunction
+
   // Generic units
   int unit_due[4][$];
   bit plc_inject = 0;
@@ -356,6 +388,10 @@ module vtr_csr_tb;
     ctx_answers.delete();
     hash_done_due.delete();
     hash_done_status.delete();
+    gapq_due.delete();
+    timerq_due.delete();
+    gapq_value.delete();
+    timerq_value.delete();
     for (int unit = 0; unit < 4; unit++) unit_due[unit].delete();
     for (int bucket = 0; bucket < BUCKETS; bucket++)
       for (int way = 0; way < 4; way++) hash_valid_way[bucket][way] = 0;
@@ -383,6 +419,10 @@ module vtr_csr_tb;
       hash_done <= 1'b0;
       gap_ready <= 1'b0;
       timer_ready <= 1'b0;
+      gapq_ready <= 1'b0;
+      gapq_answer <= 1'b0;
+      timerq_ready <= 1'b0;
+      timerq_answer <= 1'b0;
       pclr_ready <= 1'b0;
       prate_ready <= 1'b0;
       cc_ready <= 1'b0;
@@ -472,7 +512,35 @@ module vtr_csr_tb;
       if (gap_valid && gap_ready)
         op_log.push_back($sformatf("gap d%0d c%0d p%h", gap_destroy, gap_conn, gap_psn));
       if (timer_valid && timer_ready)
-        op_log.push_back($sformatf("timer d%0d c%0d r%0d", timer_destroy, timer_conn, timer_rto));
+        op_log.push_back($sformatf(
+                         "timer d%0d m%0d c%0d r%0d", timer_destroy, timer_modify, timer_conn, timer_rto
+                         ));
+
+      // Queries, answered by one pulse some cycles later
+      gapq_answer   <= 1'b0;
+      timerq_answer <= 1'b0;
+      if (gapq_valid && gapq_ready) begin
+        op_log.push_back($sformatf("gapq c%0d", gapq_conn));
+        gapq_due.push_back(int'(cycle) + 1 + int'(rng.below(4)));
+        gapq_value.push_back(gap_secret(int'(gapq_conn)));
+      end
+      if (timerq_valid && timerq_ready) begin
+        op_log.push_back($sformatf("timerq c%0d", timerq_conn));
+        timerq_due.push_back(int'(cycle) + 1 + int'(rng.below(4)));
+        timerq_value.push_back(timer_secret(int'(timerq_conn)));
+      end
+      if (gapq_due.size() > 0 && gapq_due[0] <= cycle) begin
+        gapq_answer   <= 1'b1;
+        gapq_expected <= gapq_value.pop_front();
+        void'(gapq_due.pop_front());
+      end
+      if (timerq_due.size() > 0 && timerq_due[0] <= cycle) begin
+        timerq_answer <= 1'b1;
+        timerq_rto    <= timerq_value.pop_front();
+        void'(timerq_due.pop_front());
+      end
+      gapq_ready   <= rng.percent(ready_percent);
+      timerq_ready <= rng.percent(ready_percent);
       if (pclr_valid && pclr_ready) op_log.push_back($sformatf("pclr c%0d", pclr_conn));
       if (prate_valid && prate_ready)
         op_log.push_back(
@@ -651,7 +719,7 @@ module vtr_csr_tb;
         expected.push_back($sformatf("ctx o1 r2 c%0d g%0d", conn, gen));
         expected.push_back($sformatf("ctx wb r2 c%0d d%h", conn, rsp_init));
         expected.push_back($sformatf("gap d0 c%0d p%h", conn, args[16][23:0]));
-        expected.push_back($sformatf("timer d0 c%0d r%0d", conn, args[17][19:0]));
+        expected.push_back($sformatf("timer d0 m0 c%0d r%0d", conn, args[17][19:0]));
         expected.push_back($sformatf("pclr c%0d", conn));
         expected.push_back($sformatf("prate c%0d %h %h %h", conn, args[18], args[19], args[20]));
         expected.push_back($sformatf("cc c%0d %h", conn, args[18]));
@@ -719,7 +787,7 @@ module vtr_csr_tb;
         end
         if (mask[1] || mask[2] || to_error)
           expected.push_back($sformatf("ctx wb r0 c%0d d%h", conn, m_cfg[conn]));
-        if (mask[2]) expected.push_back($sformatf("timer d0 c%0d r%0d", conn, args[17][19:0]));
+        if (mask[2]) expected.push_back($sformatf("timer d0 m1 c%0d r%0d", conn, args[17][19:0]));
         if (to_error) begin
           expected.push_back($sformatf(
                              "wq o2 i%0d g%0d d%h",
@@ -753,7 +821,7 @@ module vtr_csr_tb;
         record[1:0] = 2'd3;
         expected.push_back($sformatf("ctx wb r0 c%0d d%h", conn, record));
         expected.push_back($sformatf("pclr c%0d", conn));
-        expected.push_back($sformatf("timer d1 c%0d r%0d", conn, args[17][19:0]));
+        expected.push_back($sformatf("timer d1 m0 c%0d r%0d", conn, args[17][19:0]));
         expected.push_back($sformatf("ack o1 i%0d g%0d d%h", conn, m_gen[conn], args[15][23:0]));
         expected.push_back($sformatf(
                            "wq o1 i%0d g%0d d%h",
@@ -788,14 +856,16 @@ module vtr_csr_tb;
         if (m_state[conn] == 0) return 3;
         expected.push_back($sformatf("ctx o0 r1 c%0d g%0d", conn, m_gen[conn]));
         expected.push_back($sformatf("ctx o0 r2 c%0d g%0d", conn, m_gen[conn]));
+        expected.push_back($sformatf("gapq c%0d", conn));
+        expected.push_back($sformatf("timerq c%0d", conn));
         results[0] = {8'd0, m_cfg[conn][CAUSE_LO+:8], 8'(m_gen[conn]), 6'd0, 2'(m_state[conn])};
         results[1] = {8'd0, req[23:0]};
         results[2] = {8'd0, req[47:24]};
-        results[3] = {8'd0, rsp[23:0]};
+        results[3] = {8'd0, gap_secret(conn)};
         results[4] = {8'd0, rsp[23:0]};
         results[5] = {28'd0, req[379:376]};
-        results[6] = {12'd0, m_cfg[conn][447:428]};
-        results[7] = {rsp[231:216], 16'd0};
+        results[6] = {12'd0, timer_secret(conn)};
+        results[7] = {rsp[231:216], req[398:383]};
         return 0;
       end
 
@@ -1080,6 +1150,8 @@ module vtr_csr_tb;
     req_mem[conn][379:376] = rng.next32();
     rsp_mem[conn][23:0] = rng.next32();
     rsp_mem[conn][231:216] = rng.next32();
+    req_mem[conn][398:383] = rng.next32();
+    rsp_mem[conn][247:232] = rng.next32();
   endtask
 
   // A doorbell for the connection of a create in flight is refused only

@@ -52,6 +52,11 @@ module vtr_gap_tracker_tb;
   logic              s_cmd_destroy;
   logic [CONN_W-1:0] s_cmd_conn;
   logic [ PSN_W-1:0] s_cmd_psn;
+  logic              s_query_valid;
+  logic              s_query_ready;
+  logic [CONN_W-1:0] s_query_conn;
+  logic              m_query_valid;
+  logic [ PSN_W-1:0] m_query_expected;
 
   always #5 clk = !clk;
 
@@ -87,7 +92,12 @@ module vtr_gap_tracker_tb;
       .s_cmd_ready         (s_cmd_ready),
       .s_cmd_destroy       (s_cmd_destroy),
       .s_cmd_conn          (s_cmd_conn),
-      .s_cmd_psn           (s_cmd_psn)
+      .s_cmd_psn           (s_cmd_psn),
+      .s_query_valid       (s_query_valid),
+      .s_query_ready       (s_query_ready),
+      .s_query_conn        (s_query_conn),
+      .m_query_valid       (m_query_valid),
+      .m_query_expected    (m_query_expected)
   );
 
   // KNOBS
@@ -315,6 +325,7 @@ module vtr_gap_tracker_tb;
   int      count_same_conn;
   int      count_stall;
   int      count_commands;
+  int      count_queries;
   int      count_resets;
   int      last_lookup_conn;
   int      verdict_idle;
@@ -502,6 +513,30 @@ module vtr_gap_tracker_tb;
     s_cmd_valid = 1'b0;
   endtask
 
+  // The answer is valid in the cycle after the handshake.
+  task automatic send_query(input int conn);
+    int unsigned expected;
+    s_query_valid = 1'b1;
+    s_query_conn  = conn[CONN_W-1:0];
+    #1;
+    while (!s_query_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    expected = model_expected[conn];
+    @(negedge clk);
+    s_query_valid = 1'b0;
+    if (m_query_valid !== 1'b1) begin
+      $display("FAIL query of connection %0d got no answer", conn);
+      errors++;
+    end else if (m_query_expected !== expected[PSN_W-1:0]) begin
+      $display("FAIL query of connection %0d: expected PSN %h, model %h", conn, m_query_expected,
+               expected);
+      errors++;
+    end
+    count_queries++;
+  endtask
+
   task automatic create_all();
     for (int conn = 0; conn < CONN_COUNT; conn++) begin
       int unsigned psn = initial_psn();
@@ -540,7 +575,7 @@ module vtr_gap_tracker_tb;
     s_lookup_tag   = tag_count[TAG_W-1:0];
     s_cmd_valid    = 1'b0;
     #1;
-    if (s_lookup_ready || s_cmd_ready || s_decide_ready || m_verdict_valid) begin
+    if (s_lookup_ready || s_cmd_ready || s_query_ready || s_decide_ready || m_verdict_valid) begin
       $display("FAIL a port is open in the first cycle after reset");
       errors++;
     end
@@ -576,6 +611,8 @@ module vtr_gap_tracker_tb;
         sender_reset(conn, psn);
       end
       send_lookup(conn, pick_psn(conn));
+      // Queries draw no random numbers, so the traffic of a seed stays as it was
+      if (op % 50 == 49) send_query(conn);
       if ($urandom_range(0, 3) == 0) begin
         repeat ($urandom_range(1, 8)) @(negedge clk);
       end
@@ -609,6 +646,9 @@ module vtr_gap_tracker_tb;
     s_cmd_destroy = 1'b0;
     s_cmd_conn = '0;
     s_cmd_psn = '0;
+    s_query_valid = 1'b0;
+    s_query_conn = '0;
+    count_queries = 0;
     foreach (count_code[index]) count_code[index] = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", op_count)) op_count = 3000;
@@ -639,6 +679,7 @@ module vtr_gap_tracker_tb;
              count_commit, count_abort, count_opened, count_closed, count_wrap, count_same_conn);
     $display("commands %0d resets %0d no-range with a free slot %0d", count_commands, count_resets,
              count_pool_empty);
+    $display("queries %0d", count_queries);
     check_coverage();
     if (errors == 0) begin
       $display("PASS gap tracker, seed %0d", seed);
@@ -654,7 +695,8 @@ module vtr_gap_tracker_tb;
   task automatic check_coverage();
     if (rate_mode) return;
     if (count_code[VERDICT_ACCEPT] == 0 || count_code[VERDICT_DUPLICATE] == 0 ||
-        count_opened == 0 || count_closed == 0 || count_abort == 0 || count_wrap == 0) begin
+        count_opened == 0 || count_closed == 0 || count_abort == 0 || count_wrap == 0 ||
+        count_queries == 0) begin
       $display("FAIL traffic missed a basic case");
       errors++;
     end

@@ -41,7 +41,13 @@ module vtr_rto_timer_tb;
   logic               s_setup_ready;
   logic [ CONN_W-1:0] s_setup_conn;
   logic               s_setup_destroy;
+  logic               s_setup_modify;
   logic [  RTO_W-1:0] s_setup_rto;
+  logic               s_query_valid;
+  logic               s_query_ready;
+  logic [ CONN_W-1:0] s_query_conn;
+  logic               m_query_valid;
+  logic [  RTO_W-1:0] m_query_rto;
   logic [RETRY_W-1:0] retry_limit;
   logic               m_expiry_valid;
   logic               m_expiry_ready;
@@ -74,7 +80,13 @@ module vtr_rto_timer_tb;
       .s_setup_ready          (s_setup_ready),
       .s_setup_conn           (s_setup_conn),
       .s_setup_destroy        (s_setup_destroy),
+      .s_setup_modify         (s_setup_modify),
       .s_setup_rto            (s_setup_rto),
+      .s_query_valid          (s_query_valid),
+      .s_query_ready          (s_query_ready),
+      .s_query_conn           (s_query_conn),
+      .m_query_valid          (m_query_valid),
+      .m_query_rto            (m_query_rto),
       .retry_limit            (retry_limit),
       .m_expiry_valid         (m_expiry_valid),
       .m_expiry_ready         (m_expiry_ready),
@@ -117,6 +129,12 @@ module vtr_rto_timer_tb;
   string  scenario;
   int     seed;
   int     ready_percent;
+  int     queries;
+  int     modifies;
+  bit     query_pending;
+  bit     query_created;
+  int     query_expected;
+  int     query_conn;
 
   function automatic int clamp_rto(input int value);
     if (value < RTO_MIN) return RTO_MIN;
@@ -132,6 +150,7 @@ module vtr_rto_timer_tb;
     end
     arm_pending    = 1'b0;
     offered_before = 1'b0;
+    query_pending  = 1'b0;
   endtask
 
   function automatic void fail(input string message);
@@ -225,6 +244,10 @@ module vtr_rto_timer_tb;
         if (live[conn] && live_fired[conn]) withdrawn++;
         if (s_arm_cancel) begin
           live[conn] = 1'b0;
+          if (created[conn] && s_arm_reset_backoff) begin
+            rto[conn]   = rto_init[conn];
+            retry[conn] = 0;
+          end
         end else if (created[conn]) begin
           if (s_arm_reset_backoff) begin
             rto[conn]   = rto_init[conn];
@@ -245,9 +268,19 @@ module vtr_rto_timer_tb;
         int conn;
         conn = int'(s_setup_conn);
         if (!init_done) fail("setup accepted during initialization");
-        if (live[conn] && live_fired[conn]) withdrawn++;
-        live[conn] = 1'b0;
-        if (s_setup_destroy) begin
+        if (s_setup_modify && !s_setup_destroy) begin
+          // A modify keeps the arming and its deadline
+          modifies++;
+          if (created[conn]) begin
+            rto_init[conn] = clamp_rto(int'(s_setup_rto));
+            rto[conn]      = rto_init[conn];
+          end
+        end else begin
+          if (live[conn] && live_fired[conn]) withdrawn++;
+          live[conn] = 1'b0;
+        end
+        if (s_setup_modify && !s_setup_destroy) begin
+        end else if (s_setup_destroy) begin
           created[conn] = 1'b0;
         end else begin
           created[conn]   = 1'b1;
@@ -256,6 +289,26 @@ module vtr_rto_timer_tb;
           retry[conn]     = 0;
           arm_count[conn] = 0;
         end
+      end
+
+      // Query answers, exactly two cycles after acceptance
+      if (m_query_valid) begin
+        if (!query_pending) begin
+          fail("query answer with no query");
+        end else if (query_created && int'(m_query_rto) != query_expected) begin
+          fail($sformatf(
+               "conn %0d query RTO %0d, expected %0d", query_conn, m_query_rto, query_expected));
+        end
+        query_pending = 1'b0;
+      end
+      if (s_query_valid && s_query_ready) begin
+        if (!init_done) fail("query accepted during initialization");
+        if (query_pending) fail("query accepted before the previous answer");
+        query_conn     = int'(s_query_conn);
+        query_pending  = 1'b1;
+        query_created  = created[query_conn];
+        query_expected = rto[query_conn];
+        queries++;
       end
 
       // Armings whose tick passed without a firing
@@ -303,6 +356,7 @@ module vtr_rto_timer_tb;
     s_setup_valid   = 1'b1;
     s_setup_conn    = conn[CONN_W-1:0];
     s_setup_destroy = destroy;
+    s_setup_modify  = 1'b0;
     s_setup_rto     = value[RTO_W-1:0];
     #1;
     while (!s_setup_ready) begin
@@ -311,6 +365,36 @@ module vtr_rto_timer_tb;
     end
     @(negedge clk);
     s_setup_valid = 1'b0;
+  endtask
+
+  task automatic modify(input int conn, input int value);
+    s_setup_valid   = 1'b1;
+    s_setup_conn    = conn[CONN_W-1:0];
+    s_setup_destroy = 1'b0;
+    s_setup_modify  = 1'b1;
+    s_setup_rto     = value[RTO_W-1:0];
+    #1;
+    while (!s_setup_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    s_setup_valid  = 1'b0;
+    s_setup_modify = 1'b0;
+  endtask
+
+  // The answer comes two cycles after acceptance, and the monitor checks it.
+  task automatic query(input int conn);
+    s_query_valid = 1'b1;
+    s_query_conn  = conn[CONN_W-1:0];
+    #1;
+    while (!s_query_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    s_query_valid = 1'b0;
+    wait_cycles(2);
   endtask
 
   task automatic pulse_reset(input int length);
@@ -362,9 +446,13 @@ module vtr_rto_timer_tb;
   task automatic random_setups(input int operations);
     for (int index = 0; index < operations; index++) begin
       int conn;
+      int pick;
       conn = $urandom_range(CONN_COUNT - 1);
-      if ($urandom_range(99) < 40) setup(conn, 1'b1, 0);
-      else setup(conn, 1'b0, draw_rto());
+      pick = $urandom_range(99);
+      if (pick < 25) setup(conn, 1'b1, 0);
+      else if (pick < 50) setup(conn, 1'b0, draw_rto());
+      else if (pick < 70) modify(conn, draw_rto());
+      else query(conn);
       wait_cycles($urandom_range(60));
     end
   endtask
@@ -453,6 +541,30 @@ module vtr_rto_timer_tb;
     drain(longint'(RTO_MAX + 8) * TICK_CYCLES * 2);
   endtask
 
+  // A modify during a running arming keeps its deadline, and the next arming
+  // takes the new RTO.
+  task automatic run_modify();
+    for (int round = 0; round < 40; round++) begin
+      int conn;
+      conn = $urandom_range(CONN_COUNT - 1);
+      setup(conn, 1'b0, draw_rto());
+      arm(conn, 1'b0, 1'b1);
+      wait_cycles($urandom_range(3 * TICK_CYCLES));
+      query(conn);
+      modify(conn, draw_rto());
+      query(conn);
+      drain(longint'(RTO_MAX + 8) * TICK_CYCLES * 2);
+      query(conn);
+      arm(conn, 1'b0, 1'b0);
+      query(conn);
+      drain(longint'(RTO_MAX + 8) * TICK_CYCLES * 2);
+      query(conn);
+      arm(conn, 1'b1, 1'b1);
+      query(conn);
+    end
+    if (modifies == 0 || queries == 0) fail("no modify or query was made");
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -476,7 +588,12 @@ module vtr_rto_timer_tb;
     s_setup_valid       = 1'b0;
     s_setup_conn        = '0;
     s_setup_destroy     = 1'b0;
+    s_setup_modify      = 1'b0;
     s_setup_rto         = '0;
+    s_query_valid       = 1'b0;
+    s_query_conn        = '0;
+    queries             = 0;
+    modifies            = 0;
     retry_limit         = 4'd7;
     m_expiry_ready      = 1'b0;
     model_reset();
@@ -493,11 +610,13 @@ module vtr_rto_timer_tb;
       "reset":    run_spread(1'b1);
       "one_tick": run_one_tick();
       "backoff":  run_backoff();
+      "modify":   run_modify();
       default:    fail($sformatf("unknown scenario %s", scenario));
     endcase
 
     $display("scenario %s: %0d firings, %0d expiries, %0d withdrawn, %0d retry exceeded", scenario,
              firings, expiries, withdrawn, exceeded_count);
+    $display("%0d queries, %0d modifies", queries, modifies);
     $display(
         "largest firing %0d armings, latest firing %0d cycles after its deadline, %0d cascaded",
         max_group, max_fire_late, cascades);

@@ -67,7 +67,18 @@ module vtr_csr_seq #(
     input  wire                   m_timer_setup_ready,
     output wire [     CONN_W-1:0] m_timer_setup_conn,
     output wire                   m_timer_setup_destroy,
+    output wire                   m_timer_setup_modify,
     output wire [ `VTR_RTO_W-1:0] m_timer_setup_rto,
+    output wire                   m_gap_query_valid,
+    input  wire                   m_gap_query_ready,
+    output wire [     CONN_W-1:0] m_gap_query_conn,
+    input  wire                   s_gap_query_valid,
+    input  wire [ `VTR_PSN_W-1:0] s_gap_query_expected,
+    output wire                   m_timer_query_valid,
+    input  wire                   m_timer_query_ready,
+    output wire [     CONN_W-1:0] m_timer_query_conn,
+    input  wire                   s_timer_query_valid,
+    input  wire [ `VTR_RTO_W-1:0] s_timer_query_rto,
     output wire                   m_pacer_clear_valid,
     input  wire                   m_pacer_clear_ready,
     output wire [     CONN_W-1:0] m_pacer_clear_conn,
@@ -218,6 +229,8 @@ module vtr_csr_seq #(
   localparam [STEP_W-1:0] S_E_WB = 6'd44;
   localparam [STEP_W-1:0] S_E_EVENT = 6'd45;
   localparam [STEP_W-1:0] S_FINISH = 6'd46;
+  localparam [STEP_W-1:0] S_Q_GAP = 6'd47;
+  localparam [STEP_W-1:0] S_Q_TIMER = 6'd48;
 
   // ==========================================================================
   // ARGUMENT FIELDS
@@ -416,6 +429,8 @@ module vtr_csr_seq #(
   assign m_placement_cmd_valid = step_plc && !sent_reg;
   assign m_completion_cmd_valid = step_cmp && !sent_reg;
   assign m_ack_cmd_valid = step_ack && !sent_reg;
+  assign m_gap_query_valid = (step_reg == S_Q_GAP) && !sent_reg;
+  assign m_timer_query_valid = (step_reg == S_Q_TIMER) && !sent_reg;
 
   wire ctx_fire = m_ctx_req_valid && m_ctx_req_ready;
   wire ctx_answer = s_ctx_rsp_valid && s_ctx_rsp_ready;
@@ -424,6 +439,8 @@ module vtr_csr_seq #(
   wire plc_fire = m_placement_cmd_valid && m_placement_cmd_ready;
   wire cmp_fire = m_completion_cmd_valid && m_completion_cmd_ready;
   wire ack_fire = m_ack_cmd_valid && m_ack_cmd_ready;
+  wire gap_query_fire = m_gap_query_valid && m_gap_query_ready;
+  wire timer_query_fire = m_timer_query_valid && m_timer_query_ready;
 
   // A step with a done port ends on done; a done in the cycle of the
   // handshake is taken too.
@@ -572,6 +589,9 @@ module vtr_csr_seq #(
   assign m_gap_cmd_psn = conn_recv_psn;
   assign m_timer_setup_conn = op_conn;
   assign m_timer_setup_destroy = (step_reg == S_D_TIMER);
+  assign m_timer_setup_modify = (step_reg == S_M_TIMER);
+  assign m_gap_query_conn = op_conn;
+  assign m_timer_query_conn = op_conn;
   assign m_timer_setup_rto = conn_rto;
   assign m_pacer_clear_conn = op_conn;
   assign m_pacer_rate_conn = op_conn;
@@ -772,7 +792,8 @@ module vtr_csr_seq #(
       end
 
       // Operations with a done port
-      if (ctx_fire || hash_fire || wq_fire || plc_fire || cmp_fire || ack_fire) begin
+      if (ctx_fire || hash_fire || wq_fire || plc_fire || cmp_fire || ack_fire || gap_query_fire ||
+          timer_query_fire) begin
         sent_reg <= 1'b1;
       end
 
@@ -929,8 +950,6 @@ module vtr_csr_seq #(
                 step_reg  <= S_FINISH;
               end else begin
                 result_reg[0] <= {8'd0, cfg_reg[CAUSE_LO+:8], cfg_gen, 6'd0, cfg_state};
-                result_reg[5] <= 32'd0;
-                result_reg[6] <= {12'd0, cfg_reg[`VTR_CFG_RTO_INIT]};
                 step_reg      <= S_Q_REQ;
               end
             end
@@ -1141,10 +1160,25 @@ module vtr_csr_seq #(
             sent_reg      <= 1'b0;
             result_reg[1] <= {8'd0, req_reg[`VTR_REQ_NEXT_PSN]};
             result_reg[2] <= {8'd0, req_reg[`VTR_REQ_UNA_PSN]};
-            result_reg[3] <= {8'd0, s_ctx_rsp_data[`VTR_RSP_PLACED_PSN]};
             result_reg[4] <= {8'd0, s_ctx_rsp_data[`VTR_RSP_PLACED_PSN]};
             result_reg[5] <= {28'd0, req_reg[`VTR_REQ_RETRY]};
-            result_reg[7] <= {s_ctx_rsp_data[`VTR_RSP_RECV_SEQ], 16'd0};
+            result_reg[7] <= {s_ctx_rsp_data[`VTR_RSP_RECV_SEQ], req_reg[`VTR_REQ_RETIRE_SEQ]};
+            step_reg      <= S_Q_GAP;
+          end
+        end
+
+        // The gap tracker and the timers answer with one pulse each
+        S_Q_GAP: begin
+          if (sent_reg && s_gap_query_valid) begin
+            sent_reg      <= 1'b0;
+            result_reg[3] <= {8'd0, s_gap_query_expected};
+            step_reg      <= S_Q_TIMER;
+          end
+        end
+        S_Q_TIMER: begin
+          if (sent_reg && s_timer_query_valid) begin
+            sent_reg      <= 1'b0;
+            result_reg[6] <= {12'd0, s_timer_query_rto};
             step_reg      <= S_FINISH;
           end
         end

@@ -38,7 +38,13 @@ module vtr_gap_tracker #(
     output wire              s_cmd_ready,
     input  wire              s_cmd_destroy,
     input  wire [CONN_W-1:0] s_cmd_conn,
-    input  wire [ PSN_W-1:0] s_cmd_psn
+    input  wire [ PSN_W-1:0] s_cmd_psn,
+
+    input  wire              s_query_valid,
+    output wire              s_query_ready,
+    input  wire [CONN_W-1:0] s_query_conn,
+    output wire              m_query_valid,     // one pulse, no ready
+    output wire [ PSN_W-1:0] m_query_expected
 );
 
   // SIZES
@@ -125,11 +131,13 @@ module vtr_gap_tracker #(
   reg                           cmd_destroy_reg;
   reg  [            CONN_W-1:0] cmd_conn_reg;
   reg  [             PSN_W-1:0] cmd_psn_reg;
+  reg                           query_busy_reg;
 
   wire                          loop_busy;
   wire                          pipe_idle;
   wire                          lookup_fire;
   wire                          cmd_fire;
+  wire                          query_fire;
   wire                          decide_fire;
   wire                          h_take;
 
@@ -141,13 +149,17 @@ module vtr_gap_tracker #(
   // the packet in the loop) can land while its view is in flight, and the
   // forwarded view then covers it. Commands win over lookups and run with
   // the whole pipeline drained.
-  assign s_lookup_ready = init_done_reg && !s_cmd_valid && !cmd_busy_reg && !f1_valid_reg &&
-      !f2_valid_reg && !h_valid_reg && !w_valid_reg;
-  assign s_cmd_ready = init_done_reg && !cmd_busy_reg && pipe_idle;
+  assign s_lookup_ready = init_done_reg && !s_cmd_valid && !s_query_valid && !cmd_busy_reg &&
+      !query_busy_reg && !f1_valid_reg && !f2_valid_reg && !h_valid_reg && !w_valid_reg;
+  assign s_cmd_ready = init_done_reg && !cmd_busy_reg && !query_busy_reg && pipe_idle;
+
+  // A query reads the gap word with the pipeline drained, after any command.
+  assign s_query_ready = s_cmd_ready && !s_cmd_valid;
   assign s_decide_ready = out_valid_reg || wait_reg;
 
   assign lookup_fire = s_lookup_valid && s_lookup_ready;
   assign cmd_fire = s_cmd_valid && s_cmd_ready;
+  assign query_fire = s_query_valid && s_query_ready;
   assign decide_fire = s_decide_valid && s_decide_ready;
 
   // GAP WORD RAM
@@ -183,6 +195,9 @@ module vtr_gap_tracker #(
     end else if (cmd_fire) begin
       gap_en   = 1'b1;
       gap_addr = s_cmd_conn;
+    end else if (query_fire) begin
+      gap_en   = 1'b1;
+      gap_addr = s_query_conn;
     end else if (lookup_fire) begin
       gap_en = 1'b1;
     end
@@ -533,11 +548,17 @@ module vtr_gap_tracker #(
   // so a create over a live connection cannot leak pool entries.
   always @(posedge clk) begin
     if (rst) begin
-      cmd_busy_reg <= 1'b0;
+      cmd_busy_reg   <= 1'b0;
+      query_busy_reg <= 1'b0;
     end else begin
-      cmd_busy_reg <= cmd_fire;
+      cmd_busy_reg   <= cmd_fire;
+      query_busy_reg <= query_fire;
     end
   end
+
+  // QUERY
+  assign m_query_valid    = query_busy_reg;
+  assign m_query_expected = gap_rdata[PSN_W-1:0];
 
   always @(posedge clk) begin
     if (cmd_fire) begin

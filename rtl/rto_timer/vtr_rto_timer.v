@@ -25,7 +25,14 @@ module vtr_rto_timer #(
     output wire                  s_setup_ready,
     input  wire [    CONN_W-1:0] s_setup_conn,
     input  wire                  s_setup_destroy,
+    input  wire                  s_setup_modify,   // new RTO, arming kept
     input  wire [`VTR_RTO_W-1:0] s_setup_rto,
+
+    input  wire                  s_query_valid,
+    output wire                  s_query_ready,
+    input  wire [    CONN_W-1:0] s_query_conn,
+    output wire                  m_query_valid,    // one pulse, no ready
+    output wire [`VTR_RTO_W-1:0] m_query_rto,
 
     input wire [RETRY_W-1:0] retry_limit,
 
@@ -87,6 +94,8 @@ module vtr_rto_timer #(
   localparam [2:0] OP_DESTROY = 3'd3;
   localparam [2:0] OP_POP = 3'd4;
   localparam [2:0] OP_CASCADE = 3'd5;
+  localparam [2:0] OP_QUERY = 3'd6;
+  localparam [2:0] OP_MODIFY = 3'd7;
 
   // Dispatch classes below the splice. Commands go first, but after three in a
   // row that waited on background work, one cascade step or pop goes next.
@@ -265,6 +274,11 @@ module vtr_rto_timer #(
   reg                      fire_valid_reg;
   reg                      fire_valid_next;
 
+  reg                      query_valid_reg;
+  reg                      query_valid_next;
+  reg  [        RTO_W-1:0] query_rto_reg;
+  reg  [        RTO_W-1:0] query_rto_next;
+
   // Dispatch
   reg                      want_cmd;
   reg                      want_cascade;
@@ -273,6 +287,7 @@ module vtr_rto_timer #(
   reg                      grant_any;
   reg                      take_arm;
   reg                      take_setup;
+  reg                      take_query;
 
   // Entry fields read in the unlink step
   wire [              1:0] entry_state;
@@ -284,6 +299,7 @@ module vtr_rto_timer #(
   wire [       TICK_W-1:0] entry_age;
   wire                     entry_linked;
   wire                     entry_queued;
+  wire                     entry_moves;
   wire [       SLOT_W-1:0] entry_slot;
   wire [        RTO_W-1:0] armed_rto;
   wire [       TICK_W-1:0] armed_deadline;
@@ -312,6 +328,7 @@ module vtr_rto_timer #(
   // A near entry whose tick has been spliced sits on the expiry queue.
   assign entry_age = spliced_tick_reg - entry_deadline;
   assign entry_linked = (entry_state == STATE_NEAR) || (entry_state == STATE_FAR);
+  assign entry_moves = (op_reg != OP_QUERY) && (op_reg != OP_MODIFY);
   assign entry_queued = (entry_state == STATE_NEAR) && !entry_age[TICK_W-1];
   assign entry_slot = (entry_state == STATE_FAR) ?
       (NEAR_BASE + {{(SLOT_W - FAR_W) {1'b0}}, entry_deadline[TICK_W-2:FAR_LO]}) : {{(SLOT_W - NEAR_W) {1'b0}}, entry_deadline[NEAR_W-1:0]};
@@ -331,6 +348,9 @@ module vtr_rto_timer #(
 
   assign s_arm_ready = take_arm;
   assign s_setup_ready = take_setup;
+  assign s_query_ready = take_query;
+  assign m_query_valid = query_valid_reg;
+  assign m_query_rto = query_rto_reg;
   assign m_expiry_valid = out_valid_reg;
   assign m_expiry_conn = out_conn_reg;
   assign m_expiry_count = out_count_reg;
@@ -343,7 +363,7 @@ module vtr_rto_timer #(
 
   // DISPATCH
   always @* begin
-    want_cmd = s_arm_valid || s_setup_valid;
+    want_cmd = s_arm_valid || s_setup_valid || s_query_valid;
     want_cascade = cascade_pending_reg;
     want_pop = expiry_head_reg[CONN_W] && !out_valid_reg;
     grant_class = CLASS_CMD;
@@ -360,9 +380,12 @@ module vtr_rto_timer #(
 
     take_arm   = 1'b0;
     take_setup = 1'b0;
+    take_query = 1'b0;
     if ((engine_reg == ENG_IDLE) && !splice_pending_reg && grant_any && (grant_class == CLASS_CMD)) begin
       if (s_setup_valid && (setup_turn_reg || !s_arm_valid)) begin
         take_setup = 1'b1;
+      end else if (s_query_valid && (setup_turn_reg || !s_arm_valid)) begin
+        take_query = 1'b1;
       end else begin
         take_arm = 1'b1;
       end
@@ -394,6 +417,8 @@ module vtr_rto_timer #(
     out_exceeded_next    = out_exceeded_reg;
     out_deadline_next    = out_deadline_reg;
     fire_valid_next      = 1'b0;
+    query_valid_next     = 1'b0;
+    query_rto_next       = query_rto_reg;
 
     next_we              = 1'b0;
     next_waddr           = entry_reg;
@@ -467,10 +492,19 @@ module vtr_rto_timer #(
               engine_next = ENG_UNLINK;
             end
             default: begin
-              setup_turn_next = !take_setup;
+              setup_turn_next = !(take_setup || take_query);
               if (take_setup) begin
-                op_next    = s_setup_destroy ? OP_DESTROY : OP_CREATE;
+                if (s_setup_destroy) begin
+                  op_next = OP_DESTROY;
+                end else if (s_setup_modify) begin
+                  op_next = OP_MODIFY;
+                end else begin
+                  op_next = OP_CREATE;
+                end
                 entry_next = s_setup_conn;
+              end else if (take_query) begin
+                op_next    = OP_QUERY;
+                entry_next = s_query_conn;
               end else begin
                 op_next    = s_arm_cancel ? OP_CANCEL : OP_ARM;
                 entry_next = s_arm_conn;
@@ -517,7 +551,7 @@ module vtr_rto_timer #(
 
       ENG_UNLINK: begin
         // Unlink
-        if (entry_linked) begin
+        if (entry_linked && entry_moves) begin
           if (prev_rdata[CONN_W]) begin
             next_we    = 1'b1;
             next_waddr = prev_rdata[CONN_W-1:0];
@@ -563,6 +597,25 @@ module vtr_rto_timer #(
           OP_CANCEL: begin
             if (entry_state != STATE_FREE) begin
               placed_info_next[STATE_LO+:2] = STATE_IDLE;
+              if (reset_backoff_reg) begin
+                placed_info_next[RTO_LO+:RTO_W] = entry_rto_init;
+                placed_info_next[RETRY_LO+:RETRY_COUNT_W] = {RETRY_COUNT_W{1'b0}};
+              end
+            end
+            info_we    = 1'b1;
+            info_wdata = placed_info_next;
+          end
+          OP_QUERY: begin
+            query_valid_next = 1'b1;
+            query_rto_next   = entry_rto;
+          end
+
+          // The deadline and the links stay, so a running arming still fires
+          // at its old deadline and the new RTO applies from the next arming.
+          OP_MODIFY: begin
+            if (entry_state != STATE_FREE) begin
+              placed_info_next[RTO_LO+:RTO_W]      = setup_rto_reg;
+              placed_info_next[RTO_INIT_LO+:RTO_W] = setup_rto_reg;
             end
             info_we    = 1'b1;
             info_wdata = placed_info_next;
@@ -708,6 +761,8 @@ module vtr_rto_timer #(
       out_exceeded_reg    <= 1'b0;
       out_deadline_reg    <= {TICK_W{1'b0}};
       fire_valid_reg      <= 1'b0;
+      query_valid_reg     <= 1'b0;
+      query_rto_reg       <= {RTO_W{1'b0}};
     end else begin
       engine_reg          <= engine_next;
       sweep_reg           <= sweep_next;
@@ -732,6 +787,8 @@ module vtr_rto_timer #(
       out_exceeded_reg    <= out_exceeded_next;
       out_deadline_reg    <= out_deadline_next;
       fire_valid_reg      <= fire_valid_next;
+      query_valid_reg     <= query_valid_next;
+      query_rto_reg       <= query_rto_next;
 
       // Tick counter
       if (init_done_reg) begin

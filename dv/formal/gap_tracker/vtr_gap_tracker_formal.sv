@@ -77,7 +77,12 @@ module vtr_gap_tracker_formal #(
       .s_cmd_ready         (s_cmd_ready),
       .s_cmd_destroy       (s_cmd_destroy),
       .s_cmd_conn          (s_cmd_conn),
-      .s_cmd_psn           (s_cmd_psn)
+      .s_cmd_psn           (s_cmd_psn),
+      .s_query_valid       (1'b0),
+      .s_query_ready       (),
+      .s_query_conn        (4'd0),
+      .m_query_valid       (),
+      .m_query_expected    ()
   );
 
   // ENVIRONMENT

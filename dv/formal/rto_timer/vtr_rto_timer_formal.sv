@@ -9,6 +9,7 @@ module vtr_rto_timer_formal (
     input logic        s_setup_valid,
     input logic [ 0:0] s_setup_conn,
     input logic        s_setup_destroy,
+    input logic        s_setup_modify,
     input logic [19:0] s_setup_rto,
     input logic [ 3:0] retry_limit
 );
@@ -56,7 +57,13 @@ module vtr_rto_timer_formal (
       .s_setup_ready          (s_setup_ready),
       .s_setup_conn           (s_setup_conn),
       .s_setup_destroy        (s_setup_destroy),
+      .s_setup_modify         (s_setup_modify),
       .s_setup_rto            (s_setup_rto),
+      .s_query_valid          (1'b0),
+      .s_query_ready          (),
+      .s_query_conn           (1'b0),
+      .m_query_valid          (),
+      .m_query_rto            (),
       .retry_limit            (retry_limit),
       .m_expiry_valid         (m_expiry_valid),
       .m_expiry_ready         (m_expiry_ready),
@@ -204,6 +211,10 @@ module vtr_rto_timer_formal (
       // Commands
       if (arm_take) begin
         armed[s_arm_conn] <= 1'b0;
+        if (s_arm_cancel && s_arm_reset_backoff && created[s_arm_conn]) begin
+          rto[s_arm_conn]   <= rto_init[s_arm_conn];
+          retry[s_arm_conn] <= '0;
+        end
         if (!s_arm_cancel && created[s_arm_conn]) begin
           armed[s_arm_conn]     <= 1'b1;
           fired[s_arm_conn]     <= 1'b0;
@@ -217,7 +228,12 @@ module vtr_rto_timer_formal (
           end
         end
       end
-      if (setup_take) begin
+      if (setup_take && s_setup_modify && !s_setup_destroy) begin
+        if (created[s_setup_conn]) begin
+          rto_init[s_setup_conn] <= clamped;
+          rto[s_setup_conn]      <= clamped;
+        end
+      end else if (setup_take) begin
         armed[s_setup_conn]   <= 1'b0;
         created[s_setup_conn] <= !s_setup_destroy;
         if (!s_setup_destroy) begin
