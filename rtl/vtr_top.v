@@ -108,6 +108,8 @@ module vtr_top #(
   localparam STAT_COUNTERS = 23;
   localparam STAT_HOST_ERRORS = 19;
   localparam STAT_CQ_OVERFLOWS = 20;
+  localparam STAT_TX_ACKS = 2;
+  localparam STAT_TX_RETRANSMITS = 3;
   localparam STAT_RX_ADMITTED = 6;
   localparam STAT_RX_ACKS = 7;
   localparam [15:0] BEAT_BYTES = `VTR_BEAT_BYTES;
@@ -307,8 +309,12 @@ module vtr_top #(
   wire    [                      16:0] rx_frame_bytes;
   wire                                 release_stat_valid;
   wire    [                CONN_W-1:0] release_stat_conn_unused;
-  wire    [                      39:0] release_stat_ideal_unused;
+  wire    [                      39:0] release_stat_ideal;
   wire    [                      15:0] release_stat_late;
+  wire                                 tx_stat_port_valid;
+  wire    [                      31:0] tx_stat_port_late;
+  wire                                 tx_stat_retransmit;
+  wire                                 tx_stat_ack;
   wire                                 cq_overflow;
   wire                                 tx_beat;
   reg     [                       6:0] tx_last_bytes;
@@ -590,7 +596,7 @@ module vtr_top #(
   wire    [            WAKE_PORTS-1:0] wake_ready;
   wire    [     WAKE_PORTS*CONN_W-1:0] wake_conn;
   wire    [WAKE_PORTS*`VTR_WAKE_W-1:0] wake_cause;
-  wire    [                      39:0] time_now_unused;
+  wire    [                      39:0] pacer_time_now;
 
   wire                                 cap_valid;
   wire                                 cap_ready;
@@ -830,8 +836,8 @@ module vtr_top #(
       .stat_rx_frame_bytes         (rx_frame_bytes),
       .stat_release_valid          (release_stat_valid),
       .stat_release_late           (release_stat_late),
-      .stat_port_valid             (1'b0),
-      .stat_port_late              (32'd0)
+      .stat_port_valid             (tx_stat_port_valid),
+      .stat_port_late              (tx_stat_port_late)
   );
 
   // ACK engine commands
@@ -854,7 +860,11 @@ module vtr_top #(
   assign stat_inc[2*STAT_CQ_OVERFLOWS+:2] = {1'b0, cq_overflow};
   assign stat_inc[2*STAT_RX_ACKS+:2] = {1'b0, ack_in_valid && ack_in_ready};
   assign stat_inc[2*STAT_RX_ADMITTED+:2] = {1'b0, decide_valid && decide_ready && decide_commit};
-  assign stat_inc[2*STAT_RX_ADMITTED-1:0] = {(2 * STAT_RX_ADMITTED) {1'b0}};
+  assign stat_inc[2*STAT_TX_ACKS-1:0] = {(2 * STAT_TX_ACKS) {1'b0}};
+  assign stat_inc[2*STAT_TX_ACKS+:2] = {1'b0, tx_stat_ack};
+  assign stat_inc[2*STAT_TX_RETRANSMITS+:2] = {1'b0, tx_stat_retransmit};
+  assign stat_inc[2*STAT_RX_ADMITTED-1:2*STAT_TX_RETRANSMITS+2] =
+      {(2 * (STAT_RX_ADMITTED - STAT_TX_RETRANSMITS - 1)) {1'b0}};
   assign stat_inc[2*STAT_HOST_ERRORS-1:2*STAT_RX_ACKS+2] =
       {(2 * (STAT_HOST_ERRORS - STAT_RX_ACKS - 1)) {1'b0}};
   assign stat_inc[2*STAT_COUNTERS-1:2*STAT_CQ_OVERFLOWS+2] =
@@ -1805,7 +1815,7 @@ module vtr_top #(
       .clk            (clk),
       .rst            (rst),
       .init_done      (pacer_init_done),
-      .time_now       (time_now_unused),
+      .time_now       (pacer_time_now),
       .s_rate_valid   (pacer_rate_valid),
       .s_rate_ready   (pacer_rate_ready),
       .s_rate_conn    (pacer_rate_conn),
@@ -1833,7 +1843,7 @@ module vtr_top #(
       .m_release_conn (release_conn),
       .stat_valid     (release_stat_valid),
       .stat_conn      (release_stat_conn_unused),
-      .stat_ideal     (release_stat_ideal_unused),
+      .stat_ideal     (release_stat_ideal),
       .stat_late      (release_stat_late)
   );
 
@@ -1851,6 +1861,9 @@ module vtr_top #(
       .s_release_valid      (release_valid),
       .s_release_ready      (release_ready),
       .s_release_conn       (release_conn),
+      .s_ideal_valid        (release_stat_valid),
+      .s_ideal_cycle        (release_stat_ideal),
+      .time_now             (pacer_time_now),
       .m_report_valid       (report_valid),
       .m_report_ready       (report_ready),
       .m_report_conn        (report_conn),
@@ -1943,7 +1956,11 @@ module vtr_top #(
       .m_axis_tx_tready     (m_axis_tx_tready),
       .m_axis_tx_tdata      (m_axis_tx_tdata),
       .m_axis_tx_tkeep      (m_axis_tx_tkeep),
-      .m_axis_tx_tlast      (m_axis_tx_tlast)
+      .m_axis_tx_tlast      (m_axis_tx_tlast),
+      .stat_port_valid      (tx_stat_port_valid),
+      .stat_port_late       (tx_stat_port_late),
+      .stat_retransmit      (tx_stat_retransmit),
+      .stat_ack             (tx_stat_ack)
   );
 
 endmodule

@@ -139,6 +139,13 @@ module vtr_tx_builder_tb;
   logic [7:0] ackreq_syndrome = '0;
   logic [23:0] ackreq_nak_psn = '0;
 
+  logic ideal_valid = 1'b0;
+  logic [39:0] ideal_cycle = '0;
+  logic stat_port_valid;
+  logic [31:0] stat_port_late;
+  logic stat_retransmit;
+  logic stat_ack;
+
   logic tx_tvalid;
   logic tx_tready = 1'b0;
   logic [511:0] tx_tdata;
@@ -159,6 +166,9 @@ module vtr_tx_builder_tb;
       .s_release_valid      (release_valid),
       .s_release_ready      (release_ready),
       .s_release_conn       (release_conn),
+      .s_ideal_valid        (ideal_valid),
+      .s_ideal_cycle        (ideal_cycle),
+      .time_now             (cycle[39:0]),
       .m_report_valid       (report_valid),
       .m_report_ready       (report_ready),
       .m_report_conn        (report_conn),
@@ -251,7 +261,11 @@ module vtr_tx_builder_tb;
       .m_axis_tx_tready     (tx_tready),
       .m_axis_tx_tdata      (tx_tdata),
       .m_axis_tx_tkeep      (tx_tkeep),
-      .m_axis_tx_tlast      (tx_tlast)
+      .m_axis_tx_tlast      (tx_tlast),
+      .stat_port_valid      (stat_port_valid),
+      .stat_port_late       (stat_port_late),
+      .stat_retransmit      (stat_retransmit),
+      .stat_ack             (stat_ack)
   );
 
   // CONTEXT STORE
@@ -327,9 +341,13 @@ module vtr_tx_builder_tb;
     byte unsigned bytes[$];
     int conn;
     bit ack;
+    bit rtx;
+    longint unsigned ideal;
+    longint unsigned first_cycle;
   endclass
 
   // MODEL STATE
+  longint unsigned current_ideal;  // ideal departure of the release being predicted
   typedef struct {
     bit read_response;
     byte unsigned opcode;
@@ -653,6 +671,8 @@ module vtr_tx_builder_tb;
     tail.push_back(mem_byte(translate(conn, w.laddr + offset + i)));
     f = build_frame(conn, th, tail, 1'b1);
     f.ack = 0;
+    f.rtx = rtx;
+    f.ideal = current_ideal;
     if (!is_error_address(translate(conn, w.laddr + offset), payload)) begin
       expect_data.push_back(f);
     end else begin
@@ -699,7 +719,71 @@ module vtr_tx_builder_tb;
   endfunction
 
   // PACER MODEL
+  // Each release's ideal departure is up to five cycles before it and is
+  // handed over three to eight cycles after it, in release order.
   int release_queue[$];
+  longint unsigned ideal_due_q[$];
+  longint unsigned ideal_value_q[$];
+  longint unsigned ideal_last_due = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ideal_valid <= 1'b0;
+      ideal_due_q.delete();
+      ideal_value_q.delete();
+    end else if (ideal_due_q.size() != 0 && ideal_due_q[0] <= cycle) begin
+      void'(ideal_due_q.pop_front());
+      ideal_valid <= 1'b1;
+      ideal_cycle <= ideal_value_q.pop_front();
+    end else begin
+      ideal_valid <= 1'b0;
+    end
+  end
+
+  function automatic void push_ideal(input longint unsigned ideal);
+    longint unsigned due;
+    due = cycle + 3 + $urandom % 6;
+    if (due <= ideal_last_due) due = ideal_last_due + 1;
+    ideal_last_due = due;
+    ideal_due_q.push_back(due);
+    ideal_value_q.push_back(ideal);
+  endfunction
+
+  // STATISTICS MONITOR
+  longint unsigned expect_port_late[$];
+  longint unsigned seen_port_late[$];
+  int expect_retransmits = 0;
+  int seen_retransmits = 0;
+  int seen_acks = 0;
+  int expect_acks = 0;
+  longint unsigned max_port_late = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (stat_port_valid) seen_port_late.push_back(stat_port_late);
+      if (stat_retransmit) seen_retransmits++;
+      if (stat_ack) seen_acks++;
+    end
+  end
+
+  task automatic check_stats();
+    if (seen_port_late.size() != expect_port_late.size())
+      fail($sformatf("%0d port lateness pulses for %0d data frames", seen_port_late.size(),
+                     expect_port_late.size()));
+    foreach (expect_port_late[i]) begin
+      if (i < seen_port_late.size() && seen_port_late[i] != expect_port_late[i])
+        fail($sformatf("data frame %0d port lateness %0d, expected %0d", i, seen_port_late[i],
+                       expect_port_late[i]));
+      if (expect_port_late[i] > max_port_late) max_port_late = expect_port_late[i];
+    end
+    if (seen_retransmits != expect_retransmits)
+      fail($sformatf("%0d retransmission pulses for %0d retransmitted frames", seen_retransmits,
+                     expect_retransmits));
+    if (seen_acks != expect_acks)
+      fail($sformatf("%0d ACK pulses for %0d ACK frames", seen_acks, expect_acks));
+    $display("summary: largest port lateness %0d cycles, %0d retransmission and %0d ACK pulses",
+             max_port_late, seen_retransmits, seen_acks);
+  endtask
 
   always @(posedge clk) begin
     begin
@@ -707,6 +791,8 @@ module vtr_tx_builder_tb;
         release_valid <= 1'b0;
       end else if (release_valid && release_ready) begin
         if (trace) $display("%0d release conn %0d", cycle, release_conn);
+        current_ideal = cycle - $urandom % 6;
+        push_ideal(current_ideal);
         predict_release(release_conn);
         release_valid <= 1'b0;
       end else if (!release_valid && release_queue.size() != 0 && ($urandom % 4 != 0)) begin
@@ -1067,6 +1153,7 @@ module vtr_tx_builder_tb;
     checks++;
     if (ack) begin
       ack_frames++;
+      expect_acks++;
       if (expect_ack.size() == 0) begin
         fail("unexpected ACK frame");
         return;
@@ -1082,6 +1169,8 @@ module vtr_tx_builder_tb;
         return;
       end
       want = expect_data.pop_front();
+      expect_port_late.push_back(got.first_cycle - want.ideal);
+      if (want.rtx) expect_retransmits++;
       payload_bytes_sent += got.bytes.size() - ((got.bytes[12] == 8'h86) ? 114 : 94);
     end
     diff = show_diff(got, want);
@@ -1106,7 +1195,10 @@ module vtr_tx_builder_tb;
         end
         if (tx_tvalid && tx_tready) begin
           frame_start_seen = 0;
-          if (!in_frame) capture = new();
+          if (!in_frame) begin
+            capture = new();
+            capture.first_cycle = cycle;
+          end
           in_frame = 1;
           for (int b = 0; b < 64; b++) if (tx_tkeep[b]) capture.bytes.push_back(tx_tdata[b*8+:8]);
           if (!tx_tlast && tx_tkeep != '1) fail("partial tkeep inside a frame");
@@ -1366,6 +1458,12 @@ module vtr_tx_builder_tb;
     ackreq_psn_q.delete();
     expect_data.delete();
     expect_ack.delete();
+    expect_port_late.delete();
+    seen_port_late.delete();
+    expect_retransmits = 0;
+    seen_retransmits = 0;
+    seen_acks = 0;
+    expect_acks = 0;
     expect_report_conn.delete();
     expect_report_bytes.delete();
     expect_report_more.delete();
@@ -1427,7 +1525,7 @@ module vtr_tx_builder_tb;
     wait (cycle >= watchdog_limit);
     $display("FAIL watchdog expired at cycle %0d", cycle);
     $display("  segment state %0d, ACK state %0d, slots used %0d, free beats %0d",
-             dut.u_segment.state_reg, dut.u_ack.state_reg, dut.u_stage.slots_used_reg,
+             dut.u_segment.s_state_reg, dut.u_ack.state_reg, dut.u_stage.slots_used_reg,
              dut.u_stage.free_beats_reg);
     $display("  queues: %0d releases, %0d reports, %0d data, %0d ACK frames, %0d reads",
              release_queue.size(), expect_report_conn.size(), expect_data.size(),
@@ -1584,6 +1682,7 @@ module vtr_tx_builder_tb;
     endcase
 
     compare_records();
+    check_stats();
     if (max_ack_run > 4) fail($sformatf("%0d ACK frames in a row while data waited", max_ack_run));
     $display(
         "summary: %0d data frames, %0d retransmissions, %0d ACK frames, %0d checks, %0d errors",

@@ -22,6 +22,9 @@ module vtr_tx_builder #(
     input  wire              s_release_valid,
     output wire              s_release_ready,
     input  wire [CONN_W-1:0] s_release_conn,
+    input  wire              s_ideal_valid,    // departure of each release, in release order
+    input  wire [      39:0] s_ideal_cycle,
+    input  wire [      39:0] time_now,         // the pacer's time base
     output wire              m_report_valid,
     input  wire              m_report_ready,
     output wire [CONN_W-1:0] m_report_conn,
@@ -132,7 +135,13 @@ module vtr_tx_builder #(
     input  wire         m_axis_tx_tready,
     output wire [511:0] m_axis_tx_tdata,
     output wire [ 63:0] m_axis_tx_tkeep,
-    output wire         m_axis_tx_tlast
+    output wire         m_axis_tx_tlast,
+
+    // Statistics pulses
+    output wire        stat_port_valid,  // data frame's first beat taken
+    output wire [31:0] stat_port_late,   // cycles after its ideal departure
+    output wire        stat_retransmit,  // retransmitted data frame sent
+    output wire        stat_ack          // ACK or NAK frame sent
 );
 
   localparam SLOT_W = $clog2(SLOT_COUNT);
@@ -152,7 +161,10 @@ module vtr_tx_builder #(
   assign init_done = init_done_reg;
 
   // SEGMENTATION AND RECORD UPDATE
-  wire                      space_ok;
+  wire [          SLOT_W:0] slots_used;
+  wire [        STAGE_AW:0] free_beats;
+  wire                      pkt_rtx;
+  wire [              39:0] pkt_ideal;
   wire                      pkt_valid;
   wire                      pkt_ready;
   wire [            1023:0] pkt_header;
@@ -172,7 +184,9 @@ module vtr_tx_builder #(
   wire [`VTR_MSG_SEQ_W-1:0] access_fault_seq;
 
   vtr_tx_segment #(
-      .CONN_W(CONN_W)
+      .CONN_W       (CONN_W),
+      .SLOT_COUNT   (SLOT_COUNT),
+      .STAGING_BEATS(STAGING_BEATS)
   ) u_segment (
       .clk                 (clk),
       .rst                 (rst),
@@ -184,6 +198,8 @@ module vtr_tx_builder #(
       .s_release_valid     (s_release_valid),
       .s_release_ready     (s_release_ready),
       .s_release_conn      (s_release_conn),
+      .s_ideal_valid       (s_ideal_valid),
+      .s_ideal_cycle       (s_ideal_cycle),
       .m_report_valid      (m_report_valid),
       .m_report_ready      (m_report_ready),
       .m_report_conn       (m_report_conn),
@@ -243,7 +259,8 @@ module vtr_tx_builder #(
       .m_fault_conn        (access_fault_conn),
       .m_fault_gen         (access_fault_gen),
       .m_fault_seq         (access_fault_seq),
-      .space_ok            (space_ok),
+      .slots_used          (slots_used),
+      .free_beats          (free_beats),
       .m_pkt_valid         (pkt_valid),
       .m_pkt_ready         (pkt_ready),
       .m_pkt_header        (pkt_header),
@@ -255,7 +272,9 @@ module vtr_tx_builder #(
       .m_pkt_page          (pkt_page),
       .m_pkt_conn          (pkt_conn),
       .m_pkt_gen           (pkt_gen),
-      .m_pkt_seq           (pkt_seq)
+      .m_pkt_seq           (pkt_seq),
+      .m_pkt_rtx           (pkt_rtx),
+      .m_pkt_ideal         (pkt_ideal)
   );
 
   // STAGING AND READ ENGINE
@@ -287,6 +306,8 @@ module vtr_tx_builder #(
   wire [              31:0] result_crc;
   wire [              15:0] result_udp;
   wire                      result_error;
+  wire                      result_rtx;
+  wire [              39:0] result_ideal;
   wire                      free_valid;
   wire [        SLOT_W-1:0] free_slot;
   wire                      host_fault_valid;
@@ -303,7 +324,8 @@ module vtr_tx_builder #(
   ) u_stage (
       .clk                (clk),
       .rst                (rst),
-      .space_ok           (space_ok),
+      .slots_used         (slots_used),
+      .free_beats         (free_beats),
       .s_pkt_valid        (pkt_valid),
       .s_pkt_ready        (pkt_ready),
       .s_pkt_header       (pkt_header),
@@ -316,6 +338,8 @@ module vtr_tx_builder #(
       .s_pkt_conn         (pkt_conn),
       .s_pkt_gen          (pkt_gen),
       .s_pkt_seq          (pkt_seq),
+      .s_pkt_rtx          (pkt_rtx),
+      .s_pkt_ideal        (pkt_ideal),
       .m_ar_valid         (m_pay_ar_valid),
       .m_ar_ready         (m_pay_ar_ready),
       .m_ar_addr          (m_pay_ar_addr),
@@ -355,6 +379,8 @@ module vtr_tx_builder #(
       .result_crc         (result_crc),
       .result_udp         (result_udp),
       .result_error       (result_error),
+      .result_rtx         (result_rtx),
+      .result_ideal       (result_ideal),
       .s_free_valid       (free_valid),
       .s_free_slot        (free_slot),
       .m_fault_valid      (host_fault_valid),
@@ -449,6 +475,8 @@ module vtr_tx_builder #(
       .result_crc        (result_crc),
       .result_udp        (result_udp),
       .result_error      (result_error),
+      .result_rtx        (result_rtx),
+      .result_ideal      (result_ideal),
       .m_free_valid      (free_valid),
       .m_free_slot       (free_slot),
       .s_ack_valid       (ack_valid),
@@ -460,7 +488,12 @@ module vtr_tx_builder #(
       .m_axis_tx_tready  (m_axis_tx_tready),
       .m_axis_tx_tdata   (m_axis_tx_tdata),
       .m_axis_tx_tkeep   (m_axis_tx_tkeep),
-      .m_axis_tx_tlast   (m_axis_tx_tlast)
+      .m_axis_tx_tlast   (m_axis_tx_tlast),
+      .time_now          (time_now),
+      .stat_port_valid   (stat_port_valid),
+      .stat_port_late    (stat_port_late),
+      .stat_retransmit   (stat_retransmit),
+      .stat_ack          (stat_ack)
   );
 
   // FAULTS

@@ -24,6 +24,8 @@ module vtr_tx_send #(
     input  wire [      31:0] result_crc,
     input  wire [      15:0] result_udp,
     input  wire              result_error,
+    input  wire              result_rtx,
+    input  wire [      39:0] result_ideal,
     output wire              m_free_valid,
     output wire [SLOT_W-1:0] m_free_slot,
 
@@ -38,7 +40,14 @@ module vtr_tx_send #(
     input  wire         m_axis_tx_tready,
     output wire [511:0] m_axis_tx_tdata,
     output wire [ 63:0] m_axis_tx_tkeep,
-    output wire         m_axis_tx_tlast
+    output wire         m_axis_tx_tlast,
+
+    // Statistics, one cycle after the first beat of a frame is taken
+    input  wire [39:0] time_now,
+    output wire        stat_port_valid,  // data frame, with its lateness
+    output wire [31:0] stat_port_late,
+    output wire        stat_retransmit,  // data frame that is a retransmission
+    output wire        stat_ack          // ACK or NAK frame
 );
 
   localparam DATA_DEPTH = 4;
@@ -49,6 +58,7 @@ module vtr_tx_send #(
 
   // FRAME BEATS
   wire              beat_valid;
+  wire              beat_first;
   wire              beat_ready;
   wire [     511:0] beat_data;
   wire              beat_last;
@@ -76,7 +86,7 @@ module vtr_tx_send #(
       .m_valid           (beat_valid),
       .m_ready           (beat_ready),
       .m_data            (beat_data),
-      .m_first           (),
+      .m_first           (beat_first),
       .m_last            (beat_last),
       .m_index           (beat_index),
       .m_slot            (beat_slot),
@@ -150,6 +160,30 @@ module vtr_tx_send #(
       .m_ready    (data_ready),
       .m_data     (data_beat),
       .count      (data_count),
+      .almost_full()
+  );
+
+  // Departure and kind of each data frame queued, for the statistics
+  wire        info_valid_unused;
+  wire        info_ready_unused;
+  wire        info_rtx;
+  wire [39:0] info_ideal;
+  wire        info_pop;
+
+  vtr_fifo #(
+      .WIDTH  (41),
+      .DEPTH  (DATA_DEPTH),
+      .STORAGE("FLOP")
+  ) u_info_fifo (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (data_push && beat_first),
+      .s_ready    (info_ready_unused),
+      .s_data     ({result_rtx, result_ideal}),
+      .m_valid    (info_valid_unused),
+      .m_ready    (info_pop),
+      .m_data     ({info_rtx, info_ideal}),
+      .count      (),
       .almost_full()
   );
 
@@ -234,5 +268,48 @@ module vtr_tx_send #(
       ack_frames_reg  <= ack_frames_reg + {2'd0, ack_last_push} - {2'd0, ack_last_pop};
     end
   end
+
+  // STATISTICS
+  reg         first_beat_reg;
+  reg         port_valid_reg;
+  reg  [31:0] port_late_reg;
+  reg         retransmit_reg;
+  reg         ack_sent_reg;
+  wire        first_taken;
+  wire [39:0] late;
+
+  assign first_taken = beat_taken && first_beat_reg;
+  assign info_pop = first_taken && !ack_selected_reg;
+  assign late = time_now - info_ideal;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      first_beat_reg <= 1'b0;
+      port_valid_reg <= 1'b0;
+      retransmit_reg <= 1'b0;
+      ack_sent_reg   <= 1'b0;
+    end else begin
+      if (start) begin
+        first_beat_reg <= 1'b1;
+      end else if (beat_taken) begin
+        first_beat_reg <= 1'b0;
+      end
+      port_valid_reg <= info_pop;
+      retransmit_reg <= info_pop && info_rtx;
+      ack_sent_reg   <= first_taken && ack_selected_reg;
+    end
+    if (late[39]) begin
+      port_late_reg <= 32'd0;
+    end else if (|late[38:32]) begin
+      port_late_reg <= 32'hFFFF_FFFF;
+    end else begin
+      port_late_reg <= late[31:0];
+    end
+  end
+
+  assign stat_port_valid = port_valid_reg;
+  assign stat_port_late = port_late_reg;
+  assign stat_retransmit = retransmit_reg;
+  assign stat_ack = ack_sent_reg;
 
 endmodule

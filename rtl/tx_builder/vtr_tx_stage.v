@@ -13,7 +13,8 @@ module vtr_tx_stage #(
     input wire clk,
     input wire rst,
 
-    output wire space_ok,  // room for one more packet of any size
+    output wire [  SLOT_W:0] slots_used,
+    output wire [STAGE_AW:0] free_beats,
 
     // Packet from segmentation
     input  wire                      s_pkt_valid,
@@ -28,6 +29,8 @@ module vtr_tx_stage #(
     input  wire [        CONN_W-1:0] s_pkt_conn,
     input  wire [    `VTR_GEN_W-1:0] s_pkt_gen,
     input  wire [`VTR_MSG_SEQ_W-1:0] s_pkt_seq,
+    input  wire                      s_pkt_rtx,
+    input  wire [              39:0] s_pkt_ideal,
 
     // Payload reads through the host port
     output wire         m_ar_valid,
@@ -73,6 +76,8 @@ module vtr_tx_stage #(
     output wire [        31:0] result_crc,
     output wire [        15:0] result_udp,
     output wire                result_error,
+    output wire                result_rtx,
+    output wire [        39:0] result_ideal,
     input  wire                s_free_valid,
     input  wire [  SLOT_W-1:0] s_free_slot,
 
@@ -116,6 +121,8 @@ module vtr_tx_stage #(
   reg  [   FAULT_W-1:0] slot_owner_reg        [0:SLOT_COUNT-1];
   reg  [          31:0] slot_crc_reg          [0:SLOT_COUNT-1];
   reg  [          15:0] slot_udp_reg          [0:SLOT_COUNT-1];
+  reg                   slot_rtx_reg          [0:SLOT_COUNT-1];
+  reg  [          39:0] slot_ideal_reg        [0:SLOT_COUNT-1];
 
   reg  [    SLOT_W-1:0] alloc_slot_reg;
   reg  [      SLOT_W:0] slots_used_reg;
@@ -144,7 +151,8 @@ module vtr_tx_stage #(
   assign s_pkt_ready = !header_busy_reg && job_ready &&
       (slots_used_reg < SLOT_COUNT) && (free_beats_reg >= MAX_PACKET_BEATS);
   assign accept = s_pkt_valid && s_pkt_ready;
-  assign space_ok = (slots_used_reg < SLOT_COUNT) && (free_beats_reg >= MAX_PACKET_BEATS);
+  assign slots_used = slots_used_reg;
+  assign free_beats = free_beats_reg;
   assign header_write = header_busy_reg;
 
   // The first header beat is written in the cycle after acceptance from a
@@ -494,6 +502,8 @@ module vtr_tx_stage #(
       slot_payload_bytes_reg[alloc_slot_reg] <= s_pkt_payload_bytes;
       slot_align_reg[alloc_slot_reg]         <= s_pkt_vaddr[5:0];
       slot_owner_reg[alloc_slot_reg]         <= {s_pkt_conn, s_pkt_gen, s_pkt_seq};
+      slot_rtx_reg[alloc_slot_reg]           <= s_pkt_rtx;
+      slot_ideal_reg[alloc_slot_reg]         <= s_pkt_ideal;
     end
     if (s_sum_valid) begin
       slot_crc_reg[s_sum_slot] <= s_sum_crc;
@@ -518,5 +528,7 @@ module vtr_tx_stage #(
   assign result_crc = slot_crc_reg[result_slot];
   assign result_udp = slot_udp_reg[result_slot];
   assign result_error = slot_error_reg[result_slot];
+  assign result_rtx = slot_rtx_reg[result_slot];
+  assign result_ideal = slot_ideal_reg[result_slot];
 
 endmodule
