@@ -1084,7 +1084,13 @@ Admission refuses a packet with a NAK.
   last is shorter than the MTU, the offset is not a multiple of the MTU,
   offset plus payload passes the message length, FIRST or LAST disagrees with
   the offset, a READ_REQUEST asks for 2^31 bytes or more, or a READ_RESPONSE
-  carries a read sequence that is not outstanding.
+  carries a read sequence that is not outstanding. A read sequence ``s`` is
+  outstanding when bits 31:16 of the message id are zero and ``(s - D) mod
+  2^16`` is below ``(R - D) mod 2^16``, where ``R`` is the next read sequence
+  (the READ_REQUESTs sent so far) and ``D`` the reads completed. ``R`` and
+  ``D`` are read when the frame's receive checks end, so a read completed
+  between then and admission still counts as outstanding. Its packets are
+  duplicates by PSN by then.
 - ``RNR``: a SEND whose receive descriptor is not posted or not yet cached,
   or a READ_REQUEST when no responder slot is free. Whether a posted
   descriptor is cached yet depends on timing, so the model allows an RNR NAK

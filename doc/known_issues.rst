@@ -78,12 +78,15 @@ End-to-end traffic
 Failing tests in CI
 -------------------
 
-- ``top_wire_format`` fails on two of its cases. A READ_RESPONSE that
-  matches no outstanding read is admitted and placed (the target bytes
-  change) instead of being refused with ``INVALID``, and a packet whose
-  payload is longer than the connection's MTU is not refused with
-  ``INVALID`` either. Placement does not yet check the read sequence of a
-  READ_RESPONSE nor the payload length against the MTU.
+- ``top_wire_format`` fails on two of its cases. ``ipv4_ack_ahead`` and
+  ``ipv6_ack_ahead`` (an ACK for a PSN never sent) are counted in
+  ``RX_ACKS`` instead of ``WINDOW``, because the ACK engine's stale-ACK
+  signal reaches no drop counter at the top level. The bench's own
+  ``oversized`` case pads a 294-byte frame to 4,300 bytes and expects
+  ``OVERFLOW``, but the frame length then disagrees with the IP length, and
+  the lowest-cause rule of the specification counts it as ``LENGTH``. The
+  READ_RESPONSE with no outstanding read and the payload longer than the MTU
+  are now refused with ``INVALID`` and change no host byte.
 
 Integration
 -----------

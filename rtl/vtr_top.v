@@ -432,6 +432,7 @@ module vtr_top #(
   wire    [                       6:0] pkt_frame_beats;
   wire    [            `VTR_KEY_W-1:0] pkt_sink_key;
   wire    [           `VTR_ADDR_W-1:0] pkt_sink_vaddr;
+  wire                                 pkt_read_unmatched;
 
   wire                                 ingress_rd_en;
   wire    [        INGRESS_ADDR_W-1:0] ingress_rd_addr;
@@ -1150,6 +1151,7 @@ module vtr_top #(
       .m_pkt_frame_beats   (pkt_frame_beats),
       .m_pkt_sink_key      (pkt_sink_key),
       .m_pkt_sink_vaddr    (pkt_sink_vaddr),
+      .m_pkt_read_unmatched(pkt_read_unmatched),
       .m_ack_in_valid      (ack_in_valid),
       .m_ack_in_ready      (ack_in_ready),
       .m_ack_in_conn       (ack_in_conn_index),
@@ -1220,6 +1222,7 @@ module vtr_top #(
       .s_pkt_frame_beats    (pkt_frame_beats),
       .s_pkt_sink_key       (pkt_sink_key),
       .s_pkt_sink_vaddr     (pkt_sink_vaddr),
+      .s_pkt_read_unmatched (pkt_read_unmatched),
       .ingress_rd_en        (ingress_rd_en),
       .ingress_rd_addr      (ingress_rd_addr),
       .ingress_rd_data      (ingress_rd_data),

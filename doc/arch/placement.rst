@@ -28,6 +28,8 @@ tracker works while the checks run. The stages are:
 
 * S1: the connection's domain and MTU are read. The header is checked
   against the MTU (``INVALID``), and a SEND looks up its receive descriptor.
+  A READ_RESPONSE that the parser marked as matching no outstanding read
+  (``s_pkt_read_unmatched``) is refused as ``INVALID`` here as well.
 * S2: the region entry is read with the packet key, or with the descriptor's
   key for a SEND. The start address is the address plus the offset, or the
   buffer plus the offset for a SEND.
@@ -237,8 +239,6 @@ region 0's page table answers walks with SLVERR.
 Not built
 ---------
 
-* The READ_RESPONSE read sequence check (``INVALID``) is left to the ACK
-  engine, which sees the requester record.
 * A walk host error seen by the transmit check gives only ``ok`` low, so
   the packet builder cannot tell it from an access fault.
 * The transmit check handles one request at a time (about ten cycles on a

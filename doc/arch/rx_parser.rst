@@ -63,7 +63,12 @@ When the lookup and end records of the oldest frame are both present they
 are combined into an early verdict. A frame with a drop cause, or with a hash
 miss (``UNKNOWN_CONN``), goes straight to the await queue. Any other frame
 first sends a configuration snapshot request to the context store and then
-enters the await queue. The await queue has four entries, the context
+enters the await queue. A READ_RESPONSE asks for a snapshot of the requester
+record first, so its answer comes first. From it we mark the packet
+(``m_pkt_read_unmatched``) when its read sequence is not outstanding, that is
+when message id bits 31:16 are not zero or ``(id - READ_DONE) mod 2^16`` is
+not below ``(READ_SEQ - READ_DONE) mod 2^16``, and placement refuses it as
+``INVALID``. The await queue has four entries, the context
 store's response credits, so snapshots of several frames overlap. Its head is
 decided when its snapshot response (if any) is present and its output
 register is free, and the decision pops the field record at the same time.
@@ -321,12 +326,14 @@ Ports
    * - ``m_ctx_req_valid``, ``m_ctx_req_ready``
      - 1
      - out/in
-     - context store request, always a configuration snapshot
+     - context store request, a configuration snapshot, or a requester
+       snapshot ahead of it for a READ_RESPONSE
    * - ``m_ctx_req_op``, ``m_ctx_req_rec``, ``m_ctx_req_conn``,
        ``m_ctx_req_gen``
      - 2, 2, 12, 8
      - out
-     - snapshot of the configuration record of an index and generation
+     - snapshot of the configuration or requester record of an index and
+       generation
    * - ``s_ctx_rsp_valid``, ``s_ctx_rsp_ready``, ``s_ctx_rsp_data``,
        ``s_ctx_rsp_mismatch``
      - 1, 1, 512, 1
@@ -362,6 +369,11 @@ Ports
      - 32, 64
      - out
      - READ_REQUEST payload (undefined for other opcodes)
+   * - ``m_pkt_read_unmatched``
+     - 1
+     - out
+     - a READ_RESPONSE whose read sequence is not outstanding (low for other
+       opcodes)
    * - ``m_ack_in_valid``, ``m_ack_in_ready``
      - 1
      - out/in
@@ -461,7 +473,8 @@ bench's C++ several megabytes long and its build take minutes.
        opcode, not ready, stale generation, ``ENABLE`` clear, overflow
    * - ``random``
      - 400 frames, a quarter corrupted, backpressure on every output and on
-       the context store, random free delays
+       the context store, random free delays, READ_RESPONSE ids inside and
+       outside each connection's outstanding reads
    * - ``rate``
      - 200 minimum WRITE frames at one every six cycles (measured), then 4
        KiB frames back to back at one beat a cycle

@@ -104,6 +104,7 @@ module vtr_placement_tb;
   logic [ADDR_W-1:0] pkt_beat;
   logic [5:0] pkt_byte;
   logic [6:0] pkt_frame_beats;
+  logic pkt_read_unmatched;
 
   logic ing_rd_en;
   logic [ADDR_W-1:0] ing_rd_addr;
@@ -222,6 +223,7 @@ module vtr_placement_tb;
       .s_pkt_frame_beats    (pkt_frame_beats),
       .s_pkt_sink_key       (32'd0),
       .s_pkt_sink_vaddr     (64'd0),
+      .s_pkt_read_unmatched (pkt_read_unmatched),
       .ingress_rd_en        (ing_rd_en),
       .ingress_rd_addr      (ing_rd_addr),
       .ingress_rd_data      (ing_rd_data),
@@ -627,6 +629,7 @@ module vtr_placement_tb;
     bit maybe;  // may be refused by a deregister in progress
     bit stray;  // thrown out of the window, never resent
     bit host_error;  // its walk fails, so it is placed as a write error
+    bit unmatched;  // READ_RESPONSE whose read sequence the parser found not outstanding
   } packet_t;
 
   packet_t sent[$];  // handed to placement, awaiting its decision
@@ -800,6 +803,7 @@ module vtr_placement_tb;
         return `VTR_SYN_ACCESS;
       return `VTR_SYN_OK;
     end
+    if (p.opcode == `VTR_OPC_READ_RESP && p.unmatched) return `VTR_SYN_INVALID;
     if (p.len > mtu || (!last && p.len != mtu) || (p.offset % mtu) != 0 ||
         longint'(p.offset) + p.len > longint'(p.msg_len) || first != (p.offset == 0) ||
         last != (longint'(p.offset) + p.len == longint'(p.msg_len)))
@@ -849,6 +853,7 @@ module vtr_placement_tb;
     int mtu;
     r = p;
     r.maybe = 0;
+    r.unmatched = 0;
     mtu = 1024 << conn_mtu[p.conn];
     if (r.opcode != `VTR_OPC_READ_REQ) r.offset = r.offset & ~32'(mtu - 1);
     if (judge(r) == `VTR_SYN_OK) return r;
@@ -1173,6 +1178,7 @@ module vtr_placement_tb;
     pkt_beat        <= ADDR_W'((p.frame_start + p.header / 64) % INGRESS_BEATS);
     pkt_byte        <= 6'(p.header % 64);
     pkt_frame_beats <= 7'(beats);
+    pkt_read_unmatched <= p.unmatched;
     frames_out.push_back(beats);
     sent.push_back(p);
     do @(negedge clk); while (!pkt_fired);
@@ -1202,6 +1208,7 @@ module vtr_placement_tb;
     p.maybe = 0;
     p.stray = 0;
     p.host_error = 0;
+    p.unmatched = 0;
     p.key = 0;
     p.vaddr = 0;
     p.msg_id = 0;
@@ -1241,6 +1248,7 @@ module vtr_placement_tb;
       p.flags[`VTR_FLAG_FIRST] = (offset == 0);
       p.flags[`VTR_FLAG_LAST] = (offset + p.len == length);
       if (rng.percent(2)) p.offset += 4;
+      p.unmatched = (p.opcode == `VTR_OPC_READ_RESP) && rng.percent(4);
       p.data = new[p.len];
       foreach (p.data[i]) p.data[i] = 8'(1 + rng.below(255));
       p.psn = next_psn[conn]++;
@@ -1456,6 +1464,7 @@ module vtr_placement_tb;
     mem.set_backpressure(80, 80, 90, 70, 80);
     cmd_valid  = 0;
     pkt_valid  = 0;
+    pkt_read_unmatched = 0;
     hint_valid = 0;
     txck_valid = 0;
     for (int c = 0; c < CONNS_USED; c++) begin

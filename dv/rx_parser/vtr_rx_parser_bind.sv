@@ -28,7 +28,7 @@ bind vtr_rx_parser vtr_rx_parser_chk #(
                            m_pkt_msg_id, m_pkt_offset, m_pkt_msg_len, m_pkt_key, m_pkt_vaddr,
                            m_pkt_ecn_ce, m_pkt_payload_len, m_pkt_payload_beat,
                            m_pkt_payload_byte, m_pkt_frame_beats, m_pkt_sink_key,
-                           m_pkt_sink_vaddr}),
+                           m_pkt_sink_vaddr, m_pkt_read_unmatched}),
     .m_pkt_frame_beats   (m_pkt_frame_beats),
     .m_ack_in_valid      (m_ack_in_valid),
     .m_ack_in_ready      (m_ack_in_ready),

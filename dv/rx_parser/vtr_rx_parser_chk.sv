@@ -28,7 +28,7 @@ module vtr_rx_parser_chk #(
 
     input logic         m_pkt_valid,
     input logic         m_pkt_ready,
-    input logic [383:0] m_pkt_payload,
+    input logic [384:0] m_pkt_payload,
     input logic [  6:0] m_pkt_frame_beats,
 
     input logic         m_ack_in_valid,
@@ -175,6 +175,12 @@ module vtr_rx_parser_chk #(
           (s_ctx_rsp_valid && s_ctx_rsp_ready);
     end
   end
+
+  // Only configuration and requester snapshots are asked for.
+  a_snapshot_only :
+  assert property (@(posedge clk) disable iff (rst) m_ctx_req_valid |->
+                   (m_ctx_req_payload[23:22] == 2'd0) && (m_ctx_req_payload[21:20] <= 2'd1))
+  else $error("%m: context request is not a configuration or requester snapshot");
 
   a_response_expected :
   assert property (@(posedge clk) disable iff (rst) s_ctx_rsp_ready |-> s_ctx_rsp_valid &&

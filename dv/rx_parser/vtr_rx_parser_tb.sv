@@ -74,6 +74,7 @@ module vtr_rx_parser_tb;
   logic [23:0] pkt_psn;
   logic [31:0] pkt_msg_id, pkt_offset, pkt_msg_len, pkt_key, pkt_sink_key;
   logic [63:0] pkt_vaddr, pkt_sink_vaddr;
+  logic pkt_read_unmatched;
   logic pkt_ecn_ce;
   logic [12:0] pkt_payload_len;
   logic [ADDR_W-1:0] pkt_payload_beat;
@@ -156,6 +157,7 @@ module vtr_rx_parser_tb;
       .m_pkt_frame_beats   (pkt_frame_beats),
       .m_pkt_sink_key      (pkt_sink_key),
       .m_pkt_sink_vaddr    (pkt_sink_vaddr),
+      .m_pkt_read_unmatched(pkt_read_unmatched),
       .m_ack_in_valid      (ack_valid),
       .m_ack_in_ready      (ack_ready),
       .m_ack_in_conn       (ack_conn),
@@ -199,6 +201,8 @@ module vtr_rx_parser_tb;
     bit [7:0] gen;
     bit ipv6;
     bit [127:0] remote_ip;
+    bit [15:0] read_next;  // requester record: next read sequence
+    bit [15:0] read_done;  // and reads completed
   } cfg_t;
 
   cfg_t cfg_table[CONN_COUNT];
@@ -348,6 +352,7 @@ module vtr_rx_parser_tb;
     bit [31:0] msg_id, offset, msg_len, key, sink_key;
     bit [63:0] vaddr, sink_vaddr, sack_map;
     bit ecn_ce;
+    bit read_unmatched;
     int payload_len, payload_beat, payload_byte, frame_beats;
     byte unsigned payload[$];
   } expect_t;
@@ -510,6 +515,9 @@ module vtr_rx_parser_tb;
     e.payload_len = n - overhead;
     e.payload_byte = (th + 48) % 64;
     for (int i = 0; i < e.payload_len; i++) e.payload.push_back(f.bytes[th+48+i]);
+    e.read_unmatched = (e.opcode == 4) && ((e.msg_id[31:16] != 0) ||
+        (16'(e.msg_id[15:0] - cfgs[e.conn].read_done) >=
+         16'(cfgs[e.conn].read_next - cfgs[e.conn].read_done)));
     e.kind = (e.opcode == 5) ? 2 : 1;
     return e;
   endfunction
@@ -670,6 +678,7 @@ module vtr_rx_parser_tb;
     longint unsigned due;
     bit [11:0] conn;
     bit [7:0] gen;
+    bit [1:0] rec;
   } ctx_req_t;
   ctx_req_t ctx_pending[$];
 
@@ -683,11 +692,13 @@ module vtr_rx_parser_tb;
       ctx_req_t r;
       bit busy;
       if (ctx_req_valid && ctx_req_ready) begin
-        if (ctx_req_op != `VTR_CTX_OP_SNAPSHOT || ctx_req_rec != `VTR_CTX_REC_CFG)
-          fail("context request is not a configuration snapshot");
+        if (ctx_req_op != `VTR_CTX_OP_SNAPSHOT ||
+            (ctx_req_rec != `VTR_CTX_REC_CFG && ctx_req_rec != `VTR_CTX_REC_REQ))
+          fail("context request is not a configuration or requester snapshot");
         r.due  = cycle + 2 + $urandom_range(ctx_latency_max);
         r.conn = ctx_req_conn;
         r.gen  = ctx_req_gen;
+        r.rec  = ctx_req_rec;
         ctx_pending.push_back(r);
       end
       ctx_req_ready <= chance(ctx_ready_pct) && (ctx_pending.size() < 4);
@@ -697,10 +708,16 @@ module vtr_rx_parser_tb;
         if (ctx_pending.size() > 0 && ctx_pending[0].due <= cycle) begin
           automatic cfg_t c = cfg_table[ctx_pending[0].conn];
           automatic bit [511:0] record = '0;
-          record[`VTR_CFG_STATE] = c.state;
-          record[`VTR_CFG_GEN] = c.gen;
-          record[`VTR_CFG_IPV6] = c.ipv6;
-          record[`VTR_CFG_REMOTE_IP] = c.remote_ip;
+          if (ctx_pending[0].rec == `VTR_CTX_REC_REQ) begin
+            record = {$urandom, $urandom, $urandom, $urandom};
+            record[`VTR_REQ_READ_SEQ] = c.read_next;
+            record[`VTR_REQ_READ_DONE] = c.read_done;
+          end else begin
+            record[`VTR_CFG_STATE] = c.state;
+            record[`VTR_CFG_GEN] = c.gen;
+            record[`VTR_CFG_IPV6] = c.ipv6;
+            record[`VTR_CFG_REMOTE_IP] = c.remote_ip;
+          end
           ctx_rsp_valid <= 1;
           ctx_rsp_data <= record;
           ctx_rsp_mismatch <= (c.gen != ctx_pending[0].gen);
@@ -790,6 +807,7 @@ module vtr_rx_parser_tb;
     if (pkt_frame_beats != e.frame_beats) m = {m, " frame_beats"};
     if (e.opcode == 3 && (pkt_sink_key != e.sink_key || pkt_sink_vaddr != e.sink_vaddr))
       m = {m, " sink"};
+    if (pkt_read_unmatched != e.read_unmatched) m = {m, " read_unmatched"};
     if (m != "") fail({"packet fields differ:", m});
   endtask
 
@@ -943,6 +961,8 @@ module vtr_rx_parser_tb;
       cfg_table[c].gen = 8'(c + 1);
       cfg_table[c].ipv6 = c % 2;
       cfg_table[c].remote_ip = peer_ip(c);
+      cfg_table[c].read_done = 16'($urandom);
+      cfg_table[c].read_next = cfg_table[c].read_done + 16'($urandom_range(4));
       insert_checked(number_of(c), c, 8'(c + 1));
     end
   endtask
@@ -961,6 +981,8 @@ module vtr_rx_parser_tb;
     s.syndrome = (s.opcode == 5) ? $urandom_range(3) : 0;
     s.psn = $urandom;
     s.msg_id = $urandom;
+    if (s.opcode == 4 && $urandom_range(3) != 0)
+      s.msg_id = 32'(16'(cfgs[c].read_done + 16'($urandom_range(6)) - 16'd1));
     s.offset = $urandom_range(1 << 20);
     s.msg_len = $urandom;
     s.key = $urandom;
@@ -1454,8 +1476,8 @@ module vtr_rx_parser_tb;
     local_ip4 = CASE_LOCAL_IP4;
     local_ip6 = CASE_LOCAL_IP6;
     cfg_udp_port = CASE_UDP_PORT;
-    cfg_table[CASE_CONN4_INDEX] = '{`VTR_CS_READY, CASE_GEN4, 1'b0, 128'(CASE_PEER_IP4)};
-    cfg_table[CASE_CONN6_INDEX] = '{`VTR_CS_READY, CASE_GEN6, 1'b1, CASE_PEER_IP6};
+    cfg_table[CASE_CONN4_INDEX] = '{`VTR_CS_READY, CASE_GEN4, 1'b0, 128'(CASE_PEER_IP4), 16'd0, 16'd0};
+    cfg_table[CASE_CONN6_INDEX] = '{`VTR_CS_READY, CASE_GEN6, 1'b1, CASE_PEER_IP6, 16'd0, 16'd0};
     insert_checked(CASE_CONN4_LOCAL, 12'(CASE_CONN4_INDEX), 8'(CASE_GEN4));
     insert_checked(CASE_CONN6_LOCAL, 12'(CASE_CONN6_INDEX), 8'(CASE_GEN6));
     fd = $fopen({dir, "/cases.tsv"}, "r");

@@ -59,6 +59,7 @@ module vtr_placement #(
     input  wire [              6:0] s_pkt_frame_beats,
     input  wire [   `VTR_KEY_W-1:0] s_pkt_sink_key,
     input  wire [  `VTR_ADDR_W-1:0] s_pkt_sink_vaddr,
+    input  wire                     s_pkt_read_unmatched,
 
     // INGRESS BUFFER
     output wire                        ingress_rd_en,
@@ -461,6 +462,7 @@ module vtr_placement #(
       .s_pkt_frame_beats   (s_pkt_frame_beats),
       .s_pkt_sink_key      (s_pkt_sink_key),
       .s_pkt_sink_vaddr    (s_pkt_sink_vaddr),
+      .s_pkt_read_unmatched(s_pkt_read_unmatched),
       .m_lookup_valid      (m_lookup_valid),
       .m_lookup_ready      (m_lookup_ready),
       .m_lookup_conn       (m_lookup_conn),

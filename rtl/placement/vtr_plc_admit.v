@@ -33,6 +33,7 @@ module vtr_plc_admit #(
     input  wire [              6:0] s_pkt_frame_beats,
     input  wire [   `VTR_KEY_W-1:0] s_pkt_sink_key,
     input  wire [  `VTR_ADDR_W-1:0] s_pkt_sink_vaddr,
+    input  wire                     s_pkt_read_unmatched,  // READ_RESPONSE of no outstanding read
 
     // GAP TRACKER
     output wire                      m_lookup_valid,
@@ -175,6 +176,7 @@ module vtr_plc_admit #(
   reg  [                6:0] s1_frame_beats_reg;
   reg  [     `VTR_KEY_W-1:0] s1_sink_key_reg;
   reg  [    `VTR_ADDR_W-1:0] s1_sink_vaddr_reg;
+  reg                        s1_read_unmatched_reg;
   reg  [`VTR_PLC_CONN_W-1:0] s1_conn_data_reg;
   reg                        s1_sent_reg;
   reg                        s1_got_reg;
@@ -217,7 +219,8 @@ module vtr_plc_admit #(
       ((s1_conn_data[`VTR_PLC_CONN_MTU] != `VTR_MTU_1K) && s1_offset_reg[10]) ||
       ((s1_conn_data[`VTR_PLC_CONN_MTU] == `VTR_MTU_4K) && s1_offset_reg[11]);
   assign s1_invalid = s1_read_req ? s1_msg_len_reg[31] :
-      (!s1_data_op || (s1_len_reg > mtu_bytes) ||
+      (!s1_data_op || ((s1_opcode_reg == `VTR_OPC_READ_RESP) && s1_read_unmatched_reg) ||
+       (s1_len_reg > mtu_bytes) ||
        (!s1_flags_reg[`VTR_FLAG_LAST] && (s1_len_reg != mtu_bytes)) || s1_offset_misaligned ||
        (s1_reach > {1'b0, s1_msg_len_reg}) ||
        (s1_flags_reg[`VTR_FLAG_FIRST] != (s1_offset_reg == 32'd0)) ||
@@ -260,6 +263,7 @@ module vtr_plc_admit #(
       s1_frame_beats_reg <= s_pkt_frame_beats;
       s1_sink_key_reg    <= s_pkt_sink_key;
       s1_sink_vaddr_reg  <= s_pkt_sink_vaddr;
+      s1_read_unmatched_reg <= s_pkt_read_unmatched;
       s1_sent_reg        <= 1'b0;
       s1_got_reg         <= 1'b0;
     end else begin

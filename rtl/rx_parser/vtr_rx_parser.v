@@ -78,6 +78,7 @@ module vtr_rx_parser #(
     output wire [               6:0]   m_pkt_frame_beats,
     output wire [     `VTR_KEY_W-1:0]  m_pkt_sink_key,
     output wire [    `VTR_ADDR_W-1:0]  m_pkt_sink_vaddr,
+    output wire                        m_pkt_read_unmatched,
 
     // ACK frames to the ACK engine
     output wire                        m_ack_in_valid,
@@ -126,12 +127,12 @@ module vtr_rx_parser #(
 
   // Field record, one per frame, in frame order
   localparam FLD_W = 1 + 1 + 8 + 8 + 24 + 32 + 32 + 32 + 32 + 64 + 96 + 128 + ADDR_W;
-  // Lookup record: header verdict and hash result
-  localparam LKP_W = 1 + DROP_W + 1 + IDX_W + GEN_W;
+  // Lookup record: header verdict, hash result, READ_RESPONSE
+  localparam LKP_W = 1 + DROP_W + 1 + IDX_W + GEN_W + 1;
   // End record: frame end verdict
   localparam END_W = 1 + DROP_W + 1 + 13 + 7;
   // Await record: early verdict while the snapshot is outstanding
-  localparam AWAIT_W = 1 + DROP_W + IDX_W + GEN_W + 1 + 13 + 7;
+  localparam AWAIT_W = 1 + DROP_W + IDX_W + GEN_W + 1 + 13 + 7 + 1;
   localparam REL_W = 1 + 7;
 
   // INGRESS
@@ -329,6 +330,17 @@ module vtr_rx_parser #(
   assign m_xlat_hint_vaddr = hint_vaddr_reg;
   assign m_xlat_hint_len   = hint_len_reg;
 
+  // READ_RESPONSE MARK
+  // The lookup record is pushed two cycles after the header, so the opcode
+  // class is carried along to it.
+  reg read_resp_a_reg;
+  reg read_resp_b_reg;
+
+  always @(posedge clk) begin
+    read_resp_a_reg <= (hdr_opcode == `VTR_OPC_READ_RESP);
+    read_resp_b_reg <= read_resp_a_reg;
+  end
+
   // FRAME RECORDS
   // Every frame pushes one record into each FIFO, in frame order. A frame
   // holds a slot from its first beat until its buffer space is released,
@@ -370,7 +382,7 @@ module vtr_rx_parser #(
       .rst        (rst),
       .s_valid    (hchk_valid),
       .s_ready    (lkp_s_ready),
-      .s_data     ({hchk_drop, hchk_cause, result_hit, result_index, result_gen}),
+      .s_data     ({hchk_drop, hchk_cause, result_hit, result_index, result_gen, read_resp_b_reg}),
       .m_valid    (lkp_valid),
       .m_ready    (lkp_pop),
       .m_data     (lkp_data),
@@ -402,6 +414,7 @@ module vtr_rx_parser #(
   wire              lkp_hit;
   wire [ IDX_W-1:0] lkp_index;
   wire [ GEN_W-1:0] lkp_gen;
+  wire              lkp_read_resp;
   wire              end_rec_drop;
   wire [DROP_W-1:0] end_rec_cause;
   wire              end_rec_overflow;
@@ -410,7 +423,7 @@ module vtr_rx_parser #(
   reg               early_drop;
   reg  [DROP_W-1:0] early_cause;
 
-  assign {lkp_drop, lkp_cause, lkp_hit, lkp_index, lkp_gen} = lkp_data;
+  assign {lkp_drop, lkp_cause, lkp_hit, lkp_index, lkp_gen, lkp_read_resp} = lkp_data;
   assign {end_rec_drop, end_rec_cause, end_rec_overflow, end_rec_payload, end_rec_beats} = end_data;
 
   always @* begin
@@ -426,15 +439,23 @@ module vtr_rx_parser #(
   end
 
   // SNAPSHOT REQUEST
+  // A READ_RESPONSE also needs the requester record for its read sequence
+  // check. That snapshot is requested first, so it is answered first.
   reg                req_valid_reg;
   reg  [AWAIT_W-1:0] req_record_reg;
+  reg                req_read_sent_reg;
   wire               req_need_snapshot;
+  wire               req_need_read;
+  wire               req_cfg_turn;
   wire               await_s_ready;
   wire               req_leave;
   wire               req_load;
 
   assign req_need_snapshot = !req_record_reg[AWAIT_W-1];
-  assign req_leave = req_valid_reg && await_s_ready && (!req_need_snapshot || m_ctx_req_ready);
+  assign req_need_read = req_record_reg[0];
+  assign req_cfg_turn = !req_need_read || req_read_sent_reg;
+  assign req_leave = req_valid_reg && await_s_ready &&
+      (!req_need_snapshot || (m_ctx_req_ready && req_cfg_turn));
   assign req_load = lkp_valid && end_head_valid && (!req_valid_reg || req_leave);
   assign lkp_pop = req_load;
 
@@ -448,15 +469,18 @@ module vtr_rx_parser #(
     end
     if (req_load) begin
       req_record_reg <= {early_drop, early_cause, lkp_index, lkp_gen, end_rec_overflow,
-                         end_rec_payload, end_rec_beats};
+                         end_rec_payload, end_rec_beats, !early_drop && lkp_read_resp};
+      req_read_sent_reg <= 1'b0;
+    end else if (m_ctx_req_valid && m_ctx_req_ready) begin
+      req_read_sent_reg <= 1'b1;
     end
   end
 
   assign m_ctx_req_valid = !rst && req_valid_reg && req_need_snapshot && await_s_ready;
   assign m_ctx_req_op    = `VTR_CTX_OP_SNAPSHOT;
-  assign m_ctx_req_rec   = `VTR_CTX_REC_CFG;
-  assign m_ctx_req_conn  = req_record_reg[GEN_W+1+13+7+:IDX_W];
-  assign m_ctx_req_gen   = req_record_reg[1+13+7+:GEN_W];
+  assign m_ctx_req_rec   = req_cfg_turn ? `VTR_CTX_REC_CFG : `VTR_CTX_REC_REQ;
+  assign m_ctx_req_conn  = req_record_reg[GEN_W+1+13+7+1+:IDX_W];
+  assign m_ctx_req_gen   = req_record_reg[1+13+7+1+:GEN_W];
 
   // AWAIT QUEUE
   wire               await_valid;
@@ -487,6 +511,7 @@ module vtr_rx_parser #(
   wire                  wait_overflow;
   wire [          12:0] wait_payload;
   wire [           6:0] wait_beats;
+  wire                  wait_read;
   wire                  f_ipv6;
   wire                  f_ecn_ce;
   wire [           7:0] f_opcode;
@@ -511,8 +536,8 @@ module vtr_rx_parser #(
   wire                  ack_free;
   wire                  decide;
 
-  assign {wait_drop, wait_cause, wait_index, wait_gen, wait_overflow, wait_payload, wait_beats} =
-      await_data;
+  assign {wait_drop, wait_cause, wait_index, wait_gen, wait_overflow, wait_payload, wait_beats,
+          wait_read} = await_data;
   assign {f_ipv6, f_ecn_ce, f_opcode, f_flags, f_psn, f_msg_id, f_offset, f_msg_len, f_key,
           f_vaddr, f_aux, f_src_ip, f_start} = fld_data;
   assign cfg_state     = s_ctx_rsp_data[`VTR_CFG_STATE];
@@ -541,12 +566,44 @@ module vtr_rx_parser #(
     end
   end
 
+  // READ SEQUENCE CHECK
+  // The requester record answers first. A read sequence is outstanding when
+  // it lies in [reads completed, next read sequence), modulo 2^16.
+  reg         read_got_reg;
+  reg         read_unmatched_reg;
+  wire        read_take;
+  wire [15:0] read_done;
+  wire [15:0] read_next;
+  wire [15:0] read_age;
+  wire [15:0] read_span;
+
+  assign read_done = s_ctx_rsp_data[`VTR_REQ_READ_DONE];
+  assign read_next = s_ctx_rsp_data[`VTR_REQ_READ_SEQ];
+  assign read_age  = f_msg_id[15:0] - read_done;
+  assign read_span = read_next - read_done;
+  assign read_take = !rst && await_valid && fld_valid && wait_read && !read_got_reg &&
+      s_ctx_rsp_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_got_reg <= 1'b0;
+    end else if (read_take) begin
+      read_got_reg <= 1'b1;
+    end else if (decide) begin
+      read_got_reg <= 1'b0;
+    end
+    if (read_take) begin
+      read_unmatched_reg <= (f_msg_id[31:16] != 16'd0) || (read_age >= read_span);
+    end
+  end
+
   assign is_ack = (f_opcode == `VTR_OPC_ACK);
   assign target_free = final_drop || (is_ack ? ack_free : pkt_free);
-  assign decide = !rst && await_valid && fld_valid && (wait_drop || s_ctx_rsp_valid) && target_free;
+  assign decide = !rst && await_valid && fld_valid &&
+      (wait_drop || (s_ctx_rsp_valid && (!wait_read || read_got_reg))) && target_free;
   assign await_pop = decide;
   assign fld_pop = decide;
-  assign s_ctx_rsp_ready = decide && !wait_drop;
+  assign s_ctx_rsp_ready = (decide && !wait_drop) || read_take;
 
   // OUTPUT REGISTERS
   // Valid outputs are also gated by rst, so nothing is offered in the first
@@ -568,6 +625,7 @@ module vtr_rx_parser #(
   reg  [             5:0] pkt_payload_byte_reg;
   reg  [             6:0] pkt_frame_beats_reg;
   reg  [            95:0] pkt_sink_reg;
+  reg                     pkt_read_unmatched_reg;
   reg                     ack_valid_reg;
   reg  [       IDX_W-1:0] ack_conn_reg;
   reg  [       GEN_W-1:0] ack_gen_reg;
@@ -621,6 +679,7 @@ module vtr_rx_parser #(
       pkt_payload_byte_reg <= f_ipv6 ? PAYLOAD_BYTE6 : PAYLOAD_BYTE4;
       pkt_frame_beats_reg  <= wait_beats;
       pkt_sink_reg         <= f_aux;
+      pkt_read_unmatched_reg <= wait_read && read_unmatched_reg;
     end
     if (ack_load) begin
       ack_conn_reg    <= wait_index;
@@ -650,6 +709,7 @@ module vtr_rx_parser #(
   assign m_pkt_frame_beats  = pkt_frame_beats_reg;
   assign m_pkt_sink_key     = pkt_sink_reg[95:64];
   assign m_pkt_sink_vaddr   = pkt_sink_reg[63:0];
+  assign m_pkt_read_unmatched = pkt_read_unmatched_reg;
 
   assign m_ack_in_valid     = !rst && ack_valid_reg;
   assign m_ack_in_conn      = ack_conn_reg;
