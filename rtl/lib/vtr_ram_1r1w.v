@@ -120,12 +120,33 @@ module vtr_ram_1r1w #(
 
       assign rdata = rdata_reg;
 
-      always @(posedge clk) begin
-        if (we) begin
-          mem[waddr] <= wdata;
+      // A depth that is not a power of two leaves addresses past the last
+      // row. Users never send one (the bound checker asserts it on both
+      // ports), and the range tests keep the netlist from reading an
+      // undefined row if one came.
+      if (DEPTH == (1 << ADDR_WIDTH)) begin : g_full
+        always @(posedge clk) begin
+          if (we) begin
+            mem[waddr] <= wdata;
+          end
+          if (re) begin
+            rdata_reg <= mem[raddr];
+          end
         end
-        if (re) begin
-          rdata_reg <= mem[raddr];
+      end else begin : g_partial
+        localparam [ADDR_WIDTH:0] ROW_LIMIT = DEPTH[ADDR_WIDTH:0];
+
+        always @(posedge clk) begin
+          if (we) begin
+            if ({1'b0, waddr} < ROW_LIMIT) begin
+              mem[waddr] <= wdata;
+            end
+          end
+          if (re) begin
+            if ({1'b0, raddr} < ROW_LIMIT) begin
+              rdata_reg <= mem[raddr];
+            end
+          end
         end
       end
 
