@@ -808,7 +808,8 @@ Doorbell rules:
 
 - A doorbell is a posted write. Its effect is never lost, whatever the
   connection is doing, and a later doorbell supersedes an earlier one that
-  has not been acted on.
+  has not been acted on. The write is answered without waiting for the
+  doorbell to be acted on.
 - A doorbell that names an index at or beyond ``CONN_COUNT``, a free
   connection or a CQ that does not exist is ignored and counted in
   ``DOORBELL_ERRORS``.

@@ -57,7 +57,13 @@ End-to-end traffic
     mostly dropped (``LENGTH``, ``OVERFLOW``, ``INVALID``) with ``tready``
     low for long stretches, although spaced frames are taken.
   - ``top_throughput`` and ``top_read_flood``: with 64 connection pairs a
-    doorbell write gets no B response and the register port hangs.
+    doorbell write got no B response and the register port hung. The
+    work-queue fetch waited for the pacer to take a wake-up, the pacer took
+    none because its insert queue was full, that queue drains only through
+    a release, and the builder took no release while it waited for the
+    pacer to take its report. Doorbells and wake-ups of the work-queue
+    fetch no longer wait for anything (``wq_fetch_hang``), but the
+    pacer and builder still wait for each other.
   - ``top_read_flood``: with more READs than responder slots the last READ
     of every connection end never completes.
   - ``top_gap_exhaustion`` (64 connections, 2 ranges, 4% loss): no message
@@ -116,7 +122,7 @@ Units
   for its response. The end of an RNR wait also resends PSNs that were
   selectively acknowledged, because the requester record holds no SACK
   bitmap.
-- ``vtr_wq_fetch`` is one 1,900-line file and must be split. Its engine does
+- ``vtr_wq_fetch`` is one 2,100-line file and must be split. Its engine does
   about one take per 25 cycles and one retired message per 12, enough for
   4 KiB packets but not for small messages on many connections. A full set
   in its message map or receive cache makes it re-read a descriptor later,

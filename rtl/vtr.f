@@ -31,6 +31,8 @@ rtl/gap_tracker/vtr_gap_update.v
 rtl/gap_tracker/vtr_gap_tracker.v
 rtl/wq_fetch/vtr_wq_map.v
 rtl/wq_fetch/vtr_wq_rcache.v
+rtl/wq_fetch/vtr_wq_wake.v
+rtl/wq_fetch/vtr_wq_doorbell.v
 rtl/wq_fetch/vtr_wq_fetch.v
 rtl/completion/vtr_cpl_writer.v
 rtl/completion/vtr_completion.v

@@ -80,17 +80,39 @@ first cycles and writes it in its last. A map or cache access takes three
 cycles. A doorbell takes about 6 cycles, a lookup that hits about 12, a take
 about 25, a retire about 12 per message and a descriptor beat about 10.
 
-Two paths stay outside the engine because the receive path needs them every
-six cycles. The receive cache has its own arbiter, in which admission lookups
+Four paths stay outside the engine. Doorbells and wake-ups must never wait
+for it, and the receive path needs the other two every six cycles. The receive cache has its own arbiter, in which admission lookups
 and engine requests take turns, so a lookup is answered at most six cycles
 after it is offered. The responder slot allocator owns the read store's
 write port and the read free list, and answers in one cycle.
 
 Doorbell
-  The new producer index ``q`` replacing ``p`` with done index ``c`` is taken
-  when ``(p - c) <= (q - c) <= 2^n``. A doorbell for a connection that is not
-  created, or that breaks the rule, is ignored and pulses ``db_ignored``.
-  A taken doorbell queues the connection for a fetch.
+  A doorbell is taken in the cycle it is offered, whatever the engine is
+  doing. The capture writes the index into a per-ring table, marks the ring
+  pending and queues the connection, at most once, for the engine. A second
+  doorbell on a ring before the engine acts on the first replaces it. The
+  engine later reads both pending indices of the connection and applies the
+  rule to each: the new producer index ``q`` replacing ``p`` with done index
+  ``c`` is taken when ``(p - c) <= (q - c) <= 2^n``. A doorbell for a
+  connection that is not created, or that breaks the rule, is ignored and
+  pulses ``db_ignored``. A taken doorbell queues the connection for a fetch.
+  A destroy drops the doorbells that still wait for its connection, and a
+  create drops them too and counts them as ignored.
+
+  Before this, a doorbell waited for the engine, and the engine could wait
+  for the pacer to take a wake-up. The pacer takes none while its insert
+  queue is full, and that queue drains only when the builder takes a
+  release, which it does not while it waits for the pacer to take its
+  report. The register port then waited on the doorbell for good. The
+  ``hang`` test stops the pacer and then the completion unit and checks that
+  every doorbell is taken at once.
+
+Wake-ups
+  Wake-ups go through a queue that holds each connection at most once. A
+  wake-up for a connection already waiting there is merged into its entry,
+  so the queue never refuses one and the engine never waits for the pacer.
+  The pacer acts on the connection, not on the cause, and the entry keeps
+  the cause it was queued with.
 
 Fetch issue
   A connection waits in the fetch queue (one entry per connection at most).
@@ -214,6 +236,15 @@ Storage
      - ``vtr_fifo`` in RAM
    * - Read cookies
      - 8 x 50
+     - flops
+   * - Doorbell indices
+     - 2 x ``CONN_COUNT`` x 16
+     - ``vtr_ram_1r1w``, SRAM
+   * - Doorbell and wake-up queues
+     - 2 x ``CONN_COUNT`` x 12 and 15
+     - ``vtr_fifo`` in RAM
+   * - Pending doorbell and queued flags
+     - 4 x ``CONN_COUNT``
      - flops
 
 After reset the unit clears the queue state, the map and the receive cache,
@@ -416,10 +447,22 @@ receive cache, so the sets and the store fill.
    * - ``crowd``
      - all 64 connections with the largest credits, so the send store runs
        out, map sets fill and descriptors are wound back and read again
+   * - ``hang``
+     - the pacer takes no wake-up for 8,000 cycles, then the completion
+       unit also takes no CQE for 8,000 cycles, while traffic goes on; every
+       doorbell must be taken within two cycles, and everything completes
+       after both resume
 
 Every test runs on fixed seeds in Verilator and in the simulator, with the
 bound checker (``vtr_wq_fetch_chk``) and the library checkers. The five
-tests passed on seeds 1 to 50 in Verilator and 1 to 9 in the simulator.
+first tests passed on seeds 1 to 50 in Verilator and 1 to 9 in the
+simulator before the doorbell capture was added. With it, every test passes
+on the seeds of ``dv/wq_fetch/tests.tsv`` in both (``make test T=wq_fetch_``).
+Every doorbell now counts as a check that it waited at most two cycles.
+
+Wake-ups of a connection can merge, so the bench checks that a connection
+gets a wake-up after its last doorbell and after its last activation, and
+that it never gets more ``READ_REQ`` wake-ups than activations.
 Line coverage of the unit in Verilator on the test list is 99% of lines and
 98% of branches.
 
@@ -441,3 +484,6 @@ Not built
   for a stream of small messages on many connections.
 - The unit has been simulated and linted but not synthesized. Only the
   reduced build above has been run.
+- The pending and queued flags of the doorbell and wake-up queues are
+  4 x ``CONN_COUNT`` flops (16,384 at full size). A RAM with a pipelined
+  read-modify-write would be smaller.

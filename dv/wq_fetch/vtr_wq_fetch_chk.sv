@@ -60,6 +60,9 @@ module vtr_wq_fetch_chk #(
     // Internals
     input logic                    fetch_push,
     input logic                    fetch_ready,
+    input logic                    wake_push,
+    input logic                    wake_space,
+    input logic                    db_capture_ready,
     input logic                    send_free_push,
     input logic                    send_free_ready,
     input logic                    send_free_pop,
@@ -176,6 +179,16 @@ module vtr_wq_fetch_chk #(
   a_fetch_queue_room :
   assert property (@(posedge clk) disable iff (rst) !rst && fetch_push |-> fetch_ready)
   else $error("%m: fetch queue refused a connection");
+
+  a_wake_queue_room :
+  assert property (@(posedge clk) disable iff (rst) !rst && init_done && wake_push |-> wake_space)
+  else $error("%m: wake-up queue refused a wake-up");
+
+  // Doorbells never wait once the sweep is over, so the register port never
+  // waits for the engine.
+  a_doorbell_ready :
+  assert property (@(posedge clk) disable iff (rst) !rst && init_done |-> db_capture_ready)
+  else $error("%m: doorbell capture not ready");
 
   a_send_free_room :
   assert property (@(posedge clk) disable iff (rst) !rst && init_done && send_free_push |->

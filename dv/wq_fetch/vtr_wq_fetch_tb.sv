@@ -37,6 +37,9 @@ module vtr_wq_fetch_tb;
   int active_count = 8;  // connections in use at once
   int lookup_gap = 4;  // mean cycles between builder lookups
   bit map_may_fill = 1'b0;  // a take may find the set of its message full
+  bit wake_stall = 1'b0;  // the pacer takes no wake-up
+  bit cqe_stall = 1'b0;  // the completion unit takes no CQE
+  int db_wait_limit = 2;  // cycles a doorbell may wait for ready
   int full_set_misses = 0;
 
   function automatic void fail(input string text);
@@ -386,6 +389,8 @@ module vtr_wq_fetch_tb;
   int read_wakes_expected[CONN_COUNT];
   int read_wakes_seen[CONN_COUNT];
   bit doorbell_wake_owed[CONN_COUNT];
+  bit read_wake_owed[CONN_COUNT];
+  int sq_fetched[CONN_COUNT];  // end of the furthest send descriptor read
   int errors_expected[CONN_COUNT];
   int errors_seen[CONN_COUNT];
   int stat_sq_status[longint];  // (conn, index) to expected status, once known
@@ -604,6 +609,8 @@ module vtr_wq_fetch_tb;
     consume_wait[conn] = 1'b0;
     last_read[conn] = 1'b0;
     doorbell_wake_owed[conn] = 1'b0;
+    read_wake_owed[conn] = 1'b0;
+    sq_fetched[conn] = 0;
     act_queue[conn].delete();
     begin
       longint stale[$];
@@ -628,7 +635,18 @@ module vtr_wq_fetch_tb;
     db_recv  <= recv;
     db_conn  <= CONN_W'(conn);
     db_index <= 16'(index);
-    do @(posedge clk); while (!(db_valid && db_ready));
+    begin
+      int waited;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!(db_valid && db_ready));
+      checks++;
+      if (waited > db_wait_limit) begin
+        fail($sformatf("doorbell for conn %0d waited %0d cycles for ready", conn, waited));
+      end
+    end
     db_valid <= 1'b0;
     db_busy = 1'b0;
   endtask
@@ -786,6 +804,13 @@ module vtr_wq_fetch_tb;
                  count,
                  cfg_recv_credit
                  ));
+          end
+          if (!recv && dist16(
+                  index + count, sq_seen[conn]
+              ) > dist16(
+                  sq_fetched[conn], sq_seen[conn]
+              )) begin
+            sq_fetched[conn] = (index + count) & 16'hFFFF;
           end
           r.conn = conn;
           r.gen  = gen_of[conn];
@@ -1329,6 +1354,7 @@ module vtr_wq_fetch_tb;
         if (!in_error[conn] && activate_gen == gen_of[conn]) begin
           act_queue[conn].push_back(int'(activate_rslot));
           read_wakes_expected[conn]++;
+          read_wake_owed[conn] = 1'b1;
         end else begin
           free_slot(activate_rslot);
         end
@@ -1384,8 +1410,8 @@ module vtr_wq_fetch_tb;
       wake_ready  <= 1'b0;
       error_ready <= 1'b0;
     end else begin
-      cqe_ready   <= ($urandom % 4) != 0;
-      wake_ready  <= ($urandom % 3) != 0;
+      cqe_ready   <= !cqe_stall && ($urandom % 4) != 0;
+      wake_ready  <= !wake_stall && ($urandom % 3) != 0;
       error_ready <= ($urandom % 2) != 0;
       if (cqe_valid && cqe_ready) begin
         cqe_t e;
@@ -1404,9 +1430,13 @@ module vtr_wq_fetch_tb;
       if (wake_valid && wake_ready) begin
         checks++;
         if (!created[wake_conn]) fail($sformatf("wake-up for free conn %0d", wake_conn));
+        // Wake-ups of one connection merge while they wait, so any cause
+        // settles what the connection is owed.
         if (wake_cause == `VTR_WAKE_READ_REQ) read_wakes_seen[wake_conn]++;
-        else if (wake_cause == `VTR_WAKE_DOORBELL) doorbell_wake_owed[wake_conn] = 1'b0;
-        else fail($sformatf("wake-up cause %0d", wake_cause));
+        else if (wake_cause != `VTR_WAKE_DOORBELL)
+          fail($sformatf("wake-up cause %0d", wake_cause));
+        doorbell_wake_owed[wake_conn] = 1'b0;
+        read_wake_owed[wake_conn] = 1'b0;
       end
       if (error_valid && error_ready) begin
         checks++;
@@ -1542,6 +1572,7 @@ module vtr_wq_fetch_tb;
       errors_expected[c] = 0;
       errors_seen[c] = 0;
       doorbell_wake_owed[c] = 1'b0;
+      read_wake_owed[c] = 1'b0;
     end
     bound.delete();
     for (int s = 0; s < READ_SLOTS; s++) slot_used[s] = 1'b0;
@@ -1564,6 +1595,16 @@ module vtr_wq_fetch_tb;
     foreach (conns[k]) create(conns[k]);
   endtask
 
+  task automatic wait_ignored();
+    longint limit;
+    limit = cycle + 50000;
+    while (ignored_seen != ignored_expected && cycle < limit) @(posedge clk);
+    if (ignored_seen != ignored_expected) begin
+      fail($sformatf("ignored doorbells %0d, expected %0d", ignored_seen, ignored_expected));
+      ignored_seen = ignored_expected;
+    end
+  endtask
+
   // Post random batches to random connections while traffic runs.
   task automatic run_traffic(input int cycles);
     longint stop;
@@ -1577,19 +1618,24 @@ module vtr_wq_fetch_tb;
         post(conn, 1'($urandom % 2), urand(1, 6));
         if (($urandom % 10) == 0) post(conn, 1'b0, urand(1, 3));
       end
-      if (($urandom % 40) == 0 && conn >= 0 && !busy_conn[conn]) begin
-        // A doorbell that moves the producer back is ignored.
-        if (dist16(sq_prod[conn], sq_seen[conn]) != 0) begin
+      // A doorbell that moves the producer back is ignored. A later doorbell
+      // replaces one not yet acted on, so it is rung only once the last one
+      // was acted on (the ring was read up to it), and the next waits until
+      // it has been counted.
+      if (($urandom % 40) == 0 && conn >= 0 && !busy_conn[conn] && !cqe_stall) begin
+        if (dist16(sq_prod[conn], sq_seen[conn]) != 0 && sq_fetched[conn] == sq_prod[conn]) begin
           ignored_expected++;
           ring(conn, 1'b0, (sq_prod[conn] - 1) & 16'hFFFF);
+          wait_ignored();
         end
       end
-      if (($urandom % 60) == 0) begin
+      if (($urandom % 60) == 0 && !cqe_stall) begin
         int c;
         c = $urandom % CONN_COUNT;
         if (!created[c] && !busy_conn[c]) begin
           ignored_expected++;
           ring(c, 1'b0, 1);
+          wait_ignored();
         end
       end
     end
@@ -1607,13 +1653,16 @@ module vtr_wq_fetch_tb;
   task automatic final_checks();
     for (int c = 0; c < CONN_COUNT; c++) begin
       if (!created[c]) continue;
-      if (read_wakes_seen[c] != read_wakes_expected[c]) begin
+      if (read_wakes_seen[c] > read_wakes_expected[c]) begin
         fail($sformatf(
-             "conn %0d READ_REQ wake-ups %0d, expected %0d",
+             "conn %0d READ_REQ wake-ups %0d, more than its %0d activations",
              c,
              read_wakes_seen[c],
              read_wakes_expected[c]
              ));
+      end
+      if (read_wake_owed[c]) begin
+        fail($sformatf("conn %0d got no wake-up after its last activation", c));
       end
       if (doorbell_wake_owed[c] && !in_error[c] && sq_take[c] != sq_prod[c]) begin
         fail($sformatf(
@@ -1850,6 +1899,20 @@ module vtr_wq_fetch_tb;
         posting_on   = 1'b1;
         run_traffic(30000);
         drain(60000);
+      end
+      "hang": begin
+        // The pacer and then the completion unit stop taking anything.
+        // Doorbells must still be taken at once, so the register port
+        // never waits for them.
+        posting_on = 1'b1;
+        wake_stall = 1'b1;
+        run_traffic(8000);
+        cqe_stall = 1'b1;
+        run_traffic(8000);
+        wake_stall = 1'b0;
+        cqe_stall = 1'b0;
+        run_traffic(4000);
+        drain(8000);
       end
       "destroy": begin
         read_latency_min = 150;

@@ -21,3 +21,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*fetch_rea
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*rq_half*"
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*rc_data*"
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*rc_look_data*"
+
+// The wake-up queue holds each connection at most once, so it never refuses.
+// The bound checker asserts its ready instead.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*wake_space*"

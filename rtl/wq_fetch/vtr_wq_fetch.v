@@ -279,7 +279,7 @@ module vtr_wq_fetch #(
   localparam S_IS_ISSUE = 6'd6;
   localparam S_RD_BEAT = 6'd7;
   localparam S_RD_SQ_MAP = 6'd8;
-  localparam S_RD_SQ_WAKE = 6'd9;
+  localparam S_DB_RECV = 6'd9;
   localparam S_RD_RQ = 6'd10;
   localparam S_RD_RQ_WAIT = 6'd11;
   localparam S_RD_FLUSH = 6'd12;
@@ -314,7 +314,6 @@ module vtr_wq_fetch #(
   localparam S_SD_READ = 6'd41;
   localparam S_SD_GET = 6'd42;
   localparam S_SD_DONE = 6'd43;
-  localparam S_LK_WAKE = 6'd44;
   localparam S_WK_RQ_CQE = 6'd45;
   localparam S_LK_POP = 6'd46;
 
@@ -562,15 +561,15 @@ module vtr_wq_fetch #(
   // ==========================================================================
 
   localparam CQE_W = CONN_W + `VTR_GEN_W + `VTR_CQ_W + 1 + 8 + `VTR_ST_W + 64 + 32 + 16;
-  localparam WAKE_W = CONN_W + `VTR_WAKE_W;
   localparam ERROR_W = CONN_W + `VTR_GEN_W + `VTR_ST_W;
 
   reg                    cqe_push;
   reg  [      CQE_W-1:0] cqe_data;
   wire                   cqe_space;
   reg                    wake_push;
-  reg  [     CONN_W-1:0] wake_conn;  // also the connection of an error
+  reg  [     CONN_W-1:0] wake_conn;
   reg  [`VTR_WAKE_W-1:0] wake_cause;
+  reg  [     CONN_W-1:0] error_conn;
   reg  [ `VTR_GEN_W-1:0] error_gen;
   wire                   wake_space;
   reg                    error_push;
@@ -604,21 +603,21 @@ module vtr_wq_fetch #(
       .almost_full()
   );
 
-  vtr_fifo #(
-      .WIDTH  (WAKE_W),
-      .DEPTH  (4),
-      .STORAGE("FLOP")
+  // The engine never waits for the pacer, because the pacer can itself be
+  // waiting for a lookup or for a report that the builder cannot make.
+  vtr_wq_wake #(
+      .CONN_COUNT(CONN_COUNT)
   ) u_wake_queue (
-      .clk        (clk),
-      .rst        (rst),
-      .s_valid    (wake_push),
-      .s_ready    (wake_space),
-      .s_data     ({wake_conn, wake_cause}),
-      .m_valid    (m_wake_valid),
-      .m_ready    (m_wake_ready),
-      .m_data     ({m_wake_conn, m_wake_cause}),
-      .count      (),
-      .almost_full()
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(wake_push),
+      .s_ready(wake_space),
+      .s_conn (wake_conn),
+      .s_cause(wake_cause),
+      .m_valid(m_wake_valid),
+      .m_ready(m_wake_ready),
+      .m_conn (m_wake_conn),
+      .m_cause(m_wake_cause)
   );
 
   vtr_fifo #(
@@ -630,7 +629,7 @@ module vtr_wq_fetch #(
       .rst        (rst),
       .s_valid    (error_push),
       .s_ready    (error_space),
-      .s_data     ({wake_conn, error_gen, error_status}),
+      .s_data     ({error_conn, error_gen, error_status}),
       .m_valid    (m_error_valid),
       .m_ready    (m_error_ready),
       .m_data     ({m_error_conn, m_error_gen, m_error_status}),
@@ -639,18 +638,34 @@ module vtr_wq_fetch #(
   );
 
   // ==========================================================================
+  // DOORBELLS
+  // ==========================================================================
+
+  wire                  db_valid;
+  wire                  db_pop;
+  wire [    CONN_W-1:0] db_conn;
+  wire                  db_send;
+  wire                  db_recv;
+  wire [          15:0] db_send_index;
+  wire [          15:0] db_recv_index;
+  wire                  db_capture_ready;
+  wire                  db_drop;
+  wire                  db_drop_send;
+  wire                  db_drop_recv;
+
+  // ==========================================================================
   // READ COOKIES
   // ==========================================================================
 
-  reg [   COOKIES-1:0] ck_busy_reg;
-  reg [    CONN_W-1:0] ck_conn_reg   [0:COOKIES-1];
-  reg [`VTR_GEN_W-1:0] ck_gen_reg    [0:COOKIES-1];
-  reg [   COOKIES-1:0] ck_recv_reg;
-  reg [   COOKIES-1:0] ck_fail_reg;
-  reg [          15:0] ck_index_reg  [0:COOKIES-1];  // next descriptor of the read
-  reg [           3:0] ck_count_reg  [0:COOKIES-1];  // descriptors still to come
-  reg [  COOKIE_W-1:0] ck_free_index;
-  reg                  ck_free_found;
+  reg  [   COOKIES-1:0] ck_busy_reg;
+  reg  [    CONN_W-1:0] ck_conn_reg      [0:COOKIES-1];
+  reg  [`VTR_GEN_W-1:0] ck_gen_reg       [0:COOKIES-1];
+  reg  [   COOKIES-1:0] ck_recv_reg;
+  reg  [   COOKIES-1:0] ck_fail_reg;
+  reg  [          15:0] ck_index_reg     [0:COOKIES-1];  // next descriptor of the read
+  reg  [           3:0] ck_count_reg     [0:COOKIES-1];  // descriptors still to come
+  reg  [  COOKIE_W-1:0] ck_free_index;
+  reg                   ck_free_found;
 
   always @* begin
     ck_free_found = 1'b0;
@@ -684,7 +699,7 @@ module vtr_wq_fetch #(
   assign request[SRC_TX_FAULT]  = s_tx_fault_valid;
   assign request[SRC_ACK_FAULT] = s_ack_fault_valid;
   assign request[SRC_RX_FAULT]  = s_rx_fault_valid;
-  assign request[SRC_DB]        = s_db_valid;
+  assign request[SRC_DB]        = db_valid;
   assign request[SRC_ISSUE]     = fetch_valid && ck_free_found && !m_desc_ar_valid;
   assign request[SRC_CMD]       = s_cmd_valid && !destroy_wait_reg;
 
@@ -710,7 +725,7 @@ module vtr_wq_fetch #(
   assign s_tx_fault_ready = accept && grant[SRC_TX_FAULT];
   assign s_ack_fault_ready = accept && grant[SRC_ACK_FAULT];
   assign s_rx_fault_ready = accept && grant[SRC_RX_FAULT];
-  assign s_db_ready = accept && grant[SRC_DB];
+  assign db_pop = accept && grant[SRC_DB];
   assign fetch_pop = accept && grant[SRC_ISSUE];
   assign s_cmd_ready = accept && grant[SRC_CMD];
 
@@ -803,20 +818,21 @@ module vtr_wq_fetch #(
       (q_error || (rq_held < {10'd0, cfg_recv_credit}));
 
   // DOORBELL RULE
-  wire [SEQ_W-1:0] db_old;
-  wire [SEQ_W-1:0] db_done;
-  wire [      3:0] db_log;
-  wire [SEQ_W-1:0] db_new_span;
-  wire [SEQ_W-1:0] db_old_span;
-  wire             db_take;
+  reg              db_recv_reg;
+  reg  [SEQ_W-1:0] db_send_index_reg;
+  reg  [SEQ_W-1:0] db_recv_index_reg;
+  reg              ignore_extra_reg;  // a second doorbell dropped by a create
+  wire [SEQ_W-1:0] db_send_span;
+  wire [SEQ_W-1:0] db_recv_span;
+  wire             db_send_take;
+  wire             db_recv_take;
 
-  assign db_old = flag_reg ? q_rq_prod : q_sq_prod;
-  assign db_done = flag_reg ? q_rq_done : q_sq_done;
-  assign db_log = flag_reg ? q_rq_log : q_sq_log;
-  assign db_new_span = key_reg - db_done;
-  assign db_old_span = db_old - db_done;
-  assign db_take = q_valid && (db_old_span <= db_new_span) &&
-      ({1'b0, db_new_span} <= (17'd1 << db_log));
+  assign db_send_span = db_send_index_reg - q_sq_done;
+  assign db_recv_span = db_recv_index_reg - q_rq_done;
+  assign db_send_take = q_valid && ((q_sq_prod - q_sq_done) <= db_send_span) &&
+      ({1'b0, db_send_span} <= (17'd1 << q_sq_log));
+  assign db_recv_take = q_valid && ((q_rq_prod - q_rq_done) <= db_recv_span) &&
+      ({1'b0, db_recv_span} <= (17'd1 << q_rq_log));
 
   // FETCH SIZE
   // The read stops at the next 256-byte boundary of the ring and at the ring
@@ -936,7 +952,7 @@ module vtr_wq_fetch #(
     map_valid        <= map_valid && !map_ready;
     rc_valid         <= rc_valid && !rc_ready;
     cqe_push         <= cqe_push && !cqe_space;
-    wake_push        <= wake_push && !wake_space;
+    wake_push        <= 1'b0;
     error_push       <= error_push && !error_space;
     db_ignored       <= 1'b0;
     m_cmd_done_valid <= 1'b0;
@@ -947,6 +963,7 @@ module vtr_wq_fetch #(
       m_desc_ar_valid  <= 1'b0;
       ck_busy_reg      <= {COOKIES{1'b0}};
       destroy_wait_reg <= 1'b0;
+      ignore_extra_reg <= 1'b0;
       map_valid        <= 1'b0;
       rc_valid         <= 1'b0;
       cqe_push         <= 1'b0;
@@ -1027,9 +1044,9 @@ module vtr_wq_fetch #(
                 status_reg <= s_rx_fault_status;
               end
               SRC_DB[SRC_W-1:0]: begin
-                conn_reg <= s_db_conn;
-                key_reg  <= s_db_index;
-                flag_reg <= s_db_recv;
+                conn_reg    <= db_conn;
+                flag_reg    <= db_send;
+                db_recv_reg <= db_recv;
               end
               SRC_ISSUE[SRC_W-1:0]: begin
                 conn_reg <= fetch_conn;
@@ -1052,9 +1069,11 @@ module vtr_wq_fetch #(
 
         // QUEUE STATE READ
         S_QRD: begin
-          qs_en     <= 1'b1;
-          qs_addr   <= conn_reg;
-          state_reg <= S_QGET;
+          qs_en             <= 1'b1;
+          qs_addr           <= conn_reg;
+          db_send_index_reg <= db_send_index;
+          db_recv_index_reg <= db_recv_index;
+          state_reg         <= S_QGET;
         end
 
         S_QGET: begin
@@ -1126,17 +1145,25 @@ module vtr_wq_fetch #(
 
         // DOORBELL
         S_DB: begin
-          if (db_take) begin
-            if (flag_reg) begin
-              q_rq_prod <= key_reg;
+          if (flag_reg) begin
+            if (db_send_take) begin
+              q_sq_prod <= db_send_index_reg;
             end else begin
-              q_sq_prod <= key_reg;
+              db_ignored <= 1'b1;
             end
-            state_reg <= S_QWR;
-          end else begin
-            db_ignored <= 1'b1;
-            state_reg  <= S_IDLE;
           end
+          state_reg <= S_DB_RECV;
+        end
+
+        S_DB_RECV: begin
+          if (db_recv_reg) begin
+            if (db_recv_take) begin
+              q_rq_prod <= db_recv_index_reg;
+            end else begin
+              db_ignored <= 1'b1;
+            end
+          end
+          state_reg <= S_QWR;
         end
 
         // FETCH ISSUE
@@ -1232,14 +1259,8 @@ module vtr_wq_fetch #(
               wake_push     <= 1'b1;
               wake_conn     <= conn_reg;
               wake_cause    <= `VTR_WAKE_DOORBELL;
-              state_reg     <= S_RD_SQ_WAKE;
+              state_reg     <= S_RD_END;
             end
-          end
-        end
-
-        S_RD_SQ_WAKE: begin
-          if (!wake_push) begin
-            state_reg <= S_RD_END;
           end
         end
 
@@ -1350,7 +1371,7 @@ module vtr_wq_fetch #(
               wake_push  <= 1'b1;
               wake_conn  <= conn_reg;
               wake_cause <= `VTR_WAKE_DOORBELL;
-              state_reg  <= S_LK_WAKE;
+              state_reg  <= S_LK_MISS;
             end else if (q_act_valid && !q_last_read) begin
               state_reg <= S_LK_POP;
             end else begin
@@ -1371,12 +1392,6 @@ module vtr_wq_fetch #(
           next_en      <= 1'b1;
           next_addr    <= q_act_head;
           state_reg    <= S_LK_ACT;
-        end
-
-        S_LK_WAKE: begin
-          if (!wake_push) begin
-            state_reg <= S_LK_MISS;
-          end
         end
 
         S_LK_ACT: begin
@@ -1621,7 +1636,7 @@ module vtr_wq_fetch #(
             read_free_push <= 1'b1;
             read_free_slot <= rslot_reg;
             state_reg      <= S_IDLE;
-          end else if (!wake_push) begin
+          end else begin
             if (q_act_valid) begin
               next_en    <= 1'b1;
               next_we    <= 1'b1;
@@ -1656,9 +1671,9 @@ module vtr_wq_fetch #(
 
         // Error found here: reported on m_error, then the same walk.
         S_ERROR: begin
-          if (!error_push && !wake_push) begin
+          if (!error_push) begin
             error_push   <= 1'b1;
-            wake_conn    <= conn_reg;
+            error_conn   <= conn_reg;
             error_gen    <= q_gen;
             error_status <= status_reg;
             q_error      <= 1'b1;
@@ -1702,6 +1717,8 @@ module vtr_wq_fetch #(
               q_last_read       <= 1'b0;
               m_cmd_done_valid  <= 1'b1;
               m_cmd_done_status <= 2'd0;
+              db_ignored        <= db_drop_send || db_drop_recv;
+              ignore_extra_reg  <= db_drop_send && db_drop_recv;
               state_reg         <= S_QWR;
             end
             CMD_DESTROY: begin
@@ -1878,6 +1895,10 @@ module vtr_wq_fetch #(
 
         // QUEUE STATE WRITE
         S_QWR: begin
+          if (ignore_extra_reg) begin
+            db_ignored <= 1'b1;
+          end
+          ignore_extra_reg <= 1'b0;
           qs_en <= 1'b1;
           qs_we <= 1'b1;
           qs_addr <= conn_reg;
@@ -1991,6 +2012,41 @@ module vtr_wq_fetch #(
       s_rslot_msg_id[15:0]
     };
   end
+
+  // ==========================================================================
+  // DOORBELL CAPTURE
+  // ==========================================================================
+
+  // Doorbells never wait for the engine. A destroy drops the doorbells that
+  // wait for its connection, as they would have been taken before it. A
+  // create drops them too, and they are counted as ignored because they
+  // came while the connection was free.
+  assign s_db_ready = init_done_reg && db_capture_ready;
+  assign db_drop = (state_reg == S_CMD) &&
+      ((cmd_op_reg == CMD_CREATE) || (cmd_op_reg == CMD_DESTROY));
+
+  vtr_wq_doorbell #(
+      .CONN_COUNT(CONN_COUNT)
+  ) u_doorbell (
+      .clk         (clk),
+      .rst         (rst),
+      .s_db_valid  (s_db_valid && init_done_reg),
+      .s_db_ready  (db_capture_ready),
+      .s_db_recv   (s_db_recv),
+      .s_db_conn   (s_db_conn),
+      .s_db_index  (s_db_index),
+      .m_valid     (db_valid),
+      .m_ready     (db_pop),
+      .m_conn      (db_conn),
+      .m_send      (db_send),
+      .m_recv      (db_recv),
+      .m_send_index(db_send_index),
+      .m_recv_index(db_recv_index),
+      .drop_valid  (db_drop),
+      .drop_conn   (conn_reg),
+      .drop_send   (db_drop_send),
+      .drop_recv   (db_drop_recv)
+  );
 
   // ==========================================================================
   // MAP AND RECEIVE CACHE
