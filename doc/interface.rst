@@ -801,6 +801,15 @@ entry size`` and the ring is full when producer minus consumer is 2^n.
   2^16`` is below ``(producer - R) mod 2^16``, where ``R`` is the next
   receive sequence to complete. The block keeps up to ``DESC_CREDIT`` bits
   21:16 posted receive descriptors cached per connection, fetched ahead.
+- The descriptor stores are shared by all connections. When a fetched
+  descriptor finds no room, the block stops reading that ring and reads the
+  descriptor again only after a descriptor or message of any connection has
+  been freed, at most one read again per freed entry. Software sees the
+  ring's descriptors start later, never a lost or duplicated completion, and
+  no descriptor reads are spent while nothing is freed. A connection can
+  wait this way as long as the other connections hold their descriptors, so
+  the sum of the credits of the active connections should stay within the
+  stores (2,048 send descriptors and 1,024 receive descriptors).
 - ``CQ_DOORBELL`` gives the new consumer index of a CQ, and with bit 20 set
   also arms it.
 

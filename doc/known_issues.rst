@@ -125,8 +125,10 @@ Units
 - ``vtr_wq_fetch`` is one 2,100-line file and must be split. Its engine does
   about one take per 25 cycles and one retired message per 12, enough for
   4 KiB packets but not for small messages on many connections. A full set
-  in its message map or receive cache makes it re-read a descriptor later,
-  with no bound on the wait.
+  in its message map or receive cache parks the ring until an entry is
+  freed anywhere, so reads again are bounded by freed entries, but the wait
+  has no bound in time, and a take into a full set is retried by the
+  builder without a bound.
 - ``vtr_tx_builder`` takes one release at a time (about 31 cycles each),
   which limits small packets to about 10 million a second. A payload read
   error is found after the bytes were reported to the pacer.

@@ -127,8 +127,8 @@ Fetch data
   Each R beat holds one send descriptor or two receive descriptors. A send
   descriptor takes a free send slot and an ``SQ`` entry, and wakes the pacer
   (``DOORBELL``). A receive descriptor takes a receive cache way. When the
-  set is full the descriptor is dropped, the fetch index is wound back to it
-  and the connection is queued again, so it is read again later. Beats of a
+  set is full, or the send store is empty, the descriptor is dropped, the
+  fetch index is wound back to it and the ring is parked (see below). Beats of a
   read whose connection was destroyed since (generation or state differs)
   are discarded. A beat with an error moves the connection to error with
   ``HOST_ERROR`` and discards the rest of the read.
@@ -151,6 +151,19 @@ Send lookup and take
   unknown opcode, reserved flag bits set or a length of 2^31 or more is
   answered with a miss, completes with ``LENGTH`` and moves the connection
   to error (reported on ``m_error``).
+
+Parked rings
+  A parked ring is not fetched. Its connection waits in the park queue, at
+  most once, with its parked bits and a queued bit in the queue state. Each
+  entry freed in the map, the receive cache or the send store adds one
+  credit (saturating at 252), and each credit lets the connection at the
+  head of the park queue go: its parked bits are cleared and it is queued
+  for a fetch if it needs one. A descriptor is therefore read again at most
+  once per freed entry, instead of at once and again for as long as its set
+  stays full. A create clears the parked bits and keeps the queued bit, so
+  the park queue entry is used up by a later unpark. In the ``crowd`` test
+  seed 2 the engine read again 226 send descriptors in 622 reads, against
+  788 in 1,170 before parking.
 
 Retire
   ``sdesc_retire`` names a first sequence and a count. Each message is
@@ -211,7 +224,7 @@ Storage
      - Size
      - Wrapper and macro class
    * - Queue state
-     - ``CONN_COUNT`` x 360
+     - ``CONN_COUNT`` x 363
      - ``vtr_ram_1p``, SRAM
    * - Send store
      - 2,048 x 360
@@ -240,8 +253,8 @@ Storage
    * - Doorbell indices
      - 2 x ``CONN_COUNT`` x 16
      - ``vtr_ram_1r1w``, SRAM
-   * - Doorbell and wake-up queues
-     - 2 x ``CONN_COUNT`` x 12 and 15
+   * - Doorbell, wake-up and park queues
+     - ``CONN_COUNT`` x 12, 15 and 12
      - ``vtr_fifo`` in RAM
    * - Pending doorbell and queued flags
      - 4 x ``CONN_COUNT``
@@ -472,11 +485,11 @@ Not built
 - ``vtr_wq_fetch.v`` holds the whole engine in about 1,900 lines and should
   be split (fetch, binding and retirement, walk).
 - The map and the receive cache are set-associative with no overflow
-  store. A full set winds a fetch back and reads it again later, and a take
-  into a full set answers a miss and wakes the pacer, so both retry until
-  an entry of that set is freed. When the credits of all connections add up
-  to more than the send store, a connection can wait a long time for a
-  slot. Neither case has a bound.
+  store. A parked ring waits until entries are freed anywhere, and a
+  connection whose set stays full waits as long as the connections that
+  hold that set. A take into a full ``MSG`` set answers a miss and wakes the
+  pacer, so the builder asks again without a bound on the number of tries;
+  it reads no host memory.
 - The queue state does not export the consumer indices for
   ``CONN_QUERY`` (RES7).
 - The engine serves one operation at a time. Its rate (about one take per

@@ -55,6 +55,8 @@ bind vtr_wq_fetch vtr_wq_fetch_chk #(
     .wake_push             (wake_push),
     .wake_space            (wake_space),
     .db_capture_ready      (db_capture_ready),
+    .park_push             (park_push),
+    .park_ready            (park_ready),
     .send_free_push        (send_free_push),
     .send_free_ready       (send_free_ready),
     .send_free_pop         (send_free_pop),

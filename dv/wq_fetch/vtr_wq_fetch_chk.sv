@@ -63,6 +63,8 @@ module vtr_wq_fetch_chk #(
     input logic                    wake_push,
     input logic                    wake_space,
     input logic                    db_capture_ready,
+    input logic                    park_push,
+    input logic                    park_ready,
     input logic                    send_free_push,
     input logic                    send_free_ready,
     input logic                    send_free_pop,
@@ -183,6 +185,10 @@ module vtr_wq_fetch_chk #(
   a_wake_queue_room :
   assert property (@(posedge clk) disable iff (rst) !rst && init_done && wake_push |-> wake_space)
   else $error("%m: wake-up queue refused a wake-up");
+
+  a_park_queue_room :
+  assert property (@(posedge clk) disable iff (rst) !rst && park_push |-> park_ready)
+  else $error("%m: park queue refused a connection");
 
   // Doorbells never wait once the sweep is over, so the register port never
   // waits for the engine.

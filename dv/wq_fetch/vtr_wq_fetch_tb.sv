@@ -413,6 +413,7 @@ module vtr_wq_fetch_tb;
   int reads_issued = 0;
   int rdesc_hits = 0;
   int rslot_refusals = 0;
+  int send_rereads = 0;  // send reads that start below an earlier read's end
   int parked = 0;  // connections whose malformed descriptor is still open
 
   bit [511:0] host_mem[longint];  // 64-byte lines
@@ -804,6 +805,9 @@ module vtr_wq_fetch_tb;
                  count,
                  cfg_recv_credit
                  ));
+          end
+          if (!recv && dist16(index, sq_seen[conn]) < dist16(sq_fetched[conn], sq_seen[conn])) begin
+            send_rereads++;
           end
           if (!recv && dist16(
                   index + count, sq_seen[conn]
@@ -1947,7 +1951,8 @@ module vtr_wq_fetch_tb;
     endcase
 
     final_checks();
-    $display("full-set misses %0d, ignored doorbells %0d", full_set_misses, ignored_seen);
+    $display("full-set misses %0d, ignored doorbells %0d, send reads again %0d of %0d reads",
+             full_set_misses, ignored_seen, send_rereads, reads_issued);
     $display("checks %0d, completions %0d, takes %0d, lookups %0d, reads %0d, receive hits %0d",
              checks, cqe_count, take_hits, lookups_done, reads_issued, rdesc_hits);
     if (errors == 0 && checks > 0 && take_hits > 0 && cqe_count > 0) $display("TEST PASSED");

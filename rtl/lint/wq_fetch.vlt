@@ -25,3 +25,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*rc_look_d
 // The wake-up queue holds each connection at most once, so it never refuses.
 // The bound checker asserts its ready instead.
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*wake_space*"
+
+// The park queue holds each connection at most once, so it never refuses.
+// The bound checker asserts its ready instead.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*park_ready*"

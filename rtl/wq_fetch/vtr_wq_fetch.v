@@ -211,7 +211,8 @@ module vtr_wq_fetch #(
   localparam SRC_DB = 8;
   localparam SRC_ISSUE = 9;
   localparam SRC_CMD = 10;
-  localparam SRC_COUNT = 11;
+  localparam SRC_UNPARK = 11;
+  localparam SRC_COUNT = 12;
   localparam SRC_W = 4;
 
   // Queue state word
@@ -243,7 +244,10 @@ module vtr_wq_fetch #(
   localparam Q_ERR_SEQ = 335;
   localparam Q_ERR_STATUS = 351;
   localparam Q_LAST_READ = 359;
-  localparam QS_W = 360;
+  localparam Q_SQ_PARKED = 360;
+  localparam Q_RQ_PARKED = 361;
+  localparam Q_PARK_QUEUED = 362;
+  localparam QS_W = 363;
 
   // Send store word
   localparam SW_OPCODE = 0;
@@ -316,6 +320,7 @@ module vtr_wq_fetch #(
   localparam S_SD_DONE = 6'd43;
   localparam S_WK_RQ_CQE = 6'd45;
   localparam S_LK_POP = 6'd46;
+  localparam S_UNPARK = 6'd47;
 
   integer i;
 
@@ -679,6 +684,38 @@ module vtr_wq_fetch #(
   end
 
   // ==========================================================================
+  // PARKED RINGS
+  // ==========================================================================
+
+  // A ring whose descriptor found its map or cache set full, or the send
+  // store empty, is parked instead of being read again at once. Every entry
+  // freed in the map, the cache or the send store lets one parked connection
+  // go, so a full set costs at most one read again per freed entry.
+  localparam UNPARK_W = 8;
+
+  reg                 park_push;
+  wire                park_pop;
+  wire                park_valid;
+  wire [  CONN_W-1:0] park_conn;
+  wire                park_ready;
+  reg  [UNPARK_W-1:0] unpark_credit_reg;
+  wire [         1:0] freed;
+  wire                credit_full;
+
+  assign freed = {1'b0, map_done && map_hit && (map_code == MAP_REMOVE)} +
+      {1'b0, rc_done && rc_hit && rc_remove} + {1'b0, send_free_push};
+  assign credit_full = (unpark_credit_reg > {UNPARK_W{1'b1}} - 8'd3);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      unpark_credit_reg <= {UNPARK_W{1'b0}};
+    end else begin
+      unpark_credit_reg <= unpark_credit_reg + (credit_full ? {UNPARK_W{1'b0}} : {6'd0, freed}) -
+          {{(UNPARK_W - 1) {1'b0}}, park_pop};
+    end
+  end
+
+  // ==========================================================================
   // ARBITRATION
   // ==========================================================================
 
@@ -702,6 +739,7 @@ module vtr_wq_fetch #(
   assign request[SRC_DB]        = db_valid;
   assign request[SRC_ISSUE]     = fetch_valid && ck_free_found && !m_desc_ar_valid;
   assign request[SRC_CMD]       = s_cmd_valid && !destroy_wait_reg;
+  assign request[SRC_UNPARK]    = park_valid && (unpark_credit_reg != {UNPARK_W{1'b0}});
 
   vtr_rr_arb #(
       .N(SRC_COUNT)
@@ -728,6 +766,7 @@ module vtr_wq_fetch #(
   assign db_pop = accept && grant[SRC_DB];
   assign fetch_pop = accept && grant[SRC_ISSUE];
   assign s_cmd_ready = accept && grant[SRC_CMD];
+  assign park_pop = accept && grant[SRC_UNPARK];
 
   // ==========================================================================
   // ENGINE REGISTERS
@@ -798,6 +837,9 @@ module vtr_wq_fetch #(
   reg  [      SEQ_W-1:0] q_err_seq;
   reg  [  `VTR_ST_W-1:0] q_err_status;
   reg                    q_last_read;  // the last item bound was read work
+  reg                    q_sq_parked;  // waits for a freed entry before reading again
+  reg                    q_rq_parked;
+  reg                    q_park_queued;  // waits in the park queue
 
   wire                   live;
   wire                   live_now;
@@ -812,9 +854,9 @@ module vtr_wq_fetch #(
 
   assign sq_held = q_sq_fetch - q_sq_done;
   assign rq_held = q_rq_fetch - q_rq_done;
-  assign sq_need = q_valid && !q_sq_busy && (q_sq_fetch != q_sq_prod) &&
+  assign sq_need = q_valid && !q_sq_busy && !q_sq_parked && (q_sq_fetch != q_sq_prod) &&
       (q_error || (sq_held < {9'd0, cfg_send_credit}));
-  assign rq_need = q_valid && !q_rq_busy && (q_rq_fetch != q_rq_prod) &&
+  assign rq_need = q_valid && !q_rq_busy && !q_rq_parked && (q_rq_fetch != q_rq_prod) &&
       (q_error || (rq_held < {10'd0, cfg_recv_credit}));
 
   // DOORBELL RULE
@@ -949,6 +991,7 @@ module vtr_wq_fetch #(
     send_free_pop    <= 1'b0;
     read_free_push   <= 1'b0;
     fetch_push       <= 1'b0;
+    park_push        <= 1'b0;
     map_valid        <= map_valid && !map_ready;
     rc_valid         <= rc_valid && !rc_ready;
     cqe_push         <= cqe_push && !cqe_space;
@@ -1051,6 +1094,9 @@ module vtr_wq_fetch #(
               SRC_ISSUE[SRC_W-1:0]: begin
                 conn_reg <= fetch_conn;
               end
+              SRC_UNPARK[SRC_W-1:0]: begin
+                conn_reg <= park_conn;
+              end
               default: begin
                 conn_reg        <= s_cmd_conn;
                 gen_reg         <= s_cmd_gen;
@@ -1078,34 +1124,37 @@ module vtr_wq_fetch #(
 
         S_QGET: begin
           if (!qs_en) begin
-            q_valid      <= qs_rdata[Q_VALID];
-            q_error      <= qs_rdata[Q_ERROR];
-            q_gen        <= qs_rdata[Q_GEN+:8];
-            q_sq_log     <= qs_rdata[Q_SQ_LOG+:4];
-            q_rq_log     <= qs_rdata[Q_RQ_LOG+:4];
-            q_send_cq    <= qs_rdata[Q_SEND_CQ+:10];
-            q_recv_cq    <= qs_rdata[Q_RECV_CQ+:10];
-            q_sq_base    <= qs_rdata[Q_SQ_BASE+:64];
-            q_rq_base    <= qs_rdata[Q_RQ_BASE+:64];
-            q_sq_prod    <= qs_rdata[Q_SQ_PROD+:16];
-            q_sq_fetch   <= qs_rdata[Q_SQ_FETCH+:16];
-            q_sq_take    <= qs_rdata[Q_SQ_TAKE+:16];
-            q_sq_done    <= qs_rdata[Q_SQ_DONE+:16];
-            q_rq_prod    <= qs_rdata[Q_RQ_PROD+:16];
-            q_rq_fetch   <= qs_rdata[Q_RQ_FETCH+:16];
-            q_rq_done    <= qs_rdata[Q_RQ_DONE+:16];
-            q_bind       <= qs_rdata[Q_BIND+:16];
-            q_retire     <= qs_rdata[Q_RETIRE+:16];
-            q_sq_busy    <= qs_rdata[Q_SQ_BUSY];
-            q_rq_busy    <= qs_rdata[Q_RQ_BUSY];
-            q_queued     <= qs_rdata[Q_QUEUED];
-            q_act_valid  <= qs_rdata[Q_ACT_VALID];
-            q_act_head   <= qs_rdata[Q_ACT_HEAD+:READ_W];
-            q_act_tail   <= qs_rdata[Q_ACT_TAIL+:READ_W];
-            q_err_named  <= qs_rdata[Q_ERR_NAMED];
-            q_err_seq    <= qs_rdata[Q_ERR_SEQ+:16];
-            q_err_status <= qs_rdata[Q_ERR_STATUS+:8];
-            q_last_read  <= qs_rdata[Q_LAST_READ];
+            q_valid       <= qs_rdata[Q_VALID];
+            q_error       <= qs_rdata[Q_ERROR];
+            q_gen         <= qs_rdata[Q_GEN+:8];
+            q_sq_log      <= qs_rdata[Q_SQ_LOG+:4];
+            q_rq_log      <= qs_rdata[Q_RQ_LOG+:4];
+            q_send_cq     <= qs_rdata[Q_SEND_CQ+:10];
+            q_recv_cq     <= qs_rdata[Q_RECV_CQ+:10];
+            q_sq_base     <= qs_rdata[Q_SQ_BASE+:64];
+            q_rq_base     <= qs_rdata[Q_RQ_BASE+:64];
+            q_sq_prod     <= qs_rdata[Q_SQ_PROD+:16];
+            q_sq_fetch    <= qs_rdata[Q_SQ_FETCH+:16];
+            q_sq_take     <= qs_rdata[Q_SQ_TAKE+:16];
+            q_sq_done     <= qs_rdata[Q_SQ_DONE+:16];
+            q_rq_prod     <= qs_rdata[Q_RQ_PROD+:16];
+            q_rq_fetch    <= qs_rdata[Q_RQ_FETCH+:16];
+            q_rq_done     <= qs_rdata[Q_RQ_DONE+:16];
+            q_bind        <= qs_rdata[Q_BIND+:16];
+            q_retire      <= qs_rdata[Q_RETIRE+:16];
+            q_sq_busy     <= qs_rdata[Q_SQ_BUSY];
+            q_rq_busy     <= qs_rdata[Q_RQ_BUSY];
+            q_queued      <= qs_rdata[Q_QUEUED];
+            q_act_valid   <= qs_rdata[Q_ACT_VALID];
+            q_act_head    <= qs_rdata[Q_ACT_HEAD+:READ_W];
+            q_act_tail    <= qs_rdata[Q_ACT_TAIL+:READ_W];
+            q_err_named   <= qs_rdata[Q_ERR_NAMED];
+            q_err_seq     <= qs_rdata[Q_ERR_SEQ+:16];
+            q_err_status  <= qs_rdata[Q_ERR_STATUS+:8];
+            q_last_read   <= qs_rdata[Q_LAST_READ];
+            q_sq_parked   <= qs_rdata[Q_SQ_PARKED];
+            q_rq_parked   <= qs_rdata[Q_RQ_PARKED];
+            q_park_queued <= qs_rdata[Q_PARK_QUEUED];
             case (op_reg)
               SRC_RDATA[SRC_W-1:0]:     state_reg <= S_RD_BEAT;
               SRC_CONSUME[SRC_W-1:0]:   state_reg <= S_CS_WAIT;
@@ -1117,6 +1166,7 @@ module vtr_wq_fetch #(
               SRC_RX_FAULT[SRC_W-1:0]:  state_reg <= S_FAULT;
               SRC_DB[SRC_W-1:0]:        state_reg <= S_DB;
               SRC_ISSUE[SRC_W-1:0]:     state_reg <= S_IS_COUNT;
+              SRC_UNPARK[SRC_W-1:0]:    state_reg <= S_UNPARK;
               default:                  state_reg <= S_CMD;
             endcase
             // A stale generation never reaches the map or the cache, which
@@ -1164,6 +1214,14 @@ module vtr_wq_fetch #(
             end
           end
           state_reg <= S_QWR;
+        end
+
+        // UNPARK
+        S_UNPARK: begin
+          q_sq_parked   <= 1'b0;
+          q_rq_parked   <= 1'b0;
+          q_park_queued <= 1'b0;
+          state_reg     <= S_QWR;
         end
 
         // FETCH ISSUE
@@ -1229,9 +1287,12 @@ module vtr_wq_fetch #(
             status_reg <= `VTR_ST_FLUSHED;
             state_reg  <= S_RD_FLUSH;
           end else if (!send_free_valid) begin
-            ck_fail_work <= 1'b1;
-            q_sq_fetch   <= ck_index_work;
-            state_reg    <= S_RD_END;
+            ck_fail_work  <= 1'b1;
+            q_sq_fetch    <= ck_index_work;
+            q_sq_parked   <= 1'b1;
+            q_park_queued <= 1'b1;
+            park_push     <= !q_park_queued;
+            state_reg     <= S_RD_END;
           end else begin
             map_valid <= 1'b1;
             map_code  <= MAP_INSERT;
@@ -1245,9 +1306,12 @@ module vtr_wq_fetch #(
         S_RD_SQ_MAP: begin
           if (map_done) begin
             if (map_full) begin
-              ck_fail_work <= 1'b1;
-              q_sq_fetch   <= ck_index_work;
-              state_reg    <= S_RD_END;
+              ck_fail_work  <= 1'b1;
+              q_sq_fetch    <= ck_index_work;
+              q_sq_parked   <= 1'b1;
+              q_park_queued <= 1'b1;
+              park_push     <= !q_park_queued;
+              state_reg     <= S_RD_END;
             end else begin
               send_en       <= 1'b1;
               send_we       <= 1'b1;
@@ -1325,9 +1389,12 @@ module vtr_wq_fetch #(
             end
           end else if (rc_done) begin
             if (rc_full) begin
-              ck_fail_work <= 1'b1;
-              q_rq_fetch   <= ck_index_work;
-              state_reg    <= S_RD_END;
+              ck_fail_work  <= 1'b1;
+              q_rq_fetch    <= ck_index_work;
+              q_rq_parked   <= 1'b1;
+              q_park_queued <= 1'b1;
+              park_push     <= !q_park_queued;
+              state_reg     <= S_RD_END;
             end else begin
               ck_index_work <= ck_index_work + 1'b1;
               ck_count_work <= ck_count_work - 1'b1;
@@ -1715,6 +1782,8 @@ module vtr_wq_fetch #(
               q_err_seq         <= 16'd0;
               q_err_status      <= 8'd0;
               q_last_read       <= 1'b0;
+              q_sq_parked       <= 1'b0;
+              q_rq_parked       <= 1'b0;
               m_cmd_done_valid  <= 1'b1;
               m_cmd_done_status <= 2'd0;
               db_ignored        <= db_drop_send || db_drop_recv;
@@ -1903,6 +1972,9 @@ module vtr_wq_fetch #(
           qs_we <= 1'b1;
           qs_addr <= conn_reg;
           qs_wdata <= {
+            q_park_queued,
+            q_rq_parked,
+            q_sq_parked,
             q_last_read,
             q_err_status,
             q_err_seq,
@@ -2012,6 +2084,27 @@ module vtr_wq_fetch #(
       s_rslot_msg_id[15:0]
     };
   end
+
+  // ==========================================================================
+  // PARK QUEUE
+  // ==========================================================================
+
+  vtr_fifo #(
+      .WIDTH  (CONN_W),
+      .DEPTH  (CONN_COUNT),
+      .STORAGE("RAM")
+  ) u_park_queue (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (park_push),
+      .s_ready    (park_ready),
+      .s_data     (conn_reg),
+      .m_valid    (park_valid),
+      .m_ready    (park_pop),
+      .m_data     (park_conn),
+      .count      (),
+      .almost_full()
+  );
 
   // ==========================================================================
   // DOORBELL CAPTURE
