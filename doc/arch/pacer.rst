@@ -49,9 +49,12 @@ Connection states
 
 Each connection is idle, scheduled or in service, with a pending bit.
 
-- A wake-up of an idle connection schedules it at ``max(now, departure)``. A
-  wake-up of a scheduled connection changes nothing. A wake-up during service
-  sets the pending bit.
+- A wake-up of an idle connection schedules it. When its departure is less
+  than 16 cycles after the wake-up, or has passed, the whole schedule moves
+  later so that the departure falls 16 cycles after the wake-up. The release
+  that follows is then on time against the moved departure, and the lateness
+  figures count only the pacer's own delay. A wake-up of a scheduled
+  connection changes nothing. A wake-up during service sets the pending bit.
 - A release moves the connection into service and applies the lateness rule.
 - The builder's report computes the next departure. When work remains or the
   pending bit is set, the connection is scheduled again, otherwise it goes
@@ -63,6 +66,11 @@ pipeline, and the release handshake has priority over every input. Acceptance
 order is therefore processing order, and a wake-up that races a release is
 either seen before it (and the builder finds the work) or after it (and sets
 the pending bit).
+
+The one exception is a wake-up of the connection held in the release
+register. That connection is scheduled, so the wake-up would change nothing,
+and it is taken without entering the pipeline. The held release stays
+offered, and the wake-up ports never wait for the builder to take it.
 
 Rate changes and clear
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -105,7 +113,8 @@ Pipeline
 One operation enters the schedule pipeline per cycle: a release, a report, a
 wake-up, a clear, a rate write or a cap update, in that priority. An operation
 waits while any operation on the same connection is in the pipeline or while
-that connection is held in the release register. A report, clear, rate write or
+that connection is held in the release register, except a wake-up of the held
+connection, which is taken at once and dropped. A report, clear, rate write or
 cap update also waits while a rate change of its connection is in the
 reciprocal path. A wake-up and a release need only the schedule record.
 
@@ -286,6 +295,9 @@ Rules for verification
 - Only a wake-up of an idle connection, or a report with work remaining or a
   pending wake-up, schedules a connection, and every scheduled connection is
   released exactly once.
+- A wake-up of the connection held for release is accepted within 16 cycles
+  however long the release port is held off. With the release port always
+  ready, every wake-up is accepted within 64 cycles of being offered.
 
 Tests
 -----
@@ -319,7 +331,8 @@ with 0.01 cycles of slack.
    * - ``pacer_backpressure``
      - release port ready 60% of the time with stalls of 200 to 2,000 cycles,
        and 4,000 stray wake-ups that meet connections waiting in the release
-       register. Never early, peak bucket and lateness rule.
+       register. Never early, peak bucket, lateness rule, and the wait of a
+       wake-up of the held connection.
    * - ``pacer_reset``
      - reset in mid-traffic, every input offered from the first cycle after
        reset, traffic again
@@ -343,17 +356,25 @@ simulator used for coverage.
      - 12,288 (11,264)
      - 662 (656)
    * - largest lateness of a release known in time
-     - 4.94 cycles
+     - 1.99 cycles
      - 1.00 cycle
    * - releases within 1 cycle of their departure
      - 99.4%
      - 92.2%
    * - largest time from acceptance to a release already due
-     - 23 cycles
-     - 12 cycles
+     - 0 cycles
+     - 0 cycles
    * - worst rate error over whole bursts
      - 0.0037%
      - 0.0003%
+   * - largest wait of a wake-up at its port
+     - 41 cycles
+     - 0 cycles
+
+In ``pacer_backpressure`` a wake-up of the connection held for release waited
+at most 4 cycles, and any wake-up at most 26 cycles, while the release port
+stalled for up to 2,000 cycles. Before wake-ups of the held connection were
+taken, the same test saw one wait 1,646 cycles.
 
 The rates test runs 12 packets per connection, not 10,000, so its rate figure
 rests on spans of 0.4 to 2.3 million cycles.

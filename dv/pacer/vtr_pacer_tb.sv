@@ -23,6 +23,9 @@ module vtr_pacer_tb;
   // The pacer's reciprocals are rounded up by at most 2^-31, so its departures
   // drift later than the exact ones by up to 0.07 cycles in 10,000 packets.
   localparam real DRIFT = 0.5;
+  localparam WAKE_WAIT_LIMIT = 64;  // cycles, with the release port always ready
+  localparam HELD_WAIT_LIMIT = 16;  // cycles, however long the release port stalls
+  localparam WAKE_LEAD = 16;  // cycles from a wake-up to a departure that has passed
   localparam NOTICE = 24;  // cycles from a report or wake-up to the earliest release
 
   localparam STATE_IDLE = 0;
@@ -165,6 +168,11 @@ module vtr_pacer_tb;
   real max_late_notice;
   real max_late_all;
   real max_response;  // from a wake-up or report to a release already due
+  longint max_wake_wait;  // cycles a wake-up waited at its port
+  longint max_held_wait;  // the same for a wake-up of the connection held for release
+  longint held_wait[WAKE_PORTS];
+  longint wake_offered[WAKE_PORTS];  // first cycle the head of each port was offered
+  bit wake_head_offered[WAKE_PORTS];
   longint late_bins[7];
   real worst_rate_error;
 
@@ -256,6 +264,9 @@ module vtr_pacer_tb;
     if (model_state[c] == STATE_IDLE) begin
       model_state[c] = STATE_SCHEDULED;
       model_known[c] = now;
+      // A passed departure moves to WAKE_LEAD cycles after the wake-up
+      if (departure_of(c) < real'(now + WAKE_LEAD))
+        model_start[c] += real'(now + WAKE_LEAD) - departure_of(c);
     end else if (model_state[c] == STATE_SERVICE) begin
       model_pending[c] = 1;
     end
@@ -402,6 +413,21 @@ module vtr_pacer_tb;
 
   // DRIVERS AND MONITOR
   // Every handshake is sampled before the edge and sent to the model at once.
+  // Wake-ups that wait while their connection is offered for release
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int p = 0; p < WAKE_PORTS; p++) begin
+        if (s_wake_valid[p] && !s_wake_ready[p] && m_release_valid &&
+            m_release_conn == s_wake_conn[p*CONN_W+:CONN_W]) begin
+          held_wait[p]++;
+          if (held_wait[p] > max_held_wait) max_held_wait = held_wait[p];
+        end else begin
+          held_wait[p] = 0;
+        end
+      end
+    end
+  end
+
   // The pacer accepts at most one operation per cycle, so model order is the
   // pacer's issue order.
   always @(posedge clk) begin
@@ -469,6 +495,8 @@ module vtr_pacer_tb;
       for (int p = 0; p < WAKE_PORTS; p++) begin
         if (s_wake_valid[p] && s_wake_ready[p]) begin
           on_wake(s_wake_conn[p*CONN_W+:CONN_W], now);
+          if (now - wake_offered[p] > max_wake_wait) max_wake_wait = now - wake_offered[p];
+          wake_head_offered[p] = 0;
           void'(wake_queue[p].pop_front());
         end
       end
@@ -503,6 +531,10 @@ module vtr_pacer_tb;
       for (int p = 0; p < WAKE_PORTS; p++) begin
         s_wake_valid[p] <= 1'b0;
         if (wake_queue[p].size() > 0 && wake_queue[p][0].due <= now + 1) begin
+          if (!wake_head_offered[p]) begin
+            wake_head_offered[p] = 1;
+            wake_offered[p] = now + 1;
+          end
           s_wake_valid[p] <= 1'b1;
           s_wake_conn[p*CONN_W+:CONN_W] <= wake_queue[p][0].conn;
           s_wake_cause[p*3+:3] <= 3'(p);
@@ -573,7 +605,10 @@ module vtr_pacer_tb;
     clear_queue.delete();
     cap_queue.delete();
     report_queue.delete();
-    for (int p = 0; p < WAKE_PORTS; p++) wake_queue[p].delete();
+    for (int p = 0; p < WAKE_PORTS; p++) begin
+      wake_queue[p].delete();
+      wake_head_offered[p] = 0;
+    end
   endtask
 
   task automatic wait_init();
@@ -692,6 +727,15 @@ module vtr_pacer_tb;
              max_late_all);
     $display("RESULT response: max %0.3f cycles from notice to a release already due",
              max_response);
+    $display("RESULT wake-up wait: max %0d cycles at the port", max_wake_wait);
+    $display("RESULT wake-up wait for the connection held for release: max %0d cycles",
+             max_held_wait);
+    if (ready_percent >= 100 && max_wake_wait > WAKE_WAIT_LIMIT)
+      fail($sformatf("a wake-up waited %0d cycles at its port, limit %0d", max_wake_wait,
+                     WAKE_WAIT_LIMIT));
+    if (max_held_wait > HELD_WAIT_LIMIT)
+      fail($sformatf("a wake-up of the held connection waited %0d cycles, limit %0d",
+                     max_held_wait, HELD_WAIT_LIMIT));
     $display(
         "RESULT lateness bins (<=0, <=1, <=2, <=4, <=8, <=16, >16): %0d %0d %0d %0d %0d %0d %0d",
         late_bins[0], late_bins[1], late_bins[2], late_bins[3], late_bins[4], late_bins[5],
@@ -803,7 +847,7 @@ module vtr_pacer_tb;
     for (int k = 0; k < 4000; k++) begin
       send_wake($urandom_range(63, 0), cycle + $urandom_range(1000000, 1));
     end
-    drain(4000000);
+    drain(6000000);
   endtask
 
   task automatic run_reset();
@@ -847,6 +891,9 @@ module vtr_pacer_tb;
     max_late_notice = 0.0;
     max_late_all = 0.0;
     max_response = 0.0;
+    max_wake_wait = 0;
+    max_held_wait = 0;
+    for (int p = 0; p < WAKE_PORTS; p++) held_wait[p] = 0;
     worst_rate_error = 0.0;
     for (int k = 0; k < 7; k++) late_bins[k] = 0;
     if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;

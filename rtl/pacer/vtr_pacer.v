@@ -61,6 +61,7 @@ module vtr_pacer #(
   localparam [CYCLE_W-1:0] TOLERANCE = `VTR_RELEASE_TOL_CYCLES;
   localparam [CYCLE_W-1:0] FUTURE_LIMIT = 40'h00_1000_0000;  // 2^28 cycles
   localparam [TIME_W-1:0] STALE_LIMIT = 64'hFFC0_0000_0000_0000;  // -2^30 cycles
+  localparam [CYCLE_W-1:0] WAKE_LEAD = 40'd16;  // cycles from a wake-up to a passed departure
   localparam [MANT_W-1:0] MIN_MANTISSA = 33'h0_8555_1839;  // ceil(2^63 / (62915 << 16))
   localparam RECIP_LATENCY = 15;
   localparam SIDE_DEPTH = RECIP_LATENCY + 1;
@@ -195,6 +196,7 @@ module vtr_pacer #(
 
   wire report_ok;
   wire wake_ok;
+  wire wake_held;
   wire clear_ok;
   wire rate_ok;
   wire cap_ok;
@@ -214,6 +216,12 @@ module vtr_pacer #(
   assign wake_ok = wake_grant_valid && insert_credit && !busy_short(
       wake_conn, pipe_valid_reg, pipe_conn_flat
   ) && !(candidate_valid_reg && candidate_conn_reg == wake_conn);
+
+  // The connection held for release is scheduled, and a wake-up changes
+  // nothing for a scheduled connection. Such a wake-up is taken without
+  // entering the pipeline, so the held release stays offered and the wake
+  // port never waits on the builder.
+  assign wake_held = wake_grant_valid && candidate_valid_reg && candidate_conn_reg == wake_conn;
   assign clear_ok = s_clear_valid && !busy_short(
       s_clear_conn, pipe_valid_reg, pipe_conn_flat
   ) && !busy_side(
@@ -242,6 +250,8 @@ module vtr_pacer #(
     end else if (wake_ok) begin
       issue_op   = OP_WAKE;
       issue_conn = wake_conn;
+    end else if (wake_held) begin
+      issue_valid = 1'b0;
     end else if (clear_ok) begin
       issue_op   = OP_CLEAR;
       issue_conn = s_clear_conn;
@@ -257,12 +267,14 @@ module vtr_pacer #(
   end
 
   assign s_report_ready = running && !release_fire && report_ok;
-  assign s_clear_ready = running && !release_fire && !report_ok && !wake_ok && clear_ok;
-  assign s_rate_ready = running && !release_fire && !report_ok && !wake_ok && !clear_ok && rate_ok;
-  assign s_cap_ready = running && !release_fire && !report_ok && !wake_ok && !clear_ok &&
-      !rate_ok && cap_ok;
+  assign s_clear_ready = running && !release_fire && !report_ok && !wake_ok && !wake_held &&
+      clear_ok;
+  assign s_rate_ready = running && !release_fire && !report_ok && !wake_ok && !wake_held &&
+      !clear_ok && rate_ok;
+  assign s_cap_ready = running && !release_fire && !report_ok && !wake_ok && !wake_held &&
+      !clear_ok && !rate_ok && cap_ok;
 
-  assign wake_issue = running && !release_fire && !report_ok && wake_ok;
+  assign wake_issue = running && !release_fire && !report_ok && (wake_ok || wake_held);
   assign s_wake_ready = wake_grant & {WAKE_PORTS{wake_issue}};
 
   // RAMS
@@ -588,6 +600,8 @@ module vtr_pacer #(
   wire [CYCLE_W-1:0] late_cycles;
   wire in_future;
   wire late_shift;
+  wire [TIME_W-1:0] wake_excess;
+  wire wake_shift;
   reg [TIME_W-1:0] start_next;
   reg [TIME_W-1:0] start_add;
   reg [BURST_W-1:0] bytes_next;
@@ -600,6 +614,9 @@ module vtr_pacer #(
       {39'd0, |departure6_reg[TIME_FRAC_W-1:0]};
   assign excess = {cycle6_reg - TOLERANCE, {TIME_FRAC_W{1'b0}}} - departure6_reg;
   assign late_shift = (!excess[TIME_W-1] && (excess != 0)) || (excess < STALE_LIMIT && excess[TIME_W-1]);
+  assign wake_excess = {cycle6_reg + WAKE_LEAD, {TIME_FRAC_W{1'b0}}} - departure6_reg;
+  assign wake_shift = (!wake_excess[TIME_W-1] && (wake_excess != 0)) ||
+      (wake_excess < STALE_LIMIT && wake_excess[TIME_W-1]);
   assign lead = departure_cycle - now_reg;
   assign in_future = !lead[CYCLE_W-1] && (lead != 0) && (lead < FUTURE_LIMIT);
   assign late_cycles = cycle6_reg - departure_cycle;
@@ -622,10 +639,17 @@ module vtr_pacer #(
           start_add = excess;
         end
       end
+      // A connection woken after its departure, or too close to it, has its
+      // schedule moved to 16 cycles after the wake-up, so the release that
+      // follows is on time against the moved departure.
       OP_WAKE: begin
         if (state6_reg == STATE_IDLE) begin
           state_next  = STATE_SCHEDULED;
           insert_next = 1'b1;
+          if (wake_shift) begin
+            start_add       = wake_excess;
+            insert_due_next = cycle6_reg + WAKE_LEAD;
+          end
         end else if (state6_reg == STATE_SERVICE) begin
           pending_next = 1'b1;
         end
