@@ -68,15 +68,20 @@ module vtr_cpl_writer #(
   localparam CQE_DEPTH = 4;
   localparam MSIX_DEPTH = 8;
   localparam INFLIGHT_DEPTH = 16;
-  localparam CQE_REQ_W = CQ_W + 58 + 15 + `VTR_CQE_W;
+  localparam CQE_REQ_W = CQ_W + 59 + `VTR_CQE_W;
   localparam MSIX_REQ_W = VECTOR_W + 16;
   localparam VECTOR_W_BITS = 62 + 32;
 
   // CQE QUEUE
+  // The slot address is added before the queue, so the pop only selects the
+  // head and loads it.
   wire                 cqe_ready;
   wire                 cqe_valid;
   wire [CQE_REQ_W-1:0] cqe_head;
   wire                 cqe_pop;
+  wire [         63:5] cqe_slot_addr;
+
+  assign cqe_slot_addr = {s_cqe_base, 1'b0} + {44'd0, s_cqe_slot};
 
   vtr_fifo #(
       .WIDTH      (CQE_REQ_W),
@@ -88,7 +93,7 @@ module vtr_cpl_writer #(
       .rst        (rst),
       .s_valid    (s_cqe_valid && cqe_ready),
       .s_ready    (cqe_ready),
-      .s_data     ({s_cqe_cq, s_cqe_base, s_cqe_slot, s_cqe_data}),
+      .s_data     ({s_cqe_cq, cqe_slot_addr, s_cqe_data}),
       .m_valid    (cqe_valid),
       .m_ready    (cqe_pop),
       .m_data     (cqe_head),
@@ -112,7 +117,7 @@ module vtr_cpl_writer #(
   wire                  cqe_w_take;
   wire                  cqe_stage_free;
 
-  assign cqe_addr = {cqe_head[`VTR_CQE_W+15+:58], 1'b0} + {44'd0, cqe_head[`VTR_CQE_W+:15]};
+  assign cqe_addr = cqe_head[`VTR_CQE_W+:59];
   assign cqe_aw_take = cqe_aw_pending_reg && m_cqe_aw_ready;
   assign cqe_w_take = cqe_w_pending_reg && m_cqe_w_ready;
   assign cqe_stage_free = (!cqe_aw_pending_reg || cqe_aw_take) &&
