@@ -46,6 +46,10 @@ SYNTH_PARAMS    ?=
 SYNTH_DIR       ?= $(BUILD)/synth
 SYNTH_TIMEOUT   ?= 3600
 SDC             ?= syn/vtr.sdc
+SYNTH_UNITS     ?= vtr_ctx_store vtr_host_port vtr_csr vtr_rx_parser vtr_placement \
+                   vtr_gap_tracker vtr_wq_fetch vtr_completion vtr_ack_engine \
+                   vtr_rto_timer vtr_cc vtr_pacer vtr_tx_builder
+SYNTH_UNITS_DIR ?= $(BUILD)/synth
 
 # LAYOUT
 PNR_DIR         ?= $(BUILD)/pnr
@@ -62,10 +66,10 @@ CI_TEST_TIMEOUT    ?= 3000
 CI_ELAB_TIMEOUT    ?= 600
 CI_MUTANTS_TIMEOUT ?= 1500
 
-.PHONY: help lint test test-e2e measure coverage elab synth mutants model formal pnr ci clean tool-versions
+.PHONY: help lint test test-e2e measure coverage elab synth synth-units mutants model formal pnr ci clean tool-versions
 
 help:
-	@echo "targets: lint test test-e2e measure coverage elab synth mutants model formal pnr ci clean"
+	@echo "targets: lint test test-e2e measure coverage elab synth synth-units mutants model formal pnr ci clean"
 	@echo "options: T=<test regex> SIM=verilator|sim|all JOBS=<n>"
 
 # A check prints exactly one PASS or FAIL line, and on failure the end of its log.
@@ -136,6 +140,14 @@ synth:
 	mkdir -p $(SYNTH_DIR); \
 	$(call check,synth $(TOP) $(SYNTH_PARAMS),$(SYNTH_DIR)/synth.log,timeout $(SYNTH_TIMEOUT) $(SYNTH_CMD)) || exit 1; \
 	cat $(SYNTH_DIR)/summary.txt
+
+# Every unit alone at full size, each in its own folder
+synth-units:
+	@status=0; \
+	for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) --no-print-directory synth TOP=$$unit SYNTH_DIR=$(SYNTH_UNITS_DIR)/$$unit || status=1; \
+	done; \
+	exit $$status
 
 mutants:
 	@$(PYTHON) scripts/run_mutants.py --table $(MUTANT_TABLE) --jobs $(JOBS) --out $(BUILD)/mutants
