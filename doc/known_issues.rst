@@ -69,7 +69,9 @@ End-to-end traffic
   - ``top_gap_exhaustion`` (64 connections, 2 ranges, 4% loss): no message
     completes and no ``NO_RANGE`` drop is counted.
   - ``top_reincarnation``: messages on a re-created connection never
-    complete.
+    complete. The ACK engine now clears the connection on destroy and
+    create, but on the end whose old messages were still being paced the
+    pacer takes the new incarnation's wake-ups and never releases it.
   - ``top_pacing``: release lateness reaches 874 cycles against 16, and
     connection rates are off by up to 4%.
   - ``top_ecn_cc``, ``top_wait_lost_first`` and ``top_admission_refusal``
@@ -97,11 +99,6 @@ Failing tests in CI
 Integration
 -----------
 
-- The ACK engine has no command port. The top level answers the register
-  block's ACK engine operations (create, destroy, move to error) with a done
-  pulse, so the engine never clears per-connection state of its own on
-  destroy. Its pending-entry table frees entries of an old generation at the
-  first event of the new one.
 - The register block's ``CONN_QUERY`` returns the retire sequence as the
   send queue consumer index. It also counts the read responses that the
   connection has sent and does not move on a flush, so the two-instance

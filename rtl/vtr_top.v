@@ -255,10 +255,10 @@ module vtr_top #(
   wire                                 ack_cmd_valid;
   wire                                 ack_cmd_ready;
   wire    [                       1:0] ack_cmd_op_unused;
-  wire    [                 IDX_W-1:0] ack_cmd_index_unused;
+  wire    [                 IDX_W-1:0] ack_cmd_index;
   wire    [            `VTR_GEN_W-1:0] ack_cmd_gen_unused;
   wire    [                      23:0] ack_cmd_data_unused;
-  reg                                  ack_cmd_done_reg;
+  wire                                 ack_cmd_done;
 
   // DOORBELLS
   wire                                 wq_db_valid;
@@ -799,10 +799,10 @@ module vtr_top #(
       .m_ack_cmd_valid             (ack_cmd_valid),
       .m_ack_cmd_ready             (ack_cmd_ready),
       .m_ack_cmd_op                (ack_cmd_op_unused),
-      .m_ack_cmd_index             (ack_cmd_index_unused),
+      .m_ack_cmd_index             (ack_cmd_index),
       .m_ack_cmd_gen               (ack_cmd_gen_unused),
       .m_ack_cmd_data              (ack_cmd_data_unused),
-      .s_ack_cmd_done_valid        (ack_cmd_done_reg),
+      .s_ack_cmd_done_valid        (ack_cmd_done),
       .s_ack_cmd_done_status       (4'd0),
       .m_wq_db_valid               (wq_db_valid),
       .m_wq_db_ready               (wq_db_ready),
@@ -840,19 +840,6 @@ module vtr_top #(
       .stat_port_valid             (tx_stat_port_valid),
       .stat_port_late              (tx_stat_port_late)
   );
-
-  // ACK engine commands
-  // The ACK engine has no command port yet. Its operations are taken at once
-  // and answered a cycle later so that connection setup does not stall.
-  assign ack_cmd_ready = 1'b1;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      ack_cmd_done_reg <= 1'b0;
-    end else begin
-      ack_cmd_done_reg <= ack_cmd_valid;
-    end
-  end
 
   // Statistics increments
   // Only admission, accepted ACKs and the completion unit's pulses are
@@ -1623,6 +1610,10 @@ module vtr_top #(
       .cfg_ack_coalesce          (cfg_ack_coalesce),
       .cfg_rnr_delay             (cfg_rnr_delay),
       .tick_now                  (tick_now),
+      .s_cmd_valid               (ack_cmd_valid),
+      .s_cmd_ready               (ack_cmd_ready),
+      .s_cmd_conn                (ack_cmd_index[CONN_W-1:0]),
+      .m_cmd_done                (ack_cmd_done),
       .pend_free                 (pend_free),
       .pend_reserve              (pend_reserve),
       .s_placed_valid            (placed_valid),

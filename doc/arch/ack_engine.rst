@@ -76,9 +76,9 @@ always drains. A packet that needs an entry and arrives with no
 reservation outstanding is still taken while the table has room, and
 otherwise waits at the fence exit.
 
-Entries of an earlier generation of a connection are never reached by the
-drain. The first locked event of the connection's new generation frees
-them.
+Entries of a connection that is destroyed, re-created or moved to error
+are never reached by the drain, so the connection command frees them (see
+`Connection commands`_).
 
 Every applied READ_RESPONSE packet restarts the connection's retransmission
 timer. The restart goes through a four-entry queue to the send side, which
@@ -131,6 +131,30 @@ retires ahead of its data. One ``sdesc_retire`` names the first sequence and
 the count. The work-queue fetch skips read-response sequences, which have no
 descriptor, and writes the send CQEs.
 
+Connection commands
+-------------------
+
+The register block sends the engine's operation of ``CONN_CREATE``,
+``CONN_DESTROY`` and the move to error of ``CONN_MODIFY`` on ``s_cmd_*``.
+All three do the same here, because the register block rewrites both
+records itself at create and the builder drops ACK requests of a stale
+generation or of a connection that is not ``READY``.
+
+- New events of both sides wait from the cycle after the command is taken.
+  Completed reads are still taken by the sender side, so the receiver
+  drain, which waits for them, can empty.
+- The command waits until neither side has an event in progress and the
+  drain queue is empty. Drained entries of the command's connection are
+  discarded whole, with no completion.
+- In one cycle the pending entries, the RNR waits and the queued NAKs of the
+  connection are cleared. A NAK already offered to the builder at the head
+  of the queue stays, so the handshake holds.
+- ``m_cmd_done`` pulses in the next cycle.
+
+With no traffic a command takes four cycles from acceptance to done. An
+event in progress adds at most its own length. Cleared RNR waits and NAKs
+leave empty slots that the heads of the ring skip, one a cycle.
+
 Storage
 -------
 
@@ -154,10 +178,10 @@ Storage
      - ``vtr_fifo``
    * - NAK ring
      - 8 x 52 bits
-     - flops, compared on arrival
+     - flops, compared on arrival, cleared by connection
    * - RNR waits
      - 16 x 65 bits
-     - ``vtr_fifo``
+     - ring in flops, cleared by connection
    * - Output queues
      - 4 entries each
      - ``vtr_fifo`` in flops
@@ -178,6 +202,10 @@ Ports
      - in
      - 7, 20, ``TICK_W``
      - global registers and the timer's tick count
+   * - ``s_cmd_*``, ``m_cmd_done``
+     - in, out
+     - conn
+     - create, destroy or move to error of a connection, and its done pulse
    * - ``pend_free``, ``pend_reserve``
      - out, in
      -
@@ -270,6 +298,9 @@ Rules for verifiers
 - Each applied READ_RESPONSE packet gives one ``m_arm`` with neither cancel
   nor reset-backoff.
 - NAK requests, like every other input, are refused until ``init_done``.
+- ``m_cmd_done`` follows every accepted command exactly once. At done the
+  engine holds no pending entry, RNR wait or queued NAK of the connection,
+  apart from a NAK offered at the head of the queue.
 
 Not built
 ---------
@@ -280,8 +311,6 @@ Not built
   many lossy connections hold entries for a whole RTO. An admission that does
   not reserve brings back the old stall, which can hang the fence exit when
   the packet that fills the hole is behind the stalled one.
-- Entries of a destroyed connection whose index is not created again stay
-  held until reset.
 - Retirement stops entirely while any READ waits for its response.
 - The ends of an RNR wait resend selectively acknowledged PSNs, because the
   record has no SACK bitmap.

@@ -49,5 +49,11 @@ bind vtr_ack_engine vtr_ack_engine_chk #(
     .drain_push(u_rx.drain_in_valid),
     .drain_space(u_rx.drain_space),
     .pend_free(pend_free),
-    .pend_reserve(pend_reserve)
+    .pend_reserve(pend_reserve),
+    .s_cmd_valid(s_cmd_valid),
+    .s_cmd_ready(s_cmd_ready),
+    .m_cmd_done(m_cmd_done),
+    .cmd_kill(cmd_kill),
+    .rx_quiet(rx_quiet),
+    .tx_quiet(tx_quiet)
 );

@@ -50,7 +50,14 @@ module vtr_ack_engine_chk #(
     input logic                      drain_push,
     input logic                      drain_space,
     input logic                      pend_free,
-    input logic                      pend_reserve
+    input logic                      pend_reserve,
+    // connection commands
+    input logic                      s_cmd_valid,
+    input logic                      s_cmd_ready,
+    input logic                      m_cmd_done,
+    input logic                      cmd_kill,
+    input logic                      rx_quiet,
+    input logic                      tx_quiet
 );
 
   // STREAMS
@@ -128,7 +135,34 @@ module vtr_ack_engine_chk #(
   assert property (@(posedge clk) disable iff (rst) !rst && pend_reserve |-> pend_free)
   else $error("%m: pending entry reserved while none is free");
 
+  // CONNECTION COMMANDS
+  // One command at a time: done follows the clear, and nothing is taken
+  // again before done.
+  logic cmd_busy;
+  always_ff @(posedge clk) begin
+    if (rst) cmd_busy <= 1'b0;
+    else if (s_cmd_valid && s_cmd_ready) cmd_busy <= 1'b1;
+    else if (m_cmd_done) cmd_busy <= 1'b0;
+  end
+
+  a_cmd_done_owed :
+  assert property (@(posedge clk) disable iff (rst) !rst && m_cmd_done |-> cmd_busy)
+  else $error("%m: command done with no command");
+
+  a_cmd_one :
+  assert property (@(posedge clk) disable iff (rst) !rst && cmd_busy && !m_cmd_done |-> !s_cmd_ready)
+  else $error("%m: second command taken before done");
+
+  a_cmd_done_after_kill :
+  assert property (@(posedge clk) disable iff (rst) !rst && cmd_kill |=> m_cmd_done)
+  else $error("%m: command done did not follow the clear");
+
+  a_cmd_kill_quiet :
+  assert property (@(posedge clk) disable iff (rst) !rst && cmd_kill |-> tx_quiet)
+  else $error("%m: clear while the sender side had an event in progress");
+
   // COVERAGE
+  c_cmd : cover property (@(posedge clk) disable iff (rst) m_cmd_done);
   c_pend_insert :
   cover property (@(posedge clk) disable iff (rst) pend_insert);
   c_rx_tx_same_cycle :

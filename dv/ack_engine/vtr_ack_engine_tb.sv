@@ -21,6 +21,8 @@ module vtr_ack_engine_tb;
 
   int seed;
   string scenario;
+  logic [7:0] conn_gen[NCONN];  // generation of the current incarnation
+  int old_gen_offset = 0;  // sends packets as an earlier incarnation
   int failures = 0;
   int ready_pct = 80;
 
@@ -89,6 +91,8 @@ module vtr_ack_engine_tb;
   logic [7:0] fault_gen, fault_status;
   logic [15:0] fault_seq;
   logic ack_stale, nak_merged;
+  logic cmd_valid, cmd_ready, cmd_done;
+  logic [CONN_W-1:0] cmd_conn;
 
   // CONTEXT STORE, CLIENTS 0 (RESPONDER), 1 (REQUESTER), 2 (BENCH), 3 (IDLE)
   logic [3:0] req_valid, req_ready, rsp_valid, rsp_ready, rsp_mismatch;
@@ -149,6 +153,10 @@ module vtr_ack_engine_tb;
       .cfg_ack_coalesce          (cfg_ack_coalesce),
       .cfg_rnr_delay             (cfg_rnr_delay),
       .tick_now                  (tick_now),
+      .s_cmd_valid               (cmd_valid),
+      .s_cmd_ready               (cmd_ready),
+      .s_cmd_conn                (cmd_conn),
+      .m_cmd_done                (cmd_done),
       .pend_free                 (pend_free),
       .pend_reserve              (pend_reserve),
       .s_placed_valid            (placed_valid),
@@ -321,24 +329,25 @@ module vtr_ack_engine_tb;
 
   task automatic rec_lock(input logic [1:0] rec, input int conn, output logic [511:0] value);
     logic mm;
-    ctx_op(`VTR_CTX_OP_LOCK, rec, conn, 8'd1, '0, value, mm);
+    ctx_op(`VTR_CTX_OP_LOCK, rec, conn, conn_gen[conn], '0, value, mm);
     if (mm) fail("bench lock mismatch");
   endtask
 
   task automatic rec_write(input logic [1:0] rec, input int conn, input logic [511:0] value);
     logic [511:0] dummy;
     logic mm;
-    ctx_op(`VTR_CTX_OP_WRITEBACK, rec, conn, 8'd1, value, dummy, mm);
+    ctx_op(`VTR_CTX_OP_WRITEBACK, rec, conn, conn_gen[conn], value, dummy, mm);
   endtask
 
-  // Connection setup: READY with generation 1 and the given initial PSNs.
+  // Connection setup: READY with the connection's generation and the given
+  // initial PSNs.
   int tx_init[NCONN];
   int rx_init[NCONN];
   task automatic create(input int conn);
     logic [511:0] value;
     value = '0;
     value[`VTR_CFG_STATE] = `VTR_CS_READY;
-    value[`VTR_CFG_GEN] = 8'd1;
+    value[`VTR_CFG_GEN] = conn_gen[conn];
     rec_write(`VTR_CTX_REC_CFG, conn, value);
     rec_lock(`VTR_CTX_REC_REQ, conn, value);
     value = '0;
@@ -355,8 +364,13 @@ module vtr_ack_engine_tb;
   // Responder record handling of an ACK request, as the builder does it.
   int acks_built[NCONN];
   int naks_built[NCONN];
-  task automatic build_ack(input int conn, input logic [7:0] syndrome);
+  int stale_requests = 0;
+  task automatic build_ack(input int conn, input logic [7:0] gen, input logic [7:0] syndrome);
     logic [511:0] value;
+    if (gen != conn_gen[conn]) begin
+      stale_requests++;
+      return;
+    end
     client_take();
     rec_lock(`VTR_CTX_REC_RSP, conn, value);
     value[`VTR_RSP_ECN_SEEN] = 1'b0;
@@ -436,7 +450,7 @@ module vtr_ack_engine_tb;
     @(negedge clk);
     placed_valid = 1;
     placed_conn = conn[CONN_W-1:0];
-    placed_gen = 8'd1;
+    placed_gen = conn_gen[conn] - 8'(old_gen_offset);
     placed_psn = rx_init[conn] + offset;
     placed_opcode = pkt.opcode;
     placed_flags = '0;
@@ -460,7 +474,7 @@ module vtr_ack_engine_tb;
     @(negedge clk);
     dup_valid = 1;
     dup_conn  = conn[CONN_W-1:0];
-    dup_gen   = 8'd1;
+    dup_gen   = conn_gen[conn];
     do @(posedge clk); while (!dup_ready);
     @(negedge clk);
     dup_valid = 0;
@@ -491,15 +505,17 @@ module vtr_ack_engine_tb;
   endtask
 
   // Admission in random order inside a window of eight packets.
+  bit rx_active[NCONN] = '{default: 1'b1};
   task automatic rx_traffic();
     int total = 0, sent = 0;
-    for (int c = 0; c < NCONN; c++) total += rx_pkts[c].size();
+    for (int c = 0; c < NCONN; c++) if (rx_active[c]) total += rx_pkts[c].size() - rx_admitted[c].size();
     while (sent < total) begin
       int c = $urandom_range(NCONN - 1);
       int lo = rx_expected[c];
       int hi = lo + 8;
       int pick;
       bit granted;
+      if (!rx_active[c]) continue;
       if (hi > rx_pkts[c].size()) hi = rx_pkts[c].size();
       if (lo >= hi) continue;
       if ($urandom_range(15) == 0) begin
@@ -521,6 +537,10 @@ module vtr_ack_engine_tb;
 
   // Receive outputs against the model.
   always @(posedge clk) begin
+    if (!rst && consume_valid && consume_ready && consume_gen != conn_gen[consume_conn])
+      fail($sformatf("conn %0d consume of generation %0d", consume_conn, consume_gen));
+    if (!rst && activate_valid && activate_ready && activate_gen != conn_gen[activate_conn])
+      fail($sformatf("conn %0d activate of generation %0d", activate_conn, activate_gen));
     if (!rst && consume_valid && consume_ready) begin
       automatic int c = consume_conn;
       if (exp_consume_len[c].size() == 0) fail($sformatf("conn %0d unexpected consume", c));
@@ -557,6 +577,7 @@ module vtr_ack_engine_tb;
   bit ready_hold = 0;
   logic [CONN_W-1:0] ack_pending[$];
   logic [7:0] ack_pending_syn[$];
+  logic [7:0] ack_pending_gen[$];
   always @(negedge clk)
     ackreq_ready <= !rst && !ready_hold && ack_pending.size() < 2 && ($urandom_range(
         99
@@ -567,6 +588,7 @@ module vtr_ack_engine_tb;
     if (!rst && ackreq_valid && ackreq_ready) begin
       ack_pending.push_back(ackreq_conn);
       ack_pending_syn.push_back(ackreq_syndrome);
+      ack_pending_gen.push_back(ackreq_gen);
       if (ackreq_syndrome != `VTR_SYN_OK) last_nak_psn <= ackreq_nak_psn;
     end
     if (!rst && nak_merged) merges++;
@@ -578,7 +600,8 @@ module vtr_ack_engine_tb;
       if (ack_pending.size() != 0) begin
         int c = ack_pending.pop_front();
         logic [7:0] syn = ack_pending_syn.pop_front();
-        build_ack(c, syn);
+        logic [7:0] gen = ack_pending_gen.pop_front();
+        build_ack(c, gen, syn);
       end else @(negedge clk);
     end
   endtask
@@ -589,7 +612,8 @@ module vtr_ack_engine_tb;
     logic mm;
     client_take();
     for (int c = 0; c < NCONN; c++) begin
-      ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_RSP, c, 8'd1, '0, value, mm);
+      if (rx_pkts[c].size() == 0) continue;
+      ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_RSP, c, conn_gen[c], '0, value, mm);
       if (value[`VTR_RSP_PLACED_PSN] != 24'(rx_init[c] + rx_pkts[c].size()))
         fail($sformatf("conn %0d placed PSN %0h", c, value[`VTR_RSP_PLACED_PSN]));
       if (value[`VTR_RSP_PLACED_MAP] != 0 || value[`VTR_RSP_MSG_END] != 0 ||
@@ -612,7 +636,7 @@ module vtr_ack_engine_tb;
         fail($sformatf(
              "conn %0d %0d timer restarts, expected %0d", c, restarts[c], resp_packets + rx_reads[c]
              ));
-      ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_REQ, c, 8'd1, '0, value, mm);
+      ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_REQ, c, conn_gen[c], '0, value, mm);
       if (value[`VTR_REQ_READ_DONE] != 16'(rx_reads[c]))
         fail($sformatf(
              "conn %0d reads done %0d, expected %0d", c, value[`VTR_REQ_READ_DONE], rx_reads[c]));
@@ -641,6 +665,7 @@ module vtr_ack_engine_tb;
   int tx_read_resp[NCONN];  // read responses placed
   bit tx_expired[NCONN];
   int tx_rx_next[NCONN];  // receive-side offset for read responses
+  int rnr_wakes[CONN_COUNT];
   int holes_sent = 0, hole_wakes = 0, ecn_sent = 0, ecn_seen = 0, rtx_packets = 0;
   int loss_pct = 5;
 
@@ -777,7 +802,7 @@ module vtr_ack_engine_tb;
     @(negedge clk);
     ackin_valid = 1;
     ackin_conn = conn[CONN_W-1:0];
-    ackin_gen = 8'd1;
+    ackin_gen = conn_gen[conn];
     ackin_psn = tx_init[conn] + c;
     ackin_sack_base = tx_init[conn] + c;
     ackin_sack_map = map;
@@ -844,6 +869,7 @@ module vtr_ack_engine_tb;
       tx_retired[c] += retire_count;
     end
     if (!rst && wake_valid && wake_ready && wake_cause == `VTR_WAKE_HOLE) hole_wakes++;
+    if (!rst && wake_valid && wake_ready && wake_cause == `VTR_WAKE_RNR) rnr_wakes[wake_conn]++;
     if (!rst && ecn_valid && ecn_ready) ecn_seen++;
   end
 
@@ -894,6 +920,7 @@ module vtr_ack_engine_tb;
     ackin_valid = 0;
     expiry_valid = 0;
     nak_valid = 0;
+    cmd_valid = 0;
     b_valid = 0;
     b_rsp_ready = 0;
     repeat (cycles) @(posedge clk);
@@ -918,7 +945,7 @@ module vtr_ack_engine_tb;
     if (tick_now - start_tick < cfg_rnr_delay)
       fail($sformatf("RNR wait ended after %0d ticks", tick_now - start_tick));
     client_take();
-    ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_REQ, 0, 8'd1, '0, v, mm);
+    ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_REQ, 0, conn_gen[0], '0, v, mm);
     client_busy = 0;
     holes = v[`VTR_REQ_HOLES];
     if (v[`VTR_REQ_RNR_WAIT] || holes[3:0] != 4'b1110)
@@ -957,6 +984,148 @@ module vtr_ack_engine_tb;
       fail($sformatf("%0d NAKs merged, PSN %0h named", merges, last_nak_psn));
   endtask
 
+  // ======================================================================
+  // CONNECTION COMMANDS
+  // ======================================================================
+  int cmd_outstanding = 0;
+  always @(posedge clk) begin
+    if (!rst && cmd_done) begin
+      if (cmd_outstanding == 0) fail("command done with no command");
+      else cmd_outstanding--;
+    end
+    if (!rst && cmd_valid && cmd_ready) cmd_outstanding++;
+  end
+
+  // State of the connection left in the engine, read from its tables.
+  function automatic int held_state(input int conn);
+    int count = 0;
+    for (int k = 0; k < PEND_DEPTH; k++)
+    if (dut.u_rx.pend_valid_reg[k] && dut.u_rx.pend_conn_reg[k] == conn) count++;
+    for (int k = 0; k < 16; k++)
+    if (dut.u_tx.rnr_valid_reg[k] && dut.u_tx.rnr_data_reg[k][dut.u_tx.RNR_W-1-:CONN_W] == conn)
+      count++;
+    for (int k = 0; k < 8; k++)
+    if (dut.u_queue.nak_valid_reg[k] && !(dut.u_queue.nak_out_valid && k == dut.u_queue.nak_head_reg) &&
+        dut.u_queue.nak_data_reg[k][dut.u_queue.NAK_W-1-:CONN_W] == conn)
+      count++;
+    return count;
+  endfunction
+
+  task automatic send_cmd(input int conn, output int cycles);
+    int start;
+    @(negedge clk);
+    cmd_valid = 1;
+    cmd_conn  = conn[CONN_W-1:0];
+    do @(posedge clk); while (!cmd_ready);
+    start = cycle;
+    @(negedge clk);
+    cmd_valid = 0;
+    while (!cmd_done) @(negedge clk);
+    cycles = cycle - start;
+    if (held_state(conn) != 0)
+      fail($sformatf("conn %0d keeps %0d entries at command done", conn, held_state(conn)));
+  endtask
+
+  task automatic rx_forget(input int conn);
+    rx_pkts[conn].delete();
+    rx_admitted[conn].delete();
+    rx_expected[conn] = 0;
+    exp_consume_seq[conn] = 0;
+    exp_consume_len[conn].delete();
+    exp_rslot[conn].delete();
+    restarts[conn] = 0;
+    acks_built[conn] = 0;
+  endtask
+
+  task automatic cmd_directed();
+    int cycles, held;
+    bit granted;
+    // conn 0 holds pending entries above a missing first packet
+    rx_build(0, 12);
+    for (int k = 1; k < rx_pkts[0].size(); k++) begin
+      reserve_for(0, k, granted);
+      if (granted) send_placed(0, k);
+    end
+    repeat (50) @(posedge clk);
+    held = held_state(0);
+    if (held == 0) fail("no pending entry held before the destroy");
+    // conn 1 receives all along while conn 0 is destroyed
+    rx_build(1, 12);
+    rx_active = '{0, 1, 0, 0};
+    fork
+      rx_traffic();
+      begin
+        repeat ($urandom_range(20, 200)) @(posedge clk);
+        send_cmd(0, cycles);
+        $display("cmd: destroy freed %0d entries in %0d cycles", held, cycles);
+      end
+    join
+    // re-create conn 0; the first packet of the old incarnation arrives late
+    repeat (50) @(posedge clk);
+    conn_gen[0] = 8'd2;
+    create(0);
+    old_gen_offset = 1;
+    send_placed(0, 0);
+    send_dup(0);
+    old_gen_offset = 0;
+    repeat (50) @(posedge clk);
+    if (held_state(0) != 0) fail("a packet of the old incarnation left a pending entry");
+    rx_forget(0);
+    rx_build(0, 12);
+    rx_active = '{1, 0, 0, 0};
+    rx_traffic();
+    repeat (300) @(posedge clk);
+    stop_agent = 1;
+    repeat (20) @(posedge clk);
+    rx_check_end();
+    stop_agent = 0;
+    fork
+      ack_agent();
+    join_none
+
+    // RNR waits of conns 2 and 3; conn 2 is moved to error during its wait
+    loss_pct = 100;
+    for (int c = 2; c < 4; c++) begin
+      tx_msgs[c].delete();
+      tx_msgs[c].push_back('{first: 0, packets: 2, is_read: 0, read_seq: 0});
+      tx_msgs[c].push_back('{first: 2, packets: 2, is_read: 0, read_seq: 0});
+      repeat (4) builder_step(c);
+    end
+    send_ack(2, 0, 64'b0, 0, `VTR_SYN_RNR, 1);
+    send_ack(3, 0, 64'b0, 0, `VTR_SYN_RNR, 1);
+    send_cmd(2, cycles);
+    $display("cmd: move to error ended an RNR wait in %0d cycles", cycles);
+    repeat (cfg_rnr_delay * TICK_CYCLES * 2) @(posedge clk);
+    if (rnr_wakes[2] != 0) fail("an RNR wait outlived its connection's command");
+    if (rnr_wakes[3] != 1) fail($sformatf("conn 3 RNR wait ended %0d times", rnr_wakes[3]));
+
+    // A NAK queued for conn 3 behind one for conn 1 is dropped by a destroy.
+    // The head of the queue is offered to the builder and stays, because the
+    // builder drops it by generation or state.
+    @(negedge clk);
+    ready_hold = 1;
+    nak_valid = 1;
+    nak_gen = 1;
+    nak_syndrome = `VTR_SYN_ACCESS;
+    nak_conn = 1;
+    nak_psn = 24'h21;
+    do @(posedge clk); while (!nak_ready);
+    @(negedge clk);
+    nak_conn = 3;
+    nak_psn = 24'h20;
+    do @(posedge clk); while (!nak_ready);
+    @(negedge clk);
+    nak_valid = 0;
+    repeat (5) @(posedge clk);
+    send_cmd(3, cycles);
+    ready_hold = 0;
+    repeat (100) @(posedge clk);
+    if (naks_built[3] != 0) fail("a NAK of a re-created connection was sent");
+    if (naks_built[1] != 1 || last_nak_psn != 24'h21)
+      fail($sformatf("conn 1 NAKs built %0d, PSN %0h", naks_built[1], last_nak_psn));
+    if (cmd_outstanding != 0) fail("a command never completed");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "rx";
@@ -967,7 +1136,9 @@ module vtr_ack_engine_tb;
     ackin_valid = 0;
     expiry_valid = 0;
     nak_valid = 0;
+    cmd_valid = 0;
     for (int c = 0; c < NCONN; c++) begin
+      conn_gen[c] = 8'd1;
       tx_init[c] = (c == 1) ? 24'hFFFFF0 : $urandom_range(0, 24'hFFFFFF);
       rx_init[c] = (c == 2) ? 24'hFFFFF8 : $urandom_range(0, 24'hFFFFFF);
     end
@@ -1011,6 +1182,9 @@ module vtr_ack_engine_tb;
       stop_agent = 1;
     end else if (scenario == "nak") begin
       nak_directed();
+      stop_agent = 1;
+    end else if (scenario == "cmd") begin
+      cmd_directed();
       stop_agent = 1;
     end else begin
       fail({"unknown scenario ", scenario});

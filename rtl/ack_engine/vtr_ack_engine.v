@@ -14,9 +14,16 @@ module vtr_ack_engine #(
     input wire rst,
     input wire init_done, // context store ready
 
-    input  wire [               6:0] cfg_ack_coalesce,
-    input  wire [    `VTR_RTO_W-1:0] cfg_rnr_delay,
-    input  wire [        TICK_W-1:0] tick_now,
+    input wire [           6:0] cfg_ack_coalesce,
+    input wire [`VTR_RTO_W-1:0] cfg_rnr_delay,
+    input wire [    TICK_W-1:0] tick_now,
+
+    // create, destroy and move to error of a connection
+    input  wire              s_cmd_valid,
+    output wire              s_cmd_ready,
+    input  wire [CONN_W-1:0] s_cmd_conn,
+    output wire              m_cmd_done,
+
     output wire                      pend_free,
     input  wire                      pend_reserve,
     input  wire                      s_placed_valid,
@@ -136,6 +143,55 @@ module vtr_ack_engine #(
     output wire nak_merged
 );
 
+  // CONNECTION COMMANDS
+  // Every command clears the connection's pending entries, RNR waits and
+  // queued NAKs. New events wait while in-flight ones of every connection
+  // finish, so the clear never meets an update of the same connection.
+  localparam [1:0] C_IDLE = 2'd0;
+  localparam [1:0] C_QUIET = 2'd1;
+  localparam [1:0] C_KILL = 2'd2;
+
+  reg  [       1:0] cmd_state_reg;
+  reg  [CONN_W-1:0] cmd_conn_reg;
+  reg               cmd_done_reg;
+  wire              cmd_hold;
+  wire              cmd_kill;
+  wire              rx_quiet;
+  wire              tx_quiet;
+
+  assign s_cmd_ready = (cmd_state_reg == C_IDLE) && init_done && !rst;
+  assign cmd_hold = cmd_state_reg != C_IDLE;
+  assign cmd_kill = cmd_state_reg == C_KILL;
+  assign m_cmd_done = cmd_done_reg;
+
+  always @(posedge clk) begin
+    if (s_cmd_valid && s_cmd_ready) begin
+      cmd_conn_reg <= s_cmd_conn;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cmd_state_reg <= C_IDLE;
+      cmd_done_reg  <= 1'b0;
+    end else begin
+      cmd_done_reg <= cmd_kill;
+      case (cmd_state_reg)
+        C_IDLE: begin
+          if (s_cmd_valid && s_cmd_ready) begin
+            cmd_state_reg <= C_QUIET;
+          end
+        end
+        C_QUIET: begin
+          if (rx_quiet && tx_quiet) begin
+            cmd_state_reg <= C_KILL;
+          end
+        end
+        default: cmd_state_reg <= C_IDLE;
+      endcase
+    end
+  end
+
   // RECEIVER SIDE
   wire                  ack_valid;
   wire                  ack_ready;
@@ -157,6 +213,10 @@ module vtr_ack_engine #(
       .rst                       (rst),
       .enable                    (init_done && !rst),
       .cfg_ack_coalesce          (cfg_ack_coalesce),
+      .hold                      (cmd_hold),
+      .hold_conn                 (cmd_conn_reg),
+      .kill                      (cmd_kill),
+      .quiet                     (rx_quiet),
       .pend_free                 (pend_free),
       .pend_reserve              (pend_reserve),
       .s_placed_valid            (s_placed_valid),
@@ -229,6 +289,10 @@ module vtr_ack_engine #(
       .enable                 (init_done && !rst),
       .cfg_rnr_delay          (cfg_rnr_delay),
       .tick_now               (tick_now),
+      .hold                   (cmd_hold),
+      .hold_conn              (cmd_conn_reg),
+      .kill                   (cmd_kill),
+      .quiet                  (tx_quiet),
       .s_ack_in_valid         (s_ack_in_valid),
       .s_ack_in_ready         (s_ack_in_ready),
       .s_ack_in_conn          (s_ack_in_conn),
@@ -297,6 +361,8 @@ module vtr_ack_engine #(
       .clk              (clk),
       .rst              (rst),
       .enable           (init_done && !rst),
+      .kill             (cmd_kill),
+      .kill_conn        (cmd_conn_reg),
       .s_ack_valid      (ack_valid),
       .s_ack_ready      (ack_ready),
       .s_ack_conn       (ack_conn),

@@ -11,6 +11,10 @@ module vtr_ack_queue #(
     input wire rst,
     input wire enable, // initialization finished
 
+    // a connection command drops the queued NAKs of its connection
+    input wire              kill,
+    input wire [CONN_W-1:0] kill_conn,
+
     // ordinary requests from the receiver side
     input  wire                  s_ack_valid,
     output wire                  s_ack_ready,
@@ -63,31 +67,43 @@ module vtr_ack_queue #(
 
   // NAK RING
   // The ring sits in flops so that every entry can be compared with an
-  // arriving NAK. A NAK for a connection that already has one queued is
-  // dropped, and the first refused PSN is the one resent after the wait.
-  reg  [    NAK_W-1:0] nak_data_reg  [0:NAK_DEPTH-1];
-  reg  [NAK_DEPTH-1:0] nak_valid_reg;
-  reg  [   NAK_AW-1:0] nak_head_reg;
-  reg  [   NAK_AW-1:0] nak_tail_reg;
+  // arriving NAK. A NAK for a connection and generation that already has one
+  // queued is dropped, and the first refused PSN is the one resent after the
+  // wait. A connection command clears its entries in place, and the head
+  // skips cleared slots. An entry already offered at the head stays, so the
+  // handshake holds, and the builder drops it by generation or state.
+  localparam [NAK_AW:0] NAK_FULL = NAK_DEPTH[NAK_AW:0];
+  wire nak_out_valid;
+  reg [NAK_W-1:0] nak_data_reg[0:NAK_DEPTH-1];
+  reg [NAK_DEPTH-1:0] nak_valid_reg;
+  reg [NAK_AW-1:0] nak_head_reg;
+  reg [NAK_AW-1:0] nak_tail_reg;
+  reg [NAK_AW:0] nak_used_reg;  // slots from head to tail, cleared ones included
   wire [NAK_DEPTH-1:0] nak_same;
-  wire                 nak_full;
-  wire                 nak_push;
-  wire                 nak_pop;
-  wire                 nak_hit;
+  wire [NAK_DEPTH-1:0] nak_kill;
+  wire nak_full;
+  wire nak_push;
+  wire nak_pop;
+  wire nak_skip;
+  wire nak_hit;
 
   genvar entry;
   generate
     for (entry = 0; entry < NAK_DEPTH; entry = entry + 1) begin : g_nak_match
+      localparam [NAK_AW-1:0] SLOT = entry;
       assign nak_same[entry] = nak_valid_reg[entry] &&
-          (nak_data_reg[entry][NAK_W-1-:CONN_W] == s_nak_conn);
+          (nak_data_reg[entry][NAK_W-1-:CONN_W+`VTR_GEN_W] == {s_nak_conn, s_nak_gen});
+      assign nak_kill[entry] = kill && (nak_data_reg[entry][NAK_W-1-:CONN_W] == kill_conn) &&
+          !(nak_out_valid && nak_head_reg == SLOT);
     end
   endgenerate
 
   assign nak_hit = |nak_same;
-  assign nak_full = nak_valid_reg[nak_tail_reg];
+  assign nak_full = nak_used_reg == NAK_FULL;
   assign s_nak_ready = enable && (!nak_full || nak_hit);
   assign nak_push = s_nak_valid && s_nak_ready && !nak_hit;
   assign nak_merged = s_nak_valid && s_nak_ready && nak_hit;
+  assign nak_skip = (nak_used_reg != {(NAK_AW + 1) {1'b0}}) && !nak_valid_reg[nak_head_reg];
 
   always @(posedge clk) begin
     if (nak_push) begin
@@ -100,29 +116,30 @@ module vtr_ack_queue #(
       nak_valid_reg <= {NAK_DEPTH{1'b0}};
       nak_head_reg  <= {NAK_AW{1'b0}};
       nak_tail_reg  <= {NAK_AW{1'b0}};
+      nak_used_reg  <= {(NAK_AW + 1) {1'b0}};
     end else begin
-      if (nak_push) begin
-        nak_tail_reg <= nak_tail_reg + 1'b1;
-      end
-      if (nak_pop) begin
-        nak_head_reg <= nak_head_reg + 1'b1;
-      end
-      if (nak_push) begin
-        nak_valid_reg[nak_tail_reg] <= 1'b1;
-      end
+      nak_valid_reg <= nak_valid_reg & ~nak_kill;
       if (nak_pop) begin
         nak_valid_reg[nak_head_reg] <= 1'b0;
       end
+      if (nak_push) begin
+        nak_valid_reg[nak_tail_reg] <= 1'b1;
+        nak_tail_reg <= nak_tail_reg + 1'b1;
+      end
+      if (nak_pop || nak_skip) begin
+        nak_head_reg <= nak_head_reg + 1'b1;
+      end
+      nak_used_reg <= nak_used_reg + {{NAK_AW{1'b0}}, nak_push} -
+          {{NAK_AW{1'b0}}, nak_pop || nak_skip};
     end
   end
 
   // OUTPUT
   // NAKs go first. Ordinary requests wait behind them, which is safe because
   // the builder drains both at the same rate.
-  wire             nak_out_valid;
   wire [NAK_W-1:0] nak_out_data;
 
-  assign nak_out_valid = nak_valid_reg[nak_head_reg];
+  assign nak_out_valid = (nak_used_reg != {(NAK_AW + 1) {1'b0}}) && nak_valid_reg[nak_head_reg];
   assign nak_out_data = nak_data_reg[nak_head_reg];
   assign nak_pop = nak_out_valid && m_ackreq_ready;
   assign ack_out_ready = m_ackreq_ready && !nak_out_valid;

@@ -12,6 +12,12 @@ module vtr_ack_rx #(
 
     input wire [6:0] cfg_ack_coalesce,
 
+    // connection command in progress
+    input  wire              hold,       // start no event, drop drained bits of hold_conn
+    input  wire [CONN_W-1:0] hold_conn,
+    input  wire              kill,       // free every pending entry of hold_conn
+    output wire              quiet,      // no event in progress and the drain empty
+
     // pending entries reserved by admission
     output wire pend_free,
     input  wire pend_reserve,
@@ -143,11 +149,11 @@ module vtr_ack_rx #(
       (s_placed_flags[`VTR_FLAG_LAST] &&
        (s_placed_opcode == `VTR_OPC_SEND || s_placed_opcode == `VTR_OPC_READ_RESP)));
   assign in_stall = in_keep && (reserved_reg == {PEND_CW{1'b0}}) && pend_full;
-  assign start_placed = (state_reg == S_IDLE) && enable && s_placed_valid &&
+  assign start_placed = (state_reg == S_IDLE) && enable && !hold && s_placed_valid &&
       (s_placed_write_error ? !mismatch_fault :
        (drain_space && !in_stall && m_ack_space &&
         (restart_space || s_placed_opcode != `VTR_OPC_READ_RESP)));
-  assign start_dup = (state_reg == S_IDLE) && enable && !s_placed_valid && s_dup_valid &&
+  assign start_dup = (state_reg == S_IDLE) && enable && !hold && !s_placed_valid && s_dup_valid &&
       m_ack_space;
   assign s_placed_ready = start_placed;
   assign s_dup_ready = start_dup;
@@ -398,15 +404,12 @@ module vtr_ack_rx #(
     end
   end
 
-  // STALE GENERATIONS
-  // Entries of an earlier generation of a connection are never reached by
-  // the drain, so the first locked event of the new generation frees them.
-  wire [PEND_DEPTH-1:0] pend_stale;
-  genvar stale_index;
+  // CONNECTION COMMANDS
+  wire [PEND_DEPTH-1:0] pend_kill;
+  genvar kill_index;
   generate
-    for (stale_index = 0; stale_index < PEND_DEPTH; stale_index = stale_index + 1) begin : g_stale
-      assign pend_stale[stale_index] = rsp_take && !s_ctx_rsp_mismatch &&
-          pend_conn_reg[stale_index] == conn_reg && pend_gen_reg[stale_index] != gen_reg;
+    for (kill_index = 0; kill_index < PEND_DEPTH; kill_index = kill_index + 1) begin : g_kill
+      assign pend_kill[kill_index] = kill && pend_conn_reg[kill_index] == hold_conn;
     end
   endgenerate
 
@@ -444,7 +447,7 @@ module vtr_ack_rx #(
     if (rst) begin
       pend_valid_reg <= {PEND_DEPTH{1'b0}};
     end else begin
-      pend_valid_reg <= pend_valid_reg & ~pend_stale;
+      pend_valid_reg <= pend_valid_reg & ~pend_kill;
       if (pend_remove) begin
         pend_valid_reg[pend_hit_index] <= 1'b0;
       end
@@ -554,15 +557,22 @@ module vtr_ack_rx #(
   assign look_psn  = d_base + {{(PSN_W - 6) {1'b0}}, pick};
   assign pick_data = (d_own_out && d_own_pos == pick) ? d_own_data : pend_data_reg[pend_hit_index];
 
+  // A drained entry of a connection under a command is discarded whole,
+  // because the command frees its pending entries.
+  wire d_live;
+  wire d_discard;
+  assign d_discard = drain_out_valid && hold && d_conn == hold_conn;
+  assign d_live = drain_out_valid && !d_discard;
+
   wire is_send_end;
   wire is_resp_end;
   wire is_read_req;
   wire resp_match;
   wire [SEQ_W-1:0] read_expect;
 
-  assign is_send_end = drain_out_valid && pick_end && !pick_rreq;
-  assign is_resp_end = drain_out_valid && pick_end && pick_rreq;
-  assign is_read_req = drain_out_valid && !pick_end && pick_rreq;
+  assign is_send_end = d_live && pick_end && !pick_rreq;
+  assign is_resp_end = d_live && pick_end && pick_rreq;
+  assign is_read_req = d_live && !pick_end && pick_rreq;
   assign read_expect = d_read_base + read_step_reg;
   assign resp_match = pick_data[SEQ_W-1:0] == read_expect;
 
@@ -594,7 +604,8 @@ module vtr_ack_rx #(
       (is_resp_end && resp_match && m_rdone_ready) ||
       (mismatch_fault && m_rfault_ready && (state_reg != S_FAULT));
   assign last_step = step && ((left_bits & ~(({{(MAP_W - 1) {1'b0}}, 1'b1}) << pick)) == 0);
-  assign drain_out_ready = last_step;
+  assign drain_out_ready = last_step || d_discard;
+  assign quiet = (state_reg == S_IDLE) && !drain_out_valid;
   assign pend_remove = step && !(d_own_out && d_own_pos == pick) && pend_hit;
 
   always @(posedge clk) begin
@@ -602,7 +613,7 @@ module vtr_ack_rx #(
       done_bits_reg <= {MAP_W{1'b0}};
       recv_step_reg <= {SEQ_W{1'b0}};
       read_step_reg <= {SEQ_W{1'b0}};
-    end else if (last_step) begin
+    end else if (last_step || d_discard) begin
       done_bits_reg <= {MAP_W{1'b0}};
       recv_step_reg <= {SEQ_W{1'b0}};
       read_step_reg <= {SEQ_W{1'b0}};

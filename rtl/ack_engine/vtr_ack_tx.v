@@ -14,6 +14,12 @@ module vtr_ack_tx #(
     input wire [`VTR_RTO_W-1:0] cfg_rnr_delay,  // ticks
     input wire [    TICK_W-1:0] tick_now,
 
+    // connection command in progress
+    input  wire              hold,       // start no event but completed reads
+    input  wire [CONN_W-1:0] hold_conn,
+    input  wire              kill,       // end every RNR wait of hold_conn
+    output wire              quiet,      // no event in progress
+
     // ACK frames from the receive parser
     input  wire                     s_ack_in_valid,
     output wire                     s_ack_in_ready,
@@ -127,35 +133,71 @@ module vtr_ack_tx #(
 
   // RNR WAITS
   // The delay is one global value, so waits end in the order they start and
-  // one FIFO ordered by deadline serves every connection.
+  // one ring ordered by deadline serves every connection. A command clears
+  // the waits of its connection in place, and the head skips cleared slots.
   localparam RNR_W = CONN_W + GEN_W + PSN_W + TICK_W;
-  wire              rnr_push;
-  wire [ RNR_W-1:0] rnr_push_data;
-  wire              rnr_head_valid;
-  wire              rnr_pop;
-  wire [ RNR_W-1:0] rnr_head_data;
+  localparam RNR_AW = $clog2(RNR_DEPTH);
+  localparam [RNR_AW:0] RNR_FULL = RNR_DEPTH[RNR_AW:0];
+  wire rnr_push;
+  wire [RNR_W-1:0] rnr_push_data;
+  wire rnr_head_valid;
+  wire rnr_pop;
+  wire rnr_skip;
+  wire [RNR_W-1:0] rnr_head_data;
   wire [CONN_W-1:0] rnr_head_conn;
-  wire [ GEN_W-1:0] rnr_head_gen;
-  wire [ PSN_W-1:0] rnr_head_psn;
+  wire [GEN_W-1:0] rnr_head_gen;
+  wire [PSN_W-1:0] rnr_head_psn;
   wire [TICK_W-1:0] rnr_head_deadline;
   wire [TICK_W-1:0] rnr_lateness;
-  wire              rnr_due;
+  wire rnr_due;
 
-  vtr_fifo #(
-      .WIDTH(RNR_W),
-      .DEPTH(RNR_DEPTH)
-  ) u_rnr_fifo (
-      .clk        (clk),
-      .rst        (rst),
-      .s_valid    (rnr_push),
-      .s_ready    (rnr_space),
-      .s_data     (rnr_push_data),
-      .m_valid    (rnr_head_valid),
-      .m_ready    (rnr_pop),
-      .m_data     (rnr_head_data),
-      .count      (),
-      .almost_full()
-  );
+  reg [RNR_W-1:0] rnr_data_reg[0:RNR_DEPTH-1];
+  reg [RNR_DEPTH-1:0] rnr_valid_reg;
+  reg [RNR_AW-1:0] rnr_head_reg;
+  reg [RNR_AW-1:0] rnr_tail_reg;
+  reg [RNR_AW:0] rnr_used_reg;  // slots from head to tail, cleared ones included
+  wire [RNR_DEPTH-1:0] rnr_kill;
+
+  genvar rnr_index;
+  generate
+    for (rnr_index = 0; rnr_index < RNR_DEPTH; rnr_index = rnr_index + 1) begin : g_rnr_kill
+      assign rnr_kill[rnr_index] = kill && rnr_data_reg[rnr_index][RNR_W-1-:CONN_W] == hold_conn;
+    end
+  endgenerate
+
+  assign rnr_space = rnr_used_reg != RNR_FULL;
+  assign rnr_head_data = rnr_data_reg[rnr_head_reg];
+  assign rnr_head_valid = (rnr_used_reg != {(RNR_AW + 1) {1'b0}}) && rnr_valid_reg[rnr_head_reg];
+  assign rnr_skip = (rnr_used_reg != {(RNR_AW + 1) {1'b0}}) && !rnr_valid_reg[rnr_head_reg];
+
+  always @(posedge clk) begin
+    if (rnr_push) begin
+      rnr_data_reg[rnr_tail_reg] <= rnr_push_data;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rnr_valid_reg <= {RNR_DEPTH{1'b0}};
+      rnr_head_reg  <= {RNR_AW{1'b0}};
+      rnr_tail_reg  <= {RNR_AW{1'b0}};
+      rnr_used_reg  <= {(RNR_AW + 1) {1'b0}};
+    end else begin
+      rnr_valid_reg <= rnr_valid_reg & ~rnr_kill;
+      if (rnr_pop) begin
+        rnr_valid_reg[rnr_head_reg] <= 1'b0;
+      end
+      if (rnr_push) begin
+        rnr_valid_reg[rnr_tail_reg] <= 1'b1;
+        rnr_tail_reg <= rnr_tail_reg + 1'b1;
+      end
+      if (rnr_pop || rnr_skip) begin
+        rnr_head_reg <= rnr_head_reg + 1'b1;
+      end
+      rnr_used_reg <= rnr_used_reg + {{RNR_AW{1'b0}}, rnr_push} -
+          {{RNR_AW{1'b0}}, rnr_pop || rnr_skip};
+    end
+  end
 
   assign {rnr_head_conn, rnr_head_gen, rnr_head_psn, rnr_head_deadline} = rnr_head_data;
   assign rnr_lateness = tick_now - rnr_head_deadline;
@@ -184,11 +226,15 @@ module vtr_ack_tx #(
   // never lands behind the cancel of the completed read it belongs to, and
   // an event always finds its output queues with room.
   assign s_restart_ready = (state_reg == S_IDLE) && enable && arm_space;
+  // Completed reads are still taken under a command, so the receive side's
+  // drain, which waits for them, can empty.
   assign idle = (state_reg == S_IDLE) && enable && all_space && !s_restart_valid;
   assign take_rdone = idle && s_rdone_valid;
-  assign take_rnr = idle && !s_rdone_valid && rnr_due;
-  assign take_expiry = idle && !s_rdone_valid && !rnr_due && s_expiry_valid;
-  assign take_ack = idle && !s_rdone_valid && !rnr_due && !s_expiry_valid && s_ack_in_valid;
+  assign take_rnr = idle && !hold && !s_rdone_valid && rnr_due;
+  assign take_expiry = idle && !hold && !s_rdone_valid && !rnr_due && s_expiry_valid;
+  assign take_ack = idle && !hold && !s_rdone_valid && !rnr_due && !s_expiry_valid &&
+      s_ack_in_valid;
+  assign quiet = state_reg == S_IDLE;
   assign s_rdone_ready = take_rdone;
   assign rnr_pop = take_rnr;
   assign s_expiry_ready = take_expiry;
