@@ -50,9 +50,10 @@ End-to-end traffic
     connections complete with ``RETRY_EXCEEDED`` and then ``FLUSHED``, but
     the query still shows READY, no event is raised, and after the flush
     the first packet of the flushed message is still sent.
-  - ``top_admission_refusal``: after a bounds fault mid-message the sender
-    neither completes the WRITE with ``REMOTE_ACCESS`` nor enters error, and
-    later messages are placed.
+  - ``top_admission_refusal``: fails only on the NAK counters, which have
+    no source yet, and on the send queue consumer index of ``CONN_QUERY``.
+    The access NAK now completes the WRITE with ``REMOTE_ACCESS``, moves the
+    connection to error with its event, and no later message is placed.
   - ``top_rx_small``: back-to-back 64-byte WRITEs at one every 6 cycles are
     mostly dropped (``LENGTH``, ``OVERFLOW``, ``INVALID``) with ``tready``
     low for long stretches, although spaced frames are taken.

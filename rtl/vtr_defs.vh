@@ -340,6 +340,7 @@
 `define VTR_REQ_CUR_VALID       381
 `define VTR_REQ_CUR_RTX         382     // current packet is a retransmission
 `define VTR_REQ_RETIRE_SEQ      398:383 // sequence of the oldest unretired message
+`define VTR_REQ_FAULTED         399     // moved to error by the ACK engine
 
 // Responder record, owned by the receive path and the ACK engine
 `define VTR_RSP_W               320

@@ -554,6 +554,11 @@ module vtr_top #(
   wire    [            `VTR_GEN_W-1:0] tx_fault_gen;
   wire    [        `VTR_MSG_SEQ_W-1:0] tx_fault_seq;
   wire    [             `VTR_ST_W-1:0] tx_fault_status;
+  wire                                 ack_error_valid;
+  wire                                 ack_error_ready;
+  wire    [                CONN_W-1:0] ack_error_conn;
+  wire    [            `VTR_GEN_W-1:0] ack_error_gen;
+  wire    [             `VTR_ST_W-1:0] ack_error_status;
   wire                                 ack_fault_valid;
   wire                                 ack_fault_ready;
   wire    [                CONN_W-1:0] ack_fault_conn;
@@ -679,7 +684,7 @@ module vtr_top #(
       .CONN_COUNT (CONN_COUNT),
       .GAP_RANGES (GAP_RANGES),
       .READ_TAGS  (READ_TAGS),
-      .ERROR_PORTS(1)
+      .ERROR_PORTS(2)
   ) u_csr (
       .clk                         (clk),
       .rst                         (rst),
@@ -816,11 +821,11 @@ module vtr_top #(
       .m_cq_db_arm                 (cq_db_arm),
       .wq_db_ignored               (wq_db_ignored),
       .cq_db_ignored               (cq_db_ignored),
-      .s_error_valid               (wq_error_valid),
-      .s_error_ready               (wq_error_ready),
-      .s_error_conn                (wq_error_conn),
-      .s_error_gen                 (wq_error_gen),
-      .s_error_status              (wq_error_status),
+      .s_error_valid               ({ack_error_valid, wq_error_valid}),
+      .s_error_ready               ({ack_error_ready, wq_error_ready}),
+      .s_error_conn                ({ack_error_conn, wq_error_conn}),
+      .s_error_gen                 ({ack_error_gen, wq_error_gen}),
+      .s_error_status              ({ack_error_status, wq_error_status}),
       .s_cq_event_valid            (cq_event_valid),
       .s_cq_event_ready            (cq_event_ready),
       .s_cq_event_cq               (cq_event_cq),
@@ -1711,6 +1716,11 @@ module vtr_top #(
       .m_fault_gen               (ack_fault_gen),
       .m_fault_seq               (ack_fault_seq),
       .m_fault_status            (ack_fault_status),
+      .m_error_valid             (ack_error_valid),
+      .m_error_ready             (ack_error_ready),
+      .m_error_conn              (ack_error_conn),
+      .m_error_gen               (ack_error_gen),
+      .m_error_status            (ack_error_status),
       .ack_stale                 (ack_stale_unused),
       .s_nak_valid               (nak_valid),
       .s_nak_ready               (nak_ready),

@@ -115,13 +115,24 @@ message is in progress.
   every connection. At the end every PSN from the refused one up becomes a
   hole with its retransmitted bit cleared, and the pacer gets an RNR wake-up.
 - An access or invalid NAK raises a fault with the status and the sequence
-  of the message holding the refused PSN.
+  of the message holding the refused PSN, after its cumulative PSN has
+  been applied.
 - ECN_ECHO on a valid frame sends the connection to congestion control.
 
 An expiry with work outstanding marks una as a hole, clears the
 retransmitted bitmap, counts a retry in the record, wakes the pacer with
 TIMEOUT and rearms the timer. With ``retry_exceeded`` it raises
 ``RETRY_EXCEEDED`` for the message holding una instead.
+
+A fault goes to the work-queue fetch on ``m_fault``, which completes the
+named descriptor with the status and flushes the rest, and the same
+connection, generation and status go to the register block on ``m_error``,
+which sets the state to ``ERROR`` and raises the event. The fault also sets
+``FAULTED`` in the requester record. Every later event of that generation
+writes the record back unchanged and acts on nothing, so no hole is marked,
+no message retires, no timer is armed and no second fault is raised.
+Receive faults (host write errors and read sequence mismatches) are
+reported on ``m_error`` in the same way.
 
 Retirement is counted in transmit sequences. The requester record keeps the
 oldest unretired sequence in its ``RETIRE_SEQ`` field, and every event moves it
@@ -275,6 +286,10 @@ Ports
      - out
      - conn, gen, seq 16, status
      - connection error with the message that takes it
+   * - ``m_error_*``
+     - out
+     - conn, gen, status
+     - every fault of either side, to the register block
    * - ``ack_stale``, ``nak_merged``
      - out
      -
@@ -297,6 +312,9 @@ Rules for verifiers
   waits for the table.
 - Each applied READ_RESPONSE packet gives one ``m_arm`` with neither cancel
   nor reset-backoff.
+- Every handshake on ``m_fault`` or ``m_rfault`` is followed by exactly one
+  ``m_error`` with the same connection, generation and status. After a
+  fault, the sender side raises no other output for that generation.
 - NAK requests, like every other input, are refused until ``init_done``.
 - ``m_cmd_done`` follows every accepted command exactly once. At done the
   engine holds no pending entry, RNR wait or queued NAK of the connection,

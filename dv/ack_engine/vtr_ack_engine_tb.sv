@@ -23,6 +23,8 @@ module vtr_ack_engine_tb;
   string scenario;
   logic [7:0] conn_gen[NCONN];  // generation of the current incarnation
   int old_gen_offset = 0;  // sends packets as an earlier incarnation
+  bit inject_write_error = 0;  // the next placed packet carries a host write error
+  int rfaults_expected = 0;
   int failures = 0;
   int ready_pct = 80;
 
@@ -91,6 +93,9 @@ module vtr_ack_engine_tb;
   logic [7:0] fault_gen, fault_status;
   logic [15:0] fault_seq;
   logic ack_stale, nak_merged;
+  logic error_valid, error_ready;
+  logic [CONN_W-1:0] error_conn;
+  logic [7:0] error_gen, error_status;
   logic cmd_valid, cmd_ready, cmd_done;
   logic [CONN_W-1:0] cmd_conn;
 
@@ -254,6 +259,11 @@ module vtr_ack_engine_tb;
       .m_fault_gen               (fault_gen),
       .m_fault_seq               (fault_seq),
       .m_fault_status            (fault_status),
+      .m_error_valid             (error_valid),
+      .m_error_ready             (error_ready),
+      .m_error_conn              (error_conn),
+      .m_error_gen               (error_gen),
+      .m_error_status            (error_status),
       .ack_stale                 (ack_stale),
       .s_nak_valid               (nak_valid),
       .s_nak_ready               (nak_ready),
@@ -286,6 +296,7 @@ module vtr_ack_engine_tb;
     arm_ready      <= ($urandom_range(99) < ready_pct);
     retire_ready   <= ($urandom_range(99) < ready_pct);
     fault_ready    <= ($urandom_range(99) < ready_pct);
+    error_ready    <= ($urandom_range(99) < ready_pct);
   end
 
   function automatic void fail(string msg);
@@ -464,7 +475,7 @@ module vtr_ack_engine_tb;
     placed_snap_psn = rx_init[conn] + e;
     placed_snap_map = map;
     placed_gap_changed = 1'b0;
-    placed_write_error = 1'b0;
+    placed_write_error = inject_write_error;
     do @(posedge clk); while (!placed_ready);
     @(negedge clk);
     placed_valid = 0;
@@ -568,7 +579,9 @@ module vtr_ack_engine_tb;
       end
     end
     if (!rst && rfault_valid && rfault_ready) begin
-      fail($sformatf("conn %0d unexpected receive fault %0h", rfault_conn, rfault_status));
+      if (rfaults_expected == 0 || rfault_status != `VTR_ST_HOST_ERROR)
+        fail($sformatf("conn %0d unexpected receive fault %0h", rfault_conn, rfault_status));
+      else rfaults_expected--;
     end
   end
 
@@ -873,6 +886,25 @@ module vtr_ack_engine_tb;
     if (!rst && ecn_valid && ecn_ready) ecn_seen++;
   end
 
+  // Every fault of either side is reported once more to the register block.
+  int faults_seen = 0;
+  logic [CONN_W+15:0] errors_owed[$];
+  always @(posedge clk) begin
+    if (!rst && fault_valid && fault_ready) begin
+      errors_owed.push_back({fault_conn, fault_gen, fault_status});
+      faults_seen++;
+    end
+    if (!rst && rfault_valid && rfault_ready)
+      errors_owed.push_back({rfault_conn, rfault_gen, rfault_status});
+    if (!rst && error_valid && error_ready) begin
+      automatic int found = -1;
+      foreach (errors_owed[k]) if (found < 0 && errors_owed[k] == {error_conn, error_gen, error_status}) found = k;
+      if (found < 0)
+        fail($sformatf("conn %0d error report %0h with no fault", error_conn, error_status));
+      else errors_owed.delete(found);
+    end
+  end
+
   // Timer model: armed state per connection from the engine's commands.
   bit armed[NCONN];
   always @(posedge clk) begin
@@ -958,11 +990,22 @@ module vtr_ack_engine_tb;
       fail($sformatf("access NAK fault status %0h seq %0d", fault_status, fault_seq));
     repeat (20) @(posedge clk);
     if (tx_retired[0] != 1) fail($sformatf("retired %0d after access NAK", tx_retired[0]));
-    // an expiry past the retry limit
+    // conn 0 is now in error: a second access NAK and an expiry act on nothing
+    faults_seen = 0;
+    send_ack(0, 4, 64'b0, 0, `VTR_SYN_ACCESS, 4);
     send_expiry(0, 1);
+    repeat (40) @(posedge clk);
+    if (faults_seen != 0) fail($sformatf("%0d faults after the connection's error", faults_seen));
+    if (tx_retired[0] != 1) fail($sformatf("retired %0d after the error", tx_retired[0]));
+    // an expiry past the retry limit on conn 2, with one message out
+    tx_msgs[2].delete();
+    tx_msgs[2].push_back('{first: 0, packets: 1, is_read: 0, read_seq: 0});
+    builder_step(2);
+    send_expiry(2, 1);
     wait (fault_valid && fault_ready);
-    if (fault_status != `VTR_ST_RETRY_EXCEEDED || fault_seq != 16'd1)
-      fail($sformatf("expiry fault status %0h seq %0d", fault_status, fault_seq));
+    if (fault_status != `VTR_ST_RETRY_EXCEEDED || fault_seq != 16'd0 || fault_conn != 2)
+      fail($sformatf(
+           "expiry fault conn %0d status %0h seq %0d", fault_conn, fault_status, fault_seq));
     // NAK requests from admission: a second one for the connection is merged
     @(negedge clk);
     nak_valid = 1;
@@ -980,6 +1023,14 @@ module vtr_ack_engine_tb;
     ready_hold = 0;
     repeat (40) @(posedge clk);
     if (naks_built[1] != 1) fail($sformatf("%0d NAKs built, expected 1", naks_built[1]));
+    // a host write error is a receive fault, reported to the register block as well
+    rx_build(3, 1);
+    rfaults_expected = 1;
+    inject_write_error = 1;
+    send_placed(3, 0);
+    inject_write_error = 0;
+    repeat (40) @(posedge clk);
+    if (rfaults_expected != 0) fail("no receive fault for a host write error");
     if (merges != 1 || last_nak_psn != 24'h10)
       fail($sformatf("%0d NAKs merged, PSN %0h named", merges, last_nak_psn));
   endtask
@@ -1189,6 +1240,8 @@ module vtr_ack_engine_tb;
     end else begin
       fail({"unknown scenario ", scenario});
     end
+    repeat (20) @(posedge clk);
+    if (errors_owed.size() != 0) fail($sformatf("%0d faults never reported", errors_owed.size()));
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

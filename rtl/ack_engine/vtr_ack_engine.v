@@ -122,6 +122,11 @@ module vtr_ack_engine #(
     output wire [    `VTR_GEN_W-1:0] m_fault_gen,
     output wire [`VTR_MSG_SEQ_W-1:0] m_fault_seq,
     output wire [     `VTR_ST_W-1:0] m_fault_status,
+    output wire                      m_error_valid,
+    input  wire                      m_error_ready,
+    output wire [        CONN_W-1:0] m_error_conn,
+    output wire [    `VTR_GEN_W-1:0] m_error_gen,
+    output wire [     `VTR_ST_W-1:0] m_error_status,
     output wire                      ack_stale,
 
     // NAK requests from admission
@@ -191,6 +196,28 @@ module vtr_ack_engine #(
       endcase
     end
   end
+
+  // ERROR REPORTS
+  // Both sides report the connections they move to error, for the register
+  // block to set the state and raise the event.
+  localparam ERROR_W = CONN_W + `VTR_GEN_W + `VTR_ST_W;
+  wire [          1:0] error_valid;
+  wire [          1:0] error_ready;
+  wire [2*ERROR_W-1:0] error_data;
+
+  vtr_stream_merge #(
+      .N    (2),
+      .WIDTH(ERROR_W)
+  ) u_error_merge (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(error_valid),
+      .s_ready(error_ready),
+      .s_data (error_data),
+      .m_valid(m_error_valid),
+      .m_ready(m_error_ready),
+      .m_data ({m_error_conn, m_error_gen, m_error_status})
+  );
 
   // RECEIVER SIDE
   wire                  ack_valid;
@@ -275,7 +302,12 @@ module vtr_ack_engine #(
       .m_rfault_ready            (m_rfault_ready),
       .m_rfault_conn             (m_rfault_conn),
       .m_rfault_gen              (m_rfault_gen),
-      .m_rfault_status           (m_rfault_status)
+      .m_rfault_status           (m_rfault_status),
+      .m_error_valid             (error_valid[0]),
+      .m_error_ready             (error_ready[0]),
+      .m_error_conn              (error_data[ERROR_W-1-:CONN_W]),
+      .m_error_gen               (error_data[`VTR_ST_W+:`VTR_GEN_W]),
+      .m_error_status            (error_data[`VTR_ST_W-1:0])
   );
 
   // SENDER SIDE
@@ -349,6 +381,11 @@ module vtr_ack_engine #(
       .m_fault_gen            (m_fault_gen),
       .m_fault_seq            (m_fault_seq),
       .m_fault_status         (m_fault_status),
+      .m_error_valid          (error_valid[1]),
+      .m_error_ready          (error_ready[1]),
+      .m_error_conn           (error_data[2*ERROR_W-1-:CONN_W]),
+      .m_error_gen            (error_data[ERROR_W+`VTR_ST_W+:`VTR_GEN_W]),
+      .m_error_status         (error_data[ERROR_W+:`VTR_ST_W]),
       .ack_stale              (ack_stale)
   );
 

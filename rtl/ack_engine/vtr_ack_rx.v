@@ -95,7 +95,14 @@ module vtr_ack_rx #(
     input  wire                  m_rfault_ready,
     output wire [    CONN_W-1:0] m_rfault_conn,
     output wire [`VTR_GEN_W-1:0] m_rfault_gen,
-    output wire [ `VTR_ST_W-1:0] m_rfault_status
+    output wire [ `VTR_ST_W-1:0] m_rfault_status,
+
+    // the same faults, reported to the register block
+    output wire                  m_error_valid,
+    input  wire                  m_error_ready,
+    output wire [    CONN_W-1:0] m_error_conn,
+    output wire [`VTR_GEN_W-1:0] m_error_gen,
+    output wire [ `VTR_ST_W-1:0] m_error_status
 );
 
   localparam PSN_W = `VTR_PSN_W;
@@ -592,12 +599,32 @@ module vtr_ack_rx #(
   assign m_rdone_gen = d_gen;
 
   // Fault channel: host write errors first, then read sequence mismatches.
-  assign mismatch_fault = is_resp_end && !resp_match;
-  assign m_rfault_valid = (state_reg == S_FAULT) || mismatch_fault;
+  // A fault is offered only while its copy for the register block has room.
+  // Nothing else fills that queue, so the offer never drops once made.
+  wire error_space;
+  assign mismatch_fault = is_resp_end && !resp_match && error_space;
+  assign m_rfault_valid = error_space && ((state_reg == S_FAULT) || mismatch_fault);
   assign m_rfault_conn = (state_reg == S_FAULT) ? conn_reg : d_conn;
   assign m_rfault_gen = (state_reg == S_FAULT) ? gen_reg : d_gen;
   assign m_rfault_status = (state_reg == S_FAULT) ? `VTR_ST_HOST_ERROR : `VTR_ST_REMOTE_INVALID;
-  assign fault_take = (state_reg == S_FAULT) && m_rfault_ready;
+  assign fault_take = (state_reg == S_FAULT) && m_rfault_ready && error_space;
+
+  vtr_fifo #(
+      .WIDTH  (CONN_W + `VTR_GEN_W + `VTR_ST_W),
+      .DEPTH  (2),
+      .STORAGE("FLOP")
+  ) u_error_fifo (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (m_rfault_valid && m_rfault_ready),
+      .s_ready    (error_space),
+      .s_data     ({m_rfault_conn, m_rfault_gen, m_rfault_status}),
+      .m_valid    (m_error_valid),
+      .m_ready    (m_error_ready),
+      .m_data     ({m_error_conn, m_error_gen, m_error_status}),
+      .count      (),
+      .almost_full()
+  );
 
   assign step = (is_send_end && m_rdesc_consume_ready) ||
       (is_read_req && m_rwork_activate_ready) ||

@@ -96,6 +96,13 @@ module vtr_ack_tx #(
     output wire [`VTR_MSG_SEQ_W-1:0] m_fault_seq,
     output wire [     `VTR_ST_W-1:0] m_fault_status,
 
+    // the same errors, reported to the register block
+    output wire                  m_error_valid,
+    input  wire                  m_error_ready,
+    output wire [    CONN_W-1:0] m_error_conn,
+    output wire [`VTR_GEN_W-1:0] m_error_gen,
+    output wire [ `VTR_ST_W-1:0] m_error_status,
+
     output wire ack_stale  // ACK outside [una, next] dropped
 );
 
@@ -125,11 +132,12 @@ module vtr_ack_tx #(
   wire arm_space;
   wire retire_space;
   wire fault_space;
+  wire error_space;
   wire rnr_space;
   wire all_space;
 
   assign all_space = wake_space && ecn_space && arm_space && retire_space && fault_space &&
-      rnr_space;
+      error_space && rnr_space;
 
   // RNR WAITS
   // The delay is one global value, so waits end in the order they start and
@@ -394,6 +402,7 @@ module vtr_ack_tx #(
   wire             is_rnr_nak;
   wire             is_fatal_nak;
   wire             live;
+  wire             frozen;
   wire             expiry_act;
   wire             any_out;
 
@@ -413,7 +422,11 @@ module vtr_ack_tx #(
       (is_ack ? una_seq_next : rec_reg[`VTR_REQ_UNA_MSG_SEQ]);
   assign is_rnr_nak = is_ack && (syndrome_reg == `VTR_SYN_RNR) && !rec_reg[`VTR_REQ_RNR_WAIT];
   assign is_fatal_nak = is_ack && (syndrome_reg != `VTR_SYN_OK) && (syndrome_reg != `VTR_SYN_RNR);
-  assign live = !mismatch_reg;
+  // A connection that this side moved to error is frozen: later events write
+  // its record back unchanged and act on nothing, so no hole is resent, no
+  // message retires and no second fault is raised.
+  assign frozen = rec_reg[`VTR_REQ_FAULTED];
+  assign live = !mismatch_reg && !frozen;
   assign any_out = out_reg != 7'd0;
   assign expiry_act = (kind_reg == E_EXPIRY) && !rec_reg[`VTR_REQ_RNR_WAIT] &&
       (any_out || reads_out);
@@ -513,6 +526,9 @@ module vtr_ack_tx #(
       end
     endcase
     rec_next[`VTR_REQ_RETIRE_SEQ] = retire_limit;
+    if (fault_next) begin
+      rec_next[`VTR_REQ_FAULTED] = 1'b1;
+    end
   end
 
   // FINAL REGISTERS
@@ -537,7 +553,7 @@ module vtr_ack_tx #(
 
   always @(posedge clk) begin
     if (state_reg == S_FINAL) begin
-      write_reg        <= rec_next;
+      write_reg        <= frozen ? rec_reg : rec_next;
       wake_reg         <= live && wake_next;
       cause_reg        <= cause_next;
       arm_reg          <= live && arm_next;
@@ -706,6 +722,23 @@ module vtr_ack_tx #(
       .m_valid    (m_fault_valid),
       .m_ready    (m_fault_ready),
       .m_data     ({m_fault_conn, m_fault_gen, m_fault_seq, m_fault_status}),
+      .count      (),
+      .almost_full()
+  );
+
+  vtr_fifo #(
+      .WIDTH  (CONN_W + GEN_W + `VTR_ST_W),
+      .DEPTH  (4),
+      .STORAGE("FLOP")
+  ) u_error_fifo (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (write_done && fault_reg),
+      .s_ready    (error_space),
+      .s_data     ({conn_reg, gen_reg, fault_status_reg}),
+      .m_valid    (m_error_valid),
+      .m_ready    (m_error_ready),
+      .m_data     ({m_error_conn, m_error_gen, m_error_status}),
       .count      (),
       .almost_full()
   );
