@@ -107,6 +107,9 @@ Integration
   its done index.
 - Statistics without a source yet: ``TX_ACKS``, retransmissions, timeouts,
   NAKs by syndrome, ECN marks and the MAC-port lateness histogram read zero.
+  The ACK engine now pulses ``stat_nak_*``, ``stat_ecn_echo``,
+  ``stat_timeout``, ``stat_retry_exceeded`` and ``stat_holes_marked``, which
+  the top level leaves open until the register block counts them.
 - The receive parser holds at most 64 frames, so ``s_axis_rx_tready`` can
   also fall at the first beat of a frame when 64 small frames wait, before
   the 32 KiB buffer is full.
@@ -117,9 +120,7 @@ Units
 - ``vtr_ack_engine`` handles one event at a time per side. By its state
   sequence the receive side takes at least 7 cycles per event, against the
   6-cycle budget of the receive path. Nothing retires while any READ waits
-  for its response. The end of an RNR wait also resends PSNs that were
-  selectively acknowledged, because the requester record holds no SACK
-  bitmap.
+  for its response.
 - ``vtr_wq_fetch`` is one 2,100-line file and must be split. Its engine does
   about one take per 25 cycles and one retired message per 12, enough for
   4 KiB packets but not for small messages on many connections. A full set

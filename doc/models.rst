@@ -346,6 +346,10 @@ the model follows the choice given, and the specification should state it.
   retransmissions, and its timer is stopped. When the wait ends every PSN in
   ``[p, N)`` that is not selectively acknowledged becomes a hole and loses
   its retransmitted bit. The specification says only that new packets stop.
+  The ACK engine marks these PSNs when the NAK arrives instead, and every
+  frame during the wait clears the marks of the PSNs it selectively
+  acknowledges. Because nothing is sent during the wait, the PSNs resent
+  after it are the same, so the model was not changed.
 - A PSN that an ACK selectively acknowledges loses its hole bit, so it is
   not sent again.
 - The responder's admission is in order and stalls while the fence is full,

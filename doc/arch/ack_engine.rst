@@ -111,9 +111,14 @@ message is in progress.
 - An advance clears the retry count and restarts the timer with backoff
   reset, or cancels it when nothing is outstanding and no read waits.
 - An RNR NAK sets ``RNR_WAIT``, cancels the timer and starts a wait of
-  ``RNR_DELAY`` ticks. Waits end in order, so one FIFO of deadlines serves
-  every connection. At the end every PSN from the refused one up becomes a
-  hole with its retransmitted bit cleared, and the pacer gets an RNR wake-up.
+  ``RNR_DELAY`` ticks. Waits end in order, so one ring of deadlines serves
+  every connection. The NAK itself marks every PSN from the refused one up
+  that its SACK bitmap does not name as a hole, with its retransmitted bit
+  cleared. The builder sends nothing during the wait, and every frame that
+  arrives in it clears the marks of the PSNs it selectively acknowledges,
+  so at the end exactly the PSNs that are still unacknowledged are sent
+  again. The end only clears ``RNR_WAIT``, rearms the timer and gives the
+  pacer an RNR wake-up.
 - An access or invalid NAK raises a fault with the status and the sequence
   of the message holding the refused PSN, after its cumulative PSN has
   been applied.
@@ -294,6 +299,26 @@ Ports
      - out
      -
      - statistics pulses
+   * - ``stat_nak_rnr``, ``stat_nak_access``, ``stat_nak_invalid``
+     - out
+     -
+     - an ACK frame with that NAK syndrome taken (``NAK_RX_*``)
+   * - ``stat_ecn_echo``
+     - out
+     -
+     - an ACK frame with ECN_ECHO taken (``ECN_ECHO_RX``)
+   * - ``stat_timeout``
+     - out
+     -
+     - a timer expiry taken (``TIMEOUTS``)
+   * - ``stat_retry_exceeded``
+     - out
+     -
+     - a connection moved to error by the retry limit (``RETRY_EXCEEDED``)
+   * - ``stat_holes_marked``
+     - out
+     - 7
+     - PSNs newly marked for retransmission by one event, zero otherwise
 
 Rules for verifiers
 -------------------
@@ -301,7 +326,8 @@ Rules for verifiers
 - A message is retired only after an ACK with ``C`` past its last PSN was
   applied, in sequence order, and never while a READ waits.
 - A hole is marked only at least three PSNs below the highest SACK, or at
-  una by an expiry, or from the refused PSN at the end of an RNR wait.
+  una by an expiry, or from the refused PSN by an RNR NAK, and never for a
+  PSN that the same frame selectively acknowledges.
 - At most one ordinary request per connection is queued. A NAK arriving while
   one for the same connection is queued is dropped.
 - Receive completions come in receive sequence order and read activations in
@@ -316,6 +342,8 @@ Rules for verifiers
   ``m_error`` with the same connection, generation and status. After a
   fault, the sender side raises no other output for that generation.
 - NAK requests, like every other input, are refused until ``init_done``.
+- The statistics pulses are registered, one cycle after the input or
+  writeback that causes them.
 - ``m_cmd_done`` follows every accepted command exactly once. At done the
   engine holds no pending entry, RNR wait or queued NAK of the connection,
   apart from a NAK offered at the head of the queue.
@@ -330,7 +358,5 @@ Not built
   not reserve brings back the old stall, which can hang the fence exit when
   the packet that fills the hole is behind the stalled one.
 - Retirement stops entirely while any READ waits for its response.
-- The ends of an RNR wait resend selectively acknowledged PSNs, because the
-  record has no SACK bitmap.
 - An expiry that was already in the timer's output register when the engine
   restarted the timer is acted on, which resends una once more.

@@ -97,6 +97,9 @@ module vtr_ack_engine_tb;
   logic [CONN_W-1:0] error_conn;
   logic [7:0] error_gen, error_status;
   logic cmd_valid, cmd_ready, cmd_done;
+  logic stat_nak_rnr, stat_nak_access, stat_nak_invalid, stat_ecn_echo, stat_timeout;
+  logic stat_retry_exceeded;
+  logic [6:0] stat_holes_marked;
   logic [CONN_W-1:0] cmd_conn;
 
   // CONTEXT STORE, CLIENTS 0 (RESPONDER), 1 (REQUESTER), 2 (BENCH), 3 (IDLE)
@@ -265,6 +268,13 @@ module vtr_ack_engine_tb;
       .m_error_gen               (error_gen),
       .m_error_status            (error_status),
       .ack_stale                 (ack_stale),
+      .stat_nak_rnr              (stat_nak_rnr),
+      .stat_nak_access           (stat_nak_access),
+      .stat_nak_invalid          (stat_nak_invalid),
+      .stat_ecn_echo             (stat_ecn_echo),
+      .stat_timeout              (stat_timeout),
+      .stat_retry_exceeded       (stat_retry_exceeded),
+      .stat_holes_marked         (stat_holes_marked),
       .s_nak_valid               (nak_valid),
       .s_nak_ready               (nak_ready),
       .s_nak_conn                (nak_conn),
@@ -905,6 +915,42 @@ module vtr_ack_engine_tb;
     end
   end
 
+  // Statistics pulses against what the bench sent and saw
+  int naks_sent[4], nak_pulses[4], echo_pulses = 0, expiries_sent = 0, timeout_pulses = 0;
+  int exceeded_faults = 0, exceeded_pulses = 0, holes_counted = 0;
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (ackin_valid && ackin_ready && ackin_syndrome != 0) naks_sent[ackin_syndrome]++;
+      if (expiry_valid && expiry_ready) expiries_sent++;
+      if (fault_valid && fault_ready && fault_status == `VTR_ST_RETRY_EXCEEDED) exceeded_faults++;
+      nak_pulses[1] += stat_nak_rnr;
+      nak_pulses[2] += stat_nak_access;
+      nak_pulses[3] += stat_nak_invalid;
+      echo_pulses += stat_ecn_echo;
+      timeout_pulses += stat_timeout;
+      exceeded_pulses += stat_retry_exceeded;
+      holes_counted += stat_holes_marked;
+    end
+  end
+
+  task automatic check_stats();
+    int echoes_sent = ecn_sent;
+    for (int k = 1; k < 4; k++)
+    if (nak_pulses[k] != naks_sent[k])
+      fail($sformatf("syndrome %0d: %0d NAK pulses for %0d NAKs", k, nak_pulses[k], naks_sent[k]));
+    if (echo_pulses != echoes_sent)
+      fail($sformatf("%0d ECN echo pulses for %0d echoes", echo_pulses, echoes_sent));
+    if (timeout_pulses != expiries_sent)
+      fail($sformatf("%0d timeout pulses for %0d expiries", timeout_pulses, expiries_sent));
+    if (exceeded_pulses != exceeded_faults)
+      fail($sformatf("%0d retry-limit pulses for %0d faults", exceeded_pulses, exceeded_faults));
+    if (holes_counted < rtx_packets)
+      fail($sformatf("%0d holes counted, %0d resent", holes_counted, rtx_packets));
+    $display("stats: NAKs %0d/%0d/%0d, echoes %0d, timeouts %0d, holes marked %0d, resent %0d",
+             nak_pulses[1], nak_pulses[2], nak_pulses[3], echo_pulses, timeout_pulses,
+             holes_counted, rtx_packets);
+  endtask
+
   // Timer model: armed state per connection from the engine's commands.
   bit armed[NCONN];
   always @(posedge clk) begin
@@ -971,8 +1017,11 @@ module vtr_ack_engine_tb;
     tx_msgs[0].push_back('{first: 2, packets: 2, is_read: 0, read_seq: 0});
     loss_pct = 100;
     repeat (4) builder_step(0);
-    send_ack(0, 0, 64'b0, 0, `VTR_SYN_RNR, 1);
+    // The NAK selectively acknowledges PSN 2, and an ACK during the wait
+    // acknowledges 3 as well, which also makes 0 a hole (0 + 3 <= 3).
+    send_ack(0, 0, 64'b100, 0, `VTR_SYN_RNR, 1);
     start_tick = tick_now;
+    send_ack(0, 0, 64'b1100, 0, `VTR_SYN_OK, 0);
     wait (wake_valid && wake_ready && wake_cause == `VTR_WAKE_RNR);
     if (tick_now - start_tick < cfg_rnr_delay)
       fail($sformatf("RNR wait ended after %0d ticks", tick_now - start_tick));
@@ -980,7 +1029,7 @@ module vtr_ack_engine_tb;
     ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_REQ, 0, conn_gen[0], '0, v, mm);
     client_busy = 0;
     holes = v[`VTR_REQ_HOLES];
-    if (v[`VTR_REQ_RNR_WAIT] || holes[3:0] != 4'b1110)
+    if (v[`VTR_REQ_RNR_WAIT] || holes[3:0] != 4'b0011)
       fail($sformatf("after RNR wait holes %0h", holes[3:0]));
     // cumulative over the first message, then an access NAK inside the second
     tx_max_cum_in[0] = 2;
@@ -1241,6 +1290,7 @@ module vtr_ack_engine_tb;
       fail({"unknown scenario ", scenario});
     end
     repeat (20) @(posedge clk);
+    check_stats();
     if (errors_owed.size() != 0) fail($sformatf("%0d faults never reported", errors_owed.size()));
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -128,6 +128,13 @@ module vtr_ack_engine #(
     output wire [    `VTR_GEN_W-1:0] m_error_gen,
     output wire [     `VTR_ST_W-1:0] m_error_status,
     output wire                      ack_stale,
+    output wire                      stat_nak_rnr,
+    output wire                      stat_nak_access,
+    output wire                      stat_nak_invalid,
+    output wire                      stat_ecn_echo,
+    output wire                      stat_timeout,
+    output wire                      stat_retry_exceeded,
+    output wire [               6:0] stat_holes_marked,
 
     // NAK requests from admission
     input  wire                  s_nak_valid,
@@ -386,7 +393,14 @@ module vtr_ack_engine #(
       .m_error_conn           (error_data[2*ERROR_W-1-:CONN_W]),
       .m_error_gen            (error_data[ERROR_W+`VTR_ST_W+:`VTR_GEN_W]),
       .m_error_status         (error_data[ERROR_W+:`VTR_ST_W]),
-      .ack_stale              (ack_stale)
+      .ack_stale              (ack_stale),
+      .stat_nak_rnr           (stat_nak_rnr),
+      .stat_nak_access        (stat_nak_access),
+      .stat_nak_invalid       (stat_nak_invalid),
+      .stat_ecn_echo          (stat_ecn_echo),
+      .stat_timeout           (stat_timeout),
+      .stat_retry_exceeded    (stat_retry_exceeded),
+      .stat_holes_marked      (stat_holes_marked)
   );
 
   // REQUEST QUEUE

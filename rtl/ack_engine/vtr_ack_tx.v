@@ -103,7 +103,15 @@ module vtr_ack_tx #(
     output wire [`VTR_GEN_W-1:0] m_error_gen,
     output wire [ `VTR_ST_W-1:0] m_error_status,
 
-    output wire ack_stale  // ACK outside [una, next] dropped
+    // statistics pulses
+    output wire       ack_stale,            // ACK outside [una, next] dropped
+    output reg        stat_nak_rnr,         // NAK frames taken, by syndrome
+    output reg        stat_nak_access,
+    output reg        stat_nak_invalid,
+    output reg        stat_ecn_echo,        // ACK frames taken with ECN_ECHO
+    output reg        stat_timeout,         // expiries taken
+    output reg        stat_retry_exceeded,  // connections moved to error by the retry limit
+    output reg  [6:0] stat_holes_marked     // PSNs newly marked for retransmission
 );
 
   localparam PSN_W = `VTR_PSN_W;
@@ -143,7 +151,7 @@ module vtr_ack_tx #(
   // The delay is one global value, so waits end in the order they start and
   // one ring ordered by deadline serves every connection. A command clears
   // the waits of its connection in place, and the head skips cleared slots.
-  localparam RNR_W = CONN_W + GEN_W + PSN_W + TICK_W;
+  localparam RNR_W = CONN_W + GEN_W + TICK_W;
   localparam RNR_AW = $clog2(RNR_DEPTH);
   localparam [RNR_AW:0] RNR_FULL = RNR_DEPTH[RNR_AW:0];
   wire rnr_push;
@@ -154,7 +162,6 @@ module vtr_ack_tx #(
   wire [RNR_W-1:0] rnr_head_data;
   wire [CONN_W-1:0] rnr_head_conn;
   wire [GEN_W-1:0] rnr_head_gen;
-  wire [PSN_W-1:0] rnr_head_psn;
   wire [TICK_W-1:0] rnr_head_deadline;
   wire [TICK_W-1:0] rnr_lateness;
   wire rnr_due;
@@ -207,7 +214,7 @@ module vtr_ack_tx #(
     end
   end
 
-  assign {rnr_head_conn, rnr_head_gen, rnr_head_psn, rnr_head_deadline} = rnr_head_data;
+  assign {rnr_head_conn, rnr_head_gen, rnr_head_deadline} = rnr_head_data;
   assign rnr_lateness = tick_now - rnr_head_deadline;
   assign rnr_due = rnr_head_valid && !rnr_lateness[TICK_W-1];
 
@@ -216,7 +223,7 @@ module vtr_ack_tx #(
   reg  [           1:0] kind_reg;
   reg  [    CONN_W-1:0] conn_reg;
   reg  [     GEN_W-1:0] gen_reg;
-  reg  [     PSN_W-1:0] psn_reg;  // cumulative PSN, or the refused PSN of an RNR wait
+  reg  [     PSN_W-1:0] psn_reg;  // cumulative PSN
   reg  [`VTR_SYN_W-1:0] syndrome_reg;
   reg                   ecn_echo_reg;
   reg  [     PSN_W-1:0] nak_psn_reg;
@@ -257,7 +264,6 @@ module vtr_ack_tx #(
       kind_reg <= E_RNR_END;
       conn_reg <= rnr_head_conn;
       gen_reg  <= rnr_head_gen;
-      psn_reg  <= rnr_head_psn;
     end else if (take_expiry) begin
       kind_reg     <= E_EXPIRY;
       conn_reg     <= s_expiry_conn;
@@ -329,7 +335,7 @@ module vtr_ack_tx #(
   assign high_rel = (!old_high_ok || ((|sack_live) && sack_top > old_high_rel)) ?
       sack_top : old_high_rel;
   assign nak_full = nak_psn_reg - una_in;
-  assign rnr_full = psn_reg - una_in;
+  assign rnr_full = nak_psn_reg - psn_reg;
   assign rsp_take = (state_reg == S_WAIT) && s_ctx_rsp_valid;
 
   reg [`VTR_REQ_W-1:0] rec_reg;
@@ -342,7 +348,7 @@ module vtr_ack_tx #(
   reg [     MAP_W-1:0] allow_reg;  // positions at least three below the highest SACK
   reg [     MAP_W-1:0] pass_mask_reg;  // start bits at positions 1 to adv
   reg [     MAP_W-1:0] nak_mask_reg;  // start bits at positions 1 to the refused PSN
-  reg [     MAP_W-1:0] rnr_mask_reg;  // positions from the refused PSN up
+  reg [     MAP_W-1:0] rnr_mask_reg;  // positions from the refused PSN up, after the advance
   reg                  have_high_reg;
   reg [           6:0] high_rel_reg;
   reg                  mismatch_reg;
@@ -393,6 +399,7 @@ module vtr_ack_tx #(
   wire [MAP_W-1:0] holes_shift;
   wire [MAP_W-1:0] rtx_shift;
   wire [MAP_W-1:0] eligible;
+  wire [MAP_W-1:0] rnr_marks;
   wire [SEQ_W-1:0] una_seq_next;
   wire [SEQ_W-1:0] retire_seq;
   wire [SEQ_W-1:0] read_done_next;
@@ -410,6 +417,7 @@ module vtr_ack_tx #(
   assign holes_shift = rec_reg[`VTR_REQ_HOLES] >> adv_reg;
   assign rtx_shift = rec_reg[`VTR_REQ_RETRANSMITTED] >> adv_reg;
   assign eligible = ~sack_live_reg & ~rtx_shift & live_new_reg & allow_reg;
+  assign rnr_marks = rnr_mask_reg & live_new_reg & ~sack_live_reg;
   assign una_seq_next = (out_new_reg == 7'd0) ?
       rec_reg[`VTR_REQ_TX_MSG_SEQ] - {{(SEQ_W - 1) {1'b0}}, rec_reg[`VTR_REQ_CUR_VALID]} :
       rec_reg[`VTR_REQ_UNA_MSG_SEQ] + {9'd0, pass_count};
@@ -476,8 +484,12 @@ module vtr_ack_tx #(
             wake_next  = 1'b1;
             cause_next = `VTR_WAKE_WINDOW;
           end
+          // The PSNs to resend after the wait are marked now. The builder
+          // sends nothing during the wait, and later SACKs clear their marks.
           if (is_rnr_nak) begin
             rec_next[`VTR_REQ_RNR_WAIT] = 1'b1;
+            rec_next[`VTR_REQ_HOLES] = (holes_shift & ~sack_live_reg) | eligible | rnr_marks;
+            rec_next[`VTR_REQ_RETRANSMITTED] = rtx_shift & ~rnr_marks;
             arm_next = 1'b1;
             cancel_next = 1'b1;
             wake_next = 1'b0;
@@ -516,9 +528,6 @@ module vtr_ack_tx #(
       default: begin
         if (rec_reg[`VTR_REQ_RNR_WAIT]) begin
           rec_next[`VTR_REQ_RNR_WAIT] = 1'b0;
-          rec_next[`VTR_REQ_HOLES] = rec_reg[`VTR_REQ_HOLES] | (rnr_mask_reg & live_new_reg);
-          rec_next[`VTR_REQ_RETRANSMITTED] = rec_reg[`VTR_REQ_RETRANSMITTED] &
-              ~(rnr_mask_reg & live_new_reg);
           wake_next = 1'b1;
           cause_next = `VTR_WAKE_RNR;
           arm_next = any_out || reads_out;
@@ -630,13 +639,50 @@ module vtr_ack_tx #(
 
   assign ack_stale = write_done && stale_reg;
 
+  // STATISTICS
+  reg [MAP_W-1:0] marked_reg;
+  reg [      6:0] marked_count;
+
+  always @(posedge clk) begin
+    if (state_reg == S_FINAL) begin
+      marked_reg <= live ? (rec_next[`VTR_REQ_HOLES] & ~holes_shift) : {MAP_W{1'b0}};
+    end
+  end
+
+  always @* begin
+    marked_count = 7'd0;
+    for (bit_index = 0; bit_index < MAP_W; bit_index = bit_index + 1) begin
+      marked_count = marked_count + {6'd0, marked_reg[bit_index]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stat_nak_rnr        <= 1'b0;
+      stat_nak_access     <= 1'b0;
+      stat_nak_invalid    <= 1'b0;
+      stat_ecn_echo       <= 1'b0;
+      stat_timeout        <= 1'b0;
+      stat_retry_exceeded <= 1'b0;
+      stat_holes_marked   <= 7'd0;
+    end else begin
+      stat_nak_rnr <= take_ack && s_ack_in_syndrome == `VTR_SYN_RNR;
+      stat_nak_access <= take_ack && s_ack_in_syndrome == `VTR_SYN_ACCESS;
+      stat_nak_invalid <= take_ack && s_ack_in_syndrome == `VTR_SYN_INVALID;
+      stat_ecn_echo <= take_ack && s_ack_in_flags[`VTR_FLAG_ECN_ECHO];
+      stat_timeout <= take_expiry;
+      stat_retry_exceeded <= write_done && fault_reg && fault_status_reg == `VTR_ST_RETRY_EXCEEDED;
+      stat_holes_marked <= write_done ? marked_count : 7'd0;
+    end
+  end
+
   // OUTPUT FIFOS
   wire [      31:0] rnr_delay_wide;
   wire [TICK_W-1:0] rnr_deadline;
   assign rnr_delay_wide = {{(32 - `VTR_RTO_W) {1'b0}}, cfg_rnr_delay};
   assign rnr_deadline = tick_now + rnr_delay_wide[TICK_W-1:0] + {{(TICK_W - 1) {1'b0}}, 1'b1};
   assign rnr_push = write_done && rnr_reg;
-  assign rnr_push_data = {conn_reg, gen_reg, nak_psn_reg, rnr_deadline};
+  assign rnr_push_data = {conn_reg, gen_reg, rnr_deadline};
 
   vtr_fifo #(
       .WIDTH  (CONN_W + `VTR_WAKE_W),
