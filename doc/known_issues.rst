@@ -97,6 +97,10 @@ Failing tests in CI
   READ_RESPONSE with no outstanding read and the payload longer than the MTU
   are now refused with ``INVALID`` and change no host byte.
 
+- ``wq_fetch_rate`` fails because the work-queue fetch misses its take,
+  retire and receive consume rates (see Units below). It measures them on
+  directed traffic and fails while any misses its target.
+
 Integration
 -----------
 
@@ -122,8 +126,10 @@ Units
   6-cycle budget of the receive path. Nothing retires while any READ waits
   for its response.
 - ``vtr_wq_fetch`` is one 2,100-line file and must be split. Its engine does
-  about one take per 25 cycles and one retired message per 12, enough for
-  4 KiB packets but not for small messages on many connections. A full set
+  one take per 21 cycles, one retired message per 9.75 and one receive
+  consume per 9.0 against 1, 1 and 6 (``wq_fetch_rate``, listed as
+  failing), enough for 4 KiB packets but not for small messages on many
+  connections. A full set
   in its message map or receive cache parks the ring until an entry is
   freed anywhere, so reads again are bounded by freed entries, but the wait
   has no bound in time, and a take into a full set is retried by the

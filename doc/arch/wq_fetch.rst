@@ -466,6 +466,32 @@ receive cache, so the sets and the store fill.
        doorbell must be taken within two cycles, and everything completes
        after both resume
 
+A second bench (``vtr_wq_fetch_rate_tb``, test ``wq_fetch_rate``) measures
+the rates on directed traffic: 16 connections with 8 send and 8 receive
+descriptors each, every operation offered as soon as the port allows, and
+every completion counted. It fails while any rate misses its target, and is
+listed in ``dv/known_failing.tsv``. The figures of ``make test
+T=wq_fetch_rate`` are the same in both simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Cycles each
+     - Target
+   * - Doorbell, back to back
+     - 1.00
+     - 1
+   * - Take, connections in turn
+     - 21.0
+     - 1
+   * - Retired message, 8 per retire
+     - 9.75
+     - 1
+   * - Receive consume, connections in turn
+     - 9.02
+     - 6
+
 Every test runs on fixed seeds in Verilator and in the simulator, with the
 bound checker (``vtr_wq_fetch_chk``) and the library checkers. The five
 first tests passed on seeds 1 to 50 in Verilator and 1 to 9 in the
@@ -492,9 +518,12 @@ Not built
   it reads no host memory.
 - The queue state does not export the consumer indices for
   ``CONN_QUERY`` (RES7).
-- The engine serves one operation at a time. Its rate (about one take per
-  25 cycles, one retired message per 12) is enough for 4 KiB packets but not
-  for a stream of small messages on many connections.
+- The engine serves one operation at a time. Its rates (``wq_fetch_rate``
+  above) are enough for 4 KiB packets but not for a stream of small
+  messages on many connections, and the receive consume misses the 6-cycle
+  budget of 64-byte SENDs. The lookup port takes one request at a time, so
+  one take per cycle also needs a port that holds several lookups in
+  flight.
 - The unit has been simulated and linted but not synthesized. Only the
   reduced build above has been run.
 - The pending and queued flags of the doorbell and wake-up queues are
