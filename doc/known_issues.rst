@@ -126,6 +126,10 @@ Units
   6-cycle budget of the receive path. Nothing retires while any READ waits
   for its response.
 - ``vtr_wq_fetch`` is one 2,100-line file and must be split. Its engine does
+  for its response. The end of an RNR wait also resends PSNs that were
+  selectively acknowledged, because the requester record holds no SACK
+  bitmap.
+- ``vtr_wq_fetch`` is one 2,200-line file and must be split. Its engine does
   one take per 21 cycles, one retired message per 9.75 and one receive
   consume per 9.0 against 1, 1 and 6 (``wq_fetch_rate``, listed as
   failing), enough for 4 KiB packets but not for small messages on many

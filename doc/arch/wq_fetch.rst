@@ -161,7 +161,9 @@ Parked rings
   for a fetch if it needs one. A descriptor is therefore read again at most
   once per freed entry, instead of at once and again for as long as its set
   stays full. A create clears the parked bits and keeps the queued bit, so
-  the park queue entry is used up by a later unpark. In the ``crowd`` test
+  the park queue entry is used up by a later unpark. The walk of an error
+  also clears the parked bits, because a connection in error completes
+  what it reads at once and must not wait for a freed entry. In the ``crowd`` test
   seed 2 the engine read again 226 send descriptors in 622 reads, against
   788 in 1,170 before parking.
 
@@ -508,8 +510,14 @@ Line coverage of the unit in Verilator on the test list is 99% of lines and
 Not built
 ---------
 
-- ``vtr_wq_fetch.v`` holds the whole engine in about 1,900 lines and should
-  be split (fetch, binding and retirement, walk).
+- ``vtr_wq_fetch.v`` holds the whole engine in about 2,200 lines and should
+  be split along its jobs, each with its own pipeline: send ring fetch and
+  descriptor store, take and retire, receive cache and consume, responder
+  read work, and commands with the flush walk. Only the doorbell capture
+  and the wake-up queue have left the engine so far. The split needs the
+  queue state divided by owner (each path writes only its own indices and
+  reads the others' from copies), because one shared word read and written
+  by every operation is what keeps the engine to one operation at a time.
 - The map and the receive cache are set-associative with no overflow
   store. A parked ring waits until entries are freed anywhere, and a
   connection whose set stays full waits as long as the connections that

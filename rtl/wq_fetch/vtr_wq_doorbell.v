@@ -16,7 +16,7 @@ module vtr_wq_doorbell #(
     input  wire [      15:0] s_db_index,
 
     // Connections with a doorbell to act on; the indices follow one cycle
-    // after the pop
+    // after the pop and hold until the next pop
     output wire              m_valid,
     input  wire              m_ready,
     output wire [CONN_W-1:0] m_conn,
@@ -83,6 +83,32 @@ module vtr_wq_doorbell #(
   end
 
   // PRODUCER INDICES
+  // A RAM need not return defined data when one address is read and written
+  // in one cycle, so the captured index is forwarded instead.
+  reg         send_bypass_reg;
+  reg         recv_bypass_reg;
+  reg  [15:0] bypass_index_reg;
+  wire [15:0] send_ram_index;
+  wire [15:0] recv_ram_index;
+  wire        collide;
+
+  assign collide = capture && pop && (s_db_conn == m_conn);
+  assign m_send_index = send_bypass_reg ? bypass_index_reg : send_ram_index;
+  assign m_recv_index = recv_bypass_reg ? bypass_index_reg : recv_ram_index;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      send_bypass_reg <= 1'b0;
+      recv_bypass_reg <= 1'b0;
+    end else if (pop) begin
+      send_bypass_reg <= collide && !s_db_recv;
+      recv_bypass_reg <= collide && s_db_recv;
+    end
+    if (pop) begin
+      bypass_index_reg <= s_db_index;
+    end
+  end
+
   vtr_ram_1r1w #(
       .DEPTH(CONN_COUNT),
       .WIDTH(16)
@@ -93,7 +119,7 @@ module vtr_wq_doorbell #(
       .wdata(s_db_index),
       .re   (pop),
       .raddr(m_conn),
-      .rdata(m_send_index)
+      .rdata(send_ram_index)
   );
 
   vtr_ram_1r1w #(
@@ -106,7 +132,7 @@ module vtr_wq_doorbell #(
       .wdata(s_db_index),
       .re   (pop),
       .raddr(m_conn),
-      .rdata(m_recv_index)
+      .rdata(recv_ram_index)
   );
 
   // CONNECTION QUEUE

@@ -1959,7 +1959,11 @@ module vtr_wq_fetch #(
               m_cmd_done_status <= 2'd0;
             end
           end
-          state_reg <= walk_ret_reg;
+          // A connection in error flushes what it reads at once, so it must
+          // not wait for a freed entry. Its park queue entry stays.
+          q_sq_parked <= 1'b0;
+          q_rq_parked <= 1'b0;
+          state_reg   <= walk_ret_reg;
         end
 
         // QUEUE STATE WRITE
