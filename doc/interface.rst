@@ -1270,8 +1270,9 @@ lateness builds up.
 - A burst ends with the packet that brings its bytes to the burst size or
   beyond, or earlier when the connection runs out of work.
 - The next burst starts at ``S + (bytes of the burst) / average``.
-- A connection woken after running out of work starts a burst at the later
-  of that time and the cycle its wake-up reaches the pacer.
+- A connection woken after running out of work departs no earlier than 16
+  cycles after its wake-up reaches the pacer. When its next departure is
+  earlier than that, its whole schedule moves later by the difference.
 
 A release is never before its ideal departure, rounded up to a cycle, and
 must be at most 16 cycles (48 ns) after it. When a release is more than 16
@@ -1294,6 +1295,14 @@ The rate of a connection is measured over whole bursts that cover at least
 10,000 packets while the connection has work all the time: their frame bytes
 divided by the cycles from the first packet's release to the release of the
 first packet of the following burst. It must be within 0.1% of the average.
+
+A payload read error is found after the builder has reported the packet to
+the pacer. The pacer keeps the charge for the frame's bytes, so the
+connection's schedule runs as if the frame had been sent. The frame is not
+sent, its descriptor completes with ``HOST_ERROR`` and the connection enters
+error. No later frame of the same connection and generation is sent, although
+each is still reported and charged, so the peer never receives a PSN beyond
+the lost one.
 
 The pacing figures are taken at the release. At the MAC port a frame also
 waits for its payload read and for any frame already on the stream, so the

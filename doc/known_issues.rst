@@ -29,8 +29,9 @@ End-to-end traffic
   ways) exchanged 130 data frames and 76 to 78 ACK frames in each direction
   and all 168 CQEs came back, checked against the reference model. The test
   still fails, on the send queue consumer index that ``CONN_QUERY`` returns
-  (always 0, see below). The pacer's refusal of wake-ups while a release
-  waits is still a weakness.
+  (always 0, see below). The pacer now takes a wake-up of the connection
+  held for release at once, and the builder takes releases into a queue, so
+  neither link of that cycle remains.
 
 - The two-instance tests were then run in the team simulator (the whole
   set takes about 215 s there). ``top_registers``, ``top_destroy_reads``
@@ -75,6 +76,17 @@ End-to-end traffic
     pacer takes the new incarnation's wake-ups and never releases it.
   - ``top_pacing``: release lateness reaches 874 cycles against 16, and
     connection rates are off by up to 4%.
+    complete.
+  - ``top_pacing``: every release is now within 15 cycles of its ideal
+    departure (bins 5 to 7 empty), but the test fails its rate check by up
+    to 11%. It measures each connection's rate from the frames' cycles on
+    the wire, where the port lateness enters (up to 1,396 cycles here,
+    because the eight connections start their bursts together at peaks that
+    sum to 144 Gb/s while payload reads return about 0.7 beats a cycle). The
+    specification takes the rate at the release. A probe of the releases in
+    the same run, not committed, gave every connection's rate within 0.012%
+    of its average. The test also still checks 8 connections with a 1%
+    tolerance rather than 1,024 connections and 0.1%.
   - ``top_ecn_cc``, ``top_wait_lost_first`` and ``top_admission_refusal``
     also fail on counters that no unit drives yet (ECN, CC decreases,
     retransmissions).
@@ -114,6 +126,21 @@ Integration
   The ACK engine now pulses ``stat_nak_*``, ``stat_ecn_echo``,
   ``stat_timeout``, ``stat_retry_exceeded`` and ``stat_holes_marked``, which
   the top level leaves open until the register block counts them.
+- The ACK engine has no command port. The top level answers the register
+  block's ACK engine operations (create, destroy, move to error) with a done
+  pulse, so the engine never clears per-connection state of its own on
+  destroy. Its pending-entry table frees entries of an old generation at the
+  first event of the new one.
+- The register block's ``CONN_QUERY`` fills three result fields
+  approximately: the expected PSN is the placed PSN, the RTO is the
+  configured one, and the send queue consumer index is 0, because the gap
+  tracker, timers and work-queue fetch have no query port.
+- A connection modify that changes the RTO reuses the timer's create, which
+  cancels a running arming. A connection whose packets are all lost at that
+  moment waits for new traffic.
+- Statistics without a source yet: timeouts, NAKs by syndrome and ECN marks
+  read zero. ``TX_ACKS``, ``TX_RETRANSMITS`` and the MAC-port lateness
+  histogram are driven by the packet builder.
 - The receive parser holds at most 64 frames, so ``s_axis_rx_tready`` can
   also fall at the first beat of a frame when 64 small frames wait, before
   the 32 KiB buffer is full.
@@ -141,6 +168,16 @@ Units
 - ``vtr_tx_builder`` takes one release at a time (about 31 cycles each),
   which limits small packets to about 10 million a second. A payload read
   error is found after the bytes were reported to the pacer.
+- ``vtr_wq_fetch`` is one 1,900-line file and must be split. Its engine does
+  about one take per 25 cycles and one retired message per 12, enough for
+  4 KiB packets but not for small messages on many connections. A full set
+  in its message map or receive cache makes it re-read a descriptor later,
+  with no bound on the wait.
+- ``vtr_tx_builder`` sets up four packets at once, but each stage holds one
+  packet, so by the state sequences small packets are limited to roughly one
+  every 12 cycles (not measured). It keeps the last four connections with a
+  payload read error for dropping their later frames, so a fifth replaces
+  the oldest.
 - ``vtr_ctx_store`` sustains one request per cycle, so a locked
   read-modify-write (lock and writeback) every two cycles across clients.
 - ``vtr_placement`` translates transmit checks one at a time (about 10
@@ -173,4 +210,5 @@ Targets and sign-off
   simulator apart from the units' bound checkers.
 - The context store pipeline model no longer checks two clients with three
   records together (see :doc:`models`).
-- Lateness at the MAC port is not measured.
+- Lateness at the MAC port is measured (``PORT_LATE_*``) but has no bound
+  in the specification, and ``top_pacing`` only prints its maximum.

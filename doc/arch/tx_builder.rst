@@ -10,7 +10,7 @@ staging buffer, computes the CRC-32 trailer and the IPv6 UDP checksum in a
 checksum pass, and streams the frame out in a send pass. There is no
 retransmit buffer: a retransmission reads its payload from host memory again.
 
-The unit is split into five blocks.
+The unit is split into these blocks.
 
 .. list-table::
    :header-rows: 1
@@ -18,10 +18,14 @@ The unit is split into five blocks.
    * - Block
      - Module
      - Job
-   * - Segmentation and record update
+   * - Release intake and set-up front
      - ``vtr_tx_segment``
-     - release handling, packet choice, descriptor lookup, translation,
-       requester record update, header bytes, report and timer arming
+     - release queue, snapshots and packet choice, descriptor lookup and
+       sizes, translation, context store port
+   * - Record update
+     - ``vtr_tx_update``
+     - lock and requester record update, header bytes, report, timer arming
+       and hand-off to the packet queue
    * - Staging and read engine
      - ``vtr_tx_stage``
      - staging banks, packet slots, payload reads of at most 256 bytes
@@ -92,8 +96,9 @@ well inside the 16-cycle limit.
    * - both
      - ``CUR_RTX`` shows the kind of the packet just built
 
-The timer arm request goes out after the writeback when a primary packet is
-sent with ``N`` equal to ``U``. The report carries the frame bytes (Ethernet
+The timer arm request goes out after the writeback, together with the
+report and the hand-off of the packet, when a primary packet is sent with
+``N`` equal to ``U``. The report carries the frame bytes (Ethernet
 header through the trailer) and ``more``, which is set unless the RNR wait is
 on or the window is now closed with no hole left. After a message ends
 ``more`` stays set, so the next release finds out whether another work item
@@ -105,31 +110,86 @@ on the packet that fills the window. FIRST and LAST follow the offset.
 Pipeline
 --------
 
-The front end handles one release at a time. Its states are the two
-snapshots, the choice (two cycles), the descriptor lookup, three cycles of
-size arithmetic, the translation, the lock, two update cycles, the
-writeback, the arm, the header and the staging hand-off. With single-cycle
-neighbours a release takes about 30 cycles, against 109 cycles for a 4 KiB
-frame at 100 Gb/s. The staging, checksum and send passes overlap with the
-front end and with each other, so several packets are in flight behind it.
+A release is taken in the cycle it is offered whenever the release queue
+(8 entries) has room. The pacer's ideal departure of the release arrives a
+few cycles later on ``s_ideal_*`` and is queued beside it.
+
+Packet set-up is a pipeline of four stages, each holding one packet, so four
+packets are set up at once. A packet owns one of four entries from the
+snapshot to its report, the stages fill its fields in turn and pass on the
+entry index, and the update stage works on the oldest entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+     - Cycles with single-cycle neighbours
+   * - Snapshot and choice
+     - configuration and requester snapshots, window, lowest hole, message
+       of the hole, packet choice
+     - 8 plus the store's latency
+   * - Descriptor
+     - lookup (with ``take`` for a new message), offset, remaining bytes,
+       payload size
+     - 5 plus the lookup's latency
+   * - Translation
+     - transmit check of the payload buffer
+     - 3 plus the check's latency
+   * - Record update
+     - lock, two update cycles, writeback, header, then report, timer arm
+       and hand-off together
+     - 8 plus the store's latency
+
+A packet that sends nothing (connection not ready, RNR wait, window closed,
+descriptor miss, refused translation) passes through the later stages
+without work, so reports and faults stay in release order.
+
+The snapshot and update stages share the context store port. The update
+stage has priority, a request offered to the store is held until it is
+taken, and a four-entry queue records which stage each response belongs to,
+since responses come back in request order. The update stage writes back
+within 8 cycles of its lock response.
+
+A release waits in the queue while an earlier packet of its connection has
+not yet written back, so its snapshot sees that packet's update. The store
+answers a snapshot with the value after every writeback accepted before it,
+which is all the forwarding the builder needs. The pacer does not release a
+connection again before its report, so in the design this wait happens only
+when a bench does. The descriptor lookup and the transmit check keep their
+valid/ready handshakes and work with an answer in the next cycle or many
+cycles later.
+
+Packet queue
+~~~~~~~~~~~~
+
+A packet that has been set up and reported waits in the packet queue
+(``PACKET_QUEUE_DEPTH``, 16 entries of 1,300 bits, a RAM) for staging space.
+The report therefore reaches the pacer without waiting for payload or for
+the stream, and the pacer's schedule is not held up when the host or the
+stream falls behind for a while. Only when the packet queue, the four
+pipeline entries and the release queue are all full is a release refused.
 
 Staging
 ~~~~~~~
 
 The staging buffer holds ``STAGING_BEATS`` beats of 64 bytes (768 beats,
 48 KiB) in two ``vtr_ram_1r1w`` banks of 384 x 512 bits, beat ``a`` in bank
-``a mod 2``. It is allocated as a ring, per packet and independent of read
-tags. A packet takes two header beats and one beat for every 64-byte host
-line its payload touches, at most 67 beats. A release is accepted only while
-67 beats and one of the 32 packet slots are free, so the front end never
-waits for space while it holds a lock.
+``a mod 2``. It holds payload only and is allocated as a ring, per packet and
+independent of read tags. A packet takes one beat for every 64-byte host line
+its payload touches, at most 65 beats, and one of the 32 packet slots. A
+packet leaves the packet queue when 65 beats and a slot are free.
 
-The header beats are written at allocation in frame order. Payload beats are
-written as the host returns them, in host alignment, so no byte-masked write
-is needed. The passes realign them: payload byte ``j`` sits at frame byte
-``H + j`` (``H`` is 90 or 110, plus 16 for a READ_REQUEST), so each frame
-beat is the upper half of two consecutive host beats shifted left by ``(H -
-a) mod 64`` bytes, where ``a`` is the buffer address modulo 64.
+The two header beats of a packet are kept in a header store of one 1,024-bit
+entry per slot, written at allocation. There are two copies, one read by
+each pass, so every staged beat is read once by each pass and the banks have
+spare read cycles at the stream rate. Payload beats are written as the host
+returns them, in host alignment, so no byte-masked write is needed, and read
+data is never held off. The passes realign them: payload byte ``j`` sits at
+frame byte ``H + j`` (``H`` is 90 or 110, plus 16 for a READ_REQUEST), so
+each frame beat after the header is the upper half of two consecutive host
+beats shifted left by ``(H - a) mod 64`` bytes, where ``a`` is the buffer
+address modulo 64.
 
 Payload reads
 ~~~~~~~~~~~~~
@@ -141,11 +201,6 @@ address at the page boundary. Each read takes a cookie (0 to
 first line and a beat count. A cookie is freed at its last R beat. A packet
 is staged when all its reads were issued and none is outstanding.
 
-The two header beats of a packet are written in the two cycles after its
-allocation, and ``s_pay_r_ready`` is low during them. This keeps the ready
-free of any path from the offered cookie, at a cost of two cycles of R
-bandwidth per packet.
-
 Checksum pass
 ~~~~~~~~~~~~~
 
@@ -156,7 +211,18 @@ header through payload) and a three-stage ones' complement adder (frame bytes
 header and the payload). The UDP length, the next header value and the four
 trailer bytes are added at the end. A trailer at an odd offset pairs its
 first byte with the last payload byte. A computed checksum of zero is sent as
-0xFFFF. Both results are kept per slot.
+0xFFFF. Both results are kept per slot. A packet's entry leaves the pass's
+queue with its CRC, two cycles after its last covered beat, and its slot
+number travels with the sum, because the next packet's CRC can follow two
+cycles later.
+
+Both passes use ``vtr_tx_reader``. Its walker reads a packet's header from
+the header store into a two-entry header queue when it starts the packet,
+reads the payload beats into an eight-beat raw queue, and starts the next
+packet in the cycle its last read is issued. The aligner loads the next
+packet's header in the cycle the previous frame ends, so frames leave the
+reader without a gap when their beats are staged. For a 1 KiB frame the
+walker reads 16 beats while the aligner sends 18, so it runs ahead.
 
 Send pass
 ~~~~~~~~~
@@ -166,9 +232,23 @@ realigns again, writes the trailer and the IPv6 checksum into the beats and
 sets ``tkeep``. It has priority on both banks. Because both passes walk
 consecutive addresses, the checksum pass loses at most one cycle to a clash
 and then reads the other bank. A frame is started on the stream only once two
-of its beats are queued or it is queued whole. From then on the send pass
-delivers a beat every cycle, so ``tvalid`` never drops inside a frame. A slot
-whose payload read returned an error is freed without being sent.
+of its beats are queued or it is queued whole. It starts in the cycle the
+previous frame ends, or on an idle stream offers its first beat in the cycle
+it starts. From then on the send pass delivers a beat every cycle, so
+``tvalid`` never drops inside a frame.
+
+A slot whose payload read returned an error is freed without being sent. Its
+connection and generation are kept (the last four such connections, the
+oldest replaced first), and every later slot of the same connection and
+generation is freed without being sent and without a further fault, so the
+peer never receives a PSN beyond the lost one. The pacer keeps the charge
+for all of them, as the report has already been sent.
+
+One cycle after the first beat of a frame is taken, the send pass pulses
+``stat_ack`` for an ACK frame, or ``stat_port_valid`` with the frame's port
+lateness (the cycle on the pacer's ``time_now`` minus the release's ideal
+departure) for a data frame, with ``stat_retransmit`` when it is a
+retransmission.
 
 ACK frames
 ~~~~~~~~~~
@@ -196,14 +276,24 @@ Storage
    * - Staging, two banks
      - 2 x 384 x 512
      - ``vtr_ram_1r1w``, register files (``fakeregfile_128x64``)
+   * - Header store, two copies
+     - 2 x 32 x 1,024
+     - ``vtr_ram_1r1w``, register files
    * - Slot table
      - 32 x about 180 bits
      - flops
    * - Cookie table
      - 128 x 17 bits
      - flops
+   * - Packet queue
+     - 16 x 1,300 bits
+     - ``vtr_fifo`` in a ``vtr_ram_1r1w``
+   * - Set-up entries
+     - 4 x about 800 bits
+     - flops
    * - Reader queues, output queues
-     - 4 x 512 per reader, 4 x 577 for data and for ACK frames
+     - 8 x 512 raw and 2 x 1,024 header per reader, 4 x 577 for data and
+       for ACK frames
      - ``vtr_fifo`` in flops
 
 Ports
@@ -232,6 +322,15 @@ holds while valid waits for ready.
      - in
      - conn W
      - release from the pacer
+   * - ``s_ideal_valid``, ``s_ideal_cycle``
+     - in
+     - 1, 40
+     - ideal departure of each release, in release order, from the pacer's
+       ``stat_valid`` and ``stat_ideal``
+   * - ``time_now``
+     - in
+     - 40
+     - the pacer's time base
    * - ``m_report_*``
      - out
      - conn W, bytes 16, more 1
@@ -291,6 +390,19 @@ holds while valid waits for ready.
      - out
      - tdata 512, tkeep 64, tlast
      - transmit stream
+   * - ``stat_port_valid``, ``stat_port_late``
+     - out
+     - 1, 32
+     - a data frame's first beat was taken, and its port lateness in cycles
+       (saturated)
+   * - ``stat_retransmit``
+     - out
+     - 1
+     - the data frame just started is a retransmission
+   * - ``stat_ack``
+     - out
+     - 1
+     - an ACK or NAK frame was started
 
 .. list-table::
    :header-rows: 1
@@ -310,10 +422,15 @@ holds while valid waits for ready.
    * - ``COOKIE_COUNT``
      - 128
      - payload reads in flight
+   * - ``PACKET_QUEUE_DEPTH``
+     - 16
+     - packets set up ahead of staging, a power of two
 
 Rules for verifiers
 -------------------
 
+- A release offered while the release queue has room is taken in that
+  cycle, so releases of different connections are taken one per cycle.
 - Every release gets exactly one report, in release order.
 - Data frames leave in release order. ACK frames leave in request order and
   may fall between any two data frames, at most four in a row while a data
@@ -321,6 +438,11 @@ Rules for verifiers
 - A release whose translation is refused, or whose payload read fails, sends
   no frame, raises one fault and reports zero bytes (translation) or the
   frame bytes (read error, found after the report).
+- After a read error no later data frame of that connection and generation
+  is sent. Each is reported with its frame bytes, and each read error raises
+  its own fault.
+- Every data frame gives one ``stat_port_valid`` pulse and every ACK frame
+  one ``stat_ack`` pulse, in stream order.
 - The requester record after each writeback follows the table above.
 - The builder never locks a record while holding one, and writes back within
   16 cycles of the lock response.
@@ -348,39 +470,69 @@ Frames are compared byte for byte, with the trailer from zlib's crc32.
    * - ``retransmit``
      - holes, una moves, mode changes, RNR wait, window closing
    * - ``faults``
-     - refused translations and host read errors
+     - refused translations and host read errors, then clean reads on the
+       failed connections, whose frames must be dropped
    * - ``reset``
      - reset in mid-traffic and a release waiting from the first cycle
    * - ``throughput``
      - 4 KiB WRITEs on four connections with 1 us host latency and 90%
        ``tready``, payload rate printed and checked against 100 Gb/s
+   * - ``intake``
+     - twelve bursts of eight releases of different connections offered
+       back to back into an idle builder, each of which must be taken one
+       per cycle
+   * - ``stream``
+     - 64 KiB WRITEs at 1 KiB MTU on eight connections, a host returning a
+       beat every cycle after 30 to 60 cycles, ``tready`` always high. Frame
+       rate printed, and no idle stream cycle allowed while beats of the next
+       frame are queued or its packet has been summed for 4 cycles
 
 The bench also checks every descriptor lookup (connection, sequence, take)
 and every translation request (connection, key, address, length, remote
 right) against the model, and at the end compares every requester and
-responder record in the store with the model.
+responder record in the store with the model. Its pacer model hands over
+each release's ideal departure three to eight cycles after the release, and
+the bench checks every ``stat_port_late`` against the cycle the frame's first
+beat was taken, and counts the ``stat_retransmit`` and ``stat_ack`` pulses
+against the frames.
 
-Measured with both simulators on the seeds of the test list:
+Measured in the team simulator and in the coverage simulator on the seeds
+of the test list (``make test T=tx_builder_``):
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Result
+   * - Releases of different connections taken back to back (``intake``)
+     - 96 of 96 in the cycle they were offered, 8 in 8 cycles per burst
+   * - 1 KiB frames on the stream (``stream``)
+     - 18.03 cycles per frame of 18 beats (165 Gb/s of frames), no idle
+       cycle while the next frame was ready, 28 to 31 idle cycles in 959
+       frames while payload was still arriving
    * - Payload rate, 4 KiB WRITEs, 1 us host latency, 90% ``tready``
-     - 143 to 146 Gb/s (53.6 to 54.7 bytes a cycle), target 100 Gb/s
+       (``throughput``)
+     - 146.6 to 147.4 Gb/s (55.0 to 55.4 bytes a cycle), target 100 Gb/s
    * - Payload reads in flight
      - 124, the host model's limit
    * - Frames compared byte for byte per run
-     - 40 to 800 data frames and up to 230 ACK frames
+     - 45 to 1,060 data frames and up to 255 ACK frames
+
+Before the header store, with the header beats read from the banks by both
+passes, 1 KiB frames took 19.75 cycles each, because the two passes then
+needed every read cycle of both banks.
 
 Not built
 ---------
 
-- One release is handled at a time, about 30 cycles each, so small packets
-  are limited to roughly 11 million a second.
-- A payload read error is found after the report, so the pacer has already
-  counted the frame's bytes.
+- The set-up pipeline holds one packet per stage, so its rate is set by the
+  slowest stage. By their state sequences the snapshot and update stages
+  each take about 8 cycles plus the context store's latency per packet, so
+  small packets are limited to roughly one every 12 cycles. This has not been
+  measured with small packets.
+- Only the last four connections with a payload read error are kept for
+  dropping their later frames. A fifth one replaces the oldest, whose
+  remaining staged frames would then be sent.
 - The builder does not check the descriptor (opcode, length). The
   work-queue fetch completes malformed descriptors itself.
 - The unit has been simulated and linted but not synthesized on its own.

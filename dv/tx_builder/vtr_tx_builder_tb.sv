@@ -392,6 +392,8 @@ module vtr_tx_builder_tb;
   longint unsigned holes_waiting = 0;
   longint unsigned faults_seen = 0;
   longint unsigned first_data_cycle = 0;
+  longint unsigned data_starts[$];  // first beat cycle of every data frame
+  int data_beats[$];
   longint unsigned last_data_cycle = 0;
 
   function automatic byte unsigned mem_byte(input longint unsigned address);
@@ -673,13 +675,31 @@ module vtr_tx_builder_tb;
     f.ack = 0;
     f.rtx = rtx;
     f.ideal = current_ideal;
-    if (!is_error_address(translate(conn, w.laddr + offset), payload)) begin
-      expect_data.push_back(f);
-    end else begin
+    // After a read error, later frames of the connection and generation
+    // are dropped, and the pacer keeps the charge for every one of them.
+    if (is_error_address(translate(conn, w.laddr + offset), payload)) begin
       expect_fault_conn.push_back(conn);
       expect_fault_status.push_back(`VTR_ST_HOST_ERROR);
+      if (!is_failed(conn)) begin
+        failed_owner.push_back((conn << 8) | cfg[`VTR_CFG_GEN]);
+        if (failed_owner.size() > 4) void'(failed_owner.pop_front());
+      end
+    end else if (is_failed(conn)) begin
+      frames_dropped++;
+    end else begin
+      expect_data.push_back(f);
     end
     push_report(conn, f.bytes.size(), more);
+  endfunction
+
+  int failed_owner[$];  // connection and generation, last four read errors
+  int frames_dropped = 0;
+
+  function automatic bit is_failed(input int conn);
+    int owner;
+    owner = (conn << 8) | cfg_model[conn][`VTR_CFG_GEN];
+    foreach (failed_owner[i]) if (failed_owner[i] == owner) return 1;
+    return 0;
   endfunction
 
   function automatic bit is_error_address(input longint unsigned paddr, input int unsigned bytes);
@@ -719,6 +739,9 @@ module vtr_tx_builder_tb;
   endfunction
 
   // PACER MODEL
+  bit back_to_back = 0;  // offer the next queued release in the cycle after a take
+  longint unsigned release_offered = 0;  // cycles a release was offered
+  longint unsigned releases_taken = 0;
   // Each release's ideal departure is up to five cycles before it and is
   // handed over three to eight cycles after it, in release order.
   int release_queue[$];
@@ -748,6 +771,33 @@ module vtr_tx_builder_tb;
     ideal_due_q.push_back(due);
     ideal_value_q.push_back(ideal);
   endfunction
+
+  // STREAM IDLE MONITOR
+  // An idle stream cycle counts against the builder when beats of the next
+  // frame are queued, or when the next packet in send order has had all its
+  // payload staged and summed for longer than the send pass needs to bring
+  // its first beat out (READER_LATENCY cycles).
+  localparam READER_LATENCY = 4;
+  longint unsigned idle_ready_cycles = 0;
+  longint unsigned idle_watch_cycles = 0;
+  bit idle_watch = 0;
+  int summed_age = 0;
+  int summed_ptr = -1;
+
+  always @(posedge clk) begin
+    if (rst || !dut.u_stage.send_go || dut.u_send.u_reader.ptr_reg != summed_ptr) begin
+      summed_age = 0;
+      summed_ptr = dut.u_send.u_reader.ptr_reg;
+    end else begin
+      summed_age++;
+    end
+    if (!rst && idle_watch) begin
+      idle_watch_cycles++;
+      if (!(tx_tvalid && tx_tready) &&
+          (dut.u_send.data_eligible || summed_age >= READER_LATENCY))
+        idle_ready_cycles++;
+    end
+  end
 
   // STATISTICS MONITOR
   longint unsigned expect_port_late[$];
@@ -794,8 +844,17 @@ module vtr_tx_builder_tb;
         current_ideal = cycle - $urandom % 6;
         push_ideal(current_ideal);
         predict_release(release_conn);
-        release_valid <= 1'b0;
-      end else if (!release_valid && release_queue.size() != 0 && ($urandom % 4 != 0)) begin
+        release_offered++;
+        releases_taken++;
+        if (back_to_back && release_queue.size() != 0) begin
+          release_conn <= release_queue.pop_front();
+        end else begin
+          release_valid <= 1'b0;
+        end
+      end else if (release_valid) begin
+        release_offered++;
+      end else if (!release_valid && release_queue.size() != 0 &&
+                   (back_to_back || $urandom % 4 != 0)) begin
         release_conn  <= release_queue.pop_front();
         release_valid <= 1'b1;
       end
@@ -1008,6 +1067,7 @@ module vtr_tx_builder_tb;
   bit cookie_busy[256];
   int host_latency_min = 20;
   int host_latency_max = 200;
+  bit host_full_rate = 0;  // a read beat every cycle once due
   int r_ready_seen = 0;
   int max_reads = 0;
 
@@ -1036,7 +1096,7 @@ module vtr_tx_builder_tb;
           reads.push_back(rd);
           if (reads.size() > max_reads) max_reads = reads.size();
         end
-        ar_ready <= (reads.size() < PAYLOAD_TAGS) && ($urandom % 8 != 0);
+        ar_ready <= (reads.size() < PAYLOAD_TAGS) && (host_full_rate || $urandom % 8 != 0);
 
         if (r_valid && r_ready) begin
           int index;
@@ -1062,7 +1122,7 @@ module vtr_tx_builder_tb;
           int due[$];
           due.delete();
           foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
-          if (due.size() != 0 && ($urandom % 8 != 0)) begin
+          if (due.size() != 0 && (host_full_rate || $urandom % 8 != 0)) begin
             int pick;
             read_t rd;
             pick = due[$urandom%due.size()];
@@ -1169,6 +1229,8 @@ module vtr_tx_builder_tb;
         return;
       end
       want = expect_data.pop_front();
+      data_starts.push_back(got.first_cycle);
+      data_beats.push_back((got.bytes.size() + 63) / 64);
       expect_port_late.push_back(got.first_cycle - want.ideal);
       if (want.rtx) expect_retransmits++;
       payload_bytes_sent += got.bytes.size() - ((got.bytes[12] == 8'h86) ? 114 : 94);
@@ -1184,7 +1246,7 @@ module vtr_tx_builder_tb;
         tx_tready <= 1'b0;
         in_frame = 0;
       end else begin
-        if (tx_tvalid && !in_frame && dut.u_send.ack_selected_reg) begin
+        if (tx_tvalid && !in_frame && dut.u_send.select_ack) begin
           if (frame_start_seen == 0) begin
             ack_run = dut.u_send.data_eligible ? ack_run + 1 : 0;
             if (ack_run > max_ack_run) max_ack_run = ack_run;
@@ -1460,6 +1522,7 @@ module vtr_tx_builder_tb;
     expect_ack.delete();
     expect_port_late.delete();
     seen_port_late.delete();
+    failed_owner.delete();
     expect_retransmits = 0;
     seen_retransmits = 0;
     seen_acks = 0;
@@ -1611,6 +1674,17 @@ module vtr_tx_builder_tb;
         run_traffic(1500, 0, 1'b0, 1'b0, 4);
         wait_idle(60000);
         if (faults_seen == 0) fail("no fault was raised");
+        // Later packets of a connection whose read failed read without error
+        // and are still dropped, with no further fault
+        for (int conn = 0; conn < conn_total; conn++) begin
+          if (error_conn[conn]) begin
+            error_conn[conn] = 0;
+            for (int i = 0; i < 2; i++) posted[conn].push_back(random_work(conn));
+          end
+        end
+        run_traffic(1500, 0, 1'b0, 1'b0, 4);
+        wait_idle(60000);
+        if (frames_dropped < 4) fail("too few frames dropped after a read error");
       end
       "reset": begin
         run_traffic(800, 6, 1'b1, 1'b1, 3);
@@ -1627,6 +1701,119 @@ module vtr_tx_builder_tb;
         for (int conn = 0; conn < conn_total; conn++) create_conn(conn);
         run_traffic(1500, 5, 1'b1, 1'b1, 4);
         wait_idle(60000);
+      end
+      "intake": begin
+        // Bursts of eight releases of different connections, offered back to
+        // back into an idle builder, must be taken one per cycle.
+        int stalls;
+        conn_total = 16;
+        force_mtu = `VTR_MTU_1K;
+        tready_percent = 100;
+        host_latency_min = 20;
+        host_latency_max = 60;
+        back_to_back = 1;
+        for (int conn = 0; conn < conn_total; conn++) begin
+          create_conn(conn);
+          for (int i = 0; i < 3; i++) begin
+            work_t w;
+            w = random_work(conn);
+            w.read_response = 0;
+            w.opcode = `VTR_SDESC_OP_WRITE;
+            w.length = 4096;
+            w.lkey = 0;
+            posted[conn].push_back(w);
+          end
+        end
+        stalls = 0;
+        for (int round = 0; round < 12; round++) begin
+          longint unsigned offered_before, taken_before;
+          wait_idle(60000);
+          repeat (4) @(posedge clk);
+          offered_before = release_offered;
+          taken_before   = releases_taken;
+          for (int k = 0; k < 8; k++) release_conn_now((round * 8 + k) % conn_total);
+          while (release_queue.size() != 0 || release_valid) @(posedge clk);
+          repeat (2) @(posedge clk);
+          $display("intake: round %0d took %0d releases in %0d cycles", round,
+                   releases_taken - taken_before, release_offered - offered_before);
+          stalls += (release_offered - offered_before) - (releases_taken - taken_before);
+        end
+        wait_idle(60000);
+        back_to_back = 0;
+        if (stalls != 0) fail($sformatf("%0d cycles with a release refused in the bursts", stalls));
+        else $display("PASS intake: 96 releases in bursts of eight, one per cycle");
+      end
+      "stream": begin
+        // 1 KiB frames from eight connections with a fast host. Idle stream
+        // cycles while the next packet is staged and summed are counted.
+        longint unsigned cycles;
+        longint unsigned gaps;
+        int measured;
+        real frame_rate;
+        conn_total = 8;
+        force_mtu = `VTR_MTU_1K;
+        tready_percent = 100;
+        host_latency_min = 30;
+        host_latency_max = 60;
+        host_full_rate = 1;
+        for (int conn = 0; conn < conn_total; conn++) begin
+          force_ipv6 = 0;
+          create_conn(conn);
+          for (int i = 0; i < 2; i++) begin
+            work_t w;
+            w = random_work(conn);
+            w.read_response = 0;
+            w.opcode = `VTR_SDESC_OP_WRITE;
+            w.length = 65536;
+            w.lkey = 0;
+            posted[conn].push_back(w);
+          end
+        end
+        releases_taken = 0;
+        fork
+          begin
+            bit pending;
+            pending = 1;
+            while (pending) begin
+              pending = 0;
+              for (int conn = 0; conn < conn_total; conn++) begin
+                if (posted[conn].size() != 0 || req_model[conn][`VTR_REQ_CUR_VALID]) pending = 1;
+                if (!busy[conn] && (posted[conn].size() != 0 ||
+                                    req_model[conn][`VTR_REQ_CUR_VALID])) begin
+                  if (((req_model[conn][`VTR_REQ_NEXT_PSN] - req_model[conn][`VTR_REQ_UNA_PSN]) &
+                       24'hFFFFFF) > 48) begin
+                    ack_update_all(conn);
+                  end
+                  release_conn_now(conn);
+                end
+              end
+              if (data_starts.size() == 32) idle_watch = 1;
+              if (data_starts.size() == 992) idle_watch = 0;
+              @(posedge clk);
+            end
+          end
+        join
+        wait_idle(60000);
+        idle_watch = 0;
+        // Frames 32 to 991, away from the start and the drain
+        gaps = 0;
+        measured = 0;
+        for (int i = 32; i < 991 && i + 1 < data_starts.size(); i++) begin
+          gaps += data_starts[i+1] - data_starts[i] - data_beats[i];
+          measured++;
+        end
+        cycles = data_starts[32+measured] - data_starts[32];
+        frame_rate = real'(measured) / real'(cycles);
+        $display("stream: %0d frames of %0d beats in %0d cycles, %0d idle cycles between them",
+                 measured, data_beats[32], cycles, gaps);
+        $display("stream: %0.2f cycles per frame, %0.1f Gb/s of frames, %0d releases",
+                 1.0 / frame_rate, frame_rate * 1118.0 * 8.0 * 0.333, releases_taken);
+        $display("stream: %0d idle cycles of %0d with the next packet summed or queued",
+                 idle_ready_cycles, idle_watch_cycles);
+        if (idle_ready_cycles != 0)
+          fail($sformatf("stream idle for %0d cycles while a summed packet waited",
+                         idle_ready_cycles));
+        else $display("PASS stream: 1 KiB frames back to back whenever staged in time");
       end
       "throughput": begin
         longint unsigned cycles;
@@ -1689,7 +1876,8 @@ module vtr_tx_builder_tb;
         data_frames, retransmissions, ack_frames, checks, errors);
     $display("summary: %0d releases with the window closed, %0d with a hole held back by wait mode",
              window_closed, holes_waiting);
-    $display("summary: %0d faults", faults_seen);
+    $display("summary: %0d faults, %0d frames dropped after a read error", faults_seen,
+             frames_dropped);
     if (errors == 0 && checks > 0 && (data_frames > 0)) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

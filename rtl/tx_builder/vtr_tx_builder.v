@@ -2,11 +2,12 @@
 `include "vtr_defs.vh"
 
 module vtr_tx_builder #(
-    parameter CONN_COUNT    = `VTR_CONN_MAX,
+    parameter CONN_COUNT = `VTR_CONN_MAX,
     parameter STAGING_BEATS = `VTR_STAGING_BYTES / `VTR_BEAT_BYTES,
-    parameter SLOT_COUNT    = 32,
-    parameter COOKIE_COUNT  = `VTR_TAG_MAX,
-    parameter CONN_W        = $clog2(CONN_COUNT)                     // derived
+    parameter SLOT_COUNT = 32,
+    parameter COOKIE_COUNT = `VTR_TAG_MAX,
+    parameter PACKET_QUEUE_DEPTH = 16,  // packets set up ahead of staging, a power of two
+    parameter CONN_W = $clog2(CONN_COUNT)  // derived
 ) (
     input  wire clk,
     input  wire rst,
@@ -161,10 +162,23 @@ module vtr_tx_builder #(
   assign init_done = init_done_reg;
 
   // SEGMENTATION AND RECORD UPDATE
-  wire [          SLOT_W:0] slots_used;
-  wire [        STAGE_AW:0] free_beats;
   wire                      pkt_rtx;
   wire [              39:0] pkt_ideal;
+  wire                      setup_valid;
+  wire                      setup_ready;
+  wire [          1024-1:0] setup_header;
+  wire [             7-1:0] setup_header_bytes;
+  wire [            13-1:0] setup_payload_bytes;
+  wire [            21-1:0] setup_vaddr;
+  wire [            64-1:0] setup_paddr;
+  wire [            64-1:0] setup_paddr_next;
+  wire [   `VTR_PAGE_W-1:0] setup_page;
+  wire [        CONN_W-1:0] setup_conn;
+  wire [    `VTR_GEN_W-1:0] setup_gen;
+  wire [`VTR_MSG_SEQ_W-1:0] setup_seq;
+  wire                      setup_rtx;
+  wire [            40-1:0] setup_ideal;
+
   wire                      pkt_valid;
   wire                      pkt_ready;
   wire [            1023:0] pkt_header;
@@ -184,9 +198,7 @@ module vtr_tx_builder #(
   wire [`VTR_MSG_SEQ_W-1:0] access_fault_seq;
 
   vtr_tx_segment #(
-      .CONN_W       (CONN_W),
-      .SLOT_COUNT   (SLOT_COUNT),
-      .STAGING_BEATS(STAGING_BEATS)
+      .CONN_W(CONN_W)
   ) u_segment (
       .clk                 (clk),
       .rst                 (rst),
@@ -259,62 +271,114 @@ module vtr_tx_builder #(
       .m_fault_conn        (access_fault_conn),
       .m_fault_gen         (access_fault_gen),
       .m_fault_seq         (access_fault_seq),
-      .slots_used          (slots_used),
-      .free_beats          (free_beats),
-      .m_pkt_valid         (pkt_valid),
-      .m_pkt_ready         (pkt_ready),
-      .m_pkt_header        (pkt_header),
-      .m_pkt_header_bytes  (pkt_header_bytes),
-      .m_pkt_payload_bytes (pkt_payload_bytes),
-      .m_pkt_vaddr         (pkt_vaddr),
-      .m_pkt_paddr         (pkt_paddr),
-      .m_pkt_paddr_next    (pkt_paddr_next),
-      .m_pkt_page          (pkt_page),
-      .m_pkt_conn          (pkt_conn),
-      .m_pkt_gen           (pkt_gen),
-      .m_pkt_seq           (pkt_seq),
-      .m_pkt_rtx           (pkt_rtx),
-      .m_pkt_ideal         (pkt_ideal)
+      .m_pkt_valid         (setup_valid),
+      .m_pkt_ready         (setup_ready),
+      .m_pkt_header        (setup_header),
+      .m_pkt_header_bytes  (setup_header_bytes),
+      .m_pkt_payload_bytes (setup_payload_bytes),
+      .m_pkt_vaddr         (setup_vaddr),
+      .m_pkt_paddr         (setup_paddr),
+      .m_pkt_paddr_next    (setup_paddr_next),
+      .m_pkt_page          (setup_page),
+      .m_pkt_conn          (setup_conn),
+      .m_pkt_gen           (setup_gen),
+      .m_pkt_seq           (setup_seq),
+      .m_pkt_rtx           (setup_rtx),
+      .m_pkt_ideal         (setup_ideal)
+  );
+
+  // PACKET QUEUE
+  // Packets that are set up and reported wait here for staging space.
+  localparam PACKET_W = 1024 + 7 + 13 + 21 + 64 + 64 + `VTR_PAGE_W + CONN_W + `VTR_GEN_W +
+      `VTR_MSG_SEQ_W + 1 + 40;
+
+  vtr_fifo #(
+      .WIDTH(PACKET_W),
+      .DEPTH(PACKET_QUEUE_DEPTH)
+  ) u_packet_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(setup_valid),
+      .s_ready(setup_ready),
+      .s_data({
+        setup_header,
+        setup_header_bytes,
+        setup_payload_bytes,
+        setup_vaddr,
+        setup_paddr,
+        setup_paddr_next,
+        setup_page,
+        setup_conn,
+        setup_gen,
+        setup_seq,
+        setup_rtx,
+        setup_ideal
+      }),
+      .m_valid(pkt_valid),
+      .m_ready(pkt_ready),
+      .m_data({
+        pkt_header,
+        pkt_header_bytes,
+        pkt_payload_bytes,
+        pkt_vaddr,
+        pkt_paddr,
+        pkt_paddr_next,
+        pkt_page,
+        pkt_conn,
+        pkt_gen,
+        pkt_seq,
+        pkt_rtx,
+        pkt_ideal
+      }),
+      .count(),
+      .almost_full()
   );
 
   // STAGING AND READ ENGINE
-  wire [        SLOT_W-1:0] sum_ptr;
-  wire                      sum_go;
-  wire [      STAGE_AW-1:0] sum_base;
-  wire [               6:0] sum_header_bytes;
-  wire [              12:0] sum_payload_bytes;
-  wire [               5:0] sum_align;
-  wire                      sum_rd_valid;
-  wire [      STAGE_AW-1:0] sum_rd_addr;
-  wire                      sum_rd_grant;
-  wire [             511:0] sum_rd_data;
-  wire                      sum_done_valid;
-  wire [        SLOT_W-1:0] sum_done_slot;
-  wire [              31:0] sum_done_crc;
-  wire [              15:0] sum_done_udp;
-  wire [        SLOT_W-1:0] send_ptr;
-  wire                      send_go;
-  wire [      STAGE_AW-1:0] send_base;
-  wire [               6:0] send_header_bytes;
-  wire [              12:0] send_payload_bytes;
-  wire [               5:0] send_align;
-  wire                      send_rd_valid;
-  wire [      STAGE_AW-1:0] send_rd_addr;
-  wire                      send_rd_grant;
-  wire [             511:0] send_rd_data;
-  wire [        SLOT_W-1:0] result_slot;
-  wire [              31:0] result_crc;
-  wire [              15:0] result_udp;
-  wire                      result_error;
-  wire                      result_rtx;
-  wire [              39:0] result_ideal;
-  wire                      free_valid;
-  wire [        SLOT_W-1:0] free_slot;
-  wire                      host_fault_valid;
-  wire                      host_fault_ready;
-  wire [        CONN_W-1:0] host_fault_conn;
-  wire [    `VTR_GEN_W-1:0] host_fault_gen;
-  wire [`VTR_MSG_SEQ_W-1:0] host_fault_seq;
+  wire [           SLOT_W-1:0] sum_ptr;
+  wire                         sum_go;
+  wire                         sum_header_read;
+  wire [           SLOT_W-1:0] sum_header_slot;
+  wire [               1023:0] sum_header_data;
+  wire                         send_header_read;
+  wire [           SLOT_W-1:0] send_header_slot;
+  wire [               1023:0] send_header_data;
+  wire [         STAGE_AW-1:0] sum_base;
+  wire [                  6:0] sum_header_bytes;
+  wire [                 12:0] sum_payload_bytes;
+  wire [                  5:0] sum_align;
+  wire                         sum_rd_valid;
+  wire [         STAGE_AW-1:0] sum_rd_addr;
+  wire                         sum_rd_grant;
+  wire [                511:0] sum_rd_data;
+  wire                         sum_done_valid;
+  wire [           SLOT_W-1:0] sum_done_slot;
+  wire [                 31:0] sum_done_crc;
+  wire [                 15:0] sum_done_udp;
+  wire [           SLOT_W-1:0] send_ptr;
+  wire                         send_go;
+  wire [         STAGE_AW-1:0] send_base;
+  wire [                  6:0] send_header_bytes;
+  wire [                 12:0] send_payload_bytes;
+  wire [                  5:0] send_align;
+  wire                         send_rd_valid;
+  wire [         STAGE_AW-1:0] send_rd_addr;
+  wire                         send_rd_grant;
+  wire [                511:0] send_rd_data;
+  wire [           SLOT_W-1:0] result_slot;
+  wire [                 31:0] result_crc;
+  wire [                 15:0] result_udp;
+  wire                         result_error;
+  wire                         result_rtx;
+  wire [CONN_W+`VTR_GEN_W-1:0] result_owner;
+  wire [                 39:0] result_ideal;
+  wire                         free_valid;
+  wire [           SLOT_W-1:0] free_slot;
+  wire                         host_fault_valid;
+  wire                         host_fault_ready;
+  wire [           CONN_W-1:0] host_fault_conn;
+  wire [       `VTR_GEN_W-1:0] host_fault_gen;
+  wire [   `VTR_MSG_SEQ_W-1:0] host_fault_seq;
 
   vtr_tx_stage #(
       .CONN_W       (CONN_W),
@@ -324,8 +388,6 @@ module vtr_tx_builder #(
   ) u_stage (
       .clk                (clk),
       .rst                (rst),
-      .slots_used         (slots_used),
-      .free_beats         (free_beats),
       .s_pkt_valid        (pkt_valid),
       .s_pkt_ready        (pkt_ready),
       .s_pkt_header       (pkt_header),
@@ -351,6 +413,9 @@ module vtr_tx_builder #(
       .s_r_data           (s_pay_r_data),
       .s_r_last           (s_pay_r_last),
       .s_r_error          (s_pay_r_error),
+      .sum_header_read    (sum_header_read),
+      .sum_header_slot    (sum_header_slot),
+      .sum_header_data    (sum_header_data),
       .sum_ptr            (sum_ptr),
       .sum_go             (sum_go),
       .sum_base           (sum_base),
@@ -365,6 +430,9 @@ module vtr_tx_builder #(
       .s_sum_slot         (sum_done_slot),
       .s_sum_crc          (sum_done_crc),
       .s_sum_udp          (sum_done_udp),
+      .send_header_read   (send_header_read),
+      .send_header_slot   (send_header_slot),
+      .send_header_data   (send_header_data),
       .send_ptr           (send_ptr),
       .send_go            (send_go),
       .send_base          (send_base),
@@ -380,6 +448,7 @@ module vtr_tx_builder #(
       .result_udp         (result_udp),
       .result_error       (result_error),
       .result_rtx         (result_rtx),
+      .result_owner       (result_owner),
       .result_ideal       (result_ideal),
       .s_free_valid       (free_valid),
       .s_free_slot        (free_slot),
@@ -403,6 +472,9 @@ module vtr_tx_builder #(
       .slot_header_bytes (sum_header_bytes),
       .slot_payload_bytes(sum_payload_bytes),
       .slot_align        (sum_align),
+      .m_header_read     (sum_header_read),
+      .m_header_slot     (sum_header_slot),
+      .header_rdata      (sum_header_data),
       .m_rd_valid        (sum_rd_valid),
       .m_rd_addr         (sum_rd_addr),
       .rd_grant          (sum_rd_grant),
@@ -456,6 +528,7 @@ module vtr_tx_builder #(
 
   // SEND PASS
   vtr_tx_send #(
+      .OWNER_W      (CONN_W + `VTR_GEN_W),
       .STAGING_BEATS(STAGING_BEATS),
       .SLOT_W       (SLOT_W)
   ) u_send (
@@ -467,6 +540,9 @@ module vtr_tx_builder #(
       .slot_header_bytes (send_header_bytes),
       .slot_payload_bytes(send_payload_bytes),
       .slot_align        (send_align),
+      .m_header_read     (send_header_read),
+      .m_header_slot     (send_header_slot),
+      .header_rdata      (send_header_data),
       .m_rd_valid        (send_rd_valid),
       .m_rd_addr         (send_rd_addr),
       .rd_grant          (send_rd_grant),
@@ -476,6 +552,7 @@ module vtr_tx_builder #(
       .result_udp        (result_udp),
       .result_error      (result_error),
       .result_rtx        (result_rtx),
+      .result_owner      (result_owner),
       .result_ideal      (result_ideal),
       .m_free_valid      (free_valid),
       .m_free_slot       (free_slot),

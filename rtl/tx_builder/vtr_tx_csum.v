@@ -14,6 +14,9 @@ module vtr_tx_csum #(
     input  wire [        12:0] slot_payload_bytes,
     input  wire [         5:0] slot_align,
 
+    output wire                m_header_read,
+    output wire [  SLOT_W-1:0] m_header_slot,
+    input  wire [      1023:0] header_rdata,
     output wire                m_rd_valid,
     output wire [STAGE_AW-1:0] m_rd_addr,
     input  wire                rd_grant,
@@ -50,6 +53,9 @@ module vtr_tx_csum #(
       .slot_header_bytes (slot_header_bytes),
       .slot_payload_bytes(slot_payload_bytes),
       .slot_align        (slot_align),
+      .m_header_read     (m_header_read),
+      .m_header_slot     (m_header_slot),
+      .header_rdata      (header_rdata),
       .m_rd_valid        (m_rd_valid),
       .m_rd_addr         (m_rd_addr),
       .rd_grant          (rd_grant),
@@ -159,10 +165,15 @@ module vtr_tx_csum #(
       ({12'd0, crc[7:0]} + {4'd0, crc[15:8], crc[23:16]} + {4'd0, crc[31:24], 8'd0}) :
       ({4'd0, crc[7:0], crc[15:8]} + {4'd0, crc[23:16], crc[31:24]});
 
+  // The packet's entry leaves the queue with its CRC, because the next
+  // packet's CRC can follow two cycles later. The slot travels with the sum.
+  reg [SLOT_W-1:0] crc_slot_reg;
+
   always @(posedge clk) begin
     if (crc_valid) begin
-      crc_reg     <= crc;
-      trailer_reg <= trailer_words + {4'd0, udp_length} + 20'd17;
+      crc_reg      <= crc;
+      trailer_reg  <= trailer_words + {4'd0, udp_length} + 20'd17;
+      crc_slot_reg <= info_data[PKT_W-1-:SLOT_W];
     end
   end
 
@@ -175,10 +186,14 @@ module vtr_tx_csum #(
   reg  [SLOT_W-1:0] done_slot_reg;
   reg  [      31:0] done_crc_reg;
   reg  [      15:0] done_udp_reg;
+  reg  [SLOT_W-1:0] total_slot_reg;
+  reg  [      31:0] total_crc_reg;
+  reg  [SLOT_W-1:0] fold_slot_reg;
+  reg  [      31:0] fold_crc_reg;
 
   wire [      15:0] folded;
   assign folded   = fold_reg[15:0] + {15'd0, fold_reg[16]};
-  assign info_pop = fold_valid_reg;
+  assign info_pop = crc_valid;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -191,14 +206,18 @@ module vtr_tx_csum #(
       done_valid_reg  <= fold_valid_reg;
     end
     if (sum_valid) begin
-      total_reg <= {1'b0, sum} + {13'd0, trailer_reg};
+      total_reg      <= {1'b0, sum} + {13'd0, trailer_reg};
+      total_slot_reg <= crc_slot_reg;
+      total_crc_reg  <= crc_reg;
     end
     if (total_valid_reg) begin
       fold_reg <= {1'b0, total_reg[15:0]} + {1'b0, total_reg[31:16]} + {15'd0, total_reg[32]};
+      fold_slot_reg <= total_slot_reg;
+      fold_crc_reg <= total_crc_reg;
     end
     if (fold_valid_reg) begin
-      done_slot_reg <= info_data[PKT_W-1-:SLOT_W];
-      done_crc_reg  <= crc_reg;
+      done_slot_reg <= fold_slot_reg;
+      done_crc_reg  <= fold_crc_reg;
       done_udp_reg  <= (folded == 16'hFFFF) ? 16'hFFFF : ~folded;
     end
   end

@@ -15,6 +15,11 @@ module vtr_tx_reader #(
     input  wire [        12:0] slot_payload_bytes,
     input  wire [         5:0] slot_align,
 
+    // Header store read, data in the next cycle
+    output wire              m_header_read,
+    output wire [SLOT_W-1:0] m_header_slot,
+    input  wire [    1023:0] header_rdata,
+
     // Staging read, data one cycle after the grant
     output wire                m_rd_valid,
     output wire [STAGE_AW-1:0] m_rd_addr,
@@ -33,58 +38,74 @@ module vtr_tx_reader #(
     output wire [      12:0] m_payload_bytes
 );
 
-  localparam RAW_DEPTH = 4;
+  localparam RAW_DEPTH = 8;
   localparam PKT_W = SLOT_W + 7 + 13 + 6 + 7 + 7;
 
   // WALKER
-  reg  [  SLOT_W-1:0] ptr_reg;
-  reg                 walk_busy_reg;
-  reg  [STAGE_AW-1:0] walk_addr_reg;
-  reg  [         6:0] walk_left_reg;
-  reg                 inflight_reg;
+  // The header of a packet is read from the header store when its walk
+  // starts, and the staging banks hold payload beats only. The next walk
+  // starts in the cycle the last read of the previous one is issued.
+  reg  [             SLOT_W-1:0] ptr_reg;
+  reg                            walk_busy_reg;
+  reg  [           STAGE_AW-1:0] walk_addr_reg;
+  reg  [                    6:0] walk_left_reg;
+  reg                            inflight_reg;
+  reg                            header_inflight_reg;
 
-  wire [         6:0] go_host_beats;
-  wire [         6:0] go_frame_beats;
-  wire [        13:0] go_span;
-  wire [        13:0] go_frame_span;
-  wire                pkt_s_ready;
-  wire                go_take;
-  wire [   PKT_W-1:0] pkt_s_data;
+  wire [                    6:0] go_host_beats;
+  wire [                    6:0] go_frame_beats;
+  wire [                   13:0] go_span;
+  wire [                   13:0] go_frame_span;
+  wire                           pkt_s_ready;
+  wire                           go_take;
+  wire [              PKT_W-1:0] pkt_s_data;
+  wire                           walk_end;
+  wire                           header_credit;
+
+  wire [$clog2(RAW_DEPTH+1)-1:0] raw_count;
+  wire [                    1:0] header_count;
+  wire                           credit_ok;
+  wire                           read_take;
 
   assign go_span = {8'd0, slot_align} + {1'b0, slot_payload_bytes} + 14'd63;
   assign go_host_beats = (slot_payload_bytes == 13'd0) ? 7'd0 : go_span[12:6];
   assign go_frame_span = {7'd0, slot_header_bytes} + {1'b0, slot_payload_bytes} + 14'd67;
   assign go_frame_beats = go_frame_span[12:6];
-  assign go_take = !walk_busy_reg && slot_go && pkt_s_ready;
+  assign walk_end = read_take && walk_left_reg == 7'd1;
+  assign header_credit = ({1'b0, header_count} + {2'b00, header_inflight_reg}) < 3'd2;
+  assign go_take = (!walk_busy_reg || walk_end) && slot_go && pkt_s_ready && header_credit;
   assign pkt_s_data = {
     ptr_reg, slot_header_bytes, slot_payload_bytes, slot_align, go_host_beats, go_frame_beats
   };
+  assign m_header_read = go_take;
+  assign m_header_slot = ptr_reg;
 
-  wire [$clog2(RAW_DEPTH+1)-1:0] raw_count;
-  wire                           credit_ok;
-  wire                           read_take;
-  assign credit_ok  = ({1'b0, raw_count} + {2'b00, inflight_reg}) < RAW_DEPTH;
+  assign credit_ok = ({1'b0, raw_count} + {{$clog2(
+      RAW_DEPTH + 1
+  ) {1'b0}}, inflight_reg}) < RAW_DEPTH;
   assign m_rd_valid = walk_busy_reg && credit_ok;
-  assign m_rd_addr  = walk_addr_reg;
-  assign read_take  = m_rd_valid && rd_grant;
+  assign m_rd_addr = walk_addr_reg;
+  assign read_take = m_rd_valid && rd_grant;
 
   always @(posedge clk) begin
     if (rst) begin
-      ptr_reg       <= {SLOT_W{1'b0}};
-      walk_busy_reg <= 1'b0;
-      inflight_reg  <= 1'b0;
+      ptr_reg             <= {SLOT_W{1'b0}};
+      walk_busy_reg       <= 1'b0;
+      inflight_reg        <= 1'b0;
+      header_inflight_reg <= 1'b0;
     end else begin
-      inflight_reg <= read_take;
+      inflight_reg        <= read_take;
+      header_inflight_reg <= go_take;
       if (go_take) begin
         ptr_reg       <= ptr_reg + 1'b1;
-        walk_busy_reg <= 1'b1;
-      end else if (read_take && walk_left_reg == 7'd1) begin
+        walk_busy_reg <= go_host_beats != 7'd0;
+      end else if (walk_end) begin
         walk_busy_reg <= 1'b0;
       end
     end
     if (go_take) begin
       walk_addr_reg <= slot_base;
-      walk_left_reg <= go_host_beats + 7'd2;
+      walk_left_reg <= go_host_beats;
     end else if (read_take) begin
       walk_addr_reg <= (walk_addr_reg == STAGING_BEATS - 1) ? {STAGE_AW{1'b0}} :
           walk_addr_reg + 1'b1;
@@ -101,6 +122,8 @@ module vtr_tx_reader #(
   wire             pkt_valid;
   wire             pkt_ready;
   wire [PKT_W-1:0] pkt_data;
+  wire             header_valid;
+  wire [   1023:0] header_data;
 
   vtr_fifo #(
       .WIDTH  (512),
@@ -116,6 +139,23 @@ module vtr_tx_reader #(
       .m_ready    (raw_ready),
       .m_data     (raw_data),
       .count      (raw_count),
+      .almost_full()
+  );
+
+  vtr_fifo #(
+      .WIDTH  (1024),
+      .DEPTH  (2),
+      .STORAGE("FLOP")
+  ) u_header_fifo (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (header_inflight_reg),
+      .s_ready    (),
+      .s_data     (header_rdata),
+      .m_valid    (header_valid),
+      .m_ready    (pkt_ready),
+      .m_data     (header_data),
+      .count      (header_count),
       .almost_full()
   );
 
@@ -138,7 +178,6 @@ module vtr_tx_reader #(
 
   // ALIGNER
   reg                      active_reg;
-  reg         [       1:0] header_count_reg;
   reg         [       6:0] index_reg;
   reg         [SLOT_W-1:0] slot_reg;
   reg         [       6:0] header_bytes_reg;
@@ -165,6 +204,8 @@ module vtr_tx_reader #(
   wire                     pop_needed;
   wire                     past_end;
   wire                     emit;
+  wire                     frame_end;
+  wire                     load;
   wire        [     511:0] current_next;
   wire        [     511:0] previous_next;
   wire        [    1023:0] shifted;
@@ -172,12 +213,14 @@ module vtr_tx_reader #(
   reg         [     511:0] beat_next;
 
   assign out_free = !out_valid_reg || m_ready;
-  assign pkt_ready = !active_reg;
   assign host_index = $signed({1'b0, index_reg}) - $signed({7'd0, delta_reg[6]});
   assign pop_needed = (host_index >= 0) && (host_index < $signed({1'b0, host_beats_reg}));
   assign past_end = host_index >= $signed({1'b0, host_beats_reg});
-  assign emit = active_reg && (header_count_reg == 2'd2) && out_free && (!pop_needed || raw_valid);
-  assign raw_ready = active_reg && ((header_count_reg != 2'd2) || (emit && pop_needed));
+  assign emit = active_reg && out_free && (!pop_needed || raw_valid);
+  assign raw_ready = emit && pop_needed;
+  assign frame_end = emit && index_reg == frame_beats_reg - 1'b1;
+  assign load = pkt_valid && header_valid && (!active_reg || frame_end);
+  assign pkt_ready = load;
 
   assign current_next = pop_needed ? raw_data : (past_end ? 512'd0 : current_reg);
   assign previous_next = (host_index >= 0) ? current_reg : previous_reg;
@@ -199,16 +242,12 @@ module vtr_tx_reader #(
 
   always @(posedge clk) begin
     if (rst) begin
-      active_reg       <= 1'b0;
-      header_count_reg <= 2'd0;
-      out_valid_reg    <= 1'b0;
+      active_reg    <= 1'b0;
+      out_valid_reg <= 1'b0;
     end else begin
-      if (!active_reg && pkt_valid) begin
-        active_reg       <= 1'b1;
-        header_count_reg <= 2'd0;
-      end else if (active_reg && header_count_reg != 2'd2 && raw_valid) begin
-        header_count_reg <= header_count_reg + 1'b1;
-      end else if (emit && index_reg == frame_beats_reg - 1'b1) begin
+      if (load) begin
+        active_reg <= 1'b1;
+      end else if (frame_end) begin
         active_reg <= 1'b0;
       end
       if (emit) begin
@@ -218,7 +257,7 @@ module vtr_tx_reader #(
       end
     end
 
-    if (!active_reg && pkt_valid) begin
+    if (load) begin
       slot_reg          <= pkt_data[PKT_W-1-:SLOT_W];
       header_bytes_reg  <= pkt_data[39:33];
       payload_bytes_reg <= pkt_data[32:20];
@@ -228,10 +267,8 @@ module vtr_tx_reader #(
       index_reg         <= 7'd0;
       current_reg       <= 512'd0;
       previous_reg      <= 512'd0;
-    end else if (active_reg && header_count_reg == 2'd0 && raw_valid) begin
-      header0_reg <= raw_data;
-    end else if (active_reg && header_count_reg == 2'd1 && raw_valid) begin
-      header1_reg <= raw_data;
+      header0_reg       <= header_data[511:0];
+      header1_reg       <= header_data[1023:512];
     end else if (emit) begin
       index_reg    <= index_reg + 1'b1;
       current_reg  <= current_next;

@@ -2,11 +2,7 @@
 `include "vtr_defs.vh"
 
 module vtr_tx_segment #(
-    parameter CONN_W        = 12,
-    parameter SLOT_COUNT    = 32,
-    parameter STAGING_BEATS = 768,
-    parameter SLOT_W        = $clog2(SLOT_COUNT),    // derived
-    parameter STAGE_AW      = $clog2(STAGING_BEATS)  // derived
+    parameter CONN_W = 12
 ) (
     input wire clk,
     input wire rst,
@@ -94,9 +90,7 @@ module vtr_tx_segment #(
     output wire [    `VTR_GEN_W-1:0] m_fault_gen,
     output wire [`VTR_MSG_SEQ_W-1:0] m_fault_seq,
 
-    // Staging
-    input  wire [          SLOT_W:0] slots_used,
-    input  wire [        STAGE_AW:0] free_beats,
+    // Packet queue
     output wire                      m_pkt_valid,
     input  wire                      m_pkt_ready,
     output wire [            1023:0] m_pkt_header,
@@ -120,8 +114,6 @@ module vtr_tx_segment #(
   localparam ENTRY_COUNT = 4;  // packets between release queue and report
   localparam ENTRY_W = 2;
   localparam RELEASE_DEPTH = 8;
-  localparam [6:0] MAX_PACKET_BEATS = 7'd67;
-  localparam CLAIM_W = 5;
 
   localparam [1:0] KIND_SEND = 2'd0;
   localparam [1:0] KIND_FINISH = 2'd1;
@@ -148,41 +140,23 @@ module vtr_tx_segment #(
   localparam [1:0] C_WAIT = 2'd2;
   localparam [1:0] C_PASS = 2'd3;
 
-  integer               k;
+  integer              k;
 
   // RELEASE INTAKE
-  // A release is taken whenever staging can hold one more packet of the
-  // largest size beyond those already claimed by releases in the pipeline.
-  wire                  release_take;
-  wire                  queue_ready;
-  wire                  queue_valid;
-  wire    [ CONN_W-1:0] queue_conn;
-  wire                  ideal_ready_unused;
-  wire                  ideal_valid;
-  wire    [       39:0] ideal_cycle;
-  wire                  queue_pop;
-  reg     [CLAIM_W-1:0] claims_reg;
-  reg     [ STAGE_AW:0] claim_beats_reg;
-  wire                  claim_done;
-  wire                  room;
+  // A release is taken whenever the release queue has room. Packets that are
+  // set up wait for staging space in the packet queue, so the pacer gets its
+  // report without waiting for payload or for the stream.
+  wire                 release_take;
+  wire                 queue_ready;
+  wire                 queue_valid;
+  wire    [CONN_W-1:0] queue_conn;
+  wire                 ideal_ready_unused;
+  wire                 ideal_valid;
+  wire    [      39:0] ideal_cycle;
+  wire                 queue_pop;
 
-  assign room = ({{CLAIM_W{1'b0}}, slots_used} + {{(SLOT_W + 1) {1'b0}}, claims_reg} < SLOT_COUNT) &&
-      (free_beats >= claim_beats_reg + {{(STAGE_AW - 6) {1'b0}}, MAX_PACKET_BEATS});
-  assign s_release_ready = ready_to_run && queue_ready && room;
+  assign s_release_ready = ready_to_run && queue_ready;
   assign release_take = s_release_valid && s_release_ready;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      claims_reg      <= {CLAIM_W{1'b0}};
-      claim_beats_reg <= {(STAGE_AW + 1) {1'b0}};
-    end else if (release_take && !claim_done) begin
-      claims_reg      <= claims_reg + 1'b1;
-      claim_beats_reg <= claim_beats_reg + {{(STAGE_AW - 6) {1'b0}}, MAX_PACKET_BEATS};
-    end else if (!release_take && claim_done) begin
-      claims_reg      <= claims_reg - 1'b1;
-      claim_beats_reg <= claim_beats_reg - {{(STAGE_AW - 6) {1'b0}}, MAX_PACKET_BEATS};
-    end
-  end
 
   vtr_fifo #(
       .WIDTH  (CONN_W),
@@ -744,7 +718,6 @@ module vtr_tx_segment #(
       .s_ctx_data         (s_ctx_data),
       .s_ctx_mismatch     (s_ctx_mismatch),
       .written            (update_written),
-      .claim_done         (claim_done),
       .done               (update_done),
       .m_report_valid     (m_report_valid),
       .m_report_ready     (m_report_ready),

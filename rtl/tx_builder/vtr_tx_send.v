@@ -1,5 +1,6 @@
 // Send pass: frame assembly and the transmit stream with ACK frames between.
 module vtr_tx_send #(
+    parameter OWNER_W       = 20,                    // connection and generation
     parameter STAGING_BEATS = 768,
     parameter SLOT_W        = 5,
     parameter ACK_RUN       = 4,                     // ACK frames in a row while data waits
@@ -15,19 +16,23 @@ module vtr_tx_send #(
     input  wire [        12:0] slot_payload_bytes,
     input  wire [         5:0] slot_align,
 
+    output wire                m_header_read,
+    output wire [  SLOT_W-1:0] m_header_slot,
+    input  wire [      1023:0] header_rdata,
     output wire                m_rd_valid,
     output wire [STAGE_AW-1:0] m_rd_addr,
     input  wire                rd_grant,
     input  wire [       511:0] rd_data,
 
-    output wire [SLOT_W-1:0] result_slot,
-    input  wire [      31:0] result_crc,
-    input  wire [      15:0] result_udp,
-    input  wire              result_error,
-    input  wire              result_rtx,
-    input  wire [      39:0] result_ideal,
-    output wire              m_free_valid,
-    output wire [SLOT_W-1:0] m_free_slot,
+    output wire [ SLOT_W-1:0] result_slot,
+    input  wire [       31:0] result_crc,
+    input  wire [       15:0] result_udp,
+    input  wire               result_error,
+    input  wire               result_rtx,
+    input  wire [OWNER_W-1:0] result_owner,
+    input  wire [       39:0] result_ideal,
+    output wire               m_free_valid,
+    output wire [ SLOT_W-1:0] m_free_slot,
 
     // ACK frames
     input  wire         s_ack_valid,
@@ -79,6 +84,9 @@ module vtr_tx_send #(
       .slot_header_bytes (slot_header_bytes),
       .slot_payload_bytes(slot_payload_bytes),
       .slot_align        (slot_align),
+      .m_header_read     (m_header_read),
+      .m_header_slot     (m_header_slot),
+      .header_rdata      (header_rdata),
       .m_rd_valid        (m_rd_valid),
       .m_rd_addr         (m_rd_addr),
       .rd_grant          (rd_grant),
@@ -141,8 +149,44 @@ module vtr_tx_send #(
   reg  [                     3:0] data_frames_reg;  // complete frames queued
   wire                            data_push;
 
+  // FAILED CONNECTIONS
+  // After a payload read error no later frame of the same connection and
+  // generation is sent, so the peer never sees a frame beyond the lost PSN.
+  // The last four failed connections are kept, the oldest replaced first.
+  localparam FAILED_COUNT = 4;
+  reg     [FAILED_COUNT-1:0] failed_valid_reg;
+  reg     [     OWNER_W-1:0] failed_owner_reg [0:FAILED_COUNT-1];
+  reg     [             1:0] failed_ptr_reg;
+  reg                        failed_match;
+  wire                       drop;
+  integer                    entry;
+
+  always @* begin
+    failed_match = 1'b0;
+    for (entry = 0; entry < FAILED_COUNT; entry = entry + 1) begin
+      if (failed_valid_reg[entry] && failed_owner_reg[entry] == result_owner) begin
+        failed_match = 1'b1;
+      end
+    end
+  end
+
+  assign drop = result_error || failed_match;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      failed_valid_reg <= {FAILED_COUNT{1'b0}};
+      failed_ptr_reg   <= 2'd0;
+    end else if (m_free_valid && result_error && !failed_match) begin
+      failed_valid_reg[failed_ptr_reg] <= 1'b1;
+      failed_ptr_reg                   <= failed_ptr_reg + 1'b1;
+    end
+    if (m_free_valid && result_error && !failed_match) begin
+      failed_owner_reg[failed_ptr_reg] <= result_owner;
+    end
+  end
+
   assign beat_ready = data_s_ready;
-  assign data_push = beat_valid && data_s_ready && !result_error;
+  assign data_push = beat_valid && data_s_ready && !drop;
   assign m_free_valid = beat_valid && data_s_ready && beat_last;
   assign m_free_slot = beat_slot;
 
@@ -213,7 +257,9 @@ module vtr_tx_send #(
   // STREAM ARBITRATION
   // A data frame starts once two beats are queued or it is queued whole.
   // The send pass then delivers a beat every cycle, so tvalid holds to the
-  // end of the frame. An ACK frame starts only when queued whole.
+  // end of the frame. An ACK frame starts only when queued whole. A frame
+  // starts in the cycle the previous one ends, or, on an idle stream, offers
+  // its first beat in the cycle it starts.
   reg        in_frame_reg;
   reg        ack_selected_reg;
   reg  [2:0] ack_run_reg;
@@ -221,25 +267,39 @@ module vtr_tx_send #(
   wire       ack_eligible;
   wire       choose_ack;
   wire       start;
+  wire       select_ack;
+  wire       offer;
   wire       beat_taken;
+  wire       frame_pop;  // beat of the frame in progress taken
+  wire       frame_data_pop;
   wire       frame_end;
   wire       data_last_push;
   wire       data_last_pop;
   wire       ack_last_push;
   wire       ack_last_pop;
 
-  assign data_eligible = (data_frames_reg != 4'd0) || (data_count >= 2);
-  assign ack_eligible = ack_frames_reg != 3'd0;
+  // The counts leave out the beat of the frame in progress taken in this
+  // cycle, and only that beat, so the start does not depend on itself.
+  assign frame_pop = in_frame_reg && m_axis_tx_tready &&
+      (ack_selected_reg ? ack_valid : data_valid);
+  assign frame_data_pop = frame_pop && !ack_selected_reg;
+  assign frame_end = frame_pop && (ack_selected_reg ? ack_beat[0] : data_beat[0]);
+  assign data_eligible = (data_frames_reg != {3'd0, frame_end && !ack_selected_reg}) ||
+      (data_count - {{($clog2(
+      DATA_DEPTH + 1
+  ) - 1) {1'b0}}, frame_data_pop} >= 2);
+  assign ack_eligible = ack_frames_reg != {2'd0, frame_end && ack_selected_reg};
   assign choose_ack = ack_eligible && (!data_eligible || ack_run_reg < ACK_RUN);
-  assign start = !in_frame_reg && (data_eligible || ack_eligible);
-  assign m_axis_tx_tvalid = in_frame_reg && (ack_selected_reg ? ack_valid : data_valid);
-  assign m_axis_tx_tdata = ack_selected_reg ? ack_beat[BEAT_W-1-:512] : data_beat[BEAT_W-1-:512];
-  assign m_axis_tx_tkeep = ack_selected_reg ? ack_beat[64:1] : data_beat[64:1];
-  assign m_axis_tx_tlast = ack_selected_reg ? ack_beat[0] : data_beat[0];
+  assign start = (!in_frame_reg || frame_end) && (data_eligible || ack_eligible);
+  assign select_ack = in_frame_reg ? ack_selected_reg : choose_ack;
+  assign offer = in_frame_reg || start;
+  assign m_axis_tx_tvalid = offer && (select_ack ? ack_valid : data_valid);
+  assign m_axis_tx_tdata = select_ack ? ack_beat[BEAT_W-1-:512] : data_beat[BEAT_W-1-:512];
+  assign m_axis_tx_tkeep = select_ack ? ack_beat[64:1] : data_beat[64:1];
+  assign m_axis_tx_tlast = select_ack ? ack_beat[0] : data_beat[0];
   assign beat_taken = m_axis_tx_tvalid && m_axis_tx_tready;
-  assign frame_end = beat_taken && m_axis_tx_tlast;
-  assign data_ready = in_frame_reg && !ack_selected_reg && m_axis_tx_tready;
-  assign ack_ready = in_frame_reg && ack_selected_reg && m_axis_tx_tready;
+  assign data_ready = offer && !select_ack && m_axis_tx_tready;
+  assign ack_ready = offer && select_ack && m_axis_tx_tready;
   assign data_last_push = data_push && beat_last;
   assign data_last_pop = data_valid && data_ready && data_beat[0];
   assign ack_last_push = s_ack_valid && s_ack_ready && s_ack_last;
@@ -278,8 +338,8 @@ module vtr_tx_send #(
   wire        first_taken;
   wire [39:0] late;
 
-  assign first_taken = beat_taken && first_beat_reg;
-  assign info_pop = first_taken && !ack_selected_reg;
+  assign first_taken = beat_taken && (in_frame_reg ? first_beat_reg : 1'b1);
+  assign info_pop = first_taken && !select_ack;
   assign late = time_now - info_ideal;
 
   always @(posedge clk) begin
@@ -290,13 +350,13 @@ module vtr_tx_send #(
       ack_sent_reg   <= 1'b0;
     end else begin
       if (start) begin
-        first_beat_reg <= 1'b1;
+        first_beat_reg <= in_frame_reg || !beat_taken;
       end else if (beat_taken) begin
         first_beat_reg <= 1'b0;
       end
       port_valid_reg <= info_pop;
       retransmit_reg <= info_pop && info_rtx;
-      ack_sent_reg   <= first_taken && ack_selected_reg;
+      ack_sent_reg   <= first_taken && select_ack;
     end
     if (late[39]) begin
       port_late_reg <= 32'd0;

@@ -13,8 +13,6 @@ module vtr_tx_stage #(
     input wire clk,
     input wire rst,
 
-    output wire [  SLOT_W:0] slots_used,
-    output wire [STAGE_AW:0] free_beats,
 
     // Packet from segmentation
     input  wire                      s_pkt_valid,
@@ -46,6 +44,9 @@ module vtr_tx_stage #(
     input  wire         s_r_error,
 
     // Checksum pass
+    input  wire                sum_header_read,
+    input  wire [  SLOT_W-1:0] sum_header_slot,
+    output wire [      1023:0] sum_header_data,
     input  wire [  SLOT_W-1:0] sum_ptr,
     output wire                sum_go,
     output wire [STAGE_AW-1:0] sum_base,
@@ -62,24 +63,28 @@ module vtr_tx_stage #(
     input  wire [        15:0] s_sum_udp,
 
     // Send pass
-    input  wire [  SLOT_W-1:0] send_ptr,
-    output wire                send_go,
-    output wire [STAGE_AW-1:0] send_base,
-    output wire [         6:0] send_header_bytes,
-    output wire [        12:0] send_payload_bytes,
-    output wire [         5:0] send_align,
-    input  wire                send_rd_valid,
-    input  wire [STAGE_AW-1:0] send_rd_addr,
-    output wire                send_rd_grant,
-    output wire [       511:0] send_rd_data,
-    input  wire [  SLOT_W-1:0] result_slot,
-    output wire [        31:0] result_crc,
-    output wire [        15:0] result_udp,
-    output wire                result_error,
-    output wire                result_rtx,
-    output wire [        39:0] result_ideal,
-    input  wire                s_free_valid,
-    input  wire [  SLOT_W-1:0] s_free_slot,
+    input  wire                         send_header_read,
+    input  wire [           SLOT_W-1:0] send_header_slot,
+    output wire [               1023:0] send_header_data,
+    input  wire [           SLOT_W-1:0] send_ptr,
+    output wire                         send_go,
+    output wire [         STAGE_AW-1:0] send_base,
+    output wire [                  6:0] send_header_bytes,
+    output wire [                 12:0] send_payload_bytes,
+    output wire [                  5:0] send_align,
+    input  wire                         send_rd_valid,
+    input  wire [         STAGE_AW-1:0] send_rd_addr,
+    output wire                         send_rd_grant,
+    output wire [                511:0] send_rd_data,
+    input  wire [           SLOT_W-1:0] result_slot,
+    output wire [                 31:0] result_crc,
+    output wire [                 15:0] result_udp,
+    output wire                         result_error,
+    output wire                         result_rtx,
+    output wire [CONN_W+`VTR_GEN_W-1:0] result_owner,        // connection and generation
+    output wire [                 39:0] result_ideal,
+    input  wire                         s_free_valid,
+    input  wire [           SLOT_W-1:0] s_free_slot,
 
     // Host read errors
     output wire                      m_fault_valid,
@@ -91,7 +96,7 @@ module vtr_tx_stage #(
 
   localparam ROWS = STAGING_BEATS / 2;
   localparam ROW_W = STAGE_AW - 1;
-  localparam MAX_PACKET_BEATS = 67;
+  localparam MAX_PACKET_BEATS = 65;
   localparam JOB_W = SLOT_W + 13 + 21 + 64 + 64 + `VTR_PAGE_W + STAGE_AW;
   localparam FAULT_W = CONN_W + `VTR_GEN_W + `VTR_MSG_SEQ_W;
   localparam [STAGE_AW:0] FULL_SPACE = STAGING_BEATS;
@@ -129,61 +134,53 @@ module vtr_tx_stage #(
   reg  [  STAGE_AW-1:0] alloc_addr_reg;
   reg  [    STAGE_AW:0] free_beats_reg;
 
-  // HEADER WRITES
-  reg                   header_busy_reg;
-  reg                   header_second_reg;
-  reg  [         511:0] header_high_reg;
-  reg  [  STAGE_AW-1:0] header_addr_reg;
-  reg  [    SLOT_W-1:0] header_slot_reg;
-
   wire [           6:0] pkt_span_low;
   wire [          13:0] pkt_span;
   wire [           6:0] pkt_host_beats;
   wire [           6:0] pkt_beats;
   wire                  job_ready;
   wire                  accept;
-  wire                  header_write;
+  wire [  COOKIE_W-1:0] r_index;
+  wire [  STAGE_AW-1:0] r_addr;
+  wire                  r_take;
 
   assign pkt_span = {8'd0, s_pkt_vaddr[5:0]} + {1'b0, s_pkt_payload_bytes} + 14'd63;
   assign pkt_span_low = pkt_span[12:6];
   assign pkt_host_beats = (s_pkt_payload_bytes == 13'd0) ? 7'd0 : pkt_span_low;
-  assign pkt_beats = pkt_host_beats + 7'd2;
-  assign s_pkt_ready = !header_busy_reg && job_ready &&
+  assign pkt_beats = pkt_host_beats;
+  assign s_pkt_ready = job_ready &&
       (slots_used_reg < SLOT_COUNT) && (free_beats_reg >= MAX_PACKET_BEATS);
   assign accept = s_pkt_valid && s_pkt_ready;
-  assign slots_used = slots_used_reg;
-  assign free_beats = free_beats_reg;
-  assign header_write = header_busy_reg;
 
-  // The first header beat is written in the cycle after acceptance from a
-  // registered copy, and the second one in the cycle after that.
-  reg [511:0] header_low_reg;
+  // HEADER STORE
+  // Header beats are kept per slot outside the staging banks, one copy for
+  // each pass, so the banks carry payload only and each pass reads a staged
+  // beat once.
+  vtr_ram_1r1w #(
+      .DEPTH(SLOT_COUNT),
+      .WIDTH(1024)
+  ) u_sum_header (
+      .clk  (clk),
+      .we   (accept),
+      .waddr(alloc_slot_reg),
+      .wdata(s_pkt_header),
+      .re   (sum_header_read),
+      .raddr(sum_header_slot),
+      .rdata(sum_header_data)
+  );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      header_busy_reg   <= 1'b0;
-      header_second_reg <= 1'b0;
-    end else if (accept) begin
-      header_busy_reg   <= 1'b1;
-      header_second_reg <= 1'b0;
-    end else if (header_busy_reg && !header_second_reg) begin
-      header_second_reg <= 1'b1;
-    end else if (header_busy_reg) begin
-      header_busy_reg   <= 1'b0;
-      header_second_reg <= 1'b0;
-    end
-    if (accept) begin
-      header_low_reg  <= s_pkt_header[511:0];
-      header_high_reg <= s_pkt_header[1023:512];
-      header_addr_reg <= alloc_addr_reg;
-      header_slot_reg <= alloc_slot_reg;
-    end else if (header_busy_reg && !header_second_reg) begin
-      header_addr_reg <= ring_add(header_addr_reg, 7'd1);
-    end
-  end
-
-  wire [511:0] header_beat;
-  assign header_beat = header_second_reg ? header_high_reg : header_low_reg;
+  vtr_ram_1r1w #(
+      .DEPTH(SLOT_COUNT),
+      .WIDTH(1024)
+  ) u_send_header (
+      .clk  (clk),
+      .we   (accept),
+      .waddr(alloc_slot_reg),
+      .wdata(s_pkt_header),
+      .re   (send_header_read),
+      .raddr(send_header_slot),
+      .rdata(send_header_data)
+  );
 
   // READ JOBS
   wire             job_valid;
@@ -209,7 +206,7 @@ module vtr_tx_stage #(
         s_pkt_paddr,
         s_pkt_paddr_next,
         s_pkt_page,
-        ring_add(alloc_addr_reg, 7'd2)
+        alloc_addr_reg
       }),
       .m_valid(job_valid),
       .m_ready(job_take),
@@ -323,17 +320,12 @@ module vtr_tx_stage #(
   end
 
   // READ DATA
-  wire [COOKIE_W-1:0] r_index;
-  wire [STAGE_AW-1:0] r_addr;
-  wire                r_take;
-  wire                fault_ready;
-  wire                fault_push;
+  wire fault_ready;
+  wire fault_push;
 
   assign r_index = s_r_cookie[COOKIE_W-1:0];
   assign r_addr = ring_add(cookie_beat_reg[r_index], {5'd0, cookie_count_reg[r_index]});
-  // Read data waits while a header is written, so that ready does not
-  // depend on the cookie of the beat offered.
-  assign s_r_ready = !header_write && fault_ready;
+  assign s_r_ready = fault_ready;
   assign r_take = s_r_valid && s_r_ready;
   assign fault_push = r_take && s_r_last && s_r_error && !slot_error_reg[cookie_slot_reg[r_index]];
 
@@ -405,12 +397,9 @@ module vtr_tx_stage #(
       assign bank_re[bank] = !rst && ((send_grant && send_bank == bank) || (sum_grant && sum_bank == bank));
       assign bank_raddr[bank] = (send_grant && send_bank == bank) ? send_rd_addr[STAGE_AW-1:1] :
           sum_rd_addr[STAGE_AW-1:1];
-      assign bank_we[bank] = !rst && ((header_write && header_addr_reg[0] == bank) ||
-          (r_take && r_addr[0] == bank));
-      assign bank_waddr[bank] = (header_write && header_addr_reg[0] == bank) ?
-          header_addr_reg[STAGE_AW-1:1] : r_addr[STAGE_AW-1:1];
-      assign bank_wdata[bank] = (header_write && header_addr_reg[0] == bank) ? header_beat :
-          s_r_data;
+      assign bank_we[bank] = !rst && r_take && r_addr[0] == bank;
+      assign bank_waddr[bank] = r_addr[STAGE_AW-1:1];
+      assign bank_wdata[bank] = s_r_data;
 
       vtr_ram_1r1w #(
           .DEPTH(ROWS),
@@ -463,15 +452,12 @@ module vtr_tx_stage #(
       for (slot = 0; slot < SLOT_COUNT; slot = slot + 1) begin
         if (accept && alloc_slot_reg == slot[SLOT_W-1:0]) begin
           slot_valid_reg[slot]       <= 1'b1;
-          slot_header_done_reg[slot] <= 1'b0;
+          slot_header_done_reg[slot] <= 1'b1;
           slot_issued_reg[slot]      <= s_pkt_payload_bytes == 13'd0;
           slot_summed_reg[slot]      <= 1'b0;
           slot_error_reg[slot]       <= 1'b0;
         end else if (s_free_valid && s_free_slot == slot[SLOT_W-1:0]) begin
           slot_valid_reg[slot] <= 1'b0;
-        end
-        if (header_busy_reg && header_second_reg && header_slot_reg == slot[SLOT_W-1:0]) begin
-          slot_header_done_reg[slot] <= 1'b1;
         end
         if (issue && engine_slot_reg == slot[SLOT_W-1:0] && engine_left_reg == {4'd0, chunk_bytes}) begin
           slot_issued_reg[slot] <= 1'b1;
@@ -529,6 +515,7 @@ module vtr_tx_stage #(
   assign result_udp = slot_udp_reg[result_slot];
   assign result_error = slot_error_reg[result_slot];
   assign result_rtx = slot_rtx_reg[result_slot];
+  assign result_owner = slot_owner_reg[result_slot][FAULT_W-1:`VTR_MSG_SEQ_W];
   assign result_ideal = slot_ideal_reg[result_slot];
 
 endmodule

@@ -57,7 +57,6 @@ module vtr_tx_update #(
     input  wire [            511:0] s_ctx_data,
     input  wire                     s_ctx_mismatch,
     output wire                     written,         // lock returned
-    output wire                     claim_done,      // staging claim returned
     output wire                     done,            // fields no longer needed
 
     output wire              m_report_valid,
@@ -233,7 +232,6 @@ module vtr_tx_update #(
   wire arm_take;
   wire pkt_take;
   wire report_take;
-  reg  allocated_reg;
 
   assign ctx_take = m_ctx_valid && m_ctx_ready;
   assign rsp_take = s_ctx_valid && s_ctx_ready;
@@ -256,21 +254,18 @@ module vtr_tx_update #(
       arm_pending_reg    <= 1'b0;
       pkt_pending_reg    <= 1'b0;
       report_pending_reg <= 1'b0;
-      allocated_reg      <= 1'b0;
     end else begin
       if (arm_take) begin
         arm_pending_reg <= 1'b0;
       end
       if (pkt_take) begin
         pkt_pending_reg <= 1'b0;
-        allocated_reg   <= 1'b1;
       end
       if (report_take) begin
         report_pending_reg <= 1'b0;
       end
       case (state_reg)
         D_IDLE: begin
-          allocated_reg <= 1'b0;
           if (s_valid) begin
             if (kind == KIND_SEND) begin
               state_reg <= D_LOCK_REQ;
@@ -378,7 +373,6 @@ module vtr_tx_update #(
   assign done = ((state_reg == D_OUTPUT) && (!arm_pending_reg || arm_take) &&
       (!pkt_pending_reg || pkt_take) && (!report_pending_reg || report_take)) ||
       ((state_reg == D_REPORT) && report_take);
-  assign claim_done = pkt_take || (report_take && !allocated_reg && !pkt_pending_reg);
 
   assign m_arm_valid = (state_reg == D_OUTPUT) && arm_pending_reg;
   assign m_arm_conn = conn;
