@@ -144,6 +144,8 @@ Integration
 - The receive parser holds at most 64 frames, so ``s_axis_rx_tready`` can
   also fall at the first beat of a frame when 64 small frames wait, before
   the 32 KiB buffer is full.
+- Statistics without a source yet: ``TX_ACKS``, retransmissions, timeouts,
+  NAKs by syndrome, ECN marks and the MAC-port lateness histogram read zero.
 
 Units
 -----

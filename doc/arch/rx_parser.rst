@@ -30,7 +30,7 @@ Frame flow
 
 A beat taken at cycle ``t`` is written to the buffer at ``t + 1``. A frame
 holds one frame slot from its first beat until its buffer space is released,
-and at most ``FRAME_SLOTS`` (64) frames are held. Three records are kept per
+and at most ``FRAME_SLOTS`` (256) frames are held. Three records are kept per
 frame, each in its own FIFO of ``FRAME_SLOTS`` entries, always in frame order:
 
 .. list-table::
@@ -44,15 +44,15 @@ frame, each in its own FIFO of ``FRAME_SLOTS`` entries, always in frame order:
      - one cycle after the header is complete
      - IP version, ECN CE, transport header fields, READ_REQUEST payload or
        ACK SACK block, source IP, start beat (467 bits)
-     - 64 x 467, 1R1W RAM through ``vtr_fifo``
+     - 256 x 467, 1R1W RAM through ``vtr_fifo``
    * - lookup
      - three cycles after the header
-     - header verdict, hash hit, index, generation
-     - flops
+     - header verdict, hash hit, index, generation, READ_RESPONSE mark
+     - 256 x 28, 1R1W RAM through ``vtr_fifo``
    * - end
      - seven cycles after the last beat
      - frame end verdict, overflow, payload length, stored beats
-     - flops
+     - 256 x 27, 1R1W RAM through ``vtr_fifo``
 
 The header is complete at the second beat, or at the first when the frame
 has one beat. A one-beat frame is at most 64 bytes, shorter than any legal
@@ -263,8 +263,13 @@ it was given in the order it got them, each with the frame's beat count.
 
 ``s_axis_rx_tready`` is low during reset and the initialization sweep. After
 that it is low only when the buffer holds 512 beats, or when the next beat is
-a first beat and 64 frames are held. Beats past the 66-beat limit are taken
+a first beat and 256 frames are held. Beats past the 66-beat limit are taken
 without room.
+
+A legal frame is at least 94 bytes, two beats, so 256 legal frames fill the
+512 beats and the slot limit never lowers ``tready`` before the buffer is
+full. Only a stream of one-beat frames, which are always dropped, can reach
+the slot limit first.
 
 Throughput
 ----------
@@ -277,9 +282,8 @@ measured 5.99 cycles per packet at the output for 200 such frames sent one
 every six cycles, with the stream never stalled, and 792 beats of twelve
 4 KiB frames taken in 794 cycles (in the simulator, seed 1).
 
-Small frames fill the 64 frame slots before the beats run out: 64 three-beat
-frames use 192 beats (12 KiB). At one frame every six cycles that covers a
-placement stall of about 1.2 us.
+The buffer holds 170 three-beat frames, so at one frame every six cycles it
+covers a placement stall of about 3 us.
 
 Ports
 -----
@@ -412,7 +416,7 @@ Ports
      - 4096
      - connections, 64 to 4,096, a power of two
    * - ``FRAME_SLOTS``
-     - 64
+     - ``INGRESS_BEATS / 2`` (256)
      - frames held at once, a power of two
    * - ``INGRESS_BEATS``
      - 512
@@ -426,7 +430,7 @@ Rules for verifiers
 
 * Outcomes leave in frame order on each channel. Every frame taken gives
   exactly one outcome: a packet, an ACK frame or a drop pulse.
-* A frame's first beat waits while 64 frames are held, and any beat within
+* A frame's first beat waits while 256 frames are held, and any beat within
   the limit waits while 512 beats are held. Nothing else lowers
   ``tready``.
 * The payload of a packet starts at buffer beat ``start + 1`` (byte 26 on
@@ -479,8 +483,9 @@ bench's C++ several megabytes long and its build take minutes.
      - 200 minimum WRITE frames at one every six cycles (measured), then 4
        KiB frames back to back at one beat a cycle
    * - ``full``
-     - frees held until the 512 beats fill, then until the 64 slots fill,
-       with ``tready`` checked against the model's counts
+     - frees held until the 512 beats fill with large frames, then with
+       two-beat frames behind one held packet, with ``tready`` checked
+       against the model's beat count
    * - ``hash``
      - inserts up to a full bucket, refused inserts, removes, queries during
        traffic, frames before and after

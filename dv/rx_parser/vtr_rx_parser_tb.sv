@@ -6,7 +6,7 @@ module vtr_rx_parser_tb;
 
   // SIZES
   localparam int CONN_COUNT = 64;
-  localparam int FRAME_SLOTS = 64;
+  localparam int FRAME_SLOTS = 256;
   localparam int INGRESS_BEATS = 512;
   localparam int MAX_BEATS = 66;
   localparam int ADDR_W = 9;
@@ -1143,6 +1143,7 @@ module vtr_rx_parser_tb;
       end
     join
     if (taken_early != 0) fail("a port was ready during the initialization sweep");
+    wait_drained(2000);
   endtask
 
   // Beats offered and not taken while the sweep is over
@@ -1313,7 +1314,7 @@ module vtr_rx_parser_tb;
             mid_frame = !rx_tlast;
           end
           if (rx_tvalid && !rx_tready && init_done) begin
-            if (held_beats < INGRESS_BEATS && held_frames < FRAME_SLOTS) early_stalls++;
+            if (held_beats < INGRESS_BEATS) early_stalls++;
             else full_stalls++;
           end
           if (full_stalls > 200) break;
@@ -1326,19 +1327,47 @@ module vtr_rx_parser_tb;
     hold_frees = 0;
     wait fork;
     wait_drained(100000);
-    // Many small frames: the frame slots fill first
-    hold_frees = 1;
+    // Frames of the smallest legal size, two beats, behind one held packet:
+    // ready must still fall only when the buffer is full.
+    hold_frees  = 1;
+    held_beats  = 0;
+    held_frames = 0;
+    full_stalls = 0;
+    mid_frame   = 0;
+    begin
+      spec_t s = random_spec(8, cfg_table);
+      s.opcode = 2;
+      s.payload_len = 8;
+      enqueue(build(s));
+    end
     for (int i = 0; i < FRAME_SLOTS + 8; i++) begin
       spec_t s = random_spec(8, cfg_table);
-      s.opcode = 1;
-      s.payload_len = 8;
+      s.opcode = 5;
+      s.payload_len = 0;
       enqueue(build(s));
     end
     fork
       drive_frames();
-    join_none
-    repeat (3000) @(posedge clk);
-    if (pkts_seen + acks_seen + drops_seen >= frames_sent) fail("frame slot limit not reached");
+      begin
+        while (tx_queue.size() > 0 || rx_tvalid) begin
+          @(posedge clk);
+          if (rx_tvalid && rx_tready) begin
+            held_beats++;
+            if (!mid_frame) held_frames++;
+            mid_frame = !rx_tlast;
+          end
+          if (rx_tvalid && !rx_tready && init_done) begin
+            if (held_beats < INGRESS_BEATS) early_stalls++;
+            else full_stalls++;
+          end
+          if (full_stalls > 200) break;
+        end
+      end
+    join_any
+    $display("full: %0d frames of two beats held when ready fell, %0d stalled cycles", held_frames,
+             full_stalls);
+    if (full_stalls == 0) fail("the buffer never filled with small frames");
+    if (early_stalls != 0) fail("ready fell before the buffer was full of small frames");
     hold_frees = 0;
     wait fork;
     wait_drained(100000);
@@ -1476,7 +1505,14 @@ module vtr_rx_parser_tb;
     local_ip4 = CASE_LOCAL_IP4;
     local_ip6 = CASE_LOCAL_IP6;
     cfg_udp_port = CASE_UDP_PORT;
-    cfg_table[CASE_CONN4_INDEX] = '{`VTR_CS_READY, CASE_GEN4, 1'b0, 128'(CASE_PEER_IP4), 16'd0, 16'd0};
+    cfg_table[CASE_CONN4_INDEX] = '{
+        `VTR_CS_READY,
+        CASE_GEN4,
+        1'b0,
+        128'(CASE_PEER_IP4),
+        16'd0,
+        16'd0
+    };
     cfg_table[CASE_CONN6_INDEX] = '{`VTR_CS_READY, CASE_GEN6, 1'b1, CASE_PEER_IP6, 16'd0, 16'd0};
     insert_checked(CASE_CONN4_LOCAL, 12'(CASE_CONN4_INDEX), 8'(CASE_GEN4));
     insert_checked(CASE_CONN6_LOCAL, 12'(CASE_CONN6_INDEX), 8'(CASE_GEN6));

@@ -3,8 +3,8 @@
 
 module vtr_rx_parser #(
     parameter CONN_COUNT    = `VTR_CONN_MAX,                         // power of two, 64 or more
-    parameter FRAME_SLOTS   = 64,                                    // frames held, power of two
     parameter INGRESS_BEATS = `VTR_INGRESS_BYTES / `VTR_BEAT_BYTES,  // power of two
+    parameter FRAME_SLOTS   = INGRESS_BEATS / 2,                     // frames held, power of two
     parameter MAX_BEATS     = 66,                                    // ingress frame limit
     parameter ADDR_W        = $clog2(INGRESS_BEATS)                  // derived
 ) (
