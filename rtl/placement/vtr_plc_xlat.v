@@ -69,6 +69,7 @@ module vtr_plc_xlat #(
   localparam ENTRY_W = TAG_W + FW;
   localparam WALK_W = (WALKS > 1) ? $clog2(WALKS) : 1;
   localparam CLIENT_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
+  localparam SLOTS = 1 << CLIENT_W;  // client fields padded to a power of two
 
   function [SET_W-1:0] set_of(input [RW-1:0] region, input [VW-1:0] vpn);
     set_of = vpn[SET_W-1:0] ^ region[SET_W-1:0];
@@ -81,6 +82,38 @@ module vtr_plc_xlat #(
       default:       vpn_of = address[63:12];
     endcase
   endfunction
+
+  // CLIENT FIELDS
+  // The request fields are padded with idle clients up to SLOTS, so a grant
+  // index of CLIENT_W bits always reads inside them. The padding is never
+  // granted, because its valid bits are zero.
+  wire [   SLOTS*RW-1:0] look_region_all;
+  wire [   SLOTS*VW-1:0] look_vpn_all;
+  wire [   SLOTS*RW-1:0] walk_region_all;
+  wire [   SLOTS*VW-1:0] walk_vpn_all;
+  wire [SLOTS*`VTR_PAGE_W-1:0] walk_page_all;
+  wire [   SLOTS*64-1:0] walk_base_all;
+  wire [   SLOTS*58-1:0] walk_table_all;
+
+  generate
+    if (SLOTS > CLIENTS) begin : gen_pad
+      assign look_region_all = {{((SLOTS - CLIENTS) * RW) {1'b0}}, s_look_region};
+      assign look_vpn_all    = {{((SLOTS - CLIENTS) * VW) {1'b0}}, s_look_vpn};
+      assign walk_region_all = {{((SLOTS - CLIENTS) * RW) {1'b0}}, s_walk_region};
+      assign walk_vpn_all    = {{((SLOTS - CLIENTS) * VW) {1'b0}}, s_walk_vpn};
+      assign walk_page_all   = {{((SLOTS - CLIENTS) * `VTR_PAGE_W) {1'b0}}, s_walk_page};
+      assign walk_base_all   = {{((SLOTS - CLIENTS) * 64) {1'b0}}, s_walk_base};
+      assign walk_table_all  = {{((SLOTS - CLIENTS) * 58) {1'b0}}, s_walk_table};
+    end else begin : gen_exact
+      assign look_region_all = s_look_region;
+      assign look_vpn_all    = s_look_vpn;
+      assign walk_region_all = s_walk_region;
+      assign walk_vpn_all    = s_walk_vpn;
+      assign walk_page_all   = s_walk_page;
+      assign walk_base_all   = s_walk_base;
+      assign walk_table_all  = s_walk_table;
+    end
+  endgenerate
 
   // ==========================================================================
   // TRANSLATION CACHE
@@ -137,8 +170,8 @@ module vtr_plc_xlat #(
   wire [VW-1:0] look_vpn;
 
   assign look_fire   = |look_grant;
-  assign look_region = s_look_region[look_client*RW+:RW];
-  assign look_vpn    = s_look_vpn[look_client*VW+:VW];
+  assign look_region = look_region_all[look_client*RW+:RW];
+  assign look_vpn    = look_vpn_all[look_client*VW+:VW];
 
   // L1: ways read
   wire                fill_valid;
@@ -337,12 +370,12 @@ module vtr_plc_xlat #(
       end
     end
     if (w0_take) begin
-      w0_region_reg <= s_walk_region[walk_client*RW+:RW];
-      w0_vpn_reg <= s_walk_vpn[walk_client*VW+:VW];
+      w0_region_reg <= walk_region_all[walk_client*RW+:RW];
+      w0_vpn_reg <= walk_vpn_all[walk_client*VW+:VW];
       w0_base_vpn_reg <= vpn_of(
-          s_walk_base[walk_client*64+:64], s_walk_page[walk_client*`VTR_PAGE_W+:`VTR_PAGE_W]
+          walk_base_all[walk_client*64+:64], walk_page_all[walk_client*`VTR_PAGE_W+:`VTR_PAGE_W]
       );
-      w0_table_reg <= s_walk_table[walk_client*58+:58];
+      w0_table_reg <= walk_table_all[walk_client*58+:58];
     end
     if (w1_take) begin
       w1_region_reg <= w0_region_reg;
