@@ -1420,6 +1420,10 @@ is as follows.
   and walks for the region are refused from the command's start. Outstanding
   walks finish and are discarded. The command completes after the last B
   response of a write checked against the region.
+- **Transmit payload translations.** Placement answers the packet
+  builder's checks in the order they were asked. A check whose page misses
+  the translation cache holds the answers behind it until its walk ends,
+  while the lookups and walks of the later checks go on.
 - **Two packets writing the same host bytes.** Placement writes go out in
   admission order on one ID, so the packet admitted last wins. Admission
   order across connections, and across the network, is free, so software

@@ -58,6 +58,17 @@ End-to-end traffic
   - ``top_rx_small``: back-to-back 64-byte WRITEs at one every 6 cycles are
     mostly dropped (``LENGTH``, ``OVERFLOW``, ``INVALID``) with ``tready``
     low for long stretches, although spaced frames are taken.
+  - ``top_admission_refusal``: after a bounds fault mid-message the sender
+    neither completes the WRITE with ``REMOTE_ACCESS`` nor enters error, and
+    later messages are placed.
+  - ``top_rx_small``: the bench fills each frame's payload into a queue
+    declared inside its loop and never cleared, so frame ``n`` carries
+    ``64 (n + 1)`` bytes and most frames are dropped (``LENGTH``,
+    ``OVERFLOW``, ``INVALID``) as they should be. With the queue cleared,
+    in a copy of the bench run outside the suite, all 2,000 WRITEs were
+    admitted and placed, one every 7.30 cycles against the target of 6.
+    The ACK engine then takes a placed event about every 7.3 cycles, so the
+    64-entry write fence fills and admission waits for it.
   - ``top_throughput`` and ``top_read_flood``: with 64 connection pairs a
     doorbell write got no B response and the register port hung. The
     work-queue fetch waited for the pacer to take a wake-up, the pacer took
@@ -147,6 +158,11 @@ Integration
 - Statistics without a source yet: ``TX_ACKS``, retransmissions, timeouts,
   NAKs by syndrome, ECN marks and the MAC-port lateness histogram read zero.
 
+- Placement answers a transmit check whose page walk failed on the host
+  with ``m_txck_error``, but the packet builder has no input for it yet, so
+  it still completes such a send with ``LOCAL_ACCESS`` rather than
+  ``HOST_ERROR``.
+
 Units
 -----
 
@@ -182,9 +198,6 @@ Units
   the oldest.
 - ``vtr_ctx_store`` sustains one request per cycle, so a locked
   read-modify-write (lock and writeback) every two cycles across clients.
-- ``vtr_placement`` translates transmit checks one at a time (about 10
-  cycles on a hit), and a walk host error on a transmit check reads as an
-  access fault.
 - ``vtr_gap_tracker`` and ``vtr_cc`` do not check generations.
 
 Targets and sign-off

@@ -162,7 +162,8 @@ Unit tests:
        arming.
    * - ``vtr_placement_tb``
      - region checks, page walks, splits at page and 4 KiB boundaries,
-       deregister with walks in flight.
+       deregister with walks in flight, transmit check and admission rates,
+       walk host errors on transmit checks.
    * - library benches
      - FIFO, skid buffer and arbiter handshakes and ordering.
 

@@ -20,7 +20,7 @@ rtl/rx_parser/vtr_rx_hash.v
 rtl/rx_parser/vtr_rx_parser.v
 rtl/placement/vtr_plc_region.v
 rtl/placement/vtr_plc_xlat.v
-rtl/placement/vtr_plc_resolve.v
+rtl/placement/vtr_plc_xpipe.v
 rtl/placement/vtr_plc_hint.v
 rtl/placement/vtr_plc_admit.v
 rtl/placement/vtr_plc_txck.v

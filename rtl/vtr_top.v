@@ -645,6 +645,7 @@ module vtr_top #(
   wire                                 txck_rsp_valid;
   wire                                 txck_rsp_ready;
   wire                                 txck_rsp_ok;
+  wire                                 txck_rsp_error_unused;  // for the packet builder
   wire    [           `VTR_ADDR_W-1:0] txck_rsp_paddr;
   wire    [           `VTR_ADDR_W-1:0] txck_rsp_paddr_next;
   wire    [           `VTR_PAGE_W-1:0] txck_rsp_page;
@@ -1302,6 +1303,7 @@ module vtr_top #(
       .m_txck_valid         (txck_rsp_valid),
       .m_txck_ready         (txck_rsp_ready),
       .m_txck_ok            (txck_rsp_ok),
+      .m_txck_error         (txck_rsp_error_unused),
       .m_txck_paddr         (txck_rsp_paddr),
       .m_txck_paddr_next    (txck_rsp_paddr_next),
       .m_txck_page          (txck_rsp_page),

@@ -13,7 +13,8 @@ The unit is split into these files:
 * ``vtr_plc_region``: region table, per-connection domain and MTU, commands
   and the deregister drain;
 * ``vtr_plc_xlat``: translation cache and page walker;
-* ``vtr_plc_resolve``: translation of the first and last page of one access;
+* ``vtr_plc_xpipe``: the translation queue, which translates the first and
+  last page of several accesses at once and answers them in order;
 * ``vtr_plc_hint``: look-ahead walks from parser hints;
 * ``vtr_plc_admit``: the admission pipeline and the gap decision;
 * ``vtr_plc_txck``: the transmit check;
@@ -34,8 +35,12 @@ tracker works while the checks run. The stages are:
   key for a SEND. The start address is the address plus the offset, or the
   buffer plus the offset for a SEND.
 * S3: key, domain and right are compared, and the end address is formed.
-* S4: bounds are checked and the first and last page are translated. A miss
-  holds the packet here until its walk returns.
+* S4: bounds are checked and the packet enters the translation queue
+  (four entries), which translates its first and last page. A packet that
+  needs no host write (a refusal, an empty payload, a READ_REQUEST) passes
+  through the queue without a lookup. A miss holds the packet, and the
+  packets behind it, until its walk returns, while their own lookups and
+  walks go on.
 * S5: the decision. The verdict is held with its ready low until every fact
   is known, then taken in the same cycle as the decision, so the gap
   tracker's rule of a decision within two cycles of the handshake always
@@ -72,8 +77,8 @@ Translation
 The cache has 64 sets of 4 ways. An entry is tagged with the region index
 and the virtual page number at the region's page size, and holds the frame
 address (bits 63:12). The set index is the low six bits of the page number
-XORed with the region index. Valid bits are flops. A lookup is granted by fixed priority (admission, transmit check,
-hints) and answered two cycles later. A fill that writes a set in the cycle
+XORed with the region index. Valid bits are flops. A lookup is granted by fixed priority (admission,
+transmit check, hints) and answered two cycles later. A fill that writes a set in the cycle
 it is read turns that lookup into a miss, because the RAM returns old data.
 
 The walker takes a walk request by the same priority, forms the entry
@@ -85,9 +90,41 @@ the same line when it is present (next-page prefetch). Every walk end is
 broadcast with its page and result, and a waiting requester takes the frame
 from the broadcast, so a fill lost to a replacement never repeats a walk.
 
+Admission and the transmit check each own a translation queue. A queue
+entry holds one access, its first and last page and the requester's own
+fields. Lookups go out in entry order, one page a cycle, and an answer two
+cycles later either completes the page or marks it for a walk. Walk requests
+go out lowest entry first, and every page of every entry compares itself
+with each walk broadcast from the moment its access enters, so a walk that
+ends between the lookup and the walk request is still seen. The head leaves
+once its pages are done, or at once when the first page failed. An entry
+released while one of its lookups is in flight drops that answer, because the
+slot may already hold a new access.
+
 Hints from the parser probe the cache and start a walk on a miss. The hint
 path handles one hint at a time and its ready is low while it works, so the
 parser drops hints rather than waiting.
+
+Transmit check
+--------------
+
+The packet builder asks for the check and translation of each payload read.
+A check passes three steps:
+
+* C1: the connection's domain and the region entry are read, and key,
+  domain, the read right (remote read for a READ_RESPONSE source, local read
+  otherwise) and a deregister of the region are checked;
+* C2: bounds are checked and the first and last page are found;
+* the translation queue (eight entries), then an answer register.
+
+Checks are answered in the order they were asked, one a cycle while the
+cache hits. A miss holds the answers behind it, but their lookups and walks
+go on, so a run of misses costs about one walk latency, not one per check.
+The answer carries ``ok``, the physical address of ``vaddr``, that of the
+next page when the access crosses a page, and the page size. An access of
+zero bytes is answered ``ok`` without a check. A walk that failed on the host
+answers ``ok`` low and ``error`` high, and any other refusal ``ok`` low and
+``error`` low.
 
 Writes and the fence
 --------------------
@@ -109,7 +146,7 @@ A walk whose read returns SLVERR or DECERR is a host error, not a fault. A
 packet that waits on it is committed with no writes, and its fence entry
 carries the burst code 3, so it leaves at its turn with ``write_error`` set
 and the ACK engine moves its connection to error. The transmit check answers
-such a walk as not ``ok``.
+such a walk with ``ok`` low and ``error`` high.
 
 Deregister
 ----------
@@ -147,6 +184,9 @@ Storage
    * - Fence
      - 64 entries of the event
      - ``vtr_fifo``
+   * - Translation queues, admission and transmit check
+     - 4 and 8 entries
+     - flops
 
 Each reader of the region table runs at its own rate, so the table is held
 once per reader and every write goes to all copies.
@@ -200,7 +240,8 @@ Ports
        one-cycle pulse, only while ``pend_free`` is high)
    * - ``s_txck_*``, ``m_txck_*``
      - in, out
-     - conn, gen, key, vaddr, len, remote; ok, paddr, paddr_next, page
+     - conn, gen, key, vaddr, len, remote; ok, error, paddr, paddr_next,
+       page
    * - ``m_walk_ar_*``, ``s_walk_r_*``
      - out, in
      - host port walk client
@@ -222,6 +263,7 @@ Rules for verification
   packet's translated range.
 * Ingress frees come in arrival order with the frame's beat count.
 * After reset nothing is accepted until ``init_done``.
+* Transmit checks are answered in request order.
 
 The bench (``vtr_placement_tb``) runs placement with the gap tracker, the
 host port and the AXI4 memory model, against a model of regions, page
@@ -234,14 +276,36 @@ burst's B response. The ``dereg`` and ``reset`` plusargs select deregister
 and reset under traffic. The deregister run first fills the cache with the
 region's pages and afterwards registers the region again over new frames, so
 a translation that outlived the deregister would misplace data. One line of
-region 0's page table answers walks with SLVERR.
+region 0's page table answers walks with SLVERR, and transmit checks of
+region 0 must read it as a host error.
+
+Every run ends with two measured phases: 200 transmit checks of cached pages
+offered back to back with the answers always taken, and 200 64-byte WRITEs
+of one connection to cached pages with placed events always taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Result (``make test T=placement_traffic``, seed 1)
+   * - Transmit checks on cache hits
+     - one a cycle
+     - 200 in 207 cycles, 0.97 a cycle
+   * - 64-byte WRITEs of one connection
+     - one every 6 cycles
+     - one every 5.01 cycles
+
+The admission figure is set by the gap tracker, which takes the next lookup
+only after the decision of the one before the last, and by the eight cycles
+from a lookup to a decidable packet in S5 (three stages, the queue's lookup
+and answer, the S5 register). The translation itself takes one packet a
+cycle.
 
 Not built
 ---------
 
-* A walk host error seen by the transmit check gives only ``ok`` low, so
-  the packet builder cannot tell it from an access fault.
-* The transmit check handles one request at a time (about ten cycles on a
-  hit), which meets 4 KiB packets at line rate but not small ones.
+* The packet builder does not take ``m_txck_error`` yet, so it still
+  reports a walk host error on the transmit side as ``LOCAL_ACCESS``.
 * A duplicate fill can put a page in two ways of a set. Both hold the same
   frame.

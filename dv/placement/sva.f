@@ -1,3 +1,3 @@
 dv/placement/vtr_placement_chk.sv
 dv/placement/vtr_placement_bind.sv
-dv/placement/vtr_plc_resolve_chk.sv
+dv/placement/vtr_plc_xpipe_chk.sv

@@ -38,6 +38,7 @@ module vtr_placement_tb;
   logic txck_fired = 1'b0;
   logic txck_answered = 1'b0;
   logic txck_answer_ok;
+  logic txck_answer_error;
   logic [63:0] txck_answer_paddr, txck_answer_paddr_next;
   always @(posedge clk) begin
     pkt_fired     <= pkt_valid && pkt_ready;
@@ -46,6 +47,7 @@ module vtr_placement_tb;
     txck_answered <= txck_rsp_valid && txck_rsp_ready;
     if (txck_rsp_valid && txck_rsp_ready) begin
       txck_answer_ok         <= txck_ok;
+      txck_answer_error      <= txck_error;
       txck_answer_paddr      <= txck_paddr;
       txck_answer_paddr_next <= txck_paddr_next;
     end
@@ -57,6 +59,9 @@ module vtr_placement_tb;
   logic nak_ready_draw = 1'b0;
   logic dup_ready_draw = 1'b0;
   logic txck_ready_draw = 1'b0;
+  bit   txck_ready_always = 0;
+  bit   placed_ready_always = 0;
+  bit   send_gapless = 0;
   always @(negedge clk) begin
     if (rng != null) begin
       placed_ready_draw <= rng.percent(80);
@@ -159,7 +164,7 @@ module vtr_placement_tb;
   logic [31:0] txck_key;
   logic [63:0] txck_vaddr;
   logic [12:0] txck_len;
-  logic txck_rsp_valid, txck_ok;
+  logic txck_rsp_valid, txck_ok, txck_error;
   wire txck_rsp_ready;
   logic [63:0] txck_paddr, txck_paddr_next;
   logic [1:0] txck_page;
@@ -311,6 +316,7 @@ module vtr_placement_tb;
       .m_txck_valid         (txck_rsp_valid),
       .m_txck_ready         (txck_rsp_ready),
       .m_txck_ok            (txck_ok),
+      .m_txck_error         (txck_error),
       .m_txck_paddr         (txck_paddr),
       .m_txck_paddr_next    (txck_paddr_next),
       .m_txck_page          (txck_page),
@@ -597,6 +603,22 @@ module vtr_placement_tb;
       if (translate(index, va + len - 1) < 0 || walk_fails(index, va + len - 1)) return 0;
     end
     return 1;
+  endfunction
+
+  // A transmit check reads as a host error when its access passes every
+  // region check and the first failing page, first then last, failed on the
+  // walk read.
+  function automatic bit txck_host_error(bit [31:0] key, int conn, longint unsigned va,
+                                         longint unsigned len, int right);
+    int index;
+    longint unsigned last;
+    index = key[9:0];
+    if (len == 0 || !access_ok(key, conn, va, len, right, 0)) return 0;
+    if (walk_fails(index, va)) return 1;
+    if (translate(index, va) < 0) return 0;
+    last = va + len - 1;
+    if ((last >> shift_of(regions[index].page)) == (va >> shift_of(regions[index].page))) return 0;
+    return walk_fails(index, last);
   endfunction
 
   // Gap state per connection: expected PSN and received PSNs above it.
@@ -1164,27 +1186,27 @@ module vtr_placement_tb;
       hint_key   <= p.key;
       hint_vaddr <= p.vaddr + p.offset;
     end
-    pkt_valid       <= 1'b1;
-    pkt_conn        <= CONN_W'(p.conn);
-    pkt_opcode      <= p.opcode;
-    pkt_flags       <= p.flags;
-    pkt_psn         <= p.psn;
-    pkt_msg_id      <= p.msg_id;
-    pkt_offset      <= p.offset;
-    pkt_msg_len     <= p.msg_len;
-    pkt_key         <= p.key;
-    pkt_vaddr       <= p.vaddr;
-    pkt_len         <= 13'(p.opcode == `VTR_OPC_READ_REQ ? 16 : p.len);
-    pkt_beat        <= ADDR_W'((p.frame_start + p.header / 64) % INGRESS_BEATS);
-    pkt_byte        <= 6'(p.header % 64);
-    pkt_frame_beats <= 7'(beats);
+    pkt_valid          <= 1'b1;
+    pkt_conn           <= CONN_W'(p.conn);
+    pkt_opcode         <= p.opcode;
+    pkt_flags          <= p.flags;
+    pkt_psn            <= p.psn;
+    pkt_msg_id         <= p.msg_id;
+    pkt_offset         <= p.offset;
+    pkt_msg_len        <= p.msg_len;
+    pkt_key            <= p.key;
+    pkt_vaddr          <= p.vaddr;
+    pkt_len            <= 13'(p.opcode == `VTR_OPC_READ_REQ ? 16 : p.len);
+    pkt_beat           <= ADDR_W'((p.frame_start + p.header / 64) % INGRESS_BEATS);
+    pkt_byte           <= 6'(p.header % 64);
+    pkt_frame_beats    <= 7'(beats);
     pkt_read_unmatched <= p.unmatched;
     frames_out.push_back(beats);
     sent.push_back(p);
     do @(negedge clk); while (!pkt_fired);
     hint_valid <= 1'b0;
     pkt_valid  <= 1'b0;
-    repeat (rng.below(4)) @(negedge clk);
+    if (!send_gapless) repeat (rng.below(4)) @(negedge clk);
   endtask
 
   bit [23:0] next_psn[CONNS_USED];
@@ -1329,6 +1351,16 @@ module vtr_placement_tb;
       while (!txck_answered) @(negedge clk);
       if (txck_answer_ok != ok)
         fail($sformatf("transmit check ok %0d, model %0d", txck_answer_ok, ok));
+      if (txck_answer_error != txck_host_error(
+              txck_key, conn, va, len, remote ? `VTR_ACC_REMOTE_READ : `VTR_ACC_LOCAL_READ
+          ))
+        fail($sformatf(
+             "transmit check host error %0d, model %0d at %h",
+             txck_answer_error,
+             !txck_answer_error,
+             va
+             ));
+      if (txck_answer_error) txck_host_errors++;
       if (ok && len > 0) begin
         pa = translate(region, va);
         if (txck_answer_paddr != pa)
@@ -1349,10 +1381,159 @@ module vtr_placement_tb;
   endtask
 
 
-  assign placed_ready = !rst && placed_ready_draw;
+  // TRANSMIT CHECK RATE
+  // Checks of pages already in the cache are offered back to back with the
+  // answers always taken, and every answer is compared in order.
+  typedef struct {
+    bit ok;
+    bit error;
+    longint unsigned paddr;
+  } txck_expect_t;
+
+  txck_expect_t rate_expected[$];
+  bit rate_active = 0;
+  int rate_answers = 0;
+  int txck_host_errors = 0;
+  longint rate_last_answer;
+
+  always @(posedge clk) begin
+    if (!rst && rate_active && txck_rsp_valid && txck_rsp_ready) begin
+      if (rate_expected.size() == 0) fail("transmit check answer with no check outstanding");
+      else begin
+        txck_expect_t wanted;
+        wanted = rate_expected.pop_front();
+        if (txck_ok != wanted.ok || txck_error != wanted.error ||
+            (wanted.ok && txck_paddr != wanted.paddr))
+          fail($sformatf(
+               "transmit check ok %0d error %0d paddr %h, model %0d %0d %h",
+               txck_ok,
+               txck_error,
+               txck_paddr,
+               wanted.ok,
+               wanted.error,
+               wanted.paddr
+               ));
+      end
+      rate_answers++;
+      rate_last_answer = cycle;
+    end
+  end
+
+  task automatic transmit_rate(int count);
+    longint unsigned va;
+    longint first_cycle;
+    longint cycles;
+    int region;
+    bit remote;
+    region = 1;
+    transmit_checks(17, region);
+    rate_expected = {};
+    rate_answers = 0;
+    rate_active = 1;
+    txck_ready_always = 1;
+    @(negedge clk);
+    for (int n = 0; n < count; n++) begin
+      va = (((regions[region].base >> 12) + 1 + (n % 15)) << 12) + 64 * rng.below(63);
+      remote = rng.percent(50);
+      txck_valid  <= 1'b1;
+      txck_conn   <= CONN_W'(n % CONNS_USED);
+      txck_key    <= regions[region].key;
+      txck_vaddr  <= va;
+      txck_len    <= 13'd64;
+      txck_remote <= remote;
+      rate_expected.push_back('{1'b1, 1'b0, longint'(translate(region, va))});
+      do @(negedge clk); while (!txck_fired);
+      if (n == 0) first_cycle = cycle - 1;
+    end
+    txck_valid <= 1'b0;
+    while (rate_answers < count) @(negedge clk);
+    cycles = rate_last_answer - first_cycle + 1;
+    $display(
+        "MEASURE placement_txck_rate: %0d transmit checks on cache hits answered in %0d cycles, %0.2f a cycle (target 1, make test)",
+        count, cycles, real'(count) / real'(cycles));
+    if (cycles > count + 16) fail($sformatf("%0d transmit checks took %0d cycles", count, cycles));
+    txck_ready_always = 0;
+
+    // Misses, faults and host errors back to back: answers stay in order
+    // while the walks behind a miss overlap.
+    rate_answers = 0;
+    for (int n = 0; n < 100; n++) begin
+      int len;
+      int right;
+      bit [31:0] key;
+      region = rng.below(REGIONS_USED);
+      len = 1 + rng.below(4096);
+      va = regions[region].base + rng.below(int'(regions[region].length & 32'hFFFFFFF));
+      remote = rng.percent(50);
+      key = rng.percent(5) ? regions[region].key ^ 32'h400 : regions[region].key;
+      right = remote ? `VTR_ACC_REMOTE_READ : `VTR_ACC_LOCAL_READ;
+      txck_valid  <= 1'b1;
+      txck_conn   <= CONN_W'(n % CONNS_USED);
+      txck_key    <= key;
+      txck_vaddr  <= va;
+      txck_len    <= 13'(len);
+      txck_remote <= remote;
+      rate_expected.push_back('{access_ok(key, n % CONNS_USED, va, len, right, 1),
+                              txck_host_error(key, n % CONNS_USED, va, len, right),
+                              longint'(translate(region, va))});
+      do @(negedge clk); while (!txck_fired);
+    end
+    txck_valid <= 1'b0;
+    while (rate_answers < 100) @(negedge clk);
+    rate_active = 0;
+  endtask
+
+  // ADMISSION RATE
+  // 64-byte WRITEs of one connection at consecutive PSNs to pages already in
+  // the cache, offered back to back with placed events always taken.
+  task automatic admit_rate(int count);
+    packet_t p;
+    longint first_cycle;
+    longint last_cycle;
+    int start_commits;
+    int region;
+    region = 1;
+    if (expected[0] != next_psn[0]) fail("connection 0 has PSNs outstanding before the rate run");
+    transmit_checks(17, region);
+    drain();
+    send_gapless = 1;
+    placed_ready_always = 1;
+    start_commits = commits;
+    for (int n = 0; n < count; n++) begin
+      p.conn = 0;
+      p.opcode = `VTR_OPC_WRITE;
+      p.flags = 8'h18;
+      p.psn = next_psn[0]++;
+      p.msg_id = 32'(n);
+      p.offset = 0;
+      p.msg_len = 64;
+      p.key = regions[region].key;
+      p.vaddr = (((regions[region].base >> 12) + 1 + (n % 15)) << 12) + 64 * (n % 63);
+      p.len = 64;
+      p.maybe = 0;
+      p.stray = 0;
+      p.host_error = 0;
+      p.unmatched = 0;
+      p.data = new[64];
+      foreach (p.data[i]) p.data[i] = 8'(1 + rng.below(255));
+      send_packet(p);
+      if (n == 0) first_cycle = cycle - 1;
+    end
+    while (commits < start_commits + count) @(negedge clk);
+    last_cycle = cycle;
+    $display(
+        "MEASURE placement_admit_rate: %0d 64-byte WRITEs of one connection admitted in %0d cycles, one every %0.2f cycles (target 6, make test)",
+        count, last_cycle - first_cycle, real'(last_cycle - first_cycle) / real'(count));
+    if (last_cycle - first_cycle > 64'(6 * count))
+      fail("admission slower than one 64-byte packet every six cycles");
+    send_gapless = 0;
+    placed_ready_always = 0;
+  endtask
+
+  assign placed_ready = !rst && (placed_ready_draw || placed_ready_always);
   assign nak_ready = !rst && nak_ready_draw;
   assign dup_ready = !rst && dup_ready_draw;
-  assign txck_rsp_ready = !rst && txck_ready_draw;
+  assign txck_rsp_ready = !rst && (txck_ready_draw || txck_ready_always);
 
   // FINAL IMAGE
   task automatic check_image();
@@ -1462,8 +1643,8 @@ module vtr_placement_tb;
     rng = new(seed, 64'h504C43);
     mem.set_latency(latency, latency / 2);
     mem.set_backpressure(80, 80, 90, 70, 80);
-    cmd_valid  = 0;
-    pkt_valid  = 0;
+    cmd_valid = 0;
+    pkt_valid = 0;
     pkt_read_unmatched = 0;
     hint_valid = 0;
     txck_valid = 0;
@@ -1530,7 +1711,11 @@ module vtr_placement_tb;
     else traffic(packets);
     $display("traffic sent by cycle %0d", cycle);
     transmit_checks(60);
-    $display("transmit checks done by cycle %0d", cycle);
+    transmit_checks(20, 0);
+    $display("transmit checks done by cycle %0d, %0d host errors", cycle, txck_host_errors);
+    if (!do_dereg && txck_host_errors == 0) fail("no transmit check met a walk host error");
+    transmit_rate(200);
+    admit_rate(200);
     drain();
     if (!do_reset) check_image();
     if (dup_expected != 0) fail($sformatf("%0d duplicate ACK requests missing", dup_expected));

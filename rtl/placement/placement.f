@@ -5,7 +5,7 @@ rtl/lib/vtr_ram_1p.v
 rtl/lib/vtr_ram_1r1w.v
 rtl/placement/vtr_plc_region.v
 rtl/placement/vtr_plc_xlat.v
-rtl/placement/vtr_plc_resolve.v
+rtl/placement/vtr_plc_xpipe.v
 rtl/placement/vtr_plc_hint.v
 rtl/placement/vtr_plc_admit.v
 rtl/placement/vtr_plc_txck.v

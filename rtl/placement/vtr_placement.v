@@ -161,6 +161,7 @@ module vtr_placement #(
     output wire                   m_txck_valid,
     input  wire                   m_txck_ready,
     output wire                   m_txck_ok,
+    output wire                   m_txck_error,       // a page walk failed on the host
     output wire [`VTR_ADDR_W-1:0] m_txck_paddr,
     output wire [`VTR_ADDR_W-1:0] m_txck_paddr_next,
     output wire [`VTR_PAGE_W-1:0] m_txck_page,
@@ -334,66 +335,6 @@ module vtr_placement #(
       .walk_pending    (walk_pending)
   );
 
-  // RESOLVERS, ONE FOR ADMISSION AND ONE FOR THE TRANSMIT CHECK
-  wire [     1:0] resolve_start;
-  wire [2*RW-1:0] resolve_region;
-  wire [     3:0] resolve_page;
-  wire [   127:0] resolve_base;
-  wire [   115:0] resolve_table;
-  wire [2*VW-1:0] resolve_vpn_first;
-  wire [2*VW-1:0] resolve_vpn_last;
-  wire [     1:0] resolve_done;
-  wire [     1:0] resolve_ok;
-  wire [     1:0] resolve_error;
-  wire            unused_txck_error;  // the transmit check answers any failure as not ok
-  wire [2*FW-1:0] resolve_frame_first;
-  wire [2*FW-1:0] resolve_frame_last;
-
-  assign unused_txck_error = resolve_error[1];
-
-  genvar g;
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : gen_resolve
-      vtr_plc_resolve resolve (
-          .clk          (clk),
-          .rst          (rst),
-          .start        (resolve_start[g]),
-          .region       (resolve_region[g*RW+:RW]),
-          .page         (resolve_page[g*2+:2]),
-          .base         (resolve_base[g*64+:64]),
-          .table_base   (resolve_table[g*58+:58]),
-          .vpn_first    (resolve_vpn_first[g*VW+:VW]),
-          .vpn_last     (resolve_vpn_last[g*VW+:VW]),
-          .idle         (),
-          .done         (resolve_done[g]),
-          .ok           (resolve_ok[g]),
-          .error        (resolve_error[g]),
-          .frame_first  (resolve_frame_first[g*FW+:FW]),
-          .frame_last   (resolve_frame_last[g*FW+:FW]),
-          .m_look_valid (look_valid[g]),
-          .m_look_ready (look_ready[g]),
-          .m_look_region(look_region[g*RW+:RW]),
-          .m_look_vpn   (look_vpn[g*VW+:VW]),
-          .s_hit_valid  (hit_valid[g]),
-          .s_hit        (hit),
-          .s_hit_frame  (hit_frame),
-          .m_walk_valid (walk_valid[g]),
-          .m_walk_ready (walk_ready[g]),
-          .m_walk_region(walk_region[g*RW+:RW]),
-          .m_walk_vpn   (walk_vpn[g*VW+:VW]),
-          .m_walk_page  (walk_page[g*2+:2]),
-          .m_walk_base  (walk_base[g*64+:64]),
-          .m_walk_table (walk_table[g*58+:58]),
-          .s_done_valid (done_valid),
-          .s_done_region(done_region),
-          .s_done_vpn   (done_vpn),
-          .s_done_ok    (done_ok),
-          .s_done_error (done_error),
-          .s_done_frame (done_frame)
-      );
-    end
-  endgenerate
-
   // HINTS
   vtr_plc_hint #(
       .CONN_W(CONN_W)
@@ -510,18 +451,26 @@ module vtr_placement #(
       .region_re           (admit_region_re),
       .region_addr         (admit_region_addr),
       .region_data         (admit_region_data),
-      .resolve_start       (resolve_start[0]),
-      .resolve_region      (resolve_region[0+:RW]),
-      .resolve_page        (resolve_page[0+:2]),
-      .resolve_base        (resolve_base[0+:64]),
-      .resolve_table       (resolve_table[0+:58]),
-      .resolve_vpn_first   (resolve_vpn_first[0+:VW]),
-      .resolve_vpn_last    (resolve_vpn_last[0+:VW]),
-      .resolve_done        (resolve_done[0]),
-      .resolve_ok          (resolve_ok[0]),
-      .resolve_error       (resolve_error[0]),
-      .resolve_frame_first (resolve_frame_first[0+:FW]),
-      .resolve_frame_last  (resolve_frame_last[0+:FW]),
+      .m_look_valid        (look_valid[0]),
+      .m_look_ready        (look_ready[0]),
+      .m_look_region       (look_region[0*RW+:RW]),
+      .m_look_vpn          (look_vpn[0*VW+:VW]),
+      .s_hit_valid         (hit_valid[0]),
+      .s_hit               (hit),
+      .s_hit_frame         (hit_frame),
+      .m_walk_valid        (walk_valid[0]),
+      .m_walk_ready        (walk_ready[0]),
+      .m_walk_region       (walk_region[0*RW+:RW]),
+      .m_walk_vpn          (walk_vpn[0*VW+:VW]),
+      .m_walk_page         (walk_page[0*2+:2]),
+      .m_walk_base         (walk_base[0*64+:64]),
+      .m_walk_table        (walk_table[0*58+:58]),
+      .s_done_valid        (done_valid),
+      .s_done_region       (done_region),
+      .s_done_vpn          (done_vpn),
+      .s_done_ok           (done_ok),
+      .s_done_error        (done_error),
+      .s_done_frame        (done_frame),
       .m_nak_valid         (m_nak_valid),
       .m_nak_ready         (m_nak_ready),
       .m_nak_conn          (m_nak_conn),
@@ -551,42 +500,52 @@ module vtr_placement #(
   vtr_plc_txck #(
       .CONN_COUNT(CONN_COUNT)
   ) txck (
-      .clk                (clk),
-      .rst                (rst),
-      .enable             (init_done),
-      .s_txck_valid       (s_txck_valid),
-      .s_txck_ready       (s_txck_ready),
-      .s_txck_conn        (s_txck_conn),
-      .s_txck_gen         (s_txck_gen),
-      .s_txck_key         (s_txck_key),
-      .s_txck_vaddr       (s_txck_vaddr),
-      .s_txck_len         (s_txck_len),
-      .s_txck_remote      (s_txck_remote),
-      .m_txck_valid       (m_txck_valid),
-      .m_txck_ready       (m_txck_ready),
-      .m_txck_ok          (m_txck_ok),
-      .m_txck_paddr       (m_txck_paddr),
-      .m_txck_paddr_next  (m_txck_paddr_next),
-      .m_txck_page        (m_txck_page),
-      .conn_re            (tx_conn_re),
-      .conn_addr          (tx_conn_addr),
-      .conn_data          (tx_conn_data),
-      .region_re          (tx_region_re),
-      .region_addr        (tx_region_addr),
-      .region_data        (tx_region_data),
-      .resolve_start      (resolve_start[1]),
-      .resolve_region     (resolve_region[RW+:RW]),
-      .resolve_page       (resolve_page[2+:2]),
-      .resolve_base       (resolve_base[64+:64]),
-      .resolve_table      (resolve_table[58+:58]),
-      .resolve_vpn_first  (resolve_vpn_first[VW+:VW]),
-      .resolve_vpn_last   (resolve_vpn_last[VW+:VW]),
-      .resolve_done       (resolve_done[1]),
-      .resolve_ok         (resolve_ok[1]),
-      .resolve_frame_first(resolve_frame_first[FW+:FW]),
-      .resolve_frame_last (resolve_frame_last[FW+:FW]),
-      .dereg_active       (dereg_active),
-      .dereg_region       (dereg_region)
+      .clk              (clk),
+      .rst              (rst),
+      .enable           (init_done),
+      .s_txck_valid     (s_txck_valid),
+      .s_txck_ready     (s_txck_ready),
+      .s_txck_conn      (s_txck_conn),
+      .s_txck_gen       (s_txck_gen),
+      .s_txck_key       (s_txck_key),
+      .s_txck_vaddr     (s_txck_vaddr),
+      .s_txck_len       (s_txck_len),
+      .s_txck_remote    (s_txck_remote),
+      .m_txck_valid     (m_txck_valid),
+      .m_txck_ready     (m_txck_ready),
+      .m_txck_ok        (m_txck_ok),
+      .m_txck_error     (m_txck_error),
+      .m_txck_paddr     (m_txck_paddr),
+      .m_txck_paddr_next(m_txck_paddr_next),
+      .m_txck_page      (m_txck_page),
+      .conn_re          (tx_conn_re),
+      .conn_addr        (tx_conn_addr),
+      .conn_data        (tx_conn_data),
+      .region_re        (tx_region_re),
+      .region_addr      (tx_region_addr),
+      .region_data      (tx_region_data),
+      .m_look_valid     (look_valid[1]),
+      .m_look_ready     (look_ready[1]),
+      .m_look_region    (look_region[1*RW+:RW]),
+      .m_look_vpn       (look_vpn[1*VW+:VW]),
+      .s_hit_valid      (hit_valid[1]),
+      .s_hit            (hit),
+      .s_hit_frame      (hit_frame),
+      .m_walk_valid     (walk_valid[1]),
+      .m_walk_ready     (walk_ready[1]),
+      .m_walk_region    (walk_region[1*RW+:RW]),
+      .m_walk_vpn       (walk_vpn[1*VW+:VW]),
+      .m_walk_page      (walk_page[1*2+:2]),
+      .m_walk_base      (walk_base[1*64+:64]),
+      .m_walk_table     (walk_table[1*58+:58]),
+      .s_done_valid     (done_valid),
+      .s_done_region    (done_region),
+      .s_done_vpn       (done_vpn),
+      .s_done_ok        (done_ok),
+      .s_done_error     (done_error),
+      .s_done_frame     (done_frame),
+      .dereg_active     (dereg_active),
+      .dereg_region     (dereg_region)
   );
 
   // WRITE ENGINE

@@ -5,6 +5,7 @@
 module vtr_plc_admit #(
     parameter CONN_COUNT = `VTR_CONN_MAX,
     parameter ADDR_W = 9,  // ingress beat address
+    parameter XLAT_DEPTH = 4,  // packets waiting for translation, power of two
     parameter CONN_W = $clog2(CONN_COUNT),  // derived
     parameter JOB_W = 1 + 13 + 6 + 58 + 58 + 7 + 7 + ADDR_W + 6 + 7 + 7,
     parameter FENCE_W = CONN_W + `VTR_GEN_W + 24 + 8 + 8 + 32 + 32 + 1 + 10 + 24 + 64 + 1 + 2
@@ -33,7 +34,7 @@ module vtr_plc_admit #(
     input  wire [              6:0] s_pkt_frame_beats,
     input  wire [   `VTR_KEY_W-1:0] s_pkt_sink_key,
     input  wire [  `VTR_ADDR_W-1:0] s_pkt_sink_vaddr,
-    input  wire                     s_pkt_read_unmatched,  // READ_RESPONSE of no outstanding read
+    input  wire                     s_pkt_read_unmatched, // READ_RESPONSE of no outstanding read
 
     // GAP TRACKER
     output wire                      m_lookup_valid,
@@ -90,19 +91,29 @@ module vtr_plc_admit #(
     output wire [  `VTR_REGION_W-1:0] region_addr,
     input  wire [ `VTR_PLC_REG_W-1:0] region_data,
 
-    // TRANSLATION
-    output wire                        resolve_start,
-    output wire [   `VTR_REGION_W-1:0] resolve_region,
-    output wire [     `VTR_PAGE_W-1:0] resolve_page,
-    output wire [                63:0] resolve_base,
-    output wire [                57:0] resolve_table,
-    output wire [  `VTR_PLC_VPN_W-1:0] resolve_vpn_first,
-    output wire [  `VTR_PLC_VPN_W-1:0] resolve_vpn_last,
-    input  wire                        resolve_done,
-    input  wire                        resolve_ok,
-    input  wire                        resolve_error,
-    input  wire [`VTR_PLC_FRAME_W-1:0] resolve_frame_first,
-    input  wire [`VTR_PLC_FRAME_W-1:0] resolve_frame_last,
+    // TRANSLATION CACHE CLIENT
+    output wire                        m_look_valid,
+    input  wire                        m_look_ready,
+    output wire [   `VTR_REGION_W-1:0] m_look_region,
+    output wire [  `VTR_PLC_VPN_W-1:0] m_look_vpn,
+    input  wire                        s_hit_valid,
+    input  wire                        s_hit,
+    input  wire [`VTR_PLC_FRAME_W-1:0] s_hit_frame,
+
+    // WALKER CLIENT
+    output wire                        m_walk_valid,
+    input  wire                        m_walk_ready,
+    output wire [   `VTR_REGION_W-1:0] m_walk_region,
+    output wire [  `VTR_PLC_VPN_W-1:0] m_walk_vpn,
+    output wire [     `VTR_PAGE_W-1:0] m_walk_page,
+    output wire [                63:0] m_walk_base,
+    output wire [                57:0] m_walk_table,
+    input  wire                        s_done_valid,
+    input  wire [   `VTR_REGION_W-1:0] s_done_region,
+    input  wire [  `VTR_PLC_VPN_W-1:0] s_done_vpn,
+    input  wire                        s_done_ok,
+    input  wire                        s_done_error,
+    input  wire [`VTR_PLC_FRAME_W-1:0] s_done_frame,
 
     // REFUSALS AND DROPS
     output wire                   m_nak_valid,
@@ -246,26 +257,26 @@ module vtr_plc_admit #(
     end
     s1_conn_data_reg <= s1_conn_data;
     if (pkt_fire) begin
-      s1_conn_reg        <= s_pkt_conn;
-      s1_gen_reg         <= s_pkt_gen;
-      s1_opcode_reg      <= s_pkt_opcode;
-      s1_flags_reg       <= s_pkt_flags;
-      s1_psn_reg         <= s_pkt_psn;
-      s1_msg_id_reg      <= s_pkt_msg_id;
-      s1_offset_reg      <= s_pkt_offset;
-      s1_msg_len_reg     <= s_pkt_msg_len;
-      s1_key_reg         <= s_pkt_key;
-      s1_vaddr_reg       <= s_pkt_vaddr;
-      s1_ecn_reg         <= s_pkt_ecn_ce;
-      s1_len_reg         <= s_pkt_payload_len;
-      s1_beat_reg        <= s_pkt_payload_beat;
-      s1_byte_reg        <= s_pkt_payload_byte;
-      s1_frame_beats_reg <= s_pkt_frame_beats;
-      s1_sink_key_reg    <= s_pkt_sink_key;
-      s1_sink_vaddr_reg  <= s_pkt_sink_vaddr;
+      s1_conn_reg           <= s_pkt_conn;
+      s1_gen_reg            <= s_pkt_gen;
+      s1_opcode_reg         <= s_pkt_opcode;
+      s1_flags_reg          <= s_pkt_flags;
+      s1_psn_reg            <= s_pkt_psn;
+      s1_msg_id_reg         <= s_pkt_msg_id;
+      s1_offset_reg         <= s_pkt_offset;
+      s1_msg_len_reg        <= s_pkt_msg_len;
+      s1_key_reg            <= s_pkt_key;
+      s1_vaddr_reg          <= s_pkt_vaddr;
+      s1_ecn_reg            <= s_pkt_ecn_ce;
+      s1_len_reg            <= s_pkt_payload_len;
+      s1_beat_reg           <= s_pkt_payload_beat;
+      s1_byte_reg           <= s_pkt_payload_byte;
+      s1_frame_beats_reg    <= s_pkt_frame_beats;
+      s1_sink_key_reg       <= s_pkt_sink_key;
+      s1_sink_vaddr_reg     <= s_pkt_sink_vaddr;
       s1_read_unmatched_reg <= s_pkt_read_unmatched;
-      s1_sent_reg        <= 1'b0;
-      s1_got_reg         <= 1'b0;
+      s1_sent_reg           <= 1'b0;
+      s1_got_reg            <= 1'b0;
     end else begin
       if (m_rdesc_valid && m_rdesc_ready) begin
         s1_sent_reg <= 1'b1;
@@ -398,11 +409,9 @@ module vtr_plc_admit #(
   reg  [`VTR_PLC_REG_W-1:0] s3_entry_reg;
 
   wire                      s3_advance;
-  wire                      s4_take;
   wire                      s2_entry_fault;
 
   assign s3_take = !s3_valid_reg || s3_advance;
-  assign s3_advance = s3_valid_reg && s4_take;
   assign s2_entry_fault = !s2_region[`VTR_PLC_REG_VALID] ||
       (s2_region[`VTR_PLC_REG_KEY] != s2_check_key_reg) ||
       (s2_region[`VTR_PLC_REG_PD] != s2_pd_reg) ||
@@ -446,116 +455,139 @@ module vtr_plc_admit #(
   // S4: BOUNDS AND TRANSLATION
   // ==========================================================================
 
-  reg                         s4_valid_reg;
-  reg                         s4_first_reg;
-  reg                         s4_resolved_reg;
-  reg                         s4_resolve_ok_reg;
-  reg                         s4_resolve_error_reg;
-  reg  [`VTR_PLC_FRAME_W-1:0] s4_frame_first_reg;
-  reg  [`VTR_PLC_FRAME_W-1:0] s4_frame_last_reg;
-  reg  [          CONN_W-1:0] s4_conn_reg;
-  reg  [      `VTR_GEN_W-1:0] s4_gen_reg;
-  reg  [      `VTR_OPC_W-1:0] s4_opcode_reg;
-  reg  [                 7:0] s4_flags_reg;
-  reg  [      `VTR_PSN_W-1:0] s4_psn_reg;
-  reg  [   `VTR_MSG_ID_W-1:0] s4_msg_id_reg;
-  reg  [      `VTR_LEN_W-1:0] s4_msg_len_reg;
-  reg  [      `VTR_KEY_W-1:0] s4_key_reg;
-  reg  [     `VTR_ADDR_W-1:0] s4_vaddr_reg;
-  reg                         s4_ecn_reg;
-  reg  [                12:0] s4_len_reg;
-  reg  [          ADDR_W-1:0] s4_beat_reg;
-  reg  [                 5:0] s4_byte_reg;
-  reg  [                 6:0] s4_frame_beats_reg;
-  reg  [      `VTR_KEY_W-1:0] s4_sink_key_reg;
-  reg  [     `VTR_ADDR_W-1:0] s4_sink_vaddr_reg;
-  reg  [   `VTR_REGION_W-1:0] s4_region_reg;
-  reg  [     `VTR_ADDR_W-1:0] s4_start_reg;
-  reg  [     `VTR_ADDR_W-1:0] s4_boundary_reg;  // next 4 KiB boundary
-  reg  [     `VTR_PAGE_W-1:0] s4_page_reg;
-  reg  [                63:0] s4_base_reg;
-  reg  [                57:0] s4_table_reg;
-  reg  [  `VTR_PLC_VPN_W-1:0] s4_vpn_first_reg;
-  reg  [  `VTR_PLC_VPN_W-1:0] s4_vpn_last_reg;
-  reg                         s4_write_reg;  // has host writes
-  reg                         s4_invalid_reg;
-  reg                         s4_rnr_reg;
-  reg                         s4_access_reg;
+  // Packets wait for their pages in a translation queue, in arrival order,
+  // so a run of cache hits takes one packet a cycle and a miss holds only
+  // the packets behind it.
+  localparam S4_W = CONN_W + `VTR_GEN_W + `VTR_OPC_W + 8 + `VTR_PSN_W + `VTR_MSG_ID_W +
+      `VTR_LEN_W + `VTR_KEY_W + `VTR_ADDR_W + 1 + 13 + ADDR_W + 6 + 7 + `VTR_KEY_W +
+      `VTR_ADDR_W + `VTR_REGION_W + `VTR_ADDR_W + `VTR_ADDR_W + `VTR_PAGE_W + 4;
 
+  wire                        s4_valid;
   wire                        s4_advance;
-  wire                        s4_ready;
   wire                        s5_take;
+  wire                        s4_resolve_ok;
+  wire                        s4_resolve_error;
+  wire [`VTR_PLC_FRAME_W-1:0] s4_frame_first;
+  wire [`VTR_PLC_FRAME_W-1:0] s4_frame_last;
+  wire [          CONN_W-1:0] s4_conn;
+  wire [      `VTR_GEN_W-1:0] s4_gen;
+  wire [      `VTR_OPC_W-1:0] s4_opcode;
+  wire [                 7:0] s4_flags;
+  wire [      `VTR_PSN_W-1:0] s4_psn;
+  wire [   `VTR_MSG_ID_W-1:0] s4_msg_id;
+  wire [      `VTR_LEN_W-1:0] s4_msg_len;
+  wire [      `VTR_KEY_W-1:0] s4_key;
+  wire [     `VTR_ADDR_W-1:0] s4_vaddr;
+  wire                        s4_ecn;
+  wire [                12:0] s4_len;
+  wire [          ADDR_W-1:0] s4_beat;
+  wire [                 5:0] s4_byte;
+  wire [                 6:0] s4_frame_beats;
+  wire [      `VTR_KEY_W-1:0] s4_sink_key;
+  wire [     `VTR_ADDR_W-1:0] s4_sink_vaddr;
+  wire [   `VTR_REGION_W-1:0] s4_region;
+  wire [     `VTR_ADDR_W-1:0] s4_start;
+  wire [     `VTR_ADDR_W-1:0] s4_boundary;  // next 4 KiB boundary
+  wire [     `VTR_PAGE_W-1:0] s4_page;
+  wire                        s4_write;  // has host writes
+  wire                        s4_invalid;
+  wire                        s4_rnr;
+  wire                        s4_access;
+  wire [            S4_W-1:0] s4_data;
   wire                        s3_bounds_fault;
   wire                        s3_fault;
+  wire                        s3_write;
   wire [     `VTR_ADDR_W-1:0] s3_last_byte;
+  wire [            S4_W-1:0] s3_data;
+  wire                        queue_ready;
+  wire                        queue_dereg_hit;
 
-  assign s4_take = !s4_valid_reg || s4_advance;
-  assign s4_ready = !s4_write_reg || s4_resolved_reg;
-  assign s4_advance = s4_valid_reg && s4_ready && s5_take;
   assign s3_bounds_fault = !s3_empty_reg &&
       ((s3_start_reg < s3_entry_reg[`VTR_PLC_REG_BASE]) ||
        (s3_end_reg > s3_entry_reg[`VTR_PLC_REG_END]));
   assign s3_fault = s3_invalid_reg || s3_rnr_reg || s3_access_reg || s3_bounds_fault;
+  assign s3_write = !s3_fault && !s3_empty_reg && (s3_opcode_reg != `VTR_OPC_READ_REQ);
   assign s3_last_byte = s3_end_reg[63:0] - 64'd1;
+  assign s3_advance = s3_valid_reg && queue_ready;
+  assign s3_data = {
+    s3_conn_reg,
+    s3_gen_reg,
+    s3_opcode_reg,
+    s3_flags_reg,
+    s3_psn_reg,
+    s3_msg_id_reg,
+    s3_msg_len_reg,
+    s3_key_reg,
+    s3_vaddr_reg,
+    s3_ecn_reg,
+    s3_len_reg,
+    s3_beat_reg,
+    s3_byte_reg,
+    s3_frame_beats_reg,
+    s3_sink_key_reg,
+    s3_sink_vaddr_reg,
+    s3_region_reg,
+    s3_start_reg,
+    {s3_start_reg[63:12] + 52'd1, 12'd0},
+    s3_entry_reg[`VTR_PLC_REG_PAGE],
+    s3_write,
+    s3_invalid_reg,
+    s3_rnr_reg,
+    s3_access_reg || s3_bounds_fault
+  };
+  assign {s4_conn, s4_gen, s4_opcode, s4_flags, s4_psn, s4_msg_id, s4_msg_len, s4_key, s4_vaddr,
+          s4_ecn, s4_len, s4_beat, s4_byte, s4_frame_beats, s4_sink_key, s4_sink_vaddr,
+          s4_region, s4_start, s4_boundary, s4_page, s4_write, s4_invalid, s4_rnr,
+          s4_access} = s4_data;
+  assign s4_advance = s4_valid && s5_take;
 
-  assign resolve_start = s4_valid_reg && s4_first_reg && s4_write_reg;
-  assign resolve_region = s4_region_reg;
-  assign resolve_page = s4_page_reg;
-  assign resolve_base = s4_base_reg;
-  assign resolve_table = s4_table_reg;
-  assign resolve_vpn_first = s4_vpn_first_reg;
-  assign resolve_vpn_last = s4_vpn_last_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      s4_valid_reg <= 1'b0;
-      s4_first_reg <= 1'b0;
-    end else begin
-      if (s4_take) begin
-        s4_valid_reg <= s3_advance;
-      end
-      s4_first_reg <= s3_advance;
-    end
-    if (s3_advance) begin
-      s4_resolved_reg <= 1'b0;
-    end else if (resolve_done) begin
-      s4_resolved_reg    <= 1'b1;
-      s4_resolve_ok_reg  <= resolve_ok;
-      s4_resolve_error_reg <= resolve_error;
-      s4_frame_first_reg <= resolve_frame_first;
-      s4_frame_last_reg  <= resolve_frame_last;
-    end
-    if (s3_advance) begin
-      s4_conn_reg        <= s3_conn_reg;
-      s4_gen_reg         <= s3_gen_reg;
-      s4_opcode_reg      <= s3_opcode_reg;
-      s4_flags_reg       <= s3_flags_reg;
-      s4_psn_reg         <= s3_psn_reg;
-      s4_msg_id_reg      <= s3_msg_id_reg;
-      s4_msg_len_reg     <= s3_msg_len_reg;
-      s4_key_reg         <= s3_key_reg;
-      s4_vaddr_reg       <= s3_vaddr_reg;
-      s4_ecn_reg         <= s3_ecn_reg;
-      s4_len_reg         <= s3_len_reg;
-      s4_beat_reg        <= s3_beat_reg;
-      s4_byte_reg        <= s3_byte_reg;
-      s4_frame_beats_reg <= s3_frame_beats_reg;
-      s4_sink_key_reg    <= s3_sink_key_reg;
-      s4_sink_vaddr_reg  <= s3_sink_vaddr_reg;
-      s4_region_reg      <= s3_region_reg;
-      s4_start_reg       <= s3_start_reg;
-      s4_boundary_reg    <= {s3_start_reg[63:12] + 52'd1, 12'd0};
-      s4_page_reg        <= s3_entry_reg[`VTR_PLC_REG_PAGE];
-      s4_base_reg        <= s3_entry_reg[`VTR_PLC_REG_BASE];
-      s4_table_reg       <= s3_entry_reg[`VTR_PLC_REG_TABLE];
-      s4_vpn_first_reg   <= vpn_of(s3_start_reg, s3_entry_reg[`VTR_PLC_REG_PAGE]);
-      s4_vpn_last_reg    <= vpn_of(s3_last_byte, s3_entry_reg[`VTR_PLC_REG_PAGE]);
-      s4_write_reg       <= !s3_fault && !s3_empty_reg && (s3_opcode_reg != `VTR_OPC_READ_REQ);
-      s4_invalid_reg     <= s3_invalid_reg;
-      s4_rnr_reg         <= s3_rnr_reg;
-      s4_access_reg      <= s3_access_reg || s3_bounds_fault;
-    end
-  end
+  vtr_plc_xpipe #(
+      .DEPTH (XLAT_DEPTH),
+      .DATA_W(S4_W)
+  ) queue (
+      .clk          (clk),
+      .rst          (rst),
+      .s_valid      (s3_valid_reg),
+      .s_ready      (queue_ready),
+      .s_skip       (!s3_write),
+      .s_region     (s3_region_reg),
+      .s_page       (s3_entry_reg[`VTR_PLC_REG_PAGE]),
+      .s_base       (s3_entry_reg[`VTR_PLC_REG_BASE]),
+      .s_table      (s3_entry_reg[`VTR_PLC_REG_TABLE]),
+      .s_vpn_first  (vpn_of(s3_start_reg, s3_entry_reg[`VTR_PLC_REG_PAGE])),
+      .s_vpn_last   (vpn_of(s3_last_byte, s3_entry_reg[`VTR_PLC_REG_PAGE])),
+      .s_data       (s3_data),
+      .m_valid      (s4_valid),
+      .m_ready      (s5_take),
+      .m_ok         (s4_resolve_ok),
+      .m_error      (s4_resolve_error),
+      .m_frame_first(s4_frame_first),
+      .m_frame_last (s4_frame_last),
+      .m_data       (s4_data),
+      .m_look_valid (m_look_valid),
+      .m_look_ready (m_look_ready),
+      .m_look_region(m_look_region),
+      .m_look_vpn   (m_look_vpn),
+      .s_hit_valid  (s_hit_valid),
+      .s_hit        (s_hit),
+      .s_hit_frame  (s_hit_frame),
+      .m_walk_valid (m_walk_valid),
+      .m_walk_ready (m_walk_ready),
+      .m_walk_region(m_walk_region),
+      .m_walk_vpn   (m_walk_vpn),
+      .m_walk_page  (m_walk_page),
+      .m_walk_base  (m_walk_base),
+      .m_walk_table (m_walk_table),
+      .s_done_valid (s_done_valid),
+      .s_done_region(s_done_region),
+      .s_done_vpn   (s_done_vpn),
+      .s_done_ok    (s_done_ok),
+      .s_done_error (s_done_error),
+      .s_done_frame (s_done_frame),
+      .probe_region (dereg_region),
+      .probe_hit    (queue_dereg_hit),
+      .count        ()
+  );
 
   // WRITE PLAN
   // Physical addresses of the access start and of the next 4 KiB boundary,
@@ -572,20 +604,20 @@ module vtr_plc_admit #(
   wire [6:0] end_byte;
   wire [JOB_W-1:0] job;
 
-  assign page_mask = mask_of(s4_page_reg);
-  assign phys_first = ({s4_frame_first_reg, 12'd0} & ~page_mask) | (s4_start_reg & page_mask);
-  assign phys_second = ({s4_frame_last_reg, 12'd0} & ~page_mask) | (s4_boundary_reg & page_mask);
-  assign span = {8'd0, s4_start_reg[5:0]} + {1'b0, s4_len_reg} + 14'd63;
+  assign page_mask = mask_of(s4_page);
+  assign phys_first = ({s4_frame_first, 12'd0} & ~page_mask) | (s4_start & page_mask);
+  assign phys_second = ({s4_frame_last, 12'd0} & ~page_mask) | (s4_boundary & page_mask);
+  assign span = {8'd0, s4_start[5:0]} + {1'b0, s4_len} + 14'd63;
   assign beats = span[12:6];
   assign room = 7'd64 - {1'b0, phys_first[11:6]};
   assign beats_first = (beats < room) ? beats : room;
-  assign shift = s4_byte_reg - s4_start_reg[5:0];
-  assign first_beat = s4_beat_reg - {{(ADDR_W - 1) {1'b0}}, (s4_byte_reg < s4_start_reg[5:0])};
-  assign end_byte = {1'b0, s4_start_reg[5:0] + s4_len_reg[5:0] - 6'd1} + 7'd1;
+  assign shift = s4_byte - s4_start[5:0];
+  assign first_beat = s4_beat - {{(ADDR_W - 1) {1'b0}}, (s4_byte < s4_start[5:0])};
+  assign end_byte = {1'b0, s4_start[5:0] + s4_len[5:0] - 6'd1} + 7'd1;
   assign job = {
     1'b0,
-    s4_len_reg,
-    s4_start_reg[5:0],
+    s4_len,
+    s4_start[5:0],
     phys_first[63:6],
     phys_second[63:6],
     beats,
@@ -593,7 +625,7 @@ module vtr_plc_admit #(
     first_beat,
     shift,
     end_byte,
-    s4_frame_beats_reg
+    s4_frame_beats
   };
 
   // ==========================================================================
@@ -712,36 +744,35 @@ module vtr_plc_admit #(
       s5_valid_reg <= s4_advance;
     end
     if (s4_advance) begin
-      s5_conn_reg <= s4_conn_reg;
-      s5_gen_reg <= s4_gen_reg;
-      s5_opcode_reg <= s4_opcode_reg;
-      s5_flags_reg <= s4_flags_reg;
-      s5_psn_reg <= s4_psn_reg;
-      s5_msg_id_reg <= s4_msg_id_reg;
-      s5_msg_len_reg <= s4_msg_len_reg;
-      s5_key_reg <= s4_key_reg;
-      s5_vaddr_reg <= s4_vaddr_reg;
-      s5_ecn_reg <= s4_ecn_reg;
-      s5_sink_key_reg <= s4_sink_key_reg;
-      s5_sink_vaddr_reg <= s4_sink_vaddr_reg;
-      s5_region_reg <= s4_region_reg;
-      s5_write_reg <= s4_write_reg && s4_resolve_ok_reg;
-      s5_host_error_reg <= s4_write_reg && !s4_resolve_ok_reg && s4_resolve_error_reg;
-      s5_bursts_reg       <= (s4_write_reg && s4_resolve_ok_reg) ?
-          ((beats > beats_first) ? 2'd2 : 2'd1) : 2'd0;
-      s5_job_reg <= job | {(s4_write_reg && s4_resolve_ok_reg), {(JOB_W - 1) {1'b0}}};
+      s5_conn_reg <= s4_conn;
+      s5_gen_reg <= s4_gen;
+      s5_opcode_reg <= s4_opcode;
+      s5_flags_reg <= s4_flags;
+      s5_psn_reg <= s4_psn;
+      s5_msg_id_reg <= s4_msg_id;
+      s5_msg_len_reg <= s4_msg_len;
+      s5_key_reg <= s4_key;
+      s5_vaddr_reg <= s4_vaddr;
+      s5_ecn_reg <= s4_ecn;
+      s5_sink_key_reg <= s4_sink_key;
+      s5_sink_vaddr_reg <= s4_sink_vaddr;
+      s5_region_reg <= s4_region;
+      s5_write_reg <= s4_write && s4_resolve_ok;
+      s5_host_error_reg <= s4_write && !s4_resolve_ok && s4_resolve_error;
+      s5_bursts_reg <= (s4_write && s4_resolve_ok) ? ((beats > beats_first) ? 2'd2 : 2'd1) : 2'd0;
+      s5_job_reg <= job | {(s4_write && s4_resolve_ok), {(JOB_W - 1) {1'b0}}};
       s5_slot_sent_reg <= 1'b0;
       s5_slot_got_reg <= 1'b0;
       s5_syndrome_reg <= `VTR_SYN_OK;
       s5_cause_reg <= `VTR_DROP_ACCESS;
-      if (s4_access_reg || (s4_write_reg && !s4_resolve_ok_reg && !s4_resolve_error_reg)) begin
+      if (s4_access || (s4_write && !s4_resolve_ok && !s4_resolve_error)) begin
         s5_syndrome_reg <= `VTR_SYN_ACCESS;
       end
-      if (s4_rnr_reg) begin
+      if (s4_rnr) begin
         s5_syndrome_reg <= `VTR_SYN_RNR;
         s5_cause_reg    <= `VTR_DROP_RNR;
       end
-      if (s4_invalid_reg) begin
+      if (s4_invalid) begin
         s5_syndrome_reg <= `VTR_SYN_INVALID;
         s5_cause_reg    <= `VTR_DROP_INVALID;
       end
@@ -833,7 +864,7 @@ module vtr_plc_admit #(
 
   assign admit_busy = (s2_valid_reg && (s2_check_key_reg[`VTR_KEY_INDEX] == dereg_region)) ||
       (s3_valid_reg && (s3_region_reg == dereg_region)) ||
-      (s4_valid_reg && (s4_region_reg == dereg_region)) ||
+      queue_dereg_hit ||
       (s5_valid_reg && (s5_region_reg == dereg_region));
 
   wire unused_decide_ready;

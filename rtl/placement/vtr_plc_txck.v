@@ -4,6 +4,7 @@
 
 module vtr_plc_txck #(
     parameter CONN_COUNT = `VTR_CONN_MAX,
+    parameter XLAT_DEPTH = 8,                  // checks waiting for translation, power of two
     parameter CONN_W     = $clog2(CONN_COUNT)  // derived
 ) (
     input wire clk,
@@ -22,6 +23,7 @@ module vtr_plc_txck #(
     output wire                   m_txck_valid,
     input  wire                   m_txck_ready,
     output wire                   m_txck_ok,
+    output wire                   m_txck_error,
     output wire [`VTR_ADDR_W-1:0] m_txck_paddr,
     output wire [`VTR_ADDR_W-1:0] m_txck_paddr_next,
     output wire [`VTR_PAGE_W-1:0] m_txck_page,
@@ -34,18 +36,29 @@ module vtr_plc_txck #(
     output wire [  `VTR_REGION_W-1:0] region_addr,
     input  wire [ `VTR_PLC_REG_W-1:0] region_data,
 
-    // TRANSLATION
-    output wire                        resolve_start,
-    output wire [   `VTR_REGION_W-1:0] resolve_region,
-    output wire [     `VTR_PAGE_W-1:0] resolve_page,
-    output wire [                63:0] resolve_base,
-    output wire [                57:0] resolve_table,
-    output wire [  `VTR_PLC_VPN_W-1:0] resolve_vpn_first,
-    output wire [  `VTR_PLC_VPN_W-1:0] resolve_vpn_last,
-    input  wire                        resolve_done,
-    input  wire                        resolve_ok,
-    input  wire [`VTR_PLC_FRAME_W-1:0] resolve_frame_first,
-    input  wire [`VTR_PLC_FRAME_W-1:0] resolve_frame_last,
+    // TRANSLATION CACHE CLIENT
+    output wire                        m_look_valid,
+    input  wire                        m_look_ready,
+    output wire [   `VTR_REGION_W-1:0] m_look_region,
+    output wire [  `VTR_PLC_VPN_W-1:0] m_look_vpn,
+    input  wire                        s_hit_valid,
+    input  wire                        s_hit,
+    input  wire [`VTR_PLC_FRAME_W-1:0] s_hit_frame,
+
+    // WALKER CLIENT
+    output wire                        m_walk_valid,
+    input  wire                        m_walk_ready,
+    output wire [   `VTR_REGION_W-1:0] m_walk_region,
+    output wire [  `VTR_PLC_VPN_W-1:0] m_walk_vpn,
+    output wire [     `VTR_PAGE_W-1:0] m_walk_page,
+    output wire [                63:0] m_walk_base,
+    output wire [                57:0] m_walk_table,
+    input  wire                        s_done_valid,
+    input  wire [   `VTR_REGION_W-1:0] s_done_region,
+    input  wire [  `VTR_PLC_VPN_W-1:0] s_done_vpn,
+    input  wire                        s_done_ok,
+    input  wire                        s_done_error,
+    input  wire [`VTR_PLC_FRAME_W-1:0] s_done_frame,
 
     input wire                     dereg_active,
     input wire [`VTR_REGION_W-1:0] dereg_region
@@ -67,124 +80,224 @@ module vtr_plc_txck #(
     endcase
   endfunction
 
-  // STATES
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_READ = 3'd1;
-  localparam [2:0] ST_CHECK = 3'd2;
-  localparam [2:0] ST_BOUNDS = 3'd3;
-  localparam [2:0] ST_XLAT = 3'd4;
-  localparam [2:0] ST_ANSWER = 3'd5;
+  // ==========================================================================
+  // C1: REGION ENTRY AND KEY CHECKS
+  // ==========================================================================
 
-  reg  [               2:0] state_reg;
-  reg  [    `VTR_KEY_W-1:0] key_reg;
-  reg  [   `VTR_ADDR_W-1:0] vaddr_reg;
-  reg  [              12:0] len_reg;
-  reg                       remote_reg;
-  reg  [`VTR_PLC_REG_W-1:0] entry_reg;
-  reg                       fault_reg;
-  reg  [     `VTR_ADDR_W:0] end_reg;
-  reg  [`VTR_PLC_VPN_W-1:0] vpn_first_reg;
-  reg  [`VTR_PLC_VPN_W-1:0] vpn_last_reg;
-  reg                       ok_reg;
-  reg  [   `VTR_ADDR_W-1:0] paddr_reg;
-  reg  [   `VTR_ADDR_W-1:0] paddr_next_reg;
-  wire                      req_fire;
-  wire [    `VTR_ACC_W-1:0] right;
-  wire [              63:0] page_mask;
-  wire                      empty;
+  // The table RAMs answer one cycle after the read. A stalled C1 keeps the
+  // answer in its own register, because the RAM output follows later reads.
+  reg                        c1_valid_reg;
+  reg                        c1_fresh_reg;
+  reg  [     `VTR_KEY_W-1:0] c1_key_reg;
+  reg  [    `VTR_ADDR_W-1:0] c1_vaddr_reg;
+  reg  [               12:0] c1_len_reg;
+  reg                        c1_remote_reg;
+  reg  [ `VTR_PLC_REG_W-1:0] c1_region_data_reg;
+  reg  [`VTR_PLC_CONN_W-1:0] c1_conn_data_reg;
+  wire [ `VTR_PLC_REG_W-1:0] c1_region;
+  wire [`VTR_PLC_CONN_W-1:0] c1_conn;
+  wire [     `VTR_ACC_W-1:0] c1_right;
+  wire                       c1_take;
+  wire                       c1_advance;
+  wire                       c2_take;
+  wire                       req_fire;
 
-  assign s_txck_ready = enable && (state_reg == ST_IDLE);
+  assign c1_take = enable && (!c1_valid_reg || c1_advance);
+  assign c1_advance = c1_valid_reg && c2_take;
+  assign s_txck_ready = c1_take;
   assign req_fire = s_txck_valid && s_txck_ready;
   assign conn_re = req_fire;
   assign conn_addr = s_txck_conn;
   assign region_re = req_fire;
   assign region_addr = s_txck_key[`VTR_KEY_INDEX];
-  assign right = remote_reg ? (4'd1 << `VTR_ACC_REMOTE_READ) : (4'd1 << `VTR_ACC_LOCAL_READ);
-  assign page_mask = mask_of(entry_reg[`VTR_PLC_REG_PAGE]);
-  assign empty = (len_reg == 13'd0);
+  assign c1_region = c1_fresh_reg ? region_data : c1_region_data_reg;
+  assign c1_conn = c1_fresh_reg ? conn_data : c1_conn_data_reg;
+  assign c1_right = c1_remote_reg ? (4'd1 << `VTR_ACC_REMOTE_READ) : (4'd1 << `VTR_ACC_LOCAL_READ);
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg <= ST_IDLE;
+      c1_valid_reg <= 1'b0;
+      c1_fresh_reg <= 1'b0;
     end else begin
-      case (state_reg)
-        ST_IDLE: begin
-          if (req_fire) begin
-            state_reg <= ST_READ;
-          end
-        end
-        ST_READ: begin
-          state_reg <= ST_CHECK;
-        end
-        ST_CHECK: begin
-          state_reg <= ST_BOUNDS;
-        end
-        ST_BOUNDS: begin
-          state_reg <= (fault_reg || empty ||
-                        (vaddr_reg < entry_reg[`VTR_PLC_REG_BASE]) ||
-                        (end_reg > entry_reg[`VTR_PLC_REG_END])) ? ST_ANSWER : ST_XLAT;
-        end
-        ST_XLAT: begin
-          if (resolve_done) begin
-            state_reg <= ST_ANSWER;
-          end
-        end
-        default: begin
-          if (m_txck_ready) begin
-            state_reg <= ST_IDLE;
-          end
-        end
-      endcase
+      if (c1_take) begin
+        c1_valid_reg <= req_fire;
+      end
+      c1_fresh_reg <= req_fire;
+    end
+    c1_region_data_reg <= c1_region;
+    c1_conn_data_reg   <= c1_conn;
+    if (req_fire) begin
+      c1_key_reg    <= s_txck_key;
+      c1_vaddr_reg  <= s_txck_vaddr;
+      c1_len_reg    <= s_txck_len;
+      c1_remote_reg <= s_txck_remote;
     end
   end
+
+  // ==========================================================================
+  // C2: BOUNDS AND PAGES
+  // ==========================================================================
+
+  reg                       c2_valid_reg;
+  reg  [   `VTR_ADDR_W-1:0] c2_vaddr_reg;
+  reg  [     `VTR_ADDR_W:0] c2_end_reg;
+  reg  [   `VTR_ADDR_W-1:0] c2_last_reg;  // last byte
+  reg                       c2_empty_reg;
+  reg                       c2_fault_reg;
+  reg  [ `VTR_REGION_W-1:0] c2_region_reg;
+  reg  [`VTR_PLC_REG_W-1:0] c2_entry_reg;
+  wire                      c2_advance;
+  wire                      c2_bounds_fault;
+  wire                      c2_skip;
+  wire [`VTR_PLC_VPN_W-1:0] c2_vpn_first;
+  wire [`VTR_PLC_VPN_W-1:0] c2_vpn_last;
+  wire                      queue_ready;
+
+  assign c2_take = !c2_valid_reg || c2_advance;
+  assign c2_advance = c2_valid_reg && queue_ready;
+  assign c2_bounds_fault = (c2_vaddr_reg < c2_entry_reg[`VTR_PLC_REG_BASE]) ||
+      (c2_end_reg > c2_entry_reg[`VTR_PLC_REG_END]);
+  assign c2_skip = c2_empty_reg || c2_fault_reg || c2_bounds_fault;
+  assign c2_vpn_first = vpn_of(c2_vaddr_reg, c2_entry_reg[`VTR_PLC_REG_PAGE]);
+  assign c2_vpn_last = vpn_of(c2_last_reg, c2_entry_reg[`VTR_PLC_REG_PAGE]);
 
   always @(posedge clk) begin
-    if (req_fire) begin
-      key_reg    <= s_txck_key;
-      vaddr_reg  <= s_txck_vaddr;
-      len_reg    <= s_txck_len;
-      remote_reg <= s_txck_remote;
+    if (rst) begin
+      c2_valid_reg <= 1'b0;
+    end else if (c2_take) begin
+      c2_valid_reg <= c1_advance;
     end
-    if (state_reg == ST_READ) begin
-      entry_reg <= region_data;
-      fault_reg <= !region_data[`VTR_PLC_REG_VALID] ||
-          (region_data[`VTR_PLC_REG_KEY] != key_reg) ||
-          (region_data[`VTR_PLC_REG_PD] != conn_data[`VTR_PLC_CONN_PD]) ||
-          (dereg_active && (key_reg[`VTR_KEY_INDEX] == dereg_region));
-      end_reg <= {1'b0, vaddr_reg} + {52'd0, len_reg};
-    end
-    if (state_reg == ST_CHECK) begin
-      fault_reg     <= fault_reg || ((entry_reg[`VTR_PLC_REG_RIGHTS] & right) == 4'd0);
-      vpn_first_reg <= vpn_of(vaddr_reg, entry_reg[`VTR_PLC_REG_PAGE]);
-      vpn_last_reg  <= vpn_of(end_reg[63:0] - 64'd1, entry_reg[`VTR_PLC_REG_PAGE]);
-    end
-    if (state_reg == ST_BOUNDS) begin
-      ok_reg         <= empty;
-      paddr_reg      <= 64'd0;
-      paddr_next_reg <= 64'd0;
-    end
-    if ((state_reg == ST_XLAT) && resolve_done) begin
-      ok_reg <= resolve_ok;
-      paddr_reg <= ({resolve_frame_first, 12'd0} & ~page_mask) | (vaddr_reg & page_mask);
-      paddr_next_reg <= (vpn_first_reg != vpn_last_reg) ?
-          ({resolve_frame_last, 12'd0} & ~page_mask) : 64'd0;
+    if (c1_advance) begin
+      c2_vaddr_reg <= c1_vaddr_reg;
+      c2_end_reg <= {1'b0, c1_vaddr_reg} + {52'd0, c1_len_reg};
+      c2_last_reg <= c1_vaddr_reg + {51'd0, c1_len_reg} - 64'd1;
+      c2_empty_reg <= (c1_len_reg == 13'd0);
+      c2_region_reg <= c1_key_reg[`VTR_KEY_INDEX];
+      c2_entry_reg <= c1_region;
+      c2_fault_reg  <= !c1_region[`VTR_PLC_REG_VALID] ||
+          (c1_region[`VTR_PLC_REG_KEY] != c1_key_reg) ||
+          (c1_region[`VTR_PLC_REG_PD] != c1_conn[`VTR_PLC_CONN_PD]) ||
+          ((c1_region[`VTR_PLC_REG_RIGHTS] & c1_right) == 4'd0) ||
+          (dereg_active && (c1_key_reg[`VTR_KEY_INDEX] == dereg_region));
     end
   end
 
-  assign resolve_start     = (state_reg == ST_BOUNDS) && !fault_reg && !empty &&
-      (vaddr_reg >= entry_reg[`VTR_PLC_REG_BASE]) && (end_reg <= entry_reg[`VTR_PLC_REG_END]);
-  assign resolve_region = key_reg[`VTR_KEY_INDEX];
-  assign resolve_page = entry_reg[`VTR_PLC_REG_PAGE];
-  assign resolve_base = entry_reg[`VTR_PLC_REG_BASE];
-  assign resolve_table = entry_reg[`VTR_PLC_REG_TABLE];
-  assign resolve_vpn_first = vpn_first_reg;
-  assign resolve_vpn_last = vpn_last_reg;
+  // ==========================================================================
+  // TRANSLATION QUEUE AND ANSWER
+  // ==========================================================================
 
-  assign m_txck_valid = (state_reg == ST_ANSWER);
-  assign m_txck_ok = ok_reg;
-  assign m_txck_paddr = paddr_reg;
-  assign m_txck_paddr_next = paddr_next_reg;
-  assign m_txck_page = entry_reg[`VTR_PLC_REG_PAGE];
+  // Checks are answered in request order. A miss holds the answers behind
+  // it, while their lookups and walks go on.
+  localparam Q_W = `VTR_ADDR_W + `VTR_PAGE_W + 3;
+
+  wire                        queue_valid;
+  wire                        queue_pop;
+  wire                        queue_ok;
+  wire                        queue_error;
+  wire [`VTR_PLC_FRAME_W-1:0] queue_frame_first;
+  wire [`VTR_PLC_FRAME_W-1:0] queue_frame_last;
+  wire [             Q_W-1:0] queue_data;
+  wire [     `VTR_ADDR_W-1:0] head_vaddr;
+  wire [     `VTR_PAGE_W-1:0] head_page;
+  wire                        head_skip;
+  wire                        head_empty;
+  wire                        head_two;
+  wire [                63:0] head_mask;
+  wire                        head_ok;
+
+  vtr_plc_xpipe #(
+      .DEPTH (XLAT_DEPTH),
+      .DATA_W(Q_W)
+  ) queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(c2_valid_reg),
+      .s_ready(queue_ready),
+      .s_skip(c2_skip),
+      .s_region(c2_region_reg),
+      .s_page(c2_entry_reg[`VTR_PLC_REG_PAGE]),
+      .s_base(c2_entry_reg[`VTR_PLC_REG_BASE]),
+      .s_table(c2_entry_reg[`VTR_PLC_REG_TABLE]),
+      .s_vpn_first(c2_vpn_first),
+      .s_vpn_last(c2_vpn_last),
+      .s_data({
+        c2_vaddr_reg,
+        c2_entry_reg[`VTR_PLC_REG_PAGE],
+        c2_skip,
+        c2_empty_reg,
+        (c2_vpn_first != c2_vpn_last)
+      }),
+      .m_valid(queue_valid),
+      .m_ready(queue_pop),
+      .m_ok(queue_ok),
+      .m_error(queue_error),
+      .m_frame_first(queue_frame_first),
+      .m_frame_last(queue_frame_last),
+      .m_data(queue_data),
+      .m_look_valid(m_look_valid),
+      .m_look_ready(m_look_ready),
+      .m_look_region(m_look_region),
+      .m_look_vpn(m_look_vpn),
+      .s_hit_valid(s_hit_valid),
+      .s_hit(s_hit),
+      .s_hit_frame(s_hit_frame),
+      .m_walk_valid(m_walk_valid),
+      .m_walk_ready(m_walk_ready),
+      .m_walk_region(m_walk_region),
+      .m_walk_vpn(m_walk_vpn),
+      .m_walk_page(m_walk_page),
+      .m_walk_base(m_walk_base),
+      .m_walk_table(m_walk_table),
+      .s_done_valid(s_done_valid),
+      .s_done_region(s_done_region),
+      .s_done_vpn(s_done_vpn),
+      .s_done_ok(s_done_ok),
+      .s_done_error(s_done_error),
+      .s_done_frame(s_done_frame),
+      .probe_region(dereg_region),
+      .probe_hit(),
+      .count()
+  );
+
+  assign {head_vaddr, head_page, head_skip, head_empty, head_two} = queue_data;
+  assign head_mask = mask_of(head_page);
+  assign head_ok = head_skip ? head_empty : queue_ok;
+
+  // ANSWER REGISTER
+  reg                   answer_valid_reg;
+  reg                   answer_ok_reg;
+  reg                   answer_error_reg;
+  reg [`VTR_ADDR_W-1:0] answer_paddr_reg;
+  reg [`VTR_ADDR_W-1:0] answer_paddr_next_reg;
+  reg [`VTR_PAGE_W-1:0] answer_page_reg;
+
+  assign queue_pop = queue_valid && (!answer_valid_reg || m_txck_ready);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      answer_valid_reg <= 1'b0;
+    end else if (queue_pop) begin
+      answer_valid_reg <= 1'b1;
+    end else if (m_txck_ready) begin
+      answer_valid_reg <= 1'b0;
+    end
+    if (queue_pop) begin
+      answer_ok_reg <= head_ok;
+      answer_error_reg <= !head_skip && !queue_ok && queue_error;
+      answer_page_reg <= head_page;
+      answer_paddr_reg <= (head_ok && !head_skip) ?
+          (({queue_frame_first, 12'd0} & ~head_mask) | (head_vaddr & head_mask)) : 64'd0;
+      answer_paddr_next_reg <= (head_ok && !head_skip && head_two) ?
+          ({queue_frame_last, 12'd0} & ~head_mask) : 64'd0;
+    end
+  end
+
+  assign m_txck_valid      = !rst && answer_valid_reg;
+  assign m_txck_ok         = answer_ok_reg;
+  assign m_txck_error      = answer_error_reg;
+  assign m_txck_paddr      = answer_paddr_reg;
+  assign m_txck_paddr_next = answer_paddr_next_reg;
+  assign m_txck_page       = answer_page_reg;
 
   wire [`VTR_GEN_W-1:0] unused_gen;
   assign unused_gen = s_txck_gen;
