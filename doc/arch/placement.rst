@@ -279,9 +279,11 @@ a translation that outlived the deregister would misplace data. One line of
 region 0's page table answers walks with SLVERR, and transmit checks of
 region 0 must read it as a host error.
 
-Every run ends with two measured phases: 200 transmit checks of cached pages
-offered back to back with the answers always taken, and 200 64-byte WRITEs
-of one connection to cached pages with placed events always taken.
+Every run ends with three phases: 200 transmit checks of cached pages
+offered back to back with every answer taken at once (measured), 100 checks
+with misses, faults and host errors back to back under answer backpressure,
+and 200 64-byte WRITEs of one connection to cached pages with placed events
+always taken (measured). Both simulators give the same figures.
 
 .. list-table::
    :header-rows: 1
@@ -296,11 +298,11 @@ of one connection to cached pages with placed events always taken.
      - one every 6 cycles
      - one every 5.01 cycles
 
-The admission figure is set by the gap tracker, which takes the next lookup
-only after the decision of the one before the last, and by the eight cycles
-from a lookup to a decidable packet in S5 (three stages, the queue's lookup
-and answer, the S5 register). The translation itself takes one packet a
-cycle.
+The admission figure is bound by the gap tracker, which holds at most two
+lookups (one waiting, one in its loop), and by the eight cycles from a lookup
+to a packet that can be decided in S5 (three stages, the queue's lookup and
+answer, and the S5 register), so two packets take ten cycles. The
+translation queue itself takes a packet a cycle.
 
 Not built
 ---------
