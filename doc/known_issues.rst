@@ -55,6 +55,18 @@ End-to-end traffic
     no source yet, and on the send queue consumer index of ``CONN_QUERY``.
     The access NAK now completes the WRITE with ``REMOTE_ACCESS``, moves the
     connection to error with its event, and no later message is placed.
+    connections now enter error with ``RETRY_EXCEEDED``, raise their events
+    and show ``ERROR`` in the query, because transmit, ACK and receive
+    faults are now also reported to the register block. The test still
+    fails because the first packet of a flushed message is sent after its
+    flush completion. The work-queue fetch flushes as soon as it takes the
+    fault, before the register block has written the error state that stops
+    the builder. Holding the fault back from the work-queue fetch until the
+    state is written stopped the flushes altogether (no ``FLUSHED``
+    completion came), so the faults still reach both at once.
+  - ``top_admission_refusal``: after a bounds fault mid-message the sender
+    neither completes the WRITE with ``REMOTE_ACCESS`` nor enters error, and
+    later messages are placed.
   - ``top_rx_small``: back-to-back 64-byte WRITEs at one every 6 cycles are
     mostly dropped (``LENGTH``, ``OVERFLOW``, ``INVALID``) with ``tready``
     low for long stretches, although spaced frames are taken.
@@ -101,6 +113,8 @@ End-to-end traffic
   - ``top_ecn_cc``, ``top_wait_lost_first`` and ``top_admission_refusal``
     also fail on counters that no unit drives yet (ECN, CC decreases,
     retransmissions).
+  - ``top_wait_lost_first`` and ``top_admission_refusal`` also fail on
+    the retransmission counter, which the builder does not drive yet.
 
 - These tests stay in ``dv/top/tests_e2e.tsv``, run by ``make test-e2e``
   outside CI, until they pass, so the top-level throughput (100 Gb/s both
@@ -152,6 +166,11 @@ Integration
 - Statistics without a source yet: timeouts, NAKs by syndrome and ECN marks
   read zero. ``TX_ACKS``, ``TX_RETRANSMITS`` and the MAC-port lateness
   histogram are driven by the packet builder.
+- Statistics without a unit pulse yet: ``TX_ACKS`` and ``TX_RETRANSMITS``
+  (builder), ``NAK_TX_RNR``, ``NAK_TX_ACCESS`` and ``NAK_TX_INVALID`` (ACK
+  engine) and the port lateness histogram and maximum (the builder must carry
+  each frame's ideal departure). They read zero. The top level ties their
+  inputs with names ending in ``_missing``.
 - The receive parser holds at most 64 frames, so ``s_axis_rx_tready`` can
   also fall at the first beat of a frame when 64 small frames wait, before
   the 32 KiB buffer is full.
@@ -199,6 +218,14 @@ Units
 - ``vtr_ctx_store`` sustains one request per cycle, so a locked
   read-modify-write (lock and writeback) every two cycles across clients.
 - ``vtr_gap_tracker`` and ``vtr_cc`` do not check generations.
+- ``vtr_placement`` translates transmit checks one at a time (about 10
+  cycles on a hit), and a walk host error on a transmit check reads as an
+  access fault.
+- ``vtr_cc`` checks the generation of a congestion echo only in its own
+  bench. The ACK engine's echo output carries no generation, so the top
+  level turns the check off (``CHECK_ECN_GEN`` is 0). Placement does not yet
+  read the gap tracker's ``m_verdict_stale``, so a stale packet is dropped as
+  ``WINDOW`` rather than ``NOT_READY``.
 
 Targets and sign-off
 --------------------

@@ -94,7 +94,8 @@ module vtr_top #(
   localparam CLIENT_COUNT = 6;
   localparam WAKE_PORTS = 2;
   localparam ARM_W = CONN_W + 2;
-  localparam DROP_DEPTH = 4;
+  localparam FAULT_W = CONN_W + `VTR_GEN_W + `VTR_ST_W;
+  localparam FAULT_DEPTH = 2;
 
   // Context store client numbers
   localparam CLIENT_CSR = 0;
@@ -106,12 +107,29 @@ module vtr_top #(
 
   // Statistics counters at 0x2100 fed by a unit pulse
   localparam STAT_COUNTERS = 23;
-  localparam STAT_HOST_ERRORS = 19;
-  localparam STAT_CQ_OVERFLOWS = 20;
+  localparam STAT_TX_FRAMES = 0;
+  localparam STAT_TX_BYTES = 1;
   localparam STAT_TX_ACKS = 2;
   localparam STAT_TX_RETRANSMITS = 3;
+  localparam STAT_RX_FRAMES = 4;
+  localparam STAT_RX_BYTES = 5;
   localparam STAT_RX_ADMITTED = 6;
   localparam STAT_RX_ACKS = 7;
+  localparam STAT_TIMEOUTS = 8;
+  localparam STAT_RETRY_EXCEEDED = 9;
+  localparam STAT_NAK_TX_RNR = 10;
+  localparam STAT_NAK_TX_ACCESS = 11;
+  localparam STAT_NAK_TX_INVALID = 12;
+  localparam STAT_NAK_RX_RNR = 13;
+  localparam STAT_NAK_RX_ACCESS = 14;
+  localparam STAT_NAK_RX_INVALID = 15;
+  localparam STAT_ECN_CE_RX = 16;
+  localparam STAT_ECN_ECHO_RX = 17;
+  localparam STAT_CC_DECREASES = 18;
+  localparam STAT_HOST_ERRORS = 19;
+  localparam STAT_CQ_OVERFLOWS = 20;
+  localparam STAT_DOORBELL_ERRORS = 21;
+  localparam STAT_CONN_ERRORS = 22;
   localparam [15:0] BEAT_BYTES = `VTR_BEAT_BYTES;
 
   // INITIALIZATION
@@ -191,6 +209,10 @@ module vtr_top #(
   wire                                 gap_cmd_destroy;
   wire    [                CONN_W-1:0] gap_cmd_conn;
   wire    [            `VTR_PSN_W-1:0] gap_cmd_psn;
+  wire    [            `VTR_GEN_W-1:0] gap_cmd_gen;
+  wire    [            `VTR_GEN_W-1:0] cc_rate_gen;
+  wire                                 verdict_stale_unused;
+  wire    [            `VTR_GEN_W-1:0] ecn_gen_missing;
 
   wire                                 timer_setup_valid;
   wire                                 timer_setup_ready;
@@ -294,17 +316,9 @@ module vtr_top #(
   wire    [           `VTR_DROP_W-1:0] rx_drop_cause;
   wire                                 placement_drop_valid;
   wire    [           `VTR_DROP_W-1:0] placement_drop_cause;
-  wire    [                       1:0] drop_queue_valid;
-  wire    [                       1:0] drop_queue_ready;
-  wire    [         2*`VTR_DROP_W-1:0] drop_queue_cause;
-  wire                                 drop_rx_ready_unused;
-  wire                                 drop_placement_ready_unused;
-  wire    [  $clog2(DROP_DEPTH+1)-1:0] drop_rx_count_unused;
-  wire    [  $clog2(DROP_DEPTH+1)-1:0] drop_placement_count_unused;
-  wire                                 drop_rx_full_unused;
-  wire                                 drop_placement_full_unused;
-  wire                                 stat_drop_valid;
-  wire    [           `VTR_DROP_W-1:0] stat_drop_cause;
+  wire    [                       1:0] stat_drop_valid;
+  wire    [         2*`VTR_DROP_W-1:0] stat_drop_cause;
+  wire                                 cc_decrease_stat;
   wire                                 rx_frame_valid;
   wire    [                      16:0] rx_frame_bytes;
   wire                                 release_stat_valid;
@@ -570,6 +584,17 @@ module vtr_top #(
   wire    [                CONN_W-1:0] rx_fault_conn;
   wire    [            `VTR_GEN_W-1:0] rx_fault_gen;
   wire    [             `VTR_ST_W-1:0] rx_fault_status;
+  wire                                 fault_space;
+  wire                                 fault_flush_valid;
+  wire                                 fault_flush_ready;
+  wire    [                       1:0] fault_count_unused;
+  wire                                 fault_full_unused;
+  wire    [                       2:0] error_valid;
+  wire    [                       2:0] error_ready;
+  wire    [                       2:0] error_done_unused;
+  wire    [              3*CONN_W-1:0] error_conn;
+  wire    [          3*`VTR_GEN_W-1:0] error_gen;
+  wire    [           3*`VTR_ST_W-1:0] error_status;
 
   // COMPLETIONS
   wire                                 cqe_valid;
@@ -685,7 +710,7 @@ module vtr_top #(
       .CONN_COUNT (CONN_COUNT),
       .GAP_RANGES (GAP_RANGES),
       .READ_TAGS  (READ_TAGS),
-      .ERROR_PORTS(2)
+      .ERROR_PORTS(3)
   ) u_csr (
       .clk                         (clk),
       .rst                         (rst),
@@ -748,6 +773,7 @@ module vtr_top #(
       .m_gap_cmd_destroy           (gap_cmd_destroy),
       .m_gap_cmd_conn              (gap_cmd_conn),
       .m_gap_cmd_psn               (gap_cmd_psn),
+      .m_gap_cmd_gen               (gap_cmd_gen),
       .m_timer_setup_valid         (timer_setup_valid),
       .m_timer_setup_ready         (timer_setup_ready),
       .m_timer_setup_conn          (timer_setup_conn),
@@ -777,6 +803,7 @@ module vtr_top #(
       .m_cc_rate_ready             (cc_rate_ready),
       .m_cc_rate_conn              (cc_rate_conn),
       .m_cc_rate_peak              (cc_rate_peak),
+      .m_cc_rate_gen               (cc_rate_gen),
       .tag_busy                    (tag_busy),
       .m_placement_cmd_valid       (placement_cmd_valid),
       .m_placement_cmd_ready       (placement_cmd_ready),
@@ -822,11 +849,12 @@ module vtr_top #(
       .m_cq_db_arm                 (cq_db_arm),
       .wq_db_ignored               (wq_db_ignored),
       .cq_db_ignored               (cq_db_ignored),
-      .s_error_valid               ({ack_error_valid, wq_error_valid}),
-      .s_error_ready               ({ack_error_ready, wq_error_ready}),
-      .s_error_conn                ({ack_error_conn, wq_error_conn}),
-      .s_error_gen                 ({ack_error_gen, wq_error_gen}),
-      .s_error_status              ({ack_error_status, wq_error_status}),
+      .s_error_valid               (error_valid),
+      .s_error_ready               (error_ready),
+      .s_error_conn                (error_conn),
+      .s_error_gen                 (error_gen),
+      .s_error_status              (error_status),
+      .m_error_done                (error_done_unused),
       .s_cq_event_valid            (cq_event_valid),
       .s_cq_event_ready            (cq_event_ready),
       .s_cq_event_cq               (cq_event_cq),
@@ -847,22 +875,88 @@ module vtr_top #(
       .stat_port_late              (tx_stat_port_late)
   );
 
+  // ERROR REPORTS
+  // The work-queue fetch and the ACK engine report connection errors of their
+  // own. A transmit fault goes to the work-queue fetch for the flush and,
+  // through a small queue, to the register block for the state and the event,
+  // so it is taken only when both can take it.
+  assign fault_flush_valid = tx_fault_valid && fault_space;
+  assign tx_fault_ready = fault_flush_ready && fault_space;
+
+  vtr_fifo #(
+      .WIDTH  (FAULT_W),
+      .DEPTH  (FAULT_DEPTH),
+      .STORAGE("FLOP")
+  ) u_tx_fault_queue (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (tx_fault_valid && fault_flush_ready),
+      .s_ready    (fault_space),
+      .s_data     ({tx_fault_conn, tx_fault_gen, tx_fault_status}),
+      .m_valid    (error_valid[2]),
+      .m_ready    (error_ready[2]),
+      .m_data     ({error_conn[2*CONN_W+:CONN_W],
+                    error_gen[2*`VTR_GEN_W+:`VTR_GEN_W],
+                    error_status[2*`VTR_ST_W+:`VTR_ST_W]}),
+      .count      (fault_count_unused),
+      .almost_full(fault_full_unused)
+  );
+
+  assign error_valid[0] = wq_error_valid;
+  assign wq_error_ready = error_ready[0];
+  assign error_conn[0+:CONN_W] = wq_error_conn;
+  assign error_gen[0+:`VTR_GEN_W] = wq_error_gen;
+  assign error_status[0+:`VTR_ST_W] = wq_error_status;
+
+  assign error_valid[1] = ack_error_valid;
+  assign ack_error_ready = error_ready[1];
+  assign error_conn[CONN_W+:CONN_W] = ack_error_conn;
+  assign error_gen[`VTR_GEN_W+:`VTR_GEN_W] = ack_error_gen;
+  assign error_status[`VTR_ST_W+:`VTR_ST_W] = ack_error_status;
+
   // Statistics increments
-  // Only admission, accepted ACKs and the completion unit's pulses are
-  // counted here. The other causes have no unit output yet.
-  assign stat_inc[2*STAT_HOST_ERRORS+:2] = {1'b0, msix_error};
-  assign stat_inc[2*STAT_CQ_OVERFLOWS+:2] = {1'b0, cq_overflow};
-  assign stat_inc[2*STAT_RX_ACKS+:2] = {1'b0, ack_in_valid && ack_in_ready};
-  assign stat_inc[2*STAT_RX_ADMITTED+:2] = {1'b0, decide_valid && decide_ready && decide_commit};
-  assign stat_inc[2*STAT_TX_ACKS-1:0] = {(2 * STAT_TX_ACKS) {1'b0}};
+  // Each counter takes the pulse of the unit that sees its event. A NAK is
+  // never merged with another request, so every NAK request is one NAK frame.
+  // Every admitted packet leaves placement as exactly one placed event, so CE
+  // marks are counted there.
+  wire ack_in_take = ack_in_valid && ack_in_ready;
+  wire nak_in_take = ack_in_take && (ack_in_syndrome != `VTR_SYN_OK);
+  wire nak_out_take = ackreq_valid && ackreq_ready && (ackreq_syndrome != `VTR_SYN_OK);
+
+  assign stat_inc[2*STAT_TX_FRAMES+:2] = 2'd0;  // counted from the frame port
+  assign stat_inc[2*STAT_TX_BYTES+:2] = 2'd0;
   assign stat_inc[2*STAT_TX_ACKS+:2] = {1'b0, tx_stat_ack};
   assign stat_inc[2*STAT_TX_RETRANSMITS+:2] = {1'b0, tx_stat_retransmit};
-  assign stat_inc[2*STAT_RX_ADMITTED-1:2*STAT_TX_RETRANSMITS+2] =
-      {(2 * (STAT_RX_ADMITTED - STAT_TX_RETRANSMITS - 1)) {1'b0}};
-  assign stat_inc[2*STAT_HOST_ERRORS-1:2*STAT_RX_ACKS+2] =
-      {(2 * (STAT_HOST_ERRORS - STAT_RX_ACKS - 1)) {1'b0}};
-  assign stat_inc[2*STAT_COUNTERS-1:2*STAT_CQ_OVERFLOWS+2] =
-      {(2 * (STAT_COUNTERS - STAT_CQ_OVERFLOWS - 1)) {1'b0}};
+  assign stat_inc[2*STAT_RX_FRAMES+:2] = 2'd0;
+  assign stat_inc[2*STAT_RX_BYTES+:2] = 2'd0;
+  assign stat_inc[2*STAT_RX_ADMITTED+:2] = {1'b0, decide_valid && decide_ready && decide_commit};
+  assign stat_inc[2*STAT_RX_ACKS+:2] = {1'b0, ack_in_take};
+  assign stat_inc[2*STAT_TIMEOUTS+:2] = {1'b0, expiry_valid && expiry_ready};
+  assign stat_inc[2*STAT_RETRY_EXCEEDED+:2] = 2'd0;  // counted in the register block
+  assign stat_inc[2*STAT_NAK_TX_RNR+:2] = {1'b0, nak_out_take && (ackreq_syndrome == `VTR_SYN_RNR)};
+  assign stat_inc[2*STAT_NAK_TX_ACCESS+:2] = {
+    1'b0, nak_out_take && (ackreq_syndrome == `VTR_SYN_ACCESS)
+  };
+  assign stat_inc[2*STAT_NAK_TX_INVALID+:2] = {
+    1'b0, nak_out_take && (ackreq_syndrome == `VTR_SYN_INVALID)
+  };
+  assign stat_inc[2*STAT_NAK_RX_RNR+:2] = {1'b0, nak_in_take && (ack_in_syndrome == `VTR_SYN_RNR)};
+  assign stat_inc[2*STAT_NAK_RX_ACCESS+:2] = {
+    1'b0, nak_in_take && (ack_in_syndrome == `VTR_SYN_ACCESS)
+  };
+  assign stat_inc[2*STAT_NAK_RX_INVALID+:2] = {
+    1'b0, nak_in_take && (ack_in_syndrome == `VTR_SYN_INVALID)
+  };
+  assign stat_inc[2*STAT_ECN_CE_RX+:2] = {1'b0, placed_valid && placed_ready && placed_ecn_ce};
+  assign stat_inc[2*STAT_ECN_ECHO_RX+:2] = {1'b0, ack_in_take && ack_in_flags[`VTR_FLAG_ECN_ECHO]};
+  assign stat_inc[2*STAT_CC_DECREASES+:2] = {1'b0, cc_decrease_stat};
+  assign stat_inc[2*STAT_HOST_ERRORS+:2] = {1'b0, msix_error};
+  assign stat_inc[2*STAT_CQ_OVERFLOWS+:2] = {1'b0, cq_overflow};
+  assign stat_inc[2*STAT_DOORBELL_ERRORS+:2] = 2'd0;  // counted in the register block
+  assign stat_inc[2*STAT_CONN_ERRORS+:2] = 2'd0;  // counted in the register block
+
+  // The ACK engine's congestion echo carries no generation yet
+  assign ecn_gen_missing = {`VTR_GEN_W{1'b0}};
 
   // Transmit frame bytes
   assign tx_beat = m_axis_tx_tvalid && m_axis_tx_tready;
@@ -894,56 +988,11 @@ module vtr_top #(
     end
   end
 
-  // Receive drop merge
-  // Drop pulses have no ready, so each source waits in its own FIFO and the two
-  // are merged into the register block's single drop port.
-  vtr_fifo #(
-      .WIDTH  (`VTR_DROP_W),
-      .DEPTH  (DROP_DEPTH),
-      .STORAGE("FLOP")
-  ) u_drop_rx_fifo (
-      .clk        (clk),
-      .rst        (rst),
-      .s_valid    (rx_drop_valid),
-      .s_ready    (drop_rx_ready_unused),
-      .s_data     (rx_drop_cause),
-      .m_valid    (drop_queue_valid[0]),
-      .m_ready    (drop_queue_ready[0]),
-      .m_data     (drop_queue_cause[0+:`VTR_DROP_W]),
-      .count      (drop_rx_count_unused),
-      .almost_full(drop_rx_full_unused)
-  );
-
-  vtr_fifo #(
-      .WIDTH  (`VTR_DROP_W),
-      .DEPTH  (DROP_DEPTH),
-      .STORAGE("FLOP")
-  ) u_drop_placement_fifo (
-      .clk        (clk),
-      .rst        (rst),
-      .s_valid    (placement_drop_valid),
-      .s_ready    (drop_placement_ready_unused),
-      .s_data     (placement_drop_cause),
-      .m_valid    (drop_queue_valid[1]),
-      .m_ready    (drop_queue_ready[1]),
-      .m_data     (drop_queue_cause[`VTR_DROP_W+:`VTR_DROP_W]),
-      .count      (drop_placement_count_unused),
-      .almost_full(drop_placement_full_unused)
-  );
-
-  vtr_stream_merge #(
-      .N    (2),
-      .WIDTH(`VTR_DROP_W)
-  ) u_drop_merge (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(drop_queue_valid),
-      .s_ready(drop_queue_ready),
-      .s_data (drop_queue_cause),
-      .m_valid(stat_drop_valid),
-      .m_ready(1'b1),
-      .m_data (stat_drop_cause)
-  );
+  // Receive drops
+  // Both drop sources go straight to the register block, which counts two
+  // drops in one cycle, so no drop waits and none is lost.
+  assign stat_drop_valid = {placement_drop_valid, rx_drop_valid};
+  assign stat_drop_cause = {placement_drop_cause, rx_drop_cause};
 
   // CONTEXT STORE
   vtr_ctx_store #(
@@ -1345,6 +1394,7 @@ module vtr_top #(
       .s_lookup_conn       (lookup_conn),
       .s_lookup_psn        (lookup_psn),
       .s_lookup_tag        (8'd0),
+      .s_lookup_gen        (pkt_gen),
       .m_verdict_valid     (verdict_valid),
       .m_verdict_ready     (verdict_ready),
       .m_verdict_conn      (verdict_conn_unused),
@@ -1355,6 +1405,7 @@ module vtr_top #(
       .m_verdict_bitmap    (verdict_bitmap),
       .m_verdict_gap_opened(verdict_gap_opened),
       .m_verdict_gap_closed(verdict_gap_closed),
+      .m_verdict_stale     (verdict_stale_unused),
       .s_decide_valid      (decide_valid),
       .s_decide_ready      (decide_ready),
       .s_decide_commit     (decide_commit),
@@ -1363,6 +1414,7 @@ module vtr_top #(
       .s_cmd_destroy       (gap_cmd_destroy),
       .s_cmd_conn          (gap_cmd_conn),
       .s_cmd_psn           (gap_cmd_psn),
+      .s_cmd_gen           (gap_cmd_gen),
       .s_query_valid       (gap_query_valid),
       .s_query_ready       (gap_query_ready),
       .s_query_conn        (gap_query_conn),
@@ -1478,8 +1530,8 @@ module vtr_top #(
       .s_sdesc_retire_gen        (sdesc_retire_gen),
       .s_sdesc_retire_seq        (sdesc_retire_seq),
       .s_sdesc_retire_count      (sdesc_retire_count),
-      .s_tx_fault_valid          (tx_fault_valid),
-      .s_tx_fault_ready          (tx_fault_ready),
+      .s_tx_fault_valid          (fault_flush_valid),
+      .s_tx_fault_ready          (fault_flush_ready),
       .s_tx_fault_conn           (tx_fault_conn),
       .s_tx_fault_gen            (tx_fault_gen),
       .s_tx_fault_seq            (tx_fault_seq),
@@ -1797,8 +1849,10 @@ module vtr_top #(
   );
 
   // CONGESTION CONTROL
+  // The ACK engine's echo carries no generation yet, so the echo check is off
   vtr_cc #(
-      .CONN_COUNT(CONN_COUNT)
+      .CONN_COUNT   (CONN_COUNT),
+      .CHECK_ECN_GEN(0)
   ) u_cc (
       .clk                  (clk),
       .rst                  (rst),
@@ -1806,9 +1860,11 @@ module vtr_top #(
       .s_rate_ready         (cc_rate_ready),
       .s_rate_conn          (cc_rate_conn),
       .s_rate_peak          (cc_rate_peak),
+      .s_rate_gen           (cc_rate_gen),
       .s_ecn_valid          (ecn_valid),
       .s_ecn_ready          (ecn_ready),
       .s_ecn_conn           (ecn_conn),
+      .s_ecn_gen            (ecn_gen_missing),
       .cfg_decrease_factor  (cfg_cc_decrease),
       .cfg_decrease_interval(cfg_cc_interval),
       .cfg_increase_step    (cfg_cc_increase),
@@ -1817,7 +1873,8 @@ module vtr_top #(
       .m_cap_ready          (cap_ready),
       .m_cap_conn           (cap_conn),
       .m_cap_rate           (cap_rate),
-      .init_done            (cc_init_done)
+      .init_done            (cc_init_done),
+      .stat_decrease        (cc_decrease_stat)
   );
 
   // PACER

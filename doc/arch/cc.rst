@@ -93,6 +93,10 @@ Ports
      - in
      - 32
      - programmed peak, 8.24 bytes per cycle
+   * - ``s_rate_gen``
+     - in
+     - 8
+     - generation, stored with the entry
    * - ``s_ecn_valid``, ``s_ecn_ready``
      - in, out
      - 1
@@ -101,6 +105,10 @@ Ports
      - in
      - 12
      - connection index
+   * - ``s_ecn_gen``
+     - in
+     - 8
+     - generation of the ACK that carried the echo
    * - ``cfg_decrease_factor``
      - in
      - 16
@@ -133,6 +141,10 @@ Ports
      - out
      - 1
      - initialization sweep finished
+   * - ``stat_decrease``
+     - out
+     - 1
+     - pulse per echo that lowered the rate, for ``CC_DECREASES``
 
 Rules for verification
 ----------------------
@@ -150,3 +162,8 @@ Not built
 
 The sweep does not skip connections that are not created. Their rate and peak
 are zero, so the visit changes nothing.
+
+Every rate command stores its generation in the entry, and an echo of another
+generation is ignored. The ACK engine's echo does not carry a generation yet,
+so the top level builds the unit with ``CHECK_ECN_GEN`` at 0 and the echo check
+is off there. The unit benches run with it on.

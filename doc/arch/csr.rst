@@ -114,7 +114,9 @@ only when it is idle and no opcode is waiting, so a report that arrives
 during a command is served after it. Among several ports the lowest one
 wins. When the configuration record still has that generation
 and is ``READY``, it writes the record as ``ERROR`` with the cause, queues
-event type 1 and counts ``CONN_ERRORS``. Otherwise the report is dropped. The
+event type 1 and counts ``CONN_ERRORS`` (and ``RETRY_EXCEEDED`` for that
+cause). Otherwise the report is dropped. Either way ``m_error_done`` pulses
+for the port once the report is finished. The
 reporting unit has already stopped the connection's traffic, so we send no
 operation back to it. Move to error by ``CONN_MODIFY`` does the same with
 cause ``FLUSHED`` and, because no unit has seen the error yet, also sends
@@ -283,8 +285,11 @@ Counter increments arrive on ``stat_inc``, two bits per counter in the order
 of the table at ``0x2100`` (counter ``n`` at ``0x2100 + 8n``), so two
 sources may be added in one cycle. Frame counters and byte counters come from
 the frame ports (``stat_tx_frame_*`` and ``stat_rx_frame_*``), and their
-``stat_inc`` bits are ignored. Drop causes come from the receive parser on
-``stat_drop_*``. The lateness histograms take the release lateness from the
+``stat_inc`` bits are ignored, as are those of ``RETRY_EXCEEDED``,
+``DOORBELL_ERRORS`` and ``CONN_ERRORS``, which we count ourselves. Drops come
+on two ports (``stat_drop_valid`` bit 0 from the receive parser, bit 1 from
+admission), and both are counted in the same cycle, so a burst of drops is
+never undercounted. The lateness histograms take the release lateness from the
 pacer (``stat_release_*``) and the port lateness from the builder
 (``stat_port_*``). A clear and an increment in the same cycle leave the
 counter at zero.
@@ -378,6 +383,9 @@ Ports
    * - ``s_error_*``
      - in
      - ``ERROR_PORTS`` connection error reports: conn, gen, status
+   * - ``m_error_done``
+     - out
+     - one pulse per port when its report has been served or dropped
    * - ``s_cq_event_*``
      - in
      - CQ entered error: cq, cause

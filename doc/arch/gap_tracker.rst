@@ -136,6 +136,14 @@ Create also returns any ranges still held, so a create without a destroy
 cannot leak entries. A lookup taken after the command handshake sees its
 effect.
 
+Every connection's generation sits in a small RAM beside the gap words,
+read with every gap word and written by create. A destroy whose generation
+differs is ignored: it neither clears the word nor returns ranges. A lookup
+whose generation differs is answered with the window code and
+``m_verdict_stale`` set, and its decision never commits, so a packet of an
+earlier incarnation cannot move the state of the new one. Admission should
+count it as ``NOT_READY``.
+
 A query (``s_query_valid``) is taken like a command once the pipeline has
 drained, with a command going first. It reads the gap word, and in the next
 cycle ``m_query_valid`` pulses with the expected PSN on ``m_query_expected``.
@@ -212,6 +220,10 @@ Ports
      - in
      - ``TAG_W``
      - returned unchanged with the verdict
+   * - ``s_lookup_gen``
+     - in
+     - 8
+     - generation of the packet's connection
    * - ``m_verdict_valid``, ``m_verdict_ready``
      - out, in
      - 1
@@ -236,6 +248,10 @@ Ports
      - out
      - 1
      - the commit opens a range, or frees one
+   * - ``m_verdict_stale``
+     - out
+     - 1
+     - the lookup's generation is not the connection's, code is window
    * - ``s_decide_valid``, ``s_decide_ready``
      - in, out
      - 1
@@ -256,6 +272,10 @@ Ports
      - in
      - ``CONN_W``, 24
      - connection, and the initial expected PSN of a create
+   * - ``s_cmd_gen``
+     - in
+     - 8
+     - new generation of a create, current one of a destroy
 
 Parameters are ``CONN_COUNT`` (a power of two, 16 to 4,096), ``GAP_RANGES``
 (2 to 8), ``PSN_W`` and ``WINDOW`` (24 and 64 in the product, smaller only in
@@ -332,5 +352,3 @@ Not built
 
 * Per-connection statistics. Drop causes are counted downstream from the
   verdict.
-* Generation checks. Commands and lookups carry only the connection index,
-  and the receive parser drops packets of connections that are not ready.

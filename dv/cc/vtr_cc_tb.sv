@@ -26,6 +26,8 @@ module vtr_cc_tb;
   logic              s_ecn_valid;
   logic              s_ecn_ready;
   logic [CONN_W-1:0] s_ecn_conn;
+  logic [       7:0] s_rate_gen;
+  logic [       7:0] s_ecn_gen;
   logic [      15:0] cfg_decrease_factor;
   logic [      15:0] cfg_decrease_interval;
   logic [RATE_W-1:0] cfg_increase_step;
@@ -35,6 +37,7 @@ module vtr_cc_tb;
   logic [CONN_W-1:0] m_cap_conn;
   logic [RATE_W-1:0] m_cap_rate;
   logic              init_done;
+  logic              stat_decrease;
 
   vtr_cc #(
       .CONN_COUNT (CONN_COUNT),
@@ -46,9 +49,11 @@ module vtr_cc_tb;
       .s_rate_ready         (s_rate_ready),
       .s_rate_conn          (s_rate_conn),
       .s_rate_peak          (s_rate_peak),
+      .s_rate_gen           (s_rate_gen),
       .s_ecn_valid          (s_ecn_valid),
       .s_ecn_ready          (s_ecn_ready),
       .s_ecn_conn           (s_ecn_conn),
+      .s_ecn_gen            (s_ecn_gen),
       .cfg_decrease_factor  (cfg_decrease_factor),
       .cfg_decrease_interval(cfg_decrease_interval),
       .cfg_increase_step    (cfg_increase_step),
@@ -57,7 +62,8 @@ module vtr_cc_tb;
       .m_cap_ready          (m_cap_ready),
       .m_cap_conn           (m_cap_conn),
       .m_cap_rate           (m_cap_rate),
-      .init_done            (init_done)
+      .init_done            (init_done),
+      .stat_decrease        (stat_decrease)
   );
 
   // REFERENCE MODEL
@@ -75,6 +81,11 @@ module vtr_cc_tb;
   int     errors;
   int     caps;
   int     decreases;
+  int     gen               [CONN_COUNT];  // set by every rate command
+  int     echo_count;
+  int     stale_echoes;
+  int     lowered;
+  int     stat_pulses;
   int     suppressed;
   int     floor_hits;
   int     increases;
@@ -95,6 +106,7 @@ module vtr_cc_tb;
       rate[conn]      = 0;
       peak[conn]      = 0;
       decreased[conn] = 1'b0;
+      gen[conn]       = 0;
       expected[conn].delete();
     end
     model_tick     = 0;
@@ -119,6 +131,7 @@ module vtr_cc_tb;
       last_decrease[conn] = model_tick;
       decreases++;
       if (next != rate[conn]) begin
+        lowered++;
         rate[conn] = next;
         expected[conn].push_back(next);
       end
@@ -169,6 +182,7 @@ module vtr_cc_tb;
         conn = int'(s_rate_conn);
         if (!init_done) fail("rate accepted during initialization");
         if (cycle < sweep_quiet_until) fail("rate accepted inside a sweep window");
+        gen[conn]       = int'(s_rate_gen);
         rate[conn]      = longint'(s_rate_peak);
         peak[conn]      = longint'(s_rate_peak);
         decreased[conn] = 1'b0;
@@ -177,7 +191,9 @@ module vtr_cc_tb;
       if (s_ecn_valid && s_ecn_ready) begin
         if (!init_done) fail("echo accepted during initialization");
         if (cycle < sweep_quiet_until) fail("echo accepted inside a sweep window");
-        model_echo(int'(s_ecn_conn));
+        // An echo of another generation changes nothing
+        if (int'(s_ecn_gen) != gen[int'(s_ecn_conn)]) stale_echoes++;
+        else model_echo(int'(s_ecn_conn));
       end
 
       // Tick and sweep schedule
@@ -231,6 +247,9 @@ module vtr_cc_tb;
     wait_quiet();
     s_ecn_valid = 1'b1;
     s_ecn_conn  = conn[CONN_W-1:0];
+    // Every eleventh echo is stale, chosen without a random draw
+    s_ecn_gen   = 8'(gen[conn] + (echo_count % 11 == 10));
+    echo_count++;
     #1;
     while (!s_ecn_ready) begin
       @(negedge clk);
@@ -245,6 +264,7 @@ module vtr_cc_tb;
     s_rate_valid = 1'b1;
     s_rate_conn  = conn[CONN_W-1:0];
     s_rate_peak  = value[RATE_W-1:0];
+    s_rate_gen   = 8'(gen[conn] + 1);
     #1;
     while (!s_rate_ready) begin
       @(negedge clk);
@@ -320,6 +340,12 @@ module vtr_cc_tb;
     errors                = 0;
     caps                  = 0;
     decreases             = 0;
+    echo_count            = 0;
+    stale_echoes          = 0;
+    s_rate_gen            = '0;
+    s_ecn_gen             = '0;
+    lowered               = 0;
+    stat_pulses           = 0;
     suppressed            = 0;
     floor_hits            = 0;
     increases             = 0;
@@ -384,11 +410,20 @@ module vtr_cc_tb;
         "%0d caps, %0d decreases, %0d suppressed, %0d at floor, %0d increases, %0d to peak, %0d sweeps",
         caps, decreases, suppressed, floor_hits, increases, peak_hits, sweeps);
     if (decreases == 0 || increases == 0 || peak_hits == 0) fail("a rule was never exercised");
+    $display("%0d decrease pulses, %0d rate decreases in the model, %0d stale echoes", stat_pulses,
+             lowered, stale_echoes);
+    if (stale_echoes == 0) fail("no stale echo was sent");
+    if (scenario != "reset" && stat_pulses != lowered)
+      fail($sformatf("%0d decrease pulses, %0d decreases lowered the rate", stat_pulses, lowered));
     if (cfg_decrease_interval != 0 && suppressed == 0) fail("no echo was suppressed");
     if (scenario == "floor" && floor_hits == 0) fail("the floor was never reached");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
+  end
+
+  always @(posedge clk) begin
+    if (!rst && stat_decrease) stat_pulses++;
   end
 
   // WATCHDOG

@@ -79,6 +79,7 @@ module vtr_csr_tb;
   logic gap_valid, gap_ready, gap_destroy;
   logic [CONN_W-1:0] gap_conn;
   logic [23:0] gap_psn;
+  logic [7:0] gap_gen, cc_gen;
   logic timer_valid, timer_ready, timer_destroy, timer_modify;
   logic gapq_valid, gapq_ready, gapq_answer;
   logic [CONN_W-1:0] gapq_conn;
@@ -115,7 +116,7 @@ module vtr_csr_tb;
   logic [9:0] cq_db_cq;
   logic wq_db_ignored, cq_db_ignored;
 
-  logic [ERROR_PORTS-1:0] error_valid, error_ready;
+  logic [ERROR_PORTS-1:0] error_valid, error_ready, error_done;
   logic [ERROR_PORTS*CONN_W-1:0] error_conn;
   logic [ERROR_PORTS*8-1:0] error_gen, error_status;
   logic cq_event_valid, cq_event_ready;
@@ -124,8 +125,8 @@ module vtr_csr_tb;
   logic irq_valid, irq_ready;
   logic [5:0] irq_vector;
 
-  logic drop_valid;
-  logic [4:0] drop_cause;
+  logic [1:0] drop_valid;
+  logic [9:0] drop_cause;
   logic [45:0] stat_inc;
   logic tx_valid, rx_valid, release_valid, port_valid;
   logic [15:0] tx_bytes, release_late;
@@ -199,6 +200,7 @@ module vtr_csr_tb;
       .m_gap_cmd_destroy           (gap_destroy),
       .m_gap_cmd_conn              (gap_conn),
       .m_gap_cmd_psn               (gap_psn),
+      .m_gap_cmd_gen               (gap_gen),
       .m_timer_setup_valid         (timer_valid),
       .m_timer_setup_ready         (timer_ready),
       .m_timer_setup_conn          (timer_conn),
@@ -228,6 +230,7 @@ module vtr_csr_tb;
       .m_cc_rate_ready             (cc_ready),
       .m_cc_rate_conn              (cc_conn),
       .m_cc_rate_peak              (cc_peak),
+      .m_cc_rate_gen               (cc_gen),
       .tag_busy                    (tag_busy),
       .m_placement_cmd_valid       (unit_valid[0]),
       .m_placement_cmd_ready       (unit_ready[0]),
@@ -278,6 +281,7 @@ module vtr_csr_tb;
       .s_error_conn                (error_conn),
       .s_error_gen                 (error_gen),
       .s_error_status              (error_status),
+      .m_error_done                (error_done),
       .s_cq_event_valid            (cq_event_valid),
       .s_cq_event_ready            (cq_event_ready),
       .s_cq_event_cq               (cq_event_cq),
@@ -510,7 +514,8 @@ module vtr_csr_tb;
 
       // Units that act on the handshake
       if (gap_valid && gap_ready)
-        op_log.push_back($sformatf("gap d%0d c%0d p%h", gap_destroy, gap_conn, gap_psn));
+        op_log.push_back($sformatf(
+                         "gap d%0d c%0d p%h g%0d", gap_destroy, gap_conn, gap_psn, gap_gen));
       if (timer_valid && timer_ready)
         op_log.push_back($sformatf(
                          "timer d%0d m%0d c%0d r%0d", timer_destroy, timer_modify, timer_conn, timer_rto
@@ -545,7 +550,8 @@ module vtr_csr_tb;
       if (prate_valid && prate_ready)
         op_log.push_back(
             $sformatf("prate c%0d %h %h %h", prate_conn, prate_peak, prate_average, prate_burst));
-      if (cc_valid && cc_ready) op_log.push_back($sformatf("cc c%0d %h", cc_conn, cc_peak));
+      if (cc_valid && cc_ready)
+        op_log.push_back($sformatf("cc c%0d %h g%0d", cc_conn, cc_peak, cc_gen));
       gap_ready   <= rng.percent(ready_percent);
       timer_ready <= rng.percent(ready_percent);
       pclr_ready  <= rng.percent(ready_percent);
@@ -610,6 +616,7 @@ module vtr_csr_tb;
   int m_cq_refs[1024];
   bit [31:0] m_events[$];
   int m_conn_errors;
+  int m_retry_errors;
 
   task automatic reset_reference();
     for (int conn = 0; conn < CONN_COUNT; conn++) begin
@@ -624,6 +631,7 @@ module vtr_csr_tb;
     end
     m_events.delete();
     m_conn_errors = 0;
+    m_retry_errors = 0;
   endtask
 
   function automatic bit misaligned(bit [63:0] base, int log_entries, int entry_bytes);
@@ -718,11 +726,11 @@ module vtr_csr_tb;
         expected.push_back($sformatf("ctx wb r1 c%0d d%h", conn, req_init));
         expected.push_back($sformatf("ctx o1 r2 c%0d g%0d", conn, gen));
         expected.push_back($sformatf("ctx wb r2 c%0d d%h", conn, rsp_init));
-        expected.push_back($sformatf("gap d0 c%0d p%h", conn, args[16][23:0]));
+        expected.push_back($sformatf("gap d0 c%0d p%h g%0d", conn, args[16][23:0], gen));
         expected.push_back($sformatf("timer d0 m0 c%0d r%0d", conn, args[17][19:0]));
         expected.push_back($sformatf("pclr c%0d", conn));
         expected.push_back($sformatf("prate c%0d %h %h %h", conn, args[18], args[19], args[20]));
-        expected.push_back($sformatf("cc c%0d %h", conn, args[18]));
+        expected.push_back($sformatf("cc c%0d %h g%0d", conn, args[18], gen));
         expected.push_back($sformatf(
                            "wq o0 i%0d g%0d d%h",
                            conn,
@@ -776,7 +784,7 @@ module vtr_csr_tb;
         to_error = mask[3] && m_state[conn] == 1;
         if (mask[0]) begin
           expected.push_back($sformatf("prate c%0d %h %h %h", conn, args[18], args[19], args[20]));
-          expected.push_back($sformatf("cc c%0d %h", conn, args[18]));
+          expected.push_back($sformatf("cc c%0d %h g%0d", conn, args[18], m_gen[conn]));
         end
         if (mask[1]) m_cfg[conn][12] = args[0][14];
         if (mask[2]) m_cfg[conn][447:428] = args[17][19:0];
@@ -838,7 +846,7 @@ module vtr_csr_tb;
                              args[11]
                            }
                            ));
-        expected.push_back($sformatf("gap d1 c%0d p%h", conn, args[16][23:0]));
+        expected.push_back($sformatf("gap d1 c%0d p%h g%0d", conn, args[16][23:0], m_gen[conn]));
         record[1:0] = 2'd0;
         expected.push_back($sformatf("ctx wb r0 c%0d d%h", conn, record));
         m_cq_refs[int'(record[281:272])]--;
@@ -1117,6 +1125,12 @@ module vtr_csr_tb;
     error_valid[port] <= 1'b1;
     do @(posedge clk); while (!error_ready[port]);
     error_valid[port] <= 1'b0;
+    // The source is told once the report is served or dropped
+    for (int waited = 0; waited < 4000; waited++) begin
+      @(posedge clk);
+      if (error_done[port]) return;
+    end
+    fail($sformatf("no done for the error report on port %0d", port));
   endtask
 
   function automatic void expect_report(report_t report, ref string expected[$]);
@@ -1129,6 +1143,7 @@ module vtr_csr_tb;
       expected.push_back($sformatf("ctx wb r0 c%0d d%h", conn, m_cfg[conn]));
       m_events.push_back({1'b1, 3'd1, report.status, 8'd0, 12'(conn)});
       m_conn_errors++;
+      if (report.status == 8'd4) m_retry_errors++;
     end
   endfunction
 
@@ -1288,6 +1303,10 @@ module vtr_csr_tb;
     drv.read_counter(16'h21B0, value);
     if (value != longint'(m_conn_errors))
       fail($sformatf("CONN_ERRORS is %0d, expected %0d", value, m_conn_errors));
+    drv.read_counter(16'h2148, value);
+    if (value != longint'(m_retry_errors))
+      fail($sformatf("RETRY_EXCEEDED is %0d, expected %0d", value, m_retry_errors));
+    $display("connection errors %0d, by the retry limit %0d", m_conn_errors, m_retry_errors);
   endtask
 
   // Registers: reset values, access, clamping, strobes and the sweep
@@ -1486,7 +1505,7 @@ module vtr_csr_tb;
 
   always @(posedge clk) begin
     if (rst || !stats_running) begin
-      drop_valid <= 1'b0;
+      drop_valid <= 2'd0;
       stat_inc <= '0;
       tx_valid <= 1'b0;
       rx_valid <= 1'b0;
@@ -1495,8 +1514,10 @@ module vtr_csr_tb;
       wq_db_ignored <= 1'b0;
       cq_db_ignored <= 1'b0;
     end else begin
-      drop_valid <= rng.percent(40);
-      drop_cause <= 5'(rng.below(21));
+      // Both sources often drop in one cycle, at times for the same cause
+      drop_valid <= {rng.percent(40), rng.percent(40)};
+      drop_cause[4:0] <= 5'(rng.below(21));
+      drop_cause[9:5] <= rng.percent(20) ? drop_cause[4:0] : 5'(rng.below(21));
       stat_inc <= {rng.next32(), rng.next32()};
       tx_valid <= rng.percent(50);
       tx_bytes <= rng.next32();
@@ -1511,14 +1532,15 @@ module vtr_csr_tb;
     end
     // Model, from what the block sees this cycle
     if (!rst && stats_running_seen) begin
-      if (drop_valid) m_counts[drop_cause]++;
+      if (drop_valid[0]) m_counts[drop_cause[4:0]]++;
+      if (drop_valid[1]) m_counts[drop_cause[9:5]]++;
       for (int counter = 0; counter < 23; counter++) begin
         if (counter == 0) m_counts[32+counter] += tx_valid;
         else if (counter == 1) m_counts[32+counter] += tx_valid ? tx_bytes : 0;
         else if (counter == 4) m_counts[32+counter] += rx_valid;
         else if (counter == 5) m_counts[32+counter] += rx_valid ? rx_bytes : 0;
         else if (counter == 21) m_counts[32+counter] += wq_db_ignored + cq_db_ignored;
-        else if (counter == 22) m_counts[32+counter] += 0;
+        else if (counter == 9 || counter == 22) m_counts[32+counter] += 0;
         else m_counts[32+counter] += stat_inc[2*counter+:2];
       end
       if (release_valid) begin

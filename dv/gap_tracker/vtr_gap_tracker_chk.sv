@@ -29,6 +29,7 @@ module vtr_gap_tracker_chk #(
     input logic [WINDOW-1:0] m_verdict_bitmap,
     input logic              m_verdict_gap_opened,
     input logic              m_verdict_gap_closed,
+    input logic              m_verdict_stale,
 
     input logic s_decide_valid,
     input logic s_decide_ready,
@@ -39,6 +40,7 @@ module vtr_gap_tracker_chk #(
     input logic              s_cmd_destroy,
     input logic [CONN_W-1:0] s_cmd_conn,
     input logic [ PSN_W-1:0] s_cmd_psn,
+    input logic [       7:0] s_cmd_gen,
 
     // Internal state
     input logic                                                                  lookup_fire,
@@ -324,6 +326,7 @@ module vtr_gap_tracker_chk #(
   logic [ PSN_W-1:0] after_expected;
   logic [WINDOW-1:0] after_bitmap;
   logic              tracked_verdict;
+  logic [       7:0] model_gen;
 
   function automatic int missing_runs(input logic [WINDOW-1:0] received);
     int top = 0;
@@ -352,22 +355,36 @@ module vtr_gap_tracker_chk #(
     end
     after_expected = model_expected + advance[PSN_W-1:0];
     after_bitmap = after_received >> advance;
-    tracked_verdict = m_verdict_valid && int'(m_verdict_conn) == TRACKED;
+    tracked_verdict = m_verdict_valid && !m_verdict_stale && int'(m_verdict_conn) == TRACKED;
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       model_expected <= '0;
       model_received <= '0;
+      model_gen      <= '0;
     end else if (s_cmd_valid && s_cmd_ready && int'(s_cmd_conn) == TRACKED) begin
-      model_expected <= s_cmd_destroy ? '0 : s_cmd_psn;
-      model_received <= '0;
+      // A destroy of another generation changes nothing
+      if (!s_cmd_destroy || s_cmd_gen == model_gen) begin
+        model_expected <= s_cmd_destroy ? '0 : s_cmd_psn;
+        model_received <= '0;
+      end
+      if (!s_cmd_destroy) model_gen <= s_cmd_gen;
     end else if (s_decide_valid && s_decide_ready && s_decide_commit &&
                  int'(m_verdict_conn) == TRACKED) begin
       model_expected <= after_expected;
       model_received <= after_bitmap;
     end
   end
+
+  a_stale_window :
+  assert property (@(posedge clk) disable iff (rst)
+      m_verdict_valid && m_verdict_stale |-> m_verdict_code == 2'd2)
+  else $error("%m: stale lookup not answered as outside the window");
+
+  a_stale_no_commit :
+  assert property (@(posedge clk) disable iff (rst) m_verdict_stale && out_valid_reg |-> !commit)
+  else $error("%m: stale lookup committed");
 
   a_model_duplicate :
   assert property (@(posedge clk) disable iff (rst)

@@ -44,6 +44,9 @@ module vtr_gap_tracker_tb;
   logic [WINDOW-1:0] m_verdict_bitmap;
   logic              m_verdict_gap_opened;
   logic              m_verdict_gap_closed;
+  logic              m_verdict_stale;
+  logic [       7:0] s_lookup_gen;
+  logic [       7:0] s_cmd_gen;
   logic              s_decide_valid;
   logic              s_decide_ready;
   logic              s_decide_commit;
@@ -75,6 +78,7 @@ module vtr_gap_tracker_tb;
       .s_lookup_conn       (s_lookup_conn),
       .s_lookup_psn        (s_lookup_psn),
       .s_lookup_tag        (s_lookup_tag),
+      .s_lookup_gen        (s_lookup_gen),
       .m_verdict_valid     (m_verdict_valid),
       .m_verdict_ready     (m_verdict_ready),
       .m_verdict_conn      (m_verdict_conn),
@@ -85,6 +89,7 @@ module vtr_gap_tracker_tb;
       .m_verdict_bitmap    (m_verdict_bitmap),
       .m_verdict_gap_opened(m_verdict_gap_opened),
       .m_verdict_gap_closed(m_verdict_gap_closed),
+      .m_verdict_stale     (m_verdict_stale),
       .s_decide_valid      (s_decide_valid),
       .s_decide_ready      (s_decide_ready),
       .s_decide_commit     (s_decide_commit),
@@ -93,6 +98,7 @@ module vtr_gap_tracker_tb;
       .s_cmd_destroy       (s_cmd_destroy),
       .s_cmd_conn          (s_cmd_conn),
       .s_cmd_psn           (s_cmd_psn),
+      .s_cmd_gen           (s_cmd_gen),
       .s_query_valid       (s_query_valid),
       .s_query_ready       (s_query_ready),
       .s_query_conn        (s_query_conn),
@@ -142,6 +148,7 @@ module vtr_gap_tracker_tb;
   endfunction
 
   function automatic void model_reset();
+    for (int conn = 0; conn < CONN_COUNT; conn++) model_gen[conn] = 0;
     for (int conn = 0; conn < CONN_COUNT; conn++) begin
       model_expected[conn] = 0;
       model_top[conn] = 0;
@@ -309,7 +316,15 @@ module vtr_gap_tracker_tb;
     logic [CONN_W-1:0] conn;
     logic [PSN_W-1:0]  psn;
     logic [TAG_W-1:0]  tag;
+    logic              stale;
   } lookup_t;
+
+  // Generation of each connection. Every 37th lookup and every third
+  // destroy carry a stale one, chosen without random draws so that a seed's
+  // traffic stays as it was.
+  int model_gen[CONN_COUNT];
+  int count_stale;
+  int count_stale_destroy;
 
   lookup_t issued           [$];
   int      tag_count;
@@ -391,6 +406,15 @@ module vtr_gap_tracker_tb;
       errors++;
     end
     model_predict(int'(expect_lookup.conn), expect_lookup.psn);
+    if (expect_lookup.stale) begin
+      predict_code = VERDICT_WINDOW;
+      count_stale++;
+    end
+    if (m_verdict_stale !== expect_lookup.stale) begin
+      $display("FAIL connection %0d PSN %0h: stale flag %b, lookup stale %b", expect_lookup.conn,
+               expect_lookup.psn, m_verdict_stale, expect_lookup.stale);
+      errors++;
+    end
     if (int'(m_verdict_code) != predict_code) begin
       $display("FAIL connection %0d PSN %0h: verdict %0d, model %0d", expect_lookup.conn,
                expect_lookup.psn, m_verdict_code, predict_code);
@@ -479,6 +503,8 @@ module vtr_gap_tracker_tb;
     s_lookup_conn  = conn[CONN_W-1:0];
     s_lookup_psn   = psn[PSN_W-1:0];
     s_lookup_tag   = tag_count[TAG_W-1:0];
+    entry.stale    = (tag_count % 37 == 36);
+    s_lookup_gen   = 8'(model_gen[conn] + entry.stale);
     #1;
     while (!s_lookup_ready) begin
       count_stall++;
@@ -496,18 +522,25 @@ module vtr_gap_tracker_tb;
     s_lookup_valid = 1'b0;
   endtask
 
-  task automatic send_command(input bit destroy, input int conn, input int unsigned psn);
+  task automatic send_command(input bit destroy, input int conn, input int unsigned psn,
+                              input bit stale = 0);
     s_cmd_valid   = 1'b1;
     s_cmd_destroy = destroy;
     s_cmd_conn    = conn[CONN_W-1:0];
     s_cmd_psn     = psn[PSN_W-1:0];
+    s_cmd_gen     = 8'(destroy ? model_gen[conn] + stale : model_gen[conn] + 1);
     #1;
     while (!s_cmd_ready) begin
       @(negedge clk);
       #1;
     end
-    if (destroy) model_release(conn);
-    else model_create(conn, psn);
+    if (destroy && !stale) begin
+      model_release(conn);
+    end else if (!destroy) begin
+      model_gen[conn] = (model_gen[conn] + 1) % 256;
+      model_create(conn, psn);
+    end
+    count_stale_destroy += stale;
     count_commands++;
     @(negedge clk);
     s_cmd_valid = 1'b0;
@@ -606,6 +639,8 @@ module vtr_gap_tracker_tb;
       end
       if ($urandom_range(0, 999) < command_permille) begin
         int unsigned psn = initial_psn();
+        // A destroy of another generation leaves the connection as it is
+        if (count_commands % 3 == 0) send_command(1'b1, conn, 0, 1'b1);
         send_command(1'b1, conn, 0);
         send_command(1'b0, conn, psn);
         sender_reset(conn, psn);
@@ -648,7 +683,11 @@ module vtr_gap_tracker_tb;
     s_cmd_psn = '0;
     s_query_valid = 1'b0;
     s_query_conn = '0;
+    s_lookup_gen = '0;
+    s_cmd_gen = '0;
     count_queries = 0;
+    count_stale = 0;
+    count_stale_destroy = 0;
     foreach (count_code[index]) count_code[index] = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", op_count)) op_count = 3000;
@@ -679,7 +718,8 @@ module vtr_gap_tracker_tb;
              count_commit, count_abort, count_opened, count_closed, count_wrap, count_same_conn);
     $display("commands %0d resets %0d no-range with a free slot %0d", count_commands, count_resets,
              count_pool_empty);
-    $display("queries %0d", count_queries);
+    $display("queries %0d, stale lookups %0d, stale destroys %0d", count_queries, count_stale,
+             count_stale_destroy);
     check_coverage();
     if (errors == 0) begin
       $display("PASS gap tracker, seed %0d", seed);
@@ -696,7 +736,7 @@ module vtr_gap_tracker_tb;
     if (rate_mode) return;
     if (count_code[VERDICT_ACCEPT] == 0 || count_code[VERDICT_DUPLICATE] == 0 ||
         count_opened == 0 || count_closed == 0 || count_abort == 0 || count_wrap == 0 ||
-        count_queries == 0) begin
+        count_queries == 0 || count_stale == 0) begin
       $display("FAIL traffic missed a basic case");
       errors++;
     end

@@ -6,6 +6,7 @@ module vtr_cc #(
     parameter TICK_CYCLES = `VTR_TICK_CYCLES,
     parameter RATE_FLOOR  = 62915,              // 10 Mb/s at 3.0 ns, bytes per cycle in 8.24
     parameter CAP_DEPTH   = 8,                  // power of two, 8 or more
+    parameter CHECK_ECN_GEN = 1,                // 0 while the echo source carries no generation
     parameter CONN_W      = $clog2(CONN_COUNT)  // derived
 ) (
     input wire clk,
@@ -15,10 +16,12 @@ module vtr_cc #(
     output wire                   s_rate_ready,
     input  wire [     CONN_W-1:0] s_rate_conn,
     input  wire [`VTR_RATE_W-1:0] s_rate_peak,
+    input  wire [ `VTR_GEN_W-1:0] s_rate_gen,
 
     input  wire              s_ecn_valid,
     output wire              s_ecn_ready,
     input  wire [CONN_W-1:0] s_ecn_conn,
+    input  wire [`VTR_GEN_W-1:0] s_ecn_gen,
 
     input wire [           15:0] cfg_decrease_factor,    // 0.16
     input wire [           15:0] cfg_decrease_interval,  // ticks
@@ -30,12 +33,14 @@ module vtr_cc #(
     output wire [     CONN_W-1:0] m_cap_conn,
     output wire [`VTR_RATE_W-1:0] m_cap_rate,
 
-    output wire init_done
+    output wire init_done,
+    output reg  stat_decrease  // one pulse per rate decrease applied
 );
 
   localparam RATE_W = `VTR_RATE_W;
   localparam STAMP_W = 16;
-  localparam ENTRY_W = 2 * RATE_W + STAMP_W + 1;
+  localparam GEN_W = `VTR_GEN_W;
+  localparam ENTRY_W = 2 * RATE_W + STAMP_W + 1 + GEN_W;
   localparam CYCLE_W = (TICK_CYCLES > 1) ? $clog2(TICK_CYCLES) : 1;
   localparam CAP_W = CONN_W + RATE_W;
   localparam CAP_COUNT_W = $clog2(CAP_DEPTH + 1);
@@ -45,6 +50,7 @@ module vtr_cc #(
   localparam PEAK_LO = RATE_LO + RATE_W;
   localparam STAMP_LO = PEAK_LO + RATE_W;
   localparam HOLD_BIT = STAMP_LO + STAMP_W;
+  localparam GEN_LO = HOLD_BIT + 1;
 
   // Operations
   localparam [1:0] OP_RATE = 2'd0;
@@ -109,6 +115,11 @@ module vtr_cc #(
   reg  [     CONN_W-1:0] p1_conn_reg;
   reg  [     RATE_W-1:0] p1_peak_reg;
   reg  [    STAMP_W-1:0] p1_now_reg;
+  reg  [      GEN_W-1:0] p1_gen_reg;
+  reg  [      GEN_W-1:0] p2_gen_reg;
+  reg  [      GEN_W-1:0] p3_gen_reg;
+  reg  [      GEN_W-1:0] p4_gen_reg;
+  wire                   p4_current;
 
   reg                    p2_valid_reg;
   reg  [            1:0] p2_op_reg;
@@ -186,6 +197,9 @@ module vtr_cc #(
   assign p4_hold = p4_entry_reg[HOLD_BIT];
   assign p4_decreased = (p4_reduced_reg < p4_floor_reg) ? p4_floor_reg : p4_reduced_reg;
 
+  // An echo of another generation of the connection is ignored
+  assign p4_current = (CHECK_ECN_GEN == 0) || (p4_entry_reg[GEN_LO+:GEN_W] == p4_gen_reg);
+
   // WRITE BACK
   always @* begin
     ram_we    = 1'b0;
@@ -205,11 +219,12 @@ module vtr_cc #(
           ram_wdata[RATE_LO+:RATE_W]   = p4_new_peak_reg;
           ram_wdata[PEAK_LO+:RATE_W]   = p4_new_peak_reg;
           ram_wdata[STAMP_LO+:STAMP_W] = p4_now_reg;
+          ram_wdata[GEN_LO+:GEN_W]     = p4_gen_reg;
           cap_push                     = 1'b1;
           cap_rate                     = p4_new_peak_reg;
         end
         OP_ECN: begin
-          if (!p4_hold || p4_elapsed_reg) begin
+          if (p4_current && (!p4_hold || p4_elapsed_reg)) begin
             ram_we                       = 1'b1;
             ram_wdata[RATE_LO+:RATE_W]   = p4_decreased;
             ram_wdata[STAMP_LO+:STAMP_W] = p4_now_reg;
@@ -250,6 +265,16 @@ module vtr_cc #(
       .almost_full()
   );
 
+  // A decrease counts when it lowers the rate, not when the floor holds it.
+  always @(posedge clk) begin
+    if (rst) begin
+      stat_decrease <= 1'b0;
+    end else begin
+      stat_decrease <= init_done_reg && p4_valid_reg && (p4_op_reg == OP_ECN) &&
+          p4_current && (!p4_hold || p4_elapsed_reg) && (p4_decreased != p4_rate);
+    end
+  end
+
   // PIPELINE REGISTERS
   always @(posedge clk) begin
     // Stage 1, entry read
@@ -257,12 +282,14 @@ module vtr_cc #(
     p1_conn_reg <= issue_conn;
     p1_peak_reg <= s_rate_peak;
     p1_now_reg <= now_reg;
+    p1_gen_reg <= pick_rate ? s_rate_gen : s_ecn_gen;
 
     // Stage 2, entry captured
     p2_op_reg <= p1_op_reg;
     p2_conn_reg <= p1_conn_reg;
     p2_new_peak_reg <= p1_peak_reg;
     p2_now_reg <= p1_now_reg;
+    p2_gen_reg <= p1_gen_reg;
     p2_entry_reg <= ram_rdata;
 
     // Stage 3, partial products and sum
@@ -270,6 +297,7 @@ module vtr_cc #(
     p3_conn_reg <= p2_conn_reg;
     p3_new_peak_reg <= p2_new_peak_reg;
     p3_now_reg <= p2_now_reg;
+    p3_gen_reg <= p2_gen_reg;
     p3_entry_reg <= p2_entry_reg;
     p3_high_product_reg <= p2_entry_reg[RATE_LO+16+:16] * cfg_decrease_factor;
     p3_low_product_reg <= low_product[31:16];
@@ -281,6 +309,7 @@ module vtr_cc #(
     p4_conn_reg <= p3_conn_reg;
     p4_new_peak_reg <= p3_new_peak_reg;
     p4_now_reg <= p3_now_reg;
+    p4_gen_reg <= p3_gen_reg;
     p4_entry_reg <= p3_entry_reg;
     p4_reduced_reg <= p3_product_high;
     p4_raised_reg   <= (p3_sum_reg > {1'b0, p3_entry_reg[PEAK_LO+:RATE_W]}) ?

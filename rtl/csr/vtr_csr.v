@@ -79,6 +79,7 @@ module vtr_csr #(
     output wire                   m_gap_cmd_destroy,
     output wire [     CONN_W-1:0] m_gap_cmd_conn,
     output wire [ `VTR_PSN_W-1:0] m_gap_cmd_psn,
+    output wire [ `VTR_GEN_W-1:0] m_gap_cmd_gen,
     output wire                   m_timer_setup_valid,
     input  wire                   m_timer_setup_ready,
     output wire [     CONN_W-1:0] m_timer_setup_conn,
@@ -108,6 +109,7 @@ module vtr_csr #(
     input  wire                   m_cc_rate_ready,
     output wire [     CONN_W-1:0] m_cc_rate_conn,
     output wire [`VTR_RATE_W-1:0] m_cc_rate_peak,
+    output wire [ `VTR_GEN_W-1:0] m_cc_rate_gen,
 
     // HOST PORT
     input wire [READ_TAGS-1:0] tag_busy,
@@ -166,6 +168,7 @@ module vtr_csr #(
     input  wire [    ERROR_PORTS*CONN_W-1:0] s_error_conn,
     input  wire [ERROR_PORTS*`VTR_GEN_W-1:0] s_error_gen,
     input  wire [ ERROR_PORTS*`VTR_ST_W-1:0] s_error_status,
+    output wire [           ERROR_PORTS-1:0] m_error_done,
     input  wire                              s_cq_event_valid,
     output wire                              s_cq_event_ready,
     input  wire [             `VTR_CQ_W-1:0] s_cq_event_cq,
@@ -175,8 +178,8 @@ module vtr_csr #(
     output wire [         `VTR_VECTOR_W-1:0] m_event_irq_vector,
 
     // STATISTICS
-    input wire                   stat_drop_valid,
-    input wire [`VTR_DROP_W-1:0] stat_drop_cause,
+    input wire [              1:0] stat_drop_valid,      // receive parser and admission
+    input wire [2*`VTR_DROP_W-1:0] stat_drop_cause,
     input wire [           45:0] stat_inc,             // two bits per counter at 0x2100
     input wire                   stat_tx_frame_valid,
     input wire [           15:0] stat_tx_frame_bytes,
@@ -315,6 +318,9 @@ module vtr_csr #(
       assign args_flat[32*word+:32] = arg_reg[word];
     end
   endgenerate
+
+  // Argument words padded to 32, so every 5-bit read index names one
+  wire [32*32-1:0] args_view = {{(8 * 32) {1'b0}}, args_flat};
 
   // ==========================================================================
   // WRITE CHANNEL
@@ -622,7 +628,7 @@ module vtr_csr #(
     if (rd_state_reg == RS_SELECT) begin
       rd_word_reg <= 32'd0;
       if (rd_args) begin
-        rd_word_reg <= arg_reg[ar_addr_reg[4:0]];
+        rd_word_reg <= args_view[32*ar_addr_reg[4:0]+:32];
       end else if (rd_results) begin
         rd_word_reg <= seq_results[32*ar_addr_reg[2:0]+:32];
       end else begin
@@ -696,6 +702,7 @@ module vtr_csr #(
       .s_error_conn                (s_error_conn),
       .s_error_gen                 (s_error_gen),
       .s_error_status              (s_error_status),
+      .m_error_done                (m_error_done),
       .m_ctx_req_valid             (m_ctx_req_valid),
       .m_ctx_req_ready             (m_ctx_req_ready),
       .m_ctx_req_op                (m_ctx_req_op),
@@ -720,6 +727,7 @@ module vtr_csr #(
       .m_gap_cmd_destroy           (m_gap_cmd_destroy),
       .m_gap_cmd_conn              (m_gap_cmd_conn),
       .m_gap_cmd_psn               (m_gap_cmd_psn),
+      .m_gap_cmd_gen               (m_gap_cmd_gen),
       .m_timer_setup_valid         (m_timer_setup_valid),
       .m_timer_setup_ready         (m_timer_setup_ready),
       .m_timer_setup_conn          (m_timer_setup_conn),
@@ -749,6 +757,7 @@ module vtr_csr #(
       .m_cc_rate_ready             (m_cc_rate_ready),
       .m_cc_rate_conn              (m_cc_rate_conn),
       .m_cc_rate_peak              (m_cc_rate_peak),
+      .m_cc_rate_gen               (m_cc_rate_gen),
       .tag_busy                    (tag_busy),
       .m_placement_cmd_valid       (m_placement_cmd_valid),
       .m_placement_cmd_ready       (m_placement_cmd_ready),
@@ -788,9 +797,17 @@ module vtr_csr #(
   // STATISTICS
   // ==========================================================================
 
-  // Doorbells refused by the units are counted with our own refusals
+  // Doorbells refused by the units are counted with our own refusals, and a
+  // connection error event with the retry cause is the retry limit's count.
+  wire retry_exceeded_event = seq_event_valid &&
+      (seq_event_data[27:20] == `VTR_ST_RETRY_EXCEEDED);
+
   wire [45:0] stat_inc_all = {
-    2'd0, {wq_db_ignored && cq_db_ignored, wq_db_ignored ^ cq_db_ignored}, stat_inc[41:0]
+    2'd0,
+    {wq_db_ignored && cq_db_ignored, wq_db_ignored ^ cq_db_ignored},
+    stat_inc[41:20],
+    {1'b0, retry_exceeded_event},
+    stat_inc[17:0]
   };
 
   vtr_csr_stats u_stats (

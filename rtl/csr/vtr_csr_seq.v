@@ -33,6 +33,7 @@ module vtr_csr_seq #(
     input  wire [    ERROR_PORTS*CONN_W-1:0] s_error_conn,
     input  wire [ERROR_PORTS*`VTR_GEN_W-1:0] s_error_gen,
     input  wire [ ERROR_PORTS*`VTR_ST_W-1:0] s_error_status,
+    output wire [           ERROR_PORTS-1:0] m_error_done,    // report served or dropped
 
     // CONTEXT STORE
     output wire                      m_ctx_req_valid,
@@ -63,6 +64,7 @@ module vtr_csr_seq #(
     output wire                   m_gap_cmd_destroy,
     output wire [     CONN_W-1:0] m_gap_cmd_conn,
     output wire [ `VTR_PSN_W-1:0] m_gap_cmd_psn,
+    output wire [ `VTR_GEN_W-1:0] m_gap_cmd_gen,
     output wire                   m_timer_setup_valid,
     input  wire                   m_timer_setup_ready,
     output wire [     CONN_W-1:0] m_timer_setup_conn,
@@ -92,6 +94,7 @@ module vtr_csr_seq #(
     input  wire                   m_cc_rate_ready,
     output wire [     CONN_W-1:0] m_cc_rate_conn,
     output wire [`VTR_RATE_W-1:0] m_cc_rate_peak,
+    output wire [ `VTR_GEN_W-1:0] m_cc_rate_gen,
 
     // HOST PORT
     input wire [READ_TAGS-1:0] tag_busy,
@@ -139,6 +142,7 @@ module vtr_csr_seq #(
   localparam CQS = `VTR_CQ_COUNT;
   localparam REF_W = 14;  // a connection may name one CQ twice
   localparam ERR_PORT_W = (ERROR_PORTS > 1) ? $clog2(ERROR_PORTS) : 1;
+  localparam PICK_PORTS = 1 << ERR_PORT_W;  // every pick value names a port
 
   // Error cause in the configuration record, above the named fields
   localparam CAUSE_LO = 448;
@@ -352,6 +356,8 @@ module vtr_csr_seq #(
 
   // Error report being served
   reg report_reg;
+  reg [ERR_PORT_W-1:0] report_port_reg;
+  reg [ERROR_PORTS-1:0] report_done_reg;
   reg [CONN_W-1:0] report_conn_reg;
   reg [`VTR_ST_W-1:0] report_status_reg;
 
@@ -382,6 +388,34 @@ module vtr_csr_seq #(
       end
     end
   end
+
+  // The report's source learns when the connection state is written, so a
+  // flush that it starts afterwards cannot complete ahead of the error state.
+  reg [ERROR_PORTS-1:0] report_port_onehot;
+  integer               onehot_port;
+  always @(*) begin
+    for (onehot_port = 0; onehot_port < ERROR_PORTS; onehot_port = onehot_port + 1) begin
+      report_port_onehot[onehot_port] = (report_port_reg == onehot_port[ERR_PORT_W-1:0]);
+    end
+  end
+
+  // Report fields padded to PICK_PORTS entries. A pick always names a valid
+  // port, and the padding only keeps the indexed reads inside their vectors.
+  wire [    PICK_PORTS*CONN_W-1:0] pick_conn;
+  wire [PICK_PORTS*`VTR_GEN_W-1:0] pick_gen;
+  wire [ PICK_PORTS*`VTR_ST_W-1:0] pick_status;
+
+  generate
+    if (PICK_PORTS > ERROR_PORTS) begin : g_pick_pad
+      assign pick_conn = {{((PICK_PORTS - ERROR_PORTS) * CONN_W) {1'b0}}, s_error_conn};
+      assign pick_gen = {{((PICK_PORTS - ERROR_PORTS) * `VTR_GEN_W) {1'b0}}, s_error_gen};
+      assign pick_status = {{((PICK_PORTS - ERROR_PORTS) * `VTR_ST_W) {1'b0}}, s_error_status};
+    end else begin : g_pick_full
+      assign pick_conn   = s_error_conn;
+      assign pick_gen    = s_error_gen;
+      assign pick_status = s_error_status;
+    end
+  endgenerate
 
   wire take_report = (step_reg == S_IDLE) && init_done && report_any && !pending_reg;
   wire take_command = (step_reg == S_IDLE) && init_done && pending_reg;
@@ -587,6 +621,7 @@ module vtr_csr_seq #(
   assign m_gap_cmd_destroy = (step_reg == S_D_GAP);
   assign m_gap_cmd_conn = op_conn;
   assign m_gap_cmd_psn = conn_recv_psn;
+  assign m_gap_cmd_gen = gen_reg;
   assign m_timer_setup_conn = op_conn;
   assign m_timer_setup_destroy = (step_reg == S_D_TIMER);
   assign m_timer_setup_modify = (step_reg == S_M_TIMER);
@@ -600,6 +635,7 @@ module vtr_csr_seq #(
   assign m_pacer_rate_burst = conn_burst;
   assign m_cc_rate_conn = op_conn;
   assign m_cc_rate_peak = conn_peak;
+  assign m_cc_rate_gen = gen_reg;
 
   always @(*) begin
     case (step_reg)
@@ -772,11 +808,13 @@ module vtr_csr_seq #(
       region_table_reg <= {REGIONS{1'b0}};
       cq_table_reg     <= {CQS{1'b0}};
       event_valid_reg  <= 1'b0;
+      report_done_reg  <= {ERROR_PORTS{1'b0}};
       for (result_index = 0; result_index < 8; result_index = result_index + 1) begin
         result_reg[result_index] <= 32'd0;
       end
     end else begin
       event_valid_reg <= 1'b0;
+      report_done_reg <= {ERROR_PORTS{1'b0}};
 
       if (s_start_valid) begin
         pending_reg <= 1'b1;
@@ -801,9 +839,10 @@ module vtr_csr_seq #(
         S_IDLE: begin
           if (take_report) begin
             report_reg        <= 1'b1;
-            report_conn_reg   <= s_error_conn[report_pick*CONN_W+:CONN_W];
-            gen_reg           <= s_error_gen[report_pick*`VTR_GEN_W+:`VTR_GEN_W];
-            report_status_reg <= s_error_status[report_pick*`VTR_ST_W+:`VTR_ST_W];
+            report_port_reg   <= report_pick;
+            report_conn_reg   <= pick_conn[report_pick*CONN_W+:CONN_W];
+            gen_reg           <= pick_gen[report_pick*`VTR_GEN_W+:`VTR_GEN_W];
+            report_status_reg <= pick_status[report_pick*`VTR_ST_W+:`VTR_ST_W];
             step_reg          <= S_E_SNAP;
           end else if (take_command) begin
             pending_reg <= 1'b0;
@@ -1215,8 +1254,12 @@ module vtr_csr_seq #(
             sent_reg <= 1'b0;
             cfg_reg <= s_ctx_rsp_data;
             report_reg <= !s_ctx_rsp_mismatch && (s_ctx_rsp_data[`VTR_CFG_STATE] == `VTR_CS_READY);
-            step_reg   <= (s_ctx_rsp_mismatch ||
-                (s_ctx_rsp_data[`VTR_CFG_STATE] != `VTR_CS_READY)) ? S_IDLE : S_E_WB;
+            if (s_ctx_rsp_mismatch || (s_ctx_rsp_data[`VTR_CFG_STATE] != `VTR_CS_READY)) begin
+              report_done_reg <= report_port_onehot;
+              step_reg        <= S_IDLE;
+            end else begin
+              step_reg <= S_E_WB;
+            end
           end
         end
         S_E_WB: begin
@@ -1231,6 +1274,7 @@ module vtr_csr_seq #(
             1'b0, 3'd1, report_status_reg, 8'd0, {(12 - CONN_W) {1'b0}}, report_conn_reg
           };
           report_reg <= 1'b0;
+          report_done_reg <= report_port_onehot;
           step_reg <= S_IDLE;
         end
 
@@ -1252,6 +1296,7 @@ module vtr_csr_seq #(
   assign cq_table = cq_table_reg;
   assign m_event_valid = event_valid_reg;
   assign m_event_data = event_data_reg;
+  assign m_error_done = report_done_reg;
 
   genvar result_word;
   generate

@@ -7,8 +7,8 @@ module vtr_csr_stats (
     input wire clear,
 
     // INCREMENTS
-    input wire                   drop_valid,
-    input wire [`VTR_DROP_W-1:0] drop_cause,
+    input wire [              1:0] drop_valid,      // two sources, each at most one a cycle
+    input wire [2*`VTR_DROP_W-1:0] drop_cause,
     input wire [           45:0] inc,             // two bits per counter at 0x2100
     input wire                   tx_frame_valid,
     input wire [           15:0] tx_frame_bytes,
@@ -37,6 +37,7 @@ module vtr_csr_stats (
   localparam COUNTERS = DROPS + GENERAL + BINS;
   localparam GENERAL_BASE = DROPS;
   localparam BIN_BASE = DROPS + GENERAL;
+  localparam FLAT_COUNT = 64;  // every 6-bit read index names an entry
 
   localparam TX_FRAMES = 0;
   localparam TX_BYTES = 1;
@@ -49,8 +50,8 @@ module vtr_csr_stats (
   // INPUT REGISTERS
   // ==========================================================================
 
-  reg                   drop_valid_reg;
-  reg [`VTR_DROP_W-1:0] drop_cause_reg;
+  reg [              1:0] drop_valid_reg;
+  reg [2*`VTR_DROP_W-1:0] drop_cause_reg;
   reg [           45:0] inc_reg;
   reg                   tx_valid_reg;
   reg [           15:0] tx_bytes_reg;
@@ -65,7 +66,7 @@ module vtr_csr_stats (
 
   always @(posedge clk) begin
     if (rst) begin
-      drop_valid_reg     <= 1'b0;
+      drop_valid_reg     <= 2'd0;
       inc_reg            <= 46'd0;
       tx_valid_reg       <= 1'b0;
       rx_valid_reg       <= 1'b0;
@@ -148,21 +149,27 @@ module vtr_csr_stats (
   // COUNTERS
   // ==========================================================================
 
-  wire [COUNTERS*24-1:0] low_flat;
-  wire [COUNTERS*24-1:0] high_flat;
-  wire [   COUNTERS-1:0] carry_flat;
+  wire [FLAT_COUNT*24-1:0] low_flat;
+  wire [FLAT_COUNT*24-1:0] high_flat;
+  wire [  FLAT_COUNT-1:0] carry_flat;
+
+  assign low_flat[FLAT_COUNT*24-1:COUNTERS*24]  = {((FLAT_COUNT - COUNTERS) * 24) {1'b0}};
+  assign high_flat[FLAT_COUNT*24-1:COUNTERS*24] = {((FLAT_COUNT - COUNTERS) * 24) {1'b0}};
+  assign carry_flat[FLAT_COUNT-1:COUNTERS]      = {(FLAT_COUNT - COUNTERS) {1'b0}};
 
   genvar index;
   generate
     for (index = 0; index < DROPS; index = index + 1) begin : g_drop
       localparam [`VTR_DROP_W-1:0] CAUSE = index;
+      wire first_hit = drop_valid_reg[0] && (drop_cause_reg[0+:`VTR_DROP_W] == CAUSE);
+      wire second_hit = drop_valid_reg[1] && (drop_cause_reg[`VTR_DROP_W+:`VTR_DROP_W] == CAUSE);
       vtr_csr_counter #(
-          .INC_W(1)
+          .INC_W(2)
       ) u_counter (
           .clk       (clk),
           .rst       (rst),
           .clear     (clear),
-          .inc       (drop_valid_reg && (drop_cause_reg == CAUSE)),
+          .inc       ({1'b0, first_hit} + {1'b0, second_hit}),
           .value_low (low_flat[24*index+:24]),
           .value_high(high_flat[24*index+:24]),
           .carry     (carry_flat[index])

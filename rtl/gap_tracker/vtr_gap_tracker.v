@@ -18,6 +18,7 @@ module vtr_gap_tracker #(
     input  wire [CONN_W-1:0] s_lookup_conn,
     input  wire [ PSN_W-1:0] s_lookup_psn,
     input  wire [ TAG_W-1:0] s_lookup_tag,
+    input  wire [`VTR_GEN_W-1:0] s_lookup_gen,
 
     output wire                      m_verdict_valid,
     input  wire                      m_verdict_ready,
@@ -29,6 +30,7 @@ module vtr_gap_tracker #(
     output wire [        WINDOW-1:0] m_verdict_bitmap,
     output wire                      m_verdict_gap_opened,
     output wire                      m_verdict_gap_closed,
+    output wire                      m_verdict_stale,       // generation differs, code is WINDOW
 
     input  wire s_decide_valid,
     output wire s_decide_ready,
@@ -39,6 +41,7 @@ module vtr_gap_tracker #(
     input  wire              s_cmd_destroy,
     input  wire [CONN_W-1:0] s_cmd_conn,
     input  wire [ PSN_W-1:0] s_cmd_psn,
+    input  wire [`VTR_GEN_W-1:0] s_cmd_gen,
 
     input  wire              s_query_valid,
     output wire              s_query_ready,
@@ -131,7 +134,18 @@ module vtr_gap_tracker #(
   reg                           cmd_destroy_reg;
   reg  [            CONN_W-1:0] cmd_conn_reg;
   reg  [             PSN_W-1:0] cmd_psn_reg;
+  reg  [        `VTR_GEN_W-1:0] cmd_gen_reg;
   reg                           query_busy_reg;
+  wire                          cmd_applies;
+
+  // Generation of every lookup, and whether it differs from the stored one
+  reg  [        `VTR_GEN_W-1:0] f1_gen_reg;
+  reg  [        `VTR_GEN_W-1:0] f1_stored_gen_reg;
+  reg                           f2_stale_reg;
+  reg                           h_stale_reg;
+  reg                           r1_stale_reg;
+  reg                           r2_stale_reg;
+  reg                           out_stale_reg;
 
   wire                          loop_busy;
   wire                          pipe_idle;
@@ -184,7 +198,7 @@ module vtr_gap_tracker #(
       gap_addr  = sweep_index_reg;
       gap_wdata = {GAP_W{1'b0}};
     end else if (cmd_busy_reg) begin
-      gap_en    = 1'b1;
+      gap_en    = cmd_applies;
       gap_we    = 1'b1;
       gap_addr  = cmd_conn_reg;
       gap_wdata = cmd_word;
@@ -214,6 +228,27 @@ module vtr_gap_tracker #(
       .wdata(gap_wdata),
       .rdata(gap_rdata)
   );
+
+  // GENERATION RAM
+  // Read with every gap word read. Create writes the new generation, and a
+  // destroy leaves it, so later lookups of the old incarnation stay stale.
+  wire                  gen_write = !init_done_reg || (cmd_busy_reg && !cmd_destroy_reg);
+  wire [`VTR_GEN_W-1:0] gen_rdata;
+
+  vtr_ram_1p #(
+      .DEPTH(CONN_COUNT),
+      .WIDTH(`VTR_GEN_W)
+  ) u_gen_ram (
+      .clk  (clk),
+      .en   (gap_en && (!gap_we || gen_write)),
+      .we   (gen_write),
+      .addr (gap_addr),
+      .wdata(init_done_reg ? cmd_gen_reg : {`VTR_GEN_W{1'b0}}),
+      .rdata(gen_rdata)
+  );
+
+  // A destroy of another generation is ignored
+  assign cmd_applies = !cmd_destroy_reg || (gen_rdata == cmd_gen_reg);
 
   // FRONT STAGE 1
   // The gap word is kept in f1_word_reg if a commit write takes the bank
@@ -281,15 +316,18 @@ module vtr_gap_tracker #(
       f1_conn_reg <= s_lookup_conn;
       f1_psn_reg  <= s_lookup_psn;
       f1_tag_reg  <= s_lookup_tag;
+      f1_gen_reg  <= s_lookup_gen;
     end
     if (f1_valid_reg && !f1_held_reg) begin
-      f1_word_reg <= gap_rdata;
+      f1_word_reg       <= gap_rdata;
+      f1_stored_gen_reg <= gen_rdata;
     end
     if (f1_issue) begin
-      f2_conn_reg <= f1_conn_reg;
-      f2_psn_reg  <= f1_psn_reg;
-      f2_tag_reg  <= f1_tag_reg;
-      f2_word_reg <= f1_word;
+      f2_conn_reg  <= f1_conn_reg;
+      f2_psn_reg   <= f1_psn_reg;
+      f2_tag_reg   <= f1_tag_reg;
+      f2_word_reg  <= f1_word;
+      f2_stale_reg <= (f1_held_reg ? f1_stored_gen_reg : gen_rdata) != f1_gen_reg;
     end
   end
 
@@ -360,6 +398,7 @@ module vtr_gap_tracker #(
       h_tag_reg   <= f2_tag_reg;
       h_word_reg  <= f2_word_reg;
       h_entry_reg <= f2_entry;
+      h_stale_reg <= f2_stale_reg;
     end
   end
 
@@ -378,6 +417,11 @@ module vtr_gap_tracker #(
   wire [        GAP_RANGES-1:0] out_alloc;
   wire [        GAP_RANGES-1:0] out_free;
   wire [        GAP_RANGES-1:0] out_write;
+  wire [    `VTR_VERDICT_W-1:0] update_code;
+
+  // A stale lookup is answered as outside the window and never commits
+  assign m_verdict_code  = out_stale_reg ? `VTR_VERDICT_WINDOW : update_code;
+  assign m_verdict_stale = out_stale_reg;
 
   assign use_fwd    = use_fwd_reg;
   assign view_word  = use_fwd ? fwd_word_reg : h_word_reg;
@@ -404,7 +448,7 @@ module vtr_gap_tracker #(
       .m_conn      (out_conn),
       .m_psn       (m_verdict_psn),
       .m_tag       (m_verdict_tag),
-      .m_code      (m_verdict_code),
+      .m_code      (update_code),
       .m_expected  (m_verdict_expected),
       .m_bitmap    (m_verdict_bitmap),
       .m_gap_opened(m_verdict_gap_opened),
@@ -417,6 +461,19 @@ module vtr_gap_tracker #(
       .m_free      (out_free),
       .m_write     (out_write)
   );
+
+  // The stale flag follows the update module's stages.
+  always @(posedge clk) begin
+    if (rst) begin
+      r1_stale_reg  <= 1'b0;
+      r2_stale_reg  <= 1'b0;
+      out_stale_reg <= 1'b0;
+    end else begin
+      if (h_take) r1_stale_reg <= h_stale_reg;
+      if (r1_valid_reg) r2_stale_reg <= r1_stale_reg;
+      if (r2_valid_reg) out_stale_reg <= r2_stale_reg;
+    end
+  end
 
   // Loop occupancy mirrors the update module's stages.
   always @(posedge clk) begin
@@ -443,7 +500,7 @@ module vtr_gap_tracker #(
 
   assign m_verdict_valid = out_valid_reg;
   assign m_verdict_conn  = out_conn;
-  assign out_accept      = (m_verdict_code == `VTR_VERDICT_ACCEPT);
+  assign out_accept      = (update_code == `VTR_VERDICT_ACCEPT) && !out_stale_reg;
   assign commit          = decide_fire && s_decide_commit && out_accept;
 
   // COMMIT
@@ -565,6 +622,7 @@ module vtr_gap_tracker #(
       cmd_destroy_reg <= s_cmd_destroy;
       cmd_conn_reg    <= s_cmd_conn;
       cmd_psn_reg     <= s_cmd_psn;
+      cmd_gen_reg     <= s_cmd_gen;
     end
   end
 
@@ -583,7 +641,7 @@ module vtr_gap_tracker #(
         fifo_push[push_bank] = &fifo_s_ready;
         fifo_push_data[push_bank*IDX_W+:IDX_W] = sweep_index_reg[IDX_W-1:0];
       end else if (cmd_busy_reg) begin
-        fifo_push[push_bank] = cmd_field[IDX_W];
+        fifo_push[push_bank] = cmd_applies && cmd_field[IDX_W];
         fifo_push_data[push_bank*IDX_W+:IDX_W] = cmd_field[IDX_W-1:0];
       end else begin
         fifo_push[push_bank] = commit && free_bank[push_bank];

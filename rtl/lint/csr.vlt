@@ -4,8 +4,8 @@
 // meaning for 32-bit registers.
 lint_off -rule UNUSEDSIGNAL -file "*/csr/vtr_csr.v" -match "*s_axil_a*"
 
-// Doorbell and connection error counts are fed inside the block, so their
-// increment bits on the statistics port are left open.
+// Doorbell, connection error and retry limit counts are fed inside the
+// block, so their increment bits on the statistics port are left open.
 lint_off -rule UNUSEDSIGNAL -file "*/csr/vtr_csr.v" -match "*stat_inc*"
 
 // Bit 31 of a queued event is the valid bit, which is set on read.
