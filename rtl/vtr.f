@@ -1,5 +1,6 @@
 +incdir+rtl
 +incdir+rtl/placement
++incdir+rtl/csr
 rtl/lib/vtr_fifo.v
 rtl/lib/vtr_skid.v
 rtl/lib/vtr_rr_arb.v
@@ -12,6 +13,8 @@ rtl/ctx_store/vtr_ctx_store.v
 rtl/host_port/vtr_host_port.v
 rtl/csr/vtr_csr_counter.v
 rtl/csr/vtr_csr_stats.v
+rtl/csr/vtr_csr_refs.v
+rtl/csr/vtr_csr_payload.v
 rtl/csr/vtr_csr_seq.v
 rtl/csr/vtr_csr.v
 rtl/rx_parser/vtr_rx_csum.v

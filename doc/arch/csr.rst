@@ -14,6 +14,14 @@ operation at a time. A command that fails a check changes nothing. A
 command never has to be undone, because a unit is only asked for a change
 that cannot be refused.
 
+The sequencer's steps live in ``vtr_csr_seq``. The argument decode, the
+argument checks and the payload of every unit operation are worked out from
+the arguments, the step and the held configuration record in
+``vtr_csr_payload``, which has no state of its own. The opcodes and step
+numbers that both use are in ``vtr_csr_steps.vh``. The CQ reference counts
+and their sweep are in ``vtr_csr_refs``, and the counters in
+``vtr_csr_stats``.
+
 Register port
 -------------
 

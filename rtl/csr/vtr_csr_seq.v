@@ -38,11 +38,11 @@ module vtr_csr_seq #(
     // CONTEXT STORE
     output wire                      m_ctx_req_valid,
     input  wire                      m_ctx_req_ready,
-    output reg  [ `VTR_CTX_OP_W-1:0] m_ctx_req_op,
-    output reg  [`VTR_CTX_REC_W-1:0] m_ctx_req_rec,
+    output wire [ `VTR_CTX_OP_W-1:0] m_ctx_req_op,
+    output wire [`VTR_CTX_REC_W-1:0] m_ctx_req_rec,
     output wire [        CONN_W-1:0] m_ctx_req_conn,
     output wire [    `VTR_GEN_W-1:0] m_ctx_req_gen,
-    output reg  [    `VTR_CFG_W-1:0] m_ctx_req_data,
+    output wire [    `VTR_CFG_W-1:0] m_ctx_req_data,
     input  wire                      s_ctx_rsp_valid,
     output wire                      s_ctx_rsp_ready,
     input  wire [    `VTR_CFG_W-1:0] s_ctx_rsp_data,
@@ -51,7 +51,7 @@ module vtr_csr_seq #(
     // HASH TABLE
     output wire                       m_hash_cmd_valid,
     input  wire                       m_hash_cmd_ready,
-    output reg  [                1:0] m_hash_cmd_op,
+    output wire [                1:0] m_hash_cmd_op,
     output wire [`VTR_CONN_IDX_W-1:0] m_hash_cmd_index,
     output wire [     `VTR_GEN_W-1:0] m_hash_cmd_gen,
     output wire [`VTR_CONN_NUM_W-1:0] m_hash_cmd_data,
@@ -102,7 +102,7 @@ module vtr_csr_seq #(
     // GENERIC UNIT PORTS
     output wire                       m_placement_cmd_valid,
     input  wire                       m_placement_cmd_ready,
-    output reg  [                1:0] m_placement_cmd_op,
+    output wire [                1:0] m_placement_cmd_op,
     output wire [`VTR_CONN_IDX_W-1:0] m_placement_cmd_index,
     output wire [     `VTR_GEN_W-1:0] m_placement_cmd_gen,
     output wire [              247:0] m_placement_cmd_data,
@@ -110,7 +110,7 @@ module vtr_csr_seq #(
     input  wire [                3:0] s_placement_cmd_done_status,
     output wire                       m_wq_cmd_valid,
     input  wire                       m_wq_cmd_ready,
-    output reg  [                1:0] m_wq_cmd_op,
+    output wire [                1:0] m_wq_cmd_op,
     output wire [`VTR_CONN_IDX_W-1:0] m_wq_cmd_index,
     output wire [     `VTR_GEN_W-1:0] m_wq_cmd_gen,
     output wire [              155:0] m_wq_cmd_data,
@@ -118,7 +118,7 @@ module vtr_csr_seq #(
     input  wire [                3:0] s_wq_cmd_done_status,
     output wire                       m_completion_cmd_valid,
     input  wire                       m_completion_cmd_ready,
-    output reg  [                1:0] m_completion_cmd_op,
+    output wire [                1:0] m_completion_cmd_op,
     output wire [`VTR_CONN_IDX_W-1:0] m_completion_cmd_index,
     output wire [     `VTR_GEN_W-1:0] m_completion_cmd_gen,
     output wire [              127:0] m_completion_cmd_data,         // argument words 0 to 3
@@ -126,7 +126,7 @@ module vtr_csr_seq #(
     input  wire [                7:0] s_completion_cmd_done_status,
     output wire                       m_ack_cmd_valid,
     input  wire                       m_ack_cmd_ready,
-    output reg  [                1:0] m_ack_cmd_op,
+    output wire [                1:0] m_ack_cmd_op,
     output wire [`VTR_CONN_IDX_W-1:0] m_ack_cmd_index,
     output wire [     `VTR_GEN_W-1:0] m_ack_cmd_gen,
     output wire [               23:0] m_ack_cmd_data,
@@ -144,18 +144,7 @@ module vtr_csr_seq #(
   localparam ERR_PORT_W = (ERROR_PORTS > 1) ? $clog2(ERROR_PORTS) : 1;
   localparam PICK_PORTS = 1 << ERR_PORT_W;  // every pick value names a port
 
-  // Error cause in the configuration record, above the named fields
-  localparam CAUSE_LO = 448;
-
-  localparam [7:0] OP_CONN_CREATE = 8'h01;
-  localparam [7:0] OP_CONN_MODIFY = 8'h02;
-  localparam [7:0] OP_CONN_DESTROY = 8'h03;
-  localparam [7:0] OP_CONN_QUERY = 8'h04;
-  localparam [7:0] OP_REGION_REGISTER = 8'h10;
-  localparam [7:0] OP_REGION_DEREGISTER = 8'h11;
-  localparam [7:0] OP_CQ_CREATE = 8'h20;
-  localparam [7:0] OP_CQ_DESTROY = 8'h21;
-  localparam [7:0] OP_VECTOR_SET = 8'h30;
+  localparam STEP_W = 6;
 
   localparam [3:0] ERR_OK = 4'd0;
   localparam [3:0] ERR_BAD_ARGUMENT = 4'd1;
@@ -165,210 +154,49 @@ module vtr_csr_seq #(
   localparam [3:0] ERR_INITIALIZING = 4'd5;
   localparam [3:0] ERR_REGION_BUSY = 4'd6;
 
-  localparam [31:0] RATE_MIN = 32'h0000F5C3;
-  localparam [31:0] RATE_MAX = 32'h25800000;
-  localparam [19:0] RTO_MIN = `VTR_RTO_MIN_TICKS;
-  localparam [19:0] RTO_MAX = `VTR_RTO_MAX_TICKS;
-
-  localparam [1:0] HASH_QUERY = 2'd0;
-  localparam [1:0] HASH_INSERT = 2'd1;
-  localparam [1:0] HASH_REMOVE = 2'd2;
-
-  localparam [1:0] UNIT_CREATE = 2'd0;
-  localparam [1:0] UNIT_DESTROY = 2'd1;
-  localparam [1:0] UNIT_ERROR = 2'd2;
-  localparam [1:0] PLC_REGISTER = 2'd0;
-  localparam [1:0] PLC_DEREGISTER = 2'd1;
-  localparam [1:0] PLC_CONN = 2'd2;
-  localparam [1:0] CMP_CQ_CREATE = 2'd0;
-  localparam [1:0] CMP_CQ_DESTROY = 2'd1;
-  localparam [1:0] CMP_VECTOR_SET = 2'd3;
-
-  // Steps
-  localparam STEP_W = 6;
-  localparam [STEP_W-1:0] S_IDLE = 6'd0;
-  localparam [STEP_W-1:0] S_CHECK = 6'd1;
-  localparam [STEP_W-1:0] S_DECIDE = 6'd2;
-  localparam [STEP_W-1:0] S_CFG_SNAP = 6'd3;
-  localparam [STEP_W-1:0] S_CFG_WAIT = 6'd4;
-  localparam [STEP_W-1:0] S_HASH_QUERY = 6'd5;
-  localparam [STEP_W-1:0] S_REF_CHECK = 6'd6;
-  localparam [STEP_W-1:0] S_C_CFG = 6'd7;
-  localparam [STEP_W-1:0] S_C_REQ_LOCK = 6'd8;
-  localparam [STEP_W-1:0] S_C_REQ_WB = 6'd9;
-  localparam [STEP_W-1:0] S_C_RSP_LOCK = 6'd10;
-  localparam [STEP_W-1:0] S_C_RSP_WB = 6'd11;
-  localparam [STEP_W-1:0] S_C_GAP = 6'd12;
-  localparam [STEP_W-1:0] S_C_TIMER = 6'd13;
-  localparam [STEP_W-1:0] S_C_PCLR = 6'd14;
-  localparam [STEP_W-1:0] S_C_PRATE = 6'd15;
-  localparam [STEP_W-1:0] S_C_CC = 6'd16;
-  localparam [STEP_W-1:0] S_C_WQ = 6'd17;
-  localparam [STEP_W-1:0] S_C_PLC = 6'd18;
-  localparam [STEP_W-1:0] S_C_ACK = 6'd19;
-  localparam [STEP_W-1:0] S_C_REF = 6'd20;
-  localparam [STEP_W-1:0] S_C_HASH = 6'd21;
-  localparam [STEP_W-1:0] S_M_PRATE = 6'd22;
-  localparam [STEP_W-1:0] S_M_CC = 6'd23;
-  localparam [STEP_W-1:0] S_M_CFG = 6'd24;
-  localparam [STEP_W-1:0] S_M_TIMER = 6'd25;
-  localparam [STEP_W-1:0] S_M_WQ = 6'd26;
-  localparam [STEP_W-1:0] S_M_ACK = 6'd27;
-  localparam [STEP_W-1:0] S_M_EVENT = 6'd28;
-  localparam [STEP_W-1:0] S_D_HASH = 6'd29;
-  localparam [STEP_W-1:0] S_D_CFG = 6'd30;
-  localparam [STEP_W-1:0] S_D_PCLR = 6'd31;
-  localparam [STEP_W-1:0] S_D_TIMER = 6'd32;
-  localparam [STEP_W-1:0] S_D_ACK = 6'd33;
-  localparam [STEP_W-1:0] S_D_WAIT = 6'd34;
-  localparam [STEP_W-1:0] S_D_WQ = 6'd35;
-  localparam [STEP_W-1:0] S_D_GAP = 6'd36;
-  localparam [STEP_W-1:0] S_D_REF = 6'd37;
-  localparam [STEP_W-1:0] S_D_FREE = 6'd38;
-  localparam [STEP_W-1:0] S_Q_REQ = 6'd39;
-  localparam [STEP_W-1:0] S_Q_RSP = 6'd40;
-  localparam [STEP_W-1:0] S_PLC_OP = 6'd41;
-  localparam [STEP_W-1:0] S_CMP_OP = 6'd42;
-  localparam [STEP_W-1:0] S_E_SNAP = 6'd43;
-  localparam [STEP_W-1:0] S_E_WB = 6'd44;
-  localparam [STEP_W-1:0] S_E_EVENT = 6'd45;
-  localparam [STEP_W-1:0] S_FINISH = 6'd46;
-  localparam [STEP_W-1:0] S_Q_GAP = 6'd47;
-  localparam [STEP_W-1:0] S_Q_TIMER = 6'd48;
-
-  // ==========================================================================
-  // ARGUMENT FIELDS
-  // ==========================================================================
-
-  wire [31:0] arg[0:23];
-
-  genvar word;
-  generate
-    for (word = 0; word < 24; word = word + 1) begin : g_arg
-      assign arg[word] = args[32*word+:32];
-    end
-  endgenerate
-
-  wire [`VTR_CONN_IDX_W-1:0] conn_index = arg[0][11:0];
-  wire [`VTR_MTU_W-1:0] conn_mtu = arg[0][13:12];
-  wire conn_rtx_mode = arg[0][14];
-  wire conn_ipv6 = arg[0][15];
-  wire [3:0] conn_sq_log = arg[0][19:16];
-  wire [3:0] conn_rq_log = arg[0][23:20];
-  wire [23:0] conn_local_number = arg[1][23:0];
-  wire [23:0] conn_remote_number = arg[2][23:0];
-  wire [47:0] conn_remote_mac = {arg[4][15:0], arg[3]};
-  wire [15:0] conn_sport = arg[4][31:16];
-  wire [127:0] conn_remote_ip = conn_ipv6 ? {arg[8], arg[7], arg[6], arg[5]} : {96'd0, arg[5]};
-  wire [15:0] conn_pd = arg[9][15:0];
-  wire [`VTR_CQ_W-1:0] conn_send_cq = arg[10][9:0];
-  wire [`VTR_CQ_W-1:0] conn_recv_cq = arg[10][25:16];
-  wire [63:0] conn_sq_base = {arg[12], arg[11]};
-  wire [63:0] conn_rq_base = {arg[14], arg[13]};
-  wire [23:0] conn_send_psn = arg[15][23:0];
-  wire [23:0] conn_recv_psn = arg[16][23:0];
-  wire [19:0] conn_rto = arg[17][19:0];
-  wire [31:0] conn_peak = arg[18];
-  wire [31:0] conn_average = arg[19];
-  wire [31:0] conn_burst = arg[20];
-  wire [3:0] modify_mask = arg[21][3:0];
-
-  wire [`VTR_REGION_W-1:0] region_index = arg[0][9:0];
-  wire [`VTR_ACC_W-1:0] region_rights = arg[0][19:16];
-  wire [`VTR_PAGE_W-1:0] region_page = arg[0][25:24];
-  wire [31:0] region_key = arg[1];
-  wire [15:0] region_pd = arg[2][15:0];
-  wire [63:0] region_base = {arg[4], arg[3]};
-  wire [63:0] region_length = {arg[6], arg[5]};
-  wire [63:0] region_table = {arg[8], arg[7]};
-
-  wire [`VTR_CQ_W-1:0] cq_index = arg[0][9:0];
-  wire [3:0] cq_log = arg[0][19:16];
-  wire [11:0] cq_base_low = arg[1][11:0];
-  wire [15:0] cq_mod_count = arg[3][15:0];
-
-  wire [`VTR_VECTOR_W-1:0] vector_index = arg[0][5:0];
-  wire [1:0] vector_addr_low = arg[1][1:0];
-
-  // ==========================================================================
-  // ARGUMENT CHECKS
-  // ==========================================================================
-
-  // Ring bases align to the ring size in bytes, capped at a 4 KiB page
-  function [11:0] align_mask;
-    input [3:0] log_entries;
-    input [3:0] entry_shift;
-    reg [4:0] shift;
-    begin
-      shift = {1'b0, log_entries} + {1'b0, entry_shift};
-      if (shift >= 5'd12) begin
-        align_mask = 12'hFFF;
-      end else begin
-        align_mask = (12'd1 << shift) - 12'd1;
-      end
-    end
-  endfunction
-
-  wire index_bad = ({1'b0, conn_index} >= CONN_COUNT);
-  wire rto_bad = (conn_rto < RTO_MIN) || (conn_rto > RTO_MAX);
-  wire rates_bad = (conn_peak < RATE_MIN) || (conn_peak > RATE_MAX) ||
-      (conn_average < RATE_MIN) || (conn_average > RATE_MAX) || (conn_average > conn_peak) ||
-      (conn_burst == 32'd0) || ({3'd0, conn_burst} >= {conn_average, 3'd0});
-  wire sq_base_bad = |(conn_sq_base[11:0] & align_mask(conn_sq_log, 4'd6));
-  wire rq_base_bad = |(conn_rq_base[11:0] & align_mask(conn_rq_log, 4'd5));
-  wire create_bad = index_bad || (conn_mtu == 2'd3) || (conn_sq_log == 4'd0) ||
-      (conn_rq_log == 4'd0) || sq_base_bad || rq_base_bad || rto_bad || rates_bad;
-  wire modify_bad = index_bad || (modify_mask[0] && rates_bad) || (modify_mask[2] && rto_bad);
-
-  wire [32:0] region_low_sum = {1'b0, region_base[31:0]} + {1'b0, region_length[31:0]};
-  wire region_shape_bad = (region_key[`VTR_KEY_INDEX] != region_index) ||
-      (region_length == 64'd0) || (region_page == 2'd3) || (region_table[5:0] != 6'd0);
-
-  wire cq_bad = (cq_log == 4'd0) || |(cq_base_low & align_mask(
-      cq_log, 4'd5
-  )) || (cq_mod_count == 16'd0);
-  wire vector_bad = (vector_addr_low != 2'b00);
+  `include "vtr_csr_steps.vh"
 
   // ==========================================================================
   // STATE
   // ==========================================================================
 
-  reg [STEP_W-1:0] step_reg;
-  reg sent_reg;  // operation of this step accepted, waiting for done
-  reg [2:0] phase_reg;  // reference count sub-steps
-  reg pending_reg;  // opcode accepted, not yet started
-  reg busy_reg;
-  reg [7:0] opcode_reg;
-  reg [3:0] error_reg;
-  reg [31:0] result_reg[0:7];
-  reg bad_reg;
-  reg region_carry_reg;
-  reg region_low_zero_reg;
-  reg region_shape_bad_reg;
-  reg [`VTR_CFG_W-1:0] cfg_reg;
-  reg [`VTR_REQ_W-1:0] req_reg;
-  reg [`VTR_GEN_W-1:0] gen_reg;  // generation of the operations
-  reg [READ_TAGS-1:0] tag_wait_reg;
-  reg [REGIONS-1:0] region_table_reg;
-  reg [CQS-1:0] cq_table_reg;
-  reg event_valid_reg;
-  reg [31:0] event_data_reg;
+  reg  [     STEP_W-1:0] step_reg;
+  reg                    sent_reg;  // operation of this step accepted, waiting for done
+  reg  [            2:0] phase_reg;  // reference count sub-steps
+  reg                    pending_reg;  // opcode accepted, not yet started
+  reg                    busy_reg;
+  reg  [            7:0] opcode_reg;
+  reg  [            3:0] error_reg;
+  reg  [           31:0] result_reg                                                     [0:7];
+  reg                    bad_reg;
+  reg                    region_carry_reg;
+  reg                    region_low_zero_reg;
+  reg                    region_shape_bad_reg;
+  reg  [ `VTR_CFG_W-1:0] cfg_reg;
+  reg  [ `VTR_REQ_W-1:0] req_reg;
+  reg  [ `VTR_GEN_W-1:0] gen_reg;  // generation of the operations
+  reg  [  READ_TAGS-1:0] tag_wait_reg;
+  reg  [    REGIONS-1:0] region_table_reg;
+  reg  [        CQS-1:0] cq_table_reg;
+  reg                    event_valid_reg;
+  reg  [           31:0] event_data_reg;
 
   // Error report being served
-  reg report_reg;
-  reg [ERR_PORT_W-1:0] report_port_reg;
-  reg [ERROR_PORTS-1:0] report_done_reg;
-  reg [CONN_W-1:0] report_conn_reg;
-  reg [`VTR_ST_W-1:0] report_status_reg;
+  reg                    report_reg;
+  reg  [ ERR_PORT_W-1:0] report_port_reg;
+  reg  [ERROR_PORTS-1:0] report_done_reg;
+  reg  [     CONN_W-1:0] report_conn_reg;
+  reg  [  `VTR_ST_W-1:0] report_status_reg;
 
-  // Initialization sweep of the reference counts
-  reg sweep_done_reg;
-  reg [`VTR_CQ_W-1:0] sweep_addr_reg;
 
-  wire [`VTR_CS_W-1:0] cfg_state = cfg_reg[`VTR_CFG_STATE];
-  wire [`VTR_GEN_W-1:0] cfg_gen = cfg_reg[`VTR_CFG_GEN];
+  wire [  `VTR_CS_W-1:0] cfg_state = cfg_reg[`VTR_CFG_STATE];
+  wire [ `VTR_GEN_W-1:0] cfg_gen = cfg_reg[`VTR_CFG_GEN];
 
-  assign init_done = sweep_done_reg && units_init_done;
+  // CQ reference counts and their initialization sweep
+  wire [      REF_W-1:0] ref_rdata;
+  wire                   sweep_done;
+
+  assign init_done = sweep_done && units_init_done;
 
   // ==========================================================================
   // ERROR REPORT SELECTION
@@ -391,8 +219,8 @@ module vtr_csr_seq #(
 
   // The report's source learns when the connection state is written, so a
   // flush that it starts afterwards cannot complete ahead of the error state.
-  reg [ERROR_PORTS-1:0] report_port_onehot;
-  integer               onehot_port;
+  reg     [ERROR_PORTS-1:0] report_port_onehot;
+  integer                   onehot_port;
   always @(*) begin
     for (onehot_port = 0; onehot_port < ERROR_PORTS; onehot_port = onehot_port + 1) begin
       report_port_onehot[onehot_port] = (report_port_reg == onehot_port[ERR_PORT_W-1:0]);
@@ -484,273 +312,120 @@ module vtr_csr_seq #(
   wire cmp_done = (sent_reg || cmp_fire) && s_completion_cmd_done_valid;
   wire ack_done = (sent_reg || ack_fire) && s_ack_cmd_done_valid;
 
+
   // ==========================================================================
-  // PAYLOADS
+  // ARGUMENTS AND PAYLOADS
   // ==========================================================================
 
-  wire [CONN_W-1:0] op_conn = report_reg ? report_conn_reg : conn_index[CONN_W-1:0];
+  wire [`VTR_CONN_IDX_W-1:0] conn_index;
+  wire [3:0] modify_mask;
+  wire [`VTR_CQ_W-1:0] conn_send_cq;
+  wire [`VTR_CQ_W-1:0] conn_recv_cq;
+  wire [`VTR_REGION_W-1:0] region_index;
+  wire [`VTR_CQ_W-1:0] cq_index;
+  wire index_bad;
+  wire create_bad;
+  wire modify_bad;
+  wire cq_bad;
+  wire vector_bad;
+  wire region_shape_bad;
+  wire [32:0] region_low_sum;
+  wire [31:0] region_base_high;
+  wire [31:0] region_length_high;
 
-  // New configuration record at create
-  reg [`VTR_CFG_W-1:0] create_cfg;
-  always @(*) begin
-    create_cfg                       = {`VTR_CFG_W{1'b0}};
-    create_cfg[`VTR_CFG_STATE]       = `VTR_CS_READY;
-    create_cfg[`VTR_CFG_GEN]         = gen_reg;
-    create_cfg[`VTR_CFG_MTU]         = conn_mtu;
-    create_cfg[`VTR_CFG_RTX_MODE]    = conn_rtx_mode;
-    create_cfg[`VTR_CFG_IPV6]        = conn_ipv6;
-    create_cfg[`VTR_CFG_LOCAL_CONN]  = conn_local_number;
-    create_cfg[`VTR_CFG_REMOTE_CONN] = conn_remote_number;
-    create_cfg[`VTR_CFG_REMOTE_MAC]  = conn_remote_mac;
-    create_cfg[`VTR_CFG_UDP_SPORT]   = conn_sport;
-    create_cfg[`VTR_CFG_REMOTE_IP]   = conn_remote_ip;
-    create_cfg[`VTR_CFG_PD]          = conn_pd;
-    create_cfg[`VTR_CFG_SEND_CQ]     = conn_send_cq;
-    create_cfg[`VTR_CFG_RECV_CQ]     = conn_recv_cq;
-    create_cfg[`VTR_CFG_SQ_LOG]      = conn_sq_log;
-    create_cfg[`VTR_CFG_RQ_LOG]      = conn_rq_log;
-    create_cfg[`VTR_CFG_SQ_BASE]     = conn_sq_base;
-    create_cfg[`VTR_CFG_RQ_BASE]     = conn_rq_base;
-    create_cfg[`VTR_CFG_RTO_INIT]    = conn_rto;
-  end
-
-  // Modified configuration record
-  reg [`VTR_CFG_W-1:0] modify_cfg;
-  always @(*) begin
-    modify_cfg = cfg_reg;
-    if (modify_mask[1]) begin
-      modify_cfg[`VTR_CFG_RTX_MODE] = conn_rtx_mode;
-    end
-    if (modify_mask[2]) begin
-      modify_cfg[`VTR_CFG_RTO_INIT] = conn_rto;
-    end
-    if (modify_mask[3] && (cfg_state == `VTR_CS_READY)) begin
-      modify_cfg[`VTR_CFG_STATE]      = `VTR_CS_ERROR;
-      modify_cfg[CAUSE_LO+:`VTR_ST_W] = `VTR_ST_FLUSHED;
-    end
-  end
-
-  reg [`VTR_CFG_W-1:0] error_cfg;
-  always @(*) begin
-    error_cfg                      = cfg_reg;
-    error_cfg[`VTR_CFG_STATE]      = `VTR_CS_ERROR;
-    error_cfg[CAUSE_LO+:`VTR_ST_W] = report_status_reg;
-  end
-
-  // Initial requester and responder records
-  reg [`VTR_REQ_W-1:0] req_init;
-  reg [`VTR_RSP_W-1:0] rsp_init;
-  always @(*) begin
-    req_init                      = {`VTR_REQ_W{1'b0}};
-    req_init[`VTR_REQ_NEXT_PSN]   = conn_send_psn;
-    req_init[`VTR_REQ_UNA_PSN]    = conn_send_psn;
-    req_init[`VTR_REQ_HIGH_SACK]  = conn_send_psn;
-    rsp_init                      = {`VTR_RSP_W{1'b0}};
-    rsp_init[`VTR_RSP_PLACED_PSN] = conn_recv_psn;
-  end
-
-  always @(*) begin
-    m_ctx_req_op   = `VTR_CTX_OP_WRITEBACK;
-    m_ctx_req_rec  = `VTR_CTX_REC_CFG;
-    m_ctx_req_data = {`VTR_CFG_W{1'b0}};
-    case (step_reg)
-      S_CFG_SNAP, S_E_SNAP: begin
-        m_ctx_req_op = `VTR_CTX_OP_SNAPSHOT;
-      end
-      S_Q_REQ: begin
-        m_ctx_req_op  = `VTR_CTX_OP_SNAPSHOT;
-        m_ctx_req_rec = `VTR_CTX_REC_REQ;
-      end
-      S_Q_RSP: begin
-        m_ctx_req_op  = `VTR_CTX_OP_SNAPSHOT;
-        m_ctx_req_rec = `VTR_CTX_REC_RSP;
-      end
-      S_C_CFG: begin
-        m_ctx_req_data = create_cfg;
-      end
-      S_C_REQ_LOCK: begin
-        m_ctx_req_op  = `VTR_CTX_OP_LOCK;
-        m_ctx_req_rec = `VTR_CTX_REC_REQ;
-      end
-      S_C_REQ_WB: begin
-        m_ctx_req_rec  = `VTR_CTX_REC_REQ;
-        m_ctx_req_data = {{(`VTR_CFG_W - `VTR_REQ_W) {1'b0}}, req_init};
-      end
-      S_C_RSP_LOCK: begin
-        m_ctx_req_op  = `VTR_CTX_OP_LOCK;
-        m_ctx_req_rec = `VTR_CTX_REC_RSP;
-      end
-      S_C_RSP_WB: begin
-        m_ctx_req_rec  = `VTR_CTX_REC_RSP;
-        m_ctx_req_data = {{(`VTR_CFG_W - `VTR_RSP_W) {1'b0}}, rsp_init};
-      end
-      S_M_CFG: begin
-        m_ctx_req_data = modify_cfg;
-      end
-      S_D_CFG: begin
-        m_ctx_req_data = cfg_reg;
-        m_ctx_req_data[`VTR_CFG_STATE] = `VTR_CS_DRAIN;
-      end
-      S_D_FREE: begin
-        m_ctx_req_data = cfg_reg;
-        m_ctx_req_data[`VTR_CFG_STATE] = `VTR_CS_FREE;
-      end
-      S_E_WB: begin
-        m_ctx_req_data = error_cfg;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  assign m_ctx_req_conn = op_conn;
-  assign m_ctx_req_gen  = gen_reg;
-
-  always @(*) begin
-    case (step_reg)
-      S_C_HASH: m_hash_cmd_op = HASH_INSERT;
-      S_D_HASH: m_hash_cmd_op = HASH_REMOVE;
-      default:  m_hash_cmd_op = HASH_QUERY;
-    endcase
-  end
-  assign m_hash_cmd_index = conn_index;
-  assign m_hash_cmd_gen = gen_reg;
-  assign m_hash_cmd_data = (step_reg == S_D_HASH) ? cfg_reg[`VTR_CFG_LOCAL_CONN] :
-      conn_local_number;
-
-  assign m_gap_cmd_destroy = (step_reg == S_D_GAP);
-  assign m_gap_cmd_conn = op_conn;
-  assign m_gap_cmd_psn = conn_recv_psn;
-  assign m_gap_cmd_gen = gen_reg;
-  assign m_timer_setup_conn = op_conn;
-  assign m_timer_setup_destroy = (step_reg == S_D_TIMER);
-  assign m_timer_setup_modify = (step_reg == S_M_TIMER);
-  assign m_gap_query_conn = op_conn;
-  assign m_timer_query_conn = op_conn;
-  assign m_timer_setup_rto = conn_rto;
-  assign m_pacer_clear_conn = op_conn;
-  assign m_pacer_rate_conn = op_conn;
-  assign m_pacer_rate_peak = conn_peak;
-  assign m_pacer_rate_average = conn_average;
-  assign m_pacer_rate_burst = conn_burst;
-  assign m_cc_rate_conn = op_conn;
-  assign m_cc_rate_peak = conn_peak;
-  assign m_cc_rate_gen = gen_reg;
-
-  always @(*) begin
-    case (step_reg)
-      S_M_WQ:  m_wq_cmd_op = UNIT_ERROR;
-      S_D_WQ:  m_wq_cmd_op = UNIT_DESTROY;
-      default: m_wq_cmd_op = UNIT_CREATE;
-    endcase
-    case (step_reg)
-      S_M_ACK: m_ack_cmd_op = UNIT_ERROR;
-      S_D_ACK: m_ack_cmd_op = UNIT_DESTROY;
-      default: m_ack_cmd_op = UNIT_CREATE;
-    endcase
-    if (step_reg == S_C_PLC) begin
-      m_placement_cmd_op = PLC_CONN;
-    end else if (opcode_reg == OP_REGION_DEREGISTER) begin
-      m_placement_cmd_op = PLC_DEREGISTER;
-    end else begin
-      m_placement_cmd_op = PLC_REGISTER;
-    end
-    if (opcode_reg == OP_CQ_DESTROY) begin
-      m_completion_cmd_op = CMP_CQ_DESTROY;
-    end else if (opcode_reg == OP_VECTOR_SET) begin
-      m_completion_cmd_op = CMP_VECTOR_SET;
-    end else begin
-      m_completion_cmd_op = CMP_CQ_CREATE;
-    end
-  end
-
-  assign m_wq_cmd_index = conn_index;
-  assign m_wq_cmd_gen = gen_reg;
-  assign m_wq_cmd_data = {
-    conn_recv_cq, conn_send_cq, conn_rq_log, conn_sq_log, conn_rq_base, conn_sq_base
-  };
-  assign m_ack_cmd_index = conn_index;
-  assign m_ack_cmd_gen = gen_reg;
-  assign m_ack_cmd_data = conn_send_psn;
-
-  assign m_placement_cmd_index = (step_reg == S_C_PLC) ? conn_index : {2'd0, region_index};
-  assign m_placement_cmd_gen = (step_reg == S_C_PLC) ? gen_reg : {`VTR_GEN_W{1'b0}};
-  assign m_placement_cmd_data = {
-    conn_mtu,
-    region_page,
-    region_rights,
-    (step_reg == S_C_PLC) ? conn_pd : region_pd,
-    region_key,
-    region_table,
-    region_length,
-    region_base
-  };
-
-  assign m_completion_cmd_index = (opcode_reg == OP_VECTOR_SET) ? {6'd0, vector_index} :
-      {2'd0, cq_index};
-  assign m_completion_cmd_gen = {`VTR_GEN_W{1'b0}};
-  assign m_completion_cmd_data = {arg[3], arg[2], arg[1], arg[0]};
+  vtr_csr_payload #(
+      .CONN_COUNT(CONN_COUNT),
+      .STEP_W    (STEP_W)
+  ) u_payload (
+      .args(args),
+      .step_reg(step_reg),
+      .opcode_reg(opcode_reg),
+      .cfg_reg(cfg_reg),
+      .gen_reg(gen_reg),
+      .report_reg(report_reg),
+      .report_conn_reg(report_conn_reg),
+      .report_status_reg(report_status_reg),
+      .conn_index(conn_index),
+      .modify_mask(modify_mask),
+      .conn_send_cq(conn_send_cq),
+      .conn_recv_cq(conn_recv_cq),
+      .region_index(region_index),
+      .cq_index(cq_index),
+      .index_bad(index_bad),
+      .create_bad(create_bad),
+      .modify_bad(modify_bad),
+      .cq_bad(cq_bad),
+      .vector_bad(vector_bad),
+      .region_shape_bad(region_shape_bad),
+      .region_low_sum(region_low_sum),
+      .region_base_high(region_base_high),
+      .region_length_high(region_length_high),
+      .m_ctx_req_op(m_ctx_req_op),
+      .m_ctx_req_rec(m_ctx_req_rec),
+      .m_ctx_req_conn(m_ctx_req_conn),
+      .m_ctx_req_gen(m_ctx_req_gen),
+      .m_ctx_req_data(m_ctx_req_data),
+      .m_hash_cmd_op(m_hash_cmd_op),
+      .m_hash_cmd_index(m_hash_cmd_index),
+      .m_hash_cmd_gen(m_hash_cmd_gen),
+      .m_hash_cmd_data(m_hash_cmd_data),
+      .m_gap_cmd_destroy(m_gap_cmd_destroy),
+      .m_gap_cmd_conn(m_gap_cmd_conn),
+      .m_gap_cmd_psn(m_gap_cmd_psn),
+      .m_gap_cmd_gen(m_gap_cmd_gen),
+      .m_timer_setup_conn(m_timer_setup_conn),
+      .m_timer_setup_destroy(m_timer_setup_destroy),
+      .m_timer_setup_modify(m_timer_setup_modify),
+      .m_timer_setup_rto(m_timer_setup_rto),
+      .m_gap_query_conn(m_gap_query_conn),
+      .m_timer_query_conn(m_timer_query_conn),
+      .m_pacer_clear_conn(m_pacer_clear_conn),
+      .m_pacer_rate_conn(m_pacer_rate_conn),
+      .m_pacer_rate_peak(m_pacer_rate_peak),
+      .m_pacer_rate_average(m_pacer_rate_average),
+      .m_pacer_rate_burst(m_pacer_rate_burst),
+      .m_cc_rate_conn(m_cc_rate_conn),
+      .m_cc_rate_peak(m_cc_rate_peak),
+      .m_cc_rate_gen(m_cc_rate_gen),
+      .m_placement_cmd_op(m_placement_cmd_op),
+      .m_placement_cmd_index(m_placement_cmd_index),
+      .m_placement_cmd_gen(m_placement_cmd_gen),
+      .m_placement_cmd_data(m_placement_cmd_data),
+      .m_wq_cmd_op(m_wq_cmd_op),
+      .m_wq_cmd_index(m_wq_cmd_index),
+      .m_wq_cmd_gen(m_wq_cmd_gen),
+      .m_wq_cmd_data(m_wq_cmd_data),
+      .m_completion_cmd_op(m_completion_cmd_op),
+      .m_completion_cmd_index(m_completion_cmd_index),
+      .m_completion_cmd_gen(m_completion_cmd_gen),
+      .m_completion_cmd_data(m_completion_cmd_data),
+      .m_ack_cmd_op(m_ack_cmd_op),
+      .m_ack_cmd_index(m_ack_cmd_index),
+      .m_ack_cmd_gen(m_ack_cmd_gen),
+      .m_ack_cmd_data(m_ack_cmd_data)
+  );
 
   // ==========================================================================
   // CQ REFERENCE COUNTS
   // ==========================================================================
 
-  reg ref_en;
-  reg ref_we;
-  reg [`VTR_CQ_W-1:0] ref_addr;
-  reg [REF_W-1:0] ref_wdata;
-  wire [REF_W-1:0] ref_rdata;
-
-  // Create counts both CQs up and destroy counts them down, in four phases:
-  // read the send CQ, write it, read the receive CQ, write it.
-  wire [`VTR_CQ_W-1:0] ref_send_cq = (step_reg == S_D_REF) ? cfg_reg[`VTR_CFG_SEND_CQ] :
-      conn_send_cq;
-  wire [`VTR_CQ_W-1:0] ref_recv_cq = (step_reg == S_D_REF) ? cfg_reg[`VTR_CFG_RECV_CQ] :
-      conn_recv_cq;
-  wire [REF_W-1:0] ref_updated = (step_reg == S_D_REF) ? (ref_rdata - 1'b1) : (ref_rdata + 1'b1);
-
-  always @(*) begin
-    ref_en    = 1'b0;
-    ref_we    = 1'b0;
-    ref_addr  = cq_index;
-    ref_wdata = ref_updated;
-    if (!sweep_done_reg) begin
-      ref_en    = 1'b1;
-      ref_we    = 1'b1;
-      ref_addr  = sweep_addr_reg;
-      ref_wdata = {REF_W{1'b0}};
-    end else if ((step_reg == S_C_REF) || (step_reg == S_D_REF)) begin
-      ref_en   = (phase_reg < 3'd4);
-      ref_we   = phase_reg[0];
-      ref_addr = phase_reg[1] ? ref_recv_cq : ref_send_cq;
-    end else if ((step_reg == S_DECIDE) && (opcode_reg == OP_CQ_DESTROY)) begin
-      ref_en = 1'b1;
-    end
-  end
-
-  vtr_ram_1p #(
-      .DEPTH(CQS),
-      .WIDTH(REF_W)
-  ) u_ref_ram (
-      .clk  (clk),
-      .en   (ref_en),
-      .we   (ref_we),
-      .addr (ref_addr),
-      .wdata(ref_wdata),
-      .rdata(ref_rdata)
+  vtr_csr_refs #(
+      .REF_W(REF_W)
+  ) u_refs (
+      .clk        (clk),
+      .rst        (rst),
+      .sweep_done (sweep_done),
+      .count_up   (step_reg == S_C_REF),
+      .count_down (step_reg == S_D_REF),
+      .phase      (phase_reg),
+      .new_send_cq(conn_send_cq),
+      .new_recv_cq(conn_recv_cq),
+      .old_send_cq(cfg_reg[`VTR_CFG_SEND_CQ]),
+      .old_recv_cq(cfg_reg[`VTR_CFG_RECV_CQ]),
+      .probe      ((step_reg == S_DECIDE) && (opcode_reg == OP_CQ_DESTROY)),
+      .probe_cq   (cq_index),
+      .count      (ref_rdata)
   );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      sweep_done_reg <= 1'b0;
-      sweep_addr_reg <= {`VTR_CQ_W{1'b0}};
-    end else if (!sweep_done_reg) begin
-      sweep_addr_reg <= sweep_addr_reg + 1'b1;
-      if (sweep_addr_reg == {`VTR_CQ_W{1'b1}}) begin
-        sweep_done_reg <= 1'b1;
-      end
-    end
-  end
 
   // ==========================================================================
   // SEQUENCER
@@ -761,7 +436,7 @@ module vtr_csr_seq #(
       (opcode_reg == OP_CONN_DESTROY) || (opcode_reg == OP_CONN_QUERY);
   wire cqs_missing = !cq_table_reg[conn_send_cq] || !cq_table_reg[conn_recv_cq];
   wire error_to_ready = modify_mask[3] && (cfg_state == `VTR_CS_READY);
-  wire [32:0] region_high_sum = {1'b0, region_base[63:32]} + {1'b0, region_length[63:32]} +
+  wire [32:0] region_high_sum = {1'b0, region_base_high} + {1'b0, region_length_high} +
       {32'd0, region_carry_reg};
   wire region_end_bad = region_high_sum[32] &&
       ((region_high_sum[31:0] != 32'd0) || !region_low_zero_reg);

@@ -22,3 +22,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/csr/vtr_csr_seq.v" -match "*_cmd_done_statu
 
 // A query returns a few fields of the requester record.
 lint_off -rule UNUSEDSIGNAL -file "*/csr/vtr_csr_seq.v" -match "*req_reg*"
+
+// The opcode and step list is included whole in the sequencer and in its
+// payload module, and each uses only part of it.
+lint_off -rule UNUSEDPARAM -file "*/csr/vtr_csr_steps.vh"
+
+// A parameter set on the command line is a 32-bit integer, so the index
+// range check against CONN_COUNT shows a width difference only in the
+// reduced builds. The index fits its field.
+lint_off -rule WIDTHEXPAND -file "*rtl/csr/vtr_csr_payload.v" -match "*REPLICATE generates 13 bits*"
