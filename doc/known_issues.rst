@@ -32,19 +32,24 @@ End-to-end traffic
   (always 0, see below). The pacer now takes a wake-up of the connection
   held for release at once, and the builder takes releases into a queue, so
   neither link of that cycle remains.
+  and all 168 CQEs came back, checked against the reference model. The
+  pacer's refusal of wake-ups while a release waits is still a weakness.
 
-- The two-instance tests were then run in the team simulator (the whole
-  set takes about 215 s there). ``top_registers``, ``top_destroy_reads``
-  and ``top_deregister`` pass, and run in CI. These fail only because ``CONN_QUERY``
-  returns 0 for the queue consumer indices, with every other check passing
-  (host memory image, CQE order and contents, the write fence on CQEs and
-  ACKs, every transmitted frame, ACK state): ``top_smoke``,
-  ``top_traffic``, ``top_commands``, ``top_completions``,
-  ``top_fence_order``, ``top_psn_wrap``, ``top_late_duplicate``,
-  ``top_read_reorder``, ``top_read_then_write``, ``top_read_slots``,
-  ``top_wait_long_message``, ``top_rate_change`` and ``top_recovery``
-  (which measured 98.9% goodput at 0.1% loss and 1% reordering against the
-  95% target).
+- The two-instance tests were then run in the team simulator.
+  ``top_registers``, ``top_destroy_reads`` and ``top_deregister`` pass, and
+  run in CI. Since ``CONN_QUERY`` returns the gap tracker's expected PSN and
+  the timers' current RTO, ``top_completions``, ``top_late_duplicate``,
+  ``top_wait_long_message``, ``top_rate_change``, ``top_recovery`` (98.9%
+  goodput at 0.1% loss and 1% reordering against the 95% target, measured
+  by ``make test-e2e``) and
+  ``top_ecn_cc`` pass as well. These fail only on the send queue consumer
+  index, with every other check passing (host memory image, CQE order and
+  contents, the write fence on CQEs and ACKs, every transmitted frame, ACK
+  state): ``top_smoke``, ``top_traffic``, ``top_commands``,
+  ``top_fence_order``, ``top_psn_wrap``, ``top_read_reorder``,
+  ``top_read_then_write`` and ``top_read_slots``. Each has a connection that
+  answers READs, whose responses the retire sequence also counts (see
+  Integration below).
 - Failing on the design:
 
   - ``top_reset_traffic``: after the peer resets, the survivor's
@@ -91,8 +96,11 @@ End-to-end traffic
     pacer and builder still wait for each other.
   - ``top_read_flood``: with more READs than responder slots the last READ
     of every connection end never completes.
-  - ``top_gap_exhaustion`` (64 connections, 2 ranges, 4% loss): no message
-    completes and no ``NO_RANGE`` drop is counted.
+  - ``top_gap_exhaustion`` (64 connections, 2 ranges, 4% loss): each end
+    sends four data frames and then stops, so no message completes and the
+    gap pool is never reached. The builder holds a report for a connection
+    while the pacer holds its next release for the same connection, and the
+    pacer refuses that report while the release waits, so neither moves.
   - ``top_reincarnation``: messages on a re-created connection never
     complete. The ACK engine now clears the connection on destroy and
     create, but on the end whose old messages were still being paced the
