@@ -53,9 +53,9 @@ End-to-end traffic
 - Failing on the design:
 
   - ``top_reset_traffic``: after the peer resets, the survivor's
-    connections complete with ``RETRY_EXCEEDED`` and then ``FLUSHED``, but
-    the query still shows READY, no event is raised, and after the flush
-    the first packet of the flushed message is still sent.
+    connections complete with ``RETRY_EXCEEDED`` and then ``FLUSHED`` and
+    enter error with their events, but after the flush the first packet of
+    a flushed message is still sent.
   - ``top_admission_refusal``: fails only on the NAK counters, which have
     no source yet, and on the send queue consumer index of ``CONN_QUERY``.
     The access NAK now completes the WRITE with ``REMOTE_ACCESS``, moves the
@@ -213,6 +213,13 @@ Units
 - ``vtr_tx_builder`` takes one release at a time (about 31 cycles each),
   which limits small packets to about 10 million a second. A payload read
   error is found after the bytes were reported to the pacer.
+- ``vtr_ack_engine``: nothing retires on a connection while any of its
+  READs waits for its response, not even messages posted before the READ.
+  Retiring those needs the transmit sequence of the oldest waiting READ,
+  which the requester record does not hold and the engine cannot infer,
+  because only the packet builder knows which message is a READ when it
+  starts one. Each side reaches six cycles per event on one connection
+  with no margin (``make test T=ack_engine_rate``).
 - ``vtr_wq_fetch`` is one 1,900-line file and must be split. Its engine does
   about one take per 25 cycles and one retired message per 12, enough for
   4 KiB packets but not for small messages on many connections. A full set

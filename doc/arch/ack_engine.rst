@@ -9,6 +9,36 @@ the requester record, retires messages and wakes the pacer. Both records live
 in the context store, and every change is a locked read-modify-write. The
 engine caches nothing across operations.
 
+Pipeline
+--------
+
+Both sides run the same in-order pipeline over their record. Events of
+different connections overlap, and the store serializes nothing for us
+except what our own hazard check lets through.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - intake
+     - one event waits in a register for its lock. It takes no input in the
+       cycle it leaves, so no input ready depends on the store's ready
+   * - lock
+     - the lock request is offered when no event of the same connection is
+       in flight, fewer than three events are in flight and every output
+       queue has room for all of them. The event then takes one of four
+       slots, which hold its fields until it leaves stage B
+   * - A
+     - the lock response is taken, in slot order, and the first update
+       stage registers its results
+   * - B
+     - the new record and the outputs are registered
+   * - writeback
+     - the writeback is offered, and the outputs are pushed when it is
+       taken. A response with a generation mismatch holds no lock, so its
+       event leaves stage B with no writeback and no effect
+
 .. list-table::
    :header-rows: 1
 
@@ -28,11 +58,16 @@ engine caches nothing across operations.
 Receiver side
 -------------
 
-Each event (a placed packet or a duplicate) locks the responder record. The
-lock response is valid three cycles after the request, the first update
-stage works on the response as it is taken, the second stage registers the
-new record, and the writeback follows, so one connection takes one event
-every six cycles.
+Each event (a placed packet or a duplicate) locks the responder record.
+The request port carries locks and writebacks. The writeback has it unless
+a lock is already offered, and an offered request is held until it is
+taken. A lock of the connection whose writeback was just taken is issued in
+the next cycle, which the store serves without parking it (see the
+context store note, "Timing of one record's lock loop"), so one connection
+takes an event every six cycles and different connections one every two.
+The limit of three events in flight stays below the store's four response
+credits, so an offered lock is never refused for want of a credit while a
+writeback waits behind it.
 
 - The packet's own bit is set at ``PSN - PLACED_PSN`` in the message-end and
   read-request bitmaps. A SEND or READ_RESPONSE last packet sets message-end,
@@ -84,16 +119,20 @@ Every applied READ_RESPONSE packet restarts the connection's retransmission
 timer. The restart goes through a four-entry queue to the send side, which
 puts it on ``m_arm`` (no cancel, no backoff reset) between two events and
 ahead of any waiting event. The restart therefore always precedes the
-cancel that the completion of the same read may send.
+cancel that the completion of the same read may send, because the read's
+completion reaches the sender side only after the restart was queued.
 
 Sender side
 -----------
 
-One event at a time locks the requester record. The sources, highest first,
-are completed reads, ended RNR waits, timer expiries and ACK frames. An
-expiry first takes a configuration snapshot for the generation and is
-dropped unless the connection is ``READY``. All output queues must have room
-before an event starts, so nothing waits outside the store under a lock.
+Each event locks the requester record through the same pipeline. The
+sources, highest first, are completed reads, ended RNR waits, timer
+expiries and ACK frames. An expiry waits until the pipeline is empty, takes
+a configuration snapshot alone for the generation, and is dropped unless
+the connection is ``READY``. Expiries are rare, so this costs no rate. Every
+output queue keeps room for each event in flight, so nothing waits outside
+the store under a lock. Read response restarts go to the timer only while
+no event waits at the intake, and only into room not kept for events.
 
 ACK frames with ``U < C <= N`` move una to ``C`` and shift the message-start,
 hole and retransmitted bitmaps. A frame with ``C`` outside ``[U, N]`` is
@@ -189,6 +228,10 @@ Storage
    * - Drain queue
      - 4 x 221 bits
      - ``vtr_fifo`` in flops
+   * - Event slots
+     - 4 per side, about 180 bits on the receiver side and 150 on the
+       sender side
+     - flops
    * - ACK request queue
      - 32 x 20 bits
      - ``vtr_fifo``
@@ -319,6 +362,34 @@ Ports
      - out
      - 7
      - PSNs newly marked for retransmission by one event, zero otherwise
+
+Rates
+-----
+
+``make test T=ack_engine_rate`` offers back-to-back events with every output
+ready and the bench's ACK builder sharing the store, and measured:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Side
+     - Events
+     - Cycles per event, four connections in turn
+     - Cycles per event, one connection
+   * - receiver
+     - in-order 64-byte WRITE packets
+     - 3.50
+     - 5.98
+   * - sender
+     - ACK frames, each moving una by one
+     - 2.00
+     - 5.92
+
+The budget is one event every six cycles. On one connection both sides sit
+at six cycles by construction, so other clients taking the store's port in
+the cycle of the lock can push a single connection past the budget. Across
+connections the receiver is slower than the sender because the bench's ACK
+builder locks the responder record of every fourth packet.
 
 Rules for verifiers
 -------------------

@@ -114,7 +114,7 @@ module vtr_ack_engine_chk #(
 
   a_tx_lock_short :
   assert property (@(posedge clk) disable iff (rst)
-      !rst && tx_rsp_take && !tx_mismatch && tx_state == 3'd4 |-> ##[1:16] tx_write_done)
+      !rst && tx_rsp_take && !tx_mismatch |-> ##[1:16] tx_write_done)
   else $error("%m: requester lock held too long");
 
   // TABLES

@@ -688,6 +688,7 @@ module vtr_ack_engine_tb;
   int tx_read_resp[NCONN];  // read responses placed
   bit tx_expired[NCONN];
   int tx_rx_next[NCONN];  // receive-side offset for read responses
+  int tx_sent[NCONN];  // offsets sent once
   int rnr_wakes[CONN_COUNT];
   int holes_sent = 0, hole_wakes = 0, ecn_sent = 0, ecn_seen = 0, rtx_packets = 0;
   int loss_pct = 5;
@@ -769,6 +770,7 @@ module vtr_ack_engine_tb;
       tx_cur_left[conn]--;
       v[`VTR_REQ_CUR_VALID] = tx_cur_left[conn] != 0;
       v[`VTR_REQ_NEXT_PSN]  = v[`VTR_REQ_NEXT_PSN] + 1'b1;
+      tx_sent[conn] = n + 1;
       transmit(conn, n);
     end
     rec_write(`VTR_CTX_REC_REQ, conn, v);
@@ -899,19 +901,23 @@ module vtr_ack_engine_tb;
   // Every fault of either side is reported once more to the register block.
   int faults_seen = 0;
   logic [CONN_W+15:0] errors_owed[$];
+  logic [CONN_W+15:0] errors_early[$];
   always @(posedge clk) begin
+    // The report and the fault leave separate queues, so either can come first.
     if (!rst && fault_valid && fault_ready) begin
       errors_owed.push_back({fault_conn, fault_gen, fault_status});
       faults_seen++;
     end
     if (!rst && rfault_valid && rfault_ready)
       errors_owed.push_back({rfault_conn, rfault_gen, rfault_status});
-    if (!rst && error_valid && error_ready) begin
+    if (!rst && error_valid && error_ready) errors_early.push_back({error_conn, error_gen, error_status});
+    for (int e = errors_early.size() - 1; e >= 0; e--) begin
       automatic int found = -1;
-      foreach (errors_owed[k]) if (found < 0 && errors_owed[k] == {error_conn, error_gen, error_status}) found = k;
-      if (found < 0)
-        fail($sformatf("conn %0d error report %0h with no fault", error_conn, error_status));
-      else errors_owed.delete(found);
+      foreach (errors_owed[k]) if (found < 0 && errors_owed[k] == errors_early[e]) found = k;
+      if (found >= 0) begin
+        errors_owed.delete(found);
+        errors_early.delete(e);
+      end
     end
   end
 
@@ -975,7 +981,9 @@ module vtr_ack_engine_tb;
       if (ack_flight.size() == 0 && data_flight.size() == 0) begin
         for (int k = 0; k < NCONN; k++) begin
           idle_cycles[k]++;
-          if (idle_cycles[k] > 40 && armed[k]) begin
+          // The builder's own arm on every send is not modelled, so a
+          // connection with packets outstanding also gets its expiry.
+          if (idle_cycles[k] > 40 && (armed[k] || tx_max_cum_in[k] < tx_sent[k])) begin
             tx_expired[k] = 1;
             send_expiry(k, 0);
             idle_cycles[k] = 0;
@@ -1082,6 +1090,122 @@ module vtr_ack_engine_tb;
     if (rfaults_expected != 0) fail("no receive fault for a host write error");
     if (merges != 1 || last_nak_psn != 24'h10)
       fail($sformatf("%0d NAKs merged, PSN %0h named", merges, last_nak_psn));
+  endtask
+
+  // ======================================================================
+  // RATES
+  // ======================================================================
+  // Back-to-back in-order WRITE packets, offered with valid held high, on
+  // the given number of connections in turn. Returns cycles per event.
+  task automatic rx_rate(input int conns, input int events, output real per_event);
+    int first_cycle, last_cycle, next_offset[NCONN];
+    for (int c = 0; c < conns; c++) next_offset[c] = rx_pkts[c].size();
+    for (int k = 0; k < events; k++) begin
+      int c = k % conns;
+      rx_pkt_t pkt;
+      pkt.opcode = `VTR_OPC_WRITE;
+      pkt.first = 1;
+      pkt.last = 1;
+      pkt.ack_req = 0;
+      pkt.msg_id = 0;
+      pkt.msg_len = 64;
+      pkt.rslot = 0;
+      rx_pkts[c].push_back(pkt);
+    end
+    @(negedge clk);
+    for (int k = 0; k < events; k++) begin
+      int c = k % conns;
+      int offset = next_offset[c]++;
+      rx_admitted[c][offset] = 1;
+      rx_expected[c] = offset + 1;
+      placed_valid = 1;
+      placed_conn = c[CONN_W-1:0];
+      placed_gen = conn_gen[c];
+      placed_psn = rx_init[c] + offset;
+      placed_opcode = `VTR_OPC_WRITE;
+      placed_flags = '0;
+      placed_flags[`VTR_FLAG_LAST] = 1'b1;
+      placed_flags[`VTR_FLAG_FIRST] = 1'b1;
+      placed_msg_id = 0;
+      placed_msg_len = 64;
+      placed_ecn = 1'b0;
+      placed_rslot = '0;
+      placed_snap_psn = rx_init[c] + offset + 1;
+      placed_snap_map = '0;
+      placed_gap_changed = 1'b0;
+      placed_write_error = 1'b0;
+      do @(posedge clk); while (!placed_ready);
+      if (k == 0) first_cycle = cycle;
+      last_cycle = cycle;
+      @(negedge clk);
+    end
+    placed_valid = 0;
+    per_event = real'(last_cycle - first_cycle) / real'(events - 1);
+  endtask
+
+  // Cumulative ACK frames, each moving una by one, offered with valid held
+  // high on the given connections in turn after the builder model has sent
+  // the packets. Returns cycles per frame.
+  task automatic tx_rate(input int conns, input int events, output real per_event);
+    int first_cycle, last_cycle, per_conn;
+    per_conn = (events + conns - 1) / conns;
+    loss_pct = 100;
+    for (int c = 0; c < conns; c++) begin
+      int base = tx_msgs[c].size() == 0 ? 0 : tx_total(c);
+      for (int m = 0; m < per_conn; m++)
+      tx_msgs[c].push_back('{first: base + m, packets: 1, is_read: 0, read_seq: 0});
+      repeat (per_conn) builder_step(c);
+    end
+    @(negedge clk);
+    for (int k = 0; k < events; k++) begin
+      int c = k % conns;
+      int cum = ++tx_cum[c];
+      tx_max_cum_in[c] = cum;
+      ackin_valid = 1;
+      ackin_conn = c[CONN_W-1:0];
+      ackin_gen = conn_gen[c];
+      ackin_psn = tx_init[c] + cum;
+      ackin_sack_base = tx_init[c] + cum;
+      ackin_sack_map = '0;
+      ackin_syndrome = `VTR_SYN_OK;
+      ackin_nak_psn = '0;
+      ackin_flags = '0;
+      do @(posedge clk); while (!ackin_ready);
+      if (k == 0) first_cycle = cycle;
+      last_cycle = cycle;
+      @(negedge clk);
+    end
+    ackin_valid = 0;
+    per_event = real'(last_cycle - first_cycle) / real'(events - 1);
+  endtask
+
+  task automatic rate_directed();
+    real across, single, ack_across, ack_single;
+    ready_pct = 100;
+    rx_rate(NCONN, 400, across);
+    repeat (100) @(posedge clk);
+    rx_rate(1, 200, single);
+    repeat (300) @(posedge clk);
+    $display("rx rate: %0.2f cycles per event across %0d connections, %0.2f on one connection",
+             across, NCONN, single);
+    if (across > 6.0) fail($sformatf("receive side takes %0.2f cycles per event", across));
+    if (single > 6.0)
+      fail($sformatf("receive side takes %0.2f cycles per event on one connection", single));
+    tx_rate(NCONN, 200, ack_across);
+    repeat (100) @(posedge clk);
+    tx_rate(1, 50, ack_single);
+    repeat (100) @(posedge clk);
+    $display("tx rate: %0.2f cycles per ACK frame across %0d connections, %0.2f on one connection",
+             ack_across, NCONN, ack_single);
+    if (ack_across > 6.0) fail($sformatf("sender side takes %0.2f cycles per ACK", ack_across));
+    if (ack_single > 6.0)
+      fail($sformatf("sender side takes %0.2f cycles per ACK on one connection", ack_single));
+    for (int c = 0; c < NCONN; c++)
+    if (tx_retired[c] != tx_msgs[c].size())
+      fail($sformatf("conn %0d retired %0d of %0d", c, tx_retired[c], tx_msgs[c].size()));
+    stop_agent = 1;
+    repeat (20) @(posedge clk);
+    rx_check_end();
   endtask
 
   // ======================================================================
@@ -1286,12 +1410,15 @@ module vtr_ack_engine_tb;
     end else if (scenario == "cmd") begin
       cmd_directed();
       stop_agent = 1;
+    end else if (scenario == "rate") begin
+      rate_directed();
     end else begin
       fail({"unknown scenario ", scenario});
     end
     repeat (20) @(posedge clk);
     check_stats();
     if (errors_owed.size() != 0) fail($sformatf("%0d faults never reported", errors_owed.size()));
+    if (errors_early.size() != 0) fail($sformatf("%0d error reports with no fault", errors_early.size()));
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
@@ -1300,6 +1427,16 @@ module vtr_ack_engine_tb;
   initial begin
     repeat (WATCHDOG) @(posedge clk);
     $display("FAIL watchdog after %0d cycles", WATCHDOG);
+    $display("tx side: intake %0d slots %b expiry state %0d stages %0d%0d lock offered %0d",
+             dut.u_tx.i_valid_reg, dut.u_tx.slot_valid_reg, dut.u_tx.x_state_reg,
+             dut.u_tx.a_valid_reg, dut.u_tx.b_valid_reg, dut.u_tx.lock_hold_reg);
+    $display("rx side: intake %0d slots %b stages %0d%0d lock offered %0d drain %0d",
+             dut.u_rx.i_valid_reg, dut.u_rx.slot_valid_reg, dut.u_rx.a_valid_reg,
+             dut.u_rx.b_valid_reg, dut.u_rx.lock_hold_reg, dut.u_rx.drain_out_valid);
+    for (int c = 0; c < NCONN; c++)
+    $display("conn %0d: retired %0d of %0d, cumulative %0d of %0d, reads served %0d, armed %0d",
+             c, tx_retired[c], tx_msgs[c].size(), tx_max_cum_in[c],
+             tx_msgs[c].size() ? tx_total(c) : 0, tx_read_resp[c], armed[c]);
     $display("TEST FAILED");
     $finish;
   end

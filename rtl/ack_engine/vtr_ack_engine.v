@@ -228,7 +228,7 @@ module vtr_ack_engine #(
 
   // RECEIVER SIDE
   wire                  ack_valid;
-  wire                  ack_ready;
+  wire                  ack_room;
   wire [    CONN_W-1:0] ack_conn;
   wire [`VTR_GEN_W-1:0] ack_gen;
   wire                  restart_valid;
@@ -284,7 +284,7 @@ module vtr_ack_engine #(
       .s_ctx_rsp_data            (s_rctx_rsp_data),
       .s_ctx_rsp_mismatch        (s_rctx_rsp_mismatch),
       .m_ack_valid               (ack_valid),
-      .m_ack_space               (ack_ready),
+      .m_ack_space               (ack_room),
       .m_ack_conn                (ack_conn),
       .m_ack_gen                 (ack_gen),
       .m_rdesc_consume_valid     (m_rdesc_consume_valid),
@@ -415,7 +415,8 @@ module vtr_ack_engine #(
       .kill             (cmd_kill),
       .kill_conn        (cmd_conn_reg),
       .s_ack_valid      (ack_valid),
-      .s_ack_ready      (ack_ready),
+      .s_ack_ready      (),
+      .s_ack_room       (ack_room),
       .s_ack_conn       (ack_conn),
       .s_ack_gen        (ack_gen),
       .s_nak_valid      (s_nak_valid),

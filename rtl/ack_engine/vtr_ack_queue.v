@@ -18,6 +18,7 @@ module vtr_ack_queue #(
     // ordinary requests from the receiver side
     input  wire                  s_ack_valid,
     output wire                  s_ack_ready,
+    output wire                  s_ack_room,   // room for four more
     input  wire [    CONN_W-1:0] s_ack_conn,
     input  wire [`VTR_GEN_W-1:0] s_ack_gen,
 
@@ -49,9 +50,12 @@ module vtr_ack_queue #(
   wire             ack_out_ready;
   wire [ACK_W-1:0] ack_out_data;
 
+  wire             ack_almost_full;
+
   vtr_fifo #(
-      .WIDTH(ACK_W),
-      .DEPTH(ACK_DEPTH)
+      .WIDTH      (ACK_W),
+      .DEPTH      (ACK_DEPTH),
+      .ALMOST_FULL(ACK_DEPTH - 4)
   ) u_ack_fifo (
       .clk        (clk),
       .rst        (rst),
@@ -62,8 +66,10 @@ module vtr_ack_queue #(
       .m_ready    (ack_out_ready),
       .m_data     (ack_out_data),
       .count      (),
-      .almost_full()
+      .almost_full(ack_almost_full)
   );
+
+  assign s_ack_room = !ack_almost_full;
 
   // NAK RING
   // The ring sits in flops so that every entry can be compared with an

@@ -60,7 +60,7 @@ module vtr_ack_rx #(
 
     // ordinary ACK requests to the queue
     output wire                  m_ack_valid,
-    input  wire                  m_ack_space,  // queue not full
+    input  wire                  m_ack_space,  // queue has room for every event in flight
     output wire [    CONN_W-1:0] m_ack_conn,
     output wire [`VTR_GEN_W-1:0] m_ack_gen,
 
@@ -114,40 +114,50 @@ module vtr_ack_rx #(
   localparam [PEND_CW:0] PEND_LIMIT = PEND_DEPTH[PEND_CW:0];
   localparam DRAIN_W = CONN_W + `VTR_GEN_W + PSN_W + 2 * MAP_W + 2 * SEQ_W + 1 + 6 + 32;
 
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_LOCK = 3'd1;
-  localparam [2:0] S_WAIT = 3'd2;
-  localparam [2:0] S_CALC = 3'd3;
-  localparam [2:0] S_WRITE = 3'd4;
-  localparam [2:0] S_FAULT = 3'd5;
+  localparam SLOTS = 4;  // events from lock to writeback
+  localparam [2:0] SLOT_LIMIT = 3'd3;  // below the store's four response credits
+  localparam DRAIN_DEPTH = 4;
+  localparam RESTART_DEPTH = 4;
+  localparam [3:0] DRAIN_ROOM = DRAIN_DEPTH;
+  localparam [3:0] RESTART_ROOM = RESTART_DEPTH;
 
-  // EVENT REGISTERS
-  reg  [           2:0] state_reg;
-  reg                   dup_reg;
-  reg  [    CONN_W-1:0] conn_reg;
-  reg  [`VTR_GEN_W-1:0] gen_reg;
-  reg  [     PSN_W-1:0] psn_reg;
-  reg  [`VTR_OPC_W-1:0] opcode_reg;
-  reg                   last_reg;
-  reg                   ack_flag_reg;
-  reg  [          31:0] data_reg;  // message length, slot or read sequence
-  reg                   ecn_reg;
-  reg  [     PSN_W-1:0] snap_psn_reg;
-  reg  [     MAP_W-1:0] snap_map_reg;
-  reg                   gap_changed_reg;
-  reg                   keep_reg;
+  // INTAKE
+  // One event waits here for its lock. It takes no input in the cycle it
+  // leaves, so no ready depends on the store's ready.
+  reg                   i_valid_reg;
+  reg                   i_dup_reg;
+  reg  [    CONN_W-1:0] i_conn_reg;
+  reg  [`VTR_GEN_W-1:0] i_gen_reg;
+  reg  [     PSN_W-1:0] i_psn_reg;
+  reg  [`VTR_OPC_W-1:0] i_opcode_reg;
+  reg                   i_last_reg;
+  reg                   i_ack_flag_reg;
+  reg  [          31:0] i_data_reg;  // message length, slot or read sequence
+  reg                   i_ecn_reg;
+  reg  [     PSN_W-1:0] i_snap_psn_reg;
+  reg  [     MAP_W-1:0] i_snap_map_reg;
+  reg                   i_gap_changed_reg;
+  reg                   i_keep_reg;
 
-  wire                  drain_space;
-  wire                  restart_space;
+  // write errors wait here for the fault port
+  reg                   fault_valid_reg;
+  reg  [    CONN_W-1:0] fault_conn_reg;
+  reg  [`VTR_GEN_W-1:0] fault_gen_reg;
+
   wire                  pend_full;
   wire                  fault_take;
   wire                  mismatch_fault;
   wire                  start_placed;
+  wire                  start_fault;
   wire                  start_dup;
   wire                  in_keep;
   wire [     PSN_W-1:0] in_ahead;
   wire                  in_stall;
   reg  [   PEND_CW-1:0] reserved_reg;
+  reg  [   PEND_CW-1:0] pend_used;
+  reg  [   PEND_CW-1:0] keep_flight_reg;  // events holding a table reservation in flight
+  wire                  spend_reservation;
+  wire                  intake_free;
 
   // A message end or read request at or above its own snapshot stays above
   // the placed PSN, so it needs a pending entry when it is applied.
@@ -155,45 +165,199 @@ module vtr_ack_rx #(
   assign in_keep = !in_ahead[PSN_W-1] && (s_placed_opcode == `VTR_OPC_READ_REQ ||
       (s_placed_flags[`VTR_FLAG_LAST] &&
        (s_placed_opcode == `VTR_OPC_SEND || s_placed_opcode == `VTR_OPC_READ_RESP)));
-  assign in_stall = in_keep && (reserved_reg == {PEND_CW{1'b0}}) && pend_full;
-  assign start_placed = (state_reg == S_IDLE) && enable && !hold && s_placed_valid &&
-      (s_placed_write_error ? !mismatch_fault :
-       (drain_space && !in_stall && m_ack_space &&
-        (restart_space || s_placed_opcode != `VTR_OPC_READ_RESP)));
-  assign start_dup = (state_reg == S_IDLE) && enable && !hold && !s_placed_valid && s_dup_valid &&
-      m_ack_space;
-  assign s_placed_ready = start_placed;
+  assign intake_free = enable && !hold && !i_valid_reg;
+  assign start_placed = intake_free && s_placed_valid && !s_placed_write_error;
+  assign start_fault = enable && !hold && s_placed_valid && s_placed_write_error &&
+      !fault_valid_reg;
+  assign start_dup = intake_free && !s_placed_valid && s_dup_valid;
+  assign s_placed_ready = start_placed || start_fault;
   assign s_dup_ready = start_dup;
+
+  // LOCK ISSUE
+  // A lock waits while an event of the same connection is in flight, and is
+  // issued in the cycle after that event's writeback is taken, which the
+  // store serves without parking. Output queues are counted against every
+  // event in flight, so a writeback never waits for one.
+  reg  [     SLOTS-1:0] slot_valid_reg;
+  reg  [    CONN_W-1:0] slot_conn_reg                                                   [0:SLOTS-1];
+  reg  [`VTR_GEN_W-1:0] slot_gen_reg                                                    [0:SLOTS-1];
+  reg  [     PSN_W-1:0] slot_psn_reg                                                    [0:SLOTS-1];
+  reg  [`VTR_OPC_W-1:0] slot_opcode_reg                                                 [0:SLOTS-1];
+  reg  [     SLOTS-1:0] slot_dup_reg;
+  reg  [     SLOTS-1:0] slot_last_reg;
+  reg  [     SLOTS-1:0] slot_ack_flag_reg;
+  reg  [     SLOTS-1:0] slot_ecn_reg;
+  reg  [     SLOTS-1:0] slot_gap_changed_reg;
+  reg  [     SLOTS-1:0] slot_keep_reg;
+  reg  [          31:0] slot_data_reg                                                   [0:SLOTS-1];
+  reg  [     PSN_W-1:0] slot_snap_psn_reg                                               [0:SLOTS-1];
+  reg  [     MAP_W-1:0] slot_snap_map_reg                                               [0:SLOTS-1];
+  reg  [           1:0] alloc_ptr_reg;
+  reg  [           1:0] rsp_ptr_reg;
+  reg  [           2:0] slots_used;
+  wire [     SLOTS-1:0] slot_hazard;
+  wire                  hazard;
+  wire [           2:0] drain_count;
+  wire [           2:0] restart_count;
+  wire                  queues_room;
+  wire                  lock_want;
+  wire                  lock_issue;
+  wire                  wb_valid;
+  wire                  wb_done;
+  reg                   lock_hold_reg;  // a lock offered to the store and not yet taken
+
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_hazard
+      assign slot_hazard[slot_index] = slot_valid_reg[slot_index] &&
+          slot_conn_reg[slot_index] == i_conn_reg;
+    end
+  endgenerate
+
+  integer slot_count_index;
+  always @* begin
+    slots_used = 3'd0;
+    for (
+        slot_count_index = 0; slot_count_index < SLOTS; slot_count_index = slot_count_index + 1
+    ) begin
+      slots_used = slots_used + {2'd0, slot_valid_reg[slot_count_index]};
+    end
+  end
+
+  assign hazard = |slot_hazard;
+  assign queues_room = ({1'b0, drain_count} + {1'b0, slots_used} < DRAIN_ROOM) &&
+      ({1'b0, restart_count} + {1'b0, slots_used} < RESTART_ROOM) && m_ack_space;
+  assign in_stall = i_valid_reg && i_keep_reg && (reserved_reg == {PEND_CW{1'b0}}) &&
+      ({1'b0, pend_used} + {1'b0, keep_flight_reg} >= PEND_LIMIT);
+  assign lock_want = i_valid_reg && !hazard && (slots_used < SLOT_LIMIT) && queues_room &&
+      !in_stall;
+
+  // The writeback has the request port unless a lock is already offered.
+  assign m_ctx_req_valid = lock_hold_reg || wb_valid || lock_want;
+  wire req_is_lock = lock_hold_reg || !wb_valid;
+  assign lock_issue = req_is_lock && m_ctx_req_valid && m_ctx_req_ready;
+  assign wb_done = !req_is_lock && wb_valid && m_ctx_req_ready;
+  assign spend_reservation = lock_issue && i_keep_reg && (reserved_reg != {PEND_CW{1'b0}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lock_hold_reg <= 1'b0;
+    end else begin
+      lock_hold_reg <= req_is_lock && m_ctx_req_valid && !m_ctx_req_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      i_valid_reg <= 1'b0;
+    end else if (start_placed || start_dup) begin
+      i_valid_reg <= 1'b1;
+    end else if (lock_issue) begin
+      i_valid_reg <= 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (start_placed) begin
-      dup_reg         <= 1'b0;
-      conn_reg        <= s_placed_conn;
-      gen_reg         <= s_placed_gen;
-      psn_reg         <= s_placed_psn;
-      opcode_reg      <= s_placed_opcode;
-      last_reg        <= s_placed_flags[`VTR_FLAG_LAST];
-      ack_flag_reg    <= s_placed_flags[`VTR_FLAG_ACK_REQ];
-      ecn_reg         <= s_placed_ecn_ce;
-      snap_psn_reg    <= s_placed_snapshot_psn;
-      snap_map_reg    <= s_placed_snapshot_map;
-      gap_changed_reg <= s_placed_gap_changed;
-      keep_reg        <= in_keep;
+      i_dup_reg         <= 1'b0;
+      i_conn_reg        <= s_placed_conn;
+      i_gen_reg         <= s_placed_gen;
+      i_psn_reg         <= s_placed_psn;
+      i_opcode_reg      <= s_placed_opcode;
+      i_last_reg        <= s_placed_flags[`VTR_FLAG_LAST];
+      i_ack_flag_reg    <= s_placed_flags[`VTR_FLAG_ACK_REQ];
+      i_ecn_reg         <= s_placed_ecn_ce;
+      i_snap_psn_reg    <= s_placed_snapshot_psn;
+      i_snap_map_reg    <= s_placed_snapshot_map;
+      i_gap_changed_reg <= s_placed_gap_changed;
+      i_keep_reg        <= in_keep;
       if (s_placed_opcode == `VTR_OPC_SEND) begin
-        data_reg <= s_placed_msg_len;
+        i_data_reg <= s_placed_msg_len;
       end else if (s_placed_opcode == `VTR_OPC_READ_REQ) begin
-        data_reg <= {22'd0, s_placed_rslot};
+        i_data_reg <= {22'd0, s_placed_rslot};
       end else begin
-        data_reg <= s_placed_msg_id;
+        i_data_reg <= s_placed_msg_id;
       end
     end else if (start_dup) begin
-      dup_reg         <= 1'b1;
-      conn_reg        <= s_dup_conn;
-      gen_reg         <= s_dup_gen;
-      ack_flag_reg    <= 1'b1;
-      ecn_reg         <= 1'b0;
-      gap_changed_reg <= 1'b0;
-      keep_reg        <= 1'b0;
+      i_dup_reg         <= 1'b1;
+      i_conn_reg        <= s_dup_conn;
+      i_gen_reg         <= s_dup_gen;
+      i_psn_reg         <= {PSN_W{1'b0}};
+      i_opcode_reg      <= {`VTR_OPC_W{1'b0}};
+      i_last_reg        <= 1'b0;
+      i_ack_flag_reg    <= 1'b1;
+      i_ecn_reg         <= 1'b0;
+      i_snap_psn_reg    <= {PSN_W{1'b0}};
+      i_snap_map_reg    <= {MAP_W{1'b0}};
+      i_gap_changed_reg <= 1'b0;
+      i_keep_reg        <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_fault) begin
+      fault_conn_reg <= s_placed_conn;
+      fault_gen_reg  <= s_placed_gen;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fault_valid_reg <= 1'b0;
+    end else if (start_fault) begin
+      fault_valid_reg <= 1'b1;
+    end else if (fault_take) begin
+      fault_valid_reg <= 1'b0;
+    end
+  end
+
+  // EVENT SLOTS
+  // Events stay in their slot from the lock to the end of stage B. Locks,
+  // responses and writebacks are all in slot order.
+  reg  [1:0] a_slot_reg;
+  reg  [1:0] b_slot_reg;
+  reg        a_valid_reg;
+  reg        b_valid_reg;
+  reg        a_mismatch_reg;
+  reg        b_mismatch_reg;
+  wire       rsp_take;
+  wire       a_move;
+  wire       b_leave;
+
+  always @(posedge clk) begin
+    if (lock_issue) begin
+      slot_conn_reg[alloc_ptr_reg]        <= i_conn_reg;
+      slot_gen_reg[alloc_ptr_reg]         <= i_gen_reg;
+      slot_psn_reg[alloc_ptr_reg]         <= i_psn_reg;
+      slot_opcode_reg[alloc_ptr_reg]      <= i_opcode_reg;
+      slot_dup_reg[alloc_ptr_reg]         <= i_dup_reg;
+      slot_last_reg[alloc_ptr_reg]        <= i_last_reg;
+      slot_ack_flag_reg[alloc_ptr_reg]    <= i_ack_flag_reg;
+      slot_ecn_reg[alloc_ptr_reg]         <= i_ecn_reg;
+      slot_gap_changed_reg[alloc_ptr_reg] <= i_gap_changed_reg;
+      slot_keep_reg[alloc_ptr_reg]        <= i_keep_reg;
+      slot_data_reg[alloc_ptr_reg]        <= i_data_reg;
+      slot_snap_psn_reg[alloc_ptr_reg]    <= i_snap_psn_reg;
+      slot_snap_map_reg[alloc_ptr_reg]    <= i_snap_map_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_valid_reg <= {SLOTS{1'b0}};
+      alloc_ptr_reg  <= 2'd0;
+      rsp_ptr_reg    <= 2'd0;
+    end else begin
+      if (b_leave) begin
+        slot_valid_reg[b_slot_reg] <= 1'b0;
+      end
+      if (lock_issue) begin
+        slot_valid_reg[alloc_ptr_reg] <= 1'b1;
+        alloc_ptr_reg <= alloc_ptr_reg + 2'd1;
+      end
+      if (rsp_take) begin
+        rsp_ptr_reg <= rsp_ptr_reg + 2'd1;
+      end
     end
   end
 
@@ -207,20 +371,25 @@ module vtr_ack_rx #(
   wire [     MAP_W-1:0] own_bit;
   wire                  own_end;
   wire                  own_rreq;
-  wire                  rsp_take;
+  wire                  r_dup;
+  wire                  r_last;
+  wire [`VTR_OPC_W-1:0] r_opcode;
 
+  assign r_dup = slot_dup_reg[rsp_ptr_reg];
+  assign r_last = slot_last_reg[rsp_ptr_reg];
+  assign r_opcode = slot_opcode_reg[rsp_ptr_reg];
   assign rec_in = s_ctx_rsp_data[`VTR_RSP_W-1:0];
   assign placed_in = rec_in[`VTR_RSP_PLACED_PSN];
-  assign shift_full = dup_reg ? {PSN_W{1'b0}} : snap_psn_reg - placed_in;
-  assign pos_full = psn_reg - placed_in;
+  assign shift_full = r_dup ? {PSN_W{1'b0}} : slot_snap_psn_reg[rsp_ptr_reg] - placed_in;
+  assign pos_full = slot_psn_reg[rsp_ptr_reg] - placed_in;
   // A snapshot behind the placed PSN cannot happen in order; treat it as no move.
   assign shift_in = shift_full[PSN_W-1] ? 7'd0 : (shift_full > MAP_SIZE) ? 7'd64 : shift_full[6:0];
-  assign pos_ok = !dup_reg && (pos_full < MAP_SIZE);
+  assign pos_ok = !r_dup && (pos_full < MAP_SIZE);
   assign own_bit = pos_ok ? ({{(MAP_W - 1) {1'b0}}, 1'b1} << pos_full[5:0]) : {MAP_W{1'b0}};
-  assign own_end = last_reg && (opcode_reg == `VTR_OPC_SEND || opcode_reg == `VTR_OPC_READ_RESP);
-  assign own_rreq = (opcode_reg == `VTR_OPC_READ_REQ) ||
-      (opcode_reg == `VTR_OPC_READ_RESP && last_reg);
-  assign rsp_take = (state_reg == S_WAIT) && s_ctx_rsp_valid;
+  assign own_end = r_last && (r_opcode == `VTR_OPC_SEND || r_opcode == `VTR_OPC_READ_RESP);
+  assign own_rreq = (r_opcode == `VTR_OPC_READ_REQ) || (r_opcode == `VTR_OPC_READ_RESP && r_last);
+  assign rsp_take = s_ctx_rsp_valid && (!a_valid_reg || a_move);
+  assign s_ctx_rsp_ready = !a_valid_reg || a_move;
 
   reg [`VTR_RSP_W-1:0] rec_reg;
   reg [     MAP_W-1:0] end_m_reg;
@@ -233,6 +402,8 @@ module vtr_ack_rx #(
 
   always @(posedge clk) begin
     if (rsp_take) begin
+      a_slot_reg <= rsp_ptr_reg;
+      a_mismatch_reg <= s_ctx_rsp_mismatch;
       rec_reg <= rec_in;
       end_m_reg <= rec_in[`VTR_RSP_MSG_END] | (own_end ? own_bit : {MAP_W{1'b0}});
       rreq_m_reg <= rec_in[`VTR_RSP_READ_REQ] | (own_rreq ? own_bit : {MAP_W{1'b0}});
@@ -244,14 +415,30 @@ module vtr_ack_rx #(
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      a_valid_reg <= 1'b0;
+    end else if (rsp_take) begin
+      a_valid_reg <= 1'b1;
+    end else if (a_move) begin
+      a_valid_reg <= 1'b0;
+    end
+  end
+
   // STAGE B
   wire    [MAP_W-1:0] out_end;
   wire    [MAP_W-1:0] out_rreq;
   reg     [      6:0] send_count;
   reg     [      6:0] resp_count;
   integer             bit_index;
+  wire                a_dup;
+  wire    [MAP_W-1:0] a_snap_map;
+  wire    [PSN_W-1:0] a_snap_psn;
 
-  assign out_end  = end_m_reg & out_mask_reg;
+  assign a_dup = slot_dup_reg[a_slot_reg];
+  assign a_snap_map = slot_snap_map_reg[a_slot_reg];
+  assign a_snap_psn = slot_snap_psn_reg[a_slot_reg];
+  assign out_end = end_m_reg & out_mask_reg;
   assign out_rreq = rreq_m_reg & out_mask_reg;
 
   always @* begin
@@ -268,25 +455,25 @@ module vtr_ack_rx #(
   wire       want_ack;
 
   assign map_turned = (rec_reg[`VTR_RSP_PLACED_MAP] == {MAP_W{1'b0}}) !=
-      (snap_map_reg == {MAP_W{1'b0}});
+      (a_snap_map == {MAP_W{1'b0}});
   assign coalesce_next = (rec_reg[`VTR_RSP_COALESCE] == 8'hFF) ? 8'hFF :
       rec_reg[`VTR_RSP_COALESCE] + 8'd1;
-  assign want_ack = dup_reg || ack_flag_reg || gap_changed_reg || map_turned ||
-      (coalesce_next >= {1'b0, cfg_ack_coalesce});
+  assign want_ack = a_dup || slot_ack_flag_reg[a_slot_reg] || slot_gap_changed_reg[a_slot_reg] ||
+      map_turned || (coalesce_next >= {1'b0, cfg_ack_coalesce});
 
   reg [`VTR_RSP_W-1:0] rec_next;
   always @* begin
     rec_next = rec_reg;
-    if (!dup_reg) begin
+    if (!a_dup) begin
       if (shift_reg != 7'd0) begin
-        rec_next[`VTR_RSP_PLACED_PSN] = snap_psn_reg;
+        rec_next[`VTR_RSP_PLACED_PSN] = a_snap_psn;
       end
-      rec_next[`VTR_RSP_PLACED_MAP] = snap_map_reg;
+      rec_next[`VTR_RSP_PLACED_MAP] = a_snap_map;
       rec_next[`VTR_RSP_MSG_END] = end_m_reg >> shift_reg;
       rec_next[`VTR_RSP_READ_REQ] = rreq_m_reg >> shift_reg;
       rec_next[`VTR_RSP_RECV_SEQ] = rec_reg[`VTR_RSP_RECV_SEQ] + {9'd0, send_count};
       rec_next[`VTR_RSP_READ_DONE] = rec_reg[`VTR_RSP_READ_DONE] + {9'd0, resp_count};
-      rec_next[`VTR_RSP_ECN_SEEN] = rec_reg[`VTR_RSP_ECN_SEEN] | ecn_reg;
+      rec_next[`VTR_RSP_ECN_SEEN] = rec_reg[`VTR_RSP_ECN_SEEN] | slot_ecn_reg[a_slot_reg];
       rec_next[`VTR_RSP_COALESCE] = want_ack ? 8'd0 : coalesce_next;
     end
     if (want_ack) begin
@@ -299,70 +486,65 @@ module vtr_ack_rx #(
   reg                  push_drain_reg;
   reg [     MAP_W-1:0] drain_end_reg;
   reg [     MAP_W-1:0] drain_rreq_reg;
+  reg [     PSN_W-1:0] drain_base_reg;
+  reg [     SEQ_W-1:0] drain_recv_reg;
+  reg [     SEQ_W-1:0] drain_read_reg;
+  reg                  drain_own_out_reg;
+  reg [           5:0] drain_own_pos_reg;
+  reg                  insert_reg;
+
+  assign a_move = a_valid_reg && (!b_valid_reg || b_leave);
 
   always @(posedge clk) begin
-    if (state_reg == S_CALC) begin
-      write_reg      <= rec_next;
-      push_ack_reg   <= want_ack && !rec_reg[`VTR_RSP_ACK_QUEUED];
-      push_drain_reg <= |(out_end | out_rreq);
-      drain_end_reg  <= out_end;
-      drain_rreq_reg <= out_rreq;
+    if (a_move) begin
+      b_slot_reg        <= a_slot_reg;
+      b_mismatch_reg    <= a_mismatch_reg;
+      write_reg         <= rec_next;
+      push_ack_reg      <= want_ack && !rec_reg[`VTR_RSP_ACK_QUEUED];
+      push_drain_reg    <= |(out_end | out_rreq);
+      drain_end_reg     <= out_end;
+      drain_rreq_reg    <= out_rreq;
+      drain_base_reg    <= rec_reg[`VTR_RSP_PLACED_PSN];
+      drain_recv_reg    <= rec_reg[`VTR_RSP_RECV_SEQ];
+      drain_read_reg    <= rec_reg[`VTR_RSP_READ_DONE];
+      drain_own_out_reg <= own_out_reg;
+      drain_own_pos_reg <= own_pos_reg;
+      insert_reg        <= own_keep_reg;
     end
   end
-
-  // CONTROL
-  wire write_done;
-  assign write_done = (state_reg == S_WRITE) && m_ctx_req_ready;
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg <= S_IDLE;
-    end else begin
-      case (state_reg)
-        S_IDLE: begin
-          if (start_placed && s_placed_write_error) begin
-            state_reg <= S_FAULT;
-          end else if (start_placed || start_dup) begin
-            state_reg <= S_LOCK;
-          end
-        end
-        S_LOCK: begin
-          if (m_ctx_req_ready) begin
-            state_reg <= S_WAIT;
-          end
-        end
-        S_WAIT: begin
-          if (s_ctx_rsp_valid) begin
-            state_reg <= s_ctx_rsp_mismatch ? S_IDLE : S_CALC;
-          end
-        end
-        S_CALC:  state_reg <= S_WRITE;
-        S_WRITE: begin
-          if (m_ctx_req_ready) begin
-            state_reg <= S_IDLE;
-          end
-        end
-        S_FAULT: begin
-          if (fault_take) begin
-            state_reg <= S_IDLE;
-          end
-        end
-        default: state_reg <= S_IDLE;
-      endcase
+      b_valid_reg <= 1'b0;
+    end else if (a_move) begin
+      b_valid_reg <= 1'b1;
+    end else if (b_leave) begin
+      b_valid_reg <= 1'b0;
     end
   end
 
-  assign m_ctx_req_valid = (state_reg == S_LOCK) || (state_reg == S_WRITE);
-  assign m_ctx_req_op = (state_reg == S_WRITE) ? `VTR_CTX_OP_WRITEBACK : `VTR_CTX_OP_LOCK;
+  // WRITEBACK
+  // An event whose lock met a stale generation holds no lock, so it leaves
+  // stage B with no writeback and no effect.
+  wire write_done;
+  wire b_dup;
+  wire b_keep;
+
+  assign wb_valid = b_valid_reg && !b_mismatch_reg;
+  assign write_done = wb_done;
+  assign b_leave = b_valid_reg && (b_mismatch_reg || wb_done);
+  assign b_dup = slot_dup_reg[b_slot_reg];
+  assign b_keep = slot_keep_reg[b_slot_reg];
+
+  assign m_ctx_req_op = req_is_lock ? `VTR_CTX_OP_LOCK : `VTR_CTX_OP_WRITEBACK;
   assign m_ctx_req_rec = `VTR_CTX_REC_RSP;
-  assign m_ctx_req_conn = conn_reg;
-  assign m_ctx_req_gen = gen_reg;
-  assign m_ctx_req_data = {{(512 - `VTR_RSP_W) {1'b0}}, write_reg};
-  assign s_ctx_rsp_ready = state_reg == S_WAIT;
+  assign m_ctx_req_conn = req_is_lock ? i_conn_reg : slot_conn_reg[b_slot_reg];
+  assign m_ctx_req_gen = req_is_lock ? i_gen_reg : slot_gen_reg[b_slot_reg];
+  assign m_ctx_req_data = req_is_lock ? 512'd0 : {{(512 - `VTR_RSP_W) {1'b0}}, write_reg};
 
   assign m_ack_valid = write_done && push_ack_reg;
-  assign m_ack_conn = conn_reg;
-  assign m_ack_gen = gen_reg;
+  assign m_ack_conn = slot_conn_reg[b_slot_reg];
+  assign m_ack_gen = slot_gen_reg[b_slot_reg];
 
   // PENDING TABLE
   // Message ends and read requests placed above the placed PSN keep their
@@ -383,14 +565,12 @@ module vtr_ack_rx #(
   integer                  entry;
 
   assign pend_full   = &pend_valid_reg;
-  assign pend_insert = write_done && own_keep_reg;
+  assign pend_insert = write_done && insert_reg;
 
   // RESERVATIONS
   // Admission takes an entry for every packet that will need one, and the
   // entry is spent when that packet is applied or dropped here. With every
   // such packet reserved, the fence exit never waits for the table.
-  reg  [PEND_CW-1:0] pend_used;
-  wire               event_end;
 
   always @* begin
     pend_used = {PEND_CW{1'b0}};
@@ -399,15 +579,23 @@ module vtr_ack_rx #(
     end
   end
 
-  assign pend_free = enable && ({1'b0, pend_used} + {1'b0, reserved_reg} < PEND_LIMIT);
-  assign event_end = !dup_reg && (write_done || (rsp_take && s_ctx_rsp_mismatch) || fault_take);
+  // A reservation is spent when its packet's lock is issued, or when the
+  // packet is taken as a write error, and the event then counts in flight
+  // until it leaves stage B.
+  wire spend_fault;
+  assign spend_fault = start_fault && in_keep && (reserved_reg != {PEND_CW{1'b0}});
+  assign pend_free = enable &&
+      ({2'b0, pend_used} + {2'b0, keep_flight_reg} + {2'b0, reserved_reg} < {1'b0, PEND_LIMIT});
 
   always @(posedge clk) begin
     if (rst) begin
       reserved_reg <= {PEND_CW{1'b0}};
+      keep_flight_reg <= {PEND_CW{1'b0}};
     end else begin
       reserved_reg <= reserved_reg + {{(PEND_CW - 1) {1'b0}}, pend_reserve && pend_free} -
-          {{(PEND_CW - 1) {1'b0}}, event_end && keep_reg && (reserved_reg != {PEND_CW{1'b0}})};
+          {{(PEND_CW - 1) {1'b0}}, spend_reservation || spend_fault};
+      keep_flight_reg <= keep_flight_reg + {{(PEND_CW - 1) {1'b0}}, lock_issue && i_keep_reg} -
+          {{(PEND_CW - 1) {1'b0}}, b_leave && b_keep};
     end
   end
 
@@ -443,10 +631,10 @@ module vtr_ack_rx #(
 
   always @(posedge clk) begin
     if (pend_insert) begin
-      pend_conn_reg[pend_free_index] <= conn_reg;
-      pend_gen_reg[pend_free_index]  <= gen_reg;
-      pend_psn_reg[pend_free_index]  <= psn_reg;
-      pend_data_reg[pend_free_index] <= data_reg;
+      pend_conn_reg[pend_free_index] <= slot_conn_reg[b_slot_reg];
+      pend_gen_reg[pend_free_index]  <= slot_gen_reg[b_slot_reg];
+      pend_psn_reg[pend_free_index]  <= slot_psn_reg[b_slot_reg];
+      pend_data_reg[pend_free_index] <= slot_data_reg[b_slot_reg];
     end
   end
 
@@ -467,22 +655,23 @@ module vtr_ack_rx #(
   // TIMER RESTARTS
   vtr_fifo #(
       .WIDTH  (CONN_W),
-      .DEPTH  (4),
+      .DEPTH  (RESTART_DEPTH),
       .STORAGE("FLOP")
   ) u_restart_fifo (
       .clk        (clk),
       .rst        (rst),
-      .s_valid    (write_done && !dup_reg && opcode_reg == `VTR_OPC_READ_RESP),
-      .s_ready    (restart_space),
-      .s_data     (conn_reg),
+      .s_valid    (write_done && !b_dup && slot_opcode_reg[b_slot_reg] == `VTR_OPC_READ_RESP),
+      .s_ready    (),
+      .s_data     (slot_conn_reg[b_slot_reg]),
       .m_valid    (m_restart_valid),
       .m_ready    (m_restart_ready),
       .m_data     (m_restart_conn),
-      .count      (),
+      .count      (restart_count),
       .almost_full()
   );
 
   // DRAIN QUEUE
+  wire               drain_space;
   wire               drain_in_valid;
   wire [DRAIN_W-1:0] drain_in_data;
   wire               drain_out_valid;
@@ -491,21 +680,21 @@ module vtr_ack_rx #(
 
   assign drain_in_valid = write_done && push_drain_reg;
   assign drain_in_data = {
-    conn_reg,
-    gen_reg,
-    rec_reg[`VTR_RSP_PLACED_PSN],
+    slot_conn_reg[b_slot_reg],
+    slot_gen_reg[b_slot_reg],
+    drain_base_reg,
     drain_end_reg,
     drain_rreq_reg,
-    rec_reg[`VTR_RSP_RECV_SEQ],
-    rec_reg[`VTR_RSP_READ_DONE],
-    own_out_reg,
-    own_pos_reg,
-    data_reg
+    drain_recv_reg,
+    drain_read_reg,
+    drain_own_out_reg,
+    drain_own_pos_reg,
+    slot_data_reg[b_slot_reg]
   };
 
   vtr_fifo #(
       .WIDTH  (DRAIN_W),
-      .DEPTH  (4),
+      .DEPTH  (DRAIN_DEPTH),
       .STORAGE("FLOP")
   ) u_drain_fifo (
       .clk        (clk),
@@ -516,7 +705,7 @@ module vtr_ack_rx #(
       .m_valid    (drain_out_valid),
       .m_ready    (drain_out_ready),
       .m_data     (drain_out_data),
-      .count      (),
+      .count      (drain_count),
       .almost_full()
   );
 
@@ -603,11 +792,11 @@ module vtr_ack_rx #(
   // Nothing else fills that queue, so the offer never drops once made.
   wire error_space;
   assign mismatch_fault = is_resp_end && !resp_match && error_space;
-  assign m_rfault_valid = error_space && ((state_reg == S_FAULT) || mismatch_fault);
-  assign m_rfault_conn = (state_reg == S_FAULT) ? conn_reg : d_conn;
-  assign m_rfault_gen = (state_reg == S_FAULT) ? gen_reg : d_gen;
-  assign m_rfault_status = (state_reg == S_FAULT) ? `VTR_ST_HOST_ERROR : `VTR_ST_REMOTE_INVALID;
-  assign fault_take = (state_reg == S_FAULT) && m_rfault_ready && error_space;
+  assign m_rfault_valid = error_space && (fault_valid_reg || mismatch_fault);
+  assign m_rfault_conn = fault_valid_reg ? fault_conn_reg : d_conn;
+  assign m_rfault_gen = fault_valid_reg ? fault_gen_reg : d_gen;
+  assign m_rfault_status = fault_valid_reg ? `VTR_ST_HOST_ERROR : `VTR_ST_REMOTE_INVALID;
+  assign fault_take = fault_valid_reg && m_rfault_ready && error_space;
 
   vtr_fifo #(
       .WIDTH  (CONN_W + `VTR_GEN_W + `VTR_ST_W),
@@ -629,10 +818,11 @@ module vtr_ack_rx #(
   assign step = (is_send_end && m_rdesc_consume_ready) ||
       (is_read_req && m_rwork_activate_ready) ||
       (is_resp_end && resp_match && m_rdone_ready) ||
-      (mismatch_fault && m_rfault_ready && (state_reg != S_FAULT));
+      (mismatch_fault && m_rfault_ready && !fault_valid_reg);
   assign last_step = step && ((left_bits & ~(({{(MAP_W - 1) {1'b0}}, 1'b1}) << pick)) == 0);
   assign drain_out_ready = last_step || d_discard;
-  assign quiet = (state_reg == S_IDLE) && !drain_out_valid;
+  assign quiet = !i_valid_reg && (slot_valid_reg == {SLOTS{1'b0}}) && !fault_valid_reg &&
+      !drain_out_valid;
   assign pend_remove = step && !(d_own_out && d_own_pos == pick) && pend_hit;
 
   always @(posedge clk) begin

@@ -125,27 +125,31 @@ module vtr_ack_tx #(
   localparam [1:0] E_RDONE = 2'd2;
   localparam [1:0] E_RNR_END = 2'd3;
 
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_CFG = 3'd1;
-  localparam [2:0] S_CFG_WAIT = 3'd2;
-  localparam [2:0] S_LOCK = 3'd3;
-  localparam [2:0] S_WAIT = 3'd4;
-  localparam [2:0] S_CALC = 3'd5;
-  localparam [2:0] S_FINAL = 3'd6;
-  localparam [2:0] S_WRITE = 3'd7;
 
   // OUTPUT QUEUES
-  wire wake_space;
-  wire ecn_space;
-  wire arm_space;
-  wire retire_space;
-  wire fault_space;
-  wire error_space;
-  wire rnr_space;
-  wire all_space;
+  // Each queue keeps room for every event in flight and the one entering.
+  reg  [2:0] slots_used;
+  reg        lock_hold_reg;  // a lock offered to the store and not yet taken
+  wire       lock_issue;
+  localparam [3:0] QUEUE_DEPTH = 4'd4;
+  wire [2:0] wake_count;
+  wire [2:0] ecn_count;
+  wire [2:0] arm_count;
+  wire [2:0] retire_count_q;
+  wire [2:0] fault_count;
+  wire [2:0] error_count;
+  wire       rnr_space;
+  wire       room_event;
+  wire       room_restart;
+  wire [3:0] flight;
 
-  assign all_space = wake_space && ecn_space && arm_space && retire_space && fault_space &&
-      error_space && rnr_space;
+  assign flight = {1'b0, slots_used};
+  assign room_event = ({1'b0, wake_count} + flight < QUEUE_DEPTH) &&
+      ({1'b0, ecn_count} + flight < QUEUE_DEPTH) && ({1'b0, arm_count} + flight < QUEUE_DEPTH) &&
+      ({1'b0, retire_count_q} + flight < QUEUE_DEPTH) &&
+      ({1'b0, fault_count} + flight < QUEUE_DEPTH) &&
+      ({1'b0, error_count} + flight < QUEUE_DEPTH) && rnr_space;
+  assign room_restart = {1'b0, arm_count} + flight + 4'd1 < QUEUE_DEPTH;
 
   // RNR WAITS
   // The delay is one global value, so waits end in the order they start and
@@ -180,7 +184,7 @@ module vtr_ack_tx #(
     end
   endgenerate
 
-  assign rnr_space = rnr_used_reg != RNR_FULL;
+  assign rnr_space = {1'b0, rnr_used_reg} + {{(RNR_AW - 2) {1'b0}}, slots_used} < {1'b0, RNR_FULL};
   assign rnr_head_data = rnr_data_reg[rnr_head_reg];
   assign rnr_head_valid = (rnr_used_reg != {(RNR_AW + 1) {1'b0}}) && rnr_valid_reg[rnr_head_reg];
   assign rnr_skip = (rnr_used_reg != {(RNR_AW + 1) {1'b0}}) && !rnr_valid_reg[rnr_head_reg];
@@ -219,71 +223,262 @@ module vtr_ack_tx #(
   assign rnr_due = rnr_head_valid && !rnr_lateness[TICK_W-1];
 
   // EVENT SELECTION
-  reg  [           2:0] state_reg;
-  reg  [           1:0] kind_reg;
-  reg  [    CONN_W-1:0] conn_reg;
-  reg  [     GEN_W-1:0] gen_reg;
-  reg  [     PSN_W-1:0] psn_reg;  // cumulative PSN
-  reg  [`VTR_SYN_W-1:0] syndrome_reg;
-  reg                   ecn_echo_reg;
-  reg  [     PSN_W-1:0] nak_psn_reg;
-  reg                   sack_ok_reg;
-  reg  [     MAP_W-1:0] sack_reg;
-  reg                   exceeded_reg;
+  // Events enter one intake register in the order completed reads, ended
+  // RNR waits, timer expiries, ACK frames. Read response restarts go to the
+  // timer only while nothing waits to enter, so a restart never lands behind
+  // the cancel of the completed read it belongs to.
+  localparam SLOTS = 4;  // events from lock to writeback
+  localparam [2:0] SLOT_LIMIT = 3'd3;  // below the store's four response credits
 
-  wire                  idle;
-  wire                  take_rdone;
-  wire                  take_rnr;
-  wire                  take_expiry;
-  wire                  take_ack;
+  reg                  i_valid_reg;
+  reg [           1:0] i_kind_reg;
+  reg [    CONN_W-1:0] i_conn_reg;
+  reg [     GEN_W-1:0] i_gen_reg;
+  reg [     PSN_W-1:0] i_psn_reg;  // cumulative PSN
+  reg [`VTR_SYN_W-1:0] i_syndrome_reg;
+  reg                  i_ecn_echo_reg;
+  reg [     PSN_W-1:0] i_nak_psn_reg;
+  reg                  i_sack_ok_reg;
+  reg [     MAP_W-1:0] i_sack_reg;
+  reg                  i_exceeded_reg;
 
-  // Read response restarts go first and only between events, so a restart
-  // never lands behind the cancel of the completed read it belongs to, and
-  // an event always finds its output queues with room.
-  assign s_restart_ready = (state_reg == S_IDLE) && enable && arm_space;
+  // An expiry first reads the configuration for the generation, alone in
+  // the pipeline, and enters the intake register only for a READY connection.
+  localparam [1:0] X_IDLE = 2'd0;
+  localparam [1:0] X_DRAIN = 2'd1;
+  localparam [1:0] X_SNAP = 2'd2;
+  localparam [1:0] X_WAIT = 2'd3;
+  reg     [       1:0] x_state_reg;
+  reg     [CONN_W-1:0] x_conn_reg;
+  reg                  x_exceeded_reg;
+  wire                 x_ready;
+  wire                 x_snap_done;
+
+  reg     [ SLOTS-1:0] slot_valid_reg;
+  wire                 pipe_empty;
+  wire                 take_open;
+  wire                 take_rdone;
+  wire                 take_rnr;
+  wire                 take_expiry;
+  wire                 take_ack;
+  wire                 arm_push_event;
+
+  integer              slot_count_index;
+  always @* begin
+    slots_used = 3'd0;
+    for (
+        slot_count_index = 0; slot_count_index < SLOTS; slot_count_index = slot_count_index + 1
+    ) begin
+      slots_used = slots_used + {2'd0, slot_valid_reg[slot_count_index]};
+    end
+  end
+
+  assign pipe_empty = (slot_valid_reg == {SLOTS{1'b0}}) && !i_valid_reg;
+  assign s_restart_ready = enable && room_restart && !arm_push_event;
   // Completed reads are still taken under a command, so the receive side's
   // drain, which waits for them, can empty.
-  assign idle = (state_reg == S_IDLE) && enable && all_space && !s_restart_valid;
-  assign take_rdone = idle && s_rdone_valid;
-  assign take_rnr = idle && !hold && !s_rdone_valid && rnr_due;
-  assign take_expiry = idle && !hold && !s_rdone_valid && !rnr_due && s_expiry_valid;
-  assign take_ack = idle && !hold && !s_rdone_valid && !rnr_due && !s_expiry_valid &&
+  assign take_open = enable && !i_valid_reg && (x_state_reg == X_IDLE) && !s_restart_valid;
+  assign take_rdone = take_open && s_rdone_valid;
+  assign take_rnr = take_open && !hold && !s_rdone_valid && rnr_due;
+  assign take_expiry = take_open && !hold && !s_rdone_valid && !rnr_due && s_expiry_valid;
+  assign take_ack = take_open && !hold && !s_rdone_valid && !rnr_due && !s_expiry_valid &&
       s_ack_in_valid;
-  assign quiet = state_reg == S_IDLE;
   assign s_rdone_ready = take_rdone;
   assign rnr_pop = take_rnr;
   assign s_expiry_ready = take_expiry;
   assign s_ack_in_ready = take_ack;
+  assign quiet = pipe_empty && (x_state_reg == X_IDLE);
 
   always @(posedge clk) begin
     if (take_rdone) begin
-      kind_reg <= E_RDONE;
-      conn_reg <= s_rdone_conn;
-      gen_reg  <= s_rdone_gen;
+      i_kind_reg <= E_RDONE;
+      i_conn_reg <= s_rdone_conn;
+      i_gen_reg  <= s_rdone_gen;
     end else if (take_rnr) begin
-      kind_reg <= E_RNR_END;
-      conn_reg <= rnr_head_conn;
-      gen_reg  <= rnr_head_gen;
-    end else if (take_expiry) begin
-      kind_reg     <= E_EXPIRY;
-      conn_reg     <= s_expiry_conn;
-      exceeded_reg <= s_expiry_retry_exceeded;
+      i_kind_reg <= E_RNR_END;
+      i_conn_reg <= rnr_head_conn;
+      i_gen_reg  <= rnr_head_gen;
     end else if (take_ack) begin
-      kind_reg     <= E_ACK;
-      conn_reg     <= s_ack_in_conn;
-      gen_reg      <= s_ack_in_gen;
-      psn_reg      <= s_ack_in_psn;
-      syndrome_reg <= s_ack_in_syndrome;
-      ecn_echo_reg <= s_ack_in_flags[`VTR_FLAG_ECN_ECHO];
-      nak_psn_reg  <= s_ack_in_nak_psn;
+      i_kind_reg     <= E_ACK;
+      i_conn_reg     <= s_ack_in_conn;
+      i_gen_reg      <= s_ack_in_gen;
+      i_psn_reg      <= s_ack_in_psn;
+      i_syndrome_reg <= s_ack_in_syndrome;
+      i_ecn_echo_reg <= s_ack_in_flags[`VTR_FLAG_ECN_ECHO];
+      i_nak_psn_reg  <= s_ack_in_nak_psn;
       // The SACK block is based at the cumulative PSN; any other base is ignored.
-      sack_ok_reg  <= s_ack_in_sack_base == s_ack_in_psn;
-      sack_reg     <= s_ack_in_sack_map & ~{{(MAP_W - 1) {1'b0}}, 1'b1};
-    end
-    if (state_reg == S_CFG_WAIT && s_ctx_rsp_valid) begin
-      gen_reg <= s_ctx_rsp_data[`VTR_CFG_GEN];
+      i_sack_ok_reg  <= s_ack_in_sack_base == s_ack_in_psn;
+      i_sack_reg     <= s_ack_in_sack_map & ~{{(MAP_W - 1) {1'b0}}, 1'b1};
+    end else if (x_snap_done) begin
+      i_kind_reg     <= E_EXPIRY;
+      i_conn_reg     <= x_conn_reg;
+      i_gen_reg      <= s_ctx_rsp_data[`VTR_CFG_GEN];
+      i_exceeded_reg <= x_exceeded_reg;
     end
   end
+
+  // EXPIRY SNAPSHOT
+  assign x_ready = s_ctx_rsp_data[`VTR_CFG_STATE] == `VTR_CS_READY;
+  assign x_snap_done = (x_state_reg == X_WAIT) && s_ctx_rsp_valid;
+
+  always @(posedge clk) begin
+    if (take_expiry) begin
+      x_conn_reg     <= s_expiry_conn;
+      x_exceeded_reg <= s_expiry_retry_exceeded;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      x_state_reg <= X_IDLE;
+    end else begin
+      case (x_state_reg)
+        X_IDLE:  if (take_expiry) x_state_reg <= X_DRAIN;
+        X_DRAIN: if (pipe_empty && !lock_hold_reg) x_state_reg <= X_SNAP;
+        X_SNAP:  if (m_ctx_req_ready) x_state_reg <= X_WAIT;
+        default: if (s_ctx_rsp_valid) x_state_reg <= X_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      i_valid_reg <= 1'b0;
+    end else if (take_rdone || take_rnr || take_ack || (x_snap_done && x_ready)) begin
+      i_valid_reg <= 1'b1;
+    end else if (lock_issue) begin
+      i_valid_reg <= 1'b0;
+    end
+  end
+
+  // LOCK ISSUE
+  // A lock waits while an event of the same connection is in flight and is
+  // issued in the cycle after that writeback is taken. Every output queue
+  // keeps room for each event in flight, so a writeback never waits.
+  reg  [    CONN_W-1:0] slot_conn_reg     [0:SLOTS-1];
+  reg  [     GEN_W-1:0] slot_gen_reg      [0:SLOTS-1];
+  reg  [           1:0] slot_kind_reg     [0:SLOTS-1];
+  reg  [     PSN_W-1:0] slot_psn_reg      [0:SLOTS-1];
+  reg  [`VTR_SYN_W-1:0] slot_syndrome_reg [0:SLOTS-1];
+  reg  [     PSN_W-1:0] slot_nak_psn_reg  [0:SLOTS-1];
+  reg  [     MAP_W-1:0] slot_sack_reg     [0:SLOTS-1];
+  reg  [     SLOTS-1:0] slot_ecn_echo_reg;
+  reg  [     SLOTS-1:0] slot_sack_ok_reg;
+  reg  [     SLOTS-1:0] slot_exceeded_reg;
+  reg  [           1:0] alloc_ptr_reg;
+  reg  [           1:0] rsp_ptr_reg;
+  reg  [           1:0] a_slot_reg;
+  reg  [           1:0] b_slot_reg;
+  reg                   a_valid_reg;
+  reg                   b_valid_reg;
+  reg                   b_mismatch_reg;
+  wire [     SLOTS-1:0] slot_hazard;
+  wire                  lock_want;
+  wire                  req_is_lock;
+  wire                  wb_valid;
+  wire                  write_done;
+  wire                  rsp_take;
+  wire                  a_move;
+  wire                  b_leave;
+
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_hazard
+      assign slot_hazard[slot_index] = slot_valid_reg[slot_index] &&
+          slot_conn_reg[slot_index] == i_conn_reg;
+    end
+  endgenerate
+
+  assign lock_want = i_valid_reg && !(|slot_hazard) && (slots_used < SLOT_LIMIT) && room_event;
+
+  // The expiry snapshot has the port alone. Otherwise the writeback has it
+  // unless a lock is already offered.
+  assign req_is_lock = lock_hold_reg || !wb_valid;
+  assign m_ctx_req_valid = (x_state_reg == X_SNAP) || lock_hold_reg || wb_valid || lock_want;
+  assign lock_issue = (x_state_reg != X_SNAP) && req_is_lock && m_ctx_req_valid && m_ctx_req_ready;
+  assign write_done = (x_state_reg != X_SNAP) && !req_is_lock && wb_valid && m_ctx_req_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lock_hold_reg <= 1'b0;
+    end else begin
+      lock_hold_reg <= (x_state_reg != X_SNAP) && req_is_lock && m_ctx_req_valid &&
+          !m_ctx_req_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lock_issue) begin
+      slot_conn_reg[alloc_ptr_reg]     <= i_conn_reg;
+      slot_gen_reg[alloc_ptr_reg]      <= i_gen_reg;
+      slot_kind_reg[alloc_ptr_reg]     <= i_kind_reg;
+      slot_psn_reg[alloc_ptr_reg]      <= i_psn_reg;
+      slot_syndrome_reg[alloc_ptr_reg] <= i_syndrome_reg;
+      slot_nak_psn_reg[alloc_ptr_reg]  <= i_nak_psn_reg;
+      slot_sack_reg[alloc_ptr_reg]     <= i_sack_reg;
+      slot_ecn_echo_reg[alloc_ptr_reg] <= i_ecn_echo_reg;
+      slot_sack_ok_reg[alloc_ptr_reg]  <= i_sack_ok_reg;
+      slot_exceeded_reg[alloc_ptr_reg] <= i_exceeded_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_valid_reg <= {SLOTS{1'b0}};
+      alloc_ptr_reg  <= 2'd0;
+      rsp_ptr_reg    <= 2'd0;
+      a_valid_reg    <= 1'b0;
+      b_valid_reg    <= 1'b0;
+    end else begin
+      if (b_leave) begin
+        slot_valid_reg[b_slot_reg] <= 1'b0;
+      end
+      if (lock_issue) begin
+        slot_valid_reg[alloc_ptr_reg] <= 1'b1;
+        alloc_ptr_reg <= alloc_ptr_reg + 2'd1;
+      end
+      if (rsp_take) begin
+        rsp_ptr_reg <= rsp_ptr_reg + 2'd1;
+      end
+      if (rsp_take) begin
+        a_valid_reg <= 1'b1;
+      end else if (a_move) begin
+        a_valid_reg <= 1'b0;
+      end
+      if (a_move) begin
+        b_valid_reg <= 1'b1;
+      end else if (b_leave) begin
+        b_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // event fields at each stage
+  wire [           1:0] r_kind;
+  wire [     PSN_W-1:0] r_psn;
+  wire [     PSN_W-1:0] r_nak_psn;
+  wire                  r_sack_ok;
+  wire [     MAP_W-1:0] r_sack;
+  wire [           1:0] a_kind;
+  wire [     PSN_W-1:0] a_psn;
+  wire [`VTR_SYN_W-1:0] a_syndrome;
+  wire                  a_ecn_echo;
+  wire                  a_exceeded;
+  wire [    CONN_W-1:0] b_conn;
+  wire [     GEN_W-1:0] b_gen;
+
+  assign r_kind = slot_kind_reg[rsp_ptr_reg];
+  assign r_psn = slot_psn_reg[rsp_ptr_reg];
+  assign r_nak_psn = slot_nak_psn_reg[rsp_ptr_reg];
+  assign r_sack_ok = slot_sack_ok_reg[rsp_ptr_reg];
+  assign r_sack = slot_sack_reg[rsp_ptr_reg];
+  assign a_kind = slot_kind_reg[a_slot_reg];
+  assign a_psn = slot_psn_reg[a_slot_reg];
+  assign a_syndrome = slot_syndrome_reg[a_slot_reg];
+  assign a_ecn_echo = slot_ecn_echo_reg[a_slot_reg];
+  assign a_exceeded = slot_exceeded_reg[a_slot_reg];
+  assign b_conn = slot_conn_reg[b_slot_reg];
+  assign b_gen = slot_gen_reg[b_slot_reg];
 
   // STAGE 1, AT THE LOCK RESPONSE
   wire    [`VTR_REQ_W-1:0] rec_in;
@@ -304,19 +499,18 @@ module vtr_ack_tx #(
   wire    [           6:0] old_high_rel;
   wire    [           6:0] high_rel;
   wire                     have_high;
-  wire                     rsp_take;
   integer                  bit_index;
 
   assign rec_in = s_ctx_rsp_data[`VTR_REQ_W-1:0];
   assign una_in = rec_in[`VTR_REQ_UNA_PSN];
   assign out_full = rec_in[`VTR_REQ_NEXT_PSN] - una_in;
-  assign adv_full = psn_reg - una_in;
-  assign adv_ok = (kind_reg == E_ACK) && (adv_full <= out_full);
+  assign adv_full = r_psn - una_in;
+  assign adv_ok = (r_kind == E_ACK) && (adv_full <= out_full);
   assign out_in = out_full[6:0];
   assign adv_in = adv_ok ? adv_full[6:0] : 7'd0;
   assign out_new_in = out_in - adv_in;
   assign live_new_in = out_new_in[6] ? {MAP_W{1'b1}} : ~({MAP_W{1'b1}} << out_new_in[5:0]);
-  assign sack_live = (adv_ok && sack_ok_reg) ? (sack_reg & live_new_in) : {MAP_W{1'b0}};
+  assign sack_live = (adv_ok && r_sack_ok) ? (r_sack & live_new_in) : {MAP_W{1'b0}};
 
   always @* begin
     sack_top = 7'd0;
@@ -328,15 +522,16 @@ module vtr_ack_tx #(
   end
 
   // The stored highest SACK counts only while it is still inside [una, next).
-  assign high_full = rec_in[`VTR_REQ_HIGH_SACK] - psn_reg;
+  assign high_full = rec_in[`VTR_REQ_HIGH_SACK] - r_psn;
   assign old_high_ok = adv_ok && (high_full < {{(PSN_W - 7) {1'b0}}, out_new_in});
   assign old_high_rel = high_full[6:0];
   assign have_high = (|sack_live) || old_high_ok;
   assign high_rel = (!old_high_ok || ((|sack_live) && sack_top > old_high_rel)) ?
       sack_top : old_high_rel;
-  assign nak_full = nak_psn_reg - una_in;
-  assign rnr_full = nak_psn_reg - psn_reg;
-  assign rsp_take = (state_reg == S_WAIT) && s_ctx_rsp_valid;
+  assign nak_full = r_nak_psn - una_in;
+  assign rnr_full = r_nak_psn - r_psn;
+  assign rsp_take = (x_state_reg != X_WAIT) && s_ctx_rsp_valid && (!a_valid_reg || a_move);
+  assign s_ctx_rsp_ready = (x_state_reg == X_WAIT) || !a_valid_reg || a_move;
 
   reg [`VTR_REQ_W-1:0] rec_reg;
   reg                  adv_ok_reg;
@@ -355,6 +550,7 @@ module vtr_ack_tx #(
 
   always @(posedge clk) begin
     if (rsp_take) begin
+      a_slot_reg <= rsp_ptr_reg;
       rec_reg <= rec_in;
       mismatch_reg <= s_ctx_rsp_mismatch;
       adv_ok_reg <= adv_ok;
@@ -413,7 +609,7 @@ module vtr_ack_tx #(
   wire             expiry_act;
   wire             any_out;
 
-  assign is_ack = (kind_reg == E_ACK) && adv_ok_reg;
+  assign is_ack = (a_kind == E_ACK) && adv_ok_reg;
   assign holes_shift = rec_reg[`VTR_REQ_HOLES] >> adv_reg;
   assign rtx_shift = rec_reg[`VTR_REQ_RETRANSMITTED] >> adv_reg;
   assign eligible = ~sack_live_reg & ~rtx_shift & live_new_reg & allow_reg;
@@ -422,22 +618,21 @@ module vtr_ack_tx #(
       rec_reg[`VTR_REQ_TX_MSG_SEQ] - {{(SEQ_W - 1) {1'b0}}, rec_reg[`VTR_REQ_CUR_VALID]} :
       rec_reg[`VTR_REQ_UNA_MSG_SEQ] + {9'd0, pass_count};
   assign retire_seq = rec_reg[`VTR_REQ_RETIRE_SEQ];
-  assign read_done_next = rec_reg[`VTR_REQ_READ_DONE] + {{(SEQ_W - 1) {1'b0}}, kind_reg == E_RDONE};
+  assign read_done_next = rec_reg[`VTR_REQ_READ_DONE] + {{(SEQ_W - 1) {1'b0}}, a_kind == E_RDONE};
   assign reads_out = rec_reg[`VTR_REQ_READ_SEQ] != read_done_next;
   // A message is retired only once no read is waiting for its response, so
   // a READ never retires ahead of its data and later messages wait behind it.
   assign retire_limit = reads_out ? retire_seq :
       (is_ack ? una_seq_next : rec_reg[`VTR_REQ_UNA_MSG_SEQ]);
-  assign is_rnr_nak = is_ack && (syndrome_reg == `VTR_SYN_RNR) && !rec_reg[`VTR_REQ_RNR_WAIT];
-  assign is_fatal_nak = is_ack && (syndrome_reg != `VTR_SYN_OK) && (syndrome_reg != `VTR_SYN_RNR);
+  assign is_rnr_nak = is_ack && (a_syndrome == `VTR_SYN_RNR) && !rec_reg[`VTR_REQ_RNR_WAIT];
+  assign is_fatal_nak = is_ack && (a_syndrome != `VTR_SYN_OK) && (a_syndrome != `VTR_SYN_RNR);
   // A connection that this side moved to error is frozen: later events write
   // its record back unchanged and act on nothing, so no hole is resent, no
   // message retires and no second fault is raised.
   assign frozen = rec_reg[`VTR_REQ_FAULTED];
   assign live = !mismatch_reg && !frozen;
   assign any_out = out_reg != 7'd0;
-  assign expiry_act = (kind_reg == E_EXPIRY) && !rec_reg[`VTR_REQ_RNR_WAIT] &&
-      (any_out || reads_out);
+  assign expiry_act = (a_kind == E_EXPIRY) && !rec_reg[`VTR_REQ_RNR_WAIT] && (any_out || reads_out);
 
   reg [ `VTR_REQ_W-1:0] rec_next;
   reg                   wake_next;
@@ -460,16 +655,16 @@ module vtr_ack_tx #(
     fault_seq_next = rec_reg[`VTR_REQ_UNA_MSG_SEQ];
     fault_status_next = `VTR_ST_REMOTE_ACCESS;
 
-    case (kind_reg)
+    case (a_kind)
       E_ACK: begin
         if (adv_ok_reg) begin
-          rec_next[`VTR_REQ_UNA_PSN] = psn_reg;
+          rec_next[`VTR_REQ_UNA_PSN] = a_psn;
           rec_next[`VTR_REQ_MSG_START] = rec_reg[`VTR_REQ_MSG_START] >> adv_reg;
           rec_next[`VTR_REQ_HOLES] = (holes_shift & ~sack_live_reg) | eligible;
           rec_next[`VTR_REQ_RETRANSMITTED] = rtx_shift;
           rec_next[`VTR_REQ_UNA_MSG_SEQ] = una_seq_next;
           if (have_high_reg) begin
-            rec_next[`VTR_REQ_HIGH_SACK] = psn_reg + {{(PSN_W - 7) {1'b0}}, high_rel_reg};
+            rec_next[`VTR_REQ_HIGH_SACK] = a_psn + {{(PSN_W - 7) {1'b0}}, high_rel_reg};
           end
           if (adv_reg != 7'd0) begin
             rec_next[`VTR_REQ_RETRY] = 4'd0;
@@ -497,14 +692,14 @@ module vtr_ack_tx #(
           if (is_fatal_nak) begin
             fault_next = 1'b1;
             fault_seq_next = rec_reg[`VTR_REQ_UNA_MSG_SEQ] + {9'd0, nak_count};
-            fault_status_next = (syndrome_reg == `VTR_SYN_ACCESS) ? `VTR_ST_REMOTE_ACCESS :
+            fault_status_next = (a_syndrome == `VTR_SYN_ACCESS) ? `VTR_ST_REMOTE_ACCESS :
                 `VTR_ST_REMOTE_INVALID;
             wake_next = 1'b0;
           end
         end
       end
       E_EXPIRY: begin
-        if (expiry_act && exceeded_reg) begin
+        if (expiry_act && a_exceeded) begin
           fault_next = 1'b1;
           fault_status_next = `VTR_ST_RETRY_EXCEEDED;
         end else if (expiry_act) begin
@@ -561,7 +756,9 @@ module vtr_ack_tx #(
   assign retire_count = retire_limit - retire_seq;
 
   always @(posedge clk) begin
-    if (state_reg == S_FINAL) begin
+    if (a_move) begin
+      b_slot_reg       <= a_slot_reg;
+      b_mismatch_reg   <= mismatch_reg;
       write_reg        <= frozen ? rec_reg : rec_next;
       wake_reg         <= live && wake_next;
       cause_reg        <= cause_next;
@@ -574,68 +771,26 @@ module vtr_ack_tx #(
       retire_reg       <= live && (retire_count != {SEQ_W{1'b0}});
       retire_from_reg  <= retire_seq;
       retire_count_reg <= retire_count;
-      ecn_reg          <= live && is_ack && ecn_echo_reg;
+      ecn_reg          <= live && is_ack && a_ecn_echo;
       rnr_reg          <= live && is_rnr_nak;
-      stale_reg        <= live && (kind_reg == E_ACK) && !adv_ok_reg;
+      stale_reg        <= live && (a_kind == E_ACK) && !adv_ok_reg;
     end
   end
 
-  // CONTROL
-  wire write_done;
-  assign write_done = (state_reg == S_WRITE) && m_ctx_req_ready;
+  // WRITEBACK
+  // An event whose lock met a stale generation holds no lock and leaves
+  // stage B with no writeback and no effect.
+  assign a_move = a_valid_reg && (!b_valid_reg || b_leave);
+  assign wb_valid = b_valid_reg && !b_mismatch_reg;
+  assign b_leave = b_valid_reg && (b_mismatch_reg || write_done);
 
-  always @(posedge clk) begin
-    if (rst) begin
-      state_reg <= S_IDLE;
-    end else begin
-      case (state_reg)
-        S_IDLE: begin
-          if (take_expiry) begin
-            state_reg <= S_CFG;
-          end else if (take_rdone || take_rnr || take_ack) begin
-            state_reg <= S_LOCK;
-          end
-        end
-        S_CFG: begin
-          if (m_ctx_req_ready) begin
-            state_reg <= S_CFG_WAIT;
-          end
-        end
-        S_CFG_WAIT: begin
-          if (s_ctx_rsp_valid) begin
-            state_reg <= (s_ctx_rsp_data[`VTR_CFG_STATE] == `VTR_CS_READY) ? S_LOCK : S_IDLE;
-          end
-        end
-        S_LOCK: begin
-          if (m_ctx_req_ready) begin
-            state_reg <= S_WAIT;
-          end
-        end
-        S_WAIT: begin
-          if (s_ctx_rsp_valid) begin
-            state_reg <= s_ctx_rsp_mismatch ? S_IDLE : S_CALC;
-          end
-        end
-        S_CALC:  state_reg <= S_FINAL;
-        S_FINAL: state_reg <= S_WRITE;
-        S_WRITE: begin
-          if (m_ctx_req_ready) begin
-            state_reg <= S_IDLE;
-          end
-        end
-        default: state_reg <= S_IDLE;
-      endcase
-    end
-  end
-
-  assign m_ctx_req_valid = (state_reg == S_CFG) || (state_reg == S_LOCK) || (state_reg == S_WRITE);
-  assign m_ctx_req_op = (state_reg == S_CFG) ? `VTR_CTX_OP_SNAPSHOT :
-      (state_reg == S_WRITE) ? `VTR_CTX_OP_WRITEBACK : `VTR_CTX_OP_LOCK;
-  assign m_ctx_req_rec = (state_reg == S_CFG) ? `VTR_CTX_REC_CFG : `VTR_CTX_REC_REQ;
-  assign m_ctx_req_conn = conn_reg;
-  assign m_ctx_req_gen = gen_reg;
-  assign m_ctx_req_data = {{(512 - `VTR_REQ_W) {1'b0}}, write_reg};
-  assign s_ctx_rsp_ready = (state_reg == S_WAIT) || (state_reg == S_CFG_WAIT);
+  assign m_ctx_req_op = (x_state_reg == X_SNAP) ? `VTR_CTX_OP_SNAPSHOT :
+      req_is_lock ? `VTR_CTX_OP_LOCK : `VTR_CTX_OP_WRITEBACK;
+  assign m_ctx_req_rec = (x_state_reg == X_SNAP) ? `VTR_CTX_REC_CFG : `VTR_CTX_REC_REQ;
+  assign m_ctx_req_conn = (x_state_reg == X_SNAP) ? x_conn_reg : req_is_lock ? i_conn_reg : b_conn;
+  assign m_ctx_req_gen = req_is_lock ? i_gen_reg : b_gen;
+  assign m_ctx_req_data = ((x_state_reg == X_SNAP) || req_is_lock) ? 512'd0 :
+      {{(512 - `VTR_REQ_W) {1'b0}}, write_reg};
 
   assign ack_stale = write_done && stale_reg;
 
@@ -644,7 +799,7 @@ module vtr_ack_tx #(
   reg [      6:0] marked_count;
 
   always @(posedge clk) begin
-    if (state_reg == S_FINAL) begin
+    if (a_move) begin
       marked_reg <= live ? (rec_next[`VTR_REQ_HOLES] & ~holes_shift) : {MAP_W{1'b0}};
     end
   end
@@ -682,7 +837,7 @@ module vtr_ack_tx #(
   assign rnr_delay_wide = {{(32 - `VTR_RTO_W) {1'b0}}, cfg_rnr_delay};
   assign rnr_deadline = tick_now + rnr_delay_wide[TICK_W-1:0] + {{(TICK_W - 1) {1'b0}}, 1'b1};
   assign rnr_push = write_done && rnr_reg;
-  assign rnr_push_data = {conn_reg, gen_reg, rnr_deadline};
+  assign rnr_push_data = {b_conn, b_gen, rnr_deadline};
 
   vtr_fifo #(
       .WIDTH  (CONN_W + `VTR_WAKE_W),
@@ -692,12 +847,12 @@ module vtr_ack_tx #(
       .clk        (clk),
       .rst        (rst),
       .s_valid    (write_done && wake_reg),
-      .s_ready    (wake_space),
-      .s_data     ({conn_reg, cause_reg}),
+      .s_ready    (),
+      .s_data     ({b_conn, cause_reg}),
       .m_valid    (m_wake_valid),
       .m_ready    (m_wake_ready),
       .m_data     ({m_wake_conn, m_wake_cause}),
-      .count      (),
+      .count      (wake_count),
       .almost_full()
   );
 
@@ -709,17 +864,18 @@ module vtr_ack_tx #(
       .clk        (clk),
       .rst        (rst),
       .s_valid    (write_done && ecn_reg),
-      .s_ready    (ecn_space),
-      .s_data     (conn_reg),
+      .s_ready    (),
+      .s_data     (b_conn),
       .m_valid    (m_ecn_valid),
       .m_ready    (m_ecn_ready),
       .m_data     (m_ecn_conn),
-      .count      (),
+      .count      (ecn_count),
       .almost_full()
   );
 
   wire arm_event;
   assign arm_event = write_done && arm_reg;
+  assign arm_push_event = arm_event;
 
   vtr_fifo #(
       .WIDTH  (CONN_W + 2),
@@ -729,12 +885,12 @@ module vtr_ack_tx #(
       .clk        (clk),
       .rst        (rst),
       .s_valid    (arm_event || (s_restart_valid && s_restart_ready)),
-      .s_ready    (arm_space),
-      .s_data     (arm_event ? {conn_reg, cancel_reg, backoff_reg} : {s_restart_conn, 2'b00}),
+      .s_ready    (),
+      .s_data     (arm_event ? {b_conn, cancel_reg, backoff_reg} : {s_restart_conn, 2'b00}),
       .m_valid    (m_arm_valid),
       .m_ready    (m_arm_ready),
       .m_data     ({m_arm_conn, m_arm_cancel, m_arm_reset_backoff}),
-      .count      (),
+      .count      (arm_count),
       .almost_full()
   );
 
@@ -746,12 +902,12 @@ module vtr_ack_tx #(
       .clk(clk),
       .rst(rst),
       .s_valid(write_done && retire_reg),
-      .s_ready(retire_space),
-      .s_data({conn_reg, gen_reg, retire_from_reg, retire_count_reg}),
+      .s_ready(),
+      .s_data({b_conn, b_gen, retire_from_reg, retire_count_reg}),
       .m_valid(m_sdesc_retire_valid),
       .m_ready(m_sdesc_retire_ready),
       .m_data({m_sdesc_retire_conn, m_sdesc_retire_gen, m_sdesc_retire_seq, m_sdesc_retire_count}),
-      .count(),
+      .count(retire_count_q),
       .almost_full()
   );
 
@@ -763,12 +919,12 @@ module vtr_ack_tx #(
       .clk        (clk),
       .rst        (rst),
       .s_valid    (write_done && fault_reg),
-      .s_ready    (fault_space),
-      .s_data     ({conn_reg, gen_reg, fault_seq_reg, fault_status_reg}),
+      .s_ready    (),
+      .s_data     ({b_conn, b_gen, fault_seq_reg, fault_status_reg}),
       .m_valid    (m_fault_valid),
       .m_ready    (m_fault_ready),
       .m_data     ({m_fault_conn, m_fault_gen, m_fault_seq, m_fault_status}),
-      .count      (),
+      .count      (fault_count),
       .almost_full()
   );
 
@@ -780,12 +936,12 @@ module vtr_ack_tx #(
       .clk        (clk),
       .rst        (rst),
       .s_valid    (write_done && fault_reg),
-      .s_ready    (error_space),
-      .s_data     ({conn_reg, gen_reg, fault_status_reg}),
+      .s_ready    (),
+      .s_data     ({b_conn, b_gen, fault_status_reg}),
       .m_valid    (m_error_valid),
       .m_ready    (m_error_ready),
       .m_data     ({m_error_conn, m_error_gen, m_error_status}),
-      .count      (),
+      .count      (error_count),
       .almost_full()
   );
 

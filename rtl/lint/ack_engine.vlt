@@ -12,3 +12,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/ack_engine/vtr_ack_tx.v" -match "*s_ack_in_
 
 // The RNR delay is widened to 32 bits and cut to the tick width.
 lint_off -rule UNUSEDSIGNAL -file "*/ack_engine/vtr_ack_tx.v" -match "*rnr_delay_wide*"
+
+// The receive side's table-full and drain-room flags are read only by the
+// bound checker, which asserts that no insert or push meets a full store.
+lint_off -rule UNUSEDSIGNAL -file "*/ack_engine/vtr_ack_rx.v" -match "*'pend_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*/ack_engine/vtr_ack_rx.v" -match "*'drain_space'*"
