@@ -47,10 +47,16 @@ except what our own hazard check lets through.
      - Job
    * - Receiver side
      - ``vtr_ack_rx``
-     - responder record update, pending table, drain of passed PSNs
+     - responder record pipeline, drain of passed PSNs
+   * - Pending table
+     - ``vtr_ack_pend``
+     - out-of-order message ends and read requests
    * - Sender side
      - ``vtr_ack_tx``
-     - requester record update, RNR waits, output queues
+     - requester record pipeline, output queues
+   * - RNR waits
+     - ``vtr_ack_rnr``
+     - ring of waits in deadline order
    * - Request queue
      - ``vtr_ack_queue``
      - ordinary ACK requests and NAK requests to the builder

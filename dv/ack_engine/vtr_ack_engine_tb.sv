@@ -1224,10 +1224,9 @@ module vtr_ack_engine_tb;
   function automatic int held_state(input int conn);
     int count = 0;
     for (int k = 0; k < PEND_DEPTH; k++)
-    if (dut.u_rx.pend_valid_reg[k] && dut.u_rx.pend_conn_reg[k] == conn) count++;
+    if (dut.u_rx.u_pend.valid_reg[k] && dut.u_rx.u_pend.conn_reg[k] == conn) count++;
     for (int k = 0; k < 16; k++)
-    if (dut.u_tx.rnr_valid_reg[k] && dut.u_tx.rnr_data_reg[k][dut.u_tx.RNR_W-1-:CONN_W] == conn)
-      count++;
+    if (dut.u_tx.u_rnr.valid_reg[k] && dut.u_tx.u_rnr.conn_reg[k] == conn) count++;
     for (int k = 0; k < 8; k++)
     if (dut.u_queue.nak_valid_reg[k] && !(dut.u_queue.nak_out_valid && k == dut.u_queue.nak_head_reg) &&
         dut.u_queue.nak_data_reg[k][dut.u_queue.NAK_W-1-:CONN_W] == conn)

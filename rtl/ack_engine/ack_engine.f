@@ -1,3 +1,5 @@
+rtl/ack_engine/vtr_ack_rnr.v
+rtl/ack_engine/vtr_ack_pend.v
 rtl/ack_engine/vtr_ack_queue.v
 rtl/ack_engine/vtr_ack_rx.v
 rtl/ack_engine/vtr_ack_tx.v

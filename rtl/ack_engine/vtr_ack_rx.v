@@ -109,7 +109,6 @@ module vtr_ack_rx #(
   localparam MAP_W = `VTR_BITMAP_W;
   localparam SEQ_W = `VTR_MSG_SEQ_W;
   localparam [PSN_W-1:0] MAP_SIZE = 64;
-  localparam PEND_AW = (PEND_DEPTH > 1) ? $clog2(PEND_DEPTH) : 1;
   localparam PEND_CW = $clog2(PEND_DEPTH + 1);
   localparam [PEND_CW:0] PEND_LIMIT = PEND_DEPTH[PEND_CW:0];
   localparam DRAIN_W = CONN_W + `VTR_GEN_W + PSN_W + 2 * MAP_W + 2 * SEQ_W + 1 + 6 + 32;
@@ -154,7 +153,7 @@ module vtr_ack_rx #(
   wire [     PSN_W-1:0] in_ahead;
   wire                  in_stall;
   reg  [   PEND_CW-1:0] reserved_reg;
-  reg  [   PEND_CW-1:0] pend_used;
+  wire [   PEND_CW-1:0] pend_used;
   reg  [   PEND_CW-1:0] keep_flight_reg;  // events holding a table reservation in flight
   wire                  spend_reservation;
   wire                  intake_free;
@@ -549,35 +548,43 @@ module vtr_ack_rx #(
   // PENDING TABLE
   // Message ends and read requests placed above the placed PSN keep their
   // length, slot or read sequence here until the placed PSN passes them.
-  reg     [PEND_DEPTH-1:0] pend_valid_reg;
-  reg     [    CONN_W-1:0] pend_conn_reg   [0:PEND_DEPTH-1];
-  reg     [`VTR_GEN_W-1:0] pend_gen_reg    [0:PEND_DEPTH-1];
-  reg     [     PSN_W-1:0] pend_psn_reg    [0:PEND_DEPTH-1];
-  reg     [          31:0] pend_data_reg   [0:PEND_DEPTH-1];
-  reg     [   PEND_AW-1:0] pend_free_index;
-  reg     [   PEND_AW-1:0] pend_hit_index;
-  reg                      pend_hit;
-  wire                     pend_insert;
-  wire                     pend_remove;
-  wire    [    CONN_W-1:0] look_conn;
-  wire    [`VTR_GEN_W-1:0] look_gen;
-  wire    [     PSN_W-1:0] look_psn;
-  integer                  entry;
+  wire                  pend_hit;
+  wire [          31:0] pend_hit_data;
+  wire                  pend_insert;
+  wire                  pend_remove;
+  wire [    CONN_W-1:0] look_conn;
+  wire [`VTR_GEN_W-1:0] look_gen;
+  wire [     PSN_W-1:0] look_psn;
 
-  assign pend_full   = &pend_valid_reg;
   assign pend_insert = write_done && insert_reg;
+
+  vtr_ack_pend #(
+      .CONN_W(CONN_W),
+      .DEPTH (PEND_DEPTH)
+  ) u_pend (
+      .clk        (clk),
+      .rst        (rst),
+      .insert     (pend_insert),
+      .insert_conn(slot_conn_reg[b_slot_reg]),
+      .insert_gen (slot_gen_reg[b_slot_reg]),
+      .insert_psn (slot_psn_reg[b_slot_reg]),
+      .insert_data(slot_data_reg[b_slot_reg]),
+      .look_conn  (look_conn),
+      .look_gen   (look_gen),
+      .look_psn   (look_psn),
+      .hit        (pend_hit),
+      .hit_data   (pend_hit_data),
+      .remove     (pend_remove),
+      .kill       (kill),
+      .kill_conn  (hold_conn),
+      .used       (pend_used),
+      .full       (pend_full)
+  );
 
   // RESERVATIONS
   // Admission takes an entry for every packet that will need one, and the
   // entry is spent when that packet is applied or dropped here. With every
   // such packet reserved, the fence exit never waits for the table.
-
-  always @* begin
-    pend_used = {PEND_CW{1'b0}};
-    for (entry = 0; entry < PEND_DEPTH; entry = entry + 1) begin
-      pend_used = pend_used + {{(PEND_CW - 1) {1'b0}}, pend_valid_reg[entry]};
-    end
-  end
 
   // A reservation is spent when its packet's lock is issued, or when the
   // packet is taken as a write error, and the event then counts in flight
@@ -596,59 +603,6 @@ module vtr_ack_rx #(
           {{(PEND_CW - 1) {1'b0}}, spend_reservation || spend_fault};
       keep_flight_reg <= keep_flight_reg + {{(PEND_CW - 1) {1'b0}}, lock_issue && i_keep_reg} -
           {{(PEND_CW - 1) {1'b0}}, b_leave && b_keep};
-    end
-  end
-
-  // CONNECTION COMMANDS
-  wire [PEND_DEPTH-1:0] pend_kill;
-  genvar kill_index;
-  generate
-    for (kill_index = 0; kill_index < PEND_DEPTH; kill_index = kill_index + 1) begin : g_kill
-      assign pend_kill[kill_index] = kill && pend_conn_reg[kill_index] == hold_conn;
-    end
-  endgenerate
-
-  always @* begin
-    pend_free_index = {PEND_AW{1'b0}};
-    for (entry = PEND_DEPTH - 1; entry >= 0; entry = entry - 1) begin
-      if (!pend_valid_reg[entry]) begin
-        pend_free_index = entry[PEND_AW-1:0];
-      end
-    end
-  end
-
-  always @* begin
-    pend_hit = 1'b0;
-    pend_hit_index = {PEND_AW{1'b0}};
-    for (entry = 0; entry < PEND_DEPTH; entry = entry + 1) begin
-      if (pend_valid_reg[entry] && pend_conn_reg[entry] == look_conn &&
-          pend_gen_reg[entry] == look_gen && pend_psn_reg[entry] == look_psn) begin
-        pend_hit = 1'b1;
-        pend_hit_index = entry[PEND_AW-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pend_insert) begin
-      pend_conn_reg[pend_free_index] <= slot_conn_reg[b_slot_reg];
-      pend_gen_reg[pend_free_index]  <= slot_gen_reg[b_slot_reg];
-      pend_psn_reg[pend_free_index]  <= slot_psn_reg[b_slot_reg];
-      pend_data_reg[pend_free_index] <= slot_data_reg[b_slot_reg];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pend_valid_reg <= {PEND_DEPTH{1'b0}};
-    end else begin
-      pend_valid_reg <= pend_valid_reg & ~pend_kill;
-      if (pend_remove) begin
-        pend_valid_reg[pend_hit_index] <= 1'b0;
-      end
-      if (pend_insert) begin
-        pend_valid_reg[pend_free_index] <= 1'b1;
-      end
     end
   end
 
@@ -751,7 +705,7 @@ module vtr_ack_rx #(
   assign look_conn = d_conn;
   assign look_gen  = d_gen;
   assign look_psn  = d_base + {{(PSN_W - 6) {1'b0}}, pick};
-  assign pick_data = (d_own_out && d_own_pos == pick) ? d_own_data : pend_data_reg[pend_hit_index];
+  assign pick_data = (d_own_out && d_own_pos == pick) ? d_own_data : pend_hit_data;
 
   // A drained entry of a connection under a command is discarded whole,
   // because the command frees its pending entries.

@@ -153,72 +153,45 @@ module vtr_ack_tx #(
 
   // RNR WAITS
   // The delay is one global value, so waits end in the order they start and
-  // one ring ordered by deadline serves every connection. A command clears
-  // the waits of its connection in place, and the head skips cleared slots.
-  localparam RNR_W = CONN_W + GEN_W + TICK_W;
+  // one ring ordered by deadline serves every connection.
   localparam RNR_AW = $clog2(RNR_DEPTH);
   localparam [RNR_AW:0] RNR_FULL = RNR_DEPTH[RNR_AW:0];
-  wire rnr_push;
-  wire [RNR_W-1:0] rnr_push_data;
-  wire rnr_head_valid;
-  wire rnr_pop;
-  wire rnr_skip;
-  wire [RNR_W-1:0] rnr_head_data;
+  wire              rnr_push;
+  wire [TICK_W-1:0] rnr_deadline;
+  wire              rnr_head_valid;
+  wire              rnr_pop;
   wire [CONN_W-1:0] rnr_head_conn;
-  wire [GEN_W-1:0] rnr_head_gen;
+  wire [ GEN_W-1:0] rnr_head_gen;
   wire [TICK_W-1:0] rnr_head_deadline;
   wire [TICK_W-1:0] rnr_lateness;
-  wire rnr_due;
+  wire              rnr_due;
+  wire [  RNR_AW:0] rnr_used;
+  wire [ GEN_W-1:0] b_gen;
+  wire [CONN_W-1:0] b_conn;
 
-  reg [RNR_W-1:0] rnr_data_reg[0:RNR_DEPTH-1];
-  reg [RNR_DEPTH-1:0] rnr_valid_reg;
-  reg [RNR_AW-1:0] rnr_head_reg;
-  reg [RNR_AW-1:0] rnr_tail_reg;
-  reg [RNR_AW:0] rnr_used_reg;  // slots from head to tail, cleared ones included
-  wire [RNR_DEPTH-1:0] rnr_kill;
+  vtr_ack_rnr #(
+      .CONN_W(CONN_W),
+      .GEN_W (GEN_W),
+      .TICK_W(TICK_W),
+      .DEPTH (RNR_DEPTH)
+  ) u_rnr (
+      .clk       (clk),
+      .rst       (rst),
+      .s_push    (rnr_push),
+      .s_conn    (b_conn),
+      .s_gen     (b_gen),
+      .s_deadline(rnr_deadline),
+      .m_valid   (rnr_head_valid),
+      .m_pop     (rnr_pop),
+      .m_conn    (rnr_head_conn),
+      .m_gen     (rnr_head_gen),
+      .m_deadline(rnr_head_deadline),
+      .kill      (kill),
+      .kill_conn (hold_conn),
+      .used_reg  (rnr_used)
+  );
 
-  genvar rnr_index;
-  generate
-    for (rnr_index = 0; rnr_index < RNR_DEPTH; rnr_index = rnr_index + 1) begin : g_rnr_kill
-      assign rnr_kill[rnr_index] = kill && rnr_data_reg[rnr_index][RNR_W-1-:CONN_W] == hold_conn;
-    end
-  endgenerate
-
-  assign rnr_space = {1'b0, rnr_used_reg} + {{(RNR_AW - 2) {1'b0}}, slots_used} < {1'b0, RNR_FULL};
-  assign rnr_head_data = rnr_data_reg[rnr_head_reg];
-  assign rnr_head_valid = (rnr_used_reg != {(RNR_AW + 1) {1'b0}}) && rnr_valid_reg[rnr_head_reg];
-  assign rnr_skip = (rnr_used_reg != {(RNR_AW + 1) {1'b0}}) && !rnr_valid_reg[rnr_head_reg];
-
-  always @(posedge clk) begin
-    if (rnr_push) begin
-      rnr_data_reg[rnr_tail_reg] <= rnr_push_data;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      rnr_valid_reg <= {RNR_DEPTH{1'b0}};
-      rnr_head_reg  <= {RNR_AW{1'b0}};
-      rnr_tail_reg  <= {RNR_AW{1'b0}};
-      rnr_used_reg  <= {(RNR_AW + 1) {1'b0}};
-    end else begin
-      rnr_valid_reg <= rnr_valid_reg & ~rnr_kill;
-      if (rnr_pop) begin
-        rnr_valid_reg[rnr_head_reg] <= 1'b0;
-      end
-      if (rnr_push) begin
-        rnr_valid_reg[rnr_tail_reg] <= 1'b1;
-        rnr_tail_reg <= rnr_tail_reg + 1'b1;
-      end
-      if (rnr_pop || rnr_skip) begin
-        rnr_head_reg <= rnr_head_reg + 1'b1;
-      end
-      rnr_used_reg <= rnr_used_reg + {{RNR_AW{1'b0}}, rnr_push} -
-          {{RNR_AW{1'b0}}, rnr_pop || rnr_skip};
-    end
-  end
-
-  assign {rnr_head_conn, rnr_head_gen, rnr_head_deadline} = rnr_head_data;
+  assign rnr_space = {1'b0, rnr_used} + {{(RNR_AW - 2) {1'b0}}, slots_used} < {1'b0, RNR_FULL};
   assign rnr_lateness = tick_now - rnr_head_deadline;
   assign rnr_due = rnr_head_valid && !rnr_lateness[TICK_W-1];
 
@@ -464,8 +437,6 @@ module vtr_ack_tx #(
   wire [`VTR_SYN_W-1:0] a_syndrome;
   wire                  a_ecn_echo;
   wire                  a_exceeded;
-  wire [    CONN_W-1:0] b_conn;
-  wire [     GEN_W-1:0] b_gen;
 
   assign r_kind = slot_kind_reg[rsp_ptr_reg];
   assign r_psn = slot_psn_reg[rsp_ptr_reg];
@@ -832,12 +803,10 @@ module vtr_ack_tx #(
   end
 
   // OUTPUT FIFOS
-  wire [      31:0] rnr_delay_wide;
-  wire [TICK_W-1:0] rnr_deadline;
+  wire [31:0] rnr_delay_wide;
   assign rnr_delay_wide = {{(32 - `VTR_RTO_W) {1'b0}}, cfg_rnr_delay};
   assign rnr_deadline = tick_now + rnr_delay_wide[TICK_W-1:0] + {{(TICK_W - 1) {1'b0}}, 1'b1};
   assign rnr_push = write_done && rnr_reg;
-  assign rnr_push_data = {b_conn, b_gen, rnr_deadline};
 
   vtr_fifo #(
       .WIDTH  (CONN_W + `VTR_WAKE_W),
