@@ -90,7 +90,9 @@ Doorbell
   A doorbell is taken in the cycle it is offered, whatever the engine is
   doing. The capture writes the index into a per-ring table, marks the ring
   pending and queues the connection, at most once, for the engine. A second
-  doorbell on a ring before the engine acts on the first replaces it. The
+  doorbell on a ring before the engine acts on the first replaces it, and a
+  doorbell that arrives in the cycle the engine takes its connection goes
+  with it, its index forwarded past the table. The
   engine later reads both pending indices of the connection and applies the
   rule to each: the new producer index ``q`` replacing ``p`` with done index
   ``c`` is taken when ``(p - c) <= (q - c) <= 2^n``. A doorbell for a
@@ -110,7 +112,9 @@ Doorbell
 Wake-ups
   Wake-ups go through a queue that holds each connection at most once. A
   wake-up for a connection already waiting there is merged into its entry,
-  so the queue never refuses one and the engine never waits for the pacer.
+  also when that entry leaves in the same cycle, because the lookup it
+  causes is served after the operation that woke it. The queue therefore
+  never refuses one and the engine never waits for the pacer.
   The pacer acts on the connection, not on the cause, and the entry keeps
   the cause it was queued with.
 
@@ -467,6 +471,11 @@ receive cache, so the sets and the store fill.
        unit also takes no CQE for 8,000 cycles, while traffic goes on; every
        doorbell must be taken within two cycles, and everything completes
        after both resume
+
+A small bench (``vtr_wq_queues_tb``, test ``wq_fetch_queues``) drives the
+doorbell capture and the wake-up queue alone with random traffic on 8
+connections for 200,000 cycles and checks them against reference models,
+including about 4,000 doorbells that meet the pop of their connection.
 
 A second bench (``vtr_wq_fetch_rate_tb``, test ``wq_fetch_rate``) measures
 the rates on directed traffic: 16 connections with 8 send and 8 receive

@@ -33,27 +33,29 @@ module vtr_wq_doorbell #(
 );
 
   // A later doorbell on a ring replaces one that has not been acted on, as
-  // the specification allows, so each connection waits at most once.
+  // the specification allows, so each connection waits at most once. A
+  // doorbell for the connection being popped goes with the pop.
   reg  [CONN_COUNT-1:0] send_pending_reg;
   reg  [CONN_COUNT-1:0] recv_pending_reg;
   reg  [CONN_COUNT-1:0] queued_reg;
   wire                  capture;
   wire                  pop;
+  wire                  collide;
   wire                  push;
   wire                  fifo_ready;
 
-  assign s_db_ready = fifo_ready;
-  assign capture = s_db_valid && fifo_ready;
+  assign s_db_ready = fifo_ready || queued_reg[s_db_conn];
+  assign capture = s_db_valid && s_db_ready;
   assign pop = m_valid && m_ready;
-  assign push = capture && (!queued_reg[s_db_conn] || (pop && m_conn == s_db_conn));
+  assign collide = capture && pop && (s_db_conn == m_conn);
+  assign push = capture && !queued_reg[s_db_conn];
 
-  assign m_send = send_pending_reg[m_conn];
-  assign m_recv = recv_pending_reg[m_conn];
+  assign m_send = send_pending_reg[m_conn] || (collide && !s_db_recv);
+  assign m_recv = recv_pending_reg[m_conn] || (collide && s_db_recv);
   assign drop_send = send_pending_reg[drop_conn];
   assign drop_recv = recv_pending_reg[drop_conn];
 
-  // A capture in the cycle of a pop or a drop of its connection wins, and the
-  // connection is queued again.
+  // A capture in the cycle of a drop of its connection wins.
   always @(posedge clk) begin
     if (rst) begin
       send_pending_reg <= {CONN_COUNT{1'b0}};
@@ -69,7 +71,7 @@ module vtr_wq_doorbell #(
         send_pending_reg[drop_conn] <= 1'b0;
         recv_pending_reg[drop_conn] <= 1'b0;
       end
-      if (capture) begin
+      if (capture && !collide) begin
         if (s_db_recv) begin
           recv_pending_reg[s_db_conn] <= 1'b1;
         end else begin
@@ -90,9 +92,7 @@ module vtr_wq_doorbell #(
   reg  [15:0] bypass_index_reg;
   wire [15:0] send_ram_index;
   wire [15:0] recv_ram_index;
-  wire        collide;
 
-  assign collide = capture && pop && (s_db_conn == m_conn);
   assign m_send_index = send_bypass_reg ? bypass_index_reg : send_ram_index;
   assign m_recv_index = recv_bypass_reg ? bypass_index_reg : recv_ram_index;
 

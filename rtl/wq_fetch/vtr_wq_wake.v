@@ -21,16 +21,20 @@ module vtr_wq_wake #(
 );
 
   // A wake-up for a connection that already waits in the queue is merged
-  // into that entry. The pacer acts on the connection, not on the cause, so
-  // the queue never holds more than CONN_COUNT entries and never refuses.
+  // into that entry, also when the entry leaves in the same cycle, because
+  // the lookup that follows is served after the operation that woke it. The
+  // pacer acts on the connection, not on the cause, so the queue holds at
+  // most CONN_COUNT entries and never refuses.
   reg  [CONN_COUNT-1:0] queued_reg;
   wire                  pop;
+  wire                  merge;
   wire                  push;
   wire                  fifo_ready;
 
   assign pop = m_valid && m_ready;
-  assign push = s_valid && (!queued_reg[s_conn] || (pop && m_conn == s_conn));
-  assign s_ready = fifo_ready;
+  assign merge = queued_reg[s_conn];
+  assign push = s_valid && !merge;
+  assign s_ready = fifo_ready || merge;
 
   always @(posedge clk) begin
     if (rst) begin
