@@ -77,13 +77,14 @@ Every operation runs in one engine, one at a time, picked round robin among
 the waiting inputs, so the queue state, the map and the stores have no
 read-modify-write hazards. An operation reads the queue state word in its
 first cycles and writes it in its last. A map or cache access takes three
-cycles. A doorbell takes about 6 cycles, a lookup that hits about 12, a take
-about 25, a retire about 12 per message and a descriptor beat about 10.
+cycles. Acting on a doorbell takes about 7 cycles, a lookup that hits about
+12, a take 21, a retire about 10 per message and a descriptor beat about 10.
 
 Four paths stay outside the engine. Doorbells and wake-ups must never wait
-for it, and the receive path needs the other two every six cycles. The receive cache has its own arbiter, in which admission lookups
-and engine requests take turns, so a lookup is answered at most six cycles
-after it is offered. The responder slot allocator owns the read store's
+for it, and the receive path needs the other two every six cycles. The
+receive cache has its own arbiter, in which admission lookups and engine
+requests take turns, so a lookup is answered at most six cycles after it is
+offered. The responder slot allocator owns the read store's
 write port and the read free list, and answers in one cycle.
 
 Doorbell
@@ -92,31 +93,30 @@ Doorbell
   pending and queues the connection, at most once, for the engine. A second
   doorbell on a ring before the engine acts on the first replaces it, and a
   doorbell that arrives in the cycle the engine takes its connection goes
-  with it, its index forwarded past the table. The
-  engine later reads both pending indices of the connection and applies the
-  rule to each: the new producer index ``q`` replacing ``p`` with done index
-  ``c`` is taken when ``(p - c) <= (q - c) <= 2^n``. A doorbell for a
-  connection that is not created, or that breaks the rule, is ignored and
-  pulses ``db_ignored``. A taken doorbell queues the connection for a fetch.
-  A destroy drops the doorbells that still wait for its connection, and a
-  create drops them too and counts them as ignored.
+  with it, its index forwarded past the table. The engine later reads both
+  pending indices of the connection and applies the rule to each: the new
+  producer index ``q`` replacing ``p`` with done index ``c`` is taken when
+  ``(p - c) <= (q - c) <= 2^n``. A doorbell for a connection that is not
+  created, or that breaks the rule, is ignored and pulses ``db_ignored``. A
+  taken doorbell queues the connection for a fetch. A destroy drops the
+  doorbells that still wait for its connection, and a create drops them too
+  and counts them as ignored.
 
-  Before this, a doorbell waited for the engine, and the engine could wait
-  for the pacer to take a wake-up. The pacer takes none while its insert
-  queue is full, and that queue drains only when the builder takes a
-  release, which it does not while it waits for the pacer to take its
-  report. The register port then waited on the doorbell for good. The
-  ``hang`` test stops the pacer and then the completion unit and checks that
-  every doorbell is taken at once.
+  The doorbell must not wait for the engine, because the engine waits for
+  the completion unit to take CQEs, and the completion unit can wait for a
+  CQ doorbell that software writes only after this one is answered. With
+  64 connection pairs the engine also waited for the pacer to take a
+  wake-up while the pacer waited for the builder, which is why the
+  wake-ups have a queue of their own.
 
 Wake-ups
   Wake-ups go through a queue that holds each connection at most once. A
   wake-up for a connection already waiting there is merged into its entry,
   also when that entry leaves in the same cycle, because the lookup it
   causes is served after the operation that woke it. The queue therefore
-  never refuses one and the engine never waits for the pacer.
-  The pacer acts on the connection, not on the cause, and the entry keeps
-  the cause it was queued with.
+  never refuses one and the engine never waits for the pacer. The pacer
+  acts on the connection, not on the cause, and the entry keeps the cause
+  it was queued with.
 
 Fetch issue
   A connection waits in the fetch queue (one entry per connection at most).
@@ -132,9 +132,9 @@ Fetch data
   descriptor takes a free send slot and an ``SQ`` entry, and wakes the pacer
   (``DOORBELL``). A receive descriptor takes a receive cache way. When the
   set is full, or the send store is empty, the descriptor is dropped, the
-  fetch index is wound back to it and the ring is parked (see below). Beats of a
-  read whose connection was destroyed since (generation or state differs)
-  are discarded. A beat with an error moves the connection to error with
+  fetch index is wound back to it and the ring is parked (see below). Beats
+  of a read whose connection was destroyed since (generation or state
+  differs) are discarded. A beat with an error moves the connection to error with
   ``HOST_ERROR`` and discards the rest of the read.
 
 Send lookup and take
@@ -167,9 +167,9 @@ Parked rings
   stays full. A create clears the parked bits and keeps the queued bit, so
   the park queue entry is used up by a later unpark. The walk of an error
   also clears the parked bits, because a connection in error completes
-  what it reads at once and must not wait for a freed entry. In the ``crowd`` test
+  what it reads at once and must not wait for a freed entry. In ``crowd``
   seed 2 the engine read again 226 send descriptors in 622 reads, against
-  788 in 1,170 before parking.
+  788 in 1,170 without parking (same bench, simulator).
 
 Retire
   ``sdesc_retire`` names a first sequence and a count. Each message is
@@ -409,7 +409,11 @@ holds while valid waits for ready.
 Rules for verifiers
 -------------------
 
-- Nothing is accepted before ``init_done``.
+- Nothing is accepted before ``init_done``, and a doorbell is accepted in
+  every cycle after it.
+- Wake-ups of one connection merge while they wait, so a connection gets at
+  least one wake-up after each doorbell that posts send work and after each
+  activation, but not one for each.
 - A descriptor read names only posted descriptors, at most 256 bytes, inside
   one ring lap and one 4 KiB page. Send reads keep ``fetch - done`` within
   ``DESC_CREDIT`` bits 6:0 and receive reads within bits 21:16, except in
