@@ -412,7 +412,7 @@ Rules for verifiers
 - Nothing is accepted before ``init_done``, and a doorbell is accepted in
   every cycle after it.
 - Wake-ups of one connection merge while they wait, so a connection gets at
-  least one wake-up after each doorbell that posts send work and after each
+  least one wake-up after each send descriptor fetched and after each
   activation, but not one for each.
 - A descriptor read names only posted descriptors, at most 256 bytes, inside
   one ring lap and one 4 KiB page. Send reads keep ``fetch - done`` within
