@@ -480,7 +480,13 @@ Frames are compared byte for byte, with the trailer from zlib's crc32.
    * - ``intake``
      - twelve bursts of eight releases of different connections offered
        back to back into an idle builder, each of which must be taken one
-       per cycle
+       per cycle, then pairs of releases of the same connection, whose
+       second release waits for the first one's writeback
+   * - ``backlog``
+     - ``tready`` held low for 6,000 cycles while 16 connections are
+       released, then drained. At least ``SLOT_COUNT`` plus
+       ``PACKET_QUEUE_DEPTH`` (48) packets must be reported meanwhile, and no
+       frame may leave
    * - ``stream``
      - 64 KiB WRITEs at 1 KiB MTU on eight connections, a host returning a
        beat every cycle after 30 to 60 cycles, ``tready`` always high. Frame
@@ -506,6 +512,8 @@ of the test list (``make test T=tx_builder_``):
      - Result
    * - Releases of different connections taken back to back (``intake``)
      - 96 of 96 in the cycle they were offered, 8 in 8 cycles per burst
+   * - Packets reported with the stream held off (``backlog``)
+     - 49 reported and 60 releases taken, then all 256 frames sent
    * - 1 KiB frames on the stream (``stream``)
      - 18.03 cycles per frame of 18 beats (165 Gb/s of frames), no idle
        cycle while the next frame was ready, 28 to 31 idle cycles in 959
@@ -535,6 +543,9 @@ Not built
   remaining staged frames would then be sent.
 - The builder does not check the descriptor (opcode, length). The
   work-queue fetch completes malformed descriptors itself.
+- The header store (two RAMs of 32 x 1,024 bits) and the packet queue
+  (16 x 1,300 bits) are new and have not been through synthesis, so their
+  macro count and area are not known.
 - The unit has been simulated and linted but not synthesized on its own.
   The IPv4 header checksum (eight words and two folds, from registered
   fields) and the 64-bit population count of the retransmission lookup are

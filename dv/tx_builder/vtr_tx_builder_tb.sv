@@ -742,6 +742,7 @@ module vtr_tx_builder_tb;
   bit back_to_back = 0;  // offer the next queued release in the cycle after a take
   longint unsigned release_offered = 0;  // cycles a release was offered
   longint unsigned releases_taken = 0;
+  longint unsigned reports_seen = 0;
   // Each release's ideal departure is up to five cycles before it and is
   // handed over three to eight cycles after it, in release order.
   int release_queue[$];
@@ -882,6 +883,7 @@ module vtr_tx_builder_tb;
                 report_bytes,
                 report_more
             );
+          reports_seen++;
           conn  = expect_report_conn.pop_front();
           bytes = expect_report_bytes.pop_front();
           more  = expect_report_more.pop_front();
@@ -1179,6 +1181,7 @@ module vtr_tx_builder_tb;
 
   // MAC MODEL
   int tready_percent = 75;
+  bit mac_stall = 0;  // hold tready low
   frame_c capture;
   bit in_frame = 0;
   int ack_run = 0;
@@ -1270,7 +1273,7 @@ module vtr_tx_builder_tb;
             check_frame(capture);
           end
         end
-        tx_tready <= ($urandom % 100) < tready_percent;
+        tx_tready <= !mac_stall && (($urandom % 100) < tready_percent);
       end
     end
   end
@@ -1738,10 +1741,83 @@ module vtr_tx_builder_tb;
                    releases_taken - taken_before, release_offered - offered_before);
           stalls += (release_offered - offered_before) - (releases_taken - taken_before);
         end
+        // Two releases of each connection in a row, which the pacer never
+        // makes. The second must wait in the queue for the first's writeback.
+        for (int round = 0; round < 4; round++) begin
+          wait_idle(60000);
+          repeat (4) @(posedge clk);
+          for (int k = 0; k < 4; k++) begin
+            release_conn_now(round * 4 + k);
+            release_conn_now(round * 4 + k);
+          end
+          while (release_queue.size() != 0 || release_valid) @(posedge clk);
+        end
         wait_idle(60000);
         back_to_back = 0;
         if (stalls != 0) fail($sformatf("%0d cycles with a release refused in the bursts", stalls));
         else $display("PASS intake: 96 releases in bursts of eight, one per cycle");
+      end
+      "backlog": begin
+        // With the stream held off, packets keep being set up and reported
+        // until staging and the packet queue are full.
+        longint unsigned reports_before;
+        longint unsigned releases_before;
+        conn_total = 16;
+        force_mtu = `VTR_MTU_1K;
+        tready_percent = 100;
+        host_latency_min = 20;
+        host_latency_max = 60;
+        for (int conn = 0; conn < conn_total; conn++) begin
+          create_conn(conn);
+          for (int i = 0; i < 2; i++) begin
+            work_t w;
+            w = random_work(conn);
+            w.read_response = 0;
+            w.opcode = `VTR_SDESC_OP_WRITE;
+            w.length = 8192;
+            w.lkey = 0;
+            posted[conn].push_back(w);
+          end
+        end
+        mac_stall = 1;
+        repeat (4) @(posedge clk);
+        reports_before  = reports_seen;
+        releases_before = releases_taken;
+        for (int step = 0; step < 6000; step++) begin
+          for (int conn = 0; conn < conn_total; conn++) begin
+            if (!busy[conn] && (posted[conn].size() != 0 || req_model[conn][`VTR_REQ_CUR_VALID]))
+              release_conn_now(conn);
+          end
+          @(posedge clk);
+        end
+        $display("backlog: %0d releases taken and %0d reported with the stream held off",
+                 releases_taken - releases_before, reports_seen - reports_before);
+        if (data_frames != 0) fail("a frame left while tready was low");
+        if (reports_seen - reports_before < 48)
+          fail("fewer than 48 packets reported while the stream was held off");
+        mac_stall = 0;
+        fork
+          begin
+            bit pending;
+            pending = 1;
+            while (pending) begin
+              pending = 0;
+              for (int conn = 0; conn < conn_total; conn++) begin
+                if (posted[conn].size() != 0 || req_model[conn][`VTR_REQ_CUR_VALID]) pending = 1;
+                if (!busy[conn] && (posted[conn].size() != 0 ||
+                                    req_model[conn][`VTR_REQ_CUR_VALID])) begin
+                  if (((req_model[conn][`VTR_REQ_NEXT_PSN] - req_model[conn][`VTR_REQ_UNA_PSN]) &
+                       24'hFFFFFF) > 48) begin
+                    ack_update_all(conn);
+                  end
+                  release_conn_now(conn);
+                end
+              end
+              @(posedge clk);
+            end
+          end
+        join
+        wait_idle(60000);
       end
       "stream": begin
         // 1 KiB frames from eight connections with a fast host. Idle stream
