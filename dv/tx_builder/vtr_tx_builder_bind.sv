@@ -85,3 +85,19 @@ bind vtr_tx_stage vtr_tx_stage_chk #(
     .send_rd_addr   (send_rd_addr),
     .sum_rd_addr    (sum_rd_addr)
 );
+
+bind vtr_tx_segment vtr_tx_segment_chk u_vtr_tx_segment_chk (
+    .clk             (clk),
+    .rst             (rst),
+    .s_ideal_valid   (s_ideal_valid),
+    .ideal_ready     (ideal_ready_unused),
+    .queue_pop       (queue_pop),
+    .hazard          (hazard),
+    .entries_used_reg(entries_used_reg),
+    .owner_count_reg (owner_count_reg),
+    .s_ctx_valid     (s_ctx_valid),
+    .m_ctx_valid     (m_ctx_valid),
+    .m_ctx_ready     (m_ctx_ready),
+    .update_ctx_valid(update_ctx_valid),
+    .snap_ctx_valid  (snap_ctx_valid)
+);
