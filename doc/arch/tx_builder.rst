@@ -115,9 +115,10 @@ A release is taken in the cycle it is offered whenever the release queue
 few cycles later on ``s_ideal_*`` and is queued beside it.
 
 Packet set-up is a pipeline of four stages, each holding one packet, so four
-packets are set up at once. A packet owns one of four entries from the
-snapshot to its report, the stages fill its fields in turn and pass on the
-entry index, and the update stage works on the oldest entry.
+packets are set up at once. A packet owns one of four entries from its
+snapshot until the update stage has handed it on, the stages fill its fields
+in turn and pass on the entry index, and the update stage works on the
+oldest entry. The cycle counts below follow from the state sequences.
 
 .. list-table::
    :header-rows: 1
