@@ -93,7 +93,9 @@ from the broadcast, so a fill lost to a replacement never repeats a walk.
 Admission and the transmit check each own a translation queue. A queue
 entry holds one access, its first and last page and the requester's own
 fields. Lookups go out in entry order, one page a cycle, and an answer two
-cycles later either completes the page or marks it for a walk. Walk requests
+cycles later either completes the page or marks it for a walk. When the
+queue has no lookup waiting, an arriving access is looked up in the cycle it
+enters, and a hit that completes the head leaves in the cycle it arrives. Walk requests
 go out lowest entry first, and every page of every entry compares itself
 with each walk broadcast from the moment its access enters, so a walk that
 ends between the lookup and the walk request is still seen. The head leaves
@@ -293,16 +295,17 @@ always taken (measured). Both simulators give the same figures.
      - Result (``make test T=placement_traffic``, seed 1)
    * - Transmit checks on cache hits
      - one a cycle
-     - 200 in 207 cycles, 0.97 a cycle
+     - 200 in 205 cycles, 0.98 a cycle
    * - 64-byte WRITEs of one connection
      - one every 6 cycles
-     - one every 5.01 cycles
+     - one every 4.01 cycles
 
-The admission figure is bound by the gap tracker, which holds at most two
-lookups (one waiting, one in its loop), and by the eight cycles from a lookup
-to a packet that can be decided in S5 (three stages, the queue's lookup and
-answer, and the S5 register), so two packets take ten cycles. The
-translation queue itself takes a packet a cycle.
+The admission figure is the gap tracker's own limit, four cycles a lookup
+when every decision comes in the cycle of its verdict. A packet can be
+decided six cycles after its lookup (three stages, the queue's lookup issued
+as the packet enters, the answer used in the cycle it arrives, and the S5
+register), and the gap tracker holds two lookups, so that limit is reached.
+The translation queue itself takes a packet a cycle.
 
 Not built
 ---------

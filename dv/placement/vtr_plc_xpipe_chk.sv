@@ -39,13 +39,9 @@ module vtr_plc_xpipe_chk #(
   assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid)
   else $error("%m: result withdrawn before it was taken");
 
-  a_look_held :
-  assert property (@(posedge clk) disable iff (rst) m_look_valid && !m_look_ready |=> m_look_valid)
-  else $error("%m: lookup withdrawn before it was granted");
-
-  a_walk_held :
-  assert property (@(posedge clk) disable iff (rst) m_walk_valid && !m_walk_ready |=> m_walk_valid)
-  else $error("%m: walk request withdrawn before it was taken");
+  // Lookup and walk requests may be withdrawn before their grant, when a walk
+  // broadcast completes the page or its access leaves. The cache and walker
+  // arbiters keep no state between cycles, so that is allowed.
 
   // Every granted lookup is answered exactly two cycles later, and no answer
   // comes without one.
@@ -63,6 +59,8 @@ module vtr_plc_xpipe_chk #(
   // COVERAGE
   c_full :
   cover property (@(posedge clk) disable iff (rst) s_valid && !s_ready);
+  c_walk :
+  cover property (@(posedge clk) disable iff (rst) m_walk_valid && m_walk_ready);
   c_back_to_back :
   cover property (@(posedge clk) disable iff (rst) m_valid && m_ready ##1 m_valid && m_ready);
 

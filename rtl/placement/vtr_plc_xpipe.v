@@ -107,22 +107,30 @@ module vtr_plc_xpipe #(
 
   // LOOKUP ISSUE
   // Pages are looked up in access order, one a cycle. A page that is already
-  // translated, and every page of a skipped access, takes no lookup.
+  // translated, and every page of a skipped access, takes no lookup. When
+  // every held access has been issued, the first page of an arriving access
+  // is looked up straight from the request, which saves a cycle of latency.
   wire                  issue_pending;
+  wire                  issue_bypass;
   wire [PAGE_IDX_W-1:0] issue_entry;
   wire                  issue_needless;
+  wire                  issue_two;
   wire                  issue_step;
   wire                  issue_at_head;
 
   assign issue_pending = (issue_reg != tail_reg);
+  assign issue_bypass = !issue_pending && push && !s_skip;
   assign issue_entry = {issue, issue_last_reg};
   assign issue_needless = skip_reg[issue] || done_reg[issue_entry];
-  assign issue_step = issue_pending && (issue_needless || m_look_ready);
+  assign issue_two = issue_pending ? (two_reg[issue] && !skip_reg[issue]) :
+      (s_vpn_first != s_vpn_last);
+  assign issue_step = issue_pending ? (issue_needless || m_look_ready) :
+      (issue_bypass && m_look_ready);
   assign issue_at_head = (issue_reg == head_reg);
 
-  assign m_look_valid = !rst && issue_pending && !issue_needless;
-  assign m_look_region = region_mem[issue];
-  assign m_look_vpn = vpn_mem[issue_entry];
+  assign m_look_valid = !rst && (issue_pending ? !issue_needless : issue_bypass);
+  assign m_look_region = issue_pending ? region_mem[issue] : s_region;
+  assign m_look_vpn = issue_pending ? vpn_mem[issue_entry] : s_vpn_first;
 
   // Lookups are answered two cycles after the grant. A tag whose slot is
   // released meanwhile is dropped, because the slot may be taken again.
@@ -201,22 +209,40 @@ module vtr_plc_xpipe #(
   assign probe_hit = |probe_match;
 
   // HEAD
+  // A cache hit that completes the head is used in the cycle it arrives.
   wire [PAGE_IDX_W-1:0] head_first;
   wire [PAGE_IDX_W-1:0] head_last;
+  wire                  head_held;
   wire                  head_complete;
+  wire                  head_hit;
+  wire                  hit_first;  // the hit completes the head with its first page
+  wire                  hit_last;  // the hit completes the head with its last page
+  wire                  ok_first;
+  wire                  ok_last;
+  wire                  error_first;
+  wire                  error_last;
 
   assign head_first = {head, 1'b0};
   assign head_last = {head, 1'b1};
+  assign head_held = (head_reg != tail_reg);
   assign head_complete = done_reg[head_first] &&
       (!two_reg[head] || done_reg[head_last] || !ok_reg[head_first]);
+  assign head_hit = answer && s_hit && head_held && (answer_slot == head) &&
+      !done_reg[tag2_entry_reg];
+  assign hit_first = head_hit && !tag2_entry_reg[0] && (!two_reg[head] || done_reg[head_last]);
+  assign hit_last = head_hit && tag2_entry_reg[0] && done_reg[head_first] && ok_reg[head_first];
+  assign ok_first = hit_first || ok_reg[head_first];
+  assign ok_last = hit_last || ok_reg[head_last];
+  assign error_first = !hit_first && error_reg[head_first];
+  assign error_last = !hit_last && error_reg[head_last];
 
-  assign m_valid = !rst && (head_reg != tail_reg) && head_complete;
+  assign m_valid = !rst && head_held && (head_complete || hit_first || hit_last);
   assign pop = m_valid && m_ready;
-  assign m_ok = ok_reg[head_first] && (!two_reg[head] || ok_reg[head_last]);
-  assign m_error = !ok_reg[head_first] ? error_reg[head_first] :
-      (two_reg[head] && error_reg[head_last]);
-  assign m_frame_first = frame_mem[head_first];
-  assign m_frame_last = two_reg[head] ? frame_mem[head_last] : frame_mem[head_first];
+  assign m_ok = ok_first && (!two_reg[head] || ok_last);
+  assign m_error = !ok_first ? error_first : (two_reg[head] && error_last);
+  assign m_frame_first = hit_first ? s_hit_frame : frame_mem[head_first];
+  assign m_frame_last = !two_reg[head] ? m_frame_first :
+      (hit_last ? s_hit_frame : frame_mem[head_last]);
   assign m_data = data_mem[head];
 
   // POINTERS
@@ -240,7 +266,7 @@ module vtr_plc_xpipe #(
         issue_reg      <= head_reg + 1'b1;
         issue_last_reg <= 1'b0;
       end else if (issue_step) begin
-        if (!issue_last_reg && two_reg[issue] && !skip_reg[issue]) begin
+        if (!issue_last_reg && issue_two) begin
           issue_last_reg <= 1'b1;
         end else begin
           issue_reg      <= issue_reg + 1'b1;
