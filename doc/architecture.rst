@@ -432,510 +432,325 @@ Unit notes
 Timing at full size
 -------------------
 
-We synthesized every unit on its own, at its default parameters (4,096
-connections) and with ``VTR_MACROS`` defined, through ``make synth`` with the
-unit as ``TOP``, a file list of the library and the unit, and
-``syn/vtr.sdc``. The clock is 3,000 ps at the slow corner. Every run took
-under a minute.
+We synthesize every unit alone, and the whole design, at the default
+parameters (4,096 connections) with ``VTR_MACROS`` defined, at the slow
+corner with a 3,000 ps clock. ``make synth`` runs the whole design into
+``build/synth``. ``make synth-units`` runs ``make synth TOP=<unit>`` once for
+each unit, into ``build/synth/<unit>``. Both read ``rtl/vtr.f`` and
+``syn/vtr.sdc``. With four threads (``JOBS=4``) a unit takes one to three
+minutes and the whole design about seven.
 
 The synthesis step gives two slacks. The layout estimate times the netlist
 with the buffers, clock tree and wires that layout will add, and the step
 passes or fails on it. The plain path report times the netlist as written,
 so a net that reaches every row of a tiled RAM (32 or 64 macro pins) shows a
-delay of 1 to 2 ns that the resizer will remove. Synthesis spends spare time
+delay of 1 to 3 ns that the resizer will remove. Synthesis spends spare time
 on area, so a path near zero slack by the estimate is not always a long one.
 The number of logic levels tells the long ones apart.
 
 The chip constraints name only the chip's ports, so a unit's own ports carry
-no delay and their paths are not timed in the standard run. We synthesized
-each unit a second time with every port given the chip's budget (600 ps in,
-600 ps out). That run is not part of the flow and its slack is in the last
-column.
+no delay and their paths are not timed in the standard run. A second run
+gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
+``syn/unit_ports.sdc``. Its slack is in the column "All ports", measured by
+``make synth-units SDC=syn/unit_ports.sdc SYNTH_UNITS_DIR=build/synth-ports``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 11 11 30 11 11 10
+   :widths: 15 9 9 9 26 8 8 8 8
 
-   * - Unit
+   * - Top
      - Cells
      - Registers
+     - Area (um2)
      - Macros
      - Estimate (ps)
      - Plain (ps)
      - All ports (ps)
-   * - ``vtr_pacer``
-     - 41,748
-     - 9,059
-     - 256 ``fakeregfile_128x64``
-     - 37
-     - -1,003
+     - Measured by
+   * - ``vtr_ctx_store``
+     - 62,174
+     - 13,445
+     - 205,158
+     - 423 (32 ``fakeram7_256x256``, 384 ``fakeregfile_128x64``, 7 ``fakeregfile_64x64``)
+     - 163
+     - -430
+     - 85
+     - ``make synth-units``
+   * - ``vtr_host_port``
+     - 24,435
+     - 7,085
+     - 5,684
+     - 24 ``fakeregfile_32x46``
+     - 877
+     - 910
+     - 229
+     - ``make synth-units``
+   * - ``vtr_csr``
+     - 41,664
+     - 8,822
+     - 7,074
+     - 4 ``fakeram7_256x32``
+     - 455
+     - 504
+     - 83
+     - ``make synth-units``
+   * - ``vtr_rx_parser``
+     - 40,236
+     - 9,041
+     - 24,859
+     - 64 (24 ``fakeram7_128x64``, 32 ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``)
+     - 33
+     - 246
+     - 49
+     - ``make synth-units``
+   * - ``vtr_placement``
+     - 62,813
+     - 14,626
+     - 55,880
+     - 172 (160 ``fakeregfile_128x64``, 12 ``fakeregfile_64x64``)
+     - 12
+     - -98
+     - 13
+     - ``make synth-units``
+   * - ``vtr_gap_tracker``
+     - 14,329
+     - 2,496
+     - 36,333
+     - 54 (6 ``fakeram7_2048x39``, 16 ``fakeram7_256x32``, 32 ``fakeregfile_128x64``)
+     - 34
+     - -297
+     - 30
+     - ``make synth-units``
+   * - ``vtr_wq_fetch``
+     - 29,702
+     - 7,043
+     - 154,711
+     - 138 (30 ``fakeram7_2048x39``, 8 ``fakeram7_256x256``, 4 ``fakeram7_256x32``, 96 ``fakeregfile_128x64``)
+     - 82
+     - -79
+     - 66
+     - ``make synth-units``
+   * - ``vtr_completion``
+     - 11,585
+     - 2,875
+     - 10,963
+     - 34 (32 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64``)
+     - 36
+     - -152
      - 22
+     - ``make synth-units``
+   * - ``vtr_ack_engine``
+     - 39,466
+     - 8,984
+     - 5,537
+     - none
+     - 8
+     - -296
+     - 80
+     - ``make synth-units``
    * - ``vtr_rto_timer``
-     - 4,304
+     - 4,315
      - 316
+     - 48,972
      - 176 ``fakeregfile_128x64``
-     - 925
-     - -418
-     - 731
+     - 774
+     - -333
+     - 793
+     - ``make synth-units``
    * - ``vtr_cc``
      - 5,644
      - 1,096
+     - 18,442
      - 64 ``fakeregfile_128x64``
      - 710
      - 282
      - 448
-   * - ``vtr_gap_tracker``
-     - 14,329
-     - 2,496
-     - 54 (6 ``fakeram7_2048x39``, 16 ``fakeram7_256x32``,
-       32 ``fakeregfile_128x64``)
-     - 34
-     - -297
-     - 22
-   * - ``vtr_ctx_store``
-     - 61,896
-     - 13,445
-     - 423 (32 ``fakeram7_256x256``, 384 ``fakeregfile_128x64``,
-       7 ``fakeregfile_64x64``)
-     - 187
-     - -332
-     - 23
+     - ``make synth-units``
+   * - ``vtr_pacer``
+     - 41,748
+     - 9,059
+     - 76,559
+     - 256 ``fakeregfile_128x64``
+     - 37
+     - -1,003
+     - 76
+     - ``make synth-units``
    * - ``vtr_tx_builder``
-     - 122,222
+     - 122,442
      - 27,388
+     - 30,955
      - 48 ``fakeregfile_128x64``
-     - 98
-     - -198
-     - 110
-   * - ``vtr_rx_parser``
-     - 40,090
-     - 9,041
-     - 64 (24 ``fakeram7_128x64``, 32 ``fakeregfile_128x64``,
-       8 ``fakeregfile_64x64``)
-     - 79
-     - 213
-     - 80
-   * - ``vtr_host_port``
-     - 18,884
-     - 4,945
-     - none
-     - 768
-     - 854
-     - 607
-   * - ``vtr_placement``
-     - refused
-     - 
-     - 
-     - 
-     - 
-     - 
-   * - ``vtr_placement`` (limit raised)
-     - 60,954
-     - 14,602
-     - 172 (160 ``fakeregfile_128x64``, 12 ``fakeregfile_64x64``)
-     - 80
-     - -89
-     - 2
-   * - ``vtr_ack_engine``
-     - 39,466
-     - 8,984
-     - none
-     - 8
-     - -296
-     - 74
-   * - ``vtr_wq_fetch``
-     - 29,638
-     - 7,043
-     - 138 (30 ``fakeram7_2048x39``, 8 ``fakeram7_256x256``,
-       4 ``fakeram7_256x32``, 96 ``fakeregfile_128x64``)
-     - 8
-     - -123
-     - 31
-   * - ``vtr_completion``
-     - 16,878
-     - 4,271
-     - 34 (32 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64``)
-     - 3
-     - -109
-     - 7
-   * - ``vtr_csr``
-     - 42,645
-     - 8,822
-     - 4 ``fakeram7_256x32``
-     - 452
-     - 468
-     - 387
+     - 42
+     - -225
+     - 132
+     - ``make synth-units``
+   * - ``vtr_top``
+     - 488,352
+     - 108,751
+     - 679,478
+     - 1,456 (24 ``fakeram7_128x64``, 36 ``fakeram7_2048x39``, 40 ``fakeram7_256x256``, 24 ``fakeram7_256x32``, 1280 ``fakeregfile_128x64``, 23 ``fakeregfile_32x46``, 29 ``fakeregfile_64x64``)
+     - 18
+     - -2,898
+     - see Estimate
+     - ``make synth``
 
-Every unit that synthesizes meets the clock by the estimate. The placement
-unit is refused because the write engine's data FIFO (``w_fifo`` in
-``vtr_plc_write``, 8 x 577 bits with ``STORAGE("FLOP")``) holds 4,616 bits in
-flops, over the 4,096-bit limit for a memory that is not mapped to a macro.
-The row below it is a run with the limit raised to 8,192 bits, for timing
-only.
+Area counts the macros. Every unit and the whole design meet the clock by
+the estimate, and every run passed. The placement unit now synthesizes with
+its write data FIFO split in two. The whole design holds one
+``fakeregfile_32x46`` fewer than the units together, because the host port's
+unit run keeps a tag RAM that the top level leaves unused. The whole design
+was run with two threads. An earlier run with four threads, on the RTL
+before the CQE address moved ahead of the completion writer's queue, kept
+46 ps on a different path (the ACK engine into the work-queue fetch), so a
+figure this close to zero moves by tens of picoseconds between runs.
 
-The units hold 1,433 macros in all, against about 343 in the RAM table
-above. Most of the difference is 1R1W arrays of 4,096 entries, which tile
-into 32 rows of ``fakeregfile_128x64`` because no deeper 1R1W macro exists.
-Those tiles also make the 32- and 64-pin nets that dominate the plain
-report.
+Most macros are 1R1W arrays of 4,096 entries, which tile into 32 rows of
+``fakeregfile_128x64`` because no deeper 1R1W macro exists. Those tiles also
+make the 32- and 64-pin nets that dominate the plain report (the whole
+design's worst plain slack is placement's ``read_index_reg`` into the 32
+rows and 8 columns of the receive buffer).
 
-The worst paths follow. For each unit the first row is the path that the
-estimate finds worst, and the next rows are the next distinct paths of the
-plain report. Levels count the cells between the two registers. A plain
-slack is left empty where the path is not among the 3,000 worst endpoints.
+Worst paths
+~~~~~~~~~~~
+
+The path that the estimate finds worst in each run follows. Levels count the
+cells after the start register.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 19 19 6 8 8 28
+   :widths: 14 24 24 7 8 23
 
-   * - Unit
+   * - Top
      - From
      - To
      - Levels
      - Estimate (ps)
-     - Plain (ps)
      - Logic
-   * - pacer
-     - ``departure6_reg``
-     - ``add7_reg``
-     - 53
-     - 37
-     - -39
-     - Decision stage: 64-bit late excess, its sign and limit tests, and the
-       operation mux
-   * - 
-     - ``add7_reg``
-     - ``u_sch_ram`` write data
-     - 52
-     - 
-     - -1,003
-     - Write stage: 64-bit ``start7_reg + add7_reg``, sweep mux, then 32
-       macro rows
-   * - 
-     - ``u_insert_fifo.rd_ptr_reg``
-     - ``u_wheel.u_coarse_head`` read address
-     - 40
-     - 
-     - -922
-     - Insert FIFO head read mux, slot index, then 45 macro pins
-   * - rto_timer
-     - ``u_info_ram`` row select
-     - ``placed_info_reg``
-     - 29
-     - 925
-     - 
-     - 32-row read mux of the info RAM and the arming update
-   * - 
-     - ``u_head_ram`` row select
-     - ``u_next_ram``, ``u_prev_ram`` write data
-     - 10
-     - 
-     - -418
-     - Head RAM read mux straight into 64 macro write pins
-   * - 
-     - ``engine_reg``
-     - ``u_info_ram`` write address
-     - 5
-     - 
-     - 173
-     - Address mux to 64 macro pins
-   * - cc
-     - ``p2_entry_reg``
-     - ``p3_sum_reg``
-     - 34
-     - 710
-     - 569
-     - 32-bit rate plus increase step
-   * - 
+   * - ``vtr_ctx_store``
+     - ``u_tags.pointer_reg``
+     - ``cache_forward_data_reg``
+     - 46
+     - 163
+     - Victim choice, hazard compare, enable of the 512-bit forward register
+   * - ``vtr_host_port``
      - ``init_done_reg``
-     - ``u_entry_ram`` write address
-     - 2
-     - 
-     - 282
-     - Sweep address mux to 64 macro pins
-   * - 
-     - ``p4_entry_reg``
-     - ``u_entry_ram`` write data
-     - 23
-     - 
-     - 295
-     - Decrease with its floor, write-back mux, then 32 macro rows
-   * - gap_tracker
+     - ``tag_cookie_reg``
+     - 22
+     - 877
+     - Read grant and free tag pick
+   * - ``vtr_csr``
+     - ``arg_reg``
+     - ``u_seq.step_reg``
+     - 42
+     - 455
+     - Argument checks and the sequencer's next step
+   * - ``vtr_rx_parser``
+     - ``u_ingress.u_crc.state_reg``
+     - ``u_ingress.u_crc.m_crc_reg``
+     - 25
+     - 33
+     - CRC combine of the folded beat
+   * - ``vtr_placement``
+     - ``xlat.w0_base_vpn_reg``
+     - ``xlat.w1_index_reg``
+     - 60
+     - 12
+     - 52-bit ``w0_vpn_reg - w0_base_vpn_reg``
+   * - ``vtr_gap_tracker``
      - ``u_update.r1_rel_start_reg``
      - ``u_update.r2_advance_reg``
      - 57
      - 34
-     - -297
      - Serial minimum over the eight range starts, then the advance mux
-   * - 
-     - ``use_fwd_reg``
-     - ``u_update.r1_beyond_reg``
-     - 33
-     - 
-     - 610
-     - Forwarding select (207 loads), window compare
-   * - 
-     - ``u_update.m_conn``
-     - free list ``ram_count_reg``
-     - 22
-     - 
-     - 778
-     - Bank decode and free count update
-   * - ctx_store
-     - ``u_tags.pointer_reg``
-     - ``cache_forward_data_reg``
-     - 44
-     - 187
-     - -332
-     - Victim choice (pointer compare, three find-first picks, encode),
-       hazard compare, enable of the 512-bit forward register
-   * - 
-     - ``u_tags.pointer_reg``
-     - ``r_evict_reg``
-     - 45
-     - 
-     - -251
-     - Same victim choice, then the dirty and valid lookup
-   * - 
-     - ``u_tags.pointer_reg``
-     - ``u_tags.lock_reg``
-     - 45
-     - 
-     - -202
-     - Same victim choice, then the lock update
-   * - tx_builder
-     - ``u_stage.engine_offset_reg``
-     - ``u_stage.engine_paddr_reg``
-     - 54
-     - 98
-     - -198
-     - Chunk size (room, minimum with the bytes left), 22-bit boundary
-       subtract and zero test, then a 64-bit add or the next page
-   * - 
-     - ``u_segment.state_reg``
-     - ``u_segment.vaddr_reg``
-     - 47
-     - 
-     - 8
-     - 64-bit ``laddr_reg + offset_reg`` under a state decode
-   * - 
-     - ``u_segment.payload_reg``
-     - ``u_segment.header_reg``
-     - 38
-     - 
-     - 274
-     - Header field arithmetic
-   * - rx_parser
-     - ``u_ingress.s1_index_reg``
-     - ``u_ingress.u_crc.fold1_reg``
-     - 20
-     - 79
-     - 763
-     - First-beat test (245 loads), masked 512-bit CRC fold
-   * - 
-     - ``u_ingress.u_crc.state_reg``
-     - ``u_ingress.u_crc.m_crc_reg``
-     - 27
-     - 
-     - 213
-     - CRC combine of the folded beat
-   * - 
-     - ``u_ingress.s1_index_reg``
-     - ``u_ingress.u_csum.group1_reg``
-     - 41
-     - 
-     - 492
-     - Checksum first-level sums behind the header mask
-   * - host_port
-     - ``r_slice.m_data_reg``
-     - ``r_slice.skid_data_reg``
-     - 21
-     - 768
-     - 
-     - Read response tag lookup and skid load
-   * - 
-     - ``init_done_reg``
-     - ``tag_client_reg``, ``tag_cookie_reg``
-     - 24
-     - 
-     - 854
-     - Read grant and free tag pick (73 loads)
-   * - 
-     - ``r_slice.m_data_reg``
-     - ``shared_tags`` FIFO
-     - 29
-     - 
-     - 1,089
-     - Tag return into the shared tag FIFO
-   * - placement (limit raised)
-     - ``xlat.w1_table_reg``
-     - ``xlat.w2_addr_reg``
-     - 57
-     - 80
-     - -60
-     - 64-bit page table entry address
-   * - 
-     - ``xlat.w0_vpn_reg``
-     - ``xlat.w1_index_reg``
-     - 55
-     - 
-     - -89
-     - 52-bit ``w0_vpn_reg - w0_base_vpn_reg``
-   * - 
-     - ``txck.vaddr_reg``
-     - ``txck.end_reg``
-     - 50
-     - 
-     - 133
-     - 64-bit end address of a transmit check
-   * - ack_engine
+   * - ``vtr_wq_fetch``
+     - ``is_recv_reg``
+     - ``m_desc_ar_addr``
+     - 40
+     - 82
+     - Queue select, then 64-bit base plus slot offset
+   * - ``vtr_completion``
+     - ``s2_rec_reg``
+     - ``writer.msix_fifo.wr_ptr_reg``
+     - 56
+     - 36
+     - Moderation decision on the CQ record, vector mask lookup, interrupt FIFO push
+   * - ``vtr_ack_engine``
      - ``u_rx.u_drain_fifo.rd_ptr_reg``
      - ``u_tx.conn_reg``
      - 62
      - 8
-     - -249
-     - Drain FIFO head mux, 64-bit find-first on ``left_bits``, pending
-       lookup and match, read-done request, transmit arbitration, then the
-       connection mux
-   * - 
-     - ``u_rx.u_drain_fifo.rd_ptr_reg``
-     - ``u_rx.done_bits_reg``
+     - Drain FIFO head mux, find-first on ``left_bits``, pending lookup and match, read-done request, transmit arbitration, connection mux
+   * - ``vtr_rto_timer``
+     - ``u_info_ram`` row select
+     - ``u_tail_ram`` write enables
+     - 25
+     - 774
+     - Info RAM read mux and the arming update into 32 macro rows
+   * - ``vtr_cc``
+     - ``p2_entry_reg``
+     - ``p3_sum_reg``
+     - 34
+     - 710
+     - 32-bit rate plus increase step
+   * - ``vtr_pacer``
+     - ``departure6_reg``
+     - ``add7_reg``
+     - 53
+     - 37
+     - 64-bit late excess, its sign and limit tests, and the operation mux
+   * - ``vtr_tx_builder``
+     - ``u_stage.engine_offset_reg``
+     - ``u_stage.engine_paddr_reg``
+     - 53
+     - 43
+     - Chunk size, 22-bit boundary subtract and zero test, then a 64-bit add
+   * - ``vtr_top``
+     - ``u_placement.xlat.w0_vpn_reg``
+     - ``u_placement.xlat.w1_index_reg``
      - 60
-     - 
-     - -295
-     - Same pick, then the done-bit update
+     - 18
+     - As in the placement unit
    * - 
-     - ``u_rx.u_drain_fifo.rd_ptr_reg``
-     - ``u_rx.data_reg``
-     - 56
-     - 
-     - -290
-     - Same pick, then the pending data mux
-   * - wq_fetch
-     - ``is_recv_reg``
-     - ``m_desc_ar_addr``
-     - 45
-     - 8
-     - -39
-     - Queue select (101 loads), then 64-bit base plus slot offset
-   * - 
-     - ``q_sq_done``
-     - ``is_end_reg``
-     - 46
-     - 
-     - -123
-     - Held count against the credit picks the queue, then ring size minus
-       slot, clip to 8
-   * - 
-     - ``q_sq_done``
-     - ``is_avail_reg``
-     - 43
-     - 
-     - -29
-     - Same selects, producer minus fetch index, clip to 8
-   * - completion
-     - ``writer.cqe_fifo.rd_ptr_reg``
-     - ``writer.cqe_addr_reg``
-     - 63
-     - 3
-     - -16
-     - CQE FIFO head mux, 59-bit base plus slot, under the pop enable
-   * - 
-     - ``s2_rec_reg``
-     - ``writer.msix_fifo`` storage
-     - 46
-     - 
-     - -109
-     - Moderation decision on the CQ record, then the interrupt FIFO push
-   * - 
-     - ``s2_rec_reg``
-     - ``writer.pending_reg``
-     - 44
-     - 
-     - -107
-     - Same decision, then the writer's pending count
-   * - csr
-     - ``arg_reg``
-     - ``u_seq.step_reg``
-     - 43
-     - 452
-     - 468
-     - Argument checks and the sequencer's next step
-   * - 
-     - ``arg_reg``
-     - ``u_seq.error_reg``
-     - 44
-     - 
-     - 502
-     - Same checks, error code
-   * - 
-     - ``arg_reg``
-     - ``u_seq.region_low_zero_reg``
-     - 35
-     - 
-     - 758
-     - 33-bit region sum and zero test
+     - ``u_ack_engine.u_rx.u_drain_fifo.rd_ptr_reg``
+     - ``u_ack_engine.u_rx.reserved_reg``
+     - 71
+     - 22
+     - As in the ACK engine, into the receive half's reservation
 
-With every port budgeted, the thinnest port paths are in the ACK engine.
-``s_ack_in_ready`` is 51 levels from the drain FIFO (74 ps) and
-``s_qctx_rsp_data`` reaches ``u_tx.allow_reg`` through 53 levels (85 ps).
-The context store's ``s_req_ready`` is 15 levels from ``init_done_reg``
-(62 ps). Every other port path keeps more than 130 ps.
-
-We also synthesized ``vtr_top`` with the same raised limit, in about four
-minutes. It holds 478,849 cells (106,538 registers) and 1,433 macros, and
-misses the clock by 9 ps by the estimate. The path crosses two units in 50
-levels. The CSR drives ``m_placement_cmd_data`` from its argument registers
-through muxes, and the placement unit adds ``s_cmd_base`` and
-``s_cmd_length`` into ``cmd_end`` before ``region.entry_reg``. Neither unit
-run shows it, because each side alone keeps its share of the cycle.
-
-Units close to the clock
+Paths close to the clock
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-These units miss the clock in the plain report on a path of logic, not only
-through macro fan-out, and keep less than 200 ps by the estimate. The rto
-timer misses in the plain report only through macro fan-out, which layout
-buffers, so it needs no change. The last item is the path that the whole
-design misses.
+Six units and the whole design keep less than 50 ps by the estimate. None
+misses, but each is one change away from it, so we list what would give
+margin.
 
-- **Placement** must synthesize first. We would split ``w_fifo`` into two
-  FIFOs of 8 x 289 bits that share one handshake, each under the limit, or
-  let it take ``STORAGE("AUTO")``. Its two long paths are one wide add per
-  stage and keep 80 ps by the estimate.
-- **Pacer.** The decision stage computes the late excess from
+- **Placement** (12 ps, and the whole design's worst path at 18 ps). The
+  walk forms the 52-bit ``w0_vpn_reg - w0_base_vpn_reg`` in one stage. The
+  difference can be formed one stage earlier, as the base is known when the
+  region is read. With every port timed, the walk read cookie reaches
+  ``xlat.prefetch_vpn_reg`` through 66 levels (13 ps), so the walk response
+  should be registered before it is matched.
+- **ACK engine** (8 ps, and 22 ps at the top level). The drain walk picks,
+  looks up, matches and hands over to the transmit half in one cycle, and at
+  the top level the retire request goes on into the work-queue fetch's
+  ``conn_reg``. We would register the picked bit and its pending data after
+  the drain FIFO, and put a skid buffer on the requests that leave the
+  engine.
+- **Receive parser** (33 ps). The CRC combine of a folded beat follows the
+  state register. A second fold stage would split it.
+- **Gap tracker** (34 ps). ``advance`` takes the lowest remaining range start
+  with a chain of eight compares. A tree of compares cuts the chain to three
+  levels.
+- **Pacer** (37 ps). The decision stage computes the late excess from
   ``departure6_reg`` and then tests and muxes it. We would form the excess in
-  stage 6 as a three-input add of ``cycle5_reg``, ``start5_reg`` and the
-  offset, so stage 7 only tests and selects. The write stage should register
-  ``start7_reg + add7_reg`` before the schedule RAM rather than feed the adder
-  into 32 macro rows, and the insert FIFO should present its head from a
-  register before it addresses the wheel RAMs.
-- **Gap tracker.** ``advance`` takes the lowest remaining range start with a
-  chain of eight compares. A tree of compares, or the lowest and second
-  lowest starts computed in stage 1 from ``r1_rel_start_reg``, cuts the
-  chain to three compare levels.
-- **Context store.** The victim line is chosen and compared for hazards in
-  the same cycle that loads the 512-bit forward register. We would keep the
-  next victim in a register, updated when a line is locked, filled or
-  freed, so the lookup only compares tags.
-- **Transmit builder.** ``engine_paddr_reg`` waits for the chunk size and the
-  boundary test. We would compute ``chunk_bytes`` and ``boundary_after`` of
-  the next chunk while the current one issues and hold them in registers, or
-  compute both address choices and select on the zero test.
-- **ACK engine.** The drain walk picks, looks up, matches and hands over to the
-  transmit half in one cycle. We would register the picked bit and its
-  pending data after the drain FIFO, and put a skid buffer on the read-done
-  request so ``u_tx`` arbitrates from registers and ``s_ack_in_ready`` comes
-  from a register.
-- **Work-queue fetch.** The issue state selects the queue and then adds. We
-  would register ``is_slot_reg`` shifted to bytes and the selected base in
-  ``S_IS_COUNT``, so the read address is one add, and compute ``is_to_end``
-  and ``is_avail`` from registered selects.
-- **Completion.** ``cqe_addr`` is added behind the CQE FIFO's read mux and the
-  pop handshake. We would add the base and slot before the FIFO and carry the
-  address in it. The interrupt decision on ``s2_rec_reg`` feeds the writer's
-  interrupt FIFO in the same cycle, and a register between them would remove
-  the other two paths.
-- **Commands from the CSR to placement.** The CSR should drive its command
-  outputs from registers, or the placement unit should register the command
-  before it forms ``cmd_end``, so the whole design meets the clock.
+  stage 6, so stage 7 only tests and selects.
+- **Transmit builder** (43 ps). ``engine_paddr_reg`` waits for the chunk size
+  and the boundary test. Both can be computed for the next chunk while the
+  current one issues.
+
+The completion writer used to add the CQE address behind its queue's read
+mux and kept 10 ps. The address is now added before the queue, and the unit
+keeps 36 ps on the interrupt decision that feeds the message queue. The
+register block's command path into placement's region table, which missed
+by 9 ps in an earlier run of the whole design, is no longer among the worst
+paths.

@@ -94,7 +94,8 @@ piece.
 | Gap tracker at one packet every 6 cycles | no lookup held back | `make test T=gap_tracker_rate` |
 | Throughput in both directions at once, end to end | not measured (the test hangs the register port with 64 connection pairs) | `make test-e2e T=top_throughput` |
 | Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless | 98.9% in the team simulator (the test still fails on a connection-query field, see known issues) | `make test-e2e T=top_recovery SIM=sim` |
-| 333 MHz on ASAP7, each unit at full size | 12 of 13 units meet the clock by the layout estimate; placement was refused by synthesis (an 8 x 577 FIFO in flops, since split and not yet rerun) | `make synth TOP=<unit>`, see `doc/architecture.rst` |
+| 333 MHz on ASAP7, each unit at full size | all 13 units meet the clock by the layout estimate, the closest by 8 ps | `make synth-units`, see `doc/architecture.rst` |
+| 333 MHz on ASAP7, whole design at full size | meets by 18 ps by the layout estimate | `make synth` |
 
 The pacing figures are at the scheduler's release, as the specification
 defines the departure. Lateness at the MAC port, where a frame also waits for
@@ -114,6 +115,7 @@ make coverage   # line and branch coverage from Verilator
 make formal     # SymbiYosys proofs of the gap tracker and the timer wheel (bounded)
 make model      # Murphi models of the retransmission protocol and context store pipeline
 make synth      # full-size synthesis on ASAP7 at 333 MHz
+make synth-units # every unit alone at full size
 make pnr        # layout at CONN_COUNT = 256 (not yet clean)
 ```
 
