@@ -40,9 +40,10 @@ Lateness rule
 When a release comes more than 16 cycles (48 ns) after its departure, the
 connection's whole schedule moves later by the excess, so the release sits
 exactly 16 cycles after its moved departure. Lateness of 16 cycles or less is
-recovered as planned. The rule covers a connection that went idle and was woken
-long after its next departure, a closed window, and a builder that holds off
-releases. A connection never catches up with a burst above its peak.
+recovered as planned. The rule covers a closed window and a builder that holds
+off releases. A connection woken after its next departure has its schedule
+moved at the wake-up instead (see below). A connection never catches up with a
+burst above its peak.
 
 Connection states
 ~~~~~~~~~~~~~~~~~
@@ -380,21 +381,20 @@ The rates test runs 12 packets per connection, not 10,000, so its rate figure
 rests on spans of 0.4 to 2.3 million cycles.
 
 The 10,000-packet run (``make measure T=pacer_rates_full``, frames of 94 to
-600 bytes, so that it ends in 269 million cycles) passes. It took 21 minutes
-in the coverage simulator on a loaded machine and has not been run in the
-team simulator. It made 10,240,000 releases, and every connection drained.
+600 bytes, so that it ends in 269 million cycles) passes. It was last run
+after wake-ups of the held connection were taken at once and a passed
+departure was moved at the wake-up, and took 44 minutes in the coverage
+simulator on a loaded machine. It has not been run in the team simulator. It
+made 10,240,000 releases, and every connection drained.
 
-- Largest lateness of a release known in time: 14.97 cycles (the bound is
-  16 cycles, 48 ns). Lateness histogram in cycles: 9,550,809 releases within
-  1, 618,330 within 2, 60,316 within 4, 8,880 within 8, 641 within 16, none
+- Largest lateness of a release known in time: 14.69 cycles (the bound is
+  16 cycles, 48 ns). Lateness histogram in cycles: 9,550,374 releases within
+  1, 619,141 within 2, 60,181 within 4, 8,654 within 8, 626 within 16, none
   above.
-- Largest time from acceptance to a release already due: 24 cycles.
-- Worst rate error over whole bursts: 0.000014% (the bound is 0.1%).
+- Largest time from acceptance to a release already due: 9 cycles.
+- Worst rate error over whole bursts: 0.000006% (the bound is 0.1%).
+- Largest wait of a wake-up at its port: 45 cycles.
 - No release early and no peak-bucket violation.
-
-An earlier attempt failed on the statistics cross-check only, whose slack
-was too tight for the drift of the rounded-up reciprocals. The slack was
-widened before this run.
 
 Not built
 ---------
