@@ -92,8 +92,11 @@ End-to-end traffic
     none because its insert queue was full, that queue drains only through
     a release, and the builder took no release while it waited for the
     pacer to take its report. Doorbells and wake-ups of the work-queue
-    fetch no longer wait for anything (``wq_fetch_hang``), but the
-    pacer and builder still wait for each other.
+    fetch no longer wait for anything (``wq_fetch_hang``), and the register
+    port no longer hangs in either test, but the pacer and builder still
+    wait for each other: traffic stops within about 250,000 cycles with the
+    builder in its report state, a release offered and the pacer's insert
+    queue at 24 of 32.
   - ``top_read_flood``: with more READs than responder slots the last READ
     of every connection end never completes.
   - ``top_gap_exhaustion`` (64 connections, 2 ranges, 4% loss): each end
@@ -101,6 +104,19 @@ End-to-end traffic
     gap pool is never reached. The builder holds a report for a connection
     while the pacer holds its next release for the same connection, and the
     pacer refuses that report while the release waits, so neither moves.
+    of every connection end never completes. This could not be seen in the
+    test as it stands, because the stall above comes first. With the
+    pacer's report taken regardless of its insert queue (a local trial, not
+    committed), no CQE came in 1,200,000 cycles. End B had given all 1,024
+    responder slots, refused 56 READ_REQUESTs and retired only 100
+    messages, because nothing retires while one of its own READs waits. Its
+    connections held 64 fetched READs each (the send credit), so no more
+    were read. End A had granted 1,377 slots with 642 still free, and sent
+    no READ_REQUEST again after the 56 refusals. The wait is between the
+    ACK engine's retirement rule and the responder slots, which are freed
+    only when their read response retires.
+  - ``top_gap_exhaustion`` (64 connections, 2 ranges, 4% loss): no message
+    completes and no ``NO_RANGE`` drop is counted.
   - ``top_reincarnation``: messages on a re-created connection never
     complete. The ACK engine now clears the connection on destroy and
     create, but on the end whose old messages were still being paced the
