@@ -111,8 +111,8 @@ End-to-end traffic
     responder slots, refused 56 READ_REQUESTs and retired only 100
     messages, because nothing retires while one of its own READs waits. Its
     connections held 64 fetched READs each (the send credit), so no more
-    were read. End A had granted 1,377 slots with 642 still free, and sent
-    no READ_REQUEST again after the 56 refusals. The wait is between the
+    were read. End A had granted 1,377 slots with 642 still free, and end B
+    was asked for no slot after the 56 refusals. The wait is between the
     ACK engine's retirement rule and the responder slots, which are freed
     only when their read response retires.
   - ``top_gap_exhaustion`` (64 connections, 2 ranges, 4% loss): no message
