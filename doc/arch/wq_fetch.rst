@@ -84,8 +84,9 @@ Four paths stay outside the engine. Doorbells and wake-ups must never wait
 for it, and the receive path needs the other two every six cycles. The
 receive cache has its own arbiter, in which admission lookups and engine
 requests take turns, so a lookup is answered at most six cycles after it is
-offered. The responder slot allocator owns the read store's
-write port and the read free list, and answers in one cycle.
+offered. The responder read work (``vtr_wq_rwork``) owns the read store's
+write port and the read free list, and answers a slot request in one
+cycle.
 
 Doorbell
   A doorbell is taken in the cycle it is offered, whatever the engine is
@@ -526,8 +527,10 @@ Not built
 - ``vtr_wq_fetch.v`` holds the whole engine in about 2,200 lines and should
   be split along its jobs, each with its own pipeline: send ring fetch and
   descriptor store, take and retire, receive cache and consume, responder
-  read work, and commands with the flush walk. Only the doorbell capture
-  and the wake-up queue have left the engine so far. The split needs the
+  read work, and commands with the flush walk. So far the doorbell capture
+  (``vtr_wq_doorbell``), the wake-up queue (``vtr_wq_wake``) and the
+  responder slots with the read store (``vtr_wq_rwork``) are modules of
+  their own, and the engine keeps everything else. The split needs the
   queue state divided by owner (each path writes only its own indices and
   reads the others' from copies), because one shared word read and written
   by every operation is what keeps the engine to one operation at a time.

@@ -9,7 +9,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*s_desc_r_
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*s_rslot_conn*"
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*s_rslot_gen*"
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*s_rslot_psn*"
-lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*s_rslot_msg_id*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_rwork.v" -match "*s_rslot_msg_id*"
 
 // The fetch queue holds every connection at most once, so it never fills.
 // The bound checker asserts its ready instead.
@@ -29,3 +29,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*wake_spac
 // The park queue holds each connection at most once, so it never refuses.
 // The bound checker asserts its ready instead.
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*park_ready*"
+
+// The responder free list state is brought out for the bound checker only.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*read_free_*"

@@ -110,10 +110,10 @@ module vtr_wq_fetch #(
     input  wire [   `VTR_LEN_W-1:0] s_rslot_len,
     input  wire [   `VTR_KEY_W-1:0] s_rslot_sink_key,
     input  wire [  `VTR_ADDR_W-1:0] s_rslot_sink_vaddr,
-    output reg                      m_rslot_valid,
+    output wire                     m_rslot_valid,
     input  wire                     m_rslot_ready,
-    output reg                      m_rslot_granted,
-    output reg  [              9:0] m_rslot_slot,
+    output wire                     m_rslot_granted,
+    output wire [              9:0] m_rslot_slot,
 
     // ACK engine
     input  wire                      s_rdesc_consume_valid,
@@ -331,22 +331,18 @@ module vtr_wq_fetch #(
   // The free lists are filled by their own counters, because a FIFO may
   // hold off its first pushes after reset.
   localparam SEND_FILL_W = $clog2(SEND_SLOTS + 1);
-  localparam READ_FILL_W = $clog2(READ_SLOTS + 1);
 
   reg  [    SWEEP_W-1:0] sweep_reg;
   reg                    sweep_done_reg;
   reg  [SEND_FILL_W-1:0] send_fill_reg;
-  reg  [READ_FILL_W-1:0] read_fill_reg;
   reg                    init_done_reg;
   wire                   sweeping;
   wire                   send_filling;
-  wire                   read_filling;
+  wire                   read_filled;
   wire                   send_fill_take;
-  wire                   read_fill_take;
 
   assign sweeping = !sweep_done_reg;
   assign send_filling = (send_fill_reg != SEND_SLOTS[SEND_FILL_W-1:0]);
-  assign read_filling = (read_fill_reg != READ_SLOTS[READ_FILL_W-1:0]);
   assign init_done = init_done_reg;
 
   always @(posedge clk) begin
@@ -354,7 +350,6 @@ module vtr_wq_fetch #(
       sweep_reg      <= {SWEEP_W{1'b0}};
       sweep_done_reg <= 1'b0;
       send_fill_reg  <= {SEND_FILL_W{1'b0}};
-      read_fill_reg  <= {READ_FILL_W{1'b0}};
       init_done_reg  <= 1'b0;
     end else begin
       if (sweeping) begin
@@ -366,10 +361,7 @@ module vtr_wq_fetch #(
       if (send_fill_take) begin
         send_fill_reg <= send_fill_reg + 1'b1;
       end
-      if (read_fill_take) begin
-        read_fill_reg <= read_fill_reg + 1'b1;
-      end
-      init_done_reg <= sweep_done_reg && !send_filling && !read_filling;
+      init_done_reg <= sweep_done_reg && !send_filling && read_filled;
     end
   end
 
@@ -415,10 +407,8 @@ module vtr_wq_fetch #(
       .rdata(send_rdata)
   );
 
-  // Read work store, written by the slot allocator and by binding
-  reg                    rslot_we_reg;
-  reg  [     READ_W-1:0] rslot_waddr_reg;
-  reg  [READ_WORD_W-1:0] rslot_wdata_reg;
+  // Read work store, in the responder read work below
+  wire                   rslot_we_reg;
   reg                    read_we;
   reg  [     READ_W-1:0] read_waddr;
   reg  [READ_WORD_W-1:0] read_wdata;
@@ -426,25 +416,12 @@ module vtr_wq_fetch #(
   reg  [     READ_W-1:0] read_raddr;
   wire [READ_WORD_W-1:0] read_rdata;
 
-  vtr_ram_1r1w #(
-      .DEPTH(READ_SLOTS),
-      .WIDTH(READ_WORD_W)
-  ) u_read_store (
-      .clk  (clk),
-      .we   (rslot_we_reg || read_we),
-      .waddr(rslot_we_reg ? rslot_waddr_reg : read_waddr),
-      .wdata(rslot_we_reg ? rslot_wdata_reg : read_wdata),
-      .re   (read_re),
-      .raddr(read_raddr),
-      .rdata(read_rdata)
-  );
-
   // Activated read work queues, linked through the slots
-  reg               next_en;
-  reg               next_we;
-  reg  [READ_W-1:0] next_addr;
-  reg  [READ_W-1:0] next_wdata;
-  wire [READ_W-1:0] next_rdata;
+  reg                    next_en;
+  reg                    next_we;
+  reg  [     READ_W-1:0] next_addr;
+  reg  [     READ_W-1:0] next_wdata;
+  wire [     READ_W-1:0] next_rdata;
 
   vtr_ram_1p #(
       .DEPTH(READ_SLOTS),
@@ -491,36 +468,16 @@ module vtr_wq_fetch #(
   reg  [      READ_W-1:0] read_free_slot;
   wire                    read_free_pop;
   wire                    read_free_valid;
-  wire [      READ_W-1:0] read_free_head;
   wire [READ_COUNT_W-1:0] read_free_count;
   wire                    read_free_ready;
 
-  assign read_fill_take = read_filling && read_free_ready;
-
-  vtr_fifo #(
-      .WIDTH  (READ_W),
-      .DEPTH  (READ_SLOTS),
-      .STORAGE("RAM")
-  ) u_read_free (
-      .clk        (clk),
-      .rst        (rst),
-      .s_valid    (read_filling || read_free_push),
-      .s_ready    (read_free_ready),
-      .s_data     (read_filling ? read_fill_reg[READ_W-1:0] : read_free_slot),
-      .m_valid    (read_free_valid),
-      .m_ready    (read_free_pop),
-      .m_data     (read_free_head),
-      .count      (read_free_count),
-      .almost_full()
-  );
-
   // Connections waiting for a fetch, each at most once
-  reg               fetch_push;
-  reg  [CONN_W-1:0] fetch_push_conn;
-  wire              fetch_pop;
-  wire              fetch_valid;
-  wire [CONN_W-1:0] fetch_conn;
-  wire              fetch_ready;
+  reg                     fetch_push;
+  reg  [      CONN_W-1:0] fetch_push_conn;
+  wire                    fetch_pop;
+  wire                    fetch_valid;
+  wire [      CONN_W-1:0] fetch_conn;
+  wire                    fetch_ready;
 
   vtr_fifo #(
       .WIDTH(CONN_W),
@@ -2045,49 +2002,45 @@ module vtr_wq_fetch #(
   end
 
   // ==========================================================================
-  // RESPONDER SLOTS
+  // RESPONDER READ WORK
   // ==========================================================================
 
-  // One slot is held back for a request at the expected PSN, which is served
-  // in order at once, so the pool always drains.
-  wire rslot_accept;
-  wire rslot_grant;
-
-  assign rslot_grant = read_free_valid &&
-      ((read_free_count > 1) || (read_free_count == 1 && s_rslot_expected));
-  // A request waits while the engine writes a binding into the read store,
-  // so the two writers never meet on its one write port.
-  assign rslot_accept = s_rslot_valid && !m_rslot_valid && init_done_reg &&
-      (state_reg != S_LK_BIND);
-  assign s_rslot_ready = rslot_accept;
-  assign read_free_pop = rslot_accept && rslot_grant;
-
-  always @(posedge clk) begin
-    rslot_we_reg <= 1'b0;
-    if (rst) begin
-      m_rslot_valid <= 1'b0;
-    end else begin
-      if (m_rslot_valid && m_rslot_ready) begin
-        m_rslot_valid <= 1'b0;
-      end
-      if (rslot_accept) begin
-        m_rslot_valid   <= 1'b1;
-        m_rslot_granted <= rslot_grant;
-        m_rslot_slot    <= {{(10 - READ_W) {1'b0}}, read_free_head};
-        rslot_we_reg    <= rslot_grant;
-      end
-    end
-    rslot_waddr_reg <= read_free_head;
-    rslot_wdata_reg <= {
-      24'd0,
-      s_rslot_sink_vaddr,
-      s_rslot_sink_key,
-      s_rslot_len,
-      s_rslot_vaddr,
-      s_rslot_key,
-      s_rslot_msg_id[15:0]
-    };
-  end
+  vtr_wq_rwork #(
+      .READ_SLOTS (READ_SLOTS),
+      .READ_WORD_W(READ_WORD_W)
+  ) u_rwork (
+      .clk               (clk),
+      .rst               (rst),
+      .filled            (read_filled),
+      .init_done         (init_done_reg),
+      .s_rslot_valid     (s_rslot_valid),
+      .s_rslot_ready     (s_rslot_ready),
+      .s_rslot_expected  (s_rslot_expected),
+      .s_rslot_msg_id    (s_rslot_msg_id),
+      .s_rslot_key       (s_rslot_key),
+      .s_rslot_vaddr     (s_rslot_vaddr),
+      .s_rslot_len       (s_rslot_len),
+      .s_rslot_sink_key  (s_rslot_sink_key),
+      .s_rslot_sink_vaddr(s_rslot_sink_vaddr),
+      .m_rslot_valid     (m_rslot_valid),
+      .m_rslot_ready     (m_rslot_ready),
+      .m_rslot_granted   (m_rslot_granted),
+      .m_rslot_slot      (m_rslot_slot),
+      .bind_hold         (state_reg == S_LK_BIND),
+      .slot_write        (rslot_we_reg),
+      .bind_we           (read_we),
+      .bind_waddr        (read_waddr),
+      .bind_wdata        (read_wdata),
+      .read_re           (read_re),
+      .read_raddr        (read_raddr),
+      .read_rdata        (read_rdata),
+      .free_push         (read_free_push),
+      .free_slot         (read_free_slot),
+      .free_ready        (read_free_ready),
+      .free_valid        (read_free_valid),
+      .free_pop          (read_free_pop),
+      .free_count        (read_free_count)
+  );
 
   // ==========================================================================
   // PARK QUEUE
