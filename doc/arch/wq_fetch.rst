@@ -518,8 +518,11 @@ Every doorbell now counts as a check that it waited at most two cycles.
 Wake-ups of a connection can merge, so the bench checks that a connection
 gets a wake-up after its last doorbell and after its last activation, and
 that it never gets more ``READ_REQ`` wake-ups than activations.
-Line coverage of the unit in Verilator on the test list is 99% of lines and
-98% of branches.
+Coverage of the unit's files in Verilator on the test list (``make
+coverage T=wq_fetch_``) is 99.3% of lines and 84.9% of branches, and 99.1%
+and 77.0% for ``vtr_wq_fetch.v`` alone. The lines not reached are a retire
+or walk that finds no map entry, a host read error on a connection already
+in error, and the engine's default state.
 
 Not built
 ---------

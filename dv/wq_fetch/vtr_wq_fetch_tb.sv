@@ -1638,7 +1638,7 @@ module vtr_wq_fetch_tb;
         c = $urandom % CONN_COUNT;
         if (!created[c] && !busy_conn[c]) begin
           ignored_expected++;
-          ring(c, 1'b0, 1);
+          ring(c, 1'($urandom % 2), 1);
           wait_ignored();
         end
       end
@@ -1796,6 +1796,14 @@ module vtr_wq_fetch_tb;
              cycle - issued);
     flush_deferred(conn);
     created[conn] = 1'b0;
+    // Doorbells for the free connection just before its create are ignored,
+    // whether the engine meets them before the create or the create drops
+    // them.
+    if (($urandom % 2) == 0) begin
+      ignored_expected += 2;
+      ring(conn, 1'b0, 1);
+      ring(conn, 1'b1, 1);
+    end
     read_wakes_expected[conn] = 0;
     read_wakes_seen[conn] = 0;
     errors_expected[conn] = 0;
