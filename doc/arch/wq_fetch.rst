@@ -521,8 +521,9 @@ that it never gets more ``READ_REQ`` wake-ups than activations.
 Coverage of the unit's files in Verilator on the test list (``make
 coverage T=wq_fetch_``) is 99.3% of lines and 84.9% of branches, and 99.1%
 and 77.0% for ``vtr_wq_fetch.v`` alone. The lines not reached are a retire
-or walk that finds no map entry, a host read error on a connection already
-in error, and the engine's default state.
+or walk that finds no map entry, a host read error on a send descriptor
+read (the random error beats of this run hit only receive reads), and the
+engine's default state.
 
 Not built
 ---------
