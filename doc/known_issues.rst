@@ -200,7 +200,6 @@ Integration
   the 32 KiB buffer is full.
 - Statistics without a source yet: ``TX_ACKS``, retransmissions, timeouts,
   NAKs by syndrome, ECN marks and the MAC-port lateness histogram read zero.
-
 - Placement answers a transmit check whose page walk failed on the host
   with ``m_txck_error``, but the packet builder has no input for it yet, so
   it still completes such a send with ``LOCAL_ACCESS`` rather than
