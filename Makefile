@@ -168,7 +168,7 @@ formal:
 	exit $$status
 
 # The layout takes its own synthesis at the reduced size, then the stock flow with
-# the router as its OpenROAD.
+# the router as its OpenROAD. TOP and SDC choose a unit and its constraints.
 pnr:
 	@$(MAKE) --no-print-directory synth SYNTH_DIR=$(PNR_DIR)/synth SYNTH_PARAMS="$(PNR_PARAMS)"
 	timeout $(PNR_TIMEOUT) $(MAKE) -f $(FLOW_HOME)/Makefile \
@@ -176,6 +176,8 @@ pnr:
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow \
 	  VTR_ROOT=$(CURDIR) \
 	  VTR_NETLIST=$(CURDIR)/$(PNR_DIR)/synth/$(TOP).v \
+	  DESIGN_NAME=$(TOP) \
+	  SDC_FILE=$(CURDIR)/$(SDC) \
 	  OPENROAD_EXE=$(OPENROAD_EXE) \
 	  NUM_CORES=$(JOBS)
 

@@ -754,3 +754,20 @@ keeps 36 ps on the interrupt decision that feeds the message queue. The
 register block's command path into placement's region table, which missed
 by 9 ps in an earlier run of the whole design, is no longer among the worst
 paths.
+
+Layout
+------
+
+``make pnr`` synthesizes the design at 256 connections with the same
+constraints and hands the netlist to the stock flow, with the settings of
+``syn/pnr/config.mk`` (both corners, 35% core utilization, a 2 um macro
+halo). ``TOP`` and ``SDC`` choose a unit and its constraints instead, so a
+unit can be laid out alone from the same config. At 256 connections the
+block holds 501,481 cells (117,288 registers) and 554 macros, 432 of them
+``fakeregfile_128x64``, and meets the clock by 99 ps by the synthesis
+estimate. Most per-connection RAMs fall under the macro limit at this size
+and stay in flops, so the block is larger in cells than at full size.
+
+The router leaves violations at the pin edges of the register-file
+macros, which no flow setting we tried removes. The runs and their figures
+are in :doc:`known_issues`.

@@ -260,18 +260,37 @@ Units
 Targets and sign-off
 --------------------
 
-- Timing: 12 of 13 units meet 3,000 ps at full size by the synthesis
-  layout estimate. Placement was refused by synthesis (an 8 x 577 FIFO held
-  in flops); the FIFO has since been split, and the unit has not been
-  synthesized again. The whole design with that FIFO allowed missed the
-  clock by 9 ps on a path from the register block's command argument
-  registers into placement's region table. Figures in
-  :doc:`architecture`, "Timing at full size".
-- ``make synth`` at full size on ``vtr_top`` has not been rerun since the
-  placement fix.
-- ``make pnr`` stops with 113 router DRC violations at the edges of the
-  register-file macros, so there is no routed timing, no equivalence check
-  of a routed netlist and no gate-level test.
+- Timing: every unit and the whole design meet 3,000 ps at full size by the
+  synthesis layout estimate, the whole design by 18 ps. Six units keep
+  less than 50 ps. Figures in :doc:`architecture`, "Timing at full size".
+- ``make pnr`` has not routed clean, so there is no routed timing, no
+  equivalence check of a routed netlist and no gate-level test. At 256
+  connections the block is 501,481 cells and 554 macros after synthesis.
+  The last layout of the whole block stopped with 113 router DRC violations
+  at the edges of the register-file macros. A rerun of the whole block
+  spent over 20 minutes in macro placement on a loaded machine and was
+  stopped before routing. We then laid out the congestion control unit
+  alone (5,678 cells, 64 ``fakeregfile_128x64``) from the same config:
+
+  - with the current settings (2 um halo, the flow's macro placer), 10,009
+    violations were left after four rounds of the router (``make pnr
+    TOP=vtr_cc PNR_PARAMS= SDC=syn/unit_ports.sdc CORE_UTILIZATION=20
+    PNR_DIR=build/pnr-cc``). 99% lie within 1 um of a macro edge, 86% on
+    M4, and 64% involve a supply net;
+  - the same layout of the unit's netlist from ``make synth-units`` left
+    8,494, and again 8,494 with vias allowed inside the M4 pins
+    (``VIA_IN_PIN_MIN_LAYER=M4 VIA_IN_PIN_MAX_LAYER=M4``);
+  - with a 6 x 2 um halo, standard-cell rows kept 4 um from the macros, and
+    the macros stacked by a placement script in columns with their M4 pins
+    on the track grid, that netlist left 21,154, because the pins of a whole
+    column share one channel. The script was not kept.
+
+  In every run the violations sit at the macro edges, most on M4 between
+  the wires that reach the macro's signal pins and the macro's own M4
+  supply pins and obstruction, which begin 0.024 um and 0.1 um inside the
+  edge. Settings of the flow do not move those shapes, so
+  a clean route needs register-file abstracts that leave the pin edge clear,
+  or the RAMs built from other macros.
 - Coverage (``make coverage``) has been run per unit by some designers but
   not over the whole suite, and the 90% line and branch target is not yet a
   CI check.
