@@ -290,7 +290,9 @@ Targets and sign-off
   supply pins and obstruction, which begin 0.024 um and 0.1 um inside the
   edge. Settings of the flow do not move those shapes, so
   a clean route needs register-file abstracts that leave the pin edge clear,
-  or the RAMs built from other macros.
+  or the RAMs built from other macros. The flow's final report then stops
+  too, because extraction keeps no parasitics of a layout with shorts
+  (1,014 in the unit's ``make pnr`` run).
 - Coverage (``make coverage``) has been run per unit by some designers but
   not over the whole suite, and the 90% line and branch target is not yet a
   CI check.
