@@ -720,7 +720,7 @@ cells after the start register.
 Paths close to the clock
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Six units and the whole design keep less than 50 ps by the estimate. None
+Seven units and the whole design keep less than 50 ps by the estimate. None
 misses, but each is one change away from it, so we list what would give
 margin.
 

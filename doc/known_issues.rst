@@ -261,7 +261,7 @@ Targets and sign-off
 --------------------
 
 - Timing: every unit and the whole design meet 3,000 ps at full size by the
-  synthesis layout estimate, the whole design by 18 ps. Six units keep
+  synthesis layout estimate, the whole design by 18 ps. Seven units keep
   less than 50 ps. Figures in :doc:`architecture`, "Timing at full size".
 - ``make pnr`` has not routed clean, so there is no routed timing, no
   equivalence check of a routed netlist and no gate-level test. At 256
