@@ -280,9 +280,9 @@ Targets and sign-off
   - with the platform's default 10 um halo and standard-cell rows kept 4 um
     from the macros (the same command with ``MACRO_PLACE_HALO="10 10"
     MACRO_ROWS_HALO_X=4 MACRO_ROWS_HALO_Y=4``), 7,494 were left, the best
-    figure, 77% on M4 at the macro edges. At 256 connections those halos
-    would take nearly the whole core at the current utilization, so the
-    config keeps its 2 um halo;
+    figure, 77% on M4 at the macro edges. At 256 connections the 554
+    macros with those halos would need more than the whole core at the
+    current utilization, so the config keeps its 2 um halo;
   - the same layout of the unit's netlist from ``make synth-units`` left
     8,494, and again 8,494 with vias allowed inside the M4 pins
     (``VIA_IN_PIN_MIN_LAYER=M4 VIA_IN_PIN_MAX_LAYER=M4``);
