@@ -5,7 +5,9 @@ filelist=""
 top=""
 seed=""
 dut=""
+compile_only=0
 c_files=()
+params=()
 plusargs=()
 
 while [ $# -gt 0 ]; do
@@ -15,18 +17,32 @@ while [ $# -gt 0 ]; do
     --seed) seed="$2"; shift 2 ;;
     --dut) dut="$2"; shift 2 ;;
     --c) c_files+=("$2"); shift 2 ;;
+    --param) params+=("$2"); shift 2 ;;
+    --compile-only) compile_only=1; shift ;;
     --) shift; plusargs=("$@"); break ;;
     *) echo "sim_run.sh: unknown option $1" >&2; exit 2 ;;
   esac
 done
 
-if [ -z "$filelist" ] || [ -z "$top" ] || [ -z "$seed" ]; then
-  echo "usage: sim_run.sh --filelist F --top TB --seed N [--dut MODULE] [--c FILE]... [-- PLUSARG...]" >&2
+if [ -z "$filelist" ] || [ -z "$top" ] || { [ -z "$seed" ] && [ $compile_only -eq 0 ]; }; then
+  echo "usage: sim_run.sh --filelist F --top TB (--seed N | --compile-only) [--param NAME=VALUE]..." \
+    "[--dut MODULE] [--c FILE]... [-- PLUSARG...]" >&2
   exit 2
 fi
 
 # Poppy compiles and runs in one call, and exits 1 on $error or a failed assertion.
-command=(poppy sim -f "$filelist" --top "$top" --seed "$seed" --threads 1 --build-threads 1)
+# Its batch mode compiles once for many runs, but not with the two-state start
+# below, which it compiles again for each run. The two-instance bench compiles
+# in under two seconds, so each run compiles its own.
+command=(poppy sim -f "$filelist" --top "$top" --threads 1 --build-threads 1)
+for param in "${params[@]}"; do
+  command+=(-G "$param")
+done
+if [ $compile_only -eq 1 ]; then
+  command+=(--lint-only)
+else
+  command+=(--seed "$seed")
+fi
 
 # DPI-C sources, with zlib loaded for crc32
 if [ ${#c_files[@]} -gt 0 ]; then
@@ -39,7 +55,7 @@ if [ ${#c_files[@]} -gt 0 ]; then
 fi
 
 # Random two-state start of the DUT's registers and memories
-if [ -n "$dut" ]; then
+if [ -n "$dut" ] && [ $compile_only -eq 0 ]; then
   command+=("--two-state=random:$seed" --two-state-module "$dut")
 fi
 
