@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import glob
+import heapq
 import os
 import re
 import shutil
@@ -14,6 +14,7 @@ import time
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 SIMULATORS = ("verilator", "sim")
 MANIFEST_FIELDS = ("name", "top", "filelist", "seeds", "timeout_s", "c_sources", "plusargs")
+OPTIONAL_FIELDS = ("dut", "params")
 
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
@@ -47,8 +48,23 @@ class Test:
         self.c_sources = [] if fields[5] == "-" else fields[5].split()
         self.plusargs = [] if fields[6] == "-" else fields[6].split()
         self.dut = fields[7] if len(fields) > 7 and fields[7] != "-" else ""
+        self.params = [] if len(fields) < 9 or fields[8] == "-" else fields[8].split(",")
         self.manifest = manifest
         self.line_number = line_number
+
+    def build_key(self):
+        """Tests with the same key share one compile."""
+        return (self.top, self.filelist, tuple(self.c_sources), tuple(self.params))
+
+
+def build_name(key):
+    top, filelist, c_sources, params = key
+    name = f"{top}__{os.path.splitext(filelist)[0]}"
+    if c_sources:
+        name += "__dpi"
+    for param in params:
+        name += "__" + param
+    return re.sub(r"[^A-Za-z0-9_]+", "_", name)
 
 
 def read_manifests(root, manifest_name="tests.tsv"):
@@ -65,8 +81,9 @@ def read_manifests(root, manifest_name="tests.tsv"):
                     continue
                 fields = [field.strip() for field in text.split("\t")]
                 where = f"{relative}:{line_number}"
-                if len(fields) < len(MANIFEST_FIELDS) or len(fields) > len(MANIFEST_FIELDS) + 1:
-                    problems.append(f"{where} has {len(fields)} tab-separated fields, not 7 or 8")
+                most = len(MANIFEST_FIELDS) + len(OPTIONAL_FIELDS)
+                if len(fields) < len(MANIFEST_FIELDS) or len(fields) > most:
+                    problems.append(f"{where} has {len(fields)} tab-separated fields, not 7 to {most}")
                     continue
                 try:
                     test = Test(fields, relative, line_number)
@@ -75,6 +92,10 @@ def read_manifests(root, manifest_name="tests.tsv"):
                     continue
                 if not re.fullmatch(r"[A-Za-z0-9_]+", test.name):
                     problems.append(f"{where} bad test name {test.name!r}")
+                    continue
+                if any(not re.fullmatch(r"[A-Za-z_][A-Za-z0-9_]*=[^,=]+", param)
+                       for param in test.params):
+                    problems.append(f"{where} parameters must be NAME=VALUE, comma-separated")
                     continue
                 if not test.seeds or min(test.seeds) <= 0 or test.timeout <= 0:
                     problems.append(f"{where} seeds and timeout must be positive")
@@ -200,6 +221,7 @@ def verilator_build(test, root, build_dir, threads, coverage):
     if coverage:
         command += VERILATOR_COVERAGE
     command += ["-f", test.filelist, "--top-module", test.top, "--Mdir", object_dir]
+    command += ["-G" + param for param in test.params]
     if test.c_sources:
         command += [os.path.join(root, source) for source in test.c_sources]
         command += ["-LDFLAGS", "-lz"]
@@ -225,15 +247,34 @@ def verilator_run(test, seed, root, log_dir, binary, coverage):
 
 # TEAM SIMULATOR
 
-def sim_run(test, seed, root, build_dir, hook):
-    os.makedirs(build_dir, exist_ok=True)
-    log_path = os.path.join(build_dir, f"seed{seed}.log")
-    command = [os.path.join(root, hook), "--filelist", test.filelist, "--top", test.top,
-               "--seed", str(seed)]
-    if test.dut:
-        command += ["--dut", test.dut]
+def sim_command(test, root, hook):
+    command = [os.path.join(root, hook), "--filelist", test.filelist, "--top", test.top]
+    for param in test.params:
+        command += ["--param", param]
     for source in test.c_sources:
         command += ["--c", source]
+    return command
+
+
+def sim_build(test, root, build_dir, hook):
+    """Compiles a shared build once, so that a fault in it fails each of its tests at once."""
+    os.makedirs(build_dir, exist_ok=True)
+    log_path = os.path.join(build_dir, "build.log")
+    command = sim_command(test, root, hook) + ["--compile-only"]
+    code, seconds = run_process(command, log_path, BUILD_TIMEOUT, root)
+    if code is None:
+        return False, "build time-out"
+    if code != 0:
+        return False, "build failed"
+    return True, ""
+
+
+def sim_run(test, seed, root, log_dir, hook):
+    os.makedirs(log_dir, exist_ok=True)
+    log_path = os.path.join(log_dir, f"seed{seed}.log")
+    command = sim_command(test, root, hook) + ["--seed", str(seed)]
+    if test.dut:
+        command += ["--dut", test.dut]
     command += ["--", f"+seed={seed}"] + test.plusargs
     code, seconds = run_process(command, log_path, test.timeout + COMPILE_ALLOWANCE, root)
     ok, reason = judge(code, log_path, skip_lines=1)
@@ -243,14 +284,33 @@ def sim_run(test, seed, root, build_dir, hook):
 # SCHEDULING
 
 class Runner:
+    """Builds each shared build once per simulator, then runs its tests.
+
+    Jobs wait in one queue, largest first by their time-outs, so that the long
+    top-level runs start as soon as their build is done.
+    """
+
     def __init__(self, args, tests, known):
         self.args = args
         self.tests = tests
         self.known = known
         self.results = []
         self.results_lock = threading.Lock()
-        builds = len({(test.top, test.filelist, tuple(test.c_sources)) for test in tests})
-        self.build_threads = max(1, args.jobs // max(1, builds))
+        self.groups = {}
+        for test in tests:
+            self.groups.setdefault(test.build_key(), []).append(test)
+        # Verilator splits only a large model into as many files as it has
+        # threads, so a small bench uses one whatever it gets. Half the jobs
+        # lets both two-instance builds compile side by side on every core.
+        self.build_threads = max(2, args.jobs // 2)
+        self.queue = []
+        self.queue_order = 0
+        self.queue_busy = 0
+        self.queue_lock = threading.Condition()
+
+    @staticmethod
+    def weight(tests):
+        return sum(test.timeout * len(test.seeds) for test in tests)
 
     def record(self, test, simulator, seed, ok, reason, log_path, seconds):
         expected_fail = simulator in self.known.get(test.name, ())
@@ -267,26 +327,32 @@ class Runner:
             self.results.append((test.name, simulator, seed, status, line))
         say(line)
 
+    def note_build(self, simulator, name, reason, seconds):
+        outcome = reason if reason else f"built in {seconds:.0f} s"
+        say(f"note: build {name} {simulator}: {outcome}")
+
+    def build_failed(self, tests, simulator, reason, log_path):
+        for test in tests:
+            for seed in test.seeds:
+                self.record(test, simulator, seed, False, reason, log_path, 0.0)
+
     def verilator_job(self, key, tests):
-        """Builds once for every test that shares a top, file list and C sources."""
-        top, filelist, _ = key
-        name = re.sub(r"[^A-Za-z0-9_]+", "_", f"{top}__{os.path.splitext(filelist)[0]}")
-        if key[2]:
-            name += "__dpi"
+        name = build_name(key)
         base = self.args.out if self.args.coverage else os.path.join(self.args.out, "verilator")
         build_dir = os.path.join(base, "_builds", name)
-        binary, reason = verilator_build(tests[0], self.args.root, build_dir, self.build_threads,
-                                         self.args.coverage)
+        start = time.time()
+        binary, reason = verilator_build(tests[0], self.args.root, build_dir,
+                                         self.build_threads, self.args.coverage)
+        self.note_build("verilator", name, reason, time.time() - start)
+        if binary is None:
+            self.build_failed(tests, "verilator", reason, os.path.join(build_dir, "build.log"))
+            return []
         jobs = []
         for test in tests:
             log_dir = os.path.join(base, test.name)
             os.makedirs(log_dir, exist_ok=True)
             for seed in test.seeds:
-                if binary is None:
-                    self.record(test, "verilator", seed, False, reason,
-                                os.path.join(build_dir, "build.log"), 0.0)
-                else:
-                    jobs.append((self.verilator_seed_job, test, seed, log_dir, binary))
+                jobs.append((test.timeout, self.verilator_seed_job, test, seed, log_dir, binary))
         return jobs
 
     def verilator_seed_job(self, test, seed, log_dir, binary):
@@ -295,31 +361,68 @@ class Runner:
         self.record(test, "verilator", seed, ok, reason, log_path, seconds)
         return []
 
-    def sim_job(self, test, seed):
-        build_dir = os.path.join(self.args.out, "sim", test.name)
-        ok, reason, log_path, seconds = sim_run(test, seed, self.args.root, build_dir,
+    def sim_job(self, key, tests):
+        name = build_name(key)
+        build_dir = os.path.join(self.args.out, "sim", "_builds", name)
+        start = time.time()
+        ok, reason = sim_build(tests[0], self.args.root, build_dir, self.args.sim_hook)
+        self.note_build("sim", name, reason, time.time() - start)
+        if not ok:
+            self.build_failed(tests, "sim", reason, os.path.join(build_dir, "build.log"))
+            return []
+        return [(test.timeout, self.sim_seed_job, test, seed)
+                for test in tests for seed in test.seeds]
+
+    def sim_seed_job(self, test, seed):
+        log_dir = os.path.join(self.args.out, "sim", test.name)
+        ok, reason, log_path, seconds = sim_run(test, seed, self.args.root, log_dir,
                                                 self.args.sim_hook)
         self.record(test, "sim", seed, ok, reason, log_path, seconds)
         return []
 
+    def push(self, job):
+        with self.queue_lock:
+            heapq.heappush(self.queue, (-job[0], self.queue_order, job[1:]))
+            self.queue_order += 1
+            self.queue_lock.notify()
+
+    def worker(self):
+        while True:
+            with self.queue_lock:
+                while not self.queue and self.queue_busy:
+                    self.queue_lock.wait()
+                if not self.queue:
+                    self.queue_lock.notify_all()
+                    return
+                _, _, job = heapq.heappop(self.queue)
+                self.queue_busy += 1
+            try:
+                followers = job[0](*job[1:])
+            except Exception as error:  # a runner fault must not hang the other workers
+                say(f"FAIL runner {error!r}")
+                self.crashed = True
+                followers = []
+            for follower in followers:
+                self.push(follower)
+            with self.queue_lock:
+                self.queue_busy -= 1
+                self.queue_lock.notify_all()
+
     def run(self):
-        jobs = []
-        if self.args.sim in ("all", "verilator") or self.args.coverage:
-            groups = {}
-            for test in self.tests:
-                key = (test.top, test.filelist, tuple(test.c_sources))
-                groups.setdefault(key, []).append(test)
-            jobs += [(self.verilator_job, key, tests) for key, tests in groups.items()]
-        if self.args.sim in ("all", "sim") and not self.args.coverage:
-            jobs += [(self.sim_job, test, seed) for test in self.tests for seed in test.seeds]
-        with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
-            pending = {pool.submit(job[0], *job[1:]) for job in jobs}
-            while pending:
-                done, pending = concurrent.futures.wait(
-                    pending, return_when=concurrent.futures.FIRST_COMPLETED)
-                for future in done:
-                    for job in future.result():
-                        pending.add(pool.submit(job[0], *job[1:]))
+        self.crashed = False
+
+        # A build ranks by the time-outs of all its runs, so the largest starts first
+        for key, tests in self.groups.items():
+            weight = self.weight(tests)
+            if self.args.sim in ("all", "verilator") or self.args.coverage:
+                self.push((weight, self.verilator_job, key, tests))
+            if self.args.sim in ("all", "sim") and not self.args.coverage:
+                self.push((weight, self.sim_job, key, tests))
+        workers = [threading.Thread(target=self.worker) for _ in range(self.args.jobs)]
+        for thread in workers:
+            thread.start()
+        for thread in workers:
+            thread.join()
         return sorted(self.results)
 
 
@@ -395,8 +498,8 @@ def coverage_summary(out_dir, root):
 
 # MAIN
 
-# The team simulator compiles and runs in one call, so its runs get this much more time.
-BUILD_TIMEOUT = 900
+# The simulator compiles again in each run, so its runs get this much more time.
+BUILD_TIMEOUT = 2400
 COMPILE_ALLOWANCE = 120
 
 
@@ -442,13 +545,14 @@ def main():
         shutil.rmtree(args.out, ignore_errors=True)
     os.makedirs(args.out, exist_ok=True)
     start = time.time()
-    results = Runner(args, tests, known).run()
+    runner = Runner(args, tests, known)
+    results = runner.run()
     elapsed = time.time() - start
 
     counts = {status: 0 for status in ("PASS", "FAIL", "XFAIL", "XPASS")}
     for result in results:
         counts[result[3]] += 1
-    failed = counts["FAIL"] + len(problems)
+    failed = counts["FAIL"] + len(problems) + (1 if runner.crashed else 0)
     total = (f"{counts['PASS']} passed, {failed} failed, {counts['XFAIL']} known failing,"
              f" {counts['XPASS']} known failing that passed, in {elapsed:.0f} s")
     with open(os.path.join(args.out, "summary.txt"), "w") as handle:
