@@ -36,8 +36,6 @@ module vtr_axil_drv #(
   int reads;
 
   vtr_rng rng;
-  bit write_busy;
-  bit read_busy;
 
   initial begin
     rng = new(plusarg_seed(), 64'(SALT) + 64'hD41);
@@ -67,118 +65,195 @@ module vtr_axil_drv #(
   // just released reset gets its access into the first cycle after it. The
   // port is reset with the block, so an access that meets a reset is dropped
   // at the first edge of the reset and reported through aborted.
+  //
+  // One server process a channel drives the port, and write and read only
+  // queue the access and wait for their ticket. Verilator copies a task into
+  // every place that calls it, and with every top-level test in one bench the
+  // copies of the handshake made the compile several times larger.
+  typedef struct {
+    bit [15:0] addr;
+    bit [31:0] data;
+    bit [3:0]  strb;
+  } access_t;
+
+  access_t write_queue[$];
+  access_t read_queue[$];
+  int write_tickets;  // accesses queued and served on each channel
+  int write_served;
+  int read_tickets;
+  int read_served;
+  bit [1:0] write_resp[int];
+  bit write_aborted[int];
+  bit [1:0] read_resp[int];
+  bit [31:0] read_data[int];
+  bit read_aborted[int];
+
   task automatic write(input bit [15:0] addr, input bit [31:0] data, input bit [3:0] strb,
                        output bit [1:0] resp);
-    int order;
-    int waited;
-    bit aw_done;
-    bit w_done;
-    while (write_busy) @(posedge clk);
-    write_busy = 1;
-    aborted = 0;
-    order = rng.range(0, 2);
-    m_axil_awaddr <= addr;
-    m_axil_wdata  <= data;
-    m_axil_wstrb  <= strb;
-    if (order != 2) m_axil_awvalid <= 1'b1;
-    if (order != 1) m_axil_wvalid <= 1'b1;
-    aw_done = 0;
-    w_done  = 0;
-    waited  = 0;
-    while (!(aw_done && w_done)) begin
-      @(posedge clk);
-      if (rst) begin
-        aborted = 1;
-        break;
-      end
-      if (m_axil_awvalid && m_axil_awready) begin
-        aw_done = 1;
-        m_axil_awvalid <= 1'b0;
-      end
-      if (m_axil_wvalid && m_axil_wready) begin
-        w_done = 1;
-        m_axil_wvalid <= 1'b0;
-      end
-      if (!aw_done && !m_axil_awvalid) m_axil_awvalid <= 1'b1;
-      if (!w_done && !m_axil_wvalid) m_axil_wvalid <= 1'b1;
-      if (++waited > TIMEOUT_CYCLES) begin
-        fail($sformatf("write of %h was not accepted", addr));
-        aborted = 1;
-        break;
-      end
-    end
-    if (!aborted) begin
-      if (rng.percent(50)) idle_cycles();
-      m_axil_bready <= 1'b1;
-      waited = 0;
-      do begin
-        @(posedge clk);
-        if (rst) begin
-          aborted = 1;
-          break;
-        end
-        if (++waited > TIMEOUT_CYCLES) begin
-          fail($sformatf("write of %h got no response", addr));
-          aborted = 1;
-          break;
-        end
-      end while (!(m_axil_bvalid && m_axil_bready));
-      resp = m_axil_bresp;
-    end
-    m_axil_awvalid <= 1'b0;
-    m_axil_wvalid  <= 1'b0;
-    m_axil_bready  <= 1'b0;
-    if (aborted) resp = RESP_DECERR;
-    writes++;
-    write_busy = 0;
+    access_t access;
+    int ticket;
+    access.addr = addr;
+    access.data = data;
+    access.strb = strb;
+    ticket = write_tickets;
+    write_queue.push_back(access);
+    write_tickets++;
+    wait (write_served > ticket);
+    resp = write_resp[ticket];
+    aborted = write_aborted[ticket];
+    write_resp.delete(ticket);
+    write_aborted.delete(ticket);
   endtask
 
   task automatic read(input bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
-    int waited;
-    while (read_busy) @(posedge clk);
-    read_busy = 1;
-    aborted = 0;
-    data = '0;
-    m_axil_araddr  <= addr;
-    m_axil_arvalid <= 1'b1;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      if (rst) begin
-        aborted = 1;
-        break;
+    access_t access;
+    int ticket;
+    access.addr = addr;
+    access.data = '0;
+    access.strb = '0;
+    ticket = read_tickets;
+    read_queue.push_back(access);
+    read_tickets++;
+    wait (read_served > ticket);
+    data = read_data[ticket];
+    resp = read_resp[ticket];
+    aborted = read_aborted[ticket];
+    read_data.delete(ticket);
+    read_resp.delete(ticket);
+    read_aborted.delete(ticket);
+  endtask
+
+  // WRITE CHANNEL SERVER
+  initial begin
+    forever begin
+      access_t access;
+      int order;
+      int waited;
+      bit aw_done;
+      bit w_done;
+      bit cut;
+      bit [1:0] resp;
+      wait (write_tickets > write_served);
+      access = write_queue.pop_front();
+      cut = 0;
+      resp = RESP_OKAY;
+      order = rng.range(0, 2);
+      m_axil_awaddr <= access.addr;
+      m_axil_wdata  <= access.data;
+      m_axil_wstrb  <= access.strb;
+      if (order != 2) m_axil_awvalid <= 1'b1;
+      if (order != 1) m_axil_wvalid <= 1'b1;
+      aw_done = 0;
+      w_done  = 0;
+      waited  = 0;
+      while (!(aw_done && w_done)) begin
+        @(posedge clk);
+        if (rst) begin
+          cut = 1;
+          break;
+        end
+        if (m_axil_awvalid && m_axil_awready) begin
+          aw_done = 1;
+          m_axil_awvalid <= 1'b0;
+        end
+        if (m_axil_wvalid && m_axil_wready) begin
+          w_done = 1;
+          m_axil_wvalid <= 1'b0;
+        end
+        if (!aw_done && !m_axil_awvalid) m_axil_awvalid <= 1'b1;
+        if (!w_done && !m_axil_wvalid) m_axil_wvalid <= 1'b1;
+        if (++waited > TIMEOUT_CYCLES) begin
+          fail($sformatf("write of %h was not accepted", access.addr));
+          cut = 1;
+          break;
+        end
       end
-      if (++waited > TIMEOUT_CYCLES) begin
-        fail($sformatf("read of %h was not accepted", addr));
-        aborted = 1;
-        break;
+      if (!cut) begin
+        if (rng.percent(50)) idle_cycles();
+        m_axil_bready <= 1'b1;
+        waited = 0;
+        do begin
+          @(posedge clk);
+          if (rst) begin
+            cut = 1;
+            break;
+          end
+          if (++waited > TIMEOUT_CYCLES) begin
+            fail($sformatf("write of %h got no response", access.addr));
+            cut = 1;
+            break;
+          end
+        end while (!(m_axil_bvalid && m_axil_bready));
+        resp = m_axil_bresp;
       end
-    end while (!(m_axil_arvalid && m_axil_arready));
-    m_axil_arvalid <= 1'b0;
-    if (!aborted) begin
-      if (rng.percent(50)) idle_cycles();
-      m_axil_rready <= 1'b1;
+      m_axil_awvalid <= 1'b0;
+      m_axil_wvalid  <= 1'b0;
+      m_axil_bready  <= 1'b0;
+      if (cut) resp = RESP_DECERR;
+      writes++;
+      write_resp[write_served] = resp;
+      write_aborted[write_served] = cut;
+      write_served++;
+    end
+  end
+
+  // READ CHANNEL SERVER
+  initial begin
+    forever begin
+      access_t access;
+      int waited;
+      bit cut;
+      bit [31:0] data;
+      bit [1:0] resp;
+      wait (read_tickets > read_served);
+      access = read_queue.pop_front();
+      cut = 0;
+      data = '0;
+      resp = RESP_OKAY;
+      m_axil_araddr  <= access.addr;
+      m_axil_arvalid <= 1'b1;
       waited = 0;
       do begin
         @(posedge clk);
         if (rst) begin
-          aborted = 1;
+          cut = 1;
           break;
         end
         if (++waited > TIMEOUT_CYCLES) begin
-          fail($sformatf("read of %h got no data", addr));
-          aborted = 1;
+          fail($sformatf("read of %h was not accepted", access.addr));
+          cut = 1;
           break;
         end
-      end while (!(m_axil_rvalid && m_axil_rready));
-      data = m_axil_rdata;
-      resp = m_axil_rresp;
+      end while (!(m_axil_arvalid && m_axil_arready));
+      m_axil_arvalid <= 1'b0;
+      if (!cut) begin
+        if (rng.percent(50)) idle_cycles();
+        m_axil_rready <= 1'b1;
+        waited = 0;
+        do begin
+          @(posedge clk);
+          if (rst) begin
+            cut = 1;
+            break;
+          end
+          if (++waited > TIMEOUT_CYCLES) begin
+            fail($sformatf("read of %h got no data", access.addr));
+            cut = 1;
+            break;
+          end
+        end while (!(m_axil_rvalid && m_axil_rready));
+        data = m_axil_rdata;
+        resp = m_axil_rresp;
+      end
+      m_axil_rready <= 1'b0;
+      if (cut) resp = RESP_DECERR;
+      reads++;
+      read_data[read_served] = data;
+      read_resp[read_served] = resp;
+      read_aborted[read_served] = cut;
+      read_served++;
     end
-    m_axil_rready <= 1'b0;
-    if (aborted) resp = RESP_DECERR;
-    reads++;
-    read_busy = 0;
-  endtask
+  end
 
   // ==========================================================================
   // CHECKED ACCESSES
