@@ -61,6 +61,13 @@ package vtr_dv_pkg;
     return seed;
   endfunction
 
+  // True when +test= names exactly this test
+  function automatic bit test_chosen(string name);
+    string chosen;
+    if (!$value$plusargs("test=%s", chosen)) return 0;
+    return chosen == name;
+  endfunction
+
   // ==========================================================================
   // HOST BUS
   // ==========================================================================

@@ -1,2 +1,0 @@
--f dv/top/env.f
-dv/top/vtr_top_reset_traffic_tb.sv

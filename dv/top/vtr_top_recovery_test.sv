@@ -1,0 +1,57 @@
+// Goodput under 0.1% loss and 1% reordering against the same load without loss.
+module vtr_top_recovery_test;
+  import vtr_dv_pkg::*;
+  import vtr_model_pkg::*;
+
+  localparam int PAIRS = 8;
+  localparam int MESSAGES = 64;
+  localparam int LENGTH = 8192;
+  localparam real TARGET = 0.95;
+
+  // Cycles to move the same messages both ways on every connection
+  task automatic run_load(int base, output longint cycles);
+    longint start;
+    start = env.cycle;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      for (int step = 0; step < MESSAGES; step++)
+      for (int side = 0; side < 2; side++)
+      void'(env.transfer(side, base + pair, DESC_WRITE, LENGTH, step == MESSAGES - 1));
+      env.ring_both(0, base + pair);
+      env.ring_both(1, base + pair);
+    end
+    env.wait_quiet(4000000);
+    cycles = env.cycle - start;
+  endtask
+
+  initial if (test_chosen("top_recovery")) begin
+    conn_cfg_t cfg;
+    longint lossless;
+    longint lossy;
+    real ratio;
+
+    env.start();
+    env.host_latency(333, 0);
+    env.basic_setup(1, 64'h0400_0000);
+    for (int pair = 0; pair < 2 * PAIRS; pair++) begin
+      cfg = env.default_conn(30 + pair, 30 + pair);
+      cfg.mtu_code = 0;
+      cfg.rto = 16;
+      env.conn_pair(cfg);
+    end
+
+    run_load(30, lossless);
+    env.u_link.ab.set_impairments(1000, 0, 10000, 0, 0);
+    env.u_link.ba.set_impairments(1000, 0, 10000, 0, 0);
+    run_load(30 + PAIRS, lossy);
+    ratio = real'(lossless) / real'(lossy);
+    $display(
+        "MEASURE top_recovery: goodput under 0.1%% loss and 1%% reordering is %0.1f%% of lossless (%0d against %0d cycles, %0d and %0d frames lost; target 95%%, make test)",
+        100.0 * ratio, lossy, lossless, env.u_link.ab.lost, env.u_link.ba.lost);
+    if (ratio < TARGET)
+      env.fail($sformatf("goodput %0.1f%% of lossless is under the 95%% target", 100.0 * ratio));
+    if (env.u_link.ab.lost + env.u_link.ba.lost == 0) env.fail("the lossy run lost nothing");
+    env.end_checks();
+    env.finish();
+  end
+
+endmodule
