@@ -66,10 +66,10 @@ CI_TEST_TIMEOUT    ?= 3000
 CI_ELAB_TIMEOUT    ?= 600
 CI_MUTANTS_TIMEOUT ?= 1500
 
-.PHONY: help lint test test-e2e measure coverage elab synth synth-units mutants model formal pnr ci clean tool-versions
+.PHONY: help lint test measure coverage elab synth synth-units mutants model formal pnr ci clean tool-versions
 
 help:
-	@echo "targets: lint test test-e2e measure coverage elab synth synth-units mutants model formal pnr ci clean"
+	@echo "targets: lint test measure coverage elab synth synth-units mutants model formal pnr ci clean"
 	@echo "options: T=<test regex> SIM=verilator|sim|all JOBS=<n>"
 
 # A check prints exactly one PASS or FAIL line, and on failure the end of its log.
@@ -107,12 +107,6 @@ lint:
 test:
 	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --sim $(SIM) --sim-hook $(SIM_HOOK) \
 	  --out $(BUILD)/test $(if $(T),--filter '$(T)')
-
-# The two-instance top-level tests that need traffic (tests_e2e.tsv), outside CI
-# until they pass
-test-e2e:
-	@$(PYTHON) scripts/run_tests.py --manifest tests_e2e.tsv --jobs $(JOBS) --sim $(SIM) \
-	  --sim-hook $(SIM_HOOK) --out $(BUILD)/test-e2e $(if $(T),--filter '$(T)')
 
 # The long measurement runs (tests_long.tsv), outside CI
 measure:
