@@ -29,7 +29,9 @@ module vtr_top_tb #(
   vtr_top_pacing_test u_pacing ();
   vtr_top_psn_wrap_test u_psn_wrap ();
   vtr_top_rate_change_test u_rate_change ();
-  vtr_top_read_flood_test u_read_flood ();
+  vtr_top_read_flood_test #(
+      .CONN_COUNT(CONN_COUNT)
+  ) u_read_flood ();
   vtr_top_read_reorder_test u_read_reorder ();
   vtr_top_read_slots_test u_read_slots ();
   vtr_top_read_then_write_test u_read_then_write ();
@@ -44,7 +46,9 @@ module vtr_top_tb #(
   vtr_top_rx_small_test u_rx_small ();
   vtr_top_smoke_test u_smoke ();
   vtr_top_throughput_test u_throughput ();
-  vtr_top_traffic_test u_traffic ();
+  vtr_top_traffic_test #(
+      .CONN_COUNT(CONN_COUNT)
+  ) u_traffic ();
   vtr_top_wait_long_message_test u_wait_long_message ();
   vtr_top_wait_lost_first_test u_wait_lost_first ();
   vtr_top_wire_format_test u_wire_format ();

@@ -1,10 +1,14 @@
 // Random messages over many connections, every page size, backpressure on every port.
-module vtr_top_traffic_test;
+module vtr_top_traffic_test #(
+    parameter int CONN_COUNT = 4096
+);
   import vtr_dv_pkg::*;
   import vtr_model_pkg::*;
 
   localparam int PAIRS = 16;
   localparam int MESSAGES = 40;
+  localparam int BASE_A = 100 % CONN_COUNT;  // connection numbers that fit every build
+  localparam int BASE_B = 300 % CONN_COUNT;
 
   function automatic int random_length();
     int shift;
@@ -17,10 +21,18 @@ module vtr_top_traffic_test;
     conn_cfg_t cfg;
     bit [31:0] key;
     bit used[int];
+    int loss_ppm;
+    int reorder_ppm;
 
     env.start();
     env.backpressure(80);
     env.host_latency(333, 120);
+
+    // Optional loss and reordering in both directions
+    if (!$value$plusargs("loss_ppm=%d", loss_ppm)) loss_ppm = 0;
+    if (!$value$plusargs("reorder_ppm=%d", reorder_ppm)) reorder_ppm = 0;
+    env.u_link.ab.set_impairments(loss_ppm, 0, reorder_ppm, 0, 0);
+    env.u_link.ba.set_impairments(loss_ppm, 0, reorder_ppm, 0, 0);
 
     // Three regions at each instance, one per page size
     for (int end_index = 0; end_index < 2; end_index++) begin
@@ -36,7 +48,7 @@ module vtr_top_traffic_test;
 
     // Connections with random MTU, IP version and retransmit mode
     for (int pair = 0; pair < PAIRS; pair++) begin
-      cfg = env.default_conn(100 + pair, 300 + pair);
+      cfg = env.default_conn(BASE_A + pair, BASE_B + pair);
       cfg.mtu_code = env.rng.range(0, 2);
       cfg.ipv6 = env.rng.percent(50);
       cfg.wait_mode = env.rng.percent(50);
@@ -59,7 +71,7 @@ module vtr_top_traffic_test;
         side = env.rng.range(0, 1);
         void'(env.transfer(
             side,
-            side == 0 ? 100 + pair : 300 + pair,
+            side == 0 ? BASE_A + pair : BASE_B + pair,
             8'(env.rng.range(
                 1, 3
             )),
@@ -73,12 +85,14 @@ module vtr_top_traffic_test;
         int side;
         int index;
         side  = slot / PAIRS;
-        index = side == 0 ? 100 + slot % PAIRS : 300 + slot % PAIRS;
+        index = side == 0 ? BASE_A + slot % PAIRS : BASE_B + slot % PAIRS;
         void'(env.transfer(side, index, DESC_WRITE, 1, 1));
         env.ring_both(side, index);
       end
       env.wait_quiet(3000000);
     end
+    if (loss_ppm > 0 && env.u_link.ab.lost + env.u_link.ba.lost == 0)
+      env.fail("the link lost nothing, so no recovery was exercised");
     env.end_checks();
     env.finish();
   end
