@@ -26,6 +26,7 @@ dv/top/vtr_top_read_reorder_test.sv
 dv/top/vtr_top_read_slots_test.sv
 dv/top/vtr_top_read_then_write_test.sv
 dv/top/vtr_top_recovery_test.sv
+dv/top/vtr_top_recovery_throughput_test.sv
 dv/top/vtr_top_registers_test.sv
 dv/top/vtr_top_reincarnation_test.sv
 dv/top/vtr_top_reset_traffic_test.sv

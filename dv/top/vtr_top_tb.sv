@@ -36,6 +36,7 @@ module vtr_top_tb #(
   vtr_top_read_slots_test u_read_slots ();
   vtr_top_read_then_write_test u_read_then_write ();
   vtr_top_recovery_test u_recovery ();
+  vtr_top_recovery_throughput_test u_recovery_throughput ();
   vtr_top_registers_test #(
       .CONN_COUNT(CONN_COUNT),
       .GAP_RANGES(GAP_RANGES),
@@ -76,6 +77,7 @@ module vtr_top_tb #(
       "top_read_slots",
       "top_read_then_write",
       "top_recovery",
+      "top_recovery_throughput",
       "top_registers",
       "top_reincarnation",
       "top_reset_traffic",
