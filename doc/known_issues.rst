@@ -115,6 +115,49 @@ End-to-end traffic
     was asked for no slot after the 56 refusals. The wait is between the
     ACK engine's retirement rule and the responder slots, which are freed
     only when their read response retires.
+- Every top-level test now runs in CI (``make test``) on one of two shared
+  builds of the two-instance bench, in Verilator and in the team simulator.
+  ``top_registers``, ``top_registers_small``, ``top_destroy_reads`` and
+  ``top_deregister`` pass. The failing ones are listed in
+  ``dv/known_failing.tsv`` with what each saw, and are summed up here. The
+  results below are from the team simulator. The Verilator runs of the
+  two-instance bench have not been seen to the end, because its build
+  (about 105 MB of C++) takes most of an hour on a loaded machine, so the
+  failures are listed for both simulators until they are.
+
+Failing tests
+-------------
+
+- Only the send queue consumer index that ``CONN_QUERY`` returns is wrong
+  (0, where the model expects the number of WQEs posted), with every other
+  check passing (host memory image, CQE order and contents, the write fence
+  on CQEs and ACKs, every transmitted frame, ACK state): ``top_smoke``,
+  ``top_smoke_small``, ``top_traffic``, ``top_traffic_loss``,
+  ``top_traffic_loss_small``, ``top_commands``, ``top_completions``,
+  ``top_fence_order``, ``top_psn_wrap``, ``top_late_duplicate``,
+  ``top_read_reorder``, ``top_read_then_write``, ``top_read_slots``,
+  ``top_wait_long_message``, ``top_rate_change`` and ``top_recovery``.
+  ``top_recovery`` measured 98.9% goodput at 0.1% loss and 1% reordering
+  against the 95% target, and ``top_rate_change`` 3.767 and 7.491 bytes per
+  cycle against 3.75 and 7.5 programmed.
+- Failing on the design besides that field:
+
+  - ``top_reset_traffic``: after the peer resets, the survivor's
+    connections complete with ``RETRY_EXCEEDED`` and then ``FLUSHED``, but
+    the query still shows READY, no event is raised, and the model sees a
+    message start with no descriptor posted.
+  - ``top_admission_refusal``: a SEND posted before its receive descriptor
+    gets no RNR NAK, and after a bounds fault mid-message the sender neither
+    completes the WRITE with ``REMOTE_ACCESS`` nor enters error.
+  - ``top_rx_small``: of 2,000 back-to-back 64-byte WRITEs one every 6
+    cycles, 1 is admitted, one packet taken every 1,002.5 cycles.
+  - ``top_throughput`` and ``top_recovery_throughput``: with 64 connection
+    pairs a doorbell write gets no B response and the register port hangs,
+    so neither the 100 Gb/s throughput target nor the recovery ratio on that
+    load is measured.
+  - ``top_read_flood`` and ``top_read_flood_small`` (32 read tags): with
+    more READs than responder slots the last READ of every connection end
+    never completes (64 CQEs missing).
   - ``top_gap_exhaustion`` (64 connections, 2 ranges, 4% loss): no message
     completes and no ``NO_RANGE`` drop is counted.
   - ``top_reincarnation``: messages on a re-created connection never
@@ -161,6 +204,14 @@ Failing tests in CI
 - ``wq_fetch_rate`` fails because the work-queue fetch misses its take,
   retire and receive consume rates (see Units below). It measures them on
   directed traffic and fails while any misses its target.
+  - ``top_ecn_cc`` and ``top_wait_lost_first`` fail on counters that no
+    unit drives yet (ECN marks, CC decreases, retransmissions).
+  - ``top_wire_format`` fails on seven kinds of malformed frame. A
+    READ_RESPONSE that matches no outstanding read is admitted and placed
+    instead of being refused with ``INVALID``, a payload longer than the
+    MTU is counted ``DUPLICATE`` instead of ``INVALID``, and the
+    out-of-bounds, ACK-ahead, IPv4 UDP checksum, IPv6 write-wrap and
+    oversized cases count the wrong drop cause.
 
 Integration
 -----------
@@ -299,6 +350,21 @@ Targets and sign-off
   or the RAMs built from other macros. The flow's final report then stops
   too, because extraction keeps no parasitics of a layout with shorts
   (1,014 in the unit's ``make pnr`` run).
+- Timing: 12 of 13 units meet 3,000 ps at full size by the synthesis
+  layout estimate. Placement was refused by synthesis (an 8 x 577 FIFO held
+  in flops); the FIFO has since been split, and the unit has not been
+  synthesized again. The whole design with that FIFO allowed missed the
+  clock by 9 ps on a path from the register block's command argument
+  registers into placement's region table. Figures in
+  :doc:`architecture`, "Timing at full size".
+- ``make synth`` at full size on ``vtr_top`` has not been rerun since the
+  placement fix.
+- The whole of ``make ci``, and the Verilator half of ``make test``, have
+  not been timed since the two-instance tests joined CI, so the 30-minute
+  aim is not shown (see :doc:`verification`, "Continuous integration").
+- ``make pnr`` stops with 113 router DRC violations at the edges of the
+  register-file macros, so there is no routed timing, no equivalence check
+  of a routed netlist and no gate-level test.
 - Coverage (``make coverage``) has been run per unit by some designers but
   not over the whole suite, and the 90% line and branch target is not yet a
   CI check.

@@ -30,8 +30,14 @@ model with its B response sent. The model does not predict cycle timing.
 Benches
 -------
 
-The top-level bench joins two ``vtr_top`` instances back to back through the
-link model, each with its own AXI4 memory model and AXI4-Lite driver.
+The top-level bench (``vtr_top_tb``) joins two ``vtr_top`` instances back to
+back through the link model, each with its own AXI4 memory model and
+AXI4-Lite driver. It holds every top-level test as a module instance, and the
+plusarg ``+test=NAME`` picks the one that runs. The others wait without
+touching the bench, and a name that the bench does not hold fails at the
+first clock. The bench takes ``CONN_COUNT``, ``GAP_RANGES`` and ``READ_TAGS``
+as parameters and hands them to both instances, so one compile serves every
+test at one parameter set.
 
 - **AXI4 memory** (``dv/bfm``): reorders R data and B responses across IDs,
   programmable latency (1 us by default) and random backpressure on every
@@ -58,9 +64,8 @@ ends with one ``TEST PASSED`` or ``TEST FAILED`` line.
 Tests
 -----
 
-Top-level tests. The single-instance ones are in ``dv/top/tests.tsv`` and
-run in CI, and the two-instance ones are in ``dv/top/tests_e2e.tsv`` and run
-by ``make test-e2e`` until they pass:
+Top-level tests. They are listed in ``dv/top/tests.tsv`` and run in CI on
+the default build unless the table says otherwise:
 
 .. list-table::
    :header-rows: 1
@@ -71,10 +76,23 @@ by ``make test-e2e`` until they pass:
    * - ``top_smoke``
      - SEND, WRITE and READ both ways on IPv4 and IPv6, every MTU, host
        memory and CQEs against the model.
+   * - ``top_smoke_small``
+     - ``top_smoke`` on the smallest build.
+   * - ``top_traffic``
+     - random SEND, WRITE and READ messages on 16 connections, every page
+       size, random MTU, IP version and retransmit mode, backpressure on
+       every port.
+   * - ``top_traffic_loss``
+     - ``top_traffic`` with 1% loss and 1% reordering in both directions.
+   * - ``top_traffic_loss_small``
+     - ``top_traffic_loss`` on the smallest build.
    * - ``top_registers``
      - reset values, access types, SLVERR rules, ``PARAMS``, an access in
        the first cycle after reset, commands and doorbells during
        initialization.
+   * - ``top_registers_small``
+     - ``top_registers`` on the smallest build, where ``PARAMS`` reads 64
+       connections, 2 ranges and 32 tags.
    * - ``top_commands``
      - every command and every error status, and that a failing command
        changes nothing (checked by query and by traffic).
@@ -90,6 +108,8 @@ by ``make test-e2e`` until they pass:
      - READ then WRITE with the ACK ahead of the read data, both complete.
    * - ``top_read_flood``
      - more READs posted at both ends than responder slots, all complete.
+   * - ``top_read_flood_small``
+     - ``top_read_flood`` on the smallest build, with 32 read tags.
    * - ``top_read_slots``
      - READ_REQUESTs reordered so that later ones arrive first with slots
        nearly full, all complete.
@@ -104,8 +124,8 @@ by ``make test-e2e`` until they pass:
      - a late duplicate of a completed SEND after its buffer was reposted
        is dropped and the new buffer is untouched.
    * - ``top_gap_exhaustion``
-     - every connection lossy until the gap pool is empty, ``NO_RANGE``
-       drops, full recovery.
+     - on the smallest build (2 ranges), 48 connections at 4% loss until the
+       gap pool is empty, ``NO_RANGE`` drops, full recovery.
    * - ``top_reincarnation``
      - destroy and re-create with a new number while old data and ACKs are
        in the link, counted as ``UNKNOWN_CONN``.
@@ -133,7 +153,12 @@ by ``make test-e2e`` until they pass:
    * - ``top_rx_small``
      - 64-byte payload packets one every 6 cycles, none dropped.
    * - ``top_recovery``
-     - 0.1% loss and 1% reordering, goodput against the lossless run.
+     - 8 connections of 8 KiB writes, 0.1% loss and 1% reordering, goodput
+       against the same load without loss.
+   * - ``top_recovery_throughput``
+     - the ``top_throughput`` load (64 connections of 64 KiB writes both
+       ways, 4 KiB MTU, 1 us latency, random backpressure) at 0.1% loss and
+       1% reordering, goodput against the same load without loss.
    * - ``top_pacing``
      - paced connections end to end, release and port lateness from the
        statistics.
@@ -175,11 +200,11 @@ Models and proofs
   reorders, with the write fence and both retransmit modes. It checks the
   window, that the cumulative PSN never passes the responder, that retired
   messages have landed, and deadlock. ``make model`` runs it outside CI.
-- A second Murphi model, of the context store's locked read-modify-write
-  pipeline, is planned and not written yet.
+- ``dv/murphi/ctx_pipeline.m`` models the context store's locked
+  read-modify-write pipeline (:doc:`models` says what it leaves out).
 - SymbiYosys proves the gap tracker and the timer wheel at small sizes
-  (``make formal``). Each property is also written as concurrent SVA and
-  runs in simulation. Neither proof is written yet.
+  (``make formal``), as bounded proofs whose depths :doc:`known_issues`
+  gives. Neither runs in CI yet.
 
 Cover points
 ------------
@@ -204,16 +229,82 @@ Cover points
 Parameter corners
 -----------------
 
-========================= ================================================
-Build                     Runs
-========================= ================================================
-4,096, 8 ranges, 128 tags every test (the default build)
-256, 8 ranges, 128 tags   ``top_smoke``, ``top_gap_exhaustion`` (the layout size)
-64, 2 ranges, 32 tags     ``top_smoke``, ``top_gap_exhaustion``, ``top_read_flood``, unit benches
-4,096, 2 ranges, 32 tags  ``top_gap_exhaustion``, ``top_throughput`` at 0.5 us latency
-========================= ================================================
+The testbench covers 64 to 4,096 connections, 2 to 8 gap ranges and 32 to
+128 read tags. The top-level bench is built at both ends of all three ranges
+at once:
 
-Lint runs on the default, 256-connection and smallest builds.
+========================= =====================================================
+Build                     Top-level runs
+========================= =====================================================
+4,096, 8 ranges, 128 tags every test without a ``_small`` suffix except
+                          ``top_gap_exhaustion`` (the default build)
+64, 2 ranges, 32 tags     ``top_registers_small``, ``top_smoke_small``,
+                          ``top_traffic_loss_small``, ``top_gap_exhaustion``,
+                          ``top_read_flood_small``
+========================= =====================================================
+
+The context store, gap tracker, pacer, timer and ACK engine benches also run
+at small sizes of their own. Lint runs on the default, 256-connection and
+smallest builds. The 256-connection layout size and mixed corners (such as
+4,096 connections with 2 ranges) are not simulated at the top level.
+
+Builds and runs
+---------------
+
+``make test`` runs ``scripts/run_tests.py`` over every ``dv/**/tests.tsv``,
+in Verilator and in the team simulator at once. A manifest row names the
+test, its top and file list, seeds, wall-clock time-out, DPI-C sources,
+plusargs, the module that starts from random two-state values, and the top
+parameters. Rows that agree on top, file list, C sources and parameters
+share one build:
+
+- Verilator compiles each shared build once and runs every seed of every
+  test on that binary. A build gets threads by its share of the runs, two
+  at least, so the two-instance bench builds on most of ``JOBS``.
+- The team simulator's hook (``tools/sim_run.sh``) compiles each shared
+  build once on its own (``--compile-only``) to check it, then compiles
+  again in every run. Its batch mode compiles once for many runs, but not
+  with the random two-state start of ``vtr_top``, and the two-instance bench
+  compiles in about 1.5 s, so we keep one call a run.
+- A build that fails or times out fails each of its tests by name, in that
+  simulator. Nothing is skipped.
+
+Jobs wait in one queue, largest first by their time-outs, so the two
+two-instance builds start first and their runs follow as soon as each build
+is done. ``JOBS`` sets how many jobs run at once. The Verilator build of the
+two-instance bench holds about 1 GB a compiler process, so ``JOBS=8`` stays
+well inside the machine's memory.
+
+A run passes only with exit status 0, exactly one ``TEST PASSED`` and no
+failure message. Every top-level test has a cycle watchdog (``+max_cycles``,
+3,000,000 cycles unless its row sets more) that fails it, and a wall-clock
+time-out in its row, set so that the watchdog fires first in both
+simulators. The runner kills and fails a run that passes its time-out.
+``dv/known_failing.tsv`` lists the tests that fail on the design as it
+stands, per simulator where they differ, each with what it saw. They run and
+are reported as XFAIL, and a listed test that passes is reported as XPASS.
+
+Continuous integration
+----------------------
+
+``.ci/run`` calls ``make ci``, which runs lint, test, elab and mutants in
+turn under time-outs of their own (15, 50, 10 and 25 minutes), whatever the
+step before gave. ``.ci/run`` allows 110 minutes in all, to cover the steps
+and its package set-up. The top-level time-outs (600 s, or 1,500 s for the
+tests whose watchdog is 4,000,000 cycles or more) leave room for the
+two-instance build inside the test step.
+
+What we have timed so far, on the shared 8-core machine with a load
+average above 20 from other work:
+
+- ``make test SIM=sim JOBS=2``: 743 s for the whole suite in the team
+  simulator (177 passed, 31 known failing). The longest top-level runs
+  were ``top_read_flood`` (173 s), ``top_recovery_throughput`` (148 s, to
+  its watchdog) and ``top_gap_exhaustion`` (132 s).
+- The Verilator build of the two-instance bench produces about 105 MB of
+  C++ and took more than 50 minutes with three threads under that load,
+  so the Verilator half of ``make test`` and the whole ``make ci`` have not
+  yet been timed. The 30-minute aim is not shown.
 
 Measured targets
 ----------------
@@ -228,7 +319,8 @@ port lateness, reported beside the release figure   ``top_pacing``              
 timers fire at deadline or one tick later, once     ``vtr_rto_timer_tb``, proof   ``make test``, ``make formal``
 100 Gb/s payload both ways                          ``top_throughput``            ``make test``
 one 64-byte packet every 6 cycles                   ``top_rx_small``              ``make test``
-goodput at least 95% of lossless                    ``top_recovery``              ``make test``
+goodput at least 95% of lossless                    ``top_recovery``,             ``make test``
+                                                    ``top_recovery_throughput``
 90% line and branch coverage                        all tests in Verilator        ``make coverage``
 30 mutants caught                                   mutant table                  ``make mutants``
 timing at 333 MHz, routed, equivalent               synthesis and layout          ``make synth``, ``make pnr``
@@ -237,7 +329,6 @@ timing at 333 MHz, routed, equivalent               synthesis and layout        
 Status
 ------
 
-Written so far: the library benches, ``vtr_ctx_store_tb``,
-``vtr_rto_timer_tb`` and the retransmission Murphi model. Every other bench,
-test, model and proof above is not written yet, and every target above is
-unmeasured. :doc:`known_issues` lists them.
+Every bench and test named above is written and runs in ``make test``.
+:doc:`known_issues` lists the tests that fail, the targets that are not met
+or not measured, and the proofs and coverage that are not yet in CI.

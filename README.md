@@ -57,9 +57,9 @@ the reference model predicts. Thirteen two-instance tests, among them
 traffic, PSN wrap, late duplicates, the write fence, reordered reads, wait
 mode and recovery under loss, pass every check except one connection-query
 field; `top_destroy_reads` and `top_deregister` pass; the others fail on the
-design as `doc/known_issues.rst` lists. The two-instance tests stay outside
-CI (`make test-e2e`) until they pass, so the features below are shown by the
-unit tests named beside them, and the throughput targets are unmeasured.
+design as `doc/known_issues.rst` lists. Every two-instance test runs in CI
+(`make test`), but while they fail the features below are shown by the unit
+tests named beside them, and the throughput targets are unmeasured.
 `doc/known_issues.rst` lists every failing test, missed target and missing
 piece.
 
@@ -92,8 +92,8 @@ piece.
 | Transmit: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 142.8 to 145.7 Gb/s at the builder alone, with a host port model | `make test T=tx_builder_throughput` |
 | Receive: one 64-byte-payload packet every 6 cycles | 5.99 cycles per packet at the parser alone | `make test T=rx_parser_rate` |
 | Gap tracker at one packet every 6 cycles | no lookup held back | `make test T=gap_tracker_rate` |
-| Throughput in both directions at once, end to end | not measured (the test hangs the register port with 64 connection pairs) | `make test-e2e T=top_throughput` |
-| Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless | 98.9% in the team simulator (the test still fails on a connection-query field, see known issues) | `make test-e2e T=top_recovery SIM=sim` |
+| Throughput in both directions at once, end to end | not measured (the test hangs the register port with 64 connection pairs) | `make test T=top_throughput` |
+| Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless | 98.9% in the team simulator (the test still fails on a connection-query field, see known issues) | `make test T=top_recovery SIM=sim` |
 | 333 MHz on ASAP7, each unit at full size | all 13 units meet the clock by the layout estimate, the closest by 8 ps | `make synth-units`, see `doc/architecture.rst` |
 | 333 MHz on ASAP7, whole design at full size | meets by 18 ps by the layout estimate | `make synth` |
 
@@ -106,8 +106,7 @@ yet.
 
 ```
 make lint       # Verilator -Wall and slang, default and parameter corners
-make test       # every unit test and the single-instance top-level tests, in Verilator and the team simulator
-make test-e2e   # the two-instance top-level tests (outside CI until they pass)
+make test       # every unit and top-level test, in Verilator and the team simulator
 make elab       # whole design read by synthesis: no latch, loop, undriven or multiply driven net
 make mutants    # the drawn one-line faults of dv/mutants/mutants.tsv
 make measure    # long measurement runs, outside CI
