@@ -312,8 +312,8 @@ class Runner:
     def weight(tests):
         return sum(test.timeout * len(test.seeds) for test in tests)
 
-    def record(self, test, simulator, seed, ok, reason, log_path, seconds):
-        expected_fail = simulator in self.known.get(test.name, ())
+    def record(self, test, simulator, seed, ok, reason, log_path, seconds, listed=True):
+        expected_fail = listed and simulator in self.known.get(test.name, ())
         if ok:
             status = "XPASS" if expected_fail else "PASS"
         else:
@@ -332,9 +332,10 @@ class Runner:
         say(f"note: build {name} {simulator}: {outcome}")
 
     def build_failed(self, tests, simulator, reason, log_path):
+        """A broken build fails every test of it, known failing or not."""
         for test in tests:
             for seed in test.seeds:
-                self.record(test, simulator, seed, False, reason, log_path, 0.0)
+                self.record(test, simulator, seed, False, reason, log_path, 0.0, listed=False)
 
     def verilator_job(self, key, tests):
         name = build_name(key)
