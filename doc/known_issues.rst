@@ -160,6 +160,14 @@ Failing tests
     never completes (64 CQEs missing).
   - ``top_gap_exhaustion`` (64 connections, 2 ranges, 4% loss): no message
     completes and no ``NO_RANGE`` drop is counted.
+  - ``top_traffic`` seed 2: instance B stops after two data frames. Its
+    work-queue fetch waits in ``S_RD_SQ_WAKE`` to push a wake-up that the
+    pacer does not take while it holds a release, and the builder holding
+    that release waits for a descriptor lookup from the same work-queue
+    fetch. The cycle appeared when the ACK engine's connection commands
+    began to take three cycles instead of one, and the same hang follows on
+    the earlier design from delaying the old done pulse by three cycles, so
+    the timing only exposes it.
   - ``top_reincarnation``: messages on a re-created connection never
     complete. The ACK engine now clears the connection on destroy and
     create, but on the end whose old messages were still being paced the

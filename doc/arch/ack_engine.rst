@@ -203,17 +203,27 @@ generation or of a connection that is not ``READY``.
 
 - New events of both sides wait from the cycle after the command is taken.
   Completed reads are still taken by the sender side, so the receiver
-  drain, which waits for them, can empty.
-- The command waits until neither side has an event in progress and the
-  drain queue is empty. Drained entries of the command's connection are
-  discarded whole, with no completion.
+  drain, which waits for them, keeps moving.
+- The command waits until neither side holds a lock, that is until every
+  event in a slot has left stage B. It does not wait for an event at the
+  intake, nor for the drain. Both can wait for room that the work-queue
+  fetch frees, and the work-queue fetch can wait for admission, which
+  waits for our intake, so waiting for them could deadlock.
 - In one cycle the pending entries, the RNR waits and the queued NAKs of the
   connection are cleared. A NAK already offered to the builder at the head
   of the queue stays, so the handshake holds.
+- Drain entries of the connection are discarded whole, with no completion,
+  while the command runs and, after it, among the entries that were queued
+  when the pending entries were cleared.
+- An event of the connection that was still at the intake runs after the
+  command. At create it meets the new generation and is dropped. After a
+  destroy or a move to error it can leave a pending entry or an RNR wait,
+  which the next command on the index clears.
 - ``m_cmd_done`` pulses in the next cycle.
 
-With no traffic a command takes four cycles from acceptance to done. An
-event in progress adds at most its own length. Cleared RNR waits and NAKs
+With no traffic a command takes three cycles from acceptance to done. An
+event holding a lock adds at most the rest of its pass through the
+pipeline. Cleared RNR waits and NAKs
 leave empty slots that the heads of the ring skip, one a cycle.
 
 Storage

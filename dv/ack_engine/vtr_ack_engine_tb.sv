@@ -24,6 +24,7 @@ module vtr_ack_engine_tb;
   logic [7:0] conn_gen[NCONN];  // generation of the current incarnation
   int old_gen_offset = 0;  // sends packets as an earlier incarnation
   bit inject_write_error = 0;  // the next placed packet carries a host write error
+  bit stall_drain = 0;  // receive completions and read activations are not taken
   int rfaults_expected = 0;
   int failures = 0;
   int ready_pct = 80;
@@ -298,8 +299,8 @@ module vtr_ack_engine_tb;
   end
 
   always @(negedge clk) begin
-    consume_ready  <= ($urandom_range(99) < ready_pct);
-    activate_ready <= ($urandom_range(99) < ready_pct);
+    consume_ready  <= !stall_drain && ($urandom_range(99) < ready_pct);
+    activate_ready <= !stall_drain && ($urandom_range(99) < ready_pct);
     rfault_ready   <= ($urandom_range(99) < ready_pct);
     wake_ready     <= ($urandom_range(99) < ready_pct);
     ecn_ready      <= ($urandom_range(99) < ready_pct);
@@ -1346,6 +1347,26 @@ module vtr_ack_engine_tb;
     if (naks_built[3] != 0) fail("a NAK of a re-created connection was sent");
     if (naks_built[1] != 1 || last_nak_psn != 24'h21)
       fail($sformatf("conn 1 NAKs built %0d, PSN %0h", naks_built[1], last_nak_psn));
+
+    // A command completes while the drain waits for its consumer and the
+    // receive intake waits for drain room, as when the work-queue fetch
+    // waits for admission.
+    stall_drain = 1;
+    rx_build(2, 8);
+    fork
+      for (int k = 0; k < rx_pkts[2].size(); k++) send_placed(2, k);
+      begin
+        repeat (200) @(posedge clk);
+        send_cmd(3, cycles);
+        $display("cmd: a create completed in %0d cycles with the drain stalled", cycles);
+        if (cycles > 50) fail($sformatf("command took %0d cycles behind a stalled drain", cycles));
+        stall_drain = 0;
+      end
+    join
+    repeat (400) @(posedge clk);
+    if (exp_consume_len[2].size() != 0 || exp_rslot[2].size() != 0)
+      fail($sformatf("conn 2 completions missing after the stall (%0d receives, %0d reads)",
+                     exp_consume_len[2].size(), exp_rslot[2].size()));
     if (cmd_outstanding != 0) fail("a command never completed");
   endtask
 

@@ -709,9 +709,35 @@ module vtr_ack_rx #(
 
   // A drained entry of a connection under a command is discarded whole,
   // because the command frees its pending entries.
-  wire d_live;
-  wire d_discard;
-  assign d_discard = drain_out_valid && hold && d_conn == hold_conn;
+  wire              d_live;
+  // The command does not wait for the drain, because the drain can wait for
+  // the work-queue fetch, which can wait for admission, which waits for our
+  // intake. Entries queued when the pending entries are cleared are counted
+  // at the clear, and those of the connection among them are discarded too.
+  reg  [       2:0] purge_count_reg;
+  reg  [CONN_W-1:0] purge_conn_reg;
+  wire              d_pop;
+  wire              d_discard;
+
+  assign d_pop = drain_out_valid && drain_out_ready;
+  assign d_discard = drain_out_valid && d_conn == (hold ? hold_conn : purge_conn_reg) &&
+      (hold || purge_count_reg != 3'd0);
+
+  always @(posedge clk) begin
+    if (kill) begin
+      purge_conn_reg <= hold_conn;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      purge_count_reg <= 3'd0;
+    end else if (kill) begin
+      purge_count_reg <= drain_count - {2'd0, d_pop};
+    end else if (d_pop && purge_count_reg != 3'd0) begin
+      purge_count_reg <= purge_count_reg - 3'd1;
+    end
+  end
   assign d_live = drain_out_valid && !d_discard;
 
   wire is_send_end;
@@ -775,8 +801,9 @@ module vtr_ack_rx #(
       (mismatch_fault && m_rfault_ready && !fault_valid_reg);
   assign last_step = step && ((left_bits & ~(({{(MAP_W - 1) {1'b0}}, 1'b1}) << pick)) == 0);
   assign drain_out_ready = last_step || d_discard;
-  assign quiet = !i_valid_reg && (slot_valid_reg == {SLOTS{1'b0}}) && !fault_valid_reg &&
-      !drain_out_valid;
+  // An event still at the intake holds no lock, so the command need not
+  // wait for it (its lock may wait for drain room).
+  assign quiet = slot_valid_reg == {SLOTS{1'b0}};
   assign pend_remove = step && !(d_own_out && d_own_pos == pick) && pend_hit;
 
   always @(posedge clk) begin

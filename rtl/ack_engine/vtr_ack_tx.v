@@ -260,7 +260,9 @@ module vtr_ack_tx #(
   assign rnr_pop = take_rnr;
   assign s_expiry_ready = take_expiry;
   assign s_ack_in_ready = take_ack;
-  assign quiet = pipe_empty && (x_state_reg == X_IDLE);
+  // An event at the intake holds no lock and may wait for queue room, so a
+  // command waits only for the events that hold one.
+  assign quiet = (slot_valid_reg == {SLOTS{1'b0}}) && (x_state_reg == X_IDLE);
 
   always @(posedge clk) begin
     if (take_rdone) begin
