@@ -9,12 +9,34 @@ the requester record, retires messages and wakes the pacer. Both records live
 in the context store, and every change is a locked read-modify-write. The
 engine caches nothing across operations.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Module
+     - Job
+   * - Receiver side
+     - ``vtr_ack_rx``
+     - responder record pipeline, drain of passed PSNs
+   * - Pending table
+     - ``vtr_ack_pend``
+     - out-of-order message ends and read requests
+   * - Sender side
+     - ``vtr_ack_tx``
+     - requester record pipeline, output queues
+   * - RNR waits
+     - ``vtr_ack_rnr``
+     - ring of waits in deadline order
+   * - Request queue
+     - ``vtr_ack_queue``
+     - ordinary ACK requests and NAK requests to the builder
+
 Pipeline
 --------
 
-Both sides run the same in-order pipeline over their record. Events of
-different connections overlap, and the store serializes nothing for us
-except what our own hazard check lets through.
+Both sides run the same in-order pipeline over their record, so events of
+different connections overlap. A hazard check keeps two events of one
+connection apart, so none of our locks ever parks behind another of ours.
 
 .. list-table::
    :header-rows: 1
@@ -38,28 +60,6 @@ except what our own hazard check lets through.
      - the writeback is offered, and the outputs are pushed when it is
        taken. A response with a generation mismatch holds no lock, so its
        event leaves stage B with no writeback and no effect
-
-.. list-table::
-   :header-rows: 1
-
-   * - Block
-     - Module
-     - Job
-   * - Receiver side
-     - ``vtr_ack_rx``
-     - responder record pipeline, drain of passed PSNs
-   * - Pending table
-     - ``vtr_ack_pend``
-     - out-of-order message ends and read requests
-   * - Sender side
-     - ``vtr_ack_tx``
-     - requester record pipeline, output queues
-   * - RNR waits
-     - ``vtr_ack_rnr``
-     - ring of waits in deadline order
-   * - Request queue
-     - ``vtr_ack_queue``
-     - ordinary ACK requests and NAK requests to the builder
 
 Receiver side
 -------------
