@@ -173,6 +173,15 @@ In each cycle the pacer takes the queue head that is due in the next cycle,
 starting with the queue whose cycle passed longest ago, into the release
 register. The release is then offered in its due cycle.
 
+The release queues hold 32 entries and drain only as the builder takes
+releases. The builder in turn may stop taking releases until the pacer takes
+its reports, and a report needs room in the insert queue. An insert that is
+already due therefore never waits for room in the release queues. When they
+are full it goes to the fine slot after the cursor, and the list walk moves
+it to its release queue once the queues have drained. Without this, 33 or
+more connections that are due at once while the builder waits on a report
+stop both units for good.
+
 Cascade
 ~~~~~~~
 
@@ -337,6 +346,10 @@ with 0.01 cycles of slack.
    * - ``pacer_reset``
      - reset in mid-traffic, every input offered from the first cycle after
        reset, traffic again
+   * - ``pacer_held_reports``
+     - 64 connections at the line rate with 4,210-byte frames, against a
+       builder that takes no release while eight of its reports wait, so
+       every report reschedules a connection that is already due
    * - ``pacer_small_rates``, ``pacer_small_race``
      - the rates and race traffic with ``CONN_COUNT`` = 64
    * - ``pacer_rates_full``

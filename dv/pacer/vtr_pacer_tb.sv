@@ -116,6 +116,7 @@ module vtr_pacer_tb;
   integer errors;
   bit check_tolerance;  // releases must meet the 48 ns bound
   bit check_rates;
+  integer report_limit;  // releases whose reports may wait, 0 for no bound
   integer ready_percent;  // release backpressure
   integer long_stall_percent;
   integer report_delay_max;
@@ -541,8 +542,11 @@ module vtr_pacer_tb;
         end
       end
 
-      // Release backpressure, with an occasional long stall
-      if (ready_percent >= 100) begin
+      // Release backpressure, with an occasional long stall. A bounded
+      // builder takes no release while its reports wait.
+      if (report_limit > 0) begin
+        m_release_ready <= report_queue.size() < report_limit;
+      end else if (ready_percent >= 100) begin
         m_release_ready <= 1'b1;
       end else if ($urandom_range(9999, 0) < long_stall_percent) begin
         m_release_ready <= 1'b0;
@@ -850,6 +854,21 @@ module vtr_pacer_tb;
     drain(6000000);
   endtask
 
+  // Every connection at the line rate with full frames, against a builder
+  // that holds eight reports at most. The schedule runs far behind, so every
+  // report reschedules a connection that is already due.
+  task automatic run_held_reports();
+    for (int c = 0; c < 64; c++) begin
+      active[c] = 1;
+      frame_bytes[c] = 4210;
+      packets_left[c] = 30;
+      program_rate(c, LINE_RATE, LINE_RATE, 0);
+    end
+    wait_programmed();
+    start_population(64, 0, 4);
+    drain(2000000);
+  endtask
+
   task automatic run_reset();
     setup_population(64, 0.9, 200, 0);
     wait_programmed();
@@ -905,6 +924,7 @@ module vtr_pacer_tb;
     void'($urandom(seed_value));
     check_tolerance = 1;
     check_rates = 1;
+    report_limit = 0;
     ready_percent = 100;
     long_stall_percent = 0;
     report_delay_max = 30;
@@ -935,6 +955,12 @@ module vtr_pacer_tb;
         more_percent = 80;
         echo_wake_percent = 30;
         run_backpressure();
+      end
+      "held_reports": begin
+        check_tolerance = 0;
+        report_limit = 8;
+        report_delay_max = 70;
+        run_held_reports();
       end
       "reset": run_reset();
       default: fail($sformatf("unknown test %s", test_name));

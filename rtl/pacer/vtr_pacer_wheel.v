@@ -267,15 +267,26 @@ module vtr_pacer_wheel #(
   wire [SLOT_W-1:0] next_coarse;
   reg [3:0] insert_op;
 
-  assign insert_slot     = s_insert_due[39:3];
-  assign insert_distance = insert_slot - cursor_reg;
-  assign insert_direct   = insert_distance[SLOT_NUM_W-1] || (insert_distance == 0);
-  assign insert_fine     = insert_distance < SLOTS;
-  assign next_coarse     = cursor_reg[2*SLOT_W-1:SLOT_W] + 1'b1;
-  assign insert_hold     = (insert_slot[2*SLOT_W-1:SLOT_W] == next_coarse) && cursor_reg[HALF_W];
+  wire [SLOT_NUM_W-1:0] insert_due_slot;
+  wire [SLOT_NUM_W-1:0] insert_due_distance;
+  wire insert_defer;
+
+  // A due insert that finds the due queues full goes to the fine slot after
+  // the cursor instead. The queues drain only when the release is taken, and
+  // the builder may wait for the pacer to take a report first, so a due
+  // insert must never wait for queue space.
+  assign insert_due_slot     = s_insert_due[39:3];
+  assign insert_due_distance = insert_due_slot - cursor_reg;
+  assign insert_direct       = insert_due_distance[SLOT_NUM_W-1] || (insert_due_distance == 0);
+  assign insert_defer        = insert_direct && !queue_space;
+  assign insert_slot         = insert_defer ? cursor_reg + 1'b1 : insert_due_slot;
+  assign insert_distance     = insert_slot - cursor_reg;
+  assign insert_fine         = insert_distance < SLOTS;
+  assign next_coarse         = cursor_reg[2*SLOT_W-1:SLOT_W] + 1'b1;
+  assign insert_hold         = (insert_slot[2*SLOT_W-1:SLOT_W] == next_coarse) && cursor_reg[HALF_W];
 
   always @* begin
-    if (insert_direct) begin
+    if (insert_direct && !insert_defer) begin
       insert_op = OP_INS_DIRECT;
     end else if (insert_fine) begin
       insert_op = OP_INS_FINE;
@@ -316,7 +327,7 @@ module vtr_pacer_wheel #(
       !(pass_boundary && cascade_active_reg);
   assign can_fine_link = fine_walk_reg && !x_fine && queue_space;
   assign can_move = move_valid_reg;
-  assign can_insert = init_done_reg && s_insert_valid && ((insert_op != OP_INS_DIRECT) || queue_space);
+  assign can_insert = init_done_reg && s_insert_valid;
   assign can_cascade_head = cascade_active_reg && !cascade_fetched_reg && !x_cascade;
   assign can_cascade_link = cascade_walk_reg && !x_cascade && !move_valid_reg;
 
