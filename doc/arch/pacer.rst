@@ -48,7 +48,8 @@ burst above its peak.
 Connection states
 ~~~~~~~~~~~~~~~~~
 
-Each connection is idle, scheduled or in service, with a pending bit.
+Each connection is idle, scheduled or in service, with a pending bit. A
+connection in service can also be marked as cleared (see below).
 
 - A wake-up of an idle connection schedules it. When its departure is less
   than 16 cycles after the wake-up, or has passed, the whole schedule moves
@@ -84,6 +85,14 @@ destroy, sets the peak, average and burst to zero, removes the cap, and starts
 the schedule at the clear cycle. A connection that is on a wheel when it is
 cleared keeps its release cycle, because the wheel lists are singly linked and
 cannot be unlinked. The builder drops such a release by generation.
+
+A connection that is in service when it is cleared is marked as cleared (a
+fourth state). Its report then belonged to the connection before the clear,
+so the report's bytes are not paced and the connection is scheduled due at
+once when work remains. Otherwise a destroy that meets a packet in service
+would pace that packet at the cleared rate of 10 Mb/s, and the re-created
+connection would wait milliseconds for its first release, because a wake-up
+of a scheduled connection changes nothing.
 
 Arithmetic
 ----------
@@ -350,6 +359,11 @@ with 0.01 cycles of slack.
      - 64 connections at the line rate with 4,210-byte frames, against a
        builder that takes no release while eight of its reports wait, so
        every report reschedules a connection that is already due
+   * - ``pacer_clear_service``
+     - 200 clears of connections in service with reports up to 300 cycles
+       late, each connection idle until its new rate is written and then
+       woken. A connection cleared in service must be released within 64
+       cycles of its report.
    * - ``pacer_small_rates``, ``pacer_small_race``
      - the rates and race traffic with ``CONN_COUNT`` = 64
    * - ``pacer_rates_full``

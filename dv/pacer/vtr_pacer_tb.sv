@@ -24,6 +24,7 @@ module vtr_pacer_tb;
   // drift later than the exact ones by up to 0.07 cycles in 10,000 packets.
   localparam real DRIFT = 0.5;
   localparam WAKE_WAIT_LIMIT = 64;  // cycles, with the release port always ready
+  localparam CLEARED_WAIT_LIMIT = 64;  // cycles from the report to the release
   localparam HELD_WAIT_LIMIT = 16;  // cycles, however long the release port stalls
   localparam WAKE_LEAD = 16;  // cycles from a wake-up to a departure that has passed
   localparam NOTICE = 24;  // cycles from a report or wake-up to the earliest release
@@ -155,6 +156,10 @@ module vtr_pacer_tb;
   bit stalled[CONN_COUNT];
   bit rates_fixed[CONN_COUNT];
   bit relaxed[CONN_COUNT];
+  bit cleared[CONN_COUNT];  // cleared while in service
+  bit dead[CONN_COUNT];  // between a clear and its new rate, sends nothing
+  longint cleared_due[CONN_COUNT];  // report of a cleared connection that asked for more
+  longint max_cleared_wait;
 
   // Measurement
   longint first_release[CONN_COUNT];
@@ -222,6 +227,9 @@ module vtr_pacer_tb;
       stalled[c] = 0;
       rates_fixed[c] = 1;
       relaxed[c] = 0;
+      cleared[c] = 0;
+      dead[c] = 0;
+      cleared_due[c] = -1;
       packets_left[c] = 0;
       frame_bytes[c] = 1118;
       first_release[c] = -1;
@@ -251,6 +259,7 @@ module vtr_pacer_tb;
   task automatic on_clear(input integer c, input longint now);
     // An entry already in a wheel keeps its release cycle
     if (model_state[c] == STATE_SCHEDULED) relaxed[c] = 1;
+    if (model_state[c] == STATE_SERVICE) cleared[c] = 1;
     prog_peak[c] = 0;
     prog_average[c] = 0;
     prog_burst[c] = 0;
@@ -339,6 +348,9 @@ module vtr_pacer_tb;
     if (late > TOLERANCE) begin
       model_start[c] = model_start[c] + (late - TOLERANCE);
     end
+    if (cleared_due[c] >= 0 && now - cleared_due[c] > max_cleared_wait)
+      max_cleared_wait = now - cleared_due[c];
+    cleared_due[c] = -1;
     model_state[c] = STATE_SERVICE;
     model_release[c] = now;
     relaxed[c] = 0;
@@ -349,6 +361,21 @@ module vtr_pacer_tb;
     trace(c, $sformatf("report %0d bytes, more %0d, pending %0d", bytes, more, model_pending[c]));
     if (model_state[c] != STATE_SERVICE) begin
       fail($sformatf("report of connection %0d outside service", c));
+      return;
+    end
+    // The release was made before the clear, so its bytes are not paced and
+    // the connection is due at once
+    if (cleared[c]) begin
+      cleared[c] = 0;
+      relaxed[c] = 1;
+      if (more || model_pending[c]) begin
+        model_state[c] = STATE_SCHEDULED;
+        model_known[c] = now;
+        cleared_due[c] = now;
+      end else begin
+        model_state[c] = STATE_IDLE;
+      end
+      model_pending[c] = 0;
       return;
     end
     model_bucket[c] = ((real'(model_release[c]) > model_bucket[c]) ?
@@ -464,7 +491,7 @@ module vtr_pacer_tb;
         c = m_release_conn;
         on_release(c, now);
         item.conn  = c;
-        item.bytes = frame_bytes[c];
+        item.bytes = dead[c] ? 0 : frame_bytes[c];
         if (packets_left[c] > 0) packets_left[c]--;
         item.more = (packets_left[c] > 0) && !stalled[c] && ($urandom_range(99, 0) < more_percent);
         item.due  = now + $urandom_range(report_delay_max, 1);
@@ -869,6 +896,39 @@ module vtr_pacer_tb;
     drain(2000000);
   endtask
 
+  // Clears of connections in service, as at a destroy and re-create. A
+  // report may come after the clear and before the new rate, and the
+  // connection has no new work until the rate is written.
+  task automatic run_clear_service();
+    setup_population(64, 0.9, 100000, 0);
+    wait_programmed();
+    start_population(64, 0, 2000);
+    for (int step = 0; step < 200; step++) begin
+      integer c;
+      repeat ($urandom_range(1500, 200)) @(posedge clk);
+      c = $urandom_range(63, 0);
+      if (stalled[c]) continue;
+      rates_fixed[c] = 0;
+      stalled[c] = 1;
+      dead[c] = 1;
+      clear_queue.push_back(c);
+      fork
+        begin
+          integer conn;
+          conn = c;
+          repeat ($urandom_range(400, 100)) @(posedge clk);
+          program_rate(conn, 0.3, 0.6, frame_bytes[conn]);
+          repeat (100) @(posedge clk);
+          dead[conn] = 0;
+          stalled[conn] = 0;
+          send_wake(conn, cycle + 1);
+        end
+      join_none
+    end
+    for (int k = 0; k < 64; k++) packets_left[k] = 0;
+    drain(400000);
+  endtask
+
   task automatic run_reset();
     setup_population(64, 0.9, 200, 0);
     wait_programmed();
@@ -912,6 +972,7 @@ module vtr_pacer_tb;
     max_response = 0.0;
     max_wake_wait = 0;
     max_held_wait = 0;
+    max_cleared_wait = 0;
     for (int p = 0; p < WAKE_PORTS; p++) held_wait[p] = 0;
     worst_rate_error = 0.0;
     for (int k = 0; k < 7; k++) late_bins[k] = 0;
@@ -962,11 +1023,23 @@ module vtr_pacer_tb;
         report_delay_max = 70;
         run_held_reports();
       end
+      "clear_service": begin
+        report_delay_max = 300;
+        run_clear_service();
+      end
       "reset": run_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
     report_figures();
+    $display("RESULT wait after the report of a connection cleared in service: max %0d cycles",
+             max_cleared_wait);
+    if (max_cleared_wait > CLEARED_WAIT_LIMIT)
+      fail($sformatf(
+           "a connection cleared in service waited %0d cycles for its release, limit %0d",
+           max_cleared_wait,
+           CLEARED_WAIT_LIMIT
+           ));
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $display("TEST PASSED");

@@ -76,6 +76,7 @@ module vtr_pacer #(
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_SCHEDULED = 2'd1;
   localparam [1:0] STATE_SERVICE = 2'd2;
+  localparam [1:0] STATE_CLEARED = 2'd3;  // in service, cleared since the release
 
   localparam [2:0] OP_NOTIFY = 3'd0;
   localparam [2:0] OP_REPORT = 3'd1;
@@ -650,7 +651,7 @@ module vtr_pacer #(
             start_add       = wake_excess;
             insert_due_next = cycle6_reg + WAKE_LEAD;
           end
-        end else if (state6_reg == STATE_SERVICE) begin
+        end else if (state6_reg == STATE_SERVICE || state6_reg == STATE_CLEARED) begin
           pending_next = 1'b1;
         end
       end
@@ -667,6 +668,19 @@ module vtr_pacer #(
           end else begin
             state_next = STATE_IDLE;
           end
+        end else if (state6_reg == STATE_CLEARED) begin
+          // The release belonged to the connection before its clear, so its
+          // bytes are not paced and the connection is due at once. Pacing
+          // them at the cleared rate would hold the next incarnation for
+          // milliseconds.
+          pending_next    = 1'b0;
+          insert_due_next = now_reg;
+          if (more6_reg || pending6_reg) begin
+            state_next  = STATE_SCHEDULED;
+            insert_next = 1'b1;
+          end else begin
+            state_next = STATE_IDLE;
+          end
         end
       end
       OP_RATE, OP_CAP: begin
@@ -676,6 +690,9 @@ module vtr_pacer #(
       OP_CLEAR: begin
         start_next = {cycle6_reg, {TIME_FRAC_W{1'b0}}};
         bytes_next = {BURST_W{1'b0}};
+        if (state6_reg == STATE_SERVICE) begin
+          state_next = STATE_CLEARED;
+        end
       end
       default: begin
       end
