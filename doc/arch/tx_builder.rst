@@ -74,6 +74,15 @@ acknowledged in the meantime. After the lock the builder checks that the
 hole bit is still set, and otherwise releases the lock and reports zero
 bytes with work remaining, so the pacer releases the connection again.
 
+A requester record with ``FAULTED`` set sends nothing, at the snapshot and
+again after the lock, and the report has zero bytes and no work remaining.
+The ACK engine sets the bit under its lock before it raises the fault, and
+the work-queue fetch flushes the connection's messages as soon as it takes
+the fault, a few cycles before the register block writes the error state.
+The check after the lock therefore keeps a packet that was set up before
+the fault from starting a flushed message. A packet that was locked before
+the fault can still leave after the flush.
+
 Record update
 ~~~~~~~~~~~~~
 
@@ -473,6 +482,11 @@ Frames are compared byte for byte, with the trailer from zlib's crc32.
    * - ``faults``
      - refused translations and host read errors, then clean reads on the
        failed connections, whose frames must be dropped
+   * - ``faulted``
+     - half the connections marked ``FAULTED`` with a 20,000-byte WRITE in
+       progress and more posted, then releases with holes and una moves.
+       Only the snapshot check is reached, because the bench sets the bit
+       between releases.
    * - ``reset``
      - reset in mid-traffic and a release waiting from the first cycle
    * - ``throughput``

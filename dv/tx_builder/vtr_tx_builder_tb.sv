@@ -550,7 +550,7 @@ module vtr_tx_builder_tb;
     hole = 0;
     for (int i = 63; i >= 0; i--) if (holes[i]) hole = i;
     wait_mode = cfg[`VTR_CFG_RTX_MODE];
-    if (req[`VTR_REQ_RNR_WAIT]) begin
+    if (req[`VTR_REQ_RNR_WAIT] || req[`VTR_REQ_FAULTED]) begin
       push_report(conn, 0, 0);
       return;
     end
@@ -1422,6 +1422,20 @@ module vtr_tx_builder_tb;
     req_model[conn] = req;
   endtask
 
+  // Marks the requester record faulted, as the ACK engine does when it
+  // moves the connection to error
+  task automatic set_faulted(input int conn);
+    bit [`VTR_REQ_W-1:0] req;
+    bit [511:0] locked;
+    bit [7:0] gen;
+    gen = cfg_model[conn][`VTR_CFG_GEN];
+    req = req_model[conn];
+    req[`VTR_REQ_FAULTED] = 1'b1;
+    ctx_request(`VTR_CTX_OP_LOCK, `VTR_CTX_REC_REQ, conn, gen, '0, locked);
+    ctx_request(`VTR_CTX_OP_WRITEBACK, `VTR_CTX_REC_REQ, conn, gen, 512'(req), locked);
+    req_model[conn] = req;
+  endtask
+
   task automatic request_ack(input int conn, input bit stale);
     bit [`VTR_RSP_W-1:0] rsp;
     bit [511:0] locked;
@@ -1688,6 +1702,26 @@ module vtr_tx_builder_tb;
         run_traffic(1500, 0, 1'b0, 1'b0, 4);
         wait_idle(60000);
         if (frames_dropped < 4) fail("too few frames dropped after a read error");
+      end
+      "faulted": begin
+        // Half the connections fault with a message in progress and more
+        // posted. They must send nothing more, new message or retransmission.
+        int sent_before[int];
+        force_mtu = `VTR_MTU_1K;
+        for (int conn = 0; conn < conn_total; conn++) begin
+          work_t w;
+          w = random_work(conn);
+          w.read_response = 0;
+          w.opcode = `VTR_SDESC_OP_WRITE;
+          w.length = 20000;
+          w.lkey = 0;
+          posted[conn].push_back(w);
+        end
+        run_traffic(400, 0, 1'b0, 1'b0, 4);
+        wait_idle(60000);
+        for (int conn = 0; conn < conn_total; conn += 2) set_faulted(conn);
+        run_traffic(3000, 3, 1'b0, 1'b1, 4);
+        wait_idle(60000);
       end
       "reset": begin
         run_traffic(800, 6, 1'b1, 1'b1, 3);

@@ -340,6 +340,7 @@ module vtr_tx_segment #(
   reg  [    SEQ_W-1:0] tx_seq_reg;
   reg  [    SEQ_W-1:0] una_seq_reg;
   reg                  rnr_wait_reg;
+  reg                  faulted_reg;
   reg                  cur_valid_reg;
   reg                  window_open_reg;
   reg                  has_hole_reg;
@@ -459,6 +460,7 @@ module vtr_tx_segment #(
       tx_seq_reg                  <= s_ctx_data[`VTR_REQ_TX_MSG_SEQ];
       una_seq_reg                 <= s_ctx_data[`VTR_REQ_UNA_MSG_SEQ];
       rnr_wait_reg                <= s_ctx_data[`VTR_REQ_RNR_WAIT];
+      faulted_reg                 <= s_ctx_data[`VTR_REQ_FAULTED];
       cur_valid_reg               <= s_ctx_data[`VTR_REQ_CUR_VALID];
       cur_offset_mem[s_index_reg] <= s_ctx_data[`VTR_REQ_CUR_OFFSET];
       send_seq_mem[s_index_reg]   <= s_ctx_data[`VTR_REQ_SEND_SEQ];
@@ -477,10 +479,10 @@ module vtr_tx_segment #(
           (~({BITMAP_W{1'b1}} << lowest_hole) | ({{(BITMAP_W - 1) {1'b0}}, 1'b1} << lowest_hole));
     end
 
-    // A connection that is not ready, waits for RNR, or has neither a hole
-    // to resend nor an open window sends nothing.
+    // A connection that is not ready, has faulted, waits for RNR, or has
+    // neither a hole to resend nor an open window sends nothing.
     if (s_state_reg == S_CHOOSE) begin
-      kind_mem[s_index_reg] <= (cfg_state_reg != `VTR_CS_READY) || rnr_wait_reg ||
+      kind_mem[s_index_reg] <= (cfg_state_reg != `VTR_CS_READY) || faulted_reg || rnr_wait_reg ||
           (!choose_rtx && !window_open_reg) ? KIND_FINISH : KIND_SEND;
       more_mem[s_index_reg] <= 1'b0;
       rtx_mem[s_index_reg] <= choose_rtx;

@@ -144,6 +144,9 @@ module vtr_tx_update #(
   wire [  BITMAP_W-1:0] mask_after;
   reg  [`VTR_REQ_W-1:0] record_next;
 
+  wire                  faulted;
+
+  assign faulted = record_reg[`VTR_REQ_FAULTED];
   assign locked_una = record_reg[`VTR_REQ_UNA_PSN];
   assign locked_holes = record_reg[`VTR_REQ_HOLES];
   assign position_bit = {{(BITMAP_W - 1) {1'b0}}, 1'b1} << position_reg[5:0];
@@ -294,8 +297,12 @@ module vtr_tx_update #(
         D_MEASURE: begin
           state_reg <= D_UPDATE;
         end
+        // A connection that the ACK engine has moved to error sends nothing
+        // more. The work-queue fetch flushes its messages as soon as the
+        // fault is raised, which can be long before the register block
+        // writes the error state that the snapshot checks.
         D_UPDATE: begin
-          state_reg <= (rtx && !still_hole) ? D_RELEASE : D_WRITEBACK;
+          state_reg <= (faulted || (rtx && !still_hole)) ? D_RELEASE : D_WRITEBACK;
         end
         D_WRITEBACK: begin
           if (ctx_take) begin
@@ -304,7 +311,7 @@ module vtr_tx_update #(
         end
         D_RELEASE: begin
           if (ctx_take) begin
-            finish(16'd0, 1'b1);
+            finish(16'd0, !faulted);
           end
         end
         D_HEADER: begin
