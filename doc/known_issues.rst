@@ -52,32 +52,13 @@ End-to-end traffic
   Integration below).
 - Failing on the design:
 
-  - ``top_reset_traffic``: after the peer resets, the survivor's
-    connections complete with ``RETRY_EXCEEDED`` and then ``FLUSHED`` and
-    enter error with their events, but after the flush the first packet of
-    a flushed message is still sent.
-  - ``top_admission_refusal``: fails only on the NAK counters, which have
-    no source yet, and on the send queue consumer index of ``CONN_QUERY``.
-    The access NAK now completes the WRITE with ``REMOTE_ACCESS``, moves the
-    connection to error with its event, and no later message is placed.
-    connections now enter error with ``RETRY_EXCEEDED``, raise their events
-    and show ``ERROR`` in the query, because transmit, ACK and receive
-    faults are now also reported to the register block. The test still
-    fails because the first packet of a flushed message is sent after its
-    flush completion. The work-queue fetch flushes as soon as it takes the
-    fault, before the register block has written the error state that stops
-    the builder. Holding the fault back from the work-queue fetch until the
-    state is written stopped the flushes altogether (no ``FLUSHED``
-    completion came), so the faults still reach both at once.
-  - ``top_admission_refusal``: after a bounds fault mid-message the sender
-    neither completes the WRITE with ``REMOTE_ACCESS`` nor enters error, and
-    later messages are placed.
+  - ``top_admission_refusal``: the receiver sends an access NAK for every
+    packet of the faulty WRITE that arrives after its NAK has left (4 for
+    one fault, the test expects 1), and it places the later WRITE of the
+    same connection, whose PSNs lie above the refused one.
   - ``top_rx_small``: back-to-back 64-byte WRITEs at one every 6 cycles are
     mostly dropped (``LENGTH``, ``OVERFLOW``, ``INVALID``) with ``tready``
     low for long stretches, although spaced frames are taken.
-  - ``top_admission_refusal``: after a bounds fault mid-message the sender
-    neither completes the WRITE with ``REMOTE_ACCESS`` nor enters error, and
-    later messages are placed.
   - ``top_rx_small``: the bench fills each frame's payload into a queue
     declared inside its loop and never cleared, so frame ``n`` carries
     ``64 (n + 1)`` bytes and most frames are dropped (``LENGTH``,
@@ -172,6 +153,18 @@ Failing tests
     complete. The ACK engine now clears the connection on destroy and
     create, but on the end whose old messages were still being paced the
     pacer takes the new incarnation's wake-ups and never releases it.
+  - ``top_read_flood``: both ends stop with every window full of READ
+    requests that the peer refuses with RNR NAKs, because every responder
+    slot holds an admitted READ whose response cannot be sent. A
+    READ_RESPONSE takes PSNs of the responder's own window, which is full
+    of its own refused READ requests, so neither end can free a slot.
+  - ``top_gap_exhaustion`` (48 pairs, 2 ranges, 4% loss): every message
+    completes with the right data, but no packet was dropped as
+    ``NO_RANGE``, so the test fails its check that the gap pool ran out.
+  - ``top_reincarnation`` now fails only on the send queue consumer index
+    of ``CONN_QUERY``. ``top_reset_traffic``, ``top_wait_lost_first`` and
+    ``top_throughput`` pass (127.7 Gb/s each way at once, measured by
+    ``make test-e2e``).
   - ``top_pacing``: release lateness reaches 874 cycles against 16, and
     connection rates are off by up to 4%.
     complete.
@@ -192,8 +185,8 @@ Failing tests
     the retransmission counter, which the builder does not drive yet.
 
 - These tests stay in ``dv/top/tests_e2e.tsv``, run by ``make test-e2e``
-  outside CI, until they pass, so the top-level throughput (100 Gb/s both
-  ways) and receive-rate targets are unmeasured. Each builds the whole
+  outside CI, until they pass, so the receive-rate target is unmeasured
+  in CI. The throughput target is met in ``top_throughput`` (see above). Each builds the whole
   two-instance bench in about 5 minutes in the coverage simulator.
 
 Failing tests in CI
