@@ -305,9 +305,7 @@ Units
   access fault.
 - ``vtr_cc`` checks the generation of a congestion echo only in its own
   bench. The ACK engine's echo output carries no generation, so the top
-  level turns the check off (``CHECK_ECN_GEN`` is 0). Placement does not yet
-  read the gap tracker's ``m_verdict_stale``, so a stale packet is dropped as
-  ``WINDOW`` rather than ``NOT_READY``.
+  level turns the check off (``CHECK_ECN_GEN`` is 0).
 
 Targets and sign-off
 --------------------

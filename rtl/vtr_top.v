@@ -211,7 +211,7 @@ module vtr_top #(
   wire    [            `VTR_PSN_W-1:0] gap_cmd_psn;
   wire    [            `VTR_GEN_W-1:0] gap_cmd_gen;
   wire    [            `VTR_GEN_W-1:0] cc_rate_gen;
-  wire                                 verdict_stale_unused;
+  wire                                 verdict_stale;
   wire    [            `VTR_GEN_W-1:0] ecn_gen_missing;
 
   wire                                 timer_setup_valid;
@@ -1282,6 +1282,7 @@ module vtr_top #(
       .s_verdict_bitmap     (verdict_bitmap),
       .s_verdict_gap_opened (verdict_gap_opened),
       .s_verdict_gap_closed (verdict_gap_closed),
+      .s_verdict_stale      (verdict_stale),
       .m_decide_valid       (decide_valid),
       .m_decide_ready       (decide_ready),
       .m_decide_commit      (decide_commit),
@@ -1405,7 +1406,7 @@ module vtr_top #(
       .m_verdict_bitmap    (verdict_bitmap),
       .m_verdict_gap_opened(verdict_gap_opened),
       .m_verdict_gap_closed(verdict_gap_closed),
-      .m_verdict_stale     (verdict_stale_unused),
+      .m_verdict_stale     (verdict_stale),
       .s_decide_valid      (decide_valid),
       .s_decide_ready      (decide_ready),
       .s_decide_commit     (decide_commit),

@@ -66,7 +66,10 @@ reservation lowers ``pend_free``, which therefore stays high from the slot
 request to the decision.
 
 A verdict other than accept is aborted. A duplicate asks for an ACK, and
-window and no-range verdicts are only counted. A refused packet is aborted,
+window and no-range verdicts are only counted. A lookup of another
+generation comes back as a window verdict with ``s_verdict_stale`` set, and
+we count it as ``NOT_READY``, because the packet belongs to an earlier
+incarnation of the connection. A refused packet is aborted,
 NAKed and counted, so gap state never moves for it. Every packet, admitted or
 not, sends a job to the write engine, so the ingress buffer is freed in
 arrival order.
@@ -218,7 +221,8 @@ Ports
      - ingress read port and frees in order
    * - ``m_lookup_*``, ``s_verdict_*``, ``m_decide_*``
      - out, in, out
-     - gap tracker client
+     - gap tracker client (``s_verdict_stale`` marks a lookup of another
+       generation)
    * - ``m_rdesc_*``, ``s_rdesc_*``
      - out, in
      - conn, gen, seq; hit, addr, key, length
@@ -279,7 +283,9 @@ and reset under traffic. The deregister run first fills the cache with the
 region's pages and afterwards registers the region again over new frames, so
 a translation that outlived the deregister would misplace data. One line of
 region 0's page table answers walks with SLVERR, and transmit checks of
-region 0 must read it as a host error.
+region 0 must read it as a host error. About one packet in fifty is looked
+up with another generation, and its drop must be counted as ``NOT_READY``
+while every other drop is not.
 
 Every run ends with three phases: 200 transmit checks of cached pages
 offered back to back with every answer taken at once (measured), 100 checks

@@ -110,6 +110,7 @@ module vtr_placement_tb;
   logic [5:0] pkt_byte;
   logic [6:0] pkt_frame_beats;
   logic pkt_read_unmatched;
+  logic [7:0] pkt_gen;
 
   logic ing_rd_en;
   logic [ADDR_W-1:0] ing_rd_addr;
@@ -125,6 +126,7 @@ module vtr_placement_tb;
   logic [23:0] verdict_expected;
   logic [63:0] verdict_bitmap;
   logic verdict_opened, verdict_closed;
+  logic verdict_stale;
   logic decide_valid, decide_ready, decide_commit;
   logic [CONN_W-1:0] verdict_conn;
   logic [23:0] verdict_psn;
@@ -212,7 +214,7 @@ module vtr_placement_tb;
       .s_pkt_valid          (pkt_valid),
       .s_pkt_ready          (pkt_ready),
       .s_pkt_conn           (pkt_conn),
-      .s_pkt_gen            (8'd0),
+      .s_pkt_gen            (pkt_gen),
       .s_pkt_opcode         (pkt_opcode),
       .s_pkt_flags          (pkt_flags),
       .s_pkt_psn            (pkt_psn),
@@ -246,6 +248,7 @@ module vtr_placement_tb;
       .s_verdict_bitmap     (verdict_bitmap),
       .s_verdict_gap_opened (verdict_opened),
       .s_verdict_gap_closed (verdict_closed),
+      .s_verdict_stale      (verdict_stale),
       .m_decide_valid       (decide_valid),
       .m_decide_ready       (decide_ready),
       .m_decide_commit      (decide_commit),
@@ -359,6 +362,7 @@ module vtr_placement_tb;
       .s_lookup_conn       (lookup_conn),
       .s_lookup_psn        (lookup_psn),
       .s_lookup_tag        (8'd0),
+      .s_lookup_gen        (pkt_gen),
       .m_verdict_valid     (verdict_valid),
       .m_verdict_ready     (verdict_ready),
       .m_verdict_conn      (verdict_conn),
@@ -369,6 +373,7 @@ module vtr_placement_tb;
       .m_verdict_bitmap    (verdict_bitmap),
       .m_verdict_gap_opened(verdict_opened),
       .m_verdict_gap_closed(verdict_closed),
+      .m_verdict_stale     (verdict_stale),
       .s_decide_valid      (decide_valid),
       .s_decide_ready      (decide_ready),
       .s_decide_commit     (decide_commit),
@@ -376,7 +381,13 @@ module vtr_placement_tb;
       .s_cmd_ready         (),
       .s_cmd_destroy       (1'b0),
       .s_cmd_conn          ('0),
-      .s_cmd_psn           (24'd0)
+      .s_cmd_psn           (24'd0),
+      .s_cmd_gen           (8'd0),
+      .s_query_valid       (1'b0),
+      .s_query_ready       (),
+      .s_query_conn        ('0),
+      .m_query_valid       (),
+      .m_query_expected    ()
   );
 
   logic [7:0] axi_awid, axi_bid, axi_arid, axi_rid;
@@ -652,6 +663,7 @@ module vtr_placement_tb;
     bit stray;  // thrown out of the window, never resent
     bit host_error;  // its walk fails, so it is placed as a write error
     bit unmatched;  // READ_RESPONSE whose read sequence the parser found not outstanding
+    bit stale;  // of an earlier incarnation, so its lookup meets another generation
   } packet_t;
 
   packet_t sent[$];  // handed to placement, awaiting its decision
@@ -671,6 +683,8 @@ module vtr_placement_tb;
   int naks = 0;
   int drops = 0;
   bit rslot_grants[$];
+  bit drop_stale_expected[$];  // per drop in order, whether its packet was stale
+  int stale_drops = 0;
 
   // INGRESS BUFFER
   logic [511:0] ingress[INGRESS_BEATS];
@@ -714,7 +728,8 @@ module vtr_placement_tb;
       end else begin
         p = sent.pop_front();
         d = p.psn - expected[p.conn];
-        if (d >= 24'h800000) code = `VTR_VERDICT_DUPLICATE;
+        if (p.stale) code = `VTR_VERDICT_WINDOW;
+        else if (d >= 24'h800000) code = `VTR_VERDICT_DUPLICATE;
         else if (d >= 64) code = `VTR_VERDICT_WINDOW;
         else if (d != 0 && received[p.conn][d]) code = `VTR_VERDICT_DUPLICATE;
         else if (needs_range(received[p.conn], d) && ranges_of(received[p.conn]) >= GAP_RANGES)
@@ -724,6 +739,9 @@ module vtr_placement_tb;
           fail($sformatf(
                "verdict %0d for psn %0h, model %0d psn %0h", verdict_code, verdict_psn, code, p.psn
                ));
+        if (verdict_stale != p.stale)
+          fail($sformatf("psn %0h stale flag %0d, model %0d", p.psn, verdict_stale, p.stale));
+        if (!decide_commit) drop_stale_expected.push_back(p.stale);
         syndrome = judge(p);
         accept_ok = (code == `VTR_VERDICT_ACCEPT) &&
             (syndrome == `VTR_SYN_OK || syndrome == SYN_HOST);
@@ -876,6 +894,7 @@ module vtr_placement_tb;
     r = p;
     r.maybe = 0;
     r.unmatched = 0;
+    r.stale = 0;
     mtu = 1024 << conn_mtu[p.conn];
     if (r.opcode != `VTR_OPC_READ_REQ) r.offset = r.offset & ~32'(mtu - 1);
     if (judge(r) == `VTR_SYN_OK) return r;
@@ -1021,7 +1040,13 @@ module vtr_placement_tb;
       dup_expected--;
       if (dup_expected < 0) fail("unexpected duplicate ACK request");
     end
-    if (!rst && drop_valid) drops++;
+    if (!rst && drop_valid) begin
+      drops++;
+      if (drop_stale_expected.size() == 0) fail("drop with no decision");
+      else if (drop_stale_expected.pop_front() != (drop_cause == `VTR_DROP_NOT_READY))
+        fail($sformatf("drop cause %0d, stale generations alone are NOT_READY", drop_cause));
+      if (drop_cause == `VTR_DROP_NOT_READY) stale_drops++;
+    end
   end
 
   // AW MONITOR, for the final image check
@@ -1201,6 +1226,7 @@ module vtr_placement_tb;
     pkt_byte           <= 6'(p.header % 64);
     pkt_frame_beats    <= 7'(beats);
     pkt_read_unmatched <= p.unmatched;
+    pkt_gen            <= p.stale ? 8'd1 : 8'd0;
     frames_out.push_back(beats);
     sent.push_back(p);
     do @(negedge clk); while (!pkt_fired);
@@ -1231,6 +1257,7 @@ module vtr_placement_tb;
     p.stray = 0;
     p.host_error = 0;
     p.unmatched = 0;
+    p.stale = 0;
     p.key = 0;
     p.vaddr = 0;
     p.msg_id = 0;
@@ -1271,6 +1298,7 @@ module vtr_placement_tb;
       p.flags[`VTR_FLAG_LAST] = (offset + p.len == length);
       if (rng.percent(2)) p.offset += 4;
       p.unmatched = (p.opcode == `VTR_OPC_READ_RESP) && rng.percent(4);
+      p.stale = rng.percent(2);
       p.data = new[p.len];
       foreach (p.data[i]) p.data[i] = 8'(1 + rng.below(255));
       p.psn = next_psn[conn]++;
@@ -1514,6 +1542,7 @@ module vtr_placement_tb;
       p.stray = 0;
       p.host_error = 0;
       p.unmatched = 0;
+      p.stale = 0;
       p.data = new[64];
       foreach (p.data[i]) p.data[i] = 8'(1 + rng.below(255));
       send_packet(p);
@@ -1646,6 +1675,7 @@ module vtr_placement_tb;
     cmd_valid = 0;
     pkt_valid = 0;
     pkt_read_unmatched = 0;
+    pkt_gen = 8'd0;
     hint_valid = 0;
     txck_valid = 0;
     for (int c = 0; c < CONNS_USED; c++) begin
@@ -1687,6 +1717,7 @@ module vtr_placement_tb;
       frames_out = {};
       resend = {};
       rslot_grants = {};
+      drop_stale_expected = {};
       dup_expected = 0;
       ingress_used = 0;
       ingress_head = 0;
@@ -1725,6 +1756,8 @@ module vtr_placement_tb;
     $display("%0d packets placed as walk host errors", host_errors);
     if (!do_dereg && host_errors == 0) fail("no walk met a host error");
     if (commits < packets / 4) fail("too few packets committed");
+    $display("%0d packets of a stale generation dropped as NOT_READY", stale_drops);
+    if (stale_drops == 0) fail("no packet of a stale generation was dropped");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -48,6 +48,7 @@ module vtr_plc_admit #(
     input  wire [ `VTR_BITMAP_W-1:0] s_verdict_bitmap,
     input  wire                      s_verdict_gap_opened,
     input  wire                      s_verdict_gap_closed,
+    input  wire                      s_verdict_stale,       // lookup of another generation
     output wire                      m_decide_valid,
     input  wire                      m_decide_ready,
     output wire                      m_decide_commit,
@@ -819,15 +820,20 @@ module vtr_plc_admit #(
       dup_conn_reg <= s5_conn_reg;
       dup_gen_reg  <= s5_gen_reg;
     end
-    case (s_verdict_code)
-      `VTR_VERDICT_DUPLICATE: drop_cause_reg <= `VTR_DROP_DUPLICATE;
-      `VTR_VERDICT_WINDOW:    drop_cause_reg <= `VTR_DROP_WINDOW;
-      `VTR_VERDICT_NO_RANGE:  drop_cause_reg <= `VTR_DROP_NO_RANGE;
-      default: begin
-        drop_cause_reg <= s5_refused ? s5_cause_reg :
-            (s5_dereg_hit ? `VTR_DROP_ACCESS : (pend_short ? `VTR_DROP_NO_RANGE : `VTR_DROP_RNR));
-      end
-    endcase
+    // A stale generation comes with a WINDOW code, so it is told apart first
+    if (s_verdict_stale) begin
+      drop_cause_reg <= `VTR_DROP_NOT_READY;
+    end else begin
+      case (s_verdict_code)
+        `VTR_VERDICT_DUPLICATE: drop_cause_reg <= `VTR_DROP_DUPLICATE;
+        `VTR_VERDICT_WINDOW:    drop_cause_reg <= `VTR_DROP_WINDOW;
+        `VTR_VERDICT_NO_RANGE:  drop_cause_reg <= `VTR_DROP_NO_RANGE;
+        default: begin
+          drop_cause_reg <= s5_refused ? s5_cause_reg :
+              (s5_dereg_hit ? `VTR_DROP_ACCESS : (pend_short ? `VTR_DROP_NO_RANGE : `VTR_DROP_RNR));
+        end
+      endcase
+    end
   end
 
   assign m_nak_valid = nak_valid_reg;
