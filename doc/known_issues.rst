@@ -252,10 +252,6 @@ Integration
   the 32 KiB buffer is full.
 - Statistics without a source yet: ``TX_ACKS``, retransmissions, timeouts,
   NAKs by syndrome, ECN marks and the MAC-port lateness histogram read zero.
-- Placement answers a transmit check whose page walk failed on the host
-  with ``m_txck_error``, but the packet builder has no input for it yet, so
-  it still completes such a send with ``LOCAL_ACCESS`` rather than
-  ``HOST_ERROR``.
 
 Units
 -----
@@ -301,8 +297,7 @@ Units
   read-modify-write (lock and writeback) every two cycles across clients.
 - ``vtr_gap_tracker`` and ``vtr_cc`` do not check generations.
 - ``vtr_placement`` translates transmit checks one at a time (about 10
-  cycles on a hit), and a walk host error on a transmit check reads as an
-  access fault.
+  cycles on a hit).
 - ``vtr_cc`` checks the generation of a congestion echo only in its own
   bench. The ACK engine's echo output carries no generation, so the top
   level turns the check off (``CHECK_ECN_GEN`` is 0).

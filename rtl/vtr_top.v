@@ -670,7 +670,7 @@ module vtr_top #(
   wire                                 txck_rsp_valid;
   wire                                 txck_rsp_ready;
   wire                                 txck_rsp_ok;
-  wire                                 txck_rsp_error_unused;  // for the packet builder
+  wire                                 txck_rsp_error;
   wire    [           `VTR_ADDR_W-1:0] txck_rsp_paddr;
   wire    [           `VTR_ADDR_W-1:0] txck_rsp_paddr_next;
   wire    [           `VTR_PAGE_W-1:0] txck_rsp_page;
@@ -1353,7 +1353,7 @@ module vtr_top #(
       .m_txck_valid         (txck_rsp_valid),
       .m_txck_ready         (txck_rsp_ready),
       .m_txck_ok            (txck_rsp_ok),
-      .m_txck_error         (txck_rsp_error_unused),
+      .m_txck_error         (txck_rsp_error),
       .m_txck_paddr         (txck_rsp_paddr),
       .m_txck_paddr_next    (txck_rsp_paddr_next),
       .m_txck_page          (txck_rsp_page),
@@ -1994,6 +1994,7 @@ module vtr_top #(
       .s_txck_valid         (txck_rsp_valid),
       .s_txck_ready         (txck_rsp_ready),
       .s_txck_ok            (txck_rsp_ok),
+      .s_txck_error         (txck_rsp_error),
       .s_txck_paddr         (txck_rsp_paddr),
       .s_txck_paddr_next    (txck_rsp_paddr_next),
       .s_txck_page          (txck_rsp_page),

@@ -316,7 +316,5 @@ The translation queue itself takes a packet a cycle.
 Not built
 ---------
 
-* The packet builder does not take ``m_txck_error`` yet, so it still
-  reports a walk host error on the transmit side as ``LOCAL_ACCESS``.
 * A duplicate fill can put a page in two ways of a set. Both hold the same
   frame.

@@ -372,8 +372,9 @@ holds while valid waits for ready.
        read right of a READ_RESPONSE source)
    * - ``s_txck_*``
      - in
-     - ok, paddr 64, paddr_next 64, page 2
-     - translation of ``vaddr``, of the next page boundary, and page size
+     - ok, error, paddr 64, paddr_next 64, page 2
+     - translation of ``vaddr``, of the next page boundary, and page size;
+       ``error`` with ``ok`` low is a page walk that failed on the host
    * - ``m_pay_ar_*``
      - out
      - addr 64, bytes 9, cookie 8
@@ -391,7 +392,8 @@ holds while valid waits for ready.
      - out
      - conn, gen, seq 16, status 8
      - ``LOCAL_ACCESS`` for a refused translation, ``HOST_ERROR`` for a read
-       error; the packet is not sent
+       error or a translation whose walk failed on the host; the packet is
+       not sent
    * - ``s_ackreq_*``
      - in
      - conn, gen, syndrome 8, nak_psn 24
@@ -480,8 +482,9 @@ Frames are compared byte for byte, with the trailer from zlib's crc32.
    * - ``retransmit``
      - holes, una moves, mode changes, RNR wait, window closing
    * - ``faults``
-     - refused translations and host read errors, then clean reads on the
-       failed connections, whose frames must be dropped
+     - refused translations, translations whose walk failed on the host
+       (``HOST_ERROR``) and host read errors, then clean reads on the failed
+       connections, whose frames must be dropped
    * - ``faulted``
      - half the connections marked ``FAULTED`` with a 20,000-byte WRITE in
        progress and more posted, then releases with holes and una moves.

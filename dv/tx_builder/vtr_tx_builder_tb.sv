@@ -14,6 +14,7 @@ module vtr_tx_builder_tb;
   localparam [127:0] LOCAL_IP6 = 128'hFD00_0000_0000_0001_0000_0000_0000_0A01;
   localparam [15:0] UDP_PORT = 16'h12B8;
   localparam [31:0] FAULT_KEY = 32'h0BAD_0000;
+  localparam [31:0] WALK_ERROR_KEY = 32'h0BAD_1000;  // its page walk fails on the host
   localparam [63:0] ERROR_BASE = 64'h0000_7E00_0000_0000;
 
   import "DPI-C" function int unsigned vtr_crc32_update(
@@ -105,6 +106,7 @@ module vtr_tx_builder_tb;
   logic txck_rsp_valid = 1'b0;
   logic txck_rsp_ready;
   logic txck_ok = 1'b0;
+  logic txck_error = 1'b0;
   logic [63:0] txck_paddr = '0;
   logic [63:0] txck_paddr_next = '0;
   logic [1:0] txck_page = '0;
@@ -228,6 +230,7 @@ module vtr_tx_builder_tb;
       .s_txck_valid         (txck_rsp_valid),
       .s_txck_ready         (txck_rsp_ready),
       .s_txck_ok            (txck_ok),
+      .s_txck_error         (txck_error),
       .s_txck_paddr         (txck_paddr),
       .s_txck_paddr_next    (txck_paddr_next),
       .s_txck_page          (txck_page),
@@ -391,6 +394,7 @@ module vtr_tx_builder_tb;
   longint unsigned window_closed = 0;
   longint unsigned holes_waiting = 0;
   longint unsigned faults_seen = 0;
+  longint unsigned walk_faults_seen = 0;  // host errors of a transmit check
   longint unsigned first_data_cycle = 0;
   longint unsigned data_starts[$];  // first beat cycle of every data frame
   int data_beats[$];
@@ -614,9 +618,10 @@ module vtr_tx_builder_tb;
     end
 
     // Local access fault
-    if (payload != 0 && w.lkey == FAULT_KEY) begin
+    if (payload != 0 && (w.lkey == FAULT_KEY || w.lkey == WALK_ERROR_KEY)) begin
       expect_fault_conn.push_back(conn);
-      expect_fault_status.push_back(`VTR_ST_LOCAL_ACCESS);
+      expect_fault_status.push_back(w.lkey == FAULT_KEY ? `VTR_ST_LOCAL_ACCESS :
+                                                          `VTR_ST_HOST_ERROR);
       push_report(conn, 0, 0);
       return;
     end
@@ -931,6 +936,7 @@ module vtr_tx_builder_tb;
           fail($sformatf("unexpected fault conn %0d status %0d", fault_conn, fault_status));
         end else begin
           faults_seen++;
+          if (fault_status == `VTR_ST_HOST_ERROR && !error_conn[fault_conn]) walk_faults_seen++;
           expect_fault_conn.delete(index);
           expect_fault_status.delete(index);
         end
@@ -1023,7 +1029,8 @@ module vtr_tx_builder_tb;
       conn = txck_conn;
       shift = page_shift(page_model[conn]);
       boundary = ((txck_vaddr >> shift) + 1) << shift;
-      txck_ok         <= txck_key != FAULT_KEY;
+      txck_ok         <= txck_key != FAULT_KEY && txck_key != WALK_ERROR_KEY;
+      txck_error      <= txck_key == WALK_ERROR_KEY;
       txck_paddr      <= translate(conn, txck_vaddr);
       txck_paddr_next <= translate(conn, boundary);
       txck_page       <= page_model[conn];
@@ -1682,7 +1689,8 @@ module vtr_tx_builder_tb;
           work_t w;
           w = random_work(conn);
           if (w.length == 0) w.length = 100;
-          if (conn % 2 == 0) w.lkey = FAULT_KEY;
+          if (conn % 4 == 0) w.lkey = FAULT_KEY;
+          else if (conn % 4 == 2) w.lkey = WALK_ERROR_KEY;
           else error_conn[conn] = 1;
           posted[conn].push_back(w);
           w = random_work(conn);
@@ -1691,6 +1699,7 @@ module vtr_tx_builder_tb;
         run_traffic(1500, 0, 1'b0, 1'b0, 4);
         wait_idle(60000);
         if (faults_seen == 0) fail("no fault was raised");
+        if (walk_faults_seen == 0) fail("no transmit check host error was raised");
         // Later packets of a connection whose read failed read without error
         // and are still dropped, with no further fault
         for (int conn = 0; conn < conn_total; conn++) begin

@@ -93,6 +93,7 @@ module vtr_tx_builder #(
     input  wire                   s_txck_valid,
     output wire                   s_txck_ready,
     input  wire                   s_txck_ok,
+    input  wire                   s_txck_error,
     input  wire [`VTR_ADDR_W-1:0] s_txck_paddr,
     input  wire [`VTR_ADDR_W-1:0] s_txck_paddr_next,
     input  wire [`VTR_PAGE_W-1:0] s_txck_page,
@@ -196,6 +197,7 @@ module vtr_tx_builder #(
   wire [        CONN_W-1:0] access_fault_conn;
   wire [    `VTR_GEN_W-1:0] access_fault_gen;
   wire [`VTR_MSG_SEQ_W-1:0] access_fault_seq;
+  wire                      access_fault_host;
 
   vtr_tx_segment #(
       .CONN_W(CONN_W)
@@ -260,6 +262,7 @@ module vtr_tx_builder #(
       .s_txck_valid        (s_txck_valid),
       .s_txck_ready        (s_txck_ready),
       .s_txck_ok           (s_txck_ok),
+      .s_txck_error        (s_txck_error),
       .s_txck_paddr        (s_txck_paddr),
       .s_txck_paddr_next   (s_txck_paddr_next),
       .s_txck_page         (s_txck_page),
@@ -271,6 +274,7 @@ module vtr_tx_builder #(
       .m_fault_conn        (access_fault_conn),
       .m_fault_gen         (access_fault_gen),
       .m_fault_seq         (access_fault_seq),
+      .m_fault_host        (access_fault_host),
       .m_pkt_valid         (setup_valid),
       .m_pkt_ready         (setup_ready),
       .m_pkt_header        (setup_header),
@@ -585,7 +589,8 @@ module vtr_tx_builder #(
   assign m_fault_conn = fault_host ? host_fault_conn : access_fault_conn;
   assign m_fault_gen = fault_host ? host_fault_gen : access_fault_gen;
   assign m_fault_seq = fault_host ? host_fault_seq : access_fault_seq;
-  assign m_fault_status = fault_host ? `VTR_ST_HOST_ERROR : `VTR_ST_LOCAL_ACCESS;
+  assign m_fault_status = (fault_host || access_fault_host) ? `VTR_ST_HOST_ERROR :
+      `VTR_ST_LOCAL_ACCESS;
   assign host_fault_ready = m_fault_ready && fault_host;
   assign access_fault_ready = m_fault_ready && !fault_host;
 

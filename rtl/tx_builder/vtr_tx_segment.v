@@ -74,6 +74,7 @@ module vtr_tx_segment #(
     input  wire                   s_txck_valid,
     output wire                   s_txck_ready,
     input  wire                   s_txck_ok,
+    input  wire                   s_txck_error,       // walk failed on the host
     input  wire [`VTR_ADDR_W-1:0] s_txck_paddr,
     input  wire [`VTR_ADDR_W-1:0] s_txck_paddr_next,
     input  wire [`VTR_PAGE_W-1:0] s_txck_page,
@@ -89,6 +90,7 @@ module vtr_tx_segment #(
     output wire [        CONN_W-1:0] m_fault_conn,
     output wire [    `VTR_GEN_W-1:0] m_fault_gen,
     output wire [`VTR_MSG_SEQ_W-1:0] m_fault_seq,
+    output wire                      m_fault_host,   // host error rather than access fault
 
     // Packet queue
     output wire                      m_pkt_valid,
@@ -205,6 +207,7 @@ module vtr_tx_segment #(
   reg [     CONN_W-1:0] conn_mem                                          [0:ENTRY_COUNT-1];
   reg [           39:0] ideal_mem                                         [0:ENTRY_COUNT-1];
   reg [            1:0] kind_mem                                          [0:ENTRY_COUNT-1];
+  reg                   host_error_mem                                    [0:ENTRY_COUNT-1];
   reg                   more_mem                                          [0:ENTRY_COUNT-1];
   reg [ `VTR_GEN_W-1:0] gen_mem                                           [0:ENTRY_COUNT-1];
   reg [ `VTR_MTU_W-1:0] mtu_mem                                           [0:ENTRY_COUNT-1];
@@ -643,6 +646,7 @@ module vtr_tx_segment #(
     if (b_done) begin
       c_index_reg                 <= b_index_reg;
       paddr_mem[b_index_reg]      <= 64'd0;
+      host_error_mem[b_index_reg] <= 1'b0;
       paddr_next_mem[b_index_reg] <= 64'd0;
       page_mem[b_index_reg]       <= `VTR_PAGE_4K;
     end
@@ -651,6 +655,7 @@ module vtr_tx_segment #(
       if (!s_txck_ok) begin
         kind_mem[c_index_reg] <= KIND_FAULT;
       end
+      host_error_mem[c_index_reg] <= !s_txck_ok && s_txck_error;
       paddr_mem[c_index_reg]      <= s_txck_paddr;
       paddr_next_mem[c_index_reg] <= s_txck_paddr_next;
       page_mem[c_index_reg]       <= s_txck_page;
@@ -658,6 +663,7 @@ module vtr_tx_segment #(
   end
 
   assign m_txck_valid = c_state_reg == C_REQ;
+  assign m_fault_host = host_error_mem[oldest_ptr_reg];
   assign m_txck_conn = conn_mem[c_index_reg];
   assign m_txck_gen = gen_mem[c_index_reg];
   assign m_txck_key = lkey_mem[c_index_reg];
