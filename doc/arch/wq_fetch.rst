@@ -80,8 +80,9 @@ first cycles and writes it in its last. A map or cache access takes three
 cycles. Acting on a doorbell takes about 7 cycles, a lookup that hits about
 12, a take 21, a retire about 10 per message and a descriptor beat about 10.
 
-Four paths stay outside the engine. Doorbells and wake-ups must never wait
-for it, and the receive path needs the other two every six cycles. The
+Five paths stay outside the engine. Doorbells and wake-ups must never wait
+for it, the receive path needs the next two every six cycles, and the
+done-index query (see below) must not delay traffic. The
 receive cache has its own arbiter, in which admission lookups and engine
 requests take turns, so a lookup is answered at most six cycles after it is
 offered. The responder read work (``vtr_wq_rwork``) owns the read store's
@@ -195,6 +196,46 @@ Responder slots
 Receive consume
   ``rdesc_consume`` removes the cached descriptor of the sequence, completes
   it with the byte count given and advances the receive done index.
+
+Done-index query
+  ``s_query`` names a connection, and ``m_query`` answers with its send and
+  receive done indices, the descriptors completed on each ring with flushed
+  ones included. The register block returns them as the consumer indices
+  of ``CONN_QUERY``. The query (``vtr_wq_query``) holds one request and
+  reads the queue state RAM in a cycle in which the engine leaves the port
+  free. The engine drives the port from a register and never uses it in two
+  cycles in a row, so the read goes out at most two cycles after the
+  request, the answer is valid three to four cycles after it, and the
+  engine never waits for the query. The read data is taken only in the
+  cycle after the query's own read, and the engine takes its own read data
+  only in the cycle after its read, so neither sees the other's data.
+
+  The engine keeps a connection's state in registers from its read to its
+  write, and a long operation (a retire of many messages, a flush walk, or
+  one held by a full CQE queue) can move the done indices many times in
+  between. When the engine holds the queried connection, the answer
+  therefore takes the engine's working copy instead of the RAM word. The
+  engine's write reaches the RAM in the cycle after ``S_QWR``, when it is
+  already idle, so the working copy is used until the end of that first
+  idle cycle. Every operation that moves a done index ends with the write,
+  which the bound checker asserts.
+
+  This gives the order between a query and a completion in flight. A
+  completion moves its done index in the same cycle in which its CQE is
+  pushed into the CQE queue, and the answer reflects the indices of one
+  cycle between the request and the answer. Hence:
+
+  * every completion whose CQE was offered on ``m_cqe`` before the request
+    was taken is counted, and so is every unsignaled completion before it
+    in the ring;
+  * a completion counted can still have its CQE in the CQE queue (four
+    entries) or behind it, not yet written to the CQ;
+  * the indices of one connection never go back between two queries of
+    one incarnation.
+
+  The query does not check that the connection is created. A destroyed
+  connection answers with its last indices, and one never created since
+  reset with zero.
 
 Errors and flush
 ----------------
@@ -383,6 +424,14 @@ holds while valid waits for ready.
      - out
      - conn W, gen 8, status 8
      - the unit moved the connection to error (host read error)
+   * - ``s_query_*``
+     - in
+     - conn W
+     - done-index query, one at a time
+   * - ``m_query_*``
+     - out
+     - sq_done 16, rq_done 16
+     - its answer
 
 .. list-table::
    :header-rows: 1
@@ -434,6 +483,12 @@ Rules for verifiers
   request is at the expected PSN.
 - A destroy completes only when no descriptor read of the connection is in
   flight, and writes no completion.
+- A query is answered within eight cycles of the request when ``m_query``
+  is ready. Its send done index lies between the count of send completions
+  seen on ``m_cqe`` before the request (unsignaled ones before them
+  included) and the count of send descriptors whose outcome is decided by
+  then (retired, flushed or named by a fault), and likewise for receive
+  descriptors. At rest both equal the decided counts exactly.
 
 Tests
 -----
@@ -476,6 +531,20 @@ receive cache, so the sets and the store fill.
        unit also takes no CQE for 8,000 cycles, while traffic goes on; every
        doorbell must be taken within two cycles, and everything completes
        after both resume
+
+In every test a register block model also queries a random connection
+about every eight cycles, with random ready on the answer, and checks the
+bounds above and that the indices never go back. Queries of a connection
+that a lookup in flight, a destroy or a malformed descriptor holds in the
+model are counted as skipped. After the last drain every created connection
+is queried at rest and must match the model exactly, and ``reset`` offers a
+query in the first cycle after reset, which must wait for the sweep and
+answer zero. A query answer took at most 12 cycles from request to
+handshake, random ready included (``make test T=wq_fetch_``). With the
+forwarding from the working copy removed, the bench failed on the lower
+bound in Verilator in ``wq_fetch_errors`` (all three seeds),
+``wq_fetch_basic`` seed 1 and ``wq_fetch_hang`` seed 2, so it sees a stale
+answer.
 
 A small bench (``vtr_wq_queues_tb``, test ``wq_fetch_queues``) drives the
 doorbell capture and the wake-up queue alone with random traffic on 8
@@ -544,8 +613,6 @@ Not built
   hold that set. A take into a full ``MSG`` set answers a miss and wakes the
   pacer, so the builder asks again without a bound on the number of tries;
   it reads no host memory.
-- The queue state does not export the consumer indices for
-  ``CONN_QUERY`` (RES7).
 - The engine serves one operation at a time. Its rates (``wq_fetch_rate``
   above) are enough for 4 KiB packets but not for a stream of small
   messages on many connections, and the receive consume misses the 6-cycle

@@ -23,6 +23,8 @@ bind vtr_wq_fetch vtr_wq_fetch_chk #(
     .s_rdesc_consume_ready (s_rdesc_consume_ready),
     .s_rwork_activate_ready(s_rwork_activate_ready),
     .s_sdesc_retire_ready  (s_sdesc_retire_ready),
+    .s_query_valid         (s_query_valid),
+    .s_query_ready         (s_query_ready),
     .m_desc_ar_valid       (m_desc_ar_valid),
     .m_desc_ar_ready       (m_desc_ar_ready),
     .m_desc_ar_addr        (m_desc_ar_addr),
@@ -50,6 +52,10 @@ bind vtr_wq_fetch vtr_wq_fetch_chk #(
     .m_error_ready         (m_error_ready),
     .m_error_conn          (m_error_conn),
     .m_cmd_done_valid      (m_cmd_done_valid),
+    .m_query_valid         (m_query_valid),
+    .m_query_ready         (m_query_ready),
+    .m_query_sq_done       (m_query_sq_done),
+    .m_query_rq_done       (m_query_rq_done),
     .fetch_push            (fetch_push),
     .fetch_ready           (fetch_ready),
     .wake_push             (wake_push),
@@ -69,5 +75,10 @@ bind vtr_wq_fetch vtr_wq_fetch_chk #(
     .rslot_we_reg          (rslot_we_reg),
     .read_we               (read_we),
     .ck_busy_reg           (ck_busy_reg),
-    .ck_conn_reg           (ck_conn_reg)
+    .ck_conn_reg           (ck_conn_reg),
+    .state_reg             (state_reg),
+    .qs_en                 (qs_en),
+    .query_read            (query_read),
+    .q_sq_done             (q_sq_done),
+    .q_rq_done             (q_rq_done)
 );

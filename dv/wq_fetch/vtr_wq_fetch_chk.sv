@@ -27,6 +27,8 @@ module vtr_wq_fetch_chk #(
     input logic              s_rdesc_consume_ready,
     input logic              s_rwork_activate_ready,
     input logic              s_sdesc_retire_ready,
+    input logic              s_query_valid,
+    input logic              s_query_ready,
 
     // Outputs
     input logic              m_desc_ar_valid,
@@ -56,6 +58,10 @@ module vtr_wq_fetch_chk #(
     input logic              m_error_ready,
     input logic [CONN_W-1:0] m_error_conn,
     input logic              m_cmd_done_valid,
+    input logic              m_query_valid,
+    input logic              m_query_ready,
+    input logic [      15:0] m_query_sq_done,
+    input logic [      15:0] m_query_rq_done,
 
     // Internals
     input logic                    fetch_push,
@@ -77,8 +83,17 @@ module vtr_wq_fetch_chk #(
     input logic                    rslot_we_reg,
     input logic                    read_we,
     input logic [     COOKIES-1:0] ck_busy_reg,
-    input logic [      CONN_W-1:0] ck_conn_reg    [COOKIES]
+    input logic [      CONN_W-1:0] ck_conn_reg    [COOKIES],
+    input logic [             5:0] state_reg,
+    input logic                    qs_en,
+    input logic                    query_read,
+    input logic [            15:0] q_sq_done,
+    input logic [            15:0] q_rq_done
 );
+
+  localparam [5:0] S_IDLE = 6'd0;
+  localparam [5:0] S_QGET = 6'd2;
+  localparam [5:0] S_QWR = 6'd3;
 
   // HANDSHAKES
   vtr_handshake_chk #(
@@ -151,12 +166,22 @@ module vtr_wq_fetch_chk #(
       .data (m_error_conn)
   );
 
+  vtr_handshake_chk #(
+      .WIDTH(32)
+  ) u_query (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_query_valid),
+      .ready(m_query_ready),
+      .data ({m_query_sq_done, m_query_rq_done})
+  );
+
   // NOTHING BEFORE INIT
   a_no_accept_in_init :
   assert property (@(posedge clk) disable iff (rst) !rst && !init_done |->
       !(s_cmd_ready || s_db_ready || s_sdesc_ready || s_rdesc_ready || s_rslot_ready ||
         s_desc_r_ready || s_rdesc_consume_ready || s_rwork_activate_ready ||
-        s_sdesc_retire_ready))
+        s_sdesc_retire_ready || s_query_ready))
   else $error("%m: a transfer was accepted during the initialization sweep");
 
   // DESCRIPTOR READS
@@ -259,6 +284,64 @@ module vtr_wq_fetch_chk #(
   a_rslot_answer :
   assert property (@(posedge clk) disable iff (rst) !rst && m_rslot_valid |-> rslot_open)
   else $error("%m: slot answer with no request");
+
+  // QUERY
+  logic query_open;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      query_open <= 1'b0;
+    end else if (s_query_valid && s_query_ready) begin
+      query_open <= 1'b1;
+    end else if (m_query_valid && m_query_ready) begin
+      query_open <= 1'b0;
+    end
+  end
+
+  a_query_answer :
+  assert property (@(posedge clk) disable iff (rst) !rst && m_query_valid |-> query_open)
+  else $error("%m: query answer with no request");
+
+  a_query_one :
+  assert property (@(posedge clk) disable iff (rst) !rst && query_open |-> !s_query_ready)
+  else $error("%m: second query taken before the answer");
+
+  a_query_port :
+  assert property (@(posedge clk) disable iff (rst) !rst && query_read |-> !qs_en && init_done)
+  else $error("%m: the query read the queue state in a cycle the engine used it");
+
+  a_query_progress :
+  assert property (@(posedge clk) disable iff (rst) !rst && query_open && !m_query_valid |->
+      ##[1:8] m_query_valid)
+  else $error("%m: query not answered within 8 cycles");
+
+  // The query forwards the engine's working copy until one cycle into idle,
+  // which is right only if every operation that moved a done index writes
+  // it back.
+  logic       load_q;
+  logic [5:0] state_q;
+  logic [15:0] loaded_sq;
+  logic [15:0] loaded_rq;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      load_q  <= 1'b0;
+      state_q <= S_IDLE;
+    end else begin
+      load_q  <= (state_reg == S_QGET) && !qs_en;
+      state_q <= state_reg;
+      if (load_q) begin
+        loaded_sq <= q_sq_done;
+        loaded_rq <= q_rq_done;
+      end
+    end
+  end
+
+  a_done_written_back :
+  assert property (@(posedge clk) disable iff (rst) !rst && state_reg == S_IDLE &&
+      state_q != S_IDLE && state_q != S_QWR && !load_q |->
+      q_sq_done == loaded_sq && q_rq_done == loaded_rq)
+  else $error("%m: an operation moved a done index and ended without writing it back");
 
   // DESTROY
   // When a destroy completes, no descriptor read of the connection is left.

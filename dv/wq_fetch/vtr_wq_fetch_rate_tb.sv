@@ -331,7 +331,14 @@ module vtr_wq_fetch_rate_tb;
       .m_error_ready             (error_ready),
       .m_error_conn              (error_conn),
       .m_error_gen               (error_gen),
-      .m_error_status            (error_status)
+      .m_error_status            (error_status),
+      .s_query_valid             (1'b0),
+      .s_query_ready             (),
+      .s_query_conn              ({CONN_W{1'b0}}),
+      .m_query_valid             (),
+      .m_query_ready             (1'b1),
+      .m_query_sq_done           (),
+      .m_query_rq_done           ()
   );
 
   // ==========================================================================

@@ -192,6 +192,14 @@ module vtr_wq_fetch_tb;
   logic [7:0] error_gen;
   logic [7:0] error_status;
 
+  logic query_valid = 1'b0;
+  logic query_ready;
+  logic [CONN_W-1:0] query_conn = '0;
+  logic query_rsp_valid;
+  logic query_rsp_ready = 1'b0;
+  logic [15:0] query_sq_done;
+  logic [15:0] query_rq_done;
+
   vtr_wq_fetch #(
       .CONN_COUNT(CONN_COUNT),
       .SEND_SLOTS(SEND_SLOTS),
@@ -338,7 +346,14 @@ module vtr_wq_fetch_tb;
       .m_error_ready             (error_ready),
       .m_error_conn              (error_conn),
       .m_error_gen               (error_gen),
-      .m_error_status            (error_status)
+      .m_error_status            (error_status),
+      .s_query_valid             (query_valid),
+      .s_query_ready             (query_ready),
+      .s_query_conn              (query_conn),
+      .m_query_valid             (query_rsp_valid),
+      .m_query_ready             (query_rsp_ready),
+      .m_query_sq_done           (query_sq_done),
+      .m_query_rq_done           (query_rq_done)
   );
 
   // ==========================================================================
@@ -384,6 +399,8 @@ module vtr_wq_fetch_tb;
   int rq_cqe_next[CONN_COUNT];
   int sq_seen[CONN_COUNT];  // send indices known completed by the host
   int rq_seen[CONN_COUNT];
+  int query_last_sq[CONN_COUNT];  // last done indices a query returned
+  int query_last_rq[CONN_COUNT];
   bit consume_wait[CONN_COUNT];
   bit last_read[CONN_COUNT];  // the last item bound was read work
   int read_wakes_expected[CONN_COUNT];
@@ -606,6 +623,8 @@ module vtr_wq_fetch_tb;
     rq_cqe_next[conn] = 0;
     sq_seen[conn] = 0;
     rq_seen[conn] = 0;
+    query_last_sq[conn] = 0;
+    query_last_rq[conn] = 0;
     in_error[conn] = 1'b0;
     consume_wait[conn] = 1'b0;
     last_read[conn] = 1'b0;
@@ -1544,11 +1563,142 @@ module vtr_wq_fetch_tb;
     end
   endtask
 
+  // ==========================================================================
+  // REGISTER BLOCK MODEL: DONE-INDEX QUERIES
+  // ==========================================================================
+
+  // A query is a snapshot. Every completion seen on m_cqe before the query
+  // was taken must be counted, and nothing the model has not yet decided
+  // may be. A directed query at rest must match the model exactly.
+  int qy_state = 0;
+  int qy_conn;
+  int qy_gen;
+  bit qy_exact;
+  int qy_expect_sq;
+  int qy_expect_rq;
+  int qy_low_sq;
+  int qy_low_rq;
+  bit qy_skip;
+  longint qy_start;
+  int queries_checked = 0;
+  int queries_skipped = 0;
+  int queries_exact = 0;
+  longint query_latency_max = 0;
+
+  task automatic query_check();
+    int hi_sq;
+    int hi_rq;
+    checks++;
+    if (qy_exact) begin
+      queries_exact++;
+      if (query_sq_done != 16'(qy_expect_sq) || query_rq_done != 16'(qy_expect_rq)) begin
+        fail($sformatf(
+             "query conn %0d at rest: send done %0d, expected %0d, receive done %0d, expected %0d",
+             qy_conn,
+             query_sq_done,
+             qy_expect_sq,
+             query_rq_done,
+             qy_expect_rq
+             ));
+      end
+      return;
+    end
+    // The model's view of a connection that a lookup, a destroy or a
+    // malformed descriptor holds, or that was created again, is not settled.
+    if (qy_skip || !created[qy_conn] || busy_conn[qy_conn] || held(qy_conn) ||
+        gen_of[qy_conn] != 8'(qy_gen)) begin
+      queries_skipped++;
+      return;
+    end
+    queries_checked++;
+    hi_sq = sq_fixed[qy_conn];
+    hi_rq = rq_next[qy_conn];
+    if (dist16(query_sq_done, qy_low_sq) > dist16(hi_sq, qy_low_sq)) begin
+      fail($sformatf(
+           "query conn %0d: send done %0d outside %0d (completions seen) to %0d (decided)",
+           qy_conn,
+           query_sq_done,
+           qy_low_sq,
+           hi_sq
+           ));
+    end
+    if (dist16(query_rq_done, qy_low_rq) > dist16(hi_rq, qy_low_rq)) begin
+      fail($sformatf(
+           "query conn %0d: receive done %0d outside %0d (completions seen) to %0d (decided)",
+           qy_conn,
+           query_rq_done,
+           qy_low_rq,
+           hi_rq
+           ));
+    end
+    if (dist16(query_sq_done, query_last_sq[qy_conn]) > dist16(hi_sq, query_last_sq[qy_conn]) ||
+        dist16(query_rq_done, query_last_rq[qy_conn]) > dist16(hi_rq, query_last_rq[qy_conn])) begin
+      fail($sformatf(
+           "query conn %0d went back: send done %0d after %0d, receive done %0d after %0d",
+           qy_conn,
+           query_sq_done,
+           query_last_sq[qy_conn],
+           query_rq_done,
+           query_last_rq[qy_conn]
+           ));
+    end
+    query_last_sq[qy_conn] = query_sq_done;
+    query_last_rq[qy_conn] = query_rq_done;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst) begin
+      query_valid     <= 1'b0;
+      query_rsp_ready <= 1'b0;
+      qy_state = 0;
+    end else begin
+      query_rsp_ready <= ($urandom % 3) != 0;
+      if (qy_state == 1 && query_valid && query_ready) begin
+        query_valid <= 1'b0;
+        qy_low_sq = sq_cqe_next[qy_conn];
+        qy_low_rq = rq_cqe_next[qy_conn];
+        qy_skip   = busy_conn[qy_conn] || held(qy_conn);
+        qy_start  = cycle;
+        qy_state  = 2;
+      end else if (qy_state == 2 && query_rsp_valid && query_rsp_ready) begin
+        if (cycle - qy_start > query_latency_max) query_latency_max = cycle - qy_start;
+        query_check();
+        qy_state = 0;
+      end else if (qy_state == 0 && traffic_on && ($urandom % 8) == 0) begin
+        int conn;
+        conn = pick_conn(1'b1);
+        if (conn >= 0) begin
+          qy_conn  = conn;
+          qy_gen   = gen_of[conn];
+          qy_exact = 1'b0;
+          query_valid <= 1'b1;
+          query_conn  <= CONN_W'(conn);
+          qy_state = 1;
+        end
+      end
+    end
+  end
+
+  // Directed query, checked against expected done indices.
+  task automatic query_exact(input int conn, input int expect_sq, input int expect_rq);
+    wait (qy_state == 0);
+    @(posedge clk);
+    qy_conn      = conn;
+    qy_gen       = gen_of[conn];
+    qy_exact     = 1'b1;
+    qy_expect_sq = expect_sq;
+    qy_expect_rq = expect_rq;
+    query_valid <= 1'b1;
+    query_conn  <= CONN_W'(conn);
+    qy_state = 1;
+    wait (qy_state == 0);
+  endtask
+
   // Nothing is accepted during the sweep.
   always @(posedge clk) begin
     if (!rst && !init_done && (cmd_ready || db_ready || sdesc_ready || rdesc_ready ||
                                rslot_ready || consume_ready || activate_ready || retire_ready ||
-                               r_ready || tx_fault_ready)) begin
+                               r_ready || tx_fault_ready || query_ready)) begin
       fail("a port accepted a transfer before init_done");
     end
   end
@@ -1704,6 +1854,10 @@ module vtr_wq_fetch_tb;
     end
     if (ignored_seen != ignored_expected) begin
       fail($sformatf("ignored doorbells %0d, expected %0d", ignored_seen, ignored_expected));
+    end
+    // At rest every decided descriptor is complete, unsignaled ones too.
+    for (int c = 0; c < CONN_COUNT; c++) begin
+      if (created[c] && !busy_conn[c]) query_exact(c, sq_fixed[c], rq_next[c]);
     end
   endtask
 
@@ -1947,6 +2101,9 @@ module vtr_wq_fetch_tb;
         posting_on = 1'b1;
         run_traffic(3000);
         reset_dut(urand(1, 4));
+        // A query offered in the first cycle after reset waits for the sweep,
+        // which clears every done index.
+        query_exact(conns[0], 0, 0);
         // Traffic restarts at once, and the first command waits for the sweep.
         start_connections(active_count);
         posting_on = 1'b1;
@@ -1963,7 +2120,11 @@ module vtr_wq_fetch_tb;
              full_set_misses, ignored_seen, send_rereads, reads_issued);
     $display("checks %0d, completions %0d, takes %0d, lookups %0d, reads %0d, receive hits %0d",
              checks, cqe_count, take_hits, lookups_done, reads_issued, rdesc_hits);
-    if (errors == 0 && checks > 0 && take_hits > 0 && cqe_count > 0) $display("TEST PASSED");
+    $display("queries %0d checked in traffic, %0d skipped, %0d at rest, at most %0d cycles",
+             queries_checked, queries_skipped, queries_exact, query_latency_max);
+    if (errors == 0 && checks > 0 && take_hits > 0 && cqe_count > 0 && queries_checked > 0 &&
+        queries_exact > 0)
+      $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end

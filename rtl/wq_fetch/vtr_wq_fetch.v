@@ -171,7 +171,16 @@ module vtr_wq_fetch #(
     input  wire                  m_error_ready,
     output wire [    CONN_W-1:0] m_error_conn,
     output wire [`VTR_GEN_W-1:0] m_error_gen,
-    output wire [ `VTR_ST_W-1:0] m_error_status
+    output wire [ `VTR_ST_W-1:0] m_error_status,
+
+    // Done-index query
+    input  wire                      s_query_valid,
+    output wire                      s_query_ready,
+    input  wire [        CONN_W-1:0] s_query_conn,
+    output wire                      m_query_valid,
+    input  wire                      m_query_ready,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_query_sq_done,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_query_rq_done
 );
 
   // ==========================================================================
@@ -375,15 +384,17 @@ module vtr_wq_fetch #(
   reg  [CONN_W-1:0] qs_addr;
   reg  [  QS_W-1:0] qs_wdata;
   wire [  QS_W-1:0] qs_rdata;
+  wire              query_read;  // the query takes the port, only in a cycle the engine leaves
+  wire [CONN_W-1:0] query_conn;
 
   vtr_ram_1p #(
       .DEPTH(CONN_COUNT),
       .WIDTH(QS_W)
   ) u_queue_state (
       .clk  (clk),
-      .en   (sweeping || qs_en),
+      .en   (sweeping || qs_en || query_read),
       .we   (sweeping || qs_we),
-      .addr (sweeping ? sweep_reg[CONN_W-1:0] : qs_addr),
+      .addr (sweeping ? sweep_reg[CONN_W-1:0] : (qs_en ? qs_addr : query_conn)),
       .wdata(sweeping ? {QS_W{1'b0}} : qs_wdata),
       .rdata(qs_rdata)
   );
@@ -2000,6 +2011,36 @@ module vtr_wq_fetch #(
       destroy_snap_reg <= destroy_snap_reg & ck_busy_reg;
     end
   end
+
+  // ==========================================================================
+  // DONE-INDEX QUERY
+  // ==========================================================================
+
+  vtr_wq_query #(
+      .CONN_W(CONN_W),
+      .SEQ_W (SEQ_W)
+  ) u_query (
+      .clk            (clk),
+      .rst            (rst),
+      .init_done      (init_done_reg),
+      .s_query_valid  (s_query_valid),
+      .s_query_ready  (s_query_ready),
+      .s_query_conn   (s_query_conn),
+      .m_query_valid  (m_query_valid),
+      .m_query_ready  (m_query_ready),
+      .m_query_sq_done(m_query_sq_done),
+      .m_query_rq_done(m_query_rq_done),
+      .engine_port    (qs_en),
+      .ram_read       (query_read),
+      .ram_conn       (query_conn),
+      .ram_sq_done    (qs_rdata[Q_SQ_DONE+:SEQ_W]),
+      .ram_rq_done    (qs_rdata[Q_RQ_DONE+:SEQ_W]),
+      .engine_load    ((state_reg == S_QGET) && !qs_en),
+      .engine_idle    (state_reg == S_IDLE),
+      .engine_conn    (conn_reg),
+      .engine_sq_done (q_sq_done),
+      .engine_rq_done (q_rq_done)
+  );
 
   // ==========================================================================
   // RESPONDER READ WORK
