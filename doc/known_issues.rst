@@ -356,6 +356,11 @@ Targets and sign-off
 - The whole of ``make ci``, and the Verilator half of ``make test``, have
   not been timed since the two-instance tests joined CI, so the 30-minute
   aim is not shown (see :doc:`verification`, "Continuous integration").
+  The Verilator build of the two-instance bench is the risk: about 105 MB
+  of C++, which did not compile within an hour on a loaded machine. Each
+  register access of every test is still copied by Verilator into its
+  caller's code, and moving the environment's register tasks into class
+  methods, which Verilator does not copy, is the next step to shrink it.
 - ``make pnr`` stops with 113 router DRC violations at the edges of the
   register-file macros, so there is no routed timing, no equivalence check
   of a routed netlist and no gate-level test.

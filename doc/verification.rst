@@ -302,9 +302,12 @@ average above 20 from other work:
   were ``top_read_flood`` (173 s), ``top_recovery_throughput`` (148 s, to
   its watchdog) and ``top_gap_exhaustion`` (132 s).
 - The Verilator build of the two-instance bench produces about 105 MB of
-  C++ and took more than 50 minutes with three threads under that load,
-  so the Verilator half of ``make test`` and the whole ``make ci`` have not
-  yet been timed. The 30-minute aim is not shown.
+  C++. At the default ``-Os`` it did not finish within 60 minutes on three
+  threads under that load. The same C++ at ``-O0`` built in about 14
+  minutes on two threads but ran at about 480 cycles a second, too slow
+  for the tests of several million cycles. The Verilator half of ``make
+  test`` and the whole ``make ci`` have therefore not been timed, and the
+  30-minute aim is not shown.
 
 Measured targets
 ----------------
