@@ -104,7 +104,11 @@ End-to-end traffic
   results below are from the team simulator. The Verilator runs of the
   two-instance bench have not been seen to the end, because its build
   (about 105 MB of C++) takes most of an hour on a loaded machine, so the
-  failures are listed for both simulators until they are.
+  failures are listed for both simulators until they are. A build of the
+  same C++ at ``-O0`` gave the same verdicts for the six tests run on it:
+  ``top_registers``, ``top_deregister`` and ``top_destroy_reads`` pass, and
+  ``top_smoke``, ``top_read_reorder`` and ``top_late_duplicate`` fail only
+  on the consumer index.
 
 Failing tests
 -------------
