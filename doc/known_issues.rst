@@ -162,6 +162,12 @@ Failing tests
     slot holds an admitted READ whose response cannot be sent. A
     READ_RESPONSE takes PSNs of the responder's own window, which is full
     of its own refused READ requests, so neither end can free a slot.
+  - ``top_read_flood``: the ACK engine's send side stops for good. Its
+    intake register holds an event that waits for room in the RNR wait
+    ring (16 entries, full after many RNR NAKs), and the ring is emptied
+    only by ended waits, which enter through the same intake register. No
+    expiry or ACK frame is taken after that, so the timer's output holds
+    one expiry and every connection with work outstanding stops.
   - ``top_gap_exhaustion`` (48 pairs, 2 ranges, 4% loss): every message
     completes with the right data, but no packet was dropped as
     ``NO_RANGE``, so the test fails its check that the gap pool ran out.
