@@ -695,8 +695,7 @@ Errors: ``NOT_FOUND`` when the connection is free.
 Connection query
 ~~~~~~~~~~~~~~~~
 
-ARG0 bits 11:0 name the connection. The results are one snapshot and are not
-atomic with traffic.
+ARG0 bits 11:0 name the connection.
 
 ======== ======= ===================================================
 Word     Bits    Field
@@ -715,6 +714,23 @@ RES7     31:16   receive queue consumer index (descriptors completed)
 ======== ======= ===================================================
 
 Errors: ``NOT_FOUND`` when the connection is free.
+
+Each result is one snapshot, taken at some cycle while the command runs, and
+the results are not atomic with traffic or with each other. The two indices
+of RES7 are taken in the same cycle. They count the descriptors completed on
+each ring, with ``FLUSHED`` and other error completions and unsignaled sends
+included. Read responses that the connection sends are not descriptors and
+are not counted. Against completions in flight, RES7 follows these rules:
+
+- every descriptor whose CQE was written to its CQ before ``CMD_OPCODE`` was
+  written is counted, and so is every unsignaled send before it in ring
+  order;
+- a descriptor can be counted before its CQE is written;
+- two queries of one connection that are not separated by a destroy never
+  return a smaller index (modulo 2^16) the second time.
+
+When no completion of the connection is in flight, RES7 equals the number
+of descriptors completed on each ring.
 
 Region register
 ~~~~~~~~~~~~~~~

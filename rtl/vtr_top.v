@@ -231,6 +231,13 @@ module vtr_top #(
   wire    [                CONN_W-1:0] timer_query_conn;
   wire                                 timer_answer_valid;
   wire    [            `VTR_RTO_W-1:0] timer_answer_rto;
+  wire                                 wq_query_valid;
+  wire                                 wq_query_ready;
+  wire    [                CONN_W-1:0] wq_query_conn;
+  wire                                 wq_answer_valid;
+  wire                                 wq_answer_ready;
+  wire    [        `VTR_MSG_SEQ_W-1:0] wq_answer_sq_done;
+  wire    [        `VTR_MSG_SEQ_W-1:0] wq_answer_rq_done;
 
   wire                                 pacer_clear_valid;
   wire                                 pacer_clear_ready;
@@ -790,6 +797,13 @@ module vtr_top #(
       .m_timer_query_conn          (timer_query_conn),
       .s_timer_query_valid         (timer_answer_valid),
       .s_timer_query_rto           (timer_answer_rto),
+      .m_wq_query_valid            (wq_query_valid),
+      .m_wq_query_ready            (wq_query_ready),
+      .m_wq_query_conn             (wq_query_conn),
+      .s_wq_query_valid            (wq_answer_valid),
+      .s_wq_query_ready            (wq_answer_ready),
+      .s_wq_query_sq_done          (wq_answer_sq_done),
+      .s_wq_query_rq_done          (wq_answer_rq_done),
       .m_pacer_clear_valid         (pacer_clear_valid),
       .m_pacer_clear_ready         (pacer_clear_ready),
       .m_pacer_clear_conn          (pacer_clear_conn),
@@ -1563,7 +1577,14 @@ module vtr_top #(
       .m_error_ready             (wq_error_ready),
       .m_error_conn              (wq_error_conn),
       .m_error_gen               (wq_error_gen),
-      .m_error_status            (wq_error_status)
+      .m_error_status            (wq_error_status),
+      .s_query_valid             (wq_query_valid),
+      .s_query_ready             (wq_query_ready),
+      .s_query_conn              (wq_query_conn),
+      .m_query_valid             (wq_answer_valid),
+      .m_query_ready             (wq_answer_ready),
+      .m_query_sq_done           (wq_answer_sq_done),
+      .m_query_rq_done           (wq_answer_rq_done)
   );
 
   // CQE split by queue

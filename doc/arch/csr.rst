@@ -86,7 +86,8 @@ act on acceptance).
    * - ``CONN_QUERY``
      - configuration snapshot (not ``FREE``)
      - requester and responder snapshots, gap tracker query (expected
-       PSN), timer query (current RTO), results
+       PSN), timer query (current RTO), work-queue fetch query (done
+       indices), results
    * - ``REGION_REGISTER``
      - argument ranges, region table
      - placement register
@@ -169,6 +170,13 @@ are.
    * - host port
      - ``tag_busy``
      - read tags busy, for the destroy wait
+   * - gap tracker, timers
+     - ``m_gap_query_*``, ``m_timer_query_*``
+     - expected PSN and current RTO for a query, answered by one pulse
+   * - work-queue fetch
+     - ``m_wq_query_*``, ``s_wq_query_*``
+     - send and receive done indices for a query (RES7), answered with a
+       valid that waits for ready
 
 The units built alongside take a generic port. The csr drives
 ``m_<unit>_cmd_valid``, ``op`` (2 bits), ``index`` (12 bits, the connection,
@@ -418,12 +426,16 @@ The bound checker (``dv/csr/vtr_csr_chk.sv``) holds these rules.
 - At most one unit operation is driven at a time, none during the sweep, and
   none outside a busy command except the error reports, which use only the
   context store.
+- The work-queue query holds its connection until taken, has at most one
+  query open, and takes an answer only while one is open.
 
 The bench (``dv/csr/vtr_csr_tb.sv``) runs at 64 connections with models of
 every unit port. It predicts each command's error code, its unit operations
 in order with their payloads, the records written and the results, and
 compares them with a log of what the models took. Unit models answer after
-random delays and with random ready. Placement refuses a register now and
+random delays and with random ready. The gap tracker, timer and work-queue
+query models answer with values that only the bench derives from the
+connection, so every query result is traced to its own port. Placement refuses a register now and
 then. Scenarios are chosen by plusarg:
 
 =============== ===========================================================
@@ -446,10 +458,5 @@ Scenario        Checks
 Not built
 ---------
 
-- ``CONN_QUERY`` returns the requester's retire sequence as the send queue
-  consumer index. That sequence counts every transmit message, read
-  responses included, and a flush does not move it, so it is too high once
-  the connection has answered a READ and too low after a flush. The
-  work-queue fetch holds the real done index and has no query port.
 - The high word of a counter is only reached after 2^32 increments, so the
   bench checks the holding register at zero only.

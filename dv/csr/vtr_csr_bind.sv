@@ -36,6 +36,11 @@ bind vtr_csr vtr_csr_chk #(
     .m_pacer_rate_ready(m_pacer_rate_ready),
     .m_cc_rate_valid(m_cc_rate_valid),
     .m_cc_rate_ready(m_cc_rate_ready),
+    .m_wq_query_valid(m_wq_query_valid),
+    .m_wq_query_ready(m_wq_query_ready),
+    .m_wq_query_conn(m_wq_query_conn),
+    .s_wq_query_valid(s_wq_query_valid),
+    .s_wq_query_ready(s_wq_query_ready),
     .generic_valid({
       m_ack_cmd_valid, m_completion_cmd_valid, m_wq_cmd_valid, m_placement_cmd_valid
     }),

@@ -38,6 +38,11 @@ module vtr_csr_chk #(
     input logic                m_pacer_rate_ready,
     input logic                m_cc_rate_valid,
     input logic                m_cc_rate_ready,
+    input logic                m_wq_query_valid,
+    input logic                m_wq_query_ready,
+    input logic [  CONN_W-1:0] m_wq_query_conn,
+    input logic                s_wq_query_valid,
+    input logic                s_wq_query_ready,
     input logic [         3:0] generic_valid,          // placement, wq, completion, ACK engine
     input logic [         3:0] generic_ready,
     input logic [         3:0] generic_done,
@@ -150,8 +155,37 @@ module vtr_csr_chk #(
       .data (hash_payload)
   );
 
+  vtr_handshake_chk #(
+      .WIDTH(CONN_W)
+  ) u_wq_query (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_wq_query_valid),
+      .ready(m_wq_query_ready),
+      .data (m_wq_query_conn)
+  );
+
   logic [3:0] generic_open;
   logic       hash_open;
+  logic       wq_query_open;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wq_query_open <= 1'b0;
+    end else if (m_wq_query_valid && m_wq_query_ready) begin
+      wq_query_open <= 1'b1;
+    end else if (s_wq_query_valid && s_wq_query_ready) begin
+      wq_query_open <= 1'b0;
+    end
+  end
+
+  a_wq_query_answer :
+  assert property (@(posedge clk) disable iff (rst) s_wq_query_ready |-> wq_query_open)
+  else $error("%m: work-queue query answer taken with no query open");
+
+  a_wq_query_one :
+  assert property (@(posedge clk) disable iff (rst) wq_query_open |-> !m_wq_query_valid)
+  else $error("%m: second work-queue query before the answer");
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -176,7 +210,7 @@ module vtr_csr_chk #(
   assert property (@(posedge clk) disable iff (rst) !init_done |->
       !m_ctx_req_valid && !m_hash_cmd_valid && !m_gap_cmd_valid && !m_timer_setup_valid &&
       !m_pacer_clear_valid && !m_pacer_rate_valid && !m_cc_rate_valid &&
-      (generic_valid == 4'd0) && !m_wq_db_valid && !m_cq_db_valid)
+      (generic_valid == 4'd0) && !m_wq_db_valid && !m_cq_db_valid && !m_wq_query_valid)
   else $error("%m: unit operation during initialization");
 
   a_one_unit_at_a_time :
@@ -189,6 +223,7 @@ module vtr_csr_chk #(
         m_pacer_clear_valid,
         m_pacer_rate_valid,
         m_cc_rate_valid,
+        m_wq_query_valid || s_wq_query_ready,
         generic_valid
       }
   ))

@@ -87,6 +87,9 @@ module vtr_csr_tb;
   logic timerq_valid, timerq_ready, timerq_answer;
   logic [CONN_W-1:0] timerq_conn;
   logic [19:0] timerq_rto;
+  logic wqq_valid, wqq_ready, wqq_answer, wqq_answer_ready;
+  logic [CONN_W-1:0] wqq_conn;
+  logic [15:0] wqq_sq_done, wqq_rq_done;
   logic [CONN_W-1:0] timer_conn;
   logic [19:0] timer_rto;
   logic pclr_valid, pclr_ready;
@@ -217,6 +220,13 @@ module vtr_csr_tb;
       .m_timer_query_conn          (timerq_conn),
       .s_timer_query_valid         (timerq_answer),
       .s_timer_query_rto           (timerq_rto),
+      .m_wq_query_valid            (wqq_valid),
+      .m_wq_query_ready            (wqq_ready),
+      .m_wq_query_conn             (wqq_conn),
+      .s_wq_query_valid            (wqq_answer),
+      .s_wq_query_ready            (wqq_answer_ready),
+      .s_wq_query_sq_done          (wqq_sq_done),
+      .s_wq_query_rq_done          (wqq_rq_done),
       .m_pacer_clear_valid         (pclr_valid),
       .m_pacer_clear_ready         (pclr_ready),
       .m_pacer_clear_conn          (pclr_conn),
@@ -377,6 +387,15 @@ module vtr_csr_tb;
     return 20'(conn * 104729 + 20'h3C3C1);
   endfunction
 
+  // Done indices of the work-queue fetch, answered with a valid that waits
+  // for ready
+  int wqq_due[$];
+  logic [31:0] wqq_value[$];
+
+  function automatic logic [31:0] wq_secret(int conn);
+    return {16'(conn * 2039 + 16'h9E37), 16'(conn * 6007 + 16'h1B5D)};  // receive, send
+  endfunction
+
   // Generic units
   int unit_due[4][$];
   bit plc_inject = 0;
@@ -396,6 +415,8 @@ module vtr_csr_tb;
     timerq_due.delete();
     gapq_value.delete();
     timerq_value.delete();
+    wqq_due.delete();
+    wqq_value.delete();
     for (int unit = 0; unit < 4; unit++) unit_due[unit].delete();
     for (int bucket = 0; bucket < BUCKETS; bucket++)
       for (int way = 0; way < 4; way++) hash_valid_way[bucket][way] = 0;
@@ -427,6 +448,8 @@ module vtr_csr_tb;
       gapq_answer <= 1'b0;
       timerq_ready <= 1'b0;
       timerq_answer <= 1'b0;
+      wqq_ready <= 1'b0;
+      wqq_answer <= 1'b0;
       pclr_ready <= 1'b0;
       prate_ready <= 1'b0;
       cc_ready <= 1'b0;
@@ -546,6 +569,23 @@ module vtr_csr_tb;
       end
       gapq_ready   <= rng.percent(ready_percent);
       timerq_ready <= rng.percent(ready_percent);
+
+      // Work-queue fetch query: the answer holds until the block takes it
+      if (wqq_valid && wqq_ready) begin
+        op_log.push_back($sformatf("wqq c%0d", wqq_conn));
+        wqq_due.push_back(int'(cycle) + 1 + int'(rng.below(6)));
+        wqq_value.push_back(wq_secret(int'(wqq_conn)));
+      end
+      if (wqq_answer && wqq_answer_ready) begin
+        wqq_answer <= 1'b0;
+        void'(wqq_value.pop_front());
+        void'(wqq_due.pop_front());
+      end else if (!wqq_answer && wqq_due.size() > 0 && wqq_due[0] <= cycle) begin
+        wqq_answer  <= 1'b1;
+        wqq_rq_done <= wqq_value[0][31:16];
+        wqq_sq_done <= wqq_value[0][15:0];
+      end
+      wqq_ready <= rng.percent(ready_percent);
       if (pclr_valid && pclr_ready) op_log.push_back($sformatf("pclr c%0d", pclr_conn));
       if (prate_valid && prate_ready)
         op_log.push_back(
@@ -866,6 +906,7 @@ module vtr_csr_tb;
         expected.push_back($sformatf("ctx o0 r2 c%0d g%0d", conn, m_gen[conn]));
         expected.push_back($sformatf("gapq c%0d", conn));
         expected.push_back($sformatf("timerq c%0d", conn));
+        expected.push_back($sformatf("wqq c%0d", conn));
         results[0] = {8'd0, m_cfg[conn][CAUSE_LO+:8], 8'(m_gen[conn]), 6'd0, 2'(m_state[conn])};
         results[1] = {8'd0, req[23:0]};
         results[2] = {8'd0, req[47:24]};
@@ -873,7 +914,7 @@ module vtr_csr_tb;
         results[4] = {8'd0, rsp[23:0]};
         results[5] = {28'd0, req[379:376]};
         results[6] = {12'd0, timer_secret(conn)};
-        results[7] = {rsp[231:216], req[398:383]};
+        results[7] = wq_secret(conn);
         return 0;
       end
 

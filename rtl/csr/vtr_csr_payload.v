@@ -52,6 +52,7 @@ module vtr_csr_payload #(
     output wire [     `VTR_RTO_W-1:0] m_timer_setup_rto,
     output wire [         CONN_W-1:0] m_gap_query_conn,
     output wire [         CONN_W-1:0] m_timer_query_conn,
+    output wire [         CONN_W-1:0] m_wq_query_conn,
     output wire [         CONN_W-1:0] m_pacer_clear_conn,
     output wire [         CONN_W-1:0] m_pacer_rate_conn,
     output wire [    `VTR_RATE_W-1:0] m_pacer_rate_peak,
@@ -337,6 +338,7 @@ module vtr_csr_payload #(
   assign m_timer_setup_modify = (step_reg == S_M_TIMER);
   assign m_gap_query_conn = op_conn;
   assign m_timer_query_conn = op_conn;
+  assign m_wq_query_conn = op_conn;
   assign m_timer_setup_rto = conn_rto;
   assign m_pacer_clear_conn = op_conn;
   assign m_pacer_rate_conn = op_conn;

@@ -81,6 +81,13 @@ module vtr_csr_seq #(
     output wire [     CONN_W-1:0] m_timer_query_conn,
     input  wire                   s_timer_query_valid,
     input  wire [ `VTR_RTO_W-1:0] s_timer_query_rto,
+    output wire                   m_wq_query_valid,
+    input  wire                   m_wq_query_ready,
+    output wire [     CONN_W-1:0] m_wq_query_conn,
+    input  wire                   s_wq_query_valid,
+    output wire                   s_wq_query_ready,
+    input  wire [           15:0] s_wq_query_sq_done,
+    input  wire [           15:0] s_wq_query_rq_done,
     output wire                   m_pacer_clear_valid,
     input  wire                   m_pacer_clear_ready,
     output wire [     CONN_W-1:0] m_pacer_clear_conn,
@@ -293,6 +300,8 @@ module vtr_csr_seq #(
   assign m_ack_cmd_valid = step_ack && !sent_reg;
   assign m_gap_query_valid = (step_reg == S_Q_GAP) && !sent_reg;
   assign m_timer_query_valid = (step_reg == S_Q_TIMER) && !sent_reg;
+  assign m_wq_query_valid = (step_reg == S_Q_WQ) && !sent_reg;
+  assign s_wq_query_ready = (step_reg == S_Q_WQ) && sent_reg;
 
   wire ctx_fire = m_ctx_req_valid && m_ctx_req_ready;
   wire ctx_answer = s_ctx_rsp_valid && s_ctx_rsp_ready;
@@ -303,6 +312,8 @@ module vtr_csr_seq #(
   wire ack_fire = m_ack_cmd_valid && m_ack_cmd_ready;
   wire gap_query_fire = m_gap_query_valid && m_gap_query_ready;
   wire timer_query_fire = m_timer_query_valid && m_timer_query_ready;
+  wire wq_query_fire = m_wq_query_valid && m_wq_query_ready;
+  wire wq_query_answer = s_wq_query_valid && s_wq_query_ready;
 
   // A step with a done port ends on done; a done in the cycle of the
   // handshake is taken too.
@@ -379,6 +390,7 @@ module vtr_csr_seq #(
       .m_timer_setup_rto(m_timer_setup_rto),
       .m_gap_query_conn(m_gap_query_conn),
       .m_timer_query_conn(m_timer_query_conn),
+      .m_wq_query_conn(m_wq_query_conn),
       .m_pacer_clear_conn(m_pacer_clear_conn),
       .m_pacer_rate_conn(m_pacer_rate_conn),
       .m_pacer_rate_peak(m_pacer_rate_peak),
@@ -506,7 +518,7 @@ module vtr_csr_seq #(
 
       // Operations with a done port
       if (ctx_fire || hash_fire || wq_fire || plc_fire || cmp_fire || ack_fire || gap_query_fire ||
-          timer_query_fire) begin
+          timer_query_fire || wq_query_fire) begin
         sent_reg <= 1'b1;
       end
 
@@ -876,7 +888,6 @@ module vtr_csr_seq #(
             result_reg[2] <= {8'd0, req_reg[`VTR_REQ_UNA_PSN]};
             result_reg[4] <= {8'd0, s_ctx_rsp_data[`VTR_RSP_PLACED_PSN]};
             result_reg[5] <= {28'd0, req_reg[`VTR_REQ_RETRY]};
-            result_reg[7] <= {s_ctx_rsp_data[`VTR_RSP_RECV_SEQ], req_reg[`VTR_REQ_RETIRE_SEQ]};
             step_reg      <= S_Q_GAP;
           end
         end
@@ -893,6 +904,16 @@ module vtr_csr_seq #(
           if (sent_reg && s_timer_query_valid) begin
             sent_reg      <= 1'b0;
             result_reg[6] <= {12'd0, s_timer_query_rto};
+            step_reg      <= S_Q_WQ;
+          end
+        end
+
+        // Consumer indices are the work-queue fetch's done indices, which
+        // count flushed descriptors and no read responses.
+        S_Q_WQ: begin
+          if (wq_query_answer) begin
+            sent_reg      <= 1'b0;
+            result_reg[7] <= {s_wq_query_rq_done, s_wq_query_sq_done};
             step_reg      <= S_FINISH;
           end
         end

@@ -63,4 +63,5 @@ localparam [STEP_W-1:0] S_E_EVENT = 6'd45;
 localparam [STEP_W-1:0] S_FINISH = 6'd46;
 localparam [STEP_W-1:0] S_Q_GAP = 6'd47;
 localparam [STEP_W-1:0] S_Q_TIMER = 6'd48;
+localparam [STEP_W-1:0] S_Q_WQ = 6'd49;
 
