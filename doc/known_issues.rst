@@ -27,9 +27,9 @@ End-to-end traffic
   an AR issued only when the client's buffer has room for all its beats.
   With that change ``top_smoke`` (6 connections, SEND, WRITE and READ both
   ways) exchanged 130 data frames and 76 to 78 ACK frames in each direction
-  and all 168 CQEs came back, checked against the reference model. The test
-  still fails, on the send queue consumer index that ``CONN_QUERY`` returns
-  (always 0, see below). The pacer now takes a wake-up of the connection
+  and all 168 CQEs came back, checked against the reference model. Since
+  ``CONN_QUERY`` returns the work-queue fetch's done indices as consumer
+  indices, the test passes. The pacer now takes a wake-up of the connection
   held for release at once, and the builder takes releases into a queue, so
   neither link of that cycle remains.
   and all 168 CQEs came back, checked against the reference model. The
@@ -42,20 +42,39 @@ End-to-end traffic
   ``top_wait_long_message``, ``top_rate_change``, ``top_recovery`` (98.9%
   goodput at 0.1% loss and 1% reordering against the 95% target, measured
   by ``make test-e2e``) and
-  ``top_ecn_cc`` pass as well. These fail only on the send queue consumer
-  index, with every other check passing (host memory image, CQE order and
-  contents, the write fence on CQEs and ACKs, every transmitted frame, ACK
-  state): ``top_smoke``, ``top_traffic``, ``top_commands``,
-  ``top_fence_order``, ``top_psn_wrap``, ``top_read_reorder``,
-  ``top_read_then_write`` and ``top_read_slots``. Each has a connection that
-  answers READs, whose responses the retire sequence also counts (see
-  Integration below).
+  ``top_ecn_cc`` pass as well. ``top_smoke``, ``top_traffic``,
+  ``top_commands``, ``top_fence_order``, ``top_psn_wrap``,
+  ``top_read_reorder``, ``top_read_then_write`` and ``top_read_slots``
+  failed only on the send queue consumer index, which counted the READ
+  responses that a connection sends. With the consumer indices taken from
+  the work-queue fetch's done indices they pass on their seeds of
+  ``dv/top/tests_e2e.tsv`` in the simulator (``make test-e2e``).
 - Failing on the design:
 
   - ``top_admission_refusal``: the receiver sends an access NAK for every
     packet of the faulty WRITE that arrives after its NAK has left (4 for
     one fault, the test expects 1), and it places the later WRITE of the
     same connection, whose PSNs lie above the refused one.
+  - ``top_reset_traffic``: after the peer resets, the survivor's
+    connections complete with ``RETRY_EXCEEDED`` and then ``FLUSHED`` and
+    enter error with their events, but after the flush the first packet of
+    a flushed message is still sent.
+  - ``top_admission_refusal``: fails only on the NAK counters, which have
+    no source yet.
+    The access NAK now completes the WRITE with ``REMOTE_ACCESS``, moves the
+    connection to error with its event, and no later message is placed.
+    connections now enter error with ``RETRY_EXCEEDED``, raise their events
+    and show ``ERROR`` in the query, because transmit, ACK and receive
+    faults are now also reported to the register block. The test still
+    fails because the first packet of a flushed message is sent after its
+    flush completion. The work-queue fetch flushes as soon as it takes the
+    fault, before the register block has written the error state that stops
+    the builder. Holding the fault back from the work-queue fetch until the
+    state is written stopped the flushes altogether (no ``FLUSHED``
+    completion came), so the faults still reach both at once.
+  - ``top_admission_refusal``: after a bounds fault mid-message the sender
+    neither completes the WRITE with ``REMOTE_ACCESS`` nor enters error, and
+    later messages are placed.
   - ``top_rx_small``: back-to-back 64-byte WRITEs at one every 6 cycles are
     mostly dropped (``LENGTH``, ``OVERFLOW``, ``INVALID``) with ``tready``
     low for long stretches, although spaced frames are taken.
@@ -227,11 +246,6 @@ Failing tests in CI
 Integration
 -----------
 
-- The register block's ``CONN_QUERY`` returns the retire sequence as the
-  send queue consumer index. It also counts the read responses that the
-  connection has sent and does not move on a flush, so the two-instance
-  tests with READs fail on it. The work-queue fetch has no query port for
-  its done index.
 - Statistics without a source yet: ``TX_ACKS``, retransmissions, timeouts,
   NAKs by syndrome, ECN marks and the MAC-port lateness histogram read zero.
   The ACK engine now pulses ``stat_nak_*``, ``stat_ecn_echo``,
@@ -242,10 +256,6 @@ Integration
   pulse, so the engine never clears per-connection state of its own on
   destroy. Its pending-entry table frees entries of an old generation at the
   first event of the new one.
-- The register block's ``CONN_QUERY`` fills three result fields
-  approximately: the expected PSN is the placed PSN, the RTO is the
-  configured one, and the send queue consumer index is 0, because the gap
-  tracker, timers and work-queue fetch have no query port.
 - A connection modify that changes the RTO reuses the timer's create, which
   cancels a running arming. A connection whose packets are all lost at that
   moment waits for new traffic.
