@@ -588,7 +588,7 @@ Wake-ups of a connection can merge, so the bench checks that a connection
 gets a wake-up after its last doorbell and after its last activation, and
 that it never gets more ``READ_REQ`` wake-ups than activations.
 Coverage of the unit's files in Verilator on the test list (``make
-coverage T=wq_fetch_``) is 99.3% of lines and 84.9% of branches, and 99.1%
+coverage T=wq_fetch_``), measured before the done-index query was added, is 99.3% of lines and 84.9% of branches, and 99.1%
 and 77.0% for ``vtr_wq_fetch.v`` alone. The lines not reached are a retire
 or walk that finds no map entry, a host read error on a send descriptor
 read (the random error beats of this run hit only receive reads), and the
