@@ -1101,6 +1101,13 @@ dropped and counted once, under the lowest-numbered cause that applies.
    connection index in the low bits of its numbers never fills a bucket.
 6. For an ACK: a cumulative PSN beyond the next PSN to send is a ``WINDOW``
    drop, and one below the oldest unacknowledged PSN is a ``DUPLICATE`` drop.
+   With ``U`` the oldest unacknowledged PSN, ``N`` the next PSN and ``C``
+   the cumulative PSN, the ACK passes when ``(C - U) mod 2^24`` is at most
+   ``(N - U) mod 2^24``, and otherwise is a ``WINDOW`` drop when
+   ``(C - U) mod 2^24`` is below 2^23 and a ``DUPLICATE`` drop when it is
+   not. ``U`` and ``N`` are read when the frame's receive checks end, so an
+   ACK that passes there and finds ``U`` moved past ``C`` by an earlier ACK
+   is counted in ``RX_ACKS`` and changes nothing.
 7. For data: the PSN window and duplicates (see `Receive side`_), the gap
    range, then admission.
 

@@ -221,15 +221,13 @@ Failing tests
 Failing tests in CI
 -------------------
 
-- ``top_wire_format`` fails on two of its cases. ``ipv4_ack_ahead`` and
-  ``ipv6_ack_ahead`` (an ACK for a PSN never sent) are counted in
-  ``RX_ACKS`` instead of ``WINDOW``, because the ACK engine's stale-ACK
-  signal reaches no drop counter at the top level. The bench's own
-  ``oversized`` case pads a 294-byte frame to 4,300 bytes and expects
-  ``OVERFLOW``, but the frame length then disagrees with the IP length, and
-  the lowest-cause rule of the specification counts it as ``LENGTH``. The
+- ``top_wire_format`` fails on its own ``oversized`` case. It pads a
+  294-byte frame to 4,300 bytes and expects ``OVERFLOW``, but the frame
+  length then disagrees with the IP length, and the lowest-cause rule of the
+  specification counts it as ``LENGTH``. The bench must be corrected. The
   READ_RESPONSE with no outstanding read and the payload longer than the MTU
-  are now refused with ``INVALID`` and change no host byte.
+  are refused with ``INVALID`` and change no host byte, and the ACKs ahead of
+  the next PSN are dropped as ``WINDOW``.
 
 - ``wq_fetch_rate`` fails because the work-queue fetch misses its take,
   retire and receive consume rates (see Units below). It measures them on
@@ -272,6 +270,12 @@ Integration
   the 32 KiB buffer is full.
 - Statistics without a source yet: ``TX_ACKS``, retransmissions, timeouts,
   NAKs by syndrome, ECN marks and the MAC-port lateness histogram read zero.
+- The ACK engine's ``ack_stale`` pulse is left open at the top level. The
+  receive parser drops ACKs outside [una, next PSN] by the requester
+  snapshot, and an ACK that passes there and meets a later una in the engine
+  is counted in ``RX_ACKS``, as the specification now says. Counting those
+  as ``DUPLICATE`` instead would need the engine to say when an ACK is
+  accepted, because ``RX_ACKS`` is counted when the engine takes the frame.
 
 Units
 -----

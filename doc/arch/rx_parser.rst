@@ -47,7 +47,8 @@ frame, each in its own FIFO of ``FRAME_SLOTS`` entries, always in frame order:
      - 256 x 467, 1R1W RAM through ``vtr_fifo``
    * - lookup
      - three cycles after the header
-     - header verdict, hash hit, index, generation, READ_RESPONSE mark
+     - header verdict, hash hit, index, generation, requester record mark
+       (READ_RESPONSE or ACK)
      - 256 x 28, 1R1W RAM through ``vtr_fifo``
    * - end
      - seven cycles after the last beat
@@ -63,12 +64,14 @@ When the lookup and end records of the oldest frame are both present they
 are combined into an early verdict. A frame with a drop cause, or with a hash
 miss (``UNKNOWN_CONN``), goes straight to the await queue. Any other frame
 first sends a configuration snapshot request to the context store and then
-enters the await queue. A READ_RESPONSE asks for a snapshot of the requester
-record first, so its answer comes first. From it we mark the packet
+enters the await queue. A READ_RESPONSE or an ACK asks for a snapshot of the
+requester record first, so its answer comes first. For a READ_RESPONSE we
+mark the packet
 (``m_pkt_read_unmatched``) when its read sequence is not outstanding, that is
 when message id bits 31:16 are not zero or ``(id - READ_DONE) mod 2^16`` is
 not below ``(READ_SEQ - READ_DONE) mod 2^16``, and placement refuses it as
-``INVALID``. The await queue has four entries, the context
+``INVALID``. For an ACK we take una and the next PSN from it for the window
+check. The await queue has four entries, the context
 store's response credits, so snapshots of several frames overlap. Its head is
 decided when its snapshot response (if any) is present and its output
 register is free, and the decision pops the field record at the same time.
@@ -129,7 +132,7 @@ Checks
 ------
 
 A frame is dropped under the lowest-numbered cause that applies. The parser
-decides causes 0 to 13 and 20. Bytes whose ``tkeep`` bit is clear, and bytes
+decides causes 0 to 13 and 20, and for ACK frames 14 and 15. Bytes whose ``tkeep`` bit is clear, and bytes
 past the last beat, read as zero in every header field and in the UDP
 checksum.
 
@@ -189,6 +192,13 @@ checksum.
      - stale generation (the snapshot's mismatch flag), state not ``READY``,
        or ``ENABLE`` clear
      - decide
+   * - ``WINDOW``
+     - ACK whose cumulative PSN ``C`` is outside [una, next PSN] with
+       ``(C - una) mod 2^24`` below 2^23
+     - decide
+   * - ``DUPLICATE``
+     - ACK whose cumulative PSN is outside [una, next PSN] otherwise
+     - decide
    * - ``OVERFLOW``
      - more than 66 beats
      - decide
@@ -196,6 +206,12 @@ checksum.
 A stale generation means the hash entry was read for an earlier incarnation
 of the index, so we skip the source check and count ``NOT_READY``. The source
 MAC is not checked, because it is the address of the next hop.
+
+The ACK window is read from the requester snapshot, so an earlier ACK still
+in the ACK engine has not moved una yet. The engine then finds such an ACK
+stale and ignores it, and it is counted as accepted. A cumulative PSN ahead
+of the next PSN is always caught here, because the packet builder writes
+the next PSN before the packet leaves.
 
 The checksums of a frame whose length disagrees with its headers are taken
 over the bytes as they arrived, so a verifier must use the same bytes. A
@@ -331,7 +347,7 @@ Ports
      - 1
      - out/in
      - context store request, a configuration snapshot, or a requester
-       snapshot ahead of it for a READ_RESPONSE
+       snapshot ahead of it for a READ_RESPONSE or an ACK
    * - ``m_ctx_req_op``, ``m_ctx_req_rec``, ``m_ctx_req_conn``,
        ``m_ctx_req_gen``
      - 2, 2, 12, 8
@@ -478,7 +494,8 @@ bench's C++ several megabytes long and its build take minutes.
    * - ``random``
      - 400 frames, a quarter corrupted, backpressure on every output and on
        the context store, random free delays, READ_RESPONSE ids inside and
-       outside each connection's outstanding reads
+       outside each connection's outstanding reads, ACKs around each
+       connection's [una, next PSN]
    * - ``rate``
      - 200 minimum WRITE frames at one every six cycles (measured), then 4
        KiB frames back to back at one beat a cycle

@@ -190,7 +190,7 @@ module vtr_rx_parser_chk #(
   // DROPS
   a_drop_cause :
   assert property (@(posedge clk) disable iff (rst) m_drop_valid |->
-                   (m_drop_cause <= 5'd13) || (m_drop_cause == 5'd20))
+                   (m_drop_cause <= 5'd15) || (m_drop_cause == 5'd20))
   else $error("%m: drop cause %0d is not the parser's", m_drop_cause);
 
   // COVERAGE

@@ -21,7 +21,7 @@ module vtr_rx_parser_tb;
   localparam int D_MAC_ERROR = 0, D_ETHERTYPE = 1, D_DST_MAC = 2, D_IP_HEADER = 3;
   localparam int D_IP_CSUM = 4, D_DST_IP = 5, D_UDP_PORT = 6, D_UDP_CSUM = 7, D_LENGTH = 8;
   localparam int D_CRC = 9, D_OPCODE = 10, D_UNKNOWN = 11, D_SRC = 12, D_NOT_READY = 13;
-  localparam int D_OVERFLOW = 20;
+  localparam int D_WINDOW = 14, D_DUPLICATE = 15, D_OVERFLOW = 20;
 
   // CLOCK, RESET, SEED
   logic clk = 1'b0;
@@ -203,6 +203,8 @@ module vtr_rx_parser_tb;
     bit [127:0] remote_ip;
     bit [15:0] read_next;  // requester record: next read sequence
     bit [15:0] read_done;  // and reads completed
+    bit [23:0] una;  // oldest unacknowledged PSN
+    bit [23:0] next_psn;
   } cfg_t;
 
   cfg_t cfg_table[CONN_COUNT];
@@ -487,6 +489,9 @@ module vtr_rx_parser_tb;
                        cfgs[index].remote_ip[31:0] != src[31:0]))
           cause = D_SRC;
         else if (cfgs[index].state != `VTR_CS_READY || !st.enable) cause = D_NOT_READY;
+        else if (mbyte(f, th) == 5 && 24'(mbe(f, th + 9, 3) - cfgs[index].una) >
+                 24'(cfgs[index].next_psn - cfgs[index].una))
+          cause = (24'(mbe(f, th + 9, 3) - cfgs[index].una) >= 24'h800000) ? D_DUPLICATE : D_WINDOW;
         else if (f.beats > MAX_BEATS) cause = D_OVERFLOW;
       end
     end
@@ -712,6 +717,8 @@ module vtr_rx_parser_tb;
             record = {$urandom, $urandom, $urandom, $urandom};
             record[`VTR_REQ_READ_SEQ] = c.read_next;
             record[`VTR_REQ_READ_DONE] = c.read_done;
+            record[`VTR_REQ_UNA_PSN] = c.una;
+            record[`VTR_REQ_NEXT_PSN] = c.next_psn;
           end else begin
             record[`VTR_CFG_STATE] = c.state;
             record[`VTR_CFG_GEN] = c.gen;
@@ -963,6 +970,8 @@ module vtr_rx_parser_tb;
       cfg_table[c].remote_ip = peer_ip(c);
       cfg_table[c].read_done = 16'($urandom);
       cfg_table[c].read_next = cfg_table[c].read_done + 16'($urandom_range(4));
+      cfg_table[c].una = 24'($urandom);
+      cfg_table[c].next_psn = cfg_table[c].una + 24'($urandom_range(64));
       insert_checked(number_of(c), c, 8'(c + 1));
     end
   endtask
@@ -980,6 +989,9 @@ module vtr_rx_parser_tb;
     s.flags = $urandom_range(255);
     s.syndrome = (s.opcode == 5) ? $urandom_range(3) : 0;
     s.psn = $urandom;
+    // An ACK lands around [una, next PSN], often just outside it
+    if (s.opcode == 5 && $urandom_range(3) != 0)
+      s.psn = 24'(cfgs[c].una + 24'($urandom_range(cfgs[c].next_psn - cfgs[c].una + 6)) - 24'd3);
     s.msg_id = $urandom;
     if (s.opcode == 4 && $urandom_range(3) != 0)
       s.msg_id = 32'(16'(cfgs[c].read_done + 16'($urandom_range(6)) - 16'd1));
@@ -1477,7 +1489,9 @@ module vtr_rx_parser_tb;
       "OVERFLOW": cause = D_OVERFLOW;
       "ADMIT": kind = 1;
       "ACK": kind = 2;
-      "WINDOW", "DUPLICATE", "NO_RANGE", "RNR", "ACCESS", "INVALID": kind = (opcode == 5) ? 2 : 1;
+      "WINDOW": if (opcode == 5) cause = D_WINDOW; else kind = 1;
+      "DUPLICATE": if (opcode == 5) cause = D_DUPLICATE; else kind = 1;
+      "NO_RANGE", "RNR", "ACCESS", "INVALID": kind = (opcode == 5) ? 2 : 1;
       default: kind = -1;
     endcase
   endfunction
@@ -1511,9 +1525,20 @@ module vtr_rx_parser_tb;
         1'b0,
         128'(CASE_PEER_IP4),
         16'd0,
-        16'd0
+        16'd0,
+        24'(CASE_CONN4_SEND_PSN),
+        24'(CASE_CONN4_SEND_PSN)
     };
-    cfg_table[CASE_CONN6_INDEX] = '{`VTR_CS_READY, CASE_GEN6, 1'b1, CASE_PEER_IP6, 16'd0, 16'd0};
+    cfg_table[CASE_CONN6_INDEX] = '{
+        `VTR_CS_READY,
+        CASE_GEN6,
+        1'b1,
+        CASE_PEER_IP6,
+        16'd0,
+        16'd0,
+        24'(CASE_CONN6_SEND_PSN),
+        24'(CASE_CONN6_SEND_PSN)
+    };
     insert_checked(CASE_CONN4_LOCAL, 12'(CASE_CONN4_INDEX), 8'(CASE_GEN4));
     insert_checked(CASE_CONN6_LOCAL, 12'(CASE_CONN6_INDEX), 8'(CASE_GEN6));
     fd = $fopen({dir, "/cases.tsv"}, "r");

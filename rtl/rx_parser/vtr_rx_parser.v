@@ -330,14 +330,15 @@ module vtr_rx_parser #(
   assign m_xlat_hint_vaddr = hint_vaddr_reg;
   assign m_xlat_hint_len   = hint_len_reg;
 
-  // READ_RESPONSE MARK
-  // The lookup record is pushed two cycles after the header, so the opcode
-  // class is carried along to it.
+  // REQUESTER RECORD MARK
+  // A READ_RESPONSE or an ACK is checked against the requester record. The
+  // lookup record is pushed two cycles after the header, so the opcode class
+  // is carried along to it.
   reg read_resp_a_reg;
   reg read_resp_b_reg;
 
   always @(posedge clk) begin
-    read_resp_a_reg <= (hdr_opcode == `VTR_OPC_READ_RESP);
+    read_resp_a_reg <= (hdr_opcode == `VTR_OPC_READ_RESP) || (hdr_opcode == `VTR_OPC_ACK);
     read_resp_b_reg <= read_resp_a_reg;
   end
 
@@ -440,7 +441,8 @@ module vtr_rx_parser #(
 
   // SNAPSHOT REQUEST
   // A READ_RESPONSE also needs the requester record for its read sequence
-  // check. That snapshot is requested first, so it is answered first.
+  // check, and an ACK for its window check. That snapshot is requested
+  // first, so it is answered first.
   reg                req_valid_reg;
   reg  [AWAIT_W-1:0] req_record_reg;
   reg                req_read_sent_reg;
@@ -531,6 +533,8 @@ module vtr_rx_parser #(
   reg                   final_drop;
   reg  [    DROP_W-1:0] final_cause;
   wire                  is_ack;
+  reg                   ack_ahead_reg;   // ACK beyond the next PSN
+  reg                   ack_behind_reg;  // ACK below una
   wire                  target_free;
   wire                  pkt_free;
   wire                  ack_free;
@@ -558,6 +562,10 @@ module vtr_rx_parser #(
         final_cause = `VTR_DROP_SRC_MISMATCH;
       end else if ((cfg_state != `VTR_CS_READY) || !cfg_enable) begin
         final_cause = `VTR_DROP_NOT_READY;
+      end else if (is_ack && ack_ahead_reg) begin
+        final_cause = `VTR_DROP_WINDOW;
+      end else if (is_ack && ack_behind_reg) begin
+        final_cause = `VTR_DROP_DUPLICATE;
       end else if (wait_overflow) begin
         final_cause = `VTR_DROP_OVERFLOW;
       end else begin
@@ -566,21 +574,31 @@ module vtr_rx_parser #(
     end
   end
 
-  // READ SEQUENCE CHECK
+  // REQUESTER RECORD CHECKS
   // The requester record answers first. A read sequence is outstanding when
-  // it lies in [reads completed, next read sequence), modulo 2^16.
-  reg         read_got_reg;
-  reg         read_unmatched_reg;
-  wire        read_take;
-  wire [15:0] read_done;
-  wire [15:0] read_next;
-  wire [15:0] read_age;
-  wire [15:0] read_span;
+  // it lies in [reads completed, next read sequence), modulo 2^16. An ACK
+  // passes when its cumulative PSN lies in [una, next PSN]. Otherwise the
+  // sign of its distance from una tells a late ACK from one ahead.
+  reg                   read_got_reg;
+  reg                   read_unmatched_reg;
+  wire                  read_take;
+  wire [          15:0] read_done;
+  wire [          15:0] read_next;
+  wire [          15:0] read_age;
+  wire [          15:0] read_span;
+  wire [`VTR_PSN_W-1:0] ack_una;
+  wire [`VTR_PSN_W-1:0] ack_age;
+  wire [`VTR_PSN_W-1:0] ack_span;
+  wire                  ack_outside;
 
-  assign read_done = s_ctx_rsp_data[`VTR_REQ_READ_DONE];
-  assign read_next = s_ctx_rsp_data[`VTR_REQ_READ_SEQ];
-  assign read_age  = f_msg_id[15:0] - read_done;
-  assign read_span = read_next - read_done;
+  assign read_done   = s_ctx_rsp_data[`VTR_REQ_READ_DONE];
+  assign read_next   = s_ctx_rsp_data[`VTR_REQ_READ_SEQ];
+  assign read_age    = f_msg_id[15:0] - read_done;
+  assign read_span   = read_next - read_done;
+  assign ack_una     = s_ctx_rsp_data[`VTR_REQ_UNA_PSN];
+  assign ack_age     = f_psn - ack_una;
+  assign ack_span    = s_ctx_rsp_data[`VTR_REQ_NEXT_PSN] - ack_una;
+  assign ack_outside = ack_age > ack_span;
   assign read_take = !rst && await_valid && fld_valid && wait_read && !read_got_reg &&
       s_ctx_rsp_valid;
 
@@ -594,6 +612,8 @@ module vtr_rx_parser #(
     end
     if (read_take) begin
       read_unmatched_reg <= (f_msg_id[31:16] != 16'd0) || (read_age >= read_span);
+      ack_ahead_reg      <= ack_outside && !ack_age[`VTR_PSN_W-1];
+      ack_behind_reg     <= ack_outside && ack_age[`VTR_PSN_W-1];
     end
   end
 
