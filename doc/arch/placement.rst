@@ -69,8 +69,8 @@ A verdict other than accept is aborted. A duplicate asks for an ACK, and
 window and no-range verdicts are only counted. A lookup of another
 generation comes back as a window verdict with ``s_verdict_stale`` set, and
 we count it as ``NOT_READY``, because the packet belongs to an earlier
-incarnation of the connection. A refused packet is aborted,
-NAKed and counted, so gap state never moves for it. Every packet, admitted or
+incarnation of the connection. A refused packet is aborted, NAKed and
+counted, so gap state never moves for it. Every packet, admitted or
 not, sends a job to the write engine, so the ingress buffer is freed in
 arrival order.
 

@@ -66,13 +66,13 @@ miss (``UNKNOWN_CONN``), goes straight to the await queue. Any other frame
 first sends a configuration snapshot request to the context store and then
 enters the await queue. A READ_RESPONSE or an ACK asks for a snapshot of the
 requester record first, so its answer comes first. For a READ_RESPONSE we
-mark the packet
-(``m_pkt_read_unmatched``) when its read sequence is not outstanding, that is
-when message id bits 31:16 are not zero or ``(id - READ_DONE) mod 2^16`` is
-not below ``(READ_SEQ - READ_DONE) mod 2^16``, and placement refuses it as
-``INVALID``. For an ACK we take una and the next PSN from it for the window
-check. The await queue has four entries, the context
-store's response credits, so snapshots of several frames overlap. Its head is
+mark the packet (``m_pkt_read_unmatched``) when its read sequence is not
+outstanding, that is when message id bits 31:16 are not zero or
+``(id - READ_DONE) mod 2^16`` is not below ``(READ_SEQ - READ_DONE) mod
+2^16``, and placement refuses it as ``INVALID``. For an ACK we take una and
+the next PSN from it for the window check. The await queue has four entries,
+the context store's response credits, so snapshots of several frames
+overlap. Its head is
 decided when its snapshot response (if any) is present and its output
 register is free, and the decision pops the field record at the same time.
 
@@ -132,9 +132,9 @@ Checks
 ------
 
 A frame is dropped under the lowest-numbered cause that applies. The parser
-decides causes 0 to 13 and 20, and for ACK frames 14 and 15. Bytes whose ``tkeep`` bit is clear, and bytes
-past the last beat, read as zero in every header field and in the UDP
-checksum.
+decides causes 0 to 13 and 20, and for ACK frames 14 and 15. Bytes whose
+``tkeep`` bit is clear, and bytes past the last beat, read as zero in every
+header field and in the UDP checksum.
 
 .. list-table::
    :header-rows: 1
@@ -207,11 +207,12 @@ A stale generation means the hash entry was read for an earlier incarnation
 of the index, so we skip the source check and count ``NOT_READY``. The source
 MAC is not checked, because it is the address of the next hop.
 
-The ACK window is read from the requester snapshot, so an earlier ACK still
-in the ACK engine has not moved una yet. The engine then finds such an ACK
-stale and ignores it, and it is counted as accepted. A cumulative PSN ahead
-of the next PSN is always caught here, because the packet builder writes
-the next PSN before the packet leaves.
+The ACK window is read from the requester snapshot, which does not yet show
+an earlier ACK still in the ACK engine. A late ACK that passes here can
+therefore find una moved past it in the engine, which ignores it, and it is
+counted as accepted. A cumulative PSN ahead of the next PSN is always caught
+here, because the packet builder writes the next PSN before the packet
+leaves.
 
 The checksums of a frame whose length disagrees with its headers are taken
 over the bytes as they arrived, so a verifier must use the same bytes. A
