@@ -38,6 +38,7 @@ module vtr_top_rx_small_test;
     for (int index = 0; index < PACKETS; index++) begin
       vtr_hdr_t header;
       byte unsigned payload[$];
+      payload.delete();
       header = '0;
       header.dst_mac = env.end_mac(0);
       header.src_mac = env.end_mac(1);
