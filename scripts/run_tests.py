@@ -14,7 +14,7 @@ import time
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 SIMULATORS = ("verilator", "sim")
 MANIFEST_FIELDS = ("name", "top", "filelist", "seeds", "timeout_s", "c_sources", "plusargs")
-OPTIONAL_FIELDS = ("dut", "params")
+OPTIONAL_FIELDS = ("dut", "params", "simulators")
 
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
@@ -49,6 +49,11 @@ class Test:
         self.plusargs = [] if fields[6] == "-" else fields[6].split()
         self.dut = fields[7] if len(fields) > 7 and fields[7] != "-" else ""
         self.params = [] if len(fields) < 9 or fields[8] == "-" else fields[8].split(",")
+        self.simulators = set(SIMULATORS)
+        if len(fields) > 9 and fields[9] not in ("-", "all"):
+            if fields[9] not in SIMULATORS:
+                raise ValueError(f"simulators must be all, {' or '.join(SIMULATORS)}")
+            self.simulators = {fields[9]}
         self.manifest = manifest
         self.line_number = line_number
 
@@ -414,11 +419,12 @@ class Runner:
 
         # A build ranks by the time-outs of all its runs, so the largest starts first
         for key, tests in self.groups.items():
-            weight = self.weight(tests)
-            if self.args.sim in ("all", "verilator") or self.args.coverage:
-                self.push((weight, self.verilator_job, key, tests))
-            if self.args.sim in ("all", "sim") and not self.args.coverage:
-                self.push((weight, self.sim_job, key, tests))
+            compiled = [test for test in tests if "verilator" in test.simulators]
+            event = [test for test in tests if "sim" in test.simulators]
+            if compiled and (self.args.sim in ("all", "verilator") or self.args.coverage):
+                self.push((self.weight(compiled), self.verilator_job, key, compiled))
+            if event and self.args.sim in ("all", "sim") and not self.args.coverage:
+                self.push((self.weight(event), self.sim_job, key, event))
         workers = [threading.Thread(target=self.worker) for _ in range(self.args.jobs)]
         for thread in workers:
             thread.start()
@@ -538,6 +544,10 @@ def main():
     for test in tests:
         if not test.dut and args.sim in ("all", "sim") and not args.coverage:
             say(f"note: {test.name} names no DUT module, so the simulator starts it in four states")
+    single = sorted(test.name for test in tests if test.simulators != set(SIMULATORS))
+    if single and args.sim == "all":
+        say(f"note: {len(single)} tests run in one simulator only, as their manifests say: "
+            + " ".join(single))
     if not tests:
         say("FAIL test no test matched" + (f" {args.filter!r}" if args.filter else ""))
         return 1
