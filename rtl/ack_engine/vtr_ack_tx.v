@@ -148,7 +148,7 @@ module vtr_ack_tx #(
       ({1'b0, ecn_count} + flight < QUEUE_DEPTH) && ({1'b0, arm_count} + flight < QUEUE_DEPTH) &&
       ({1'b0, retire_count_q} + flight < QUEUE_DEPTH) &&
       ({1'b0, fault_count} + flight < QUEUE_DEPTH) &&
-      ({1'b0, error_count} + flight < QUEUE_DEPTH) && rnr_space;
+      ({1'b0, error_count} + flight < QUEUE_DEPTH);
   assign room_restart = {1'b0, arm_count} + flight + 4'd1 < QUEUE_DEPTH;
 
   // RNR WAITS
@@ -255,7 +255,7 @@ module vtr_ack_tx #(
   assign take_rnr = take_open && !hold && !s_rdone_valid && rnr_due;
   assign take_expiry = take_open && !hold && !s_rdone_valid && !rnr_due && s_expiry_valid;
   assign take_ack = take_open && !hold && !s_rdone_valid && !rnr_due && !s_expiry_valid &&
-      s_ack_in_valid;
+      s_ack_in_valid && rnr_space;
   assign s_rdone_ready = take_rdone;
   assign rnr_pop = take_rnr;
   assign s_expiry_ready = take_expiry;
