@@ -46,22 +46,20 @@ The RTL is Verilog-2005 under `rtl/`, the testbenches are SystemVerilog under
 
 ## Status
 
-Every one of the thirteen units is built to its planned microarchitecture
-with a bound SystemVerilog checker and its own tests, and `rtl/vtr_top.v`
-connects all of them. The top level lints, elaborates and comes out of reset
-(`make test T=top_init`), and its registers answer as specified
-(`make test T=top_registers`). Traffic between two instances has just
-begun to flow: in `top_smoke` (6 connections, SEND, WRITE and READ both
-ways) 130 data frames went each way and all 168 completions came back as
-the reference model predicts. Thirteen two-instance tests, among them
-traffic, PSN wrap, late duplicates, the write fence, reordered reads, wait
-mode and recovery under loss, pass every check except one connection-query
-field; `top_destroy_reads` and `top_deregister` pass; the others fail on the
-design as `doc/known_issues.rst` lists. Every two-instance test runs in CI
-(`make test`), but while they fail the features below are shown by the unit
-tests named beside them, and the throughput targets are unmeasured.
-`doc/known_issues.rst` lists every failing test, missed target and missing
-piece.
+Every one of the thirteen units is built with a bound SystemVerilog checker
+and its own tests, and `rtl/vtr_top.v` connects all of them with no port
+tied off. Two instances exchange SEND, WRITE and READ traffic back to back
+through the link model, and every top-level test runs in CI (`make test`).
+Of the 33 top-level test rows, 26 pass, among them traffic under 1% loss and
+reordering at both parameter corners, PSN wrap, late duplicates, the write
+fence, reordered reads, wait mode, destroy and re-create with old packets in
+flight, reset of a peer in mid-traffic, ECN and rate changes, 100 Gb/s both
+ways at once, and recovery under loss. Seven fail on the design or on their
+own stimulus, among them the small-packet receive rate (7.27 cycles per
+packet against 6), a READ flood with more READs than responder slots, and a
+bounds fault in mid-message. The long top-level tests run only in the team
+simulator, and the short set in Verilator as well. `doc/known_issues.rst`
+lists every failing test, missed target and missing piece.
 
 ## Features, with the unit tests that show them
 
@@ -85,28 +83,33 @@ piece.
 
 | Target | Figure | Measured by |
 |---|---|---|
-| Pacing: every release within 48 ns (16 cycles) of its ideal departure, 1,024 connections at 90% of line rate | largest lateness 14.97 cycles over 10,240,000 releases, none early | `make measure T=pacer_rates_full` |
-| Pacing: each connection's rate within 0.1% over 10,000 packets | worst error 0.000014% | `make measure T=pacer_rates_full` |
+| Pacing: every release within 48 ns (16 cycles) of its ideal departure, 1,024 connections at 90% of line rate | largest lateness 14.69 cycles over 10,240,000 releases, none early | `make measure T=pacer_rates_full` |
+| Pacing: each connection's rate within 0.1% over 10,000 packets | worst error 0.000006% | `make measure T=pacer_rates_full` |
 | Pacing: no burst above the peak | no leaky-bucket violation | `make measure T=pacer_rates_full` |
+| Pacing at the top level, 8 connections | every release within 14 cycles; the test's rate check, taken at the MAC port, fails (known issue) | `make test T=top_pacing SIM=sim` |
 | Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
-| Transmit: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 142.8 to 145.7 Gb/s at the builder alone, with a host port model | `make test T=tx_builder_throughput` |
-| Receive: one 64-byte-payload packet every 6 cycles | 5.99 cycles per packet at the parser alone | `make test T=rx_parser_rate` |
-| Gap tracker at one packet every 6 cycles | no lookup held back | `make test T=gap_tracker_rate` |
-| Throughput in both directions at once, end to end | not measured (the test hangs the register port with 64 connection pairs) | `make test T=top_throughput` |
-| Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless | 98.9% in the team simulator (the test still fails on a connection-query field, see known issues) | `make test T=top_recovery SIM=sim` |
-| 333 MHz on ASAP7, each unit at full size | all 13 units meet the clock by the layout estimate, the closest by 8 ps | `make synth-units`, see `doc/architecture.rst` |
-| 333 MHz on ASAP7, whole design at full size | meets by 18 ps by the layout estimate | `make synth` |
+| Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 127.7 Gb/s A to B and 127.8 Gb/s B to A at once | `make test T=top_throughput SIM=sim` |
+| Receive: one 64-byte-payload packet every 6 cycles | 7.27 cycles per packet end to end (missed); 5.99 at the parser alone, 4.01 through admission | `make test T=top_rx_small SIM=sim`, `make test T='rx_parser_rate\|placement_traffic'` |
+| Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.3% | `make test T=top_recovery_throughput SIM=sim` |
+| Recovery on 8 pairs at 1 KiB MTU | 97.1% | `make test T='^top_recovery$' SIM=sim` |
+| Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 146.6 to 147.4 Gb/s | `make test T=tx_builder_throughput` |
+| Builder intake: back-to-back releases of different connections | one taken every cycle | `make test T=tx_builder_intake` |
+| Placement transmit checks on translation hits | 200 in 205 cycles | `make test T=placement_traffic` |
+| ACK engine, one event every 6 cycles | 3.50 cycles per event on four connections, 5.98 on one | `make test T=ack_engine_rate` |
+| 333 MHz on ASAP7, each unit at full size | all 13 units meet the clock by the layout estimate, the closest by 8 ps (before the last pipelining changes) | `make synth-units`, see `doc/architecture.rst` |
+| 333 MHz on ASAP7, whole design at full size | meets by 18 ps by the layout estimate (before the last pipelining changes) | `make synth` |
+| Layout at 256 connections, routed with no DRC violation | not clean: the register-file macro edges keep violations (known issue) | `make pnr` |
 
-The pacing figures are at the scheduler's release, as the specification
-defines the departure. Lateness at the MAC port, where a frame also waits for
-its payload read and for the frame already on the stream, is not measured
-yet.
+The pacing figures of the unit bench are at the scheduler's release, as the
+specification defines the departure. Lateness at the MAC port, where a
+frame also waits for its payload read and for the frame already on the
+stream, is counted in the statistics and printed by `top_pacing`.
 
 ## Building and testing
 
 ```
 make lint       # Verilator -Wall and slang, default and parameter corners
-make test       # every unit and top-level test, in Verilator and the team simulator
+make test       # every unit and top-level test (the long top-level tests in the team simulator only)
 make elab       # whole design read by synthesis: no latch, loop, undriven or multiply driven net
 make mutants    # the drawn one-line faults of dv/mutants/mutants.tsv
 make measure    # long measurement runs, outside CI
