@@ -231,17 +231,23 @@ Parameter corners
 
 The testbench covers 64 to 4,096 connections, 2 to 8 gap ranges and 32 to
 128 read tags. The top-level bench is built at both ends of all three ranges
-at once:
+at once, and with either every test (``TEST_SET=0``) or the short set
+(``TEST_SET=1``):
 
-========================= =====================================================
-Build                     Top-level runs
-========================= =====================================================
-4,096, 8 ranges, 128 tags every test without a ``_small`` suffix except
-                          ``top_gap_exhaustion`` (the default build)
-64, 2 ranges, 32 tags     ``top_registers_small``, ``top_smoke_small``,
-                          ``top_traffic_loss_small``, ``top_gap_exhaustion``,
-                          ``top_read_flood_small``
-========================= =====================================================
+========================= ========== ==================================================
+Build                     Simulators Top-level runs
+========================= ========== ==================================================
+4,096, 8 ranges, 128 tags both       the short set: ``top_registers``,
+short set                            ``top_wire_format``, ``top_destroy_reads``,
+                                     ``top_deregister``, ``top_smoke``,
+                                     ``top_traffic``, ``top_traffic_loss``
+4,096, 8 ranges, 128 tags team       every other test without a ``_small`` suffix
+every test                simulator  except ``top_gap_exhaustion``
+64, 2 ranges, 32 tags     both       ``top_registers_small``, ``top_smoke_small``,
+short set                            ``top_traffic_loss_small``
+64, 2 ranges, 32 tags     team       ``top_gap_exhaustion``,
+every test                simulator  ``top_read_flood_small``
+========================= ========== ==================================================
 
 The context store, gap tracker, pacer, timer and ACK engine benches also run
 at small sizes of their own. Lint runs on the default, 256-connection and
@@ -268,6 +274,11 @@ share one build:
   compiles in about 1.5 s, so we keep one call a run.
 - A build that fails or times out fails each of its tests by name, in that
   simulator. Nothing is skipped.
+- A row may name the one simulator it runs in (the last column), and the
+  runner lists such tests at its start. The long top-level tests run in the
+  team simulator only, because a Verilator build of the bench with every
+  test took over 20 minutes to verilate and 5 GB of memory on a loaded
+  machine. The short set keeps that build near ten minutes.
 
 Jobs wait in one queue, largest first by their time-outs, so the two
 two-instance builds start first and their runs follow as soon as each build
@@ -294,20 +305,14 @@ and its package set-up. The top-level time-outs (600 s, or 1,500 s for the
 tests whose watchdog is 4,000,000 cycles or more) leave room for the
 two-instance build inside the test step.
 
-What we have timed so far, on the shared 8-core machine with a load
-average above 20 from other work:
+What we have timed so far, on the shared 8-core machine while other work
+kept its load average between 10 and 20:
 
-- ``make test SIM=sim JOBS=2``: 743 s for the whole suite in the team
-  simulator (177 passed, 31 known failing). The longest top-level runs
-  were ``top_read_flood`` (173 s), ``top_recovery_throughput`` (148 s, to
-  its watchdog) and ``top_gap_exhaustion`` (132 s).
-- The Verilator build of the two-instance bench produces about 105 MB of
-  C++. At the default ``-Os`` it did not finish within 60 minutes on three
-  threads under that load. The same C++ at ``-O0`` built in about 14
-  minutes on two threads but ran at about 480 cycles a second, too slow
-  for the tests of several million cycles. The Verilator half of ``make
-  test`` and the whole ``make ci`` have therefore not been timed, and the
-  30-minute aim is not shown.
+- ``make test SIM=sim JOBS=4``: 404 s for the whole suite in the team
+  simulator (220 runs passed, and the 8 of dv/known_failing.tsv failed).
+- ``make test SIM=verilator T='^top_' JOBS=6``: 729 s, of which the two
+  short-set builds of the two-instance bench took about 600 s each, in
+  parallel. ``top_traffic_loss`` ran in 62 s there.
 
 Measured targets
 ----------------
