@@ -309,7 +309,7 @@ What we have timed so far, on the shared 8-core machine while other work
 kept its load average between 10 and 20:
 
 - ``make test SIM=sim JOBS=4``: 404 s for the whole suite in the team
-  simulator (220 runs passed, and the 8 of dv/known_failing.tsv failed).
+  simulator (220 runs passed, and the 8 of ``dv/known_failing.tsv`` failed).
 - ``make test SIM=verilator T='^top_' JOBS=6``: 729 s, of which the two
   short-set builds of the two-instance bench took about 600 s each, in
   parallel. ``top_traffic_loss`` ran in 62 s there.
