@@ -101,9 +101,6 @@ Units
 - ``vtr_csr_seq`` is split only in part: the argument checks, payloads and
   CQ reference counts are modules of their own, but the state machine is
   still about 745 lines of logic in one file.
-- ``vtr_cc`` checks the generation of a congestion echo only in its own
-  bench. The ACK engine's echo carries no generation, so the top level
-  turns the check off (``CHECK_ECN_GEN`` is 0).
 - A late ACK that passes the parser's window check and then meets a later
   una in the ACK engine is ignored and counted in ``RX_ACKS``, as the
   specification says, not as ``DUPLICATE``. The engine's ``ack_stale``

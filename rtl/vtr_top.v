@@ -212,7 +212,6 @@ module vtr_top #(
   wire    [            `VTR_GEN_W-1:0] gap_cmd_gen;
   wire    [            `VTR_GEN_W-1:0] cc_rate_gen;
   wire                                 verdict_stale;
-  wire    [            `VTR_GEN_W-1:0] ecn_gen_missing;
 
   wire                                 timer_setup_valid;
   wire                                 timer_setup_ready;
@@ -643,6 +642,7 @@ module vtr_top #(
   wire                                 ecn_valid;
   wire                                 ecn_ready;
   wire    [                CONN_W-1:0] ecn_conn;
+  wire    [            `VTR_GEN_W-1:0] ecn_gen;
 
   wire                                 sdesc_valid;
   wire                                 sdesc_ready;
@@ -968,9 +968,6 @@ module vtr_top #(
   assign stat_inc[2*STAT_CQ_OVERFLOWS+:2] = {1'b0, cq_overflow};
   assign stat_inc[2*STAT_DOORBELL_ERRORS+:2] = 2'd0;  // counted in the register block
   assign stat_inc[2*STAT_CONN_ERRORS+:2] = 2'd0;  // counted in the register block
-
-  // The ACK engine's congestion echo carries no generation yet
-  assign ecn_gen_missing = {`VTR_GEN_W{1'b0}};
 
   // Transmit frame bytes
   assign tx_beat = m_axis_tx_tvalid && m_axis_tx_tready;
@@ -1775,6 +1772,7 @@ module vtr_top #(
       .m_ecn_valid               (ecn_valid),
       .m_ecn_ready               (ecn_ready),
       .m_ecn_conn                (ecn_conn),
+      .m_ecn_gen                 (ecn_gen),
       .m_arm_valid               (ack_arm_valid),
       .m_arm_ready               (ack_arm_ready),
       .m_arm_conn                (ack_arm_conn),
@@ -1871,10 +1869,8 @@ module vtr_top #(
   );
 
   // CONGESTION CONTROL
-  // The ACK engine's echo carries no generation yet, so the echo check is off
   vtr_cc #(
-      .CONN_COUNT   (CONN_COUNT),
-      .CHECK_ECN_GEN(0)
+      .CONN_COUNT(CONN_COUNT)
   ) u_cc (
       .clk                  (clk),
       .rst                  (rst),
@@ -1886,7 +1882,7 @@ module vtr_top #(
       .s_ecn_valid          (ecn_valid),
       .s_ecn_ready          (ecn_ready),
       .s_ecn_conn           (ecn_conn),
-      .s_ecn_gen            (ecn_gen_missing),
+      .s_ecn_gen            (ecn_gen),
       .cfg_decrease_factor  (cfg_cc_decrease),
       .cfg_decrease_interval(cfg_cc_interval),
       .cfg_increase_step    (cfg_cc_increase),

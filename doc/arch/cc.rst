@@ -157,13 +157,12 @@ Rules for verification
 - A rate never exceeds its peak through an increase and never drops below
   ``min(rate, FLOOR)`` through a decrease.
 
+Every rate command stores its generation in the entry, and an echo of another
+generation is ignored. The ACK engine's echo carries the generation of the ACK
+that held the mark.
+
 Not built
 ---------
 
 The sweep does not skip connections that are not created. Their rate and peak
 are zero, so the visit changes nothing.
-
-Every rate command stores its generation in the entry, and an echo of another
-generation is ignored. The ACK engine's echo does not carry a generation yet,
-so the top level builds the unit with ``CHECK_ECN_GEN`` at 0 and the echo check
-is off there. The unit benches run with it on.

@@ -69,9 +69,10 @@ module vtr_ack_tx #(
     output wire [`VTR_WAKE_W-1:0] m_wake_cause,
 
     // ECN echoes to congestion control
-    output wire              m_ecn_valid,
-    input  wire              m_ecn_ready,
-    output wire [CONN_W-1:0] m_ecn_conn,
+    output wire                  m_ecn_valid,
+    input  wire                  m_ecn_ready,
+    output wire [    CONN_W-1:0] m_ecn_conn,
+    output wire [`VTR_GEN_W-1:0] m_ecn_gen,
 
     // timer restart and cancel
     output wire              m_arm_valid,
@@ -828,7 +829,7 @@ module vtr_ack_tx #(
   );
 
   vtr_fifo #(
-      .WIDTH  (CONN_W),
+      .WIDTH  (CONN_W + GEN_W),
       .DEPTH  (4),
       .STORAGE("FLOP")
   ) u_ecn_fifo (
@@ -836,10 +837,10 @@ module vtr_ack_tx #(
       .rst        (rst),
       .s_valid    (write_done && ecn_reg),
       .s_ready    (),
-      .s_data     (b_conn),
+      .s_data     ({b_conn, b_gen}),
       .m_valid    (m_ecn_valid),
       .m_ready    (m_ecn_ready),
-      .m_data     (m_ecn_conn),
+      .m_data     ({m_ecn_conn, m_ecn_gen}),
       .count      (ecn_count),
       .almost_full()
   );

@@ -6,7 +6,6 @@ module vtr_cc #(
     parameter TICK_CYCLES = `VTR_TICK_CYCLES,
     parameter RATE_FLOOR  = 62915,              // 10 Mb/s at 3.0 ns, bytes per cycle in 8.24
     parameter CAP_DEPTH   = 8,                  // power of two, 8 or more
-    parameter CHECK_ECN_GEN = 1,                // 0 while the echo source carries no generation
     parameter CONN_W      = $clog2(CONN_COUNT)  // derived
 ) (
     input wire clk,
@@ -18,9 +17,9 @@ module vtr_cc #(
     input  wire [`VTR_RATE_W-1:0] s_rate_peak,
     input  wire [ `VTR_GEN_W-1:0] s_rate_gen,
 
-    input  wire              s_ecn_valid,
-    output wire              s_ecn_ready,
-    input  wire [CONN_W-1:0] s_ecn_conn,
+    input  wire                  s_ecn_valid,
+    output wire                  s_ecn_ready,
+    input  wire [    CONN_W-1:0] s_ecn_conn,
     input  wire [`VTR_GEN_W-1:0] s_ecn_gen,
 
     input wire [           15:0] cfg_decrease_factor,    // 0.16
@@ -198,7 +197,7 @@ module vtr_cc #(
   assign p4_decreased = (p4_reduced_reg < p4_floor_reg) ? p4_floor_reg : p4_reduced_reg;
 
   // An echo of another generation of the connection is ignored
-  assign p4_current = (CHECK_ECN_GEN == 0) || (p4_entry_reg[GEN_LO+:GEN_W] == p4_gen_reg);
+  assign p4_current = p4_entry_reg[GEN_LO+:GEN_W] == p4_gen_reg;
 
   // WRITE BACK
   always @* begin
