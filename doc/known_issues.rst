@@ -69,6 +69,67 @@ Missed targets
 - The coverage target (90% of lines and branches) is not yet measured over
   the whole suite, and coverage, formal and the SVA runs of the formal
   properties are not yet CI checks.
+Failing tests in CI
+-------------------
+
+- ``top_wire_format`` fails on its ``oversized_consistent`` case. It sends
+  a WRITE that repeats the PSN of an admitted WRITE with 4,200 bytes of
+  payload, with IP, UDP and CRC fields that match the frame, so the frame
+  is past the ingress limit. ``DUPLICATE``, ``INVALID`` and ``OVERFLOW``
+  all apply and the lowest-cause rule gives ``DUPLICATE``, but the design
+  counts ``OVERFLOW``. The padded ``oversized`` case, whose frame length
+  disagrees with its IP length, is counted ``LENGTH`` as specified. The
+  READ_RESPONSE with no outstanding read and the payload longer than the MTU
+  are refused with ``INVALID`` and change no host byte, and the ACKs ahead of
+  the next PSN are dropped as ``WINDOW``.
+
+- ``wq_fetch_rate`` fails because the work-queue fetch misses its take,
+  retire and receive consume rates (see Units below). It measures them on
+  directed traffic and fails while any misses its target.
+  - ``top_ecn_cc`` and ``top_wait_lost_first`` fail on counters that no
+    unit drives yet (ECN marks, CC decreases, retransmissions).
+  - ``top_wire_format`` fails on seven kinds of malformed frame. A
+    READ_RESPONSE that matches no outstanding read is admitted and placed
+    instead of being refused with ``INVALID``, a payload longer than the
+    MTU is counted ``DUPLICATE`` instead of ``INVALID``, and the
+    out-of-bounds, ACK-ahead, IPv4 UDP checksum, IPv6 write-wrap and
+    oversized cases count the wrong drop cause.
+
+Integration
+-----------
+
+- Statistics without a source yet: ``TX_ACKS``, retransmissions, timeouts,
+  NAKs by syndrome, ECN marks and the MAC-port lateness histogram read zero.
+  The ACK engine now pulses ``stat_nak_*``, ``stat_ecn_echo``,
+  ``stat_timeout``, ``stat_retry_exceeded`` and ``stat_holes_marked``, which
+  the top level leaves open until the register block counts them.
+- The ACK engine has no command port. The top level answers the register
+  block's ACK engine operations (create, destroy, move to error) with a done
+  pulse, so the engine never clears per-connection state of its own on
+  destroy. Its pending-entry table frees entries of an old generation at the
+  first event of the new one.
+- A connection modify that changes the RTO reuses the timer's create, which
+  cancels a running arming. A connection whose packets are all lost at that
+  moment waits for new traffic.
+- Statistics without a source yet: timeouts, NAKs by syndrome and ECN marks
+  read zero. ``TX_ACKS``, ``TX_RETRANSMITS`` and the MAC-port lateness
+  histogram are driven by the packet builder.
+- Statistics without a unit pulse yet: ``TX_ACKS`` and ``TX_RETRANSMITS``
+  (builder), ``NAK_TX_RNR``, ``NAK_TX_ACCESS`` and ``NAK_TX_INVALID`` (ACK
+  engine) and the port lateness histogram and maximum (the builder must carry
+  each frame's ideal departure). They read zero. The top level ties their
+  inputs with names ending in ``_missing``.
+- The receive parser holds at most 64 frames, so ``s_axis_rx_tready`` can
+  also fall at the first beat of a frame when 64 small frames wait, before
+  the 32 KiB buffer is full.
+- Statistics without a source yet: ``TX_ACKS``, retransmissions, timeouts,
+  NAKs by syndrome, ECN marks and the MAC-port lateness histogram read zero.
+- The ACK engine's ``ack_stale`` pulse is left open at the top level. The
+  receive parser drops ACKs outside [una, next PSN] by the requester
+  snapshot, and an ACK that passes there and meets a later una in the engine
+  is counted in ``RX_ACKS``, as the specification now says. Counting those
+  as ``DUPLICATE`` instead would need the engine to say when an ACK is
+  accepted, because ``RX_ACKS`` is counted when the engine takes the frame.
 
 Units
 -----

@@ -185,9 +185,26 @@ module vtr_top_wire_format_test;
     frame = good_write.copy();
     frame.mac_error = 1;
     inject("mac_error", frame, "MAC_ERROR");
+
+    // Padding past the ingress limit leaves the IP and UDP lengths at 294
+    // bytes, and LENGTH is below OVERFLOW, so LENGTH is counted.
     frame = good_write.copy();
     while (frame.size() < 4300) frame.data.push_back(8'h00);
-    inject("oversized", frame, "OVERFLOW");
+    inject("oversized", frame, "LENGTH");
+
+    // A self-consistent frame past the limit repeats the admitted WRITE's PSN
+    // with 4,200 bytes of payload. DUPLICATE, INVALID and OVERFLOW all apply.
+    begin
+      vtr_hdr_t header;
+      int payload_offset;
+      int payload_length;
+      byte unsigned payload[$];
+      void'(parse_frame(good_write, header, payload_offset, payload_length));
+      for (int index = 0; index < 4200; index++) payload.push_back(byte'(index));
+      frame = build_frame(header, payload);
+      if (frame.size() <= 4224) env.fail("oversized_consistent: the frame is within the ingress limit");
+      inject("oversized_consistent", frame, "DUPLICATE");
+    end
     env.reg_write(0, REG_CONTROL, 32'h0);
     inject("not_enabled", good_write.copy(), "NOT_READY");
     env.reg_write(0, REG_CONTROL, 32'h1);
