@@ -7,6 +7,123 @@ missing feature, a data corruption or a hang. Failing tests stay in the
 suite and are named in ``dv/known_failing.tsv``, so CI runs and reports them
 without failing.
 
+End-to-end traffic
+------------------
+
+- Traffic between two instances first stopped after the first data frame
+  when two or more connections were active. The stall was a cycle across
+  four units:
+
+  - the packet builder holds a release while it waits for its transmit
+    check from placement;
+  - placement's page walk data waited on the host port's shared R channel
+    behind a descriptor beat, because the host port followed only the ready
+    of the client at the head;
+  - the work-queue fetch did not take that beat, because it waited to push
+    a wake-up into its full wake-up queue;
+  - the pacer takes no wake-up while its release register is held.
+
+  The host port now buffers descriptor and walk read data per client, with
+  an AR issued only when the client's buffer has room for all its beats.
+  With that change ``top_smoke`` (6 connections, SEND, WRITE and READ both
+  ways) exchanged 130 data frames and 76 to 78 ACK frames in each direction
+  and all 168 CQEs came back, checked against the reference model. Since
+  ``CONN_QUERY`` returns the work-queue fetch's done indices as consumer
+  indices, the test passes. The pacer now takes a wake-up of the connection
+  held for release at once, and the builder takes releases into a queue, so
+  neither link of that cycle remains.
+  and all 168 CQEs came back, checked against the reference model. The
+  pacer's refusal of wake-ups while a release waits is still a weakness.
+
+- The two-instance tests were then run in the team simulator.
+  ``top_registers``, ``top_destroy_reads`` and ``top_deregister`` pass, and
+  run in CI. Since ``CONN_QUERY`` returns the gap tracker's expected PSN and
+  the timers' current RTO, ``top_completions``, ``top_late_duplicate``,
+  ``top_wait_long_message``, ``top_rate_change``, ``top_recovery`` (98.9%
+  goodput at 0.1% loss and 1% reordering against the 95% target, measured
+  by ``make test-e2e``) and
+  ``top_ecn_cc`` pass as well. ``top_smoke``, ``top_traffic``,
+  ``top_commands``, ``top_fence_order``, ``top_psn_wrap``,
+  ``top_read_reorder``, ``top_read_then_write`` and ``top_read_slots``
+  failed only on the send queue consumer index, which counted the READ
+  responses that a connection sends. With the consumer indices taken from
+  the work-queue fetch's done indices they pass on their seeds of
+  ``dv/top/tests_e2e.tsv`` in the simulator (``make test-e2e``).
+- Failing on the design:
+
+  - ``top_admission_refusal``: the receiver sends an access NAK for every
+    packet of the faulty WRITE that arrives after its NAK has left (4 for
+    one fault, the test expects 1), and it places the later WRITE of the
+    same connection, whose PSNs lie above the refused one.
+  - ``top_reset_traffic``: after the peer resets, the survivor's
+    connections complete with ``RETRY_EXCEEDED`` and then ``FLUSHED`` and
+    enter error with their events, but after the flush the first packet of
+    a flushed message is still sent.
+  - ``top_admission_refusal``: fails only on the NAK counters, which have
+    no source yet.
+    The access NAK now completes the WRITE with ``REMOTE_ACCESS``, moves the
+    connection to error with its event, and no later message is placed.
+    connections now enter error with ``RETRY_EXCEEDED``, raise their events
+    and show ``ERROR`` in the query, because transmit, ACK and receive
+    faults are now also reported to the register block. The test still
+    fails because the first packet of a flushed message is sent after its
+    flush completion. The work-queue fetch flushes as soon as it takes the
+    fault, before the register block has written the error state that stops
+    the builder. Holding the fault back from the work-queue fetch until the
+    state is written stopped the flushes altogether (no ``FLUSHED``
+    completion came), so the faults still reach both at once.
+  - ``top_admission_refusal``: after a bounds fault mid-message the sender
+    neither completes the WRITE with ``REMOTE_ACCESS`` nor enters error, and
+    later messages are placed.
+  - ``top_rx_small``: back-to-back 64-byte WRITEs at one every 6 cycles are
+    mostly dropped (``LENGTH``, ``OVERFLOW``, ``INVALID``) with ``tready``
+    low for long stretches, although spaced frames are taken.
+  - ``top_rx_small``: the bench fills each frame's payload into a queue
+    declared inside its loop and never cleared, so frame ``n`` carries
+    ``64 (n + 1)`` bytes and most frames are dropped (``LENGTH``,
+    ``OVERFLOW``, ``INVALID``) as they should be. With the queue cleared,
+    in a copy of the bench run outside the suite, all 2,000 WRITEs were
+    admitted and placed, one every 7.30 cycles against the target of 6.
+    The ACK engine then takes a placed event about every 7.3 cycles, so the
+    64-entry write fence fills and admission waits for it.
+  - ``top_throughput`` and ``top_read_flood``: with 64 connection pairs a
+    doorbell write got no B response and the register port hung. The
+    work-queue fetch waited for the pacer to take a wake-up, the pacer took
+    none because its insert queue was full, that queue drains only through
+    a release, and the builder took no release while it waited for the
+    pacer to take its report. Doorbells and wake-ups of the work-queue
+    fetch no longer wait for anything (``wq_fetch_hang``), and the register
+    port no longer hangs in either test, but the pacer and builder still
+    wait for each other: traffic stops within about 250,000 cycles with the
+    builder in its report state, a release offered and the pacer's insert
+    queue at 24 of 32.
+  - ``top_read_flood``: with more READs than responder slots the last READ
+    of every connection end never completes.
+    of every connection end never completes. This could not be seen in the
+    test as it stands, because the stall above comes first. With the
+    pacer's report taken regardless of its insert queue (a local trial, not
+    committed), no CQE came in 1,200,000 cycles. End B had given all 1,024
+    responder slots, refused 56 READ_REQUESTs and retired only 100
+    messages, because nothing retires while one of its own READs waits. Its
+    connections held 64 fetched READs each (the send credit), so no more
+    were read. End A had granted 1,377 slots with 642 still free, and end B
+    was asked for no slot after the 56 refusals. The wait is between the
+    ACK engine's retirement rule and the responder slots, which are freed
+    only when their read response retires.
+- Every top-level test now runs in CI (``make test``) on one of two shared
+  builds of the two-instance bench, in Verilator and in the team simulator.
+  ``top_registers``, ``top_registers_small``, ``top_destroy_reads`` and
+  ``top_deregister`` pass. The failing ones are listed in
+  ``dv/known_failing.tsv`` with what each saw, and are summed up here. The
+  results below are from the team simulator. The Verilator runs of the
+  two-instance bench have not been seen to the end, because its build
+  (about 105 MB of C++) takes most of an hour on a loaded machine, so the
+  failures are listed for both simulators until they are. A build of the
+  same C++ at ``-O0`` gave the same verdicts for the six tests run on it:
+  ``top_registers``, ``top_deregister`` and ``top_destroy_reads`` pass, and
+  ``top_smoke``, ``top_read_reorder`` and ``top_late_duplicate`` fail only
+  on the consumer index.
+
 Failing tests
 -------------
 
@@ -58,6 +175,67 @@ for the short set (see :doc:`verification`, "Builds and runs").
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21
   cycles, retires one message every 9.75 and consumes one receive
   descriptor every 9.02, against 1, 1 and 6 (see Units).
+  - ``top_reset_traffic``: after the peer resets, the survivor's
+    connections complete with ``RETRY_EXCEEDED`` and then ``FLUSHED``, but
+    the query still shows READY, no event is raised, and the model sees a
+    message start with no descriptor posted.
+  - ``top_admission_refusal``: a SEND posted before its receive descriptor
+    gets no RNR NAK, and after a bounds fault mid-message the sender neither
+    completes the WRITE with ``REMOTE_ACCESS`` nor enters error.
+  - ``top_rx_small``: of 2,000 back-to-back 64-byte WRITEs one every 6
+    cycles, 1 is admitted, one packet taken every 1,002.5 cycles.
+  - ``top_throughput`` and ``top_recovery_throughput``: with 64 connection
+    pairs a doorbell write gets no B response and the register port hangs,
+    so neither the 100 Gb/s throughput target nor the recovery ratio on that
+    load is measured.
+  - ``top_read_flood`` and ``top_read_flood_small`` (32 read tags): with
+    more READs than responder slots the last READ of every connection end
+    never completes (64 CQEs missing).
+  - ``top_traffic`` seed 2: instance B stops after two data frames. Its
+    work-queue fetch waits in ``S_RD_SQ_WAKE`` to push a wake-up that the
+    pacer does not take while it holds a release, and the builder holding
+    that release waits for a descriptor lookup from the same work-queue
+    fetch. The cycle appeared when the ACK engine's connection commands
+    began to take three cycles instead of one, and the same hang follows on
+    the earlier design from delaying the old done pulse by three cycles, so
+    the timing only exposes it.
+  - ``top_reincarnation``: messages on a re-created connection never
+    complete. The ACK engine now clears the connection on destroy and
+    create, but on the end whose old messages were still being paced the
+    pacer takes the new incarnation's wake-ups and never releases it.
+  - ``top_read_flood``: both ends stop with every window full of READ
+    requests that the peer refuses with RNR NAKs, because every responder
+    slot holds an admitted READ whose response cannot be sent. A
+    READ_RESPONSE takes PSNs of the responder's own window, which is full
+    of its own refused READ requests, so neither end can free a slot.
+  - ``top_read_flood``: the ACK engine's send side stops for good. Its
+    intake register holds an event that waits for room in the RNR wait
+    ring (16 entries, full after many RNR NAKs), and the ring is emptied
+    only by ended waits, which enter through the same intake register. No
+    expiry or ACK frame is taken after that, so the timer's output holds
+    one expiry and every connection with work outstanding stops.
+  - ``top_reincarnation`` now fails only on the send queue consumer index
+    of ``CONN_QUERY``. ``top_reset_traffic``, ``top_wait_lost_first`` and
+    ``top_throughput`` pass (127.7 Gb/s each way at once, measured by
+    ``make test-e2e``).
+  - ``top_pacing``: release lateness reaches 874 cycles against 16, and
+    connection rates are off by up to 4%.
+    complete.
+  - ``top_pacing``: every release is now within 15 cycles of its ideal
+    departure (bins 5 to 7 empty), but the test fails its rate check by up
+    to 11%. It measures each connection's rate from the frames' cycles on
+    the wire, where the port lateness enters (up to 1,396 cycles here,
+    because the eight connections start their bursts together at peaks that
+    sum to 144 Gb/s while payload reads return about 0.7 beats a cycle). The
+    specification takes the rate at the release. A probe of the releases in
+    the same run, not committed, gave every connection's rate within 0.012%
+    of its average. The test also still checks 8 connections with a 1%
+    tolerance rather than 1,024 connections and 0.1%.
+  - ``top_ecn_cc``, ``top_wait_lost_first`` and ``top_admission_refusal``
+    also fail on counters that no unit drives yet (ECN, CC decreases,
+    retransmissions).
+  - ``top_wait_lost_first`` and ``top_admission_refusal`` also fail on
+    the retransmission counter, which the builder does not drive yet.
 
 Missed targets
 --------------

@@ -126,8 +126,10 @@ the default build unless the table says otherwise:
      - a late duplicate of a completed SEND after its buffer was reposted
        is dropped and the new buffer is untouched.
    * - ``top_gap_exhaustion``
-     - on the smallest build (2 ranges), 48 connections at 4% loss until the
-       gap pool is empty, ``NO_RANGE`` drops, full recovery.
+     - on the smallest build (2 ranges), 8 connection pairs of 256 KiB
+       writes each way over a 3,000-cycle link at 10% loss, so a window in
+       flight opens more holes than two ranges hold. ``NO_RANGE`` drops are
+       counted and every message completes with the model's data.
    * - ``top_reincarnation``
      - destroy and re-create with a new number while old data and ACKs are
        in the link, counted as ``UNKNOWN_CONN``.

@@ -3,7 +3,8 @@ module vtr_top_gap_exhaustion_test;
   import vtr_dv_pkg::*;
   import vtr_model_pkg::*;
 
-  localparam int PAIRS = 48;
+  localparam int PAIRS = 8;
+  localparam int MESSAGE_BYTES = 256 * 1024;
 
   initial if (test_chosen("top_gap_exhaustion")) begin
     conn_cfg_t cfg;
@@ -18,11 +19,15 @@ module vtr_top_gap_exhaustion_test;
       cfg.rto = 16;
       env.conn_pair(cfg);
     end
-    env.u_link.ab.set_impairments(40000, 0, 40000, 0, 0);
-    env.u_link.ba.set_impairments(40000, 0, 40000, 0, 0);
+    // Few pairs with a long link keep a full window in flight on each
+    // connection, so 10% loss opens more holes than the two ranges hold.
+    env.u_link.ab.delay = 3000;
+    env.u_link.ba.delay = 3000;
+    env.u_link.ab.set_impairments(100000, 0, 40000, 0, 0);
+    env.u_link.ba.set_impairments(100000, 0, 40000, 0, 0);
     for (int pair = 0; pair < PAIRS; pair++) begin
       for (int side = 0; side < 2; side++)
-      void'(env.transfer(side, pair, DESC_WRITE, 48 * 1024, 1));
+      void'(env.transfer(side, pair, DESC_WRITE, MESSAGE_BYTES, 1));
       env.ring_both(0, pair);
       env.ring_both(1, pair);
     end
@@ -32,6 +37,7 @@ module vtr_top_gap_exhaustion_test;
       env.drop_counter(end_index, DROP_NO_RANGE, drops);
       total += drops;
     end
+    $display("MEASURE top_gap_exhaustion: %0d packets dropped as NO_RANGE", total);
     if (total == 0) env.fail("the gap pool never ran out, so the test did not reach its case");
     env.end_checks();
     env.finish();
