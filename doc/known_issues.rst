@@ -218,19 +218,17 @@ for the short set (see :doc:`verification`, "Builds and runs").
     of ``CONN_QUERY``. ``top_reset_traffic``, ``top_wait_lost_first`` and
     ``top_throughput`` pass (127.7 Gb/s each way at once, measured by
     ``make test-e2e``).
-  - ``top_pacing``: release lateness reaches 874 cycles against 16, and
-    connection rates are off by up to 4%.
     complete.
-  - ``top_pacing``: every release is now within 15 cycles of its ideal
-    departure (bins 5 to 7 empty), but the test fails its rate check by up
-    to 11%. It measures each connection's rate from the frames' cycles on
-    the wire, where the port lateness enters (up to 1,396 cycles here,
-    because the eight connections start their bursts together at peaks that
-    sum to 144 Gb/s while payload reads return about 0.7 beats a cycle). The
-    specification takes the rate at the release. A probe of the releases in
-    the same run, not committed, gave every connection's rate within 0.012%
-    of its average. The test also still checks 8 connections with a 1%
-    tolerance rather than 1,024 connections and 0.1%.
+  - ``top_pacing`` (64 connections, 1 KiB MTU, averages of 0.1 to 1.99
+    Gb/s summing to 66.9 Gb/s, peaks 25% above): releases are up to 17,919
+    cycles late against 16, both in the first 40,000 cycles and after them.
+    The connections fall behind their schedules, so the rate at the
+    release, bounded from the first beats at the port and the port lateness
+    maximum after start-up (3,553 cycles), is below 0.1% of the average on
+    51 of 64 connections (connection 112 at 0.7211 to 0.7251 bytes per
+    cycle against 0.7350, 1.6% slow at the port). The other 13 are within
+    the bound, which is too wide to decide at 0.1%. With 8 connections at 4
+    KiB the releases were within 14 cycles.
   - ``top_ecn_cc``, ``top_wait_lost_first`` and ``top_admission_refusal``
     also fail on counters that no unit drives yet (ECN, CC decreases,
     retransmissions).
@@ -412,3 +410,41 @@ Timing and layout
   extraction keeps no parasitics of a layout with shorts (1,014 in the
   unit's ``make pnr`` run). This is the second attempt at a clean route,
   and the miss is recorded here with its best figure.
+  edge. Settings of the flow do not move those shapes, so
+  a clean route needs register-file abstracts that leave the pin edge clear,
+  or the RAMs built from other macros. The flow's final report then stops
+  too, because extraction keeps no parasitics of a layout with shorts
+  (1,014 in the unit's ``make pnr`` run).
+- Timing: 12 of 13 units meet 3,000 ps at full size by the synthesis
+  layout estimate. Placement was refused by synthesis (an 8 x 577 FIFO held
+  in flops); the FIFO has since been split, and the unit has not been
+  synthesized again. The whole design with that FIFO allowed missed the
+  clock by 9 ps on a path from the register block's command argument
+  registers into placement's region table. Figures in
+  :doc:`architecture`, "Timing at full size".
+- ``make synth`` at full size on ``vtr_top`` has not been rerun since the
+  placement fix.
+- The whole of ``make ci``, and the Verilator half of ``make test``, have
+  not been timed since the two-instance tests joined CI, so the 30-minute
+  aim is not shown (see :doc:`verification`, "Continuous integration").
+  The Verilator build of the two-instance bench is the risk: about 105 MB
+  of C++, which did not compile within an hour on a loaded machine. Each
+  register access of every test is still copied by Verilator into its
+  caller's code, and moving the environment's register tasks into class
+  methods, which Verilator does not copy, is the next step to shrink it.
+- ``make pnr`` stops with 113 router DRC violations at the edges of the
+  register-file macros, so there is no routed timing, no equivalence check
+  of a routed netlist and no gate-level test.
+- Coverage (``make coverage``) has been run per unit by some designers but
+  not over the whole suite, and the 90% line and branch target is not yet a
+  CI check.
+- The formal proofs are bounded (gap tracker at depth 34, timer wheel at
+  depth 64), and the unbounded attempts did not finish. The gap tracker's
+  proof takes about 10 minutes. Neither proof is in CI yet, and the same
+  properties have not yet been run as concurrent SVA in the team
+  simulator apart from the units' bound checkers.
+- The context store pipeline model no longer checks two clients with three
+  records together (see :doc:`models`).
+- Lateness at the MAC port is measured (``PORT_LATE_*``) but has no bound
+  in the specification. ``top_pacing`` prints its maximum and uses it to
+  bound the rate at the release, which no port shows.

@@ -164,8 +164,10 @@ the default build unless the table says otherwise:
        ways, 4 KiB MTU, 1 us latency, random backpressure) at 0.1% loss and
        1% reordering, goodput against the same load without loss.
    * - ``top_pacing``
-     - paced connections end to end, release and port lateness from the
-       statistics.
+     - 64 paced connections end to end with a 1 KiB MTU, averages from 0.1
+       to 1.99 Gb/s (66.9 Gb/s in all) and peaks a quarter above them.
+       Release lateness from the statistics, and each connection's rate at
+       the release within 0.1% over at least 1,200,000 cycles.
 
 Unit tests:
 
@@ -321,12 +323,30 @@ kept its load average between 10 and 20:
 Measured targets
 ----------------
 
+The pacing targets are split between two benches. ``vtr_pacer_tb`` drives
+the pacer alone with 1,024 connections at up to 90% of line rate and
+measures each rate over 10,000 packets, peak conformance and the release
+lateness of every packet, because it sees each release. ``top_pacing`` runs
+64 connections through both instances for about 2,000,000 cycles, which
+takes about 3 minutes in the team simulator, so each connection sends 56 to
+836 packets in the measured span, not 10,000. The release is not seen at any port of the top.
+The test takes the cycle of each frame's first beat on ``m_axis_tx`` and
+clears the statistics after start-up, so that ``PORT_LATE_MAX`` covers the
+measured frames alone. A release lies between the ideal departure and the
+first beat, so it is at most ``PORT_LATE_MAX`` cycles before the first beat,
+and the rate at the release is bounded from the first beats by that margin
+at each end of the span. A connection fails when that bound leaves the 0.1%
+band, and also when the bound is too wide to decide. Release lateness is
+checked from the histogram over the whole run, and the port lateness is
+reported beside it.
+
 =================================================== ============================= ==================
 Target                                              Measured by                   Make target
 =================================================== ============================= ==================
 release within 48 ns of ideal departure             ``vtr_pacer_tb``              ``make test``
 rate within 0.1% over 10,000 packets, no burst      ``vtr_pacer_tb``              ``make test``
 above peak
+release lateness and rate within 0.1% at the top     ``top_pacing``                ``make test``
 port lateness, reported beside the release figure   ``top_pacing``                ``make test``
 timers fire at deadline or one tick later, once     ``vtr_rto_timer_tb``, proof   ``make test``, ``make formal``
 100 Gb/s payload both ways                          ``top_throughput``            ``make test``
