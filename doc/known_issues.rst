@@ -227,8 +227,10 @@ for the short set (see :doc:`verification`, "Builds and runs").
     maximum after start-up (3,553 cycles), is below 0.1% of the average on
     51 of 64 connections (connection 112 at 0.7211 to 0.7251 bytes per
     cycle against 0.7350, 1.6% slow at the port). The other 13 are within
-    the bound, which is too wide to decide at 0.1%. With 8 connections at 4
-    KiB the releases were within 14 cycles.
+    the bound, which is too wide to decide at 0.1%. The same load at a 4 KiB
+    MTU (a trial, not committed) also had releases up to 15,895 cycles late,
+    with every rate within 0.032% at the port. With 8 connections at 4 KiB
+    the releases were within 14 cycles.
   - ``top_ecn_cc``, ``top_wait_lost_first`` and ``top_admission_refusal``
     also fail on counters that no unit drives yet (ECN, CC decreases,
     retransmissions).
