@@ -50,14 +50,14 @@ Every one of the thirteen units is built with a bound SystemVerilog checker
 and its own tests, and `rtl/vtr_top.v` connects all of them with no port
 tied off. Two instances exchange SEND, WRITE and READ traffic back to back
 through the link model, and every top-level test runs in CI (`make test`).
-Of the 33 top-level test rows, 26 pass, among them traffic under 1% loss and
-reordering at both parameter corners, PSN wrap, late duplicates, the write
+Of the 33 top-level test rows, 27 pass, among them traffic under 1% loss and
+reordering at both parameter corners, gap-pool exhaustion, PSN wrap, late duplicates, the write
 fence, reordered reads, wait mode, destroy and re-create with old packets in
 flight, reset of a peer in mid-traffic, ECN and rate changes, 100 Gb/s both
-ways at once, and recovery under loss. Seven fail on the design or on their
-own stimulus, among them the small-packet receive rate (7.27 cycles per
-packet against 6), a READ flood with more READs than responder slots, and a
-bounds fault in mid-message. The long top-level tests run only in the team
+ways at once, and recovery under loss. Six fail on the design, among them
+the small-packet receive rate (7.27 cycles per packet against 6), release
+lateness with 64 paced connections, a READ flood with more READs than
+responder slots, and a bounds fault in mid-message. The long top-level tests run only in the team
 simulator, and the short set in Verilator as well. `doc/known_issues.rst`
 lists every failing test, missed target and missing piece.
 
@@ -86,7 +86,7 @@ lists every failing test, missed target and missing piece.
 | Pacing: every release within 48 ns (16 cycles) of its ideal departure, 1,024 connections at 90% of line rate | largest lateness 14.69 cycles over 10,240,000 releases, none early | `make measure T=pacer_rates_full` |
 | Pacing: each connection's rate within 0.1% over 10,000 packets | worst error 0.000006% | `make measure T=pacer_rates_full` |
 | Pacing: no burst above the peak | no leaky-bucket violation | `make measure T=pacer_rates_full` |
-| Pacing at the top level, 8 connections | every release within 14 cycles; the test's rate check, taken at the MAC port, fails (known issue) | `make test T=top_pacing SIM=sim` |
+| Pacing at the top level, 64 connections at 1 KiB MTU | releases up to 17,919 cycles late (missed, known issue); within 14 cycles with 8 connections at 4 KiB | `make test T=top_pacing SIM=sim` |
 | Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
 | Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 127.7 Gb/s A to B and 127.8 Gb/s B to A at once | `make test T=top_throughput SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles | 7.27 cycles per packet end to end (missed); 5.99 at the parser alone, 4.01 through admission | `make test T=top_rx_small SIM=sim`, `make test T='rx_parser_rate\|placement_traffic'` |
