@@ -86,7 +86,7 @@ lists every failing test, missed target and missing piece.
 | Pacing: every release within 48 ns (16 cycles) of its ideal departure, 1,024 connections at 90% of line rate | largest lateness 14.69 cycles over 10,240,000 releases, none early | `make measure T=pacer_rates_full` |
 | Pacing: each connection's rate within 0.1% over 10,000 packets | worst error 0.000006% | `make measure T=pacer_rates_full` |
 | Pacing: no burst above the peak | no leaky-bucket violation | `make measure T=pacer_rates_full` |
-| Pacing at the top level, 64 connections at 1 KiB MTU | releases up to 17,919 cycles late (missed, known issue); within 14 cycles with 8 connections at 4 KiB | `make test T=top_pacing SIM=sim` |
+| Pacing at the top level, 64 connections at 1 KiB MTU | releases up to 17,919 cycles late against 16 (missed, known issue) | `make test T=top_pacing SIM=sim` |
 | Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
 | Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 127.7 Gb/s A to B and 127.8 Gb/s B to A at once | `make test T=top_throughput SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles | 7.27 cycles per packet end to end (missed); 5.99 at the parser alone, 4.01 through admission | `make test T=top_rx_small SIM=sim`, `make test T='rx_parser_rate\|placement_traffic'` |
