@@ -585,17 +585,24 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - 132
      - ``make synth-units``
    * - ``vtr_top``
-     - 488,352
-     - 108,751
-     - 679,478
-     - 1,456 (24 ``fakeram7_128x64``, 36 ``fakeram7_2048x39``, 40 ``fakeram7_256x256``, 24 ``fakeram7_256x32``, 1280 ``fakeregfile_128x64``, 23 ``fakeregfile_32x46``, 29 ``fakeregfile_64x64``)
-     - 18
-     - -2,898
+     - 677,861
+     - 146,455
+     - 766,028
+     - 1,704 (24 ``fakeram7_128x64``, 38 ``fakeram7_2048x39``, 40 ``fakeram7_256x256``, 24 ``fakeram7_256x32``, 1460 ``fakeregfile_128x64``, 97 ``fakeregfile_32x46``, 21 ``fakeregfile_64x64``)
+     - 11
+     - -2,899
      - see Estimate
      - ``make synth``
 
 Area counts the macros. Every unit and the whole design meet the clock by
-the estimate, and every run passed. The placement unit now synthesizes with
+the estimate, and every run passed. The unit rows were measured before the
+pipelining of the ACK engine, packet builder, placement and work-queue fetch
+was merged, and the ``vtr_top`` row after it. On the merged RTL the whole
+design first missed by 388 ps, on the sum of a region's base and length
+from the register block's command arguments into placement's region table,
+which synthesis built as a 65-bit ripple chain. Placement now forms that sum
+in two halves over two cycles of the region command, and the whole design
+meets by 10.7 ps. The placement unit now synthesizes with
 its write data FIFO split in two. The whole design holds one
 ``fakeregfile_32x46`` fewer than the units together, because the host port's
 unit run keeps a tag RAM that the top level leaves unused. The whole design
@@ -705,17 +712,11 @@ cells after the start register.
      - 43
      - Chunk size, 22-bit boundary subtract and zero test, then a 64-bit add
    * - ``vtr_top``
-     - ``u_placement.xlat.w0_vpn_reg``
-     - ``u_placement.xlat.w1_index_reg``
-     - 60
-     - 18
-     - As in the placement unit
-   * - 
-     - ``u_ack_engine.u_rx.u_drain_fifo.rd_ptr_reg``
-     - ``u_ack_engine.u_rx.reserved_reg``
-     - 71
-     - 22
-     - As in the ACK engine, into the receive half's reservation
+     - ``u_placement.xlat.w1_table_reg``
+     - ``u_placement.xlat.w2_addr_reg``
+     - 58
+     - 11
+     - Page-table entry address from the table base and page index
 
 Paths close to the clock
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -724,7 +725,7 @@ Seven units and the whole design keep less than 50 ps by the estimate. None
 misses, but each is one change away from it, so we list what would give
 margin.
 
-- **Placement** (12 ps, and the whole design's worst path at 18 ps). The
+- **Placement** (12 ps alone, and the whole design's worst path at 11 ps). The
   walk forms the 52-bit ``w0_vpn_reg - w0_base_vpn_reg`` in one stage. The
   difference can be formed one stage earlier, as the base is known when the
   region is read. With every port timed, the walk read cookie reaches

@@ -139,11 +139,12 @@ Timing and layout
 -----------------
 
 - Every unit and the whole design meet 3,000 ps at full size by the
-  synthesis layout estimate, the whole design by 18 ps. Seven units keep
-  less than 50 ps. Figures in :doc:`architecture`, "Timing at full size"
-  (``make synth`` and ``make synth-units``). They were measured before the
-  last pipelining changes to the ACK engine, builder, placement and
-  work-queue fetch were merged, and have not been rerun since.
+  synthesis layout estimate, the whole design by 10.7 ps. Seven units keep
+  less than 50 ps. The unit figures predate the last pipelining changes to
+  the ACK engine, builder, placement and work-queue fetch and have not been
+  rerun; the whole design's figure is on the merged RTL. Figures in
+  :doc:`architecture`, "Timing at full size" (``make synth`` and ``make
+  synth-units``).
 - ``make pnr`` has not routed clean, so there is no routed timing, no
   equivalence check of a routed netlist and no gate-level test. At 256
   connections the block is 501,481 cells and 554 macros after synthesis.

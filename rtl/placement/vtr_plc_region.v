@@ -68,6 +68,11 @@ module vtr_plc_region #(
   localparam [2:0] ST_BLOCK = 3'd2;
   localparam [2:0] ST_DRAIN = 3'd3;
   localparam [2:0] ST_DONE = 3'd4;
+  localparam [2:0] ST_END_LOW = 3'd5;
+  localparam [2:0] ST_END_HIGH = 3'd6;
+
+  localparam HALF_W = `VTR_ADDR_W / 2;
+  localparam TABLE_W = `VTR_ADDR_W - 6;
 
   // INITIALIZATION
   reg               init_done_reg;
@@ -100,12 +105,14 @@ module vtr_plc_region #(
   reg                        dereg_active_reg;
   reg                        flush_reg;
   reg  [        FENCE_W-1:0] left_reg;
+  reg  [    `VTR_ADDR_W-1:0] base_reg;
+  reg  [    `VTR_ADDR_W-1:0] length_reg;
+  reg  [         HALF_W-1:0] end_low_reg;
+  reg                        end_carry_reg;
   wire                       cmd_fire;
-  wire [      `VTR_ADDR_W:0] cmd_end;
 
   assign s_cmd_ready = init_done_reg && (state_reg == ST_IDLE);
   assign cmd_fire = s_cmd_valid && s_cmd_ready;
-  assign cmd_end = {1'b0, s_cmd_base} + {1'b0, s_cmd_length};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -120,8 +127,14 @@ module vtr_plc_region #(
       case (state_reg)
         ST_IDLE: begin
           if (cmd_fire) begin
-            state_reg <= ST_WRITE;
+            state_reg <= ST_END_LOW;
           end
+        end
+        ST_END_LOW: begin
+          state_reg <= ST_END_HIGH;
+        end
+        ST_END_HIGH: begin
+          state_reg <= ST_WRITE;
         end
         ST_WRITE: begin
           state_reg <= ST_DONE;
@@ -171,9 +184,31 @@ module vtr_plc_region #(
       conn_reg <= s_cmd_conn;
       region_reg <= s_cmd_region;
       entry_reg <= {
-        1'b1, s_cmd_rights, s_cmd_page, s_cmd_key, s_cmd_pd, s_cmd_base, cmd_end, s_cmd_table[63:6]
+        1'b1,
+        s_cmd_rights,
+        s_cmd_page,
+        s_cmd_key,
+        s_cmd_pd,
+        s_cmd_base,
+        {(`VTR_ADDR_W + 1) {1'b0}},
+        s_cmd_table[63:6]
       };
       conn_entry_reg <= {s_cmd_pd, s_cmd_mtu};
+      base_reg <= s_cmd_base;
+      length_reg <= s_cmd_length;
+    end
+
+    // The region end is summed in two halves over two cycles, because a
+    // 65-bit carry chain from the command arguments missed the clock.
+    if (state_reg == ST_END_LOW) begin
+      {end_carry_reg, end_low_reg} <= {1'b0, base_reg[HALF_W-1:0]} + {1'b0, length_reg[HALF_W-1:0]};
+    end
+    if (state_reg == ST_END_HIGH) begin
+      entry_reg[TABLE_W+:`VTR_ADDR_W+1] <= {
+        {1'b0, base_reg[`VTR_ADDR_W-1:HALF_W]} + {1'b0, length_reg[`VTR_ADDR_W-1:HALF_W]} +
+            {{HALF_W{1'b0}}, end_carry_reg},
+        end_low_reg
+      };
     end
     if (state_reg == ST_WRITE) begin
       status_reg <= `VTR_PLC_ST_OK;

@@ -97,7 +97,7 @@ lists every failing test, missed target and missing piece.
 | Placement transmit checks on translation hits | 200 in 205 cycles | `make test T=placement_traffic` |
 | ACK engine, one event every 6 cycles | 3.50 cycles per event on four connections, 5.98 on one | `make test T=ack_engine_rate` |
 | 333 MHz on ASAP7, each unit at full size | all 13 units meet the clock by the layout estimate, the closest by 8 ps (before the last pipelining changes) | `make synth-units`, see `doc/architecture.rst` |
-| 333 MHz on ASAP7, whole design at full size | meets by 18 ps by the layout estimate (before the last pipelining changes) | `make synth` |
+| 333 MHz on ASAP7, whole design at full size | meets by 10.7 ps by the layout estimate | `make synth` |
 | Layout at 256 connections, routed with no DRC violation | not clean: the register-file macro edges keep violations (known issue) | `make pnr` |
 
 The pacing figures of the unit bench are at the scheduler's release, as the
