@@ -850,7 +850,6 @@ module vtr_top #(
       .m_ack_cmd_gen               (ack_cmd_gen_unused),
       .m_ack_cmd_data              (ack_cmd_data_unused),
       .s_ack_cmd_done_valid        (ack_cmd_done),
-      .s_ack_cmd_done_status       (4'd0),
       .m_wq_db_valid               (wq_db_valid),
       .m_wq_db_ready               (wq_db_ready),
       .m_wq_db_recv                (wq_db_recv),

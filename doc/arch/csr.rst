@@ -253,7 +253,8 @@ Op   Operation      Index      Data fields used
 Op 2 (CQ query) is not sent.
 
 ACK engine, ``m_ack_cmd_*``, data 24 bits (the initial send PSN at create,
-zero otherwise). The status is ignored.
+zero otherwise). None of its operations can fail, so the done pulse carries
+no status and ends the step.
 
 ==== ============== ========== ==================================================
 Op   Operation      Index      Meaning

@@ -273,7 +273,6 @@ module vtr_csr_tb;
       .m_ack_cmd_gen               (unit_gen[3]),
       .m_ack_cmd_data              (ack_data),
       .s_ack_cmd_done_valid        (unit_done[3]),
-      .s_ack_cmd_done_status       (4'd0),
       .m_wq_db_valid               (wq_db_valid),
       .m_wq_db_ready               (wq_db_ready),
       .m_wq_db_recv                (wq_db_recv),

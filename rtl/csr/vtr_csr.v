@@ -153,7 +153,6 @@ module vtr_csr #(
     output wire [     `VTR_GEN_W-1:0] m_ack_cmd_gen,
     output wire [               23:0] m_ack_cmd_data,
     input  wire                       s_ack_cmd_done_valid,
-    input  wire [                3:0] s_ack_cmd_done_status,
 
     // DOORBELLS
     output wire                 m_wq_db_valid,
@@ -803,8 +802,7 @@ module vtr_csr #(
       .m_ack_cmd_index             (m_ack_cmd_index),
       .m_ack_cmd_gen               (m_ack_cmd_gen),
       .m_ack_cmd_data              (m_ack_cmd_data),
-      .s_ack_cmd_done_valid        (s_ack_cmd_done_valid),
-      .s_ack_cmd_done_status       (s_ack_cmd_done_status)
+      .s_ack_cmd_done_valid        (s_ack_cmd_done_valid)
   );
 
   // ==========================================================================

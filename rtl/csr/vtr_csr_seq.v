@@ -137,8 +137,7 @@ module vtr_csr_seq #(
     output wire [`VTR_CONN_IDX_W-1:0] m_ack_cmd_index,
     output wire [     `VTR_GEN_W-1:0] m_ack_cmd_gen,
     output wire [               23:0] m_ack_cmd_data,
-    input  wire                       s_ack_cmd_done_valid,
-    input  wire [                3:0] s_ack_cmd_done_status
+    input  wire                       s_ack_cmd_done_valid
 );
 
   // ==========================================================================
