@@ -480,7 +480,6 @@ module vtr_top #(
   wire                                 verdict_ready;
   wire    [                CONN_W-1:0] verdict_conn_unused;
   wire    [            `VTR_PSN_W-1:0] verdict_psn_unused;
-  wire    [                       7:0] verdict_tag_unused;
   wire    [        `VTR_VERDICT_W-1:0] verdict_code;
   wire    [            `VTR_PSN_W-1:0] verdict_expected;
   wire    [           `VTR_WINDOW-1:0] verdict_bitmap;
@@ -1404,13 +1403,11 @@ module vtr_top #(
       .s_lookup_ready      (lookup_ready),
       .s_lookup_conn       (lookup_conn),
       .s_lookup_psn        (lookup_psn),
-      .s_lookup_tag        (8'd0),
       .s_lookup_gen        (pkt_gen),
       .m_verdict_valid     (verdict_valid),
       .m_verdict_ready     (verdict_ready),
       .m_verdict_conn      (verdict_conn_unused),
       .m_verdict_psn       (verdict_psn_unused),
-      .m_verdict_tag       (verdict_tag_unused),
       .m_verdict_code      (verdict_code),
       .m_verdict_expected  (verdict_expected),
       .m_verdict_bitmap    (verdict_bitmap),

@@ -216,10 +216,6 @@ Ports
      - in
      - 24
      - packet PSN
-   * - ``s_lookup_tag``
-     - in
-     - ``TAG_W``
-     - returned unchanged with the verdict
    * - ``s_lookup_gen``
      - in
      - 8
@@ -228,7 +224,7 @@ Ports
      - out, in
      - 1
      - verdict handshake, one verdict per lookup in lookup order
-   * - ``m_verdict_conn``, ``m_verdict_psn``, ``m_verdict_tag``
+   * - ``m_verdict_conn``, ``m_verdict_psn``
      - out
      - as the lookup
      - the lookup being judged
@@ -278,8 +274,8 @@ Ports
      - new generation of a create, current one of a destroy
 
 Parameters are ``CONN_COUNT`` (a power of two, 16 to 4,096), ``GAP_RANGES``
-(2 to 8), ``PSN_W`` and ``WINDOW`` (24 and 64 in the product, smaller only in
-the formal proof) and ``TAG_W``.
+(2 to 8), and ``PSN_W`` and ``WINDOW`` (24 and 64 in the product, smaller only
+in the formal proof).
 
 Rules for verification
 ----------------------

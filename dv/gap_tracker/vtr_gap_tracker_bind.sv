@@ -4,7 +4,6 @@ bind vtr_gap_tracker vtr_gap_tracker_chk #(
     .GAP_RANGES(GAP_RANGES),
     .PSN_W     (PSN_W),
     .WINDOW    (WINDOW),
-    .TAG_W     (TAG_W),
     .CONN_W    (CONN_W)
 ) u_vtr_gap_tracker_chk (
     .clk                 (clk),
@@ -14,12 +13,10 @@ bind vtr_gap_tracker vtr_gap_tracker_chk #(
     .s_lookup_ready      (s_lookup_ready),
     .s_lookup_conn       (s_lookup_conn),
     .s_lookup_psn        (s_lookup_psn),
-    .s_lookup_tag        (s_lookup_tag),
     .m_verdict_valid     (m_verdict_valid),
     .m_verdict_ready     (m_verdict_ready),
     .m_verdict_conn      (m_verdict_conn),
     .m_verdict_psn       (m_verdict_psn),
-    .m_verdict_tag       (m_verdict_tag),
     .m_verdict_code      (m_verdict_code),
     .m_verdict_expected  (m_verdict_expected),
     .m_verdict_bitmap    (m_verdict_bitmap),

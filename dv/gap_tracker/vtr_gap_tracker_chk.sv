@@ -4,7 +4,6 @@ module vtr_gap_tracker_chk #(
     parameter int GAP_RANGES = 8,
     parameter int PSN_W      = 24,
     parameter int WINDOW     = 64,
-    parameter int TAG_W      = 8,
     parameter int CONN_W     = 12,
     parameter int DECIDE_MAX = 4,
     parameter int TRACKED    = 5
@@ -17,13 +16,11 @@ module vtr_gap_tracker_chk #(
     input logic              s_lookup_ready,
     input logic [CONN_W-1:0] s_lookup_conn,
     input logic [ PSN_W-1:0] s_lookup_psn,
-    input logic [ TAG_W-1:0] s_lookup_tag,
 
     input logic              m_verdict_valid,
     input logic              m_verdict_ready,
     input logic [CONN_W-1:0] m_verdict_conn,
     input logic [ PSN_W-1:0] m_verdict_psn,
-    input logic [ TAG_W-1:0] m_verdict_tag,
     input logic [       1:0] m_verdict_code,
     input logic [ PSN_W-1:0] m_verdict_expected,
     input logic [WINDOW-1:0] m_verdict_bitmap,
@@ -78,17 +75,17 @@ module vtr_gap_tracker_chk #(
 
   // STREAM RULES
   vtr_handshake_chk #(
-      .WIDTH(CONN_W + PSN_W + TAG_W)
+      .WIDTH(CONN_W + PSN_W)
   ) u_lookup_chk (
       .clk  (clk),
       .rst  (rst),
       .valid(s_lookup_valid),
       .ready(s_lookup_ready),
-      .data ({s_lookup_conn, s_lookup_psn, s_lookup_tag})
+      .data ({s_lookup_conn, s_lookup_psn})
   );
 
   vtr_handshake_chk #(
-      .WIDTH(CONN_W + 2 * PSN_W + TAG_W + 2 + WINDOW + 2)
+      .WIDTH(CONN_W + 2 * PSN_W + 2 + WINDOW + 2)
   ) u_verdict_chk (
       .clk(clk),
       .rst(rst),
@@ -97,7 +94,6 @@ module vtr_gap_tracker_chk #(
       .data({
         m_verdict_conn,
         m_verdict_psn,
-        m_verdict_tag,
         m_verdict_code,
         m_verdict_expected,
         m_verdict_bitmap,

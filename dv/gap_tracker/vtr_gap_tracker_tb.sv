@@ -12,7 +12,6 @@ module vtr_gap_tracker_tb;
   localparam int GAP_RANGES = `GAP_TB_RANGES;
   localparam int PSN_W = 24;
   localparam int WINDOW = 64;
-  localparam int TAG_W = 8;
   localparam int CONN_W = $clog2(CONN_COUNT);
   localparam int BANKS = 8;
   localparam int BANK_DEPTH = CONN_COUNT / BANKS;
@@ -33,12 +32,10 @@ module vtr_gap_tracker_tb;
   logic              s_lookup_ready;
   logic [CONN_W-1:0] s_lookup_conn;
   logic [ PSN_W-1:0] s_lookup_psn;
-  logic [ TAG_W-1:0] s_lookup_tag;
   logic              m_verdict_valid;
   logic              m_verdict_ready;
   logic [CONN_W-1:0] m_verdict_conn;
   logic [ PSN_W-1:0] m_verdict_psn;
-  logic [ TAG_W-1:0] m_verdict_tag;
   logic [       1:0] m_verdict_code;
   logic [ PSN_W-1:0] m_verdict_expected;
   logic [WINDOW-1:0] m_verdict_bitmap;
@@ -67,8 +64,7 @@ module vtr_gap_tracker_tb;
       .CONN_COUNT(CONN_COUNT),
       .GAP_RANGES(GAP_RANGES),
       .PSN_W     (PSN_W),
-      .WINDOW    (WINDOW),
-      .TAG_W     (TAG_W)
+      .WINDOW    (WINDOW)
   ) dut (
       .clk                 (clk),
       .rst                 (rst),
@@ -77,13 +73,11 @@ module vtr_gap_tracker_tb;
       .s_lookup_ready      (s_lookup_ready),
       .s_lookup_conn       (s_lookup_conn),
       .s_lookup_psn        (s_lookup_psn),
-      .s_lookup_tag        (s_lookup_tag),
       .s_lookup_gen        (s_lookup_gen),
       .m_verdict_valid     (m_verdict_valid),
       .m_verdict_ready     (m_verdict_ready),
       .m_verdict_conn      (m_verdict_conn),
       .m_verdict_psn       (m_verdict_psn),
-      .m_verdict_tag       (m_verdict_tag),
       .m_verdict_code      (m_verdict_code),
       .m_verdict_expected  (m_verdict_expected),
       .m_verdict_bitmap    (m_verdict_bitmap),
@@ -315,7 +309,6 @@ module vtr_gap_tracker_tb;
   typedef struct packed {
     logic [CONN_W-1:0] conn;
     logic [PSN_W-1:0]  psn;
-    logic [TAG_W-1:0]  tag;
     logic              stale;
   } lookup_t;
 
@@ -327,7 +320,7 @@ module vtr_gap_tracker_tb;
   int count_stale_destroy;
 
   lookup_t issued           [$];
-  int      tag_count;
+  int      lookup_count;
 
   // Statistics
   int      count_code       [4];
@@ -398,11 +391,9 @@ module vtr_gap_tracker_tb;
       return;
     end
     expect_lookup = issued.pop_front();
-    if (m_verdict_conn !== expect_lookup.conn || m_verdict_psn !== expect_lookup.psn ||
-        m_verdict_tag !== expect_lookup.tag) begin
-      $display("FAIL verdict for %0d/%0h/%0d, lookup was %0d/%0h/%0d", m_verdict_conn,
-               m_verdict_psn, m_verdict_tag, expect_lookup.conn, expect_lookup.psn,
-               expect_lookup.tag);
+    if (m_verdict_conn !== expect_lookup.conn || m_verdict_psn !== expect_lookup.psn) begin
+      $display("FAIL verdict for %0d/%0h, lookup was %0d/%0h", m_verdict_conn, m_verdict_psn,
+               expect_lookup.conn, expect_lookup.psn);
       errors++;
     end
     model_predict(int'(expect_lookup.conn), expect_lookup.psn);
@@ -502,8 +493,7 @@ module vtr_gap_tracker_tb;
     s_lookup_valid = 1'b1;
     s_lookup_conn  = conn[CONN_W-1:0];
     s_lookup_psn   = psn[PSN_W-1:0];
-    s_lookup_tag   = tag_count[TAG_W-1:0];
-    entry.stale    = (tag_count % 37 == 36);
+    entry.stale    = (lookup_count % 37 == 36);
     s_lookup_gen   = 8'(model_gen[conn] + entry.stale);
     #1;
     while (!s_lookup_ready) begin
@@ -513,9 +503,8 @@ module vtr_gap_tracker_tb;
     end
     entry.conn = conn[CONN_W-1:0];
     entry.psn  = psn[PSN_W-1:0];
-    entry.tag  = tag_count[TAG_W-1:0];
     issued.push_back(entry);
-    tag_count++;
+    lookup_count++;
     if (conn == last_lookup_conn) count_same_conn++;
     last_lookup_conn = conn;
     @(negedge clk);
@@ -605,7 +594,6 @@ module vtr_gap_tracker_tb;
     s_lookup_valid = 1'b1;
     s_lookup_conn  = '0;
     s_lookup_psn   = '0;
-    s_lookup_tag   = tag_count[TAG_W-1:0];
     s_cmd_valid    = 1'b0;
     #1;
     if (s_lookup_ready || s_cmd_ready || s_query_ready || s_decide_ready || m_verdict_valid) begin
@@ -669,14 +657,13 @@ module vtr_gap_tracker_tb;
   initial begin
     errors = 0;
     cycle = 0;
-    tag_count = 0;
+    lookup_count = 0;
     hot_conn = 0;
     last_lookup_conn = -1;
     rst = 1'b1;
     s_lookup_valid = 1'b0;
     s_lookup_conn = '0;
     s_lookup_psn = '0;
-    s_lookup_tag = '0;
     s_cmd_valid = 1'b0;
     s_cmd_destroy = 1'b0;
     s_cmd_conn = '0;

@@ -130,7 +130,6 @@ module vtr_placement_tb;
   logic decide_valid, decide_ready, decide_commit;
   logic [CONN_W-1:0] verdict_conn;
   logic [23:0] verdict_psn;
-  logic [7:0] verdict_tag;
 
   logic rdesc_valid, rdesc_ready;
   logic [CONN_W-1:0] rdesc_conn;
@@ -361,13 +360,11 @@ module vtr_placement_tb;
       .s_lookup_ready      (lookup_ready),
       .s_lookup_conn       (lookup_conn),
       .s_lookup_psn        (lookup_psn),
-      .s_lookup_tag        (8'd0),
       .s_lookup_gen        (pkt_gen),
       .m_verdict_valid     (verdict_valid),
       .m_verdict_ready     (verdict_ready),
       .m_verdict_conn      (verdict_conn),
       .m_verdict_psn       (verdict_psn),
-      .m_verdict_tag       (verdict_tag),
       .m_verdict_code      (verdict_code),
       .m_verdict_expected  (verdict_expected),
       .m_verdict_bitmap    (verdict_bitmap),

@@ -6,7 +6,6 @@ module vtr_gap_tracker #(
     parameter GAP_RANGES = `VTR_GAP_RANGES_MAX,  // 2 to 8
     parameter PSN_W      = `VTR_PSN_W,
     parameter WINDOW     = `VTR_WINDOW,          // power of two
-    parameter TAG_W      = 8,
     parameter CONN_W     = $clog2(CONN_COUNT)    // derived
 ) (
     input  wire clk,
@@ -17,14 +16,12 @@ module vtr_gap_tracker #(
     output wire              s_lookup_ready,
     input  wire [CONN_W-1:0] s_lookup_conn,
     input  wire [ PSN_W-1:0] s_lookup_psn,
-    input  wire [ TAG_W-1:0] s_lookup_tag,
     input  wire [`VTR_GEN_W-1:0] s_lookup_gen,
 
     output wire                      m_verdict_valid,
     input  wire                      m_verdict_ready,
     output wire [        CONN_W-1:0] m_verdict_conn,
     output wire [         PSN_W-1:0] m_verdict_psn,
-    output wire [         TAG_W-1:0] m_verdict_tag,
     output wire [`VTR_VERDICT_W-1:0] m_verdict_code,
     output wire [         PSN_W-1:0] m_verdict_expected,
     output wire [        WINDOW-1:0] m_verdict_bitmap,
@@ -92,18 +89,15 @@ module vtr_gap_tracker #(
   reg                           f1_valid_reg;
   reg  [            CONN_W-1:0] f1_conn_reg;
   reg  [             PSN_W-1:0] f1_psn_reg;
-  reg  [             TAG_W-1:0] f1_tag_reg;
   reg                           f1_held_reg;
   reg  [             GAP_W-1:0] f1_word_reg;
   reg                           f2_valid_reg;
   reg  [            CONN_W-1:0] f2_conn_reg;
   reg  [             PSN_W-1:0] f2_psn_reg;
-  reg  [             TAG_W-1:0] f2_tag_reg;
   reg  [             GAP_W-1:0] f2_word_reg;
   reg                           h_valid_reg;
   reg  [            CONN_W-1:0] h_conn_reg;
   reg  [             PSN_W-1:0] h_psn_reg;
-  reg  [             TAG_W-1:0] h_tag_reg;
   reg  [             GAP_W-1:0] h_word_reg;
   reg  [GAP_RANGES*ENTRY_W-1:0] h_entry_reg;
 
@@ -315,7 +309,6 @@ module vtr_gap_tracker #(
     if (lookup_fire) begin
       f1_conn_reg <= s_lookup_conn;
       f1_psn_reg  <= s_lookup_psn;
-      f1_tag_reg  <= s_lookup_tag;
       f1_gen_reg  <= s_lookup_gen;
     end
     if (f1_valid_reg && !f1_held_reg) begin
@@ -325,7 +318,6 @@ module vtr_gap_tracker #(
     if (f1_issue) begin
       f2_conn_reg  <= f1_conn_reg;
       f2_psn_reg   <= f1_psn_reg;
-      f2_tag_reg   <= f1_tag_reg;
       f2_word_reg  <= f1_word;
       f2_stale_reg <= (f1_held_reg ? f1_stored_gen_reg : gen_rdata) != f1_gen_reg;
     end
@@ -395,7 +387,6 @@ module vtr_gap_tracker #(
     if (f2_valid_reg) begin
       h_conn_reg  <= f2_conn_reg;
       h_psn_reg   <= f2_psn_reg;
-      h_tag_reg   <= f2_tag_reg;
       h_word_reg  <= f2_word_reg;
       h_entry_reg <= f2_entry;
       h_stale_reg <= f2_stale_reg;
@@ -432,7 +423,6 @@ module vtr_gap_tracker #(
       .GAP_RANGES(GAP_RANGES),
       .PSN_W     (PSN_W),
       .WINDOW    (WINDOW),
-      .TAG_W     (TAG_W),
       .IDX_W     (IDX_W)
   ) u_update (
       .clk         (clk),
@@ -441,13 +431,11 @@ module vtr_gap_tracker #(
       .r2_valid    (r2_valid_reg),
       .s_conn      (h_conn_reg),
       .s_psn       (h_psn_reg),
-      .s_tag       (h_tag_reg),
       .s_word      (view_word),
       .s_entry     (view_entry),
       .bank_avail  (bank_avail),
       .m_conn      (out_conn),
       .m_psn       (m_verdict_psn),
-      .m_tag       (m_verdict_tag),
       .m_code      (update_code),
       .m_expected  (m_verdict_expected),
       .m_bitmap    (m_verdict_bitmap),

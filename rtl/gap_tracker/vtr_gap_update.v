@@ -6,7 +6,6 @@ module vtr_gap_update #(
     parameter GAP_RANGES = 8,
     parameter PSN_W      = 24,
     parameter WINDOW     = 64,
-    parameter TAG_W      = 8,
     parameter IDX_W      = 9,
     parameter OFS_W      = $clog2(WINDOW),                           // derived
     parameter TOP_W      = OFS_W + 1,                                // derived
@@ -20,14 +19,12 @@ module vtr_gap_update #(
     input wire                          r2_valid,
     input wire [            CONN_W-1:0] s_conn,
     input wire [             PSN_W-1:0] s_psn,
-    input wire [             TAG_W-1:0] s_tag,
     input wire [             GAP_W-1:0] s_word,
     input wire [GAP_RANGES*ENTRY_W-1:0] s_entry,
     input wire [    `VTR_GAP_BANKS-1:0] bank_avail,
 
     output reg [            CONN_W-1:0] m_conn,
     output reg [             PSN_W-1:0] m_psn,
-    output reg [             TAG_W-1:0] m_tag,
     output reg [    `VTR_VERDICT_W-1:0] m_code,
     output reg [             PSN_W-1:0] m_expected,
     output reg [            WINDOW-1:0] m_bitmap,
@@ -85,7 +82,6 @@ module vtr_gap_update #(
 
   reg [          CONN_W-1:0] r1_conn_reg;
   reg [           PSN_W-1:0] r1_psn_reg;
-  reg [           TAG_W-1:0] r1_tag_reg;
   reg [           PSN_W-1:0] r1_expected_reg;
   reg [           TOP_W-1:0] r1_top_reg;
   reg [      GAP_RANGES-1:0] r1_slot_valid_reg;
@@ -103,7 +99,6 @@ module vtr_gap_update #(
     if (s_valid) begin
       r1_conn_reg       <= s_conn;
       r1_psn_reg        <= s_psn;
-      r1_tag_reg        <= s_tag;
       r1_expected_reg   <= s_expected;
       r1_top_reg        <= s_top;
       r1_slot_valid_reg <= s_slot_valid;
@@ -251,7 +246,6 @@ module vtr_gap_update #(
 
   reg [          CONN_W-1:0] r2_conn_reg;
   reg [           PSN_W-1:0] r2_psn_reg;
-  reg [           TAG_W-1:0] r2_tag_reg;
   reg [  `VTR_VERDICT_W-1:0] r2_code_reg;
   reg                        r2_opened_reg;
   reg                        r2_closed_reg;
@@ -270,7 +264,6 @@ module vtr_gap_update #(
     if (r1_valid) begin
       r2_conn_reg       <= r1_conn_reg;
       r2_psn_reg        <= r1_psn_reg;
-      r2_tag_reg        <= r1_tag_reg;
       r2_code_reg       <= code;
       r2_opened_reg     <= accept && need_new;
       r2_closed_reg     <= accept && free_range;
@@ -325,7 +318,6 @@ module vtr_gap_update #(
     if (r2_valid) begin
       m_conn       <= r2_conn_reg;
       m_psn        <= r2_psn_reg;
-      m_tag        <= r2_tag_reg;
       m_code       <= r2_code_reg;
       m_expected   <= post_expected;
       m_bitmap     <= bitmap;

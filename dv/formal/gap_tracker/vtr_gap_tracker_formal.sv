@@ -7,7 +7,6 @@ module vtr_gap_tracker_formal #(
     input logic       s_lookup_valid,
     input logic [3:0] s_lookup_conn,
     input logic [4:0] s_lookup_psn,
-    input logic       s_lookup_tag,
     input logic       m_verdict_ready,
     input logic       s_decide_valid,
     input logic       s_decide_commit,
@@ -36,7 +35,6 @@ module vtr_gap_tracker_formal #(
   logic              m_verdict_valid;
   logic [       3:0] m_verdict_conn;
   logic [ PSN_W-1:0] m_verdict_psn;
-  logic              m_verdict_tag;
   logic [       1:0] m_verdict_code;
   logic [ PSN_W-1:0] m_verdict_expected;
   logic [WINDOW-1:0] m_verdict_bitmap;
@@ -49,8 +47,7 @@ module vtr_gap_tracker_formal #(
       .CONN_COUNT(CONN_COUNT),
       .GAP_RANGES(GAP_RANGES),
       .PSN_W     (PSN_W),
-      .WINDOW    (WINDOW),
-      .TAG_W     (1)
+      .WINDOW    (WINDOW)
   ) dut (
       .clk                 (clk),
       .rst                 (rst),
@@ -59,13 +56,11 @@ module vtr_gap_tracker_formal #(
       .s_lookup_ready      (s_lookup_ready),
       .s_lookup_conn       (s_lookup_conn),
       .s_lookup_psn        (s_lookup_psn),
-      .s_lookup_tag        (s_lookup_tag),
       .s_lookup_gen        (8'd0),
       .m_verdict_valid     (m_verdict_valid),
       .m_verdict_ready     (m_verdict_ready),
       .m_verdict_conn      (m_verdict_conn),
       .m_verdict_psn       (m_verdict_psn),
-      .m_verdict_tag       (m_verdict_tag),
       .m_verdict_code      (m_verdict_code),
       .m_verdict_expected  (m_verdict_expected),
       .m_verdict_bitmap    (m_verdict_bitmap),
