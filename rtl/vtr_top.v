@@ -616,7 +616,6 @@ module vtr_top #(
   wire    [                 IDX_W-1:0] cqe_conn_index;
   wire                                 scqe_ready;
   wire                                 rcqe_ready;
-  wire                                 fcqe_ready_unused;
 
   // TRANSMIT PATH
   wire                                 release_valid;
@@ -1627,16 +1626,6 @@ module vtr_top #(
       .s_rcqe_byte_count  (cqe_byte_count),
       .s_rcqe_index       (cqe_ring_index),
       .s_rcqe_status      (cqe_status),
-      .s_fcqe_valid       (1'b0),
-      .s_fcqe_ready       (fcqe_ready_unused),
-      .s_fcqe_conn        ({IDX_W{1'b0}}),
-      .s_fcqe_gen         ({`VTR_GEN_W{1'b0}}),
-      .s_fcqe_cq          ({CQ_W{1'b0}}),
-      .s_fcqe_wr_id       (64'd0),
-      .s_fcqe_byte_count  (32'd0),
-      .s_fcqe_index       (16'd0),
-      .s_fcqe_opcode      ({`VTR_OPC_W{1'b0}}),
-      .s_fcqe_status      ({`VTR_ST_W{1'b0}}),
       .m_cq_event_valid   (cq_event_valid),
       .m_cq_event_ready   (cq_event_ready),
       .m_cq_event_cq      (cq_event_cq),

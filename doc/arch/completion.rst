@@ -11,11 +11,12 @@ the order they were issued.
 Pipeline
 --------
 
-- **Issue.** A round-robin arbiter picks among eight sources: commands, CQE
+- **Issue.** A round-robin arbiter picks among seven sources: commands, CQE
   host errors, moderation timer hints, CQ doorbells, event interrupt requests
-  and the send, receive and flush CQE channels. An operation is issued only
-  every other cycle and only while the CQE, message and CQ event queues have
-  room for two more entries. The CQ record read starts in the issue cycle.
+  and the send and receive CQE channels. Flush completions arrive on these two
+  channels with status ``FLUSHED``. An operation is issued only every other
+  cycle and only while the CQE, message and CQ event queues have room for two
+  more entries. The CQ record read starts in the issue cycle.
 - **Stage 1.** The RAM data arrives. When the previous operation wrote the
   same CQ in the issue cycle, the written record is forwarded instead.
 - **Stage 2.** The record is updated and written back, and the stage pushes
@@ -105,7 +106,7 @@ Port                            Dir Description
                                     ``data`` (mailbox words 0 to 3)
 ``m_cmd_done_valid``, ``status`` out 0 OK, 2 ``IN_USE``, 3 ``NOT_FOUND``
 ``s_cqdb_*``                    in  ``cq``, ``consumer``, ``arm``
-``s_scqe_*``, ``s_fcqe_*``      in  ``conn``, ``gen``, ``cq``, ``wr_id``,
+``s_scqe_*``                    in  ``conn``, ``gen``, ``cq``, ``wr_id``,
                                     ``byte_count``, ``index``, ``opcode``,
                                     ``status``
 ``s_rcqe_*``                    in  the same without ``opcode`` (0x81)

@@ -45,14 +45,14 @@ module vtr_completion_tb;
   logic db_valid, db_ready, db_arm;
   logic [CQ_W-1:0] db_cq;
   logic [15:0] db_consumer;
-  logic [2:0] cqe_valid, cqe_ready;
-  logic [11:0] cqe_conn[3];
-  logic [CQ_W-1:0] cqe_cq[3];
-  logic [63:0] cqe_wr_id[3];
-  logic [31:0] cqe_bytes[3];
-  logic [15:0] cqe_index[3];
-  logic [7:0] cqe_opcode[3];
-  logic [7:0] cqe_status[3];
+  logic [1:0] cqe_valid, cqe_ready;
+  logic [11:0] cqe_conn[2];
+  logic [CQ_W-1:0] cqe_cq[2];
+  logic [63:0] cqe_wr_id[2];
+  logic [31:0] cqe_bytes[2];
+  logic [15:0] cqe_index[2];
+  logic [7:0] cqe_opcode[2];
+  logic [7:0] cqe_status[2];
   logic cq_event_valid, cq_event_ready;
   logic [CQ_W-1:0] cq_event_cq;
   logic [7:0] cq_event_cause;
@@ -109,16 +109,6 @@ module vtr_completion_tb;
       .s_rcqe_byte_count  (cqe_bytes[1]),
       .s_rcqe_index       (cqe_index[1]),
       .s_rcqe_status      (cqe_status[1]),
-      .s_fcqe_valid       (cqe_valid[2]),
-      .s_fcqe_ready       (cqe_ready[2]),
-      .s_fcqe_conn        (cqe_conn[2]),
-      .s_fcqe_gen         (8'd0),
-      .s_fcqe_cq          (cqe_cq[2]),
-      .s_fcqe_wr_id       (cqe_wr_id[2]),
-      .s_fcqe_byte_count  (cqe_bytes[2]),
-      .s_fcqe_index       (cqe_index[2]),
-      .s_fcqe_opcode      (cqe_opcode[2]),
-      .s_fcqe_status      (cqe_status[2]),
       .m_cq_event_valid   (cq_event_valid),
       .m_cq_event_ready   (cq_event_ready),
       .m_cq_event_cq      (cq_event_cq),
@@ -556,7 +546,7 @@ module vtr_completion_tb;
       if (cmd_valid && cmd_ready) model_cmd(cmd_op, int'(cmd_index), cmd_data);
       if (db_valid && db_ready) model_doorbell(int'(db_cq), db_consumer, db_arm);
       if (irq_valid && irq_ready) raise_message(int'(irq_vector), written);
-      for (int channel = 0; channel < 3; channel++)
+      for (int channel = 0; channel < 2; channel++)
       if (cqe_valid[channel] && cqe_ready[channel])
         model_cqe(channel, int'(cqe_cq[channel]), cqe_conn[channel], cqe_wr_id[channel],
                   cqe_bytes[channel], cqe_index[channel], cqe_opcode[channel], cqe_status[channel]);
@@ -737,7 +727,7 @@ module vtr_completion_tb;
     if (rst) begin
       cqe_valid <= '0;
     end else begin
-      for (int channel = 0; channel < 3; channel++) begin
+      for (int channel = 0; channel < 2; channel++) begin
         if (!cqe_valid[channel] || cqe_ready[channel]) begin
           if (traffic_on && (channel == 0 && directed_cq >= 0 || directed_cq < 0 && rng.percent(
                   unsigned'(cqe_percent)
@@ -752,7 +742,7 @@ module vtr_completion_tb;
             cqe_bytes[channel]  <= rng.next32();
             cqe_index[channel]  <= 16'(rng.next32());
             cqe_opcode[channel] <= 8'(1 + rng.below(3));
-            cqe_status[channel] <= (channel == 2) ? `VTR_ST_FLUSHED : 8'(rng.below(8));
+            cqe_status[channel] <= 8'(rng.below(8));
           end else begin
             cqe_valid[channel] <= 1'b0;
           end

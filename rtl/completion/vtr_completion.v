@@ -53,18 +53,6 @@ module vtr_completion #(
     input  wire [          15:0] s_rcqe_index,
     input  wire [ `VTR_ST_W-1:0] s_rcqe_status,
 
-    // FLUSH COMPLETIONS
-    input  wire                  s_fcqe_valid,
-    output wire                  s_fcqe_ready,
-    input  wire [    CONN_W-1:0] s_fcqe_conn,
-    input  wire [`VTR_GEN_W-1:0] s_fcqe_gen,
-    input  wire [      CQ_W-1:0] s_fcqe_cq,
-    input  wire [          63:0] s_fcqe_wr_id,
-    input  wire [          31:0] s_fcqe_byte_count,
-    input  wire [          15:0] s_fcqe_index,
-    input  wire [`VTR_OPC_W-1:0] s_fcqe_opcode,
-    input  wire [ `VTR_ST_W-1:0] s_fcqe_status,
-
     // CQ ERROR EVENTS
     output wire            m_cq_event_valid,
     input  wire            m_cq_event_ready,
@@ -119,7 +107,7 @@ module vtr_completion #(
   localparam [7:0] STATUS_IN_USE = 8'd2;
   localparam [7:0] STATUS_NOT_FOUND = 8'd3;
 
-  localparam SOURCES = 8;
+  localparam SOURCES = 7;
   localparam SRC_CMD = 0;
   localparam SRC_HOST_ERROR = 1;
   localparam SRC_TIMER = 2;
@@ -127,7 +115,6 @@ module vtr_completion #(
   localparam SRC_EVENT_IRQ = 4;
   localparam SRC_SEND = 5;
   localparam SRC_RECV = 6;
-  localparam SRC_FLUSH = 7;
 
   localparam [7:0] CAUSE_OVERFLOW = 8'd0;
   localparam EVENT_W = CQ_W + 8;
@@ -305,7 +292,6 @@ module vtr_completion #(
   assign request[SRC_EVENT_IRQ] = s_event_irq_valid;
   assign request[SRC_SEND] = s_scqe_valid;
   assign request[SRC_RECV] = s_rcqe_valid;
-  assign request[SRC_FLUSH] = s_fcqe_valid;
 
   vtr_rr_arb #(
       .N(SOURCES)
@@ -329,7 +315,6 @@ module vtr_completion #(
   assign s_event_irq_ready = issue && grant[SRC_EVENT_IRQ];
   assign s_scqe_ready      = issue && grant[SRC_SEND];
   assign s_rcqe_ready      = issue && grant[SRC_RECV];
-  assign s_fcqe_ready      = issue && grant[SRC_FLUSH];
 
   // Operation fields of the granted source
   reg [     CQ_W-1:0] issue_cq;
@@ -355,12 +340,6 @@ module vtr_completion #(
           s_rcqe_index,
           `VTR_CQE_OP_RECV,
           s_rcqe_status
-        };
-      end
-      SRC_FLUSH: begin
-        issue_cq = s_fcqe_cq;
-        issue_cqe = {
-          s_fcqe_conn, s_fcqe_wr_id, s_fcqe_byte_count, s_fcqe_index, s_fcqe_opcode, s_fcqe_status
         };
       end
       default: ;
