@@ -60,6 +60,15 @@ for the short set (see :doc:`verification`, "Builds and runs").
   specification must say that ``OVERFLOW`` wins. Every other malformed
   frame is refused with the cause the specification gives and changes no
   host byte.
+- ``top_traffic_loss`` and ``top_traffic_loss_small`` (team simulator): at
+  1% loss and 1% reordering every message completes with the right data,
+  but one connection ends with one retry counted and its RTO doubled at
+  rest (retries 1 and RTO 400, where 0 and the configured 200 are
+  expected). Both passed until the region command took two more cycles,
+  which shifts the timing of every later event, so the fault is a race
+  that the new timing exposes, most likely between a timer expiry and the
+  ACK that covers the last packet (the retry count and the backoff are
+  reset only by an ACK that advances). It has not been found yet.
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21
   cycles, retires one message every 9.75 and consumes one receive
   descriptor every 9.02, against 1, 1 and 6 (see Units).
