@@ -50,14 +50,15 @@ Every one of the thirteen units is built with a bound SystemVerilog checker
 and its own tests, and `rtl/vtr_top.v` connects all of them with no port
 tied off. Two instances exchange SEND, WRITE and READ traffic back to back
 through the link model, and every top-level test runs in CI (`make test`).
-Of the 33 top-level test rows, 27 pass, among them traffic under 1% loss and
-reordering at both parameter corners, gap-pool exhaustion, PSN wrap, late duplicates, the write
+Of the 33 top-level test rows, 25 pass in the team simulator, among them
+traffic at both parameter corners, gap-pool exhaustion, PSN wrap, late duplicates, the write
 fence, reordered reads, wait mode, destroy and re-create with old packets in
 flight, reset of a peer in mid-traffic, ECN and rate changes, 100 Gb/s both
-ways at once, and recovery under loss. Six fail on the design, among them
-the small-packet receive rate (7.27 cycles per packet against 6), release
-lateness with 64 paced connections, a READ flood with more READs than
-responder slots, and a bounds fault in mid-message. The long top-level tests run only in the team
+ways at once, and recovery under loss. Eight fail on the design, among
+them the small-packet receive rate (7.27 cycles per packet against 6),
+release lateness with 64 paced connections, a READ flood with more READs
+than responder slots, a bounds fault in mid-message, and a retry left
+counted at rest after traffic under 1% loss. The long top-level tests run only in the team
 simulator, and the short set in Verilator as well. `doc/known_issues.rst`
 lists every failing test, missed target and missing piece.
 
