@@ -64,11 +64,17 @@ for the short set (see :doc:`verification`, "Builds and runs").
   1% loss and 1% reordering every message completes with the right data,
   but one connection ends with one retry counted and its RTO doubled at
   rest (retries 1 and RTO 400, where 0 and the configured 200 are
-  expected). Both passed until the region command took two more cycles,
-  which shifts the timing of every later event, so the fault is a race
-  that the new timing exposes, most likely between a timer expiry and the
-  ACK that covers the last packet (the retry count and the backoff are
-  reset only by an ACK that advances). It has not been found yet.
+  expected). A trace showed the cause: the connection's last outstanding
+  work was a READ whose response came after the timer expired, so the
+  expiry counted a retry and doubled the RTO, and the response then
+  completed the READ and stopped the timer. The specification resets the
+  retry count and RTO only when the oldest unacknowledged PSN advances,
+  which a READ response does not do, so the design follows it and the test
+  expects more. Resetting both when a READ response is applied, as for an
+  advance, is the likely fix. It needs the specification, the ACK engine's
+  read-done step and its unit bench's count of timer restarts changed
+  together. Both tests passed before the region command took two more
+  cycles, which moved the timing of this READ.
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21
   cycles, retires one message every 9.75 and consumes one receive
   descriptor every 9.02, against 1, 1 and 6 (see Units).
