@@ -74,7 +74,10 @@ for the short set (see :doc:`verification`, "Builds and runs").
   advance, is the likely fix. It needs the specification, the ACK engine's
   read-done step and its unit bench's count of timer restarts changed
   together. Both tests passed before the region command took two more
-  cycles, which moved the timing of this READ.
+  cycles, which moved the timing of this READ. In Verilator the small build
+  fails the same way, and the default build ends with one connection's
+  oldest unacknowledged PSN one behind its next PSN at rest, so the ACK for
+  its last packet was never applied. That second fault has not been traced.
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21
   cycles, retires one message every 9.75 and consumes one receive
   descriptor every 9.02, against 1, 1 and 6 (see Units).
