@@ -137,6 +137,12 @@ Units
 Verification
 ------------
 
+- Mutant m030 (the work-queue fetch's chunk fail flag after a descriptor
+  read error, set to 0) survives ``wq_fetch_crowd``, which killed it before
+  the doorbell and parking changes, and ``wq_fetch_errors``. It is waived
+  in the table with the reason that the flag looks redundant once the
+  connection is in error, which is not proved. It is the only waived row.
+
 - At the top level Verilator runs only the short set (``TEST_SET=1``: the
   register, wire-format, destroy, deregister, smoke and traffic tests, at
   both parameter corners). The other top-level tests run in the team
