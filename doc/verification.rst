@@ -319,6 +319,8 @@ kept its load average between 10 and 20:
 - ``make test SIM=verilator T='^top_' JOBS=6``: 729 s, of which the two
   short-set builds of the two-instance bench took about 600 s each, in
   parallel. ``top_traffic_loss`` ran in 62 s there.
+- ``.ci/run`` on a fresh clone: 27 minutes in all (lint 47 s, test 1,044
+  s, elab 2 s, mutants 496 s) with a load average near 20 from other work.
 
 Measured targets
 ----------------
