@@ -38,7 +38,7 @@ bind vtr_ack_engine vtr_ack_engine_chk #(
     .tx_state(u_tx.slots_used),
     .rx_rsp_take(u_rx.rsp_take),
     .tx_rsp_take(u_tx.rsp_take),
-    .rx_write_done(u_rx.write_done),
+    .rx_write_done(u_rx.wb_done),
     .tx_write_done(u_tx.write_done),
     .rx_mismatch(s_rctx_rsp_mismatch),
     .tx_mismatch(s_qctx_rsp_mismatch),

@@ -113,8 +113,9 @@ module vtr_ack_rx #(
   localparam [PEND_CW:0] PEND_LIMIT = PEND_DEPTH[PEND_CW:0];
   localparam DRAIN_W = CONN_W + `VTR_GEN_W + PSN_W + 2 * MAP_W + 2 * SEQ_W + 1 + 6 + 32;
 
-  localparam SLOTS = 4;  // events from lock to writeback
-  localparam [2:0] SLOT_LIMIT = 3'd3;  // below the store's four response credits
+  localparam SLOTS = 4;  // events from lock or join to the end of stage B
+  localparam [2:0] SLOT_LIMIT = 3'd3;  // locks, below the store's four response credits
+  localparam [2:0] CHAIN_LIMIT = 3'd6;  // events applied under one lock
   localparam DRAIN_DEPTH = 4;
   localparam RESTART_DEPTH = 4;
   localparam [3:0] DRAIN_ROOM = DRAIN_DEPTH;
@@ -172,11 +173,16 @@ module vtr_ack_rx #(
   assign s_placed_ready = start_placed || start_fault;
   assign s_dup_ready = start_dup;
 
-  // LOCK ISSUE
+  // LOCK ISSUE AND JOIN
   // A lock waits while an event of the same connection is in flight, and is
   // issued in the cycle after that event's writeback is taken, which the
   // store serves without parking. Output queues are counted against every
   // event in flight, so a writeback never waits for one.
+  //
+  // An event of the same connection and generation as the newest slot joins
+  // that slot's lock instead, while the newest slot has not reached stage B.
+  // It then takes its record from the stage B result of the slot before it,
+  // and only the last event of the chain writes back.
   reg  [     SLOTS-1:0] slot_valid_reg;
   reg  [    CONN_W-1:0] slot_conn_reg                                                   [0:SLOTS-1];
   reg  [`VTR_GEN_W-1:0] slot_gen_reg                                                    [0:SLOTS-1];
@@ -188,6 +194,8 @@ module vtr_ack_rx #(
   reg  [     SLOTS-1:0] slot_ecn_reg;
   reg  [     SLOTS-1:0] slot_gap_changed_reg;
   reg  [     SLOTS-1:0] slot_keep_reg;
+  reg  [     SLOTS-1:0] slot_join_reg;  // rides on the lock of the slot before
+  reg  [           2:0] slot_chain_reg                                                  [0:SLOTS-1];
   reg  [          31:0] slot_data_reg                                                   [0:SLOTS-1];
   reg  [     PSN_W-1:0] slot_snap_psn_reg                                               [0:SLOTS-1];
   reg  [     MAP_W-1:0] slot_snap_map_reg                                               [0:SLOTS-1];
@@ -201,9 +209,24 @@ module vtr_ack_rx #(
   wire                  queues_room;
   wire                  lock_want;
   wire                  lock_issue;
+  wire [           1:0] tail_slot;
+  wire                  tail_in_b;
+  wire                  join_issue;
+  wire                  intake_leave;
   wire                  wb_valid;
   wire                  wb_done;
   reg                   lock_hold_reg;  // a lock offered to the store and not yet taken
+  reg  [           1:0] a_slot_reg;
+  reg  [           1:0] b_slot_reg;
+  reg                   a_valid_reg;
+  reg                   b_valid_reg;
+  reg                   a_mismatch_reg;
+  reg                   b_mismatch_reg;
+  wire                  rsp_take;
+  wire                  forward_take;
+  wire                  a_load;
+  wire                  a_move;
+  wire                  b_leave;
 
   genvar slot_index;
   generate
@@ -231,12 +254,19 @@ module vtr_ack_rx #(
   assign lock_want = i_valid_reg && !hazard && (slots_used < SLOT_LIMIT) && queues_room &&
       !in_stall;
 
+  assign tail_slot = alloc_ptr_reg - 2'd1;
+  assign tail_in_b = b_valid_reg && b_slot_reg == tail_slot;
+  assign join_issue = i_valid_reg && slot_valid_reg[tail_slot] && !tail_in_b &&
+      slot_conn_reg[tail_slot] == i_conn_reg && slot_gen_reg[tail_slot] == i_gen_reg &&
+      slot_chain_reg[tail_slot] < CHAIN_LIMIT && (slots_used < SLOTS) && queues_room && !in_stall;
+  assign intake_leave = lock_issue || join_issue;
+
   // The writeback has the request port unless a lock is already offered.
   assign m_ctx_req_valid = lock_hold_reg || wb_valid || lock_want;
   wire req_is_lock = lock_hold_reg || !wb_valid;
   assign lock_issue = req_is_lock && m_ctx_req_valid && m_ctx_req_ready;
   assign wb_done = !req_is_lock && wb_valid && m_ctx_req_ready;
-  assign spend_reservation = lock_issue && i_keep_reg && (reserved_reg != {PEND_CW{1'b0}});
+  assign spend_reservation = intake_leave && i_keep_reg && (reserved_reg != {PEND_CW{1'b0}});
 
   always @(posedge clk) begin
     if (rst) begin
@@ -251,7 +281,7 @@ module vtr_ack_rx #(
       i_valid_reg <= 1'b0;
     end else if (start_placed || start_dup) begin
       i_valid_reg <= 1'b1;
-    end else if (lock_issue) begin
+    end else if (intake_leave) begin
       i_valid_reg <= 1'b0;
     end
   end
@@ -311,20 +341,12 @@ module vtr_ack_rx #(
   end
 
   // EVENT SLOTS
-  // Events stay in their slot from the lock to the end of stage B. Locks,
-  // responses and writebacks are all in slot order.
-  reg  [1:0] a_slot_reg;
-  reg  [1:0] b_slot_reg;
-  reg        a_valid_reg;
-  reg        b_valid_reg;
-  reg        a_mismatch_reg;
-  reg        b_mismatch_reg;
-  wire       rsp_take;
-  wire       a_move;
-  wire       b_leave;
+  // Events stay in their slot from the lock or join to the end of stage B.
+  // Locks, responses, stage A and writebacks are all in slot order.
 
   always @(posedge clk) begin
-    if (lock_issue) begin
+    if (intake_leave) begin
+      slot_chain_reg[alloc_ptr_reg]       <= join_issue ? slot_chain_reg[tail_slot] + 3'd1 : 3'd1;
       slot_conn_reg[alloc_ptr_reg]        <= i_conn_reg;
       slot_gen_reg[alloc_ptr_reg]         <= i_gen_reg;
       slot_psn_reg[alloc_ptr_reg]         <= i_psn_reg;
@@ -344,23 +366,25 @@ module vtr_ack_rx #(
   always @(posedge clk) begin
     if (rst) begin
       slot_valid_reg <= {SLOTS{1'b0}};
+      slot_join_reg  <= {SLOTS{1'b0}};
       alloc_ptr_reg  <= 2'd0;
       rsp_ptr_reg    <= 2'd0;
     end else begin
       if (b_leave) begin
         slot_valid_reg[b_slot_reg] <= 1'b0;
       end
-      if (lock_issue) begin
+      if (intake_leave) begin
         slot_valid_reg[alloc_ptr_reg] <= 1'b1;
+        slot_join_reg[alloc_ptr_reg] <= join_issue;
         alloc_ptr_reg <= alloc_ptr_reg + 2'd1;
       end
-      if (rsp_take) begin
+      if (a_load) begin
         rsp_ptr_reg <= rsp_ptr_reg + 2'd1;
       end
     end
   end
 
-  // STAGE A, AT THE LOCK RESPONSE
+  // STAGE A, AT THE LOCK RESPONSE OR THE FORWARDED RECORD
   wire [`VTR_RSP_W-1:0] rec_in;
   wire [     PSN_W-1:0] placed_in;
   wire [     PSN_W-1:0] shift_full;
@@ -373,11 +397,13 @@ module vtr_ack_rx #(
   wire                  r_dup;
   wire                  r_last;
   wire [`VTR_OPC_W-1:0] r_opcode;
+  wire                  next_join;
+  reg  [`VTR_RSP_W-1:0] write_reg;
 
   assign r_dup = slot_dup_reg[rsp_ptr_reg];
   assign r_last = slot_last_reg[rsp_ptr_reg];
   assign r_opcode = slot_opcode_reg[rsp_ptr_reg];
-  assign rec_in = s_ctx_rsp_data[`VTR_RSP_W-1:0];
+  assign rec_in = next_join ? write_reg : s_ctx_rsp_data[`VTR_RSP_W-1:0];
   assign placed_in = rec_in[`VTR_RSP_PLACED_PSN];
   assign shift_full = r_dup ? {PSN_W{1'b0}} : slot_snap_psn_reg[rsp_ptr_reg] - placed_in;
   assign pos_full = slot_psn_reg[rsp_ptr_reg] - placed_in;
@@ -387,8 +413,15 @@ module vtr_ack_rx #(
   assign own_bit = pos_ok ? ({{(MAP_W - 1) {1'b0}}, 1'b1} << pos_full[5:0]) : {MAP_W{1'b0}};
   assign own_end = r_last && (r_opcode == `VTR_OPC_SEND || r_opcode == `VTR_OPC_READ_RESP);
   assign own_rreq = (r_opcode == `VTR_OPC_READ_REQ) || (r_opcode == `VTR_OPC_READ_RESP && r_last);
-  assign rsp_take = s_ctx_rsp_valid && (!a_valid_reg || a_move);
-  assign s_ctx_rsp_ready = !a_valid_reg || a_move;
+  // A joined slot waits in order for the slot before it to reach stage B,
+  // and takes that record in the cycle after, when stage A is always empty.
+  // A response meanwhile belongs to a later slot and stays in the store.
+  assign next_join = slot_valid_reg[rsp_ptr_reg] && slot_join_reg[rsp_ptr_reg];
+  assign forward_take = next_join && !a_valid_reg && b_valid_reg &&
+      b_slot_reg == rsp_ptr_reg - 2'd1;
+  assign rsp_take = s_ctx_rsp_valid && !next_join && (!a_valid_reg || a_move);
+  assign s_ctx_rsp_ready = !next_join && (!a_valid_reg || a_move);
+  assign a_load = rsp_take || forward_take;
 
   reg [`VTR_RSP_W-1:0] rec_reg;
   reg [     MAP_W-1:0] end_m_reg;
@@ -400,9 +433,9 @@ module vtr_ack_rx #(
   reg [           5:0] own_pos_reg;
 
   always @(posedge clk) begin
-    if (rsp_take) begin
+    if (a_load) begin
       a_slot_reg <= rsp_ptr_reg;
-      a_mismatch_reg <= s_ctx_rsp_mismatch;
+      a_mismatch_reg <= next_join ? b_mismatch_reg : s_ctx_rsp_mismatch;
       rec_reg <= rec_in;
       end_m_reg <= rec_in[`VTR_RSP_MSG_END] | (own_end ? own_bit : {MAP_W{1'b0}});
       rreq_m_reg <= rec_in[`VTR_RSP_READ_REQ] | (own_rreq ? own_bit : {MAP_W{1'b0}});
@@ -417,7 +450,7 @@ module vtr_ack_rx #(
   always @(posedge clk) begin
     if (rst) begin
       a_valid_reg <= 1'b0;
-    end else if (rsp_take) begin
+    end else if (a_load) begin
       a_valid_reg <= 1'b1;
     end else if (a_move) begin
       a_valid_reg <= 1'b0;
@@ -480,7 +513,6 @@ module vtr_ack_rx #(
     end
   end
 
-  reg [`VTR_RSP_W-1:0] write_reg;
   reg                  push_ack_reg;
   reg                  push_drain_reg;
   reg [     MAP_W-1:0] drain_end_reg;
@@ -524,14 +556,20 @@ module vtr_ack_rx #(
 
   // WRITEBACK
   // An event whose lock met a stale generation holds no lock, so it leaves
-  // stage B with no writeback and no effect.
-  wire write_done;
-  wire b_dup;
-  wire b_keep;
+  // stage B with no writeback and no effect. An event followed by a joined
+  // one hands its record on instead of writing it back, and its outputs
+  // are pushed at the hand-over.
+  wire       b_dup;
+  wire       b_keep;
+  wire       b_forward;
+  wire       b_commit;
+  wire [1:0] b_next_slot;
 
-  assign wb_valid = b_valid_reg && !b_mismatch_reg;
-  assign write_done = wb_done;
-  assign b_leave = b_valid_reg && (b_mismatch_reg || wb_done);
+  assign b_next_slot = b_slot_reg + 2'd1;
+  assign b_forward = slot_valid_reg[b_next_slot] && slot_join_reg[b_next_slot];
+  assign wb_valid = b_valid_reg && !b_mismatch_reg && !b_forward;
+  assign b_leave = b_valid_reg && (b_mismatch_reg || wb_done || (b_forward && forward_take));
+  assign b_commit = b_valid_reg && !b_mismatch_reg && (wb_done || (b_forward && forward_take));
   assign b_dup = slot_dup_reg[b_slot_reg];
   assign b_keep = slot_keep_reg[b_slot_reg];
 
@@ -541,7 +579,7 @@ module vtr_ack_rx #(
   assign m_ctx_req_gen = req_is_lock ? i_gen_reg : slot_gen_reg[b_slot_reg];
   assign m_ctx_req_data = req_is_lock ? 512'd0 : {{(512 - `VTR_RSP_W) {1'b0}}, write_reg};
 
-  assign m_ack_valid = write_done && push_ack_reg;
+  assign m_ack_valid = b_commit && push_ack_reg;
   assign m_ack_conn = slot_conn_reg[b_slot_reg];
   assign m_ack_gen = slot_gen_reg[b_slot_reg];
 
@@ -556,7 +594,7 @@ module vtr_ack_rx #(
   wire [`VTR_GEN_W-1:0] look_gen;
   wire [     PSN_W-1:0] look_psn;
 
-  assign pend_insert = write_done && insert_reg;
+  assign pend_insert = b_commit && insert_reg;
 
   vtr_ack_pend #(
       .CONN_W(CONN_W),
@@ -586,7 +624,7 @@ module vtr_ack_rx #(
   // entry is spent when that packet is applied or dropped here. With every
   // such packet reserved, the fence exit never waits for the table.
 
-  // A reservation is spent when its packet's lock is issued, or when the
+  // A reservation is spent when its packet's lock is issued or joined, or when the
   // packet is taken as a write error, and the event then counts in flight
   // until it leaves stage B.
   wire spend_fault;
@@ -601,7 +639,7 @@ module vtr_ack_rx #(
     end else begin
       reserved_reg <= reserved_reg + {{(PEND_CW - 1) {1'b0}}, pend_reserve && pend_free} -
           {{(PEND_CW - 1) {1'b0}}, spend_reservation || spend_fault};
-      keep_flight_reg <= keep_flight_reg + {{(PEND_CW - 1) {1'b0}}, lock_issue && i_keep_reg} -
+      keep_flight_reg <= keep_flight_reg + {{(PEND_CW - 1) {1'b0}}, intake_leave && i_keep_reg} -
           {{(PEND_CW - 1) {1'b0}}, b_leave && b_keep};
     end
   end
@@ -614,7 +652,7 @@ module vtr_ack_rx #(
   ) u_restart_fifo (
       .clk        (clk),
       .rst        (rst),
-      .s_valid    (write_done && !b_dup && slot_opcode_reg[b_slot_reg] == `VTR_OPC_READ_RESP),
+      .s_valid    (b_commit && !b_dup && slot_opcode_reg[b_slot_reg] == `VTR_OPC_READ_RESP),
       .s_ready    (),
       .s_data     (slot_conn_reg[b_slot_reg]),
       .m_valid    (m_restart_valid),
@@ -632,7 +670,7 @@ module vtr_ack_rx #(
   wire               drain_out_ready;
   wire [DRAIN_W-1:0] drain_out_data;
 
-  assign drain_in_valid = write_done && push_drain_reg;
+  assign drain_in_valid = b_commit && push_drain_reg;
   assign drain_in_data = {
     slot_conn_reg[b_slot_reg],
     slot_gen_reg[b_slot_reg],
