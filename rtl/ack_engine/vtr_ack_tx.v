@@ -365,7 +365,8 @@ module vtr_ack_tx #(
     end
   endgenerate
 
-  assign lock_want = i_valid_reg && !(|slot_hazard) && (slots_used < SLOT_LIMIT) && room_event;
+  assign lock_want = i_valid_reg && !hold && !(|slot_hazard) && (slots_used < SLOT_LIMIT) &&
+      room_event;
 
   // The expiry snapshot has the port alone. Otherwise the writeback has it
   // unless a lock is already offered.
