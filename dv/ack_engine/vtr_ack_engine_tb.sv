@@ -1451,7 +1451,7 @@ module vtr_ack_engine_tb;
              dut.u_tx.i_valid_reg, dut.u_tx.slot_valid_reg, dut.u_tx.x_state_reg,
              dut.u_tx.a_valid_reg, dut.u_tx.b_valid_reg, dut.u_tx.lock_hold_reg);
     $display("rx side: intake %0d slots %b stages %0d%0d lock offered %0d drain %0d",
-             dut.u_rx.i_valid_reg, dut.u_rx.slot_valid_reg, dut.u_rx.a_valid_reg,
+             dut.u_rx.i_valid, dut.u_rx.slot_valid_reg, dut.u_rx.a_valid_reg,
              dut.u_rx.b_valid_reg, dut.u_rx.lock_hold_reg, dut.u_rx.drain_out_valid);
     for (int c = 0; c < NCONN; c++)
     $display("conn %0d: retired %0d of %0d, cumulative %0d of %0d, reads served %0d, armed %0d",

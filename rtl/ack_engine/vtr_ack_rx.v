@@ -115,29 +115,36 @@ module vtr_ack_rx #(
 
   localparam SLOTS = 4;  // events from lock or join to the end of stage B
   localparam [2:0] SLOT_LIMIT = 3'd3;  // locks, below the store's four response credits
-  localparam [2:0] CHAIN_LIMIT = 3'd6;  // events applied under one lock
-  localparam DRAIN_DEPTH = 4;
+  localparam [3:0] JOIN_WINDOW = 4'd6;  // cycles after a lock's response in which events may join it
+  localparam DRAIN_DEPTH = 8;
   localparam RESTART_DEPTH = 4;
   localparam [3:0] DRAIN_ROOM = DRAIN_DEPTH;
   localparam [3:0] RESTART_ROOM = RESTART_DEPTH;
 
   // INTAKE
-  // One event waits here for its lock. It takes no input in the cycle it
-  // leaves, so no ready depends on the store's ready.
-  reg                   i_valid_reg;
-  reg                   i_dup_reg;
-  reg  [    CONN_W-1:0] i_conn_reg;
-  reg  [`VTR_GEN_W-1:0] i_gen_reg;
-  reg  [     PSN_W-1:0] i_psn_reg;
-  reg  [`VTR_OPC_W-1:0] i_opcode_reg;
-  reg                   i_last_reg;
-  reg                   i_ack_flag_reg;
-  reg  [          31:0] i_data_reg;  // message length, slot or read sequence
-  reg                   i_ecn_reg;
-  reg  [     PSN_W-1:0] i_snap_psn_reg;
-  reg  [     MAP_W-1:0] i_snap_map_reg;
-  reg                   i_gap_changed_reg;
-  reg                   i_keep_reg;
+  // Two events wait here for their lock or join. The ready depends only on
+  // the queue's own count, never on the store's ready.
+  localparam INTAKE_W = 1 + CONN_W + `VTR_GEN_W + PSN_W + `VTR_OPC_W + 1 + 1 + 32 + 1 + PSN_W +
+      MAP_W + 1 + 1;
+
+  reg  [  INTAKE_W-1:0] intake_reg                                                       [0:1];
+  reg  [           1:0] intake_count_reg;
+  reg  [  INTAKE_W-1:0] intake_in;
+  wire [           1:0] intake_kept;  // entries left after the head leaves
+  wire                  i_valid;
+  wire                  i_dup;
+  wire [    CONN_W-1:0] i_conn;
+  wire [`VTR_GEN_W-1:0] i_gen;
+  wire [     PSN_W-1:0] i_psn;
+  wire [`VTR_OPC_W-1:0] i_opcode;
+  wire                  i_last;
+  wire                  i_ack_flag;
+  wire [          31:0] i_data;  // message length, slot or read sequence
+  wire                  i_ecn;
+  wire [     PSN_W-1:0] i_snap_psn;
+  wire [     MAP_W-1:0] i_snap_map;
+  wire                  i_gap_changed;
+  wire                  i_keep;
 
   // write errors wait here for the fault port
   reg                   fault_valid_reg;
@@ -165,7 +172,7 @@ module vtr_ack_rx #(
   assign in_keep = !in_ahead[PSN_W-1] && (s_placed_opcode == `VTR_OPC_READ_REQ ||
       (s_placed_flags[`VTR_FLAG_LAST] &&
        (s_placed_opcode == `VTR_OPC_SEND || s_placed_opcode == `VTR_OPC_READ_RESP)));
-  assign intake_free = enable && !hold && !i_valid_reg;
+  assign intake_free = enable && !hold && intake_count_reg != 2'd2;
   assign start_placed = intake_free && s_placed_valid && !s_placed_write_error;
   assign start_fault = enable && !hold && s_placed_valid && s_placed_write_error &&
       !fault_valid_reg;
@@ -195,7 +202,9 @@ module vtr_ack_rx #(
   reg  [     SLOTS-1:0] slot_gap_changed_reg;
   reg  [     SLOTS-1:0] slot_keep_reg;
   reg  [     SLOTS-1:0] slot_join_reg;  // rides on the lock of the slot before
-  reg  [           2:0] slot_chain_reg                                                  [0:SLOTS-1];
+  reg  [           3:0] tail_age_reg;  // cycles since the newest lock's response
+  reg                   tail_answered_reg;  // the newest lock's response was taken
+  reg  [           1:0] tail_lock_reg;  // slot of the newest lock
   reg  [          31:0] slot_data_reg                                                   [0:SLOTS-1];
   reg  [     PSN_W-1:0] slot_snap_psn_reg                                               [0:SLOTS-1];
   reg  [     MAP_W-1:0] slot_snap_map_reg                                               [0:SLOTS-1];
@@ -204,7 +213,7 @@ module vtr_ack_rx #(
   reg  [           2:0] slots_used;
   wire [     SLOTS-1:0] slot_hazard;
   wire                  hazard;
-  wire [           2:0] drain_count;
+  wire [           3:0] drain_count;
   wire [           2:0] restart_count;
   wire                  queues_room;
   wire                  lock_want;
@@ -216,6 +225,10 @@ module vtr_ack_rx #(
   wire                  wb_valid;
   wire                  wb_done;
   reg                   lock_hold_reg;  // a lock offered to the store and not yet taken
+  reg                   yield_reg;  // the builder's turn at a record just written back
+  reg  [    CONN_W-1:0] yield_conn_reg;
+  reg  [`VTR_RSP_W-1:0] write_reg;
+  reg  [`VTR_RSP_W-1:0] rec_next;
   reg  [           1:0] a_slot_reg;
   reg  [           1:0] b_slot_reg;
   reg                   a_valid_reg;
@@ -224,6 +237,9 @@ module vtr_ack_rx #(
   reg                   b_mismatch_reg;
   wire                  rsp_take;
   wire                  forward_take;
+  wire                  forward_from_a;
+  wire                  forward_from_b;
+  reg                   b_handed_reg;  // the record in stage B was already handed on
   wire                  a_load;
   wire                  a_move;
   wire                  b_leave;
@@ -232,7 +248,7 @@ module vtr_ack_rx #(
   generate
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_hazard
       assign slot_hazard[slot_index] = slot_valid_reg[slot_index] &&
-          slot_conn_reg[slot_index] == i_conn_reg;
+          slot_conn_reg[slot_index] == i_conn;
     end
   endgenerate
 
@@ -247,18 +263,19 @@ module vtr_ack_rx #(
   end
 
   assign hazard = |slot_hazard;
-  assign queues_room = ({1'b0, drain_count} + {1'b0, slots_used} < DRAIN_ROOM) &&
+  assign queues_room = (drain_count + {1'b0, slots_used} < DRAIN_ROOM) &&
       ({1'b0, restart_count} + {1'b0, slots_used} < RESTART_ROOM) && m_ack_space;
-  assign in_stall = i_valid_reg && i_keep_reg && (reserved_reg == {PEND_CW{1'b0}}) &&
+  assign in_stall = i_valid && i_keep && (reserved_reg == {PEND_CW{1'b0}}) &&
       ({1'b0, pend_used} + {1'b0, keep_flight_reg} >= PEND_LIMIT);
-  assign lock_want = i_valid_reg && !hazard && (slots_used < SLOT_LIMIT) && queues_room &&
-      !in_stall;
+  assign lock_want = i_valid && !hold && !hazard && (slots_used < SLOT_LIMIT) && queues_room &&
+      !in_stall && !(yield_reg && yield_conn_reg == i_conn);
 
   assign tail_slot = alloc_ptr_reg - 2'd1;
   assign tail_in_b = b_valid_reg && b_slot_reg == tail_slot;
-  assign join_issue = i_valid_reg && slot_valid_reg[tail_slot] && !tail_in_b &&
-      slot_conn_reg[tail_slot] == i_conn_reg && slot_gen_reg[tail_slot] == i_gen_reg &&
-      slot_chain_reg[tail_slot] < CHAIN_LIMIT && (slots_used < SLOTS) && queues_room && !in_stall;
+  assign join_issue = i_valid && !hold && slot_valid_reg[tail_slot] && !tail_in_b &&
+      slot_conn_reg[tail_slot] == i_conn && slot_gen_reg[tail_slot] == i_gen &&
+      (!tail_answered_reg || tail_age_reg < JOIN_WINDOW) && (slots_used < SLOTS) && queues_room &&
+      !in_stall;
   assign intake_leave = lock_issue || join_issue;
 
   // The writeback has the request port unless a lock is already offered.
@@ -266,7 +283,25 @@ module vtr_ack_rx #(
   wire req_is_lock = lock_hold_reg || !wb_valid;
   assign lock_issue = req_is_lock && m_ctx_req_valid && m_ctx_req_ready;
   assign wb_done = !req_is_lock && wb_valid && m_ctx_req_ready;
-  assign spend_reservation = intake_leave && i_keep_reg && (reserved_reg != {PEND_CW{1'b0}});
+  assign spend_reservation = intake_leave && i_keep && (reserved_reg != {PEND_CW{1'b0}});
+
+  // A record written back with ACK_QUEUED set is wanted by the builder. Its
+  // connection is not locked again in the next cycle, so a builder lock parked
+  // on it wins the store's next turn. Otherwise a chain that relocks at once
+  // would keep the builder out for a whole burst.
+  always @(posedge clk) begin
+    if (rst) begin
+      yield_reg <= 1'b0;
+    end else begin
+      yield_reg <= wb_done && write_reg[`VTR_RSP_ACK_QUEUED];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_done) begin
+      yield_conn_reg <= slot_conn_reg[b_slot_reg];
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -276,50 +311,63 @@ module vtr_ack_rx #(
     end
   end
 
+  always @* begin
+    intake_in = {INTAKE_W{1'b0}};
+    if (start_placed) begin
+      intake_in = {
+        1'b0,
+        s_placed_conn,
+        s_placed_gen,
+        s_placed_psn,
+        s_placed_opcode,
+        s_placed_flags[`VTR_FLAG_LAST],
+        s_placed_flags[`VTR_FLAG_ACK_REQ],
+        (s_placed_opcode == `VTR_OPC_SEND) ? s_placed_msg_len :
+            (s_placed_opcode == `VTR_OPC_READ_REQ) ? {22'd0, s_placed_rslot} : s_placed_msg_id,
+        s_placed_ecn_ce,
+        s_placed_snapshot_psn,
+        s_placed_snapshot_map,
+        s_placed_gap_changed,
+        in_keep
+      };
+    end else begin
+      intake_in = {
+        1'b1,
+        s_dup_conn,
+        s_dup_gen,
+        {PSN_W{1'b0}},
+        {`VTR_OPC_W{1'b0}},
+        1'b0,
+        1'b1,
+        32'd0,
+        1'b0,
+        {PSN_W{1'b0}},
+        {MAP_W{1'b0}},
+        1'b0,
+        1'b0
+      };
+    end
+  end
+
+  assign {i_dup, i_conn, i_gen, i_psn, i_opcode, i_last, i_ack_flag, i_data, i_ecn, i_snap_psn,
+          i_snap_map, i_gap_changed, i_keep} = intake_reg[0];
+  assign i_valid = intake_count_reg != 2'd0;
+  assign intake_kept = intake_count_reg - {1'b0, intake_leave};
+
   always @(posedge clk) begin
     if (rst) begin
-      i_valid_reg <= 1'b0;
-    end else if (start_placed || start_dup) begin
-      i_valid_reg <= 1'b1;
-    end else if (intake_leave) begin
-      i_valid_reg <= 1'b0;
+      intake_count_reg <= 2'd0;
+    end else begin
+      intake_count_reg <= intake_kept + {1'b0, start_placed || start_dup};
     end
   end
 
   always @(posedge clk) begin
-    if (start_placed) begin
-      i_dup_reg         <= 1'b0;
-      i_conn_reg        <= s_placed_conn;
-      i_gen_reg         <= s_placed_gen;
-      i_psn_reg         <= s_placed_psn;
-      i_opcode_reg      <= s_placed_opcode;
-      i_last_reg        <= s_placed_flags[`VTR_FLAG_LAST];
-      i_ack_flag_reg    <= s_placed_flags[`VTR_FLAG_ACK_REQ];
-      i_ecn_reg         <= s_placed_ecn_ce;
-      i_snap_psn_reg    <= s_placed_snapshot_psn;
-      i_snap_map_reg    <= s_placed_snapshot_map;
-      i_gap_changed_reg <= s_placed_gap_changed;
-      i_keep_reg        <= in_keep;
-      if (s_placed_opcode == `VTR_OPC_SEND) begin
-        i_data_reg <= s_placed_msg_len;
-      end else if (s_placed_opcode == `VTR_OPC_READ_REQ) begin
-        i_data_reg <= {22'd0, s_placed_rslot};
-      end else begin
-        i_data_reg <= s_placed_msg_id;
-      end
-    end else if (start_dup) begin
-      i_dup_reg         <= 1'b1;
-      i_conn_reg        <= s_dup_conn;
-      i_gen_reg         <= s_dup_gen;
-      i_psn_reg         <= {PSN_W{1'b0}};
-      i_opcode_reg      <= {`VTR_OPC_W{1'b0}};
-      i_last_reg        <= 1'b0;
-      i_ack_flag_reg    <= 1'b1;
-      i_ecn_reg         <= 1'b0;
-      i_snap_psn_reg    <= {PSN_W{1'b0}};
-      i_snap_map_reg    <= {MAP_W{1'b0}};
-      i_gap_changed_reg <= 1'b0;
-      i_keep_reg        <= 1'b0;
+    if (intake_leave) begin
+      intake_reg[0] <= intake_reg[1];
+    end
+    if (start_placed || start_dup) begin
+      intake_reg[intake_kept[0]] <= intake_in;
     end
   end
 
@@ -346,20 +394,43 @@ module vtr_ack_rx #(
 
   always @(posedge clk) begin
     if (intake_leave) begin
-      slot_chain_reg[alloc_ptr_reg]       <= join_issue ? slot_chain_reg[tail_slot] + 3'd1 : 3'd1;
-      slot_conn_reg[alloc_ptr_reg]        <= i_conn_reg;
-      slot_gen_reg[alloc_ptr_reg]         <= i_gen_reg;
-      slot_psn_reg[alloc_ptr_reg]         <= i_psn_reg;
-      slot_opcode_reg[alloc_ptr_reg]      <= i_opcode_reg;
-      slot_dup_reg[alloc_ptr_reg]         <= i_dup_reg;
-      slot_last_reg[alloc_ptr_reg]        <= i_last_reg;
-      slot_ack_flag_reg[alloc_ptr_reg]    <= i_ack_flag_reg;
-      slot_ecn_reg[alloc_ptr_reg]         <= i_ecn_reg;
-      slot_gap_changed_reg[alloc_ptr_reg] <= i_gap_changed_reg;
-      slot_keep_reg[alloc_ptr_reg]        <= i_keep_reg;
-      slot_data_reg[alloc_ptr_reg]        <= i_data_reg;
-      slot_snap_psn_reg[alloc_ptr_reg]    <= i_snap_psn_reg;
-      slot_snap_map_reg[alloc_ptr_reg]    <= i_snap_map_reg;
+      slot_conn_reg[alloc_ptr_reg]        <= i_conn;
+      slot_gen_reg[alloc_ptr_reg]         <= i_gen;
+      slot_psn_reg[alloc_ptr_reg]         <= i_psn;
+      slot_opcode_reg[alloc_ptr_reg]      <= i_opcode;
+      slot_dup_reg[alloc_ptr_reg]         <= i_dup;
+      slot_last_reg[alloc_ptr_reg]        <= i_last;
+      slot_ack_flag_reg[alloc_ptr_reg]    <= i_ack_flag;
+      slot_ecn_reg[alloc_ptr_reg]         <= i_ecn;
+      slot_gap_changed_reg[alloc_ptr_reg] <= i_gap_changed;
+      slot_keep_reg[alloc_ptr_reg]        <= i_keep;
+      slot_data_reg[alloc_ptr_reg]        <= i_data;
+      slot_snap_psn_reg[alloc_ptr_reg]    <= i_snap_psn;
+      slot_snap_map_reg[alloc_ptr_reg]    <= i_snap_map;
+    end
+  end
+
+  // The join window keeps every lock short of the store's 16-cycle limit,
+  // with room for the joined events ahead of the last one and for a
+  // writeback that waits behind other clients' writebacks. A lock parked in
+  // the store takes joins until its response, which at most fill the slots.
+  always @(posedge clk) begin
+    if (lock_issue) begin
+      tail_lock_reg <= alloc_ptr_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tail_answered_reg <= 1'b1;
+      tail_age_reg <= JOIN_WINDOW;
+    end else if (lock_issue) begin
+      tail_answered_reg <= 1'b0;
+      tail_age_reg <= 4'd0;
+    end else if (!tail_answered_reg) begin
+      tail_answered_reg <= rsp_take && rsp_ptr_reg == tail_lock_reg;
+    end else if (tail_age_reg != JOIN_WINDOW) begin
+      tail_age_reg <= tail_age_reg + 4'd1;
     end
   end
 
@@ -398,12 +469,11 @@ module vtr_ack_rx #(
   wire                  r_last;
   wire [`VTR_OPC_W-1:0] r_opcode;
   wire                  next_join;
-  reg  [`VTR_RSP_W-1:0] write_reg;
 
   assign r_dup = slot_dup_reg[rsp_ptr_reg];
   assign r_last = slot_last_reg[rsp_ptr_reg];
   assign r_opcode = slot_opcode_reg[rsp_ptr_reg];
-  assign rec_in = next_join ? write_reg : s_ctx_rsp_data[`VTR_RSP_W-1:0];
+  assign rec_in = !next_join ? s_ctx_rsp_data[`VTR_RSP_W-1:0] : a_valid_reg ? rec_next : write_reg;
   assign placed_in = rec_in[`VTR_RSP_PLACED_PSN];
   assign shift_full = r_dup ? {PSN_W{1'b0}} : slot_snap_psn_reg[rsp_ptr_reg] - placed_in;
   assign pos_full = slot_psn_reg[rsp_ptr_reg] - placed_in;
@@ -413,12 +483,16 @@ module vtr_ack_rx #(
   assign own_bit = pos_ok ? ({{(MAP_W - 1) {1'b0}}, 1'b1} << pos_full[5:0]) : {MAP_W{1'b0}};
   assign own_end = r_last && (r_opcode == `VTR_OPC_SEND || r_opcode == `VTR_OPC_READ_RESP);
   assign own_rreq = (r_opcode == `VTR_OPC_READ_REQ) || (r_opcode == `VTR_OPC_READ_RESP && r_last);
-  // A joined slot waits in order for the slot before it to reach stage B,
-  // and takes that record in the cycle after, when stage A is always empty.
-  // A response meanwhile belongs to a later slot and stays in the store.
+  // A joined slot enters stage A, in order, in the cycle the slot before it
+  // moves to stage B, with that slot's new record. If it joined too late for
+  // that, it takes the registered record from stage B in the next cycle, when
+  // stage A is always empty. A response meanwhile belongs to a later slot and
+  // stays in the store.
   assign next_join = slot_valid_reg[rsp_ptr_reg] && slot_join_reg[rsp_ptr_reg];
-  assign forward_take = next_join && !a_valid_reg && b_valid_reg &&
+  assign forward_from_a = next_join && a_valid_reg && a_move;
+  assign forward_from_b = next_join && !a_valid_reg && b_valid_reg &&
       b_slot_reg == rsp_ptr_reg - 2'd1;
+  assign forward_take = forward_from_a || forward_from_b;
   assign rsp_take = s_ctx_rsp_valid && !next_join && (!a_valid_reg || a_move);
   assign s_ctx_rsp_ready = !next_join && (!a_valid_reg || a_move);
   assign a_load = rsp_take || forward_take;
@@ -435,7 +509,8 @@ module vtr_ack_rx #(
   always @(posedge clk) begin
     if (a_load) begin
       a_slot_reg <= rsp_ptr_reg;
-      a_mismatch_reg <= next_join ? b_mismatch_reg : s_ctx_rsp_mismatch;
+      a_mismatch_reg <= !next_join ? s_ctx_rsp_mismatch : a_valid_reg ? a_mismatch_reg :
+          b_mismatch_reg;
       rec_reg <= rec_in;
       end_m_reg <= rec_in[`VTR_RSP_MSG_END] | (own_end ? own_bit : {MAP_W{1'b0}});
       rreq_m_reg <= rec_in[`VTR_RSP_READ_REQ] | (own_rreq ? own_bit : {MAP_W{1'b0}});
@@ -493,7 +568,6 @@ module vtr_ack_rx #(
   assign want_ack = a_dup || slot_ack_flag_reg[a_slot_reg] || slot_gap_changed_reg[a_slot_reg] ||
       map_turned || (coalesce_next >= {1'b0, cfg_ack_coalesce});
 
-  reg [`VTR_RSP_W-1:0] rec_next;
   always @* begin
     rec_next = rec_reg;
     if (!a_dup) begin
@@ -513,16 +587,16 @@ module vtr_ack_rx #(
     end
   end
 
-  reg                  push_ack_reg;
-  reg                  push_drain_reg;
-  reg [     MAP_W-1:0] drain_end_reg;
-  reg [     MAP_W-1:0] drain_rreq_reg;
-  reg [     PSN_W-1:0] drain_base_reg;
-  reg [     SEQ_W-1:0] drain_recv_reg;
-  reg [     SEQ_W-1:0] drain_read_reg;
-  reg                  drain_own_out_reg;
-  reg [           5:0] drain_own_pos_reg;
-  reg                  insert_reg;
+  reg             push_ack_reg;
+  reg             push_drain_reg;
+  reg [MAP_W-1:0] drain_end_reg;
+  reg [MAP_W-1:0] drain_rreq_reg;
+  reg [PSN_W-1:0] drain_base_reg;
+  reg [SEQ_W-1:0] drain_recv_reg;
+  reg [SEQ_W-1:0] drain_read_reg;
+  reg             drain_own_out_reg;
+  reg [      5:0] drain_own_pos_reg;
+  reg             insert_reg;
 
   assign a_move = a_valid_reg && (!b_valid_reg || b_leave);
 
@@ -530,6 +604,7 @@ module vtr_ack_rx #(
     if (a_move) begin
       b_slot_reg        <= a_slot_reg;
       b_mismatch_reg    <= a_mismatch_reg;
+      b_handed_reg      <= forward_from_a;
       write_reg         <= rec_next;
       push_ack_reg      <= want_ack && !rec_reg[`VTR_RSP_ACK_QUEUED];
       push_drain_reg    <= |(out_end | out_rreq);
@@ -563,20 +638,22 @@ module vtr_ack_rx #(
   wire       b_keep;
   wire       b_forward;
   wire       b_commit;
+  wire       b_handed;
   wire [1:0] b_next_slot;
 
   assign b_next_slot = b_slot_reg + 2'd1;
   assign b_forward = slot_valid_reg[b_next_slot] && slot_join_reg[b_next_slot];
   assign wb_valid = b_valid_reg && !b_mismatch_reg && !b_forward;
-  assign b_leave = b_valid_reg && (b_mismatch_reg || wb_done || (b_forward && forward_take));
-  assign b_commit = b_valid_reg && !b_mismatch_reg && (wb_done || (b_forward && forward_take));
+  assign b_handed = b_forward && (b_handed_reg || forward_from_b);
+  assign b_leave = b_valid_reg && (b_mismatch_reg || wb_done || b_handed);
+  assign b_commit = b_valid_reg && !b_mismatch_reg && (wb_done || b_handed);
   assign b_dup = slot_dup_reg[b_slot_reg];
   assign b_keep = slot_keep_reg[b_slot_reg];
 
   assign m_ctx_req_op = req_is_lock ? `VTR_CTX_OP_LOCK : `VTR_CTX_OP_WRITEBACK;
   assign m_ctx_req_rec = `VTR_CTX_REC_RSP;
-  assign m_ctx_req_conn = req_is_lock ? i_conn_reg : slot_conn_reg[b_slot_reg];
-  assign m_ctx_req_gen = req_is_lock ? i_gen_reg : slot_gen_reg[b_slot_reg];
+  assign m_ctx_req_conn = req_is_lock ? i_conn : slot_conn_reg[b_slot_reg];
+  assign m_ctx_req_gen = req_is_lock ? i_gen : slot_gen_reg[b_slot_reg];
   assign m_ctx_req_data = req_is_lock ? 512'd0 : {{(512 - `VTR_RSP_W) {1'b0}}, write_reg};
 
   assign m_ack_valid = b_commit && push_ack_reg;
@@ -639,7 +716,7 @@ module vtr_ack_rx #(
     end else begin
       reserved_reg <= reserved_reg + {{(PEND_CW - 1) {1'b0}}, pend_reserve && pend_free} -
           {{(PEND_CW - 1) {1'b0}}, spend_reservation || spend_fault};
-      keep_flight_reg <= keep_flight_reg + {{(PEND_CW - 1) {1'b0}}, intake_leave && i_keep_reg} -
+      keep_flight_reg <= keep_flight_reg + {{(PEND_CW - 1) {1'b0}}, intake_leave && i_keep} -
           {{(PEND_CW - 1) {1'b0}}, b_leave && b_keep};
     end
   end
@@ -752,14 +829,14 @@ module vtr_ack_rx #(
   // the work-queue fetch, which can wait for admission, which waits for our
   // intake. Entries queued when the pending entries are cleared are counted
   // at the clear, and those of the connection among them are discarded too.
-  reg  [       2:0] purge_count_reg;
+  reg  [       3:0] purge_count_reg;
   reg  [CONN_W-1:0] purge_conn_reg;
   wire              d_pop;
   wire              d_discard;
 
   assign d_pop = drain_out_valid && drain_out_ready;
   assign d_discard = drain_out_valid && d_conn == (hold ? hold_conn : purge_conn_reg) &&
-      (hold || purge_count_reg != 3'd0);
+      (hold || purge_count_reg != 4'd0);
 
   always @(posedge clk) begin
     if (kill) begin
@@ -769,11 +846,11 @@ module vtr_ack_rx #(
 
   always @(posedge clk) begin
     if (rst) begin
-      purge_count_reg <= 3'd0;
+      purge_count_reg <= 4'd0;
     end else if (kill) begin
-      purge_count_reg <= drain_count - {2'd0, d_pop};
-    end else if (d_pop && purge_count_reg != 3'd0) begin
-      purge_count_reg <= purge_count_reg - 3'd1;
+      purge_count_reg <= drain_count - {3'd0, d_pop};
+    end else if (d_pop && purge_count_reg != 4'd0) begin
+      purge_count_reg <= purge_count_reg - 4'd1;
     end
   end
   assign d_live = drain_out_valid && !d_discard;
