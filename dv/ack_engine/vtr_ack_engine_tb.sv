@@ -103,7 +103,7 @@ module vtr_ack_engine_tb;
   logic [6:0] stat_holes_marked;
   logic [CONN_W-1:0] cmd_conn;
 
-  // CONTEXT STORE, CLIENTS 0 (RESPONDER), 1 (REQUESTER), 2 (BENCH), 3 (IDLE)
+  // CONTEXT STORE, CLIENTS 0 (RESPONDER), 1 (REQUESTER), 2 (BENCH), 3 (LOAD)
   logic [3:0] req_valid, req_ready, rsp_valid, rsp_ready, rsp_mismatch;
   logic [7:0] req_op, req_rec;
   logic [4*CONN_W-1:0] req_conn;
@@ -116,12 +116,17 @@ module vtr_ack_engine_tb;
   logic [7:0] b_gen;
   logic [511:0] b_data;
 
-  assign req_valid[3] = 1'b0;
-  assign req_op[7:6] = '0;
-  assign req_rec[7:6] = '0;
-  assign req_conn[4*CONN_W-1:3*CONN_W] = '0;
+  logic c_valid = 0;
+  logic [1:0] c_op, c_rec;
+  logic [CONN_W-1:0] c_conn;
+  logic [511:0] c_data;
+
+  assign req_valid[3] = c_valid;
+  assign req_op[7:6] = c_op;
+  assign req_rec[7:6] = c_rec;
+  assign req_conn[4*CONN_W-1:3*CONN_W] = c_conn;
   assign req_gen[31:24] = '0;
-  assign req_data[2047:1536] = '0;
+  assign req_data[2047:1536] = c_data;
   assign rsp_ready[3] = 1'b1;
   assign req_valid[2] = b_valid;
   assign req_op[5:4] = b_op;
@@ -1096,38 +1101,44 @@ module vtr_ack_engine_tb;
   // ======================================================================
   // RATES
   // ======================================================================
-  // Back-to-back in-order WRITE packets, offered with valid held high, on
-  // the given number of connections in turn. Returns cycles per event.
-  task automatic rx_rate(input int conns, input int events, output real per_event);
-    int first_cycle, last_cycle, next_offset[NCONN];
+  // Back-to-back in-order packets of one opcode, offered with valid held
+  // high, on the given number of connections in turn. Returns cycles per
+  // event and the ACKs the builder model built meanwhile.
+  task automatic rx_rate(input int conns, input int events, input logic [7:0] opcode,
+                         output real per_event, output int acks);
+    int first_cycle, last_cycle, next_offset[NCONN], acks_before;
+    acks_before = 0;
+    for (int c = 0; c < conns; c++) acks_before += acks_built[c];
     for (int c = 0; c < conns; c++) next_offset[c] = rx_pkts[c].size();
     for (int k = 0; k < events; k++) begin
       int c = k % conns;
       rx_pkt_t pkt;
-      pkt.opcode = `VTR_OPC_WRITE;
+      pkt.opcode = opcode;
       pkt.first = 1;
       pkt.last = 1;
       pkt.ack_req = 0;
-      pkt.msg_id = 0;
+      pkt.msg_id = (opcode == `VTR_OPC_SEND) ? exp_consume_seq[c] + exp_consume_len[c].size() : 0;
       pkt.msg_len = 64;
       pkt.rslot = 0;
       rx_pkts[c].push_back(pkt);
+      if (opcode == `VTR_OPC_SEND) exp_consume_len[c].push_back(64);
     end
     @(negedge clk);
     for (int k = 0; k < events; k++) begin
       int c = k % conns;
       int offset = next_offset[c]++;
+      rx_pkt_t pkt = rx_pkts[c][offset];
       rx_admitted[c][offset] = 1;
       rx_expected[c] = offset + 1;
       placed_valid = 1;
       placed_conn = c[CONN_W-1:0];
       placed_gen = conn_gen[c];
       placed_psn = rx_init[c] + offset;
-      placed_opcode = `VTR_OPC_WRITE;
+      placed_opcode = opcode;
       placed_flags = '0;
       placed_flags[`VTR_FLAG_LAST] = 1'b1;
       placed_flags[`VTR_FLAG_FIRST] = 1'b1;
-      placed_msg_id = 0;
+      placed_msg_id = pkt.msg_id;
       placed_msg_len = 64;
       placed_ecn = 1'b0;
       placed_rslot = '0;
@@ -1142,6 +1153,43 @@ module vtr_ack_engine_tb;
     end
     placed_valid = 0;
     per_event = real'(last_cycle - first_cycle) / real'(events - 1);
+    acks = -acks_before;
+    for (int c = 0; c < conns; c++) acks += acks_built[c];
+  endtask
+
+  // Load on client 3 while a rate is measured: a locked read-modify-write
+  // of a requester record and a configuration snapshot, over connections
+  // the bench does not use, back to back.
+  bit load_run = 0;
+  int load_requests = 0;
+  task automatic load_op(input logic [1:0] op, input logic [1:0] rec, input int conn,
+                         input logic [511:0] data, output logic [511:0] result);
+    @(negedge clk);
+    c_valid = 1;
+    c_op = op;
+    c_rec = rec;
+    c_conn = conn[CONN_W-1:0];
+    c_data = data;
+    do @(posedge clk); while (!req_ready[3]);
+    load_requests++;
+    @(negedge clk);
+    c_valid = 0;
+    result  = '0;
+    if (op != `VTR_CTX_OP_WRITEBACK) begin
+      do @(posedge clk); while (!rsp_valid[3]);
+      result = rsp_data[2047:1536];
+    end
+  endtask
+
+  task automatic store_load();
+    logic [511:0] value, dummy;
+    for (int k = 0; load_run; k++) begin
+      int conn = CONN_COUNT - 1 - k % 4;
+      load_op(`VTR_CTX_OP_LOCK, `VTR_CTX_REC_REQ, conn, '0, value);
+      value[`VTR_REQ_NEXT_PSN] = value[`VTR_REQ_NEXT_PSN] + 1'b1;
+      load_op(`VTR_CTX_OP_WRITEBACK, `VTR_CTX_REC_REQ, conn, value, dummy);
+      load_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_CFG, conn, '0, dummy);
+    end
   endtask
 
   // Cumulative ACK frames, each moving una by one, offered with valid held
@@ -1180,18 +1228,53 @@ module vtr_ack_engine_tb;
     per_event = real'(last_cycle - first_cycle) / real'(events - 1);
   endtask
 
+  // The receive side has half of the six-cycle packet slot on one
+  // connection, so the builder and the other clients of the store keep
+  // their turns, and must hold the six cycles on one connection and on
+  // many while another client loads the store.
+  localparam real RX_ONE_TARGET = 3.0;
+  localparam real RX_TARGET = 6.0;
+
+  task automatic rx_rate_check(input string what, input real per_event, input int acks,
+                               input int events, input real target);
+    $display("MEASURE ack_engine_rate: receive, %s: %0.2f cycles per event (target %0.1f), %0d ACKs built in %0d events",
+             what, per_event, target, acks, events);
+    if (per_event > target)
+      fail($sformatf("receive side takes %0.2f cycles per event, %s", per_event, what));
+  endtask
+
   task automatic rate_directed();
     real across, single, ack_across, ack_single;
+    int acks;
     ready_pct = 100;
-    rx_rate(NCONN, 400, across);
+    rx_rate(NCONN, 400, `VTR_OPC_WRITE, across, acks);
+    rx_rate_check($sformatf("WRITEs on %0d connections in turn", NCONN), across, acks, 400, RX_TARGET);
     repeat (100) @(posedge clk);
-    rx_rate(1, 200, single);
+    rx_rate(1, 200, `VTR_OPC_WRITE, single, acks);
+    rx_rate_check("WRITEs on one connection", single, acks, 200, RX_ONE_TARGET);
+    repeat (100) @(posedge clk);
+    rx_rate(1, 200, `VTR_OPC_SEND, single, acks);
+    rx_rate_check("SENDs on one connection", single, acks, 200, RX_ONE_TARGET);
+    repeat (100) @(posedge clk);
+
+    // again with client 3 loading the store
+    load_run = 1;
+    fork
+      store_load();
+    join_none
+    repeat (20) @(posedge clk);
+    rx_rate(NCONN, 400, `VTR_OPC_WRITE, across, acks);
+    rx_rate_check($sformatf("WRITEs on %0d connections in turn, store loaded", NCONN), across,
+                  acks, 400, RX_TARGET);
+    repeat (100) @(posedge clk);
+    rx_rate(1, 200, `VTR_OPC_WRITE, single, acks);
+    rx_rate_check("WRITEs on one connection, store loaded", single, acks, 200, RX_TARGET);
+    rx_rate(1, 200, `VTR_OPC_SEND, single, acks);
+    rx_rate_check("SENDs on one connection, store loaded", single, acks, 200, RX_TARGET);
+    load_run = 0;
+    wait (!c_valid);
     repeat (300) @(posedge clk);
-    $display("rx rate: %0.2f cycles per event across %0d connections, %0.2f on one connection",
-             across, NCONN, single);
-    if (across > 6.0) fail($sformatf("receive side takes %0.2f cycles per event", across));
-    if (single > 6.0)
-      fail($sformatf("receive side takes %0.2f cycles per event on one connection", single));
+    $display("store load: %0d requests on client 3", load_requests);
     tx_rate(NCONN, 200, ack_across);
     repeat (100) @(posedge clk);
     tx_rate(1, 50, ack_single);
