@@ -51,6 +51,22 @@ module vtr_ack_engine_chk #(
     input logic                      drain_space,
     input logic                      pend_free,
     input logic                      pend_reserve,
+    // receiver lock chains
+    input logic                      rx_lock_issue,
+    input logic                      rx_join_issue,
+    input logic                      rx_hazard,
+    input logic                      rx_rsp_valid,
+    input logic                      rx_rsp_ready,
+    input logic                      rx_next_join,
+    input logic                      rx_forward_from_a,
+    input logic                      rx_forward_from_b,
+    input logic                      rx_b_valid,
+    input logic                      rx_b_mismatch,
+    input logic                      rx_b_forward,
+    input logic                      rx_b_handed,
+    input logic                      rx_wb_valid,
+    input logic [        CONN_W-1:0] rx_rsp_conn,
+    input logic [        CONN_W-1:0] rx_wb_conn,
     // connection commands
     input logic                      s_cmd_valid,
     input logic                      s_cmd_ready,
@@ -116,6 +132,59 @@ module vtr_ack_engine_chk #(
   assert property (@(posedge clk) disable iff (rst)
       !rst && tx_rsp_take && !tx_mismatch |-> ##[1:16] tx_write_done)
   else $error("%m: requester lock held too long");
+
+  // RECEIVER LOCK CHAINS
+  // Every responder lock of the receiver side is written back once, and a
+  // connection never has two of them, however many events joined it.
+  logic [(1<<CONN_W)-1:0] rx_locked;
+  always_ff @(posedge clk) begin
+    if (rst) rx_locked <= '0;
+    else begin
+      if (rx_rsp_take && !rx_mismatch) rx_locked[rx_rsp_conn] <= 1'b1;
+      if (rx_write_done) rx_locked[rx_wb_conn] <= 1'b0;
+    end
+  end
+
+  a_rx_lock_alone :
+  assert property (@(posedge clk) disable iff (rst) !rst && rx_lock_issue |-> !rx_hazard)
+  else $error("%m: responder lock issued with an event of the connection in flight");
+
+  a_rx_lock_once :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && rx_rsp_take && !rx_mismatch |-> !rx_locked[rx_rsp_conn])
+  else $error("%m: second responder lock of one connection");
+
+  a_rx_writeback_held :
+  assert property (@(posedge clk) disable iff (rst) !rst && rx_write_done |-> rx_locked[rx_wb_conn])
+  else $error("%m: responder writeback with no lock held");
+
+  a_rx_lock_or_join :
+  assert property (@(posedge clk) disable iff (rst) !rst && rx_join_issue |-> !rx_lock_issue)
+  else $error("%m: one event both locked and joined");
+
+  a_rx_join_no_response :
+  assert property (@(posedge clk) disable iff (rst) !rst && rx_next_join |-> !rx_rsp_ready)
+  else $error("%m: a store response taken for a joined event");
+
+  a_rx_forward_one :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && rx_forward_from_a |-> !rx_forward_from_b && !rx_rsp_take)
+  else $error("%m: two records offered to stage A at once");
+
+  a_rx_handed_no_writeback :
+  assert property (@(posedge clk) disable iff (rst) !rst && rx_b_valid && rx_b_forward |-> !rx_wb_valid)
+  else $error("%m: a record handed to a joined event was also written back");
+
+  a_rx_handed_leaves :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && rx_b_valid && rx_b_forward |-> rx_b_handed)
+  else $error("%m: a joined event did not take its record from stage B at once");
+
+  c_rx_join : cover property (@(posedge clk) disable iff (rst) rx_join_issue);
+  c_rx_forward_a : cover property (@(posedge clk) disable iff (rst) rx_forward_from_a);
+  c_rx_forward_b : cover property (@(posedge clk) disable iff (rst) rx_forward_from_b);
+  c_rx_join_stale :
+  cover property (@(posedge clk) disable iff (rst) rx_b_valid && rx_b_forward && rx_b_mismatch);
 
   // TABLES
   a_pend_room :
