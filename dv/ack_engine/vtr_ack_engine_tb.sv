@@ -1241,6 +1241,9 @@ module vtr_ack_engine_tb;
              what, per_event, target, acks, events);
     if (per_event > target)
       fail($sformatf("receive side takes %0.2f cycles per event, %s", per_event, what));
+    // The builder's lock must get its turn inside a burst of one connection.
+    if (acks * 4 * cfg_ack_coalesce < events)
+      fail($sformatf("builder starved: %0d ACKs built in %0d events, %s", acks, events, what));
   endtask
 
   task automatic rate_directed();
@@ -1369,8 +1372,11 @@ module vtr_ack_engine_tb;
     join
     // re-create conn 0; the first packet of the old incarnation arrives late
     repeat (50) @(posedge clk);
+    // A duplicate of the new incarnation holds the lock when the old packet
+    // arrives, which must take a lock of its own and be dropped, never join.
     conn_gen[0] = 8'd2;
     create(0);
+    send_dup(0);
     old_gen_offset = 1;
     send_placed(0, 0);
     send_dup(0);
