@@ -7,7 +7,9 @@ fence to the responder record and asks the packet builder for ACK frames. On
 the send side it applies ACK frames, timer expiries and completed reads to
 the requester record, retires messages and wakes the pacer. Both records live
 in the context store, and every change is a locked read-modify-write. The
-engine caches nothing across operations.
+engine caches nothing across locks. Inside one lock the receiver side can
+apply several packets of one connection, handing the record from each to the
+next.
 
 .. list-table::
    :header-rows: 1
@@ -44,16 +46,18 @@ connection apart, so none of our locks ever parks behind another of ours.
    * - Stage
      - Work
    * - intake
-     - one event waits in a register for its lock. It takes no input in the
-       cycle it leaves, so no input ready depends on the store's ready
+     - events wait for their lock, one in a register on the sender side and
+       two in a queue on the receiver side. No input ready depends on the
+       store's ready
    * - lock
      - the lock request is offered when no event of the same connection is
        in flight, fewer than three events are in flight and every output
        queue has room for all of them. The event then takes one of four
-       slots, which hold its fields until it leaves stage B
+       slots, which hold its fields until it leaves stage B. On the receiver
+       side an event can instead join the newest lock (see below)
    * - A
-     - the lock response is taken, in slot order, and the first update
-       stage registers its results
+     - the lock response or a joined event's handed record is taken, in
+       slot order, and the first update stage registers its results
    * - B
      - the new record and the outputs are registered
    * - writeback
@@ -64,16 +68,44 @@ connection apart, so none of our locks ever parks behind another of ours.
 Receiver side
 -------------
 
-Each event (a placed packet or a duplicate) locks the responder record.
-The request port carries locks and writebacks. The writeback has it unless
-a lock is already offered, and an offered request is held until it is
-taken. A lock of the connection whose writeback was just taken is issued in
-the next cycle, which the store serves without parking it (see the
-context store note, "Timing of one record's lock loop"), so one connection
-takes an event every six cycles and different connections one every two.
-The limit of three events in flight stays below the store's four response
-credits, so an offered lock is never refused for want of a credit while a
-writeback waits behind it.
+Each event (a placed packet or a duplicate) is applied to the responder
+record under a lock. The request port carries locks and writebacks. The
+writeback has it unless a lock is already offered, and an offered request is
+held until it is taken. The limit of three locks in flight stays below the
+store's four response credits, so an offered lock is never refused for want
+of a credit while a writeback waits behind it.
+
+One lock loop of the store takes six cycles (see the context store note,
+"Timing of one record's lock loop"), so events of one connection share
+locks. An event joins the newest lock instead of taking its own when all of
+these hold:
+
+- the newest slot has the event's connection and generation,
+- that slot has not reached stage B,
+- the lock's response has not come yet, or came fewer than ``JOIN_WINDOW``
+  (6) cycles ago,
+- a slot is free and every output queue has room, as for a lock.
+
+A joined event enters stage A in the cycle its predecessor moves to stage B,
+with the predecessor's new record, so a chain applies one event a cycle. An
+event that joined in the cycle its predecessor moved takes the registered
+record from stage B one cycle later. Only the last event of a chain writes
+back. The others leave stage B when their record is handed on, and their
+outputs are pushed then. A joined event inherits its predecessor's
+generation mismatch, so a chain on a stale generation has no effect. The
+join window keeps the lock short of the store's 16-cycle limit with room
+for four slots in flight and for a writeback that waits behind other
+clients' writebacks. A lock parked in the store takes joins until its
+response, which at most fill the slots. An ACK request pushed inside a chain
+reaches the builder before the chain writes back, and the builder's lock
+parks until then, so the ACK covers every packet of the chain.
+
+Every event of a connection that cannot join waits at the intake until no
+slot of the connection is left, and its lock is then issued. A record
+written back with ``ACK_QUEUED`` set is wanted by the builder, so the next
+lock of that connection waits one cycle. A builder lock parked on the record
+is woken by the writeback and wins the store's next turn, and a burst of one
+connection cannot keep it out.
 
 - The packet's own bit is set at ``PSN - PLACED_PSN`` in the message-end and
   read-request bitmaps. A SEND or READ_RESPONSE last packet sets message-end,
@@ -202,11 +234,12 @@ records itself at create and the builder drops ACK requests of a stale
 generation or of a connection that is not ``READY``.
 
 - New events of both sides wait from the cycle after the command is taken.
-  Completed reads are still taken by the sender side, so the receiver
-  drain, which waits for them, keeps moving.
-- The command waits until neither side holds a lock, that is until every
-  event in a slot has left stage B. It does not wait for an event at the
-  intake, nor for the drain. Both can wait for room that the work-queue
+  A completed read is still taken into the sender side's intake, so the
+  receiver drain, which waits for it, can move.
+- Neither side issues or joins a lock while the command runs. The command
+  waits until neither side holds one, that is until every event in a slot
+  has left stage B, and no lock can be taken in the cycle of the clear. It
+  does not wait for an event at the intake, nor for the drain. Both can wait for room that the work-queue
   fetch frees, and the work-queue fetch can wait for admission, which
   waits for our intake, so waiting for them could deadlock.
 - In one cycle the pending entries, the RNR waits and the queued NAKs of the
@@ -241,8 +274,11 @@ Storage
    * - Timer restart queue
      - 4 x ``W`` bits
      - ``vtr_fifo`` in flops
+   * - Receiver intake
+     - 2 x 178 bits
+     - flops
    * - Drain queue
-     - 4 x 221 bits
+     - 8 x 221 bits
      - ``vtr_fifo`` in flops
    * - Event slots
      - 4 per side, about 180 bits on the receiver side and 150 on the
@@ -383,29 +419,55 @@ Rates
 -----
 
 ``make test T=ack_engine_rate`` offers back-to-back events with every output
-ready and the bench's ACK builder sharing the store, and measured:
+ready and the bench's ACK builder sharing the store, at an ``ACK_COALESCE``
+of 4. The loaded runs add a client that locks and writes back a requester
+record and reads a configuration, back to back, on connections the events do
+not use. It measured:
 
 .. list-table::
    :header-rows: 1
 
    * - Side
      - Events
+     - Store
      - Cycles per event, four connections in turn
      - Cycles per event, one connection
    * - receiver
      - in-order 64-byte WRITE packets
+     - shared with the builder
      - 3.50
-     - 5.98
+     - 2.58
+   * - receiver
+     - in-order 64-byte SEND packets
+     - shared with the builder
+     -
+     - 2.58
+   * - receiver
+     - in-order 64-byte WRITE packets
+     - loaded
+     - 4.07
+     - 2.58
+   * - receiver
+     - in-order 64-byte SEND packets
+     - loaded
+     -
+     - 2.63
    * - sender
      - ACK frames, each moving una by one
+     - shared with the builder
      - 2.00
      - 5.92
 
-The budget is one event every six cycles. On one connection both sides sit
-at six cycles by construction, so other clients taking the store's port in
-the cycle of the lock can push a single connection past the budget. Across
-connections the receiver is slower than the sender because the bench's ACK
-builder locks the responder record of every fourth packet.
+The requirement is one packet every six cycles. The receiver side keeps half
+of that on one connection (3 cycles), so the builder and the other clients
+keep their turns at the store, and the test fails above 3 cycles on one
+connection with the builder alone and above 6 in every other receiver run.
+It also fails when the builder built fewer than one ACK per four
+``ACK_COALESCE`` windows of a run, which catches a chain that keeps the
+builder's lock out. On one connection a chain applies one event a cycle, and
+each ACK-queued writeback costs the builder's turn and a lock that parks
+behind it. On the sender side one connection still takes one event per lock
+loop, six cycles by construction.
 
 Rules for verifiers
 -------------------
@@ -420,6 +482,11 @@ Rules for verifiers
 - Receive completions come in receive sequence order and read activations in
   PSN order.
 - Both locks are written back within 16 cycles of their response.
+- The receiver side holds at most one responder lock per connection, and
+  writes it back exactly once however many events joined it. A record handed
+  to a joined event is never written back. The next lock of a connection
+  whose record was written back with ``ACK_QUEUED`` set is not issued in the
+  following cycle.
 - ``pend_reserve`` is asserted only while ``pend_free`` is high. While every
   packet that needs a pending entry was reserved, ``s_placed_ready`` never
   waits for the table.
