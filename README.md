@@ -50,13 +50,12 @@ Every one of the thirteen units is built with a bound SystemVerilog checker
 and its own tests, and `rtl/vtr_top.v` connects all of them with no port
 tied off. Two instances exchange SEND, WRITE and READ traffic back to back
 through the link model, and every top-level test runs in CI (`make test`).
-Of the 33 top-level test rows, 25 pass in the team simulator, among them
-traffic at both parameter corners, gap-pool exhaustion, PSN wrap, late duplicates, the write
+Of the 33 top-level test rows, 26 pass in the team simulator, among them
+the small-packet receive rate, traffic at both parameter corners, gap-pool exhaustion, PSN wrap, late duplicates, the write
 fence, reordered reads, wait mode, destroy and re-create with old packets in
 flight, reset of a peer in mid-traffic, ECN and rate changes, 100 Gb/s both
-ways at once, and recovery under loss. Eight fail on the design, among
-them the small-packet receive rate (7.27 cycles per packet against 6),
-release lateness with 64 paced connections, a READ flood with more READs
+ways at once, and recovery under loss. Seven fail on the design, among
+them release lateness with 64 paced connections, a READ flood with more READs
 than responder slots, a bounds fault in mid-message, and a retry left
 counted at rest after traffic under 1% loss. The long top-level tests run only in the team
 simulator, and the short set in Verilator as well. `doc/known_issues.rst`
@@ -90,13 +89,13 @@ lists every failing test, missed target and missing piece.
 | Pacing at the top level, 64 connections at 1 KiB MTU | releases up to 17,919 cycles late against 16 (missed, known issue) | `make test T=top_pacing SIM=sim` |
 | Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
 | Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 127.7 Gb/s A to B and 127.8 Gb/s B to A at once | `make test T=top_throughput SIM=sim` |
-| Receive: one 64-byte-payload packet every 6 cycles | 7.27 cycles per packet end to end (missed); 5.99 at the parser alone, 4.01 through admission | `make test T=top_rx_small SIM=sim`, `make test T='rx_parser_rate\|placement_traffic'` |
+| Receive: one 64-byte-payload packet every 6 cycles | 6.00 cycles per packet end to end, the offered rate; 5.99 at the parser alone, 4.01 through admission | `make test T=top_rx_small SIM=sim`, `make test T='rx_parser_rate\|placement_traffic'` |
 | Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.3% | `make test T=top_recovery_throughput SIM=sim` |
 | Recovery on 8 pairs at 1 KiB MTU | 97.1% | `make test T='^top_recovery$' SIM=sim` |
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 146.6 to 147.4 Gb/s | `make test T=tx_builder_throughput` |
 | Builder intake: back-to-back releases of different connections | one taken every cycle | `make test T=tx_builder_intake` |
 | Placement transmit checks on translation hits | 200 in 205 cycles | `make test T=placement_traffic` |
-| ACK engine, one event every 6 cycles | 3.50 cycles per event on four connections, 5.98 on one | `make test T=ack_engine_rate` |
+| ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four, 4.07 on four with a second client loading the store | `make test T=ack_engine_rate` |
 | 333 MHz on ASAP7, each unit at full size | all 13 units meet the clock by the layout estimate, the closest by 8 ps (before the last pipelining changes) | `make synth-units`, see `doc/architecture.rst` |
 | 333 MHz on ASAP7, whole design at full size | meets by 10.7 ps by the layout estimate | `make synth` |
 | Layout at 256 connections, routed with no DRC violation | not clean: the register-file macro edges keep violations (known issue) | `make pnr` |
