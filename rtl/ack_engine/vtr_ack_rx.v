@@ -115,7 +115,7 @@ module vtr_ack_rx #(
 
   localparam SLOTS = 4;  // events from lock or join to the end of stage B
   localparam [2:0] SLOT_LIMIT = 3'd3;  // locks, below the store's four response credits
-  localparam [3:0] JOIN_WINDOW = 4'd6;  // cycles after a lock's response in which events may join it
+  localparam [3:0] JOIN_WINDOW = 4'd6;  // joins taken this long after a lock's response
   localparam DRAIN_DEPTH = 8;
   localparam RESTART_DEPTH = 4;
   localparam [3:0] DRAIN_ROOM = DRAIN_DEPTH;
@@ -188,8 +188,8 @@ module vtr_ack_rx #(
   //
   // An event of the same connection and generation as the newest slot joins
   // that slot's lock instead, while the newest slot has not reached stage B.
-  // It then takes its record from the stage B result of the slot before it,
-  // and only the last event of the chain writes back.
+  // It takes the new record of the slot before it as that slot leaves stage
+  // A, and only the last event of the chain writes back.
   reg  [     SLOTS-1:0] slot_valid_reg;
   reg  [    CONN_W-1:0] slot_conn_reg                                                   [0:SLOTS-1];
   reg  [`VTR_GEN_W-1:0] slot_gen_reg                                                    [0:SLOTS-1];
@@ -917,8 +917,9 @@ module vtr_ack_rx #(
   assign last_step = step && ((left_bits & ~(({{(MAP_W - 1) {1'b0}}, 1'b1}) << pick)) == 0);
   assign drain_out_ready = last_step || d_discard;
   // An event still at the intake holds no lock, so the command need not
-  // wait for it (its lock may wait for drain room).
-  assign quiet = slot_valid_reg == {SLOTS{1'b0}};
+  // wait for it (its lock may wait for drain room). A lock already offered
+  // stays offered under the command and counts as in progress.
+  assign quiet = slot_valid_reg == {SLOTS{1'b0}} && !lock_hold_reg;
   assign pend_remove = step && !(d_own_out && d_own_pos == pick) && pend_hit;
 
   always @(posedge clk) begin
