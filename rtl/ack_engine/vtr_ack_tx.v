@@ -263,7 +263,7 @@ module vtr_ack_tx #(
   assign s_ack_in_ready = take_ack;
   // An event at the intake holds no lock and may wait for queue room, so a
   // command waits only for the events that hold one.
-  assign quiet = (slot_valid_reg == {SLOTS{1'b0}}) && (x_state_reg == X_IDLE);
+  assign quiet = (slot_valid_reg == {SLOTS{1'b0}}) && (x_state_reg == X_IDLE) && !lock_hold_reg;
 
   always @(posedge clk) begin
     if (take_rdone) begin
