@@ -236,10 +236,11 @@ generation or of a connection that is not ``READY``.
 - New events of both sides wait from the cycle after the command is taken.
   A completed read is still taken into the sender side's intake, so the
   receiver drain, which waits for it, can move.
-- Neither side issues or joins a lock while the command runs. The command
-  waits until neither side holds one, that is until every event in a slot
-  has left stage B, and no lock can be taken in the cycle of the clear. It
-  does not wait for an event at the intake, nor for the drain. Both can wait for room that the work-queue
+- Neither side issues or joins a lock while the command runs. A lock
+  already offered to the store stays offered until it is taken. The command
+  waits until neither side offers or holds one, that is until every event
+  in a slot has left stage B, so no lock is taken in the cycle of the clear.
+  It does not wait for an event at the intake, nor for the drain. Both can wait for room that the work-queue
   fetch frees, and the work-queue fetch can wait for admission, which
   waits for our intake, so waiting for them could deadlock.
 - In one cycle the pending entries, the RNR waits and the queued NAKs of the
