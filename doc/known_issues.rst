@@ -22,13 +22,6 @@ for the short set (see :doc:`verification`, "Builds and runs").
   The specification suppresses a second NAK only while the first waits. A
   per-connection refusal mark that drops later packets above the refused
   PSN without a NAK would close both, and is not built.
-- ``top_rx_small``: 2,000 back-to-back 64-byte WRITEs of one connection are
-  all admitted and placed, but one every 7.27 cycles against the target of
-  6. The ACK engine's receive side takes a placed event of one connection
-  every 6 cycles with no margin, so contention at the context store pushes
-  it past the budget, the 64-entry write fence fills and admission waits.
-  Events of different connections overlap (3.5 cycles each on four), so
-  the limit is the read-modify-write loop of a single connection.
 - ``top_read_flood`` and ``top_read_flood_small``: with more READs posted
   than responder slots, the last READ of every connection end never
   completes (64 CQEs missing after 3,000,000 cycles). The ACK engine
@@ -85,9 +78,6 @@ for the short set (see :doc:`verification`, "Builds and runs").
 Missed targets
 --------------
 
-- Receive rate: one 64-byte packet every 7.27 cycles at the top level
-  against 6 (``top_rx_small``). The parser alone takes one every 6.00
-  cycles and admission one every 4.01.
 - Pacing at the top level: releases up to 17,919 cycles late with 64
   connections (``top_pacing``), although the pacer alone meets every
   target.
@@ -117,7 +107,12 @@ Units
   index clears. A cancel waiting in the engine's 4-entry arm queue can
   reach the timer after the builder's own arm for a new packet, so that
   connection can be left without a timer until other traffic arrives; this
-  race was found by reading and has not been seen in a test.
+  race was found by reading and has not been seen in a test. On one
+  connection the receiver side gives the builder a turn at the record after
+  every writeback with an ACK queued, and its next lock parks behind the
+  builder's, so a low ``ACK_COALESCE`` lowers the one-connection rate. The
+  rate test runs at 4 (2.58 cycles per event). Lower values have not been
+  measured.
 - ``vtr_tx_builder`` sets up four packets at once, but each stage holds one
   packet, so by the state sequences small packets are limited to roughly
   one every 12 cycles (not measured). It keeps the last four connections
