@@ -28,6 +28,7 @@ module vtr_ack_engine_tb;
   int rfaults_expected = 0;
   int failures = 0;
   int ready_pct = 80;
+  int coalesce;
 
   // DUT PORTS
   logic [6:0] cfg_ack_coalesce = 7'd4;
@@ -1241,8 +1242,9 @@ module vtr_ack_engine_tb;
              what, per_event, target, acks, events);
     if (per_event > target)
       fail($sformatf("receive side takes %0.2f cycles per event, %s", per_event, what));
-    // The builder's lock must get its turn inside a burst of one connection.
-    if (acks * 4 * cfg_ack_coalesce < events)
+    // The builder's lock must get its turn inside a burst of one connection,
+    // at least once per half of the sender's 64-PSN window.
+    if (acks * 32 < events)
       fail($sformatf("builder starved: %0d ACKs built in %0d events, %s", acks, events, what));
   endtask
 
@@ -1463,6 +1465,7 @@ module vtr_ack_engine_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "rx";
     void'($value$plusargs("ready=%d", ready_pct));
+    if ($value$plusargs("coalesce=%d", coalesce)) cfg_ack_coalesce = coalesce[6:0];
     void'($urandom(seed));
     placed_valid = 0;
     dup_valid = 0;
