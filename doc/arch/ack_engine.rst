@@ -421,7 +421,7 @@ Rates
 
 ``make test T=ack_engine_rate`` offers back-to-back events with every output
 ready and the bench's ACK builder sharing the store, at an ``ACK_COALESCE``
-of 4. The loaded runs add a client that locks and writes back a requester
+of 4 (``+coalesce=N`` changes it). The loaded runs add a client that locks and writes back a requester
 record and reads a configuration, back to back, on connections the events do
 not use. It measured:
 
@@ -463,8 +463,8 @@ The requirement is one packet every six cycles. The receiver side keeps half
 of that on one connection (3 cycles), so the builder and the other clients
 keep their turns at the store, and the test fails above 3 cycles on one
 connection with the builder alone and above 6 in every other receiver run.
-It also fails when the builder built fewer than one ACK per four
-``ACK_COALESCE`` windows of a run, which catches a chain that keeps the
+It also fails when the builder built fewer than one ACK per 32 packets of a
+run, half the sender's window, which catches a chain that keeps the
 builder's lock out. On one connection a chain applies one event a cycle, and
 each ACK-queued writeback costs the builder's turn and a lock that parks
 behind it. On the sender side one connection still takes one event per lock
