@@ -110,9 +110,12 @@ Units
   race was found by reading and has not been seen in a test. On one
   connection the receiver side gives the builder a turn at the record after
   every writeback with an ACK queued, and its next lock parks behind the
-  builder's, so a low ``ACK_COALESCE`` lowers the one-connection rate. The
-  rate test runs at 4 (2.58 cycles per event). Lower values have not been
-  measured.
+  builder's. The rate test runs at an ``ACK_COALESCE`` of 4. Run by hand
+  with ``+coalesce=1`` it still takes 2.58 cycles per event on one
+  connection, but 7.91 on four connections in turn, because the bench's
+  builder model, which takes about 8 cycles per ACK, then builds one for
+  393 of the 400 packets. The real builder's rate at one ACK request per
+  packet has not been measured.
 - ``vtr_tx_builder`` sets up four packets at once, but each stage holds one
   packet, so by the state sequences small packets are limited to roughly
   one every 12 cycles (not measured). It keeps the last four connections
