@@ -240,9 +240,10 @@ generation or of a connection that is not ``READY``.
   already offered to the store stays offered until it is taken. The command
   waits until neither side offers or holds one, that is until every event
   in a slot has left stage B, so no lock is taken in the cycle of the clear.
-  It does not wait for an event at the intake, nor for the drain. Both can wait for room that the work-queue
-  fetch frees, and the work-queue fetch can wait for admission, which
-  waits for our intake, so waiting for them could deadlock.
+  It does not wait for an event at the intake, nor for the drain. Both can
+  wait for room that the work-queue fetch frees, and the work-queue fetch
+  can wait for admission, which waits for our intake, so waiting for them
+  could deadlock.
 - In one cycle the pending entries, the RNR waits and the queued NAKs of the
   connection are cleared. A NAK already offered to the builder at the head
   of the queue stays, so the handshake holds.
@@ -421,9 +422,9 @@ Rates
 
 ``make test T=ack_engine_rate`` offers back-to-back events with every output
 ready and the bench's ACK builder sharing the store, at an ``ACK_COALESCE``
-of 4 (``+coalesce=N`` changes it). The loaded runs add a client that locks and writes back a requester
-record and reads a configuration, back to back, on connections the events do
-not use. It measured:
+of 4 (``+coalesce=N`` changes it). The loaded runs add a client that locks
+and writes back a requester record and reads a configuration, back to back,
+on connections the events do not use. It measured:
 
 .. list-table::
    :header-rows: 1
