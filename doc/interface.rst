@@ -240,8 +240,8 @@ Port                     Dir Width Description
     whose ``tkeep`` is zero or not contiguous from byte 0, drops the frame
     (``LENGTH``);
   - a frame longer than the ingress limit of 4,224 bytes (66 beats) is
-    dropped (``OVERFLOW``), and its beats past the limit are taken and
-    discarded;
+    dropped, and its beats past the limit are taken and discarded (see
+    `Receive checks`_ for its cause);
   - a frame shorter than its headers and trailer, or whose length disagrees
     with the IP and UDP length fields, is dropped (``LENGTH``).
 
@@ -1110,6 +1110,12 @@ dropped and counted once, under the lowest-numbered cause that applies.
    is counted in ``RX_ACKS`` and changes nothing.
 7. For data: the PSN window and duplicates (see `Receive side`_), the gap
    range, then admission.
+
+A frame longer than the ingress limit goes through steps 1 to 6 over every
+byte it had, and is counted under the lowest cause they find. When they find
+none it is counted as ``OVERFLOW``. It never reaches step 7, because its
+tail is not kept, so it is not judged by PSN, requests no ACK and is never
+NAKed.
 
 Admission refuses a packet with a NAK.
 

@@ -99,8 +99,8 @@ the default build unless the table says otherwise:
    * - ``top_wire_format``
      - valid and malformed frames from scapy, one per drop cause, and the
        counter invariant ``RX_FRAMES`` = admitted + ACKs + drops. Two frames
-       past the ingress limit check the lowest-cause rule: a padded one
-       (``LENGTH``) and a self-consistent duplicate (``DUPLICATE``).
+       past the ingress limit check their rule: a padded one (``LENGTH``)
+       and a self-consistent duplicate (``OVERFLOW``).
    * - ``top_admission_refusal``
      - SEND before its receive descriptor (RNR and retry), bounds fault in
        mid-message (access NAK, error and flush), CQE order and contents.

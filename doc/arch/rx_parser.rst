@@ -218,7 +218,9 @@ The checksums of a frame whose length disagrees with its headers are taken
 over the bytes as they arrived, so a verifier must use the same bytes. A
 frame past 66 beats keeps flowing through the CRC and checksum, and its beats
 past the limit are taken and discarded. It is dropped as ``OVERFLOW`` only
-when no lower cause applies, which includes the lookup and source causes.
+when none of the parser's own causes applies, the lookup and source causes
+included. It is never handed to placement, so the PSN and admission causes
+are not looked for.
 
 Hash table
 ----------

@@ -193,7 +193,8 @@ module vtr_top_wire_format_test;
     inject("oversized", frame, "LENGTH");
 
     // A self-consistent frame past the limit repeats the admitted WRITE's PSN
-    // with 4,200 bytes of payload. DUPLICATE, INVALID and OVERFLOW all apply.
+    // with 4,200 bytes of payload. It never reaches the PSN and admission
+    // checks, so OVERFLOW is counted although DUPLICATE and INVALID apply.
     begin
       vtr_hdr_t header;
       int payload_offset;
@@ -203,7 +204,7 @@ module vtr_top_wire_format_test;
       for (int index = 0; index < 4200; index++) payload.push_back(byte'(index));
       frame = build_frame(header, payload);
       if (frame.size() <= 4224) env.fail("oversized_consistent: the frame is within the ingress limit");
-      inject("oversized_consistent", frame, "DUPLICATE");
+      inject("oversized_consistent", frame, "OVERFLOW");
     end
     env.reg_write(0, REG_CONTROL, 32'h0);
     inject("not_enabled", good_write.copy(), "NOT_READY");
