@@ -493,7 +493,7 @@ Code Cause             Offset     Frame dropped because
 15   ``DUPLICATE``     ``0x2078`` PSN already received, or a stale ACK
 16   ``NO_RANGE``      ``0x2080`` a new missing range would be needed and none is free
 17   ``RNR``           ``0x2088`` no receive descriptor or no responder slot (RNR NAK sent)
-18   ``ACCESS``        ``0x2090`` region or SEND length fault (access NAK sent)
+18   ``ACCESS``        ``0x2090`` region or SEND length fault (access NAK sent), or PSN above the refusal mark
 19   ``INVALID``       ``0x2098`` header fields inconsistent for the opcode (invalid NAK sent)
 20   ``OVERFLOW``      ``0x20A0`` frame longer than the ingress limit
 ==== ================= ========== ============================================
@@ -1109,7 +1109,7 @@ dropped and counted once, under the lowest-numbered cause that applies.
    ACK that passes there and finds ``U`` moved past ``C`` by an earlier ACK
    is counted in ``RX_ACKS`` and changes nothing.
 7. For data: the PSN window and duplicates (see `Receive side`_), the gap
-   range, then admission.
+   range, the refusal mark, then admission.
 
 A frame longer than the ingress limit goes through steps 1 to 6 over every
 byte it had, and is counted under the lowest cause they find. When they find
@@ -1173,6 +1173,24 @@ reposted. A packet whose admission would need a missing range beyond
 ``GAP_RANGES``, or a range when the pool has none free for it, is dropped as
 ``NO_RANGE`` and recovered by retransmission. A refused packet (NAKed or
 dropped) leaves ``E``, the highest PSN and the ranges unchanged.
+
+An access refusal of PSN ``r`` also sets the connection's refusal mark at
+``r``. While the mark is set, a data packet with PSN ``p`` where ``(p - r)
+mod 2^24`` is 1 to 63, which would otherwise go on to admission, is dropped
+as ``ACCESS``. It is not NAKed, requests no ACK, is not placed and leaves the
+gap state unchanged. Packets below ``r`` are judged as usual, and an access
+refusal below ``r`` moves the mark down to its own PSN. The mark is cleared
+when ``r`` itself is admitted and when the connection is created.
+
+The sender moves to error on the access NAK, so what the users see is this:
+
+- the sender gets one access NAK for the fault, and one more only for each
+  time it sends ``r`` again;
+- its descriptor holding ``r`` completes with ``REMOTE_ACCESS`` and the rest
+  with ``FLUSHED``;
+- the receiver's connection stays ``READY``, and no byte of the faulty
+  message from ``r`` on, or of any later message, is placed;
+- each packet dropped under the mark is counted once in ``ACCESS``.
 
 An admitted packet is placed with 64-byte aligned writes at ``address +
 offset`` for a WRITE or READ_RESPONSE, and at the receive buffer's address
@@ -1401,7 +1419,7 @@ Duplicate PSN or stale ACK                 drop, count, request an ACK (data onl
 New range needed and none free             drop, count
 SEND without a posted receive descriptor,  drop, count, RNR NAK. The sender waits ``RNR_DELAY`` and resends, not counted as a retry
 READ_REQUEST without a free responder slot
-Region fault, SEND longer than its buffer  drop, count, access NAK. The sender completes the descriptor with ``REMOTE_ACCESS`` and enters error
+Region fault, SEND longer than its buffer  drop, count, access NAK, refusal mark. The sender completes the descriptor with ``REMOTE_ACCESS`` and enters error
 Inconsistent header for the opcode         drop, count, invalid NAK. The sender completes the descriptor with ``REMOTE_INVALID`` and enters error
 Local buffer fails its check               descriptor completes with ``LOCAL_ACCESS``, connection enters error
 Malformed send descriptor                  descriptor completes with ``LENGTH``, connection enters error

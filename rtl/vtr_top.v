@@ -212,6 +212,7 @@ module vtr_top #(
   wire    [            `VTR_GEN_W-1:0] gap_cmd_gen;
   wire    [            `VTR_GEN_W-1:0] cc_rate_gen;
   wire                                 verdict_stale;
+  wire                                 verdict_barred;
 
   wire                                 timer_setup_valid;
   wire                                 timer_setup_ready;
@@ -488,6 +489,7 @@ module vtr_top #(
   wire                                 decide_valid;
   wire                                 decide_ready;
   wire                                 decide_commit;
+  wire                                 decide_mark;
 
   wire                                 rdesc_valid;
   wire                                 rdesc_ready;
@@ -1291,9 +1293,11 @@ module vtr_top #(
       .s_verdict_gap_opened (verdict_gap_opened),
       .s_verdict_gap_closed (verdict_gap_closed),
       .s_verdict_stale      (verdict_stale),
+      .s_verdict_barred     (verdict_barred),
       .m_decide_valid       (decide_valid),
       .m_decide_ready       (decide_ready),
       .m_decide_commit      (decide_commit),
+      .m_decide_mark        (decide_mark),
       .m_rdesc_valid        (rdesc_valid),
       .m_rdesc_ready        (rdesc_ready),
       .m_rdesc_conn         (rdesc_conn),
@@ -1413,9 +1417,11 @@ module vtr_top #(
       .m_verdict_gap_opened(verdict_gap_opened),
       .m_verdict_gap_closed(verdict_gap_closed),
       .m_verdict_stale     (verdict_stale),
+      .m_verdict_barred    (verdict_barred),
       .s_decide_valid      (decide_valid),
       .s_decide_ready      (decide_ready),
       .s_decide_commit     (decide_commit),
+      .s_decide_mark       (decide_mark),
       .s_cmd_valid         (gap_cmd_valid),
       .s_cmd_ready         (gap_cmd_ready),
       .s_cmd_destroy       (gap_cmd_destroy),

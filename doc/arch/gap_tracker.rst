@@ -6,13 +6,15 @@ every connection: the expected PSN, the top of the received span and up to
 ``GAP_RANGES`` missing ranges. It judges every data packet that the parser
 hands over, and it changes its state only when admission confirms the packet.
 
-We hold three things per connection:
+We hold four things per connection:
 
 * the expected PSN, the first PSN not yet received;
 * the top offset, one past the highest received PSN, counted from the expected
   PSN (0 to 64, and 0 when nothing above the expected PSN has arrived);
 * ``GAP_RANGES`` slots, each either empty or pointing at one entry of the
-  range pool.
+  range pool;
+* the refusal mark, a valid bit and the low six bits of the PSN of the last
+  access refusal.
 
 A range entry holds the low six bits of its first missing PSN and its length.
 Every range lies inside the 64-PSN window above the expected PSN, so six bits
@@ -69,6 +71,21 @@ it: the lower part [start, d) stays in its slot and the upper part
 new range below an arrival beyond the top. When the packet fills the expected
 PSN, the expected PSN moves to the next missing PSN, which is the start of the
 lowest remaining range or the top.
+
+Refusal mark
+------------
+
+Admission decides a packet that it refuses with an access NAK with
+``s_decide_mark`` high and commit low, and the gap word is written with the
+mark set at the packet's PSN and its ranges unchanged. Only the admission of
+the refused PSN can move the expected PSN past it, so while the mark is up
+the refused PSN lies in the window and six bits place it, as for a range
+start. A later lookup whose PSN is in the window and above the marked one
+gets ``m_verdict_barred`` beside its verdict, and admission drops it. A
+commit of the marked PSN clears the mark, a commit below it keeps it, and
+create and destroy clear it. The mark is computed at R0 from the same view
+as the verdict and rides the loop with it, so a run of one connection sees
+a mark set by the packet just before it through the forwarding register.
 
 Every verdict carries the snapshot that a commit would leave: the expected PSN
 and the 64-bit bitmap in which bit i is set when PSN expected + i is received
@@ -170,7 +187,7 @@ Storage
      - Wrapper
      - Access per lookup
    * - Gap words
-     - 4,096 x 111 bits
+     - 4,096 x 118 bits
      - ``vtr_ram_1p`` (one-port macros)
      - one read, one write
    * - Entry banks, 8
@@ -182,8 +199,8 @@ Storage
      - ``vtr_fifo`` in RAM storage (``vtr_ram_1r1w``, register-file macros)
      - at most one pop or one push per bank
 
-A gap word holds the expected PSN (24 bits), the top offset (7 bits) and, per
-slot, a valid bit and a 9-bit entry index. At 256 connections the entry banks
+A gap word holds the expected PSN (24 bits), the top offset (7 bits), per
+slot a valid bit and a 9-bit entry index, and the refusal mark (7 bits). At 256 connections the entry banks
 and free lists are small enough to stay in flops.
 
 Ports
@@ -248,6 +265,10 @@ Ports
      - out
      - 1
      - the lookup's generation is not the connection's, code is window
+   * - ``m_verdict_barred``
+     - out
+     - 1
+     - the PSN lies in the window above the connection's refusal mark
    * - ``s_decide_valid``, ``s_decide_ready``
      - in, out
      - 1
@@ -256,6 +277,10 @@ Ports
      - in
      - 1
      - 1 to commit, 0 to abort
+   * - ``s_decide_mark``
+     - in
+     - 1
+     - with commit low, set the refusal mark at the verdict's PSN
    * - ``s_cmd_valid``, ``s_cmd_ready``
      - in, out
      - 1
@@ -282,8 +307,10 @@ Rules for verification
 
 * Every verdict is answered by exactly one decision, in the handshake cycle
   or at most 4 cycles after it. Full rate needs the decision within 2 cycles.
-* A commit is allowed only for an accept verdict. Admission aborts every
-  other verdict.
+* A commit is allowed only for an accept verdict that is not barred.
+  Admission aborts every other verdict.
+* A mark is allowed only with commit low, on an accept verdict that is
+  neither barred nor stale.
 * A decision before the verdict handshake is a protocol error.
 * Verdicts come in lookup order. Every decision takes effect before the next
   verdict is computed, so the next verdict of any connection sees it.

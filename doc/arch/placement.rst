@@ -65,6 +65,13 @@ granted slot is never thrown away. This is safe because only our own
 reservation lowers ``pend_free``, which therefore stays high from the slot
 request to the decision.
 
+An access refusal is decided with ``m_decide_mark`` high, so the gap tracker
+marks its PSN, and an accept verdict that comes back with
+``s_verdict_barred`` lies above a marked PSN. Such a packet is dropped as
+``ACCESS`` ahead of every admission check, with no NAK, no slot request and
+no pending entry, so a packet of a faulty message never reaches host memory
+once its first bad packet has been refused.
+
 A verdict other than accept is aborted. A duplicate asks for an ACK, and
 window and no-range verdicts are only counted. A lookup of another
 generation comes back as a window verdict with ``s_verdict_stale`` set, and
@@ -222,7 +229,8 @@ Ports
    * - ``m_lookup_*``, ``s_verdict_*``, ``m_decide_*``
      - out, in, out
      - gap tracker client (``s_verdict_stale`` marks a lookup of another
-       generation)
+       generation, ``s_verdict_barred`` one above the refusal mark, and
+       ``m_decide_mark`` sets the mark)
    * - ``m_rdesc_*``, ``s_rdesc_*``
      - out, in
      - conn, gen, seq; hit, addr, key, length
@@ -285,7 +293,17 @@ a translation that outlived the deregister would misplace data. One line of
 region 0's page table answers walks with SLVERR, and transmit checks of
 region 0 must read it as a host error. About one packet in fifty is looked
 up with another generation, and its drop must be counted as ``NOT_READY``
-while every other drop is not.
+while every other drop is not. The model keeps each connection's refusal
+mark, checks the barred flag and the mark of every decision, and expects a
+barred packet to be dropped as ``ACCESS`` with no NAK.
+
+With the ``refusal`` plusarg (``placement_refusal``) the traffic is followed
+by a directed run on one connection. Eight one-packet WRITEs at consecutive
+PSNs are offered back to back in the order 0, 1, 3, 4, 5, 2, 6, 7, where
+packet 3 leaves its region. It must give exactly one NAK and one mark, four
+barred drops, and three packets placed (2 among them, because it lies below
+the mark). The resends, again back to back, must clear the mark with packet
+3 and place the rest with none barred.
 
 Every run ends with three phases: 200 transmit checks of cached pages
 offered back to back with every answer taken at once (measured), 100 checks

@@ -27,10 +27,12 @@ module vtr_gap_tracker_chk #(
     input logic              m_verdict_gap_opened,
     input logic              m_verdict_gap_closed,
     input logic              m_verdict_stale,
+    input logic              m_verdict_barred,
 
     input logic s_decide_valid,
     input logic s_decide_ready,
     input logic s_decide_commit,
+    input logic s_decide_mark,
 
     input logic              s_cmd_valid,
     input logic              s_cmd_ready,
@@ -40,28 +42,28 @@ module vtr_gap_tracker_chk #(
     input logic [       7:0] s_cmd_gen,
 
     // Internal state
-    input logic                                                                  lookup_fire,
-    input logic                                                                  h_take,
-    input logic [                                                    CONN_W-1:0] h_conn_reg,
-    input logic                                                                  use_fwd,
-    input logic                                                                  f1_issue,
-    input logic                                                                  w_valid_reg,
-    input logic                                                                  wait_reg,
-    input logic                                                                  out_valid_reg,
-    input logic                                                                  commit,
-    input logic                                                                  cmd_busy_reg,
-    input logic [                                                    CONN_W-1:0] cmd_conn_reg,
-    input logic                                                                  gap_en,
-    input logic                                                                  gap_we,
-    input logic [                                                    CONN_W-1:0] gap_addr,
-    input logic [PSN_W+$clog2(WINDOW)+1+GAP_RANGES*(1+$clog2(CONN_COUNT/8))-1:0] gap_wdata,
-    input logic [                                                           7:0] fifo_push,
-    input logic [                                                           7:0] fifo_pop,
-    input logic [                                                           7:0] fifo_s_ready,
-    input logic [                                                           7:0] fifo_head_valid,
-    input logic [                                    8*$clog2(CONN_COUNT/8)-1:0] fifo_push_data,
-    input logic [                                    8*$clog2(CONN_COUNT/8)-1:0] fifo_head,
-    input logic [                                  8*$clog2(CONN_COUNT/8+1)-1:0] fifo_count
+    input logic                                                                    lookup_fire,
+    input logic                                                                    h_take,
+    input logic [                                                      CONN_W-1:0] h_conn_reg,
+    input logic                                                                    use_fwd,
+    input logic                                                                    f1_issue,
+    input logic                                                                    w_valid_reg,
+    input logic                                                                    wait_reg,
+    input logic                                                                    out_valid_reg,
+    input logic                                                                    commit,
+    input logic                                                                    cmd_busy_reg,
+    input logic [                                                      CONN_W-1:0] cmd_conn_reg,
+    input logic                                                                    gap_en,
+    input logic                                                                    gap_we,
+    input logic [                                                      CONN_W-1:0] gap_addr,
+    input logic [PSN_W+2*$clog2(WINDOW)+2+GAP_RANGES*(1+$clog2(CONN_COUNT/8))-1:0] gap_wdata,
+    input logic [                                                             7:0] fifo_push,
+    input logic [                                                             7:0] fifo_pop,
+    input logic [                                                             7:0] fifo_s_ready,
+    input logic [                                                             7:0] fifo_head_valid,
+    input logic [                                      8*$clog2(CONN_COUNT/8)-1:0] fifo_push_data,
+    input logic [                                      8*$clog2(CONN_COUNT/8)-1:0] fifo_head,
+    input logic [                                    8*$clog2(CONN_COUNT/8+1)-1:0] fifo_count
 );
 
   localparam int BANKS = 8;
@@ -142,6 +144,25 @@ module vtr_gap_tracker_chk #(
   assert property (@(posedge clk) disable iff (rst)
       s_decide_valid && s_decide_commit |-> m_verdict_code == VERDICT_ACCEPT)
   else $error("%m: commit of a packet that was not accepted");
+
+  // A barred packet lies above a refused PSN and is never admitted, and only
+  // an accepted packet that is not committed can be marked refused
+  a_barred_not_committed :
+  assert property (@(posedge clk) disable iff (rst)
+      s_decide_valid && s_decide_commit |-> !m_verdict_barred)
+  else $error("%m: commit of a packet above the refused PSN");
+
+  a_mark_refusal_only :
+  assert property (@(posedge clk) disable iff (rst)
+      s_decide_valid && s_decide_mark |-> !s_decide_commit && m_verdict_code == VERDICT_ACCEPT &&
+      !m_verdict_barred && !m_verdict_stale)
+  else $error("%m: refusal mark on a packet that was not refused");
+
+  a_barred_known :
+  assert property (@(posedge clk) disable iff (rst) m_verdict_valid |-> !$isunknown(
+      m_verdict_barred
+  ))
+  else $error("%m: barred flag unknown");
 
   a_decide_known :
   assert property (@(posedge clk) disable iff (rst) s_decide_valid |-> !$isunknown(s_decide_commit))

@@ -42,6 +42,7 @@ module vtr_gap_tracker_tb;
   logic              m_verdict_gap_opened;
   logic              m_verdict_gap_closed;
   logic              m_verdict_stale;
+  logic              m_verdict_barred;
   logic [       7:0] s_lookup_gen;
   logic [       7:0] s_cmd_gen;
   logic              s_decide_valid;
@@ -84,9 +85,11 @@ module vtr_gap_tracker_tb;
       .m_verdict_gap_opened(m_verdict_gap_opened),
       .m_verdict_gap_closed(m_verdict_gap_closed),
       .m_verdict_stale     (m_verdict_stale),
+      .m_verdict_barred    (m_verdict_barred),
       .s_decide_valid      (s_decide_valid),
       .s_decide_ready      (s_decide_ready),
       .s_decide_commit     (s_decide_commit),
+      .s_decide_mark       (1'b0),
       .s_cmd_valid         (s_cmd_valid),
       .s_cmd_ready         (s_cmd_ready),
       .s_cmd_destroy       (s_cmd_destroy),
@@ -400,6 +403,12 @@ module vtr_gap_tracker_tb;
     if (expect_lookup.stale) begin
       predict_code = VERDICT_WINDOW;
       count_stale++;
+    end
+    // No refusal is marked here, so no verdict is barred
+    if (m_verdict_barred !== 1'b0) begin
+      $display("FAIL connection %0d PSN %0h: barred with no refusal marked", expect_lookup.conn,
+               expect_lookup.psn);
+      errors++;
     end
     if (m_verdict_stale !== expect_lookup.stale) begin
       $display("FAIL connection %0d PSN %0h: stale flag %b, lookup stale %b", expect_lookup.conn,

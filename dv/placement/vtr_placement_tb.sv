@@ -25,6 +25,7 @@ module vtr_placement_tb;
   int packets = 600;
   bit do_dereg = 0;
   bit do_reset = 0;
+  bit do_refusal = 0;
   int latency = 60;
   int errors = 0;
   longint cycle = 0;
@@ -127,6 +128,8 @@ module vtr_placement_tb;
   logic [63:0] verdict_bitmap;
   logic verdict_opened, verdict_closed;
   logic verdict_stale;
+  logic verdict_barred;
+  logic decide_mark;
   logic decide_valid, decide_ready, decide_commit;
   logic [CONN_W-1:0] verdict_conn;
   logic [23:0] verdict_psn;
@@ -248,9 +251,11 @@ module vtr_placement_tb;
       .s_verdict_gap_opened (verdict_opened),
       .s_verdict_gap_closed (verdict_closed),
       .s_verdict_stale      (verdict_stale),
+      .s_verdict_barred     (verdict_barred),
       .m_decide_valid       (decide_valid),
       .m_decide_ready       (decide_ready),
       .m_decide_commit      (decide_commit),
+      .m_decide_mark        (decide_mark),
       .m_rdesc_valid        (rdesc_valid),
       .m_rdesc_ready        (rdesc_ready),
       .m_rdesc_conn         (rdesc_conn),
@@ -371,9 +376,11 @@ module vtr_placement_tb;
       .m_verdict_gap_opened(verdict_opened),
       .m_verdict_gap_closed(verdict_closed),
       .m_verdict_stale     (verdict_stale),
+      .m_verdict_barred    (verdict_barred),
       .s_decide_valid      (decide_valid),
       .s_decide_ready      (decide_ready),
       .s_decide_commit     (decide_commit),
+      .s_decide_mark       (decide_mark),
       .s_cmd_valid         (1'b0),
       .s_cmd_ready         (),
       .s_cmd_destroy       (1'b0),
@@ -633,6 +640,11 @@ module vtr_placement_tb;
   bit [23:0] expected[CONNS_USED];
   bit [63:0] received[CONNS_USED];
 
+  // Refusal mark per connection: the PSN of its last access refusal, above
+  // which packets are dropped with no NAK until that PSN is admitted.
+  bit mark_valid[CONNS_USED];
+  bit [23:0] mark_psn[CONNS_USED];
+
   // Receive descriptors: fixed table, sequence below 8 posted.
   function automatic bit rdesc_posted(int conn, int seq);
     return seq < 8;
@@ -681,6 +693,9 @@ module vtr_placement_tb;
   int drops = 0;
   bit rslot_grants[$];
   bit drop_stale_expected[$];  // per drop in order, whether its packet was stale
+  bit drop_barred_expected[$];  // per drop in order, whether it lay above a refused PSN
+  int barred_drops = 0;
+  int marks_set = 0;
   int stale_drops = 0;
 
   // INGRESS BUFFER
@@ -720,6 +735,9 @@ module vtr_placement_tb;
       bit accept_ok;
       bit pend_drop;
       bit optional_nak;
+      bit barred;
+      bit expect_mark;
+      bit [23:0] above_mark;
       if (sent.size() == 0) begin
         fail("decision with no packet");
       end else begin
@@ -738,9 +756,25 @@ module vtr_placement_tb;
                ));
         if (verdict_stale != p.stale)
           fail($sformatf("psn %0h stale flag %0d, model %0d", p.psn, verdict_stale, p.stale));
-        if (!decide_commit) drop_stale_expected.push_back(p.stale);
+        above_mark = p.psn - mark_psn[p.conn];
+        barred = (code == `VTR_VERDICT_ACCEPT) && mark_valid[p.conn] && above_mark != 0 &&
+            above_mark < 64;
+        if (code == `VTR_VERDICT_ACCEPT && verdict_barred != barred)
+          fail($sformatf(
+               "conn %0d psn %0h barred %0d, model %0d (mark %0d at %0h)",
+               p.conn,
+               p.psn,
+               verdict_barred,
+               barred,
+               mark_valid[p.conn],
+               mark_psn[p.conn]
+               ));
+        if (!decide_commit) begin
+          drop_stale_expected.push_back(p.stale);
+          drop_barred_expected.push_back(barred);
+        end
         syndrome = judge(p);
-        accept_ok = (code == `VTR_VERDICT_ACCEPT) &&
+        accept_ok = (code == `VTR_VERDICT_ACCEPT) && !barred &&
             (syndrome == `VTR_SYN_OK || syndrome == SYN_HOST);
         pend_drop = accept_ok && d != 0 && !pend_free && (p.opcode == `VTR_OPC_READ_REQ ||
             (p.flags[`VTR_FLAG_LAST] && (p.opcode == `VTR_OPC_SEND || p.opcode == `VTR_OPC_READ_RESP)));
@@ -773,7 +807,30 @@ module vtr_placement_tb;
                syndrome
                ));
         if (code == `VTR_VERDICT_DUPLICATE) dup_expected++;
-        if (code == `VTR_VERDICT_ACCEPT && !accept_ok && (!pend_drop || optional_nak)) begin
+        if (barred) barred_drops++;
+
+        // An access NAK marks its PSN. Where the model allows a NAK or a
+        // no-range drop, the mark follows the outcome taken.
+        expect_mark = (code == `VTR_VERDICT_ACCEPT) && !barred && !accept_ok && !pend_drop &&
+            syndrome == `VTR_SYN_ACCESS;
+        if (pend_drop && optional_nak) expect_mark = decide_mark;
+        if (decide_mark != expect_mark)
+          fail($sformatf(
+               "conn %0d psn %0h refusal mark %0d, model %0d",
+               p.conn,
+               p.psn,
+               decide_mark,
+               expect_mark
+               ));
+        if (expect_mark) begin
+          mark_valid[p.conn] = 1'b1;
+          mark_psn[p.conn]   = p.psn;
+          marks_set++;
+        end
+        if (decide_commit && mark_valid[p.conn] && p.psn == mark_psn[p.conn])
+          mark_valid[p.conn] = 1'b0;
+
+        if (code == `VTR_VERDICT_ACCEPT && !barred && !accept_ok && (!pend_drop || optional_nak)) begin
           nak_expected.push_back(syndrome);
           nak_psn_expected.push_back(p.psn);
           nak_optional.push_back(optional_nak);
@@ -1042,6 +1099,9 @@ module vtr_placement_tb;
       if (drop_stale_expected.size() == 0) fail("drop with no decision");
       else if (drop_stale_expected.pop_front() != (drop_cause == `VTR_DROP_NOT_READY))
         fail($sformatf("drop cause %0d, stale generations alone are NOT_READY", drop_cause));
+      if (drop_barred_expected.size() != 0 && drop_barred_expected.pop_front() &&
+          drop_cause != `VTR_DROP_ACCESS)
+        fail($sformatf("drop cause %0d above a refused PSN, expected ACCESS", drop_cause));
       if (drop_cause == `VTR_DROP_NOT_READY) stale_drops++;
     end
   end
@@ -1178,8 +1238,9 @@ module vtr_placement_tb;
 
   task automatic setup();
     for (int c = 0; c < CONNS_USED; c++) begin
-      expected[c] = 24'd0;
-      received[c] = 64'd0;
+      expected[c]   = 24'd0;
+      received[c]   = 64'd0;
+      mark_valid[c] = 1'b0;
       command(`VTR_PLC_CMD_CONN, 0, c);
     end
     for (int r = 0; r < REGIONS_USED; r++) command(`VTR_PLC_CMD_REGISTER, r, 0);
@@ -1556,6 +1617,94 @@ module vtr_placement_tb;
     placed_ready_always = 0;
   endtask
 
+  // REFUSAL MARK
+  // One-packet WRITEs of connection 0 at PSNs n to n + 7, offered back to
+  // back in the order below. The one at n + 3 leaves the region, so it is
+  // NAKed and marks n + 3. Those above it are dropped as ACCESS with no NAK,
+  // while n + 2, which comes late but lies below the mark, is still placed.
+  // The resends then clear the mark with n + 3 and place the rest.
+  task automatic refusal_scenario();
+    int order[8] = '{0, 1, 3, 4, 5, 2, 6, 7};
+    packet_t list[8];
+    packet_t p;
+    bit [23:0] first_psn;
+    int start_naks;
+    int start_barred;
+    int start_commits;
+    int start_marks;
+    drain();
+    while (resend.size() > 0) begin
+      send_packet(resend.pop_front());
+      drain();
+    end
+    if (expected[0] != next_psn[0])
+      fail("connection 0 has PSNs outstanding before the refusal run");
+    first_psn = next_psn[0];
+    for (int n = 0; n < 8; n++) begin
+      p.conn = 0;
+      p.opcode = `VTR_OPC_WRITE;
+      p.flags = 8'h18;
+      p.psn = next_psn[0]++;
+      p.msg_id = 32'(n);
+      p.offset = 0;
+      p.msg_len = 64;
+      p.key = regions[1].key;
+      p.vaddr = regions[1].base + 64 * n;
+      if (n == 3) p.vaddr = regions[1].base + regions[1].length;
+      p.len = 64;
+      p.maybe = 0;
+      p.stray = 0;
+      p.host_error = 0;
+      p.unmatched = 0;
+      p.stale = 0;
+      p.data = new[64];
+      foreach (p.data[i]) p.data[i] = 8'(1 + rng.below(255));
+      list[n] = p;
+    end
+    start_naks = naks;
+    start_barred = barred_drops;
+    start_commits = commits;
+    start_marks = marks_set;
+    send_gapless = 1;
+    foreach (order[i]) send_packet(list[order[i]]);
+    send_gapless = 0;
+    drain();
+    if (naks - start_naks != 1 || marks_set - start_marks != 1)
+      fail($sformatf(
+           "refusal run: %0d NAKs and %0d marks for one fault",
+           naks - start_naks,
+           marks_set - start_marks
+           ));
+    if (barred_drops - start_barred != 4)
+      fail($sformatf(
+           "refusal run: %0d packets barred above the refused PSN, expected 4",
+           barred_drops - start_barred
+           ));
+    if (commits - start_commits != 3 || expected[0] != first_psn + 24'd3)
+      fail($sformatf(
+           "refusal run: %0d placed and expected PSN %0h, wanted 3 and %0h",
+           commits - start_commits,
+           expected[0],
+           first_psn + 24'd3
+           ));
+
+    // The resends, back to back, clear the mark with the refused PSN
+    start_barred = barred_drops;
+    send_gapless = 1;
+    while (resend.size() > 0) send_packet(resend.pop_front());
+    send_gapless = 0;
+    drain();
+    if (barred_drops != start_barred || mark_valid[0] || expected[0] != next_psn[0])
+      fail($sformatf(
+           "refusal run: after the resends %0d more barred, mark %0d, expected %0h of %0h",
+           barred_drops - start_barred,
+           mark_valid[0],
+           expected[0],
+           next_psn[0]
+           ));
+    $display("refusal run: one NAK, 4 packets barred, all placed after the resends");
+  endtask
+
   assign placed_ready = !rst && (placed_ready_draw || placed_ready_always);
   assign nak_ready = !rst && nak_ready_draw;
   assign dup_ready = !rst && dup_ready_draw;
@@ -1666,6 +1815,7 @@ module vtr_placement_tb;
     void'($value$plusargs("latency=%d", latency));
     do_dereg = $test$plusargs("dereg");
     do_reset = $test$plusargs("reset");
+    do_refusal = $test$plusargs("refusal");
     rng = new(seed, 64'h504C43);
     mem.set_latency(latency, latency / 2);
     mem.set_backpressure(80, 80, 90, 70, 80);
@@ -1715,6 +1865,7 @@ module vtr_placement_tb;
       resend = {};
       rslot_grants = {};
       drop_stale_expected = {};
+      drop_barred_expected = {};
       dup_expected = 0;
       ingress_used = 0;
       ingress_head = 0;
@@ -1737,6 +1888,7 @@ module vtr_placement_tb;
     end
     if (do_dereg) dereg_scenario();
     else traffic(packets);
+    if (do_refusal) refusal_scenario();
     $display("traffic sent by cycle %0d", cycle);
     transmit_checks(60);
     transmit_checks(20, 0);
@@ -1753,6 +1905,8 @@ module vtr_placement_tb;
     $display("%0d packets placed as walk host errors", host_errors);
     if (!do_dereg && host_errors == 0) fail("no walk met a host error");
     if (commits < packets / 4) fail("too few packets committed");
+    $display("%0d refusal marks set, %0d packets dropped above a refused PSN", marks_set,
+             barred_drops);
     $display("%0d packets of a stale generation dropped as NOT_READY", stale_drops);
     if (stale_drops == 0) fail("no packet of a stale generation was dropped");
     if (errors == 0) $display("TEST PASSED");

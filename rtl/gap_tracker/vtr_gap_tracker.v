@@ -28,10 +28,12 @@ module vtr_gap_tracker #(
     output wire                      m_verdict_gap_opened,
     output wire                      m_verdict_gap_closed,
     output wire                      m_verdict_stale,       // generation differs, code is WINDOW
+    output wire                      m_verdict_barred,      // above the connection's refused PSN
 
     input  wire s_decide_valid,
     output wire s_decide_ready,
     input  wire s_decide_commit,
+    input  wire s_decide_mark,    // with commit low: mark the PSN as refused
 
     input  wire              s_cmd_valid,
     output wire              s_cmd_ready,
@@ -56,7 +58,10 @@ module vtr_gap_tracker #(
   localparam TOP_W = OFS_W + 1;
   localparam ENTRY_W = 2 * OFS_W;
   localparam SLOT_W = 1 + IDX_W;
-  localparam GAP_W = PSN_W + TOP_W + GAP_RANGES * SLOT_W;
+  localparam MARK_W = 1 + OFS_W;
+  localparam SLOTS_LO = PSN_W + TOP_W;
+  localparam MARK_LO = SLOTS_LO + GAP_RANGES * SLOT_W;
+  localparam GAP_W = MARK_LO + MARK_W;
   localparam COUNT_W = $clog2(BANK_DEPTH + 1);
   localparam [CONN_W-1:0] LAST_CONN = {CONN_W{1'b1}};
 
@@ -179,7 +184,8 @@ module vtr_gap_tracker #(
   wire [            GAP_W-1:0] cmd_word;
   wire [GAP_RANGES*SLOT_W-1:0] no_slots = {GAP_RANGES * SLOT_W{1'b0}};
 
-  assign cmd_word = cmd_destroy_reg ? {GAP_W{1'b0}} : {no_slots, {TOP_W{1'b0}}, cmd_psn_reg};
+  assign cmd_word = cmd_destroy_reg ? {GAP_W{1'b0}} :
+      {{MARK_W{1'b0}}, no_slots, {TOP_W{1'b0}}, cmd_psn_reg};
 
   always @* begin
     gap_en    = 1'b0;
@@ -262,11 +268,11 @@ module vtr_gap_tracker #(
   // reads as an empty slot.
   generate
     if (GAP_RANGES < BANKS) begin : g_pad
-      assign f1_slots  = {{(BANKS - GAP_RANGES) * SLOT_W{1'b0}}, f1_word[GAP_W-1:PSN_W+TOP_W]};
-      assign cmd_slots = {{(BANKS - GAP_RANGES) * SLOT_W{1'b0}}, gap_rdata[GAP_W-1:PSN_W+TOP_W]};
+      assign f1_slots  = {{(BANKS - GAP_RANGES) * SLOT_W{1'b0}}, f1_word[MARK_LO-1:SLOTS_LO]};
+      assign cmd_slots = {{(BANKS - GAP_RANGES) * SLOT_W{1'b0}}, gap_rdata[MARK_LO-1:SLOTS_LO]};
     end else begin : g_full
-      assign f1_slots  = f1_word[GAP_W-1:PSN_W+TOP_W];
-      assign cmd_slots = gap_rdata[GAP_W-1:PSN_W+TOP_W];
+      assign f1_slots  = f1_word[MARK_LO-1:SLOTS_LO];
+      assign cmd_slots = gap_rdata[MARK_LO-1:SLOTS_LO];
     end
   endgenerate
 
@@ -399,6 +405,7 @@ module vtr_gap_tracker #(
   wire [GAP_RANGES*ENTRY_W-1:0] view_entry;
   wire                          out_accept;
   wire                          commit;
+  wire                          mark_set;
 
   wire [            CONN_W-1:0] out_conn;
   wire [GAP_RANGES*ENTRY_W-1:0] out_entry;
@@ -431,7 +438,7 @@ module vtr_gap_tracker #(
       .r2_valid    (r2_valid_reg),
       .s_conn      (h_conn_reg),
       .s_psn       (h_psn_reg),
-      .s_word      (view_word),
+      .s_word      (view_word[MARK_LO-1:0]),
       .s_entry     (view_entry),
       .bank_avail  (bank_avail),
       .m_conn      (out_conn),
@@ -463,6 +470,61 @@ module vtr_gap_tracker #(
     end
   end
 
+  // REFUSAL MARK
+  // The refused PSN never falls below the expected PSN while its mark is up,
+  // because only its own admission can move the expected PSN past it, so its
+  // low bits place it exactly, as for a range start.
+  reg  [             GAP_W-1:0] loop_word_reg;
+  reg  [GAP_RANGES*ENTRY_W-1:0] loop_entry_reg;
+  reg                           r1_barred_reg;
+  reg                           r1_unmark_reg;
+  reg                           r2_barred_reg;
+  reg                           r2_unmark_reg;
+  reg                           out_barred_reg;
+  reg                           out_unmark_reg;
+  wire [             PSN_W-1:0] view_distance;
+  wire [             OFS_W-1:0] view_mark_offset;
+  wire                          view_marked;
+
+  assign view_distance = h_psn_reg - view_word[PSN_W-1:0];
+  assign view_mark_offset = view_word[MARK_LO+:OFS_W] - view_word[OFS_W-1:0];
+  assign view_marked = view_word[GAP_W-1] &&
+      (view_distance[PSN_W-1:OFS_W] == {(PSN_W - OFS_W) {1'b0}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      r1_barred_reg  <= 1'b0;
+      r1_unmark_reg  <= 1'b0;
+      r2_barred_reg  <= 1'b0;
+      r2_unmark_reg  <= 1'b0;
+      out_barred_reg <= 1'b0;
+      out_unmark_reg <= 1'b0;
+    end else begin
+      if (h_take) begin
+        r1_barred_reg <= view_marked && (view_distance[OFS_W-1:0] > view_mark_offset);
+        r1_unmark_reg <= view_marked && (view_distance[OFS_W-1:0] == view_mark_offset);
+      end
+      if (r1_valid_reg) begin
+        r2_barred_reg <= r1_barred_reg;
+        r2_unmark_reg <= r1_unmark_reg;
+      end
+      if (r2_valid_reg) begin
+        out_barred_reg <= r2_barred_reg;
+        out_unmark_reg <= r2_unmark_reg;
+      end
+    end
+  end
+
+  // The loop holds one packet, so its view stays here until the decision
+  always @(posedge clk) begin
+    if (h_take) begin
+      loop_word_reg  <= view_word;
+      loop_entry_reg <= view_entry;
+    end
+  end
+
+  assign m_verdict_barred = out_barred_reg && !out_stale_reg;
+
   // Loop occupancy mirrors the update module's stages.
   always @(posedge clk) begin
     if (rst) begin
@@ -490,6 +552,7 @@ module vtr_gap_tracker #(
   assign m_verdict_conn  = out_conn;
   assign out_accept      = (update_code == `VTR_VERDICT_ACCEPT) && !out_stale_reg;
   assign commit          = decide_fire && s_decide_commit && out_accept;
+  assign mark_set        = decide_fire && !s_decide_commit && s_decide_mark && out_accept;
 
   // COMMIT
   // The new range takes the head of its bank's free list in the decision
@@ -538,9 +601,12 @@ module vtr_gap_tracker #(
     post_word[PSN_W-1:0] = m_verdict_expected;
     post_word[PSN_W+:TOP_W] = out_top;
     for (commit_slot = 0; commit_slot < GAP_RANGES; commit_slot = commit_slot + 1) begin
-      post_word[PSN_W+TOP_W+commit_slot*SLOT_W+:SLOT_W] = {
+      post_word[SLOTS_LO+commit_slot*SLOT_W+:SLOT_W] = {
         out_valid_slots[commit_slot], post_index[commit_slot*IDX_W+:IDX_W]
       };
+    end
+    if (!out_unmark_reg) begin
+      post_word[MARK_LO+:MARK_W] = loop_word_reg[MARK_LO+:MARK_W];
     end
   end
 
@@ -551,14 +617,19 @@ module vtr_gap_tracker #(
       w_valid_reg   <= 1'b0;
       fwd_valid_reg <= 1'b0;
     end else begin
-      w_valid_reg <= commit;
-      if (commit) begin
+      w_valid_reg <= commit || mark_set;
+      if (commit || mark_set) begin
         fwd_valid_reg <= 1'b1;
       end else if (cmd_busy_reg) begin
         fwd_valid_reg <= 1'b0;
       end
     end
   end
+
+  // A mark write keeps the ranges and changes only the mark field
+  wire [GAP_W-1:0] mark_word;
+
+  assign mark_word = {1'b1, m_verdict_psn[OFS_W-1:0], loop_word_reg[MARK_LO-1:0]};
 
   always @(posedge clk) begin
     if (commit) begin
@@ -570,14 +641,21 @@ module vtr_gap_tracker #(
       fwd_conn_reg    <= out_conn;
       fwd_word_reg    <= post_word;
       fwd_entry_reg   <= out_entry;
+    end else if (mark_set) begin
+      w_conn_reg    <= out_conn;
+      w_word_reg    <= mark_word;
+      w_bank_we_reg <= {BANKS{1'b0}};
+      fwd_conn_reg  <= out_conn;
+      fwd_word_reg  <= mark_word;
+      fwd_entry_reg <= loop_entry_reg;
     end
   end
 
   // The forwarding match is taken one cycle early from the next values of
   // both sides, so the wide view mux at R0 hangs off a flop rather than a
   // connection compare.
-  wire              fwd_valid_next = commit || (fwd_valid_reg && !cmd_busy_reg);
-  wire [CONN_W-1:0] fwd_conn_next = commit ? out_conn : fwd_conn_reg;
+  wire              fwd_valid_next = commit || mark_set || (fwd_valid_reg && !cmd_busy_reg);
+  wire [CONN_W-1:0] fwd_conn_next = (commit || mark_set) ? out_conn : fwd_conn_reg;
   wire [CONN_W-1:0] h_conn_next = f2_valid_reg ? f2_conn_reg : h_conn_reg;
 
   always @(posedge clk) begin

@@ -82,9 +82,11 @@ module vtr_placement #(
     input  wire                      s_verdict_gap_opened,
     input  wire                      s_verdict_gap_closed,
     input  wire                      s_verdict_stale,
+    input  wire                      s_verdict_barred,
     output wire                      m_decide_valid,
     input  wire                      m_decide_ready,
     output wire                      m_decide_commit,
+    output wire                      m_decide_mark,
 
     // WORK-QUEUE FETCH
     output wire                      m_rdesc_valid,
@@ -417,9 +419,11 @@ module vtr_placement #(
       .s_verdict_gap_opened(s_verdict_gap_opened),
       .s_verdict_gap_closed(s_verdict_gap_closed),
       .s_verdict_stale     (s_verdict_stale),
+      .s_verdict_barred    (s_verdict_barred),
       .m_decide_valid      (m_decide_valid),
       .m_decide_ready      (m_decide_ready),
       .m_decide_commit     (m_decide_commit),
+      .m_decide_mark       (m_decide_mark),
       .m_rdesc_valid       (m_rdesc_valid),
       .m_rdesc_ready       (m_rdesc_ready),
       .m_rdesc_conn        (m_rdesc_conn),

@@ -49,9 +49,11 @@ module vtr_plc_admit #(
     input  wire                      s_verdict_gap_opened,
     input  wire                      s_verdict_gap_closed,
     input  wire                      s_verdict_stale,       // lookup of another generation
+    input  wire                      s_verdict_barred,      // above the connection's refused PSN
     output wire                      m_decide_valid,
     input  wire                      m_decide_ready,
     output wire                      m_decide_commit,
+    output wire                      m_decide_mark,
 
     // RECEIVE DESCRIPTOR LOOKUP
     output wire                      m_rdesc_valid,
@@ -694,11 +696,11 @@ module vtr_plc_admit #(
   // this reservation lowers pend_free, so it stays high until the decision.
   assign s5_pend_kind = s5_read_req || (s5_flags_reg[`VTR_FLAG_LAST] &&
       ((s5_opcode_reg == `VTR_OPC_SEND) || (s5_opcode_reg == `VTR_OPC_READ_RESP)));
-  assign pend_short = verdict_accept && !s5_refused && !s5_dereg_hit && s5_pend_kind && s5_above &&
-      !pend_free && !s5_slot_sent_reg;
+  assign pend_short = verdict_accept && !s_verdict_barred && !s5_refused && !s5_dereg_hit &&
+      s5_pend_kind && s5_above && !pend_free && !s5_slot_sent_reg;
 
-  assign m_rslot_valid = !rst && s5_valid_reg && s_verdict_valid && verdict_accept && !s5_refused &&
-      s5_read_req && !s5_slot_sent_reg && !pend_short;
+  assign m_rslot_valid = !rst && s5_valid_reg && s_verdict_valid && verdict_accept &&
+      !s_verdict_barred && !s5_refused && s5_read_req && !s5_slot_sent_reg && !pend_short;
   assign m_rslot_conn = s5_conn_reg;
   assign m_rslot_gen = s5_gen_reg;
   assign m_rslot_expected = expected_distance[`VTR_PSN_W-1];
@@ -711,12 +713,13 @@ module vtr_plc_admit #(
   assign m_rslot_sink_vaddr = s5_sink_vaddr_reg;
   assign s_rslot_ready = !rst && s5_valid_reg && s5_slot_sent_reg && !s5_slot_got_reg;
 
-  assign slot_wait = verdict_accept && !s5_refused && s5_read_req && !s5_slot_got_reg && !pend_short;
-  assign commit = verdict_accept && !s5_refused && !s5_dereg_hit && !pend_short &&
-      (!s5_read_req || s5_slot_granted_reg);
+  assign slot_wait = verdict_accept && !s_verdict_barred && !s5_refused && s5_read_req &&
+      !s5_slot_got_reg && !pend_short;
+  assign commit = verdict_accept && !s_verdict_barred && !s5_refused && !s5_dereg_hit &&
+      !pend_short && (!s5_read_req || s5_slot_granted_reg);
   assign nak_syndrome = s5_refused ? s5_syndrome_reg :
       (s5_dereg_hit ? `VTR_SYN_ACCESS : `VTR_SYN_RNR);
-  assign need_nak = verdict_accept && !commit && !pend_short;
+  assign need_nak = verdict_accept && !s_verdict_barred && !commit && !pend_short;
   assign pend_reserve = decide_fire && commit && s5_pend_kind && s5_above && pend_free;
 
   reg                   nak_valid_reg;
@@ -737,6 +740,10 @@ module vtr_plc_admit #(
   assign s_verdict_ready = decide_fire;
   assign m_decide_valid = decide_fire;
   assign m_decide_commit = commit;
+
+  // An access refusal marks its PSN, and the gap tracker bars every later
+  // packet above it, which is dropped here with no NAK.
+  assign m_decide_mark = need_nak && (nak_syndrome == `VTR_SYN_ACCESS);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -829,8 +836,13 @@ module vtr_plc_admit #(
         `VTR_VERDICT_WINDOW:    drop_cause_reg <= `VTR_DROP_WINDOW;
         `VTR_VERDICT_NO_RANGE:  drop_cause_reg <= `VTR_DROP_NO_RANGE;
         default: begin
-          drop_cause_reg <= s5_refused ? s5_cause_reg :
-              (s5_dereg_hit ? `VTR_DROP_ACCESS : (pend_short ? `VTR_DROP_NO_RANGE : `VTR_DROP_RNR));
+          if (s_verdict_barred) begin
+            drop_cause_reg <= `VTR_DROP_ACCESS;
+          end else begin
+            drop_cause_reg <= s5_refused ? s5_cause_reg :
+                (s5_dereg_hit ? `VTR_DROP_ACCESS :
+                 (pend_short ? `VTR_DROP_NO_RANGE : `VTR_DROP_RNR));
+          end
         end
       endcase
     end
