@@ -370,6 +370,12 @@ them, and the cover task (``reach``) shows that a no-range verdict is reached
 by step 33. An unbounded attempt with PDR did not converge within half an
 hour, so none is claimed.
 
+The harness also drives ``s_decide_mark`` freely, so refusal marks are
+written during the proof. A mark changes no range or verdict code, so both
+properties must still hold, and the ``bmc`` task passed again at depth 34
+once the mark was added. The cover task was not rerun then, and no property
+checks the barred flag itself, which the placement bench checks instead.
+
 Not built
 ---------
 
