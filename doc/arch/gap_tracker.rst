@@ -76,14 +76,14 @@ Refusal mark
 ------------
 
 Admission decides a packet that it refuses with an access NAK with
-``s_decide_mark`` high and commit low, and the gap word is written with the
-mark set at the packet's PSN and its ranges unchanged. Only the admission of
+``s_decide_mark`` high and commit low, and the connection's state is written
+back with the mark set at the packet's PSN and its ranges unchanged. Only the admission of
 the refused PSN can move the expected PSN past it, so while the mark is up
 the refused PSN lies in the window and six bits place it, as for a range
 start. A later lookup whose PSN is in the window and above the marked one
 gets ``m_verdict_barred`` beside its verdict, and admission drops it. A
 commit of the marked PSN clears the mark, a commit below it keeps it, and
-create and destroy clear it. The mark is computed at R0 from the same view
+create clears it. The mark is computed at R0 from the same view
 as the verdict and rides the loop with it, so a run of one connection sees
 a mark set by the packet just before it through the forwarding register.
 
@@ -154,7 +154,8 @@ cannot leak entries. A lookup taken after the command handshake sees its
 effect.
 
 Every connection's generation sits in a small RAM beside the gap words,
-read with every gap word and written by create. A destroy whose generation
+read with every gap word and written by create, which also clears the mark
+held there. A destroy whose generation
 differs is ignored: it neither clears the word nor returns ranges. A lookup
 whose generation differs is answered with the window code and
 ``m_verdict_stale`` set, and its decision never commits, so a packet of an
@@ -187,7 +188,11 @@ Storage
      - Wrapper
      - Access per lookup
    * - Gap words
-     - 4,096 x 118 bits
+     - 4,096 x 111 bits
+     - ``vtr_ram_1p`` (one-port macros)
+     - one read, one write
+   * - Generations and refusal marks
+     - 4,096 x 15 bits
      - ``vtr_ram_1p`` (one-port macros)
      - one read, one write
    * - Entry banks, 8
@@ -199,9 +204,13 @@ Storage
      - ``vtr_fifo`` in RAM storage (``vtr_ram_1r1w``, register-file macros)
      - at most one pop or one push per bank
 
-A gap word holds the expected PSN (24 bits), the top offset (7 bits), per
-slot a valid bit and a 9-bit entry index, and the refusal mark (7 bits). At 256 connections the entry banks
-and free lists are small enough to stay in flops.
+A gap word holds the expected PSN (24 bits), the top offset (7 bits) and,
+per slot, a valid bit and a 9-bit entry index. That fills three columns of
+``fakeram7_2048x39`` exactly, so the refusal mark (a valid bit and six PSN
+bits) sits beside the generation, whose 256 x 32 macros have room to spare.
+The pipeline carries both RAMs' words as one view, and a commit or mark
+writes both. At 256 connections the entry banks and free lists are small
+enough to stay in flops.
 
 Ports
 -----

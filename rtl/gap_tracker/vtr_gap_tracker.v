@@ -59,8 +59,12 @@ module vtr_gap_tracker #(
   localparam ENTRY_W = 2 * OFS_W;
   localparam SLOT_W = 1 + IDX_W;
   localparam MARK_W = 1 + OFS_W;
+  localparam GEN_W = `VTR_GEN_W;
+  localparam SIDE_W = GEN_W + MARK_W;
   localparam SLOTS_LO = PSN_W + TOP_W;
-  localparam MARK_LO = SLOTS_LO + GAP_RANGES * SLOT_W;
+  localparam RAM_W = SLOTS_LO + GAP_RANGES * SLOT_W;
+  localparam GEN_LO = RAM_W;
+  localparam MARK_LO = GEN_LO + GEN_W;
   localparam GAP_W = MARK_LO + MARK_W;
   localparam COUNT_W = $clog2(BANK_DEPTH + 1);
   localparam [CONN_W-1:0] LAST_CONN = {CONN_W{1'b1}};
@@ -179,24 +183,23 @@ module vtr_gap_tracker #(
   reg                          gap_en;
   reg                          gap_we;
   reg  [           CONN_W-1:0] gap_addr;
-  reg  [            GAP_W-1:0] gap_wdata;
-  wire [            GAP_W-1:0] gap_rdata;
-  wire [            GAP_W-1:0] cmd_word;
+  reg  [            RAM_W-1:0] gap_wdata;
+  wire [            RAM_W-1:0] gap_rdata;
+  wire [            RAM_W-1:0] cmd_word;
   wire [GAP_RANGES*SLOT_W-1:0] no_slots = {GAP_RANGES * SLOT_W{1'b0}};
 
-  assign cmd_word = cmd_destroy_reg ? {GAP_W{1'b0}} :
-      {{MARK_W{1'b0}}, no_slots, {TOP_W{1'b0}}, cmd_psn_reg};
+  assign cmd_word = cmd_destroy_reg ? {RAM_W{1'b0}} : {no_slots, {TOP_W{1'b0}}, cmd_psn_reg};
 
   always @* begin
     gap_en    = 1'b0;
     gap_we    = 1'b0;
     gap_addr  = s_lookup_conn;
-    gap_wdata = w_word_reg;
+    gap_wdata = w_word_reg[RAM_W-1:0];
     if (!init_done_reg) begin
       gap_en    = 1'b1;
       gap_we    = 1'b1;
       gap_addr  = sweep_index_reg;
-      gap_wdata = {GAP_W{1'b0}};
+      gap_wdata = {RAM_W{1'b0}};
     end else if (cmd_busy_reg) begin
       gap_en    = cmd_applies;
       gap_we    = 1'b1;
@@ -219,7 +222,7 @@ module vtr_gap_tracker #(
 
   vtr_ram_1p #(
       .DEPTH(CONN_COUNT),
-      .WIDTH(GAP_W)
+      .WIDTH(RAM_W)
   ) u_gap_ram (
       .clk  (clk),
       .en   (gap_en),
@@ -229,26 +232,44 @@ module vtr_gap_tracker #(
       .rdata(gap_rdata)
   );
 
-  // GENERATION RAM
-  // Read with every gap word read. Create writes the new generation, and a
-  // destroy leaves it, so later lookups of the old incarnation stay stale.
-  wire                  gen_write = !init_done_reg || (cmd_busy_reg && !cmd_destroy_reg);
-  wire [`VTR_GEN_W-1:0] gen_rdata;
+  // GENERATION AND MARK RAM
+  // Read with every gap word read. Create writes the new generation with no
+  // mark, and a destroy leaves it, so later lookups of the old incarnation
+  // stay stale. The refusal mark sits here rather than in the gap word,
+  // because the gap word fills three 39-bit macro columns exactly and this
+  // RAM has spare width in its macros. Commits and marks write both.
+  reg  [SIDE_W-1:0] gen_wdata;
+  wire [SIDE_W-1:0] gen_rdata;
+  wire [ GEN_W-1:0] stored_gen;
+  wire              gen_write;
+
+  assign gen_write  = !init_done_reg || (cmd_busy_reg ? !cmd_destroy_reg : w_valid_reg);
+  assign stored_gen = gen_rdata[GEN_W-1:0];
+
+  always @* begin
+    if (!init_done_reg) begin
+      gen_wdata = {SIDE_W{1'b0}};
+    end else if (cmd_busy_reg) begin
+      gen_wdata = {{MARK_W{1'b0}}, cmd_gen_reg};
+    end else begin
+      gen_wdata = w_word_reg[GAP_W-1:GEN_LO];
+    end
+  end
 
   vtr_ram_1p #(
       .DEPTH(CONN_COUNT),
-      .WIDTH(`VTR_GEN_W)
+      .WIDTH(SIDE_W)
   ) u_gen_ram (
       .clk  (clk),
       .en   (gap_en && (!gap_we || gen_write)),
       .we   (gen_write),
       .addr (gap_addr),
-      .wdata(init_done_reg ? cmd_gen_reg : {`VTR_GEN_W{1'b0}}),
+      .wdata(gen_wdata),
       .rdata(gen_rdata)
   );
 
   // A destroy of another generation is ignored
-  assign cmd_applies = !cmd_destroy_reg || (gen_rdata == cmd_gen_reg);
+  assign cmd_applies = !cmd_destroy_reg || (stored_gen == cmd_gen_reg);
 
   // FRONT STAGE 1
   // The gap word is kept in f1_word_reg if a commit write takes the bank
@@ -261,18 +282,18 @@ module vtr_gap_tracker #(
   wire [BANKS*SLOT_W-1:0] f1_slots;
   wire [BANKS*SLOT_W-1:0] cmd_slots;
 
-  assign f1_word  = f1_held_reg ? f1_word_reg : gap_rdata;
+  assign f1_word  = f1_held_reg ? f1_word_reg : {gen_rdata, gap_rdata};
   assign f1_issue = f1_valid_reg && !w_valid_reg;
 
   // Slot fields padded to one per bank, so a slot number past GAP_RANGES
   // reads as an empty slot.
   generate
     if (GAP_RANGES < BANKS) begin : g_pad
-      assign f1_slots  = {{(BANKS - GAP_RANGES) * SLOT_W{1'b0}}, f1_word[MARK_LO-1:SLOTS_LO]};
-      assign cmd_slots = {{(BANKS - GAP_RANGES) * SLOT_W{1'b0}}, gap_rdata[MARK_LO-1:SLOTS_LO]};
+      assign f1_slots  = {{(BANKS - GAP_RANGES) * SLOT_W{1'b0}}, f1_word[RAM_W-1:SLOTS_LO]};
+      assign cmd_slots = {{(BANKS - GAP_RANGES) * SLOT_W{1'b0}}, gap_rdata[RAM_W-1:SLOTS_LO]};
     end else begin : g_full
-      assign f1_slots  = f1_word[MARK_LO-1:SLOTS_LO];
-      assign cmd_slots = gap_rdata[MARK_LO-1:SLOTS_LO];
+      assign f1_slots  = f1_word[RAM_W-1:SLOTS_LO];
+      assign cmd_slots = gap_rdata[RAM_W-1:SLOTS_LO];
     end
   endgenerate
 
@@ -318,14 +339,14 @@ module vtr_gap_tracker #(
       f1_gen_reg  <= s_lookup_gen;
     end
     if (f1_valid_reg && !f1_held_reg) begin
-      f1_word_reg       <= gap_rdata;
-      f1_stored_gen_reg <= gen_rdata;
+      f1_word_reg       <= {gen_rdata, gap_rdata};
+      f1_stored_gen_reg <= stored_gen;
     end
     if (f1_issue) begin
       f2_conn_reg  <= f1_conn_reg;
       f2_psn_reg   <= f1_psn_reg;
       f2_word_reg  <= f1_word;
-      f2_stale_reg <= (f1_held_reg ? f1_stored_gen_reg : gen_rdata) != f1_gen_reg;
+      f2_stale_reg <= (f1_held_reg ? f1_stored_gen_reg : stored_gen) != f1_gen_reg;
     end
   end
 
@@ -438,7 +459,7 @@ module vtr_gap_tracker #(
       .r2_valid    (r2_valid_reg),
       .s_conn      (h_conn_reg),
       .s_psn       (h_psn_reg),
-      .s_word      (view_word[MARK_LO-1:0]),
+      .s_word      (view_word[RAM_W-1:0]),
       .s_entry     (view_entry),
       .bank_avail  (bank_avail),
       .m_conn      (out_conn),
@@ -605,6 +626,7 @@ module vtr_gap_tracker #(
         out_valid_slots[commit_slot], post_index[commit_slot*IDX_W+:IDX_W]
       };
     end
+    post_word[GEN_LO+:GEN_W] = loop_word_reg[GEN_LO+:GEN_W];
     if (!out_unmark_reg) begin
       post_word[MARK_LO+:MARK_W] = loop_word_reg[MARK_LO+:MARK_W];
     end
