@@ -207,10 +207,17 @@ Storage
 A gap word holds the expected PSN (24 bits), the top offset (7 bits) and,
 per slot, a valid bit and a 9-bit entry index. That fills three columns of
 ``fakeram7_2048x39`` exactly, so the refusal mark (a valid bit and six PSN
-bits) sits beside the generation, whose 256 x 32 macros have room to spare.
+bits) sits beside the generation, which uses 8 bits of its own 39-bit
+column.
 The pipeline carries both RAMs' words as one view, and a commit or mark
 writes both. At 256 connections the entry banks and free lists are small
 enough to stay in flops.
+
+At full size the unit takes 8 ``fakeram7_2048x39`` (6 for the gap words and
+2 for generations and marks), 16 ``fakeram7_256x32`` and 32
+``fakeregfile_128x64``, and it meets 3,000 ps with 72 ps to spare by the
+layout estimate (``make synth TOP=vtr_gap_tracker``). The worst path lies in
+the range update, not in the mark.
 
 Ports
 -----
