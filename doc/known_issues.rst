@@ -13,15 +13,6 @@ Failing tests
 The results are from ``make test`` in the team simulator, and in Verilator
 for the short set (see :doc:`verification`, "Builds and runs").
 
-- ``top_admission_refusal``: after a bounds fault in the middle of a WRITE,
-  the sender completes the WRITE with ``REMOTE_ACCESS`` and enters error,
-  but the receiver sends an access NAK for every packet of the faulty WRITE
-  that arrives after its first NAK has left (4 for one fault, where 1 is
-  expected), and it places the later WRITE of the same connection (1,493
-  host bytes differ from the model), whose PSNs lie above the refused one.
-  The specification suppresses a second NAK only while the first waits. A
-  per-connection refusal mark that drops later packets above the refused
-  PSN without a NAK would close both, and is not built.
 - ``top_read_flood`` and ``top_read_flood_small``: with more READs posted
   than responder slots, the last READ of every connection end never
   completes (64 CQEs missing after 3,000,000 cycles). The ACK engine
@@ -44,15 +35,6 @@ for the short set (see :doc:`verification`, "Builds and runs").
   within 0.032% at the port. With 8 connections at 4 KiB the releases were
   within 14 cycles. The pacer's unit bench, where each release is seen
   directly, meets every pacing target at 1,024 connections.
-- ``top_wire_format``: a WRITE that repeats an admitted PSN with 4,200
-  bytes of payload and consistent length, UDP and CRC fields (a 4,294-byte
-  frame) is counted as ``OVERFLOW``, where the lowest-cause rule gives
-  ``DUPLICATE`` (``INVALID`` and ``OVERFLOW`` also apply). The ingress
-  buffer drops the beats past the 4,224-byte limit before the later fields
-  are checked, so either the design must keep checking them or the
-  specification must say that ``OVERFLOW`` wins. Every other malformed
-  frame is refused with the cause the specification gives and changes no
-  host byte.
 - ``top_traffic_loss`` and ``top_traffic_loss_small`` (team simulator): at
   1% loss and 1% reordering every message completes with the right data,
   but one connection ends with one retry counted and its RTO doubled at
@@ -131,6 +113,18 @@ Units
   pulse is unused.
 - ``vtr_ctx_store`` sustains one request per cycle, so a locked
   read-modify-write (lock and writeback) every two cycles across clients.
+- At one 64-byte WRITE every 6 cycles (``top_rx_small``) the placement
+  unit's 64-entry write fence averages 52.6 entries and is full 44% of the
+  time, because each entry waits out the 333-cycle host write latency.
+  The rate holds at 6.00 cycles, with about 10% margin. Offered one packet
+  every 4 cycles in a trial (a probe outside the repository), admission
+  committed one every 5.48 cycles, limited by the fence.
+- The refusal mark of the gap tracker is set only by an access refusal. An
+  invalid NAK also moves the sender to error, but packets above an
+  invalid-refused PSN that were already on the wire are still admitted and
+  placed. This was found by reading and has not been seen in a test.
+  Clearing the mark by a create is not covered by a test either, because
+  no bench re-creates a connection that holds a mark.
 
 Verification
 ------------
@@ -167,6 +161,14 @@ Timing and layout
   rerun; the whole design's figure is on the merged RTL. Figures in
   :doc:`architecture`, "Timing at full size" (``make synth`` and ``make
   synth-units``).
+- Placement alone at full size now misses 3,000 ps by 8.2 ps by the layout
+  estimate (``make synth TOP=vtr_placement``), on the page walker's entry
+  index (``xlat.w0_vpn_reg`` into ``xlat.w1_index_reg``). The refusal mark
+  does not touch that path, and the tree before it met by 12.9 ps on the
+  same path in the same run conditions, so the figure moves between runs by
+  about 20 ps there. Splitting the walker's index subtraction would give the
+  margin and is not done. The gap tracker alone meets by 72 ps
+  (``make synth TOP=vtr_gap_tracker``).
 - ``make pnr`` has not routed clean, so there is no routed timing, no
   equivalence check of a routed netlist and no gate-level test. At 256
   connections the block is 501,481 cells and 554 macros after synthesis.
