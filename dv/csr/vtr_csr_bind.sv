@@ -58,5 +58,23 @@ bind vtr_csr vtr_csr_chk #(
     .m_cq_db_valid(m_cq_db_valid),
     .m_cq_db_ready(m_cq_db_ready),
     .cmd_busy(cmd_busy),
-    .step_reg(u_seq.step_reg)
+    .step_reg(u_seq.conn_step)
+);
+
+bind vtr_csr_seq vtr_csr_seq_chk u_vtr_csr_seq_chk (
+    .clk(clk),
+    .rst(rst),
+    .s_start_valid(s_start_valid),
+    .pending(pending_reg),
+    .busy(busy_reg),
+    .start_conn(start_conn),
+    .start_table(start_table),
+    .start_report(take_report),
+    .refuse(refuse),
+    .conn_idle(conn_step == 6'd0),
+    .table_idle(table_idle),
+    .conn_done(conn_done),
+    .table_done(table_done),
+    .conn_placement_valid(conn_placement_valid),
+    .table_placement_valid(table_placement_valid)
 );

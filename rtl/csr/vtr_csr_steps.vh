@@ -1,4 +1,4 @@
-// Opcodes and steps shared by the command sequencer and its payloads.
+// Opcodes, error codes and connection steps shared by the sequencers and their payloads.
 
 // Error cause in the configuration record, above the named fields
 localparam CAUSE_LO = 448;
@@ -13,14 +13,22 @@ localparam [7:0] OP_CQ_CREATE = 8'h20;
 localparam [7:0] OP_CQ_DESTROY = 8'h21;
 localparam [7:0] OP_VECTOR_SET = 8'h30;
 
-// Steps
+// Mailbox error codes
+localparam [3:0] ERR_OK = 4'd0;
+localparam [3:0] ERR_BAD_ARGUMENT = 4'd1;
+localparam [3:0] ERR_IN_USE = 4'd2;
+localparam [3:0] ERR_NOT_FOUND = 4'd3;
+localparam [3:0] ERR_HASH_FULL = 4'd4;
+localparam [3:0] ERR_INITIALIZING = 4'd5;
+localparam [3:0] ERR_REGION_BUSY = 4'd6;
+
+// Steps of the connection sequencer
 localparam [STEP_W-1:0] S_IDLE = 6'd0;
 localparam [STEP_W-1:0] S_CHECK = 6'd1;
 localparam [STEP_W-1:0] S_DECIDE = 6'd2;
 localparam [STEP_W-1:0] S_CFG_SNAP = 6'd3;
 localparam [STEP_W-1:0] S_CFG_WAIT = 6'd4;
 localparam [STEP_W-1:0] S_HASH_QUERY = 6'd5;
-localparam [STEP_W-1:0] S_REF_CHECK = 6'd6;
 localparam [STEP_W-1:0] S_C_CFG = 6'd7;
 localparam [STEP_W-1:0] S_C_REQ_LOCK = 6'd8;
 localparam [STEP_W-1:0] S_C_REQ_WB = 6'd9;
@@ -55,8 +63,6 @@ localparam [STEP_W-1:0] S_D_REF = 6'd37;
 localparam [STEP_W-1:0] S_D_FREE = 6'd38;
 localparam [STEP_W-1:0] S_Q_REQ = 6'd39;
 localparam [STEP_W-1:0] S_Q_RSP = 6'd40;
-localparam [STEP_W-1:0] S_PLC_OP = 6'd41;
-localparam [STEP_W-1:0] S_CMP_OP = 6'd42;
 localparam [STEP_W-1:0] S_E_SNAP = 6'd43;
 localparam [STEP_W-1:0] S_E_WB = 6'd44;
 localparam [STEP_W-1:0] S_E_EVENT = 6'd45;
@@ -64,4 +70,3 @@ localparam [STEP_W-1:0] S_FINISH = 6'd46;
 localparam [STEP_W-1:0] S_Q_GAP = 6'd47;
 localparam [STEP_W-1:0] S_Q_TIMER = 6'd48;
 localparam [STEP_W-1:0] S_Q_WQ = 6'd49;
-

@@ -21,11 +21,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/csr/vtr_csr_stats.v" -match "*rd_addr*"
 lint_off -rule UNUSEDSIGNAL -file "*/csr/vtr_csr_seq.v" -match "*_cmd_done_status*"
 
 // A query returns a few fields of the requester record.
-lint_off -rule UNUSEDSIGNAL -file "*/csr/vtr_csr_seq.v" -match "*req_reg*"
+lint_off -rule UNUSEDSIGNAL -file "*/csr/vtr_csr_conn_seq.v" -match "*req_reg*"
 
-// The opcode and step list is included whole in the sequencer and in its
-// payload module, and each uses only part of it.
-lint_off -rule UNUSEDPARAM -file "*/csr/vtr_csr_steps.vh"
+// The opcode, error code and step list is included whole in the dispatch, in
+// both sequencers and in the payload module, and each uses only part of it.
+// Without a match pattern the waiver holds only where the file is first
+// included.
+lint_off -rule UNUSEDPARAM -file "*/csr/vtr_csr_steps.vh" -match "*"
 
 // A parameter set on the command line is a 32-bit integer, so the index
 // range check against CONN_COUNT shows a width difference only in the
