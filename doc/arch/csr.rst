@@ -7,20 +7,44 @@ every statistics counter. It is also the only writer of the configuration
 record, so every change of a connection's state goes through it: the
 commands, and the errors that other units report.
 
-A command runs in one sequencer. It first checks every argument and every
-piece of state it depends on (the configuration record, the hash bucket, the
-CQ and region tables) and only then starts changing things, one unit
-operation at a time. A command that fails a check changes nothing. A
-command never has to be undone, because a unit is only asked for a change
-that cannot be refused.
+A command runs in one of two sequencers, chosen by its opcode. It first
+checks every argument and every piece of state it depends on (the
+configuration record, the hash bucket, the CQ and region tables) and only
+then starts changing things, one unit operation at a time. A command that
+fails a check changes nothing. A command never has to be undone, because a
+unit is only asked for a change that cannot be refused.
 
-The sequencer's steps live in ``vtr_csr_seq``. The argument decode, the
-argument checks and the payload of every unit operation are worked out from
-the arguments, the step and the held configuration record in
-``vtr_csr_payload``, which has no state of its own. The opcodes and step
-numbers that both use are in ``vtr_csr_steps.vh``. The CQ reference counts
-and their sweep are in ``vtr_csr_refs``, and the counters in
-``vtr_csr_stats``.
+The register block is built from these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``vtr_csr``
+     - AXI4-Lite port, global registers, arguments, doorbells, event FIFO
+   * - ``vtr_csr_seq``
+     - dispatch: the mailbox state (pending, busy, opcode, error code), the
+       choice of error report and the start of one sequencer at a time
+   * - ``vtr_csr_conn_seq``
+     - steps of ``CONN_CREATE``, ``CONN_MODIFY``, ``CONN_DESTROY``,
+       ``CONN_QUERY`` and the error reports, with the results and type 1
+       events
+   * - ``vtr_csr_table_seq``
+     - steps of the region, CQ and vector commands, with the region and CQ
+       tables
+   * - ``vtr_csr_payload``
+     - argument decode, argument checks and the payload of every unit
+       operation, from the arguments, the connection step and the held
+       configuration record, with no state of its own
+   * - ``vtr_csr_refs``
+     - CQ reference counts and their sweep
+   * - ``vtr_csr_stats``
+     - counters
+
+The opcodes, error codes and connection step numbers are in
+``vtr_csr_steps.vh``.
 
 Register port
 -------------
@@ -45,15 +69,26 @@ reads back as the nearest legal value. ``DESC_CREDIT`` is clamped to 1 to 64
 and 1 to 32, ``ACK_COALESCE`` to 1 to 64, ``CC_SWEEP`` to 16 or more and
 ``RNR_DELAY`` to 8 to 1,001,001.
 
-Command sequencer
------------------
+Command sequencers
+------------------
 
-The sequencer walks the steps below for each opcode. A check step reads state
+The dispatch starts a command once its opcode has been accepted and both
+sequencers are at rest. The four connection commands go to the connection
+sequencer and the five region, CQ and vector commands to the table
+sequencer. An unknown opcode is finished by the dispatch itself with
+``BAD_ARGUMENT``. A sequencer signals the end of its command for one cycle
+with its error code, which the dispatch copies into ``CMD_STATUS`` as it
+clears busy. Commands are rare and no rate is specified for them, so each
+sequencer runs one command at a time. The register port and the doorbells
+are served in ``vtr_csr`` and never wait for a command.
+
+A sequencer walks the steps below for each opcode. A check step reads state
 and records the lowest error code that applies. After the last check the
 sequencer either finishes with that code or runs the action steps. Each
 action step issues one operation on one port and waits for its answer
 (``done`` for the units with a done port, the handshake for the units that
-act on acceptance).
+act on acceptance). Placement is driven by the connection sequencer at
+create and by the table sequencer for regions, never by both at once.
 
 .. list-table::
    :header-rows: 1
@@ -118,16 +153,16 @@ Connection errors
 ~~~~~~~~~~~~~~~~~
 
 Units that move a connection to error report it on ``s_error``
-(connection, generation and completion status). The sequencer takes a report
-only when it is idle and no opcode is waiting, so a report that arrives
-during a command is served after it. Among several ports the lowest one
-wins. When the configuration record still has that generation
-and is ``READY``, it writes the record as ``ERROR`` with the cause, queues
-event type 1 and counts ``CONN_ERRORS`` (and ``RETRY_EXCEEDED`` for that
-cause). Otherwise the report is dropped. Either way ``m_error_done`` pulses
-for the port once the report is finished. The
-reporting unit has already stopped the connection's traffic, so we send no
-operation back to it. Move to error by ``CONN_MODIFY`` does the same with
+(connection, generation and completion status). The dispatch takes a report
+only when both sequencers are at rest and no opcode is waiting, so a report
+that arrives during a command is served after it. Among several ports the
+lowest one wins, and the connection sequencer serves the report. When the
+configuration record still has that generation and is ``READY``, it writes
+the record as ``ERROR`` with the cause, queues event type 1 and counts
+``CONN_ERRORS`` (and ``RETRY_EXCEEDED`` for that cause). Otherwise the
+report is dropped. Either way ``m_error_done`` pulses for the port once the
+report is finished. The reporting unit has already stopped the connection's
+traffic, so we send no operation back to it. Move to error by ``CONN_MODIFY`` does the same with
 cause ``FLUSHED`` and, because no unit has seen the error yet, also sends
 the error operation to the work-queue fetch and the ACK engine.
 
@@ -281,7 +316,7 @@ Events
 ------
 
 Events wait in a 64-entry FIFO of flops. A read of ``EVENT_DATA`` pops it.
-Type 1 comes from the sequencer, type 2 from the completion unit on
+Type 1 comes from the connection sequencer, type 2 from the completion unit on
 ``s_cq_event_*``. A type 1 event has priority over a type 2 event in the same
 cycle, and the other waits. ``s_cq_event_ready`` never waits for room: an
 event that finds the FIFO full is dropped and sets the overflow bit. When an event is pushed and ``EVENT_VECTOR`` bit
@@ -429,6 +464,17 @@ The bound checker (``dv/csr/vtr_csr_chk.sv``) holds these rules.
   context store.
 - The work-queue query holds its connection until taken, has at most one
   query open, and takes an answer only while one is open.
+
+A second checker (``dv/csr/vtr_csr_seq_chk.sv``), bound to the dispatch,
+holds these rules.
+
+- At most one start per cycle (connection command, table command, error
+  report or refusal of an unknown opcode), and only with both sequencers at
+  rest. Each sequencer leaves rest in the cycle after its start.
+- The two sequencers never run at once and never drive placement together.
+- A report starts only with the mailbox idle and no opcode waiting.
+- Busy is held only while an opcode waits or a sequencer runs, a command
+  ends only while busy, and busy clears in the cycle after its end.
 
 The bench (``dv/csr/vtr_csr_tb.sv``) runs at 64 connections with models of
 every unit port. It predicts each command's error code, its unit operations
