@@ -455,7 +455,8 @@ def coverage_summary(out_dir, root):
         say(f"FAIL coverage merge ({log_path})")
         return False
 
-    # Lines are DA records, branches the if, else and case arms among the BRDA records.
+    # Lines are DA records. Branches are the if, else, case and condition arms
+    # of the merged data, each counted once over all instances of its module.
     files = {}
     current = None
     with open(info) as handle:
@@ -467,11 +468,18 @@ def coverage_summary(out_dir, root):
             elif line.startswith("DA:") and current is not None:
                 number, count = line[3:].split(",")[:2]
                 current["lines"][number] = max(current["lines"].get(number, 0), int(count))
-            elif line.startswith("BRDA:") and current is not None:
-                number, block, kind, count = line[5:].split(",")[:4]
-                if kind != "block":
-                    key = (number, block, kind, len(current["branches"]))
-                    current["branches"][key] = 0 if count == "-" else int(count)
+    with open(merged, errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            text, _, count = line.rstrip("\n").rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in text[3:].split("\x01") if "\x02" in item)
+            if fields.get("t") not in ("line", "branch") or fields.get("o", "block") == "block":
+                continue
+            path = os.path.relpath(os.path.join(root, fields["f"]), root)
+            branches = files.setdefault(path, {"lines": {}, "branches": {}})["branches"]
+            key = (fields.get("l"), fields.get("n"), fields["o"])
+            branches[key] = max(branches.get(key, 0), int(count))
     rows = []
     totals = [0, 0, 0, 0]
     for path in sorted(files):
