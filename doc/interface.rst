@@ -1266,8 +1266,9 @@ not empty), forgets which PSNs it has retransmitted, doubles the RTO up to
 1,001,001 ticks and counts a retry. An expiry that finds the retry count
 already at ``RETRY_LIMIT`` moves the connection to error with
 ``RETRY_EXCEEDED`` instead, so a limit of 0 allows no retry. The RTO and the
-retry count return to their programmed values whenever ``U`` advances.
-Keeping the timer armed for a READ means that a READ whose responder has
+retry count return to their programmed values whenever ``U`` advances and
+whenever the last packet of a READ_RESPONSE completes a READ, so a response
+that arrives after an expiry leaves no retry counted at rest. Keeping the timer armed for a READ means that a READ whose responder has
 failed still ends, in error.
 
 An RNR NAK for PSN ``p`` stops every packet of the connection, new ones and

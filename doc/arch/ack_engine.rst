@@ -206,6 +206,12 @@ retransmitted bitmap, counts a retry in the record, wakes the pacer with
 TIMEOUT and rearms the timer. With ``retry_exceeded`` it raises
 ``RETRY_EXCEEDED`` for the message holding una instead.
 
+A completed read advances ``READ_DONE``, clears the retry count and arms
+the timer with backoff reset, as an advance does. It cancels the timer when
+nothing is outstanding and no other read waits. A READ whose response
+arrives after an expiry therefore leaves neither a retry nor a doubled RTO
+behind.
+
 A fault goes to the work-queue fetch on ``m_fault``, which completes the
 named descriptor with the status and flushes the rest, and the same
 connection, generation and status go to the register block on ``m_error``,
@@ -493,7 +499,8 @@ Rules for verifiers
   packet that needs a pending entry was reserved, ``s_placed_ready`` never
   waits for the table.
 - Each applied READ_RESPONSE packet gives one ``m_arm`` with neither cancel
-  nor reset-backoff.
+  nor reset-backoff. Each completed read and each advance of una gives one
+  ``m_arm`` with reset-backoff.
 - Every handshake on ``m_fault`` or ``m_rfault`` is followed by exactly one
   ``m_error`` with the same connection, generation and status. After a
   fault, the sender side raises no other output for that generation.

@@ -44,7 +44,8 @@ an expiry is in the output register it is delivered.
 
 A cancel with the reset-backoff flag also returns the RTO to the initial RTO
 and clears the retry count, because the ACK engine cancels with that flag
-when the cumulative PSN advances and nothing is left outstanding.
+when the cumulative PSN advances or a READ completes and nothing is left
+outstanding.
 
 A modify (``s_setup_modify``) sets both the initial and the current RTO and
 leaves the entry where it is, so a running arming still fires at its old

@@ -431,6 +431,8 @@ module vtr_ack_engine_tb;
   int rx_reads[NCONN];
   int rslot_next = 0;
   int restarts[NCONN];  // timer restarts seen, counted by the timer model
+  int rto_resets[NCONN];  // arms that return the RTO and retries to their programmed values
+  int advances[NCONN];  // ACK frames sent that move una
 
   task automatic rx_build(input int conn, input int messages);
     int send_seq = 0, read_seq = 0;
@@ -658,13 +660,16 @@ module vtr_ack_engine_tb;
              exp_rslot[c].size()
              ));
       if (acks_built[c] == 0) fail($sformatf("conn %0d no ACK", c));
-      // one restart per READ_RESPONSE packet and one per completed read
+      // One plain restart per READ_RESPONSE packet, and one RTO reset per
+      // completed read and per advance of una.
       resp_packets = 0;
       for (int k = 0; k < rx_pkts[c].size(); k++)
       if (rx_pkts[c][k].opcode == `VTR_OPC_READ_RESP) resp_packets++;
-      if (restarts[c] != resp_packets + rx_reads[c])
+      if (restarts[c] != resp_packets)
+        fail($sformatf("conn %0d %0d timer restarts, expected %0d", c, restarts[c], resp_packets));
+      if (rto_resets[c] != rx_reads[c] + advances[c])
         fail($sformatf(
-             "conn %0d %0d timer restarts, expected %0d", c, restarts[c], resp_packets + rx_reads[c]
+             "conn %0d %0d RTO resets, expected %0d", c, rto_resets[c], rx_reads[c] + advances[c]
              ));
       ctx_op(`VTR_CTX_OP_SNAPSHOT, `VTR_CTX_REC_REQ, c, conn_gen[c], '0, value, mm);
       if (value[`VTR_REQ_READ_DONE] != 16'(rx_reads[c]))
@@ -970,6 +975,7 @@ module vtr_ack_engine_tb;
     if (!rst && arm_valid && arm_ready && arm_conn < NCONN) begin
       armed[arm_conn] = !arm_cancel;
       if (!arm_cancel && !arm_backoff) restarts[arm_conn]++;
+      if (arm_backoff) rto_resets[arm_conn]++;
     end
   end
 
@@ -1211,6 +1217,7 @@ module vtr_ack_engine_tb;
       int c = k % conns;
       int cum = ++tx_cum[c];
       tx_max_cum_in[c] = cum;
+      advances[c]++;
       ackin_valid = 1;
       ackin_conn = c[CONN_W-1:0];
       ackin_gen = conn_gen[c];
@@ -1346,6 +1353,8 @@ module vtr_ack_engine_tb;
     exp_consume_len[conn].delete();
     exp_rslot[conn].delete();
     restarts[conn] = 0;
+    rto_resets[conn] = 0;
+    advances[conn] = 0;
     acks_built[conn] = 0;
   endtask
 

@@ -692,8 +692,10 @@ module vtr_ack_tx #(
       end
       E_RDONE: begin
         rec_next[`VTR_REQ_READ_DONE] = read_done_next;
+        rec_next[`VTR_REQ_RETRY] = 4'd0;
         arm_next = 1'b1;
         cancel_next = !any_out && !reads_out;
+        backoff_next = 1'b1;
       end
       default: begin
         if (rec_reg[`VTR_REQ_RNR_WAIT]) begin
