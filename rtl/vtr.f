@@ -44,6 +44,7 @@ rtl/wq_fetch/vtr_wq_fetch.v
 rtl/completion/vtr_cpl_writer.v
 rtl/completion/vtr_completion.v
 rtl/ack_engine/vtr_ack_rnr.v
+rtl/ack_engine/vtr_ack_arm.v
 rtl/ack_engine/vtr_ack_pend.v
 rtl/ack_engine/vtr_ack_queue.v
 rtl/ack_engine/vtr_ack_rx.v

@@ -693,6 +693,7 @@ module vtr_top #(
   wire                                 tx_arm_valid;
   wire                                 tx_arm_ready;
   wire    [                CONN_W-1:0] tx_arm_conn;
+  wire                                 tx_arm_take;
   wire                                 ack_arm_valid;
   wire                                 ack_arm_ready;
   wire    [                CONN_W-1:0] ack_arm_conn;
@@ -1764,6 +1765,8 @@ module vtr_top #(
       .m_ecn_ready               (ecn_ready),
       .m_ecn_conn                (ecn_conn),
       .m_ecn_gen                 (ecn_gen),
+      .builder_arm               (tx_arm_take),
+      .builder_arm_conn          (tx_arm_conn),
       .m_arm_valid               (ack_arm_valid),
       .m_arm_ready               (ack_arm_ready),
       .m_arm_conn                (ack_arm_conn),
@@ -1810,7 +1813,10 @@ module vtr_top #(
   );
 
   // TIMERS
-  // The builder arms without cancel or backoff reset.
+  // The builder arms without cancel or backoff reset. The ACK engine sees
+  // each of its arms, to drop a cancel of its own that the arm overtook.
+  assign tx_arm_take = tx_arm_valid && tx_arm_ready;
+
   vtr_stream_merge #(
       .N    (2),
       .WIDTH(ARM_W)

@@ -29,6 +29,9 @@ next.
    * - RNR waits
      - ``vtr_ack_rnr``
      - ring of waits in deadline order
+   * - Timer command queue
+     - ``vtr_ack_arm``
+     - restarts and cancels to the timer, stale cancels dropped
    * - Request queue
      - ``vtr_ack_queue``
      - ordinary ACK requests and NAK requests to the builder
@@ -201,6 +204,19 @@ message is in progress.
   been applied.
 - ECN_ECHO on a valid frame sends the connection to congestion control.
 
+Timer commands of the sender side and the read response restarts share a
+four-entry queue to ``m_arm``. The builder arms the timer itself when it
+sends a packet with nothing outstanding, through its own path to the timer,
+so a cancel that we queued when una reached the next PSN could reach the
+timer after the builder's arm for the next packet and leave that packet
+without a timer. The queue therefore watches the builder's arms as the
+timer takes them (``builder_arm``). A cancel from an advance or a completed
+read that is still queued when the builder's arm of its connection is taken
+becomes a restart with backoff reset. The builder's arm always follows our
+writeback in the record's lock order, so such a cancel is older than the
+arm. An RNR cancel is never changed, because the builder sends nothing
+during the wait.
+
 An expiry with work outstanding marks una as a hole, clears the
 retransmitted bitmap, counts a retry in the record, wakes the pacer with
 TIMEOUT and rearms the timer. With ``retry_exceeded`` it raises
@@ -279,9 +295,9 @@ Storage
    * - Pending table
      - ``PEND_DEPTH`` (32) x 74 bits
      - flops
-   * - Timer restart queue
-     - 4 x ``W`` bits
-     - ``vtr_fifo`` in flops
+   * - Timer command queue
+     - 4 x (``W`` + 4) bits
+     - ``vtr_ack_arm`` in flops
    * - Receiver intake
      - 2 x 178 bits
      - flops
@@ -382,10 +398,15 @@ Ports
      - out
      - conn
      - ECN echoes to congestion control
+   * - ``builder_arm``, ``builder_arm_conn``
+     - in
+     - conn
+     - the builder's own arm, in the cycle the timer's merge takes it
    * - ``m_arm_*``
      - out
      - conn, cancel, reset_backoff
-     - timer restart and cancel
+     - timer restart and cancel. An offered cancel can fall to a restart
+       while it waits (see `Sender side`_)
    * - ``m_sdesc_retire_*``
      - out
      - conn, gen, seq 16, count 16
@@ -501,6 +522,9 @@ Rules for verifiers
 - Each applied READ_RESPONSE packet gives one ``m_arm`` with neither cancel
   nor reset-backoff. Each completed read and each advance of una gives one
   ``m_arm`` with reset-backoff.
+- A cancel from an advance or a completed read never reaches ``m_arm``
+  after a ``builder_arm`` of the same connection that came after the
+  cancel's writeback. It leaves as a restart with reset-backoff instead.
 - Every handshake on ``m_fault`` or ``m_rfault`` is followed by exactly one
   ``m_error`` with the same connection, generation and status. After a
   fault, the sender side raises no other output for that generation.
@@ -523,3 +547,7 @@ Not built
 - Retirement stops entirely while any READ waits for its response.
 - An expiry that was already in the timer's output register when the engine
   restarted the timer is acted on, which resends una once more.
+- A builder arm that waits at the timer's merge for longer than a round trip
+  would arrive after the cancel of the ACK for its own packet, and the timer
+  would then run with nothing outstanding. The merge is round-robin, so this
+  needs the timer to refuse arms for that long, which no test has shown.

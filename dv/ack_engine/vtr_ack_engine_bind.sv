@@ -72,3 +72,28 @@ bind vtr_ack_engine vtr_ack_engine_chk #(
     .rx_quiet(rx_quiet),
     .tx_quiet(tx_quiet)
 );
+
+bind vtr_ack_arm vtr_ack_arm_chk #(
+    .CONN_W(CONN_W),
+    .DEPTH (DEPTH),
+    .AW    (AW)
+) u_vtr_ack_arm_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .s_push         (s_push),
+    .s_conn         (s_conn),
+    .s_cancel       (s_cancel),
+    .s_yield        (s_yield),
+    .builder_arm    (builder_arm),
+    .builder_conn   (builder_conn),
+    .m_valid        (m_valid),
+    .m_ready        (m_ready),
+    .m_conn         (m_conn),
+    .m_cancel       (m_cancel),
+    .m_reset_backoff(m_reset_backoff),
+    .count_reg      (count_reg),
+    .valid_reg      (valid_reg),
+    .cancel_reg     (cancel_reg),
+    .yield_reg      (yield_reg),
+    .superseded     (superseded)
+);

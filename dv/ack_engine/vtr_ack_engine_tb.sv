@@ -25,6 +25,7 @@ module vtr_ack_engine_tb;
   int old_gen_offset = 0;  // sends packets as an earlier incarnation
   bit inject_write_error = 0;  // the next placed packet carries a host write error
   bit stall_drain = 0;  // receive completions and read activations are not taken
+  bit stall_arm = 0;  // timer commands are not taken
   int rfaults_expected = 0;
   int failures = 0;
   int ready_pct = 80;
@@ -85,6 +86,8 @@ module vtr_ack_engine_tb;
   logic ecn_valid, ecn_ready;
   logic [CONN_W-1:0] ecn_conn;
   logic arm_valid, arm_ready, arm_cancel, arm_backoff;
+  logic builder_arm = 0;
+  logic [CONN_W-1:0] builder_arm_conn = '0;
   logic [CONN_W-1:0] arm_conn;
   logic retire_valid, retire_ready;
   logic [CONN_W-1:0] retire_conn;
@@ -252,6 +255,8 @@ module vtr_ack_engine_tb;
       .m_ecn_valid               (ecn_valid),
       .m_ecn_ready               (ecn_ready),
       .m_ecn_conn                (ecn_conn),
+      .builder_arm               (builder_arm),
+      .builder_arm_conn          (builder_arm_conn),
       .m_arm_valid               (arm_valid),
       .m_arm_ready               (arm_ready),
       .m_arm_conn                (arm_conn),
@@ -310,7 +315,7 @@ module vtr_ack_engine_tb;
     rfault_ready   <= ($urandom_range(99) < ready_pct);
     wake_ready     <= ($urandom_range(99) < ready_pct);
     ecn_ready      <= ($urandom_range(99) < ready_pct);
-    arm_ready      <= ($urandom_range(99) < ready_pct);
+    arm_ready      <= !stall_arm && ($urandom_range(99) < ready_pct);
     retire_ready   <= ($urandom_range(99) < ready_pct);
     fault_ready    <= ($urandom_range(99) < ready_pct);
     error_ready    <= ($urandom_range(99) < ready_pct);
@@ -969,13 +974,17 @@ module vtr_ack_engine_tb;
              holes_counted, rtx_packets);
   endtask
 
-  // Timer model: armed state per connection from the engine's commands.
+  // Timer model: armed state per connection from the engine's commands and
+  // the builder's arms.
   bit armed[NCONN];
   always @(posedge clk) begin
     if (!rst && arm_valid && arm_ready && arm_conn < NCONN) begin
       armed[arm_conn] = !arm_cancel;
       if (!arm_cancel && !arm_backoff) restarts[arm_conn]++;
       if (arm_backoff) rto_resets[arm_conn]++;
+    end
+    if (!rst && builder_arm && builder_arm_conn < NCONN) begin
+      armed[builder_arm_conn] = 1;
     end
   end
 
@@ -1012,6 +1021,45 @@ module vtr_ack_engine_tb;
   // ======================================================================
   // SCENARIOS
   // ======================================================================
+  // The builder's own arm, as the timer takes it.
+  task automatic pulse_builder_arm(input int conn);
+    @(negedge clk);
+    builder_arm = 1;
+    builder_arm_conn = conn[CONN_W-1:0];
+    @(negedge clk);
+    builder_arm = 0;
+  endtask
+
+  // A cancel still queued for the timer when the builder arms the same
+  // connection for a new packet must not stop that timer.
+  task automatic arm_race_directed();
+    int c = 3;
+    tx_msgs[c].delete();
+    tx_msgs[c].push_back('{first: 0, packets: 1, is_read: 0, read_seq: 0});
+    tx_msgs[c].push_back('{first: 1, packets: 1, is_read: 0, read_seq: 0});
+    loss_pct = 100;
+    builder_step(c);
+    pulse_builder_arm(c);
+    repeat (20) @(posedge clk);
+    if (!armed[c]) fail("timer not armed after the first packet");
+    stall_arm = 1;
+    repeat (2) @(posedge clk);
+    tx_max_cum_in[c] = 1;
+    send_ack(c, 1, 64'b0, 0, `VTR_SYN_OK, 0);
+    wait (arm_valid);
+    builder_step(c);
+    pulse_builder_arm(c);
+    stall_arm = 0;
+    wait (!arm_valid);
+    repeat (4) @(posedge clk);
+    if (!armed[c]) fail("a stale cancel stopped the timer of an outstanding packet");
+    tx_max_cum_in[c] = 2;
+    send_ack(c, 2, 64'b0, 0, `VTR_SYN_OK, 0);
+    repeat (40) @(posedge clk);
+    if (armed[c]) fail("timer still armed with nothing outstanding");
+    if (tx_retired[c] != 2) fail($sformatf("retired %0d of 2", tx_retired[c]));
+  endtask
+
   task automatic reset_bench(input int cycles);
     rst = 1;
     placed_valid = 0;
@@ -1533,6 +1581,9 @@ module vtr_ack_engine_tb;
       stop_agent = 1;
     end else if (scenario == "rate") begin
       rate_directed();
+    end else if (scenario == "arm_race") begin
+      arm_race_directed();
+      stop_agent = 1;
     end else begin
       fail({"unknown scenario ", scenario});
     end

@@ -74,6 +74,10 @@ module vtr_ack_tx #(
     output wire [    CONN_W-1:0] m_ecn_conn,
     output wire [`VTR_GEN_W-1:0] m_ecn_gen,
 
+    // the builder's own arm, as the timer takes it
+    input wire              builder_arm,
+    input wire [CONN_W-1:0] builder_arm_conn,
+
     // timer restart and cancel
     output wire              m_arm_valid,
     input  wire              m_arm_ready,
@@ -615,6 +619,7 @@ module vtr_ack_tx #(
   reg                   arm_next;
   reg                   cancel_next;
   reg                   backoff_next;
+  reg                   yield_next;
   reg                   fault_next;
   reg [      SEQ_W-1:0] fault_seq_next;
   reg [  `VTR_ST_W-1:0] fault_status_next;
@@ -626,6 +631,7 @@ module vtr_ack_tx #(
     arm_next = 1'b0;
     cancel_next = 1'b0;
     backoff_next = 1'b0;
+    yield_next = 1'b0;
     fault_next = 1'b0;
     fault_seq_next = rec_reg[`VTR_REQ_UNA_MSG_SEQ];
     fault_status_next = `VTR_ST_REMOTE_ACCESS;
@@ -646,6 +652,7 @@ module vtr_ack_tx #(
             arm_next = 1'b1;
             cancel_next = (out_new_reg == 7'd0) && !reads_out;
             backoff_next = 1'b1;
+            yield_next = 1'b1;
           end
           if (|(eligible & ~holes_shift)) begin
             wake_next  = 1'b1;
@@ -662,6 +669,7 @@ module vtr_ack_tx #(
             rec_next[`VTR_REQ_RETRANSMITTED] = rtx_shift & ~rnr_marks;
             arm_next = 1'b1;
             cancel_next = 1'b1;
+            yield_next = 1'b0;
             wake_next = 1'b0;
           end
           if (is_fatal_nak) begin
@@ -696,6 +704,7 @@ module vtr_ack_tx #(
         arm_next = 1'b1;
         cancel_next = !any_out && !reads_out;
         backoff_next = 1'b1;
+        yield_next = 1'b1;
       end
       default: begin
         if (rec_reg[`VTR_REQ_RNR_WAIT]) begin
@@ -719,6 +728,7 @@ module vtr_ack_tx #(
   reg                    arm_reg;
   reg                    cancel_reg;
   reg                    backoff_reg;
+  reg                    yield_reg;
   reg                    fault_reg;
   reg  [      SEQ_W-1:0] fault_seq_reg;
   reg  [  `VTR_ST_W-1:0] fault_status_reg;
@@ -742,6 +752,7 @@ module vtr_ack_tx #(
       arm_reg          <= live && arm_next;
       cancel_reg       <= cancel_next;
       backoff_reg      <= backoff_next;
+      yield_reg        <= yield_next;
       fault_reg        <= live && fault_next;
       fault_seq_reg    <= fault_seq_next;
       fault_status_reg <= fault_status_next;
@@ -852,21 +863,27 @@ module vtr_ack_tx #(
   assign arm_event = write_done && arm_reg;
   assign arm_push_event = arm_event;
 
-  vtr_fifo #(
-      .WIDTH  (CONN_W + 2),
-      .DEPTH  (4),
-      .STORAGE("FLOP")
-  ) u_arm_fifo (
-      .clk        (clk),
-      .rst        (rst),
-      .s_valid    (arm_event || (s_restart_valid && s_restart_ready)),
-      .s_ready    (),
-      .s_data     (arm_event ? {b_conn, cancel_reg, backoff_reg} : {s_restart_conn, 2'b00}),
-      .m_valid    (m_arm_valid),
-      .m_ready    (m_arm_ready),
-      .m_data     ({m_arm_conn, m_arm_cancel, m_arm_reset_backoff}),
-      .count      (arm_count),
-      .almost_full()
+  // A cancel can wait here while the builder arms the same connection for
+  // a new packet, so the queue turns such a cancel into a restart.
+  vtr_ack_arm #(
+      .CONN_W(CONN_W),
+      .DEPTH (4)
+  ) u_arm (
+      .clk            (clk),
+      .rst            (rst),
+      .s_push         (arm_event || (s_restart_valid && s_restart_ready)),
+      .s_conn         (arm_event ? b_conn : s_restart_conn),
+      .s_cancel       (arm_event && cancel_reg),
+      .s_reset_backoff(arm_event && backoff_reg),
+      .s_yield        (arm_event && cancel_reg && yield_reg),
+      .builder_arm    (builder_arm),
+      .builder_conn   (builder_arm_conn),
+      .m_valid        (m_arm_valid),
+      .m_ready        (m_arm_ready),
+      .m_conn         (m_arm_conn),
+      .m_cancel       (m_arm_cancel),
+      .m_reset_backoff(m_arm_reset_backoff),
+      .count_reg      (arm_count)
   );
 
   vtr_fifo #(
