@@ -273,9 +273,13 @@ generation or of a connection that is not ``READY``.
   while the command runs and, after it, among the entries that were queued
   when the pending entries were cleared.
 - An event of the connection that was still at the intake runs after the
-  command. At create it meets the new generation and is dropped. After a
-  destroy or a move to error it can leave a pending entry or an RNR wait,
-  which the next command on the index clears.
+  command. At create it meets the new generation and is dropped. On the
+  sender side it is voided in the cycle of the clear, together with a
+  completed read taken in that cycle: it still locks the record, because
+  its lock may already be offered, but writes it back unchanged and acts on
+  nothing, so it leaves no RNR wait, timer command, wake-up or retirement.
+  On the receiver side, after a destroy or a move to error, it can still
+  leave a pending entry, which the next command on the index clears.
 - ``m_cmd_done`` pulses in the next cycle.
 
 With no traffic a command takes three cycles from acceptance to done. An
@@ -533,7 +537,9 @@ Rules for verifiers
   writeback that causes them.
 - ``m_cmd_done`` follows every accepted command exactly once. At done the
   engine holds no pending entry, RNR wait or queued NAK of the connection,
-  apart from a NAK offered at the head of the queue.
+  apart from a NAK offered at the head of the queue. A sender-side event of
+  the connection that is at the intake at the clear changes no record and
+  pushes no output.
 
 Not built
 ---------

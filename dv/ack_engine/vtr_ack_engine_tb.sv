@@ -977,9 +977,11 @@ module vtr_ack_engine_tb;
   // Timer model: armed state per connection from the engine's commands and
   // the builder's arms.
   bit armed[NCONN];
+  int arm_seen[NCONN];
   always @(posedge clk) begin
     if (!rst && arm_valid && arm_ready && arm_conn < NCONN) begin
       armed[arm_conn] = !arm_cancel;
+      arm_seen[arm_conn]++;
       if (!arm_cancel && !arm_backoff) restarts[arm_conn]++;
       if (arm_backoff) rto_resets[arm_conn]++;
     end
@@ -1058,6 +1060,35 @@ module vtr_ack_engine_tb;
     repeat (40) @(posedge clk);
     if (armed[c]) fail("timer still armed with nothing outstanding");
     if (tx_retired[c] != 2) fail($sformatf("retired %0d of 2", tx_retired[c]));
+  endtask
+
+  // An RNR NAK of conn 1 waits at the intake, behind a full timer queue,
+  // while a command clears conn 1. It must leave no RNR wait, wake-up or
+  // timer command behind.
+  task automatic cmd_intake_directed();
+    int cycles, arms_before;
+    loss_pct = 100;
+    tx_msgs[0].delete();
+    for (int m = 0; m < 6; m++) tx_msgs[0].push_back('{first: m, packets: 1, is_read: 0, read_seq: 0});
+    tx_msgs[1].delete();
+    tx_msgs[1].push_back('{first: 0, packets: 2, is_read: 0, read_seq: 0});
+    repeat (6) builder_step(0);
+    repeat (2) builder_step(1);
+    stall_arm = 1;
+    for (int k = 1; k <= 4; k++) begin
+      tx_max_cum_in[0] = k;
+      send_ack(0, k, 64'b0, 0, `VTR_SYN_OK, 0);
+    end
+    send_ack(1, 0, 64'b0, 0, `VTR_SYN_RNR, 0);
+    repeat (10) @(posedge clk);
+    if (dut.u_tx.i_valid_reg !== 1'b1) fail("the RNR NAK did not wait at the intake");
+    send_cmd(1, cycles);
+    arms_before = arm_seen[1];
+    stall_arm = 0;
+    repeat (cfg_rnr_delay * TICK_CYCLES * 2) @(posedge clk);
+    if (held_state(1) != 0) fail("an event that met the command left an RNR wait");
+    if (rnr_wakes[1] != 0) fail("an event that met the command ended an RNR wait");
+    if (arm_seen[1] != arms_before) fail("an event that met the command sent a timer command");
   endtask
 
   task automatic reset_bench(input int cycles);
@@ -1581,6 +1612,9 @@ module vtr_ack_engine_tb;
       stop_agent = 1;
     end else if (scenario == "rate") begin
       rate_directed();
+    end else if (scenario == "cmd_intake") begin
+      cmd_intake_directed();
+      stop_agent = 1;
     end else if (scenario == "arm_race") begin
       arm_race_directed();
       stop_agent = 1;

@@ -208,17 +208,19 @@ module vtr_ack_tx #(
   localparam SLOTS = 4;  // events from lock to writeback
   localparam [2:0] SLOT_LIMIT = 3'd3;  // below the store's four response credits
 
-  reg                  i_valid_reg;
-  reg [           1:0] i_kind_reg;
-  reg [    CONN_W-1:0] i_conn_reg;
-  reg [     GEN_W-1:0] i_gen_reg;
-  reg [     PSN_W-1:0] i_psn_reg;  // cumulative PSN
-  reg [`VTR_SYN_W-1:0] i_syndrome_reg;
-  reg                  i_ecn_echo_reg;
-  reg [     PSN_W-1:0] i_nak_psn_reg;
-  reg                  i_sack_ok_reg;
-  reg [     MAP_W-1:0] i_sack_reg;
-  reg                  i_exceeded_reg;
+  reg                   i_valid_reg;
+  reg  [           1:0] i_kind_reg;
+  reg  [    CONN_W-1:0] i_conn_reg;
+  reg  [     GEN_W-1:0] i_gen_reg;
+  reg  [     PSN_W-1:0] i_psn_reg;  // cumulative PSN
+  reg  [`VTR_SYN_W-1:0] i_syndrome_reg;
+  reg                   i_ecn_echo_reg;
+  reg  [     PSN_W-1:0] i_nak_psn_reg;
+  reg                   i_sack_ok_reg;
+  reg  [     MAP_W-1:0] i_sack_reg;
+  reg                   i_exceeded_reg;
+  reg                   i_void_reg;  // met a command on its connection, acts on nothing
+  wire                  void_now;
 
   // An expiry first reads the configuration for the generation, alone in
   // the pipeline, and enters the intake register only for a READY connection.
@@ -331,6 +333,22 @@ module vtr_ack_tx #(
     end
   end
 
+  // An event of the connection that is still at the intake when a command
+  // clears the connection would otherwise run after the clear and could
+  // leave an RNR wait or a timer behind. It still takes its lock, because a
+  // lock may already be offered, but writes the record back unchanged.
+  assign void_now = kill && i_valid_reg && (i_conn_reg == hold_conn);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      i_void_reg <= 1'b0;
+    end else if (take_rdone || take_rnr || take_ack || x_snap_done) begin
+      i_void_reg <= take_rdone && kill && (s_rdone_conn == hold_conn);
+    end else if (void_now) begin
+      i_void_reg <= 1'b1;
+    end
+  end
+
   // LOCK ISSUE
   // A lock waits while an event of the same connection is in flight and is
   // issued in the cycle after that writeback is taken. Every output queue
@@ -345,6 +363,7 @@ module vtr_ack_tx #(
   reg  [     SLOTS-1:0] slot_ecn_echo_reg;
   reg  [     SLOTS-1:0] slot_sack_ok_reg;
   reg  [     SLOTS-1:0] slot_exceeded_reg;
+  reg  [     SLOTS-1:0] slot_void_reg;
   reg  [           1:0] alloc_ptr_reg;
   reg  [           1:0] rsp_ptr_reg;
   reg  [           1:0] a_slot_reg;
@@ -400,6 +419,7 @@ module vtr_ack_tx #(
       slot_ecn_echo_reg[alloc_ptr_reg] <= i_ecn_echo_reg;
       slot_sack_ok_reg[alloc_ptr_reg]  <= i_sack_ok_reg;
       slot_exceeded_reg[alloc_ptr_reg] <= i_exceeded_reg;
+      slot_void_reg[alloc_ptr_reg]     <= i_void_reg || void_now;
     end
   end
 
@@ -445,6 +465,7 @@ module vtr_ack_tx #(
   wire [`VTR_SYN_W-1:0] a_syndrome;
   wire                  a_ecn_echo;
   wire                  a_exceeded;
+  wire                  a_void;
 
   assign r_kind = slot_kind_reg[rsp_ptr_reg];
   assign r_psn = slot_psn_reg[rsp_ptr_reg];
@@ -456,6 +477,7 @@ module vtr_ack_tx #(
   assign a_syndrome = slot_syndrome_reg[a_slot_reg];
   assign a_ecn_echo = slot_ecn_echo_reg[a_slot_reg];
   assign a_exceeded = slot_exceeded_reg[a_slot_reg];
+  assign a_void = slot_void_reg[a_slot_reg];
   assign b_conn = slot_conn_reg[b_slot_reg];
   assign b_gen = slot_gen_reg[b_slot_reg];
 
@@ -607,8 +629,9 @@ module vtr_ack_tx #(
   assign is_fatal_nak = is_ack && (a_syndrome != `VTR_SYN_OK) && (a_syndrome != `VTR_SYN_RNR);
   // A connection that this side moved to error is frozen: later events write
   // its record back unchanged and act on nothing, so no hole is resent, no
-  // message retires and no second fault is raised.
-  assign frozen = rec_reg[`VTR_REQ_FAULTED];
+  // message retires and no second fault is raised. A voided event is treated
+  // the same way.
+  assign frozen = rec_reg[`VTR_REQ_FAULTED] || a_void;
   assign live = !mismatch_reg && !frozen;
   assign any_out = out_reg != 7'd0;
   assign expiry_act = (a_kind == E_EXPIRY) && !rec_reg[`VTR_REQ_RNR_WAIT] && (any_out || reads_out);
