@@ -1252,7 +1252,10 @@ re-reading its data from host memory.
 
 A send descriptor is retired when ``C`` passes the PSN of its last packet.
 A READ descriptor also waits until its READ_RESPONSE has been placed. CQEs of
-the send queue are written in posting order.
+the send queue are written in posting order, so a descriptor behind a READ
+that waits for its response waits too, while the descriptors ahead of that
+READ retire as soon as ``C`` passes them. Other connections never wait for
+it.
 
 Timers and retries
 ~~~~~~~~~~~~~~~~~~

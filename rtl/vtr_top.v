@@ -567,6 +567,7 @@ module vtr_top #(
   wire    [            `VTR_GEN_W-1:0] sdesc_retire_gen;
   wire    [        `VTR_MSG_SEQ_W-1:0] sdesc_retire_seq;
   wire    [        `VTR_MSG_SEQ_W-1:0] sdesc_retire_count;
+  wire    [        `VTR_MSG_SEQ_W-1:0] sdesc_retire_reads;
 
   // FAULTS
   wire                                 tx_fault_valid;
@@ -1544,6 +1545,7 @@ module vtr_top #(
       .s_sdesc_retire_gen        (sdesc_retire_gen),
       .s_sdesc_retire_seq        (sdesc_retire_seq),
       .s_sdesc_retire_count      (sdesc_retire_count),
+      .s_sdesc_retire_reads      (sdesc_retire_reads),
       .s_tx_fault_valid          (fault_flush_valid),
       .s_tx_fault_ready          (fault_flush_ready),
       .s_tx_fault_conn           (tx_fault_conn),
@@ -1778,6 +1780,7 @@ module vtr_top #(
       .m_sdesc_retire_gen        (sdesc_retire_gen),
       .m_sdesc_retire_seq        (sdesc_retire_seq),
       .m_sdesc_retire_count      (sdesc_retire_count),
+      .m_sdesc_retire_reads      (sdesc_retire_reads),
       .m_fault_valid             (ack_fault_valid),
       .m_fault_ready             (ack_fault_ready),
       .m_fault_conn              (ack_fault_conn),

@@ -238,13 +238,22 @@ no message retires, no timer is armed and no second fault is raised.
 Receive faults (host write errors and read sequence mismatches) are
 reported on ``m_error`` in the same way.
 
-Retirement is counted in transmit sequences. The requester record keeps the
-oldest unretired sequence in its ``RETIRE_SEQ`` field, and every event moves it
-to ``UNA_MSG_SEQ`` while no READ waits for its response (``READ_SEQ`` equal
-to ``READ_DONE``). While a read waits nothing retires, so a READ never
-retires ahead of its data. One ``sdesc_retire`` names the first sequence and
-the count. The work-queue fetch skips read-response sequences, which have no
-descriptor, and writes the send CQEs.
+Retirement is counted in transmit sequences and shared with the work-queue
+fetch. The requester record keeps the end of the acknowledged messages in
+its ``RETIRE_SEQ`` field, and every event moves it to ``UNA_MSG_SEQ``,
+whether or not a READ waits. An event that moves it, or that completes a
+read, sends one ``sdesc_retire`` request with the first newly acknowledged
+sequence, their count and the number of READs completed by the event (0 or
+1). A completed read alone sends a count of 0 and one read.
+
+The work-queue fetch keeps, per connection, the acknowledged limit and a
+credit of completed READs. It retires in sequence order up to the limit,
+retires a READ only against one credit, which it spends, and skips
+read-response sequences, which have no descriptor. Reads complete in
+posting order, so the credit always belongs to the oldest waiting READ. A
+message therefore retires once the cumulative ACK covers it and every READ
+ahead of it has its response. A READ that waits holds back only the later
+messages of its own connection.
 
 Connection commands
 -------------------
@@ -413,8 +422,8 @@ Ports
        while it waits (see `Sender side`_)
    * - ``m_sdesc_retire_*``
      - out
-     - conn, gen, seq 16, count 16
-     - messages retired in sequence order
+     - conn, gen, seq 16, count 16, reads 16
+     - messages newly acknowledged in sequence order, and READs completed
    * - ``m_fault_*``
      - out
      - conn, gen, seq 16, status
@@ -505,8 +514,11 @@ loop, six cycles by construction.
 Rules for verifiers
 -------------------
 
-- A message is retired only after an ACK with ``C`` past its last PSN was
-  applied, in sequence order, and never while a READ waits.
+- The ``sdesc_retire`` requests of a connection name consecutive ranges of
+  sequences, each only after an ACK with ``C`` past the last PSN of every
+  message in it was applied. Their ``reads`` add up to exactly the READs
+  completed, each named after its response's last packet was applied, and
+  no request has both count and reads zero.
 - A hole is marked only at least three PSNs below the highest SACK, or at
   una by an expiry, or from the refused PSN by an RNR NAK, and never for a
   PSN that the same frame selectively acknowledges.
@@ -550,7 +562,6 @@ Not built
   many lossy connections hold entries for a whole RTO. An admission that does
   not reserve brings back the old stall, which can hang the fence exit when
   the packet that fills the hole is behind the stalled one.
-- Retirement stops entirely while any READ waits for its response.
 - An expiry that was already in the timer's output register when the engine
   restarted the timer is acted on, which resends una once more.
 - A builder arm that waits at the timer's merge for longer than a round trip

@@ -92,7 +92,7 @@ module vtr_ack_engine_tb;
   logic retire_valid, retire_ready;
   logic [CONN_W-1:0] retire_conn;
   logic [7:0] retire_gen;
-  logic [15:0] retire_seq, retire_count;
+  logic [15:0] retire_seq, retire_count, retire_reads;
   logic fault_valid, fault_ready;
   logic [CONN_W-1:0] fault_conn;
   logic [7:0] fault_gen, fault_status;
@@ -268,6 +268,7 @@ module vtr_ack_engine_tb;
       .m_sdesc_retire_gen        (retire_gen),
       .m_sdesc_retire_seq        (retire_seq),
       .m_sdesc_retire_count      (retire_count),
+      .m_sdesc_retire_reads      (retire_reads),
       .m_fault_valid             (fault_valid),
       .m_fault_ready             (fault_ready),
       .m_fault_conn              (fault_conn),
@@ -388,6 +389,10 @@ module vtr_ack_engine_tb;
     value[`VTR_REQ_UNA_PSN] = tx_init[conn];
     value[`VTR_REQ_HIGH_SACK] = tx_init[conn];
     rec_write(`VTR_CTX_REC_REQ, conn, value);
+    tx_acked[conn] = 0;
+    read_credit[conn] = 0;
+    reads_reported[conn] = 0;
+    responses_placed[conn] = 0;
     rec_lock(`VTR_CTX_REC_RSP, conn, value);
     value = '0;
     value[`VTR_RSP_PLACED_PSN] = rx_init[conn];
@@ -436,6 +441,7 @@ module vtr_ack_engine_tb;
   int rx_reads[NCONN];
   int rslot_next = 0;
   int restarts[NCONN];  // timer restarts seen, counted by the timer model
+  int responses_placed[NCONN];  // last packets of READ_RESPONSEs placed
   int rto_resets[NCONN];  // arms that return the RTO and retries to their programmed values
   int advances[NCONN];  // ACK frames sent that move una
 
@@ -503,6 +509,8 @@ module vtr_ack_engine_tb;
     do @(posedge clk); while (!placed_ready);
     @(negedge clk);
     placed_valid = 0;
+    if (pkt.opcode == `VTR_OPC_READ_RESP && pkt.last && !inject_write_error && old_gen_offset == 0)
+      responses_placed[conn]++;
   endtask
 
   task automatic send_dup(input int conn);
@@ -680,6 +688,10 @@ module vtr_ack_engine_tb;
       if (value[`VTR_REQ_READ_DONE] != 16'(rx_reads[c]))
         fail($sformatf(
              "conn %0d reads done %0d, expected %0d", c, value[`VTR_REQ_READ_DONE], rx_reads[c]));
+      if (reads_reported[c] != rx_reads[c])
+        fail($sformatf(
+             "conn %0d %0d completed reads retired, expected %0d", c, reads_reported[c], rx_reads[c]
+             ));
     end
     client_busy = 0;
   endtask
@@ -702,6 +714,9 @@ module vtr_ack_engine_tb;
   int tx_high_sent_ack[NCONN];  // highest SACKed offset delivered to the DUT
   int tx_max_cum_in[NCONN];  // highest cumulative offset delivered to the DUT
   int tx_retired[NCONN];  // messages retired
+  int tx_acked[NCONN];  // end of the acknowledged messages named so far
+  int read_credit[NCONN];  // completed READs not yet retired
+  int reads_reported[NCONN];  // completed READs named by retire requests
   int tx_read_resp[NCONN];  // read responses placed
   bit tx_expired[NCONN];
   int tx_rx_next[NCONN];  // receive-side offset for read responses
@@ -891,24 +906,42 @@ module vtr_ack_engine_tb;
     end
   endtask
 
-  // Retirement checks.
+  // Retirement checks, and the work-queue fetch's side of retirement: it
+  // retires in sequence order up to the acknowledged limit, and a READ only
+  // with a completed READ to its credit.
   always @(posedge clk) begin
     if (!rst && retire_valid && retire_ready) begin
       automatic int c = retire_conn;
-      if (retire_seq != 16'(tx_retired[c]))
-        fail($sformatf("conn %0d retire from %0d, expected %0d", c, retire_seq, tx_retired[c]));
+      if (retire_seq != 16'(tx_acked[c]))
+        fail($sformatf("conn %0d acknowledged from %0d, expected %0d", c, retire_seq, tx_acked[c]));
+      if (retire_count == 0 && retire_reads == 0)
+        fail($sformatf("conn %0d empty retire request", c));
       for (int k = 0; k < retire_count; k++) begin
-        automatic int m = tx_retired[c] + k;
-        if (m >= tx_msgs[c].size()) fail($sformatf("conn %0d retired unsent message", c));
-        else begin
-          automatic tx_msg_t msg = tx_msgs[c][m];
-          if (msg.first + msg.packets > tx_max_cum_in[c])
-            fail($sformatf("conn %0d message %0d retired before its ACK", c, m));
-          if (msg.is_read && msg.read_seq >= tx_read_resp[c])
-            fail($sformatf("conn %0d read %0d retired before its response", c, m));
-        end
+        automatic int m = tx_acked[c] + k;
+        if (m >= tx_msgs[c].size()) fail($sformatf("conn %0d acknowledged unsent message", c));
+        else if (tx_msgs[c][m].first + tx_msgs[c][m].packets > tx_max_cum_in[c])
+          fail($sformatf("conn %0d message %0d acknowledged before its ACK", c, m));
       end
-      tx_retired[c] += retire_count;
+      tx_acked[c] += retire_count;
+      reads_reported[c] += retire_reads;
+      read_credit[c] += retire_reads;
+      if (reads_reported[c] > responses_placed[c])
+        fail($sformatf(
+             "conn %0d %0d reads completed with %0d responses placed",
+             c,
+             reads_reported[c],
+             responses_placed[c]
+             ));
+      while (tx_retired[c] < tx_acked[c] && tx_retired[c] < tx_msgs[c].size()) begin
+        automatic tx_msg_t msg = tx_msgs[c][tx_retired[c]];
+        if (msg.is_read) begin
+          if (read_credit[c] == 0) break;
+          if (msg.read_seq >= tx_read_resp[c])
+            fail($sformatf("conn %0d read %0d retired before its response", c, tx_retired[c]));
+          read_credit[c]--;
+        end
+        tx_retired[c]++;
+      end
     end
     if (!rst && wake_valid && wake_ready && wake_cause == `VTR_WAKE_HOLE) hole_wakes++;
     if (!rst && wake_valid && wake_ready && wake_cause == `VTR_WAKE_RNR) rnr_wakes[wake_conn]++;
@@ -1089,6 +1122,33 @@ module vtr_ack_engine_tb;
     if (held_state(1) != 0) fail("an event that met the command left an RNR wait");
     if (rnr_wakes[1] != 0) fail("an event that met the command ended an RNR wait");
     if (arm_seen[1] != arms_before) fail("an event that met the command sent a timer command");
+  endtask
+
+  // A SEND, a READ and a SEND, all acknowledged before the READ's response:
+  // the first SEND retires at once, the READ and the SEND behind it only
+  // once the response has completed the READ.
+  task automatic retire_directed();
+    int c = 2;
+    tx_msgs[c].delete();
+    tx_msgs[c].push_back('{first: 0, packets: 1, is_read: 0, read_seq: 0});
+    tx_msgs[c].push_back('{first: 1, packets: 1, is_read: 1, read_seq: 0});
+    tx_msgs[c].push_back('{first: 2, packets: 1, is_read: 0, read_seq: 0});
+    loss_pct = 100;
+    repeat (3) builder_step(c);
+    tx_max_cum_in[c] = 3;
+    send_ack(c, 3, 64'b0, 0, `VTR_SYN_OK, 0);
+    repeat (40) @(posedge clk);
+    if (tx_acked[c] != 3) fail($sformatf("%0d of 3 messages acknowledged", tx_acked[c]));
+    if (tx_retired[c] != 1)
+      fail($sformatf("%0d messages retired while the READ waits, expected 1", tx_retired[c]));
+    if (!armed[c]) fail("timer stopped while the READ waits");
+    tx_got[c][1] = 1;
+    serve_reads(c);
+    repeat (60) @(posedge clk);
+    if (reads_reported[c] != 1) fail($sformatf("%0d completed reads named", reads_reported[c]));
+    if (tx_retired[c] != 3)
+      fail($sformatf("%0d messages retired after the response, expected 3", tx_retired[c]));
+    if (armed[c]) fail("timer still armed with nothing outstanding");
   endtask
 
   task automatic reset_bench(input int cycles);
@@ -1614,6 +1674,9 @@ module vtr_ack_engine_tb;
       rate_directed();
     end else if (scenario == "cmd_intake") begin
       cmd_intake_directed();
+      stop_agent = 1;
+    end else if (scenario == "retire") begin
+      retire_directed();
       stop_agent = 1;
     end else if (scenario == "arm_race") begin
       arm_race_directed();

@@ -90,8 +90,9 @@ module vtr_ack_tx #(
     input  wire                      m_sdesc_retire_ready,
     output wire [        CONN_W-1:0] m_sdesc_retire_conn,
     output wire [    `VTR_GEN_W-1:0] m_sdesc_retire_gen,
-    output wire [`VTR_MSG_SEQ_W-1:0] m_sdesc_retire_seq,    // first message retired
+    output wire [`VTR_MSG_SEQ_W-1:0] m_sdesc_retire_seq,    // first message acknowledged
     output wire [`VTR_MSG_SEQ_W-1:0] m_sdesc_retire_count,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_sdesc_retire_reads,  // READs completed since the last one
 
     // connection errors with the message that takes the cause
     output wire                      m_fault_valid,
@@ -602,6 +603,7 @@ module vtr_ack_tx #(
   wire [SEQ_W-1:0] read_done_next;
   wire             reads_out;
   wire [SEQ_W-1:0] retire_limit;
+  wire             read_completed;
   wire             is_ack;
   wire             is_rnr_nak;
   wire             is_fatal_nak;
@@ -619,12 +621,13 @@ module vtr_ack_tx #(
       rec_reg[`VTR_REQ_TX_MSG_SEQ] - {{(SEQ_W - 1) {1'b0}}, rec_reg[`VTR_REQ_CUR_VALID]} :
       rec_reg[`VTR_REQ_UNA_MSG_SEQ] + {9'd0, pass_count};
   assign retire_seq = rec_reg[`VTR_REQ_RETIRE_SEQ];
-  assign read_done_next = rec_reg[`VTR_REQ_READ_DONE] + {{(SEQ_W - 1) {1'b0}}, a_kind == E_RDONE};
+  assign read_completed = a_kind == E_RDONE;
+  assign read_done_next = rec_reg[`VTR_REQ_READ_DONE] + {{(SEQ_W - 1) {1'b0}}, read_completed};
   assign reads_out = rec_reg[`VTR_REQ_READ_SEQ] != read_done_next;
-  // A message is retired only once no read is waiting for its response, so
-  // a READ never retires ahead of its data and later messages wait behind it.
-  assign retire_limit = reads_out ? retire_seq :
-      (is_ack ? una_seq_next : rec_reg[`VTR_REQ_UNA_MSG_SEQ]);
+  // The acknowledged limit follows una whether or not a READ waits. The
+  // work-queue fetch holds a READ, and every later message, until a
+  // request has brought it credit for that READ's response.
+  assign retire_limit = is_ack ? una_seq_next : rec_reg[`VTR_REQ_UNA_MSG_SEQ];
   assign is_rnr_nak = is_ack && (a_syndrome == `VTR_SYN_RNR) && !rec_reg[`VTR_REQ_RNR_WAIT];
   assign is_fatal_nak = is_ack && (a_syndrome != `VTR_SYN_OK) && (a_syndrome != `VTR_SYN_RNR);
   // A connection that this side moved to error is frozen: later events write
@@ -758,6 +761,7 @@ module vtr_ack_tx #(
   reg                    retire_reg;
   reg  [      SEQ_W-1:0] retire_from_reg;
   reg  [      SEQ_W-1:0] retire_count_reg;
+  reg                    retire_read_reg;
   reg                    ecn_reg;
   reg                    rnr_reg;
   reg                    stale_reg;
@@ -779,9 +783,10 @@ module vtr_ack_tx #(
       fault_reg        <= live && fault_next;
       fault_seq_reg    <= fault_seq_next;
       fault_status_reg <= fault_status_next;
-      retire_reg       <= live && (retire_count != {SEQ_W{1'b0}});
+      retire_reg       <= live && ((retire_count != {SEQ_W{1'b0}}) || read_completed);
       retire_from_reg  <= retire_seq;
       retire_count_reg <= retire_count;
+      retire_read_reg  <= read_completed;
       ecn_reg          <= live && is_ack && a_ecn_echo;
       rnr_reg          <= live && is_rnr_nak;
       stale_reg        <= live && (a_kind == E_ACK) && !adv_ok_reg;
@@ -909,8 +914,10 @@ module vtr_ack_tx #(
       .count_reg      (arm_count)
   );
 
+  wire retire_read_out;
+
   vtr_fifo #(
-      .WIDTH  (CONN_W + GEN_W + 2 * SEQ_W),
+      .WIDTH  (CONN_W + GEN_W + 2 * SEQ_W + 1),
       .DEPTH  (4),
       .STORAGE("FLOP")
   ) u_retire_fifo (
@@ -918,13 +925,22 @@ module vtr_ack_tx #(
       .rst(rst),
       .s_valid(write_done && retire_reg),
       .s_ready(),
-      .s_data({b_conn, b_gen, retire_from_reg, retire_count_reg}),
+      .s_data({b_conn, b_gen, retire_from_reg, retire_count_reg, retire_read_reg}),
       .m_valid(m_sdesc_retire_valid),
       .m_ready(m_sdesc_retire_ready),
-      .m_data({m_sdesc_retire_conn, m_sdesc_retire_gen, m_sdesc_retire_seq, m_sdesc_retire_count}),
+      .m_data({
+        m_sdesc_retire_conn,
+        m_sdesc_retire_gen,
+        m_sdesc_retire_seq,
+        m_sdesc_retire_count,
+        retire_read_out
+      }),
       .count(retire_count_q),
       .almost_full()
   );
+
+  // One request carries at most one completed READ.
+  assign m_sdesc_retire_reads = {{(SEQ_W - 1) {1'b0}}, retire_read_out};
 
   vtr_fifo #(
       .WIDTH  (CONN_W + GEN_W + SEQ_W + `VTR_ST_W),
