@@ -141,7 +141,10 @@ Fetch data
 
 Send lookup and take
   A lookup finds the ``MSG`` entry of (connection, sequence). When it misses
-  and ``take`` is set, the next work item is bound to the sequence. Read
+  and ``take`` is set, the next work item is bound to the sequence. A lookup
+  of a connection in error, or with a stale generation, is answered with a
+  miss, also when the sequence is still bound, because the connection must
+  send nothing more. Read
   work and send descriptors take turns when both wait: after a send
   descriptor the oldest activated read work item goes first, and after a
   read work item the next send descriptor goes first if it has been

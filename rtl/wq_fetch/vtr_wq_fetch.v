@@ -1397,7 +1397,7 @@ module vtr_wq_fetch #(
           if (map_done) begin
             bind_reg     <= 1'b0;
             from_act_reg <= 1'b0;
-            if (map_hit) begin
+            if (map_hit && !q_error) begin
               ptr_reg   <= map_hit_ptr;
               state_reg <= S_LK_READ;
             end else if (!flag_reg || !live || q_error) begin
