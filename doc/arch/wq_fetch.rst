@@ -519,6 +519,10 @@ receive cache, so the sets and the store fill.
        descriptors and move-to-error, with flushes checked in ring order,
        faults, retires and consumes with a stale generation, commands on a
        free index; connections in error are destroyed and created again
+   * - ``read_errors``
+     - error beats in about one R beat in seven, often before clean beats
+       of the same read, whose descriptors must be dropped and read again;
+       connections in error are destroyed and created again
    * - ``destroy``
      - destroy with descriptor reads outstanding (150 to 400 cycles of host
        latency), then create again; old data must not reach the new

@@ -2051,6 +2051,20 @@ module vtr_wq_fetch_tb;
           repeat (2000) @(posedge clk);
         end
       end
+      "read_errors": begin
+        // Error beats land often and in mid-read, so the clean beats that
+        // follow one in the same read must be dropped.
+        error_beat_pct = 150;
+        posting_on = 1'b1;
+        for (int round = 0; round < 8; round++) begin
+          run_traffic(2500);
+          for (int k = 0; k < conns.size(); k++) begin
+            if (in_error[conns[k]] && !busy_conn[conns[k]]) destroy_check(conns[k]);
+          end
+        end
+        error_beat_pct = 0;
+        drain(4000);
+      end
       "crowd": begin
         // Every connection at once with the largest credits overfills the
         // send store and the map sets, so descriptors are wound back and
