@@ -1250,12 +1250,13 @@ re-reading its data from host memory.
   packet. When the window is closed (``N - U`` is 64), holes are sent at
   once, because the primary message cannot move.
 
-A send descriptor is retired when ``C`` passes the PSN of its last packet.
-A READ descriptor also waits until its READ_RESPONSE has been placed. CQEs of
-the send queue are written in posting order, so a descriptor behind a READ
-that waits for its response waits too, while the descriptors ahead of that
-READ retire as soon as ``C`` passes them. Other connections never wait for
-it.
+A send descriptor is retired when ``C`` passes the PSN of its last packet
+and every READ sent before it on the connection has had its READ_RESPONSE
+placed. A READ descriptor also waits for its own READ_RESPONSE. Messages of a
+connection therefore retire in transmit order, and a READ that waits for its
+response holds back only the later messages of its own connection, never the
+earlier ones or another connection. CQEs of the send queue are written in
+posting order.
 
 Timers and retries
 ~~~~~~~~~~~~~~~~~~

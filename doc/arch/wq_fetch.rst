@@ -31,7 +31,8 @@ and the done index (descriptors completed). For the receive queue we keep
 the producer, fetch and done indices, and done is also the next receive
 sequence to complete. The binding counters are the next message sequence to
 bind, the next to retire, and the head and tail of the activated read work
-queue.
+queue. Retirement also keeps the newest acknowledged limit and the READ
+credit (see Retire below).
 
 Send descriptors held by a connection are ``fetch - done``, bounded by
 ``DESC_CREDIT`` bits 6:0, and receive descriptors cached are ``fetch -
@@ -41,8 +42,10 @@ a fetch is issued, so a lower credit applies from the next fetch.
 Message map
 -----------
 
-Every entry holds a kind, a connection, a generation, a 16-bit key and a
-pointer into the send store (0 to 2,047) or the read work store (2,048 up).
+Every entry holds a kind, a connection, a generation, a 16-bit key, a
+pointer into the send store (0 to 2,047) or the read work store (2,048 up),
+and a READ bit. The bit is set for a READ descriptor when it is fetched and
+moves with the entry when it is bound.
 
 .. list-table::
    :header-rows: 1
@@ -177,10 +180,27 @@ Parked rings
   788 in 1,170 without parking (same bench, simulator).
 
 Retire
-  ``sdesc_retire`` names a first sequence and a count. Each message is
-  freed in order. A send descriptor completes with ``SUCCESS`` (a CQE only
-  when signaled) and advances the send done index. A read work item frees
-  its slot with no completion.
+  ``sdesc_retire`` carries a limit (``seq + count``, the end of the messages
+  that the cumulative ACK has passed) and ``reads``, the READs of the
+  connection whose responses have all been applied since the ACK engine's
+  previous request. The queue state keeps the newest limit and a READ
+  credit, the count of answered READs not yet retired. A request adds its
+  ``reads`` to the credit and moves the limit, and the bound messages are
+  then freed in transmit sequence order up to the limit:
+
+  * a send descriptor completes with ``SUCCESS`` (a CQE only when signaled)
+    and advances the send done index, and a READ also takes one credit;
+  * a READ found with no credit stops the walk and stays bound, so the later
+    messages of its connection wait until a request brings credit, with a
+    count of zero when nothing new is acknowledged;
+  * a read work item frees its slot with no completion.
+
+  The map removes a retired entry unless its READ bit is set and the
+  request found no credit, so a held READ costs one map access and the
+  send store is read only for a message that retires. A limit behind the
+  current one or past the bound messages is ignored. Create and destroy
+  clear the limit and the credit, and a connection in error ignores
+  retire requests because its walk completes everything.
 
 Responder slots
   ``rslot_alloc`` is granted when more than one slot is free, or when one is
@@ -275,7 +295,7 @@ Storage
      - Size
      - Wrapper and macro class
    * - Queue state
-     - ``CONN_COUNT`` x 363
+     - ``CONN_COUNT`` x 395
      - ``vtr_ram_1p``, SRAM
    * - Send store
      - 2,048 x 360
@@ -287,7 +307,7 @@ Storage
      - 1,024 x 10
      - ``vtr_ram_1p``, SRAM
    * - Message map
-     - 512 x 8 x 51
+     - 512 x 8 x 52
      - ``vtr_ram_1p``, SRAM
    * - Receive cache
      - 256 x 4 x 229
@@ -404,8 +424,9 @@ holds while valid waits for ready.
      - read work made visible
    * - ``s_sdesc_retire_*``
      - in
-     - conn W, gen 8, seq 16, count 16
-     - messages retired, first sequence and count
+     - conn W, gen 8, seq 16, count 16, reads 16
+     - messages acknowledged, ``[seq, seq + count)``, and READs answered
+       since the previous request
    * - ``s_tx_fault_*``
      - in
      - conn W, gen 8, seq 16, status 8
@@ -476,6 +497,9 @@ Rules for verifiers
 - A take returns the items of a connection in the order given above, and
   every lookup of a bound sequence returns the same item, ``first_psn`` and
   message id until it is retired.
+- A message retires only when a retire limit has passed it and every READ
+  up to it has taken a credit. A READ takes one credit, and credits count
+  the ``reads`` of the requests since the connection was created.
 - Send completions of a connection come in ring order. A signaled
   descriptor gets one, an unsignaled one only with an error status. Receive
   completions come in ring order with the byte count of ``rdesc_consume``,
@@ -519,6 +543,13 @@ receive cache, so the sets and the store fill.
        descriptors and move-to-error, with flushes checked in ring order,
        faults, retires and consumes with a stale generation, commands on a
        free index; connections in error are destroyed and created again
+   * - ``retire_reads``
+     - READ credit in one retire request of six, so READs are held with
+       later messages acknowledged and released by later credit while other
+       connections retire. In twelve rounds a connection is destroyed and
+       created again, alternately with credit left for READs not yet
+       acknowledged and with a READ held behind the limit. The test fails
+       unless each of these cases occurred
    * - ``read_errors``
      - error beats in about one R beat in seven, often before clean beats
        of the same read, whose descriptors must be dropped and read again;
@@ -578,7 +609,7 @@ T=wq_fetch_rate`` are the same in both simulators.
      - 21.0
      - 1
    * - Retired message, 8 per retire
-     - 9.75
+     - 9.88
      - 1
    * - Receive consume, connections in turn
      - 9.02

@@ -80,5 +80,12 @@ bind vtr_wq_fetch vtr_wq_fetch_chk #(
     .qs_en                 (qs_en),
     .query_read            (query_read),
     .q_sq_done             (q_sq_done),
-    .q_rq_done             (q_rq_done)
+    .q_rq_done             (q_rq_done),
+    .q_retire              (q_retire),
+    .q_acked               (q_acked),
+    .q_bind                (q_bind),
+    .q_read_credit         (q_read_credit),
+    .map_done              (map_done),
+    .map_hit               (map_hit),
+    .map_hit_flag          (map_hit_flag)
 );

@@ -88,12 +88,22 @@ module vtr_wq_fetch_chk #(
     input logic                    qs_en,
     input logic                    query_read,
     input logic [            15:0] q_sq_done,
-    input logic [            15:0] q_rq_done
+    input logic [            15:0] q_rq_done,
+    input logic [            15:0] q_retire,
+    input logic [            15:0] q_acked,
+    input logic [            15:0] q_bind,
+    input logic [            15:0] q_read_credit,
+    input logic                    map_done,
+    input logic                    map_hit,
+    input logic                    map_hit_flag
 );
 
   localparam [5:0] S_IDLE = 6'd0;
   localparam [5:0] S_QGET = 6'd2;
   localparam [5:0] S_QWR = 6'd3;
+  localparam [5:0] S_RT_NEXT = 6'd23;
+  localparam [5:0] S_RT_WAIT = 6'd24;
+  localparam [5:0] S_RT_STEP = 6'd25;
 
   // HANDSHAKES
   vtr_handshake_chk #(
@@ -342,6 +352,22 @@ module vtr_wq_fetch_chk #(
       state_q != S_IDLE && state_q != S_QWR && !load_q |->
       q_sq_done == loaded_sq && q_rq_done == loaded_rq)
   else $error("%m: an operation moved a done index and ended without writing it back");
+
+  // RETIRE
+  a_retire_within_limit :
+  assert property (@(posedge clk) disable iff (rst) !rst && state_reg == S_RT_STEP |->
+      q_retire != q_acked)
+  else $error("%m: a message retired past the acknowledged limit");
+
+  a_limit_within_bound :
+  assert property (@(posedge clk) disable iff (rst) !rst && state_reg == S_RT_NEXT |->
+      16'(q_acked - q_retire) <= 16'(q_bind - q_retire))
+  else $error("%m: the acknowledged limit passed the bound messages");
+
+  a_read_needs_credit :
+  assert property (@(posedge clk) disable iff (rst) !rst && state_reg == S_RT_WAIT &&
+      map_done && map_hit && map_hit_flag && q_read_credit == 16'd0 |=> state_reg == S_QWR)
+  else $error("%m: a READ retired without credit");
 
   // DESTROY
   // When a destroy completes, no descriptor read of the connection is left.

@@ -299,6 +299,7 @@ module vtr_wq_fetch_rate_tb;
       .s_sdesc_retire_gen        (retire_gen),
       .s_sdesc_retire_seq        (retire_seq),
       .s_sdesc_retire_count      (retire_count),
+      .s_sdesc_retire_reads      (16'd0),
       .s_tx_fault_valid          (fault_valid && fault_port == 2'd0),
       .s_tx_fault_ready          (tx_fault_ready),
       .s_tx_fault_conn           (fault_conn),

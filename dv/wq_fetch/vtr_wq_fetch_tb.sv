@@ -160,6 +160,7 @@ module vtr_wq_fetch_tb;
   logic [7:0] retire_gen = '0;
   logic [15:0] retire_seq = '0;
   logic [15:0] retire_count = '0;
+  logic [15:0] retire_reads = '0;
 
   logic fault_valid = 1'b0;
   logic [1:0] fault_port = '0;  // 0 builder, 1 ACK engine, 2 receive side
@@ -314,6 +315,7 @@ module vtr_wq_fetch_tb;
       .s_sdesc_retire_gen        (retire_gen),
       .s_sdesc_retire_seq        (retire_seq),
       .s_sdesc_retire_count      (retire_count),
+      .s_sdesc_retire_reads      (retire_reads),
       .s_tx_fault_valid          (fault_valid && fault_port == 2'd0),
       .s_tx_fault_ready          (tx_fault_ready),
       .s_tx_fault_conn           (fault_conn),
@@ -394,6 +396,16 @@ module vtr_wq_fetch_tb;
   int send_seq[CONN_COUNT];
   int read_seq[CONN_COUNT];
   int retire_next[CONN_COUNT];
+  int acked_next[CONN_COUNT];  // end of the newest retire request
+  int read_credit[CONN_COUNT];  // READs answered and not yet retired
+  int read_held_at[CONN_COUNT];  // sequence of a READ held for credit, or -1
+  int read_credit_gap = 2;  // one retire request in this many brings READ credit
+  int reads_held = 0;
+  int reads_released = 0;
+  int retired_beside_held = 0;
+  int held_at_destroy = 0;
+  int credit_at_destroy = 0;
+  int credit_conn = -1;  // gets credit for every READ it has bound, then -1
   int rq_next[CONN_COUNT];  // next receive sequence to consume
   int sq_cqe_next[CONN_COUNT];
   int rq_cqe_next[CONN_COUNT];
@@ -546,6 +558,8 @@ module vtr_wq_fetch_tb;
       end
     end
     retire_next[conn] = tx_seq[conn];
+    acked_next[conn] = tx_seq[conn];
+    read_held_at[conn] = -1;
   endtask
 
   // A parked connection may already have freed its read work in the DUT, so
@@ -618,6 +632,9 @@ module vtr_wq_fetch_tb;
     send_seq[conn] = 0;
     read_seq[conn] = 0;
     retire_next[conn] = 0;
+    acked_next[conn] = 0;
+    read_credit[conn] = 0;
+    read_held_at[conn] = -1;
     rq_next[conn] = 0;
     sq_cqe_next[conn] = 0;
     rq_cqe_next[conn] = 0;
@@ -1301,6 +1318,49 @@ module vtr_wq_fetch_tb;
   // ACK ENGINE MODEL
   // ==========================================================================
 
+  function automatic bit is_read_msg(input int conn, input int seq);
+    bound_t b;
+    bit [511:0] d;
+    if (!bound.exists(bkey(conn, seq))) return 1'b0;
+    b = bound[bkey(conn, seq)];
+    if (b.read || b.index < 0) return 1'b0;
+    d = sdesc_copy[skey(conn, b.index)];
+    return d[`VTR_SDESC_OPCODE] == `VTR_SDESC_OP_READ;
+  endfunction
+
+  // READs bound and not yet retired that have no credit yet
+  function automatic int reads_uncredited(input int conn);
+    int count;
+    count = 0;
+    for (
+        int s = retire_next[conn];
+        dist16(s, retire_next[conn]) < dist16(tx_seq[conn], retire_next[conn]);
+        s++
+    ) begin
+      if (is_read_msg(conn, s & 16'hFFFF)) count++;
+    end
+    return count - read_credit[conn];
+  endfunction
+
+  // A READ bound beyond the acknowledged limit
+  function automatic bit read_past_limit(input int conn);
+    for (
+        int s = acked_next[conn];
+        dist16(s, acked_next[conn]) < dist16(tx_seq[conn], acked_next[conn]);
+        s++
+    ) begin
+      if (is_read_msg(conn, s & 16'hFFFF)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit other_held(input int conn);
+    for (int c = 0; c < CONN_COUNT; c++) begin
+      if (c != conn && created[c] && read_held_at[c] >= 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Retire bound messages in order, consume admitted receive descriptors and
   // activate granted read work, one channel each.
   always @(posedge clk) begin
@@ -1310,35 +1370,72 @@ module vtr_wq_fetch_tb;
       activate_valid <= 1'b0;
     end else begin
       // Retire
+      // Messages retire in order up to the newest limit, and a READ only
+      // with credit from an answered READ.
       if (retire_valid && retire_ready) begin
         int conn;
+        int limit;
         conn = retire_conn;
         retire_valid <= 1'b0;
         if (!in_error[conn] && retire_gen == gen_of[conn]) begin
-          for (int k = 0; k < retire_count; k++) begin
+          read_credit[conn] += retire_reads;
+          limit = (retire_seq + retire_count) & 16'hFFFF;
+          if (dist16(limit, retire_next[conn]) <= dist16(tx_seq[conn], retire_next[conn]) &&
+              dist16(limit, retire_next[conn]) >= dist16(acked_next[conn], retire_next[conn]))
+            acked_next[conn] = limit;
+          while (retire_next[conn] != acked_next[conn]) begin
             int s;
-            bound_t b;
-            s = (retire_seq + k) & 16'hFFFF;
-            b = bound[bkey(conn, s)];
-            if (b.read) begin
-              free_slot(b.slot);
-            end else begin
-              stat_sq_status[skey(conn, b.index)] = `VTR_ST_SUCCESS;
-              sq_fixed[conn] = (b.index + 1) & 16'hFFFF;
+            s = retire_next[conn];
+            if (bound.exists(bkey(conn, s))) begin
+              bound_t b;
+              b = bound[bkey(conn, s)];
+              if (is_read_msg(conn, s)) begin
+                if (read_credit[conn] == 0) begin
+                  if (read_held_at[conn] != s) reads_held++;
+                  read_held_at[conn] = s;
+                  break;
+                end
+                read_credit[conn]--;
+                if (read_held_at[conn] == s) reads_released++;
+                read_held_at[conn] = -1;
+              end
+              if (b.read) begin
+                free_slot(b.slot);
+              end else if (b.index >= 0) begin
+                stat_sq_status[skey(conn, b.index)] = `VTR_ST_SUCCESS;
+                sq_fixed[conn] = (b.index + 1) & 16'hFFFF;
+              end
+              bound.delete(bkey(conn, s));
+              if (other_held(conn)) retired_beside_held++;
             end
-            bound.delete(bkey(conn, s));
+            retire_next[conn] = (s + 1) & 16'hFFFF;
           end
-          retire_next[conn] = (retire_seq + retire_count) & 16'hFFFF;
         end
+      end else if (!retire_valid && credit_conn >= 0) begin
+        retire_valid <= 1'b1;
+        retire_conn  <= CONN_W'(credit_conn);
+        retire_gen   <= gen_of[credit_conn];
+        retire_seq   <= 16'(acked_next[credit_conn]);
+        retire_count <= 16'd0;
+        retire_reads <= 16'(reads_uncredited(credit_conn));
+        credit_conn = -1;
       end else if (!retire_valid && traffic_on && ($urandom % 5) == 0) begin
         int conn;
         conn = pick_conn(1'b0);
-        if (conn >= 0 && !held(conn) && dist16(tx_seq[conn], retire_next[conn]) != 0) begin
-          retire_valid <= 1'b1;
-          retire_conn  <= CONN_W'(conn);
-          retire_gen   <= gen_of[conn] ^ 8'(($urandom % 16) == 0);
-          retire_seq   <= 16'(retire_next[conn]);
-          retire_count <= 16'(urand(1, dist16(tx_seq[conn], retire_next[conn])));
+        if (conn >= 0 && !held(conn)) begin
+          int span;
+          int owed;
+          span = dist16(tx_seq[conn], acked_next[conn]);
+          owed = reads_uncredited(conn);
+          if (span != 0 || owed != 0) begin
+            retire_valid <= 1'b1;
+            retire_conn  <= CONN_W'(conn);
+            retire_gen   <= gen_of[conn] ^ 8'(($urandom % 16) == 0);
+            retire_seq   <= 16'(acked_next[conn]);
+            retire_count <= (span != 0 && ($urandom % 8) != 0) ? 16'(urand(1, span)) : 16'd0;
+            retire_reads <= (owed != 0 && ($urandom % read_credit_gap) == 0) ? 16'(urand(1, owed)) :
+                16'd0;
+          end
         end
       end
 
@@ -1910,6 +2007,8 @@ module vtr_wq_fetch_tb;
     int outstanding;
     busy_conn[conn] = 1'b1;
     repeat (60) @(posedge clk);
+    if (read_held_at[conn] >= 0) held_at_destroy++;
+    if (read_credit[conn] != 0) credit_at_destroy++;
     if (!in_error[conn]) begin
       post(conn, 1'b0, 3);
       post(conn, 1'b1, 3);
@@ -2064,6 +2163,45 @@ module vtr_wq_fetch_tb;
         end
         error_beat_pct = 0;
         drain(4000);
+      end
+      "retire_reads": begin
+        // READ credit comes rarely, so READs are held with later messages
+        // acknowledged, and connections are destroyed with credit or a
+        // held READ and created again.
+        read_credit_gap = 6;
+        posting_on = 1'b1;
+        for (int round = 0; round < 12; round++) begin
+          int victim;
+          bit with_credit;
+          run_traffic(2500);
+          with_credit = round % 2 == 0;
+          victim = conns[urand(0, conns.size() - 1)];
+          foreach (conns[k]) begin
+            if (!busy_conn[conns[k]] && !in_error[conns[k]] &&
+                (with_credit ? read_past_limit(conns[k]) : read_held_at[conns[k]] >= 0))
+              victim = conns[k];
+          end
+          // In every other round the victim gets credit for every READ it
+          // holds, so it is destroyed with credit left. In the others it
+          // is destroyed with a READ held and the limit past it. Its next
+          // incarnation must use neither.
+          busy_conn[victim] = 1'b1;
+          while (offered(victim) || held(victim)) @(posedge clk);
+          if (with_credit && !in_error[victim] && reads_uncredited(victim) > 0) begin
+            credit_conn = victim;
+            while (credit_conn >= 0 || retire_valid) @(posedge clk);
+          end
+          destroy_check(victim);
+        end
+        read_credit_gap = 1;
+        drain(5000);
+        $display("READs held %0d, released by later credit %0d, retired beside a held READ %0d",
+                 reads_held, reads_released, retired_beside_held);
+        $display("destroys with a held READ %0d, with credit left %0d", held_at_destroy,
+                 credit_at_destroy);
+        if (reads_held == 0 || reads_released == 0 || retired_beside_held == 0 ||
+            held_at_destroy == 0 || credit_at_destroy == 0)
+          fail("the READ retirement cases were not all reached");
       end
       "crowd": begin
         // Every connection at once with the largest credits overfills the

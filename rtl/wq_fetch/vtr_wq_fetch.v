@@ -133,6 +133,7 @@ module vtr_wq_fetch #(
     input  wire [    `VTR_GEN_W-1:0] s_sdesc_retire_gen,
     input  wire [`VTR_MSG_SEQ_W-1:0] s_sdesc_retire_seq,
     input  wire [`VTR_MSG_SEQ_W-1:0] s_sdesc_retire_count,
+    input  wire [`VTR_MSG_SEQ_W-1:0] s_sdesc_retire_reads,
 
     // Faults
     input  wire                      s_tx_fault_valid,
@@ -203,6 +204,7 @@ module vtr_wq_fetch #(
   localparam MAP_FIND = 2'd0;
   localparam MAP_INSERT = 2'd1;
   localparam MAP_REMOVE = 2'd2;
+  localparam MAP_RETIRE = 2'd3;
 
   localparam CMD_CREATE = 2'd0;
   localparam CMD_DESTROY = 2'd1;
@@ -256,7 +258,9 @@ module vtr_wq_fetch #(
   localparam Q_SQ_PARKED = 360;
   localparam Q_RQ_PARKED = 361;
   localparam Q_PARK_QUEUED = 362;
-  localparam QS_W = 363;
+  localparam Q_ACKED = 363;
+  localparam Q_READ_CREDIT = 379;
+  localparam QS_W = 395;
 
   // Send store word
   localparam SW_OPCODE = 0;
@@ -327,6 +331,7 @@ module vtr_wq_fetch #(
   localparam S_SD_READ = 6'd41;
   localparam S_SD_GET = 6'd42;
   localparam S_SD_DONE = 6'd43;
+  localparam S_RT_LIMIT = 6'd44;
   localparam S_WK_RQ_CQE = 6'd45;
   localparam S_LK_POP = 6'd46;
   localparam S_UNPARK = 6'd47;
@@ -512,10 +517,13 @@ module vtr_wq_fetch #(
   reg  [      1:0] map_kind;
   reg  [     15:0] map_key;
   reg  [PTR_W-1:0] map_ptr;
+  reg              map_flag;  // READ descriptor
+  reg              map_hold;
   wire             map_ready;
   wire             map_done;
   wire             map_hit;
   wire             map_full;
+  wire             map_hit_flag;
   wire [PTR_W-1:0] map_hit_ptr;
 
   // Receive cache
@@ -744,7 +752,7 @@ module vtr_wq_fetch #(
   reg  [     CONN_W-1:0] conn_reg;
   reg  [ `VTR_GEN_W-1:0] gen_reg;
   reg  [      SEQ_W-1:0] key_reg;  // sequence, ring index or doorbell index
-  reg  [      SEQ_W-1:0] count_reg;
+  reg  [      SEQ_W-1:0] reads_reg;
   reg                    flag_reg;  // take, receive ring or named fault
   reg  [  `VTR_ST_W-1:0] status_reg;
   reg  [ `VTR_PSN_W-1:0] first_psn_reg;
@@ -808,6 +816,8 @@ module vtr_wq_fetch #(
   reg                    q_sq_parked;  // waits for a freed entry before reading again
   reg                    q_rq_parked;
   reg                    q_park_queued;  // waits in the park queue
+  reg  [      SEQ_W-1:0] q_acked;  // end of the newest retire request
+  reg  [      SEQ_W-1:0] q_read_credit;  // READs answered, not yet retired
 
   wire                   live;
   wire                   live_now;
@@ -939,6 +949,13 @@ module vtr_wq_fetch #(
   assign signaled_or_error = (status_reg != `VTR_ST_SUCCESS) ||
       word_reg[SW_FLAGS+`VTR_SDESC_FLAG_SIGNALED];
 
+  // A retire limit behind the current one or past the bound messages is
+  // ignored, so a stale request never starts a walk round the sequence space.
+  wire [SEQ_W-1:0] limit_span;
+  wire             limit_ahead;
+  assign limit_span  = key_reg - q_retire;
+  assign limit_ahead = (limit_span <= q_bind - q_retire) && (limit_span >= q_acked - q_retire);
+
   wire [`VTR_ST_W-1:0] walk_status;
   assign walk_status = (q_err_named && q_retire == q_err_seq) ? q_err_status : `VTR_ST_FLUSHED;
 
@@ -1023,8 +1040,8 @@ module vtr_wq_fetch #(
               SRC_RETIRE[SRC_W-1:0]: begin
                 conn_reg  <= s_sdesc_retire_conn;
                 gen_reg   <= s_sdesc_retire_gen;
-                key_reg   <= s_sdesc_retire_seq;
-                count_reg <= s_sdesc_retire_count;
+                key_reg   <= s_sdesc_retire_seq + s_sdesc_retire_count;
+                reads_reg <= s_sdesc_retire_reads;
               end
               SRC_LOOKUP[SRC_W-1:0]: begin
                 conn_reg      <= s_sdesc_conn;
@@ -1123,11 +1140,13 @@ module vtr_wq_fetch #(
             q_sq_parked   <= qs_rdata[Q_SQ_PARKED];
             q_rq_parked   <= qs_rdata[Q_RQ_PARKED];
             q_park_queued <= qs_rdata[Q_PARK_QUEUED];
+            q_acked       <= qs_rdata[Q_ACKED+:16];
+            q_read_credit <= qs_rdata[Q_READ_CREDIT+:16];
             case (op_reg)
               SRC_RDATA[SRC_W-1:0]:     state_reg <= S_RD_BEAT;
               SRC_CONSUME[SRC_W-1:0]:   state_reg <= S_CS_WAIT;
               SRC_ACTIVATE[SRC_W-1:0]:  state_reg <= S_ACTIVATE;
-              SRC_RETIRE[SRC_W-1:0]:    state_reg <= S_RT_NEXT;
+              SRC_RETIRE[SRC_W-1:0]:    state_reg <= S_RT_LIMIT;
               SRC_LOOKUP[SRC_W-1:0]:    state_reg <= S_LK_FIND;
               SRC_TX_FAULT[SRC_W-1:0]:  state_reg <= S_FAULT;
               SRC_ACK_FAULT[SRC_W-1:0]: state_reg <= S_FAULT;
@@ -1266,6 +1285,7 @@ module vtr_wq_fetch #(
             map_code  <= MAP_INSERT;
             map_kind  <= KIND_SQ;
             map_key   <= ck_index_work;
+            map_flag  <= (beat_reg[`VTR_SDESC_OPCODE] == `VTR_SDESC_OP_READ);
             map_ptr   <= {{(PTR_W - SEND_W) {1'b0}}, send_free_head};
             state_reg <= S_RD_SQ_MAP;
           end
@@ -1441,6 +1461,7 @@ module vtr_wq_fetch #(
             map_kind  <= KIND_MSG;
             map_key   <= key_reg;
             map_ptr   <= ptr_reg;
+            map_flag  <= 1'b0;
             state_reg <= S_LK_INSERT;
           end
         end
@@ -1454,6 +1475,7 @@ module vtr_wq_fetch #(
               map_kind  <= KIND_MSG;
               map_key   <= key_reg;
               map_ptr   <= map_hit_ptr;
+              map_flag  <= map_hit_flag;
               state_reg <= S_LK_INSERT;
             end else if (q_act_valid) begin
               state_reg <= S_LK_POP;
@@ -1563,14 +1585,30 @@ module vtr_wq_fetch #(
         end
 
         // RETIRE
-        S_RT_NEXT: begin
-          if (!live || q_error || count_reg == {SEQ_W{1'b0}}) begin
+        // Messages retire in order up to the newest limit. A READ without
+        // credit stops the walk and keeps its map entry, and a later request
+        // that brings credit starts the walk again.
+        S_RT_LIMIT: begin
+          if (!live || q_error) begin
             state_reg <= live ? S_QWR : S_IDLE;
           end else begin
+            q_read_credit <= q_read_credit + reads_reg;
+            if (limit_ahead) begin
+              q_acked <= key_reg;
+            end
+            state_reg <= S_RT_NEXT;
+          end
+        end
+
+        S_RT_NEXT: begin
+          if (q_retire == q_acked) begin
+            state_reg <= S_QWR;
+          end else begin
             map_valid <= 1'b1;
-            map_code  <= MAP_REMOVE;
+            map_code  <= MAP_RETIRE;
             map_kind  <= KIND_MSG;
-            map_key   <= key_reg;
+            map_key   <= q_retire;
+            map_hold  <= (q_read_credit == {SEQ_W{1'b0}});
             state_reg <= S_RT_WAIT;
           end
         end
@@ -1580,11 +1618,16 @@ module vtr_wq_fetch #(
             ptr_reg <= map_hit_ptr;
             if (!map_hit) begin
               state_reg <= S_RT_STEP;
+            end else if (map_hit_flag && map_hold) begin
+              state_reg <= S_QWR;
             end else if (map_hit_ptr >= SEND_SLOTS[PTR_W-1:0]) begin
               read_free_push <= 1'b1;
               read_free_slot <= map_hit_ptr[READ_W-1:0] - SEND_SLOTS[READ_W-1:0];
               state_reg      <= S_RT_STEP;
             end else begin
+              if (map_hit_flag) begin
+                q_read_credit <= q_read_credit - 1'b1;
+              end
               status_reg    <= `VTR_ST_SUCCESS;
               cqe_mode_reg  <= 1'b1;
               ret_state_reg <= S_RT_STEP;
@@ -1594,9 +1637,7 @@ module vtr_wq_fetch #(
         end
 
         S_RT_STEP: begin
-          q_retire  <= key_reg + 1'b1;
-          key_reg   <= key_reg + 1'b1;
-          count_reg <= count_reg - 1'b1;
+          q_retire  <= q_retire + 1'b1;
           state_reg <= S_RT_NEXT;
         end
 
@@ -1752,6 +1793,8 @@ module vtr_wq_fetch #(
               q_last_read       <= 1'b0;
               q_sq_parked       <= 1'b0;
               q_rq_parked       <= 1'b0;
+              q_acked           <= 16'd0;
+              q_read_credit     <= 16'd0;
               m_cmd_done_valid  <= 1'b1;
               m_cmd_done_status <= 2'd0;
               db_ignored        <= db_drop_send || db_drop_recv;
@@ -1921,6 +1964,8 @@ module vtr_wq_fetch #(
             if (cmd_op_reg == CMD_DESTROY) begin
               q_valid          <= 1'b0;
               q_error          <= 1'b0;
+              q_acked          <= q_retire;
+              q_read_credit    <= 16'd0;
               destroy_wait_reg <= 1'b1;
             end else begin
               m_cmd_done_valid  <= 1'b1;
@@ -1944,6 +1989,8 @@ module vtr_wq_fetch #(
           qs_we <= 1'b1;
           qs_addr <= conn_reg;
           qs_wdata <= {
+            q_read_credit,
+            q_acked,
             q_park_queued,
             q_rq_parked,
             q_sq_parked,
@@ -2161,9 +2208,12 @@ module vtr_wq_fetch #(
       .s_op_gen   (q_gen),
       .s_op_key   (map_key),
       .s_op_ptr   (map_ptr),
+      .s_op_flag  (map_flag),
+      .s_op_hold  (map_hold),
       .m_done     (map_done),
       .m_hit      (map_hit),
       .m_full     (map_full),
+      .m_flag     (map_hit_flag),
       .m_ptr      (map_hit_ptr)
   );
 

@@ -8,7 +8,7 @@ module vtr_wq_map #(
     parameter PTR_W   = 12,
     parameter SET_W   = $clog2(SETS),                   // derived
     parameter WAY_W   = (WAYS > 1) ? $clog2(WAYS) : 1,  // derived
-    parameter ENTRY_W = 27 + CONN_W + PTR_W             // derived
+    parameter ENTRY_W = 28 + CONN_W + PTR_W             // derived
 ) (
     input wire clk,
     input wire rst,
@@ -26,14 +26,18 @@ module vtr_wq_map #(
     input  wire [`VTR_GEN_W-1:0] s_op_gen,
     input  wire [          15:0] s_op_key,
     input  wire [     PTR_W-1:0] s_op_ptr,
+    input  wire                  s_op_flag,   // stored by an insert
+    input  wire                  s_op_hold,   // a retire keeps a flagged entry
     output reg                   m_done,
     output reg                   m_hit,
     output reg                   m_full,
+    output reg                   m_flag,
     output reg  [     PTR_W-1:0] m_ptr
 );
 
   localparam OP_INSERT = 2'd1;
   localparam OP_REMOVE = 2'd2;
+  localparam OP_RETIRE = 2'd3;
 
   localparam S_IDLE = 2'd0;
   localparam S_READ = 2'd1;
@@ -43,12 +47,15 @@ module vtr_wq_map #(
   localparam E_PTR = 0;
   localparam E_KEY = PTR_W;  // then generation, connection and kind
   localparam E_VALID = PTR_W + 26 + CONN_W;
+  localparam E_FLAG = E_VALID + 1;
   localparam TAG_W = 26 + CONN_W;
 
   reg  [       1:0] state_reg;
   reg  [       1:0] code_reg;
   reg  [ TAG_W-1:0] tag_reg;
   reg  [ PTR_W-1:0] ptr_reg;
+  reg               flag_reg;
+  reg               hold_reg;
   reg  [ SET_W-1:0] set_reg;
   reg  [WORD_W-1:0] word_reg;
   reg               write_reg;
@@ -86,12 +93,14 @@ module vtr_wq_map #(
   reg                 free_found;
   reg     [WAY_W-1:0] free_way;
   reg     [PTR_W-1:0] match_ptr;
+  reg                 match_flag;
   integer             w;
 
   always @* begin
     match_found = 1'b0;
     match_way   = {WAY_W{1'b0}};
     match_ptr   = {PTR_W{1'b0}};
+    match_flag  = 1'b0;
     free_found  = 1'b0;
     free_way    = {WAY_W{1'b0}};
     for (w = WAYS - 1; w >= 0; w = w - 1) begin
@@ -99,6 +108,7 @@ module vtr_wq_map #(
         match_found = 1'b1;
         match_way   = w[WAY_W-1:0];
         match_ptr   = ram_rdata[w*ENTRY_W+E_PTR+:PTR_W];
+        match_flag  = ram_rdata[w*ENTRY_W+E_FLAG];
       end
       if (!ram_rdata[w*ENTRY_W+E_VALID]) begin
         free_found = 1'b1;
@@ -133,6 +143,8 @@ module vtr_wq_map #(
       code_reg <= s_op_code;
       tag_reg  <= op_tag;
       ptr_reg  <= s_op_ptr;
+      flag_reg <= s_op_flag;
+      hold_reg <= s_op_hold;
       set_reg  <= op_set;
     end
 
@@ -141,12 +153,17 @@ module vtr_wq_map #(
       m_hit    <= match_found;
       m_full   <= !free_found;
       m_ptr    <= match_ptr;
+      m_flag   <= match_flag;
       m_done   <= !rst;
       if (code_reg == OP_INSERT && free_found) begin
-        word_reg[free_way*ENTRY_W+:ENTRY_W] <= {1'b1, tag_reg, ptr_reg};
+        word_reg[free_way*ENTRY_W+:ENTRY_W] <= {flag_reg, 1'b1, tag_reg, ptr_reg};
         write_reg <= 1'b1;
       end
       if (code_reg == OP_REMOVE && match_found) begin
+        word_reg[match_way*ENTRY_W+E_VALID] <= 1'b0;
+        write_reg <= 1'b1;
+      end
+      if (code_reg == OP_RETIRE && match_found && !(match_flag && hold_reg)) begin
         word_reg[match_way*ENTRY_W+E_VALID] <= 1'b0;
         write_reg <= 1'b1;
       end
