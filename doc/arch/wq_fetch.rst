@@ -632,6 +632,31 @@ or walk that finds no map entry, a host read error on a send descriptor
 read (the random error beats of this run hit only receive reads), and the
 engine's default state.
 
+Synthesis
+---------
+
+We synthesized the unit alone at full size once, with the READ credit in
+place (``make synth TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells
+     - 132,215, of them 23,832 registers
+   * - Area
+     - 218,817 um2
+   * - Slack at 3,000 ps, layout estimate
+     - +92.0 ps
+   * - Slack at 3,000 ps, unbuffered nets
+     - -871.8 ps
+
+The layout estimate counts the buffers that layout adds to wide nets, and
+the unbuffered figure does not, so we go by the first. Its worst path runs
+from the send fetch index through the fetch size to ``is_end_reg``, in one
+engine cycle. The unit has not been placed and routed on its own.
+
 Not built
 ---------
 
@@ -650,15 +675,21 @@ Not built
   connection whose set stays full waits as long as the connections that
   hold that set. A take into a full ``MSG`` set answers a miss and wakes the
   pacer, so the builder asks again without a bound on the number of tries;
-  it reads no host memory.
+  it reads no host memory. Bounding either wait needs an overflow store or
+  a map that gives every connection its own entries, and neither is built.
 - The engine serves one operation at a time. Its rates (``wq_fetch_rate``
   above) are enough for 4 KiB packets but not for a stream of small
   messages on many connections, and the receive consume misses the 6-cycle
   budget of 64-byte SENDs. The lookup port takes one request at a time, so
   one take per cycle also needs a port that holds several lookups in
   flight.
-- The unit has been simulated and linted but not synthesized. Only the
-  reduced build above has been run.
+- The map and the receive cache each serve one operation in three cycles.
+  A 64-byte SEND at the receive target needs three receive cache operations
+  every six cycles (the admission lookup, the consume and the insert of the
+  next fetched descriptor), and a take needs three map operations (find,
+  insert and remove), so both tables must become pipelines with forwarding
+  between operations on one set before the split paths can reach their
+  rates.
 - The pending and queued flags of the doorbell and wake-up queues are
   4 x ``CONN_COUNT`` flops (16,384 at full size). A RAM with a pipelined
   read-modify-write would be smaller.
