@@ -54,8 +54,9 @@ for the short set (see :doc:`verification`, "Builds and runs").
   oldest unacknowledged PSN one behind its next PSN at rest, so the ACK for
   its last packet was never applied. That second fault has not been traced.
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21
-  cycles, retires one message every 9.75 and consumes one receive
-  descriptor every 9.02, against 1, 1 and 6 (see Units).
+  cycles, retires one message every 9.88 and consumes one receive
+  descriptor every 9.02, against 1, 1 and 6 (see Units). The retire figure
+  was 9.75 before the READ credit step, which adds one cycle per request.
 
 Missed targets
 --------------
@@ -73,14 +74,21 @@ Units
 
 - ``vtr_wq_fetch`` is still one engine in a 2,200-line file for the send
   fetch, take and retire, receive cache and consume, and command paths.
-  Doorbells, wake-ups, responder slots and the new query port are modules
-  of their own, and doorbells never wait. The rates above are enough for
-  4 KiB packets but not for small messages on many connections. A full set
-  in its message map or receive cache parks the ring until an entry is
+  Doorbells, wake-ups, responder slots and the query port are modules of
+  their own, and doorbells never wait. The rates above are enough for 4 KiB
+  packets but not for small messages on many connections, and a retire of
+  many messages or a flush walk holds every other path. The split into
+  pipelined paths is not started. It needs the queue state divided by
+  owner, and the map and the receive cache made into pipelines, because
+  each serves one operation in three cycles (see its design note). A full
+  set in its message map or receive cache parks the ring until an entry is
   freed, so reads again are bounded by freed entries, but the wait has no
   bound in time, and a take into a full message set is retried by the
-  builder without a bound. A descriptor lookup that hits a bound message
-  is answered even when the queue is in error.
+  builder without a bound. Found by reading and not seen in a test: fetched
+  descriptors and bound messages share the map's sets, so a take can find
+  its set full of another connection's fetched descriptors while that
+  connection's take finds its own set full of this one's. Neither is taken,
+  no entry is freed, and both retry for ever.
 - ``vtr_ack_engine``: nothing retires on a connection while one of its
   READs waits, not even messages posted before it. Retiring those needs the
   transmit sequence of the oldest waiting READ, which the requester record
@@ -128,12 +136,6 @@ Units
 
 Verification
 ------------
-
-- Mutant m030 (the work-queue fetch's chunk fail flag after a descriptor
-  read error, set to 0) survives ``wq_fetch_crowd``, which killed it before
-  the doorbell and parking changes, and ``wq_fetch_errors``. It is waived
-  in the table with the reason that the flag looks redundant once the
-  connection is in error, which is not proved. It is the only waived row.
 
 - At the top level Verilator runs only the short set (``TEST_SET=1``: the
   register, wire-format, destroy, deregister, smoke and traffic tests, at
