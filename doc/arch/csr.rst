@@ -448,6 +448,14 @@ Ports
      - in
      - counter increments, frames, drops and lateness
 
+Timing
+------
+
+At full size the block meets 3,000 ps with 553.6 ps of slack by the
+synthesis layout estimate (``make synth TOP=vtr_csr``). The worst path runs
+from the region length argument through the 32-bit sum of the upper end of
+a region to the table sequencer's error code.
+
 Verification rules
 ------------------
 
@@ -505,5 +513,7 @@ Scenario        Checks
 Not built
 ---------
 
+- The csr bench's completion model never refuses an operation, so the
+  table sequencer's path for a refused CQ or vector command is not run.
 - The high word of a counter is only reached after 2^32 increments, so the
   bench checks the holding register at zero only.
