@@ -360,6 +360,55 @@ goodput at least 95% of lossless                    ``top_recovery``,           
 timing at 333 MHz, routed, equivalent               synthesis and layout          ``make synth``, ``make pnr``
 =================================================== ============================= ==================
 
+Line and branch coverage
+------------------------
+
+``make coverage`` builds every bench that runs in Verilator with line and
+user coverage, runs every seed of every test row on it, merges the data and
+writes lines and branches per RTL file to ``build/coverage/summary.txt``.
+Verilator places one line point per statement block, so about 6,900 lines
+of the RTL carry a count. Branches are the if, else, case and condition arms,
+each counted once over every instance of its module. No line or branch is
+excluded. The target is 90% of both.
+
+The figures below were measured with ``make coverage`` on the current RTL.
+Both builds of the top-level bench with coverage (the short set at the
+default size and at 64 connections) stopped at the runner's build limit of
+2,400 s on the shared machine, so no top-level test is counted and the
+figures come from the unit benches and the initialization bench
+(``top_init``). The unit runs did not finish in the same call, so they were
+completed on the same builds and merged by the same summary code. Every run
+passed, apart from ``wq_fetch_rate``, which is listed as failing.
+
+======================== ==================== ====================
+Unit                     Lines                Branches
+======================== ==================== ====================
+``vtr_ack_engine``       99.6% (548/550)      97.7% (260/266)
+``vtr_cc``               100.0% (127/127)     96.4% (53/55)
+``vtr_completion``       98.1% (255/260)      96.5% (110/114)
+``vtr_csr``              99.3% (844/850)      98.9% (455/460)
+``vtr_ctx_store``        100.0% (160/160)     100.0% (84/84)
+``vtr_gap_tracker``      100.0% (350/350)     100.0% (124/124)
+``vtr_host_port``        100.0% (87/87)       100.0% (44/44)
+library (``rtl/lib``)    100.0% (193/193)     97.6% (80/82)
+``vtr_pacer``            99.6% (819/822)      99.5% (430/432)
+``vtr_placement``        99.7% (706/708)      96.7% (356/368)
+``vtr_rto_timer``        99.4% (358/360)      99.1% (105/106)
+``vtr_rx_parser``        100.0% (536/536)     97.9% (189/193)
+``vtr_tx_builder``       98.3% (730/743)      97.1% (462/476)
+``vtr_top.v``            72.2% (13/18)        60.0% (6/10)
+``vtr_wq_fetch``         99.5% (1,086/1,092)  98.3% (403/410)
+all RTL                  99.4% (6,812/6,856)  98.0% (3,161/3,224)
+======================== ==================== ====================
+
+The uncovered lines and branches are spread thinly. The largest groups are
+in ``vtr_wq_fetch.v`` (6 lines, 7 branches), ``vtr_tx_update.v`` (6 lines,
+6 branches), ``vtr_tx_segment.v`` (6 lines, 3 branches),
+``vtr_completion.v`` (5 lines, 4 branches) and ``vtr_csr_table_seq.v`` (5
+lines, 2 branches: the refusal of a CQ or vector command by the completion
+unit, and a decode arm that the dispatch never reaches).
+``vtr_top.v`` is below the target only because no top-level run is counted.
+
 Status
 ------
 
