@@ -113,9 +113,12 @@ measure:
 	@$(PYTHON) scripts/run_tests.py --manifest tests_long.tsv --jobs $(JOBS) --sim verilator \
 	  --out $(BUILD)/measure $(if $(T),--filter '$(T)')
 
+# The coverage builds of the top-level bench are the longest, so their limit can be raised
+COVERAGE_BUILD_TIMEOUT ?= 2400
+
 coverage:
 	@$(PYTHON) scripts/run_tests.py --coverage --jobs $(JOBS) --out $(BUILD)/coverage \
-	  $(if $(T),--filter '$(T)')
+	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) $(if $(T),--filter '$(T)')
 
 elab:
 	@mkdir -p $(ELAB_DIR); \
