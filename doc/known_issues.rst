@@ -65,9 +65,18 @@ Missed targets
   connections (``top_pacing``), although the pacer alone meets every
   target.
 - Layout: ``make pnr`` has not routed clean (see below).
-- The coverage target (90% of lines and branches) is not yet measured over
-  the whole suite, and coverage, formal and the SVA runs of the formal
-  properties are not yet CI checks.
+- Coverage is measured without any top-level test (``make coverage``):
+  99.4% of lines and 98.0% of branches over the unit benches, and every
+  unit at 90% or more except the top file ``vtr_top.v`` (72.2% of lines,
+  60.0% of branches), which only the initialization bench reaches. Both
+  top-level coverage builds stopped at the 2,400 s build limit on the
+  shared machine. By file, ``vtr_ram_1r1w.v`` is also below the target
+  in branches (85.7%): the two guards against a write or read address past
+  the last row of a depth that is not a power of two are never false,
+  because the bound checker rules such addresses out. No exclusion has
+  been written for them.
+  Coverage, formal and the SVA runs of the formal properties are not yet
+  CI checks.
 
 Units
 -----
@@ -112,9 +121,10 @@ Units
   with a payload read error for dropping their later frames, so a fifth
   replaces the oldest. A packet locked before its connection's fault can
   still leave after the flush.
-- ``vtr_csr_seq`` is split only in part: the argument checks, payloads and
-  CQ reference counts are modules of their own, but the state machine is
-  still about 745 lines of logic in one file.
+- ``vtr_csr``: the csr bench's completion model never refuses an operation,
+  so the table sequencer's handling of a refused CQ or vector command has
+  not been run. The default arm of the table sequencer's decode cannot be
+  reached, because the dispatch finishes unknown opcodes itself.
 - A late ACK that passes the parser's window check and then meets a later
   una in the ACK engine is ignored and counted in ``RX_ACKS``, as the
   specification says, not as ``DUPLICATE``. The engine's ``ack_stale``
