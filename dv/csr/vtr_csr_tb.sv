@@ -112,6 +112,7 @@ module vtr_csr_tb;
   logic [127:0] cmp_data;
   logic [23:0] ack_data;
   logic [3:0] plc_status;
+  logic [7:0] cmp_status;
 
   logic wq_db_valid, wq_db_ready, wq_db_recv, cq_db_valid, cq_db_ready, cq_db_arm;
   logic [CONN_W-1:0] wq_db_conn;
@@ -265,7 +266,7 @@ module vtr_csr_tb;
       .m_completion_cmd_gen        (unit_gen[2]),
       .m_completion_cmd_data       (cmp_data),
       .s_completion_cmd_done_valid (unit_done[2]),
-      .s_completion_cmd_done_status(8'd0),
+      .s_completion_cmd_done_status(cmp_status),
       .m_ack_cmd_valid             (unit_valid[3]),
       .m_ack_cmd_ready             (unit_ready[3]),
       .m_ack_cmd_op                (unit_op[3]),
@@ -398,6 +399,7 @@ module vtr_csr_tb;
   // Generic units
   int unit_due[4][$];
   bit plc_inject = 0;
+  bit cmp_inject = 0;  // the completion unit refuses with IN_USE
 
   // Tags of the destroy wait
   logic [READ_TAGS-1:0] tags_waited;
@@ -616,6 +618,7 @@ module vtr_csr_tb;
         unit_ready[unit] <= rng.percent(ready_percent);
       end
       plc_status <= plc_inject ? 4'd6 : 4'd0;
+      cmp_status <= cmp_inject ? 8'd2 : 8'd0;
 
       // Doorbells
       if (wq_db_valid && wq_db_ready)
@@ -979,6 +982,7 @@ module vtr_csr_tb;
           return 1;
         if (m_cq[cq]) return 2;
         expected.push_back($sformatf("cmp o0 i%0d d%h", cq, {args[3], args[2], args[1], args[0]}));
+        if (cmp_inject) return 2;
         m_cq[cq] = 1;
         return 0;
       end
@@ -988,6 +992,7 @@ module vtr_csr_tb;
         if (!m_cq[cq]) return 3;
         if (m_cq_refs[cq] != 0) return 2;
         expected.push_back($sformatf("cmp o1 i%0d d%h", cq, {args[3], args[2], args[1], args[0]}));
+        if (cmp_inject) return 2;
         m_cq[cq] = 0;
         return 0;
       end
@@ -996,6 +1001,7 @@ module vtr_csr_tb;
         if (args[1][1:0] != 0) return 1;
         expected.push_back($sformatf(
                            "cmp o3 i%0d d%h", args[0][5:0], {args[3], args[2], args[1], args[0]}));
+        if (cmp_inject) return 2;
         return 0;
       end
 
@@ -1109,6 +1115,7 @@ module vtr_csr_tb;
     int err;
     cmd_args_t driver_args;
     plc_inject = (opcode == 8'h10) && rng.percent(15);
+    cmp_inject = (opcode == 8'h20 || opcode == 8'h21 || opcode == 8'h30) && rng.percent(10);
     err = predict(opcode, args, expected, predicted);
     error_counts[err]++;
     foreach (args[word]) driver_args[word] = args[word];
@@ -1151,6 +1158,7 @@ module vtr_csr_tb;
             ));
     end
     plc_inject = 0;
+    cmp_inject = 0;
   endtask
 
   // An error report from a unit, served between commands
