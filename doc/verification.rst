@@ -406,7 +406,9 @@ in ``vtr_wq_fetch.v`` (6 lines, 7 branches), ``vtr_tx_update.v`` (6 lines,
 6 branches), ``vtr_tx_segment.v`` (6 lines, 3 branches),
 ``vtr_completion.v`` (5 lines, 4 branches) and ``vtr_csr_table_seq.v`` (5
 lines, 2 branches: the refusal of a CQ or vector command by the completion
-unit, and a decode arm that the dispatch never reaches).
+unit, and a decode arm that the dispatch never reaches). The csr bench has
+since been given such refusals, and its coverage has not been measured
+again.
 ``vtr_top.v`` is below the target only because no top-level run is counted.
 
 Status

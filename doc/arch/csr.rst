@@ -490,8 +490,9 @@ in order with their payloads, the records written and the results, and
 compares them with a log of what the models took. Unit models answer after
 random delays and with random ready. The gap tracker, timer and work-queue
 query models answer with values that only the bench derives from the
-connection, so every query result is traced to its own port. Placement refuses a register now and
-then. Scenarios are chosen by plusarg:
+connection, so every query result is traced to its own port. Placement
+refuses a region register now and then, and the completion unit a CQ or
+vector command. Scenarios are chosen by plusarg:
 
 =============== ===========================================================
 Scenario        Checks
@@ -513,7 +514,5 @@ Scenario        Checks
 Not built
 ---------
 
-- The csr bench's completion model never refuses an operation, so the
-  table sequencer's path for a refused CQ or vector command is not run.
 - The high word of a counter is only reached after 2^32 increments, so the
   bench checks the holding register at zero only.
