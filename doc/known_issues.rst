@@ -121,10 +121,9 @@ Units
   with a payload read error for dropping their later frames, so a fifth
   replaces the oldest. A packet locked before its connection's fault can
   still leave after the flush.
-- ``vtr_csr``: the csr bench's completion model never refuses an operation,
-  so the table sequencer's handling of a refused CQ or vector command has
-  not been run. The default arm of the table sequencer's decode cannot be
-  reached, because the dispatch finishes unknown opcodes itself.
+- ``vtr_csr``: the default arm of the table sequencer's decode cannot be
+  reached, because the dispatch finishes unknown opcodes itself, so its
+  lines stay uncovered.
 - A late ACK that passes the parser's window check and then meets a later
   una in the ACK engine is ignored and counted in ``RX_ACKS``, as the
   specification says, not as ``DUPLICATE``. The engine's ``ack_stale``
