@@ -353,6 +353,23 @@ module vtr_plc_xlat #(
   assign w0_take   = enable && (!w0_valid_reg || w1_take);
   assign walk_fire = |walk_grant;
 
+  // ENTRY INDEX
+  // The index is formed as a carry select, with the upper half ready for
+  // either borrow of the lower half. Synthesis builds the whole 52-bit
+  // subtract as one ripple chain, which fills the cycle.
+  localparam INDEX_LOW_W = VW / 2;
+  localparam INDEX_HIGH_W = VW - INDEX_LOW_W;
+  wire [INDEX_LOW_W:0] index_low;  // top bit is the borrow
+  wire [INDEX_HIGH_W-1:0] index_high;
+  wire [INDEX_HIGH_W-1:0] index_high_borrowed;
+  wire [VW-1:0] index_next;
+  assign index_low = {1'b0, w0_vpn_reg[INDEX_LOW_W-1:0]} - {1'b0, w0_base_vpn_reg[INDEX_LOW_W-1:0]};
+  assign index_high = w0_vpn_reg[VW-1:INDEX_LOW_W] - w0_base_vpn_reg[VW-1:INDEX_LOW_W];
+  assign index_high_borrowed = w0_vpn_reg[VW-1:INDEX_LOW_W] + ~w0_base_vpn_reg[VW-1:INDEX_LOW_W];
+  assign index_next = {
+    index_low[INDEX_LOW_W] ? index_high_borrowed : index_high, index_low[INDEX_LOW_W-1:0]
+  };
+
   always @(posedge clk) begin
     if (rst) begin
       w0_valid_reg <= 1'b0;
@@ -380,7 +397,7 @@ module vtr_plc_xlat #(
     if (w1_take) begin
       w1_region_reg <= w0_region_reg;
       w1_vpn_reg    <= w0_vpn_reg;
-      w1_index_reg  <= w0_vpn_reg - w0_base_vpn_reg;
+      w1_index_reg  <= index_next;
       w1_table_reg  <= w0_table_reg;
     end
     if (!w2_valid_reg || w2_done) begin
