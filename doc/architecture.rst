@@ -504,14 +504,14 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - 49
      - ``make synth-units``
    * - ``vtr_placement``
-     - 62,813
-     - 14,626
-     - 55,880
+     - 81,638
+     - 19,374
+     - 58,762
      - 172 (160 ``fakeregfile_128x64``, 12 ``fakeregfile_64x64``)
-     - 12
-     - -98
-     - 13
-     - ``make synth-units``
+     - 1
+     - -131
+     - 52
+     - ``make synth TOP=vtr_placement``
    * - ``vtr_gap_tracker``
      - 14,329
      - 2,496
@@ -597,7 +597,10 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
 Area counts the macros. Every unit and the whole design meet the clock by
 the estimate, and every run passed. The unit rows were measured before the
 pipelining of the ACK engine, packet builder, placement and work-queue fetch
-was merged, and the ``vtr_top`` row after it. On the merged RTL the whole
+was merged, and the ``vtr_top`` row after it. The placement row was rerun
+alone on the current RTL, after the walker's entry index became a carry
+select, with two threads. Its "All ports" figure comes from ``make synth
+TOP=vtr_placement SDC=syn/unit_ports.sdc``. On the merged RTL the whole
 design first missed by 388 ps, on the sum of a region's base and length
 from the register block's command arguments into placement's region table,
 which synthesis built as a 65-bit ripple chain. Placement now forms that sum
@@ -658,11 +661,11 @@ cells after the start register.
      - 33
      - CRC combine of the folded beat
    * - ``vtr_placement``
-     - ``xlat.w0_base_vpn_reg``
-     - ``xlat.w1_index_reg``
+     - ``admit.s1_opcode_reg``
+     - ``admit.s2_start_reg``
      - 60
-     - 12
-     - 52-bit ``w0_vpn_reg - w0_base_vpn_reg``
+     - 1
+     - Opcode decode, then the 64-bit start address plus the packet offset
    * - ``vtr_gap_tracker``
      - ``u_update.r1_rel_start_reg``
      - ``u_update.r2_advance_reg``
@@ -725,12 +728,17 @@ Seven units and the whole design keep less than 50 ps by the estimate. None
 misses, but each is one change away from it, so we list what would give
 margin.
 
-- **Placement** (12 ps alone, and the whole design's worst path at 11 ps). The
-  walk forms the 52-bit ``w0_vpn_reg - w0_base_vpn_reg`` in one stage. The
-  difference can be formed one stage earlier, as the base is known when the
-  region is read. With every port timed, the walk read cookie reaches
-  ``xlat.prefetch_vpn_reg`` through 66 levels (13 ps), so the walk response
-  should be registered before it is matched.
+- **Placement** (1 ps alone, and the whole design's worst path at 11 ps). The
+  walker forms its 52-bit entry index (``w0_vpn_reg - w0_base_vpn_reg``) as a
+  carry select. Each 26-bit half is subtracted in parallel, the upper one for
+  both borrows of the lower, so the index is no longer among the worst
+  paths. The unit's worst path is now admission's start address, which
+  decodes the opcode and then adds the offset to a 64-bit address. The
+  walker's entry address (``xlat.w1_index_reg`` into ``xlat.w2_addr_reg``)
+  follows at 14 ps. The start address sum could be split in the same way.
+  With every port timed, the walk read cookie into ``xlat.prefetch_vpn_reg``
+  keeps 119 ps. The whole design's figure was measured before the carry
+  select.
 - **ACK engine** (8 ps, and 22 ps at the top level). The drain walk picks,
   looks up, matches and hands over to the transmit half in one cycle, and at
   the top level the retire request goes on into the work-queue fetch's

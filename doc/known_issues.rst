@@ -167,19 +167,17 @@ Timing and layout
 
 - Every unit and the whole design meet 3,000 ps at full size by the
   synthesis layout estimate, the whole design by 10.7 ps. Seven units keep
-  less than 50 ps. The unit figures predate the last pipelining changes to
-  the ACK engine, builder, placement and work-queue fetch and have not been
-  rerun; the whole design's figure is on the merged RTL. Figures in
-  :doc:`architecture`, "Timing at full size" (``make synth`` and ``make
-  synth-units``).
-- Placement alone at full size now misses 3,000 ps by 8.2 ps by the layout
-  estimate (``make synth TOP=vtr_placement``), on the page walker's entry
-  index (``xlat.w0_vpn_reg`` into ``xlat.w1_index_reg``). The refusal mark
-  does not touch that path, and the tree before it met by 12.9 ps on the
-  same path in the same run conditions, so the figure moves between runs by
-  about 20 ps there. Splitting the walker's index subtraction would give the
-  margin and is not done. The gap tracker alone meets by 72 ps
-  (``make synth TOP=vtr_gap_tracker``).
+  less than 50 ps. The unit figures other than placement's predate the last
+  pipelining changes to the ACK engine, builder, placement and work-queue
+  fetch and have not been rerun; the whole design's figure is on the merged
+  RTL.
+  Figures in :doc:`architecture`, "Timing at full size" (``make synth`` and
+  ``make synth-units``).
+- Placement alone, rerun on the current RTL, meets by 1.0 ps
+  (``make synth TOP=vtr_placement``), and by 52 ps with every port timed.
+  The gap tracker alone meets by 72 ps (``make synth TOP=vtr_gap_tracker``).
+  Synthesis trades spare time for area, so figures this close to zero move
+  by tens of picoseconds between runs.
 - ``make pnr`` has not routed clean, so there is no routed timing, no
   equivalence check of a routed netlist and no gate-level test. At 256
   connections the block is 501,481 cells and 554 macros after synthesis.
