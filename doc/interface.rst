@@ -1475,7 +1475,11 @@ is as follows.
 - **Transmit payload translations.** Placement answers the packet
   builder's checks in the order they were asked. A check whose page misses
   the translation cache holds the answers behind it until its walk ends,
-  while the lookups and walks of the later checks go on.
+  while the lookups and walks of the later checks go on. The builder asks
+  the next check without waiting for the answer to the last one.
+- **Descriptor lookups of the packet builder.** The builder can have
+  several lookups in flight, each for a different connection, and the
+  work-queue fetch answers them in the order they were asked.
 - **Two packets writing the same host bytes.** Placement writes go out in
   admission order on one ID, so the packet admitted last wins. Admission
   order across connections, and across the network, is free, so software

@@ -946,117 +946,148 @@ module vtr_tx_builder_tb;
 
   // WORK-QUEUE FETCH MODEL
   // The bench answers from the same bound table that the reference model
-  // fills, so a take is answered with the item the model popped.
-  int     sdesc_delay = 0;
-  bit     sdesc_pending = 0;
-  longint sdesc_key;
+  // fills, so a take is answered with the item the model popped. Up to four
+  // lookups are in flight, answered in order, and each request's fields are
+  // taken at its handshake.
+  typedef struct {
+    longint key;
+    bit take;
+    logic [CONN_W-1:0] conn;
+    logic [15:0] seq;
+    logic [23:0] first_psn;
+    longint due;
+  } sdesc_req_t;
+  sdesc_req_t sdesc_queue[$];
+  longint     model_cycle = 0;
+
+  always @(posedge clk) model_cycle++;
 
   always @(posedge clk) begin
     if (rst) begin
       sdesc_ready     <= 1'b0;
       sdesc_rsp_valid <= 1'b0;
-      sdesc_pending = 0;
-    end else if (sdesc_rsp_valid && sdesc_rsp_ready) begin
-      sdesc_rsp_valid <= 1'b0;
-    end else if (sdesc_pending && sdesc_delay != 0) begin
-      sdesc_delay--;
-    end else if (sdesc_pending) begin
-      work_t w;
-      sdesc_pending = 0;
-      sdesc_hit <= bound.exists(sdesc_key);
-      if (bound.exists(sdesc_key)) begin
-        w = bound[sdesc_key];
-        if (sdesc_take && w.first_psn != sdesc_first_psn) begin
+      sdesc_queue.delete();
+    end else begin
+      if (sdesc_valid && sdesc_ready) begin
+        sdesc_req_t request;
+        checks++;
+        if (expect_lookup.size() == 0 ||
+            expect_lookup[0] != ((((longint'(sdesc_conn) << 16) | sdesc_seq) << 1) | sdesc_take)) begin
           fail($sformatf(
-               "take for conn %0d seq %0d with first PSN %0h, expected %0h",
+               "descriptor lookup conn %0d seq %0d take %0d not expected",
                sdesc_conn,
                sdesc_seq,
-               sdesc_first_psn,
-               w.first_psn
+               sdesc_take
                ));
+        end else begin
+          void'(expect_lookup.pop_front());
         end
-        sdesc_read_response <= w.read_response;
-        sdesc_opcode        <= w.opcode;
-        sdesc_length        <= w.length;
-        sdesc_laddr         <= w.laddr;
-        sdesc_lkey          <= w.lkey;
-        sdesc_raddr         <= w.raddr;
-        sdesc_rkey          <= w.rkey;
-        sdesc_msg_id        <= w.msg_id;
-        sdesc_rsp_first_psn <= w.first_psn;
+        request.key = (longint'(sdesc_conn) << 16) | sdesc_seq;
+        request.take = sdesc_take;
+        request.conn = sdesc_conn;
+        request.seq = sdesc_seq;
+        request.first_psn = sdesc_first_psn;
+        request.due = model_cycle + 1 + $urandom % 4;
+        if (sdesc_queue.size() != 0 && sdesc_queue[$].due > request.due)
+          request.due = sdesc_queue[$].due;
+        sdesc_queue.push_back(request);
       end
-      sdesc_rsp_valid <= 1'b1;
-    end else if (sdesc_valid && sdesc_ready) begin
-      sdesc_ready <= 1'b0;
-      checks++;
-      if (expect_lookup.size() == 0 ||
-          expect_lookup[0] != ((((longint'(sdesc_conn) << 16) | sdesc_seq) << 1) | sdesc_take)) begin
-        fail($sformatf(
-             "descriptor lookup conn %0d seq %0d take %0d not expected",
-             sdesc_conn,
-             sdesc_seq,
-             sdesc_take
-             ));
-      end else begin
-        void'(expect_lookup.pop_front());
+      sdesc_ready <= ($urandom % 2) && sdesc_queue.size() + (sdesc_valid && sdesc_ready) < 4;
+
+      if (sdesc_rsp_valid && sdesc_rsp_ready) begin
+        sdesc_rsp_valid <= 1'b0;
+      end else if (!sdesc_rsp_valid && sdesc_queue.size() != 0 && sdesc_queue[0].due <= model_cycle) begin
+        sdesc_req_t request;
+        work_t w;
+        request = sdesc_queue.pop_front();
+        sdesc_hit <= bound.exists(request.key);
+        if (bound.exists(request.key)) begin
+          w = bound[request.key];
+          if (request.take && w.first_psn != request.first_psn) begin
+            fail($sformatf(
+                 "take for conn %0d seq %0d with first PSN %0h, expected %0h",
+                 request.conn,
+                 request.seq,
+                 request.first_psn,
+                 w.first_psn
+                 ));
+          end
+          sdesc_read_response <= w.read_response;
+          sdesc_opcode        <= w.opcode;
+          sdesc_length        <= w.length;
+          sdesc_laddr         <= w.laddr;
+          sdesc_lkey          <= w.lkey;
+          sdesc_raddr         <= w.raddr;
+          sdesc_rkey          <= w.rkey;
+          sdesc_msg_id        <= w.msg_id;
+          sdesc_rsp_first_psn <= w.first_psn;
+        end
+        sdesc_rsp_valid <= 1'b1;
       end
-      sdesc_key = (longint'(sdesc_conn) << 16) | sdesc_seq;
-      sdesc_delay = $urandom % 4;
-      sdesc_pending = 1;
-    end else begin
-      sdesc_ready <= $urandom % 2;
     end
   end
 
   // PLACEMENT TRANSMIT CHECK MODEL
-  int txck_delay = 0;
-  bit txck_pending = 0;
+  // Up to eight checks are in flight, answered in order. One in fifty
+  // waits 100 to 400 cycles, as a page walk does, and holds those behind it.
+  typedef struct {
+    int conn;
+    logic [31:0] key;
+    logic [63:0] vaddr;
+    longint due;
+  } txck_req_t;
+  txck_req_t txck_queue[$];
 
   always @(posedge clk) begin
     if (rst) begin
       txck_ready     <= 1'b0;
       txck_rsp_valid <= 1'b0;
-      txck_pending = 0;
-    end else if (txck_rsp_valid && txck_rsp_ready) begin
-      txck_rsp_valid <= 1'b0;
-    end else if (txck_pending && txck_delay != 0) begin
-      txck_delay--;
-    end else if (txck_pending) begin
-      int              shift;
-      int              conn;
-      longint unsigned boundary;
-      txck_pending = 0;
-      conn = txck_conn;
-      shift = page_shift(page_model[conn]);
-      boundary = ((txck_vaddr >> shift) + 1) << shift;
-      txck_ok         <= txck_key != FAULT_KEY && txck_key != WALK_ERROR_KEY;
-      txck_error      <= txck_key == WALK_ERROR_KEY;
-      txck_paddr      <= translate(conn, txck_vaddr);
-      txck_paddr_next <= translate(conn, boundary);
-      txck_page       <= page_model[conn];
-      txck_rsp_valid  <= 1'b1;
-    end else if (txck_valid && txck_ready) begin
-      txck_ready <= 1'b0;
-      checks++;
-      if (expect_xlat_addr.size() == 0 || expect_xlat_addr[0] != txck_vaddr ||
-          expect_xlat_key[0] != ((longint'(txck_conn) << 48) | (longint'(txck_key) << 16) |
-                                 (longint'(txck_len) << 1) | txck_remote)) begin
-        fail($sformatf(
-             "translation conn %0d key %h vaddr %h len %0d remote %0d not expected",
-             txck_conn,
-             txck_key,
-             txck_vaddr,
-             txck_len,
-             txck_remote
-             ));
-      end else begin
-        void'(expect_xlat_addr.pop_front());
-        void'(expect_xlat_key.pop_front());
-      end
-      txck_delay   = $urandom % 5;
-      txck_pending = 1;
+      txck_queue.delete();
     end else begin
-      txck_ready <= $urandom % 2;
+      if (txck_valid && txck_ready) begin
+        txck_req_t request;
+        checks++;
+        if (expect_xlat_addr.size() == 0 || expect_xlat_addr[0] != txck_vaddr ||
+            expect_xlat_key[0] != ((longint'(txck_conn) << 48) | (longint'(txck_key) << 16) |
+                                   (longint'(txck_len) << 1) | txck_remote)) begin
+          fail($sformatf(
+               "translation conn %0d key %h vaddr %h len %0d remote %0d not expected",
+               txck_conn,
+               txck_key,
+               txck_vaddr,
+               txck_len,
+               txck_remote
+               ));
+        end else begin
+          void'(expect_xlat_addr.pop_front());
+          void'(expect_xlat_key.pop_front());
+        end
+        request.conn = txck_conn;
+        request.key = txck_key;
+        request.vaddr = txck_vaddr;
+        request.due = model_cycle + 1 + (($urandom % 50 == 0) ? 100 + $urandom % 300 : $urandom % 5);
+        if (txck_queue.size() != 0 && txck_queue[$].due > request.due)
+          request.due = txck_queue[$].due;
+        txck_queue.push_back(request);
+      end
+      txck_ready <= ($urandom % 2) && txck_queue.size() + (txck_valid && txck_ready) < 8;
+
+      if (txck_rsp_valid && txck_rsp_ready) begin
+        txck_rsp_valid <= 1'b0;
+      end else if (!txck_rsp_valid && txck_queue.size() != 0 && txck_queue[0].due <= model_cycle) begin
+        txck_req_t       request;
+        int              shift;
+        longint unsigned boundary;
+        request = txck_queue.pop_front();
+        shift = page_shift(page_model[request.conn]);
+        boundary = ((request.vaddr >> shift) + 1) << shift;
+        txck_ok         <= request.key != FAULT_KEY && request.key != WALK_ERROR_KEY;
+        txck_error      <= request.key == WALK_ERROR_KEY;
+        txck_paddr      <= translate(request.conn, request.vaddr);
+        txck_paddr_next <= translate(request.conn, boundary);
+        txck_page       <= page_model[request.conn];
+        txck_rsp_valid  <= 1'b1;
+      end
     end
   end
 
@@ -1611,8 +1642,8 @@ module vtr_tx_builder_tb;
   initial begin
     wait (cycle >= watchdog_limit);
     $display("FAIL watchdog expired at cycle %0d", cycle);
-    $display("  segment state %0d, ACK state %0d, slots used %0d, free beats %0d",
-             dut.u_segment.s_state_reg, dut.u_ack.state_reg, dut.u_stage.slots_used_reg,
+    $display("  segment entries %0d, ACK state %0d, slots used %0d, free beats %0d",
+             dut.u_segment.entries_used_reg, dut.u_ack.state_reg, dut.u_stage.slots_used_reg,
              dut.u_stage.free_beats_reg);
     $display("  queues: %0d releases, %0d reports, %0d data, %0d ACK frames, %0d reads",
              release_queue.size(), expect_report_conn.size(), expect_data.size(),

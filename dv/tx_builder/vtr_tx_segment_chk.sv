@@ -1,6 +1,7 @@
 // Set-up pipeline invariants of the packet builder.
 module vtr_tx_segment_chk #(
-    parameter ENTRY_COUNT = 4
+    parameter ENTRY_COUNT = 16,
+    parameter PTR_W = 5
 ) (
     input logic       clk,
     input logic       rst,
@@ -8,7 +9,23 @@ module vtr_tx_segment_chk #(
     input logic       ideal_ready,
     input logic       queue_pop,
     input logic       hazard,
-    input logic [2:0] entries_used_reg,
+    input logic [PTR_W-1:0] entries_used_reg,
+    input logic [PTR_W-1:0] alloc_ptr_reg,
+    input logic [PTR_W-1:0] snapped_ptr_reg,
+    input logic [PTR_W-1:0] desc_ask_ptr_reg,
+    input logic [PTR_W-1:0] desc_answer_ptr_reg,
+    input logic [PTR_W-1:0] sized_ptr_reg,
+    input logic [PTR_W-1:0] check_ask_ptr_reg,
+    input logic [PTR_W-1:0] check_answer_ptr_reg,
+    input logic [PTR_W-1:0] oldest_ptr_reg,
+    input logic m_desc_valid,
+    input logic m_desc_ready,
+    input logic s_desc_valid,
+    input logic s_desc_ready,
+    input logic m_txck_valid,
+    input logic m_txck_ready,
+    input logic s_txck_valid,
+    input logic s_txck_ready,
     input logic [2:0] owner_count_reg,
     input logic       s_ctx_valid,
     input logic       m_ctx_valid,
@@ -28,6 +45,42 @@ module vtr_tx_segment_chk #(
   a_entries_bounded :
   assert property (@(posedge clk) disable iff (rst) entries_used_reg <= ENTRY_COUNT)
   else $error("%m: more packet entries in use than exist");
+
+  // Each stage's pointer trails the one before it, within the entries in use
+  function automatic logic behind(logic [PTR_W-1:0] later, logic [PTR_W-1:0] earlier);
+    return PTR_W'(earlier - later) <= PTR_W'(ENTRY_COUNT);
+  endfunction
+
+  a_pointers_ordered :
+  assert property (@(posedge clk) disable iff (rst)
+      behind(oldest_ptr_reg, check_answer_ptr_reg) && behind(check_answer_ptr_reg, check_ask_ptr_reg) &&
+      behind(check_ask_ptr_reg, sized_ptr_reg) && behind(sized_ptr_reg, desc_answer_ptr_reg) &&
+      behind(desc_answer_ptr_reg, desc_ask_ptr_reg) && behind(desc_ask_ptr_reg, snapped_ptr_reg) &&
+      behind(snapped_ptr_reg, alloc_ptr_reg) &&
+      PTR_W'(alloc_ptr_reg - oldest_ptr_reg) == entries_used_reg)
+  else $error("%m: packet entry pointers out of order");
+
+  a_desc_request_held :
+  assert property (@(posedge clk) disable iff (rst) m_desc_valid && !m_desc_ready |=> m_desc_valid)
+  else $error("%m: a descriptor lookup was withdrawn before it was taken");
+
+  a_desc_answer_expected :
+  assert property (@(posedge clk) disable iff (rst) s_desc_valid && s_desc_ready |-> desc_answer_ptr_reg != desc_ask_ptr_reg)
+  else $error("%m: a descriptor answer was taken with no lookup asked");
+
+  a_check_request_held :
+  assert property (@(posedge clk) disable iff (rst) m_txck_valid && !m_txck_ready |=> m_txck_valid)
+  else $error("%m: a transmit check was withdrawn before it was taken");
+
+  a_check_answer_expected :
+  assert property (@(posedge clk) disable iff (rst) s_txck_valid && s_txck_ready |-> check_answer_ptr_reg != check_ask_ptr_reg)
+  else $error("%m: a transmit check answer was taken with no check asked");
+
+  c_lookups_overlap :
+  cover property (@(posedge clk) disable iff (rst) m_desc_valid && desc_answer_ptr_reg != desc_ask_ptr_reg);
+
+  c_checks_overlap :
+  cover property (@(posedge clk) disable iff (rst) m_txck_valid && check_answer_ptr_reg != check_ask_ptr_reg);
 
   a_owners_bounded :
   assert property (@(posedge clk) disable iff (rst) owner_count_reg <= 3'd4)

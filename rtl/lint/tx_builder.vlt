@@ -14,3 +14,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_stage.v" -match "*s_r_coo
 lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_stage.v" -match "*pkt_span*"
 lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_stage.v" -match "*chunk_end*"
 lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_reader.v" -match "*_span*"
+
+// The record update stage takes the oldest entry when it is idle, and the
+// entry leaves by its done pulse, so its ready is not needed.
+lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_segment.v" -match "*update_accept*"

@@ -113,34 +113,15 @@ module vtr_tx_segment #(
   localparam PSN_W = `VTR_PSN_W;
   localparam SEQ_W = `VTR_MSG_SEQ_W;
 
-  localparam ENTRY_COUNT = 4;  // packets between release queue and report
-  localparam ENTRY_W = 2;
+  localparam ENTRY_COUNT = 16;  // packets between release queue and report
+  localparam ENTRY_W = 4;
+  localparam PTR_W = ENTRY_W + 1;  // entry pointers with a wrap bit
   localparam RELEASE_DEPTH = 8;
 
   localparam [1:0] KIND_SEND = 2'd0;
   localparam [1:0] KIND_FINISH = 2'd1;
   localparam [1:0] KIND_FAULT = 2'd2;
 
-  localparam [3:0] S_IDLE = 4'd0;
-  localparam [3:0] S_CFG_REQ = 4'd1;
-  localparam [3:0] S_REQ_REQ = 4'd2;
-  localparam [3:0] S_WAIT = 4'd3;
-  localparam [3:0] S_DECIDE = 4'd4;
-  localparam [3:0] S_LOCATE = 4'd5;
-  localparam [3:0] S_CHOOSE = 4'd6;
-  localparam [3:0] S_PASS = 4'd7;
-
-  localparam [2:0] B_IDLE = 3'd0;
-  localparam [2:0] B_REQ = 3'd1;
-  localparam [2:0] B_WAIT = 3'd2;
-  localparam [2:0] B_OFFSET = 3'd3;
-  localparam [2:0] B_REMAIN = 3'd4;
-  localparam [2:0] B_PASS = 3'd5;
-
-  localparam [1:0] C_IDLE = 2'd0;
-  localparam [1:0] C_REQ = 2'd1;
-  localparam [1:0] C_WAIT = 2'd2;
-  localparam [1:0] C_PASS = 2'd3;
 
   integer              k;
 
@@ -199,51 +180,57 @@ module vtr_tx_segment #(
   // PACKET ENTRIES
   // Each packet in setup owns an entry from the snapshot to its report. The
   // stages fill its fields in turn and hand on the entry index, in order.
-  reg [    ENTRY_W-1:0] alloc_ptr_reg;
-  reg [    ENTRY_W-1:0] oldest_ptr_reg;
-  reg [      ENTRY_W:0] entries_used_reg;
-  reg [ENTRY_COUNT-1:0] live_reg;  // writeback of the entry still to come
+  reg  [      PTR_W-1:0] alloc_ptr_reg;
+  reg  [      PTR_W-1:0] oldest_ptr_reg;
+  wire [    ENTRY_W-1:0] alloc_index;
+  wire [    ENTRY_W-1:0] oldest_index;
+  reg  [      ENTRY_W:0] entries_used_reg;
+  reg  [ENTRY_COUNT-1:0] live_reg;  // writeback of the entry still to come
 
-  reg [     CONN_W-1:0] conn_mem                                          [0:ENTRY_COUNT-1];
-  reg [           39:0] ideal_mem                                         [0:ENTRY_COUNT-1];
-  reg [            1:0] kind_mem                                          [0:ENTRY_COUNT-1];
-  reg                   host_error_mem                                    [0:ENTRY_COUNT-1];
-  reg                   more_mem                                          [0:ENTRY_COUNT-1];
-  reg [ `VTR_GEN_W-1:0] gen_mem                                           [0:ENTRY_COUNT-1];
-  reg [ `VTR_MTU_W-1:0] mtu_mem                                           [0:ENTRY_COUNT-1];
-  reg                   ipv6_mem                                          [0:ENTRY_COUNT-1];
-  reg [           23:0] remote_conn_mem                                   [0:ENTRY_COUNT-1];
-  reg [           47:0] remote_mac_mem                                    [0:ENTRY_COUNT-1];
-  reg [           15:0] sport_mem                                         [0:ENTRY_COUNT-1];
-  reg [          127:0] remote_ip_mem                                     [0:ENTRY_COUNT-1];
-  reg                   rtx_mem                                           [0:ENTRY_COUNT-1];
-  reg                   take_mem                                          [0:ENTRY_COUNT-1];
-  reg [      PSN_W-1:0] psn_mem                                           [0:ENTRY_COUNT-1];
-  reg [      SEQ_W-1:0] seq_mem                                           [0:ENTRY_COUNT-1];
-  reg [           31:0] cur_offset_mem                                    [0:ENTRY_COUNT-1];
-  reg [      SEQ_W-1:0] send_seq_mem                                      [0:ENTRY_COUNT-1];
-  reg [      SEQ_W-1:0] read_seq_mem                                      [0:ENTRY_COUNT-1];
-  reg                   read_response_mem                                 [0:ENTRY_COUNT-1];
-  reg [            7:0] desc_opcode_mem                                   [0:ENTRY_COUNT-1];
-  reg [           31:0] length_mem                                        [0:ENTRY_COUNT-1];
-  reg [           63:0] laddr_mem                                         [0:ENTRY_COUNT-1];
-  reg [           31:0] lkey_mem                                          [0:ENTRY_COUNT-1];
-  reg [           63:0] raddr_mem                                         [0:ENTRY_COUNT-1];
-  reg [           31:0] rkey_mem                                          [0:ENTRY_COUNT-1];
-  reg [      SEQ_W-1:0] msg_id_mem                                        [0:ENTRY_COUNT-1];
-  reg [           31:0] offset_mem                                        [0:ENTRY_COUNT-1];
-  reg [           12:0] payload_mem                                       [0:ENTRY_COUNT-1];
-  reg                   first_mem                                         [0:ENTRY_COUNT-1];
-  reg                   last_mem                                          [0:ENTRY_COUNT-1];
-  reg [           63:0] vaddr_mem                                         [0:ENTRY_COUNT-1];
-  reg [           63:0] paddr_mem                                         [0:ENTRY_COUNT-1];
-  reg [           63:0] paddr_next_mem                                    [0:ENTRY_COUNT-1];
-  reg [`VTR_PAGE_W-1:0] page_mem                                          [0:ENTRY_COUNT-1];
+  reg  [     CONN_W-1:0] conn_mem                                          [0:ENTRY_COUNT-1];
+  reg  [           39:0] ideal_mem                                         [0:ENTRY_COUNT-1];
+  reg  [            1:0] kind_mem                                          [0:ENTRY_COUNT-1];
+  reg                    host_error_mem                                    [0:ENTRY_COUNT-1];
+  reg  [ENTRY_COUNT-1:0] miss_mem;  // descriptor lookup missed
+  reg  [ENTRY_COUNT-1:0] refused_mem;  // transmit check refused
+  reg  [ `VTR_GEN_W-1:0] gen_mem                                           [0:ENTRY_COUNT-1];
+  reg  [ `VTR_MTU_W-1:0] mtu_mem                                           [0:ENTRY_COUNT-1];
+  reg                    ipv6_mem                                          [0:ENTRY_COUNT-1];
+  reg  [           23:0] remote_conn_mem                                   [0:ENTRY_COUNT-1];
+  reg  [           47:0] remote_mac_mem                                    [0:ENTRY_COUNT-1];
+  reg  [           15:0] sport_mem                                         [0:ENTRY_COUNT-1];
+  reg  [          127:0] remote_ip_mem                                     [0:ENTRY_COUNT-1];
+  reg                    rtx_mem                                           [0:ENTRY_COUNT-1];
+  reg                    take_mem                                          [0:ENTRY_COUNT-1];
+  reg  [      PSN_W-1:0] psn_mem                                           [0:ENTRY_COUNT-1];
+  reg  [      SEQ_W-1:0] seq_mem                                           [0:ENTRY_COUNT-1];
+  reg  [           31:0] cur_offset_mem                                    [0:ENTRY_COUNT-1];
+  reg  [      SEQ_W-1:0] send_seq_mem                                      [0:ENTRY_COUNT-1];
+  reg  [      SEQ_W-1:0] read_seq_mem                                      [0:ENTRY_COUNT-1];
+  reg                    read_response_mem                                 [0:ENTRY_COUNT-1];
+  reg  [            7:0] desc_opcode_mem                                   [0:ENTRY_COUNT-1];
+  reg  [           31:0] length_mem                                        [0:ENTRY_COUNT-1];
+  reg  [           63:0] laddr_mem                                         [0:ENTRY_COUNT-1];
+  reg  [           31:0] lkey_mem                                          [0:ENTRY_COUNT-1];
+  reg  [           63:0] raddr_mem                                         [0:ENTRY_COUNT-1];
+  reg  [           31:0] rkey_mem                                          [0:ENTRY_COUNT-1];
+  reg  [      SEQ_W-1:0] msg_id_mem                                        [0:ENTRY_COUNT-1];
+  reg  [           31:0] offset_mem                                        [0:ENTRY_COUNT-1];
+  reg  [           12:0] payload_mem                                       [0:ENTRY_COUNT-1];
+  reg                    first_mem                                         [0:ENTRY_COUNT-1];
+  reg                    last_mem                                          [0:ENTRY_COUNT-1];
+  reg  [           63:0] vaddr_mem                                         [0:ENTRY_COUNT-1];
+  reg  [           63:0] paddr_mem                                         [0:ENTRY_COUNT-1];
+  reg  [           63:0] paddr_next_mem                                    [0:ENTRY_COUNT-1];
+  reg  [`VTR_PAGE_W-1:0] page_mem                                          [0:ENTRY_COUNT-1];
+
+  assign alloc_index  = alloc_ptr_reg[ENTRY_W-1:0];
+  assign oldest_index = oldest_ptr_reg[ENTRY_W-1:0];
 
   // HAZARD CHECK
   // A release waits until every earlier packet of its connection has
   // written back, so its requester snapshot sees that packet's update.
-  reg                   hazard;
+  reg hazard;
   always @* begin
     hazard = 1'b0;
     for (k = 0; k < ENTRY_COUNT; k = k + 1) begin
@@ -272,28 +259,24 @@ module vtr_tx_segment #(
   wire                     ctx_take;
   wire                     rsp_take;
 
-  reg  [              3:0] s_state_reg;
-  reg  [      ENTRY_W-1:0] s_index_reg;
   wire [       CONN_W-1:0] s_conn;
-
-  assign s_conn = conn_mem[s_index_reg];
+  reg  [        PTR_W-1:0] snap_ask_ptr_reg;
+  reg                      snap_ask_second_reg;  // the requester snapshot is next
 
   // A request offered to the store is held until taken, so the stage that
   // offered it keeps the port.
-  reg  ctx_hold_reg;
-  reg  hold_update_reg;
-  wire select_update;
+  reg                      ctx_hold_reg;
+  reg                      hold_update_reg;
+  wire                     select_update;
 
-  assign snap_ctx_valid = (s_state_reg == S_CFG_REQ) || (s_state_reg == S_REQ_REQ);
   assign select_update = ctx_hold_reg ? hold_update_reg : update_ctx_valid;
   assign m_ctx_valid = (select_update ? update_ctx_valid : snap_ctx_valid) &&
       (owner_count_reg < 3'd4);
   assign m_ctx_op = select_update ? update_ctx_op : `VTR_CTX_OP_SNAPSHOT;
-  assign m_ctx_rec = (!select_update && s_state_reg == S_CFG_REQ) ? `VTR_CTX_REC_CFG :
-      `VTR_CTX_REC_REQ;
-  assign m_ctx_conn = select_update ? conn_mem[oldest_ptr_reg] : s_conn;
+  assign m_ctx_rec = (!select_update && !snap_ask_second_reg) ? `VTR_CTX_REC_CFG : `VTR_CTX_REC_REQ;
+  assign m_ctx_conn = select_update ? conn_mem[oldest_index] : s_conn;
   // A snapshot is answered whatever its generation, so it carries none.
-  assign m_ctx_gen = select_update ? gen_mem[oldest_ptr_reg] : {`VTR_GEN_W{1'b0}};
+  assign m_ctx_gen = select_update ? gen_mem[oldest_index] : {`VTR_GEN_W{1'b0}};
   assign m_ctx_data = select_update ? update_ctx_data : 512'd0;
   assign ctx_take = m_ctx_valid && m_ctx_ready;
   assign update_ctx_ready = m_ctx_ready && select_update && (owner_count_reg < 3'd4);
@@ -331,38 +314,120 @@ module vtr_tx_segment #(
     end
   end
 
-  // SNAPSHOT AND CHOICE
-  reg  [`VTR_CS_W-1:0] cfg_state_reg;
-  reg                  wait_mode_reg;
-  reg                  snap_second_reg;  // the requester snapshot is next
-  reg  [          1:0] snap_pending_reg;
-  reg  [    PSN_W-1:0] next_psn_reg;
-  reg  [    PSN_W-1:0] una_psn_reg;
-  reg  [ BITMAP_W-1:0] msg_start_reg;
-  reg  [ BITMAP_W-1:0] holes_reg;
-  reg  [    SEQ_W-1:0] tx_seq_reg;
-  reg  [    SEQ_W-1:0] una_seq_reg;
-  reg                  rnr_wait_reg;
-  reg                  faulted_reg;
-  reg                  cur_valid_reg;
-  reg                  window_open_reg;
-  reg                  has_hole_reg;
-  reg  [          5:0] hole_index_reg;
-  reg  [ BITMAP_W-1:0] start_below_reg;  // message starts in (0, hole]
-  reg  [ BITMAP_W-1:0] live_holes_reg;
+  // SNAPSHOT REQUESTS
+  // Each entry asks for its configuration snapshot and then its requester
+  // snapshot, and the next entry may ask before the answers return.
+  wire [ENTRY_W-1:0] snap_ask_index;
 
-  wire [    PSN_W-1:0] outstanding;
-  wire [ BITMAP_W-1:0] in_flight_mask;
-  reg  [          5:0] lowest_hole;
-  reg  [          6:0] start_count;
-  wire                 choose_rtx;
-  wire                 entry_free;
-  wire                 s_done;
-  reg  [          2:0] b_state_reg;
-  reg  [  ENTRY_W-1:0] b_index_reg;
-  wire                 b_accept;
+  assign snap_ask_index = snap_ask_ptr_reg[ENTRY_W-1:0];
+  assign snap_ctx_valid = snap_ask_ptr_reg != alloc_ptr_reg;
+  assign s_conn = conn_mem[snap_ask_index];
 
-  assign outstanding = next_psn_reg - una_psn_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      snap_ask_ptr_reg    <= {PTR_W{1'b0}};
+      snap_ask_second_reg <= 1'b0;
+    end else if (snap_ctx_take) begin
+      snap_ask_second_reg <= !snap_ask_second_reg;
+      if (snap_ask_second_reg) begin
+        snap_ask_ptr_reg <= snap_ask_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  // SNAPSHOT ANSWERS
+  // Answers come back in request order, the configuration first. The
+  // configuration is held until the requester snapshot of the same entry
+  // arrives and both enter the choice pipeline together.
+  reg  [  PTR_W-1:0] snap_answer_ptr_reg;
+  reg                snap_answer_second_reg;
+  wire [ENTRY_W-1:0] snap_answer_index;
+  reg                cfg_ready_reg;
+  reg                cfg_wait_mode_reg;
+
+  assign snap_answer_index = snap_answer_ptr_reg[ENTRY_W-1:0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      snap_answer_ptr_reg    <= {PTR_W{1'b0}};
+      snap_answer_second_reg <= 1'b0;
+    end else if (snap_rsp_take) begin
+      snap_answer_second_reg <= !snap_answer_second_reg;
+      if (snap_answer_second_reg) begin
+        snap_answer_ptr_reg <= snap_answer_ptr_reg + 1'b1;
+      end
+    end
+
+    if (snap_rsp_take && !snap_answer_second_reg) begin
+      cfg_ready_reg                      <= s_ctx_data[`VTR_CFG_STATE] == `VTR_CS_READY;
+      cfg_wait_mode_reg                  <= s_ctx_data[`VTR_CFG_RTX_MODE];
+      gen_mem[snap_answer_index]         <= s_ctx_data[`VTR_CFG_GEN];
+      mtu_mem[snap_answer_index]         <= s_ctx_data[`VTR_CFG_MTU];
+      ipv6_mem[snap_answer_index]        <= s_ctx_data[`VTR_CFG_IPV6];
+      remote_conn_mem[snap_answer_index] <= s_ctx_data[`VTR_CFG_REMOTE_CONN];
+      remote_mac_mem[snap_answer_index]  <= s_ctx_data[`VTR_CFG_REMOTE_MAC];
+      sport_mem[snap_answer_index]       <= s_ctx_data[`VTR_CFG_UDP_SPORT];
+      remote_ip_mem[snap_answer_index]   <= s_ctx_data[`VTR_CFG_REMOTE_IP];
+    end
+
+    if (snap_rsp_take && snap_answer_second_reg) begin
+      cur_offset_mem[snap_answer_index] <= s_ctx_data[`VTR_REQ_CUR_OFFSET];
+      send_seq_mem[snap_answer_index]   <= s_ctx_data[`VTR_REQ_SEND_SEQ];
+      read_seq_mem[snap_answer_index]   <= s_ctx_data[`VTR_REQ_READ_SEQ];
+    end
+  end
+
+  // CHOICE PIPELINE
+  // Three stages, one entry a cycle: window and live holes, lowest hole and
+  // the message starts below it, then the packet choice.
+  reg                 window_valid_reg;
+  reg  [ ENTRY_W-1:0] window_index_reg;
+  reg                 window_send_ok_reg;  // ready, not faulted, no RNR wait
+  reg                 window_wait_mode_reg;
+  reg                 window_cur_valid_reg;
+  reg  [   PSN_W-1:0] window_next_psn_reg;
+  reg  [   PSN_W-1:0] window_una_psn_reg;
+  reg  [BITMAP_W-1:0] window_msg_start_reg;
+  reg  [BITMAP_W-1:0] window_holes_reg;
+  reg  [   SEQ_W-1:0] window_tx_seq_reg;
+  reg  [   SEQ_W-1:0] window_una_seq_reg;
+
+  reg                 locate_valid_reg;
+  reg  [ ENTRY_W-1:0] locate_index_reg;
+  reg                 locate_send_ok_reg;
+  reg                 locate_wait_mode_reg;
+  reg                 locate_cur_valid_reg;
+  reg  [   PSN_W-1:0] locate_next_psn_reg;
+  reg  [   PSN_W-1:0] locate_una_psn_reg;
+  reg  [BITMAP_W-1:0] locate_msg_start_reg;
+  reg  [   SEQ_W-1:0] locate_tx_seq_reg;
+  reg  [   SEQ_W-1:0] locate_una_seq_reg;
+  reg                 locate_window_open_reg;
+  reg  [BITMAP_W-1:0] live_holes_reg;
+
+  reg                 choose_valid_reg;
+  reg  [ ENTRY_W-1:0] choose_index_reg;
+  reg                 choose_send_ok_reg;
+  reg                 choose_wait_mode_reg;
+  reg                 choose_cur_valid_reg;
+  reg  [   PSN_W-1:0] choose_next_psn_reg;
+  reg  [   PSN_W-1:0] choose_una_psn_reg;
+  reg  [   SEQ_W-1:0] choose_tx_seq_reg;
+  reg  [   SEQ_W-1:0] choose_una_seq_reg;
+  reg                 choose_window_open_reg;
+  reg                 has_hole_reg;
+  reg  [         5:0] hole_index_reg;
+  reg  [BITMAP_W-1:0] start_below_reg;  // message starts in (0, hole]
+
+  wire [   PSN_W-1:0] outstanding;
+  wire [BITMAP_W-1:0] in_flight_mask;
+  reg  [         5:0] lowest_hole;
+  reg  [         6:0] start_count;
+  wire                choose_rtx;
+  wire                entry_free;
+  wire                s_done;
+
+  assign outstanding = window_next_psn_reg - window_una_psn_reg;
   assign in_flight_mask = (outstanding >= `VTR_WINDOW) ? {BITMAP_W{1'b1}} :
       ~({BITMAP_W{1'b1}} << outstanding[5:0]);
 
@@ -382,295 +447,277 @@ module vtr_tx_segment #(
     end
   end
 
-  assign choose_rtx = has_hole_reg && (!wait_mode_reg || !cur_valid_reg || !window_open_reg);
+  assign choose_rtx = has_hole_reg && (!choose_wait_mode_reg || !choose_cur_valid_reg ||
+      !choose_window_open_reg);
   assign entry_free = entries_used_reg < ENTRY_COUNT;
-  assign queue_pop = (s_state_reg == S_IDLE) && queue_valid && ideal_valid && entry_free && !hazard;
-  assign s_done = (s_state_reg == S_PASS) && b_accept;
-  assign b_accept = b_state_reg == B_IDLE;
+  assign queue_pop = queue_valid && ideal_valid && entry_free && !hazard;
+  assign s_done = choose_valid_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      s_state_reg      <= S_IDLE;
-      snap_pending_reg <= 2'd0;
+      window_valid_reg <= 1'b0;
+      locate_valid_reg <= 1'b0;
+      choose_valid_reg <= 1'b0;
     end else begin
-      snap_pending_reg <= snap_pending_reg + {1'b0, snap_ctx_take} - {1'b0, snap_rsp_take};
-      case (s_state_reg)
-        S_IDLE: begin
-          if (queue_pop) begin
-            s_state_reg <= S_CFG_REQ;
-          end
-        end
-        S_CFG_REQ: begin
-          if (snap_ctx_take) begin
-            s_state_reg <= S_REQ_REQ;
-          end
-        end
-        S_REQ_REQ: begin
-          if (snap_ctx_take) begin
-            s_state_reg <= S_WAIT;
-          end
-        end
-        S_WAIT: begin
-          if (snap_rsp_take && snap_pending_reg == 2'd1 && snap_second_reg) begin
-            s_state_reg <= S_DECIDE;
-          end
-        end
-        S_DECIDE: begin
-          s_state_reg <= S_LOCATE;
-        end
-        S_LOCATE: begin
-          s_state_reg <= S_CHOOSE;
-        end
-        S_CHOOSE: begin
-          s_state_reg <= S_PASS;
-        end
-        S_PASS: begin
-          if (b_accept) begin
-            s_state_reg <= S_IDLE;
-          end
-        end
-        default: begin
-          s_state_reg <= S_IDLE;
-        end
-      endcase
+      window_valid_reg <= snap_rsp_take && snap_answer_second_reg;
+      locate_valid_reg <= window_valid_reg;
+      choose_valid_reg <= locate_valid_reg;
     end
 
     if (queue_pop) begin
-      s_index_reg              <= alloc_ptr_reg;
-      conn_mem[alloc_ptr_reg]  <= queue_conn;
-      ideal_mem[alloc_ptr_reg] <= ideal_cycle;
-      snap_second_reg          <= 1'b0;
+      conn_mem[alloc_index]  <= queue_conn;
+      ideal_mem[alloc_index] <= ideal_cycle;
     end
 
-    if (snap_rsp_take && !snap_second_reg) begin
-      snap_second_reg              <= 1'b1;
-      cfg_state_reg                <= s_ctx_data[`VTR_CFG_STATE];
-      wait_mode_reg                <= s_ctx_data[`VTR_CFG_RTX_MODE];
-      gen_mem[s_index_reg]         <= s_ctx_data[`VTR_CFG_GEN];
-      mtu_mem[s_index_reg]         <= s_ctx_data[`VTR_CFG_MTU];
-      ipv6_mem[s_index_reg]        <= s_ctx_data[`VTR_CFG_IPV6];
-      remote_conn_mem[s_index_reg] <= s_ctx_data[`VTR_CFG_REMOTE_CONN];
-      remote_mac_mem[s_index_reg]  <= s_ctx_data[`VTR_CFG_REMOTE_MAC];
-      sport_mem[s_index_reg]       <= s_ctx_data[`VTR_CFG_UDP_SPORT];
-      remote_ip_mem[s_index_reg]   <= s_ctx_data[`VTR_CFG_REMOTE_IP];
-    end
+    // A connection that is not ready, has faulted or waits for RNR sends
+    // nothing.
+    window_index_reg <= snap_answer_index;
+    window_send_ok_reg   <= cfg_ready_reg && !s_ctx_data[`VTR_REQ_FAULTED] &&
+        !s_ctx_data[`VTR_REQ_RNR_WAIT];
+    window_wait_mode_reg <= cfg_wait_mode_reg;
+    window_cur_valid_reg <= s_ctx_data[`VTR_REQ_CUR_VALID];
+    window_next_psn_reg <= s_ctx_data[`VTR_REQ_NEXT_PSN];
+    window_una_psn_reg <= s_ctx_data[`VTR_REQ_UNA_PSN];
+    window_msg_start_reg <= s_ctx_data[`VTR_REQ_MSG_START];
+    window_holes_reg <= s_ctx_data[`VTR_REQ_HOLES];
+    window_tx_seq_reg <= s_ctx_data[`VTR_REQ_TX_MSG_SEQ];
+    window_una_seq_reg <= s_ctx_data[`VTR_REQ_UNA_MSG_SEQ];
 
-    if (snap_rsp_take && snap_second_reg) begin
-      next_psn_reg                <= s_ctx_data[`VTR_REQ_NEXT_PSN];
-      una_psn_reg                 <= s_ctx_data[`VTR_REQ_UNA_PSN];
-      msg_start_reg               <= s_ctx_data[`VTR_REQ_MSG_START];
-      holes_reg                   <= s_ctx_data[`VTR_REQ_HOLES];
-      tx_seq_reg                  <= s_ctx_data[`VTR_REQ_TX_MSG_SEQ];
-      una_seq_reg                 <= s_ctx_data[`VTR_REQ_UNA_MSG_SEQ];
-      rnr_wait_reg                <= s_ctx_data[`VTR_REQ_RNR_WAIT];
-      faulted_reg                 <= s_ctx_data[`VTR_REQ_FAULTED];
-      cur_valid_reg               <= s_ctx_data[`VTR_REQ_CUR_VALID];
-      cur_offset_mem[s_index_reg] <= s_ctx_data[`VTR_REQ_CUR_OFFSET];
-      send_seq_mem[s_index_reg]   <= s_ctx_data[`VTR_REQ_SEND_SEQ];
-      read_seq_mem[s_index_reg]   <= s_ctx_data[`VTR_REQ_READ_SEQ];
-    end
+    locate_index_reg <= window_index_reg;
+    locate_send_ok_reg <= window_send_ok_reg;
+    locate_wait_mode_reg <= window_wait_mode_reg;
+    locate_cur_valid_reg <= window_cur_valid_reg;
+    locate_next_psn_reg <= window_next_psn_reg;
+    locate_una_psn_reg <= window_una_psn_reg;
+    locate_msg_start_reg <= window_msg_start_reg;
+    locate_tx_seq_reg <= window_tx_seq_reg;
+    locate_una_seq_reg <= window_una_seq_reg;
+    locate_window_open_reg <= outstanding < `VTR_WINDOW;
+    live_holes_reg <= window_holes_reg & in_flight_mask;
 
-    if (s_state_reg == S_DECIDE) begin
-      window_open_reg <= outstanding < `VTR_WINDOW;
-      live_holes_reg  <= holes_reg & in_flight_mask;
-    end
+    choose_index_reg <= locate_index_reg;
+    choose_send_ok_reg <= locate_send_ok_reg;
+    choose_wait_mode_reg <= locate_wait_mode_reg;
+    choose_cur_valid_reg <= locate_cur_valid_reg;
+    choose_next_psn_reg <= locate_next_psn_reg;
+    choose_una_psn_reg <= locate_una_psn_reg;
+    choose_tx_seq_reg <= locate_tx_seq_reg;
+    choose_una_seq_reg <= locate_una_seq_reg;
+    choose_window_open_reg <= locate_window_open_reg;
+    has_hole_reg <= |live_holes_reg;
+    hole_index_reg <= lowest_hole;
+    start_below_reg        <= locate_msg_start_reg & ~{{(BITMAP_W - 1) {1'b0}}, 1'b1} &
+        (~({BITMAP_W{1'b1}} << lowest_hole) | ({{(BITMAP_W - 1) {1'b0}}, 1'b1} << lowest_hole));
 
-    if (s_state_reg == S_LOCATE) begin
-      has_hole_reg <= |live_holes_reg;
-      hole_index_reg <= lowest_hole;
-      start_below_reg <= msg_start_reg & ~{{(BITMAP_W - 1) {1'b0}}, 1'b1} &
-          (~({BITMAP_W{1'b1}} << lowest_hole) | ({{(BITMAP_W - 1) {1'b0}}, 1'b1} << lowest_hole));
-    end
-
-    // A connection that is not ready, has faulted, waits for RNR, or has
-    // neither a hole to resend nor an open window sends nothing.
-    if (s_state_reg == S_CHOOSE) begin
-      kind_mem[s_index_reg] <= (cfg_state_reg != `VTR_CS_READY) || faulted_reg || rnr_wait_reg ||
-          (!choose_rtx && !window_open_reg) ? KIND_FINISH : KIND_SEND;
-      more_mem[s_index_reg] <= 1'b0;
-      rtx_mem[s_index_reg] <= choose_rtx;
-      take_mem[s_index_reg] <= !choose_rtx && !cur_valid_reg;
+    // Neither a hole to resend nor an open window also sends nothing.
+    if (choose_valid_reg) begin
+      kind_mem[choose_index_reg] <= (!choose_send_ok_reg || (!choose_rtx &&
+          !choose_window_open_reg)) ? KIND_FINISH : KIND_SEND;
+      rtx_mem[choose_index_reg] <= choose_rtx;
+      take_mem[choose_index_reg] <= !choose_rtx && !choose_cur_valid_reg;
       if (choose_rtx) begin
-        psn_mem[s_index_reg] <= una_psn_reg + {18'd0, hole_index_reg};
-        seq_mem[s_index_reg] <= una_seq_reg + {9'd0, start_count};
+        psn_mem[choose_index_reg] <= choose_una_psn_reg + {18'd0, hole_index_reg};
+        seq_mem[choose_index_reg] <= choose_una_seq_reg + {9'd0, start_count};
       end else begin
-        psn_mem[s_index_reg] <= next_psn_reg;
-        seq_mem[s_index_reg] <= cur_valid_reg ? tx_seq_reg - 1'b1 : tx_seq_reg;
+        psn_mem[choose_index_reg] <= choose_next_psn_reg;
+        seq_mem[choose_index_reg] <= choose_cur_valid_reg ? choose_tx_seq_reg - 1'b1 :
+            choose_tx_seq_reg;
       end
     end
   end
 
-  // DESCRIPTOR AND SIZES
-  reg  [        1:0] c_state_reg;
-  reg  [ENTRY_W-1:0] c_index_reg;
-  wire               c_accept;
-  wire               b_read_request;
-  wire [       13:0] b_mtu_bytes;
-  reg  [       31:0] b_remaining_reg;
-  wire [       31:0] b_offset;
-  wire [       31:0] b_length;
-  wire               b_rtx;
+  // DESCRIPTOR LOOKUP
+  // Lookups are asked in entry order without waiting for the answers, which
+  // come back in the order they were asked. An entry that sends nothing is
+  // passed over without a lookup.
+  reg  [      PTR_W-1:0] snapped_ptr_reg;
+  reg  [      PTR_W-1:0] desc_ask_ptr_reg;
+  reg  [      PTR_W-1:0] desc_answer_ptr_reg;
+  reg  [ENTRY_COUNT-1:0] desc_asked_reg;
+  wire [    ENTRY_W-1:0] desc_ask_index;
+  wire [    ENTRY_W-1:0] desc_answer_index;
+  wire                   desc_ask_pending;
+  wire                   desc_ask_send;
+  wire                   desc_ask_step;
+  wire                   desc_answer_pending;
+  wire                   desc_answer_asked;
+  wire                   desc_answer_step;
 
-  assign c_accept = c_state_reg == C_IDLE;
-  assign b_read_request = !read_response_mem[b_index_reg] &&
-      (desc_opcode_mem[b_index_reg] == `VTR_SDESC_OP_READ);
-  assign b_mtu_bytes = 14'd1024 << mtu_mem[b_index_reg];
-  assign b_offset = offset_mem[b_index_reg];
-  assign b_length = length_mem[b_index_reg];
-  assign b_rtx = rtx_mem[b_index_reg];
+  assign desc_ask_index = desc_ask_ptr_reg[ENTRY_W-1:0];
+  assign desc_answer_index = desc_answer_ptr_reg[ENTRY_W-1:0];
+  assign desc_ask_pending = desc_ask_ptr_reg != snapped_ptr_reg;
+  assign desc_ask_send = kind_mem[desc_ask_index] == KIND_SEND;
+  assign desc_ask_step = desc_ask_pending && (!desc_ask_send || m_desc_ready);
+  assign desc_answer_pending = desc_answer_ptr_reg != desc_ask_ptr_reg;
+  assign desc_answer_asked = desc_asked_reg[desc_answer_index];
+  assign desc_answer_step = desc_answer_pending && (!desc_answer_asked || s_desc_valid);
+
+  assign m_desc_valid = desc_ask_pending && desc_ask_send;
+  assign m_desc_conn = conn_mem[desc_ask_index];
+  assign m_desc_gen = gen_mem[desc_ask_index];
+  assign m_desc_seq = seq_mem[desc_ask_index];
+  assign m_desc_take = take_mem[desc_ask_index];
+  assign m_desc_first_psn = psn_mem[desc_ask_index];
+  assign m_desc_send_seq = send_seq_mem[desc_ask_index];
+  assign m_desc_read_seq = read_seq_mem[desc_ask_index];
+  assign s_desc_ready = desc_answer_pending && desc_answer_asked;
 
   always @(posedge clk) begin
     if (rst) begin
-      b_state_reg <= B_IDLE;
+      snapped_ptr_reg     <= {PTR_W{1'b0}};
+      desc_ask_ptr_reg    <= {PTR_W{1'b0}};
+      desc_answer_ptr_reg <= {PTR_W{1'b0}};
     end else begin
-      case (b_state_reg)
-        B_IDLE: begin
-          if (s_state_reg == S_PASS) begin
-            b_state_reg <= (kind_mem[s_index_reg] == KIND_SEND) ? B_REQ : B_PASS;
-          end
-        end
-        B_REQ: begin
-          if (m_desc_ready) begin
-            b_state_reg <= B_WAIT;
-          end
-        end
-        B_WAIT: begin
-          if (s_desc_valid) begin
-            b_state_reg <= s_desc_hit ? B_OFFSET : B_PASS;
-          end
-        end
-        B_OFFSET: begin
-          b_state_reg <= B_REMAIN;
-        end
-        B_REMAIN: begin
-          b_state_reg <= B_PASS;
-        end
-        B_PASS: begin
-          if (c_accept) begin
-            b_state_reg <= B_IDLE;
-          end
-        end
-        default: begin
-          b_state_reg <= B_IDLE;
-        end
-      endcase
-    end
-
-    if (s_done) begin
-      b_index_reg <= s_index_reg;
-    end
-
-    if (b_state_reg == B_WAIT && s_desc_valid) begin
-      if (!s_desc_hit) begin
-        kind_mem[b_index_reg] <= KIND_FINISH;
-        more_mem[b_index_reg] <= b_rtx;
+      if (s_done) begin
+        snapped_ptr_reg <= snapped_ptr_reg + 1'b1;
       end
-      read_response_mem[b_index_reg] <= s_desc_read_response;
-      desc_opcode_mem[b_index_reg]   <= s_desc_opcode;
-      length_mem[b_index_reg]        <= s_desc_length;
-      laddr_mem[b_index_reg]         <= s_desc_laddr;
-      lkey_mem[b_index_reg]          <= s_desc_lkey;
-      raddr_mem[b_index_reg]         <= s_desc_raddr;
-      rkey_mem[b_index_reg]          <= s_desc_rkey;
-      msg_id_mem[b_index_reg]        <= s_desc_msg_id;
-      if (b_rtx) begin
-        offset_mem[b_index_reg] <= {8'd0, psn_mem[b_index_reg] - s_desc_first_psn} <<
-            ({2'b00, mtu_mem[b_index_reg]} + 4'd10);
+      if (desc_ask_step) begin
+        desc_ask_ptr_reg <= desc_ask_ptr_reg + 1'b1;
+      end
+      if (desc_answer_step) begin
+        desc_answer_ptr_reg <= desc_answer_ptr_reg + 1'b1;
+      end
+    end
+
+    if (desc_ask_step) begin
+      desc_asked_reg[desc_ask_index] <= desc_ask_send;
+    end
+
+    if (desc_answer_step) begin
+      miss_mem[desc_answer_index] <= desc_answer_asked && !s_desc_hit;
+    end
+
+    if (desc_answer_step && desc_answer_asked) begin
+      read_response_mem[desc_answer_index] <= s_desc_read_response;
+      desc_opcode_mem[desc_answer_index]   <= s_desc_opcode;
+      length_mem[desc_answer_index]        <= s_desc_length;
+      laddr_mem[desc_answer_index]         <= s_desc_laddr;
+      lkey_mem[desc_answer_index]          <= s_desc_lkey;
+      raddr_mem[desc_answer_index]         <= s_desc_raddr;
+      rkey_mem[desc_answer_index]          <= s_desc_rkey;
+      msg_id_mem[desc_answer_index]        <= s_desc_msg_id;
+      if (rtx_mem[desc_answer_index]) begin
+        offset_mem[desc_answer_index] <=
+            {8'd0, psn_mem[desc_answer_index] - s_desc_first_psn} <<
+            ({2'b00, mtu_mem[desc_answer_index]} + 4'd10);
       end else begin
-        offset_mem[b_index_reg] <= take_mem[b_index_reg] ? 32'd0 : cur_offset_mem[b_index_reg];
+        offset_mem[desc_answer_index] <= take_mem[desc_answer_index] ? 32'd0 :
+            cur_offset_mem[desc_answer_index];
       end
-    end
-
-    if (b_state_reg == B_OFFSET) begin
-      b_remaining_reg <= b_read_request ? 32'd0 : b_length - b_offset;
-      vaddr_mem[b_index_reg] <= laddr_mem[b_index_reg] + {32'd0, b_offset};
-      first_mem[b_index_reg] <= b_offset == 32'd0;
-    end
-
-    if (b_state_reg == B_REMAIN) begin
-      payload_mem[b_index_reg] <= (b_remaining_reg > {18'd0, b_mtu_bytes}) ?
-          b_mtu_bytes[12:0] : b_remaining_reg[12:0];
-      last_mem[b_index_reg] <= b_remaining_reg <= {18'd0, b_mtu_bytes};
     end
   end
 
-  assign m_desc_valid = b_state_reg == B_REQ;
-  assign m_desc_conn = conn_mem[b_index_reg];
-  assign m_desc_gen = gen_mem[b_index_reg];
-  assign m_desc_seq = seq_mem[b_index_reg];
-  assign m_desc_take = take_mem[b_index_reg];
-  assign m_desc_first_psn = psn_mem[b_index_reg];
-  assign m_desc_send_seq = send_seq_mem[b_index_reg];
-  assign m_desc_read_seq = read_seq_mem[b_index_reg];
-  assign s_desc_ready = b_state_reg == B_WAIT;
+  // PAYLOAD SIZE
+  // Two cycles after each answer, one entry a cycle.
+  reg                size_valid_reg;
+  reg  [ENTRY_W-1:0] size_index_reg;
+  reg                span_valid_reg;
+  reg  [ENTRY_W-1:0] span_index_reg;
+  reg  [       31:0] remaining_reg;
+  reg  [  PTR_W-1:0] sized_ptr_reg;
+  wire               size_read_request;
+  wire [       31:0] size_offset;
+  wire [       13:0] span_mtu_bytes;
+
+  assign size_read_request = !read_response_mem[size_index_reg] &&
+      (desc_opcode_mem[size_index_reg] == `VTR_SDESC_OP_READ);
+  assign size_offset = offset_mem[size_index_reg];
+  assign span_mtu_bytes = 14'd1024 << mtu_mem[span_index_reg];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      size_valid_reg <= 1'b0;
+      span_valid_reg <= 1'b0;
+      sized_ptr_reg  <= {PTR_W{1'b0}};
+    end else begin
+      size_valid_reg <= desc_answer_step;
+      span_valid_reg <= size_valid_reg;
+      if (span_valid_reg) begin
+        sized_ptr_reg <= sized_ptr_reg + 1'b1;
+      end
+    end
+    size_index_reg <= desc_answer_index;
+    span_index_reg <= size_index_reg;
+
+    if (size_valid_reg) begin
+      remaining_reg <= size_read_request ? 32'd0 : length_mem[size_index_reg] - size_offset;
+      vaddr_mem[size_index_reg] <= laddr_mem[size_index_reg] + {32'd0, size_offset};
+      first_mem[size_index_reg] <= size_offset == 32'd0;
+    end
+
+    if (span_valid_reg) begin
+      payload_mem[span_index_reg] <= (remaining_reg > {18'd0, span_mtu_bytes}) ?
+          span_mtu_bytes[12:0] : remaining_reg[12:0];
+      last_mem[span_index_reg] <= remaining_reg <= {18'd0, span_mtu_bytes};
+    end
+  end
 
   // TRANSLATION
-  wire b_done;
-  wire c_needs_check;
-  wire update_accept;
+  // Checks are asked in entry order without waiting for the answers, so a
+  // page walk of one packet overlaps the checks of the packets behind it.
+  reg  [      PTR_W-1:0] check_ask_ptr_reg;
+  reg  [      PTR_W-1:0] check_answer_ptr_reg;
+  reg  [ENTRY_COUNT-1:0] check_asked_reg;
+  wire [    ENTRY_W-1:0] check_ask_index;
+  wire [    ENTRY_W-1:0] check_answer_index;
+  wire                   check_ask_pending;
+  wire                   check_needed;
+  wire                   check_ask_step;
+  wire                   check_answer_pending;
+  wire                   check_answer_asked;
+  wire                   check_answer_step;
+  wire                   update_accept;
+  wire [            1:0] update_kind;
 
-  assign b_done = (b_state_reg == B_PASS) && c_accept;
-  assign c_needs_check = (kind_mem[b_index_reg] == KIND_SEND) && (payload_mem[b_index_reg] != 13'd0);
+  assign check_ask_index = check_ask_ptr_reg[ENTRY_W-1:0];
+  assign check_answer_index = check_answer_ptr_reg[ENTRY_W-1:0];
+  assign check_ask_pending = check_ask_ptr_reg != sized_ptr_reg;
+  assign check_needed = (kind_mem[check_ask_index] == KIND_SEND) && !miss_mem[check_ask_index] &&
+      (payload_mem[check_ask_index] != 13'd0);
+  assign check_ask_step = check_ask_pending && (!check_needed || m_txck_ready);
+  assign check_answer_pending = check_answer_ptr_reg != check_ask_ptr_reg;
+  assign check_answer_asked = check_asked_reg[check_answer_index];
+  assign check_answer_step = check_answer_pending && (!check_answer_asked || s_txck_valid);
+
+  assign m_txck_valid = check_ask_pending && check_needed;
+  assign m_txck_conn = conn_mem[check_ask_index];
+  assign m_txck_gen = gen_mem[check_ask_index];
+  assign m_txck_key = lkey_mem[check_ask_index];
+  assign m_txck_vaddr = vaddr_mem[check_ask_index];
+  assign m_txck_len = payload_mem[check_ask_index];
+  assign m_txck_remote = read_response_mem[check_ask_index];
+  assign s_txck_ready = check_answer_pending && check_answer_asked;
+  assign m_fault_host = host_error_mem[oldest_index];
 
   always @(posedge clk) begin
     if (rst) begin
-      c_state_reg <= C_IDLE;
+      check_ask_ptr_reg    <= {PTR_W{1'b0}};
+      check_answer_ptr_reg <= {PTR_W{1'b0}};
     end else begin
-      case (c_state_reg)
-        C_IDLE: begin
-          if (b_state_reg == B_PASS) begin
-            c_state_reg <= c_needs_check ? C_REQ : C_PASS;
-          end
-        end
-        C_REQ: begin
-          if (m_txck_ready) begin
-            c_state_reg <= C_WAIT;
-          end
-        end
-        C_WAIT: begin
-          if (s_txck_valid) begin
-            c_state_reg <= C_PASS;
-          end
-        end
-        C_PASS: begin
-          if (update_accept) begin
-            c_state_reg <= C_IDLE;
-          end
-        end
-        default: begin
-          c_state_reg <= C_IDLE;
-        end
-      endcase
-    end
-
-    if (b_done) begin
-      c_index_reg                 <= b_index_reg;
-      paddr_mem[b_index_reg]      <= 64'd0;
-      host_error_mem[b_index_reg] <= 1'b0;
-      paddr_next_mem[b_index_reg] <= 64'd0;
-      page_mem[b_index_reg]       <= `VTR_PAGE_4K;
-    end
-
-    if (c_state_reg == C_WAIT && s_txck_valid) begin
-      if (!s_txck_ok) begin
-        kind_mem[c_index_reg] <= KIND_FAULT;
+      if (check_ask_step) begin
+        check_ask_ptr_reg <= check_ask_ptr_reg + 1'b1;
       end
-      host_error_mem[c_index_reg] <= !s_txck_ok && s_txck_error;
-      paddr_mem[c_index_reg]      <= s_txck_paddr;
-      paddr_next_mem[c_index_reg] <= s_txck_paddr_next;
-      page_mem[c_index_reg]       <= s_txck_page;
+      if (check_answer_step) begin
+        check_answer_ptr_reg <= check_answer_ptr_reg + 1'b1;
+      end
+    end
+
+    if (check_ask_step) begin
+      check_asked_reg[check_ask_index] <= check_needed;
+    end
+
+    if (check_answer_step) begin
+      refused_mem[check_answer_index]    <= check_answer_asked && !s_txck_ok;
+      host_error_mem[check_answer_index] <= check_answer_asked && !s_txck_ok && s_txck_error;
+      paddr_mem[check_answer_index]      <= check_answer_asked ? s_txck_paddr : 64'd0;
+      paddr_next_mem[check_answer_index] <= check_answer_asked ? s_txck_paddr_next : 64'd0;
+      page_mem[check_answer_index]       <= check_answer_asked ? s_txck_page : `VTR_PAGE_4K;
     end
   end
 
-  assign m_txck_valid = c_state_reg == C_REQ;
-  assign m_fault_host = host_error_mem[oldest_ptr_reg];
-  assign m_txck_conn = conn_mem[c_index_reg];
-  assign m_txck_gen = gen_mem[c_index_reg];
-  assign m_txck_key = lkey_mem[c_index_reg];
-  assign m_txck_vaddr = vaddr_mem[c_index_reg];
-  assign m_txck_len = payload_mem[c_index_reg];
-  assign m_txck_remote = read_response_mem[c_index_reg];
-  assign s_txck_ready = c_state_reg == C_WAIT;
+  // The choice, the lookup and the check each settle the packet's kind.
+  assign update_kind = refused_mem[oldest_index] ? KIND_FAULT :
+      (kind_mem[oldest_index] != KIND_SEND || miss_mem[oldest_index]) ? KIND_FINISH : KIND_SEND;
 
   // RECORD UPDATE AND OUTPUT
   wire update_written;  // writeback or release of the oldest entry taken
@@ -685,38 +732,38 @@ module vtr_tx_segment #(
       .local_ip4          (local_ip4),
       .local_ip6          (local_ip6),
       .udp_port           (udp_port),
-      .s_valid            (c_state_reg == C_PASS),
+      .s_valid            (check_answer_ptr_reg != oldest_ptr_reg),
       .s_ready            (update_accept),
-      .kind               (kind_mem[oldest_ptr_reg]),
-      .more               (more_mem[oldest_ptr_reg]),
-      .conn               (conn_mem[oldest_ptr_reg]),
-      .gen                (gen_mem[oldest_ptr_reg]),
-      .ideal              (ideal_mem[oldest_ptr_reg]),
-      .ipv6               (ipv6_mem[oldest_ptr_reg]),
-      .remote_conn        (remote_conn_mem[oldest_ptr_reg]),
-      .remote_mac         (remote_mac_mem[oldest_ptr_reg]),
-      .sport              (sport_mem[oldest_ptr_reg]),
-      .remote_ip          (remote_ip_mem[oldest_ptr_reg]),
-      .rtx                (rtx_mem[oldest_ptr_reg]),
-      .take               (take_mem[oldest_ptr_reg]),
-      .psn                (psn_mem[oldest_ptr_reg]),
-      .seq                (seq_mem[oldest_ptr_reg]),
-      .read_response      (read_response_mem[oldest_ptr_reg]),
-      .desc_opcode        (desc_opcode_mem[oldest_ptr_reg]),
-      .length             (length_mem[oldest_ptr_reg]),
-      .laddr              (laddr_mem[oldest_ptr_reg]),
-      .lkey               (lkey_mem[oldest_ptr_reg]),
-      .raddr              (raddr_mem[oldest_ptr_reg]),
-      .rkey               (rkey_mem[oldest_ptr_reg]),
-      .msg_id             (msg_id_mem[oldest_ptr_reg]),
-      .offset             (offset_mem[oldest_ptr_reg]),
-      .payload            (payload_mem[oldest_ptr_reg]),
-      .first              (first_mem[oldest_ptr_reg]),
-      .last               (last_mem[oldest_ptr_reg]),
-      .vaddr              (vaddr_mem[oldest_ptr_reg][20:0]),
-      .paddr              (paddr_mem[oldest_ptr_reg]),
-      .paddr_next         (paddr_next_mem[oldest_ptr_reg]),
-      .page               (page_mem[oldest_ptr_reg]),
+      .kind               (update_kind),
+      .more               (miss_mem[oldest_index] && rtx_mem[oldest_index]),
+      .conn               (conn_mem[oldest_index]),
+      .gen                (gen_mem[oldest_index]),
+      .ideal              (ideal_mem[oldest_index]),
+      .ipv6               (ipv6_mem[oldest_index]),
+      .remote_conn        (remote_conn_mem[oldest_index]),
+      .remote_mac         (remote_mac_mem[oldest_index]),
+      .sport              (sport_mem[oldest_index]),
+      .remote_ip          (remote_ip_mem[oldest_index]),
+      .rtx                (rtx_mem[oldest_index]),
+      .take               (take_mem[oldest_index]),
+      .psn                (psn_mem[oldest_index]),
+      .seq                (seq_mem[oldest_index]),
+      .read_response      (read_response_mem[oldest_index]),
+      .desc_opcode        (desc_opcode_mem[oldest_index]),
+      .length             (length_mem[oldest_index]),
+      .laddr              (laddr_mem[oldest_index]),
+      .lkey               (lkey_mem[oldest_index]),
+      .raddr              (raddr_mem[oldest_index]),
+      .rkey               (rkey_mem[oldest_index]),
+      .msg_id             (msg_id_mem[oldest_index]),
+      .offset             (offset_mem[oldest_index]),
+      .payload            (payload_mem[oldest_index]),
+      .first              (first_mem[oldest_index]),
+      .last               (last_mem[oldest_index]),
+      .vaddr              (vaddr_mem[oldest_index][20:0]),
+      .paddr              (paddr_mem[oldest_index]),
+      .paddr_next         (paddr_next_mem[oldest_index]),
+      .page               (page_mem[oldest_index]),
       .m_ctx_valid        (update_ctx_valid),
       .m_ctx_ready        (update_ctx_ready),
       .m_ctx_op           (update_ctx_op),
@@ -759,8 +806,8 @@ module vtr_tx_segment #(
   // ENTRY BOOKKEEPING
   always @(posedge clk) begin
     if (rst) begin
-      alloc_ptr_reg    <= {ENTRY_W{1'b0}};
-      oldest_ptr_reg   <= {ENTRY_W{1'b0}};
+      alloc_ptr_reg    <= {PTR_W{1'b0}};
+      oldest_ptr_reg   <= {PTR_W{1'b0}};
       entries_used_reg <= {(ENTRY_W + 1) {1'b0}};
       live_reg         <= {ENTRY_COUNT{1'b0}};
     end else begin
@@ -773,9 +820,9 @@ module vtr_tx_segment #(
       entries_used_reg <= entries_used_reg + {{ENTRY_W{1'b0}}, queue_pop} -
           {{ENTRY_W{1'b0}}, update_done};
       for (k = 0; k < ENTRY_COUNT; k = k + 1) begin
-        if (queue_pop && alloc_ptr_reg == k[ENTRY_W-1:0]) begin
+        if (queue_pop && alloc_index == k[ENTRY_W-1:0]) begin
           live_reg[k] <= 1'b1;
-        end else if ((update_written || update_done) && oldest_ptr_reg == k[ENTRY_W-1:0]) begin
+        end else if ((update_written || update_done) && oldest_index == k[ENTRY_W-1:0]) begin
           live_reg[k] <= 1'b0;
         end
       end
