@@ -1965,6 +1965,72 @@ module vtr_tx_builder_tb;
                          idle_ready_cycles));
         else $display("PASS stream: 1 KiB frames back to back whenever staged in time");
       end
+      "small": begin
+        // 64-byte WRITEs, one message per packet, on 32 connections that are
+        // released whenever they are free, with a fast host and the stream
+        // always ready. Frames 64 to 447 are timed at their first beats.
+        longint unsigned cycles;
+        int measured;
+        real per_frame;
+        conn_total = 32;
+        force_mtu = `VTR_MTU_1K;
+        tready_percent = 100;
+        host_latency_min = 30;
+        host_latency_max = 60;
+        host_full_rate = 1;
+        for (int conn = 0; conn < conn_total; conn++) begin
+          force_ipv6 = 0;
+          create_conn(conn);
+          for (int i = 0; i < 16; i++) begin
+            work_t w;
+            w = random_work(conn);
+            w.read_response = 0;
+            w.opcode = `VTR_SDESC_OP_WRITE;
+            w.length = 64;
+            w.laddr[5:0] = 6'd0;
+            w.lkey = 0;
+            posted[conn].push_back(w);
+          end
+        end
+        releases_taken = 0;
+        fork
+          begin
+            bit pending;
+            pending = 1;
+            while (pending) begin
+              pending = 0;
+              for (int conn = 0; conn < conn_total; conn++) begin
+                if (posted[conn].size() != 0) pending = 1;
+                if (!busy[conn] && posted[conn].size() != 0) begin
+                  if (((req_model[conn][`VTR_REQ_NEXT_PSN] - req_model[conn][`VTR_REQ_UNA_PSN]) &
+                       24'hFFFFFF) > 48) begin
+                    ack_update_all(conn);
+                  end
+                  release_conn_now(conn);
+                end
+              end
+              @(posedge clk);
+            end
+          end
+        join
+        wait_idle(60000);
+        measured = 0;
+        if (data_starts.size() > 448) begin
+          measured = 384;
+          cycles   = data_starts[448] - data_starts[64];
+        end
+        if (measured == 0) begin
+          fail($sformatf("small: only %0d data frames", data_starts.size()));
+        end else begin
+          per_frame = real'(cycles) / real'(measured);
+          $display("MEASURE tx_builder_small: %0d frames of %0d beats in %0d cycles, %0.2f cycles per frame (stream limit %0d), %0d releases",
+                   measured, data_beats[64], cycles, per_frame, data_beats[64], releases_taken);
+          if (per_frame > 1.05 * real'(data_beats[64]))
+            fail($sformatf("small: %0.2f cycles per 64-byte frame, the stream takes one every %0d",
+                           per_frame, data_beats[64]));
+          else $display("PASS small: 64-byte frames at the stream's rate");
+        end
+      end
       "throughput": begin
         longint unsigned cycles;
         real rate;
