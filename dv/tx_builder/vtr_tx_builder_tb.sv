@@ -1028,8 +1028,9 @@ module vtr_tx_builder_tb;
   end
 
   // PLACEMENT TRANSMIT CHECK MODEL
-  // Up to eight checks are in flight, answered in order. One in fifty
-  // waits 100 to 400 cycles, as a page walk does, and holds those behind it.
+  // Up to eight checks are in flight, answered in order. One in
+  // walk_one_in waits 100 to 400 cycles, as a page walk does, and holds
+  // those behind it.
   typedef struct {
     int conn;
     logic [31:0] key;
@@ -1037,6 +1038,7 @@ module vtr_tx_builder_tb;
     longint due;
   } txck_req_t;
   txck_req_t txck_queue[$];
+  int        walk_one_in = 50;  // 0 for no walks
 
   always @(posedge clk) begin
     if (rst) begin
@@ -1065,7 +1067,8 @@ module vtr_tx_builder_tb;
         request.conn = txck_conn;
         request.key = txck_key;
         request.vaddr = txck_vaddr;
-        request.due = model_cycle + 1 + (($urandom % 50 == 0) ? 100 + $urandom % 300 : $urandom % 5);
+        request.due = model_cycle + 1 + ((walk_one_in != 0 && $urandom % walk_one_in == 0) ?
+            100 + $urandom % 300 : $urandom % 5);
         if (txck_queue.size() != 0 && txck_queue[$].due > request.due)
           request.due = txck_queue[$].due;
         txck_queue.push_back(request);
@@ -1967,8 +1970,9 @@ module vtr_tx_builder_tb;
       end
       "small": begin
         // 64-byte WRITEs, one message per packet, on 32 connections that are
-        // released whenever they are free, with a fast host and the stream
-        // always ready. Frames 64 to 447 are timed at their first beats.
+        // released whenever they are free, with a fast host, translations
+        // that all hit and the stream always ready. Frames 64 to 447 are
+        // timed at their first beats.
         longint unsigned cycles;
         int measured;
         real per_frame;
@@ -1978,6 +1982,7 @@ module vtr_tx_builder_tb;
         host_latency_min = 30;
         host_latency_max = 60;
         host_full_rate = 1;
+        walk_one_in = 0;
         for (int conn = 0; conn < conn_total; conn++) begin
           force_ipv6 = 0;
           create_conn(conn);

@@ -101,7 +101,6 @@ module vtr_tx_update #(
   localparam [3:0] D_UPDATE = 4'd4;
   localparam [3:0] D_WRITEBACK = 4'd5;
   localparam [3:0] D_RELEASE = 4'd6;
-  localparam [3:0] D_HEADER = 4'd7;
   localparam [3:0] D_OUTPUT = 4'd8;
   localparam [3:0] D_FAULT = 4'd9;
   localparam [3:0] D_REPORT = 4'd10;
@@ -231,6 +230,7 @@ module vtr_tx_update #(
 
   // STATE MACHINE
   wire ctx_take;
+  wire lock_now;
   wire rsp_take;
   wire arm_take;
   wire pkt_take;
@@ -271,7 +271,7 @@ module vtr_tx_update #(
         D_IDLE: begin
           if (s_valid) begin
             if (kind == KIND_SEND) begin
-              state_reg <= D_LOCK_REQ;
+              state_reg <= ctx_take ? D_LOCK_WAIT : D_LOCK_REQ;
             end else if (kind == KIND_FAULT) begin
               state_reg <= D_FAULT;
             end else begin
@@ -306,19 +306,16 @@ module vtr_tx_update #(
         end
         D_WRITEBACK: begin
           if (ctx_take) begin
-            state_reg <= D_HEADER;
+            arm_pending_reg    <= arm_reg;
+            pkt_pending_reg    <= 1'b1;
+            report_pending_reg <= 1'b1;
+            state_reg          <= D_OUTPUT;
           end
         end
         D_RELEASE: begin
           if (ctx_take) begin
             finish(16'd0, !faulted);
           end
-        end
-        D_HEADER: begin
-          arm_pending_reg    <= arm_reg;
-          pkt_pending_reg    <= 1'b1;
-          report_pending_reg <= 1'b1;
-          state_reg          <= D_OUTPUT;
         end
         D_OUTPUT: begin
           if ((!arm_pending_reg || arm_take) && (!pkt_pending_reg || pkt_take) &&
@@ -361,7 +358,7 @@ module vtr_tx_update #(
           ((|(holes_after & mask_after)) || (outstanding_after_reg < `VTR_WINDOW));
     end
 
-    if (state_reg == D_HEADER) begin
+    if (state_reg == D_WRITEBACK) begin
       header_reg       <= header_beats;
       header_bytes_reg <= header_bytes;
     end
@@ -370,13 +367,15 @@ module vtr_tx_update #(
   // OUTPUTS
   assign s_ready = state_reg == D_IDLE;
 
-  assign m_ctx_valid = (state_reg == D_LOCK_REQ) || (state_reg == D_WRITEBACK) ||
+  // The lock of a packet to send is offered from the cycle the packet arrives.
+  assign lock_now = (state_reg == D_IDLE) && s_valid && (kind == KIND_SEND);
+  assign m_ctx_valid = lock_now || (state_reg == D_LOCK_REQ) || (state_reg == D_WRITEBACK) ||
       (state_reg == D_RELEASE);
-  assign m_ctx_op = (state_reg == D_LOCK_REQ) ? `VTR_CTX_OP_LOCK :
+  assign m_ctx_op = (lock_now || state_reg == D_LOCK_REQ) ? `VTR_CTX_OP_LOCK :
       (state_reg == D_WRITEBACK) ? `VTR_CTX_OP_WRITEBACK : `VTR_CTX_OP_RELEASE;
   assign m_ctx_data = {{(512 - `VTR_REQ_W) {1'b0}}, record_reg};
   assign s_ctx_ready = state_reg == D_LOCK_WAIT;
-  assign written = ctx_take && (state_reg != D_LOCK_REQ);
+  assign written = ctx_take && (state_reg == D_WRITEBACK || state_reg == D_RELEASE);
   assign done = ((state_reg == D_OUTPUT) && (!arm_pending_reg || arm_take) &&
       (!pkt_pending_reg || pkt_take) && (!report_pending_reg || report_take)) ||
       ((state_reg == D_REPORT) && report_take);
