@@ -123,52 +123,58 @@ A release is taken in the cycle it is offered whenever the release queue
 (8 entries) has room. The pacer's ideal departure of the release arrives a
 few cycles later on ``s_ideal_*`` and is queued beside it.
 
-Packet set-up is a pipeline of four stages, each holding one packet, so four
-packets are set up at once. A packet owns one of four entries from its
-snapshot until the update stage has handed it on, the stages fill its fields
-in turn and pass on the entry index, and the update stage works on the
-oldest entry. The cycle counts below follow from the state sequences.
+A release leaves the queue for one of 16 set-up entries, one a cycle, and
+keeps that entry until the record update has handed it on. Entries move
+through the steps below in release order. Each step has its own pointer into
+the entries and works on one entry a cycle, so a step never waits for the
+answer to an earlier request before it asks the next one.
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
+   * - Step
      - Work
-     - Cycles with single-cycle neighbours
-   * - Snapshot and choice
-     - configuration and requester snapshots, window, lowest hole, message
-       of the hole, packet choice
-     - 8 plus the store's latency
-   * - Descriptor
-     - lookup (with ``take`` for a new message), offset, remaining bytes,
-       payload size
-     - 5 plus the lookup's latency
+   * - Snapshot requests
+     - configuration snapshot, then requester snapshot, of each entry
+   * - Choice
+     - three stages after the requester snapshot returns: window and live
+       holes, lowest hole and the message starts below it, packet choice
+   * - Descriptor lookup
+     - lookup (with ``take`` for a new message), asked in order, answered in
+       order
+   * - Payload size
+     - two stages after the answer: offset, remaining bytes and buffer
+       address, then payload size and LAST
    * - Translation
-     - transmit check of the payload buffer
-     - 3 plus the check's latency
+     - transmit check of the payload buffer, asked in order, answered in
+       order
    * - Record update
-     - lock, two update cycles, writeback, header, then report, timer arm
-       and hand-off together
-     - 8 plus the store's latency
+     - lock, two update cycles, writeback and header, then report, timer
+       arm and hand-off together, one entry at a time
 
-A packet that sends nothing (connection not ready, RNR wait, window closed,
-descriptor miss, refused translation) passes through the later stages
-without work, so reports and faults stay in release order.
+The lookup and the check are asked only for an entry that still has a packet
+to send. Any other entry passes the step in one cycle, so reports and faults
+stay in release order. Because answers return in order, a page walk for one
+check holds the entries behind it at the translation step, but their lookups
+and checks are already asked, and the walk overlaps theirs.
 
-The snapshot and update stages share the context store port. The update
-stage has priority, a request offered to the store is held until it is
-taken, and a four-entry queue records which stage each response belongs to,
-since responses come back in request order. The update stage writes back
-within 8 cycles of its lock response.
+The record update works on the oldest entry once its check is answered. It
+offers the lock in the cycle the entry arrives, and with the store's
+latency of about three cycles it takes about eight cycles per packet. This is
+now the slowest step (see Not built).
+
+The snapshot and update steps share the context store port. The update step
+has priority, a request offered to the store is held until it is taken, and
+a four-entry queue records which step each response belongs to, since
+responses come back in request order. The update step writes back within 8
+cycles of its lock response.
 
 A release waits in the queue while an earlier packet of its connection has
 not yet written back, so its snapshot sees that packet's update. The store
 answers a snapshot with the value after every writeback accepted before it,
 which is all the forwarding the builder needs. The pacer does not release a
 connection again before its report, so in the design this wait happens only
-when a bench does. The descriptor lookup and the transmit check keep their
-valid/ready handshakes and work with an answer in the next cycle or many
-cycles later.
+when a bench does.
 
 Packet queue
 ~~~~~~~~~~~~
@@ -177,8 +183,9 @@ A packet that has been set up and reported waits in the packet queue
 (``PACKET_QUEUE_DEPTH``, 16 entries of 1,300 bits, a RAM) for staging space.
 The report therefore reaches the pacer without waiting for payload or for
 the stream, and the pacer's schedule is not held up when the host or the
-stream falls behind for a while. Only when the packet queue, the four
-pipeline entries and the release queue are all full is a release refused.
+stream falls behind for a while. A release is refused only when the release
+queue is full, after all 16 set-up entries are taken, either behind a full
+packet queue or behind a check that waits for a page walk.
 
 Staging
 ~~~~~~~
@@ -299,7 +306,7 @@ Storage
      - 16 x 1,300 bits
      - ``vtr_fifo`` in a ``vtr_ram_1r1w``
    * - Set-up entries
-     - 4 x about 800 bits
+     - 16 x about 800 bits
      - flops
    * - Reader queues, output queues
      - 8 x 512 raw and 2 x 1,024 header per reader, 4 x 577 for data and
@@ -510,11 +517,19 @@ Frames are compared byte for byte, with the trailer from zlib's crc32.
        beat every cycle after 30 to 60 cycles, ``tready`` always high. Frame
        rate printed, and no idle stream cycle allowed while beats of the next
        frame are queued or its packet has been summed for 4 cycles
+   * - ``small``
+     - 64-byte WRITEs, one message per packet, on 32 connections released
+       whenever they are free, a fast host, no page walks and ``tready``
+       always high. Cycles per frame printed and checked against the
+       stream's limit of one frame per beat count (3 beats), with 5% slack
 
 The bench also checks every descriptor lookup (connection, sequence, take)
 and every translation request (connection, key, address, length, remote
 right) against the model, and at the end compares every requester and
-responder record in the store with the model. Its pacer model hands over
+responder record in the store with the model. The fetch model keeps up to
+four lookups and the placement model up to eight checks in flight, and one
+check in fifty waits 100 to 400 cycles, as a page walk does, holding the
+answers behind it. Its pacer model hands over
 each release's ideal departure three to eight cycles after the release, and
 the bench checks every ``stat_port_late`` against the cycle the frame's first
 beat was taken, and counts the ``stat_retransmit`` and ``stat_ack`` pulses
@@ -531,14 +546,17 @@ of the test list (``make test T=tx_builder_``):
    * - Releases of different connections taken back to back (``intake``)
      - 96 of 96 in the cycle they were offered, 8 in 8 cycles per burst
    * - Packets reported with the stream held off (``backlog``)
-     - 49 reported and 60 releases taken, then all 256 frames sent
+     - 49 reported and 65 releases taken, then all 256 frames sent
    * - 1 KiB frames on the stream (``stream``)
      - 18.03 cycles per frame of 18 beats (165 Gb/s of frames), no idle
-       cycle while the next frame was ready, 28 to 31 idle cycles in 959
+       cycle while the next frame was ready, 22 to 32 idle cycles in 959
        frames while payload was still arriving
    * - Payload rate, 4 KiB WRITEs, 1 us host latency, 90% ``tready``
        (``throughput``)
-     - 146.6 to 147.4 Gb/s (55.0 to 55.4 bytes a cycle), target 100 Gb/s
+     - 146.6 to 147.6 Gb/s (55.0 to 55.4 bytes a cycle), target 100 Gb/s
+   * - 64-byte frames of different connections (``small``)
+     - 8.28 to 8.34 cycles per frame of 3 beats against the stream's 3
+       (fails, see Not built)
    * - Payload reads in flight
      - 124, the host model's limit
    * - Frames compared byte for byte per run
@@ -548,23 +566,35 @@ Before the header store, with the header beats read from the banks by both
 passes, 1 KiB frames took 19.75 cycles each, because the two passes then
 needed every read cycle of both banks.
 
+Timing
+------
+
+We ran ``make synth TOP=vtr_tx_builder`` once on the set-up pipeline with
+16 entries. It gives 218,399 cells, 53,116 of them registers, and 122
+register-file macros (48 of 128 x 64 and 74 of 32 x 46 bits). The worst
+slack by the layout estimate is 8.7 ps at 3,000 ps. The worst path runs from
+the oldest entry's pointer through the 16-way selection of its header
+fields and the IPv4 header checksum into the header register. It is the
+path to watch when entries or header logic are added.
+
 Not built
 ---------
 
-- The set-up pipeline holds one packet per stage, so its rate is set by the
-  slowest stage. By their state sequences the snapshot and update stages
-  each take about 8 cycles plus the context store's latency per packet, so
-  small packets are limited to roughly one every 12 cycles. This has not been
-  measured with small packets.
+- The record update handles one packet at a time, from its lock to the
+  hand-off, which takes about eight cycles per packet with the store's
+  latency. It sets the rate of small packets (8.28 cycles per 64-byte frame
+  in ``small``, where the stream takes 3) and the time the builder needs to
+  catch up after a page walk. The same test took 10.96 cycles per frame
+  when each set-up stage held one packet. Overlapping the locks of
+  different connections would change the rule that the builder never locks
+  a record while it holds one, and a lock must then never wait on the
+  packet queue.
 - Only the last four connections with a payload read error are kept for
   dropping their later frames. A fifth one replaces the oldest, whose
   remaining staged frames would then be sent.
 - The builder does not check the descriptor (opcode, length). The
   work-queue fetch completes malformed descriptors itself.
-- The header store (two RAMs of 32 x 1,024 bits) and the packet queue
-  (16 x 1,300 bits) are new and have not been through synthesis, so their
-  macro count and area are not known.
-- The unit has been simulated and linted but not synthesized on its own.
-  The IPv4 header checksum (eight words and two folds, from registered
-  fields) and the 64-bit population count of the retransmission lookup are
-  each done in one cycle and are the paths to watch at 3.0 ns.
+- A packet that was locked before its connection's fault can still leave
+  after the work-queue fetch has flushed the connection's messages.
+- The unit has been synthesized on its own at full size but not placed and
+  routed (see Timing).
