@@ -155,13 +155,13 @@ answer to an earlier request before it asks the next one.
 The lookup and the check are asked only for an entry that still has a packet
 to send. Any other entry passes the step in one cycle, so reports and faults
 stay in release order. Because answers return in order, a page walk for one
-check holds the entries behind it at the translation step, but their lookups
-and checks are already asked, and the walk overlaps theirs.
+check holds the entries behind it at the translation step. Their lookups
+and checks have been asked by then, so their own walks overlap it.
 
 The record update works on the oldest entry once its check is answered. It
 offers the lock in the cycle the entry arrives, and with the store's
 latency of about three cycles it takes about eight cycles per packet. This is
-now the slowest step (see Not built).
+the slowest step (see Not built).
 
 The snapshot and update steps share the context store port. The update step
 has priority, a request offered to the store is held until it is taken, and
