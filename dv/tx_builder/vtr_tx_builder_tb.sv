@@ -1400,6 +1400,14 @@ module vtr_tx_builder_tb;
     rsp = '0;
     rsp_model[conn] = rsp;
     posted[conn].delete();
+
+    // The fetch drops the items bound to the connection before, so a new
+    // take of a reused sequence finds nothing
+    begin
+      longint stale[$];
+      foreach (bound[key]) if ((key >> 16) == conn) stale.push_back(key);
+      foreach (stale[i]) bound.delete(stale[i]);
+    end
     ctx_request(`VTR_CTX_OP_WRITEBACK, `VTR_CTX_REC_CFG, conn, gen, 512'(cfg), unused);
     ctx_request(`VTR_CTX_OP_LOCK, `VTR_CTX_REC_REQ, conn, gen, '0, unused);
     ctx_request(`VTR_CTX_OP_WRITEBACK, `VTR_CTX_REC_REQ, conn, gen, 512'(req), unused);
