@@ -1731,9 +1731,16 @@ module vtr_tx_builder_tb;
           work_t w;
           w = random_work(conn);
           if (w.length == 0) w.length = 100;
-          if (conn % 4 == 0) w.lkey = FAULT_KEY;
-          else if (conn % 4 == 2) w.lkey = WALK_ERROR_KEY;
-          else error_conn[conn] = 1;
+          if (conn % 4 == 0) begin
+            w.lkey = FAULT_KEY;
+          end else if (conn % 4 == 2) begin
+            // A WRITE, so the item is checked whatever the random draw
+            w.lkey = WALK_ERROR_KEY;
+            w.read_response = 0;
+            w.opcode = `VTR_SDESC_OP_WRITE;
+          end else begin
+            error_conn[conn] = 1;
+          end
           posted[conn].push_back(w);
           w = random_work(conn);
           posted[conn].push_back(w);
