@@ -97,6 +97,7 @@ module vtr_tx_update #(
   localparam [3:0] D_IDLE = 4'd0;
   localparam [3:0] D_LOCK_REQ = 4'd1;
   localparam [3:0] D_LOCK_WAIT = 4'd2;
+  localparam [3:0] D_MEASURE = 4'd3;
   localparam [3:0] D_UPDATE = 4'd4;
   localparam [3:0] D_WRITEBACK = 4'd5;
   localparam [3:0] D_RELEASE = 4'd6;
@@ -128,17 +129,16 @@ module vtr_tx_update #(
       (desc_opcode == `VTR_SDESC_OP_WRITE) ? `VTR_OPC_WRITE : `VTR_OPC_READ_REQ;
 
   // LOCKED RECORD UPDATE
-  // The distances from the locked una are taken from the lock response as it
-  // arrives, a cycle ahead of the bitmap updates that use them.
+  // The distances from the locked una are registered in their own cycle,
+  // ahead of the bitmap updates that use them.
   reg  [     PSN_W-1:0] position_reg;
   reg  [     PSN_W-1:0] locked_outstanding_reg;
   reg  [     PSN_W-1:0] outstanding_after_reg;
   wire [  BITMAP_W-1:0] locked_holes;
   wire [  BITMAP_W-1:0] position_bit;
   wire                  still_hole;
+  wire [     PSN_W-1:0] locked_una;
   wire [     PSN_W-1:0] next_after;
-  wire [     PSN_W-1:0] response_next;
-  wire [     PSN_W-1:0] response_una;
   wire [  BITMAP_W-1:0] holes_after;
   wire [  BITMAP_W-1:0] mask_after;
   reg  [`VTR_REQ_W-1:0] record_next;
@@ -146,13 +146,12 @@ module vtr_tx_update #(
   wire                  faulted;
 
   assign faulted = record_reg[`VTR_REQ_FAULTED];
+  assign locked_una = record_reg[`VTR_REQ_UNA_PSN];
   assign locked_holes = record_reg[`VTR_REQ_HOLES];
   assign position_bit = {{(BITMAP_W - 1) {1'b0}}, 1'b1} << position_reg[5:0];
   assign still_hole = (position_reg < locked_outstanding_reg) && (position_reg < `VTR_WINDOW) &&
       |(locked_holes & position_bit);
   assign next_after = record_reg[`VTR_REQ_NEXT_PSN] + {{(PSN_W - 1) {1'b0}}, !rtx};
-  assign response_next = s_ctx_data[`VTR_REQ_NEXT_PSN];
-  assign response_una = s_ctx_data[`VTR_REQ_UNA_PSN];
   assign holes_after = rtx ? (locked_holes & ~position_bit) : locked_holes;
   assign mask_after = (outstanding_after_reg >= `VTR_WINDOW) ? {BITMAP_W{1'b1}} :
       ~({BITMAP_W{1'b1}} << outstanding_after_reg[5:0]);
@@ -291,9 +290,12 @@ module vtr_tx_update #(
             if (s_ctx_mismatch) begin
               finish(16'd0, 1'b0);
             end else begin
-              state_reg <= D_UPDATE;
+              state_reg <= D_MEASURE;
             end
           end
+        end
+        D_MEASURE: begin
+          state_reg <= D_UPDATE;
         end
         // A connection that the ACK engine has moved to error sends nothing
         // more. The work-queue fetch flushes its messages as soon as the
@@ -338,10 +340,13 @@ module vtr_tx_update #(
     end
 
     if (state_reg == D_LOCK_WAIT && rsp_take) begin
-      record_reg             <= s_ctx_data[`VTR_REQ_W-1:0];
-      position_reg           <= (rtx ? psn : response_next) - response_una;
-      locked_outstanding_reg <= response_next - response_una;
-      outstanding_after_reg  <= response_next + {{(PSN_W - 1) {1'b0}}, !rtx} - response_una;
+      record_reg <= s_ctx_data[`VTR_REQ_W-1:0];
+    end
+
+    if (state_reg == D_MEASURE) begin
+      position_reg <= (rtx ? psn : record_reg[`VTR_REQ_NEXT_PSN]) - locked_una;
+      locked_outstanding_reg <= record_reg[`VTR_REQ_NEXT_PSN] - locked_una;
+      outstanding_after_reg <= next_after - locked_una;
     end
 
     if (state_reg == D_UPDATE) begin
