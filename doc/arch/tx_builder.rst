@@ -86,9 +86,9 @@ the fault can still leave after the flush.
 Record update
 ~~~~~~~~~~~~~
 
-The distances from the locked ``U`` are registered as the lock response
-arrives and the bitmaps are updated in the next cycle, so the writeback is
-offered two cycles after the response, well inside the 16-cycle limit.
+The lock response is written back after two cycles of update logic (the
+distances from the locked ``U`` in the first, the bitmaps in the second),
+well inside the 16-cycle limit.
 
 .. list-table::
    :header-rows: 1
@@ -149,7 +149,7 @@ answer to an earlier request before it asks the next one.
      - transmit check of the payload buffer, asked in order, answered in
        order
    * - Record update
-     - lock, one update cycle, writeback and header, then report, timer
+     - lock, two update cycles, writeback and header, then report, timer
        arm and hand-off together, one entry at a time
 
 The lookup and the check are asked only for an entry that still has a packet
@@ -160,7 +160,7 @@ and checks have been asked by then, so their own walks overlap it.
 
 The record update works on the oldest entry once its check is answered. It
 offers the lock in the cycle the entry arrives, and with the store's
-latency of about three cycles it takes about seven cycles per packet. This is
+latency of about three cycles it takes about eight cycles per packet. This is
 the slowest step (see Not built).
 
 The snapshot and update steps share the context store port. The update step
@@ -548,14 +548,14 @@ of the test list (``make test T=tx_builder_``):
    * - Packets reported with the stream held off (``backlog``)
      - 49 reported and 65 releases taken, then all 256 frames sent
    * - 1 KiB frames on the stream (``stream``)
-     - 18.00 to 18.10 cycles per frame of 18 beats (165 Gb/s of frames),
-       no idle cycle while the next frame was ready, up to 93 idle cycles
-       in 959 frames while payload was still arriving
+     - 18.03 cycles per frame of 18 beats (165 Gb/s of frames), no idle
+       cycle while the next frame was ready, 22 to 32 idle cycles in 959
+       frames while payload was still arriving
    * - Payload rate, 4 KiB WRITEs, 1 us host latency, 90% ``tready``
        (``throughput``)
      - 146.6 to 147.6 Gb/s (55.0 to 55.4 bytes a cycle), target 100 Gb/s
    * - 64-byte frames of different connections (``small``)
-     - 7.33 to 7.40 cycles per frame of 3 beats against the stream's 3
+     - 8.28 to 8.34 cycles per frame of 3 beats against the stream's 3
        (fails, see Not built)
    * - Payload reads in flight
      - 124, the host model's limit
@@ -581,8 +581,8 @@ Not built
 ---------
 
 - The record update handles one packet at a time, from its lock to the
-  hand-off, which takes about seven cycles per packet with the store's
-  latency. It sets the rate of small packets (7.40 cycles per 64-byte frame
+  hand-off, which takes about eight cycles per packet with the store's
+  latency. It sets the rate of small packets (8.28 cycles per 64-byte frame
   in ``small``, where the stream takes 3) and the time the builder needs to
   catch up after a page walk. The same test took 10.96 cycles per frame
   when each set-up stage held one packet. Overlapping the locks of
