@@ -3,7 +3,7 @@ module vtr_top_tb #(
     parameter int CONN_COUNT = 4096,
     parameter int GAP_RANGES = 8,
     parameter int READ_TAGS  = 128,
-    parameter int TEST_SET   = 0     // 0 every test, 1 the short set
+    parameter int TEST_SET   = 0     // 0 every test, 1 the short set, 2 and up one group alone
 );
   import vtr_dv_pkg::*;
 
@@ -13,95 +13,178 @@ module vtr_top_tb #(
       .READ_TAGS (READ_TAGS)
   ) env ();
 
+  string names[$];  // tests held by this build
+
+  function automatic bit held(int group, bit short_set);
+    return TEST_SET == 0 || TEST_SET == group || (TEST_SET == 1 && short_set);
+  endfunction
+
   // ==========================================================================
   // TESTS
   // ==========================================================================
 
-  // Each test waits for its own name and reaches the bench as env. The short
-  // set leaves the long tests out, so that a compiled build stays small.
-  vtr_top_deregister_test u_deregister ();
-  vtr_top_destroy_reads_test u_destroy_reads ();
-  vtr_top_registers_test #(
-      .CONN_COUNT(CONN_COUNT),
-      .GAP_RANGES(GAP_RANGES),
-      .READ_TAGS (READ_TAGS)
-  ) u_registers ();
-  vtr_top_smoke_test u_smoke ();
-  vtr_top_traffic_test #(
-      .CONN_COUNT(CONN_COUNT)
-  ) u_traffic ();
-  vtr_top_wire_format_test u_wire_format ();
+  // Each test waits for its own name and reaches the bench as env. Every test
+  // module has a group number of its own, so that one module can be built
+  // alone, and the short set takes the groups marked 1.
 
-  if (TEST_SET == 0) begin : g_long
+  if (held(2, 0)) begin : g_admission_refusal
     vtr_top_admission_refusal_test u_admission_refusal ();
+    initial names.push_back("top_admission_refusal");
+  end
+
+  if (held(3, 0)) begin : g_commands
     vtr_top_commands_test u_commands ();
+    initial names.push_back("top_commands");
+  end
+
+  if (held(4, 0)) begin : g_completions
     vtr_top_completions_test u_completions ();
+    initial names.push_back("top_completions");
+  end
+
+  if (held(5, 1)) begin : g_deregister
+    vtr_top_deregister_test u_deregister ();
+    initial names.push_back("top_deregister");
+  end
+
+  if (held(6, 1)) begin : g_destroy_reads
+    vtr_top_destroy_reads_test u_destroy_reads ();
+    initial names.push_back("top_destroy_reads");
+  end
+
+  if (held(7, 0)) begin : g_ecn_cc
     vtr_top_ecn_cc_test u_ecn_cc ();
+    initial names.push_back("top_ecn_cc");
+  end
+
+  if (held(8, 0)) begin : g_fence_order
     vtr_top_fence_order_test u_fence_order ();
+    initial names.push_back("top_fence_order");
+  end
+
+  if (held(9, 0)) begin : g_gap_exhaustion
     vtr_top_gap_exhaustion_test u_gap_exhaustion ();
+    initial names.push_back("top_gap_exhaustion");
+  end
+
+  if (held(10, 0)) begin : g_late_duplicate
     vtr_top_late_duplicate_test u_late_duplicate ();
+    initial names.push_back("top_late_duplicate");
+  end
+
+  if (held(11, 0)) begin : g_pacing
     vtr_top_pacing_test u_pacing ();
+    initial names.push_back("top_pacing");
+  end
+
+  if (held(12, 0)) begin : g_psn_wrap
     vtr_top_psn_wrap_test u_psn_wrap ();
+    initial names.push_back("top_psn_wrap");
+  end
+
+  if (held(13, 0)) begin : g_rate_change
     vtr_top_rate_change_test u_rate_change ();
+    initial names.push_back("top_rate_change");
+  end
+
+  if (held(14, 0)) begin : g_read_flood
     vtr_top_read_flood_test #(
         .CONN_COUNT(CONN_COUNT)
     ) u_read_flood ();
-    vtr_top_read_reorder_test u_read_reorder ();
-    vtr_top_read_slots_test u_read_slots ();
-    vtr_top_read_then_write_test u_read_then_write ();
-    vtr_top_recovery_test u_recovery ();
-    vtr_top_recovery_throughput_test u_recovery_throughput ();
-    vtr_top_reincarnation_test u_reincarnation ();
-    vtr_top_reset_traffic_test u_reset_traffic ();
-    vtr_top_rx_small_test u_rx_small ();
-    vtr_top_throughput_test u_throughput ();
-    vtr_top_wait_long_message_test u_wait_long_message ();
-    vtr_top_wait_lost_first_test u_wait_lost_first ();
+    initial names.push_back("top_read_flood");
   end
 
-  // A run that names no test of this bench fails at once rather than idling
+  if (held(15, 0)) begin : g_read_reorder
+    vtr_top_read_reorder_test u_read_reorder ();
+    initial names.push_back("top_read_reorder");
+  end
+
+  if (held(16, 0)) begin : g_read_slots
+    vtr_top_read_slots_test u_read_slots ();
+    initial names.push_back("top_read_slots");
+  end
+
+  if (held(17, 0)) begin : g_read_then_write
+    vtr_top_read_then_write_test u_read_then_write ();
+    initial names.push_back("top_read_then_write");
+  end
+
+  if (held(18, 0)) begin : g_recovery
+    vtr_top_recovery_test u_recovery ();
+    initial names.push_back("top_recovery");
+  end
+
+  if (held(19, 0)) begin : g_recovery_throughput
+    vtr_top_recovery_throughput_test u_recovery_throughput ();
+    initial names.push_back("top_recovery_throughput");
+  end
+
+  if (held(20, 1)) begin : g_registers
+    vtr_top_registers_test #(
+        .CONN_COUNT(CONN_COUNT),
+        .GAP_RANGES(GAP_RANGES),
+        .READ_TAGS (READ_TAGS)
+    ) u_registers ();
+    initial names.push_back("top_registers");
+  end
+
+  if (held(21, 0)) begin : g_reincarnation
+    vtr_top_reincarnation_test u_reincarnation ();
+    initial names.push_back("top_reincarnation");
+  end
+
+  if (held(22, 0)) begin : g_reset_traffic
+    vtr_top_reset_traffic_test u_reset_traffic ();
+    initial names.push_back("top_reset_traffic");
+  end
+
+  if (held(23, 0)) begin : g_rx_small
+    vtr_top_rx_small_test u_rx_small ();
+    initial names.push_back("top_rx_small");
+  end
+
+  if (held(24, 1)) begin : g_smoke
+    vtr_top_smoke_test u_smoke ();
+    initial names.push_back("top_smoke");
+  end
+
+  if (held(25, 0)) begin : g_throughput
+    vtr_top_throughput_test u_throughput ();
+    initial names.push_back("top_throughput");
+  end
+
+  if (held(26, 1)) begin : g_traffic
+    vtr_top_traffic_test #(
+        .CONN_COUNT(CONN_COUNT)
+    ) u_traffic ();
+    initial names.push_back("top_traffic");
+  end
+
+  if (held(27, 0)) begin : g_wait_long_message
+    vtr_top_wait_long_message_test u_wait_long_message ();
+    initial names.push_back("top_wait_long_message");
+  end
+
+  if (held(28, 0)) begin : g_wait_lost_first
+    vtr_top_wait_lost_first_test u_wait_lost_first ();
+    initial names.push_back("top_wait_lost_first");
+  end
+
+  if (held(29, 1)) begin : g_wire_format
+    vtr_top_wire_format_test u_wire_format ();
+    initial names.push_back("top_wire_format");
+  end
+
+  // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
     string name;
-    string names[$];
-    names = '{
-      "top_deregister",
-      "top_destroy_reads",
-      "top_registers",
-      "top_smoke",
-      "top_traffic",
-      "top_wire_format"
-    };
-    if (TEST_SET == 0) begin
-      names.push_back("top_admission_refusal");
-      names.push_back("top_commands");
-      names.push_back("top_completions");
-      names.push_back("top_ecn_cc");
-      names.push_back("top_fence_order");
-      names.push_back("top_gap_exhaustion");
-      names.push_back("top_late_duplicate");
-      names.push_back("top_pacing");
-      names.push_back("top_psn_wrap");
-      names.push_back("top_rate_change");
-      names.push_back("top_read_flood");
-      names.push_back("top_read_reorder");
-      names.push_back("top_read_slots");
-      names.push_back("top_read_then_write");
-      names.push_back("top_recovery");
-      names.push_back("top_recovery_throughput");
-      names.push_back("top_reincarnation");
-      names.push_back("top_reset_traffic");
-      names.push_back("top_rx_small");
-      names.push_back("top_throughput");
-      names.push_back("top_wait_long_message");
-      names.push_back("top_wait_lost_first");
-    end
     @(posedge env.clk);
     if (!$value$plusargs("test=%s", name)) begin
       env.fail("no test named, give +test=NAME");
       env.finish();
     end else if (names.find(item) with (item == name).size() == 0) begin
-      env.fail($sformatf("this bench has no test %s", name));
+      env.fail($sformatf("this build has no test %s (TEST_SET=%0d)", name, TEST_SET));
       env.finish();
     end
   end
