@@ -22,6 +22,15 @@ VERILATOR_BUILD = [
 ]
 VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user"]
 
+# Options of one bench in Verilator alone, by top. The top-level environment
+# keeps its tasks as calls (no_inline_task), where Verilator would copy them
+# into every call of every test. Such a task reaches into the instances, which
+# Verilator calls IMPURE, and its forked branches are emitted as private
+# members that the C++ compiler must be allowed to call.
+VERILATOR_BENCH_OPTIONS = {
+    "vtr_top_tb": ["-Wno-IMPURE", "-CFLAGS", "-fno-access-control"],
+}
+
 FAIL_PATTERNS = re.compile(r"\bFAIL|%Error|Assertion failed|\$error")
 VERDICT_PASS = "TEST PASSED"
 VERDICT_FAIL = "TEST FAILED"
@@ -225,6 +234,7 @@ def verilator_build(test, root, build_dir, threads, coverage):
     command = VERILATOR_BUILD + ["-j", str(threads)]
     if coverage:
         command += VERILATOR_COVERAGE
+    command += VERILATOR_BENCH_OPTIONS.get(test.top, [])
     command += ["-f", test.filelist, "--top-module", test.top, "--Mdir", object_dir]
     command += ["-G" + param for param in test.params]
     if test.c_sources:

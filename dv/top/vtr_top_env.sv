@@ -159,49 +159,61 @@ module vtr_top_env #(
   // REGISTER ACCESS BY INSTANCE
   // ==========================================================================
 
+  // Every task below is kept as a call in Verilator (no_inline_task). Copied
+  // into each call of each test, they made the bench too large to compile.
+
   task automatic reg_write(int end_index, bit [15:0] addr, bit [31:0] data);
+    /*verilator no_inline_task*/
     if (end_index == 0) u_a.u_lite.write_reg(addr, data);
     else u_b.u_lite.write_reg(addr, data);
   endtask
 
   task automatic reg_write_expect(int end_index, bit [15:0] addr, bit [31:0] data, bit [1:0] resp);
+    /*verilator no_inline_task*/
     if (end_index == 0) u_a.u_lite.write_expect(addr, data, resp);
     else u_b.u_lite.write_expect(addr, data, resp);
   endtask
 
   task automatic reg_write_strobe(int end_index, bit [15:0] addr, bit [31:0] data, bit [3:0] strobe,
                                   output bit [1:0] resp);
+    /*verilator no_inline_task*/
     if (end_index == 0) u_a.u_lite.write(addr, data, strobe, resp);
     else u_b.u_lite.write(addr, data, strobe, resp);
   endtask
 
   task automatic reg_read(int end_index, bit [15:0] addr, output bit [31:0] data);
+    /*verilator no_inline_task*/
     if (end_index == 0) u_a.u_lite.read_reg(addr, data);
     else u_b.u_lite.read_reg(addr, data);
   endtask
 
   task automatic reg_expect(int end_index, bit [15:0] addr, bit [31:0] expected, bit [31:0] mask);
+    /*verilator no_inline_task*/
     if (end_index == 0) u_a.u_lite.read_expect(addr, expected, mask);
     else u_b.u_lite.read_expect(addr, expected, mask);
   endtask
 
   task automatic counter(int end_index, bit [15:0] addr, output longint unsigned value);
+    /*verilator no_inline_task*/
     if (end_index == 0) u_a.u_lite.read_counter(addr, value);
     else u_b.u_lite.read_counter(addr, value);
   endtask
 
   task automatic drop_counter(int end_index, int cause, output longint unsigned value);
+    /*verilator no_inline_task*/
     counter(end_index, REG_DROP_BASE + 16'(8 * cause), value);
   endtask
 
   task automatic command(int end_index, bit [7:0] opcode, cmd_args_t args, int count,
                          output bit [7:0] status, output cmd_results_t results);
+    /*verilator no_inline_task*/
     if (end_index == 0) u_a.u_lite.command(opcode, args, count, status, results);
     else u_b.u_lite.command(opcode, args, count, status, results);
   endtask
 
   task automatic command_expect(int end_index, bit [7:0] opcode, cmd_args_t args, int count,
                                 bit [7:0] expected, output cmd_results_t results);
+    /*verilator no_inline_task*/
     bit [7:0] status;
     command(end_index, opcode, args, count, status, results);
     if (status != expected)
@@ -302,6 +314,7 @@ module vtr_top_env #(
 
   // The whole expected image of both instances against their memories
   task automatic check_memory();
+    /*verilator no_inline_task*/
     int compared = 0;
     for (int end_index = 0; end_index < 2; end_index++) begin
       vtr_end here;
@@ -337,6 +350,7 @@ module vtr_top_env #(
 
   // Every frame taken is admitted, an ACK, or dropped under one cause
   task automatic check_rx_balance(int end_index);
+    /*verilator no_inline_task*/
     longint unsigned frames;
     longint unsigned admitted;
     longint unsigned acks;
@@ -365,6 +379,7 @@ module vtr_top_env #(
 
   // Prints every drop counter that is not zero, for triage
   task automatic report_drops(int end_index);
+    /*verilator no_inline_task*/
     longint unsigned value;
     for (int cause = 0; cause < DROP_CAUSES; cause++) begin
       drop_counter(end_index, cause, value);
@@ -374,6 +389,7 @@ module vtr_top_env #(
   endtask
 
   task automatic check_tx_count(int end_index);
+    /*verilator no_inline_task*/
     longint unsigned frames;
     int taken;
     counter(end_index, STAT_TX_FRAMES, frames);
@@ -494,11 +510,13 @@ module vtr_top_env #(
   endfunction
 
   task automatic set_reset(int end_index, bit value);
+    /*verilator no_inline_task*/
     if (end_index == 0) rst_a <= value;
     else rst_b <= value;
   endtask
 
   task automatic wait_init(int end_index);
+    /*verilator no_inline_task*/
     bit [31:0] status;
     longint deadline;
     int driver_errors;
@@ -515,6 +533,7 @@ module vtr_top_env #(
   endtask
 
   task automatic program_globals(int end_index);
+    /*verilator no_inline_task*/
     vtr_end here;
     here = model.ends[end_index];
     here.mac = end_mac(end_index);
@@ -530,6 +549,7 @@ module vtr_top_env #(
 
   // Both instances out of reset, initialized and enabled
   task automatic start();
+    /*verilator no_inline_task*/
     repeat (8) @(posedge clk);
     rst_a <= 1'b0;
     rst_b <= 1'b0;
@@ -544,6 +564,7 @@ module vtr_top_env #(
 
   task automatic region(int end_index, int index, bit [3:0] rights, int page_code, bit [15:0] pd,
                         longint unsigned va, longint unsigned length, output bit [31:0] key);
+    /*verilator no_inline_task*/
     region_keyed(end_index, index, {22'(rng.next32()), 10'(index)}, rights, page_code, pd, va,
                  length);
     key = model.ends[end_index].regions[index].key;
@@ -552,6 +573,7 @@ module vtr_top_env #(
   task automatic region_keyed(int end_index, int index, bit [31:0] key, bit [3:0] rights,
                               int page_code, bit [15:0] pd, longint unsigned va,
                               longint unsigned length);
+    /*verilator no_inline_task*/
     vtr_region entry = new();
     cmd_args_t args;
     cmd_results_t results;
@@ -608,6 +630,7 @@ module vtr_top_env #(
   endtask
 
   task automatic deregister(int end_index, int index);
+    /*verilator no_inline_task*/
     cmd_args_t args;
     cmd_results_t results;
     args = '{default: 0};
@@ -618,6 +641,7 @@ module vtr_top_env #(
 
   task automatic cq_create(int end_index, int number, int log_size, int vector, int count,
                            int ticks);
+    /*verilator no_inline_task*/
     vtr_cq cq = new();
     cmd_args_t args;
     cmd_results_t results;
@@ -643,6 +667,7 @@ module vtr_top_env #(
   endtask
 
   task automatic vector_set(int end_index, int vector, bit masked);
+    /*verilator no_inline_task*/
     cmd_args_t args;
     cmd_results_t results;
     longint unsigned addr;
@@ -688,6 +713,7 @@ module vtr_top_env #(
 
   // Creates one end, returning its model object and the command status
   task automatic conn_create(vtr_conn conn, conn_cfg_t cfg, bit [7:0] expected);
+    /*verilator no_inline_task*/
     cmd_args_t args;
     cmd_results_t results;
     bit [7:0] status;
@@ -757,6 +783,7 @@ module vtr_top_env #(
 
   // A connection between index_a at A and index_b at B
   task automatic conn_pair(conn_cfg_t cfg);
+    /*verilator no_inline_task*/
     vtr_conn here;
     vtr_conn there;
     here = conn_object(0, cfg.index_a, cfg);
@@ -771,6 +798,7 @@ module vtr_top_env #(
   endtask
 
   task automatic conn_destroy(int end_index, int index);
+    /*verilator no_inline_task*/
     cmd_args_t args;
     cmd_results_t results;
     args = '{default: 0};
@@ -780,6 +808,7 @@ module vtr_top_env #(
   endtask
 
   task automatic conn_query(int end_index, int index, output cmd_results_t results);
+    /*verilator no_inline_task*/
     cmd_args_t args;
     args = '{default: 0};
     args[0] = 32'(index);
@@ -787,6 +816,7 @@ module vtr_top_env #(
   endtask
 
   task automatic conn_to_error(int end_index, int index);
+    /*verilator no_inline_task*/
     cmd_args_t args;
     cmd_results_t results;
     args = '{default: 0};
@@ -854,6 +884,7 @@ module vtr_top_env #(
   endfunction
 
   task automatic ring_sq(int end_index, int index);
+    /*verilator no_inline_task*/
     vtr_conn conn;
     conn = conn_at(end_index, index);
     if (conn == null) return;
@@ -864,6 +895,7 @@ module vtr_top_env #(
   endtask
 
   task automatic ring_rq(int end_index, int index);
+    /*verilator no_inline_task*/
     vtr_conn conn;
     conn = conn_at(end_index, index);
     if (conn == null) return;
@@ -874,6 +906,7 @@ module vtr_top_env #(
 
   // Arms a CQ with a consumer index that leaves CQEs pending
   task automatic cq_arm_at(int end_index, int number, int consumer);
+    /*verilator no_inline_task*/
     model.arm_cq(end_index, number, consumer);
     if (end_index == 0) u_a.u_lite.cq_doorbell(number, 1, consumer & 16'hFFFF);
     else u_b.u_lite.cq_doorbell(number, 1, consumer & 16'hFFFF);
@@ -881,6 +914,7 @@ module vtr_top_env #(
 
   // Moves a CQ's consumer index up to every CQE seen, arming it if asked
   task automatic cq_doorbell(int end_index, int number, bit arm);
+    /*verilator no_inline_task*/
     vtr_cq cq;
     cq = model.ends[end_index].cqs[number];
     if (arm) model.arm_cq(end_index, number, cq.produced);
@@ -892,6 +926,7 @@ module vtr_top_env #(
   // Waits until every completion the model expects has arrived and the link
   // is empty; a time-out is a failure
   task automatic wait_quiet(longint limit);
+    /*verilator no_inline_task*/
     longint deadline;
     deadline = cycle + limit;
     while (!(model.quiet() && u_link.ab.idle() && u_link.ba.idle() && u_a.u_mem.idle() && u_b.u_mem.idle())) begin
@@ -916,11 +951,13 @@ module vtr_top_env #(
   // One CQ (number 0), one vector and one region (index 1, every right) at
   // each instance, for the tests that need nothing special
   task automatic basic_setup(int page_code, longint unsigned length);
+    /*verilator no_inline_task*/
     for (int end_index = 0; end_index < 2; end_index++)
       basic_setup_end(end_index, page_code, length);
   endtask
 
   task automatic basic_setup_end(int end_index, int page_code, longint unsigned length);
+    /*verilator no_inline_task*/
     vector_set(end_index, 0, 0);
     cq_create(end_index, 0, 12, 0, 1, 0);
     data_va[end_index] = 64'h0000_1000_0000_0000 + 64'(end_index) * 64'h0000_0100_0000_0000 +
@@ -983,6 +1020,7 @@ module vtr_top_env #(
   endfunction
 
   task automatic ring_both(int end_index, int index);
+    /*verilator no_inline_task*/
     vtr_conn conn;
     conn = conn_at(end_index, index);
     if (conn == null) return;
@@ -994,6 +1032,7 @@ module vtr_top_env #(
   bit check_events = 1;  // no asynchronous event may be left unread at the end
 
   task automatic end_checks();
+    /*verilator no_inline_task*/
     repeat (5000) @(posedge clk);
     check_memory();
     for (int end_index = 0; end_index < 2; end_index++) begin
@@ -1007,6 +1046,7 @@ module vtr_top_env #(
   // Once traffic has stopped, every healthy connection has acknowledged
   // everything both ways and completed everything it was given
   task automatic check_ack_state(int end_index);
+    /*verilator no_inline_task*/
     foreach (model.ends[end_index].conns[index]) begin
       vtr_conn conn;
       cmd_results_t results;
@@ -1074,6 +1114,7 @@ module vtr_top_env #(
   // Backpressure on every port around both instances, in percent of cycles
   // that a ready or valid is offered
   task automatic backpressure(int percent);
+    /*verilator no_inline_task*/
     u_a.u_mem.set_backpressure(percent, percent, percent, percent, percent);
     u_b.u_mem.set_backpressure(percent, percent, percent, percent, percent);
     u_link.ab.tx_ready_percent = percent;
@@ -1083,12 +1124,14 @@ module vtr_top_env #(
   endtask
 
   task automatic host_latency(int cycles, int extra);
+    /*verilator no_inline_task*/
     u_a.u_mem.set_latency(cycles, extra);
     u_b.u_mem.set_latency(cycles, extra);
   endtask
 
   // Points the basic buffers of one instance at another region
   task automatic use_region(int end_index, int index);
+    /*verilator no_inline_task*/
     vtr_region entry;
     entry = model.ends[end_index].regions[index];
     data_key[end_index] = entry.key;
@@ -1099,10 +1142,12 @@ module vtr_top_env #(
 
   // Oldest asynchronous event, or zero
   task automatic event_data(int end_index, output bit [31:0] value);
+    /*verilator no_inline_task*/
     reg_read(end_index, REG_EVENT_DATA, value);
   endtask
 
   task automatic expect_event(int end_index, int kind, bit [7:0] cause, int index);
+    /*verilator no_inline_task*/
     bit [31:0] value;
     event_data(end_index, value);
     if (!value[31] || value[30:28] != 3'(kind) || value[27:20] != cause || value[11:0] != 12'(index))
@@ -1118,6 +1163,7 @@ module vtr_top_env #(
 
   task automatic query_state(int end_index, int index, output bit [1:0] state,
                              output bit [7:0] cause);
+    /*verilator no_inline_task*/
     cmd_results_t results;
     conn_query(end_index, index, results);
     state = results[0][1:0];
@@ -1127,6 +1173,7 @@ module vtr_top_env #(
   // A reset of one instance alone, with an access in the first cycle after
   // it; the model forgets everything the instance held
   task automatic reset_end(int end_index, int cycles);
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit [ 1:0] resp;
     set_reset(end_index, 1'b1);
@@ -1152,6 +1199,7 @@ module vtr_top_env #(
   // ==========================================================================
 
   task automatic finish();
+    /*verilator no_inline_task*/
     int total;
     model.final_checks();
     total = errors + model.errors.size() + u_a.u_lite.errors + u_b.u_lite.errors + u_a.u_mem.protocol_errors +
