@@ -237,23 +237,25 @@ Parameter corners
 
 The testbench covers 64 to 4,096 connections, 2 to 8 gap ranges and 32 to
 128 read tags. The top-level bench is built at both ends of all three ranges
-at once, and with either every test (``TEST_SET=0``) or the short set
-(``TEST_SET=1``):
+at once, each time with every test module (``TEST_SET=0``), and every
+top-level test runs in both simulators:
 
-========================= ========== ==================================================
-Build                     Simulators Top-level runs
-========================= ========== ==================================================
-4,096, 8 ranges, 128 tags both       the short set: ``top_registers``,
-short set                            ``top_wire_format``, ``top_destroy_reads``,
-                                     ``top_deregister``, ``top_smoke``,
-                                     ``top_traffic``, ``top_traffic_loss``
-4,096, 8 ranges, 128 tags team       every other test without a ``_small`` suffix
-every test                simulator  except ``top_gap_exhaustion``
-64, 2 ranges, 32 tags     both       ``top_registers_small``, ``top_smoke_small``,
-short set                            ``top_traffic_loss_small``
-64, 2 ranges, 32 tags     team       ``top_gap_exhaustion``,
-every test                simulator  ``top_read_flood_small``
-========================= ========== ==================================================
+========================= ==================================================
+Build                     Top-level runs
+========================= ==================================================
+4,096, 8 ranges, 128 tags every test without a ``_small`` suffix except
+                          ``top_gap_exhaustion``
+64, 2 ranges, 32 tags     ``top_registers_small``, ``top_smoke_small``,
+                          ``top_traffic_loss_small``, ``top_gap_exhaustion``,
+                          ``top_read_flood_small``
+========================= ==================================================
+
+``TEST_SET=1`` builds the short set alone (``top_registers``,
+``top_wire_format``, ``top_destroy_reads``, ``top_deregister``,
+``top_smoke`` and ``top_traffic``), and a larger value builds one test
+module alone, by the group number that ``vtr_top_tb`` gives it. Neither is
+used by the manifests. They serve a quick local build or a row that needs a
+parameter set of its own.
 
 The context store, gap tracker, pacer, timer and ACK engine benches also run
 at small sizes of their own. Lint runs on the default, 256-connection and
@@ -281,16 +283,81 @@ share one build:
 - A build that fails or times out fails each of its tests by name, in that
   simulator. Nothing is skipped.
 - A row may name the one simulator it runs in (the last column), and the
-  runner lists such tests at its start. The long top-level tests run in the
-  team simulator only, because a Verilator build of the bench with every
-  test took over 20 minutes to verilate and 5 GB of memory on a loaded
-  machine. The short set keeps that build near ten minutes.
+  runner lists such tests at its start. Every top-level row names both.
+
+Verilator copies a task into every call. The top-level tests call the
+environment's tasks hundreds of times, and each test module carried its own
+copy of them (about 3 MB of C++ a module), so a build with every test module
+took over 20 minutes to verilate and 5 GB of memory on a loaded machine. The
+environment therefore marks each of its tasks ``no_inline_task``, which only
+Verilator reads, and the runner gives ``vtr_top_tb`` two options of its own
+(``VERILATOR_BENCH_OPTIONS`` in the runner): ``-Wno-IMPURE``, because those
+tasks reach into the instances, and ``-fno-access-control`` for the C++
+compiler, because Verilator emits the forked branches of such a task as
+private members. Functions are still inlined. We tried ``-fno-inline-funcs``,
+which halves the C++, but most tests then stopped on the AXI4 memory model's
+protocol check (an ARID reused while its read was in flight), which the same
+tests pass with inlining, so it is not used.
+
+Most of the remaining C++ is the design (24.7 MB for ``vtr_top``, shared by
+both instances), so a build with every test module costs about what the
+short set used to. We measured the Verilator builds of the bench with the
+runner in Verilator alone, one call for each parameter corner at ``JOBS=2``
+and 3 (so two builds at once, ``-j 2`` each), while other work kept the
+load average of the 8-core machine between 20 and 45. The first and last
+rows were built by hand with the same options. CPU time is that of the two
+largest compiler processes, sampled every 10 s:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 12 14 14 14
+
+   * - Build
+     - C++
+     - Verilate, wall
+     - Compiler CPU
+     - Peak RSS of a process
+     - Wall
+   * - short set, inlined (before)
+     - 40.4 MB
+     - 39 s
+     - over 480 s
+     - 1.26 GB
+     - stopped after 1,500 s
+   * - every test, ``no_inline_task``
+     - 43.3 MB
+     - 75 s
+     - 740 s
+     - 1.35 GB
+     - 1,513 s
+   * - every test, 64 connections
+     - 41.8 MB
+     - 69 s
+     - 590 s
+     - 1.32 GB
+     - 1,269 s
+   * - every test, ``-fno-inline-funcs``
+     - 22.8 MB
+     - not kept
+     - 395 s
+     - 1.27 GB
+     - 1,154 s
+
+Verilator groups the C++ files into as many units as it has build jobs, so
+with ``-j 2`` each build is two compiler processes of about 20 MB of C++
+each, and their wall time depends on the load far more than on the
+options. On an idle machine the default build should take about seven
+minutes with ``-j 2``, the CPU time of its larger unit, but we have not
+timed one there. Of the other options we looked at, ``-O0`` compiled one
+1.6 MB design file in 7.3 s of CPU against 18.4 s at ``-O1``, at a cost in
+run time that we have not measured, so the builds keep Verilator's default
+``-Os``. No trace or coverage option is on in ``make test``.
 
 Jobs wait in one queue, largest first by their time-outs, so the two
 two-instance builds start first and their runs follow as soon as each build
 is done. ``JOBS`` sets how many jobs run at once. The Verilator build of the
-two-instance bench holds about 1 GB a compiler process, so ``JOBS=8`` stays
-well inside the machine's memory.
+two-instance bench holds up to 1.35 GB a compiler process, so ``JOBS=8``
+stays well inside the machine's memory.
 
 A run passes only with exit status 0, exactly one ``TEST PASSED`` and no
 failure message. Every top-level test has a cycle watchdog (``+max_cycles``,
@@ -321,6 +388,28 @@ kept its load average between 10 and 20:
   parallel. ``top_traffic_loss`` ran in 62 s there.
 - ``.ci/run`` on a fresh clone: 27 minutes in all (lint 47 s, test 1,044
   s, elab 2 s, mutants 496 s) with a load average near 20 from other work.
+
+Since then every top-level test runs in Verilator as well. We have not run
+``.ci/run`` again. The Verilator side of the top level, run by hand with the
+runner at ``JOBS=2`` for the default corner and ``JOBS=3`` for the small
+one at a load average of 20 to 45, took:
+
+- the two builds, 1,513 s and 1,269 s, side by side, where the two
+  short-set builds took about 600 s each before;
+- 2,200 s in all for the 33 runs other than the two read floods, from 2 s
+  (``top_registers``) to 829 s (``top_pacing``), with ``top_recovery`` and
+  ``top_recovery_throughput`` near 300 s each;
+- ``top_read_flood`` and ``top_read_flood_small``, which are known to fail,
+  reached their 1,500 s wall-clock time-out before their watchdog at that
+  load (about 16 minutes of CPU in the first 1,440 s).
+
+In CI the builds get ``-j 4`` each, the new runs spread over the other
+workers, and the longest Verilator run (``top_read_flood``) follows its
+build. We therefore expect the test step to grow by about 15 to 20
+minutes, to under 40, which keeps ``.ci/run`` well inside 120 minutes and
+the test step inside its 50-minute limit. This is an estimate, not a
+measurement. Once the read floods pass, their 1,500 s time-out leaves
+little margin in Verilator on a loaded machine.
 
 Measured targets
 ----------------

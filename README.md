@@ -57,8 +57,8 @@ flight, reset of a peer in mid-traffic, ECN and rate changes, 100 Gb/s both
 ways at once, and recovery under loss. Seven fail on the design, among
 them release lateness with 64 paced connections, a READ flood with more READs
 than responder slots, a bounds fault in mid-message, and a retry left
-counted at rest after traffic under 1% loss. The long top-level tests run only in the team
-simulator, and the short set in Verilator as well. `doc/known_issues.rst`
+counted at rest after traffic under 1% loss. Every top-level test runs in both
+Verilator and the team simulator. `doc/known_issues.rst`
 lists every failing test, missed target and missing piece.
 
 ## Features, with the unit tests that show them
