@@ -5,40 +5,86 @@ module vtr_top_rx_small_test;
 
   localparam int PACKETS = 2000;
   localparam int SPACING = 6;
-  localparam longint unsigned REGION_VA = 64'h0000_3000_0000_0000;
+  localparam int PAYLOAD_BYTES = 64;
+  localparam int RECV_CREDIT = 32;  // largest receive descriptor cache per connection
+  localparam int NEAR_LATENCY = 100;  // host latency in cycles for one connection of SENDs
+
+  // Cycles of the first and last CQE instance A writes
+  longint first_cqe;
+  longint last_cqe;
+  int cqes_seen;
 
   initial if (test_chosen("top_rx_small")) begin
     conn_cfg_t cfg;
-    vtr_conn conn;
-    vtr_conn peer;
+    vtr_conn conns[$];
     vtr_region region;
-    bit [31:0] key;
     vtr_frame frames[$];
+    longint unsigned targets[$];
     longint unsigned value;
     longint cycles;
     real spacing;
+    bit send;
+    int conn_count;
+    int rq_log;
+    int missing;
+    string name;
 
-    // Instance A alone; the frames stand for a peer that sends nothing else
+    // +rx_send offers SENDs into posted receive descriptors in place of
+    // WRITEs, and +rx_conns spreads the packets over connections in turn
+    send = $test$plusargs("rx_send");
+    if (!$value$plusargs("rx_conns=%d", conn_count)) conn_count = 1;
+    name = {"top_rx_small", send ? "_send" : "", conn_count > 1 ? "_conns" : ""};
+    rq_log = 1;
+    while ((1 << rq_log) < (PACKETS + conn_count - 1) / conn_count) rq_log++;
+
+    // Instance A alone; the frames stand for a peer that sends nothing else.
+    // Receive CQEs go to the model, which knows each SEND from the bench.
     env.model_frames = 0;
-    env.model_cqes = 0;
+    env.model_cqes = send;
     env.u_link.ab.cut = 1;
     env.start();
-    env.cq_create(0, 0, 8, 0, 1, 0);
-    env.region(0, 1, 4'hF, 0, 16'h1, REGION_VA, 64'h0004_0000, key);
-    cfg = env.default_conn(1, 1);
-    cfg.mtu_code = 0;
-    conn = env.conn_object(0, 1, cfg);
-    conn.local_number = 24'h000001;
-    conn.remote_number = 24'h000777;
-    env.conn_create(conn, cfg, ERR_OK);
-    peer = env.conn_object(1, 1, cfg);
-    env.model.add_conn(conn, peer);
 
-    // WRITEs of 64 bytes to consecutive addresses at consecutive PSNs
+    // A single connection takes one receive descriptor every 6 cycles, and
+    // its cache of at most 32 covers only 192 cycles of host latency, so
+    // that case runs against a nearer host. Spread over connections the
+    // default 1 us latency stays.
+    if (send) begin
+      env.reg_write(0, REG_DESC_CREDIT, 32'(RECV_CREDIT) << 16 | 32'h10);
+      if (conn_count == 1) env.host_latency(NEAR_LATENCY, 0);
+    end
+    env.basic_setup_end(0, 0, 64'h0010_0000);
+
+    for (int index = 0; index < conn_count; index++) begin
+      vtr_conn conn;
+      vtr_conn peer;
+      cfg = env.default_conn(1 + index, 1 + index);
+      cfg.mtu_code = 0;
+      cfg.rq_log = rq_log;
+      conn = env.conn_object(0, 1 + index, cfg);
+      peer = env.conn_object(1, 1 + index, cfg);
+      conn.local_number = 24'h001000 + 24'(1 + index);
+      conn.remote_number = 24'h000777 + 24'(index);
+      peer.local_number = conn.remote_number;
+      peer.remote_number = conn.local_number;
+      env.conn_create(conn, cfg, ERR_OK);
+      env.model.add_conn(conn, peer);
+      conns.push_back(conn);
+    end
+
+    // 64-byte messages to consecutive aligned addresses, taking the
+    // connections in turn, at consecutive PSNs of each
     for (int index = 0; index < PACKETS; index++) begin
       vtr_hdr_t header;
+      vtr_conn conn;
       byte unsigned payload[$];
+      longint unsigned va;
+      int number;
+      conn = conns[index%conn_count];
+      number = index / conn_count;
+      va = env.data_va[0] + 64'(PAYLOAD_BYTES * index);
+      targets.push_back(va);
       payload.delete();
+      for (int offset = 0; offset < PAYLOAD_BYTES; offset++) payload.push_back(env.rng.byte_value());
       header = '0;
       header.dst_mac = env.end_mac(0);
       header.src_mac = env.end_mac(1);
@@ -47,49 +93,105 @@ module vtr_top_rx_small_test;
       header.ecn = ECN_ECT0;
       header.sport = conn.sport;
       header.dport = 16'h12B8;
-      header.opcode = OPC_WRITE;
-      header.flags = 8'b0001_1000 | (index % 32 == 31 ? 8'h80 : 8'h00);
+      header.opcode = send ? OPC_SEND : OPC_WRITE;
+      header.flags = 8'b0001_1000 | (number % 32 == 31 ? 8'h80 : 8'h00);
       header.dconn = conn.local_number;
-      header.psn = conn.recv_psn + 24'(index);
-      header.msg_id = 32'(index);
-      header.msg_len = 32'd64;
-      header.key = key;
-      header.vaddr = REGION_VA + 64'(64 * index);
-      for (int offset = 0; offset < 64; offset++) payload.push_back(env.rng.byte_value());
+      header.psn = conn.recv_psn + 24'(number);
+      header.msg_id = 32'(number);
+      header.msg_len = 32'(PAYLOAD_BYTES);
+      if (!send) begin
+        header.key = env.data_key[0];
+        header.vaddr = va;
+      end
       frames.push_back(build_frame(header, payload));
+
+      // The peer's SEND as the model sees it, and its receive buffer
+      if (send) begin
+        vtr_msg msg;
+        msg = new();
+        msg.end_index = 1;
+        msg.conn = conn.index;
+        msg.opcode = DESC_SEND;
+        msg.length = PAYLOAD_BYTES;
+        msg.seq_number = number;
+        msg.status = ST_SUCCESS;
+        msg.transfers = 1;
+        msg.data = payload;
+        conn.sends_in.push_back(msg);
+        env.fill(0, env.data_key[0], va, PAYLOAD_BYTES, 0, 8'h5A);
+        void'(env.post_recv(0, conn.index, va, env.data_key[0], PAYLOAD_BYTES));
+      end
+    end
+    if (send) begin
+      foreach (conns[index]) env.ring_rq(0, conns[index].index);
+      repeat (4000) @(posedge env.clk);
     end
 
     // Offered one every six cycles
+    fork
+      forever begin
+        @(posedge env.clk);
+        if (send && env.model.ends[0].cqs[0].produced != cqes_seen) begin
+          if (cqes_seen == 0) first_cqe = env.cycle;
+          last_cqe  = env.cycle;
+          cqes_seen = env.model.ends[0].cqs[0].produced;
+        end
+      end
+    join_none
     foreach (frames[index]) begin
       env.u_link.ba.inject(frames[index]);
       repeat (SPACING) @(posedge env.clk);
     end
-    while (!env.u_link.ba.idle()) @(posedge env.clk);
+    for (int wait_cycles = 0; wait_cycles < 100000 && !env.u_link.ba.idle(); wait_cycles++)
+      @(posedge env.clk);
+    if (!env.u_link.ba.idle())
+      env.fail($sformatf("the receive port took %0d of %0d frames", env.u_link.ba.frames_out, PACKETS));
+    // Waiting on the model's count alone, because its quiet check walks
+    // every posted receive against every SEND
+    if (send && env.u_link.ba.idle()) begin
+      for (int wait_cycles = 0; wait_cycles < 200000 && cqes_seen < PACKETS; wait_cycles++)
+        @(posedge env.clk);
+      env.wait_quiet(1000);
+    end
     repeat (5000) @(posedge env.clk);
 
     cycles  = env.u_link.ba.last_out - env.u_link.ba.first_out + 1;
     spacing = real'(cycles) / real'(PACKETS);
     $display(
-        "MEASURE top_rx_small: %0d packets of 64-byte payload taken in %0d cycles, one every %0.2f cycles (target 6, make test)",
-        PACKETS, cycles, spacing);
+        "MEASURE %s: %0d packets of 64-byte payload on %0d connections taken in %0d cycles, one every %0.2f cycles (target 6, make test)",
+        name, PACKETS, conn_count, cycles, spacing);
     if (cycles > longint'(SPACING * PACKETS + 64))
       env.fail($sformatf("receive path took one packet every %0.2f cycles", spacing));
+    if (send) begin
+      real cqe_spacing;
+      cqe_spacing = cqes_seen > 1 ? real'(last_cqe - first_cqe) / real'(cqes_seen - 1) : 0.0;
+      $display(
+          "MEASURE %s: %0d receive CQEs written in %0d cycles, one every %0.2f cycles (target 6, make test)",
+          name, cqes_seen, last_cqe - first_cqe + 1, cqe_spacing);
+      if (cqes_seen != PACKETS) env.fail($sformatf("%0d of %0d receive CQEs written", cqes_seen, PACKETS));
+      else if (last_cqe - first_cqe > longint'(SPACING * (PACKETS - 1) + 64))
+        env.fail($sformatf("receive CQEs came one every %0.2f cycles", cqe_spacing));
+    end
     env.report_drops(0);
     env.counter(0, STAT_RX_ADMITTED, value);
     if (value != PACKETS) env.fail($sformatf("%0d of %0d packets admitted", value, PACKETS));
 
-    // Every payload in host memory
+    // Every payload in host memory, and for SENDs the whole image and every
+    // CQE against the model
     region = env.model.ends[0].regions[1];
+    missing = 0;
     foreach (frames[index])
-    for (int offset = 0; offset < 64; offset++)
+    for (int offset = 0; offset < PAYLOAD_BYTES; offset++)
     if (env.host_read8(
-            0, region.translate(REGION_VA + 64'(64 * index + offset))
+            0, region.translate(targets[index] + 64'(offset))
         ) != frames[index].get8(
             90 + offset
         )) begin
-      env.fail($sformatf("packet %0d byte %0d not in host memory", index, offset));
+      if (missing++ < 4) env.fail($sformatf("packet %0d byte %0d not in host memory", index, offset));
       break;
     end
+    if (missing > 4) env.fail($sformatf("%0d packets not in host memory", missing));
+    if (send) env.check_memory();
     env.check_rx_balance(0);
     env.finish();
   end
