@@ -454,7 +454,7 @@ module vtr_top_env #(
         data_frames[end_index]++;
         payload_bytes[end_index] += payload_length;
       end
-    end
+    end else if (!model_frames) fail($sformatf("end %0d sent a frame that fails its own checks", end_index));
     if (keep_frames) sent[end_index].push_back(frame);
     if (!model_frames) return;
     model.observe_frame(end_index, frame, spans);
