@@ -47,9 +47,10 @@ test at one parameter set.
 - **Link model**: delay, loss, duplication, reordering, bit flips and ECN
   marking, each with its own rate and seed, and random ``tready`` on the
   transmit side.
-- **Frame checker**: every frame on ``m_axis_tx`` is parsed independently,
-  its CRC trailer checked by zlib's ``crc32`` over DPI-C, and its headers
-  checked against the model.
+- **Frame checker**: every frame on ``m_axis_tx`` is parsed independently
+  and its CRC trailer checked by zlib's ``crc32`` over DPI-C, in every
+  test. Where the model follows the frames, their headers are checked
+  against it too.
 - **Frame injection**: scapy writes valid and malformed frames into
   ``dv/tests/cases`` with its generator script beside them, and the bench
   injects them on ``s_axis_rx``.
@@ -106,6 +107,9 @@ the default build unless the table says otherwise:
        mid-message (access NAK, error and flush), CQE order and contents.
    * - ``top_read_reorder``
      - two READs swapped on the link, data and completion order.
+   * - ``top_read_reorder_responses``
+     - the READ_RESPONSE packets of the first of two READs held back until
+       the second READ's have arrived.
    * - ``top_read_then_write``
      - READ then WRITE with the ACK ahead of the read data, both complete.
    * - ``top_read_flood``
@@ -142,6 +146,9 @@ the default build unless the table says otherwise:
    * - ``top_reset_traffic``
      - reset of one end mid-traffic with bursts open, an access in the first
        cycle after reset, the peer times out into error.
+   * - ``top_reset_traffic_a``
+     - ``top_reset_traffic`` with instance A reset, held until A has a host
+       write burst, a host read and a frame on each stream open at once.
    * - ``top_rate_change``
      - rates respecified mid-burst, conformance before and after.
    * - ``top_ecn_cc``
@@ -155,7 +162,17 @@ the default build unless the table says otherwise:
        random backpressure, IPv4 and IPv6, cold translation cache. Reports
        payload rate and peak tag use.
    * - ``top_rx_small``
-     - 64-byte payload packets one every 6 cycles, none dropped.
+     - 2,000 64-byte WRITEs on one connection offered one every 6 cycles,
+       none dropped, every byte placed.
+   * - ``top_rx_small_send``
+     - 2,000 64-byte SENDs on one connection into posted receive
+       descriptors, one every 6 cycles. Every receive CQE and host byte
+       against the model, and the rate of the CQEs as well as the port's.
+       The host latency is 100 cycles here, because one connection's cache
+       of at most 32 receive descriptors covers only 192 cycles of latency
+       at this rate.
+   * - ``top_rx_small_send_conns``
+     - the same SENDs over 8 connections in turn, at the 1 us host latency.
    * - ``top_recovery``
      - 8 connections of 8 KiB writes, 0.1% loss and 1% reordering, goodput
        against the same load without loss.
@@ -164,10 +181,14 @@ the default build unless the table says otherwise:
        ways, 4 KiB MTU, 1 us latency, random backpressure) at 0.1% loss and
        1% reordering, goodput against the same load without loss.
    * - ``top_pacing``
-     - 64 paced connections end to end with a 1 KiB MTU, averages from 0.1
-       to 1.99 Gb/s (66.9 Gb/s in all) and peaks a quarter above them.
-       Release lateness from the statistics, and each connection's rate at
-       the release within 0.1% over at least 1,200,000 cycles.
+     - 1,024 paced connections end to end with a 1 KiB MTU, averages spread
+       evenly from 0.0195 to 0.156 Gb/s (90 Gb/s in all), peaks a quarter
+       above them and bursts of four packets. Release lateness from the
+       statistics, each connection's rate at the release within 0.1% over
+       every packet it sends, and the peak's leaky bucket at the port.
+   * - ``top_pacing_64``
+     - ``top_pacing`` with 64 connections, averages from 0.1 to 1.99 Gb/s
+       (66.9 Gb/s in all).
 
 Unit tests:
 
@@ -418,18 +439,31 @@ The pacing targets are split between two benches. ``vtr_pacer_tb`` drives
 the pacer alone with 1,024 connections at up to 90% of line rate and
 measures each rate over 10,000 packets, peak conformance and the release
 lateness of every packet, because it sees each release. ``top_pacing`` runs
-64 connections through both instances for about 2,000,000 cycles, which
-takes about 3 minutes in the team simulator, so each connection sends 56 to
-836 packets in the measured span, not 10,000. The release is not seen at any port of the top.
-The test takes the cycle of each frame's first beat on ``m_axis_tx`` and
-clears the statistics after start-up, so that ``PORT_LATE_MAX`` covers the
-measured frames alone. A release lies between the ideal departure and the
-first beat, so it is at most ``PORT_LATE_MAX`` cycles before the first beat,
-and the rate at the release is bounded from the first beats by that margin
-at each end of the span. A connection fails when that bound leaves the 0.1%
-band, and also when the bound is too wide to decide. Release lateness is
-checked from the histogram over the whole run, and the port lateness is
-reported beside it.
+the target's load through both instances, 1,024 connections whose averages
+sum to 90 Gb/s, for about 2,000,000 cycles after setup, so each connection
+sends about 12 to 110 packets, not 10,000. ``top_pacing_64`` runs 64 faster
+connections over the same span, with about 70 to 1,400 packets each.
+
+The release is not seen at any port of the top, so the test takes the cycle
+of each data frame's first beat on ``m_axis_tx``. A release is never before
+its ideal departure nor after its frame's first beat, and port lateness is
+the first beat less the ideal departure, so each release lies at most
+``PORT_LATE_MAX`` cycles before its first beat. The first release of a
+connection also comes at least 16 cycles after its doorbell. The rate at
+the release, from the first packet to the first packet of the last whole
+burst, is bounded from the first beats by these margins at each end of the
+span. A connection fails when that bound leaves the 0.1% band, and also
+when the bound is too wide to decide. The margin is the port lateness,
+about 1,000 cycles at a 1 us host latency, so a decision needs a span of
+about 2,000,000 cycles, and both tests run that long.
+
+The peak is checked at the port with the specification's leaky bucket, its
+tolerance widened by ``PORT_LATE_MAX``. A first beat ahead of that bucket
+shows a release above the peak, but an excess smaller than the port
+lateness is not seen there. Release lateness is checked from the histogram
+over the whole run, start-up included, and port lateness is reported beside
+it. The statistics are not cleared, so the counter checks at the end of the
+test still hold.
 
 =================================================== ============================= ==================
 Target                                              Measured by                   Make target
@@ -437,11 +471,14 @@ Target                                              Measured by                 
 release within 48 ns of ideal departure             ``vtr_pacer_tb``              ``make test``
 rate within 0.1% over 10,000 packets, no burst      ``vtr_pacer_tb``              ``make test``
 above peak
-release lateness and rate within 0.1% at the top     ``top_pacing``                ``make test``
+release lateness, rate within 0.1% and peak at the  ``top_pacing``,               ``make test``
+top                                                 ``top_pacing_64``
 port lateness, reported beside the release figure   ``top_pacing``                ``make test``
 timers fire at deadline or one tick later, once     ``vtr_rto_timer_tb``, proof   ``make test``, ``make formal``
 100 Gb/s payload both ways                          ``top_throughput``            ``make test``
-one 64-byte packet every 6 cycles                   ``top_rx_small``              ``make test``
+one 64-byte packet every 6 cycles                   ``top_rx_small``,             ``make test``
+                                                    ``top_rx_small_send``,
+                                                    ``top_rx_small_send_conns``
 goodput at least 95% of lossless                    ``top_recovery``,             ``make test``
                                                     ``top_recovery_throughput``
 90% line and branch coverage                        all tests in Verilator        ``make coverage``
