@@ -60,7 +60,9 @@ context store, gap tracker, pacer, timers and placement carry the deepest
 ones, which measure their targets over full populations. The library has
 small benches of its own. Every bench is self-checking, runs on fixed seeds
 from random initial state with assertions on, has a cycle watchdog, and
-ends with one ``TEST PASSED`` or ``TEST FAILED`` line.
+ends with one ``TEST PASSED`` or ``TEST FAILED`` line. At the top level the
+assertions are the bench's own (link, memory and register port protocol),
+and the units' bound checkers are compiled in only for the ``_sva`` rows.
 
 Tests
 -----
@@ -87,6 +89,10 @@ the default build unless the table says otherwise:
      - ``top_traffic`` with 1% loss and 1% reordering in both directions.
    * - ``top_traffic_loss_small``
      - ``top_traffic_loss`` on the smallest build.
+   * - ``top_smoke_sva``, ``top_traffic_sva``
+     - ``top_smoke`` and ``top_traffic`` with every unit's bound checkers
+       compiled into both instances (``dv/top/vtr_top_tb_sva.f``), in the
+       team simulator.
    * - ``top_registers``
      - reset values, access types, SLVERR rules, ``PARAMS``, an access in
        the first cycle after reset, commands and doorbells during
