@@ -164,7 +164,11 @@ module vtr_top_pacing_test;
     repeat (SETTLE_CYCLES) @(posedge env.clk);
     read_lateness(late, release_max[0], port_max[0]);
     report_ports("start-up", release_max[0], port_max[0]);
-    env.wait_quiet(4 * window + 2000000);
+    // The model's quiet check walks every connection, so it is polled
+    // sparsely until the end is near
+    for (longint waited = 0; waited < 4 * window && !env.model.quiet(); waited += 1000)
+      repeat (1000) @(posedge env.clk);
+    env.wait_quiet(2000000);
     read_lateness(late, release_max[1], port_max[1]);
     report_ports("whole run", release_max[1], port_max[1]);
     $display("MEASURE top_pacing: release lateness at most %0d cycles (target 16), %0d releases more than 16 cycles late, %0d connections (make test)",
