@@ -95,12 +95,16 @@ module vtr_top_pacing_test;
     int fewest;
     int most;
     bit verbose;
+    longint unsigned retransmits;
     longint unsigned source_va;
     longint unsigned sink_va;
 
     // Averages spread evenly from a lowest rate to spread times it, summing
     // to the total, with peaks a quarter above them and bursts of four
-    // packets. The defaults are the pacing target's load.
+    // packets. The defaults are the pacing target's load. The RTO is near
+    // its largest, because a slow connection's burst of four packets does
+    // not reach ACK_COALESCE, so the peer's ACK waits for the next burst,
+    // and a timeout would resend frames that the rate check counts.
     if (!$value$plusargs("pacing_conns=%d", conn_count)) conn_count = 1024;
     if (!$value$plusargs("pacing_gbps=%f", total)) total = 90.0;
     if (!$value$plusargs("pacing_spread=%f", spread)) spread = 8.0;
@@ -124,6 +128,7 @@ module vtr_top_pacing_test;
       gbps = low_gbps * (1.0 + (spread - 1.0) * real'(conn) / real'(conn_count > 1 ? conn_count - 1 : 1));
       cfg = env.default_conn(FIRST_CONN + conn, FIRST_CONN + conn);
       cfg.mtu_code = 0;
+      cfg.rto = 1000000;
       cfg.average = 32'($rtoi(gbps * BYTES_PER_GBPS * UNIT));
       cfg.peak = cfg.average + cfg.average / 4;
       cfg.burst = 32'(BURST_PACKETS * PAYLOAD_BYTES);
@@ -171,8 +176,9 @@ module vtr_top_pacing_test;
     env.wait_quiet(2000000);
     read_lateness(late, release_max[1], port_max[1]);
     report_ports("whole run", release_max[1], port_max[1]);
-    $display("MEASURE top_pacing: release lateness at most %0d cycles (target 16), %0d releases more than 16 cycles late, %0d connections (make test)",
-             release_max[1], late[5] + late[6] + late[7], conn_count);
+    env.counter(0, STAT_TX_RETRANSMITS, retransmits);
+    $display("MEASURE top_pacing: release lateness at most %0d cycles (target 16), %0d releases more than 16 cycles late, %0d connections, %0d retransmissions (make test)",
+             release_max[1], late[5] + late[6] + late[7], conn_count, retransmits);
     if (late[5] + late[6] + late[7] != 0 || release_max[1] > 16)
       env.fail($sformatf("%0d releases more than 16 cycles late, the latest by %0d",
                          late[5] + late[6] + late[7], release_max[1]));
