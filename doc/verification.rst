@@ -461,7 +461,10 @@ burst, is bounded from the first beats by these margins at each end of the
 span. A connection fails when that bound leaves the 0.1% band, and also
 when the bound is too wide to decide. The margin is the port lateness,
 about 1,000 cycles at a 1 us host latency, so a decision needs a span of
-about 2,000,000 cycles, and both tests run that long.
+about 2,000,000 cycles, and both tests run that long. The RTO of every
+paced connection is set near its largest, because a burst of four packets
+of a slow connection stays below ``ACK_COALESCE``, so its ACK waits for the
+next burst, and a timeout would resend frames that the rate counts.
 
 The peak is checked at the port with the specification's leaky bucket, its
 tolerance widened by ``PORT_LATE_MAX``. A first beat ahead of that bucket
