@@ -1034,12 +1034,39 @@ module vtr_top_env #(
   task automatic end_checks();
     /*verilator no_inline_task*/
     repeat (5000) @(posedge clk);
+    for (int end_index = 0; end_index < 2; end_index++) settle_acks(end_index);
     check_memory();
     for (int end_index = 0; end_index < 2; end_index++) begin
       check_rx_balance(end_index);
       check_tx_count(end_index);
       check_ack_state(end_index);
       if (check_events) reg_expect(end_index, REG_EVENT_DATA, 32'h0, 32'h8000_0000);
+    end
+  endtask
+
+  // A lost last packet or last ACK is recovered only when the RTO expires, so
+  // each healthy connection gets up to SETTLE_LIMIT cycles in all for its
+  // oldest unacknowledged PSN to reach its next PSN before the state is checked
+  localparam int SETTLE_LIMIT = 600000;
+  localparam int SETTLE_POLL = 2000;
+  int settle_spent = 0;
+
+  task automatic settle_acks(int end_index);
+    /*verilator no_inline_task*/
+    foreach (model.ends[end_index].conns[index]) begin
+      vtr_conn conn;
+      cmd_results_t results;
+      bit [23:0] next;
+      conn = model.ends[end_index].conns[index];
+      if (conn.failing || conn.in_error || conn.peer == null || conn.peer.failing || conn.peer.in_error)
+        continue;
+      next = conn.any_sent ? conn.highest_psn + 24'd1 : conn.send_psn;
+      conn_query(end_index, conn.index, results);
+      while (results[2][23:0] != next && settle_spent < SETTLE_LIMIT) begin
+        repeat (SETTLE_POLL) @(posedge clk);
+        settle_spent += SETTLE_POLL;
+        conn_query(end_index, conn.index, results);
+      end
     end
   endtask
 
