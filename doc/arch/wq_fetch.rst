@@ -599,8 +599,10 @@ receive cache, so the sets and the store fill.
        later messages acknowledged and released by later credit while other
        connections retire. In twelve rounds a connection is destroyed and
        created again, alternately with credit left for READs not yet
-       acknowledged and with a READ held behind the limit. The test fails
-       unless each of these cases occurred
+       acknowledged and with a READ held behind the limit. Traffic goes on
+       in steps of 500 cycles, at most seven, until some connection is in
+       the state its round needs. The test fails unless each of these cases
+       occurred
    * - ``read_errors``
      - error beats in about one R beat in seven, often before clean beats
        of the same read, whose descriptors must be dropped and read again;
@@ -682,9 +684,12 @@ on the seeds of ``dv/wq_fetch/tests.tsv`` in both (``make test T=wq_fetch_``).
 Every doorbell now counts as a check that it waited at most two cycles.
 
 With the receive side split out, each test also ran on seeds 4 to 15 in
-the simulator, and ``read_errors`` on seeds 4 to 40. Only ``read_errors``
-seeds 4 and 38 failed, on a take that returned the wrong read work item
-(see ``doc/known_issues.rst``). On seeds 12 to 40 of ``read_errors`` the
+the simulator, and ``read_errors`` on seeds 4 to 40. ``read_errors`` seeds
+4 and 38 failed, on a take that returned the wrong read work item (see
+``doc/known_issues.rst``), and ``retire_reads`` seed 7 (and Verilator seed
+2 of the list) never destroyed a connection with READ credit left. Since
+its rounds wait for that state, ``retire_reads`` passed on seeds 1 to 8 in
+the simulator and on the listed seeds in both. On seeds 12 to 40 of ``read_errors`` the
 design before the split failed seed 26 the same way, and seeds 15 and 40
 on a receive lookup taken after a host read error that hit a descriptor
 the walk then flushed, which the walk hold now prevents.

@@ -2175,12 +2175,18 @@ module vtr_wq_fetch_tb;
           bit with_credit;
           run_traffic(2500);
           with_credit = round % 2 == 0;
-          victim = conns[urand(0, conns.size() - 1)];
-          foreach (conns[k]) begin
-            if (!busy_conn[conns[k]] && !in_error[conns[k]] &&
-                (with_credit ? read_past_limit(conns[k]) : read_held_at[conns[k]] >= 0))
-              victim = conns[k];
+          victim = -1;
+          // Traffic goes on in short steps until some connection is in the
+          // state the round needs, so the case does not hang on timing.
+          for (int step = 0; step < 8 && victim < 0; step++) begin
+            if (step > 0) run_traffic(500);
+            foreach (conns[k]) begin
+              if (!busy_conn[conns[k]] && !in_error[conns[k]] &&
+                  (with_credit ? read_past_limit(conns[k]) : read_held_at[conns[k]] >= 0))
+                victim = conns[k];
+            end
           end
+          if (victim < 0) victim = conns[urand(0, conns.size() - 1)];
           // In every other round the victim gets credit for every READ it
           // holds, so it is destroyed with credit left. In the others it
           // is destroyed with a READ held and the limit past it. Its next
