@@ -698,17 +698,19 @@ Wake-ups of a connection can merge, so the bench checks that a connection
 gets a wake-up after its last doorbell and after its last activation, and
 that it never gets more ``READ_REQ`` wake-ups than activations.
 Coverage of the unit's files in Verilator on the test list (``make
-coverage T=wq_fetch_``), measured before the done-index query was added, is 99.3% of lines and 84.9% of branches, and 99.1%
-and 77.0% for ``vtr_wq_fetch.v`` alone. The lines not reached are a retire
-or walk that finds no map entry, a host read error on a send descriptor
-read (the random error beats of this run hit only receive reads), and the
-engine's default state.
+coverage T=wq_fetch_``), with the receive side split out, is 99.5% of
+lines and 85.3% of branches. ``vtr_wq_fetch.v`` alone has 99.3% and
+78.7%, ``vtr_wq_recv.v`` 99.4% and 77.3%, and ``vtr_wq_rcache.v`` 100% of
+both. The lines not reached are a retire or walk that finds no map entry,
+the engine's default state, and the receive side's decode of a walk as a
+cache operation, which a walk never is.
 
 Synthesis
 ---------
 
 We synthesized the unit alone at full size once, with the READ credit in
-place and before the receive side was split out (``make synth TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
+place and before the receive side was split out (``make synth
+TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
 
 .. list-table::
    :header-rows: 1
@@ -728,6 +730,27 @@ The layout estimate counts the buffers that layout adds to wide nets, and
 the unbuffered figure does not, so we go by the first. Its worst path runs
 from the send fetch index through the fetch size to ``is_end_reg``, in one
 engine cycle. The unit has not been placed and routed on its own.
+
+The receive side was then synthesized alone at full size (``make synth
+TOP=vtr_wq_recv SYNTH_DIR=build/synth/vtr_wq_recv``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells
+     - 38,462, of them 7,460 registers
+   * - Area
+     - 39,851 um2
+   * - Slack at 3,000 ps, layout estimate
+     - +10.4 ps
+   * - Slack at 3,000 ps, unbuffered nets
+     - -1,036.6 ps
+
+Its worst path runs from the cache result through the recheck queue's
+per-connection flags to the queue's count, not through the way match. The
+whole unit has not been synthesized again since the split.
 
 Not built
 ---------
