@@ -251,9 +251,10 @@ Receive side
   done index from a second copy of its RAM and removes the cached
   descriptors in ring order up to the fetch index given by the engine,
   stopping at the first that misses. Consumes wait while it runs.
-  Admission lookups and consumes also wait from the cycle the engine takes
-  a fault, a command or a descriptor beat with an error until its walk
-  ends, so one taken after them sees the walk they cause. A create
+  Admission lookups and consumes of a connection also wait from the cycle
+  the engine takes a fault, a command or a descriptor beat with an error of
+  that connection until the operation ends, so one taken after them sees
+  the walk they cause. Those of other connections go on. A create
   completes (``m_cmd_done``) only after the receive side has cleared the
   done index.
 
@@ -683,16 +684,18 @@ simulator before the doorbell capture was added. With it, every test passes
 on the seeds of ``dv/wq_fetch/tests.tsv`` in both (``make test T=wq_fetch_``).
 Every doorbell now counts as a check that it waited at most two cycles.
 
-With the receive side split out, each test also ran on seeds 4 to 15 in
-the simulator, and ``read_errors`` on seeds 4 to 40. ``read_errors`` seeds
-4 and 38 failed, on a take that returned the wrong read work item (see
-``doc/known_issues.rst``), and ``retire_reads`` seed 7 (and Verilator seed
-2 of the list) never destroyed a connection with READ credit left. Since
-its rounds wait for that state, ``retire_reads`` passed on seeds 1 to 8 in
-the simulator and on the listed seeds in both. On seeds 12 to 40 of ``read_errors`` the
-design before the split failed seed 26 the same way, and seeds 15 and 40
-on a receive lookup taken after a host read error that hit a descriptor
-the walk then flushed, which the walk hold now prevents.
+With the receive side split out, each test also ran on seeds 4 to 11 in
+the simulator, and ``read_errors`` on seeds 4 to 40. These runs found a
+race in the bench: it entered error at a host read error beat although a
+take of the same connection, taken before the beat, still waited for its
+answer, and then expected the read work item of an emptied queue. The
+model now applies such an error after the answer. They also found that
+``retire_reads`` (simulator seed 7, Verilator seed 2 of the list) could
+end without a destroy with READ credit left, so its rounds now wait for
+that state. With both changes every one of these runs passed. On seeds
+12 to 40 of ``read_errors`` the design before the split also failed seeds
+15 and 40 on a receive lookup taken after a host read error that hit a
+descriptor the walk then flushed, which the walk hold now prevents.
 
 Wake-ups of a connection can merge, so the bench checks that a connection
 gets a wake-up after its last doorbell and after its last activation, and
@@ -740,17 +743,20 @@ TOP=vtr_wq_recv SYNTH_DIR=build/synth/vtr_wq_recv``).
    * - Result
      - Value
    * - Cells
-     - 38,462, of them 7,460 registers
+     - 32,447, of them 7,460 registers
    * - Area
-     - 39,851 um2
+     - 39,320 um2
    * - Slack at 3,000 ps, layout estimate
-     - +10.4 ps
+     - +302.9 ps
    * - Slack at 3,000 ps, unbuffered nets
-     - -1,036.6 ps
+     - -3,921.1 ps
 
-Its worst path runs from the cache result through the recheck queue's
-per-connection flags to the queue's count, not through the way match. The
-whole unit has not been synthesized again since the split.
+Its worst path in the layout estimate runs from the cache result through
+the recheck queue's per-connection flags to the queue's count, not through
+the way match. The worst unbuffered path starts at the walk's connection
+register, which addresses a done-index RAM of 4,096 words. A run before
+the per-connection hold gave +10.4 ps and -1,036.6 ps with 38,462 cells.
+The whole unit has not been synthesized again since the split.
 
 Not built
 ---------

@@ -2132,13 +2132,16 @@ module vtr_wq_fetch #(
   // ==========================================================================
 
   // WALK HOLD
-  // Admission lookups and consumes wait from the cycle the engine takes a
-  // fault, a command or an error beat, and during every walk, so one taken
-  // after them sees the walk they cause. The receive walk comes late in the
-  // engine's walk, and a lookup taken in between would otherwise hit a
-  // descriptor that the fault has already flushed.
-  reg  walking_reg;
-  wire walk_hold;
+  // Admission lookups and consumes of a connection wait from the cycle the
+  // engine takes a fault, a command or an error beat of it until the
+  // operation ends, so one taken after them sees the walk they cause. The
+  // receive walk comes late in the engine's walk, and a lookup taken in
+  // between would otherwise hit a descriptor that the fault has already
+  // flushed.
+  reg               walking_reg;
+  wire              hold_accept;
+  wire [CONN_W-1:0] hold_accept_conn;
+  wire              hold_engine;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -2150,12 +2153,15 @@ module vtr_wq_fetch #(
     end
   end
 
-  assign walk_hold = (accept && (grant[SRC_TX_FAULT] || grant[SRC_ACK_FAULT] ||
-      grant[SRC_RX_FAULT] || grant[SRC_CMD] || (grant[SRC_RDATA] && s_desc_r_error))) ||
-      ((state_reg != S_IDLE) &&
-       (op_reg == SRC_TX_FAULT[SRC_W-1:0] || op_reg == SRC_ACK_FAULT[SRC_W-1:0] ||
-        op_reg == SRC_RX_FAULT[SRC_W-1:0] || op_reg == SRC_CMD[SRC_W-1:0] ||
-        (op_reg == SRC_RDATA[SRC_W-1:0] && beat_error_reg))) ||
+  assign hold_accept = accept && (grant[SRC_TX_FAULT] || grant[SRC_ACK_FAULT] ||
+      grant[SRC_RX_FAULT] || grant[SRC_CMD] || (grant[SRC_RDATA] && s_desc_r_error));
+  assign hold_accept_conn = grant[SRC_TX_FAULT] ? s_tx_fault_conn :
+      grant[SRC_ACK_FAULT] ? s_ack_fault_conn : grant[SRC_RX_FAULT] ? s_rx_fault_conn :
+      grant[SRC_CMD] ? s_cmd_conn : ck_conn_reg[s_desc_r_cookie[COOKIE_W-1:0]];
+  assign hold_engine = ((state_reg != S_IDLE) &&
+      (op_reg == SRC_TX_FAULT[SRC_W-1:0] || op_reg == SRC_ACK_FAULT[SRC_W-1:0] ||
+       op_reg == SRC_RX_FAULT[SRC_W-1:0] || op_reg == SRC_CMD[SRC_W-1:0] ||
+       (op_reg == SRC_RDATA[SRC_W-1:0] && beat_error_reg))) ||
       state_reg == S_ERROR || state_reg == S_WK_MSG || walking_reg;
 
   wire [CQE_W-1:0] recv_cqe_data;
@@ -2190,7 +2196,10 @@ module vtr_wq_fetch #(
       .s_consume_gen       (s_rdesc_consume_gen),
       .s_consume_seq       (s_rdesc_consume_seq),
       .s_consume_byte_count(s_rdesc_consume_byte_count),
-      .walk_hold           (walk_hold),
+      .hold_accept         (hold_accept),
+      .hold_accept_conn    (hold_accept_conn),
+      .hold_engine         (hold_engine),
+      .hold_engine_conn    (conn_reg),
       .s_op_valid          (recv_valid),
       .s_op_ready          (recv_ready),
       .s_op_code           (recv_code),

@@ -37,7 +37,12 @@ module vtr_wq_recv #(
     input  wire [    `VTR_GEN_W-1:0] s_consume_gen,
     input  wire [`VTR_MSG_SEQ_W-1:0] s_consume_seq,
     input  wire [    `VTR_LEN_W-1:0] s_consume_byte_count,
-    input  wire                      walk_hold,             // the engine may be starting a walk
+
+    // Connections whose lookups and consumes wait for a walk
+    input wire              hold_accept,
+    input wire [CONN_W-1:0] hold_accept_conn,
+    input wire              hold_engine,
+    input wire [CONN_W-1:0] hold_engine_conn,
 
     // Operation from the fetch engine
     input  wire                      s_op_valid,
@@ -131,6 +136,8 @@ module vtr_wq_recv #(
   reg                    stage2_state_reg;
   wire [CQE_COUNT_W-1:0] cqe_count;
   wire                   cqe_room;
+  wire                   look_held;
+  wire                   consume_held;
   wire                   look_request;
   wire                   consume_request;
   wire                   engine_request;
@@ -143,8 +150,12 @@ module vtr_wq_recv #(
   assign cqe_room = ({1'b0, cqe_count} + {{CQE_COUNT_W{1'b0}}, stage1_cqe_reg} +
       {{CQE_COUNT_W{1'b0}}, stage2_cqe_reg}) < CQE_DEPTH[CQE_COUNT_W:0];
 
-  assign look_request = init_done && s_look_valid && !walk_hold && !look_busy_reg && !m_look_valid;
-  assign consume_request = init_done && s_consume_valid && !walk_hold && cqe_room &&
+  assign look_held = (hold_accept && s_look_conn == hold_accept_conn) ||
+      (hold_engine && s_look_conn == hold_engine_conn);
+  assign consume_held = (hold_accept && s_consume_conn == hold_accept_conn) ||
+      (hold_engine && s_consume_conn == hold_engine_conn);
+  assign look_request = init_done && s_look_valid && !look_held && !look_busy_reg && !m_look_valid;
+  assign consume_request = init_done && s_consume_valid && !consume_held && cqe_room &&
       (walk_state_reg == W_IDLE);
   assign walk_request = (walk_state_reg == W_STEP) && (walk_seq_reg != walk_limit_reg) && cqe_room;
   assign engine_request = walk_request ||
