@@ -702,8 +702,8 @@ gets a wake-up after its last doorbell and after its last activation, and
 that it never gets more ``READ_REQ`` wake-ups than activations.
 Coverage of the unit's files in Verilator on the test list (``make
 coverage T=wq_fetch_``), with the receive side split out, is 99.5% of
-lines and 85.3% of branches. ``vtr_wq_fetch.v`` alone has 99.3% and
-78.7%, ``vtr_wq_recv.v`` 99.4% and 77.3%, and ``vtr_wq_rcache.v`` 100% of
+lines and 85.4% of branches. ``vtr_wq_fetch.v`` alone has 99.3% and
+78.7%, ``vtr_wq_recv.v`` 99.4% and 77.9%, and ``vtr_wq_rcache.v`` 100% of
 both. The lines not reached are a retire or walk that finds no map entry,
 the engine's default state, and the receive side's decode of a walk as a
 cache operation, which a walk never is.
