@@ -154,6 +154,14 @@ responses of its own bursts (zero, one or two) and then leaves as a
 ``placed`` event carrying the gap snapshot of its commit. A B error sets
 ``write_error`` in the event.
 
+Every placement B response is taken in the cycle it is offered, into a queue
+of 128 (two bursts for each fence entry), and the head reads its responses
+from there. The B channel is shared with CQE and interrupt writes, and the
+ACK engine can wait for the completion unit, which waits for its own CQE B
+responses. A B response held until the head could leave would therefore
+close a loop through the ACK engine, and with 8 connections of 64-byte
+SENDs at 1 us host latency it stopped the receive path after 37 writes.
+
 A walk whose read returns SLVERR or DECERR is a host error, not a fault. A
 packet that waits on it is committed with no writes, and its fence entry
 carries the burst code 3, so it leaves at its turn with ``write_error`` set
@@ -273,6 +281,8 @@ Rules for verification
   exactly for the packets that need a pending entry.
 * Placed events leave in admission order, and each follows the landing of
   every byte its packet wrote.
+* A placement B response is taken in the cycle it is offered, whatever the
+  placed events wait for.
 * No burst crosses 4 KiB, and no write touches a byte outside an admitted
   packet's translated range.
 * Ingress frees come in arrival order with the frame's beat count.
@@ -296,6 +306,11 @@ up with another generation, and its drop must be counted as ``NOT_READY``
 while every other drop is not. The model keeps each connection's refusal
 mark, checks the barred flag and the mark of every decision, and expects a
 barred packet to be dropped as ``ACCESS`` with no NAK.
+
+With the ``b_hold`` plusarg (``placement_b_hold``) placed events are refused
+for 600 cycles in every 1,500 of the random traffic. The bench checks in
+every run that ``place_b_ready`` is high whenever a placement B response is
+offered. The fence that held responses behind its head failed this at once.
 
 With the ``refusal`` plusarg (``placement_refusal``) the traffic is followed
 by a directed run on one connection. Eight one-packet WRITEs at consecutive

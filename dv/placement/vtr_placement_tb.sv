@@ -62,6 +62,8 @@ module vtr_placement_tb;
   logic txck_ready_draw = 1'b0;
   bit   txck_ready_always = 0;
   bit   placed_ready_always = 0;
+  bit   placed_hold = 0;
+  bit   b_hold_on = 0;
   bit   send_gapless = 0;
   always @(negedge clk) begin
     if (rng != null) begin
@@ -1705,7 +1707,21 @@ module vtr_placement_tb;
     $display("refusal run: one NAK, 4 packets barred, all placed after the resends");
   endtask
 
-  assign placed_ready = !rst && (placed_ready_draw || placed_ready_always);
+  assign placed_ready = !rst && !placed_hold && (placed_ready_draw || placed_ready_always);
+
+  // B HOLD
+  // The B channel is shared with CQE writes, whose responses the consumer of
+  // placed events can wait for, so a placement B must never wait for it.
+  // With +b_hold the placed events stop for 600 cycles in every 1,500 of
+  // the random traffic, and the rate runs after it go unhindered.
+  always @(negedge clk) begin
+    placed_hold <= b_hold_on && ((cycle % 1500) >= 900);
+  end
+
+  always @(posedge clk) begin
+    if (!rst && init_done && place_b_valid && !place_b_ready)
+      fail("a placement B response waited for the fence");
+  end
   assign nak_ready = !rst && nak_ready_draw;
   assign dup_ready = !rst && dup_ready_draw;
   assign txck_rsp_ready = !rst && (txck_ready_draw || txck_ready_always);
@@ -1886,8 +1902,10 @@ module vtr_placement_tb;
       for (int c = 0; c < CONNS_USED; c++) next_psn[c] = 24'd0;
       setup();
     end
+    b_hold_on = $test$plusargs("b_hold");
     if (do_dereg) dereg_scenario();
     else traffic(packets);
+    b_hold_on = 0;
     if (do_refusal) refusal_scenario();
     $display("traffic sent by cycle %0d", cycle);
     transmit_checks(60);

@@ -6,7 +6,8 @@ module vtr_plc_fence #(
     parameter CONN_W = 12,
     parameter DEPTH = 64,
     parameter FENCE_W = CONN_W + `VTR_GEN_W + 24 + 8 + 8 + 32 + 32 + 1 + 10 + 24 + 64 + 1 + 2,
-    parameter COUNT_W = $clog2(DEPTH + 1)  // derived
+    parameter COUNT_W = $clog2(DEPTH + 1),  // derived
+    parameter RESPONSES = 2 * DEPTH  // B responses of a full fence, two bursts an entry
 ) (
     input wire clk,
     input wire rst,
@@ -51,6 +52,8 @@ module vtr_plc_fence #(
   reg                out_error_reg;
   wire               b_fire;
   wire               head_done;
+  wire               response_valid;
+  wire               response_error;
 
   vtr_fifo #(
       .WIDTH(FENCE_W),
@@ -68,14 +71,34 @@ module vtr_plc_fence #(
       .almost_full()
   );
 
+  // Every B response is taken at once into its own queue, whatever the head
+  // is waiting for. The B channel is shared with CQE and interrupt writes, so
+  // a response held here while the placed event waits for the ACK engine
+  // would stop the CQE responses that the ACK engine waits for in turn.
+  vtr_fifo #(
+      .WIDTH(1),
+      .DEPTH(RESPONSES)
+  ) response_fifo (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (m_place_b_valid_in),
+      .s_ready    (m_place_b_ready_out),
+      .s_data     (m_place_b_error_in),
+      .m_valid    (response_valid),
+      .m_ready    (b_fire),
+      .m_data     (response_error),
+      .count      (),
+      .almost_full()
+  );
+
   // B responses on the placement ID return in issue order, and writes are
-  // issued in admission order, so every B belongs to the head.
+  // issued in admission order, so every B belongs to the head or to an entry
+  // behind it.
   // A packet whose walk failed on the host has no writes and leaves as a
   // write error, which moves its connection to error.
   assign head_host_error = (head_data[1:0] == `VTR_PLC_BURSTS_ERROR);
   assign head_bursts = head_host_error ? 2'd0 : head_data[1:0];
-  assign m_place_b_ready_out = !rst && head_valid && (seen_reg != head_bursts);
-  assign b_fire = m_place_b_valid_in && m_place_b_ready_out;
+  assign b_fire = response_valid && head_valid && (seen_reg != head_bursts);
   assign head_done = head_valid && (seen_reg == head_bursts) && (!out_valid_reg || m_placed_ready);
   assign pop = head_done;
 
@@ -87,7 +110,7 @@ module vtr_plc_fence #(
     end else begin
       if (b_fire) begin
         seen_reg  <= seen_reg + 1'b1;
-        error_reg <= error_reg || m_place_b_error_in;
+        error_reg <= error_reg || response_error;
       end
       if (m_placed_ready) begin
         out_valid_reg <= 1'b0;
