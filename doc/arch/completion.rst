@@ -32,7 +32,10 @@ CQE writes and messages
 - A CQE is one 32-byte half of a 64-byte beat at ``base + (producer mod 2^n)
   x 32``, with the phase bit ``1 - ((producer >> n) & 1)``. AW and W go out
   together on the host port's CQE client, and the CQ number of each write
-  waits in a 16-entry list for its B response (B returns in order on one ID).
+  waits in a 64-entry list for its B response (B returns in order on one ID).
+  The list bounds the CQE writes in flight, so it must cover the host
+  latency at one CQE every six cycles. With 16 entries and 1 us latency the
+  unit took one CQE every 21 cycles.
 - A message request carries the count of CQEs issued up to and including
   the one that raised it. It leaves only once that many CQE B responses have
   returned, so a message never overtakes the CQEs it announces.

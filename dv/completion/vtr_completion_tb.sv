@@ -366,6 +366,7 @@ module vtr_completion_tb;
   int min_log = 1;  // ring sizes of the CQs made by setup
   int log_span = 5;
   int steady_rounds;
+  int cqes_taken;  // CQE handshakes on both channels
 
   function automatic void fail(string message);
     errors++;
@@ -724,6 +725,10 @@ module vtr_completion_tb;
 
   // CQE SOURCES
   always @(posedge clk) begin
+    if (!rst) cqes_taken <= cqes_taken + $countones(cqe_valid & cqe_ready);
+  end
+
+  always @(posedge clk) begin
     if (rst) begin
       cqe_valid <= '0;
     end else begin
@@ -950,6 +955,14 @@ module vtr_completion_tb;
       min_log  = 4;
       log_span = 3;
     end
+    // The rate run keeps every ring large enough that nothing overflows, and
+    // answers writes after 1 us with no backpressure.
+    if (scenario == "rate") begin
+      min_log  = 8;
+      log_span = 1;
+      mem.set_latency(333, 0);
+      mem.set_backpressure(100, 100, 100, 100, 100);
+    end
     if (!$value$plusargs("rounds=%d", steady_rounds)) steady_rounds = 400;
 
     rst = 1'b1;
@@ -987,6 +1000,28 @@ module vtr_completion_tb;
         if (seen_overflows != 0)
           fail($sformatf(
                "%0d of %0d CQEs discarded while software kept up", seen_overflows, cqes_seen));
+      end
+      "rate": begin
+        int start_taken;
+        int taken;
+        cqe_percent = 100;
+        traffic_on  = 1;
+        repeat (600) @(posedge clk);
+        start_taken = cqes_taken;
+        repeat (3000) @(posedge clk);
+        taken = cqes_taken - start_taken;
+        traffic_on = 0;
+        $display("MEASURE completion_rate: %0d CQEs taken in 3000 cycles, one every %0.2f cycles at 333 cycles of host latency (target 6, make test)",
+                 taken, 3000.0 / real'(taken));
+        if (taken * 6 < 3000) fail("CQEs taken slower than one every six cycles");
+        // Moderation runs at the usual latency, because the model's message
+        // deadline allows for short host latency only.
+        repeat (800) @(posedge clk);
+        mem.set_latency(10, 40);
+        cqe_percent = 10;
+        traffic_on  = 1;
+        consumer(100);
+        finish_checks();
       end
       "reset": begin
         traffic_on = 1;

@@ -67,7 +67,7 @@ module vtr_cpl_writer #(
 
   localparam CQE_DEPTH = 4;
   localparam MSIX_DEPTH = 8;
-  localparam INFLIGHT_DEPTH = 16;
+  localparam INFLIGHT_DEPTH = 64;  // CQE writes awaiting B, one every six cycles at 1 us
   localparam CQE_REQ_W = CQ_W + 59 + `VTR_CQE_W;
   localparam MSIX_REQ_W = VECTOR_W + 16;
   localparam VECTOR_W_BITS = 62 + 32;
