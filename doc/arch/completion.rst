@@ -134,6 +134,24 @@ Rules for verification
   pipeline when ``rst`` rises is dropped without a pulse.
 - The generation inputs are not looked at.
 
+Rate
+----
+
+The ``completion_rate`` run of the unit bench offers a CQE on both channels
+in every cycle to 16 CQs, with every host write answered after 333 cycles
+(1 us) and no backpressure. It fails when fewer than one CQE in six cycles
+is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+     - Result (``make test T=completion_rate``, both simulators)
+   * - CQEs taken at 1 us write latency
+     - one every 6 cycles
+     - one every 5.21 cycles (576 in 3,000)
+
 Not built
 ---------
 
