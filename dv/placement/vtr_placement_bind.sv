@@ -21,6 +21,8 @@ bind vtr_placement vtr_placement_chk u_vtr_placement_chk (
     .m_place_aw_ready(m_place_aw_ready),
     .m_place_aw_addr (m_place_aw_addr),
     .m_place_aw_len  (m_place_aw_len),
+    .s_place_b_valid (s_place_b_valid),
+    .s_place_b_ready (s_place_b_ready),
     .m_walk_ar_valid (m_walk_ar_valid),
     .m_walk_ar_ready (m_walk_ar_ready),
     .m_walk_ar_addr  (m_walk_ar_addr),

@@ -21,6 +21,8 @@ module vtr_placement_chk (
     input logic m_place_aw_ready,
     input logic [63:0] m_place_aw_addr,
     input logic [7:0] m_place_aw_len,
+    input logic s_place_b_valid,
+    input logic s_place_b_ready,
     input logic m_walk_ar_valid,
     input logic m_walk_ar_ready,
     input logic [63:0] m_walk_ar_addr,
@@ -47,6 +49,11 @@ module vtr_placement_chk (
   a_commit_accept_only :
   assert property (@(posedge clk) disable iff (rst) m_decide_valid && m_decide_commit |-> s_verdict_code == 2'd0)
   else $error("commit of a verdict other than accept");
+
+  // The B channel is shared with CQE writes, so a placement response never waits
+  a_place_b_taken :
+  assert property (@(posedge clk) disable iff (rst) init_done && s_place_b_valid |-> s_place_b_ready)
+  else $error("placement B response not taken at once");
 
   // NOTHING BEFORE INITIALIZATION
   a_no_packet_before_init :
