@@ -22,6 +22,45 @@ for the short set (see :doc:`verification`, "Builds and runs").
   not asked again. A stall of the ACK engine's send side on a full RNR wait
   ring was found on the way and fixed; the test still fails on the
   retirement rule.
+- ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, one every
+  6 cycles, 100 cycles of host latency): the 33rd SEND finds its receive
+  descriptor not yet cached and gets RNR. The bench's sender does not send
+  again, so every later SEND is refused (64 RNR, 1,904 outside the window)
+  and 32 receive CQEs are written. The work-queue fetch cannot keep ahead:
+
+  * A receive descriptor counts against ``DESC_CREDIT`` bits 21:16 from
+    its read until its consume. In the trace a read took about 122 cycles
+    from issue to insert and a consume came about 238 cycles after its
+    lookup, both growing with the host latency. At one SEND every 6 cycles
+    that is about (122 + 238) / 6 = 60 descriptors counted at once, against
+    the specification's cap of 32, so the target cannot be met at this
+    latency whatever the fetch does. Both spans contain the host latency,
+    and we have not measured them at other latencies. Meeting the target
+    at 100 cycles needs the credit to count only descriptors not yet
+    looked up (about 20 plus one read of 8), which is a change of the
+    specification.
+  * Each ring has one read in flight, so one connection gets at most 8
+    descriptors a round trip (the refill reads went out 150 to 180 cycles
+    apart, about one descriptor every 20 cycles). At least three reads in
+    flight are needed.
+  * The engine spends about 17 cycles on a receive beat of two
+    descriptors and about 5 on the recheck that each consume queues. At
+    one SEND every 6 cycles that is more than twice the engine's time, so
+    the receive fetch must become a pipeline of its own on the receive
+    side.
+- ``top_rx_small_send_conns`` (the same SENDs over 8 connections in turn,
+  1 us host latency): frames are taken at one every 6.05 cycles, but the
+  receive refill falls behind for the last two reasons above (8
+  descriptors a round trip of about 360 cycles against 7.5 needed, and the
+  engine's time), so 482 SENDs are admitted, 494 get RNR, 1,024 fall
+  outside the window and 464 receive CQEs are written. The credit is
+  enough here (about 17 descriptors plus one read). This run first stopped
+  for good after 37 placement writes. The write fence held a placement B
+  response while its head waited for the ACK engine, which waited for the
+  completion unit, whose own CQE responses were behind the held one on the
+  shared B channel. The fence now takes every response at once. The
+  completion unit then took one CQE every 21 cycles with 16 CQE writes in
+  flight, and now has 64.
 - ``top_pacing`` (64 connections at a 1 KiB MTU, averages of 0.1 to 1.99
   Gb/s, 66.9 Gb/s in all, peaks a quarter above): releases are up to 17,919
   cycles late against 16, both in the first 40,000 cycles and after them.
