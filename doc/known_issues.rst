@@ -93,10 +93,9 @@ for the short set (see :doc:`verification`, "Builds and runs").
   oldest unacknowledged PSN one behind its next PSN at rest, so the ACK for
   its last packet was never applied. That second fault has not been traced.
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21
-  cycles and retires one message every 9.88, against 1 and 1 (see Units).
-  The receive consume meets its target of 6 at 1.06 cycles, also while a
-  send lookup keeps the engine busy. The retire figure was 9.75 before the
-  READ credit step, which adds one cycle per request.
+  cycles, retires one message every 9.88 and consumes one receive
+  descriptor every 9.02, against 1, 1 and 6 (see Units). The retire figure
+  was 9.75 before the READ credit step, which adds one cycle per request.
 
 Missed targets
 --------------
@@ -122,23 +121,18 @@ Units
 -----
 
 - ``vtr_wq_fetch`` is still one engine in a 2,200-line file for the send
-  fetch, take and retire, and command paths. Doorbells, wake-ups,
-  responder slots, the query port and the receive side (cache, consume,
-  receive walk and done index, one cache operation a cycle) are modules of
-  their own, and doorbells never wait. The send rates above are enough for
-  4 KiB packets but not for small messages on many connections, and a
-  retire of many messages or a flush walk holds every other send-side
-  path. Splitting take and retire out needs the send queue state divided
-  by owner and the map made into a pipeline like the receive cache, and
-  one take per cycle also needs a lookup port that holds several lookups
-  in flight, which the builder would have to use. Each consume costs the
-  engine a four-cycle recheck of the connection's receive fetch, and
-  consumes of every connection wait while a receive walk runs (about three
-  cycles per cached descriptor of the walked ring, plus a few to start). A
-  full set in its message map or receive cache parks the ring until an
-  entry is freed, so reads again are bounded by freed entries, but the wait
-  has no bound in time, and a take into a full message set is retried by
-  the builder without a bound. Found by reading and not seen in a test: fetched
+  fetch, take and retire, receive cache and consume, and command paths.
+  Doorbells, wake-ups, responder slots and the query port are modules of
+  their own, and doorbells never wait. The rates above are enough for 4 KiB
+  packets but not for small messages on many connections, and a retire of
+  many messages or a flush walk holds every other path. The split into
+  pipelined paths is not started. It needs the queue state divided by
+  owner, and the map and the receive cache made into pipelines, because
+  each serves one operation in three cycles (see its design note). A full
+  set in its message map or receive cache parks the ring until an entry is
+  freed, so reads again are bounded by freed entries, but the wait has no
+  bound in time, and a take into a full message set is retried by the
+  builder without a bound. Found by reading and not seen in a test: fetched
   descriptors and bound messages share the map's sets, so a take can find
   its set full of another connection's fetched descriptors while that
   connection's take finds its own set full of this one's. Neither is taken,
