@@ -1440,8 +1440,11 @@ cause: the one holding ``U`` for a timeout, the one holding the refused PSN
 for a NAK, the one being read for a local or host error on the transmit
 side. Every other outstanding or later-posted send or receive descriptor
 completes with ``FLUSHED``, signaled or not, and send CQEs keep posting
-order. Packets for it are dropped as ``NOT_READY`` and no ACK is
-sent. The connection stays in error until it is destroyed.
+order. Packets for it are dropped as ``NOT_READY`` and no ACK is sent.
+When the connection enters error on the retry limit or on an access or
+invalid NAK, a packet of it that was built before the error is not sent,
+unless the builder has already begun to send its frame, and the pacer keeps
+its charge. The connection stays in error until it is destroyed.
 
 Concurrent requests
 -------------------

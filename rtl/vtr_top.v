@@ -583,6 +583,10 @@ module vtr_top #(
   wire    [             `VTR_ST_W-1:0] ack_error_status;
   wire                                 ack_fault_valid;
   wire                                 ack_fault_ready;
+  wire                                 ack_flush_valid;
+  wire                                 ack_flush_ready;
+  wire                                 ack_stop_valid;
+  wire                                 ack_stop_ready;
   wire    [                CONN_W-1:0] ack_fault_conn;
   wire    [            `VTR_GEN_W-1:0] ack_fault_gen;
   wire    [        `VTR_MSG_SEQ_W-1:0] ack_fault_seq;
@@ -916,6 +920,14 @@ module vtr_top #(
       .count      (fault_count_unused),
       .almost_full(fault_full_unused)
   );
+
+  // A fault of the ACK engine goes to the work-queue fetch, which flushes the
+  // messages, and to the builder, which drops the packets already written
+  // back. It is taken only when both can take it, so no flushed message can
+  // still be sent.
+  assign ack_flush_valid = ack_fault_valid && ack_stop_ready;
+  assign ack_stop_valid = ack_fault_valid && ack_flush_ready;
+  assign ack_fault_ready = ack_flush_ready && ack_stop_ready;
 
   assign error_valid[0] = wq_error_valid;
   assign wq_error_ready = error_ready[0];
@@ -1552,8 +1564,8 @@ module vtr_top #(
       .s_tx_fault_gen            (tx_fault_gen),
       .s_tx_fault_seq            (tx_fault_seq),
       .s_tx_fault_status         (tx_fault_status),
-      .s_ack_fault_valid         (ack_fault_valid),
-      .s_ack_fault_ready         (ack_fault_ready),
+      .s_ack_fault_valid         (ack_flush_valid),
+      .s_ack_fault_ready         (ack_flush_ready),
       .s_ack_fault_conn          (ack_fault_conn),
       .s_ack_fault_gen           (ack_fault_gen),
       .s_ack_fault_seq           (ack_fault_seq),
@@ -2035,6 +2047,10 @@ module vtr_top #(
       .m_fault_gen          (tx_fault_gen),
       .m_fault_seq          (tx_fault_seq),
       .m_fault_status       (tx_fault_status),
+      .s_stop_valid         (ack_stop_valid),
+      .s_stop_ready         (ack_stop_ready),
+      .s_stop_conn          (ack_fault_conn),
+      .s_stop_gen           (ack_fault_gen),
       .s_ackreq_valid       (ackreq_valid),
       .s_ackreq_ready       (ackreq_ready),
       .s_ackreq_conn        (ackreq_conn),

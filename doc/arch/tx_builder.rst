@@ -35,6 +35,10 @@ The unit is split into these blocks.
    * - Send pass
      - ``vtr_tx_send``
      - trailer and checksum insertion, output queues, ACK interleave
+   * - Stop list
+     - ``vtr_tx_stop``
+     - connections moved to error whose written-back packets are still
+       queued
    * - ACK frames
      - ``vtr_tx_ack``
      - responder record read, ACK header, CRC and checksum
@@ -80,8 +84,21 @@ The ACK engine sets the bit under its lock before it raises the fault, and
 the work-queue fetch flushes the connection's messages as soon as it takes
 the fault, a few cycles before the register block writes the error state.
 The check after the lock therefore keeps a packet that was set up before
-the fault from starting a flushed message. A packet that was locked before
-the fault can still leave after the flush.
+the fault from starting a flushed message.
+
+A packet that was locked before the fault has already been written back and
+reported, and may wait in the packet queue or in staging while its message
+is flushed. The ACK engine's fault therefore also reaches the builder on
+``s_stop_*``, and the fault is taken by the work-queue fetch and the builder
+in the same cycle. The stop list (``vtr_tx_stop``, eight entries of
+connection and generation) keeps a stopped connection until every packet
+that was written back before the stop has left the send pass. Packets leave
+in hand-off order, so a count of the packets ahead of the stop is enough.
+The send pass drops every frame whose connection and generation is on the
+list when its first beat is read, and a frame whose first beat was already
+queued for the stream is finished. The pacer keeps the charge, as the report
+has already been sent. While all eight entries are in use the stop waits,
+and with it the flush, until the oldest entry's packets have left.
 
 Record update
 ~~~~~~~~~~~~~
@@ -308,6 +325,9 @@ Storage
    * - Set-up entries
      - 16 x about 800 bits
      - flops
+   * - Stop list
+     - 8 x 28 bits
+     - flops
    * - Reader queues, output queues
      - 8 x 512 raw and 2 x 1,024 header per reader, 4 x 577 for data and
        for ACK frames
@@ -401,6 +421,11 @@ holds while valid waits for ready.
      - ``LOCAL_ACCESS`` for a refused translation, ``HOST_ERROR`` for a read
        error or a translation whose walk failed on the host; the packet is
        not sent
+   * - ``s_stop_*``
+     - in
+     - conn, gen
+     - connection moved to error by the ACK engine, after ``FAULTED`` was
+       written
    * - ``s_ackreq_*``
      - in
      - conn, gen, syndrome 8, nak_psn 24
@@ -460,6 +485,9 @@ Rules for verifiers
 - After a read error no later data frame of that connection and generation
   is sent. Each is reported with its frame bytes, and each read error raises
   its own fault.
+- After a stop no data frame of that connection and generation is sent,
+  except one whose first beat was already queued for the stream. No fault
+  is raised for the dropped frames.
 - Every data frame gives one ``stat_port_valid`` pulse and every ACK frame
   one ``stat_ack`` pulse, in stream order.
 - The requester record after each writeback follows the table above.
@@ -497,6 +525,11 @@ Frames are compared byte for byte, with the trailer from zlib's crc32.
        progress and more posted, then releases with holes and una moves.
        Only the snapshot check is reached, because the bench sets the bit
        between releases.
+   * - ``stopped``
+     - 44 WRITE packets of 16 connections written back behind a held
+       stream, then eight connections marked ``FAULTED`` and stopped. Their
+       queued frames must not leave, except the one already in the output
+       queue
    * - ``reset``
      - reset in mid-traffic and a release waiting from the first cycle
    * - ``throughput``
@@ -594,7 +627,5 @@ Not built
   remaining staged frames would then be sent.
 - The builder does not check the descriptor (opcode, length). The
   work-queue fetch completes malformed descriptors itself.
-- A packet that was locked before its connection's fault can still leave
-  after the work-queue fetch has flushed the connection's messages.
 - The unit has been synthesized on its own at full size but not placed and
   routed (see Timing).

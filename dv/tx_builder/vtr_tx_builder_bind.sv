@@ -117,3 +117,16 @@ bind vtr_tx_segment vtr_tx_segment_chk u_vtr_tx_segment_chk (
     .update_ctx_valid(update_ctx_valid),
     .snap_ctx_valid  (snap_ctx_valid)
 );
+
+bind vtr_tx_stop vtr_tx_stop_chk #(
+    .STOP_COUNT(STOP_COUNT),
+    .COUNT_W   (COUNT_W)
+) u_vtr_tx_stop_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .pkt_freed      (pkt_freed),
+    .in_flight_reg  (in_flight_reg),
+    .entry_valid_reg(entry_valid_reg),
+    .stop_take      (stop_take),
+    .stop_left      (stop_left)
+);

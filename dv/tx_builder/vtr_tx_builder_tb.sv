@@ -134,6 +134,10 @@ module vtr_tx_builder_tb;
   logic [15:0] fault_seq;
   logic [7:0] fault_status;
 
+  logic stop_valid = 1'b0;
+  logic stop_ready;
+  logic [CONN_W-1:0] stop_conn = '0;
+  logic [7:0] stop_gen = '0;
   logic ackreq_valid = 1'b0;
   logic ackreq_ready;
   logic [CONN_W-1:0] ackreq_conn = '0;
@@ -254,6 +258,10 @@ module vtr_tx_builder_tb;
       .m_fault_gen          (fault_gen),
       .m_fault_seq          (fault_seq),
       .m_fault_status       (fault_status),
+      .s_stop_valid         (stop_valid),
+      .s_stop_ready         (stop_ready),
+      .s_stop_conn          (stop_conn),
+      .s_stop_gen           (stop_gen),
       .s_ackreq_valid       (ackreq_valid),
       .s_ackreq_ready       (ackreq_ready),
       .s_ackreq_conn        (ackreq_conn),
@@ -699,6 +707,7 @@ module vtr_tx_builder_tb;
 
   int failed_owner[$];  // connection and generation, last four read errors
   int frames_dropped = 0;
+  int frames_stopped = 0;
 
   function automatic bit is_failed(input int conn);
     int owner;
@@ -1485,6 +1494,27 @@ module vtr_tx_builder_tb;
     req_model[conn] = req;
   endtask
 
+  // Moves a connection to error as the ACK engine does: FAULTED under the
+  // lock, then the stop. Its frames still queued are dropped, except the
+  // one whose beats have entered the output queue.
+  task automatic stop_connection(input int conn);
+    frame_c kept[$];
+    set_faulted(conn);
+    @(negedge clk);
+    stop_valid = 1'b1;
+    stop_conn  = CONN_W'(conn);
+    stop_gen   = cfg_model[conn][`VTR_CFG_GEN];
+    @(posedge clk);
+    while (!stop_ready) @(posedge clk);
+    @(negedge clk);
+    stop_valid = 1'b0;
+    foreach (expect_data[i]) begin
+      if (i == 0 || expect_data[i].conn != conn) kept.push_back(expect_data[i]);
+      else frames_stopped++;
+    end
+    expect_data = kept;
+  endtask
+
   task automatic request_ack(input int conn, input bit stale);
     bit [`VTR_RSP_W-1:0] rsp;
     bit [511:0] locked;
@@ -1909,6 +1939,44 @@ module vtr_tx_builder_tb;
             end
           end
         join
+        wait_idle(60000);
+      end
+      "stopped": begin
+        // Packets written back and queued behind a held stream, then half
+        // the connections moved to error. Their queued frames must not leave.
+        conn_total = 16;
+        force_mtu = `VTR_MTU_1K;
+        tready_percent = 100;
+        host_latency_min = 20;
+        host_latency_max = 60;
+        for (int conn = 0; conn < conn_total; conn++) begin
+          create_conn(conn);
+          for (int i = 0; i < 2; i++) begin
+            work_t w;
+            w = random_work(conn);
+            w.read_response = 0;
+            w.opcode = `VTR_SDESC_OP_WRITE;
+            w.length = 8192;
+            w.lkey = 0;
+            posted[conn].push_back(w);
+          end
+        end
+        mac_stall = 1;
+        repeat (4) @(posedge clk);
+        for (int step = 0; step < 3000; step++) begin
+          for (int conn = 0; conn < conn_total; conn++) begin
+            if (!busy[conn] && releases_taken + release_queue.size() < 44 &&
+                (posted[conn].size() != 0 || req_model[conn][`VTR_REQ_CUR_VALID]))
+              release_conn_now(conn);
+          end
+          @(posedge clk);
+        end
+        if (expect_report_conn.size() != 0) fail("releases still unreported with the stream held");
+        for (int conn = 0; conn < conn_total; conn += 2) stop_connection(conn);
+        $display("stopped: %0d queued frames of stopped connections to drop", frames_stopped);
+        if (frames_stopped < 8) fail("too few frames queued for the stopped connections");
+        repeat (20) @(posedge clk);
+        mac_stall = 0;
         wait_idle(60000);
       end
       "stream": begin

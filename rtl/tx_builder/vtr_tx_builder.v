@@ -124,6 +124,12 @@ module vtr_tx_builder #(
     output wire [`VTR_MSG_SEQ_W-1:0] m_fault_seq,
     output wire [     `VTR_ST_W-1:0] m_fault_status,
 
+    // Connections moved to error by the ACK engine
+    input  wire                  s_stop_valid,
+    output wire                  s_stop_ready,
+    input  wire [    CONN_W-1:0] s_stop_conn,
+    input  wire [`VTR_GEN_W-1:0] s_stop_gen,
+
     // ACK requests
     input  wire                  s_ackreq_valid,
     output wire                  s_ackreq_ready,
@@ -375,6 +381,7 @@ module vtr_tx_builder #(
   wire                         result_error;
   wire                         result_rtx;
   wire [CONN_W+`VTR_GEN_W-1:0] result_owner;
+  wire                         result_stopped;
   wire [                 39:0] result_ideal;
   wire                         free_valid;
   wire [           SLOT_W-1:0] free_slot;
@@ -530,6 +537,24 @@ module vtr_tx_builder #(
       .m_last           (ack_last)
   );
 
+  // STOPPED CONNECTIONS
+  // Packets written back before their connection was moved to error are
+  // dropped at the send pass, because their messages may already be flushed.
+  vtr_tx_stop #(
+      .OWNER_W(CONN_W + `VTR_GEN_W)
+  ) u_stop (
+      .clk          (clk),
+      .rst          (rst),
+      .s_stop_valid (s_stop_valid),
+      .s_stop_ready (s_stop_ready),
+      .s_stop_owner ({s_stop_conn, s_stop_gen}),
+      .pkt_held     (setup_valid),
+      .pkt_handed   (setup_valid && setup_ready),
+      .pkt_freed    (free_valid),
+      .check_owner  (result_owner),
+      .check_stopped(result_stopped)
+  );
+
   // SEND PASS
   vtr_tx_send #(
       .OWNER_W      (CONN_W + `VTR_GEN_W),
@@ -557,6 +582,7 @@ module vtr_tx_builder #(
       .result_error      (result_error),
       .result_rtx        (result_rtx),
       .result_owner      (result_owner),
+      .result_stopped    (result_stopped),
       .result_ideal      (result_ideal),
       .m_free_valid      (free_valid),
       .m_free_slot       (free_slot),

@@ -30,6 +30,7 @@ module vtr_tx_send #(
     input  wire               result_error,
     input  wire               result_rtx,
     input  wire [OWNER_W-1:0] result_owner,
+    input  wire               result_stopped,  // connection moved to error since its lock
     input  wire [       39:0] result_ideal,
     output wire               m_free_valid,
     output wire [ SLOT_W-1:0] m_free_slot,
@@ -170,7 +171,20 @@ module vtr_tx_send #(
     end
   end
 
-  assign drop = result_error || failed_match;
+  // A stop is sampled at the first beat, so a frame is dropped whole or sent whole.
+  reg  frame_stopped_reg;
+  wire stopped;
+
+  assign stopped = beat_first ? result_stopped : frame_stopped_reg;
+  assign drop = result_error || failed_match || stopped;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      frame_stopped_reg <= 1'b0;
+    end else if (beat_valid && data_s_ready) begin
+      frame_stopped_reg <= stopped;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
