@@ -158,8 +158,7 @@ Units
   packet, so by the state sequences small packets are limited to roughly
   one every 12 cycles (not measured). It keeps the last four connections
   with a payload read error for dropping their later frames, so a fifth
-  replaces the oldest. A packet locked before its connection's fault can
-  still leave after the flush.
+  replaces the oldest.
 - ``vtr_csr``: the default arm of the table sequencer's decode cannot be
   reached, because the dispatch finishes unknown opcodes itself, so its
   lines stay uncovered.
