@@ -486,14 +486,14 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - 229
      - ``make synth-units``
    * - ``vtr_csr``
-     - 41,664
-     - 8,822
-     - 7,074
+     - 42,830
+     - 8,887
+     - 7,156
      - 4 ``fakeram7_256x32``
-     - 455
-     - 504
-     - 83
-     - ``make synth-units``
+     - 554
+     - 552
+     - not rerun
+     - ``make synth TOP=vtr_csr``
    * - ``vtr_rx_parser``
      - 40,236
      - 9,041
@@ -504,50 +504,50 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - 49
      - ``make synth-units``
    * - ``vtr_placement``
-     - 81,638
-     - 19,374
-     - 58,762
+     - 83,123
+     - 19,526
+     - 58,873
      - 172 (160 ``fakeregfile_128x64``, 12 ``fakeregfile_64x64``)
-     - 1
-     - -131
-     - 52
+     - 94
+     - 12
+     - not rerun
      - ``make synth TOP=vtr_placement``
    * - ``vtr_gap_tracker``
-     - 14,329
-     - 2,496
-     - 36,333
-     - 54 (6 ``fakeram7_2048x39``, 16 ``fakeram7_256x32``, 32 ``fakeregfile_128x64``)
-     - 34
-     - -297
-     - 30
-     - ``make synth-units``
+     - 14,802
+     - 2,600
+     - 43,117
+     - 56 (8 ``fakeram7_2048x39``, 16 ``fakeram7_256x32``, 32 ``fakeregfile_128x64``)
+     - 72
+     - -267
+     - not rerun
+     - ``make synth TOP=vtr_gap_tracker``
    * - ``vtr_wq_fetch``
-     - 29,702
-     - 7,043
-     - 154,711
-     - 138 (30 ``fakeram7_2048x39``, 8 ``fakeram7_256x256``, 4 ``fakeram7_256x32``, 96 ``fakeregfile_128x64``)
-     - 82
-     - -79
-     - 66
-     - ``make synth-units``
+     - 132,215
+     - 23,832
+     - 218,817
+     - 300 (32 ``fakeram7_2048x39``, 8 ``fakeram7_256x256``, 4 ``fakeram7_256x32``, 256 ``fakeregfile_128x64``)
+     - 92
+     - -872
+     - not rerun
+     - ``make synth TOP=vtr_wq_fetch``
    * - ``vtr_completion``
-     - 11,585
-     - 2,875
-     - 10,963
+     - 13,220
+     - 3,360
+     - 11,211
      - 34 (32 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64``)
-     - 36
-     - -152
-     - 22
-     - ``make synth-units``
+     - 73
+     - -67
+     - not rerun
+     - ``make synth TOP=vtr_completion``
    * - ``vtr_ack_engine``
-     - 39,466
-     - 8,984
-     - 5,537
+     - 52,486
+     - 11,578
+     - 7,293
      - none
-     - 8
-     - -296
-     - 80
-     - ``make synth-units``
+     - 72
+     - -181
+     - not rerun
+     - ``make synth TOP=vtr_ack_engine``
    * - ``vtr_rto_timer``
      - 4,315
      - 316
@@ -576,14 +576,14 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - 76
      - ``make synth-units``
    * - ``vtr_tx_builder``
-     - 122,442
-     - 27,388
-     - 30,955
-     - 48 ``fakeregfile_128x64``
-     - 42
-     - -225
-     - 132
-     - ``make synth-units``
+     - 218,726
+     - 53,348
+     - 51,192
+     - 122 (48 ``fakeregfile_128x64``, 74 ``fakeregfile_32x46``)
+     - 54
+     - -5,460
+     - not rerun
+     - ``make synth TOP=vtr_tx_builder``
    * - ``vtr_top``
      - 677,861
      - 146,455

@@ -10,112 +10,85 @@ without failing.
 Failing tests
 -------------
 
-The results are from ``make test`` in the team simulator, and in Verilator
-for the short set (see :doc:`verification`, "Builds and runs").
+The results are from ``make test`` in both simulators. Every top-level row
+runs in both (see :doc:`verification`, "Builds and runs").
 
-- ``top_read_flood`` and ``top_read_flood_small``: with more READs posted
-  than responder slots, the last READ of every connection end never
-  completes (64 CQEs missing after 3,000,000 cycles). The ACK engine
-  retires nothing on a connection while one of its own READs waits for its
-  response, so the responder slots, which are freed only when their read
-  response retires, stay held, and the READ_REQUESTs refused with RNR are
-  not asked again. A stall of the ACK engine's send side on a full RNR wait
-  ring was found on the way and fixed; the test still fails on the
-  retirement rule.
-- ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, one every
-  6 cycles, 100 cycles of host latency): the 33rd SEND finds its receive
-  descriptor not yet cached and gets RNR. The bench's sender does not send
-  again, so every later SEND is refused (64 RNR, 1,904 outside the window)
-  and 32 receive CQEs are written. The work-queue fetch cannot keep ahead:
-
-  * A receive descriptor counts against ``DESC_CREDIT`` bits 21:16 from
-    its read until its consume. In the trace a read took about 122 cycles
-    from issue to insert and a consume came about 238 cycles after its
-    lookup, both growing with the host latency. At one SEND every 6 cycles
-    that is about (122 + 238) / 6 = 60 descriptors counted at once, against
-    the specification's cap of 32, so the target cannot be met at this
-    latency whatever the fetch does. Both spans contain the host latency,
-    and we have not measured them at other latencies. Meeting the target
-    at 100 cycles needs the credit to count only descriptors not yet
-    looked up (about 20 plus one read of 8), which is a change of the
-    specification.
-  * Each ring has one read in flight, so one connection gets at most 8
-    descriptors a round trip (the refill reads went out 150 to 180 cycles
-    apart, about one descriptor every 20 cycles). At least three reads in
-    flight are needed.
-  * The engine spends about 17 cycles on a receive beat of two
-    descriptors and about 5 on the recheck that each consume queues. At
-    one SEND every 6 cycles that is more than twice the engine's time, so
-    the receive fetch must become a pipeline of its own on the receive
-    side.
+- ``top_pacing`` (1,024 connections at a 1 KiB MTU, averages of 0.0195 to
+  0.156 Gb/s, 90 Gb/s in all, peaks a quarter above): no release is late in
+  the first 40,000 cycles, but over the whole run 2,163 releases are more
+  than 16 cycles late, the latest by 7,837 cycles. The port lateness
+  reaches 9,114 cycles, so the rate at the release, bounded from the first
+  beats with that margin, is outside 0.1% on 120 connections (the largest
+  error at the port 0.69%) and too wide to decide on the other 904. No
+  first beat is ahead of the peak's leaky bucket, nothing is resent and
+  every byte matches the model. A trace of the same load showed the cause.
+  Every transmit check misses the 256-entry translation cache, because
+  each connection has its own region, and waits for a page walk of about
+  360 cycles. About nine walks are in flight, so the builder takes one
+  release every 40 cycles where the load needs one every 33, and the
+  pacer holds the next due release while the builder's intake is full.
+  With 32 set-up entries in the builder instead of 16 the rate was the
+  same, so the walks in flight set the limit. The same test at 64
+  connections (``top_pacing_64``) passes, with every release within 6
+  cycles. The pacer's unit bench meets every pacing target at 1,024
+  connections.
+- ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, offered one
+  every 6 cycles, 100 cycles of host latency): the port takes every frame,
+  but the 33rd SEND finds its receive descriptor not yet cached and gets
+  RNR, and the bench's sender does not resend, so 32 receive CQEs are
+  written. A receive descriptor counts against ``DESC_CREDIT`` bits 21:16
+  from its read until its consume. In a trace a read took about 122 cycles
+  from issue to insert and a consume came about 238 cycles after its
+  lookup, so one SEND every 6 cycles keeps about 60 descriptors counted at
+  once, against the cap of 32. The target therefore cannot be met on one
+  connection at this latency whatever the fetch does. Meeting it needs the
+  credit to count only descriptors not yet looked up, which is a change of
+  the specification that has not been made. Each ring also has one read in
+  flight, which gives one connection about one descriptor every 20 cycles.
 - ``top_rx_small_send_conns`` (the same SENDs over 8 connections in turn,
-  1 us host latency): frames are taken at one every 6.05 cycles, but the
-  receive refill falls behind for the last two reasons above (8
-  descriptors a round trip of about 360 cycles against 7.5 needed, and the
-  engine's time), so 482 SENDs are admitted, 494 get RNR, 1,024 fall
-  outside the window and 464 receive CQEs are written. The credit is
-  enough here (about 17 descriptors plus one read). This run first stopped
-  for good after 37 placement writes. The write fence held a placement B
-  response while its head waited for the ACK engine, which waited for the
-  completion unit, whose own CQE responses were behind the held one on the
-  shared B channel. The fence now takes every response at once. The
-  completion unit then took one CQE every 21 cycles with 16 CQE writes in
-  flight, and now has 64.
-- ``top_pacing`` (64 connections at a 1 KiB MTU, averages of 0.1 to 1.99
-  Gb/s, 66.9 Gb/s in all, peaks a quarter above): releases are up to 17,919
-  cycles late against 16, both in the first 40,000 cycles and after them.
-  The rate at the release cannot be read from the ports, so the test bounds
-  it from each frame's first beat and the port lateness maximum after
-  start-up (3,553 cycles). On 51 of 64 connections that range lies below
-  0.1% of the average (connection 112 at 0.7211 to 0.7251 bytes per cycle
-  against 0.7350, 1.6% slow), and the other 13 are not decided, because the
-  margin is too wide for 0.1%. The same load at a 4 KiB MTU (a trial, not
-  committed) also had releases up to 15,895 cycles late, with every rate
-  within 0.032% at the port. With 8 connections at 4 KiB the releases were
-  within 14 cycles. The pacer's unit bench, where each release is seen
-  directly, meets every pacing target at 1,024 connections.
-- ``top_traffic_loss`` and ``top_traffic_loss_small`` (team simulator): at
-  1% loss and 1% reordering every message completes with the right data,
-  but one connection ends with one retry counted and its RTO doubled at
-  rest (retries 1 and RTO 400, where 0 and the configured 200 are
-  expected). A trace showed the cause: the connection's last outstanding
-  work was a READ whose response came after the timer expired, so the
-  expiry counted a retry and doubled the RTO, and the response then
-  completed the READ and stopped the timer. The specification resets the
-  retry count and RTO only when the oldest unacknowledged PSN advances,
-  which a READ response does not do, so the design follows it and the test
-  expects more. Resetting both when a READ response is applied, as for an
-  advance, is the likely fix. It needs the specification, the ACK engine's
-  read-done step and its unit bench's count of timer restarts changed
-  together. Both tests passed before the region command took two more
-  cycles, which moved the timing of this READ. In Verilator the small build
-  fails the same way, and the default build ends with one connection's
-  oldest unacknowledged PSN one behind its next PSN at rest, so the ACK for
-  its last packet was never applied. That second fault has not been traced.
-- ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21
+  1 us host latency): every SEND is admitted and completes with the
+  model's CQE and bytes, but the port takes one frame every 18.01 cycles
+  and CQEs come one every 18.90, against 6. The work-queue fetch consumes
+  one receive descriptor every 9.02 cycles (``wq_fetch_rate``) and spends
+  about 17 cycles on each receive beat of two descriptors, so its single
+  engine sets the rate. This run first stopped for good after 37 placement
+  writes. The write fence held a placement B response while its head waited
+  for the ACK engine, which waited for the completion unit, whose own CQE
+  responses were behind the held one on the shared B channel. The fence now
+  takes every placement B response at once, and the completion unit now
+  keeps 64 CQE writes waiting for their B responses instead of 16.
+- ``tx_builder_small``: 64-byte WRITEs of 32 connections leave the builder
+  one every 8.28 cycles (8.34 in Verilator), where the stream takes one
+  every 3. The record update handles one packet at a time (see Units).
+- ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
   cycles, retires one message every 9.88 and consumes one receive
-  descriptor every 9.02, against 1, 1 and 6 (see Units). The retire figure
-  was 9.75 before the READ credit step, which adds one cycle per request.
+  descriptor every 9.02, against 1, 1 and 6 (see Units).
 
 Missed targets
 --------------
 
-- Pacing at the top level: releases up to 17,919 cycles late with 64
-  connections (``top_pacing``), although the pacer alone meets every
-  target.
+- Pacing at the top level with 1,024 connections at 90% of the line rate
+  (``top_pacing``): releases up to 7,837 cycles late against 16. With 64
+  connections (``top_pacing_64``) every target is met at the top level.
+  This is the second attempt at the top-level pacing target, and the miss
+  is recorded here with its best figure.
+- Receive rate for 64-byte SENDs: one every 18.01 cycles over 8
+  connections (``top_rx_small_send_conns``) against 6. 64-byte WRITEs on
+  one connection meet it (``top_rx_small``, 6.00 cycles).
+- Work-queue fetch rates (``wq_fetch_rate``) and the builder's
+  small-packet rate (``tx_builder_small``), above.
 - Layout: ``make pnr`` has not routed clean (see below).
 - Coverage is measured without any top-level test (``make coverage``):
   99.4% of lines and 98.0% of branches over the unit benches, and every
   unit at 90% or more except the top file ``vtr_top.v`` (72.2% of lines,
   60.0% of branches), which only the initialization bench reaches. Both
   top-level coverage builds stopped at the 2,400 s build limit on the
-  shared machine. By file, ``vtr_ram_1r1w.v`` is also below the target
-  in branches (85.7%): the two guards against a write or read address past
-  the last row of a depth that is not a power of two are never false,
-  because the bound checker rules such addresses out. No exclusion has
-  been written for them.
-  Coverage, formal and the SVA runs of the formal properties are not yet
-  CI checks.
+  shared machine. By file, ``vtr_ram_1r1w.v`` is also below the target in
+  branches (85.7%): the two guards against a write or read address past the
+  last row of a depth that is not a power of two are never false, because
+  the bound checker rules such addresses out. No exclusion has been written
+  for them. Coverage, formal and the SVA runs of the formal properties are
+  not yet CI checks.
 
 Units
 -----
@@ -125,40 +98,53 @@ Units
   Doorbells, wake-ups, responder slots and the query port are modules of
   their own, and doorbells never wait. The rates above are enough for 4 KiB
   packets but not for small messages on many connections, and a retire of
-  many messages or a flush walk holds every other path. The split into
-  pipelined paths is not started. It needs the queue state divided by
-  owner, and the map and the receive cache made into pipelines, because
-  each serves one operation in three cycles (see its design note). A full
-  set in its message map or receive cache parks the ring until an entry is
-  freed, so reads again are bounded by freed entries, but the wait has no
-  bound in time, and a take into a full message set is retried by the
-  builder without a bound. Found by reading and not seen in a test: fetched
-  descriptors and bound messages share the map's sets, so a take can find
-  its set full of another connection's fetched descriptors while that
-  connection's take finds its own set full of this one's. Neither is taken,
-  no entry is freed, and both retry for ever.
-- ``vtr_ack_engine``: nothing retires on a connection while one of its
-  READs waits, not even messages posted before it. Retiring those needs the
-  transmit sequence of the oldest waiting READ, which the requester record
-  does not hold. An event that runs just after a destroy or move to error
-  can leave a pending entry or RNR wait, which the next command on that
-  index clears. A cancel waiting in the engine's 4-entry arm queue can
-  reach the timer after the builder's own arm for a new packet, so that
-  connection can be left without a timer until other traffic arrives; this
-  race was found by reading and has not been seen in a test. On one
+  many messages or a flush walk holds every other path. It needs the queue
+  state divided by owner, and the map and the receive cache made into
+  pipelines, because each serves one operation in three cycles (see its
+  design note). A pipelined receive side (one consume every 1.06 cycles)
+  was built and taken back, because with it the last READ of every
+  connection never completed in ``top_read_flood`` and a send descriptor
+  was left unbound after a peer reset in ``top_reset_traffic``. That work
+  also found, with extra seeds of ``wq_fetch_read_errors`` (15 and 40 in
+  the team simulator), that a receive lookup taken after a host read error
+  can hit a descriptor that the flush walk is about to remove. The
+  committed seeds pass. A full set in the message map or receive cache
+  parks the ring until an entry is freed, so reads again are bounded by
+  freed entries, but the wait has no bound in time, and a take into a full
+  message set is retried by the builder without a bound. Found by reading
+  and not seen in a test: fetched descriptors and bound messages share the
+  map's sets, so a take can find its set full of another connection's
+  fetched descriptors while that connection's take finds its own set full
+  of this one's. Neither is taken, no entry is freed, and both retry for
+  ever.
+- ``vtr_ack_engine``: a placed packet that waits at the receiver side's
+  intake when a destroy or move to error clears its connection runs after
+  the clear and can leave a pending entry, which the next command on that
+  index clears. The sender side voids such an event. A builder arm that
+  waits at the timer's merge for longer than a round trip would reach the
+  timer after the cancel of the ACK for its own packet and leave the timer
+  running with nothing outstanding, which costs one expiry that doubles the
+  RTO. This was found by reading and has not been seen in a test. On one
   connection the receiver side gives the builder a turn at the record after
-  every writeback with an ACK queued, and its next lock parks behind the
-  builder's. The rate test runs at an ``ACK_COALESCE`` of 4. Run by hand
-  with ``+coalesce=1`` it still takes 2.58 cycles per event on one
-  connection, but 7.91 on four connections in turn, because the bench's
-  builder model, which takes about 8 cycles per ACK, then builds one for
-  393 of the 400 packets. The real builder's rate at one ACK request per
-  packet has not been measured.
-- ``vtr_tx_builder`` sets up four packets at once, but each stage holds one
-  packet, so by the state sequences small packets are limited to roughly
-  one every 12 cycles (not measured). It keeps the last four connections
-  with a payload read error for dropping their later frames, so a fifth
-  replaces the oldest.
+  every writeback with an ACK queued. The rate test runs at an
+  ``ACK_COALESCE`` of 4. Run by hand with ``+coalesce=1`` it still takes
+  2.58 cycles per event on one connection, but 7.91 on four connections in
+  turn, because the bench's builder model, which takes about 8 cycles per
+  ACK, then builds one for 393 of the 400 packets. The real builder's rate
+  at one ACK request per packet has not been measured.
+- ``vtr_tx_builder`` overlaps snapshots, descriptor lookups and transmit
+  checks over 16 set-up entries, but its record update handles one packet
+  at a time, about eight cycles from lock to hand-off, which sets the
+  small-packet rate and the time to catch up after a page walk. A record
+  update one cycle faster (the lock distances taken from the lock response
+  as it arrives) gave more late releases in ``top_pacing_64`` on both seeds
+  tried and longer transmit checks, and was not kept. Why has not been
+  traced. It keeps the last four connections with a payload read error for
+  dropping their later frames, so a fifth replaces the oldest. Packets set
+  up before a move to error by command, before the builder's own faults or
+  before a receive-side fault are not covered by the stop list, which takes
+  only the ACK engine's faults. While all 8 stop-list entries are in use,
+  the next fault waits until the oldest entry's packets have left.
 - ``vtr_csr``: the default arm of the table sequencer's decode cannot be
   reached, because the dispatch finishes unknown opcodes itself, so its
   lines stay uncovered.
@@ -184,15 +170,30 @@ Units
 Verification
 ------------
 
-- At the top level Verilator runs only the short set (``TEST_SET=1``: the
-  register, wire-format, destroy, deregister, smoke and traffic tests, at
-  both parameter corners). The other top-level tests run in the team
-  simulator only, because a Verilator build of the bench with every test
-  took over 20 minutes to verilate and 5 GB of memory on a loaded machine.
-  Verilator's line and branch coverage therefore sees the long tests only
-  through the unit benches.
+- A Verilator build of the top-level bench with every test module takes
+  about 20 to 27 minutes on the shared machine (1,311 s for the default
+  corner, 1,267 s for the small one and 1,646 s with every unit's checker
+  bound in, in the last CI run), almost all of it in the C++ compiler. It
+  depends on three measures against the size of the inlined environment:
+  ``no_inline_task`` on each environment task, ``-Wno-IMPURE``, and the C++
+  compiler's ``-fno-access-control``, because Verilator emits the forked
+  branches of a task kept as a call as private members. With
+  ``-fno-inline-funcs`` in their place, most top-level tests stopped in
+  Verilator on the AXI4 memory model's protocol check (an ARID reused while
+  its read was in flight). That was not traced, and the option is not used.
+- In Verilator ``top_read_flood`` and ``top_read_flood_small`` run for many
+  minutes on a loaded machine, so their rows, and the pacing rows, have an
+  hour of wall time.
+- ``make coverage`` now builds the top-level bench with every test module
+  and coverage on. That build has not finished on the shared machine.
 - Lateness at the MAC port is measured (``PORT_LATE_*``) but has no bound
-  in the specification, and ``top_pacing`` only prints its maximum.
+  in the specification. The release is not seen at the top's ports, so the
+  pacing tests bound each rate and the peak from the first beats with the
+  port lateness maximum as the margin, and a peak excess smaller than the
+  port lateness is not seen there.
+- Only ``top_smoke_sva`` and ``top_traffic_sva`` compile every unit's
+  bound checker into both instances. The other top-level rows run with the
+  bench's own assertions.
 - The formal proofs are bounded (gap tracker at depth 34, timer wheel at
   depth 64), and the unbounded attempts did not finish. Neither proof is in
   CI yet, and the same properties have not yet been run as concurrent SVA

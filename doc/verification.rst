@@ -399,44 +399,22 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` calls ``make ci``, which runs lint, test, elab and mutants in
-turn under time-outs of their own (15, 50, 10 and 25 minutes), whatever the
+turn under time-outs of their own (15, 80, 10 and 25 minutes), whatever the
 step before gave. ``.ci/run`` allows 110 minutes in all, to cover the steps
-and its package set-up. The top-level time-outs (600 s, or 1,500 s for the
-tests whose watchdog is 4,000,000 cycles or more) leave room for the
-two-instance build inside the test step.
+and its package set-up. A build of a bench may take 3,000 s. The top-level
+time-outs (600 s, 1,500 s for the tests whose watchdog is 4,000,000 cycles
+or more, and an hour for the read floods and the pacing rows) leave room
+for the two-instance builds inside the test step.
 
-What we have timed so far, on the shared 8-core machine while other work
-kept its load average between 10 and 20:
-
-- ``make test SIM=sim JOBS=4``: 404 s for the whole suite in the team
-  simulator (220 runs passed, and the 8 of ``dv/known_failing.tsv`` failed).
-- ``make test SIM=verilator T='^top_' JOBS=6``: 729 s, of which the two
-  short-set builds of the two-instance bench took about 600 s each, in
-  parallel. ``top_traffic_loss`` ran in 62 s there.
-- ``.ci/run`` on a fresh clone: 27 minutes in all (lint 47 s, test 1,044
-  s, elab 2 s, mutants 496 s) with a load average near 20 from other work.
-
-Since then every top-level test runs in Verilator as well. We have not run
-``.ci/run`` again. The Verilator side of the top level, run by hand with the
-runner at ``JOBS=2`` for the default corner and ``JOBS=3`` for the small
-one at a load average of 20 to 45, took:
-
-- the two builds, 1,513 s and 1,269 s, side by side, where the two
-  short-set builds took about 600 s each before;
-- 2,200 s in all for the 33 runs other than the two read floods, from 2 s
-  (``top_registers``) to 829 s (``top_pacing``), with ``top_recovery`` and
-  ``top_recovery_throughput`` near 300 s each;
-- ``top_read_flood`` and ``top_read_flood_small``, which are known to fail,
-  reached their 1,500 s wall-clock time-out before their watchdog at that
-  load (about 16 minutes of CPU in the first 1,440 s).
-
-In CI the builds get ``-j 4`` each, the new runs spread over the other
-workers, and the longest Verilator run (``top_read_flood``) follows its
-build. We therefore expect the test step to grow by about 15 to 20
-minutes, to under 40, which keeps ``.ci/run`` well inside 120 minutes and
-the test step inside its 50-minute limit. This is an estimate, not a
-measurement. Once the read floods pass, their 1,500 s time-out leaves
-little margin in Verilator on a loaded machine.
+The last ``.ci/run`` on a fresh clone ran while other work kept the shared
+8-core machine at a load average of 20 to 40. Lint took 35 s, elab 3 s, and
+the test step 2,838 s, of which the three Verilator builds of the
+two-instance bench took 1,267 s, 1,311 s and 1,646 s side by side. That run
+was of a tree with a receive side of the work-queue fetch that was later
+taken back, on which both read floods failed and reached the 1,500 s
+time-out they had then in Verilator. Since then the read floods pass in the
+team simulator (142 s and 167 s), and we have not timed them in Verilator
+to the end, so their time-out is an hour and the test step's 80 minutes.
 
 Measured targets
 ----------------

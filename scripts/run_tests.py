@@ -524,7 +524,7 @@ def coverage_summary(out_dir, root):
 # MAIN
 
 # The simulator compiles again in each run, so its runs get this much more time.
-BUILD_TIMEOUT = 2400
+BUILD_TIMEOUT = 3000
 COMPILE_ALLOWANCE = 120
 
 
