@@ -585,34 +585,36 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - not rerun
      - ``make synth TOP=vtr_tx_builder``
    * - ``vtr_top``
-     - 677,861
-     - 146,455
-     - 766,028
-     - 1,704 (24 ``fakeram7_128x64``, 38 ``fakeram7_2048x39``, 40 ``fakeram7_256x256``, 24 ``fakeram7_256x32``, 1460 ``fakeregfile_128x64``, 97 ``fakeregfile_32x46``, 21 ``fakeregfile_64x64``)
-     - 11
-     - -2,899
+     - 724,366
+     - 159,471
+     - 779,905
+     - 1,706 (24 ``fakeram7_128x64``, 40 ``fakeram7_2048x39``, 40 ``fakeram7_256x256``, 24 ``fakeram7_256x32``, 1460 ``fakeregfile_128x64``, 97 ``fakeregfile_32x46``, 21 ``fakeregfile_64x64``)
+     - -76
+     - -6,931
      - see Estimate
      - ``make synth``
 
-Area counts the macros. Every unit and the whole design meet the clock by
-the estimate, and every run passed. The unit rows were measured before the
-pipelining of the ACK engine, packet builder, placement and work-queue fetch
-was merged, and the ``vtr_top`` row after it. The placement row was rerun
-alone on the current RTL, after the walker's entry index became a carry
-select, with two threads. Its "All ports" figure comes from ``make synth
-TOP=vtr_placement SDC=syn/unit_ports.sdc``. On the merged RTL the whole
-design first missed by 388 ps, on the sum of a region's base and length
-from the register block's command arguments into placement's region table,
-which synthesis built as a 65-bit ripple chain. Placement now forms that sum
-in two halves over two cycles of the region command, and the whole design
-meets by 10.7 ps. The placement unit now synthesizes with
-its write data FIFO split in two. The whole design holds one
-``fakeregfile_32x46`` fewer than the units together, because the host port's
-unit run keeps a tag RAM that the top level leaves unused. The whole design
-was run with two threads. An earlier run with four threads, on the RTL
-before the CQE address moved ahead of the completion writer's queue, kept
-46 ps on a different path (the ACK engine into the work-queue fetch), so a
-figure this close to zero moves by tens of picoseconds between runs.
+Area counts the macros. Every unit meets the clock by the estimate. The
+whole design misses it by 76 ps, on a path from the ACK engine's receive
+drain queue (its read pointer, the pick of the next bit of the head entry
+and the sequence sum) through the receive descriptor consume into the
+work-queue fetch's request key. A register slice on the ACK engine's drain
+outputs would cut it, and has not been built. The rows of the register block,
+placement, gap tracker, work-queue fetch, completion unit, ACK engine and
+packet builder were run alone on the current RTL after their last changes,
+with ``make synth TOP=<unit>`` and two threads, and their "All ports"
+figures were not rerun. The other unit rows were measured before the
+pipelining of those units was merged. The ``vtr_top`` row is on the
+current RTL. Synthesis spends spare time on area, so a figure close to
+zero moves by tens of picoseconds between runs.
+
+Placement forms the sum of a region's base and length in two halves over
+two cycles of the region command, because synthesis built it as a 65-bit
+ripple chain from the register block's command arguments into the region
+table, and the page walker's entry index is a carry select of two halves
+for the same reason. The whole design holds one ``fakeregfile_32x46``
+fewer than the units together, because the host port's unit run keeps a
+tag RAM that the top level leaves unused.
 
 Most macros are 1R1W arrays of 4,096 entries, which tile into 32 rows of
 ``fakeregfile_128x64`` because no deeper 1R1W macro exists. Those tiles also

@@ -77,6 +77,8 @@ Missed targets
   one connection meet it (``top_rx_small``, 6.00 cycles).
 - Work-queue fetch rates (``wq_fetch_rate``) and the builder's
   small-packet rate (``tx_builder_small``), above.
+- Clock: the whole design misses 3,000 ps by 76.2 ps at full size (``make
+  synth``, see below). Every unit alone meets it.
 - Layout: ``make pnr`` has not routed clean (see below).
 - Coverage is measured without any top-level test (``make coverage``):
   99.4% of lines and 98.0% of branches over the unit benches, and every
@@ -204,19 +206,18 @@ Verification
 Timing and layout
 -----------------
 
-- Every unit and the whole design meet 3,000 ps at full size by the
-  synthesis layout estimate, the whole design by 10.7 ps. Seven units keep
-  less than 50 ps. The unit figures other than placement's predate the last
-  pipelining changes to the ACK engine, builder, placement and work-queue
-  fetch and have not been rerun; the whole design's figure is on the merged
-  RTL.
-  Figures in :doc:`architecture`, "Timing at full size" (``make synth`` and
-  ``make synth-units``).
-- Placement alone, rerun on the current RTL, meets by 1.0 ps
-  (``make synth TOP=vtr_placement``), and by 52 ps with every port timed.
-  The gap tracker alone meets by 72 ps (``make synth TOP=vtr_gap_tracker``).
-  Synthesis trades spare time for area, so figures this close to zero move
-  by tens of picoseconds between runs.
+- Every unit meets 3,000 ps at full size by the synthesis layout
+  estimate. The seven units changed last (register block, placement, gap
+  tracker, work-queue fetch, completion unit, ACK engine and packet
+  builder) were rerun alone on the current RTL, the closest by 54 ps (the
+  builder). The whole design misses by 76.2 ps on the current RTL (``make
+  synth``), on a path from the read pointer of the ACK engine's receive
+  drain queue, through the pick of the head entry's next bit and the
+  receive sequence sum, into the work-queue fetch's request key over the
+  receive descriptor consume. The same run on the tree that still had the
+  pipelined receive side of the work-queue fetch met by 0.4 ps. A register
+  slice on the ACK engine's drain outputs would cut the path, and has not
+  been built. Figures in :doc:`architecture`, "Timing at full size".
 - ``make pnr`` has not routed clean, so there is no routed timing, no
   equivalence check of a routed netlist and no gate-level test. At 256
   connections the block is 501,481 cells and 554 macros after synthesis.
