@@ -119,6 +119,17 @@ Units
   fetched descriptors while that connection's take finds its own set full
   of this one's. Neither is taken, no entry is freed, and both retry for
   ever.
+- Traces of the READ flood with the pipelined receive side, before it was
+  taken back, showed a weakness outside the work-queue fetch. In
+  ``top_read_flood_small`` the ACK engine's 32 pending entries were full at
+  both ends for about 40,000 cycles, admission dropped one connection's
+  READ_REQUEST and READ_RESPONSE packets as ``NO_RANGE``, and from then on
+  that connection's sender sent one packet, the next PSN, per retransmit
+  timeout in each direction, even after the pending entries were free
+  again, so its last READ did not complete in 3,000,000 cycles. The cause
+  (a lost wake-up or a missing ACK after a retransmission) has not been
+  found. The committed design passes the test, so the timing that exposes
+  it is not reached there.
 - ``vtr_ack_engine``: a placed packet that waits at the receiver side's
   intake when a destroy or move to error clears its connection runs after
   the clear and can leave a pending entry, which the next command on that
