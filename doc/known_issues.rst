@@ -57,6 +57,12 @@ runs in both (see :doc:`verification`, "Builds and runs").
   responses were behind the held one on the shared B channel. The fence now
   takes every placement B response at once, and the completion unit now
   keeps 64 CQE writes waiting for their B responses instead of 16.
+- ``top_read_flood`` and ``top_read_flood_small`` in Verilator: the team
+  simulator passes both (252 s and 205 s), but in the last CI run the
+  Verilator runs had not ended after 20 and 21 minutes of CPU and printed
+  nothing, so they were stopped. Whether Verilator is that slow on this
+  test or the design stalls there, as in the one-packet-per-timeout stall
+  described under Units, has not been traced. Their time-out is 1,800 s.
 - ``tx_builder_small``: 64-byte WRITEs of 32 connections leave the builder
   one every 8.28 cycles (8.34 in Verilator), where the stream takes one
   every 3. The record update handles one packet at a time (see Units).
@@ -194,9 +200,8 @@ Verification
   ``-fno-inline-funcs`` in their place, most top-level tests stopped in
   Verilator on the AXI4 memory model's protocol check (an ARID reused while
   its read was in flight). That was not traced, and the option is not used.
-- In Verilator ``top_read_flood`` and ``top_read_flood_small`` run for many
-  minutes on a loaded machine, so their rows, and the pacing rows, have an
-  hour of wall time.
+- The pacing rows have an hour of wall time, because their Verilator runs
+  take 10 minutes or more on a loaded machine.
 - ``make coverage`` now builds the top-level bench with every test module
   and coverage on. That build has not finished on the shared machine.
 - Lateness at the MAC port is measured (``PORT_LATE_*``) but has no bound

@@ -403,8 +403,8 @@ turn under time-outs of their own (15, 80, 10 and 25 minutes), whatever the
 step before gave. ``.ci/run`` allows 110 minutes in all, to cover the steps
 and its package set-up. A build of a bench may take 3,000 s. The top-level
 time-outs (600 s, 1,500 s for the tests whose watchdog is 4,000,000 cycles
-or more, and an hour for the read floods and the pacing rows) leave room
-for the two-instance builds inside the test step.
+or more, 1,800 s for the read floods and an hour for the pacing rows) leave
+room for the two-instance builds inside the test step.
 
 The last ``.ci/run`` on a fresh clone ran while other work kept the shared
 8-core machine at a load average of 20 to 40. Lint took 35 s, elab 3 s, and
@@ -413,8 +413,10 @@ two-instance bench took 1,267 s, 1,311 s and 1,646 s side by side. That run
 was of a tree with a receive side of the work-queue fetch that was later
 taken back, on which both read floods failed and reached the 1,500 s
 time-out they had then in Verilator. Since then the read floods pass in the
-team simulator (142 s and 167 s), and we have not timed them in Verilator
-to the end, so their time-out is an hour and the test step's 80 minutes.
+team simulator (142 s to 252 s). In the next CI run their Verilator runs
+had printed nothing after 20 minutes of CPU and were stopped by hand, so
+they are listed as failing in Verilator with a 1,800 s time-out, and the
+test step has 80 minutes.
 
 Measured targets
 ----------------
