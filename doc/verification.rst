@@ -413,10 +413,13 @@ two-instance bench took 1,267 s, 1,311 s and 1,646 s side by side. That run
 was of a tree with a receive side of the work-queue fetch that was later
 taken back, on which both read floods failed and reached the 1,500 s
 time-out they had then in Verilator. Since then the read floods pass in the
-team simulator (142 s to 252 s). In the next CI run their Verilator runs
-had printed nothing after 20 minutes of CPU and were stopped by hand, so
-they are listed as failing in Verilator with a 1,800 s time-out, and the
-test step has 80 minutes.
+team simulator (142 s to 252 s). The next ``.ci/run`` on a fresh clone,
+at a load average of 20 to 25, took 67 s of lint, 2,603 s of test, 3 s of
+elab and 608 s of mutants, and closed with 533 passed and 2 failed. The
+two failures were the Verilator runs of the read floods, which had printed
+nothing after 20 minutes of CPU and were stopped by hand. They are now
+listed as failing in Verilator with a 1,800 s time-out, and the test step
+has 80 minutes.
 
 Measured targets
 ----------------
