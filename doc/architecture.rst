@@ -389,7 +389,9 @@ We recomputed every budget from the requirements.
      - 12.5 GB/s at 1 us is 12,500 bytes in flight, 49 tags of 256 bytes.
        128 tags (four held back) cover 124 x 256 bytes, 2.5 us of latency.
        At 32 tags the payload tags cover 7 KiB, so the full rate holds only
-       up to 0.57 us of host latency.
+       up to 0.57 us of host latency. Page walks share the pool too. When
+       every 1 KiB packet misses the translation cache at 1 us, about 12
+       walks are in flight, and at most 32.
    * - Host writes
      - A 4 KiB packet at an unaligned address is 65 write beats per 109
        cycles, 60% of the write channel, plus CQEs.
@@ -398,7 +400,7 @@ We recomputed every budget from the requirements.
        each pass, about 41 KB against 48 KiB.
    * - Ingress
      - 32 KiB holds seven 4 KiB frames, 1.5 us at the full stream rate.
-       With eight walks outstanding and the next page prefetched, 4 KiB
+       With 32 walks outstanding and the next page prefetched, 4 KiB
        packets at 100 Gb/s need about three new pages a microsecond. Small
        packets at one per 6 cycles are sustained only while they hit in the
        translation cache.

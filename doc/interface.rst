@@ -174,6 +174,8 @@ The host port follows AXI4 with these rules.
   not reused until the last R beat of its read has been taken, so the ARIDs of
   reads in flight are distinct. R data of different IDs may come back in any
   order. Two tags are held back for descriptor fetch and two for page walks.
+  Page walks take their own two tags first and then shared ones, with at
+  most 32 walk reads in flight, each of one beat.
 - Writes use three IDs: ``8'h00`` for data placement, ``8'h01`` for CQEs and
   ``8'h02`` for interrupt messages. W beats follow AW order, and W may start
   before its AW is accepted.

@@ -6,7 +6,7 @@ tracker's verdict, writes admitted payload straight to its final host address,
 and reports each admitted packet to the ACK engine once all of its host writes
 have their B responses. It also checks and translates the transmit payload of
 the packet builder. We keep 1,024 memory regions, a 256-entry translation
-cache and a page walker with eight walks outstanding.
+cache and a page walker with 32 walks outstanding.
 
 The unit is split into these files:
 
@@ -93,8 +93,10 @@ it is read turns that lookup into a miss, because the RAM returns old data.
 
 The walker takes a walk request by the same priority, forms the entry
 address ``table + 8 x (vpn - base vpn)`` over two stages, and drops a request
-whose page is already being walked. Up to eight walks are outstanding, each
-with its own cookie on the host port's walk client. A returning line fills the
+whose page is already being walked. Up to 32 walks are outstanding, each
+with its own cookie on the host port's walk client, and the host port keeps
+a walk read buffer of 32 beats to match, so every walk read finds room for
+its line. A returning line fills the
 cache with the requested entry and, one cycle later, with the next entry of
 the same line when it is present (next-page prefetch). Every walk end is
 broadcast with its page and result, and a waiting requester takes the frame
@@ -127,11 +129,16 @@ A check passes three steps:
   domain, the read right (remote read for a READ_RESPONSE source, local read
   otherwise) and a deregister of the region are checked;
 * C2: bounds are checked and the first and last page are found;
-* the translation queue (eight entries), then an answer register.
+* the translation queue (32 entries), then an answer register.
 
 Checks are answered in the order they were asked, one a cycle while the
 cache hits. A miss holds the answers behind it, but their lookups and walks
 go on, so a run of misses costs about one walk latency, not one per check.
+When every check misses, as with one region for each paced connection, the
+rate is set by the walks in flight. A walk takes about 350 cycles at 1 us
+of host latency, so 32 walks give one check about every 11 cycles, where
+1 KiB packets at 100 Gb/s of payload need one every 27. The queue holds 32 checks so
+that it never limits the walks.
 The answer carries ``ok``, the physical address of ``vaddr``, that of the
 next page when the access crosses a page, and the page size. An access of
 zero bytes is answered ``ok`` without a check. A walk that failed on the host
@@ -205,7 +212,7 @@ Storage
      - 64 entries of the event
      - ``vtr_fifo``
    * - Translation queues, admission and transmit check
-     - 4 and 8 entries
+     - 4 and 32 entries
      - flops
 
 Each reader of the region table runs at its own rate, so the table is held

@@ -273,8 +273,8 @@ module vtr_host_port #(
   // Descriptor and walk reads also need room for all their beats in their
   // client's R buffer, so a stalled client never holds the shared R channel.
   localparam DESC_BUFFER = 16;
-  localparam WALK_BUFFER = 8;
-  localparam CREDIT_W = 5;
+  localparam WALK_BUFFER = 32;  // one beat for each walk the walker keeps in flight
+  localparam CREDIT_W = 6;
   localparam BUFFER_W = 8 + 512 + 2;  // cookie, data, last, error
 
   reg  [CREDIT_W-1:0] desc_credit_reg;
@@ -288,8 +288,8 @@ module vtr_host_port #(
 
   assign desc_end_offset = {4'd0, s_desc_ar_addr[5:0]} + {1'b0, s_desc_ar_bytes} - 10'd1;
   assign walk_end_offset = {4'd0, s_walk_ar_addr[5:0]} + {1'b0, s_walk_ar_bytes} - 10'd1;
-  assign desc_beats = {1'b0, desc_end_offset[9:6]} + 1'b1;
-  assign walk_beats = {1'b0, walk_end_offset[9:6]} + 1'b1;
+  assign desc_beats = {2'b0, desc_end_offset[9:6]} + 1'b1;
+  assign walk_beats = {2'b0, walk_end_offset[9:6]} + 1'b1;
 
   assign ar_request[CLIENT_DESC] = init_done_reg && s_desc_ar_valid &&
       (desc_tag_valid || shared_tag_valid) && (desc_credit_reg >= desc_beats);

@@ -202,6 +202,7 @@ module vtr_placement #(
   localparam RW = `VTR_REGION_W;
   localparam VW = `VTR_PLC_VPN_W;
   localparam FW = `VTR_PLC_FRAME_W;
+  localparam WALKS = 32;
 
   // TABLES AND COMMANDS
   wire                       admit_region_re;
@@ -274,29 +275,31 @@ module vtr_placement #(
   );
 
   // TRANSLATION CACHE AND WALKER
-  wire [     2:0] look_valid;
-  wire [     2:0] look_ready;
-  wire [3*RW-1:0] look_region;
-  wire [3*VW-1:0] look_vpn;
-  wire [     2:0] hit_valid;
-  wire            hit;
-  wire [  FW-1:0] hit_frame;
-  wire [     2:0] walk_valid;
-  wire [     2:0] walk_ready;
-  wire [3*RW-1:0] walk_region;
-  wire [3*VW-1:0] walk_vpn;
-  wire [     5:0] walk_page;
-  wire [   191:0] walk_base;
-  wire [   173:0] walk_table;
-  wire            done_valid;
-  wire [  RW-1:0] done_region;
-  wire [  VW-1:0] done_vpn;
-  wire            done_ok;
-  wire            done_error;
-  wire [  FW-1:0] done_frame;
-  wire [     7:0] walk_pending;
+  wire [      2:0] look_valid;
+  wire [      2:0] look_ready;
+  wire [ 3*RW-1:0] look_region;
+  wire [ 3*VW-1:0] look_vpn;
+  wire [      2:0] hit_valid;
+  wire             hit;
+  wire [   FW-1:0] hit_frame;
+  wire [      2:0] walk_valid;
+  wire [      2:0] walk_ready;
+  wire [ 3*RW-1:0] walk_region;
+  wire [ 3*VW-1:0] walk_vpn;
+  wire [      5:0] walk_page;
+  wire [    191:0] walk_base;
+  wire [    173:0] walk_table;
+  wire             done_valid;
+  wire [   RW-1:0] done_region;
+  wire [   VW-1:0] done_vpn;
+  wire             done_ok;
+  wire             done_error;
+  wire [   FW-1:0] done_frame;
+  wire [WALKS-1:0] walk_pending;
 
-  vtr_plc_xlat xlat (
+  vtr_plc_xlat #(
+      .WALKS(WALKS)
+  ) xlat (
       .clk             (clk),
       .rst             (rst),
       .enable          (init_done),
@@ -613,7 +616,7 @@ module vtr_placement #(
       .m_placed_write_error (m_placed_write_error)
   );
 
-  wire [7:0] unused_pending;
+  wire [WALKS-1:0] unused_pending;
   assign unused_pending = walk_pending;
 
 endmodule

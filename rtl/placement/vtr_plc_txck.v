@@ -4,7 +4,7 @@
 
 module vtr_plc_txck #(
     parameter CONN_COUNT = `VTR_CONN_MAX,
-    parameter XLAT_DEPTH = 8,                  // checks waiting for translation, power of two
+    parameter XLAT_DEPTH = 32,                 // checks waiting for translation, power of two
     parameter CONN_W     = $clog2(CONN_COUNT)  // derived
 ) (
     input wire clk,

@@ -3,8 +3,8 @@
 `include "vtr_plc_defs.vh"
 
 module vtr_plc_xlat #(
-    parameter WALKS   = 8,  // walks outstanding, power of two, 8 or less
-    parameter CLIENTS = 3   // 0 admission, 1 transmit check, 2 hints
+    parameter WALKS   = 32,  // walks outstanding, power of two, 256 or less
+    parameter CLIENTS = 3    // 0 admission, 1 transmit check, 2 hints
 ) (
     input wire clk,
     input wire rst,
