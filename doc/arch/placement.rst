@@ -96,7 +96,8 @@ address ``table + 8 x (vpn - base vpn)`` over two stages, and drops a request
 whose page is already being walked. Up to 32 walks are outstanding, each
 with its own cookie on the host port's walk client, and the host port keeps
 a walk read buffer of 32 beats to match, so every walk read finds room for
-its line. A returning line fills the
+its line. The entry address is formed in two halves (carry select), like
+the entry index, because a single 58-bit add left no slack. A returning line fills the
 cache with the requested entry and, one cycle later, with the next entry of
 the same line when it is present (next-page prefetch). Every walk end is
 broadcast with its page and result, and a waiting requester takes the frame

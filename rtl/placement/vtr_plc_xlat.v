@@ -370,6 +370,29 @@ module vtr_plc_xlat #(
     index_low[INDEX_LOW_W] ? index_high_borrowed : index_high, index_low[INDEX_LOW_W-1:0]
   };
 
+  // ENTRY ADDRESS
+  // The table base is 64-byte aligned, so the entry's bits 5:0 are the low
+  // index bits and only bits 63:6 are added. The add is a carry select for
+  // the same reason as the index.
+  localparam TABLE_LOW_W = 29;
+  localparam TABLE_HIGH_W = 58 - TABLE_LOW_W;
+  wire [57:0] index_lines;
+  wire [TABLE_LOW_W:0] entry_low;  // top bit is the carry
+  wire [TABLE_HIGH_W-1:0] entry_high;
+  wire [TABLE_HIGH_W-1:0] entry_high_carried;
+  wire [63:0] entry_next;
+  assign index_lines = {9'd0, w1_index_reg[VW-1:3]};
+  assign entry_low = {1'b0, w1_table_reg[TABLE_LOW_W-1:0]} + {1'b0, index_lines[TABLE_LOW_W-1:0]};
+  assign entry_high = w1_table_reg[57:TABLE_LOW_W] + index_lines[57:TABLE_LOW_W];
+  assign entry_high_carried = w1_table_reg[57:TABLE_LOW_W] + index_lines[57:TABLE_LOW_W] +
+      {{(TABLE_HIGH_W - 1) {1'b0}}, 1'b1};
+  assign entry_next = {
+    entry_low[TABLE_LOW_W] ? entry_high_carried : entry_high,
+    entry_low[TABLE_LOW_W-1:0],
+    w1_index_reg[2:0],
+    3'd0
+  };
+
   always @(posedge clk) begin
     if (rst) begin
       w0_valid_reg <= 1'b0;
@@ -403,7 +426,7 @@ module vtr_plc_xlat #(
     if (!w2_valid_reg || w2_done) begin
       w2_region_reg <= w1_region_reg;
       w2_vpn_reg    <= w1_vpn_reg;
-      w2_addr_reg   <= {w1_table_reg, 6'd0} + {9'd0, w1_index_reg, 3'd0};
+      w2_addr_reg   <= entry_next;
     end
   end
 
