@@ -221,7 +221,8 @@ Unit tests:
    * - ``vtr_placement_tb``
      - region checks, page walks, splits at page and 4 KiB boundaries,
        deregister with walks in flight, transmit check and admission rates,
-       walk host errors on transmit checks.
+       the transmit check rate when every check misses, walk host errors on
+       transmit checks.
    * - library benches
      - FIFO, skid buffer and arbiter handshakes and ordering.
 
@@ -252,7 +253,7 @@ Cover points
 - a departure in the coarse wheel, a schedule shift, several releases due in
   one cycle;
 - every ACK request cause, four ACK frames in a row;
-- eight walks outstanding, every read tag in use, a write split at 4 KiB;
+- 32 walks outstanding, every read tag in use, a write split at 4 KiB;
 - a CQ wrap, a CQ overflow, arming with CQEs pending, a masked vector with a
   message pending, an event FIFO overflow;
 - a command while busy, a doorbell during initialization, a destroy with

@@ -12,6 +12,8 @@ module vtr_placement_tb;
   localparam int ADDR_W = 9;
   localparam int READ_TAGS = 32;
   localparam int REGIONS_USED = 6;
+  localparam int MISS_REGION = REGIONS_USED;  // registered only for the miss rate run
+  localparam int MISS_PAGES = 1024;
   localparam int GAP_RANGES = 8;
   localparam int CONNS_USED = 4;
   localparam longint PHYS_BASE = 64'h0000_0040_0000_0000;
@@ -26,6 +28,7 @@ module vtr_placement_tb;
   bit do_dereg = 0;
   bit do_reset = 0;
   bit do_refusal = 0;
+  bit do_txck_miss = 0;
   int latency = 60;
   int errors = 0;
   longint cycle = 0;
@@ -569,7 +572,7 @@ module vtr_placement_tb;
     longint unsigned table_base;
   } region_t;
 
-  region_t regions[REGIONS_USED];
+  region_t regions[MISS_REGION+1];
   bit [15:0] conn_pd[CONNS_USED];
   bit [1:0] conn_mtu[CONNS_USED];
   bit dereg_pending[REGIONS_USED];
@@ -607,7 +610,7 @@ module vtr_placement_tb;
     int index;
     index = key[9:0];
     if (len == 0) return 1;
-    if (index >= REGIONS_USED) return 0;
+    if (index > MISS_REGION) return 0;
     if (!regions[index].valid || regions[index].key != key) return 0;
     if (regions[index].pd != conn_pd[conn]) return 0;
     if (!regions[index].rights[right]) return 0;
@@ -1482,7 +1485,14 @@ module vtr_placement_tb;
   bit rate_active = 0;
   int rate_answers = 0;
   int txck_host_errors = 0;
+  longint rate_first_answer;
   longint rate_last_answer;
+  int walks_most = 0;
+
+  always @(posedge clk) begin
+    if (!rst && rate_active && $countones(dut.walk_pending) > walks_most)
+      walks_most = $countones(dut.walk_pending);
+  end
 
   always @(posedge clk) begin
     if (!rst && rate_active && txck_rsp_valid && txck_rsp_ready) begin
@@ -1502,6 +1512,7 @@ module vtr_placement_tb;
                wanted.paddr
                ));
       end
+      if (rate_answers == 0) rate_first_answer = cycle;
       rate_answers++;
       rate_last_answer = cycle;
     end
@@ -1569,6 +1580,72 @@ module vtr_placement_tb;
     txck_valid <= 1'b0;
     while (rate_answers < 100) @(negedge clk);
     rate_active = 0;
+  endtask
+
+  // TRANSMIT CHECK RATE ON MISSES
+  // Every check touches a page of its own at 1 us of host latency, the case
+  // of one region for each paced connection. Only even pages are asked,
+  // because a walk also fills the next page of its line.
+  task automatic transmit_miss_rate(int count);
+    longint unsigned va;
+    longint unsigned frame;
+    longint first_cycle;
+    longint span;
+    real per_check;
+    bit remote;
+
+    regions[MISS_REGION].valid = 1;
+    regions[MISS_REGION].key = {22'h2C5A3, 10'(MISS_REGION)};
+    regions[MISS_REGION].pd = 16'h10;
+    regions[MISS_REGION].page = `VTR_PAGE_4K;
+    regions[MISS_REGION].base = 64'h0000_1000_0000_0000 + 64'h0100_0000 * MISS_REGION;
+    regions[MISS_REGION].length = 64'(MISS_PAGES) << 12;
+    regions[MISS_REGION].rights = 4'b1111;
+    regions[MISS_REGION].table_base = 64'h0000_0020_0000_0000 + 64'h10_0000 * MISS_REGION;
+    frame = PHYS_BASE + 64'h1_0000_0000;
+    for (int p = 0; p < MISS_PAGES; p++) begin
+      bit [63:0] entry;
+      entry = frame + 64'(MISS_PAGES - 1 - p) * 64'h1000;
+      entry[0] = 1'b1;
+      mem.write64(regions[MISS_REGION].table_base + 8 * p, entry);
+    end
+    command(`VTR_PLC_CMD_REGISTER, MISS_REGION, 0);
+    mem.set_latency(333, 0);
+
+    rate_expected = {};
+    rate_answers = 0;
+    walks_most = 0;
+    rate_active = 1;
+    txck_ready_always = 1;
+    @(negedge clk);
+    for (int n = 0; n < count; n++) begin
+      va = regions[MISS_REGION].base + (64'(2 * n) << 12) + 64 * rng.below(63);
+      remote = rng.percent(50);
+      txck_valid  <= 1'b1;
+      txck_conn   <= CONN_W'(n % CONNS_USED);
+      txck_key    <= regions[MISS_REGION].key;
+      txck_vaddr  <= va;
+      txck_len    <= 13'd64;
+      txck_remote <= remote;
+      rate_expected.push_back('{1'b1, 1'b0, longint'(translate(MISS_REGION, va))});
+      do @(negedge clk); while (!txck_fired);
+      if (n == 0) first_cycle = cycle - 1;
+    end
+    txck_valid <= 1'b0;
+    while (rate_answers < count) @(negedge clk);
+
+    // The first answer waits one walk, so the rate is taken after it.
+    span = rate_last_answer - rate_first_answer;
+    per_check = real'(span) / real'(count - 1);
+    $display(
+        "MEASURE placement_txck_miss_rate: %0d transmit checks, each missing at 333 cycles of host latency, answered one every %0.2f cycles after the first at %0d cycles (target 20, make test)",
+        count, per_check, rate_first_answer - first_cycle);
+    $display("at most %0d walks outstanding", walks_most);
+    if (span > 64'(20 * (count - 1)))
+      fail($sformatf("transmit checks on misses took %0.2f cycles each", per_check));
+    rate_active = 0;
+    txck_ready_always = 0;
+    mem.set_latency(latency, latency / 2);
   endtask
 
   // ADMISSION RATE
@@ -1832,6 +1909,7 @@ module vtr_placement_tb;
     do_dereg = $test$plusargs("dereg");
     do_reset = $test$plusargs("reset");
     do_refusal = $test$plusargs("refusal");
+    do_txck_miss = $test$plusargs("txck_miss");
     rng = new(seed, 64'h504C43);
     mem.set_latency(latency, latency / 2);
     mem.set_backpressure(80, 80, 90, 70, 80);
@@ -1914,6 +1992,7 @@ module vtr_placement_tb;
     if (!do_dereg && txck_host_errors == 0) fail("no transmit check met a walk host error");
     transmit_rate(200);
     admit_rate(200);
+    if (do_txck_miss) transmit_miss_rate(400);
     drain();
     if (!do_reset) check_image();
     if (dup_expected != 0) fail($sformatf("%0d duplicate ACK requests missing", dup_expected));

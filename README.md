@@ -102,6 +102,7 @@ target and missing piece.
 | Builder, 64-byte packets of 32 connections | one every 8.28 cycles against the stream's 3 (known issue) | `make test T=tx_builder_small` |
 | Work-queue fetch: one take and one retirement a cycle, one receive consume every 6 cycles | 21.0, 9.88 and 9.02 cycles (missed, known issue) | `make test T=wq_fetch_rate` |
 | Placement transmit checks on translation hits | 200 in 205 cycles | `make test T=placement_traffic` |
+| Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four, 4.07 on four with a second client loading the store | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
 | 333 MHz on ASAP7, each unit at full size | every unit meets the clock by the layout estimate; the seven changed units were rerun on the current RTL, the closest by 54 ps | `make synth TOP=<unit>`, see `doc/architecture.rst` |
