@@ -479,14 +479,14 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - 85
      - ``make synth-units``
    * - ``vtr_host_port``
-     - 24,435
-     - 7,085
-     - 5,684
+     - 24,565
+     - 7,095
+     - 5,702
      - 24 ``fakeregfile_32x46``
-     - 877
-     - 910
-     - 229
-     - ``make synth-units``
+     - 887
+     - 934
+     - not rerun
+     - ``make synth TOP=vtr_host_port``
    * - ``vtr_csr``
      - 42,830
      - 8,887
@@ -506,13 +506,13 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - 49
      - ``make synth-units``
    * - ``vtr_placement``
-     - 83,123
-     - 19,526
-     - 58,873
+     - 127,781
+     - 29,904
+     - 65,424
      - 172 (160 ``fakeregfile_128x64``, 12 ``fakeregfile_64x64``)
-     - 94
-     - 12
-     - not rerun
+     - 21
+     - -89
+     - 96
      - ``make synth TOP=vtr_placement``
    * - ``vtr_gap_tracker``
      - 14,802
@@ -602,10 +602,11 @@ drain queue (its read pointer, the pick of the next bit of the head entry
 and the sequence sum) through the receive descriptor consume into the
 work-queue fetch's request key. A register slice on the ACK engine's drain
 outputs would cut it, and has not been built. The rows of the register block,
-placement, gap tracker, work-queue fetch, completion unit, ACK engine and
+host port, placement, gap tracker, work-queue fetch, completion unit, ACK engine and
 packet builder were run alone on the current RTL after their last changes,
 with ``make synth TOP=<unit>`` and two threads, and their "All ports"
-figures were not rerun. The other unit rows were measured before the
+figures were not rerun, except placement's (``make synth TOP=vtr_placement
+SDC=syn/unit_ports.sdc``). The other unit rows were measured before the
 pipelining of those units was merged. The ``vtr_top`` row is on the
 current RTL. Synthesis spends spare time on area, so a figure close to
 zero moves by tens of picoseconds between runs.
@@ -665,11 +666,12 @@ cells after the start register.
      - 33
      - CRC combine of the folded beat
    * - ``vtr_placement``
-     - ``admit.s1_opcode_reg``
-     - ``admit.s2_start_reg``
-     - 60
-     - 1
-     - Opcode decode, then the 64-bit start address plus the packet offset
+     - ``txck.c2_vaddr_reg``
+     - ``xlat`` way RAM read address
+     - 50
+     - 21
+     - Transmit check bounds compare, then the lookup issued from the
+       request, the cache arbiter and the set index
    * - ``vtr_gap_tracker``
      - ``u_update.r1_rel_start_reg``
      - ``u_update.r2_advance_reg``
@@ -732,17 +734,18 @@ Seven units and the whole design keep less than 50 ps by the estimate. None
 misses, but each is one change away from it, so we list what would give
 margin.
 
-- **Placement** (1 ps alone, and the whole design's worst path at 11 ps). The
-  walker forms its 52-bit entry index (``w0_vpn_reg - w0_base_vpn_reg``) as a
-  carry select. Each 26-bit half is subtracted in parallel, the upper one for
-  both borrows of the lower, so the index is no longer among the worst
-  paths. The unit's worst path is now admission's start address, which
-  decodes the opcode and then adds the offset to a 64-bit address. The
-  walker's entry address (``xlat.w1_index_reg`` into ``xlat.w2_addr_reg``)
-  follows at 14 ps. The start address sum could be split in the same way.
-  With every port timed, the walk read cookie into ``xlat.prefetch_vpn_reg``
-  keeps 119 ps. The whole design's figure was measured before the carry
-  select.
+- **Placement** (21 ps alone, and the whole design's worst path at 11 ps).
+  The walker forms its 52-bit entry index (``w0_vpn_reg - w0_base_vpn_reg``)
+  and its 58-bit entry address as carry selects. Each half is added in
+  parallel, the upper one for both carries of the lower. With 32 walks and a
+  32-entry transmit translation queue the entry address had kept only 2 ps
+  as one chain. The unit's worst path is now the transmit check's bounds
+  compare in C2, which decides whether the lookup is issued straight from
+  the request, and goes on through the cache arbiter into the way RAMs'
+  read address. Registering the skip decision would cut it at the cost of a
+  cycle of hit latency. With every port timed, the worst path is the
+  transmit check's last-byte address (96 ps). The whole design's figure was
+  measured before both carry selects and before the walker grew.
 - **ACK engine** (8 ps, and 22 ps at the top level). The drain walk picks,
   looks up, matches and hands over to the transmit half in one cycle, and at
   the top level the retire request goes on into the work-queue fetch's
