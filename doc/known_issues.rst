@@ -21,17 +21,24 @@ runs in both (see :doc:`verification`, "Builds and runs").
   beats with that margin, is outside 0.1% on 120 connections (the largest
   error at the port 0.69%) and too wide to decide on the other 904. No
   first beat is ahead of the peak's leaky bucket, nothing is resent and
-  every byte matches the model. A trace of the same load showed the cause.
-  Every transmit check misses the 256-entry translation cache, because
-  each connection has its own region, and waits for a page walk of about
-  360 cycles. About nine walks are in flight, so the builder takes one
-  release every 40 cycles where the load needs one every 33, and the
-  pacer holds the next due release while the builder's intake is full.
-  With 32 set-up entries in the builder instead of 16 the rate was the
-  same, so the walks in flight set the limit. The same test at 64
-  connections (``top_pacing_64``) passes, with every release within 6
-  cycles. The pacer's unit bench meets every pacing target at 1,024
-  connections.
+  every byte matches the model. Raising the page walks in flight from 8 to
+  32, with 32 transmit checks waiting for translation instead of 8, left
+  every figure unchanged to the cycle. A trace with monitors bound into
+  the design showed why. Every connection of this bench reads the same
+  source buffer of one region, so the sending end's transmit checks hit the
+  translation cache (one walk in the first 2,000,000 cycles) and hold 0.1
+  to 0.3 of the builder's set-up entries on average. Releases are refused
+  only in bursts from about 50,000 to 150,000 cycles after the first
+  release, when they come due about one every 20 cycles, and in none of
+  the later windows traced (up to cycle 1,600,000). In those bursts the
+  16-entry packet queue is full, its head waits for staging space, and it
+  drains about one frame every 20 cycles, close to the 18 beats of a
+  1,118-byte frame. The set-up entries then wait at the record update's
+  hand-off (13 of 16 on average) and the pacer holds the next due
+  release. The earlier reading, that page walks set the limit, does not
+  hold for this bench. The same test at 64 connections (``top_pacing_64``)
+  passes, with every release within 6 cycles. The pacer's unit bench
+  meets every pacing target at 1,024 connections.
 - ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, offered one
   every 6 cycles, 100 cycles of host latency): the port takes every frame,
   but the 33rd SEND finds its receive descriptor not yet cached and gets
@@ -173,6 +180,12 @@ Units
   pulse is unused.
 - ``vtr_ctx_store`` sustains one request per cycle, so a locked
   read-modify-write (lock and writeback) every two cycles across clients.
+- Placement's page walks take the host port's shared read tags once their
+  two own tags are in use, up to 32 walks in all. With ``READ_TAGS`` at 32
+  and every transmit check missing, walks can therefore hold most of the
+  28 shared tags for a walk latency, and payload and descriptor reads wait
+  for them. Nothing waits in a loop, because a walk read always finds room
+  in its R buffer, but no run has measured the payload rate in that case.
 - At one 64-byte WRITE every 6 cycles (``top_rx_small``) the placement
   unit's 64-entry write fence averages 52.6 entries and is full 44% of the
   time, because each entry waits out the 333-cycle host write latency.
@@ -225,8 +238,9 @@ Timing and layout
 - Every unit meets 3,000 ps at full size by the synthesis layout
   estimate. The seven units changed last (register block, placement, gap
   tracker, work-queue fetch, completion unit, ACK engine and packet
-  builder) were rerun alone on the current RTL, the closest by 54 ps (the
-  builder). The whole design misses by 76.2 ps on the current RTL (``make
+  builder) and the host port were rerun alone on the current RTL. The
+  closest is placement at 21 ps, after its walker grew to 32 walks, and
+  then the builder at 54 ps. The whole design misses by 76.2 ps on the current RTL (``make
   synth``), on a path from the read pointer of the ACK engine's receive
   drain queue, through the pick of the head entry's next bit and the
   receive sequence sum, into the work-queue fetch's request key over the
