@@ -105,7 +105,7 @@ target and missing piece.
 | Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four, 4.07 on four with a second client loading the store | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
-| 333 MHz on ASAP7, each unit at full size | every unit meets the clock by the layout estimate; the seven changed units were rerun on the current RTL, the closest by 54 ps | `make synth TOP=<unit>`, see `doc/architecture.rst` |
+| 333 MHz on ASAP7, each unit at full size | every unit meets the clock by the layout estimate; the eight changed units were rerun on the current RTL, the closest by 21 ps (placement) | `make synth TOP=<unit>`, see `doc/architecture.rst` |
 | 333 MHz on ASAP7, whole design at full size | misses by 76 ps by the layout estimate, on the ACK engine drain into the work-queue fetch (known issue) | `make synth` |
 | Layout at 256 connections, routed with no DRC violation | not clean: the register-file macro edges keep violations (known issue) | `make pnr` |
 
