@@ -24,8 +24,8 @@ The unit is split into these blocks.
        sizes, translation, context store port
    * - Record update
      - ``vtr_tx_update``
-     - lock and requester record update, header bytes, report, timer arming
-       and hand-off to the packet queue
+     - pipelined lock and requester record update, header bytes, report,
+       timer arming and hand-off to the packet queue
    * - Staging and read engine
      - ``vtr_tx_stage``
      - staging banks, packet slots, payload reads of at most 256 bytes
@@ -94,18 +94,24 @@ in the same cycle. The stop list (``vtr_tx_stop``, eight entries of
 connection and generation) keeps a stopped connection until every packet
 that was written back before the stop has left the send pass. Packets leave
 in hand-off order, so a count of the packets ahead of the stop is enough.
-The send pass drops every frame whose connection and generation is on the
-list when its first beat is read, and a frame whose first beat was already
-queued for the stream is finished. The pacer keeps the charge, as the report
+Packets that were written back but still wait in the record update's
+output queue count as ahead of the stop. The send pass drops every frame
+whose connection and generation is on the list when its first beat is
+read, and a frame whose first beat was already queued for the stream is
+finished. The pacer keeps the charge, as the report
 has already been sent. While all eight entries are in use the stop waits,
 and with it the flush, until the oldest entry's packets have left.
 
 Record update
 ~~~~~~~~~~~~~
 
-The lock response is written back after two cycles of update logic (the
-distances from the locked ``U`` in the first, the bitmaps in the second),
-well inside the 16-cycle limit.
+The record update is a pipeline of three steps, and packets of different
+connections overlap in it. The lock answer is registered together with its
+distances from the locked ``U``, the bitmaps and the report are computed in
+the next cycle, and the writeback (or release) is offered in the cycle after
+that, together with the header. The lock is therefore written back two
+cycles after its answer when the port is free, well inside the 16-cycle
+limit.
 
 .. list-table::
    :header-rows: 1
@@ -124,11 +130,13 @@ well inside the 16-cycle limit.
 
 The timer arm request goes out after the writeback, together with the
 report and the hand-off of the packet, when a primary packet is sent with
-``N`` equal to ``U``. The report carries the frame bytes (Ethernet
-header through the trailer) and ``more``, which is set unless the RNR wait is
-on or the window is now closed with no hole left. After a message ends
-``more`` stays set, so the next release finds out whether another work item
-is queued.
+``N`` equal to ``U``. A packet leaves the update for a four-entry output
+queue when its writeback is taken, and the report, the hand-off and the arm
+are offered from the head of that queue. The report carries the frame bytes
+(Ethernet header through the trailer) and ``more``, which is set unless the
+RNR wait is on or the window is now closed with no hole left. After a
+message ends ``more`` stays set, so the next release finds out whether
+another work item is queued.
 
 ACK_REQ is set on the last packet of a message, on every retransmission and
 on the packet that fills the window. FIRST and LAST follow the offset.
@@ -166,8 +174,8 @@ answer to an earlier request before it asks the next one.
      - transmit check of the payload buffer, asked in order, answered in
        order
    * - Record update
-     - lock, two update cycles, writeback and header, then report, timer
-       arm and hand-off together, one entry at a time
+     - lock, answer and distances, update, writeback and header, then
+       report, timer arm and hand-off together from the output queue
 
 The lookup and the check are asked only for an entry that still has a packet
 to send. Any other entry passes the step in one cycle, so reports and faults
@@ -175,23 +183,46 @@ stay in release order. Because answers return in order, a page walk for one
 check holds the entries behind it at the translation step. Their lookups
 and checks have been asked by then, so their own walks overlap it.
 
-The record update works on the oldest entry once its check is answered. It
-offers the lock in the cycle the entry arrives, and with the store's
-latency of about three cycles it takes about eight cycles per packet. This is
-the slowest step (see Not built).
+The record update takes entries in order once their checks are answered.
+Each entry takes one of four credits, which it returns when its report and
+hand-off are done. The output queue has four places, so a locked record
+never waits for the pacer or the packet queue before its writeback. An
+entry that sends nothing, or whose check was refused, passes the lock step
+without a store request and keeps its place in order.
 
-The snapshot and update steps share the context store port. The update step
-has priority, a request offered to the store is held until it is taken, and
-a four-entry queue records which step each response belongs to, since
-responses come back in request order. The update step writes back within 8
-cycles of its lock response.
+The snapshot and update steps share one context store port, which takes one
+request per cycle. A packet needs four requests (two snapshots, the lock and
+the writeback), and the store takes no snapshot or lock from a client in the
+cycle after its lock, so the port allows one packet every four cycles. The
+port is shared by these rules.
+
+- A request offered to the store is held until it is taken.
+- A held lock goes first, then a writeback or release, then a new lock, then
+  a snapshot.
+- A new lock is offered only when no earlier lock is unanswered, and not in
+  the cycle its predecessor is answered. The writeback of the predecessor
+  then falls in the cycle after the new lock, which the store leaves free
+  for writebacks.
+- Snapshots and locks count against the four response credits of the store,
+  writebacks and releases do not.
+- While the lock is unanswered and a locked record waits for its writeback,
+  no snapshot is offered. The lock may be parked behind another client's
+  lock, and a snapshot held up by it would otherwise block the writeback.
+
+The data client can thus hold up to four requester locks at once, all of
+different connections, and returns them in the order it took them. Its
+writebacks never wait for a lock, its own or another client's, so a lock of
+the ACK engine that parks behind one of ours is granted within our 16-cycle
+limit. This is why the builder may hold several locks without the store's
+rule that locks held together are taken in index order.
 
 A release waits in the queue while an earlier packet of its connection has
 not yet written back, so its snapshot sees that packet's update. The store
 answers a snapshot with the value after every writeback accepted before it,
-which is all the forwarding the builder needs. The pacer does not release a
-connection again before its report, so in the design this wait happens only
-when a bench does.
+which is all the forwarding the builder needs. Two packets of one
+connection therefore never meet in the record update. The pacer does not
+release a connection again before its report, so in the design this wait
+happens only when a bench does.
 
 Packet queue
 ~~~~~~~~~~~~
@@ -491,8 +522,10 @@ Rules for verifiers
 - Every data frame gives one ``stat_port_valid`` pulse and every ACK frame
   one ``stat_ack`` pulse, in stream order.
 - The requester record after each writeback follows the table above.
-- The builder never locks a record while holding one, and writes back within
-  16 cycles of the lock response.
+- The builder holds at most four requester locks, each of a different
+  connection, has at most one lock unanswered, returns its locks in the
+  order it took them, and writes each back within 16 cycles of its lock
+  response.
 
 Tests
 -----
@@ -588,7 +621,7 @@ of the test list (``make test T=tx_builder_``):
        (``throughput``)
      - 146.6 to 147.6 Gb/s (55.0 to 55.4 bytes a cycle), target 100 Gb/s
    * - 64-byte frames of different connections (``small``)
-     - 8.28 to 8.34 cycles per frame of 3 beats against the stream's 3
+     - 3.99 to 4.01 cycles per frame of 3 beats against the stream's 3
        (fails, see Not built)
    * - Payload reads in flight
      - 124, the host model's limit
@@ -613,15 +646,15 @@ path to watch when entries or header logic are added.
 Not built
 ---------
 
-- The record update handles one packet at a time, from its lock to the
-  hand-off, which takes about eight cycles per packet with the store's
-  latency. It sets the rate of small packets (8.28 cycles per 64-byte frame
-  in ``small``, where the stream takes 3) and the time the builder needs to
-  catch up after a page walk. The same test took 10.96 cycles per frame
-  when each set-up stage held one packet. Overlapping the locks of
-  different connections would change the rule that the builder never locks
-  a record while it holds one, and a lock must then never wait on the
-  packet queue.
+- Small packets leave at one every four cycles (3.99 per 64-byte frame in
+  ``small``, where the stream takes 3). The limit is the context store port
+  and no longer the record update: a packet needs two snapshots, a lock and
+  a writeback, and the port takes one request per cycle. One frame every
+  three cycles needs one store request fewer per packet, for example a
+  requester snapshot that also returns the configuration record, which is a
+  change of the context store. The same test took 8.28 cycles per frame
+  when the record update handled one packet at a time, and 10.96 when each
+  set-up stage also held one packet.
 - Only the last four connections with a payload read error are kept for
   dropping their later frames. A fifth one replaces the oldest, whose
   remaining staged frames would then be sent.

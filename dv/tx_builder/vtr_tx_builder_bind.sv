@@ -102,6 +102,7 @@ bind vtr_tx_segment vtr_tx_segment_chk u_vtr_tx_segment_chk (
     .check_ask_ptr_reg(check_ask_ptr_reg),
     .check_answer_ptr_reg(check_answer_ptr_reg),
     .oldest_ptr_reg(oldest_ptr_reg),
+    .issue_ptr(issue_ptr),
     .m_desc_valid(m_desc_valid),
     .m_desc_ready(m_desc_ready),
     .s_desc_valid(s_desc_valid),

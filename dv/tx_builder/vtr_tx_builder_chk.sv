@@ -200,36 +200,72 @@ module vtr_tx_builder_chk #(
   else $error("%m: last tkeep not contiguous from byte 0");
 
   // LOCK HOLD TIME
-  // A lock is answered in request order, so the bench keeps the operations
-  // in flight per client and counts from the lock response to its end.
+  // Responses come back in request order, so the bench keeps the operations
+  // in flight per client. The data client may hold several requester locks,
+  // each of another connection, and returns them in the order it took them.
   logic [`VTR_CTX_OP_W-1:0] data_ops[$];
   logic [`VTR_CTX_OP_W-1:0] ack_ops[$];
-  logic data_holding;
+  int data_lock_age[$];
+  logic [CONN_W-1:0] data_lock_conn[$];
+  logic [CONN_W-1:0] data_ask_conn[$];
   logic ack_holding;
   int data_held;
   int ack_held;
+  int data_locks;
+  logic data_double_lock;
+  logic data_bad_return;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       data_ops.delete();
       ack_ops.delete();
-      data_holding <= 1'b0;
+      data_lock_age.delete();
+      data_lock_conn.delete();
+      data_ask_conn.delete();
       ack_holding <= 1'b0;
       data_held <= 0;
       ack_held <= 0;
+      data_locks <= 0;
+      data_double_lock <= 1'b0;
+      data_bad_return <= 1'b0;
     end else begin
+      logic [`VTR_CTX_OP_W-1:0] op;
+      int oldest;
+      for (int i = 0; i < data_lock_age.size(); i++) data_lock_age[i]++;
+      if (s_ctx_rsp_valid && s_ctx_rsp_ready && data_ops.size() != 0) begin
+        op = data_ops.pop_front();
+        if (op == `VTR_CTX_OP_LOCK) begin
+          if (!s_ctx_rsp_mismatch) begin
+            data_lock_age.push_back(0);
+            data_lock_conn.push_back(data_ask_conn[0]);
+          end
+          void'(data_ask_conn.pop_front());
+        end
+      end
       if (m_ctx_req_valid && m_ctx_req_ready &&
           (m_ctx_req_op == `VTR_CTX_OP_SNAPSHOT || m_ctx_req_op == `VTR_CTX_OP_LOCK)) begin
         data_ops.push_back(m_ctx_req_op);
-      end
-      if (s_ctx_rsp_valid && s_ctx_rsp_ready && data_ops.size() != 0) begin
-        if (data_ops.pop_front() == `VTR_CTX_OP_LOCK && !s_ctx_rsp_mismatch) data_holding <= 1'b1;
+        if (m_ctx_req_op == `VTR_CTX_OP_LOCK) begin
+          data_double_lock <= 1'b0;
+          foreach (data_lock_conn[i]) if (data_lock_conn[i] == m_ctx_req_conn) data_double_lock <= 1'b1;
+          foreach (data_ask_conn[i]) if (data_ask_conn[i] == m_ctx_req_conn) data_double_lock <= 1'b1;
+          data_ask_conn.push_back(m_ctx_req_conn);
+        end
       end
       if (m_ctx_req_valid && m_ctx_req_ready &&
           (m_ctx_req_op == `VTR_CTX_OP_WRITEBACK || m_ctx_req_op == `VTR_CTX_OP_RELEASE)) begin
-        data_holding <= 1'b0;
+        if (data_lock_conn.size() != 0 && data_lock_conn[0] == m_ctx_req_conn) begin
+          void'(data_lock_age.pop_front());
+          void'(data_lock_conn.pop_front());
+          data_bad_return <= 1'b0;
+        end else begin
+          data_bad_return <= 1'b1;
+        end
       end
-      data_held <= data_holding ? data_held + 1 : 0;
+      oldest = 0;
+      foreach (data_lock_age[i]) if (data_lock_age[i] > oldest) oldest = data_lock_age[i];
+      data_held <= oldest;
+      data_locks <= data_lock_age.size();
 
       if (m_actx_req_valid && m_actx_req_ready &&
           (m_actx_req_op == `VTR_CTX_OP_SNAPSHOT || m_actx_req_op == `VTR_CTX_OP_LOCK)) begin
@@ -254,11 +290,22 @@ module vtr_tx_builder_chk #(
   assert property (@(posedge clk) disable iff (rst) ack_held <= `VTR_CTX_LOCK_CYCLES)
   else $error("%m: responder lock held past the limit");
 
-  // A lock is never requested while this client holds one
-  a_single_lock :
-  assert property (@(posedge clk) disable iff (rst)
-      m_ctx_req_valid && m_ctx_req_op == `VTR_CTX_OP_LOCK |-> !data_holding)
-  else $error("%m: second lock while holding one");
+  // A lock is never asked for a record this client holds or has asked for
+  a_no_double_lock :
+  assert property (@(posedge clk) disable iff (rst) !data_double_lock)
+  else $error("%m: second lock of one requester record");
+
+  a_lock_count :
+  assert property (@(posedge clk) disable iff (rst) data_locks <= 4)
+  else $error("%m: more requester locks held than the update pipeline has credits");
+
+  // The writeback or release ends the oldest lock held
+  a_return_in_order :
+  assert property (@(posedge clk) disable iff (rst) !data_bad_return)
+  else $error("%m: writeback of a requester record not held, or out of order");
+
+  c_locks_overlap :
+  cover property (@(posedge clk) disable iff (rst) data_locks >= 2);
 
   wire unused_ok = &{1'b0, s_pay_r_valid, s_pay_r_ready, s_release_valid, s_ackreq_valid};
 

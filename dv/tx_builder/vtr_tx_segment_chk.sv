@@ -18,6 +18,7 @@ module vtr_tx_segment_chk #(
     input logic [PTR_W-1:0] check_ask_ptr_reg,
     input logic [PTR_W-1:0] check_answer_ptr_reg,
     input logic [PTR_W-1:0] oldest_ptr_reg,
+    input logic [PTR_W-1:0] issue_ptr,
     input logic m_desc_valid,
     input logic m_desc_ready,
     input logic s_desc_valid,
@@ -53,7 +54,8 @@ module vtr_tx_segment_chk #(
 
   a_pointers_ordered :
   assert property (@(posedge clk) disable iff (rst)
-      behind(oldest_ptr_reg, check_answer_ptr_reg) && behind(check_answer_ptr_reg, check_ask_ptr_reg) &&
+      behind(oldest_ptr_reg, issue_ptr) && behind(issue_ptr, check_answer_ptr_reg) &&
+      behind(check_answer_ptr_reg, check_ask_ptr_reg) &&
       behind(check_ask_ptr_reg, sized_ptr_reg) && behind(sized_ptr_reg, desc_answer_ptr_reg) &&
       behind(desc_answer_ptr_reg, desc_ask_ptr_reg) && behind(desc_ask_ptr_reg, snapped_ptr_reg) &&
       behind(snapped_ptr_reg, alloc_ptr_reg) &&

@@ -204,6 +204,7 @@ module vtr_tx_builder #(
   wire [    `VTR_GEN_W-1:0] access_fault_gen;
   wire [`VTR_MSG_SEQ_W-1:0] access_fault_seq;
   wire                      access_fault_host;
+  wire [               2:0] setup_held_count;
 
   vtr_tx_segment #(
       .CONN_W(CONN_W)
@@ -294,7 +295,8 @@ module vtr_tx_builder #(
       .m_pkt_gen           (setup_gen),
       .m_pkt_seq           (setup_seq),
       .m_pkt_rtx           (setup_rtx),
-      .m_pkt_ideal         (setup_ideal)
+      .m_pkt_ideal         (setup_ideal),
+      .pkt_held_count      (setup_held_count)
   );
 
   // PACKET QUEUE
@@ -548,7 +550,7 @@ module vtr_tx_builder #(
       .s_stop_valid (s_stop_valid),
       .s_stop_ready (s_stop_ready),
       .s_stop_owner ({s_stop_conn, s_stop_gen}),
-      .pkt_held     (setup_valid),
+      .pkt_held     (setup_held_count),
       .pkt_handed   (setup_valid && setup_ready),
       .pkt_freed    (free_valid),
       .check_owner  (result_owner),

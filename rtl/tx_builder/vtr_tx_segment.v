@@ -106,7 +106,8 @@ module vtr_tx_segment #(
     output wire [    `VTR_GEN_W-1:0] m_pkt_gen,
     output wire [`VTR_MSG_SEQ_W-1:0] m_pkt_seq,
     output wire                      m_pkt_rtx,
-    output wire [              39:0] m_pkt_ideal
+    output wire [              39:0] m_pkt_ideal,
+    output wire [               2:0] pkt_held_count        // written back, not yet taken
 );
 
   localparam BITMAP_W = `VTR_BITMAP_W;
@@ -241,18 +242,21 @@ module vtr_tx_segment #(
   end
 
   // CONTEXT STORE PORT
-  // The record update stage has priority. Responses come back in request
-  // order, and a small queue remembers which stage asked for each one.
+  // The record update has priority. Responses come back in request order,
+  // and a small queue remembers which stage asked for each one.
   wire                     update_ctx_valid;
   wire                     update_ctx_ready;
   wire [`VTR_CTX_OP_W-1:0] update_ctx_op;
+  wire [      ENTRY_W-1:0] update_ctx_index;
   wire [            511:0] update_ctx_data;
   wire                     update_rsp_valid;
   wire                     update_rsp_ready;
+  wire                     update_asks;  // the update request needs a response
   wire                     snap_ctx_valid;
   wire                     snap_ctx_take;
   wire                     snap_rsp_take;
   wire                     owner_push;
+  wire                     owner_room;
   reg  [              3:0] owner_reg;  // 1 for the update stage, oldest in bit 0
   reg  [              2:0] owner_count_reg;
   wire                     owner_head;
@@ -264,24 +268,29 @@ module vtr_tx_segment #(
   reg                      snap_ask_second_reg;  // the requester snapshot is next
 
   // A request offered to the store is held until taken, so the stage that
-  // offered it keeps the port.
+  // offered it keeps the port. No snapshot is offered while the update's
+  // unanswered lock could be parked with a writeback due, because the
+  // snapshot would then hold the port until the lock is granted.
   reg                      ctx_hold_reg;
   reg                      hold_update_reg;
+  wire                     update_hold_risk;
   wire                     select_update;
 
   assign select_update = ctx_hold_reg ? hold_update_reg : update_ctx_valid;
-  assign m_ctx_valid = (select_update ? update_ctx_valid : snap_ctx_valid) &&
-      (owner_count_reg < 3'd4);
+  assign update_asks = update_ctx_op == `VTR_CTX_OP_LOCK;
+  assign owner_room = owner_count_reg < 3'd4;
+  assign m_ctx_valid = select_update ? (update_ctx_valid && (!update_asks || owner_room)) :
+      (snap_ctx_valid && owner_room && !update_hold_risk);
   assign m_ctx_op = select_update ? update_ctx_op : `VTR_CTX_OP_SNAPSHOT;
   assign m_ctx_rec = (!select_update && !snap_ask_second_reg) ? `VTR_CTX_REC_CFG : `VTR_CTX_REC_REQ;
-  assign m_ctx_conn = select_update ? conn_mem[oldest_index] : s_conn;
+  assign m_ctx_conn = select_update ? conn_mem[update_ctx_index] : s_conn;
   // A snapshot is answered whatever its generation, so it carries none.
-  assign m_ctx_gen = select_update ? gen_mem[oldest_index] : {`VTR_GEN_W{1'b0}};
+  assign m_ctx_gen = select_update ? gen_mem[update_ctx_index] : {`VTR_GEN_W{1'b0}};
   assign m_ctx_data = select_update ? update_ctx_data : 512'd0;
   assign ctx_take = m_ctx_valid && m_ctx_ready;
-  assign update_ctx_ready = m_ctx_ready && select_update && (owner_count_reg < 3'd4);
+  assign update_ctx_ready = m_ctx_ready && select_update && (!update_asks || owner_room);
   assign snap_ctx_take = ctx_take && !select_update;
-  assign owner_push = ctx_take && (!select_update || update_ctx_op == `VTR_CTX_OP_LOCK);
+  assign owner_push = ctx_take && (!select_update || update_asks);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -666,7 +675,8 @@ module vtr_tx_segment #(
   wire                   check_answer_pending;
   wire                   check_answer_asked;
   wire                   check_answer_step;
-  wire                   update_accept;
+  wire [      PTR_W-1:0] issue_ptr;
+  wire [    ENTRY_W-1:0] issue_index;
   wire [            1:0] update_kind;
 
   assign check_ask_index = check_ask_ptr_reg[ENTRY_W-1:0];
@@ -716,92 +726,96 @@ module vtr_tx_segment #(
   end
 
   // The choice, the lookup and the check each settle the packet's kind.
-  assign update_kind = refused_mem[oldest_index] ? KIND_FAULT :
-      (kind_mem[oldest_index] != KIND_SEND || miss_mem[oldest_index]) ? KIND_FINISH : KIND_SEND;
+  assign issue_index = issue_ptr[ENTRY_W-1:0];
+  assign update_kind = refused_mem[issue_index] ? KIND_FAULT :
+      (kind_mem[issue_index] != KIND_SEND || miss_mem[issue_index]) ? KIND_FINISH : KIND_SEND;
 
   // RECORD UPDATE AND OUTPUT
-  wire update_written;  // writeback or release of the oldest entry taken
-  wire update_done;  // oldest entry finished
+  wire               update_written;  // writeback or release taken
+  wire [ENTRY_W-1:0] update_written_index;
+  wire               update_done;  // oldest entry finished
+  wire [ENTRY_W-1:0] answer_index;
+  wire [ENTRY_W-1:0] write_index;
 
   vtr_tx_update #(
-      .CONN_W(CONN_W)
+      .ENTRY_W(ENTRY_W)
   ) u_update (
-      .clk                (clk),
-      .rst                (rst),
-      .local_mac          (local_mac),
-      .local_ip4          (local_ip4),
-      .local_ip6          (local_ip6),
-      .udp_port           (udp_port),
-      .s_valid            (check_answer_ptr_reg != oldest_ptr_reg),
-      .s_ready            (update_accept),
-      .kind               (update_kind),
-      .more               (miss_mem[oldest_index] && rtx_mem[oldest_index]),
-      .conn               (conn_mem[oldest_index]),
-      .gen                (gen_mem[oldest_index]),
-      .ideal              (ideal_mem[oldest_index]),
-      .ipv6               (ipv6_mem[oldest_index]),
-      .remote_conn        (remote_conn_mem[oldest_index]),
-      .remote_mac         (remote_mac_mem[oldest_index]),
-      .sport              (sport_mem[oldest_index]),
-      .remote_ip          (remote_ip_mem[oldest_index]),
-      .rtx                (rtx_mem[oldest_index]),
-      .take               (take_mem[oldest_index]),
-      .psn                (psn_mem[oldest_index]),
-      .seq                (seq_mem[oldest_index]),
-      .read_response      (read_response_mem[oldest_index]),
-      .desc_opcode        (desc_opcode_mem[oldest_index]),
-      .length             (length_mem[oldest_index]),
-      .laddr              (laddr_mem[oldest_index]),
-      .lkey               (lkey_mem[oldest_index]),
-      .raddr              (raddr_mem[oldest_index]),
-      .rkey               (rkey_mem[oldest_index]),
-      .msg_id             (msg_id_mem[oldest_index]),
-      .offset             (offset_mem[oldest_index]),
-      .payload            (payload_mem[oldest_index]),
-      .first              (first_mem[oldest_index]),
-      .last               (last_mem[oldest_index]),
-      .vaddr              (vaddr_mem[oldest_index][20:0]),
-      .paddr              (paddr_mem[oldest_index]),
-      .paddr_next         (paddr_next_mem[oldest_index]),
-      .page               (page_mem[oldest_index]),
-      .m_ctx_valid        (update_ctx_valid),
-      .m_ctx_ready        (update_ctx_ready),
-      .m_ctx_op           (update_ctx_op),
-      .m_ctx_data         (update_ctx_data),
-      .s_ctx_valid        (update_rsp_valid),
-      .s_ctx_ready        (update_rsp_ready),
-      .s_ctx_data         (s_ctx_data),
-      .s_ctx_mismatch     (s_ctx_mismatch),
-      .written            (update_written),
-      .done               (update_done),
-      .m_report_valid     (m_report_valid),
-      .m_report_ready     (m_report_ready),
-      .m_report_conn      (m_report_conn),
-      .m_report_bytes     (m_report_bytes),
-      .m_report_more      (m_report_more),
-      .m_arm_valid        (m_arm_valid),
-      .m_arm_ready        (m_arm_ready),
-      .m_arm_conn         (m_arm_conn),
-      .m_fault_valid      (m_fault_valid),
-      .m_fault_ready      (m_fault_ready),
-      .m_fault_conn       (m_fault_conn),
-      .m_fault_gen        (m_fault_gen),
-      .m_fault_seq        (m_fault_seq),
-      .m_pkt_valid        (m_pkt_valid),
-      .m_pkt_ready        (m_pkt_ready),
-      .m_pkt_header       (m_pkt_header),
-      .m_pkt_header_bytes (m_pkt_header_bytes),
-      .m_pkt_payload_bytes(m_pkt_payload_bytes),
-      .m_pkt_vaddr        (m_pkt_vaddr),
-      .m_pkt_paddr        (m_pkt_paddr),
-      .m_pkt_paddr_next   (m_pkt_paddr_next),
-      .m_pkt_page         (m_pkt_page),
-      .m_pkt_conn         (m_pkt_conn),
-      .m_pkt_gen          (m_pkt_gen),
-      .m_pkt_seq          (m_pkt_seq),
-      .m_pkt_rtx          (m_pkt_rtx),
-      .m_pkt_ideal        (m_pkt_ideal)
+      .clk                 (clk),
+      .rst                 (rst),
+      .local_mac           (local_mac),
+      .local_ip4           (local_ip4),
+      .local_ip6           (local_ip6),
+      .udp_port            (udp_port),
+      .s_valid             (check_answer_ptr_reg != issue_ptr),
+      .s_kind              (update_kind),
+      .s_more              (miss_mem[issue_index] && rtx_mem[issue_index]),
+      .issue_ptr           (issue_ptr),
+      .answer_index        (answer_index),
+      .answer_rtx          (rtx_mem[answer_index]),
+      .answer_take         (take_mem[answer_index]),
+      .answer_psn          (psn_mem[answer_index]),
+      .answer_first        (first_mem[answer_index]),
+      .answer_last         (last_mem[answer_index]),
+      .answer_offset       (offset_mem[answer_index]),
+      .answer_payload      (payload_mem[answer_index]),
+      .answer_read_response(read_response_mem[answer_index]),
+      .answer_desc_opcode  (desc_opcode_mem[answer_index]),
+      .write_index         (write_index),
+      .write_ipv6          (ipv6_mem[write_index]),
+      .write_remote_conn   (remote_conn_mem[write_index]),
+      .write_remote_mac    (remote_mac_mem[write_index]),
+      .write_sport         (sport_mem[write_index]),
+      .write_remote_ip     (remote_ip_mem[write_index]),
+      .write_msg_id        (msg_id_mem[write_index]),
+      .write_length        (length_mem[write_index]),
+      .write_laddr         (laddr_mem[write_index]),
+      .write_lkey          (lkey_mem[write_index]),
+      .write_raddr         (raddr_mem[write_index]),
+      .write_rkey          (rkey_mem[write_index]),
+      .m_ctx_valid         (update_ctx_valid),
+      .m_ctx_ready         (update_ctx_ready),
+      .m_ctx_op            (update_ctx_op),
+      .m_ctx_index         (update_ctx_index),
+      .m_ctx_data          (update_ctx_data),
+      .s_ctx_valid         (update_rsp_valid),
+      .s_ctx_ready         (update_rsp_ready),
+      .s_ctx_data          (s_ctx_data),
+      .s_ctx_mismatch      (s_ctx_mismatch),
+      .hold_risk           (update_hold_risk),
+      .written             (update_written),
+      .written_index       (update_written_index),
+      .held_count          (pkt_held_count),
+      .done                (update_done),
+      .m_report_valid      (m_report_valid),
+      .m_report_ready      (m_report_ready),
+      .m_report_bytes      (m_report_bytes),
+      .m_report_more       (m_report_more),
+      .m_arm_valid         (m_arm_valid),
+      .m_arm_ready         (m_arm_ready),
+      .m_fault_valid       (m_fault_valid),
+      .m_fault_ready       (m_fault_ready),
+      .m_pkt_valid         (m_pkt_valid),
+      .m_pkt_ready         (m_pkt_ready),
+      .m_pkt_header        (m_pkt_header),
+      .m_pkt_header_bytes  (m_pkt_header_bytes)
   );
+
+  // OLDEST ENTRY
+  assign m_report_conn = conn_mem[oldest_index];
+  assign m_arm_conn = conn_mem[oldest_index];
+  assign m_fault_conn = conn_mem[oldest_index];
+  assign m_fault_gen = gen_mem[oldest_index];
+  assign m_fault_seq = seq_mem[oldest_index];
+  assign m_pkt_payload_bytes = payload_mem[oldest_index];
+  assign m_pkt_vaddr = vaddr_mem[oldest_index][20:0];
+  assign m_pkt_paddr = paddr_mem[oldest_index];
+  assign m_pkt_paddr_next = paddr_next_mem[oldest_index];
+  assign m_pkt_page = page_mem[oldest_index];
+  assign m_pkt_conn = conn_mem[oldest_index];
+  assign m_pkt_gen = gen_mem[oldest_index];
+  assign m_pkt_seq = seq_mem[oldest_index];
+  assign m_pkt_rtx = rtx_mem[oldest_index];
+  assign m_pkt_ideal = ideal_mem[oldest_index];
 
   // ENTRY BOOKKEEPING
   always @(posedge clk) begin
@@ -822,7 +836,8 @@ module vtr_tx_segment #(
       for (k = 0; k < ENTRY_COUNT; k = k + 1) begin
         if (queue_pop && alloc_index == k[ENTRY_W-1:0]) begin
           live_reg[k] <= 1'b1;
-        end else if ((update_written || update_done) && oldest_index == k[ENTRY_W-1:0]) begin
+        end else if ((update_written && update_written_index == k[ENTRY_W-1:0]) ||
+                     (update_done && oldest_index == k[ENTRY_W-1:0])) begin
           live_reg[k] <= 1'b0;
         end
       end

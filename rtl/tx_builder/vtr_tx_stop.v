@@ -13,9 +13,9 @@ module vtr_tx_stop #(
     input  wire [OWNER_W-1:0] s_stop_owner,
 
     // Packets written back and not yet freed
-    input wire pkt_held,    // written back, offered to the packet queue
+    input wire [2:0] pkt_held,  // written back, not yet taken by the packet queue
     input wire pkt_handed,  // taken by the packet queue
-    input wire pkt_freed,   // slot freed by the send pass
+    input wire pkt_freed,  // slot freed by the send pass
 
     input  wire [OWNER_W-1:0] check_owner,
     output reg                check_stopped
@@ -34,9 +34,9 @@ module vtr_tx_stop #(
     end
   end
 
-  // A packet still held by the record update was written back before the
-  // stop, so it counts as ahead of it.
-  assign ahead = in_flight_reg + {{(COUNT_W - 1) {1'b0}}, pkt_held};
+  // Packets still held by the record update were written back before the
+  // stop, so they count as ahead of it.
+  assign ahead = in_flight_reg + {{(COUNT_W - 3) {1'b0}}, pkt_held};
 
   // STOP ENTRIES
   // Packets leave in hand-off order, so an entry is kept until every packet

@@ -1,8 +1,9 @@
-// Requester record update, header and hand-off of one packet at a time.
+// Requester record update pipeline, header and hand-off.
 `include "vtr_defs.vh"
 
 module vtr_tx_update #(
-    parameter CONN_W = 12
+    parameter ENTRY_W = 4,
+    parameter PTR_W   = ENTRY_W + 1
 ) (
     input wire clk,
     input wire rst,
@@ -13,399 +14,527 @@ module vtr_tx_update #(
     input wire [127:0] local_ip6,
     input wire [ 15:0] udp_port,
 
-    // Packet from the translation stage, fields held until its report
-    input  wire                      s_valid,
-    output wire                      s_ready,
-    input  wire [               1:0] kind,
-    input  wire                      more,
-    input  wire [        CONN_W-1:0] conn,
-    input  wire [    `VTR_GEN_W-1:0] gen,
-    input  wire [              39:0] ideal,
-    input  wire                      ipv6,
-    input  wire [              23:0] remote_conn,
-    input  wire [              47:0] remote_mac,
-    input  wire [              15:0] sport,
-    input  wire [             127:0] remote_ip,
-    input  wire                      rtx,
-    input  wire                      take,
-    input  wire [    `VTR_PSN_W-1:0] psn,
-    input  wire [`VTR_MSG_SEQ_W-1:0] seq,
-    input  wire                      read_response,
-    input  wire [               7:0] desc_opcode,
-    input  wire [              31:0] length,
-    input  wire [              63:0] laddr,
-    input  wire [              31:0] lkey,
-    input  wire [              63:0] raddr,
-    input  wire [              31:0] rkey,
-    input  wire [`VTR_MSG_SEQ_W-1:0] msg_id,
-    input  wire [              31:0] offset,
-    input  wire [              12:0] payload,
-    input  wire                      first,
-    input  wire                      last,
-    input  wire [              20:0] vaddr,
-    input  wire [              63:0] paddr,
-    input  wire [              63:0] paddr_next,
-    input  wire [   `VTR_PAGE_W-1:0] page,
+    // Entry at the issue pointer, its transmit check answered
+    input  wire             s_valid,
+    input  wire [      1:0] s_kind,
+    input  wire             s_more,
+    output wire [PTR_W-1:0] issue_ptr,
 
-    // Lock, writeback and release of the requester record
+    // Entry whose lock answer is taken next
+    output wire [   ENTRY_W-1:0] answer_index,
+    input  wire                  answer_rtx,
+    input  wire                  answer_take,
+    input  wire [`VTR_PSN_W-1:0] answer_psn,
+    input  wire                  answer_first,
+    input  wire                  answer_last,
+    input  wire [          31:0] answer_offset,
+    input  wire [          12:0] answer_payload,
+    input  wire                  answer_read_response,
+    input  wire [           7:0] answer_desc_opcode,
+
+    // Entry in the writeback stage
+    output wire [       ENTRY_W-1:0] write_index,
+    input  wire                      write_ipv6,
+    input  wire [              23:0] write_remote_conn,
+    input  wire [              47:0] write_remote_mac,
+    input  wire [              15:0] write_sport,
+    input  wire [             127:0] write_remote_ip,
+    input  wire [`VTR_MSG_SEQ_W-1:0] write_msg_id,
+    input  wire [              31:0] write_length,
+    input  wire [              63:0] write_laddr,
+    input  wire [              31:0] write_lkey,
+    input  wire [              63:0] write_raddr,
+    input  wire [              31:0] write_rkey,
+
+    // Lock, writeback and release of requester records
     output wire                     m_ctx_valid,
     input  wire                     m_ctx_ready,
     output wire [`VTR_CTX_OP_W-1:0] m_ctx_op,
+    output wire [      ENTRY_W-1:0] m_ctx_index,
     output wire [            511:0] m_ctx_data,
     input  wire                     s_ctx_valid,
     output wire                     s_ctx_ready,
     input  wire [            511:0] s_ctx_data,
     input  wire                     s_ctx_mismatch,
-    output wire                     written,         // lock returned
-    output wire                     done,            // fields no longer needed
 
-    output wire              m_report_valid,
-    input  wire              m_report_ready,
-    output wire [CONN_W-1:0] m_report_conn,
-    output wire [      15:0] m_report_bytes,
-    output wire              m_report_more,
+    output wire               hold_risk,      // a held request could delay a writeback
+    output wire               written,        // writeback or release taken
+    output wire [ENTRY_W-1:0] written_index,
+    output wire [        2:0] held_count,     // written back, not yet handed off
+    output wire               done,           // oldest entry finished
 
-    output wire              m_arm_valid,
-    input  wire              m_arm_ready,
-    output wire [CONN_W-1:0] m_arm_conn,
+    // Outputs of the oldest entry
+    output wire        m_report_valid,
+    input  wire        m_report_ready,
+    output wire [15:0] m_report_bytes,
+    output wire        m_report_more,
 
-    output wire                      m_fault_valid,
-    input  wire                      m_fault_ready,
-    output wire [        CONN_W-1:0] m_fault_conn,
-    output wire [    `VTR_GEN_W-1:0] m_fault_gen,
-    output wire [`VTR_MSG_SEQ_W-1:0] m_fault_seq,
+    output wire m_arm_valid,
+    input  wire m_arm_ready,
 
-    output wire                      m_pkt_valid,
-    input  wire                      m_pkt_ready,
-    output wire [            1023:0] m_pkt_header,
-    output wire [               6:0] m_pkt_header_bytes,
-    output wire [              12:0] m_pkt_payload_bytes,
-    output wire [              20:0] m_pkt_vaddr,
-    output wire [              63:0] m_pkt_paddr,
-    output wire [              63:0] m_pkt_paddr_next,
-    output wire [   `VTR_PAGE_W-1:0] m_pkt_page,
-    output wire [        CONN_W-1:0] m_pkt_conn,
-    output wire [    `VTR_GEN_W-1:0] m_pkt_gen,
-    output wire [`VTR_MSG_SEQ_W-1:0] m_pkt_seq,
-    output wire                      m_pkt_rtx,
-    output wire [              39:0] m_pkt_ideal
+    output wire m_fault_valid,
+    input  wire m_fault_ready,
+
+    output wire          m_pkt_valid,
+    input  wire          m_pkt_ready,
+    output wire [1023:0] m_pkt_header,
+    output wire [   6:0] m_pkt_header_bytes
 );
 
   localparam [1:0] KIND_SEND = 2'd0;
   localparam [1:0] KIND_FAULT = 2'd2;
 
-  localparam [3:0] D_IDLE = 4'd0;
-  localparam [3:0] D_LOCK_REQ = 4'd1;
-  localparam [3:0] D_LOCK_WAIT = 4'd2;
-  localparam [3:0] D_MEASURE = 4'd3;
-  localparam [3:0] D_UPDATE = 4'd4;
-  localparam [3:0] D_WRITEBACK = 4'd5;
-  localparam [3:0] D_RELEASE = 4'd6;
-  localparam [3:0] D_OUTPUT = 4'd8;
-  localparam [3:0] D_FAULT = 4'd9;
-  localparam [3:0] D_REPORT = 4'd10;
+  localparam ENTRY_COUNT = 1 << ENTRY_W;
+  localparam OUT_DEPTH = 4;  // entries between issue and hand-off
+  localparam [2:0] CREDIT_LIMIT = OUT_DEPTH;
+  localparam OUT_W = 1024 + 7 + 16 + 4;
 
   localparam BITMAP_W = `VTR_BITMAP_W;
   localparam PSN_W = `VTR_PSN_W;
 
-  reg  [           3:0] state_reg;
-  reg  [`VTR_REQ_W-1:0] record_reg;
-  reg                   ack_req_reg;
-  reg                   arm_reg;
-  reg  [          15:0] report_bytes_reg;
-  reg                   report_more_reg;
-  reg  [        1023:0] header_reg;
-  reg  [           6:0] header_bytes_reg;
-  reg                   arm_pending_reg;
-  reg                   pkt_pending_reg;
-  reg                   report_pending_reg;
+  // ISSUE
+  // Every entry takes one of OUT_DEPTH credits from issue to hand-off, and
+  // the output queue has as many places, so a locked record never waits for
+  // the pacer or the packet queue before its writeback.
+  reg  [  PTR_W-1:0] issue_ptr_reg;
+  reg  [  PTR_W-1:0] answer_ptr_reg;
+  reg  [        2:0] credit_used_reg;
+  reg  [        1:0] kind_mem        [0:ENTRY_COUNT-1];
+  reg                more_mem        [0:ENTRY_COUNT-1];
+  wire [ENTRY_W-1:0] issue_index;
+  wire               credit_ok;
+  wire               lock_offer;
+  wire               lock_take;
+  wire               issue_take;
+  wire               out_pop;
 
-  // OPCODE
-  wire                  read_request;
-  wire [`VTR_OPC_W-1:0] opcode;
-  assign read_request = !read_response && (desc_opcode == `VTR_SDESC_OP_READ);
-  assign opcode = read_response ? `VTR_OPC_READ_RESP :
-      (desc_opcode == `VTR_SDESC_OP_SEND) ? `VTR_OPC_SEND :
-      (desc_opcode == `VTR_SDESC_OP_WRITE) ? `VTR_OPC_WRITE : `VTR_OPC_READ_REQ;
+  assign issue_ptr   = issue_ptr_reg;
+  assign issue_index = issue_ptr_reg[ENTRY_W-1:0];
+  assign credit_ok   = credit_used_reg < CREDIT_LIMIT;
+
+  // STAGE REGISTERS
+  reg                      measure_valid_reg;
+  reg  [      ENTRY_W-1:0] measure_index_reg;
+  reg  [              1:0] measure_kind_reg;
+  reg                      measure_more_reg;
+  reg                      measure_mismatch_reg;
+  reg  [   `VTR_REQ_W-1:0] measure_record_reg;
+  reg                      measure_rtx_reg;
+  reg                      measure_take_reg;
+  reg  [        PSN_W-1:0] measure_psn_reg;
+  reg                      measure_first_reg;
+  reg                      measure_last_reg;
+  reg  [             31:0] measure_offset_reg;
+  reg  [             12:0] measure_payload_reg;
+  reg                      measure_read_response_reg;
+  reg  [              7:0] measure_desc_opcode_reg;
+  reg  [        PSN_W-1:0] position_reg;
+  reg  [        PSN_W-1:0] locked_outstanding_reg;
+  reg  [        PSN_W-1:0] outstanding_after_reg;
+
+  reg                      write_valid_reg;
+  reg  [      ENTRY_W-1:0] write_index_reg;
+  reg                      write_op_needed_reg;  // a writeback or release is due
+  reg  [`VTR_CTX_OP_W-1:0] write_op_reg;
+  reg  [   `VTR_REQ_W-1:0] write_record_reg;
+  reg                      write_pkt_reg;
+  reg                      write_arm_reg;
+  reg                      write_fault_reg;
+  reg                      write_more_reg;
+  reg                      write_ack_req_reg;
+  reg  [        PSN_W-1:0] write_psn_reg;
+  reg                      write_first_reg;
+  reg                      write_last_reg;
+  reg  [             31:0] write_offset_reg;
+  reg  [             12:0] write_payload_reg;
+  reg                      write_read_response_reg;
+  reg  [              7:0] write_desc_opcode_reg;
+
+  // STORE PORT
+  // A lock offered to the store is held until taken. Otherwise the writeback
+  // stage has the port first. At most one lock is unanswered, and while it
+  // may be parked no snapshot or lock is offered if a locked record waits
+  // for its writeback, so a request held up by the parked lock never holds
+  // up a writeback.
+  wire                     write_take;
+  wire                     write_ready;
+  wire                     measure_ready;
+  reg                      lock_hold_reg;
+  reg  [              2:0] locks_unanswered_reg;
+  wire                     lock_answer;
+  wire                     lock_waiting;
+  wire                     writeback_due;
+
+  assign lock_waiting = (locks_unanswered_reg > 3'd1) ||
+      ((locks_unanswered_reg == 3'd1) && !lock_answer);
+  assign writeback_due = (measure_valid_reg && (measure_kind_reg == KIND_SEND) &&
+      !measure_mismatch_reg) || write_op_needed_reg;
+  assign hold_risk = lock_waiting && writeback_due;
+  assign lock_offer = lock_hold_reg || (!write_op_needed_reg && (locks_unanswered_reg == 3'd0) && s_valid &&
+      (s_kind == KIND_SEND) && credit_ok);
+  assign m_ctx_valid = write_op_needed_reg || lock_offer;
+  assign m_ctx_op = lock_offer ? `VTR_CTX_OP_LOCK : write_op_reg;
+  assign m_ctx_index = lock_offer ? issue_index : write_index_reg;
+  assign m_ctx_data = lock_offer ? 512'd0 : {{(512 - `VTR_REQ_W) {1'b0}}, write_record_reg};
+
+  assign lock_take = lock_offer && m_ctx_ready;
+  assign write_take = !lock_offer && write_op_needed_reg && m_ctx_ready;
+  assign issue_take = lock_take || (!lock_hold_reg && s_valid && (s_kind != KIND_SEND) &&
+      credit_ok);
+
+  assign written = write_take;
+  assign written_index = write_index_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lock_hold_reg        <= 1'b0;
+      locks_unanswered_reg <= 3'd0;
+    end else begin
+      lock_hold_reg        <= lock_offer && !m_ctx_ready;
+      locks_unanswered_reg <= locks_unanswered_reg + {2'd0, lock_take} - {2'd0, lock_answer};
+    end
+  end
+
+  // LOCK ANSWERS
+  // Entries leave for the locked stage in issue order. An entry with no lock
+  // passes without an answer.
+  wire       answer_pending;
+  wire [1:0] answer_kind;
+  wire       answer_move;
+
+  assign answer_index = answer_ptr_reg[ENTRY_W-1:0];
+  assign answer_pending = answer_ptr_reg != issue_ptr_reg;
+  assign answer_kind = kind_mem[answer_index];
+  assign answer_move = answer_pending && measure_ready && (answer_kind != KIND_SEND || s_ctx_valid);
+  assign s_ctx_ready = answer_pending && measure_ready && (answer_kind == KIND_SEND);
+  assign lock_answer = s_ctx_valid && s_ctx_ready;
+
+  // The write stage is left by its writeback, so the ready chain does not
+  // depend on the store's ready.
+  assign write_ready = !write_valid_reg || !write_op_needed_reg;
+  assign measure_ready = !measure_valid_reg || write_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      issue_ptr_reg   <= {PTR_W{1'b0}};
+      answer_ptr_reg  <= {PTR_W{1'b0}};
+      credit_used_reg <= 3'd0;
+    end else begin
+      if (issue_take) begin
+        issue_ptr_reg <= issue_ptr_reg + 1'b1;
+      end
+      if (answer_move) begin
+        answer_ptr_reg <= answer_ptr_reg + 1'b1;
+      end
+      credit_used_reg <= credit_used_reg + {2'd0, issue_take} - {2'd0, out_pop};
+    end
+
+    if (issue_take) begin
+      kind_mem[issue_index] <= s_kind;
+      more_mem[issue_index] <= s_more;
+    end
+
+  end
+
+  // MEASURE
+  // The distances from the locked una are taken from the lock answer as it
+  // arrives, ahead of the bitmap updates that use them.
+  wire [`VTR_REQ_W-1:0] answer_record;
+  wire [     PSN_W-1:0] answer_una;
+  wire [     PSN_W-1:0] answer_next;
+  wire [     PSN_W-1:0] answer_next_after;
+
+  assign answer_record = s_ctx_data[`VTR_REQ_W-1:0];
+  assign answer_una = answer_record[`VTR_REQ_UNA_PSN];
+  assign answer_next = answer_record[`VTR_REQ_NEXT_PSN];
+  assign answer_next_after = answer_next + {{(PSN_W - 1) {1'b0}}, !answer_rtx};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      measure_valid_reg <= 1'b0;
+    end else if (measure_ready) begin
+      measure_valid_reg <= answer_move;
+    end
+
+    if (answer_move) begin
+      measure_index_reg         <= answer_index;
+      measure_kind_reg          <= answer_kind;
+      measure_more_reg          <= more_mem[answer_index];
+      measure_mismatch_reg      <= (answer_kind == KIND_SEND) && s_ctx_mismatch;
+      measure_record_reg        <= answer_record;
+      measure_rtx_reg           <= answer_rtx;
+      measure_take_reg          <= answer_take;
+      measure_psn_reg           <= answer_psn;
+      measure_first_reg         <= answer_first;
+      measure_last_reg          <= answer_last;
+      measure_offset_reg        <= answer_offset;
+      measure_payload_reg       <= answer_payload;
+      measure_read_response_reg <= answer_read_response;
+      measure_desc_opcode_reg   <= answer_desc_opcode;
+      position_reg              <= (answer_rtx ? answer_psn : answer_next) - answer_una;
+      locked_outstanding_reg    <= answer_next - answer_una;
+      outstanding_after_reg     <= answer_next_after - answer_una;
+    end
+  end
 
   // LOCKED RECORD UPDATE
-  // The distances from the locked una are registered in their own cycle,
-  // ahead of the bitmap updates that use them.
-  reg  [     PSN_W-1:0] position_reg;
-  reg  [     PSN_W-1:0] locked_outstanding_reg;
-  reg  [     PSN_W-1:0] outstanding_after_reg;
   wire [  BITMAP_W-1:0] locked_holes;
   wire [  BITMAP_W-1:0] position_bit;
   wire                  still_hole;
-  wire [     PSN_W-1:0] locked_una;
+  wire                  faulted;
+  wire                  read_request;
   wire [     PSN_W-1:0] next_after;
   wire [  BITMAP_W-1:0] holes_after;
   wire [  BITMAP_W-1:0] mask_after;
+  wire                  send_packet;
   reg  [`VTR_REQ_W-1:0] record_next;
 
-  wire                  faulted;
-
-  assign faulted = record_reg[`VTR_REQ_FAULTED];
-  assign locked_una = record_reg[`VTR_REQ_UNA_PSN];
-  assign locked_holes = record_reg[`VTR_REQ_HOLES];
+  assign faulted = measure_record_reg[`VTR_REQ_FAULTED];
+  assign read_request = !measure_read_response_reg &&
+      (measure_desc_opcode_reg == `VTR_SDESC_OP_READ);
+  assign locked_holes = measure_record_reg[`VTR_REQ_HOLES];
   assign position_bit = {{(BITMAP_W - 1) {1'b0}}, 1'b1} << position_reg[5:0];
   assign still_hole = (position_reg < locked_outstanding_reg) && (position_reg < `VTR_WINDOW) &&
       |(locked_holes & position_bit);
-  assign next_after = record_reg[`VTR_REQ_NEXT_PSN] + {{(PSN_W - 1) {1'b0}}, !rtx};
-  assign holes_after = rtx ? (locked_holes & ~position_bit) : locked_holes;
+  assign next_after = measure_record_reg[`VTR_REQ_NEXT_PSN] +
+      {{(PSN_W - 1) {1'b0}}, !measure_rtx_reg};
+  assign holes_after = measure_rtx_reg ? (locked_holes & ~position_bit) : locked_holes;
   assign mask_after = (outstanding_after_reg >= `VTR_WINDOW) ? {BITMAP_W{1'b1}} :
       ~({BITMAP_W{1'b1}} << outstanding_after_reg[5:0]);
 
+  // A connection that the ACK engine has moved to error sends nothing more.
+  // The work-queue fetch flushes its messages as soon as the fault is
+  // raised, which can be long before the register block writes the error
+  // state that the snapshot checks.
+  assign send_packet = (measure_kind_reg == KIND_SEND) && !measure_mismatch_reg && !faulted &&
+      (!measure_rtx_reg || still_hole);
+
   always @* begin
-    record_next = record_reg;
-    if (rtx) begin
+    record_next = measure_record_reg;
+    if (measure_rtx_reg) begin
       record_next[`VTR_REQ_HOLES] = holes_after;
-      record_next[`VTR_REQ_RETRANSMITTED] = record_reg[`VTR_REQ_RETRANSMITTED] | position_bit;
+      record_next[`VTR_REQ_RETRANSMITTED] = measure_record_reg[`VTR_REQ_RETRANSMITTED] |
+          position_bit;
     end else begin
       record_next[`VTR_REQ_NEXT_PSN] = next_after;
-      if (first) begin
-        record_next[`VTR_REQ_MSG_START] = record_reg[`VTR_REQ_MSG_START] | position_bit;
+      if (measure_first_reg) begin
+        record_next[`VTR_REQ_MSG_START] = measure_record_reg[`VTR_REQ_MSG_START] | position_bit;
       end
-      if (take) begin
-        record_next[`VTR_REQ_TX_MSG_SEQ] = record_reg[`VTR_REQ_TX_MSG_SEQ] + 1'b1;
-        if (!read_response && desc_opcode == `VTR_SDESC_OP_SEND) begin
-          record_next[`VTR_REQ_SEND_SEQ] = record_reg[`VTR_REQ_SEND_SEQ] + 1'b1;
+      if (measure_take_reg) begin
+        record_next[`VTR_REQ_TX_MSG_SEQ] = measure_record_reg[`VTR_REQ_TX_MSG_SEQ] + 1'b1;
+        if (!measure_read_response_reg && measure_desc_opcode_reg == `VTR_SDESC_OP_SEND) begin
+          record_next[`VTR_REQ_SEND_SEQ] = measure_record_reg[`VTR_REQ_SEND_SEQ] + 1'b1;
         end
         if (read_request) begin
-          record_next[`VTR_REQ_READ_SEQ] = record_reg[`VTR_REQ_READ_SEQ] + 1'b1;
+          record_next[`VTR_REQ_READ_SEQ] = measure_record_reg[`VTR_REQ_READ_SEQ] + 1'b1;
         end
       end
-      record_next[`VTR_REQ_CUR_OFFSET] = last ? 32'd0 : offset + {19'd0, payload};
-      record_next[`VTR_REQ_CUR_VALID]  = !last;
+      record_next[`VTR_REQ_CUR_OFFSET] = measure_last_reg ? 32'd0 :
+          measure_offset_reg + {19'd0, measure_payload_reg};
+      record_next[`VTR_REQ_CUR_VALID] = !measure_last_reg;
     end
-    record_next[`VTR_REQ_CUR_RTX] = rtx;
+    record_next[`VTR_REQ_CUR_RTX] = measure_rtx_reg;
   end
 
-  // HEADER
-  wire [`VTR_TH_W-1:0] transport;
-  wire [          7:0] flags;
-  wire                 keyed;
-  wire [       1023:0] header_beats;
-  wire [          6:0] header_bytes;
+  always @(posedge clk) begin
+    if (rst) begin
+      write_valid_reg     <= 1'b0;
+      write_op_needed_reg <= 1'b0;
+    end else if (write_ready) begin
+      write_valid_reg <= measure_valid_reg;
+      write_op_needed_reg <= measure_valid_reg && (measure_kind_reg == KIND_SEND) &&
+          !measure_mismatch_reg;
+    end else if (write_take) begin
+      write_valid_reg     <= 1'b0;
+      write_op_needed_reg <= 1'b0;
+    end
 
+    if (write_ready && measure_valid_reg) begin
+      write_index_reg <= measure_index_reg;
+      write_op_reg <= send_packet ? `VTR_CTX_OP_WRITEBACK : `VTR_CTX_OP_RELEASE;
+      write_record_reg <= record_next;
+      write_pkt_reg <= send_packet;
+      write_arm_reg <= send_packet && !measure_rtx_reg && (locked_outstanding_reg == {PSN_W{1'b0}});
+      write_fault_reg <= measure_kind_reg == KIND_FAULT;
+      write_ack_req_reg <= measure_last_reg || measure_rtx_reg ||
+          (outstanding_after_reg == `VTR_WINDOW);
+      if (measure_kind_reg == KIND_FAULT) begin
+        write_more_reg <= 1'b0;
+      end else if (measure_kind_reg != KIND_SEND) begin
+        write_more_reg <= measure_more_reg;
+      end else if (measure_mismatch_reg) begin
+        write_more_reg <= 1'b0;
+      end else if (send_packet) begin
+        write_more_reg <= !measure_record_reg[`VTR_REQ_RNR_WAIT] &&
+            ((|(holes_after & mask_after)) || (outstanding_after_reg < `VTR_WINDOW));
+      end else begin
+        write_more_reg <= !faulted;
+      end
+      write_psn_reg           <= measure_psn_reg;
+      write_first_reg         <= measure_first_reg;
+      write_last_reg          <= measure_last_reg;
+      write_offset_reg        <= measure_offset_reg;
+      write_payload_reg       <= measure_payload_reg;
+      write_read_response_reg <= measure_read_response_reg;
+      write_desc_opcode_reg   <= measure_desc_opcode_reg;
+    end
+  end
+
+  assign write_index = write_index_reg;
+
+  // HEADER
+  wire [`VTR_OPC_W-1:0] opcode;
+  wire                  write_read_request;
+  wire [ `VTR_TH_W-1:0] transport;
+  wire [           7:0] flags;
+  wire                  keyed;
+  wire [        1023:0] header_beats;
+  wire [           6:0] header_bytes;
+  wire [          15:0] frame_bytes;
+
+  assign write_read_request = !write_read_response_reg &&
+      (write_desc_opcode_reg == `VTR_SDESC_OP_READ);
+  assign opcode = write_read_response_reg ? `VTR_OPC_READ_RESP :
+      (write_desc_opcode_reg == `VTR_SDESC_OP_SEND) ? `VTR_OPC_SEND :
+      (write_desc_opcode_reg == `VTR_SDESC_OP_WRITE) ? `VTR_OPC_WRITE : `VTR_OPC_READ_REQ;
   assign keyed = (opcode != `VTR_OPC_SEND);
-  assign flags = {ack_req_reg, 1'b0, 1'b0, last, first, 3'b000};
+  assign flags = {write_ack_req_reg, 1'b0, 1'b0, write_last_reg, write_first_reg, 3'b000};
   assign transport = {
     opcode,
     flags,
     8'h00,
     16'h0000,
-    remote_conn,
+    write_remote_conn,
     8'h00,
-    psn,
+    write_psn_reg,
     16'h0000,
-    msg_id,
-    offset,
-    length,
-    keyed ? rkey : 32'd0,
-    keyed ? raddr : 64'd0,
+    write_msg_id,
+    write_offset_reg,
+    write_length,
+    keyed ? write_rkey : 32'd0,
+    keyed ? write_raddr : 64'd0,
     8'h00,
     24'd0,
     64'd0
   };
 
   vtr_tx_header u_header (
-      .ipv6         (ipv6),
+      .ipv6         (write_ipv6),
       .local_mac    (local_mac),
-      .remote_mac   (remote_mac),
+      .remote_mac   (write_remote_mac),
       .local_ip4    (local_ip4),
       .local_ip6    (local_ip6),
-      .remote_ip    (remote_ip),
-      .udp_sport    (sport),
+      .remote_ip    (write_remote_ip),
+      .udp_sport    (write_sport),
       .udp_dport    (udp_port),
       .ecn          (`VTR_ECN_ECT0),
       .th           (transport),
-      .extra_valid  (read_request),
-      .extra        ({lkey, 32'd0, laddr}),
-      .payload_bytes(payload),
+      .extra_valid  (write_read_request),
+      .extra        ({write_lkey, 32'd0, write_laddr}),
+      .payload_bytes(write_payload_reg),
       .beats        (header_beats),
       .header_bytes (header_bytes),
       .udp_length   ()
   );
 
-  // STATE MACHINE
-  wire ctx_take;
-  wire lock_now;
-  wire rsp_take;
+  assign frame_bytes = write_pkt_reg ?
+      {9'd0, header_bytes} + {3'd0, write_payload_reg} + 16'd4 : 16'd0;
+
+  // OUTPUT QUEUE
+  wire             write_leave;
+  wire             out_valid;
+  wire [OUT_W-1:0] out_data;
+  wire             out_pkt;
+  wire             out_arm;
+  wire             out_fault;
+  wire             out_more;
+  wire [     15:0] out_bytes;
+  wire [      6:0] out_header_bytes;
+  wire [   1023:0] out_header;
+  wire             space_unused;
+
+  assign write_leave = write_valid_reg && (!write_op_needed_reg || write_take);
+
+  vtr_fifo #(
+      .WIDTH  (OUT_W),
+      .DEPTH  (OUT_DEPTH),
+      .STORAGE("FLOP")
+  ) u_out_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(write_leave),
+      .s_ready(space_unused),
+      .s_data({
+        write_pkt_reg,
+        write_arm_reg,
+        write_fault_reg,
+        write_more_reg,
+        frame_bytes,
+        header_bytes,
+        header_beats
+      }),
+      .m_valid(out_valid),
+      .m_ready(out_pop),
+      .m_data(out_data),
+      .count(),
+      .almost_full()
+  );
+
+  assign {out_pkt, out_arm, out_fault, out_more, out_bytes, out_header_bytes, out_header} = out_data;
+
+  // HAND-OFF
+  // The report, the packet and the timer arm of one entry go out together;
+  // a fault goes ahead of its report.
+  reg arm_sent_reg;
+  reg pkt_sent_reg;
+  reg fault_sent_reg;
+  reg report_sent_reg;
+  reg [2:0] held_count_reg;
   wire arm_take;
   wire pkt_take;
+  wire fault_take;
   wire report_take;
 
-  assign ctx_take = m_ctx_valid && m_ctx_ready;
-  assign rsp_take = s_ctx_valid && s_ctx_ready;
+  assign m_arm_valid = out_valid && out_arm && !arm_sent_reg;
+  assign m_pkt_valid = out_valid && out_pkt && !pkt_sent_reg;
+  assign m_fault_valid = out_valid && out_fault && !fault_sent_reg;
+  assign m_report_valid = out_valid && !report_sent_reg && (!out_fault || fault_sent_reg);
+  assign m_pkt_header = out_header;
+  assign m_pkt_header_bytes = out_header_bytes;
+  assign m_report_bytes = out_bytes;
+  assign m_report_more = out_more;
+
   assign arm_take = m_arm_valid && m_arm_ready;
   assign pkt_take = m_pkt_valid && m_pkt_ready;
+  assign fault_take = m_fault_valid && m_fault_ready;
   assign report_take = m_report_valid && m_report_ready;
 
-  task automatic finish(input [15:0] bytes, input more_work);
-    begin
-      report_bytes_reg   <= bytes;
-      report_more_reg    <= more_work;
-      report_pending_reg <= 1'b1;
-      state_reg          <= D_REPORT;
-    end
-  endtask
+  assign out_pop = out_valid && (!out_arm || arm_sent_reg || arm_take) &&
+      (!out_pkt || pkt_sent_reg || pkt_take) && (report_sent_reg || report_take);
+  assign done = out_pop;
+  assign held_count = held_count_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg          <= D_IDLE;
-      arm_pending_reg    <= 1'b0;
-      pkt_pending_reg    <= 1'b0;
-      report_pending_reg <= 1'b0;
+      arm_sent_reg    <= 1'b0;
+      pkt_sent_reg    <= 1'b0;
+      fault_sent_reg  <= 1'b0;
+      report_sent_reg <= 1'b0;
+      held_count_reg  <= 3'd0;
     end else begin
-      if (arm_take) begin
-        arm_pending_reg <= 1'b0;
+      if (out_pop) begin
+        arm_sent_reg    <= 1'b0;
+        pkt_sent_reg    <= 1'b0;
+        fault_sent_reg  <= 1'b0;
+        report_sent_reg <= 1'b0;
+      end else begin
+        arm_sent_reg    <= arm_sent_reg || arm_take;
+        pkt_sent_reg    <= pkt_sent_reg || pkt_take;
+        fault_sent_reg  <= fault_sent_reg || fault_take;
+        report_sent_reg <= report_sent_reg || report_take;
       end
-      if (pkt_take) begin
-        pkt_pending_reg <= 1'b0;
-      end
-      if (report_take) begin
-        report_pending_reg <= 1'b0;
-      end
-      case (state_reg)
-        D_IDLE: begin
-          if (s_valid) begin
-            if (kind == KIND_SEND) begin
-              state_reg <= ctx_take ? D_LOCK_WAIT : D_LOCK_REQ;
-            end else if (kind == KIND_FAULT) begin
-              state_reg <= D_FAULT;
-            end else begin
-              // finish without a packet
-              finish(16'd0, more);
-            end
-          end
-        end
-        D_LOCK_REQ: begin
-          if (ctx_take) begin
-            state_reg <= D_LOCK_WAIT;
-          end
-        end
-        D_LOCK_WAIT: begin
-          if (rsp_take) begin
-            if (s_ctx_mismatch) begin
-              finish(16'd0, 1'b0);
-            end else begin
-              state_reg <= D_MEASURE;
-            end
-          end
-        end
-        D_MEASURE: begin
-          state_reg <= D_UPDATE;
-        end
-        // A connection that the ACK engine has moved to error sends nothing
-        // more. The work-queue fetch flushes its messages as soon as the
-        // fault is raised, which can be long before the register block
-        // writes the error state that the snapshot checks.
-        D_UPDATE: begin
-          state_reg <= (faulted || (rtx && !still_hole)) ? D_RELEASE : D_WRITEBACK;
-        end
-        D_WRITEBACK: begin
-          if (ctx_take) begin
-            arm_pending_reg    <= arm_reg;
-            pkt_pending_reg    <= 1'b1;
-            report_pending_reg <= 1'b1;
-            state_reg          <= D_OUTPUT;
-          end
-        end
-        D_RELEASE: begin
-          if (ctx_take) begin
-            finish(16'd0, !faulted);
-          end
-        end
-        D_OUTPUT: begin
-          if ((!arm_pending_reg || arm_take) && (!pkt_pending_reg || pkt_take) &&
-              (!report_pending_reg || report_take)) begin
-            state_reg <= D_IDLE;
-          end
-        end
-        D_FAULT: begin
-          if (m_fault_ready) begin
-            finish(16'd0, 1'b0);
-          end
-        end
-        D_REPORT: begin
-          if (report_take) begin
-            state_reg <= D_IDLE;
-          end
-        end
-        default: begin
-          state_reg <= D_IDLE;
-        end
-      endcase
-    end
-
-    if (state_reg == D_LOCK_WAIT && rsp_take) begin
-      record_reg <= s_ctx_data[`VTR_REQ_W-1:0];
-    end
-
-    if (state_reg == D_MEASURE) begin
-      position_reg <= (rtx ? psn : record_reg[`VTR_REQ_NEXT_PSN]) - locked_una;
-      locked_outstanding_reg <= record_reg[`VTR_REQ_NEXT_PSN] - locked_una;
-      outstanding_after_reg <= next_after - locked_una;
-    end
-
-    if (state_reg == D_UPDATE) begin
-      record_reg <= record_next;
-      ack_req_reg <= last || rtx || (outstanding_after_reg == `VTR_WINDOW);
-      arm_reg <= !rtx && (locked_outstanding_reg == {PSN_W{1'b0}});
-      report_bytes_reg <= {9'd0, header_bytes} + {3'd0, payload} + 16'd4;
-      report_more_reg <= !record_reg[`VTR_REQ_RNR_WAIT] &&
-          ((|(holes_after & mask_after)) || (outstanding_after_reg < `VTR_WINDOW));
-    end
-
-    if (state_reg == D_WRITEBACK) begin
-      header_reg       <= header_beats;
-      header_bytes_reg <= header_bytes;
+      held_count_reg <= held_count_reg + {2'd0, write_leave && write_pkt_reg} - {2'd0, pkt_take};
     end
   end
-
-  // OUTPUTS
-  assign s_ready = state_reg == D_IDLE;
-
-  // The lock of a packet to send is offered from the cycle the packet arrives.
-  assign lock_now = (state_reg == D_IDLE) && s_valid && (kind == KIND_SEND);
-  assign m_ctx_valid = lock_now || (state_reg == D_LOCK_REQ) || (state_reg == D_WRITEBACK) ||
-      (state_reg == D_RELEASE);
-  assign m_ctx_op = (lock_now || state_reg == D_LOCK_REQ) ? `VTR_CTX_OP_LOCK :
-      (state_reg == D_WRITEBACK) ? `VTR_CTX_OP_WRITEBACK : `VTR_CTX_OP_RELEASE;
-  assign m_ctx_data = {{(512 - `VTR_REQ_W) {1'b0}}, record_reg};
-  assign s_ctx_ready = state_reg == D_LOCK_WAIT;
-  assign written = ctx_take && (state_reg == D_WRITEBACK || state_reg == D_RELEASE);
-  assign done = ((state_reg == D_OUTPUT) && (!arm_pending_reg || arm_take) &&
-      (!pkt_pending_reg || pkt_take) && (!report_pending_reg || report_take)) ||
-      ((state_reg == D_REPORT) && report_take);
-
-  assign m_arm_valid = (state_reg == D_OUTPUT) && arm_pending_reg;
-  assign m_arm_conn = conn;
-
-  assign m_fault_valid = state_reg == D_FAULT;
-  assign m_fault_conn = conn;
-  assign m_fault_gen = gen;
-  assign m_fault_seq = seq;
-
-  assign m_pkt_valid = (state_reg == D_OUTPUT) && pkt_pending_reg;
-  assign m_pkt_header = header_reg;
-  assign m_pkt_header_bytes = header_bytes_reg;
-  assign m_pkt_payload_bytes = payload;
-  assign m_pkt_vaddr = vaddr;
-  assign m_pkt_paddr = paddr;
-  assign m_pkt_paddr_next = paddr_next;
-  assign m_pkt_page = page;
-  assign m_pkt_conn = conn;
-  assign m_pkt_gen = gen;
-  assign m_pkt_seq = seq;
-  assign m_pkt_rtx = rtx;
-  assign m_pkt_ideal = ideal;
-
-  assign m_report_valid = ((state_reg == D_OUTPUT) || (state_reg == D_REPORT)) &&
-      report_pending_reg;
-  assign m_report_conn = conn;
-  assign m_report_bytes = report_bytes_reg;
-  assign m_report_more = report_more_reg;
 
 endmodule
