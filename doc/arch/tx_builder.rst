@@ -635,13 +635,15 @@ needed every read cycle of both banks.
 Timing
 ------
 
-We ran ``make synth TOP=vtr_tx_builder`` once on the set-up pipeline with
-16 entries. It gives 218,399 cells, 53,116 of them registers, and 122
-register-file macros (48 of 128 x 64 and 74 of 32 x 46 bits). The worst
-slack by the layout estimate is 8.7 ps at 3,000 ps. The worst path runs from
-the oldest entry's pointer through the 16-way selection of its header
-fields and the IPv4 header checksum into the header register. It is the
-path to watch when entries or header logic are added.
+We ran ``make synth TOP=vtr_tx_builder`` on the pipelined record update.
+It gives 229,964 cells, 56,790 of them registers, and 122 register-file
+macros (48 of 128 x 64 and 74 of 32 x 46 bits). The worst slack by the
+layout estimate is 76.7 ps at 3,000 ps, on the read engine's path from
+``engine_offset_reg`` to ``engine_paddr_reg``. The header path of the
+record update, from the write stage's entry index through the 16-way
+selection of the header fields and the IPv4 header checksum into the output
+queue, is not among the twelve worst paths that the estimate lists. It is
+still the path to watch when entries or header logic are added.
 
 Not built
 ---------
