@@ -614,12 +614,16 @@ of the test list (``make test T=tx_builder_``):
    * - Packets reported with the stream held off (``backlog``)
      - 49 reported and 65 releases taken, then all 256 frames sent
    * - 1 KiB frames on the stream (``stream``)
-     - 18.03 cycles per frame of 18 beats (165 Gb/s of frames), no idle
-       cycle while the next frame was ready, 22 to 32 idle cycles in 959
-       frames while payload was still arriving
+     - 18.00 cycles per frame of 18 beats (165 Gb/s of frames) in the team
+       simulator and 18.57 in the coverage simulator, no idle cycle while
+       the next frame was ready. The idle cycles while payload was still
+       arriving were 1 and 542 in 959 frames. The 542 fall between cycles
+       5,000 and 7,200, after seven page walks of 176 to 372 cycles in
+       2,200 cycles. On seeds 2 to 4 the coverage simulator gave 0 to 17
+       (30 to 152 with the one-packet record update)
    * - Payload rate, 4 KiB WRITEs, 1 us host latency, 90% ``tready``
        (``throughput``)
-     - 146.6 to 147.6 Gb/s (55.0 to 55.4 bytes a cycle), target 100 Gb/s
+     - 147.0 to 147.6 Gb/s (55.2 to 55.4 bytes a cycle), target 100 Gb/s
    * - 64-byte frames of different connections (``small``)
      - 3.99 to 4.01 cycles per frame of 3 beats against the stream's 3
        (fails, see Not built)

@@ -131,3 +131,22 @@ bind vtr_tx_stop vtr_tx_stop_chk #(
     .stop_take      (stop_take),
     .stop_left      (stop_left)
 );
+
+bind vtr_tx_update vtr_tx_update_chk u_vtr_tx_update_chk (
+    .clk                (clk),
+    .rst                (rst),
+    .credit_used_reg    (credit_used_reg),
+    .lock_unanswered_reg(lock_unanswered_reg),
+    .lock_take          (lock_take),
+    .lock_answer        (lock_answer),
+    .lock_hold_reg      (lock_hold_reg),
+    .m_ctx_valid        (m_ctx_valid),
+    .write_op_needed_reg(write_op_needed_reg),
+    .write_take         (write_take),
+    .write_leave        (write_leave),
+    .out_room           (out_room),
+    .out_valid          (out_valid),
+    .out_pop            (out_pop),
+    .held_count_reg     (held_count_reg),
+    .hold_risk          (hold_risk)
+);

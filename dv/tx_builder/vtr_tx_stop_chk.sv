@@ -22,8 +22,10 @@ module vtr_tx_stop_chk #(
   assert property (@(posedge clk) disable iff (rst) pkt_freed |-> in_flight_reg != 0)
   else $error("%m: slot freed with no packet in flight");
 
+  // The record update's output queue holds up to four more written-back
+  // packets.
   a_stop_left_bounded :
-  assert property (@(posedge clk) disable iff (rst) stop_take |-> stop_left <= 49)
+  assert property (@(posedge clk) disable iff (rst) stop_take |-> stop_left <= 52)
   else $error("%m: stop counts more packets ahead than can be in flight");
 
   a_take_with_room :

@@ -15,6 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_stage.v" -match "*pkt_spa
 lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_stage.v" -match "*chunk_end*"
 lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_reader.v" -match "*_span*"
 
-// The record update stage takes the oldest entry when it is idle, and the
-// entry leaves by its done pulse, so its ready is not needed.
-lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_segment.v" -match "*update_accept*"
+// The record update's output queue always has room for an entry that leaves
+// the write stage, so its ready is read only by the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_update.v" -match "*'out_room'*"

@@ -160,18 +160,17 @@ module vtr_tx_update #(
   wire                     write_ready;
   wire                     measure_ready;
   reg                      lock_hold_reg;
-  reg  [              2:0] locks_unanswered_reg;
+  reg                      lock_unanswered_reg;
   wire                     lock_answer;
   wire                     lock_waiting;
   wire                     writeback_due;
 
-  assign lock_waiting = (locks_unanswered_reg > 3'd1) ||
-      ((locks_unanswered_reg == 3'd1) && !lock_answer);
+  assign lock_waiting = lock_unanswered_reg && !lock_answer;
   assign writeback_due = (measure_valid_reg && (measure_kind_reg == KIND_SEND) &&
       !measure_mismatch_reg) || write_op_needed_reg;
   assign hold_risk = lock_waiting && writeback_due;
-  assign lock_offer = lock_hold_reg || (!write_op_needed_reg && (locks_unanswered_reg == 3'd0) && s_valid &&
-      (s_kind == KIND_SEND) && credit_ok);
+  assign lock_offer = lock_hold_reg || (!write_op_needed_reg && !lock_unanswered_reg &&
+      s_valid && (s_kind == KIND_SEND) && credit_ok);
   assign m_ctx_valid = write_op_needed_reg || lock_offer;
   assign m_ctx_op = lock_offer ? `VTR_CTX_OP_LOCK : write_op_reg;
   assign m_ctx_index = lock_offer ? issue_index : write_index_reg;
@@ -187,16 +186,20 @@ module vtr_tx_update #(
 
   always @(posedge clk) begin
     if (rst) begin
-      lock_hold_reg        <= 1'b0;
-      locks_unanswered_reg <= 3'd0;
+      lock_hold_reg       <= 1'b0;
+      lock_unanswered_reg <= 1'b0;
     end else begin
-      lock_hold_reg        <= lock_offer && !m_ctx_ready;
-      locks_unanswered_reg <= locks_unanswered_reg + {2'd0, lock_take} - {2'd0, lock_answer};
+      lock_hold_reg <= lock_offer && !m_ctx_ready;
+      if (lock_take) begin
+        lock_unanswered_reg <= 1'b1;
+      end else if (lock_answer) begin
+        lock_unanswered_reg <= 1'b0;
+      end
     end
   end
 
   // LOCK ANSWERS
-  // Entries leave for the locked stage in issue order. An entry with no lock
+  // Entries leave for the measure stage in issue order. An entry with no lock
   // passes without an answer.
   wire       answer_pending;
   wire [1:0] answer_kind;
@@ -233,7 +236,6 @@ module vtr_tx_update #(
       kind_mem[issue_index] <= s_kind;
       more_mem[issue_index] <= s_more;
     end
-
   end
 
   // MEASURE
@@ -451,7 +453,7 @@ module vtr_tx_update #(
   wire [     15:0] out_bytes;
   wire [      6:0] out_header_bytes;
   wire [   1023:0] out_header;
-  wire             space_unused;
+  wire             out_room;
 
   assign write_leave = write_valid_reg && (!write_op_needed_reg || write_take);
 
@@ -463,7 +465,7 @@ module vtr_tx_update #(
       .clk(clk),
       .rst(rst),
       .s_valid(write_leave),
-      .s_ready(space_unused),
+      .s_ready(out_room),
       .s_data({
         write_pkt_reg,
         write_arm_reg,
