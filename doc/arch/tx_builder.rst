@@ -640,14 +640,14 @@ Timing
 ------
 
 We ran ``make synth TOP=vtr_tx_builder`` on the pipelined record update.
-It gives 229,964 cells, 56,790 of them registers, and 122 register-file
+It gives 229,878 cells, 56,788 of them registers, and 122 register-file
 macros (48 of 128 x 64 and 74 of 32 x 46 bits). The worst slack by the
-layout estimate is 76.7 ps at 3,000 ps, on the read engine's path from
+layout estimate is 37.2 ps at 3,000 ps, on the read engine's path from
 ``engine_offset_reg`` to ``engine_paddr_reg``. The header path of the
 record update, from the write stage's entry index through the 16-way
 selection of the header fields and the IPv4 header checksum into the output
-queue, is not among the twelve worst paths that the estimate lists. It is
-still the path to watch when entries or header logic are added.
+queue, is not among the worst paths that the estimate lists. It is still
+the path to watch when entries or header logic are added.
 
 Not built
 ---------
