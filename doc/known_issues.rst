@@ -71,8 +71,8 @@ runs in both (see :doc:`verification`, "Builds and runs").
   test or the design stalls there, as in the one-packet-per-timeout stall
   described under Units, has not been traced. Their time-out is 1,800 s.
 - ``tx_builder_small``: 64-byte WRITEs of 32 connections leave the builder
-  one every 8.28 cycles (8.34 in Verilator), where the stream takes one
-  every 3. The record update handles one packet at a time (see Units).
+  one every 3.99 cycles (4.01 in Verilator), where the stream takes one
+  every 3. The builder's context store port sets the limit (see Units).
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
   cycles, retires one message every 9.88 and consumes one receive
   descriptor every 9.02, against 1, 1 and 6 (see Units).
@@ -158,14 +158,21 @@ Units
   turn, because the bench's builder model, which takes about 8 cycles per
   ACK, then builds one for 393 of the 400 packets. The real builder's rate
   at one ACK request per packet has not been measured.
-- ``vtr_tx_builder`` overlaps snapshots, descriptor lookups and transmit
-  checks over 16 set-up entries, but its record update handles one packet
-  at a time, about eight cycles from lock to hand-off, which sets the
-  small-packet rate and the time to catch up after a page walk. A record
-  update one cycle faster (the lock distances taken from the lock response
-  as it arrives) gave more late releases in ``top_pacing_64`` on both seeds
-  tried and longer transmit checks, and was not kept. Why has not been
-  traced. It keeps the last four connections with a payload read error for
+- ``vtr_tx_builder`` overlaps snapshots, descriptor lookups, transmit
+  checks and record updates of different connections, but every packet
+  needs four requests on its one context store port (two snapshots, the
+  lock and the writeback), and the port takes one a cycle. This sets the
+  small-packet rate at one packet every four cycles. One every three cycles
+  needs a request fewer per packet, for example a requester snapshot that
+  also returns the configuration record, which is a change of the context
+  store. With the pipelined record update, ``top_pacing_64`` in the team
+  simulator gave releases at most 3 cycles late on seeds 1 and 2 (6 and 4
+  before), and 40 and 29 frames more than 1,023 cycles late at the MAC port
+  (33 and 26 before) of about 46,860. The port figures were not traced.
+  The builder now holds up to four requester locks, taken in release order
+  and not in index order. Why this cannot deadlock is argued in its design
+  note, but the context store's Murphi model, whose clients take locks in
+  ascending order, has not been extended to it. It keeps the last four connections with a payload read error for
   dropping their later frames, so a fifth replaces the oldest. Packets set
   up before a move to error by command, before the builder's own faults or
   before a receive-side fault are not covered by the stop list, which takes
