@@ -281,6 +281,12 @@ taken before it can still hit a descriptor that the walk then flushes.
 Admission must therefore drop packets of a connection in error by its
 context state, as the specification requires, and not rely on the cache.
 
+Lookups of a connection are held from the cycle the engine takes a fault, a
+command or a descriptor beat with an error of that connection until the
+operation ends. A lookup taken after one of them therefore misses, because
+the receive walk comes near the end of the flush and would otherwise find
+the descriptor still cached. Lookups of other connections go on.
+
 Destroy runs the same walk with no completions, marks the queue state free
 and then waits until every descriptor read that was in flight when the
 command started has returned its last beat. The command then completes.
@@ -506,6 +512,8 @@ Rules for verifiers
   or zero when flushed.
 - After an error every posted descriptor not yet completed completes with
   ``FLUSHED``, except the one named by the fault.
+- A receive lookup taken after a fault, command or error beat of its
+  connection misses.
 - ``rslot_alloc`` grants exactly when two slots are free, or one and the
   request is at the expected PSN.
 - A destroy completes only when no descriptor read of the connection is in
@@ -554,6 +562,10 @@ receive cache, so the sets and the store fill.
      - error beats in about one R beat in seven, often before clean beats
        of the same read, whose descriptors must be dropped and read again;
        connections in error are destroyed and created again
+   * - ``read_errors_late_lookup``
+     - the same on seeds 15 and 40, on which a receive lookup taken after a
+       host read error hit a descriptor that the walk then removed, before
+       lookups were held during the walk (team simulator)
    * - ``destroy``
      - destroy with descriptor reads outstanding (150 to 400 cycles of host
        latency), then create again; old data must not reach the new

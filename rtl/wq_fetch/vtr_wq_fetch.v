@@ -2217,6 +2217,40 @@ module vtr_wq_fetch #(
       .m_ptr      (map_hit_ptr)
   );
 
+  // LOOKUP HOLD
+  // Admission lookups of a connection wait from the cycle the engine takes a
+  // fault, a command or an error beat of it until that operation ends. The
+  // receive walk comes late in the flush, and a lookup taken in between
+  // would hit a descriptor that the walk then removes.
+  reg               walking_reg;
+  wire              hold_accept;
+  wire [CONN_W-1:0] hold_accept_conn;
+  wire              hold_engine;
+  wire              look_held;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      walking_reg <= 1'b0;
+    end else if (state_reg == S_WK_MSG) begin
+      walking_reg <= 1'b1;
+    end else if (state_reg == S_WK_END) begin
+      walking_reg <= 1'b0;
+    end
+  end
+
+  assign hold_accept = accept && (grant[SRC_TX_FAULT] || grant[SRC_ACK_FAULT] ||
+      grant[SRC_RX_FAULT] || grant[SRC_CMD] || (grant[SRC_RDATA] && s_desc_r_error));
+  assign hold_accept_conn = grant[SRC_TX_FAULT] ? s_tx_fault_conn :
+      grant[SRC_ACK_FAULT] ? s_ack_fault_conn : grant[SRC_RX_FAULT] ? s_rx_fault_conn :
+      grant[SRC_CMD] ? s_cmd_conn : ck_conn_reg[s_desc_r_cookie[COOKIE_W-1:0]];
+  assign hold_engine = ((state_reg != S_IDLE) &&
+      (op_reg == SRC_TX_FAULT[SRC_W-1:0] || op_reg == SRC_ACK_FAULT[SRC_W-1:0] ||
+       op_reg == SRC_RX_FAULT[SRC_W-1:0] || op_reg == SRC_CMD[SRC_W-1:0] ||
+       (op_reg == SRC_RDATA[SRC_W-1:0] && beat_error_reg))) ||
+      state_reg == S_ERROR || state_reg == S_WK_MSG || walking_reg;
+  assign look_held = (hold_accept && s_rdesc_conn == hold_accept_conn) ||
+      (hold_engine && s_rdesc_conn == conn_reg);
+
   wire rc_look_hit;
 
   vtr_wq_rcache #(
@@ -2228,7 +2262,7 @@ module vtr_wq_fetch #(
       .rst         (rst),
       .clear_valid (sweeping && (sweep_reg < RECV_SETS)),
       .clear_set   (sweep_reg[RECV_SET_W-1:0]),
-      .s_look_valid(s_rdesc_valid && init_done_reg),
+      .s_look_valid(s_rdesc_valid && init_done_reg && !look_held),
       .s_look_ready(s_rdesc_ready),
       .s_look_conn (s_rdesc_conn),
       .s_look_gen  (s_rdesc_gen),
