@@ -119,19 +119,18 @@ Units
   design note). A pipelined receive side (one consume every 1.06 cycles)
   was built and taken back, because with it the last READ of every
   connection never completed in ``top_read_flood`` and a send descriptor
-  was left unbound after a peer reset in ``top_reset_traffic``. That work
-  also found, with extra seeds of ``wq_fetch_read_errors`` (15 and 40 in
-  the team simulator), that a receive lookup taken after a host read error
-  can hit a descriptor that the flush walk is about to remove. The
-  committed seeds pass. A full set in the message map or receive cache
-  parks the ring until an entry is freed, so reads again are bounded by
-  freed entries, but the wait has no bound in time, and a take into a full
-  message set is retried by the builder without a bound. Found by reading
-  and not seen in a test: fetched descriptors and bound messages share the
-  map's sets, so a take can find its set full of another connection's
-  fetched descriptors while that connection's take finds its own set full
-  of this one's. Neither is taken, no entry is freed, and both retry for
-  ever.
+  was left unbound after a peer reset in ``top_reset_traffic``. Brought
+  back on the current design, it passes ``top_reset_traffic`` and fails
+  both READ floods on seed 1 with the stall below, which the design
+  without it shows on seeds 2 and 3. A full set in the message map or
+  receive cache parks the ring until an entry is freed, so reads again are
+  bounded by freed entries, but the wait has no bound in time, and a take
+  into a full message set is retried by the builder without a bound. Found
+  by reading and not seen in a test: fetched descriptors and bound
+  messages share the map's sets, so a take can find its set full of another
+  connection's fetched descriptors while that connection's take finds its
+  own set full of this one's. Neither is taken, no entry is freed, and both
+  retry for ever.
 - Traces of the READ flood with the pipelined receive side, before it was
   taken back, showed a weakness outside the work-queue fetch. In
   ``top_read_flood_small`` the ACK engine's 32 pending entries were full at
@@ -139,10 +138,17 @@ Units
   READ_REQUEST and READ_RESPONSE packets as ``NO_RANGE``, and from then on
   that connection's sender sent one packet, the next PSN, per retransmit
   timeout in each direction, even after the pending entries were free
-  again, so its last READ did not complete in 3,000,000 cycles. The cause
-  (a lost wake-up or a missing ACK after a retransmission) has not been
-  found. The committed design passes the test, so the timing that exposes
-  it is not reached there.
+  again, so its last READ did not complete in 3,000,000 cycles. A later
+  trace of the same run found the drops between cycles 267,378 and 379,648
+  (1,458 at end 0 and 774 at end 1, with the pending entries full for about
+  80,000 cycles at each end). The connection's last 16 messages at end 0
+  then retired one per retransmit timeout (about 67,900 cycles), because a
+  lost packet at the tail of a flow is found only by an expiry, which marks
+  only ``U`` as a hole. The committed design passes seed 1 of both READ
+  floods but fails seeds 2 and 3 of ``top_read_flood_small`` and
+  ``top_read_flood`` in the team simulator, each with none of the 64 READ
+  CQEs written and over 110,000 frames sent by end 0, so these rows pass
+  only by their timing.
 - ``vtr_ack_engine``: a placed packet that waits at the receiver side's
   intake when a destroy or move to error clears its connection runs after
   the clear and can leave a pending entry, which the next command on that
