@@ -187,6 +187,12 @@ Units
 - ``vtr_csr``: the default arm of the table sequencer's decode cannot be
   reached, because the dispatch finishes unknown opcodes itself, so its
   lines stay uncovered.
+- ``vtr_wq_fetch`` ignores an error beat of a descriptor read that it has
+  already dropped, because a cache or map set was full or the send store
+  was empty, although the specification moves the connection to error on
+  every SLVERR or DECERR of its reads. The descriptors are read again and
+  the connection does not enter error. This was found by reading and has
+  not been seen in a test.
 - A late ACK that passes the parser's window check and then meets a later
   una in the ACK engine is ignored and counted in ``RX_ACKS``, as the
   specification says, not as ``DUPLICATE``. The engine's ``ack_stale``
