@@ -828,6 +828,13 @@ entry size`` and the ring is full when producer minus consumer is 2^n.
   wait this way as long as the other connections hold their descriptors, so
   the sum of the credits of the active connections should stay within the
   stores (2,048 send descriptors and 1,024 receive descriptors).
+- Fetched send descriptors and the messages being sent share one table,
+  and every part of it keeps one place for a message being sent. A fetched
+  descriptor that would take that place waits in host memory as above. A
+  message that finds its part of the table full is sent later, once a
+  message of any connection that shares that part is acknowledged. Sending
+  is delayed, never stopped, while acknowledgments arrive, and no
+  completion is lost or reordered.
 - ``CQ_DOORBELL`` gives the new consumer index of a CQ, and with bit 20 set
   also arms it.
 

@@ -122,15 +122,14 @@ Units
   was left unbound after a peer reset in ``top_reset_traffic``. Brought
   back on the current design, it passes ``top_reset_traffic`` and fails
   both READ floods on seed 1 with the stall below, which the design
-  without it shows on seeds 2 and 3. A full set in the message map or
-  receive cache parks the ring until an entry is freed, so reads again are
-  bounded by freed entries, but the wait has no bound in time, and a take
-  into a full message set is retried by the builder without a bound. Found
-  by reading and not seen in a test: fetched descriptors and bound
-  messages share the map's sets, so a take can find its set full of another
-  connection's fetched descriptors while that connection's take finds its
-  own set full of this one's. Neither is taken, no entry is freed, and both
-  retry for ever.
+  without it shows on seeds 2 and 3. A full set in the message map or receive cache
+  parks the ring until an entry is freed, so reads again are bounded by
+  freed entries, but the wait has no bound in time, and a take into a full
+  message set is retried by the builder until a message of that set is
+  acknowledged. Every map set keeps its last way for a bound message, so
+  fetched descriptors alone never fill a set and the takes of two
+  connections cannot wait on each other's. ``wq_fetch_map`` checks the rule
+  on the map alone, and no test has built that crossing in the whole unit.
 - Traces of the READ flood with the pipelined receive side, before it was
   taken back, showed a weakness outside the work-queue fetch. In
   ``top_read_flood_small`` the ACK engine's 32 pending entries were full at

@@ -59,9 +59,9 @@ moves with the entry when it is bound.
    * - ``SQ``
      - send queue index
      - fetched, not yet bound
-   * - ``ACT``
-     - activation count
-     - activated read work item, not yet bound
+
+Activated read work items are not in the map. They wait in a list per
+connection, linked through the read slots, until a take binds one.
 
 The set is the low bits of the key, XORed with the connection index
 bit-reversed and with the kind in the top bits, so the consecutive keys of
@@ -69,9 +69,19 @@ one connection fall in different sets and connections with nearby indices
 fall in distant stripes. We use 512 sets of 8 ways (4,096 entries for at
 most 3,072 live ones).
 
-A take binds by moving the entry from its ``SQ`` or ``ACT`` key to its
-``MSG`` key. The ``MSG`` set is written first and the source set is read
-afterwards, so a move inside one set needs no special case.
+Every set keeps its last free way for a ``MSG`` entry. A fetched descriptor
+is inserted only when two ways of its set are free, and a take may use the
+last one. A full set therefore always holds a bound message, which leaves
+when it is acknowledged. Without the rule, the takes of two connections
+could each find their ``MSG`` set full of the other's fetched descriptors
+and wait for ever. A fetched descriptor that finds a single free way is
+treated like one that finds the set full (see Parked rings). The map needs
+at least two ways.
+
+A take binds a send descriptor by moving its entry from the ``SQ`` key to
+the ``MSG`` key, and a read work item by inserting a ``MSG`` entry. The
+``MSG`` set is written first and the source set is read afterwards, so a
+move inside one set needs no special case.
 
 Operation
 ---------
@@ -157,7 +167,8 @@ Send lookup and take
   for a WRITE, the item's read sequence for a read response). A second take
   of a bound sequence returns the bound item. When nothing is queued, or the
   ``MSG`` set is full, the answer is a miss. A full set also wakes the pacer
-  (``DOORBELL``), so the builder asks again.
+  (``DOORBELL``), so the builder asks again. The set holds at least one
+  bound message, so a way is freed when that message is acknowledged.
 
   The send descriptor is checked when it is bound. A descriptor with an
   unknown opcode, reserved flag bits set or a length of 2^31 or more is
@@ -176,8 +187,10 @@ Parked rings
   the park queue entry is used up by a later unpark. The walk of an error
   also clears the parked bits, because a connection in error completes
   what it reads at once and must not wait for a freed entry. In ``crowd``
-  seed 2 the engine read again 226 send descriptors in 622 reads, against
-  788 in 1,170 without parking (same bench, simulator).
+  seed 2 the engine read again 313 send descriptors in 705 reads in the
+  simulator. Before the last way of a set was kept for messages it read 254
+  again in 646 reads, and an earlier state without parking read 788 again
+  in 1,170.
 
 Retire
   ``sdesc_retire`` carries a limit (``seq + count``, the end of the messages
@@ -474,7 +487,7 @@ holds while valid waits for ready.
      - connections
    * - ``MAP_SETS``, ``MAP_WAYS``
      - 512, 8
-     - message map
+     - message map, at least two ways
    * - ``RECV_SETS``, ``RECV_WAYS``
      - 256, 4
      - receive cache
@@ -601,6 +614,16 @@ doorbell capture and the wake-up queue alone with random traffic on 8
 connections for 200,000 cycles and checks them against reference models,
 including about 4,000 doorbells that meet the pop of their connection.
 
+A small bench (``vtr_wq_map_tb``, test ``wq_fetch_map``) drives the message
+map alone, 16 sets of 4 ways, with 40,000 random finds, inserts, removes
+and retires over about twice as many keys as it has places, and checks
+every answer against a model of the sets. It starts with two connections
+whose fetched descriptors fill each other's ``MSG`` sets and checks that
+both messages still find a way. It fails unless fetched descriptors were
+refused with one way free, messages took the last way and READs were held
+at least 100 times each. The map before the rule fails it on the first
+refusal.
+
 A second bench (``vtr_wq_fetch_rate_tb``, test ``wq_fetch_rate``) measures
 the rates on directed traffic: 16 connections with 8 send and 8 receive
 descriptors each, every operation offered as soon as the port allows, and
@@ -686,9 +709,10 @@ Not built
   store. A parked ring waits until entries are freed anywhere, and a
   connection whose set stays full waits as long as the connections that
   hold that set. A take into a full ``MSG`` set answers a miss and wakes the
-  pacer, so the builder asks again without a bound on the number of tries;
-  it reads no host memory. Bounding either wait needs an overflow store or
-  a map that gives every connection its own entries, and neither is built.
+  pacer, so the builder asks again until a message of that set is
+  acknowledged, with no bound on the number of tries. It reads no host
+  memory. Bounding either wait needs an overflow store or a map that gives
+  every connection its own entries, and neither is built.
 - The engine serves one operation at a time. Its rates (``wq_fetch_rate``
   above) are enough for 4 KiB packets but not for a stream of small
   messages on many connections, and the receive consume misses the 6-cycle

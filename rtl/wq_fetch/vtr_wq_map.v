@@ -4,7 +4,7 @@
 module vtr_wq_map #(
     parameter CONN_W  = 12,
     parameter SETS    = 512,                            // power of two, 16 or more
-    parameter WAYS    = 8,
+    parameter WAYS    = 8,                              // 2 or more
     parameter PTR_W   = 12,
     parameter SET_W   = $clog2(SETS),                   // derived
     parameter WAY_W   = (WAYS > 1) ? $clog2(WAYS) : 1,  // derived
@@ -34,6 +34,8 @@ module vtr_wq_map #(
     output reg                   m_flag,
     output reg  [     PTR_W-1:0] m_ptr
 );
+
+  localparam KIND_MSG = 2'd0;
 
   localparam OP_INSERT = 2'd1;
   localparam OP_REMOVE = 2'd2;
@@ -91,6 +93,7 @@ module vtr_wq_map #(
   reg                 match_found;
   reg     [WAY_W-1:0] match_way;
   reg                 free_found;
+  reg                 free_spare;  // a second way is free
   reg     [WAY_W-1:0] free_way;
   reg     [PTR_W-1:0] match_ptr;
   reg                 match_flag;
@@ -102,6 +105,7 @@ module vtr_wq_map #(
     match_ptr   = {PTR_W{1'b0}};
     match_flag  = 1'b0;
     free_found  = 1'b0;
+    free_spare  = 1'b0;
     free_way    = {WAY_W{1'b0}};
     for (w = WAYS - 1; w >= 0; w = w - 1) begin
       if (ram_rdata[w*ENTRY_W+E_VALID] && ram_rdata[w*ENTRY_W+E_KEY+:TAG_W] == tag_reg) begin
@@ -111,11 +115,20 @@ module vtr_wq_map #(
         match_flag  = ram_rdata[w*ENTRY_W+E_FLAG];
       end
       if (!ram_rdata[w*ENTRY_W+E_VALID]) begin
+        free_spare = free_found;
         free_found = 1'b1;
         free_way   = w[WAY_W-1:0];
       end
     end
   end
+
+  // ROOM
+  // Every set keeps its last free way for a bound message, so a fetched
+  // descriptor needs two. A full set then always holds a message that leaves
+  // when it is acknowledged, and takes of two connections can never wait on
+  // each other's fetched descriptors.
+  wire room;
+  assign room = (tag_reg[TAG_W-1-:2] == KIND_MSG) ? free_found : free_spare;
 
   // CONTROL
   always @(posedge clk) begin
@@ -151,11 +164,11 @@ module vtr_wq_map #(
     if (state_reg == S_READ) begin
       word_reg <= ram_rdata;
       m_hit    <= match_found;
-      m_full   <= !free_found;
+      m_full   <= !room;
       m_ptr    <= match_ptr;
       m_flag   <= match_flag;
       m_done   <= !rst;
-      if (code_reg == OP_INSERT && free_found) begin
+      if (code_reg == OP_INSERT && room) begin
         word_reg[free_way*ENTRY_W+:ENTRY_W] <= {flag_reg, 1'b1, tag_reg, ptr_reg};
         write_reg <= 1'b1;
       end

@@ -1,0 +1,5 @@
++incdir+rtl
+-f rtl/lib/lib.f
+-f rtl/wq_fetch/wq_fetch.f
+-f dv/lib/sva.f
+dv/wq_fetch/vtr_wq_map_tb.sv
