@@ -627,7 +627,9 @@ refusal.
 A second bench (``vtr_wq_fetch_rate_tb``, test ``wq_fetch_rate``) measures
 the rates on directed traffic: 16 connections with 8 send and 8 receive
 descriptors each, every operation offered as soon as the port allows, and
-every completion counted. It fails while any rate misses its target, and is
+every completion counted. Takes are offered back to back and their answers
+counted as they come, because the builder may have several lookups in
+flight. It fails while any rate misses its target, and is
 listed in ``dv/known_failing.tsv``. The figures of ``make test
 T=wq_fetch_rate`` are the same in both simulators.
 

@@ -487,36 +487,47 @@ module vtr_wq_fetch_rate_tb;
     report("doorbell", taken, cycle - start, TARGET_DOORBELL);
   endtask
 
-  // Takes of different connections in turn, each offered as soon as the
-  // port allows.
+  // Takes of different connections in turn, offered back to back while the
+  // answers are counted as they come, timed to the last answer.
   task automatic measure_takes();
     longint start;
     int hits;
+    int answers;
     hits = 0;
+    answers = 0;
     @(posedge clk);
     start = cycle;
-    for (int seq = 0; seq < SENDS; seq++) begin
-      for (int conn = 0; conn < CONNS; conn++) begin
-        sdesc_valid     <= 1'b1;
-        sdesc_conn      <= CONN_W'(conn);
-        sdesc_gen       <= 8'(conn + 1);
-        sdesc_seq       <= 16'(seq);
-        sdesc_take      <= 1'b1;
-        sdesc_first_psn <= 24'(seq * 16);
-        sdesc_send_seq  <= 16'(seq);
-        sdesc_read_seq  <= 16'(seq);
-        do @(posedge clk); while (!(sdesc_valid && sdesc_ready));
+    fork
+      begin
+        for (int seq = 0; seq < SENDS; seq++) begin
+          for (int conn = 0; conn < CONNS; conn++) begin
+            sdesc_valid     <= 1'b1;
+            sdesc_conn      <= CONN_W'(conn);
+            sdesc_gen       <= 8'(conn + 1);
+            sdesc_seq       <= 16'(seq);
+            sdesc_take      <= 1'b1;
+            sdesc_first_psn <= 24'(seq * 16);
+            sdesc_send_seq  <= 16'(seq);
+            sdesc_read_seq  <= 16'(seq);
+            do @(posedge clk); while (!(sdesc_valid && sdesc_ready));
+          end
+        end
         sdesc_valid <= 1'b0;
-        while (!(sdesc_rsp_valid && sdesc_rsp_ready)) @(posedge clk);
-        checks++;
-        if (!sdesc_hit || sdesc_length != 32'd64) begin
-          fail($sformatf("take conn %0d seq %0d missed", conn, seq));
-        end else begin
-          hits++;
+      end
+      begin
+        while (answers < CONNS * SENDS && cycle - start < 100000) begin
+          @(posedge clk);
+          if (sdesc_rsp_valid && sdesc_rsp_ready) begin
+            answers++;
+            checks++;
+            if (!sdesc_hit || sdesc_length != 32'd64) fail($sformatf("take %0d missed", answers));
+            else hits++;
+          end
         end
       end
-    end
-    report("take", hits, cycle - start, TARGET_TAKE);
+    join
+    if (hits != CONNS * SENDS) fail($sformatf("%0d takes hit, expected %0d", hits, CONNS * SENDS));
+    report("take", CONNS * SENDS, cycle - start, TARGET_TAKE);
   endtask
 
   // One retire per connection naming all its messages, back to back, timed
