@@ -130,6 +130,36 @@ Units
   fetched descriptors alone never fill a set and the takes of two
   connections cannot wait on each other's. ``wq_fetch_map`` checks the rule
   on the map alone, and no test has built that crossing in the whole unit.
+  On seeds 4 to 43 of ``wq_fetch_read_errors`` in the team simulator, seeds
+  9, 15, 40 and 43 fail with the receive lookup above, and seed 26 with a
+  read work item whose length and message id differ from the model's on a
+  lookup of its bound sequence, which has not been traced. Seed 13 of
+  ``wq_fetch_retire_reads`` fails the test's own check that every READ case
+  occurred (no destroy found credit left).
+- ``top_read_flood`` stalls whenever the work-queue fetch's send side gets
+  faster. A retire that streamed one message a cycle through a pipelined map
+  (2.51 cycles per retired message), and separately a take whose map
+  operations overlapped in pairs (17.0 cycles per take), each passed every
+  unit test, and each made the test end with the last READ of every
+  connection incomplete, the same symptom as the pipelined receive side
+  above. Neither was kept. Traces of the retire stream run showed no free
+  responder slot at either end from about cycle 400,000, and from about
+  cycle 1,300,000 no retire request moved. Each stuck connection's
+  retirement was held at a READ whose response never came, and the READ
+  credit the fetch had received equalled the READs it had retired. With the
+  take change, slot requests stopped being granted after 2,515 and 2,659 of
+  the 3,072 at the two ends, and the refusals went on rising (748 and 753 by
+  cycle 1,300,000). The committed design also ran out of slots near cycle
+  300,000 (25 and 39 free, 87 and 71 requests refused) but recovered,
+  granted all 3,072 at each end by cycle 400,000 and passed. We think this
+  is a deadlock of the protocol that the slower fetch only narrowly escapes.
+  A responder slot is freed when its read response retires, which waits
+  behind the connection's own earlier READs. With every slot taken at both
+  ends, each end refuses the other's READ_REQUESTs, and the READ responses
+  that would free the slots wait behind them in the sender's PSN window.
+  This chain has not been traced packet by packet. Freeing a read response's
+  slot once it is acknowledged, without waiting for earlier READs, would
+  break it and is a change of the specification that has not been made.
 - Traces of the READ flood with the pipelined receive side, before it was
   taken back, showed a weakness outside the work-queue fetch. In
   ``top_read_flood_small`` the ACK engine's 32 pending entries were full at

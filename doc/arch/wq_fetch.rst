@@ -728,6 +728,54 @@ Not built
   insert and remove), so both tables must become pipelines with forwarding
   between operations on one set before the split paths can reach their
   rates.
+- Two faster send paths on a pipelined map were built and not kept. The
+  map took one operation a cycle on a RAM with one read and one write
+  port, with the set forwarded from the two operations ahead. A retire
+  stream that sent one message a cycle through it, deciding each READ
+  against the credit in the compare stage, retired one message every 2.51
+  cycles, and a take that sent its map operations in overlapping pairs
+  took one descriptor every 17.0 cycles (``wq_fetch_rate``). Each passed
+  every unit test, but with either one ``top_read_flood`` ended with the
+  last READ of every connection incomplete (see ``doc/known_issues.rst``).
 - The pending and queued flags of the doorbell and wake-up queues are
   4 x ``CONN_COUNT`` flops (16,384 at full size). A RAM with a pipelined
   read-modify-write would be smaller.
+
+Take and retire pipelines
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This is the design we plan for moving the take and the retire out of the
+engine. It has not been built.
+
+- Fetched send descriptors move out of the map into a list per connection,
+  linked through the send slots (a 2,048 x 11 next-slot RAM, with the head
+  at the take index and the tail at the fetch index). A take reads its next
+  descriptor at the list head instead of finding an ``SQ`` key, so the map
+  holds only ``MSG`` entries and a take needs one map read-modify-write.
+- The map becomes a pipeline that takes one operation a cycle, on a RAM
+  with one read and one write port. An operation reads its set, compares
+  in the next cycle and writes in the third, and takes the set from the
+  write registers of the two operations ahead when they hold the same
+  set, because the RAM returns the old word for a set written in the
+  cycle it is read.
+- The take pipeline owns the take index, the bind sequence, the last-read
+  bit and the head of the activated read queue, in a RAM of its own. Its
+  stages read the take state and the ``MSG`` set, compare and choose the
+  item, write the set and the take state while the store is read, and
+  answer in request order. A take of the connection right behind another
+  uses the newer take state and list head from the stage ahead.
+- The retire pipeline owns the retire sequence, the limit, the READ credit
+  and the send done index, and the query reads the done index there. It
+  reads the bind sequence from the take state with forwarding from the
+  take's write stage, so a retire right behind a take of the same
+  connection sees the new binding. Its messages go through the map one a
+  cycle, each READ decided against the credit left by the messages ahead,
+  and a READ kept for want of credit cancels the operations behind it.
+- Commands, errors and the flush walk stay in the engine. Before it works
+  on a connection, the engine holds new takes and retires of it and waits
+  until neither pipeline holds an operation of it, so a take never binds
+  an entry that a retire or the walk is removing.
+- The engine, the take and the retire then meet only on the map, the send
+  store and the CQE queue, each behind a fixed-priority arbiter.
+- ``top_read_flood`` must pass first (see Not built above), because any
+  faster send path has so far made it stall.
