@@ -1274,10 +1274,16 @@ The retransmission timer of a connection is armed while ``[U, N)`` is not
 empty or a READ is waiting for its response, and is restarted whenever ``U``
 advances or a READ_RESPONSE packet of the connection is applied. It fires at
 the tick of its deadline or the one after, never earlier, and exactly once
-per arming. On expiry the sender marks ``U`` as a hole (when ``[U, N)`` is
-not empty), forgets which PSNs it has retransmitted, doubles the RTO up to
-1,001,001 ticks and counts a retry. An expiry that finds the retry count
-already at ``RETRY_LIMIT`` moves the connection to error with
+per arming. On expiry the sender forgets which PSNs it has retransmitted,
+doubles the RTO up to 1,001,001 ticks and counts a retry. When ``[U, N)`` is
+not empty, it also marks as holes ``U`` and every PSN of ``[U, N)`` above
+``H``, or all of ``[U, N)`` when ``H`` is not in it. No PSN above ``H`` has
+been selectively acknowledged. A missing PSN up to ``H - 3`` becomes a hole
+again by the SACK rule at the next ACK, and the two just below ``H`` are
+marked by an expiry only as ``U``. Without the marks above ``H``, a run of
+dropped packets at the end of the window, which no later packet's SACK
+names, would come back at one packet per timeout. An expiry that finds the
+retry count already at ``RETRY_LIMIT`` moves the connection to error with
 ``RETRY_EXCEEDED`` instead, so a limit of 0 allows no retry. The RTO and the
 retry count return to their programmed values whenever ``U`` advances and
 whenever the last packet of a READ_RESPONSE completes a READ, so a response

@@ -217,10 +217,33 @@ writeback in the record's lock order, so such a cancel is older than the
 arm. An RNR cancel is never changed, because the builder sends nothing
 during the wait.
 
-An expiry with work outstanding marks una as a hole, clears the
-retransmitted bitmap, counts a retry in the record, wakes the pacer with
-TIMEOUT and rearms the timer. With ``retry_exceeded`` it raises
-``RETRY_EXCEEDED`` for the message holding una instead.
+An expiry with work outstanding clears the retransmitted bitmap, counts a
+retry in the record, wakes the pacer with TIMEOUT and rearms the timer. It
+marks as holes una and every outstanding PSN above ``HIGH_SACK``, or every
+outstanding PSN when ``HIGH_SACK`` is not in ``[U, N)``. No SACK has named a
+PSN above ``HIGH_SACK``, so none of them can be acknowledged already. The
+PSNs below it that are still missing become holes again at the next ACK
+frame, because their retransmitted bits are now clear. With
+``retry_exceeded`` the expiry raises ``RETRY_EXCEEDED`` for the message
+holding una instead.
+
+The marks above ``HIGH_SACK`` are needed for a run of dropped packets at
+the end of the window. No later packet reaches the receiver to be
+selectively acknowledged above them, so the SACK rule never marks them,
+and marking una alone brings them back at one packet per timeout. This
+explains the stall seen in earlier traces of the READ flood, where
+admission dropped READ_REQUEST and READ_RESPONSE packets as ``NO_RANGE``
+while the pending table was full. The two PSNs just below ``HIGH_SACK``
+are still only marked by a later SACK or at una by an expiry, so they can
+take up to two more timeouts at the end of a stream.
+
+The unit test ``ack_engine_tail_drop`` fills the pending table with
+READ_REQUESTs above a hole, checks that admission would drop the next seven
+and that the entries are free once the hole fills, and then drops eight of
+twelve packets on the sender side, once with nothing selectively
+acknowledged and once with one packet of the dropped run acknowledged. Each
+case must recover with one expiry. Before the marks above ``HIGH_SACK`` it
+took eight and six.
 
 A completed read advances ``READ_DONE``, clears the retry count and arms
 the timer with backoff reset, as an advance does. It cancels the timer when
@@ -519,9 +542,10 @@ Rules for verifiers
   message in it was applied. Their ``reads`` add up to exactly the READs
   completed, each named after its response's last packet was applied, and
   no request has both count and reads zero.
-- A hole is marked only at least three PSNs below the highest SACK, or at
-  una by an expiry, or from the refused PSN by an RNR NAK, and never for a
-  PSN that the same frame selectively acknowledges.
+- A hole is marked only at least three PSNs below the highest SACK, by an
+  expiry at una and above the highest SACK, or from the refused PSN by an
+  RNR NAK, and never for a PSN that the same frame selectively acknowledges.
+  An expiry never marks a PSN that a SACK has named.
 - At most one ordinary request per connection is queued. A NAK arriving while
   one for the same connection is queued is dropped.
 - Receive completions come in receive sequence order and read activations in

@@ -718,7 +718,7 @@ module vtr_ack_engine_tb;
   int read_credit[NCONN];  // completed READs not yet retired
   int reads_reported[NCONN];  // completed READs named by retire requests
   int tx_read_resp[NCONN];  // read responses placed
-  bit tx_expired[NCONN];
+  bit tx_exp_allow[NCONN][int];  // offsets an expiry may mark, until each is resent
   int tx_rx_next[NCONN];  // receive-side offset for read responses
   int tx_sent[NCONN];  // offsets sent once
   int rnr_wakes[CONN_COUNT];
@@ -778,12 +778,12 @@ module vtr_ack_engine_tb;
     end
     if (hole >= 0) begin
       // allowance check against what the DUT was told
-      if (!(tx_high_sent_ack[conn] >= u + hole + 3) && !(tx_expired[conn] && hole == 0) &&
+      if (!(tx_high_sent_ack[conn] >= u + hole + 3) && !tx_exp_allow[conn].exists(u + hole) &&
           scenario != "nak")
         fail($sformatf(
              "conn %0d hole at %0d marked without SACK %0d", conn, u + hole, tx_high_sent_ack[conn]
              ));
-      tx_expired[conn] = 0;
+      tx_exp_allow[conn].delete(u + hole);
       v[`VTR_REQ_HOLES] = v[`VTR_REQ_HOLES] & ~(64'd1 << hole);
       v[`VTR_REQ_RETRANSMITTED] = v[`VTR_REQ_RETRANSMITTED] | (64'd1 << hole);
       rtx_packets++;
@@ -880,6 +880,14 @@ module vtr_ack_engine_tb;
     do @(posedge clk); while (!expiry_ready);
     @(negedge clk);
     expiry_valid = 0;
+  endtask
+
+  // An expiry marks una and every outstanding offset above the highest SACK
+  task automatic expire(input int conn);
+    int u = tx_max_cum_in[conn];
+    int h = tx_high_sent_ack[conn];
+    for (int p = u; p < tx_sent[conn]; p++) if (p == u || p > h) tx_exp_allow[conn][p] = 1;
+    send_expiry(conn, 0);
   endtask
 
   // Read responses for READs whose request the peer holds, in read order.
@@ -1041,8 +1049,7 @@ module vtr_ack_engine_tb;
           // The builder's own arm on every send is not modelled, so a
           // connection with packets outstanding also gets its expiry.
           if (idle_cycles[k] > 40 && (armed[k] || tx_max_cum_in[k] < tx_sent[k])) begin
-            tx_expired[k] = 1;
-            send_expiry(k, 0);
+            expire(k);
             idle_cycles[k] = 0;
           end
         end
@@ -1149,6 +1156,100 @@ module vtr_ack_engine_tb;
     if (tx_retired[c] != 3)
       fail($sformatf("%0d messages retired after the response, expected 3", tx_retired[c]));
     if (armed[c]) fail("timer still armed with nothing outstanding");
+  endtask
+
+  // The peer's ACK for everything it holds, as deliver_ack records it
+  task automatic tail_ack(input int c);
+    logic [63:0] map = '0;
+    int top = 0;
+    while (tx_got[c].exists(tx_cum[c])) tx_cum[c]++;
+    for (int k = 1; k < 64; k++)
+    if (tx_got[c].exists(tx_cum[c] + k)) begin
+      map[k] = 1'b1;
+      top = k;
+    end
+    tx_max_cum_in[c] = tx_cum[c];
+    if (top > 0 && tx_cum[c] + top > tx_high_sent_ack[c]) tx_high_sent_ack[c] = tx_cum[c] + top;
+    send_ack(c, tx_cum[c], map, 0, `VTR_SYN_OK, 0);
+  endtask
+
+  // Twelve packets of which the peer holds only those named in got. The
+  // builder resends what the SACKs mark, each packet is answered at once,
+  // and the timer expires only when nothing is left to send.
+  task automatic tail_case(input int c, input int got[$]);
+    int expiries = 0, sent_before;
+    tx_msgs[c].delete();
+    for (int m = 0; m < 12; m++)
+      tx_msgs[c].push_back('{first: m, packets: 1, is_read: 0, read_seq: 0});
+    loss_pct = 0;
+    repeat (12) builder_step(c);
+    data_flight.delete();
+    foreach (got[k]) tx_got[c][got[k]] = 1;
+    tail_ack(c);
+    while (1) begin
+      do begin
+        repeat (20) @(posedge clk);
+        sent_before = rtx_packets;
+        builder_step(c);
+        while (data_flight.size() != 0) begin
+          pkt_t p = data_flight.pop_front();
+          tx_got[c][p.offset] = 1;
+          tail_ack(c);
+        end
+      end while (rtx_packets != sent_before);
+      if (tx_max_cum_in[c] == 12 || expiries == 12) break;
+      expire(c);
+      expiries++;
+    end
+    repeat (40) @(posedge clk);
+    $display("tail_drop: conn %0d, %0d of 12 held, %0d expiries", c, got.size(), expiries);
+    if (tx_max_cum_in[c] != 12 || tx_retired[c] != 12)
+      fail($sformatf("conn %0d: %0d of 12 packets acknowledged, %0d retired", c, tx_max_cum_in[c],
+                     tx_retired[c]));
+    if (expiries != 1)
+      fail($sformatf("conn %0d: %0d expiries to recover the dropped packets, expected 1", c,
+                     expiries));
+  endtask
+
+  // The READ flood case: with the pending table full, admission drops the
+  // READ_REQUESTs above it, and the receiver frees its entries once the hole
+  // fills. The sender then holds dropped packets that no SACK marks, and one
+  // expiry must bring all of them back.
+  task automatic tail_drop_directed();
+    int dropped[$];
+    bit granted;
+
+    // receiver: table full, drops, entries free again
+    rx_active = '{1, 0, 0, 0};
+    for (int m = 0; m < PEND_DEPTH + 8; m++) begin
+      rx_pkts[0].push_back('{opcode: `VTR_OPC_READ_REQ, first: 1, last: 1, ack_req: 0, msg_id: m,
+                             msg_len: 64, rslot: m});
+      exp_rslot[0].push_back(m);
+    end
+    for (int off = 1; off < rx_pkts[0].size(); off++) begin
+      reserve_for(0, off, granted);
+      if (granted) send_placed(0, off);
+      else dropped.push_back(off);
+    end
+    if (dropped.size() != 7)
+      fail($sformatf("%0d READ_REQUESTs dropped with the table full, expected 7", dropped.size()));
+    if (pend_free) fail("pending table not full");
+    send_placed(0, 0);
+    for (int k = 0; k < 200 && !pend_free; k++) @(posedge clk);
+    if (!pend_free) fail("pending entries not freed after the hole filled");
+    foreach (dropped[k]) begin
+      reserve_for(0, dropped[k], granted);
+      if (!granted) fail($sformatf("retransmitted offset %0d refused", dropped[k]));
+      else send_placed(0, dropped[k]);
+    end
+
+    // sender: the last eight dropped with nothing SACKed, then with one
+    // packet in the middle of the dropped run SACKed
+    tail_case(1, '{0, 1, 2, 3});
+    tail_case(3, '{0, 1, 2, 3, 7});
+    stop_agent = 1;
+    repeat (20) @(posedge clk);
+    rx_check_end();
   endtask
 
   task automatic reset_bench(input int cycles);
@@ -1678,6 +1779,8 @@ module vtr_ack_engine_tb;
     end else if (scenario == "retire") begin
       retire_directed();
       stop_agent = 1;
+    end else if (scenario == "tail_drop") begin
+      tail_drop_directed();
     end else if (scenario == "arm_race") begin
       arm_race_directed();
       stop_agent = 1;

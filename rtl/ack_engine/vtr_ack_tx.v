@@ -490,6 +490,8 @@ module vtr_ack_tx #(
   wire    [     PSN_W-1:0] high_full;
   wire    [     PSN_W-1:0] nak_full;
   wire    [     PSN_W-1:0] rnr_full;
+  wire    [     PSN_W-1:0] tail_full;
+  wire                     tail_high_ok;
   wire                     adv_ok;
   wire    [           6:0] out_in;
   wire    [           6:0] adv_in;
@@ -530,6 +532,10 @@ module vtr_ack_tx #(
   assign have_high = (|sack_live) || old_high_ok;
   assign high_rel = (!old_high_ok || ((|sack_live) && sack_top > old_high_rel)) ?
       sack_top : old_high_rel;
+  // An expiry marks everything above the highest SACK, which no SACK can
+  // mark, or everything when no SACK lies in [una, next).
+  assign tail_full = rec_in[`VTR_REQ_HIGH_SACK] - una_in;
+  assign tail_high_ok = tail_full < out_full;
   assign nak_full = r_nak_psn - una_in;
   assign rnr_full = r_nak_psn - r_psn;
   assign rsp_take = (x_state_reg != X_WAIT) && s_ctx_rsp_valid && (!a_valid_reg || a_move);
@@ -546,6 +552,7 @@ module vtr_ack_tx #(
   reg [     MAP_W-1:0] pass_mask_reg;  // start bits at positions 1 to adv
   reg [     MAP_W-1:0] nak_mask_reg;  // start bits at positions 1 to the refused PSN
   reg [     MAP_W-1:0] rnr_mask_reg;  // positions from the refused PSN up, after the advance
+  reg [     MAP_W-1:0] tail_mask_reg;  // positions an expiry marks
   reg                  have_high_reg;
   reg [           6:0] high_rel_reg;
   reg                  mismatch_reg;
@@ -573,6 +580,8 @@ module vtr_ack_tx #(
            ~{{(MAP_W - 1) {1'b0}}, 1'b1}) : {MAP_W{1'b0}};
       rnr_mask_reg <= (rnr_full[PSN_W-1] || rnr_full == {PSN_W{1'b0}}) ? {MAP_W{1'b1}} :
           (rnr_full < MAP_SIZE) ? ({MAP_W{1'b1}} << rnr_full[5:0]) : {MAP_W{1'b0}};
+      tail_mask_reg <= live_new_in & (tail_high_ok ?
+          ({MAP_W{1'b1}} << ({1'b0, tail_full[5:0]} + 7'd1)) : {MAP_W{1'b1}});
     end
   end
 
@@ -713,7 +722,8 @@ module vtr_ack_tx #(
           fault_status_next = `VTR_ST_RETRY_EXCEEDED;
         end else if (expiry_act) begin
           if (any_out) begin
-            rec_next[`VTR_REQ_HOLES] = rec_reg[`VTR_REQ_HOLES] | {{(MAP_W - 1) {1'b0}}, 1'b1};
+            rec_next[`VTR_REQ_HOLES] = rec_reg[`VTR_REQ_HOLES] | tail_mask_reg |
+                {{(MAP_W - 1) {1'b0}}, 1'b1};
             wake_next = 1'b1;
             cause_next = `VTR_WAKE_TIMEOUT;
           end
