@@ -1267,6 +1267,15 @@ response holds back only the later messages of its own connection, never the
 earlier ones or another connection. CQEs of the send queue are written in
 posting order.
 
+A READ_RESPONSE message holds one responder read work item from the
+admission of its READ_REQUEST until ``C`` passes the PSN of its last packet.
+The item is then freed, also when a READ sent earlier on the connection
+still waits for its response, because a READ_RESPONSE has no completion and
+its order does not matter. Freeing it only in transmit order would deadlock
+two ends that both post more READs than they have responder items: each end
+refuses the other's READ_REQUESTs with RNR, and the items that would be freed
+wait behind its own READs, which get no response.
+
 Timers and retries
 ~~~~~~~~~~~~~~~~~~
 

@@ -204,8 +204,8 @@ Retire
   * a send descriptor completes with ``SUCCESS`` (a CQE only when signaled)
     and advances the send done index, and a READ also takes one credit;
   * a READ found with no credit stops the walk and stays bound, so the later
-    messages of its connection wait until a request brings credit, with a
-    count of zero when nothing new is acknowledged;
+    send descriptors of its connection wait until a request brings credit,
+    with a count of zero when nothing new is acknowledged;
   * a read work item frees its slot with no completion.
 
   The map removes a retired entry unless its READ bit is set and the
@@ -214,6 +214,21 @@ Retire
   current one or past the bound messages is ignored. Create and destroy
   clear the limit and the credit, and a connection in error ignores
   retire requests because its walk completes everything.
+
+  When the walk stops at a held READ, the engine sweeps on from the next
+  message to the limit. A read work item found there frees its slot and
+  loses its map entry, and send descriptors and READs are left for the
+  walk, which later finds no entry for a swept item and steps over it.
+  The queue state keeps the end of the last sweep (``q_swept``), so a
+  message is looked up by the sweep at most once per hold and the next
+  sweep starts there. A swept item costs two map accesses and any other
+  message one.
+
+  The sweep is needed for progress. In ``top_read_flood_small`` both ends
+  had every slot taken, and each refused the other's READ_REQUESTs with RNR.
+  The slots were held by read responses that had been acknowledged but sat
+  behind the end's own READs in the walk, and those READs waited for the
+  responses that the peer could not queue.
 
 Responder slots
   ``rslot_alloc`` is granted when more than one slot is free, or when one is
@@ -314,7 +329,7 @@ Storage
      - Size
      - Wrapper and macro class
    * - Queue state
-     - ``CONN_COUNT`` x 395
+     - ``CONN_COUNT`` x 411
      - ``vtr_ram_1p``, SRAM
    * - Send store
      - 2,048 x 360

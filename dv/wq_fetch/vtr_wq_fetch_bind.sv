@@ -85,6 +85,7 @@ bind vtr_wq_fetch vtr_wq_fetch_chk #(
     .q_acked               (q_acked),
     .q_bind                (q_bind),
     .q_read_credit         (q_read_credit),
+    .q_swept               (q_swept),
     .map_done              (map_done),
     .map_hit               (map_hit),
     .map_hit_flag          (map_hit_flag)

@@ -93,6 +93,7 @@ module vtr_wq_fetch_chk #(
     input logic [            15:0] q_acked,
     input logic [            15:0] q_bind,
     input logic [            15:0] q_read_credit,
+    input logic [            15:0] q_swept,
     input logic                    map_done,
     input logic                    map_hit,
     input logic                    map_hit_flag
@@ -104,6 +105,7 @@ module vtr_wq_fetch_chk #(
   localparam [5:0] S_RT_NEXT = 6'd23;
   localparam [5:0] S_RT_WAIT = 6'd24;
   localparam [5:0] S_RT_STEP = 6'd25;
+  localparam [5:0] S_RT_SWEEP = 6'd48;
 
   // HANDSHAKES
   vtr_handshake_chk #(
@@ -366,8 +368,14 @@ module vtr_wq_fetch_chk #(
 
   a_read_needs_credit :
   assert property (@(posedge clk) disable iff (rst) !rst && state_reg == S_RT_WAIT &&
-      map_done && map_hit && map_hit_flag && q_read_credit == 16'd0 |=> state_reg == S_QWR)
+      map_done && map_hit && map_hit_flag && q_read_credit == 16'd0 |=> state_reg == S_RT_SWEEP)
   else $error("%m: a READ retired without credit");
+
+  a_sweep_within_limit :
+  assert property (@(posedge clk) disable iff (rst) !rst &&
+      (state_reg == S_RT_NEXT || state_reg == S_RT_SWEEP) |->
+      16'(q_swept - q_retire) <= 16'(q_acked - q_retire))
+  else $error("%m: the read work sweep is outside the retired and acknowledged messages");
 
   // DESTROY
   // When a destroy completes, no descriptor read of the connection is left.

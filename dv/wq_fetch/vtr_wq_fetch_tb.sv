@@ -403,6 +403,7 @@ module vtr_wq_fetch_tb;
   int reads_held = 0;
   int reads_released = 0;
   int retired_beside_held = 0;
+  int reads_swept = 0;  // read work freed behind a held READ
   int held_at_destroy = 0;
   int credit_at_destroy = 0;
   int credit_conn = -1;  // gets credit for every READ it has bound, then -1
@@ -1371,7 +1372,8 @@ module vtr_wq_fetch_tb;
     end else begin
       // Retire
       // Messages retire in order up to the newest limit, and a READ only
-      // with credit from an answered READ.
+      // with credit from an answered READ. Read work inside the limit is
+      // freed even behind a held READ.
       if (retire_valid && retire_ready) begin
         int conn;
         int limit;
@@ -1409,6 +1411,17 @@ module vtr_wq_fetch_tb;
               if (other_held(conn)) retired_beside_held++;
             end
             retire_next[conn] = (s + 1) & 16'hFFFF;
+          end
+          for (
+              int s = retire_next[conn] + 1;
+              dist16(s, retire_next[conn]) < dist16(acked_next[conn], retire_next[conn]);
+              s++
+          ) begin
+            if (bound.exists(bkey(conn, s)) && bound[bkey(conn, s)].read) begin
+              free_slot(bound[bkey(conn, s)].slot);
+              bound.delete(bkey(conn, s));
+              reads_swept++;
+            end
           end
         end
       end else if (!retire_valid && credit_conn >= 0) begin
@@ -2197,6 +2210,7 @@ module vtr_wq_fetch_tb;
         drain(5000);
         $display("READs held %0d, released by later credit %0d, retired beside a held READ %0d",
                  reads_held, reads_released, retired_beside_held);
+        $display("read work freed behind a held READ %0d", reads_swept);
         $display("destroys with a held READ %0d, with credit left %0d", held_at_destroy,
                  credit_at_destroy);
         if (reads_held == 0 || reads_released == 0 || retired_beside_held == 0 ||

@@ -260,7 +260,8 @@ module vtr_wq_fetch #(
   localparam Q_PARK_QUEUED = 362;
   localparam Q_ACKED = 363;
   localparam Q_READ_CREDIT = 379;
-  localparam QS_W = 395;
+  localparam Q_SWEPT = 395;
+  localparam QS_W = 411;
 
   // Send store word
   localparam SW_OPCODE = 0;
@@ -335,6 +336,9 @@ module vtr_wq_fetch #(
   localparam S_WK_RQ_CQE = 6'd45;
   localparam S_LK_POP = 6'd46;
   localparam S_UNPARK = 6'd47;
+  localparam S_RT_SWEEP = 6'd48;
+  localparam S_RT_SWEEP_WAIT = 6'd49;
+  localparam S_RT_SWEEP_FREE = 6'd50;
 
   integer i;
 
@@ -818,6 +822,7 @@ module vtr_wq_fetch #(
   reg                    q_park_queued;  // waits in the park queue
   reg  [      SEQ_W-1:0] q_acked;  // end of the newest retire request
   reg  [      SEQ_W-1:0] q_read_credit;  // READs answered, not yet retired
+  reg  [      SEQ_W-1:0] q_swept;  // read work freed past a held READ up to here
 
   wire                   live;
   wire                   live_now;
@@ -955,6 +960,11 @@ module vtr_wq_fetch #(
   wire             limit_ahead;
   assign limit_span  = key_reg - q_retire;
   assign limit_ahead = (limit_span <= q_bind - q_retire) && (limit_span >= q_acked - q_retire);
+
+  // The sweep behind a held READ resumes where the previous one ended, so a
+  // message is looked up by it at most once per hold.
+  wire sweep_resume;
+  assign sweep_resume = (q_swept != q_retire) && (q_swept - q_retire <= q_acked - q_retire);
 
   wire [`VTR_ST_W-1:0] walk_status;
   assign walk_status = (q_err_named && q_retire == q_err_seq) ? q_err_status : `VTR_ST_FLUSHED;
@@ -1142,6 +1152,7 @@ module vtr_wq_fetch #(
             q_park_queued <= qs_rdata[Q_PARK_QUEUED];
             q_acked       <= qs_rdata[Q_ACKED+:16];
             q_read_credit <= qs_rdata[Q_READ_CREDIT+:16];
+            q_swept       <= qs_rdata[Q_SWEPT+:16];
             case (op_reg)
               SRC_RDATA[SRC_W-1:0]:     state_reg <= S_RD_BEAT;
               SRC_CONSUME[SRC_W-1:0]:   state_reg <= S_CS_WAIT;
@@ -1587,7 +1598,10 @@ module vtr_wq_fetch #(
         // RETIRE
         // Messages retire in order up to the newest limit. A READ without
         // credit stops the walk and keeps its map entry, and a later request
-        // that brings credit starts the walk again.
+        // that brings credit starts the walk again. Before the engine lets go,
+        // the read work items behind the held READ and inside the limit are
+        // freed, because their slots may be what the peer needs to answer
+        // that READ.
         S_RT_LIMIT: begin
           if (!live || q_error) begin
             state_reg <= live ? S_QWR : S_IDLE;
@@ -1619,7 +1633,8 @@ module vtr_wq_fetch #(
             if (!map_hit) begin
               state_reg <= S_RT_STEP;
             end else if (map_hit_flag && map_hold) begin
-              state_reg <= S_QWR;
+              key_reg   <= sweep_resume ? q_swept : q_retire + 1'b1;
+              state_reg <= S_RT_SWEEP;
             end else if (map_hit_ptr >= SEND_SLOTS[PTR_W-1:0]) begin
               read_free_push <= 1'b1;
               read_free_slot <= map_hit_ptr[READ_W-1:0] - SEND_SLOTS[READ_W-1:0];
@@ -1637,8 +1652,49 @@ module vtr_wq_fetch #(
         end
 
         S_RT_STEP: begin
-          q_retire  <= q_retire + 1'b1;
+          q_retire <= q_retire + 1'b1;
+          if (q_swept == q_retire) begin
+            q_swept <= q_retire + 1'b1;
+          end
           state_reg <= S_RT_NEXT;
+        end
+
+        // Send descriptors and READs found here stay in the map for the
+        // in-order walk, and the entries of freed read work are removed, so
+        // that walk finds no entry and steps over them.
+        S_RT_SWEEP: begin
+          if (key_reg == q_acked) begin
+            q_swept   <= q_acked;
+            state_reg <= S_QWR;
+          end else begin
+            map_valid <= 1'b1;
+            map_code  <= MAP_FIND;
+            map_kind  <= KIND_MSG;
+            map_key   <= key_reg;
+            state_reg <= S_RT_SWEEP_WAIT;
+          end
+        end
+
+        S_RT_SWEEP_WAIT: begin
+          if (map_done) begin
+            if (map_hit && map_hit_ptr >= SEND_SLOTS[PTR_W-1:0]) begin
+              map_valid      <= 1'b1;
+              map_code       <= MAP_REMOVE;
+              read_free_push <= 1'b1;
+              read_free_slot <= map_hit_ptr[READ_W-1:0] - SEND_SLOTS[READ_W-1:0];
+              state_reg      <= S_RT_SWEEP_FREE;
+            end else begin
+              key_reg   <= key_reg + 1'b1;
+              state_reg <= S_RT_SWEEP;
+            end
+          end
+        end
+
+        S_RT_SWEEP_FREE: begin
+          if (map_done) begin
+            key_reg   <= key_reg + 1'b1;
+            state_reg <= S_RT_SWEEP;
+          end
         end
 
         // SEND DESCRIPTOR COMPLETION
@@ -1795,6 +1851,7 @@ module vtr_wq_fetch #(
               q_rq_parked       <= 1'b0;
               q_acked           <= 16'd0;
               q_read_credit     <= 16'd0;
+              q_swept           <= 16'd0;
               m_cmd_done_valid  <= 1'b1;
               m_cmd_done_status <= 2'd0;
               db_ignored        <= db_drop_send || db_drop_recv;
@@ -1966,6 +2023,7 @@ module vtr_wq_fetch #(
               q_error          <= 1'b0;
               q_acked          <= q_retire;
               q_read_credit    <= 16'd0;
+              q_swept          <= q_retire;
               destroy_wait_reg <= 1'b1;
             end else begin
               m_cmd_done_valid  <= 1'b1;
@@ -1989,6 +2047,7 @@ module vtr_wq_fetch #(
           qs_we <= 1'b1;
           qs_addr <= conn_reg;
           qs_wdata <= {
+            q_swept,
             q_read_credit,
             q_acked,
             q_park_queued,
