@@ -400,6 +400,7 @@ module vtr_wq_fetch_tb;
   int read_credit[CONN_COUNT];  // READs answered and not yet retired
   int read_held_at[CONN_COUNT];  // sequence of a READ held for credit, or -1
   int read_credit_gap = 2;  // one retire request in this many brings READ credit
+  int slot_gap = 6;  // one cycle in this many may start a slot request
   int reads_held = 0;
   int reads_released = 0;
   int retired_beside_held = 0;
@@ -1287,7 +1288,7 @@ module vtr_wq_fetch_tb;
           end
         end
         rs_state = 0;
-      end else if (rs_state == 0 && traffic_on && parked == 0 && ($urandom % 6) == 0) begin
+      end else if (rs_state == 0 && traffic_on && parked == 0 && ($urandom % slot_gap) == 0) begin
         int conn;
         conn = pick_conn(1'b0);
         if (conn >= 0) begin
@@ -2216,6 +2217,25 @@ module vtr_wq_fetch_tb;
         if (reads_held == 0 || reads_released == 0 || retired_beside_held == 0 ||
             held_at_destroy == 0 || credit_at_destroy == 0)
           fail("the READ retirement cases were not all reached");
+      end
+      "read_hold": begin
+        // No READ credit comes at first, so READs stay held while the read
+        // work bound behind them is acknowledged. Filling the slots then
+        // shows that every such slot came free.
+        read_credit_gap = 1 << 30;
+        slot_gap = 40;
+        posting_on = 1'b1;
+        run_traffic(12000);
+        posting_on = 1'b0;
+        run_traffic(3000);
+        $display("READs held %0d, read work freed behind a held READ %0d", reads_held,
+                 reads_swept);
+        if (reads_held == 0 || reads_swept == 0)
+          fail("no read work was acknowledged behind a held READ");
+        reserved_slot_check(conns[0]);
+        read_credit_gap = 1;
+        slot_gap = 6;
+        drain(8000);
       end
       "crowd": begin
         // Every connection at once with the largest credits overfills the
