@@ -224,11 +224,11 @@ Retire
   sweep starts there. A swept item costs two map accesses and any other
   message one.
 
-  The sweep is needed for progress. In ``top_read_flood_small`` both ends
-  had every slot taken, and each refused the other's READ_REQUESTs with RNR.
-  The slots were held by read responses that had been acknowledged but sat
-  behind the end's own READs in the walk, and those READs waited for the
-  responses that the peer could not queue.
+  The sweep is needed for progress. Without it ``top_read_flood_small``
+  stopped with every slot taken at both ends, each end refusing the other's
+  READ_REQUESTs with RNR. At one end 938 of the 1,015 bound read work items
+  had been acknowledged but sat behind that end's own READs in the walk,
+  and those READs waited for responses that the peer could not queue.
 
 Responder slots
   ``rslot_alloc`` is granted when more than one slot is free, or when one is
