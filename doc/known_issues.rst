@@ -136,30 +136,23 @@ Units
   lookup of its bound sequence, which has not been traced. Seed 13 of
   ``wq_fetch_retire_reads`` fails the test's own check that every READ case
   occurred (no destroy found credit left).
-- ``top_read_flood`` stalls whenever the work-queue fetch's send side gets
-  faster. A retire that streamed one message a cycle through a pipelined map
-  (2.51 cycles per retired message), and separately a take whose map
-  operations overlapped in pairs (17.0 cycles per take), each passed every
-  unit test, and each made the test end with the last READ of every
-  connection incomplete, the same symptom as the pipelined receive side
-  above. Neither was kept. Traces of the retire stream run showed no free
-  responder slot at either end from about cycle 400,000, and from about
-  cycle 1,300,000 no retire request moved. Each stuck connection's
-  retirement was held at a READ whose response never came, and the READ
-  credit the fetch had received equalled the READs it had retired. With the
-  take change, slot requests stopped being granted after 2,515 and 2,659 of
-  the 3,072 at the two ends, and the refusals went on rising (748 and 753 by
-  cycle 1,300,000). The committed design also ran out of slots near cycle
-  300,000 (25 and 39 free, 87 and 71 requests refused) but recovered,
-  granted all 3,072 at each end by cycle 400,000 and passed. We think this
-  is a deadlock of the protocol that the slower fetch only narrowly escapes.
-  A responder slot is freed when its read response retires, which waits
-  behind the connection's own earlier READs. With every slot taken at both
-  ends, each end refuses the other's READ_REQUESTs, and the READ responses
-  that would free the slots wait behind them in the sender's PSN window.
-  This chain has not been traced packet by packet. Freeing a read response's
-  slot once it is acknowledged, without waiting for earlier READs, would
-  break it and is a change of the specification that has not been made.
+- The READ flood stalled, with faster send paths of the work-queue fetch,
+  on seeds 2 and 3 of the committed design, and with the current receive side on seed 1 once
+  the ACK engine marked every PSN above the highest SACK as a hole on
+  expiry. A trace of ``top_read_flood_small`` seed 1 showed both ends with
+  every responder slot taken and READ_REQUESTs refused with RNR, and at one
+  end 938 of its 1,015 bound read work items acknowledged but held behind
+  READs that waited for credit on 32 connections. The retire walk now frees
+  read work behind such a READ (see the design note's Retire paragraph).
+  Whether the same cause stopped the pipelined receive side has not been
+  checked. At the other end only 48 acknowledged read work items were held
+  behind READs, and most of its 1,022 bound items were not yet covered by
+  the cumulative ACK. A READ_RESPONSE whose PSNs follow a READ_REQUEST
+  refused with RNR cannot be acknowledged until the peer takes that request,
+  so its slot stays held, and the reserved slot helps only once some slot is
+  free. With the sweep both READ flood tests pass on seeds 1 to 3 in the
+  team simulator, but whether two ends can hold every slot this way at once
+  has not been analysed or model-checked.
 - Traces of the READ flood with the pipelined receive side, before it was
   taken back, showed a weakness outside the work-queue fetch. In
   ``top_read_flood_small`` the ACK engine's 32 pending entries were full at
