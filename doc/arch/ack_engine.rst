@@ -230,10 +230,10 @@ holding una instead.
 The marks above ``HIGH_SACK`` are needed for a run of dropped packets at
 the end of the window. No later packet reaches the receiver to be
 selectively acknowledged above them, so the SACK rule never marks them,
-and marking una alone brings them back at one packet per timeout. This
-explains the stall seen in earlier traces of the READ flood, where
-admission dropped READ_REQUEST and READ_RESPONSE packets as ``NO_RANGE``
-while the pending table was full. The two PSNs just below ``HIGH_SACK``
+and marking una alone brings them back at one packet per timeout. Traces
+of the READ flood showed that pattern after admission had dropped
+READ_REQUEST and READ_RESPONSE packets as ``NO_RANGE`` while the pending
+table was full. The two PSNs just below ``HIGH_SACK``
 are still only marked by a later SACK or at una by an expiry, so they can
 take up to two more timeouts at the end of a stream.
 
