@@ -67,9 +67,19 @@ runs in both (see :doc:`verification`, "Builds and runs").
 - ``top_read_flood`` and ``top_read_flood_small`` in Verilator: the team
   simulator passes both (252 s and 205 s), but in the last CI run the
   Verilator runs had not ended after 20 and 21 minutes of CPU and printed
-  nothing, so they were stopped. Whether Verilator is that slow on this
-  test or the design stalls there, as in the one-packet-per-timeout stall
-  described under Units, has not been traced. Their time-out is 1,800 s.
+  nothing, so they were stopped. They are slow, not stalled. A one-group
+  Verilator build of the small bench (``TEST_SET=14``) with a progress
+  print reached cycle 80,000 of about 3,650,000 after 4.3 minutes of CPU,
+  with data and ACK frames moving at both ends. A profile of that run, and
+  one of the bench built on the drain as committed, show about 80% of the
+  time in the transaction model's ``owed()`` and the reference counting of
+  its message handles. ``wait_quiet`` calls
+  ``model.quiet()`` every cycle, and each call walks every posted
+  descriptor of every connection at both ends (6,144 in this test), which
+  Verilator does far more slowly than the team simulator. Polling the
+  model every few hundred cycles, as ``top_pacing`` does, or keeping a
+  count of owed completions in the model, would remove it. Their time-out
+  is 1,800 s.
 - ``tx_builder_small``: 64-byte WRITEs of 32 connections leave the builder
   one every 3.99 cycles (4.01 in Verilator), where the stream takes one
   every 3. The builder's context store port sets the limit (see Units).
@@ -159,18 +169,26 @@ Units
   both ends for about 40,000 cycles, admission dropped one connection's
   READ_REQUEST and READ_RESPONSE packets as ``NO_RANGE``, and from then on
   that connection's sender sent one packet, the next PSN, per retransmit
-  timeout in each direction, even after the pending entries were free
-  again, so its last READ did not complete in 3,000,000 cycles. A later
-  trace of the same run found the drops between cycles 267,378 and 379,648
-  (1,458 at end 0 and 774 at end 1, with the pending entries full for about
-  80,000 cycles at each end). The connection's last 16 messages at end 0
-  then retired one per retransmit timeout (about 67,900 cycles), because a
-  lost packet at the tail of a flow is found only by an expiry, which marks
-  only ``U`` as a hole. The committed design passes seed 1 of both READ
-  floods but fails seeds 2 and 3 of ``top_read_flood_small`` and
-  ``top_read_flood`` in the team simulator, each with none of the 64 READ
-  CQEs written and over 110,000 frames sent by end 0, so these rows pass
-  only by their timing.
+  timeout in each direction. An expiry marked only una, and no later SACK
+  named the dropped packets at the end of the window, so each came back on
+  its own timeout. An expiry now also marks every outstanding PSN above the
+  highest SACK (``ack_engine_tail_drop`` recovers eight dropped packets with
+  one expiry, where it took eight). The two PSNs just below the highest
+  SACK can still take a timeout each at the end of a stream.
+- The READ flood still stalls when the timing of the ACK engine's receive
+  drain changes. With a two-entry register slice on the drain outputs, with
+  the completed reads in that slice too, or with only a register for the
+  head entry behind the drain queue, ``top_read_flood`` in the team
+  simulator ended with 64 completions outstanding after 3,000,000 cycles
+  (``top_read_flood_small`` failed the same way with the head register).
+  At both ends every connection's receiver stayed at its expected PSN with
+  about 45 PSNs sent beyond it, each sender's oldest unacknowledged PSN was
+  that expected PSN, and 20 of the 32 connections of one end showed one
+  retry at rest, so the expected PSN was not resent or not admitted. The
+  last READ of every connection never completed. This is the same outcome
+  as with the pipelined receive side of the work-queue fetch. The cause has
+  not been found, and the committed design, which passes both tests, keeps
+  the drain as it was.
 - ``vtr_ack_engine``: a placed packet that waits at the receiver side's
   intake when a destroy or move to error clears its connection runs after
   the clear and can leave a pending entry, which the next command on that
@@ -279,16 +297,19 @@ Timing and layout
 - Every unit meets 3,000 ps at full size by the synthesis layout
   estimate. The seven units changed last (register block, placement, gap
   tracker, work-queue fetch, completion unit, ACK engine and packet
-  builder) and the host port were rerun alone on the current RTL. The
-  closest is placement at 21 ps, after its walker grew to 32 walks, and
-  then the builder at 54 ps. The whole design misses by 76.2 ps on the current RTL (``make
-  synth``), on a path from the read pointer of the ACK engine's receive
-  drain queue, through the pick of the head entry's next bit and the
-  receive sequence sum, into the work-queue fetch's request key over the
-  receive descriptor consume. The same run on the tree that still had the
-  pipelined receive side of the work-queue fetch met by 0.4 ps. A register
-  slice on the ACK engine's drain outputs would cut the path, and has not
-  been built. Figures in :doc:`architecture`, "Timing at full size".
+  builder) were rerun alone on the current RTL, the closest by 54 ps (the
+  builder). The whole design missed by 76.2 ps (``make synth``) before
+  expiries marked the PSNs above the highest SACK, on a path from the read pointer of the ACK engine's
+  receive drain queue, through the pick of the head entry's next bit and
+  the receive sequence sum, into the work-queue fetch's request key over
+  the receive descriptor consume. On the current RTL it met by 2.5 ps on
+  the same path. The path itself is unchanged, and a figure this close to
+  zero moves by tens of picoseconds between runs, so we still count it as
+  open. A two-entry register slice on the drain outputs gave 19.4 ps, and
+  67.8 ps with the new expiry marks, and a register for the drain queue's
+  head entry gave 105.4 ps, but neither is kept because the READ flood
+  stalled with both (see Units). Figures in :doc:`architecture`,
+  "Timing at full size".
 - ``make pnr`` has not routed clean, so there is no routed timing, no
   equivalence check of a routed netlist and no gate-level test. At 256
   connections the block is 501,481 cells and 554 macros after synthesis.
