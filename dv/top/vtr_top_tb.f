@@ -37,4 +37,8 @@ dv/top/vtr_top_traffic_test.sv
 dv/top/vtr_top_wait_long_message_test.sv
 dv/top/vtr_top_wait_lost_first_test.sv
 dv/top/vtr_top_wire_format_test.sv
+dv/top/vtr_top_refusal_recreate_test.sv
+dv/top/vtr_top_invalid_nak_test.sv
+dv/top/vtr_top_ack_rate_test.sv
+dv/top/vtr_top_rx_mixed_test.sv
 dv/top/vtr_top_tb.sv

@@ -175,6 +175,26 @@ module vtr_top_tb #(
     initial names.push_back("top_wire_format");
   end
 
+  if (held(30, 0)) begin : g_refusal_recreate
+    vtr_top_refusal_recreate_test u_refusal_recreate ();
+    initial names.push_back("top_refusal_recreate");
+  end
+
+  if (held(31, 0)) begin : g_invalid_nak
+    vtr_top_invalid_nak_test u_invalid_nak ();
+    initial names.push_back("top_invalid_nak");
+  end
+
+  if (held(32, 0)) begin : g_ack_rate
+    vtr_top_ack_rate_test u_ack_rate ();
+    initial names.push_back("top_ack_rate");
+  end
+
+  if (held(33, 0)) begin : g_rx_mixed
+    vtr_top_rx_mixed_test u_rx_mixed ();
+    initial names.push_back("top_rx_mixed");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
