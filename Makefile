@@ -66,10 +66,10 @@ CI_TEST_TIMEOUT    ?= 4800
 CI_ELAB_TIMEOUT    ?= 600
 CI_MUTANTS_TIMEOUT ?= 1500
 
-.PHONY: help lint test measure coverage elab synth synth-units mutants model formal pnr ci clean tool-versions
+.PHONY: help lint test measure coverage coverage-top elab synth synth-units mutants model formal pnr ci clean tool-versions
 
 help:
-	@echo "targets: lint test measure coverage elab synth synth-units mutants model formal pnr ci clean"
+	@echo "targets: lint test measure coverage coverage-top elab synth synth-units mutants model formal pnr ci clean"
 	@echo "options: T=<test regex> SIM=verilator|sim|all JOBS=<n>"
 
 # A check prints exactly one PASS or FAIL line, and on failure the end of its log.
@@ -119,6 +119,14 @@ COVERAGE_BUILD_TIMEOUT ?= 2400
 coverage:
 	@$(PYTHON) scripts/run_tests.py --coverage --jobs $(JOBS) --out $(BUILD)/coverage \
 	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) $(if $(T),--filter '$(T)')
+
+# Top-level tests with coverage on one build of the short set (dv/top/tests_coverage.tsv),
+# outside CI, because that build alone takes most of an hour on a loaded machine
+COVERAGE_TOP_BUILD_TIMEOUT ?= 5400
+
+coverage-top:
+	@$(PYTHON) scripts/run_tests.py --coverage --manifest tests_coverage.tsv --jobs $(JOBS) \
+	  --out $(BUILD)/coverage-top --build-timeout $(COVERAGE_TOP_BUILD_TIMEOUT) $(if $(T),--filter '$(T)')
 
 elab:
 	@mkdir -p $(ELAB_DIR); \
