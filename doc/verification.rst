@@ -111,6 +111,17 @@ the default build unless the table says otherwise:
    * - ``top_admission_refusal``
      - SEND before its receive descriptor (RNR and retry), bounds fault in
        mid-message (access NAK, error and flush), CQE order and contents.
+   * - ``top_refusal_recreate``
+     - a WRITE refused for access at PSN ``r`` leaves B's refusal mark set,
+       both ends are destroyed and created again with A's initial PSN at
+       ``r + 1``, and the new SEND, WRITE and READ traffic is admitted and
+       placed with no ``ACCESS`` drop.
+   * - ``top_invalid_nak``
+     - one packet in mid-message replaced on the link by a copy with FIRST
+       set, so B sends an invalid NAK. A enters error with
+       ``REMOTE_INVALID`` and flushes the later messages. Because only an
+       access refusal sets a mark, every packet above the refused PSN that
+       reached B is placed, and the model checks those bytes.
    * - ``top_read_reorder``
      - two READs swapped on the link, data and completion order.
    * - ``top_read_reorder_responses``
@@ -179,6 +190,24 @@ the default build unless the table says otherwise:
        at this rate.
    * - ``top_rx_small_send_conns``
      - the same SENDs over 8 connections in turn, at the 1 us host latency.
+   * - ``top_rx_mixed``
+     - 2,000 64-byte packets on one connection, one every 6 cycles, in
+       groups of a WRITE, a READ_REQUEST of the bytes that WRITE wrote, a
+       SEND and a second WRITE. Each READ_RESPONSE must carry the new bytes,
+       each SEND must land in its own buffer with its CQE, and the final ACK
+       and query must show every PSN. The bench acknowledges the
+       READ_RESPONSE packets and, as a sender must, waits and resends after
+       an RNR NAK.
+   * - ``top_ack_rate``
+     - 2,000 64-byte WRITEs on one connection, one every 6 cycles, without
+       ACK_REQ and with ``ACK_COALESCE`` at 1. Every ACK frame at the port
+       is checked (forward only, no bitmap, bytes landed before it) and
+       their rate is reported.
+   * - ``top_ack_rate_conns``
+     - ``top_ack_rate`` over 8 connections in turn. A request then never
+       has to merge with an earlier one of its connection if the ACK path
+       keeps up with one request every 6 cycles, so at least 98% of the
+       packets must get an ACK frame of their own.
    * - ``top_recovery``
      - 8 connections of 8 KiB writes, 0.1% loss and 1% reordering, goodput
        against the same load without loss.
@@ -471,10 +500,14 @@ timers fire at deadline or one tick later, once     ``vtr_rto_timer_tb``, proof 
 100 Gb/s payload both ways                          ``top_throughput``            ``make test``
 one 64-byte packet every 6 cycles                   ``top_rx_small``,             ``make test``
                                                     ``top_rx_small_send``,
-                                                    ``top_rx_small_send_conns``
+                                                    ``top_rx_small_send_conns``,
+                                                    ``top_rx_mixed``
+ACK frames at one request per packet                ``top_ack_rate``,             ``make test``
+                                                    ``top_ack_rate_conns``
 goodput at least 95% of lossless                    ``top_recovery``,             ``make test``
                                                     ``top_recovery_throughput``
-90% line and branch coverage                        all tests in Verilator        ``make coverage``
+90% line and branch coverage                        all tests in Verilator        ``make coverage``,
+                                                                                  ``make coverage-top``
 30 mutants caught                                   mutant table                  ``make mutants``
 timing at 333 MHz, routed, equivalent               synthesis and layout          ``make synth``, ``make pnr``
 =================================================== ============================= ==================
@@ -531,6 +564,58 @@ coverage T='^csr_'``), it covers 846 of the 850 csr lines (99.5%) and 455
 of the 460 branches (98.9%), and leaves only the unreachable decode arm in
 ``vtr_csr_table_seq.v``.
 ``vtr_top.v`` is below the target only because no top-level run is counted.
+
+Top-level coverage
+~~~~~~~~~~~~~~~~~~
+
+``make coverage-top`` measures the top-level tests alone, on one Verilator
+build of the bench with every test module at the default size. Two changes
+make that build finish where the coverage builds above did not. The bench
+files carry no coverage points (``dv/top/vtr_top_coverage.vlt``), because
+only the RTL is counted, and the C++ is compiled at ``-O1`` in place of
+Verilator's ``-Os`` (``dv/top/vtr_top_tb_coverage.f``). The rows are in
+``dv/top/tests_coverage.tsv``, one seed each. The build limit is 5,400 s.
+
+We ran it on the shared 8-core machine at ``JOBS=2``. With the short set
+alone (``TEST_SET=1``) the build took 335 s at a load average of about 10
+and the six runs 57 s together. With every test module the build took
+1,137 s at a load average of about 23, and the 32 runs 2,145 s in all, of
+which ``top_rx_small_send`` took most, because it fails and waits out its
+CQEs. Apart from that row, no run took more than 94 s. The pacing, read
+flood, throughput and recovery rows and the rows of the smallest build are
+not in the set.
+
+======================== ==================== ====================
+Unit                     Lines                Branches
+======================== ==================== ====================
+``vtr_ack_engine``       98.9% (612/619)      96.2% (282/293)
+``vtr_cc``               99.2% (126/127)      96.4% (53/55)
+``vtr_completion``       93.5% (243/260)      87.7% (100/114)
+``vtr_csr``              96.9% (824/850)      91.7% (422/460)
+``vtr_ctx_store``        98.8% (158/160)      94.0% (79/84)
+``vtr_gap_tracker``      99.2% (386/389)      98.6% (138/140)
+``vtr_host_port``        100.0% (87/87)       100.0% (44/44)
+library (``rtl/lib``)    100.0% (175/175)     96.2% (75/78)
+``vtr_pacer``            67.0% (551/822)      42.1% (182/432)
+``vtr_placement``        99.6% (709/712)      97.0% (359/370)
+``vtr_rto_timer``        91.9% (331/360)      82.1% (87/106)
+``vtr_rx_parser``        100.0% (536/536)     97.4% (188/193)
+``vtr_tx_builder``       98.3% (761/774)      96.6% (455/471)
+``vtr_top.v``            100.0% (18/18)       100.0% (10/10)
+``vtr_wq_fetch``         85.3% (957/1,122)    84.8% (356/420)
+all RTL                  92.3% (6,474/7,011)  86.5% (2,830/3,270)
+======================== ==================== ====================
+
+Every run passed apart from the three listed as failing
+(``top_rx_small_send``, ``top_rx_small_send_conns`` and
+``top_ack_rate_conns``), whose data is counted too. The pacer is low
+because every connection of these tests runs at the peak of 100 Gb/s, so
+the wheels, the coarse slots and the rate arithmetic are barely used; the
+pacing rows that exercise them are outside the set. ``vtr_top.v`` reaches
+100% of both. The unit-bench figures above were taken on earlier RTL with
+fewer lines, so the two sets are not merged here. The build and runs
+together took about 55 minutes on the loaded machine, so ``make
+coverage-top`` stays out of CI.
 
 Status
 ------
