@@ -189,8 +189,9 @@ module vtr_top_ack_rate_test;
     // RATES
     cycles = env.u_link.ba.last_out - env.u_link.ba.first_out + 1;
     $display(
-        "MEASURE %s: %0d 64-byte WRITEs on %0d connections taken in %0d cycles, one every %0.2f cycles (target 6, make test)",
-        name, env.u_link.ba.frames_out, conn_count, cycles, real'(cycles) / real'(PACKETS));
+        "MEASURE %s: %0d 64-byte WRITEs on %0d connection%s taken in %0d cycles, one every %0.2f cycles (target 6, make test)",
+        name, env.u_link.ba.frames_out, conn_count, conn_count > 1 ? "s" : "", cycles,
+        real'(cycles) / real'(PACKETS));
     if (env.u_link.ba.frames_out == PACKETS && cycles > longint'(SPACING * PACKETS + 64))
       env.fail($sformatf("receive path took one packet every %0.2f cycles", real'(cycles) / real'(PACKETS)));
     ack_spacing = ack_count > 1 ? real'(last_ack - first_ack) / real'(ack_count - 1) : 0.0;
