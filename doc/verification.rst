@@ -579,11 +579,15 @@ Verilator's ``-Os`` (``dv/top/vtr_top_tb_coverage.f``). The rows are in
 We ran it on the shared 8-core machine at ``JOBS=2``. With the short set
 alone (``TEST_SET=1``) the build took 335 s at a load average of about 10
 and the six runs 57 s together. With every test module the build took
-1,137 s at a load average of about 23, and the 32 runs 2,145 s in all, of
-which ``top_rx_small_send`` took most, because it fails and waits out its
-CQEs. Apart from that row, no run took more than 94 s. The pacing, read
-flood, throughput and recovery rows and the rows of the smallest build are
-not in the set.
+1,137 s at a load average of about 23. The 32 rows of the first call took
+2,145 s in all, most of it in ``top_rx_small_send``, which fails and waits
+out its CQEs, and no other row took more than 94 s. ``top_pacing_64``,
+``top_throughput`` and ``top_recovery`` were then run on the same build with
+the runner's command and took 1,312 s, 144 s and 317 s. They are in the
+set now, and the figures below are the merge of all 35 runs.
+``top_read_flood`` did not end within 1,500 s there either, so it is left
+out, with the 1,024-connection pacing row, the ``_sva`` rows and the rows of
+the smallest build.
 
 ======================== ==================== ====================
 Unit                     Lines                Branches
@@ -591,31 +595,29 @@ Unit                     Lines                Branches
 ``vtr_ack_engine``       98.9% (612/619)      96.2% (282/293)
 ``vtr_cc``               99.2% (126/127)      96.4% (53/55)
 ``vtr_completion``       93.5% (243/260)      87.7% (100/114)
-``vtr_csr``              96.9% (824/850)      91.7% (422/460)
-``vtr_ctx_store``        98.8% (158/160)      94.0% (79/84)
+``vtr_csr``              97.9% (832/850)      93.3% (429/460)
+``vtr_ctx_store``        98.8% (158/160)      97.6% (82/84)
 ``vtr_gap_tracker``      99.2% (386/389)      98.6% (138/140)
 ``vtr_host_port``        100.0% (87/87)       100.0% (44/44)
 library (``rtl/lib``)    100.0% (175/175)     96.2% (75/78)
-``vtr_pacer``            67.0% (551/822)      42.1% (182/432)
-``vtr_placement``        99.6% (709/712)      97.0% (359/370)
-``vtr_rto_timer``        91.9% (331/360)      82.1% (87/106)
+``vtr_pacer``            80.5% (662/822)      63.0% (272/432)
+``vtr_placement``        99.6% (709/712)      97.3% (360/370)
+``vtr_rto_timer``        95.3% (343/360)      90.6% (96/106)
 ``vtr_rx_parser``        100.0% (536/536)     97.4% (188/193)
-``vtr_tx_builder``       98.3% (761/774)      96.6% (455/471)
+``vtr_tx_builder``       98.3% (761/774)      96.8% (456/471)
 ``vtr_top.v``            100.0% (18/18)       100.0% (10/10)
 ``vtr_wq_fetch``         85.3% (957/1,122)    84.8% (356/420)
-all RTL                  92.3% (6,474/7,011)  86.5% (2,830/3,270)
+all RTL                  94.2% (6,605/7,011)  89.9% (2,941/3,270)
 ======================== ==================== ====================
 
 Every run passed apart from the three listed as failing
 (``top_rx_small_send``, ``top_rx_small_send_conns`` and
-``top_ack_rate_conns``), whose data is counted too. The pacer is low
-because every connection of these tests runs at the peak of 100 Gb/s, so
-the wheels, the coarse slots and the rate arithmetic are barely used; the
-pacing rows that exercise them are outside the set. ``vtr_top.v`` reaches
-100% of both. The unit-bench figures above were taken on earlier RTL with
-fewer lines, so the two sets are not merged here. The build and runs
-together took about 55 minutes on the loaded machine, so ``make
-coverage-top`` stays out of CI.
+``top_ack_rate_conns``), whose data is counted too. Without
+``top_pacing_64`` the pacer reached 67.0% of lines and 42.1% of branches,
+because the connections of every other test run at the peak of 100 Gb/s. The
+unit-bench figures above were taken on earlier RTL with fewer lines, so the
+two sets are not merged here. A whole call takes more than an hour on the
+loaded machine, so ``make coverage-top`` stays out of CI.
 
 Status
 ------
