@@ -80,6 +80,19 @@ runs in both (see :doc:`verification`, "Builds and runs").
   model every few hundred cycles, as ``top_pacing`` does, or keeping a
   count of owed completions in the model, would remove it. Their time-out
   is 1,800 s.
+- ``top_ack_rate_conns`` (2,000 64-byte WRITEs over 8 connections in turn,
+  one every 6 cycles, ``ACK_COALESCE`` at 1, no ACK_REQ): the port takes
+  one packet every 6.00 cycles, every packet is placed and every ACK frame
+  is correct, but instance A sends 567 ACK frames for the 2,000 requests,
+  one every 21.28 cycles, where at least 1,960 were due. Each connection
+  gets a packet every 48 cycles, so its request merges into the one before
+  only when the ACK path falls behind one request every 6 cycles, the
+  receive budget of every per-packet loop. On one connection
+  (``top_ack_rate``, which reports the figure and does not judge it) 336
+  frames leave, one every 35.56 cycles. The ACK engine's bench, with its
+  model of the builder, gave 7.91 cycles per event on four connections, so
+  the limit lies in the real builder's ACK frames or between the two
+  units. Which one has not been traced.
 - ``tx_builder_small``: 64-byte WRITEs of 32 connections leave the builder
   one every 3.99 cycles (4.01 in Verilator), where the stream takes one
   every 3. The builder's context store port sets the limit (see Units).
@@ -103,13 +116,19 @@ Missed targets
 - Clock: the whole design misses 3,000 ps by 76.2 ps at full size (``make
   synth``, see below). Every unit alone meets it.
 - Layout: ``make pnr`` has not routed clean (see below).
-- Coverage is measured without any top-level test (``make coverage``):
-  99.4% of lines and 98.0% of branches over the unit benches, and every
-  unit at 90% or more except the top file ``vtr_top.v`` (72.2% of lines,
-  60.0% of branches), which only the initialization bench reaches. Both
-  top-level coverage builds stopped at the 2,400 s build limit on the
-  shared machine. By file, ``vtr_ram_1r1w.v`` is also below the target in
-  branches (85.7%): the two guards against a write or read address past the
+- Coverage of the unit benches (``make coverage``) is 99.4% of lines and
+  98.0% of branches, and every unit is at 90% or more except the top file
+  ``vtr_top.v`` (72.2% of lines, 60.0% of branches), which only the
+  initialization bench reaches there. Both top-level builds of ``make
+  coverage`` stopped at the 2,400 s build limit on the shared machine. The
+  top-level tests alone (``make coverage-top``, 35 rows, see
+  :doc:`verification`) reach 94.2% of lines and 89.9% of branches, and
+  ``vtr_top.v`` 100% of both. By unit they leave the pacer (80.5%, 63.0%),
+  the work-queue fetch (85.3%, 84.8%) and the completion unit (93.5%,
+  87.7%) below the target in lines or branches.
+  The two sets have not been merged on the current RTL. By file,
+  ``vtr_ram_1r1w.v`` is also below the target in branches (85.7%) in the
+  unit benches: the two guards against a write or read address past the
   last row of a depth that is not a power of two are never false, because
   the bound checker rules such addresses out. No exclusion has been written
   for them. Coverage, formal and the SVA runs of the formal properties are
@@ -202,8 +221,9 @@ Units
   ``ACK_COALESCE`` of 4. Run by hand with ``+coalesce=1`` it still takes
   2.58 cycles per event on one connection, but 7.91 on four connections in
   turn, because the bench's builder model, which takes about 8 cycles per
-  ACK, then builds one for 393 of the 400 packets. The real builder's rate
-  at one ACK request per packet has not been measured.
+  ACK, then builds one for 393 of the 400 packets. With the real builder
+  the top level sends one ACK frame every 21.28 cycles on eight connections
+  (``top_ack_rate_conns``, above) and every 35.56 on one.
 - ``vtr_tx_builder`` overlaps snapshots, descriptor lookups, transmit
   checks and record updates of different connections, but every packet
   needs four requests on its one context store port (two snapshots, the
@@ -251,12 +271,27 @@ Units
   The rate holds at 6.00 cycles, with about 10% margin. Offered one packet
   every 4 cycles in a trial (a probe outside the repository), admission
   committed one every 5.48 cycles, limited by the fence.
-- The refusal mark of the gap tracker is set only by an access refusal. An
+- The specification sets a refusal mark only on an access refusal. An
   invalid NAK also moves the sender to error, but packets above an
-  invalid-refused PSN that were already on the wire are still admitted and
-  placed. This was found by reading and has not been seen in a test.
-  Clearing the mark by a create is not covered by a test either, because
-  no bench re-creates a connection that holds a mark.
+  invalid-refused PSN that were already on the wire are admitted and placed,
+  as the specification says. ``top_invalid_nak`` shows it: after the
+  refusal of one packet in mid-message, the 16 packets A had sent above it
+  were all placed, the rest of the faulty message and the whole of the
+  next message, which A then flushed. Bytes of messages that complete in
+  error therefore reach host memory. A mark set on an invalid refusal too
+  would stop that, and is a change of the specification that has not been
+  made. Clearing the mark by a create is covered by
+  ``top_refusal_recreate``, which passes.
+- At one SEND every 24 cycles on one connection and 100 cycles of host
+  latency (``top_rx_mixed``, a quarter of its packets), 30 to 37 of the
+  500 SENDs met a posted receive descriptor that was not yet cached and
+  were NAKed with RNR (seeds 1 to 3 in the team simulator, seed 1 in
+  Verilator), about one every 15 SENDs. The specification allows that, and
+  the bench resends after the wait, so the test passes and every
+  READ_RESPONSE, SEND and WRITE is right. The receive descriptor cache of
+  one connection therefore refills more slowly than one descriptor every
+  24 cycles here, which points at the same limit as ``top_rx_small_send``
+  at a quarter of its SEND rate. It has not been traced.
 
 Verification
 ------------
@@ -274,8 +309,15 @@ Verification
   its read was in flight). That was not traced, and the option is not used.
 - The pacing rows have an hour of wall time, because their Verilator runs
   take 10 minutes or more on a loaded machine.
-- ``make coverage`` now builds the top-level bench with every test module
-  and coverage on. That build has not finished on the shared machine.
+- ``make coverage`` builds the top-level bench with every test module and
+  coverage on. That build has not finished on the shared machine. ``make
+  coverage-top`` builds the same bench with the bench's own coverage points
+  off and the C++ at ``-O1``, which took 1,137 s at a load average of 23.
+  On that build every top-level test we ran ended within 1,312 s except
+  ``top_read_flood``, which had not ended after 1,500 s, where the team
+  simulator passes it in about 250 s. That adds to the doubt whether the
+  read flood stalls in Verilator rather than runs slowly. It is left out
+  of the coverage set, with the 1,024-connection pacing row.
 - Lateness at the MAC port is measured (``PORT_LATE_*``) but has no bound
   in the specification. The release is not seen at the top's ports, so the
   pacing tests bound each rate and the peak from the first beats with the
