@@ -929,7 +929,10 @@ module vtr_top_env #(
     /*verilator no_inline_task*/
     longint deadline;
     deadline = cycle + limit;
-    while (!(model.quiet() && u_link.ab.idle() && u_link.ba.idle() && u_a.u_mem.idle() && u_b.u_mem.idle())) begin
+    // The model walks every posted descriptor when asked, so it is asked
+    // only once the link and memories are idle, and then every 64 cycles.
+    while (!(u_link.ab.idle() && u_link.ba.idle() && u_a.u_mem.idle() && u_b.u_mem.idle() &&
+             (cycle % 64 == 0) && model.quiet())) begin
       @(posedge clk);
       if (cycle > deadline) begin
         fail($sformatf("%0d completions outstanding after %0d cycles", model.outstanding(), limit));
