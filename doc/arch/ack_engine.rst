@@ -131,6 +131,14 @@ READ_RESPONSE end whose read sequence matches the expected one is passed to
 the send side as a completed read, and a mismatch raises ``REMOTE_INVALID``
 on the receive fault port.
 
+Consumes, activations and read sequence mismatches leave the drain through
+one two-entry register slice (``vtr_skid``), so they keep drain order among
+themselves, and the pick, the pending lookup and the receive sequence sum
+end at the slice instead of in the work-queue fetch. A host write error is
+offered only while the slice is empty, and the drain pushes nothing into the
+slice while one waits. A receive fault therefore never overtakes a consume
+or activation drained before it, and is never starved by a busy drain.
+
 A packet whose own bit stays above the placed PSN keeps its length, slot or
 read sequence in the pending table (``PEND_DEPTH`` entries in flops, matched
 on connection, generation and PSN) until the drain reaches it. These are
@@ -340,6 +348,9 @@ Storage
    * - Drain queue
      - 8 x 221 bits
      - ``vtr_fifo`` in flops
+   * - Drain output slice
+     - 2 x (``W`` + 58) bits
+     - ``vtr_skid``
    * - Event slots
      - 4 per side, about 180 bits on the receiver side and 150 on the
        sender side
@@ -549,7 +560,8 @@ Rules for verifiers
 - At most one ordinary request per connection is queued. A NAK arriving while
   one for the same connection is queued is dropped.
 - Receive completions come in receive sequence order and read activations in
-  PSN order.
+  PSN order. A receive fault is never taken while a completion or activation
+  that the drain passed before it waits to be taken.
 - Both locks are written back within 16 cycles of their response.
 - The receiver side holds at most one responder lock per connection, and
   writes it back exactly once however many events joined it. A record handed

@@ -199,6 +199,12 @@ module vtr_ack_engine_chk #(
   assert property (@(posedge clk) disable iff (rst) !rst && drain_push |-> drain_space)
   else $error("%m: drain queue push while full");
 
+  // A receive fault waits for every consume and activation drained before it
+  a_rfault_order :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && m_rfault_valid && m_rfault_ready |-> !m_rdesc_consume_valid && !m_rwork_activate_valid)
+  else $error("%m: receive fault taken with a consume or activation waiting");
+
   // RESERVATIONS
   a_reserve_free :
   assert property (@(posedge clk) disable iff (rst) !rst && pend_reserve |-> pend_free)

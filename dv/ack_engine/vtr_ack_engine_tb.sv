@@ -1333,14 +1333,26 @@ module vtr_ack_engine_tb;
     ready_hold = 0;
     repeat (40) @(posedge clk);
     if (naks_built[1] != 1) fail($sformatf("%0d NAKs built, expected 1", naks_built[1]));
-    // a host write error is a receive fault, reported to the register block as well
-    rx_build(3, 1);
+    // a host write error is a receive fault, reported to the register block as
+    // well, and it waits behind a consume that was drained before it
+    rx_pkts[3].push_back('{opcode: `VTR_OPC_SEND, first: 1, last: 1, ack_req: 0, msg_id: 0,
+                           msg_len: 100, rslot: 0});
+    rx_pkts[3].push_back('{opcode: `VTR_OPC_WRITE, first: 1, last: 1, ack_req: 0, msg_id: 1,
+                           msg_len: 64, rslot: 0});
+    exp_consume_len[3].push_back(100);
+    stall_drain = 1;
+    send_placed(3, 0);
+    repeat (30) @(posedge clk);
     rfaults_expected = 1;
     inject_write_error = 1;
-    send_placed(3, 0);
+    send_placed(3, 1);
     inject_write_error = 0;
     repeat (40) @(posedge clk);
+    if (rfaults_expected == 0) fail("receive fault taken ahead of a waiting consume");
+    stall_drain = 0;
+    repeat (40) @(posedge clk);
     if (rfaults_expected != 0) fail("no receive fault for a host write error");
+    if (exp_consume_len[3].size() != 0) fail("consume ahead of the receive fault missing");
     if (merges != 1 || last_nak_psn != 24'h10)
       fail($sformatf("%0d NAKs merged, PSN %0h named", merges, last_nak_psn));
   endtask

@@ -865,33 +865,85 @@ module vtr_ack_rx #(
   assign is_resp_end = d_live && pick_end && pick_rreq;
   assign is_read_req = d_live && !pick_end && pick_rreq;
   assign read_expect = d_read_base + read_step_reg;
-  assign resp_match = pick_data[SEQ_W-1:0] == read_expect;
+  assign resp_match  = pick_data[SEQ_W-1:0] == read_expect;
 
-  assign m_rdesc_consume_valid = is_send_end;
-  assign m_rdesc_consume_conn = d_conn;
-  assign m_rdesc_consume_gen = d_gen;
-  assign m_rdesc_consume_seq = d_recv_base + recv_step_reg;
-  assign m_rdesc_consume_byte_count = pick_data;
+  // DRAIN OUTPUT SLICE
+  // Consumes, activations and read sequence mismatches share one slice, so
+  // they leave in drain order. The slice cuts the pick, the pending table
+  // lookup and the sequence sum off the work-queue fetch's request registers.
+  localparam OUT_CONSUME = 2'd0;
+  localparam OUT_ACTIVATE = 2'd1;
+  localparam OUT_MISMATCH = 2'd2;
+  localparam OUT_W = 2 + CONN_W + `VTR_GEN_W + SEQ_W + 32;
 
-  assign m_rwork_activate_valid = is_read_req;
-  assign m_rwork_activate_conn = d_conn;
-  assign m_rwork_activate_gen = d_gen;
-  assign m_rwork_activate_rslot = pick_data[9:0];
+  wire                  out_valid;
+  wire                  out_ready;
+  wire [           1:0] out_kind;
+  wire [     OUT_W-1:0] out_data;
+  wire                  slice_valid;
+  wire                  slice_ready;
+  wire [     OUT_W-1:0] slice_data;
+  wire [           1:0] slice_kind;
+  wire [    CONN_W-1:0] slice_conn;
+  wire [`VTR_GEN_W-1:0] slice_gen;
+  wire [     SEQ_W-1:0] slice_seq;
+  wire [          31:0] slice_word;
+  wire                  slice_empty;
+  wire                  slice_fault;
+  wire                  host_fault;
+  wire                  error_space;
+
+  assign mismatch_fault = is_resp_end && !resp_match;
+  assign out_kind = is_read_req ? OUT_ACTIVATE : mismatch_fault ? OUT_MISMATCH : OUT_CONSUME;
+  assign out_valid = (is_send_end || is_read_req || mismatch_fault) && !fault_valid_reg;
+  assign out_data = {out_kind, d_conn, d_gen, d_recv_base + recv_step_reg, pick_data};
+
+  vtr_skid #(
+      .WIDTH(OUT_W)
+  ) u_out_slice (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(out_valid),
+      .s_ready(out_ready),
+      .s_data (out_data),
+      .m_valid(slice_valid),
+      .m_ready(slice_ready),
+      .m_data (slice_data)
+  );
+
+  assign {slice_kind, slice_conn, slice_gen, slice_seq, slice_word} = slice_data;
+  assign slice_empty = !slice_valid && out_ready;
+  assign slice_fault = slice_valid && slice_kind == OUT_MISMATCH;
+  assign slice_ready = slice_kind == OUT_ACTIVATE ? m_rwork_activate_ready :
+      slice_kind == OUT_MISMATCH ? m_rfault_ready && error_space : m_rdesc_consume_ready;
+
+  assign m_rdesc_consume_valid = slice_valid && slice_kind == OUT_CONSUME;
+  assign m_rdesc_consume_conn = slice_conn;
+  assign m_rdesc_consume_gen = slice_gen;
+  assign m_rdesc_consume_seq = slice_seq;
+  assign m_rdesc_consume_byte_count = slice_word;
+
+  assign m_rwork_activate_valid = slice_valid && slice_kind == OUT_ACTIVATE;
+  assign m_rwork_activate_conn = slice_conn;
+  assign m_rwork_activate_gen = slice_gen;
+  assign m_rwork_activate_rslot = slice_word[9:0];
 
   assign m_rdone_valid = is_resp_end && resp_match;
   assign m_rdone_conn = d_conn;
   assign m_rdone_gen = d_gen;
 
-  // Fault channel: host write errors first, then read sequence mismatches.
-  // A fault is offered only while its copy for the register block has room.
-  // Nothing else fills that queue, so the offer never drops once made.
-  wire error_space;
-  assign mismatch_fault = is_resp_end && !resp_match && error_space;
-  assign m_rfault_valid = error_space && (fault_valid_reg || mismatch_fault);
-  assign m_rfault_conn = fault_valid_reg ? fault_conn_reg : d_conn;
-  assign m_rfault_gen = fault_valid_reg ? fault_gen_reg : d_gen;
-  assign m_rfault_status = fault_valid_reg ? `VTR_ST_HOST_ERROR : `VTR_ST_REMOTE_INVALID;
-  assign fault_take = fault_valid_reg && m_rfault_ready && error_space;
+  // Fault channel: read sequence mismatches from the slice, and host write
+  // errors when the slice is empty. The drain pushes nothing into the slice
+  // while a write error waits, so a fault stays behind every output drained
+  // before it and the write error is not starved. A fault is offered only
+  // while its copy for the register block has room. Nothing else fills that
+  // queue, so the offer never drops once made.
+  assign host_fault = fault_valid_reg && slice_empty;
+  assign m_rfault_valid = error_space && (slice_fault || host_fault);
+  assign m_rfault_conn = slice_fault ? slice_conn : fault_conn_reg;
+  assign m_rfault_gen = slice_fault ? slice_gen : fault_gen_reg;
+  assign m_rfault_status = slice_fault ? `VTR_ST_REMOTE_INVALID : `VTR_ST_HOST_ERROR;
+  assign fault_take = host_fault && m_rfault_ready && error_space;
 
   vtr_fifo #(
       .WIDTH  (CONN_W + `VTR_GEN_W + `VTR_ST_W),
@@ -910,10 +962,7 @@ module vtr_ack_rx #(
       .almost_full()
   );
 
-  assign step = (is_send_end && m_rdesc_consume_ready) ||
-      (is_read_req && m_rwork_activate_ready) ||
-      (is_resp_end && resp_match && m_rdone_ready) ||
-      (mismatch_fault && m_rfault_ready && !fault_valid_reg);
+  assign step = (out_valid && out_ready) || (m_rdone_valid && m_rdone_ready);
   assign last_step = step && ((left_bits & ~(({{(MAP_W - 1) {1'b0}}, 1'b1}) << pick)) == 0);
   assign drain_out_ready = last_step || d_discard;
   // An event still at the intake holds no lock, so the command need not
