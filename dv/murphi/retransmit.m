@@ -698,6 +698,17 @@ begin
       s_rtx[p] := false;
     end;
     s_hole[s_una] := true;
+
+    -- tail past the highest SACK
+    for p: psn_t do
+      if s_una <= p & p < s_next then
+        if isundefined(s_high_sack) then
+          s_hole[p] := true;
+        elsif s_high_sack < p then
+          s_hole[p] := true;
+        end;
+      end;
+    end;
   end;
 end;
 
