@@ -318,16 +318,49 @@ retransmission.
 ACK frames
 ~~~~~~~~~~
 
-An ACK request takes a configuration snapshot (a generation mismatch or a
+The ACK frame path (``vtr_tx_ack``) has its own context store port. A
+request takes a configuration snapshot (a generation mismatch or a
 connection that is not ``READY`` drops the request), then locks the
 responder record, writes it back with ``ECN_SEEN`` cleared (and
 ``ACK_QUEUED`` cleared for an ordinary ACK) and builds the frame from the
 locked value: cumulative PSN and SACK base from ``PLACED_PSN``, the bitmap
 from ``PLACED_MAP`` with bit 0 cleared, SACK_VALID when the bitmap is not
 zero, ECN_ECHO from ``ECN_SEEN``, and for a NAK the refused PSN in the
-message id. The frame is two beats with Not-ECT. Between frames the stream
-takes an ACK first, unless four ACK frames have just gone in a row and a
-data frame is waiting.
+message id. The frame is two beats with Not-ECT.
+
+Requests and frames overlap in three steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Work
+   * - Request ring
+     - four entries, written in request order. Snapshots are asked in
+       order, and each answer is kept in its entry
+   * - Lock
+     - one responder lock at a time, taken in ring order. The writeback is
+       offered in the cycle after the answer, and the entry is handed to the
+       build step in the cycle the writeback is taken, or later when both
+       slots are busy. The next lock can be offered in the cycle after
+   * - Build
+     - header beats into one of two frame slots, then the two beats into the
+       checksum. The CRC and the checksum come back in order and complete
+       their slot, which leaves as two beats
+
+The store port offers a writeback first, then the lock, then a snapshot, and
+an offer that was not taken is held. A snapshot is asked only when no other
+answer is outstanding (``RESPONSE_LIMIT``). With ``RESPONSE_LIMIT`` at 3
+the path took one request every 5.00 cycles in the team simulator
+(``tx_builder_ack_rate``), but at the top level it then took store turns
+from the receive path, which needs three store requests for every packet.
+At ``ACK_COALESCE`` 1 and one 64-byte packet every 6 cycles the receive
+port fell to one packet every 6.51 cycles (``top_ack_rate_conns``). We keep one answer outstanding,
+so ACK requests merge in the ACK engine when the store is busy and the
+receive path keeps its rate. See the known issues for the figures.
+
+Between frames the stream takes an ACK first, unless four ACK frames have
+just gone in a row and a data frame is waiting.
 
 Storage
 -------
@@ -588,6 +621,11 @@ Frames are compared byte for byte, with the trailer from zlib's crc32.
        whenever they are free, a fast host, no page walks and ``tready``
        always high. Cycles per frame printed and checked against the
        stream's limit of one frame per beat count (3 beats), with 5% slack
+   * - ``ack_rate``
+     - one ACK or NAK request for each of 32 connections, held until all are
+       queued and then offered as fast as the driver can. Cycles per ACK
+       frame printed for frames 4 to 31 and checked against the receive
+       path's budget of 6
 
 The bench also checks every descriptor lookup (connection, sequence, take)
 and every translation request (connection, key, address, length, remote
@@ -627,6 +665,10 @@ of the test list (``make test T=tx_builder_``):
    * - 64-byte frames of different connections (``small``)
      - 3.99 to 4.01 cycles per frame of 3 beats against the stream's 3
        (fails, see Not built)
+   * - ACK frames of different connections (``ack_rate``)
+     - 7.50 cycles per frame against 6 (fails, see ACK frames). 5.00 with
+       three store answers outstanding, 20.00 with the earlier ACK path that
+       took one request at a time
    * - Payload reads in flight
      - 124, the host model's limit
    * - Frames compared byte for byte per run

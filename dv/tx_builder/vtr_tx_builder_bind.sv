@@ -150,3 +150,27 @@ bind vtr_tx_update vtr_tx_update_chk u_vtr_tx_update_chk (
     .held_count_reg     (held_count_reg),
     .hold_risk          (hold_risk)
 );
+
+bind vtr_tx_ack vtr_tx_ack_chk #(
+    .CONN_W(CONN_W)
+) u_vtr_tx_ack_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .m_ctx_valid  (m_ctx_valid),
+    .m_ctx_ready  (m_ctx_ready),
+    .m_ctx_op     (m_ctx_op),
+    .m_ctx_rec    (m_ctx_rec),
+    .m_ctx_conn   (m_ctx_conn),
+    .s_ctx_valid  (s_ctx_valid),
+    .s_ctx_ready  (s_ctx_ready),
+    .tag_count_reg(tag_count_reg),
+    .request_take (request_take),
+    .ring_full    (ring_full),
+    .slot_busy_reg(slot_busy_reg),
+    .slot_done_reg(slot_done_reg),
+    .hand_take    (hand_take),
+    .m_valid      (m_valid),
+    .m_ready      (m_ready),
+    .m_last       (m_last),
+    .lock_held    (lock_state_reg == 2'd3)
+);

@@ -405,6 +405,7 @@ module vtr_tx_builder_tb;
   longint unsigned walk_faults_seen = 0;  // host errors of a transmit check
   longint unsigned first_data_cycle = 0;
   longint unsigned data_starts[$];  // first beat cycle of every data frame
+  longint unsigned ack_starts[$];  // first beat cycle of every ACK frame
   int data_beats[$];
   longint unsigned last_data_cycle = 0;
 
@@ -1273,6 +1274,7 @@ module vtr_tx_builder_tb;
       end
       want = expect_ack.pop_front();
       ack_busy[want.conn] = 1'b0;
+      ack_starts.push_back(got.first_cycle);
     end else begin
       data_frames++;
       if (first_data_cycle == 0) first_data_cycle = cycle;
@@ -1333,6 +1335,7 @@ module vtr_tx_builder_tb;
   int ackreq_gen_q [$];
   int ackreq_syn_q [$];
   int ackreq_psn_q [$];
+  bit ackreq_hold = 1'b0;  // keep requests queued until a whole batch is set up
 
   always @(posedge clk) begin
     begin
@@ -1340,7 +1343,7 @@ module vtr_tx_builder_tb;
         ackreq_valid <= 1'b0;
       end else if (ackreq_valid && ackreq_ready) begin
         ackreq_valid <= 1'b0;
-      end else if (!ackreq_valid && ackreq_conn_q.size() != 0) begin
+      end else if (!ackreq_valid && !ackreq_hold && ackreq_conn_q.size() != 0) begin
         ackreq_conn     <= ackreq_conn_q.pop_front();
         ackreq_gen      <= ackreq_gen_q.pop_front();
         ackreq_syndrome <= ackreq_syn_q.pop_front();
@@ -1684,7 +1687,7 @@ module vtr_tx_builder_tb;
     wait (cycle >= watchdog_limit);
     $display("FAIL watchdog expired at cycle %0d", cycle);
     $display("  segment entries %0d, ACK state %0d, slots used %0d, free beats %0d",
-             dut.u_segment.entries_used_reg, dut.u_ack.state_reg, dut.u_stage.slots_used_reg,
+             dut.u_segment.entries_used_reg, dut.u_ack.lock_state_reg, dut.u_stage.slots_used_reg,
              dut.u_stage.free_beats_reg);
     $display("  queues: %0d releases, %0d reports, %0d data, %0d ACK frames, %0d reads",
              release_queue.size(), expect_report_conn.size(), expect_data.size(),
@@ -2050,6 +2053,35 @@ module vtr_tx_builder_tb;
           fail($sformatf("stream idle for %0d cycles while a summed packet waited",
                          idle_ready_cycles));
         else $display("PASS stream: 1 KiB frames back to back whenever staged in time");
+      end
+      "ack_rate": begin
+        // One ACK or NAK request for each of 32 connections, queued while
+        // held and then offered as fast as the driver can. Frames 4 to 31
+        // are timed at their first beats against the receive path's budget
+        // of one packet every 6 cycles.
+        longint unsigned cycles;
+        real per_frame;
+        conn_total = 32;
+        tready_percent = 100;
+        for (int conn = 0; conn < conn_total; conn++) create_conn(conn);
+        ackreq_hold = 1'b1;
+        for (int conn = 0; conn < conn_total; conn++) request_ack(conn, 1'b0);
+        ack_starts.delete();
+        ackreq_hold = 1'b0;
+        wait_idle(20000);
+        if (ack_starts.size() != conn_total) begin
+          fail($sformatf("ack_rate: %0d ACK frames for %0d requests", ack_starts.size(),
+                         conn_total));
+        end else begin
+          cycles = ack_starts[conn_total-1] - ack_starts[3];
+          per_frame = real'(cycles) / real'(conn_total - 4);
+          $display("MEASURE tx_builder_ack_rate: %0d ACK frames in %0d cycles, %0.2f cycles per frame (target 6)",
+                   conn_total - 4, cycles, per_frame);
+          if (per_frame > 6.0)
+            fail($sformatf("ack_rate: one ACK frame every %0.2f cycles, where one every 6 is due",
+                           per_frame));
+          else $display("PASS ack_rate: ACK frames at the receive path's rate");
+        end
       end
       "small": begin
         // 64-byte WRITEs, one message per packet, on 32 connections that are
