@@ -83,16 +83,41 @@ runs in both (see :doc:`verification`, "Builds and runs").
 - ``top_ack_rate_conns`` (2,000 64-byte WRITEs over 8 connections in turn,
   one every 6 cycles, ``ACK_COALESCE`` at 1, no ACK_REQ): the port takes
   one packet every 6.00 cycles, every packet is placed and every ACK frame
-  is correct, but instance A sends 567 ACK frames for the 2,000 requests,
-  one every 21.28 cycles, where at least 1,960 were due. Each connection
+  is correct, but instance A sends 914 ACK frames for the 2,000 requests,
+  one every 13.09 cycles, where at least 1,960 were due. Each connection
   gets a packet every 48 cycles, so its request merges into the one before
-  only when the ACK path falls behind one request every 6 cycles, the
-  receive budget of every per-packet loop. On one connection
-  (``top_ack_rate``, which reports the figure and does not judge it) 336
-  frames leave, one every 35.56 cycles. The ACK engine's bench, with its
-  model of the builder, gave 7.91 cycles per event on four connections, so
-  the limit lies in the real builder's ACK frames or between the two
-  units. Which one has not been traced.
+  only when the ACK path falls behind one request every 6 cycles. On one
+  connection (``top_ack_rate``, which reports the figure and does not judge
+  it) 344 frames leave, one every 34.73 cycles.
+
+  We traced it in the team simulator with monitors on the ACK frame path
+  and on the context store's request ports. The ACK frame path used to take
+  one request at a time and spent 20 cycles on each: 9 on its three store
+  requests and their answers, 10 on the header, checksum and beats, and one
+  idle. This gave 567
+  frames, one every 21.28 cycles (336 and 35.56 on one connection). The ACK
+  engine offered a request that the builder did not take in 10,492 of the
+  12,062 cycles, so its request path kept up. The frames never waited for
+  the stream, so the send arbitration played no part.
+
+  With the ACK frame path pipelined, the limit is the store's request
+  stage, which takes one request a cycle from all clients. Each packet
+  needs three requests on the receive side (the parser's configuration
+  snapshot and the ACK engine's lock and writeback), and each ACK frame
+  three more (snapshot, lock and writeback), so one ACK per packet needs
+  every store cycle. With three store answers outstanding the ACK frame
+  path sent all 2,000 frames, one every 6.98 cycles, but the receive port
+  fell to one packet every 6.51 cycles. The ACK engine's locks and
+  writebacks then waited for the store in 9,915 cycles, against 2,882 with
+  one answer outstanding. We keep one answer outstanding, so the
+  receive path holds its rate and ACK requests merge instead. Meeting both
+  needs an ACK frame with two store requests (the configuration fields
+  without a snapshot of their own), or a store that gives the receive
+  path's clients the first turn.
+- ``tx_builder_ack_rate``: 32 ACK requests on 32 connections leave the
+  builder as frames one every 7.50 cycles against 6, because the ACK frame
+  path keeps one store answer outstanding (see ``top_ack_rate_conns``).
+  With three outstanding it takes one every 5.00 cycles.
 - ``tx_builder_small``: 64-byte WRITEs of 32 connections leave the builder
   one every 3.99 cycles (4.01 in Verilator), where the stream takes one
   every 3. The builder's context store port sets the limit (see Units).
@@ -222,8 +247,8 @@ Units
   2.58 cycles per event on one connection, but 7.91 on four connections in
   turn, because the bench's builder model, which takes about 8 cycles per
   ACK, then builds one for 393 of the 400 packets. With the real builder
-  the top level sends one ACK frame every 21.28 cycles on eight connections
-  (``top_ack_rate_conns``, above) and every 35.56 on one.
+  the top level sends one ACK frame every 13.09 cycles on eight connections
+  (``top_ack_rate_conns``, above) and every 34.73 on one.
 - ``vtr_tx_builder`` overlaps snapshots, descriptor lookups, transmit
   checks and record updates of different connections, but every packet
   needs four requests on its one context store port (two snapshots, the
