@@ -21,6 +21,10 @@ We keep four stores:
 * the receive cache, 1,024 receive descriptors, set-associative on
   connection and receive sequence.
 
+The receive cache, the receive done index and the receive consume belong to
+the receive side (``vtr_wq_recv``), which has its own pipeline beside the
+engine. Everything else is served by the engine.
+
 Queue state
 -----------
 
@@ -28,8 +32,10 @@ Ring indices are free-running 16-bit counts, as on the host side. For the
 send queue we keep the producer index (doorbell), the fetch index (next
 descriptor to read), the take index (next descriptor to bind to a message)
 and the done index (descriptors completed). For the receive queue we keep
-the producer, fetch and done indices, and done is also the next receive
-sequence to complete. The binding counters are the next message sequence to
+the producer and fetch indices in the queue state, and the receive side
+keeps the done index, which is also the next receive sequence to complete,
+in a RAM of its own. The engine reads the done index beside the queue state
+word and never writes it. The binding counters are the next message sequence to
 bind, the next to retire, and the head and tail of the activated read work
 queue. Retirement also keeps the newest acknowledged limit and the READ
 credit (see Retire below).
@@ -86,21 +92,19 @@ move inside one set needs no special case.
 Operation
 ---------
 
-Every operation runs in one engine, one at a time, picked round robin among
-the waiting inputs, so the queue state, the map and the stores have no
-read-modify-write hazards. An operation reads the queue state word in its
-first cycles and writes it in its last. A map or cache access takes three
+Every send-side operation runs in one engine, one at a time, picked round
+robin among the waiting inputs, so the queue state, the map and the stores
+have no read-modify-write hazards. An operation reads the queue state word
+in its first cycles and writes it in its last. A map access takes three
 cycles. Acting on a doorbell takes about 7 cycles, a lookup that hits about
 12, a take 21, a retire about 10 per message and a descriptor beat about 10.
 
-Five paths stay outside the engine. Doorbells and wake-ups must never wait
-for it, the receive path needs the next two every six cycles, and the
-done-index query (see below) must not delay traffic. The
-receive cache has its own arbiter, in which admission lookups and engine
-requests take turns, so a lookup is answered at most six cycles after it is
-offered. The responder read work (``vtr_wq_rwork``) owns the read store's
-write port and the read free list, and answers a slot request in one
-cycle.
+Six paths stay outside the engine. Doorbells and wake-ups must never wait
+for it, the receive side (admission lookups and consumes) needs two
+operations every six cycles whatever the send side has queued, and the
+done-index query (see below) must not delay traffic. The responder read
+work (``vtr_wq_rwork``) owns the read store's write port and the read free
+list, and answers a slot request in one cycle.
 
 Doorbell
   A doorbell is taken in the cycle it is offered, whatever the engine is
@@ -246,7 +250,41 @@ Responder slots
 
 Receive consume
   ``rdesc_consume`` removes the cached descriptor of the sequence, completes
-  it with the byte count given and advances the receive done index.
+  it with the byte count given and advances the receive done index. It is
+  served by the receive side (below), not by the engine. A consume that
+  misses, for a stale generation or a sequence not cached, does nothing.
+
+Receive side
+  The receive side takes one cache operation a cycle from three clients in
+  turn: admission lookups (one in flight at a time), consumes, and the
+  engine's requests (insert a fetched descriptor, complete one at once with
+  ``FLUSHED``, walk the ring, clear the done index on create). The cache
+  (``vtr_wq_rcache``) reads the set in the cycle it takes the operation,
+  matches the ways and builds the new word in the next cycle, and writes it
+  and gives the result in the third. A set read in the cycle it is written
+  returns the old word, so the two words written last are forwarded by set,
+  the newer first, and operations on one set follow each other with no
+  stall.
+
+  A result that completes a descriptor pushes its CQE into the receive
+  side's own CQE queue (four entries) and writes the done index in the same
+  cycle. An operation that can complete one is taken only when the queue
+  has room for it and for the operations ahead of it, so the result never
+  waits. Each consume that hits queues its connection, at most once, for
+  the engine to look at again, because the consume returned receive credit
+  and a fetch may now be due. Send and receive CQEs are merged onto
+  ``m_cqe`` in turn, and the choice holds while ``m_cqe`` waits.
+
+  A walk starts once no write of the done index is in flight, reads the
+  done index from a second copy of its RAM and removes the cached
+  descriptors in ring order up to the fetch index given by the engine,
+  stopping at the first that misses. Consumes wait while it runs.
+  Admission lookups and consumes of a connection also wait from the cycle
+  the engine takes a fault, a command or a descriptor beat with an error of
+  that connection until the operation ends, so one taken after them sees
+  the walk they cause. Those of other connections go on. A create
+  completes (``m_cmd_done``) only after the receive side has cleared the
+  done index.
 
 Done-index query
   ``s_query`` names a connection, and ``m_query`` answers with its send and
@@ -260,6 +298,10 @@ Done-index query
   engine never waits for the query. The read data is taken only in the
   cycle after the query's own read, and the engine takes its own read data
   only in the cycle after its read, so neither sees the other's data.
+
+  The receive done index is read from the receive side's RAM in the same
+  cycle, at the same address. The receive side writes it in the cycle of
+  the completion, so the rules below hold for it with no forwarding.
 
   The engine keeps a connection's state in registers from its read to its
   write, and a long operation (a retire of many messages, a flush walk, or
@@ -279,8 +321,8 @@ Done-index query
   * every completion whose CQE was offered on ``m_cqe`` before the request
     was taken is counted, and so is every unsignaled completion before it
     in the ring;
-  * a completion counted can still have its CQE in the CQE queue (four
-    entries) or behind it, not yet written to the CQ;
+  * a completion counted can still have its CQE in the send or receive CQE
+    queue (four entries each) or behind it, not yet written to the CQ;
   * the indices of one connection never go back between two queries of
     one incarnation.
 
@@ -304,16 +346,19 @@ posting order, and error CQEs are written whether signaled or not. Our own
 host read errors and malformed descriptors are also reported on
 ``m_error`` so the connection state and the event can be set elsewhere.
 
-The walk runs in the engine, so a receive lookup from admission that was
-taken before it can still hit a descriptor that the walk then flushes.
-Admission must therefore drop packets of a connection in error by its
-context state, as the specification requires, and not rely on the cache.
+The walk runs in the engine, and its receive part on the receive side,
+which the engine starts and waits for. A receive lookup from admission that
+was taken before the fault can still hit a descriptor that the walk then
+flushes. Admission must therefore drop packets of a connection in error by
+its context state, as the specification requires, and not rely on the
+cache.
 
-Lookups of a connection are held from the cycle the engine takes a fault, a
-command or a descriptor beat with an error of that connection until the
-operation ends. A lookup taken after one of them therefore misses, because
-the receive walk comes near the end of the flush and would otherwise find
-the descriptor still cached. Lookups of other connections go on.
+Lookups and consumes of a connection are held on the receive side from the
+cycle the engine takes a fault, a command or a descriptor beat with an
+error of that connection until the operation ends. A lookup taken after one
+of them therefore misses, because the receive walk comes near the end of
+the flush and would otherwise find the descriptor still cached. Lookups of
+other connections go on.
 
 Destroy runs the same walk with no completions, marks the queue state free
 and then waits until every descriptor read that was in flight when the
@@ -329,8 +374,11 @@ Storage
      - Size
      - Wrapper and macro class
    * - Queue state
-     - ``CONN_COUNT`` x 411
+     - ``CONN_COUNT`` x 395
      - ``vtr_ram_1p``, SRAM
+   * - Receive done index, two copies
+     - 2 x ``CONN_COUNT`` x 16
+     - ``vtr_ram_1r1w``, SRAM
    * - Send store
      - 2,048 x 360
      - ``vtr_ram_1p``, SRAM
@@ -344,8 +392,8 @@ Storage
      - 512 x 8 x 52
      - ``vtr_ram_1p``, SRAM
    * - Receive cache
-     - 256 x 4 x 229
-     - ``vtr_ram_1p``, SRAM
+     - 256 x 4 x 239
+     - ``vtr_ram_1r1w``, SRAM
    * - Send and read free lists
      - 2,048 x 11, 1,024 x 10
      - ``vtr_fifo`` in RAM
@@ -358,16 +406,17 @@ Storage
    * - Doorbell indices
      - 2 x ``CONN_COUNT`` x 16
      - ``vtr_ram_1r1w``, SRAM
-   * - Doorbell, wake-up and park queues
-     - ``CONN_COUNT`` x 12, 15 and 12
+   * - Doorbell, wake-up, park and receive recheck queues
+     - ``CONN_COUNT`` x 12, 15, 12 and 15
      - ``vtr_fifo`` in RAM
    * - Pending doorbell and queued flags
-     - 4 x ``CONN_COUNT``
+     - 5 x ``CONN_COUNT``
      - flops
 
-After reset the unit clears the queue state, the map and the receive cache,
-one address a cycle for ``max(CONN_COUNT, MAP_SETS, RECV_SETS)`` cycles, and
-fills both free lists beside it, one slot a cycle. It then raises
+After reset the unit clears the queue state, the receive done index, the
+map and the receive cache, one address a cycle for ``max(CONN_COUNT,
+MAP_SETS, RECV_SETS)`` cycles, and fills both free lists beside it, one
+slot a cycle. It then raises
 ``init_done``. Every input is held off until then.
 
 Ports
@@ -537,11 +586,13 @@ Rules for verifiers
 - Send completions of a connection come in ring order. A signaled
   descriptor gets one, an unsignaled one only with an error status. Receive
   completions come in ring order with the byte count of ``rdesc_consume``,
-  or zero when flushed.
+  or zero when flushed. Send and receive completions can pass each other.
+- A consume taken before a fault, command or error beat of its connection
+  completes with ``SUCCESS``, and one taken after it misses, because the
+  walk has flushed the descriptor. Likewise a receive lookup taken after
+  one of them misses.
 - After an error every posted descriptor not yet completed completes with
   ``FLUSHED``, except the one named by the fault.
-- A receive lookup taken after a fault, command or error beat of its
-  connection misses.
 - ``rslot_alloc`` grants exactly when two slots are free, or one and the
   request is at the expected PSN.
 - A destroy completes only when no descriptor read of the connection is in
@@ -584,8 +635,10 @@ receive cache, so the sets and the store fill.
        later messages acknowledged and released by later credit while other
        connections retire. In twelve rounds a connection is destroyed and
        created again, alternately with credit left for READs not yet
-       acknowledged and with a READ held behind the limit. The test fails
-       unless each of these cases occurred
+       acknowledged and with a READ held behind the limit. Traffic goes on
+       in steps of 500 cycles, at most seven, until some connection is in
+       the state its round needs. The test fails unless each of these cases
+       occurred
    * - ``read_hold``
      - no READ credit for 15,000 cycles and fewer slot requests, so READs
        stay held while read work behind them is acknowledged. The slots are
@@ -649,7 +702,9 @@ the rates on directed traffic: 16 connections with 8 send and 8 receive
 descriptors each, every operation offered as soon as the port allows, and
 every completion counted. Takes are offered back to back and their answers
 counted as they come, because the builder may have several lookups in
-flight. It fails while any rate misses its target, and is
+flight. The first half of the consumes runs while a send lookup is always
+offered or in service, so the engine is never idle, and the second half
+with the engine idle. It fails while any rate misses its target, and is
 listed in ``dv/known_failing.tsv``. The figures of ``make test
 T=wq_fetch_rate`` are the same in both simulators.
 
@@ -668,32 +723,53 @@ T=wq_fetch_rate`` are the same in both simulators.
    * - Retired message, 8 per retire
      - 9.88
      - 1
+   * - Receive consume, send lookups waiting
+     - 1.06
+     - 6
    * - Receive consume, connections in turn
-     - 9.02
+     - 1.06
      - 6
 
 Every test runs on fixed seeds in Verilator and in the simulator, with the
-bound checker (``vtr_wq_fetch_chk``) and the library checkers. The five
+bound checkers (``vtr_wq_fetch_chk`` and ``vtr_wq_recv_chk``) and the
+library checkers. The receive side's checker asserts that a completion or
+a recheck is never pushed into a full queue, that no consume is taken
+during a walk, and that the engine has one receive operation at a time. The five
 first tests passed on seeds 1 to 50 in Verilator and 1 to 9 in the
 simulator before the doorbell capture was added. With it, every test passes
 on the seeds of ``dv/wq_fetch/tests.tsv`` in both (``make test T=wq_fetch_``).
 Every doorbell now counts as a check that it waited at most two cycles.
 
+With the receive side split out, each test also ran on seeds 4 to 11 in
+the simulator, and ``read_errors`` on seeds 4 to 40. These runs found a
+race in the bench: it entered error at a host read error beat although a
+take of the same connection, taken before the beat, still waited for its
+answer, and then expected the read work item of an emptied queue. The
+model now applies such an error after the answer. They also found that
+``retire_reads`` (simulator seed 7, Verilator seed 2 of the list) could
+end without a destroy with READ credit left, so its rounds now wait for
+that state. With both changes every one of these runs passed. On seeds
+12 to 40 of ``read_errors`` the design before the split also failed seeds
+15 and 40 on a receive lookup taken after a host read error that hit a
+descriptor the walk then flushed, which the walk hold now prevents.
+
 Wake-ups of a connection can merge, so the bench checks that a connection
 gets a wake-up after its last doorbell and after its last activation, and
 that it never gets more ``READ_REQ`` wake-ups than activations.
 Coverage of the unit's files in Verilator on the test list (``make
-coverage T=wq_fetch_``), measured before the done-index query was added, is 99.3% of lines and 84.9% of branches, and 99.1%
-and 77.0% for ``vtr_wq_fetch.v`` alone. The lines not reached are a retire
-or walk that finds no map entry, a host read error on a send descriptor
-read (the random error beats of this run hit only receive reads), and the
-engine's default state.
+coverage T=wq_fetch_``), with the receive side split out, is 99.5% of
+lines and 85.4% of branches. ``vtr_wq_fetch.v`` alone has 99.3% and
+78.7%, ``vtr_wq_recv.v`` 99.4% and 77.9%, and ``vtr_wq_rcache.v`` 100% of
+both. The lines not reached are a retire or walk that finds no map entry,
+the engine's default state, and the receive side's decode of a walk as a
+cache operation, which a walk never is.
 
 Synthesis
 ---------
 
 We synthesized the unit alone at full size once, with the READ credit in
-place (``make synth TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
+place and before the receive side was split out (``make synth
+TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
 
 .. list-table::
    :header-rows: 1
@@ -714,19 +790,49 @@ the unbuffered figure does not, so we go by the first. Its worst path runs
 from the send fetch index through the fetch size to ``is_end_reg``, in one
 engine cycle. The unit has not been placed and routed on its own.
 
+The receive side was then synthesized alone at full size (``make synth
+TOP=vtr_wq_recv SYNTH_DIR=build/synth/vtr_wq_recv``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells
+     - 32,447, of them 7,460 registers
+   * - Area
+     - 39,320 um2
+   * - Slack at 3,000 ps, layout estimate
+     - +302.9 ps
+   * - Slack at 3,000 ps, unbuffered nets
+     - -3,921.1 ps
+
+Its worst path in the layout estimate runs from the cache result through
+the recheck queue's per-connection flags to the queue's count, not through
+the way match. The worst unbuffered path starts at the walk's connection
+register, which addresses a done-index RAM of 4,096 words. A run before
+the per-connection hold gave +10.4 ps and -1,036.6 ps with 38,462 cells.
+The whole unit has not been synthesized again since the split.
+
 Not built
 ---------
 
-- ``vtr_wq_fetch.v`` holds the whole engine in about 2,200 lines and should
-  be split along its jobs, each with its own pipeline: send ring fetch and
-  descriptor store, take and retire, receive cache and consume, responder
-  read work, and commands with the flush walk. So far the doorbell capture
-  (``vtr_wq_doorbell``), the wake-up queue (``vtr_wq_wake``) and the
-  responder slots with the read store (``vtr_wq_rwork``) are modules of
-  their own, and the engine keeps everything else. The split needs the
-  queue state divided by owner (each path writes only its own indices and
-  reads the others' from copies), because one shared word read and written
-  by every operation is what keeps the engine to one operation at a time.
+- ``vtr_wq_fetch.v`` still holds the send-side engine in about 2,200 lines
+  and should be split along its jobs, each with its own pipeline: send ring
+  fetch and descriptor store, take and retire, and commands with the flush
+  walk. So far the doorbell capture (``vtr_wq_doorbell``), the wake-up
+  queue (``vtr_wq_wake``), the responder slots with the read store
+  (``vtr_wq_rwork``) and the receive side (``vtr_wq_recv`` with
+  ``vtr_wq_rcache``) are modules of their own. The receive side owns its
+  done index, which the engine only reads. The rest of the split needs the
+  send queue state divided the same way, because one shared word read and
+  written by every operation is what keeps the engine to one operation at
+  a time.
+- Each consume that hits queues its connection for the engine, which spends
+  four cycles reading and writing the queue state to see whether a fetch is
+  due. At the receive target this is one engine operation every six cycles
+  on top of the fetches, and it could be limited to connections whose
+  receive fetch waits for credit.
 - The map and the receive cache are set-associative with no overflow
   store. A parked ring waits until entries are freed anywhere, and a
   connection whose set stays full waits as long as the connections that
@@ -735,19 +841,15 @@ Not built
   acknowledged, with no bound on the number of tries. It reads no host
   memory. Bounding either wait needs an overflow store or a map that gives
   every connection its own entries, and neither is built.
-- The engine serves one operation at a time. Its rates (``wq_fetch_rate``
-  above) are enough for 4 KiB packets but not for a stream of small
-  messages on many connections, and the receive consume misses the 6-cycle
-  budget of 64-byte SENDs. The lookup port takes one request at a time, so
-  one take per cycle also needs a port that holds several lookups in
-  flight.
-- The map and the receive cache each serve one operation in three cycles.
-  A 64-byte SEND at the receive target needs three receive cache operations
-  every six cycles (the admission lookup, the consume and the insert of the
-  next fetched descriptor), and a take needs three map operations (find,
-  insert and remove), so both tables must become pipelines with forwarding
-  between operations on one set before the split paths can reach their
-  rates.
+- The engine serves one send-side operation at a time. Its rates
+  (``wq_fetch_rate`` above) are enough for 4 KiB packets but not for a
+  stream of small messages on many connections. The lookup port takes one
+  request at a time, so one take per cycle also needs a port that holds
+  several lookups in flight.
+- The map serves one operation in three cycles, and a take needs three map
+  operations (find, insert and remove), so it must become a pipeline with
+  forwarding between operations on one set, as the receive cache now is,
+  before a take path can reach its rate.
 - Two faster send paths on a pipelined map were built and not kept. The
   map took one operation a cycle on a RAM with one read and one write
   port, with the set forwarded from the two operations ahead. A retire

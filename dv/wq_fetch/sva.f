@@ -1,2 +1,3 @@
 dv/wq_fetch/vtr_wq_fetch_chk.sv
+dv/wq_fetch/vtr_wq_recv_chk.sv
 dv/wq_fetch/vtr_wq_fetch_bind.sv

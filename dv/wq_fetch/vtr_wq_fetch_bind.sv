@@ -90,3 +90,30 @@ bind vtr_wq_fetch vtr_wq_fetch_chk #(
     .map_hit               (map_hit),
     .map_hit_flag          (map_hit_flag)
 );
+
+bind vtr_wq_recv vtr_wq_recv_chk #(
+    .CONN_W(CONN_W),
+    .CQE_W (CQE_W)
+) u_vtr_wq_recv_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .s_op_valid     (s_op_valid),
+    .s_op_ready     (s_op_ready),
+    .s_op_code      (s_op_code),
+    .s_consume_valid(s_consume_valid),
+    .s_consume_ready(s_consume_ready),
+    .m_look_valid   (m_look_valid),
+    .m_look_ready   (m_look_ready),
+    .m_cqe_valid    (m_cqe_valid),
+    .m_cqe_ready    (m_cqe_ready),
+    .m_cqe_data     (m_cqe_data),
+    .m_recheck_valid(m_recheck_valid),
+    .m_recheck_ready(m_recheck_ready),
+    .m_recheck_conn (m_recheck_conn),
+    .cqe_push       (cqe_push),
+    .cqe_space      (cqe_space),
+    .recheck_space  (recheck_space),
+    .recheck_push   (recheck_push),
+    .walk_state_reg (walk_state_reg),
+    .engine_busy_reg(engine_busy_reg)
+);

@@ -555,14 +555,17 @@ module vtr_wq_fetch_rate_tb;
     report("retired message", CONNS * SENDS, cycle - start, TARGET_RETIRE);
   endtask
 
-  // Consumes of cached receive descriptors, connections in turn.
-  task automatic measure_consumes();
+  // Consumes of cached receive descriptors of sequences [first, last),
+  // connections in turn, timed to the last completion.
+  task automatic measure_consumes(input int first, input int last, input string name);
     longint start;
     int at_start;
+    int count;
     at_start = recv_cqes;
+    count = CONNS * (last - first);
     @(posedge clk);
     start = cycle;
-    for (int seq = 0; seq < RECVS; seq++) begin
+    for (int seq = first; seq < last; seq++) begin
       for (int conn = 0; conn < CONNS; conn++) begin
         consume_valid <= 1'b1;
         consume_conn  <= CONN_W'(conn);
@@ -573,12 +576,55 @@ module vtr_wq_fetch_rate_tb;
       end
     end
     consume_valid <= 1'b0;
-    while (recv_cqes - at_start < CONNS * RECVS && cycle - start < 100000) @(posedge clk);
+    while (recv_cqes - at_start < count && cycle - start < 100000) @(posedge clk);
     checks++;
-    if (recv_cqes - at_start != CONNS * RECVS) begin
-      fail($sformatf("%0d receive completions, expected %0d", recv_cqes - at_start, CONNS * RECVS));
+    if (recv_cqes - at_start != count) begin
+      fail($sformatf("%0d receive completions, expected %0d", recv_cqes - at_start, count));
     end
-    report("receive consume", CONNS * RECVS, cycle - start, TARGET_CONSUME);
+    report(name, count, cycle - start, TARGET_CONSUME);
+  endtask
+
+  // Lookups without take of sequences that are not bound, back to back, so
+  // the engine always has a send-side request waiting.
+  bit engine_load_on = 1'b0;
+  int engine_loads = 0;
+
+  task automatic load_engine();
+    int conn;
+    conn = 0;
+    while (engine_load_on) begin
+      sdesc_valid <= 1'b1;
+      sdesc_conn  <= CONN_W'(conn);
+      sdesc_gen   <= 8'(conn + 1);
+      sdesc_seq   <= 16'(SENDS + 100);
+      sdesc_take  <= 1'b0;
+      do @(posedge clk); while (!(sdesc_valid && sdesc_ready));
+      sdesc_valid <= 1'b0;
+      while (!(sdesc_rsp_valid && sdesc_rsp_ready)) @(posedge clk);
+      checks++;
+      if (sdesc_hit) fail($sformatf("lookup of unbound conn %0d hit", conn));
+      engine_loads++;
+      conn = (conn + 1) % CONNS;
+    end
+  endtask
+
+  // Half the receive descriptors are consumed while the engine is kept busy,
+  // the other half with the engine idle.
+  task automatic measure_all_consumes();
+    engine_load_on = 1'b1;
+    fork
+      load_engine();
+      begin
+        measure_consumes(0, RECVS / 2, "receive consume, send lookups waiting");
+        engine_load_on = 1'b0;
+      end
+    join
+    // A lookup is always offered or in service, so a few complete in the
+    // window whatever the consume rate.
+    $display("lookups served during the consumes: %0d", engine_loads);
+    checks++;
+    if (engine_loads < 4) fail($sformatf("only %0d lookups during the consumes", engine_loads));
+    measure_consumes(RECVS / 2, RECVS, "receive consume, connections in turn");
   endtask
 
   initial begin
@@ -599,7 +645,7 @@ module vtr_wq_fetch_rate_tb;
     repeat (4000) @(posedge clk);
     measure_takes();
     measure_retires();
-    measure_consumes();
+    measure_all_consumes();
 
     $display("checks %0d, send completions %0d, receive completions %0d", checks, send_cqes,
              recv_cqes);

@@ -431,6 +431,8 @@ module vtr_wq_fetch_tb;
   bit [255:0] rdesc_copy[longint];
   bound_t bound[longint];  // (conn, seq)
   int act_queue[CONN_COUNT][$];  // activated read work slots
+  bit lookup_open[CONN_COUNT];  // a lookup taken, its answer not yet applied
+  bit error_after_lookup[CONN_COUNT];  // a host read error taken after it
   int alloc_queue[CONN_COUNT][$];  // granted, not yet activated: generation and slot
   work_t work[READ_SLOTS];
   bit slot_used[READ_SLOTS];
@@ -900,8 +902,14 @@ module vtr_wq_fetch_tb;
         reads[r_pick].sent++;
         if (r_error && reads[r_pick].conn >= 0 && created[reads[r_pick].conn] &&
             gen_of[reads[r_pick].conn] == reads[r_pick].gen && !in_error[reads[r_pick].conn] &&
-            !reads[r_pick].error) begin
-          enter_error(reads[r_pick].conn, 1'b0, 0, `VTR_ST_HOST_ERROR);
+            !error_after_lookup[reads[r_pick].conn] && !reads[r_pick].error) begin
+          // A lookup taken before the beat waits for its answer and is
+          // served first, so the error is applied after it.
+          if (lookup_open[reads[r_pick].conn]) begin
+            error_after_lookup[reads[r_pick].conn] = 1'b1;
+          end else begin
+            enter_error(reads[r_pick].conn, 1'b0, 0, `VTR_ST_HOST_ERROR);
+          end
           errors_expected[reads[r_pick].conn]++;
         end
         if (r_error) reads[r_pick].error = 1'b1;
@@ -985,10 +993,16 @@ module vtr_wq_fetch_tb;
         lk_error = in_error[lk_conn];
         lk_bound_now = bound.exists(bkey(lk_conn, lk_seq));
         if (lk_bound_now) lk_bound = bound[bkey(lk_conn, lk_seq)];
+        lookup_open[lk_conn] = 1'b1;
         lk_state = 2;
       end else if (lk_state == 2 && sdesc_rsp_valid && sdesc_rsp_ready) begin
         check_lookup();
         lk_state = 0;
+        lookup_open[lk_conn] = 1'b0;
+        if (error_after_lookup[lk_conn]) begin
+          error_after_lookup[lk_conn] = 1'b0;
+          enter_error(lk_conn, 1'b0, 0, `VTR_ST_HOST_ERROR);
+        end
       end else if (lk_state == 0 && traffic_on && ($urandom % lookup_gap) == 0) begin
         int conn;
         conn = pick_conn(1'b1);
@@ -1830,6 +1844,8 @@ module vtr_wq_fetch_tb;
       created[c]   = 1'b0;
       in_error[c]  = 1'b0;
       busy_conn[c] = 1'b0;
+      lookup_open[c] = 1'b0;
+      error_after_lookup[c] = 1'b0;
       act_queue[c].delete();
       alloc_queue[c].delete();
       read_wakes_expected[c] = 0;
@@ -2189,12 +2205,18 @@ module vtr_wq_fetch_tb;
           bit with_credit;
           run_traffic(2500);
           with_credit = round % 2 == 0;
-          victim = conns[urand(0, conns.size() - 1)];
-          foreach (conns[k]) begin
-            if (!busy_conn[conns[k]] && !in_error[conns[k]] &&
-                (with_credit ? read_past_limit(conns[k]) : read_held_at[conns[k]] >= 0))
-              victim = conns[k];
+          victim = -1;
+          // Traffic goes on in short steps until some connection is in the
+          // state the round needs, so the case does not hang on timing.
+          for (int step = 0; step < 8 && victim < 0; step++) begin
+            if (step > 0) run_traffic(500);
+            foreach (conns[k]) begin
+              if (!busy_conn[conns[k]] && !in_error[conns[k]] &&
+                  (with_credit ? read_past_limit(conns[k]) : read_held_at[conns[k]] >= 0))
+                victim = conns[k];
+            end
           end
+          if (victim < 0) victim = conns[urand(0, conns.size() - 1)];
           // In every other round the victim gets credit for every READ it
           // holds, so it is destroyed with credit left. In the others it
           // is destroyed with a READ held and the limit past it. Its next

@@ -15,12 +15,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_rwork.v" -match "*s_rslot_m
 // The bound checker asserts its ready instead.
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*fetch_ready*"
 
-// Receive descriptors are 32 bytes, and bytes 24 to 31 are reserved. A
-// completion needs only the work id of a cached entry, and admission needs
-// everything but it.
+// Receive descriptors are 32 bytes, and bytes 24 to 31 are reserved.
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*rq_half*"
-lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*rc_data*"
-lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*rc_look_data*"
 
 // The wake-up queue holds each connection at most once, so it never refuses.
 // The bound checker asserts its ready instead.
@@ -32,3 +28,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*park_read
 
 // The responder free list state is brought out for the bound checker only.
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*read_free_*"
+
+// The receive side writes a completion only when its queue has room, and its
+// recheck queue holds each connection at most once. The bound checker
+// asserts both readies instead.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_recv.v" -match "*cqe_space*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_recv.v" -match "*recheck_space*"

@@ -194,7 +194,6 @@ module vtr_wq_fetch #(
   localparam PTR_W = $clog2(SEND_SLOTS + READ_SLOTS);
   localparam COOKIE_W = $clog2(COOKIES);
   localparam MAP_SET_W = $clog2(MAP_SETS);
-  localparam RECV_SET_W = $clog2(RECV_SETS);
   localparam SWEEP_TABLES = (MAP_SETS > RECV_SETS) ? MAP_SETS : RECV_SETS;
   localparam SWEEP_COUNT = (CONN_COUNT > SWEEP_TABLES) ? CONN_COUNT : SWEEP_TABLES;
   localparam SWEEP_W = $clog2(SWEEP_COUNT + 1);
@@ -212,7 +211,7 @@ module vtr_wq_fetch #(
 
   // Engine sources, also the arbiter's request bits
   localparam SRC_RDATA = 0;
-  localparam SRC_CONSUME = 1;
+  localparam SRC_RECHECK = 1;
   localparam SRC_ACTIVATE = 2;
   localparam SRC_RETIRE = 3;
   localparam SRC_LOOKUP = 4;
@@ -242,26 +241,25 @@ module vtr_wq_fetch #(
   localparam Q_SQ_DONE = 214;
   localparam Q_RQ_PROD = 230;
   localparam Q_RQ_FETCH = 246;
-  localparam Q_RQ_DONE = 262;
-  localparam Q_BIND = 278;
-  localparam Q_RETIRE = 294;
-  localparam Q_SQ_BUSY = 310;
-  localparam Q_RQ_BUSY = 311;
-  localparam Q_QUEUED = 312;
-  localparam Q_ACT_VALID = 313;
-  localparam Q_ACT_HEAD = 314;
-  localparam Q_ACT_TAIL = 324;
-  localparam Q_ERR_NAMED = 334;
-  localparam Q_ERR_SEQ = 335;
-  localparam Q_ERR_STATUS = 351;
-  localparam Q_LAST_READ = 359;
-  localparam Q_SQ_PARKED = 360;
-  localparam Q_RQ_PARKED = 361;
-  localparam Q_PARK_QUEUED = 362;
-  localparam Q_ACKED = 363;
-  localparam Q_READ_CREDIT = 379;
-  localparam Q_SWEPT = 395;
-  localparam QS_W = 411;
+  localparam Q_BIND = 262;
+  localparam Q_RETIRE = 278;
+  localparam Q_SQ_BUSY = 294;
+  localparam Q_RQ_BUSY = 295;
+  localparam Q_QUEUED = 296;
+  localparam Q_ACT_VALID = 297;
+  localparam Q_ACT_HEAD = 298;
+  localparam Q_ACT_TAIL = 308;
+  localparam Q_ERR_NAMED = 318;
+  localparam Q_ERR_SEQ = 319;
+  localparam Q_ERR_STATUS = 335;
+  localparam Q_LAST_READ = 343;
+  localparam Q_SQ_PARKED = 344;
+  localparam Q_RQ_PARKED = 345;
+  localparam Q_PARK_QUEUED = 346;
+  localparam Q_ACKED = 347;
+  localparam Q_READ_CREDIT = 363;
+  localparam Q_SWEPT = 379;
+  localparam QS_W = 395;
 
   // Send store word
   localparam SW_OPCODE = 0;
@@ -314,8 +312,7 @@ module vtr_wq_fetch #(
   localparam S_RT_NEXT = 6'd23;
   localparam S_RT_WAIT = 6'd24;
   localparam S_RT_STEP = 6'd25;
-  localparam S_CS_WAIT = 6'd26;
-  localparam S_CS_CQE = 6'd27;
+  localparam S_CMD_CLEAR = 6'd26;
   localparam S_ACTIVATE = 6'd28;
   localparam S_FAULT = 6'd29;
   localparam S_CMD = 6'd30;
@@ -333,7 +330,6 @@ module vtr_wq_fetch #(
   localparam S_SD_GET = 6'd42;
   localparam S_SD_DONE = 6'd43;
   localparam S_RT_LIMIT = 6'd44;
-  localparam S_WK_RQ_CQE = 6'd45;
   localparam S_LK_POP = 6'd46;
   localparam S_UNPARK = 6'd47;
   localparam S_RT_SWEEP = 6'd48;
@@ -530,16 +526,23 @@ module vtr_wq_fetch #(
   wire             map_hit_flag;
   wire [PTR_W-1:0] map_hit_ptr;
 
-  // Receive cache
-  reg              rc_valid;
-  reg              rc_remove;
-  reg  [     15:0] rc_seq;
-  wire             rc_ready;
-  wire             rc_done;
-  wire             rc_hit;
-  wire             rc_full;
-  wire [    191:0] rc_data;
-  wire [    191:0] rc_look_data;
+  // Receive side
+  localparam RECV_INSERT = 2'd0;
+  localparam RECV_FLUSH = 2'd1;
+  localparam RECV_WALK = 2'd2;
+  localparam RECV_CLEAR = 2'd3;
+
+  reg               recv_valid;
+  reg  [       1:0] recv_code;
+  reg  [ SEQ_W-1:0] recv_seq;
+  wire              recv_ready;
+  wire              recv_done;
+  wire              recv_full;
+  wire              recv_freed;
+  wire [ SEQ_W-1:0] recv_rq_done;
+  wire              recheck_valid;
+  wire              recheck_pop;
+  wire [CONN_W-1:0] recheck_conn;
 
   // ==========================================================================
   // OUTPUT QUEUES
@@ -551,6 +554,9 @@ module vtr_wq_fetch #(
   reg                    cqe_push;
   reg  [      CQE_W-1:0] cqe_data;
   wire                   cqe_space;
+  wire                   engine_cqe_valid;
+  wire                   engine_cqe_ready;
+  wire [      CQE_W-1:0] engine_cqe_data;
   reg                    wake_push;
   reg  [     CONN_W-1:0] wake_conn;
   reg  [`VTR_WAKE_W-1:0] wake_cause;
@@ -571,19 +577,9 @@ module vtr_wq_fetch #(
       .s_valid(cqe_push),
       .s_ready(cqe_space),
       .s_data(cqe_data),
-      .m_valid(m_cqe_valid),
-      .m_ready(m_cqe_ready),
-      .m_data({
-        m_cqe_conn,
-        m_cqe_gen,
-        m_cqe_cq,
-        m_cqe_recv,
-        m_cqe_opcode,
-        m_cqe_status,
-        m_cqe_wr_id,
-        m_cqe_byte_count,
-        m_cqe_ring_index
-      }),
+      .m_valid(engine_cqe_valid),
+      .m_ready(engine_cqe_ready),
+      .m_data(engine_cqe_data),
       .count(),
       .almost_full()
   );
@@ -683,7 +679,7 @@ module vtr_wq_fetch #(
   wire                credit_full;
 
   assign freed = {1'b0, map_done && map_hit && (map_code == MAP_REMOVE)} +
-      {1'b0, rc_done && rc_hit && rc_remove} + {1'b0, send_free_push};
+      {1'b0, recv_freed} + {1'b0, send_free_push};
   assign credit_full = (unpark_credit_reg > {UNPARK_W{1'b1}} - 8'd3);
 
   always @(posedge clk) begin
@@ -709,7 +705,7 @@ module vtr_wq_fetch #(
   wire                 accept;
 
   assign request[SRC_RDATA]     = s_desc_r_valid;
-  assign request[SRC_CONSUME]   = s_rdesc_consume_valid;
+  assign request[SRC_RECHECK]   = recheck_valid;
   assign request[SRC_ACTIVATE]  = s_rwork_activate_valid;
   assign request[SRC_RETIRE]    = s_sdesc_retire_valid;
   assign request[SRC_LOOKUP]    = s_sdesc_valid && !m_sdesc_valid;
@@ -736,7 +732,7 @@ module vtr_wq_fetch #(
 
   assign accept = (state_reg == S_IDLE) && init_done_reg && grant_valid;
   assign s_desc_r_ready = accept && grant[SRC_RDATA];
-  assign s_rdesc_consume_ready = accept && grant[SRC_CONSUME];
+  assign recheck_pop = accept && grant[SRC_RECHECK];
   assign s_rwork_activate_ready = accept && grant[SRC_ACTIVATE];
   assign s_sdesc_retire_ready = accept && grant[SRC_RETIRE];
   assign s_sdesc_ready = accept && grant[SRC_LOOKUP];
@@ -762,7 +758,6 @@ module vtr_wq_fetch #(
   reg  [ `VTR_PSN_W-1:0] first_psn_reg;
   reg  [      SEQ_W-1:0] send_seq_reg;
   reg  [      SEQ_W-1:0] read_seq_reg;
-  reg  [ `VTR_LEN_W-1:0] byte_count_reg;
   reg  [     READ_W-1:0] rslot_reg;
   reg  [            1:0] cmd_op_reg;
   reg  [           63:0] cmd_sq_base_reg;
@@ -783,7 +778,6 @@ module vtr_wq_fetch #(
   reg  [            5:0] walk_ret_reg;
   reg  [SEND_WORD_W-1:0] word_reg;
   reg  [READ_WORD_W-1:0] read_word_reg;
-  reg                    second_reg;  // second half of a receive beat
   reg  [           15:0] ck_index_work;
   reg  [            3:0] ck_count_work;
   reg                    ck_fail_work;
@@ -988,7 +982,7 @@ module vtr_wq_fetch #(
     fetch_push       <= 1'b0;
     park_push        <= 1'b0;
     map_valid        <= map_valid && !map_ready;
-    rc_valid         <= rc_valid && !rc_ready;
+    recv_valid       <= recv_valid && !recv_ready;
     cqe_push         <= cqe_push && !cqe_space;
     wake_push        <= 1'b0;
     error_push       <= error_push && !error_space;
@@ -1003,7 +997,7 @@ module vtr_wq_fetch #(
       destroy_wait_reg <= 1'b0;
       ignore_extra_reg <= 1'b0;
       map_valid        <= 1'b0;
-      rc_valid         <= 1'b0;
+      recv_valid       <= 1'b0;
       cqe_push         <= 1'b0;
       wake_push        <= 1'b0;
       error_push       <= 1'b0;
@@ -1036,11 +1030,8 @@ module vtr_wq_fetch #(
                 ck_count_work  <= ck_count_reg[s_desc_r_cookie[COOKIE_W-1:0]];
                 ck_fail_work   <= ck_fail_reg[s_desc_r_cookie[COOKIE_W-1:0]];
               end
-              SRC_CONSUME[SRC_W-1:0]: begin
-                conn_reg       <= s_rdesc_consume_conn;
-                gen_reg        <= s_rdesc_consume_gen;
-                key_reg        <= s_rdesc_consume_seq;
-                byte_count_reg <= s_rdesc_consume_byte_count;
+              SRC_RECHECK[SRC_W-1:0]: begin
+                conn_reg <= recheck_conn;
               end
               SRC_ACTIVATE[SRC_W-1:0]: begin
                 conn_reg  <= s_rwork_activate_conn;
@@ -1134,7 +1125,7 @@ module vtr_wq_fetch #(
             q_sq_done     <= qs_rdata[Q_SQ_DONE+:16];
             q_rq_prod     <= qs_rdata[Q_RQ_PROD+:16];
             q_rq_fetch    <= qs_rdata[Q_RQ_FETCH+:16];
-            q_rq_done     <= qs_rdata[Q_RQ_DONE+:16];
+            q_rq_done     <= recv_rq_done;
             q_bind        <= qs_rdata[Q_BIND+:16];
             q_retire      <= qs_rdata[Q_RETIRE+:16];
             q_sq_busy     <= qs_rdata[Q_SQ_BUSY];
@@ -1155,7 +1146,7 @@ module vtr_wq_fetch #(
             q_swept       <= qs_rdata[Q_SWEPT+:16];
             case (op_reg)
               SRC_RDATA[SRC_W-1:0]:     state_reg <= S_RD_BEAT;
-              SRC_CONSUME[SRC_W-1:0]:   state_reg <= S_CS_WAIT;
+              SRC_RECHECK[SRC_W-1:0]:   state_reg <= S_QWR;
               SRC_ACTIVATE[SRC_W-1:0]:  state_reg <= S_ACTIVATE;
               SRC_RETIRE[SRC_W-1:0]:    state_reg <= S_RT_LIMIT;
               SRC_LOOKUP[SRC_W-1:0]:    state_reg <= S_LK_FIND;
@@ -1167,17 +1158,8 @@ module vtr_wq_fetch #(
               SRC_UNPARK[SRC_W-1:0]:    state_reg <= S_UNPARK;
               default:                  state_reg <= S_CMD;
             endcase
-            // A stale generation never reaches the map or the cache, which
-            // are searched with the current one.
-            if (op_reg == SRC_CONSUME[SRC_W-1:0]) begin
-              if (live_now) begin
-                rc_valid  <= 1'b1;
-                rc_remove <= 1'b1;
-                rc_seq    <= key_reg;
-              end else begin
-                state_reg <= S_IDLE;
-              end
-            end
+            // A stale generation never reaches the map, which is searched
+            // with the current one.
             if (op_reg == SRC_LOOKUP[SRC_W-1:0]) begin
               if (live_now) begin
                 map_valid <= 1'b1;
@@ -1350,44 +1332,18 @@ module vtr_wq_fetch #(
           end
         end
 
+        // A receive descriptor of a connection in error completes at once
+        // on the receive side, so its completion stays in ring order.
         S_RD_RQ: begin
-          if (q_error) begin
-            if (!cqe_push) begin
-              cqe_push <= 1'b1;
-              cqe_data <= {
-                conn_reg,
-                q_gen,
-                q_recv_cq,
-                1'b1,
-                `VTR_CQE_OP_RECV,
-                `VTR_ST_FLUSHED,
-                rq_half[`VTR_RDESC_WR_ID],
-                32'd0,
-                ck_index_work
-              };
-              q_rq_done <= q_rq_done + 1'b1;
-              ck_index_work <= ck_index_work + 1'b1;
-              ck_count_work <= ck_count_work - 1'b1;
-              second_reg <= !ck_index_work[0];
-              state_reg <= S_RD_RQ_WAIT;
-            end
-          end else begin
-            rc_valid  <= 1'b1;
-            rc_remove <= 1'b0;
-            rc_seq    <= ck_index_work;
-            state_reg <= S_RD_RQ_WAIT;
-          end
+          recv_valid <= 1'b1;
+          recv_code  <= q_error ? RECV_FLUSH : RECV_INSERT;
+          recv_seq   <= ck_index_work;
+          state_reg  <= S_RD_RQ_WAIT;
         end
 
         S_RD_RQ_WAIT: begin
-          if (q_error) begin
-            if (second_reg && ck_count_work != 4'd0) begin
-              state_reg <= S_RD_RQ;
-            end else begin
-              state_reg <= S_RD_END;
-            end
-          end else if (rc_done) begin
-            if (rc_full) begin
+          if (recv_done) begin
+            if (recv_full) begin
               ck_fail_work  <= 1'b1;
               q_rq_fetch    <= ck_index_work;
               q_rq_parked   <= 1'b1;
@@ -1732,36 +1688,6 @@ module vtr_wq_fetch #(
           end
         end
 
-        // RECEIVE CONSUME
-        S_CS_WAIT: begin
-          if (rc_done) begin
-            if (rc_hit && live && !q_error) begin
-              state_reg <= S_CS_CQE;
-            end else begin
-              state_reg <= S_IDLE;
-            end
-          end
-        end
-
-        S_CS_CQE: begin
-          if (!cqe_push) begin
-            cqe_push <= 1'b1;
-            cqe_data <= {
-              conn_reg,
-              q_gen,
-              q_recv_cq,
-              1'b1,
-              `VTR_CQE_OP_RECV,
-              `VTR_ST_SUCCESS,
-              rc_data[`VTR_RDESC_WR_ID],
-              byte_count_reg,
-              key_reg
-            };
-            q_rq_done <= key_reg + 1'b1;
-            state_reg <= S_QWR;
-          end
-        end
-
         // READ WORK ACTIVATION
         S_ACTIVATE: begin
           if (!live || q_error) begin
@@ -1822,41 +1748,40 @@ module vtr_wq_fetch #(
         S_CMD: begin
           case (cmd_op_reg)
             CMD_CREATE: begin
-              q_valid           <= 1'b1;
-              q_error           <= 1'b0;
-              q_gen             <= gen_reg;
-              q_sq_log          <= cmd_sq_log_reg;
-              q_rq_log          <= cmd_rq_log_reg;
-              q_send_cq         <= cmd_send_cq_reg;
-              q_recv_cq         <= cmd_recv_cq_reg;
-              q_sq_base         <= cmd_sq_base_reg;
-              q_rq_base         <= cmd_rq_base_reg;
-              q_sq_prod         <= 16'd0;
-              q_sq_fetch        <= 16'd0;
-              q_sq_take         <= 16'd0;
-              q_sq_done         <= 16'd0;
-              q_rq_prod         <= 16'd0;
-              q_rq_fetch        <= 16'd0;
-              q_rq_done         <= 16'd0;
-              q_bind            <= 16'd0;
-              q_retire          <= 16'd0;
-              q_sq_busy         <= 1'b0;
-              q_rq_busy         <= 1'b0;
-              q_act_valid       <= 1'b0;
-              q_err_named       <= 1'b0;
-              q_err_seq         <= 16'd0;
-              q_err_status      <= 8'd0;
-              q_last_read       <= 1'b0;
-              q_sq_parked       <= 1'b0;
-              q_rq_parked       <= 1'b0;
-              q_acked           <= 16'd0;
-              q_read_credit     <= 16'd0;
-              q_swept           <= 16'd0;
-              m_cmd_done_valid  <= 1'b1;
-              m_cmd_done_status <= 2'd0;
-              db_ignored        <= db_drop_send || db_drop_recv;
-              ignore_extra_reg  <= db_drop_send && db_drop_recv;
-              state_reg         <= S_QWR;
+              q_valid          <= 1'b1;
+              q_error          <= 1'b0;
+              q_gen            <= gen_reg;
+              q_sq_log         <= cmd_sq_log_reg;
+              q_rq_log         <= cmd_rq_log_reg;
+              q_send_cq        <= cmd_send_cq_reg;
+              q_recv_cq        <= cmd_recv_cq_reg;
+              q_sq_base        <= cmd_sq_base_reg;
+              q_rq_base        <= cmd_rq_base_reg;
+              q_sq_prod        <= 16'd0;
+              q_sq_fetch       <= 16'd0;
+              q_sq_take        <= 16'd0;
+              q_sq_done        <= 16'd0;
+              q_rq_prod        <= 16'd0;
+              q_rq_fetch       <= 16'd0;
+              q_bind           <= 16'd0;
+              q_retire         <= 16'd0;
+              q_sq_busy        <= 1'b0;
+              q_rq_busy        <= 1'b0;
+              q_act_valid      <= 1'b0;
+              q_err_named      <= 1'b0;
+              q_err_seq        <= 16'd0;
+              q_err_status     <= 8'd0;
+              q_last_read      <= 1'b0;
+              q_sq_parked      <= 1'b0;
+              q_rq_parked      <= 1'b0;
+              q_acked          <= 16'd0;
+              q_read_credit    <= 16'd0;
+              q_swept          <= 16'd0;
+              db_ignored       <= db_drop_send || db_drop_recv;
+              ignore_extra_reg <= db_drop_send && db_drop_recv;
+              recv_valid       <= 1'b1;
+              recv_code        <= RECV_CLEAR;
+              state_reg        <= S_CMD_CLEAR;
             end
             CMD_DESTROY: begin
               if (!q_valid) begin
@@ -1981,38 +1906,15 @@ module vtr_wq_fetch #(
         end
 
         S_WK_RQ: begin
-          if (q_rq_done == q_rq_fetch) begin
-            state_reg <= S_WK_END;
-          end else begin
-            rc_valid  <= 1'b1;
-            rc_remove <= 1'b1;
-            rc_seq    <= q_rq_done;
-            state_reg <= S_WK_RQ_WAIT;
-          end
+          recv_valid <= 1'b1;
+          recv_code  <= RECV_WALK;
+          recv_seq   <= q_rq_fetch;
+          state_reg  <= S_WK_RQ_WAIT;
         end
 
         S_WK_RQ_WAIT: begin
-          if (rc_done) begin
-            state_reg <= rc_hit ? S_WK_RQ_CQE : S_WK_END;
-          end
-        end
-
-        S_WK_RQ_CQE: begin
-          if (!cqe_push) begin
-            cqe_push <= cqe_mode_reg;
-            cqe_data <= {
-              conn_reg,
-              q_gen,
-              q_recv_cq,
-              1'b1,
-              `VTR_CQE_OP_RECV,
-              `VTR_ST_FLUSHED,
-              rc_data[`VTR_RDESC_WR_ID],
-              32'd0,
-              q_rq_done
-            };
-            q_rq_done <= q_rq_done + 1'b1;
-            state_reg <= S_WK_RQ;
+          if (recv_done) begin
+            state_reg <= S_WK_END;
           end
         end
 
@@ -2035,6 +1937,16 @@ module vtr_wq_fetch #(
           q_sq_parked <= 1'b0;
           q_rq_parked <= 1'b0;
           state_reg   <= walk_ret_reg;
+        end
+
+        // The create completes once the receive done index is cleared, so a
+        // query after it never sees the old incarnation's index.
+        S_CMD_CLEAR: begin
+          if (recv_done) begin
+            m_cmd_done_valid  <= 1'b1;
+            m_cmd_done_status <= 2'd0;
+            state_reg         <= S_QWR;
+          end
         end
 
         // QUEUE STATE WRITE
@@ -2067,7 +1979,6 @@ module vtr_wq_fetch #(
             q_sq_busy,
             q_retire,
             q_bind,
-            q_rq_done,
             q_rq_fetch,
             q_rq_prod,
             q_sq_done,
@@ -2140,12 +2051,11 @@ module vtr_wq_fetch #(
       .ram_read       (query_read),
       .ram_conn       (query_conn),
       .ram_sq_done    (qs_rdata[Q_SQ_DONE+:SEQ_W]),
-      .ram_rq_done    (qs_rdata[Q_RQ_DONE+:SEQ_W]),
+      .ram_rq_done    (recv_rq_done),
       .engine_load    ((state_reg == S_QGET) && !qs_en),
       .engine_idle    (state_reg == S_IDLE),
       .engine_conn    (conn_reg),
-      .engine_sq_done (q_sq_done),
-      .engine_rq_done (q_rq_done)
+      .engine_sq_done (q_sq_done)
   );
 
   // ==========================================================================
@@ -2276,16 +2186,21 @@ module vtr_wq_fetch #(
       .m_ptr      (map_hit_ptr)
   );
 
-  // LOOKUP HOLD
-  // Admission lookups of a connection wait from the cycle the engine takes a
-  // fault, a command or an error beat of it until that operation ends. The
-  // receive walk comes late in the flush, and a lookup taken in between
-  // would hit a descriptor that the walk then removes.
+  // ==========================================================================
+  // RECEIVE SIDE
+  // ==========================================================================
+
+  // WALK HOLD
+  // Admission lookups and consumes of a connection wait from the cycle the
+  // engine takes a fault, a command or an error beat of it until the
+  // operation ends, so one taken after them sees the walk they cause. The
+  // receive walk comes late in the engine's walk, and a lookup taken in
+  // between would otherwise hit a descriptor that the fault has already
+  // flushed.
   reg               walking_reg;
   wire              hold_accept;
   wire [CONN_W-1:0] hold_accept_conn;
   wire              hold_engine;
-  wire              look_held;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -2307,45 +2222,91 @@ module vtr_wq_fetch #(
        op_reg == SRC_RX_FAULT[SRC_W-1:0] || op_reg == SRC_CMD[SRC_W-1:0] ||
        (op_reg == SRC_RDATA[SRC_W-1:0] && beat_error_reg))) ||
       state_reg == S_ERROR || state_reg == S_WK_MSG || walking_reg;
-  assign look_held = (hold_accept && s_rdesc_conn == hold_accept_conn) ||
-      (hold_engine && s_rdesc_conn == conn_reg);
 
-  wire rc_look_hit;
+  wire [CQE_W-1:0] recv_cqe_data;
+  wire             recv_cqe_valid;
+  wire             recv_cqe_ready;
 
-  vtr_wq_rcache #(
-      .CONN_W(CONN_W),
-      .SETS  (RECV_SETS),
-      .WAYS  (RECV_WAYS)
-  ) u_rcache (
-      .clk         (clk),
-      .rst         (rst),
-      .clear_valid (sweeping && (sweep_reg < RECV_SETS)),
-      .clear_set   (sweep_reg[RECV_SET_W-1:0]),
-      .s_look_valid(s_rdesc_valid && init_done_reg && !look_held),
-      .s_look_ready(s_rdesc_ready),
-      .s_look_conn (s_rdesc_conn),
-      .s_look_gen  (s_rdesc_gen),
-      .s_look_seq  (s_rdesc_seq),
-      .m_look_valid(m_rdesc_valid),
-      .m_look_ready(m_rdesc_ready),
-      .m_look_hit  (rc_look_hit),
-      .m_look_data (rc_look_data),
-      .s_op_valid  (rc_valid),
-      .s_op_ready  (rc_ready),
-      .s_op_remove (rc_remove),
-      .s_op_conn   (conn_reg),
-      .s_op_gen    (q_gen),
-      .s_op_seq    (rc_seq),
-      .s_op_data   (rq_half[191:0]),
-      .m_done      (rc_done),
-      .m_hit       (rc_hit),
-      .m_full      (rc_full),
-      .m_data      (rc_data)
+  vtr_wq_recv #(
+      .CONN_COUNT(CONN_COUNT),
+      .SETS      (RECV_SETS),
+      .WAYS      (RECV_WAYS),
+      .CLEAR_W   (SWEEP_W)
+  ) u_recv (
+      .clk                 (clk),
+      .rst                 (rst),
+      .init_done           (init_done_reg),
+      .clear_valid         (sweeping),
+      .clear_index         (sweep_reg),
+      .s_look_valid        (s_rdesc_valid),
+      .s_look_ready        (s_rdesc_ready),
+      .s_look_conn         (s_rdesc_conn),
+      .s_look_gen          (s_rdesc_gen),
+      .s_look_seq          (s_rdesc_seq),
+      .m_look_valid        (m_rdesc_valid),
+      .m_look_ready        (m_rdesc_ready),
+      .m_look_hit          (m_rdesc_hit),
+      .m_look_addr         (m_rdesc_addr),
+      .m_look_key          (m_rdesc_key),
+      .m_look_length       (m_rdesc_length),
+      .s_consume_valid     (s_rdesc_consume_valid),
+      .s_consume_ready     (s_rdesc_consume_ready),
+      .s_consume_conn      (s_rdesc_consume_conn),
+      .s_consume_gen       (s_rdesc_consume_gen),
+      .s_consume_seq       (s_rdesc_consume_seq),
+      .s_consume_byte_count(s_rdesc_consume_byte_count),
+      .hold_accept         (hold_accept),
+      .hold_accept_conn    (hold_accept_conn),
+      .hold_engine         (hold_engine),
+      .hold_engine_conn    (conn_reg),
+      .s_op_valid          (recv_valid),
+      .s_op_ready          (recv_ready),
+      .s_op_code           (recv_code),
+      .s_op_conn           (conn_reg),
+      .s_op_gen            (q_gen),
+      .s_op_seq            (recv_seq),
+      .s_op_cq             (q_recv_cq),
+      .s_op_cqe            (cqe_mode_reg),
+      .s_op_desc           (rq_half[191:0]),
+      .m_op_done           (recv_done),
+      .m_op_full           (recv_full),
+      .s_state_read        (qs_en || query_read),
+      .s_state_conn        (qs_en ? qs_addr : query_conn),
+      .m_state_rq_done     (recv_rq_done),
+      .m_cqe_valid         (recv_cqe_valid),
+      .m_cqe_ready         (recv_cqe_ready),
+      .m_cqe_data          (recv_cqe_data),
+      .m_freed             (recv_freed),
+      .m_recheck_valid     (recheck_valid),
+      .m_recheck_ready     (recheck_pop),
+      .m_recheck_conn      (recheck_conn)
   );
 
-  assign m_rdesc_hit    = rc_look_hit;
-  assign m_rdesc_addr   = rc_look_data[`VTR_RDESC_ADDR];
-  assign m_rdesc_key    = rc_look_data[`VTR_RDESC_KEY];
-  assign m_rdesc_length = rc_look_data[`VTR_RDESC_LENGTH];
+  // COMPLETION MERGE
+  // Send and receive completions go to different rings, so they take turns.
+  // The choice holds while the output waits, so the fields stay stable.
+  reg  cqe_hold_reg;
+  reg  cqe_pick_recv_reg;
+  wire cqe_pick_recv;
+
+  assign cqe_pick_recv = cqe_hold_reg ? cqe_pick_recv_reg :
+      (recv_cqe_valid && (!engine_cqe_valid || !cqe_pick_recv_reg));
+  assign m_cqe_valid = cqe_pick_recv ? recv_cqe_valid : engine_cqe_valid;
+  assign {m_cqe_conn, m_cqe_gen, m_cqe_cq, m_cqe_recv, m_cqe_opcode, m_cqe_status, m_cqe_wr_id,
+          m_cqe_byte_count, m_cqe_ring_index} = cqe_pick_recv ? recv_cqe_data : engine_cqe_data;
+  assign recv_cqe_ready = cqe_pick_recv && m_cqe_ready;
+  assign engine_cqe_ready = !cqe_pick_recv && m_cqe_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cqe_hold_reg      <= 1'b0;
+      cqe_pick_recv_reg <= 1'b0;
+    end else begin
+      cqe_hold_reg <= m_cqe_valid && !m_cqe_ready;
+      if (m_cqe_valid) begin
+        cqe_pick_recv_reg <= cqe_pick_recv;
+      end
+    end
+  end
 
 endmodule

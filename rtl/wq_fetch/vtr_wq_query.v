@@ -18,7 +18,8 @@ module vtr_wq_query #(
     output reg  [ SEQ_W-1:0] m_query_sq_done,
     output reg  [ SEQ_W-1:0] m_query_rq_done,
 
-    // Queue state port, shared with the engine
+    // Queue state port, shared with the engine, and the receive done index
+    // read beside it
     input  wire              engine_port,  // the engine drives the port this cycle
     output wire              ram_read,
     output wire [CONN_W-1:0] ram_conn,
@@ -26,11 +27,10 @@ module vtr_wq_query #(
     input  wire [ SEQ_W-1:0] ram_rq_done,
 
     // Engine working copy
-    input wire              engine_load,     // the engine takes its read data this cycle
+    input wire              engine_load,    // the engine takes its read data this cycle
     input wire              engine_idle,
     input wire [CONN_W-1:0] engine_conn,
-    input wire [ SEQ_W-1:0] engine_sq_done,
-    input wire [ SEQ_W-1:0] engine_rq_done
+    input wire [ SEQ_W-1:0] engine_sq_done
 );
 
   reg              pending_reg;
@@ -46,7 +46,9 @@ module vtr_wq_query #(
   // The engine keeps a connection's state in registers from its read to its
   // write, and the write reaches the RAM in the cycle after S_QWR, when the
   // engine is already idle. The hold therefore ends one cycle into idle, so a
-  // read made just before the write lands still takes the working copy.
+  // read made just before the write lands still takes the working copy. The
+  // receive done index belongs to the receive side, which writes it in the
+  // cycle of the completion, so it is always taken from its RAM.
   always @(posedge clk) begin
     if (rst) begin
       hold_reg <= 1'b0;
@@ -79,7 +81,7 @@ module vtr_wq_query #(
       if (sample_reg) begin
         m_query_valid   <= 1'b1;
         m_query_sq_done <= forward ? engine_sq_done : ram_sq_done;
-        m_query_rq_done <= forward ? engine_rq_done : ram_rq_done;
+        m_query_rq_done <= ram_rq_done;
       end else if (m_query_ready) begin
         m_query_valid <= 1'b0;
       end
