@@ -338,7 +338,7 @@ Global registers
      - RW
      - 0x00080010
      - 6:0 send descriptors held per connection (1 to 64), 21:16 receive
-       descriptors cached per connection (1 to 32)
+       descriptors read ahead of the SENDs per connection (1 to 32)
    * - ``0x0048``
      - ``ACK_COALESCE``
      - RW
@@ -817,8 +817,13 @@ entry size`` and the ring is full when producer minus consumer is 2^n.
 - ``RQ_DOORBELL`` gives the new producer index of a receive queue. The
   descriptor of a SEND with message id ``m`` is posted when ``(m - R) mod
   2^16`` is below ``(producer - R) mod 2^16``, where ``R`` is the next
-  receive sequence to complete. The block keeps up to ``DESC_CREDIT`` bits
-  21:16 posted receive descriptors cached per connection, fetched ahead.
+  receive sequence to complete. The block reads posted receive descriptors
+  ahead of the SENDs that use them. Per connection, ``DESC_CREDIT`` bits
+  21:16 bound the descriptors read or being read past the newest one that a
+  packet of a SEND has found at admission (the highest receive sequence
+  found, plus one). A found descriptor stays cached until its SEND
+  completes, so more descriptors than the credit can be cached while SENDs
+  are in flight. The bound moves back only on a create.
 - The descriptor stores are shared by all connections. When a fetched
   descriptor finds no room, the block stops reading that ring and reads the
   descriptor again only after a descriptor or message of any connection has

@@ -41,9 +41,14 @@ queue. Retirement also keeps the newest acknowledged limit and the READ
 credit (see Retire below).
 
 Send descriptors held by a connection are ``fetch - done``, bounded by
-``DESC_CREDIT`` bits 6:0, and receive descriptors cached are ``fetch -
-done`` on the receive ring, bounded by bits 21:16. The credit is read when
-a fetch is issued, so a lower credit applies from the next fetch.
+``DESC_CREDIT`` bits 6:0. On the receive ring the receive side also keeps a
+look index, the receive sequence after the newest descriptor that a lookup
+has hit, which only moves forward. Receive descriptors read ahead are
+``fetch - look``, bounded by bits 21:16, so a descriptor stops counting
+once admission has found it and not only when it is consumed. A look index
+outside ``[done, fetch]`` is not trusted and the count falls back to
+``fetch - done``. The credit is read when a fetch is issued, so a lower
+credit applies from the next fetch.
 
 Message map
 -----------
@@ -266,13 +271,21 @@ Receive side
   the newer first, and operations on one set follow each other with no
   stall.
 
+  A lookup that hits writes the look index when its sequence plus one is
+  ahead of it. The old value is read at the lookup's take from a second
+  copy of the look index RAM, and the engine reads the first copy beside
+  the queue state. Only one lookup is in flight, so the read at a take
+  always sees the write of the lookup before it. A create clears the look
+  index with the done index.
+
   A result that completes a descriptor pushes its CQE into the receive
   side's own CQE queue (four entries) and writes the done index in the same
   cycle. An operation that can complete one is taken only when the queue
   has room for it and for the operations ahead of it, so the result never
-  waits. Each consume that hits queues its connection, at most once, for
-  the engine to look at again, because the consume returned receive credit
-  and a fetch may now be due. Send and receive CQEs are merged onto
+  waits. Each lookup that moves the look index queues its connection, at
+  most once, for the engine to look at again, because the lookup returned
+  receive credit and a fetch may now be due. Send and receive CQEs are
+  merged onto
   ``m_cqe`` in turn, and the choice holds while ``m_cqe`` waits.
 
   A walk starts once no write of the done index is in flight, reads the
@@ -573,8 +586,8 @@ Rules for verifiers
   activation, but not one for each.
 - A descriptor read names only posted descriptors, at most 256 bytes, inside
   one ring lap and one 4 KiB page. Send reads keep ``fetch - done`` within
-  ``DESC_CREDIT`` bits 6:0 and receive reads within bits 21:16, except in
-  error.
+  ``DESC_CREDIT`` bits 6:0 and receive reads keep ``fetch - look`` within
+  bits 21:16, except in error.
 - Each ring has at most one read in flight, and a cookie is not reused
   before the last beat of its read.
 - A take returns the items of a connection in the order given above, and
@@ -828,11 +841,11 @@ Not built
   send queue state divided the same way, because one shared word read and
   written by every operation is what keeps the engine to one operation at
   a time.
-- Each consume that hits queues its connection for the engine, which spends
-  four cycles reading and writing the queue state to see whether a fetch is
-  due. At the receive target this is one engine operation every six cycles
-  on top of the fetches, and it could be limited to connections whose
-  receive fetch waits for credit.
+- Each lookup that moves the look index queues its connection for the
+  engine, which spends four cycles reading and writing the queue state to
+  see whether a fetch is due. At the receive target this is one engine
+  operation every six cycles on top of the fetches, and it could be limited
+  to connections whose receive fetch waits for credit.
 - The map and the receive cache are set-associative with no overflow
   store. A parked ring waits until entries are freed anywhere, and a
   connection whose set stays full waits as long as the connections that

@@ -409,6 +409,7 @@ module vtr_wq_fetch_tb;
   int credit_at_destroy = 0;
   int credit_conn = -1;  // gets credit for every READ it has bound, then -1
   int rq_next[CONN_COUNT];  // next receive sequence to consume
+  int rq_look[CONN_COUNT];  // sequence after the newest receive lookup that hit
   int sq_cqe_next[CONN_COUNT];
   int rq_cqe_next[CONN_COUNT];
   int sq_seen[CONN_COUNT];  // send indices known completed by the host
@@ -640,6 +641,7 @@ module vtr_wq_fetch_tb;
     read_credit[conn] = 0;
     read_held_at[conn] = -1;
     rq_next[conn] = 0;
+    rq_look[conn] = 0;
     sq_cqe_next[conn] = 0;
     rq_cqe_next[conn] = 0;
     sq_seen[conn] = 0;
@@ -836,7 +838,7 @@ module vtr_wq_fetch_tb;
                  ));
           end
           if (recv && !in_error[conn] && !busy_conn[conn] && dist16(
-                  index + count, rq_next[conn]
+                  index + count, recv_credit_base(conn, index)
               ) > cfg_recv_credit) begin
             fail($sformatf(
                  "conn %0d receive read index %0d count %0d passes the credit of %0d",
@@ -1208,6 +1210,20 @@ module vtr_wq_fetch_tb;
   work_t rs_work;
   bit rs_expected;
 
+  // Receive credit counts the descriptors read past the newest lookup that
+  // hit. A lookup still in flight may already have moved it in the design,
+  // but never past the start of the read being checked.
+  function automatic int recv_credit_base(input int conn, input int index);
+    int base;
+    base = rq_next[conn];
+    if (dist16(rq_look[conn], base) < 16'h8000) base = rq_look[conn];
+    if (rd_state != 0 && rd_conn == conn && dist16(rd_seq + 1, base) < 16'h8000) begin
+      base = (rd_seq + 1) & 16'hFFFF;
+    end
+    if (dist16(base, rq_next[conn]) > dist16(index, rq_next[conn])) base = index;
+    return base;
+  endfunction
+
   always @(posedge clk) begin
     if (rst) begin
       rdesc_valid     <= 1'b0;
@@ -1243,6 +1259,9 @@ module vtr_wq_fetch_tb;
                    "receive lookup conn %0d seq %0d returned other fields", rd_conn, rd_seq));
             end
             if (rd_seq == rq_next[rd_conn] && !in_error[rd_conn]) consume_wait[rd_conn] = 1'b1;
+            if (dist16(rd_seq + 1, rq_look[rd_conn]) < 16'h8000) begin
+              rq_look[rd_conn] = (rd_seq + 1) & 16'hFFFF;
+            end
           end
         end
         rd_state = 0;

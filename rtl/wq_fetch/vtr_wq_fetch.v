@@ -540,6 +540,7 @@ module vtr_wq_fetch #(
   wire              recv_full;
   wire              recv_freed;
   wire [ SEQ_W-1:0] recv_rq_done;
+  wire [ SEQ_W-1:0] recv_rq_look;
   wire              recheck_valid;
   wire              recheck_pop;
   wire [CONN_W-1:0] recheck_conn;
@@ -799,6 +800,7 @@ module vtr_wq_fetch #(
   reg  [      SEQ_W-1:0] q_rq_prod;
   reg  [      SEQ_W-1:0] q_rq_fetch;
   reg  [      SEQ_W-1:0] q_rq_done;
+  reg  [      SEQ_W-1:0] q_rq_look;
   reg  [      SEQ_W-1:0] q_bind;
   reg  [      SEQ_W-1:0] q_retire;
   reg                    q_sq_busy;
@@ -830,7 +832,11 @@ module vtr_wq_fetch #(
   wire             rq_need;
 
   assign sq_held = q_sq_fetch - q_sq_done;
-  assign rq_held = q_rq_fetch - q_rq_done;
+  // Receive credit counts the descriptors fetched and not yet looked up. A
+  // look index outside the done and fetch indices is not trusted, and the
+  // count then falls back to fetch minus done.
+  assign rq_held = ((q_rq_look - q_rq_done) <= (q_rq_fetch - q_rq_done)) ?
+      (q_rq_fetch - q_rq_look) : (q_rq_fetch - q_rq_done);
   assign sq_need = q_valid && !q_sq_busy && !q_sq_parked && (q_sq_fetch != q_sq_prod) &&
       (q_error || (sq_held < {9'd0, cfg_send_credit}));
   assign rq_need = q_valid && !q_rq_busy && !q_rq_parked && (q_rq_fetch != q_rq_prod) &&
@@ -1126,6 +1132,7 @@ module vtr_wq_fetch #(
             q_rq_prod     <= qs_rdata[Q_RQ_PROD+:16];
             q_rq_fetch    <= qs_rdata[Q_RQ_FETCH+:16];
             q_rq_done     <= recv_rq_done;
+            q_rq_look     <= recv_rq_look;
             q_bind        <= qs_rdata[Q_BIND+:16];
             q_retire      <= qs_rdata[Q_RETIRE+:16];
             q_sq_busy     <= qs_rdata[Q_SQ_BUSY];
@@ -2273,6 +2280,7 @@ module vtr_wq_fetch #(
       .s_state_read        (qs_en || query_read),
       .s_state_conn        (qs_en ? qs_addr : query_conn),
       .m_state_rq_done     (recv_rq_done),
+      .m_state_rq_look     (recv_rq_look),
       .m_cqe_valid         (recv_cqe_valid),
       .m_cqe_ready         (recv_cqe_ready),
       .m_cqe_data          (recv_cqe_data),

@@ -57,10 +57,11 @@ module vtr_wq_recv #(
     output reg                       m_op_done,
     output reg                       m_op_full,
 
-    // Done index read, one cycle latency
+    // Done and look index read, one cycle latency
     input  wire                      s_state_read,
     input  wire [        CONN_W-1:0] s_state_conn,
     output wire [`VTR_MSG_SEQ_W-1:0] m_state_rq_done,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_state_rq_look,
 
     // Completions
     output wire             m_cqe_valid,
@@ -356,6 +357,44 @@ module vtr_wq_recv #(
     end
   end
 
+  // LOOK INDEX
+  // The sequence after the newest descriptor a lookup has hit. It only moves
+  // forward, because admission can look up a later SEND before an earlier
+  // one. One lookup is in the pipeline at a time, so the read at its take
+  // always sees the write of the one before.
+  reg              look_read_reg;
+  reg  [SEQ_W-1:0] look_old_reg;
+  wire [SEQ_W-1:0] look_old;
+  wire [SEQ_W-1:0] look_new;
+  wire [SEQ_W-1:0] look_step;
+  wire             look_move;
+  reg              look_we;
+  reg  [SEQ_W-1:0] look_wdata;
+
+  assign look_new  = result_seq + 1'b1;
+  assign look_step = look_new - look_old_reg;
+  assign look_move = result_valid && result_kind == KIND_LOOK && result_hit &&
+      look_step != {SEQ_W{1'b0}} && !look_step[SEQ_W-1];
+
+  always @* begin
+    look_we    = 1'b0;
+    look_wdata = look_new;
+    if (look_move) begin
+      look_we = 1'b1;
+    end
+    if (result_valid && result_kind == KIND_CLEAR) begin
+      look_we    = 1'b1;
+      look_wdata = {SEQ_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    look_read_reg <= take_look;
+    if (look_read_reg) begin
+      look_old_reg <= look_old;
+    end
+  end
+
   always @(posedge clk) begin
     m_op_done <= 1'b0;
     m_freed   <= freed;
@@ -495,6 +534,41 @@ module vtr_wq_recv #(
       .rdata(walk_rq_done)
   );
 
+  // Two copies of the look index: one read by the engine, one by lookups.
+  wire              look_write;
+  wire [CONN_W-1:0] look_waddr;
+  wire [ SEQ_W-1:0] look_wvalue;
+
+  assign look_write  = state_clear || look_we;
+  assign look_waddr  = state_clear ? clear_index[CONN_W-1:0] : result_conn;
+  assign look_wvalue = state_clear ? {SEQ_W{1'b0}} : look_wdata;
+
+  vtr_ram_1r1w #(
+      .DEPTH(CONN_COUNT),
+      .WIDTH(SEQ_W)
+  ) u_look_read (
+      .clk  (clk),
+      .we   (look_write),
+      .waddr(look_waddr),
+      .wdata(look_wvalue),
+      .re   (s_state_read),
+      .raddr(s_state_conn),
+      .rdata(m_state_rq_look)
+  );
+
+  vtr_ram_1r1w #(
+      .DEPTH(CONN_COUNT),
+      .WIDTH(SEQ_W)
+  ) u_look_update (
+      .clk  (clk),
+      .we   (look_write),
+      .waddr(look_waddr),
+      .wdata(look_wvalue),
+      .re   (take_look),
+      .raddr(s_look_conn),
+      .rdata(look_old)
+  );
+
   // ==========================================================================
   // COMPLETIONS
   // ==========================================================================
@@ -532,12 +606,13 @@ module vtr_wq_recv #(
   // FETCH RECHECK
   // ==========================================================================
 
-  // A consume returns fetch credit, so the engine looks at the connection
-  // again. Connections merge while they wait, so the queue never refuses.
+  // A lookup that moves the look index returns fetch credit, so the engine
+  // looks at the connection again. Connections merge while they wait, so the
+  // queue never refuses.
   wire recheck_push;
   wire recheck_space;
 
-  assign recheck_push = result_valid && result_kind == KIND_CONSUME && result_hit;
+  assign recheck_push = look_move;
 
   vtr_wq_wake #(
       .CONN_COUNT(CONN_COUNT)
