@@ -653,10 +653,11 @@ receive cache, so the sets and the store fill.
        the state its round needs. The test fails unless each of these cases
        occurred
    * - ``read_hold``
-     - no READ credit for 15,000 cycles and fewer slot requests, so READs
-       stay held while read work behind them is acknowledged. The slots are
-       then filled down to the reserved one, which fails unless every swept
-       slot came free. Run against the design before the sweep, it fails
+     - no READ credit for 15,000 cycles and fewer slot requests, none in
+       the last 3,000, so READs stay held while read work behind them is
+       acknowledged. The slots are then filled down to the reserved one,
+       which fails unless every swept slot came free. Run against the design
+       before the sweep, it fails
    * - ``read_errors``
      - error beats in about one R beat in seven, often before clean beats
        of the same read, whose descriptors must be dropped and read again;

@@ -2262,12 +2262,15 @@ module vtr_wq_fetch_tb;
       "read_hold": begin
         // No READ credit comes at first, so READs stay held while the read
         // work bound behind them is acknowledged. Filling the slots then
-        // shows that every such slot came free.
+        // shows that every such slot came free. Slot requests stop for the
+        // last 3,000 cycles, because the check needs slots free when it
+        // starts and can prove nothing when traffic has taken them all.
         read_credit_gap = 1 << 30;
         slot_gap = 40;
         posting_on = 1'b1;
         run_traffic(12000);
         posting_on = 1'b0;
+        slot_gap = 1 << 30;
         run_traffic(3000);
         $display("READs held %0d, read work freed behind a held READ %0d", reads_held,
                  reads_swept);
