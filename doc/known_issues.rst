@@ -41,25 +41,28 @@ runs in both (see :doc:`verification`, "Builds and runs").
   meets every pacing target at 1,024 connections.
 - ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, offered one
   every 6 cycles, 100 cycles of host latency): the port takes every frame,
-  but the 33rd SEND finds its receive descriptor not yet cached and gets
-  RNR, and the bench's sender does not resend, so 32 receive CQEs are
-  written. A receive descriptor counts against ``DESC_CREDIT`` bits 21:16
-  from its read until its consume. In a trace a read took about 122 cycles
-  from issue to insert and a consume came about 238 cycles after its
-  lookup, so one SEND every 6 cycles keeps about 60 descriptors counted at
-  once, against the cap of 32. The target therefore cannot be met on one
-  connection at this latency whatever the fetch does. Meeting it needs the
-  credit to count only descriptors not yet looked up, which is a change of
-  the specification that has not been made. Each ring also has one read in
-  flight, which gives one connection about one descriptor every 20 cycles.
+  but the 40th SEND finds its receive descriptor not yet cached and gets
+  RNR, and the bench's sender does not resend, so 39 receive CQEs are
+  written. The receive credit counts descriptors read past the newest one
+  found, but each ring still has one read in flight. In a trace the credit
+  opened one descriptor per lookup, so reads were issued with one to five
+  descriptors each, one per host round trip of about 110 cycles. Four
+  reads in flight per receive ring were built and gave 42 SENDs, but were
+  not kept, because two extra seeds of ``wq_fetch_errors`` (23 and 48 in
+  the team simulator) still failed with them. With them the engine took
+  about 20 cycles per receive beat of two descriptors, one insert every 10
+  cycles against one lookup every 6, so the engine's insert path sets the
+  limit after the reads in flight.
 - ``top_rx_small_send_conns`` (the same SENDs over 8 connections in turn,
-  1 us host latency): every SEND is admitted and completes with the
-  model's CQE and bytes, but the port takes one frame every 18.01 cycles
-  and CQEs come one every 18.90, against 6. The work-queue fetch consumes
-  one receive descriptor every 9.02 cycles (``wq_fetch_rate``) and spends
-  about 17 cycles on each receive beat of two descriptors, so its single
-  engine sets the rate. This run first stopped for good after 37 placement
-  writes. The write fence held a placement B response while its head waited
+  1 us host latency): the port takes one frame every 6.07 cycles, but only
+  594 of the 2,000 SENDs are admitted. The others are dropped as RNR (486)
+  and then outside the window (920), because the bench's sender does not
+  resend, and 568 receive CQEs are written, one every 9.16 cycles. With
+  consumes on the pipelined receive side (one every 1.06 cycles in
+  ``wq_fetch_rate``) the port is no longer held back, and the engine's
+  insert of fetched receive descriptors, about 20 cycles per beat of two,
+  falls behind the lookups. This run first stopped for good after 37
+  placement writes. The write fence held a placement B response while its head waited
   for the ACK engine, which waited for the completion unit, whose own CQE
   responses were behind the held one on the shared B channel. The fence now
   takes every placement B response at once, and the completion unit now
@@ -122,8 +125,8 @@ runs in both (see :doc:`verification`, "Builds and runs").
   one every 3.99 cycles (4.01 in Verilator), where the stream takes one
   every 3. The builder's context store port sets the limit (see Units).
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
-  cycles, retires one message every 9.88 and consumes one receive
-  descriptor every 9.02, against 1, 1 and 6 (see Units).
+  cycles and retires one message every 9.88, against 1 and 1 (see Units).
+  It consumes one receive descriptor every 1.06 cycles, against 6.
 
 Missed targets
 --------------
@@ -133,9 +136,11 @@ Missed targets
   connections (``top_pacing_64``) every target is met at the top level.
   This is the second attempt at the top-level pacing target, and the miss
   is recorded here with its best figure.
-- Receive rate for 64-byte SENDs: one every 18.01 cycles over 8
-  connections (``top_rx_small_send_conns``) against 6. 64-byte WRITEs on
-  one connection meet it (``top_rx_small``, 6.00 cycles).
+- Receive rate for 64-byte SENDs: over 8 connections the port takes one
+  every 6.07 cycles, but 1,406 of 2,000 are dropped because descriptors are
+  not cached in time (``top_rx_small_send_conns``), against 6 with none
+  dropped. 64-byte WRITEs on one connection meet it (``top_rx_small``, 6.00
+  cycles).
 - Work-queue fetch rates (``wq_fetch_rate``) and the builder's
   small-packet rate (``tx_builder_small``), above.
 - Clock: the whole design misses 3,000 ps by 76.2 ps at full size (``make
@@ -163,21 +168,20 @@ Units
 -----
 
 - ``vtr_wq_fetch`` is still one engine in a 2,200-line file for the send
-  fetch, take and retire, receive cache and consume, and command paths.
-  Doorbells, wake-ups, responder slots and the query port are modules of
+  fetch, take and retire, descriptor insert, and command paths. Doorbells,
+  wake-ups, responder slots, the query port and the receive side (cache,
+  lookups, consumes and receive walk, one operation a cycle) are modules of
   their own, and doorbells never wait. The rates above are enough for 4 KiB
   packets but not for small messages on many connections, and a retire of
   many messages or a flush walk holds every other path. It needs the queue
-  state divided by owner, and the map and the receive cache made into
-  pipelines, because each serves one operation in three cycles (see its
-  design note). A pipelined receive side (one consume every 1.06 cycles)
-  was built and taken back, because with it the last READ of every
-  connection never completed in ``top_read_flood`` and a send descriptor
-  was left unbound after a peer reset in ``top_reset_traffic``. Brought
-  back on the current design, it passes ``top_reset_traffic`` and fails
-  both READ floods on seed 1 with the stall below, which the design
-  without it shows on seeds 2 and 3. A full set in the message map or receive cache
-  parks the ring until an entry is freed, so reads again are bounded by
+  state divided by owner, the map made into a pipeline, and the receive
+  descriptor insert taken out of the engine (see its design note). The
+  pipelined receive side was first taken back because the READ floods
+  stalled with it. Together with the sweep behind a held READ it passes
+  both READ floods on seeds 1 to 3, ``top_reset_traffic`` and
+  ``top_reset_traffic_a`` in the team simulator, and the send descriptor
+  left unbound after a peer reset when it was first built is no longer
+  seen. A full set in the message map or receive cache parks the ring until an entry is freed, so reads again are bounded by
   freed entries, but the wait has no bound in time, and a take into a full
   message set is retried by the builder until a message of that set is
   acknowledged. Every map set keeps its last way for a bound message, so
@@ -198,15 +202,15 @@ Units
   end 938 of its 1,015 bound read work items acknowledged but held behind
   READs that waited for credit on 32 connections. The retire walk now frees
   read work behind such a READ (see the design note's Retire paragraph).
-  Whether the same cause stopped the pipelined receive side has not been
-  checked. At the other end only 48 acknowledged read work items were held
+  At the other end only 48 acknowledged read work items were held
   behind READs, and most of its 1,022 bound items were not yet covered by
   the cumulative ACK. A READ_RESPONSE whose PSNs follow a READ_REQUEST
   refused with RNR cannot be acknowledged until the peer takes that request,
   so its slot stays held, and the reserved slot helps only once some slot is
   free. With the sweep both READ flood tests pass on seeds 1 to 3 in the
-  team simulator, but whether two ends can hold every slot this way at once
-  has not been analysed or model-checked.
+  team simulator, with and without the pipelined receive side, but whether
+  two ends can hold every slot this way at once has not been analysed or
+  model-checked.
 - Traces of the READ flood with the pipelined receive side, before it was
   taken back, showed a weakness outside the work-queue fetch. In
   ``top_read_flood_small`` the ACK engine's 32 pending entries were full at

@@ -826,7 +826,27 @@ the recheck queue's per-connection flags to the queue's count, not through
 the way match. The worst unbuffered path starts at the walk's connection
 register, which addresses a done-index RAM of 4,096 words. A run before
 the per-connection hold gave +10.4 ps and -1,036.6 ps with 38,462 cells.
-The whole unit has not been synthesized again since the split.
+
+The whole unit was synthesized again at full size with the receive side
+and the look index credit, before the sweep behind a held READ was added
+(``make synth TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells
+     - 151,844, of them 29,931 registers
+   * - Area
+     - 256,891 um2
+   * - Slack at 3,000 ps, layout estimate
+     - +92.2 ps
+   * - Slack at 3,000 ps, unbuffered nets
+     - -4,233.3 ps
+
+The worst path in the layout estimate is still the one from the send fetch
+index through the fetch size to ``is_end_reg``.
 
 Not built
 ---------
@@ -864,6 +884,12 @@ Not built
   operations (find, insert and remove), so it must become a pipeline with
   forwarding between operations on one set, as the receive cache now is,
   before a take path can reach its rate.
+- Each receive ring has one read in flight, so one connection gets at
+  most eight receive descriptors per host round trip, and the engine
+  inserts them at about 20 cycles per beat of two. One SEND every six
+  cycles on one connection needs several reads in flight per ring, with
+  descriptors still inserted in ring order so the walk finds them all, and
+  an insert path outside the engine.
 - Two faster send paths on a pipelined map were built and not kept. The
   map took one operation a cycle on a RAM with one read and one write
   port, with the set forwarded from the two operations ahead. A retire
@@ -873,6 +899,7 @@ Not built
   took one descriptor every 17.0 cycles (``wq_fetch_rate``). Each passed
   every unit test, but with either one ``top_read_flood`` ended with the
   last READ of every connection incomplete (see ``doc/known_issues.rst``).
+  Both were built before the sweep behind a held READ.
 - The pending and queued flags of the doorbell and wake-up queues are
   4 x ``CONN_COUNT`` flops (16,384 at full size). A RAM with a pipelined
   read-modify-write would be smaller.
@@ -913,5 +940,5 @@ engine. It has not been built.
   an entry that a retire or the walk is removing.
 - The engine, the take and the retire then meet only on the map, the send
   store and the CQE queue, each behind a fixed-priority arbiter.
-- ``top_read_flood`` must pass first (see Not built above), because any
-  faster send path has so far made it stall.
+- Every step must keep both READ floods passing, because each faster send
+  path built before the sweep made them stall (see Not built above).

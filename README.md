@@ -94,13 +94,13 @@ target and missing piece.
 | Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
 | Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 156.2 Gb/s A to B and 156.6 Gb/s B to A at once | `make test T=top_throughput SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, WRITEs | 6.00 cycles per packet end to end, the offered rate; 5.99 at the parser alone, 4.01 through admission | `make test T=top_rx_small SIM=sim`, `make test T='rx_parser_rate\|placement_traffic'` |
-| Receive: one 64-byte-payload packet every 6 cycles, SENDs | 18.01 cycles per packet over 8 connections; on one connection the 33rd SEND finds no cached descriptor (missed, known issue) | `make test T=top_rx_small_send SIM=sim` |
+| Receive: one 64-byte-payload packet every 6 cycles, SENDs | port at 6.07 cycles per packet over 8 connections, but 1,406 of 2,000 dropped for want of a cached descriptor; on one connection the 40th SEND finds none (missed, known issue) | `make test T=top_rx_small_send SIM=sim` |
 | Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.3% | `make test T=top_recovery_throughput SIM=sim` |
 | Recovery on 8 pairs at 1 KiB MTU | 97.1% | `make test T='^top_recovery$' SIM=sim` |
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 146.6 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
 | Builder intake: back-to-back releases of different connections | one taken every cycle | `make test T=tx_builder_intake` |
 | Builder, 64-byte packets of 32 connections | one every 8.28 cycles against the stream's 3 (known issue) | `make test T=tx_builder_small` |
-| Work-queue fetch: one take and one retirement a cycle, one receive consume every 6 cycles | 21.0, 9.88 and 9.02 cycles (missed, known issue) | `make test T=wq_fetch_rate` |
+| Work-queue fetch: one take and one retirement a cycle, one receive consume every 6 cycles | 21.0 and 9.88 cycles (missed, known issue), consumes 1.06 cycles | `make test T=wq_fetch_rate` |
 | Placement transmit checks on translation hits | 200 in 205 cycles | `make test T=placement_traffic` |
 | Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four, 4.07 on four with a second client loading the store | `make test T=ack_engine_rate` |
