@@ -827,9 +827,9 @@ the way match. The worst unbuffered path starts at the walk's connection
 register, which addresses a done-index RAM of 4,096 words. A run before
 the per-connection hold gave +10.4 ps and -1,036.6 ps with 38,462 cells.
 
-The whole unit was synthesized again at full size with the receive side
-and the look index credit, before the sweep behind a held READ was added
-(``make synth TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
+The whole unit was synthesized again at full size with the receive side,
+the look index credit and the sweep behind a held READ (``make synth
+TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
 
 .. list-table::
    :header-rows: 1
@@ -837,13 +837,13 @@ and the look index credit, before the sweep behind a held READ was added
    * - Result
      - Value
    * - Cells
-     - 151,844, of them 29,931 registers
+     - 154,454, of them 29,963 registers
    * - Area
-     - 256,891 um2
+     - 263,842 um2
    * - Slack at 3,000 ps, layout estimate
-     - +92.2 ps
+     - +110.7 ps
    * - Slack at 3,000 ps, unbuffered nets
-     - -4,233.3 ps
+     - -4,188.3 ps
 
 The worst path in the layout estimate is still the one from the send fetch
 index through the fetch size to ``is_end_reg``.
