@@ -125,7 +125,7 @@ runs in both (see :doc:`verification`, "Builds and runs").
   one every 3.99 cycles (4.01 in Verilator), where the stream takes one
   every 3. The builder's context store port sets the limit (see Units).
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
-  cycles and retires one message every 9.88, against 1 and 1 (see Units).
+  cycles and retires one message every 2.51, against 1 and 1 (see Units).
   It consumes one receive descriptor every 1.06 cycles, against 6.
 
 Missed targets
@@ -173,10 +173,14 @@ Units
   lookups, consumes and receive walk, one operation a cycle) are modules of
   their own, and doorbells never wait. The rates above are enough for 4 KiB
   packets but not for small messages on many connections, and a retire of
-  many messages or a flush walk holds every other path. It needs the queue
-  state divided by owner, the map made into a pipeline, and the receive
-  descriptor insert taken out of the engine (see its design note). The
-  pipelined receive side was first taken back because the READ floods
+  many messages or a flush walk holds every other path. The map is a
+  pipeline that takes one operation a cycle, and a retire streams its
+  messages through it, but each retire request still spends about 12
+  cycles in the engine, and a take sends its map operations one after
+  another. Meeting the rates needs the queue state divided by owner, the
+  take and the retire moved into pipelines of their own (the design note
+  gives the planned design), and the receive descriptor insert taken out
+  of the engine. The pipelined receive side was first taken back because the READ floods
   stalled with it. Together with the sweep behind a held READ it passes
   both READ floods on seeds 1 to 3, ``top_reset_traffic`` and
   ``top_reset_traffic_a`` in the team simulator, and the send descriptor
@@ -194,8 +198,29 @@ Units
   lookup of its bound sequence, which has not been traced. Seed 13 of
   ``wq_fetch_retire_reads`` fails the test's own check that every READ case
   occurred (no destroy found credit left).
-- The READ flood stalled, with faster send paths of the work-queue fetch,
-  on seeds 2 and 3 of the committed design, and with the current receive side on seed 1 once
+- Two faster send paths were built before the sweep behind a held READ,
+  and each made ``top_read_flood`` end with the last READ of every
+  connection incomplete although it passed every unit test: a retire that
+  streamed one message a cycle through the pipelined map (2.51 cycles per
+  retired message), and a take whose map operations overlapped in pairs
+  (17.0 cycles per take). Traces of the retire stream run showed no free
+  responder slot at either end from about cycle 400,000, and from about
+  cycle 1,300,000 no retire request moved. Each stuck connection's
+  retirement was held at a READ whose response never came, and the READ
+  credit the fetch had received equalled the READs it had retired. With
+  the take change, slot requests stopped being granted after 2,515 and
+  2,659 of the 3,072 at the two ends, and the refusals went on rising (748
+  and 753 by cycle 1,300,000). The design of that time also ran out of
+  slots near cycle 300,000 (25 and 39 free, 87 and 71 requests refused) but
+  recovered, granted all 3,072 at each end by cycle 400,000 and passed. A
+  responder slot was freed only when its read response retired, which
+  waited behind the connection's own earlier READs, so with every slot
+  taken at both ends each end refused the other's READ_REQUESTs. The retire
+  walk now frees a read response's slot once it is acknowledged, without
+  waiting for earlier READs (next item), and the retire stream, rebuilt on
+  that sweep, passes both READ floods on seeds 1 to 3 in the team
+  simulator.
+- The READ flood also stalled with the current receive side on seed 1 once
   the ACK engine marked every PSN above the highest SACK as a hole on
   expiry. A trace of ``top_read_flood_small`` seed 1 showed both ends with
   every responder slot taken and READ_REQUESTs refused with RNR, and at one

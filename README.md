@@ -100,7 +100,7 @@ target and missing piece.
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 146.6 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
 | Builder intake: back-to-back releases of different connections | one taken every cycle | `make test T=tx_builder_intake` |
 | Builder, 64-byte packets of 32 connections | one every 8.28 cycles against the stream's 3 (known issue) | `make test T=tx_builder_small` |
-| Work-queue fetch: one take and one retirement a cycle, one receive consume every 6 cycles | 21.0 and 9.88 cycles (missed, known issue), consumes 1.06 cycles | `make test T=wq_fetch_rate` |
+| Work-queue fetch: one take and one retirement a cycle, one receive consume every 6 cycles | 21.0 and 2.51 cycles (missed, known issue), consumes 1.06 cycles | `make test T=wq_fetch_rate` |
 | Placement transmit checks on translation hits | 200 in 205 cycles | `make test T=placement_traffic` |
 | Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four, 4.07 on four with a second client loading the store | `make test T=ack_engine_rate` |
