@@ -15,74 +15,51 @@ runs in both (see :doc:`verification`, "Builds and runs").
 
 - ``top_pacing`` (1,024 connections at a 1 KiB MTU, averages of 0.0195 to
   0.156 Gb/s, 90 Gb/s in all, peaks a quarter above): no release is late in
-  the first 40,000 cycles, but over the whole run 2,163 releases are more
-  than 16 cycles late, the latest by 7,837 cycles. The port lateness
-  reaches 9,114 cycles, so the rate at the release, bounded from the first
-  beats with that margin, is outside 0.1% on 120 connections (the largest
-  error at the port 0.69%) and too wide to decide on the other 904. No
-  first beat is ahead of the peak's leaky bucket, nothing is resent and
-  every byte matches the model. Raising the page walks in flight from 8 to
-  32, with 32 transmit checks waiting for translation instead of 8, left
-  every figure unchanged to the cycle. A trace with monitors bound into
-  the design showed why. Every connection of this bench reads the same
-  source buffer of one region, so the sending end's transmit checks hit the
-  translation cache (one walk in the first 2,000,000 cycles) and hold 0.1
-  to 0.3 of the builder's set-up entries on average. Releases are refused
-  only in bursts from about 50,000 to 150,000 cycles after the first
-  release, when they come due about one every 20 cycles, and in none of
-  the later windows traced (up to cycle 1,600,000). In those bursts the
-  16-entry packet queue is full, its head waits for staging space, and it
-  drains about one frame every 20 cycles, close to the 18 beats of a
-  1,118-byte frame. The set-up entries then wait at the record update's
-  hand-off (13 of 16 on average) and the pacer holds the next due
-  release. The earlier reading, that page walks set the limit, does not
-  hold for this bench. The same test at 64 connections (``top_pacing_64``)
-  passes, with every release within 6 cycles. The pacer's unit bench
-  meets every pacing target at 1,024 connections.
+  the first 40,000 cycles, but over the whole run 2,236 releases are more
+  than 16 cycles late, the latest by 7,775 cycles, and the port lateness
+  reaches 9,052 cycles (team simulator, on the tree with 32 page walks and
+  the pipelined record update). The rate at the release, bounded from the
+  first beats with that margin, is then too wide to decide within 0.1% on
+  most connections. No first beat is ahead of the peak's leaky bucket,
+  nothing is resent and every byte matches the model. Raising the page
+  walks in flight from 8 to 32 left every figure unchanged to the cycle,
+  and the pipelined record update changed them by under 1%. A trace with
+  monitors bound into the design showed why. Every connection of this
+  bench reads the same source buffer of one region, so the transmit checks
+  hit the translation cache and hold 0.1 to 0.3 of the builder's set-up
+  entries on average. Releases are refused only in bursts from about
+  50,000 to 150,000 cycles after the first release, when they come due
+  about one every 20 cycles. In those bursts the 16-entry packet queue is
+  full, its head waits for staging space, and it drains about one frame
+  every 20 cycles, close to the 18 beats of a 1,118-byte frame. The set-up
+  entries then wait at the record update's hand-off and the pacer holds
+  the next due release. The same test at 64 connections (``top_pacing_64``)
+  passes, with every release within 3 cycles. The pacer's unit bench meets
+  every pacing target at 1,024 connections.
 - ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, offered one
   every 6 cycles, 100 cycles of host latency): the port takes every frame,
   but the 40th SEND finds its receive descriptor not yet cached and gets
-  RNR, and the bench's sender does not resend, so 39 receive CQEs are
-  written. The receive credit counts descriptors read past the newest one
-  found, but each ring still has one read in flight. In a trace the credit
-  opened one descriptor per lookup, so reads were issued with one to five
-  descriptors each, one per host round trip of about 110 cycles. Four
+  RNR, and the test's sender does not resend, so 39 receive CQEs are
+  written. The receive credit now counts descriptors read past the newest
+  one a lookup has found, but each ring has one read in flight. In a trace
+  the credit opened one descriptor per lookup, so reads carried one to five
+  descriptors, one read per host round trip of about 110 cycles. Four
   reads in flight per receive ring were built and gave 42 SENDs, but were
   not kept, because two extra seeds of ``wq_fetch_errors`` (23 and 48 in
-  the team simulator) still failed with them. With them the engine took
-  about 20 cycles per receive beat of two descriptors, one insert every 10
-  cycles against one lookup every 6, so the engine's insert path sets the
-  limit after the reads in flight.
+  the team simulator) failed with them. The engine then took about 20
+  cycles per receive beat of two descriptors, one insert every 10 cycles
+  against one lookup every 6, so the engine's insert path sets the limit
+  after the reads in flight.
 - ``top_rx_small_send_conns`` (the same SENDs over 8 connections in turn,
   1 us host latency): the port takes one frame every 6.07 cycles, but only
   594 of the 2,000 SENDs are admitted. The others are dropped as RNR (486)
-  and then outside the window (920), because the bench's sender does not
-  resend, and 568 receive CQEs are written, one every 9.16 cycles. With
-  consumes on the pipelined receive side (one every 1.06 cycles in
-  ``wq_fetch_rate``) the port is no longer held back, and the engine's
-  insert of fetched receive descriptors, about 20 cycles per beat of two,
-  falls behind the lookups. This run first stopped for good after 37
-  placement writes. The write fence held a placement B response while its head waited
-  for the ACK engine, which waited for the completion unit, whose own CQE
-  responses were behind the held one on the shared B channel. The fence now
-  takes every placement B response at once, and the completion unit now
-  keeps 64 CQE writes waiting for their B responses instead of 16.
-- ``top_read_flood`` and ``top_read_flood_small`` in Verilator: the team
-  simulator passes both (252 s and 205 s), but in the last CI run the
-  Verilator runs had not ended after 20 and 21 minutes of CPU and printed
-  nothing, so they were stopped. They are slow, not stalled. A one-group
-  Verilator build of the small bench (``TEST_SET=14``) with a progress
-  print reached cycle 80,000 of about 3,650,000 after 4.3 minutes of CPU,
-  with data and ACK frames moving at both ends. A profile of that run, and
-  one of the bench built on the drain as committed, show about 80% of the
-  time in the transaction model's ``owed()`` and the reference counting of
-  its message handles. ``wait_quiet`` calls
-  ``model.quiet()`` every cycle, and each call walks every posted
-  descriptor of every connection at both ends (6,144 in this test), which
-  Verilator does far more slowly than the team simulator. Polling the
-  model every few hundred cycles, as ``top_pacing`` does, or keeping a
-  count of owed completions in the model, would remove it. Their time-out
-  is 1,800 s.
+  and then outside the window (920), because the test's sender does not
+  resend, and 568 receive CQEs are written, one every 9.16 cycles. Consumes
+  on the pipelined receive side (one every 1.06 cycles in
+  ``wq_fetch_rate``) no longer hold the port back, and the engine's insert
+  of fetched receive descriptors, about 20 cycles per beat of two, falls
+  behind the lookups. Before the receive side came back, every SEND was
+  admitted but the port took one every 18.01 cycles.
 - ``top_ack_rate_conns`` (2,000 64-byte WRITEs over 8 connections in turn,
   one every 6 cycles, ``ACK_COALESCE`` at 1, no ACK_REQ): the port takes
   one packet every 6.00 cycles, every packet is placed and every ACK frame
@@ -93,34 +70,25 @@ runs in both (see :doc:`verification`, "Builds and runs").
   connection (``top_ack_rate``, which reports the figure and does not judge
   it) 344 frames leave, one every 34.73 cycles.
 
-  We traced it in the team simulator with monitors on the ACK frame path
-  and on the context store's request ports. The ACK frame path used to take
-  one request at a time and spent 20 cycles on each: 9 on its three store
-  requests and their answers, 10 on the header, checksum and beats, and one
-  idle. This gave 567
-  frames, one every 21.28 cycles (336 and 35.56 on one connection). The ACK
-  engine offered a request that the builder did not take in 10,492 of the
-  12,062 cycles, so its request path kept up. The frames never waited for
-  the stream, so the send arbitration played no part.
-
-  With the ACK frame path pipelined, the limit is the store's request
-  stage, which takes one request a cycle from all clients. Each packet
-  needs three requests on the receive side (the parser's configuration
-  snapshot and the ACK engine's lock and writeback), and each ACK frame
-  three more (snapshot, lock and writeback), so one ACK per packet needs
-  every store cycle. With three store answers outstanding the ACK frame
-  path sent all 2,000 frames, one every 6.98 cycles, but the receive port
-  fell to one packet every 6.51 cycles. The ACK engine's locks and
-  writebacks then waited for the store in 9,915 cycles, against 2,882 with
-  one answer outstanding. We keep one answer outstanding, so the
-  receive path holds its rate and ACK requests merge instead. Meeting both
-  needs an ACK frame with two store requests (the configuration fields
-  without a snapshot of their own), or a store that gives the receive
-  path's clients the first turn.
+  A trace in the team simulator with monitors on the ACK frame path and on
+  the context store's request ports found the builder's ACK frame path
+  taking one request at a time, 20 cycles each (567 frames). It is now a
+  pipeline, and the limit has moved to the store's request stage, which
+  takes one request a cycle from all clients. Each packet needs three
+  requests on the receive side (the parser's configuration snapshot and the
+  ACK engine's lock and writeback), and each ACK frame three more
+  (snapshot, lock and writeback), so one ACK per packet needs every store
+  cycle. With three store answers outstanding the ACK frame path sent all
+  2,000 frames, one every 6.98 cycles, but the receive port fell to one
+  packet every 6.51 cycles. We keep one answer outstanding, so the receive
+  path holds its rate and ACK requests merge instead. Meeting both needs
+  an ACK frame with two store requests (the configuration fields without a
+  snapshot of their own), or a store that gives the receive path's clients
+  the first turn.
 - ``tx_builder_ack_rate``: 32 ACK requests on 32 connections leave the
   builder as frames one every 7.50 cycles against 6, because the ACK frame
   path keeps one store answer outstanding (see ``top_ack_rate_conns``).
-  With three outstanding it takes one every 5.00 cycles.
+  With three outstanding it took one every 5.00 cycles.
 - ``tx_builder_small``: 64-byte WRITEs of 32 connections leave the builder
   one every 3.99 cycles (4.01 in Verilator), where the stream takes one
   every 3. The builder's context store port sets the limit (see Units).
@@ -132,19 +100,20 @@ Missed targets
 --------------
 
 - Pacing at the top level with 1,024 connections at 90% of the line rate
-  (``top_pacing``): releases up to 7,837 cycles late against 16. With 64
+  (``top_pacing``): releases up to 7,775 cycles late against 16. With 64
   connections (``top_pacing_64``) every target is met at the top level.
-  This is the second attempt at the top-level pacing target, and the miss
+  This is the third attempt at the top-level pacing target, and the miss
   is recorded here with its best figure.
 - Receive rate for 64-byte SENDs: over 8 connections the port takes one
   every 6.07 cycles, but 1,406 of 2,000 are dropped because descriptors are
   not cached in time (``top_rx_small_send_conns``), against 6 with none
   dropped. 64-byte WRITEs on one connection meet it (``top_rx_small``, 6.00
-  cycles).
-- Work-queue fetch rates (``wq_fetch_rate``) and the builder's
-  small-packet rate (``tx_builder_small``), above.
-- Clock: the whole design misses 3,000 ps by 76.2 ps at full size (``make
-  synth``, see below). Every unit alone meets it.
+  cycles), and so do mixed WRITE, READ_REQUEST and SEND packets on one
+  connection at one SEND every 24 cycles (``top_rx_mixed``), with RNR
+  retries allowed by the specification.
+- Work-queue fetch take and retire rates (``wq_fetch_rate``), the
+  builder's small-packet rate (``tx_builder_small``) and ACK frame rate
+  (``tx_builder_ack_rate``, ``top_ack_rate_conns``), above.
 - Layout: ``make pnr`` has not routed clean (see below).
 - Coverage of the unit benches (``make coverage``) is 99.4% of lines and
   98.0% of branches, and every unit is at 90% or more except the top file
@@ -155,8 +124,9 @@ Missed targets
   :doc:`verification`) reach 94.2% of lines and 89.9% of branches, and
   ``vtr_top.v`` 100% of both. By unit they leave the pacer (80.5%, 63.0%),
   the work-queue fetch (85.3%, 84.8%) and the completion unit (93.5%,
-  87.7%) below the target in lines or branches.
-  The two sets have not been merged on the current RTL. By file,
+  87.7%) below the target in lines or branches. Both figures were taken
+  before the latest changes of the work-queue fetch, builder and ACK
+  engine, and the two sets have not been merged. By file,
   ``vtr_ram_1r1w.v`` is also below the target in branches (85.7%) in the
   unit benches: the two guards against a write or read address past the
   last row of a depth that is not a power of two are never false, because
@@ -167,101 +137,71 @@ Missed targets
 Units
 -----
 
-- ``vtr_wq_fetch`` is still one engine in a 2,200-line file for the send
-  fetch, take and retire, descriptor insert, and command paths. Doorbells,
-  wake-ups, responder slots, the query port and the receive side (cache,
-  lookups, consumes and receive walk, one operation a cycle) are modules of
-  their own, and doorbells never wait. The rates above are enough for 4 KiB
-  packets but not for small messages on many connections, and a retire of
-  many messages or a flush walk holds every other path. The map is a
-  pipeline that takes one operation a cycle, and a retire streams its
-  messages through it, but each retire request still spends about 12
-  cycles in the engine, and a take sends its map operations one after
-  another. Meeting the rates needs the queue state divided by owner, the
-  take and the retire moved into pipelines of their own (the design note
-  gives the planned design), and the receive descriptor insert taken out
-  of the engine. The pipelined receive side was first taken back because the READ floods
-  stalled with it. Together with the sweep behind a held READ it passes
-  both READ floods on seeds 1 to 3, ``top_reset_traffic`` and
-  ``top_reset_traffic_a`` in the team simulator, and the send descriptor
-  left unbound after a peer reset when it was first built is no longer
-  seen. A full set in the message map or receive cache parks the ring until an entry is freed, so reads again are bounded by
-  freed entries, but the wait has no bound in time, and a take into a full
-  message set is retried by the builder until a message of that set is
-  acknowledged. Every map set keeps its last way for a bound message, so
-  fetched descriptors alone never fill a set and the takes of two
-  connections cannot wait on each other's. ``wq_fetch_map`` checks the rule
-  on the map alone, and no test has built that crossing in the whole unit.
-  On seeds 4 to 43 of ``wq_fetch_read_errors`` in the team simulator, seeds
-  9, 15, 40 and 43 fail with the receive lookup above, and seed 26 with a
+- ``vtr_wq_fetch`` is still one engine in a 2,300-line file for the send
+  fetch, take and the retire requests, descriptor insert, and command
+  paths. Doorbells, wake-ups, responder slots, the query port, the message
+  map and the receive side (cache, lookups, consumes and receive walk, one
+  operation a cycle) are modules of their own, and doorbells never wait.
+  The map is a pipeline that takes one operation a cycle, and a retire
+  streams its messages through it (2.51 cycles per message), but each
+  retire request still spends about 12 cycles in the engine, and a take
+  sends its map operations one after another (21.0 cycles). A take whose
+  map operations overlap in pairs gave 17.0 cycles and passed every test,
+  but left the unit 3.2 ps of slack at full size and was not kept. The
+  rates are enough for 4 KiB packets but not for small messages on many
+  connections, and a flush walk holds every other path of the engine.
+  Meeting them needs the queue state divided by owner, the take and the
+  retire moved into pipelines of their own (the design note gives the
+  planned design), and the receive descriptor insert taken out of the
+  engine.
+- A full set in the message map or receive cache parks the ring until an
+  entry is freed, so reads are bounded by freed entries, but the wait has
+  no bound in time, and a take into a full message set is retried by the
+  builder until a message of that set is acknowledged. Every map set keeps
+  its last way for a bound message, so fetched descriptors alone never fill
+  a set and the takes of two connections cannot wait on each other's.
+  ``wq_fetch_map`` checks the rule on the map alone, and no test has built
+  that crossing in the whole unit.
+- Extra seeds of the work-queue fetch's unit bench that are not in the
+  committed seed lists fail: seed 26 of ``wq_fetch_read_errors`` with a
   read work item whose length and message id differ from the model's on a
-  lookup of its bound sequence, which has not been traced. Seed 13 of
-  ``wq_fetch_retire_reads`` fails the test's own check that every READ case
-  occurred (no destroy found credit left).
-- Two faster send paths were built before the sweep behind a held READ,
-  and each made ``top_read_flood`` end with the last READ of every
-  connection incomplete although it passed every unit test: a retire that
-  streamed one message a cycle through the pipelined map (2.51 cycles per
-  retired message), and a take whose map operations overlapped in pairs
-  (17.0 cycles per take). Traces of the retire stream run showed no free
-  responder slot at either end from about cycle 400,000, and from about
-  cycle 1,300,000 no retire request moved. Each stuck connection's
-  retirement was held at a READ whose response never came, and the READ
-  credit the fetch had received equalled the READs it had retired. With
-  the take change, slot requests stopped being granted after 2,515 and
-  2,659 of the 3,072 at the two ends, and the refusals went on rising (748
-  and 753 by cycle 1,300,000). The design of that time also ran out of
-  slots near cycle 300,000 (25 and 39 free, 87 and 71 requests refused) but
-  recovered, granted all 3,072 at each end by cycle 400,000 and passed. A
-  responder slot was freed only when its read response retired, which
-  waited behind the connection's own earlier READs, so with every slot
-  taken at both ends each end refused the other's READ_REQUESTs. The retire
-  walk now frees a read response's slot once it is acknowledged, without
-  waiting for earlier READs (next item), and the retire stream, rebuilt on
-  that sweep, passes both READ floods on seeds 1 to 3 in the team
-  simulator.
-- The READ flood also stalled with the current receive side on seed 1 once
-  the ACK engine marked every PSN above the highest SACK as a hole on
-  expiry. A trace of ``top_read_flood_small`` seed 1 showed both ends with
-  every responder slot taken and READ_REQUESTs refused with RNR, and at one
-  end 938 of its 1,015 bound read work items acknowledged but held behind
-  READs that waited for credit on 32 connections. The retire walk now frees
-  read work behind such a READ (see the design note's Retire paragraph).
-  At the other end only 48 acknowledged read work items were held
-  behind READs, and most of its 1,022 bound items were not yet covered by
-  the cumulative ACK. A READ_RESPONSE whose PSNs follow a READ_REQUEST
-  refused with RNR cannot be acknowledged until the peer takes that request,
-  so its slot stays held, and the reserved slot helps only once some slot is
-  free. With the sweep both READ flood tests pass on seeds 1 to 3 in the
-  team simulator, with and without the pipelined receive side, but whether
-  two ends can hold every slot this way at once has not been analysed or
-  model-checked.
-- Traces of the READ flood with the pipelined receive side, before it was
-  taken back, showed a weakness outside the work-queue fetch. In
-  ``top_read_flood_small`` the ACK engine's 32 pending entries were full at
-  both ends for about 40,000 cycles, admission dropped one connection's
-  READ_REQUEST and READ_RESPONSE packets as ``NO_RANGE``, and from then on
-  that connection's sender sent one packet, the next PSN, per retransmit
-  timeout in each direction. An expiry marked only una, and no later SACK
-  named the dropped packets at the end of the window, so each came back on
-  its own timeout. An expiry now also marks every outstanding PSN above the
-  highest SACK (``ack_engine_tail_drop`` recovers eight dropped packets with
-  one expiry, where it took eight). The two PSNs just below the highest
-  SACK can still take a timeout each at the end of a stream.
-- The READ flood still stalls when the timing of the ACK engine's receive
-  drain changes. With a two-entry register slice on the drain outputs, with
-  the completed reads in that slice too, or with only a register for the
-  head entry behind the drain queue, ``top_read_flood`` in the team
-  simulator ended with 64 completions outstanding after 3,000,000 cycles
-  (``top_read_flood_small`` failed the same way with the head register).
-  At both ends every connection's receiver stayed at its expected PSN with
-  about 45 PSNs sent beyond it, each sender's oldest unacknowledged PSN was
-  that expected PSN, and 20 of the 32 connections of one end showed one
-  retry at rest, so the expected PSN was not resent or not admitted. The
-  last READ of every connection never completed. This is the same outcome
-  as with the pipelined receive side of the work-queue fetch. The cause has
-  not been found, and the committed design, which passes both tests, keeps
-  the drain as it was.
+  lookup of its bound sequence, and seed 13 of ``wq_fetch_retire_reads`` on
+  the test's own check that every READ case occurred. Neither has been
+  traced. The receive lookup that could hit a descriptor the flush walk
+  was about to remove (seeds 15 and 40 of ``wq_fetch_read_errors``) is
+  fixed, and those seeds are rows.
+- ``vtr_wq_fetch`` ignores an error beat of a descriptor read that it has
+  already dropped, because a cache or map set was full or the send store
+  was empty, although the specification moves the connection to error on
+  every SLVERR or DECERR of its reads. The descriptors are read again and
+  the connection does not enter error. This was found by reading and has
+  not been seen in a test.
+- READ floods and responder slots. A responder slot used to be freed only
+  when its read response retired, which waited behind the connection's own
+  earlier READs. With every slot taken at both ends, each end refused the
+  other's READ_REQUESTs with RNR, and ``top_read_flood`` stalled on seeds 2
+  and 3 of the design of that time and on seed 1 with any faster path of
+  the work-queue fetch or of the ACK engine's drain. The retire walk now
+  frees a read response's slot once it is acknowledged, without waiting
+  for earlier READs. Both READ floods pass on seeds 1 to 3 in the team
+  simulator on the design as it stands, with the pipelined receive side,
+  the retire stream and the drain slice, and on seeds 4 to 6 with the
+  first two. A READ_RESPONSE whose PSNs follow a READ_REQUEST refused
+  with RNR still cannot be acknowledged until the peer takes that request,
+  so its slot stays held, and the reserved slot helps only once some slot
+  is free. Whether two ends can hold every slot this way at once has not
+  been analysed or model-checked.
+- ``vtr_ack_engine``: with every unit's checker bound in,
+  ``top_read_flood_small`` seed 2 passes its own checks but the checker of
+  the ACK request port (``a_data_stable``) fires: the request's data
+  changes while its valid waits for ready. It fired before the sweep too.
+  It has not been traced, and no CI row runs a READ flood with the bound
+  checkers.
+- ``vtr_ack_engine``: an expiry marks ``U`` and every outstanding PSN above
+  the highest SACK, so a run of dropped packets at the end of the window
+  comes back after one timeout (``ack_engine_tail_drop``). The two PSNs
+  just below the highest SACK can still take a timeout each at the end of
+  a stream.
 - ``vtr_ack_engine``: a placed packet that waits at the receiver side's
   intake when a destroy or move to error clears its connection runs after
   the clear and can leave a pending entry, which the next command on that
@@ -269,15 +209,7 @@ Units
   waits at the timer's merge for longer than a round trip would reach the
   timer after the cancel of the ACK for its own packet and leave the timer
   running with nothing outstanding, which costs one expiry that doubles the
-  RTO. This was found by reading and has not been seen in a test. On one
-  connection the receiver side gives the builder a turn at the record after
-  every writeback with an ACK queued. The rate test runs at an
-  ``ACK_COALESCE`` of 4. Run by hand with ``+coalesce=1`` it still takes
-  2.58 cycles per event on one connection, but 7.91 on four connections in
-  turn, because the bench's builder model, which takes about 8 cycles per
-  ACK, then builds one for 393 of the 400 packets. With the real builder
-  the top level sends one ACK frame every 13.09 cycles on eight connections
-  (``top_ack_rate_conns``, above) and every 34.73 on one.
+  RTO. This was found by reading and has not been seen in a test.
 - ``vtr_tx_builder`` overlaps snapshots, descriptor lookups, transmit
   checks and record updates of different connections, but every packet
   needs four requests on its one context store port (two snapshots, the
@@ -285,34 +217,28 @@ Units
   small-packet rate at one packet every four cycles. One every three cycles
   needs a request fewer per packet, for example a requester snapshot that
   also returns the configuration record, which is a change of the context
-  store. With the pipelined record update, ``top_pacing_64`` in the team
-  simulator gave releases at most 3 cycles late on seeds 1 and 2 (6 and 4
-  before), and 40 and 29 frames more than 1,023 cycles late at the MAC port
-  (33 and 26 before) of about 46,860. The port figures were not traced.
-  The builder now holds up to four requester locks, taken in release order
-  and not in index order. Why this cannot deadlock is argued in its design
-  note, but the context store's Murphi model, whose clients take locks in
-  ascending order, has not been extended to it. It keeps the last four connections with a payload read error for
-  dropping their later frames, so a fifth replaces the oldest. Packets set
-  up before a move to error by command, before the builder's own faults or
-  before a receive-side fault are not covered by the stop list, which takes
-  only the ACK engine's faults. While all 8 stop-list entries are in use,
-  the next fault waits until the oldest entry's packets have left.
+  store. The builder now holds up to four requester locks, taken in release
+  order and not in index order. Why this cannot deadlock is argued in its
+  design note, but the context store's Murphi model, whose clients take
+  locks in ascending order, has not been extended to it.
+- ``vtr_tx_builder`` keeps the last four connections with a payload read
+  error for dropping their later frames, so a fifth replaces the oldest.
+  Packets set up before a move to error by command, before the builder's
+  own faults or before a receive-side fault are not covered by the stop
+  list, which takes only the ACK engine's faults. While all 8 stop-list
+  entries are in use, the next fault waits until the oldest entry's
+  packets have left.
 - ``vtr_csr``: the default arm of the table sequencer's decode cannot be
   reached, because the dispatch finishes unknown opcodes itself, so its
   lines stay uncovered.
-- ``vtr_wq_fetch`` ignores an error beat of a descriptor read that it has
-  already dropped, because a cache or map set was full or the send store
-  was empty, although the specification moves the connection to error on
-  every SLVERR or DECERR of its reads. The descriptors are read again and
-  the connection does not enter error. This was found by reading and has
-  not been seen in a test.
 - A late ACK that passes the parser's window check and then meets a later
   una in the ACK engine is ignored and counted in ``RX_ACKS``, as the
   specification says, not as ``DUPLICATE``. The engine's ``ack_stale``
   pulse is unused.
 - ``vtr_ctx_store`` sustains one request per cycle, so a locked
   read-modify-write (lock and writeback) every two cycles across clients.
+  It is now the limit of the builder's small-packet rate and of the ACK
+  frame rate.
 - Placement's page walks take the host port's shared read tags once their
   two own tags are in use, up to 32 walks in all. With ``READ_TAGS`` at 32
   and every transmit check missing, walks can therefore hold most of the
@@ -340,12 +266,13 @@ Units
   latency (``top_rx_mixed``, a quarter of its packets), 30 to 37 of the
   500 SENDs met a posted receive descriptor that was not yet cached and
   were NAKed with RNR (seeds 1 to 3 in the team simulator, seed 1 in
-  Verilator), about one every 15 SENDs. The specification allows that, and
-  the bench resends after the wait, so the test passes and every
-  READ_RESPONSE, SEND and WRITE is right. The receive descriptor cache of
-  one connection therefore refills more slowly than one descriptor every
-  24 cycles here, which points at the same limit as ``top_rx_small_send``
-  at a quarter of its SEND rate. It has not been traced.
+  Verilator, before the receive side came back), about one every 15 SENDs.
+  The specification allows that, and the bench resends after the wait, so
+  the test passes. The receive descriptor refill of one connection is the
+  same limit as in ``top_rx_small_send``.
+- In ``top_invalid_nak`` instance A sent nothing for over 1,000 cycles
+  before the NAK arrived, with its window open. This breaks no rule of the
+  specification and has not been traced.
 
 Verification
 ------------
@@ -368,10 +295,13 @@ Verification
   coverage-top`` builds the same bench with the bench's own coverage points
   off and the C++ at ``-O1``, which took 1,137 s at a load average of 23.
   On that build every top-level test we ran ended within 1,312 s except
-  ``top_read_flood``, which had not ended after 1,500 s, where the team
-  simulator passes it in about 250 s. That adds to the doubt whether the
-  read flood stalls in Verilator rather than runs slowly. It is left out
-  of the coverage set, with the 1,024-connection pacing row.
+  ``top_read_flood``, which was stopped after 1,500 s. The bench then asked
+  the transaction model every cycle whether it was quiet, and each answer
+  walked every posted descriptor at both ends (6,144 in that test), which
+  took about 80% of Verilator's time. It now asks only when the link and
+  memories are idle, and then every 64 cycles, and a one-group Verilator
+  build ran both READ floods in 50 and 64 s. The coverage set has not been
+  rerun with them, and leaves out the 1,024-connection pacing row.
 - Lateness at the MAC port is measured (``PORT_LATE_*``) but has no bound
   in the specification. The release is not seen at the top's ports, so the
   pacing tests bound each rate and the peak from the first beats with the
@@ -391,21 +321,14 @@ Timing and layout
 -----------------
 
 - Every unit meets 3,000 ps at full size by the synthesis layout
-  estimate. The seven units changed last (register block, placement, gap
-  tracker, work-queue fetch, completion unit, ACK engine and packet
-  builder) were rerun alone on the current RTL, the closest by 54 ps (the
-  builder). The whole design missed by 76.2 ps (``make synth``) before
-  expiries marked the PSNs above the highest SACK, on a path from the read pointer of the ACK engine's
-  receive drain queue, through the pick of the head entry's next bit and
-  the receive sequence sum, into the work-queue fetch's request key over
-  the receive descriptor consume. On the current RTL it met by 2.5 ps on
-  the same path. The path itself is unchanged, and a figure this close to
-  zero moves by tens of picoseconds between runs, so we still count it as
-  open. A two-entry register slice on the drain outputs gave 19.4 ps, and
-  67.8 ps with the new expiry marks, and a register for the drain queue's
-  head entry gave 105.4 ps, but neither is kept because the READ flood
-  stalled with both (see Units). Figures in :doc:`architecture`,
-  "Timing at full size".
+  estimate, and so does the whole design, by 86.7 ps on a path of the
+  pacer into its schedule RAM (``make synth``). The ACK engine's receive
+  drain, which set the whole design's worst path (a miss of 76.2 ps into
+  the work-queue fetch's request key), now leaves through a two-entry
+  register slice. Of the units changed last, the work-queue fetch meets by
+  16.5 ps alone, placement by 21 ps, the builder by 20.0 ps and the ACK
+  engine by 102.1 ps. Figures in :doc:`architecture`, "Timing at full
+  size".
 - ``make pnr`` has not routed clean, so there is no routed timing, no
   equivalence check of a routed netlist and no gate-level test. At 256
   connections the block is 501,481 cells and 554 macros after synthesis.
