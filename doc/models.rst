@@ -3,7 +3,7 @@ Protocol models
 
 Two Murphi models check the parts of the design whose main job is a
 protocol: the retransmission protocol between two ends, and the context
-store's locked read-modify-write pipeline. Both are checked with rumur at the
+store's locked read-modify-write pipeline. Both are checked with rumur (the Debian package of that name) at the
 smallest sizes at which requests collide. ``make model`` runs them through
 ``dv/murphi/Makefile``, outside CI. It compiles the generated C with ``-O2
 -mcx16``, and a run fails on any error, on a cover point not reached, or
@@ -211,87 +211,87 @@ split into runs that share the rest of their sizes.
      - Time (s)
    * - ``retransmit_preempt``
      - preempt mode, W 2, 2 messages, link of 2 packets and 1 ACK
-     - 2,669,581
-     - 28,386,181
-     - 49
+     - 2,574,675
+     - 27,255,326
+     - 223
    * - ``retransmit_wait``
      - wait mode, otherwise as ``retransmit_preempt``
-     - 2,736,315
-     - 29,076,729
-     - 33
+     - 2,752,800
+     - 29,127,445
+     - 190
    * - ``retransmit_acks_preempt_1``
      - preempt mode, W 2, 2 messages of which the first has one packet, link
        of 1 packet and 2 ACKs
-     - 1,259,021
-     - 12,277,638
-     - 11
+     - 1,159,979
+     - 11,267,541
+     - 33
    * - ``retransmit_acks_preempt_2``
      - as ``retransmit_acks_preempt_1`` with a first message of two packets
-     - 2,488,099
-     - 24,593,077
-     - 10
+     - 2,352,658
+     - 23,153,089
+     - 25
    * - ``retransmit_acks_wait_1``
      - wait mode, otherwise as ``retransmit_acks_preempt_1``
-     - 1,305,857
-     - 12,751,277
-     - 10
+     - 1,251,512
+     - 12,172,887
+     - 22
    * - ``retransmit_acks_wait_2``
      - wait mode, otherwise as ``retransmit_acks_preempt_2``
-     - 2,557,520
-     - 25,285,378
-     - 22
+     - 2,528,061
+     - 24,893,936
+     - 92
    * - ``retransmit_wrap_preempt``
      - preempt mode, W 2, 4 two-packet messages alternating SEND and WRITE,
        no access error, link of 2 packets and 1 ACK
-     - 2,470,188
-     - 27,839,163
-     - 96
+     - 2,540,700
+     - 28,529,535
+     - 79
    * - ``retransmit_wrap_wait``
      - wait mode, otherwise as ``retransmit_wrap_preempt``
-     - 2,519,731
-     - 28,332,202
-     - 43
+     - 2,777,841
+     - 31,182,147
+     - 56
    * - ``retransmit_w1``
      - both modes, W 1 (window smaller than a message), 2 messages, link of
        2 packets and 1 ACK
      - 222,082
      - 2,278,290
-     - 4
+     - 5
    * - ``retransmit_progress``
      - both modes, W 2, 2 messages, link of 1 packet and 1 ACK, retries not
        counted
-     - 793,748
-     - 5,722,732
-     - 14
+     - 693,609
+     - 4,916,819
+     - 15
    * - ``ctx_pipeline_lines``
      - 2 records, 2 lines, 2 clients, up to 2 locks for client 0 and 1 for
        client 1
      - 57,810
      - 1,066,012
-     - 11
+     - 16
    * - ``ctx_pipeline_evict``
      - 2 records, 1 line, 2 clients, 1 lock each
      - 6,054
      - 95,522
-     - 2
+     - 1
    * - ``ctx_pipeline_one``
      - 3 records, 2 lines, 1 client with up to 3 locks
      - 19,145
      - 204,436
-     - 2
+     - 3
 
 Every retransmission run has a reordering allowance of 1, a late-duplicate
 range of 4, a fence of 2 packets and a retry limit of 1. Every pipeline run
 has response FIFOs one entry deep. The ``_w1``, ``_progress`` and pipeline
 runs check liveness, and the other eight check safety and deadlock only.
 
-Every run reported no error, and every cover point was reached. The times
-are wall-clock seconds of one ``make -C dv/murphi`` that ran every run in
-turn, on the 8-core machine while it ran other jobs at a load average of
-17 to 23. Times vary widely with the load. In an earlier make, with a
-second make running beside it, ``retransmit_wrap_preempt`` took 30 s and
-``retransmit_w1`` 32 s. The slowest run of either make took 96 s, about a
-third of the limit.
+Every run reported no error, and every cover point was reached. The
+figures are from one ``make -C dv/murphi`` after an expiry began to mark
+the outstanding PSNs above the highest SACK. The times are wall-clock
+seconds of that make, which ran every run in turn on the 8-core machine
+while it ran other jobs at a load average of about 20, and they vary
+widely with the load. The slowest run took 223 s, three quarters of the
+limit.
 
 What the runs cover
 ~~~~~~~~~~~~~~~~~~~
