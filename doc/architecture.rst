@@ -524,12 +524,12 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - not rerun
      - ``make synth TOP=vtr_gap_tracker``
    * - ``vtr_wq_fetch``
-     - 132,215
-     - 23,832
-     - 218,817
-     - 300 (32 ``fakeram7_2048x39``, 8 ``fakeram7_256x256``, 4 ``fakeram7_256x32``, 256 ``fakeregfile_128x64``)
-     - 92
-     - -872
+     - 176,070
+     - 31,076
+     - 262,334
+     - 510 (32 ``fakeram7_2048x39``, 4 ``fakeram7_256x32``, 474 ``fakeregfile_128x64``)
+     - 17
+     - -4,251
      - not rerun
      - ``make synth TOP=vtr_wq_fetch``
    * - ``vtr_completion``
@@ -542,12 +542,12 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - not rerun
      - ``make synth TOP=vtr_completion``
    * - ``vtr_ack_engine``
-     - 52,486
-     - 11,578
-     - 7,293
+     - 53,482
+     - 11,784
+     - 7,440
      - none
-     - 72
-     - -181
+     - 102
+     - 21
      - not rerun
      - ``make synth TOP=vtr_ack_engine``
    * - ``vtr_rto_timer``
@@ -578,38 +578,40 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - 76
      - ``make synth-units``
    * - ``vtr_tx_builder``
-     - 218,726
-     - 53,348
-     - 51,192
+     - 235,323
+     - 58,117
+     - 53,920
      - 122 (48 ``fakeregfile_128x64``, 74 ``fakeregfile_32x46``)
-     - 54
-     - -5,460
+     - 20
+     - -5,432
      - not rerun
      - ``make synth TOP=vtr_tx_builder``
    * - ``vtr_top``
-     - 724,366
-     - 159,471
-     - 779,905
-     - 1,706 (24 ``fakeram7_128x64``, 40 ``fakeram7_2048x39``, 40 ``fakeram7_256x256``, 24 ``fakeram7_256x32``, 1460 ``fakeregfile_128x64``, 97 ``fakeregfile_32x46``, 21 ``fakeregfile_64x64``)
-     - -76
-     - -6,931
+     - 815,229
+     - 181,968
+     - 831,483
+     - not counted in the last run
+     - 87
+     - -6,709
      - see Estimate
      - ``make synth``
 
-Area counts the macros. Every unit meets the clock by the estimate. The
-whole design misses it by 76 ps, on a path from the ACK engine's receive
-drain queue (its read pointer, the pick of the next bit of the head entry
-and the sequence sum) through the receive descriptor consume into the
-work-queue fetch's request key. A register slice on the ACK engine's drain
-outputs would cut it, and has not been built. The rows of the register block,
-host port, placement, gap tracker, work-queue fetch, completion unit, ACK engine and
-packet builder were run alone on the current RTL after their last changes,
-with ``make synth TOP=<unit>`` and two threads, and their "All ports"
-figures were not rerun, except placement's (``make synth TOP=vtr_placement
-SDC=syn/unit_ports.sdc``). The other unit rows were measured before the
-pipelining of those units was merged. The ``vtr_top`` row is on the
-current RTL. Synthesis spends spare time on area, so a figure close to
-zero moves by tens of picoseconds between runs.
+Area counts the macros. Every unit meets the clock by the estimate, and so
+does the whole design, by 87 ps on a path of the pacer into its schedule
+RAM. The whole design used to miss by 76 ps on a path from the ACK
+engine's receive drain queue through the receive descriptor consume into
+the work-queue fetch's request key. The drain outputs now leave the engine
+through a two-entry register slice, which cut it. The rows of the
+work-queue fetch, ACK engine and packet builder were run alone on the
+current RTL after their last changes, with ``make synth TOP=<unit>`` and
+two threads, and so were those of the register block, host port,
+placement, gap tracker and completion unit after theirs. Their "All
+ports" figures were not rerun, except placement's (``make synth
+TOP=vtr_placement SDC=syn/unit_ports.sdc``). The other unit rows were
+measured before the pipelining of those units was merged. The
+``vtr_top`` row is on the current RTL, and its macros were not counted in
+that run. Synthesis spends spare time on area, so a figure close to zero
+moves by tens of picoseconds between runs.
 
 Placement forms the sum of a region's base and length in two halves over
 two cycles of the region command, because synthesis built it as a 65-bit
@@ -679,11 +681,11 @@ cells after the start register.
      - 34
      - Serial minimum over the eight range starts, then the advance mux
    * - ``vtr_wq_fetch``
-     - ``is_recv_reg``
-     - ``m_desc_ar_addr``
-     - 40
-     - 82
-     - Queue select, then 64-bit base plus slot offset
+     - ``q_sq_fetch``
+     - ``is_end_reg``
+     - 43
+     - 17
+     - From the send fetch index to the ring end flag; the gates of this path have not been read out
    * - ``vtr_completion``
      - ``s2_rec_reg``
      - ``writer.msix_fifo.wr_ptr_reg``
@@ -692,10 +694,10 @@ cells after the start register.
      - Moderation decision on the CQ record, vector mask lookup, interrupt FIFO push
    * - ``vtr_ack_engine``
      - ``u_rx.u_drain_fifo.rd_ptr_reg``
-     - ``u_tx.conn_reg``
-     - 62
-     - 8
-     - Drain FIFO head mux, find-first on ``left_bits``, pending lookup and match, read-done request, transmit arbitration, connection mux
+     - ``u_tx.i_conn_reg``
+     - 57
+     - 102
+     - Drain FIFO head mux, find-first on ``left_bits``, pending lookup and match, transmit arbitration, connection mux
    * - ``vtr_rto_timer``
      - ``u_info_ram`` row select
      - ``u_tail_ram`` write enables
@@ -715,43 +717,44 @@ cells after the start register.
      - 37
      - 64-bit late excess, its sign and limit tests, and the operation mux
    * - ``vtr_tx_builder``
-     - ``u_stage.engine_offset_reg``
-     - ``u_stage.engine_paddr_reg``
-     - 53
-     - 43
-     - Chunk size, 22-bit boundary subtract and zero test, then a 64-bit add
+     - ``u_segment.u_update.write_index_reg``
+     - ``u_segment.u_update.u_out_fifo`` data
+     - 50
+     - 20
+     - Record update write index into the data of its four-entry output queue
    * - ``vtr_top``
-     - ``u_placement.xlat.w1_table_reg``
-     - ``u_placement.xlat.w2_addr_reg``
-     - 58
-     - 11
-     - Page-table entry address from the table base and page index
+     - ``u_pacer.start7_reg``
+     - ``u_pacer.u_sch_ram`` write data
+     - 51
+     - 87
+     - Pacer schedule word into the 32-row schedule RAM
 
 Paths close to the clock
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Seven units and the whole design keep less than 50 ps by the estimate. None
-misses, but each is one change away from it, so we list what would give
-margin.
+Several units keep less than 50 ps by the estimate. None misses, but each
+is one change away from it, so we list what would give margin.
 
-- **Placement** (21 ps alone, and the whole design's worst path at 11 ps).
-  The walker forms its 52-bit entry index (``w0_vpn_reg - w0_base_vpn_reg``)
-  and its 58-bit entry address as carry selects. Each half is added in
-  parallel, the upper one for both carries of the lower. With 32 walks and a
-  32-entry transmit translation queue the entry address had kept only 2 ps
-  as one chain. The unit's worst path is now the transmit check's bounds
-  compare in C2, which decides whether the lookup is issued straight from
-  the request, and goes on through the cache arbiter into the way RAMs'
-  read address. Registering the skip decision would cut it at the cost of a
-  cycle of hit latency. With every port timed, the worst path is the
-  transmit check's last-byte address (96 ps). The whole design's figure was
-  measured before both carry selects and before the walker grew.
-- **ACK engine** (8 ps, and 22 ps at the top level). The drain walk picks,
-  looks up, matches and hands over to the transmit half in one cycle, and at
-  the top level the retire request goes on into the work-queue fetch's
-  ``conn_reg``. We would register the picked bit and its pending data after
-  the drain FIFO, and put a skid buffer on the requests that leave the
-  engine.
+- **Work-queue fetch** (17 ps). The worst path runs from the send fetch
+  index to the ring end flag, and appeared with the pipelined message map
+  and the retire stream. A take whose map operations overlap in pairs left
+  3 ps and was not kept.
+- **Placement** (21 ps alone). The walker forms its 52-bit entry index
+  (``w0_vpn_reg - w0_base_vpn_reg``) and its 58-bit entry address as carry
+  selects. Each half is added in parallel, the upper one for both carries
+  of the lower. With 32 walks and a 32-entry transmit translation queue the
+  entry address had kept only 2 ps as one chain. The unit's worst path is
+  now the transmit check's bounds compare in C2, which decides whether the
+  lookup is issued straight from the request, and goes on through the
+  cache arbiter into the way RAMs' read address. Registering the skip
+  decision would cut it at the cost of a cycle of hit latency. With every
+  port timed, the worst path is the transmit check's last-byte address
+  (96 ps).
+- **ACK engine** (102 ps, from 8 ps). The drain walk picks, looks up,
+  matches and hands over to the transmit half in one cycle. Its consumes,
+  activations and read-sequence results now leave through a two-entry
+  register slice, and receive faults wait behind it, so the drain no longer
+  reaches into the work-queue fetch.
 - **Receive parser** (33 ps). The CRC combine of a folded beat follows the
   state register. A second fold stage would split it.
 - **Gap tracker** (34 ps). ``advance`` takes the lowest remaining range start
@@ -760,9 +763,11 @@ margin.
 - **Pacer** (37 ps). The decision stage computes the late excess from
   ``departure6_reg`` and then tests and muxes it. We would form the excess in
   stage 6, so stage 7 only tests and selects.
-- **Transmit builder** (43 ps). ``engine_paddr_reg`` waits for the chunk size
-  and the boundary test. Both can be computed for the next chunk while the
-  current one issues.
+- **Transmit builder** (20 ps). The worst path runs from the record
+  update's write index into the data of its four-entry output queue,
+  which came with the pipelined record update. Registering the queue's
+  write data one cycle later would cut it, and would add a cycle from
+  lock to hand-off.
 
 The completion writer used to add the CQE address behind its queue's read
 mux and kept 10 ps. The address is now added before the queue, and the unit

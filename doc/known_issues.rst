@@ -15,10 +15,9 @@ runs in both (see :doc:`verification`, "Builds and runs").
 
 - ``top_pacing`` (1,024 connections at a 1 KiB MTU, averages of 0.0195 to
   0.156 Gb/s, 90 Gb/s in all, peaks a quarter above): no release is late in
-  the first 40,000 cycles, but over the whole run 2,236 releases are more
-  than 16 cycles late, the latest by 7,775 cycles, and the port lateness
-  reaches 9,052 cycles (team simulator, on the tree with 32 page walks and
-  the pipelined record update). The rate at the release, bounded from the
+  the first 40,000 cycles, but over the whole run 2,202 releases are more
+  than 16 cycles late, the latest by 7,807 cycles, and the port lateness
+  reaches 9,084 cycles (team simulator). The rate at the release, bounded from the
   first beats with that margin, is then too wide to decide within 0.1% on
   most connections. No first beat is ahead of the peak's leaky bucket,
   nothing is resent and every byte matches the model. Raising the page
@@ -100,7 +99,7 @@ Missed targets
 --------------
 
 - Pacing at the top level with 1,024 connections at 90% of the line rate
-  (``top_pacing``): releases up to 7,775 cycles late against 16. With 64
+  (``top_pacing``): releases up to 7,807 cycles late against 16. With 64
   connections (``top_pacing_64``) every target is met at the top level.
   This is the third attempt at the top-level pacing target, and the miss
   is recorded here with its best figure.

@@ -94,7 +94,7 @@ piece.
 | Pacing: every release within 48 ns (16 cycles) of its ideal departure, 1,024 connections at 90% of line rate | largest lateness 14.69 cycles over 10,240,000 releases, none early | `make measure T=pacer_rates_full` |
 | Pacing: each connection's rate within 0.1% over 10,000 packets | worst error 0.000006% | `make measure T=pacer_rates_full` |
 | Pacing: no burst above the peak | no leaky-bucket violation | `make measure T=pacer_rates_full` |
-| Pacing at the top level, 1,024 connections at 90% of line rate, 1 KiB MTU | releases up to 7,775 cycles late against 16, 2,236 more than 16 late (missed, known issue) | `make test T=top_pacing SIM=sim` |
+| Pacing at the top level, 1,024 connections at 90% of line rate, 1 KiB MTU | releases up to 7,807 cycles late against 16, 2,202 more than 16 late (missed, known issue) | `make test T=top_pacing SIM=sim` |
 | Pacing at the top level, 64 connections, 66.9 Gb/s, 1 KiB MTU | every release within 3 cycles, every rate within 0.1%, no peak excess | `make test T=top_pacing_64 SIM=sim` |
 | Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
 | Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 156.2 Gb/s A to B and 156.6 Gb/s B to A at once | `make test T=top_throughput SIM=sim` |
