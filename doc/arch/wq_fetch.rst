@@ -94,24 +94,15 @@ the ``MSG`` key, and a read work item by inserting a ``MSG`` entry. The
 ``MSG`` set is written first and the source set is read afterwards, so a
 move inside one set needs no special case.
 
-The map is a pipeline on a RAM with one read and one write port. It takes
-one operation a cycle, reads the set in that cycle, compares and decides in
-the next, writes the set in the third, and answers in order two cycles
-after taking the operation. The two operations ahead of one can still be
-writing its set, because the RAM returns the old word for a set written in
-the cycle it is read. The compare stage therefore takes the set from the
-newer of their write registers when the set matches.
-
 Operation
 ---------
 
 Every send-side operation runs in one engine, one at a time, picked round
 robin among the waiting inputs, so the queue state, the map and the stores
 have no read-modify-write hazards. An operation reads the queue state word
-in its first cycles and writes it in its last. The map answers an access
-two cycles after taking it. Acting on a doorbell takes about 7 cycles, a
-lookup that hits about 12, a take 21, a retire of 8 messages about 20 and
-a descriptor beat about 10.
+in its first cycles and writes it in its last. A map access takes three
+cycles. Acting on a doorbell takes about 7 cycles, a lookup that hits about
+12, a take 21, a retire about 10 per message and a descriptor beat about 10.
 
 Six paths stay outside the engine. Doorbells and wake-ups must never wait
 for it, the receive side (admission lookups and consumes) needs two
@@ -233,25 +224,14 @@ Retire
   clear the limit and the credit, and a connection in error ignores
   retire requests because its walk completes everything.
 
-  The messages of a request go through the map as a stream, one a cycle.
-  The map decides each removal in sequence order against the credit left
-  by the messages ahead, so a READ that retires has taken its credit
-  before the next message is compared. A READ kept for want of credit
-  raises a stop that cancels the operations behind it in the map, and they
-  keep their entries. The send store is read for each removed send
-  descriptor as its answer comes, and the completion is pushed with the
-  done index two cycles later. A message enters the stream only while the
-  CQE queue (eight entries) has room for it and for every completion still
-  in the stream, because the stream cannot wait once started.
-
-  When the stream stops at a held READ, the engine sweeps on from the
-  next message to the limit, one map access at a time. A read work item
-  found there frees its slot and loses its map entry, and send descriptors
-  and READs are left for the stream, which later finds no entry for a
-  swept item and steps over it. The queue state keeps the end of the last
-  sweep (``q_swept``), so a message is looked up by the sweep at most once
-  per hold and the next sweep starts there. A swept item costs two map
-  accesses and any other message one.
+  When the walk stops at a held READ, the engine sweeps on from the next
+  message to the limit. A read work item found there frees its slot and
+  loses its map entry, and send descriptors and READs are left for the
+  walk, which later finds no entry for a swept item and steps over it.
+  The queue state keeps the end of the last sweep (``q_swept``), so a
+  message is looked up by the sweep at most once per hold and the next
+  sweep starts there. A swept item costs two map accesses and any other
+  message one.
 
   The sweep is needed for progress. Without it ``top_read_flood_small``
   stopped with every slot taken at both ends, each end refusing the other's
@@ -354,9 +334,8 @@ Done-index query
   * every completion whose CQE was offered on ``m_cqe`` before the request
     was taken is counted, and so is every unsignaled completion before it
     in the ring;
-  * a completion counted can still have its CQE in the send CQE queue
-    (eight entries) or the receive CQE queue (four entries) or behind it,
-    not yet written to the CQ;
+  * a completion counted can still have its CQE in the send or receive CQE
+    queue (four entries each) or behind it, not yet written to the CQ;
   * the indices of one connection never go back between two queries of
     one incarnation.
 
@@ -424,7 +403,7 @@ Storage
      - ``vtr_ram_1p``, SRAM
    * - Message map
      - 512 x 8 x 52
-     - ``vtr_ram_1r1w``, SRAM
+     - ``vtr_ram_1p``, SRAM
    * - Receive cache
      - 256 x 4 x 239
      - ``vtr_ram_1r1w``, SRAM
@@ -756,7 +735,7 @@ T=wq_fetch_rate`` are the same in both simulators.
      - 21.0
      - 1
    * - Retired message, 8 per retire
-     - 2.51
+     - 9.88
      - 1
    * - Receive consume, send lookups waiting
      - 1.06
@@ -869,27 +848,6 @@ TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
 The worst path in the layout estimate is still the one from the send fetch
 index through the fetch size to ``is_end_reg``.
 
-With the pipelined map and the retire stream the same run gave the
-following. The map's set RAM now has a read and a write port, and the
-compare stage forwards from two write registers.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Result
-     - Value
-   * - Cells
-     - 176,070, of them 31,076 registers
-   * - Area
-     - 262,334 um2
-   * - Slack at 3,000 ps, layout estimate
-     - +16.5 ps
-   * - Slack at 3,000 ps, unbuffered nets
-     - -4,251.1 ps
-
-The worst path in the layout estimate is the same one, now with 16.5 ps
-to spare.
-
 Not built
 ---------
 
@@ -919,24 +877,29 @@ Not built
   every connection its own entries, and neither is built.
 - The engine serves one send-side operation at a time. Its rates
   (``wq_fetch_rate`` above) are enough for 4 KiB packets but not for a
-  stream of small messages on many connections. A retire streams its
-  messages through the map, but each request still spends about 12 cycles
-  in the engine around its stream, and a sweep behind a held READ takes
-  one map access at a time, so requests of different connections do not
-  overlap. The lookup port takes one request at a time, so one take per
-  cycle also needs a port that holds several lookups in flight.
-- The map takes one operation a cycle, but a take in the engine still
-  sends its three map operations (find, insert and remove) one after the
-  other. A take that sent them in overlapping pairs took one descriptor
-  every 17.0 cycles (``wq_fetch_rate``) and passed every unit test, but it
-  was built before the sweep and made ``top_read_flood`` end with the last
-  READ of every connection incomplete, so it was not kept.
+  stream of small messages on many connections. The lookup port takes one
+  request at a time, so one take per cycle also needs a port that holds
+  several lookups in flight.
+- The map serves one operation in three cycles, and a take needs three map
+  operations (find, insert and remove), so it must become a pipeline with
+  forwarding between operations on one set, as the receive cache now is,
+  before a take path can reach its rate.
 - Each receive ring has one read in flight, so one connection gets at
   most eight receive descriptors per host round trip, and the engine
   inserts them at about 20 cycles per beat of two. One SEND every six
   cycles on one connection needs several reads in flight per ring, with
   descriptors still inserted in ring order so the walk finds them all, and
   an insert path outside the engine.
+- Two faster send paths on a pipelined map were built and not kept. The
+  map took one operation a cycle on a RAM with one read and one write
+  port, with the set forwarded from the two operations ahead. A retire
+  stream that sent one message a cycle through it, deciding each READ
+  against the credit in the compare stage, retired one message every 2.51
+  cycles, and a take that sent its map operations in overlapping pairs
+  took one descriptor every 17.0 cycles (``wq_fetch_rate``). Each passed
+  every unit test, but with either one ``top_read_flood`` ended with the
+  last READ of every connection incomplete (see ``doc/known_issues.rst``).
+  Both were built before the sweep behind a held READ.
 - The pending and queued flags of the doorbell and wake-up queues are
   4 x ``CONN_COUNT`` flops (16,384 at full size). A RAM with a pipelined
   read-modify-write would be smaller.
@@ -952,24 +915,30 @@ engine. It has not been built.
   at the take index and the tail at the fetch index). A take reads its next
   descriptor at the list head instead of finding an ``SQ`` key, so the map
   holds only ``MSG`` entries and a take needs one map read-modify-write.
+- The map becomes a pipeline that takes one operation a cycle, on a RAM
+  with one read and one write port. An operation reads its set, compares
+  in the next cycle and writes in the third, and takes the set from the
+  write registers of the two operations ahead when they hold the same
+  set, because the RAM returns the old word for a set written in the
+  cycle it is read.
 - The take pipeline owns the take index, the bind sequence, the last-read
   bit and the head of the activated read queue, in a RAM of its own. Its
   stages read the take state and the ``MSG`` set, compare and choose the
   item, write the set and the take state while the store is read, and
   answer in request order. A take of the connection right behind another
-  uses the newer take state and list head from the stage ahead, and a take
-  whose ``MSG`` set is being written ahead of it uses the write register,
-  as the map does now.
+  uses the newer take state and list head from the stage ahead.
 - The retire pipeline owns the retire sequence, the limit, the READ credit
   and the send done index, and the query reads the done index there. It
   reads the bind sequence from the take state with forwarding from the
   take's write stage, so a retire right behind a take of the same
-  connection sees the new binding.
+  connection sees the new binding. Its messages go through the map one a
+  cycle, each READ decided against the credit left by the messages ahead,
+  and a READ kept for want of credit cancels the operations behind it.
 - Commands, errors and the flush walk stay in the engine. Before it works
   on a connection, the engine holds new takes and retires of it and waits
   until neither pipeline holds an operation of it, so a take never binds
   an entry that a retire or the walk is removing.
 - The engine, the take and the retire then meet only on the map, the send
   store and the CQE queue, each behind a fixed-priority arbiter.
-- Every step must keep both READ floods passing, because the faster send
-  paths built before the sweep made them stall (see Not built above).
+- Every step must keep both READ floods passing, because each faster send
+  path built before the sweep made them stall (see Not built above).
