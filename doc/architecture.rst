@@ -524,12 +524,12 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - not rerun
      - ``make synth TOP=vtr_gap_tracker``
    * - ``vtr_wq_fetch``
-     - 176,070
-     - 31,076
-     - 262,334
-     - 510 (32 ``fakeram7_2048x39``, 4 ``fakeram7_256x32``, 474 ``fakeregfile_128x64``)
-     - 17
-     - -4,251
+     - 154,454
+     - 29,963
+     - 263,842
+     - 486 (32 ``fakeram7_2048x39``, 4 ``fakeram7_256x256``, 4 ``fakeram7_256x32``, 446 ``fakeregfile_128x64``)
+     - 111
+     - -4,188
      - not rerun
      - ``make synth TOP=vtr_wq_fetch``
    * - ``vtr_completion``
@@ -684,7 +684,7 @@ cells after the start register.
      - ``q_sq_fetch``
      - ``is_end_reg``
      - 43
-     - 17
+     - 111
      - From the send fetch index to the ring end flag; the gates of this path have not been read out
    * - ``vtr_completion``
      - ``s2_rec_reg``
@@ -735,10 +735,6 @@ Paths close to the clock
 Several units keep less than 50 ps by the estimate. None misses, but each
 is one change away from it, so we list what would give margin.
 
-- **Work-queue fetch** (17 ps). The worst path runs from the send fetch
-  index to the ring end flag, and appeared with the pipelined message map
-  and the retire stream. A take whose map operations overlap in pairs left
-  3 ps and was not kept.
 - **Placement** (21 ps alone). The walker forms its 52-bit entry index
   (``w0_vpn_reg - w0_base_vpn_reg``) and its 58-bit entry address as carry
   selects. Each half is added in parallel, the upper one for both carries

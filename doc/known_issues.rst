@@ -33,7 +33,7 @@ runs in both (see :doc:`verification`, "Builds and runs").
   every 20 cycles, close to the 18 beats of a 1,118-byte frame. The set-up
   entries then wait at the record update's hand-off and the pacer holds
   the next due release. The same test at 64 connections (``top_pacing_64``)
-  passes, with every release within 3 cycles. The pacer's unit bench meets
+  passes, with every release within 4 cycles. The pacer's unit bench meets
   every pacing target at 1,024 connections.
 - ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, offered one
   every 6 cycles, 100 cycles of host latency): the port takes every frame,
@@ -92,7 +92,7 @@ runs in both (see :doc:`verification`, "Builds and runs").
   one every 3.99 cycles (4.01 in Verilator), where the stream takes one
   every 3. The builder's context store port sets the limit (see Units).
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
-  cycles and retires one message every 2.51, against 1 and 1 (see Units).
+  cycles and retires one message every 9.88, against 1 and 1 (see Units).
   It consumes one receive descriptor every 1.06 cycles, against 6.
 
 Missed targets
@@ -141,11 +141,17 @@ Units
   paths. Doorbells, wake-ups, responder slots, the query port, the message
   map and the receive side (cache, lookups, consumes and receive walk, one
   operation a cycle) are modules of their own, and doorbells never wait.
-  The map is a pipeline that takes one operation a cycle, and a retire
-  streams its messages through it (2.51 cycles per message), but each
-  retire request still spends about 12 cycles in the engine, and a take
-  sends its map operations one after another (21.0 cycles). A take whose
-  map operations overlap in pairs gave 17.0 cycles and passed every test,
+  The map serves one operation in three cycles, a retire walks its
+  messages through it one at a time (9.88 cycles per message), and a take
+  sends its map operations one after another (21.0 cycles). A pipelined
+  map that takes one operation a cycle, with a retire that streams its
+  messages through it, retired one message every 2.51 cycles and passed
+  every unit test and both READ floods, but it lowered goodput under loss
+  in ``top_recovery`` below the target on some seeds (94.8% of lossless on
+  seed 2 in the team simulator and 94.5% on seed 1 in Verilator, against
+  97.9% to 100.8% on seeds 1 to 6 without it), so it was taken back. Why
+  it costs goodput has not been traced. A take whose map operations
+  overlap in pairs, on that map, gave 17.0 cycles and passed every test,
   but left the unit 3.2 ps of slack at full size and was not kept. The
   rates are enough for 4 KiB packets but not for small messages on many
   connections, and a flush walk holds every other path of the engine.
@@ -183,9 +189,8 @@ Units
   the work-queue fetch or of the ACK engine's drain. The retire walk now
   frees a read response's slot once it is acknowledged, without waiting
   for earlier READs. Both READ floods pass on seeds 1 to 3 in the team
-  simulator on the design as it stands, with the pipelined receive side,
-  the retire stream and the drain slice, and on seeds 4 to 6 with the
-  first two. A READ_RESPONSE whose PSNs follow a READ_REQUEST refused
+  simulator on the design as it stands, and on seeds 4 to 6 with the
+  pipelined receive side before the drain slice was added. A READ_RESPONSE whose PSNs follow a READ_REQUEST refused
   with RNR still cannot be acknowledged until the peer takes that request,
   so its slot stays held, and the reserved slot helps only once some slot
   is free. Whether two ends can hold every slot this way at once has not
@@ -325,7 +330,7 @@ Timing and layout
   drain, which set the whole design's worst path (a miss of 76.2 ps into
   the work-queue fetch's request key), now leaves through a two-entry
   register slice. Of the units changed last, the work-queue fetch meets by
-  16.5 ps alone, placement by 21 ps, the builder by 20.0 ps and the ACK
+  110.7 ps alone, placement by 21 ps, the builder by 20.0 ps and the ACK
   engine by 102.1 ps. Figures in :doc:`architecture`, "Timing at full
   size".
 - ``make pnr`` has not routed clean, so there is no routed timing, no

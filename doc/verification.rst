@@ -449,7 +449,15 @@ elab and 608 s of mutants, and closed with 533 passed and 2 failed. The
 two failures were the Verilator runs of the read floods, which had printed
 nothing after 20 minutes of CPU and were stopped by hand. They are now
 listed as failing in Verilator with a 1,800 s time-out, and the test step
-has 80 minutes.
+has 80 minutes. The bench has since stopped asking the transaction model
+every cycle whether it is quiet, and the read floods pass in Verilator in
+86 s and 95 s. The latest ``.ci/run`` on a fresh clone, at a load average
+of 10 to 26, took 42 s of lint, 2,358 s of test (1,249 s and 1,360 s for
+two of the Verilator builds of the two-instance bench), 2 s of elab and 657
+s of mutants, and closed with 562 passed and 1 failed. The failure was
+``top_recovery`` in Verilator at 94.5% of lossless goodput, on a retire
+stream of the work-queue fetch that was then taken back (see
+:doc:`known_issues`).
 
 Measured targets
 ----------------
@@ -585,8 +593,9 @@ out its CQEs, and no other row took more than 94 s. ``top_pacing_64``,
 ``top_throughput`` and ``top_recovery`` were then run on the same build with
 the runner's command and took 1,312 s, 144 s and 317 s. They are in the
 set now, and the figures below are the merge of all 35 runs.
-``top_read_flood`` did not end within 1,500 s there either, so it is left
-out, with the 1,024-connection pacing row, the ``_sva`` rows and the rows of
+``top_read_flood`` did not end within 1,500 s there either, because the
+bench then asked the transaction model every cycle whether it was quiet,
+so it is left out, with the 1,024-connection pacing row, the ``_sva`` rows and the rows of
 the smallest build.
 
 ======================== ==================== ====================

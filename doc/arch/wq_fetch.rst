@@ -899,7 +899,10 @@ Not built
   took one descriptor every 17.0 cycles (``wq_fetch_rate``). Each passed
   every unit test, but with either one ``top_read_flood`` ended with the
   last READ of every connection incomplete (see ``doc/known_issues.rst``).
-  Both were built before the sweep behind a held READ.
+  Both were built before the sweep behind a held READ. The retire stream
+  was built again on the sweep and passed both READ floods, but lowered
+  goodput under loss in ``top_recovery`` below its target on some seeds,
+  and was taken back.
 - The pending and queued flags of the doorbell and wake-up queues are
   4 x ``CONN_COUNT`` flops (16,384 at full size). A RAM with a pipelined
   read-modify-write would be smaller.

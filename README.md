@@ -95,24 +95,24 @@ piece.
 | Pacing: each connection's rate within 0.1% over 10,000 packets | worst error 0.000006% | `make measure T=pacer_rates_full` |
 | Pacing: no burst above the peak | no leaky-bucket violation | `make measure T=pacer_rates_full` |
 | Pacing at the top level, 1,024 connections at 90% of line rate, 1 KiB MTU | releases up to 7,807 cycles late against 16, 2,202 more than 16 late (missed, known issue) | `make test T=top_pacing SIM=sim` |
-| Pacing at the top level, 64 connections, 66.9 Gb/s, 1 KiB MTU | every release within 3 cycles, every rate within 0.1%, no peak excess | `make test T=top_pacing_64 SIM=sim` |
+| Pacing at the top level, 64 connections, 66.9 Gb/s, 1 KiB MTU | every release within 4 cycles, every rate within 0.1%, no peak excess | `make test T=top_pacing_64 SIM=sim` |
 | Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
-| Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 156.2 Gb/s A to B and 156.6 Gb/s B to A at once | `make test T=top_throughput SIM=sim` |
+| Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 156.4 Gb/s A to B and 156.5 Gb/s B to A at once | `make test T=top_throughput SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, WRITEs | 6.00 cycles per packet end to end, the offered rate; 5.99 at the parser alone, 4.01 through admission | `make test T=top_rx_small SIM=sim`, `make test T='rx_parser_rate\|placement_traffic'` |
 | Receive: one 64-byte-payload packet every 6 cycles, SENDs | port at 6.07 cycles per packet over 8 connections, but 1,406 of 2,000 dropped for want of a cached descriptor; on one connection the 40th SEND finds none (missed, known issue) | `make test T=top_rx_small_send_conns SIM=sim`, `make test T=top_rx_small_send SIM=sim` |
-| Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.3% | `make test T=top_recovery_throughput SIM=sim` |
-| Recovery on 8 pairs at 1 KiB MTU | 97.1% | `make test T='^top_recovery$' SIM=sim` |
+| Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 98.7% | `make test T=top_recovery_throughput SIM=sim` |
+| Recovery on 8 pairs at 1 KiB MTU | 98.8% on the committed seed, 97.9% to 100.8% over seeds 1 to 6 run by hand | `make test T='^top_recovery$' SIM=sim` |
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 147.0 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
 | Builder intake: back-to-back releases of different connections | one taken every cycle | `make test T=tx_builder_intake` |
 | Builder, 64-byte packets of 32 connections | one every 3.99 cycles (4.01 in Verilator) against the stream's 3 (known issue) | `make test T=tx_builder_small` |
 | Builder ACK frames, 32 requests on 32 connections, against one every 6 cycles | one every 7.50 cycles (known issue) | `make test T=tx_builder_ack_rate` |
 | ACK frames at `ACK_COALESCE` 1, 64-byte WRITEs one every 6 cycles, against one per packet | one every 13.09 cycles on eight connections, 34.73 on one (known issue) | `make test T=top_ack_rate_conns SIM=sim`, `make test T=top_ack_rate SIM=sim` |
-| Work-queue fetch: one take and one retirement a cycle, one receive consume every 6 cycles | 21.0 and 2.51 cycles (missed, known issue), consumes 1.06 cycles | `make test T=wq_fetch_rate` |
+| Work-queue fetch: one take and one retirement a cycle, one receive consume every 6 cycles | 21.0 and 9.88 cycles (missed, known issue), consumes 1.06 cycles | `make test T=wq_fetch_rate` |
 | Placement transmit checks on translation hits | 200 in 205 cycles | `make test T=placement_traffic` |
 | Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four, 4.07 on four with a second client loading the store | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
-| 333 MHz on ASAP7, each unit at full size | every unit meets the clock by the layout estimate; the units changed last were rerun on the current RTL, the closest by 16.5 ps (work-queue fetch) | `make synth TOP=<unit>`, see `doc/architecture.rst` |
+| 333 MHz on ASAP7, each unit at full size | every unit meets the clock by the layout estimate; the units changed last were rerun on the current RTL, the closest by 20.0 ps (packet builder) | `make synth TOP=<unit>`, see `doc/architecture.rst` |
 | 333 MHz on ASAP7, whole design at full size | meets by 86.7 ps by the layout estimate, 815,229 cells | `make synth` |
 | Layout at 256 connections, routed with no DRC violation | not clean: the register-file macro edges keep violations (known issue) | `make pnr` |
 
