@@ -587,18 +587,18 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - not rerun
      - ``make synth TOP=vtr_tx_builder``
    * - ``vtr_top``
-     - 815,229
-     - 181,968
-     - 831,483
-     - not counted in the last run
-     - 87
-     - -6,709
+     - 808,668
+     - 180,887
+     - 833,979
+     - 1,892 (24 ``fakeram7_128x64``, 40 ``fakeram7_2048x39``, 36 ``fakeram7_256x256``, 24 ``fakeram7_256x32``, 1,650 ``fakeregfile_128x64``, 97 ``fakeregfile_32x46``, 21 ``fakeregfile_64x64``)
+     - 91
+     - -6,997
      - see Estimate
      - ``make synth``
 
 Area counts the macros. Every unit meets the clock by the estimate, and so
-does the whole design, by 87 ps on a path of the pacer into its schedule
-RAM. The whole design used to miss by 76 ps on a path from the ACK
+does the whole design, by 91 ps on a path from the ACK engine's receive
+drain queue into the parser's field FIFO. The whole design used to miss by 76 ps on a path from the ACK
 engine's receive drain queue through the receive descriptor consume into
 the work-queue fetch's request key. The drain outputs now leave the engine
 through a two-entry register slice, which cut it. The rows of the
@@ -609,8 +609,7 @@ placement, gap tracker and completion unit after theirs. Their "All
 ports" figures were not rerun, except placement's (``make synth
 TOP=vtr_placement SDC=syn/unit_ports.sdc``). The other unit rows were
 measured before the pipelining of those units was merged. The
-``vtr_top`` row is on the current RTL, and its macros were not counted in
-that run. Synthesis spends spare time on area, so a figure close to zero
+``vtr_top`` row is on the current RTL. Synthesis spends spare time on area, so a figure close to zero
 moves by tens of picoseconds between runs.
 
 Placement forms the sum of a region's base and length in two halves over
@@ -723,11 +722,11 @@ cells after the start register.
      - 20
      - Record update write index into the data of its four-entry output queue
    * - ``vtr_top``
-     - ``u_pacer.start7_reg``
-     - ``u_pacer.u_sch_ram`` write data
-     - 51
-     - 87
-     - Pacer schedule word into the 32-row schedule RAM
+     - ``u_ack_engine.u_rx.u_drain_fifo.rd_ptr_reg``
+     - ``u_rx_parser.u_field_fifo.s_ready_reg``
+     - 68
+     - 91
+     - ACK engine drain queue head, then the parser release back-pressure into the parser field FIFO
 
 Paths close to the clock
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -325,8 +325,9 @@ Timing and layout
 -----------------
 
 - Every unit meets 3,000 ps at full size by the synthesis layout
-  estimate, and so does the whole design, by 86.7 ps on a path of the
-  pacer into its schedule RAM (``make synth``). The ACK engine's receive
+  estimate, and so does the whole design, by 90.5 ps on a path from the
+  ACK engine's receive drain queue into the parser's field FIFO (``make
+  synth``). The ACK engine's receive
   drain, which set the whole design's worst path (a miss of 76.2 ps into
   the work-queue fetch's request key), now leaves through a two-entry
   register slice. Of the units changed last, the work-queue fetch meets by

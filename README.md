@@ -113,7 +113,7 @@ piece.
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four, 4.07 on four with a second client loading the store | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
 | 333 MHz on ASAP7, each unit at full size | every unit meets the clock by the layout estimate; the units changed last were rerun on the current RTL, the closest by 20.0 ps (packet builder) | `make synth TOP=<unit>`, see `doc/architecture.rst` |
-| 333 MHz on ASAP7, whole design at full size | meets by 86.7 ps by the layout estimate, 815,229 cells | `make synth` |
+| 333 MHz on ASAP7, whole design at full size | meets by 90.5 ps by the layout estimate, 808,668 cells | `make synth` |
 | Layout at 256 connections, routed with no DRC violation | not clean: the register-file macro edges keep violations (known issue) | `make pnr` |
 
 The pacing figures of the unit bench are at the scheduler's release, as the
