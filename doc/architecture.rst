@@ -726,7 +726,7 @@ cells after the start register.
      - ``u_rx_parser.u_field_fifo.s_ready_reg``
      - 68
      - 91
-     - ACK engine drain queue head, then the parser release back-pressure into the parser field FIFO
+     - From the ACK engine's drain queue to the ready of the parser's field FIFO; the gates of this path have not been read out
 
 Paths close to the clock
 ~~~~~~~~~~~~~~~~~~~~~~~~
