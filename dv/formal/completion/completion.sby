@@ -1,0 +1,31 @@
+[tasks]
+bmc: default
+reach
+
+[options]
+bmc: mode bmc
+bmc: depth 26
+reach: mode cover
+reach: depth 26
+
+[engines]
+bmc: abc bmc3
+reach: smtbmc yices
+
+[script]
+read_slang --top vtr_completion_formal vtr_fifo.v vtr_skid.v vtr_rr_arb.v vtr_ram_1r1w.v vtr_cpl_writer.v vtr_completion.v vtr_completion_formal.sv
+prep -top vtr_completion_formal
+setundef -undriven -zero
+setundef -anyseq
+bmc: flatten
+bmc: techmap
+
+[files]
+../../../rtl/vtr_defs.vh
+../../../rtl/lib/vtr_fifo.v
+../../../rtl/lib/vtr_skid.v
+../../../rtl/lib/vtr_rr_arb.v
+../../../rtl/lib/vtr_ram_1r1w.v
+../../../rtl/completion/vtr_cpl_writer.v
+../../../rtl/completion/vtr_completion.v
+vtr_completion_formal.sv

@@ -1,0 +1,31 @@
+[tasks]
+bmc: default
+reach
+
+[options]
+bmc: mode bmc
+bmc: depth 24
+reach: mode cover
+reach: depth 24
+
+[engines]
+bmc: abc bmc3
+reach: smtbmc yices
+
+[script]
+read_slang --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_store.v vtr_ctx_store_formal.sv
+prep -top vtr_ctx_store_formal
+setundef -undriven -zero
+setundef -anyseq
+bmc: flatten
+bmc: techmap
+
+[files]
+../../../rtl/vtr_defs.vh
+../../../rtl/lib/vtr_ram_1p.v
+../../../rtl/lib/vtr_ram_1r1w.v
+../../../rtl/lib/vtr_fifo.v
+../../../rtl/lib/vtr_rr_arb.v
+../../../rtl/ctx_store/vtr_ctx_tags.v
+../../../rtl/ctx_store/vtr_ctx_store.v
+vtr_ctx_store_formal.sv
