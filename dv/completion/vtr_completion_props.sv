@@ -86,11 +86,13 @@ module vtr_completion_props #(
   vector_t  vectors      [int];
   int       cq_vector    [int];  // live CQs and their vectors
   longint   event_marks  [int][$];  // open event requests per vector
-  longint   arm_mark     [int];  // oldest arm per CQ since its last message
+  longint   arm_marks    [int][$];  // arm doorbells per CQ not yet matched to a message
   longint   event_done;  // every CQE before this number had its B at an event message
   longint   arm_done     [int];
   longint   aw_b_counts  [$];  // B count when each message AW was taken
   logic     [63:0] aw_addrs [$];
+  int       judged_events;
+  int       judged_arms;
   logic     pending_cmd_valid;
   logic     [1:0] pending_cmd_op;
   logic     [INDEX_W-1:0] pending_cmd_index;
@@ -137,12 +139,16 @@ module vtr_completion_props #(
   // A message is judged when its W beat meets its AW. The vector is the one
   // whose address and data the beat carries. Only unambiguous cases are
   // judged: an event vector that no CQ uses, or a vector of one CQ with no
-  // event request open.
+  // event request open. Each arming raises at most one message and messages
+  // of one vector leave in order, so the k-th message is held to the k-th
+  // arming, which is no later than its own.
   int     word;
   int     message_vector;
   int     vector_matches;
   int     vector_cqs;
   int     vector_cq;
+  logic   message_aw;  // the AW of the message at the W channel has been taken
+  logic   [63:0] message_addr;
   logic   message_checked;
   logic   message_kept;
   longint message_b_count;
@@ -152,9 +158,11 @@ module vtr_completion_props #(
     for (int index = 15; index >= 0; index--) if (m_msix_w_strb[index*4]) word = index;
     message_vector = -1;
     vector_matches = 0;
-    if (aw_addrs.size() != 0) begin
+    message_aw     = aw_addrs.size() != 0 || (m_msix_aw_valid && m_msix_aw_ready);
+    message_addr   = aw_addrs.size() != 0 ? aw_addrs[0] : m_msix_aw_addr;
+    if (message_aw) begin
       foreach (vectors[v]) begin
-        if (vectors[v].known && vectors[v].addr[63:2] == aw_addrs[0][63:2] + 62'(word) &&
+        if (vectors[v].known && vectors[v].addr[63:2] == message_addr[63:2] + 62'(word) &&
             vectors[v].data == m_msix_w_data[word*32+:32]) begin
           message_vector = v;
           vector_matches++;
@@ -172,7 +180,7 @@ module vtr_completion_props #(
     message_b_count = aw_b_counts.size() != 0 ? aw_b_counts[0] : b_count;
     message_checked = 1'b0;
     message_kept    = 1'b1;
-    if (m_msix_w_valid && aw_addrs.size() != 0 && vector_matches == 1) begin
+    if (m_msix_w_valid && message_aw && vector_matches == 1) begin
       if (vector_cqs == 0 && event_marks.exists(message_vector) &&
           event_marks[message_vector].size() != 0) begin
         message_checked = 1'b1;
@@ -182,10 +190,11 @@ module vtr_completion_props #(
             message_kept = 1'b0;
         end
       end else if (vector_cqs == 1 && !(event_marks.exists(message_vector) &&
-                   event_marks[message_vector].size() != 0) && arm_mark.exists(vector_cq)) begin
+                   event_marks[message_vector].size() != 0) && arm_marks.exists(vector_cq) &&
+                   arm_marks[vector_cq].size() != 0) begin
         message_checked = 1'b1;
         foreach (written[index]) begin
-          if (written[index].cq == vector_cq && written[index].number < arm_mark[vector_cq] &&
+          if (written[index].cq == vector_cq && written[index].number < arm_marks[vector_cq][0] &&
               written[index].write >= message_b_count)
             message_kept = 1'b0;
         end
@@ -203,7 +212,7 @@ module vtr_completion_props #(
       vectors.delete();
       cq_vector.delete();
       event_marks.delete();
-      arm_mark.delete();
+      arm_marks.delete();
       arm_done.delete();
       aw_b_counts.delete();
       aw_addrs.delete();
@@ -228,7 +237,7 @@ module vtr_completion_props #(
           case (pending_cmd_op)
             2'd0: begin
               cq_vector[number] = int'(pending_cmd_data[29:24]);
-              arm_mark.delete(number);
+              arm_marks.delete(number);
               arm_done.delete(number);
             end
             2'd1: cq_vector.delete(number);
@@ -267,8 +276,7 @@ module vtr_completion_props #(
       end
       if (s_event_irq_valid && s_event_irq_ready)
         event_marks[int'(s_event_irq_vector)].push_back(taken_count);
-      if (s_cqdb_valid && s_cqdb_ready && s_cqdb_arm && !arm_mark.exists(int'(s_cqdb_cq)))
-        arm_mark[int'(s_cqdb_cq)] = taken_count;
+      if (s_cqdb_valid && s_cqdb_ready && s_cqdb_arm) arm_marks[int'(s_cqdb_cq)].push_back(taken_count);
 
       // CQE writes and their B responses
       if (m_cqe_w_valid && m_cqe_w_ready && cqe_match >= 0) begin
@@ -287,20 +295,26 @@ module vtr_completion_props #(
         void'(written.pop_front());
 
       // Messages
-      if (m_msix_aw_valid && m_msix_aw_ready) begin
+      // An AW taken with its W in the same cycle is never queued
+      if (m_msix_aw_valid && m_msix_aw_ready &&
+          !(m_msix_w_valid && m_msix_w_ready && aw_addrs.size() == 0)) begin
         aw_addrs.push_back(m_msix_aw_addr);
         aw_b_counts.push_back(b_count);
       end
-      if (m_msix_w_valid && m_msix_w_ready && aw_addrs.size() != 0) begin
+      if (m_msix_w_valid && m_msix_w_ready && message_aw) begin
+        if (message_checked && vector_cqs == 0) judged_events++;
+        if (message_checked && vector_cqs == 1) judged_arms++;
         if (message_checked && vector_cqs == 0) begin
           if (event_marks[message_vector][0] > event_done) event_done = event_marks[message_vector][0];
           void'(event_marks[message_vector].pop_front());
         end else if (message_checked) begin
-          arm_done[vector_cq] = arm_mark[vector_cq];
-          arm_mark.delete(vector_cq);
+          arm_done[vector_cq] = arm_marks[vector_cq][0];
+          void'(arm_marks[vector_cq].pop_front());
         end
-        void'(aw_addrs.pop_front());
-        void'(aw_b_counts.pop_front());
+        if (aw_addrs.size() != 0) begin
+          void'(aw_addrs.pop_front());
+          void'(aw_b_counts.pop_front());
+        end
       end
     end
   end
@@ -318,6 +332,14 @@ module vtr_completion_props #(
   assert property (@(posedge clk) disable iff (rst) message_checked |-> message_kept)
   else $error("%m: message on vector %0d issued before the B responses of the CQEs it announces",
               message_vector);
+
+  initial begin
+    judged_events = 0;
+    judged_arms   = 0;
+  end
+
+  final $display("%m: messages judged %0d after event requests, %0d after arming", judged_events,
+                 judged_arms);
 
   c_message_checked :
   cover property (@(posedge clk) disable iff (rst) message_checked && vector_cqs == 0);
