@@ -269,6 +269,104 @@ Models and proofs
   (``make formal``), as bounded proofs whose depths :doc:`known_issues`
   gives. Neither runs in CI yet.
 
+Port proofs
+-----------
+
+Three more proofs check the ownership and ordering rules of the context
+store, the host port and the completion unit at their ports, from the
+specification and the units' design notes alone. Each harness under
+``dv/formal`` drives the unit's inputs freely within the protocol that its
+clients must keep (assumptions) and checks the rules with immediate
+assertions and small tracking registers. Each proof is bounded, and its
+``reach`` task, which expects a failure, shows that the behaviour the rules
+are about lies within the depth. ``make formal`` runs the ``bmc`` task of
+every proof.
+
+======================= ======================================= ======== ===== ============
+Proof                   Size                                    Engine   Depth Time
+======================= ======================================= ======== ===== ============
+``ctx_store``           4 clients (2 active), 2 connections,    abc bmc3 @CTXD@ @CTXT@
+                        2 lines, 2 response entries
+``host_port``           8 read tags                             abc bmc3 @HPD@ @HPT@
+``completion``          2 CQs of 16 entries, 2 vectors,         abc bmc3 @CPD@ @CPT@
+                        4-cycle tick
+======================= ======================================= ======== ===== ============
+
+The times are wall-clock times of one ``sby`` run on the shared machine,
+with its load at the time given in brackets.
+
+The context store proof asserts:
+
+- no request is accepted before ``init_done``, and at most one per cycle;
+- every response answers a snapshot or lock of its own client, in order, and
+  no client has more than ``RESP_DEPTH`` of them outstanding;
+- a lock answered without a mismatch names a record that no other client
+  holds or is being granted, from the cycle the answer is shown until the
+  holder's writeback or release is accepted;
+- a lock of the watched record (a free constant) returns the value of the
+  last accepted writeback, so a second lock waiting behind a holder is
+  answered with the holder's written-back value;
+- a snapshot of the watched record returns its value at acceptance, and
+  every snapshot is answered by the time its client has shown
+  ``m_rsp_ready`` for three cycles more than the responses queued ahead of
+  it, whatever locks are held.
+
+Clients 0 and 1 send requests and clients 2 and 3 stay idle, because with
+four active clients the proof reached only depth 10 in six minutes. Clients
+keep the rules of the design note: no lock of a record they hold or have
+asked for, writebacks and releases only of records they hold, and no lock or
+release of a configuration record. Writeback data is free in bits
+1:0 and zero above, the generation is free in bit 0, and requests hold
+until accepted.
+
+The host port proof asserts:
+
+- nothing is accepted or issued before ``init_done``;
+- an ARID is below ``READ_TAGS`` and never names a read in flight (issued,
+  last R beat not yet taken);
+- every bus read comes from one client request that has not been issued
+  before, with ``arlen`` for its byte count;
+- payload reads never hold tags 0 to 3, descriptor reads never 2 or 3 and
+  walk reads never 0 or 1;
+- every R beat shown to a client carries a cookie of that client's read
+  issued on the bus, and its last beat is shown only after the last bus beat
+  of that read, once;
+- the write ID of every AW is its client, and B responses reach the client
+  of their ID in bus order, with the error bit of each.
+
+Client addresses carry the client and cookie in bits 63:54 and are 4 KiB
+aligned, data is zero, a cookie is not reused while its read is open, and
+writes are one to four beats. The memory answers only tags in flight, with
+the beat count of the burst, never returns EXOKAY, and sends B only for an
+ID that has an AW on the bus.
+
+The completion proof creates both CQs on vector 0 (moderation count 1, no
+moderation time) and unmasks vectors 0 and 1, then posts CQEs on both
+channels to either CQ, rings one arm doorbell on CQ 0 and raises event
+requests on vector 1. It asserts:
+
+- CQEs of one CQ and one channel are written in posting order, and no CQE
+  is written that was not posted;
+- an event message is issued only after the B responses of every CQE
+  posted before its request was taken, and no such CQE is written after it;
+- the message of CQ 0 is issued only after the B responses of the CQEs of
+  CQ 0 posted before its arm doorbell, and no such CQE is written after it;
+- no message appears on a vector with nothing to announce, and every
+  command of the set-up completes with status 0.
+
+At most one event request is open at a time, and B responses come only for
+writes whose AW and W have both been taken.
+
+The same rules run as concurrent assertions in ``vtr_ctx_store_props``,
+``vtr_host_port_props`` and ``vtr_completion_props``, bound into the units'
+benches, on every row of ``make test T='ctx_store_|host_port_|completion_'``
+in both simulators. They track every record, tag and CQE instead of a
+watched one. The host port checker matches a bus read to its client by
+address and length. The completion checker judges a message only when its
+vector is unambiguous: a vector that no CQ uses, after an event request, or
+the vector of exactly one CQ with no event request open, against the oldest
+arming since the last message. It prints how many messages it judged.
+
 Cover points
 ------------
 

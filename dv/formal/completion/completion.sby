@@ -5,20 +5,22 @@ reach
 [options]
 bmc: mode bmc
 bmc: depth 26
-reach: mode cover
+reach: mode bmc
+reach: expect fail
 reach: depth 26
 
 [engines]
 bmc: abc bmc3
-reach: smtbmc yices
+reach: abc bmc3
 
 [script]
-read_slang --top vtr_completion_formal vtr_fifo.v vtr_skid.v vtr_rr_arb.v vtr_ram_1r1w.v vtr_cpl_writer.v vtr_completion.v vtr_completion_formal.sv
+bmc: read_slang --top vtr_completion_formal vtr_fifo.v vtr_skid.v vtr_rr_arb.v vtr_ram_1r1w.v vtr_cpl_writer.v vtr_completion.v vtr_completion_formal.sv
+reach: read_slang -D REACH --top vtr_completion_formal vtr_fifo.v vtr_skid.v vtr_rr_arb.v vtr_ram_1r1w.v vtr_cpl_writer.v vtr_completion.v vtr_completion_formal.sv
 prep -top vtr_completion_formal
 setundef -undriven -zero
 setundef -anyseq
-bmc: flatten
-bmc: techmap
+flatten
+techmap
 
 [files]
 ../../../rtl/vtr_defs.vh

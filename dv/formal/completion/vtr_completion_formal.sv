@@ -376,13 +376,12 @@ module vtr_completion_formal (
   end
 
   // REACHABILITY
+  // The reach task expects this assertion to fail, which shows that an
+  // event message following a posted CQE lies within the proof's depth.
+`ifdef REACH
   always @(posedge clk) begin
-    if (!rst) begin
-      cover (traffic);
-      cover (cqe_w_take && written_cq && written_channel);
-      cover (m_msix_aw_valid && msix_vector && event_mark[0] != '0);
-      cover (m_msix_aw_valid && !msix_vector && arm_mark[1] != '0);
-    end
+    if (!rst) assert (!(m_msix_aw_valid && msix_vector && (event_mark[0] != '0 || event_mark[1] != '0)));
   end
+`endif
 
 endmodule

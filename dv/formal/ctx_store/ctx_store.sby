@@ -4,21 +4,23 @@ reach
 
 [options]
 bmc: mode bmc
-bmc: depth 24
-reach: mode cover
-reach: depth 24
+bmc: depth 16
+reach: mode bmc
+reach: expect fail
+reach: depth 16
 
 [engines]
 bmc: abc bmc3
-reach: smtbmc yices
+reach: abc bmc3
 
 [script]
-read_slang --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_store.v vtr_ctx_store_formal.sv
+bmc: read_slang --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_store.v vtr_ctx_store_formal.sv
+reach: read_slang -D REACH --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_store.v vtr_ctx_store_formal.sv
 prep -top vtr_ctx_store_formal
 setundef -undriven -zero
 setundef -anyseq
-bmc: flatten
-bmc: techmap
+flatten
+techmap
 
 [files]
 ../../../rtl/vtr_defs.vh

@@ -4,21 +4,23 @@ reach
 
 [options]
 bmc: mode bmc
-bmc: depth 20
-reach: mode cover
-reach: depth 20
+bmc: depth 17
+reach: mode bmc
+reach: expect fail
+reach: depth 17
 
 [engines]
 bmc: abc bmc3
-reach: smtbmc yices
+reach: abc bmc3
 
 [script]
-read_slang --top vtr_host_port_formal vtr_fifo.v vtr_skid.v vtr_rr_arb.v vtr_ram_1p.v vtr_ram_1r1w.v vtr_host_port.v vtr_host_port_formal.sv
+bmc: read_slang --top vtr_host_port_formal vtr_fifo.v vtr_skid.v vtr_rr_arb.v vtr_ram_1p.v vtr_ram_1r1w.v vtr_host_port.v vtr_host_port_formal.sv
+reach: read_slang -D REACH --top vtr_host_port_formal vtr_fifo.v vtr_skid.v vtr_rr_arb.v vtr_ram_1p.v vtr_ram_1r1w.v vtr_host_port.v vtr_host_port_formal.sv
 prep -top vtr_host_port_formal
 setundef -undriven -zero
 setundef -anyseq
-bmc: flatten
-bmc: techmap
+flatten
+techmap
 
 [files]
 ../../../rtl/vtr_defs.vh

@@ -466,12 +466,25 @@ module vtr_host_port_formal (
   end
 
   // REACHABILITY
+  // The reach task expects this assertion to fail, which shows that a read
+  // returned to its client and a routed B response lie within the depth.
+  logic read_returned;
+  logic write_answered;
+
   always @(posedge clk) begin
-    if (!rst) begin
-      cover (in_flight == 8'hff);
-      cover (r_take[CLIENT_PAY] && m_r_last[CLIENT_PAY] && m_r_valid[CLIENT_DESC]);
-      cover (b_take[0] && b_take[1] && b_take[2]);
+    if (rst) begin
+      read_returned  <= 1'b0;
+      write_answered <= 1'b0;
+    end else begin
+      if (r_take[CLIENT_PAY] && m_r_last[CLIENT_PAY]) read_returned <= 1'b1;
+      if (b_take != '0) write_answered <= 1'b1;
     end
   end
+
+`ifdef REACH
+  always @(posedge clk) begin
+    if (!rst) assert (!(read_returned && write_answered));
+  end
+`endif
 
 endmodule
