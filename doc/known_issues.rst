@@ -320,6 +320,33 @@ Verification
   in the team simulator apart from the units' bound checkers.
 - The context store pipeline model no longer checks two clients with three
   records together (see :doc:`models`).
+- The port proofs of the context store, host port and completion unit are
+  bounded at depths @CTXD@, @HPD@ and @CPD@ (see :doc:`verification`), and no
+  unbounded attempt was made. The context store proof reached depth 10 in
+  six minutes with four active clients, so it runs with two. At depth @CTXD@ a
+  lock answered with a value written back by an earlier holder is @CTXR@.
+- Progress of a parked lock is not proved. The context store proof checks
+  that every response answers one snapshot or lock of its client in order,
+  so none is answered twice, but a lock that is never answered is not seen
+  within a bounded depth. The snapshot bound is proved.
+- The context store proof compares bits 1:0 of the returned record and not
+  the zero bits above the record. The bound checker compares the whole
+  response in simulation.
+- The host port proof does not check that descriptor and walk reads take
+  their own tags before shared ones, because the pool is chosen at the grant
+  and a reserve tag can be freed before the AR is taken. W beats following
+  AW order and data routing are not checked.
+- At the completion unit's ports a CQE write waits for no B response. The
+  rule that a CQE follows the B responses of the placement writes it covers
+  is kept upstream of the unit and is not part of this proof. The proof
+  covers event messages on a vector that no CQ uses and the message of one
+  arm doorbell on a CQ with a moderation count of 1 and no moderation time.
+- The completion checker judges a message in simulation only when its
+  vector is unambiguous (an event vector that no CQ uses, or the vector of
+  one CQ with no event request open), and it assumes that each arming raises
+  at most one message and that a vector's messages leave in order. In the team
+  simulator it judged 2 to 22 event messages and 13 to 178 armed messages in
+  each of the 15 runs of the unit bench.
 
 Timing and layout
 -----------------

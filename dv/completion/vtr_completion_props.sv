@@ -110,7 +110,8 @@ module vtr_completion_props #(
   assign cqe         = m_cqe_w_strb[0] ? m_cqe_w_data[255:0] : m_cqe_w_data[511:256];
   assign cqe_channel = cqe[167:160] == OPCODE_RECEIVE;
 
-  always_comb begin
+  function automatic void view_cqe();
+    int key;
     cqe_match  = -1;
     cqe_cq     = -1;
     cqe_number = -1;
@@ -126,14 +127,13 @@ module vtr_completion_props #(
     end
     order_kept = 1'b1;
     fence_kept = 1'b1;
+    key        = cqe_cq * 2 + int'(cqe_channel);
     if (cqe_match >= 0) begin
-      int key;
-      key = cqe_cq * 2 + int'(cqe_channel);
       order_kept = !last_number.exists(key) || cqe_number > last_number[key];
       fence_kept = cqe_number >= event_done &&
           !(arm_done.exists(cqe_cq) && cqe_number < arm_done[cqe_cq]);
     end
-  end
+  endfunction
 
   // MESSAGE VIEW
   // A message is judged when its W beat meets its AW. The vector is the one
@@ -153,7 +153,7 @@ module vtr_completion_props #(
   logic   message_kept;
   longint message_b_count;
 
-  always_comb begin
+  function automatic void view_message();
     word = 0;
     for (int index = 15; index >= 0; index--) if (m_msix_w_strb[index*4]) word = index;
     message_vector = -1;
@@ -200,10 +200,27 @@ module vtr_completion_props #(
         end
       end
     end
-  end
+  endfunction
 
   // TRACKING
+  // The views are computed in the clocked process from the state before the
+  // edge, and their verdicts are registered, so each property reports one
+  // cycle after the transfer it judges. Verilator finds a scheduling loop
+  // when the views are combinational processes over these queues.
+  logic   order_broken;
+  logic   fence_broken;
+  logic   message_early;
+  int     report_cq;
+  int     report_vector;
+
   always @(posedge clk) begin
+    view_cqe();
+    view_message();
+    order_broken  <= !rst && m_cqe_w_valid && cqe_match >= 0 && !order_kept;
+    fence_broken  <= !rst && m_cqe_w_valid && cqe_match >= 0 && !fence_kept;
+    message_early <= !rst && message_checked && !message_kept;
+    report_cq     <= cqe_cq;
+    report_vector <= message_vector;
     if (rst) begin
       posted[0].delete();
       posted[1].delete();
