@@ -321,7 +321,7 @@ Verification
 - The context store pipeline model no longer checks two clients with three
   records together (see :doc:`models`).
 - The port proofs of the context store, host port and completion unit are
-  bounded at depths @CTXD@, @HPD@ and @CPD@ (see :doc:`verification`), and no
+  bounded at depths @CTXD@ (@CTXFD@ for the forwarding task), 17 and 26 (see :doc:`verification`), and no
   unbounded attempt was made. The context store proof reached depth 10 in
   six minutes with four active clients, so it runs with two. At depth @CTXD@ a
   lock answered with a value written back by an earlier holder is @CTXR@.

@@ -277,23 +277,33 @@ store, the host port and the completion unit at their ports, from the
 specification and the units' design notes alone. Each harness under
 ``dv/formal`` drives the unit's inputs freely within the protocol that its
 clients must keep (assumptions) and checks the rules with immediate
-assertions and small tracking registers. Each proof is bounded, and its
-``reach`` task, which expects a failure, shows that the behaviour the rules
-are about lies within the depth. ``make formal`` runs the ``bmc`` task of
-every proof.
+assertions and small tracking registers. Every task is a bounded model check
+with abc's ``bmc3``. ``make formal`` runs the default tasks (``bmc``, and
+``forward`` for the context store). The ``reach`` task of each proof
+expects its assertion to fail, which shows that the case the rules are about
+lies within the depth, and is run by hand.
 
-======================= ======================================= ======== ===== ============
-Proof                   Size                                    Engine   Depth Time
-======================= ======================================= ======== ===== ============
-``ctx_store``           4 clients (2 active), 2 connections,    abc bmc3 @CTXD@ @CTXT@
-                        2 lines, 2 response entries
-``host_port``           8 read tags                             abc bmc3 @HPD@ @HPT@
-``completion``          2 CQs of 16 entries, 2 vectors,         abc bmc3 @CPD@ @CPT@
-                        4-cycle tick
-======================= ======================================= ======== ===== ============
+============================ =================================== ===== ======================
+Task                         Size                                Depth Result
+============================ =================================== ===== ======================
+``ctx_store`` ``bmc``        4 clients (2 active), 2             @CTXD@    @CTXR@
+                             connections, 2 lines, 2 response
+                             entries
+``ctx_store`` ``forward``    the same, generations matching, no  @CTXFD@    @CTXFR@
+                             configuration records
+``ctx_store`` ``reach``      as ``forward``                      @CTXFD@    @CTXRR@
+``host_port`` ``bmc``        8 read tags                         17    no failure, 25.3 min
+``host_port`` ``reach``      8 read tags                         17    witness at step 15
+``completion`` ``bmc``       2 CQs of 16 entries, 2 vectors,     26    no failure, 21.9 min
+                             4-cycle tick
+``completion`` ``reach``     the same                            26    witness at step 24
+============================ =================================== ===== ======================
 
-The times are wall-clock times of one ``sby`` run on the shared machine,
-with its load at the time given in brackets.
+The times are wall-clock times of one ``sby`` run each on the shared
+machine at a load average of about 130 on 8 cores, with several proofs and
+simulator builds running at once. At a load average near 80 the completion
+proof had passed step 25 after 207 s of solver time. No proof was timed on
+an idle machine.
 
 The context store proof asserts:
 
@@ -312,7 +322,7 @@ The context store proof asserts:
   it, whatever locks are held.
 
 Clients 0 and 1 send requests and clients 2 and 3 stay idle, because with
-four active clients the proof reached only depth 10 in six minutes. Clients
+four active clients the solver needed more than five minutes for step 11. Clients
 keep the rules of the design note: no lock of a record they hold or have
 asked for, writebacks and releases only of records they hold, and no lock or
 release of a configuration record. Writeback data is free in bits

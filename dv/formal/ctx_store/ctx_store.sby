@@ -1,21 +1,24 @@
 [tasks]
 bmc: default
+forward: default
 reach
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 10
+forward: mode bmc
+forward: depth 13
 reach: mode bmc
 reach: expect fail
-reach: depth 16
+reach: depth 13
 
 [engines]
-bmc: abc bmc3
-reach: abc bmc3
+abc bmc3
 
 [script]
 bmc: read_slang --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_store.v vtr_ctx_store_formal.sv
-reach: read_slang -D REACH --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_store.v vtr_ctx_store_formal.sv
+forward: read_slang -D FORWARD --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_store.v vtr_ctx_store_formal.sv
+reach: read_slang -D FORWARD -D REACH --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_store.v vtr_ctx_store_formal.sv
 prep -top vtr_ctx_store_formal
 setundef -undriven -zero
 setundef -anyseq

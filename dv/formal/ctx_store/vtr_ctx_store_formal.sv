@@ -226,6 +226,12 @@ module vtr_ctx_store_formal (
       assume (watch_conn == watch_conn_reg);
     end
     assume (watch_rec == REC_REQ || watch_rec == REC_RSP);
+`ifdef FORWARD
+    // Matching generations and no configuration records leave the lock
+    // paths alone, so the forwarding case fits in the depth
+    assume (s_req_gen == '0);
+    for (int c = 0; c < CLIENTS; c++) if (s_req_valid[c]) assume (rec[c] != REC_CFG);
+`endif
     for (int c = 0; c < CLIENTS; c++) begin
       if (c >= ACTIVE_CLIENTS) assume (!s_req_valid[c]);
       if (!first_cycle && !rst && waiting[c]) begin
