@@ -321,10 +321,18 @@ Verification
 - The context store pipeline model no longer checks two clients with three
   records together (see :doc:`models`).
 - The port proofs of the context store, host port and completion unit are
-  bounded at depths @CTXD@ (@CTXFD@ for the forwarding task), 17 and 26 (see :doc:`verification`), and no
-  unbounded attempt was made. The context store proof reached depth 10 in
-  six minutes with four active clients, so it runs with two. At depth @CTXD@ a
-  lock answered with a value written back by an earlier holder is @CTXR@.
+  bounded (see :doc:`verification`), and no unbounded attempt was made. The
+  context store runs with two of its four clients active, and its ``bmc``
+  task stops at depth 10, before step 12, where the ``reach`` task first finds
+  a lock answered after a writeback of the watched record. Only the
+  ``forward`` task (depth 13, matching generations, no
+  configuration records) reaches that case, so forwarding behind a
+  generation mismatch or a configuration write is not proved.
+- The proofs were timed only on the shared machine at a load average of
+  about 130 on 8 cores, where each took 10 to 25 minutes of wall time. The
+  context store's ``forward`` task spent 360 s in the solver and the
+  completion proof 582 s, so both may exceed the 5-minute CI budget even on
+  a quieter machine.
 - Progress of a parked lock is not proved. The context store proof checks
   that every response answers one snapshot or lock of its client in order,
   so none is answered twice, but a lock that is never answered is not seen
@@ -344,9 +352,10 @@ Verification
 - The completion checker judges a message in simulation only when its
   vector is unambiguous (an event vector that no CQ uses, or the vector of
   one CQ with no event request open), and it assumes that each arming raises
-  at most one message and that a vector's messages leave in order. In the team
-  simulator it judged 2 to 22 event messages and 13 to 178 armed messages in
-  each of the 15 runs of the unit bench.
+  at most one message and that a vector's messages leave in order. Over the 15
+  runs of the unit bench it judged 2 to 22 event messages and 13 to 178
+  armed messages per run in the team simulator, and 0 to 37 and 6 to 151 in
+  Verilator (none in ``completion_rate``).
 
 Timing and layout
 -----------------

@@ -286,12 +286,12 @@ lies within the depth, and is run by hand.
 ============================ =================================== ===== ======================
 Task                         Size                                Depth Result
 ============================ =================================== ===== ======================
-``ctx_store`` ``bmc``        4 clients (2 active), 2             @CTXD@    @CTXR@
+``ctx_store`` ``bmc``        4 clients (2 active), 2             10    no failure, 10.3 min
                              connections, 2 lines, 2 response
                              entries
-``ctx_store`` ``forward``    the same, generations matching, no  @CTXFD@    @CTXFR@
+``ctx_store`` ``forward``    the same, generations matching, no  13    no failure, 16.1 min
                              configuration records
-``ctx_store`` ``reach``      as ``forward``                      @CTXFD@    @CTXRR@
+``ctx_store`` ``reach``      as ``forward``                      13    witness at step 12
 ``host_port`` ``bmc``        8 read tags                         17    no failure, 25.3 min
 ``host_port`` ``reach``      8 read tags                         17    witness at step 15
 ``completion`` ``bmc``       2 CQs of 16 entries, 2 vectors,     26    no failure, 21.9 min
@@ -322,7 +322,10 @@ The context store proof asserts:
   it, whatever locks are held.
 
 Clients 0 and 1 send requests and clients 2 and 3 stay idle, because with
-four active clients the solver needed more than five minutes for step 11. Clients
+four active clients step 11 had not finished after six minutes. The
+``forward`` task also keeps every generation at zero and leaves out
+configuration records. A lock answered after a writeback of the watched
+record first appears at step 12, beyond the depth of ``bmc``. Clients
 keep the rules of the design note: no lock of a record they hold or have
 asked for, writebacks and releases only of records they hold, and no lock or
 release of a configuration record. Writeback data is free in bits
