@@ -3,6 +3,8 @@ bmc: default
 reach
 
 [options]
+# Bounded proof at 2 CQs of 16 entries and 2 vectors: bmc to depth 26. reach
+# expects a witness.
 bmc: mode bmc
 bmc: depth 26
 reach: mode bmc

@@ -4,6 +4,8 @@ forward: default
 reach
 
 [options]
+# Bounded proofs at 4 clients (2 active), 2 connections, 2 lines and 2 response
+# entries: bmc to depth 10, forward to depth 13. reach expects a witness.
 bmc: mode bmc
 bmc: depth 10
 forward: mode bmc

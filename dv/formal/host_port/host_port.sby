@@ -3,6 +3,7 @@ bmc: default
 reach
 
 [options]
+# Bounded proof at 8 read tags: bmc to depth 17. reach expects a witness.
 bmc: mode bmc
 bmc: depth 17
 reach: mode bmc
