@@ -1102,6 +1102,32 @@ module vtr_ack_engine_tb;
     if (tx_retired[c] != 2) fail($sformatf("retired %0d of 2", tx_retired[c]));
   endtask
 
+  // An ordinary request waits at the port for the builder when a NAK of
+  // another connection arrives. The offered request must stay on the port,
+  // and both must be built.
+  task automatic ackreq_hold_directed();
+    ready_hold = 1;
+    send_dup(0);
+    wait (ackreq_valid);
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    nak_valid = 1;
+    nak_conn = 1;
+    nak_gen = conn_gen[1];
+    nak_psn = 24'h20;
+    nak_syndrome = `VTR_SYN_RNR;
+    do @(posedge clk); while (!nak_ready);
+    @(negedge clk);
+    nak_valid = 0;
+    repeat (10) @(posedge clk);
+    if (!ackreq_valid || ackreq_conn != 0 || ackreq_syndrome != `VTR_SYN_OK)
+      fail("the offered ACK request left the port before it was taken");
+    ready_hold = 0;
+    repeat (60) @(posedge clk);
+    if (acks_built[0] != 1) fail($sformatf("%0d ACKs built for conn 0, expected 1", acks_built[0]));
+    if (naks_built[1] != 1) fail($sformatf("%0d NAKs built for conn 1, expected 1", naks_built[1]));
+  endtask
+
   // An RNR NAK of conn 1 waits at the intake, behind a full timer queue,
   // while a command clears conn 1. It must leave no RNR wait, wake-up or
   // timer command behind.
@@ -1793,6 +1819,9 @@ module vtr_ack_engine_tb;
       stop_agent = 1;
     end else if (scenario == "tail_drop") begin
       tail_drop_directed();
+    end else if (scenario == "ackreq_hold") begin
+      ackreq_hold_directed();
+      stop_agent = 1;
     end else if (scenario == "arm_race") begin
       arm_race_directed();
       stop_agent = 1;

@@ -92,6 +92,8 @@ module vtr_ack_queue #(
   wire nak_pop;
   wire nak_skip;
   wire nak_hit;
+  wire nak_select;
+  reg ack_held_reg;  // ordinary request offered and not yet taken
 
   genvar entry;
   generate
@@ -100,7 +102,7 @@ module vtr_ack_queue #(
       assign nak_same[entry] = nak_valid_reg[entry] &&
           (nak_data_reg[entry][NAK_W-1-:CONN_W+`VTR_GEN_W] == {s_nak_conn, s_nak_gen});
       assign nak_kill[entry] = kill && (nak_data_reg[entry][NAK_W-1-:CONN_W] == kill_conn) &&
-          !(nak_out_valid && nak_head_reg == SLOT);
+          !(nak_select && nak_head_reg == SLOT);
     end
   endgenerate
 
@@ -142,21 +144,32 @@ module vtr_ack_queue #(
 
   // OUTPUT
   // NAKs go first. Ordinary requests wait behind them, which is safe because
-  // the builder drains both at the same rate.
+  // the builder drains both at the same rate. An ordinary request already
+  // offered stays on the port until it is taken, and a NAK that arrives
+  // meanwhile goes next, so the port's data never changes under valid.
   wire [NAK_W-1:0] nak_out_data;
 
   assign nak_out_valid = (nak_used_reg != {(NAK_AW + 1) {1'b0}}) && nak_valid_reg[nak_head_reg];
   assign nak_out_data = nak_data_reg[nak_head_reg];
-  assign nak_pop = nak_out_valid && m_ackreq_ready;
-  assign ack_out_ready = m_ackreq_ready && !nak_out_valid;
+  assign nak_select = nak_out_valid && !ack_held_reg;
+  assign nak_pop = nak_select && m_ackreq_ready;
+  assign ack_out_ready = m_ackreq_ready && !nak_select;
 
-  assign m_ackreq_valid = nak_out_valid || ack_out_valid;
-  assign m_ackreq_conn = nak_out_valid ? nak_out_data[NAK_W-1-:CONN_W] :
+  always @(posedge clk) begin
+    if (rst) begin
+      ack_held_reg <= 1'b0;
+    end else begin
+      ack_held_reg <= ack_out_valid && !nak_select && !m_ackreq_ready;
+    end
+  end
+
+  assign m_ackreq_valid = nak_select || ack_out_valid;
+  assign m_ackreq_conn = nak_select ? nak_out_data[NAK_W-1-:CONN_W] :
       ack_out_data[ACK_W-1-:CONN_W];
-  assign m_ackreq_gen = nak_out_valid ?
+  assign m_ackreq_gen = nak_select ?
       nak_out_data[`VTR_PSN_W+`VTR_SYN_W+:`VTR_GEN_W] : ack_out_data[`VTR_GEN_W-1:0];
-  assign m_ackreq_syndrome = nak_out_valid ? nak_out_data[`VTR_SYN_W-1:0] : `VTR_SYN_OK;
-  assign m_ackreq_nak_psn = nak_out_valid ? nak_out_data[`VTR_SYN_W+:`VTR_PSN_W] :
+  assign m_ackreq_syndrome = nak_select ? nak_out_data[`VTR_SYN_W-1:0] : `VTR_SYN_OK;
+  assign m_ackreq_nak_psn = nak_select ? nak_out_data[`VTR_SYN_W+:`VTR_PSN_W] :
       {`VTR_PSN_W{1'b0}};
 
 endmodule
