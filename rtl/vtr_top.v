@@ -344,7 +344,6 @@ module vtr_top #(
   reg     [                      15:0] tx_frame_bytes_reg;
   reg                                  tx_frame_done_reg;
   wire                                 msix_error;
-  wire                                 ack_stale_unused;
   wire                                 nak_merged_unused;
 
   // HOST PORT CLIENTS
@@ -1804,7 +1803,6 @@ module vtr_top #(
       .m_error_conn              (ack_error_conn),
       .m_error_gen               (ack_error_gen),
       .m_error_status            (ack_error_status),
-      .ack_stale                 (ack_stale_unused),
       .stat_nak_rnr              (),
       .stat_nak_access           (),
       .stat_nak_invalid          (),

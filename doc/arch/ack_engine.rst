@@ -185,7 +185,8 @@ no event waits at the intake, and only into room not kept for events.
 
 ACK frames with ``U < C <= N`` move una to ``C`` and shift the message-start,
 hole and retransmitted bitmaps. A frame with ``C`` outside ``[U, N]`` is
-stale and dropped. ``UNA_MSG_SEQ`` stays the sequence of the message that
+stale and dropped. It was already counted in ``RX_ACKS`` by the parser and
+has no count of its own. ``UNA_MSG_SEQ`` stays the sequence of the message that
 holds una: it advances by the start bits at positions 1 to the advance, and
 when una reaches the next PSN it becomes ``TX_MSG_SEQ`` less one while a
 message is in progress.
@@ -224,6 +225,14 @@ becomes a restart with backoff reset. The builder's arm always follows our
 writeback in the record's lock order, so such a cancel is older than the
 arm. An RNR cancel is never changed, because the builder sends nothing
 during the wait.
+
+An expiry with nothing outstanding and no RNR wait sends a cancel with
+reset-backoff, which returns the RTO and the retry count that the timer
+raised at the expiry to their programmed values. Such an expiry follows a
+builder arm that reached the timer after the cancel sent by the ACK of its
+own packet. The merge in front of the timer is round-robin, so this needs
+the timer to refuse arms for about a round trip, and it then costs one
+expiry and nothing else (``ack_engine_late_arm``).
 
 An expiry with work outstanding clears the retransmitted bitmap, counts a
 retry in the record, wakes the pacer with TIMEOUT and rearms the timer. It
@@ -312,14 +321,18 @@ generation or of a connection that is not ``READY``.
 - Drain entries of the connection are discarded whole, with no completion,
   while the command runs and, after it, among the entries that were queued
   when the pending entries were cleared.
-- An event of the connection that was still at the intake runs after the
-  command. At create it meets the new generation and is dropped. On the
-  sender side it is voided in the cycle of the clear, together with a
-  completed read taken in that cycle: it still locks the record, because
-  its lock may already be offered, but writes it back unchanged and acts on
-  nothing, so it leaves no RNR wait, timer command, wake-up or retirement.
-  On the receiver side, after a destroy or a move to error, it can still
-  leave a pending entry, which the next command on the index clears.
+- On the sender side an event of the connection that is still at the
+  intake is voided in the cycle of the clear, together with a completed
+  read taken in that cycle: it still locks the record, because its lock may
+  already be offered, but writes it back unchanged and acts on nothing, so
+  it leaves no RNR wait, timer command, wake-up or retirement.
+- On the receiver side the intake entries of the connection are removed in
+  the cycle of the clear, and each gives back its table reservation as if it
+  had left. No intake entry can arrive or leave in that cycle, because the
+  command holds the intake. A packet of the connection that still waits at
+  the fence exit when the command starts is taken after it and can leave a
+  pending entry, which the next command on the index clears (see `Not
+  built`_).
 - ``m_cmd_done`` pulses in the next cycle.
 
 With no traffic a command takes three cycles from acceptance to done. An
@@ -466,10 +479,10 @@ Ports
      - out
      - conn, gen, status
      - every fault of either side, to the register block
-   * - ``ack_stale``, ``nak_merged``
+   * - ``nak_merged``
      - out
      -
-     - statistics pulses
+     - statistics pulse
    * - ``stat_nak_rnr``, ``stat_nak_access``, ``stat_nak_invalid``
      - out
      -
@@ -559,6 +572,9 @@ Rules for verifiers
   An expiry never marks a PSN that a SACK has named.
 - At most one ordinary request per connection is queued. A NAK arriving while
   one for the same connection is queued is dropped.
+- A request offered on ``m_ackreq_*`` stays, with the same fields, until it
+  is taken. NAKs go ahead of ordinary requests, except that an ordinary
+  request already offered is taken first (``ack_engine_ackreq_hold``).
 - Receive completions come in receive sequence order and read activations in
   PSN order. A receive fault is never taken while a completion or activation
   that the drain passed before it waits to be taken.
@@ -584,10 +600,10 @@ Rules for verifiers
 - The statistics pulses are registered, one cycle after the input or
   writeback that causes them.
 - ``m_cmd_done`` follows every accepted command exactly once. At done the
-  engine holds no pending entry, RNR wait or queued NAK of the connection,
-  apart from a NAK offered at the head of the queue. A sender-side event of
-  the connection that is at the intake at the clear changes no record and
-  pushes no output.
+  engine holds no pending entry, RNR wait, queued NAK or receiver intake
+  entry of the connection, apart from a NAK offered at the head of the
+  queue. A sender-side event of the connection that is at the intake at the
+  clear changes no record and pushes no output.
 
 Not built
 ---------
@@ -600,7 +616,10 @@ Not built
   the packet that fills the hole is behind the stalled one.
 - An expiry that was already in the timer's output register when the engine
   restarted the timer is acted on, which resends una once more.
-- A builder arm that waits at the timer's merge for longer than a round trip
-  would arrive after the cancel of the ACK for its own packet, and the timer
-  would then run with nothing outstanding. The merge is round-robin, so this
-  needs the timer to refuse arms for that long, which no test has shown.
+- A placed packet of a connection that waits at the fence exit, outside the
+  engine, when a destroy or a move to error of that connection starts is
+  applied after the command and can leave a pending entry. The entry holds
+  one of the ``PEND_DEPTH`` shared entries until the next command on the
+  index clears it, so a connection destroyed and never created again keeps
+  it. Dropping such packets needs the command's generation on ``s_cmd_*``,
+  which the register block has but does not send.

@@ -97,7 +97,7 @@ module vtr_ack_engine_tb;
   logic [CONN_W-1:0] fault_conn;
   logic [7:0] fault_gen, fault_status;
   logic [15:0] fault_seq;
-  logic ack_stale, nak_merged;
+  logic nak_merged;
   logic error_valid, error_ready;
   logic [CONN_W-1:0] error_conn;
   logic [7:0] error_gen, error_status;
@@ -280,7 +280,6 @@ module vtr_ack_engine_tb;
       .m_error_conn              (error_conn),
       .m_error_gen               (error_gen),
       .m_error_status            (error_status),
-      .ack_stale                 (ack_stale),
       .stat_nak_rnr              (stat_nak_rnr),
       .stat_nak_access           (stat_nak_access),
       .stat_nak_invalid          (stat_nak_invalid),
@@ -1102,6 +1101,67 @@ module vtr_ack_engine_tb;
     if (tx_retired[c] != 2) fail($sformatf("retired %0d of 2", tx_retired[c]));
   endtask
 
+  // Two packets of conn 3 that need pending entries wait at the receiver
+  // side's intake, behind a full restart queue, while a command clears
+  // conn 3. Neither may run after the clear.
+  task automatic rx_intake_directed();
+    int cycles;
+    rx_forget(1);
+    rx_forget(3);
+    for (int k = 0; k < 8; k++)
+    rx_pkts[1].push_back('{opcode: `VTR_OPC_READ_RESP, first: k == 0, last: 0, ack_req: 0,
+                           msg_id: 0, msg_len: 64 * 16, rslot: 0});
+    for (int k = 0; k < 4; k++)
+    rx_pkts[3].push_back('{opcode: `VTR_OPC_SEND, first: 1, last: 1, ack_req: 0, msg_id: k,
+                           msg_len: 100, rslot: 0});
+    stall_arm = 1;
+    for (int k = 0; k < 7; k++) send_placed(1, k);
+    repeat (40) @(posedge clk);
+    $display("rx_intake: %0d events at the intake after conn 1", dut.u_rx.intake_count_reg);
+    fork
+      begin
+        send_placed(3, 1);
+        send_placed(3, 3);
+      end
+    join_none
+    repeat (40) @(posedge clk);
+    if (dut.u_rx.intake_count_reg != 2) begin
+      fail($sformatf("%0d events wait at the intake, expected 2", dut.u_rx.intake_count_reg));
+    end
+    send_cmd(3, cycles);
+    stall_arm = 0;
+    repeat (200) @(posedge clk);
+    if (held_state(3) != 0)
+      fail($sformatf("conn 3 holds %0d pending entries after its command", held_state(3)));
+    if (dut.u_rx.intake_count_reg != 0) fail("events left at the intake");
+    if (dut.u_rx.reserved_reg != 0) fail("a table reservation was left after the command");
+  endtask
+
+  // The builder's arm for a packet reaches the timer only after the cancel
+  // that the packet's ACK sent, so the timer runs with nothing outstanding.
+  // Its expiry must stop the timer and undo the backoff it counted.
+  task automatic late_arm_directed();
+    int c = 3;
+    int resets_before;
+    tx_msgs[c].delete();
+    tx_msgs[c].push_back('{first: 0, packets: 1, is_read: 0, read_seq: 0});
+    loss_pct = 100;
+    builder_step(c);
+    tx_max_cum_in[c] = 1;
+    send_ack(c, 1, 64'b0, 0, `VTR_SYN_OK, 0);
+    repeat (40) @(posedge clk);
+    if (armed[c]) fail("timer armed after the ACK of the only packet");
+    pulse_builder_arm(c);
+    repeat (4) @(posedge clk);
+    resets_before = rto_resets[c];
+    send_expiry(c, 0);
+    repeat (40) @(posedge clk);
+    if (armed[c]) fail("timer still armed after an expiry with nothing outstanding");
+    if (rto_resets[c] != resets_before + 1)
+      fail("the expiry with nothing outstanding left the RTO doubled");
+    if (tx_retired[c] != 1) fail($sformatf("retired %0d of 1", tx_retired[c]));
+  endtask
+
   // An ordinary request waits at the port for the builder when a NAK of
   // another connection arrives. The offered request must stay on the port,
   // and both must be built.
@@ -1819,6 +1879,12 @@ module vtr_ack_engine_tb;
       stop_agent = 1;
     end else if (scenario == "tail_drop") begin
       tail_drop_directed();
+    end else if (scenario == "rx_intake") begin
+      rx_intake_directed();
+      stop_agent = 1;
+    end else if (scenario == "late_arm") begin
+      late_arm_directed();
+      stop_agent = 1;
     end else if (scenario == "ackreq_hold") begin
       ackreq_hold_directed();
       stop_agent = 1;

@@ -354,16 +354,33 @@ module vtr_ack_rx #(
   assign i_valid = intake_count_reg != 2'd0;
   assign intake_kept = intake_count_reg - {1'b0, intake_leave};
 
+  // INTAKE CLEAR
+  // A command clears the intake entries of its connection together with the
+  // pending entries, so an event placed before the command never runs after
+  // it. The kill comes while the command holds the intake, so no entry
+  // arrives or leaves in that cycle. A cleared entry gives back its table
+  // reservation as if it had left.
+  wire [1:0] intake_dead;
+  wire [1:0] dead_keep;
+  wire [1:0] dead_spend;
+
+  assign intake_dead[0] = kill && i_valid && i_conn == hold_conn;
+  assign intake_dead[1] = kill && intake_count_reg == 2'd2 &&
+      intake_reg[1][INTAKE_W-2-:CONN_W] == hold_conn;
+  assign dead_keep = {intake_dead[1] && intake_reg[1][0], intake_dead[0] && i_keep};
+  assign dead_spend = {1'b0, dead_keep[0]} + {1'b0, dead_keep[1]};
+
   always @(posedge clk) begin
     if (rst) begin
       intake_count_reg <= 2'd0;
     end else begin
-      intake_count_reg <= intake_kept + {1'b0, start_placed || start_dup};
+      intake_count_reg <= intake_kept + {1'b0, start_placed || start_dup} -
+          {1'b0, intake_dead[0]} - {1'b0, intake_dead[1]};
     end
   end
 
   always @(posedge clk) begin
-    if (intake_leave) begin
+    if (intake_leave || (intake_dead[0] && !intake_dead[1])) begin
       intake_reg[0] <= intake_reg[1];
     end
     if (start_placed || start_dup) begin
@@ -715,7 +732,9 @@ module vtr_ack_rx #(
       keep_flight_reg <= {PEND_CW{1'b0}};
     end else begin
       reserved_reg <= reserved_reg + {{(PEND_CW - 1) {1'b0}}, pend_reserve && pend_free} -
-          {{(PEND_CW - 1) {1'b0}}, spend_reservation || spend_fault};
+          {{(PEND_CW - 1) {1'b0}}, spend_reservation || spend_fault} -
+          ((reserved_reg < {{(PEND_CW - 2) {1'b0}}, dead_spend}) ? reserved_reg :
+           {{(PEND_CW - 2) {1'b0}}, dead_spend});
       keep_flight_reg <= keep_flight_reg + {{(PEND_CW - 1) {1'b0}}, intake_leave && i_keep} -
           {{(PEND_CW - 1) {1'b0}}, b_leave && b_keep};
     end

@@ -110,7 +110,6 @@ module vtr_ack_tx #(
     output wire [ `VTR_ST_W-1:0] m_error_status,
 
     // statistics pulses
-    output wire       ack_stale,            // ACK outside [una, next] dropped
     output reg        stat_nak_rnr,         // NAK frames taken, by syndrome
     output reg        stat_nak_access,
     output reg        stat_nak_invalid,
@@ -732,6 +731,14 @@ module vtr_ack_tx #(
             rec_next[`VTR_REQ_RETRY] = rec_reg[`VTR_REQ_RETRY] + 4'd1;
           end
           arm_next = 1'b1;
+        end else if (!rec_reg[`VTR_REQ_RNR_WAIT]) begin
+          // A builder arm that reached the timer after the cancel of its own
+          // ACK leaves a timer with nothing outstanding. Its expiry is undone
+          // by a cancel with reset-backoff, so the RTO and the retry count
+          // the timer raised return to their programmed values.
+          arm_next = 1'b1;
+          cancel_next = 1'b1;
+          backoff_next = 1'b1;
         end
       end
       E_RDONE: begin
@@ -774,7 +781,6 @@ module vtr_ack_tx #(
   reg                    retire_read_reg;
   reg                    ecn_reg;
   reg                    rnr_reg;
-  reg                    stale_reg;
 
   wire [      SEQ_W-1:0] retire_count;
   assign retire_count = retire_limit - retire_seq;
@@ -799,7 +805,6 @@ module vtr_ack_tx #(
       retire_read_reg  <= read_completed;
       ecn_reg          <= live && is_ack && a_ecn_echo;
       rnr_reg          <= live && is_rnr_nak;
-      stale_reg        <= live && (a_kind == E_ACK) && !adv_ok_reg;
     end
   end
 
@@ -817,8 +822,6 @@ module vtr_ack_tx #(
   assign m_ctx_req_gen = req_is_lock ? i_gen_reg : b_gen;
   assign m_ctx_req_data = ((x_state_reg == X_SNAP) || req_is_lock) ? 512'd0 :
       {{(512 - `VTR_REQ_W) {1'b0}}, write_reg};
-
-  assign ack_stale = write_done && stale_reg;
 
   // STATISTICS
   reg [MAP_W-1:0] marked_reg;
