@@ -688,8 +688,8 @@ so later packets are dropped as ``UNKNOWN_CONN``, puts the connection in
 host read that was outstanding for the connection when the command started
 has returned its last R beat (the data is discarded), discards its
 descriptors without writing CQEs, returns its gap ranges to the pool and sets
-the state to ``FREE``. The command completes after all of that. A frame of
-the connection already on ``m_axis_tx`` is finished. Software that wants
+the state to ``FREE``. The command completes after all of that. Its queued
+frames are stopped as given in `Stopping a connection's frames`_. Software that wants
 flush completions moves the connection to error first and waits for them.
 
 Errors: ``NOT_FOUND`` when the connection is free.
@@ -1121,7 +1121,7 @@ dropped and counted once, under the lowest-numbered cause that applies.
    ``(C - U) mod 2^24`` is below 2^23 and a ``DUPLICATE`` drop when it is
    not. ``U`` and ``N`` are read when the frame's receive checks end, so an
    ACK that passes there and finds ``U`` moved past ``C`` by an earlier ACK
-   is counted in ``RX_ACKS`` and changes nothing.
+   is counted in ``RX_ACKS`` and changes nothing, with no count of its own.
 7. For data: the PSN window and duplicates (see `Receive side`_), the gap
    range, the refusal mark, then admission.
 
@@ -1470,10 +1470,33 @@ for a NAK, the one being read for a local or host error on the transmit
 side. Every other outstanding or later-posted send or receive descriptor
 completes with ``FLUSHED``, signaled or not, and send CQEs keep posting
 order. Packets for it are dropped as ``NOT_READY`` and no ACK is sent.
-When the connection enters error on the retry limit or on an access or
-invalid NAK, a packet of it that was built before the error is not sent,
-unless the builder has already begun to send its frame, and the pacer keeps
-its charge. The connection stays in error until it is destroyed.
+The connection stays in error until it is destroyed.
+
+Stopping a connection's frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Packets of a connection can be built and queued for the stream before the
+connection enters error or is destroyed. Every cause stops them, and there
+is no limit on the number of connections stopped at once. A stop starts in
+the cycle its cause is raised inside the block:
+
+- the ACK engine applies an access or invalid NAK, or an expiry past the
+  retry limit;
+- the receive side meets a host write error or a READ_RESPONSE whose read
+  sequence does not match;
+- the packet builder meets a payload read error or a local buffer that fails
+  its check;
+- the register block writes a state other than ``READY`` into the
+  connection's configuration, for a move to error, a destroy, or the error
+  report of any other unit.
+
+A data frame of that connection and generation whose first beat the builder
+reads for the stream 16 or more cycles after the stop starts is not sent,
+and the pacer keeps its charge. A frame whose first beat was read earlier is
+sent whole. The output queue holds four beats, so at most two such frames
+begin on ``m_axis_tx`` after the 16 cycles, and they may wait there behind a
+run of ACK frames and behind ``m_axis_tx_tready``. A later incarnation of
+the connection, with another generation, is not stopped.
 
 Concurrent requests
 -------------------
@@ -1495,7 +1518,7 @@ is as follows.
   doorbell. Two doorbells before the first is acted on count as the later.
 - **Modify during traffic.** Rates, mode and RTO apply from the next
   decision that uses them, as given for the command. Move to error stops the
-  connection at once; a frame already on the stream is finished.
+  connection's frames as given in `Stopping a connection's frames`_.
 - **Destroy during traffic.** Packets already past the hash lookup are
   dropped by generation (``NOT_READY``), later ones miss (``UNKNOWN_CONN``).
   Outstanding reads are waited for and their data discarded. The destroy

@@ -93,6 +93,16 @@ the default build unless the table says otherwise:
      - ``top_smoke`` and ``top_traffic`` with every unit's bound checkers
        compiled into both instances (``dv/top/vtr_top_tb_sva.f``), in the
        team simulator.
+   * - ``top_read_flood_sva``, ``top_read_flood_small_sva``
+     - ``top_read_flood`` on the default and the smallest build with every
+       unit's bound checkers, seeds 1 and 2.
+   * - ``top_stop_error``, ``top_stop_destroy``, ``top_stop_payload``,
+       ``top_stop_receive``, ``top_stop_nak``
+     - 32 packets of one connection staged behind A's held stream, then a
+       move to error, a destroy, a payload read error, a host write error of
+       a WRITE from B, or an access NAK from B. Once the stream moves again
+       at most two frames of the connection may leave, and a second
+       connection must keep sending.
    * - ``top_registers``
      - reset values, access types, SLVERR rules, ``PARAMS``, an access in
        the first cycle after reset, commands and doorbells during

@@ -928,6 +928,25 @@ module vtr_top #(
   assign ack_stop_valid = ack_fault_valid && ack_flush_ready;
   assign ack_fault_ready = ack_flush_ready && ack_stop_ready;
 
+  // A receive fault reaches the builder's stop table the same way
+  wire ack_rfault_valid;
+  wire ack_rfault_ready;
+  wire rx_stop_valid;
+  wire rx_stop_ready;
+
+  assign rx_fault_valid = ack_rfault_valid && rx_stop_ready;
+  assign rx_stop_valid = ack_rfault_valid && rx_fault_ready;
+  assign ack_rfault_ready = rx_fault_ready && rx_stop_ready;
+
+  // Every state the register block writes other than READY stops the
+  // connection's queued frames: a move to error, a destroy and an error report.
+  wire csr_state_stop;
+
+  assign csr_state_stop = ctx_req_valid[CLIENT_CSR] && ctx_req_ready[CLIENT_CSR] &&
+      (ctx_req_op[CLIENT_CSR*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] == `VTR_CTX_OP_WRITEBACK) &&
+      (ctx_req_rec[CLIENT_CSR*`VTR_CTX_REC_W+:`VTR_CTX_REC_W] == `VTR_CTX_REC_CFG) &&
+      (ctx_req_data[CLIENT_CSR*`VTR_CFG_W+`VTR_CS_W-1-:`VTR_CS_W] != `VTR_CS_READY);
+
   assign error_valid[0] = wq_error_valid;
   assign wq_error_ready = error_ready[0];
   assign error_conn[0+:CONN_W] = wq_error_conn;
@@ -1740,8 +1759,8 @@ module vtr_top #(
       .m_rwork_activate_conn     (rwork_activate_conn),
       .m_rwork_activate_gen      (rwork_activate_gen),
       .m_rwork_activate_rslot    (rwork_activate_rslot),
-      .m_rfault_valid            (rx_fault_valid),
-      .m_rfault_ready            (rx_fault_ready),
+      .m_rfault_valid            (ack_rfault_valid),
+      .m_rfault_ready            (ack_rfault_ready),
       .m_rfault_conn             (rx_fault_conn),
       .m_rfault_gen              (rx_fault_gen),
       .m_rfault_status           (rx_fault_status),
@@ -2049,6 +2068,13 @@ module vtr_top #(
       .s_stop_ready         (ack_stop_ready),
       .s_stop_conn          (ack_fault_conn),
       .s_stop_gen           (ack_fault_gen),
+      .s_rxstop_valid       (rx_stop_valid),
+      .s_rxstop_ready       (rx_stop_ready),
+      .s_rxstop_conn        (rx_fault_conn),
+      .s_rxstop_gen         (rx_fault_gen),
+      .state_stop           (csr_state_stop),
+      .state_stop_conn      (ctx_req_conn[CLIENT_CSR*CONN_W+:CONN_W]),
+      .state_stop_gen       (ctx_req_gen[CLIENT_CSR*`VTR_GEN_W+:`VTR_GEN_W]),
       .s_ackreq_valid       (ackreq_valid),
       .s_ackreq_ready       (ackreq_ready),
       .s_ackreq_conn        (ackreq_conn),

@@ -35,10 +35,10 @@ The unit is split into these blocks.
    * - Send pass
      - ``vtr_tx_send``
      - trailer and checksum insertion, output queues, ACK interleave
-   * - Stop list
+   * - Stop table
      - ``vtr_tx_stop``
-     - connections moved to error whose written-back packets are still
-       queued
+     - per-connection record of the last generation stopped, checked by
+       every packet that enters staging
    * - ACK frames
      - ``vtr_tx_ack``
      - responder record read, ACK header, CRC and checksum
@@ -88,19 +88,42 @@ the fault from starting a flushed message.
 
 A packet that was locked before the fault has already been written back and
 reported, and may wait in the packet queue or in staging while its message
-is flushed. The ACK engine's fault therefore also reaches the builder on
-``s_stop_*``, and the fault is taken by the work-queue fetch and the builder
-in the same cycle. The stop list (``vtr_tx_stop``, eight entries of
-connection and generation) keeps a stopped connection until every packet
-that was written back before the stop has left the send pass. Packets leave
-in hand-off order, so a count of the packets ahead of the stop is enough.
-Packets that were written back but still wait in the record update's
-output queue count as ahead of the stop. The send pass drops every frame
-whose connection and generation is on the list when its first beat is
-read, and a frame whose first beat was already queued for the stream is
-finished. The pacer keeps the charge, as the report
-has already been sent. While all eight entries are in use the stop waits,
-and with it the flush, until the oldest entry's packets have left.
+is flushed. The stop table (``vtr_tx_stop``) stops such packets for every
+cause of an error or teardown (see the interface specification, "Stopping a
+connection's frames"). It holds one entry per connection, the generation
+last stopped and a valid bit, in a ``vtr_ram_1r1w`` cleared by a sweep after
+reset, so any number of connections can be stopped at once. A packet of that
+generation is stopped and one of any other generation is not, so a new
+incarnation needs no write at create.
+
+The table is written from four sources:
+
+- the register block's configuration writes whose state is not ``READY``
+  (move to error, destroy and every error report), seen on its context
+  store port and registered. They never wait and take the write port first;
+- the ACK engine's sender-side faults on ``s_stop_*``, taken in the same
+  cycle as the work-queue fetch takes them;
+- the ACK engine's receive faults on ``s_rxstop_*``, taken in the same cycle
+  as the work-queue fetch takes them;
+- the builder's own faults, taken as they leave on ``m_fault_*``.
+
+The last three wait in a register each and are written in turn while the
+register block does not write, which it does at most every other cycle.
+Each is written within seven cycles of being taken.
+
+Each staging slot keeps its packet's connection and generation and a stop
+bit. The table is read when the packet enters staging, and the bit takes
+the result together with a write in that cycle or the next, which the read
+does not see. After that every table write is compared with every slot. The
+send pass drops a frame whose slot bit is set when its first beat is read,
+and a frame whose first beat was already queued for the stream is finished.
+The pacer keeps the charge, as the report has already been sent. A packet
+enters staging at least a checksum pass before its first beat is read, so
+the bit is always settled by then.
+
+The send pass also keeps the last four connections with a payload read
+error and drops their later frames at once, before the fault reaches the
+table.
 
 Record update
 ~~~~~~~~~~~~~
@@ -389,8 +412,11 @@ Storage
    * - Set-up entries
      - 16 x about 800 bits
      - flops
-   * - Stop list
-     - 8 x 28 bits
+   * - Stop table
+     - ``CONN_COUNT`` x 9 bits
+     - ``vtr_ram_1r1w``
+   * - Slot owners and stop bits
+     - 32 x 21 bits
      - flops
    * - Reader queues, output queues
      - 8 x 512 raw and 2 x 1,024 header per reader, 4 x 577 for data and
@@ -488,8 +514,16 @@ holds while valid waits for ready.
    * - ``s_stop_*``
      - in
      - conn, gen
-     - connection moved to error by the ACK engine, after ``FAULTED`` was
-       written
+     - connection moved to error by the ACK engine's sender side, after
+       ``FAULTED`` was written
+   * - ``s_rxstop_*``
+     - in
+     - conn, gen
+     - connection moved to error by a receive fault
+   * - ``state_stop``, ``state_stop_conn``, ``state_stop_gen``
+     - in
+     - conn, gen
+     - the register block wrote a state other than ``READY``
    * - ``s_ackreq_*``
      - in
      - conn, gen, syndrome 8, nak_psn 24
@@ -549,9 +583,9 @@ Rules for verifiers
 - After a read error no later data frame of that connection and generation
   is sent. Each is reported with its frame bytes, and each read error raises
   its own fault.
-- After a stop no data frame of that connection and generation is sent,
-  except one whose first beat was already queued for the stream. No fault
-  is raised for the dropped frames.
+- No data frame of a stopped connection and generation whose first beat is
+  read 16 or more cycles after the stop is sent. No fault is raised for the
+  dropped frames.
 - Every data frame gives one ``stat_port_valid`` pulse and every ACK frame
   one ``stat_ack`` pulse, in stream order.
 - The requester record after each writeback follows the table above.
@@ -585,7 +619,8 @@ Frames are compared byte for byte, with the trailer from zlib's crc32.
    * - ``faults``
      - refused translations, translations whose walk failed on the host
        (``HOST_ERROR``) and host read errors, then clean reads on the failed
-       connections, whose frames must be dropped
+       connections, whose frames must be dropped. Frames of a faulted
+       connection not yet begun when its fault was taken are dropped too
    * - ``faulted``
      - half the connections marked ``FAULTED`` with a 20,000-byte WRITE in
        progress and more posted, then releases with holes and una moves.
@@ -595,7 +630,8 @@ Frames are compared byte for byte, with the trailer from zlib's crc32.
      - 44 WRITE packets of 16 connections written back behind a held
        stream, then eight connections marked ``FAULTED`` and stopped. Their
        queued frames must not leave, except the one already in the output
-       queue
+       queue. The register block's writes and the receive faults are
+       covered at the top level by the ``top_stop_*`` rows
    * - ``reset``
      - reset in mid-traffic and a release waiting from the first cycle
    * - ``throughput``

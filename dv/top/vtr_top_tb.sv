@@ -195,6 +195,11 @@ module vtr_top_tb #(
     initial names.push_back("top_rx_mixed");
   end
 
+  if (held(34, 0)) begin : g_stop
+    vtr_top_stop_test u_stop ();
+    initial names.push_back("top_stop");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin

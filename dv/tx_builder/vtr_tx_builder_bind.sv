@@ -120,16 +120,14 @@ bind vtr_tx_segment vtr_tx_segment_chk u_vtr_tx_segment_chk (
 );
 
 bind vtr_tx_stop vtr_tx_stop_chk #(
-    .STOP_COUNT(STOP_COUNT),
-    .COUNT_W   (COUNT_W)
+    .HOLDS(HOLDS)
 ) u_vtr_tx_stop_chk (
     .clk            (clk),
     .rst            (rst),
-    .pkt_freed      (pkt_freed),
-    .in_flight_reg  (in_flight_reg),
-    .entry_valid_reg(entry_valid_reg),
-    .stop_take      (stop_take),
-    .stop_left      (stop_left)
+    .sweep_reg      (sweep_reg),
+    .state_valid_reg(state_valid_reg),
+    .hold_valid_reg (hold_valid_reg),
+    .hold_write     (hold_write)
 );
 
 bind vtr_tx_update vtr_tx_update_chk u_vtr_tx_update_chk (

@@ -262,6 +262,13 @@ module vtr_tx_builder_tb;
       .s_stop_ready         (stop_ready),
       .s_stop_conn          (stop_conn),
       .s_stop_gen           (stop_gen),
+      .s_rxstop_valid       (1'b0),
+      .s_rxstop_ready       (),
+      .s_rxstop_conn        ('0),
+      .s_rxstop_gen         ('0),
+      .state_stop           (1'b0),
+      .state_stop_conn      ('0),
+      .state_stop_gen       ('0),
       .s_ackreq_valid       (ackreq_valid),
       .s_ackreq_ready       (ackreq_ready),
       .s_ackreq_conn        (ackreq_conn),
@@ -707,6 +714,19 @@ module vtr_tx_builder_tb;
   endfunction
 
   int failed_owner[$];  // connection and generation, last four read errors
+  bit stopped_owner[int];  // connection and generation of every fault taken
+
+  function automatic bit is_stopped(input int conn);
+    return stopped_owner.exists((conn << 8) | cfg_model[conn][`VTR_CFG_GEN]);
+  endfunction
+
+  // Frames of a faulted connection that had not begun when the fault was
+  // taken are dropped by the stop table, so the model forgets them.
+  function automatic int live_expect_data();
+    int live = 0;
+    foreach (expect_data[i]) if (!is_stopped(expect_data[i].conn)) live++;
+    return live;
+  endfunction
   int frames_dropped = 0;
   int frames_stopped = 0;
 
@@ -946,6 +966,7 @@ module vtr_tx_builder_tb;
           fail($sformatf("unexpected fault conn %0d status %0d", fault_conn, fault_status));
         end else begin
           faults_seen++;
+          stopped_owner[(int'(fault_conn) << 8) | fault_gen] = 1;
           if (fault_status == `VTR_ST_HOST_ERROR && !error_conn[fault_conn]) walk_faults_seen++;
           expect_fault_conn.delete(index);
           expect_fault_status.delete(index);
@@ -1279,6 +1300,11 @@ module vtr_tx_builder_tb;
       data_frames++;
       if (first_data_cycle == 0) first_data_cycle = cycle;
       last_data_cycle = cycle;
+      while (expect_data.size() != 0 && is_stopped(expect_data[0].conn) &&
+             show_diff(got, expect_data[0]) != "") begin
+        void'(expect_data.pop_front());
+        frames_stopped++;
+      end
       if (expect_data.size() == 0) begin
         fail("unexpected data frame");
         return;
@@ -1581,13 +1607,17 @@ module vtr_tx_builder_tb;
   task automatic wait_idle(input int limit);
     int waited;
     waited = 0;
-    while ((release_queue.size() != 0 || expect_report_conn.size() != 0 || expect_data.size() != 0 ||
+    while ((release_queue.size() != 0 || expect_report_conn.size() != 0 || live_expect_data() != 0 ||
             expect_ack.size() != 0 || ackreq_conn_q.size() != 0 || expect_fault_conn.size() != 0 ||
             expect_arm.size() != 0 || release_valid || ackreq_valid) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
     repeat (50) @(posedge clk);
+    if (live_expect_data() == 0) begin
+      frames_stopped += expect_data.size();
+      expect_data.delete();
+    end
     if (waited >= limit) begin
       $display("  sum pointer %0d, send pointer %0d, engine busy %0d left %0d, reads %0d",
                dut.u_stage.sum_ptr, dut.u_stage.send_ptr, dut.u_stage.engine_busy_reg,
@@ -1714,8 +1744,9 @@ module vtr_tx_builder_tb;
     rst <= 1'b0;
     @(negedge clk);
     if (release_ready) fail("release taken before initialization");
-    wait (ctx_init_done);
-    repeat (2) @(posedge clk);
+    wait (ctx_init_done && init_done);
+    // the release offered during initialization finds no connection
+    repeat (40) @(posedge clk);
     for (int conn = 0; conn < conn_total; conn++) create_conn(conn);
     if (trace) $display("%0d connections created", cycle);
 
@@ -1824,8 +1855,8 @@ module vtr_tx_builder_tb;
         ackreq_psn_q.push_back(0);
         @(negedge clk);
         if (release_ready) fail("release taken during the initialization after reset");
-        wait (ctx_init_done);
-        repeat (2) @(posedge clk);
+        wait (ctx_init_done && init_done);
+        repeat (40) @(posedge clk);
         for (int conn = 0; conn < conn_total; conn++) create_conn(conn);
         run_traffic(1500, 5, 1'b1, 1'b1, 4);
         wait_idle(60000);

@@ -124,11 +124,20 @@ module vtr_tx_builder #(
     output wire [`VTR_MSG_SEQ_W-1:0] m_fault_seq,
     output wire [     `VTR_ST_W-1:0] m_fault_status,
 
-    // Connections moved to error by the ACK engine
+    // Connections moved to error by the ACK engine, either side
     input  wire                  s_stop_valid,
     output wire                  s_stop_ready,
     input  wire [    CONN_W-1:0] s_stop_conn,
     input  wire [`VTR_GEN_W-1:0] s_stop_gen,
+    input  wire                  s_rxstop_valid,
+    output wire                  s_rxstop_ready,
+    input  wire [    CONN_W-1:0] s_rxstop_conn,
+    input  wire [`VTR_GEN_W-1:0] s_rxstop_gen,
+
+    // Configuration writes of the register block that leave READY
+    input wire                  state_stop,
+    input wire [    CONN_W-1:0] state_stop_conn,
+    input wire [`VTR_GEN_W-1:0] state_stop_gen,
 
     // ACK requests
     input  wire                  s_ackreq_valid,
@@ -156,14 +165,14 @@ module vtr_tx_builder #(
   localparam STAGE_AW = $clog2(STAGING_BEATS);
 
   // INITIALIZATION
-  // No RAM holds control state here, so work is taken from the second cycle
-  // after reset.
-  reg init_done_reg;
+  // Work is taken once the stop table has been cleared.
+  reg  init_done_reg;
+  wire stop_init_done;
   always @(posedge clk) begin
     if (rst) begin
       init_done_reg <= 1'b0;
     end else begin
-      init_done_reg <= 1'b1;
+      init_done_reg <= stop_init_done;
     end
   end
   assign init_done = init_done_reg;
@@ -204,7 +213,6 @@ module vtr_tx_builder #(
   wire [    `VTR_GEN_W-1:0] access_fault_gen;
   wire [`VTR_MSG_SEQ_W-1:0] access_fault_seq;
   wire                      access_fault_host;
-  wire [               2:0] setup_held_count;
 
   vtr_tx_segment #(
       .CONN_W(CONN_W)
@@ -296,7 +304,7 @@ module vtr_tx_builder #(
       .m_pkt_seq           (setup_seq),
       .m_pkt_rtx           (setup_rtx),
       .m_pkt_ideal         (setup_ideal),
-      .pkt_held_count      (setup_held_count)
+      .pkt_held_count      ()
   );
 
   // PACKET QUEUE
@@ -540,21 +548,37 @@ module vtr_tx_builder #(
   );
 
   // STOPPED CONNECTIONS
-  // Packets written back before their connection was moved to error are
-  // dropped at the send pass, because their messages may already be flushed.
+  // Packets of a connection moved to error or destroyed are dropped at the
+  // send pass, because their messages may already be flushed.
+  wire fault_stop_room;
+
   vtr_tx_stop #(
-      .OWNER_W(CONN_W + `VTR_GEN_W)
+      .CONN_COUNT(CONN_COUNT),
+      .SLOT_COUNT(SLOT_COUNT)
   ) u_stop (
-      .clk          (clk),
-      .rst          (rst),
-      .s_stop_valid (s_stop_valid),
-      .s_stop_ready (s_stop_ready),
-      .s_stop_owner ({s_stop_conn, s_stop_gen}),
-      .pkt_held     (setup_held_count),
-      .pkt_handed   (setup_valid && setup_ready),
-      .pkt_freed    (free_valid),
-      .check_owner  (result_owner),
-      .check_stopped(result_stopped)
+      .clk           (clk),
+      .rst           (rst),
+      .init_done     (stop_init_done),
+      .s_stop_valid  (s_stop_valid),
+      .s_stop_ready  (s_stop_ready),
+      .s_stop_conn   (s_stop_conn),
+      .s_stop_gen    (s_stop_gen),
+      .s_rxstop_valid(s_rxstop_valid),
+      .s_rxstop_ready(s_rxstop_ready),
+      .s_rxstop_conn (s_rxstop_conn),
+      .s_rxstop_gen  (s_rxstop_gen),
+      .fault_room    (fault_stop_room),
+      .fault_take    (m_fault_valid && m_fault_ready),
+      .fault_conn    (m_fault_conn),
+      .fault_gen     (m_fault_gen),
+      .state_stop    (state_stop),
+      .state_conn    (state_stop_conn),
+      .state_gen     (state_stop_gen),
+      .pkt_accept    (pkt_valid && pkt_ready),
+      .pkt_conn      (pkt_conn),
+      .pkt_gen       (pkt_gen),
+      .check_slot    (result_slot),
+      .check_stopped (result_stopped)
   );
 
   // SEND PASS
@@ -613,14 +637,14 @@ module vtr_tx_builder #(
   wire fault_host;
 
   assign fault_host = fault_waiting_reg ? fault_host_reg : host_fault_valid;
-  assign m_fault_valid = fault_host ? host_fault_valid : access_fault_valid;
+  assign m_fault_valid = (fault_host ? host_fault_valid : access_fault_valid) && fault_stop_room;
   assign m_fault_conn = fault_host ? host_fault_conn : access_fault_conn;
   assign m_fault_gen = fault_host ? host_fault_gen : access_fault_gen;
   assign m_fault_seq = fault_host ? host_fault_seq : access_fault_seq;
   assign m_fault_status = (fault_host || access_fault_host) ? `VTR_ST_HOST_ERROR :
       `VTR_ST_LOCAL_ACCESS;
-  assign host_fault_ready = m_fault_ready && fault_host;
-  assign access_fault_ready = m_fault_ready && !fault_host;
+  assign host_fault_ready = m_fault_ready && fault_stop_room && fault_host;
+  assign access_fault_ready = m_fault_ready && fault_stop_room && !fault_host;
 
   always @(posedge clk) begin
     if (rst) begin
