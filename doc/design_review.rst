@@ -207,3 +207,47 @@ Second review
        a look-ahead port, with at least eight walks outstanding. Placement
        itself stays in order after the CRC check.
      - ``top_throughput`` and ``top_rx_small`` (written; not yet passing).
+
+Faults found later
+------------------
+
+These were found while tracing failures and reading the design after the
+two reviews. They were not put to a review of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run that covers it
+   * - 1
+     - A connection is moved to error by command, destroyed, or faulted by
+       a receive fault or by the builder, while its packets wait in the
+       builder. They leave after its messages were flushed. The builder's
+       stop list took only the ACK engine's faults, eight at a time.
+     - high
+     - A per-connection stop table in the builder, written by every cause
+       and checked at staging and at the send pass. The specification
+       states the rule and a bound of 16 cycles.
+     - ``top_stop_error``, ``top_stop_destroy``, ``top_stop_payload``,
+       ``top_stop_receive``, ``top_stop_nak``.
+   * - 2
+     - Both ends post more READs than the other has free slots. Each takes
+       the other's first request, refuses the next with RNR and sends its
+       response behind the refused request. Neither response is
+       acknowledged cumulatively, so no slot is ever freed.
+     - high
+     - None yet. Freeing a slot when its response is selectively
+       acknowledged removes the case in the model. It is a change of the
+       specification and of the work-queue fetch.
+     - ``make model`` run ``read_slots_cumulative`` (fails) and
+       ``read_slots_sack`` (passes). No top-level test yet.
+   * - 3
+     - A NAK arrives while an ordinary ACK request waits for the builder,
+       and the request port's data changes under valid.
+     - medium
+     - The offered request stays until taken.
+     - ``ack_engine_ackreq_hold``, ``top_read_flood_small_sva``.

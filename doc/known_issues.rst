@@ -181,39 +181,43 @@ Units
   every SLVERR or DECERR of its reads. The descriptors are read again and
   the connection does not enter error. This was found by reading and has
   not been seen in a test.
-- READ floods and responder slots. A responder slot used to be freed only
-  when its read response retired, which waited behind the connection's own
-  earlier READs. With every slot taken at both ends, each end refused the
-  other's READ_REQUESTs with RNR, and ``top_read_flood`` stalled on seeds 2
-  and 3 of the design of that time and on seed 1 with any faster path of
-  the work-queue fetch or of the ACK engine's drain. The retire walk now
-  frees a read response's slot once it is acknowledged, without waiting
-  for earlier READs. Both READ floods pass on seeds 1 to 3 in the team
-  simulator on the design as it stands, and on seeds 4 to 6 with the
-  pipelined receive side before the drain slice was added. A READ_RESPONSE whose PSNs follow a READ_REQUEST refused
-  with RNR still cannot be acknowledged until the peer takes that request,
-  so its slot stays held, and the reserved slot helps only once some slot
-  is free. Whether two ends can hold every slot this way at once has not
-  been analysed or model-checked.
-- ``vtr_ack_engine``: with every unit's checker bound in,
-  ``top_read_flood_small`` seed 2 passes its own checks but the checker of
-  the ACK request port (``a_data_stable``) fires: the request's data
-  changes while its valid waits for ready. It fired before the sweep too.
-  It has not been traced, and no CI row runs a READ flood with the bound
-  checkers.
+- READ floods and responder slots. The retire walk frees a read
+  response's slot once it is acknowledged, without waiting for earlier
+  READs, and both READ floods pass on seeds 1 to 3 in the team simulator.
+  A READ_RESPONSE whose PSNs follow a READ_REQUEST refused with RNR still
+  cannot be acknowledged cumulatively until the peer takes that request, so
+  its slot stays held. The READ slot model (``make model``, run
+  ``read_slots_cumulative``, see :doc:`models`) shows that two ends can hold
+  every slot this way at once, with one slot at each end and two READs
+  each: each end takes the other's first READ_REQUEST, refuses the second
+  with RNR, and sends the response of the first after the refused request,
+  so neither slot is ever freed and both ends resend the refused request
+  forever. The same model with a slot freed when its response is
+  selectively acknowledged (``read_slots_sack``) finds no such state. The
+  specification frees a slot only at the cumulative PSN, so this is a fault
+  of the specification, and the fix (free the item when its last packet is
+  selectively acknowledged, or send no READ_RESPONSE behind a refused
+  request) is a change of the work-queue fetch that has not been made. The
+  top-level READ floods, with 1,024 slots, have not reached the state, and
+  no top-level test builds the counterexample yet.
 - ``vtr_ack_engine``: an expiry marks ``U`` and every outstanding PSN above
   the highest SACK, so a run of dropped packets at the end of the window
   comes back after one timeout (``ack_engine_tail_drop``). The two PSNs
   just below the highest SACK can still take a timeout each at the end of
   a stream.
-- ``vtr_ack_engine``: a placed packet that waits at the receiver side's
-  intake when a destroy or move to error clears its connection runs after
-  the clear and can leave a pending entry, which the next command on that
-  index clears. The sender side voids such an event. A builder arm that
-  waits at the timer's merge for longer than a round trip would reach the
-  timer after the cancel of the ACK for its own packet and leave the timer
-  running with nothing outstanding, which costs one expiry that doubles the
-  RTO. This was found by reading and has not been seen in a test.
+- ``vtr_ack_engine``: a placed packet of a connection that still waits at
+  the fence exit, outside the engine, when a destroy or a move to error of
+  that connection starts is applied after the command and can leave a
+  pending entry. The entry holds one of the 32 shared entries until the next
+  command on the index clears it, so a connection destroyed and never
+  created again keeps it. Packets at the engine's own intake are now
+  removed by the command (``ack_engine_rx_intake``). Dropping the rest needs
+  the command's generation on the engine's command port. Found by reading,
+  not seen in a test.
+- ``vtr_ack_engine``: a builder arm that reaches the timer after the cancel
+  sent by the ACK of its own packet still starts a timer with nothing
+  outstanding. Its expiry now sends a cancel with reset-backoff, so it costs
+  one expiry and no lasting backoff or retry (``ack_engine_late_arm``).
 - ``vtr_tx_builder`` overlaps snapshots, descriptor lookups, transmit
   checks and record updates of different connections, but every packet
   needs four requests on its one context store port (two snapshots, the
@@ -225,20 +229,19 @@ Units
   order and not in index order. Why this cannot deadlock is argued in its
   design note, but the context store's Murphi model, whose clients take
   locks in ascending order, has not been extended to it.
-- ``vtr_tx_builder`` keeps the last four connections with a payload read
-  error for dropping their later frames, so a fifth replaces the oldest.
-  Packets set up before a move to error by command, before the builder's
-  own faults or before a receive-side fault are not covered by the stop
-  list, which takes only the ACK engine's faults. While all 8 stop-list
-  entries are in use, the next fault waits until the oldest entry's
-  packets have left.
+- ``vtr_tx_builder``: the stop table keeps one generation per connection,
+  the last one stopped. A frame of an older generation that was also
+  stopped is sent again if its connection was created and stopped once more
+  while the frame still waited in the builder. Destroy and create take far
+  longer than a staged frame waits in every run so far, and such a frame
+  carries the old connection number, which the peer drops as
+  ``UNKNOWN_CONN``. Found by reading, not seen in a test.
+- ``vtr_tx_builder``: at full size the stop table is 4,096 x 9 bits, which
+  the RAM wrapper maps to 32 register-file macros. Synthesis of the builder
+  has not been rerun with it.
 - ``vtr_csr``: the default arm of the table sequencer's decode cannot be
   reached, because the dispatch finishes unknown opcodes itself, so its
   lines stay uncovered.
-- A late ACK that passes the parser's window check and then meets a later
-  una in the ACK engine is ignored and counted in ``RX_ACKS``, as the
-  specification says, not as ``DUPLICATE``. The engine's ``ack_stale``
-  pulse is unused.
 - ``vtr_ctx_store`` sustains one request per cycle, so a locked
   read-modify-write (lock and writeback) every two cycles across clients.
   It is now the limit of the builder's small-packet rate and of the ACK
@@ -274,9 +277,18 @@ Units
   The specification allows that, and the bench resends after the wait, so
   the test passes. The receive descriptor refill of one connection is the
   same limit as in ``top_rx_small_send``.
-- In ``top_invalid_nak`` instance A sent nothing for over 1,000 cycles
-  before the NAK arrived, with its window open. This breaks no rule of the
-  specification and has not been traced.
+- ``top_invalid_nak`` has pauses in A's sending that break no rule of the
+  specification. A trace with monitors on A's transmit checks and page
+  walks (team simulator, seed 1) found two kinds. The longest, about 3,500
+  cycles, is the test's own wait for quiet after its first WRITE, with
+  nothing posted. Inside the faulty message A sends bursts of eight 1 KiB
+  packets with pauses of about 400 cycles, because every eighth transmit
+  check misses the translation cache at the 4 KiB pages of this test (the
+  walker prefetches one page ahead, so every other page misses) and the
+  answer waits for the page-table read, about 340 cycles at this test's
+  host latency. Checks are answered in order, as the specification says,
+  so the builder holds the packets behind the missing check. The last
+  frame left about 100 cycles before the NAK reached A.
 
 Verification
 ------------
@@ -311,9 +323,11 @@ Verification
   pacing tests bound each rate and the peak from the first beats with the
   port lateness maximum as the margin, and a peak excess smaller than the
   port lateness is not seen there.
-- Only ``top_smoke_sva`` and ``top_traffic_sva`` compile every unit's
-  bound checker into both instances. The other top-level rows run with the
-  bench's own assertions.
+- Only ``top_smoke_sva``, ``top_traffic_sva`` and the four READ flood
+  ``_sva`` rows compile every unit's bound checker into both instances. The
+  other top-level rows run with the bench's own assertions. The smallest
+  build with every checker (``top_read_flood_small_sva``) is a build of its
+  own, in Verilator too.
 - The formal proofs are bounded (gap tracker at depth 34, timer wheel at
   depth 64), and the unbounded attempts did not finish. Neither proof is in
   CI yet, and the same properties have not yet been run as concurrent SVA

@@ -1,9 +1,10 @@
 Protocol models
 ===============
 
-Two Murphi models check the parts of the design whose main job is a
-protocol: the retransmission protocol between two ends, and the context
-store's locked read-modify-write pipeline. Both are checked with rumur (the Debian package of that name) at the
+Three Murphi models check the parts of the design whose main job is a
+protocol: the retransmission protocol between two ends, READs at both ends
+of a connection with their responder slots, and the context store's locked
+read-modify-write pipeline. Both are checked with rumur (the Debian package of that name) at the
 smallest sizes at which requests collide. ``make model`` runs them through
 ``dv/murphi/Makefile``, outside CI. It compiles the generated C with ``-O2
 -mcx16``, and a run fails on any error, on a cover point not reached, or
@@ -194,6 +195,44 @@ of stage A is still reached.
        empty stages, so no lock is held forever and no parked lock is left
        asleep
 
+READ slot model
+---------------
+
+``dv/murphi/read_slots.m`` holds both ends of one connection, each posting
+READs. Each end sends its own READ_REQUESTs and the READ_RESPONSEs of the
+peer's READs in one PSN space of 3-bit PSNs, in an order that is free. A
+READ_REQUEST is admitted when two slots are free, or one and it is at the
+expected PSN, and is otherwise refused with RNR, which marks every
+unacknowledged PSN from it up that no SACK names. Admission of a
+READ_RESPONSE needs no slot. A READ_REQUEST's response work becomes visible
+when the expected PSN passes it, and a READ completes when the expected PSN
+passes its response. A slot is freed when the cumulative PSN passes its
+response, or, with ``FREE_AT_SACK`` set, when the response is selectively
+acknowledged.
+
+What it leaves out, to stay small: the link is reliable and reorders but
+holds any number of packets, ACK state reaches the requester at any later
+time as one step, a NAK acts at once, and an expiry is taken only while
+nothing of its end is on the link and marks every unacknowledged PSN that no
+SACK names. Descriptors, retirement, placement and the window are not
+modelled, because every packet of a run fits one turn of the 3-bit space.
+
+Its check is a liveness property, that from every state both ends can
+complete every READ. With one slot and two READs at each end it fails in
+the ``read_slots_cumulative`` run. The counterexample:
+
+1. Each end sends READ_REQUEST 0 and READ_REQUEST 1 (PSNs 0 and 1).
+2. Each end admits the other's request 0 into its slot and refuses
+   request 1 with RNR, so each expected PSN stays at 1.
+3. Each end sends the response of the other's READ 0 at PSN 2, behind its
+   own refused request.
+4. Each response is placed and selectively acknowledged, but the
+   cumulative PSN stays at 1, so neither slot is freed, and every resent
+   request 1 is refused again.
+
+The ``read_slots_sack`` run, with ``FREE_AT_SACK`` set, finds no such state.
+This is a fault of the specification, listed in :doc:`known_issues`.
+
 Sizes and runs
 --------------
 
@@ -279,6 +318,17 @@ split into runs that share the rest of their sizes.
      - 19,145
      - 204,436
      - 3
+   * - ``read_slots_cumulative``
+     - 1 slot and 2 READs at each end, slot freed at the cumulative PSN;
+       fails its liveness check (see above)
+     - 12,194
+     - 50,163
+     - 5
+   * - ``read_slots_sack``
+     - as ``read_slots_cumulative``, slot freed at the SACK
+     - 21,653
+     - 93,705
+     - 10
 
 Every retransmission run has a reordering allowance of 1, a late-duplicate
 range of 4, a fence of 2 packets and a retry limit of 1. Every pipeline run

@@ -9,7 +9,8 @@ RUNS := retransmit_preempt retransmit_wait \
         retransmit_acks_wait_1 retransmit_acks_wait_2 \
         retransmit_wrap_preempt retransmit_wrap_wait \
         retransmit_w1 retransmit_progress \
-        ctx_pipeline_lines ctx_pipeline_evict ctx_pipeline_one
+        ctx_pipeline_lines ctx_pipeline_evict ctx_pipeline_one \
+        read_slots_cumulative read_slots_sack
 
 # MODEL AND CONSTANTS PER RUN
 # No rule changes the retransmission mode, so a safety run is split into one
@@ -36,6 +37,13 @@ retransmit_w1_MODEL            := retransmit.m
 retransmit_w1_SET              := W=1 DATA_LIFE=7 NMSG=2 MAXP=4 CAP_DATA=2 CAP_ACK=1
 retransmit_progress_MODEL      := retransmit.m
 retransmit_progress_SET        := NMSG=2 MAXP=4 CAP_DATA=1 CAP_ACK=1 PROGRESS_RUN=1
+# READs at both ends with one responder slot each. Freeing a slot only when
+# the cumulative PSN passes its response deadlocks (see doc/models.rst), and
+# freeing it when the response is selectively acknowledged does not.
+read_slots_cumulative_MODEL    := read_slots.m
+read_slots_cumulative_SET      := SLOTS=1 READS=2 FREE_AT_SACK=0
+read_slots_sack_MODEL          := read_slots.m
+read_slots_sack_SET            := SLOTS=1 READS=2 FREE_AT_SACK=1
 ctx_pipeline_lines_MODEL       := ctx_pipeline.m
 ctx_pipeline_lines_SET         := KEYS=2
 ctx_pipeline_evict_MODEL       := ctx_pipeline.m
