@@ -328,7 +328,7 @@ split into runs that share the rest of their sizes.
      - as ``read_slots_cumulative``, slot freed at the SACK
      - 21,653
      - 93,705
-     - 10
+     - 16
 
 Every retransmission run has a reordering allowance of 1, a late-duplicate
 range of 4, a fence of 2 packets and a retry limit of 1. Every pipeline run
