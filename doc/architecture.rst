@@ -542,12 +542,12 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - not rerun
      - ``make synth TOP=vtr_completion``
    * - ``vtr_ack_engine``
-     - 53,482
+     - 53,532
      - 11,784
-     - 7,440
+     - 7,441
      - none
-     - 102
-     - 21
+     - 105
+     - -159
      - not rerun
      - ``make synth TOP=vtr_ack_engine``
    * - ``vtr_rto_timer``
@@ -693,10 +693,10 @@ cells after the start register.
      - Moderation decision on the CQ record, vector mask lookup, interrupt FIFO push
    * - ``vtr_ack_engine``
      - ``u_rx.u_drain_fifo.rd_ptr_reg``
-     - ``u_tx.i_conn_reg``
-     - 57
-     - 102
-     - Drain FIFO head mux, find-first on ``left_bits``, pending lookup and match, transmit arbitration, connection mux
+     - ``u_rx.u_drain_fifo.m_valid_reg``
+     - 63
+     - 105
+     - From the drain FIFO's read pointer back to its own valid flag; the gates of this path have not been read out
    * - ``vtr_rto_timer``
      - ``u_info_ram`` row select
      - ``u_tail_ram`` write enables

@@ -346,7 +346,7 @@ Timing and layout
   the work-queue fetch's request key), now leaves through a two-entry
   register slice. Of the units changed last, the work-queue fetch meets by
   110.7 ps alone, placement by 21 ps, the builder by 20.0 ps and the ACK
-  engine by 102.1 ps. Figures in :doc:`architecture`, "Timing at full
+  engine by 105.3 ps (rerun on the engine as it stands). Figures in :doc:`architecture`, "Timing at full
   size".
 - ``make pnr`` has not routed clean, so there is no routed timing, no
   equivalence check of a routed netlist and no gate-level test. At 256
