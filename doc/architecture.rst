@@ -578,12 +578,12 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - 76
      - ``make synth-units``
    * - ``vtr_tx_builder``
-     - 235,323
-     - 58,117
-     - 53,920
-     - 122 (48 ``fakeregfile_128x64``, 74 ``fakeregfile_32x46``)
-     - 20
-     - -5,432
+     - 235,356
+     - 58,046
+     - 62,747
+     - 154 (80 ``fakeregfile_128x64``, 74 ``fakeregfile_32x46``)
+     - 88
+     - -5,462
      - not rerun
      - ``make synth TOP=vtr_tx_builder``
    * - ``vtr_top``
@@ -716,11 +716,11 @@ cells after the start register.
      - 37
      - 64-bit late excess, its sign and limit tests, and the operation mux
    * - ``vtr_tx_builder``
-     - ``u_segment.u_update.write_index_reg``
-     - ``u_segment.u_update.u_out_fifo`` data
+     - ``u_send.u_info_fifo.rd_ptr_reg``
+     - ``u_send.port_late_reg``
      - 50
-     - 20
-     - Record update write index into the data of its four-entry output queue
+     - 88
+     - From the send pass's frame information queue to the port lateness; the gates of this path have not been read out
    * - ``vtr_top``
      - ``u_ack_engine.u_rx.u_drain_fifo.rd_ptr_reg``
      - ``u_rx_parser.u_field_fifo.s_ready_reg``

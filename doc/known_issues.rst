@@ -237,8 +237,11 @@ Units
   carries the old connection number, which the peer drops as
   ``UNKNOWN_CONN``. Found by reading, not seen in a test.
 - ``vtr_tx_builder``: at full size the stop table is 4,096 x 9 bits, which
-  the RAM wrapper maps to 32 register-file macros. Synthesis of the builder
-  has not been rerun with it.
+  the RAM wrapper maps to 32 ``fakeregfile_128x64`` macros of which 55 of
+  64 bits are unused. They add about 8,800 um2 to the builder (``make synth
+  TOP=vtr_tx_builder``). A table packed several connections to a row would
+  need a read-modify-write on its one write port. The whole design has not
+  been synthesized again with it.
 - ``vtr_csr``: the default arm of the table sequencer's decode cannot be
   reached, because the dispatch finishes unknown opcodes itself, so its
   lines stay uncovered.
@@ -345,8 +348,8 @@ Timing and layout
   drain, which set the whole design's worst path (a miss of 76.2 ps into
   the work-queue fetch's request key), now leaves through a two-entry
   register slice. Of the units changed last, the work-queue fetch meets by
-  110.7 ps alone, placement by 21 ps, the builder by 20.0 ps and the ACK
-  engine by 105.3 ps (rerun on the engine as it stands). Figures in :doc:`architecture`, "Timing at full
+  110.7 ps alone, placement by 21 ps, the builder by 88.2 ps and the ACK
+  engine by 105.3 ps (both rerun on the units as they stand). Figures in :doc:`architecture`, "Timing at full
   size".
 - ``make pnr`` has not routed clean, so there is no routed timing, no
   equivalence check of a routed netlist and no gate-level test. At 256
