@@ -86,9 +86,9 @@ bind vtr_wq_fetch vtr_wq_fetch_chk #(
     .q_bind                (q_bind),
     .q_read_credit         (q_read_credit),
     .q_swept               (q_swept),
-    .map_done              (map_done),
-    .map_hit               (map_hit),
-    .map_hit_flag          (map_hit_flag)
+    .map_compare_read      (map_compare_read),
+    .map_compare_held      (map_compare_held),
+    .rt_stop_reg           (rt_stop_reg)
 );
 
 bind vtr_wq_recv vtr_wq_recv_chk #(

@@ -94,17 +94,15 @@ module vtr_wq_fetch_chk #(
     input logic [            15:0] q_bind,
     input logic [            15:0] q_read_credit,
     input logic [            15:0] q_swept,
-    input logic                    map_done,
-    input logic                    map_hit,
-    input logic                    map_hit_flag
+    input logic                    map_compare_read,
+    input logic                    map_compare_held,
+    input logic                    rt_stop_reg
 );
 
   localparam [5:0] S_IDLE = 6'd0;
   localparam [5:0] S_QGET = 6'd2;
   localparam [5:0] S_QWR = 6'd3;
-  localparam [5:0] S_RT_NEXT = 6'd23;
-  localparam [5:0] S_RT_WAIT = 6'd24;
-  localparam [5:0] S_RT_STEP = 6'd25;
+  localparam [5:0] S_RT_STREAM = 6'd23;
   localparam [5:0] S_RT_SWEEP = 6'd48;
 
   // HANDSHAKES
@@ -357,23 +355,23 @@ module vtr_wq_fetch_chk #(
 
   // RETIRE
   a_retire_within_limit :
-  assert property (@(posedge clk) disable iff (rst) !rst && state_reg == S_RT_STEP |->
-      q_retire != q_acked)
-  else $error("%m: a message retired past the acknowledged limit");
-
-  a_limit_within_bound :
-  assert property (@(posedge clk) disable iff (rst) !rst && state_reg == S_RT_NEXT |->
+  assert property (@(posedge clk) disable iff (rst) !rst && state_reg == S_RT_STREAM |->
       16'(q_acked - q_retire) <= 16'(q_bind - q_retire))
-  else $error("%m: the acknowledged limit passed the bound messages");
+  else $error("%m: a message retired past the limit, or the limit passed the bound messages");
 
   a_read_needs_credit :
-  assert property (@(posedge clk) disable iff (rst) !rst && state_reg == S_RT_WAIT &&
-      map_done && map_hit && map_hit_flag && q_read_credit == 16'd0 |=> state_reg == S_RT_SWEEP)
+  assert property (@(posedge clk) disable iff (rst) !rst && map_compare_read |->
+      q_read_credit != 16'd0)
   else $error("%m: a READ retired without credit");
+
+  a_read_held_without_credit :
+  assert property (@(posedge clk) disable iff (rst) !rst && map_compare_held |->
+      q_read_credit == 16'd0 ##1 rt_stop_reg)
+  else $error("%m: a READ was kept with credit left, or the stream went on past it");
 
   a_sweep_within_limit :
   assert property (@(posedge clk) disable iff (rst) !rst &&
-      (state_reg == S_RT_NEXT || state_reg == S_RT_SWEEP) |->
+      (state_reg == S_RT_STREAM || state_reg == S_RT_SWEEP) |->
       16'(q_swept - q_retire) <= 16'(q_acked - q_retire))
   else $error("%m: the read work sweep is outside the retired and acknowledged messages");
 

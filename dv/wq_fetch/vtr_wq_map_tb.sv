@@ -47,10 +47,16 @@ module vtr_wq_map_tb;
   logic [     PTR_W-1:0] op_ptr = '0;
   logic                  op_flag = 1'b0;
   logic                  op_hold = 1'b0;
+  logic                  op_cancel = 1'b0;
+  logic                  compare_hold = 1'b0;
+  logic                  compare_cancel = 1'b0;
+  logic                  compare_read;
+  logic                  compare_held;
   logic                  done;
   logic                  hit;
   logic                  full;
   logic                  hit_flag;
+  logic                  removed;
   logic [     PTR_W-1:0] hit_ptr;
 
   vtr_wq_map #(
@@ -71,14 +77,30 @@ module vtr_wq_map_tb;
       .s_op_gen   (op_gen),
       .s_op_key   (op_key),
       .s_op_ptr   (op_ptr),
-      .s_op_flag  (op_flag),
-      .s_op_hold  (op_hold),
-      .m_done     (done),
-      .m_hit      (hit),
-      .m_full     (full),
-      .m_flag     (hit_flag),
-      .m_ptr      (hit_ptr)
+      .s_op_flag     (op_flag),
+      .compare_hold  (compare_hold),
+      .compare_cancel(compare_cancel),
+      .compare_read  (compare_read),
+      .compare_held  (compare_held),
+      .m_done        (done),
+      .m_hit         (hit),
+      .m_full        (full),
+      .m_flag        (hit_flag),
+      .m_removed     (removed),
+      .m_ptr         (hit_ptr)
   );
+
+  // The retire decision inputs belong to the operation taken in the cycle
+  // before.
+  logic compare_read_q;
+  logic compare_held_q;
+
+  always @(posedge clk) begin
+    compare_hold   <= op_valid && op_ready && op_hold;
+    compare_cancel <= op_valid && op_ready && op_cancel;
+    compare_read_q <= compare_read;
+    compare_held_q <= compare_held;
+  end
 
   // ==========================================================================
   // REFERENCE MODEL
@@ -118,73 +140,111 @@ module vtr_wq_map_tb;
   int msg_refused = 0;
   int holds = 0;
 
-  // One operation, offered until taken and checked on its answer.
-  task automatic operate(input bit [1:0] code, input bit [1:0] kind, input int conn,
-                         input bit [7:0] gen, input int key, input bit [PTR_W-1:0] ptr,
-                         input bit flag, input bit hold);
-    bit [TAG_W-1:0] tag;
+  typedef struct {
+    bit [1:0] code;
     int set;
     bit present;
     bit room;
+    bit removed;
+    bit held;
     entry_t old;
+  } expect_t;
+
+  expect_t expected[$];
+
+  // One operation, offered until taken. The model moves when the operation
+  // is taken, and the answer is checked when it comes.
+  task automatic operate(input bit [1:0] code, input bit [1:0] kind, input int conn,
+                         input bit [7:0] gen, input int key, input bit [PTR_W-1:0] ptr,
+                         input bit flag, input bit hold, input bit cancel = 1'b0);
+    bit [TAG_W-1:0] tag;
+    expect_t e;
     tag = tag_of(kind, CONN_W'(conn), gen, 16'(key));
-    set = set_of(kind, CONN_W'(conn), 16'(key));
-    present = held.exists(tag);
-    if (present) old = held[tag];
-    room = (kind == KIND_MSG) ? (set_count[set] < WAYS) : (set_count[set] < WAYS - 1);
+    e.code = code;
+    e.set = set_of(kind, CONN_W'(conn), 16'(key));
+    e.present = held.exists(tag);
+    if (e.present) e.old = held[tag];
+    e.room = (kind == KIND_MSG) ? (set_count[e.set] < WAYS) : (set_count[e.set] < WAYS - 1);
+    e.held = e.present && code == OP_RETIRE && !cancel && e.old.flag && hold;
+    e.removed = e.present && (code == OP_REMOVE ||
+                              (code == OP_RETIRE && !cancel && !(e.old.flag && hold)));
 
-    op_valid <= 1'b1;
-    op_code  <= code;
-    op_kind  <= kind;
-    op_conn  <= CONN_W'(conn);
-    op_gen   <= gen;
-    op_key   <= 16'(key);
-    op_ptr   <= ptr;
-    op_flag  <= flag;
-    op_hold  <= hold;
+    op_valid  <= 1'b1;
+    op_code   <= code;
+    op_kind   <= kind;
+    op_conn   <= CONN_W'(conn);
+    op_gen    <= gen;
+    op_key    <= 16'(key);
+    op_ptr    <= ptr;
+    op_flag   <= flag;
+    op_hold   <= hold;
+    op_cancel <= cancel;
     do @(posedge clk); while (!(op_valid && op_ready));
-    op_valid <= 1'b0;
-    do @(posedge clk); while (!done);
-
-    checks++;
-    if (hit !== present) fail($sformatf("op %0d set %0d hit %0b, expected %0b", code, set, hit,
-                                        present));
-    if (full !== !room) fail($sformatf("op %0d kind %0d set %0d with %0d full %0b", code, kind,
-                                       set, set_count[set], full));
-    if (present && (hit_ptr !== old.ptr || hit_flag !== old.flag)) begin
-      fail($sformatf("set %0d ptr %0d flag %0b, expected %0d %0b", set, hit_ptr, hit_flag,
-                     old.ptr, old.flag));
-    end
+    expected.push_back(e);
 
     case (code)
       OP_INSERT: begin
-        if (room && !present) begin
-          if (kind == KIND_MSG && set_count[set] == WAYS - 1) msg_last_way++;
+        if (e.room && !e.present) begin
+          if (kind == KIND_MSG && set_count[e.set] == WAYS - 1) msg_last_way++;
           held[tag] = '{ptr: ptr, flag: flag};
-          set_count[set]++;
-          if (kind == KIND_MSG) set_messages[set]++;
-        end else if (kind != KIND_MSG && set_count[set] == WAYS - 1) begin
+          set_count[e.set]++;
+          if (kind == KIND_MSG) set_messages[e.set]++;
+        end else if (kind != KIND_MSG && set_count[e.set] == WAYS - 1) begin
           sq_refused_spare++;
         end else if (kind == KIND_MSG) begin
           msg_refused++;
         end
       end
       OP_REMOVE, OP_RETIRE: begin
-        if (present && code == OP_RETIRE && old.flag && hold) holds++;
-        if (present && !(code == OP_RETIRE && old.flag && hold)) begin
+        if (e.held) holds++;
+        if (e.removed) begin
           held.delete(tag);
-          set_count[set]--;
-          if (kind == KIND_MSG) set_messages[set]--;
+          set_count[e.set]--;
+          if (kind == KIND_MSG) set_messages[e.set]--;
         end
       end
       default: ;
     endcase
 
     // A full set must hold a message, so that it empties by retirement.
-    if (set_count[set] == WAYS && set_messages[set] == 0) begin
-      fail($sformatf("set %0d full of fetched descriptors", set));
+    if (set_count[e.set] == WAYS && set_messages[e.set] == 0) begin
+      fail($sformatf("set %0d full of fetched descriptors", e.set));
     end
   endtask
+
+  task automatic idle(input int cycles);
+    if (cycles == 0) return;
+    op_valid <= 1'b0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst && done) begin
+      expect_t e;
+      checks++;
+      if (expected.size() == 0) begin
+        fail("answer with no operation");
+      end else begin
+        e = expected.pop_front();
+        if (hit !== e.present) begin
+          fail($sformatf("op %0d set %0d hit %0b, expected %0b", e.code, e.set, hit, e.present));
+        end
+        if (full !== !e.room) begin
+          fail($sformatf("op %0d set %0d full %0b, expected %0b", e.code, e.set, full, !e.room));
+        end
+        if (e.present && (hit_ptr !== e.old.ptr || hit_flag !== e.old.flag)) begin
+          fail($sformatf("set %0d ptr %0d flag %0b, expected %0d %0b", e.set, hit_ptr, hit_flag,
+                         e.old.ptr, e.old.flag));
+        end
+        if (removed !== e.removed || compare_held_q !== e.held ||
+            compare_read_q !== (e.removed && e.code == OP_RETIRE && e.old.flag)) begin
+          fail($sformatf("op %0d set %0d removed %0b held %0b read %0b, expected %0b %0b",
+                         e.code, e.set, removed, compare_held_q, compare_read_q, e.removed,
+                         e.held));
+        end
+      end
+    end
+  end
 
   // A random entry of the model, or none.
   function automatic bit pick_held(output bit [1:0] kind, output int conn, output bit [7:0] gen,
@@ -246,6 +306,7 @@ module vtr_wq_map_tb;
     operate(OP_INSERT, KIND_MSG, 2, gen_of(2), 0, 8'd101, 1'b0, 1'b0);
     operate(OP_FIND, KIND_MSG, 1, gen_of(1), 0, '0, 1'b0, 1'b0);
     operate(OP_FIND, KIND_MSG, 2, gen_of(2), 0, '0, 1'b0, 1'b0);
+    idle(4);
     if (held.num() != 2 * WAYS) fail($sformatf("%0d entries after the crossing", held.num()));
 
     // Random operations on a key space about twice the map
@@ -267,14 +328,16 @@ module vtr_wq_map_tb;
       end else if (choice < 75) begin
         if ($urandom_range(9) != 0) void'(pick_held(kind, conn, gen, key));
         operate(($urandom_range(1) == 0) ? OP_REMOVE : OP_RETIRE, kind, conn, gen, key, '0, 1'b0,
-                1'($urandom));
+                1'($urandom), $urandom_range(7) == 0);
       end else begin
         if ($urandom_range(3) != 0) void'(pick_held(kind, conn, gen, key));
         if ($urandom_range(9) == 0) gen = gen ^ 8'h80;
         operate(OP_FIND, kind, conn, gen, key, '0, 1'b0, 1'b0);
       end
-      if ($urandom_range(7) == 0) repeat ($urandom_range(3)) @(posedge clk);
+      if ($urandom_range(7) == 0) idle($urandom_range(3));
     end
+    idle(4);
+    if (expected.size() != 0) fail($sformatf("%0d answers missing", expected.size()));
 
     $display("checks %0d, fetched descriptors refused with one way free %0d", checks,
              sq_refused_spare);

@@ -309,9 +309,7 @@ module vtr_wq_fetch #(
   localparam S_LK_GET = 6'd20;
   localparam S_LK_BIND = 6'd21;
   localparam S_LK_MISS = 6'd22;
-  localparam S_RT_NEXT = 6'd23;
-  localparam S_RT_WAIT = 6'd24;
-  localparam S_RT_STEP = 6'd25;
+  localparam S_RT_STREAM = 6'd23;
   localparam S_CMD_CLEAR = 6'd26;
   localparam S_ACTIVATE = 6'd28;
   localparam S_FAULT = 6'd29;
@@ -518,13 +516,15 @@ module vtr_wq_fetch #(
   reg  [     15:0] map_key;
   reg  [PTR_W-1:0] map_ptr;
   reg              map_flag;  // READ descriptor
-  reg              map_hold;
   wire             map_ready;
   wire             map_done;
   wire             map_hit;
   wire             map_full;
   wire             map_hit_flag;
   wire [PTR_W-1:0] map_hit_ptr;
+  wire             map_removed;
+  wire             map_compare_read;  // a retire takes a READ credit
+  wire             map_compare_held;  // a READ is kept for want of credit
 
   // Receive side
   localparam RECV_INSERT = 2'd0;
@@ -550,6 +550,8 @@ module vtr_wq_fetch #(
   // ==========================================================================
 
   localparam CQE_W = CONN_W + `VTR_GEN_W + `VTR_CQ_W + 1 + 8 + `VTR_ST_W + 64 + 32 + 16;
+  localparam CQE_DEPTH = 8;
+  localparam CQE_COUNT_W = $clog2(CQE_DEPTH + 1);
   localparam ERROR_W = CONN_W + `VTR_GEN_W + `VTR_ST_W;
 
   reg                    cqe_push;
@@ -558,6 +560,7 @@ module vtr_wq_fetch #(
   wire                   engine_cqe_valid;
   wire                   engine_cqe_ready;
   wire [      CQE_W-1:0] engine_cqe_data;
+  wire [CQE_COUNT_W-1:0] cqe_count;
   reg                    wake_push;
   reg  [     CONN_W-1:0] wake_conn;
   reg  [`VTR_WAKE_W-1:0] wake_cause;
@@ -570,7 +573,7 @@ module vtr_wq_fetch #(
 
   vtr_fifo #(
       .WIDTH  (CQE_W),
-      .DEPTH  (4),
+      .DEPTH  (CQE_DEPTH),
       .STORAGE("FLOP")
   ) u_cqe_queue (
       .clk(clk),
@@ -581,7 +584,7 @@ module vtr_wq_fetch #(
       .m_valid(engine_cqe_valid),
       .m_ready(engine_cqe_ready),
       .m_data(engine_cqe_data),
-      .count(),
+      .count(cqe_count),
       .almost_full()
   );
 
@@ -969,6 +972,37 @@ module vtr_wq_fetch #(
   wire [`VTR_ST_W-1:0] walk_status;
   assign walk_status = (q_err_named && q_retire == q_err_seq) ? q_err_status : `VTR_ST_FLUSHED;
 
+  // RETIRE STREAM
+  // A retire sends one map operation a cycle from the retire sequence up to
+  // the limit. The map decides each removal in order against the READ
+  // credit, and a READ kept for want of credit cancels the operations
+  // behind it, so the walk stops there.
+  localparam RT_COUNT_W = 4;
+
+  reg  [     SEQ_W-1:0] rt_issue_reg;  // next sequence to send to the map
+  reg                   rt_stop_reg;  // a READ was kept, send no more
+  reg                   rt_halt_reg;  // its answer came, ignore the rest
+  reg  [RT_COUNT_W-1:0] rt_count_reg;  // operations not yet finished
+  reg                   rt_load_reg;  // send store read in this cycle
+  reg                   rt_data_reg;  // send store word valid
+  reg  [    SEND_W-1:0] rt_load_slot_reg;
+  reg  [    SEND_W-1:0] rt_data_slot_reg;
+  wire                  rt_issue;
+  wire                  rt_finish_answer;
+  wire                  rt_finish_data;
+  wire [           4:0] rt_room;
+
+  // The CQE queue must take every completion of the stream at once, so an
+  // operation starts only while the queue has room for it and for every
+  // one ahead of it.
+  assign rt_room = {{(5 - CQE_COUNT_W) {1'b0}}, cqe_count} + {1'b0, rt_count_reg} +
+      {4'd0, cqe_push};
+  assign rt_issue = (state_reg == S_RT_STREAM) && !rt_stop_reg && !rt_halt_reg &&
+      (rt_issue_reg != q_acked) && (rt_room < CQE_DEPTH);
+  assign rt_finish_answer = (state_reg == S_RT_STREAM) && map_done &&
+      (rt_halt_reg || !map_hit || !map_removed || map_hit_ptr >= SEND_SLOTS[PTR_W-1:0]);
+  assign rt_finish_data = rt_data_reg;
+
   // ==========================================================================
   // ENGINE
   // ==========================================================================
@@ -1007,6 +1041,8 @@ module vtr_wq_fetch #(
       cqe_push         <= 1'b0;
       wake_push        <= 1'b0;
       error_push       <= 1'b0;
+      rt_stop_reg      <= 1'b0;
+      rt_halt_reg      <= 1'b0;
     end else begin
       if (m_sdesc_valid && m_sdesc_ready) begin
         m_sdesc_valid <= 1'b0;
@@ -1573,53 +1609,82 @@ module vtr_wq_fetch #(
             if (limit_ahead) begin
               q_acked <= key_reg;
             end
-            state_reg <= S_RT_NEXT;
+            rt_issue_reg <= q_retire;
+            rt_stop_reg  <= 1'b0;
+            rt_halt_reg  <= 1'b0;
+            state_reg    <= S_RT_STREAM;
           end
         end
 
-        S_RT_NEXT: begin
-          if (q_retire == q_acked) begin
-            state_reg <= S_QWR;
-          end else begin
-            map_valid <= 1'b1;
-            map_code  <= MAP_RETIRE;
-            map_kind  <= KIND_MSG;
-            map_key   <= q_retire;
-            map_hold  <= (q_read_credit == {SEQ_W{1'b0}});
-            state_reg <= S_RT_WAIT;
+        S_RT_STREAM: begin
+          if (rt_issue) begin
+            map_valid    <= 1'b1;
+            map_code     <= MAP_RETIRE;
+            map_kind     <= KIND_MSG;
+            map_key      <= rt_issue_reg;
+            rt_issue_reg <= rt_issue_reg + 1'b1;
           end
-        end
+          if (map_compare_read) begin
+            q_read_credit <= q_read_credit - 1'b1;
+          end
+          if (map_compare_held) begin
+            rt_stop_reg <= 1'b1;
+          end
 
-        S_RT_WAIT: begin
-          if (map_done) begin
-            ptr_reg <= map_hit_ptr;
+          // Answers in sequence order
+          if (map_done && !rt_halt_reg) begin
             if (!map_hit) begin
-              state_reg <= S_RT_STEP;
-            end else if (map_hit_flag && map_hold) begin
-              key_reg   <= sweep_resume ? q_swept : q_retire + 1'b1;
-              state_reg <= S_RT_SWEEP;
-            end else if (map_hit_ptr >= SEND_SLOTS[PTR_W-1:0]) begin
-              read_free_push <= 1'b1;
-              read_free_slot <= map_hit_ptr[READ_W-1:0] - SEND_SLOTS[READ_W-1:0];
-              state_reg      <= S_RT_STEP;
-            end else begin
-              if (map_hit_flag) begin
-                q_read_credit <= q_read_credit - 1'b1;
+              q_retire <= q_retire + 1'b1;
+              if (q_swept == q_retire) begin
+                q_swept <= q_retire + 1'b1;
               end
-              status_reg    <= `VTR_ST_SUCCESS;
-              cqe_mode_reg  <= 1'b1;
-              ret_state_reg <= S_RT_STEP;
-              state_reg     <= S_SD_READ;
+            end else if (!map_removed) begin
+              rt_halt_reg <= 1'b1;
+            end else begin
+              q_retire <= q_retire + 1'b1;
+              if (q_swept == q_retire) begin
+                q_swept <= q_retire + 1'b1;
+              end
+              if (map_hit_ptr >= SEND_SLOTS[PTR_W-1:0]) begin
+                read_free_push <= 1'b1;
+                read_free_slot <= map_hit_ptr[READ_W-1:0] - SEND_SLOTS[READ_W-1:0];
+              end else begin
+                send_en          <= 1'b1;
+                send_addr        <= map_hit_ptr[SEND_W-1:0];
+                rt_load_slot_reg <= map_hit_ptr[SEND_W-1:0];
+              end
             end
           end
-        end
 
-        S_RT_STEP: begin
-          q_retire <= q_retire + 1'b1;
-          if (q_swept == q_retire) begin
-            q_swept <= q_retire + 1'b1;
+          // Completion from the send store word
+          if (rt_data_reg) begin
+            cqe_push <= send_rdata[SW_FLAGS+`VTR_SDESC_FLAG_SIGNALED];
+            cqe_data <= {
+              conn_reg,
+              q_gen,
+              q_send_cq,
+              1'b0,
+              send_rdata[SW_OPCODE+:8],
+              `VTR_ST_SUCCESS,
+              send_rdata[SW_WR_ID+:64],
+              send_rdata[SW_LENGTH+:32],
+              send_rdata[SW_RING+:16]
+            };
+            send_free_push <= 1'b1;
+            send_free_slot <= rt_data_slot_reg;
+            q_sq_done <= q_sq_done + 1'b1;
           end
-          state_reg <= S_RT_NEXT;
+
+          // A held READ leaves the read work behind it to the sweep
+          if ((rt_stop_reg || rt_halt_reg || rt_issue_reg == q_acked) && rt_count_reg == 0 &&
+              !rt_issue) begin
+            if (rt_halt_reg) begin
+              key_reg   <= sweep_resume ? q_swept : q_retire + 1'b1;
+              state_reg <= S_RT_SWEEP;
+            end else begin
+              state_reg <= S_QWR;
+            end
+          end
         end
 
         // Send descriptors and READs found here stay in the map for the
@@ -2023,6 +2088,23 @@ module vtr_wq_fetch #(
     end
   end
 
+  // RETIRE STREAM COUNT
+  always @(posedge clk) begin
+    if (rst) begin
+      rt_count_reg <= {RT_COUNT_W{1'b0}};
+      rt_load_reg  <= 1'b0;
+      rt_data_reg  <= 1'b0;
+    end else begin
+      rt_count_reg <= rt_count_reg + {{(RT_COUNT_W - 1) {1'b0}}, rt_issue} -
+          {{(RT_COUNT_W - 1) {1'b0}}, rt_finish_answer} -
+          {{(RT_COUNT_W - 1) {1'b0}}, rt_finish_data};
+      rt_load_reg  <= (state_reg == S_RT_STREAM) && map_done && !rt_halt_reg && map_hit &&
+          map_removed && (map_hit_ptr < SEND_SLOTS[PTR_W-1:0]);
+      rt_data_reg <= rt_load_reg;
+    end
+    rt_data_slot_reg <= rt_load_slot_reg;
+  end
+
   // DESTROY SNAPSHOT
 
   always @(posedge clk) begin
@@ -2172,25 +2254,29 @@ module vtr_wq_fetch #(
       .WAYS  (MAP_WAYS),
       .PTR_W (PTR_W)
   ) u_map (
-      .clk        (clk),
-      .rst        (rst),
-      .clear_valid(sweeping && (sweep_reg < MAP_SETS)),
-      .clear_set  (sweep_reg[MAP_SET_W-1:0]),
-      .s_op_valid (map_valid),
-      .s_op_ready (map_ready),
-      .s_op_code  (map_code),
-      .s_op_kind  (map_kind),
-      .s_op_conn  (conn_reg),
-      .s_op_gen   (q_gen),
-      .s_op_key   (map_key),
-      .s_op_ptr   (map_ptr),
-      .s_op_flag  (map_flag),
-      .s_op_hold  (map_hold),
-      .m_done     (map_done),
-      .m_hit      (map_hit),
-      .m_full     (map_full),
-      .m_flag     (map_hit_flag),
-      .m_ptr      (map_hit_ptr)
+      .clk           (clk),
+      .rst           (rst),
+      .clear_valid   (sweeping && (sweep_reg < MAP_SETS)),
+      .clear_set     (sweep_reg[MAP_SET_W-1:0]),
+      .s_op_valid    (map_valid),
+      .s_op_ready    (map_ready),
+      .s_op_code     (map_code),
+      .s_op_kind     (map_kind),
+      .s_op_conn     (conn_reg),
+      .s_op_gen      (q_gen),
+      .s_op_key      (map_key),
+      .s_op_ptr      (map_ptr),
+      .s_op_flag     (map_flag),
+      .compare_hold  (q_read_credit == {SEQ_W{1'b0}}),
+      .compare_cancel(rt_stop_reg),
+      .compare_read  (map_compare_read),
+      .compare_held  (map_compare_held),
+      .m_done        (map_done),
+      .m_hit         (map_hit),
+      .m_full        (map_full),
+      .m_flag        (map_hit_flag),
+      .m_removed     (map_removed),
+      .m_ptr         (map_hit_ptr)
   );
 
   // ==========================================================================
