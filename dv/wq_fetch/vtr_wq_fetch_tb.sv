@@ -32,11 +32,13 @@ module vtr_wq_fetch_tb;
   int read_latency_min = 4;
   int read_latency_max = 40;
   int error_beat_pct = 0;  // per mille of R beats with an error
+  bit error_late_only = 1'b0;  // never on the first beat of a read
   int fault_rate = 0;  // faults offered per 10,000 cycles
   int malformed_pct = 0;  // percent of malformed send descriptors
   int active_count = 8;  // connections in use at once
   int lookup_gap = 4;  // mean cycles between builder lookups
   bit map_may_fill = 1'b0;  // a take may find the set of its message full
+  int errors_after_drop = 0;  // coverage, read from the design's cookie state
   bit wake_stall = 1'b0;  // the pacer takes no wake-up
   bit cqe_stall = 1'b0;  // the completion unit takes no CQE
   int db_wait_limit = 2;  // cycles a doorbell may wait for ready
@@ -934,12 +936,21 @@ module vtr_wq_fetch_tb;
           r_last <= reads[k].sent + 1 == reads[k].beats;
           r_error <= (urand(
               1, 1000
-          ) <= error_beat_pct) && reads[k].conn >= 0 && !busy_conn[reads[k].conn] && !held(
+          ) <= error_beat_pct) && (!error_late_only || reads[k].sent > 0) && reads[k].conn >= 0 &&
+              !busy_conn[reads[k].conn] && !held(
               reads[k].conn
           );
         end
       end
     end
+  end
+
+  // Coverage only: an error beat taken on a read that has already dropped a
+  // descriptor for want of a place.
+  always @(posedge clk) begin
+    if (!rst && dut.state_reg == 6'd7 && dut.beat_error_reg && dut.ck_drop_work && dut.live &&
+        !dut.ck_fail_work && dut.ck_count_work != 4'd0)
+      errors_after_drop++;
   end
 
   // ==========================================================================
@@ -2295,6 +2306,32 @@ module vtr_wq_fetch_tb;
         posting_on   = 1'b1;
         run_traffic(30000);
         drain(60000);
+      end
+      "crowd_errors": begin
+        // As crowd, with error beats, so an error beat often follows a
+        // descriptor of the same read that found no place. It must still
+        // move the connection to error.
+        reset_dut(3);
+        cfg_send_credit = 7'd16;
+        cfg_recv_credit = 6'd8;
+        active_count = CONN_COUNT;
+        start_connections(active_count);
+        lookup_gap     = 1;
+        map_may_fill   = 1'b1;
+        error_beat_pct  = 30;
+        error_late_only = 1'b1;
+        posting_on      = 1'b1;
+        for (int round = 0; round < 6; round++) begin
+          run_traffic(5000);
+          for (int k = 0; k < conns.size(); k++) begin
+            if (in_error[conns[k]] && !busy_conn[conns[k]]) destroy_check(conns[k]);
+          end
+        end
+        error_beat_pct  = 0;
+        error_late_only = 1'b0;
+        drain(60000);
+        $display("error beats after a dropped descriptor %0d", errors_after_drop);
+        if (errors_after_drop == 0) fail("no error beat followed a dropped descriptor");
       end
       "hang": begin
         // The pacer and then the completion unit stop taking anything.

@@ -646,7 +646,8 @@ module vtr_wq_fetch #(
   reg  [    CONN_W-1:0] ck_conn_reg      [0:COOKIES-1];
   reg  [`VTR_GEN_W-1:0] ck_gen_reg       [0:COOKIES-1];
   reg  [   COOKIES-1:0] ck_recv_reg;
-  reg  [   COOKIES-1:0] ck_fail_reg;
+  reg  [   COOKIES-1:0] ck_fail_reg;  // an error beat came, drop the rest
+  reg  [   COOKIES-1:0] ck_drop_reg;  // a descriptor found no place, drop the rest
   reg  [          15:0] ck_index_reg     [0:COOKIES-1];  // next descriptor of the read
   reg  [           3:0] ck_count_reg     [0:COOKIES-1];  // descriptors still to come
   reg  [  COOKIE_W-1:0] ck_free_index;
@@ -785,6 +786,7 @@ module vtr_wq_fetch #(
   reg  [           15:0] ck_index_work;
   reg  [            3:0] ck_count_work;
   reg                    ck_fail_work;
+  reg                    ck_drop_work;
 
   // Queue state fields
   reg                    q_valid;
@@ -1071,6 +1073,7 @@ module vtr_wq_fetch #(
                 ck_index_work  <= ck_index_reg[s_desc_r_cookie[COOKIE_W-1:0]];
                 ck_count_work  <= ck_count_reg[s_desc_r_cookie[COOKIE_W-1:0]];
                 ck_fail_work   <= ck_fail_reg[s_desc_r_cookie[COOKIE_W-1:0]];
+                ck_drop_work   <= ck_drop_reg[s_desc_r_cookie[COOKIE_W-1:0]];
               end
               SRC_RECHECK[SRC_W-1:0]: begin
                 conn_reg <= recheck_conn;
@@ -1267,6 +1270,7 @@ module vtr_wq_fetch #(
           ck_gen_reg[ck_free_index] <= q_gen;
           ck_recv_reg[ck_free_index] <= is_recv_reg;
           ck_fail_reg[ck_free_index] <= 1'b0;
+          ck_drop_reg[ck_free_index] <= 1'b0;
           ck_count_reg[ck_free_index] <= is_count;
           if (is_recv_reg) begin
             m_desc_ar_addr <= q_rq_base + {43'd0, is_slot_reg, 5'd0};
@@ -1285,8 +1289,11 @@ module vtr_wq_fetch #(
         end
 
         // READ DATA
+        // An error beat after a dropped descriptor still moves the connection
+        // to error, although its data would have been dropped anyway.
         S_RD_BEAT: begin
-          if (!live || ck_fail_work || ck_count_work == 4'd0) begin
+          if (!live || ck_fail_work || ck_count_work == 4'd0 ||
+              (ck_drop_work && !beat_error_reg)) begin
             state_reg <= S_RD_END;
           end else if (beat_error_reg) begin
             ck_fail_work <= 1'b1;
@@ -1310,7 +1317,7 @@ module vtr_wq_fetch #(
             status_reg <= `VTR_ST_FLUSHED;
             state_reg  <= S_RD_FLUSH;
           end else if (!send_free_valid) begin
-            ck_fail_work  <= 1'b1;
+            ck_drop_work  <= 1'b1;
             q_sq_fetch    <= ck_index_work;
             q_sq_parked   <= 1'b1;
             q_park_queued <= 1'b1;
@@ -1330,7 +1337,7 @@ module vtr_wq_fetch #(
         S_RD_SQ_MAP: begin
           if (map_done) begin
             if (map_full) begin
-              ck_fail_work  <= 1'b1;
+              ck_drop_work  <= 1'b1;
               q_sq_fetch    <= ck_index_work;
               q_sq_parked   <= 1'b1;
               q_park_queued <= 1'b1;
@@ -1387,7 +1394,7 @@ module vtr_wq_fetch #(
         S_RD_RQ_WAIT: begin
           if (recv_done) begin
             if (recv_full) begin
-              ck_fail_work  <= 1'b1;
+              ck_drop_work  <= 1'b1;
               q_rq_fetch    <= ck_index_work;
               q_rq_parked   <= 1'b1;
               q_park_queued <= 1'b1;
@@ -1409,6 +1416,7 @@ module vtr_wq_fetch #(
           ck_index_reg[cookie_reg] <= ck_index_work;
           ck_count_reg[cookie_reg] <= ck_count_work;
           ck_fail_reg[cookie_reg]  <= ck_fail_work;
+          ck_drop_reg[cookie_reg]  <= ck_drop_work;
           if (beat_last_reg) begin
             ck_busy_reg[cookie_reg] <= 1'b0;
             if (live) begin
