@@ -117,3 +117,27 @@ bind vtr_wq_recv vtr_wq_recv_chk #(
     .walk_state_reg (walk_state_reg),
     .engine_busy_reg(engine_busy_reg)
 );
+
+bind vtr_wq_rfetch vtr_wq_rfetch_chk #(
+    .COOKIES(COOKIES)
+) u_vtr_wq_rfetch_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .m_ar_valid   (m_ar_valid),
+    .m_ar_ready   (m_ar_ready),
+    .m_ar_addr    (m_ar_addr),
+    .m_ar_bytes   (m_ar_bytes),
+    .m_ar_cookie  (m_ar_cookie),
+    .retry_push   (retry_push),
+    .retry_ready  (retry_ready),
+    .park_push    (park_push),
+    .park_ready   (park_ready),
+    .wind_push    (wind_push),
+    .wind_ready   (wind_ready),
+    .issue        (issue),
+    .order_ready  (order_ready),
+    .m_fill_valid (m_fill_valid),
+    .m_fill_ready (m_fill_ready),
+    .ck_busy_reg  (ck_busy_reg),
+    .ck_free_index(ck_free_index)
+);

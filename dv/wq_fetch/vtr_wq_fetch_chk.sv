@@ -208,8 +208,8 @@ module vtr_wq_fetch_chk #(
   else $error("%m: descriptor read crosses a 4 KiB boundary");
 
   a_cookie_free :
-  assert property (@(posedge clk) disable iff (rst) !rst && m_desc_ar_valid |->
-      ck_busy_reg[m_desc_ar_cookie[$clog2(
+  assert property (@(posedge clk) disable iff (rst) !rst && m_desc_ar_valid &&
+      !m_desc_ar_cookie[7] |-> ck_busy_reg[m_desc_ar_cookie[$clog2(
       COOKIES
   )-1:0]])
   else $error("%m: descriptor read cookie not marked busy");

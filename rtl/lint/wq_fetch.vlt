@@ -15,8 +15,21 @@ lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_rwork.v" -match "*s_rslot_m
 // The bound checker asserts its ready instead.
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*fetch_ready*"
 
+// A send descriptor takes 40 bytes of its 64-byte beat, and bytes 2 and 3
+// are reserved.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*beat_reg*"
+
 // Receive descriptors are 32 bytes, and bytes 24 to 31 are reserved.
-lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*rq_half*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_rfetch.v" -match "*s_r_data*"
+
+// The retry, park and read order queues hold each connection or cookie at
+// most once, and inserts wait while the wind queue has less room than the
+// refusals that can still come back, so none of them refuses. The bound
+// checker asserts their readies.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_rfetch.v" -match "*wind_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_rfetch.v" -match "*retry_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_rfetch.v" -match "*park_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_rfetch.v" -match "*order_ready*"
 
 // The wake-up queue holds each connection at most once, so it never refuses.
 // The bound checker asserts its ready instead.

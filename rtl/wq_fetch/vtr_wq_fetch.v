@@ -9,7 +9,8 @@ module vtr_wq_fetch #(
     parameter MAP_WAYS   = 8,
     parameter RECV_SETS  = 256,
     parameter RECV_WAYS  = 4,
-    parameter COOKIES    = 8,                     // 2 to 16
+    parameter COOKIES    = 8,                     // send reads, 2 to 16
+    parameter RECV_COOKIES = 16,                  // receive reads, 4 to 64
     parameter CONN_W     = $clog2(CONN_COUNT)     // derived
 ) (
     input  wire clk,
@@ -43,11 +44,11 @@ module vtr_wq_fetch #(
     output reg               db_ignored,
 
     // Descriptor reads
-    output reg          m_desc_ar_valid,
+    output wire         m_desc_ar_valid,
     input  wire         m_desc_ar_ready,
-    output reg  [ 63:0] m_desc_ar_addr,
-    output reg  [  8:0] m_desc_ar_bytes,
-    output reg  [  7:0] m_desc_ar_cookie,
+    output wire [ 63:0] m_desc_ar_addr,
+    output wire [  8:0] m_desc_ar_bytes,
+    output wire [  7:0] m_desc_ar_cookie,
     input  wire         s_desc_r_valid,
     output wire         s_desc_r_ready,
     input  wire [  7:0] s_desc_r_cookie,
@@ -211,18 +212,17 @@ module vtr_wq_fetch #(
 
   // Engine sources, also the arbiter's request bits
   localparam SRC_RDATA = 0;
-  localparam SRC_RECHECK = 1;
-  localparam SRC_ACTIVATE = 2;
-  localparam SRC_RETIRE = 3;
-  localparam SRC_LOOKUP = 4;
-  localparam SRC_TX_FAULT = 5;
-  localparam SRC_ACK_FAULT = 6;
-  localparam SRC_RX_FAULT = 7;
-  localparam SRC_DB = 8;
-  localparam SRC_ISSUE = 9;
-  localparam SRC_CMD = 10;
-  localparam SRC_UNPARK = 11;
-  localparam SRC_COUNT = 12;
+  localparam SRC_ACTIVATE = 1;
+  localparam SRC_RETIRE = 2;
+  localparam SRC_LOOKUP = 3;
+  localparam SRC_TX_FAULT = 4;
+  localparam SRC_ACK_FAULT = 5;
+  localparam SRC_RX_FAULT = 6;
+  localparam SRC_DB = 7;
+  localparam SRC_ISSUE = 8;
+  localparam SRC_CMD = 9;
+  localparam SRC_UNPARK = 10;
+  localparam SRC_COUNT = 11;
   localparam SRC_W = 4;
 
   // Queue state word
@@ -240,11 +240,9 @@ module vtr_wq_fetch #(
   localparam Q_SQ_TAKE = 198;
   localparam Q_SQ_DONE = 214;
   localparam Q_RQ_PROD = 230;
-  localparam Q_RQ_FETCH = 246;
   localparam Q_BIND = 262;
   localparam Q_RETIRE = 278;
   localparam Q_SQ_BUSY = 294;
-  localparam Q_RQ_BUSY = 295;
   localparam Q_QUEUED = 296;
   localparam Q_ACT_VALID = 297;
   localparam Q_ACT_HEAD = 298;
@@ -254,7 +252,6 @@ module vtr_wq_fetch #(
   localparam Q_ERR_STATUS = 335;
   localparam Q_LAST_READ = 343;
   localparam Q_SQ_PARKED = 344;
-  localparam Q_RQ_PARKED = 345;
   localparam Q_PARK_QUEUED = 346;
   localparam Q_ACKED = 347;
   localparam Q_READ_CREDIT = 363;
@@ -296,8 +293,6 @@ module vtr_wq_fetch #(
   localparam S_RD_BEAT = 6'd7;
   localparam S_RD_SQ_MAP = 6'd8;
   localparam S_DB_RECV = 6'd9;
-  localparam S_RD_RQ = 6'd10;
-  localparam S_RD_RQ_WAIT = 6'd11;
   localparam S_RD_FLUSH = 6'd12;
   localparam S_RD_END = 6'd13;
   localparam S_LK_FIND = 6'd14;
@@ -527,8 +522,6 @@ module vtr_wq_fetch #(
   wire [PTR_W-1:0] map_hit_ptr;
 
   // Receive side
-  localparam RECV_INSERT = 2'd0;
-  localparam RECV_FLUSH = 2'd1;
   localparam RECV_WALK = 2'd2;
   localparam RECV_CLEAR = 2'd3;
 
@@ -537,13 +530,36 @@ module vtr_wq_fetch #(
   reg  [ SEQ_W-1:0] recv_seq;
   wire              recv_ready;
   wire              recv_done;
-  wire              recv_full;
-  wire              recv_freed;
   wire [ SEQ_W-1:0] recv_rq_done;
-  wire [ SEQ_W-1:0] recv_rq_look;
-  wire              recheck_valid;
-  wire              recheck_pop;
-  wire [CONN_W-1:0] recheck_conn;
+
+  // Receive ring changes, to the receive fetch
+  localparam RING_CREATE = 2'd0;
+  localparam RING_PROD = 2'd1;
+  localparam RING_ERROR = 2'd2;
+  localparam RING_DESTROY = 2'd3;
+
+  reg                  ring_valid;
+  reg  [          1:0] ring_code;
+  reg  [`VTR_GEN_W-1:0] ring_gen;
+  reg  [    SEQ_W-1:0] ring_index;
+  wire                 recv_destroy_busy;
+
+  // Descriptor reads of the send ring
+  reg                  send_ar_valid;
+  wire                 send_ar_ready;
+  reg  [         63:0] send_ar_addr;
+  reg  [          8:0] send_ar_bytes;
+  reg  [          7:0] send_ar_cookie;
+  wire                 send_r_ready;
+
+  // Faults, with the host read errors of the receive fetch
+  wire                  rx_fault_valid;
+  wire                  rx_fault_ready;
+  wire [    CONN_W-1:0] rx_fault_conn;
+  wire [`VTR_GEN_W-1:0] rx_fault_gen;
+  wire [ `VTR_ST_W-1:0] rx_fault_status;
+  wire                  rx_fault_fetch;  // a host read error of the receive fetch
+  reg                   report_reg;
 
   // ==========================================================================
   // OUTPUT QUEUES
@@ -642,7 +658,6 @@ module vtr_wq_fetch #(
   reg  [   COOKIES-1:0] ck_busy_reg;
   reg  [    CONN_W-1:0] ck_conn_reg      [0:COOKIES-1];
   reg  [`VTR_GEN_W-1:0] ck_gen_reg       [0:COOKIES-1];
-  reg  [   COOKIES-1:0] ck_recv_reg;
   reg  [   COOKIES-1:0] ck_fail_reg;
   reg  [          15:0] ck_index_reg     [0:COOKIES-1];  // next descriptor of the read
   reg  [           3:0] ck_count_reg     [0:COOKIES-1];  // descriptors still to come
@@ -680,7 +695,7 @@ module vtr_wq_fetch #(
   wire                credit_full;
 
   assign freed = {1'b0, map_done && map_hit && (map_code == MAP_REMOVE)} +
-      {1'b0, recv_freed} + {1'b0, send_free_push};
+      {1'b0, send_free_push};
   assign credit_full = (unpark_credit_reg > {UNPARK_W{1'b1}} - 8'd3);
 
   always @(posedge clk) begin
@@ -705,16 +720,15 @@ module vtr_wq_fetch #(
   wire                 grant_valid;
   wire                 accept;
 
-  assign request[SRC_RDATA]     = s_desc_r_valid;
-  assign request[SRC_RECHECK]   = recheck_valid;
+  assign request[SRC_RDATA]     = s_desc_r_valid && !s_desc_r_cookie[7];
   assign request[SRC_ACTIVATE]  = s_rwork_activate_valid;
   assign request[SRC_RETIRE]    = s_sdesc_retire_valid;
   assign request[SRC_LOOKUP]    = s_sdesc_valid && !m_sdesc_valid;
   assign request[SRC_TX_FAULT]  = s_tx_fault_valid;
   assign request[SRC_ACK_FAULT] = s_ack_fault_valid;
-  assign request[SRC_RX_FAULT]  = s_rx_fault_valid;
+  assign request[SRC_RX_FAULT]  = rx_fault_valid;
   assign request[SRC_DB]        = db_valid;
-  assign request[SRC_ISSUE]     = fetch_valid && ck_free_found && !m_desc_ar_valid;
+  assign request[SRC_ISSUE]     = fetch_valid && ck_free_found && !send_ar_valid;
   assign request[SRC_CMD]       = s_cmd_valid && !destroy_wait_reg;
   assign request[SRC_UNPARK]    = park_valid && (unpark_credit_reg != {UNPARK_W{1'b0}});
 
@@ -732,14 +746,13 @@ module vtr_wq_fetch #(
   );
 
   assign accept = (state_reg == S_IDLE) && init_done_reg && grant_valid;
-  assign s_desc_r_ready = accept && grant[SRC_RDATA];
-  assign recheck_pop = accept && grant[SRC_RECHECK];
+  assign send_r_ready = accept && grant[SRC_RDATA];
   assign s_rwork_activate_ready = accept && grant[SRC_ACTIVATE];
   assign s_sdesc_retire_ready = accept && grant[SRC_RETIRE];
   assign s_sdesc_ready = accept && grant[SRC_LOOKUP];
   assign s_tx_fault_ready = accept && grant[SRC_TX_FAULT];
   assign s_ack_fault_ready = accept && grant[SRC_ACK_FAULT];
-  assign s_rx_fault_ready = accept && grant[SRC_RX_FAULT];
+  assign rx_fault_ready = accept && grant[SRC_RX_FAULT];
   assign db_pop = accept && grant[SRC_DB];
   assign fetch_pop = accept && grant[SRC_ISSUE];
   assign s_cmd_ready = accept && grant[SRC_CMD];
@@ -798,13 +811,10 @@ module vtr_wq_fetch #(
   reg  [      SEQ_W-1:0] q_sq_take;
   reg  [      SEQ_W-1:0] q_sq_done;
   reg  [      SEQ_W-1:0] q_rq_prod;
-  reg  [      SEQ_W-1:0] q_rq_fetch;
   reg  [      SEQ_W-1:0] q_rq_done;
-  reg  [      SEQ_W-1:0] q_rq_look;
   reg  [      SEQ_W-1:0] q_bind;
   reg  [      SEQ_W-1:0] q_retire;
   reg                    q_sq_busy;
-  reg                    q_rq_busy;
   reg                    q_queued;
   reg                    q_act_valid;
   reg  [     READ_W-1:0] q_act_head;
@@ -814,7 +824,6 @@ module vtr_wq_fetch #(
   reg  [  `VTR_ST_W-1:0] q_err_status;
   reg                    q_last_read;  // the last item bound was read work
   reg                    q_sq_parked;  // waits for a freed entry before reading again
-  reg                    q_rq_parked;
   reg                    q_park_queued;  // waits in the park queue
   reg  [      SEQ_W-1:0] q_acked;  // end of the newest retire request
   reg  [      SEQ_W-1:0] q_read_credit;  // READs answered, not yet retired
@@ -827,20 +836,11 @@ module vtr_wq_fetch #(
 
   // FETCH NEED
   wire [SEQ_W-1:0] sq_held;
-  wire [SEQ_W-1:0] rq_held;
   wire             sq_need;
-  wire             rq_need;
 
   assign sq_held = q_sq_fetch - q_sq_done;
-  // Receive credit counts the descriptors fetched and not yet looked up. A
-  // look index outside the done and fetch indices is not trusted, and the
-  // count then falls back to fetch minus done.
-  assign rq_held = ((q_rq_look - q_rq_done) <= (q_rq_fetch - q_rq_done)) ?
-      (q_rq_fetch - q_rq_look) : (q_rq_fetch - q_rq_done);
   assign sq_need = q_valid && !q_sq_busy && !q_sq_parked && (q_sq_fetch != q_sq_prod) &&
       (q_error || (sq_held < {9'd0, cfg_send_credit}));
-  assign rq_need = q_valid && !q_rq_busy && !q_rq_parked && (q_rq_fetch != q_rq_prod) &&
-      (q_error || (rq_held < {10'd0, cfg_recv_credit}));
 
   // DOORBELL RULE
   reg              db_recv_reg;
@@ -862,16 +862,11 @@ module vtr_wq_fetch #(
   // FETCH SIZE
   // The read stops at the next 256-byte boundary of the ring and at the ring
   // end, which also keeps it inside one 4 KiB page.
-  reg              is_recv_reg;
   reg  [      3:0] is_avail_reg;
   reg  [      3:0] is_room_reg;
   reg  [      3:0] is_align_reg;
   reg  [      3:0] is_end_reg;
   reg  [SEQ_W-1:0] is_slot_reg;
-  wire [SEQ_W-1:0] is_index;
-  wire [SEQ_W-1:0] is_prod;
-  wire [SEQ_W-1:0] is_held;
-  wire [      3:0] is_log;
   wire [SEQ_W-1:0] is_mask;
   wire [SEQ_W-1:0] is_slot;
   wire [     16:0] is_to_end;
@@ -889,28 +884,20 @@ module vtr_wq_fetch #(
     end
   endfunction
 
-  assign is_index = sq_need ? q_sq_fetch : q_rq_fetch;
-  assign is_prod = sq_need ? q_sq_prod : q_rq_prod;
-  assign is_held = sq_need ? sq_held : rq_held;
-  assign is_log = sq_need ? q_sq_log : q_rq_log;
-  assign is_mask = ~({SEQ_W{1'b1}} << is_log);
-  assign is_slot = is_index & is_mask;
-  assign is_to_end = (17'd1 << is_log) - {1'b0, is_slot};
-  assign is_avail = is_prod - is_index;
-  assign is_room = (sq_need ? {9'd0, cfg_send_credit} : {10'd0, cfg_recv_credit}) - is_held;
-  assign is_per_read = sq_need ? (4'd4 - {2'd0, is_index[1:0]}) : (4'd8 - {1'b0, is_index[2:0]});
+  assign is_mask = ~({SEQ_W{1'b1}} << q_sq_log);
+  assign is_slot = q_sq_fetch & is_mask;
+  assign is_to_end = (17'd1 << q_sq_log) - {1'b0, is_slot};
+  assign is_avail = q_sq_prod - q_sq_fetch;
+  assign is_room = {9'd0, cfg_send_credit} - sq_held;
+  assign is_per_read = 4'd4 - {2'd0, q_sq_fetch[1:0]};
   assign is_min_a = (is_avail_reg < is_room_reg) ? is_avail_reg : is_room_reg;
   assign is_min_b = (is_align_reg < is_end_reg) ? is_align_reg : is_end_reg;
   assign is_count = (is_min_a < is_min_b) ? is_min_a : is_min_b;
 
   // READ BEAT
-  // A send beat is one descriptor. A receive beat holds two, and the first
-  // one of a read may sit in the upper half.
-  wire [          255:0] rq_half;  // upper 64 bits reserved
   wire [SEND_WORD_W-1:0] beat_send_word;
   wire                   malformed;
 
-  assign rq_half = ck_index_work[0] ? beat_reg[511:256] : beat_reg[255:0];
   assign beat_send_word = {
     16'd0,
     24'd0,
@@ -994,11 +981,12 @@ module vtr_wq_fetch #(
     error_push       <= error_push && !error_space;
     db_ignored       <= 1'b0;
     m_cmd_done_valid <= 1'b0;
+    ring_valid       <= 1'b0;
 
     if (rst) begin
       state_reg        <= S_IDLE;
       m_sdesc_valid    <= 1'b0;
-      m_desc_ar_valid  <= 1'b0;
+      send_ar_valid    <= 1'b0;
       ck_busy_reg      <= {COOKIES{1'b0}};
       destroy_wait_reg <= 1'b0;
       ignore_extra_reg <= 1'b0;
@@ -1011,8 +999,8 @@ module vtr_wq_fetch #(
       if (m_sdesc_valid && m_sdesc_ready) begin
         m_sdesc_valid <= 1'b0;
       end
-      if (m_desc_ar_valid && m_desc_ar_ready) begin
-        m_desc_ar_valid <= 1'b0;
+      if (send_ar_valid && send_ar_ready) begin
+        send_ar_valid <= 1'b0;
       end
 
       case (state_reg)
@@ -1023,6 +1011,7 @@ module vtr_wq_fetch #(
             op_reg <= grant_index;
             state_reg <= S_QRD;
             flag_reg <= 1'b0;
+            report_reg <= 1'b0;
             case (grant_index)
               SRC_RDATA[SRC_W-1:0]: begin
                 conn_reg       <= ck_conn_reg[s_desc_r_cookie[COOKIE_W-1:0]];
@@ -1031,13 +1020,9 @@ module vtr_wq_fetch #(
                 beat_reg       <= s_desc_r_data;
                 beat_last_reg  <= s_desc_r_last;
                 beat_error_reg <= s_desc_r_error;
-                flag_reg       <= ck_recv_reg[s_desc_r_cookie[COOKIE_W-1:0]];
                 ck_index_work  <= ck_index_reg[s_desc_r_cookie[COOKIE_W-1:0]];
                 ck_count_work  <= ck_count_reg[s_desc_r_cookie[COOKIE_W-1:0]];
                 ck_fail_work   <= ck_fail_reg[s_desc_r_cookie[COOKIE_W-1:0]];
-              end
-              SRC_RECHECK[SRC_W-1:0]: begin
-                conn_reg <= recheck_conn;
               end
               SRC_ACTIVATE[SRC_W-1:0]: begin
                 conn_reg  <= s_rwork_activate_conn;
@@ -1074,9 +1059,10 @@ module vtr_wq_fetch #(
                 flag_reg   <= 1'b1;
               end
               SRC_RX_FAULT[SRC_W-1:0]: begin
-                conn_reg   <= s_rx_fault_conn;
-                gen_reg    <= s_rx_fault_gen;
-                status_reg <= s_rx_fault_status;
+                conn_reg   <= rx_fault_conn;
+                gen_reg    <= rx_fault_gen;
+                status_reg <= rx_fault_status;
+                report_reg <= rx_fault_fetch;
               end
               SRC_DB[SRC_W-1:0]: begin
                 conn_reg    <= db_conn;
@@ -1130,13 +1116,10 @@ module vtr_wq_fetch #(
             q_sq_take     <= qs_rdata[Q_SQ_TAKE+:16];
             q_sq_done     <= qs_rdata[Q_SQ_DONE+:16];
             q_rq_prod     <= qs_rdata[Q_RQ_PROD+:16];
-            q_rq_fetch    <= qs_rdata[Q_RQ_FETCH+:16];
             q_rq_done     <= recv_rq_done;
-            q_rq_look     <= recv_rq_look;
             q_bind        <= qs_rdata[Q_BIND+:16];
             q_retire      <= qs_rdata[Q_RETIRE+:16];
             q_sq_busy     <= qs_rdata[Q_SQ_BUSY];
-            q_rq_busy     <= qs_rdata[Q_RQ_BUSY];
             q_queued      <= qs_rdata[Q_QUEUED];
             q_act_valid   <= qs_rdata[Q_ACT_VALID];
             q_act_head    <= qs_rdata[Q_ACT_HEAD+:READ_W];
@@ -1146,14 +1129,12 @@ module vtr_wq_fetch #(
             q_err_status  <= qs_rdata[Q_ERR_STATUS+:8];
             q_last_read   <= qs_rdata[Q_LAST_READ];
             q_sq_parked   <= qs_rdata[Q_SQ_PARKED];
-            q_rq_parked   <= qs_rdata[Q_RQ_PARKED];
             q_park_queued <= qs_rdata[Q_PARK_QUEUED];
             q_acked       <= qs_rdata[Q_ACKED+:16];
             q_read_credit <= qs_rdata[Q_READ_CREDIT+:16];
             q_swept       <= qs_rdata[Q_SWEPT+:16];
             case (op_reg)
               SRC_RDATA[SRC_W-1:0]:     state_reg <= S_RD_BEAT;
-              SRC_RECHECK[SRC_W-1:0]:   state_reg <= S_QWR;
               SRC_ACTIVATE[SRC_W-1:0]:  state_reg <= S_ACTIVATE;
               SRC_RETIRE[SRC_W-1:0]:    state_reg <= S_RT_LIMIT;
               SRC_LOOKUP[SRC_W-1:0]:    state_reg <= S_LK_FIND;
@@ -1195,7 +1176,11 @@ module vtr_wq_fetch #(
         S_DB_RECV: begin
           if (db_recv_reg) begin
             if (db_recv_take) begin
-              q_rq_prod <= db_recv_index_reg;
+              q_rq_prod  <= db_recv_index_reg;
+              ring_valid <= 1'b1;
+              ring_code  <= RING_PROD;
+              ring_gen   <= q_gen;
+              ring_index <= db_recv_index_reg;
             end else begin
               db_ignored <= 1'b1;
             end
@@ -1206,7 +1191,6 @@ module vtr_wq_fetch #(
         // UNPARK
         S_UNPARK: begin
           q_sq_parked   <= 1'b0;
-          q_rq_parked   <= 1'b0;
           q_park_queued <= 1'b0;
           state_reg     <= S_QWR;
         end
@@ -1214,37 +1198,27 @@ module vtr_wq_fetch #(
         // FETCH ISSUE
         S_IS_COUNT: begin
           q_queued     <= 1'b0;
-          is_recv_reg  <= !sq_need;
           is_avail_reg <= clip8({1'b0, is_avail});
           is_room_reg  <= q_error ? 4'd8 : clip8({1'b0, is_room});
           is_align_reg <= is_per_read;
           is_end_reg   <= clip8(is_to_end);
           is_slot_reg  <= is_slot;
-          state_reg    <= (sq_need || rq_need) ? S_IS_ISSUE : S_QWR;
+          state_reg    <= sq_need ? S_IS_ISSUE : S_QWR;
         end
 
         S_IS_ISSUE: begin
-          m_desc_ar_valid <= 1'b1;
-          m_desc_ar_cookie <= {{(8 - COOKIE_W) {1'b0}}, ck_free_index};
+          send_ar_valid <= 1'b1;
+          send_ar_cookie <= {{(8 - COOKIE_W) {1'b0}}, ck_free_index};
           ck_busy_reg[ck_free_index] <= 1'b1;
           ck_conn_reg[ck_free_index] <= conn_reg;
           ck_gen_reg[ck_free_index] <= q_gen;
-          ck_recv_reg[ck_free_index] <= is_recv_reg;
           ck_fail_reg[ck_free_index] <= 1'b0;
           ck_count_reg[ck_free_index] <= is_count;
-          if (is_recv_reg) begin
-            m_desc_ar_addr <= q_rq_base + {43'd0, is_slot_reg, 5'd0};
-            m_desc_ar_bytes <= {is_count, 5'd0};
-            ck_index_reg[ck_free_index] <= q_rq_fetch;
-            q_rq_fetch <= q_rq_fetch + {12'd0, is_count};
-            q_rq_busy <= 1'b1;
-          end else begin
-            m_desc_ar_addr <= q_sq_base + {42'd0, is_slot_reg, 6'd0};
-            m_desc_ar_bytes <= {is_count[2:0], 6'd0};
-            ck_index_reg[ck_free_index] <= q_sq_fetch;
-            q_sq_fetch <= q_sq_fetch + {12'd0, is_count};
-            q_sq_busy <= 1'b1;
-          end
+          send_ar_addr <= q_sq_base + {42'd0, is_slot_reg, 6'd0};
+          send_ar_bytes <= {is_count[2:0], 6'd0};
+          ck_index_reg[ck_free_index] <= q_sq_fetch;
+          q_sq_fetch <= q_sq_fetch + {12'd0, is_count};
+          q_sq_busy <= 1'b1;
           state_reg <= S_QWR;
         end
 
@@ -1254,11 +1228,7 @@ module vtr_wq_fetch #(
             state_reg <= S_RD_END;
           end else if (beat_error_reg) begin
             ck_fail_work <= 1'b1;
-            if (flag_reg) begin
-              q_rq_fetch <= ck_index_work;
-            end else begin
-              q_sq_fetch <= ck_index_work;
-            end
+            q_sq_fetch   <= ck_index_work;
             if (q_error) begin
               state_reg <= S_RD_END;
             end else begin
@@ -1266,8 +1236,6 @@ module vtr_wq_fetch #(
               flag_reg   <= 1'b0;
               state_reg  <= S_ERROR;
             end
-          end else if (flag_reg) begin
-            state_reg <= S_RD_RQ;
           end else if (q_error) begin
             ptr_reg    <= {PTR_W{1'b0}};
             word_reg   <= beat_send_word;
@@ -1339,36 +1307,6 @@ module vtr_wq_fetch #(
           end
         end
 
-        // A receive descriptor of a connection in error completes at once
-        // on the receive side, so its completion stays in ring order.
-        S_RD_RQ: begin
-          recv_valid <= 1'b1;
-          recv_code  <= q_error ? RECV_FLUSH : RECV_INSERT;
-          recv_seq   <= ck_index_work;
-          state_reg  <= S_RD_RQ_WAIT;
-        end
-
-        S_RD_RQ_WAIT: begin
-          if (recv_done) begin
-            if (recv_full) begin
-              ck_fail_work  <= 1'b1;
-              q_rq_fetch    <= ck_index_work;
-              q_rq_parked   <= 1'b1;
-              q_park_queued <= 1'b1;
-              park_push     <= !q_park_queued;
-              state_reg     <= S_RD_END;
-            end else begin
-              ck_index_work <= ck_index_work + 1'b1;
-              ck_count_work <= ck_count_work - 1'b1;
-              if (!ck_index_work[0] && ck_count_work != 4'd1) begin
-                state_reg <= S_RD_RQ;
-              end else begin
-                state_reg <= S_RD_END;
-              end
-            end
-          end
-        end
-
         S_RD_END: begin
           ck_index_reg[cookie_reg] <= ck_index_work;
           ck_count_reg[cookie_reg] <= ck_count_work;
@@ -1376,11 +1314,7 @@ module vtr_wq_fetch #(
           if (beat_last_reg) begin
             ck_busy_reg[cookie_reg] <= 1'b0;
             if (live) begin
-              if (ck_recv_reg[cookie_reg]) begin
-                q_rq_busy <= 1'b0;
-              end else begin
-                q_sq_busy <= 1'b0;
-              end
+              q_sq_busy <= 1'b0;
             end
           end
           state_reg <= live ? S_QWR : S_IDLE;
@@ -1723,6 +1657,9 @@ module vtr_wq_fetch #(
         S_FAULT: begin
           if (!live || q_error) begin
             state_reg <= S_IDLE;
+          end else if (report_reg) begin
+            flag_reg  <= 1'b0;
+            state_reg <= S_ERROR;
           end else begin
             q_error      <= 1'b1;
             q_err_named  <= flag_reg;
@@ -1769,18 +1706,15 @@ module vtr_wq_fetch #(
               q_sq_take        <= 16'd0;
               q_sq_done        <= 16'd0;
               q_rq_prod        <= 16'd0;
-              q_rq_fetch       <= 16'd0;
               q_bind           <= 16'd0;
               q_retire         <= 16'd0;
               q_sq_busy        <= 1'b0;
-              q_rq_busy        <= 1'b0;
               q_act_valid      <= 1'b0;
               q_err_named      <= 1'b0;
               q_err_seq        <= 16'd0;
               q_err_status     <= 8'd0;
               q_last_read      <= 1'b0;
               q_sq_parked      <= 1'b0;
-              q_rq_parked      <= 1'b0;
               q_acked          <= 16'd0;
               q_read_credit    <= 16'd0;
               q_swept          <= 16'd0;
@@ -1788,6 +1722,9 @@ module vtr_wq_fetch #(
               ignore_extra_reg <= db_drop_send && db_drop_recv;
               recv_valid       <= 1'b1;
               recv_code        <= RECV_CLEAR;
+              ring_valid       <= 1'b1;
+              ring_code        <= RING_CREATE;
+              ring_gen         <= gen_reg;
               state_reg        <= S_CMD_CLEAR;
             end
             CMD_DESTROY: begin
@@ -1912,10 +1849,16 @@ module vtr_wq_fetch #(
           end
         end
 
+        // The receive fetch closes the ring or turns it to flushing before
+        // the walk, and the walk stops at the first descriptor not cached.
         S_WK_RQ: begin
           recv_valid <= 1'b1;
           recv_code  <= RECV_WALK;
-          recv_seq   <= q_rq_fetch;
+          recv_seq   <= q_rq_prod;
+          ring_valid <= 1'b1;
+          ring_code  <= (op_reg == SRC_CMD[SRC_W-1:0] && cmd_op_reg == CMD_DESTROY) ?
+              RING_DESTROY : RING_ERROR;
+          ring_gen   <= q_gen;
           state_reg  <= S_WK_RQ_WAIT;
         end
 
@@ -1942,7 +1885,6 @@ module vtr_wq_fetch #(
           // A connection in error flushes what it reads at once, so it must
           // not wait for a freed entry. Its park queue entry stays.
           q_sq_parked <= 1'b0;
-          q_rq_parked <= 1'b0;
           state_reg   <= walk_ret_reg;
         end
 
@@ -1970,7 +1912,7 @@ module vtr_wq_fetch #(
             q_read_credit,
             q_acked,
             q_park_queued,
-            q_rq_parked,
+            1'b0,
             q_sq_parked,
             q_last_read,
             q_err_status,
@@ -1981,12 +1923,12 @@ module vtr_wq_fetch #(
             {(10 - READ_W) {1'b0}},
             q_act_head,
             q_act_valid,
-            q_queued || sq_need || rq_need,
-            q_rq_busy,
+            q_queued || sq_need,
+            1'b0,
             q_sq_busy,
             q_retire,
             q_bind,
-            q_rq_fetch,
+            16'd0,
             q_rq_prod,
             q_sq_done,
             q_sq_take,
@@ -2002,7 +1944,7 @@ module vtr_wq_fetch #(
             q_error,
             q_valid
           };
-          fetch_push <= !q_queued && (sq_need || rq_need);
+          fetch_push <= !q_queued && sq_need;
           fetch_push_conn <= conn_reg;
           state_reg <= S_IDLE;
         end
@@ -2015,7 +1957,8 @@ module vtr_wq_fetch #(
       // The command completes once every descriptor read that was in flight
       // at the end of its walk has returned, so no beat of the old
       // incarnation is left.
-      if (destroy_wait_reg && state_reg == S_IDLE && (destroy_snap_reg & ck_busy_reg) == 0) begin
+      if (destroy_wait_reg && state_reg == S_IDLE && (destroy_snap_reg & ck_busy_reg) == 0 &&
+          !recv_destroy_busy) begin
         destroy_wait_reg  <= 1'b0;
         m_cmd_done_valid  <= 1'b1;
         m_cmd_done_status <= 2'd0;
@@ -2222,7 +2165,7 @@ module vtr_wq_fetch #(
   assign hold_accept = accept && (grant[SRC_TX_FAULT] || grant[SRC_ACK_FAULT] ||
       grant[SRC_RX_FAULT] || grant[SRC_CMD] || (grant[SRC_RDATA] && s_desc_r_error));
   assign hold_accept_conn = grant[SRC_TX_FAULT] ? s_tx_fault_conn :
-      grant[SRC_ACK_FAULT] ? s_ack_fault_conn : grant[SRC_RX_FAULT] ? s_rx_fault_conn :
+      grant[SRC_ACK_FAULT] ? s_ack_fault_conn : grant[SRC_RX_FAULT] ? rx_fault_conn :
       grant[SRC_CMD] ? s_cmd_conn : ck_conn_reg[s_desc_r_cookie[COOKIE_W-1:0]];
   assign hold_engine = ((state_reg != S_IDLE) &&
       (op_reg == SRC_TX_FAULT[SRC_W-1:0] || op_reg == SRC_ACK_FAULT[SRC_W-1:0] ||
@@ -2234,11 +2177,48 @@ module vtr_wq_fetch #(
   wire             recv_cqe_valid;
   wire             recv_cqe_ready;
 
+  localparam RECV_COOKIE_W = $clog2(RECV_COOKIES);
+
+  wire                     recv_freed;
+  wire                     recheck_valid;
+  wire                     recheck_ready;
+  wire [       CONN_W-1:0] recheck_conn;
+  wire                     look_index_read;
+  wire [       CONN_W-1:0] look_index_conn;
+  wire [        SEQ_W-1:0] look_index;
+  wire                     fill_valid;
+  wire                     fill_ready;
+  wire                     fill_flush;
+  wire [       CONN_W-1:0] fill_conn;
+  wire [   `VTR_GEN_W-1:0] fill_gen;
+  wire [        SEQ_W-1:0] fill_seq;
+  wire [    `VTR_CQ_W-1:0] fill_cq;
+  wire [            191:0] fill_desc;
+  wire [RECV_COOKIE_W-1:0] fill_tag;
+  wire                     fill_result_valid;
+  wire                     fill_result_full;
+  wire [       CONN_W-1:0] fill_result_conn;
+  wire [   `VTR_GEN_W-1:0] fill_result_gen;
+  wire [        SEQ_W-1:0] fill_result_seq;
+  wire [RECV_COOKIE_W-1:0] fill_result_tag;
+  wire                     recv_ar_valid;
+  wire                     recv_ar_ready;
+  wire [             63:0] recv_ar_addr;
+  wire [              8:0] recv_ar_bytes;
+  wire [RECV_COOKIE_W-1:0] recv_ar_cookie;
+  wire                     recv_r_valid;
+  wire                     recv_r_ready;
+  wire                     fetch_fault_valid;
+  wire                     fetch_fault_ready;
+  wire [       CONN_W-1:0] fetch_fault_conn;
+  wire [   `VTR_GEN_W-1:0] fetch_fault_gen;
+
   vtr_wq_recv #(
       .CONN_COUNT(CONN_COUNT),
       .SETS      (RECV_SETS),
       .WAYS      (RECV_WAYS),
-      .CLEAR_W   (SWEEP_W)
+      .CLEAR_W   (SWEEP_W),
+      .TAG_W     (RECV_COOKIE_W)
   ) u_recv (
       .clk                 (clk),
       .rst                 (rst),
@@ -2272,23 +2252,141 @@ module vtr_wq_fetch #(
       .s_op_conn           (conn_reg),
       .s_op_gen            (q_gen),
       .s_op_seq            (recv_seq),
-      .s_op_cq             (q_recv_cq),
       .s_op_cqe            (cqe_mode_reg),
-      .s_op_desc           (rq_half[191:0]),
       .m_op_done           (recv_done),
-      .m_op_full           (recv_full),
+      .s_fill_valid        (fill_valid),
+      .s_fill_ready        (fill_ready),
+      .s_fill_flush        (fill_flush),
+      .s_fill_conn         (fill_conn),
+      .s_fill_gen          (fill_gen),
+      .s_fill_seq          (fill_seq),
+      .s_fill_cq           (fill_cq),
+      .s_fill_desc         (fill_desc),
+      .s_fill_tag          (fill_tag),
+      .m_fill_valid        (fill_result_valid),
+      .m_fill_full         (fill_result_full),
+      .m_fill_conn         (fill_result_conn),
+      .m_fill_gen          (fill_result_gen),
+      .m_fill_seq          (fill_result_seq),
+      .m_fill_tag          (fill_result_tag),
       .s_state_read        (qs_en || query_read),
       .s_state_conn        (qs_en ? qs_addr : query_conn),
       .m_state_rq_done     (recv_rq_done),
-      .m_state_rq_look     (recv_rq_look),
+      .s_look_index_read   (look_index_read),
+      .s_look_index_conn   (look_index_conn),
+      .m_look_index        (look_index),
       .m_cqe_valid         (recv_cqe_valid),
       .m_cqe_ready         (recv_cqe_ready),
       .m_cqe_data          (recv_cqe_data),
       .m_freed             (recv_freed),
       .m_recheck_valid     (recheck_valid),
-      .m_recheck_ready     (recheck_pop),
+      .m_recheck_ready     (recheck_ready),
       .m_recheck_conn      (recheck_conn)
   );
+
+  // RECEIVE FETCH
+  vtr_wq_rfetch #(
+      .CONN_COUNT(CONN_COUNT),
+      .COOKIES   (RECV_COOKIES),
+      .CLEAR_W   (SWEEP_W)
+  ) u_rfetch (
+      .clk            (clk),
+      .rst            (rst),
+      .init_done      (init_done_reg),
+      .cfg_recv_credit(cfg_recv_credit),
+      .clear_valid    (sweeping),
+      .clear_index    (sweep_reg),
+      .s_ring_valid   (ring_valid),
+      .s_ring_code    (ring_code),
+      .s_ring_conn    (conn_reg),
+      .s_ring_gen     (ring_gen),
+      .s_ring_base    (cmd_rq_base_reg),
+      .s_ring_log     (cmd_rq_log_reg),
+      .s_ring_cq      (cmd_recv_cq_reg),
+      .s_ring_index   (ring_index),
+      .s_recheck_valid(recheck_valid),
+      .s_recheck_ready(recheck_ready),
+      .s_recheck_conn (recheck_conn),
+      .freed          (recv_freed),
+      .m_look_read    (look_index_read),
+      .m_look_conn    (look_index_conn),
+      .s_look_index   (look_index),
+      .m_ar_valid     (recv_ar_valid),
+      .m_ar_ready     (recv_ar_ready),
+      .m_ar_addr      (recv_ar_addr),
+      .m_ar_bytes     (recv_ar_bytes),
+      .m_ar_cookie    (recv_ar_cookie),
+      .s_r_valid      (recv_r_valid),
+      .s_r_ready      (recv_r_ready),
+      .s_r_cookie     (s_desc_r_cookie[RECV_COOKIE_W-1:0]),
+      .s_r_data       (s_desc_r_data),
+      .s_r_last       (s_desc_r_last),
+      .s_r_error      (s_desc_r_error),
+      .m_fill_valid   (fill_valid),
+      .m_fill_ready   (fill_ready),
+      .m_fill_flush   (fill_flush),
+      .m_fill_conn    (fill_conn),
+      .m_fill_gen     (fill_gen),
+      .m_fill_seq     (fill_seq),
+      .m_fill_cq      (fill_cq),
+      .m_fill_desc    (fill_desc),
+      .m_fill_tag     (fill_tag),
+      .s_result_valid (fill_result_valid),
+      .s_result_full  (fill_result_full),
+      .s_result_conn  (fill_result_conn),
+      .s_result_gen   (fill_result_gen),
+      .s_result_seq   (fill_result_seq),
+      .s_result_tag   (fill_result_tag),
+      .m_fault_valid  (fetch_fault_valid),
+      .m_fault_ready  (fetch_fault_ready),
+      .m_fault_conn   (fetch_fault_conn),
+      .m_fault_gen    (fetch_fault_gen),
+      .m_destroy_busy (recv_destroy_busy)
+  );
+
+  // DESCRIPTOR READ PORT
+  // Send and receive reads take turns on the port, and the choice holds
+  // while the port waits. Cookies of receive reads have bit 7 set.
+  reg  ar_hold_reg;
+  reg  ar_pick_recv_reg;
+  wire ar_pick_recv;
+
+  assign ar_pick_recv = ar_hold_reg ? ar_pick_recv_reg :
+      (recv_ar_valid && (!send_ar_valid || !ar_pick_recv_reg));
+  assign m_desc_ar_valid = ar_pick_recv ? recv_ar_valid : send_ar_valid;
+  assign m_desc_ar_addr = ar_pick_recv ? recv_ar_addr : send_ar_addr;
+  assign m_desc_ar_bytes = ar_pick_recv ? recv_ar_bytes : send_ar_bytes;
+  assign m_desc_ar_cookie = ar_pick_recv ?
+      {1'b1, {(7 - RECV_COOKIE_W) {1'b0}}, recv_ar_cookie} : send_ar_cookie;
+  assign recv_ar_ready = ar_pick_recv && m_desc_ar_ready;
+  assign send_ar_ready = !ar_pick_recv && m_desc_ar_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ar_hold_reg      <= 1'b0;
+      ar_pick_recv_reg <= 1'b0;
+    end else begin
+      ar_hold_reg <= m_desc_ar_valid && !m_desc_ar_ready;
+      if (m_desc_ar_valid) begin
+        ar_pick_recv_reg <= ar_pick_recv;
+      end
+    end
+  end
+
+  assign recv_r_valid = s_desc_r_valid && s_desc_r_cookie[7];
+  assign s_desc_r_ready = s_desc_r_cookie[7] ? recv_r_ready : send_r_ready;
+
+  // FAULT MERGE
+  // A host read error of the receive fetch goes in ahead of the receive
+  // path's faults, and the engine reports it on m_error. Its beat is taken
+  // in the same cycle.
+  assign rx_fault_fetch = fetch_fault_valid;
+  assign rx_fault_valid = fetch_fault_valid || s_rx_fault_valid;
+  assign rx_fault_conn = fetch_fault_valid ? fetch_fault_conn : s_rx_fault_conn;
+  assign rx_fault_gen = fetch_fault_valid ? fetch_fault_gen : s_rx_fault_gen;
+  assign rx_fault_status = fetch_fault_valid ? `VTR_ST_HOST_ERROR : s_rx_fault_status;
+  assign fetch_fault_ready = fetch_fault_valid && rx_fault_ready;
+  assign s_rx_fault_ready = !fetch_fault_valid && rx_fault_ready;
 
   // COMPLETION MERGE
   // Send and receive completions go to different rings, so they take turns.

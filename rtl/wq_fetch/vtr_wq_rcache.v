@@ -132,6 +132,35 @@ module vtr_wq_rcache #(
     end
   end
 
+  // REFUSED INSERTS
+  // An insert right behind a refused one of its connection is refused too,
+  // although its set may have room. Inserts of a connection come in ring
+  // order and the client sees a refusal two cycles late, so this keeps a
+  // later descriptor from being cached while an earlier one is missing.
+  reg               refused;
+  reg               refuse_reg;
+  reg  [CONN_W-1:0] refuse_conn_reg;
+  reg               refuse_old_reg;
+  reg  [CONN_W-1:0] refuse_old_conn_reg;
+  wire [CONN_W-1:0] read_conn;
+  wire              insert_blocked;
+
+  assign read_conn = read_tag_reg[TAG_W-1-:CONN_W];
+  assign insert_blocked = (refuse_reg && refuse_conn_reg == read_conn) ||
+      (refuse_old_reg && refuse_old_conn_reg == read_conn);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      refuse_reg     <= 1'b0;
+      refuse_old_reg <= 1'b0;
+    end else begin
+      refuse_reg     <= refused;
+      refuse_old_reg <= refuse_reg;
+    end
+    refuse_conn_reg     <= read_conn;
+    refuse_old_conn_reg <= refuse_conn_reg;
+  end
+
   // UPDATE
   reg [WORD_W-1:0] new_word;
   reg              new_write;
@@ -139,7 +168,8 @@ module vtr_wq_rcache #(
   always @* begin
     new_word  = word;
     new_write = 1'b0;
-    if (read_valid_reg && read_code_reg == CODE_INSERT && free_found) begin
+    refused   = read_valid_reg && read_code_reg == CODE_INSERT && (!free_found || insert_blocked);
+    if (read_valid_reg && read_code_reg == CODE_INSERT && free_found && !insert_blocked) begin
       new_word[free_way*ENTRY_W+:ENTRY_W] = {1'b1, read_tag_reg, read_data_reg};
       new_write = 1'b1;
     end
@@ -165,7 +195,7 @@ module vtr_wq_rcache #(
     history_set_reg  <= write_set_reg;
     history_word_reg <= write_word_reg;
     m_hit            <= (read_code_reg != CODE_PASS) && match_found;
-    m_full           <= !free_found;
+    m_full           <= !free_found || insert_blocked;
     m_data           <= (read_code_reg == CODE_PASS) ? read_data_reg : match_data;
     m_context        <= read_context_reg;
   end

@@ -1,4 +1,4 @@
-// Receive side of the work-queue fetch: the descriptor cache, consume, flush walk and receive done index.
+// Receive side of the work-queue fetch: the descriptor cache, insert, consume, flush walk and receive done index.
 `include "vtr_defs.vh"
 
 module vtr_wq_recv #(
@@ -6,6 +6,7 @@ module vtr_wq_recv #(
     parameter SETS = 256,
     parameter WAYS = 4,
     parameter CLEAR_W = 13,
+    parameter TAG_W = 4,  // carried with an insert to its result
     parameter CONN_W = $clog2(CONN_COUNT),  // derived
     parameter CQE_W = CONN_W + `VTR_GEN_W + `VTR_CQ_W + 1 + 8 + `VTR_ST_W + 64 + 32 + 16  // derived
 ) (
@@ -38,7 +39,7 @@ module vtr_wq_recv #(
     input  wire [`VTR_MSG_SEQ_W-1:0] s_consume_seq,
     input  wire [    `VTR_LEN_W-1:0] s_consume_byte_count,
 
-    // Connections whose lookups and consumes wait for a walk
+    // Connections whose lookups, consumes and inserts wait for a walk
     input wire              hold_accept,
     input wire [CONN_W-1:0] hold_accept_conn,
     input wire              hold_engine,
@@ -50,18 +51,36 @@ module vtr_wq_recv #(
     input  wire [               1:0] s_op_code,
     input  wire [        CONN_W-1:0] s_op_conn,
     input  wire [    `VTR_GEN_W-1:0] s_op_gen,
-    input  wire [`VTR_MSG_SEQ_W-1:0] s_op_seq,    // descriptor index, or fetch index of a walk
-    input  wire [     `VTR_CQ_W-1:0] s_op_cq,
+    input  wire [`VTR_MSG_SEQ_W-1:0] s_op_seq,    // limit of a walk
     input  wire                      s_op_cqe,    // the walk writes completions
-    input  wire [             191:0] s_op_desc,
     output reg                       m_op_done,
-    output reg                       m_op_full,
 
-    // Done and look index read, one cycle latency
+    // Fetched descriptor from the receive fetch, inserted or flushed at once
+    input  wire                      s_fill_valid,
+    output wire                      s_fill_ready,
+    input  wire                      s_fill_flush,
+    input  wire [        CONN_W-1:0] s_fill_conn,
+    input  wire [    `VTR_GEN_W-1:0] s_fill_gen,
+    input  wire [`VTR_MSG_SEQ_W-1:0] s_fill_seq,
+    input  wire [     `VTR_CQ_W-1:0] s_fill_cq,
+    input  wire [             191:0] s_fill_desc,
+    input  wire [         TAG_W-1:0] s_fill_tag,
+    output reg                       m_fill_valid,
+    output reg                       m_fill_full,
+    output reg  [        CONN_W-1:0] m_fill_conn,
+    output reg  [    `VTR_GEN_W-1:0] m_fill_gen,
+    output reg  [`VTR_MSG_SEQ_W-1:0] m_fill_seq,
+    output reg  [         TAG_W-1:0] m_fill_tag,
+
+    // Done index read, one cycle latency
     input  wire                      s_state_read,
     input  wire [        CONN_W-1:0] s_state_conn,
     output wire [`VTR_MSG_SEQ_W-1:0] m_state_rq_done,
-    output wire [`VTR_MSG_SEQ_W-1:0] m_state_rq_look,
+
+    // Look index read by the receive fetch, one cycle latency
+    input  wire                      s_look_index_read,
+    input  wire [        CONN_W-1:0] s_look_index_conn,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_look_index,
 
     // Completions
     output wire             m_cqe_valid,
@@ -79,10 +98,7 @@ module vtr_wq_recv #(
   localparam SET_W = $clog2(SETS);
   localparam DATA_W = `VTR_CQ_W + 192;
 
-  localparam OP_INSERT = 2'd0;
-  localparam OP_FLUSH = 2'd1;
-  localparam OP_WALK = 2'd2;
-  localparam OP_CLEAR = 2'd3;
+  localparam OP_WALK = 2'd2;  // else clear the done and look indices
 
   localparam CODE_LOOK = 2'd0;
   localparam CODE_INSERT = 2'd1;
@@ -100,6 +116,7 @@ module vtr_wq_recv #(
   localparam CLIENT_LOOK = 2'd0;
   localparam CLIENT_CONSUME = 2'd1;
   localparam CLIENT_ENGINE = 2'd2;
+  localparam CLIENT_FILL = 2'd3;
 
   localparam W_IDLE = 2'd0;
   localparam W_DRAIN = 2'd1;
@@ -109,7 +126,7 @@ module vtr_wq_recv #(
   localparam CQE_DEPTH = 4;
   localparam CQE_COUNT_W = $clog2(CQE_DEPTH + 1);
 
-  localparam CONTEXT_W = 3 + CONN_W + `VTR_GEN_W + SEQ_W + `VTR_LEN_W + 1;
+  localparam CONTEXT_W = 3 + CONN_W + `VTR_GEN_W + SEQ_W + `VTR_LEN_W + 1 + TAG_W;
 
   // ==========================================================================
   // WALKER
@@ -135,13 +152,17 @@ module vtr_wq_recv #(
   reg                    stage2_cqe_reg;
   reg                    stage1_state_reg;  // may write the done index
   reg                    stage2_state_reg;
+  reg                    stage1_fill_reg;  // an insert or flush of a fetched descriptor
+  reg                    stage2_fill_reg;
   wire [CQE_COUNT_W-1:0] cqe_count;
   wire                   cqe_room;
   wire                   look_held;
   wire                   consume_held;
+  wire                   fill_held;
   wire                   look_request;
   wire                   consume_request;
   wire                   engine_request;
+  wire                   fill_request;
   wire                   walk_request;
   reg  [            1:0] pick;
   reg                    pick_valid;
@@ -151,58 +172,62 @@ module vtr_wq_recv #(
   assign cqe_room = ({1'b0, cqe_count} + {{CQE_COUNT_W{1'b0}}, stage1_cqe_reg} +
       {{CQE_COUNT_W{1'b0}}, stage2_cqe_reg}) < CQE_DEPTH[CQE_COUNT_W:0];
 
-  assign look_held = (hold_accept && s_look_conn == hold_accept_conn) ||
-      (hold_engine && s_look_conn == hold_engine_conn);
-  assign consume_held = (hold_accept && s_consume_conn == hold_accept_conn) ||
-      (hold_engine && s_consume_conn == hold_engine_conn);
+  function held_by;
+    input [CONN_W-1:0] conn;
+    begin
+      held_by = (hold_accept && conn == hold_accept_conn) ||
+          (hold_engine && conn == hold_engine_conn);
+    end
+  endfunction
+
+  assign look_held = held_by(s_look_conn);
+  assign consume_held = held_by(s_consume_conn);
+  assign fill_held = held_by(s_fill_conn);
   assign look_request = init_done && s_look_valid && !look_held && !look_busy_reg && !m_look_valid;
   assign consume_request = init_done && s_consume_valid && !consume_held && cqe_room &&
       (walk_state_reg == W_IDLE);
   assign walk_request = (walk_state_reg == W_STEP) && (walk_seq_reg != walk_limit_reg) && cqe_room;
   assign engine_request = walk_request ||
       (init_done && s_op_valid && (s_op_code != OP_WALK) && (walk_state_reg == W_IDLE) &&
-       !engine_busy_reg && (cqe_room || s_op_code != OP_FLUSH));
+       !engine_busy_reg);
+  assign fill_request = init_done && s_fill_valid && !fill_held && (cqe_room || !s_fill_flush);
+
+  // Round robin, starting after the client taken last
+  reg [3:0] client_request;
+  reg [1:0] client_index;
+  integer   c;
 
   always @* begin
-    pick_valid = 1'b1;
+    client_request = {fill_request, engine_request, consume_request, look_request};
+    pick_valid = 1'b0;
     pick = CLIENT_LOOK;
-    case (last_client_reg)
-      CLIENT_LOOK: begin
-        if (consume_request) pick = CLIENT_CONSUME;
-        else if (engine_request) pick = CLIENT_ENGINE;
-        else if (look_request) pick = CLIENT_LOOK;
-        else pick_valid = 1'b0;
+    for (c = 4; c >= 1; c = c - 1) begin
+      client_index = last_client_reg + c[1:0];
+      if (client_request[client_index]) begin
+        pick_valid = 1'b1;
+        pick = client_index;
       end
-      CLIENT_CONSUME: begin
-        if (engine_request) pick = CLIENT_ENGINE;
-        else if (look_request) pick = CLIENT_LOOK;
-        else if (consume_request) pick = CLIENT_CONSUME;
-        else pick_valid = 1'b0;
-      end
-      default: begin
-        if (look_request) pick = CLIENT_LOOK;
-        else if (consume_request) pick = CLIENT_CONSUME;
-        else if (engine_request) pick = CLIENT_ENGINE;
-        else pick_valid = 1'b0;
-      end
-    endcase
+    end
   end
 
   wire take_look;
   wire take_consume;
   wire take_engine;
+  wire take_fill;
   wire take_walk_step;
   wire take_walk;
 
   assign take_look = pick_valid && pick == CLIENT_LOOK;
   assign take_consume = pick_valid && pick == CLIENT_CONSUME;
   assign take_engine = pick_valid && pick == CLIENT_ENGINE;
+  assign take_fill = pick_valid && pick == CLIENT_FILL;
   assign take_walk_step = take_engine && walk_request;
   assign take_walk = init_done && s_op_valid && (s_op_code == OP_WALK) &&
       (walk_state_reg == W_IDLE) && !engine_busy_reg;
 
   assign s_look_ready = take_look;
   assign s_consume_ready = take_consume;
+  assign s_fill_ready = take_fill;
   assign s_op_ready = (take_engine && !walk_request) || take_walk;
 
   // ==========================================================================
@@ -219,7 +244,7 @@ module vtr_wq_recv #(
   reg                  cache_cqe;
 
   always @* begin
-    cache_valid = take_look || take_consume || take_engine;
+    cache_valid = take_look || take_consume || take_engine || take_fill;
     cache_code  = CODE_LOOK;
     cache_kind  = KIND_LOOK;
     cache_conn  = s_look_conn;
@@ -227,6 +252,14 @@ module vtr_wq_recv #(
     cache_seq   = s_look_seq;
     cache_bytes = s_consume_byte_count;
     cache_cqe   = 1'b0;
+    if (take_fill) begin
+      cache_code = s_fill_flush ? CODE_PASS : CODE_INSERT;
+      cache_kind = s_fill_flush ? KIND_FLUSH : KIND_INSERT;
+      cache_conn = s_fill_conn;
+      cache_gen  = s_fill_gen;
+      cache_seq  = s_fill_seq;
+      cache_cqe  = s_fill_flush;
+    end
     if (take_consume) begin
       cache_code = CODE_REMOVE;
       cache_kind = KIND_CONSUME;
@@ -246,23 +279,8 @@ module vtr_wq_recv #(
       cache_conn = s_op_conn;
       cache_gen  = s_op_gen;
       cache_seq  = s_op_seq;
-      case (s_op_code)
-        OP_INSERT: begin
-          cache_code = CODE_INSERT;
-          cache_kind = KIND_INSERT;
-        end
-        OP_FLUSH: begin
-          cache_code = CODE_PASS;
-          cache_kind = KIND_FLUSH;
-          cache_cqe  = 1'b1;
-        end
-        OP_CLEAR: begin
-          cache_code = CODE_PASS;
-          cache_kind = KIND_CLEAR;
-        end
-        default: begin
-        end
-      endcase
+      cache_code = CODE_PASS;
+      cache_kind = KIND_CLEAR;
     end
   end
 
@@ -292,8 +310,8 @@ module vtr_wq_recv #(
       .s_conn     (cache_conn),
       .s_gen      (cache_gen),
       .s_seq      (cache_seq),
-      .s_data     ({s_op_cq, s_op_desc}),
-      .s_context  ({cache_kind, cache_conn, cache_gen, cache_seq, cache_bytes, cache_cqe}),
+      .s_data     ({s_fill_cq, s_fill_desc}),
+      .s_context  ({cache_kind, cache_conn, cache_gen, cache_seq, cache_bytes, cache_cqe, s_fill_tag}),
       .m_valid    (result_valid),
       .m_hit      (result_hit),
       .m_full     (result_full),
@@ -307,8 +325,9 @@ module vtr_wq_recv #(
   wire [     SEQ_W-1:0] result_seq;
   wire [`VTR_LEN_W-1:0] result_bytes;
   wire                  result_cqe;
+  wire [     TAG_W-1:0] result_tag;
 
-  assign {result_kind, result_conn, result_gen, result_seq, result_bytes, result_cqe} =
+  assign {result_kind, result_conn, result_gen, result_seq, result_bytes, result_cqe, result_tag} =
       result_context;
 
   // ==========================================================================
@@ -389,6 +408,14 @@ module vtr_wq_recv #(
   end
 
   always @(posedge clk) begin
+    m_fill_full <= result_kind == KIND_INSERT && result_full;
+    m_fill_conn <= result_conn;
+    m_fill_gen  <= result_gen;
+    m_fill_seq  <= result_seq;
+    m_fill_tag  <= result_tag;
+  end
+
+  always @(posedge clk) begin
     look_read_reg <= take_look;
     if (look_read_reg) begin
       look_old_reg <= look_old;
@@ -406,6 +433,9 @@ module vtr_wq_recv #(
       stage2_cqe_reg   <= 1'b0;
       stage1_state_reg <= 1'b0;
       stage2_state_reg <= 1'b0;
+      stage1_fill_reg  <= 1'b0;
+      stage2_fill_reg  <= 1'b0;
+      m_fill_valid     <= 1'b0;
       m_look_valid     <= 1'b0;
       m_freed          <= 1'b0;
       walk_state_reg   <= W_IDLE;
@@ -418,6 +448,8 @@ module vtr_wq_recv #(
       stage2_cqe_reg   <= stage1_cqe_reg;
       stage1_state_reg <= cache_valid && (cache_kind != KIND_LOOK && cache_kind != KIND_INSERT);
       stage2_state_reg <= stage1_state_reg;
+      stage1_fill_reg  <= take_fill;
+      stage2_fill_reg  <= stage1_fill_reg;
 
       if (take_look) begin
         look_busy_reg <= 1'b1;
@@ -425,6 +457,7 @@ module vtr_wq_recv #(
       if (take_engine && !take_walk_step) begin
         engine_busy_reg <= 1'b1;
       end
+      m_fill_valid <= result_valid && stage2_fill_reg;
 
       if (m_look_valid && m_look_ready) begin
         m_look_valid <= 1'b0;
@@ -437,11 +470,9 @@ module vtr_wq_recv #(
         m_look_key    <= result_data[`VTR_RDESC_KEY];
         m_look_length <= result_data[`VTR_RDESC_LENGTH];
       end
-      if (result_valid && (result_kind == KIND_INSERT || result_kind == KIND_FLUSH ||
-                           result_kind == KIND_CLEAR)) begin
+      if (result_valid && result_kind == KIND_CLEAR) begin
         engine_busy_reg <= 1'b0;
         m_op_done       <= 1'b1;
-        m_op_full       <= (result_kind == KIND_INSERT) && result_full;
       end
 
       // WALK
@@ -470,7 +501,6 @@ module vtr_wq_recv #(
         W_STEP: begin
           if (walk_seq_reg == walk_limit_reg) begin
             m_op_done      <= 1'b1;
-            m_op_full      <= 1'b0;
             walk_state_reg <= W_IDLE;
           end else if (take_walk_step) begin
             walk_state_reg <= W_WAIT;
@@ -483,7 +513,6 @@ module vtr_wq_recv #(
               walk_state_reg <= W_STEP;
             end else begin
               m_op_done      <= 1'b1;
-              m_op_full      <= 1'b0;
               walk_state_reg <= W_IDLE;
             end
           end
@@ -534,7 +563,8 @@ module vtr_wq_recv #(
       .rdata(walk_rq_done)
   );
 
-  // Two copies of the look index: one read by the engine, one by lookups.
+  // Two copies of the look index: one read by the receive fetch, one by
+  // lookups.
   wire              look_write;
   wire [CONN_W-1:0] look_waddr;
   wire [ SEQ_W-1:0] look_wvalue;
@@ -551,9 +581,9 @@ module vtr_wq_recv #(
       .we   (look_write),
       .waddr(look_waddr),
       .wdata(look_wvalue),
-      .re   (s_state_read),
-      .raddr(s_state_conn),
-      .rdata(m_state_rq_look)
+      .re   (s_look_index_read),
+      .raddr(s_look_index_conn),
+      .rdata(m_look_index)
   );
 
   vtr_ram_1r1w #(
@@ -606,8 +636,8 @@ module vtr_wq_recv #(
   // FETCH RECHECK
   // ==========================================================================
 
-  // A lookup that moves the look index returns fetch credit, so the engine
-  // looks at the connection again. Connections merge while they wait, so the
+  // A lookup that moves the look index returns fetch credit, so the receive
+  // fetch looks at the connection again. Connections merge while they wait, so the
   // queue never refuses.
   wire recheck_push;
   wire recheck_space;
