@@ -207,3 +207,194 @@ Second review
        a look-ahead port, with at least eight walks outstanding. Placement
        itself stays in order after the CRC check.
      - ``top_throughput`` and ``top_rx_small`` (written; not yet passing).
+
+Review of the work-queue fetch's take and retire pipelines
+----------------------------------------------------------
+
+The plan for moving the send side's take and retire out of the engine
+(:doc:`arch/wq_fetch`, "Take and retire pipelines") was reviewed in the
+same way before its RTL was written. Every finding changed the plan. Only
+the map pipeline and the retire stream are built so far, so most rows name
+the test that the pipeline must pass when it is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A take binds a fetched READ before the store read shows its opcode,
+       so the ``MSG`` entry has no READ bit and a retire with no credit
+       completes the READ before its response is placed. A malformed
+       descriptor is bound the same way, and a second lookup hits it.
+     - high
+     - Each send descriptor is decoded when it is fetched, and a READ bit
+       and a malformed bit are kept per send slot beside its link and read
+       with the list head. A malformed head misses without binding.
+     - Not built. ``wq_fetch_retire_reads`` and ``wq_fetch_errors``
+       (malformed descriptors) must pass on the take pipeline.
+   * - 2
+     - A take pops the last fetched descriptor of a connection in the
+       cycle the fetch appends the next one and writes the old tail's link,
+       so the new head is a stray slot.
+     - high
+     - Each list has one owner. The take pipeline keeps head, tail and
+       count, and a fetched descriptor or an activation enters it as an
+       append operation, ordered against takes by the same forwarding as a
+       take after a take.
+     - Not built. To be covered by a directed case in ``wq_fetch_rate``
+       (a take and an append of one connection in one cycle).
+   * - 3
+     - A held READ cancels the operations behind it and nothing sweeps the
+       read work behind it, so both ends refuse each other's
+       READ_REQUESTs with RNR and stop.
+     - high
+     - The operations behind a held READ go on as sweep operations that
+       remove only read work entries and free their slots, with
+       ``q_swept`` in the retire state. The built retire stream stops and
+       the engine then sweeps as before.
+     - ``wq_fetch_read_hold``, ``top_read_flood`` and
+       ``top_read_flood_small`` on the retire stream.
+   * - 4
+     - Two retires of one connection back to back. The second reads the
+       retire state before the first has written it and loses done-index
+       counts or READ credit.
+     - high
+     - A retire of a connection with a retire in flight waits until that
+       one has written its state.
+     - Holds in the built stream, where the engine serves one retire
+       request at a time. Not built for the pipeline.
+   * - 5
+     - The send done index is written at the end of a long retire, so a
+       doorbell taken in between is judged against a stale consumer index
+       and ignored, and a query answers below its bound.
+     - high
+     - The done index is written in the cycle each outcome is decided and
+       its CQE pushed, by the retire and by the walk.
+     - Not built. The built stream keeps the index in the engine's working
+       copy, which the query reads, and ``wq_fetch_basic`` checks the bound.
+   * - 6
+     - Retires of different connections every cycle leave the query no
+       read cycle on the retire RAM, against the eight cycles of the
+       specification.
+     - medium
+     - A second copy of the send done index is written with the first and
+       read only by the query, as on the receive side.
+     - Not built. The query checks of every unit test apply.
+   * - 7
+     - A take of generation 4 queued before a destroy and create reaches
+       a take pipeline that keeps no generation, and binds the new
+       incarnation's first descriptor.
+     - high
+     - The take and retire RAMs keep copies of the generation and error
+       state, written by the engine under its hold at create, destroy and
+       the start of a flush. Every shared structure is listed with its
+       arbiter.
+     - Not built. ``wq_fetch_destroy`` and ``wq_fetch_errors`` must pass.
+   * - 8
+     - A retire streams signaled messages while ``m_cqe`` is held and the
+       CQE queue is nearly full, so removed messages have nowhere to put
+       their CQEs.
+     - high
+     - A message enters the map only while the CQE queue has room for it
+       and for every completion still in flight. The built stream does
+       this with an eight-entry queue.
+     - ``wq_fetch_hang`` (CQEs held for 8,000 cycles) on the stream.
+   * - 9
+     - A fault's flush pushes its CQE ahead of a retire's pending
+       ``SUCCESS`` CQE of an earlier message of the same connection.
+     - high
+     - A retire counts as in flight until its CQE is pushed and its done
+       index written, and the engine waits for that before the walk.
+     - Holds in the built stream, which ends only when its count of
+       operations in flight is zero. ``wq_fetch_errors``.
+   * - 10
+     - Holding the takes and retires of a connection being flushed at the
+       port stops every other connection behind them for the whole walk.
+     - medium
+     - From the cycle the fault is taken, takes of the connection miss and
+       its retires are dropped, as the specification asks of a connection
+       in error. Only operations already inside drain.
+     - Not built.
+   * - 11
+     - A take accepted in the cycle the engine takes a fault of its
+       connection can hit in one build and miss in another.
+     - low
+     - A take accepted in or after the cycle of the fault misses, compared
+       in the acceptance cycle.
+     - Not built. The bench's model already applies a host read error
+       after a lookup taken before it.
+   * - 12
+     - Takes every cycle, some of them retries into a full set, hold the
+       retire that would free a way off the map, so the retries go on for
+       ever, or hold off the flush walk.
+     - medium
+     - Fixed priority on the map: engine, then retire, then take.
+     - Not built. ``wq_fetch_crowd`` must pass.
+   * - 13
+     - The retire stream that was taken back lowered ``top_recovery``
+       goodput below its target, and the plan rebuilt it unchanged.
+     - medium
+     - The stream is built again and the loss traced on it. The seed lost
+       the last packet of a connection's last message, which only the
+       retransmission timer recovers, and no fault of the stream was found
+       (see the design note, "Retire").
+     - ``top_recovery`` on seeds 1 to 6 in the team simulator (seed 2
+       still misses), and ``top_recovery_tail``, which drops such a
+       packet on purpose.
+   * - 14
+     - The send store has one port, and a take needs a read of the
+       descriptor and a write of ``first_psn`` and the message id.
+     - medium
+     - The store is split by user: the body written by the fetch and read
+       by the take, the completion fields read by the retire and the walk,
+       and the binding fields in a RAM indexed by the map pointer.
+     - Not built. ``wq_fetch_rate`` measures the take rate.
+   * - 15
+     - One take and one retired message a cycle need two map operations a
+       cycle on one pipeline.
+     - medium
+     - The map is split into two banks by a set bit, each with its own
+       pipeline. The target stays one of each a cycle.
+     - Not built. ``wq_fetch_rate`` measures both rates.
+   * - 16
+     - An operation two cycles behind another on the same set reads the
+       old word and writes over the first one's entry.
+     - low
+     - The compare stage forwards the two words written last, newest
+       first, and a cancelled operation writes nothing.
+     - ``wq_fetch_map`` (random operations one a cycle on 16 sets) and the
+       built stream, whose cancelled operations keep their entries.
+   * - 17
+     - A take in the cycle a descriptor is appended sees it in one build
+       and not in another.
+     - low
+     - A take sees every append whose link and count were written before
+       its first stage, and the fetch index is published last.
+     - Not built.
+   * - 18
+     - The take state and retire RAMs are not in the reset sweep, so a
+       query after reset answers an old done index.
+     - low
+     - Both are cleared by the sweep, and every stage's valid bit is reset.
+     - Not built. ``wq_fetch_reset`` queries in the first cycle after
+       reset.
+   * - 19
+     - Removing the ``SQ`` kind takes away the last-way rule, and
+       ``wq_fetch_map`` can no longer meet its pass condition.
+     - low
+     - The rule goes with the ``SQ`` kind, the specification's paragraph is
+       rewritten, and the test's condition changes in the same change.
+     - Not built.
+   * - 20
+     - With several takes in flight and ``m_sdesc`` not ready, the answers
+       behind the first have nowhere to go.
+     - medium
+     - An answer queue as deep as the takes in flight, and a take is
+       accepted only while it has room.
+     - Not built. The builder model of the unit bench holds ready low at
+       random.

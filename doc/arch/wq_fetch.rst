@@ -94,15 +94,24 @@ the ``MSG`` key, and a read work item by inserting a ``MSG`` entry. The
 ``MSG`` set is written first and the source set is read afterwards, so a
 move inside one set needs no special case.
 
+The map is a pipeline on a RAM with one read and one write port. It takes
+one operation a cycle, reads the set in that cycle, compares and decides in
+the next, writes the set in the third, and answers in order two cycles
+after taking the operation. The two operations ahead of one can still be
+writing its set, because the RAM returns the old word for a set written in
+the cycle it is read. The compare stage therefore takes the set from the
+newer of their write registers when the set matches.
+
 Operation
 ---------
 
 Every send-side operation runs in one engine, one at a time, picked round
 robin among the waiting inputs, so the queue state, the map and the stores
 have no read-modify-write hazards. An operation reads the queue state word
-in its first cycles and writes it in its last. A map access takes three
-cycles. Acting on a doorbell takes about 7 cycles, a lookup that hits about
-12, a take 21, a retire about 10 per message and a descriptor beat about 10.
+in its first cycles and writes it in its last. The map answers an access
+two cycles after taking it. Acting on a doorbell takes about 7 cycles, a
+lookup that hits about 12, a take 21, a retire of 8 messages about 20 and
+a descriptor beat about 10.
 
 Six paths stay outside the engine. Doorbells and wake-ups must never wait
 for it, the receive side (admission lookups and consumes) needs two
@@ -224,14 +233,39 @@ Retire
   clear the limit and the credit, and a connection in error ignores
   retire requests because its walk completes everything.
 
-  When the walk stops at a held READ, the engine sweeps on from the next
-  message to the limit. A read work item found there frees its slot and
-  loses its map entry, and send descriptors and READs are left for the
-  walk, which later finds no entry for a swept item and steps over it.
-  The queue state keeps the end of the last sweep (``q_swept``), so a
-  message is looked up by the sweep at most once per hold and the next
-  sweep starts there. A swept item costs two map accesses and any other
-  message one.
+  The messages of a request go through the map as a stream, one a cycle.
+  The map decides each removal in sequence order against the credit left
+  by the messages ahead, so a READ that retires has taken its credit
+  before the next message is compared. A READ kept for want of credit
+  raises a stop that cancels the operations behind it in the map, and they
+  keep their entries. The send store is read for each removed send
+  descriptor as its answer comes, and the completion is pushed with the
+  done index two cycles later. A message enters the stream only while the
+  CQE queue (eight entries) has room for it and for every completion still
+  in the stream, because the stream cannot wait once started.
+
+  When the stream stops at a held READ, the engine sweeps on from the
+  next message to the limit, one map access at a time. A read work item
+  found there frees its slot and loses its map entry, and send descriptors
+  and READs are left for the stream, which later finds no entry for a
+  swept item and steps over it. The queue state keeps the end of the last
+  sweep (``q_swept``), so a message is looked up by the sweep at most once
+  per hold and the next sweep starts there. A swept item costs two map
+  accesses and any other message one.
+
+  The stream was once taken back because ``top_recovery`` fell to 94.8%
+  of lossless on seed 2 in the team simulator, against 100.1% without it.
+  We traced that seed with monitors on both ends. In both runs every
+  builder lookup of a bound message hit, no retire carried READ credit and
+  the same completions were written, so no message was freed early and no
+  credit was lost. The runs differ in one retransmission timeout. With the
+  stream the link's random loss fell on the last data packet of the last
+  message of one connection (instance A, connection 39, cycle 181,723),
+  so no later packet showed the hole and only the timer recovered it, and
+  the run took 4,780 cycles longer. Without the stream the same draws fell
+  on other frames. The stream changes which frames the random loss hits,
+  not how a loss is recovered. ``top_recovery_tail`` drops such a packet
+  on purpose and measures the cost of the timeout.
 
   The sweep is needed for progress. Without it ``top_read_flood_small``
   stopped with every slot taken at both ends, each end refusing the other's
@@ -334,8 +368,9 @@ Done-index query
   * every completion whose CQE was offered on ``m_cqe`` before the request
     was taken is counted, and so is every unsignaled completion before it
     in the ring;
-  * a completion counted can still have its CQE in the send or receive CQE
-    queue (four entries each) or behind it, not yet written to the CQ;
+  * a completion counted can still have its CQE in the send CQE queue
+    (eight entries) or the receive CQE queue (four entries) or behind it,
+    not yet written to the CQ;
   * the indices of one connection never go back between two queries of
     one incarnation.
 
@@ -403,7 +438,7 @@ Storage
      - ``vtr_ram_1p``, SRAM
    * - Message map
      - 512 x 8 x 52
-     - ``vtr_ram_1p``, SRAM
+     - ``vtr_ram_1r1w``, SRAM
    * - Receive cache
      - 256 x 4 x 239
      - ``vtr_ram_1r1w``, SRAM
@@ -676,6 +711,11 @@ receive cache, so the sets and the store fill.
    * - ``crowd``
      - all 64 connections with the largest credits, so the send store runs
        out, map sets fill and descriptors are wound back and read again
+   * - ``crowd_errors``
+     - the same, with error beats on the later beats of reads (30 per
+       mille), so an error beat often follows a descriptor of its read that
+       found no place. It fails unless that happened, and it fails on the
+       design that ignored such an error beat
    * - ``hang``
      - the pacer takes no wake-up for 8,000 cycles, then the completion
        unit also takes no CQE for 8,000 cycles, while traffic goes on; every
@@ -735,7 +775,7 @@ T=wq_fetch_rate`` are the same in both simulators.
      - 21.0
      - 1
    * - Retired message, 8 per retire
-     - 9.88
+     - 2.51
      - 1
    * - Receive consume, send lookups waiting
      - 1.06
@@ -848,6 +888,27 @@ TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
 The worst path in the layout estimate is still the one from the send fetch
 index through the fetch size to ``is_end_reg``.
 
+With the pipelined map and the retire stream the same run gave the
+following. The map's set RAM now has a read and a write port, and the
+compare stage forwards from two write registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells
+     - 176,070, of them 31,076 registers
+   * - Area
+     - 262,334 um2
+   * - Slack at 3,000 ps, layout estimate
+     - +16.5 ps
+   * - Slack at 3,000 ps, unbuffered nets
+     - -4,251.1 ps
+
+The worst path in the layout estimate is the same one, now with 16.5 ps
+to spare.
+
 Not built
 ---------
 
@@ -875,34 +936,24 @@ Not built
   acknowledged, with no bound on the number of tries. It reads no host
   memory. Bounding either wait needs an overflow store or a map that gives
   every connection its own entries, and neither is built.
-- The engine serves one send-side operation at a time. Its rates
-  (``wq_fetch_rate`` above) are enough for 4 KiB packets but not for a
-  stream of small messages on many connections. The lookup port takes one
-  request at a time, so one take per cycle also needs a port that holds
-  several lookups in flight.
-- The map serves one operation in three cycles, and a take needs three map
-  operations (find, insert and remove), so it must become a pipeline with
-  forwarding between operations on one set, as the receive cache now is,
-  before a take path can reach its rate.
+- The engine serves one send-side operation at a time. A retire streams
+  its messages through the map one a cycle, but each request still spends
+  about 12 cycles in the engine around its stream, and a sweep behind a
+  held READ takes one map access at a time, so requests of different
+  connections do not overlap. A take still sends its three map operations
+  (find, insert and remove) one after the other, and the lookup port takes
+  one request at a time. The rates (``wq_fetch_rate`` above) are enough for
+  4 KiB packets but not for a stream of small messages on many connections.
+- A take that sent its map operations in overlapping pairs took one
+  descriptor every 17.0 cycles and passed every unit test, but it was built
+  before the sweep and made ``top_read_flood`` end with the last READ of
+  every connection incomplete, so it was not kept.
 - Each receive ring has one read in flight, so one connection gets at
   most eight receive descriptors per host round trip, and the engine
   inserts them at about 20 cycles per beat of two. One SEND every six
   cycles on one connection needs several reads in flight per ring, with
   descriptors still inserted in ring order so the walk finds them all, and
   an insert path outside the engine.
-- Two faster send paths on a pipelined map were built and not kept. The
-  map took one operation a cycle on a RAM with one read and one write
-  port, with the set forwarded from the two operations ahead. A retire
-  stream that sent one message a cycle through it, deciding each READ
-  against the credit in the compare stage, retired one message every 2.51
-  cycles, and a take that sent its map operations in overlapping pairs
-  took one descriptor every 17.0 cycles (``wq_fetch_rate``). Each passed
-  every unit test, but with either one ``top_read_flood`` ended with the
-  last READ of every connection incomplete (see ``doc/known_issues.rst``).
-  Both were built before the sweep behind a held READ. The retire stream
-  was built again on the sweep and passed both READ floods, but lowered
-  goodput under loss in ``top_recovery`` below its target on some seeds,
-  and was taken back.
 - The pending and queued flags of the doorbell and wake-up queues are
   4 x ``CONN_COUNT`` flops (16,384 at full size). A RAM with a pipelined
   read-modify-write would be smaller.
@@ -911,37 +962,63 @@ Take and retire pipelines
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 This is the design we plan for moving the take and the retire out of the
-engine. It has not been built.
+engine. Only the map pipeline and the retire stream through it are built.
+The plan was reviewed by working concrete cases through it, and every
+finding changed it (see :doc:`../design_review`, "Review of the work-queue
+fetch's take and retire pipelines").
 
 - Fetched send descriptors move out of the map into a list per connection,
-  linked through the send slots (a 2,048 x 11 next-slot RAM, with the head
-  at the take index and the tail at the fetch index). A take reads its next
-  descriptor at the list head instead of finding an ``SQ`` key, so the map
-  holds only ``MSG`` entries and a take needs one map read-modify-write.
-- The map becomes a pipeline that takes one operation a cycle, on a RAM
-  with one read and one write port. An operation reads its set, compares
-  in the next cycle and writes in the third, and takes the set from the
-  write registers of the two operations ahead when they hold the same
-  set, because the RAM returns the old word for a set written in the
-  cycle it is read.
-- The take pipeline owns the take index, the bind sequence, the last-read
-  bit and the head of the activated read queue, in a RAM of its own. Its
-  stages read the take state and the ``MSG`` set, compare and choose the
-  item, write the set and the take state while the store is read, and
-  answer in request order. A take of the connection right behind another
-  uses the newer take state and list head from the stage ahead.
-- The retire pipeline owns the retire sequence, the limit, the READ credit
-  and the send done index, and the query reads the done index there. It
-  reads the bind sequence from the take state with forwarding from the
-  take's write stage, so a retire right behind a take of the same
-  connection sees the new binding. Its messages go through the map one a
-  cycle, each READ decided against the credit left by the messages ahead,
-  and a READ kept for want of credit cancels the operations behind it.
-- Commands, errors and the flush walk stay in the engine. Before it works
-  on a connection, the engine holds new takes and retires of it and waits
-  until neither pipeline holds an operation of it, so a take never binds
-  an entry that a retire or the walk is removing.
-- The engine, the take and the retire then meet only on the map, the send
-  store and the CQE queue, each behind a fixed-priority arbiter.
-- Every step must keep both READ floods passing, because each faster send
-  path built before the sweep made them stall (see Not built above).
+  linked through the send slots. The link RAM is 2,048 x 13 and keeps, per
+  slot, the next slot, a READ bit and a malformed bit, both decoded when
+  the descriptor is fetched. A take reads its next descriptor at the list
+  head instead of finding an ``SQ`` key, so the map holds only ``MSG``
+  entries and a take needs one map read-modify-write. The ``MSG`` entry is
+  written with the READ bit read beside the head, and a malformed head
+  answers a miss without binding and passes the fault to the engine. The
+  last-way rule goes with the ``SQ`` kind, and ``wq_fetch_map`` changes
+  its pass condition in the same change.
+- Each list has one owner. The take pipeline keeps the head, the tail and
+  the count of the send list and of the activated read list. A fetched
+  descriptor and an activation enter it as append operations, ordered
+  against takes by the forwarding between operations of one connection. A
+  take sees every append whose link and count were written before its
+  first stage.
+- The map is split into two banks by a set bit, each a pipeline that takes
+  one operation a cycle on a RAM with one read and one write port, so a
+  take and a retired message can enter in the same cycle. An operation
+  reads its set, compares in the next cycle and writes in the third. The
+  compare stage forwards the two words written last to that set, newest
+  first, and a cancelled operation writes nothing. Each bank takes the
+  engine first, then the retire, then the take.
+- The take pipeline keeps the take index, the bind sequence, the last-read
+  bit, both list heads and copies of the generation and error state in a
+  RAM of its own. It answers in request order through an answer queue as
+  deep as the takes in flight, and accepts a take only while that queue
+  has room. A take accepted in or after the cycle that the engine takes a
+  fault of its connection misses.
+- The send store is split by user: the descriptor body written by the
+  fetch and read by the take, the completion fields (work id, signaled bit,
+  opcode) read by the retire and the walk, and the binding fields
+  (``first_psn`` and message id) in a RAM indexed by the map pointer,
+  written by the take and read by lookups.
+- The retire pipeline keeps the retire sequence, the limit, the READ
+  credit, ``q_swept``, the send done index, the send CQ and copies of the
+  generation and error state. Its messages go through the map one a cycle,
+  each READ decided against the credit left by the messages ahead. After a
+  held READ the operations behind it go on as sweep operations, which
+  remove read work entries and free their slots and leave other entries
+  alone. A retire of a connection with a retire in flight waits until that
+  one has written its state.
+- A message enters the map only while the CQE queue has room for it and
+  for every completion still in flight, and the done index is written in
+  the cycle each outcome is decided and its CQE pushed. A second copy of
+  the done index, written with the first, is read only by the query.
+- Commands, errors and the flush walk stay in the engine. From the cycle
+  the engine takes a fault or a command of a connection, takes of it miss
+  and its retires are dropped, and the engine waits until neither pipeline
+  holds an operation of it, counting a retire until its CQE is pushed and
+  its done index written. It then writes the generation and error copies
+  and walks.
+- The reset sweep clears the take and retire RAMs with the others.
+- Every step must keep both READ floods and ``top_recovery`` on seeds 1 to
+  6 passing.
