@@ -28,6 +28,7 @@ module vtr_top_recovery_test;
     longint lossless;
     longint lossy;
     real ratio;
+    bit tail_drop;
 
     env.start();
     env.host_latency(333, 0);
@@ -40,16 +41,33 @@ module vtr_top_recovery_test;
     end
 
     run_load(30, lossless);
-    env.u_link.ab.set_impairments(1000, 0, 10000, 0, 0);
-    env.u_link.ba.set_impairments(1000, 0, 10000, 0, 0);
+    tail_drop = $test$plusargs("tail_drop");
+    if (tail_drop) begin
+      // Only the last packet of the last message of one connection is lost,
+      // so no later packet shows the hole and only the timer recovers it.
+      vtr_conn conn;
+      conn = env.conn_at(0, 30 + PAIRS);
+      env.u_link.ab.drop_packet(OPC_WRITE, conn.remote_number,
+                                conn.send_psn + 24'(MESSAGES * LENGTH / 1024 - 1), 1);
+    end else begin
+      env.u_link.ab.set_impairments(1000, 0, 10000, 0, 0);
+      env.u_link.ba.set_impairments(1000, 0, 10000, 0, 0);
+    end
     run_load(30 + PAIRS, lossy);
     ratio = real'(lossless) / real'(lossy);
-    $display(
-        "MEASURE top_recovery: goodput under 0.1%% loss and 1%% reordering is %0.1f%% of lossless (%0d against %0d cycles, %0d and %0d frames lost; target 95%%, make test)",
-        100.0 * ratio, lossy, lossless, env.u_link.ab.lost, env.u_link.ba.lost);
+    if (tail_drop) begin
+      $display(
+          "MEASURE top_recovery_tail: goodput with one tail packet lost is %0.1f%% of lossless (%0d against %0d cycles; target 95%%, make test)",
+          100.0 * ratio, lossy, lossless);
+      if (env.u_link.ab.rule_drops != 1) env.fail("the tail packet was not dropped");
+    end else begin
+      $display(
+          "MEASURE top_recovery: goodput under 0.1%% loss and 1%% reordering is %0.1f%% of lossless (%0d against %0d cycles, %0d and %0d frames lost; target 95%%, make test)",
+          100.0 * ratio, lossy, lossless, env.u_link.ab.lost, env.u_link.ba.lost);
+      if (env.u_link.ab.lost + env.u_link.ba.lost == 0) env.fail("the lossy run lost nothing");
+    end
     if (ratio < TARGET)
       env.fail($sformatf("goodput %0.1f%% of lossless is under the 95%% target", 100.0 * ratio));
-    if (env.u_link.ab.lost + env.u_link.ba.lost == 0) env.fail("the lossy run lost nothing");
     env.end_checks();
     env.finish();
   end
