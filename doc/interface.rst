@@ -186,8 +186,10 @@ The host port follows AXI4 with these rules.
   every placement write it covers, and an interrupt message only after the B
   responses of the CQEs it announces.
 - SLVERR or DECERR on a read or write moves the connection that caused it to
-  error (status ``HOST_ERROR``). On a CQE write it moves the CQ to error. On
-  an interrupt message it is counted and nothing else happens.
+  error (status ``HOST_ERROR``). This holds also for a beat of a descriptor
+  read whose earlier descriptors found no room and are to be read again.
+  On a CQE write it moves the CQ to error. On an interrupt message it is
+  counted and nothing else happens.
 
 Transmit stream (AXI4-Stream master)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
