@@ -13,7 +13,7 @@ Reads
   Descriptor and walk reads use their own tags first and then the shared
   pool. Payload reads use only the shared pool.
 - A descriptor or walk read is granted only while its client's R buffer has
-  room for all of its beats (16 beats for descriptors, 32 for walks), so a
+  room for all of its beats (32 beats for descriptors, 32 for walks), so a
   client that is slow to take its data never holds the shared R channel.
   The walk buffer has one beat for each of the walker's 32 walks.
 - The pool chosen for a granted read is held while it waits for the AR

@@ -272,7 +272,7 @@ module vtr_host_port #(
 
   // Descriptor and walk reads also need room for all their beats in their
   // client's R buffer, so a stalled client never holds the shared R channel.
-  localparam DESC_BUFFER = 16;
+  localparam DESC_BUFFER = 32;
   localparam WALK_BUFFER = 32;  // one beat for each walk the walker keeps in flight
   localparam CREDIT_W = 6;
   localparam BUFFER_W = 8 + 512 + 2;  // cookie, data, last, error
