@@ -824,6 +824,11 @@ entry size`` and the ring is full when producer minus consumer is 2^n.
   found, plus one). A found descriptor stays cached until its SEND
   completes, so more descriptors than the credit can be cached while SENDs
   are in flight. The bound moves back only on a create.
+- Several reads of one receive ring can be in flight at once. Each covers
+  at most eight descriptors inside one 256-byte block of the ring, and the
+  descriptors are cached in ring order whatever order the reads return in.
+  A read that the credit would cut short waits until the credit covers it,
+  unless no descriptor of the ring is read ahead.
 - The descriptor stores are shared by all connections. When a fetched
   descriptor finds no room, the block stops reading that ring and reads the
   descriptor again only after a descriptor or message of any connection has

@@ -23,7 +23,9 @@ We keep four stores:
 
 The receive cache, the receive done index and the receive consume belong to
 the receive side (``vtr_wq_recv``), which has its own pipeline beside the
-engine. Everything else is served by the engine.
+engine. The receive ring fetch (``vtr_wq_rfetch``) issues the receive
+descriptor reads and inserts what they return, with a pipeline and a ring
+state RAM of its own. Everything else is served by the engine.
 
 Queue state
 -----------
@@ -31,11 +33,13 @@ Queue state
 Ring indices are free-running 16-bit counts, as on the host side. For the
 send queue we keep the producer index (doorbell), the fetch index (next
 descriptor to read), the take index (next descriptor to bind to a message)
-and the done index (descriptors completed). For the receive queue we keep
-the producer and fetch indices in the queue state, and the receive side
-keeps the done index, which is also the next receive sequence to complete,
-in a RAM of its own. The engine reads the done index beside the queue state
-word and never writes it. The binding counters are the next message sequence to
+and the done index (descriptors completed). For the receive queue the
+engine keeps the producer index in the queue state, because the doorbell
+rule is applied there. The receive fetch keeps its own copy of the
+producer index with the fetch index, and the receive side keeps the done
+index, which is also the next receive sequence to complete. Each is in a RAM
+of its own. The engine reads the done index beside the queue state word and
+never writes it. The binding counters are the next message sequence to
 bind, the next to retire, and the head and tail of the activated read work
 queue. Retirement also keeps the newest acknowledged limit and the READ
 credit (see Retire below).
@@ -45,10 +49,9 @@ Send descriptors held by a connection are ``fetch - done``, bounded by
 look index, the receive sequence after the newest descriptor that a lookup
 has hit, which only moves forward. Receive descriptors read ahead are
 ``fetch - look``, bounded by bits 21:16, so a descriptor stops counting
-once admission has found it and not only when it is consumed. A look index
-outside ``[done, fetch]`` is not trusted and the count falls back to
-``fetch - done``. The credit is read when a fetch is issued, so a lower
-credit applies from the next fetch.
+once admission has found it and not only when it is consumed. The credit
+is read when a fetch is issued, so a lower credit applies from the next
+fetch.
 
 Message map
 -----------
@@ -104,9 +107,10 @@ in its first cycles and writes it in its last. A map access takes three
 cycles. Acting on a doorbell takes about 7 cycles, a lookup that hits about
 12, a take 21, a retire about 10 per message and a descriptor beat about 10.
 
-Six paths stay outside the engine. Doorbells and wake-ups must never wait
+Seven paths stay outside the engine. Doorbells and wake-ups must never wait
 for it, the receive side (admission lookups and consumes) needs two
-operations every six cycles whatever the send side has queued, and the
+operations every six cycles whatever the send side has queued, the receive
+fetch must insert a descriptor every six cycles on one connection, and the
 done-index query (see below) must not delay traffic. The responder read
 work (``vtr_wq_rwork``) owns the read store's write port and the read free
 list, and answers a slot request in one cycle.
@@ -145,16 +149,18 @@ Wake-ups
 Fetch issue
   A connection waits in the fetch queue (one entry per connection at most).
   When it leaves, one read is issued for the send ring if it has posted
-  descriptors, no read in flight and credit left, else for the receive ring.
-  A read covers at most 256 bytes (4 send or 8 receive descriptors), ends at
-  the next 256-byte boundary of the ring and never passes the ring end, so it
-  never crosses 4 KiB either. The connection is queued again while either
-  ring still has work. Each ring has at most one read in flight.
+  descriptors, no read in flight and credit left. A read covers at most 256
+  bytes (4 send descriptors), ends at the next 256-byte boundary of the ring
+  and never passes the ring end, so it never crosses 4 KiB either. The
+  connection is queued again while the ring still has work. Each send ring
+  has at most one read in flight. Receive reads are issued by the receive
+  fetch (below), and the two share the descriptor read port in turn, the
+  choice holding while the port waits. A receive read has bit 7 of its
+  cookie set, and its beats go to the receive fetch.
 
 Fetch data
-  Each R beat holds one send descriptor or two receive descriptors. A send
-  descriptor takes a free send slot and an ``SQ`` entry, and wakes the pacer
-  (``DOORBELL``). A receive descriptor takes a receive cache way. When the
+  Each R beat of a send read holds one send descriptor. It takes a free send
+  slot and an ``SQ`` entry, and wakes the pacer (``DOORBELL``). When the map
   set is full, or the send store is empty, the descriptor is dropped, the
   fetch index is wound back to it and the ring is parked (see below). Beats
   of a read whose connection was destroyed since (generation or state
@@ -184,10 +190,65 @@ Send lookup and take
   answered with a miss, completes with ``LENGTH`` and moves the connection
   to error (reported on ``m_error``).
 
+Receive fetch
+  The receive fetch keeps one ring state word per connection: valid, error,
+  generation, ring base and size, receive CQ, producer and fetch indices,
+  and parked and queued bits. The engine passes it every change of the
+  ring: a create, a taken receive doorbell (the new producer index), and the
+  start of a walk, which turns the ring to flushing for an error or closes
+  it for a destroy. It takes one operation a cycle, from these changes, a
+  wind-back queue, the recheck queue, the park queue and its own retry
+  queue, in that order. An operation reads the ring state and the look
+  index in its first cycle, decides in the second and writes in the third,
+  and the two words written last are forwarded by connection, so operations
+  on one connection follow each other with no stall.
+
+  In the second cycle a read is issued when the ring has posted
+  descriptors, a free cookie (16 of them) and credit, and the descriptor
+  read register is free. It covers at most eight descriptors and ends at
+  the next 256-byte boundary of the ring and at the ring end. A read that
+  the credit would cut short waits for the next lookup that returns credit,
+  unless nothing of the ring is read ahead, because reads of one or two
+  descriptors would use up the host port's descriptor beats in flight
+  (32). A ring that still has work after its read, or found no free cookie,
+  waits in the retry queue, at most once.
+
+  Reads of any number of rings are in flight at once. Their beats are kept
+  per cookie in a 64 x 384 beat buffer, and the reads are inserted in the
+  order they were issued, which is ring order on each connection. Once all
+  beats of the oldest read are in, its descriptors are offered to the
+  receive side one a cycle, each as an insert, or as a completion with
+  ``FLUSHED`` when the connection is in error. A cookie is freed three cycles
+  after its last descriptor is taken, when the cache has answered all its
+  inserts.
+
+  An insert that finds its set full is refused, and the cache also refuses
+  the inserts of the same connection in the two cycles after it, because the
+  receive fetch learns of the refusal two cycles late and a later
+  descriptor must never be cached while an earlier one is missing. The
+  refusal winds the ring back to the refused descriptor, parks it and marks
+  every read of the connection in flight as dropped. A beat with an error is
+  taken only in the cycle in which the engine takes it as a fault of the
+  connection, so the connection enters error at the beat, as it did when the
+  engine took every beat. The engine reports it on ``m_error`` with
+  ``HOST_ERROR``, also when the read's data had already been dropped. The
+  read is dropped, and when it reaches the head of the order the ring is
+  wound back to its first descriptor.
+
+  Flushing is applied by the engine's walk, which starts after the engine
+  has passed the error to the receive fetch. The reads in flight are then
+  marked to complete at once, and inserts of the connection are held with
+  its lookups while the walk runs. A destroy marks them dropped, and the
+  command completes only after every read of the connection that was in
+  flight when the ring was closed has been freed. A create clears the ring
+  state.
+
 Parked rings
   A parked ring is not fetched. Its connection waits in the park queue, at
-  most once, with its parked bits and a queued bit in the queue state. Each
-  entry freed in the map, the receive cache or the send store adds one
+  most once, with its parked bits and a queued bit in the queue state. A
+  parked receive ring waits the same way in the receive fetch, which keeps
+  its own park queue and credit of freed cache entries. Each
+  entry freed in the map or the send store adds one
   credit (saturating at 252), and each credit lets the connection at the
   head of the park queue go: its parked bits are cleared and it is queued
   for a fetch if it needs one. A descriptor is therefore read again at most
@@ -260,10 +321,11 @@ Receive consume
   misses, for a stale generation or a sequence not cached, does nothing.
 
 Receive side
-  The receive side takes one cache operation a cycle from three clients in
-  turn: admission lookups (one in flight at a time), consumes, and the
-  engine's requests (insert a fetched descriptor, complete one at once with
-  ``FLUSHED``, walk the ring, clear the done index on create). The cache
+  The receive side takes one cache operation a cycle from four clients.
+  Admission lookups (one in flight at a time), consumes and the engine's
+  requests (walk the ring, clear the done and look indices on create) take
+  turns, and the receive fetch's descriptors (insert, or complete at once
+  with ``FLUSHED``) take the cycles they leave. The cache
   (``vtr_wq_rcache``) reads the set in the cycle it takes the operation,
   matches the ways and builds the new word in the next cycle, and writes it
   and gives the result in the third. A set read in the cycle it is written
@@ -273,8 +335,8 @@ Receive side
 
   A lookup that hits writes the look index when its sequence plus one is
   ahead of it. The old value is read at the lookup's take from a second
-  copy of the look index RAM, and the engine reads the first copy beside
-  the queue state. Only one lookup is in flight, so the read at a take
+  copy of the look index RAM, and the receive fetch reads the first copy
+  beside its ring state. Only one lookup is in flight, so the read at a take
   always sees the write of the lookup before it. A create clears the look
   index with the done index.
 
@@ -283,16 +345,16 @@ Receive side
   cycle. An operation that can complete one is taken only when the queue
   has room for it and for the operations ahead of it, so the result never
   waits. Each lookup that moves the look index queues its connection, at
-  most once, for the engine to look at again, because the lookup returned
-  receive credit and a fetch may now be due. Send and receive CQEs are
+  most once, for the receive fetch to look at again, because the lookup
+  returned receive credit and a fetch may now be due. Send and receive CQEs are
   merged onto
   ``m_cqe`` in turn, and the choice holds while ``m_cqe`` waits.
 
   A walk starts once no write of the done index is in flight, reads the
   done index from a second copy of its RAM and removes the cached
-  descriptors in ring order up to the fetch index given by the engine,
+  descriptors in ring order up to the producer index given by the engine,
   stopping at the first that misses. Consumes wait while it runs.
-  Admission lookups and consumes of a connection also wait from the cycle
+  Admission lookups, consumes and inserts of a connection also wait from the cycle
   the engine takes a fault, a command or a descriptor beat with an error of
   that connection until the operation ends, so one taken after them sees
   the walk they cause. Those of other connections go on. A create
@@ -413,9 +475,21 @@ Storage
    * - Fetch queue
      - ``CONN_COUNT`` x 12
      - ``vtr_fifo`` in RAM
-   * - Read cookies
+   * - Send read cookies
      - 8 x 50
      - flops
+   * - Receive ring state
+     - ``CONN_COUNT`` x 123
+     - ``vtr_ram_1r1w``, SRAM
+   * - Receive read cookies
+     - 16 x 52
+     - flops
+   * - Receive beat buffer
+     - 64 x 384
+     - ``vtr_ram_1r1w``, SRAM
+   * - Receive retry and park queues
+     - 2 x ``CONN_COUNT`` x 12
+     - ``vtr_fifo`` in RAM
    * - Doorbell indices
      - 2 x ``CONN_COUNT`` x 16
      - ``vtr_ram_1r1w``, SRAM
@@ -426,8 +500,8 @@ Storage
      - 5 x ``CONN_COUNT``
      - flops
 
-After reset the unit clears the queue state, the receive done index, the
-map and the receive cache, one address a cycle for ``max(CONN_COUNT,
+After reset the unit clears the queue state, the receive ring state, the
+receive done index, the map and the receive cache, one address a cycle for ``max(CONN_COUNT,
 MAP_SETS, RECV_SETS)`` cycles, and fills both free lists beside it, one
 slot a cycle. It then raises
 ``init_done``. Every input is held off until then.

@@ -24,6 +24,13 @@ module vtr_wq_fetch_rate_tb;
   localparam real TARGET_TAKE = 1.0;
   localparam real TARGET_RETIRE = 1.0;
   localparam real TARGET_CONSUME = 6.0;
+  localparam real TARGET_RECV_FETCH = 6.0;  // one SEND every six cycles on one connection
+
+  // Receive fetch of one connection at 1 us of host latency
+  localparam int FETCH_CONN = CONNS;
+  localparam int FETCH_LOG = 10;
+  localparam int FETCH_DESCS = 600;
+  localparam int HOST_LATENCY = 333;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -378,9 +385,13 @@ module vtr_wq_fetch_rate_tb;
     longint addr;
     int beats;
     int cookie;
+    longint due;
   } hread_t;
 
   hread_t reads[$];
+  int host_latency = 0;
+  int recv_reads_open = 0;
+  int recv_reads_most = 0;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -394,12 +405,17 @@ module vtr_wq_fetch_rate_tb;
         r.addr = ar_addr & ~64'd63;
         r.beats = int'((((ar_addr + ar_bytes - 1) & ~64'd63) - r.addr) / 64) + 1;
         r.cookie = ar_cookie;
+        r.due = cycle + host_latency;
         reads.push_back(r);
+        if (ar_cookie[7]) begin
+          recv_reads_open++;
+          if (recv_reads_open > recv_reads_most) recv_reads_most = recv_reads_open;
+        end
       end
       if (r_valid && r_ready) begin
         r_valid <= 1'b0;
       end
-      if ((!r_valid || r_ready) && reads.size() != 0) begin
+      if ((!r_valid || r_ready) && reads.size() != 0 && reads[0].due <= cycle) begin
         longint a;
         a = reads[0].addr;
         r_valid  <= 1'b1;
@@ -410,7 +426,10 @@ module vtr_wq_fetch_rate_tb;
         else r_data <= sdesc_at(a);
         reads[0].addr = a + 64;
         reads[0].beats--;
-        if (reads[0].beats == 0) void'(reads.pop_front());
+        if (reads[0].beats == 0) begin
+          if (reads[0].cookie >= 128) recv_reads_open--;
+          void'(reads.pop_front());
+        end
       end
     end
   end
@@ -439,7 +458,7 @@ module vtr_wq_fetch_rate_tb;
   // MEASUREMENTS
   // ==========================================================================
 
-  task automatic command_create(input int conn);
+  task automatic command_create(input int conn, input int rq_log = RING_LOG);
     @(posedge clk);
     cmd_valid   <= 1'b1;
     cmd_op      <= 2'd0;
@@ -448,7 +467,7 @@ module vtr_wq_fetch_rate_tb;
     cmd_sq_base <= sq_base(conn);
     cmd_sq_log  <= 4'(RING_LOG);
     cmd_rq_base <= rq_base(conn);
-    cmd_rq_log  <= 4'(RING_LOG);
+    cmd_rq_log  <= 4'(rq_log);
     cmd_send_cq <= 10'(conn);
     cmd_recv_cq <= 10'(conn + 100);
     do @(posedge clk); while (!(cmd_valid && cmd_ready));
@@ -627,6 +646,91 @@ module vtr_wq_fetch_rate_tb;
     measure_consumes(RECVS / 2, RECVS, "receive consume, connections in turn");
   endtask
 
+  // One connection whose SENDs use every receive descriptor as soon as it is
+  // cached, at 1 us of host latency. Lookups repeat until they hit and each
+  // hit is consumed beside them, so the figure is set by the fetch. Inserts
+  // are counted at the receive side, to show that a read's descriptors go
+  // in one a cycle.
+  int fills_offered = 0;
+  int fills_taken = 0;
+
+  always @(posedge clk) begin
+    if (!rst && dut.u_rfetch.m_fill_valid) begin
+      fills_offered++;
+      if (dut.u_rfetch.m_fill_ready) fills_taken++;
+    end
+  end
+
+  task automatic measure_receive_fetch();
+    longint start;
+    int found[$];
+    int consumed;
+    int misses;
+    int offered_at_start;
+    int taken_at_start;
+    real per_trip;
+    consumed = 0;
+    misses = 0;
+    host_latency = HOST_LATENCY;
+    command_create(FETCH_CONN, FETCH_LOG);
+    offered_at_start = fills_offered;
+    taken_at_start = fills_taken;
+    @(posedge clk);
+    start = cycle;
+    db_valid <= 1'b1;
+    db_recv  <= 1'b1;
+    db_conn  <= CONN_W'(FETCH_CONN);
+    db_index <= 16'(FETCH_DESCS);
+    do @(posedge clk); while (!(db_valid && db_ready));
+    db_valid <= 1'b0;
+    fork
+      begin
+        for (int seq = 0; seq < FETCH_DESCS; seq++) begin
+          bit hit;
+          hit = 1'b0;
+          while (!hit && cycle - start < 200000) begin
+            rdesc_valid <= 1'b1;
+            rdesc_conn  <= CONN_W'(FETCH_CONN);
+            rdesc_gen   <= 8'(FETCH_CONN + 1);
+            rdesc_seq   <= 16'(seq);
+            do @(posedge clk); while (!(rdesc_valid && rdesc_ready));
+            rdesc_valid <= 1'b0;
+            while (!(rdesc_rsp_valid && rdesc_rsp_ready)) @(posedge clk);
+            hit = rdesc_hit;
+            if (!hit) misses++;
+          end
+          found.push_back(seq);
+        end
+      end
+      begin
+        while (consumed < FETCH_DESCS && cycle - start < 200000) begin
+          if (found.size() != 0) begin
+            consume_valid <= 1'b1;
+            consume_conn  <= CONN_W'(FETCH_CONN);
+            consume_gen   <= 8'(FETCH_CONN + 1);
+            consume_seq   <= 16'(found.pop_front());
+            consume_bytes <= 32'd64;
+            do @(posedge clk); while (!(consume_valid && consume_ready));
+            consume_valid <= 1'b0;
+            consumed++;
+          end else begin
+            @(posedge clk);
+          end
+        end
+      end
+    join
+    checks++;
+    if (consumed != FETCH_DESCS) fail($sformatf("%0d receive descriptors found", consumed));
+    per_trip = real'(FETCH_DESCS) * real'(HOST_LATENCY) / real'(cycle - start);
+    $display("MEASURE wq_fetch_rate: receive descriptors per host round trip of %0d cycles %0.1f, at most %0d reads in flight, %0d lookups missed (credit %0d)",
+             HOST_LATENCY, per_trip, recv_reads_most, misses, cfg_recv_credit);
+    report("receive descriptor inserted, cycles offered", fills_taken - taken_at_start,
+           fills_offered - offered_at_start, 1.0);
+    report("receive descriptor, one connection at 1 us", FETCH_DESCS, cycle - start,
+           TARGET_RECV_FETCH);
+    host_latency = 0;
+  endtask
+
   initial begin
     repeat (400000) @(posedge clk);
     $display("FAIL watchdog expired at cycle %0d", cycle);
@@ -646,6 +750,7 @@ module vtr_wq_fetch_rate_tb;
     measure_takes();
     measure_retires();
     measure_all_consumes();
+    measure_receive_fetch();
 
     $display("checks %0d, send completions %0d, receive completions %0d", checks, send_cqes,
              recv_cqes);

@@ -24,12 +24,12 @@ module vtr_wq_recv #(
     input  wire [        CONN_W-1:0] s_look_conn,
     input  wire [    `VTR_GEN_W-1:0] s_look_gen,
     input  wire [`VTR_MSG_SEQ_W-1:0] s_look_seq,
-    output reg                       m_look_valid,
+    output wire                      m_look_valid,
     input  wire                      m_look_ready,
-    output reg                       m_look_hit,
-    output reg  [              63:0] m_look_addr,
-    output reg  [              31:0] m_look_key,
-    output reg  [    `VTR_LEN_W-1:0] m_look_length,
+    output wire                      m_look_hit,
+    output wire [              63:0] m_look_addr,
+    output wire [              31:0] m_look_key,
+    output wire [    `VTR_LEN_W-1:0] m_look_length,
 
     // Consume from the ACK engine
     input  wire                      s_consume_valid,
@@ -65,12 +65,12 @@ module vtr_wq_recv #(
     input  wire [     `VTR_CQ_W-1:0] s_fill_cq,
     input  wire [             191:0] s_fill_desc,
     input  wire [         TAG_W-1:0] s_fill_tag,
-    output reg                       m_fill_valid,
-    output reg                       m_fill_full,
-    output reg  [        CONN_W-1:0] m_fill_conn,
-    output reg  [    `VTR_GEN_W-1:0] m_fill_gen,
-    output reg  [`VTR_MSG_SEQ_W-1:0] m_fill_seq,
-    output reg  [         TAG_W-1:0] m_fill_tag,
+    output wire                      m_fill_valid,
+    output wire                      m_fill_full,
+    output wire [        CONN_W-1:0] m_fill_conn,
+    output wire [    `VTR_GEN_W-1:0] m_fill_gen,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_fill_seq,
+    output wire [         TAG_W-1:0] m_fill_tag,
 
     // Done index read, one cycle latency
     input  wire                      s_state_read,
@@ -147,6 +147,7 @@ module vtr_wq_recv #(
 
   reg  [            1:0] last_client_reg;
   reg                    look_busy_reg;  // a lookup is in the pipeline
+  reg                    look_wait_reg;  // its answer waits for ready
   reg                    engine_busy_reg;  // an engine operation is in the pipeline
   reg                    stage1_cqe_reg;  // may write a completion
   reg                    stage2_cqe_reg;
@@ -183,7 +184,8 @@ module vtr_wq_recv #(
   assign look_held = held_by(s_look_conn);
   assign consume_held = held_by(s_consume_conn);
   assign fill_held = held_by(s_fill_conn);
-  assign look_request = init_done && s_look_valid && !look_held && !look_busy_reg && !m_look_valid;
+  assign look_request = init_done && s_look_valid && !look_held && !look_busy_reg &&
+      !look_wait_reg;
   assign consume_request = init_done && s_consume_valid && !consume_held && cqe_room &&
       (walk_state_reg == W_IDLE);
   assign walk_request = (walk_state_reg == W_STEP) && (walk_seq_reg != walk_limit_reg) && cqe_room;
@@ -192,22 +194,35 @@ module vtr_wq_recv #(
        !engine_busy_reg);
   assign fill_request = init_done && s_fill_valid && !fill_held && (cqe_room || !s_fill_flush);
 
-  // Round robin, starting after the client taken last
-  reg [3:0] client_request;
-  reg [1:0] client_index;
-  integer   c;
-
+  // Lookups, consumes and engine operations take turns. Inserts take the
+  // cycles they leave, because a lookup waits for its answer before the
+  // next one and the admission of a packet waits for the lookup.
   always @* begin
-    client_request = {fill_request, engine_request, consume_request, look_request};
-    pick_valid = 1'b0;
+    pick_valid = 1'b1;
     pick = CLIENT_LOOK;
-    for (c = 4; c >= 1; c = c - 1) begin
-      client_index = last_client_reg + c[1:0];
-      if (client_request[client_index]) begin
-        pick_valid = 1'b1;
-        pick = client_index;
+    case (last_client_reg)
+      CLIENT_LOOK: begin
+        if (consume_request) pick = CLIENT_CONSUME;
+        else if (engine_request) pick = CLIENT_ENGINE;
+        else if (look_request) pick = CLIENT_LOOK;
+        else if (fill_request) pick = CLIENT_FILL;
+        else pick_valid = 1'b0;
       end
-    end
+      CLIENT_CONSUME: begin
+        if (engine_request) pick = CLIENT_ENGINE;
+        else if (look_request) pick = CLIENT_LOOK;
+        else if (consume_request) pick = CLIENT_CONSUME;
+        else if (fill_request) pick = CLIENT_FILL;
+        else pick_valid = 1'b0;
+      end
+      default: begin
+        if (look_request) pick = CLIENT_LOOK;
+        else if (consume_request) pick = CLIENT_CONSUME;
+        else if (engine_request) pick = CLIENT_ENGINE;
+        else if (fill_request) pick = CLIENT_FILL;
+        else pick_valid = 1'b0;
+      end
+    endcase
   end
 
   wire take_look;
@@ -407,13 +422,40 @@ module vtr_wq_recv #(
     end
   end
 
+  // LOOKUP ANSWER
+  // The answer leaves in the cycle of the cache result, and is held in
+  // registers only while admission is not ready for it.
+  reg                  look_hit_reg;
+  reg [          63:0] look_addr_reg;
+  reg [          31:0] look_key_reg;
+  reg [`VTR_LEN_W-1:0] look_length_reg;
+  wire                 look_result;
+
+  assign look_result = result_valid && result_kind == KIND_LOOK;
+  assign m_look_valid = look_result || look_wait_reg;
+  assign m_look_hit = look_wait_reg ? look_hit_reg : result_hit;
+  assign m_look_addr = look_wait_reg ? look_addr_reg : result_data[`VTR_RDESC_ADDR];
+  assign m_look_key = look_wait_reg ? look_key_reg : result_data[`VTR_RDESC_KEY];
+  assign m_look_length = look_wait_reg ? look_length_reg : result_data[`VTR_RDESC_LENGTH];
+
   always @(posedge clk) begin
-    m_fill_full <= result_kind == KIND_INSERT && result_full;
-    m_fill_conn <= result_conn;
-    m_fill_gen  <= result_gen;
-    m_fill_seq  <= result_seq;
-    m_fill_tag  <= result_tag;
+    if (look_result) begin
+      look_hit_reg    <= result_hit;
+      look_addr_reg   <= result_data[`VTR_RDESC_ADDR];
+      look_key_reg    <= result_data[`VTR_RDESC_KEY];
+      look_length_reg <= result_data[`VTR_RDESC_LENGTH];
+    end
   end
+
+  // INSERT RESULT
+  // A refusal goes back in the cycle of the cache result, because the cache
+  // refuses the connection's inserts only for the two cycles after it.
+  assign m_fill_valid = result_valid && stage2_fill_reg;
+  assign m_fill_full = result_kind == KIND_INSERT && result_full;
+  assign m_fill_conn = result_conn;
+  assign m_fill_gen = result_gen;
+  assign m_fill_seq = result_seq;
+  assign m_fill_tag = result_tag;
 
   always @(posedge clk) begin
     look_read_reg <= take_look;
@@ -435,8 +477,7 @@ module vtr_wq_recv #(
       stage2_state_reg <= 1'b0;
       stage1_fill_reg  <= 1'b0;
       stage2_fill_reg  <= 1'b0;
-      m_fill_valid     <= 1'b0;
-      m_look_valid     <= 1'b0;
+      look_wait_reg    <= 1'b0;
       m_freed          <= 1'b0;
       walk_state_reg   <= W_IDLE;
       walk_load_reg    <= 1'b0;
@@ -457,18 +498,15 @@ module vtr_wq_recv #(
       if (take_engine && !take_walk_step) begin
         engine_busy_reg <= 1'b1;
       end
-      m_fill_valid <= result_valid && stage2_fill_reg;
 
       if (m_look_valid && m_look_ready) begin
-        m_look_valid <= 1'b0;
+        look_wait_reg <= 1'b0;
       end
-      if (result_valid && result_kind == KIND_LOOK) begin
+      if (look_result) begin
         look_busy_reg <= 1'b0;
-        m_look_valid  <= 1'b1;
-        m_look_hit    <= result_hit;
-        m_look_addr   <= result_data[`VTR_RDESC_ADDR];
-        m_look_key    <= result_data[`VTR_RDESC_KEY];
-        m_look_length <= result_data[`VTR_RDESC_LENGTH];
+        if (!m_look_ready) begin
+          look_wait_reg <= 1'b1;
+        end
       end
       if (result_valid && result_kind == KIND_CLEAR) begin
         engine_busy_reg <= 1'b0;

@@ -370,6 +370,7 @@ module vtr_wq_rfetch #(
   wire [      3:0] count_end;
   wire [      3:0] count_a;
   wire [      3:0] count_b;
+  wire [      3:0] count_whole;
   wire [      3:0] count;
   wire             need;
   wire             issue;
@@ -396,10 +397,16 @@ module vtr_wq_rfetch #(
   assign count_end = clip8(to_end);
   assign count_a = (count_avail < count_room) ? count_avail : count_room;
   assign count_b = (count_align < count_end) ? count_align : count_end;
+  assign count_whole = (count_avail < count_b) ? count_avail : count_b;
   assign count = (count_a < count_b) ? count_a : count_b;
 
+  // A read that the credit would cut short waits for more credit, unless
+  // nothing of the ring is fetched ahead. Each lookup returns one
+  // descriptor of credit, and reads of one or two descriptors would use up
+  // the host port's descriptor reads in flight.
   assign need = op_valid_reg && ring_valid && !ring_parked && (ring_fetch != ring_prod) &&
-      (ring_error || (held < {10'd0, cfg_recv_credit}));
+      (ring_error || ((held < {10'd0, cfg_recv_credit}) &&
+                      (count == count_whole || held == {SEQ_W{1'b0}})));
   assign issue = need && ck_free_found && !m_ar_valid;
   assign fetch_next = ring_fetch + {12'd0, count};
   assign more = need && (!issue || ((fetch_next != ring_prod) &&
