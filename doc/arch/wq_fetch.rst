@@ -662,8 +662,7 @@ Rules for verifiers
   one ring lap and one 4 KiB page. Send reads keep ``fetch - done`` within
   ``DESC_CREDIT`` bits 6:0 and receive reads keep ``fetch - look`` within
   bits 21:16, except in error.
-- Each ring has at most one read in flight, and a cookie is not reused
-  before the last beat of its read.
+- A cookie is not reused before the last beat of its read.
 - A take returns the items of a connection in the order given above, and
   every lookup of a bound sequence returns the same item, ``first_psn`` and
   message id until it is retired.
@@ -930,21 +929,17 @@ Not built
   fetch and descriptor store, take and retire, and commands with the flush
   walk. So far the doorbell capture (``vtr_wq_doorbell``), the wake-up
   queue (``vtr_wq_wake``), the responder slots with the read store
-  (``vtr_wq_rwork``) and the receive side (``vtr_wq_recv`` with
-  ``vtr_wq_rcache``) are modules of their own. The receive side owns its
+  (``vtr_wq_rwork``), the receive side (``vtr_wq_recv`` with
+  ``vtr_wq_rcache``) and the receive fetch (``vtr_wq_rfetch``) are modules
+  of their own. The receive side owns its
   done index, which the engine only reads. The rest of the split needs the
   send queue state divided the same way, because one shared word read and
   written by every operation is what keeps the engine to one operation at
   a time.
-- Each lookup that moves the look index queues its connection for the
-  engine, which spends four cycles reading and writing the queue state to
-  see whether a fetch is due. At the receive target this is one engine
-  operation every six cycles on top of the fetches, and it could be limited
-  to connections whose receive fetch waits for credit.
 - The map and the receive cache are set-associative with no overflow
-  store. A parked ring waits until entries are freed anywhere, and a
-  connection whose set stays full waits as long as the connections that
-  hold that set. A take into a full ``MSG`` set answers a miss and wakes the
+  store, and no connection has entries of its own. A parked ring waits
+  until entries are freed anywhere, and a connection whose set stays full
+  waits as long as the connections that hold that set. A take into a full ``MSG`` set answers a miss and wakes the
   pacer, so the builder asks again until a message of that set is
   acknowledged, with no bound on the number of tries. It reads no host
   memory. Bounding either wait needs an overflow store or a map that gives
@@ -958,12 +953,13 @@ Not built
   operations (find, insert and remove), so it must become a pipeline with
   forwarding between operations on one set, as the receive cache now is,
   before a take path can reach its rate.
-- Each receive ring has one read in flight, so one connection gets at
-  most eight receive descriptors per host round trip, and the engine
-  inserts them at about 20 cycles per beat of two. One SEND every six
-  cycles on one connection needs several reads in flight per ring, with
-  descriptors still inserted in ring order so the walk finds them all, and
-  an insert path outside the engine.
+- The receive credit (``DESC_CREDIT`` bits 21:16, at most 32) bounds one
+  connection to 32 descriptors per host round trip. One SEND every six
+  cycles on one connection at 1 us of host latency needs about 60, so that
+  case is met only at a nearer host (see ``wq_fetch_rate`` above).
+- The receive fetch inserts the reads in issue order across all
+  connections, so a read that comes back late holds the inserts of the
+  reads issued after it, on any connection.
 - Two faster send paths on a pipelined map were built and not kept. The
   map took one operation a cycle on a RAM with one read and one write
   port, with the set forwarded from the two operations ahead. A retire

@@ -647,10 +647,11 @@ module vtr_wq_fetch_rate_tb;
   endtask
 
   // One connection whose SENDs use every receive descriptor as soon as it is
-  // cached, at 1 us of host latency. Lookups repeat until they hit and each
-  // hit is consumed beside them, so the figure is set by the fetch. Inserts
-  // are counted at the receive side, to show that a read's descriptors go
-  // in one a cycle.
+  // cached, at 1 us of host latency. The ring is first read up to the
+  // credit with nothing else offered, and the inserts of that phase are
+  // counted at the receive side, to show that a read's descriptors go in one
+  // a cycle. Then lookups repeat until they hit and each hit is consumed
+  // beside them, so the figure is set by the fetch.
   int fills_offered = 0;
   int fills_taken = 0;
 
@@ -676,13 +677,16 @@ module vtr_wq_fetch_rate_tb;
     offered_at_start = fills_offered;
     taken_at_start = fills_taken;
     @(posedge clk);
-    start = cycle;
     db_valid <= 1'b1;
     db_recv  <= 1'b1;
     db_conn  <= CONN_W'(FETCH_CONN);
     db_index <= 16'(FETCH_DESCS);
     do @(posedge clk); while (!(db_valid && db_ready));
     db_valid <= 1'b0;
+    repeat (3 * HOST_LATENCY) @(posedge clk);
+    report("receive descriptor inserted, cycles offered", fills_taken - taken_at_start,
+           fills_offered - offered_at_start, 1.0);
+    start = cycle;
     fork
       begin
         for (int seq = 0; seq < FETCH_DESCS; seq++) begin
@@ -724,8 +728,6 @@ module vtr_wq_fetch_rate_tb;
     per_trip = real'(FETCH_DESCS) * real'(HOST_LATENCY) / real'(cycle - start);
     $display("MEASURE wq_fetch_rate: receive descriptors per host round trip of %0d cycles %0.1f, at most %0d reads in flight, %0d lookups missed (credit %0d)",
              HOST_LATENCY, per_trip, recv_reads_most, misses, cfg_recv_credit);
-    report("receive descriptor inserted, cycles offered", fills_taken - taken_at_start,
-           fills_offered - offered_at_start, 1.0);
     report("receive descriptor, one connection at 1 us", FETCH_DESCS, cycle - start,
            TARGET_RECV_FETCH);
     host_latency = 0;

@@ -410,7 +410,7 @@ module vtr_wq_rfetch #(
   assign issue = need && ck_free_found && !m_ar_valid;
   assign fetch_next = ring_fetch + {12'd0, count};
   assign more = need && (!issue || ((fetch_next != ring_prod) &&
-      (ring_error || (count < count_room))));
+      (ring_error || (room > {12'd0, count}))));
   assign retry_push = more && !ring_queued;
 
   // WRITE
