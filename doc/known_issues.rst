@@ -36,29 +36,22 @@ runs in both (see :doc:`verification`, "Builds and runs").
   passes, with every release within 4 cycles. The pacer's unit bench meets
   every pacing target at 1,024 connections.
 - ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, offered one
-  every 6 cycles, 100 cycles of host latency): the port takes every frame,
-  but the 40th SEND finds its receive descriptor not yet cached and gets
-  RNR, and the test's sender does not resend, so 39 receive CQEs are
-  written. The receive credit now counts descriptors read past the newest
-  one a lookup has found, but each ring has one read in flight. In a trace
-  the credit opened one descriptor per lookup, so reads carried one to five
-  descriptors, one read per host round trip of about 110 cycles. Four
-  reads in flight per receive ring were built and gave 42 SENDs, but were
-  not kept, because two extra seeds of ``wq_fetch_errors`` (23 and 48 in
-  the team simulator) failed with them. The engine then took about 20
-  cycles per receive beat of two descriptors, one insert every 10 cycles
-  against one lookup every 6, so the engine's insert path sets the limit
-  after the reads in flight.
+  every 6 cycles, 100 cycles of host latency): every SEND is admitted, with
+  no RNR, and the port takes one frame every 6.00 cycles, but the receive
+  CQEs come one every 6.33 cycles, about 600 cycles behind at the end, and
+  the test allows 64. A trace in the team simulator found the work-queue
+  fetch's CQE output waiting 48 cycles for the completion unit and consumes
+  waiting 186 cycles at the receive side over the whole run, so most of the
+  lag is made before the consumes reach the work-queue fetch. It has not
+  been traced further.
 - ``top_rx_small_send_conns`` (the same SENDs over 8 connections in turn,
-  1 us host latency): the port takes one frame every 6.07 cycles, but only
-  594 of the 2,000 SENDs are admitted. The others are dropped as RNR (486)
-  and then outside the window (920), because the test's sender does not
-  resend, and 568 receive CQEs are written, one every 9.16 cycles. Consumes
-  on the pipelined receive side (one every 1.06 cycles in
-  ``wq_fetch_rate``) no longer hold the port back, and the engine's insert
-  of fetched receive descriptors, about 20 cycles per beat of two, falls
-  behind the lookups. Before the receive side came back, every SEND was
-  admitted but the port took one every 18.01 cycles.
+  1 us host latency): every SEND is admitted and every receive CQE is
+  written, with no drop, but the port takes one frame every 7.62 cycles and
+  the CQEs come one every 8.08. Receive descriptor lookups never waited and
+  their answers were taken at once. Placement's admission took the gap
+  tracker's verdicts late (the verdict waited in 8,505 cycles of the run,
+  against 4,777 on one connection), so the limit is in the receive path
+  behind the lookup and has not been traced.
 - ``top_ack_rate_conns`` (2,000 64-byte WRITEs over 8 connections in turn,
   one every 6 cycles, ``ACK_COALESCE`` at 1, no ACK_REQ): the port takes
   one packet every 6.00 cycles, every packet is placed and every ACK frame
@@ -103,13 +96,20 @@ Missed targets
   connections (``top_pacing_64``) every target is met at the top level.
   This is the third attempt at the top-level pacing target, and the miss
   is recorded here with its best figure.
-- Receive rate for 64-byte SENDs: over 8 connections the port takes one
-  every 6.07 cycles, but 1,406 of 2,000 are dropped because descriptors are
-  not cached in time (``top_rx_small_send_conns``), against 6 with none
-  dropped. 64-byte WRITEs on one connection meet it (``top_rx_small``, 6.00
+- Receive rate for 64-byte SENDs: no SEND is dropped any more, and one
+  connection at 100 cycles of host latency takes one every 6.00 cycles, but
+  its receive CQEs come one every 6.33 (``top_rx_small_send``), and 8
+  connections at 1 us take one every 7.62 cycles (``top_rx_small_send_conns``),
+  against 6. 64-byte WRITEs on one connection meet it (``top_rx_small``, 6.00
   cycles), and so do mixed WRITE, READ_REQUEST and SEND packets on one
   connection at one SEND every 24 cycles (``top_rx_mixed``), with RNR
   retries allowed by the specification.
+- One connection at 1 us of host latency gets 23.7 receive descriptors per
+  host round trip, one every 14.06 cycles against one SEND every 6
+  (``wq_fetch_rate``), because ``DESC_CREDIT`` bits 21:16 allow at most 32
+  descriptors read ahead and about 60 are needed. The receive fetch has 16
+  reads of eight descriptors and the host port 32 descriptor beats in
+  flight, enough for 64.
 - Work-queue fetch take and retire rates (``wq_fetch_rate``), the
   builder's small-packet rate (``tx_builder_small``) and ACK frame rate
   (``tx_builder_ack_rate``, ``top_ack_rate_conns``), above.
@@ -175,12 +175,24 @@ Units
   traced. The receive lookup that could hit a descriptor the flush walk
   was about to remove (seeds 15 and 40 of ``wq_fetch_read_errors``) is
   fixed, and those seeds are rows.
-- ``vtr_wq_fetch`` ignores an error beat of a descriptor read that it has
-  already dropped, because a cache or map set was full or the send store
-  was empty, although the specification moves the connection to error on
-  every SLVERR or DECERR of its reads. The descriptors are read again and
-  the connection does not enter error. This was found by reading and has
-  not been seen in a test.
+- ``vtr_wq_fetch`` ignores an error beat of a send descriptor read that it
+  has already dropped, because a map set was full or the send store was
+  empty, although the specification moves the connection to error on every
+  SLVERR or DECERR of its reads. The descriptors are read again and the
+  connection does not enter error. This was found by reading and has not
+  been seen in a test. Receive reads report every first error beat of a
+  read, dropped or not.
+- The receive fetch inserts reads in the order it issued them across all
+  connections, so a read that the host answers late holds the inserts of
+  every read issued after it. A full receive cache set still parks its ring
+  until an entry of any connection is freed, with no bound in time, and no
+  connection has entries of its own. Neither has been seen to cost a
+  packet in a test.
+- The receive cache refuses the inserts of a connection for the two cycles
+  after one is refused, which covers exactly the inserts that the receive
+  fetch can offer before it sees the refusal. A cookie is freed a fixed three
+  cycles after its last insert, the cache's answer latency. Both rest on
+  that latency, and no assertion ties them to it.
 - READ floods and responder slots. A responder slot used to be freed only
   when its read response retired, which waited behind the connection's own
   earlier READs. With every slot taken at both ends, each end refused the

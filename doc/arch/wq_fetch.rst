@@ -816,6 +816,20 @@ T=wq_fetch_rate`` are the same in both simulators.
    * - Receive consume, connections in turn
      - 1.06
      - 6
+   * - Receive descriptor inserted, cycles offered
+     - 1.00
+     - 1
+   * - Receive descriptor, one connection at 1 us
+     - 14.06
+     - 6
+
+The last two rows come from one more connection with 600 posted receive
+descriptors and 333 cycles of host latency. Its ring is first read up to
+the credit (32) with nothing else offered, and every insert of that phase
+was taken in the cycle it was offered. Lookups then repeat until they hit,
+and each hit is consumed beside them. The connection got 23.7 descriptors
+per host round trip with at most 11 reads in flight, because the credit
+bounds the descriptors read ahead to 32 and about 60 would be needed.
 
 Every test runs on fixed seeds in Verilator and in the simulator, with the
 bound checkers (``vtr_wq_fetch_chk`` and ``vtr_wq_recv_chk``) and the
@@ -920,6 +934,28 @@ TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
 
 The worst path in the layout estimate is still the one from the send fetch
 index through the fetch size to ``is_end_reg``.
+
+The receive fetch was synthesized alone at full size (``make synth
+TOP=vtr_wq_rfetch SYNTH_DIR=build/synth/vtr_wq_rfetch``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells
+     - 12,967, of them 2,184 registers
+   * - Area
+     - 38,377 um2
+   * - Slack at 3,000 ps, layout estimate
+     - +5.4 ps
+   * - Slack at 3,000 ps, unbuffered nets
+     - -226.3 ps
+
+Its worst path runs from the ring state RAM through the forwarding, the
+credit and fetch size and the retry decision to the retry queue's ready.
+The receive side and the whole unit have not been synthesized again with
+the receive fetch.
 
 Not built
 ---------
