@@ -211,6 +211,10 @@ the default build unless the table says otherwise:
    * - ``top_recovery``
      - 8 connections of 8 KiB writes, 0.1% loss and 1% reordering, goodput
        against the same load without loss.
+   * - ``top_recovery_tail``
+     - the ``top_recovery`` load with no random loss, losing only the last
+       packet of the last message of one connection, which only the
+       retransmission timer recovers. It reports the cost of one timeout.
    * - ``top_recovery_throughput``
      - the ``top_throughput`` load (64 connections of 64 KiB writes both
        ways, 4 KiB MTU, 1 us latency, random backpressure) at 0.1% loss and
