@@ -1015,8 +1015,33 @@ TOP=vtr_wq_rfetch SYNTH_DIR=build/synth/vtr_wq_rfetch``).
 
 Its worst path runs from the ring state RAM through the forwarding, the
 credit and fetch size and the retry decision to the retry queue's ready.
-The receive side and the whole unit have not been synthesized again with
-the receive fetch.
+The receive side alone has not been synthesized again with the receive
+fetch.
+
+The whole unit was then synthesized at full size with the retire stream,
+the drop bit of a send read and the first version of the receive fetch
+(``make synth TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``). The
+receive fetch's later whole reads were not in this run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells
+     - 193,161, of them 33,064 registers
+   * - Area
+     - 294,590 um2
+   * - Slack at 3,000 ps, layout estimate
+     - +28.6 ps
+   * - Slack at 3,000 ps, unbuffered nets
+     - -4,434.7 ps
+
+The worst path in the layout estimate is the receive fetch's, from the
+ring state RAM to the read address. The worst path that starts in the
+engine has 441.8 ps to spare. By the synthesis's own count the doorbell
+capture, with its 3 x ``CONN_COUNT`` flags and their decoders, is the
+largest part of the logic.
 
 Not built
 ---------
