@@ -111,6 +111,7 @@ Missed targets
   committed seed and on seeds 1 and 3 to 6 in the team simulator, but seed
   2 reaches 94.8% of lossless, against 95%, because its loss draws hit
   such a packet (see :doc:`arch/wq_fetch`, "Retire", for the trace).
+  ``top_recovery_tail`` loses only one such packet and reaches 95.3%.
   Nothing sends a probe or asks for an ACK earlier than the timeout when a
   connection's last packet goes unacknowledged, and that is a change to
   the retransmission protocol and its model, not made here.

@@ -326,7 +326,9 @@ Retire
   the run took 4,780 cycles longer. Without the stream the same draws fell
   on other frames. The stream changes which frames the random loss hits,
   not how a loss is recovered. ``top_recovery_tail`` drops such a packet
-  on purpose and measures the cost of the timeout.
+  on purpose and nothing else. It took 4,286 cycles longer than the
+  lossless run, 95.3% of lossless (team simulator), so one such loss takes
+  nearly all of the 5% margin.
 
   The sweep is needed for progress. Without it ``top_read_flood_small``
   stopped with every slot taken at both ends, each end refusing the other's
