@@ -111,7 +111,10 @@ Missed targets
   committed seed and on seeds 1 and 3 to 6 in the team simulator, but seed
   2 reaches 94.8% of lossless, against 95%, because its loss draws hit
   such a packet (see :doc:`arch/wq_fetch`, "Retire", for the trace).
-  ``top_recovery_tail`` loses only one such packet and reaches 95.3%.
+  ``top_recovery_tail`` loses only one such packet and reaches 95.3%. In
+  Verilator the committed seed 1 gave 94.5% on the same retire stream
+  before the receive fetch was merged, in a CI run. It has not been run in
+  Verilator since, and it is listed as failing there.
   Nothing sends a probe or asks for an ACK earlier than the timeout when a
   connection's last packet goes unacknowledged, and that is a change to
   the retransmission protocol and its model, not made here.
