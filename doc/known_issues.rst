@@ -171,14 +171,11 @@ Units
   a set and the takes of two connections cannot wait on each other's.
   ``wq_fetch_map`` checks the rule on the map alone, and no test has built
   that crossing in the whole unit.
-- Extra seeds of the work-queue fetch's unit bench that are not in the
-  committed seed lists fail: seed 26 of ``wq_fetch_read_errors`` with a
-  read work item whose length and message id differ from the model's on a
-  lookup of its bound sequence, and seed 13 of ``wq_fetch_retire_reads`` on
-  the test's own check that every READ case occurred. Neither has been
-  traced. The receive lookup that could hit a descriptor the flush walk
-  was about to remove (seeds 15 and 40 of ``wq_fetch_read_errors``) is
-  fixed, and those seeds are rows.
+- Seed 26 of ``wq_fetch_read_errors`` and seed 13 of
+  ``wq_fetch_retire_reads`` were reported failing on an earlier state of
+  the retire stream. Neither fails on the design as it stands, nor on the
+  design without the stream, in either simulator, so their cause has not
+  been traced. Both are now committed seeds.
 - The receive fetch inserts reads in the order it issued them across all
   connections, so a read that the host answers late holds the inserts of
   every read issued after it. A full receive cache set still parks its ring
