@@ -882,6 +882,9 @@ first tests passed on seeds 1 to 50 in Verilator and 1 to 9 in the
 simulator before the doorbell capture was added. With it, every test passes
 on the seeds of ``dv/wq_fetch/tests.tsv`` in both (``make test T=wq_fetch_``).
 Every doorbell now counts as a check that it waited at most two cycles.
+With the retire stream and the drop bit of a send read, every test of
+``vtr_wq_fetch_tb`` passed on seeds 1 to 12 in both simulators and on
+seeds 13 to 50 in Verilator (``crowd_errors`` on its own seeds only).
 
 With the receive side split out, each test also ran on seeds 4 to 11 in
 the simulator, and ``read_errors`` on seeds 4 to 40. These runs found a
@@ -1021,9 +1024,8 @@ The receive side alone has not been synthesized again with the receive
 fetch.
 
 The whole unit was then synthesized at full size with the retire stream,
-the drop bit of a send read and the first version of the receive fetch
-(``make synth TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``). The
-receive fetch's later whole reads were not in this run.
+the drop bit of a send read and the receive fetch with whole reads
+(``make synth TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
 
 .. list-table::
    :header-rows: 1
@@ -1031,19 +1033,19 @@ receive fetch's later whole reads were not in this run.
    * - Result
      - Value
    * - Cells
-     - 193,161, of them 33,064 registers
+     - 171,418, of them 33,034 registers
    * - Area
-     - 294,590 um2
+     - 292,906 um2
    * - Slack at 3,000 ps, layout estimate
-     - +28.6 ps
+     - +46.2 ps
    * - Slack at 3,000 ps, unbuffered nets
-     - -4,434.7 ps
+     - -4,369.8 ps
 
 The worst path in the layout estimate is the receive fetch's, from the
-ring state RAM to the read address. The worst path that starts in the
-engine has 441.8 ps to spare. By the synthesis's own count the doorbell
-capture, with its 3 x ``CONN_COUNT`` flags and their decoders, is the
-largest part of the logic.
+ring state RAM to the read address. The worst path that ends in the
+engine's registers has 311.6 ps to spare. By the synthesis's own count the
+doorbell capture, with its 3 x ``CONN_COUNT`` flags and their decoders, is
+the largest part of the logic.
 
 Not built
 ---------
