@@ -882,9 +882,10 @@ first tests passed on seeds 1 to 50 in Verilator and 1 to 9 in the
 simulator before the doorbell capture was added. With it, every test passes
 on the seeds of ``dv/wq_fetch/tests.tsv`` in both (``make test T=wq_fetch_``).
 Every doorbell now counts as a check that it waited at most two cycles.
-With the retire stream and the drop bit of a send read, every test of
-``vtr_wq_fetch_tb`` passed on seeds 1 to 12 in both simulators and on
-seeds 13 to 50 in Verilator (``crowd_errors`` on its own seeds only).
+With the retire stream and the drop bit of a send read, before the
+receive fetch was merged, every test of ``vtr_wq_fetch_tb`` then in the
+list passed on seeds 1 to 12 in both simulators and on seeds 13 to 50 in
+Verilator. After the merge the committed seeds pass in both.
 
 With the receive side split out, each test also ran on seeds 4 to 11 in
 the simulator, and ``read_errors`` on seeds 4 to 40. These runs found a
