@@ -302,12 +302,14 @@ module vtr_wq_rfetch #(
     park_push        = 1'b0;
     if (op_valid_reg) begin
       case (op_code_reg)
+        // Reads left by an incarnation that was never destroyed are dropped.
         OP_CREATE: begin
           ring_valid  = 1'b1;
           ring_error  = 1'b0;
           ring_parked = 1'b0;
           ring_prod   = {SEQ_W{1'b0}};
           ring_fetch  = {SEQ_W{1'b0}};
+          mark_fail   = 1'b1;
         end
         OP_PROD: begin
           if (live) begin
