@@ -675,7 +675,7 @@ module vtr_wq_fetch_rate_tb;
     host_latency = HOST_LATENCY;
     command_create(FETCH_CONN, FETCH_LOG);
     offered_at_start = fills_offered;
-    taken_at_start = fills_taken;
+    taken_at_start   = fills_taken;
     @(posedge clk);
     db_valid <= 1'b1;
     db_recv  <= 1'b1;
@@ -726,8 +726,9 @@ module vtr_wq_fetch_rate_tb;
     checks++;
     if (consumed != FETCH_DESCS) fail($sformatf("%0d receive descriptors found", consumed));
     per_trip = real'(FETCH_DESCS) * real'(HOST_LATENCY) / real'(cycle - start);
-    $display("MEASURE wq_fetch_rate: receive descriptors per host round trip of %0d cycles %0.1f, at most %0d reads in flight, %0d lookups missed (credit %0d)",
-             HOST_LATENCY, per_trip, recv_reads_most, misses, cfg_recv_credit);
+    $display(
+        "MEASURE wq_fetch_rate: receive descriptors per host round trip of %0d cycles %0.1f, at most %0d reads in flight, %0d lookups missed (credit %0d)",
+        HOST_LATENCY, per_trip, recv_reads_most, misses, cfg_recv_credit);
     report("receive descriptor, one connection at 1 us", FETCH_DESCS, cycle - start,
            TARGET_RECV_FETCH);
     host_latency = 0;

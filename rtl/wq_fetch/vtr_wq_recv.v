@@ -184,8 +184,7 @@ module vtr_wq_recv #(
   assign look_held = held_by(s_look_conn);
   assign consume_held = held_by(s_consume_conn);
   assign fill_held = held_by(s_fill_conn);
-  assign look_request = init_done && s_look_valid && !look_held && !look_busy_reg &&
-      !look_wait_reg;
+  assign look_request = init_done && s_look_valid && !look_held && !look_busy_reg && !look_wait_reg;
   assign consume_request = init_done && s_consume_valid && !consume_held && cqe_room &&
       (walk_state_reg == W_IDLE);
   assign walk_request = (walk_state_reg == W_STEP) && (walk_seq_reg != walk_limit_reg) && cqe_room;
@@ -316,22 +315,24 @@ module vtr_wq_recv #(
       .DATA_W   (DATA_W),
       .CONTEXT_W(CONTEXT_W)
   ) u_cache (
-      .clk        (clk),
-      .rst        (rst),
+      .clk(clk),
+      .rst(rst),
       .clear_valid(clear_valid && ({1'b0, clear_index} < SETS[CLEAR_W:0])),
-      .clear_set  (clear_index[SET_W-1:0]),
-      .s_valid    (cache_valid),
-      .s_code     (cache_code),
-      .s_conn     (cache_conn),
-      .s_gen      (cache_gen),
-      .s_seq      (cache_seq),
-      .s_data     ({s_fill_cq, s_fill_desc}),
-      .s_context  ({cache_kind, cache_conn, cache_gen, cache_seq, cache_bytes, cache_cqe, s_fill_tag}),
-      .m_valid    (result_valid),
-      .m_hit      (result_hit),
-      .m_full     (result_full),
-      .m_data     (result_data),
-      .m_context  (result_context)
+      .clear_set(clear_index[SET_W-1:0]),
+      .s_valid(cache_valid),
+      .s_code(cache_code),
+      .s_conn(cache_conn),
+      .s_gen(cache_gen),
+      .s_seq(cache_seq),
+      .s_data({s_fill_cq, s_fill_desc}),
+      .s_context({
+        cache_kind, cache_conn, cache_gen, cache_seq, cache_bytes, cache_cqe, s_fill_tag
+      }),
+      .m_valid(result_valid),
+      .m_hit(result_hit),
+      .m_full(result_full),
+      .m_data(result_data),
+      .m_context(result_context)
   );
 
   wire [           2:0] result_kind;
@@ -405,7 +406,7 @@ module vtr_wq_recv #(
   reg              look_we;
   reg  [SEQ_W-1:0] look_wdata;
 
-  assign look_new  = result_seq + 1'b1;
+  assign look_new = result_seq + 1'b1;
   assign look_step = look_new - look_old_reg;
   assign look_move = result_valid && result_kind == KIND_LOOK && result_hit &&
       look_step != {SEQ_W{1'b0}} && !look_step[SEQ_W-1];
@@ -425,11 +426,11 @@ module vtr_wq_recv #(
   // LOOKUP ANSWER
   // The answer leaves in the cycle of the cache result, and is held in
   // registers only while admission is not ready for it.
-  reg                  look_hit_reg;
-  reg [          63:0] look_addr_reg;
-  reg [          31:0] look_key_reg;
-  reg [`VTR_LEN_W-1:0] look_length_reg;
-  wire                 look_result;
+  reg                   look_hit_reg;
+  reg  [          63:0] look_addr_reg;
+  reg  [          31:0] look_key_reg;
+  reg  [`VTR_LEN_W-1:0] look_length_reg;
+  wire                  look_result;
 
   assign look_result = result_valid && result_kind == KIND_LOOK;
   assign m_look_valid = look_result || look_wait_reg;
@@ -451,11 +452,11 @@ module vtr_wq_recv #(
   // A refusal goes back in the cycle of the cache result, because the cache
   // refuses the connection's inserts only for the two cycles after it.
   assign m_fill_valid = result_valid && stage2_fill_reg;
-  assign m_fill_full = result_kind == KIND_INSERT && result_full;
-  assign m_fill_conn = result_conn;
-  assign m_fill_gen = result_gen;
-  assign m_fill_seq = result_seq;
-  assign m_fill_tag = result_tag;
+  assign m_fill_full  = result_kind == KIND_INSERT && result_full;
+  assign m_fill_conn  = result_conn;
+  assign m_fill_gen   = result_gen;
+  assign m_fill_seq   = result_seq;
+  assign m_fill_tag   = result_tag;
 
   always @(posedge clk) begin
     look_read_reg <= take_look;

@@ -115,25 +115,30 @@ module vtr_wq_rfetch #(
   localparam UNPARK_W = 8;
   localparam RETIRE_DELAY = 3;
 
-  integer k;
+  integer                  k;
 
   // ==========================================================================
   // READ COOKIES
   // ==========================================================================
 
-  reg  [   COOKIES-1:0] ck_busy_reg;
-  reg  [   COOKIES-1:0] ck_fail_reg;  // data dropped, the ring was wound back
-  reg  [   COOKIES-1:0] ck_flush_reg;  // connection in error, complete at once
-  reg  [   COOKIES-1:0] ck_error_reg;  // an error beat came
-  reg  [   COOKIES-1:0] ck_in_reg;  // last beat came
-  reg  [    CONN_W-1:0] ck_conn_reg   [0:COOKIES-1];
-  reg  [`VTR_GEN_W-1:0] ck_gen_reg    [0:COOKIES-1];
-  reg  [ `VTR_CQ_W-1:0] ck_cq_reg     [0:COOKIES-1];
-  reg  [     SEQ_W-1:0] ck_start_reg  [0:COOKIES-1];
-  reg  [           3:0] ck_count_reg  [0:COOKIES-1];
-  reg  [           1:0] ck_beats_reg  [0:COOKIES-1];
-  reg  [  COOKIE_W-1:0] ck_free_index;
-  reg                   ck_free_found;
+  // A cookie's read can be dropped (the ring was wound back), turned to
+  // flushing (the connection entered error), and can have seen an error beat
+  // and its last beat.
+  reg     [   COOKIES-1:0] ck_busy_reg;
+  reg     [   COOKIES-1:0] ck_fail_reg;
+  reg     [   COOKIES-1:0] ck_flush_reg;
+  reg     [   COOKIES-1:0] ck_error_reg;
+  reg     [   COOKIES-1:0] ck_in_reg;
+
+  reg     [    CONN_W-1:0] ck_conn_reg   [0:COOKIES-1];
+  reg     [`VTR_GEN_W-1:0] ck_gen_reg    [0:COOKIES-1];
+  reg     [ `VTR_CQ_W-1:0] ck_cq_reg     [0:COOKIES-1];
+  reg     [     SEQ_W-1:0] ck_start_reg  [0:COOKIES-1];
+  reg     [           3:0] ck_count_reg  [0:COOKIES-1];
+  reg     [           1:0] ck_beats_reg  [0:COOKIES-1];
+
+  reg     [  COOKIE_W-1:0] ck_free_index;
+  reg                      ck_free_found;
 
   always @* begin
     ck_free_found = 1'b0;
@@ -160,23 +165,23 @@ module vtr_wq_rfetch #(
   // OPERATION PICK
   // ==========================================================================
 
-  wire                wind_valid;
-  wire                wind_pop;
-  wire [  CONN_W-1:0] wind_conn;
+  wire                  wind_valid;
+  wire                  wind_pop;
+  wire [    CONN_W-1:0] wind_conn;
   wire [`VTR_GEN_W-1:0] wind_gen;
-  wire [   SEQ_W-1:0] wind_index;
-  wire                park_valid;
-  wire                park_pop;
-  wire [  CONN_W-1:0] park_conn;
-  wire                retry_valid;
-  wire                retry_pop;
-  wire [  CONN_W-1:0] retry_conn;
-  reg  [UNPARK_W-1:0] unpark_credit_reg;
+  wire [     SEQ_W-1:0] wind_index;
+  wire                  park_valid;
+  wire                  park_pop;
+  wire [    CONN_W-1:0] park_conn;
+  wire                  retry_valid;
+  wire                  retry_pop;
+  wire [    CONN_W-1:0] retry_conn;
+  reg  [  UNPARK_W-1:0] unpark_credit_reg;
 
-  wire                take_wind;
-  wire                take_recheck;
-  wire                take_unpark;
-  wire                take_retry;
+  wire                  take_wind;
+  wire                  take_recheck;
+  wire                  take_unpark;
+  wire                  take_retry;
 
   assign take_wind = init_done && !s_ring_valid && wind_valid;
   assign take_recheck = init_done && !s_ring_valid && !wind_valid && s_recheck_valid;
@@ -191,10 +196,10 @@ module vtr_wq_rfetch #(
   assign retry_pop = take_retry;
 
   reg                  pick_valid;
-  reg  [          2:0] pick_op;
-  reg  [   CONN_W-1:0] pick_conn;
-  reg  [`VTR_GEN_W-1:0] pick_gen;
-  reg  [    SEQ_W-1:0] pick_index;
+  reg [           2:0] pick_op;
+  reg [    CONN_W-1:0] pick_conn;
+  reg [`VTR_GEN_W-1:0] pick_gen;
+  reg [     SEQ_W-1:0] pick_index;
 
   always @* begin
     pick_valid = s_ring_valid || take_wind || take_recheck || take_unpark || take_retry;
@@ -276,17 +281,17 @@ module vtr_wq_rfetch #(
   end
 
   // UPDATE
-  reg              ring_valid;
-  reg              ring_error;
-  reg              ring_parked;
-  reg              ring_park_queued;
-  reg              ring_queued;
-  reg [SEQ_W-1:0]  ring_prod;
-  reg [SEQ_W-1:0]  ring_fetch;
-  reg              live;
-  reg              mark_fail;
-  reg              mark_flush;
-  reg              park_push;
+  reg             ring_valid;
+  reg             ring_error;
+  reg             ring_parked;
+  reg             ring_park_queued;
+  reg             ring_queued;
+  reg [SEQ_W-1:0] ring_prod;
+  reg [SEQ_W-1:0] ring_fetch;
+  reg             live;
+  reg             mark_fail;
+  reg             mark_flush;
+  reg             park_push;
 
   always @* begin
     ring_valid       = word[R_VALID];
@@ -580,8 +585,8 @@ module vtr_wq_rfetch #(
   assign s_r_ready = init_done && (!beat_report || m_fault_ready);
   assign beat_take = s_r_valid && s_r_ready;
 
-  wire [  383:0] buffer_rdata;
-  wire           buffer_read;
+  wire [       383:0] buffer_rdata;
+  wire                buffer_read;
   wire [COOKIE_W+1:0] buffer_raddr;
 
   vtr_ram_1r1w #(
@@ -605,29 +610,29 @@ module vtr_wq_rfetch #(
   // the cache one a cycle: the first stage reads the beat, the second offers
   // the descriptor. A read whose data was dropped, or whose connection was
   // wound back meanwhile, offers nothing more.
-  reg  [           3:0] head_index_reg;
-  reg                   offer_valid_reg;
-  reg                   offer_fresh_reg;
-  reg                   offer_half_reg;
-  reg                   offer_last_reg;
-  reg  [  COOKIE_W-1:0] offer_tag_reg;
-  reg  [     SEQ_W-1:0] offer_seq_reg;
-  reg  [         191:0] offer_desc_reg;
-  wire [         191:0] offer_desc;
-  wire                  offer_drop;
-  wire                  offer_exit;
-  wire                  head_ready;
-  wire                  head_drop;
-  wire                  head_wind;
-  wire                  head_step;
-  wire                  head_last;
-  wire [           2:0] head_position;
-  wire                  result_wind;
+  reg  [             3:0] head_index_reg;
+  reg                     offer_valid_reg;
+  reg                     offer_fresh_reg;
+  reg                     offer_half_reg;
+  reg                     offer_last_reg;
+  reg  [    COOKIE_W-1:0] offer_tag_reg;
+  reg  [       SEQ_W-1:0] offer_seq_reg;
+  reg  [           191:0] offer_desc_reg;
+  wire [           191:0] offer_desc;
+  wire                    offer_drop;
+  wire                    offer_exit;
+  wire                    head_ready;
+  wire                    head_drop;
+  wire                    head_wind;
+  wire                    head_step;
+  wire                    head_last;
+  wire [             2:0] head_position;
+  wire                    result_wind;
   reg  [WIND_COUNT_W-1:0] wind_count;
-  wire                  wind_room;
-  wire                  wind_push;
-  wire [    WIND_W-1:0] wind_data;
-  wire                  wind_ready;
+  wire                    wind_room;
+  wire                    wind_push;
+  wire [      WIND_W-1:0] wind_data;
+  wire                    wind_ready;
 
   assign wind_room = wind_count <= WIND_ROOM;
   assign offer_desc = offer_fresh_reg ? (offer_half_reg ? buffer_rdata[383:192] :
@@ -716,7 +721,7 @@ module vtr_wq_rfetch #(
   // the cache has answered every insert of it, so a late refusal is never
   // taken for a read that reuses the cookie.
   reg  [RETIRE_DELAY-1:0] retire_valid_reg;
-  reg  [    COOKIE_W-1:0] retire_tag_reg    [0:RETIRE_DELAY-1];
+  reg  [    COOKIE_W-1:0] retire_tag_reg   [0:RETIRE_DELAY-1];
   wire                    retire_push;
   wire [    COOKIE_W-1:0] retire_push_tag;
 
@@ -743,7 +748,7 @@ module vtr_wq_rfetch #(
   reg [COOKIES-1:0] mark_flush_set;
 
   always @* begin
-    mark_fail_set = {COOKIES{1'b0}};
+    mark_fail_set  = {COOKIES{1'b0}};
     mark_flush_set = {COOKIES{1'b0}};
     if (mark_fail) begin
       mark_fail_set = mark_fail_set | cookies_of(op_conn_reg);
