@@ -48,10 +48,12 @@ runs in both (see :doc:`verification`, "Builds and runs").
   1 us host latency): every SEND is admitted and every receive CQE is
   written, with no drop, but the port takes one frame every 7.62 cycles and
   the CQEs come one every 8.08. Receive descriptor lookups never waited and
-  their answers were taken at once. Placement's admission took the gap
-  tracker's verdicts late (the verdict waited in 8,505 cycles of the run,
-  against 4,777 on one connection), so the limit is in the receive path
-  behind the lookup and has not been traced.
+  their answers were taken at once. The gap tracker's verdict waited in
+  8,505 cycles of the run (4,777 on one connection), in every one of them
+  because placement's admission had no packet in its deciding stage, and
+  admission's lookup stage was busy 4.0 cycles per packet. The limit is
+  therefore ahead of admission's later stages and outside the work-queue
+  fetch, and it has not been traced further.
 - ``top_ack_rate_conns`` (2,000 64-byte WRITEs over 8 connections in turn,
   one every 6 cycles, ``ACK_COALESCE`` at 1, no ACK_REQ): the port takes
   one packet every 6.00 cycles, every packet is placed and every ACK frame
