@@ -280,14 +280,6 @@ Units
   would stop that, and is a change of the specification that has not been
   made. Clearing the mark by a create is covered by
   ``top_refusal_recreate``, which passes.
-- At one SEND every 24 cycles on one connection and 100 cycles of host
-  latency (``top_rx_mixed``, a quarter of its packets), 30 to 37 of the
-  500 SENDs met a posted receive descriptor that was not yet cached and
-  were NAKed with RNR (seeds 1 to 3 in the team simulator, seed 1 in
-  Verilator, before the receive side came back), about one every 15 SENDs.
-  The specification allows that, and the bench resends after the wait, so
-  the test passes. The receive descriptor refill of one connection is the
-  same limit as in ``top_rx_small_send``.
 - In ``top_invalid_nak`` instance A sent nothing for over 1,000 cycles
   before the NAK arrived, with its window open. This breaks no rule of the
   specification and has not been traced.
