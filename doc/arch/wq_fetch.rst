@@ -854,6 +854,19 @@ that state. With both changes every one of these runs passed. On seeds
 15 and 40 on a receive lookup taken after a host read error that hit a
 descriptor the walk then flushed, which the walk hold now prevents.
 
+With the receive fetch, every test passed on its committed seeds in both
+simulators, and ``basic``, ``errors``, ``read_errors``, ``retire_reads``,
+``read_hold``, ``destroy``, ``reset``, ``crowd`` and ``hang`` passed on seeds
+4 to 15 in the simulator, ``errors``, ``read_errors``, ``destroy``,
+``crowd``, ``reset`` and ``basic`` on seeds 16 to 27. Seed 1 of ``crowd``
+refused 115 inserts for full sets, each winding its ring back, and the
+cache refused 116 inserts behind them. Seed 1 of ``read_errors`` had 101
+first error beats on receive reads, wound 88 rings back at the head of the
+read order and completed 518 descriptors at once with ``FLUSHED``. The bound
+checker of the receive fetch (``vtr_wq_rfetch_chk``) asserts that its retry,
+park, wind-back and read order queues never refuse and that a read never
+takes a busy cookie.
+
 Wake-ups of a connection can merge, so the bench checks that a connection
 gets a wake-up after its last doorbell and after its last activation, and
 that it never gets more ``READ_REQ`` wake-ups than activations.
