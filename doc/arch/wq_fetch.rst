@@ -967,8 +967,14 @@ TOP=vtr_wq_rfetch SYNTH_DIR=build/synth/vtr_wq_rfetch``).
 
 Its worst path runs from the ring state RAM through the forwarding, the
 credit and fetch size and the retry decision to the retry queue's ready.
-The receive side and the whole unit have not been synthesized again with
-the receive fetch.
+
+The receive side was synthesized again with the insert client and the
+lookup answer taken from the cache result (``make synth TOP=vtr_wq_recv
+SYNTH_DIR=build/synth/vtr_wq_recv``): 29,518 cells, of them 7,510
+registers, 57,027 um2, +223.6 ps of slack in the layout estimate and
+-4,012.3 ps on unbuffered nets. Its worst path in the layout estimate still
+runs from the cache result to the recheck queue's per-connection flags.
+The whole unit has not been synthesized again with the receive fetch.
 
 Not built
 ---------
