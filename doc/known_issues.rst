@@ -39,11 +39,14 @@ runs in both (see :doc:`verification`, "Builds and runs").
   every 6 cycles, 100 cycles of host latency): every SEND is admitted, with
   no RNR, and the port takes one frame every 6.00 cycles, but the receive
   CQEs come one every 6.33 cycles, about 600 cycles behind at the end, and
-  the test allows 64. A trace in the team simulator found the work-queue
-  fetch's CQE output waiting 48 cycles for the completion unit and consumes
-  waiting 186 cycles at the receive side over the whole run, so most of the
-  lag is made before the consumes reach the work-queue fetch. It has not
-  been traced further.
+  the test allows 64. A trace in the team simulator counted packets placed,
+  receive descriptors consumed and CQEs written, and the three stayed
+  within two of each other all through the run, while placement fell
+  behind the port by about 130 packets, which the ingress buffer held. So
+  the CQEs follow placement, which commits one SEND every 6.33 cycles.
+  Lookups never waited and their answers were taken at once. The stage
+  that sets the 6.33 cycles has not been traced (see
+  ``top_rx_small_send_conns``).
 - ``top_rx_small_send_conns`` (the same SENDs over 8 connections in turn,
   1 us host latency): every SEND is admitted and every receive CQE is
   written, with no drop, but the port takes one frame every 7.62 cycles and
