@@ -858,7 +858,13 @@ With the receive fetch, every test passed on its committed seeds in both
 simulators, and ``basic``, ``errors``, ``read_errors``, ``retire_reads``,
 ``read_hold``, ``destroy``, ``reset``, ``crowd`` and ``hang`` passed on seeds
 4 to 15 in the simulator, ``errors``, ``read_errors``, ``destroy``,
-``crowd``, ``reset`` and ``basic`` on seeds 16 to 27. Seed 1 of ``crowd``
+``crowd``, ``reset`` and ``basic`` on seeds 16 to 27, and ``errors``,
+``read_errors``, ``crowd``, ``retire_reads`` and ``hang`` on seeds 28 to 40.
+The last set ran on the design as committed, and the first two while the
+check for a second read after a whole one and the drop of reads at a
+create were being fixed. Seed 26 of ``read_errors`` and seed 13 of
+``retire_reads``, listed as failing on the design before the receive fetch,
+passed. Seed 1 of ``crowd``
 refused 115 inserts for full sets, each winding its ring back, and the
 cache refused 116 inserts behind them. Seed 1 of ``read_errors`` had 101
 first error beats on receive reads, wound 88 rings back at the head of the
