@@ -980,7 +980,11 @@ SYNTH_DIR=build/synth/vtr_wq_recv``): 29,518 cells, of them 7,510
 registers, 57,027 um2, +223.6 ps of slack in the layout estimate and
 -4,012.3 ps on unbuffered nets. Its worst path in the layout estimate still
 runs from the cache result to the recheck queue's per-connection flags.
-The whole unit has not been synthesized again with the receive fetch.
+The whole unit with the receive fetch (``make synth TOP=vtr_wq_fetch
+SYNTH_DIR=build/synth/vtr_wq_fetch``) has 165,878 cells, of them 31,912
+registers, and 295,445 um2, with +5.3 ps of slack in the layout estimate
+and -4,560.1 ps on unbuffered nets. Its worst path is now the receive
+fetch's path to the retry queue above.
 
 Not built
 ---------
