@@ -39,19 +39,24 @@ runs in both (see :doc:`verification`, "Builds and runs").
   every 6 cycles, 100 cycles of host latency): every SEND is admitted, with
   no RNR, and the port takes one frame every 6.00 cycles, but the receive
   CQEs come one every 6.33 cycles, about 600 cycles behind at the end, and
-  the test allows 64. A trace in the team simulator found the work-queue
-  fetch's CQE output waiting 48 cycles for the completion unit and consumes
-  waiting 186 cycles at the receive side over the whole run, so most of the
-  lag is made before the consumes reach the work-queue fetch. It has not
-  been traced further.
+  the test allows 64. A trace in the team simulator counted packets placed,
+  receive descriptors consumed and CQEs written, and the three stayed
+  within two of each other all through the run, while placement fell
+  behind the port by about 130 packets, which the ingress buffer held. So
+  the CQEs follow placement, which commits one SEND every 6.33 cycles.
+  Lookups never waited and their answers were taken at once. The stage
+  that sets the 6.33 cycles has not been traced (see
+  ``top_rx_small_send_conns``).
 - ``top_rx_small_send_conns`` (the same SENDs over 8 connections in turn,
   1 us host latency): every SEND is admitted and every receive CQE is
   written, with no drop, but the port takes one frame every 7.62 cycles and
   the CQEs come one every 8.08. Receive descriptor lookups never waited and
-  their answers were taken at once. Placement's admission took the gap
-  tracker's verdicts late (the verdict waited in 8,505 cycles of the run,
-  against 4,777 on one connection), so the limit is in the receive path
-  behind the lookup and has not been traced.
+  their answers were taken at once. The gap tracker's verdict waited in
+  8,505 cycles of the run (4,777 on one connection), in every one of them
+  because placement's admission had no packet in its deciding stage, and
+  admission's lookup stage was busy 4.0 cycles per packet. The limit is
+  therefore ahead of admission's later stages and outside the work-queue
+  fetch, and it has not been traced further.
 - ``top_ack_rate_conns`` (2,000 64-byte WRITEs over 8 connections in turn,
   one every 6 cycles, ``ACK_COALESCE`` at 1, no ACK_REQ): the port takes
   one packet every 6.00 cycles, every packet is placed and every ACK frame
@@ -272,14 +277,6 @@ Units
   would stop that, and is a change of the specification that has not been
   made. Clearing the mark by a create is covered by
   ``top_refusal_recreate``, which passes.
-- At one SEND every 24 cycles on one connection and 100 cycles of host
-  latency (``top_rx_mixed``, a quarter of its packets), 30 to 37 of the
-  500 SENDs met a posted receive descriptor that was not yet cached and
-  were NAKed with RNR (seeds 1 to 3 in the team simulator, seed 1 in
-  Verilator, before the receive side came back), about one every 15 SENDs.
-  The specification allows that, and the bench resends after the wait, so
-  the test passes. The receive descriptor refill of one connection is the
-  same limit as in ``top_rx_small_send``.
 - In ``top_invalid_nak`` instance A sent nothing for over 1,000 cycles
   before the NAK arrived, with its window open. This breaks no rule of the
   specification and has not been traced.

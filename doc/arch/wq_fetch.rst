@@ -900,6 +900,25 @@ that state. With both changes every one of these runs passed. On seeds
 15 and 40 on a receive lookup taken after a host read error that hit a
 descriptor the walk then flushed, which the walk hold now prevents.
 
+With the receive fetch, every test passed on its committed seeds in both
+simulators, and ``basic``, ``errors``, ``read_errors``, ``retire_reads``,
+``read_hold``, ``destroy``, ``reset``, ``crowd`` and ``hang`` passed on seeds
+4 to 15 in the simulator, ``errors``, ``read_errors``, ``destroy``,
+``crowd``, ``reset`` and ``basic`` on seeds 16 to 27, and ``errors``,
+``read_errors``, ``crowd``, ``retire_reads`` and ``hang`` on seeds 28 to 40.
+The last set ran on the design as committed, and the first two while the
+check for a second read after a whole one and the drop of reads at a
+create were being fixed. Seed 26 of ``read_errors`` and seed 13 of
+``retire_reads``, listed as failing on the design before the receive fetch,
+passed. Seed 1 of ``crowd``
+refused 115 inserts for full sets, each winding its ring back, and the
+cache refused 116 inserts behind them. Seed 1 of ``read_errors`` had 101
+first error beats on receive reads, wound 88 rings back at the head of the
+read order and completed 518 descriptors at once with ``FLUSHED``. The bound
+checker of the receive fetch (``vtr_wq_rfetch_chk``) asserts that its retry,
+park, wind-back and read order queues never refuse and that a read never
+takes a busy cookie.
+
 Wake-ups of a connection can merge, so the bench checks that a connection
 gets a wake-up after its last doorbell and after its last activation, and
 that it never gets more ``READ_REQ`` wake-ups than activations.
@@ -1021,12 +1040,23 @@ TOP=vtr_wq_rfetch SYNTH_DIR=build/synth/vtr_wq_rfetch``).
 
 Its worst path runs from the ring state RAM through the forwarding, the
 credit and fetch size and the retry decision to the retry queue's ready.
-The receive side alone has not been synthesized again with the receive
-fetch.
 
-The whole unit was then synthesized at full size with the retire stream,
-the drop bit of a send read and the receive fetch with whole reads
-(``make synth TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
+The receive side was synthesized again with the insert client and the
+lookup answer taken from the cache result (``make synth TOP=vtr_wq_recv
+SYNTH_DIR=build/synth/vtr_wq_recv``): 29,518 cells, of them 7,510
+registers, 57,027 um2, +223.6 ps of slack in the layout estimate and
+-4,012.3 ps on unbuffered nets. Its worst path in the layout estimate still
+runs from the cache result to the recheck queue's per-connection flags.
+The whole unit with the receive fetch (``make synth TOP=vtr_wq_fetch
+SYNTH_DIR=build/synth/vtr_wq_fetch``) has 165,878 cells, of them 31,912
+registers, and 295,445 um2, with +5.3 ps of slack in the layout estimate
+and -4,560.1 ps on unbuffered nets. Its worst path is now the receive
+fetch's path to the retry queue above.
+
+The whole unit was also synthesized at full size with the retire stream,
+the drop bit of a send read and the receive fetch with whole reads, before
+the receive fetch's latest changes (``make synth TOP=vtr_wq_fetch
+SYNTH_DIR=build/synth/vtr_wq_fetch``).
 
 .. list-table::
    :header-rows: 1
