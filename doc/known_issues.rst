@@ -116,7 +116,11 @@ Missed targets
   committed seed and on seeds 1 and 3 to 6 in the team simulator, but seed
   2 reaches 94.8% of lossless, against 95%, because its loss draws hit
   such a packet (see :doc:`arch/wq_fetch`, "Retire", for the trace).
-  ``top_recovery_tail`` loses only one such packet and reaches 95.3%. In
+  ``top_recovery_tail`` loses only one such packet and reaches 94.1%
+  (5,438 cycles more than the lossless run, team simulator), so it fails.
+  It reached 95.3% before the receive fetch's latest changes. The seeds
+  above were run before those changes, and on the design as it stands
+  the committed seed gives 98.6%. In
   Verilator the committed seed 1 gave 94.5% on the same retire stream
   before the receive fetch was merged, in a CI run. It has not been run in
   Verilator since, and it is listed as failing there.

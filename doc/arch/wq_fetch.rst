@@ -326,9 +326,10 @@ Retire
   the run took 4,780 cycles longer. Without the stream the same draws fell
   on other frames. The stream changes which frames the random loss hits,
   not how a loss is recovered. ``top_recovery_tail`` drops such a packet
-  on purpose and nothing else. It took 4,286 cycles longer than the
-  lossless run, 95.3% of lossless (team simulator), so one such loss takes
-  nearly all of the 5% margin.
+  on purpose and nothing else. It took 5,438 cycles longer than the
+  lossless run, 94.1% of lossless (team simulator), so one such loss costs
+  more than the 5% margin. Before the receive fetch's latest changes the
+  same run gave 4,286 cycles and 95.3%.
 
   The sweep is needed for progress. Without it ``top_read_flood_small``
   stopped with every slot taken at both ends, each end refusing the other's
