@@ -36,29 +36,27 @@ runs in both (see :doc:`verification`, "Builds and runs").
   passes, with every release within 4 cycles. The pacer's unit bench meets
   every pacing target at 1,024 connections.
 - ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, offered one
-  every 6 cycles, 100 cycles of host latency): the port takes every frame,
-  but the 40th SEND finds its receive descriptor not yet cached and gets
-  RNR, and the test's sender does not resend, so 39 receive CQEs are
-  written. The receive credit now counts descriptors read past the newest
-  one a lookup has found, but each ring has one read in flight. In a trace
-  the credit opened one descriptor per lookup, so reads carried one to five
-  descriptors, one read per host round trip of about 110 cycles. Four
-  reads in flight per receive ring were built and gave 42 SENDs, but were
-  not kept, because two extra seeds of ``wq_fetch_errors`` (23 and 48 in
-  the team simulator) failed with them. The engine then took about 20
-  cycles per receive beat of two descriptors, one insert every 10 cycles
-  against one lookup every 6, so the engine's insert path sets the limit
-  after the reads in flight.
+  every 6 cycles, 100 cycles of host latency): every SEND is admitted, with
+  no RNR, and the port takes one frame every 6.00 cycles, but the receive
+  CQEs come one every 6.33 cycles, about 600 cycles behind at the end, and
+  the test allows 64. A trace in the team simulator counted packets placed,
+  receive descriptors consumed and CQEs written, and the three stayed
+  within two of each other all through the run, while placement fell
+  behind the port by about 130 packets, which the ingress buffer held. So
+  the CQEs follow placement, which commits one SEND every 6.33 cycles.
+  Lookups never waited and their answers were taken at once. The stage
+  that sets the 6.33 cycles has not been traced (see
+  ``top_rx_small_send_conns``).
 - ``top_rx_small_send_conns`` (the same SENDs over 8 connections in turn,
-  1 us host latency): the port takes one frame every 6.07 cycles, but only
-  594 of the 2,000 SENDs are admitted. The others are dropped as RNR (486)
-  and then outside the window (920), because the test's sender does not
-  resend, and 568 receive CQEs are written, one every 9.16 cycles. Consumes
-  on the pipelined receive side (one every 1.06 cycles in
-  ``wq_fetch_rate``) no longer hold the port back, and the engine's insert
-  of fetched receive descriptors, about 20 cycles per beat of two, falls
-  behind the lookups. Before the receive side came back, every SEND was
-  admitted but the port took one every 18.01 cycles.
+  1 us host latency): every SEND is admitted and every receive CQE is
+  written, with no drop, but the port takes one frame every 7.62 cycles and
+  the CQEs come one every 8.08. Receive descriptor lookups never waited and
+  their answers were taken at once. The gap tracker's verdict waited in
+  8,505 cycles of the run (4,777 on one connection), in every one of them
+  because placement's admission had no packet in its deciding stage, and
+  admission's lookup stage was busy 4.0 cycles per packet. The limit is
+  therefore ahead of admission's later stages and outside the work-queue
+  fetch, and it has not been traced further.
 - ``top_ack_rate_conns`` (2,000 64-byte WRITEs over 8 connections in turn,
   one every 6 cycles, ``ACK_COALESCE`` at 1, no ACK_REQ): the port takes
   one packet every 6.00 cycles, every packet is placed and every ACK frame
@@ -92,7 +90,7 @@ runs in both (see :doc:`verification`, "Builds and runs").
   one every 3.99 cycles (4.01 in Verilator), where the stream takes one
   every 3. The builder's context store port sets the limit (see Units).
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
-  cycles and retires one message every 9.88, against 1 and 1 (see Units).
+  cycles and retires one message every 2.51, against 1 and 1 (see Units).
   It consumes one receive descriptor every 1.06 cycles, against 6.
 
 Missed targets
@@ -103,13 +101,38 @@ Missed targets
   connections (``top_pacing_64``) every target is met at the top level.
   This is the third attempt at the top-level pacing target, and the miss
   is recorded here with its best figure.
-- Receive rate for 64-byte SENDs: over 8 connections the port takes one
-  every 6.07 cycles, but 1,406 of 2,000 are dropped because descriptors are
-  not cached in time (``top_rx_small_send_conns``), against 6 with none
-  dropped. 64-byte WRITEs on one connection meet it (``top_rx_small``, 6.00
+- Receive rate for 64-byte SENDs: no SEND is dropped any more, and one
+  connection at 100 cycles of host latency takes one every 6.00 cycles, but
+  its receive CQEs come one every 6.33 (``top_rx_small_send``), and 8
+  connections at 1 us take one every 7.62 cycles (``top_rx_small_send_conns``),
+  against 6. 64-byte WRITEs on one connection meet it (``top_rx_small``, 6.00
   cycles), and so do mixed WRITE, READ_REQUEST and SEND packets on one
   connection at one SEND every 24 cycles (``top_rx_mixed``), with RNR
   retries allowed by the specification.
+- Recovery goodput depends on whether the random loss hits the last
+  packet of a connection's last message. Such a loss shows no hole to the
+  receiver and is recovered only by the retransmission timeout (16 us in
+  ``top_recovery``, about 6% of its run). ``top_recovery`` passes on its
+  committed seed and on seeds 1 and 3 to 6 in the team simulator, but seed
+  2 reaches 94.8% of lossless, against 95%, because its loss draws hit
+  such a packet (see :doc:`arch/wq_fetch`, "Retire", for the trace).
+  ``top_recovery_tail`` loses only one such packet and reaches 94.1%
+  (5,438 cycles more than the lossless run, team simulator), so it fails.
+  It reached 95.3% before the receive fetch's latest changes. The seeds
+  above were run before those changes, and on the design as it stands
+  the committed seed gives 98.6%. In
+  Verilator the committed seed 1 gave 94.5% on the same retire stream
+  before the receive fetch was merged, in a CI run. It has not been run in
+  Verilator since, and it is listed as failing there.
+  Nothing sends a probe or asks for an ACK earlier than the timeout when a
+  connection's last packet goes unacknowledged, and that is a change to
+  the retransmission protocol and its model, not made here.
+- One connection at 1 us of host latency gets 23.7 receive descriptors per
+  host round trip, one every 14.06 cycles against one SEND every 6
+  (``wq_fetch_rate``), because ``DESC_CREDIT`` bits 21:16 allow at most 32
+  descriptors read ahead and about 60 are needed. The receive fetch has 16
+  reads of eight descriptors and the host port 32 descriptor beats in
+  flight, enough for 64.
 - Work-queue fetch take and retire rates (``wq_fetch_rate``), the
   builder's small-packet rate (``tx_builder_small``) and ACK frame rate
   (``tx_builder_ack_rate``, ``top_ack_rate_conns``), above.
@@ -137,28 +160,18 @@ Units
 -----
 
 - ``vtr_wq_fetch`` is still one engine in a 2,300-line file for the send
-  fetch, take and the retire requests, descriptor insert, and command
-  paths. Doorbells, wake-ups, responder slots, the query port, the message
-  map and the receive side (cache, lookups, consumes and receive walk, one
-  operation a cycle) are modules of their own, and doorbells never wait.
-  The map serves one operation in three cycles, a retire walks its
-  messages through it one at a time (9.88 cycles per message), and a take
-  sends its map operations one after another (21.0 cycles). A pipelined
-  map that takes one operation a cycle, with a retire that streams its
-  messages through it, retired one message every 2.51 cycles and passed
-  every unit test and both READ floods, but it lowered goodput under loss
-  in ``top_recovery`` below the target on some seeds (94.8% of lossless on
-  seed 2 in the team simulator and 94.5% on seed 1 in Verilator, against
-  97.9% to 100.8% on seeds 1 to 6 without it), so it was taken back. Why
-  it costs goodput has not been traced. A take whose map operations
-  overlap in pairs, on that map, gave 17.0 cycles and passed every test,
-  but left the unit 3.2 ps of slack at full size and was not kept. The
-  rates are enough for 4 KiB packets but not for small messages on many
-  connections, and a flush walk holds every other path of the engine.
-  Meeting them needs the queue state divided by owner, the take and the
-  retire moved into pipelines of their own (the design note gives the
-  planned design), and the receive descriptor insert taken out of the
-  engine.
+  fetch, take, retire requests and command paths, against the rule of no
+  module past about 600 lines of logic and no one-request-at-a-time engine
+  where a rate is specified. Doorbells, wake-ups, responder slots, the
+  query port, the message map and the receive side are modules of their
+  own, and doorbells never wait. The map takes one operation a cycle, and
+  a retire streams its messages through it (2.51 cycles per message at 8
+  messages per request), but each request still spends about 12 cycles in
+  the engine around its stream. A take sends its three map operations one
+  after the other (21.0 cycles), and the lookup port holds one lookup at a
+  time. The take and retire pipelines of the design note's plan, the send
+  list per connection, the split of ``vtr_wq_fetch.v`` and the move of the
+  4 x ``CONN_COUNT`` doorbell and wake-up flags into a RAM are not built.
 - A full set in the message map or receive cache parks the ring until an
   entry is freed, so reads are bounded by freed entries, but the wait has
   no bound in time, and a take into a full message set is retried by the
@@ -167,20 +180,22 @@ Units
   a set and the takes of two connections cannot wait on each other's.
   ``wq_fetch_map`` checks the rule on the map alone, and no test has built
   that crossing in the whole unit.
-- Extra seeds of the work-queue fetch's unit bench that are not in the
-  committed seed lists fail: seed 26 of ``wq_fetch_read_errors`` with a
-  read work item whose length and message id differ from the model's on a
-  lookup of its bound sequence, and seed 13 of ``wq_fetch_retire_reads`` on
-  the test's own check that every READ case occurred. Neither has been
-  traced. The receive lookup that could hit a descriptor the flush walk
-  was about to remove (seeds 15 and 40 of ``wq_fetch_read_errors``) is
-  fixed, and those seeds are rows.
-- ``vtr_wq_fetch`` ignores an error beat of a descriptor read that it has
-  already dropped, because a cache or map set was full or the send store
-  was empty, although the specification moves the connection to error on
-  every SLVERR or DECERR of its reads. The descriptors are read again and
-  the connection does not enter error. This was found by reading and has
-  not been seen in a test.
+- Seed 26 of ``wq_fetch_read_errors`` and seed 13 of
+  ``wq_fetch_retire_reads`` were reported failing on an earlier state of
+  the retire stream. Neither fails on the design as it stands, nor on the
+  design without the stream, in either simulator, so their cause has not
+  been traced. Both are now committed seeds.
+- The receive fetch inserts reads in the order it issued them across all
+  connections, so a read that the host answers late holds the inserts of
+  every read issued after it. A full receive cache set still parks its ring
+  until an entry of any connection is freed, with no bound in time, and no
+  connection has entries of its own. Neither has been seen to cost a
+  packet in a test.
+- The receive cache refuses the inserts of a connection for the two cycles
+  after one is refused, which covers exactly the inserts that the receive
+  fetch can offer before it sees the refusal. A cookie is freed a fixed three
+  cycles after its last insert, the cache's answer latency. Both rest on
+  that latency, and no assertion ties them to it.
 - READ floods and responder slots. The retire walk frees a read
   response's slot once it is acknowledged, without waiting for earlier
   READs, and both READ floods pass on seeds 1 to 3 in the team simulator.
@@ -272,14 +287,6 @@ Units
   would stop that, and is a change of the specification that has not been
   made. Clearing the mark by a create is covered by
   ``top_refusal_recreate``, which passes.
-- At one SEND every 24 cycles on one connection and 100 cycles of host
-  latency (``top_rx_mixed``, a quarter of its packets), 30 to 37 of the
-  500 SENDs met a posted receive descriptor that was not yet cached and
-  were NAKed with RNR (seeds 1 to 3 in the team simulator, seed 1 in
-  Verilator, before the receive side came back), about one every 15 SENDs.
-  The specification allows that, and the bench resends after the wait, so
-  the test passes. The receive descriptor refill of one connection is the
-  same limit as in ``top_rx_small_send``.
 - ``top_invalid_nak`` has pauses in A's sending that break no rule of the
   specification. A trace with monitors on A's transmit checks and page
   walks (team simulator, seed 1) found two kinds. The longest, about 3,500

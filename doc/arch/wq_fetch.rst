@@ -23,7 +23,9 @@ We keep four stores:
 
 The receive cache, the receive done index and the receive consume belong to
 the receive side (``vtr_wq_recv``), which has its own pipeline beside the
-engine. Everything else is served by the engine.
+engine. The receive ring fetch (``vtr_wq_rfetch``) issues the receive
+descriptor reads and inserts what they return, with a pipeline and a ring
+state RAM of its own. Everything else is served by the engine.
 
 Queue state
 -----------
@@ -31,11 +33,13 @@ Queue state
 Ring indices are free-running 16-bit counts, as on the host side. For the
 send queue we keep the producer index (doorbell), the fetch index (next
 descriptor to read), the take index (next descriptor to bind to a message)
-and the done index (descriptors completed). For the receive queue we keep
-the producer and fetch indices in the queue state, and the receive side
-keeps the done index, which is also the next receive sequence to complete,
-in a RAM of its own. The engine reads the done index beside the queue state
-word and never writes it. The binding counters are the next message sequence to
+and the done index (descriptors completed). For the receive queue the
+engine keeps the producer index in the queue state, because the doorbell
+rule is applied there. The receive fetch keeps its own copy of the
+producer index with the fetch index, and the receive side keeps the done
+index, which is also the next receive sequence to complete. Each is in a RAM
+of its own. The engine reads the done index beside the queue state word and
+never writes it. The binding counters are the next message sequence to
 bind, the next to retire, and the head and tail of the activated read work
 queue. Retirement also keeps the newest acknowledged limit and the READ
 credit (see Retire below).
@@ -45,10 +49,9 @@ Send descriptors held by a connection are ``fetch - done``, bounded by
 look index, the receive sequence after the newest descriptor that a lookup
 has hit, which only moves forward. Receive descriptors read ahead are
 ``fetch - look``, bounded by bits 21:16, so a descriptor stops counting
-once admission has found it and not only when it is consumed. A look index
-outside ``[done, fetch]`` is not trusted and the count falls back to
-``fetch - done``. The credit is read when a fetch is issued, so a lower
-credit applies from the next fetch.
+once admission has found it and not only when it is consumed. The credit
+is read when a fetch is issued, so a lower credit applies from the next
+fetch.
 
 Message map
 -----------
@@ -94,19 +97,29 @@ the ``MSG`` key, and a read work item by inserting a ``MSG`` entry. The
 ``MSG`` set is written first and the source set is read afterwards, so a
 move inside one set needs no special case.
 
+The map is a pipeline on a RAM with one read and one write port. It takes
+one operation a cycle, reads the set in that cycle, compares and decides in
+the next, writes the set in the third, and answers in order two cycles
+after taking the operation. The two operations ahead of one can still be
+writing its set, because the RAM returns the old word for a set written in
+the cycle it is read. The compare stage therefore takes the set from the
+newer of their write registers when the set matches.
+
 Operation
 ---------
 
 Every send-side operation runs in one engine, one at a time, picked round
 robin among the waiting inputs, so the queue state, the map and the stores
 have no read-modify-write hazards. An operation reads the queue state word
-in its first cycles and writes it in its last. A map access takes three
-cycles. Acting on a doorbell takes about 7 cycles, a lookup that hits about
-12, a take 21, a retire about 10 per message and a descriptor beat about 10.
+in its first cycles and writes it in its last. The map answers an access
+two cycles after taking it. Acting on a doorbell takes about 7 cycles, a
+lookup that hits about 12, a take 21, a retire of 8 messages about 20 and
+a descriptor beat about 10.
 
-Six paths stay outside the engine. Doorbells and wake-ups must never wait
+Seven paths stay outside the engine. Doorbells and wake-ups must never wait
 for it, the receive side (admission lookups and consumes) needs two
-operations every six cycles whatever the send side has queued, and the
+operations every six cycles whatever the send side has queued, the receive
+fetch must insert a descriptor every six cycles on one connection, and the
 done-index query (see below) must not delay traffic. The responder read
 work (``vtr_wq_rwork``) owns the read store's write port and the read free
 list, and answers a slot request in one cycle.
@@ -145,16 +158,18 @@ Wake-ups
 Fetch issue
   A connection waits in the fetch queue (one entry per connection at most).
   When it leaves, one read is issued for the send ring if it has posted
-  descriptors, no read in flight and credit left, else for the receive ring.
-  A read covers at most 256 bytes (4 send or 8 receive descriptors), ends at
-  the next 256-byte boundary of the ring and never passes the ring end, so it
-  never crosses 4 KiB either. The connection is queued again while either
-  ring still has work. Each ring has at most one read in flight.
+  descriptors, no read in flight and credit left. A read covers at most 256
+  bytes (4 send descriptors), ends at the next 256-byte boundary of the ring
+  and never passes the ring end, so it never crosses 4 KiB either. The
+  connection is queued again while the ring still has work. Each send ring
+  has at most one read in flight. Receive reads are issued by the receive
+  fetch (below), and the two share the descriptor read port in turn, the
+  choice holding while the port waits. A receive read has bit 7 of its
+  cookie set, and its beats go to the receive fetch.
 
 Fetch data
-  Each R beat holds one send descriptor or two receive descriptors. A send
-  descriptor takes a free send slot and an ``SQ`` entry, and wakes the pacer
-  (``DOORBELL``). A receive descriptor takes a receive cache way. When the
+  Each R beat of a send read holds one send descriptor. It takes a free send
+  slot and an ``SQ`` entry, and wakes the pacer (``DOORBELL``). When the map
   set is full, or the send store is empty, the descriptor is dropped, the
   fetch index is wound back to it and the ring is parked (see below). Beats
   of a read whose connection was destroyed since (generation or state
@@ -184,10 +199,65 @@ Send lookup and take
   answered with a miss, completes with ``LENGTH`` and moves the connection
   to error (reported on ``m_error``).
 
+Receive fetch
+  The receive fetch keeps one ring state word per connection: valid, error,
+  generation, ring base and size, receive CQ, producer and fetch indices,
+  and parked and queued bits. The engine passes it every change of the
+  ring: a create, a taken receive doorbell (the new producer index), and the
+  start of a walk, which turns the ring to flushing for an error or closes
+  it for a destroy. It takes one operation a cycle, from these changes, a
+  wind-back queue, the recheck queue, the park queue and its own retry
+  queue, in that order. An operation reads the ring state and the look
+  index in its first cycle, decides in the second and writes in the third,
+  and the two words written last are forwarded by connection, so operations
+  on one connection follow each other with no stall.
+
+  In the second cycle a read is issued when the ring has posted
+  descriptors, a free cookie (16 of them) and credit, and the descriptor
+  read register is free. It covers at most eight descriptors and ends at
+  the next 256-byte boundary of the ring and at the ring end. A read that
+  the credit would cut short waits for the next lookup that returns credit,
+  unless nothing of the ring is read ahead, because reads of one or two
+  descriptors would use up the host port's descriptor beats in flight
+  (32). A ring that still has work after its read, or found no free cookie,
+  waits in the retry queue, at most once.
+
+  Reads of any number of rings are in flight at once. Their beats are kept
+  per cookie in a 64 x 384 beat buffer, and the reads are inserted in the
+  order they were issued, which is ring order on each connection. Once all
+  beats of the oldest read are in, its descriptors are offered to the
+  receive side one a cycle, each as an insert, or as a completion with
+  ``FLUSHED`` when the connection is in error. A cookie is freed three cycles
+  after its last descriptor is taken, when the cache has answered all its
+  inserts.
+
+  An insert that finds its set full is refused, and the cache also refuses
+  the inserts of the same connection in the two cycles after it, because the
+  receive fetch learns of the refusal two cycles late and a later
+  descriptor must never be cached while an earlier one is missing. The
+  refusal winds the ring back to the refused descriptor, parks it and marks
+  every read of the connection in flight as dropped. A beat with an error is
+  taken only in the cycle in which the engine takes it as a fault of the
+  connection, so the connection enters error at the beat, as it did when the
+  engine took every beat. The engine reports it on ``m_error`` with
+  ``HOST_ERROR``, also when the read's data had already been dropped. The
+  read is dropped, and when it reaches the head of the order the ring is
+  wound back to its first descriptor.
+
+  Flushing is applied by the engine's walk, which starts after the engine
+  has passed the error to the receive fetch. The reads in flight are then
+  marked to complete at once, and inserts of the connection are held with
+  its lookups while the walk runs. A destroy marks them dropped, and the
+  command completes only after every read of the connection that was in
+  flight when the ring was closed has been freed. A create clears the ring
+  state.
+
 Parked rings
   A parked ring is not fetched. Its connection waits in the park queue, at
-  most once, with its parked bits and a queued bit in the queue state. Each
-  entry freed in the map, the receive cache or the send store adds one
+  most once, with its parked bits and a queued bit in the queue state. A
+  parked receive ring waits the same way in the receive fetch, which keeps
+  its own park queue and credit of freed cache entries. Each
+  entry freed in the map or the send store adds one
   credit (saturating at 252), and each credit lets the connection at the
   head of the park queue go: its parked bits are cleared and it is queued
   for a fetch if it needs one. A descriptor is therefore read again at most
@@ -224,14 +294,42 @@ Retire
   clear the limit and the credit, and a connection in error ignores
   retire requests because its walk completes everything.
 
-  When the walk stops at a held READ, the engine sweeps on from the next
-  message to the limit. A read work item found there frees its slot and
-  loses its map entry, and send descriptors and READs are left for the
-  walk, which later finds no entry for a swept item and steps over it.
-  The queue state keeps the end of the last sweep (``q_swept``), so a
-  message is looked up by the sweep at most once per hold and the next
-  sweep starts there. A swept item costs two map accesses and any other
-  message one.
+  The messages of a request go through the map as a stream, one a cycle.
+  The map decides each removal in sequence order against the credit left
+  by the messages ahead, so a READ that retires has taken its credit
+  before the next message is compared. A READ kept for want of credit
+  raises a stop that cancels the operations behind it in the map, and they
+  keep their entries. The send store is read for each removed send
+  descriptor as its answer comes, and the completion is pushed with the
+  done index two cycles later. A message enters the stream only while the
+  CQE queue (eight entries) has room for it and for every completion still
+  in the stream, because the stream cannot wait once started.
+
+  When the stream stops at a held READ, the engine sweeps on from the
+  next message to the limit, one map access at a time. A read work item
+  found there frees its slot and loses its map entry, and send descriptors
+  and READs are left for the stream, which later finds no entry for a
+  swept item and steps over it. The queue state keeps the end of the last
+  sweep (``q_swept``), so a message is looked up by the sweep at most once
+  per hold and the next sweep starts there. A swept item costs two map
+  accesses and any other message one.
+
+  The stream was once taken back because ``top_recovery`` fell to 94.8%
+  of lossless on seed 2 in the team simulator, against 100.1% without it.
+  We traced that seed with monitors on both ends. In both runs every
+  builder lookup of a bound message hit, no retire carried READ credit and
+  the same completions were written, so no message was freed early and no
+  credit was lost. The runs differ in one retransmission timeout. With the
+  stream the link's random loss fell on the last data packet of the last
+  message of one connection (instance A, connection 39, cycle 181,723),
+  so no later packet showed the hole and only the timer recovered it, and
+  the run took 4,780 cycles longer. Without the stream the same draws fell
+  on other frames. The stream changes which frames the random loss hits,
+  not how a loss is recovered. ``top_recovery_tail`` drops such a packet
+  on purpose and nothing else. It took 5,438 cycles longer than the
+  lossless run, 94.1% of lossless (team simulator), so one such loss costs
+  more than the 5% margin. Before the receive fetch's latest changes the
+  same run gave 4,286 cycles and 95.3%.
 
   The sweep is needed for progress. Without it ``top_read_flood_small``
   stopped with every slot taken at both ends, each end refusing the other's
@@ -260,10 +358,11 @@ Receive consume
   misses, for a stale generation or a sequence not cached, does nothing.
 
 Receive side
-  The receive side takes one cache operation a cycle from three clients in
-  turn: admission lookups (one in flight at a time), consumes, and the
-  engine's requests (insert a fetched descriptor, complete one at once with
-  ``FLUSHED``, walk the ring, clear the done index on create). The cache
+  The receive side takes one cache operation a cycle from four clients.
+  Admission lookups (one in flight at a time), consumes and the engine's
+  requests (walk the ring, clear the done and look indices on create) take
+  turns, and the receive fetch's descriptors (insert, or complete at once
+  with ``FLUSHED``) take the cycles they leave. The cache
   (``vtr_wq_rcache``) reads the set in the cycle it takes the operation,
   matches the ways and builds the new word in the next cycle, and writes it
   and gives the result in the third. A set read in the cycle it is written
@@ -273,8 +372,8 @@ Receive side
 
   A lookup that hits writes the look index when its sequence plus one is
   ahead of it. The old value is read at the lookup's take from a second
-  copy of the look index RAM, and the engine reads the first copy beside
-  the queue state. Only one lookup is in flight, so the read at a take
+  copy of the look index RAM, and the receive fetch reads the first copy
+  beside its ring state. Only one lookup is in flight, so the read at a take
   always sees the write of the lookup before it. A create clears the look
   index with the done index.
 
@@ -283,16 +382,16 @@ Receive side
   cycle. An operation that can complete one is taken only when the queue
   has room for it and for the operations ahead of it, so the result never
   waits. Each lookup that moves the look index queues its connection, at
-  most once, for the engine to look at again, because the lookup returned
-  receive credit and a fetch may now be due. Send and receive CQEs are
+  most once, for the receive fetch to look at again, because the lookup
+  returned receive credit and a fetch may now be due. Send and receive CQEs are
   merged onto
   ``m_cqe`` in turn, and the choice holds while ``m_cqe`` waits.
 
   A walk starts once no write of the done index is in flight, reads the
   done index from a second copy of its RAM and removes the cached
-  descriptors in ring order up to the fetch index given by the engine,
+  descriptors in ring order up to the producer index given by the engine,
   stopping at the first that misses. Consumes wait while it runs.
-  Admission lookups and consumes of a connection also wait from the cycle
+  Admission lookups, consumes and inserts of a connection also wait from the cycle
   the engine takes a fault, a command or a descriptor beat with an error of
   that connection until the operation ends, so one taken after them sees
   the walk they cause. Those of other connections go on. A create
@@ -334,8 +433,9 @@ Done-index query
   * every completion whose CQE was offered on ``m_cqe`` before the request
     was taken is counted, and so is every unsignaled completion before it
     in the ring;
-  * a completion counted can still have its CQE in the send or receive CQE
-    queue (four entries each) or behind it, not yet written to the CQ;
+  * a completion counted can still have its CQE in the send CQE queue
+    (eight entries) or the receive CQE queue (four entries) or behind it,
+    not yet written to the CQ;
   * the indices of one connection never go back between two queries of
     one incarnation.
 
@@ -403,7 +503,7 @@ Storage
      - ``vtr_ram_1p``, SRAM
    * - Message map
      - 512 x 8 x 52
-     - ``vtr_ram_1p``, SRAM
+     - ``vtr_ram_1r1w``, SRAM
    * - Receive cache
      - 256 x 4 x 239
      - ``vtr_ram_1r1w``, SRAM
@@ -413,9 +513,21 @@ Storage
    * - Fetch queue
      - ``CONN_COUNT`` x 12
      - ``vtr_fifo`` in RAM
-   * - Read cookies
+   * - Send read cookies
      - 8 x 50
      - flops
+   * - Receive ring state
+     - ``CONN_COUNT`` x 123
+     - ``vtr_ram_1r1w``, SRAM
+   * - Receive read cookies
+     - 16 x 52
+     - flops
+   * - Receive beat buffer
+     - 64 x 384
+     - ``vtr_ram_1r1w``, SRAM
+   * - Receive retry and park queues
+     - 2 x ``CONN_COUNT`` x 12
+     - ``vtr_fifo`` in RAM
    * - Doorbell indices
      - 2 x ``CONN_COUNT`` x 16
      - ``vtr_ram_1r1w``, SRAM
@@ -426,8 +538,8 @@ Storage
      - 5 x ``CONN_COUNT``
      - flops
 
-After reset the unit clears the queue state, the receive done index, the
-map and the receive cache, one address a cycle for ``max(CONN_COUNT,
+After reset the unit clears the queue state, the receive ring state, the
+receive done index, the map and the receive cache, one address a cycle for ``max(CONN_COUNT,
 MAP_SETS, RECV_SETS)`` cycles, and fills both free lists beside it, one
 slot a cycle. It then raises
 ``init_done``. Every input is held off until then.
@@ -588,8 +700,7 @@ Rules for verifiers
   one ring lap and one 4 KiB page. Send reads keep ``fetch - done`` within
   ``DESC_CREDIT`` bits 6:0 and receive reads keep ``fetch - look`` within
   bits 21:16, except in error.
-- Each ring has at most one read in flight, and a cookie is not reused
-  before the last beat of its read.
+- A cookie is not reused before the last beat of its read.
 - A take returns the items of a connection in the order given above, and
   every lookup of a bound sequence returns the same item, ``first_psn`` and
   message id until it is retired.
@@ -676,6 +787,11 @@ receive cache, so the sets and the store fill.
    * - ``crowd``
      - all 64 connections with the largest credits, so the send store runs
        out, map sets fill and descriptors are wound back and read again
+   * - ``crowd_errors``
+     - the same, with error beats on the later beats of reads (30 per
+       mille), so an error beat often follows a descriptor of its read that
+       found no place. It fails unless that happened, and it fails on the
+       design that ignored such an error beat
    * - ``hang``
      - the pacer takes no wake-up for 8,000 cycles, then the completion
        unit also takes no CQE for 8,000 cycles, while traffic goes on; every
@@ -735,7 +851,7 @@ T=wq_fetch_rate`` are the same in both simulators.
      - 21.0
      - 1
    * - Retired message, 8 per retire
-     - 9.88
+     - 2.51
      - 1
    * - Receive consume, send lookups waiting
      - 1.06
@@ -743,6 +859,20 @@ T=wq_fetch_rate`` are the same in both simulators.
    * - Receive consume, connections in turn
      - 1.06
      - 6
+   * - Receive descriptor inserted, cycles offered
+     - 1.00
+     - 1
+   * - Receive descriptor, one connection at 1 us
+     - 14.06
+     - 6
+
+The last two rows come from one more connection with 600 posted receive
+descriptors and 333 cycles of host latency. Its ring is first read up to
+the credit (32) with nothing else offered, and every insert of that phase
+was taken in the cycle it was offered. Lookups then repeat until they hit,
+and each hit is consumed beside them. The connection got 23.7 descriptors
+per host round trip with at most 11 reads in flight, because the credit
+bounds the descriptors read ahead to 32 and about 60 would be needed.
 
 Every test runs on fixed seeds in Verilator and in the simulator, with the
 bound checkers (``vtr_wq_fetch_chk`` and ``vtr_wq_recv_chk``) and the
@@ -753,6 +883,10 @@ first tests passed on seeds 1 to 50 in Verilator and 1 to 9 in the
 simulator before the doorbell capture was added. With it, every test passes
 on the seeds of ``dv/wq_fetch/tests.tsv`` in both (``make test T=wq_fetch_``).
 Every doorbell now counts as a check that it waited at most two cycles.
+With the retire stream and the drop bit of a send read, before the
+receive fetch was merged, every test of ``vtr_wq_fetch_tb`` then in the
+list passed on seeds 1 to 12 in both simulators and on seeds 13 to 50 in
+Verilator. After the merge the committed seeds pass in both.
 
 With the receive side split out, each test also ran on seeds 4 to 11 in
 the simulator, and ``read_errors`` on seeds 4 to 40. These runs found a
@@ -766,6 +900,25 @@ that state. With both changes every one of these runs passed. On seeds
 12 to 40 of ``read_errors`` the design before the split also failed seeds
 15 and 40 on a receive lookup taken after a host read error that hit a
 descriptor the walk then flushed, which the walk hold now prevents.
+
+With the receive fetch, every test passed on its committed seeds in both
+simulators, and ``basic``, ``errors``, ``read_errors``, ``retire_reads``,
+``read_hold``, ``destroy``, ``reset``, ``crowd`` and ``hang`` passed on seeds
+4 to 15 in the simulator, ``errors``, ``read_errors``, ``destroy``,
+``crowd``, ``reset`` and ``basic`` on seeds 16 to 27, and ``errors``,
+``read_errors``, ``crowd``, ``retire_reads`` and ``hang`` on seeds 28 to 40.
+The last set ran on the design as committed, and the first two while the
+check for a second read after a whole one and the drop of reads at a
+create were being fixed. Seed 26 of ``read_errors`` and seed 13 of
+``retire_reads``, listed as failing on the design before the receive fetch,
+passed. Seed 1 of ``crowd``
+refused 115 inserts for full sets, each winding its ring back, and the
+cache refused 116 inserts behind them. Seed 1 of ``read_errors`` had 101
+first error beats on receive reads, wound 88 rings back at the head of the
+read order and completed 518 descriptors at once with ``FLUSHED``. The bound
+checker of the receive fetch (``vtr_wq_rfetch_chk``) asserts that its retry,
+park, wind-back and read order queues never refuse and that a read never
+takes a busy cookie.
 
 Wake-ups of a connection can merge, so the bench checks that a connection
 gets a wake-up after its last doorbell and after its last activation, and
@@ -848,6 +1001,84 @@ TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
 The worst path in the layout estimate is still the one from the send fetch
 index through the fetch size to ``is_end_reg``.
 
+With the pipelined map and the retire stream the same run gave the
+following. The map's set RAM now has a read and a write port, and the
+compare stage forwards from two write registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells
+     - 176,070, of them 31,076 registers
+   * - Area
+     - 262,334 um2
+   * - Slack at 3,000 ps, layout estimate
+     - +16.5 ps
+   * - Slack at 3,000 ps, unbuffered nets
+     - -4,251.1 ps
+
+The worst path in the layout estimate is the same one, now with 16.5 ps
+to spare.
+
+The receive fetch was synthesized alone at full size (``make synth
+TOP=vtr_wq_rfetch SYNTH_DIR=build/synth/vtr_wq_rfetch``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells
+     - 12,967, of them 2,184 registers
+   * - Area
+     - 38,377 um2
+   * - Slack at 3,000 ps, layout estimate
+     - +5.4 ps
+   * - Slack at 3,000 ps, unbuffered nets
+     - -226.3 ps
+
+Its worst path runs from the ring state RAM through the forwarding, the
+credit and fetch size and the retry decision to the retry queue's ready.
+
+The receive side was synthesized again with the insert client and the
+lookup answer taken from the cache result (``make synth TOP=vtr_wq_recv
+SYNTH_DIR=build/synth/vtr_wq_recv``): 29,518 cells, of them 7,510
+registers, 57,027 um2, +223.6 ps of slack in the layout estimate and
+-4,012.3 ps on unbuffered nets. Its worst path in the layout estimate still
+runs from the cache result to the recheck queue's per-connection flags.
+The whole unit with the receive fetch (``make synth TOP=vtr_wq_fetch
+SYNTH_DIR=build/synth/vtr_wq_fetch``) has 165,878 cells, of them 31,912
+registers, and 295,445 um2, with +5.3 ps of slack in the layout estimate
+and -4,560.1 ps on unbuffered nets. Its worst path is now the receive
+fetch's path to the retry queue above.
+
+The whole unit was also synthesized at full size with the retire stream,
+the drop bit of a send read and the receive fetch with whole reads, before
+the receive fetch's latest changes (``make synth TOP=vtr_wq_fetch
+SYNTH_DIR=build/synth/vtr_wq_fetch``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells
+     - 171,418, of them 33,034 registers
+   * - Area
+     - 292,906 um2
+   * - Slack at 3,000 ps, layout estimate
+     - +46.2 ps
+   * - Slack at 3,000 ps, unbuffered nets
+     - -4,369.8 ps
+
+The worst path in the layout estimate is the receive fetch's, from the
+ring state RAM to the read address. The worst path that ends in the
+engine's registers has 311.6 ps to spare. By the synthesis's own count the
+doorbell capture, with its 3 x ``CONN_COUNT`` flags and their decoders, is
+the largest part of the logic.
+
 Not built
 ---------
 
@@ -856,53 +1087,40 @@ Not built
   fetch and descriptor store, take and retire, and commands with the flush
   walk. So far the doorbell capture (``vtr_wq_doorbell``), the wake-up
   queue (``vtr_wq_wake``), the responder slots with the read store
-  (``vtr_wq_rwork``) and the receive side (``vtr_wq_recv`` with
-  ``vtr_wq_rcache``) are modules of their own. The receive side owns its
+  (``vtr_wq_rwork``), the receive side (``vtr_wq_recv`` with
+  ``vtr_wq_rcache``) and the receive fetch (``vtr_wq_rfetch``) are modules
+  of their own. The receive side owns its
   done index, which the engine only reads. The rest of the split needs the
   send queue state divided the same way, because one shared word read and
   written by every operation is what keeps the engine to one operation at
   a time.
-- Each lookup that moves the look index queues its connection for the
-  engine, which spends four cycles reading and writing the queue state to
-  see whether a fetch is due. At the receive target this is one engine
-  operation every six cycles on top of the fetches, and it could be limited
-  to connections whose receive fetch waits for credit.
 - The map and the receive cache are set-associative with no overflow
-  store. A parked ring waits until entries are freed anywhere, and a
-  connection whose set stays full waits as long as the connections that
-  hold that set. A take into a full ``MSG`` set answers a miss and wakes the
+  store, and no connection has entries of its own. A parked ring waits
+  until entries are freed anywhere, and a connection whose set stays full
+  waits as long as the connections that hold that set. A take into a full ``MSG`` set answers a miss and wakes the
   pacer, so the builder asks again until a message of that set is
   acknowledged, with no bound on the number of tries. It reads no host
   memory. Bounding either wait needs an overflow store or a map that gives
   every connection its own entries, and neither is built.
-- The engine serves one send-side operation at a time. Its rates
-  (``wq_fetch_rate`` above) are enough for 4 KiB packets but not for a
-  stream of small messages on many connections. The lookup port takes one
-  request at a time, so one take per cycle also needs a port that holds
-  several lookups in flight.
-- The map serves one operation in three cycles, and a take needs three map
-  operations (find, insert and remove), so it must become a pipeline with
-  forwarding between operations on one set, as the receive cache now is,
-  before a take path can reach its rate.
-- Each receive ring has one read in flight, so one connection gets at
-  most eight receive descriptors per host round trip, and the engine
-  inserts them at about 20 cycles per beat of two. One SEND every six
-  cycles on one connection needs several reads in flight per ring, with
-  descriptors still inserted in ring order so the walk finds them all, and
-  an insert path outside the engine.
-- Two faster send paths on a pipelined map were built and not kept. The
-  map took one operation a cycle on a RAM with one read and one write
-  port, with the set forwarded from the two operations ahead. A retire
-  stream that sent one message a cycle through it, deciding each READ
-  against the credit in the compare stage, retired one message every 2.51
-  cycles, and a take that sent its map operations in overlapping pairs
-  took one descriptor every 17.0 cycles (``wq_fetch_rate``). Each passed
-  every unit test, but with either one ``top_read_flood`` ended with the
-  last READ of every connection incomplete (see ``doc/known_issues.rst``).
-  Both were built before the sweep behind a held READ. The retire stream
-  was built again on the sweep and passed both READ floods, but lowered
-  goodput under loss in ``top_recovery`` below its target on some seeds,
-  and was taken back.
+- The engine serves one send-side operation at a time. A retire streams
+  its messages through the map one a cycle, but each request still spends
+  about 12 cycles in the engine around its stream, and a sweep behind a
+  held READ takes one map access at a time, so requests of different
+  connections do not overlap. A take still sends its three map operations
+  (find, insert and remove) one after the other, and the lookup port takes
+  one request at a time. The rates (``wq_fetch_rate`` above) are enough for
+  4 KiB packets but not for a stream of small messages on many connections.
+- A take that sent its map operations in overlapping pairs took one
+  descriptor every 17.0 cycles and passed every unit test, but it was built
+  before the sweep and made ``top_read_flood`` end with the last READ of
+  every connection incomplete, so it was not kept.
+- The receive credit (``DESC_CREDIT`` bits 21:16, at most 32) bounds one
+  connection to 32 descriptors per host round trip. One SEND every six
+  cycles on one connection at 1 us of host latency needs about 60, so that
+  case is met only at a nearer host (see ``wq_fetch_rate`` above).
+- The receive fetch inserts the reads in issue order across all
+  connections, so a read that comes back late holds the inserts of the
+  reads issued after it, on any connection.
 - The pending and queued flags of the doorbell and wake-up queues are
   4 x ``CONN_COUNT`` flops (16,384 at full size). A RAM with a pipelined
   read-modify-write would be smaller.
@@ -911,37 +1129,63 @@ Take and retire pipelines
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 This is the design we plan for moving the take and the retire out of the
-engine. It has not been built.
+engine. Only the map pipeline and the retire stream through it are built.
+The plan was reviewed by working concrete cases through it, and every
+finding changed it (see :doc:`../design_review`, "Review of the work-queue
+fetch's take and retire pipelines").
 
 - Fetched send descriptors move out of the map into a list per connection,
-  linked through the send slots (a 2,048 x 11 next-slot RAM, with the head
-  at the take index and the tail at the fetch index). A take reads its next
-  descriptor at the list head instead of finding an ``SQ`` key, so the map
-  holds only ``MSG`` entries and a take needs one map read-modify-write.
-- The map becomes a pipeline that takes one operation a cycle, on a RAM
-  with one read and one write port. An operation reads its set, compares
-  in the next cycle and writes in the third, and takes the set from the
-  write registers of the two operations ahead when they hold the same
-  set, because the RAM returns the old word for a set written in the
-  cycle it is read.
-- The take pipeline owns the take index, the bind sequence, the last-read
-  bit and the head of the activated read queue, in a RAM of its own. Its
-  stages read the take state and the ``MSG`` set, compare and choose the
-  item, write the set and the take state while the store is read, and
-  answer in request order. A take of the connection right behind another
-  uses the newer take state and list head from the stage ahead.
-- The retire pipeline owns the retire sequence, the limit, the READ credit
-  and the send done index, and the query reads the done index there. It
-  reads the bind sequence from the take state with forwarding from the
-  take's write stage, so a retire right behind a take of the same
-  connection sees the new binding. Its messages go through the map one a
-  cycle, each READ decided against the credit left by the messages ahead,
-  and a READ kept for want of credit cancels the operations behind it.
-- Commands, errors and the flush walk stay in the engine. Before it works
-  on a connection, the engine holds new takes and retires of it and waits
-  until neither pipeline holds an operation of it, so a take never binds
-  an entry that a retire or the walk is removing.
-- The engine, the take and the retire then meet only on the map, the send
-  store and the CQE queue, each behind a fixed-priority arbiter.
-- Every step must keep both READ floods passing, because each faster send
-  path built before the sweep made them stall (see Not built above).
+  linked through the send slots. The link RAM is 2,048 x 13 and keeps, per
+  slot, the next slot, a READ bit and a malformed bit, both decoded when
+  the descriptor is fetched. A take reads its next descriptor at the list
+  head instead of finding an ``SQ`` key, so the map holds only ``MSG``
+  entries and a take needs one map read-modify-write. The ``MSG`` entry is
+  written with the READ bit read beside the head, and a malformed head
+  answers a miss without binding and passes the fault to the engine. The
+  last-way rule goes with the ``SQ`` kind, and ``wq_fetch_map`` changes
+  its pass condition in the same change.
+- Each list has one owner. The take pipeline keeps the head, the tail and
+  the count of the send list and of the activated read list. A fetched
+  descriptor and an activation enter it as append operations, ordered
+  against takes by the forwarding between operations of one connection. A
+  take sees every append whose link and count were written before its
+  first stage.
+- The map is split into two banks by a set bit, each a pipeline that takes
+  one operation a cycle on a RAM with one read and one write port, so a
+  take and a retired message can enter in the same cycle. An operation
+  reads its set, compares in the next cycle and writes in the third. The
+  compare stage forwards the two words written last to that set, newest
+  first, and a cancelled operation writes nothing. Each bank takes the
+  engine first, then the retire, then the take.
+- The take pipeline keeps the take index, the bind sequence, the last-read
+  bit, both list heads and copies of the generation and error state in a
+  RAM of its own. It answers in request order through an answer queue as
+  deep as the takes in flight, and accepts a take only while that queue
+  has room. A take accepted in or after the cycle that the engine takes a
+  fault of its connection misses.
+- The send store is split by user: the descriptor body written by the
+  fetch and read by the take, the completion fields (work id, signaled bit,
+  opcode) read by the retire and the walk, and the binding fields
+  (``first_psn`` and message id) in a RAM indexed by the map pointer,
+  written by the take and read by lookups.
+- The retire pipeline keeps the retire sequence, the limit, the READ
+  credit, ``q_swept``, the send done index, the send CQ and copies of the
+  generation and error state. Its messages go through the map one a cycle,
+  each READ decided against the credit left by the messages ahead. After a
+  held READ the operations behind it go on as sweep operations, which
+  remove read work entries and free their slots and leave other entries
+  alone. A retire of a connection with a retire in flight waits until that
+  one has written its state.
+- A message enters the map only while the CQE queue has room for it and
+  for every completion still in flight, and the done index is written in
+  the cycle each outcome is decided and its CQE pushed. A second copy of
+  the done index, written with the first, is read only by the query.
+- Commands, errors and the flush walk stay in the engine. From the cycle
+  the engine takes a fault or a command of a connection, takes of it miss
+  and its retires are dropped, and the engine waits until neither pipeline
+  holds an operation of it, counting a retire until its CQE is pushed and
+  its done index written. It then writes the generation and error copies
+  and walks.
+- The reset sweep clears the take and retire RAMs with the others.
+- Every step must keep both READ floods and ``top_recovery`` on seeds 1 to
+  6 passing.
