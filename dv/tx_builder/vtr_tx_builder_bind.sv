@@ -90,7 +90,7 @@ bind vtr_tx_segment vtr_tx_segment_chk u_vtr_tx_segment_chk (
     .clk             (clk),
     .rst             (rst),
     .s_ideal_valid   (s_ideal_valid),
-    .ideal_ready     (ideal_ready_unused),
+    .ideal_ready     (queue_ready_unused && pair_valid_unused),
     .queue_pop       (queue_pop),
     .hazard          (hazard),
     .entries_used_reg(entries_used_reg),

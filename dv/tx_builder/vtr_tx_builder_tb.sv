@@ -1944,6 +1944,60 @@ module vtr_tx_builder_tb;
         join
         wait_idle(60000);
       end
+      "absorb": begin
+        // Every connection released back to back with the stream held off,
+        // and again after each report. Staging, the packet queue and the
+        // set-up entries fill, and the rest wait as taken releases, one per
+        // connection, so none is refused.
+        longint unsigned offered_before;
+        longint unsigned taken_before;
+        int released[CONN_COUNT];
+        conn_total = CONN_COUNT;
+        force_mtu = `VTR_MTU_1K;
+        tready_percent = 100;
+        host_latency_min = 20;
+        host_latency_max = 60;
+        back_to_back = 1;
+        for (int conn = 0; conn < conn_total; conn++) begin
+          work_t w;
+          create_conn(conn);
+          w = random_work(conn);
+          w.read_response = 0;
+          w.opcode = `VTR_SDESC_OP_WRITE;
+          w.length = 4096;
+          w.lkey = 0;
+          posted[conn].push_back(w);
+          released[conn] = 0;
+        end
+        mac_stall = 1;
+        repeat (4) @(posedge clk);
+        offered_before = release_offered;
+        taken_before   = releases_taken;
+        for (int step = 0; step < 4000; step++) begin
+          for (int conn = 0; conn < conn_total; conn++) begin
+            if (!busy[conn] && released[conn] < 4) begin
+              release_conn_now(conn);
+              released[conn]++;
+            end
+          end
+          @(posedge clk);
+        end
+        while (release_queue.size() != 0 || release_valid) @(posedge clk);
+        $display("absorb: %0d releases taken in %0d offered cycles with the stream held off, %0d frames sent",
+                 releases_taken - taken_before, release_offered - offered_before, data_frames);
+        if (data_frames != 0) fail("a frame left while tready was low");
+        if (releases_taken - taken_before < conn_total + 32)
+          fail($sformatf("only %0d releases taken behind the held stream", releases_taken - taken_before));
+        if (release_offered - offered_before != releases_taken - taken_before)
+          fail($sformatf("%0d cycles with a release refused",
+                         (release_offered - offered_before) - (releases_taken - taken_before)));
+        repeat (200) @(posedge clk);
+        mac_stall = 0;
+        back_to_back = 0;
+        wait_idle(200000);
+        if (expect_data.size() != 0) fail("frames still expected after the stream was released");
+        else $display("PASS absorb: every release taken in the cycle offered behind a held stream");
+      end
       "stopped": begin
         // Packets written back and queued behind a held stream, then half
         // the connections moved to error. Their queued frames must not leave.

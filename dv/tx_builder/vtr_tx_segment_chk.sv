@@ -37,7 +37,7 @@ module vtr_tx_segment_chk #(
 
   a_ideal_room :
   assert property (@(posedge clk) disable iff (rst) s_ideal_valid |-> ideal_ready)
-  else $error("%m: an ideal departure arrived with its queue full");
+  else $error("%m: an ideal departure arrived with no release waiting or its queue full");
 
   a_no_pop_on_hazard :
   assert property (@(posedge clk) disable iff (rst) queue_pop |-> !hazard)

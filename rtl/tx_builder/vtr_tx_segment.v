@@ -117,63 +117,86 @@ module vtr_tx_segment #(
   localparam ENTRY_COUNT = 16;  // packets between release queue and report
   localparam ENTRY_W = 4;
   localparam PTR_W = ENTRY_W + 1;  // entry pointers with a wrap bit
-  localparam RELEASE_DEPTH = 8;
+  localparam PAIR_DEPTH = 16;  // releases whose departure has not arrived
+  localparam PAIR_COUNT_W = $clog2(PAIR_DEPTH + 1);
+  // One release for each of 1,024 connections, the paced population of the
+  // pacing target. The pacer releases a connection again only after its
+  // report, so with that many connections paced no release is refused.
+  localparam RELEASE_DEPTH = (CONN_W < 10) ? (1 << CONN_W) : 1024;
+  localparam QUEUED_W = $clog2(RELEASE_DEPTH + 1);
+  localparam [QUEUED_W-1:0] RELEASE_LIMIT = RELEASE_DEPTH[QUEUED_W-1:0];
+  localparam [PAIR_COUNT_W-1:0] PAIR_LIMIT = PAIR_DEPTH[PAIR_COUNT_W-1:0];
 
   localparam [1:0] KIND_SEND = 2'd0;
   localparam [1:0] KIND_FINISH = 2'd1;
   localparam [1:0] KIND_FAULT = 2'd2;
 
 
-  integer              k;
+  integer                    k;
 
   // RELEASE INTAKE
   // A release is taken whenever the release queue has room. Packets that are
   // set up wait for staging space in the packet queue, so the pacer gets its
   // report without waiting for payload or for the stream.
-  wire                 release_take;
-  wire                 queue_ready;
-  wire                 queue_valid;
-  wire    [CONN_W-1:0] queue_conn;
-  wire                 ideal_ready_unused;
-  wire                 ideal_valid;
-  wire    [      39:0] ideal_cycle;
-  wire                 queue_pop;
+  wire                       release_take;
+  wire                       pair_ready_unused;
+  wire                       pair_valid_unused;
+  wire    [      CONN_W-1:0] pair_conn;
+  wire    [PAIR_COUNT_W-1:0] pair_count;
+  wire                       queue_ready_unused;
+  wire                       queue_valid;
+  wire    [      CONN_W-1:0] queue_conn;
+  wire    [            39:0] ideal_cycle;
+  wire                       queue_pop;
+  reg     [    QUEUED_W-1:0] queued_reg;  // releases in both queues
 
-  assign s_release_ready = ready_to_run && queue_ready;
+  assign s_release_ready = ready_to_run && (pair_count < PAIR_LIMIT) &&
+      (queued_reg < RELEASE_LIMIT);
   assign release_take = s_release_valid && s_release_ready;
 
+  always @(posedge clk) begin
+    if (rst) begin
+      queued_reg <= {QUEUED_W{1'b0}};
+    end else begin
+      queued_reg <= queued_reg + {{(QUEUED_W - 1) {1'b0}}, release_take} -
+          {{(QUEUED_W - 1) {1'b0}}, queue_pop};
+    end
+  end
+
+  // The pacer reports each departure a few cycles after its release, in
+  // release order, so each departure pairs with the oldest waiting release.
   vtr_fifo #(
       .WIDTH  (CONN_W),
-      .DEPTH  (RELEASE_DEPTH),
+      .DEPTH  (PAIR_DEPTH),
       .STORAGE("FLOP")
-  ) u_release_fifo (
+  ) u_pair_fifo (
       .clk        (clk),
       .rst        (rst),
       .s_valid    (release_take),
-      .s_ready    (queue_ready),
+      .s_ready    (pair_ready_unused),
       .s_data     (s_release_conn),
-      .m_valid    (queue_valid),
-      .m_ready    (queue_pop),
-      .m_data     (queue_conn),
-      .count      (),
+      .m_valid    (pair_valid_unused),
+      .m_ready    (s_ideal_valid),
+      .m_data     (pair_conn),
+      .count      (pair_count),
       .almost_full()
   );
 
-  // The pacer reports each departure a few cycles after its release, so an
-  // ideal never outnumbers the releases queued ahead of it.
+  // Releases with their departures wait here for a set-up entry. The count
+  // of both queues keeps a departure from finding this one full.
   vtr_fifo #(
-      .WIDTH  (40),
+      .WIDTH  (CONN_W + 40),
       .DEPTH  (RELEASE_DEPTH),
-      .STORAGE("FLOP")
-  ) u_ideal_fifo (
+      .STORAGE("RAM")
+  ) u_release_fifo (
       .clk        (clk),
       .rst        (rst),
       .s_valid    (s_ideal_valid),
-      .s_ready    (ideal_ready_unused),
-      .s_data     (s_ideal_cycle),
-      .m_valid    (ideal_valid),
+      .s_ready    (queue_ready_unused),
+      .s_data     ({pair_conn, s_ideal_cycle}),
+      .m_valid    (queue_valid),
       .m_ready    (queue_pop),
-      .m_data     (ideal_cycle),
+      .m_data     ({queue_conn, ideal_cycle}),
       .count      (),
       .almost_full()
   );
@@ -459,7 +482,7 @@ module vtr_tx_segment #(
   assign choose_rtx = has_hole_reg && (!choose_wait_mode_reg || !choose_cur_valid_reg ||
       !choose_window_open_reg);
   assign entry_free = entries_used_reg < ENTRY_COUNT;
-  assign queue_pop = queue_valid && ideal_valid && entry_free && !hazard;
+  assign queue_pop = queue_valid && entry_free && !hazard;
   assign s_done = choose_valid_reg;
 
   always @(posedge clk) begin
