@@ -7,6 +7,7 @@ module vtr_top_pacing_test;
   localparam int BURST_PACKETS = 4;
   localparam int PAYLOAD_BYTES = 1024;  // 1 KiB MTU
   localparam int FRAME_BYTES = 1118;  // payload at byte 90, 4-byte trailer
+  localparam int STREAM_BEATS = 18;  // beats of such a frame on the stream
   localparam longint SETTLE_CYCLES = 40000;  // start-up, reported on its own
   localparam real TOLERANCE = 0.001;
   localparam int PEAK_TOLERANCE = 16;  // cycles of the leaky bucket at the release
@@ -23,6 +24,13 @@ module vtr_top_pacing_test;
   longint beats[int][$];
   int sizes[int][$];
 
+  // Releases of instance A that sent a frame, by connection: the cycle of
+  // the release and the frame bytes of its report. The release is inside the
+  // design, so the bench watches the pacer's release and report handshakes.
+  longint release_at[int][$];
+  int release_bytes[int][$];
+  longint waiting_release[int];
+
   function automatic int keep_count(bit [63:0] keep);
     int count = 0;
     for (int lane = 0; lane < 64; lane++) count += keep[lane];
@@ -34,6 +42,13 @@ module vtr_top_pacing_test;
   // and connection number are in the first beat
   always @(posedge env.clk) begin
     now++;
+    if (env.u_a.u_dut.release_valid && env.u_a.u_dut.release_ready)
+      waiting_release[int'(env.u_a.u_dut.release_conn)] = now;
+    if (env.u_a.u_dut.report_valid && env.u_a.u_dut.report_ready && env.u_a.u_dut.report_bytes != 0 &&
+        waiting_release.exists(int'(env.u_a.u_dut.report_conn))) begin
+      release_at[int'(env.u_a.u_dut.report_conn)].push_back(waiting_release[int'(env.u_a.u_dut.report_conn)]);
+      release_bytes[int'(env.u_a.u_dut.report_conn)].push_back(int'(env.u_a.u_dut.report_bytes));
+    end
     if (env.a_tx_tvalid && env.a_tx_tready) begin
       if (!in_frame) begin
         int header;
@@ -71,26 +86,112 @@ module vtr_top_pacing_test;
         port[7]);
   endtask
 
+  // Ideal departures of every connection from its programmed rates alone,
+  // starting at its first release: packet k of a burst leaves at the burst's
+  // start plus k frames at the peak, and bursts of four frames start four
+  // frames at the average apart. A doorbell wakes its connection only once
+  // the work-queue fetch has read the descriptor, so the first releases
+  // follow the fetch and not the doorbells. Reports the most departures in any
+  // 1,000 cycles beside the stream's drain, and the backlog that the schedule
+  // leaves at that drain, which the builder must hold as taken releases.
+  task automatic report_ideal(int conn_count, real average[], real peak[], int packets[]);
+    real due[$];
+    real work;
+    real previous;
+    real backlog;
+    longint free_cycle;
+    longint floor_late;
+    int floor_count;
+    int most;
+    int most_long;
+    int last;
+    for (int conn = 0; conn < conn_count; conn++)
+    for (int packet = 0; packet < packets[conn] && release_at.exists(FIRST_CONN + conn); packet++)
+    due.push_back(real'(release_at[FIRST_CONN+conn][0]) +
+                  real'(packet / BURST_PACKETS) * real'(BURST_PACKETS * FRAME_BYTES) / average[conn] +
+                  real'(packet % BURST_PACKETS) * real'(FRAME_BYTES) / peak[conn]);
+    due.sort();
+    most = 0;
+    most_long = 0;
+    last = 0;
+    for (int first = 0; first < due.size(); first++) begin
+      while (last < due.size() && due[last] < due[first] + 1000.0) last++;
+      if (last - first > most) most = last - first;
+    end
+    last = 0;
+    for (int first = 0; first < due.size(); first++) begin
+      while (last < due.size() && due[last] < due[first] + 10000.0) last++;
+      if (last - first > most_long) most_long = last - first;
+    end
+    work = 0.0;
+    backlog = 0.0;
+    previous = due.size() != 0 ? due[0] : 0.0;
+    foreach (due[index]) begin
+      work = work - (due[index] - previous);
+      if (work < 0.0) work = 0.0;
+      previous = due[index];
+      work += real'(STREAM_BEATS);
+      if (work / real'(STREAM_BEATS) > backlog) backlog = work / real'(STREAM_BEATS);
+    end
+    $display(
+        "MEASURE top_pacing: ideal departures at most %0d in any 1,000 cycles and %0d in any 10,000, where the stream drains %0.1f and %0.1f frames of %0d bytes (one every %0d beats), leaving up to %0d released frames not yet sent (make test)",
+        most, most_long, 1000.0 / real'(STREAM_BEATS), 10000.0 / real'(STREAM_BEATS), FRAME_BYTES,
+        STREAM_BEATS, $rtoi(backlog));
+
+    // A pacer that releases one connection a cycle, each at its departure
+    // rounded up or in the next free cycle, is this late on this schedule
+    // however its wheel is built
+    free_cycle = 0;
+    floor_late = 0;
+    floor_count = 0;
+    foreach (due[index]) begin
+      longint at;
+      at = longint'($ceil(due[index]));
+      if (free_cycle > at) at = free_cycle;
+      if (at - longint'($ceil(due[index])) > floor_late) floor_late = at - longint'($ceil(due[index]));
+      if (at - longint'($ceil(due[index])) > 16) floor_count++;
+      free_cycle = at + 1;
+    end
+    $display(
+        "MEASURE top_pacing: at one release a cycle the ideal schedule alone makes releases up to %0d cycles late, %0d of them more than 16 (make test)",
+        floor_late, floor_count);
+  endtask
+
+  // Most data frames whose first beat left in any 1,000 cycles
+  task automatic report_drain();
+    longint start[$];
+    int most;
+    int last;
+    foreach (beats[number]) foreach (beats[number][packet]) start.push_back(beats[number][packet]);
+    start.sort();
+    most = 0;
+    last = 0;
+    for (int first = 0; first < start.size(); first++) begin
+      while (last < start.size() && start[last] < start[first] + 1000) last++;
+      if (last - first > most) most = last - first;
+    end
+    $display("MEASURE top_pacing: the port sent at most %0d data frames in any 1,000 cycles (make test)", most);
+  endtask
+
   initial if (test_chosen("top_pacing")) begin
     conn_cfg_t cfg;
     longint unsigned late[8];
     longint unsigned release_max[2];
     longint unsigned port_max[2];
-    longint unsigned margin_start;
-    longint unsigned margin_end;
     longint window;
-    longint ring_cycle[];
     real average[];
     real peak[];
+    int packets[];
     real total;
     real low_gbps;
     real spread;
     real worst;
+    real port_worst;
     int conn_count;
     int longest;
     int passed;
     int outside;
-    int undecided;
+    int order_faults;
     int bucket_faults;
     int fewest;
     int most;
@@ -111,9 +212,9 @@ module vtr_top_pacing_test;
     if (!$value$plusargs("pacing_window=%d", window)) window = 2000000;
     verbose = $test$plusargs("pacing_verbose");
     low_gbps = 2.0 * total / (real'(conn_count) * (1.0 + spread));
-    ring_cycle = new[conn_count];
     average = new[conn_count];
     peak = new[conn_count];
+    packets = new[conn_count];
 
     env.start();
     env.basic_setup(1, 64'h0800_0000);
@@ -154,15 +255,13 @@ module vtr_top_pacing_test;
       int length;
       bursts = $rtoi(average[conn] * real'(SETTLE_CYCLES + window + 20000) / real'(BURST_PACKETS * FRAME_BYTES)) + 3;
       length = bursts * BURST_PACKETS * PAYLOAD_BYTES;
+      packets[conn] = bursts * BURST_PACKETS;
       void'(env.post(0, FIRST_CONN + conn, DESC_WRITE, source_va, env.data_key[0], sink_va, env.data_key[1],
                      length, 1));
       sink_va += 64'(length + 64);
     end
     if (sink_va > env.data_end[1]) env.fail("the sinks do not fit in the region");
-    for (int conn = 0; conn < conn_count; conn++) begin
-      ring_cycle[conn] = now;
-      env.ring_sq(0, FIRST_CONN + conn);
-    end
+    for (int conn = 0; conn < conn_count; conn++) env.ring_sq(0, FIRST_CONN + conn);
 
     // Lateness over the start-up and then over the whole run. The statistics
     // are never cleared, so that the counter checks at the end still hold.
@@ -183,34 +282,50 @@ module vtr_top_pacing_test;
       env.fail($sformatf("%0d releases more than 16 cycles late, the latest by %0d",
                          late[5] + late[6] + late[7], release_max[1]));
 
-    // The release is not seen at the ports. It is never before its ideal
-    // departure nor after its frame's first beat, and port lateness is the
-    // first beat less the ideal departure, so each release lies within the
-    // port maximum before its first beat. The first release also comes at
-    // least 16 cycles after the doorbell. The rate over whole
-    // bursts at the release, from the first packet to the first packet of
-    // the last burst, is bounded from the first beats by those margins.
+    // Each connection's rate over whole bursts at the release, from the first
+    // packet to the first packet of the last burst, and the peak as a leaky
+    // bucket on the releases. Every frame must leave after its release, with
+    // the bytes of its report.
     worst = 0.0;
+    port_worst = 0.0;
     passed = 0;
     outside = 0;
-    undecided = 0;
     bucket_faults = 0;
+    order_faults = 0;
     fewest = 0;
     most = 0;
     for (int conn = 0; conn < conn_count; conn++) begin
       int number;
       int last;
       longint bytes;
-      longint earliest;
       real span;
       real rate;
-      real low;
-      real high;
+      real port_rate;
       real theoretical;
       number = FIRST_CONN + conn;
-      if (!beats.exists(number)) begin
+      if (!beats.exists(number) || !release_at.exists(number)) begin
         env.fail($sformatf("connection %0d sent nothing", number));
         continue;
+      end
+      if (beats[number].size() != release_at[number].size()) begin
+        env.fail($sformatf("connection %0d: %0d frames for %0d releases that reported bytes", number,
+                           beats[number].size(), release_at[number].size()));
+        continue;
+      end
+      foreach (beats[number][packet]) begin
+        if (beats[number][packet] < release_at[number][packet] ||
+            sizes[number][packet] != release_bytes[number][packet]) begin
+          if (order_faults++ < 8)
+            env.fail($sformatf(
+                     "connection %0d: packet %0d of %0d bytes left at cycle %0d, released at %0d with %0d bytes",
+                     number,
+                     packet,
+                     sizes[number][packet],
+                     beats[number][packet],
+                     release_at[number][packet],
+                     release_bytes[number][packet]
+                     ));
+        end
       end
       last = (beats[number].size() / BURST_PACKETS - 1) * BURST_PACKETS;
       if (last < BURST_PACKETS) begin
@@ -220,74 +335,59 @@ module vtr_top_pacing_test;
       if (fewest == 0 || last < fewest) fewest = last;
       if (last > most) most = last;
       bytes = 0;
-      for (int packet = 0; packet < last; packet++) bytes += sizes[number][packet];
-      margin_start = port_max[1];
-      margin_end = port_max[1];
-      earliest = beats[number][0] - longint'(margin_start);
-      if (earliest < ring_cycle[conn] + 16) earliest = ring_cycle[conn] + 16;
-      span = real'(beats[number][last] - beats[number][0]);
+      for (int packet = 0; packet < last; packet++) bytes += release_bytes[number][packet];
+      span = real'(release_at[number][last] - release_at[number][0]);
       rate = real'(bytes) / span;
-      low = real'(bytes) / real'(beats[number][last] - earliest);
-      high = real'(bytes) / (span - real'(margin_end));
+      port_rate = real'(bytes) / real'(beats[number][last] - beats[number][0]);
       if ((rate / average[conn] - 1.0) > worst) worst = rate / average[conn] - 1.0;
       if ((1.0 - rate / average[conn]) > worst) worst = 1.0 - rate / average[conn];
+      if ((port_rate / average[conn] - 1.0) > port_worst) port_worst = port_rate / average[conn] - 1.0;
+      if ((1.0 - port_rate / average[conn]) > port_worst) port_worst = 1.0 - port_rate / average[conn];
       if (verbose)
         $display(
-            "MEASURE top_pacing: connection %0d %0d packets over %0d cycles, %0.6f bytes per cycle at the port, %0.6f to %0.6f at the release, programmed %0.6f",
-            number, last, $rtoi(span), rate, low, high, average[conn]);
-      if (high < (1.0 - TOLERANCE) * average[conn] || low > (1.0 + TOLERANCE) * average[conn]) begin
+            "MEASURE top_pacing: connection %0d %0d packets over %0d cycles, %0.6f bytes per cycle at the release, %0.6f at the port, programmed %0.6f",
+            number, last, $rtoi(span), rate, port_rate, average[conn]);
+      if (rate < (1.0 - TOLERANCE) * average[conn] || rate > (1.0 + TOLERANCE) * average[conn]) begin
         if (outside++ < 8)
           env.fail($sformatf(
-                   "connection %0d: rate at the release %0.6f to %0.6f bytes per cycle, outside 0.1%% of the programmed %0.6f",
+                   "connection %0d: rate at the release %0.6f bytes per cycle, outside 0.1%% of the programmed %0.6f",
                    number,
-                   low,
-                   high,
-                   average[conn]
-                   ));
-      end else if (low < (1.0 - TOLERANCE) * average[conn] || high > (1.0 + TOLERANCE) * average[conn]) begin
-        if (undecided++ < 8)
-          env.fail($sformatf(
-                   "connection %0d: the port lateness leaves the rate at the release between %0.6f and %0.6f, too wide to check against %0.6f within 0.1%%",
-                   number,
-                   low,
-                   high,
+                   rate,
                    average[conn]
                    ));
       end else passed++;
 
       // A release of L bytes at t conforms when t >= T - 16, and T becomes
-      // max(t, T) + L / peak. A first beat is up to the port maximum after
-      // its release, so a conforming release stream also conforms at the
-      // port with that maximum added to the tolerance, and a first beat
-      // that does not shows a release above the peak.
-      theoretical = real'(beats[number][0]);
-      foreach (beats[number][packet]) begin
+      // max(t, T) + L / peak
+      theoretical = real'(release_at[number][0]);
+      foreach (release_at[number][packet]) begin
         real at;
-        real slack;
-        at = real'(beats[number][packet]);
-        slack = real'(PEAK_TOLERANCE + port_max[1]);
-        if (at < theoretical - slack) begin
+        at = real'(release_at[number][packet]);
+        if (at < theoretical - real'(PEAK_TOLERANCE)) begin
           if (bucket_faults++ < 8)
             env.fail($sformatf(
-                     "connection %0d: packet %0d at cycle %0d, %0.1f cycles ahead of the peak's leaky bucket with every margin",
+                     "connection %0d: packet %0d released at cycle %0d, %0.1f cycles ahead of the peak's leaky bucket",
                      number,
                      packet,
-                     beats[number][packet],
+                     release_at[number][packet],
                      theoretical - at
                      ));
         end
-        theoretical = (at > theoretical ? at : theoretical) + real'(sizes[number][packet]) / peak[conn];
+        theoretical = (at > theoretical ? at : theoretical) +
+            real'(release_bytes[number][packet]) / peak[conn];
       end
     end
+    report_ideal(conn_count, average, peak, packets);
+    report_drain();
     $display(
-        "MEASURE top_pacing: rate at the release within 0.1%% on %0d of %0d connections, outside on %0d, undecided on %0d, over %0d to %0d packets each (make test)",
-        passed, conn_count, outside, undecided, fewest, most);
+        "MEASURE top_pacing: rate at the release within 0.1%% on %0d of %0d connections, outside on %0d, over %0d to %0d packets each (make test)",
+        passed, conn_count, outside, fewest, most);
     $display(
-        "MEASURE top_pacing: largest rate error at the port %0.4f%%, tolerance at the release %0.1f%%, %0d first beats ahead of the peak (make test)",
-        100.0 * worst, 100.0 * TOLERANCE, bucket_faults);
-    if (outside > 8) env.fail($sformatf("%0d connections outside 0.1%% in all", outside));
-    if (undecided > 8) env.fail($sformatf("%0d connections undecided in all", undecided));
-    if (bucket_faults > 8) env.fail($sformatf("%0d first beats ahead of the peak in all", bucket_faults));
+        "MEASURE top_pacing: largest rate error at the release %0.4f%% (tolerance %0.1f%%), at the port %0.4f%%, %0d releases ahead of the peak (make test)",
+        100.0 * worst, 100.0 * TOLERANCE, 100.0 * port_worst, bucket_faults);
+    if (outside != 0) env.fail($sformatf("%0d connections outside 0.1%% in all", outside));
+    if (bucket_faults != 0) env.fail($sformatf("%0d releases ahead of the peak in all", bucket_faults));
+    if (order_faults != 0) env.fail($sformatf("%0d frames before their release or of other bytes", order_faults));
     env.end_checks();
     env.finish();
   end
