@@ -1386,9 +1386,9 @@ each is still reported and charged, so the peer never receives a PSN beyond
 the lost one.
 
 The pacing figures are taken at the release. At the MAC port a frame also
-waits for its payload read and for any frame already on the stream, so the
-port lateness is longer and is reported beside the release figure (see
-`Statistics`_), not bounded.
+waits behind the frames released before it, for its payload read and for
+any frame already on the stream, so the port lateness is longer and is
+reported beside the release figure (see `Statistics`_), not bounded.
 
 Completions and interrupts
 --------------------------

@@ -14,27 +14,34 @@ The results are from ``make test`` in both simulators. Every top-level row
 runs in both (see :doc:`verification`, "Builds and runs").
 
 - ``top_pacing`` (1,024 connections at a 1 KiB MTU, averages of 0.0195 to
-  0.156 Gb/s, 90 Gb/s in all, peaks a quarter above): no release is late in
-  the first 40,000 cycles, but over the whole run 2,202 releases are more
-  than 16 cycles late, the latest by 7,807 cycles, and the port lateness
-  reaches 9,084 cycles (team simulator). The rate at the release, bounded from the
-  first beats with that margin, is then too wide to decide within 0.1% on
-  most connections. No first beat is ahead of the peak's leaky bucket,
-  nothing is resent and every byte matches the model. Raising the page
-  walks in flight from 8 to 32 left every figure unchanged to the cycle,
-  and the pipelined record update changed them by under 1%. A trace with
-  monitors bound into the design showed why. Every connection of this
-  bench reads the same source buffer of one region, so the transmit checks
-  hit the translation cache and hold 0.1 to 0.3 of the builder's set-up
-  entries on average. Releases are refused only in bursts from about
-  50,000 to 150,000 cycles after the first release, when they come due
-  about one every 20 cycles. In those bursts the 16-entry packet queue is
-  full, its head waits for staging space, and it drains about one frame
-  every 20 cycles, close to the 18 beats of a 1,118-byte frame. The set-up
-  entries then wait at the record update's hand-off and the pacer holds
-  the next due release. The same test at 64 connections (``top_pacing_64``)
-  passes, with every release within 4 cycles. The pacer's unit bench meets
-  every pacing target at 1,024 connections.
+  0.156 Gb/s, 90 Gb/s in all, peaks a quarter above): 427 releases are more
+  than 16 cycles late, the latest by 113 cycles (team simulator). Every
+  connection's rate at the release is within 0.1% of its average (largest
+  error 0.0045%), no release is ahead of the peak's leaky bucket, nothing
+  is resent and every byte matches the model. The ideal schedule of this
+  load, computed by the test from the programmed rates and each
+  connection's first release, brings up to 278 departures due in 1,000
+  cycles and 760 in 10,000, where the stream sends 55.6 and 555.6 frames.
+  In a few clusters dozens of connections fall due within a few wheel
+  slots. The test now also reports how late one release a cycle alone
+  makes this schedule, but that figure has not been taken yet, so whether
+  a faster wheel could meet the target here is open.
+
+  Traces with monitors bound into the design found the first late release
+  in the first such cluster, about 50,000 cycles after the first release.
+  Before the builder held taken releases, it was 17 cycles late, with the
+  8-entry release queue and all 16 set-up entries full, the entries
+  waiting for descriptor lookups (about one answer every 10 cycles), and
+  the packet queue and staging empty. Later in that wave the packet queue
+  and all 32 staging slots were full and the stream carried a beat every
+  cycle, one frame every 18 cycles. With the builder's release queue the
+  first late release is 19 cycles late and the builder refused no release
+  up to it. Releases left one every two cycles, the rate at which the fine
+  wheel walks a slot list, and lateness grew by a cycle in two. Port
+  lateness reaches 6,834 cycles, because the released frames wait for the
+  stream, which sent at most 56 data frames in any 1,000 cycles. The same
+  test at 64 connections (``top_pacing_64``) passes, with every release
+  within 7 cycles.
 - ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, offered one
   every 6 cycles, 100 cycles of host latency): the port takes every frame,
   but the 40th SEND finds its receive descriptor not yet cached and gets
@@ -99,10 +106,12 @@ Missed targets
 --------------
 
 - Pacing at the top level with 1,024 connections at 90% of the line rate
-  (``top_pacing``): releases up to 7,807 cycles late against 16. With 64
-  connections (``top_pacing_64``) every target is met at the top level.
-  This is the third attempt at the top-level pacing target, and the miss
-  is recorded here with its best figure.
+  (``top_pacing``): releases up to 113 cycles late against 16. The rate
+  and peak targets are met at the release. With 64 connections
+  (``top_pacing_64``) every target is met at the top level. Holding taken
+  releases in the builder brought the worst release from 7,807 to 113
+  cycles late. A fine wheel that walks one entry a cycle, or reads its
+  slots further ahead, has not been built.
 - Receive rate for 64-byte SENDs: over 8 connections the port takes one
   every 6.07 cycles, but 1,406 of 2,000 are dropped because descriptors are
   not cached in time (``top_rx_small_send_conns``), against 6 with none
@@ -232,6 +241,19 @@ Units
   list, which takes only the ACK engine's faults. While all 8 stop-list
   entries are in use, the next fault waits until the oldest entry's
   packets have left.
+- ``vtr_tx_builder`` holds up to 1,024 taken releases (``CONN_COUNT`` when
+  smaller). With more connections paced than that, a burst of due releases
+  can still be refused. A waiting release also holds back its report, and
+  a connection whose next departure comes due before that report is then
+  released late by the wait. In ``top_pacing`` the packets of one
+  connection are at least 15,000 cycles apart and the wait stayed below the
+  port lateness of 6,834 cycles, so this did not happen there.
+- ``vtr_pacer`` releases one connection a cycle, and its fine wheel walks a
+  slot list at one entry every two cycles, starting one slot ahead of the
+  slot's opening. Each connection beyond about four due in one slot
+  therefore reaches the release queues two cycles after the one before it.
+  A schedule that brings more than one departure due per cycle for a while
+  is late at any wheel speed.
 - ``vtr_csr``: the default arm of the table sequencer's decode cannot be
   reached, because the dispatch finishes unknown opcodes itself, so its
   lines stay uncovered.
@@ -308,9 +330,10 @@ Verification
   rerun with them, and leaves out the 1,024-connection pacing row.
 - Lateness at the MAC port is measured (``PORT_LATE_*``) but has no bound
   in the specification. The release is not seen at the top's ports, so the
-  pacing tests bound each rate and the peak from the first beats with the
-  port lateness maximum as the margin, and a peak excess smaller than the
-  port lateness is not seen there.
+  pacing tests watch the pacer's release and the builder's report inside
+  instance A by hierarchical reference. These tests have been run in the
+  team simulator only since, and the Verilator build of the top-level bench
+  has not been run with them.
 - Only ``top_smoke_sva`` and ``top_traffic_sva`` compile every unit's
   bound checker into both instances. The other top-level rows run with the
   bench's own assertions.

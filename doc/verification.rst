@@ -220,7 +220,8 @@ the default build unless the table says otherwise:
        evenly from 0.0195 to 0.156 Gb/s (90 Gb/s in all), peaks a quarter
        above them and bursts of four packets. Release lateness from the
        statistics, each connection's rate at the release within 0.1% over
-       every packet it sends, and the peak's leaky bucket at the port.
+       every packet it sends, and the peak's leaky bucket at the release.
+       Reports the ideal schedule's densest span beside the stream's drain.
    * - ``top_pacing_64``
      - ``top_pacing`` with 64 connections, averages from 0.1 to 1.99 Gb/s
        (66.9 Gb/s in all).
@@ -471,29 +472,28 @@ sum to 90 Gb/s, for about 2,000,000 cycles after setup, so each connection
 sends about 12 to 110 packets, not 10,000. ``top_pacing_64`` runs 64 faster
 connections over the same span, with about 70 to 1,400 packets each.
 
-The release is not seen at any port of the top, so the test takes the cycle
-of each data frame's first beat on ``m_axis_tx``. A release is never before
-its ideal departure nor after its frame's first beat, and port lateness is
-the first beat less the ideal departure, so each release lies at most
-``PORT_LATE_MAX`` cycles before its first beat. The first release of a
-connection also comes at least 16 cycles after its doorbell. The rate at
-the release, from the first packet to the first packet of the last whole
-burst, is bounded from the first beats by these margins at each end of the
-span. A connection fails when that bound leaves the 0.1% band, and also
-when the bound is too wide to decide. The margin is the port lateness,
-about 1,000 cycles at a 1 us host latency, so a decision needs a span of
-about 2,000,000 cycles, and both tests run that long. The RTO of every
+The release is not seen at any port of the top, so the test watches the
+pacer's release handshake and the builder's report inside instance A, and
+pairs each release that reports bytes with the next data frame of its
+connection on ``m_axis_tx``. Every frame must leave at or after its release
+and carry the bytes of its report. The test also counts the cycles in which
+the builder held a release off. The rate at the release is taken from the
+first packet to the first packet of the last whole burst, and must be within
+0.1% of the programmed average. The peak is checked on the releases with the
+specification's leaky bucket and its 16-cycle tolerance. The RTO of every
 paced connection is set near its largest, because a burst of four packets
 of a slow connection stays below ``ACK_COALESCE``, so its ACK waits for the
 next burst, and a timeout would resend frames that the rate counts.
 
-The peak is checked at the port with the specification's leaky bucket, its
-tolerance widened by ``PORT_LATE_MAX``. A first beat ahead of that bucket
-shows a release above the peak, but an excess smaller than the port
-lateness is not seen there. Release lateness is checked from the histogram
-over the whole run, start-up included, and port lateness is reported beside
-it. The statistics are not cleared, so the counter checks at the end of the
-test still hold.
+Release lateness is checked from the histogram over the whole run, start-up
+included, and port lateness is reported beside it. The statistics are not
+cleared, so the counter checks at the end of the test still hold. The test
+also computes every connection's ideal departures from its programmed rates,
+starting at its first release, and reports the most that fall due in any
+1,000 and 10,000 cycles beside the stream's drain of one 1,118-byte frame
+every 18 beats, the backlog that the schedule leaves at that drain, the
+lateness that a pacer releasing one connection a cycle cannot avoid on that
+schedule, and the most data frames the port sent in any 1,000 cycles.
 
 =================================================== ============================= ==================
 Target                                              Measured by                   Make target

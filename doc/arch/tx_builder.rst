@@ -145,8 +145,28 @@ Pipeline
 --------
 
 A release is taken in the cycle it is offered whenever the release queue
-(8 entries) has room. The pacer's ideal departure of the release arrives a
-few cycles later on ``s_ideal_*`` and is queued beside it.
+has room. The pacer's ideal departure of the release arrives a few cycles
+later on ``s_ideal_*``, in release order. Until then the release waits in a
+pairing queue of 16 entries (flops), and the two then enter the release
+queue together. The release queue holds 1,024 releases in a RAM, or
+``CONN_COUNT`` when that is smaller, and a count of both queues keeps a
+departure from ever finding it full.
+
+The release queue is deep because a schedule that meets every programmed
+rate can still bring more releases due in a short span than the stream can
+send. The pacer never releases a connection again before its report, so
+each waiting release belongs to a different connection, and with up to
+1,024 paced connections, the population of the pacing target, no release
+is refused. A waiting release delays its report, and with it the
+connection's next departure only when that departure comes due before the
+report. The staging slots, the packet queue and the set-up entries hold
+about 64 packets, and the rest of a burst waits in the release queue. Its
+frames leave the port correspondingly later, which the port lateness shows.
+In ``top_pacing`` (``make test``) the ideal schedule brings up to 760
+departures due in 10,000 cycles, where the stream sends 556 frames of 1,118
+bytes, and at that drain up to 344 released frames wait at once. The port
+sent at most 56 data frames in any 1,000 cycles, one every 18 beats, and
+port lateness reached 6,834 cycles.
 
 A release leaves the queue for one of 16 set-up entries, one a cycle, and
 keeps that entry until the record update has handed it on. Entries move
@@ -232,8 +252,7 @@ A packet that has been set up and reported waits in the packet queue
 The report therefore reaches the pacer without waiting for payload or for
 the stream, and the pacer's schedule is not held up when the host or the
 stream falls behind for a while. A release is refused only when the release
-queue is full, after all 16 set-up entries are taken, either behind a full
-packet queue or behind a check that waits for a page walk.
+queue is full, or 16 releases wait for their departures.
 
 Staging
 ~~~~~~~
@@ -386,6 +405,9 @@ Storage
    * - Packet queue
      - 16 x 1,300 bits
      - ``vtr_fifo`` in a ``vtr_ram_1r1w``
+   * - Release queue
+     - 1,024 x 52 bits (connection and departure)
+     - ``vtr_fifo`` in a ``vtr_ram_1r1w``, register files
    * - Set-up entries
      - 16 x about 800 bits
      - flops

@@ -30,6 +30,7 @@ module vtr_top_pacing_test;
   longint release_at[int][$];
   int release_bytes[int][$];
   longint waiting_release[int];
+  longint refused;  // cycles with a release offered and not taken
 
   function automatic int keep_count(bit [63:0] keep);
     int count = 0;
@@ -44,6 +45,7 @@ module vtr_top_pacing_test;
     now++;
     if (env.u_a.u_dut.release_valid && env.u_a.u_dut.release_ready)
       waiting_release[int'(env.u_a.u_dut.release_conn)] = now;
+    if (env.u_a.u_dut.release_valid && !env.u_a.u_dut.release_ready) refused++;
     if (env.u_a.u_dut.report_valid && env.u_a.u_dut.report_ready && env.u_a.u_dut.report_bytes != 0 &&
         waiting_release.exists(int'(env.u_a.u_dut.report_conn))) begin
       release_at[int'(env.u_a.u_dut.report_conn)].push_back(waiting_release[int'(env.u_a.u_dut.report_conn)]);
@@ -276,8 +278,8 @@ module vtr_top_pacing_test;
     read_lateness(late, release_max[1], port_max[1]);
     report_ports("whole run", release_max[1], port_max[1]);
     env.counter(0, STAT_TX_RETRANSMITS, retransmits);
-    $display("MEASURE top_pacing: release lateness at most %0d cycles (target 16), %0d releases more than 16 cycles late, %0d connections, %0d retransmissions (make test)",
-             release_max[1], late[5] + late[6] + late[7], conn_count, retransmits);
+    $display("MEASURE top_pacing: release lateness at most %0d cycles (target 16), %0d releases more than 16 cycles late, %0d connections, %0d retransmissions, %0d cycles with a release refused by the builder (make test)",
+             release_max[1], late[5] + late[6] + late[7], conn_count, retransmits, refused);
     if (late[5] + late[6] + late[7] != 0 || release_max[1] > 16)
       env.fail($sformatf("%0d releases more than 16 cycles late, the latest by %0d",
                          late[5] + late[6] + late[7], release_max[1]));
