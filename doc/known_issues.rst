@@ -42,6 +42,15 @@ runs in both (see :doc:`verification`, "Builds and runs").
   stream, which sent at most 56 data frames in any 1,000 cycles. The same
   test at 64 connections (``top_pacing_64``) passes, with every release
   within 7 cycles.
+- ``top_recovery`` (8 connections of 8 KiB writes, 0.1% loss and 1%
+  reordering) fails on seed 1 in the team simulator since the builder holds
+  taken releases: goodput is 92.8% of lossless (94,656 against 87,874
+  cycles, 7 and 3 frames lost), where it was 98.8% before (4 and 7 frames
+  lost). Seeds 2 and 3 pass with 99.6% and 99.0% (100.1% and 99.7%
+  before). The change adds about two cycles between a release's departure
+  arriving and its set-up, because the release queue is a RAM, and it
+  moves which frames the link model loses. Which of the two costs the
+  goodput has not been traced. The row has not been run in Verilator.
 - ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, offered one
   every 6 cycles, 100 cycles of host latency): the port takes every frame,
   but the 40th SEND finds its receive descriptor not yet cached and gets
