@@ -9,6 +9,7 @@ rtl/lib/vtr_ram_1r1w.v
 rtl/lib/vtr_crc32_512.v
 rtl/lib/vtr_stream_merge.v
 rtl/ctx_store/vtr_ctx_tags.v
+rtl/ctx_store/vtr_ctx_config.v
 rtl/ctx_store/vtr_ctx_store.v
 rtl/host_port/vtr_host_port.v
 rtl/csr/vtr_csr_counter.v

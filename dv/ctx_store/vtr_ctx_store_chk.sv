@@ -23,6 +23,10 @@ module vtr_ctx_store_chk #(
     input logic [               CLIENT_COUNT-1:0] m_rsp_mismatch,
     // Internal
     input logic [               CLIENT_COUNT-1:0] rsp_push,
+    input logic [               CLIENT_COUNT-1:0] record_push,
+    input logic [               CLIENT_COUNT-1:0] config_push,
+    input logic [               CLIENT_COUNT-1:0] config_grant,
+    input logic                                   config_write_pending,
     input logic                                   grant_parked,
     input logic                                   l_park,
     input logic                                   l_alloc,
@@ -91,16 +95,46 @@ module vtr_ctx_store_chk #(
   assert property (@(posedge clk) started && !init_done |-> m_rsp_valid == '0)
   else $error("%m: response valid before init_done");
 
+  // One configuration snapshot and one other request can be accepted in a
+  // cycle.
+  logic [CLIENT_COUNT-1:0] config_read;
+  always_comb begin
+    for (int c = 0; c < CLIENT_COUNT; c++) begin
+      config_read[c] = s_req_rec[c*REC_W+:REC_W] == `VTR_CTX_REC_CFG &&
+          (s_req_op[c*OP_W+:OP_W] == `VTR_CTX_OP_SNAPSHOT ||
+           s_req_op[c*OP_W+:OP_W] == `VTR_CTX_OP_LOCK);
+    end
+  end
+
   a_one_accept :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(s_req_ready))
-  else $error("%m: more than one request accepted");
+  assert property (@(posedge clk) disable iff (rst) $onehot0(s_req_ready & ~config_read))
+  else $error("%m: more than one record request accepted");
+
+  a_one_config_accept :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(s_req_ready & config_read))
+  else $error("%m: more than one configuration snapshot accepted");
+
+  a_config_grant_kind :
+  assert property (@(posedge clk) disable iff (rst) (config_grant & ~config_read) == '0)
+  else $error("%m: configuration pipeline took another request");
+
+  // A configuration write is accepted in cycle w and written in w + 2, so
+  // no snapshot is accepted in w + 1.
+  a_config_write_gap :
+  assert property (@(posedge clk) disable iff (rst) config_write_pending |-> config_grant == '0)
+  else $error("%m: configuration snapshot accepted behind a configuration write");
+
+  a_push_apart :
+  assert property (@(posedge clk) disable iff (rst) (record_push & config_push) == '0)
+  else $error("%m: record and configuration answers pushed together");
 
   a_ready_with_valid :
   assert property (@(posedge clk) disable iff (rst) (s_req_ready & ~s_req_valid) == '0)
   else $error("%m: ready without valid");
 
   a_no_park_grant_with_accept :
-  assert property (@(posedge clk) disable iff (rst) grant_parked |-> s_req_ready == '0)
+  assert property (@(posedge clk) disable iff (rst) grant_parked |->
+      (s_req_ready & ~config_grant) == '0)
   else $error("%m: port accepted while a parked lock was granted");
 
   // CLIENT RULES AND STREAMS
@@ -288,6 +322,14 @@ module vtr_ctx_store_chk #(
 
   c_cache_bypass :
   cover property (@(posedge clk) disable iff (rst) r_cache_forward_reg);
+
+  c_config_and_record :
+  cover property (@(posedge clk) disable iff (rst) (config_grant != '0) &&
+      ((s_req_ready & ~config_grant) != '0));
+
+  c_config_write_gap :
+  cover property (@(posedge clk) disable iff (rst) config_write_pending &&
+      ((s_req_valid & config_read) != '0));
 
   c_sram_bypass :
   cover property (@(posedge clk) disable iff (rst) r_sram_forward_reg);

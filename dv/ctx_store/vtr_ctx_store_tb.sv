@@ -128,6 +128,8 @@ module vtr_ctx_store_tb;
   int park_count;
   int evict_count;
   int undo_count;
+  int config_count;  // configuration snapshots accepted
+  int config_beside_write;  // snapshots accepted with a write of their record
 
   // Handshake results, set at the clock edge and read by clients at the falling edge
   bit accepted_flag[CLIENT_COUNT];
@@ -295,11 +297,18 @@ module vtr_ctx_store_tb;
           check_response(c);
         end
       end
+      // A configuration snapshot accepted in the cycle of a configuration
+      // write returns the record before the write, so snapshots go first.
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int c = 0; c < CLIENT_COUNT; c++) begin
+          if (req_valid[c] && req_ready[c] &&
+              ((req_rec[c] == REC_CFG && req_op[c] != OP_WRITEBACK) == (pass == 0))) begin
+            apply_request(c);
+          end
+        end
+      end
       for (int c = 0; c < CLIENT_COUNT; c++) begin
         accepted_flag[c] <= req_valid[c] && req_ready[c];
-        if (req_valid[c] && req_ready[c]) begin
-          apply_request(c);
-        end
       end
     end
   end
@@ -844,6 +853,74 @@ module vtr_ctx_store_tb;
     sweep_check();
   endtask
 
+  // Configuration snapshots from two clients on their own pipeline, beside
+  // locked updates of two others and configuration writes of four records.
+  task automatic scenario_config();
+    longint start;
+    int accepted_before;
+    int config_before;
+    real requests_per_cycle;
+    real config_per_cycle;
+    backpressure_percent = 0;
+    for (int c = 0; c < 2; c++) begin
+      automatic int client = c;
+      fork
+        forever begin
+          bit ok;
+          if (stop_traffic) break;
+          locked_update(client, REC_RSP, client, 0, 0, 0, ok);
+        end
+      join_none
+    end
+    for (int c = 2; c < COMMAND_CLIENT; c++) begin
+      automatic int client = c;
+      fork
+        forever begin
+          bit ok;
+          int conn;
+          if (stop_traffic) break;
+          conn = $urandom_range(3);
+          send(client, OP_SNAPSHOT, REC_CFG, conn, pick_gen(conn), '0, ok);
+        end
+      join_none
+    end
+    fork
+      forever begin
+        bit ok;
+        logic [DATA_W-1:0] config_data;
+        if (stop_traffic) break;
+        repeat ($urandom_range(2, 12)) @(negedge clk);
+        if (stop_traffic) break;
+        config_data = random_data();
+        config_data[`VTR_CFG_GEN] = $urandom_range(3);
+        send(COMMAND_CLIENT, OP_WRITEBACK, REC_CFG, $urandom_range(3), 0, config_data, ok);
+      end
+    join_none
+    repeat (200) @(negedge clk);
+    start           = cycle;
+    accepted_before = accepted_count;
+    config_before   = config_count;
+    repeat (4000) @(negedge clk);
+    requests_per_cycle = real'(accepted_count - accepted_before) / real'(cycle - start);
+    config_per_cycle = real'(config_count - config_before) / real'(cycle - start);
+    $display("config: %0.3f requests per cycle, %0.3f of them configuration snapshots",
+             requests_per_cycle, config_per_cycle);
+    $display("config: %0d snapshots accepted in the cycle of a write of their record",
+             config_beside_write);
+    if (config_per_cycle < 0.80) begin
+      fail($sformatf("only %0.3f configuration snapshots per cycle", config_per_cycle));
+    end
+    if (requests_per_cycle - config_per_cycle < 0.60) begin
+      fail($sformatf("only %0.3f record requests per cycle beside the snapshots",
+                     requests_per_cycle - config_per_cycle));
+    end
+    if (config_beside_write == 0) begin
+      fail("no snapshot met a write of its record in one cycle");
+    end
+    drain();
+    sweep_check();
+  endtask
+
   // ==========================================================================
   // MAIN
   // ==========================================================================
@@ -856,6 +933,17 @@ module vtr_ctx_store_tb;
       park_count        <= park_count + int'(dut.l_park);
       evict_count       <= evict_count + int'(dut.l_evict);
       undo_count        <= undo_count + int'(dut.r_undo);
+      for (int c = 0; c < CLIENT_COUNT; c++) begin
+        if (req_valid[c] && req_ready[c] && req_rec[c] == REC_CFG && req_op[c] == OP_SNAPSHOT) begin
+          config_count <= config_count + 1;
+          for (int other = 0; other < CLIENT_COUNT; other++) begin
+            if (req_valid[other] && req_ready[other] && req_rec[other] == REC_CFG &&
+                req_op[other] == OP_WRITEBACK && req_conn[other] == req_conn[c]) begin
+              config_beside_write <= config_beside_write + 1;
+            end
+          end
+        end
+      end
     end
   end
 
@@ -883,6 +971,8 @@ module vtr_ctx_store_tb;
     park_count           = 0;
     evict_count          = 0;
     undo_count           = 0;
+    config_count         = 0;
+    config_beside_write  = 0;
     creates              = 0;
     reset_count          = 0;
     stop_traffic         = 0;
@@ -924,6 +1014,7 @@ module vtr_ctx_store_tb;
       "generation": scenario_generation();
       "lock_timeout": scenario_lock_timeout();
       "throughput": scenario_throughput();
+      "config": scenario_config();
       "reset": begin
         scenario_reset(4);
         // A request presented in the first cycle after reset waits for the sweep

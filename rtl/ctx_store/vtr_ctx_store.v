@@ -47,11 +47,6 @@ module vtr_ctx_store #(
   localparam [OP_W-1:0] OP_RELEASE = `VTR_CTX_OP_RELEASE;
   localparam [REC_W-1:0] REC_CFG = `VTR_CTX_REC_CFG;
 
-  // Response sources
-  localparam [1:0] SOURCE_CFG = 2'd0;
-  localparam [1:0] SOURCE_CACHE = 2'd1;
-  localparam [1:0] SOURCE_SRAM = 2'd2;
-
   integer              c;
 
   // ==========================================================================
@@ -90,6 +85,10 @@ module vtr_ctx_store #(
   reg [CLIENT_COUNT-1:0] class_writeback;
   reg [CLIENT_COUNT-1:0] class_parked;
   reg [CLIENT_COUNT-1:0] class_new;
+  reg [CLIENT_COUNT-1:0] class_config;
+  reg [CLIENT_COUNT-1:0] may_ask;
+  reg [CLIENT_COUNT-1:0] asks_config;
+  wire [CLIENT_COUNT-1:0] config_grant;
   reg [CLIENT_COUNT-1:0] lock_in_lookup;
   wire [CLIENT_COUNT-1:0] arb_request;
   wire [CLIENT_COUNT-1:0] grant;
@@ -108,16 +107,19 @@ module vtr_ctx_store #(
       class_writeback[c] = init_done_reg && s_req_valid[c] &&
           ((s_req_op[c*OP_W+:OP_W] == OP_WRITEBACK) || (s_req_op[c*OP_W+:OP_W] == OP_RELEASE));
       class_parked[c] = init_done_reg && park_valid_reg[c] && park_wake_reg[c];
-      class_new[c] = init_done_reg && s_req_valid[c] && !park_valid_reg[c] &&
+      may_ask[c] = init_done_reg && s_req_valid[c] && !park_valid_reg[c] &&
           !lock_in_lookup[c] && (credit_reg[c] != CREDIT_LIMIT) &&
           ((s_req_op[c*OP_W+:OP_W] == OP_SNAPSHOT) || (s_req_op[c*OP_W+:OP_W] == OP_LOCK));
+      asks_config[c] = (s_req_rec[c*REC_W+:REC_W] == REC_CFG);
+      class_new[c] = may_ask[c] && !asks_config[c];
+      class_config[c] = may_ask[c] && asks_config[c];
     end
   end
 
   assign arb_request = (|class_writeback) ? class_writeback :
       ((|class_parked) ? class_parked : class_new);
   assign grant_parked = !(|class_writeback) && (|class_parked);
-  assign s_req_ready = grant_parked ? {CLIENT_COUNT{1'b0}} : grant;
+  assign s_req_ready = (grant_parked ? {CLIENT_COUNT{1'b0}} : grant) | config_grant;
 
   vtr_rr_arb #(
       .N(CLIENT_COUNT)
@@ -164,6 +166,9 @@ module vtr_ctx_store #(
   end
 
   // Credits
+  wire [CLIENT_COUNT-1:0] credit_take = (grant & class_new & {CLIENT_COUNT{!grant_parked}}) |
+      config_grant;
+
   always @(posedge clk) begin
     if (rst) begin
       for (c = 0; c < CLIENT_COUNT; c = c + 1) begin
@@ -171,9 +176,9 @@ module vtr_ctx_store #(
       end
     end else begin
       for (c = 0; c < CLIENT_COUNT; c = c + 1) begin
-        if ((grant[c] && !grant_parked && class_new[c]) && !rsp_pop[c]) begin
+        if (credit_take[c] && !rsp_pop[c]) begin
           credit_reg[c] <= credit_reg[c] + 1'b1;
-        end else if (!(grant[c] && !grant_parked && class_new[c]) && rsp_pop[c]) begin
+        end else if (!credit_take[c] && rsp_pop[c]) begin
           credit_reg[c] <= credit_reg[c] - 1'b1;
         end
       end
@@ -208,10 +213,11 @@ module vtr_ctx_store #(
     end
   end
 
+  // Configuration snapshots never reach this stage.
   wire              l_is_cfg = (l_rec_reg == REC_CFG);
   wire              l_rec_bit = l_rec_reg[1];  // requester 0, responder 1
   wire [ TAG_W-1:0] l_tag = {l_rec_bit, l_conn_reg};
-  wire              l_snapshot = (l_op_reg == OP_SNAPSHOT) || ((l_op_reg == OP_LOCK) && l_is_cfg);
+  wire              l_snapshot = (l_op_reg == OP_SNAPSHOT) && !l_is_cfg;
   wire              l_lock = (l_op_reg == OP_LOCK) && !l_is_cfg;
   wire              l_cfg_write = (l_op_reg == OP_WRITEBACK) && l_is_cfg;
   wire              l_writeback = (l_op_reg == OP_WRITEBACK) && !l_is_cfg;
@@ -232,7 +238,7 @@ module vtr_ctx_store #(
   wire              l_unlock = l_valid_reg && (l_writeback || l_release);
   wire              l_evict = l_alloc && victim_valid && victim_dirty;
   wire [LINE_W-1:0] l_line = l_alloc ? victim_line : hit_line;
-  wire              l_snapshot_cached = l_valid_reg && l_snapshot && !l_is_cfg;
+  wire              l_snapshot_cached = l_valid_reg && l_snapshot;
   wire              l_cache_read = (l_snapshot_cached && hit) || l_lock_take || l_alloc;
   wire              l_sram_read = (l_snapshot_cached && !hit) || l_alloc;
   wire              l_respond = (l_valid_reg && l_snapshot) || l_lock_take || l_alloc;
@@ -268,27 +274,23 @@ module vtr_ctx_store #(
   // RAMS
   // ==========================================================================
 
-  wire              cfg_enable;
-  wire              cfg_write;
-  wire [CONN_W-1:0] cfg_addr;
-  wire [DATA_W-1:0] cfg_wdata;
-  wire [DATA_W-1:0] cfg_rdata;
+  // Generations
+  // The record pipeline checks generations against a copy of the field
+  // that configuration writes keep, because the configuration SRAM's only
+  // port serves the snapshot pipeline.
+  wire [GEN_W-1:0] gen_rdata;
 
-  assign cfg_enable = !init_done_reg || (l_valid_reg && (l_snapshot || l_lock || l_cfg_write));
-  assign cfg_write  = !init_done_reg || (l_valid_reg && l_cfg_write);
-  assign cfg_addr   = init_done_reg ? l_conn_reg : init_index_reg;
-  assign cfg_wdata  = init_done_reg ? l_data_reg : {DATA_W{1'b0}};
-
-  vtr_ram_1p #(
+  vtr_ram_1r1w #(
       .DEPTH(CONN_COUNT),
-      .WIDTH(DATA_W)
-  ) u_cfg_ram (
+      .WIDTH(GEN_W)
+  ) u_gen_ram (
       .clk  (clk),
-      .en   (cfg_enable),
-      .we   (cfg_write),
-      .addr (cfg_addr),
-      .wdata(cfg_wdata),
-      .rdata(cfg_rdata)
+      .we   (!init_done_reg || (l_valid_reg && l_cfg_write)),
+      .waddr(init_done_reg ? l_conn_reg : init_index_reg),
+      .wdata(init_done_reg ? l_data_reg[`VTR_CFG_GEN] : {GEN_W{1'b0}}),
+      .re   (l_valid_reg && (l_snapshot || l_lock)),
+      .raddr(l_conn_reg),
+      .rdata(gen_rdata)
   );
 
   wire                evict_write;
@@ -350,11 +352,12 @@ module vtr_ctx_store #(
   reg r_lock_granted_reg;
   reg r_alloc_reg;
   reg r_writeback_reg;
-  reg [1:0] r_source_reg;
+  reg r_cfg_write_reg;
+  reg r_from_sram_reg;
   reg r_rec_bit_reg;
   reg [CONN_W-1:0] r_conn_reg;
   reg [GEN_W-1:0] r_gen_reg;
-  reg [RECORD_W-1:0] r_data_reg;
+  reg [DATA_W-1:0] r_data_reg;
   reg r_evict_reg;
   reg [TAG_W-1:0] r_evict_tag_reg;
   reg r_cache_forward_reg;
@@ -389,12 +392,12 @@ module vtr_ctx_store #(
     r_lock_granted_reg <= l_lock_take || l_alloc;
     r_alloc_reg <= l_alloc;
     r_writeback_reg <= l_valid_reg && l_writeback;
-    r_source_reg <= l_is_cfg ? SOURCE_CFG : (l_sram_read ? SOURCE_SRAM : SOURCE_CACHE);
+    r_cfg_write_reg <= l_valid_reg && l_cfg_write;
+    r_from_sram_reg <= l_sram_read;
     r_rec_bit_reg <= l_rec_bit;
     r_conn_reg <= l_conn_reg;
     r_gen_reg <= l_gen_reg;
-    r_data_reg          <= l_rec_bit ? {{(RECORD_W - RSP_W) {1'b0}}, l_data_reg[RSP_W-1:0]} :
-                                       l_data_reg[RECORD_W-1:0];
+    r_data_reg <= l_rec_bit ? {{(DATA_W - RSP_W) {1'b0}}, l_data_reg[RSP_W-1:0]} : l_data_reg;
     r_line_reg <= l_line;
     r_evict_reg <= l_evict;
     r_evict_tag_reg <= victim_tag;
@@ -412,7 +415,7 @@ module vtr_ctx_store #(
   assign sram_raw = r_rec_bit_reg ? {{(RECORD_W - RSP_W) {1'b0}}, rsp_rdata} : req_rdata;
   assign sram_data = r_sram_forward_reg ? sram_forward_data_reg : sram_raw;
 
-  assign generation_match = (cfg_rdata[`VTR_CFG_GEN] == r_gen_reg);
+  assign generation_match = (gen_rdata == r_gen_reg);
 
   always @* begin
     r_undo = r_valid_reg && r_lock_granted_reg && !generation_match;
@@ -420,24 +423,61 @@ module vtr_ctx_store #(
 
   // Writes
   assign cache_write = r_valid_reg && (r_alloc_reg || r_writeback_reg);
-  assign cache_wdata = r_alloc_reg ? sram_data : r_data_reg;
+  assign cache_wdata = r_alloc_reg ? sram_data : r_data_reg[RECORD_W-1:0];
   assign evict_write = r_valid_reg && r_evict_reg;
   assign evict_rec_bit = r_evict_tag_reg[TAG_W-1];
   assign evict_conn = r_evict_tag_reg[CONN_W-1:0];
   assign evict_data = cache_data;
 
   // Response
-  assign rsp_data = (r_source_reg == SOURCE_CFG) ? cfg_rdata :
-      ((r_source_reg == SOURCE_SRAM) ? {{(DATA_W - RECORD_W) {1'b0}}, sram_data} :
-                                       {{(DATA_W - RECORD_W) {1'b0}}, cache_data});
+  assign rsp_data = {{(DATA_W - RECORD_W) {1'b0}}, r_from_sram_reg ? sram_data : cache_data};
+
+  // ==========================================================================
+  // CONFIGURATION SNAPSHOTS
+  // ==========================================================================
+
+  wire [CLIENT_COUNT-1:0] config_push;
+  wire [    DATA_W-1:0] config_data;
+  wire                  config_mismatch;
+
+  vtr_ctx_config #(
+      .CONN_COUNT  (CONN_COUNT),
+      .CLIENT_COUNT(CLIENT_COUNT),
+      .CONN_W      (CONN_W)
+  ) u_config (
+      .clk           (clk),
+      .rst           (rst),
+      .init_done     (init_done_reg),
+      .init_index    (init_index_reg),
+      .s_read_request(class_config),
+      .s_read_conn   (s_req_conn),
+      .s_read_gen    (s_req_gen),
+      .read_grant    (config_grant),
+      .write_pending (l_valid_reg && l_cfg_write),
+      .write_valid   (r_valid_reg && r_cfg_write_reg),
+      .write_conn    (r_conn_reg),
+      .write_data    (r_data_reg),
+      .m_push        (config_push),
+      .m_data        (config_data),
+      .m_mismatch    (config_mismatch)
+  );
+
+  // RESPONSE FIFOS
+  // A client's two kinds of answer never meet in one cycle, because its
+  // port takes one request a cycle and both pipelines are equally long.
+  wire [CLIENT_COUNT-1:0] record_push;
 
   genvar client;
   generate
     for (client = 0; client < CLIENT_COUNT; client = client + 1) begin : g_client
       localparam [CLIENT_W-1:0] INDEX = client;
 
-      assign rsp_push[client] = r_valid_reg && r_respond_reg && (r_client_reg == INDEX);
-      assign rsp_pop[client]  = m_rsp_valid[client] && m_rsp_ready[client];
+      wire [DATA_W:0] push_data = config_push[client] ? {config_mismatch, config_data} :
+          {!generation_match, rsp_data};
+
+      assign record_push[client] = r_valid_reg && r_respond_reg && (r_client_reg == INDEX);
+      assign rsp_push[client] = record_push[client] || config_push[client];
+      assign rsp_pop[client] = m_rsp_valid[client] && m_rsp_ready[client];
 
       vtr_fifo #(
           .WIDTH  (DATA_W + 1),
@@ -448,7 +488,7 @@ module vtr_ctx_store #(
           .rst        (rst),
           .s_valid    (rsp_push[client]),
           .s_ready    (),
-          .s_data     ({!generation_match, rsp_data}),
+          .s_data     (push_data),
           .m_valid    (m_rsp_valid[client]),
           .m_ready    (m_rsp_ready[client]),
           .m_data     ({m_rsp_mismatch[client], m_rsp_data[client*DATA_W+:DATA_W]}),
