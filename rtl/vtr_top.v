@@ -91,7 +91,7 @@ module vtr_top #(
   localparam INGRESS_BEATS = `VTR_INGRESS_BYTES / `VTR_BEAT_BYTES;
   localparam INGRESS_ADDR_W = $clog2(INGRESS_BEATS);
   localparam CQ_W = $clog2(`VTR_CQ_COUNT);
-  localparam CLIENT_COUNT = 6;
+  localparam CLIENT_COUNT = 7;
   localparam WAKE_PORTS = 2;
   localparam ARM_W = CONN_W + 2;
   localparam FAULT_W = CONN_W + `VTR_GEN_W + `VTR_ST_W;
@@ -104,6 +104,7 @@ module vtr_top #(
   localparam CLIENT_TX_ACK = 3;
   localparam CLIENT_ACK_RESP = 4;
   localparam CLIENT_ACK_REQ = 5;
+  localparam CLIENT_TX_SNAP = 6;
 
   // Statistics counters at 0x2100 fed by a unit pulse
   localparam STAT_COUNTERS = 23;
@@ -193,6 +194,11 @@ module vtr_top #(
   // The receive parser only reads snapshots, so its write data is zero.
   assign ctx_req_data[CLIENT_RX*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
   assign ctx_req_conn[CLIENT_RX*CONN_W+:CONN_W] = rx_ctx_conn_index[CONN_W-1:0];
+
+  // The builder's snapshot client asks only for snapshots.
+  assign ctx_req_op[CLIENT_TX_SNAP*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] = `VTR_CTX_OP_SNAPSHOT;
+  assign ctx_req_gen[CLIENT_TX_SNAP*`VTR_GEN_W+:`VTR_GEN_W] = {`VTR_GEN_W{1'b0}};
+  assign ctx_req_data[CLIENT_TX_SNAP*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
 
   // UNIT COMMANDS
   wire                                 hash_cmd_valid;
@@ -1991,6 +1997,13 @@ module vtr_top #(
       .s_actx_rsp_ready     (ctx_rsp_ready[CLIENT_TX_ACK]),
       .s_actx_rsp_data      (ctx_rsp_data[CLIENT_TX_ACK*`VTR_CFG_W+:`VTR_CFG_W]),
       .s_actx_rsp_mismatch  (ctx_rsp_mismatch[CLIENT_TX_ACK]),
+      .m_sctx_req_valid     (ctx_req_valid[CLIENT_TX_SNAP]),
+      .m_sctx_req_ready     (ctx_req_ready[CLIENT_TX_SNAP]),
+      .m_sctx_req_rec       (ctx_req_rec[CLIENT_TX_SNAP*`VTR_CTX_REC_W+:`VTR_CTX_REC_W]),
+      .m_sctx_req_conn      (ctx_req_conn[CLIENT_TX_SNAP*CONN_W+:CONN_W]),
+      .s_sctx_rsp_valid     (ctx_rsp_valid[CLIENT_TX_SNAP]),
+      .s_sctx_rsp_ready     (ctx_rsp_ready[CLIENT_TX_SNAP]),
+      .s_sctx_rsp_data      (ctx_rsp_data[CLIENT_TX_SNAP*`VTR_CFG_W+:`VTR_CFG_W]),
       .m_sdesc_valid        (sdesc_valid),
       .m_sdesc_ready        (sdesc_ready),
       .m_sdesc_conn         (sdesc_conn),

@@ -111,10 +111,14 @@ bind vtr_tx_segment vtr_tx_segment_chk u_vtr_tx_segment_chk (
     .m_txck_ready(m_txck_ready),
     .s_txck_valid(s_txck_valid),
     .s_txck_ready(s_txck_ready),
-    .owner_count_reg (owner_count_reg),
     .s_ctx_valid     (s_ctx_valid),
+    .s_ctx_ready     (s_ctx_ready),
     .m_ctx_valid     (m_ctx_valid),
     .m_ctx_ready     (m_ctx_ready),
+    .m_ctx_op        (m_ctx_op),
+    .m_snap_valid    (m_snap_valid),
+    .m_snap_ready    (m_snap_ready),
+    .s_snap_valid    (s_snap_valid),
     .update_ctx_valid(update_ctx_valid),
     .snap_ctx_valid  (snap_ctx_valid)
 );

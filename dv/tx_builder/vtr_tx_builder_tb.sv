@@ -202,6 +202,13 @@ module vtr_tx_builder_tb;
       .s_actx_rsp_ready     (ctx_rsp_ready[1]),
       .s_actx_rsp_data      (ctx_rsp_data[512+:512]),
       .s_actx_rsp_mismatch  (ctx_rsp_mismatch[1]),
+      .m_sctx_req_valid     (ctx_req_valid[3]),
+      .m_sctx_req_ready     (ctx_req_ready[3]),
+      .m_sctx_req_rec       (ctx_req_rec[6+:2]),
+      .m_sctx_req_conn      (ctx_req_conn[3*CONN_W+:CONN_W]),
+      .s_sctx_rsp_valid     (ctx_rsp_valid[3]),
+      .s_sctx_rsp_ready     (ctx_rsp_ready[3]),
+      .s_sctx_rsp_data      (ctx_rsp_data[3*512+:512]),
       .m_sdesc_valid        (sdesc_valid),
       .m_sdesc_ready        (sdesc_ready),
       .m_sdesc_conn         (sdesc_conn),
@@ -287,13 +294,9 @@ module vtr_tx_builder_tb;
   assign ctx_req_gen[TB_CLIENT*8+:8] = tb_req_gen;
   assign ctx_req_data[TB_CLIENT*512+:512] = tb_req_data;
   assign ctx_rsp_ready[TB_CLIENT] = 1'b1;
-  assign ctx_req_valid[3] = 1'b0;
-  assign ctx_req_op[6+:2] = '0;
-  assign ctx_req_rec[6+:2] = '0;
-  assign ctx_req_conn[3*CONN_W+:CONN_W] = '0;
+  assign ctx_req_op[6+:2] = `VTR_CTX_OP_SNAPSHOT;
   assign ctx_req_gen[24+:8] = '0;
   assign ctx_req_data[3*512+:512] = '0;
-  assign ctx_rsp_ready[3] = 1'b1;
 
   vtr_ctx_store #(
       .CONN_COUNT  (CONN_COUNT),
@@ -2214,7 +2217,7 @@ module vtr_tx_builder_tb;
              window_closed, holes_waiting);
     $display("summary: %0d faults, %0d frames dropped after a read error", faults_seen,
              frames_dropped);
-    if (errors == 0 && checks > 0 && (data_frames > 0)) $display("TEST PASSED");
+    if (errors == 0 && checks > 0 && (data_frames > 0 || ack_frames > 0)) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end

@@ -27,10 +27,14 @@ module vtr_tx_segment_chk #(
     input logic m_txck_ready,
     input logic s_txck_valid,
     input logic s_txck_ready,
-    input logic [2:0] owner_count_reg,
     input logic       s_ctx_valid,
+    input logic       s_ctx_ready,
     input logic       m_ctx_valid,
     input logic       m_ctx_ready,
+    input logic [1:0] m_ctx_op,
+    input logic       m_snap_valid,
+    input logic       m_snap_ready,
+    input logic       s_snap_valid,
     input logic       update_ctx_valid,
     input logic       snap_ctx_valid
 );
@@ -84,18 +88,42 @@ module vtr_tx_segment_chk #(
   c_checks_overlap :
   cover property (@(posedge clk) disable iff (rst) m_txck_valid && check_answer_ptr_reg != check_ask_ptr_reg);
 
-  a_owners_bounded :
-  assert property (@(posedge clk) disable iff (rst) owner_count_reg <= 3'd4)
-  else $error("%m: more store responses awaited than the owner queue holds");
+  // Answers awaited on each store port
+  int locks_awaited;
+  int snaps_awaited;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      locks_awaited <= 0;
+      snaps_awaited <= 0;
+    end else begin
+      locks_awaited <= locks_awaited + int'(m_ctx_valid && m_ctx_ready && m_ctx_op == 2'd1) -
+          int'(s_ctx_valid && s_ctx_ready);
+      snaps_awaited <= snaps_awaited + int'(m_snap_valid && m_snap_ready) - int'(s_snap_valid);
+    end
+  end
+
+  a_lock_answers_bounded :
+  assert property (@(posedge clk) disable iff (rst) locks_awaited <= 1)
+  else $error("%m: more than one lock answer awaited");
 
   a_response_expected :
-  assert property (@(posedge clk) disable iff (rst) s_ctx_valid |-> owner_count_reg != 3'd0)
+  assert property (@(posedge clk) disable iff (rst) s_ctx_valid |-> locks_awaited != 0)
   else $error("%m: a store response arrived with none awaited");
+
+  a_snapshot_expected :
+  assert property (@(posedge clk) disable iff (rst) s_snap_valid |-> snaps_awaited != 0)
+  else $error("%m: a snapshot answer arrived with none awaited");
 
   a_request_held :
   assert property (@(posedge clk) disable iff (rst)
       m_ctx_valid && !m_ctx_ready |=> m_ctx_valid)
   else $error("%m: a store request was withdrawn before it was taken");
+
+  a_snapshot_held :
+  assert property (@(posedge clk) disable iff (rst)
+      m_snap_valid && !m_snap_ready |=> m_snap_valid)
+  else $error("%m: a snapshot was withdrawn before it was taken");
 
   c_both_stages_ask :
   cover property (@(posedge clk) disable iff (rst) update_ctx_valid && snap_ctx_valid);

@@ -36,7 +36,8 @@ module vtr_tx_update_chk (
   else $error("%m: more written-back packets held than the output queue holds");
 
   a_one_lock_unanswered :
-  assert property (@(posedge clk) disable iff (rst) lock_take |-> !lock_unanswered_reg)
+  assert property (@(posedge clk) disable iff (rst) lock_take |->
+      !lock_unanswered_reg || lock_answer)
   else $error("%m: a second lock taken while one is unanswered");
 
   a_answer_expected :

@@ -45,10 +45,7 @@ module vtr_tx_ack #(
   localparam REQUEST_DEPTH = 4;
   localparam REQUEST_PTR_W = 2;
   localparam TAG_DEPTH = 4;
-  // Keep one store answer outstanding to leave the store's turns to the
-  // receive path, which needs three requests a packet. With three, ACK frames
-  // at a coalescing count of 1 slowed the receive port below its rate.
-  localparam [2:0] RESPONSE_LIMIT = 3'd1;
+  localparam [2:0] RESPONSE_LIMIT = 3'd3;  // store answers outstanding
 
   // Lock step
   localparam [1:0] L_IDLE = 2'd0;

@@ -45,6 +45,15 @@ module vtr_tx_builder #(
     input  wire [             511:0] s_ctx_rsp_data,
     input  wire                      s_ctx_rsp_mismatch,
 
+    // Context store, snapshot client
+    output wire                      m_sctx_req_valid,
+    input  wire                      m_sctx_req_ready,
+    output wire [`VTR_CTX_REC_W-1:0] m_sctx_req_rec,
+    output wire [        CONN_W-1:0] m_sctx_req_conn,
+    input  wire                      s_sctx_rsp_valid,
+    output wire                      s_sctx_rsp_ready,
+    input  wire [             511:0] s_sctx_rsp_data,
+
     // Context store, ACK client
     output wire                      m_actx_req_valid,
     input  wire                      m_actx_req_ready,
@@ -237,6 +246,13 @@ module vtr_tx_builder #(
       .s_ctx_ready         (s_ctx_rsp_ready),
       .s_ctx_data          (s_ctx_rsp_data),
       .s_ctx_mismatch      (s_ctx_rsp_mismatch),
+      .m_snap_valid        (m_sctx_req_valid),
+      .m_snap_ready        (m_sctx_req_ready),
+      .m_snap_rec          (m_sctx_req_rec),
+      .m_snap_conn         (m_sctx_req_conn),
+      .s_snap_valid        (s_sctx_rsp_valid),
+      .s_snap_ready        (s_sctx_rsp_ready),
+      .s_snap_data         (s_sctx_rsp_data),
       .m_desc_valid        (m_sdesc_valid),
       .m_desc_ready        (m_sdesc_ready),
       .m_desc_conn         (m_sdesc_conn),

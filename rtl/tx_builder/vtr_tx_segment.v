@@ -39,6 +39,15 @@ module vtr_tx_segment #(
     input  wire [             511:0] s_ctx_data,
     input  wire                      s_ctx_mismatch,
 
+    // Context store client for snapshots
+    output wire                      m_snap_valid,
+    input  wire                      m_snap_ready,
+    output wire [`VTR_CTX_REC_W-1:0] m_snap_rec,
+    output wire [        CONN_W-1:0] m_snap_conn,
+    input  wire                      s_snap_valid,
+    output wire                      s_snap_ready,
+    input  wire [             511:0] s_snap_data,
+
     // Descriptor store
     output wire                      m_desc_valid,
     input  wire                      m_desc_ready,
@@ -241,9 +250,10 @@ module vtr_tx_segment #(
     end
   end
 
-  // CONTEXT STORE PORT
-  // The record update has priority. Responses come back in request order,
-  // and a small queue remembers which stage asked for each one.
+  // CONTEXT STORE PORTS
+  // The record update has the record port to itself, so a lock that parks
+  // in the store never holds up a snapshot. Snapshots ask on a port of
+  // their own, whose answers come back in request order.
   wire                     update_ctx_valid;
   wire                     update_ctx_ready;
   wire [`VTR_CTX_OP_W-1:0] update_ctx_op;
@@ -251,77 +261,47 @@ module vtr_tx_segment #(
   wire [            511:0] update_ctx_data;
   wire                     update_rsp_valid;
   wire                     update_rsp_ready;
-  wire                     update_asks;  // the update request needs a response
   wire                     snap_ctx_valid;
   wire                     snap_ctx_take;
   wire                     snap_rsp_take;
-  wire                     owner_push;
-  wire                     owner_room;
-  reg  [              3:0] owner_reg;  // 1 for the update stage, oldest in bit 0
-  reg  [              2:0] owner_count_reg;
-  wire                     owner_head;
-  wire                     ctx_take;
-  wire                     rsp_take;
 
   wire [       CONN_W-1:0] s_conn;
   reg  [        PTR_W-1:0] snap_ask_ptr_reg;
   reg                      snap_ask_second_reg;  // the requester snapshot is next
 
-  // A request offered to the store is held until taken, so the stage that
-  // offered it keeps the port. No snapshot is offered while the update's
-  // unanswered lock could be parked with a writeback due, because the
-  // snapshot would then hold the port until the lock is granted.
-  reg                      ctx_hold_reg;
-  reg                      hold_update_reg;
-  wire                     update_hold_risk;
-  wire                     select_update;
+  assign m_ctx_valid = update_ctx_valid;
+  assign update_ctx_ready = m_ctx_ready;
+  assign m_ctx_op = update_ctx_op;
+  assign m_ctx_rec = `VTR_CTX_REC_REQ;
+  assign m_ctx_conn = conn_mem[update_ctx_index];
+  assign m_ctx_gen = gen_mem[update_ctx_index];
+  assign m_ctx_data = update_ctx_data;
+  assign update_rsp_valid = s_ctx_valid;
+  assign s_ctx_ready = update_rsp_ready;
 
-  assign select_update = ctx_hold_reg ? hold_update_reg : update_ctx_valid;
-  assign update_asks = update_ctx_op == `VTR_CTX_OP_LOCK;
-  assign owner_room = owner_count_reg < 3'd4;
-  assign m_ctx_valid = select_update ? (update_ctx_valid && (!update_asks || owner_room)) :
-      (snap_ctx_valid && owner_room && !update_hold_risk);
-  assign m_ctx_op = select_update ? update_ctx_op : `VTR_CTX_OP_SNAPSHOT;
-  assign m_ctx_rec = (!select_update && !snap_ask_second_reg) ? `VTR_CTX_REC_CFG : `VTR_CTX_REC_REQ;
-  assign m_ctx_conn = select_update ? conn_mem[update_ctx_index] : s_conn;
+  // A requester snapshot is offered only while the update offers nothing,
+  // because the lock loop takes one packet every three cycles only if each
+  // lock is taken in the cycle it is offered. A configuration snapshot goes
+  // to the store's own configuration pipeline and is not held back. A
+  // snapshot already offered stays offered.
   // A snapshot is answered whatever its generation, so it carries none.
-  assign m_ctx_gen = select_update ? gen_mem[update_ctx_index] : {`VTR_GEN_W{1'b0}};
-  assign m_ctx_data = select_update ? update_ctx_data : 512'd0;
-  assign ctx_take = m_ctx_valid && m_ctx_ready;
-  assign update_ctx_ready = m_ctx_ready && select_update && (!update_asks || owner_room);
-  assign snap_ctx_take = ctx_take && !select_update;
-  assign owner_push = ctx_take && (!select_update || update_asks);
+  reg snap_held_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      ctx_hold_reg <= 1'b0;
+      snap_held_reg <= 1'b0;
     end else begin
-      ctx_hold_reg <= m_ctx_valid && !m_ctx_ready;
+      snap_held_reg <= m_snap_valid && !m_snap_ready;
     end
-    hold_update_reg <= select_update;
   end
 
-  assign owner_head = owner_reg[0];
-  assign update_rsp_valid = s_ctx_valid && (owner_count_reg != 3'd0) && owner_head;
-  assign s_ctx_ready = (owner_count_reg != 3'd0) && (owner_head ? update_rsp_ready : 1'b1);
-  assign rsp_take = s_ctx_valid && s_ctx_ready;
-  assign snap_rsp_take = rsp_take && !owner_head;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      owner_count_reg <= 3'd0;
-    end else begin
-      owner_count_reg <= owner_count_reg + {2'd0, owner_push} - {2'd0, rsp_take};
-    end
-    if (rsp_take) begin
-      owner_reg <= owner_reg >> 1;
-      if (owner_push) begin
-        owner_reg[owner_count_reg[1:0]-2'd1] <= select_update;
-      end
-    end else if (owner_push) begin
-      owner_reg[owner_count_reg[1:0]] <= select_update;
-    end
-  end
+  assign m_snap_valid = snap_ctx_valid && (snap_held_reg || !snap_ask_second_reg ||
+      !update_ctx_valid);
+  assign m_snap_rec = snap_ask_second_reg ? `VTR_CTX_REC_REQ : `VTR_CTX_REC_CFG;
+  assign m_snap_conn = s_conn;
+  assign snap_ctx_take = m_snap_valid && m_snap_ready;
+  assign s_snap_ready = 1'b1;
+  assign snap_rsp_take = s_snap_valid;
 
   // SNAPSHOT REQUESTS
   // Each entry asks for its configuration snapshot and then its requester
@@ -368,21 +348,21 @@ module vtr_tx_segment #(
     end
 
     if (snap_rsp_take && !snap_answer_second_reg) begin
-      cfg_ready_reg                      <= s_ctx_data[`VTR_CFG_STATE] == `VTR_CS_READY;
-      cfg_wait_mode_reg                  <= s_ctx_data[`VTR_CFG_RTX_MODE];
-      gen_mem[snap_answer_index]         <= s_ctx_data[`VTR_CFG_GEN];
-      mtu_mem[snap_answer_index]         <= s_ctx_data[`VTR_CFG_MTU];
-      ipv6_mem[snap_answer_index]        <= s_ctx_data[`VTR_CFG_IPV6];
-      remote_conn_mem[snap_answer_index] <= s_ctx_data[`VTR_CFG_REMOTE_CONN];
-      remote_mac_mem[snap_answer_index]  <= s_ctx_data[`VTR_CFG_REMOTE_MAC];
-      sport_mem[snap_answer_index]       <= s_ctx_data[`VTR_CFG_UDP_SPORT];
-      remote_ip_mem[snap_answer_index]   <= s_ctx_data[`VTR_CFG_REMOTE_IP];
+      cfg_ready_reg                      <= s_snap_data[`VTR_CFG_STATE] == `VTR_CS_READY;
+      cfg_wait_mode_reg                  <= s_snap_data[`VTR_CFG_RTX_MODE];
+      gen_mem[snap_answer_index]         <= s_snap_data[`VTR_CFG_GEN];
+      mtu_mem[snap_answer_index]         <= s_snap_data[`VTR_CFG_MTU];
+      ipv6_mem[snap_answer_index]        <= s_snap_data[`VTR_CFG_IPV6];
+      remote_conn_mem[snap_answer_index] <= s_snap_data[`VTR_CFG_REMOTE_CONN];
+      remote_mac_mem[snap_answer_index]  <= s_snap_data[`VTR_CFG_REMOTE_MAC];
+      sport_mem[snap_answer_index]       <= s_snap_data[`VTR_CFG_UDP_SPORT];
+      remote_ip_mem[snap_answer_index]   <= s_snap_data[`VTR_CFG_REMOTE_IP];
     end
 
     if (snap_rsp_take && snap_answer_second_reg) begin
-      cur_offset_mem[snap_answer_index] <= s_ctx_data[`VTR_REQ_CUR_OFFSET];
-      send_seq_mem[snap_answer_index]   <= s_ctx_data[`VTR_REQ_SEND_SEQ];
-      read_seq_mem[snap_answer_index]   <= s_ctx_data[`VTR_REQ_READ_SEQ];
+      cur_offset_mem[snap_answer_index] <= s_snap_data[`VTR_REQ_CUR_OFFSET];
+      send_seq_mem[snap_answer_index]   <= s_snap_data[`VTR_REQ_SEND_SEQ];
+      read_seq_mem[snap_answer_index]   <= s_snap_data[`VTR_REQ_READ_SEQ];
     end
   end
 
@@ -481,16 +461,16 @@ module vtr_tx_segment #(
     // A connection that is not ready, has faulted or waits for RNR sends
     // nothing.
     window_index_reg <= snap_answer_index;
-    window_send_ok_reg   <= cfg_ready_reg && !s_ctx_data[`VTR_REQ_FAULTED] &&
-        !s_ctx_data[`VTR_REQ_RNR_WAIT];
+    window_send_ok_reg   <= cfg_ready_reg && !s_snap_data[`VTR_REQ_FAULTED] &&
+        !s_snap_data[`VTR_REQ_RNR_WAIT];
     window_wait_mode_reg <= cfg_wait_mode_reg;
-    window_cur_valid_reg <= s_ctx_data[`VTR_REQ_CUR_VALID];
-    window_next_psn_reg <= s_ctx_data[`VTR_REQ_NEXT_PSN];
-    window_una_psn_reg <= s_ctx_data[`VTR_REQ_UNA_PSN];
-    window_msg_start_reg <= s_ctx_data[`VTR_REQ_MSG_START];
-    window_holes_reg <= s_ctx_data[`VTR_REQ_HOLES];
-    window_tx_seq_reg <= s_ctx_data[`VTR_REQ_TX_MSG_SEQ];
-    window_una_seq_reg <= s_ctx_data[`VTR_REQ_UNA_MSG_SEQ];
+    window_cur_valid_reg <= s_snap_data[`VTR_REQ_CUR_VALID];
+    window_next_psn_reg <= s_snap_data[`VTR_REQ_NEXT_PSN];
+    window_una_psn_reg <= s_snap_data[`VTR_REQ_UNA_PSN];
+    window_msg_start_reg <= s_snap_data[`VTR_REQ_MSG_START];
+    window_holes_reg <= s_snap_data[`VTR_REQ_HOLES];
+    window_tx_seq_reg <= s_snap_data[`VTR_REQ_TX_MSG_SEQ];
+    window_una_seq_reg <= s_snap_data[`VTR_REQ_UNA_MSG_SEQ];
 
     locate_index_reg <= window_index_reg;
     locate_send_ok_reg <= window_send_ok_reg;
@@ -781,7 +761,6 @@ module vtr_tx_segment #(
       .s_ctx_ready         (update_rsp_ready),
       .s_ctx_data          (s_ctx_data),
       .s_ctx_mismatch      (s_ctx_mismatch),
-      .hold_risk           (update_hold_risk),
       .written             (update_written),
       .written_index       (update_written_index),
       .held_count          (pkt_held_count),

@@ -57,7 +57,6 @@ module vtr_tx_update #(
     input  wire [            511:0] s_ctx_data,
     input  wire                     s_ctx_mismatch,
 
-    output wire               hold_risk,      // a held request could delay a writeback
     output wire               written,        // writeback or release taken
     output wire [ENTRY_W-1:0] written_index,
     output wire [        2:0] held_count,     // written back, not yet handed off
@@ -152,10 +151,11 @@ module vtr_tx_update #(
 
   // STORE PORT
   // A lock offered to the store is held until taken. Otherwise the writeback
-  // stage has the port first. At most one lock is unanswered, and while it
-  // may be parked no snapshot or lock is offered if a locked record waits
-  // for its writeback, so a request held up by the parked lock never holds
-  // up a writeback.
+  // stage has the port first. At most one lock is unanswered, so a lock held
+  // at the port never waits behind a parked lock of its own while a
+  // writeback is due. The next lock goes out in the cycle that the answer is
+  // taken, which sets one packet every three cycles.
+  wire                     hold_risk;  // a parked lock could delay a writeback
   wire                     write_take;
   wire                     write_ready;
   wire                     measure_ready;
@@ -169,7 +169,7 @@ module vtr_tx_update #(
   assign writeback_due = (measure_valid_reg && (measure_kind_reg == KIND_SEND) &&
       !measure_mismatch_reg) || write_op_needed_reg;
   assign hold_risk = lock_waiting && writeback_due;
-  assign lock_offer = lock_hold_reg || (!write_op_needed_reg && !lock_unanswered_reg &&
+  assign lock_offer = lock_hold_reg || (!write_op_needed_reg && !lock_waiting &&
       s_valid && (s_kind == KIND_SEND) && credit_ok);
   assign m_ctx_valid = write_op_needed_reg || lock_offer;
   assign m_ctx_op = lock_offer ? `VTR_CTX_OP_LOCK : write_op_reg;
