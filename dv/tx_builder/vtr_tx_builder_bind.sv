@@ -151,8 +151,7 @@ bind vtr_tx_update vtr_tx_update_chk u_vtr_tx_update_chk (
     .out_room           (out_room),
     .out_valid          (out_valid),
     .out_pop            (out_pop),
-    .held_count_reg     (held_count_reg),
-    .hold_risk          (hold_risk)
+    .held_count_reg     (held_count_reg)
 );
 
 bind vtr_tx_ack vtr_tx_ack_chk #(

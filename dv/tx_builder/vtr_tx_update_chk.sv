@@ -14,9 +14,7 @@ module vtr_tx_update_chk (
     input logic       out_room,
     input logic       out_valid,
     input logic       out_pop,
-    input logic [2:0] held_count_reg,
-    input logic       hold_risk
-);
+    input logic [2:0] held_count_reg);
 
   a_credit_bounded :
   assert property (@(posedge clk) disable iff (rst) credit_used_reg <= 3'd4)
@@ -60,9 +58,6 @@ module vtr_tx_update_chk (
   a_writeback_bounded :
   assert property (@(posedge clk) disable iff (rst) write_wait <= 12)
   else $error("%m: a writeback waited more than twelve cycles for the store");
-
-  c_hold_risk :
-  cover property (@(posedge clk) disable iff (rst) hold_risk);
 
   c_writeback_after_lock :
   cover property (@(posedge clk) disable iff (rst) lock_take ##1 write_take);

@@ -3,6 +3,7 @@
 // Context store responses carry a record in the low bits of a 512-bit bus,
 // and the bits above the record are zero.
 lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_segment.v" -match "*s_ctx_data*"
+lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_segment.v" -match "*s_snap_data*"
 lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_update.v" -match "*s_ctx_data*"
 lint_off -rule UNUSEDSIGNAL -file "*/tx_builder/vtr_tx_ack.v" -match "*s_ctx_data*"
 

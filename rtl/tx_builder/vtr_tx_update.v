@@ -155,7 +155,6 @@ module vtr_tx_update #(
   // at the port never waits behind a parked lock of its own while a
   // writeback is due. The next lock goes out in the cycle that the answer is
   // taken, which sets one packet every three cycles.
-  wire                     hold_risk;  // a parked lock could delay a writeback
   wire                     write_take;
   wire                     write_ready;
   wire                     measure_ready;
@@ -163,12 +162,8 @@ module vtr_tx_update #(
   reg                      lock_unanswered_reg;
   wire                     lock_answer;
   wire                     lock_waiting;
-  wire                     writeback_due;
 
   assign lock_waiting = lock_unanswered_reg && !lock_answer;
-  assign writeback_due = (measure_valid_reg && (measure_kind_reg == KIND_SEND) &&
-      !measure_mismatch_reg) || write_op_needed_reg;
-  assign hold_risk = lock_waiting && writeback_due;
   assign lock_offer = lock_hold_reg || (!write_op_needed_reg && !lock_waiting &&
       s_valid && (s_kind == KIND_SEND) && credit_ok);
   assign m_ctx_valid = write_op_needed_reg || lock_offer;
