@@ -157,18 +157,25 @@ module vtr_tx_ack #(
   end
 
   // LOCK STEP
-  // One responder lock at a time. The writeback never waits for the build
-  // step, so the record is not kept locked while a frame waits for the stream.
+  // One responder lock at a time. The writeback is offered in the cycle that
+  // the lock's answer is taken, from the answer itself, and the entry can be
+  // handed to the build step in that cycle, so the next lock follows one
+  // cycle later. The writeback never waits for the build step, so the record
+  // is not kept locked while a frame waits for the stream.
   reg  [           1:0] lock_state_reg;
   reg  [`VTR_RSP_W-1:0] record_reg;
   reg                   handing_reg;  // written back, waiting for the build step
   wire                  hand_take;
   wire                  build_accept;
   wire                  lock_done;
+  wire                  lock_answer;  // granted lock answer taken this cycle
+  wire [`VTR_RSP_W-1:0] record_now;
   wire                  nak;
 
   assign nak = entry_syndrome[head_index] != `VTR_SYN_OK;
-  assign lock_done = (lock_state_reg == L_WRITEBACK && writeback_take) || handing_reg;
+  assign lock_answer = lock_state_reg == L_WAIT && rsp_take && answer_is_lock && !s_ctx_mismatch;
+  assign record_now = lock_answer ? s_ctx_data[`VTR_RSP_W-1:0] : record_reg;
+  assign lock_done = writeback_take || handing_reg;
   assign hand_take = lock_done && build_accept;
   assign head_pop = hand_take || (lock_state_reg == L_IDLE && !handing_reg && head_present &&
       entry_drop_reg[head_index]) || (lock_state_reg == L_WAIT && rsp_take && answer_is_lock &&
@@ -184,7 +191,13 @@ module vtr_tx_ack #(
         L_LOCK:  if (lock_take) lock_state_reg <= L_WAIT;
         L_WAIT: begin
           if (rsp_take && answer_is_lock) begin
-            lock_state_reg <= s_ctx_mismatch ? L_IDLE : L_WRITEBACK;
+            if (s_ctx_mismatch) begin
+              lock_state_reg <= L_IDLE;
+            end else if (writeback_take) begin
+              lock_state_reg <= (build_accept && next_ready) ? L_LOCK : L_IDLE;
+            end else begin
+              lock_state_reg <= L_WRITEBACK;
+            end
           end
         end
         L_WRITEBACK: begin
@@ -212,7 +225,7 @@ module vtr_tx_ack #(
   // queued flag so that the next request can be queued.
   reg [`VTR_RSP_W-1:0] record_next;
   always @* begin
-    record_next = record_reg;
+    record_next = record_now;
     record_next[`VTR_RSP_ECN_SEEN] = 1'b0;
     if (!nak) begin
       record_next[`VTR_RSP_ACK_QUEUED] = 1'b0;
@@ -231,7 +244,7 @@ module vtr_tx_ack #(
   wire offer_lock;
   wire offer_snap;
 
-  assign want_writeback = lock_state_reg == L_WRITEBACK;
+  assign want_writeback = (lock_state_reg == L_WRITEBACK) || lock_answer;
   assign want_lock = lock_state_reg == L_LOCK;
   assign want_snap = snap_pending && (tag_count_reg < RESPONSE_LIMIT);
   assign offer_snap = want_snap && (snap_held_reg || (!want_writeback && !want_lock));
@@ -353,9 +366,9 @@ module vtr_tx_ack #(
       remote_mac_reg  <= entry_remote_mac[head_index];
       sport_reg       <= entry_sport[head_index];
       remote_ip_reg   <= entry_remote_ip[head_index];
-      placed_psn_reg  <= record_reg[`VTR_RSP_PLACED_PSN];
-      placed_map_reg  <= record_reg[`VTR_RSP_PLACED_MAP];
-      ecn_seen_reg    <= record_reg[`VTR_RSP_ECN_SEEN];
+      placed_psn_reg  <= record_now[`VTR_RSP_PLACED_PSN];
+      placed_map_reg  <= record_now[`VTR_RSP_PLACED_MAP];
+      ecn_seen_reg    <= record_now[`VTR_RSP_ECN_SEEN];
       build_slot_reg  <= fill_slot_reg;
     end
   end
