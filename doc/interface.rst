@@ -1496,6 +1496,12 @@ is as follows.
 - **Modify during traffic.** Rates, mode and RTO apply from the next
   decision that uses them, as given for the command. Move to error stops the
   connection at once; a frame already on the stream is finished.
+- **Command and a packet's configuration read.** The units that handle a
+  packet or an ACK frame read the connection's configuration once for it,
+  as a snapshot that the context store takes in one cycle.
+  A command's configuration write is seen by every snapshot taken in a
+  later cycle and by none taken in the same cycle or earlier, so each
+  packet uses either the old or the new configuration in full.
 - **Destroy during traffic.** Packets already past the hash lookup are
   dropped by generation (``NOT_READY``), later ones miss (``UNKNOWN_CONN``).
   Outstanding reads are waited for and their data discarded. The destroy

@@ -9,9 +9,14 @@ in a 64-line fully associative cache, and every locked read-modify-write goes
 through that cache. Configuration records never enter the cache.
 
 Several clients share the store, each with its own request port and its own
-response port. One request enters the pipeline per cycle, and the pipeline
-never stalls. A request that cannot proceed (a lock on a locked record, or a
-lock miss with every line locked) is parked at its client and retried later.
+response port. The store has two pipelines. The record pipeline serves
+requester and responder records and configuration writes, and the
+configuration pipeline serves configuration snapshots. Each takes one
+request per cycle from its own arbiter, so in one cycle the store can accept
+a record request from one client and a configuration snapshot from another.
+Neither pipeline stalls. A request that cannot proceed (a lock on a locked
+record, or a lock miss with every line locked) is parked at its client and
+retried later.
 
 Operations
 ----------
@@ -28,7 +33,7 @@ generation.
      - Response
    * - snapshot
      - configuration
-     - reads the configuration SRAM
+     - reads the configuration SRAM in the configuration pipeline
      - record and mismatch flag
    * - snapshot
      - requester, responder
@@ -40,7 +45,7 @@ generation.
      - record and mismatch flag
    * - writeback
      - configuration
-     - writes the whole configuration record
+     - writes the whole configuration record and its generation copy
      - none
    * - writeback
      - requester, responder
@@ -52,14 +57,18 @@ generation.
      - none
 
 The mismatch flag is set when the request's generation differs from the
-generation field of the configuration record as read in the same pass. A
+connection's generation as read in the same pass. A configuration snapshot
+compares with the generation field of the record it reads. A snapshot or
+lock of a requester or responder record compares with the generation copy,
+a RAM of one generation per connection that every configuration write
+updates in stage L. A
 lock answered with the mismatch flag holds no lock, so its client must not
 write it back. Writebacks and releases do not check the generation, because
 the lock they end was granted under a matching one.
 
 A lock on a configuration record, and a release of one, are not allowed. The
-store treats the first as a snapshot and the second as no operation, and the
-checker flags both.
+store treats the first as a configuration snapshot and the second as no
+operation, and the checker flags both.
 
 Records are returned in the low bits of the 512-bit response data, and the
 bits above the record are zero.
@@ -73,10 +82,10 @@ generation and writing back their initial values. A lock taken under the old
 generation before the configuration write is still served in order, and the
 command path's own lock waits for its writeback.
 
-Pipeline
---------
+Record pipeline
+---------------
 
-The pipeline has three stages. Request acceptance is stage A, the tag lookup
+The record pipeline has three stages. Request acceptance is stage A, the tag lookup
 and every change of tag state is stage L, and the data stage is stage R. A
 response enters its client's response FIFO at the end of stage R, so it is
 valid on the response port two cycles after stage L at the earliest.
@@ -93,12 +102,12 @@ valid on the response port two cycles after stage L at the earliest.
    * - 1
      - L
      - compares the tags, picks a victim, updates valid, tag, lock and dirty
-       bits, issues the RAM reads and the configuration write
+       bits, issues the RAM reads and writes the generation copy
    * - 2
      - R
      - takes the read data through the bypasses, checks the generation,
-       writes the cache data RAM and the evicted record, undoes a lock on a
-       generation mismatch and pushes the response
+       writes the cache data RAM, the evicted record and the configuration
+       SRAM, undoes a lock on a generation mismatch and pushes the response
    * - 3
      - out
      - the response is valid on the response port if its FIFO was empty
@@ -112,15 +121,21 @@ candidate wins.
 
 1. A writeback or release at the client's request port.
 2. The client's parked lock, once it has been woken.
-3. A snapshot or lock at the request port, if the client has no parked lock,
-   has a free response credit, and has no lock in stage L.
+3. A snapshot or lock of a requester or responder record at the request
+   port, if the client has no parked lock, has a free response credit, and
+   has no lock in stage L.
 
-A request from the port is accepted (``s_req_ready``) in the cycle it wins.
+A configuration snapshot at the request port never enters these classes. It
+is a candidate of the configuration pipeline under the same conditions as
+class 3 (see below).
+
+A request from the port is accepted (``s_req_ready``) in the cycle it wins
+in either pipeline.
 A parked lock that wins leaves its parking slot and enters stage L again.
 
 Each client has ``RESP_DEPTH`` credits (default 4), one per entry of its
-response FIFO. A credit is taken when a snapshot or lock is accepted at the
-port and returned when its response is accepted at the response port, so a
+response FIFO, shared by both pipelines. A credit is taken when a snapshot
+or lock is accepted at the port and returned when its response is accepted at the response port, so a
 parked lock keeps its credit and the FIFO never overflows.
 
 A client with a lock in stage L is not offered in class 3 because that lock
@@ -140,28 +155,25 @@ result selects one of the following actions.
    * - Request
      - Condition
      - Action in stage L
-   * - configuration snapshot
-     -
-     - read the configuration SRAM
    * - configuration write
      -
-     - write the configuration SRAM
+     - write the generation copy
    * - snapshot
      - hit
-     - read the line, read the configuration
+     - read the line, read the generation copy
    * - snapshot
      - miss
-     - read the record SRAM, read the configuration
+     - read the record SRAM, read the generation copy
    * - lock
      - hit, unlocked
-     - set the lock bit, read the line, read the configuration
+     - set the lock bit, read the line, read the generation copy
    * - lock
      - hit, locked
      - park
    * - lock
      - miss, an unlocked line exists
      - allocate the victim line (new tag, valid, locked, clean), read the
-       victim's data, read the record SRAM, read the configuration
+       victim's data, read the record SRAM, read the generation copy
    * - lock
      - miss, every line locked
      - park
@@ -187,7 +199,8 @@ Stage R
 The cache data RAM is written only in stage R, either with the fill data of a
 lock miss or with the data of a writeback. Evicted records are written to
 their record SRAM only in stage R. The configuration SRAM is written only in
-stage L.
+stage R, because its one port belongs to the configuration pipeline's reads
+in every other cycle (see below).
 
 A lock granted in stage L whose generation turns out not to match in stage R
 has its lock bit cleared at the end of stage R, and parked locks on the same
@@ -212,8 +225,8 @@ replaces the RAM output in stage R.
   or lock miss on a record evicted one cycle earlier.
 
 A read issued one cycle or more after a write sees the write in the RAM
-itself, so no other bypass exists. The configuration SRAM has one port and
-all its accesses happen in stage L, so it needs none.
+itself, so no other bypass exists. The generation copy is written and read
+only in stage L, one request a cycle, so it needs none either.
 
 Parking and waking
 ~~~~~~~~~~~~~~~~~~
@@ -228,6 +241,56 @@ that same cycle. Such a slot is woken at once. A slot parked for a miss with
 every line locked is woken by any writeback, release or undo, whatever record
 it names. A woken slot competes in class 2 of stage A and, if
 the record is still locked when it reaches stage L again, parks again.
+
+Configuration pipeline
+----------------------
+
+The configuration pipeline (``vtr_ctx_config``) has the same three stages
+as the record pipeline, so an answer reaches the response FIFO the same
+number of cycles after acceptance in either pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - A
+     - picks one configuration snapshot among the clients, round-robin
+   * - 1
+     - L
+     - reads the configuration SRAM
+   * - 2
+     - R
+     - checks the generation field and pushes the response
+   * - 3
+     - out
+     - the response is valid on the response port if its FIFO was empty
+
+A client is a candidate when it offers a configuration snapshot, has no
+parked lock, has a free response credit, and has no lock in stage L of the
+record pipeline. These are the conditions of class 3, and they keep each
+client's answers in the order of acceptance. A client's port takes one
+request a cycle and both pipelines are equally long, so the two pipelines
+never push an answer for one client in the same cycle.
+
+Configuration writes go through the record pipeline. A write accepted in
+cycle ``w`` updates the generation copy in stage L (cycle ``w + 1``) and the
+configuration SRAM in stage R (cycle ``w + 2``). The SRAM has one port, so
+the configuration pipeline accepts nothing in cycle ``w + 1``, while the
+write is in stage L, and no snapshot reads in cycle ``w + 2``. This gives
+the ordering below.
+
+* A configuration snapshot accepted in cycle ``w`` or earlier returns the
+  record before the write.
+* No configuration snapshot is accepted in cycle ``w + 1``.
+* A configuration snapshot accepted in cycle ``w + 2`` or later returns the
+  record after the write.
+
+A lock or snapshot of a requester or responder record accepted in cycle
+``w + 1`` or later is checked against the new generation, as before the two
+pipelines were split.
 
 Timing of one record's lock loop
 --------------------------------
@@ -256,7 +319,12 @@ Storage
    * - configuration SRAM
      - ``CONN_COUNT`` x 512
      - ``vtr_ram_1p``
-     - one read or write in stage L
+     - one read in the configuration pipeline's stage L, or one write in the
+       record pipeline's stage R
+   * - generation copy
+     - ``CONN_COUNT`` x 8
+     - ``vtr_ram_1r1w``
+     - read or write in the record pipeline's stage L
    * - requester SRAM
      - ``CONN_COUNT`` x 448
      - ``vtr_ram_1r1w``
@@ -278,7 +346,7 @@ Storage
      - ``vtr_fifo`` in flops
      -
 
-At the default size the three SRAMs hold about 5 Mbit and map to the
+At the default size the three record SRAMs hold about 5 Mbit and map to the
 platform's one-port RAMs and register files through the wrappers. The cache
 data RAM maps to register files.
 
@@ -287,7 +355,7 @@ Reset and initialization
 
 Reset clears the tags, the parking slots, the credits and the response
 FIFOs. After reset falls, the store writes zero to every entry of the three
-SRAMs, one index per cycle, and then raises ``init_done``. No request is
+record SRAMs and the generation copy, one index per cycle, and then raises ``init_done``. No request is
 accepted before ``init_done``. The cache data RAM is not cleared, because
 every line is invalid after reset.
 
@@ -387,6 +455,10 @@ Rules for clients and verifiers
 * A snapshot returns the value of the record after every writeback accepted
   before it, from any client. A snapshot of a locked record returns the last
   written-back value.
+* A configuration snapshot returns the configuration after every
+  configuration write accepted in an earlier cycle, and before any write
+  accepted in its own cycle. No configuration snapshot is accepted in the
+  cycle after a configuration write is accepted.
 * A lock is answered with the value left by the last writeback of the
   record, from whichever client held it.
 * A client must accept a writeback or release of every lock it holds within
@@ -400,20 +472,52 @@ Rules for clients and verifiers
 * Locks held together must be taken in one order by every client (requester
   record before responder record, lower index first), because a lock that
   waits for another client's lock would otherwise deadlock.
-* Requests accepted in one cycle are never more than one, and acceptance
-  order is the order in which requests take effect, except that a parked
-  lock takes effect when it later passes stage L.
+* At most two requests are accepted in one cycle, a configuration snapshot
+  and one other request, from two clients. Acceptance order is the order in
+  which requests take effect, except that a parked lock takes effect when
+  it later passes stage L, and a configuration snapshot accepted in the
+  cycle of a configuration write takes effect before it.
 
 Throughput
 ----------
 
-The pipeline takes one request per cycle and never stalls. A locked
+Each pipeline takes one request per cycle and never stalls. A locked
 read-modify-write is two requests (the lock and its writeback), so on hits
-the store sustains one new lock every two cycles across clients, with the
-other cycle taken by a writeback. The unit bench measures 1.00 requests and
-0.50 locked updates per cycle with five clients on hits. One client can lock
+the record pipeline sustains one new lock every two cycles across clients,
+with the other cycle taken by a writeback. The unit bench measures the
+figures below in both simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Traffic
+     - Figure
+     - Test
+   * - five clients locking and writing back their own records, hits
+     - 1.00 requests and 0.50 locked updates per cycle
+     - ``make test T=ctx_store_throughput``
+   * - two clients locking and writing back, two clients taking
+       configuration snapshots, one client writing the configuration of the
+       same four connections every 2 to 12 cycles
+     - 1.53 requests per cycle, 0.88 of them configuration snapshots
+     - ``make test T=ctx_store_config``
+
+The configuration snapshots stay below one per cycle because every
+configuration write closes the configuration pipeline for one cycle. One client can lock
 one record every six cycles when it writes back two cycles after the
 response, which is the receive path's budget.
+
+Timing
+------
+
+``make synth TOP=vtr_ctx_store SYNTH_DIR=build/synth/vtr_ctx_store`` at full
+size gives 71,758 cells, 13,555 of them registers, 214,378 um2 and 455
+macros (32 ``fakeram7_256x256``, 416 ``fakeregfile_128x64`` and 7
+``fakeregfile_64x64``). The generation copy takes 32 of the register files.
+The worst slack by the layout estimate is 212.8 ps at 3,000 ps, still on
+the path from the victim pointer through the victim choice and the cache
+bypass compare into the 512-bit forward register. The configuration
+pipeline is not among the worst paths.
 
 Verification
 ------------
@@ -449,6 +553,10 @@ listed below.
      - a lock held past 16 cycles is reported by the checker
    * - ``throughput``
      - requests and locked updates per cycle on hits
+   * - ``config``
+     - configuration snapshots beside record traffic, the order of a
+       snapshot against a configuration write in its own cycle and in the
+       cycles around it, and the rate of both pipelines
    * - ``reset``
      - resets in mid-traffic, the sweep length, a request waiting from the
        first cycle after reset, every record zero after the sweep

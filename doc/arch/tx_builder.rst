@@ -160,7 +160,8 @@ answer to an earlier request before it asks the next one.
    * - Step
      - Work
    * - Snapshot requests
-     - configuration snapshot, then requester snapshot, of each entry
+     - configuration snapshot, then requester snapshot, of each entry, on the
+       snapshot client
    * - Choice
      - three stages after the requester snapshot returns: window and live
        holes, lowest hole and the message starts below it, packet choice
@@ -190,24 +191,30 @@ never waits for the pacer or the packet queue before its writeback. An
 entry that sends nothing, or whose check was refused, passes the lock step
 without a store request and keeps its place in order.
 
-The snapshot and update steps share one context store port, which takes one
-request per cycle. A packet needs four requests (two snapshots, the lock and
-the writeback), and the store takes no snapshot or lock from a client in the
-cycle after its lock, so the port allows one packet every four cycles. The
-port is shared by these rules.
+The snapshot and update steps use two context store clients. The update
+has the record client to itself (locks, writebacks and releases), and the
+snapshot requests ask on the snapshot client. A packet needs two snapshots
+on the snapshot client, and the lock and the writeback on the record client.
+The configuration snapshot goes to the store's configuration pipeline, so a
+packet takes three turns of the store's record pipeline. The clients follow
+these rules.
 
 - A request offered to the store is held until it is taken.
-- A held lock goes first, then a writeback or release, then a new lock, then
-  a snapshot.
-- A new lock is offered only when no earlier lock is unanswered, and not in
-  the cycle its predecessor is answered. The writeback of the predecessor
-  then falls in the cycle after the new lock, which the store leaves free
-  for writebacks.
-- Snapshots and locks count against the four response credits of the store,
-  writebacks and releases do not.
-- While the lock is unanswered and a locked record waits for its writeback,
-  no snapshot is offered. The lock may be parked behind another client's
-  lock, and a snapshot held up by it would otherwise block the writeback.
+- On the record client a held lock goes first, then a writeback or release,
+  then a new lock.
+- A new lock is offered only when no earlier lock is unanswered, or in the
+  cycle that its predecessor's answer is taken. The lock loop then takes one
+  packet every three cycles: the lock, the predecessor's writeback, and a
+  free turn.
+- A requester snapshot is offered only in a cycle in which the record client
+  offers nothing, and is then held until taken. The free turn of the lock
+  loop is thus the snapshot's, and a snapshot never takes the turn that the
+  next lock needs. A configuration snapshot is offered at any time.
+- Snapshots and locks count against the four response credits of each
+  client, writebacks and releases do not.
+
+A lock of the update may be parked behind another client's lock. A
+snapshot is never held up by it, because it asks on the other client.
 
 The data client can thus hold up to four requester locks at once, all of
 different connections, and returns them in the order it took them. Its
@@ -349,15 +356,13 @@ Requests and frames overlap in three steps.
        their slot, which leaves as two beats
 
 The store port offers a writeback first, then the lock, then a snapshot, and
-an offer that was not taken is held. A snapshot is asked only when no other
-answer is outstanding (``RESPONSE_LIMIT``). With ``RESPONSE_LIMIT`` at 3
-the path took one request every 5.00 cycles in the team simulator
-(``tx_builder_ack_rate``), but at the top level it then took store turns
-from the receive path, which needs three store requests for every packet.
-At ``ACK_COALESCE`` 1 and one 64-byte packet every 6 cycles the receive
-port fell to one packet every 6.51 cycles (``top_ack_rate_conns``). We keep one answer outstanding,
-so ACK requests merge in the ACK engine when the store is busy and the
-receive path keeps its rate. See the known issues for the figures.
+an offer that was not taken is held. A snapshot is asked while fewer than
+three answers are outstanding (``RESPONSE_LIMIT``). The configuration
+snapshots go to the store's configuration pipeline, so an ACK frame takes
+two turns of the record pipeline (the lock and the writeback). The lock
+loop takes one frame every five cycles: the lock, its answer three cycles
+later, the writeback in the next cycle and the next lock after it. See the
+known issues for the figures at the top level.
 
 Between frames the stream takes an ACK first, unless four ACK frames have
 just gone in a row and a data frame is waiting.
@@ -444,6 +449,11 @@ holds while valid waits for ready.
      - out, in
      - as above
      - context store client for ACK frames
+   * - ``m_sctx_req_*``, ``s_sctx_rsp_*``
+     - out, in
+     - rec, conn; data 512
+     - context store client for the data path's snapshots. The operation is
+       always a snapshot with generation 0, which the top level ties
    * - ``m_sdesc_*``
      - out
      - conn, gen, seq 16, take, first_psn 24, send_seq 16, read_seq 16
@@ -663,12 +673,12 @@ of the test list (``make test T=tx_builder_``):
        (``throughput``)
      - 147.0 to 147.6 Gb/s (55.2 to 55.4 bytes a cycle), target 100 Gb/s
    * - 64-byte frames of different connections (``small``)
-     - 3.99 to 4.01 cycles per frame of 3 beats against the stream's 3
-       (fails, see Not built)
+     - 3.02 cycles per frame of 3 beats against the stream's 3, limit 3.15
+       (3.99 to 4.01 on one store client)
    * - ACK frames of different connections (``ack_rate``)
-     - 7.50 cycles per frame against 6 (fails, see ACK frames). 5.00 with
-       three store answers outstanding, 20.00 with the earlier ACK path that
-       took one request at a time
+     - 5.00 cycles per frame against 6. 7.50 with one store answer
+       outstanding, 20.00 with the earlier ACK path that took one request at
+       a time
    * - Payload reads in flight
      - 124, the host model's limit
    * - Frames compared byte for byte per run
@@ -694,15 +704,13 @@ the path to watch when entries or header logic are added.
 Not built
 ---------
 
-- Small packets leave at one every four cycles (3.99 per 64-byte frame in
-  ``small``, where the stream takes 3). The limit is the context store port
-  and no longer the record update: a packet needs two snapshots, a lock and
-  a writeback, and the port takes one request per cycle. One frame every
-  three cycles needs one store request fewer per packet, for example a
-  requester snapshot that also returns the configuration record, which is a
-  change of the context store. The same test took 8.28 cycles per frame
-  when the record update handled one packet at a time, and 10.96 when each
-  set-up stage also held one packet.
+- Small packets leave at one every 3.02 cycles in ``small``, where the
+  stream takes 3. A packet takes three turns of the store's record pipeline
+  (requester snapshot, lock and writeback), so at the stream's rate the
+  builder alone fills that pipeline, and the lock loop of three cycles
+  leaves no slack. The same test took 3.99 cycles per frame on one store
+  client, 8.28 when the record update handled one packet at a time, and
+  10.96 when each set-up stage also held one packet.
 - Only the last four connections with a payload read error are kept for
   dropping their later frames. A fifth one replaces the oldest, whose
   remaining staged frames would then be sent.
