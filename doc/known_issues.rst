@@ -59,38 +59,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   of fetched receive descriptors, about 20 cycles per beat of two, falls
   behind the lookups. Before the receive side came back, every SEND was
   admitted but the port took one every 18.01 cycles.
-- ``top_ack_rate_conns`` (2,000 64-byte WRITEs over 8 connections in turn,
-  one every 6 cycles, ``ACK_COALESCE`` at 1, no ACK_REQ): the port takes
-  one packet every 6.00 cycles, every packet is placed and every ACK frame
-  is correct, but instance A sends 914 ACK frames for the 2,000 requests,
-  one every 13.09 cycles, where at least 1,960 were due. Each connection
-  gets a packet every 48 cycles, so its request merges into the one before
-  only when the ACK path falls behind one request every 6 cycles. On one
-  connection (``top_ack_rate``, which reports the figure and does not judge
-  it) 344 frames leave, one every 34.73 cycles.
-
-  A trace in the team simulator with monitors on the ACK frame path and on
-  the context store's request ports found the builder's ACK frame path
-  taking one request at a time, 20 cycles each (567 frames). It is now a
-  pipeline, and the limit has moved to the store's request stage, which
-  takes one request a cycle from all clients. Each packet needs three
-  requests on the receive side (the parser's configuration snapshot and the
-  ACK engine's lock and writeback), and each ACK frame three more
-  (snapshot, lock and writeback), so one ACK per packet needs every store
-  cycle. With three store answers outstanding the ACK frame path sent all
-  2,000 frames, one every 6.98 cycles, but the receive port fell to one
-  packet every 6.51 cycles. We keep one answer outstanding, so the receive
-  path holds its rate and ACK requests merge instead. Meeting both needs
-  an ACK frame with two store requests (the configuration fields without a
-  snapshot of their own), or a store that gives the receive path's clients
-  the first turn.
-- ``tx_builder_ack_rate``: 32 ACK requests on 32 connections leave the
-  builder as frames one every 7.50 cycles against 6, because the ACK frame
-  path keeps one store answer outstanding (see ``top_ack_rate_conns``).
-  With three outstanding it took one every 5.00 cycles.
-- ``tx_builder_small``: 64-byte WRITEs of 32 connections leave the builder
-  one every 3.99 cycles (4.01 in Verilator), where the stream takes one
-  every 3. The builder's context store port sets the limit (see Units).
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
   cycles and retires one message every 9.88, against 1 and 1 (see Units).
   It consumes one receive descriptor every 1.06 cycles, against 6.
@@ -110,9 +78,7 @@ Missed targets
   cycles), and so do mixed WRITE, READ_REQUEST and SEND packets on one
   connection at one SEND every 24 cycles (``top_rx_mixed``), with RNR
   retries allowed by the specification.
-- Work-queue fetch take and retire rates (``wq_fetch_rate``), the
-  builder's small-packet rate (``tx_builder_small``) and ACK frame rate
-  (``tx_builder_ack_rate``, ``top_ack_rate_conns``), above.
+- Work-queue fetch take and retire rates (``wq_fetch_rate``), above.
 - Layout: ``make pnr`` has not routed clean (see below).
 - Coverage of the unit benches (``make coverage``) is 99.4% of lines and
   98.0% of branches, and every unit is at 90% or more except the top file
@@ -214,17 +180,16 @@ Units
   timer after the cancel of the ACK for its own packet and leave the timer
   running with nothing outstanding, which costs one expiry that doubles the
   RTO. This was found by reading and has not been seen in a test.
-- ``vtr_tx_builder`` overlaps snapshots, descriptor lookups, transmit
-  checks and record updates of different connections, but every packet
-  needs four requests on its one context store port (two snapshots, the
-  lock and the writeback), and the port takes one a cycle. This sets the
-  small-packet rate at one packet every four cycles. One every three cycles
-  needs a request fewer per packet, for example a requester snapshot that
-  also returns the configuration record, which is a change of the context
-  store. The builder now holds up to four requester locks, taken in release
-  order and not in index order. Why this cannot deadlock is argued in its
-  design note, but the context store's Murphi model, whose clients take
-  locks in ascending order, has not been extended to it.
+- ``vtr_tx_builder`` meets the small-packet rate in its unit bench (3.02
+  cycles per 64-byte frame in ``tx_builder_small``, team simulator) with no
+  slack. Each packet takes three turns of the context store's record
+  pipeline (requester snapshot, lock and writeback), and the lock loop
+  takes one packet every three cycles only when every lock is taken in the
+  cycle it is offered. Any other client of the record pipeline costs the
+  builder turns, for example the ACK engine's requester locks for incoming
+  ACKs, so at the top level the small-packet rate will fall below the
+  stream's when both directions carry small packets. No top-level test
+  measures that case.
 - ``vtr_tx_builder`` keeps the last four connections with a payload read
   error for dropping their later frames, so a fifth replaces the oldest.
   Packets set up before a move to error by command, before the builder's
@@ -239,10 +204,23 @@ Units
   una in the ACK engine is ignored and counted in ``RX_ACKS``, as the
   specification says, not as ``DUPLICATE``. The engine's ``ack_stale``
   pulse is unused.
-- ``vtr_ctx_store`` sustains one request per cycle, so a locked
-  read-modify-write (lock and writeback) every two cycles across clients.
-  It is now the limit of the builder's small-packet rate and of the ACK
-  frame rate.
+- ``vtr_ctx_store`` takes one record request per cycle and, beside it, one
+  configuration snapshot per cycle. A locked read-modify-write (lock and
+  writeback) therefore still costs two record turns, and the record
+  pipeline is the limit of the builder's small-packet rate (above). A
+  configuration write closes the configuration pipeline for one cycle.
+- At one ACK frame per 64-byte packet over 8 connections
+  (``top_ack_rate_conns``) the ACK frame path sends all 2,000 frames, one
+  every 5.97 cycles, against one packet every 6.00 cycles, so the margin is
+  small. A trace with monitors on the context store showed what happens when
+  the path falls behind, as it did with a lock loop of five cycles (one
+  frame every 6.49 cycles). Its lock of a connection's responder record then
+  meets the receive side's lock of the next packet of the same connection,
+  and 1,985 of the 2,000 receive-side locks parked behind an ACK frame's
+  lock, which slowed the receive port to one packet every 6.06 cycles. The
+  lock loop now takes four cycles, but the two paths would fall into the
+  same lock step again if the ACK path lost more store turns than it does
+  in that test.
 - Placement's page walks take the host port's shared read tags once their
   two own tags are in use, up to 32 walks in all. With ``READ_TAGS`` at 32
   and every transmit check missing, walks can therefore hold most of the
@@ -318,8 +296,11 @@ Verification
   depth 64), and the unbounded attempts did not finish. Neither proof is in
   CI yet, and the same properties have not yet been run as concurrent SVA
   in the team simulator apart from the units' bound checkers.
-- The context store pipeline model no longer checks two clients with three
-  records together (see :doc:`models`).
+- The context store's pipeline model was extended (configuration
+  snapshots on their own pipeline, configuration writes, answer order,
+  and a client that locks as the builder does), but its runs did not finish
+  inside their five-minute limit on the shared machine, which was loaded to
+  more than 100 runnable jobs on 8 cores (see :doc:`models`).
 
 Timing and layout
 -----------------
