@@ -220,7 +220,10 @@ Units
   lock, which slowed the receive port to one packet every 6.06 cycles. The
   lock loop now takes four cycles, but the two paths would fall into the
   same lock step again if the ACK path lost more store turns than it does
-  in that test.
+  in that test. On one connection (``top_ack_rate``, which reports the
+  figure and does not judge it) 344 ACK frames still leave for the 2,000
+  packets, one every 34.73 cycles, because a connection has at most one ACK
+  request queued and the requests merge while one is built.
 - Placement's page walks take the host port's shared read tags once their
   two own tags are in use, up to 32 walks in all. With ``READ_TAGS`` at 32
   and every transmit check missing, walks can therefore hold most of the
@@ -296,11 +299,13 @@ Verification
   depth 64), and the unbounded attempts did not finish. Neither proof is in
   CI yet, and the same properties have not yet been run as concurrent SVA
   in the team simulator apart from the units' bound checkers.
-- The context store's pipeline model was extended (configuration
-  snapshots on their own pipeline, configuration writes, answer order,
-  and a client that locks as the builder does), but its runs did not finish
-  inside their five-minute limit on the shared machine, which was loaded to
-  more than 100 runnable jobs on 8 cores (see :doc:`models`).
+- The context store's pipeline model now holds the configuration pipeline,
+  configuration writes, the order of answers and a client that locks as the
+  builder does, and a run of two clients with three records is back. None
+  of its five runs has finished: they were started once on the shared
+  machine while it ran more than 100 jobs on 8 cores, had reported no error
+  after about 20 minutes, and have not been shown to fit the five-minute
+  limit (see :doc:`models`).
 
 Timing and layout
 -----------------

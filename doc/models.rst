@@ -148,14 +148,18 @@ Pipeline model
 ``dv/murphi/ctx_pipeline.m`` follows the context store note cycle by cycle.
 One rule is one clock cycle, in which stage R writes the RAMs and pushes its
 response, stage L compares tags, parks or grants locks, picks victims and
-reads through the two bypasses, and stage A accepts one request. It holds:
+reads through the two bypasses, and stage A accepts one request. The
+configuration pipeline runs beside it in the same rule: its stage R pushes
+an answer, its stage L reads the configuration SRAM before the cycle's
+writes, and its stage A accepts one configuration snapshot ahead of a
+configuration write accepted in the same cycle. It holds:
 
 - per cache line the valid, record, lock and dirty bits and the data;
-- the record SRAM and the generation in the configuration SRAM;
-- the stage L and stage R registers, the victim pointer and the round-robin
-  pointer;
-- per client a parking slot, its credits, its response FIFO and the locks
-  it holds.
+- the record SRAM, the generation copy and the configuration SRAM;
+- the stage L and stage R registers of both pipelines, the victim pointer
+  and the round-robin pointer;
+- per client a parking slot, its credits, its response FIFO, the answers
+  it awaits in order and the locks it holds.
 
 Record data is reduced to its age: the latest committed value, the one
 before, or older. A writeback commits when it is accepted and ages every
@@ -164,12 +168,17 @@ other copy of its record, including data in flight in stage R.
 Clients follow the client rules of the note: locks in ascending order,
 never a second lock of a held record, writeback or release only of a held
 lock. Client 0 may hold more locks than the other clients, so that a lock
-can park on a cache whose lines are all locked. A lock may carry an old
-generation, which is all a configuration write changes for a lock, so
-configuration writes are left out. In each cycle one client offers a request
-at its port, and parked locks compete on their own. A second offer would
-only lose the arbitration or win it in place of the first, so every outcome
-of stage A is still reached.
+can park on a cache whose lines are all locked. With ``ANY_ORDER`` set,
+client 0 locks as the packet builder does: in any order, with at most one
+lock unanswered, and the next lock offered in the cycle that the last
+answer is taken. The other clients hold one lock at a time, as every other
+client of the design does. A lock may carry an old generation. Any client
+may write a configuration record, which flips its generation copy in stage
+L and lands in the configuration SRAM in stage R. In each cycle one client
+offers a request at its port and one client a configuration snapshot at
+its own, and parked locks compete on their own. A second offer to either
+pipeline would only lose the arbitration or win it in place of the first,
+so every outcome of stage A is still reached.
 
 .. list-table::
    :header-rows: 1
@@ -178,6 +187,16 @@ of stage A is still reached.
      - Meaning
    * - snapshot returned stale data
      - a snapshot returns the record as of its acceptance
+   * - configuration snapshot returned stale data
+     - a configuration snapshot returns the configuration after every write
+       accepted in an earlier cycle and before one accepted in its own
+   * - configuration RAM read and written in one cycle, configuration SRAM
+       current once its write has landed
+     - the one port of the configuration SRAM is never asked twice, and no
+       write is lost
+   * - answer out of order, two answers pushed for one client
+     - a client's answers from both pipelines arrive in the order of
+       acceptance, one a cycle
    * - lock returned stale data
      - a lock returns the last written-back value
    * - one owner per lock
@@ -266,28 +285,55 @@ split into runs that share the rest of their sizes.
    * - ``ctx_pipeline_lines``
      - 2 records, 2 lines, 2 clients, up to 2 locks for client 0 and 1 for
        client 1
-     - 57,810
-     - 1,066,012
-     - 16
+     - over 60,000 (not finished)
+     -
+     -
    * - ``ctx_pipeline_evict``
      - 2 records, 1 line, 2 clients, 1 lock each
-     - 6,054
-     - 95,522
-     - 1
+     - over 70,000 (not finished)
+     -
+     -
    * - ``ctx_pipeline_one``
      - 3 records, 2 lines, 1 client with up to 3 locks
-     - 19,145
-     - 204,436
-     - 3
+     - over 240,000 (not finished)
+     -
+     -
+   * - ``ctx_pipeline_three``
+     - 3 records, 2 lines, 2 clients, up to 2 locks for client 0 and 1 for
+       client 1, safety and deadlock only
+     - over 60,000 (not finished)
+     -
+     -
+   * - ``ctx_pipeline_order``
+     - 2 records, 2 lines, 2 clients with 1 lock each, response FIFOs two
+       entries deep, safety and deadlock only
+     - over 170,000 (not finished)
+     -
+     -
 
 Every retransmission run has a reordering allowance of 1, a late-duplicate
 range of 4, a fence of 2 packets and a retry limit of 1. Every pipeline run
-has response FIFOs one entry deep. The ``_w1``, ``_progress`` and pipeline
-runs check liveness, and the other eight check safety and deadlock only.
+but ``ctx_pipeline_order`` has response FIFOs one entry deep, and in every
+pipeline run client 0 locks as the builder does and configuration
+snapshots and writes are on. The ``_w1``, ``_progress``, ``_lines``,
+``_evict`` and ``_one`` runs check liveness, and the others check safety
+and deadlock only.
 
-Every run reported no error, and every cover point was reached. The
-figures are from one ``make -C dv/murphi`` after an expiry began to mark
-the outstanding PSNs above the highest SACK. The times are wall-clock
+The pipeline runs of the extended model have not finished. They were
+started once, side by side, while the shared machine ran more than 100
+runnable jobs on its 8 cores, so each got a few percent of a core (the
+earlier ``ctx_pipeline_evict``, 6,054 states and 1 s before, used 2.7 s of
+CPU in 200 s of wall time then). After about 20 minutes of wall time the
+five runs had reported no error and were still exploring, at the state
+counts in the table. Their extra state comes from the configuration
+pipeline and the out-of-order client, and none of them has yet been shown
+to finish inside the five-minute limit. They must be run again on a quiet
+machine, and a run that then takes longer than five minutes cut down
+further.
+
+The retransmission figures are from one ``make -C dv/murphi`` after an
+expiry began to mark the outstanding PSNs above the highest SACK. Every one
+of those runs reported no error, and every cover point was reached. The times are wall-clock
 seconds of that make, which ran every run in turn on the 8-core machine
 while it ran other jobs at a load average of about 20, and they vary
 widely with the load. The slowest run took 223 s, three quarters of the
@@ -312,18 +358,21 @@ states, 1,073 s, most of it in the liveness check).
   four ACK runs hold 7,610,497 states, 6 more than the 7,610,491 of
   ``retransmit_acks``. The wait-mode cover point is checked in the wait
   runs, the only ones that can reach it.
-- Every pipeline run checks every invariant and the liveness property, and
-  together they reach every cover point, but no run holds two clients and
-  three records at once. What that leaves out is any case that needs both a choice
-  of victim and a second client: a victim pointer that skips a line locked
-  by the other client, a lock of client 1 that parks on two lines locked by
-  client 0, and a snapshot of a third record by one client that races an
-  eviction between two lines caused by the other. ``ctx_pipeline_one``
-  checks the victim choice, parking on a full cache and dirty eviction with
-  two lines and one client, ``ctx_pipeline_evict`` checks eviction, full
-  parking and the SRAM bypass with two clients on one line, and
-  ``ctx_pipeline_lines`` checks two clients racing on two cached records
-  without eviction.
+- ``ctx_pipeline_three`` holds two clients and three records at once
+  again, which covers a victim pointer that skips a line locked by the
+  other client, a lock of client 1 that parks on two lines locked by client
+  0, and a snapshot of a third record by one client that races an eviction
+  between two lines caused by the other. It leaves out the liveness check,
+  which is what made the earlier run of that size take 1,073 s.
+  ``ctx_pipeline_one`` checks the victim choice, parking on a full cache
+  and dirty eviction with two lines and one client, ``ctx_pipeline_evict``
+  checks eviction, full parking and the SRAM bypass with two clients on
+  one line, and ``ctx_pipeline_lines`` checks two clients racing on two
+  cached records without eviction. Those three check liveness.
+- ``ctx_pipeline_order`` is the only run in which a client can have two
+  answers outstanding, so it is the one that checks the order of answers
+  from the two pipelines and that they never push for one client in the
+  same cycle.
 - Two sizes between the old run and these were tried and dropped: 3
   records, 2 lines and 2 clients with one lock each, and the same with
   client 0 holding two locks and client 1 only taking snapshots. Both
@@ -366,7 +415,11 @@ Counterexamples
 ---------------
 
 No run found a fault in the rules of the specification or of the context
-store note at these sizes. Every trace found while the models were written
+store note at these sizes. The extended pipeline runs had reported no
+error where they had explored. The gap that the configuration pipeline
+leaves after a configuration write is also checked in simulation: a copy
+of the store without it returned an old configuration to a snapshot in
+``ctx_store_config``. Every trace found while the models were written
 was a fault of the model itself and was fixed there:
 
 - The lock-owner invariant first missed a writeback accepted but not yet
@@ -405,12 +458,15 @@ What the models leave out
 - The ACK lifetime bound is stated but never reached, because runs that
   reorder ACKs send only four PSNs. The data bound is reached in the wrap
   runs.
-- The pipeline model holds one record type, no configuration writes and no
-  snapshot mismatch flag, and it does not model reset, the initialization
-  sweep, the 16-cycle lock limit or throughput. Its FIFOs are one entry
-  deep, so a client has one response outstanding at a time.
-- No pipeline run holds two clients and three records at once, so the
-  cases listed under the runs above are not checked.
+- The pipeline model holds one record type and no snapshot mismatch flag,
+  and it does not model reset, the initialization sweep, the 16-cycle lock
+  limit or throughput. A configuration record is reduced to its age, so
+  the generation copy is checked only through the mismatch of locks.
+- Only ``ctx_pipeline_order`` has FIFOs two entries deep, and it checks
+  safety only. Liveness is checked only with one answer outstanding per
+  client.
+- Only one client at a time locks out of order. Two such clients could
+  deadlock, and the design has one (the packet builder).
 - Progress of a parked lock against a client that re-locks the same record
   at once after every writeback is not checked. Liveness here means that
   some path drains the store, not that every path does.

@@ -9,7 +9,8 @@ RUNS := retransmit_preempt retransmit_wait \
         retransmit_acks_wait_1 retransmit_acks_wait_2 \
         retransmit_wrap_preempt retransmit_wrap_wait \
         retransmit_w1 retransmit_progress \
-        ctx_pipeline_lines ctx_pipeline_evict ctx_pipeline_one
+        ctx_pipeline_lines ctx_pipeline_evict ctx_pipeline_one ctx_pipeline_three \
+        ctx_pipeline_order
 
 # MODEL AND CONSTANTS PER RUN
 # No rule changes the retransmission mode, so a safety run is split into one
@@ -36,12 +37,19 @@ retransmit_w1_MODEL            := retransmit.m
 retransmit_w1_SET              := W=1 DATA_LIFE=7 NMSG=2 MAXP=4 CAP_DATA=2 CAP_ACK=1
 retransmit_progress_MODEL      := retransmit.m
 retransmit_progress_SET        := NMSG=2 MAXP=4 CAP_DATA=1 CAP_ACK=1 PROGRESS_RUN=1
+# Client 0 locks as the builder does, in any order with one lock unanswered.
+# The three-record run of two clients checks safety and deadlock only,
+# because its liveness check does not finish inside the limit.
 ctx_pipeline_lines_MODEL       := ctx_pipeline.m
 ctx_pipeline_lines_SET         := KEYS=2
 ctx_pipeline_evict_MODEL       := ctx_pipeline.m
 ctx_pipeline_evict_SET         := KEYS=2 LINES=1 MAX_LOCKS=1
 ctx_pipeline_one_MODEL         := ctx_pipeline.m
 ctx_pipeline_one_SET           := CLIENTS=1 MAX_LOCKS=3
+ctx_pipeline_three_MODEL       := ctx_pipeline.m
+ctx_pipeline_three_SET         := LIVE_CHECK=0
+ctx_pipeline_order_MODEL       := ctx_pipeline.m
+ctx_pipeline_order_SET         := KEYS=2 DEPTH=2 MAX_LOCKS=1 LIVE_CHECK=0
 
 .PHONY: all $(RUNS)
 

@@ -1,6 +1,7 @@
 -- Record data is reduced to its age: 0 is the latest committed value, 1 the
 -- one before it, 2 anything older. A writeback commits when it is accepted
--- and ages every other copy of its record.
+-- and ages every other copy of its record. Configuration records age the
+-- same way under configuration writes.
 
 const
   CLIENTS: 2;
@@ -9,6 +10,9 @@ const
   DEPTH: 1;            -- response FIFO entries and credits per client
   MAX_LOCKS: 2;        -- locks client 0 holds or waits for at once
   OTHER_LOCKS: 1;      -- the same for every other client
+  ANY_ORDER: 1;        -- client 0 locks in any order, one lock unanswered
+  CONFIG: 1;           -- configuration snapshots and writes
+  LIVE_CHECK: 1;       -- 0 drops the liveness check, which is slow on large runs
 
 type
   client_t: 0..CLIENTS-1;
@@ -16,9 +20,10 @@ type
   line_t: 0..LINES-1;
   age_t: 0..2;
   credit_t: 0..DEPTH;
-  op_t: enum { SNAP, LOCK, WRITEBACK, RELEASE };
+  op_t: enum { SNAP, LOCK, WRITEBACK, RELEASE, CFG_WRITE, CFG_SNAP };
   hold_t: enum { FREE, WAITING, HELD };
-  choice_t: 0..5*KEYS;                    -- 0 idle, then op and key
+  choice_t: 0..6*KEYS;                    -- 0 idle, then op and key
+  cfg_choice_t: 0..KEYS;                  -- configuration snapshot key, KEYS for none
 
   tag_t: record
     valid: boolean;
@@ -64,15 +69,28 @@ type
 
   entry_t: record
     lock: boolean;
+    cfg: boolean;                         -- configuration snapshot
     key: key_t;
     mismatch: boolean;
+  end;
+
+  -- configuration snapshot pipeline, stage L and stage R
+  cfg_stage_t: record
+    valid: boolean;
+    client: client_t;
+    key: key_t;
+    expect: age_t;
+    data: age_t;                          -- stage R: read data
   end;
 
 var
   tag: array [line_t] of tag_t;
   victim_ptr: line_t;
   sram: array [key_t] of age_t;           -- record SRAM
-  gen: array [key_t] of boolean;          -- configuration SRAM, generation only
+  gen: array [key_t] of boolean;          -- generation copy of the record pipeline
+  cfg: array [key_t] of age_t;            -- configuration SRAM
+  cfg_l: cfg_stage_t;
+  cfg_r: cfg_stage_t;
   stage_l: stage_l_t;
   stage_r: stage_r_t;
   rr: client_t;
@@ -81,6 +99,8 @@ var
   fifo: array [client_t] of array [0..DEPTH-1] of entry_t;
   fifo_count: array [client_t] of 0..DEPTH;
   hold: array [client_t] of array [key_t] of hold_t;
+  -- answers awaited by each client, in acceptance order
+  pend: array [client_t] of array [0..DEPTH-1] of entry_t;
 
 -- ============================================================================
 -- CLIENT CHOICES
@@ -92,13 +112,12 @@ begin
   case 0: return SNAP;
   case 1, 2: return LOCK;
   case 3: return WRITEBACK;
-  else return RELEASE;
+  case 4: return RELEASE;
+  else return CFG_WRITE;
   end;
 end;
 
 -- A lock that carries an old generation, as after a create it has not seen.
--- Configuration writes are left out, because a lock compares its generation
--- only with the configuration read in its own pass.
 function ChoiceOld(x: choice_t): boolean;
 begin
   return (x - 1) / KEYS = 2;
@@ -122,8 +141,11 @@ begin
 end;
 
 -- Client rules of the store: no second lock of a held record, locks in
--- ascending order, writeback and release only of a held lock.
-function Legal(c: client_t; x: choice_t): boolean;
+-- ascending order, writeback and release only of a held lock. With
+-- ANY_ORDER client 0 follows the builder instead: locks in any order, but a
+-- new lock only once no lock of its own is unanswered, or in the cycle that
+-- the last answer is taken (answered).
+function Legal(c: client_t; x: choice_t; answered: boolean): boolean;
 var k: key_t;
 begin
   if x = 0 then
@@ -133,9 +155,22 @@ begin
   switch ChoiceOp(x)
   case SNAP:
     return true;
+  case CFG_WRITE:
+    return CONFIG = 1;
   case LOCK:
+    if hold[c][k] != FREE then
+      return false;
+    end;
     if LockCount(c) >= (c = 0 ? MAX_LOCKS : OTHER_LOCKS) then
       return false;
+    end;
+    if c = 0 & ANY_ORDER = 1 then
+      for j: key_t do
+        if hold[c][j] = WAITING & !answered then
+          return false;
+        end;
+      end;
+      return true;
     end;
     for j: key_t do
       if hold[c][j] != FREE & j >= k then
@@ -212,6 +247,19 @@ begin
   end;
 end;
 
+-- A configuration write commits at acceptance, as a writeback does.
+procedure CommitConfig(k: key_t);
+begin
+  cfg[k] := Older(cfg[k]);
+  if cfg_l.valid & cfg_l.key = k then
+    cfg_l.expect := Older(cfg_l.expect);
+  end;
+  if cfg_r.valid & cfg_r.key = k then
+    cfg_r.expect := Older(cfg_r.expect);
+    cfg_r.data := Older(cfg_r.data);
+  end;
+end;
+
 procedure WakeSlots(k: key_t);
 begin
   for c: client_t do
@@ -261,6 +309,7 @@ begin
     end;
     assert fifo_count[stage_r.client] < DEPTH "response FIFO overflow";
     e.lock := stage_r.op = LOCK;
+    e.cfg := false;
     e.key := stage_r.key;
     e.mismatch := stage_r.mismatch;
     fifo[stage_r.client][fifo_count[stage_r.client]] := e;
@@ -281,6 +330,9 @@ begin
   end;
   if SramWrite(w) then
     sram[w.evict_key] := w.evict_data;
+  end;
+  if w.valid & w.op = CFG_WRITE then
+    cfg[w.key] := 0;
   end;
   if undo then
     l := Lookup(undo_key);
@@ -401,6 +453,9 @@ begin
       end;
     end;
 
+  case CFG_WRITE:
+    gen[x.key] := !gen[x.key];
+
   case WRITEBACK, RELEASE:
     assert l < LINES & tag[l].locked "writeback or release of an unlocked record";
     tag[l].locked := false;
@@ -427,7 +482,7 @@ end;
 function ClassOf(c: client_t; x: choice_t): 0..3;
 begin
   if x != 0 then
-    if ChoiceOp(x) = WRITEBACK | ChoiceOp(x) = RELEASE then
+    if ChoiceOp(x) = WRITEBACK | ChoiceOp(x) = RELEASE | ChoiceOp(x) = CFG_WRITE then
       return 1;
     end;
   end;
@@ -459,12 +514,26 @@ begin
   return fifo_count[c] > 0;
 end;
 
--- One client offers a request at its port in a cycle. A second offer could
--- only lose the arbitration or win it in place of this one, so every outcome
--- of stage A is still reached. Parked locks compete on their own.
-ruleset offer: client_t; x: choice_t; pop0: boolean; pop1: boolean do
+-- Client 0's oldest answer is a lock answer.
+function LockAnswer(): boolean;
+begin
+  if fifo_count[0] = 0 then
+    return false;
+  end;
+  return fifo[0][0].lock;
+end;
+
+-- One client offers a request at its port in a cycle, and one client may
+-- offer a configuration snapshot at its own port (ck < KEYS). A second offer
+-- to either pipeline could only lose the arbitration or win it in place of
+-- the first, so every outcome of stage A is still reached. Parked locks
+-- compete on their own.
+ruleset offer: client_t; x: choice_t; cc: client_t; ck: cfg_choice_t;
+        pop0: boolean; pop1: boolean do
   rule "clock"
-    Legal(offer, x) & (x != 0 | offer = 0) &
+    Legal(offer, x, offer = 0 & pop0 & LockAnswer()) &
+    (x != 0 | offer = 0) &
+    (ck < KEYS -> CONFIG = 1 & !(cc = offer & x != 0)) & (ck = KEYS -> cc = 0) &
     (!pop0 | Pending(0)) & (!pop1 | Pending(1))
   ==>
   var undo: boolean;
@@ -475,9 +544,12 @@ ruleset offer: client_t; x: choice_t; pop0: boolean; pop1: boolean do
   var cls: array [client_t] of 0..3;
   var best: 0..3;
   var winner: 0..CLIENTS;
+  var cfg_win: boolean;
   var c: client_t;
   var n: stage_l_t;
   var e: entry_t;
+  var f: cfg_stage_t;
+  var pushed: 0..CLIENTS;
   begin
     for i: client_t do
       choice[i] := 0;
@@ -505,15 +577,28 @@ ruleset offer: client_t; x: choice_t; pop0: boolean; pop1: boolean do
       end;
     end;
 
+    -- The configuration pipeline takes no snapshot while a configuration
+    -- write is in stage L, and no client with a parked lock or a lock in
+    -- stage L, so answers keep the order of acceptance.
+    cfg_win := ck < KEYS & !slot[cc].valid & credits[cc] > 0 &
+      !(stage_l.valid & stage_l.client = cc & stage_l.op = LOCK) &
+      !(stage_l.valid & stage_l.op = CFG_WRITE);
+
     -- response ports see the FIFOs as the cycle starts
     for i: client_t do
       if pop[i] then
         e := fifo[i][0];
+        assert pend[i][0].lock = e.lock & pend[i][0].cfg = e.cfg & pend[i][0].key = e.key
+          "answer out of order";
         for j: 0..DEPTH-1 do
           if j + 1 < fifo_count[i] then
             fifo[i][j] := fifo[i][j + 1];
           end;
+          if j + 1 < DEPTH then
+            pend[i][j] := pend[i][j + 1];
+          end;
         end;
+        undefine pend[i][DEPTH - 1];
         fifo_count[i] := fifo_count[i] - 1;
         undefine fifo[i][fifo_count[i]];
         credits[i] := credits[i] + 1;
@@ -531,9 +616,53 @@ ruleset offer: client_t; x: choice_t; pop0: boolean; pop1: boolean do
     -- stages R and L
     undefine undo_key;
     w := stage_r;
+    pushed := CLIENTS;
+    if w.valid & (w.op = SNAP | w.op = LOCK) then
+      pushed := w.client;
+    end;
     StageR(undo, undo_key);
     StageL(w, undo, undo_key);
+
+    -- configuration stage R pushes its answer, stage L reads the RAM before
+    -- this cycle's writes
+    if cfg_r.valid then
+      assert cfg_r.data = cfg_r.expect "configuration snapshot returned stale data";
+      assert pushed != cfg_r.client "two answers pushed for one client";
+      assert fifo_count[cfg_r.client] < DEPTH "response FIFO overflow";
+      e.lock := false;
+      e.cfg := true;
+      e.key := cfg_r.key;
+      e.mismatch := false;
+      fifo[cfg_r.client][fifo_count[cfg_r.client]] := e;
+      fifo_count[cfg_r.client] := fifo_count[cfg_r.client] + 1;
+    end;
+    undefine f;
+    f.valid := false;
+    if cfg_l.valid then
+      assert !(w.valid & w.op = CFG_WRITE) "configuration RAM read and written in one cycle";
+      f := cfg_l;
+      f.data := cfg[cfg_l.key];
+    end;
+    cfg_r := f;
     ApplyR(w, undo, undo_key);
+
+    -- acceptance into the configuration pipeline, ahead of a configuration
+    -- write accepted in the same cycle
+    undefine f;
+    f.valid := false;
+    if cfg_win then
+      f.valid := true;
+      f.client := cc;
+      f.key := ck;
+      f.expect := 0;
+      e.lock := false;
+      e.cfg := true;
+      e.key := ck;
+      e.mismatch := false;
+      pend[cc][DEPTH - credits[cc]] := e;
+      credits[cc] := credits[cc] - 1;
+    end;
+    cfg_l := f;
 
     -- acceptance into stage L
     undefine n;
@@ -553,17 +682,26 @@ ruleset offer: client_t; x: choice_t; pop0: boolean; pop1: boolean do
       else
         n.op := ChoiceOp(choice[c]);
         n.key := ChoiceKey(choice[c]);
+        e.cfg := false;
+        e.key := n.key;
+        e.mismatch := false;
         switch n.op
         case SNAP:
           n.expect := 0;
+          e.lock := false;
+          pend[c][DEPTH - credits[c]] := e;
           credits[c] := credits[c] - 1;
         case LOCK:
           n.gen := gen[n.key] != ChoiceOld(choice[c]);
+          e.lock := true;
+          pend[c][DEPTH - credits[c]] := e;
           credits[c] := credits[c] - 1;
           hold[c][n.key] := WAITING;
         case WRITEBACK:
           Commit(n.key);
           hold[c][n.key] := FREE;
+        case CFG_WRITE:
+          CommitConfig(n.key);
         else
           hold[c][n.key] := FREE;
         end;
@@ -585,7 +723,13 @@ begin
   for k: key_t do
     sram[k] := 0;
     gen[k] := false;
+    cfg[k] := 0;
   end;
+  undefine cfg_l;
+  cfg_l.valid := false;
+  undefine cfg_r;
+  cfg_r.valid := false;
+
   undefine stage_l;
   stage_l.valid := false;
   undefine stage_r;
@@ -596,6 +740,7 @@ begin
     slot[c].valid := false;
     credits[c] := DEPTH;
     undefine fifo[c];
+    undefine pend[c];
     fifo_count[c] := 0;
     for k: key_t do
       hold[c][k] := FREE;
@@ -666,15 +811,23 @@ invariant "credits count the outstanding requests"
     credits[c] + fifo_count[c] +
     (stage_l.valid & stage_l.client = c & (stage_l.op = SNAP | stage_l.op = LOCK) ? 1 : 0) +
     (stage_r.valid & stage_r.client = c & (stage_r.op = SNAP | stage_r.op = LOCK) ? 1 : 0) +
+    (cfg_l.valid & cfg_l.client = c ? 1 : 0) + (cfg_r.valid & cfg_r.client = c ? 1 : 0) +
     (slot[c].valid ? 1 : 0) = DEPTH
   end;
 
+invariant "configuration SRAM current once its write has landed"
+  forall k: key_t do
+    !(stage_l.valid & stage_l.op = CFG_WRITE & stage_l.key = k) &
+    !(stage_r.valid & stage_r.op = CFG_WRITE & stage_r.key = k) -> cfg[k] = 0
+  end;
+
 liveness "every lock and request drains"
+  LIVE_CHECK = 0 |
   forall c: client_t do
     !slot[c].valid & fifo_count[c] = 0 &
     forall k: key_t do hold[c][k] = FREE end
   end &
-  !stage_l.valid & !stage_r.valid;
+  !stage_l.valid & !stage_r.valid & !cfg_l.valid & !cfg_r.valid;
 
 cover "parked lock answered by the writeback bypass"
   stage_r.valid & stage_r.op = WRITEBACK & stage_l.valid & stage_l.op = LOCK &
@@ -688,6 +841,12 @@ cover "lock parked on a full cache"
 
 cover "undo of a mismatched lock"
   stage_r.valid & stage_r.granted & stage_r.mismatch;
+
+cover "configuration snapshot beside a record request"
+  CONFIG = 0 | cfg_l.valid & stage_l.valid & stage_l.op != CFG_WRITE;
+
+cover "configuration snapshot accepted with a write of its record"
+  CONFIG = 0 | cfg_r.valid & stage_r.valid & stage_r.op = CFG_WRITE & cfg_r.key = stage_r.key;
 
 cover "dirty eviction"
   KEYS <= LINES | stage_r.valid & stage_r.evict;
