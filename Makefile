@@ -13,8 +13,11 @@ SLANG        ?= slang
 SBY          ?= sby
 
 # Test selection: T is a regular expression on test names, SIM is verilator, sim or all.
-T   ?=
-SIM ?= all
+# COVERAGE=1 builds every Verilator bench with line and branch coverage, which each run
+# writes for make coverage.
+T        ?=
+SIM      ?= all
+COVERAGE ?= 1
 
 include tools/tools.mk
 
@@ -58,19 +61,28 @@ PNR_TIMEOUT     ?= 7200
 
 # MUTANTS AND PROOFS
 MUTANT_TABLE    ?= dv/mutants/mutants.tsv
-FORMAL_TIMEOUT  ?= 1800
+FORMAL_TIMEOUT  ?= 2400
+FORMAL_TASKS    ?= default
+
+# SEED SWEEP
+# Seeds 1 to 50 of every unit row and 1 to 10 of every top-level row, in the team
+# simulator unless SIM is given.
+REGRESS_SEEDS ?= 50,10
+REGRESS_SIM   := $(if $(filter command line environment,$(origin SIM)),$(SIM),sim)
 
 # CI step limits in seconds
-CI_LINT_TIMEOUT    ?= 900
-CI_TEST_TIMEOUT    ?= 4800
-CI_ELAB_TIMEOUT    ?= 600
-CI_MUTANTS_TIMEOUT ?= 1500
+CI_LINT_TIMEOUT     ?= 900
+CI_TEST_TIMEOUT     ?= 4800
+CI_ELAB_TIMEOUT     ?= 600
+CI_COVERAGE_TIMEOUT ?= 900
+CI_FORMAL_TIMEOUT   ?= 2700
+CI_MUTANTS_TIMEOUT  ?= 1800
 
-.PHONY: help lint test measure coverage coverage-top elab synth synth-units mutants model formal pnr ci clean tool-versions
+.PHONY: help lint test measure coverage elab synth synth-units mutants model formal regress pnr ci clean tool-versions
 
 help:
-	@echo "targets: lint test measure coverage coverage-top elab synth synth-units mutants model formal pnr ci clean"
-	@echo "options: T=<test regex> SIM=verilator|sim|all JOBS=<n>"
+	@echo "targets: lint test measure coverage elab synth synth-units mutants model formal regress pnr ci clean"
+	@echo "options: T=<test regex> SIM=verilator|sim|all JOBS=<n> COVERAGE=0|1"
 
 # A check prints exactly one PASS or FAIL line, and on failure the end of its log.
 # $(call check,NAME,LOG,COMMAND)
@@ -106,27 +118,20 @@ lint:
 
 test:
 	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --sim $(SIM) --sim-hook $(SIM_HOOK) \
-	  --out $(BUILD)/test $(if $(T),--filter '$(T)')
+	  --out $(BUILD)/test $(if $(filter 1,$(COVERAGE)),--coverage) $(if $(T),--filter '$(T)')
+
+regress:
+	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --sim $(REGRESS_SIM) --sim-hook $(SIM_HOOK) \
+	  --seed-count $(REGRESS_SEEDS) --out $(BUILD)/regress $(if $(T),--filter '$(T)')
 
 # The long measurement runs (tests_long.tsv), outside CI
 measure:
 	@$(PYTHON) scripts/run_tests.py --manifest tests_long.tsv --jobs $(JOBS) --sim verilator \
 	  --out $(BUILD)/measure $(if $(T),--filter '$(T)')
 
-# The coverage builds of the top-level bench are the longest, so their limit can be raised
-COVERAGE_BUILD_TIMEOUT ?= 2400
-
+# Merges the coverage that the Verilator runs of make test wrote, and checks every unit
 coverage:
-	@$(PYTHON) scripts/run_tests.py --coverage --jobs $(JOBS) --out $(BUILD)/coverage \
-	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) $(if $(T),--filter '$(T)')
-
-# Top-level tests with coverage on one build of the short set (dv/top/tests_coverage.tsv),
-# outside CI, because that build alone takes most of an hour on a loaded machine
-COVERAGE_TOP_BUILD_TIMEOUT ?= 5400
-
-coverage-top:
-	@$(PYTHON) scripts/run_tests.py --coverage --manifest tests_coverage.tsv --jobs $(JOBS) \
-	  --out $(BUILD)/coverage-top --build-timeout $(COVERAGE_TOP_BUILD_TIMEOUT) $(if $(T),--filter '$(T)')
+	@$(PYTHON) scripts/coverage_report.py --data $(BUILD)/test/verilator --out $(BUILD)/coverage
 
 elab:
 	@mkdir -p $(ELAB_DIR); \
@@ -160,17 +165,10 @@ mutants:
 model:
 	$(MAKE) -C dv/murphi
 
+# Every task that a proof file runs by default, each under its own limit
 formal:
-	@mkdir -p $(BUILD)/formal; \
-	proofs=$$(find dv/formal -name '*.sby' 2>/dev/null | sort); \
-	if [ -z "$$proofs" ]; then echo "FAIL formal (no .sby file under dv/formal)"; exit 1; fi; \
-	status=0; \
-	for proof in $$proofs; do \
-	  name=$$(basename $$proof .sby); \
-	  command="timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$(basename $$proof)"; \
-	  $(call check,formal $$name,$(abspath $(BUILD))/formal/$$name.log,(cd $$(dirname $$proof) && $$command)) || status=1; \
-	done; \
-	exit $$status
+	@$(PYTHON) scripts/run_formal.py --out $(BUILD)/formal --jobs $(JOBS) \
+	  --timeout $(FORMAL_TIMEOUT) --tasks $(FORMAL_TASKS)
 
 # The layout takes its own synthesis at the reduced size, then the stock flow with
 # the router as its OpenROAD. TOP and SDC choose a unit and its constraints.
@@ -186,17 +184,33 @@ pnr:
 	  OPENROAD_EXE=$(OPENROAD_EXE) \
 	  NUM_CORES=$(JOBS)
 
-# CI runs every step, whatever the one before gave, and marks the end of each.
+# CI runs every step, whatever another gave, and prints each step's checks and its
+# STEP line together when it ends. The test step starts first, because its top-level
+# builds are the longest path. The other steps run beside it at a lower priority with
+# three jobs each, and coverage merges what the test runs wrote once they are done.
+CI_SIDE_JOBS ?= 3
+
 ci:
-	@status=0; \
-	for step in lint:$(CI_LINT_TIMEOUT) test:$(CI_TEST_TIMEOUT) elab:$(CI_ELAB_TIMEOUT) mutants:$(CI_MUTANTS_TIMEOUT); do \
-	  target=$${step%%:*}; \
+	@mkdir -p $(BUILD)/ci; \
+	step() { \
+	  local target=$$1 limit=$$2 jobs=$$3 niceness=$$4 start code; \
 	  start=$$(date +%s); \
-	  timeout $${step##*:} $(MAKE) --no-print-directory $$target; \
+	  nice -n $$niceness timeout $$limit $(MAKE) --no-print-directory $$target JOBS=$$jobs \
+	    >$(BUILD)/ci/$$target.log 2>&1 </dev/null; \
 	  code=$$?; \
-	  echo "STEP $$target exit $$code after $$(( $$(date +%s) - start )) s"; \
-	  [ $$code -eq 0 ] || status=1; \
-	done; \
+	  ( flock 9; cat $(BUILD)/ci/$$target.log; \
+	    echo "STEP $$target exit $$code after $$(( $$(date +%s) - start )) s" ) 9>$(BUILD)/ci/.print; \
+	  return $$code; \
+	}; \
+	status=0; \
+	step test $(CI_TEST_TIMEOUT) $(JOBS) 0 & test_pid=$$!; \
+	step lint $(CI_LINT_TIMEOUT) $(CI_SIDE_JOBS) 5 & lint_pid=$$!; \
+	step elab $(CI_ELAB_TIMEOUT) $(CI_SIDE_JOBS) 5 & elab_pid=$$!; \
+	step formal $(CI_FORMAL_TIMEOUT) $(CI_SIDE_JOBS) 5 & formal_pid=$$!; \
+	step mutants $(CI_MUTANTS_TIMEOUT) $(CI_SIDE_JOBS) 5 & mutants_pid=$$!; \
+	wait $$test_pid || status=1; \
+	step coverage $(CI_COVERAGE_TIMEOUT) $(JOBS) 0 || status=1; \
+	for pid in $$lint_pid $$elab_pid $$formal_pid $$mutants_pid; do wait $$pid || status=1; done; \
 	exit $$status
 
 tool-versions:

@@ -47,7 +47,13 @@ def apply_fault(copy_root, row):
         lines = handle.read().split("\n")
     index = row["line"] - 1
     if index >= len(lines) or row["old_text"] not in lines[index]:
-        return f"old text is not on line {row['line']}"
+        elsewhere = [str(number) for number, text in enumerate(lines, 1)
+                     if row["old_text"] in text]
+        if elsewhere:
+            return (f"old text is not on line {row['line']} but on line {', '.join(elsewhere)}"
+                    " (the row must follow it)")
+        return (f"old text is gone from {row['file']} (the row leaves the table, and a"
+                " replacement is drawn)")
     lines[index] = lines[index].replace(row["old_text"], row["new_text"], 1)
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
@@ -63,7 +69,7 @@ def run_mutant(row, tests, out_dir, threads):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy_root, folder), symlinks=True)
     problem = apply_fault(copy_root, row)
     if problem:
-        return "error", problem
+        return "gone", problem
     test = tests.get(row["test"])
     if test is None:
         return "error", f"no test named {row['test']!r} in the manifests"
@@ -123,7 +129,7 @@ def main():
     out_dir = os.path.abspath(args.out)
     os.makedirs(out_dir, exist_ok=True)
     threads = max(1, args.jobs // len(selected))
-    counts = {"killed": 0, "survived": 0, "waived": 0, "error": 0}
+    counts = {"killed": 0, "survived": 0, "waived": 0, "gone": 0, "error": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_mutant, row, tests, out_dir, threads): row for row in selected}
         for future in concurrent.futures.as_completed(futures):
@@ -137,8 +143,9 @@ def main():
                   flush=True)
 
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived,"
-          f" {counts['waived']} survived and waived, {counts['error']} errors", flush=True)
-    failed = counts["survived"] + counts["error"] + len(problems)
+          f" {counts['waived']} survived and waived, {counts['gone']} whose line is gone,"
+          f" {counts['error']} errors", flush=True)
+    failed = counts["survived"] + counts["gone"] + counts["error"] + len(problems)
     return 1 if failed else 0
 
 

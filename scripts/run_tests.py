@@ -20,16 +20,25 @@ VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
 ]
-VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user"]
+# Only the RTL is counted, so the bench files carry no coverage points
+VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 
 # Options of one bench in Verilator alone, by top. The top-level environment
 # keeps its tasks as calls (no_inline_task), where Verilator would copy them
 # into every call of every test. Such a task reaches into the instances, which
 # Verilator calls IMPURE, and its forked branches are emitted as private
-# members that the C++ compiler must be allowed to call.
+# members that the C++ compiler must be allowed to call. Its C++ is compiled
+# at -O1, and the code run once at -O0, because the build is the longest path.
 VERILATOR_BENCH_OPTIONS = {
-    "vtr_top_tb": ["-Wno-IMPURE", "-CFLAGS", "-fno-access-control"],
+    "vtr_top_tb": ["-Wno-IMPURE", "-CFLAGS", "-fno-access-control",
+                   "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0"],
 }
+
+# The two-instance bench is split into small C++ files, grouped into a few
+# units for each build job, so that its compile spreads over every job.
+VERILATOR_SPLIT_BENCHES = {"vtr_top_tb"}
+VERILATOR_SPLIT = ["--output-split", "20000", "--output-split-cfuncs", "2000"]
+VERILATOR_GROUPS_A_JOB = 3
 
 FAIL_PATTERNS = re.compile(r"\bFAIL|%Error|Assertion failed|\$error")
 VERDICT_PASS = "TEST PASSED"
@@ -235,6 +244,8 @@ def verilator_build(test, root, build_dir, threads, coverage):
     if coverage:
         command += VERILATOR_COVERAGE
     command += VERILATOR_BENCH_OPTIONS.get(test.top, [])
+    if test.top in VERILATOR_SPLIT_BENCHES:
+        command += VERILATOR_SPLIT + ["--output-groups", str(threads * VERILATOR_GROUPS_A_JOB)]
     command += ["-f", test.filelist, "--top-module", test.top, "--Mdir", object_dir]
     command += ["-G" + param for param in test.params]
     if test.c_sources:
@@ -354,7 +365,7 @@ class Runner:
 
     def verilator_job(self, key, tests):
         name = build_name(key)
-        base = self.args.out if self.args.coverage else os.path.join(self.args.out, "verilator")
+        base = os.path.join(self.args.out, "verilator")
         build_dir = os.path.join(base, "_builds", name)
         start = time.time()
         binary, reason = verilator_build(tests[0], self.args.root, build_dir,
@@ -431,9 +442,9 @@ class Runner:
         for key, tests in self.groups.items():
             compiled = [test for test in tests if "verilator" in test.simulators]
             event = [test for test in tests if "sim" in test.simulators]
-            if compiled and (self.args.sim in ("all", "verilator") or self.args.coverage):
+            if compiled and self.args.sim in ("all", "verilator"):
                 self.push((self.weight(compiled), self.verilator_job, key, compiled))
-            if event and self.args.sim in ("all", "sim") and not self.args.coverage:
+            if event and self.args.sim in ("all", "sim"):
                 self.push((self.weight(event), self.sim_job, key, event))
         workers = [threading.Thread(target=self.worker) for _ in range(self.args.jobs)]
         for thread in workers:
@@ -441,84 +452,6 @@ class Runner:
         for thread in workers:
             thread.join()
         return sorted(self.results)
-
-
-# COVERAGE
-
-def coverage_summary(out_dir, root):
-    data = sorted(glob.glob(os.path.join(out_dir, "*", "seed*.dat")))
-    if not data:
-        say("FAIL coverage no coverage data was written")
-        return False
-    merged = os.path.join(out_dir, "merged.dat")
-    info = os.path.join(out_dir, "merged.info")
-    log_path = os.path.join(out_dir, "merge.log")
-    code, _ = run_process(["verilator_coverage", "--write", merged] + data, log_path, 900, root)
-    if code == 0:
-        code, _ = run_process(["verilator_coverage", "--write-info", info, merged], log_path,
-                              900, root, append=True)
-    if code == 0:
-        code, _ = run_process(["verilator_coverage", "--annotate",
-                               os.path.join(out_dir, "annotated"), merged],
-                              log_path, 900, root, append=True)
-    if code != 0:
-        say(f"FAIL coverage merge ({log_path})")
-        return False
-
-    # Lines are DA records. Branches are the if, else, case and condition arms
-    # of the merged data, each counted once over all instances of its module.
-    files = {}
-    current = None
-    with open(info) as handle:
-        for line in handle:
-            line = line.strip()
-            if line.startswith("SF:"):
-                path = os.path.relpath(os.path.join(root, line[3:]), root)
-                current = files.setdefault(path, {"lines": {}, "branches": {}})
-            elif line.startswith("DA:") and current is not None:
-                number, count = line[3:].split(",")[:2]
-                current["lines"][number] = max(current["lines"].get(number, 0), int(count))
-    with open(merged, errors="replace") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
-                continue
-            text, _, count = line.rstrip("\n").rpartition("' ")
-            fields = dict(item.split("\x02", 1) for item in text[3:].split("\x01") if "\x02" in item)
-            if fields.get("t") not in ("line", "branch") or fields.get("o", "block") == "block":
-                continue
-            path = os.path.relpath(os.path.join(root, fields["f"]), root)
-            branches = files.setdefault(path, {"lines": {}, "branches": {}})["branches"]
-            key = (fields.get("l"), fields.get("n"), fields["o"])
-            branches[key] = max(branches.get(key, 0), int(count))
-    rows = []
-    totals = [0, 0, 0, 0]
-    for path in sorted(files):
-        if not path.startswith("rtl" + os.sep):
-            continue
-        lines = files[path]["lines"]
-        branches = files[path]["branches"]
-        line_hit = sum(1 for count in lines.values() if count > 0)
-        branch_hit = sum(1 for count in branches.values() if count > 0)
-        rows.append((path, line_hit, len(lines), branch_hit, len(branches)))
-        totals = [totals[0] + line_hit, totals[1] + len(lines),
-                  totals[2] + branch_hit, totals[3] + len(branches)]
-
-    def percent(hit, total):
-        return f"{100.0 * hit / total:6.1f}%" if total else "     -"
-
-    text = [f"{'file':56} {'lines':>15} {'branches':>15}"]
-    for path, line_hit, line_total, branch_hit, branch_total in rows:
-        text.append(f"{path:56} {percent(line_hit, line_total)} {line_hit:4}/{line_total:<4}"
-                    f" {percent(branch_hit, branch_total)} {branch_hit:4}/{branch_total:<4}")
-    text.append(f"{'total':56} {percent(totals[0], totals[1])} {totals[0]:4}/{totals[1]:<4}"
-                f" {percent(totals[2], totals[3])} {totals[2]:4}/{totals[3]:<4}")
-    with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
-        handle.write("\n".join(text) + "\n")
-    say("\n".join(text))
-    if not rows:
-        say("FAIL coverage no RTL file under rtl/ was covered")
-        return False
-    return True
 
 
 # MAIN
@@ -537,7 +470,10 @@ def main():
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--sim-hook", default="tools/sim_run.sh")
     parser.add_argument("--coverage", action="store_true",
-                        help="Verilator alone, with line and branch coverage merged in --out")
+                        help="Verilator builds count lines and branches, and each run writes them")
+    parser.add_argument("--seed-count", default="",
+                        help="UNIT,TOP: seeds 1 to UNIT for every unit row and 1 to TOP for"
+                             " every top-level row, in place of the manifests' seeds")
     parser.add_argument("--manifest", default="tests.tsv",
                         help="manifest file name to glob for, tests_long.tsv for the long runs")
     parser.add_argument("--build-timeout", type=float, default=BUILD_TIMEOUT)
@@ -559,8 +495,13 @@ def main():
     if args.filter:
         pattern = re.compile(args.filter)
         tests = [test for test in tests if pattern.search(test.name)]
+    if args.seed_count:
+        unit_count, _, top_count = args.seed_count.partition(",")
+        for test in tests:
+            top_level = test.manifest.startswith(os.path.join("dv", "top") + os.sep)
+            test.seeds = list(range(1, int(top_count if top_level else unit_count) + 1))
     for test in tests:
-        if not test.dut and args.sim in ("all", "sim") and not args.coverage:
+        if not test.dut and args.sim in ("all", "sim"):
             say(f"note: {test.name} names no DUT module, so the simulator starts it in four states")
     single = sorted(test.name for test in tests if test.simulators != set(SIMULATORS))
     if single and args.sim == "all":
@@ -590,12 +531,8 @@ def main():
         for result in results:
             handle.write(result[4] + "\n")
         handle.write(total + "\n")
-    say(("coverage runs: " if args.coverage else "tests: ") + total)
-
-    ok = failed == 0
-    if args.coverage:
-        ok = coverage_summary(args.out, ROOT) and ok
-    return 0 if ok else 1
+    say("tests: " + total)
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
