@@ -325,10 +325,10 @@ class Runner:
         self.groups = {}
         for test in tests:
             self.groups.setdefault(test.build_key(), []).append(test)
-        # Verilator splits only a large model into as many files as it has
-        # threads, so a small bench uses one whatever it gets. Half the jobs
-        # lets both two-instance builds compile side by side on every core.
+        # A small bench compiles as one file whatever it gets. The two-instance
+        # builds take every job, one at a time, because each needs about 5 GB.
         self.build_threads = max(2, args.jobs // 2)
+        self.split_build_lock = threading.Lock()
         self.queue = []
         self.queue_order = 0
         self.queue_busy = 0
@@ -367,9 +367,15 @@ class Runner:
         name = build_name(key)
         base = os.path.join(self.args.out, "verilator")
         build_dir = os.path.join(base, "_builds", name)
-        start = time.time()
-        binary, reason = verilator_build(tests[0], self.args.root, build_dir,
-                                         self.build_threads, self.args.coverage)
+        if tests[0].top in VERILATOR_SPLIT_BENCHES:
+            with self.split_build_lock:
+                start = time.time()
+                binary, reason = verilator_build(tests[0], self.args.root, build_dir,
+                                                 max(2, self.args.jobs), self.args.coverage)
+        else:
+            start = time.time()
+            binary, reason = verilator_build(tests[0], self.args.root, build_dir,
+                                             self.build_threads, self.args.coverage)
         self.note_build("verilator", name, reason, time.time() - start)
         if binary is None:
             self.build_failed(tests, "verilator", reason, os.path.join(build_dir, "build.log"))
