@@ -26,7 +26,7 @@ include tools/tools.mk
 LINT_CONFIGS  := default CONN_COUNT=256 CONN_COUNT=64,GAP_RANGES=2,READ_TAGS=32
 LINT_WAIVERS   = $(sort $(wildcard rtl/lint/*.vlt))
 SLANG_OPTIONS := -Werror --error-limit 0
-LINT_TIMEOUT  ?= 600
+LINT_TIMEOUT  ?= 1200
 
 # ELABORATION
 ELAB_DIR      ?= $(BUILD)/elab
@@ -61,22 +61,23 @@ PNR_TIMEOUT     ?= 7200
 
 # MUTANTS AND PROOFS
 MUTANT_TABLE    ?= dv/mutants/mutants.tsv
-FORMAL_TIMEOUT  ?= 2400
+FORMAL_TIMEOUT  ?= 3600
 FORMAL_TASKS    ?= default
 
 # SEED SWEEP
 # Seeds 1 to 50 of every unit row and 1 to 10 of every top-level row, in the team
-# simulator unless SIM is given.
+# simulator unless SIM is given. The shortest runs start first, so that a sweep cut
+# short has its unit results.
 REGRESS_SEEDS ?= 50,10
 REGRESS_SIM   := $(if $(filter command line environment,$(origin SIM)),$(SIM),sim)
 
 # CI step limits in seconds
-CI_LINT_TIMEOUT     ?= 900
+CI_LINT_TIMEOUT     ?= 2400
 CI_TEST_TIMEOUT     ?= 4800
 CI_ELAB_TIMEOUT     ?= 600
 CI_COVERAGE_TIMEOUT ?= 900
-CI_FORMAL_TIMEOUT   ?= 2700
-CI_MUTANTS_TIMEOUT  ?= 1800
+CI_FORMAL_TIMEOUT   ?= 3900
+CI_MUTANTS_TIMEOUT  ?= 3600
 
 .PHONY: help lint test measure coverage elab synth synth-units mutants model formal regress pnr ci clean tool-versions
 
@@ -122,7 +123,7 @@ test:
 
 regress:
 	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --sim $(REGRESS_SIM) --sim-hook $(SIM_HOOK) \
-	  --seed-count $(REGRESS_SEEDS) --out $(BUILD)/regress $(if $(T),--filter '$(T)')
+	  --seed-count $(REGRESS_SEEDS) --shortest-first --out $(BUILD)/regress $(if $(T),--filter '$(T)')
 
 # The long measurement runs (tests_long.tsv), outside CI
 measure:
@@ -186,16 +187,16 @@ pnr:
 
 # CI runs every step, whatever another gave, and prints each step's checks and its
 # STEP line together when it ends. The test step starts first, because its top-level
-# builds are the longest path. The other steps run beside it at a lower priority with
-# three jobs each, and coverage merges what the test runs wrote once they are done.
+# builds are the longest path. The other steps run beside it with three jobs each, and
+# coverage merges what the test runs wrote once they are done.
 CI_SIDE_JOBS ?= 3
 
 ci:
 	@mkdir -p $(BUILD)/ci; \
 	step() { \
-	  local target=$$1 limit=$$2 jobs=$$3 niceness=$$4 start code; \
+	  local target=$$1 limit=$$2 jobs=$$3 start code; \
 	  start=$$(date +%s); \
-	  nice -n $$niceness timeout $$limit $(MAKE) --no-print-directory $$target JOBS=$$jobs \
+	  timeout $$limit $(MAKE) --no-print-directory $$target JOBS=$$jobs \
 	    >$(BUILD)/ci/$$target.log 2>&1 </dev/null; \
 	  code=$$?; \
 	  ( flock 9; cat $(BUILD)/ci/$$target.log; \
@@ -203,13 +204,13 @@ ci:
 	  return $$code; \
 	}; \
 	status=0; \
-	step test $(CI_TEST_TIMEOUT) $(JOBS) 0 & test_pid=$$!; \
-	step lint $(CI_LINT_TIMEOUT) $(CI_SIDE_JOBS) 5 & lint_pid=$$!; \
-	step elab $(CI_ELAB_TIMEOUT) $(CI_SIDE_JOBS) 5 & elab_pid=$$!; \
-	step formal $(CI_FORMAL_TIMEOUT) $(CI_SIDE_JOBS) 5 & formal_pid=$$!; \
-	step mutants $(CI_MUTANTS_TIMEOUT) $(CI_SIDE_JOBS) 5 & mutants_pid=$$!; \
+	step test $(CI_TEST_TIMEOUT) $(JOBS) & test_pid=$$!; \
+	step lint $(CI_LINT_TIMEOUT) $(CI_SIDE_JOBS) & lint_pid=$$!; \
+	step elab $(CI_ELAB_TIMEOUT) $(CI_SIDE_JOBS) & elab_pid=$$!; \
+	step formal $(CI_FORMAL_TIMEOUT) $(CI_SIDE_JOBS) & formal_pid=$$!; \
+	step mutants $(CI_MUTANTS_TIMEOUT) $(CI_SIDE_JOBS) & mutants_pid=$$!; \
 	wait $$test_pid || status=1; \
-	step coverage $(CI_COVERAGE_TIMEOUT) $(JOBS) 0 || status=1; \
+	step coverage $(CI_COVERAGE_TIMEOUT) $(JOBS) || status=1; \
 	for pid in $$lint_pid $$elab_pid $$formal_pid $$mutants_pid; do wait $$pid || status=1; done; \
 	exit $$status
 

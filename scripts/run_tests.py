@@ -414,8 +414,9 @@ class Runner:
         return []
 
     def push(self, job):
+        rank = job[0] if self.args.shortest_first else -job[0]
         with self.queue_lock:
-            heapq.heappush(self.queue, (-job[0], self.queue_order, job[1:]))
+            heapq.heappush(self.queue, (rank, self.queue_order, job[1:]))
             self.queue_order += 1
             self.queue_lock.notify()
 
@@ -477,6 +478,8 @@ def main():
     parser.add_argument("--sim-hook", default="tools/sim_run.sh")
     parser.add_argument("--coverage", action="store_true",
                         help="Verilator builds count lines and branches, and each run writes them")
+    parser.add_argument("--shortest-first", action="store_true",
+                        help="start the jobs with the shortest time-outs first")
     parser.add_argument("--seed-count", default="",
                         help="UNIT,TOP: seeds 1 to UNIT for every unit row and 1 to TOP for"
                              " every top-level row, in place of the manifests' seeds")
