@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import glob
 import os
+import re
 import shutil
 import signal
 import sys
@@ -60,8 +62,42 @@ def apply_fault(copy_root, row):
     return ""
 
 
+def prove_equivalent(row, copy_root):
+    """Proves the mutated module equal to the original with eqy. Returns (outcome, detail).
+
+    Every module that it instantiates is a black box on both sides, so the
+    proof holds whatever they do.
+    """
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        used = set(re.findall(r"^\s*(vtr_\w+)\s*(?:#|\w+\s*\()", handle.read(), re.M))
+    others = sorted(os.path.relpath(path, ROOT)
+                    for path in glob.glob(os.path.join(ROOT, "rtl", "**", "*.v"), recursive=True)
+                    if os.path.splitext(os.path.basename(path))[0] in used - {module})
+    include = os.path.join(ROOT, "rtl")
+    boxes = " ".join(os.path.join(ROOT, path) for path in others)
+
+    def side(path):
+        return (f"read_verilog -I {include} -lib {boxes}\n"
+                f"read_verilog -I {include} {path}\nprep -top {module}\n")
+
+    proof_dir = os.path.join(copy_root, "eqy")
+    os.makedirs(proof_dir, exist_ok=True)
+    with open(os.path.join(proof_dir, f"{row['id']}.eqy"), "w") as handle:
+        handle.write("[gold]\n" + side(os.path.join(ROOT, row["file"])) + "\n")
+        handle.write("[gate]\n" + side(os.path.join(copy_root, row["file"])) + "\n")
+        handle.write("[strategy sat]\nuse sat\ndepth 5\n")
+    log_path = os.path.join(proof_dir, "eqy.log")
+    code, _ = run_tests.run_process(["eqy", "-f", f"{row['id']}.eqy"], log_path, 1200,
+                                    proof_dir)
+    where = os.path.relpath(log_path, ROOT)
+    if code == 0:
+        return "equivalent", f"eqy proved {module} equal to the original ({where})"
+    return "error", f"eqy did not prove {module} equal, exit {code} ({where})"
+
+
 def run_mutant(row, tests, out_dir, threads):
-    """Returns (outcome, detail): killed, survived or error."""
+    """Returns (outcome, detail): killed, survived, equivalent, gone or error."""
     copy_root = os.path.join(out_dir, row["id"])
     shutil.rmtree(copy_root, ignore_errors=True)
     os.makedirs(copy_root)
@@ -70,6 +106,8 @@ def run_mutant(row, tests, out_dir, threads):
     problem = apply_fault(copy_root, row)
     if problem:
         return "gone", problem
+    if row["enabled"] == "waived" and "equivalent (eqy)" in row["note"]:
+        return prove_equivalent(row, copy_root)
     test = tests.get(row["test"])
     if test is None:
         return "error", f"no test named {row['test']!r} in the manifests"
@@ -135,7 +173,7 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, detail = future.result()
-            if outcome == "survived" and row["enabled"] == "waived":
+            if outcome in ("survived", "equivalent") and row["enabled"] == "waived":
                 outcome = "waived"
             counts[outcome] += 1
             status = "PASS" if outcome in ("killed", "waived") else "FAIL"
