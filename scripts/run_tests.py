@@ -197,10 +197,10 @@ def kill_group(pid):
 
 
 def stop_everything(signal_number, frame):
-    with active_lock:
-        for pid in list(active_groups):
-            kill_group(pid)
-    say(f"FAIL runner stopped by signal {signal_number}")
+    # The handler takes no lock, because the thread it interrupts may hold one
+    for pid in list(active_groups):
+        kill_group(pid)
+    os.write(1, f"FAIL runner stopped by signal {signal_number}\n".encode())
     os._exit(3)
 
 
