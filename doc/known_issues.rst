@@ -91,6 +91,14 @@ runs in both (see :doc:`verification`, "Builds and runs").
 - ``tx_builder_small``: 64-byte WRITEs of 32 connections leave the builder
   one every 3.99 cycles (4.01 in Verilator), where the stream takes one
   every 3. The builder's context store port sets the limit (see Units).
+- ``top_read_flood`` and ``top_read_flood_small``, now built with every
+  unit's bound checker: the ACK engine's ACK request port (``m_ackreq``)
+  changes its data while valid waits for ready
+  (``u_ackreq_chk.a_data_stable``), 10 times over both instances in
+  ``top_read_flood`` (first at time 2,787,825 in instance A) and 8 times in
+  instance A at the smallest corner. The tests' own checks pass. Seen in
+  the team simulator, and not traced. Verilator has not yet run these rows
+  with the checkers.
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
   cycles and retires one message every 9.88, against 1 and 1 (see Units).
   It consumes one receive descriptor every 1.06 cycles, against 6.
@@ -114,24 +122,23 @@ Missed targets
   builder's small-packet rate (``tx_builder_small``) and ACK frame rate
   (``tx_builder_ack_rate``, ``top_ack_rate_conns``), above.
 - Layout: ``make pnr`` has not routed clean (see below).
-- Coverage of the unit benches (``make coverage``) is 99.4% of lines and
-  98.0% of branches, and every unit is at 90% or more except the top file
-  ``vtr_top.v`` (72.2% of lines, 60.0% of branches), which only the
-  initialization bench reaches there. Both top-level builds of ``make
-  coverage`` stopped at the 2,400 s build limit on the shared machine. The
-  top-level tests alone (``make coverage-top``, 35 rows, see
-  :doc:`verification`) reach 94.2% of lines and 89.9% of branches, and
-  ``vtr_top.v`` 100% of both. By unit they leave the pacer (80.5%, 63.0%),
-  the work-queue fetch (85.3%, 84.8%) and the completion unit (93.5%,
-  87.7%) below the target in lines or branches. Both figures were taken
-  before the latest changes of the work-queue fetch, builder and ACK
-  engine, and the two sets have not been merged. By file,
-  ``vtr_ram_1r1w.v`` is also below the target in branches (85.7%) in the
-  unit benches: the two guards against a write or read address past the
-  last row of a depth that is not a power of two are never false, because
-  the bound checker rules such addresses out. No exclusion has been written
-  for them. Coverage, formal and the SVA runs of the formal properties are
-  not yet CI checks.
+- Coverage (``make coverage``, a CI step) has not been measured on the
+  current RTL. It now merges the data of every Verilator run of ``make
+  test``, unit and top-level alike, but in the one CI run so far no
+  Verilator run finished on the loaded machine (see :doc:`verification`).
+  The last figures were taken apart. The unit benches reached 99.4% of
+  lines and 98.0% of branches. The top-level tests alone (35 rows) reached
+  94.2% and 89.9%, and left the pacer (80.5%, 63.0%), the work-queue fetch
+  (85.3%, 84.8%) and the completion unit (93.5%, 87.7%) below the target
+  in lines or branches. Both were taken before the latest changes of the
+  work-queue fetch, builder and ACK engine. ``vtr_ram_1r1w.v`` is no longer
+  below the target in branches, because its two row guards, which the
+  bound checker keeps from being false, are excluded with their reason in
+  ``dv/coverage_exclusions.tsv``.
+- CI at half an hour: the one ``.ci/run`` with coverage, formal and
+  mutants, on the shared machine at a load average of 100 to 130, closed
+  with 10 passed and 71 failed, almost all of them time-outs (see
+  :doc:`verification`).
 
 Units
 -----
@@ -281,11 +288,14 @@ Units
 Verification
 ------------
 
-- A Verilator build of the top-level bench with every test module takes
-  about 20 to 27 minutes on the shared machine (1,311 s for the default
-  corner, 1,267 s for the small one and 1,646 s with every unit's checker
-  bound in, in the last CI run), almost all of it in the C++ compiler. It
-  depends on three measures against the size of the inlined environment:
+- A Verilator build of the top-level bench with every test module took
+  about 20 to 27 minutes on the shared machine before the split (1,311 s
+  for the default corner, 1,267 s for the small one and 1,646 s with every
+  unit's checker bound in, in a CI run at a load average of 20 to 40),
+  almost all of it in the C++ compiler. The split build with coverage and
+  every checker at ``-O1`` has not finished on the machine yet: at a load
+  average of 110 to 130 it had compiled 76 of its 141 files after 3,000 s.
+  The build depends on three measures against the size of the inlined environment:
   ``no_inline_task`` on each environment task, ``-Wno-IMPURE``, and the C++
   compiler's ``-fno-access-control``, because Verilator emits the forked
   branches of a task kept as a call as private members. With
@@ -294,32 +304,38 @@ Verification
   its read was in flight). That was not traced, and the option is not used.
 - The pacing rows have an hour of wall time, because their Verilator runs
   take 10 minutes or more on a loaded machine.
-- ``make coverage`` builds the top-level bench with every test module and
-  coverage on. That build has not finished on the shared machine. ``make
-  coverage-top`` builds the same bench with the bench's own coverage points
-  off and the C++ at ``-O1``, which took 1,137 s at a load average of 23.
-  On that build every top-level test we ran ended within 1,312 s except
-  ``top_read_flood``, which was stopped after 1,500 s. The bench then asked
-  the transaction model every cycle whether it was quiet, and each answer
-  walked every posted descriptor at both ends (6,144 in that test), which
-  took about 80% of Verilator's time. It now asks only when the link and
-  memories are idle, and then every 64 cycles, and a one-group Verilator
-  build ran both READ floods in 50 and 64 s. The coverage set has not been
-  rerun with them, and leaves out the 1,024-connection pacing row.
 - Lateness at the MAC port is measured (``PORT_LATE_*``) but has no bound
   in the specification. The release is not seen at the top's ports, so the
   pacing tests bound each rate and the peak from the first beats with the
   port lateness maximum as the margin, and a peak excess smaller than the
   port lateness is not seen there.
-- Only ``top_smoke_sva`` and ``top_traffic_sva`` compile every unit's
-  bound checker into both instances. The other top-level rows run with the
-  bench's own assertions.
 - The formal proofs are bounded (gap tracker at depth 34, timer wheel at
-  depth 64), and the unbounded attempts did not finish. Neither proof is in
-  CI yet, and the same properties have not yet been run as concurrent SVA
-  in the team simulator apart from the units' bound checkers.
+  depth 64), and the unbounded attempts did not finish. The same
+  properties have not yet been run as concurrent SVA in the team simulator
+  apart from the units' bound checkers.
+- The installed SymbiYosys reads the ``--`` line of ``gap_tracker.sby`` as
+  a task with no mode and stops the whole call with an error, so a call
+  without a task name never ran the gap tracker proof. ``make formal`` now
+  runs each default task by name.
 - The context store pipeline model no longer checks two clients with three
   records together (see :doc:`models`).
+- Mutant ``m033`` (the ACK receive path's shift for a duplicate, drawn to
+  replace ``m014``) survives ``ack_engine_rx`` and is waived as equivalent
+  by reading: ``shift_full`` feeds only ``shift_in``, which is 0 for a
+  duplicate with either value. It is not proved. eqy split ``vtr_ack_rx``
+  into 4,996 partitions and had proved 336 of them after 12 minutes on the
+  loaded machine, and Yosys's ``equiv_simple`` over the whole module was
+  just as slow, so both were stopped. ``make mutants`` can run the eqy
+  proof of a waived row whose note says ``equivalent (eqy)``.
+- The test plan's cover points (see :doc:`verification`) are checked by
+  the tests' own counters and model events, not by cover statements, so
+  ``make coverage`` reports only the cover statements of the bound
+  checkers.
+- Under the load that the whole team puts on the shared machine (a load
+  average of 100 to 130 on 8 cores), both formal proofs ran past their
+  limit of 3,000 s in ``make formal`` (the timer wheel had reached depth 59
+  of 64, and the gap tracker was still in Yosys's read). They are
+  reported as undecided, which fails the step.
 
 Timing and layout
 -----------------

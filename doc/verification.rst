@@ -61,8 +61,8 @@ ones, which measure their targets over full populations. The library has
 small benches of its own. Every bench is self-checking, runs on fixed seeds
 from random initial state with assertions on, has a cycle watchdog, and
 ends with one ``TEST PASSED`` or ``TEST FAILED`` line. At the top level the
-assertions are the bench's own (link, memory and register port protocol),
-and the units' bound checkers are compiled in only for the ``_sva`` rows.
+bench's own assertions (link, memory and register port protocol) and every
+unit's bound checker run in both instances in every build.
 
 Tests
 -----
@@ -90,9 +90,9 @@ the default build unless the table says otherwise:
    * - ``top_traffic_loss_small``
      - ``top_traffic_loss`` on the smallest build.
    * - ``top_smoke_sva``, ``top_traffic_sva``
-     - ``top_smoke`` and ``top_traffic`` with every unit's bound checkers
-       compiled into both instances (``dv/top/vtr_top_tb_sva.f``), in the
-       team simulator.
+     - ``top_smoke`` and ``top_traffic`` on a seed of their own. They were
+       the only rows with every unit's bound checker compiled in
+       (``dv/top/vtr_top_tb_sva.f``), which every top-level row now has.
    * - ``top_registers``
      - reset values, access types, SLVERR rules, ``PARAMS``, an access in
        the first cycle after reset, commands and doorbells during
@@ -166,6 +166,8 @@ the default build unless the table says otherwise:
    * - ``top_reset_traffic_a``
      - ``top_reset_traffic`` with instance A reset, held until A has a host
        write burst, a host read and a frame on each stream open at once.
+   * - ``top_reset_traffic_small``
+     - ``top_reset_traffic_a`` on the smallest build.
    * - ``top_rate_change``
      - rates respecified mid-burst, conformance before and after.
    * - ``top_ecn_cc``
@@ -266,8 +268,19 @@ Models and proofs
 - ``dv/murphi/ctx_pipeline.m`` models the context store's locked
   read-modify-write pipeline (:doc:`models` says what it leaves out).
 - SymbiYosys proves the gap tracker and the timer wheel at small sizes
-  (``make formal``), as bounded proofs whose depths :doc:`known_issues`
-  gives. Neither runs in CI yet.
+  (``make formal``, a CI step), as bounded proofs whose depths
+  :doc:`known_issues` gives.
+
+``make formal`` runs ``scripts/run_formal.py`` on every ``.sby`` file under
+``dv/formal``. It runs each task that the file runs by default (those
+marked ``default``, or else those above a ``--`` line), one SymbiYosys call
+a task, under ``FORMAL_TIMEOUT`` (3,600 s). A task passes only when
+SymbiYosys ends with ``DONE (PASS, rc=0)``. Its line then gives what was
+shown, for a bounded task the depth (``bounded, depth 34``). An
+undecided task (``UNKNOWN`` or ``TIMEOUT``), an error, a missing ``DONE``
+line, an unknown mode or a time-out fails. ``FORMAL_TASKS=all`` also runs
+the tasks that are not run by default, such as the timer wheel's unbounded
+attempt and the cover tasks. Those are outside CI.
 
 Cover points
 ------------
@@ -304,7 +317,8 @@ Build                     Top-level runs
                           ``top_gap_exhaustion``
 64, 2 ranges, 32 tags     ``top_registers_small``, ``top_smoke_small``,
                           ``top_traffic_loss_small``, ``top_gap_exhaustion``,
-                          ``top_read_flood_small``
+                          ``top_read_flood_small``,
+                          ``top_reset_traffic_small``
 ========================= ==================================================
 
 ``TEST_SET=1`` builds the short set alone (``top_registers``,
@@ -330,8 +344,10 @@ parameters. Rows that agree on top, file list, C sources and parameters
 share one build:
 
 - Verilator compiles each shared build once and runs every seed of every
-  test on that binary. A build gets threads by its share of the runs, two
-  at least, so the two-instance bench builds on most of ``JOBS``.
+  test on that binary. With ``COVERAGE=1`` (the default) every build counts
+  lines and branches of the RTL, and every run writes its own
+  ``seed<N>.dat`` under ``build/test/verilator``, which ``make coverage``
+  merges. The bench files carry no coverage points (``dv/coverage.vlt``).
 - The team simulator's hook (``tools/sim_run.sh``) compiles each shared
   build once on its own (``--compile-only``) to check it, then compiles
   again in every run. Its batch mode compiles once for many runs, but not
@@ -342,24 +358,27 @@ share one build:
 - A row may name the one simulator it runs in (the last column), and the
   runner lists such tests at its start. Every top-level row names both.
 
-Verilator copies a task into every call. The top-level tests call the
-environment's tasks hundreds of times, and each test module carried its own
-copy of them (about 3 MB of C++ a module), so a build with every test module
-took over 20 minutes to verilate and 5 GB of memory on a loaded machine. The
-environment therefore marks each of its tasks ``no_inline_task``, which only
-Verilator reads, and the runner gives ``vtr_top_tb`` two options of its own
-(``VERILATOR_BENCH_OPTIONS`` in the runner): ``-Wno-IMPURE``, because those
-tasks reach into the instances, and ``-fno-access-control`` for the C++
-compiler, because Verilator emits the forked branches of such a task as
-private members. Functions are still inlined. We tried ``-fno-inline-funcs``,
-which halves the C++, but most tests then stopped on the AXI4 memory model's
-protocol check (an ARID reused while its read was in flight), which the same
-tests pass with inlining, so it is not used.
+Every top-level row starts from a random state in both simulators.
+Verilator builds with ``--x-initial unique`` and every run gets
+``+verilator+rand+reset+2`` with the row's seed, and the team simulator
+starts ``vtr_top`` in random two-state values drawn from the seed.
 
-Most of the remaining C++ is the design (24.7 MB for ``vtr_top``, shared by
-both instances), so a build with every test module costs about what the
-short set used to. We measured the Verilator builds of the bench with the
-runner in Verilator alone, one call for each parameter corner at ``JOBS=2``
+There is one Verilator build of the two-instance bench per parameter
+corner, and it serves every top-level row of that corner: the tests, the
+coverage and the bound checkers. Verilator copies a task into every call,
+so the environment marks each of its tasks ``no_inline_task``, and the
+runner gives ``vtr_top_tb`` options of its own (``VERILATOR_BENCH_OPTIONS``
+in the runner): ``-Wno-IMPURE``, because those tasks reach into the
+instances, and ``-fno-access-control`` for the C++ compiler, because
+Verilator emits the forked branches of such a task as private members.
+Most of the C++ is the design, shared by both instances. The runner splits
+it into small files (``--output-split``, ``--output-split-cfuncs``) and
+groups them into three units for each build job (``--output-groups``), so
+that the compile spreads over every job. Before, a build with two jobs was
+two compiler processes of about 20 MB of C++ each.
+
+Before the split and without coverage, we measured the Verilator builds of
+the bench with the runner in Verilator alone, one call for each parameter corner at ``JOBS=2``
 and 3 (so two builds at once, ``-j 2`` each), while other work kept the
 load average of the 8-core machine between 20 and 45. The first and last
 rows were built by hand with the same options. CPU time is that of the two
@@ -407,14 +426,24 @@ options. On an idle machine the default build should take about seven
 minutes with ``-j 2``, the CPU time of its larger unit, but we have not
 timed one there. Of the other options we looked at, ``-O0`` compiled one
 1.6 MB design file in 7.3 s of CPU against 18.4 s at ``-O1``, at a cost in
-run time that we have not measured, so the builds keep Verilator's default
-``-Os``. No trace or coverage option is on in ``make test``.
+run time that we have not measured.
+
+The split build with coverage and every checker, at ``-O1``, has not yet
+finished on the shared machine, so we have no figure that compares it with
+the builds above. A first build by hand (``-j 6``, 24 groups) took about 12
+minutes to verilate at a load average of 15 to 60 and was stopped during its
+compile. In the CI run below, at a load average of 110 to 130, the default
+corner's build (``-j 8``, 24 groups) reached 76 of its 141 C++ files and was
+stopped by the runner's build limit of 3,000 s. We compile at ``-O1``
+because the coverage build of the whole bench at ``-O1`` took 1,137 s at a
+load average of about 23, against 1,311 s at ``-Os`` in a CI run at a
+similar load. Its effect on run time has not been measured.
 
 Jobs wait in one queue, largest first by their time-outs, so the two
 two-instance builds start first and their runs follow as soon as each build
-is done. ``JOBS`` sets how many jobs run at once. The Verilator build of the
-two-instance bench holds up to 1.35 GB a compiler process, so ``JOBS=8``
-stays well inside the machine's memory.
+is done. ``JOBS`` sets how many jobs run at once. The two-instance builds
+run one at a time, each with ``JOBS`` compile jobs, because each holds
+several gigabytes, and a small bench gets half of ``JOBS``.
 
 A run passes only with exit status 0, exactly one ``TEST PASSED`` and no
 failure message. Every top-level test has a cycle watchdog (``+max_cycles``,
@@ -428,36 +457,60 @@ are reported as XFAIL, and a listed test that passes is reported as XPASS.
 Continuous integration
 ----------------------
 
-``.ci/run`` calls ``make ci``, which runs lint, test, elab and mutants in
-turn under time-outs of their own (15, 80, 10 and 25 minutes), whatever the
-step before gave. ``.ci/run`` allows 110 minutes in all, to cover the steps
-and its package set-up. A build of a bench may take 3,000 s. The top-level
-time-outs (600 s, 1,500 s for the tests whose watchdog is 4,000,000 cycles
-or more, 1,800 s for the read floods and an hour for the pacing rows) leave
-room for the two-instance builds inside the test step.
+``.ci/run`` installs its packages and calls ``make ci``, which runs six
+steps: lint, test, elab, coverage, formal and mutants. Every step runs
+whatever another gave, under a time-out of its own, and prints a PASS,
+FAIL or XFAIL line for each check and then one ``STEP`` line with its exit
+status and time. ``.ci/run`` counts the lines, fails a step that never
+printed its ``STEP`` line or that failed without naming a check, and closes
+with ``N passed, N failed``. It allows 110 minutes in all.
 
-The last ``.ci/run`` on a fresh clone ran while other work kept the shared
-8-core machine at a load average of 20 to 40. Lint took 35 s, elab 3 s, and
-the test step 2,838 s, of which the three Verilator builds of the
-two-instance bench took 1,267 s, 1,311 s and 1,646 s side by side. That run
-was of a tree with a receive side of the work-queue fetch that was later
-taken back, on which both read floods failed and reached the 1,500 s
-time-out they had then in Verilator. Since then the read floods pass in the
-team simulator (142 s to 252 s). The next ``.ci/run`` on a fresh clone,
-at a load average of 20 to 25, took 67 s of lint, 2,603 s of test, 3 s of
-elab and 608 s of mutants, and closed with 533 passed and 2 failed. The
-two failures were the Verilator runs of the read floods, which had printed
-nothing after 20 minutes of CPU and were stopped by hand. They are now
-listed as failing in Verilator with a 1,800 s time-out, and the test step
-has 80 minutes. The bench has since stopped asking the transaction model
-every cycle whether it is quiet, and the read floods pass in Verilator in
-86 s and 95 s. The latest ``.ci/run`` on a fresh clone, at a load average
-of 10 to 26, took 42 s of lint, 2,358 s of test (1,249 s and 1,360 s for
-two of the Verilator builds of the two-instance bench), 2 s of elab and 657
-s of mutants, and closed with 562 passed and 1 failed. The failure was
-``top_recovery`` in Verilator at 94.5% of lossless goodput, on a retire
-stream of the work-queue fetch that was then taken back (see
-:doc:`known_issues`).
+The test step starts first, with every job, because the Verilator builds of
+the two-instance bench are the longest path. Lint, elab, formal and
+mutants start beside it with three jobs each (``CI_SIDE_JOBS``). Coverage
+starts when the test step ends, and only merges and reports what the test
+runs wrote. Each step prints its lines together when it ends.
+
+========= ========================================= ==========
+Step      Checks                                    Time-out
+========= ========================================= ==========
+lint      Verilator ``-Wall`` and slang, 3 builds   2,400 s
+test      every row in both simulators              4,800 s
+elab      the elaboration rules of synthesis        600 s
+coverage  every unit and the whole RTL at 90%,      900 s
+          every cover statement reached
+formal    every default task of every proof         3,900 s
+mutants   every enabled row of the mutant table     3,600 s
+========= ========================================= ==========
+
+We ran ``.ci/run`` once on a fresh clone of these changes, with an empty
+``HOME``, while the whole team kept the shared 8-core machine at a load
+average of 100 to 130. It closed with ``10 passed, 71 failed``, and the
+failures came from the load and from two faults of the flow, which are
+fixed since:
+
+- elab passed in 93 s.
+- Lint, then run at a lower priority, had not finished its first check
+  after 900 s and failed on its time-out.
+- Mutants, also at a lower priority, reached the step's limit of 1,800 s
+  after six rows. ``m001`` and ``m002`` failed on the pacer bench's
+  wall-clock limit, and ``m003`` to ``m006`` were caught.
+- Formal failed both proofs on their limit of 2,400 s, with the timer
+  wheel at depth 59 of 64.
+- In the test step the Verilator build of the default corner reached 76 of
+  its 141 C++ files and was stopped by the build limit of 3,000 s, and so
+  was the ``tx_builder`` bench. The team simulator's runs passed where they
+  ended, apart from the read floods, which fail on the ACK request checker
+  (see :doc:`known_issues`), and ``top_pacing_64``, which ran past its
+  3,720 s limit. At the step's limit of 4,800 s the runner did not stop,
+  because its signal handler waited on a lock. It was stopped by hand, and
+  its handler now takes no lock.
+- Coverage found no data, because no Verilator run had finished, and
+  failed.
+
+The side steps now run at normal priority with the longer limits of the
+table above. A run that meets the half hour the requirements aim at has
+not been seen on this machine.
 
 Measured targets
 ----------------
@@ -514,8 +567,8 @@ ACK frames at one request per packet                ``top_ack_rate``,           
                                                     ``top_ack_rate_conns``
 goodput at least 95% of lossless                    ``top_recovery``,             ``make test``
                                                     ``top_recovery_throughput``
-90% line and branch coverage                        all tests in Verilator        ``make coverage``,
-                                                                                  ``make coverage-top``
+90% line and branch coverage                        all tests in Verilator        ``make test``,
+                                                                                  ``make coverage``
 30 mutants caught                                   mutant table                  ``make mutants``
 timing at 333 MHz, routed, equivalent               synthesis and layout          ``make synth``, ``make pnr``
 =================================================== ============================= ==================
@@ -523,114 +576,93 @@ timing at 333 MHz, routed, equivalent               synthesis and layout        
 Line and branch coverage
 ------------------------
 
-``make coverage`` builds every bench that runs in Verilator with line and
-user coverage, runs every seed of every test row on it, merges the data and
-writes lines and branches per RTL file to ``build/coverage/summary.txt``.
-Verilator places one line point per statement block, so about 6,900 lines
-of the RTL carry a count. Branches are the if, else, case and condition arms,
-each counted once over every instance of its module. No line or branch is
-excluded. The target is 90% of both.
+``make coverage`` merges the data of every Verilator run of ``make test``
+(unit and top-level alike, failing runs included) and writes lines and
+branches per RTL file, per unit and in all to ``build/coverage/summary.txt``.
+Verilator places one line point per statement block. Branches are the if,
+else, case and condition arms, each counted once over every instance of its
+module. Each unit (a folder under ``rtl/``, the top file on its own) and the
+whole RTL must reach 90% of lines and of branches, and each is one check.
 
-The figures below were measured with ``make coverage`` on the current RTL.
-Both builds of the top-level bench with coverage (the short set at the
-default size and at 64 connections) stopped at the runner's build limit of
-2,400 s on the shared machine, so no top-level test is counted and the
-figures come from the unit benches and the initialization bench
-(``top_init``). The unit runs did not finish in the same call, so they were
-completed on the same builds and merged by the same summary code. Every run
-passed, apart from ``wq_fetch_rate``, which is listed as failing.
+``dv/coverage_exclusions.tsv`` lists what is left out, by file and line,
+each with its reason. A row with no reason, or one that names a file that
+does not exist or that no run covered, fails the step. It holds the two row
+guards of ``vtr_ram_1r1w`` for a depth that is not a power of two, which
+are never false because the bound checker asserts every address below the
+depth.
 
-======================== ==================== ====================
-Unit                     Lines                Branches
-======================== ==================== ====================
-``vtr_ack_engine``       99.6% (548/550)      97.7% (260/266)
-``vtr_cc``               100.0% (127/127)     96.4% (53/55)
-``vtr_completion``       98.1% (255/260)      96.5% (110/114)
-``vtr_csr``              99.3% (844/850)      98.9% (455/460)
-``vtr_ctx_store``        100.0% (160/160)     100.0% (84/84)
-``vtr_gap_tracker``      100.0% (350/350)     100.0% (124/124)
-``vtr_host_port``        100.0% (87/87)       100.0% (44/44)
-library (``rtl/lib``)    100.0% (193/193)     97.6% (80/82)
-``vtr_pacer``            99.6% (819/822)      99.5% (430/432)
-``vtr_placement``        99.7% (706/708)      96.7% (356/368)
-``vtr_rto_timer``        99.4% (358/360)      99.1% (105/106)
-``vtr_rx_parser``        100.0% (536/536)     97.9% (189/193)
-``vtr_tx_builder``       98.3% (730/743)      97.1% (462/476)
-``vtr_top.v``            72.2% (13/18)        60.0% (6/10)
-``vtr_wq_fetch``         99.5% (1,086/1,092)  98.3% (403/410)
-all RTL                  99.4% (6,812/6,856)  98.0% (3,161/3,224)
-======================== ==================== ====================
+The cover statements of the bound checkers are counted over every instance
+and run, and each one never reached fails. Most cover points of the test
+plan above are checked by the tests themselves (a counter or a model
+event that the test requires) and are not cover statements, so this report
+does not list them.
 
-The uncovered lines and branches are spread thinly. The largest groups are
-in ``vtr_wq_fetch.v`` (6 lines, 7 branches), ``vtr_tx_update.v`` (6 lines,
-6 branches), ``vtr_tx_segment.v`` (6 lines, 3 branches),
-``vtr_completion.v`` (5 lines, 4 branches) and ``vtr_csr_table_seq.v`` (5
-lines, 2 branches: the refusal of a CQ or vector command by the completion
-unit, and a decode arm that the dispatch never reaches). The csr bench has
-since been given such refusals. Run alone after that change (``make
-coverage T='^csr_'``), it covers 846 of the 850 csr lines (99.5%) and 455
-of the 460 branches (98.9%), and leaves only the unreachable decode arm in
-``vtr_csr_table_seq.v``.
-``vtr_top.v`` is below the target only because no top-level run is counted.
+No coverage figure has been taken with this flow on the current RTL. In
+the CI run below no Verilator run finished, so the step failed for want of
+data. A call on the ``cc`` and RAM benches alone (``make test
+T='^(cc_|lib_ram)'``, then ``make coverage``) gave ``vtr_cc`` 100% of lines
+and 96.4% of branches and the library 100% of both, with the four branch
+points of the two excluded guards left out. Earlier figures, taken before
+the top-level and unit data could be merged, are in :doc:`known_issues`.
 
-Top-level coverage
-~~~~~~~~~~~~~~~~~~
+Seed sweeps
+-----------
 
-``make coverage-top`` measures the top-level tests alone, on one Verilator
-build of the bench with every test module at the default size. Two changes
-make that build finish where the coverage builds above did not. The bench
-files carry no coverage points (``dv/top/vtr_top_coverage.vlt``), because
-only the RTL is counted, and the C++ is compiled at ``-O1`` in place of
-Verilator's ``-Os`` (``dv/top/vtr_top_tb_coverage.f``). The rows are in
-``dv/top/tests_coverage.tsv``, one seed each. The build limit is 5,400 s.
+``make regress`` runs every row over seeds 1 to 50, and every top-level row
+over seeds 1 to 10, in place of the manifests' seeds (``REGRESS_SEEDS``).
+It runs in the team simulator unless ``SIM`` is given, writes to
+``build/regress`` and is not a CI step. A seed that fails is added to its
+row once the fault is fixed. Every row counts as random here, because
+every bench draws its stimulus, backpressure or start state from the seed.
 
-We ran it on the shared 8-core machine at ``JOBS=2``. With the short set
-alone (``TEST_SET=1``) the build took 335 s at a load average of about 10
-and the six runs 57 s together. With every test module the build took
-1,137 s at a load average of about 23. The 32 rows of the first call took
-2,145 s in all, most of it in ``top_rx_small_send``, which fails and waits
-out its CQEs, and no other row took more than 94 s. ``top_pacing_64``,
-``top_throughput`` and ``top_recovery`` were then run on the same build with
-the runner's command and took 1,312 s, 144 s and 317 s. They are in the
-set now, and the figures below are the merge of all 35 runs.
-``top_read_flood`` did not end within 1,500 s there either, because the
-bench then asked the transaction model every cycle whether it was quiet,
-so it is left out, with the 1,024-connection pacing row, the ``_sva`` rows and the rows of
-the smallest build.
+We ran ``make regress JOBS=3`` once, in the team simulator, while the
+whole team kept the shared 8-core machine at a load average of 110 to 130.
+The first call started with the longest rows and was stopped after 40
+minutes with no result, because three ``top_pacing`` seeds held every job.
+The runner now starts the shortest rows first. When this note was written the sweep had run 1,077 seeds of 22
+unit rows with these failures:
 
-======================== ==================== ====================
-Unit                     Lines                Branches
-======================== ==================== ====================
-``vtr_ack_engine``       98.9% (612/619)      96.2% (282/293)
-``vtr_cc``               99.2% (126/127)      96.4% (53/55)
-``vtr_completion``       93.5% (243/260)      87.7% (100/114)
-``vtr_csr``              97.9% (832/850)      93.3% (429/460)
-``vtr_ctx_store``        98.8% (158/160)      97.6% (82/84)
-``vtr_gap_tracker``      99.2% (386/389)      98.6% (138/140)
-``vtr_host_port``        100.0% (87/87)       100.0% (44/44)
-library (``rtl/lib``)    100.0% (175/175)     96.2% (75/78)
-``vtr_pacer``            80.5% (662/822)      63.0% (272/432)
-``vtr_placement``        99.6% (709/712)      97.3% (360/370)
-``vtr_rto_timer``        95.3% (343/360)      90.6% (96/106)
-``vtr_rx_parser``        100.0% (536/536)     97.4% (188/193)
-``vtr_tx_builder``       98.3% (761/774)      96.8% (456/471)
-``vtr_top.v``            100.0% (18/18)       100.0% (10/10)
-``vtr_wq_fetch``         85.3% (957/1,122)    84.8% (356/420)
-all RTL                  94.2% (6,605/7,011)  89.9% (2,941/3,270)
-======================== ==================== ====================
+- ``gap_tracker_ranges2`` seeds 22, 32 and 37: ``FAIL traffic missed a
+  basic case``, the bench's own check that the random traffic reached
+  every scenario it counts (accept, duplicate, range opened and closed,
+  abort, PSN wrap, query, stale), with no data mismatch reported.
+- ``pacer_small_rates`` seeds 1, 2 and 3: killed at the 240 s limit with no
+  output. They were the first runs of the sweep, at the peak of the load,
+  and the other 47 seeds passed in 28 to 143 s, so we take them for the
+  load until they are run again.
+- ``wq_fetch_rate`` failed on every seed, as listed.
 
-Every run passed apart from the three listed as failing
-(``top_rx_small_send``, ``top_rx_small_send_conns`` and
-``top_ack_rate_conns``), whose data is counted too. Without
-``top_pacing_64`` the pacer reached 67.0% of lines and 42.1% of branches,
-because the connections of every other test run at the peak of 100 Gb/s. The
-unit-bench figures above were taken on earlier RTL with fewer lines, so the
-two sets are not merged here. A whole call takes more than an hour on the
-loaded machine, so ``make coverage-top`` stays out of CI.
+No top-level row had been reached.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds the mutants, one row each: the file and
+line, the old and new text, the test that must catch it, and whether it
+runs. ``scripts/draw_mutants.py`` draws lines with ``shuf`` from a unit's
+RTL and picks each fault from its fixed list of operators. Draws only add
+rows. ``make mutants`` applies each enabled row to a copy of ``rtl/`` and
+``dv/`` under ``build/mutants`` and runs its test in Verilator, and a row
+passes when the test fails. A row whose old text is no longer on its line
+fails by name, and the line says whether the text is now on another line
+of the file or gone.
+
+When a change moves or rewrites a drawn line, we handle its row as
+follows:
+
+- The text moved to another line: the row's line number follows it.
+- The text is gone: the row leaves the table, and a replacement is drawn
+  for the same unit with ``scripts/draw_mutants.py UNIT:1``, given the test
+  that catches it and enabled.
+- A line was rewritten and the row was made to follow the new text: the
+  row says so in its note, and a replacement is drawn as above. This is the
+  case of ``m011`` and ``m014``, replaced by ``m032`` and ``m033``.
+
+The table is committed before the new rows are run.
 
 Status
 ------
 
 Every bench and test named above is written and runs in ``make test``.
 :doc:`known_issues` lists the tests that fail, the targets that are not met
-or not measured, and the proofs and coverage that are not yet in CI.
+or not measured, and the checks that have not yet passed in CI.
