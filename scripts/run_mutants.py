@@ -158,6 +158,9 @@ def main():
     if args.only:
         chosen = set(args.only.split(","))
         selected = [row for row in rows if row["id"] in chosen]
+        for missing in sorted(chosen - {row["id"] for row in rows}):
+            problems.append(missing)
+            print(f"FAIL mutant {missing} (no such row in {args.table})", flush=True)
     else:
         selected = [row for row in rows if row["enabled"] in ("yes", "waived")]
     if not selected:
