@@ -619,9 +619,14 @@ We ran ``make regress JOBS=3`` once, in the team simulator, while the
 whole team kept the shared 8-core machine at a load average of 110 to 130.
 The first call started with the longest rows and was stopped after 40
 minutes with no result, because three ``top_pacing`` seeds held every job.
-The runner now starts the shortest rows first. When this note was written the sweep had run 1,077 seeds of 22
-unit rows with these failures:
+The runner now starts the shortest rows first. We stopped it after about 90 minutes, when it had run 3,247 seeds of 66
+unit rows, with these failures:
 
+- ``ctx_store_random_few`` seed 24: ``FAIL cycle 4513: client 2 lock rec
+  2 conn 2 data ..., expected ...``, 77 data mismatches against the
+  record model in all.
+- ``csr_commands`` seed 32: ``FAIL at 233710: the bucket fill did not end
+  as planned``.
 - ``gap_tracker_ranges2`` seeds 22, 32 and 37: ``FAIL traffic missed a
   basic case``, the bench's own check that the random traffic reached
   every scenario it counts (accept, duplicate, range opened and closed,
@@ -632,7 +637,7 @@ unit rows with these failures:
   load until they are run again.
 - ``wq_fetch_rate`` failed on every seed, as listed.
 
-No top-level row had been reached.
+None of these has been traced. No top-level row had been reached.
 
 Mutants
 -------
