@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import glob
 import os
+import re
 import shutil
 import signal
 import sys
@@ -47,15 +49,55 @@ def apply_fault(copy_root, row):
         lines = handle.read().split("\n")
     index = row["line"] - 1
     if index >= len(lines) or row["old_text"] not in lines[index]:
-        return f"old text is not on line {row['line']}"
+        elsewhere = [str(number) for number, text in enumerate(lines, 1)
+                     if row["old_text"] in text]
+        if elsewhere:
+            return (f"old text is not on line {row['line']} but on line {', '.join(elsewhere)}"
+                    " (the row must follow it)")
+        return (f"old text is gone from {row['file']} (the row leaves the table, and a"
+                " replacement is drawn)")
     lines[index] = lines[index].replace(row["old_text"], row["new_text"], 1)
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     return ""
 
 
+def prove_equivalent(row, copy_root):
+    """Proves the mutated module equal to the original with eqy. Returns (outcome, detail).
+
+    Every module that it instantiates is a black box on both sides, so the
+    proof holds whatever they do.
+    """
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        used = set(re.findall(r"^\s*(vtr_\w+)\s*(?:#|\w+\s*\()", handle.read(), re.M))
+    others = sorted(os.path.relpath(path, ROOT)
+                    for path in glob.glob(os.path.join(ROOT, "rtl", "**", "*.v"), recursive=True)
+                    if os.path.splitext(os.path.basename(path))[0] in used - {module})
+    include = os.path.join(ROOT, "rtl")
+    boxes = " ".join(os.path.join(ROOT, path) for path in others)
+
+    def side(path):
+        return (f"read_verilog -I {include} -lib {boxes}\n"
+                f"read_verilog -I {include} {path}\nprep -top {module}\n")
+
+    proof_dir = os.path.join(copy_root, "eqy")
+    os.makedirs(proof_dir, exist_ok=True)
+    with open(os.path.join(proof_dir, f"{row['id']}.eqy"), "w") as handle:
+        handle.write("[gold]\n" + side(os.path.join(ROOT, row["file"])) + "\n")
+        handle.write("[gate]\n" + side(os.path.join(copy_root, row["file"])) + "\n")
+        handle.write("[strategy sat]\nuse sat\ndepth 5\n")
+    log_path = os.path.join(proof_dir, "eqy.log")
+    code, _ = run_tests.run_process(["eqy", "-f", f"{row['id']}.eqy"], log_path, 1200,
+                                    proof_dir)
+    where = os.path.relpath(log_path, ROOT)
+    if code == 0:
+        return "equivalent", f"eqy proved {module} equal to the original ({where})"
+    return "error", f"eqy did not prove {module} equal, exit {code} ({where})"
+
+
 def run_mutant(row, tests, out_dir, threads):
-    """Returns (outcome, detail): killed, survived or error."""
+    """Returns (outcome, detail): killed, survived, equivalent, gone or error."""
     copy_root = os.path.join(out_dir, row["id"])
     shutil.rmtree(copy_root, ignore_errors=True)
     os.makedirs(copy_root)
@@ -63,7 +105,9 @@ def run_mutant(row, tests, out_dir, threads):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy_root, folder), symlinks=True)
     problem = apply_fault(copy_root, row)
     if problem:
-        return "error", problem
+        return "gone", problem
+    if row["enabled"] == "waived" and "equivalent (eqy)" in row["note"]:
+        return prove_equivalent(row, copy_root)
     test = tests.get(row["test"])
     if test is None:
         return "error", f"no test named {row['test']!r} in the manifests"
@@ -114,6 +158,9 @@ def main():
     if args.only:
         chosen = set(args.only.split(","))
         selected = [row for row in rows if row["id"] in chosen]
+        for missing in sorted(chosen - {row["id"] for row in rows}):
+            problems.append(missing)
+            print(f"FAIL mutant {missing} (no such row in {args.table})", flush=True)
     else:
         selected = [row for row in rows if row["enabled"] in ("yes", "waived")]
     if not selected:
@@ -123,13 +170,13 @@ def main():
     out_dir = os.path.abspath(args.out)
     os.makedirs(out_dir, exist_ok=True)
     threads = max(1, args.jobs // len(selected))
-    counts = {"killed": 0, "survived": 0, "waived": 0, "error": 0}
+    counts = {"killed": 0, "survived": 0, "waived": 0, "gone": 0, "error": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_mutant, row, tests, out_dir, threads): row for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, detail = future.result()
-            if outcome == "survived" and row["enabled"] == "waived":
+            if outcome in ("survived", "equivalent") and row["enabled"] == "waived":
                 outcome = "waived"
             counts[outcome] += 1
             status = "PASS" if outcome in ("killed", "waived") else "FAIL"
@@ -137,8 +184,9 @@ def main():
                   flush=True)
 
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived,"
-          f" {counts['waived']} survived and waived, {counts['error']} errors", flush=True)
-    failed = counts["survived"] + counts["error"] + len(problems)
+          f" {counts['waived']} survived and waived, {counts['gone']} whose line is gone,"
+          f" {counts['error']} errors", flush=True)
+    failed = counts["survived"] + counts["gone"] + counts["error"] + len(problems)
     return 1 if failed else 0
 
 
