@@ -143,9 +143,23 @@ module vtr_ctx_store_props #(
   assert property (@(posedge clk) started && !rst && !init_done |-> s_req_ready == '0)
   else $error("%m: request accepted before init_done");
 
+  // ONE ACCEPT A CYCLE IN EACH PIPELINE
+  logic [CLIENT_COUNT-1:0] accept_config;
+  logic [CLIENT_COUNT-1:0] accept_record;
+
+  always_comb begin
+    for (int c = 0; c < CLIENT_COUNT; c++) begin
+      accept_config[c] = s_req_valid[c] && s_req_ready[c] &&
+          s_req_op[c*OP_W+:OP_W] == `VTR_CTX_OP_SNAPSHOT &&
+          s_req_rec[c*REC_W+:REC_W] == `VTR_CTX_REC_CFG;
+      accept_record[c] = s_req_valid[c] && s_req_ready[c] && !accept_config[c];
+    end
+  end
+
   a_props_one_accept :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(s_req_valid & s_req_ready))
-  else $error("%m: two requests accepted in one cycle");
+  assert property (@(posedge clk) disable iff (rst)
+      $onehot0(accept_record) && $onehot0(accept_config))
+  else $error("%m: two requests accepted in one cycle by one pipeline");
 
   genvar client;
   generate
