@@ -18,9 +18,9 @@ reach: depth 13
 abc bmc3
 
 [script]
-bmc: read_slang --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_store.v vtr_ctx_store_formal.sv
-forward: read_slang -D FORWARD --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_store.v vtr_ctx_store_formal.sv
-reach: read_slang -D FORWARD -D REACH --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_store.v vtr_ctx_store_formal.sv
+bmc: read_slang --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_config.v vtr_ctx_store.v vtr_ctx_store_formal.sv
+forward: read_slang -D FORWARD --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_config.v vtr_ctx_store.v vtr_ctx_store_formal.sv
+reach: read_slang -D FORWARD -D REACH --top vtr_ctx_store_formal vtr_ram_1p.v vtr_ram_1r1w.v vtr_fifo.v vtr_rr_arb.v vtr_ctx_tags.v vtr_ctx_config.v vtr_ctx_store.v vtr_ctx_store_formal.sv
 prep -top vtr_ctx_store_formal
 setundef -undriven -zero
 setundef -anyseq
@@ -34,5 +34,6 @@ techmap
 ../../../rtl/lib/vtr_fifo.v
 ../../../rtl/lib/vtr_rr_arb.v
 ../../../rtl/ctx_store/vtr_ctx_tags.v
+../../../rtl/ctx_store/vtr_ctx_config.v
 ../../../rtl/ctx_store/vtr_ctx_store.v
 vtr_ctx_store_formal.sv
