@@ -269,7 +269,9 @@ module vtr_tx_ack #(
   assign m_ctx_rec = offer_snap ? `VTR_CTX_REC_CFG : `VTR_CTX_REC_RSP;
   assign m_ctx_conn = offer_snap ? entry_conn[snap_index] : entry_conn[head_index];
   assign m_ctx_gen = offer_snap ? entry_gen[snap_index] : entry_gen[head_index];
-  assign m_ctx_data = {{(512 - `VTR_RSP_W) {1'b0}}, record_next};
+  // The data is zero except on a writeback, so a held snapshot or lock keeps
+  // it stable while the record of the last lock arrives.
+  assign m_ctx_data = offer_writeback ? {{(512 - `VTR_RSP_W) {1'b0}}, record_next} : 512'd0;
 
   // RING UPDATE
   always @(posedge clk) begin
