@@ -60,11 +60,9 @@ bind vtr_ram_1p vtr_ram_1p_chk #(
 );
 
 bind vtr_ram_1r1w vtr_ram_1r1w_chk #(
-    .DEPTH      (DEPTH),
-    .WIDTH      (WIDTH),
-    .MACRO      (MACRO),
-    .NAMED_MACRO(NAMED_MACRO),
-    .ADDR_WIDTH (ADDR_WIDTH)
+    .DEPTH     (DEPTH),
+    .WIDTH     (WIDTH),
+    .ADDR_WIDTH(ADDR_WIDTH)
 ) u_vtr_ram_1r1w_chk (
     .clk  (clk),
     .we   (we),

@@ -1,10 +1,8 @@
 // Bound checker for vtr_ram_1r1w: a shadow array predicts every read.
 module vtr_ram_1r1w_chk #(
-    parameter            DEPTH       = 256,
-    parameter            WIDTH       = 32,
-    parameter [8*24-1:0] MACRO       = "AUTO",
-    parameter            NAMED_MACRO = -1,
-    parameter            ADDR_WIDTH  = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter DEPTH      = 256,
+    parameter WIDTH      = 32,
+    parameter ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic                  clk,
     input logic                  we,
@@ -22,10 +20,8 @@ module vtr_ram_1r1w_chk #(
   logic             collision_reg;
   logic [WIDTH-1:0] expected_reg;
 
+  // A macro name is checked by the checker of each bank.
   initial begin
-    a_macro_name :
-    assert (MACRO == "AUTO" || MACRO == "FLOP" || NAMED_MACRO >= 0)
-    else $error("%m: unknown macro name %0s", MACRO);
     for (int i = 0; i < DEPTH; i++) begin
       written[i] = 1'b0;
     end

@@ -143,7 +143,7 @@ module vtr_ram_tb;
       .DEPTH(256),
       .WIDTH(64),
       .LANE (9),
-      .MACRO("fakeregfile_64x64")
+      .MACRO("fakeram7_256x32")
   ) u_1r1w_named (
       .clk       (clk),
       .start     (start),
@@ -153,6 +153,42 @@ module vtr_ram_tb;
       .collisions(collisions[9]),
       .done      (done[9])
   );
+
+  // BANK USE
+  // In the macro build a 1R1W array is two one-port banks. Both banks must
+  // serve reads, and writes must land in both, or the live-value table was
+  // never exercised.
+  int bank_reads [2];
+  int bank_writes[2];
+
+`ifdef VTR_MACROS
+  initial begin
+    bank_reads  = '{0, 0};
+    bank_writes = '{0, 0};
+  end
+
+  always @(posedge clk) begin
+    if (u_1r1w_big.u_dut.re) begin
+      bank_reads[u_1r1w_big.u_dut.g_banked.read_bank]++;
+    end
+    if (u_1r1w_big.u_dut.we) begin
+      bank_writes[u_1r1w_big.u_dut.g_banked.write_bank]++;
+    end
+  end
+
+  task automatic check_bank_use(inout int failures);
+    for (int b = 0; b < 2; b++) begin
+      $display("1r1w 768x512 bank %0d: %0d reads, %0d writes", b, bank_reads[b], bank_writes[b]);
+      if (bank_reads[b] < 100 || bank_writes[b] < 100) begin
+        $display("FAIL: bank %0d of 1r1w 768x512 was barely used", b);
+        failures++;
+      end
+    end
+  endtask
+`else
+  task automatic check_bank_use(inout int failures);
+  endtask
+`endif
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -175,7 +211,8 @@ module vtr_ram_tb;
 
   // MAPPING
   // The expected macro and tiling of each size, worked out by hand from the
-  // halo footprints (macro index, rows, columns).
+  // footprint and channel costs (macro index, rows, columns). A 1R1W array is checked
+  // through its first bank, since both banks are built alike.
   task automatic check_mapping(input string name, input int choice, input int rows,
                                input int columns, input int expected_choice,
                                input int expected_rows, input int expected_columns,
@@ -198,21 +235,26 @@ module vtr_ram_tb;
     check_mapping("1p 100x50", u_1p_odd.u_dut.CHOICE, u_1p_odd.u_dut.g_macro.TILES_DEEP,
                   u_1p_odd.u_dut.g_macro.TILES_WIDE, 4, 1, 1, failures);
     check_mapping("1p 32x16", u_1p_small.u_dut.CHOICE, 0, 0, -1, 0, 0, failures);
-    check_mapping("1r1w 768x512", u_1r1w_big.u_dut.CHOICE, u_1r1w_big.u_dut.g_macro.TILES_DEEP,
-                  u_1r1w_big.u_dut.g_macro.TILES_WIDE, 2, 6, 8, failures);
-    check_mapping("1r1w 64x80", u_1r1w_wide.u_dut.CHOICE, u_1r1w_wide.u_dut.g_macro.TILES_DEEP,
-                  u_1r1w_wide.u_dut.g_macro.TILES_WIDE, 1, 1, 2, failures);
-    check_mapping("1r1w 100x70", u_1r1w_odd.u_dut.CHOICE, u_1r1w_odd.u_dut.g_macro.TILES_DEEP,
-                  u_1r1w_odd.u_dut.g_macro.TILES_WIDE, 2, 1, 2, failures);
-    check_mapping("1r1w 16x8", u_1r1w_small.u_dut.CHOICE, 0, 0, -1, 0, 0, failures);
+    check_mapping("1r1w 768x512", u_1r1w_big.u_dut.g_banked.g_bank[0].u_bank.CHOICE,
+                  u_1r1w_big.u_dut.g_banked.g_bank[0].u_bank.g_macro.TILES_DEEP,
+                  u_1r1w_big.u_dut.g_banked.g_bank[0].u_bank.g_macro.TILES_WIDE, 7, 3, 2, failures);
+    check_mapping("1r1w 64x80", u_1r1w_wide.u_dut.g_banked.g_bank[0].u_bank.CHOICE,
+                  u_1r1w_wide.u_dut.g_banked.g_bank[0].u_bank.g_macro.TILES_DEEP,
+                  u_1r1w_wide.u_dut.g_banked.g_bank[0].u_bank.g_macro.TILES_WIDE, 2, 1, 3,
+                  failures);
+    check_mapping("1r1w 100x70", u_1r1w_odd.u_dut.g_banked.g_bank[0].u_bank.CHOICE,
+                  u_1r1w_odd.u_dut.g_banked.g_bank[0].u_bank.g_macro.TILES_DEEP,
+                  u_1r1w_odd.u_dut.g_banked.g_bank[0].u_bank.g_macro.TILES_WIDE, 4, 1, 2, failures);
+    check_mapping("1r1w 16x8", u_1r1w_small.u_dut.BANKED ? 0 : -1, 0, 0, -1, 0, 0, failures);
     check_mapping("1p 512x32 named", u_1p_named.u_dut.CHOICE, u_1p_named.u_dut.g_macro.TILES_DEEP,
                   u_1p_named.u_dut.g_macro.TILES_WIDE, 4, 4, 1, failures);
-    check_mapping("1r1w 256x64 named", u_1r1w_named.u_dut.CHOICE,
-                  u_1r1w_named.u_dut.g_macro.TILES_DEEP, u_1r1w_named.u_dut.g_macro.TILES_WIDE, 1,
-                  4, 1, failures);
+    check_mapping("1r1w 256x64 named", u_1r1w_named.u_dut.g_banked.g_bank[0].u_bank.CHOICE,
+                  u_1r1w_named.u_dut.g_banked.g_bank[0].u_bank.g_macro.TILES_DEEP,
+                  u_1r1w_named.u_dut.g_banked.g_bank[0].u_bank.g_macro.TILES_WIDE, 5, 1, 2,
+                  failures);
 `else
     check_mapping("1p 4096x100", u_1p_big.u_dut.CHOICE, 0, 0, -1, 0, 0, failures);
-    check_mapping("1r1w 768x512", u_1r1w_big.u_dut.CHOICE, 0, 0, -1, 0, 0, failures);
+    check_mapping("1r1w 768x512", u_1r1w_big.u_dut.BANKED ? 0 : -1, 0, 0, -1, 0, 0, failures);
 `endif
   endtask
 
@@ -241,6 +283,7 @@ module vtr_ram_tb;
     // VERDICT
     total_errors = 0;
     check_all_mappings(total_errors);
+    check_bank_use(total_errors);
     for (int l = 0; l < LANES; l++) begin
       total_errors += errors[l];
       $display("lane %0d: %0d reads checked, %0d same-address collisions, %0d errors", l, reads[l],

@@ -15,10 +15,12 @@ module vtr_ram_1p #(
 
   // MACRO TABLE
   // Footprints are the macro outline grown by the 2 um placement halo on
-  // every side, in square microns, so the halo weighs against a field of
-  // small macros. The tiling with the smallest total footprint is taken, and
-  // a tie goes to the one with fewer macros.
+  // every side, in square microns. Each macro is also charged MACRO_CHANNEL
+  // for the routing channel along its pin edge, so a few large macros win
+  // over a field of small ones. The tiling with the smallest total cost is
+  // taken, and a tie goes to the one with fewer macros.
   localparam MACRO_COUNT = 9;
+  localparam MACRO_CHANNEL = 200;
   localparam FLOP_LIMIT_BITS = 4096;
 
   // Coverage skips the functions below because they run at elaboration
@@ -101,10 +103,10 @@ module vtr_ram_1p #(
     begin
       best_macro = 0;
       best_tiles = macro_tiles(0, depth, width);
-      best_cost  = best_tiles * macro_footprint(0);
+      best_cost  = best_tiles * (macro_footprint(0) + MACRO_CHANNEL);
       for (index = 1; index < MACRO_COUNT; index = index + 1) begin
         tiles = macro_tiles(index, depth, width);
-        cost  = tiles * macro_footprint(index);
+        cost  = tiles * (macro_footprint(index) + MACRO_CHANNEL);
         if ((cost < best_cost) || ((cost == best_cost) && (tiles < best_tiles))) begin
           best_macro = index;
           best_tiles = tiles;
