@@ -11,6 +11,7 @@ array set option {
   -macro_libs ""
   -dont_use ""
   -paths 50
+  -stages ""
 }
 foreach {key value} $argv {
   if {![info exists option($key)]} {
@@ -86,7 +87,12 @@ set_reset_inputs rst
 set_thread_count $option(-threads)
 read_sdc $option(-sdc)
 
-synthesize
+# The inner stages guide the equivalence check of this netlist and of its layout.
+if {$option(-stages) ne ""} {
+  synthesize -stages $option(-stages)
+} else {
+  synthesize
+}
 
 # REPORTS
 # The estimate times the netlist with the buffers that layout will add, while

@@ -33,7 +33,8 @@ SYNTH_CMD = $(SYNTH_EXE) --run-record $(SYNTH_DIR)/record.json tools/synth.tcl \
 	-params "$(SYNTH_PARAMS)" \
 	-libs "$(SYNTH_LIBS)" \
 	-macro_libs "$(SYNTH_MACRO_LIBS)" \
-	-dont_use "$(SYNTH_DONT_USE)"
+	-dont_use "$(SYNTH_DONT_USE)" \
+	-stages "$(SYNTH_STAGES)"
 
 # LAYOUT
 # The router takes OpenROAD's command line, so the stock flow runs it as its OpenROAD.
@@ -42,6 +43,10 @@ OPENROAD_EXE := $(shell command -v $(ROUTER_EXE))
 # EQUIVALENCE
 # Takes a job file written next to the netlist; exit 0 is the only pass.
 EQUIV_CMD = $(EQUIV_EXE) --config
+
+# The hook writes the reference and the job, runs the check and leaves
+# result.txt in its folder (see the hook itself).
+EQUIV_HOOK := tools/equiv.sh
 
 # VERSIONS
 TOOL_VERSIONS = \
