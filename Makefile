@@ -55,6 +55,8 @@ SYNTH_UNITS_DIR ?= $(BUILD)/synth
 PNR_DIR         ?= $(BUILD)/pnr
 PNR_PARAMS      ?= CONN_COUNT=256
 PNR_TIMEOUT     ?= 7200
+PNR_RESULTS      = $(PNR_DIR)/flow/results/asap7/vtr/base
+SYNTH_STAGES    ?=
 
 # MUTANTS AND PROOFS
 MUTANT_TABLE    ?= dv/mutants/mutants.tsv
@@ -66,7 +68,7 @@ CI_TEST_TIMEOUT    ?= 4800
 CI_ELAB_TIMEOUT    ?= 600
 CI_MUTANTS_TIMEOUT ?= 1500
 
-.PHONY: help lint test measure coverage coverage-top elab synth synth-units mutants model formal pnr ci clean tool-versions
+.PHONY: help lint test measure coverage coverage-top elab synth synth-units mutants model formal pnr pnr-check ci clean tool-versions
 
 help:
 	@echo "targets: lint test measure coverage coverage-top elab synth synth-units mutants model formal pnr ci clean"
@@ -175,7 +177,8 @@ formal:
 # The layout takes its own synthesis at the reduced size, then the stock flow with
 # the router as its OpenROAD. TOP and SDC choose a unit and its constraints.
 pnr:
-	@$(MAKE) --no-print-directory synth SYNTH_DIR=$(PNR_DIR)/synth SYNTH_PARAMS="$(PNR_PARAMS)"
+	@$(MAKE) --no-print-directory synth SYNTH_DIR=$(PNR_DIR)/synth SYNTH_PARAMS="$(PNR_PARAMS)" \
+	  SYNTH_STAGES=$(PNR_DIR)/synth/stages
 	timeout $(PNR_TIMEOUT) $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow \
@@ -185,6 +188,15 @@ pnr:
 	  SDC_FILE=$(CURDIR)/$(SDC) \
 	  OPENROAD_EXE=$(OPENROAD_EXE) \
 	  NUM_CORES=$(JOBS)
+	@$(MAKE) --no-print-directory pnr-check
+
+# The routed netlist against the RTL, then the figures of the layout
+pnr-check:
+	@$(call check,equivalence $(TOP) $(PNR_PARAMS),$(PNR_DIR)/equiv.log,$(EQUIV_HOOK) \
+	  --top $(TOP) --filelist $(RTL_FILELIST) --defines "$(SYNTH_DEFINES)" --params "$(PNR_PARAMS)" \
+	  --libs "$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" --netlist $(PNR_RESULTS)/6_final.v \
+	  --stages $(PNR_DIR)/synth/stages --dir $(PNR_DIR)/equiv); \
+	$(PYTHON) syn/pnr/summary.py $(PNR_DIR)
 
 # CI runs every step, whatever the one before gave, and marks the end of each.
 ci:

@@ -18,7 +18,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS
-# The platform's RAM and register-file macros have no layout, so their GDS cells stay empty.
+# The platform's RAM and register-file macros have no layout, so their GDS
+# cells stay empty. The RAM wrappers use the one-port fakeram7 macros alone,
+# and the register files are kept for the harness trials.
 export ADDITIONAL_LEFS  = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef $(PLATFORM_DIR)/lef/fakeregfile_*.lef))
 export ADDITIONAL_LIBS  = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib))
 export MACRO_PLACE_HALO = 2 2
@@ -27,3 +29,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 # FLOORPLAN
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.55
+
+# HOOKS
+export POST_CTS_TCL          = $(VTR_ROOT)/syn/pnr/hold.tcl
+export POST_FINAL_REPORT_TCL = $(VTR_ROOT)/syn/pnr/corners.tcl

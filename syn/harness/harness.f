@@ -1,0 +1,1 @@
+syn/harness/vtr_macro_harness.v

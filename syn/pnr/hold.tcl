@@ -1,0 +1,8 @@
+# HOLD REPAIR
+# The clock tree delays every capture flop past the 30 ps minimum input
+# delay, so each input port needs hold buffers. The resizer stops at a buffer
+# limit of a fifth of the instances, which a block with many ports reaches
+# first, so hold is repaired again here with a higher limit.
+repair_timing -hold -hold_margin 0 -max_buffer_percent 60 -verbose
+detailed_placement
+check_placement -verbose

@@ -1,0 +1,125 @@
+#!/usr/bin/env python3
+"""Prints the figures of one layout from the flow's reports, and fails on a
+missing report or figure, a router violation, an unrouted net, negative
+slack at either corner or a failed equivalence check."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+
+def fail(message):
+    print(f"FAIL pnr summary ({message})")
+    sys.exit(1)
+
+
+def read_text(path):
+    if not path.is_file():
+        fail(f"{path} is missing")
+    return path.read_text()
+
+
+def read_metrics(path):
+    try:
+        return json.loads(read_text(path))
+    except json.JSONDecodeError:
+        fail(f"{path} is not JSON")
+
+
+def figure(metrics, key, path):
+    if key not in metrics:
+        fail(f"{path} has no {key}")
+    return metrics[key]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("pnr_dir", help="the PNR_DIR of the layout")
+    parser.add_argument("--flow-subdir", default="asap7/vtr/base")
+    args = parser.parse_args()
+
+    pnr_dir = Path(args.pnr_dir)
+    logs = pnr_dir / "flow" / "logs" / args.flow_subdir
+    reports = pnr_dir / "flow" / "reports" / args.flow_subdir
+
+    # SYNTHESIS
+    synth_path = pnr_dir / "synth" / "summary.txt"
+    synth = read_text(synth_path)
+    match = re.search(r"^cells:\s+(\d+)", synth, re.M)
+    if not match:
+        fail(f"{synth_path} gives no cell count")
+    synth_cells = int(match.group(1))
+
+    # ROUTE
+    route_path = logs / "5_2_route.json"
+    route = read_metrics(route_path)
+    violations = figure(route, "detailedroute__route__drc_errors", route_path)
+    antenna_nets = figure(route, "detailedroute__antenna__violating__nets", route_path)
+
+    # FINISH
+    finish_path = logs / "6_report.json"
+    finish = read_metrics(finish_path)
+    cells = figure(finish, "finish__design__instance__count__stdcell", finish_path)
+    cell_area = figure(finish, "finish__design__instance__area__stdcell", finish_path)
+    macros = figure(finish, "finish__design__instance__count__macros", finish_path)
+    macro_area = figure(finish, "finish__design__instance__area__macros", finish_path)
+    core_area = figure(finish, "finish__design__core__area", finish_path)
+    die_area = figure(finish, "finish__design__die__area", finish_path)
+
+    # CORNERS
+    corners_path = reports / "6_corners.rpt"
+    corners_text = read_text(corners_path)
+    slacks = re.findall(r"^corner (\S+) (setup|hold) (-?[0-9.]+)$", corners_text, re.M)
+    corners = sorted({corner for corner, _, _ in slacks})
+    if len(corners) < 2 or len(slacks) != 2 * len(corners):
+        fail(f"{corners_path} lacks a setup or hold slack at a corner")
+    match = re.search(r"^unrouted nets (\d+)$", corners_text, re.M)
+    if not match:
+        fail(f"{corners_path} gives no unrouted net count")
+    unrouted = int(match.group(1))
+
+    # EQUIVALENCE
+    equiv_path = pnr_dir / "equiv" / "result.txt"
+    verdict = read_text(equiv_path).strip()
+
+    # FIGURES
+    rows = [
+        ("cells after synthesis", f"{synth_cells}"),
+        ("standard cells after layout", f"{cells}"),
+        ("standard-cell area", f"{cell_area:.1f} um2"),
+        ("macros", f"{macros}"),
+        ("macro area", f"{macro_area:.1f} um2"),
+        ("core area", f"{core_area:.1f} um2"),
+        ("die area", f"{die_area:.1f} um2"),
+        ("router violations", f"{violations}"),
+        ("antenna violating nets", f"{antenna_nets}"),
+        ("unrouted nets", f"{unrouted}"),
+    ]
+    for corner, check, slack in slacks:
+        rows.append((f"worst {check} slack {corner}", f"{float(slack):.1f} ps"))
+    rows.append(("equivalence", verdict))
+    for name, value in rows:
+        print(f"{name + ':':30s} {value}")
+
+    # VERDICT
+    problems = []
+    if violations:
+        problems.append(f"{violations} router violations")
+    if antenna_nets:
+        problems.append(f"{antenna_nets} antenna violating nets")
+    if unrouted:
+        problems.append(f"{unrouted} unrouted nets")
+    for corner, check, slack in slacks:
+        if float(slack) < 0:
+            problems.append(f"negative {check} slack at {corner}")
+    if verdict != "equivalent":
+        problems.append(f"equivalence {verdict}")
+    if problems:
+        fail(", ".join(problems))
+    print(f"PASS pnr summary ({pnr_dir})")
+
+
+if __name__ == "__main__":
+    main()
