@@ -6,6 +6,7 @@ top=""
 seed=""
 dut=""
 compile_only=0
+netlist=0
 c_files=()
 params=()
 plusargs=()
@@ -19,6 +20,7 @@ while [ $# -gt 0 ]; do
     --c) c_files+=("$2"); shift 2 ;;
     --param) params+=("$2"); shift 2 ;;
     --compile-only) compile_only=1; shift ;;
+    --netlist) netlist=1; shift ;;
     --) shift; plusargs=("$@"); break ;;
     *) echo "sim_run.sh: unknown option $1" >&2; exit 2 ;;
   esac
@@ -26,7 +28,7 @@ done
 
 if [ -z "$filelist" ] || [ -z "$top" ] || { [ -z "$seed" ] && [ $compile_only -eq 0 ]; }; then
   echo "usage: sim_run.sh --filelist F --top TB (--seed N | --compile-only) [--param NAME=VALUE]..." \
-    "[--dut MODULE] [--c FILE]... [-- PLUSARG...]" >&2
+    "[--dut MODULE] [--c FILE]... [--netlist] [-- PLUSARG...]" >&2
   exit 2
 fi
 
@@ -42,6 +44,11 @@ if [ $compile_only -eq 1 ]; then
   command+=(--lint-only)
 else
   command+=(--seed "$seed")
+fi
+
+# A gate-level netlist runs with the cells' timing paths and checks off.
+if [ $netlist -eq 1 ]; then
+  command+=(-nospecify)
 fi
 
 # DPI-C sources, with zlib loaded for crc32
