@@ -68,7 +68,7 @@ CI_TEST_TIMEOUT    ?= 4800
 CI_ELAB_TIMEOUT    ?= 600
 CI_MUTANTS_TIMEOUT ?= 1500
 
-.PHONY: help lint test measure coverage coverage-top elab synth synth-units mutants model formal pnr pnr-check ci clean tool-versions
+.PHONY: help lint test measure coverage coverage-top elab synth synth-units mutants model formal pnr pnr-check pnr-gate ci clean tool-versions
 
 help:
 	@echo "targets: lint test measure coverage coverage-top elab synth synth-units mutants model formal pnr ci clean"
@@ -197,6 +197,22 @@ pnr-check:
 	  --libs "$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" --netlist $(PNR_RESULTS)/6_final.v \
 	  --stages $(PNR_DIR)/synth/stages --dir $(PNR_DIR)/equiv); \
 	$(PYTHON) syn/pnr/summary.py $(PNR_DIR)
+
+# The whole design's netlist at 256 connections runs the smoke test from X, under
+# a shell that keeps the RTL's parameters and asserts that every control output
+# is known after reset. The bench is the RTL bench's filelist without the RTL.
+GATE_DIR   ?= $(PNR_DIR)/gate
+GATE_CELLS  = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
+              $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+pnr-gate:
+	@mkdir -p $(GATE_DIR); \
+	sed 's/^module vtr_top *(/module vtr_top_netlist (/' $(PNR_DIR)/synth/vtr_top.v > $(GATE_DIR)/netlist.v; \
+	{ grep -v 'rtl/vtr.f' dv/top/vtr_top_tb.f; echo "-f dv/top_gate/vtr_top_gate.f"; \
+	  echo "$(GATE_DIR)/netlist.v"; for cells in $(GATE_CELLS); do echo "-v $$cells"; done; } \
+	  > $(GATE_DIR)/gate.f; \
+	$(call check,gate-level top_smoke,$(GATE_DIR)/top_smoke.log,$(SIM_HOOK) --filelist $(GATE_DIR)/gate.f \
+	  --top vtr_top_tb --seed 1 --param CONN_COUNT=256 --c dv/dpi/vtr_crc_dpi.c --netlist -- +test=top_smoke)
 
 # CI runs every step, whatever the one before gave, and marks the end of each.
 ci:

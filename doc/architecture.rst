@@ -250,9 +250,23 @@ RAMs
 ----
 
 RAMs sit behind ``vtr_ram_1p`` and ``vtr_ram_1r1w``. An array over 4,096
-bits maps to the ASAP7 macros, with the tiling that gives the smallest
-footprint. The table is our estimate for the default build. The unit notes
-give the final widths.
+bits maps to the one-port ``fakeram7`` macros of the ASAP7 platform, with the
+tiling of least cost. A macro costs its footprint with the 2 um halo plus
+200 um2 for the routing channel along its pin edge, so a few large macros
+win over a field of small ones. The register-file macros are not used,
+because no layout of one has routed clean (see "Layout").
+
+A 1R1W array over the limit is two one-port banks of the same tiling, each
+holding every row, and a live-value table of one flop per row. The read
+takes the bank that the table names for its row, and the write of the same
+cycle goes to the other bank, or to bank 0 when there is no read. The table
+then records the written bank for that row. A read of the row being written
+therefore returns the old data, as the flop build does. The table is part
+of the array's contents and has no reset. The cost is twice the macro bits
+of a 1R1W array and a table read in front of the bank address.
+
+The table is our estimate for the default build. The unit notes give the
+final widths.
 
 .. list-table::
    :header-rows: 1
@@ -333,11 +347,11 @@ give the final widths.
    * - Staging (2 banks)
      - 384 x 512 each
      - 1R1W
-     - 48 ``fakeregfile_128x64``
+     - 24 ``fakeram7_128x64`` each, twice
    * - Ingress buffer
      - 512 x 512
      - 1R1W
-     - 32 ``fakeregfile_128x64``
+     - 4 ``fakeram7_256x256``, twice
    * - CQ state
      - 1,024 x 192
      - 1P
@@ -778,12 +792,99 @@ Layout
 constraints and hands the netlist to the stock flow, with the settings of
 ``syn/pnr/config.mk`` (both corners, 35% core utilization, a 2 um macro
 halo). ``TOP`` and ``SDC`` choose a unit and its constraints instead, so a
-unit can be laid out alone from the same config. At 256 connections the
-block holds 501,481 cells (117,288 registers) and 554 macros, 432 of them
-``fakeregfile_128x64``, and meets the clock by 99 ps by the synthesis
-estimate. Most per-connection RAMs fall under the macro limit at this size
-and stay in flops, so the block is larger in cells than at full size.
+unit can be laid out alone from the same config. ``make pnr`` then proves
+the routed netlist equal to the RTL and prints the layout's figures with
+``syn/pnr/summary.py``, which fails on a missing report, a router
+violation, an unrouted net, negative setup or hold slack at either corner,
+or an equivalence check that did not pass. ``make pnr-check`` repeats those
+two steps on a finished layout.
 
-The router leaves violations at the pin edges of the register-file
-macros, which no flow setting we tried removes. The runs and their figures
-are in :doc:`known_issues`.
+The flow gets two hooks of ours. After the clock tree, hold is repaired a
+second time with a buffer limit of 60% of the instances (``hold.tcl``),
+because the 60 ps clock uncertainty applies to hold too and the resizer's
+default limit of a fifth of the instances stopped short on every block we
+laid out. After the final report, ``corners.tcl`` writes the worst setup
+and hold slack of each corner and the count of unrouted signal nets to
+``6_corners.rpt``, because the flow's own report gives one slack over both
+corners.
+
+Macro trials
+~~~~~~~~~~~~
+
+The register-file macros never routed clean in a unit layout, so we laid
+out one macro of each type alone, between input and output registers, in
+``syn/harness/vtr_macro_harness.v``. The harness takes the macro type as
+``MACRO_TYPE`` and a core utilization that leaves room around the macro::
+
+  make pnr TOP=vtr_macro_harness RTL_FILELIST=syn/harness/harness.f \
+    RTL_TOP_FILE=syn/harness/vtr_macro_harness.v PNR_PARAMS=MACRO_TYPE=<n> \
+    SDC=syn/unit_ports.sdc CORE_UTILIZATION=<u> PNR_DIR=build/pnr-h<n>
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Macro
+     - Utilization
+     - Router violations
+   * - 4
+     - ``fakeram7_128x64``
+     - 35%
+     - 0
+   * - 11
+     - ``fakeregfile_128x64``
+     - 9%
+     - 232, 178, 137, 208, 183 and 318 after the first six rounds; stopped
+
+The violations of the register file are the ones seen in the unit
+layouts: 314 of the 318 lie on M4 at the macro's pin edge, between the wires
+to its signal pins and its own VDD and VSS pins (metal spacing, end-of-line
+spacing and keep-out, corner spacing). The one-port macros carry the same
+pins and supply straps, but their M4 obstruction covers the whole outline,
+where the register file's leaves 0.1 um free along each pin edge. We take
+that gap to be what lets the router bring wires in beside the straps. The other ten types were not laid out alone. The
+``fakeram7_256x32`` routed clean in the congestion control unit below.
+
+The RAM wrappers therefore use the ``fakeram7`` macros alone (see "RAMs").
+At 256 connections that gives about 300 macros (counted from the RTL's RAM
+sizes and the wrapper's tiling rule, not from a synthesis run), against 554
+with the register files. The live-value tables add 31,040 flops at this
+size and 122,944 at full size.
+
+Congestion control unit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The congestion control unit at 256 connections routes clean with timing met
+at both corners, and its routed netlist is proved equal to the RTL. Its
+entry RAM (256 x 89, 1R1W) is two banks of three ``fakeram7_256x32``. The
+figures are from ``make pnr TOP=vtr_cc SDC=syn/unit_ports.sdc
+PNR_DIR=build/pnr-cc JOBS=2``, which gives every port the chip's budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells after synthesis
+     - 5,407 (1,350 registers)
+   * - Standard cells after layout
+     - 10,833, 1,217.7 um2
+   * - Macros
+     - 6 ``fakeram7_256x32``, 2,106.7 um2
+   * - Core and die area
+     - 8,303.8 um2 and 8,708.1 um2
+   * - Router violations, antenna nets, unrouted nets
+     - 0, 0, 0
+   * - Worst setup slack, WC and BC
+     - 329.1 ps and 1,191.4 ps
+   * - Worst hold slack, WC and BC
+     - 50.0 ps and 6.1 ps
+   * - Equivalence of the routed netlist
+     - proved
+
+The resizer added 3,610 hold buffers, 1,402 in its own repair after the
+clock tree and 2,208 in the second repair, which is why the cell count
+doubles in layout. The 60 ps clock uncertainty applies to hold as well, so
+a path of a few gates between two registers misses hold without a buffer.
+
+The whole block at 256 connections has not been laid out with these RAMs.

@@ -334,40 +334,35 @@ Timing and layout
   110.7 ps alone, placement by 21 ps, the builder by 20.0 ps and the ACK
   engine by 102.1 ps. Figures in :doc:`architecture`, "Timing at full
   size".
-- ``make pnr`` has not routed clean, so there is no routed timing, no
-  equivalence check of a routed netlist and no gate-level test. At 256
-  connections the block is 501,481 cells and 554 macros after synthesis.
-  The last layout of the whole block stopped with 113 router DRC violations
-  at the edges of the register-file macros. A rerun of the whole block
-  spent over 20 minutes in macro placement on a loaded machine and was
-  stopped before routing. We then laid out the congestion control unit
-  alone (5,678 cells, 64 ``fakeregfile_128x64``) from the same config:
-
-  - with the current settings (2 um halo, the flow's macro placer), 10,009
-    violations were left after four rounds of the router (``make pnr
-    TOP=vtr_cc PNR_PARAMS= SDC=syn/unit_ports.sdc CORE_UTILIZATION=20
-    PNR_DIR=build/pnr-cc``). 99% lie within 1 um of a macro edge, 86% on
-    M4, and 64% involve a supply net;
-  - with the platform's default 10 um halo and standard-cell rows kept 4 um
-    from the macros (the same command with ``MACRO_PLACE_HALO="10 10"
-    MACRO_ROWS_HALO_X=4 MACRO_ROWS_HALO_Y=4``), 7,494 were left, the best
-    figure, 77% on M4 at the macro edges. At 256 connections the 554
-    macros with those halos would need more than the whole core at the
-    current utilization, so the config keeps its 2 um halo;
-  - the same layout of the unit's netlist from ``make synth-units`` left
-    8,494, and again 8,494 with vias allowed inside the M4 pins
-    (``VIA_IN_PIN_MIN_LAYER=M4 VIA_IN_PIN_MAX_LAYER=M4``);
-  - with a 6 x 2 um halo, standard-cell rows kept 4 um from the macros, and
-    the macros stacked by a placement script in columns with their M4 pins
-    on the track grid, that netlist left 21,154, because the pins of a whole
-    column share one channel. The script was not kept.
-
-  In every run the violations sit at the macro edges, most on M4 between
-  the wires that reach the macro's signal pins and the macro's own M4
-  supply pins and obstruction, which begin 0.024 um and 0.1 um inside the
-  edge. Settings of the flow do not move those shapes, so a clean route
-  needs register-file abstracts that leave the pin edge clear, or the RAMs
-  built from other macros. The flow's final report then stops too, because
-  extraction keeps no parasitics of a layout with shorts (1,014 in the
-  unit's ``make pnr`` run). This is the second attempt at a clean route,
-  and the miss is recorded here with its best figure.
+- ``make pnr`` has routed one unit clean, not the whole block. The RAM
+  wrappers now use the one-port ``fakeram7`` macros alone, and a 1R1W array
+  is two one-port banks with a live-value table, because no layout with the
+  register-file macros routed clean (two attempts with flow settings, then a
+  lone ``fakeregfile_128x64`` in the macro harness, which left 137 to 318
+  violations per router round, 314 of the last 318 on M4 at its pin edge
+  against its own supply pins). The congestion control unit at 256
+  connections then routed with no violation and no unrouted net, met setup
+  and hold at WC and BC (worst 329.1 ps setup and 6.1 ps hold), and its
+  routed netlist was proved equal to the RTL (``make pnr TOP=vtr_cc
+  SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-cc JOBS=2``). Figures in
+  :doc:`architecture`, "Layout".
+- The whole block at 256 connections was not laid out with the new RAMs, and
+  its synthesis at that size was stopped by the one-hour limit of ``make
+  synth`` on a loaded machine (317 s of processor time in that hour), so
+  there is no netlist of the whole design with these RAMs. The gate-level smoke test and the run from X
+  (``make pnr-gate``) have therefore not been run. The macro count of about
+  300 at 256 connections is worked out from the RAM sizes and the tiling
+  rule, not read from a netlist.
+- Of the twelve macro types, only ``fakeram7_128x64`` (no violation),
+  ``fakeram7_256x32`` (inside the congestion control unit) and
+  ``fakeregfile_128x64`` have been laid out. The others are used without a
+  layout trial.
+- A 1R1W array built from two banks holds twice its bits in macros, and its
+  live-value table adds one flop per row: 31,040 flops at 256 connections
+  and 122,944 at full size. The table read sits in front of the bank
+  address. The full-size timing above was measured with the register-file
+  macros and has not been rerun with the banked arrays.
+- The ``fakeram7_128x64`` harness layout misses hold at its input ports
+  (worst -115.5 ps at WC). It was laid out before the second hold repair was
+  added, and the resizer's own buffer limit stopped at 139 buffers in a
+  block with more ports than cells. The harness serves routing trials only.
