@@ -1,7 +1,4 @@
 #!/bin/bash
-# Proves a netlist equal to the RTL: gatesyn writes the reference, eqcheck
-# compares. eqcheck refuses inputs in its working folder and paths through
-# symbolic links, so every input is copied one folder below --dir.
 set -euo pipefail
 
 top=""
@@ -37,6 +34,8 @@ if [ ! -f "$netlist" ]; then
   exit 2
 fi
 
+# eqcheck refuses inputs in its working folder and paths through symbolic
+# links, so every input is copied one folder below --dir.
 rm -rf "$dir"
 mkdir -p "$dir/in"
 dir=$(realpath "$dir")
