@@ -71,7 +71,7 @@ CI_MUTANTS_TIMEOUT ?= 1500
 .PHONY: help lint test measure coverage coverage-top elab synth synth-units mutants model formal pnr pnr-check pnr-gate ci clean tool-versions
 
 help:
-	@echo "targets: lint test measure coverage coverage-top elab synth synth-units mutants model formal pnr ci clean"
+	@echo "targets: lint test measure coverage coverage-top elab synth synth-units mutants model formal pnr pnr-check pnr-gate ci clean"
 	@echo "options: T=<test regex> SIM=verilator|sim|all JOBS=<n>"
 
 # A check prints exactly one PASS or FAIL line, and on failure the end of its log.

@@ -1,8 +1,4 @@
 #!/usr/bin/env python3
-"""Prints the figures of one layout from the flow's reports, and fails on a
-missing report or figure, a router violation, an unrouted net, negative
-slack at either corner or a failed equivalence check."""
-
 import argparse
 import json
 import re
