@@ -831,6 +831,10 @@ out one macro of each type alone, between input and output registers, in
      - ``fakeram7_128x64``
      - 35%
      - 0
+   * - 7
+     - ``fakeram7_256x256``
+     - 10%
+     - 0
    * - 11
      - ``fakeregfile_128x64``
      - 9%
@@ -842,7 +846,9 @@ to its signal pins and its own VDD and VSS pins (metal spacing, end-of-line
 spacing and keep-out, corner spacing). The one-port macros carry the same
 pins and supply straps, but their M4 obstruction covers the whole outline,
 where the register file's leaves 0.1 um free along each pin edge. We take
-that gap to be what lets the router bring wires in beside the straps. The other ten types were not laid out alone. The
+that gap to be what lets the router bring wires in beside the straps. The ``fakeram7_256x256`` trial also met setup and hold at both corners
+(worst hold 8.8 ps at BC) and its routed netlist was proved equal to the
+harness RTL. The other types were not laid out alone. The
 ``fakeram7_256x32`` routed clean in the congestion control unit below.
 
 The RAM wrappers therefore use the ``fakeram7`` macros alone (see "RAMs").

@@ -353,9 +353,9 @@ Timing and layout
   (``make pnr-gate``) have therefore not been run. The macro count of about
   300 at 256 connections is worked out from the RAM sizes and the tiling
   rule, not read from a netlist.
-- Of the twelve macro types, only ``fakeram7_128x64`` (no violation),
-  ``fakeram7_256x32`` (inside the congestion control unit) and
-  ``fakeregfile_128x64`` have been laid out. The others are used without a
+- Of the twelve macro types, only ``fakeram7_128x64`` and
+  ``fakeram7_256x256`` (no violation each), ``fakeram7_256x32`` (inside the
+  congestion control unit) and ``fakeregfile_128x64`` have been laid out. The others are used without a
   layout trial.
 - A 1R1W array built from two banks holds twice its bits in macros, and its
   live-value table adds one flop per row: 31,040 flops at 256 connections
