@@ -25,7 +25,7 @@ module vtr_macro_harness #(
     output wire [     WIDTH-1:0] rdata
 );
 
-  // INPUT REGISTERS
+  // REGISTERS
   reg                   en_reg;
   reg                   we_reg;
   reg  [ADDR_WIDTH-1:0] addr_reg;
