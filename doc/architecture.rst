@@ -835,6 +835,10 @@ out one macro of each type alone, between input and output registers, in
      - ``fakeram7_256x256``
      - 10%
      - 0
+   * - 8
+     - ``fakeram7_2048x39``
+     - 3%
+     - 0
    * - 11
      - ``fakeregfile_128x64``
      - 9%
@@ -848,7 +852,11 @@ pins and supply straps, but their M4 obstruction covers the whole outline,
 where the register file's leaves 0.1 um free along each pin edge. We take
 that gap to be what lets the router bring wires in beside the straps. The ``fakeram7_256x256`` trial also met setup and hold at both corners
 (worst hold 8.8 ps at BC) and its routed netlist was proved equal to the
-harness RTL. The other types were not laid out alone. The
+harness RTL. The ``fakeram7_2048x39`` trial was proved equal too, but
+missed hold at BC by 1.7 ps on a path from a register into the macro's
+write data, whose hold time is 50 ps. The resizer repairs hold with no
+margin, and routing took the last picoseconds back. The other types were
+not laid out alone. The
 ``fakeram7_256x32`` routed clean in the congestion control unit below.
 
 The RAM wrappers therefore use the ``fakeram7`` macros alone (see "RAMs").

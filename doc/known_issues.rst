@@ -353,9 +353,19 @@ Timing and layout
   (``make pnr-gate``) have therefore not been run. The macro count of about
   300 at 256 connections is worked out from the RAM sizes and the tiling
   rule, not read from a netlist.
-- Of the twelve macro types, only ``fakeram7_128x64`` and
-  ``fakeram7_256x256`` (no violation each), ``fakeram7_256x32`` (inside the
-  congestion control unit) and ``fakeregfile_128x64`` have been laid out. The others are used without a
+- Of the twelve macro types, only ``fakeram7_128x64``,
+  ``fakeram7_256x256`` and ``fakeram7_2048x39`` (no violation each),
+  ``fakeram7_256x32`` (inside the congestion control unit) and
+  ``fakeregfile_128x64`` have been laid out.
+- The ``fakeram7_2048x39`` harness layout misses hold at BC by 1.7 ps, from
+  a register into the macro's write data (``make pnr TOP=vtr_macro_harness
+  RTL_FILELIST=syn/harness/harness.f
+  RTL_TOP_FILE=syn/harness/vtr_macro_harness.v PNR_PARAMS=MACRO_TYPE=8
+  SDC=syn/unit_ports.sdc CORE_UTILIZATION=3 PNR_DIR=build/pnr-h8``). Hold
+  is repaired with no margin, and the routed parasitics took the last
+  picoseconds back. A hold margin in the config (``HOLD_SLACK_MARGIN``) is
+  the likely cure but has not been tried, because it would change the
+  congestion control unit's layout, which there was no time to redo. The others are used without a
   layout trial.
 - A 1R1W array built from two banks holds twice its bits in macros, and its
   live-value table adds one flop per row: 31,040 flops at 256 connections
