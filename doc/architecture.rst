@@ -827,6 +827,10 @@ out one macro of each type alone, between input and output registers, in
      - Macro
      - Utilization
      - Router violations
+   * - 3
+     - ``fakeram7_64x256``
+     - 19%
+     - 0
    * - 4
      - ``fakeram7_128x64``
      - 35%
@@ -850,9 +854,9 @@ to its signal pins and its own VDD and VSS pins (metal spacing, end-of-line
 spacing and keep-out, corner spacing). The one-port macros carry the same
 pins and supply straps, but their M4 obstruction covers the whole outline,
 where the register file's leaves 0.1 um free along each pin edge. We take
-that gap to be what lets the router bring wires in beside the straps. The ``fakeram7_256x256`` trial also met setup and hold at both corners
-(worst hold 8.8 ps at BC) and its routed netlist was proved equal to the
-harness RTL. The ``fakeram7_2048x39`` trial was proved equal too, but
+that gap to be what lets the router bring wires in beside the straps. The ``fakeram7_64x256`` and ``fakeram7_256x256`` trials also met setup and
+hold at both corners (worst hold 4.9 ps and 8.8 ps at BC) and their routed
+netlists were proved equal to the harness RTL. The ``fakeram7_2048x39`` trial was proved equal too, but
 missed hold at BC by 1.7 ps on a path from a register into the macro's
 write data, whose hold time is 50 ps. The resizer repairs hold with no
 margin, and routing took the last picoseconds back. The other types were

@@ -353,7 +353,7 @@ Timing and layout
   (``make pnr-gate``) have therefore not been run. The macro count of about
   300 at 256 connections is worked out from the RAM sizes and the tiling
   rule, not read from a netlist.
-- Of the twelve macro types, only ``fakeram7_128x64``,
+- Of the twelve macro types, only ``fakeram7_64x256``, ``fakeram7_128x64``,
   ``fakeram7_256x256`` and ``fakeram7_2048x39`` (no violation each),
   ``fakeram7_256x32`` (inside the congestion control unit) and
   ``fakeregfile_128x64`` have been laid out.
