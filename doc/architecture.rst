@@ -826,42 +826,63 @@ out one macro of each type alone, between input and output registers, in
    * - Type
      - Macro
      - Utilization
+     - Cells after layout
      - Router violations
+     - Setup slack WC, BC (ps)
+     - Hold slack WC, BC (ps)
    * - 3
      - ``fakeram7_64x256``
      - 19%
+     - 5,538
      - 0
+     - 2,079.9, 2,203.3
+     - 52.6, 4.9
    * - 4
      - ``fakeram7_128x64``
      - 35%
+     - 995
      - 0
+     - 2,118.8, 2,232.7
+     - -115.5, -78.3
    * - 7
      - ``fakeram7_256x256``
      - 10%
+     - 7,201
      - 0
+     - 2,048.8, 2,187.5
+     - 36.5, 8.8
    * - 8
      - ``fakeram7_2048x39``
      - 3%
+     - 12,153
      - 0
+     - 1,991.9, 2,160.2
+     - 69.1, -1.7
    * - 11
      - ``fakeregfile_128x64``
      - 9%
-     - 232, 178, 137, 208, 183 and 318 after the first six rounds; stopped
+     - not finished
+     - 232, 178, 137, 208, 183 and 318 in the first six rounds
+     - not reached
+     - not reached
 
-The violations of the register file are the ones seen in the unit
-layouts: 314 of the 318 lie on M4 at the macro's pin edge, between the wires
+The violations of the register file are the ones seen in the unit layouts.
+Of the last 318, 314 lie on M4 at the macro's pin edge, between the wires
 to its signal pins and its own VDD and VSS pins (metal spacing, end-of-line
-spacing and keep-out, corner spacing). The one-port macros carry the same
-pins and supply straps, but their M4 obstruction covers the whole outline,
-where the register file's leaves 0.1 um free along each pin edge. We take
-that gap to be what lets the router bring wires in beside the straps. The ``fakeram7_64x256`` and ``fakeram7_256x256`` trials also met setup and
-hold at both corners (worst hold 4.9 ps and 8.8 ps at BC) and their routed
-netlists were proved equal to the harness RTL. The ``fakeram7_2048x39`` trial was proved equal too, but
-missed hold at BC by 1.7 ps on a path from a register into the macro's
-write data, whose hold time is 50 ps. The resizer repairs hold with no
-margin, and routing took the last picoseconds back. The other types were
-not laid out alone. The
-``fakeram7_256x32`` routed clean in the congestion control unit below.
+spacing and keep-out, corner spacing). We stopped that run after six rounds
+of the router. The one-port macros carry the same pins and supply straps,
+but their M4 obstruction covers the whole outline, where the register
+file's leaves 0.1 um free along each pin edge. We take that gap to be what
+lets the router bring wires in beside the straps.
+
+Every one-port trial was proved equal to the harness RTL. The
+``fakeram7_128x64`` trial ran before the second hold repair was added, and
+misses hold at its input ports. The ``fakeram7_2048x39`` trial misses hold
+at BC by 1.7 ps on a path from a register into the macro's write data,
+whose hold time is 50 ps. The resizer repairs hold with no margin, and the
+routed parasitics took the last picoseconds back. The other types were not
+laid out alone, and the ``fakeram7_256x32`` routed clean in the congestion
+control unit below.
 
 The RAM wrappers therefore use the ``fakeram7`` macros alone (see "RAMs").
 At 256 connections that gives about 300 macros (counted from the RTL's RAM
