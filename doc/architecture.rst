@@ -844,6 +844,13 @@ out one macro of each type alone, between input and output registers, in
      - 0
      - 2,118.8, 2,232.7
      - -115.5, -78.3
+   * - 6
+     - ``fakeram7_256x34``
+     - 7%
+     - 1,916
+     - 0
+     - 2,080.7, 2,213.5
+     - 42.2, 8.7
    * - 7
      - ``fakeram7_256x256``
      - 10%
