@@ -844,6 +844,13 @@ out one macro of each type alone, between input and output registers, in
      - 0
      - 2,118.8, 2,232.7
      - -115.5, -78.3
+   * - 5
+     - ``fakeram7_256x32``
+     - 7%
+     - 1,893
+     - 0
+     - 2,088.8, 2,220.0
+     - 78.3, 9.1
    * - 6
      - ``fakeram7_256x34``
      - 7%
@@ -888,8 +895,7 @@ misses hold at its input ports. The ``fakeram7_2048x39`` trial misses hold
 at BC by 1.7 ps on a path from a register into the macro's write data,
 whose hold time is 50 ps. The resizer repairs hold with no margin, and the
 routed parasitics took the last picoseconds back. The other types were not
-laid out alone, and the ``fakeram7_256x32`` routed clean in the congestion
-control unit below.
+laid out alone.
 
 The RAM wrappers therefore use the ``fakeram7`` macros alone (see "RAMs").
 At 256 connections that gives about 300 macros (counted from the RTL's RAM

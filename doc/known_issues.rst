@@ -354,10 +354,9 @@ Timing and layout
   300 at 256 connections is worked out from the RAM sizes and the tiling
   rule, not read from a netlist.
 - Of the twelve macro types, only ``fakeram7_64x256``, ``fakeram7_128x64``,
-  ``fakeram7_256x34``, ``fakeram7_256x256`` and ``fakeram7_2048x39`` (no
-  violation each),
-  ``fakeram7_256x32`` (inside the congestion control unit) and
-  ``fakeregfile_128x64`` have been laid out.
+  ``fakeram7_256x32``, ``fakeram7_256x34``, ``fakeram7_256x256`` and
+  ``fakeram7_2048x39`` (no violation each) and ``fakeregfile_128x64`` have
+  been laid out alone.
 - The ``fakeram7_2048x39`` harness layout misses hold at BC by 1.7 ps, from
   a register into the macro's write data (``make pnr TOP=vtr_macro_harness
   RTL_FILELIST=syn/harness/harness.f
