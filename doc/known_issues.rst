@@ -349,14 +349,16 @@ Timing and layout
 - The whole block at 256 connections was not laid out with the new RAMs, and
   its synthesis at that size was stopped by the one-hour limit of ``make
   synth`` on a loaded machine (317 s of processor time in that hour), so
-  there is no netlist of the whole design with these RAMs. The gate-level smoke test and the run from X
-  (``make pnr-gate``) have therefore not been run. The macro count of about
+  there is no netlist of the whole design with these RAMs. The gate-level
+  smoke test and the run from X (``make pnr-gate``) have therefore not been
+  run. The macro count of about
   300 at 256 connections is worked out from the RAM sizes and the tiling
   rule, not read from a netlist.
 - Of the twelve macro types, only ``fakeram7_64x256``, ``fakeram7_128x64``,
   ``fakeram7_256x32``, ``fakeram7_256x34``, ``fakeram7_256x256`` and
   ``fakeram7_2048x39`` (no violation each) and ``fakeregfile_128x64`` have
-  been laid out alone.
+  been laid out alone. The other one-port types (64 x 21, 64 x 25 and
+  64 x 28) are used without a layout trial.
 - The ``fakeram7_2048x39`` harness layout misses hold at BC by 1.7 ps, from
   a register into the macro's write data (``make pnr TOP=vtr_macro_harness
   RTL_FILELIST=syn/harness/harness.f
@@ -365,8 +367,7 @@ Timing and layout
   is repaired with no margin, and the routed parasitics took the last
   picoseconds back. A hold margin in the config (``HOLD_SLACK_MARGIN``) is
   the likely cure but has not been tried, because it would change the
-  congestion control unit's layout, which there was no time to redo. The others are used without a
-  layout trial.
+  congestion control unit's layout, which has not been redone.
 - A 1R1W array built from two banks holds twice its bits in macros, and its
   live-value table adds one flop per row: 31,040 flops at 256 connections
   and 122,944 at full size. The table read sits in front of the bank
