@@ -2,7 +2,14 @@
 # The clock tree delays every capture flop past the 30 ps minimum input
 # delay, so each input port needs hold buffers. The resizer stops at a buffer
 # limit of a fifth of the instances, which a block with many ports reaches
-# first, so hold is repaired again here with a higher limit.
-repair_timing -hold -hold_margin 0 -max_buffer_percent 60 -verbose
+# first, so hold is repaired again here with a higher limit. Reaching that
+# limit too is not an error here, because the final report still fails a
+# layout that misses hold.
+if {[catch {repair_timing -hold -hold_margin 0 -max_buffer_percent 60 -verbose} message]} {
+  if {![string match "*RSZ-0060*" $message]} {
+    error $message
+  }
+  puts "hold repair stopped at the buffer limit: $message"
+}
 detailed_placement
 check_placement -verbose
