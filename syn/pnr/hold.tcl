@@ -6,7 +6,7 @@
 # limit too is not an error here, because the final report still fails a
 # layout that misses hold.
 if {[catch {repair_timing -hold -hold_margin 0 -max_buffer_percent 60 -verbose} message]} {
-  if {![string match "*RSZ-0060*" $message]} {
+  if {![string match "*RSZ-0060*" $message] && ![string match "*Max buffer count*" $message]} {
     error $message
   }
   puts "hold repair stopped at the buffer limit: $message"
