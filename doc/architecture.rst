@@ -830,6 +830,13 @@ out one macro of each type alone, between input and output registers, in
      - Router violations
      - Setup slack WC, BC (ps)
      - Hold slack WC, BC (ps)
+   * - 1
+     - ``fakeram7_64x25``
+     - 25%
+     - 671
+     - 0
+     - 2,111.9, 2,230.0
+     - 62.2, 10.0
    * - 3
      - ``fakeram7_64x256``
      - 19%
