@@ -830,6 +830,13 @@ out one macro of each type alone, between input and output registers, in
      - Router violations
      - Setup slack WC, BC (ps)
      - Hold slack WC, BC (ps)
+   * - 0
+     - ``fakeram7_64x21``
+     - 23%
+     - 621
+     - 0
+     - 2,100.4, 2,227.1
+     - 59.1, 13.3
    * - 1
      - ``fakeram7_64x25``
      - 25%
