@@ -844,6 +844,13 @@ out one macro of each type alone, between input and output registers, in
      - 0
      - 2,111.9, 2,230.0
      - 62.2, 10.0
+   * - 2
+     - ``fakeram7_64x28``
+     - 26%
+     - 744
+     - 0
+     - 2,106.3, 2,227.5
+     - 66.2, 9.2
    * - 3
      - ``fakeram7_64x256``
      - 19%
@@ -908,8 +915,8 @@ Every one-port trial was proved equal to the harness RTL. The
 misses hold at its input ports. The ``fakeram7_2048x39`` trial misses hold
 at BC by 1.7 ps on a path from a register into the macro's write data,
 whose hold time is 50 ps. The resizer repairs hold with no margin, and the
-routed parasitics took the last picoseconds back. The other types were not
-laid out alone.
+routed parasitics took the last picoseconds back. The two smaller register
+files were not laid out alone.
 
 The RAM wrappers therefore use the ``fakeram7`` macros alone (see "RAMs").
 At 256 connections that gives about 300 macros (counted from the RTL's RAM
