@@ -354,9 +354,9 @@ Timing and layout
   run. The macro count of about
   300 at 256 connections is worked out from the RAM sizes and the tiling
   rule, not read from a netlist.
-- Every one-port macro type routed clean alone in the harness, and so did
-  none of the register-file trials. Only ``fakeregfile_128x64`` was laid
-  out; the two smaller register files have no trial. The first trial of
+- Every one-port macro type routed clean alone in the harness. Of the
+  register files only ``fakeregfile_128x64`` was laid out, and it did not
+  route clean. The two smaller ones have no trial. The first trial of
   ``fakeram7_64x28`` stopped in the clock tree step, when the second hold
   repair reached its buffer limit in a harness of more ports than cells.
   The hook now lets that stop pass to the final report, and the rerun met
