@@ -58,6 +58,8 @@ SYNTH_UNITS_DIR ?= $(BUILD)/synth
 PNR_DIR         ?= $(BUILD)/pnr
 PNR_PARAMS      ?= CONN_COUNT=256
 PNR_TIMEOUT     ?= 7200
+PNR_RESULTS      = $(PNR_DIR)/flow/results/asap7/vtr/base
+SYNTH_STAGES    ?=
 
 # MUTANTS AND PROOFS
 MUTANT_TABLE    ?= dv/mutants/mutants.tsv
@@ -79,10 +81,10 @@ CI_COVERAGE_TIMEOUT ?= 900
 CI_FORMAL_TIMEOUT   ?= 3900
 CI_MUTANTS_TIMEOUT  ?= 3600
 
-.PHONY: help lint test measure coverage elab synth synth-units mutants model formal regress pnr ci clean tool-versions
+.PHONY: help lint test measure coverage elab synth synth-units mutants model formal regress pnr pnr-check pnr-gate ci clean tool-versions
 
 help:
-	@echo "targets: lint test measure coverage elab synth synth-units mutants model formal regress pnr ci clean"
+	@echo "targets: lint test measure coverage elab synth synth-units mutants model formal regress pnr pnr-check pnr-gate ci clean"
 	@echo "options: T=<test regex> SIM=verilator|sim|all JOBS=<n> COVERAGE=0|1"
 
 # A check prints exactly one PASS or FAIL line, and on failure the end of its log.
@@ -174,7 +176,8 @@ formal:
 # The layout takes its own synthesis at the reduced size, then the stock flow with
 # the router as its OpenROAD. TOP and SDC choose a unit and its constraints.
 pnr:
-	@$(MAKE) --no-print-directory synth SYNTH_DIR=$(PNR_DIR)/synth SYNTH_PARAMS="$(PNR_PARAMS)"
+	@$(MAKE) --no-print-directory synth SYNTH_DIR=$(PNR_DIR)/synth SYNTH_PARAMS="$(PNR_PARAMS)" \
+	  SYNTH_STAGES=$(PNR_DIR)/synth/stages
 	timeout $(PNR_TIMEOUT) $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow \
@@ -184,6 +187,31 @@ pnr:
 	  SDC_FILE=$(CURDIR)/$(SDC) \
 	  OPENROAD_EXE=$(OPENROAD_EXE) \
 	  NUM_CORES=$(JOBS)
+	@$(MAKE) --no-print-directory pnr-check
+
+# The routed netlist against the RTL, then the figures of the layout
+pnr-check:
+	@$(call check,equivalence $(TOP) $(PNR_PARAMS),$(PNR_DIR)/equiv.log,$(EQUIV_HOOK) \
+	  --top $(TOP) --filelist $(RTL_FILELIST) --defines "$(SYNTH_DEFINES)" --params "$(PNR_PARAMS)" \
+	  --libs "$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" --netlist $(PNR_RESULTS)/6_final.v \
+	  --stages $(PNR_DIR)/synth/stages --dir $(PNR_DIR)/equiv); \
+	$(PYTHON) syn/pnr/summary.py $(PNR_DIR)
+
+# The whole design's netlist at 256 connections runs the smoke test from X, under
+# a shell that keeps the RTL's parameters and asserts that every control output
+# is known after reset. The bench is the RTL bench's filelist without the RTL.
+GATE_DIR   ?= $(PNR_DIR)/gate
+GATE_CELLS  = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
+              $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+pnr-gate:
+	@mkdir -p $(GATE_DIR); \
+	sed 's/^module vtr_top *(/module vtr_top_netlist (/' $(PNR_DIR)/synth/vtr_top.v > $(GATE_DIR)/netlist.v; \
+	{ grep -v 'rtl/vtr.f' dv/top/vtr_top_tb.f; echo "-f dv/top_gate/vtr_top_gate.f"; \
+	  echo "$(GATE_DIR)/netlist.v"; for cells in $(GATE_CELLS); do echo "-v $$cells"; done; } \
+	  > $(GATE_DIR)/gate.f; \
+	$(call check,gate-level top_smoke,$(GATE_DIR)/top_smoke.log,$(SIM_HOOK) --filelist $(GATE_DIR)/gate.f \
+	  --top vtr_top_tb --seed 1 --param CONN_COUNT=256 --c dv/dpi/vtr_crc_dpi.c --netlist -- +test=top_smoke)
 
 # CI runs every step, whatever another gave, and prints each step's checks and its
 # STEP line together when it ends. The test step starts first, because its top-level
