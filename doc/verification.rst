@@ -749,8 +749,16 @@ The runner now starts the shortest rows first. We stopped it after about 90 minu
 unit rows, with these failures:
 
 - ``ctx_store_random_few`` seed 24: ``FAIL cycle 4513: client 2 lock rec
-  2 conn 2 data ..., expected ...``, 77 data mismatches against the
-  record model in all.
+  2 conn 2 data ..., expected ...``. This was the only data mismatch. The
+  77 of the summary line are generation mismatches, which the line now
+  calls so. The fault was in the bench's model, which expected a lock
+  refused for its generation to return the record as it stood when the
+  answer was taken. Such a lock holds nothing, and here another client
+  locked and wrote back the record while the refused answer waited behind
+  response backpressure. The store returned the record as it stood when
+  the lock took effect, which is the order of acceptance that the store's
+  rules give, and the model now takes that value (see
+  :doc:`arch/ctx_store`).
 - ``csr_commands`` seed 32: ``FAIL at 233710: the bucket fill did not end
   as planned``.
 - ``gap_tracker_ranges2`` seeds 22, 32 and 37: ``FAIL traffic missed a
@@ -763,7 +771,7 @@ unit rows, with these failures:
   load until they are run again.
 - ``wq_fetch_rate`` failed on every seed, as listed.
 
-None of these has been traced. No top-level row had been reached.
+The others have not been traced. No top-level row had been reached.
 
 Mutants
 -------

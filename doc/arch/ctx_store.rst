@@ -63,8 +63,11 @@ lock of a requester or responder record compares with the generation copy,
 a RAM of one generation per connection that every configuration write
 updates in stage L. A
 lock answered with the mismatch flag holds no lock, so its client must not
-write it back. Writebacks and releases do not check the generation, because
-the lock they end was granted under a matching one.
+write it back. Its data is the record as it stood when the lock took
+effect, and another client can lock and write back the record before this
+answer is taken from the response port. Writebacks and releases do not
+check the generation, because the lock they end was granted under a
+matching one.
 
 A lock on a configuration record, and a release of one, are not allowed. The
 store treats the first as a configuration snapshot and the second as no
@@ -526,8 +529,11 @@ The unit bench (``vtr_ctx_store_tb``) runs several clients against a
 reference model of the three record types, with random response
 backpressure and random initial state. The model updates a record when its
 writeback is accepted, answers a snapshot with the record as it stood at
-acceptance, and answers a lock with the record as it stands when the
-response is taken. It also tracks the holder of every lock. The tests are
+acceptance, and answers a held lock with the record as it stands when the
+response is taken. A lock answered with the mismatch flag holds nothing, so
+the model takes any value the record held between the lock's acceptance
+and its response, because a lock that parked takes effect later than its
+acceptance. It also tracks the holder of every lock. The tests are
 listed below.
 
 .. list-table::

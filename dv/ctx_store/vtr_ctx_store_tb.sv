@@ -112,11 +112,21 @@ module vtr_ctx_store_tb;
     bit                gen_ok;
     bit                cfg_changed;
     longint            accepted;
+    longint            writes_seen;  // record writebacks accepted before this request
   } expect_t;
+
+  typedef struct {
+    int                rec;
+    int                conn;
+    logic [DATA_W-1:0] data;
+    longint            order;
+  } write_t;
 
   logic [DATA_W-1:0] model[3][CONN_COUNT];
   int holder[3][CONN_COUNT];
   expect_t expected[CLIENT_COUNT][$];
+  write_t write_log[$];  // record writebacks that a pending lock may still see
+  longint write_count;
   int errors;
   int responses;
   int locks_granted;
@@ -128,6 +138,7 @@ module vtr_ctx_store_tb;
   int park_count;
   int evict_count;
   int undo_count;
+  int overtaken_count;  // refused locks whose record was written back before the answer
   int config_count;  // configuration snapshots accepted
   int config_beside_write;  // snapshots accepted with a write of their record
 
@@ -158,6 +169,7 @@ module vtr_ctx_store_tb;
       end
     end
     held_count = 0;
+    write_log.delete();
     for (int c = 0; c < CLIENT_COUNT; c++) begin
       expected[c].delete();
       lock_done_flag[c] = 0;
@@ -168,6 +180,34 @@ module vtr_ctx_store_tb;
   task automatic fail(string message);
     errors++;
     $display("FAIL cycle %0d: %s", cycle, message);
+  endtask
+
+  // A lock answered with the mismatch flag holds no lock, so another client
+  // can write the record back before the answer is taken. Its answer is then
+  // any value the record held between acceptance and that moment.
+  function automatic bit written_since(expect_t entry, logic [DATA_W-1:0] data);
+    foreach (write_log[index]) begin
+      if (write_log[index].order > entry.writes_seen && write_log[index].rec == entry.rec &&
+          write_log[index].conn == entry.conn && write_log[index].data === data) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic trim_write_log();
+    longint oldest;
+    oldest = write_count;
+    for (int c = 0; c < CLIENT_COUNT; c++) begin
+      foreach (expected[c][index]) begin
+        if (expected[c][index].writes_seen < oldest) begin
+          oldest = expected[c][index].writes_seen;
+        end
+      end
+    end
+    while (write_log.size() != 0 && write_log[0].order <= oldest) begin
+      void'(write_log.pop_front());
+    end
   endtask
 
   task automatic check_response(int c);
@@ -185,9 +225,16 @@ module vtr_ctx_store_tb;
     end
     entry = expected[c].pop_front();
 
-    // A lock returns the value after the last writeback, which can only come
-    // from the previous holder, so the model as it stands now is the answer.
+    // A held lock returns the value after the last writeback, which can only
+    // come from the previous holder, so the model as it stands now is the
+    // answer. A lock refused for its generation holds nothing.
     want  = (entry.op == OP_LOCK) ? model[entry.rec][entry.conn] : entry.snapshot;
+    if (entry.op == OP_LOCK && mismatch === 1'b1) begin
+      want = (data !== entry.snapshot && written_since(entry, data)) ? data : entry.snapshot;
+      if (data !== model[entry.rec][entry.conn]) begin
+        overtaken_count++;
+      end
+    end
     if (data !== want) begin
       fail($sformatf(
            "client %0d %s rec %0d conn %0d data %h, expected %h",
@@ -195,7 +242,7 @@ module vtr_ctx_store_tb;
            entry.op == OP_LOCK ? "lock" : "snapshot",
            entry.rec,
            entry.conn,
-           data ^ want,
+           data,
            want
            ));
     end
@@ -233,6 +280,7 @@ module vtr_ctx_store_tb;
       lock_held_flag[c]      = !mismatch;
       lock_response_cycle[c] = cycle;
     end
+    trim_write_log();
   endtask
 
   task automatic apply_request(int c);
@@ -253,6 +301,7 @@ module vtr_ctx_store_tb;
         entry.gen_ok      = (req_gen[c] == model_gen(conn));
         entry.cfg_changed = 0;
         entry.accepted    = cycle;
+        entry.writes_seen = write_count;
         expected[c].push_back(entry);
       end
       OP_WRITEBACK: begin
@@ -273,6 +322,8 @@ module vtr_ctx_store_tb;
           model[rec][conn]  = req_data[c] & record_mask(rec);
           holder[rec][conn] = -1;
           held_count--;
+          write_count++;
+          write_log.push_back('{rec, conn, model[rec][conn], write_count});
         end
       end
       default: begin
@@ -971,6 +1022,8 @@ module vtr_ctx_store_tb;
     park_count           = 0;
     evict_count          = 0;
     undo_count           = 0;
+    overtaken_count      = 0;
+    write_count          = 0;
     config_count         = 0;
     config_beside_write  = 0;
     creates              = 0;
@@ -1026,10 +1079,11 @@ module vtr_ctx_store_tb;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
-    $display("responses %0d, locks %0d, mismatches %0d, parks %0d, evictions %0d, undos %0d",
+    $display("responses %0d, locks %0d, gen mismatches %0d, parks %0d, evictions %0d, undos %0d",
              responses, locks_granted, mismatches, park_count, evict_count, undo_count);
     $display("bypasses: cache %0d, record SRAM %0d; creates %0d, resets %0d", bypass_count,
              sram_bypass_count, creates, reset_count);
+    $display("refused locks overtaken by a writeback %0d", overtaken_count);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
