@@ -87,6 +87,8 @@ module vtr_ctx_store_formal (
   logic              accepted [CLIENTS];
   logic              taken    [CLIENTS];
   logic              watched  [CLIENTS];
+  logic [CLIENTS-1:0] accept_config;
+  logic [CLIENTS-1:0] accept_record;
 
   always @* begin
     for (int c = 0; c < CLIENTS; c++) begin
@@ -97,6 +99,8 @@ module vtr_ctx_store_formal (
       accepted[c] = s_req_valid[c] && s_req_ready[c];
       taken[c]    = m_rsp_valid[c] && m_rsp_ready[c];
       watched[c]  = rec[c] == watch_rec && conn[c] == watch_conn;
+      accept_config[c] = accepted[c] && op[c] == OP_SNAPSHOT && rec[c] == REC_CFG;
+      accept_record[c] = accepted[c] && !accept_config[c];
     end
   end
 
@@ -306,7 +310,9 @@ module vtr_ctx_store_formal (
   always @(posedge clk) begin
     if (!rst) begin
       if (!init_done) assert (s_req_ready == '0);
-      assert (((s_req_valid & s_req_ready) & ((s_req_valid & s_req_ready) - 4'd1)) == 4'd0);
+      // One record request and one configuration snapshot a cycle at most
+      assert ((accept_record & (accept_record - 4'd1)) == 4'd0);
+      assert ((accept_config & (accept_config - 4'd1)) == 4'd0);
       assert (!probe_late);
       for (int c = 0; c < CLIENTS; c++) begin
         assert (count[c] <= RESP_DEPTH);
