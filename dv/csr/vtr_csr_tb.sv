@@ -1284,14 +1284,18 @@ module vtr_csr_tb;
   // SCENARIOS
   // ==========================================================================
 
-  // Three CQs first, so most creates get past the CQ check
-  task automatic create_cqs();
+  // Three CQs first, so most creates get past the CQ check. The bucket fill
+  // needs every one of them, so it repeats a create that the completion unit
+  // refused (cmp_inject) until the CQ exists.
+  task automatic create_cqs(bit every = 0);
     for (int cq = 0; cq < 3; cq++) begin
       args_t args = random_args(8'h20);
       args[0] = {2'd0, 6'(cq), 4'd0, 4'd4, 6'd0, 10'(cq)};
       args[1] = 32'h0;
       args[3] = 32'h0001_0001;
       if (!m_cq[cq]) run_command(8'h20, args);
+      for (int attempt = 0; attempt < 8 && every && !m_cq[cq]; attempt++)
+        run_command(8'h20, args);
     end
   endtask
 
@@ -1319,7 +1323,7 @@ module vtr_csr_tb;
   // Four numbers fill one bucket, a fifth finds it full and a repeated
   // number is in use.
   task automatic fill_bucket();
-    create_cqs();
+    create_cqs(1);
     for (int conn = 0; conn < 6; conn++) begin
       if (m_state[conn] != 0) begin
         args_t args = random_args(8'h03, 0);
@@ -1482,15 +1486,18 @@ module vtr_csr_tb;
     end
 
     // An unknown opcode is a bad argument, and an argument written while a
-    // command is busy is refused.
+    // command is busy is refused. The units hold ready low until busy has
+    // been read, because the query needs only one context read and could
+    // otherwise end first.
     args = '{default: 0};
     drv.command_expect(8'h55, args, 0, 8'd1, results);
-    ready_percent = 2;
+    ready_percent = 0;
     drv.write_reg(A_CMD_ARG0, 32'd1);
     drv.write_reg(A_CMD_OPCODE, 32'h04);
     drv.write_expect(A_CMD_ARG0, 32'd2, 2'b10);
     drv.write_expect(A_CMD_OPCODE, 32'h04, 2'b10);
     drv.read_expect(A_CMD_STATUS, 32'h80000400, 32'hFFFFFF00);
+    ready_percent = 2;
     do drv.read_reg(A_CMD_STATUS, value); while (value[31]);
     if (value[7:0] != 8'd3) fail($sformatf("query of a free connection returned %0d", value[7:0]));
     drv.read_expect(A_CMD_ARG0, 32'd1, 32'hFFFFFFFF);
