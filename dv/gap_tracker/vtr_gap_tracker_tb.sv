@@ -652,6 +652,27 @@ module vtr_gap_tracker_tb;
     wait_drained();
   endtask
 
+  // PSN WRAP
+  // Random traffic crosses the wrap only where a connection starts close to it
+  // and then gets enough of its packets through, which two ranges often
+  // prevent. One connection is created a few PSNs short of the wrap and driven
+  // across it with the same loss, duplicates and aborts.
+  task automatic run_wrap();
+    int          conn = $urandom_range(0, active_count - 1);
+    int unsigned psn = PSN_MASK - $urandom_range(0, 7);
+    int          wraps_before = count_wrap;
+    send_command(1'b1, conn, 0);
+    send_command(1'b0, conn, psn);
+    sender_reset(conn, psn);
+    for (int op = 0; op < 1000 && count_wrap == wraps_before; op++) begin
+      send_lookup(conn, pick_psn(conn));
+      if ($urandom_range(0, 3) == 0) begin
+        repeat ($urandom_range(1, 8)) @(negedge clk);
+      end
+    end
+    wait_drained();
+  endtask
+
   // WATCHDOG
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -706,6 +727,7 @@ module vtr_gap_tracker_tb;
       run_rate_check();
     end else begin
       run_traffic(op_count);
+      run_wrap();
     end
 
     $display("verdicts: accept %0d duplicate %0d window %0d no-range %0d", count_code[0],
