@@ -136,10 +136,10 @@ Missed targets
   ``dv/coverage_exclusions.tsv``.
 - The seed sweep (``make regress``, 3,247 seeds of 66 unit rows before it
   was stopped) failed ``ctx_store_random_few`` seed 24 (77 lock data
-  mismatches against the record model), ``csr_commands`` seed 32 (the
-  bucket fill did not end as planned) and ``gap_tracker_ranges2`` seeds
-  22, 32 and 37 (the traffic missed one of the bench's scenarios). None has
-  been traced (see :doc:`verification`).
+  mismatches against the record model), which has not been traced (see
+  :doc:`verification`). Its failures of ``csr_commands`` and
+  ``gap_tracker_ranges2`` were faults of the benches' stimulus and are
+  fixed.
 - CI at half an hour: the one ``.ci/run`` with coverage, formal and
   mutants, on the shared machine at a load average of 100 to 130, closed
   with 10 passed and 71 failed, almost all of them time-outs (see
@@ -261,6 +261,15 @@ Units
 - ``vtr_csr``: the default arm of the table sequencer's decode cannot be
   reached, because the dispatch finishes unknown opcodes itself, so its
   lines stay uncovered.
+- The register block bench draws its stimulus and its unit models' ready
+  and delays from one generator (``rng``), and the models draw on the same
+  clock edge at which the stimulus resumes. The two simulators order those
+  draws differently, so a seed gives other traffic in each, and a failing
+  seed reproduces only in the simulator that found it. ``csr_commands``
+  seed 32 passed in Verilator before its fix for that reason, and its
+  traffic parted from the team simulator's at the third command. A
+  generator of their own for the unit models would give one traffic in
+  both, and would change the traffic of every committed seed.
 - ``vtr_ctx_store`` takes one record request per cycle and, beside it, one
   configuration snapshot per cycle. A locked read-modify-write (lock and
   writeback) therefore still costs two record turns, and the record

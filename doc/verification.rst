@@ -752,18 +752,36 @@ unit rows, with these failures:
   2 conn 2 data ..., expected ...``, 77 data mismatches against the
   record model in all.
 - ``csr_commands`` seed 32: ``FAIL at 233710: the bucket fill did not end
-  as planned``.
+  as planned``. The fill creates the three CQs it needs first, and the
+  completion unit model refused the create of CQ 2 (its random refusal of
+  one CQ command in ten), so every connection create of the fill ended
+  with error 3 and the bucket never filled. The fill now repeats a refused
+  CQ create until the CQ exists. Seeds 1 to 60 of the register block's rows
+  then found ``csr_registers`` seeds 54 and 56 (``register 01c4 reads
+  00000403, expected 80000400``). The bench reads busy after starting a
+  query that needs one context read, with the units' ready at 2%, and the
+  query had already ended. The units now hold ready low until busy has
+  been read.
 - ``gap_tracker_ranges2`` seeds 22, 32 and 37: ``FAIL traffic missed a
   basic case``, the bench's own check that the random traffic reached
   every scenario it counts (accept, duplicate, range opened and closed,
-  abort, PSN wrap, query, stale), with no data mismatch reported.
+  abort, PSN wrap, query, stale), with no data mismatch reported. The case
+  missed was the PSN wrap. A connection crosses it only if it starts within
+  150 PSNs of the wrap and gets that far before it is created again, and
+  with two ranges at 20% loss some seeds have no such connection. Every
+  run of the bench but the rate check now ends with a directed phase that
+  creates one connection at most 8 PSNs short of the wrap and drives it
+  across.
 - ``pacer_small_rates`` seeds 1, 2 and 3: killed at the 240 s limit with no
   output. They were the first runs of the sweep, at the peak of the load,
   and the other 47 seeds passed in 28 to 143 s, so we take them for the
   load until they are run again.
 - ``wq_fetch_rate`` failed on every seed, as listed.
 
-None of these has been traced. No top-level row had been reached.
+The ``csr_commands`` and ``gap_tracker_ranges2`` failures were faults of
+the benches' stimulus, fixed as above, and their seeds are now rows of the
+manifests. The others have not been traced. No top-level row had been
+reached.
 
 Mutants
 -------

@@ -503,7 +503,9 @@ Scenario        Checks
                 create
 ``commands``    300 random commands with argument faults, error reports and
                 doorbells between and during commands, the destroy wait on
-                read tags, events and the two internal counters
+                read tags, events and the two internal counters, then one
+                hash bucket filled, a create into it when full and a
+                repeated number
 ``stats``       every counter and bin under random increments, the carry
                 into the upper half, clear, event overflow and the event
                 interrupt

@@ -367,6 +367,10 @@ tests are:
      - 4,096 connections, 8 ranges
      - the default size, traffic on 256 of them
 
+Every test but ``gap_tracker_rate`` ends by creating one connection at most 8
+PSNs short of the wrap and driving it across with the same loss, because
+random traffic reaches the wrap only on connections created close to it.
+
 Formal proof
 ------------
 
