@@ -147,7 +147,7 @@ Missed targets
 Units
 -----
 
-- ``vtr_wq_fetch`` is still one engine in a 2,300-line file for the send
+- ``vtr_wq_fetch`` is still one engine in a 2,512-line file for the send
   fetch, take, retire requests and command paths, against the rule of no
   module past about 600 lines of logic and no one-request-at-a-time engine
   where a rate is specified. Doorbells, wake-ups, responder slots, the
