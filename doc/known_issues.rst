@@ -14,8 +14,8 @@ The results are from ``make test`` in both simulators. Every top-level row
 runs in both (see :doc:`verification`, "Builds and runs").
 
 - ``top_pacing`` (1,024 connections at a 1 KiB MTU, averages of 0.0195 to
-  0.156 Gb/s, 90 Gb/s in all, peaks a quarter above): 427 releases are more
-  than 16 cycles late, the latest by 113 cycles (team simulator). Every
+  0.156 Gb/s, 90 Gb/s in all, peaks a quarter above): 413 releases are more
+  than 16 cycles late, the latest by 114 cycles (team simulator). Every
   connection's rate at the release is within 0.1% of its average (largest
   error 0.0045%), no release is ahead of the peak's leaky bucket, nothing
   is resent and every byte matches the model. The ideal schedule of this
@@ -23,9 +23,10 @@ runs in both (see :doc:`verification`, "Builds and runs").
   connection's first release, brings up to 278 departures due in 1,000
   cycles and 760 in 10,000, where the stream sends 55.6 and 555.6 frames.
   In a few clusters dozens of connections fall due within a few wheel
-  slots. The test now also reports how late one release a cycle alone
-  makes this schedule, but that figure has not been taken yet, so whether
-  a faster wheel could meet the target here is open.
+  slots. The test also reports how late one release a cycle alone makes
+  this schedule: at most 9 cycles, none more than 16. So the target holds
+  for this load at one release a cycle, and the fine wheel's walk of one
+  entry every two cycles (see Units) is what is left to fix.
 
   Traces with monitors bound into the design found the first late release
   in the first such cluster, about 50,000 cycles after the first release.
@@ -42,15 +43,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   stream, which sent at most 56 data frames in any 1,000 cycles. The same
   test at 64 connections (``top_pacing_64``) passes, with every release
   within 7 cycles.
-- ``top_recovery`` (8 connections of 8 KiB writes, 0.1% loss and 1%
-  reordering) fails on seed 1 in the team simulator since the builder holds
-  taken releases: goodput is 92.8% of lossless (94,656 against 87,874
-  cycles, 7 and 3 frames lost), where it was 98.8% before (4 and 7 frames
-  lost). Seeds 2 and 3 pass with 99.6% and 99.0% (100.1% and 99.7%
-  before). The change adds about two cycles between a release's departure
-  arriving and its set-up, because the release queue is a RAM, and it
-  moves which frames the link model loses. Which of the two costs the
-  goodput has not been traced. The row has not been run in Verilator.
 - ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, offered one
   every 6 cycles, 100 cycles of host latency): every SEND is admitted, with
   no RNR, and the port takes one frame every 6.00 cycles, but the receive
@@ -81,12 +73,13 @@ Missed targets
 --------------
 
 - Pacing at the top level with 1,024 connections at 90% of the line rate
-  (``top_pacing``): releases up to 113 cycles late against 16. The rate
+  (``top_pacing``): releases up to 114 cycles late against 16. The rate
   and peak targets are met at the release. With 64 connections
   (``top_pacing_64``) every target is met at the top level. Holding taken
-  releases in the builder brought the worst release from 7,807 to 113
-  cycles late. A fine wheel that walks one entry a cycle, or reads its
-  slots further ahead, has not been built.
+  releases in the builder brought the worst release from 7,807 to 114
+  cycles late. The test's figure for one release a cycle is 9 cycles, so a
+  fine wheel that walks one entry a cycle, or reads its slots further
+  ahead, should meet it. Neither has been built.
 - Receive rate for 64-byte SENDs: no SEND is dropped any more, and one
   connection at 100 cycles of host latency takes one every 6.00 cycles, but
   its receive CQEs come one every 6.33 (``top_rx_small_send``), and 8
@@ -98,21 +91,17 @@ Missed targets
 - Recovery goodput depends on whether the random loss hits the last
   packet of a connection's last message. Such a loss shows no hole to the
   receiver and is recovered only by the retransmission timeout (16 us in
-  ``top_recovery``, about 6% of its run). ``top_recovery`` passes on its
-  committed seed and on seeds 1 and 3 to 6 in the team simulator, but seed
-  2 reaches 94.8% of lossless, against 95%, because its loss draws hit
-  such a packet (see :doc:`arch/wq_fetch`, "Retire", for the trace).
-  ``top_recovery_tail`` loses only one such packet and reaches 94.1%
-  (5,438 cycles more than the lossless run, team simulator), so it fails.
-  It reached 95.3% before the receive fetch's latest changes. The seeds
-  above were run before those changes, and on the design as it stands
-  the committed seed gives 98.6%. In
-  Verilator the committed seed 1 gave 94.5% on the same retire stream
-  before the receive fetch was merged, in a CI run. It has not been run in
-  Verilator since, and it is listed as failing there.
-  Nothing sends a probe or asks for an ACK earlier than the timeout when a
-  connection's last packet goes unacknowledged, and that is a change to
-  the retransmission protocol and its model, not made here.
+  ``top_recovery``, about 6% of its run). On the merged design the
+  committed seed of ``top_recovery`` gives 100.1% of lossless in the team
+  simulator and 99.4% in Verilator. Before the last merges, seed 2 reached
+  94.8% against 95%, because its loss draws hit such a packet (see
+  :doc:`arch/wq_fetch`, "Retire", for the trace), and seed 1 reached 92.8%
+  with the builder's release queue alone, which was not traced.
+  ``top_recovery_tail`` loses only one such packet and reaches 94.7% in the
+  team simulator and 93.4% in Verilator, so it fails. Nothing sends a probe
+  or asks for an ACK earlier than the timeout when a connection's last
+  packet goes unacknowledged, and that is a change to the retransmission
+  protocol and its model, not made here.
 - One connection at 1 us of host latency gets 23.7 receive descriptors per
   host round trip, one every 14.06 cycles against one SEND every 6
   (``wq_fetch_rate``), because ``DESC_CREDIT`` bits 21:16 allow at most 32
