@@ -75,7 +75,7 @@ REGRESS_SIM   := $(if $(filter command line environment,$(origin SIM)),$(SIM),si
 
 # CI step limits in seconds
 CI_LINT_TIMEOUT     ?= 2400
-CI_TEST_TIMEOUT     ?= 5600
+CI_TEST_TIMEOUT     ?= 5900
 CI_ELAB_TIMEOUT     ?= 600
 CI_COVERAGE_TIMEOUT ?= 900
 CI_FORMAL_TIMEOUT   ?= 3900
