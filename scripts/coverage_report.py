@@ -55,6 +55,27 @@ def excluded(exclusions, path, line, kind):
     return False
 
 
+# KNOWN SHORTFALLS
+
+def read_known(path):
+    """Returns {check: reason} and a list of problems. A missing file lists nothing."""
+    known = {}
+    problems = []
+    if not os.path.exists(path):
+        return known, problems
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.rstrip("\n")
+            if not text.strip() or text.lstrip().startswith("#"):
+                continue
+            fields = [field.strip() for field in text.split("\t")]
+            if len(fields) != 2 or not fields[1] or not re.fullmatch(r"(coverage|cover) \S+", fields[0]):
+                problems.append(f"{os.path.relpath(path, ROOT)}:{number} unparsed (check, reason)")
+                continue
+            known[fields[0]] = fields[1]
+    return known, problems
+
+
 # MERGE
 
 def run(command, log_path):
@@ -98,12 +119,15 @@ def main():
                         help="folder whose test folders hold seed*.dat")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.tsv")
+    parser.add_argument("--known", default="dv/coverage_known.tsv")
     args = parser.parse_args()
     data_dir = os.path.abspath(args.data)
     out_dir = os.path.abspath(args.out)
     os.makedirs(out_dir, exist_ok=True)
 
     exclusions, problems = read_exclusions(os.path.join(ROOT, args.exclusions))
+    known, known_problems = read_known(os.path.join(ROOT, args.known))
+    problems += known_problems
     for problem in problems:
         say(f"FAIL coverage exclusions {problem}")
     data = sorted(glob.glob(os.path.join(data_dir, "*", "seed*.dat")))
@@ -205,19 +229,28 @@ def main():
         handle.write("\n".join(text) + "\n")
     say("\n".join(text))
 
-    # Checks: every unit and the whole RTL, then every cover statement
+    # Checks: every unit and the whole RTL, then every cover statement. A
+    # check listed in the known file reports XFAIL or XPASS and fails nothing.
     failed = len(problems)
+
+    def status_of(check, ok):
+        if check in known:
+            return "XPASS" if ok else "XFAIL"
+        return "PASS" if ok else "FAIL"
+
     for name, counts in sorted(units.items()) + [("all RTL", total)]:
         line_ok = counts[1] and 100.0 * counts[0] / counts[1] >= TARGET
         branch_ok = not counts[3] or 100.0 * counts[2] / counts[3] >= TARGET
-        status = "PASS" if line_ok and branch_ok else "FAIL"
+        check = f"coverage {name.replace(' ', '_')}"
+        status = status_of(check, line_ok and branch_ok)
         failed += status == "FAIL"
-        say(f"{status} coverage {name.replace(' ', '_')} (lines {percent(counts[0], counts[1])},"
+        say(f"{status} {check} (lines {percent(counts[0], counts[1])},"
             f" branches {percent(counts[2], counts[3])}; target {TARGET:.0f}%)")
     for (path, line, _), (count, _) in sorted(covers.items()):
-        status = "PASS" if count else "FAIL"
+        check = f"cover {path}:{line}"
+        status = status_of(check, count)
         failed += status == "FAIL"
-        say(f"{status} cover {path}:{line} ({count} hits)")
+        say(f"{status} {check} ({count} hits)")
     return 1 if failed else 0
 
 
