@@ -149,8 +149,10 @@ make pnr-gate    # the gate-level top-level test of a synthesized netlist
 
 The CI test command is `.ci/run`. It installs what it needs, runs `make ci`
 (test first, with lint, elab, formal and mutants beside it, then coverage)
-and prints `N passed, N failed`. Known failing tests are reported as XFAIL
-and counted in neither number.
+and prints `N passed, N failed`. Known failing tests
+(`dv/known_failing.tsv`) and known coverage shortfalls
+(`dv/coverage_known.tsv`) are reported as XFAIL and counted in neither
+number. The last run took about 100 minutes (see `doc/known_issues.rst`).
 
 The team's simulator, synthesis, router and equivalence tools are named only
 in `tools/`, and `tools/README.rst` gives their versions and which tool runs
