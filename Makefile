@@ -75,9 +75,9 @@ REGRESS_SIM   := $(if $(filter command line environment,$(origin SIM)),$(SIM),si
 
 # CI step limits in seconds
 CI_LINT_TIMEOUT     ?= 2400
-CI_TEST_TIMEOUT     ?= 5900
+CI_TEST_TIMEOUT     ?= 6300
 CI_ELAB_TIMEOUT     ?= 600
-CI_COVERAGE_TIMEOUT ?= 900
+CI_COVERAGE_TIMEOUT ?= 600
 CI_FORMAL_TIMEOUT   ?= 3900
 CI_MUTANTS_TIMEOUT  ?= 3600
 

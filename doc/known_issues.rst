@@ -133,9 +133,10 @@ Missed targets
   whose two Verilator builds of the two-instance bench took 2,380 s and
   1,387 s. Its test step reached the limit of that time (4,800 s) with
   ``top_pacing`` still running in Verilator, where it needs most of an hour
-  with coverage and every checker on. The limits are now 5,900 s for the
-  test step and 6,900 s for ``make ci``, inside the 120 minutes that CI
-  allows, and the run is expected to take about 100 minutes.
+  with coverage and every checker on. The limits are now 6,300 s for the
+  test step, 600 s for the coverage merge after it (8 s in that run) and
+  6,900 s for ``make ci``, inside the 120 minutes that CI allows, and the
+  run is expected to take about 100 minutes.
 
 Units
 -----
