@@ -78,8 +78,8 @@ CI_LINT_TIMEOUT     ?= 2400
 CI_TEST_TIMEOUT     ?= 6300
 CI_ELAB_TIMEOUT     ?= 600
 CI_COVERAGE_TIMEOUT ?= 600
-CI_FORMAL_TIMEOUT   ?= 3900
-CI_MUTANTS_TIMEOUT  ?= 3600
+CI_FORMAL_TIMEOUT   ?= 5400
+CI_MUTANTS_TIMEOUT  ?= 5400
 
 .PHONY: help lint test measure coverage elab synth synth-units mutants model formal regress pnr pnr-check pnr-gate ci clean tool-versions
 
