@@ -76,6 +76,7 @@ module vtr_wq_queues_tb;
   int        popped_conn;
   bit        popped_flags[2];
   bit [15:0] popped_index[2];
+  bit        drop_armed = 1'b0;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -161,14 +162,19 @@ module vtr_wq_queues_tb;
         db_conn  <= CONN_W'($urandom % CONN_COUNT);
         db_index <= 16'($urandom);
       end
-      // The engine never drops in the cycle it pops.
+      // The engine never drops in the cycle it pops, holds the connection
+      // in the cycle before a drop and drops at most once per command.
       begin
         bit take;
+        bit drop;
         take = ($urandom % 4) == 0;
+        drop = !take && drop_armed && ($urandom % 50) == 0;
         pend_ready <= take;
-        drop_valid <= !take && ($urandom % 50) == 0;
+        drop_valid <= drop;
+        drop_armed = 1'b0;
+        if (!drop && ($urandom % 2) == 0) drop_conn <= CONN_W'($urandom % CONN_COUNT);
+        else if (!drop) drop_armed = 1'b1;
       end
-      drop_conn  <= CONN_W'($urandom % CONN_COUNT);
     end
   end
 

@@ -47,3 +47,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*read_free
 // asserts both readies instead.
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_recv.v" -match "*cqe_space*"
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_recv.v" -match "*recheck_space*"
+
+// The doorbell and wake-up queues push a connection only while its queued
+// flag is clear, so they never fill. The bound checkers assert their readies.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_doorbell.v" -match "*queue_space*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_wake.v" -match "*queue_space*"

@@ -1,4 +1,4 @@
-// Doorbell capture of the work-queue fetch, taken in one cycle and acted on later.
+// Doorbell capture of the work-queue fetch, with its per-connection flags in a RAM.
 `include "vtr_defs.vh"
 
 module vtr_wq_doorbell #(
@@ -8,7 +8,7 @@ module vtr_wq_doorbell #(
     input wire clk,
     input wire rst,
 
-    // Doorbells
+    // Doorbells, taken in every cycle outside reset
     input  wire              s_db_valid,
     output wire              s_db_ready,
     input  wire              s_db_recv,
@@ -25,66 +25,343 @@ module vtr_wq_doorbell #(
     output wire [      15:0] m_send_index,
     output wire [      15:0] m_recv_index,
 
-    // Pending doorbells of a connection being created are dropped
+    // Pending doorbells of a connection being created are dropped; drop_conn
+    // holds its value in the cycle before drop_valid
     input  wire              drop_valid,
     input  wire [CONN_W-1:0] drop_conn,
-    output wire              drop_send,
-    output wire              drop_recv
+    output reg               drop_send,
+    output reg               drop_recv
 );
 
-  // A later doorbell on a ring replaces one that has not been acted on, as
-  // the specification allows, so each connection waits at most once. A
-  // doorbell for the connection being popped goes with the pop.
-  reg  [CONN_COUNT-1:0] send_pending_reg;
-  reg  [CONN_COUNT-1:0] recv_pending_reg;
-  reg  [CONN_COUNT-1:0] queued_reg;
-  wire                  capture;
-  wire                  pop;
-  wire                  collide;
-  wire                  push;
-  wire                  fifo_ready;
+  // Each RAM row holds the send, receive and queued flags of ROW_CONNS
+  // connections. A later doorbell on a ring replaces one that has not been
+  // acted on, as the specification allows, so each connection waits at most
+  // once in the queue.
+  localparam SLOT_W = (CONN_W < 4) ? CONN_W : 4;
+  localparam ROW_CONNS = 1 << SLOT_W;
+  localparam FLAG_W = 3;
+  localparam FLAG_SEND = 0;
+  localparam FLAG_RECV = 1;
+  localparam FLAG_QUEUED = 2;
+  localparam WORD_W = ROW_CONNS * FLAG_W;
+  localparam ROWS = (CONN_COUNT + ROW_CONNS - 1) / ROW_CONNS;
+  localparam ROW_W = (CONN_W > SLOT_W) ? CONN_W - SLOT_W : 1;
 
-  assign s_db_ready = fifo_ready || queued_reg[s_db_conn];
-  assign capture = s_db_valid && s_db_ready;
-  assign pop = m_valid && m_ready;
-  assign collide = capture && pop && (s_db_conn == m_conn);
-  assign push = capture && !queued_reg[s_db_conn];
+  function [ROW_W-1:0] row_of;
+    input [CONN_W-1:0] conn;
+    integer i;
+    begin
+      row_of = {ROW_W{1'b0}};
+      for (i = SLOT_W; i < CONN_W; i = i + 1) begin
+        row_of[i-SLOT_W] = conn[i];
+      end
+    end
+  endfunction
 
-  assign m_send = send_pending_reg[m_conn] || (collide && !s_db_recv);
-  assign m_recv = recv_pending_reg[m_conn] || (collide && s_db_recv);
-  assign drop_send = send_pending_reg[drop_conn];
-  assign drop_recv = recv_pending_reg[drop_conn];
+  localparam [1:0] OP_CAPTURE = 2'd0;
+  localparam [1:0] OP_TAKE = 2'd1;
+  localparam [1:0] OP_DROP = 2'd2;
 
-  // A capture in the cycle of a drop of its connection wins.
+  // ==========================================================================
+  // OUTPUT REGISTER
+  // ==========================================================================
+
+  // The queue head is taken into the output register ahead of the pop, and
+  // its flags are cleared in the RAM by that take. Doorbells for the
+  // connection in the register are merged into it and never reach the RAM.
+  reg               out_full_reg;
+  reg               out_loading_reg;
+  reg  [CONN_W-1:0] out_conn_reg;
+  reg               out_send_reg;
+  reg               out_recv_reg;
+  wire              capture;
+  wire              pop;
+  wire              out_hit;
+  wire              collide;
+
+  assign s_db_ready = !rst;
+  assign capture = s_db_valid && !rst;
+  assign pop = out_full_reg && m_ready;
+  assign out_hit = (out_full_reg || out_loading_reg) && (s_db_conn == out_conn_reg);
+  assign collide = capture && pop && (s_db_conn == out_conn_reg);
+
+  // A doorbell for the connection being popped goes with the pop.
+  assign m_valid = out_full_reg;
+  assign m_conn = out_conn_reg;
+  assign m_send = out_send_reg || (collide && !s_db_recv);
+  assign m_recv = out_recv_reg || (collide && s_db_recv);
+
+  // ==========================================================================
+  // OPERATION CHOICE
+  // ==========================================================================
+
+  // One read-modify-write a cycle. A capture never waits. A held drop and
+  // then a take use the cycles that captures leave.
+  reg                hold_valid_reg;
+  reg  [  ROW_W-1:0] hold_row_reg;
+  reg  [ WORD_W-1:0] hold_mask_reg;
+  reg                hold_retire;
+  wire               queue_valid;
+  wire [ CONN_W-1:0] queue_conn;
+  wire               capture_op;
+  wire               drop_op;
+  wire               take_op;
+  reg  [ CONN_W-1:0] op_conn;
+  reg  [  ROW_W-1:0] op_row;
+
+  reg                b_valid_reg;
+  reg  [        1:0] b_op_reg;
+  reg  [ CONN_W-1:0] b_conn_reg;
+  reg  [  ROW_W-1:0] b_row_reg;
+  reg                b_recv_reg;
+  wire [  ROW_W-1:0] b_row;
+  wire [ SLOT_W-1:0] b_slot;
+
+  assign b_row = b_row_reg;
+  assign b_slot = b_conn_reg[SLOT_W-1:0];
+
+  assign capture_op = capture && !out_hit;
+  assign drop_op = !capture_op && hold_valid_reg && !hold_retire;
+  assign take_op = !capture_op && !drop_op && queue_valid && !out_loading_reg &&
+      (!out_full_reg || pop);
+
+  always @* begin
+    op_conn = capture_op ? s_db_conn : queue_conn;
+    op_row  = drop_op ? hold_row_reg : row_of(op_conn);
+  end
+
   always @(posedge clk) begin
     if (rst) begin
-      send_pending_reg <= {CONN_COUNT{1'b0}};
-      recv_pending_reg <= {CONN_COUNT{1'b0}};
-      queued_reg       <= {CONN_COUNT{1'b0}};
+      b_valid_reg <= 1'b0;
     end else begin
-      if (pop) begin
-        send_pending_reg[m_conn] <= 1'b0;
-        recv_pending_reg[m_conn] <= 1'b0;
-        queued_reg[m_conn]       <= 1'b0;
+      b_valid_reg <= capture_op || drop_op || take_op;
+    end
+    b_op_reg   <= capture_op ? OP_CAPTURE : (drop_op ? OP_DROP : OP_TAKE);
+    b_conn_reg <= op_conn;
+    b_row_reg  <= op_row;
+    b_recv_reg <= s_db_recv;
+  end
+
+  // ==========================================================================
+  // UPDATE STAGE
+  // ==========================================================================
+
+  // The RAM returns the old row when a row is read in the cycle it is
+  // written, so the row written last is forwarded. Rows not written since
+  // reset read as zero, which keeps the RAM out of the reset.
+  reg  [    ROWS-1:0] row_valid_reg;
+  reg                 last_valid_reg;
+  reg  [   ROW_W-1:0] last_row_reg;
+  reg  [  WORD_W-1:0] last_word_reg;
+  wire [  WORD_W-1:0] ram_rdata;
+  reg  [  WORD_W-1:0] old_word;
+  reg  [  WORD_W-1:0] new_word;
+  reg  [  FLAG_W-1:0] b_flags;
+  reg                 push;
+
+  always @* begin
+    if (!row_valid_reg[b_row]) begin
+      old_word = {WORD_W{1'b0}};
+    end else if (last_valid_reg && (last_row_reg == b_row)) begin
+      old_word = last_word_reg;
+    end else begin
+      old_word = ram_rdata;
+    end
+
+    // A held drop is applied by any operation on its row, ahead of it.
+    hold_retire = b_valid_reg && hold_valid_reg && (hold_row_reg == b_row);
+    new_word = old_word;
+    if (hold_retire) begin
+      new_word = new_word & ~hold_mask_reg;
+    end
+    b_flags = new_word[b_slot*FLAG_W+:FLAG_W];
+
+    push = 1'b0;
+    case (b_op_reg)
+      OP_CAPTURE: begin
+        push = b_valid_reg && !b_flags[FLAG_QUEUED];
+        new_word[b_slot*FLAG_W+FLAG_QUEUED] = 1'b1;
+        new_word[b_slot*FLAG_W+(b_recv_reg ? FLAG_RECV : FLAG_SEND)] = 1'b1;
       end
-      if (drop_valid) begin
-        send_pending_reg[drop_conn] <= 1'b0;
-        recv_pending_reg[drop_conn] <= 1'b0;
+      OP_TAKE: begin
+        new_word[b_slot*FLAG_W+:FLAG_W] = {FLAG_W{1'b0}};
       end
-      if (capture && !collide) begin
-        if (s_db_recv) begin
-          recv_pending_reg[s_db_conn] <= 1'b1;
-        end else begin
-          send_pending_reg[s_db_conn] <= 1'b1;
-        end
+      default: begin
       end
-      if (push) begin
-        queued_reg[s_db_conn] <= 1'b1;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      row_valid_reg  <= {ROWS{1'b0}};
+      last_valid_reg <= 1'b0;
+    end else begin
+      if (b_valid_reg) begin
+        row_valid_reg[b_row] <= 1'b1;
+      end
+      last_valid_reg <= b_valid_reg;
+    end
+    last_row_reg  <= b_row;
+    last_word_reg <= new_word;
+  end
+
+  // ==========================================================================
+  // OUTPUT REGISTER UPDATE
+  // ==========================================================================
+
+  wire drop_out_hit;
+  reg  out_full_next;
+  reg  out_loading_next;
+  reg  out_send_next;
+  reg  out_recv_next;
+
+  assign drop_out_hit = (out_full_reg || out_loading_reg) && (drop_conn == out_conn_reg);
+
+  // A capture in the cycle of a drop of its connection wins.
+  always @* begin
+    out_full_next    = out_full_reg && !pop;
+    out_loading_next = 1'b0;
+    out_send_next    = out_send_reg;
+    out_recv_next    = out_recv_reg;
+    if (out_loading_reg) begin
+      out_full_next = 1'b1;
+      out_send_next = out_send_reg || b_flags[FLAG_SEND];
+      out_recv_next = out_recv_reg || b_flags[FLAG_RECV];
+    end
+    if (drop_valid && drop_out_hit) begin
+      out_send_next = 1'b0;
+      out_recv_next = 1'b0;
+    end
+    if (capture && out_hit && !collide) begin
+      if (s_db_recv) begin
+        out_recv_next = 1'b1;
+      end else begin
+        out_send_next = 1'b1;
+      end
+    end
+    if (take_op) begin
+      out_loading_next = 1'b1;
+      out_send_next    = 1'b0;
+      out_recv_next    = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_full_reg    <= 1'b0;
+      out_loading_reg <= 1'b0;
+      out_send_reg    <= 1'b0;
+      out_recv_reg    <= 1'b0;
+    end else begin
+      out_full_reg    <= out_full_next;
+      out_loading_reg <= out_loading_next;
+      out_send_reg    <= out_send_next;
+      out_recv_reg    <= out_recv_next;
+    end
+    if (take_op) begin
+      out_conn_reg <= queue_conn;
+    end
+  end
+
+  // ==========================================================================
+  // DROP
+  // ==========================================================================
+
+  // The drop answers in its own cycle from a copy of the flag RAM that is
+  // read at drop_conn in every cycle. Its clear is held until a cycle that
+  // no capture uses, or until an operation on its row carries it.
+  wire [WORD_W-1:0] peek_rdata;
+  wire [ ROW_W-1:0] drop_row;
+  wire [SLOT_W-1:0] drop_slot;
+  reg  [WORD_W-1:0] peek_word;
+  reg  [WORD_W-1:0] drop_mask;
+
+  assign drop_row  = row_of(drop_conn);
+  assign drop_slot = drop_conn[SLOT_W-1:0];
+
+  // The update stage's word already carries a held drop of its row.
+  always @* begin
+    if (!row_valid_reg[drop_row]) begin
+      peek_word = {WORD_W{1'b0}};
+    end else if (last_valid_reg && (last_row_reg == drop_row)) begin
+      peek_word = last_word_reg;
+    end else begin
+      peek_word = peek_rdata;
+    end
+    if (hold_valid_reg && (hold_row_reg == drop_row)) begin
+      peek_word = peek_word & ~hold_mask_reg;
+    end
+    if (b_valid_reg && (b_row == drop_row)) begin
+      peek_word = new_word;
+    end
+
+    drop_mask = {WORD_W{1'b0}};
+    drop_mask[drop_slot*FLAG_W+FLAG_SEND] = 1'b1;
+    drop_mask[drop_slot*FLAG_W+FLAG_RECV] = 1'b1;
+
+    if (drop_out_hit) begin
+      drop_send = out_send_reg || (out_loading_reg && b_flags[FLAG_SEND]);
+      drop_recv = out_recv_reg || (out_loading_reg && b_flags[FLAG_RECV]);
+    end else begin
+      drop_send = peek_word[drop_slot*FLAG_W+FLAG_SEND];
+      drop_recv = peek_word[drop_slot*FLAG_W+FLAG_RECV];
+    end
+  end
+
+  // The engine drops at most once per command, so a second drop never finds
+  // a held one of another row (the bound checker asserts it).
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_valid_reg <= 1'b0;
+    end else if (drop_valid && !drop_out_hit) begin
+      hold_valid_reg <= 1'b1;
+    end else if (hold_retire) begin
+      hold_valid_reg <= 1'b0;
+    end
+    if (drop_valid && !drop_out_hit) begin
+      hold_row_reg <= drop_row;
+      if (hold_valid_reg && !hold_retire) begin
+        hold_mask_reg <= hold_mask_reg | drop_mask;
+      end else begin
+        hold_mask_reg <= drop_mask;
       end
     end
   end
 
+  // ==========================================================================
+  // FLAG RAMS
+  // ==========================================================================
+
+  vtr_ram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH(WORD_W)
+  ) u_flags (
+      .clk  (clk),
+      .we   (b_valid_reg),
+      .waddr(b_row),
+      .wdata(new_word),
+      .re   (capture_op || drop_op || take_op),
+      .raddr(op_row),
+      .rdata(ram_rdata)
+  );
+
+  vtr_ram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH(WORD_W)
+  ) u_peek (
+      .clk  (clk),
+      .we   (b_valid_reg),
+      .waddr(b_row),
+      .wdata(new_word),
+      .re   (1'b1),
+      .raddr(drop_row),
+      .rdata(peek_rdata)
+  );
+
+  // ==========================================================================
   // PRODUCER INDICES
+  // ==========================================================================
+
   // A RAM need not return defined data when one address is read and written
   // in one cycle, so the captured index is forwarded instead.
   reg         send_bypass_reg;
@@ -135,7 +412,14 @@ module vtr_wq_doorbell #(
       .rdata(recv_ram_index)
   );
 
+  // ==========================================================================
   // CONNECTION QUEUE
+  // ==========================================================================
+
+  // A connection is pushed only while its queued flag is clear, so the queue
+  // never holds more than CONN_COUNT entries and never refuses.
+  wire queue_space;
+
   vtr_fifo #(
       .WIDTH  (CONN_W),
       .DEPTH  (CONN_COUNT),
@@ -144,11 +428,11 @@ module vtr_wq_doorbell #(
       .clk        (clk),
       .rst        (rst),
       .s_valid    (push),
-      .s_ready    (fifo_ready),
-      .s_data     (s_db_conn),
-      .m_valid    (m_valid),
-      .m_ready    (m_ready),
-      .m_data     (m_conn),
+      .s_ready    (queue_space),
+      .s_data     (b_conn_reg),
+      .m_valid    (queue_valid),
+      .m_ready    (take_op),
+      .m_data     (queue_conn),
       .count      (),
       .almost_full()
   );
