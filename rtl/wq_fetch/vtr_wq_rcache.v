@@ -1,4 +1,4 @@
-// Receive descriptor cache, set-associative on connection and receive sequence, one operation a cycle.
+// Receive descriptor cache, set-associative on connection and receive sequence with one entry of its own per connection.
 `include "vtr_defs.vh"
 
 module vtr_wq_rcache #(
@@ -43,6 +43,43 @@ module vtr_wq_rcache #(
   localparam WORD_W = WAYS * ENTRY_W;
   localparam E_TAG = DATA_W;
   localparam E_VALID = DATA_W + TAG_W;
+
+  // Each connection owns one entry beside the sets, taken by an insert that
+  // finds its set full. A connection is therefore refused only while it
+  // holds an entry of its own, which its own consume frees. The owned
+  // entries' tags sit PRIV_ROW_CONNS to a row in a RAM that the sweep
+  // clears, and their descriptors one to a row in a RAM of their own.
+  localparam CONN_COUNT = 1 << CONN_W;
+  localparam PRIV_SLOT_W = (CONN_W > SET_W) ? CONN_W - SET_W : 0;
+  localparam PRIV_ROW_CONNS = 1 << PRIV_SLOT_W;
+  localparam PRIV_ROWS = CONN_COUNT / PRIV_ROW_CONNS;
+  localparam PRIV_ROW_W = (PRIV_ROWS > 1) ? $clog2(PRIV_ROWS) : 1;
+  localparam PSLOT_W = (PRIV_SLOT_W > 0) ? PRIV_SLOT_W : 1;
+  localparam KEY_W = `VTR_GEN_W + `VTR_MSG_SEQ_W;
+  localparam PTAG_W = 1 + KEY_W;
+  localparam PWORD_W = PRIV_ROW_CONNS * PTAG_W;
+
+  function [PRIV_ROW_W-1:0] priv_row_of;
+    input [CONN_W-1:0] conn;
+    integer i;
+    begin
+      priv_row_of = {PRIV_ROW_W{1'b0}};
+      for (i = PRIV_SLOT_W; i < CONN_W; i = i + 1) begin
+        priv_row_of[i-PRIV_SLOT_W] = conn[i];
+      end
+    end
+  endfunction
+
+  function [PSLOT_W-1:0] priv_slot_of;
+    input [CONN_W-1:0] conn;
+    integer i;
+    begin
+      priv_slot_of = {PSLOT_W{1'b0}};
+      for (i = 0; i < PRIV_SLOT_W; i = i + 1) begin
+        priv_slot_of[i] = conn[i];
+      end
+    end
+  endfunction
 
   function [SET_W-1:0] set_of;
     input [CONN_W-1:0] conn;
@@ -161,43 +198,125 @@ module vtr_wq_rcache #(
     refuse_old_conn_reg <= refuse_conn_reg;
   end
 
-  // UPDATE
-  reg [WORD_W-1:0] new_word;
-  reg              new_write;
+  // OWNED ENTRY
+  // The tag RAM is forwarded like the set RAM. The descriptor RAM is written
+  // in the compare stage, so only the write of the operation just ahead is
+  // forwarded.
+  reg                   priv_write_reg;
+  reg  [PRIV_ROW_W-1:0] priv_write_row_reg;
+  reg  [   PWORD_W-1:0] priv_write_word_reg;
+  reg                   priv_history_reg;
+  reg  [PRIV_ROW_W-1:0] priv_history_row_reg;
+  reg  [   PWORD_W-1:0] priv_history_word_reg;
+  reg                   priv_data_write_reg;
+  reg  [    CONN_W-1:0] priv_data_conn_reg;
+  reg  [    DATA_W-1:0] priv_data_reg;
+
+  wire [   PWORD_W-1:0] priv_rdata;
+  wire [    DATA_W-1:0] priv_data_rdata;
+  wire [PRIV_ROW_W-1:0] read_priv_row;
+  wire [   PSLOT_W-1:0] read_priv_slot;
+  reg  [   PWORD_W-1:0] priv_word;
+  reg  [    PTAG_W-1:0] priv_tag;
+  reg                   priv_busy;
+  reg                   priv_match;
+  reg  [    DATA_W-1:0] priv_data;
+
+  assign read_priv_row  = priv_row_of(read_conn);
+  assign read_priv_slot = priv_slot_of(read_conn);
 
   always @* begin
-    new_word  = word;
-    new_write = 1'b0;
-    refused   = read_valid_reg && read_code_reg == CODE_INSERT && (!free_found || insert_blocked);
-    if (read_valid_reg && read_code_reg == CODE_INSERT && free_found && !insert_blocked) begin
-      new_word[free_way*ENTRY_W+:ENTRY_W] = {1'b1, read_tag_reg, read_data_reg};
-      new_write = 1'b1;
+    if (priv_write_reg && priv_write_row_reg == read_priv_row) begin
+      priv_word = priv_write_word_reg;
+    end else if (priv_history_reg && priv_history_row_reg == read_priv_row) begin
+      priv_word = priv_history_word_reg;
+    end else begin
+      priv_word = priv_rdata;
     end
-    if (read_valid_reg && read_code_reg == CODE_REMOVE && match_found) begin
-      new_word[match_way*ENTRY_W+E_VALID] = 1'b0;
-      new_write = 1'b1;
+    priv_tag   = priv_word[read_priv_slot*PTAG_W+:PTAG_W];
+    priv_busy  = priv_tag[PTAG_W-1];
+    priv_match = priv_busy && (priv_tag[KEY_W-1:0] == read_tag_reg[KEY_W-1:0]);
+    if (priv_data_write_reg && priv_data_conn_reg == read_conn) begin
+      priv_data = priv_data_reg;
+    end else begin
+      priv_data = priv_data_rdata;
+    end
+  end
+
+  // UPDATE
+  reg [ WORD_W-1:0] new_word;
+  reg               new_write;
+  reg [PWORD_W-1:0] new_priv_word;
+  reg               new_priv_write;
+  reg               priv_insert;
+  reg               set_full;
+
+  always @* begin
+    new_word       = word;
+    new_write      = 1'b0;
+    new_priv_word  = priv_word;
+    new_priv_write = 1'b0;
+    priv_insert    = 1'b0;
+    set_full       = !free_found && priv_busy;
+    refused        = read_valid_reg && read_code_reg == CODE_INSERT && (set_full || insert_blocked);
+    if (read_valid_reg && read_code_reg == CODE_INSERT && !insert_blocked) begin
+      if (free_found) begin
+        new_word[free_way*ENTRY_W+:ENTRY_W] = {1'b1, read_tag_reg, read_data_reg};
+        new_write = 1'b1;
+      end else if (!priv_busy) begin
+        new_priv_word[read_priv_slot*PTAG_W+:PTAG_W] = {1'b1, read_tag_reg[KEY_W-1:0]};
+        new_priv_write = 1'b1;
+        priv_insert    = 1'b1;
+      end
+    end
+    if (read_valid_reg && read_code_reg == CODE_REMOVE) begin
+      if (match_found) begin
+        new_word[match_way*ENTRY_W+E_VALID] = 1'b0;
+        new_write = 1'b1;
+      end else if (priv_match) begin
+        new_priv_word[read_priv_slot*PTAG_W+PTAG_W-1] = 1'b0;
+        new_priv_write = 1'b1;
+      end
     end
   end
 
   // RESULT STAGE
   always @(posedge clk) begin
     if (rst) begin
-      m_valid     <= 1'b0;
-      write_reg   <= 1'b0;
-      history_reg <= 1'b0;
+      m_valid             <= 1'b0;
+      write_reg           <= 1'b0;
+      history_reg         <= 1'b0;
+      priv_write_reg      <= 1'b0;
+      priv_history_reg    <= 1'b0;
+      priv_data_write_reg <= 1'b0;
     end else begin
-      m_valid     <= read_valid_reg;
-      write_reg   <= new_write;
-      history_reg <= write_reg;
+      m_valid             <= read_valid_reg;
+      write_reg           <= new_write;
+      history_reg         <= write_reg;
+      priv_write_reg      <= new_priv_write;
+      priv_history_reg    <= priv_write_reg;
+      priv_data_write_reg <= priv_insert;
     end
-    write_set_reg    <= read_set_reg;
-    write_word_reg   <= new_word;
-    history_set_reg  <= write_set_reg;
-    history_word_reg <= write_word_reg;
-    m_hit            <= (read_code_reg != CODE_PASS) && match_found;
-    m_full           <= !free_found || insert_blocked;
-    m_data           <= (read_code_reg == CODE_PASS) ? read_data_reg : match_data;
-    m_context        <= read_context_reg;
+    write_set_reg         <= read_set_reg;
+    write_word_reg        <= new_word;
+    history_set_reg       <= write_set_reg;
+    history_word_reg      <= write_word_reg;
+    priv_write_row_reg    <= read_priv_row;
+    priv_write_word_reg   <= new_priv_word;
+    priv_history_row_reg  <= priv_write_row_reg;
+    priv_history_word_reg <= priv_write_word_reg;
+    priv_data_conn_reg    <= read_conn;
+    priv_data_reg         <= read_data_reg;
+    m_hit                 <= (read_code_reg != CODE_PASS) && (match_found || priv_match);
+    m_full                <= set_full || insert_blocked;
+    if (read_code_reg == CODE_PASS) begin
+      m_data <= read_data_reg;
+    end else if (match_found) begin
+      m_data <= match_data;
+    end else begin
+      m_data <= priv_data;
+    end
+    m_context <= read_context_reg;
   end
 
   // STORAGE
@@ -212,6 +331,36 @@ module vtr_wq_rcache #(
       .re   (s_valid && !clear_valid),
       .raddr(request_set),
       .rdata(ram_rdata)
+  );
+
+  wire priv_clear;
+
+  assign priv_clear = clear_valid && ({1'b0, clear_set} < PRIV_ROWS[SET_W:0]);
+
+  vtr_ram_1r1w #(
+      .DEPTH(PRIV_ROWS),
+      .WIDTH(PWORD_W)
+  ) u_priv_tag (
+      .clk  (clk),
+      .we   (priv_clear || priv_write_reg),
+      .waddr(priv_clear ? clear_set[PRIV_ROW_W-1:0] : priv_write_row_reg),
+      .wdata(priv_clear ? {PWORD_W{1'b0}} : priv_write_word_reg),
+      .re   (s_valid && !clear_valid),
+      .raddr(priv_row_of(s_conn)),
+      .rdata(priv_rdata)
+  );
+
+  vtr_ram_1r1w #(
+      .DEPTH(CONN_COUNT),
+      .WIDTH(DATA_W)
+  ) u_priv_data (
+      .clk  (clk),
+      .we   (priv_insert),
+      .waddr(read_conn),
+      .wdata(read_data_reg),
+      .re   (s_valid && !clear_valid),
+      .raddr(s_conn),
+      .rdata(priv_data_rdata)
   );
 
 endmodule
