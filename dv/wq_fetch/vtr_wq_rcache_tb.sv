@@ -229,11 +229,13 @@ module vtr_wq_rcache_tb;
     ref_cycle(1'b1, code, conn, gen, seq, data, CONTEXT_W'(context_count));
     context_count++;
     @(posedge clk);
-    op_valid <= 1'b0;
   endtask
 
+  // Only idle cycles and resets lower op_valid, so that operations issued
+  // back to back never meet a lowering in the same time step.
   task automatic idle(input int cycles);
     repeat (cycles) begin
+      op_valid <= 1'b0;
       ref_cycle(1'b0, 0, 0, 0, 0, '0, '0);
       @(posedge clk);
     end
