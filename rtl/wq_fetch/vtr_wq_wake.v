@@ -31,6 +31,10 @@ module vtr_wq_wake #(
   localparam ROWS = (CONN_COUNT + ROW_CONNS - 1) / ROW_CONNS;
   localparam ROW_W = (CONN_W > SLOT_W) ? CONN_W - SLOT_W : 1;
 
+  // At full size the flags are exactly 4,096 bits, which the RAM wrapper
+  // would keep in flops, so the macro is named.
+  localparam [8*24-1:0] FLAG_MACRO = (ROWS * ROW_CONNS >= 4096) ? "fakeram7_128x64" : "AUTO";
+
   function [ROW_W-1:0] row_of;
     input [CONN_W-1:0] conn;
     integer i;
@@ -152,7 +156,8 @@ module vtr_wq_wake #(
 
   vtr_ram_1r1w #(
       .DEPTH(ROWS),
-      .WIDTH(ROW_CONNS)
+      .WIDTH(ROW_CONNS),
+      .MACRO(FLAG_MACRO)
   ) u_flags (
       .clk  (clk),
       .we   (b_valid_reg),
