@@ -57,7 +57,7 @@ Completion queues                   1,024
 Interrupt vectors                   64
 Send descriptors held on chip       2,048
 Responder read work items           1,024
-Receive descriptor cache entries    1,024
+Receive descriptor cache entries    1,024 shared, and one per connection
 Gap pool entries                    4,096 in 8 banks
 Ingress buffer                      32 KiB
 Transmit staging buffer             48 KiB
@@ -836,10 +836,17 @@ entry size`` and the ring is full when producer minus consumer is 2^n.
   descriptor again only after a descriptor or message of any connection has
   been freed, at most one read again per freed entry. Software sees the
   ring's descriptors start later, never a lost or duplicated completion, and
-  no descriptor reads are spent while nothing is freed. A connection can
+  no descriptor reads are spent while nothing is freed. A send ring can
   wait this way as long as the other connections hold their descriptors, so
   the sum of the credits of the active connections should stay within the
   stores (2,048 send descriptors and 1,024 receive descriptors).
+- Every connection also has one receive descriptor entry of its own, which
+  a fetched receive descriptor takes when the shared entries it may use are
+  full. A receive descriptor is therefore refused only while its connection
+  holds a descriptor in that entry, and the SEND that consumes it frees the
+  entry. Refused descriptors are read again in the order their rings
+  stopped, one ring per freed entry of any connection, so a stopped receive
+  ring still waits its turn behind rings stopped before it.
 - Fetched send descriptors and the messages being sent share one table,
   and every part of it keeps one place for a message being sent. A fetched
   descriptor that would take that place waits in host memory as above. A
