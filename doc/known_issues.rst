@@ -152,9 +152,27 @@ Units
   the engine around its stream. A take sends its three map operations one
   after the other (21.0 cycles), and the lookup port holds one lookup at a
   time. The take and retire pipelines of the design note's plan, the send
-  list per connection, the split of ``vtr_wq_fetch.v`` and the move of the
-  4 x ``CONN_COUNT`` doorbell and wake-up flags into a RAM are not built.
-- A full set in the message map or receive cache parks the ring until an
+  list per connection and the split of ``vtr_wq_fetch.v`` are not built.
+- The doorbell and wake-up flags are in RAM rows now, and the queue head is
+  taken into an output register by an update that uses the cycles the
+  captures leave. While a doorbell or wake-up arrives in every cycle, no new
+  connection is offered: in ``wq_fetch_doorbell`` and ``wq_fetch_wake``
+  4,000 cycles of one a cycle gave 0 pops. The register block takes at
+  least three cycles for a write, the engine pushes at most one wake-up per
+  operation, and the receive side one recheck per lookup with one lookup in
+  flight, so the subsystem never makes such a run, but nothing bounds the
+  wait in the modules alone.
+- The doorbell capture answers a drop from a copy of its flag RAM read in
+  the cycle before, so the engine must hold ``drop_conn`` for that cycle
+  and must not drop again while an earlier drop's clear still waits for a
+  cycle with no doorbell. The engine does both, and the bound checker
+  asserts them, but the rule lives in the engine's sequence, not in a port.
+- A one-read, one-write RAM over 4,096 bits is two one-port macro banks
+  with a live-value table of one flop per row, so the doorbell capture's
+  two index RAMs and connection queue (4,096 rows each) still carry 12,288
+  flops at full size, as they did before the flags moved. Synthesis of the
+  capture alone counts 13,321 registers, 24,681 before.
+- A full set in the message map parks the send ring until an
   entry is freed, so reads are bounded by freed entries, but the wait has
   no bound in time, and a take into a full message set is retried by the
   builder until a message of that set is acknowledged. Every map set keeps
@@ -169,10 +187,20 @@ Units
   been traced. Both are now committed seeds.
 - The receive fetch inserts reads in the order it issued them across all
   connections, so a read that the host answers late holds the inserts of
-  every read issued after it. A full receive cache set still parks its ring
-  until an entry of any connection is freed, with no bound in time, and no
-  connection has entries of its own. Neither has been seen to cost a
-  packet in a test.
+  every read issued after it. It has not been seen to cost a packet in a
+  test.
+- Every connection has one receive cache entry of its own, so a receive
+  insert is refused only while its connection holds a descriptor there
+  (``wq_fetch_rcache``). The receive fetch still hands the credit of each
+  freed entry to the oldest parked ring. A parked ring whose own
+  descriptors are all consumed therefore waits until enough entries of
+  other connections are freed to bring it to the head of the park queue,
+  and rings of idle connections ahead of it can take those credits and
+  park again. Unparking a ring when its own entry is freed would bound the
+  wait, and needs the cache to name the connection of a freed own entry to
+  the receive fetch. The own entries cost a 4,096 x 202 descriptor RAM and
+  a 256 x 400 tag RAM at full size, which take the receive cache alone from
+  23,527 to 118,298 um2 in synthesis.
 - The receive cache refuses the inserts of a connection for the two cycles
   after one is refused, which covers exactly the inserts that the receive
   fetch can offer before it sees the refusal. A cookie is freed a fixed three

@@ -125,12 +125,39 @@ work (``vtr_wq_rwork``) owns the read store's write port and the read free
 list, and answers a slot request in one cycle.
 
 Doorbell
-  A doorbell is taken in the cycle it is offered, whatever the engine is
-  doing. The capture writes the index into a per-ring table, marks the ring
-  pending and queues the connection, at most once, for the engine. A second
-  doorbell on a ring before the engine acts on the first replaces it, and a
-  doorbell that arrives in the cycle the engine takes its connection goes
-  with it, its index forwarded past the table. The engine later reads both
+  A doorbell is taken in every cycle outside reset, whatever the engine is
+  doing. The capture writes the index into a per-ring table and sets the
+  ring's pending flag and the connection's queued flag. The three flags of
+  16 connections share a RAM row, and the update is a read-modify-write one
+  cycle behind the capture that forwards the row written last, so
+  back-to-back doorbells on one connection or one row see each other. A
+  connection whose queued flag was clear is pushed into the connection
+  queue, so it waits there at most once. A second doorbell on a ring before
+  the engine acts on the first replaces it.
+
+  The head of the connection queue is taken into an output register ahead
+  of the engine. The take is an update of its own that reads the
+  connection's flags into the register and clears them in the RAM, so the
+  engine's pop reads no RAM. A doorbell for the connection in the register
+  is merged there, and one that arrives in the cycle the engine takes that
+  connection goes with it, its index forwarded past the table. Takes use
+  the cycles that doorbells leave, so while a doorbell arrives in every
+  cycle the engine is offered no new connection. The register block takes
+  at least three cycles for a write, so this cannot happen in the
+  subsystem. Rows not written since reset read as zero (one flop per row),
+  so the RAM needs no sweep and a doorbell is taken in the first cycle
+  after reset.
+
+  A drop answers in its own cycle from a second copy of the flag RAM, which
+  is read at ``drop_conn`` in every cycle. The engine therefore holds the
+  connection in the cycle before the drop, as it does through a whole
+  command. The drop's clear waits for a cycle that no doorbell uses, or for
+  an update of its row, and is applied to every read of that row until
+  then. A second drop must not come while the first still waits, which
+  holds because the engine drops at most once per command. The bound
+  checker (``vtr_wq_doorbell_chk``) asserts both rules.
+
+  The engine later reads both
   pending indices of the connection and applies the rule to each: the new
   producer index ``q`` replacing ``p`` with done index ``c`` is taken when
   ``(p - c) <= (q - c) <= 2^n``. A doorbell for a connection that is not
@@ -153,7 +180,12 @@ Wake-ups
   causes is served after the operation that woke it. The queue therefore
   never refuses one and the engine never waits for the pacer. The pacer
   acts on the connection, not on the cause, and the entry keeps the cause
-  it was queued with.
+  it was queued with. The queued flags sit 32 connections to a RAM row and
+  are updated like the doorbell flags, with the head taken into an output
+  register ahead of the pop and a wake-up for the connection there merged
+  into it. The receive side's recheck queue is the same module. At full
+  size each copy holds exactly 4,096 bits, which the RAM wrapper would keep
+  in flops, so the module names the macro (``fakeram7_128x64``).
 
 Fetch issue
   A connection waits in the fetch queue (one entry per connection at most).
@@ -256,7 +288,9 @@ Parked rings
   A parked ring is not fetched. Its connection waits in the park queue, at
   most once, with its parked bits and a queued bit in the queue state. A
   parked receive ring waits the same way in the receive fetch, which keeps
-  its own park queue and credit of freed cache entries. Each
+  its own park queue and credit of freed cache entries. A receive ring
+  parks only while its connection holds a descriptor in its own cache
+  entry (see Receive side). Each
   entry freed in the map or the send store adds one
   credit (saturating at 252), and each credit lets the connection at the
   head of the park queue go: its parked bits are cleared and it is queued
@@ -369,6 +403,19 @@ Receive side
   returns the old word, so the two words written last are forwarded by set,
   the newer first, and operations on one set follow each other with no
   stall.
+
+  Every connection also owns one cache entry. An insert that finds its set
+  full takes the connection's own entry if it is free, so an insert is
+  refused only while the connection holds a descriptor there, and only its
+  own consume frees it. No connection is refused because other connections
+  fill the sets. A lookup and a consume check the set and the own entry in
+  the same compare stage. The own entries' tags (valid bit, generation and
+  sequence) are held ``CONN_COUNT / RECV_SETS`` to a row in a RAM of
+  ``RECV_SETS`` rows, which the sweep clears beside the sets, and are
+  forwarded like the sets. The descriptors are one connection to a row in
+  a RAM of ``CONN_COUNT`` rows, read at the take and written in the
+  compare stage, so only the write of the operation just ahead is
+  forwarded.
 
   A lookup that hits writes the look index when its sequence plus one is
   ahead of it. The old value is read at the lookup's take from a second
@@ -507,6 +554,9 @@ Storage
    * - Receive cache
      - 256 x 4 x 239
      - ``vtr_ram_1r1w``, SRAM
+   * - Receive cache own entries, tags and descriptors
+     - 256 x (``CONN_COUNT`` / 256) x 25, ``CONN_COUNT`` x 202
+     - ``vtr_ram_1r1w``, SRAM
    * - Send and read free lists
      - 2,048 x 11, 1,024 x 10
      - ``vtr_fifo`` in RAM
@@ -534,8 +584,14 @@ Storage
    * - Doorbell, wake-up, park and receive recheck queues
      - ``CONN_COUNT`` x 12, 15, 12 and 15
      - ``vtr_fifo`` in RAM
-   * - Pending doorbell and queued flags
-     - 5 x ``CONN_COUNT``
+   * - Doorbell flags, two copies
+     - 2 x ``CONN_COUNT`` / 16 x 48
+     - ``vtr_ram_1r1w``, SRAM
+   * - Wake-up and recheck queued flags
+     - 2 x ``CONN_COUNT`` / 32 x 32
+     - ``vtr_ram_1r1w``, SRAM named at full size
+   * - Flag rows written since reset
+     - ``CONN_COUNT`` / 16 + 2 x ``CONN_COUNT`` / 32
      - flops
 
 After reset the unit clears the queue state, the receive ring state, the
@@ -815,7 +871,69 @@ answer.
 A small bench (``vtr_wq_queues_tb``, test ``wq_fetch_queues``) drives the
 doorbell capture and the wake-up queue alone with random traffic on 8
 connections for 200,000 cycles and checks them against reference models,
-including about 4,000 doorbells that meet the pop of their connection.
+including about 2,400 doorbells that meet the pop of their connection. Its
+drops hold the connection in the cycle before, as the engine does.
+
+Two further benches (``vtr_wq_doorbell_tb`` and ``vtr_wq_wake_tb``, tests
+``wq_fetch_doorbell`` and ``wq_fetch_wake``) check each queue alone against
+a reference model of the connections waiting, in order, with their flags
+and indices, on 64 and 128 connections. They run 60 segments of 400
+cycles, each with its own offered rate (30, 70 or 100%), pop rate and
+spread: any connection, two connections of one row, or one connection.
+The doorbell bench also drops connections under the engine's rules. Each
+bench starts from a random RAM state, resets twice in mid-traffic, offers
+an operation (and for the doorbell a drop) in the first cycle after every
+reset, and checks that nothing is offered in that cycle and that a drop
+there finds no flag set. A last phase offers one operation in every cycle
+for 4,000 cycles. The results on seed 1 in the simulator (``make test
+T=wq_fetch_doorbell`` and ``T=wq_fetch_wake``) are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Doorbell
+     - Wake-up
+   * - Taken in 4,000 cycles of one a cycle
+     - 4,000 (1.000 a cycle)
+     - 4,000 (1.000 a cycle)
+   * - Pops during those 4,000 cycles
+     - 0
+     - 0
+   * - Operations taken
+     - 19,478
+     - 19,623
+   * - Back to back on one connection, on one row
+     - 6,697 and 4,017
+     - 6,600 and 4,174
+   * - Doorbells in the cycle of their connection's pop
+     - 295
+     -
+   * - Drops, with a flag set
+     - 223, 167
+     -
+
+Both fail unless each hazard case was reached. With the forwarding of the
+row written last removed from a copy of the doorbell capture, seed 1
+reported 6,660 failures, and with the drop's answer taken without the
+update stage's row, 16. The four benches passed on seeds 1 to 100 in the
+simulator (``make regress T='^wq_fetch_(doorbell|wake|rcache|queues)$'
+REGRESS_SEEDS=100,1 SIM=sim``).
+
+The receive cache bench (``vtr_wq_rcache_tb``, test ``wq_fetch_rcache``)
+drives the cache alone with 64 connections on 16 sets of 2 ways against a
+model of the sets and the own entries, including the rule that refuses an
+insert in the two cycles after a refused insert of its connection. It
+first builds the crossing: connection ``a`` finds its set full of two other
+connections' descriptors and is taken into its own entry, a second
+descriptor into another full set is refused while the own entry is busy,
+and is taken once ``a`` consumes the first. It then runs 40,000 random
+inserts in ring order, consumes, lookups and passes, mostly on 8
+connections, with a reset and sweep halfway. On seed 1 in the simulator it
+made 4,168 inserts into own entries, refused 7,067 and hit own entries
+5,565 times. With the tag RAM's older forwarded row removed from a copy,
+seed 1 reported 10,633 failures, and with the descriptor forwarding
+removed, 87.
 
 A small bench (``vtr_wq_map_tb``, test ``wq_fetch_map``) drives the message
 map alone, 16 sets of 4 ways, with 40,000 random finds, inserts, removes
@@ -1079,6 +1197,69 @@ engine's registers has 311.6 ps to spare. By the synthesis's own count the
 doorbell capture, with its 3 x ``CONN_COUNT`` flags and their decoders, is
 the largest part of the logic.
 
+The doorbell capture, the wake-up queue and the receive cache were
+synthesized alone at full size with their flags and own entries in RAM
+(``make synth TOP=vtr_wq_doorbell SYNTH_DIR=build/synth/vtr_wq_doorbell``,
+and the same for ``vtr_wq_wake`` and ``vtr_wq_rcache``). The earlier
+designs, with the flags in flops and no own entries, were synthesized the
+same way from a file list naming their sources.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Registers
+     - Area (um2)
+     - Slack, layout estimate
+     - Slack, unbuffered nets
+   * - ``vtr_wq_doorbell``
+     - 63,445
+     - 13,321
+     - 51,657
+     - +34.8 ps
+     - +302.3 ps
+   * - ``vtr_wq_doorbell``, flags in flops
+     - 123,152
+     - 24,681
+     - 57,425
+     - +71.2 ps
+     - +797.3 ps
+   * - ``vtr_wq_wake``
+     - 17,483
+     - 4,516
+     - 16,795
+     - +217.6 ps
+     - +230.6 ps
+   * - ``vtr_wq_wake``, flags in flops
+     - 37,622
+     - 8,279
+     - 18,771
+     - +430.1 ps
+     - +1,023.9 ps
+   * - ``vtr_wq_rcache``
+     - 31,381
+     - 8,048
+     - 118,298
+     - +205.4 ps
+     - +40.7 ps
+   * - ``vtr_wq_rcache``, no own entries
+     - 9,536
+     - 2,685
+     - 23,527
+     - +404.6 ps
+     - +992.1 ps
+
+The doorbell capture's worst path runs from the update stage's row
+register through the row forwarding and the queued flag to the connection
+queue's count. Its remaining registers are mostly the live-value tables of
+the two index RAMs and the connection queue, one flop per row of each. The
+own entries add a 4,096 x 202 descriptor RAM (24 macros of 2,048 x 39 in
+its two banks, 80,493 um2) and a 256 x 400 tag RAM (4 macros of 256 x 256)
+to the receive cache, and most of its added registers are the descriptor
+RAM's live-value table. The whole unit has not been synthesized
+again with these changes.
+
 Not built
 ---------
 
@@ -1094,14 +1275,22 @@ Not built
   send queue state divided the same way, because one shared word read and
   written by every operation is what keeps the engine to one operation at
   a time.
-- The map and the receive cache are set-associative with no overflow
-  store, and no connection has entries of its own. A parked ring waits
-  until entries are freed anywhere, and a connection whose set stays full
-  waits as long as the connections that hold that set. A take into a full ``MSG`` set answers a miss and wakes the
-  pacer, so the builder asks again until a message of that set is
-  acknowledged, with no bound on the number of tries. It reads no host
-  memory. Bounding either wait needs an overflow store or a map that gives
-  every connection its own entries, and neither is built.
+- The map is set-associative with no overflow store, and no connection
+  has map entries of its own. A parked send ring waits until entries are
+  freed anywhere, and a connection whose set stays full waits as long as
+  the connections that hold that set. A take into a full ``MSG`` set
+  answers a miss and wakes the pacer, so the builder asks again until a
+  message of that set is acknowledged, with no bound on the number of
+  tries. It reads no host memory.
+- The receive cache gives every connection an entry of its own, so a
+  receive insert is refused only while its connection holds a descriptor
+  there. The receive fetch still hands each freed entry's credit to the
+  oldest parked ring, so a parked ring whose own descriptors are all
+  consumed waits for frees of other connections to reach it, and parked
+  rings of idle connections ahead of it can take those credits and park
+  again. Unparking a ring when its own entry is freed would bound the
+  wait. It needs the cache to report the connection of a freed own entry
+  to the receive fetch, and is not built.
 - The engine serves one send-side operation at a time. A retire streams
   its messages through the map one a cycle, but each request still spends
   about 12 cycles in the engine around its stream, and a sweep behind a
@@ -1121,9 +1310,18 @@ Not built
 - The receive fetch inserts the reads in issue order across all
   connections, so a read that comes back late holds the inserts of the
   reads issued after it, on any connection.
-- The pending and queued flags of the doorbell and wake-up queues are
-  4 x ``CONN_COUNT`` flops (16,384 at full size). A RAM with a pipelined
-  read-modify-write would be smaller.
+- The doorbell and wake-up queues take their head into the output
+  register only in cycles that no capture uses, so while an operation
+  arrives in every cycle the engine is offered no new connection (0 pops
+  in 4,000 such cycles in ``wq_fetch_doorbell`` and ``wq_fetch_wake``).
+  A second update port, or a capture buffer that lets a waiting take go
+  after a few cycles, would bound it. The subsystem never makes such a
+  run, because the register block takes at least three cycles for a
+  write.
+- The doorbell capture's drop relies on two rules of the engine's
+  sequence: ``drop_conn`` is held in the cycle before the drop, and a drop
+  does not come while an earlier drop's clear still waits for a cycle with
+  no doorbell. The bound checker asserts both.
 
 Take and retire pipelines
 ~~~~~~~~~~~~~~~~~~~~~~~~~
