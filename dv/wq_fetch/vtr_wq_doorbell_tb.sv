@@ -113,6 +113,8 @@ module vtr_wq_doorbell_tb;
 
   bit drop_armed = 1'b0;
   bit quiet_since_drop = 1'b1;
+  int last_drop_row = -1;
+  int merged_drops = 0;
   bit after_reset = 1'b0;
   int last_conn = -1;
 
@@ -229,18 +231,22 @@ module vtr_wq_doorbell_tb;
 
       // The engine never drops in the cycle it pops, holds the connection in
       // the cycle before a drop, and leaves a cycle with no doorbell between
-      // two drops.
+      // two drops of different rows.
       begin
         bit take;
         bit drop;
+        bit same_row_drop;
         take = ($urandom % 100) < pop_percent;
-        drop = drops_on && !take && !drop_valid && drop_armed && quiet_since_drop &&
-            ($urandom % 20) == 0;
+        same_row_drop = (int'(drop_conn) / 16) == last_drop_row;
+        drop = drops_on && !take && !drop_valid && drop_armed &&
+            (quiet_since_drop || same_row_drop) && ($urandom % 20) == 0;
         pend_ready <= take;
         drop_valid <= drop;
         drop_armed = 1'b0;
         if (drop) begin
+          if (!quiet_since_drop) merged_drops++;
           quiet_since_drop = 1'b0;
+          last_drop_row = int'(drop_conn) / 16;
         end else if (($urandom % 2) == 0) begin
           drop_conn <= CONN_W'(pick_conn());
         end else begin
@@ -344,7 +350,8 @@ module vtr_wq_doorbell_tb;
     $display("back to back: %0d on one connection, %0d on one row; %0d in the cycle of their pop",
              same_conn, same_row, collisions);
     $display("first-cycle operations after reset checked: %0d", first_cycle_checks);
-    if (same_conn == 0 || same_row == 0 || collisions == 0 || drops_set == 0)
+    $display("drops of one row with no doorbell-free cycle between: %0d", merged_drops);
+    if (same_conn == 0 || same_row == 0 || collisions == 0 || drops_set == 0 || merged_drops == 0)
       fail("a hazard case was not reached");
     if (first_cycle_checks < 6) fail("first cycle after reset not exercised");
     if (errors == 0 && checks > 0) $display("TEST PASSED");
