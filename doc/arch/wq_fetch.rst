@@ -880,7 +880,9 @@ a reference model of the connections waiting, in order, with their flags
 and indices, on 64 and 128 connections. They run 60 segments of 400
 cycles, each with its own offered rate (30, 70 or 100%), pop rate and
 spread: any connection, two connections of one row, or one connection.
-The doorbell bench also drops connections under the engine's rules. Each
+The doorbell bench also drops connections under the engine's rules, and
+drops twice in one row with no doorbell-free cycle between, which the
+capture merges into one held clear (47 times on seed 1). Each
 bench starts from a random RAM state, resets twice in mid-traffic, offers
 an operation (and for the doorbell a drop) in the first cycle after every
 reset, and checks that nothing is offered in that cycle and that a drop
@@ -1048,6 +1050,14 @@ lines and 85.4% of branches. ``vtr_wq_fetch.v`` alone has 99.3% and
 both. The lines not reached are a retire or walk that finds no map entry,
 the engine's default state, and the receive side's decode of a walk as a
 cache operation, which a walk never is.
+
+With the flags in RAM and the own cache entries, the runs of ``make test
+T=wq_fetch_ SIM=all`` followed by ``make coverage`` gave 99.8% of the
+unit's lines and 98.7% of its branches. ``vtr_wq_doorbell.v``,
+``vtr_wq_wake.v`` and ``vtr_wq_rcache.v`` each reached 100% of both. The
+doorbell's merge of two held drops of one row was reached only after its
+bench allowed two drops of one row with no doorbell-free cycle between
+them.
 
 Synthesis
 ---------
