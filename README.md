@@ -82,7 +82,7 @@ failing test, missed target and missing piece.
 |---|---|---|
 | AXI4-Lite registers, command mailbox, doorbells, counters | `vtr_csr` | `make test T=csr_` |
 | 4,096 contexts, 64-line cache, locked read-modify-write with forwarding, a configuration snapshot pipeline of its own | `vtr_ctx_store` | `make test T=ctx_store_` |
-| Send and receive rings, prefetch with credit, several receive reads in flight inserted in ring order, descriptor store, pipelined message map with a streamed retire, receive cache | `vtr_wq_fetch` | `make test T=wq_fetch_` |
+| Send and receive rings, prefetch with credit, several receive reads in flight inserted in ring order, descriptor store, pipelined message map with a streamed retire, receive cache with one entry of its own per connection, doorbell and wake-up flags in RAM | `vtr_wq_fetch` | `make test T=wq_fetch_` |
 | Fine and coarse pacing wheels, reciprocal unit, peak/average/burst, CC cap | `vtr_pacer` | `make test T=pacer_` |
 | Release queue, segmentation, staged payload reads, headers, CRC-32, IPv6 UDP checksum, ACK frames, per-connection stop table | `vtr_tx_builder` | `make test T=tx_builder_` |
 | Ingress buffer, IPv4/IPv6/UDP checks, CRC check, connection hash | `vtr_rx_parser` | `make test T=rx_parser_` |
@@ -116,11 +116,12 @@ failing test, missed target and missing piece.
 | ACK frames at `ACK_COALESCE` 1, 64-byte WRITEs one every 6 cycles over eight connections | all 2,000 frames, one every 5.97 cycles, port at 6.00 | `make test T=top_ack_rate_conns SIM=sim` |
 | Context store, both pipelines loaded | 1.53 requests a cycle, 0.88 of them configuration snapshots | `make test T=ctx_store_config` |
 | Work-queue fetch: one take and one retired message a cycle, one receive consume every 6 cycles | take 21.0 cycles (missed, known issue), retire 2.51 cycles (missed), consume 1.06 cycles | `make test T=wq_fetch_rate` |
+| Work-queue fetch doorbell capture and wake-up queue alone, one a cycle, never refused | 4,000 taken in 4,000 cycles each; no connection offered to the engine during such a run (known issue) | `make test T='wq_fetch_(doorbell\|wake)'` |
 | Work-queue fetch receive refill, one connection at 1 us host latency | 23.7 descriptors a round trip, one every 14.06 cycles against one SEND every 6 (known issue, the receive credit allows 32 read ahead) | `make test T=wq_fetch_rate` |
 | Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
-| 333 MHz on ASAP7, changed units alone at full size | work-queue fetch +28.6 ps, its receive fetch alone +5.4 ps, context store +212.8 ps, ACK engine +105.3 ps, builder +88.2 ps, each on its own branch before the merge | `make synth TOP=<unit>`, see `doc/architecture.rst` |
+| 333 MHz on ASAP7, changed units alone at full size | doorbell capture +34.8 ps, wake-up queue +217.6 ps, receive cache with own entries +205.4 ps; work-queue fetch +28.6 ps, its receive fetch alone +5.4 ps, context store +212.8 ps, ACK engine +105.3 ps, builder +88.2 ps, each on its own branch before the merge | `make synth TOP=<unit>`, see `doc/architecture.rst` |
 | 333 MHz on ASAP7, whole design at full size | met by 90.5 ps before this round of changes; not rerun on the merged RTL | `make synth` |
 | Layout at 256 connections, unit by unit | congestion control unit: no router violation, no unrouted net, setup slack 329.1 ps (WC) and 1,191.4 ps (BC), hold slack 50.0 ps and 6.1 ps, routed netlist proved equal to the RTL; the other units and the whole block not laid out | `make pnr TOP=vtr_cc SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-cc` |
 
