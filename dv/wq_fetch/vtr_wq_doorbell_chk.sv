@@ -46,7 +46,9 @@ module vtr_wq_doorbell_chk #(
   else $error("%m: drop in the cycle of a pop");
 
   a_drop_conn_held :
-  assert property (@(posedge clk) disable iff (rst) !rst && drop_valid |-> $past(drop_row) == drop_row)
+  assert property (@(posedge clk) disable iff (rst) !rst && drop_valid |-> $past(
+      drop_row
+  ) == drop_row)
   else $error("%m: drop connection not held in the cycle before the drop");
 
   a_drop_single :

@@ -72,14 +72,14 @@ module vtr_wq_doorbell_tb;
 
   // The latest index of each ring not yet acted on, and the connections
   // waiting, each once, in the order of their first doorbell.
-  bit        ref_pending [CONN_COUNT][2];
-  bit [15:0] ref_index   [CONN_COUNT][2];
-  bit        ref_queued  [CONN_COUNT];
-  int        ref_order   [$];
+  bit        ref_pending       [CONN_COUNT] [2];
+  bit [15:0] ref_index         [CONN_COUNT] [2];
+  bit        ref_queued        [CONN_COUNT];
+  int        ref_order         [         $];
   bit        popped_reg = 1'b0;
   int        popped_conn;
-  bit        popped_flags[2];
-  bit [15:0] popped_index[2];
+  bit        popped_flags      [         2];
+  bit [15:0] popped_index      [         2];
 
   function automatic void ref_clear();
     for (int c = 0; c < CONN_COUNT; c++) begin
@@ -158,18 +158,23 @@ module vtr_wq_doorbell_tb;
       if (popped_reg) begin
         checks++;
         if (popped_flags[0] && pend_send_index != popped_index[0])
-          fail($sformatf("conn %0d send index %h, expected %h", popped_conn, pend_send_index,
-                         popped_index[0]));
+          fail($sformatf(
+               "conn %0d send index %h, expected %h", popped_conn, pend_send_index, popped_index[0]
+               ));
         if (popped_flags[1] && pend_recv_index != popped_index[1])
-          fail($sformatf("conn %0d receive index %h, expected %h", popped_conn, pend_recv_index,
-                         popped_index[1]));
+          fail($sformatf(
+               "conn %0d receive index %h, expected %h",
+               popped_conn,
+               pend_recv_index,
+               popped_index[1]
+               ));
       end
       popped_reg = 1'b0;
 
       // The head is offered only while the model has a connection waiting.
       if (pend_valid && (ref_order.size() == 0 || int'(pend_conn) != ref_order[0]))
-        fail($sformatf("conn %0d offered, model head %0d", pend_conn,
-                       ref_order.size() ? ref_order[0] : -1));
+        fail($sformatf(
+             "conn %0d offered, model head %0d", pend_conn, ref_order.size() ? ref_order[0] : -1));
 
       if (drop_valid) begin
         checks++;
@@ -177,8 +182,14 @@ module vtr_wq_doorbell_tb;
         if (drop_send || drop_recv) drops_set++;
         if (after_reset) first_cycle_checks++;
         if (drop_send != ref_pending[drop_conn][0] || drop_recv != ref_pending[drop_conn][1])
-          fail($sformatf("drop of conn %0d shows %b%b, expected %b%b", drop_conn, drop_send,
-                         drop_recv, ref_pending[drop_conn][0], ref_pending[drop_conn][1]));
+          fail($sformatf(
+               "drop of conn %0d shows %b%b, expected %b%b",
+               drop_conn,
+               drop_send,
+               drop_recv,
+               ref_pending[drop_conn][0],
+               ref_pending[drop_conn][1]
+               ));
         ref_pending[drop_conn][0] = 1'b0;
         ref_pending[drop_conn][1] = 1'b0;
       end
@@ -196,8 +207,14 @@ module vtr_wq_doorbell_tb;
             capture = 1'b0;
           end
           if (pend_send != ref_pending[head][0] || pend_recv != ref_pending[head][1])
-            fail($sformatf("conn %0d flags %b%b, expected %b%b", head, pend_send, pend_recv,
-                           ref_pending[head][0], ref_pending[head][1]));
+            fail($sformatf(
+                 "conn %0d flags %b%b, expected %b%b",
+                 head,
+                 pend_send,
+                 pend_recv,
+                 ref_pending[head][0],
+                 ref_pending[head][1]
+                 ));
           popped_reg = 1'b1;
           popped_conn = head;
           popped_flags[0] = ref_pending[head][0];
@@ -213,7 +230,7 @@ module vtr_wq_doorbell_tb;
       if (capture) begin
         if (after_reset) first_cycle_checks++;
         ref_pending[c][r] = 1'b1;
-        ref_index[c][r] = db_index;
+        ref_index[c][r]   = db_index;
         if (!ref_queued[c]) begin
           ref_queued[c] = 1'b1;
           ref_order.push_back(c);
@@ -267,7 +284,7 @@ module vtr_wq_doorbell_tb;
     db_percent = 0;
     pop_percent = 0;
     drops_on = 1'b0;
-    db_valid <= 1'b0;
+    db_valid   <= 1'b0;
     pend_ready <= 1'b0;
     drop_valid <= 1'b0;
     repeat (cycles) @(posedge clk);
@@ -312,16 +329,16 @@ module vtr_wq_doorbell_tb;
 
     // Random traffic in segments, with two resets in mid-traffic
     for (int s = 0; s < SEGMENTS; s++) begin
-      db_percent = rates[$urandom % 3];
-      pop_percent = pop_rates[$urandom % 3];
+      db_percent = rates[$urandom%3];
+      pop_percent = pop_rates[$urandom%3];
       hot_mode = $urandom % 3;
       hot_conn = $urandom % CONN_COUNT;
       drops_on = 1'b1;
       if (s == SEGMENTS / 3 || s == 2 * SEGMENTS / 3) begin
         repeat ($urandom % SEGMENT) @(posedge clk);
         reset_and_check(1 + $urandom % 3);
-        db_percent = rates[$urandom % 3];
-        pop_percent = pop_rates[$urandom % 3];
+        db_percent = rates[$urandom%3];
+        pop_percent = pop_rates[$urandom%3];
         drops_on = 1'b1;
       end
       repeat (SEGMENT) @(posedge clk);
@@ -338,15 +355,14 @@ module vtr_wq_doorbell_tb;
     start_cycle = pops;
     repeat (RATE_CYCLES) @(posedge clk);
     db_percent = 0;
-    rate_pops = pops - start_cycle;
+    rate_pops  = pops - start_cycle;
     $display("doorbell rate: %0d taken in %0d cycles (%.3f per cycle), %0d pops meanwhile",
-             taken - start_taken, RATE_CYCLES, real'(taken - start_taken) / RATE_CYCLES,
-             rate_pops);
+             taken - start_taken, RATE_CYCLES, real'(taken - start_taken) / RATE_CYCLES, rate_pops);
     if (taken - start_taken != RATE_CYCLES) fail("doorbells were not taken one a cycle");
     drain();
 
-    $display("checks %0d, doorbells %0d, pops %0d, drops %0d (%0d with a flag set)", checks,
-             taken, pops, drops, drops_set);
+    $display("checks %0d, doorbells %0d, pops %0d, drops %0d (%0d with a flag set)", checks, taken,
+             pops, drops, drops_set);
     $display("back to back: %0d on one connection, %0d on one row; %0d in the cycle of their pop",
              same_conn, same_row, collisions);
     $display("first-cycle operations after reset checked: %0d", first_cycle_checks);

@@ -196,17 +196,18 @@ module vtr_wq_rcache_tb;
         result_t r;
         r = expected.pop_front();
         last_result.code = r.code;
-        last_result.hit  = res_hit;
+        last_result.hit = res_hit;
         last_result.full = res_full;
-        if (res_context != r.label) fail($sformatf("context %h, expected %h", res_context, r.label));
+        if (res_context != r.label)
+          fail($sformatf("context %h, expected %h", res_context, r.label));
         if (r.code != CODE_PASS && res_hit != r.hit)
-          fail($sformatf("code %0d context %h hit %b, expected %b", r.code, r.label, res_hit,
-                         r.hit));
+          fail($sformatf("code %0d context %h hit %b, expected %b", r.code, r.label, res_hit, r.hit
+               ));
         if (r.code == CODE_INSERT && res_full != r.full)
           fail($sformatf("insert context %h full %b, expected %b", r.label, res_full, r.full));
         if ((r.hit || r.code == CODE_PASS) && res_data != r.data)
-          fail($sformatf("code %0d context %h data %h, expected %h", r.code, r.label, res_data,
-                         r.data));
+          fail($sformatf(
+               "code %0d context %h data %h, expected %h", r.code, r.label, res_data, r.data));
       end
     end
   end

@@ -57,7 +57,7 @@ module vtr_wq_wake_tb;
   // Each connection waits once, with the cause it was queued with. A
   // wake-up merges into an entry that leaves in the same cycle.
   bit wake_queued[CONN_COUNT];
-  int wake_order [$];
+  int wake_order[$];
   int wake_causes[$];
 
   function automatic void ref_clear();
@@ -102,8 +102,8 @@ module vtr_wq_wake_tb;
       c = int'(wake_conn);
       if (wake_valid && !wake_ready) fail("wake-up refused");
       if (out_valid && (wake_order.size() == 0 || int'(out_conn) != wake_order[0]))
-        fail($sformatf("conn %0d offered, model head %0d", out_conn,
-                       wake_order.size() ? wake_order[0] : -1));
+        fail($sformatf(
+             "conn %0d offered, model head %0d", out_conn, wake_order.size() ? wake_order[0] : -1));
 
       if (wake_valid && wake_ready) begin
         taken++;
@@ -152,9 +152,9 @@ module vtr_wq_wake_tb;
     @(posedge clk);
     rst <= 1'b1;
     wake_percent = 0;
-    pop_percent = 0;
+    pop_percent  = 0;
     wake_valid <= 1'b0;
-    out_ready <= 1'b0;
+    out_ready  <= 1'b0;
     repeat (cycles) @(posedge clk);
     ref_clear();
     rst <= 1'b0;
@@ -169,10 +169,9 @@ module vtr_wq_wake_tb;
 
   task automatic drain();
     wake_percent = 0;
-    pop_percent = 100;
+    pop_percent  = 100;
     repeat (4 * CONN_COUNT) @(posedge clk);
-    if (wake_order.size() != 0)
-      fail($sformatf("%0d connections still waiting", wake_order.size()));
+    if (wake_order.size() != 0) fail($sformatf("%0d connections still waiting", wake_order.size()));
     if (out_valid) fail("wake-up offered with none waiting");
   endtask
 
@@ -199,7 +198,7 @@ module vtr_wq_wake_tb;
         repeat ($urandom % SEGMENT) @(posedge clk);
         reset_and_check(1 + $urandom % 3);
         wake_percent = rates[$urandom%3];
-        pop_percent = pop_rates[$urandom%3];
+        pop_percent  = pop_rates[$urandom%3];
       end
       repeat (SEGMENT) @(posedge clk);
     end
@@ -211,7 +210,7 @@ module vtr_wq_wake_tb;
     wake_percent = 100;
     @(posedge clk);
     start_taken = taken;
-    start_pops = pops;
+    start_pops  = pops;
     repeat (RATE_CYCLES) @(posedge clk);
     wake_percent = 0;
     $display("wake-up rate: %0d taken in %0d cycles (%.3f per cycle), %0d pops meanwhile",

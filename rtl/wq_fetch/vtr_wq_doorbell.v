@@ -97,28 +97,26 @@ module vtr_wq_doorbell #(
 
   // One read-modify-write a cycle. A capture never waits. A held drop and
   // then a take use the cycles that captures leave.
-  reg                hold_valid_reg;
-  reg  [  ROW_W-1:0] hold_row_reg;
-  reg  [ WORD_W-1:0] hold_mask_reg;
-  reg                hold_retire;
-  wire               queue_valid;
-  wire [ CONN_W-1:0] queue_conn;
-  wire               capture_op;
-  wire               drop_op;
-  wire               take_op;
-  reg  [ CONN_W-1:0] op_conn;
-  reg  [  ROW_W-1:0] op_row;
+  reg               hold_valid_reg;
+  reg  [ ROW_W-1:0] hold_row_reg;
+  reg  [WORD_W-1:0] hold_mask_reg;
+  reg               hold_retire;
+  wire              queue_valid;
+  wire [CONN_W-1:0] queue_conn;
+  wire              capture_op;
+  wire              drop_op;
+  wire              take_op;
+  reg  [CONN_W-1:0] op_conn;
+  reg  [ ROW_W-1:0] op_row;
 
-  reg                b_valid_reg;
-  reg  [        1:0] b_op_reg;
-  reg  [ CONN_W-1:0] b_conn_reg;
-  reg  [  ROW_W-1:0] b_row_reg;
-  reg                b_recv_reg;
-  wire [  ROW_W-1:0] b_row;
-  wire [ SLOT_W-1:0] b_slot;
+  reg               update_valid_reg;
+  reg  [       1:0] update_op_reg;
+  reg  [CONN_W-1:0] update_conn_reg;
+  reg  [ ROW_W-1:0] update_row_reg;
+  reg               update_recv_reg;
+  wire [SLOT_W-1:0] update_slot;
 
-  assign b_row = b_row_reg;
-  assign b_slot = b_conn_reg[SLOT_W-1:0];
+  assign update_slot = update_conn_reg[SLOT_W-1:0];
 
   assign capture_op = capture && !out_hit;
   assign drop_op = !capture_op && hold_valid_reg && !hold_retire;
@@ -132,14 +130,14 @@ module vtr_wq_doorbell #(
 
   always @(posedge clk) begin
     if (rst) begin
-      b_valid_reg <= 1'b0;
+      update_valid_reg <= 1'b0;
     end else begin
-      b_valid_reg <= capture_op || drop_op || take_op;
+      update_valid_reg <= capture_op || drop_op || take_op;
     end
-    b_op_reg   <= capture_op ? OP_CAPTURE : (drop_op ? OP_DROP : OP_TAKE);
-    b_conn_reg <= op_conn;
-    b_row_reg  <= op_row;
-    b_recv_reg <= s_db_recv;
+    update_op_reg   <= capture_op ? OP_CAPTURE : (drop_op ? OP_DROP : OP_TAKE);
+    update_conn_reg <= op_conn;
+    update_row_reg  <= op_row;
+    update_recv_reg <= s_db_recv;
   end
 
   // ==========================================================================
@@ -149,42 +147,42 @@ module vtr_wq_doorbell #(
   // The RAM returns the old row when a row is read in the cycle it is
   // written, so the row written last is forwarded. Rows not written since
   // reset read as zero, which keeps the RAM out of the reset.
-  reg  [    ROWS-1:0] row_valid_reg;
-  reg                 last_valid_reg;
-  reg  [   ROW_W-1:0] last_row_reg;
-  reg  [  WORD_W-1:0] last_word_reg;
-  wire [  WORD_W-1:0] ram_rdata;
-  reg  [  WORD_W-1:0] old_word;
-  reg  [  WORD_W-1:0] new_word;
-  reg  [  FLAG_W-1:0] b_flags;
-  reg                 push;
+  reg  [  ROWS-1:0] row_valid_reg;
+  reg               last_valid_reg;
+  reg  [ ROW_W-1:0] last_row_reg;
+  reg  [WORD_W-1:0] last_word_reg;
+  wire [WORD_W-1:0] ram_rdata;
+  reg  [WORD_W-1:0] old_word;
+  reg  [WORD_W-1:0] new_word;
+  reg  [FLAG_W-1:0] update_flags;
+  reg               push;
 
   always @* begin
-    if (!row_valid_reg[b_row]) begin
+    if (!row_valid_reg[update_row_reg]) begin
       old_word = {WORD_W{1'b0}};
-    end else if (last_valid_reg && (last_row_reg == b_row)) begin
+    end else if (last_valid_reg && (last_row_reg == update_row_reg)) begin
       old_word = last_word_reg;
     end else begin
       old_word = ram_rdata;
     end
 
     // A held drop is applied by any operation on its row, ahead of it.
-    hold_retire = b_valid_reg && hold_valid_reg && (hold_row_reg == b_row);
+    hold_retire = update_valid_reg && hold_valid_reg && (hold_row_reg == update_row_reg);
     new_word = old_word;
     if (hold_retire) begin
       new_word = new_word & ~hold_mask_reg;
     end
-    b_flags = new_word[b_slot*FLAG_W+:FLAG_W];
+    update_flags = new_word[update_slot*FLAG_W+:FLAG_W];
 
     push = 1'b0;
-    case (b_op_reg)
+    case (update_op_reg)
       OP_CAPTURE: begin
-        push = b_valid_reg && !b_flags[FLAG_QUEUED];
-        new_word[b_slot*FLAG_W+FLAG_QUEUED] = 1'b1;
-        new_word[b_slot*FLAG_W+(b_recv_reg ? FLAG_RECV : FLAG_SEND)] = 1'b1;
+        push = update_valid_reg && !update_flags[FLAG_QUEUED];
+        new_word[update_slot*FLAG_W+FLAG_QUEUED] = 1'b1;
+        new_word[update_slot*FLAG_W+(update_recv_reg?FLAG_RECV : FLAG_SEND)] = 1'b1;
       end
       OP_TAKE: begin
-        new_word[b_slot*FLAG_W+:FLAG_W] = {FLAG_W{1'b0}};
+        new_word[update_slot*FLAG_W+:FLAG_W] = {FLAG_W{1'b0}};
       end
       default: begin
       end
@@ -196,12 +194,12 @@ module vtr_wq_doorbell #(
       row_valid_reg  <= {ROWS{1'b0}};
       last_valid_reg <= 1'b0;
     end else begin
-      if (b_valid_reg) begin
-        row_valid_reg[b_row] <= 1'b1;
+      if (update_valid_reg) begin
+        row_valid_reg[update_row_reg] <= 1'b1;
       end
-      last_valid_reg <= b_valid_reg;
+      last_valid_reg <= update_valid_reg;
     end
-    last_row_reg  <= b_row;
+    last_row_reg  <= update_row_reg;
     last_word_reg <= new_word;
   end
 
@@ -225,8 +223,8 @@ module vtr_wq_doorbell #(
     out_recv_next    = out_recv_reg;
     if (out_loading_reg) begin
       out_full_next = 1'b1;
-      out_send_next = out_send_reg || b_flags[FLAG_SEND];
-      out_recv_next = out_recv_reg || b_flags[FLAG_RECV];
+      out_send_next = out_send_reg || update_flags[FLAG_SEND];
+      out_recv_next = out_recv_reg || update_flags[FLAG_RECV];
     end
     if (drop_valid && drop_out_hit) begin
       out_send_next = 1'b0;
@@ -291,7 +289,7 @@ module vtr_wq_doorbell #(
     if (hold_valid_reg && (hold_row_reg == drop_row)) begin
       peek_word = peek_word & ~hold_mask_reg;
     end
-    if (b_valid_reg && (b_row == drop_row)) begin
+    if (update_valid_reg && (update_row_reg == drop_row)) begin
       peek_word = new_word;
     end
 
@@ -300,8 +298,8 @@ module vtr_wq_doorbell #(
     drop_mask[drop_slot*FLAG_W+FLAG_RECV] = 1'b1;
 
     if (drop_out_hit) begin
-      drop_send = out_send_reg || (out_loading_reg && b_flags[FLAG_SEND]);
-      drop_recv = out_recv_reg || (out_loading_reg && b_flags[FLAG_RECV]);
+      drop_send = out_send_reg || (out_loading_reg && update_flags[FLAG_SEND]);
+      drop_recv = out_recv_reg || (out_loading_reg && update_flags[FLAG_RECV]);
     end else begin
       drop_send = peek_word[drop_slot*FLAG_W+FLAG_SEND];
       drop_recv = peek_word[drop_slot*FLAG_W+FLAG_RECV];
@@ -337,8 +335,8 @@ module vtr_wq_doorbell #(
       .WIDTH(WORD_W)
   ) u_flags (
       .clk  (clk),
-      .we   (b_valid_reg),
-      .waddr(b_row),
+      .we   (update_valid_reg),
+      .waddr(update_row_reg),
       .wdata(new_word),
       .re   (capture_op || drop_op || take_op),
       .raddr(op_row),
@@ -350,8 +348,8 @@ module vtr_wq_doorbell #(
       .WIDTH(WORD_W)
   ) u_peek (
       .clk  (clk),
-      .we   (b_valid_reg),
-      .waddr(b_row),
+      .we   (update_valid_reg),
+      .waddr(update_row_reg),
       .wdata(new_word),
       .re   (1'b1),
       .raddr(drop_row),
@@ -429,7 +427,7 @@ module vtr_wq_doorbell #(
       .rst        (rst),
       .s_valid    (push),
       .s_ready    (queue_space),
-      .s_data     (b_conn_reg),
+      .s_data     (update_conn_reg),
       .m_valid    (queue_valid),
       .m_ready    (take_op),
       .m_data     (queue_conn),

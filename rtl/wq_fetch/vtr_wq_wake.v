@@ -55,8 +55,8 @@ module vtr_wq_wake #(
   // connection in the register is merged there.
   reg                    out_full_reg;
   reg                    out_loading_reg;
-  reg [      CONN_W-1:0] out_conn_reg;
-  reg [ `VTR_WAKE_W-1:0] out_cause_reg;
+  reg  [     CONN_W-1:0] out_conn_reg;
+  reg  [`VTR_WAKE_W-1:0] out_cause_reg;
   wire                   capture;
   wire                   pop;
   wire                   out_hit;
@@ -67,7 +67,7 @@ module vtr_wq_wake #(
   assign out_hit = (out_full_reg || out_loading_reg) && (s_conn == out_conn_reg);
 
   assign m_valid = out_full_reg;
-  assign m_conn  = out_conn_reg;
+  assign m_conn = out_conn_reg;
   assign m_cause = out_cause_reg;
 
   // ==========================================================================
@@ -76,24 +76,24 @@ module vtr_wq_wake #(
 
   // One read-modify-write a cycle. A wake-up never waits, and a take uses
   // the cycles that wake-ups leave.
-  wire                               queue_valid;
+  wire                          queue_valid;
   wire [CONN_W+`VTR_WAKE_W-1:0] queue_data;
-  wire [              CONN_W-1:0] queue_conn;
-  wire                               capture_op;
-  wire                               take_op;
-  wire [              CONN_W-1:0] op_conn;
-  wire [               ROW_W-1:0] op_row;
+  wire [            CONN_W-1:0] queue_conn;
+  wire                          capture_op;
+  wire                          take_op;
+  wire [            CONN_W-1:0] op_conn;
+  wire [             ROW_W-1:0] op_row;
 
-  reg                                b_valid_reg;
-  reg                                b_capture_reg;
-  reg  [              CONN_W-1:0] b_conn_reg;
-  reg  [         `VTR_WAKE_W-1:0] b_cause_reg;
-  wire [               ROW_W-1:0] b_row;
-  wire [              SLOT_W-1:0] b_slot;
+  reg                           update_valid_reg;
+  reg                           update_capture_reg;
+  reg  [            CONN_W-1:0] update_conn_reg;
+  reg  [       `VTR_WAKE_W-1:0] update_cause_reg;
+  wire [             ROW_W-1:0] update_row;
+  wire [            SLOT_W-1:0] update_slot;
 
   assign queue_conn = queue_data[CONN_W+`VTR_WAKE_W-1:`VTR_WAKE_W];
-  assign b_row = row_of(b_conn_reg);
-  assign b_slot = b_conn_reg[SLOT_W-1:0];
+  assign update_row = row_of(update_conn_reg);
+  assign update_slot = update_conn_reg[SLOT_W-1:0];
 
   assign capture_op = capture && !out_hit;
   assign take_op = !capture_op && queue_valid && !out_loading_reg && (!out_full_reg || pop);
@@ -102,13 +102,13 @@ module vtr_wq_wake #(
 
   always @(posedge clk) begin
     if (rst) begin
-      b_valid_reg <= 1'b0;
+      update_valid_reg <= 1'b0;
     end else begin
-      b_valid_reg <= capture_op || take_op;
+      update_valid_reg <= capture_op || take_op;
     end
-    b_capture_reg <= capture_op;
-    b_conn_reg    <= op_conn;
-    b_cause_reg   <= s_cause;
+    update_capture_reg <= capture_op;
+    update_conn_reg    <= op_conn;
+    update_cause_reg   <= s_cause;
   end
 
   // ==========================================================================
@@ -128,16 +128,16 @@ module vtr_wq_wake #(
   reg                  push;
 
   always @* begin
-    if (!row_valid_reg[b_row]) begin
+    if (!row_valid_reg[update_row]) begin
       old_word = {ROW_CONNS{1'b0}};
-    end else if (last_valid_reg && (last_row_reg == b_row)) begin
+    end else if (last_valid_reg && (last_row_reg == update_row)) begin
       old_word = last_word_reg;
     end else begin
       old_word = ram_rdata;
     end
     new_word = old_word;
-    new_word[b_slot] = b_capture_reg;
-    push = b_valid_reg && b_capture_reg && !old_word[b_slot];
+    new_word[update_slot] = update_capture_reg;
+    push = update_valid_reg && update_capture_reg && !old_word[update_slot];
   end
 
   always @(posedge clk) begin
@@ -145,12 +145,12 @@ module vtr_wq_wake #(
       row_valid_reg  <= {ROWS{1'b0}};
       last_valid_reg <= 1'b0;
     end else begin
-      if (b_valid_reg) begin
-        row_valid_reg[b_row] <= 1'b1;
+      if (update_valid_reg) begin
+        row_valid_reg[update_row] <= 1'b1;
       end
-      last_valid_reg <= b_valid_reg;
+      last_valid_reg <= update_valid_reg;
     end
-    last_row_reg  <= b_row;
+    last_row_reg  <= update_row;
     last_word_reg <= new_word;
   end
 
@@ -160,8 +160,8 @@ module vtr_wq_wake #(
       .MACRO(FLAG_MACRO)
   ) u_flags (
       .clk  (clk),
-      .we   (b_valid_reg),
-      .waddr(b_row),
+      .we   (update_valid_reg),
+      .waddr(update_row),
       .wdata(new_word),
       .re   (capture_op || take_op),
       .raddr(op_row),
@@ -201,7 +201,7 @@ module vtr_wq_wake #(
       .rst        (rst),
       .s_valid    (push),
       .s_ready    (queue_space),
-      .s_data     ({b_conn_reg, b_cause_reg}),
+      .s_data     ({update_conn_reg, update_cause_reg}),
       .m_valid    (queue_valid),
       .m_ready    (take_op),
       .m_data     (queue_data),
