@@ -153,9 +153,9 @@ Units
   after the other (21.0 cycles), and the lookup port holds one lookup at a
   time. The take and retire pipelines of the design note's plan, the send
   list per connection and the split of ``vtr_wq_fetch.v`` are not built.
-- The doorbell and wake-up flags are in RAM rows now, and the queue head is
-  taken into an output register by an update that uses the cycles the
-  captures leave. While a doorbell or wake-up arrives in every cycle, no new
+- The doorbell and wake-up queues take their head into an output register
+  by a RAM update that uses the cycles the captures leave. While a doorbell
+  or wake-up arrives in every cycle, no new
   connection is offered: in ``wq_fetch_doorbell`` and ``wq_fetch_wake``
   4,000 cycles of one a cycle gave 0 pops. The register block takes at
   least three cycles for a write, the engine pushes at most one wake-up per
