@@ -1051,8 +1051,18 @@ both. The lines not reached are a retire or walk that finds no map entry,
 the engine's default state, and the receive side's decode of a walk as a
 cache operation, which a walk never is.
 
-With the flags in RAM and the own cache entries, the runs of ``make test
-T=wq_fetch_ SIM=all`` followed by ``make coverage`` gave 99.8% of the
+With the flags in RAM and the own cache entries, every row of
+``dv/wq_fetch/tests.tsv`` passed on its committed seeds in both simulators
+(``make test T=wq_fetch_ SIM=all``) but ``wq_fetch_rate``, which is listed
+as failing, and every row passed on seeds 1 to 20 in the simulator
+(``make regress T=^wq_fetch_ REGRESS_SEEDS=20,1 SIM=sim``), again but
+``wq_fetch_rate``. The new benches also passed on seeds 1 to 30 in
+Verilator. At the top level ``top_smoke``, ``top_traffic``,
+``top_commands``, ``top_reset_traffic`` and ``top_destroy_reads`` passed
+on their committed seeds in the simulator, with the doorbell and wake-up
+checkers bound. Other top-level rows and the Verilator top-level build
+were not run. The runs of ``make test T=wq_fetch_ SIM=all`` followed by
+``make coverage`` gave 99.8% of the
 unit's lines and 98.7% of its branches. ``vtr_wq_doorbell.v``,
 ``vtr_wq_wake.v`` and ``vtr_wq_rcache.v`` each reached 100% of both. The
 doorbell's merge of two held drops of one row was reached only after its
@@ -1267,8 +1277,38 @@ the two index RAMs and the connection queue, one flop per row of each. The
 own entries add a 4,096 x 202 descriptor RAM (24 macros of 2,048 x 39 in
 its two banks, 80,493 um2) and a 256 x 400 tag RAM (4 macros of 256 x 256)
 to the receive cache, and most of its added registers are the descriptor
-RAM's live-value table. The whole unit has not been synthesized
-again with these changes.
+RAM's live-value table.
+
+The whole unit was synthesized at full size with these changes (``make
+synth TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``), and the
+design they were made on the same way from a file list naming its sources.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Flags in RAM, own entries
+     - Before
+   * - Cells
+     - 378,416
+     - 440,640
+   * - Registers
+     - 81,763
+     - 95,295
+   * - Area
+     - 560,934 um2
+     - 475,268 um2
+   * - Slack at 3,000 ps, layout estimate
+     - +109.3 ps
+     - +60.7 ps
+   * - Slack at 3,000 ps, unbuffered nets
+     - -476.7 ps
+     - -492.5 ps
+
+The area grows by the own entries' RAMs. The worst path in the layout
+estimate runs from ``init_done_reg`` through the receive side's choice of
+operation to the enable of the own entries' descriptor RAM, and before the
+change it ran through the receive fetch to its retry queue's ready.
 
 Not built
 ---------
