@@ -1057,7 +1057,8 @@ With the flags in RAM and the own cache entries, every row of
 as failing, and every row passed on seeds 1 to 20 in the simulator
 (``make regress T=^wq_fetch_ REGRESS_SEEDS=20,1 SIM=sim``), again but
 ``wq_fetch_rate``. The new benches also passed on seeds 1 to 30 in
-Verilator. At the top level ``top_smoke``, ``top_traffic``,
+Verilator, and ``basic``, ``errors``, ``crowd``, ``crowd_errors``,
+``destroy``, ``reset`` and ``hang`` on seeds 1 to 10 there. At the top level ``top_smoke``, ``top_traffic``,
 ``top_commands``, ``top_reset_traffic`` and ``top_destroy_reads`` passed
 on their committed seeds in the simulator, with the doorbell and wake-up
 checkers bound. Other top-level rows and the Verilator top-level build
