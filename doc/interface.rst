@@ -513,7 +513,7 @@ Offset     Counter               Counts
 ``0x2128`` ``RX_BYTES``          their bytes
 ``0x2130`` ``RX_ADMITTED``       data packets admitted
 ``0x2138`` ``RX_ACKS``           ACK frames accepted, NAKs included
-``0x2140`` ``TIMEOUTS``          retransmission timer expiries
+``0x2140`` ``TIMEOUTS``          retransmission timer expiries, probes excluded
 ``0x2148`` ``RETRY_EXCEEDED``    connections moved to error by the retry limit
 ``0x2150`` ``NAK_TX_RNR``        NAKs sent, by syndrome
 ``0x2158`` ``NAK_TX_ACCESS``
@@ -1310,6 +1310,33 @@ retry count return to their programmed values whenever ``U`` advances and
 whenever the last packet of a READ_RESPONSE completes a READ, so a response
 that arrives after an expiry leaves no retry counted at rest. Keeping the timer armed for a READ means that a READ whose responder has
 failed still ends, in error.
+
+An arming made while the retry count is zero has a tail-loss probe. Its
+probe timeout is the RTO shifted right by ``PROBE_SHIFT`` (2), a quarter of
+the RTO in whole ticks, and an RTO below 4 ticks has no probe. The probe
+fires at the tick ``tick + probe timeout + 1``, under the same rule as the
+RTO, and the arming then goes on to the RTO's own deadline, ``tick + RTO +
+1``, unless the probe is delivered so late that this tick has passed, in
+which case the deadline is the tick after the next. The probe fires once
+per arming and never doubles the RTO or counts a retry. An arming made
+after an expiry, with the retry count above zero, has no probe, so a
+connection that has timed out gets no probe until ``U`` advances or a READ
+completes.
+
+When the probe fires and ``[U, N)`` is not empty, the sender marks ``N - 1``
+as a hole, unless it is selectively acknowledged (that is, ``H`` is ``N -
+1``), already a hole, or retransmitted since the last timeout. Nothing else
+changes. The resent packet carries ACK_REQ like every retransmission, so the
+receiver's ACK closes a lost tail, or its SACK names ``N - 1`` and shows the
+hole below it, whichever happened. The probe is ignored during an RNR wait,
+with ``[U, N)`` empty, and after the connection has moved to error. A
+probe that a restart has overtaken can still mark ``N - 1``, which costs one
+packet sent again. ``TIMEOUTS`` does not count probes. The resent packet
+counts in ``TX_RETRANSMITS``.
+
+Without the probe, a lost last packet of a connection that then goes idle
+shows no hole to the receiver, because no later packet arrives, and only the
+RTO recovers it.
 
 An RNR NAK for PSN ``p`` stops every packet of the connection, new ones and
 retransmissions alike, for ``RNR_DELAY`` ticks. Then every PSN in ``[p, N)``

@@ -66,6 +66,7 @@
 `define VTR_RTO_W               20      // ticks of 999 ns
 `define VTR_RTO_MIN_TICKS       8       // 8 us
 `define VTR_RTO_MAX_TICKS       1001001 // 1 s
+`define VTR_PROBE_SHIFT         2       // tail-loss probe after a quarter of the RTO
 `define VTR_ARM_COUNT_W         4
 `define VTR_RETRY_W             4
 `define VTR_TICK_W              21      // wheel span 2^20 ticks plus one bit
