@@ -26,6 +26,7 @@ const
   FIRST_MODE: 0;       -- 0 preempt, 1 wait
   MODES: 2;            -- 1 explores only the first mode
   FIRST_LEN: 0;        -- 1 or 2 fixes the length of the first message
+  PROBE: 1;            -- 0 leaves out the tail-loss probe
 
 type
   abs_t: 0..MAXP;
@@ -710,6 +711,16 @@ begin
       end;
     end;
   end;
+end;
+
+-- The probe fires at most once per arming in the design. Letting it fire at
+-- any time covers every timing of that one probe.
+rule "tail-loss probe fires"
+  PROBE = 1 & SenderActive() & s_una < s_next & s_retry = 0 &
+  !s_sacked[s_next - 1] & !s_hole[s_next - 1] & !s_rtx[s_next - 1]
+==>
+begin
+  s_hole[s_next - 1] := true;
 end;
 
 rule "receiver-not-ready delay ends"
