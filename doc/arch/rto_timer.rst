@@ -30,8 +30,20 @@ never fires early in real time. When the reset-backoff flag is set, the RTO
 returns to the initial RTO and the retry count to zero first. Each arm
 increments the connection's 4-bit arming count.
 
-The expiry queue is drained in order onto ``m_expiry``. Taking an entry off the
-queue doubles the connection's RTO up to 1,001,001 ticks, counts a retry
+An arm made while the retry count is zero (after any reset of backoff) is
+first linked at its probe deadline, ``tick + (RTO >> PROBE_SHIFT) + 1``, and
+the entry's probe bit is set. When that entry is popped it is delivered with
+``m_expiry_probe`` set, keeps its RTO and retry count, and goes straight back
+through the arm steps with the deadline ``probe deadline + RTO - (RTO >>
+PROBE_SHIFT)``, which is the deadline an arming without a probe would have
+had. If that tick is no longer ahead of ``tick_now + 1`` because the pop
+waited for ``m_expiry_ready``, the entry is linked at ``tick_now + 2``
+instead, the nearest slot that has not been spliced. An RTO below ``1 <<
+PROBE_SHIFT`` ticks gets no probe. ``PROBE_SHIFT`` is 2 in the product, and 0
+turns probes off.
+
+The expiry queue is drained in order onto ``m_expiry``. Taking an entry
+without its probe bit off the queue doubles the connection's RTO up to 1,001,001 ticks, counts a retry
 (saturating at 31) and flags ``retry_exceeded`` when the new retry count is
 above ``retry_limit``. These updates are made when the expiry is loaded into
 the output register, so a command accepted while the expiry waits for
@@ -49,7 +61,9 @@ outstanding.
 
 A modify (``s_setup_modify``) sets both the initial and the current RTO and
 leaves the entry where it is, so a running arming still fires at its old
-deadline and the new RTO applies from the next arming. A query reads the
+deadline and the new RTO applies from the next arming. The one exception is
+an arming that has not yet reached its probe: its RTO deadline is computed
+at the probe's pop from the new RTO. A query reads the
 current RTO without touching the entry. Both take two engine cycles like a
 cancel, and the query answer is a single pulse on ``m_query_valid`` two
 cycles after the handshake. The query of a destroyed connection returns its
@@ -78,6 +92,9 @@ the cycles before it. The engine steps are:
    * - Expiry pop
      - 2
      - read the queue head, unlink it and load the output register
+   * - Probe pop
+     - 4
+     - the expiry pop, then the last two arm steps with the RTO deadline
    * - Splice
      - 2
      - read the slot head and tail, append the list to the expiry queue
@@ -119,9 +136,9 @@ written when it is linked.
      - 4,096 x 13
      - previous entry in the list, with a valid bit
    * - entry
-     - 4,096 x 72
-     - state (2), deadline (21), arming count (4), RTO (20), initial RTO (20),
-       retry count (5)
+     - 4,096 x 73
+     - probe (1), state (2), deadline (21), arming count (4), RTO (20),
+       initial RTO (20), retry count (5)
    * - head
      - 3,072 x 13
      - first entry of each near and far slot
@@ -211,6 +228,10 @@ Ports
      - out
      - 21
      - tick at which the arming fired
+   * - ``m_expiry_probe``
+     - out
+     - 1
+     - the firing is the arming's tail-loss probe, and the arming goes on
    * - ``init_done``
      - out
      - 1
@@ -232,7 +253,8 @@ The tick counter starts when ``init_done`` rises. No input is accepted and no
 expiry is offered before then.
 
 Parameters ``NEAR_SLOTS``, ``FAR_SLOTS`` (both powers of two), ``TICK_CYCLES``,
-``RTO_MIN`` and ``RTO_MAX`` let a testbench shrink the wheel and the tick. The
+``RTO_MIN`` and ``RTO_MAX`` let a testbench shrink the wheel and the tick, and
+``PROBE_SHIFT`` sets the probe timeout. The
 far slot length is always ``NEAR_SLOTS / 2`` ticks, and ``RTO_MAX`` must stay
 below ``(FAR_SLOTS - 2) * NEAR_SLOTS / 2``.
 
@@ -248,6 +270,13 @@ Rules for verification
   out in firing order.
 - After an expiry, the next arming without reset-backoff uses the doubled RTO,
   capped at 1,001,001 ticks.
+- An arming at a zero retry count with an RTO of at least ``1 <<
+  PROBE_SHIFT`` ticks fires first at ``tick + (RTO >> PROBE_SHIFT) + 1``,
+  delivered with ``m_expiry_probe``, ``retry_exceeded`` clear and no change
+  to the RTO or the retry count. It then fires once more at ``probe deadline
+  + RTO - (RTO >> PROBE_SHIFT)``, or at two ticks after the tick in which
+  the probe was popped when that deadline is not ahead of it, under the
+  timing rule above, and that firing is an ordinary expiry.
 - ``retry_exceeded`` is set when the retry count after the expiry is above
   ``retry_limit``, so with a limit of L the first L expiries after a reset of
   backoff are retried.
@@ -255,12 +284,20 @@ Rules for verification
 The bound checker asserts that a near slot is never spliced late, that a far
 cascade finishes inside its far period, that an entry is linked only into the
 slot of its own deadline and ahead of the wheel pointer, that the queue holds
-only due entries, and that no arming is popped twice.
+only due entries, and that no arming is popped twice after its probe.
+
+The unit bench's reference model predicts the probe and the resumed deadline,
+including a resume two ticks on after a late pop. The ``rto_timer_probe_*``
+rows run the spread, slow-ready, backoff and modify scenarios with probes,
+and the other rows run the unit with ``PROBE_SHIFT`` 0 to check the plain RTO
+timing alone. The slow-ready and spread runs reach the late resume (10 to 33
+times a run in the team simulator).
 
 Formal proof
 ------------
 
-The SymbiYosys proof in ``dv/formal/rto_timer`` runs the unit at 2
+The SymbiYosys proof in ``dv/formal/rto_timer`` runs the unit without the
+probe (``PROBE_SHIFT`` 0) at 2
 connections, 8 near slots, 4 far slots, a 10-cycle tick and RTOs of 1 to 7
 ticks, with the expiry output always ready and accepted commands at least 12
 cycles apart, so that the small wheel's far periods stay long enough for their

@@ -30,6 +30,7 @@ bind vtr_rto_timer vtr_rto_timer_chk #(
     .placed_deadline    (placed_info_reg[DEADLINE_LO+:TICK_W]),
     .entry_state        (entry_state),
     .entry_queued       (entry_queued),
+    .entry_probe        (entry_probe),
     .placed_near        (placed_near),
     .prev_rdata         (prev_rdata),
     .expiry_head_reg    (expiry_head_reg),

@@ -30,6 +30,7 @@ module vtr_rto_timer_chk #(
     input logic [TICK_W-1:0] placed_deadline,
     input logic [       1:0] entry_state,
     input logic              entry_queued,
+    input logic              entry_probe,
     input logic              placed_near,
     input logic [  CONN_W:0] prev_rdata,
     input logic [  CONN_W:0] expiry_head_reg,
@@ -83,12 +84,12 @@ module vtr_rto_timer_chk #(
     end
   end
 
-  // Armings popped and not yet rearmed
+  // Armings popped and not yet rearmed. A probe leaves its arming running.
   always_ff @(posedge clk) begin
     if (rst) begin
       popped <= '0;
     end else begin
-      if (pop_step) popped[entry_reg] <= 1'b1;
+      if (pop_step && !entry_probe) popped[entry_reg] <= 1'b1;
       if (arm_step) popped[entry_reg] <= 1'b0;
     end
   end

@@ -20,6 +20,11 @@ module vtr_rto_timer_tb;
   localparam RTO_MAX = 1001001;
   localparam RTO_DRAW = 6000;
 `endif
+`ifdef RTO_TB_PROBE
+  localparam PROBE_SHIFT = `VTR_PROBE_SHIFT;
+`else
+  localparam PROBE_SHIFT = 0;
+`endif
   localparam CONN_W = $clog2(CONN_COUNT);
   localparam TICK_W = $clog2(NEAR_SLOTS) + $clog2(FAR_SLOTS);
   localparam RTO_W = `VTR_RTO_W;
@@ -55,6 +60,7 @@ module vtr_rto_timer_tb;
   logic [COUNT_W-1:0] m_expiry_count;
   logic               m_expiry_retry_exceeded;
   logic [ TICK_W-1:0] m_expiry_deadline;
+  logic               m_expiry_probe;
   logic               init_done;
   logic [ TICK_W-1:0] tick_now;
   logic               fire_valid;
@@ -67,6 +73,7 @@ module vtr_rto_timer_tb;
       .TICK_CYCLES(TICK_CYCLES),
       .RTO_MIN    (RTO_MIN),
       .RTO_MAX    (RTO_MAX),
+      .PROBE_SHIFT(PROBE_SHIFT),
       .RETRY_W    (RETRY_W)
   ) dut (
       .clk                    (clk),
@@ -94,6 +101,7 @@ module vtr_rto_timer_tb;
       .m_expiry_count         (m_expiry_count),
       .m_expiry_retry_exceeded(m_expiry_retry_exceeded),
       .m_expiry_deadline      (m_expiry_deadline),
+      .m_expiry_probe         (m_expiry_probe),
       .init_done              (init_done),
       .tick_now               (tick_now),
       .fire_valid             (fire_valid),
@@ -113,12 +121,19 @@ module vtr_rto_timer_tb;
   int     live_rto         [CONN_COUNT];
   int     live_deadline    [CONN_COUNT];
   int     live_number      [CONN_COUNT];
+  bit     live_probe       [CONN_COUNT];  // the next firing is the probe
+  int     live_span        [CONN_COUNT];  // ticks from the arming to this firing's deadline
+  bit     live_clamped     [CONN_COUNT];  // resumed two ticks on after a late probe
+  longint live_limit       [CONN_COUNT];  // last cycle the firing may come
 
   longint cycle;
+  int     tick_before;  // tick of the previous cycle, when an offered expiry was popped
   int     errors;
   int     expiries;
   int     exceeded_count;
   int     withdrawn;
+  int     probes;
+  int     late_resumes;
   int     firings;
   int     max_fire_late;
   int     max_group;
@@ -169,7 +184,7 @@ module vtr_rto_timer_tb;
     end else begin
       // Deadline of the arming accepted in the previous cycle
       if (arm_pending) begin
-        live_deadline[arm_pending_conn] = (int'(tick_now) + live_rto[arm_pending_conn] + 1) & TICK_MASK;
+        live_deadline[arm_pending_conn] = (int'(tick_now) + live_span[arm_pending_conn] + 1) & TICK_MASK;
         live_resolved[arm_pending_conn] = 1'b1;
         arm_pending = 1'b0;
       end
@@ -183,11 +198,13 @@ module vtr_rto_timer_tb;
               (live_deadline[conn] == int'(fire_tick))) begin
             longint due;
             longint late;
-            due = live_cycle[conn] + longint'(live_rto[conn]) * TICK_CYCLES;
+            due = live_cycle[conn] + longint'(live_span[conn]) * TICK_CYCLES;
             late = cycle - due;
             live_fired[conn] = 1'b1;
             group++;
-            if (cycle < due) begin
+            if (live_clamped[conn]) begin
+              late = 0;
+            end else if (cycle < due) begin
               fail($sformatf("conn %0d fired %0d cycles before its deadline", conn, due - cycle));
             end else if (late > TICK_CYCLES + SPLICE_SLACK) begin
               fail($sformatf("conn %0d fired %0d cycles after its deadline", conn, late));
@@ -219,6 +236,36 @@ module vtr_rto_timer_tb;
                  "conn %0d deadline %0d, expected %0d", conn, m_expiry_deadline, live_deadline[conn]
                  ));
           end
+          if (m_expiry_probe != live_probe[conn]) begin
+            fail($sformatf("conn %0d probe flag %0b, expected %0b", conn, m_expiry_probe,
+                           live_probe[conn]));
+          end
+        end
+        if (live[conn] && live_probe[conn]) begin
+          // The arming goes on to the rest of its RTO, or two ticks on when
+          // that deadline has passed.
+          int rest;
+          int resumed;
+          int lead;
+          rest = rto[conn] - (rto[conn] >> PROBE_SHIFT);
+          resumed = (live_deadline[conn] + rest) & TICK_MASK;
+          lead = (resumed - tick_before - 1) & TICK_MASK;
+          if (m_expiry_retry_exceeded) fail($sformatf("conn %0d probe flagged retry exceeded", conn));
+          live_probe[conn] = 1'b0;
+          live_fired[conn] = 1'b0;
+          live_span[conn] += rest;
+          if ((lead == 0) || (lead >= (TICK_MASK + 1) / 2)) begin
+            live_clamped[conn]  = 1'b1;
+            live_deadline[conn] = (tick_before + 2) & TICK_MASK;
+            late_resumes++;
+            live_limit[conn]    = cycle + 3 * TICK_CYCLES + SPLICE_SLACK;
+          end else begin
+            live_deadline[conn] = resumed;
+            live_limit[conn]    = live_cycle[conn] + longint'(live_span[conn] + 1) * TICK_CYCLES +
+                SPLICE_SLACK;
+          end
+          probes++;
+        end else if (live[conn]) begin
           rto[conn]   = (2 * rto[conn] > RTO_MAX) ? RTO_MAX : 2 * rto[conn];
           retry[conn] = (retry[conn] < RETRY_SATURATE) ? retry[conn] + 1 : retry[conn];
           if (m_expiry_retry_exceeded != (retry[conn] > int'(retry_limit))) begin
@@ -235,6 +282,7 @@ module vtr_rto_timer_tb;
         end
       end
       offered_before = m_expiry_valid && !m_expiry_ready;
+      tick_before = int'(tick_now);
 
       // Commands
       if (s_arm_valid && s_arm_ready) begin
@@ -259,6 +307,11 @@ module vtr_rto_timer_tb;
           live_resolved[conn] = 1'b0;
           live_cycle[conn]    = cycle;
           live_rto[conn]      = rto[conn];
+          live_probe[conn]    = (PROBE_SHIFT != 0) && (retry[conn] == 0) &&
+              ((rto[conn] >> PROBE_SHIFT) != 0);
+          live_span[conn]     = live_probe[conn] ? (rto[conn] >> PROBE_SHIFT) : rto[conn];
+          live_clamped[conn]  = 1'b0;
+          live_limit[conn]    = cycle + longint'(live_span[conn] + 1) * TICK_CYCLES + SPLICE_SLACK;
           live_number[conn]   = arm_count[conn];
           arm_pending         = 1'b1;
           arm_pending_conn    = conn;
@@ -314,8 +367,7 @@ module vtr_rto_timer_tb;
       // Armings whose tick passed without a firing
       if (cycle % TICK_CYCLES == 0) begin
         for (int conn = 0; conn < CONN_COUNT; conn++) begin
-          if (live[conn] && !live_fired[conn] &&
-              (cycle > live_cycle[conn] + longint'(live_rto[conn] + 1) * TICK_CYCLES + SPLICE_SLACK)) begin
+          if (live[conn] && !live_fired[conn] && (cycle > live_limit[conn])) begin
             fail($sformatf("conn %0d missed its firing", conn));
             live[conn] = 1'b0;
           end
@@ -576,6 +628,8 @@ module vtr_rto_timer_tb;
     expiries            = 0;
     exceeded_count      = 0;
     withdrawn           = 0;
+    probes              = 0;
+    late_resumes        = 0;
     firings             = 0;
     max_fire_late       = 0;
     max_group           = 0;
@@ -616,7 +670,9 @@ module vtr_rto_timer_tb;
 
     $display("scenario %s: %0d firings, %0d expiries, %0d withdrawn, %0d retry exceeded", scenario,
              firings, expiries, withdrawn, exceeded_count);
-    $display("%0d queries, %0d modifies", queries, modifies);
+    $display("%0d queries, %0d modifies, %0d probes, %0d resumed late", queries, modifies, probes,
+             late_resumes);
+    if (PROBE_SHIFT != 0 && probes == 0) fail("no probe seen");
     $display(
         "largest firing %0d armings, latest firing %0d cycles after its deadline, %0d cascaded",
         max_group, max_fire_late, cascades);

@@ -8,6 +8,7 @@ module vtr_rto_timer #(
     parameter TICK_CYCLES = `VTR_TICK_CYCLES,
     parameter RTO_MIN = `VTR_RTO_MIN_TICKS,
     parameter RTO_MAX = `VTR_RTO_MAX_TICKS,  // below (FAR_SLOTS - 2) * NEAR_SLOTS / 2
+    parameter PROBE_SHIFT = `VTR_PROBE_SHIFT,  // probe after RTO >> PROBE_SHIFT, 0 for none
     parameter RETRY_W = 4,
     parameter CONN_W = $clog2(CONN_COUNT),  // derived
     parameter TICK_W = $clog2(NEAR_SLOTS) + $clog2(FAR_SLOTS)  // derived
@@ -42,6 +43,7 @@ module vtr_rto_timer #(
     output wire [`VTR_ARM_COUNT_W-1:0] m_expiry_count,
     output wire                        m_expiry_retry_exceeded,
     output wire [          TICK_W-1:0] m_expiry_deadline,
+    output wire                        m_expiry_probe,
 
     output wire              init_done,
     output wire [TICK_W-1:0] tick_now,
@@ -76,7 +78,8 @@ module vtr_rto_timer #(
   localparam COUNT_LO = RTO_LO + RTO_W;
   localparam DEADLINE_LO = COUNT_LO + COUNT_W;
   localparam STATE_LO = DEADLINE_LO + TICK_W;
-  localparam INFO_W = STATE_LO + 2;
+  localparam PROBE_LO = STATE_LO + 2;  // the next firing of this arming is its probe
+  localparam INFO_W = PROBE_LO + 1;
 
   // Engine states
   localparam [2:0] ENG_INIT = 3'd0;
@@ -270,6 +273,8 @@ module vtr_rto_timer #(
   reg                      out_exceeded_next;
   reg  [       TICK_W-1:0] out_deadline_reg;
   reg  [       TICK_W-1:0] out_deadline_next;
+  reg                      out_probe_reg;
+  reg                      out_probe_next;
 
   reg                      fire_valid_reg;
   reg                      fire_valid_next;
@@ -307,6 +312,16 @@ module vtr_rto_timer #(
   wire [        RTO_W-1:0] backoff_rto;
   wire [RETRY_COUNT_W-1:0] bumped_retry;
 
+  // Tail-loss probe
+  wire                     entry_probe;
+  wire [        RTO_W-1:0] armed_probe;
+  wire                     armed_probed;
+  wire [        RTO_W-1:0] armed_wait;
+  wire [        RTO_W-1:0] rest_wait;
+  wire [       TICK_W-1:0] rest_deadline;
+  wire [       TICK_W-1:0] rest_lead;
+  wire [       TICK_W-1:0] resumed_deadline;
+
   // Placement of the new deadline
   wire [       TICK_W-2:0] placed_deadline;
   wire [        FAR_W-1:0] placed_far;
@@ -324,6 +339,7 @@ module vtr_rto_timer #(
   assign entry_rto = info_rdata[RTO_LO+:RTO_W];
   assign entry_rto_init = info_rdata[RTO_INIT_LO+:RTO_W];
   assign entry_retry = info_rdata[RETRY_LO+:RETRY_COUNT_W];
+  assign entry_probe = info_rdata[PROBE_LO];
 
   // A near entry whose tick has been spliced sits on the expiry queue.
   assign entry_age = spliced_tick_reg - entry_deadline;
@@ -334,7 +350,20 @@ module vtr_rto_timer #(
       (NEAR_BASE + {{(SLOT_W - FAR_W) {1'b0}}, entry_deadline[TICK_W-2:FAR_LO]}) : {{(SLOT_W - NEAR_W) {1'b0}}, entry_deadline[NEAR_W-1:0]};
 
   assign armed_rto = reset_backoff_reg ? entry_rto_init : entry_rto;
-  assign armed_deadline = now_plus_one_reg + armed_rto;
+
+  // An arming at a zero retry count fires first at its probe timeout, then
+  // goes on to the rest of its RTO. A probe popped so late that the RTO
+  // deadline has passed resumes two ticks on, the nearest slot not yet spliced.
+  assign armed_probe = (PROBE_SHIFT == 0) ? {RTO_W{1'b0}} : (armed_rto >> PROBE_SHIFT);
+  assign armed_probed = (reset_backoff_reg || (entry_retry == {RETRY_COUNT_W{1'b0}})) &&
+      (armed_probe != {RTO_W{1'b0}});
+  assign armed_wait = armed_probed ? armed_probe : armed_rto;
+  assign armed_deadline = now_plus_one_reg + armed_wait;
+  assign rest_wait = entry_rto - ((PROBE_SHIFT == 0) ? {RTO_W{1'b0}} : (entry_rto >> PROBE_SHIFT));
+  assign rest_deadline = entry_deadline + rest_wait;
+  assign rest_lead = rest_deadline - now_plus_one_reg;
+  assign resumed_deadline = (rest_lead[TICK_W-1] || (rest_lead == {TICK_W{1'b0}})) ?
+      now_plus_one_reg + 1'b1 : rest_deadline;
   assign doubled_rto = {entry_rto, 1'b0};
   assign backoff_rto = (doubled_rto > RTO_MAX_WIDE) ? RTO_MAX_VALUE : doubled_rto[RTO_W-1:0];
   assign bumped_retry = (&entry_retry) ? entry_retry : entry_retry + 1'b1;
@@ -356,6 +385,7 @@ module vtr_rto_timer #(
   assign m_expiry_count = out_count_reg;
   assign m_expiry_retry_exceeded = out_exceeded_reg;
   assign m_expiry_deadline = out_deadline_reg;
+  assign m_expiry_probe = out_probe_reg;
   assign init_done = init_done_reg;
   assign tick_now = now_reg;
   assign fire_valid = fire_valid_reg;
@@ -416,6 +446,7 @@ module vtr_rto_timer #(
     out_count_next       = out_count_reg;
     out_exceeded_next    = out_exceeded_reg;
     out_deadline_next    = out_deadline_reg;
+    out_probe_next       = out_probe_reg;
     fire_valid_next      = 1'b0;
     query_valid_next     = 1'b0;
     query_rto_next       = query_rto_reg;
@@ -583,6 +614,7 @@ module vtr_rto_timer #(
           OP_ARM: begin
             if (entry_state != STATE_FREE) begin
               placed_info_next[DEADLINE_LO+:TICK_W] = armed_deadline;
+              placed_info_next[PROBE_LO] = armed_probed;
               placed_info_next[COUNT_LO+:COUNT_W] = entry_count + 1'b1;
               placed_info_next[RTO_LO+:RTO_W] = armed_rto;
               if (reset_backoff_reg) begin
@@ -597,6 +629,7 @@ module vtr_rto_timer #(
           OP_CANCEL: begin
             if (entry_state != STATE_FREE) begin
               placed_info_next[STATE_LO+:2] = STATE_IDLE;
+              placed_info_next[PROBE_LO] = 1'b0;
               if (reset_backoff_reg) begin
                 placed_info_next[RTO_LO+:RTO_W] = entry_rto_init;
                 placed_info_next[RETRY_LO+:RETRY_COUNT_W] = {RETRY_COUNT_W{1'b0}};
@@ -622,6 +655,7 @@ module vtr_rto_timer #(
           end
           OP_DESTROY: begin
             placed_info_next[STATE_LO+:2] = STATE_FREE;
+            placed_info_next[PROBE_LO] = 1'b0;
             info_we    = 1'b1;
             info_wdata = placed_info_next;
           end
@@ -633,17 +667,28 @@ module vtr_rto_timer #(
             info_we    = 1'b1;
             info_wdata = placed_info_next;
           end
+
+          // A probe keeps its RTO and retry count and is linked again for the
+          // rest of its RTO.
           default: begin
-            placed_info_next[STATE_LO+:2]             = STATE_IDLE;
-            placed_info_next[RTO_LO+:RTO_W]           = backoff_rto;
-            placed_info_next[RETRY_LO+:RETRY_COUNT_W] = bumped_retry;
-            info_we                                   = 1'b1;
-            info_wdata                                = placed_info_next;
-            out_valid_next                            = 1'b1;
-            out_conn_next                             = entry_reg;
-            out_count_next                            = entry_count;
-            out_exceeded_next                         = (bumped_retry > {1'b0, retry_limit});
-            out_deadline_next                         = entry_deadline;
+            out_valid_next    = 1'b1;
+            out_conn_next     = entry_reg;
+            out_count_next    = entry_count;
+            out_deadline_next = entry_deadline;
+            out_probe_next    = entry_probe;
+            if (entry_probe) begin
+              placed_info_next[DEADLINE_LO+:TICK_W] = resumed_deadline;
+              placed_info_next[PROBE_LO] = 1'b0;
+              out_exceeded_next = 1'b0;
+              engine_next = ENG_PLACE;
+            end else begin
+              placed_info_next[STATE_LO+:2]             = STATE_IDLE;
+              placed_info_next[RTO_LO+:RTO_W]           = backoff_rto;
+              placed_info_next[RETRY_LO+:RETRY_COUNT_W] = bumped_retry;
+              info_we                                   = 1'b1;
+              info_wdata                                = placed_info_next;
+              out_exceeded_next                         = (bumped_retry > {1'b0, retry_limit});
+            end
           end
         endcase
       end
@@ -760,6 +805,7 @@ module vtr_rto_timer #(
       out_count_reg       <= {COUNT_W{1'b0}};
       out_exceeded_reg    <= 1'b0;
       out_deadline_reg    <= {TICK_W{1'b0}};
+      out_probe_reg       <= 1'b0;
       fire_valid_reg      <= 1'b0;
       query_valid_reg     <= 1'b0;
       query_rto_reg       <= {RTO_W{1'b0}};
@@ -786,6 +832,7 @@ module vtr_rto_timer #(
       out_count_reg       <= out_count_next;
       out_exceeded_reg    <= out_exceeded_next;
       out_deadline_reg    <= out_deadline_next;
+      out_probe_reg       <= out_probe_next;
       fire_valid_reg      <= fire_valid_next;
       query_valid_reg     <= query_valid_next;
       query_rto_reg       <= query_rto_next;

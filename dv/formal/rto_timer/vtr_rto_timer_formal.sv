@@ -44,6 +44,7 @@ module vtr_rto_timer_formal (
       .TICK_CYCLES(TICK_CYCLES),
       .RTO_MIN    (RTO_MIN),
       .RTO_MAX    (RTO_MAX),
+      .PROBE_SHIFT(0),
       .RETRY_W    (4)
   ) dut (
       .clk                    (clk),
@@ -71,6 +72,7 @@ module vtr_rto_timer_formal (
       .m_expiry_count         (m_expiry_count),
       .m_expiry_retry_exceeded(m_expiry_retry_exceeded),
       .m_expiry_deadline      (m_expiry_deadline),
+      .m_expiry_probe         (),
       .init_done              (init_done),
       .tick_now               (tick_now),
       .fire_valid             (fire_valid),
