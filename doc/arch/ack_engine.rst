@@ -244,6 +244,27 @@ frame, because their retransmitted bits are now clear. With
 ``retry_exceeded`` the expiry raises ``RETRY_EXCEEDED`` for the message
 holding una instead.
 
+An expiry with ``s_expiry_probe`` set is the timer's tail-loss probe. It
+goes through the same snapshot and lock, but it counts no retry, keeps the
+retransmitted bitmap, sends no timer command (the timer has already linked
+the arming again for the rest of its RTO) and is not counted in
+``stat_timeout``. When work is outstanding and there is no RNR wait, it
+marks the top bit of the expiry's tail mask, which is ``N - 1`` unless
+``HIGH_SACK`` is ``N - 1``, and only if that bit is neither a hole nor
+retransmitted already. A new mark wakes the pacer with HOLE. The builder
+then resends ``N - 1`` with ACK_REQ, so the peer's ACK either closes a lost
+last packet or names ``N - 1`` in its SACK and lets the SACK rule mark the
+holes below it. Without the probe such a loss at the end of a connection's
+traffic waits for the full RTO (16 us in ``top_recovery_tail``).
+
+The unit test ``ack_engine_probe`` sends twelve one-packet messages and
+checks that a probe resends exactly the last one when the peer lacks it and
+nothing when a SACK names it, when it was already resent after an expiry or
+when nothing is outstanding, and that it sends no timer command and no
+timeout pulse. The random sender test (``ack_engine_tx``) also sends a
+probe to a connection that has been idle for 20 steps with packets
+outstanding, half of the time.
+
 The marks above ``HIGH_SACK`` are needed for a run of dropped packets at
 the end of the window. No later packet reaches the receiver to be
 selectively acknowledged above them, so the SACK rule never marks them,
@@ -448,8 +469,8 @@ Ports
      - ACK frames from the parser
    * - ``s_expiry_*``
      - in
-     - conn, retry_exceeded
-     - timer expiries
+     - conn, retry_exceeded, probe
+     - timer expiries and tail-loss probes
    * - ``m_wake_*``
      - out
      - conn, cause
@@ -494,7 +515,7 @@ Ports
    * - ``stat_timeout``
      - out
      -
-     - a timer expiry taken (``TIMEOUTS``)
+     - a timer expiry taken, probes excluded (``TIMEOUTS``)
    * - ``stat_retry_exceeded``
      - out
      -
@@ -567,8 +588,11 @@ Rules for verifiers
   completed, each named after its response's last packet was applied, and
   no request has both count and reads zero.
 - A hole is marked only at least three PSNs below the highest SACK, by an
-  expiry at una and above the highest SACK, or from the refused PSN by an
-  RNR NAK, and never for a PSN that the same frame selectively acknowledges.
+  expiry at una and above the highest SACK, by a probe at ``N - 1`` when it
+  is above the highest SACK and not yet retransmitted, or from the refused
+  PSN by an RNR NAK, and never for a PSN that the same frame selectively
+  acknowledges. A probe changes nothing else in the record and sends no
+  timer command.
   An expiry never marks a PSN that a SACK has named.
 - At most one ordinary request per connection is queued. A NAK arriving while
   one for the same connection is queued is dropped.

@@ -56,7 +56,7 @@ module vtr_ack_engine_tb;
   logic [7:0] ackin_gen, ackin_syndrome, ackin_flags;
   logic [23:0] ackin_psn, ackin_nak_psn, ackin_sack_base;
   logic [63:0] ackin_sack_map;
-  logic expiry_valid, expiry_ready, expiry_exceeded;
+  logic expiry_valid, expiry_ready, expiry_exceeded, expiry_probe;
   logic [CONN_W-1:0] expiry_conn;
 
   logic nak_valid, nak_ready;
@@ -237,6 +237,7 @@ module vtr_ack_engine_tb;
       .s_expiry_ready            (expiry_ready),
       .s_expiry_conn             (expiry_conn),
       .s_expiry_retry_exceeded   (expiry_exceeded),
+      .s_expiry_probe            (expiry_probe),
       .m_qctx_req_valid          (req_valid[1]),
       .m_qctx_req_ready          (req_ready[1]),
       .m_qctx_req_op             (req_op[3:2]),
@@ -871,14 +872,22 @@ module vtr_ack_engine_tb;
     if (ecn) ecn_sent++;
   endtask
 
-  task automatic send_expiry(input int conn, input bit exceeded);
+  task automatic send_expiry(input int conn, input bit exceeded, input bit probe = 0);
     @(negedge clk);
     expiry_valid = 1;
     expiry_conn = conn[CONN_W-1:0];
     expiry_exceeded = exceeded;
+    expiry_probe = probe;
     do @(posedge clk); while (!expiry_ready);
     @(negedge clk);
     expiry_valid = 0;
+    expiry_probe = 0;
+  endtask
+
+  // A probe may mark only the highest PSN sent
+  task automatic probe(input int conn);
+    if (tx_sent[conn] > tx_max_cum_in[conn]) tx_exp_allow[conn][tx_sent[conn]-1] = 1;
+    send_expiry(conn, 0, 1);
   endtask
 
   // An expiry marks una and every outstanding offset above the highest SACK
@@ -984,7 +993,7 @@ module vtr_ack_engine_tb;
   always @(posedge clk) begin
     if (!rst) begin
       if (ackin_valid && ackin_ready && ackin_syndrome != 0) naks_sent[ackin_syndrome]++;
-      if (expiry_valid && expiry_ready) expiries_sent++;
+      if (expiry_valid && expiry_ready && !expiry_probe) expiries_sent++;
       if (fault_valid && fault_ready && fault_status == `VTR_ST_RETRY_EXCEEDED) exceeded_faults++;
       nak_pulses[1] += stat_nak_rnr;
       nak_pulses[2] += stat_nak_access;
@@ -1050,6 +1059,9 @@ module vtr_ack_engine_tb;
           if (idle_cycles[k] > 40 && (armed[k] || tx_max_cum_in[k] < tx_sent[k])) begin
             expire(k);
             idle_cycles[k] = 0;
+          end else if (idle_cycles[k] == 20 && tx_max_cum_in[k] < tx_sent[k] &&
+                       $urandom_range(1) == 0) begin
+            probe(k);
           end
         end
       end
@@ -1336,6 +1348,73 @@ module vtr_ack_engine_tb;
     stop_agent = 1;
     repeat (20) @(posedge clk);
     rx_check_end();
+  endtask
+
+  // Tail-loss probes on twelve one-packet messages. The probe must resend
+  // exactly the highest PSN when the peer lacks it, and nothing when a SACK
+  // names it, when it was resent already or when nothing is outstanding. It
+  // never arms or cancels the timer.
+  task automatic probe_case(input int c, input int got[$], input bit resend_first,
+                            input int expected);
+    int sent_before, arms_before, timeouts_before;
+    tx_msgs[c].delete();
+    for (int m = 0; m < 12; m++)
+      tx_msgs[c].push_back('{first: m, packets: 1, is_read: 0, read_seq: 0});
+    loss_pct = 0;
+    repeat (12) builder_step(c);
+    data_flight.delete();
+    foreach (got[k]) tx_got[c][got[k]] = 1;
+    tail_ack(c);
+    repeat (20) @(posedge clk);
+    if (resend_first) begin
+      tx_exp_allow[c][11] = 1;
+      send_expiry(c, 0);
+      repeat (20) @(posedge clk);
+      sent_before = rtx_packets;
+      builder_step(c);
+      data_flight.delete();
+      if (rtx_packets != sent_before + 1) fail($sformatf("conn %0d: expiry resent nothing", c));
+      tx_exp_allow[c].delete();
+    end
+    sent_before = rtx_packets;
+    arms_before = arm_seen[c];
+    timeouts_before = timeout_pulses;
+    probe(c);
+    repeat (40) @(posedge clk);
+    builder_step(c);
+    repeat (20) @(posedge clk);
+    if (rtx_packets - sent_before != expected)
+      fail($sformatf("conn %0d: probe resent %0d packets, expected %0d", c,
+                     rtx_packets - sent_before, expected));
+    if (arm_seen[c] != arms_before) fail($sformatf("conn %0d: probe sent a timer command", c));
+    if (timeout_pulses != timeouts_before) fail($sformatf("conn %0d: probe counted as timeout", c));
+    while (data_flight.size() != 0) begin
+      pkt_t p = data_flight.pop_front();
+      if (p.offset != 11) fail($sformatf("conn %0d: probe resent offset %0d", c, p.offset));
+      tx_got[c][p.offset] = 1;
+      tail_ack(c);
+    end
+    repeat (40) @(posedge clk);
+    $display("probe: conn %0d, %0d of 12 held, %0d resent", c, got.size(),
+             rtx_packets - sent_before);
+  endtask
+
+  task automatic probe_directed();
+    int resent_before;
+    // the last packet lost: one probe recovers it with no expiry
+    probe_case(0, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10}, 0, 1);
+    if (tx_max_cum_in[0] != 12 || tx_retired[0] != 12)
+      fail($sformatf("conn 0: %0d of 12 acknowledged after the probe", tx_max_cum_in[0]));
+    // the highest PSN selectively acknowledged
+    probe_case(1, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 11}, 0, 0);
+    // the highest PSN already resent since the last timeout
+    probe_case(3, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10}, 1, 0);
+    // nothing outstanding
+    resent_before = rtx_packets;
+    probe(0);
+    repeat (40) @(posedge clk);
+    builder_step(0);
+    if (rtx_packets != resent_before) fail("probe with nothing outstanding resent a packet");
   endtask
 
   task automatic reset_bench(input int cycles);
@@ -1818,6 +1897,7 @@ module vtr_ack_engine_tb;
     dup_valid = 0;
     ackin_valid = 0;
     expiry_valid = 0;
+    expiry_probe = 0;
     nak_valid = 0;
     cmd_valid = 0;
     for (int c = 0; c < NCONN; c++) begin
@@ -1881,6 +1961,9 @@ module vtr_ack_engine_tb;
       tail_drop_directed();
     end else if (scenario == "rx_intake") begin
       rx_intake_directed();
+      stop_agent = 1;
+    end else if (scenario == "probe") begin
+      probe_directed();
       stop_agent = 1;
     end else if (scenario == "late_arm") begin
       late_arm_directed();

@@ -37,6 +37,7 @@ module vtr_ack_tx #(
     output wire              s_expiry_ready,
     input  wire [CONN_W-1:0] s_expiry_conn,
     input  wire              s_expiry_retry_exceeded,
+    input  wire              s_expiry_probe,
 
     // completed reads from the receiver side
     input  wire                  s_rdone_valid,
@@ -114,7 +115,7 @@ module vtr_ack_tx #(
     output reg        stat_nak_access,
     output reg        stat_nak_invalid,
     output reg        stat_ecn_echo,        // ACK frames taken with ECN_ECHO
-    output reg        stat_timeout,         // expiries taken
+    output reg        stat_timeout,         // expiries taken, probes excluded
     output reg        stat_retry_exceeded,  // connections moved to error by the retry limit
     output reg  [6:0] stat_holes_marked     // PSNs newly marked for retransmission
 );
@@ -219,6 +220,7 @@ module vtr_ack_tx #(
   reg                   i_sack_ok_reg;
   reg  [     MAP_W-1:0] i_sack_reg;
   reg                   i_exceeded_reg;
+  reg                   i_probe_reg;
   reg                   i_void_reg;  // met a command on its connection, acts on nothing
   wire                  void_now;
 
@@ -231,6 +233,7 @@ module vtr_ack_tx #(
   reg     [       1:0] x_state_reg;
   reg     [CONN_W-1:0] x_conn_reg;
   reg                  x_exceeded_reg;
+  reg                  x_probe_reg;
   wire                 x_ready;
   wire                 x_snap_done;
 
@@ -296,6 +299,7 @@ module vtr_ack_tx #(
       i_conn_reg     <= x_conn_reg;
       i_gen_reg      <= s_ctx_rsp_data[`VTR_CFG_GEN];
       i_exceeded_reg <= x_exceeded_reg;
+      i_probe_reg    <= x_probe_reg;
     end
   end
 
@@ -307,6 +311,7 @@ module vtr_ack_tx #(
     if (take_expiry) begin
       x_conn_reg     <= s_expiry_conn;
       x_exceeded_reg <= s_expiry_retry_exceeded;
+      x_probe_reg    <= s_expiry_probe;
     end
   end
 
@@ -363,6 +368,7 @@ module vtr_ack_tx #(
   reg  [     SLOTS-1:0] slot_ecn_echo_reg;
   reg  [     SLOTS-1:0] slot_sack_ok_reg;
   reg  [     SLOTS-1:0] slot_exceeded_reg;
+  reg  [     SLOTS-1:0] slot_probe_reg;
   reg  [     SLOTS-1:0] slot_void_reg;
   reg  [           1:0] alloc_ptr_reg;
   reg  [           1:0] rsp_ptr_reg;
@@ -419,6 +425,7 @@ module vtr_ack_tx #(
       slot_ecn_echo_reg[alloc_ptr_reg] <= i_ecn_echo_reg;
       slot_sack_ok_reg[alloc_ptr_reg]  <= i_sack_ok_reg;
       slot_exceeded_reg[alloc_ptr_reg] <= i_exceeded_reg;
+      slot_probe_reg[alloc_ptr_reg]    <= i_probe_reg;
       slot_void_reg[alloc_ptr_reg]     <= i_void_reg || void_now;
     end
   end
@@ -465,6 +472,7 @@ module vtr_ack_tx #(
   wire [`VTR_SYN_W-1:0] a_syndrome;
   wire                  a_ecn_echo;
   wire                  a_exceeded;
+  wire                  a_probe;
   wire                  a_void;
 
   assign r_kind = slot_kind_reg[rsp_ptr_reg];
@@ -477,6 +485,7 @@ module vtr_ack_tx #(
   assign a_syndrome = slot_syndrome_reg[a_slot_reg];
   assign a_ecn_echo = slot_ecn_echo_reg[a_slot_reg];
   assign a_exceeded = slot_exceeded_reg[a_slot_reg];
+  assign a_probe = slot_probe_reg[a_slot_reg];
   assign a_void = slot_void_reg[a_slot_reg];
   assign b_conn = slot_conn_reg[b_slot_reg];
   assign b_gen = slot_gen_reg[b_slot_reg];
@@ -618,6 +627,8 @@ module vtr_ack_tx #(
   wire             live;
   wire             frozen;
   wire             expiry_act;
+  wire             probe_act;
+  wire [MAP_W-1:0] probe_marks;
   wire             any_out;
 
   assign is_ack = (a_kind == E_ACK) && adv_ok_reg;
@@ -645,7 +656,13 @@ module vtr_ack_tx #(
   assign frozen = rec_reg[`VTR_REQ_FAULTED] || a_void;
   assign live = !mismatch_reg && !frozen;
   assign any_out = out_reg != 7'd0;
-  assign expiry_act = (a_kind == E_EXPIRY) && !rec_reg[`VTR_REQ_RNR_WAIT] && (any_out || reads_out);
+  assign expiry_act = (a_kind == E_EXPIRY) && !a_probe && !rec_reg[`VTR_REQ_RNR_WAIT] &&
+      (any_out || reads_out);
+  // A probe marks next - 1, the top bit of the tail mask, unless a SACK
+  // named it, which leaves the tail mask empty.
+  assign probe_act = (a_kind == E_EXPIRY) && a_probe && !rec_reg[`VTR_REQ_RNR_WAIT] && any_out;
+  assign probe_marks = tail_mask_reg & ~(live_new_reg >> 1) & ~rec_reg[`VTR_REQ_HOLES] &
+      ~rec_reg[`VTR_REQ_RETRANSMITTED];
 
   reg [ `VTR_REQ_W-1:0] rec_next;
   reg                   wake_next;
@@ -716,7 +733,13 @@ module vtr_ack_tx #(
         end
       end
       E_EXPIRY: begin
-        if (expiry_act && a_exceeded) begin
+        if (a_probe) begin
+          if (probe_act && (|probe_marks)) begin
+            rec_next[`VTR_REQ_HOLES] = rec_reg[`VTR_REQ_HOLES] | probe_marks;
+            wake_next = 1'b1;
+            cause_next = `VTR_WAKE_HOLE;
+          end
+        end else if (expiry_act && a_exceeded) begin
           fault_next = 1'b1;
           fault_status_next = `VTR_ST_RETRY_EXCEEDED;
         end else if (expiry_act) begin
@@ -854,7 +877,7 @@ module vtr_ack_tx #(
       stat_nak_access <= take_ack && s_ack_in_syndrome == `VTR_SYN_ACCESS;
       stat_nak_invalid <= take_ack && s_ack_in_syndrome == `VTR_SYN_INVALID;
       stat_ecn_echo <= take_ack && s_ack_in_flags[`VTR_FLAG_ECN_ECHO];
-      stat_timeout <= take_expiry;
+      stat_timeout <= take_expiry && !s_expiry_probe;
       stat_retry_exceeded <= write_done && fault_reg && fault_status_reg == `VTR_ST_RETRY_EXCEEDED;
       stat_holes_marked <= write_done ? marked_count : 7'd0;
     end
