@@ -718,6 +718,7 @@ module vtr_top #(
   wire    [                CONN_W-1:0] expiry_conn;
   wire    [      `VTR_ARM_COUNT_W-1:0] expiry_count_unused;
   wire                                 expiry_retry_exceeded;
+  wire                                 expiry_probe;
   wire    [                TICK_W-1:0] expiry_deadline_unused;
   wire    [                TICK_W-1:0] tick_now;
   wire                                 fire_valid_unused;
@@ -982,7 +983,7 @@ module vtr_top #(
   assign stat_inc[2*STAT_RX_BYTES+:2] = 2'd0;
   assign stat_inc[2*STAT_RX_ADMITTED+:2] = {1'b0, decide_valid && decide_ready && decide_commit};
   assign stat_inc[2*STAT_RX_ACKS+:2] = {1'b0, ack_in_take};
-  assign stat_inc[2*STAT_TIMEOUTS+:2] = {1'b0, expiry_valid && expiry_ready};
+  assign stat_inc[2*STAT_TIMEOUTS+:2] = {1'b0, expiry_valid && expiry_ready && !expiry_probe};
   assign stat_inc[2*STAT_RETRY_EXCEEDED+:2] = 2'd0;  // counted in the register block
   assign stat_inc[2*STAT_NAK_TX_RNR+:2] = {1'b0, nak_out_take && (ackreq_syndrome == `VTR_SYN_RNR)};
   assign stat_inc[2*STAT_NAK_TX_ACCESS+:2] = {
@@ -1784,6 +1785,7 @@ module vtr_top #(
       .s_expiry_ready            (expiry_ready),
       .s_expiry_conn             (expiry_conn),
       .s_expiry_retry_exceeded   (expiry_retry_exceeded),
+      .s_expiry_probe            (expiry_probe),
       .m_qctx_req_valid          (ctx_req_valid[CLIENT_ACK_REQ]),
       .m_qctx_req_ready          (ctx_req_ready[CLIENT_ACK_REQ]),
       .m_qctx_req_op             (ctx_req_op[CLIENT_ACK_REQ*`VTR_CTX_OP_W+:`VTR_CTX_OP_W]),
@@ -1897,6 +1899,7 @@ module vtr_top #(
       .m_expiry_count         (expiry_count_unused),
       .m_expiry_retry_exceeded(expiry_retry_exceeded),
       .m_expiry_deadline      (expiry_deadline_unused),
+      .m_expiry_probe         (expiry_probe),
       .init_done              (timer_init_done),
       .tick_now               (tick_now),
       .fire_valid             (fire_valid_unused),

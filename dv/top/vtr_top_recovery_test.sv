@@ -29,6 +29,8 @@ module vtr_top_recovery_test;
     longint lossy;
     real ratio;
     bit tail_drop;
+    longint unsigned timeouts_before;
+    longint unsigned timeouts_after;
 
     env.start();
     env.host_latency(333, 0);
@@ -53,13 +55,18 @@ module vtr_top_recovery_test;
       env.u_link.ab.set_impairments(1000, 0, 10000, 0, 0);
       env.u_link.ba.set_impairments(1000, 0, 10000, 0, 0);
     end
+    env.counter(0, STAT_TIMEOUTS, timeouts_before);
     run_load(30 + PAIRS, lossy);
+    env.counter(0, STAT_TIMEOUTS, timeouts_after);
     ratio = real'(lossless) / real'(lossy);
     if (tail_drop) begin
       $display(
           "MEASURE top_recovery_tail: goodput with one tail packet lost is %0.1f%% of lossless (%0d against %0d cycles; target 95%%, make test)",
           100.0 * ratio, lossy, lossless);
       if (env.u_link.ab.rule_drops != 1) env.fail("the tail packet was not dropped");
+      // The tail-loss probe, not the timeout, must bring the packet back.
+      if (timeouts_after != timeouts_before)
+        env.fail($sformatf("%0d timeouts in the lossy run", timeouts_after - timeouts_before));
     end else begin
       $display(
           "MEASURE top_recovery: goodput under 0.1%% loss and 1%% reordering is %0.1f%% of lossless (%0d against %0d cycles, %0d and %0d frames lost; target 95%%, make test)",
