@@ -109,47 +109,47 @@ module vtr_rto_timer_tb;
   );
 
   // REFERENCE MODEL
-  bit     created          [CONN_COUNT];
-  int     rto_init         [CONN_COUNT];
-  int     rto              [CONN_COUNT];
-  int     retry            [CONN_COUNT];
-  int     arm_count        [CONN_COUNT];
-  bit     live             [CONN_COUNT];
-  bit     live_fired       [CONN_COUNT];
-  bit     live_resolved    [CONN_COUNT];
-  longint live_cycle       [CONN_COUNT];
-  int     live_rto         [CONN_COUNT];
-  int     live_deadline    [CONN_COUNT];
-  int     live_number      [CONN_COUNT];
-  bit     live_probe       [CONN_COUNT];  // the next firing is the probe
-  int     live_span        [CONN_COUNT];  // ticks from the arming to this firing's deadline
-  bit     live_clamped     [CONN_COUNT];  // resumed two ticks on after a late probe
-  longint live_limit       [CONN_COUNT];  // last cycle the firing may come
+  bit created[CONN_COUNT];
+  int rto_init[CONN_COUNT];
+  int rto[CONN_COUNT];
+  int retry[CONN_COUNT];
+  int arm_count[CONN_COUNT];
+  bit live[CONN_COUNT];
+  bit live_fired[CONN_COUNT];
+  bit live_resolved[CONN_COUNT];
+  longint live_cycle[CONN_COUNT];
+  int live_rto[CONN_COUNT];
+  int live_deadline[CONN_COUNT];
+  int live_number[CONN_COUNT];
+  bit live_probe[CONN_COUNT];  // the next firing is the probe
+  int live_span[CONN_COUNT];  // ticks from the arming to this firing's deadline
+  bit live_clamped[CONN_COUNT];  // resumed two ticks on after a late probe
+  longint live_limit[CONN_COUNT];  // last cycle the firing may come
 
   longint cycle;
-  int     tick_before;  // tick of the previous cycle, when an offered expiry was popped
-  int     errors;
-  int     expiries;
-  int     exceeded_count;
-  int     withdrawn;
-  int     probes;
-  int     late_resumes;
-  int     firings;
-  int     max_fire_late;
-  int     max_group;
-  int     cascades;
-  bit     offered_before;
-  bit     arm_pending;
-  int     arm_pending_conn;
-  string  scenario;
-  int     seed;
-  int     ready_percent;
-  int     queries;
-  int     modifies;
-  bit     query_pending;
-  bit     query_created;
-  int     query_expected;
-  int     query_conn;
+  int tick_before;  // tick of the previous cycle, when an offered expiry was popped
+  int errors;
+  int expiries;
+  int exceeded_count;
+  int withdrawn;
+  int probes;
+  int late_resumes;
+  int firings;
+  int max_fire_late;
+  int max_group;
+  int cascades;
+  bit offered_before;
+  bit arm_pending;
+  int arm_pending_conn;
+  string scenario;
+  int seed;
+  int ready_percent;
+  int queries;
+  int modifies;
+  bit query_pending;
+  bit query_created;
+  int query_expected;
+  int query_conn;
 
   function automatic int clamp_rto(input int value);
     if (value < RTO_MIN) return RTO_MIN;
@@ -237,8 +237,8 @@ module vtr_rto_timer_tb;
                  ));
           end
           if (m_expiry_probe != live_probe[conn]) begin
-            fail($sformatf("conn %0d probe flag %0b, expected %0b", conn, m_expiry_probe,
-                           live_probe[conn]));
+            fail($sformatf(
+                 "conn %0d probe flag %0b, expected %0b", conn, m_expiry_probe, live_probe[conn]));
           end
         end
         if (live[conn] && live_probe[conn]) begin
@@ -250,7 +250,8 @@ module vtr_rto_timer_tb;
           rest = rto[conn] - (rto[conn] >> PROBE_SHIFT);
           resumed = (live_deadline[conn] + rest) & TICK_MASK;
           lead = (resumed - tick_before - 1) & TICK_MASK;
-          if (m_expiry_retry_exceeded) fail($sformatf("conn %0d probe flagged retry exceeded", conn));
+          if (m_expiry_retry_exceeded)
+            fail($sformatf("conn %0d probe flagged retry exceeded", conn));
           live_probe[conn] = 1'b0;
           live_fired[conn] = 1'b0;
           live_span[conn] += rest;
@@ -258,7 +259,7 @@ module vtr_rto_timer_tb;
             live_clamped[conn]  = 1'b1;
             live_deadline[conn] = (tick_before + 2) & TICK_MASK;
             late_resumes++;
-            live_limit[conn]    = cycle + 3 * TICK_CYCLES + SPLICE_SLACK;
+            live_limit[conn] = cycle + 3 * TICK_CYCLES + SPLICE_SLACK;
           end else begin
             live_deadline[conn] = resumed;
             live_limit[conn]    = live_cycle[conn] + longint'(live_span[conn] + 1) * TICK_CYCLES +
@@ -301,20 +302,20 @@ module vtr_rto_timer_tb;
             rto[conn]   = rto_init[conn];
             retry[conn] = 0;
           end
-          arm_count[conn]     = (arm_count[conn] + 1) % (1 << COUNT_W);
-          live[conn]          = 1'b1;
-          live_fired[conn]    = 1'b0;
+          arm_count[conn] = (arm_count[conn] + 1) % (1 << COUNT_W);
+          live[conn] = 1'b1;
+          live_fired[conn] = 1'b0;
           live_resolved[conn] = 1'b0;
-          live_cycle[conn]    = cycle;
-          live_rto[conn]      = rto[conn];
+          live_cycle[conn] = cycle;
+          live_rto[conn] = rto[conn];
           live_probe[conn]    = (PROBE_SHIFT != 0) && (retry[conn] == 0) &&
               ((rto[conn] >> PROBE_SHIFT) != 0);
-          live_span[conn]     = live_probe[conn] ? (rto[conn] >> PROBE_SHIFT) : rto[conn];
-          live_clamped[conn]  = 1'b0;
-          live_limit[conn]    = cycle + longint'(live_span[conn] + 1) * TICK_CYCLES + SPLICE_SLACK;
-          live_number[conn]   = arm_count[conn];
-          arm_pending         = 1'b1;
-          arm_pending_conn    = conn;
+          live_span[conn] = live_probe[conn] ? (rto[conn] >> PROBE_SHIFT) : rto[conn];
+          live_clamped[conn] = 1'b0;
+          live_limit[conn] = cycle + longint'(live_span[conn] + 1) * TICK_CYCLES + SPLICE_SLACK;
+          live_number[conn] = arm_count[conn];
+          arm_pending = 1'b1;
+          arm_pending_conn = conn;
         end
       end
       if (s_setup_valid && s_setup_ready) begin
