@@ -1280,13 +1280,23 @@ earlier ones or another connection. CQEs of the send queue are written in
 posting order.
 
 A READ_RESPONSE message holds one responder read work item from the
-admission of its READ_REQUEST until ``C`` passes the PSN of its last packet.
-The item is then freed, also when a READ sent earlier on the connection
-still waits for its response, because a READ_RESPONSE has no completion and
-its order does not matter. Freeing it only in transmit order would deadlock
-two ends that both post more READs than they have responder items: each end
-refuses the other's READ_REQUESTs with RNR, and the items that would be freed
-wait behind its own READs, which get no response.
+admission of its READ_REQUEST until every packet of the response is
+acknowledged: ``C`` passes the PSN of its last packet, or one ACK or NAK
+frame names every packet of it that is at or above its ``C`` in the SACK
+bitmap. The item is then freed, also when a READ sent earlier on the
+connection still waits for its response, because a READ_RESPONSE has no
+completion and its order does not matter. A selectively acknowledged PSN is
+never sent again, so nothing needs the item after that.
+
+Both halves of the rule are needed to avoid a deadlock between two ends that
+both post more READs than they have responder items. Freeing only in
+transmit order fails because each end refuses the other's READ_REQUESTs with
+RNR and the items that would be freed wait behind its own READs, which get no
+response. Freeing only at ``C`` fails because an end can send the response
+of an admitted READ at a PSN above its own READ_REQUEST that the peer
+refused. The response is placed and selectively acknowledged, but ``C``
+stays at the refused request until the peer frees an item, and the peer's
+items wait in the same way (see the READ slot model in :doc:`models`).
 
 Timers and retries
 ~~~~~~~~~~~~~~~~~~

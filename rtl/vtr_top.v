@@ -4,7 +4,8 @@
 module vtr_top #(
     parameter CONN_COUNT = `VTR_CONN_MAX,        // power of two, 64 to 4,096
     parameter GAP_RANGES = `VTR_GAP_RANGES_MAX,  // 2 to 8
-    parameter READ_TAGS  = `VTR_TAG_MAX          // 32 to 128
+    parameter READ_TAGS  = `VTR_TAG_MAX,         // 32 to 128
+    parameter READ_SLOTS = `VTR_READ_WORK_COUNT  // power of two, 2 to 1,024, smaller only in tests
 ) (
     input wire clk,
     input wire rst,
@@ -1476,7 +1477,8 @@ module vtr_top #(
 
   // WORK-QUEUE FETCH
   vtr_wq_fetch #(
-      .CONN_COUNT(CONN_COUNT)
+      .CONN_COUNT(CONN_COUNT),
+      .READ_SLOTS(READ_SLOTS)
   ) u_wq_fetch (
       .clk                       (clk),
       .rst                       (rst),

@@ -2,7 +2,8 @@
 module vtr_top_env #(
     parameter int CONN_COUNT = 4096,
     parameter int GAP_RANGES = 8,
-    parameter int READ_TAGS  = 128
+    parameter int READ_TAGS  = 128,
+    parameter int READ_SLOTS = 1024
 );
   import vtr_dv_pkg::*;
   import vtr_model_pkg::*;
@@ -32,6 +33,7 @@ module vtr_top_env #(
       .CONN_COUNT(CONN_COUNT),
       .GAP_RANGES(GAP_RANGES),
       .READ_TAGS (READ_TAGS),
+      .READ_SLOTS(READ_SLOTS),
       .SALT      (1)
   ) u_a (
       .clk             (clk),
@@ -53,6 +55,7 @@ module vtr_top_env #(
       .CONN_COUNT(CONN_COUNT),
       .GAP_RANGES(GAP_RANGES),
       .READ_TAGS (READ_TAGS),
+      .READ_SLOTS(READ_SLOTS),
       .SALT      (2)
   ) u_b (
       .clk             (clk),

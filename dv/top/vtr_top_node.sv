@@ -3,6 +3,7 @@ module vtr_top_node #(
     parameter int CONN_COUNT = 4096,
     parameter int GAP_RANGES = 8,
     parameter int READ_TAGS  = 128,
+    parameter int READ_SLOTS = 1024,
     parameter int SALT       = 1
 ) (
     input logic clk,
@@ -85,7 +86,8 @@ module vtr_top_node #(
   vtr_top #(
       .CONN_COUNT(CONN_COUNT),
       .GAP_RANGES(GAP_RANGES),
-      .READ_TAGS (READ_TAGS)
+      .READ_TAGS (READ_TAGS),
+      .READ_SLOTS(READ_SLOTS)
   ) u_dut (
       .clk             (clk),
       .rst             (rst),

@@ -3,6 +3,7 @@ module vtr_top_tb #(
     parameter int CONN_COUNT = 4096,
     parameter int GAP_RANGES = 8,
     parameter int READ_TAGS  = 128,
+    parameter int READ_SLOTS = 1024,
     parameter int TEST_SET   = 0     // 0 every test, 1 the short set, 2 and up one group alone
 );
   import vtr_dv_pkg::*;
@@ -10,7 +11,8 @@ module vtr_top_tb #(
   vtr_top_env #(
       .CONN_COUNT(CONN_COUNT),
       .GAP_RANGES(GAP_RANGES),
-      .READ_TAGS (READ_TAGS)
+      .READ_TAGS (READ_TAGS),
+      .READ_SLOTS(READ_SLOTS)
   ) env ();
 
   string names[$];  // tests held by this build
@@ -198,6 +200,11 @@ module vtr_top_tb #(
   if (held(34, 0)) begin : g_stop
     vtr_top_stop_test u_stop ();
     initial names.push_back("top_stop");
+  end
+
+  if (held(40, 0)) begin : g_read_slot_deadlock
+    vtr_top_read_slot_deadlock_test u_read_slot_deadlock ();
+    initial names.push_back("top_read_slot_deadlock");
   end
 
   // A run that names no test of this build fails at once rather than idling
