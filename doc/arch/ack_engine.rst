@@ -632,6 +632,28 @@ Rules for verifiers
 Not built
 ---------
 
+- The specification frees a responder item when one frame selectively
+  acknowledges every packet of its READ_RESPONSE (see :doc:`../interface`,
+  "Send side"). The work-queue fetch frees items only on ``sdesc_retire``,
+  at the cumulative PSN, and the engine has no port that names messages
+  acknowledged by SACK, so ``top_read_slot_deadlock`` fails. The port the
+  fetch needs is one request per applied ACK or NAK frame that names at
+  least one such message: ``m_rsack_valid`` and ``m_rsack_ready``,
+  ``m_rsack_conn``, ``m_rsack_gen``, ``m_rsack_seq`` (16 bits, the
+  ``UNA_MSG_SEQ`` written back by that frame) and ``m_rsack_map`` (64
+  bits). Bit ``k`` of the map is set when the message of transmit sequence
+  ``m_rsack_seq + k`` has sent its last packet and every one of its PSNs is
+  named in the frame's SACK bitmap above the frame's cumulative PSN. Bit 0 is
+  never set, because the message holding una is never fully acknowledged.
+  The fetch frees the item of each named READ_RESPONSE and ignores the other
+  sequences, and a sequence whose item is already free, because later
+  frames name the same message again. The map is computed in the sender
+  pipeline from the message-start bitmap after the advance, the frame's
+  SACK bits in ``[U, N)`` and ``CUR_VALID`` (a segmented scan for the
+  covered messages, then the start positions compressed to message
+  ordinals). It needs its own output queue with room kept per event like
+  the others, and pipeline stages of its own to meet the clock. None of this
+  is built.
 - The table holds ``PEND_DEPTH`` (32) out-of-order message ends and read
   requests for all connections together. Past that, admission drops such
   packets and they are recovered by retransmission, which costs goodput when
