@@ -316,6 +316,45 @@ message therefore retires once the cumulative ACK covers it and every READ
 ahead of it has its response. A READ that waits holds back only the later
 messages of its own connection.
 
+Messages acknowledged by SACK
+-----------------------------
+
+The specification frees a responder item once one frame selectively
+acknowledges every packet of its READ_RESPONSE (see :doc:`../interface`,
+"Send side"). The work-queue fetch frees items on ``sdesc_retire``, at the
+cumulative PSN, so the sender side also names, after every applied ACK or
+NAK frame with a SACK bit in ``[U, N)``, the messages that the frame
+acknowledges wholly, on ``m_rsack_*``:
+
+- ``m_rsack_seq`` is the ``UNA_MSG_SEQ`` that the frame wrote back, the
+  sequence of the message holding una.
+- Bit ``k`` of ``m_rsack_map`` is set when the message of sequence
+  ``m_rsack_seq + k`` has sent its last packet and the frame names every
+  one of its PSNs. Bit 0 is never set, because no frame names una.
+- A request is sent only when the map is not zero. Later frames name the
+  same message again until the cumulative PSN passes it.
+
+The fetch is to free the item of each named READ_RESPONSE and to ignore the
+other sequences, and a sequence whose item is already free. It does not take
+the port yet, so the top level leaves it open with its ready tied high, and
+``top_read_slot_deadlock`` still fails (see :doc:`../known_issues`).
+
+``vtr_ack_rsack`` computes the map from what the writeback stage holds: the
+message-start bitmap shifted to the new una, the frame's SACK bits in ``[U,
+N)`` and ``CUR_VALID``. Its first stage scans down from ``N - 1`` and marks
+every position whose message has a PSN that the frame does not name or has
+not sent its last packet, and counts the message starts below each position
+(the message ordinals). Its second stage compresses the starts of the whole
+messages into the ordinal map, and a four-entry queue holds the requests.
+The sender side keeps room in the two stages and the queue for every event
+in flight, as for its other queues, so a frame is never lost. The unit bench
+checks that every named message has sent its last packet and that the peer
+holds every packet of it, that the random sender test names some, and, in
+``ack_engine_tail_drop`` and ``ack_engine_probe``, that a one-packet message
+named by SACK above a hole is named and a message not yet received is not.
+The module has not been synthesized: its scan and its 64-input ordinal
+count are the longest paths of the sender side.
+
 Connection commands
 -------------------
 
@@ -401,6 +440,9 @@ Storage
    * - Output queues
      - 4 entries each
      - ``vtr_fifo`` in flops
+   * - SACK message stages
+     - 2 stages of 229 and 484 bits
+     - flops
 
 Ports
 -----
@@ -492,6 +534,10 @@ Ports
      - out
      - conn, gen, seq 16, count 16, reads 16
      - messages newly acknowledged in sequence order, and READs completed
+   * - ``m_rsack_*``
+     - out
+     - conn, gen, seq 16, map 64
+     - messages that one frame acknowledges wholly by SACK
    * - ``m_fault_*``
      - out
      - conn, gen, seq 16, status
@@ -632,28 +678,6 @@ Rules for verifiers
 Not built
 ---------
 
-- The specification frees a responder item when one frame selectively
-  acknowledges every packet of its READ_RESPONSE (see :doc:`../interface`,
-  "Send side"). The work-queue fetch frees items only on ``sdesc_retire``,
-  at the cumulative PSN, and the engine has no port that names messages
-  acknowledged by SACK, so ``top_read_slot_deadlock`` fails. The port the
-  fetch needs is one request per applied ACK or NAK frame that names at
-  least one such message: ``m_rsack_valid`` and ``m_rsack_ready``,
-  ``m_rsack_conn``, ``m_rsack_gen``, ``m_rsack_seq`` (16 bits, the
-  ``UNA_MSG_SEQ`` written back by that frame) and ``m_rsack_map`` (64
-  bits). Bit ``k`` of the map is set when the message of transmit sequence
-  ``m_rsack_seq + k`` has sent its last packet and every one of its PSNs is
-  named in the frame's SACK bitmap above the frame's cumulative PSN. Bit 0 is
-  never set, because the message holding una is never fully acknowledged.
-  The fetch frees the item of each named READ_RESPONSE and ignores the other
-  sequences, and a sequence whose item is already free, because later
-  frames name the same message again. The map is computed in the sender
-  pipeline from the message-start bitmap after the advance, the frame's
-  SACK bits in ``[U, N)`` and ``CUR_VALID`` (a segmented scan for the
-  covered messages, then the start positions compressed to message
-  ordinals). It needs its own output queue with room kept per event like
-  the others, and pipeline stages of its own to meet the clock. None of this
-  is built.
 - The table holds ``PEND_DEPTH`` (32) out-of-order message ends and read
   requests for all connections together. Past that, admission drops such
   packets and they are recovered by retransmission, which costs goodput when

@@ -90,6 +90,11 @@ module vtr_ack_engine_tb;
   logic [CONN_W-1:0] builder_arm_conn = '0;
   logic [CONN_W-1:0] arm_conn;
   logic retire_valid, retire_ready;
+  logic rsack_valid, rsack_ready;
+  logic [CONN_W-1:0] rsack_conn;
+  logic [7:0] rsack_gen;
+  logic [15:0] rsack_seq;
+  logic [63:0] rsack_map;
   logic [CONN_W-1:0] retire_conn;
   logic [7:0] retire_gen;
   logic [15:0] retire_seq, retire_count, retire_reads;
@@ -281,6 +286,12 @@ module vtr_ack_engine_tb;
       .m_error_conn              (error_conn),
       .m_error_gen               (error_gen),
       .m_error_status            (error_status),
+      .m_rsack_valid             (rsack_valid),
+      .m_rsack_ready             (rsack_ready),
+      .m_rsack_conn              (rsack_conn),
+      .m_rsack_gen               (rsack_gen),
+      .m_rsack_seq               (rsack_seq),
+      .m_rsack_map               (rsack_map),
       .stat_nak_rnr              (stat_nak_rnr),
       .stat_nak_access           (stat_nak_access),
       .stat_nak_invalid          (stat_nak_invalid),
@@ -320,6 +331,8 @@ module vtr_ack_engine_tb;
     retire_ready   <= ($urandom_range(99) < ready_pct);
     fault_ready    <= ($urandom_range(99) < ready_pct);
     error_ready    <= ($urandom_range(99) < ready_pct);
+    // no draw of its own, so the committed seeds keep their traffic
+    rsack_ready    <= (cycle % 4) != 3;
   end
 
   function automatic void fail(string msg);
@@ -964,6 +977,37 @@ module vtr_ack_engine_tb;
     if (!rst && ecn_valid && ecn_ready) ecn_seen++;
   end
 
+  // Messages named as acknowledged wholly by SACK: each must have sent its
+  // last packet, and the peer must hold every packet of it. Message m of a
+  // connection has transmit sequence m.
+  int rsack_named = 0;
+  bit rsack_seen[NCONN][int];
+  always @(posedge clk) begin
+    if (!rst && rsack_valid && rsack_ready && rsack_conn < NCONN) begin
+      automatic int c = rsack_conn;
+      if (rsack_map[0]) fail($sformatf("conn %0d: the message holding una named by SACK", c));
+      if (rsack_gen != conn_gen[c]) fail($sformatf("conn %0d: SACK names of a stale generation", c));
+      for (int k = 1; k < 64; k++) begin
+        if (rsack_map[k] && (scenario == "tx" || scenario == "tail_drop" || scenario == "probe")) begin
+          automatic int m = int'(16'(rsack_seq + k));
+          rsack_named++;
+          rsack_seen[c][m] = 1;
+          if (m >= tx_msgs[c].size()) begin
+            fail($sformatf("conn %0d: SACK names message %0d, never built", c, m));
+          end else begin
+            automatic tx_msg_t msg = tx_msgs[c][m];
+            if (msg.first + msg.packets > tx_sent[c])
+              fail($sformatf("conn %0d: SACK names message %0d before its last packet", c, m));
+            for (int off = msg.first; off < msg.first + msg.packets; off++)
+            if (!tx_got[c].exists(off))
+              fail($sformatf("conn %0d: SACK names message %0d, offset %0d not received", c, m,
+                             off));
+          end
+        end
+      end
+    end
+  end
+
   // Every fault of either side is reported once more to the register block.
   int faults_seen = 0;
   logic [CONN_W+15:0] errors_owed[$];
@@ -1345,6 +1389,8 @@ module vtr_ack_engine_tb;
     // packet in the middle of the dropped run SACKed
     tail_case(1, '{0, 1, 2, 3});
     tail_case(3, '{0, 1, 2, 3, 7});
+    if (rsack_seen[1].size() != 0) fail("conn 1: a message named by SACK with none acknowledged");
+    if (!rsack_seen[3].exists(7)) fail("conn 3: message 7, acknowledged by SACK, not named");
     stop_agent = 1;
     repeat (20) @(posedge clk);
     rx_check_end();
@@ -1407,6 +1453,9 @@ module vtr_ack_engine_tb;
       fail($sformatf("conn 0: %0d of 12 acknowledged after the probe", tx_max_cum_in[0]));
     // the highest PSN selectively acknowledged
     probe_case(1, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 11}, 0, 0);
+    if (!rsack_seen[1].exists(11)) fail("conn 1: the last message, acknowledged by SACK, not named");
+    if (rsack_seen[1].exists(9) || rsack_seen[1].exists(10))
+      fail("conn 1: a message not yet received named by SACK");
     // the highest PSN already resent since the last timeout
     probe_case(3, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10}, 1, 0);
     // nothing outstanding
@@ -1938,10 +1987,11 @@ module vtr_ack_engine_tb;
       tx_traffic();
       repeat (100) @(posedge clk);
       if (hole_wakes == 0) fail("no hole was marked");
+      if (rsack_named == 0) fail("no message was named as acknowledged by SACK");
       if (ecn_seen == 0 || ecn_seen > ecn_sent)
         fail($sformatf("ECN echoes %0d of %0d", ecn_seen, ecn_sent));
-      $display("tx: %0d retransmissions, %0d hole wake-ups, %0d ECN echoes", rtx_packets,
-               hole_wakes, ecn_seen);
+      $display("tx: %0d retransmissions, %0d hole wake-ups, %0d ECN echoes, %0d messages named by SACK",
+               rtx_packets, hole_wakes, ecn_seen, rsack_named);
       stop_agent = 1;
     end else if (scenario == "nak") begin
       nak_directed();

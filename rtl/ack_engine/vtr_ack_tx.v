@@ -110,6 +110,14 @@ module vtr_ack_tx #(
     output wire [`VTR_GEN_W-1:0] m_error_gen,
     output wire [ `VTR_ST_W-1:0] m_error_status,
 
+    // messages an ACK frame acknowledges wholly by SACK
+    output wire                     m_rsack_valid,
+    input  wire                     m_rsack_ready,
+    output wire [       CONN_W-1:0] m_rsack_conn,
+    output wire [   `VTR_GEN_W-1:0] m_rsack_gen,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_rsack_seq,
+    output wire [`VTR_BITMAP_W-1:0] m_rsack_map,
+
     // statistics pulses
     output reg        stat_nak_rnr,         // NAK frames taken, by syndrome
     output reg        stat_nak_access,
@@ -144,6 +152,7 @@ module vtr_ack_tx #(
   wire [2:0] retire_count_q;
   wire [2:0] fault_count;
   wire [2:0] error_count;
+  wire [2:0] rsack_used;
   wire       rnr_space;
   wire       room_event;
   wire       room_restart;
@@ -154,7 +163,8 @@ module vtr_ack_tx #(
       ({1'b0, ecn_count} + flight < QUEUE_DEPTH) && ({1'b0, arm_count} + flight < QUEUE_DEPTH) &&
       ({1'b0, retire_count_q} + flight < QUEUE_DEPTH) &&
       ({1'b0, fault_count} + flight < QUEUE_DEPTH) &&
-      ({1'b0, error_count} + flight < QUEUE_DEPTH);
+      ({1'b0, error_count} + flight < QUEUE_DEPTH) &&
+      ({1'b0, rsack_used} + flight < QUEUE_DEPTH);
   assign room_restart = {1'b0, arm_count} + flight + 4'd1 < QUEUE_DEPTH;
 
   // RNR WAITS
@@ -804,6 +814,12 @@ module vtr_ack_tx #(
   reg                    retire_read_reg;
   reg                    ecn_reg;
   reg                    rnr_reg;
+  reg                    rsack_reg;
+  reg  [      SEQ_W-1:0] rsack_seq_reg;
+  reg  [      MAP_W-1:0] rsack_starts_reg;
+  reg  [      MAP_W-1:0] rsack_live_reg;
+  reg  [      MAP_W-1:0] rsack_sacked_reg;
+  reg                    rsack_open_reg;
 
   wire [      SEQ_W-1:0] retire_count;
   assign retire_count = retire_limit - retire_seq;
@@ -828,6 +844,12 @@ module vtr_ack_tx #(
       retire_read_reg  <= read_completed;
       ecn_reg          <= live && is_ack && a_ecn_echo;
       rnr_reg          <= live && is_rnr_nak;
+      rsack_reg        <= live && is_ack && (|sack_live_reg);
+      rsack_seq_reg    <= una_seq_next;
+      rsack_starts_reg <= rec_reg[`VTR_REQ_MSG_START] >> adv_reg;
+      rsack_live_reg   <= live_new_reg;
+      rsack_sacked_reg <= sack_live_reg;
+      rsack_open_reg   <= rec_reg[`VTR_REQ_CUR_VALID];
     end
   end
 
@@ -973,6 +995,32 @@ module vtr_ack_tx #(
       }),
       .count(retire_count_q),
       .almost_full()
+  );
+
+  vtr_ack_rsack #(
+      .CONN_W(CONN_W),
+      .GEN_W (GEN_W),
+      .SEQ_W (SEQ_W),
+      .MAP_W (MAP_W),
+      .DEPTH (4)
+  ) u_rsack (
+      .clk     (clk),
+      .rst     (rst),
+      .s_push  (write_done && rsack_reg),
+      .s_conn  (b_conn),
+      .s_gen   (b_gen),
+      .s_seq   (rsack_seq_reg),
+      .s_starts(rsack_starts_reg),
+      .s_live  (rsack_live_reg),
+      .s_sacked(rsack_sacked_reg),
+      .s_open  (rsack_open_reg),
+      .m_valid (m_rsack_valid),
+      .m_ready (m_rsack_ready),
+      .m_conn  (m_rsack_conn),
+      .m_gen   (m_rsack_gen),
+      .m_seq   (m_rsack_seq),
+      .m_map   (m_rsack_map),
+      .used    (rsack_used)
   );
 
   // One request carries at most one completed READ.
