@@ -18,6 +18,9 @@ module vtr_ack_engine_chk #(
     input logic                      m_rfault_valid,
     input logic                      m_rfault_ready,
     input logic [    CONN_W+8+8-1:0] m_rfault_data,
+    input logic                      m_rsack_valid,
+    input logic                      m_rsack_ready,
+    input logic [       CONN_W+87:0] m_rsack_data,
     input logic                      m_sdesc_retire_valid,
     input logic                      m_sdesc_retire_ready,
     input logic                      m_arm_valid,
@@ -103,6 +106,15 @@ module vtr_ack_engine_chk #(
       .valid(m_rwork_activate_valid),
       .ready(m_rwork_activate_ready),
       .data (m_rwork_activate_data)
+  );
+  vtr_handshake_chk #(
+      .WIDTH(CONN_W + 88)
+  ) u_rsack_chk (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_rsack_valid),
+      .ready(m_rsack_ready),
+      .data (m_rsack_data)
   );
   vtr_handshake_chk #(
       .WIDTH(CONN_W + 16)
