@@ -1451,6 +1451,8 @@ module vtr_ack_engine_tb;
     probe_case(0, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10}, 0, 1);
     if (tx_max_cum_in[0] != 12 || tx_retired[0] != 12)
       fail($sformatf("conn 0: %0d of 12 acknowledged after the probe", tx_max_cum_in[0]));
+    // the last four lost: only the highest is resent
+    probe_case(2, '{0, 1, 2, 3, 4, 5, 6, 7}, 0, 1);
     // the highest PSN selectively acknowledged
     probe_case(1, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 11}, 0, 0);
     if (!rsack_seen[1].exists(11)) fail("conn 1: the last message, acknowledged by SACK, not named");
