@@ -147,6 +147,11 @@ the default build unless the table says otherwise:
    * - ``top_read_slots``
      - READ_REQUESTs reordered so that later ones arrive first with slots
        nearly full, all complete.
+   * - ``top_read_slot_deadlock``
+     - built with two responder slots per end: both ends post three READs
+       at once, so each admits two, refuses the third with RNR and sends
+       both responses above its own refused request. All must complete
+       (the READ slot model's counterexample).
    * - ``top_fence_order``
      - slow B responses, no ACK, READ service or CQE ahead of the writes
        it depends on.
@@ -226,8 +231,10 @@ the default build unless the table says otherwise:
        against the same load without loss.
    * - ``top_recovery_tail``
      - the ``top_recovery`` load with no random loss, losing only the last
-       packet of the last message of one connection, which only the
-       retransmission timer recovers. It reports the cost of one timeout.
+       packet of the last message of one connection, which no later packet
+       shows as a hole. It reports the cost of the loss and fails if the
+       sender counts a timeout, because the tail-loss probe must recover
+       it first.
    * - ``top_recovery_throughput``
      - the ``top_throughput`` load (64 connections of 64 KiB writes both
        ways, 4 KiB MTU, 1 us latency, random backpressure) at 0.1% loss and
@@ -264,7 +271,8 @@ Unit tests:
    * - ``vtr_rto_timer_tb``
      - all 4,096 connections armed, all in one tick, restarts racing
        deadlines, backoff, fire tick against deadline, exactly once per
-       arming.
+       arming. The ``_probe`` rows add the tail-loss probe and the RTO
+       deadline that follows it, including a probe popped late.
    * - ``vtr_placement_tb``
      - region checks, page walks, splits at page and 4 KiB boundaries,
        deregister with walks in flight, transmit check and admission rates,

@@ -31,6 +31,7 @@ module vtr_top_recovery_test;
     bit tail_drop;
     longint unsigned timeouts_before;
     longint unsigned timeouts_after;
+    longint unsigned resent[3];
 
     env.start();
     env.host_latency(333, 0);
@@ -42,7 +43,9 @@ module vtr_top_recovery_test;
       env.conn_pair(cfg);
     end
 
+    env.counter(0, STAT_TX_RETRANSMITS, resent[0]);
     run_load(30, lossless);
+    env.counter(0, STAT_TX_RETRANSMITS, resent[1]);
     tail_drop = $test$plusargs("tail_drop");
     if (tail_drop) begin
       // Only the last packet of the last message of one connection is lost,
@@ -58,6 +61,9 @@ module vtr_top_recovery_test;
     env.counter(0, STAT_TIMEOUTS, timeouts_before);
     run_load(30 + PAIRS, lossy);
     env.counter(0, STAT_TIMEOUTS, timeouts_after);
+    env.counter(0, STAT_TX_RETRANSMITS, resent[2]);
+    $display("end 0 resent %0d packets without loss and %0d with it, %0d timeouts with loss",
+             resent[1] - resent[0], resent[2] - resent[1], timeouts_after - timeouts_before);
     ratio = real'(lossless) / real'(lossy);
     if (tail_drop) begin
       $display(
