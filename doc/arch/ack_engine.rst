@@ -578,7 +578,8 @@ Rates
 ready and the bench's ACK builder sharing the store, at an ``ACK_COALESCE``
 of 4 (``+coalesce=N`` changes it). The loaded runs add a client that locks
 and writes back a requester record and reads a configuration, back to back,
-on connections the events do not use. It measured:
+on connections the events do not use. It measured, the same in both
+simulators:
 
 .. list-table::
    :header-rows: 1
@@ -601,13 +602,13 @@ on connections the events do not use. It measured:
    * - receiver
      - in-order 64-byte WRITE packets
      - loaded
-     - 4.07
-     - 2.58
+     - 3.88
+     - 2.46
    * - receiver
      - in-order 64-byte SEND packets
      - loaded
      -
-     - 2.63
+     - 2.50
    * - sender
      - ACK frames, each moving una by one
      - shared with the builder
