@@ -65,6 +65,19 @@ runs in both (see :doc:`verification`, "Builds and runs").
   admission's lookup stage was busy 4.0 cycles per packet. The limit is
   therefore ahead of admission's later stages and outside the work-queue
   fetch, and it has not been traced further.
+- ``top_read_slot_deadlock`` (built with two responder slots at each end,
+  team simulator only, because another parameter corner in Verilator would
+  add a build of the whole bench to CI): both ends post three READs at once.
+  Each end admits the other's first two READ_REQUESTs into its two slots,
+  refuses the third with RNR and sends the two responses at PSNs above its
+  own refused request. The peer places them and acknowledges them
+  selectively, but its cumulative PSN stays at the refused request, so
+  neither end frees a slot and each resends its third request after every
+  RNR wait (7 RNR NAKs from each end in 150,000 cycles), and one READ at
+  each end never completes. This is the ``read_slots_cumulative``
+  counterexample of the READ slot model. The specification now frees a slot
+  when one frame selectively acknowledges every packet of its response, and
+  the design does not yet (see Units).
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
   cycles and retires one message every 2.51, against 1 and 1 (see Units).
   It consumes one receive descriptor every 1.06 cycles, against 6.
@@ -88,20 +101,15 @@ Missed targets
   cycles), and so do mixed WRITE, READ_REQUEST and SEND packets on one
   connection at one SEND every 24 cycles (``top_rx_mixed``), with RNR
   retries allowed by the specification.
-- Recovery goodput depends on whether the random loss hits the last
-  packet of a connection's last message. Such a loss shows no hole to the
-  receiver and is recovered only by the retransmission timeout (16 us in
-  ``top_recovery``, about 6% of its run). On the merged design the
-  committed seed of ``top_recovery`` gives 100.1% of lossless in the team
-  simulator and 99.4% in Verilator. Before the last merges, seed 2 reached
-  94.8% against 95%, because its loss draws hit such a packet (see
-  :doc:`arch/wq_fetch`, "Retire", for the trace), and seed 1 reached 92.8%
-  with the builder's release queue alone, which was not traced.
-  ``top_recovery_tail`` loses only one such packet and reaches 94.7% in the
-  team simulator and 93.4% in Verilator, so it fails. Nothing sends a probe
-  or asks for an ACK earlier than the timeout when a connection's last
-  packet goes unacknowledged, and that is a change to the retransmission
-  protocol and its model, not made here.
+- Recovery after a lost last packet of a connection's traffic, which shows
+  no hole to the receiver, now takes the tail-loss probe, a quarter of the
+  RTO (4 us in ``top_recovery``), instead of the whole RTO.
+  ``top_recovery_tail`` reaches 98.5% of lossless with no timeout, against
+  94.7% before, and seeds 1 to 6 of ``top_recovery`` reach 98.0%, 99.8%,
+  101.8%, 99.6%, 99.5% and 99.7% (team simulator). Neither has been rerun in
+  Verilator since the probe. The probe also fires where nothing was lost: at
+  end 0 the lossless runs of seeds 5 and 6 resent 94 and 66 of their 4,096
+  packets (see Units).
 - One connection at 1 us of host latency gets 23.7 receive descriptors per
   host round trip, one every 14.06 cycles against one SEND every 6
   (``wq_fetch_rate``), because ``DESC_CREDIT`` bits 21:16 allow at most 32
@@ -179,24 +187,34 @@ Units
   cycles after its last insert, the cache's answer latency. Both rest on
   that latency, and no assertion ties them to it.
 - READ floods and responder slots. The retire walk frees a read
-  response's slot once it is acknowledged, without waiting for earlier
-  READs, and both READ floods pass on seeds 1 to 3 in the team simulator.
-  A READ_RESPONSE whose PSNs follow a READ_REQUEST refused with RNR still
-  cannot be acknowledged cumulatively until the peer takes that request, so
-  its slot stays held. The READ slot model (``make model``, run
-  ``read_slots_cumulative``, see :doc:`models`) shows that two ends can hold
-  every slot this way at once, with one slot at each end and two READs
-  each: each end takes the other's first READ_REQUEST, refuses the second
-  with RNR, and sends the response of the first after the refused request,
-  so neither slot is ever freed and both ends resend the refused request
-  forever. The same model with a slot freed when its response is
-  selectively acknowledged (``read_slots_sack``) finds no such state. The
-  specification frees a slot only at the cumulative PSN, so this is a fault
-  of the specification, and the fix (free the item when its last packet is
-  selectively acknowledged, or send no READ_RESPONSE behind a refused
-  request) is a change of the work-queue fetch that has not been made. The
-  top-level READ floods, with 1,024 slots, have not reached the state, and
-  no top-level test builds the counterexample yet.
+  response's slot once it is acknowledged cumulatively, without waiting for
+  earlier READs, and both READ floods pass on seeds 1 to 3 in the team
+  simulator. A READ_RESPONSE whose PSNs follow a READ_REQUEST refused with
+  RNR cannot be acknowledged cumulatively until the peer takes that
+  request, so two ends can hold every slot at once and deadlock (the READ
+  slot model's ``read_slots_cumulative`` run, and ``top_read_slot_deadlock``
+  above). The specification now frees a slot when one ACK or NAK frame
+  selectively acknowledges every packet of its response, which the model's
+  ``read_slots_sack`` run shows free of the deadlock. The ACK engine names
+  the messages that each frame acknowledges wholly by SACK on ``m_rsack_*``
+  (see :doc:`arch/ack_engine`, "Messages acknowledged by SACK"), but the
+  work-queue fetch does not take that port yet, so the top level leaves it
+  open. The fetch must free the responder item of each READ_RESPONSE named
+  there and ignore the other sequences. ``vtr_ack_rsack`` has not been
+  synthesized, so its timing at 333 MHz is not known.
+- ``vtr_ack_tx.v`` holds about 606 lines of logic (non-blank, non-comment
+  lines less declarations), at the limit of about 600, after the probe and
+  the SACK message port were added. Its record update of stage 2 is the part
+  to move into a module of its own.
+- The tail-loss probe fires a fixed quarter of the RTO after the arming, and
+  nothing measures the round trip. A connection whose ACKs come further
+  apart than that while data is outstanding, for example a small share of
+  the link with the 16 us RTO of the recovery tests, resends ``N - 1`` once
+  per arming for nothing. Each such probe costs one packet and a duplicate
+  at the receiver. The lossless runs of ``top_recovery`` (8 connections of
+  one end sharing the link, 16 us RTO) resent 66 to 94 of 4,096 packets this
+  way, which no test judges. A probe timeout taken from a measured round
+  trip, or half the RTO, would send fewer.
 - ``vtr_ack_engine``: an expiry marks ``U`` and every outstanding PSN above
   the highest SACK, so a run of dropped packets at the end of the window
   comes back after one timeout (``ack_engine_tail_drop``). The two PSNs

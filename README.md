@@ -48,7 +48,8 @@ The RTL is Verilog-2005 under `rtl/`, the testbenches are SystemVerilog under
 
 Every one of the thirteen units is built with a bound SystemVerilog checker
 and its own tests, and `rtl/vtr_top.v` connects all of them with no port
-tied off. Two instances exchange SEND, WRITE and READ traffic back to back
+tied off except the ACK engine's port of messages acknowledged by SACK,
+which the work-queue fetch does not take yet. Two instances exchange SEND, WRITE and READ traffic back to back
 through the link model, and every top-level test runs in CI in both
 Verilator and the team simulator, with every unit's checker bound into both
 instances (`make test`). The top-level rows cover traffic at both parameter
@@ -65,9 +66,10 @@ These rows fail on the design and are listed in `dv/known_failing.tsv`:
 pacing of 1,024 connections at 90% of the line rate (releases up to 114
 cycles late against 16), 64-byte SENDs at one every 6 cycles on one and on
 eight connections (every SEND is now admitted, but the receive path runs at
-6.33 and 7.62 cycles), recovery after a lost tail packet, which only the
-retransmission timeout recovers (`top_recovery_tail`, 94.7% of lossless),
-and the work-queue fetch's take
+6.33 and 7.62 cycles), two ends that hold every responder slot for
+responses acknowledged only by SACK (`top_read_slot_deadlock`, which needs
+the work-queue fetch to free a slot at the SACK), and the work-queue
+fetch's take
 rate (one descriptor every 21.0 cycles against one a cycle). The send side
 of the work-queue fetch still takes and retires in one engine, one request
 at a time, and its take and retire pipelines are planned and reviewed
@@ -107,9 +109,9 @@ failing test, missed target and missing piece.
 | Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 156.4 Gb/s A to B and 156.5 Gb/s B to A at once (before the latest merges) | `make test T=top_throughput SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, WRITEs | 6.00 cycles per packet end to end, the offered rate | `make test T='top_rx_small$' SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, SENDs | every SEND admitted with no RNR; one connection: port at 6.00 cycles but receive CQEs one every 6.33; eight connections at 1 us: port at 7.62 cycles (missed, known issue) | `make test T=top_rx_small_send SIM=sim` |
-| Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 98.7% (before the latest merges) | `make test T=top_recovery_throughput SIM=sim` |
-| Recovery on 8 pairs at 1 KiB MTU | 100.1% on the committed seed (99.4% in Verilator); seed 2 reached 94.8% on the retire stream before the latest merges, where a loss hit a connection's last packet (known issue) | `make test T='^top_recovery$'` |
-| Recovery after one lost tail packet | 94.7% of lossless (93.4% in Verilator), the timeout's cost (known issue) | `make test T=top_recovery_tail` |
+| Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.2% with the tail-loss probe (team simulator) | `make test T=top_recovery_throughput SIM=sim` |
+| Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 6 with the tail-loss probe: 98.0%, 99.8%, 101.8%, 99.6%, 99.5%, 99.7% (team simulator, not rerun in Verilator) | `make regress T='^top_recovery$' REGRESS_SEEDS=50,6` |
+| Recovery after one lost tail packet | 98.5% of lossless with the tail-loss probe and no timeout (team simulator; 94.7% before the probe; not rerun in Verilator) | `make test T=top_recovery_tail SIM=sim` |
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 147.0 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
 | Builder, 64-byte packets of 32 connections, against the stream's one every 3 cycles | one every 3.02 cycles (3.01 in Verilator) | `make test T=tx_builder_small` |
 | Builder ACK frames, 32 requests on 32 connections, against one every 6 cycles | one every 5.00 cycles | `make test T=tx_builder_ack_rate` |
