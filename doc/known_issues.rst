@@ -104,7 +104,7 @@ Missed targets
 - Recovery after a lost last packet of a connection's traffic, which shows
   no hole to the receiver, now takes the tail-loss probe, a quarter of the
   RTO (4 us in ``top_recovery``), instead of the whole RTO.
-  ``top_recovery_tail`` reaches 98.5% of lossless with no timeout, against
+  ``top_recovery_tail`` reaches 98.6% of lossless with no timeout, against
   94.7% before, and seeds 1 to 6 of ``top_recovery`` reach 98.0%, 99.8%,
   101.8%, 99.6%, 99.5% and 99.7% (team simulator). Neither has been rerun in
   Verilator since the probe. The probe also fires where nothing was lost: at

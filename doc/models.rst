@@ -47,6 +47,13 @@ Requester
   and on the packet that fills the window.
 - The timer may expire at any time while ``[U, N)`` is not empty, so every
   spurious expiry is covered.
+- The tail-loss probe may fire at any time while ``[U, N)`` is not empty and
+  the retry count is zero. It marks ``N - 1`` as a hole unless that PSN is
+  selectively acknowledged, a hole already or retransmitted since the last
+  expiry, and changes nothing else. The design fires one probe per arming,
+  which is one of these timings. A copy of ``retransmit_w1`` with an
+  assertion in the probe rule that the responder had already admitted ``N -
+  1`` failed at once, so the probe is reached for a lost last packet.
 
 Responder
 ~~~~~~~~~
@@ -250,7 +257,18 @@ the ``read_slots_cumulative`` run. The counterexample:
    request 1 is refused again.
 
 The ``read_slots_sack`` run, with ``FREE_AT_SACK`` set, finds no such state.
-This is a fault of the specification, listed in :doc:`known_issues`.
+This was a fault of the specification. It now frees an item when every
+packet of its response is acknowledged, by the cumulative PSN or by the SACK
+bitmap of one frame (see :doc:`interface`, "Send side"). The model's
+responses have one packet, so ``FREE_AT_SACK`` is that rule at this size. A
+response of several packets is freed only when one frame names all of them,
+and no selectively acknowledged PSN is ever sent again, so nothing needs the
+item after that. The design still frees an item only at the cumulative PSN.
+The top-level test ``top_read_slot_deadlock`` builds the counterexample with
+two responder slots at each end and three READs each (two slots and three
+READs are the counterexample above, because a request at the expected PSN
+is admitted into the last free slot), and it fails until the work-queue
+fetch frees items at the SACK (see :doc:`known_issues`).
 
 Sizes and runs
 --------------

@@ -111,7 +111,7 @@ failing test, missed target and missing piece.
 | Receive: one 64-byte-payload packet every 6 cycles, SENDs | every SEND admitted with no RNR; one connection: port at 6.00 cycles but receive CQEs one every 6.33; eight connections at 1 us: port at 7.62 cycles (missed, known issue) | `make test T=top_rx_small_send SIM=sim` |
 | Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.2% with the tail-loss probe (team simulator) | `make test T=top_recovery_throughput SIM=sim` |
 | Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 6 with the tail-loss probe: 98.0%, 99.8%, 101.8%, 99.6%, 99.5%, 99.7% (team simulator, not rerun in Verilator) | `make regress T='^top_recovery$' REGRESS_SEEDS=50,6` |
-| Recovery after one lost tail packet | 98.5% of lossless with the tail-loss probe and no timeout (team simulator; 94.7% before the probe; not rerun in Verilator) | `make test T=top_recovery_tail SIM=sim` |
+| Recovery after one lost tail packet | 98.6% of lossless with the tail-loss probe and no timeout (team simulator; 94.7% before the probe; not rerun in Verilator) | `make test T=top_recovery_tail SIM=sim` |
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 147.0 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
 | Builder, 64-byte packets of 32 connections, against the stream's one every 3 cycles | one every 3.02 cycles (3.01 in Verilator) | `make test T=tx_builder_small` |
 | Builder ACK frames, 32 requests on 32 connections, against one every 6 cycles | one every 5.00 cycles | `make test T=tx_builder_ack_rate` |
