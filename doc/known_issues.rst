@@ -370,13 +370,18 @@ Verification
   a task with no mode and stops the whole call with an error, so a call
   without a task name never ran the gap tracker proof. ``make formal`` now
   runs each default task by name.
-- The context store's pipeline model now holds the configuration pipeline,
+- The context store's pipeline model holds the configuration pipeline,
   configuration writes, the order of answers and a client that locks as the
-  builder does, and a run of two clients with three records is back. None
-  of its five runs has finished: they were started once on the shared
-  machine while it ran more than 100 jobs on 8 cores, had reported no error
-  after about 20 minutes, and have not been shown to fit the five-minute
-  limit (see :doc:`models`).
+  builder does. Its run of two clients with three records is split into
+  ``ctx_pipeline_three`` (no configuration pipeline) and
+  ``ctx_pipeline_three_config`` (one lock for client 0). None of the six
+  pipeline runs finished inside the five-minute limit of ``make model`` on
+  the shared machine at a load average of 30 to 45, with two threads each.
+  Each reported no error up to 150,000 to 460,000 states, and
+  ``ctx_pipeline_three`` was closest to the end (see :doc:`models`, "Sizes
+  and runs"). ``retransmit_wrap_wait`` also reached the limit, with 14,683
+  of its states still queued. ``make model`` therefore fails on these seven
+  runs until they are cut further or run on a quieter machine.
 - The port proofs of the context store, host port and completion unit are
   bounded (see :doc:`verification`), and no unbounded attempt was made. The
   context store runs with two of its four clients active, and its ``bmc``

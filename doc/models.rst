@@ -273,9 +273,11 @@ fetch frees items at the SACK (see :doc:`known_issues`).
 Sizes and runs
 --------------
 
-A run must finish well inside its five-minute limit on a shared machine, so
-we keep every run near two minutes or less. Runs that were too large were
-split into runs that share the rest of their sizes.
+A run must finish inside its five-minute limit on a shared machine. Runs
+that were too large were split into runs that share the rest of their
+sizes. ``make model`` runs each with two threads (``THREADS`` in
+``dv/murphi/Makefile``), so that its time depends less on how many cores
+the other jobs leave free.
 
 .. list-table::
    :header-rows: 1
@@ -287,125 +289,135 @@ split into runs that share the rest of their sizes.
      - Time (s)
    * - ``retransmit_preempt``
      - preempt mode, W 2, 2 messages, link of 2 packets and 1 ACK
-     - 2,574,675
-     - 27,255,326
-     - 223
+     - 2,850,573
+     - 30,354,206
+     - 178 (1 thread)
    * - ``retransmit_wait``
      - wait mode, otherwise as ``retransmit_preempt``
-     - 2,752,800
-     - 29,127,445
-     - 190
+     - 3,063,619
+     - 32,663,081
+     - 189 (1 thread)
    * - ``retransmit_acks_preempt_1``
      - preempt mode, W 2, 2 messages of which the first has one packet, link
        of 1 packet and 2 ACKs
-     - 1,159,979
-     - 11,267,541
-     - 33
+     - 1,272,485
+     - 12,403,907
+     - 70 (1 thread)
    * - ``retransmit_acks_preempt_2``
      - as ``retransmit_acks_preempt_1`` with a first message of two packets
-     - 2,352,658
-     - 23,153,089
-     - 25
+     - 2,592,522
+     - 25,653,775
+     - 171 (1 thread)
    * - ``retransmit_acks_wait_1``
      - wait mode, otherwise as ``retransmit_acks_preempt_1``
-     - 1,251,512
-     - 12,172,887
-     - 22
+     - 1,375,486
+     - 13,452,231
+     - 86 (1 thread)
    * - ``retransmit_acks_wait_2``
      - wait mode, otherwise as ``retransmit_acks_preempt_2``
-     - 2,528,061
-     - 24,893,936
-     - 92
+     - 2,806,823
+     - 27,853,198
+     - 153 (1 thread)
    * - ``retransmit_wrap_preempt``
      - preempt mode, W 2, 4 two-packet messages alternating SEND and WRITE,
-       no access error, link of 2 packets and 1 ACK
+       no access error, no probe, link of 2 packets and 1 ACK
      - 2,540,700
      - 28,529,535
-     - 79
+     - 295
    * - ``retransmit_wrap_wait``
      - wait mode, otherwise as ``retransmit_wrap_preempt``
-     - 2,777,841
-     - 31,182,147
-     - 56
+     - over 2,750,000 (not finished, 14,683 queued)
+     -
+     - stopped at 300
    * - ``retransmit_w1``
      - both modes, W 1 (window smaller than a message), 2 messages, link of
        2 packets and 1 ACK
-     - 222,082
-     - 2,278,290
-     - 5
+     - 266,306
+     - 2,781,188
+     - 14 (1 thread)
    * - ``retransmit_progress``
      - both modes, W 2, 2 messages, link of 1 packet and 1 ACK, retries not
        counted
-     - 693,609
-     - 4,916,819
-     - 15
+     - 797,720
+     - 5,763,252
+     - 51
    * - ``ctx_pipeline_lines``
      - 2 records, 2 lines, 2 clients, up to 2 locks for client 0 and 1 for
        client 1
-     - over 60,000 (not finished)
+     - over 260,000 (not finished)
      -
-     -
+     - stopped at 300
    * - ``ctx_pipeline_evict``
      - 2 records, 1 line, 2 clients, 1 lock each
-     - over 70,000 (not finished)
+     - over 180,000 (not finished)
      -
-     -
+     - stopped at 300
    * - ``ctx_pipeline_one``
      - 3 records, 2 lines, 1 client with up to 3 locks
-     - over 240,000 (not finished)
+     - over 460,000 (not finished)
      -
-     -
+     - stopped at 300
    * - ``ctx_pipeline_three``
      - 3 records, 2 lines, 2 clients, up to 2 locks for client 0 and 1 for
-       client 1, safety and deadlock only
-     - over 60,000 (not finished)
+       client 1, no configuration pipeline, safety and deadlock only
+     - over 180,000 (not finished, queue falling)
      -
+     - stopped at 300
+   * - ``ctx_pipeline_three_config``
+     - as ``ctx_pipeline_three`` with the configuration pipeline and 1 lock
+       for client 0
+     - over 150,000 (not finished)
      -
+     - stopped at 300
    * - ``ctx_pipeline_order``
      - 2 records, 2 lines, 2 clients with 1 lock each, response FIFOs two
        entries deep, safety and deadlock only
-     - over 170,000 (not finished)
+     - over 380,000 (not finished)
      -
-     -
+     - stopped at 300
    * - ``read_slots_cumulative``
      - 1 slot and 2 READs at each end, slot freed at the cumulative PSN;
        fails its liveness check (see above)
      - 12,194
      - 50,163
-     - 5
+     - 5 (earlier run)
    * - ``read_slots_sack``
      - as ``read_slots_cumulative``, slot freed at the SACK
      - 21,653
      - 93,705
-     - 16
+     - 16 (earlier run)
 
 Every retransmission run has a reordering allowance of 1, a late-duplicate
-range of 4, a fence of 2 packets and a retry limit of 1. Every pipeline run
-but ``ctx_pipeline_order`` has response FIFOs one entry deep, and in every
-pipeline run client 0 locks as the builder does and configuration
-snapshots and writes are on. The ``_w1``, ``_progress``, ``_lines``,
-``_evict`` and ``_one`` runs check liveness, and the others check safety
-and deadlock only.
+range of 4, a fence of 2 packets and a retry limit of 1, and every one but
+the wrap runs has the tail-loss probe. Every pipeline run but
+``ctx_pipeline_order`` has response FIFOs one entry deep, and in every
+pipeline run client 0 locks as the builder does. Configuration snapshots
+and writes are on in every pipeline run but ``ctx_pipeline_three``. The
+``_w1``, ``_progress``, ``_lines``, ``_evict`` and ``_one`` runs check
+liveness, and the others check safety and deadlock only.
 
-The pipeline runs of the extended model have not finished. They were
-started once, side by side, while the shared machine ran more than 100
-runnable jobs on its 8 cores, so each got a few percent of a core (the
-earlier ``ctx_pipeline_evict``, 6,054 states and 1 s before, used 2.7 s of
-CPU in 200 s of wall time then). After about 20 minutes of wall time the
-five runs had reported no error and were still exploring, at the state
-counts in the table. Their extra state comes from the configuration
-pipeline and the out-of-order client, and none of them has yet been shown
-to finish inside the five-minute limit. They must be run again on a quiet
-machine, and a run that then takes longer than five minutes cut down
-further.
+The figures are wall-clock seconds on the shared 8-core machine while
+other work held its load average at 30 to 45. The first six retransmission
+runs and ``retransmit_w1`` ran with one thread, before ``make model`` was
+set to two, and reported no error with every cover point reached. The
+wrap runs with the probe did not finish inside the limit (2,800,000 states
+with 98,585 still queued at 300 s with one thread), so they now leave the
+probe out, which gives back the states of the earlier wrap runs.
+``retransmit_wrap_preempt`` then finished in 295 s, and
+``retransmit_wrap_wait`` was stopped at the limit with 14,683 states still
+queued of about 2,778,000, so it needs a further split or a quieter machine.
+The READ slot runs were not rerun, because that model did not change.
 
-The retransmission figures are from one ``make -C dv/murphi`` after an
-expiry began to mark the outstanding PSNs above the highest SACK. Every one
-of those runs reported no error, and every cover point was reached. The times are wall-clock
-seconds of that make, which ran every run in turn on the 8-core machine
-while it ran other jobs at a load average of about 20, and they vary
-widely with the load. The slowest run took 223 s, three quarters of the
-limit.
+None of the context store pipeline runs finished inside the limit at that
+load, where each thread explored only about 600 states a second. Each was
+stopped at 300 s with no error reported, at the state counts in the table.
+So the pipeline runs, including the restored run of two clients with three
+records, do not yet meet the five-minute rule. ``ctx_pipeline_three``
+without the configuration pipeline came closest: its queue was shrinking
+when it was stopped. The next cuts are to run the other record pipeline
+runs without the configuration pipeline, as ``ctx_pipeline_three`` now
+does, and to check the configuration pipeline alone with one record and
+one line.
 
 What the runs cover
 ~~~~~~~~~~~~~~~~~~~
@@ -418,8 +430,8 @@ states, 1,073 s, most of it in the liveness check).
 
 - The retransmission runs lose nothing by the split. No rule changes the
   mode, so the states of the two modes are disjoint, and each pair of runs
-  explores exactly the states of the old run. The state counts add up to
-  the old counts: 5,405,896 for ``retransmit`` and 4,989,919 for
+  explores exactly the states of the old run. Before the probe was added,
+  the state counts added up to the old counts: 5,405,896 for ``retransmit`` and 4,989,919 for
   ``retransmit_wrap``. The ACK runs are split once more by the length of
   the first message, which no rule changes either once it is chosen. Only
   the states before the first message starts are in both halves, so the
@@ -431,7 +443,9 @@ states, 1,073 s, most of it in the liveness check).
   other client, a lock of client 1 that parks on two lines locked by client
   0, and a snapshot of a third record by one client that races an eviction
   between two lines caused by the other. It leaves out the liveness check,
-  which is what made the earlier run of that size take 1,073 s.
+  which is what made the earlier run of that size take 1,073 s, and the
+  configuration pipeline, which ``ctx_pipeline_three_config`` checks at the
+  same sizes with one lock for client 0.
   ``ctx_pipeline_one`` checks the victim choice, parking on a full cache
   and dirty eviction with two lines and one client, ``ctx_pipeline_evict``
   checks eviction, full parking and the SRAM bypass with two clients on
