@@ -244,6 +244,27 @@ frame, because their retransmitted bits are now clear. With
 ``retry_exceeded`` the expiry raises ``RETRY_EXCEEDED`` for the message
 holding una instead.
 
+An expiry with ``s_expiry_probe`` set is the timer's tail-loss probe. It
+goes through the same snapshot and lock, but it counts no retry, keeps the
+retransmitted bitmap, sends no timer command (the timer has already linked
+the arming again for the rest of its RTO) and is not counted in
+``stat_timeout``. When work is outstanding and there is no RNR wait, it
+marks the top bit of the expiry's tail mask, which is ``N - 1`` unless
+``HIGH_SACK`` is ``N - 1``, and only if that bit is neither a hole nor
+retransmitted already. A new mark wakes the pacer with HOLE. The builder
+then resends ``N - 1`` with ACK_REQ, so the peer's ACK either closes a lost
+last packet or names ``N - 1`` in its SACK and lets the SACK rule mark the
+holes below it. Without the probe such a loss at the end of a connection's
+traffic waits for the full RTO (16 us in ``top_recovery_tail``).
+
+The unit test ``ack_engine_probe`` sends twelve one-packet messages and
+checks that a probe resends exactly the last one when the peer lacks it and
+nothing when a SACK names it, when it was already resent after an expiry or
+when nothing is outstanding, and that it sends no timer command and no
+timeout pulse. The random sender test (``ack_engine_tx``) also sends a
+probe to a connection that has been idle for 20 steps with packets
+outstanding, half of the time.
+
 The marks above ``HIGH_SACK`` are needed for a run of dropped packets at
 the end of the window. No later packet reaches the receiver to be
 selectively acknowledged above them, so the SACK rule never marks them,
@@ -294,6 +315,45 @@ posting order, so the credit always belongs to the oldest waiting READ. A
 message therefore retires once the cumulative ACK covers it and every READ
 ahead of it has its response. A READ that waits holds back only the later
 messages of its own connection.
+
+Messages acknowledged by SACK
+-----------------------------
+
+The specification frees a responder item once one frame selectively
+acknowledges every packet of its READ_RESPONSE (see :doc:`../interface`,
+"Send side"). The work-queue fetch frees items on ``sdesc_retire``, at the
+cumulative PSN, so the sender side also names, after every applied ACK or
+NAK frame with a SACK bit in ``[U, N)``, the messages that the frame
+acknowledges wholly, on ``m_rsack_*``:
+
+- ``m_rsack_seq`` is the ``UNA_MSG_SEQ`` that the frame wrote back, the
+  sequence of the message holding una.
+- Bit ``k`` of ``m_rsack_map`` is set when the message of sequence
+  ``m_rsack_seq + k`` has sent its last packet and the frame names every
+  one of its PSNs. Bit 0 is never set, because no frame names una.
+- A request is sent only when the map is not zero. Later frames name the
+  same message again until the cumulative PSN passes it.
+
+The fetch is to free the item of each named READ_RESPONSE and to ignore the
+other sequences, and a sequence whose item is already free. It does not take
+the port yet, so the top level leaves it open with its ready tied high, and
+``top_read_slot_deadlock`` still fails (see :doc:`../known_issues`).
+
+``vtr_ack_rsack`` computes the map from what the writeback stage holds: the
+message-start bitmap shifted to the new una, the frame's SACK bits in ``[U,
+N)`` and ``CUR_VALID``. Its first stage scans down from ``N - 1`` and marks
+every position whose message has a PSN that the frame does not name or has
+not sent its last packet, and counts the message starts below each position
+(the message ordinals). Its second stage compresses the starts of the whole
+messages into the ordinal map, and a four-entry queue holds the requests.
+The sender side keeps room in the two stages and the queue for every event
+in flight, as for its other queues, so a frame is never lost. The unit bench
+checks that every named message has sent its last packet and that the peer
+holds every packet of it, that the random sender test names some, and, in
+``ack_engine_tail_drop`` and ``ack_engine_probe``, that a one-packet message
+named by SACK above a hole is named and a message not yet received is not.
+The module has not been synthesized: its scan and its 64-input ordinal
+count are the longest paths of the sender side.
 
 Connection commands
 -------------------
@@ -380,6 +440,9 @@ Storage
    * - Output queues
      - 4 entries each
      - ``vtr_fifo`` in flops
+   * - SACK message stages
+     - 2 stages of 229 and 484 bits
+     - flops
 
 Ports
 -----
@@ -448,8 +511,8 @@ Ports
      - ACK frames from the parser
    * - ``s_expiry_*``
      - in
-     - conn, retry_exceeded
-     - timer expiries
+     - conn, retry_exceeded, probe
+     - timer expiries and tail-loss probes
    * - ``m_wake_*``
      - out
      - conn, cause
@@ -471,6 +534,10 @@ Ports
      - out
      - conn, gen, seq 16, count 16, reads 16
      - messages newly acknowledged in sequence order, and READs completed
+   * - ``m_rsack_*``
+     - out
+     - conn, gen, seq 16, map 64
+     - messages that one frame acknowledges wholly by SACK
    * - ``m_fault_*``
      - out
      - conn, gen, seq 16, status
@@ -494,7 +561,7 @@ Ports
    * - ``stat_timeout``
      - out
      -
-     - a timer expiry taken (``TIMEOUTS``)
+     - a timer expiry taken, probes excluded (``TIMEOUTS``)
    * - ``stat_retry_exceeded``
      - out
      -
@@ -511,7 +578,8 @@ Rates
 ready and the bench's ACK builder sharing the store, at an ``ACK_COALESCE``
 of 4 (``+coalesce=N`` changes it). The loaded runs add a client that locks
 and writes back a requester record and reads a configuration, back to back,
-on connections the events do not use. It measured:
+on connections the events do not use. It measured, the same in both
+simulators:
 
 .. list-table::
    :header-rows: 1
@@ -534,13 +602,13 @@ on connections the events do not use. It measured:
    * - receiver
      - in-order 64-byte WRITE packets
      - loaded
-     - 4.07
-     - 2.58
+     - 3.88
+     - 2.46
    * - receiver
      - in-order 64-byte SEND packets
      - loaded
      -
-     - 2.63
+     - 2.50
    * - sender
      - ACK frames, each moving una by one
      - shared with the builder
@@ -567,8 +635,11 @@ Rules for verifiers
   completed, each named after its response's last packet was applied, and
   no request has both count and reads zero.
 - A hole is marked only at least three PSNs below the highest SACK, by an
-  expiry at una and above the highest SACK, or from the refused PSN by an
-  RNR NAK, and never for a PSN that the same frame selectively acknowledges.
+  expiry at una and above the highest SACK, by a probe at ``N - 1`` when it
+  is above the highest SACK and not yet retransmitted, or from the refused
+  PSN by an RNR NAK, and never for a PSN that the same frame selectively
+  acknowledges. A probe changes nothing else in the record and sends no
+  timer command.
   An expiry never marks a PSN that a SACK has named.
 - At most one ordinary request per connection is queued. A NAK arriving while
   one for the same connection is queued is dropped.

@@ -56,7 +56,7 @@ module vtr_ack_engine_tb;
   logic [7:0] ackin_gen, ackin_syndrome, ackin_flags;
   logic [23:0] ackin_psn, ackin_nak_psn, ackin_sack_base;
   logic [63:0] ackin_sack_map;
-  logic expiry_valid, expiry_ready, expiry_exceeded;
+  logic expiry_valid, expiry_ready, expiry_exceeded, expiry_probe;
   logic [CONN_W-1:0] expiry_conn;
 
   logic nak_valid, nak_ready;
@@ -90,6 +90,11 @@ module vtr_ack_engine_tb;
   logic [CONN_W-1:0] builder_arm_conn = '0;
   logic [CONN_W-1:0] arm_conn;
   logic retire_valid, retire_ready;
+  logic rsack_valid, rsack_ready;
+  logic [CONN_W-1:0] rsack_conn;
+  logic [7:0] rsack_gen;
+  logic [15:0] rsack_seq;
+  logic [63:0] rsack_map;
   logic [CONN_W-1:0] retire_conn;
   logic [7:0] retire_gen;
   logic [15:0] retire_seq, retire_count, retire_reads;
@@ -237,6 +242,7 @@ module vtr_ack_engine_tb;
       .s_expiry_ready            (expiry_ready),
       .s_expiry_conn             (expiry_conn),
       .s_expiry_retry_exceeded   (expiry_exceeded),
+      .s_expiry_probe            (expiry_probe),
       .m_qctx_req_valid          (req_valid[1]),
       .m_qctx_req_ready          (req_ready[1]),
       .m_qctx_req_op             (req_op[3:2]),
@@ -280,6 +286,12 @@ module vtr_ack_engine_tb;
       .m_error_conn              (error_conn),
       .m_error_gen               (error_gen),
       .m_error_status            (error_status),
+      .m_rsack_valid             (rsack_valid),
+      .m_rsack_ready             (rsack_ready),
+      .m_rsack_conn              (rsack_conn),
+      .m_rsack_gen               (rsack_gen),
+      .m_rsack_seq               (rsack_seq),
+      .m_rsack_map               (rsack_map),
       .stat_nak_rnr              (stat_nak_rnr),
       .stat_nak_access           (stat_nak_access),
       .stat_nak_invalid          (stat_nak_invalid),
@@ -319,6 +331,8 @@ module vtr_ack_engine_tb;
     retire_ready   <= ($urandom_range(99) < ready_pct);
     fault_ready    <= ($urandom_range(99) < ready_pct);
     error_ready    <= ($urandom_range(99) < ready_pct);
+    // no draw of its own, so the committed seeds keep their traffic
+    rsack_ready    <= (cycle % 4) != 3;
   end
 
   function automatic void fail(string msg);
@@ -871,14 +885,22 @@ module vtr_ack_engine_tb;
     if (ecn) ecn_sent++;
   endtask
 
-  task automatic send_expiry(input int conn, input bit exceeded);
+  task automatic send_expiry(input int conn, input bit exceeded, input bit probe = 0);
     @(negedge clk);
     expiry_valid = 1;
     expiry_conn = conn[CONN_W-1:0];
     expiry_exceeded = exceeded;
+    expiry_probe = probe;
     do @(posedge clk); while (!expiry_ready);
     @(negedge clk);
     expiry_valid = 0;
+    expiry_probe = 0;
+  endtask
+
+  // A probe may mark only the highest PSN sent
+  task automatic probe(input int conn);
+    if (tx_sent[conn] > tx_max_cum_in[conn]) tx_exp_allow[conn][tx_sent[conn]-1] = 1;
+    send_expiry(conn, 0, 1);
   endtask
 
   // An expiry marks una and every outstanding offset above the highest SACK
@@ -955,6 +977,37 @@ module vtr_ack_engine_tb;
     if (!rst && ecn_valid && ecn_ready) ecn_seen++;
   end
 
+  // Messages named as acknowledged wholly by SACK: each must have sent its
+  // last packet, and the peer must hold every packet of it. Message m of a
+  // connection has transmit sequence m.
+  int rsack_named = 0;
+  bit rsack_seen[NCONN][int];
+  always @(posedge clk) begin
+    if (!rst && rsack_valid && rsack_ready && rsack_conn < NCONN) begin
+      automatic int c = rsack_conn;
+      if (rsack_map[0]) fail($sformatf("conn %0d: the message holding una named by SACK", c));
+      if (rsack_gen != conn_gen[c]) fail($sformatf("conn %0d: SACK names of a stale generation", c));
+      for (int k = 1; k < 64; k++) begin
+        if (rsack_map[k] && (scenario == "tx" || scenario == "tail_drop" || scenario == "probe")) begin
+          automatic int m = int'(16'(rsack_seq + k));
+          rsack_named++;
+          rsack_seen[c][m] = 1;
+          if (m >= tx_msgs[c].size()) begin
+            fail($sformatf("conn %0d: SACK names message %0d, never built", c, m));
+          end else begin
+            automatic tx_msg_t msg = tx_msgs[c][m];
+            if (msg.first + msg.packets > tx_sent[c])
+              fail($sformatf("conn %0d: SACK names message %0d before its last packet", c, m));
+            for (int off = msg.first; off < msg.first + msg.packets; off++)
+            if (!tx_got[c].exists(off))
+              fail($sformatf("conn %0d: SACK names message %0d, offset %0d not received", c, m,
+                             off));
+          end
+        end
+      end
+    end
+  end
+
   // Every fault of either side is reported once more to the register block.
   int faults_seen = 0;
   logic [CONN_W+15:0] errors_owed[$];
@@ -984,7 +1037,7 @@ module vtr_ack_engine_tb;
   always @(posedge clk) begin
     if (!rst) begin
       if (ackin_valid && ackin_ready && ackin_syndrome != 0) naks_sent[ackin_syndrome]++;
-      if (expiry_valid && expiry_ready) expiries_sent++;
+      if (expiry_valid && expiry_ready && !expiry_probe) expiries_sent++;
       if (fault_valid && fault_ready && fault_status == `VTR_ST_RETRY_EXCEEDED) exceeded_faults++;
       nak_pulses[1] += stat_nak_rnr;
       nak_pulses[2] += stat_nak_access;
@@ -1050,6 +1103,9 @@ module vtr_ack_engine_tb;
           if (idle_cycles[k] > 40 && (armed[k] || tx_max_cum_in[k] < tx_sent[k])) begin
             expire(k);
             idle_cycles[k] = 0;
+          end else if (idle_cycles[k] == 20 && tx_max_cum_in[k] < tx_sent[k] &&
+                       $urandom_range(1) == 0) begin
+            probe(k);
           end
         end
       end
@@ -1333,9 +1389,83 @@ module vtr_ack_engine_tb;
     // packet in the middle of the dropped run SACKed
     tail_case(1, '{0, 1, 2, 3});
     tail_case(3, '{0, 1, 2, 3, 7});
+    if (rsack_seen[1].size() != 0) fail("conn 1: a message named by SACK with none acknowledged");
+    if (!rsack_seen[3].exists(7)) fail("conn 3: message 7, acknowledged by SACK, not named");
     stop_agent = 1;
     repeat (20) @(posedge clk);
     rx_check_end();
+  endtask
+
+  // Tail-loss probes on twelve one-packet messages. The probe must resend
+  // exactly the highest PSN when the peer lacks it, and nothing when a SACK
+  // names it, when it was resent already or when nothing is outstanding. It
+  // never arms or cancels the timer.
+  task automatic probe_case(input int c, input int got[$], input bit resend_first,
+                            input int expected);
+    int sent_before, arms_before, timeouts_before;
+    tx_msgs[c].delete();
+    for (int m = 0; m < 12; m++)
+      tx_msgs[c].push_back('{first: m, packets: 1, is_read: 0, read_seq: 0});
+    loss_pct = 0;
+    repeat (12) builder_step(c);
+    data_flight.delete();
+    foreach (got[k]) tx_got[c][got[k]] = 1;
+    tail_ack(c);
+    repeat (20) @(posedge clk);
+    if (resend_first) begin
+      tx_exp_allow[c][11] = 1;
+      send_expiry(c, 0);
+      repeat (20) @(posedge clk);
+      sent_before = rtx_packets;
+      builder_step(c);
+      data_flight.delete();
+      if (rtx_packets != sent_before + 1) fail($sformatf("conn %0d: expiry resent nothing", c));
+      tx_exp_allow[c].delete();
+    end
+    sent_before = rtx_packets;
+    arms_before = arm_seen[c];
+    timeouts_before = timeout_pulses;
+    probe(c);
+    repeat (40) @(posedge clk);
+    builder_step(c);
+    repeat (20) @(posedge clk);
+    if (rtx_packets - sent_before != expected)
+      fail($sformatf("conn %0d: probe resent %0d packets, expected %0d", c,
+                     rtx_packets - sent_before, expected));
+    if (arm_seen[c] != arms_before) fail($sformatf("conn %0d: probe sent a timer command", c));
+    if (timeout_pulses != timeouts_before) fail($sformatf("conn %0d: probe counted as timeout", c));
+    while (data_flight.size() != 0) begin
+      pkt_t p = data_flight.pop_front();
+      if (p.offset != 11) fail($sformatf("conn %0d: probe resent offset %0d", c, p.offset));
+      tx_got[c][p.offset] = 1;
+      tail_ack(c);
+    end
+    repeat (40) @(posedge clk);
+    $display("probe: conn %0d, %0d of 12 held, %0d resent", c, got.size(),
+             rtx_packets - sent_before);
+  endtask
+
+  task automatic probe_directed();
+    int resent_before;
+    // the last packet lost: one probe recovers it with no expiry
+    probe_case(0, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10}, 0, 1);
+    if (tx_max_cum_in[0] != 12 || tx_retired[0] != 12)
+      fail($sformatf("conn 0: %0d of 12 acknowledged after the probe", tx_max_cum_in[0]));
+    // the last four lost: only the highest is resent
+    probe_case(2, '{0, 1, 2, 3, 4, 5, 6, 7}, 0, 1);
+    // the highest PSN selectively acknowledged
+    probe_case(1, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 11}, 0, 0);
+    if (!rsack_seen[1].exists(11)) fail("conn 1: the last message, acknowledged by SACK, not named");
+    if (rsack_seen[1].exists(9) || rsack_seen[1].exists(10))
+      fail("conn 1: a message not yet received named by SACK");
+    // the highest PSN already resent since the last timeout
+    probe_case(3, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10}, 1, 0);
+    // nothing outstanding
+    resent_before = rtx_packets;
+    probe(0);
+    repeat (40) @(posedge clk);
+    builder_step(0);
+    if (rtx_packets != resent_before) fail("probe with nothing outstanding resent a packet");
   endtask
 
   task automatic reset_bench(input int cycles);
@@ -1818,6 +1948,7 @@ module vtr_ack_engine_tb;
     dup_valid = 0;
     ackin_valid = 0;
     expiry_valid = 0;
+    expiry_probe = 0;
     nak_valid = 0;
     cmd_valid = 0;
     for (int c = 0; c < NCONN; c++) begin
@@ -1858,10 +1989,11 @@ module vtr_ack_engine_tb;
       tx_traffic();
       repeat (100) @(posedge clk);
       if (hole_wakes == 0) fail("no hole was marked");
+      if (rsack_named == 0) fail("no message was named as acknowledged by SACK");
       if (ecn_seen == 0 || ecn_seen > ecn_sent)
         fail($sformatf("ECN echoes %0d of %0d", ecn_seen, ecn_sent));
-      $display("tx: %0d retransmissions, %0d hole wake-ups, %0d ECN echoes", rtx_packets,
-               hole_wakes, ecn_seen);
+      $display("tx: %0d retransmissions, %0d hole wake-ups, %0d ECN echoes, %0d messages named by SACK",
+               rtx_packets, hole_wakes, ecn_seen, rsack_named);
       stop_agent = 1;
     end else if (scenario == "nak") begin
       nak_directed();
@@ -1881,6 +2013,9 @@ module vtr_ack_engine_tb;
       tail_drop_directed();
     end else if (scenario == "rx_intake") begin
       rx_intake_directed();
+      stop_agent = 1;
+    end else if (scenario == "probe") begin
+      probe_directed();
       stop_agent = 1;
     end else if (scenario == "late_arm") begin
       late_arm_directed();
