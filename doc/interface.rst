@@ -339,8 +339,8 @@ Global registers
      - ``DESC_CREDIT``
      - RW
      - 0x00080010
-     - 6:0 send descriptors held per connection (1 to 64), 21:16 receive
-       descriptors read ahead of the SENDs per connection (1 to 32)
+     - 6:0 send descriptors held per connection (1 to 64), 22:16 receive
+       descriptors read ahead of the SENDs per connection (1 to 64)
    * - ``0x0048``
      - ``ACK_COALESCE``
      - RW
@@ -821,7 +821,7 @@ entry size`` and the ring is full when producer minus consumer is 2^n.
   2^16`` is below ``(producer - R) mod 2^16``, where ``R`` is the next
   receive sequence to complete. The block reads posted receive descriptors
   ahead of the SENDs that use them. Per connection, ``DESC_CREDIT`` bits
-  21:16 bound the descriptors read or being read past the newest one that a
+  22:16 bound the descriptors read or being read past the newest one that a
   packet of a SEND has found at admission (the highest receive sequence
   found, plus one). A found descriptor stays cached until its SEND
   completes, so more descriptors than the credit can be cached while SENDs

@@ -21,6 +21,7 @@
 `define VTR_KEY_W               32
 `define VTR_ADDR_W              64
 `define VTR_PD_W                16
+`define VTR_CREDIT_W            7       // descriptor credit, 1 to 64
 `define VTR_TAG_MAX             128
 `define VTR_TAG_W               7
 `define VTR_TAG_RSVD_DESC       2       // tags held back for descriptor fetch

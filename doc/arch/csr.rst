@@ -66,7 +66,7 @@ during the sweep also sets ``CMD_STATUS`` to the opcode with error
 
 Global registers are held clamped, so a value written outside a field's range
 reads back as the nearest legal value. ``DESC_CREDIT`` is clamped to 1 to 64
-and 1 to 32, ``ACK_COALESCE`` to 1 to 64, ``CC_SWEEP`` to 16 or more and
+in both fields, ``ACK_COALESCE`` to 1 to 64, ``CC_SWEEP`` to 16 or more and
 ``RNR_DELAY`` to 8 to 1,001,001.
 
 Command sequencers
