@@ -1372,11 +1372,11 @@ module vtr_csr_tb;
     bit [31:0] result = value;
     case (addr)
       16'h0044: begin
-        result = value & 32'h003F007F;
+        result = value & 32'h007F007F;
         if (result[6:0] == 0) result[6:0] = 1;
         if (result[6:0] > 64) result[6:0] = 64;
-        if (result[21:16] == 0) result[21:16] = 1;
-        if (result[21:16] > 32) result[21:16] = 32;
+        if (result[22:16] == 0) result[22:16] = 1;
+        if (result[22:16] > 64) result[22:16] = 64;
       end
       16'h0048: begin
         result = value & 32'h7F;
@@ -1418,7 +1418,7 @@ module vtr_csr_tb;
     regs.push_back('{16'h0038, 32'h0, 32'hFFFFFFFF});
     regs.push_back('{16'h003C, 32'h0, 32'hFFFFFFFF});
     regs.push_back('{16'h0040, 32'h000012B8, 32'h0000FFFF});
-    regs.push_back('{16'h0044, 32'h00080010, 32'h003F007F});
+    regs.push_back('{16'h0044, 32'h00080010, 32'h007F007F});
     regs.push_back('{16'h0048, 32'h8, 32'h7F});
     regs.push_back('{16'h004C, 32'hC000, 32'hFFFF});
     regs.push_back('{16'h0050, 32'd50, 32'hFFFF});

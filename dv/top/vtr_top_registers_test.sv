@@ -112,8 +112,8 @@ module vtr_top_registers_test #(
     env.reg_write(0, REG_ACK_COALESCE, 32'd100);
     env.reg_expect(0, REG_ACK_COALESCE, 32'd64, 32'h7F);
     env.reg_write(0, REG_ACK_COALESCE, 32'd8);
-    env.reg_write(0, REG_DESC_CREDIT, 32'h003F_007F);
-    env.reg_expect(0, REG_DESC_CREDIT, 32'h0020_0040, 32'h003F_007F);
+    env.reg_write(0, REG_DESC_CREDIT, 32'h007F_007F);
+    env.reg_expect(0, REG_DESC_CREDIT, 32'h0040_0040, 32'h007F_007F);
     env.reg_write(0, REG_DESC_CREDIT, 32'h0008_0010);
     env.reg_write(0, REG_CC_SWEEP, 32'd1);
     env.reg_expect(0, REG_CC_SWEEP, 32'd16, 32'hFFFF);

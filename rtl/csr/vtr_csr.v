@@ -41,7 +41,7 @@ module vtr_csr #(
     output wire [          127:0] cfg_local_ip6,
     output wire [           15:0] cfg_udp_port,
     output wire [            6:0] cfg_send_credit,
-    output wire [            5:0] cfg_recv_credit,
+    output wire [`VTR_CREDIT_W-1:0] cfg_recv_credit,
     output wire [            6:0] cfg_ack_coalesce,
     output wire [           15:0] cfg_cc_decrease,
     output wire [           15:0] cfg_cc_interval,
@@ -261,7 +261,7 @@ module vtr_csr #(
   reg  [            127:0] ip6_reg;
   reg  [             15:0] udp_port_reg;
   reg  [              6:0] send_credit_reg;
-  reg  [              5:0] recv_credit_reg;
+  reg  [  `VTR_CREDIT_W-1:0] recv_credit_reg;
   reg  [              6:0] coalesce_reg;
   reg  [             15:0] cc_decrease_reg;
   reg  [             15:0] cc_interval_reg;
@@ -365,8 +365,7 @@ module vtr_csr #(
   endfunction
 
   wire [6:0] send_credit_clamped = clamp_credit(w_data_reg[6:0], 7'd64);
-  wire [ 5:0] recv_credit_clamped = (w_data_reg[21:16] == 6'd0) ? 6'd1 :
-      (w_data_reg[21:16] > 6'd32) ? 6'd32 : w_data_reg[21:16];
+  wire [6:0] recv_credit_clamped = clamp_credit(w_data_reg[22:16], 7'd64);
   wire [6:0] coalesce_clamped = clamp_credit(w_data_reg[6:0], 7'd64);
   wire [15:0] sweep_clamped = (w_data_reg[15:0] < CC_SWEEP_MIN) ? CC_SWEEP_MIN : w_data_reg[15:0];
   wire [19:0] rnr_clamped = (w_data_reg[19:0] < RNR_MIN) ? RNR_MIN :
@@ -392,7 +391,7 @@ module vtr_csr #(
       ip6_reg            <= 128'd0;
       udp_port_reg       <= `VTR_UDP_PORT_DEFAULT;
       send_credit_reg    <= 7'd16;
-      recv_credit_reg    <= 6'd8;
+      recv_credit_reg    <= 7'd8;
       coalesce_reg       <= 7'd8;
       cc_decrease_reg    <= 16'hC000;
       cc_interval_reg    <= 16'd50;
@@ -656,7 +655,7 @@ module vtr_csr #(
           A_IP6_2:        rd_word_reg <= ip6_reg[95:64];
           A_IP6_3:        rd_word_reg <= ip6_reg[127:96];
           A_UDP_PORT:     rd_word_reg <= {16'd0, udp_port_reg};
-          A_DESC_CREDIT:  rd_word_reg <= {10'd0, recv_credit_reg, 9'd0, send_credit_reg};
+          A_DESC_CREDIT:  rd_word_reg <= {9'd0, recv_credit_reg, 9'd0, send_credit_reg};
           A_ACK_COALESCE: rd_word_reg <= {25'd0, coalesce_reg};
           A_CC_DECREASE:  rd_word_reg <= {16'd0, cc_decrease_reg};
           A_CC_INTERVAL:  rd_word_reg <= {16'd0, cc_interval_reg};
