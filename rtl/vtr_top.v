@@ -168,7 +168,7 @@ module vtr_top #(
   wire [                          127:0] cfg_local_ip6;
   wire [                           15:0] cfg_udp_port;
   wire [                            6:0] cfg_send_credit;
-  wire [                            5:0] cfg_recv_credit;
+  wire [              `VTR_CREDIT_W-1:0] cfg_recv_credit;
   wire [                            6:0] cfg_ack_coalesce;
   wire [                           15:0] cfg_cc_decrease;
   wire [                           15:0] cfg_cc_interval;

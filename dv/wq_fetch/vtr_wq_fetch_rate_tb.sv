@@ -53,7 +53,7 @@ module vtr_wq_fetch_rate_tb;
 
   logic init_done;
   logic [6:0] cfg_send_credit = 7'd64;
-  logic [5:0] cfg_recv_credit = 6'd32;
+  logic [6:0] cfg_recv_credit = 7'd64;
 
   logic cmd_valid = 1'b0;
   logic cmd_ready;

@@ -55,7 +55,7 @@ module vtr_wq_fetch_tb;
 
   logic init_done;
   logic [6:0] cfg_send_credit = 7'd8;
-  logic [5:0] cfg_recv_credit = 6'd4;
+  logic [6:0] cfg_recv_credit = 7'd4;
 
   logic cmd_valid = 1'b0;
   logic cmd_ready;
@@ -2150,7 +2150,7 @@ module vtr_wq_fetch_tb;
     void'($urandom(seed));
     for (int c = 0; c < CONN_COUNT; c++) gen_of[c] = 8'($urandom);
     cfg_send_credit = 7'(urand(1, 8));
-    cfg_recv_credit = 6'(urand(1, 4));
+    cfg_recv_credit = 7'(urand(1, 4));
     $display("test %s seed %0d send credit %0d receive credit %0d", test_name, seed,
              cfg_send_credit, cfg_recv_credit);
 
@@ -2298,7 +2298,7 @@ module vtr_wq_fetch_tb;
         // read again.
         reset_dut(3);
         cfg_send_credit = 7'd16;
-        cfg_recv_credit = 6'd8;
+        cfg_recv_credit = 7'd8;
         active_count = CONN_COUNT;
         start_connections(active_count);
         lookup_gap   = 1;
@@ -2313,7 +2313,7 @@ module vtr_wq_fetch_tb;
         // move the connection to error.
         reset_dut(3);
         cfg_send_credit = 7'd16;
-        cfg_recv_credit = 6'd8;
+        cfg_recv_credit = 7'd8;
         active_count = CONN_COUNT;
         start_connections(active_count);
         lookup_gap     = 1;

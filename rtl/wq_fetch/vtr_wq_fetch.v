@@ -18,7 +18,7 @@ module vtr_wq_fetch #(
     output wire init_done,
 
     input wire [6:0] cfg_send_credit,
-    input wire [5:0] cfg_recv_credit,
+    input wire [`VTR_CREDIT_W-1:0] cfg_recv_credit,
 
     // Commands
     input  wire                  s_cmd_valid,

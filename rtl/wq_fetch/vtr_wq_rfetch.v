@@ -12,7 +12,7 @@ module vtr_wq_rfetch #(
     input wire rst,
     input wire init_done,
 
-    input wire [5:0] cfg_recv_credit,
+    input wire [`VTR_CREDIT_W-1:0] cfg_recv_credit,
 
     // Initialization sweep
     input wire               clear_valid,
@@ -394,7 +394,7 @@ module vtr_wq_rfetch #(
 
   assign held = ring_fetch - s_look_index;
   assign avail = ring_prod - ring_fetch;
-  assign room = {10'd0, cfg_recv_credit} - held;
+  assign room = {{(SEQ_W - `VTR_CREDIT_W) {1'b0}}, cfg_recv_credit} - held;
   assign mask = ~({SEQ_W{1'b1}} << word[R_LOG+:4]);
   assign slot = ring_fetch & mask;
   assign to_end = (17'd1 << word[R_LOG+:4]) - {1'b0, slot};
@@ -412,7 +412,7 @@ module vtr_wq_rfetch #(
   // descriptor of credit, and reads of one or two descriptors would use up
   // the host port's descriptor reads in flight.
   assign need = op_valid_reg && ring_valid && !ring_parked && (ring_fetch != ring_prod) &&
-      (ring_error || ((held < {10'd0, cfg_recv_credit}) &&
+      (ring_error || ((held < {{(SEQ_W - `VTR_CREDIT_W) {1'b0}}, cfg_recv_credit}) &&
                       (count == count_whole || held == {SEQ_W{1'b0}})));
   assign issue = need && ck_free_found && !m_ar_valid;
   assign fetch_next = ring_fetch + {12'd0, count};
