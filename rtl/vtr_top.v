@@ -482,6 +482,7 @@ module vtr_top #(
   wire                                 lookup_ready;
   wire    [                CONN_W-1:0] lookup_conn;
   wire    [            `VTR_PSN_W-1:0] lookup_psn;
+  wire    [            `VTR_GEN_W-1:0] lookup_gen;
   wire                                 verdict_valid;
   wire                                 verdict_ready;
   wire    [                CONN_W-1:0] verdict_conn_unused;
@@ -1323,6 +1324,7 @@ module vtr_top #(
       .m_lookup_ready       (lookup_ready),
       .m_lookup_conn        (lookup_conn),
       .m_lookup_psn         (lookup_psn),
+      .m_lookup_gen         (lookup_gen),
       .s_verdict_valid      (verdict_valid),
       .s_verdict_ready      (verdict_ready),
       .s_verdict_code       (verdict_code),
@@ -1444,7 +1446,7 @@ module vtr_top #(
       .s_lookup_ready      (lookup_ready),
       .s_lookup_conn       (lookup_conn),
       .s_lookup_psn        (lookup_psn),
-      .s_lookup_gen        (pkt_gen),
+      .s_lookup_gen        (lookup_gen),
       .m_verdict_valid     (verdict_valid),
       .m_verdict_ready     (verdict_ready),
       .m_verdict_conn      (verdict_conn_unused),

@@ -127,6 +127,7 @@ module vtr_placement_tb;
   logic lookup_valid, lookup_ready;
   logic [CONN_W-1:0] lookup_conn;
   logic [23:0] lookup_psn;
+  logic [7:0] lookup_gen;
   logic verdict_valid, verdict_ready;
   logic [ 1:0] verdict_code;
   logic [23:0] verdict_expected;
@@ -248,6 +249,7 @@ module vtr_placement_tb;
       .m_lookup_ready       (lookup_ready),
       .m_lookup_conn        (lookup_conn),
       .m_lookup_psn         (lookup_psn),
+      .m_lookup_gen         (lookup_gen),
       .s_verdict_valid      (verdict_valid),
       .s_verdict_ready      (verdict_ready),
       .s_verdict_code       (verdict_code),
@@ -370,7 +372,7 @@ module vtr_placement_tb;
       .s_lookup_ready      (lookup_ready),
       .s_lookup_conn       (lookup_conn),
       .s_lookup_psn        (lookup_psn),
-      .s_lookup_gen        (pkt_gen),
+      .s_lookup_gen        (lookup_gen),
       .m_verdict_valid     (verdict_valid),
       .m_verdict_ready     (verdict_ready),
       .m_verdict_conn      (verdict_conn),
@@ -1135,25 +1137,36 @@ module vtr_placement_tb;
   end
 
   // WORK-QUEUE FETCH STAND-IN
-  logic rdesc_busy = 1'b0;
-  assign rdesc_ready = !rst && !rdesc_busy;
+  // Lookups are taken back to back and answered in order rdesc_latency
+  // cycles later, as the receive cache answers, with room for eight.
+  typedef struct {
+    longint due;
+    bit hit;
+    longint unsigned addr;
+  } rdesc_answer_t;
+  rdesc_answer_t rdesc_queue[$];
+  int rdesc_latency = 2;
+  assign rdesc_ready = !rst && rdesc_queue.size() < 8;
   always @(posedge clk) begin
     if (rst) begin
-      rdesc_busy <= 1'b0;
+      rdesc_queue = {};
       rdesc_rsp_valid <= 1'b0;
     end else begin
+      if (rdesc_rsp_valid && rdesc_rsp_ready) void'(rdesc_queue.pop_front());
       if (rdesc_valid && rdesc_ready) begin
-        rdesc_busy      <= 1'b1;
-        rdesc_rsp_valid <= 1'b1;
-        rdesc_hit       <= rdesc_posted(rdesc_conn, rdesc_seq);
-        rdesc_addr      <= rdesc_buffer(rdesc_conn, rdesc_seq);
-        rdesc_key       <= regions[1].key;
-        rdesc_length    <= 32'h800;
+        rdesc_answer_t answer;
+        answer.due = cycle + rdesc_latency - 1;
+        answer.hit = rdesc_posted(rdesc_conn, rdesc_seq);
+        answer.addr = rdesc_buffer(rdesc_conn, rdesc_seq);
+        rdesc_queue.push_back(answer);
       end
-      if (rdesc_rsp_valid && rdesc_rsp_ready) begin
-        rdesc_rsp_valid <= 1'b0;
-        rdesc_busy      <= 1'b0;
+      rdesc_rsp_valid <= rdesc_queue.size() > 0 && rdesc_queue[0].due <= cycle;
+      if (rdesc_queue.size() > 0) begin
+        rdesc_hit  <= rdesc_queue[0].hit;
+        rdesc_addr <= rdesc_queue[0].addr;
       end
+      rdesc_key    <= regions[1].key;
+      rdesc_length <= 32'h800;
     end
   end
 
@@ -1696,6 +1709,52 @@ module vtr_placement_tb;
     placed_ready_always = 0;
   endtask
 
+  // SEND RATE
+  // One-packet SENDs of connection 0 back to back, each looking up a posted
+  // descriptor of region 1, whose pages the WRITE run has cached.
+  task automatic admit_send_rate(int count);
+    packet_t p;
+    longint first_cycle;
+    longint last_cycle;
+    int start_commits;
+    if (expected[0] != next_psn[0]) fail("connection 0 has PSNs outstanding before the SEND run");
+    drain();
+    send_gapless = 1;
+    placed_ready_always = 1;
+    start_commits = commits;
+    for (int n = 0; n < count; n++) begin
+      p.conn = 0;
+      p.opcode = `VTR_OPC_SEND;
+      p.flags = 8'h18;
+      p.psn = next_psn[0]++;
+      p.msg_id = 32'(n % 8);
+      p.offset = 0;
+      p.msg_len = 64;
+      p.key = 0;
+      p.vaddr = 0;
+      p.len = 64;
+      p.maybe = 0;
+      p.stray = 0;
+      p.host_error = 0;
+      p.unmatched = 0;
+      p.stale = 0;
+      p.data = new[64];
+      foreach (p.data[i]) p.data[i] = 8'(1 + rng.below(255));
+      send_packet(p);
+      if (n == 0) first_cycle = cycle - 1;
+    end
+    while (commits < start_commits + count) @(negedge clk);
+    last_cycle = cycle;
+    $display(
+        "MEASURE placement_admit_send_rate: %0d 64-byte SENDs of one connection admitted in %0d cycles, one every %0.2f cycles, descriptor answers %0d cycles after the request (target 6, make test)",
+        count, last_cycle - first_cycle, real'(last_cycle - first_cycle) / real'(count),
+        rdesc_latency);
+    if (last_cycle - first_cycle > 64'(6 * count))
+      fail("admission slower than one 64-byte SEND every six cycles");
+    send_gapless = 0;
+    placed_ready_always = 0;
+  endtask
+
   // REFUSAL MARK
   // One-packet WRITEs of connection 0 at PSNs n to n + 7, offered back to
   // back in the order below. The one at n + 3 leaves the region, so it is
@@ -1906,6 +1965,7 @@ module vtr_placement_tb;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("packets=%d", packets));
     void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("rdesc_latency=%d", rdesc_latency));
     do_dereg = $test$plusargs("dereg");
     do_reset = $test$plusargs("reset");
     do_refusal = $test$plusargs("refusal");
@@ -1992,6 +2052,7 @@ module vtr_placement_tb;
     if (!do_dereg && txck_host_errors == 0) fail("no transmit check met a walk host error");
     transmit_rate(200);
     admit_rate(200);
+    admit_send_rate(200);
     if (do_txck_miss) transmit_miss_rate(400);
     drain();
     if (!do_reset) check_image();

@@ -74,6 +74,7 @@ module vtr_placement #(
     input  wire                      m_lookup_ready,
     output wire [        CONN_W-1:0] m_lookup_conn,
     output wire [    `VTR_PSN_W-1:0] m_lookup_psn,
+    output wire [    `VTR_GEN_W-1:0] m_lookup_gen,
     input  wire                      s_verdict_valid,
     output wire                      s_verdict_ready,
     input  wire [`VTR_VERDICT_W-1:0] s_verdict_code,
@@ -342,18 +343,29 @@ module vtr_placement #(
   );
 
   // HINTS
+  // Parser hints come first, and an admission hint takes the path only in a
+  // cycle that has none.
+  wire                   admit_hint_valid;
+  wire                   admit_hint_ready;
+  wire [ `VTR_KEY_W-1:0] admit_hint_key;
+  wire [`VTR_ADDR_W-1:0] admit_hint_vaddr;
+  wire                   hint_ready;
+
+  assign s_xlat_hint_ready = hint_ready;
+  assign admit_hint_ready  = hint_ready && !s_xlat_hint_valid;
+
   vtr_plc_hint #(
       .CONN_W(CONN_W)
   ) hint_path (
       .clk          (clk),
       .rst          (rst),
       .enable       (init_done),
-      .s_hint_valid (s_xlat_hint_valid),
-      .s_hint_ready (s_xlat_hint_ready),
+      .s_hint_valid (s_xlat_hint_valid || admit_hint_valid),
+      .s_hint_ready (hint_ready),
       .s_hint_conn  (s_xlat_hint_conn),
       .s_hint_gen   (s_xlat_hint_gen),
-      .s_hint_key   (s_xlat_hint_key),
-      .s_hint_vaddr (s_xlat_hint_vaddr),
+      .s_hint_key   (s_xlat_hint_valid ? s_xlat_hint_key : admit_hint_key),
+      .s_hint_vaddr (s_xlat_hint_valid ? s_xlat_hint_vaddr : admit_hint_vaddr),
       .s_hint_len   (s_xlat_hint_len),
       .region_re    (hint_region_re),
       .region_addr  (hint_region_addr),
@@ -414,6 +426,7 @@ module vtr_placement #(
       .m_lookup_ready      (m_lookup_ready),
       .m_lookup_conn       (m_lookup_conn),
       .m_lookup_psn        (m_lookup_psn),
+      .m_lookup_gen        (m_lookup_gen),
       .s_verdict_valid     (s_verdict_valid),
       .s_verdict_ready     (s_verdict_ready),
       .s_verdict_code      (s_verdict_code),
@@ -500,6 +513,10 @@ module vtr_placement #(
       .m_fence_valid       (fence_valid),
       .m_fence_ready       (fence_ready),
       .m_fence_data        (fence_data),
+      .m_hint_valid        (admit_hint_valid),
+      .m_hint_ready        (admit_hint_ready),
+      .m_hint_key          (admit_hint_key),
+      .m_hint_vaddr        (admit_hint_vaddr),
       .dereg_active        (dereg_active),
       .dereg_region        (dereg_region),
       .admit_busy          (admit_busy)

@@ -41,6 +41,7 @@ module vtr_plc_admit #(
     input  wire                      m_lookup_ready,
     output wire [        CONN_W-1:0] m_lookup_conn,
     output wire [    `VTR_PSN_W-1:0] m_lookup_psn,
+    output wire [    `VTR_GEN_W-1:0] m_lookup_gen,
     input  wire                      s_verdict_valid,
     output wire                      s_verdict_ready,
     input  wire [`VTR_VERDICT_W-1:0] s_verdict_code,
@@ -144,6 +145,12 @@ module vtr_plc_admit #(
     input  wire               m_fence_ready,
     output wire [FENCE_W-1:0] m_fence_data,
 
+    // NEXT-PAGE HINTS
+    output wire                   m_hint_valid,
+    input  wire                   m_hint_ready,
+    output wire [ `VTR_KEY_W-1:0] m_hint_key,
+    output wire [`VTR_ADDR_W-1:0] m_hint_vaddr,
+
     // DEREGISTER
     input  wire                     dereg_active,
     input  wire [`VTR_REGION_W-1:0] dereg_region,
@@ -168,134 +175,105 @@ module vtr_plc_admit #(
   endfunction
 
   // ==========================================================================
-  // S1: HEADER CHECKS AND RECEIVE DESCRIPTOR
+  // S1: HEADER CHECKS AND RECEIVE DESCRIPTORS
   // ==========================================================================
 
-  reg                        s1_valid_reg;
-  reg                        s1_fresh_reg;
-  reg  [         CONN_W-1:0] s1_conn_reg;
-  reg  [     `VTR_GEN_W-1:0] s1_gen_reg;
-  reg  [     `VTR_OPC_W-1:0] s1_opcode_reg;
-  reg  [                7:0] s1_flags_reg;
-  reg  [     `VTR_PSN_W-1:0] s1_psn_reg;
-  reg  [  `VTR_MSG_ID_W-1:0] s1_msg_id_reg;
-  reg  [     `VTR_LEN_W-1:0] s1_offset_reg;
-  reg  [     `VTR_LEN_W-1:0] s1_msg_len_reg;
-  reg  [     `VTR_KEY_W-1:0] s1_key_reg;
-  reg  [    `VTR_ADDR_W-1:0] s1_vaddr_reg;
-  reg                        s1_ecn_reg;
-  reg  [               12:0] s1_len_reg;
-  reg  [         ADDR_W-1:0] s1_beat_reg;
-  reg  [                5:0] s1_byte_reg;
-  reg  [                6:0] s1_frame_beats_reg;
-  reg  [     `VTR_KEY_W-1:0] s1_sink_key_reg;
-  reg  [    `VTR_ADDR_W-1:0] s1_sink_vaddr_reg;
-  reg                        s1_read_unmatched_reg;
-  reg  [`VTR_PLC_CONN_W-1:0] s1_conn_data_reg;
-  reg                        s1_sent_reg;
-  reg                        s1_got_reg;
-  reg                        s1_rdesc_hit_reg;
-  reg  [    `VTR_ADDR_W-1:0] s1_rdesc_addr_reg;
-  reg  [     `VTR_KEY_W-1:0] s1_rdesc_key_reg;
-  reg  [     `VTR_LEN_W-1:0] s1_rdesc_length_reg;
+  wire                     front_valid;
+  wire                     front_ready;
+  wire [       CONN_W-1:0] front_conn;
+  wire [   `VTR_GEN_W-1:0] front_gen;
+  wire [   `VTR_OPC_W-1:0] front_opcode;
+  wire [              7:0] front_flags;
+  wire [   `VTR_PSN_W-1:0] front_psn;
+  wire [`VTR_MSG_ID_W-1:0] front_msg_id;
+  wire [   `VTR_LEN_W-1:0] front_offset;
+  wire [   `VTR_LEN_W-1:0] front_msg_len;
+  wire [   `VTR_KEY_W-1:0] front_key;
+  wire [  `VTR_ADDR_W-1:0] front_vaddr;
+  wire                     front_ecn;
+  wire [             12:0] front_len;
+  wire [       ADDR_W-1:0] front_beat;
+  wire [              5:0] front_byte;
+  wire [              6:0] front_frame_beats;
+  wire [   `VTR_KEY_W-1:0] front_sink_key;
+  wire [  `VTR_ADDR_W-1:0] front_sink_vaddr;
+  wire [    `VTR_PD_W-1:0] front_pd;
+  wire                     front_invalid;
+  wire                     front_desc_hit;
+  wire [  `VTR_ADDR_W-1:0] front_desc_addr;
+  wire [   `VTR_KEY_W-1:0] front_desc_key;
+  wire [   `VTR_LEN_W-1:0] front_desc_length;
 
-  wire                       s1_take;
-  wire                       s1_advance;
-  wire                       s2_take;
-  wire                       pkt_fire;
-  wire [`VTR_PLC_CONN_W-1:0] s1_conn_data;
-  wire                       s1_send;
-  wire                       s1_read_req;
-  wire                       s1_data_op;
-  wire [               12:0] mtu_bytes;
-  wire [       `VTR_LEN_W:0] s1_reach;
-  wire                       s1_offset_misaligned;
-  wire                       s1_invalid;
-  wire                       s1_ready;
-
-  assign s1_take = enable && (!s1_valid_reg || s1_advance);
-  assign pkt_fire = s_pkt_valid && s_pkt_ready;
-  assign s_pkt_ready = s1_take && m_lookup_ready;
-  assign m_lookup_valid = !rst && s_pkt_valid && s1_take;
-  assign m_lookup_conn = s_pkt_conn;
-  assign m_lookup_psn = s_pkt_psn;
-  assign conn_re = pkt_fire;
-  assign conn_addr = s_pkt_conn;
-
-  assign s1_conn_data = s1_fresh_reg ? conn_data : s1_conn_data_reg;
-  assign s1_send = (s1_opcode_reg == `VTR_OPC_SEND);
-  assign s1_read_req = (s1_opcode_reg == `VTR_OPC_READ_REQ);
-  assign s1_data_op = s1_send || (s1_opcode_reg == `VTR_OPC_WRITE) ||
-      (s1_opcode_reg == `VTR_OPC_READ_RESP);
-  assign mtu_bytes = 13'd1024 << s1_conn_data[`VTR_PLC_CONN_MTU];
-  assign s1_reach = {1'b0, s1_offset_reg} + {20'd0, s1_len_reg};
-  assign s1_offset_misaligned = (s1_offset_reg[9:0] != 10'd0) ||
-      ((s1_conn_data[`VTR_PLC_CONN_MTU] != `VTR_MTU_1K) && s1_offset_reg[10]) ||
-      ((s1_conn_data[`VTR_PLC_CONN_MTU] == `VTR_MTU_4K) && s1_offset_reg[11]);
-  assign s1_invalid = s1_read_req ? s1_msg_len_reg[31] :
-      (!s1_data_op || ((s1_opcode_reg == `VTR_OPC_READ_RESP) && s1_read_unmatched_reg) ||
-       (s1_len_reg > mtu_bytes) ||
-       (!s1_flags_reg[`VTR_FLAG_LAST] && (s1_len_reg != mtu_bytes)) || s1_offset_misaligned ||
-       (s1_reach > {1'b0, s1_msg_len_reg}) ||
-       (s1_flags_reg[`VTR_FLAG_FIRST] != (s1_offset_reg == 32'd0)) ||
-       (s1_flags_reg[`VTR_FLAG_LAST] != (s1_reach == {1'b0, s1_msg_len_reg})));
-
-  assign m_rdesc_valid = !rst && s1_valid_reg && s1_send && !s1_sent_reg;
-  assign m_rdesc_conn = s1_conn_reg;
-  assign m_rdesc_gen = s1_gen_reg;
-  assign m_rdesc_seq = s1_msg_id_reg[`VTR_MSG_SEQ_W-1:0];
-  assign s_rdesc_ready = !rst && s1_valid_reg && s1_send && s1_sent_reg && !s1_got_reg;
-  assign s1_ready = !s1_send || s1_got_reg;
-  assign s1_advance = s1_valid_reg && s1_ready && s2_take;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      s1_valid_reg <= 1'b0;
-      s1_fresh_reg <= 1'b0;
-    end else begin
-      if (s1_take) begin
-        s1_valid_reg <= pkt_fire;
-      end
-      s1_fresh_reg <= pkt_fire;
-    end
-    s1_conn_data_reg <= s1_conn_data;
-    if (pkt_fire) begin
-      s1_conn_reg           <= s_pkt_conn;
-      s1_gen_reg            <= s_pkt_gen;
-      s1_opcode_reg         <= s_pkt_opcode;
-      s1_flags_reg          <= s_pkt_flags;
-      s1_psn_reg            <= s_pkt_psn;
-      s1_msg_id_reg         <= s_pkt_msg_id;
-      s1_offset_reg         <= s_pkt_offset;
-      s1_msg_len_reg        <= s_pkt_msg_len;
-      s1_key_reg            <= s_pkt_key;
-      s1_vaddr_reg          <= s_pkt_vaddr;
-      s1_ecn_reg            <= s_pkt_ecn_ce;
-      s1_len_reg            <= s_pkt_payload_len;
-      s1_beat_reg           <= s_pkt_payload_beat;
-      s1_byte_reg           <= s_pkt_payload_byte;
-      s1_frame_beats_reg    <= s_pkt_frame_beats;
-      s1_sink_key_reg       <= s_pkt_sink_key;
-      s1_sink_vaddr_reg     <= s_pkt_sink_vaddr;
-      s1_read_unmatched_reg <= s_pkt_read_unmatched;
-      s1_sent_reg           <= 1'b0;
-      s1_got_reg            <= 1'b0;
-    end else begin
-      if (m_rdesc_valid && m_rdesc_ready) begin
-        s1_sent_reg <= 1'b1;
-      end
-      if (s_rdesc_valid && s_rdesc_ready) begin
-        s1_got_reg          <= 1'b1;
-        s1_rdesc_hit_reg    <= s_rdesc_hit;
-        s1_rdesc_addr_reg   <= s_rdesc_addr;
-        s1_rdesc_key_reg    <= s_rdesc_key;
-        s1_rdesc_length_reg <= s_rdesc_length;
-      end
-    end
-  end
+  vtr_plc_admit_front #(
+      .CONN_COUNT(CONN_COUNT),
+      .ADDR_W    (ADDR_W)
+  ) front (
+      .clk                 (clk),
+      .rst                 (rst),
+      .enable              (enable),
+      .s_pkt_valid         (s_pkt_valid),
+      .s_pkt_ready         (s_pkt_ready),
+      .s_pkt_conn          (s_pkt_conn),
+      .s_pkt_gen           (s_pkt_gen),
+      .s_pkt_opcode        (s_pkt_opcode),
+      .s_pkt_flags         (s_pkt_flags),
+      .s_pkt_psn           (s_pkt_psn),
+      .s_pkt_msg_id        (s_pkt_msg_id),
+      .s_pkt_offset        (s_pkt_offset),
+      .s_pkt_msg_len       (s_pkt_msg_len),
+      .s_pkt_key           (s_pkt_key),
+      .s_pkt_vaddr         (s_pkt_vaddr),
+      .s_pkt_ecn_ce        (s_pkt_ecn_ce),
+      .s_pkt_payload_len   (s_pkt_payload_len),
+      .s_pkt_payload_beat  (s_pkt_payload_beat),
+      .s_pkt_payload_byte  (s_pkt_payload_byte),
+      .s_pkt_frame_beats   (s_pkt_frame_beats),
+      .s_pkt_sink_key      (s_pkt_sink_key),
+      .s_pkt_sink_vaddr    (s_pkt_sink_vaddr),
+      .s_pkt_read_unmatched(s_pkt_read_unmatched),
+      .conn_re             (conn_re),
+      .conn_addr           (conn_addr),
+      .conn_data           (conn_data),
+      .m_rdesc_valid       (m_rdesc_valid),
+      .m_rdesc_ready       (m_rdesc_ready),
+      .m_rdesc_conn        (m_rdesc_conn),
+      .m_rdesc_gen         (m_rdesc_gen),
+      .m_rdesc_seq         (m_rdesc_seq),
+      .s_rdesc_valid       (s_rdesc_valid),
+      .s_rdesc_ready       (s_rdesc_ready),
+      .s_rdesc_hit         (s_rdesc_hit),
+      .s_rdesc_addr        (s_rdesc_addr),
+      .s_rdesc_key         (s_rdesc_key),
+      .s_rdesc_length      (s_rdesc_length),
+      .m_valid             (front_valid),
+      .m_ready             (front_ready),
+      .m_conn              (front_conn),
+      .m_gen               (front_gen),
+      .m_opcode            (front_opcode),
+      .m_flags             (front_flags),
+      .m_psn               (front_psn),
+      .m_msg_id            (front_msg_id),
+      .m_offset            (front_offset),
+      .m_msg_len           (front_msg_len),
+      .m_key               (front_key),
+      .m_vaddr             (front_vaddr),
+      .m_ecn               (front_ecn),
+      .m_len               (front_len),
+      .m_beat              (front_beat),
+      .m_byte              (front_byte),
+      .m_frame_beats       (front_frame_beats),
+      .m_sink_key          (front_sink_key),
+      .m_sink_vaddr        (front_sink_vaddr),
+      .m_pd                (front_pd),
+      .m_invalid           (front_invalid),
+      .m_desc_hit          (front_desc_hit),
+      .m_desc_addr         (front_desc_addr),
+      .m_desc_key          (front_desc_key),
+      .m_desc_length       (front_desc_length)
+  );
 
   // ==========================================================================
-  // S2: REGION ENTRY
+  // S2: REGION ENTRY AND GAP LOOKUP
   // ==========================================================================
 
   reg                       s2_valid_reg;
@@ -326,19 +304,36 @@ module vtr_plc_admit #(
   reg                       s2_too_long_reg;
   reg  [`VTR_PLC_REG_W-1:0] s2_region_data_reg;
 
+  wire                      s2_take;
   wire                      s2_advance;
   wire                      s3_take;
+  wire                      front_fire;
+  wire                      front_send;
+  wire                      front_read_req;
   wire [`VTR_PLC_REG_W-1:0] s2_region;
-  wire [    `VTR_KEY_W-1:0] s1_check_key;
-  wire [    `VTR_ACC_W-1:0] s1_right;
+  wire [    `VTR_KEY_W-1:0] front_check_key;
+  wire [    `VTR_ACC_W-1:0] front_right;
+
+  // The gap lookup leaves as the packet enters S3, late enough that the
+  // verdict, not the packet, is what the decision waits for. The gap tracker
+  // holds two lookups, and a lookup at S1 let the descriptor and region
+  // checks of those two packets set the rate.
+  assign m_lookup_valid = !rst && s2_valid_reg && s3_take;
+  assign m_lookup_conn = s2_conn_reg;
+  assign m_lookup_psn = s2_psn_reg;
+  assign m_lookup_gen = s2_gen_reg;
 
   assign s2_take = !s2_valid_reg || s2_advance;
-  assign s2_advance = s2_valid_reg && s3_take;
-  assign s1_check_key = s1_send ? s1_rdesc_key_reg : s1_key_reg;
-  assign s1_right = (s1_opcode_reg == `VTR_OPC_WRITE) ? (4'd1 << `VTR_ACC_REMOTE_WRITE) :
-      (s1_read_req ? (4'd1 << `VTR_ACC_REMOTE_READ) : (4'd1 << `VTR_ACC_LOCAL_WRITE));
-  assign region_re = s1_advance;
-  assign region_addr = s1_check_key[`VTR_KEY_INDEX];
+  assign s2_advance = s2_valid_reg && s3_take && m_lookup_ready;
+  assign front_ready = s2_take;
+  assign front_fire = front_valid && front_ready;
+  assign front_send = (front_opcode == `VTR_OPC_SEND);
+  assign front_read_req = (front_opcode == `VTR_OPC_READ_REQ);
+  assign front_check_key = front_send ? front_desc_key : front_key;
+  assign front_right = (front_opcode == `VTR_OPC_WRITE) ? (4'd1 << `VTR_ACC_REMOTE_WRITE) :
+      (front_read_req ? (4'd1 << `VTR_ACC_REMOTE_READ) : (4'd1 << `VTR_ACC_LOCAL_WRITE));
+  assign region_re = front_fire;
+  assign region_addr = front_check_key[`VTR_KEY_INDEX];
   assign s2_region = s2_fresh_reg ? region_data : s2_region_data_reg;
 
   always @(posedge clk) begin
@@ -347,37 +342,37 @@ module vtr_plc_admit #(
       s2_fresh_reg <= 1'b0;
     end else begin
       if (s2_take) begin
-        s2_valid_reg <= s1_advance;
+        s2_valid_reg <= front_fire;
       end
-      s2_fresh_reg <= s1_advance;
+      s2_fresh_reg <= front_fire;
     end
     s2_region_data_reg <= s2_region;
-    if (s1_advance) begin
-      s2_conn_reg <= s1_conn_reg;
-      s2_gen_reg <= s1_gen_reg;
-      s2_opcode_reg <= s1_opcode_reg;
-      s2_flags_reg <= s1_flags_reg;
-      s2_psn_reg <= s1_psn_reg;
-      s2_msg_id_reg <= s1_msg_id_reg;
-      s2_msg_len_reg <= s1_msg_len_reg;
-      s2_key_reg <= s1_key_reg;
-      s2_vaddr_reg <= s1_vaddr_reg;
-      s2_ecn_reg <= s1_ecn_reg;
-      s2_len_reg <= s1_len_reg;
-      s2_beat_reg <= s1_beat_reg;
-      s2_byte_reg <= s1_byte_reg;
-      s2_frame_beats_reg <= s1_frame_beats_reg;
-      s2_sink_key_reg <= s1_sink_key_reg;
-      s2_sink_vaddr_reg <= s1_sink_vaddr_reg;
-      s2_pd_reg <= s1_conn_data[`VTR_PLC_CONN_PD];
-      s2_check_key_reg <= s1_check_key;
-      s2_start_reg       <= (s1_send ? s1_rdesc_addr_reg : s1_vaddr_reg) +
-          (s1_read_req ? 64'd0 : {32'd0, s1_offset_reg});
-      s2_access_len_reg <= s1_read_req ? s1_msg_len_reg : {19'd0, s1_len_reg};
-      s2_right_reg <= s1_right;
-      s2_invalid_reg <= s1_invalid;
-      s2_rnr_reg <= s1_send && !s1_rdesc_hit_reg;
-      s2_too_long_reg <= s1_send && (s1_msg_len_reg > s1_rdesc_length_reg);
+    if (front_fire) begin
+      s2_conn_reg <= front_conn;
+      s2_gen_reg <= front_gen;
+      s2_opcode_reg <= front_opcode;
+      s2_flags_reg <= front_flags;
+      s2_psn_reg <= front_psn;
+      s2_msg_id_reg <= front_msg_id;
+      s2_msg_len_reg <= front_msg_len;
+      s2_key_reg <= front_key;
+      s2_vaddr_reg <= front_vaddr;
+      s2_ecn_reg <= front_ecn;
+      s2_len_reg <= front_len;
+      s2_beat_reg <= front_beat;
+      s2_byte_reg <= front_byte;
+      s2_frame_beats_reg <= front_frame_beats;
+      s2_sink_key_reg <= front_sink_key;
+      s2_sink_vaddr_reg <= front_sink_vaddr;
+      s2_pd_reg <= front_pd;
+      s2_check_key_reg <= front_check_key;
+      s2_start_reg <= (front_send ? front_desc_addr : front_vaddr) +
+          (front_read_req ? 64'd0 : {32'd0, front_offset});
+      s2_access_len_reg <= front_read_req ? front_msg_len : {19'd0, front_len};
+      s2_right_reg <= front_right;
+      s2_invalid_reg <= front_invalid;
+      s2_rnr_reg <= front_send && !front_desc_hit;
+      s2_too_long_reg <= front_send && (front_msg_len > front_desc_length);
     end
   end
 
@@ -403,6 +398,7 @@ module vtr_plc_admit #(
   reg  [    `VTR_KEY_W-1:0] s3_sink_key_reg;
   reg  [   `VTR_ADDR_W-1:0] s3_sink_vaddr_reg;
   reg  [ `VTR_REGION_W-1:0] s3_region_reg;
+  reg  [    `VTR_KEY_W-1:0] s3_check_key_reg;
   reg  [   `VTR_ADDR_W-1:0] s3_start_reg;
   reg  [     `VTR_ADDR_W:0] s3_end_reg;
   reg                       s3_empty_reg;  // zero bytes, not checked
@@ -444,6 +440,7 @@ module vtr_plc_admit #(
       s3_sink_key_reg    <= s2_sink_key_reg;
       s3_sink_vaddr_reg  <= s2_sink_vaddr_reg;
       s3_region_reg      <= s2_check_key_reg[`VTR_KEY_INDEX];
+      s3_check_key_reg   <= s2_check_key_reg;
       s3_start_reg       <= s2_start_reg;
       s3_end_reg         <= {1'b0, s2_start_reg} + {33'd0, s2_access_len_reg};
       s3_empty_reg       <= (s2_access_len_reg == 32'd0);
@@ -591,6 +588,54 @@ module vtr_plc_admit #(
       .probe_hit    (queue_dereg_hit),
       .count        ()
   );
+
+  // NEXT-PAGE HINT
+  // A written access asks the hint path to translate the second page after
+  // its last byte, so a stream of SENDs, whose buffers no parser hint can
+  // name, finds its pages cached. The walker's own prefetch brings the page
+  // between. One page ahead left too little time for a walk at 1 us of host
+  // latency once admission caught up after a stall. The page hinted last is
+  // not hinted again until another is, and a hint the path is too busy to
+  // take is dropped.
+  reg                    hint_valid_reg;
+  reg [  `VTR_KEY_W-1:0] hint_key_reg;
+  reg [ `VTR_ADDR_W-1:0] hint_vaddr_reg;
+  reg                    hinted_valid_reg;
+  reg [  `VTR_KEY_W-1:0] hinted_key_reg;
+  reg [ `VTR_ADDR_W-1:0] hinted_vaddr_reg;
+
+  wire [`VTR_ADDR_W-1:0] s3_page_mask;
+  wire [`VTR_ADDR_W-1:0] s3_next_page;
+  wire                   s3_hinted;
+
+  assign s3_page_mask = mask_of(s3_entry_reg[`VTR_PLC_REG_PAGE]);
+  assign s3_next_page = (s3_last_byte | s3_page_mask) + s3_page_mask + 64'd2;
+  assign s3_hinted = hinted_valid_reg && (hinted_key_reg == s3_check_key_reg) &&
+      (hinted_vaddr_reg == s3_next_page);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hint_valid_reg   <= 1'b0;
+      hinted_valid_reg <= 1'b0;
+    end else begin
+      hint_valid_reg <= s3_advance && s3_write && !s3_hinted;
+      if (hint_valid_reg && m_hint_ready) begin
+        hinted_valid_reg <= 1'b1;
+      end
+    end
+    if (s3_advance) begin
+      hint_key_reg   <= s3_check_key_reg;
+      hint_vaddr_reg <= s3_next_page;
+    end
+    if (hint_valid_reg && m_hint_ready) begin
+      hinted_key_reg   <= hint_key_reg;
+      hinted_vaddr_reg <= hint_vaddr_reg;
+    end
+  end
+
+  assign m_hint_valid = hint_valid_reg;
+  assign m_hint_key   = hint_key_reg;
+  assign m_hint_vaddr = hint_vaddr_reg;
 
   // WRITE PLAN
   // Physical addresses of the access start and of the next 4 KiB boundary,
