@@ -6,7 +6,7 @@ module vtr_top_rx_small_test;
   localparam int PACKETS = 2000;
   localparam int SPACING = 6;
   localparam int PAYLOAD_BYTES = 64;
-  localparam int RECV_CREDIT = 32;  // largest receive descriptor cache per connection
+  localparam int RECV_CREDIT = 64;  // largest receive read-ahead per connection
   localparam int NEAR_LATENCY = 100;  // host latency in cycles for one connection of SENDs
 
   // Cycles of the first and last CQE instance A writes
@@ -45,9 +45,10 @@ module vtr_top_rx_small_test;
     env.start();
 
     // A single connection takes one receive descriptor every 6 cycles, and
-    // its cache of at most 32 covers only 192 cycles of host latency, so
-    // that case runs against a nearer host. Spread over connections the
-    // default 1 us latency stays.
+    // a read-ahead of at most 64 covers only 384 cycles of host round trip,
+    // less once admission catches up after a stall, so that case runs
+    // against a nearer host. Spread over connections the default 1 us
+    // latency stays.
     if (send) begin
       env.reg_write(0, REG_DESC_CREDIT, 32'(RECV_CREDIT) << 16 | 32'h10);
       if (conn_count == 1) env.host_latency(NEAR_LATENCY, 0);
