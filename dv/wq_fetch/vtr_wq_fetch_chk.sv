@@ -261,19 +261,19 @@ module vtr_wq_fetch_chk #(
 
   // ONE ANSWER PER REQUEST
   logic sdesc_open;
-  logic rdesc_open;
+  int   rdesc_open;  // receive lookups taken and not yet answered
   logic rslot_open;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       sdesc_open <= 1'b0;
-      rdesc_open <= 1'b0;
+      rdesc_open <= 0;
       rslot_open <= 1'b0;
     end else begin
       if (s_sdesc_valid && s_sdesc_ready) sdesc_open <= 1'b1;
       else if (m_sdesc_valid && m_sdesc_ready) sdesc_open <= 1'b0;
-      if (s_rdesc_valid && s_rdesc_ready) rdesc_open <= 1'b1;
-      else if (m_rdesc_valid && m_rdesc_ready) rdesc_open <= 1'b0;
+      rdesc_open <= rdesc_open + ((s_rdesc_valid && s_rdesc_ready) ? 1 : 0) -
+          ((m_rdesc_valid && m_rdesc_ready) ? 1 : 0);
       if (s_rslot_valid && s_rslot_ready) rslot_open <= 1'b1;
       else if (m_rslot_valid && m_rslot_ready) rslot_open <= 1'b0;
     end
@@ -288,8 +288,12 @@ module vtr_wq_fetch_chk #(
   else $error("%m: second send lookup taken before the answer");
 
   a_rdesc_answer :
-  assert property (@(posedge clk) disable iff (rst) !rst && m_rdesc_valid |-> rdesc_open)
+  assert property (@(posedge clk) disable iff (rst) !rst && m_rdesc_valid |-> rdesc_open > 0)
   else $error("%m: receive lookup answer with no request");
+
+  a_rdesc_depth :
+  assert property (@(posedge clk) disable iff (rst) !rst |-> rdesc_open <= 4)
+  else $error("%m: more than four receive lookups open");
 
   a_rslot_answer :
   assert property (@(posedge clk) disable iff (rst) !rst && m_rslot_valid |-> rslot_open)

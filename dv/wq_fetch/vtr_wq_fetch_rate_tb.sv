@@ -30,6 +30,7 @@ module vtr_wq_fetch_rate_tb;
   localparam int FETCH_CONN = CONNS;
   localparam int FETCH_LOG = 10;
   localparam int FETCH_DESCS = 600;
+  localparam int LOOKUPS = 200;  // receive lookups offered back to back
   localparam int HOST_LATENCY = 333;
 
   logic clk = 1'b0;
@@ -734,6 +735,40 @@ module vtr_wq_fetch_rate_tb;
     host_latency = 0;
   endtask
 
+  // Receive lookups offered back to back with every answer taken at once,
+  // as admission sends them for a run of SENDs.
+  task automatic measure_lookups();
+    longint start;
+    int taken;
+    int answered;
+    taken = 0;
+    answered = 0;
+    @(posedge clk);
+    start = cycle;
+    fork
+      begin
+        while (taken < LOOKUPS) begin
+          rdesc_valid <= 1'b1;
+          rdesc_conn  <= CONN_W'(FETCH_CONN);
+          rdesc_gen   <= 8'(FETCH_CONN + 1);
+          rdesc_seq   <= 16'(taken);
+          @(posedge clk);
+          if (rdesc_ready) taken++;
+        end
+        rdesc_valid <= 1'b0;
+      end
+      begin
+        while (answered < LOOKUPS && cycle - start < 20000) begin
+          @(posedge clk);
+          if (rdesc_rsp_valid && rdesc_rsp_ready) answered++;
+        end
+      end
+    join
+    checks++;
+    if (answered != LOOKUPS) fail($sformatf("%0d of %0d receive lookups answered", answered, LOOKUPS));
+    report("receive lookup, back to back", LOOKUPS, cycle - start, 6.0);
+  endtask
+
   initial begin
     repeat (400000) @(posedge clk);
     $display("FAIL watchdog expired at cycle %0d", cycle);
@@ -754,6 +789,7 @@ module vtr_wq_fetch_rate_tb;
     measure_retires();
     measure_all_consumes();
     measure_receive_fetch();
+    measure_lookups();
 
     $display("checks %0d, send completions %0d, receive completions %0d", checks, send_cqes,
              recv_cqes);

@@ -124,6 +124,8 @@ module vtr_wq_recv #(
   localparam W_WAIT = 2'd3;
 
   localparam CQE_DEPTH = 4;
+  localparam LOOK_DEPTH = 4;  // lookups in the cache and answers waiting
+  localparam LOOK_COUNT_W = $clog2(LOOK_DEPTH + 1);
   localparam CQE_COUNT_W = $clog2(CQE_DEPTH + 1);
 
   localparam CONTEXT_W = 3 + CONN_W + `VTR_GEN_W + SEQ_W + `VTR_LEN_W + 1 + TAG_W;
@@ -146,8 +148,9 @@ module vtr_wq_recv #(
   // ==========================================================================
 
   reg  [            1:0] last_client_reg;
-  reg                    look_busy_reg;  // a lookup is in the pipeline
-  reg                    look_wait_reg;  // its answer waits for ready
+  reg [LOOK_COUNT_W-1:0] look_flight_reg;  // lookups in the cache
+  wire [LOOK_COUNT_W-1:0] look_waiting;  // answers not yet taken
+  wire                   look_room;
   reg                    engine_busy_reg;  // an engine operation is in the pipeline
   reg                    stage1_cqe_reg;  // may write a completion
   reg                    stage2_cqe_reg;
@@ -184,7 +187,10 @@ module vtr_wq_recv #(
   assign look_held = held_by(s_look_conn);
   assign consume_held = held_by(s_consume_conn);
   assign fill_held = held_by(s_fill_conn);
-  assign look_request = init_done && s_look_valid && !look_held && !look_busy_reg && !look_wait_reg;
+  // A lookup starts only when its answer will find room, so the cache result
+  // never waits.
+  assign look_room = ({1'b0, look_flight_reg} + {1'b0, look_waiting}) < LOOK_DEPTH[LOOK_COUNT_W:0];
+  assign look_request = init_done && s_look_valid && !look_held && look_room;
   assign consume_request = init_done && s_consume_valid && !consume_held && cqe_room &&
       (walk_state_reg == W_IDLE);
   assign walk_request = (walk_state_reg == W_STEP) && (walk_seq_reg != walk_limit_reg) && cqe_room;
@@ -194,8 +200,7 @@ module vtr_wq_recv #(
   assign fill_request = init_done && s_fill_valid && !fill_held && (cqe_room || !s_fill_flush);
 
   // Lookups, consumes and engine operations take turns. Inserts take the
-  // cycles they leave, because a lookup waits for its answer before the
-  // next one and the admission of a packet waits for the lookup.
+  // cycles they leave.
   always @* begin
     pick_valid = 1'b1;
     pick = CLIENT_LOOK;
@@ -395,19 +400,34 @@ module vtr_wq_recv #(
   // LOOK INDEX
   // The sequence after the newest descriptor a lookup has hit. It only moves
   // forward, because admission can look up a later SEND before an earlier
-  // one. One lookup is in the pipeline at a time, so the read at its take
-  // always sees the write of the one before.
-  reg              look_read_reg;
-  reg  [SEQ_W-1:0] look_old_reg;
-  wire [SEQ_W-1:0] look_old;
-  wire [SEQ_W-1:0] look_new;
-  wire [SEQ_W-1:0] look_step;
-  wire             look_move;
-  reg              look_we;
-  reg  [SEQ_W-1:0] look_wdata;
+  // one. The index is read at the take and compared at the result, two
+  // cycles later, so the writes of those two cycles, which the read missed,
+  // are forwarded from a history of the last two writes, the newer first.
+  reg                   look_read_reg;
+  reg  [     SEQ_W-1:0] look_old_reg;
+  wire [     SEQ_W-1:0] look_old;
+  wire [     SEQ_W-1:0] look_base;
+  wire [     SEQ_W-1:0] look_new;
+  wire [     SEQ_W-1:0] look_step;
+  wire                  look_move;
+  reg                   look_we;
+  reg  [     SEQ_W-1:0] look_wdata;
+  reg                   look_recent_reg;
+  reg  [    CONN_W-1:0] look_recent_conn_reg;
+  reg  [     SEQ_W-1:0] look_recent_value_reg;
+  reg                   look_older_reg;
+  reg  [    CONN_W-1:0] look_older_conn_reg;
+  reg  [     SEQ_W-1:0] look_older_value_reg;
+  wire                  look_write;
+  wire [    CONN_W-1:0] look_waddr;
+  wire [     SEQ_W-1:0] look_wvalue;
 
+  assign look_base = (look_recent_reg && look_recent_conn_reg == result_conn) ?
+      look_recent_value_reg :
+      ((look_older_reg && look_older_conn_reg == result_conn) ? look_older_value_reg :
+       look_old_reg);
   assign look_new = result_seq + 1'b1;
-  assign look_step = look_new - look_old_reg;
+  assign look_step = look_new - look_base;
   assign look_move = result_valid && result_kind == KIND_LOOK && result_hit &&
       look_step != {SEQ_W{1'b0}} && !look_step[SEQ_W-1];
 
@@ -423,30 +443,33 @@ module vtr_wq_recv #(
     end
   end
 
-  // LOOKUP ANSWER
-  // The answer leaves in the cycle of the cache result, and is held in
-  // registers only while admission is not ready for it.
-  reg                   look_hit_reg;
-  reg  [          63:0] look_addr_reg;
-  reg  [          31:0] look_key_reg;
-  reg  [`VTR_LEN_W-1:0] look_length_reg;
-  wire                  look_result;
+  // LOOKUP ANSWERS
+  wire look_result;
+  wire look_space;
 
   assign look_result = result_valid && result_kind == KIND_LOOK;
-  assign m_look_valid = look_result || look_wait_reg;
-  assign m_look_hit = look_wait_reg ? look_hit_reg : result_hit;
-  assign m_look_addr = look_wait_reg ? look_addr_reg : result_data[`VTR_RDESC_ADDR];
-  assign m_look_key = look_wait_reg ? look_key_reg : result_data[`VTR_RDESC_KEY];
-  assign m_look_length = look_wait_reg ? look_length_reg : result_data[`VTR_RDESC_LENGTH];
 
-  always @(posedge clk) begin
-    if (look_result) begin
-      look_hit_reg    <= result_hit;
-      look_addr_reg   <= result_data[`VTR_RDESC_ADDR];
-      look_key_reg    <= result_data[`VTR_RDESC_KEY];
-      look_length_reg <= result_data[`VTR_RDESC_LENGTH];
-    end
-  end
+  vtr_fifo #(
+      .WIDTH  (1 + 64 + 32 + `VTR_LEN_W),
+      .DEPTH  (LOOK_DEPTH),
+      .STORAGE("FLOP")
+  ) u_look_answers (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (look_result),
+      .s_ready    (look_space),
+      .s_data     ({
+        result_hit,
+        result_data[`VTR_RDESC_ADDR],
+        result_data[`VTR_RDESC_KEY],
+        result_data[`VTR_RDESC_LENGTH]
+      }),
+      .m_valid    (m_look_valid),
+      .m_ready    (m_look_ready),
+      .m_data     ({m_look_hit, m_look_addr, m_look_key, m_look_length}),
+      .count      (look_waiting),
+      .almost_full()
+  );
 
   // INSERT RESULT
   // A refusal goes back in the cycle of the cache result, because the cache
@@ -463,6 +486,17 @@ module vtr_wq_recv #(
     if (look_read_reg) begin
       look_old_reg <= look_old;
     end
+    if (rst) begin
+      look_recent_reg <= 1'b0;
+      look_older_reg  <= 1'b0;
+    end else begin
+      look_recent_reg <= look_write;
+      look_older_reg  <= look_recent_reg;
+    end
+    look_recent_conn_reg  <= look_waddr;
+    look_recent_value_reg <= look_wvalue;
+    look_older_conn_reg   <= look_recent_conn_reg;
+    look_older_value_reg  <= look_recent_value_reg;
   end
 
   always @(posedge clk) begin
@@ -470,7 +504,7 @@ module vtr_wq_recv #(
     m_freed   <= freed;
     if (rst) begin
       last_client_reg  <= CLIENT_LOOK;
-      look_busy_reg    <= 1'b0;
+      look_flight_reg  <= {LOOK_COUNT_W{1'b0}};
       engine_busy_reg  <= 1'b0;
       stage1_cqe_reg   <= 1'b0;
       stage2_cqe_reg   <= 1'b0;
@@ -478,7 +512,6 @@ module vtr_wq_recv #(
       stage2_state_reg <= 1'b0;
       stage1_fill_reg  <= 1'b0;
       stage2_fill_reg  <= 1'b0;
-      look_wait_reg    <= 1'b0;
       m_freed          <= 1'b0;
       walk_state_reg   <= W_IDLE;
       walk_load_reg    <= 1'b0;
@@ -493,22 +526,12 @@ module vtr_wq_recv #(
       stage1_fill_reg  <= take_fill;
       stage2_fill_reg  <= stage1_fill_reg;
 
-      if (take_look) begin
-        look_busy_reg <= 1'b1;
-      end
+      look_flight_reg <= look_flight_reg + {{(LOOK_COUNT_W - 1) {1'b0}}, take_look} -
+          {{(LOOK_COUNT_W - 1) {1'b0}}, look_result};
       if (take_engine && !take_walk_step) begin
         engine_busy_reg <= 1'b1;
       end
 
-      if (m_look_valid && m_look_ready) begin
-        look_wait_reg <= 1'b0;
-      end
-      if (look_result) begin
-        look_busy_reg <= 1'b0;
-        if (!m_look_ready) begin
-          look_wait_reg <= 1'b1;
-        end
-      end
       if (result_valid && result_kind == KIND_CLEAR) begin
         engine_busy_reg <= 1'b0;
         m_op_done       <= 1'b1;
@@ -604,9 +627,6 @@ module vtr_wq_recv #(
 
   // Two copies of the look index: one read by the receive fetch, one by
   // lookups.
-  wire              look_write;
-  wire [CONN_W-1:0] look_waddr;
-  wire [ SEQ_W-1:0] look_wvalue;
 
   assign look_write  = state_clear || look_we;
   assign look_waddr  = state_clear ? clear_index[CONN_W-1:0] : result_conn;
