@@ -445,7 +445,6 @@ module vtr_wq_recv #(
 
   // LOOKUP ANSWERS
   wire look_result;
-  wire look_space;
 
   assign look_result = result_valid && result_kind == KIND_LOOK;
 
@@ -457,7 +456,7 @@ module vtr_wq_recv #(
       .clk        (clk),
       .rst        (rst),
       .s_valid    (look_result),
-      .s_ready    (look_space),
+      .s_ready    (),  // room is held by look_room
       .s_data     ({
         result_hit,
         result_data[`VTR_RDESC_ADDR],
