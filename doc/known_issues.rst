@@ -43,28 +43,17 @@ runs in both (see :doc:`verification`, "Builds and runs").
   stream, which sent at most 56 data frames in any 1,000 cycles. The same
   test at 64 connections (``top_pacing_64``) passes, with every release
   within 7 cycles.
-- ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, offered one
-  every 6 cycles, 100 cycles of host latency): every SEND is admitted, with
-  no RNR, and the port takes one frame every 6.00 cycles, but the receive
-  CQEs come one every 6.33 cycles, about 600 cycles behind at the end, and
-  the test allows 64. A trace in the team simulator counted packets placed,
-  receive descriptors consumed and CQEs written, and the three stayed
-  within two of each other all through the run, while placement fell
-  behind the port by about 130 packets, which the ingress buffer held. So
-  the CQEs follow placement, which commits one SEND every 6.33 cycles.
-  Lookups never waited and their answers were taken at once. The stage
-  that sets the 6.33 cycles has not been traced (see
-  ``top_rx_small_send_conns``).
-- ``top_rx_small_send_conns`` (the same SENDs over 8 connections in turn,
-  1 us host latency): every SEND is admitted and every receive CQE is
-  written, with no drop, but the port takes one frame every 7.62 cycles and
-  the CQEs come one every 8.08. Receive descriptor lookups never waited and
-  their answers were taken at once. The gap tracker's verdict waited in
-  8,505 cycles of the run (4,777 on one connection), in every one of them
-  because placement's admission had no packet in its deciding stage, and
-  admission's lookup stage was busy 4.0 cycles per packet. The limit is
-  therefore ahead of admission's later stages and outside the work-queue
-  fetch, and it has not been traced further.
+- ``top_rx_small_send`` and ``top_rx_small_send_conns`` pass in the team
+  simulator (see Missed targets) but have not been run in Verilator on the
+  current admission, so they stay listed for Verilator alone.
+- ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
+  cycles and retires one message every 2.51, against 1 and 1 (see Units).
+  It consumes one receive descriptor every 1.06 cycles and answers one
+  receive lookup every 1.01, against 6, and refills one connection at 1 us
+  with one receive descriptor every 5.84 cycles, against 6.
+
+Missed targets) but have not been run in Verilator on the
+  current admission, so they stay listed for Verilator alone.
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
   cycles and retires one message every 2.51, against 1 and 1 (see Units).
   It consumes one receive descriptor every 1.06 cycles, against 6.
@@ -80,14 +69,29 @@ Missed targets
   cycles late. The test's figure for one release a cycle is 9 cycles, so a
   fine wheel that walks one entry a cycle, or reads its slots further
   ahead, should meet it. Neither has been built.
-- Receive rate for 64-byte SENDs: no SEND is dropped any more, and one
-  connection at 100 cycles of host latency takes one every 6.00 cycles, but
-  its receive CQEs come one every 6.33 (``top_rx_small_send``), and 8
-  connections at 1 us take one every 7.62 cycles (``top_rx_small_send_conns``),
-  against 6. 64-byte WRITEs on one connection meet it (``top_rx_small``, 6.00
-  cycles), and so do mixed WRITE, READ_REQUEST and SEND packets on one
-  connection at one SEND every 24 cycles (``top_rx_mixed``), with RNR
-  retries allowed by the specification.
+- Receive rate for 64-byte SENDs: met in the team simulator. One connection
+  at 100 cycles of host latency takes one SEND every 6.00 cycles and
+  writes a receive CQE every 5.94 (``top_rx_small_send``), and 8
+  connections at 1 us take one every 6.00 and write a CQE every 5.83
+  (``top_rx_small_send_conns``). Both failed before (6.33 and 7.62
+  cycles), because admission let only the two packets whose gap lookups
+  the gap tracker held through its checks, and a SEND held S1 for its
+  descriptor answer (see :doc:`arch/placement`, "Admission"). Neither row
+  has been run in Verilator since.
+- A SEND whose descriptor is posted but not yet read into the receive cache
+  is refused with RNR, as the specification allows. After a translation
+  walk admission catches up at one packet every four cycles, faster than
+  the six the read-ahead is sized for. At the old largest credit of 32,
+  ``top_rx_small_send`` refused 31 SENDs this way after the first walk (a
+  trace in the team simulator, before the credit was raised), and the row
+  now runs at a credit of 64. A lookup that waits for a posted descriptor
+  instead of answering a miss would remove the case. It is not built.
+- Admission hints the second page after each written access, remembering
+  only the last page hinted. Streams that alternate between pages hint on
+  every packet and keep the hint path busy, which parser hints take first.
+  A run of 1 KiB SENDs on 4 KiB pages crosses a page every four packets,
+  about 110 cycles at line rate, so two pages ahead leave less than one
+  walk at 1 us. Neither case is measured by a test.
 - Recovery goodput depends on whether the random loss hits the last
   packet of a connection's last message. Such a loss shows no hole to the
   receiver and is recovered only by the retransmission timeout (16 us in
@@ -102,12 +106,11 @@ Missed targets
   or asks for an ACK earlier than the timeout when a connection's last
   packet goes unacknowledged, and that is a change to the retransmission
   protocol and its model, not made here.
-- One connection at 1 us of host latency gets 23.7 receive descriptors per
-  host round trip, one every 14.06 cycles against one SEND every 6
-  (``wq_fetch_rate``), because ``DESC_CREDIT`` bits 21:16 allow at most 32
-  descriptors read ahead and about 60 are needed. The receive fetch has 16
-  reads of eight descriptors and the host port 32 descriptor beats in
-  flight, enough for 64.
+- One connection at 1 us of host latency gets 57.0 receive descriptors per
+  host round trip, one every 5.84 cycles against one SEND every 6
+  (``wq_fetch_rate``), at the ``DESC_CREDIT`` read-ahead of 64 (bits 22:16,
+  raised from 32). The margin is small, and no top-level test offers SENDs
+  of one connection at 1 us.
 - Work-queue fetch take and retire rates (``wq_fetch_rate``), above.
 - Layout: ``make pnr`` has not routed clean (see below).
 - Coverage (``make coverage``, a CI step) was measured once on the merged

@@ -16,7 +16,9 @@ The unit is split into these files:
 * ``vtr_plc_xpipe``: the translation queue, which translates the first and
   last page of several accesses at once and answers them in order;
 * ``vtr_plc_hint``: look-ahead walks from parser hints;
-* ``vtr_plc_admit``: the admission pipeline and the gap decision;
+* ``vtr_plc_admit_front``: header checks and receive descriptor lookups;
+* ``vtr_plc_admit``: the rest of admission, the next-page hints and the gap
+  decision;
 * ``vtr_plc_txck``: the transmit check;
 * ``vtr_plc_write``: realigned host writes and ingress frees;
 * ``vtr_plc_fence``: the write fence.
@@ -24,16 +26,24 @@ The unit is split into these files:
 Admission
 ---------
 
-A packet enters admission in the same cycle as its gap lookup, so the gap
-tracker works while the checks run. The stages are:
+Admission takes one packet a cycle into S1 and sends its gap lookup as the
+packet leaves S2, so the gap tracker works while the later checks run. The
+stages are:
 
 * S1: the connection's domain and MTU are read. The header is checked
-  against the MTU (``INVALID``), and a SEND looks up its receive descriptor.
-  A READ_RESPONSE that the parser marked as matching no outstanding read
-  (``s_pkt_read_unmatched``) is refused as ``INVALID`` here as well.
-* S2: the region entry is read with the packet key, or with the descriptor's
-  key for a SEND. The start address is the address plus the offset, or the
-  buffer plus the offset for a SEND.
+  against the MTU (``INVALID``), and a SEND sends the lookup of its receive
+  descriptor. A READ_RESPONSE that the parser marked as matching no
+  outstanding read (``s_pkt_read_unmatched``) is refused as ``INVALID``
+  here as well. The packet then waits in a packet queue of four entries,
+  and the descriptor answers in an answer queue of four, in request order.
+  A request is sent only while its answer has a place, so up to four
+  lookups are in flight and S1 never waits for an answer.
+* S2: the head of the packet queue enters once its answer is there (any
+  packet other than a SEND enters at once). The region entry is read with
+  the packet key, or with the descriptor's key for a SEND. The start
+  address is the address plus the offset, or the buffer plus the offset
+  for a SEND. The gap lookup is sent as the packet moves on, and S2 holds
+  the packet while the gap tracker is not ready.
 * S3: key, domain and right are compared, and the end address is formed.
 * S4: bounds are checked and the packet enters the translation queue
   (four entries), which translates its first and last page. A packet that
@@ -45,6 +55,17 @@ tracker works while the checks run. The stages are:
   is known, then taken in the same cycle as the decision, so the gap
   tracker's rule of a decision within two cycles of the handshake always
   holds.
+
+The gap lookup used to leave with the packet at S1. The gap tracker holds
+two lookups, one in its loop and one waiting, so only two packets could be
+anywhere in admission, and the descriptor wait and the region checks of
+those two set the rate. A trace of ``top_rx_small_send`` in the team
+simulator counted S1 busy for 4.0 cycles per SEND, 2.0 of them waiting for
+the descriptor answer, and the gap tracker refused the next lookup for 2.4
+cycles per packet while its verdict waited for the packet to reach S5.
+Admission committed one SEND every 6.38 cycles. With the lookup at S2 the
+verdict is what the decision waits for, and the gap tracker's loop of four
+cycles sets the rate.
 
 The right needed is remote write for a WRITE, local write for a
 READ_RESPONSE and a SEND buffer, and remote read for a READ_REQUEST source.
@@ -119,6 +140,18 @@ slot may already hold a new access.
 Hints from the parser probe the cache and start a walk on a miss. The hint
 path handles one hint at a time and its ready is low while it works, so the
 parser drops hints rather than waiting.
+
+A SEND's buffer is known only once its descriptor answer is back, so no
+parser hint names it, and every new page of a run of SENDs missed. At 1 us
+of host latency a walk holds the translation queue for about 350 cycles,
+which admission cannot win back at four cycles a packet before the next
+page. Admission therefore hints too. A written access that enters the
+translation queue asks for the second page after its last byte, and the
+walker's next-page prefetch brings the page between. A hint is sent once
+per page (the page hinted last is remembered), only in a cycle with no
+parser hint, and dropped when the hint path is busy. In
+``top_rx_small_send_conns`` the admission queue walked 24 times with a
+one-page hint and twice with the two-page hint.
 
 Transmit check
 --------------
@@ -298,7 +331,9 @@ Rules for verification
 * Transmit checks are answered in request order.
 
 The bench (``vtr_placement_tb``) runs placement with the gap tracker, the
-host port and the AXI4 memory model, against a model of regions, page
+host port and the AXI4 memory model, and a stand-in for the receive
+descriptor lookup that takes a lookup every cycle and answers in order
+after ``rdesc_latency`` cycles (2 unless the plusarg is given), against a model of regions, page
 tables, the gap window with its missing ranges and admission written from
 the specification. A refused or dropped packet is sent again, repaired when
 needed, so the expected PSN keeps moving as it would with a real sender. A
@@ -328,13 +363,15 @@ barred drops, and three packets placed (2 among them, because it lies below
 the mark). The resends, again back to back, must clear the mark with packet
 3 and place the rest with none barred.
 
-Every run ends with three phases: 200 transmit checks of cached pages
+Every run ends with four phases: 200 transmit checks of cached pages
 offered back to back with every answer taken at once (measured), 100 checks
 with misses, faults and host errors back to back under answer backpressure,
-and 200 64-byte WRITEs of one connection to cached pages with placed events
-always taken (measured). Both simulators give the same figures.
+200 64-byte WRITEs of one connection to cached pages with placed events
+always taken (measured), and 200 one-packet 64-byte SENDs of that
+connection into posted descriptors on the same pages (measured). The
+figures are from the team simulator.
 
-With the ``txck_miss`` plusarg (``placement_txck_miss``) a fourth phase
+With the ``txck_miss`` plusarg (``placement_txck_miss``) a fifth phase
 registers a region of 1,024 pages of 4 KiB and offers 400 checks back to
 back, each on an even page of its own, with answers always taken and the
 memory at 333 cycles of latency with no jitter. Every check misses, because
@@ -361,15 +398,24 @@ every 42.77 cycles.
      - ``make test T=placement_txck_miss``
    * - 64-byte WRITEs of one connection
      - one every 6 cycles
-     - one every 4.01 cycles
+     - one every 4.03 cycles
      - ``make test T=placement_traffic``
+   * - 64-byte SENDs of one connection, descriptor answers 2 cycles after
+       the request
+     - one every 6 cycles
+     - one every 4.04 cycles
+     - ``make test T=placement_traffic``
+   * - The same, answers 6 cycles after the request
+     - one every 6 cycles
+     - one every 4.06 cycles
+     - ``make test T=placement_send_rate``
 
-The admission figure is the gap tracker's own limit, four cycles a lookup
-when every decision comes in the cycle of its verdict. A packet can be
-decided six cycles after its lookup (three stages, the queue's lookup issued
-as the packet enters, the answer used in the cycle it arrives, and the S5
-register), and the gap tracker holds two lookups, so that limit is reached.
-The translation queue itself takes a packet a cycle.
+The admission figures are the gap tracker's own limit, four cycles a lookup
+when every decision comes in the cycle of its verdict. A packet reaches S5
+four cycles after its gap lookup (S3, the translation queue's lookup and
+answer, and the S5 register), before its verdict, so that limit is reached
+for SENDs as for WRITEs. The translation queue itself takes a packet a
+cycle.
 
 Not built
 ---------

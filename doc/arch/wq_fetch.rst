@@ -48,7 +48,7 @@ Send descriptors held by a connection are ``fetch - done``, bounded by
 ``DESC_CREDIT`` bits 6:0. On the receive ring the receive side also keeps a
 look index, the receive sequence after the newest descriptor that a lookup
 has hit, which only moves forward. Receive descriptors read ahead are
-``fetch - look``, bounded by bits 21:16, so a descriptor stops counting
+``fetch - look``, bounded by bits 22:16, so a descriptor stops counting
 once admission has found it and not only when it is consumed. The credit
 is read when a fetch is issued, so a lower credit applies from the next
 fetch.
@@ -359,7 +359,7 @@ Receive consume
 
 Receive side
   The receive side takes one cache operation a cycle from four clients.
-  Admission lookups (one in flight at a time), consumes and the engine's
+  Admission lookups (up to four in flight), consumes and the engine's
   requests (walk the ring, clear the done and look indices on create) take
   turns, and the receive fetch's descriptors (insert, or complete at once
   with ``FLUSHED``) take the cycles they leave. The cache
@@ -373,9 +373,16 @@ Receive side
   A lookup that hits writes the look index when its sequence plus one is
   ahead of it. The old value is read at the lookup's take from a second
   copy of the look index RAM, and the receive fetch reads the first copy
-  beside its ring state. Only one lookup is in flight, so the read at a take
-  always sees the write of the lookup before it. A create clears the look
-  index with the done index.
+  beside its ring state. Lookups are taken back to back, so the read at a
+  take misses the writes of the two cycles before the result. The last two
+  writes (connection and value) are kept, and at the result the newer one
+  of the same connection replaces what was read. A create clears the look
+  index with the done index, and its write is forwarded the same way.
+
+  A lookup is taken only while the lookups in the cache and the answers
+  not yet taken number fewer than four, so every result finds a place in
+  the four-entry answer queue. An answer leaves one cycle after the cache
+  result.
 
   A result that completes a descriptor pushes its CQE into the receive
   side's own CQE queue (four entries) and writes the done index in the same
@@ -563,8 +570,8 @@ holds while valid waits for ready.
      - clock, synchronous reset, sweep finished
    * - ``cfg_send_credit``, ``cfg_recv_credit``
      - in
-     - 7, 6
-     - ``DESC_CREDIT`` bits 6:0 and 21:16
+     - 7, 7
+     - ``DESC_CREDIT`` bits 6:0 and 22:16
    * - ``s_cmd_*``
      - in
      - op 2, conn W, gen 8, sq_base 64, sq_log 4, rq_base 64, rq_log 4,
@@ -699,7 +706,7 @@ Rules for verifiers
 - A descriptor read names only posted descriptors, at most 256 bytes, inside
   one ring lap and one 4 KiB page. Send reads keep ``fetch - done`` within
   ``DESC_CREDIT`` bits 6:0 and receive reads keep ``fetch - look`` within
-  bits 21:16, except in error.
+  bits 22:16, except in error.
 - A cookie is not reused before the last beat of its read.
 - A take returns the items of a connection in the order given above, and
   every lookup of a bound sequence returns the same item, ``first_psn`` and
@@ -863,16 +870,21 @@ T=wq_fetch_rate`` are the same in both simulators.
      - 1.00
      - 1
    * - Receive descriptor, one connection at 1 us
-     - 14.06
+     - 5.84
+     - 6
+   * - Receive lookup, back to back
+     - 1.01
      - 6
 
-The last two rows come from one more connection with 600 posted receive
-descriptors and 333 cycles of host latency. Its ring is first read up to
-the credit (32) with nothing else offered, and every insert of that phase
-was taken in the cycle it was offered. Lookups then repeat until they hit,
-and each hit is consumed beside them. The connection got 23.7 descriptors
-per host round trip with at most 11 reads in flight, because the credit
-bounds the descriptors read ahead to 32 and about 60 would be needed.
+The receive descriptor rows come from one more connection with 600 posted
+receive descriptors and 333 cycles of host latency. Its ring is first read
+up to the credit (64) with nothing else offered, and every insert of that
+phase was taken in the cycle it was offered. Lookups then repeat until
+they hit, and each hit is consumed beside them. The connection got 57.0
+descriptors per host round trip with at most 11 reads in flight. At the
+old largest credit of 32 it got 23.7, one every 14.06 cycles. The last
+row offers 200 lookups of that connection back to back with every answer
+taken at once. The figures are from the team simulator.
 
 Every test runs on fixed seeds in Verilator and in the simulator, with the
 bound checkers (``vtr_wq_fetch_chk`` and ``vtr_wq_recv_chk``) and the
@@ -1114,10 +1126,12 @@ Not built
   descriptor every 17.0 cycles and passed every unit test, but it was built
   before the sweep and made ``top_read_flood`` end with the last READ of
   every connection incomplete, so it was not kept.
-- The receive credit (``DESC_CREDIT`` bits 21:16, at most 32) bounds one
-  connection to 32 descriptors per host round trip. One SEND every six
-  cycles on one connection at 1 us of host latency needs about 60, so that
-  case is met only at a nearer host (see ``wq_fetch_rate`` above).
+- The receive credit (``DESC_CREDIT`` bits 22:16, at most 64) bounds one
+  connection to 64 descriptors per host round trip, which meets one SEND
+  every six cycles at 1 us of host latency with little margin (57.0
+  descriptors per round trip in ``wq_fetch_rate``). Admission catching up
+  after a stall takes one SEND every four cycles, faster than that, and a
+  SEND whose posted descriptor is not cached yet is refused with RNR.
 - The receive fetch inserts the reads in issue order across all
   connections, so a read that comes back late holds the inserts of the
   reads issued after it, on any connection.
