@@ -30,5 +30,11 @@ bind vtr_placement vtr_placement_chk u_vtr_placement_chk (
     .m_txck_ready    (m_txck_ready),
     .m_txck_ok       (m_txck_ok),
     .pend_free       (pend_free),
-    .pend_reserve    (pend_reserve)
+    .pend_reserve    (pend_reserve),
+    .m_rdesc_valid   (m_rdesc_valid),
+    .m_rdesc_ready   (m_rdesc_ready),
+    .s_rdesc_valid   (s_rdesc_valid),
+    .s_rdesc_ready   (s_rdesc_ready),
+    .m_lookup_valid  (m_lookup_valid),
+    .m_lookup_ready  (m_lookup_ready)
 );

@@ -30,8 +30,39 @@ module vtr_placement_chk (
     input logic m_txck_ready,
     input logic m_txck_ok,
     input logic pend_free,
-    input logic pend_reserve
+    input logic pend_reserve,
+    input logic m_rdesc_valid,
+    input logic m_rdesc_ready,
+    input logic s_rdesc_valid,
+    input logic s_rdesc_ready,
+    input logic m_lookup_valid,
+    input logic m_lookup_ready
 );
+
+  // RECEIVE DESCRIPTOR LOOKUPS
+  // Admission sends a lookup only while its answer has a place, so every
+  // answer is taken in the cycle it is offered.
+  int rdesc_open;
+
+  always_ff @(posedge clk) begin
+    if (rst) rdesc_open <= 0;
+    else
+      rdesc_open <= rdesc_open + ((m_rdesc_valid && m_rdesc_ready) ? 1 : 0) -
+          ((s_rdesc_valid && s_rdesc_ready) ? 1 : 0);
+  end
+
+  a_rdesc_answer_taken :
+  assert property (@(posedge clk) disable iff (rst) !rst && s_rdesc_valid |-> s_rdesc_ready)
+  else $error("receive descriptor answer refused");
+
+  a_rdesc_open :
+  assert property (@(posedge clk) disable iff (rst) !rst |-> rdesc_open >= 0 && rdesc_open <= 4)
+  else $error("receive descriptor lookups open out of range");
+
+  a_lookup_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      !rst && m_lookup_valid && !m_lookup_ready |=> m_lookup_valid)
+  else $error("gap lookup withdrawn before it was taken");
 
   // DECISION RULE
   a_decide_with_verdict :

@@ -63,12 +63,12 @@ or teardown.
 
 These rows fail on the design and are listed in `dv/known_failing.tsv`:
 pacing of 1,024 connections at 90% of the line rate (releases up to 114
-cycles late against 16), 64-byte SENDs at one every 6 cycles on one and on
-eight connections (every SEND is now admitted, but the receive path runs at
-6.33 and 7.62 cycles), recovery after a lost tail packet, which only the
+cycles late against 16), recovery after a lost tail packet, which only the
 retransmission timeout recovers (`top_recovery_tail`, 94.7% of lossless),
 and the work-queue fetch's take
-rate (one descriptor every 21.0 cycles against one a cycle). The send side
+rate (one descriptor every 21.0 cycles against one a cycle). The 64-byte
+SEND rows pass in the team simulator and are listed for Verilator, where
+they have not been run since admission changed. The send side
 of the work-queue fetch still takes and retires in one engine, one request
 at a time, and its take and retire pipelines are planned and reviewed
 (`doc/arch/wq_fetch.rst`) but not built. The congestion control unit is laid
@@ -82,11 +82,11 @@ failing test, missed target and missing piece.
 |---|---|---|
 | AXI4-Lite registers, command mailbox, doorbells, counters | `vtr_csr` | `make test T=csr_` |
 | 4,096 contexts, 64-line cache, locked read-modify-write with forwarding, a configuration snapshot pipeline of its own | `vtr_ctx_store` | `make test T=ctx_store_` |
-| Send and receive rings, prefetch with credit, several receive reads in flight inserted in ring order, descriptor store, pipelined message map with a streamed retire, receive cache | `vtr_wq_fetch` | `make test T=wq_fetch_` |
+| Send and receive rings, prefetch with credit, several receive reads in flight inserted in ring order, descriptor store, pipelined message map with a streamed retire, receive cache with lookups back to back | `vtr_wq_fetch` | `make test T=wq_fetch_` |
 | Fine and coarse pacing wheels, reciprocal unit, peak/average/burst, CC cap | `vtr_pacer` | `make test T=pacer_` |
 | Release queue, segmentation, staged payload reads, headers, CRC-32, IPv6 UDP checksum, ACK frames, per-connection stop table | `vtr_tx_builder` | `make test T=tx_builder_` |
 | Ingress buffer, IPv4/IPv6/UDP checks, CRC check, connection hash | `vtr_rx_parser` | `make test T=rx_parser_` |
-| Regions, translation cache, page walker, admission, realigned writes, write fence | `vtr_placement` | `make test T=placement_` |
+| Regions, translation cache, page walker, admission with overlapped descriptor lookups, next-page hints, realigned writes, write fence | `vtr_placement` | `make test T=placement_` |
 | Expected PSN, missing ranges from a banked pool, window and duplicate verdicts | `vtr_gap_tracker` | `make test T=gap_tracker_` |
 | Responder update, ACK requests, cumulative and SACK processing, retirement, NAKs | `vtr_ack_engine` | `make test T=ack_engine_` |
 | Two-level retransmission wheel, backoff, retry limit | `vtr_rto_timer` | `make test T=rto_timer_` |
@@ -106,7 +106,8 @@ failing test, missed target and missing piece.
 | Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
 | Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 156.4 Gb/s A to B and 156.5 Gb/s B to A at once (before the latest merges) | `make test T=top_throughput SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, WRITEs | 6.00 cycles per packet end to end, the offered rate | `make test T='top_rx_small$' SIM=sim` |
-| Receive: one 64-byte-payload packet every 6 cycles, SENDs | every SEND admitted with no RNR; one connection: port at 6.00 cycles but receive CQEs one every 6.33; eight connections at 1 us: port at 7.62 cycles (missed, known issue) | `make test T=top_rx_small_send SIM=sim` |
+| Receive: one 64-byte-payload packet every 6 cycles, SENDs, one connection at 100 cycles of host latency | port at 6.00 cycles, receive CQEs one every 5.94, no RNR | `make test T='top_rx_small_send$' SIM=sim` |
+| Receive: the same over eight connections at 1 us | port at 6.00 cycles, receive CQEs one every 5.83, no RNR | `make test T=top_rx_small_send_conns SIM=sim` |
 | Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 98.7% (before the latest merges) | `make test T=top_recovery_throughput SIM=sim` |
 | Recovery on 8 pairs at 1 KiB MTU | 100.1% on the committed seed (99.4% in Verilator); seed 2 reached 94.8% on the retire stream before the latest merges, where a loss hit a connection's last packet (known issue) | `make test T='^top_recovery$'` |
 | Recovery after one lost tail packet | 94.7% of lossless (93.4% in Verilator), the timeout's cost (known issue) | `make test T=top_recovery_tail` |
@@ -115,8 +116,9 @@ failing test, missed target and missing piece.
 | Builder ACK frames, 32 requests on 32 connections, against one every 6 cycles | one every 5.00 cycles | `make test T=tx_builder_ack_rate` |
 | ACK frames at `ACK_COALESCE` 1, 64-byte WRITEs one every 6 cycles over eight connections | all 2,000 frames, one every 5.97 cycles, port at 6.00 | `make test T=top_ack_rate_conns SIM=sim` |
 | Context store, both pipelines loaded | 1.53 requests a cycle, 0.88 of them configuration snapshots | `make test T=ctx_store_config` |
-| Work-queue fetch: one take and one retired message a cycle, one receive consume every 6 cycles | take 21.0 cycles (missed, known issue), retire 2.51 cycles (missed), consume 1.06 cycles | `make test T=wq_fetch_rate` |
-| Work-queue fetch receive refill, one connection at 1 us host latency | 23.7 descriptors a round trip, one every 14.06 cycles against one SEND every 6 (known issue, the receive credit allows 32 read ahead) | `make test T=wq_fetch_rate` |
+| Work-queue fetch: one take and one retired message a cycle, one receive consume and one receive lookup every 6 cycles | take 21.0 cycles (missed, known issue), retire 2.51 cycles (missed), consume 1.06 cycles, lookups back to back 1.01 cycles | `make test T=wq_fetch_rate SIM=sim` |
+| Work-queue fetch receive refill, one connection at 1 us host latency, read-ahead of 64 | 57.0 descriptors a round trip, one every 5.84 cycles against one SEND every 6 | `make test T=wq_fetch_rate SIM=sim` |
+| Placement admission, 64-byte SENDs of one connection, against one every 6 cycles | one every 4.04 cycles (4.06 with descriptor answers 6 cycles after the request) | `make test T='placement_(traffic\|send_rate)' SIM=sim` |
 | Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
