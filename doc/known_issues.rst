@@ -157,6 +157,12 @@ Units
   time. The take and retire pipelines of the design note's plan, the send
   list per connection, the split of ``vtr_wq_fetch.v`` and the move of the
   4 x ``CONN_COUNT`` doorbell and wake-up flags into a RAM are not built.
+- Placement's admission front (descriptor lookups overlapped, the gap
+  lookup moved from S1 to S2), its next-page hints and the receive cache's
+  back-to-back lookups with look index forwarding change the architecture
+  and have not had a design review. No formal proof or Murphi model covers
+  the look index forwarding. It is checked only by the unit and top-level
+  tests, in which lookups of one connection meet in consecutive cycles.
 - A full set in the message map or receive cache parks the ring until an
   entry is freed, so reads are bounded by freed entries, but the wait has
   no bound in time, and a take into a full message set is retried by the
