@@ -1052,6 +1052,18 @@ module vtr_placement_tb;
     end
   end
 
+  function automatic bit landed_since(packet_t p, longint since);
+    longint unsigned va;
+    int index;
+    if (p.opcode == `VTR_OPC_READ_REQ || p.len == 0 || p.host_error) return 1;
+    va = p.vaddr + p.offset;
+    index = p.key[9:0];
+    for (int i = 0; i < p.len; i++)
+    if (!byte_landed.exists(translate(index, va + i)) || byte_landed[translate(index, va + i)] < since)
+      return 0;
+    return 1;
+  endfunction
+
   function automatic void check_landed(packet_t p, longint since);
     longint unsigned va;
     int index;
@@ -1444,7 +1456,9 @@ module vtr_placement_tb;
       end
       txck_valid  <= 1'b1;
       txck_conn   <= CONN_W'(conn);
-      txck_key    <= rng.percent(5) ? regions[region].key ^ 32'h400 : regions[region].key;
+      // A fill run must fill every page, so only random checks take a bad key.
+      txck_key    <= (rng.percent(5) && only_region < 0) ? regions[region].key ^ 32'h400 :
+          regions[region].key;
       txck_vaddr  <= va;
       txck_len    <= 13'(len);
       txck_remote <= remote;
@@ -1924,10 +1938,19 @@ module vtr_placement_tb;
         do @(negedge clk); while (!cmd_fired);
         cmd_valid <= 1'b0;
         regions[region].valid = 0;
+        $display("deregister taken at cycle %0d", cycle);
         while (!cmd_done) @(negedge clk);
+        // Every write of the region has its B response by now. Its placed
+        // event may still wait for the bench's ready.
         foreach (committed[i])
-        if (committed[i].opcode != `VTR_OPC_SEND && committed[i].key == regions[region].key)
-          fail("deregister completed before a write of the region was placed");
+        if (committed[i].opcode != `VTR_OPC_SEND && committed[i].key == regions[region].key &&
+            !landed_since(committed[i], commit_cycle[i]))
+          fail($sformatf(
+               "deregister completed before a write of the region landed (conn %0d psn %0h, committed at cycle %0d)",
+               committed[i].conn,
+               committed[i].psn,
+               commit_cycle[i]
+               ));
         $display("deregister completed at cycle %0d", cycle);
       end
       traffic(packets / 2);

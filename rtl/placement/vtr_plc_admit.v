@@ -726,7 +726,10 @@ module vtr_plc_admit #(
   assign verdict_accept = (s_verdict_code == `VTR_VERDICT_ACCEPT);
   assign verdict_duplicate = (s_verdict_code == `VTR_VERDICT_DUPLICATE);
   assign s5_refused = (s5_syndrome_reg != `VTR_SYN_OK);
-  assign s5_dereg_hit = dereg_active && s5_write_reg && (s5_region_reg == dereg_region);
+  // A packet whose walk failed on the host is refused too, because it would
+  // otherwise take a fence entry that the deregister's drain does not count.
+  assign s5_dereg_hit = dereg_active && (s5_write_reg || s5_host_error_reg) &&
+      (s5_region_reg == dereg_region);
 
   // The PSN is the expected one exactly when the commit moves the expected
   // PSN past it, which shows as the new expected PSN lying above the PSN.

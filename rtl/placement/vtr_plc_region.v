@@ -111,8 +111,16 @@ module vtr_plc_region #(
   reg                        end_carry_reg;
   wire                       cmd_fire;
 
+  wire dereg_start;
+
   assign s_cmd_ready = init_done_reg && (state_reg == ST_IDLE);
   assign cmd_fire = s_cmd_valid && s_cmd_ready;
+
+  // The block takes effect in the cycle of the deregister handshake, not
+  // three cycles later at the table write, because a packet that read the
+  // region before the write could otherwise commit after the command.
+  assign dereg_start = cmd_fire && (s_cmd_op == `VTR_PLC_CMD_DEREGISTER) &&
+      valid_reg[s_cmd_region];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -128,6 +136,9 @@ module vtr_plc_region #(
         ST_IDLE: begin
           if (cmd_fire) begin
             state_reg <= ST_END_LOW;
+          end
+          if (dereg_start) begin
+            dereg_active_reg <= 1'b1;
           end
         end
         ST_END_LOW: begin
@@ -223,8 +234,8 @@ module vtr_plc_region #(
 
   assign m_cmd_done_valid = done_reg;
   assign m_cmd_status     = status_reg;
-  assign dereg_active     = dereg_active_reg;
-  assign dereg_region     = region_reg;
+  assign dereg_active     = dereg_active_reg || dereg_start;
+  assign dereg_region     = dereg_start ? s_cmd_region : region_reg;
   assign tlb_flush        = flush_reg;
 
   // TABLE WRITES
