@@ -1324,6 +1324,8 @@ module vtr_placement_tb;
   endtask
 
   bit [23:0] next_psn[CONNS_USED];
+  int stale_made = 0;
+  int packets_made = 0;
   bit [15:0] next_seq[CONNS_USED];
 
   // A message of random kind and size, cut into packets; some packets are
@@ -1386,7 +1388,11 @@ module vtr_placement_tb;
       p.flags[`VTR_FLAG_LAST] = (offset + p.len == length);
       if (rng.percent(2)) p.offset += 4;
       p.unmatched = (p.opcode == `VTR_OPC_READ_RESP) && rng.percent(4);
-      p.stale = rng.percent(2);
+      // The twentieth packet is stale if none was before, so every run
+      // meets a lookup of another generation.
+      p.stale = rng.percent(2) || (stale_made == 0 && packets_made >= 20);
+      if (p.stale) stale_made++;
+      packets_made++;
       p.data = new[p.len];
       foreach (p.data[i]) p.data[i] = 8'(1 + rng.below(255));
       p.psn = next_psn[conn]++;
