@@ -163,6 +163,17 @@ Units
   and have not had a design review. No formal proof or Murphi model covers
   the look index forwarding. It is checked only by the unit and top-level
   tests, in which lookups of one connection meet in consecutive cycles.
+- The admission hints changed the timing of the placement bench and brought
+  out four faults, each now fixed with its seed as a row: the deregister
+  block rose three cycles after the handshake (``placement_dereg``,
+  Verilator seed 1), a fill run before the transmit rate phase could draw a
+  bad key and leave a page uncached (``placement_dereg`` seeds 15 and 30,
+  ``placement_reset`` seed 6), the deregister check asked for placed events
+  where the specification asks for B responses (``placement_dereg`` seed
+  16), and a run could send no packet of a stale generation
+  (``placement_refusal`` seed 5). A packet whose walk failed on the host is
+  now also refused under the block, found by reading while tracing seed 16
+  and not seen to fail.
 - A full set in the message map or receive cache parks the ring until an
   entry is freed, so reads are bounded by freed entries, but the wait has
   no bound in time, and a take into a full message set is retried by the

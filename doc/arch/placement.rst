@@ -212,10 +212,14 @@ such a walk with ``ok`` low and ``error`` high.
 Deregister
 ----------
 
-Deregister writes an invalid entry into every copy of the region table, then
-raises a block on the region. From then on a packet of the region is refused
-at its decision (``ACCESS``) and a walk for it is answered at once as a
-fault. The cache is then swept: each of the 64 sets is read once and the
+Deregister raises a block on the region in the cycle of its handshake and
+writes an invalid entry into every copy of the region table three cycles
+later. From the handshake on, a packet of the region that would write, or
+whose walk failed on the host, is refused at its decision (``ACCESS``), and a
+walk for it is answered at once as a fault. The block used to rise after the
+table write, and a packet that had read the region before the write could
+commit after the command was taken. With the SEND page hints the placement
+bench met that case (``placement_dereg`` in Verilator, seed 1). The cache is then swept: each of the 64 sets is read once and the
 ways tagged with the region are cleared, so other regions keep their
 entries. Lookups wait during the sweep (66 cycles), and a fill that meets the
 sweep in its set may be lost, which only costs a later walk. Walks of the
@@ -342,11 +346,14 @@ Landing is checked per byte from the placement write channel, stamped at the
 burst's B response. The ``dereg`` and ``reset`` plusargs select deregister
 and reset under traffic. The deregister run first fills the cache with the
 region's pages and afterwards registers the region again over new frames, so
-a translation that outlived the deregister would misplace data. One line of
+a translation that outlived the deregister would misplace data. When the
+command completes, every write of the region that was committed must have
+landed, while its placed event may still wait for the bench. One line of
 region 0's page table answers walks with SLVERR, and transmit checks of
 region 0 must read it as a host error. About one packet in fifty is looked
-up with another generation, and its drop must be counted as ``NOT_READY``
-while every other drop is not. The model keeps each connection's refusal
+up with another generation (the twentieth packet is, if none before it
+was), and its drop must be counted as ``NOT_READY`` while every other drop
+is not. The model keeps each connection's refusal
 mark, checks the barred flag and the mark of every decision, and expects a
 barred packet to be dropped as ``ACCESS`` with no NAK.
 
