@@ -290,8 +290,8 @@ Units
   configuration write closes the configuration pipeline for one cycle.
 - At one ACK frame per 64-byte packet over 8 connections
   (``top_ack_rate_conns``) the ACK frame path sends all 2,000 frames, one
-  every 5.97 cycles, against one packet every 6.00 cycles, so the margin is
-  small. A trace with monitors on the context store showed what happens when
+  every 5.89 cycles (5.97 before the admission front), against one packet
+  every 6.00 cycles, so the margin is small. A trace with monitors on the context store showed what happens when
   the path falls behind, as it did with a lock loop of five cycles (one
   frame every 6.49 cycles). Its lock of a connection's responder record then
   meets the receive side's lock of the next packet of the same connection,
