@@ -798,8 +798,7 @@ After the admission front and its page hints, we ran seeds 1 to 30 of
 their seeds are rows. The sweep ran ``placement_send_rate`` with 100 random packets, where
 seeds 1, 4, 9, 14 and 18 missed the bench's own coverage checks (a full
 pending table, a walk host error), so the row now has 400, as
-``placement_traffic`` has, whose 20 seeds all passed. The sweep was not
-repeated on the last state of the bench.
+``placement_traffic`` has, and seeds 1 to 20 of it then passed.
 
 Mutants
 -------
