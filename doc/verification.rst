@@ -798,7 +798,10 @@ After the admission front and its page hints, we ran seeds 1 to 30 of
 their seeds are rows. The sweep ran ``placement_send_rate`` with 100 random packets, where
 seeds 1, 4, 9, 14 and 18 missed the bench's own coverage checks (a full
 pending table, a walk host error), so the row now has 400, as
-``placement_traffic`` has, and seeds 1 to 20 of it then passed.
+``placement_traffic`` has, and seeds 1 to 20 of it then passed. With the receive
+lookups back to back, seeds 1 to 10 of every work-queue fetch row passed in
+the team simulator, but ``wq_fetch_rate``, which failed on each seed only
+for its take and retire rates, as listed.
 
 Mutants
 -------
