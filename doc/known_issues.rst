@@ -43,28 +43,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   stream, which sent at most 56 data frames in any 1,000 cycles. The same
   test at 64 connections (``top_pacing_64``) passes, with every release
   within 7 cycles.
-- ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, offered one
-  every 6 cycles, 100 cycles of host latency): every SEND is admitted, with
-  no RNR, and the port takes one frame every 6.00 cycles, but the receive
-  CQEs come one every 6.33 cycles, about 600 cycles behind at the end, and
-  the test allows 64. A trace in the team simulator counted packets placed,
-  receive descriptors consumed and CQEs written, and the three stayed
-  within two of each other all through the run, while placement fell
-  behind the port by about 130 packets, which the ingress buffer held. So
-  the CQEs follow placement, which commits one SEND every 6.33 cycles.
-  Lookups never waited and their answers were taken at once. The stage
-  that sets the 6.33 cycles has not been traced (see
-  ``top_rx_small_send_conns``).
-- ``top_rx_small_send_conns`` (the same SENDs over 8 connections in turn,
-  1 us host latency): every SEND is admitted and every receive CQE is
-  written, with no drop, but the port takes one frame every 7.62 cycles and
-  the CQEs come one every 8.08. Receive descriptor lookups never waited and
-  their answers were taken at once. The gap tracker's verdict waited in
-  8,505 cycles of the run (4,777 on one connection), in every one of them
-  because placement's admission had no packet in its deciding stage, and
-  admission's lookup stage was busy 4.0 cycles per packet. The limit is
-  therefore ahead of admission's later stages and outside the work-queue
-  fetch, and it has not been traced further.
 - ``top_read_slot_deadlock`` (built with two responder slots at each end,
   team simulator only, because another parameter corner in Verilator would
   add a build of the whole bench to CI): both ends post three READs at once.
@@ -78,9 +56,14 @@ runs in both (see :doc:`verification`, "Builds and runs").
   counterexample of the READ slot model. The specification now frees a slot
   when one frame selectively acknowledges every packet of its response, and
   the design does not yet (see Units).
+- ``top_rx_small_send`` and ``top_rx_small_send_conns`` pass in the team
+  simulator (see Missed targets) but have not been run in Verilator on the
+  current admission, so they stay listed for Verilator alone.
 - ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
   cycles and retires one message every 2.51, against 1 and 1 (see Units).
-  It consumes one receive descriptor every 1.06 cycles, against 6.
+  It consumes one receive descriptor every 1.06 cycles and answers one
+  receive lookup every 1.01, against 6, and refills one connection at 1 us
+  with one receive descriptor every 5.84 cycles, against 6.
 
 Missed targets
 --------------
@@ -93,14 +76,29 @@ Missed targets
   cycles late. The test's figure for one release a cycle is 9 cycles, so a
   fine wheel that walks one entry a cycle, or reads its slots further
   ahead, should meet it. Neither has been built.
-- Receive rate for 64-byte SENDs: no SEND is dropped any more, and one
-  connection at 100 cycles of host latency takes one every 6.00 cycles, but
-  its receive CQEs come one every 6.33 (``top_rx_small_send``), and 8
-  connections at 1 us take one every 7.62 cycles (``top_rx_small_send_conns``),
-  against 6. 64-byte WRITEs on one connection meet it (``top_rx_small``, 6.00
-  cycles), and so do mixed WRITE, READ_REQUEST and SEND packets on one
-  connection at one SEND every 24 cycles (``top_rx_mixed``), with RNR
-  retries allowed by the specification.
+- Receive rate for 64-byte SENDs: met in the team simulator. One connection
+  at 100 cycles of host latency takes one SEND every 6.00 cycles and
+  writes a receive CQE every 5.94 (``top_rx_small_send``), and 8
+  connections at 1 us take one every 6.00 and write a CQE every 5.83
+  (``top_rx_small_send_conns``). Both failed before (6.33 and 7.62
+  cycles), because admission let only the two packets whose gap lookups
+  the gap tracker held through its checks, and a SEND held S1 for its
+  descriptor answer (see :doc:`arch/placement`, "Admission"). Neither row
+  has been run in Verilator since.
+- A SEND whose descriptor is posted but not yet read into the receive cache
+  is refused with RNR, as the specification allows. After a translation
+  walk admission catches up at one packet every four cycles, faster than
+  the six the read-ahead is sized for. At the old largest credit of 32,
+  ``top_rx_small_send`` refused 31 SENDs this way after the first walk (a
+  trace in the team simulator, before the credit was raised), and the row
+  now runs at a credit of 64. A lookup that waits for a posted descriptor
+  instead of answering a miss would remove the case. It is not built.
+- Admission hints the second page after each written access, remembering
+  only the last page hinted. Streams that alternate between pages hint on
+  every packet and keep the hint path busy, which parser hints take first.
+  A run of 1 KiB SENDs on 4 KiB pages crosses a page every four packets,
+  about 110 cycles at line rate, so two pages ahead leave less than one
+  walk at 1 us. Neither case is measured by a test.
 - Recovery after a lost last packet of a connection's traffic, which shows
   no hole to the receiver, now takes the tail-loss probe, a quarter of the
   RTO (4 us in ``top_recovery``), instead of the whole RTO.
@@ -110,12 +108,11 @@ Missed targets
   Verilator since the probe. The probe also fires where nothing was lost: at
   end 0 the lossless runs of seeds 5 and 6 resent 94 and 66 of their 4,096
   packets (see Units).
-- One connection at 1 us of host latency gets 23.7 receive descriptors per
-  host round trip, one every 14.06 cycles against one SEND every 6
-  (``wq_fetch_rate``), because ``DESC_CREDIT`` bits 21:16 allow at most 32
-  descriptors read ahead and about 60 are needed. The receive fetch has 16
-  reads of eight descriptors and the host port 32 descriptor beats in
-  flight, enough for 64.
+- One connection at 1 us of host latency gets 57.0 receive descriptors per
+  host round trip, one every 5.84 cycles against one SEND every 6
+  (``wq_fetch_rate``), at the ``DESC_CREDIT`` read-ahead of 64 (bits 22:16,
+  raised from 32). The margin is small, and no top-level test offers SENDs
+  of one connection at 1 us.
 - Work-queue fetch take and retire rates (``wq_fetch_rate``), above.
 - Layout: ``make pnr`` has not routed clean (see below).
 - Coverage (``make coverage``, a CI step) was measured once on the merged
@@ -180,6 +177,28 @@ Units
   two index RAMs and connection queue (4,096 rows each) still carry 12,288
   flops at full size, as they did before the flags moved. Synthesis of the
   capture alone counts 13,321 registers, 24,681 before.
+- Placement's admission front (descriptor lookups overlapped, the gap
+  lookup moved from S1 to S2), its next-page hints and the receive cache's
+  back-to-back lookups with look index forwarding change the architecture
+  and have not had a design review. No formal proof or Murphi model covers
+  the look index forwarding. It is checked only by the unit and top-level
+  tests, in which lookups of one connection meet in consecutive cycles.
+- ``vtr_plc_admit.v`` holds about 685 lines of logic after its ports (939
+  lines in all), past the rule of about 600, although the header checks and
+  descriptor lookups moved into ``vtr_plc_admit_front.v``. The S5 decision
+  with its output registers, or the write plan and the page hints, would
+  make a module of their own. That split is not made.
+- The admission hints changed the timing of the placement bench and brought
+  out four faults, each now fixed with its seed as a row: the deregister
+  block rose three cycles after the handshake (``placement_dereg``,
+  Verilator seed 1), a fill run before the transmit rate phase could draw a
+  bad key and leave a page uncached (``placement_dereg`` seeds 15 and 30,
+  ``placement_reset`` seed 6), the deregister check asked for placed events
+  where the specification asks for B responses (``placement_dereg`` seed
+  16), and a run could send no packet of a stale generation
+  (``placement_refusal`` seed 5). A packet whose walk failed on the host is
+  now also refused under the block, found by reading while tracing seed 16
+  and not seen to fail.
 - A full set in the message map parks the send ring until an
   entry is freed, so reads are bounded by freed entries, but the wait has
   no bound in time, and a take into a full message set is retried by the
@@ -316,8 +335,8 @@ Units
   configuration write closes the configuration pipeline for one cycle.
 - At one ACK frame per 64-byte packet over 8 connections
   (``top_ack_rate_conns``) the ACK frame path sends all 2,000 frames, one
-  every 5.97 cycles, against one packet every 6.00 cycles, so the margin is
-  small. A trace with monitors on the context store showed what happens when
+  every 5.89 cycles (5.97 before the admission front), against one packet
+  every 6.00 cycles, so the margin is small. A trace with monitors on the context store showed what happens when
   the path falls behind, as it did with a lock loop of five cycles (one
   frame every 6.49 cycles). Its lock of a connection's responder record then
   meets the receive side's lock of the next packet of the same connection,

@@ -127,6 +127,7 @@ module vtr_placement_tb;
   logic lookup_valid, lookup_ready;
   logic [CONN_W-1:0] lookup_conn;
   logic [23:0] lookup_psn;
+  logic [7:0] lookup_gen;
   logic verdict_valid, verdict_ready;
   logic [ 1:0] verdict_code;
   logic [23:0] verdict_expected;
@@ -248,6 +249,7 @@ module vtr_placement_tb;
       .m_lookup_ready       (lookup_ready),
       .m_lookup_conn        (lookup_conn),
       .m_lookup_psn         (lookup_psn),
+      .m_lookup_gen         (lookup_gen),
       .s_verdict_valid      (verdict_valid),
       .s_verdict_ready      (verdict_ready),
       .s_verdict_code       (verdict_code),
@@ -370,7 +372,7 @@ module vtr_placement_tb;
       .s_lookup_ready      (lookup_ready),
       .s_lookup_conn       (lookup_conn),
       .s_lookup_psn        (lookup_psn),
-      .s_lookup_gen        (pkt_gen),
+      .s_lookup_gen        (lookup_gen),
       .m_verdict_valid     (verdict_valid),
       .m_verdict_ready     (verdict_ready),
       .m_verdict_conn      (verdict_conn),
@@ -1050,6 +1052,18 @@ module vtr_placement_tb;
     end
   end
 
+  function automatic bit landed_since(packet_t p, longint since);
+    longint unsigned va;
+    int index;
+    if (p.opcode == `VTR_OPC_READ_REQ || p.len == 0 || p.host_error) return 1;
+    va = p.vaddr + p.offset;
+    index = p.key[9:0];
+    for (int i = 0; i < p.len; i++)
+    if (!byte_landed.exists(translate(index, va + i)) || byte_landed[translate(index, va + i)] < since)
+      return 0;
+    return 1;
+  endfunction
+
   function automatic void check_landed(packet_t p, longint since);
     longint unsigned va;
     int index;
@@ -1135,25 +1149,36 @@ module vtr_placement_tb;
   end
 
   // WORK-QUEUE FETCH STAND-IN
-  logic rdesc_busy = 1'b0;
-  assign rdesc_ready = !rst && !rdesc_busy;
+  // Lookups are taken back to back and answered in order rdesc_latency
+  // cycles later, as the receive cache answers, with room for eight.
+  typedef struct {
+    longint due;
+    bit hit;
+    longint unsigned addr;
+  } rdesc_answer_t;
+  rdesc_answer_t rdesc_queue[$];
+  int rdesc_latency = 2;
+  assign rdesc_ready = !rst && rdesc_queue.size() < 8;
   always @(posedge clk) begin
     if (rst) begin
-      rdesc_busy <= 1'b0;
+      rdesc_queue = {};
       rdesc_rsp_valid <= 1'b0;
     end else begin
+      if (rdesc_rsp_valid && rdesc_rsp_ready) void'(rdesc_queue.pop_front());
       if (rdesc_valid && rdesc_ready) begin
-        rdesc_busy      <= 1'b1;
-        rdesc_rsp_valid <= 1'b1;
-        rdesc_hit       <= rdesc_posted(rdesc_conn, rdesc_seq);
-        rdesc_addr      <= rdesc_buffer(rdesc_conn, rdesc_seq);
-        rdesc_key       <= regions[1].key;
-        rdesc_length    <= 32'h800;
+        rdesc_answer_t answer;
+        answer.due = cycle + rdesc_latency - 1;
+        answer.hit = rdesc_posted(rdesc_conn, rdesc_seq);
+        answer.addr = rdesc_buffer(rdesc_conn, rdesc_seq);
+        rdesc_queue.push_back(answer);
       end
-      if (rdesc_rsp_valid && rdesc_rsp_ready) begin
-        rdesc_rsp_valid <= 1'b0;
-        rdesc_busy      <= 1'b0;
+      rdesc_rsp_valid <= rdesc_queue.size() > 0 && rdesc_queue[0].due <= cycle;
+      if (rdesc_queue.size() > 0) begin
+        rdesc_hit  <= rdesc_queue[0].hit;
+        rdesc_addr <= rdesc_queue[0].addr;
       end
+      rdesc_key    <= regions[1].key;
+      rdesc_length <= 32'h800;
     end
   end
 
@@ -1299,6 +1324,8 @@ module vtr_placement_tb;
   endtask
 
   bit [23:0] next_psn[CONNS_USED];
+  int stale_made = 0;
+  int packets_made = 0;
   bit [15:0] next_seq[CONNS_USED];
 
   // A message of random kind and size, cut into packets; some packets are
@@ -1361,7 +1388,11 @@ module vtr_placement_tb;
       p.flags[`VTR_FLAG_LAST] = (offset + p.len == length);
       if (rng.percent(2)) p.offset += 4;
       p.unmatched = (p.opcode == `VTR_OPC_READ_RESP) && rng.percent(4);
-      p.stale = rng.percent(2);
+      // The twentieth packet is stale if none was before, so every run
+      // meets a lookup of another generation.
+      p.stale = rng.percent(2) || (stale_made == 0 && packets_made >= 20);
+      if (p.stale) stale_made++;
+      packets_made++;
       p.data = new[p.len];
       foreach (p.data[i]) p.data[i] = 8'(1 + rng.below(255));
       p.psn = next_psn[conn]++;
@@ -1431,7 +1462,9 @@ module vtr_placement_tb;
       end
       txck_valid  <= 1'b1;
       txck_conn   <= CONN_W'(conn);
-      txck_key    <= rng.percent(5) ? regions[region].key ^ 32'h400 : regions[region].key;
+      // A fill run must fill every page, so only random checks take a bad key.
+      txck_key    <= (rng.percent(5) && only_region < 0) ? regions[region].key ^ 32'h400 :
+          regions[region].key;
       txck_vaddr  <= va;
       txck_len    <= 13'(len);
       txck_remote <= remote;
@@ -1696,6 +1729,52 @@ module vtr_placement_tb;
     placed_ready_always = 0;
   endtask
 
+  // SEND RATE
+  // One-packet SENDs of connection 0 back to back, each looking up a posted
+  // descriptor of region 1, whose pages the WRITE run has cached.
+  task automatic admit_send_rate(int count);
+    packet_t p;
+    longint first_cycle;
+    longint last_cycle;
+    int start_commits;
+    if (expected[0] != next_psn[0]) fail("connection 0 has PSNs outstanding before the SEND run");
+    drain();
+    send_gapless = 1;
+    placed_ready_always = 1;
+    start_commits = commits;
+    for (int n = 0; n < count; n++) begin
+      p.conn = 0;
+      p.opcode = `VTR_OPC_SEND;
+      p.flags = 8'h18;
+      p.psn = next_psn[0]++;
+      p.msg_id = 32'(n % 8);
+      p.offset = 0;
+      p.msg_len = 64;
+      p.key = 0;
+      p.vaddr = 0;
+      p.len = 64;
+      p.maybe = 0;
+      p.stray = 0;
+      p.host_error = 0;
+      p.unmatched = 0;
+      p.stale = 0;
+      p.data = new[64];
+      foreach (p.data[i]) p.data[i] = 8'(1 + rng.below(255));
+      send_packet(p);
+      if (n == 0) first_cycle = cycle - 1;
+    end
+    while (commits < start_commits + count) @(negedge clk);
+    last_cycle = cycle;
+    $display(
+        "MEASURE placement_admit_send_rate: %0d 64-byte SENDs of one connection admitted in %0d cycles, one every %0.2f cycles, descriptor answers %0d cycles after the request (target 6, make test)",
+        count, last_cycle - first_cycle, real'(last_cycle - first_cycle) / real'(count),
+        rdesc_latency);
+    if (last_cycle - first_cycle > 64'(6 * count))
+      fail("admission slower than one 64-byte SEND every six cycles");
+    send_gapless = 0;
+    placed_ready_always = 0;
+  endtask
+
   // REFUSAL MARK
   // One-packet WRITEs of connection 0 at PSNs n to n + 7, offered back to
   // back in the order below. The one at n + 3 leaves the region, so it is
@@ -1865,10 +1944,19 @@ module vtr_placement_tb;
         do @(negedge clk); while (!cmd_fired);
         cmd_valid <= 1'b0;
         regions[region].valid = 0;
+        $display("deregister taken at cycle %0d", cycle);
         while (!cmd_done) @(negedge clk);
+        // Every write of the region has its B response by now. Its placed
+        // event may still wait for the bench's ready.
         foreach (committed[i])
-        if (committed[i].opcode != `VTR_OPC_SEND && committed[i].key == regions[region].key)
-          fail("deregister completed before a write of the region was placed");
+        if (committed[i].opcode != `VTR_OPC_SEND && committed[i].key == regions[region].key &&
+            !landed_since(committed[i], commit_cycle[i]))
+          fail($sformatf(
+               "deregister completed before a write of the region landed (conn %0d psn %0h, committed at cycle %0d)",
+               committed[i].conn,
+               committed[i].psn,
+               commit_cycle[i]
+               ));
         $display("deregister completed at cycle %0d", cycle);
       end
       traffic(packets / 2);
@@ -1906,6 +1994,7 @@ module vtr_placement_tb;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("packets=%d", packets));
     void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("rdesc_latency=%d", rdesc_latency));
     do_dereg = $test$plusargs("dereg");
     do_reset = $test$plusargs("reset");
     do_refusal = $test$plusargs("refusal");
@@ -1992,6 +2081,7 @@ module vtr_placement_tb;
     if (!do_dereg && txck_host_errors == 0) fail("no transmit check met a walk host error");
     transmit_rate(200);
     admit_rate(200);
+    admit_send_rate(200);
     if (do_txck_miss) transmit_miss_rate(400);
     drain();
     if (!do_reset) check_image();
