@@ -42,4 +42,5 @@ dv/top/vtr_top_invalid_nak_test.sv
 dv/top/vtr_top_ack_rate_test.sv
 dv/top/vtr_top_rx_mixed_test.sv
 dv/top/vtr_top_stop_test.sv
+dv/top/vtr_top_reset_ports_test.sv
 dv/top/vtr_top_tb.sv

@@ -200,6 +200,11 @@ module vtr_top_tb #(
     initial names.push_back("top_stop");
   end
 
+  if (held(35, 0)) begin : g_reset_ports
+    vtr_top_reset_ports_test u_reset_ports ();
+    initial names.push_back("top_reset_ports");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
