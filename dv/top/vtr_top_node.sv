@@ -241,8 +241,8 @@ module vtr_top_node #(
   always @(posedge clk) reset_edges <= rst ? reset_edges + 1 : 0;
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst && reset_edges >= 1 |-> !axi_awvalid && !axi_wvalid && !axi_arvalid && !m_axis_tx_tvalid && !s_axis_rx_tready &&
-      !axil_awready && !axil_wready && !axil_arready && !axil_bvalid && !axil_rvalid)
+  assert property (@(posedge clk) rst && reset_edges >= 1 |-> !axi_awvalid && !axi_wvalid && !axi_arvalid && !axi_bready && !axi_rready &&
+      !m_axis_tx_tvalid && !s_axis_rx_tready && !axil_awready && !axil_wready && !axil_arready && !axil_bvalid && !axil_rvalid)
   else $error("%m: a valid or ready output is high in reset");
   a_known_outputs :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(

@@ -21,9 +21,9 @@ module vtr_top_reset_ports_test;
   bit first_read[2];
   longint rx_offered[2];  // first cycle with a receive beat offered
 
-  function automatic void watch(int end_index, bit rst, bit lite_write, bit lite_read, bit bready,
-                                bit rready, bit awvalid, bit wvalid, bit arvalid, bit tx_tvalid,
-                                bit rx_tvalid, bit rx_tready);
+  function automatic void watch(int end_index, bit rst, bit lite_write, bit lite_read, bit awvalid,
+                                bit wvalid, bit arvalid, bit tx_tvalid, bit rx_tvalid,
+                                bit rx_tready);
     if (!rst && reset_edges[end_index] >= 1) begin
       first_write[end_index] = lite_write;
       first_read[end_index] = lite_read;
@@ -31,9 +31,6 @@ module vtr_top_reset_ports_test;
     end
     if (!rst && rx_tvalid && rx_offered[end_index] < 0) rx_offered[end_index] = env.cycle;
     if (rst) begin
-      if (reset_edges[end_index] >= 1 && (bready || rready))
-        env.fail($sformatf(
-                 "end %0d: bready %0b rready %0b in reset", end_index, bready, rready));
       reset_edges[end_index]++;
       first_issue[end_index] = -1;
       return;
@@ -55,11 +52,11 @@ module vtr_top_reset_ports_test;
 
   always @(posedge env.clk) if (active) begin
     watch(0, env.rst_a, env.u_a.axil_awvalid || env.u_a.axil_wvalid, env.u_a.axil_arvalid,
-          env.u_a.axi_bready, env.u_a.axi_rready, env.u_a.axi_awvalid, env.u_a.axi_wvalid,
-          env.u_a.axi_arvalid, env.a_tx_tvalid, env.a_rx_tvalid, env.a_rx_tready);
+          env.u_a.axi_awvalid, env.u_a.axi_wvalid, env.u_a.axi_arvalid, env.a_tx_tvalid,
+          env.a_rx_tvalid, env.a_rx_tready);
     watch(1, env.rst_b, env.u_b.axil_awvalid || env.u_b.axil_wvalid, env.u_b.axil_arvalid,
-          env.u_b.axi_bready, env.u_b.axi_rready, env.u_b.axi_awvalid, env.u_b.axi_wvalid,
-          env.u_b.axi_arvalid, env.b_tx_tvalid, env.b_rx_tvalid, env.b_rx_tready);
+          env.u_b.axi_awvalid, env.u_b.axi_wvalid, env.u_b.axi_arvalid, env.b_tx_tvalid,
+          env.b_rx_tvalid, env.b_rx_tready);
   end
 
   // ==========================================================================
