@@ -123,6 +123,10 @@ def read_manifests(root, manifest_name="tests.tsv"):
                 if not test.seeds or min(test.seeds) <= 0 or test.timeout <= 0:
                     problems.append(f"{where} seeds and timeout must be positive")
                     continue
+                # Every top-level row starts the whole design from random values
+                if relative.startswith(os.path.join("dv", "top") + os.sep) and test.dut != "vtr_top":
+                    problems.append(f"{where} top-level row must name vtr_top as its DUT module")
+                    continue
                 if test.name in names:
                     problems.append(f"{where} repeats test {test.name} of {names[test.name]}")
                     continue
