@@ -322,6 +322,24 @@ Units
 Verification
 ------------
 
+- Resets are tested at the top level alone (``top_reset_ports``) and in
+  mid-traffic (``top_reset_traffic`` and its variants). In mid-traffic the
+  only access in the first cycle after reset is a register read, so a
+  doorbell, a command or a register write right after a reset with traffic
+  in flight is not tested.
+- The link model is reset with the instance it feeds, as the MAC is, so its
+  first receive beat after a reset is driven from the first clock edge
+  after reset and is seen in the second cycle, the earliest that AXI4-Stream
+  allows. A beat already valid in the first cycle is not driven. Likewise
+  the host memory model abandons its transfers in reset, so no B or R
+  response can meet the first cycle. The bench checks instead that
+  ``bready`` and ``rready`` are low in reset and that no request is issued
+  before ``INIT_DONE``.
+- The specification says that the register port answers from the first
+  cycle after reset but gives no latency, so the tests check that an access
+  presented in that cycle completes with the right response and data, not
+  the cycle in which it is accepted.
+
 - A Verilator build of the top-level bench with every test module took
   about 20 to 27 minutes on the shared machine before the split (1,311 s
   for the default corner, 1,267 s for the small one and 1,646 s with every

@@ -179,6 +179,17 @@ the default build unless the table says otherwise:
        write burst, a host read and a frame on each stream open at once.
    * - ``top_reset_traffic_small``
      - ``top_reset_traffic_a`` on the smallest build.
+   * - ``top_reset_ports``
+     - each instance reset alone with no traffic, four times, once for a
+       single cycle. A register write and read are cut by the reset's
+       edges, and a frame waits on the receive stream. In the first cycle
+       after reset a register write, doorbell or command and a register
+       read are on the port at once. Until ``INIT_DONE`` no host request, no
+       transmit beat and no receive ``tready``. The waiting frame is then
+       dropped by ``DST_MAC`` and, once the addresses are programmed, by
+       ``UNKNOWN_CONN``. Traffic both ways afterwards.
+   * - ``top_reset_ports_small``
+     - ``top_reset_ports`` on the smallest build.
    * - ``top_rate_change``
      - rates respecified mid-burst, conformance before and after.
    * - ``top_ecn_cc``
@@ -445,7 +456,7 @@ Build                     Top-level runs
 64, 2 ranges, 32 tags     ``top_registers_small``, ``top_smoke_small``,
                           ``top_traffic_loss_small``, ``top_gap_exhaustion``,
                           ``top_read_flood_small``,
-                          ``top_reset_traffic_small``
+                          ``top_reset_traffic_small``, ``top_reset_ports_small``
 ========================= ==================================================
 
 ``TEST_SET=1`` builds the short set alone (``top_registers``,
@@ -488,7 +499,12 @@ share one build:
 Every top-level row starts from a random state in both simulators.
 Verilator builds with ``--x-initial unique`` and every run gets
 ``+verilator+rand+reset+2`` with the row's seed, and the team simulator
-starts ``vtr_top`` in random two-state values drawn from the seed.
+starts ``vtr_top`` in random two-state values drawn from the seed. The
+team simulator's option takes every register and memory word below the
+named module, and a probe of two nested modules gave other values with
+another seed. The runner refuses a row of ``dv/top/tests.tsv`` that does not
+name ``vtr_top`` as its DUT module, and ``make regress`` keeps the module
+when it replaces the seeds.
 
 There is one Verilator build of the two-instance bench per parameter
 corner, and it serves every top-level row of that corner: the tests, the
