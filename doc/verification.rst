@@ -798,14 +798,102 @@ unit rows, with these failures:
   across.
 - ``pacer_small_rates`` seeds 1, 2 and 3: killed at the 240 s limit with no
   output. They were the first runs of the sweep, at the peak of the load,
-  and the other 47 seeds passed in 28 to 143 s, so we take them for the
-  load until they are run again.
+  and the other 47 seeds passed in 28 to 143 s. Run again in the second
+  call below, the three passed in 30 s together, so the time-outs were the
+  load's.
 - ``wq_fetch_rate`` failed on every seed, as listed.
 
 The ``ctx_store_random_few``, ``csr_commands`` and ``gap_tracker_ranges2``
 failures were faults of the benches' model or stimulus, fixed as above, and
-their seeds are now rows of the manifests. The others have not been traced.
-No top-level row had been reached.
+their seeds are now rows of the manifests. No top-level row had been
+reached. The call kept no list of the rows it had finished.
+
+A second call went on with the unit benches that the runner's order puts
+last, and with the top-level reset and register rows, in the team
+simulator. It ran one row at a time (``make regress T='^NAME$' JOBS=1``),
+two rows at once at the lowest priority, for about 110 minutes of wall
+time while the machine ran at a load average of 25 to 47. No seed failed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 9 9 9 9 18
+
+   * - Tests
+     - Rows
+     - Seeds
+     - Passed
+     - Failed
+     - Time, summed over the row calls
+   * - ``ack_engine_`` rows but ``ack_engine_rx_small``
+     - 13
+     - 650
+     - 650
+     - 0
+     - 927 s
+   * - ``bfm_axil_drv``, ``bfm_cases``
+     - 2
+     - 100
+     - 100
+     - 0
+     - 34 s
+   * - ``ctx_store_`` rows of the default bench
+     - 9
+     - 450
+     - 450
+     - 0
+     - 834 s
+   * - ``wq_fetch_`` rows of the main bench
+     - 11
+     - 550
+     - 550
+     - 0
+     - 2,839 s
+   * - ``tx_builder_absorb``, ``_ack_rate``, ``_backlog``, ``_basic``, ``_faulted``, ``_faults``, ``_intake``, ``_mtu``
+     - 8
+     - 400
+     - 400
+     - 0
+     - 1,738 s
+   * - ``pacer_recip``
+     - 1
+     - 50
+     - 50
+     - 0
+     - 9 s
+   * - ``pacer_small_rates``, seeds 1 to 3
+     - 1
+     - 3
+     - 3
+     - 0
+     - 30 s
+   * - ``top_reset_ports``, ``top_reset_ports_small``, ``top_reset_traffic``, ``top_reset_traffic_a``, ``top_reset_traffic_small``, ``top_registers``
+     - 6
+     - 60
+     - 60
+     - 0
+     - 5,725 s
+   * - ``top_registers_small``
+     - 1
+     - 10
+     - 10
+     - 0
+     - 191 s
+
+These have not been run over the sweep's seeds in either call:
+
+- the six other ``tx_builder_`` rows, the ``placement_`` and ``rx_parser_``
+  rows, and ``top_init``, which come after the first call's stop in the
+  runner's order. At the 3 to 6 minutes that a unit row of 50 seeds took
+  here they need about two hours of one job.
+- every other top-level row. A top-level seed took 0.5 to 4 minutes here,
+  so 10 seeds of the short rows alone would need about six hours of one
+  job. The long rows (``top_pacing``, ``top_pacing_64``,
+  ``top_throughput``, ``top_recovery``, ``top_recovery_tail``,
+  ``top_recovery_throughput``, the ``top_read_flood`` rows, the
+  ``top_traffic`` rows and ``top_gap_exhaustion``) run 10 to 60 minutes a
+  seed and were left out.
+
+No failing seed was found, so no row was added.
 
 Mutants
 -------

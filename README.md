@@ -56,9 +56,10 @@ corners and under 1% loss, the small-packet receive rate for WRITEs and for
 mixed opcodes, READ floods with more READs than responder slots at both
 ends, a bounds fault in mid-message, gap-pool exhaustion, PSN wrap, late
 duplicates, the write fence, reordered reads, wait mode, destroy and
-re-create with old packets in flight, reset of either peer in mid-traffic,
-ECN and rate changes, pacing, 100 Gb/s both ways at once, recovery under
-loss, and the stop of a connection's queued frames for every cause of error
+re-create with old packets in flight, reset of either peer in mid-traffic
+and alone with an access on every port in the first cycle after it, ECN
+and rate changes, pacing, 100 Gb/s both ways at once, recovery under loss,
+and the stop of a connection's queued frames for every cause of error
 or teardown.
 
 These rows fail on the design and are listed in `dv/known_failing.tsv`:
