@@ -30,6 +30,11 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.55
 
+# TIMING REPAIR
+# Hold is repaired to 20 ps above zero, because the routed parasitics took a
+# few picoseconds back from a repair to zero at BC.
+export HOLD_SLACK_MARGIN = 20
+
 # HOOKS
 export POST_CTS_TCL          = $(VTR_ROOT)/syn/pnr/hold.tcl
 export POST_FINAL_REPORT_TCL = $(VTR_ROOT)/syn/pnr/corners.tcl
