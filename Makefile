@@ -81,10 +81,10 @@ CI_COVERAGE_TIMEOUT ?= 600
 CI_FORMAL_TIMEOUT   ?= 5400
 CI_MUTANTS_TIMEOUT  ?= 5400
 
-.PHONY: help lint test measure coverage elab synth synth-units mutants model formal regress pnr pnr-check pnr-gate ci clean tool-versions
+.PHONY: help lint test measure coverage elab synth synth-units mutants model formal regress pnr-synth pnr pnr-check pnr-gate ci clean tool-versions
 
 help:
-	@echo "targets: lint test measure coverage elab synth synth-units mutants model formal regress pnr pnr-check pnr-gate ci clean"
+	@echo "targets: lint test measure coverage elab synth synth-units mutants model formal regress pnr-synth pnr pnr-check pnr-gate ci clean"
 	@echo "options: T=<test regex> SIM=verilator|sim|all JOBS=<n> COVERAGE=0|1"
 
 # A check prints exactly one PASS or FAIL line, and on failure the end of its log.
@@ -175,9 +175,11 @@ formal:
 
 # The layout takes its own synthesis at the reduced size, then the stock flow with
 # the router as its OpenROAD. TOP and SDC choose a unit and its constraints.
-pnr:
+pnr-synth:
 	@$(MAKE) --no-print-directory synth SYNTH_DIR=$(PNR_DIR)/synth SYNTH_PARAMS="$(PNR_PARAMS)" \
 	  SYNTH_STAGES=$(PNR_DIR)/synth/stages
+
+pnr: pnr-synth
 	timeout $(PNR_TIMEOUT) $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow \
@@ -197,7 +199,7 @@ pnr-check:
 	  --stages $(PNR_DIR)/synth/stages --dir $(PNR_DIR)/equiv); \
 	$(PYTHON) syn/pnr/summary.py $(PNR_DIR)
 
-# The whole design's netlist at 256 connections runs the smoke test from X, under
+# The whole design's netlist of make pnr-synth runs the smoke test from X, under
 # a shell that keeps the RTL's parameters and asserts that every control output
 # is known after reset. The bench is the RTL bench's filelist without the RTL.
 GATE_DIR   ?= $(PNR_DIR)/gate
