@@ -201,8 +201,11 @@ pnr-check:
 
 # The whole design's netlist of make pnr-synth runs the smoke test from X, under
 # a shell that keeps the RTL's parameters and asserts that every control output
-# is known after reset. The bench is the RTL bench's filelist without the RTL.
-GATE_DIR   ?= $(PNR_DIR)/gate
+# is known after reset. The bench is the RTL bench's filelist without the RTL,
+# built with the smoke test's group alone, because other tests reach into the
+# RTL's hierarchy, which the netlist does not keep.
+GATE_DIR      ?= $(PNR_DIR)/gate
+GATE_TEST_SET ?= 24
 GATE_CELLS  = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
               $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
@@ -213,7 +216,7 @@ pnr-gate:
 	  echo "$(GATE_DIR)/netlist.v"; for cells in $(GATE_CELLS); do echo "-v $$cells"; done; } \
 	  > $(GATE_DIR)/gate.f; \
 	$(call check,gate-level top_smoke,$(GATE_DIR)/top_smoke.log,$(SIM_HOOK) --filelist $(GATE_DIR)/gate.f \
-	  --top vtr_top_tb --seed 1 --param CONN_COUNT=256 --c dv/dpi/vtr_crc_dpi.c --netlist -- +test=top_smoke)
+	  --top vtr_top_tb --seed 1 --param CONN_COUNT=256 --param TEST_SET=$(GATE_TEST_SET) --c dv/dpi/vtr_crc_dpi.c --netlist -- +test=top_smoke)
 
 # CI runs every step, whatever another gave, and prints each step's checks and its
 # STEP line together when it ends. The test step starts first, because its top-level

@@ -167,7 +167,10 @@ module vtr_top #(
   end
 
   // CONTROL OUTPUTS
-  // From the first edge after reset falls, every valid, ready and last is known.
+  // From the first edge after reset falls, every valid and ready is known,
+  // and a last is known whenever its valid is asserted. A last rides in its
+  // port's data queue, which is not reset, and the AXI reset rules ask only
+  // for the valids to be driven low.
   logic reset_seen;
 
   initial reset_seen = 1'b0;
@@ -187,16 +190,20 @@ module vtr_top #(
         s_axil_arready,
         s_axil_rvalid,
         m_axi_awvalid,
-        m_axi_wlast,
         m_axi_wvalid,
         m_axi_bready,
         m_axi_arvalid,
         m_axi_rready,
-        m_axis_tx_tlast,
         m_axis_tx_tvalid,
         s_axis_rx_tready
       }
   ))
   else $error("%m: a control output is unknown after reset");
+
+  a_last_known :
+  assert property (@(posedge clk) disable iff (rst) reset_seen |-> !$isunknown(
+      {m_axi_wvalid && m_axi_wlast, m_axis_tx_tvalid && m_axis_tx_tlast}
+  ))
+  else $error("%m: a last is unknown while its valid is asserted");
 
 endmodule
