@@ -254,7 +254,8 @@ bits maps to the one-port ``fakeram7`` macros of the ASAP7 platform, with the
 tiling of least cost. A macro costs its footprint with the 2 um halo plus
 200 um2 for the routing channel along its pin edge, so a few large macros
 win over a field of small ones. The register-file macros are not used,
-because no layout of one has routed clean (see "Layout").
+because no layout of one has routed clean (see :doc:`layout`, "Macro
+trials").
 
 A 1R1W array over the limit is two one-port banks of the same tiling, each
 holding every row, and a live-value table of one flop per row. The read
@@ -788,176 +789,7 @@ paths.
 Layout
 ------
 
-``make pnr`` synthesizes the design at 256 connections with the same
-constraints and hands the netlist to the stock flow, with the settings of
-``syn/pnr/config.mk`` (both corners, 35% core utilization, a 2 um macro
-halo). ``TOP`` and ``SDC`` choose a unit and its constraints instead, so a
-unit can be laid out alone from the same config. ``make pnr`` then proves
-the routed netlist equal to the RTL and prints the layout's figures with
-``syn/pnr/summary.py``, which fails on a missing report, a router
-violation, an unrouted net, negative setup or hold slack at either corner,
-or an equivalence check that did not pass. ``make pnr-check`` repeats those
-two steps on a finished layout.
-
-The flow gets two hooks of ours. After the clock tree, hold is repaired a
-second time with a buffer limit of 60% of the instances (``hold.tcl``),
-because the 60 ps clock uncertainty applies to hold too and the resizer's
-default limit of a fifth of the instances stopped short on every block we
-laid out. After the final report, ``corners.tcl`` writes the worst setup
-and hold slack of each corner and the count of unrouted signal nets to
-``6_corners.rpt``, because the flow's own report gives one slack over both
-corners.
-
-Macro trials
-~~~~~~~~~~~~
-
-The register-file macros never routed clean in a unit layout, so we laid
-out one macro of each type alone, between input and output registers, in
-``syn/harness/vtr_macro_harness.v``. The harness takes the macro type as
-``MACRO_TYPE`` and a core utilization that leaves room around the macro::
-
-  make pnr TOP=vtr_macro_harness RTL_FILELIST=syn/harness/harness.f \
-    RTL_TOP_FILE=syn/harness/vtr_macro_harness.v PNR_PARAMS=MACRO_TYPE=<n> \
-    SDC=syn/unit_ports.sdc CORE_UTILIZATION=<u> PNR_DIR=build/pnr-h<n>
-
-.. list-table::
-   :header-rows: 1
-
-   * - Type
-     - Macro
-     - Utilization
-     - Cells after layout
-     - Router violations
-     - Setup slack WC, BC (ps)
-     - Hold slack WC, BC (ps)
-   * - 0
-     - ``fakeram7_64x21``
-     - 23%
-     - 621
-     - 0
-     - 2,100.4, 2,227.1
-     - 59.1, 13.3
-   * - 1
-     - ``fakeram7_64x25``
-     - 25%
-     - 671
-     - 0
-     - 2,111.9, 2,230.0
-     - 62.2, 10.0
-   * - 2
-     - ``fakeram7_64x28``
-     - 26%
-     - 744
-     - 0
-     - 2,106.3, 2,227.5
-     - 66.2, 9.2
-   * - 3
-     - ``fakeram7_64x256``
-     - 19%
-     - 5,538
-     - 0
-     - 2,079.9, 2,203.3
-     - 52.6, 4.9
-   * - 4
-     - ``fakeram7_128x64``
-     - 35%
-     - 995
-     - 0
-     - 2,118.8, 2,232.7
-     - -115.5, -78.3
-   * - 5
-     - ``fakeram7_256x32``
-     - 7%
-     - 1,893
-     - 0
-     - 2,088.8, 2,220.0
-     - 78.3, 9.1
-   * - 6
-     - ``fakeram7_256x34``
-     - 7%
-     - 1,916
-     - 0
-     - 2,080.7, 2,213.5
-     - 42.2, 8.7
-   * - 7
-     - ``fakeram7_256x256``
-     - 10%
-     - 7,201
-     - 0
-     - 2,048.8, 2,187.5
-     - 36.5, 8.8
-   * - 8
-     - ``fakeram7_2048x39``
-     - 3%
-     - 12,153
-     - 0
-     - 1,991.9, 2,160.2
-     - 69.1, -1.7
-   * - 11
-     - ``fakeregfile_128x64``
-     - 9%
-     - not finished
-     - 232, 178, 137, 208, 183 and 318 in the first six rounds
-     - not reached
-     - not reached
-
-The violations of the register file are the ones seen in the unit layouts.
-Of the last 318, 314 lie on M4 at the macro's pin edge, between the wires
-to its signal pins and its own VDD and VSS pins (metal spacing, end-of-line
-spacing and keep-out, corner spacing). We stopped that run after six rounds
-of the router. The one-port macros carry the same pins and supply straps,
-but their M4 obstruction covers the whole outline, where the register
-file's leaves 0.1 um free along each pin edge. We take that gap to be what
-lets the router bring wires in beside the straps.
-
-Every one-port trial was proved equal to the harness RTL. The
-``fakeram7_128x64`` trial ran before the second hold repair was added, and
-misses hold at its input ports. The ``fakeram7_2048x39`` trial misses hold
-at BC by 1.7 ps on a path from a register into the macro's write data,
-whose hold time is 50 ps. The resizer repairs hold with no margin, and the
-routed parasitics took the last picoseconds back. The two smaller register
-files were not laid out alone.
-
-The RAM wrappers therefore use the ``fakeram7`` macros alone (see "RAMs").
-At 256 connections that gives about 300 macros (counted from the RTL's RAM
-sizes and the wrapper's tiling rule, not from a synthesis run), against 554
-with the register files. The live-value tables add 31,040 flops at this
-size and 122,944 at full size.
-
-Congestion control unit
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The congestion control unit at 256 connections routes clean with timing met
-at both corners, and its routed netlist is proved equal to the RTL. Its
-entry RAM (256 x 89, 1R1W) is two banks of three ``fakeram7_256x32``. The
-figures are from ``make pnr TOP=vtr_cc SDC=syn/unit_ports.sdc
-PNR_DIR=build/pnr-cc JOBS=2``, which gives every port the chip's budget.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells after synthesis
-     - 5,407 (1,350 registers)
-   * - Standard cells after layout
-     - 10,833, 1,217.7 um2
-   * - Macros
-     - 6 ``fakeram7_256x32``, 2,106.7 um2
-   * - Core and die area
-     - 8,303.8 um2 and 8,708.1 um2
-   * - Router violations, antenna nets, unrouted nets
-     - 0, 0, 0
-   * - Worst setup slack, WC and BC
-     - 329.1 ps and 1,191.4 ps
-   * - Worst hold slack, WC and BC
-     - 50.0 ps and 6.1 ps
-   * - Equivalence of the routed netlist
-     - proved
-
-The resizer added 3,610 hold buffers, 1,402 in its own repair after the
-clock tree and 2,208 in the second repair, which is why the cell count
-doubles in layout. The 60 ps clock uncertainty applies to hold as well, so
-a path of a few gates between two registers misses hold without a buffer.
-
-The whole block at 256 connections has not been laid out with these RAMs.
+The block is laid out unit by unit at 256 connections, from one flow
+config and one port constraint file. The flow, the figures of every unit
+laid out, the whole design's synthesis at that size, its gate-level test
+and the macro trials that chose the one-port macros are in :doc:`layout`.

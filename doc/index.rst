@@ -11,6 +11,7 @@ bitmaps and paces every connection to a peak, an average and a burst.
 
    interface
    architecture
+   layout
    design_review
    verification
    models

@@ -109,7 +109,8 @@ Missed targets
   reads of eight descriptors and the host port 32 descriptor beats in
   flight, enough for 64.
 - Work-queue fetch take and retire rates (``wq_fetch_rate``), above.
-- Layout: ``make pnr`` has not routed clean (see below).
+- Layout: six units are not laid out, and the gate-level smoke test fails
+  (see below).
 - Coverage (``make coverage``, a CI step) was measured once on the merged
   design, in a ``.ci/run`` on the shared machine whose test step reached its
   limit after every top-level row but before most unit rows had run in
@@ -426,26 +427,39 @@ Timing and layout
   110.7 ps alone, placement by 21 ps, the builder by 88.2 ps and the ACK
   engine by 105.3 ps (both rerun on the units as they stand). Figures in :doc:`architecture`, "Timing at full
   size".
-- ``make pnr`` has routed one unit clean, not the whole block. The RAM
-  wrappers now use the one-port ``fakeram7`` macros alone, and a 1R1W array
-  is two one-port banks with a live-value table, because no layout with the
-  register-file macros routed clean (two attempts with flow settings, then a
-  lone ``fakeregfile_128x64`` in the macro harness, which left 137 to 318
-  violations per router round, 314 of the last 318 on M4 at its pin edge
-  against its own supply pins). The congestion control unit at 256
-  connections then routed with no violation and no unrouted net, met setup
-  and hold at WC and BC (worst 329.1 ps setup and 6.1 ps hold), and its
-  routed netlist was proved equal to the RTL (``make pnr TOP=vtr_cc
-  SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-cc JOBS=2``). Figures in
-  :doc:`architecture`, "Layout".
-- The whole block at 256 connections was not laid out with the new RAMs, and
-  its synthesis at that size was stopped by the one-hour limit of ``make
-  synth`` on a loaded machine (317 s of processor time in that hour), so
-  there is no netlist of the whole design with these RAMs. The gate-level
-  smoke test and the run from X (``make pnr-gate``) have therefore not been
-  run. The macro count of about
-  300 at 256 connections is worked out from the RAM sizes and the tiling
-  rule, not read from a netlist.
+- ``make pnr`` has routed seven of the thirteen units at 256 connections
+  with no router violation and no unrouted net, setup and hold met at WC
+  and BC, and each routed netlist proved equal to its RTL: the congestion
+  control unit, the completion unit, the host port, the register block,
+  the receive parser, the gap tracker and the timer wheel (``make pnr
+  TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>``, figures in
+  :doc:`layout`). The RAM wrappers use the one-port ``fakeram7`` macros
+  alone, and a 1R1W array is two one-port banks with a live-value table,
+  because no layout with the register-file macros routed clean.
+- The ACK engine is not laid out. Its synthesis at 256 connections with
+  every port budgeted misses the clock by 10.8 ps by the layout estimate,
+  from the receive drain queue's read pointer to the ``s_expiry_ready``
+  output, and ``make pnr`` stops there. The fix belongs in the RTL.
+- The pacer, placement, the work-queue fetch and the transmit builder are
+  not laid out, for lack of time in this round. The last three are several
+  times the size of any unit laid out so far.
+- The whole design at 256 connections synthesizes to 1,026,296 cells and
+  318 macros and meets the clock by 40.2 ps by the layout estimate. It is
+  not laid out whole, because it is far past 40,000 cells.
+- The synthesized netlist of the whole design fails the gate-level smoke
+  test (``make pnr-gate``). Started from X, it leaves reset with every
+  valid and ready known and keeps them known through initialization, but
+  at cycle 7,385 of the run ``m_axi_arvalid`` goes unknown in both
+  instances. The unknown first shows in placement's transmit check stage
+  valid (``u_placement.txck.c1_valid_reg``) eight cycles earlier and
+  reaches the host port through the page walker. Its source before that
+  register was not traced (see :doc:`layout`, "Gate-level test"). The run
+  was stopped after the first failures, so the smoke test's own checks
+  were not reached.
+- The gate-level shell checks ``m_axi_wlast`` and ``m_axis_tx_tlast`` only
+  while their valids are asserted. Both ride in data queues that are not
+  reset and are unknown after reset while their valids are low, which the
+  AXI reset rules allow.
 - Every one-port macro type routed clean alone in the harness. Of the
   register files only ``fakeregfile_128x64`` was laid out, and it did not
   route clean. The two smaller ones have no trial. The first trial of
@@ -457,11 +471,10 @@ Timing and layout
   a register into the macro's write data (``make pnr TOP=vtr_macro_harness
   RTL_FILELIST=syn/harness/harness.f
   RTL_TOP_FILE=syn/harness/vtr_macro_harness.v PNR_PARAMS=MACRO_TYPE=8
-  SDC=syn/unit_ports.sdc CORE_UTILIZATION=3 PNR_DIR=build/pnr-h8``). Hold
-  is repaired with no margin, and the routed parasitics took the last
-  picoseconds back. A hold margin in the config (``HOLD_SLACK_MARGIN``) is
-  the likely cure but has not been tried, because it would change the
-  congestion control unit's layout, which has not been redone.
+  SDC=syn/unit_ports.sdc CORE_UTILIZATION=3 PNR_DIR=build/pnr-h8``). That
+  trial repaired hold to zero. Hold is now repaired to a 20 ps margin
+  (``HOLD_SLACK_MARGIN``), and every unit laid out since met hold at both
+  corners, but the harness trial itself has not been rerun.
 - A 1R1W array built from two banks holds twice its bits in macros, and its
   live-value table adds one flop per row: 31,040 flops at 256 connections
   and 122,944 at full size. The table read sits in front of the bank

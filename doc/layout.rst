@@ -1,0 +1,338 @@
+Layout
+======
+
+The block is laid out at 256 connections (``CONN_COUNT`` = 256), unit by
+unit, because the whole design at that size is over a million cells after
+synthesis, far past the 40,000 at which a block is laid out whole. Every
+unit is laid out from the same flow settings (``syn/pnr/config.mk``) and the
+same port constraints (``syn/unit_ports.sdc``). The port constraints give
+every port of a unit the chip's budgets: 600 ps of the cycle outside the
+unit on each side, and minimum delays of 30 ps on inputs and -20 ps on
+outputs. Every figure below is at the 3,000 ps clock with 60 ps of
+uncertainty.
+
+Flow
+----
+
+``make pnr-synth`` synthesizes ``TOP`` at ``PNR_PARAMS`` (256 connections)
+with the constraints ``SDC`` and keeps the synthesis stages for the
+equivalence check. ``make pnr`` runs it, then hands the netlist to the
+stock OpenROAD flow, with the router as its OpenROAD and these settings of
+``syn/pnr/config.mk``:
+
+- both corners, WC and BC, with WC for the flow's own steps;
+- 35% core utilization and a placement density of 0.55;
+- every ``fakeram7`` macro of the platform, with a 2 um halo;
+- hold repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``).
+
+``make pnr`` then proves the routed netlist equal to the RTL and prints the
+layout's figures with ``syn/pnr/summary.py``. The summary fails on a
+missing report, a router violation, an antenna violation, an unrouted net,
+negative setup or hold slack at either corner, or an equivalence check that
+did not pass. ``make pnr-check`` repeats those two steps on a finished
+layout. A unit is laid out with::
+
+  make pnr TOP=vtr_<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>
+
+The completion unit and the host port have no connection parameter, and
+the top level instantiates them the same way at every size, so they are
+laid out at their defaults with ``PNR_PARAMS=`` given empty.
+
+The flow gets two hooks of ours. After the clock tree, hold is repaired a
+second time with a buffer limit of 60% of the instances (``hold.tcl``),
+because the 60 ps clock uncertainty applies to hold too and the resizer's
+default limit of a fifth of the instances stopped short on every block we
+laid out. After the final report, ``corners.tcl`` writes the worst setup
+and hold slack of each corner and the count of unrouted signal nets to
+``6_corners.rpt``, because the flow's own report gives one slack over both
+corners.
+
+Hold is repaired to 20 ps rather than to zero, because in the
+``fakeram7_2048x39`` trial below the routed parasitics took 1.7 ps back
+from a path repaired to zero. The resizer's repair after the clock tree,
+its repair after global routing and the second repair in ``hold.tcl`` all
+take the margin. The worst hold slack at BC still ends below 20 ps in
+every unit, because detailed routing adds wire after the last repair, but
+none has ended below zero.
+
+Units
+-----
+
+Each row is one run of ``make pnr TOP=vtr_<unit> SDC=syn/unit_ports.sdc
+PNR_DIR=build/pnr-<unit>`` on the RTL of this branch, with the figures
+that ``syn/pnr/summary.py`` printed. ``JOBS`` was 1 to 3, which sets only
+the thread count. Every routed netlist in the
+table was proved equal to its RTL, and none has an antenna violation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 13 11 22 10 10 10 10
+
+   * - Unit
+     - Cells after synthesis (registers)
+     - Cells after layout
+     - Macros
+     - Area, cells and macros (um2)
+     - Violations, unrouted nets
+     - Setup slack WC, BC (ps)
+     - Hold slack WC, BC (ps)
+   * - ``vtr_cc``
+     - 5,407 (1,350)
+     - 11,584
+     - 6 ``fakeram7_256x32``
+     - 1,289 and 2,107
+     - 0, 0
+     - 165.7, 1,095.6
+     - 45.8, 17.0
+   * - ``vtr_completion``
+     - 23,369 (5,481)
+     - 56,493
+     - 4 ``fakeram7_128x64``, 8 ``fakeram7_256x256``, 8 ``fakeram7_256x32``
+     - 5,803 and 26,598
+     - 0, 0
+     - 341.1, 1,396.2
+     - 53.8, 6.1
+   * - ``vtr_host_port``
+     - 26,241 (7,167)
+     - 88,821
+     - 12 ``fakeram7_64x256``
+     - 9,189 and 18,673
+     - 0, 0
+     - 110.7, 1,006.4
+     - 21.4, 16.0
+   * - ``vtr_csr``
+     - 40,086 (8,883)
+     - 80,270
+     - 4 ``fakeram7_256x32``
+     - 9,083 and 1,404
+     - 0, 0
+     - 612.0, 1,261.2
+     - 97.1, 15.7
+   * - ``vtr_rx_parser``
+     - 40,577 (8,781)
+     - 120,786
+     - 12 ``fakeram7_256x256``, 4 ``fakeram7_256x32``, 1 ``fakeram7_64x256``
+     - 11,988 and 36,477
+     - 0, 0
+     - 72.9, 949.9
+     - 34.0, 13.3
+   * - ``vtr_gap_tracker``
+     - 42,211 (10,245)
+     - 80,380
+     - 3 ``fakeram7_256x32``
+     - 8,961 and 1,053
+     - 0, 0
+     - 376.9, 1,588.3
+     - 72.4, 16.6
+   * - ``vtr_rto_timer``
+     - 44,683 (13,378)
+     - 98,468
+     - 8 ``fakeram7_2048x39``, 6 ``fakeram7_256x32``
+     - 10,712 and 29,202
+     - 0, 0
+     - 455.5, 1,264.7
+     - 107.8, 16.3
+
+Most of the cells added in layout are hold buffers. The resizer's timing
+repair buffers, nearly all of them for hold, make up 40% to 60% of the
+cells after layout. The 60 ps uncertainty applies to hold as well, so a
+path of a few gates between two registers misses hold without a buffer,
+and every input port needs buffers to cover its 30 ps minimum delay
+against the clock tree's insertion delay.
+
+These units were not laid out:
+
+- ``vtr_ack_engine``. Its synthesis at 256 connections misses the clock by
+  10.8 ps by the layout estimate, on a path from the receive drain queue's
+  read pointer to the ``s_expiry_ready`` output, so ``make pnr`` stops
+  after synthesis. The path is to be mended in the RTL, which is being
+  changed on another branch.
+- ``vtr_pacer``, ``vtr_placement``, ``vtr_wq_fetch`` and
+  ``vtr_tx_builder``. Not reached in this round. In the whole design's
+  netlist they hold 17,660, 33,674, 49,620 and 61,090 registers, against
+  13,366 for the timer wheel, so the last three are several times the size
+  of any unit above. The pacer, placement and the work-queue fetch are
+  being changed on other branches, and their layouts would be of RTL that
+  is about to change.
+
+The congestion control unit was laid out once before the hold margin was
+added, with 329.1 ps and 1,191.4 ps of setup slack and 50.0 ps and 6.1 ps
+of hold slack at WC and BC. The row above is the run with the margin.
+
+Whole design
+------------
+
+The whole design was synthesized at 256 connections with the chip
+constraints (``syn/vtr.sdc``) by ``make synth SYNTH_PARAMS=CONN_COUNT=256
+SYNTH_DIR=build/pnr/synth JOBS=2``, which is ``make pnr-synth`` without the
+synthesis stages. The run took about 16 minutes and 3.4 GB. The whole
+design is not laid out, because it is far past 40,000 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,026,296 (243,863 registers)
+   * - Area
+     - 617,373.6 um2
+   * - Worst slack, layout estimate
+     - 40.2 ps
+   * - Worst slack, nets unbuffered
+     - -412.1 ps (wide nets before the buffers that layout adds)
+   * - Macros
+     - 318: 90 ``fakeram7_256x256``, 64 ``fakeram7_256x34``, 55
+       ``fakeram7_256x32``, 49 ``fakeram7_64x256``, 32 ``fakeram7_128x64``,
+       28 ``fakeram7_2048x39``
+
+The macro count is read from the netlist. The estimate of about 300 made
+earlier from the RAM sizes and the wrapper's tiling rule was close.
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make pnr-gate`` runs ``top_smoke`` in the simulator on the netlist that
+``make pnr-synth`` writes for the whole design, with the platform's cell
+models and our macro models, from X, two instances back to back. The bench
+is built with the smoke test alone (``GATE_TEST_SET``), because the other
+top-level tests read signals inside the RTL's hierarchy. A shell in place
+of ``vtr_top`` asserts that every valid and ready is known from the first
+edge after reset, and that each last is known while its valid is asserted.
+The lasts (``m_axi_wlast``, ``m_axis_tx_tlast``) ride in their ports' data
+queues, which are not reset, and the AXI reset rules ask only for the
+valids to be driven low.
+
+Run on this branch, the netlist leaves reset with every valid and ready
+known in both instances, and keeps them known through the units'
+initialization and the register setup of the test. At cycle 7,385 of the
+run (reset ends at cycle 7) ``m_axi_arvalid`` goes unknown in both
+instances, so ``make pnr-gate`` fails. We stopped the run about 680 cycles
+later, so the smoke test's own checks were not reached.
+
+Two more runs printed the unknown registers of the host port and of
+placement around that cycle. The first registers to go unknown are
+placement's transmit check stage valid (``u_placement.txck.c1_valid_reg``)
+at cycle 7,377, then the translation pipeline's stage valids, the walker's
+valids and the transmit check queue's walk flags. At cycle 7,385 the host
+port's walk credit, walk tag queue, tag busy bits and the AR arbiter's held
+grant to the walker go unknown together, and ``m_axi_arvalid`` follows.
+The RTL tests start from random two-state values, so they cannot see this.
+``c1_valid_reg`` goes unknown only when the transmit check request's valid
+(``s_txck_valid``, from the transmit builder) or placement's ``init_done``
+is unknown in the cycle before. The trace was not followed past that
+point.
+
+Macro trials
+------------
+
+The register-file macros never routed clean in a unit layout, so we laid
+out one macro of each type alone, between input and output registers, in
+``syn/harness/vtr_macro_harness.v``. The harness takes the macro type as
+``MACRO_TYPE`` and a core utilization that leaves room around the macro::
+
+  make pnr TOP=vtr_macro_harness RTL_FILELIST=syn/harness/harness.f \
+    RTL_TOP_FILE=syn/harness/vtr_macro_harness.v PNR_PARAMS=MACRO_TYPE=<n> \
+    SDC=syn/unit_ports.sdc CORE_UTILIZATION=<u> PNR_DIR=build/pnr-h<n>
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Macro
+     - Utilization
+     - Cells after layout
+     - Router violations
+     - Setup slack WC, BC (ps)
+     - Hold slack WC, BC (ps)
+   * - 0
+     - ``fakeram7_64x21``
+     - 23%
+     - 621
+     - 0
+     - 2,100.4, 2,227.1
+     - 59.1, 13.3
+   * - 1
+     - ``fakeram7_64x25``
+     - 25%
+     - 671
+     - 0
+     - 2,111.9, 2,230.0
+     - 62.2, 10.0
+   * - 2
+     - ``fakeram7_64x28``
+     - 26%
+     - 744
+     - 0
+     - 2,106.3, 2,227.5
+     - 66.2, 9.2
+   * - 3
+     - ``fakeram7_64x256``
+     - 19%
+     - 5,538
+     - 0
+     - 2,079.9, 2,203.3
+     - 52.6, 4.9
+   * - 4
+     - ``fakeram7_128x64``
+     - 35%
+     - 995
+     - 0
+     - 2,118.8, 2,232.7
+     - -115.5, -78.3
+   * - 5
+     - ``fakeram7_256x32``
+     - 7%
+     - 1,893
+     - 0
+     - 2,088.8, 2,220.0
+     - 78.3, 9.1
+   * - 6
+     - ``fakeram7_256x34``
+     - 7%
+     - 1,916
+     - 0
+     - 2,080.7, 2,213.5
+     - 42.2, 8.7
+   * - 7
+     - ``fakeram7_256x256``
+     - 10%
+     - 7,201
+     - 0
+     - 2,048.8, 2,187.5
+     - 36.5, 8.8
+   * - 8
+     - ``fakeram7_2048x39``
+     - 3%
+     - 12,153
+     - 0
+     - 1,991.9, 2,160.2
+     - 69.1, -1.7
+   * - 11
+     - ``fakeregfile_128x64``
+     - 9%
+     - not finished
+     - 232, 178, 137, 208, 183 and 318 in the first six rounds
+     - not reached
+     - not reached
+
+The violations of the register file are the ones seen in the unit layouts.
+Of the last 318, 314 lie on M4 at the macro's pin edge, between the wires
+to its signal pins and its own VDD and VSS pins (metal spacing, end-of-line
+spacing and keep-out, corner spacing). We stopped that run after six rounds
+of the router. The one-port macros carry the same pins and supply straps,
+but their M4 obstruction covers the whole outline, where the register
+file's leaves 0.1 um free along each pin edge. We take that gap to be what
+lets the router bring wires in beside the straps.
+
+Every one-port trial was proved equal to the harness RTL. The
+``fakeram7_128x64`` trial ran before the second hold repair was added, and
+misses hold at its input ports. The ``fakeram7_2048x39`` trial misses hold
+at BC by 1.7 ps on a path from a register into the macro's write data,
+whose hold time is 50 ps. The trials repaired hold to zero, and the routed
+parasitics took the last picoseconds back, which is why hold is now
+repaired to a 20 ps margin. The trials were not rerun with the margin. The
+two smaller register files were not laid out alone.
+
+The RAM wrappers therefore use the ``fakeram7`` macros alone (see "RAMs"
+in :doc:`architecture`).
