@@ -61,8 +61,8 @@ Units
 Each row is one run of ``make pnr TOP=vtr_<unit> SDC=syn/unit_ports.sdc
 PNR_DIR=build/pnr-<unit>`` on the RTL of this branch, with the figures
 that ``syn/pnr/summary.py`` printed. ``JOBS`` was 1 to 3, which sets only
-the thread count. Every routed netlist in the
-table was proved equal to its RTL, and none has an antenna violation.
+the thread count. Every routed netlist in the table was proved equal to
+its RTL, and none has an antenna violation.
 
 .. list-table::
    :header-rows: 1
