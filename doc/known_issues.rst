@@ -109,7 +109,7 @@ Missed targets
   reads of eight descriptors and the host port 32 descriptor beats in
   flight, enough for 64.
 - Work-queue fetch take and retire rates (``wq_fetch_rate``), above.
-- Layout: six units are not laid out, and the gate-level smoke test fails
+- Layout: five units are not laid out, and the gate-level smoke test fails
   (see below).
 - Coverage (``make coverage``, a CI step) was measured once on the merged
   design, in a ``.ci/run`` on the shared machine whose test step reached its
@@ -427,13 +427,13 @@ Timing and layout
   110.7 ps alone, placement by 21 ps, the builder by 88.2 ps and the ACK
   engine by 105.3 ps (both rerun on the units as they stand). Figures in :doc:`architecture`, "Timing at full
   size".
-- ``make pnr`` has routed seven of the thirteen units at 256 connections
+- ``make pnr`` has routed eight of the thirteen units at 256 connections
   with no router violation and no unrouted net, setup and hold met at WC
   and BC, and each routed netlist proved equal to its RTL: the congestion
   control unit, the completion unit, the host port, the register block,
-  the receive parser, the gap tracker and the timer wheel (``make pnr
-  TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>``, figures in
-  :doc:`layout`). The RAM wrappers use the one-port ``fakeram7`` macros
+  the receive parser, the gap tracker, the timer wheel and the context
+  store (``make pnr TOP=<unit> SDC=syn/unit_ports.sdc
+  PNR_DIR=build/pnr-<unit>``, figures in :doc:`layout`). The RAM wrappers use the one-port ``fakeram7`` macros
   alone, and a 1R1W array is two one-port banks with a live-value table,
   because no layout with the register-file macros routed clean.
 - The ACK engine is not laid out. Its synthesis at 256 connections with

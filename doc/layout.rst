@@ -132,6 +132,14 @@ its RTL, and none has an antenna violation.
      - 0, 0
      - 455.5, 1,264.7
      - 107.8, 16.3
+   * - ``vtr_ctx_store``
+     - 65,469 (15,878)
+     - 147,170
+     - 10 ``fakeram7_256x256``, 4 ``fakeram7_64x256``
+     - 15,470 and 34,154
+     - 0, 0
+     - 581.9, 1,273.7
+     - 87.1, 14.5
 
 Most of the cells added in layout are hold buffers. The resizer's timing
 repair buffers, nearly all of them for hold, make up 40% to 60% of the
@@ -150,8 +158,8 @@ These units were not laid out:
 - ``vtr_pacer``, ``vtr_placement``, ``vtr_wq_fetch`` and
   ``vtr_tx_builder``. Not reached in this round. In the whole design's
   netlist they hold 17,660, 33,674, 49,620 and 61,090 registers, against
-  13,366 for the timer wheel, so the last three are several times the size
-  of any unit above. The pacer, placement and the work-queue fetch are
+  16,164 for the context store, so the last three are several times the
+  size of any unit above. The pacer, placement and the work-queue fetch are
   being changed on other branches, and their layouts would be of RTL that
   is about to change.
 
