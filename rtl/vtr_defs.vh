@@ -230,6 +230,30 @@
 `define VTR_SDESC_FLAG_SIGNALED 0
 `define VTR_SDESC_FLAG_SOLICIT  1
 
+// Send descriptor class, decoded when the descriptor is fetched
+`define VTR_SCLASS_W            3
+`define VTR_SCLASS_READ         0
+`define VTR_SCLASS_SEND         1
+`define VTR_SCLASS_MALFORMED    2
+
+// Responder read work item as held on chip
+`define VTR_RWORK_W             240
+`define VTR_RWORK_READ_SEQ      15:0
+`define VTR_RWORK_KEY           47:16
+`define VTR_RWORK_VADDR         111:48
+`define VTR_RWORK_LEN           143:112
+`define VTR_RWORK_SINK_KEY      175:144
+`define VTR_RWORK_SINK_VADDR    239:176
+
+// Engine operations on the work-queue fetch's take pipeline
+`define VTR_TAKE_OP_W           3
+`define VTR_TAKE_OP_CREATE      3'd0
+`define VTR_TAKE_OP_HOLD        3'd1
+`define VTR_TAKE_OP_APPEND      3'd2
+`define VTR_TAKE_OP_ACTIVATE    3'd3
+`define VTR_TAKE_OP_POP_SEND    3'd4
+`define VTR_TAKE_OP_POP_READ    3'd5
+
 // Receive descriptor, 32 bytes
 `define VTR_RDESC_BYTES         32
 `define VTR_RDESC_W             256
