@@ -257,9 +257,10 @@ Review of the work-queue fetch's take and retire pipelines
 
 The plan for moving the send side's take and retire out of the engine
 (:doc:`arch/wq_fetch`, "Take and retire pipelines") was reviewed in the
-same way before its RTL was written. Every finding changed the plan. Only
-the map pipeline and the retire stream are built so far, so most rows name
-the test that the pipeline must pass when it is built.
+same way before its RTL was written. Every finding changed the plan. The
+map pipeline, the retire stream and the take pipeline are built, and the
+rows of the retire pipeline name the test that it must pass when it is
+built.
 
 .. list-table::
    :header-rows: 1
@@ -279,8 +280,10 @@ the test that the pipeline must pass when it is built.
      - Each send descriptor is decoded when it is fetched, and a READ bit
        and a malformed bit are kept per send slot beside its link and read
        with the list head. A malformed head misses without binding.
-     - Not built. ``wq_fetch_retire_reads`` and ``wq_fetch_errors``
-       (malformed descriptors) must pass on the take pipeline.
+     - Built, with the class (READ, SEND, malformed) kept with the link of
+       each slot and with the list head. A malformed head is bound and
+       missed, and the take pipeline's error copy is set in the same write.
+       ``wq_fetch_retire_reads`` and ``wq_fetch_errors`` pass.
    * - 2
      - A take pops the last fetched descriptor of a connection in the
        cycle the fetch appends the next one and writes the old tail's link,
@@ -290,8 +293,10 @@ the test that the pipeline must pass when it is built.
        count, and a fetched descriptor or an activation enters it as an
        append operation, ordered against takes by the same forwarding as a
        take after a take.
-     - Not built. To be covered by a directed case in ``wq_fetch_rate``
-       (a take and an append of one connection in one cycle).
+     - Built: operations of one connection wait while one is in stage B
+       or C. The random unit tests cover appends and takes of one
+       connection close together. The directed case in ``wq_fetch_rate``
+       is not written.
    * - 3
      - A held READ cancels the operations behind it and nothing sweeps the
        read work behind it, so both ends refuse each other's
@@ -338,7 +343,8 @@ the test that the pipeline must pass when it is built.
        state, written by the engine under its hold at create, destroy and
        the start of a flush. Every shared structure is listed with its
        arbiter.
-     - Not built. ``wq_fetch_destroy`` and ``wq_fetch_errors`` must pass.
+     - Built for the take state (create and hold operations of the engine).
+       ``wq_fetch_destroy`` and ``wq_fetch_errors`` pass.
    * - 8
      - A retire streams signaled messages while ``m_cqe`` is held and the
        CQE queue is nearly full, so removed messages have nowhere to put
@@ -363,22 +369,24 @@ the test that the pipeline must pass when it is built.
      - From the cycle the fault is taken, takes of the connection miss and
        its retires are dropped, as the specification asks of a connection
        in error. Only operations already inside drain.
-     - Not built.
+     - Built for takes. Retires are still served by the engine.
    * - 11
      - A take accepted in the cycle the engine takes a fault of its
        connection can hit in one build and miss in another.
      - low
      - A take accepted in or after the cycle of the fault misses, compared
        in the acceptance cycle.
-     - Not built. The bench's model already applies a host read error
-       after a lookup taken before it.
+     - Built. The bench's model applies a host read error after a lookup
+       taken before it.
    * - 12
      - Takes every cycle, some of them retries into a full set, hold the
        retire that would free a way off the map, so the retries go on for
        ever, or hold off the flush walk.
      - medium
      - Fixed priority on the map: engine, then retire, then take.
-     - Not built. ``wq_fetch_crowd`` must pass.
+     - Built as: the take pipeline's operation goes in, and no new lookup
+       is taken while an engine operation waits, so the engine waits at
+       most one cycle. ``wq_fetch_crowd`` passes.
    * - 13
      - The retire stream that was taken back lowered ``top_recovery``
        goodput below its target, and the plan rebuilt it unchanged.
@@ -397,14 +405,17 @@ the test that the pipeline must pass when it is built.
      - The store is split by user: the body written by the fetch and read
        by the take, the completion fields read by the retire and the walk,
        and the binding fields in a RAM indexed by the map pointer.
-     - Not built. ``wq_fetch_rate`` measures the take rate.
+     - Built with the body and bindings in the take pipeline and the
+       completion fields in the engine. ``wq_fetch_rate`` measures 1.00
+       cycles a take.
    * - 15
      - One take and one retired message a cycle need two map operations a
        cycle on one pipeline.
      - medium
      - The map is split into two banks by a set bit, each with its own
        pipeline. The target stays one of each a cycle.
-     - Not built. ``wq_fetch_rate`` measures both rates.
+     - Not built. The retire still runs in the engine, and the map has one
+       pipeline shared by both. ``wq_fetch_rate`` measures both rates.
    * - 16
      - An operation two cycles behind another on the same set reads the
        old word and writes over the first one's entry.
@@ -419,26 +430,30 @@ the test that the pipeline must pass when it is built.
      - low
      - A take sees every append whose link and count were written before
        its first stage, and the fetch index is published last.
-     - Not built.
+     - Built: an append and a take of one connection are ordered by the
+       stage A hold. Activations enter the take pipeline directly, so a
+       take after an activation sees it.
    * - 18
      - The take state and retire RAMs are not in the reset sweep, so a
        query after reset answers an old done index.
      - low
      - Both are cleared by the sweep, and every stage's valid bit is reset.
-     - Not built. ``wq_fetch_reset`` queries in the first cycle after
-       reset.
+     - Built for the take state. ``wq_fetch_reset`` passes.
    * - 19
      - Removing the ``SQ`` kind takes away the last-way rule, and
        ``wq_fetch_map`` can no longer meet its pass condition.
      - low
      - The rule goes with the ``SQ`` kind, the specification's paragraph is
        rewritten, and the test's condition changes in the same change.
-     - Not built.
+     - The unit no longer uses the ``SQ`` kind. The map module keeps the
+       kind and the rule, and ``wq_fetch_map`` still checks them on the map
+       alone.
    * - 20
      - With several takes in flight and ``m_sdesc`` not ready, the answers
        behind the first have nowhere to go.
      - medium
      - An answer queue as deep as the takes in flight, and a take is
        accepted only while it has room.
-     - Not built. The builder model of the unit bench holds ready low at
-       random.
+     - Built, eight entries. The builder model of the unit bench holds
+       ready low at random, and the bound checker asserts at most eight
+       lookups open.

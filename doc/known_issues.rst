@@ -65,9 +65,10 @@ runs in both (see :doc:`verification`, "Builds and runs").
   admission's lookup stage was busy 4.0 cycles per packet. The limit is
   therefore ahead of admission's later stages and outside the work-queue
   fetch, and it has not been traced further.
-- ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
-  cycles and retires one message every 2.51, against 1 and 1 (see Units).
-  It consumes one receive descriptor every 1.06 cycles, against 6.
+- ``wq_fetch_rate``: the work-queue fetch retires one message every 2.51
+  cycles, against 1 (see Units). It takes one send descriptor every 1.00
+  cycles, against 1, and consumes one receive descriptor every 1.06
+  cycles, against 6.
 
 Missed targets
 --------------
@@ -108,7 +109,7 @@ Missed targets
   descriptors read ahead and about 60 are needed. The receive fetch has 16
   reads of eight descriptors and the host port 32 descriptor beats in
   flight, enough for 64.
-- Work-queue fetch take and retire rates (``wq_fetch_rate``), above.
+- Work-queue fetch retire rate (``wq_fetch_rate``), above.
 - Layout: ``make pnr`` has not routed clean (see below).
 - Coverage (``make coverage``, a CI step) was measured once on the merged
   design, in a ``.ci/run`` on the shared machine whose test step reached its
@@ -141,27 +142,29 @@ Missed targets
 Units
 -----
 
-- ``vtr_wq_fetch`` is still one engine in a 2,512-line file for the send
-  fetch, take, retire requests and command paths, against the rule of no
-  module past about 600 lines of logic and no one-request-at-a-time engine
-  where a rate is specified. Doorbells, wake-ups, responder slots, the
-  query port, the message map and the receive side are modules of their
-  own, and doorbells never wait. The map takes one operation a cycle, and
-  a retire streams its messages through it (2.51 cycles per message at 8
-  messages per request), but each request still spends about 12 cycles in
-  the engine around its stream. A take sends its three map operations one
-  after the other (21.0 cycles), and the lookup port holds one lookup at a
-  time. The take and retire pipelines of the design note's plan, the send
-  list per connection, the split of ``vtr_wq_fetch.v`` and the move of the
+- ``vtr_wq_fetch`` still holds the send-side engine in a 2,335-line file
+  for the send fetch, retire requests, faults, commands and the flush walk,
+  against the rule of no module past about 600 lines of logic and no
+  one-request-at-a-time engine where a rate is specified. Doorbells,
+  wake-ups, responder slots, the query port, the message map, the take
+  pipeline (``vtr_wq_take``, 824 lines) and the receive side are modules
+  of their own. Takes and activations are served by the take pipeline, one
+  a cycle for different connections and one every three cycles for one
+  connection. The map takes one operation a cycle, and a retire streams
+  its messages through it (2.51 cycles per message at 8 messages per
+  request), but each request still spends about 12 cycles in the engine
+  around its stream. The retire pipeline of the design note's plan, the
+  split of the rest of ``vtr_wq_fetch.v`` and the move of the
   4 x ``CONN_COUNT`` doorbell and wake-up flags into a RAM are not built.
-- A full set in the message map or receive cache parks the ring until an
-  entry is freed, so reads are bounded by freed entries, but the wait has
-  no bound in time, and a take into a full message set is retried by the
-  builder until a message of that set is acknowledged. Every map set keeps
-  its last way for a bound message, so fetched descriptors alone never fill
-  a set and the takes of two connections cannot wait on each other's.
-  ``wq_fetch_map`` checks the rule on the map alone, and no test has built
-  that crossing in the whole unit.
+- A full set in the receive cache parks the ring until an entry is freed,
+  so reads are bounded by freed entries, but the wait has no bound in
+  time. A take into a full message set is retried by the builder until a
+  message of that set is acknowledged, and the set can be full of other
+  connections' bound messages, so a connection can wait on their
+  acknowledgments with no bound. Fetched send descriptors no longer take
+  map entries, so they never fill a set. No connection has map entries of
+  its own and there is no overflow store, and no test builds the crossing
+  in the whole unit.
 - Seed 26 of ``wq_fetch_read_errors`` and seed 13 of
   ``wq_fetch_retire_reads`` were reported failing on an earlier state of
   the retire stream. Neither fails on the design as it stands, nor on the

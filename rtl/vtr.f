@@ -43,6 +43,7 @@ rtl/wq_fetch/vtr_wq_wake.v
 rtl/wq_fetch/vtr_wq_doorbell.v
 rtl/wq_fetch/vtr_wq_rwork.v
 rtl/wq_fetch/vtr_wq_query.v
+rtl/wq_fetch/vtr_wq_take.v
 rtl/wq_fetch/vtr_wq_fetch.v
 rtl/completion/vtr_cpl_writer.v
 rtl/completion/vtr_completion.v

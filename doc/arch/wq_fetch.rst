@@ -9,15 +9,19 @@ consumes them. The unit also holds the responder read work items, writes
 nothing to host memory and produces the completion of every descriptor it
 holds.
 
-We keep four stores:
+We keep five stores:
 
 * the queue state, one word per connection with the ring bases and sizes,
-  the producer, fetch and consumer indices, the binding counters and the
+  the producer, fetch and consumer indices, the retire counters and the
   error state;
-* the send store, 2,048 send descriptors of 360 bits, and beside it the
-  read work store, 1,024 responder read work items;
-* the message map, a set-associative table that finds a send descriptor or
-  a read work item by connection and key, with no search;
+* the take state, one word per connection with the lists of fetched send
+  descriptors and of activated read work, the bind sequence and copies of
+  the generation and error state;
+* the send slots, 2,048 send descriptors, and beside them the read work
+  store, 1,024 responder read work items;
+* the message map, a set-associative table that finds a bound send
+  descriptor or read work item by connection and transmit message sequence,
+  with no search;
 * the receive cache, 1,024 receive descriptors, set-associative on
   connection and receive sequence.
 
@@ -25,24 +29,26 @@ The receive cache, the receive done index and the receive consume belong to
 the receive side (``vtr_wq_recv``), which has its own pipeline beside the
 engine. The receive ring fetch (``vtr_wq_rfetch``) issues the receive
 descriptor reads and inserts what they return, with a pipeline and a ring
-state RAM of its own. Everything else is served by the engine.
+state RAM of its own. Builder lookups and read work activations go to the
+take pipeline (``vtr_wq_take``), which owns the take state. Everything else
+is served by the engine.
 
 Queue state
 -----------
 
 Ring indices are free-running 16-bit counts, as on the host side. For the
 send queue we keep the producer index (doorbell), the fetch index (next
-descriptor to read), the take index (next descriptor to bind to a message)
-and the done index (descriptors completed). For the receive queue the
+descriptor to read) and the done index (descriptors completed). The
+fetched descriptors not yet bound are the take pipeline's send list, so no
+take index is kept. For the receive queue the
 engine keeps the producer index in the queue state, because the doorbell
 rule is applied there. The receive fetch keeps its own copy of the
 producer index with the fetch index, and the receive side keeps the done
 index, which is also the next receive sequence to complete. Each is in a RAM
 of its own. The engine reads the done index beside the queue state word and
-never writes it. The binding counters are the next message sequence to
-bind, the next to retire, and the head and tail of the activated read work
-queue. Retirement also keeps the newest acknowledged limit and the READ
-credit (see Retire below).
+never writes it. The queue state keeps the next message sequence to retire,
+and the take state the next to bind. Retirement also keeps the newest
+acknowledged limit and the READ credit (see Retire below).
 
 Send descriptors held by a connection are ``fetch - done``, bounded by
 ``DESC_CREDIT`` bits 6:0. On the receive ring the receive side also keeps a
@@ -56,51 +62,31 @@ fetch.
 Message map
 -----------
 
-Every entry holds a kind, a connection, a generation, a 16-bit key, a
-pointer into the send store (0 to 2,047) or the read work store (2,048 up),
-and a READ bit. The bit is set for a READ descriptor when it is fetched and
-moves with the entry when it is bound.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Kind
-     - Key
-     - Meaning
-   * - ``MSG``
-     - transmit message sequence
-     - bound to a message by the builder, until retired
-   * - ``SQ``
-     - send queue index
-     - fetched, not yet bound
-
-Activated read work items are not in the map. They wait in a list per
-connection, linked through the read slots, until a take binds one.
+Every entry holds a connection, a generation, the transmit message
+sequence, a pointer into the send slots (0 to 2,047) or the read work store
+(2,048 up), and a READ bit. The map holds bound messages only. Fetched send
+descriptors and activated read work items wait in the take pipeline's
+lists until a take binds one.
 
 The set is the low bits of the key, XORed with the connection index
-bit-reversed and with the kind in the top bits, so the consecutive keys of
-one connection fall in different sets and connections with nearby indices
-fall in distant stripes. We use 512 sets of 8 ways (4,096 entries for at
-most 3,072 live ones).
+bit-reversed, so the consecutive keys of one connection fall in different
+sets and connections with nearby indices fall in distant stripes. We use
+512 sets of 8 ways (4,096 entries for at most 3,072 live ones).
 
-Every set keeps its last free way for a ``MSG`` entry. A fetched descriptor
-is inserted only when two ways of its set are free, and a take may use the
-last one. A full set therefore always holds a bound message, which leaves
-when it is acknowledged. Without the rule, the takes of two connections
-could each find their ``MSG`` set full of the other's fetched descriptors
-and wait for ever. A fetched descriptor that finds a single free way is
-treated like one that finds the set full (see Parked rings). The map needs
-at least two ways.
-
-A take binds a send descriptor by moving its entry from the ``SQ`` key to
-the ``MSG`` key, and a read work item by inserting a ``MSG`` entry. The
-``MSG`` set is written first and the source set is read afterwards, so a
-move inside one set needs no special case.
+A take sends one insert. The map answers with the entry already bound to
+the sequence when there is one, and otherwise inserts the take's candidate
+when the set has a free way. A full set therefore holds bound messages
+only, each of which leaves when it is acknowledged. The map module keeps a
+second kind of key and a rule that saves the last way of a set for bound
+messages, which its own bench exercises. The unit uses only the bound kind.
 
 The map is a pipeline on a RAM with one read and one write port. It takes
 one operation a cycle, reads the set in that cycle, compares and decides in
 the next, writes the set in the third, and answers in order two cycles
-after taking the operation. The two operations ahead of one can still be
+after taking the operation. The take pipeline and the engine share it. An
+operation of the take pipeline always goes in, and the take pipeline takes
+no new lookup while an engine operation waits, so the engine waits at most
+one cycle. The two operations ahead of one can still be
 writing its set, because the RAM returns the old word for a set written in
 the cycle it is read. The compare stage therefore takes the set from the
 newer of their write registers when the set matches.
@@ -108,21 +94,26 @@ newer of their write registers when the set matches.
 Operation
 ---------
 
-Every send-side operation runs in one engine, one at a time, picked round
-robin among the waiting inputs, so the queue state, the map and the stores
-have no read-modify-write hazards. An operation reads the queue state word
-in its first cycles and writes it in its last. The map answers an access
-two cycles after taking it. Acting on a doorbell takes about 7 cycles, a
-lookup that hits about 12, a take 21, a retire of 8 messages about 20 and
-a descriptor beat about 10.
+The engine serves descriptor beats, doorbells, fetch issue, retires,
+faults and commands, one at a time, picked round robin among the waiting
+inputs, so the queue state has no read-modify-write hazard. An operation
+reads the queue state word in its first cycles and writes it in its last.
+Acting on a doorbell takes about 7 cycles, a retire of 8 messages about 20
+and a descriptor beat about 10.
 
-Seven paths stay outside the engine. Doorbells and wake-ups must never wait
+Builder lookups and read work activations go to the take pipeline
+(``vtr_wq_take``), which takes one operation a cycle (see Send lookup and
+take). The engine passes it every fetched send descriptor and every change
+of a connection's take state, and reads its bind sequence.
+
+Eight paths stay outside the engine. Doorbells and wake-ups must never wait
 for it, the receive side (admission lookups and consumes) needs two
 operations every six cycles whatever the send side has queued, the receive
-fetch must insert a descriptor every six cycles on one connection, and the
-done-index query (see below) must not delay traffic. The responder read
-work (``vtr_wq_rwork``) owns the read store's write port and the read free
-list, and answers a slot request in one cycle.
+fetch must insert a descriptor every six cycles on one connection, the
+builder's takes need one a cycle, and the done-index query (see below) must
+not delay traffic. The responder read work (``vtr_wq_rwork``) owns the read
+store's write port and the read free list, and answers a slot request in
+one cycle.
 
 Doorbell
   A doorbell is taken in the cycle it is offered, whatever the engine is
@@ -151,7 +142,9 @@ Wake-ups
   wake-up for a connection already waiting there is merged into its entry,
   also when that entry leaves in the same cycle, because the lookup it
   causes is served after the operation that woke it. The queue therefore
-  never refuses one and the engine never waits for the pacer. The pacer
+  never refuses one and nothing waits for the pacer. Every wake-up comes
+  from the take pipeline, when a fetched descriptor or an activation enters
+  a list, or when a take finds its set full. The pacer
   acts on the connection, not on the cause, and the entry keeps the cause
   it was queued with.
 
@@ -169,35 +162,84 @@ Fetch issue
 
 Fetch data
   Each R beat of a send read holds one send descriptor. It takes a free send
-  slot and an ``SQ`` entry, and wakes the pacer (``DOORBELL``). When the map
-  set is full, or the send store is empty, the descriptor is dropped, the
-  fetch index is wound back to it and the ring is parked (see below). Beats
+  slot, and the engine writes the completion fields (work id, flags, opcode,
+  length, ring index) into its own store and passes the descriptor to the
+  take pipeline as an append. The take pipeline writes the body into its
+  own store, decodes the class (READ, SEND, malformed), links the slot to
+  the end of the connection's send list and wakes the pacer (``DOORBELL``).
+  When the send slots are used up, the descriptor is dropped, the fetch
+  index is wound back to it and the ring is parked (see below). Beats
   of a read whose connection was destroyed since (generation or state
   differs) are discarded. A beat with an error moves the connection to error with
   ``HOST_ERROR`` and discards the rest of the read.
 
 Send lookup and take
-  A lookup finds the ``MSG`` entry of (connection, sequence). When it misses
+  A lookup finds the bound entry of (connection, sequence). When it misses
   and ``take`` is set, the next work item is bound to the sequence. A lookup
   of a connection in error, or with a stale generation, is answered with a
   miss, also when the sequence is still bound, because the connection must
-  send nothing more. Read
-  work and send descriptors take turns when both wait: after a send
-  descriptor the oldest activated read work item goes first, and after a
-  read work item the next send descriptor goes first if it has been
-  fetched. This keeps a peer that sends a stream of READ_REQUESTs from
-  starving the local send queue. The store records ``first_psn`` and the
-  message id (``send_seq`` for a SEND, ``read_seq`` for a READ, the sequence
-  for a WRITE, the item's read sequence for a read response). A second take
-  of a bound sequence returns the bound item. When nothing is queued, or the
-  ``MSG`` set is full, the answer is a miss. A full set also wakes the pacer
-  (``DOORBELL``), so the builder asks again. The set holds at least one
-  bound message, so a way is freed when that message is acknowledged.
+  send nothing more. Read work and send descriptors take turns when both
+  wait: after a send descriptor the oldest activated read work item goes
+  first, and after a read work item the next send descriptor goes first if
+  it has been fetched. This keeps a peer that sends a stream of
+  READ_REQUESTs from starving the local send queue. The take records
+  ``first_psn`` and the message id (``send_seq`` for a SEND, ``read_seq``
+  for a READ, the sequence for a WRITE, the item's read sequence for a read
+  response). A second take of a bound sequence returns the bound item.
+  When nothing is queued, or the set is full, the answer is a miss. A full
+  set also wakes the pacer (``DOORBELL``), so the builder asks again.
 
-  The send descriptor is checked when it is bound. A descriptor with an
+  The send descriptor is classed when it is fetched. A descriptor with an
   unknown opcode, reserved flag bits set or a length of 2^31 or more is
-  answered with a miss, completes with ``LENGTH`` and moves the connection
-  to error (reported on ``m_error``).
+  bound, answered with a miss and reported on ``m_error`` with ``LENGTH``
+  by the take pipeline, which stops taking for the connection at once. The
+  engine then walks the connection, and the descriptor completes with
+  ``LENGTH``.
+
+Take pipeline
+  The take pipeline keeps one word per connection in a RAM with a read and
+  a write port: valid, error and generation, the head, tail and head class
+  of the send list, the head and tail of the activated read list, the bind
+  sequence, the kind of the item bound last, and the sequence of a
+  malformed descriptor bound. The send list is linked through a RAM of one
+  word per send slot, holding the next slot and its class, and the read
+  list through a RAM of one word per read slot. A take therefore reads its
+  candidate at a list head and needs one map operation.
+
+  An operation is taken in stage A, where the state is read. Stage B
+  forwards the word written in the cycle before, picks the candidate and
+  sends the map operation. Stage C reads the list links at the heads.
+  Stage D takes the map answer, pops the list when the candidate was bound
+  and writes the state, the bind sequence copy and the binding (message id
+  and ``first_psn``, in a RAM by map pointer). It also reads the body, the
+  read store and the binding of a hit. Stage E pushes the answer into an
+  answer queue of eight entries, and the builder gets it from there, in the
+  order of the lookups.
+
+  An operation waits in stage A while one of its connection is in stage B
+  or C, so every operation reads the state after the one ahead has written
+  it, from the RAM or from the forward. Lookups of different connections
+  are taken one a cycle and those of one connection one every three. A
+  lookup is taken only while the answer queue has room for it and for every
+  lookup in flight, and while the two queues of malformed descriptors
+  (to the engine and to ``m_error``) have room for four more.
+
+  The engine goes first, then activations, then lookups. A lookup of a
+  connection is refused while the engine serves a retire of it, so the
+  read work swept behind a held READ is gone before the next lookup. A
+  lookup taken in or after the cycle the engine takes a fault, a command
+  or an error beat of its connection misses, and its map operation is a
+  find. An activation of a stale generation or of a connection in error
+  gives its slot back through a small queue to the read free list.
+
+  The engine's operations are a create (the state cleared with the new
+  generation), an append of a fetched send descriptor, a hold, which
+  returns the bind sequence and the sequence of a malformed descriptor
+  bound and sets the error copy, and pops of the send and read lists for
+  the walk. A create, a hold and a pop are answered, and the engine waits
+  for the answer. The engine takes no new operation while one passed to the
+  take pipeline waits there, because the pipeline reads the connection and
+  the descriptor from the engine's registers.
 
 Receive fetch
   The receive fetch keeps one ring state word per connection: valid, error,
@@ -256,20 +298,20 @@ Parked rings
   A parked ring is not fetched. Its connection waits in the park queue, at
   most once, with its parked bits and a queued bit in the queue state. A
   parked receive ring waits the same way in the receive fetch, which keeps
-  its own park queue and credit of freed cache entries. Each
-  entry freed in the map or the send store adds one
-  credit (saturating at 252), and each credit lets the connection at the
-  head of the park queue go: its parked bits are cleared and it is queued
-  for a fetch if it needs one. A descriptor is therefore read again at most
-  once per freed entry, instead of at once and again for as long as its set
-  stays full. A create clears the parked bits and keeps the queued bit, so
-  the park queue entry is used up by a later unpark. The walk of an error
-  also clears the parked bits, because a connection in error completes
-  what it reads at once and must not wait for a freed entry. In ``crowd``
-  seed 2 the engine read again 313 send descriptors in 705 reads in the
-  simulator. Before the last way of a set was kept for messages it read 254
-  again in 646 reads, and an earlier state without parking read 788 again
-  in 1,170.
+  its own park queue and credit of freed cache entries. A send ring is
+  parked only when the send slots are used up. Each send slot freed adds
+  one credit (saturating at 252), and each credit lets the connection at
+  the head of the park queue go: its parked bits are cleared and it is
+  queued for a fetch if it needs one. A descriptor is therefore read again
+  at most once per freed slot. A create clears the parked bits and keeps
+  the queued bit, so the park queue entry is used up by a later unpark. The
+  walk of an error also clears the parked bits, because a connection in
+  error completes what it reads at once and must not wait for a freed
+  entry. Since fetched descriptors no longer take map entries, ``crowd``
+  seed 1 read no send descriptor again in 1,606 reads, and
+  ``crowd_errors``, whose takes come every eight cycles on average, read 123
+  again in 1,952 (simulator). While fetched descriptors were kept in the
+  map, ``crowd`` seed 2 read 313 again in 705 reads.
 
 Retire
   ``sdesc_retire`` carries a limit (``seq + count``, the end of the messages
@@ -289,7 +331,7 @@ Retire
 
   The map removes a retired entry unless its READ bit is set and the
   request found no credit, so a held READ costs one map access and the
-  send store is read only for a message that retires. A limit behind the
+  completion fields are read only for a message that retires. A limit behind the
   current one or past the bound messages is ignored. Create and destroy
   clear the limit and the credit, and a connection in error ignores
   retire requests because its walk completes everything.
@@ -299,7 +341,7 @@ Retire
   by the messages ahead, so a READ that retires has taken its credit
   before the next message is compared. A READ kept for want of credit
   raises a stop that cancels the operations behind it in the map, and they
-  keep their entries. The send store is read for each removed send
+  keep their entries. The completion fields are read for each removed send
   descriptor as its answer comes, and the completion is pushed with the
   done index two cycles later. A message enters the stream only while the
   CQE queue (eight entries) has room for it and for every completion still
@@ -341,15 +383,16 @@ Responder slots
   ``rslot_alloc`` is granted when more than one slot is free, or when one is
   free and the request's PSN is the expected PSN. The item is written at
   once and becomes visible to the builder only by ``rwork_activate``, which
-  appends it to the connection's activated queue (a list linked through a
-  1,024 x 10 next-slot RAM, head and tail in the queue state) and wakes the
-  pacer (``READ_REQ``). An activation whose generation is stale, or that
-  finds the connection in error, frees the slot. The ACK engine must
-  therefore pass on every activation, whatever the connection's state,
-  because a slot granted to a connection that was destroyed before its
-  activation is freed only by that activation. A request waits while the
-  engine writes a binding into the read store, so the two never meet on the
-  store's one write port.
+  the take pipeline appends to the connection's activated list (linked
+  through a 1,024 x 10 next-slot RAM, head and tail in the take state) and
+  which wakes the pacer (``READ_REQ``). An activation whose generation is
+  stale, or that finds the connection in error, frees the slot. The ACK
+  engine must therefore pass on every activation, whatever the connection's
+  state, because a slot granted to a connection that was destroyed before
+  its activation is freed only by that activation. A lookup taken after an
+  activation sees it. The read store has one writer, the slot allocator,
+  because the ``first_psn`` of a bound item is kept in the take pipeline's
+  binding RAM.
 
 Receive consume
   ``rdesc_consume`` removes the cached descriptor of the sequence, completes
@@ -460,16 +503,26 @@ host read errors and malformed descriptors are also reported on
 ``m_error`` so the connection state and the event can be set elsewhere.
 
 The walk runs in the engine, and its receive part on the receive side,
-which the engine starts and waits for. A receive lookup from admission that
+which the engine starts and waits for. It starts with a hold operation on
+the take pipeline. The hold comes after every operation of the connection
+already in the pipeline, sets the error copy so that later lookups miss,
+and returns the bind sequence, which ends the walk of bound messages. When
+the take pipeline had already bound a malformed descriptor of the
+connection, the hold returns its sequence, and the walk names it with
+``LENGTH`` whatever fault started it. Such a walk reports nothing on
+``m_error``, because the take pipeline reported the descriptor. The unbound
+send descriptors and the activated read items are then popped from the
+take pipeline's lists one at a time. A receive lookup from admission that
 was taken before the fault can still hit a descriptor that the walk then
 flushes. Admission must therefore drop packets of a connection in error by
 its context state, as the specification requires, and not rely on the
 cache.
 
 Lookups and consumes of a connection are held on the receive side from the
-cycle the engine takes a fault, a command or a descriptor beat with an
-error of that connection until the operation ends. A lookup taken after one
-of them therefore misses, because the receive walk comes near the end of
+cycle the engine takes a fault, a command, a malformed descriptor from the
+take pipeline or a descriptor beat with an error of that connection until
+the operation ends. Builder lookups taken over the same span miss. A
+receive lookup taken after one of them therefore misses, because the receive walk comes near the end of
 the flush and would otherwise find the descriptor still cached. Lookups of
 other connections go on.
 
@@ -487,20 +540,38 @@ Storage
      - Size
      - Wrapper and macro class
    * - Queue state
-     - ``CONN_COUNT`` x 395
+     - ``CONN_COUNT`` x 323
      - ``vtr_ram_1p``, SRAM
+   * - Take state
+     - ``CONN_COUNT`` x 91
+     - ``vtr_ram_1r1w``, SRAM
+   * - Bind sequence copy
+     - ``CONN_COUNT`` x 16
+     - ``vtr_ram_1r1w``, SRAM
    * - Receive done index, two copies
      - 2 x ``CONN_COUNT`` x 16
      - ``vtr_ram_1r1w``, SRAM
-   * - Send store
-     - 2,048 x 360
+   * - Send completion fields
+     - 2,048 x 128
      - ``vtr_ram_1p``, SRAM
-   * - Read work store
-     - 1,024 x 264
+   * - Send descriptor bodies
+     - 2,048 x 232
      - ``vtr_ram_1r1w``, SRAM
-   * - Activated read queues
+   * - Send list links
+     - 2,048 x 14
+     - ``vtr_ram_1r1w``, SRAM
+   * - Bindings of send descriptors and read work
+     - 2,048 x 40, 1,024 x 24
+     - ``vtr_ram_1r1w``, SRAM
+   * - Read work store
+     - 1,024 x 240
+     - ``vtr_ram_1r1w``, SRAM
+   * - Activated read list links
      - 1,024 x 10
-     - ``vtr_ram_1p``, SRAM
+     - ``vtr_ram_1r1w``, SRAM
+   * - Take answers, malformed descriptors and stale activations
+     - 8 x 274, 2 x 8 x 20, 8 x 10
+     - ``vtr_fifo`` in flops
    * - Message map
      - 512 x 8 x 52
      - ``vtr_ram_1r1w``, SRAM
@@ -538,10 +609,11 @@ Storage
      - 5 x ``CONN_COUNT``
      - flops
 
-After reset the unit clears the queue state, the receive ring state, the
-receive done index, the map and the receive cache, one address a cycle for ``max(CONN_COUNT,
-MAP_SETS, RECV_SETS)`` cycles, and fills both free lists beside it, one
-slot a cycle. It then raises
+After reset the unit clears the queue state, the take state and its bind
+sequence copy, the receive ring state, the receive done index, the map and
+the receive cache, one address a cycle for ``max(CONN_COUNT, MAP_SETS,
+RECV_SETS)`` cycles, and fills both free lists beside it, one slot a
+cycle. It then raises
 ``init_done``. Every input is held off until then.
 
 Ports
@@ -685,7 +757,7 @@ holds while valid waits for ready.
      - descriptor reads in flight, at most 16
    * - ``SEND_SLOTS``, ``READ_SLOTS``
      - 2048, 1024
-     - send store and responder slots, powers of two, ``READ_SLOTS`` at
+     - send slots and responder slots, powers of two, ``READ_SLOTS`` at
        most 1,024
 
 Rules for verifiers
@@ -785,10 +857,11 @@ receive cache, so the sets and the store fill.
      - reset in mid-traffic, a command offered in the first cycle after
        reset, traffic again
    * - ``crowd``
-     - all 64 connections with the largest credits, so the send store runs
-       out, map sets fill and descriptors are wound back and read again
+     - all 64 connections at once with the largest credits and a take
+       offered every cycle
    * - ``crowd_errors``
-     - the same, with error beats on the later beats of reads (30 per
+     - the same with takes every eight cycles on average, so the send slots
+       run out, and with error beats on the later beats of reads (30 per
        mille), so an error beat often follows a descriptor of its read that
        found no place. It fails unless that happened, and it fails on the
        design that ignored such an error beat
@@ -832,7 +905,9 @@ the rates on directed traffic: 16 connections with 8 send and 8 receive
 descriptors each, every operation offered as soon as the port allows, and
 every completion counted. Takes are offered back to back and their answers
 counted as they come, because the builder may have several lookups in
-flight. The first half of the consumes runs while a send lookup is always
+flight. The take rate is timed from the first offer to the last
+acceptance, and every answer must come and hit. The last answer came 5
+cycles after the last acceptance. The first half of the consumes runs while a send lookup is always
 offered or in service, so the engine is never idle, and the second half
 with the engine idle. It fails while any rate misses its target, and is
 listed in ``dv/known_failing.tsv``. The figures of ``make test
@@ -848,7 +923,7 @@ T=wq_fetch_rate`` are the same in both simulators.
      - 1.00
      - 1
    * - Take, connections in turn
-     - 21.0
+     - 1.00
      - 1
    * - Retired message, 8 per retire
      - 2.51
@@ -1082,38 +1157,29 @@ the largest part of the logic.
 Not built
 ---------
 
-- ``vtr_wq_fetch.v`` still holds the send-side engine in about 2,200 lines
-  and should be split along its jobs, each with its own pipeline: send ring
-  fetch and descriptor store, take and retire, and commands with the flush
-  walk. So far the doorbell capture (``vtr_wq_doorbell``), the wake-up
-  queue (``vtr_wq_wake``), the responder slots with the read store
-  (``vtr_wq_rwork``), the receive side (``vtr_wq_recv`` with
-  ``vtr_wq_rcache``) and the receive fetch (``vtr_wq_rfetch``) are modules
-  of their own. The receive side owns its
-  done index, which the engine only reads. The rest of the split needs the
-  send queue state divided the same way, because one shared word read and
-  written by every operation is what keeps the engine to one operation at
-  a time.
+- ``vtr_wq_fetch.v`` still holds the engine in about 1,900 lines: send
+  ring fetch and descriptor beats, retire with its stream and sweep,
+  commands, faults and the flush walk. It should be split along those
+  jobs, as the take pipeline (``vtr_wq_take``), the doorbell capture, the
+  wake-up queue, the responder slots (``vtr_wq_rwork``), the receive side
+  and the receive fetch were.
+- The retire still runs in the engine. A retire streams its messages
+  through the map one a cycle, but each request spends about 12 cycles in
+  the engine around its stream, and a sweep behind a held READ takes one
+  map access at a time, so retires of different connections do not
+  overlap (2.51 cycles a message in ``wq_fetch_rate``, against 1).
 - The map and the receive cache are set-associative with no overflow
-  store, and no connection has entries of its own. A parked ring waits
-  until entries are freed anywhere, and a connection whose set stays full
-  waits as long as the connections that hold that set. A take into a full ``MSG`` set answers a miss and wakes the
-  pacer, so the builder asks again until a message of that set is
-  acknowledged, with no bound on the number of tries. It reads no host
-  memory. Bounding either wait needs an overflow store or a map that gives
-  every connection its own entries, and neither is built.
-- The engine serves one send-side operation at a time. A retire streams
-  its messages through the map one a cycle, but each request still spends
-  about 12 cycles in the engine around its stream, and a sweep behind a
-  held READ takes one map access at a time, so requests of different
-  connections do not overlap. A take still sends its three map operations
-  (find, insert and remove) one after the other, and the lookup port takes
-  one request at a time. The rates (``wq_fetch_rate`` above) are enough for
-  4 KiB packets but not for a stream of small messages on many connections.
-- A take that sent its map operations in overlapping pairs took one
-  descriptor every 17.0 cycles and passed every unit test, but it was built
-  before the sweep and made ``top_read_flood`` end with the last READ of
-  every connection incomplete, so it was not kept.
+  store, and no connection has entries of its own. A take into a full set
+  answers a miss and wakes the pacer, so the builder asks again until a
+  message of that set is acknowledged, with no bound on the number of
+  tries. It reads no host memory. A set can be filled by the bound
+  messages of other connections, so a connection can wait on their
+  acknowledgments. Bounding the wait needs an overflow store or entries of
+  each connection's own, and neither is built. A parked receive ring waits
+  the same way for freed cache entries.
+- Lookups of one connection are taken one every three cycles, because an
+  operation waits while one of its connection is in stage B or C instead of
+  taking the list head forwarded from it.
 - The receive credit (``DESC_CREDIT`` bits 21:16, at most 32) bounds one
   connection to 32 descriptors per host round trip. One SEND every six
   cycles on one connection at 1 us of host latency needs about 60, so that
@@ -1128,46 +1194,35 @@ Not built
 Take and retire pipelines
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This is the design we plan for moving the take and the retire out of the
-engine. Only the map pipeline and the retire stream through it are built.
-The plan was reviewed by working concrete cases through it, and every
-finding changed it (see :doc:`../design_review`, "Review of the work-queue
-fetch's take and retire pipelines").
+The take and the retire were planned to leave the engine together, and the
+plan was reviewed by working concrete cases through it (see
+:doc:`../design_review`, "Review of the work-queue fetch's take and retire
+pipelines"). The take pipeline is built as described under Send lookup and
+take. It differs from the plan in these points:
 
-- Fetched send descriptors move out of the map into a list per connection,
-  linked through the send slots. The link RAM is 2,048 x 13 and keeps, per
-  slot, the next slot, a READ bit and a malformed bit, both decoded when
-  the descriptor is fetched. A take reads its next descriptor at the list
-  head instead of finding an ``SQ`` key, so the map holds only ``MSG``
-  entries and a take needs one map read-modify-write. The ``MSG`` entry is
-  written with the READ bit read beside the head, and a malformed head
-  answers a miss without binding and passes the fault to the engine. The
-  last-way rule goes with the ``SQ`` kind, and ``wq_fetch_map`` changes
-  its pass condition in the same change.
-- Each list has one owner. The take pipeline keeps the head, the tail and
-  the count of the send list and of the activated read list. A fetched
-  descriptor and an activation enter it as append operations, ordered
-  against takes by the forwarding between operations of one connection. A
-  take sees every append whose link and count were written before its
-  first stage.
-- The map is split into two banks by a set bit, each a pipeline that takes
-  one operation a cycle on a RAM with one read and one write port, so a
-  take and a retired message can enter in the same cycle. An operation
-  reads its set, compares in the next cycle and writes in the third. The
-  compare stage forwards the two words written last to that set, newest
-  first, and a cancelled operation writes nothing. Each bank takes the
-  engine first, then the retire, then the take.
-- The take pipeline keeps the take index, the bind sequence, the last-read
-  bit, both list heads and copies of the generation and error state in a
-  RAM of its own. It answers in request order through an answer queue as
-  deep as the takes in flight, and accepts a take only while that queue
-  has room. A take accepted in or after the cycle that the engine takes a
-  fault of its connection misses.
-- The send store is split by user: the descriptor body written by the
-  fetch and read by the take, the completion fields (work id, signaled bit,
-  opcode) read by the retire and the walk, and the binding fields
-  (``first_psn`` and message id) in a RAM indexed by the map pointer,
-  written by the take and read by lookups.
+- The send list links keep the class of the next slot (READ, SEND,
+  malformed) beside the next slot, 2,048 x 14, and the take state keeps
+  the class of the head, so the map operation is sent in the cycle the
+  state is read. The SEND bit picks the message id.
+- A malformed head is bound and answered with a miss, as before the split,
+  and the take pipeline sets its error copy in the same write, so no later
+  lookup hits it. The walk then finds it among the bound messages.
+- No take index or list count is kept. A list is empty when its valid bit
+  is clear, and the ring index of each descriptor is in its completion
+  fields.
+- An operation of a connection waits while one of that connection is in
+  stage B or C instead of taking the new list head forwarded from stage D,
+  so lookups of one connection are taken one every three cycles.
+- Activations go straight to the take pipeline, not through the engine, so
+  a lookup taken after an activation sees it, as before the split.
+- Lookups of a connection wait while the engine serves a retire of it, so
+  a lookup never sees read work that the retire is about to sweep.
+- The map is not split into banks. The take pipeline and the engine share
+  it, the take pipeline first, and the take pipeline takes no new lookup
+  while an engine operation waits.
+
+The retire pipeline of the plan is not built. Its points stand:
+
 - The retire pipeline keeps the retire sequence, the limit, the READ
   credit, ``q_swept``, the send done index, the send CQ and copies of the
   generation and error state. Its messages go through the map one a cycle,
@@ -1181,11 +1236,10 @@ fetch's take and retire pipelines").
   the cycle each outcome is decided and its CQE pushed. A second copy of
   the done index, written with the first, is read only by the query.
 - Commands, errors and the flush walk stay in the engine. From the cycle
-  the engine takes a fault or a command of a connection, takes of it miss
-  and its retires are dropped, and the engine waits until neither pipeline
-  holds an operation of it, counting a retire until its CQE is pushed and
-  its done index written. It then writes the generation and error copies
-  and walks.
-- The reset sweep clears the take and retire RAMs with the others.
+  the engine takes a fault or a command of a connection, its retires are
+  dropped, and the engine waits until the retire pipeline holds no
+  operation of it, counting a retire until its CQE is pushed and its done
+  index written.
+- The reset sweep clears the retire RAM with the others.
 - Every step must keep both READ floods and ``top_recovery`` on seeds 1 to
   6 passing.

@@ -1,4 +1,5 @@
 dv/wq_fetch/vtr_wq_fetch_chk.sv
 dv/wq_fetch/vtr_wq_recv_chk.sv
 dv/wq_fetch/vtr_wq_rfetch_chk.sv
+dv/wq_fetch/vtr_wq_take_chk.sv
 dv/wq_fetch/vtr_wq_fetch_bind.sv

@@ -72,8 +72,6 @@ bind vtr_wq_fetch vtr_wq_fetch_chk #(
     .read_free_pop         (read_free_pop),
     .read_free_valid       (read_free_valid),
     .read_free_count       (read_free_count),
-    .rslot_we_reg          (rslot_we_reg),
-    .read_we               (read_we),
     .ck_busy_reg           (ck_busy_reg),
     .ck_conn_reg           (ck_conn_reg),
     .state_reg             (state_reg),
@@ -140,4 +138,26 @@ bind vtr_wq_rfetch vtr_wq_rfetch_chk #(
     .m_fill_ready (m_fill_ready),
     .ck_busy_reg  (ck_busy_reg),
     .ck_free_index(ck_free_index)
+);
+
+bind vtr_wq_take vtr_wq_take_chk #(
+    .CONN_W(CONN_W)
+) u_vtr_wq_take_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .b_valid     (b_valid),
+    .b_conn      (b_conn),
+    .c_valid     (c_valid),
+    .c_conn      (c_conn),
+    .d_valid     (d_valid),
+    .d_conn      (d_conn),
+    .e_valid     (e_valid),
+    .answer_ready(answer_ready),
+    .fault_push  (fault_push),
+    .fault_ready (fault_ready),
+    .report_ready(report_ready),
+    .free_push   (d_valid && d_engine && d_op == `VTR_TAKE_OP_ACTIVATE && !d_live),
+    .free_ready  (free_ready),
+    .s_eng_valid (s_eng_valid),
+    .s_eng_ready (s_eng_ready)
 );

@@ -80,8 +80,6 @@ module vtr_wq_fetch_chk #(
     input logic                    read_free_pop,
     input logic                    read_free_valid,
     input logic [READ_COUNT_W-1:0] read_free_count,
-    input logic                    rslot_we_reg,
-    input logic                    read_we,
     input logic [     COOKIES-1:0] ck_busy_reg,
     input logic [      CONN_W-1:0] ck_conn_reg    [COOKIES],
     input logic [             5:0] state_reg,
@@ -255,23 +253,20 @@ module vtr_wq_fetch_chk #(
       (read_free_count > READ_COUNT_W'(1)) || s_rslot_expected)
   else $error("%m: the reserved responder slot went to a request off the expected PSN");
 
-  a_read_store_port :
-  assert property (@(posedge clk) disable iff (rst) !rst |-> !(rslot_we_reg && read_we))
-  else $error("%m: two writes on the read store port in one cycle");
-
   // ONE ANSWER PER REQUEST
-  logic sdesc_open;
-  logic rdesc_open;
-  logic rslot_open;
+  // Send lookups are answered in order, several at a time.
+  logic [3:0] sdesc_open;
+  logic       rdesc_open;
+  logic       rslot_open;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      sdesc_open <= 1'b0;
+      sdesc_open <= 4'd0;
       rdesc_open <= 1'b0;
       rslot_open <= 1'b0;
     end else begin
-      if (s_sdesc_valid && s_sdesc_ready) sdesc_open <= 1'b1;
-      else if (m_sdesc_valid && m_sdesc_ready) sdesc_open <= 1'b0;
+      sdesc_open <= sdesc_open + 4'(s_sdesc_valid && s_sdesc_ready) -
+          4'(m_sdesc_valid && m_sdesc_ready);
       if (s_rdesc_valid && s_rdesc_ready) rdesc_open <= 1'b1;
       else if (m_rdesc_valid && m_rdesc_ready) rdesc_open <= 1'b0;
       if (s_rslot_valid && s_rslot_ready) rslot_open <= 1'b1;
@@ -280,12 +275,12 @@ module vtr_wq_fetch_chk #(
   end
 
   a_sdesc_answer :
-  assert property (@(posedge clk) disable iff (rst) !rst && m_sdesc_valid |-> sdesc_open)
+  assert property (@(posedge clk) disable iff (rst) !rst && m_sdesc_valid |-> sdesc_open != 0)
   else $error("%m: send lookup answer with no request");
 
-  a_sdesc_one :
-  assert property (@(posedge clk) disable iff (rst) !rst && sdesc_open |-> !s_sdesc_ready)
-  else $error("%m: second send lookup taken before the answer");
+  a_sdesc_bound :
+  assert property (@(posedge clk) disable iff (rst) !rst |-> sdesc_open <= 4'd8)
+  else $error("%m: more send lookups open than the answer queue holds");
 
   a_rdesc_answer :
   assert property (@(posedge clk) disable iff (rst) !rst && m_rdesc_valid |-> rdesc_open)

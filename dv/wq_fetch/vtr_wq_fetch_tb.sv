@@ -2310,13 +2310,14 @@ module vtr_wq_fetch_tb;
       "crowd_errors": begin
         // As crowd, with error beats, so an error beat often follows a
         // descriptor of the same read that found no place. It must still
-        // move the connection to error.
+        // move the connection to error. Takes come slower than in crowd, so
+        // fetched descriptors fill the send store.
         reset_dut(3);
         cfg_send_credit = 7'd16;
         cfg_recv_credit = 6'd8;
         active_count = CONN_COUNT;
         start_connections(active_count);
-        lookup_gap     = 1;
+        lookup_gap     = 8;
         map_may_fill   = 1'b1;
         error_beat_pct  = 30;
         error_late_only = 1'b1;

@@ -47,3 +47,16 @@ lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*read_free
 // asserts both readies instead.
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_recv.v" -match "*cqe_space*"
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_recv.v" -match "*recheck_space*"
+
+// The take pipeline stores only the fields of a send descriptor that the
+// builder is given, and the signaled flag is not among them.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_take.v" -match "*s_eng_desc*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_take.v" -match "*a_flags*"
+
+// The take pipeline takes a lookup or an activation only while its answer,
+// malformed descriptor and free queues have room for every operation in
+// flight, so none of them refuses. The bound checker asserts their readies.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_take.v" -match "*answer_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_take.v" -match "*fault_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_take.v" -match "*report_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_take.v" -match "*free_ready*"

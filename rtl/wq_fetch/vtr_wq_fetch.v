@@ -72,18 +72,18 @@ module vtr_wq_fetch #(
     input  wire [    `VTR_PSN_W-1:0] s_sdesc_first_psn,
     input  wire [`VTR_MSG_SEQ_W-1:0] s_sdesc_send_seq,
     input  wire [`VTR_MSG_SEQ_W-1:0] s_sdesc_read_seq,
-    output reg                       m_sdesc_valid,
+    output wire                      m_sdesc_valid,
     input  wire                      m_sdesc_ready,
-    output reg                       m_sdesc_hit,
-    output reg                       m_sdesc_read_response,
-    output reg  [               7:0] m_sdesc_opcode,
-    output reg  [    `VTR_LEN_W-1:0] m_sdesc_length,
-    output reg  [   `VTR_ADDR_W-1:0] m_sdesc_laddr,
-    output reg  [    `VTR_KEY_W-1:0] m_sdesc_lkey,
-    output reg  [   `VTR_ADDR_W-1:0] m_sdesc_raddr,
-    output reg  [    `VTR_KEY_W-1:0] m_sdesc_rkey,
-    output reg  [`VTR_MSG_SEQ_W-1:0] m_sdesc_msg_id,
-    output reg  [    `VTR_PSN_W-1:0] m_sdesc_first_psn,
+    output wire                      m_sdesc_hit,
+    output wire                      m_sdesc_read_response,
+    output wire [               7:0] m_sdesc_opcode,
+    output wire [    `VTR_LEN_W-1:0] m_sdesc_length,
+    output wire [   `VTR_ADDR_W-1:0] m_sdesc_laddr,
+    output wire [    `VTR_KEY_W-1:0] m_sdesc_lkey,
+    output wire [   `VTR_ADDR_W-1:0] m_sdesc_raddr,
+    output wire [    `VTR_KEY_W-1:0] m_sdesc_rkey,
+    output wire [`VTR_MSG_SEQ_W-1:0] m_sdesc_msg_id,
+    output wire [    `VTR_PSN_W-1:0] m_sdesc_first_psn,
 
     // Admission: receive descriptor lookup
     input  wire                      s_rdesc_valid,
@@ -200,9 +200,7 @@ module vtr_wq_fetch #(
   localparam SWEEP_W = $clog2(SWEEP_COUNT + 1);
 
   localparam KIND_MSG = 2'd0;
-  localparam KIND_SQ = 2'd1;
   localparam MAP_FIND = 2'd0;
-  localparam MAP_INSERT = 2'd1;
   localparam MAP_REMOVE = 2'd2;
   localparam MAP_RETIRE = 2'd3;
 
@@ -212,17 +210,16 @@ module vtr_wq_fetch #(
 
   // Engine sources, also the arbiter's request bits
   localparam SRC_RDATA = 0;
-  localparam SRC_ACTIVATE = 1;
-  localparam SRC_RETIRE = 2;
-  localparam SRC_LOOKUP = 3;
-  localparam SRC_TX_FAULT = 4;
-  localparam SRC_ACK_FAULT = 5;
-  localparam SRC_RX_FAULT = 6;
-  localparam SRC_DB = 7;
-  localparam SRC_ISSUE = 8;
-  localparam SRC_CMD = 9;
-  localparam SRC_UNPARK = 10;
-  localparam SRC_COUNT = 11;
+  localparam SRC_RETIRE = 1;
+  localparam SRC_TAKE_FAULT = 2;
+  localparam SRC_TX_FAULT = 3;
+  localparam SRC_ACK_FAULT = 4;
+  localparam SRC_RX_FAULT = 5;
+  localparam SRC_DB = 6;
+  localparam SRC_ISSUE = 7;
+  localparam SRC_CMD = 8;
+  localparam SRC_UNPARK = 9;
+  localparam SRC_COUNT = 10;
   localparam SRC_W = 4;
 
   // Queue state word
@@ -237,50 +234,28 @@ module vtr_wq_fetch #(
   localparam Q_RQ_BASE = 102;
   localparam Q_SQ_PROD = 166;
   localparam Q_SQ_FETCH = 182;
-  localparam Q_SQ_TAKE = 198;
-  localparam Q_SQ_DONE = 214;
-  localparam Q_RQ_PROD = 230;
-  localparam Q_BIND = 262;
-  localparam Q_RETIRE = 278;
-  localparam Q_SQ_BUSY = 294;
-  localparam Q_QUEUED = 296;
-  localparam Q_ACT_VALID = 297;
-  localparam Q_ACT_HEAD = 298;
-  localparam Q_ACT_TAIL = 308;
-  localparam Q_ERR_NAMED = 318;
-  localparam Q_ERR_SEQ = 319;
-  localparam Q_ERR_STATUS = 335;
-  localparam Q_LAST_READ = 343;
-  localparam Q_SQ_PARKED = 344;
-  localparam Q_PARK_QUEUED = 346;
-  localparam Q_ACKED = 347;
-  localparam Q_READ_CREDIT = 363;
-  localparam Q_SWEPT = 379;
-  localparam QS_W = 395;
+  localparam Q_SQ_DONE = 198;
+  localparam Q_RQ_PROD = 214;
+  localparam Q_RETIRE = 230;
+  localparam Q_SQ_BUSY = 246;
+  localparam Q_QUEUED = 247;
+  localparam Q_ERR_NAMED = 248;
+  localparam Q_ERR_SEQ = 249;
+  localparam Q_ERR_STATUS = 265;
+  localparam Q_SQ_PARKED = 273;
+  localparam Q_PARK_QUEUED = 274;
+  localparam Q_ACKED = 275;
+  localparam Q_READ_CREDIT = 291;
+  localparam Q_SWEPT = 307;
+  localparam QS_W = 323;
 
-  // Send store word
+  // Completion word of a send slot
   localparam SW_OPCODE = 0;
   localparam SW_FLAGS = 8;
   localparam SW_LENGTH = 16;
   localparam SW_WR_ID = 48;
-  localparam SW_LADDR = 112;
-  localparam SW_LKEY = 176;
-  localparam SW_RKEY = 208;
-  localparam SW_RADDR = 240;
-  localparam SW_RING = 304;
-  localparam SW_FIRST_PSN = 320;
-  localparam SW_MSG_ID = 344;
-  localparam SEND_WORD_W = 360;
-
-  // Read work word
-  localparam RW_READ_SEQ = 0;
-  localparam RW_KEY = 16;
-  localparam RW_VADDR = 48;
-  localparam RW_LEN = 112;
-  localparam RW_SINK_KEY = 144;
-  localparam RW_SINK_VADDR = 176;
-  localparam RW_FIRST_PSN = 240;
-  localparam READ_WORD_W = 264;
+  localparam SW_RING = 112;
+  localparam SEND_WORD_W = 128;
 
   // Engine states
   localparam S_IDLE = 6'd0;
@@ -291,22 +266,14 @@ module vtr_wq_fetch #(
   localparam S_IS_COUNT = 6'd5;
   localparam S_IS_ISSUE = 6'd6;
   localparam S_RD_BEAT = 6'd7;
-  localparam S_RD_SQ_MAP = 6'd8;
   localparam S_DB_RECV = 6'd9;
   localparam S_RD_FLUSH = 6'd12;
   localparam S_RD_END = 6'd13;
-  localparam S_LK_FIND = 6'd14;
-  localparam S_LK_ACT = 6'd15;
-  localparam S_LK_SQ = 6'd16;
-  localparam S_LK_INSERT = 6'd17;
-  localparam S_LK_REMOVE = 6'd18;
-  localparam S_LK_READ = 6'd19;
-  localparam S_LK_GET = 6'd20;
-  localparam S_LK_BIND = 6'd21;
-  localparam S_LK_MISS = 6'd22;
+  localparam S_WK_HOLD = 6'd14;
+  localparam S_WK_HOLD_WAIT = 6'd15;
+  localparam S_CMD_TAKE = 6'd16;
   localparam S_RT_STREAM = 6'd23;
   localparam S_CMD_CLEAR = 6'd26;
-  localparam S_ACTIVATE = 6'd28;
   localparam S_FAULT = 6'd29;
   localparam S_CMD = 6'd30;
   localparam S_ERROR = 6'd31;
@@ -323,7 +290,6 @@ module vtr_wq_fetch #(
   localparam S_SD_GET = 6'd42;
   localparam S_SD_DONE = 6'd43;
   localparam S_RT_LIMIT = 6'd44;
-  localparam S_LK_POP = 6'd46;
   localparam S_UNPARK = 6'd47;
   localparam S_RT_SWEEP = 6'd48;
   localparam S_RT_SWEEP_WAIT = 6'd49;
@@ -416,33 +382,10 @@ module vtr_wq_fetch #(
       .rdata(send_rdata)
   );
 
-  // Read work store, in the responder read work below
-  wire                   rslot_we_reg;
-  reg                    read_we;
-  reg  [     READ_W-1:0] read_waddr;
-  reg  [READ_WORD_W-1:0] read_wdata;
-  reg                    read_re;
-  reg  [     READ_W-1:0] read_raddr;
-  wire [READ_WORD_W-1:0] read_rdata;
-
-  // Activated read work queues, linked through the slots
-  reg                    next_en;
-  reg                    next_we;
-  reg  [     READ_W-1:0] next_addr;
-  reg  [     READ_W-1:0] next_wdata;
-  wire [     READ_W-1:0] next_rdata;
-
-  vtr_ram_1p #(
-      .DEPTH(READ_SLOTS),
-      .WIDTH(READ_W)
-  ) u_read_next (
-      .clk  (clk),
-      .en   (next_en),
-      .we   (next_we),
-      .addr (next_addr),
-      .wdata(next_wdata),
-      .rdata(next_rdata)
-  );
+  // Read store port of the take pipeline
+  wire                    read_re;
+  wire [      READ_W-1:0] read_raddr;
+  wire [`VTR_RWORK_W-1:0] read_rdata;
 
   // Free lists, filled by the sweep
   reg               send_free_push;
@@ -504,18 +447,31 @@ module vtr_wq_fetch #(
       .almost_full()
   );
 
-  // Message map
+  // Message map, shared with the take pipeline
   reg              map_valid;
   reg  [      1:0] map_code;
-  reg  [      1:0] map_kind;
   reg  [     15:0] map_key;
-  reg  [PTR_W-1:0] map_ptr;
-  reg              map_flag;  // READ descriptor
   wire             map_ready;
   wire             map_done;
+  wire             map_answer;
+  wire             map_port_valid;
+  wire             map_port_ready;
+  reg  [      1:0] map_owner_reg;  // the take pipeline sent the operation
+  wire                  take_map_valid;
+  wire [           1:0] take_map_code;
+  wire [    CONN_W-1:0] take_map_conn;
+  wire [`VTR_GEN_W-1:0] take_map_gen;
+  wire [          15:0] take_map_key;
+  wire [     PTR_W-1:0] take_map_ptr;
+  wire                  take_map_flag;
+  wire                  take_free_valid;
+  wire [    READ_W-1:0] take_free_slot;
+  wire                  take_report_valid;
+  wire                  take_report_ready;
+  wire [    CONN_W-1:0] take_report_conn;
+  wire [`VTR_GEN_W-1:0] take_report_gen;
   wire             map_hit;
   wire             map_full;
-  wire             map_hit_flag;
   wire [PTR_W-1:0] map_hit_ptr;
   wire             map_removed;
   wire             map_compare_read;  // a retire takes a READ credit
@@ -577,15 +533,18 @@ module vtr_wq_fetch #(
   wire                   engine_cqe_ready;
   wire [      CQE_W-1:0] engine_cqe_data;
   wire [CQE_COUNT_W-1:0] cqe_count;
-  reg                    wake_push;
-  reg  [     CONN_W-1:0] wake_conn;
-  reg  [`VTR_WAKE_W-1:0] wake_cause;
+  wire                   wake_push;
+  wire [     CONN_W-1:0] wake_conn;
+  wire [`VTR_WAKE_W-1:0] wake_cause;
   reg  [     CONN_W-1:0] error_conn;
   reg  [ `VTR_GEN_W-1:0] error_gen;
   wire                   wake_space;
   reg                    error_push;
   reg  [  `VTR_ST_W-1:0] error_status;
   wire                   error_space;
+  wire                   engine_error_valid;
+  wire                   engine_error_ready;
+  wire [    ERROR_W-1:0] engine_error_data;
 
   vtr_fifo #(
       .WIDTH  (CQE_W),
@@ -604,8 +563,9 @@ module vtr_wq_fetch #(
       .almost_full()
   );
 
-  // The engine never waits for the pacer, because the pacer can itself be
-  // waiting for a lookup or for a report that the builder cannot make.
+  // Nothing waits for the pacer, because the pacer can itself be waiting
+  // for a lookup or for a report that the builder cannot make. Every
+  // wake-up comes from the take pipeline, at most one a cycle.
   vtr_wq_wake #(
       .CONN_COUNT(CONN_COUNT)
   ) u_wake_queue (
@@ -631,9 +591,9 @@ module vtr_wq_fetch #(
       .s_valid    (error_push),
       .s_ready    (error_space),
       .s_data     ({error_conn, error_gen, error_status}),
-      .m_valid    (m_error_valid),
-      .m_ready    (m_error_ready),
-      .m_data     ({m_error_conn, m_error_gen, m_error_status}),
+      .m_valid    (engine_error_valid),
+      .m_ready    (engine_error_ready),
+      .m_data     (engine_error_data),
       .count      (),
       .almost_full()
   );
@@ -698,8 +658,7 @@ module vtr_wq_fetch #(
   wire [         1:0] freed;
   wire                credit_full;
 
-  assign freed = {1'b0, map_done && map_hit && (map_code == MAP_REMOVE)} +
-      {1'b0, send_free_push};
+  assign freed = {1'b0, send_free_push};
   assign credit_full = (unpark_credit_reg > {UNPARK_W{1'b1}} - 8'd3);
 
   always @(posedge clk) begin
@@ -715,6 +674,24 @@ module vtr_wq_fetch #(
   // ARBITRATION
   // ==========================================================================
 
+  // Take pipeline
+  wire                      take_fault_valid;
+  wire                      take_fault_ready;
+  wire [        CONN_W-1:0] take_fault_conn;
+  wire [    `VTR_GEN_W-1:0] take_fault_gen;
+  reg                       take_op_valid;
+  reg  [`VTR_TAKE_OP_W-1:0] take_op;
+  reg  [        SEND_W-1:0] take_slot;
+  wire                      take_op_ready;
+  wire                      take_answer;
+  wire                      take_empty;
+  wire [        SEND_W-1:0] take_answer_slot;
+  wire [         SEQ_W-1:0] take_bind;
+  wire                      take_named;
+  wire [         SEQ_W-1:0] take_named_seq;
+  wire [         SEQ_W-1:0] bind_copy;
+  reg                       take_done_reg;  // the operation waited for has answered
+
   reg  [          5:0] state_reg;
   reg                  destroy_wait_reg;
   reg  [  COOKIES-1:0] destroy_snap_reg;
@@ -725,9 +702,8 @@ module vtr_wq_fetch #(
   wire                 accept;
 
   assign request[SRC_RDATA]     = s_desc_r_valid && !s_desc_r_cookie[7];
-  assign request[SRC_ACTIVATE]  = s_rwork_activate_valid;
   assign request[SRC_RETIRE]    = s_sdesc_retire_valid;
-  assign request[SRC_LOOKUP]    = s_sdesc_valid && !m_sdesc_valid;
+  assign request[SRC_TAKE_FAULT] = take_fault_valid;
   assign request[SRC_TX_FAULT]  = s_tx_fault_valid;
   assign request[SRC_ACK_FAULT] = s_ack_fault_valid;
   assign request[SRC_RX_FAULT]  = rx_fault_valid;
@@ -749,11 +725,13 @@ module vtr_wq_fetch #(
       .grant_valid(grant_valid)
   );
 
-  assign accept = (state_reg == S_IDLE) && init_done_reg && grant_valid;
+  // The take pipeline reads the connection and the beat from the engine's
+  // registers, so a new operation starts only once the last one passed to
+  // it has been taken.
+  assign accept = (state_reg == S_IDLE) && init_done_reg && grant_valid && !take_op_valid;
   assign send_r_ready = accept && grant[SRC_RDATA];
-  assign s_rwork_activate_ready = accept && grant[SRC_ACTIVATE];
   assign s_sdesc_retire_ready = accept && grant[SRC_RETIRE];
-  assign s_sdesc_ready = accept && grant[SRC_LOOKUP];
+  assign take_fault_ready = accept && grant[SRC_TAKE_FAULT];
   assign s_tx_fault_ready = accept && grant[SRC_TX_FAULT];
   assign s_ack_fault_ready = accept && grant[SRC_ACK_FAULT];
   assign rx_fault_ready = accept && grant[SRC_RX_FAULT];
@@ -773,10 +751,6 @@ module vtr_wq_fetch #(
   reg  [      SEQ_W-1:0] reads_reg;
   reg                    flag_reg;  // take, receive ring or named fault
   reg  [  `VTR_ST_W-1:0] status_reg;
-  reg  [ `VTR_PSN_W-1:0] first_psn_reg;
-  reg  [      SEQ_W-1:0] send_seq_reg;
-  reg  [      SEQ_W-1:0] read_seq_reg;
-  reg  [     READ_W-1:0] rslot_reg;
   reg  [            1:0] cmd_op_reg;
   reg  [           63:0] cmd_sq_base_reg;
   reg  [            3:0] cmd_sq_log_reg;
@@ -788,14 +762,11 @@ module vtr_wq_fetch #(
   reg  [   COOKIE_W-1:0] cookie_reg;
   reg                    beat_last_reg;
   reg                    beat_error_reg;
-  reg  [      PTR_W-1:0] ptr_reg;
-  reg                    from_act_reg;  // the bound item came off the read queue
-  reg                    bind_reg;
+  reg  [     SEND_W-1:0] ptr_reg;  // send slot to complete
   reg                    cqe_mode_reg;  // completions are written during the walk
   reg  [            5:0] ret_state_reg;  // where a descriptor completion returns to
   reg  [            5:0] walk_ret_reg;
   reg  [SEND_WORD_W-1:0] word_reg;
-  reg  [READ_WORD_W-1:0] read_word_reg;
   reg  [           15:0] ck_index_work;
   reg  [            3:0] ck_count_work;
   reg                    ck_fail_work;
@@ -813,21 +784,16 @@ module vtr_wq_fetch #(
   reg  [           63:0] q_rq_base;
   reg  [      SEQ_W-1:0] q_sq_prod;
   reg  [      SEQ_W-1:0] q_sq_fetch;
-  reg  [      SEQ_W-1:0] q_sq_take;
   reg  [      SEQ_W-1:0] q_sq_done;
   reg  [      SEQ_W-1:0] q_rq_prod;
   reg  [      SEQ_W-1:0] q_rq_done;
-  reg  [      SEQ_W-1:0] q_bind;
+  reg  [      SEQ_W-1:0] q_bind;  // read from the take pipeline's copy
   reg  [      SEQ_W-1:0] q_retire;
   reg                    q_sq_busy;
   reg                    q_queued;
-  reg                    q_act_valid;
-  reg  [     READ_W-1:0] q_act_head;
-  reg  [     READ_W-1:0] q_act_tail;
   reg                    q_err_named;
   reg  [      SEQ_W-1:0] q_err_seq;
   reg  [  `VTR_ST_W-1:0] q_err_status;
-  reg                    q_last_read;  // the last item bound was read work
   reg                    q_sq_parked;  // waits for a freed entry before reading again
   reg                    q_park_queued;  // waits in the park queue
   reg  [      SEQ_W-1:0] q_acked;  // end of the newest retire request
@@ -835,9 +801,7 @@ module vtr_wq_fetch #(
   reg  [      SEQ_W-1:0] q_swept;  // read work freed past a held READ up to here
 
   wire                   live;
-  wire                   live_now;
   assign live = q_valid && (q_gen == gen_reg);
-  assign live_now = qs_rdata[Q_VALID] && (qs_rdata[Q_GEN+:`VTR_GEN_W] == gen_reg);
 
   // FETCH NEED
   wire [SEQ_W-1:0] sq_held;
@@ -901,46 +865,14 @@ module vtr_wq_fetch #(
 
   // READ BEAT
   wire [SEND_WORD_W-1:0] beat_send_word;
-  wire                   malformed;
 
   assign beat_send_word = {
-    16'd0,
-    24'd0,
     ck_index_work,
-    beat_reg[`VTR_SDESC_RADDR],
-    beat_reg[`VTR_SDESC_RKEY],
-    beat_reg[`VTR_SDESC_LKEY],
-    beat_reg[`VTR_SDESC_LADDR],
     beat_reg[`VTR_SDESC_WR_ID],
     beat_reg[`VTR_SDESC_LENGTH],
     beat_reg[`VTR_SDESC_FLAGS],
     beat_reg[`VTR_SDESC_OPCODE]
   };
-
-  // A descriptor with an unknown opcode, reserved flags or a length of 2^31
-  // or more is completed here with LENGTH.
-  assign malformed = !from_act_reg &&
-      ((word_reg[SW_OPCODE+:8] != `VTR_SDESC_OP_SEND &&
-        word_reg[SW_OPCODE+:8] != `VTR_SDESC_OP_WRITE &&
-        word_reg[SW_OPCODE+:8] != `VTR_SDESC_OP_READ) ||
-       (word_reg[SW_FLAGS+1+:7] != 7'd0) || word_reg[SW_LENGTH+31]);
-
-  // Message id recorded at binding
-  reg [SEQ_W-1:0] bind_msg_id;
-  always @* begin
-    if (from_act_reg) begin
-      bind_msg_id = read_word_reg[RW_READ_SEQ+:SEQ_W];
-    end else if (word_reg[SW_OPCODE+:8] == `VTR_SDESC_OP_SEND) begin
-      bind_msg_id = send_seq_reg;
-    end else if (word_reg[SW_OPCODE+:8] == `VTR_SDESC_OP_READ) begin
-      bind_msg_id = read_seq_reg;
-    end else begin
-      bind_msg_id = key_reg;
-    end
-  end
-
-  wire ptr_is_read;
-  assign ptr_is_read = (ptr_reg >= SEND_SLOTS[PTR_W-1:0]);
 
   wire signaled_or_error;
   assign signaled_or_error = (status_reg != `VTR_ST_SUCCESS) ||
@@ -987,7 +919,7 @@ module vtr_wq_fetch #(
   assign rt_room = {{(5 - CQE_COUNT_W) {1'b0}}, cqe_count} + {1'b0, rt_count_reg} +
       {4'd0, cqe_push};
   assign rt_issue = (state_reg == S_RT_STREAM) && !rt_stop_reg && !rt_halt_reg &&
-      (rt_issue_reg != q_acked) && (rt_room < CQE_DEPTH);
+      (rt_issue_reg != q_acked) && (rt_room < CQE_DEPTH) && (!map_valid || map_ready);
   assign rt_finish_answer = (state_reg == S_RT_STREAM) && map_done &&
       (rt_halt_reg || !map_hit || !map_removed || map_hit_ptr >= SEND_SLOTS[PTR_W-1:0]);
   assign rt_finish_data = rt_data_reg;
@@ -1001,19 +933,15 @@ module vtr_wq_fetch #(
     qs_we            <= 1'b0;
     send_en          <= 1'b0;
     send_we          <= 1'b0;
-    read_we          <= 1'b0;
-    read_re          <= 1'b0;
-    next_en          <= 1'b0;
-    next_we          <= 1'b0;
     send_free_push   <= 1'b0;
     send_free_pop    <= 1'b0;
     read_free_push   <= 1'b0;
     fetch_push       <= 1'b0;
     park_push        <= 1'b0;
     map_valid        <= map_valid && !map_ready;
+    take_op_valid    <= take_op_valid && !take_op_ready;
     recv_valid       <= recv_valid && !recv_ready;
     cqe_push         <= cqe_push && !cqe_space;
-    wake_push        <= 1'b0;
     error_push       <= error_push && !error_space;
     db_ignored       <= 1'b0;
     m_cmd_done_valid <= 1'b0;
@@ -1021,21 +949,21 @@ module vtr_wq_fetch #(
 
     if (rst) begin
       state_reg        <= S_IDLE;
-      m_sdesc_valid    <= 1'b0;
       send_ar_valid    <= 1'b0;
       ck_busy_reg      <= {COOKIES{1'b0}};
       destroy_wait_reg <= 1'b0;
       ignore_extra_reg <= 1'b0;
       map_valid        <= 1'b0;
+      take_op_valid    <= 1'b0;
+      take_done_reg    <= 1'b0;
       recv_valid       <= 1'b0;
       cqe_push         <= 1'b0;
-      wake_push        <= 1'b0;
       error_push       <= 1'b0;
       rt_stop_reg      <= 1'b0;
       rt_halt_reg      <= 1'b0;
     end else begin
-      if (m_sdesc_valid && m_sdesc_ready) begin
-        m_sdesc_valid <= 1'b0;
+      if (take_answer) begin
+        take_done_reg <= 1'b1;
       end
       if (send_ar_valid && send_ar_ready) begin
         send_ar_valid <= 1'b0;
@@ -1063,25 +991,16 @@ module vtr_wq_fetch #(
                 ck_fail_work   <= ck_fail_reg[s_desc_r_cookie[COOKIE_W-1:0]];
                 ck_drop_work   <= ck_drop_reg[s_desc_r_cookie[COOKIE_W-1:0]];
               end
-              SRC_ACTIVATE[SRC_W-1:0]: begin
-                conn_reg  <= s_rwork_activate_conn;
-                gen_reg   <= s_rwork_activate_gen;
-                rslot_reg <= s_rwork_activate_rslot[READ_W-1:0];
-              end
               SRC_RETIRE[SRC_W-1:0]: begin
                 conn_reg  <= s_sdesc_retire_conn;
                 gen_reg   <= s_sdesc_retire_gen;
                 key_reg   <= s_sdesc_retire_seq + s_sdesc_retire_count;
                 reads_reg <= s_sdesc_retire_reads;
               end
-              SRC_LOOKUP[SRC_W-1:0]: begin
-                conn_reg      <= s_sdesc_conn;
-                gen_reg       <= s_sdesc_gen;
-                key_reg       <= s_sdesc_seq;
-                flag_reg      <= s_sdesc_take;
-                first_psn_reg <= s_sdesc_first_psn;
-                send_seq_reg  <= s_sdesc_send_seq;
-                read_seq_reg  <= s_sdesc_read_seq;
+              SRC_TAKE_FAULT[SRC_W-1:0]: begin
+                conn_reg   <= take_fault_conn;
+                gen_reg    <= take_fault_gen;
+                status_reg <= `VTR_ST_LENGTH;
               end
               SRC_TX_FAULT[SRC_W-1:0]: begin
                 conn_reg   <= s_tx_fault_conn;
@@ -1152,21 +1071,16 @@ module vtr_wq_fetch #(
             q_rq_base     <= qs_rdata[Q_RQ_BASE+:64];
             q_sq_prod     <= qs_rdata[Q_SQ_PROD+:16];
             q_sq_fetch    <= qs_rdata[Q_SQ_FETCH+:16];
-            q_sq_take     <= qs_rdata[Q_SQ_TAKE+:16];
             q_sq_done     <= qs_rdata[Q_SQ_DONE+:16];
             q_rq_prod     <= qs_rdata[Q_RQ_PROD+:16];
             q_rq_done     <= recv_rq_done;
-            q_bind        <= qs_rdata[Q_BIND+:16];
+            q_bind        <= bind_copy;
             q_retire      <= qs_rdata[Q_RETIRE+:16];
             q_sq_busy     <= qs_rdata[Q_SQ_BUSY];
             q_queued      <= qs_rdata[Q_QUEUED];
-            q_act_valid   <= qs_rdata[Q_ACT_VALID];
-            q_act_head    <= qs_rdata[Q_ACT_HEAD+:READ_W];
-            q_act_tail    <= qs_rdata[Q_ACT_TAIL+:READ_W];
             q_err_named   <= qs_rdata[Q_ERR_NAMED];
             q_err_seq     <= qs_rdata[Q_ERR_SEQ+:16];
             q_err_status  <= qs_rdata[Q_ERR_STATUS+:8];
-            q_last_read   <= qs_rdata[Q_LAST_READ];
             q_sq_parked   <= qs_rdata[Q_SQ_PARKED];
             q_park_queued <= qs_rdata[Q_PARK_QUEUED];
             q_acked       <= qs_rdata[Q_ACKED+:16];
@@ -1174,9 +1088,8 @@ module vtr_wq_fetch #(
             q_swept       <= qs_rdata[Q_SWEPT+:16];
             case (op_reg)
               SRC_RDATA[SRC_W-1:0]:     state_reg <= S_RD_BEAT;
-              SRC_ACTIVATE[SRC_W-1:0]:  state_reg <= S_ACTIVATE;
               SRC_RETIRE[SRC_W-1:0]:    state_reg <= S_RT_LIMIT;
-              SRC_LOOKUP[SRC_W-1:0]:    state_reg <= S_LK_FIND;
+              SRC_TAKE_FAULT[SRC_W-1:0]: state_reg <= S_FAULT;
               SRC_TX_FAULT[SRC_W-1:0]:  state_reg <= S_FAULT;
               SRC_ACK_FAULT[SRC_W-1:0]: state_reg <= S_FAULT;
               SRC_RX_FAULT[SRC_W-1:0]:  state_reg <= S_FAULT;
@@ -1185,18 +1098,6 @@ module vtr_wq_fetch #(
               SRC_UNPARK[SRC_W-1:0]:    state_reg <= S_UNPARK;
               default:                  state_reg <= S_CMD;
             endcase
-            // A stale generation never reaches the map, which is searched
-            // with the current one.
-            if (op_reg == SRC_LOOKUP[SRC_W-1:0]) begin
-              if (live_now) begin
-                map_valid <= 1'b1;
-                map_code  <= MAP_FIND;
-                map_kind  <= KIND_MSG;
-                map_key   <= key_reg;
-              end else begin
-                state_reg <= S_LK_MISS;
-              end
-            end
           end
         end
 
@@ -1275,12 +1176,14 @@ module vtr_wq_fetch #(
             if (q_error) begin
               state_reg <= S_RD_END;
             end else begin
-              status_reg <= `VTR_ST_HOST_ERROR;
-              flag_reg   <= 1'b0;
-              state_reg  <= S_ERROR;
+              status_reg   <= `VTR_ST_HOST_ERROR;
+              flag_reg     <= 1'b0;
+              report_reg   <= 1'b1;
+              cqe_mode_reg <= 1'b1;
+              walk_ret_reg <= S_RD_END;
+              state_reg    <= S_WK_HOLD;
             end
           end else if (q_error) begin
-            ptr_reg    <= {PTR_W{1'b0}};
             word_reg   <= beat_send_word;
             status_reg <= `VTR_ST_FLUSHED;
             state_reg  <= S_RD_FLUSH;
@@ -1291,39 +1194,18 @@ module vtr_wq_fetch #(
             q_park_queued <= 1'b1;
             park_push     <= !q_park_queued;
             state_reg     <= S_RD_END;
-          end else begin
-            map_valid <= 1'b1;
-            map_code  <= MAP_INSERT;
-            map_kind  <= KIND_SQ;
-            map_key   <= ck_index_work;
-            map_flag  <= (beat_reg[`VTR_SDESC_OPCODE] == `VTR_SDESC_OP_READ);
-            map_ptr   <= {{(PTR_W - SEND_W) {1'b0}}, send_free_head};
-            state_reg <= S_RD_SQ_MAP;
-          end
-        end
-
-        S_RD_SQ_MAP: begin
-          if (map_done) begin
-            if (map_full) begin
-              ck_drop_work  <= 1'b1;
-              q_sq_fetch    <= ck_index_work;
-              q_sq_parked   <= 1'b1;
-              q_park_queued <= 1'b1;
-              park_push     <= !q_park_queued;
-              state_reg     <= S_RD_END;
-            end else begin
-              send_en       <= 1'b1;
-              send_we       <= 1'b1;
-              send_addr     <= send_free_head;
-              send_wdata    <= beat_send_word;
-              send_free_pop <= 1'b1;
-              ck_index_work <= ck_index_work + 1'b1;
-              ck_count_work <= ck_count_work - 1'b1;
-              wake_push     <= 1'b1;
-              wake_conn     <= conn_reg;
-              wake_cause    <= `VTR_WAKE_DOORBELL;
-              state_reg     <= S_RD_END;
-            end
+          end else if (!take_op_valid) begin
+            take_op_valid <= 1'b1;
+            take_op       <= `VTR_TAKE_OP_APPEND;
+            take_slot     <= send_free_head;
+            send_en       <= 1'b1;
+            send_we       <= 1'b1;
+            send_addr     <= send_free_head;
+            send_wdata    <= beat_send_word;
+            send_free_pop <= 1'b1;
+            ck_index_work <= ck_index_work + 1'b1;
+            ck_count_work <= ck_count_work - 1'b1;
+            state_reg     <= S_RD_END;
           end
         end
 
@@ -1342,7 +1224,6 @@ module vtr_wq_fetch #(
               word_reg[SW_LENGTH+:32],
               ck_index_work
             };
-            q_sq_take <= q_sq_take + 1'b1;
             q_sq_done <= q_sq_done + 1'b1;
             ck_index_work <= ck_index_work + 1'b1;
             ck_count_work <= ck_count_work - 1'b1;
@@ -1362,178 +1243,6 @@ module vtr_wq_fetch #(
             end
           end
           state_reg <= live ? S_QWR : S_IDLE;
-        end
-
-        // SEND LOOKUP AND TAKE
-        S_LK_FIND: begin
-          if (map_done) begin
-            bind_reg     <= 1'b0;
-            from_act_reg <= 1'b0;
-            if (map_hit && !q_error) begin
-              ptr_reg   <= map_hit_ptr;
-              state_reg <= S_LK_READ;
-            end else if (!flag_reg || !live || q_error) begin
-              state_reg <= S_LK_MISS;
-            end else if (map_full) begin
-              wake_push  <= 1'b1;
-              wake_conn  <= conn_reg;
-              wake_cause <= `VTR_WAKE_DOORBELL;
-              state_reg  <= S_LK_MISS;
-            end else if (q_act_valid && !q_last_read) begin
-              state_reg <= S_LK_POP;
-            end else begin
-              map_valid <= 1'b1;
-              map_code  <= MAP_FIND;
-              map_kind  <= KIND_SQ;
-              map_key   <= q_sq_take;
-              state_reg <= S_LK_SQ;
-            end
-          end
-        end
-
-        // Read work and send descriptors take turns when both wait, so
-        // neither side of the connection starves the other.
-        S_LK_POP: begin
-          from_act_reg <= 1'b1;
-          ptr_reg      <= SEND_SLOTS[PTR_W-1:0] + {{(PTR_W - READ_W) {1'b0}}, q_act_head};
-          next_en      <= 1'b1;
-          next_addr    <= q_act_head;
-          state_reg    <= S_LK_ACT;
-        end
-
-        S_LK_ACT: begin
-          if (!next_en) begin
-            if (q_act_head == q_act_tail) begin
-              q_act_valid <= 1'b0;
-            end else begin
-              q_act_head <= next_rdata;
-            end
-            map_valid <= 1'b1;
-            map_code  <= MAP_INSERT;
-            map_kind  <= KIND_MSG;
-            map_key   <= key_reg;
-            map_ptr   <= ptr_reg;
-            map_flag  <= 1'b0;
-            state_reg <= S_LK_INSERT;
-          end
-        end
-
-        S_LK_SQ: begin
-          if (map_done) begin
-            if (map_hit) begin
-              ptr_reg   <= map_hit_ptr;
-              map_valid <= 1'b1;
-              map_code  <= MAP_INSERT;
-              map_kind  <= KIND_MSG;
-              map_key   <= key_reg;
-              map_ptr   <= map_hit_ptr;
-              map_flag  <= map_hit_flag;
-              state_reg <= S_LK_INSERT;
-            end else if (q_act_valid) begin
-              state_reg <= S_LK_POP;
-            end else begin
-              state_reg <= S_LK_MISS;
-            end
-          end
-        end
-
-        S_LK_INSERT: begin
-          if (map_done) begin
-            bind_reg    <= 1'b1;
-            q_bind      <= key_reg + 1'b1;
-            q_last_read <= from_act_reg;
-            if (from_act_reg) begin
-              state_reg <= S_LK_READ;
-            end else begin
-              map_valid <= 1'b1;
-              map_code  <= MAP_REMOVE;
-              map_kind  <= KIND_SQ;
-              map_key   <= q_sq_take;
-              q_sq_take <= q_sq_take + 1'b1;
-              state_reg <= S_LK_REMOVE;
-            end
-          end
-        end
-
-        S_LK_REMOVE: begin
-          if (map_done) begin
-            state_reg <= S_LK_READ;
-          end
-        end
-
-        S_LK_READ: begin
-          if (ptr_is_read) begin
-            read_re    <= 1'b1;
-            read_raddr <= ptr_reg[READ_W-1:0] - SEND_SLOTS[READ_W-1:0];
-          end else begin
-            send_en   <= 1'b1;
-            send_addr <= ptr_reg[SEND_W-1:0];
-          end
-          from_act_reg <= ptr_is_read;
-          state_reg    <= S_LK_GET;
-        end
-
-        S_LK_GET: begin
-          if (!send_en && !read_re) begin
-            word_reg      <= send_rdata;
-            read_word_reg <= read_rdata;
-            state_reg     <= S_LK_BIND;
-          end
-        end
-
-        S_LK_BIND: begin
-          if (bind_reg && from_act_reg && rslot_we_reg) begin
-            // The slot allocator owns the write port this cycle.
-            state_reg <= S_LK_BIND;
-          end else begin
-            if (bind_reg) begin
-              if (from_act_reg) begin
-                read_we    <= 1'b1;
-                read_waddr <= ptr_reg[READ_W-1:0] - SEND_SLOTS[READ_W-1:0];
-                read_wdata <= {first_psn_reg, read_word_reg[RW_FIRST_PSN-1:0]};
-              end else begin
-                send_en    <= 1'b1;
-                send_we    <= 1'b1;
-                send_addr  <= ptr_reg[SEND_W-1:0];
-                send_wdata <= {bind_msg_id, first_psn_reg, word_reg[SW_FIRST_PSN-1:0]};
-              end
-            end
-            m_sdesc_valid         <= 1'b1;
-            m_sdesc_hit           <= !(bind_reg && malformed);
-            m_sdesc_read_response <= from_act_reg;
-            if (from_act_reg) begin
-              m_sdesc_opcode    <= 8'd0;
-              m_sdesc_length    <= read_word_reg[RW_LEN+:32];
-              m_sdesc_laddr     <= read_word_reg[RW_VADDR+:64];
-              m_sdesc_lkey      <= read_word_reg[RW_KEY+:32];
-              m_sdesc_raddr     <= read_word_reg[RW_SINK_VADDR+:64];
-              m_sdesc_rkey      <= read_word_reg[RW_SINK_KEY+:32];
-              m_sdesc_msg_id    <= read_word_reg[RW_READ_SEQ+:16];
-              m_sdesc_first_psn <= bind_reg ? first_psn_reg : read_word_reg[RW_FIRST_PSN+:24];
-            end else begin
-              m_sdesc_opcode    <= word_reg[SW_OPCODE+:8];
-              m_sdesc_length    <= word_reg[SW_LENGTH+:32];
-              m_sdesc_laddr     <= word_reg[SW_LADDR+:64];
-              m_sdesc_lkey      <= word_reg[SW_LKEY+:32];
-              m_sdesc_raddr     <= word_reg[SW_RADDR+:64];
-              m_sdesc_rkey      <= word_reg[SW_RKEY+:32];
-              m_sdesc_msg_id    <= bind_reg ? bind_msg_id : word_reg[SW_MSG_ID+:16];
-              m_sdesc_first_psn <= bind_reg ? first_psn_reg : word_reg[SW_FIRST_PSN+:24];
-            end
-            if (bind_reg && malformed) begin
-              status_reg <= `VTR_ST_LENGTH;
-              flag_reg   <= 1'b1;
-              state_reg  <= S_ERROR;
-            end else begin
-              state_reg <= bind_reg ? S_QWR : S_IDLE;
-            end
-          end
-        end
-
-        S_LK_MISS: begin
-          m_sdesc_valid <= 1'b1;
-          m_sdesc_hit   <= 1'b0;
-          state_reg     <= S_IDLE;
         end
 
         // RETIRE
@@ -1562,7 +1271,6 @@ module vtr_wq_fetch #(
           if (rt_issue) begin
             map_valid    <= 1'b1;
             map_code     <= MAP_RETIRE;
-            map_kind     <= KIND_MSG;
             map_key      <= rt_issue_reg;
             rt_issue_reg <= rt_issue_reg + 1'b1;
           end
@@ -1639,7 +1347,6 @@ module vtr_wq_fetch #(
           end else begin
             map_valid <= 1'b1;
             map_code  <= MAP_FIND;
-            map_kind  <= KIND_MSG;
             map_key   <= key_reg;
             state_reg <= S_RT_SWEEP_WAIT;
           end
@@ -1702,52 +1409,49 @@ module vtr_wq_fetch #(
           end
         end
 
-        // READ WORK ACTIVATION
-        S_ACTIVATE: begin
-          if (!live || q_error) begin
-            read_free_push <= 1'b1;
-            read_free_slot <= rslot_reg;
-            state_reg      <= S_IDLE;
-          end else begin
-            if (q_act_valid) begin
-              next_en    <= 1'b1;
-              next_we    <= 1'b1;
-              next_addr  <= q_act_tail;
-              next_wdata <= rslot_reg;
-            end else begin
-              q_act_head <= rslot_reg;
-            end
-            q_act_valid <= 1'b1;
-            q_act_tail  <= rslot_reg;
-            wake_push   <= 1'b1;
-            wake_conn   <= conn_reg;
-            wake_cause  <= `VTR_WAKE_READ_REQ;
-            state_reg   <= S_QWR;
-          end
-        end
-
         // FAULTS
         S_FAULT: begin
           if (!live || q_error) begin
             state_reg <= S_IDLE;
-          end else if (report_reg) begin
-            flag_reg  <= 1'b0;
-            state_reg <= S_ERROR;
           end else begin
-            q_error      <= 1'b1;
-            q_err_named  <= flag_reg;
-            q_err_seq    <= key_reg;
-            q_err_status <= status_reg;
             cqe_mode_reg <= 1'b1;
             walk_ret_reg <= S_QWR;
-            state_reg    <= S_WK_MSG;
+            state_reg    <= S_WK_HOLD;
           end
         end
 
-        // Error found here: reported on m_error, then the same walk.
+        // The take pipeline gives the bind sequence and stops taking for the
+        // connection. A malformed descriptor it bound before the hold is the
+        // fault that counts, and it was reported there.
+        S_WK_HOLD: begin
+          if (!take_op_valid) begin
+            take_op_valid <= 1'b1;
+            take_op       <= `VTR_TAKE_OP_HOLD;
+            take_done_reg <= 1'b0;
+            state_reg     <= S_WK_HOLD_WAIT;
+          end
+        end
+
+        S_WK_HOLD_WAIT: begin
+          if (take_done_reg) begin
+            q_bind <= take_bind;
+            if (take_named) begin
+              flag_reg   <= 1'b1;
+              key_reg    <= take_named_seq;
+              status_reg <= `VTR_ST_LENGTH;
+              report_reg <= 1'b0;
+            end
+            state_reg <= S_ERROR;
+          end
+        end
+
+        // Error found here is reported on m_error. A destroy walks with no
+        // completions and keeps the connection out of error.
         S_ERROR: begin
-          if (!error_push) begin
-            error_push   <= 1'b1;
+          if (!cqe_mode_reg) begin
+            state_reg <= S_WK_MSG;
+          end else if (!report_reg || !error_push) begin
+            error_push   <= report_reg;
             error_conn   <= conn_reg;
             error_gen    <= q_gen;
             error_status <= status_reg;
@@ -1755,8 +1459,6 @@ module vtr_wq_fetch #(
             q_err_named  <= flag_reg;
             q_err_seq    <= key_reg;
             q_err_status <= status_reg;
-            cqe_mode_reg <= 1'b1;
-            walk_ret_reg <= (op_reg == SRC_RDATA[SRC_W-1:0]) ? S_RD_END : S_QWR;
             state_reg    <= S_WK_MSG;
           end
         end
@@ -1765,6 +1467,9 @@ module vtr_wq_fetch #(
         S_CMD: begin
           case (cmd_op_reg)
             CMD_CREATE: begin
+              take_op_valid    <= 1'b1;
+              take_op          <= `VTR_TAKE_OP_CREATE;
+              take_done_reg    <= 1'b0;
               q_valid          <= 1'b1;
               q_error          <= 1'b0;
               q_gen            <= gen_reg;
@@ -1776,17 +1481,14 @@ module vtr_wq_fetch #(
               q_rq_base        <= cmd_rq_base_reg;
               q_sq_prod        <= 16'd0;
               q_sq_fetch       <= 16'd0;
-              q_sq_take        <= 16'd0;
               q_sq_done        <= 16'd0;
               q_rq_prod        <= 16'd0;
               q_bind           <= 16'd0;
               q_retire         <= 16'd0;
               q_sq_busy        <= 1'b0;
-              q_act_valid      <= 1'b0;
               q_err_named      <= 1'b0;
               q_err_seq        <= 16'd0;
               q_err_status     <= 8'd0;
-              q_last_read      <= 1'b0;
               q_sq_parked      <= 1'b0;
               q_acked          <= 16'd0;
               q_read_credit    <= 16'd0;
@@ -1795,6 +1497,7 @@ module vtr_wq_fetch #(
               ignore_extra_reg <= db_drop_send && db_drop_recv;
               recv_valid       <= 1'b1;
               recv_code        <= RECV_CLEAR;
+              recv_seq         <= 16'd0;
               ring_valid       <= 1'b1;
               ring_code        <= RING_CREATE;
               ring_gen         <= gen_reg;
@@ -1809,7 +1512,7 @@ module vtr_wq_fetch #(
                 gen_reg      <= q_gen;
                 cqe_mode_reg <= 1'b0;
                 walk_ret_reg <= S_QWR;
-                state_reg    <= S_WK_MSG;
+                state_reg    <= S_WK_HOLD;
               end
             end
             CMD_ERROR: begin
@@ -1822,12 +1525,9 @@ module vtr_wq_fetch #(
                 m_cmd_done_status <= 2'd0;
                 state_reg         <= S_IDLE;
               end else begin
-                q_error      <= 1'b1;
-                q_err_named  <= 1'b0;
-                q_err_status <= `VTR_ST_FLUSHED;
                 cqe_mode_reg <= 1'b1;
                 walk_ret_reg <= S_QWR;
-                state_reg    <= S_WK_MSG;
+                state_reg    <= S_WK_HOLD;
               end
             end
             default: begin
@@ -1848,7 +1548,6 @@ module vtr_wq_fetch #(
           end else begin
             map_valid <= 1'b1;
             map_code  <= MAP_REMOVE;
-            map_kind  <= KIND_MSG;
             map_key   <= q_retire;
             state_reg <= S_WK_MSG_WAIT;
           end
@@ -1856,7 +1555,7 @@ module vtr_wq_fetch #(
 
         S_WK_MSG_WAIT: begin
           if (map_done) begin
-            ptr_reg  <= map_hit_ptr;
+            ptr_reg  <= map_hit_ptr[SEND_W-1:0];
             q_retire <= q_retire + 1'b1;
             if (!map_hit) begin
               state_reg <= S_WK_MSG;
@@ -1873,24 +1572,20 @@ module vtr_wq_fetch #(
         end
 
         S_WK_SQ: begin
-          if (q_sq_take == q_sq_fetch) begin
-            state_reg <= S_WK_ACT;
-          end else begin
-            map_valid <= 1'b1;
-            map_code  <= MAP_REMOVE;
-            map_kind  <= KIND_SQ;
-            map_key   <= q_sq_take;
-            state_reg <= S_WK_SQ_WAIT;
+          if (!take_op_valid) begin
+            take_op_valid <= 1'b1;
+            take_op       <= `VTR_TAKE_OP_POP_SEND;
+            take_done_reg <= 1'b0;
+            state_reg     <= S_WK_SQ_WAIT;
           end
         end
 
         S_WK_SQ_WAIT: begin
-          if (map_done) begin
-            ptr_reg <= map_hit_ptr;
-            if (!map_hit) begin
+          if (take_done_reg) begin
+            ptr_reg <= take_answer_slot;
+            if (take_empty) begin
               state_reg <= S_WK_ACT;
             end else begin
-              q_sq_take     <= q_sq_take + 1'b1;
               status_reg    <= `VTR_ST_FLUSHED;
               ret_state_reg <= S_WK_SQ;
               state_reg     <= S_SD_READ;
@@ -1899,26 +1594,23 @@ module vtr_wq_fetch #(
         end
 
         S_WK_ACT: begin
-          if (!q_act_valid) begin
-            state_reg <= S_WK_RQ;
-          end else begin
-            read_free_push <= 1'b1;
-            read_free_slot <= q_act_head;
-            if (q_act_head == q_act_tail) begin
-              q_act_valid <= 1'b0;
-              state_reg   <= S_WK_RQ;
-            end else begin
-              next_en   <= 1'b1;
-              next_addr <= q_act_head;
-              state_reg <= S_WK_ACT_WAIT;
-            end
+          if (!take_op_valid) begin
+            take_op_valid <= 1'b1;
+            take_op       <= `VTR_TAKE_OP_POP_READ;
+            take_done_reg <= 1'b0;
+            state_reg     <= S_WK_ACT_WAIT;
           end
         end
 
         S_WK_ACT_WAIT: begin
-          if (!next_en) begin
-            q_act_head <= next_rdata;
-            state_reg  <= S_WK_ACT;
+          if (take_done_reg) begin
+            if (take_empty) begin
+              state_reg <= S_WK_RQ;
+            end else begin
+              read_free_push <= 1'b1;
+              read_free_slot <= take_answer_slot[READ_W-1:0];
+              state_reg      <= S_WK_ACT;
+            end
           end
         end
 
@@ -1961,10 +1653,17 @@ module vtr_wq_fetch #(
           state_reg   <= walk_ret_reg;
         end
 
-        // The create completes once the receive done index is cleared, so a
-        // query after it never sees the old incarnation's index.
+        // The create completes once the receive done index and the take
+        // state are cleared, so a query or lookup after it never sees the
+        // old incarnation.
         S_CMD_CLEAR: begin
           if (recv_done) begin
+            state_reg <= S_CMD_TAKE;
+          end
+        end
+
+        S_CMD_TAKE: begin
+          if (take_done_reg) begin
             m_cmd_done_valid  <= 1'b1;
             m_cmd_done_status <= 2'd0;
             state_reg         <= S_QWR;
@@ -1985,26 +1684,15 @@ module vtr_wq_fetch #(
             q_read_credit,
             q_acked,
             q_park_queued,
-            1'b0,
             q_sq_parked,
-            q_last_read,
             q_err_status,
             q_err_seq,
             q_err_named,
-            {(10 - READ_W) {1'b0}},
-            q_act_tail,
-            {(10 - READ_W) {1'b0}},
-            q_act_head,
-            q_act_valid,
             q_queued || sq_need,
-            1'b0,
             q_sq_busy,
             q_retire,
-            q_bind,
-            16'd0,
             q_rq_prod,
             q_sq_done,
-            q_sq_take,
             q_sq_fetch,
             q_sq_prod,
             q_rq_base,
@@ -2103,8 +1791,7 @@ module vtr_wq_fetch #(
   // ==========================================================================
 
   vtr_wq_rwork #(
-      .READ_SLOTS (READ_SLOTS),
-      .READ_WORD_W(READ_WORD_W)
+      .READ_SLOTS(READ_SLOTS)
   ) u_rwork (
       .clk               (clk),
       .rst               (rst),
@@ -2123,16 +1810,11 @@ module vtr_wq_fetch #(
       .m_rslot_ready     (m_rslot_ready),
       .m_rslot_granted   (m_rslot_granted),
       .m_rslot_slot      (m_rslot_slot),
-      .bind_hold         (state_reg == S_LK_BIND),
-      .slot_write        (rslot_we_reg),
-      .bind_we           (read_we),
-      .bind_waddr        (read_waddr),
-      .bind_wdata        (read_wdata),
       .read_re           (read_re),
       .read_raddr        (read_raddr),
       .read_rdata        (read_rdata),
-      .free_push         (read_free_push),
-      .free_slot         (read_free_slot),
+      .free_push         (read_free_push || take_free_valid),
+      .free_slot         (read_free_push ? read_free_slot : take_free_slot),
       .free_ready        (read_free_ready),
       .free_valid        (read_free_valid),
       .free_pop          (read_free_pop),
@@ -2195,52 +1877,13 @@ module vtr_wq_fetch #(
       .drop_recv   (db_drop_recv)
   );
 
-  // ==========================================================================
-  // MAP AND RECEIVE CACHE
-  // ==========================================================================
-
-  vtr_wq_map #(
-      .CONN_W(CONN_W),
-      .SETS  (MAP_SETS),
-      .WAYS  (MAP_WAYS),
-      .PTR_W (PTR_W)
-  ) u_map (
-      .clk           (clk),
-      .rst           (rst),
-      .clear_valid   (sweeping && (sweep_reg < MAP_SETS)),
-      .clear_set     (sweep_reg[MAP_SET_W-1:0]),
-      .s_op_valid    (map_valid),
-      .s_op_ready    (map_ready),
-      .s_op_code     (map_code),
-      .s_op_kind     (map_kind),
-      .s_op_conn     (conn_reg),
-      .s_op_gen      (q_gen),
-      .s_op_key      (map_key),
-      .s_op_ptr      (map_ptr),
-      .s_op_flag     (map_flag),
-      .compare_hold  (q_read_credit == {SEQ_W{1'b0}}),
-      .compare_cancel(rt_stop_reg),
-      .compare_read  (map_compare_read),
-      .compare_held  (map_compare_held),
-      .m_done        (map_done),
-      .m_hit         (map_hit),
-      .m_full        (map_full),
-      .m_flag        (map_hit_flag),
-      .m_removed     (map_removed),
-      .m_ptr         (map_hit_ptr)
-  );
-
-  // ==========================================================================
-  // RECEIVE SIDE
-  // ==========================================================================
-
   // WALK HOLD
   // Admission lookups and consumes of a connection wait from the cycle the
   // engine takes a fault, a command or an error beat of it until the
   // operation ends, so one taken after them sees the walk they cause. The
   // receive walk comes late in the engine's walk, and a lookup taken in
   // between would otherwise hit a descriptor that the fault has already
-  // flushed.
+  // flushed. Builder lookups of the connection miss over the same span.
   reg               walking_reg;
   wire              hold_accept;
   wire [CONN_W-1:0] hold_accept_conn;
@@ -2257,15 +1900,192 @@ module vtr_wq_fetch #(
   end
 
   assign hold_accept = accept && (grant[SRC_TX_FAULT] || grant[SRC_ACK_FAULT] ||
-      grant[SRC_RX_FAULT] || grant[SRC_CMD] || (grant[SRC_RDATA] && s_desc_r_error));
-  assign hold_accept_conn = grant[SRC_TX_FAULT] ? s_tx_fault_conn :
+      grant[SRC_RX_FAULT] || grant[SRC_TAKE_FAULT] || grant[SRC_CMD] ||
+      (grant[SRC_RDATA] && s_desc_r_error));
+  assign hold_accept_conn = grant[SRC_TAKE_FAULT] ? take_fault_conn :
+      grant[SRC_TX_FAULT] ? s_tx_fault_conn :
       grant[SRC_ACK_FAULT] ? s_ack_fault_conn : grant[SRC_RX_FAULT] ? rx_fault_conn :
       grant[SRC_CMD] ? s_cmd_conn : ck_conn_reg[s_desc_r_cookie[COOKIE_W-1:0]];
   assign hold_engine = ((state_reg != S_IDLE) &&
       (op_reg == SRC_TX_FAULT[SRC_W-1:0] || op_reg == SRC_ACK_FAULT[SRC_W-1:0] ||
-       op_reg == SRC_RX_FAULT[SRC_W-1:0] || op_reg == SRC_CMD[SRC_W-1:0] ||
+       op_reg == SRC_RX_FAULT[SRC_W-1:0] || op_reg == SRC_TAKE_FAULT[SRC_W-1:0] ||
+       op_reg == SRC_CMD[SRC_W-1:0] ||
        (op_reg == SRC_RDATA[SRC_W-1:0] && beat_error_reg))) ||
       state_reg == S_ERROR || state_reg == S_WK_MSG || walking_reg;
+
+  // ==========================================================================
+  // MAP AND RECEIVE CACHE
+  // ==========================================================================
+
+  vtr_wq_map #(
+      .CONN_W(CONN_W),
+      .SETS  (MAP_SETS),
+      .WAYS  (MAP_WAYS),
+      .PTR_W (PTR_W)
+  ) u_map (
+      .clk           (clk),
+      .rst           (rst),
+      .clear_valid   (sweeping && (sweep_reg < MAP_SETS)),
+      .clear_set     (sweep_reg[MAP_SET_W-1:0]),
+      .s_op_valid    (map_port_valid),
+      .s_op_ready    (map_port_ready),
+      .s_op_code     (take_map_valid ? take_map_code : map_code),
+      .s_op_kind     (KIND_MSG),
+      .s_op_conn     (take_map_valid ? take_map_conn : conn_reg),
+      .s_op_gen      (take_map_valid ? take_map_gen : q_gen),
+      .s_op_key      (take_map_valid ? take_map_key : map_key),
+      .s_op_ptr      (take_map_ptr),
+      .s_op_flag     (take_map_flag),
+      .compare_hold  (q_read_credit == {SEQ_W{1'b0}}),
+      .compare_cancel(rt_stop_reg),
+      .compare_read  (map_compare_read),
+      .compare_held  (map_compare_held),
+      .m_done        (map_answer),
+      .m_hit         (map_hit),
+      .m_full        (map_full),
+      .m_flag        (),
+      .m_removed     (map_removed),
+      .m_ptr         (map_hit_ptr)
+  );
+
+  // The take pipeline's operation always goes in, and an engine operation
+  // waits for a cycle the pipeline leaves free. Answers come two cycles
+  // after the operation, so a two-stage record tells whose each one is.
+  assign map_port_valid = take_map_valid || map_valid;
+  assign map_ready = map_port_ready && !take_map_valid;
+  assign map_done = map_answer && !map_owner_reg[1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      map_owner_reg <= 2'b00;
+    end else begin
+      map_owner_reg <= {map_owner_reg[0], take_map_valid && map_port_ready};
+    end
+  end
+
+  // ==========================================================================
+  // TAKE PIPELINE
+  // ==========================================================================
+
+  vtr_wq_take #(
+      .CONN_COUNT(CONN_COUNT),
+      .SEND_SLOTS(SEND_SLOTS),
+      .READ_SLOTS(READ_SLOTS)
+  ) u_take (
+      .clk                 (clk),
+      .rst                 (rst),
+      .init_done           (init_done_reg),
+      .clear_valid         (sweeping),
+      .clear_conn          (sweep_reg[CONN_W-1:0]),
+      .s_look_valid        (s_sdesc_valid),
+      .s_look_ready        (s_sdesc_ready),
+      .s_look_conn         (s_sdesc_conn),
+      .s_look_gen          (s_sdesc_gen),
+      .s_look_seq          (s_sdesc_seq),
+      .s_look_take         (s_sdesc_take),
+      .s_look_first_psn    (s_sdesc_first_psn),
+      .s_look_send_seq     (s_sdesc_send_seq),
+      .s_look_read_seq     (s_sdesc_read_seq),
+      .m_look_valid        (m_sdesc_valid),
+      .m_look_ready        (m_sdesc_ready),
+      .m_look_hit          (m_sdesc_hit),
+      .m_look_read_response(m_sdesc_read_response),
+      .m_look_opcode       (m_sdesc_opcode),
+      .m_look_length       (m_sdesc_length),
+      .m_look_laddr        (m_sdesc_laddr),
+      .m_look_lkey         (m_sdesc_lkey),
+      .m_look_raddr        (m_sdesc_raddr),
+      .m_look_rkey         (m_sdesc_rkey),
+      .m_look_msg_id       (m_sdesc_msg_id),
+      .m_look_first_psn    (m_sdesc_first_psn),
+      .s_act_valid         (s_rwork_activate_valid),
+      .s_act_ready         (s_rwork_activate_ready),
+      .s_act_conn          (s_rwork_activate_conn),
+      .s_act_gen           (s_rwork_activate_gen),
+      .s_act_slot          (s_rwork_activate_rslot[READ_W-1:0]),
+      .m_free_valid        (take_free_valid),
+      .m_free_ready        (!read_free_push),
+      .m_free_slot         (take_free_slot),
+      .s_eng_valid         (take_op_valid),
+      .s_eng_ready         (take_op_ready),
+      .s_eng_op            (take_op),
+      .s_eng_conn          (conn_reg),
+      .s_eng_gen           (gen_reg),
+      .s_eng_slot          (take_slot),
+      .s_eng_desc          (beat_reg),
+      .m_eng_valid         (take_answer),
+      .m_eng_empty         (take_empty),
+      .m_eng_slot          (take_answer_slot),
+      .m_eng_bind          (take_bind),
+      .m_eng_named         (take_named),
+      .m_eng_named_seq     (take_named_seq),
+      .hold_accept         (hold_accept),
+      .hold_accept_conn    (hold_accept_conn),
+      .hold_engine         (hold_engine),
+      .hold_engine_conn    (conn_reg),
+      .wait_accept         (accept && grant[SRC_RETIRE]),
+      .wait_accept_conn    (s_sdesc_retire_conn),
+      .wait_engine         ((state_reg != S_IDLE) && (op_reg == SRC_RETIRE[SRC_W-1:0])),
+      .map_wait            (map_valid),
+      .m_map_valid         (take_map_valid),
+      .m_map_code          (take_map_code),
+      .m_map_conn          (take_map_conn),
+      .m_map_gen           (take_map_gen),
+      .m_map_key           (take_map_key),
+      .m_map_ptr           (take_map_ptr),
+      .m_map_flag          (take_map_flag),
+      .s_map_hit           (map_hit),
+      .s_map_full          (map_full),
+      .s_map_ptr           (map_hit_ptr),
+      .m_read_re           (read_re),
+      .m_read_addr         (read_raddr),
+      .s_read_data         (read_rdata),
+      .m_wake_valid        (wake_push),
+      .m_wake_conn         (wake_conn),
+      .m_wake_cause        (wake_cause),
+      .m_fault_valid       (take_fault_valid),
+      .m_fault_ready       (take_fault_ready),
+      .m_fault_conn        (take_fault_conn),
+      .m_fault_gen         (take_fault_gen),
+      .m_report_valid      (take_report_valid),
+      .m_report_ready      (take_report_ready),
+      .m_report_conn       (take_report_conn),
+      .m_report_gen        (take_report_gen),
+      .s_bind_read         (qs_en && !qs_we),
+      .s_bind_conn         (qs_addr),
+      .m_bind              (bind_copy)
+  );
+
+  // ERROR MERGE
+  // Malformed descriptors are reported by the take pipeline and the other
+  // errors by the engine, in turn. The choice holds while the output waits.
+  reg  error_hold_reg;
+  reg  error_pick_take_reg;
+  wire error_pick_take;
+
+  assign error_pick_take = error_hold_reg ? error_pick_take_reg :
+      (take_report_valid && (!engine_error_valid || !error_pick_take_reg));
+  assign m_error_valid = error_pick_take ? take_report_valid : engine_error_valid;
+  assign {m_error_conn, m_error_gen, m_error_status} = error_pick_take ?
+      {take_report_conn, take_report_gen, `VTR_ST_LENGTH} : engine_error_data;
+  assign take_report_ready = error_pick_take && m_error_ready;
+  assign engine_error_ready = !error_pick_take && m_error_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      error_hold_reg      <= 1'b0;
+      error_pick_take_reg <= 1'b0;
+    end else begin
+      error_hold_reg <= m_error_valid && !m_error_ready;
+      if (m_error_valid) begin
+        error_pick_take_reg <= error_pick_take;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // RECEIVE SIDE
+  // ==========================================================================
 
   wire [CQE_W-1:0] recv_cqe_data;
   wire             recv_cqe_valid;

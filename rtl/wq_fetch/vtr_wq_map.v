@@ -164,7 +164,7 @@ module vtr_wq_map #(
       !compare_cancel;
   assign compare_read = retire_match && match_flag && !compare_hold;
   assign compare_held = retire_match && match_flag && compare_hold;
-  assign insert = compare_valid_reg && (code_reg == OP_INSERT) && room;
+  assign insert = compare_valid_reg && (code_reg == OP_INSERT) && room && !match_found;
   assign remove = (compare_valid_reg && (code_reg == OP_REMOVE) && match_found) ||
       (retire_match && !compare_held);
 

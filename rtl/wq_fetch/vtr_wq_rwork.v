@@ -3,7 +3,6 @@
 
 module vtr_wq_rwork #(
     parameter READ_SLOTS   = 1024,                   // power of two, at most 1,024
-    parameter READ_WORD_W  = 264,
     parameter READ_W       = $clog2(READ_SLOTS),     // derived
     parameter READ_COUNT_W = $clog2(READ_SLOTS + 1)  // derived
 ) (
@@ -27,17 +26,12 @@ module vtr_wq_rwork #(
     output reg                      m_rslot_granted,
     output reg  [              9:0] m_rslot_slot,
 
-    // Engine: binding write, read and freed slots
-    input  wire                   bind_hold,   // a binding write may come this cycle
-    output reg                    slot_write,  // the allocator owns the write port
-    input  wire                   bind_we,
-    input  wire [     READ_W-1:0] bind_waddr,
-    input  wire [READ_WORD_W-1:0] bind_wdata,
-    input  wire                   read_re,
-    input  wire [     READ_W-1:0] read_raddr,
-    output wire [READ_WORD_W-1:0] read_rdata,
-    input  wire                   free_push,
-    input  wire [     READ_W-1:0] free_slot,
+    // Take pipeline read and freed slots
+    input  wire                    read_re,
+    input  wire [      READ_W-1:0] read_raddr,
+    output wire [`VTR_RWORK_W-1:0] read_rdata,
+    input  wire                    free_push,
+    input  wire [      READ_W-1:0] free_slot,
 
     // Free list state, for the bound checker
     output wire                    free_ready,
@@ -83,16 +77,15 @@ module vtr_wq_rwork #(
 
   // ALLOCATION
   // One slot is held back for a request at the expected PSN, which is served
-  // in order at once, so the pool always drains. A request waits while the
-  // engine may write a binding, so the two writers never meet on the store's
-  // one write port.
-  reg  [     READ_W-1:0] slot_waddr_reg;
-  reg  [READ_WORD_W-1:0] slot_wdata_reg;
-  wire                   accept;
-  wire                   grant;
+  // in order at once, so the pool always drains.
+  reg                     slot_write;
+  reg  [      READ_W-1:0] slot_waddr_reg;
+  reg  [`VTR_RWORK_W-1:0] slot_wdata_reg;
+  wire                    accept;
+  wire                    grant;
 
   assign grant = free_valid && ((free_count > 1) || (free_count == 1 && s_rslot_expected));
-  assign accept = s_rslot_valid && !m_rslot_valid && init_done && !bind_hold;
+  assign accept = s_rslot_valid && !m_rslot_valid && init_done;
   assign s_rslot_ready = accept;
   assign free_pop = accept && grant;
 
@@ -113,7 +106,6 @@ module vtr_wq_rwork #(
     end
     slot_waddr_reg <= free_head;
     slot_wdata_reg <= {
-      {(READ_WORD_W - 240) {1'b0}},
       s_rslot_sink_vaddr,
       s_rslot_sink_key,
       s_rslot_len,
@@ -126,12 +118,12 @@ module vtr_wq_rwork #(
   // READ STORE
   vtr_ram_1r1w #(
       .DEPTH(READ_SLOTS),
-      .WIDTH(READ_WORD_W)
+      .WIDTH(`VTR_RWORK_W)
   ) u_store (
       .clk  (clk),
-      .we   (slot_write || bind_we),
-      .waddr(slot_write ? slot_waddr_reg : bind_waddr),
-      .wdata(slot_write ? slot_wdata_reg : bind_wdata),
+      .we   (slot_write),
+      .waddr(slot_waddr_reg),
+      .wdata(slot_wdata_reg),
       .re   (read_re),
       .raddr(read_raddr),
       .rdata(read_rdata)

@@ -67,10 +67,10 @@ cycles late against 16), 64-byte SENDs at one every 6 cycles on one and on
 eight connections (every SEND is now admitted, but the receive path runs at
 6.33 and 7.62 cycles), recovery after a lost tail packet, which only the
 retransmission timeout recovers (`top_recovery_tail`, 94.7% of lossless),
-and the work-queue fetch's take
-rate (one descriptor every 21.0 cycles against one a cycle). The send side
-of the work-queue fetch still takes and retires in one engine, one request
-at a time, and its take and retire pipelines are planned and reviewed
+and the work-queue fetch's retire rate (one retired message every 2.51
+cycles against one a cycle). The work-queue fetch takes send work in a
+pipeline of its own, one take a cycle, but still retires in its engine, one
+request at a time, and its retire pipeline is planned and reviewed
 (`doc/arch/wq_fetch.rst`) but not built. The congestion control unit is laid
 out clean at 256 connections with timing met at both corners, and the
 whole block has not been laid out. `doc/known_issues.rst` lists every
@@ -115,7 +115,7 @@ failing test, missed target and missing piece.
 | Builder ACK frames, 32 requests on 32 connections, against one every 6 cycles | one every 5.00 cycles | `make test T=tx_builder_ack_rate` |
 | ACK frames at `ACK_COALESCE` 1, 64-byte WRITEs one every 6 cycles over eight connections | all 2,000 frames, one every 5.97 cycles, port at 6.00 | `make test T=top_ack_rate_conns SIM=sim` |
 | Context store, both pipelines loaded | 1.53 requests a cycle, 0.88 of them configuration snapshots | `make test T=ctx_store_config` |
-| Work-queue fetch: one take and one retired message a cycle, one receive consume every 6 cycles | take 21.0 cycles (missed, known issue), retire 2.51 cycles (missed), consume 1.06 cycles | `make test T=wq_fetch_rate` |
+| Work-queue fetch: one take and one retired message a cycle, one receive consume every 6 cycles | take 1.00 cycles, retire 2.51 cycles (missed, known issue), consume 1.06 cycles | `make test T=wq_fetch_rate` |
 | Work-queue fetch receive refill, one connection at 1 us host latency | 23.7 descriptors a round trip, one every 14.06 cycles against one SEND every 6 (known issue, the receive credit allows 32 read ahead) | `make test T=wq_fetch_rate` |
 | Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four | `make test T=ack_engine_rate` |
