@@ -2,16 +2,16 @@
 `include "vtr_defs.vh"
 
 module vtr_wq_fetch #(
-    parameter CONN_COUNT = `VTR_CONN_MAX,
-    parameter SEND_SLOTS = `VTR_SEND_DESC_COUNT,  // power of two
-    parameter READ_SLOTS = `VTR_READ_WORK_COUNT,  // power of two, at most 1,024
-    parameter MAP_SETS   = 512,
-    parameter MAP_WAYS   = 8,
-    parameter RECV_SETS  = 256,
-    parameter RECV_WAYS  = 4,
-    parameter COOKIES    = 8,                     // send reads, 2 to 16
-    parameter RECV_COOKIES = 16,                  // receive reads, 4 to 64
-    parameter CONN_W     = $clog2(CONN_COUNT)     // derived
+    parameter CONN_COUNT   = `VTR_CONN_MAX,
+    parameter SEND_SLOTS   = `VTR_SEND_DESC_COUNT,  // power of two
+    parameter READ_SLOTS   = `VTR_READ_WORK_COUNT,  // power of two, at most 1,024
+    parameter MAP_SETS     = 512,
+    parameter MAP_WAYS     = 8,
+    parameter RECV_SETS    = 256,
+    parameter RECV_WAYS    = 4,
+    parameter COOKIES      = 8,                     // send reads, 2 to 16
+    parameter RECV_COOKIES = 16,                    // receive reads, 4 to 64
+    parameter CONN_W       = $clog2(CONN_COUNT)     // derived
 ) (
     input  wire clk,
     input  wire rst,
@@ -388,12 +388,12 @@ module vtr_wq_fetch #(
   wire [`VTR_RWORK_W-1:0] read_rdata;
 
   // Free lists, filled by the sweep
-  reg               send_free_push;
-  reg  [SEND_W-1:0] send_free_slot;
-  reg               send_free_pop;
-  wire              send_free_valid;
-  wire [SEND_W-1:0] send_free_head;
-  wire              send_free_ready;
+  reg                     send_free_push;
+  reg  [      SEND_W-1:0] send_free_slot;
+  reg                     send_free_pop;
+  wire                    send_free_valid;
+  wire [      SEND_W-1:0] send_free_head;
+  wire                    send_free_ready;
 
   assign send_fill_take = send_filling && send_free_ready;
 
@@ -448,15 +448,15 @@ module vtr_wq_fetch #(
   );
 
   // Message map, shared with the take pipeline
-  reg              map_valid;
-  reg  [      1:0] map_code;
-  reg  [     15:0] map_key;
-  wire             map_ready;
-  wire             map_done;
-  wire             map_answer;
-  wire             map_port_valid;
-  wire             map_port_ready;
-  reg  [      1:0] map_owner_reg;  // the take pipeline sent the operation
+  reg                   map_valid;
+  reg  [           1:0] map_code;
+  reg  [          15:0] map_key;
+  wire                  map_ready;
+  wire                  map_done;
+  wire                  map_answer;
+  wire                  map_port_valid;
+  wire                  map_port_ready;
+  reg  [           1:0] map_owner_reg;  // the take pipeline sent the operation
   wire                  take_map_valid;
   wire [           1:0] take_map_code;
   wire [    CONN_W-1:0] take_map_conn;
@@ -470,23 +470,23 @@ module vtr_wq_fetch #(
   wire                  take_report_ready;
   wire [    CONN_W-1:0] take_report_conn;
   wire [`VTR_GEN_W-1:0] take_report_gen;
-  wire             map_hit;
-  wire             map_full;
-  wire [PTR_W-1:0] map_hit_ptr;
-  wire             map_removed;
-  wire             map_compare_read;  // a retire takes a READ credit
-  wire             map_compare_held;  // a READ is kept for want of credit
+  wire                  map_hit;
+  wire                  map_full;
+  wire [     PTR_W-1:0] map_hit_ptr;
+  wire                  map_removed;
+  wire                  map_compare_read;  // a retire takes a READ credit
+  wire                  map_compare_held;  // a READ is kept for want of credit
 
   // Receive side
   localparam RECV_WALK = 2'd2;
   localparam RECV_CLEAR = 2'd3;
 
-  reg               recv_valid;
-  reg  [       1:0] recv_code;
-  reg  [ SEQ_W-1:0] recv_seq;
-  wire              recv_ready;
-  wire              recv_done;
-  wire [ SEQ_W-1:0] recv_rq_done;
+  reg              recv_valid;
+  reg  [      1:0] recv_code;
+  reg  [SEQ_W-1:0] recv_seq;
+  wire             recv_ready;
+  wire             recv_done;
+  wire [SEQ_W-1:0] recv_rq_done;
 
   // Receive ring changes, to the receive fetch
   localparam RING_CREATE = 2'd0;
@@ -494,19 +494,19 @@ module vtr_wq_fetch #(
   localparam RING_ERROR = 2'd2;
   localparam RING_DESTROY = 2'd3;
 
-  reg                  ring_valid;
-  reg  [          1:0] ring_code;
+  reg                   ring_valid;
+  reg  [           1:0] ring_code;
   reg  [`VTR_GEN_W-1:0] ring_gen;
-  reg  [    SEQ_W-1:0] ring_index;
-  wire                 recv_destroy_busy;
+  reg  [     SEQ_W-1:0] ring_index;
+  wire                  recv_destroy_busy;
 
   // Descriptor reads of the send ring
-  reg                  send_ar_valid;
-  wire                 send_ar_ready;
-  reg  [         63:0] send_ar_addr;
-  reg  [          8:0] send_ar_bytes;
-  reg  [          7:0] send_ar_cookie;
-  wire                 send_r_ready;
+  reg                   send_ar_valid;
+  wire                  send_ar_ready;
+  reg  [          63:0] send_ar_addr;
+  reg  [           8:0] send_ar_bytes;
+  reg  [           7:0] send_ar_cookie;
+  wire                  send_r_ready;
 
   // Faults, with the host read errors of the receive fetch
   wire                  rx_fault_valid;
@@ -602,31 +602,31 @@ module vtr_wq_fetch #(
   // DOORBELLS
   // ==========================================================================
 
-  wire                  db_valid;
-  wire                  db_pop;
-  wire [    CONN_W-1:0] db_conn;
-  wire                  db_send;
-  wire                  db_recv;
-  wire [          15:0] db_send_index;
-  wire [          15:0] db_recv_index;
-  wire                  db_capture_ready;
-  wire                  db_drop;
-  wire                  db_drop_send;
-  wire                  db_drop_recv;
+  wire db_valid;
+  wire db_pop;
+  wire [CONN_W-1:0] db_conn;
+  wire db_send;
+  wire db_recv;
+  wire [15:0] db_send_index;
+  wire [15:0] db_recv_index;
+  wire db_capture_ready;
+  wire db_drop;
+  wire db_drop_send;
+  wire db_drop_recv;
 
   // ==========================================================================
   // READ COOKIES
   // ==========================================================================
 
-  reg  [   COOKIES-1:0] ck_busy_reg;
-  reg  [    CONN_W-1:0] ck_conn_reg      [0:COOKIES-1];
-  reg  [`VTR_GEN_W-1:0] ck_gen_reg       [0:COOKIES-1];
-  reg  [   COOKIES-1:0] ck_fail_reg;  // an error beat came, drop the rest
-  reg  [   COOKIES-1:0] ck_drop_reg;  // a descriptor found no place, drop the rest
-  reg  [          15:0] ck_index_reg     [0:COOKIES-1];  // next descriptor of the read
-  reg  [           3:0] ck_count_reg     [0:COOKIES-1];  // descriptors still to come
-  reg  [  COOKIE_W-1:0] ck_free_index;
-  reg                   ck_free_found;
+  reg [COOKIES-1:0] ck_busy_reg;
+  reg [CONN_W-1:0] ck_conn_reg[0:COOKIES-1];
+  reg [`VTR_GEN_W-1:0] ck_gen_reg[0:COOKIES-1];
+  reg [COOKIES-1:0] ck_fail_reg;  // an error beat came, drop the rest
+  reg [COOKIES-1:0] ck_drop_reg;  // a descriptor found no place, drop the rest
+  reg [15:0] ck_index_reg[0:COOKIES-1];  // next descriptor of the read
+  reg [3:0] ck_count_reg[0:COOKIES-1];  // descriptors still to come
+  reg [COOKIE_W-1:0] ck_free_index;
+  reg ck_free_found;
 
   always @* begin
     ck_free_found = 1'b0;
@@ -692,25 +692,25 @@ module vtr_wq_fetch #(
   wire [         SEQ_W-1:0] bind_copy;
   reg                       take_done_reg;  // the operation waited for has answered
 
-  reg  [          5:0] state_reg;
-  reg                  destroy_wait_reg;
-  reg  [  COOKIES-1:0] destroy_snap_reg;
-  wire [SRC_COUNT-1:0] request;
-  wire [SRC_COUNT-1:0] grant;
-  wire [    SRC_W-1:0] grant_index;
-  wire                 grant_valid;
-  wire                 accept;
+  reg  [               5:0] state_reg;
+  reg                       destroy_wait_reg;
+  reg  [       COOKIES-1:0] destroy_snap_reg;
+  wire [     SRC_COUNT-1:0] request;
+  wire [     SRC_COUNT-1:0] grant;
+  wire [         SRC_W-1:0] grant_index;
+  wire                      grant_valid;
+  wire                      accept;
 
-  assign request[SRC_RDATA]     = s_desc_r_valid && !s_desc_r_cookie[7];
-  assign request[SRC_RETIRE]    = s_sdesc_retire_valid;
+  assign request[SRC_RDATA]      = s_desc_r_valid && !s_desc_r_cookie[7];
+  assign request[SRC_RETIRE]     = s_sdesc_retire_valid;
   assign request[SRC_TAKE_FAULT] = take_fault_valid;
-  assign request[SRC_TX_FAULT]  = s_tx_fault_valid;
-  assign request[SRC_ACK_FAULT] = s_ack_fault_valid;
-  assign request[SRC_RX_FAULT]  = rx_fault_valid;
-  assign request[SRC_DB]        = db_valid;
-  assign request[SRC_ISSUE]     = fetch_valid && ck_free_found && !send_ar_valid;
-  assign request[SRC_CMD]       = s_cmd_valid && !destroy_wait_reg;
-  assign request[SRC_UNPARK]    = park_valid && (unpark_credit_reg != {UNPARK_W{1'b0}});
+  assign request[SRC_TX_FAULT]   = s_tx_fault_valid;
+  assign request[SRC_ACK_FAULT]  = s_ack_fault_valid;
+  assign request[SRC_RX_FAULT]   = rx_fault_valid;
+  assign request[SRC_DB]         = db_valid;
+  assign request[SRC_ISSUE]      = fetch_valid && ck_free_found && !send_ar_valid;
+  assign request[SRC_CMD]        = s_cmd_valid && !destroy_wait_reg;
+  assign request[SRC_UNPARK]     = park_valid && (unpark_credit_reg != {UNPARK_W{1'b0}});
 
   vtr_rr_arb #(
       .N(SRC_COUNT)
@@ -1087,16 +1087,16 @@ module vtr_wq_fetch #(
             q_read_credit <= qs_rdata[Q_READ_CREDIT+:16];
             q_swept       <= qs_rdata[Q_SWEPT+:16];
             case (op_reg)
-              SRC_RDATA[SRC_W-1:0]:     state_reg <= S_RD_BEAT;
-              SRC_RETIRE[SRC_W-1:0]:    state_reg <= S_RT_LIMIT;
+              SRC_RDATA[SRC_W-1:0]:      state_reg <= S_RD_BEAT;
+              SRC_RETIRE[SRC_W-1:0]:     state_reg <= S_RT_LIMIT;
               SRC_TAKE_FAULT[SRC_W-1:0]: state_reg <= S_FAULT;
-              SRC_TX_FAULT[SRC_W-1:0]:  state_reg <= S_FAULT;
-              SRC_ACK_FAULT[SRC_W-1:0]: state_reg <= S_FAULT;
-              SRC_RX_FAULT[SRC_W-1:0]:  state_reg <= S_FAULT;
-              SRC_DB[SRC_W-1:0]:        state_reg <= S_DB;
-              SRC_ISSUE[SRC_W-1:0]:     state_reg <= S_IS_COUNT;
-              SRC_UNPARK[SRC_W-1:0]:    state_reg <= S_UNPARK;
-              default:                  state_reg <= S_CMD;
+              SRC_TX_FAULT[SRC_W-1:0]:   state_reg <= S_FAULT;
+              SRC_ACK_FAULT[SRC_W-1:0]:  state_reg <= S_FAULT;
+              SRC_RX_FAULT[SRC_W-1:0]:   state_reg <= S_FAULT;
+              SRC_DB[SRC_W-1:0]:         state_reg <= S_DB;
+              SRC_ISSUE[SRC_W-1:0]:      state_reg <= S_IS_COUNT;
+              SRC_UNPARK[SRC_W-1:0]:     state_reg <= S_UNPARK;
+              default:                   state_reg <= S_CMD;
             endcase
           end
         end
@@ -1618,13 +1618,13 @@ module vtr_wq_fetch #(
         // the walk, and the walk stops at the first descriptor not cached.
         S_WK_RQ: begin
           recv_valid <= 1'b1;
-          recv_code  <= RECV_WALK;
-          recv_seq   <= q_rq_prod;
+          recv_code <= RECV_WALK;
+          recv_seq <= q_rq_prod;
           ring_valid <= 1'b1;
           ring_code  <= (op_reg == SRC_CMD[SRC_W-1:0] && cmd_op_reg == CMD_DESTROY) ?
               RING_DESTROY : RING_ERROR;
-          ring_gen   <= q_gen;
-          state_reg  <= S_WK_RQ_WAIT;
+          ring_gen <= q_gen;
+          state_reg <= S_WK_RQ_WAIT;
         end
 
         S_WK_RQ_WAIT: begin

@@ -3,12 +3,12 @@
 
 module vtr_wq_take #(
     parameter CONN_COUNT = `VTR_CONN_MAX,
-    parameter SEND_SLOTS = `VTR_SEND_DESC_COUNT,                 // power of two
-    parameter READ_SLOTS = `VTR_READ_WORK_COUNT,                 // power of two, at most SEND_SLOTS
-    parameter CONN_W     = $clog2(CONN_COUNT),                   // derived
-    parameter SEND_W     = $clog2(SEND_SLOTS),                   // derived
-    parameter READ_W     = $clog2(READ_SLOTS),                   // derived
-    parameter PTR_W      = $clog2(SEND_SLOTS + READ_SLOTS)       // derived
+    parameter SEND_SLOTS = `VTR_SEND_DESC_COUNT,            // power of two
+    parameter READ_SLOTS = `VTR_READ_WORK_COUNT,            // power of two, at most SEND_SLOTS
+    parameter CONN_W     = $clog2(CONN_COUNT),              // derived
+    parameter SEND_W     = $clog2(SEND_SLOTS),              // derived
+    parameter READ_W     = $clog2(READ_SLOTS),              // derived
+    parameter PTR_W      = $clog2(SEND_SLOTS + READ_SLOTS)  // derived
 ) (
     input wire clk,
     input wire rst,
@@ -63,7 +63,7 @@ module vtr_wq_take #(
     output reg                       m_eng_empty,
     output reg  [        SEND_W-1:0] m_eng_slot,
     output reg  [`VTR_MSG_SEQ_W-1:0] m_eng_bind,
-    output reg                       m_eng_named,      // a malformed descriptor was bound
+    output reg                       m_eng_named,     // a malformed descriptor was bound
     output reg  [`VTR_MSG_SEQ_W-1:0] m_eng_named_seq,
 
     // Connections the engine is taking to error or closing, whose lookups
@@ -77,7 +77,7 @@ module vtr_wq_take #(
     input wire              wait_engine,
 
     // Message map, which takes this pipeline's operation whenever it asks
-    input  wire                      map_wait,   // the engine has an operation waiting
+    input  wire                      map_wait,     // the engine has an operation waiting
     output wire                      m_map_valid,
     output wire [               1:0] m_map_code,
     output wire [        CONN_W-1:0] m_map_conn,
@@ -95,9 +95,9 @@ module vtr_wq_take #(
     input  wire [`VTR_RWORK_W-1:0] s_read_data,
 
     // Wake-ups
-    output reg                    m_wake_valid,
-    output reg [      CONN_W-1:0] m_wake_conn,
-    output reg [ `VTR_WAKE_W-1:0] m_wake_cause,
+    output reg                   m_wake_valid,
+    output reg [     CONN_W-1:0] m_wake_conn,
+    output reg [`VTR_WAKE_W-1:0] m_wake_cause,
 
     // Malformed descriptors bound, to the engine and to the error output
     output wire                  m_fault_valid,
@@ -165,66 +165,66 @@ module vtr_wq_take #(
   // ==========================================================================
 
   // B: state read, choice and map operation
-  reg                  b_valid;
-  reg                  b_engine;
+  reg                       b_valid;
+  reg                       b_engine;
   reg  [`VTR_TAKE_OP_W-1:0] b_op;
-  reg  [     CONN_W-1:0] b_conn;
-  reg  [ `VTR_GEN_W-1:0] b_gen;
-  reg  [      SEQ_W-1:0] b_seq;
-  reg                    b_take;
-  reg                    b_dead;  // held by the engine
-  reg  [ `VTR_PSN_W-1:0] b_first_psn;
-  reg  [      SEQ_W-1:0] b_send_seq;
-  reg  [      SEQ_W-1:0] b_read_seq;
-  reg  [     SEND_W-1:0] b_slot;
-  reg  [    CLASS_W-1:0] b_class;
+  reg  [        CONN_W-1:0] b_conn;
+  reg  [    `VTR_GEN_W-1:0] b_gen;
+  reg  [         SEQ_W-1:0] b_seq;
+  reg                       b_take;
+  reg                       b_dead;  // held by the engine
+  reg  [    `VTR_PSN_W-1:0] b_first_psn;
+  reg  [         SEQ_W-1:0] b_send_seq;
+  reg  [         SEQ_W-1:0] b_read_seq;
+  reg  [        SEND_W-1:0] b_slot;
+  reg  [       CLASS_W-1:0] b_class;
 
   // C: list links read
-  reg                    c_valid;
-  reg                    c_engine;
+  reg                       c_valid;
+  reg                       c_engine;
   reg  [`VTR_TAKE_OP_W-1:0] c_op;
-  reg  [     CONN_W-1:0] c_conn;
-  reg  [ `VTR_GEN_W-1:0] c_gen;
-  reg  [      SEQ_W-1:0] c_seq;
-  reg                    c_live;
-  reg                    c_insert;
-  reg                    c_pick_act;
-  reg  [ `VTR_PSN_W-1:0] c_first_psn;
-  reg  [      SEQ_W-1:0] c_send_seq;
-  reg  [      SEQ_W-1:0] c_read_seq;
-  reg  [     SEND_W-1:0] c_slot;
-  reg  [    CLASS_W-1:0] c_class;
-  reg  [       TS_W-1:0] c_state;
+  reg  [        CONN_W-1:0] c_conn;
+  reg  [    `VTR_GEN_W-1:0] c_gen;
+  reg  [         SEQ_W-1:0] c_seq;
+  reg                       c_live;
+  reg                       c_insert;
+  reg                       c_pick_act;
+  reg  [    `VTR_PSN_W-1:0] c_first_psn;
+  reg  [         SEQ_W-1:0] c_send_seq;
+  reg  [         SEQ_W-1:0] c_read_seq;
+  reg  [        SEND_W-1:0] c_slot;
+  reg  [       CLASS_W-1:0] c_class;
+  reg  [          TS_W-1:0] c_state;
 
   // D: map answer, state write, store reads
-  reg                    d_valid;
-  reg                    d_engine;
+  reg                       d_valid;
+  reg                       d_engine;
   reg  [`VTR_TAKE_OP_W-1:0] d_op;
-  reg  [     CONN_W-1:0] d_conn;
-  reg  [ `VTR_GEN_W-1:0] d_gen;
-  reg  [      SEQ_W-1:0] d_seq;
-  reg                    d_live;
-  reg                    d_insert;
-  reg                    d_pick_act;
-  reg  [ `VTR_PSN_W-1:0] d_first_psn;
-  reg  [      SEQ_W-1:0] d_send_seq;
-  reg  [      SEQ_W-1:0] d_read_seq;
-  reg  [     SEND_W-1:0] d_slot;
-  reg  [    CLASS_W-1:0] d_class;
-  reg  [       TS_W-1:0] d_state;
+  reg  [        CONN_W-1:0] d_conn;
+  reg  [    `VTR_GEN_W-1:0] d_gen;
+  reg  [         SEQ_W-1:0] d_seq;
+  reg                       d_live;
+  reg                       d_insert;
+  reg                       d_pick_act;
+  reg  [    `VTR_PSN_W-1:0] d_first_psn;
+  reg  [         SEQ_W-1:0] d_send_seq;
+  reg  [         SEQ_W-1:0] d_read_seq;
+  reg  [        SEND_W-1:0] d_slot;
+  reg  [       CLASS_W-1:0] d_class;
+  reg  [          TS_W-1:0] d_state;
 
   // E: store data, answer
-  reg                    e_valid;
-  reg                    e_hit;
-  reg                    e_read;
-  reg                    e_bound;  // bound by this lookup
-  reg  [ `VTR_PSN_W-1:0] e_first_psn;
-  reg  [      SEQ_W-1:0] e_msg_id;
+  reg                       e_valid;
+  reg                       e_hit;
+  reg                       e_read;
+  reg                       e_bound;  // bound by this lookup
+  reg  [    `VTR_PSN_W-1:0] e_first_psn;
+  reg  [         SEQ_W-1:0] e_msg_id;
 
   // State write of the last cycle, for the stage B forward
-  reg                    w_valid_reg;
-  reg  [     CONN_W-1:0] w_conn_reg;
-  reg  [       TS_W-1:0] w_word_reg;
+  reg                       w_valid_reg;
+  reg  [        CONN_W-1:0] w_conn_reg;
+  reg  [          TS_W-1:0] w_word_reg;
 
   // ==========================================================================
   // ACCEPT
@@ -299,9 +299,9 @@ module vtr_wq_take #(
   // ==========================================================================
 
   // Take state
-  reg               w_en;
-  reg  [  TS_W-1:0] w_word;
-  wire [  TS_W-1:0] state_rdata;
+  reg             w_en;
+  reg  [TS_W-1:0] w_word;
+  wire [TS_W-1:0] state_rdata;
 
   vtr_ram_1r1w #(
       .DEPTH(CONN_COUNT),
@@ -331,8 +331,8 @@ module vtr_wq_take #(
   );
 
   // Send list links: next slot and its class
-  reg                         link_we;
-  reg  [          SEND_W-1:0] link_waddr;
+  reg                       link_we;
+  reg  [        SEND_W-1:0] link_waddr;
   reg  [SEND_W+CLASS_W-1:0] link_wdata;
   wire [SEND_W+CLASS_W-1:0] link_rdata;
 
@@ -371,14 +371,14 @@ module vtr_wq_take #(
   // Descriptor bodies, written as they are fetched
   wire [BODY_W-1:0] body_rdata;
   reg               body_re;
-  reg  [PTR_W-1:0]  read_ptr;
+  reg  [ PTR_W-1:0] read_ptr;
 
   vtr_ram_1r1w #(
       .DEPTH(SEND_SLOTS),
       .WIDTH(BODY_W)
   ) u_body (
-      .clk  (clk),
-      .we   (engine_go && s_eng_op == `VTR_TAKE_OP_APPEND),
+      .clk(clk),
+      .we(engine_go && s_eng_op == `VTR_TAKE_OP_APPEND),
       .waddr(s_eng_slot),
       .wdata({
         s_eng_desc[`VTR_SDESC_RADDR],
@@ -388,7 +388,7 @@ module vtr_wq_take #(
         s_eng_desc[`VTR_SDESC_LENGTH],
         s_eng_desc[`VTR_SDESC_OPCODE]
       }),
-      .re   (body_re),
+      .re(body_re),
       .raddr(read_ptr[SEND_W-1:0]),
       .rdata(body_rdata)
   );
@@ -396,17 +396,17 @@ module vtr_wq_take #(
   // Message id and first PSN of every bound send descriptor, and first PSN
   // of every bound read work item, written by the take that binds it
   reg                   bind_we;
-  reg  [    PTR_W-1:0]  bind_waddr;
-  reg  [   BIND_W-1:0]  bind_wdata;
+  reg  [     PTR_W-1:0] bind_waddr;
+  reg  [    BIND_W-1:0] bind_wdata;
   reg                   bind_re;
-  wire [   BIND_W-1:0]  send_bind_rdata;
+  wire [    BIND_W-1:0] send_bind_rdata;
   wire [`VTR_PSN_W-1:0] read_bind_rdata;
   wire                  bind_is_read;
   reg                   bind_read_reg;
-  wire [   BIND_W-1:0]  bind_rdata;
+  wire [    BIND_W-1:0] bind_rdata;
 
   assign bind_is_read = (bind_waddr >= SEND_SLOTS[PTR_W-1:0]);
-  assign bind_rdata = bind_read_reg ? {{SEQ_W{1'b0}}, read_bind_rdata} : send_bind_rdata;
+  assign bind_rdata   = bind_read_reg ? {{SEQ_W{1'b0}}, read_bind_rdata} : send_bind_rdata;
 
   vtr_ram_1r1w #(
       .DEPTH(SEND_SLOTS),
@@ -469,16 +469,16 @@ module vtr_wq_take #(
   // STAGE D: OUTCOME
   // ==========================================================================
 
-  wire [      READ_W-1:0] d_act_head;
-  wire [      SEND_W-1:0] d_send_head;
-  wire [     CLASS_W-1:0] d_head_class;
-  wire [       PTR_W-1:0] d_cand_ptr;
-  wire                    d_hit;
-  wire                    d_bind;
-  wire                    d_full;
-  wire                    d_malformed;
-  reg  [       SEQ_W-1:0] d_msg_id;
-  reg                     fault_push;
+  wire [ READ_W-1:0] d_act_head;
+  wire [ SEND_W-1:0] d_send_head;
+  wire [CLASS_W-1:0] d_head_class;
+  wire [  PTR_W-1:0] d_cand_ptr;
+  wire               d_hit;
+  wire               d_bind;
+  wire               d_full;
+  wire               d_malformed;
+  reg  [  SEQ_W-1:0] d_msg_id;
+  reg                fault_push;
 
   assign d_act_head = d_state[T_ACT_HEAD+:READ_W];
   assign d_send_head = d_state[T_SEND_HEAD+:SEND_W];
@@ -510,7 +510,7 @@ module vtr_wq_take #(
     if (d_send_head == d_state[T_SEND_TAIL+:SEND_W]) begin
       send_popped[T_SEND_VALID] = 1'b0;
     end else begin
-      send_popped[T_SEND_HEAD+:SEND_W] = link_rdata[SEND_W-1:0];
+      send_popped[T_SEND_HEAD+:SEND_W]   = link_rdata[SEND_W-1:0];
       send_popped[T_SEND_CLASS+:CLASS_W] = link_rdata[SEND_W+:CLASS_W];
     end
     act_popped = d_state;
@@ -548,7 +548,7 @@ module vtr_wq_take #(
           if (d_state[T_SEND_VALID]) begin
             link_we = 1'b1;
           end else begin
-            w_word[T_SEND_HEAD+:SEND_W] = d_slot;
+            w_word[T_SEND_HEAD+:SEND_W]   = d_slot;
             w_word[T_SEND_CLASS+:CLASS_W] = d_class;
           end
           w_word[T_SEND_VALID] = 1'b1;
@@ -597,14 +597,14 @@ module vtr_wq_take #(
   // STORE READS
   always @* begin
     read_ptr = d_hit ? s_map_ptr : d_cand_ptr;
-    body_re  = (d_hit || (d_bind && !d_malformed)) && (read_ptr < SEND_SLOTS[PTR_W-1:0]);
-    bind_re  = d_hit;
-    bind_we  = d_bind;
+    body_re = (d_hit || (d_bind && !d_malformed)) && (read_ptr < SEND_SLOTS[PTR_W-1:0]);
+    bind_re = d_hit;
+    bind_we = d_bind;
     bind_waddr = d_cand_ptr;
     bind_wdata = {d_msg_id, d_first_psn};
   end
 
-  assign m_read_re = (d_hit || d_bind) && (read_ptr >= SEND_SLOTS[PTR_W-1:0]);
+  assign m_read_re   = (d_hit || d_bind) && (read_ptr >= SEND_SLOTS[PTR_W-1:0]);
   assign m_read_addr = read_ptr[READ_W-1:0];
 
   // ==========================================================================
@@ -613,18 +613,18 @@ module vtr_wq_take #(
 
   always @(posedge clk) begin
     if (rst) begin
-      b_valid     <= 1'b0;
-      c_valid     <= 1'b0;
-      d_valid     <= 1'b0;
-      e_valid     <= 1'b0;
-      w_valid_reg <= 1'b0;
-      m_eng_valid <= 1'b0;
+      b_valid      <= 1'b0;
+      c_valid      <= 1'b0;
+      d_valid      <= 1'b0;
+      e_valid      <= 1'b0;
+      w_valid_reg  <= 1'b0;
+      m_eng_valid  <= 1'b0;
       m_wake_valid <= 1'b0;
     end else begin
-      b_valid     <= a_valid;
-      c_valid     <= b_valid;
-      d_valid     <= c_valid;
-      e_valid     <= d_valid && !d_engine;
+      b_valid <= a_valid;
+      c_valid <= b_valid;
+      d_valid <= c_valid;
+      e_valid <= d_valid && !d_engine;
       w_valid_reg <= w_en;
       m_eng_valid <= d_valid && d_engine &&
           (d_op == `VTR_TAKE_OP_CREATE || d_op == `VTR_TAKE_OP_HOLD ||
@@ -634,72 +634,72 @@ module vtr_wq_take #(
     end
 
     // Stage B
-    b_engine    <= engine_go || act_go;
-    b_op        <= act_go ? `VTR_TAKE_OP_ACTIVATE : s_eng_op;
-    b_conn      <= a_conn;
-    b_gen       <= engine_go ? s_eng_gen : act_go ? s_act_gen : s_look_gen;
-    b_seq       <= s_look_seq;
-    b_take      <= s_look_take;
-    b_dead      <= a_dead && look_go;
-    b_first_psn <= s_look_first_psn;
-    b_send_seq  <= s_look_send_seq;
-    b_read_seq  <= s_look_read_seq;
-    b_slot      <= act_go ? {{(SEND_W - READ_W) {1'b0}}, s_act_slot} : s_eng_slot;
-    b_class     <= a_class;
+    b_engine      <= engine_go || act_go;
+    b_op          <= act_go ? `VTR_TAKE_OP_ACTIVATE : s_eng_op;
+    b_conn        <= a_conn;
+    b_gen         <= engine_go ? s_eng_gen : act_go ? s_act_gen : s_look_gen;
+    b_seq         <= s_look_seq;
+    b_take        <= s_look_take;
+    b_dead        <= a_dead && look_go;
+    b_first_psn   <= s_look_first_psn;
+    b_send_seq    <= s_look_send_seq;
+    b_read_seq    <= s_look_read_seq;
+    b_slot        <= act_go ? {{(SEND_W - READ_W) {1'b0}}, s_act_slot} : s_eng_slot;
+    b_class       <= a_class;
 
     // Stage C
-    c_engine    <= b_engine;
-    c_op        <= b_op;
-    c_conn      <= b_conn;
-    c_gen       <= b_gen;
-    c_seq       <= b_seq;
-    c_live      <= b_live;
-    c_insert    <= b_insert;
-    c_pick_act  <= b_pick_act;
-    c_first_psn <= b_first_psn;
-    c_send_seq  <= b_send_seq;
-    c_read_seq  <= b_read_seq;
-    c_slot      <= b_slot;
-    c_class     <= b_class;
-    c_state     <= b_state;
+    c_engine      <= b_engine;
+    c_op          <= b_op;
+    c_conn        <= b_conn;
+    c_gen         <= b_gen;
+    c_seq         <= b_seq;
+    c_live        <= b_live;
+    c_insert      <= b_insert;
+    c_pick_act    <= b_pick_act;
+    c_first_psn   <= b_first_psn;
+    c_send_seq    <= b_send_seq;
+    c_read_seq    <= b_read_seq;
+    c_slot        <= b_slot;
+    c_class       <= b_class;
+    c_state       <= b_state;
 
     // Stage D
-    d_engine    <= c_engine;
-    d_op        <= c_op;
-    d_conn      <= c_conn;
-    d_gen       <= c_gen;
-    d_seq       <= c_seq;
-    d_live      <= c_live;
-    d_insert    <= c_insert;
-    d_pick_act  <= c_pick_act;
-    d_first_psn <= c_first_psn;
-    d_send_seq  <= c_send_seq;
-    d_read_seq  <= c_read_seq;
-    d_slot      <= c_slot;
-    d_class     <= c_class;
-    d_state     <= c_state;
+    d_engine      <= c_engine;
+    d_op          <= c_op;
+    d_conn        <= c_conn;
+    d_gen         <= c_gen;
+    d_seq         <= c_seq;
+    d_live        <= c_live;
+    d_insert      <= c_insert;
+    d_pick_act    <= c_pick_act;
+    d_first_psn   <= c_first_psn;
+    d_send_seq    <= c_send_seq;
+    d_read_seq    <= c_read_seq;
+    d_slot        <= c_slot;
+    d_class       <= c_class;
+    d_state       <= c_state;
 
     // Stage E
-    e_hit       <= d_hit || (d_bind && !d_malformed);
-    e_read      <= (read_ptr >= SEND_SLOTS[PTR_W-1:0]);
+    e_hit         <= d_hit || (d_bind && !d_malformed);
+    e_read        <= (read_ptr >= SEND_SLOTS[PTR_W-1:0]);
     bind_read_reg <= (read_ptr >= SEND_SLOTS[PTR_W-1:0]);
-    e_bound     <= d_bind;
-    e_first_psn <= d_first_psn;
-    e_msg_id    <= d_msg_id;
+    e_bound       <= d_bind;
+    e_first_psn   <= d_first_psn;
+    e_msg_id      <= d_msg_id;
 
     // Forward register and engine answers
-    w_conn_reg <= d_conn;
-    w_word_reg <= w_word;
+    w_conn_reg    <= d_conn;
+    w_word_reg    <= w_word;
     if (d_valid && d_engine && d_op != `VTR_TAKE_OP_APPEND && d_op != `VTR_TAKE_OP_ACTIVATE) begin
       m_eng_empty     <= (d_op == `VTR_TAKE_OP_POP_SEND) ? !d_state[T_SEND_VALID] :
           !d_state[T_ACT_VALID];
       m_eng_slot      <= (d_op == `VTR_TAKE_OP_POP_SEND) ? d_send_head :
           {{(SEND_W - READ_W) {1'b0}}, d_act_head};
-      m_eng_bind      <= d_state[T_BIND+:SEQ_W];
-      m_eng_named     <= d_state[T_NAMED];
+      m_eng_bind <= d_state[T_BIND+:SEQ_W];
+      m_eng_named <= d_state[T_NAMED];
       m_eng_named_seq <= d_state[T_NAMED_SEQ+:SEQ_W];
     end
-    m_wake_conn  <= d_conn;
+    m_wake_conn <= d_conn;
     m_wake_cause <= (d_valid && d_engine && d_op == `VTR_TAKE_OP_ACTIVATE) ?
         `VTR_WAKE_READ_REQ : `VTR_WAKE_DOORBELL;
   end
@@ -740,14 +740,14 @@ module vtr_wq_take #(
       .DEPTH  (ANSWER_DEPTH),
       .STORAGE("FLOP")
   ) u_answers (
-      .clk        (clk),
-      .rst        (rst),
-      .s_valid    (e_valid),
-      .s_ready    (answer_ready),
-      .s_data     (answer),
-      .m_valid    (m_look_valid),
-      .m_ready    (m_look_ready),
-      .m_data     ({
+      .clk(clk),
+      .rst(rst),
+      .s_valid(e_valid),
+      .s_ready(answer_ready),
+      .s_data(answer),
+      .m_valid(m_look_valid),
+      .m_ready(m_look_ready),
+      .m_data({
         m_look_hit,
         m_look_read_response,
         m_look_opcode,
@@ -759,7 +759,7 @@ module vtr_wq_take #(
         m_look_msg_id,
         m_look_first_psn
       }),
-      .count      (answer_count),
+      .count(answer_count),
       .almost_full()
   );
 
