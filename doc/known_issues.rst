@@ -65,6 +65,26 @@ runs in both (see :doc:`verification`, "Builds and runs").
   admission's lookup stage was busy 4.0 cycles per packet. The limit is
   therefore ahead of admission's later stages and outside the work-queue
   fetch, and it has not been traced further.
+- ``top_read_flood_small`` seed 1 and ``top_read_flood_small_sva`` seed 2
+  (team simulator) end with ``TEST PASSED`` but fail on bound assertions of
+  other units since takes became one a cycle: the ACK engine's responder
+  lock of one connection (context store client 4) is held past 16 cycles,
+  and later a builder writeback waits more than twelve cycles for the store.
+  We traced seed 1 at the failing lock (instance B, the ten cycles before
+  simulation time 194,985). The ACK engine's receive path offered the lock
+  of the next event (connection 11) while the event ahead of it, still
+  holding its lock, had not yet asked for its writeback. The writeback then
+  became ready, but the request port holds a lock offer until the store
+  takes it, so the writeback waited behind its own lock offer for about ten
+  cycles while the store gave turns to clients 2 and 3, whose writebacks
+  come first. The receive path of the work-queue fetch never held the ACK
+  engine there: no activation or consume waited two cycles or more in that
+  span. The same seed ran 70,000 cycles on the design before the take
+  pipeline (to simulation time 700,000) with no such failure, where takes
+  were 21 times slower. The fix belongs in the
+  ACK engine or the context store (a writeback must not wait behind a lock
+  offer of the same port) and has not been made. Neither row has been run in
+  Verilator on this design.
 - ``wq_fetch_rate``: the work-queue fetch retires one message every 2.51
   cycles, against 1 (see Units). It takes one send descriptor every 1.00
   cycles, against 1, and consumes one receive descriptor every 1.06
@@ -142,7 +162,7 @@ Missed targets
 Units
 -----
 
-- ``vtr_wq_fetch`` still holds the send-side engine in a 2,335-line file
+- ``vtr_wq_fetch`` still holds the send-side engine in a 2,332-line file
   for the send fetch, retire requests, faults, commands and the flush walk,
   against the rule of no module past about 600 lines of logic and no
   one-request-at-a-time engine where a rate is specified. Doorbells,

@@ -1157,7 +1157,7 @@ the largest part of the logic.
 Not built
 ---------
 
-- ``vtr_wq_fetch.v`` still holds the engine in about 1,900 lines: send
+- ``vtr_wq_fetch.v`` is a 2,332-line file that still holds the engine: send
   ring fetch and descriptor beats, retire with its stream and sweep,
   commands, faults and the flush walk. It should be split along those
   jobs, as the take pipeline (``vtr_wq_take``), the doorbell capture, the
