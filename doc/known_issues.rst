@@ -65,8 +65,8 @@ runs in both (see :doc:`verification`, "Builds and runs").
   admission's lookup stage was busy 4.0 cycles per packet. The limit is
   therefore ahead of admission's later stages and outside the work-queue
   fetch, and it has not been traced further.
-- ``top_read_flood_small`` seed 1 and ``top_read_flood_small_sva`` seed 2
-  (team simulator) end with ``TEST PASSED`` but fail on bound assertions of
+- ``top_read_flood_small`` seed 1, ``top_read_flood_small_sva`` seed 2 and
+  ``top_read_flood_sva`` seed 2 (team simulator) end with ``TEST PASSED`` but fail on bound assertions of
   other units since takes became one a cycle: the ACK engine's responder
   lock of one connection (context store client 4) is held past 16 cycles,
   and later a builder writeback waits more than twelve cycles for the store.
@@ -83,7 +83,8 @@ runs in both (see :doc:`verification`, "Builds and runs").
   pipeline (to simulation time 700,000) with no such failure, where takes
   were 21 times slower. The fix belongs in the
   ACK engine or the context store (a writeback must not wait behind a lock
-  offer of the same port) and has not been made. Neither row has been run in
+  offer of the same port) and has not been made. ``top_read_flood``, which
+  runs without the checkers, passes. None of these rows has been run in
   Verilator on this design.
 - ``wq_fetch_rate``: the work-queue fetch retires one message every 2.51
   cycles, against 1 (see Units). It takes one send descriptor every 1.00

@@ -995,6 +995,21 @@ checker of the receive fetch (``vtr_wq_rfetch_chk``) asserts that its retry,
 park, wind-back and read order queues never refuse and that a read never
 takes a busy cookie.
 
+With the take pipeline, every test passed on its committed seeds in both
+simulators (``make test T=wq_fetch_``). Its bound checker
+(``vtr_wq_take_chk``) asserts that the answer, malformed descriptor and
+free queues never refuse, that no two operations of one connection are in
+stages B to D at once, and that the engine never withdraws an operation.
+The unit checker now allows up to eight lookups open instead of one. The
+first runs on the take pipeline found three faults, each fixed: the
+engine's answer registers were overwritten by appends of other
+connections before the engine read them, so a walk freed a slot twice;
+an activation taken by the engine reached the lists a few cycles after a
+lookup that the model ordered after it, which is why activations now go
+straight to the take pipeline; and a lookup could hit read work that the
+retire being served was about to sweep, which is why lookups of a
+connection wait while its retire runs.
+
 Wake-ups of a connection can merge, so the bench checks that a connection
 gets a wake-up after its last doorbell and after its last activation, and
 that it never gets more ``READ_REQ`` wake-ups than activations.

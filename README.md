@@ -67,6 +67,9 @@ cycles late against 16), 64-byte SENDs at one every 6 cycles on one and on
 eight connections (every SEND is now admitted, but the receive path runs at
 6.33 and 7.62 cycles), recovery after a lost tail packet, which only the
 retransmission timeout recovers (`top_recovery_tail`, 94.7% of lossless),
+the READ floods with checkers, whose lock-hold assertions in the ACK
+engine fail since takes are one a cycle (`top_read_flood_small`,
+`top_read_flood_small_sva` and `top_read_flood_sva`),
 and the work-queue fetch's retire rate (one retired message every 2.51
 cycles against one a cycle). The work-queue fetch takes send work in a
 pipeline of its own, one take a cycle, but still retires in its engine, one
@@ -82,7 +85,7 @@ failing test, missed target and missing piece.
 |---|---|---|
 | AXI4-Lite registers, command mailbox, doorbells, counters | `vtr_csr` | `make test T=csr_` |
 | 4,096 contexts, 64-line cache, locked read-modify-write with forwarding, a configuration snapshot pipeline of its own | `vtr_ctx_store` | `make test T=ctx_store_` |
-| Send and receive rings, prefetch with credit, several receive reads in flight inserted in ring order, descriptor store, pipelined message map with a streamed retire, receive cache | `vtr_wq_fetch` | `make test T=wq_fetch_` |
+| Send and receive rings, prefetch with credit, several receive reads in flight inserted in ring order, per-connection send and read work lists with a take pipeline answering one lookup a cycle, pipelined message map with a streamed retire, receive cache | `vtr_wq_fetch` | `make test T=wq_fetch_` |
 | Fine and coarse pacing wheels, reciprocal unit, peak/average/burst, CC cap | `vtr_pacer` | `make test T=pacer_` |
 | Release queue, segmentation, staged payload reads, headers, CRC-32, IPv6 UDP checksum, ACK frames, per-connection stop table | `vtr_tx_builder` | `make test T=tx_builder_` |
 | Ingress buffer, IPv4/IPv6/UDP checks, CRC check, connection hash | `vtr_rx_parser` | `make test T=rx_parser_` |
