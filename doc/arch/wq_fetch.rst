@@ -309,8 +309,8 @@ Parked rings
   error completes what it reads at once and must not wait for a freed
   entry. Since fetched descriptors no longer take map entries, ``crowd``
   seed 1 read no send descriptor again in 1,606 reads, and
-  ``crowd_errors``, whose takes come every eight cycles on average, read 123
-  again in 1,952 (simulator). While fetched descriptors were kept in the
+  ``crowd_errors`` seed 1, whose takes come every sixteen cycles on average,
+  read 504 again in 2,109 (simulator). While fetched descriptors were kept in the
   map, ``crowd`` seed 2 read 313 again in 705 reads.
 
 Retire
@@ -860,7 +860,7 @@ receive cache, so the sets and the store fill.
      - all 64 connections at once with the largest credits and a take
        offered every cycle
    * - ``crowd_errors``
-     - the same with takes every eight cycles on average, so the send slots
+     - the same with takes every sixteen cycles on average, so the send slots
        run out, and with error beats on the later beats of reads (30 per
        mille), so an error beat often follows a descriptor of its read that
        found no place. It fails unless that happened, and it fails on the
@@ -1009,6 +1009,15 @@ lookup that the model ordered after it, which is why activations now go
 straight to the take pipeline; and a lookup could hit read work that the
 retire being served was about to sweep, which is why lookups of a
 connection wait while its retire runs.
+
+Every unit row then ran on seeds 1 to 20 in the simulator (``make regress
+T=^wq_fetch_ REGRESS_SEEDS=20,1``): 259 runs passed, the 20 of
+``wq_fetch_rate`` failed as listed, and ``crowd_errors`` seed 4 failed its
+coverage condition, with 64 descriptors read again and no error beat after
+a drop. Its takes now come every sixteen cycles instead of eight, so more
+descriptors find the send slots used up, and seeds 1 to 20 of
+``crowd_errors`` then passed with 3 to 20 such error beats each. Seed 4 is
+a committed seed.
 
 Wake-ups of a connection can merge, so the bench checks that a connection
 gets a wake-up after its last doorbell and after its last activation, and

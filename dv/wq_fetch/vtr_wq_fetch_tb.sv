@@ -2317,7 +2317,7 @@ module vtr_wq_fetch_tb;
         cfg_recv_credit = 6'd8;
         active_count = CONN_COUNT;
         start_connections(active_count);
-        lookup_gap     = 8;
+        lookup_gap     = 16;
         map_may_fill   = 1'b1;
         error_beat_pct  = 30;
         error_late_only = 1'b1;
