@@ -1033,6 +1033,9 @@ cache operation, which a walk never is.
 Synthesis
 ---------
 
+None of the runs below has the take pipeline, which has not been
+synthesized yet.
+
 We synthesized the unit alone at full size once, with the READ credit in
 place and before the receive side was split out (``make synth
 TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch``).
