@@ -177,9 +177,10 @@ Units
   around its stream. The retire pipeline of the design note's plan, the
   split of the rest of ``vtr_wq_fetch.v`` and the move of the
   4 x ``CONN_COUNT`` doorbell and wake-up flags into a RAM are not built.
-- ``make synth TOP=vtr_wq_fetch`` has not been run on the take pipeline.
-  The last full-size figure of the unit (+28.6 ps at 3,000 ps) is of the
-  design before it.
+- ``make synth TOP=vtr_wq_fetch`` with the take pipeline meets 3,000 ps
+  (+97.7 ps, layout estimate) but has 532,614 cells, 113,568 of them
+  registers, and 570,241 um2, about twice the run before the take pipeline.
+  Which arrays take the registers has not been traced.
 - A full set in the receive cache parks the ring until an entry is freed,
   so reads are bounded by freed entries, but the wait has no bound in
   time. A take into a full message set is retried by the builder until a

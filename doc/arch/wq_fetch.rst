@@ -1033,8 +1033,30 @@ cache operation, which a walk never is.
 Synthesis
 ---------
 
-None of the runs below has the take pipeline, which has not been
-synthesized yet.
+The unit with the take pipeline was synthesized once at full size
+(``make synth TOP=vtr_wq_fetch SYNTH_DIR=build/synth/vtr_wq_fetch
+JOBS=2``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Cells
+     - 532,614, of them 113,568 registers
+   * - Area
+     - 570,241 um2, of it 415,878 um2 in 124 ``fakeram7_2048x39``
+   * - Slack at 3,000 ps, layout estimate
+     - +97.7 ps
+   * - Slack at 3,000 ps, unbuffered nets
+     - -505.5 ps
+
+Its worst path is the receive fetch's, from its operation's connection
+register to the retry queue's ready. The take pipeline's worst path, from
+its wake-up connection register to the wake-up queue's count, has 143.2 ps
+to spare. The area and the register count are about twice those of the run
+before the take pipeline, and we have not yet traced which arrays take the
+registers. The runs below are of earlier states of the unit.
 
 We synthesized the unit alone at full size once, with the READ credit in
 place and before the receive side was split out (``make synth

@@ -123,7 +123,7 @@ failing test, missed target and missing piece.
 | Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
-| 333 MHz on ASAP7, changed units alone at full size | work-queue fetch +28.6 ps, its receive fetch alone +5.4 ps, context store +212.8 ps, ACK engine +105.3 ps, builder +88.2 ps, each on its own branch before the merge | `make synth TOP=<unit>`, see `doc/architecture.rst` |
+| 333 MHz on ASAP7, changed units alone at full size | work-queue fetch +97.7 ps with the take pipeline (its area doubled, known issue), its receive fetch alone +5.4 ps, context store +212.8 ps, ACK engine +105.3 ps, builder +88.2 ps, each on its own branch before the merge | `make synth TOP=<unit>`, see `doc/architecture.rst` |
 | 333 MHz on ASAP7, whole design at full size | met by 90.5 ps before this round of changes; not rerun on the merged RTL | `make synth` |
 | Layout at 256 connections, unit by unit | congestion control unit: no router violation, no unrouted net, setup slack 329.1 ps (WC) and 1,191.4 ps (BC), hold slack 50.0 ps and 6.1 ps, routed netlist proved equal to the RTL; the other units and the whole block not laid out | `make pnr TOP=vtr_cc SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-cc` |
 
