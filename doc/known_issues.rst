@@ -59,11 +59,32 @@ runs in both (see :doc:`verification`, "Builds and runs").
 - ``top_rx_small_send`` and ``top_rx_small_send_conns`` pass in the team
   simulator (see Missed targets) but have not been run in Verilator on the
   current admission, so they stay listed for Verilator alone.
-- ``wq_fetch_rate``: the work-queue fetch takes one descriptor every 21.0
-  cycles and retires one message every 2.51, against 1 and 1 (see Units).
-  It consumes one receive descriptor every 1.06 cycles and answers one
-  receive lookup every 1.01, against 6, and refills one connection at 1 us
-  with one receive descriptor every 5.84 cycles, against 6.
+- ``top_read_flood_small`` seed 1, ``top_read_flood_small_sva`` seed 2 and
+  ``top_read_flood_sva`` seed 2 (team simulator) end with ``TEST PASSED`` but fail on bound assertions of
+  other units since takes became one a cycle: the ACK engine's responder
+  lock of one connection (context store client 4) is held past 16 cycles,
+  and later a builder writeback waits more than twelve cycles for the store.
+  We traced seed 1 at the failing lock (instance B, the ten cycles before
+  simulation time 194,985). The ACK engine's receive path offered the lock
+  of the next event (connection 11) while the event ahead of it, still
+  holding its lock, had not yet asked for its writeback. The writeback then
+  became ready, but the request port holds a lock offer until the store
+  takes it, so the writeback waited behind its own lock offer for about ten
+  cycles while the store gave turns to clients 2 and 3, whose writebacks
+  come first. The receive path of the work-queue fetch never held the ACK
+  engine there: no activation or consume waited two cycles or more in that
+  span. The same seed ran 70,000 cycles on the design before the take
+  pipeline (to simulation time 700,000) with no such failure, where takes
+  were 21 times slower. The fix belongs in the
+  ACK engine or the context store (a writeback must not wait behind a lock
+  offer of the same port) and has not been made. ``top_read_flood``, which
+  runs without the checkers, passes. None of these rows has been run in
+  Verilator on this design.
+- ``wq_fetch_rate``: the work-queue fetch retires one message every 2.51
+  cycles, against 1 (see Units). It takes one send descriptor every 1.00
+  cycles, against 1, consumes one receive descriptor every 1.06 cycles and
+  answers one receive lookup every 1.01, against 6, and refills one
+  connection at 1 us with one receive descriptor every 5.84 cycles, against 6.
 
 Missed targets
 --------------
@@ -113,7 +134,7 @@ Missed targets
   (``wq_fetch_rate``), at the ``DESC_CREDIT`` read-ahead of 64 (bits 22:16,
   raised from 32). The margin is small, and no top-level test offers SENDs
   of one connection at 1 us.
-- Work-queue fetch take and retire rates (``wq_fetch_rate``), above.
+- Work-queue fetch retire rate (``wq_fetch_rate``), above.
 - Layout: five units are not laid out, and the gate-level smoke test fails
   (see below).
 - Coverage (``make coverage``, a CI step) was measured once on the merged
@@ -147,18 +168,23 @@ Missed targets
 Units
 -----
 
-- ``vtr_wq_fetch`` is still one engine in a 2,512-line file for the send
-  fetch, take, retire requests and command paths, against the rule of no
-  module past about 600 lines of logic and no one-request-at-a-time engine
-  where a rate is specified. Doorbells, wake-ups, responder slots, the
-  query port, the message map and the receive side are modules of their
-  own, and doorbells never wait. The map takes one operation a cycle, and
-  a retire streams its messages through it (2.51 cycles per message at 8
-  messages per request), but each request still spends about 12 cycles in
-  the engine around its stream. A take sends its three map operations one
-  after the other (21.0 cycles), and the lookup port holds one lookup at a
-  time. The take and retire pipelines of the design note's plan, the send
-  list per connection and the split of ``vtr_wq_fetch.v`` are not built.
+- ``vtr_wq_fetch`` still holds the send-side engine in a 2,332-line file
+  for the send fetch, retire requests, faults, commands and the flush walk,
+  against the rule of no module past about 600 lines of logic and no
+  one-request-at-a-time engine where a rate is specified. Doorbells,
+  wake-ups, responder slots, the query port, the message map, the take
+  pipeline (``vtr_wq_take``, 824 lines) and the receive side are modules
+  of their own. Takes and activations are served by the take pipeline, one
+  a cycle for different connections and one every three cycles for one
+  connection. The map takes one operation a cycle, and a retire streams
+  its messages through it (2.51 cycles per message at 8 messages per
+  request), but each request still spends about 12 cycles in the engine
+  around its stream. The retire pipeline of the design note's plan and the
+  split of the rest of ``vtr_wq_fetch.v`` are not built.
+- ``make synth TOP=vtr_wq_fetch`` with the take pipeline, before the flag RAMs were merged, meets 3,000 ps
+  (+97.7 ps, layout estimate) but has 532,614 cells, 113,568 of them
+  registers, and 570,241 um2, about twice the run before the take pipeline.
+  Which arrays take the registers has not been traced.
 - The doorbell and wake-up queues take their head into an output register
   by a RAM update that uses the cycles the captures leave. While a doorbell
   or wake-up arrives in every cycle, no new
@@ -200,14 +226,15 @@ Units
   (``placement_refusal`` seed 5). A packet whose walk failed on the host is
   now also refused under the block, found by reading while tracing seed 16
   and not seen to fail.
-- A full set in the message map parks the send ring until an
-  entry is freed, so reads are bounded by freed entries, but the wait has
-  no bound in time, and a take into a full message set is retried by the
-  builder until a message of that set is acknowledged. Every map set keeps
-  its last way for a bound message, so fetched descriptors alone never fill
-  a set and the takes of two connections cannot wait on each other's.
-  ``wq_fetch_map`` checks the rule on the map alone, and no test has built
-  that crossing in the whole unit.
+- A take into a full message set is retried by the builder until a
+  message of that set is acknowledged, and the set can be full of other
+  connections' bound messages, so a connection can wait on their
+  acknowledgments with no bound. Fetched send descriptors no longer take
+  map entries, so they never fill a set. No connection has map entries of
+  its own and there is no overflow store, and no test builds the crossing
+  in the whole unit. The receive cache's wait is bounded by the entry each
+  connection owns, but the receive fetch's park queue can still hand a
+  freed entry's credit to other parked rings (see below).
 - Seed 26 of ``wq_fetch_read_errors`` and seed 13 of
   ``wq_fetch_retire_reads`` were reported failing on an earlier state of
   the retire stream. Neither fails on the design as it stands, nor on the

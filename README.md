@@ -67,12 +67,15 @@ These rows fail on the design and are listed in `dv/known_failing.tsv`:
 pacing of 1,024 connections at 90% of the line rate (releases up to 114
 cycles late against 16), two ends that hold every responder slot for
 responses acknowledged only by SACK (`top_read_slot_deadlock`, which needs
-the work-queue fetch to free a slot at the SACK), and the work-queue
-fetch's take rate (one descriptor every 21.0 cycles against one a cycle).
-The 64-byte SEND rows pass in the team simulator and are listed for
-Verilator, where they have not been run since admission changed. The send side
-of the work-queue fetch still takes and retires in one engine, one request
-at a time, and its take and retire pipelines are planned and reviewed
+the work-queue fetch to free a slot at the SACK), the READ floods with
+checkers, whose lock-hold assertions in the ACK engine fail since takes are
+one a cycle (`top_read_flood_small`, `top_read_flood_small_sva` and
+`top_read_flood_sva`), and the work-queue fetch's retire rate (one retired
+message every 2.51 cycles against one a cycle). The 64-byte SEND rows pass
+in the team simulator and are listed for Verilator, where they have not
+been run since admission changed. The work-queue fetch takes send work in a
+pipeline of its own, one take a cycle, but still retires in its engine, one
+request at a time, and its retire pipeline is planned and reviewed
 (`doc/arch/wq_fetch.rst`) but not built. Eight units are laid out clean at
 256 connections with timing met at both corners, and the other five are
 not yet laid out. The synthesized netlist of the whole design fails the
@@ -85,7 +88,7 @@ every failing test, missed target and missing piece.
 |---|---|---|
 | AXI4-Lite registers, command mailbox, doorbells, counters | `vtr_csr` | `make test T=csr_` |
 | 4,096 contexts, 64-line cache, locked read-modify-write with forwarding, a configuration snapshot pipeline of its own | `vtr_ctx_store` | `make test T=ctx_store_` |
-| Send and receive rings, prefetch with credit, several receive reads in flight inserted in ring order, descriptor store, pipelined message map with a streamed retire, receive cache with lookups back to back and one entry of its own per connection, doorbell and wake-up flags in RAM | `vtr_wq_fetch` | `make test T=wq_fetch_` |
+| Send and receive rings, prefetch with credit, several receive reads in flight inserted in ring order, per-connection send and read work lists with a take pipeline answering one lookup a cycle, pipelined message map with a streamed retire, receive cache with lookups back to back and one entry of its own per connection, doorbell and wake-up flags in RAM | `vtr_wq_fetch` | `make test T=wq_fetch_` |
 | Fine and coarse pacing wheels, reciprocal unit, peak/average/burst, CC cap | `vtr_pacer` | `make test T=pacer_` |
 | Release queue, segmentation, staged payload reads, headers, CRC-32, IPv6 UDP checksum, ACK frames, per-connection stop table | `vtr_tx_builder` | `make test T=tx_builder_` |
 | Ingress buffer, IPv4/IPv6/UDP checks, CRC check, connection hash | `vtr_rx_parser` | `make test T=rx_parser_` |
@@ -119,14 +122,14 @@ every failing test, missed target and missing piece.
 | Builder ACK frames, 32 requests on 32 connections, against one every 6 cycles | one every 5.00 cycles | `make test T=tx_builder_ack_rate` |
 | ACK frames at `ACK_COALESCE` 1, 64-byte WRITEs one every 6 cycles over eight connections | all 2,000 frames, one every 5.89 cycles (5.97 before admission changed), port at 6.00 | `make test T=top_ack_rate_conns SIM=sim` |
 | Context store, both pipelines loaded | 1.53 requests a cycle, 0.88 of them configuration snapshots | `make test T=ctx_store_config` |
-| Work-queue fetch: one take and one retired message a cycle, one receive consume and one receive lookup every 6 cycles | take 21.0 cycles (missed, known issue), retire 2.51 cycles (missed), consume 1.06 cycles, lookups back to back 1.01 cycles | `make test T=wq_fetch_rate SIM=sim` |
+| Work-queue fetch: one take and one retired message a cycle, one receive consume and one receive lookup every 6 cycles | take 1.00 cycles, retire 2.51 cycles (missed), consume 1.06 cycles, lookups back to back 1.01 cycles | `make test T=wq_fetch_rate SIM=sim` |
 | Work-queue fetch doorbell capture and wake-up queue alone, one a cycle, never refused | 4,000 taken in 4,000 cycles each; no connection offered to the engine during such a run (known issue) | `make test T='wq_fetch_(doorbell\|wake)'` |
 | Work-queue fetch receive refill, one connection at 1 us host latency, read-ahead of 64 | 57.0 descriptors a round trip, one every 5.84 cycles against one SEND every 6 | `make test T=wq_fetch_rate SIM=sim` |
 | Placement admission, 64-byte SENDs of one connection, against one every 6 cycles | one every 4.04 cycles (4.06 with descriptor answers 6 cycles after the request) | `make test T='placement_(traffic\|send_rate)' SIM=sim` |
 | Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
-| 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the doorbell and wake-up flag RAMs and own receive entries +109.3 ps (doorbell capture alone +34.8 ps, wake-up queue +217.6 ps, receive cache +205.4 ps); work-queue fetch before that change +28.6 ps, its receive fetch alone +5.4 ps, context store +212.8 ps, ACK engine +105.3 ps, builder +88.2 ps, each on its own branch before the merge | `make synth TOP=<unit>`, see `doc/architecture.rst` |
+| 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the take pipeline +97.7 ps (its area doubled, known issue); with the doorbell and wake-up flag RAMs and own receive entries +109.3 ps (doorbell capture alone +34.8 ps, wake-up queue +217.6 ps, receive cache +205.4 ps); work-queue fetch before that change +28.6 ps, its receive fetch alone +5.4 ps, context store +212.8 ps, ACK engine +105.3 ps, builder +88.2 ps, each on its own branch before the merge | `make synth TOP=<unit>`, see `doc/architecture.rst` |
 | 333 MHz on ASAP7, whole design at full size | met by 90.5 ps before this round of changes; not rerun on the merged RTL | `make synth` |
 | Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by eight units (`vtr_cc`, `vtr_completion`, `vtr_host_port`, `vtr_csr`, `vtr_rx_parser`, `vtr_gap_tracker`, `vtr_rto_timer`, `vtr_ctx_store`), worst setup slack 72.9 ps (receive parser, WC), worst hold slack 6.1 ps (completion unit, BC); the ACK engine stops at synthesis, 10.8 ps short; the pacer, placement, work-queue fetch and builder not laid out (known issue); figures per unit in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
 | Whole design at 256 connections, synthesis | 1,026,296 cells (243,863 registers), 318 macros, layout estimate met by 40.2 ps | `make synth SYNTH_PARAMS=CONN_COUNT=256 SYNTH_DIR=build/pnr/synth` |
