@@ -53,7 +53,14 @@ bind vtr_pacer_wheel vtr_pacer_wheel_chk #(
     .cursor_next       (cursor_next),
     .cascade_active_reg(cascade_active_reg),
     .pass_boundary     (pass_boundary),
-    .fine_re           (fine_re)
+    .fine_re           (fine_re),
+    .issue_valid       (issue_valid),
+    .issue_op          (issue_op),
+    .fine_chain        (fine_chain),
+    .x_chain_reg       (x_chain_reg),
+    .x_more_reg        (x_more_reg),
+    .link_next_valid   (link_next_valid),
+    .x_slot_reg        (x_slot_reg)
 );
 
 bind vtr_pacer_recip vtr_pacer_recip_chk u_vtr_pacer_recip_chk (

@@ -20,14 +20,20 @@ module vtr_pacer_wheel #(
   localparam SLOT_W = 12;
   localparam HALF_W = 11;  // a cascade pass starts every 2,048 fine slots
   localparam SLOT_NUM_W = 37;  // cycle count without its three slot bits
+  localparam DUE_SLOT_W = 29;  // slot bits of a 32-bit due cycle
   localparam HEAD_W = 1 + CONN_W;
-  localparam LINK_W = 1 + CONN_W + SLOT_W + 3;
+  localparam CHAIN_W = 2 + CONN_W;  // valid, second entry valid, head
+  localparam CHAINS = 2;
+  localparam FINE_W = 1 + CHAINS * CHAIN_W;  // chain of the next insert, two chains
+  localparam LINK_W = 2 + CONN_W + SLOT_W + 3;
   localparam QUEUE_COUNT = 8;
-  localparam QUEUE_DEPTH = 4;
+  localparam QUEUE_DEPTH = 8;
+  localparam QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam QUEUE_W = CONN_W + 32;
+  localparam [SLOT_NUM_W-1:0] LEAD_SLOTS = 2;  // slots read out ahead of the open one
 
-  // Operation kinds, one issued per cycle
-  localparam [3:0] OP_FINE_HEAD = 4'd0;
+  // Operation kinds of the main pipeline, one issued per cycle
+  localparam [3:0] OP_NONE = 4'd0;
   localparam [3:0] OP_FINE_LINK = 4'd1;
   localparam [3:0] OP_INS_FINE = 4'd2;
   localparam [3:0] OP_INS_COARSE = 4'd3;
@@ -59,8 +65,16 @@ module vtr_pacer_wheel #(
 
   // STATE
   reg [SLOT_NUM_W-1:0] cursor_reg;  // last fine slot read out
-  reg fine_walk_reg;
-  reg [CONN_W-1:0] fine_cur_reg;
+  reg head_valid_reg;  // fine head read in flight
+  reg [SLOT_W-1:0] head_slot_reg;
+  reg [DUE_SLOT_W-1:0] head_due_reg;
+  reg next_valid_reg;  // heads of the next slot to walk
+  reg [CHAINS*CHAIN_W-1:0] next_chains_reg;
+  reg [DUE_SLOT_W-1:0] next_due_reg;
+  reg [CHAINS-1:0] walk_valid_reg;  // unread entry in the chain
+  reg [CHAINS-1:0] walk_more_reg;  // and one after it
+  reg [CHAINS*CONN_W-1:0] walk_cur_reg;
+  reg [DUE_SLOT_W-1:0] walk_due_reg;
   reg cascade_active_reg;
   reg cascade_fetched_reg;
   reg cascade_coarse_reg;  // pass over a coarse slot, else over the hold list
@@ -79,6 +93,8 @@ module vtr_pacer_wheel #(
   reg x_valid_reg;
   reg [3:0] x_op_reg;
   reg [CONN_W-1:0] x_conn_reg;
+  reg x_chain_reg;
+  reg x_more_reg;
   reg [SLOT_W-1:0] x_slot_reg;
   reg [SLOT_W-1:0] x_sub_reg;
   reg [2:0] x_offset_reg;
@@ -87,10 +103,10 @@ module vtr_pacer_wheel #(
   // RAMS
   reg fine_we;
   reg [SLOT_W-1:0] fine_waddr;
-  reg [HEAD_W-1:0] fine_wdata;
+  reg [FINE_W-1:0] fine_wdata;
   reg fine_re;
   reg [SLOT_W-1:0] fine_raddr;
-  wire [HEAD_W-1:0] fine_rdata;
+  wire [FINE_W-1:0] fine_rdata;
   reg coarse_we;
   reg [SLOT_W-1:0] coarse_waddr;
   reg [HEAD_W-1:0] coarse_wdata;
@@ -106,7 +122,7 @@ module vtr_pacer_wheel #(
 
   vtr_ram_1r1w #(
       .DEPTH(SLOTS),
-      .WIDTH(HEAD_W)
+      .WIDTH(FINE_W)
   ) u_fine_head (
       .clk  (clk),
       .we   (fine_we),
@@ -148,17 +164,25 @@ module vtr_pacer_wheel #(
   // old head, so the last write of each head RAM is kept for one cycle.
   reg fine_fwd_valid_reg;
   reg [SLOT_W-1:0] fine_fwd_addr_reg;
-  reg [HEAD_W-1:0] fine_fwd_data_reg;
+  reg [FINE_W-1:0] fine_fwd_data_reg;
   reg coarse_fwd_valid_reg;
   reg [SLOT_W-1:0] coarse_fwd_addr_reg;
   reg [HEAD_W-1:0] coarse_fwd_data_reg;
-  wire [HEAD_W-1:0] fine_head;
+  wire [SLOT_W-1:0] fine_read_slot;
+  wire [FINE_W-1:0] fine_head;
   wire [HEAD_W-1:0] coarse_head;
+  wire fine_insert_chain;
+  wire [CHAIN_W-1:0] fine_chain0;
+  wire [CHAIN_W-1:0] fine_chain1;
 
-  assign fine_head = (fine_fwd_valid_reg && fine_fwd_addr_reg == x_slot_reg) ?
+  // The fine head RAM is read by the slot read and by fine inserts, never
+  // both in one cycle.
+  assign fine_read_slot = head_valid_reg ? head_slot_reg : x_slot_reg;
+  assign fine_head = (fine_fwd_valid_reg && fine_fwd_addr_reg == fine_read_slot) ?
       fine_fwd_data_reg : fine_rdata;
   assign coarse_head = (coarse_fwd_valid_reg && coarse_fwd_addr_reg == x_slot_reg) ?
       coarse_fwd_data_reg : coarse_rdata;
+  assign {fine_insert_chain, fine_chain1, fine_chain0} = fine_head;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -180,7 +204,7 @@ module vtr_pacer_wheel #(
   wire [QUEUE_COUNT-1:0] queue_in_ready;
   wire [QUEUE_COUNT-1:0] queue_valid;
   wire [QUEUE_COUNT*QUEUE_W-1:0] queue_data;
-  wire [QUEUE_COUNT*3-1:0] queue_count;
+  wire [QUEUE_COUNT*QUEUE_COUNT_W-1:0] queue_count;
   reg [QUEUE_COUNT-1:0] queue_push;
   reg [QUEUE_COUNT-1:0] queue_pop;
   reg [QUEUE_W-1:0] push_data;
@@ -204,7 +228,7 @@ module vtr_pacer_wheel #(
           .m_valid    (queue_valid[queue]),
           .m_ready    (queue_pop[queue]),
           .m_data     (queue_data[queue*QUEUE_W+:QUEUE_W]),
-          .count      (queue_count[queue*3+:3]),
+          .count      (queue_count[queue*QUEUE_COUNT_W+:QUEUE_COUNT_W]),
           .almost_full(almost_full_unused)
       );
     end
@@ -215,20 +239,26 @@ module vtr_pacer_wheel #(
   always @* begin
     queue_space = 1'b1;
     for (i = 0; i < QUEUE_COUNT; i = i + 1) begin
-      if (queue_count[i*3+:3] > QUEUE_DEPTH - 2) begin
+      if (queue_count[i*QUEUE_COUNT_W+:QUEUE_COUNT_W] > QUEUE_DEPTH - 2) begin
         queue_space = 1'b0;
       end
     end
   end
 
   // DUE SELECTION
-  // Priority rotates from the queue whose cycle passed longest ago.
-  reg [QUEUE_COUNT-1:0] queue_due;
+  // The due head that has waited longest is picked, by a tree over the
+  // queues. Waits are compared saturated to AGE_W bits, because entries of
+  // several slots share a queue and a wait can exceed one slot.
+  localparam AGE_W = 8;
+  localparam KEY_W = 1 + AGE_W;  // due, wait
+
+  reg [QUEUE_COUNT*KEY_W-1:0] tree_key;
+  reg [QUEUE_COUNT*3-1:0] tree_index;
+  reg [31:0] head_wait;
   reg [2:0] pick;
   reg pick_valid;
-  reg [2:0] rotated;
-  reg [31:0] head_due;
   wire [31:0] next_cycle;
+  integer step;
 
   // Entries are picked one cycle ahead, into the release register, so the
   // release is offered in its due cycle.
@@ -236,18 +266,21 @@ module vtr_pacer_wheel #(
 
   always @* begin
     for (i = 0; i < QUEUE_COUNT; i = i + 1) begin
-      head_due     = queue_data[i*QUEUE_W+CONN_W+:32];
-      queue_due[i] = queue_valid[i] && ($signed(next_cycle - head_due) >= 0);
+      head_wait = next_cycle - queue_data[i*QUEUE_W+CONN_W+:32];
+      tree_key[i*KEY_W+AGE_W] = queue_valid[i] && !head_wait[31];
+      tree_key[i*KEY_W+:AGE_W] = (|head_wait[31:AGE_W]) ? {AGE_W{1'b1}} : head_wait[AGE_W-1:0];
+      tree_index[i*3+:3] = i[2:0];
     end
-    pick       = 3'd0;
-    pick_valid = 1'b0;
-    for (i = QUEUE_COUNT - 1; i >= 0; i = i - 1) begin
-      rotated = next_cycle[2:0] + 3'd1 + i[2:0];
-      if (queue_due[rotated]) begin
-        pick       = rotated;
-        pick_valid = 1'b1;
+    for (step = 1; step < QUEUE_COUNT; step = step * 2) begin
+      for (i = 0; i < QUEUE_COUNT; i = i + 2 * step) begin
+        if (tree_key[(i+step)*KEY_W+:KEY_W] > tree_key[i*KEY_W+:KEY_W]) begin
+          tree_key[i*KEY_W+:KEY_W] = tree_key[(i+step)*KEY_W+:KEY_W];
+          tree_index[i*3+:3] = tree_index[(i+step)*3+:3];
+        end
       end
     end
+    pick = tree_index[2:0];
+    pick_valid = tree_key[AGE_W];
     queue_pop = {QUEUE_COUNT{1'b0}};
     queue_pop[pick] = pick_valid && m_due_ready;
   end
@@ -297,45 +330,63 @@ module vtr_pacer_wheel #(
     end
   end
 
-  // ISSUE
+  // SLOT READ
+  // The heads of the slot after the cursor are read beside the main
+  // pipeline, into the next-slot register, while the current slot is still
+  // being walked. The read takes the fine head port, so no fine insert is
+  // issued in the same cycle.
   wire [SLOT_NUM_W-1:0] cursor_next;
   wire [SLOT_NUM_W-1:0] cursor_lead;
   wire cursor_behind;
   wire pass_boundary;
-  wire x_fine;
+  wire walk_load;
+  wire head_read;
+
+  assign cursor_next = cursor_reg + 1'b1;
+  assign cursor_lead = now[39:3] + (LEAD_SLOTS - 1'b1) - cursor_reg;
+  assign cursor_behind = !cursor_lead[SLOT_NUM_W-1];
+  assign pass_boundary = (cursor_next[HALF_W-1:0] == 0);
+
+  // The cursor never moves onto a pass boundary while a pass is still open,
+  // so a cascade that overruns delays releases instead of losing entries.
+  assign head_read = init_done_reg && !head_valid_reg && (!next_valid_reg || walk_load) &&
+      cursor_behind && !(pass_boundary && cascade_active_reg);
+
+  // LIST WALK
+  // Each fine slot holds two chains, filled in turn, and the walk reads them
+  // in turn. A chain's next pointer is back from the link RAM before that
+  // chain's next read, so a slot is walked at one entry a cycle with no path
+  // from the RAM's output to its address. Every entry also records whether
+  // its successor has one, so the last read of a slot is known when it is
+  // issued and the next slot's walk starts in the following cycle.
+  wire fine_chain;
+  wire [CONN_W-1:0] fine_chain_cur;
+  wire x_fine_link;
   wire x_cascade;
-  wire can_fine_head;
   wire can_fine_link;
   wire can_move;
   wire can_insert;
   wire can_cascade_head;
   wire can_cascade_link;
+  reg [CHAINS-1:0] walk_stays;
   reg issue_valid;
   reg [3:0] issue_op;
 
-  assign cursor_next = cursor_reg + 1'b1;
-  assign cursor_lead = now[39:3] - cursor_reg;
-  assign cursor_behind = !cursor_lead[SLOT_NUM_W-1];
-  assign pass_boundary = (cursor_next[HALF_W-1:0] == 0);
-  assign x_fine = x_valid_reg && (x_op_reg == OP_FINE_HEAD || x_op_reg == OP_FINE_LINK);
+  assign fine_chain = !walk_valid_reg[0];
+  assign fine_chain_cur = walk_cur_reg[fine_chain*CONN_W+:CONN_W];
+  assign x_fine_link = x_valid_reg && x_op_reg == OP_FINE_LINK;
   assign x_cascade = x_valid_reg &&
       (x_op_reg == OP_CASCADE_HEAD || x_op_reg == OP_CASCADE_HOLD || x_op_reg == OP_CASCADE_LINK);
 
-  // The cursor never moves onto a pass boundary while a pass is still open,
-  // so a cascade that overruns delays releases instead of losing entries.
-  assign can_fine_head = init_done_reg && !fine_walk_reg && !x_fine && cursor_behind &&
-      !(pass_boundary && cascade_active_reg);
-  assign can_fine_link = fine_walk_reg && !x_fine && queue_space;
-  assign can_move = move_valid_reg;
-  assign can_insert = init_done_reg && s_insert_valid;
+  assign can_fine_link = (walk_valid_reg != 0) && queue_space;
+  assign can_move = move_valid_reg && !(head_read && !move_to_hold_reg);
+  assign can_insert = init_done_reg && s_insert_valid && !(head_read && insert_op == OP_INS_FINE);
   assign can_cascade_head = cascade_active_reg && !cascade_fetched_reg && !x_cascade;
   assign can_cascade_link = cascade_walk_reg && !x_cascade && !move_valid_reg;
 
   always @* begin
     issue_valid = 1'b1;
-    if (can_fine_head) begin
-      issue_op = OP_FINE_HEAD;
-    end else if (can_fine_link) begin
+    if (can_fine_link) begin
       issue_op = OP_FINE_LINK;
     end else if (can_move) begin
       issue_op = move_to_hold_reg ? OP_INS_HOLD : OP_INS_FINE;
@@ -347,26 +398,35 @@ module vtr_pacer_wheel #(
       issue_op = OP_CASCADE_LINK;
     end else begin
       issue_valid = 1'b0;
-      issue_op    = OP_FINE_HEAD;
+      issue_op    = OP_NONE;
     end
   end
 
-  assign s_insert_ready = issue_valid && !can_fine_head && !can_fine_link && !can_move &&
-      can_insert;
+  assign s_insert_ready = can_insert && !can_fine_link && !can_move;
+
+  // A chain still has entries after this cycle when its unread entry is
+  // not read now, when the entry read now has a successor, or when the entry
+  // in the execute stage brings one.
+  always @* begin
+    for (i = 0; i < CHAINS; i = i + 1) begin
+      walk_stays[i] = (walk_valid_reg[i] && !(can_fine_link && fine_chain == i[0])) ||
+          (walk_valid_reg[i] && can_fine_link && fine_chain == i[0] && walk_more_reg[i]) ||
+          (x_fine_link && x_chain_reg == i[0] && x_more_reg);
+    end
+  end
+
+  assign walk_load = next_valid_reg && (walk_stays == 0);
 
   // READ PORTS
   always @* begin
-    fine_re      = 1'b0;
+    fine_re      = head_read;
     fine_raddr   = cursor_next[SLOT_W-1:0];
     coarse_re    = 1'b0;
     coarse_raddr = cascade_slot_reg;
     link_re      = 1'b0;
-    link_raddr   = fine_cur_reg;
+    link_raddr   = fine_chain_cur;
     if (issue_valid) begin
       case (issue_op)
-        OP_FINE_HEAD: begin
-          fine_re = 1'b1;
-        end
         OP_FINE_LINK: begin
           link_re = 1'b1;
         end
@@ -394,17 +454,23 @@ module vtr_pacer_wheel #(
   // ISSUE REGISTERS
   always @(posedge clk) begin
     if (rst) begin
-      x_valid_reg <= 1'b0;
+      x_valid_reg    <= 1'b0;
+      head_valid_reg <= 1'b0;
     end else begin
-      x_valid_reg <= issue_valid;
+      x_valid_reg    <= issue_valid;
+      head_valid_reg <= head_read;
+    end
+    if (head_read) begin
+      head_slot_reg <= cursor_next[SLOT_W-1:0];
+      head_due_reg  <= cursor_next[DUE_SLOT_W-1:0];
     end
     x_op_reg <= issue_op;
     case (issue_op)
-      OP_FINE_HEAD: begin
-        x_slot_reg <= cursor_next[SLOT_W-1:0];
-      end
       OP_FINE_LINK: begin
-        x_conn_reg <= fine_cur_reg;
+        x_conn_reg  <= fine_chain_cur;
+        x_chain_reg <= fine_chain;
+        x_more_reg  <= walk_more_reg[fine_chain];
+        x_due_reg   <= {walk_due_reg, 3'd0};
       end
       OP_INS_FINE, OP_INS_HOLD: begin
         if (can_move) begin
@@ -443,53 +509,62 @@ module vtr_pacer_wheel #(
 
   // EXECUTE
   wire link_next_valid;
+  wire link_next_more;
   wire [CONN_W-1:0] link_next;
   wire [SLOT_W-1:0] link_sub;
   wire [2:0] link_offset;
   wire [SLOT_W-1:0] sweep_slot;
 
-  assign {link_next_valid, link_next, link_sub, link_offset} = link_rdata;
+  assign {link_next_valid, link_next_more, link_next, link_sub, link_offset} = link_rdata;
   assign sweep_slot = sweep_reg[SLOT_W-1:0];
 
+  // A slot read clears the slot in its execute cycle. No fine insert
+  // executes then, because none was issued beside the read.
   always @* begin
     fine_we      = !init_done_reg;
     fine_waddr   = sweep_slot;
-    fine_wdata   = {HEAD_W{1'b0}};
+    fine_wdata   = {FINE_W{1'b0}};
     coarse_we    = !init_done_reg;
     coarse_waddr = sweep_slot;
     coarse_wdata = {HEAD_W{1'b0}};
     link_we      = 1'b0;
     link_waddr   = x_conn_reg;
-    link_wdata   = {1'b0, {CONN_W{1'b0}}, x_sub_reg, x_offset_reg};
+    link_wdata   = {2'b00, {CONN_W{1'b0}}, x_sub_reg, x_offset_reg};
     queue_push   = {QUEUE_COUNT{1'b0}};
     push_data    = {x_due_reg, x_conn_reg};
+    if (head_valid_reg) begin
+      fine_we    = fine_chain0[CHAIN_W-1] || fine_chain1[CHAIN_W-1];
+      fine_waddr = head_slot_reg;
+    end
     if (x_valid_reg) begin
       case (x_op_reg)
-        OP_FINE_HEAD: begin
-          fine_we    = fine_head[HEAD_W-1];
-          fine_waddr = x_slot_reg;
-        end
         OP_FINE_LINK: begin
           queue_push[link_offset] = 1'b1;
-          push_data = {cursor_reg[28:0], link_offset, x_conn_reg};
+          push_data = {x_due_reg[31:3], link_offset, x_conn_reg};
         end
         OP_INS_FINE: begin
           fine_we    = 1'b1;
           fine_waddr = x_slot_reg;
-          fine_wdata = {1'b1, x_conn_reg};
           link_we    = 1'b1;
-          link_wdata = {fine_head, x_sub_reg, x_offset_reg};
+          if (fine_insert_chain) begin
+            fine_wdata = {1'b0, 1'b1, fine_chain1[CHAIN_W-1], x_conn_reg, fine_chain0};
+            link_wdata = {fine_chain1, x_sub_reg, x_offset_reg};
+          end else begin
+            fine_wdata = {1'b1, fine_chain1, 1'b1, fine_chain0[CHAIN_W-1], x_conn_reg};
+            link_wdata = {fine_chain0, x_sub_reg, x_offset_reg};
+          end
         end
         OP_INS_COARSE: begin
           coarse_we    = 1'b1;
           coarse_waddr = x_slot_reg;
           coarse_wdata = {1'b1, x_conn_reg};
           link_we      = 1'b1;
-          link_wdata   = {coarse_head, x_sub_reg, x_offset_reg};
+          link_wdata   = {coarse_head[HEAD_W-1], 1'b0, coarse_head[CONN_W-1:0], x_sub_reg,
+                          x_offset_reg};
         end
         OP_INS_HOLD: begin
           link_we    = 1'b1;
-          link_wdata = {hold_valid_reg, hold_conn_reg, x_sub_reg, x_offset_reg};
+          link_wdata = {hold_valid_reg, 1'b0, hold_conn_reg, x_sub_reg, x_offset_reg};
         end
         OP_INS_DIRECT: begin
           queue_push[x_offset_reg] = 1'b1;
@@ -507,12 +582,13 @@ module vtr_pacer_wheel #(
   // WALK STATE
   wire move_done;
 
-  assign move_done = issue_valid && can_move && !can_fine_head && !can_fine_link;
+  assign move_done = issue_valid && can_move && !can_fine_link;
 
   always @(posedge clk) begin
     if (rst) begin
       cursor_reg          <= {SLOT_NUM_W{1'b0}};
-      fine_walk_reg       <= 1'b0;
+      next_valid_reg      <= 1'b0;
+      walk_valid_reg      <= {CHAINS{1'b0}};
       cascade_active_reg  <= 1'b0;
       cascade_fetched_reg <= 1'b0;
       cascade_walk_reg    <= 1'b0;
@@ -521,7 +597,7 @@ module vtr_pacer_wheel #(
     end else begin
 
       // Fine cursor and cascade start
-      if (issue_valid && issue_op == OP_FINE_HEAD) begin
+      if (head_read) begin
         cursor_reg <= cursor_next;
         if (pass_boundary) begin
           cascade_active_reg  <= 1'b1;
@@ -531,13 +607,30 @@ module vtr_pacer_wheel #(
         end
       end
 
+      // Next slot, kept only when it has entries
+      if (head_valid_reg && (fine_chain0[CHAIN_W-1] || fine_chain1[CHAIN_W-1])) begin
+        next_valid_reg  <= 1'b1;
+        next_chains_reg <= {fine_chain1, fine_chain0};
+        next_due_reg    <= head_due_reg;
+      end else if (walk_load) begin
+        next_valid_reg <= 1'b0;
+      end
+
       // Fine list walk
-      if (x_valid_reg && x_op_reg == OP_FINE_HEAD) begin
-        fine_walk_reg <= fine_head[HEAD_W-1];
-        fine_cur_reg  <= fine_head[CONN_W-1:0];
-      end else if (x_valid_reg && x_op_reg == OP_FINE_LINK) begin
-        fine_walk_reg <= link_next_valid;
-        fine_cur_reg  <= link_next;
+      if (can_fine_link) begin
+        walk_valid_reg[fine_chain] <= 1'b0;
+      end
+      if (x_fine_link && x_more_reg) begin
+        walk_valid_reg[x_chain_reg]              <= 1'b1;
+        walk_more_reg[x_chain_reg]               <= link_next_more;
+        walk_cur_reg[x_chain_reg*CONN_W+:CONN_W] <= link_next;
+      end
+      if (walk_load) begin
+        walk_valid_reg <= {next_chains_reg[2*CHAIN_W-1], next_chains_reg[CHAIN_W-1]};
+        walk_more_reg  <= {next_chains_reg[2*CHAIN_W-2], next_chains_reg[CHAIN_W-2]};
+        walk_cur_reg   <= {next_chains_reg[CHAIN_W+CONN_W-1:CHAIN_W],
+                           next_chains_reg[CONN_W-1:0]};
+        walk_due_reg   <= next_due_reg;
       end
 
       // Cascade walk
