@@ -28,6 +28,7 @@ module vtr_pacer_tb;
   localparam HELD_WAIT_LIMIT = 16;  // cycles, however long the release port stalls
   localparam WAKE_LEAD = 16;  // cycles from a wake-up to a departure that has passed
   localparam NOTICE = 24;  // cycles from a report or wake-up to the earliest release
+  localparam real WALK_RATE_MIN = 1.0;  // releases a cycle from one crowded fine slot
 
   localparam STATE_IDLE = 0;
   localparam STATE_SCHEDULED = 1;
@@ -181,6 +182,15 @@ module vtr_pacer_tb;
   bit wake_head_offered[WAKE_PORTS];
   longint late_bins[7];
   real worst_rate_error;
+
+  // Crowded slot
+  longint crowd_base;  // first cycle of the slot, -1 outside the walk test
+  longint crowd_first;
+  longint crowd_last;
+  integer crowd_count;
+  integer crowd_late_count;  // released once every entry of the slot is due
+  longint crowd_late_first;
+  real crowd_max_late;
 
   // EFFECTIVE RATES
   function automatic bit [31:0] clamp_rate(input bit [31:0] rate);
@@ -439,6 +449,26 @@ module vtr_pacer_tb;
     wake_queue[$urandom_range(WAKE_PORTS-1, 0)].push_back(item);
   endtask
 
+  // CROWDED SLOT
+  // The first frame of each connection is sized so that its next departure
+  // falls in the slot at crowd_base, and the second release is timed.
+  task automatic on_crowd_release(input integer c, input longint now);
+    if (release_count[c] == 1) begin
+      frame_bytes[c] = int'(real'(crowd_base + c % 8) - departure_of(c));
+      if (frame_bytes[c] <= 0) fail($sformatf("connection %0d released after the crowded slot", c));
+    end else if (release_count[c] == 2) begin
+      if (crowd_count == 0) crowd_first = now;
+      crowd_last = now;
+      crowd_count++;
+      if (now >= crowd_base + 7) begin
+        if (crowd_late_count == 0) crowd_late_first = now;
+        crowd_late_count++;
+      end
+      if (real'(now - (crowd_base + c % 8)) > crowd_max_late)
+        crowd_max_late = real'(now - (crowd_base + c % 8));
+    end
+  endtask
+
   // DRIVERS AND MONITOR
   // Every handshake is sampled before the edge and sent to the model at once.
   // Wake-ups that wait while their connection is offered for release
@@ -490,6 +520,7 @@ module vtr_pacer_tb;
         item.stray = 0;
         c = m_release_conn;
         on_release(c, now);
+        if (crowd_base >= 0) on_crowd_release(c, now);
         item.conn  = c;
         item.bytes = dead[c] ? 0 : frame_bytes[c];
         if (packets_left[c] > 0) packets_left[c]--;
@@ -961,6 +992,41 @@ module vtr_pacer_tb;
     drain(4000000);
   endtask
 
+  // One fine slot holds every connection's second departure, eight or more
+  // for each of its cycles, so the releases measure the rate of the slot's
+  // list walk. The schedule asks for more than one release a cycle and
+  // the 48 ns bound is not checked. The rate is taken from the slot's last
+  // cycle on, when every entry is due, because before it an entry that the
+  // walk has not reached can leave a cycle with nothing due.
+  task automatic run_walk();
+    integer count;
+    real rate;
+    real whole_rate;
+    if (!$value$plusargs("conns=%d", count)) count = 128;
+    for (int c = 0; c < count; c++) begin
+      active[c] = 1;
+      frame_bytes[c] = 94;
+      packets_left[c] = 2;
+      program_rate(c, 1.0, 1.0, 0);
+    end
+    wait_programmed();
+    // Wake-ups are offered by the pacer's time, not the bench's cycle count
+    crowd_base = ((longint'(time_now) + 4000) / 8) * 8;
+    for (int c = 0; c < count; c++) send_wake(c, time_now + $urandom_range(count / 2, 1));
+    drain(100000);
+    whole_rate = (crowd_count > 1) ?
+        real'(crowd_count - 1) / real'(crowd_last - crowd_first) : 0.0;
+    rate = (crowd_late_count > 1) ?
+        real'(crowd_late_count - 1) / real'(crowd_last - crowd_late_first) : 0.0;
+    $display(
+        "RESULT walk: %0d releases from one fine slot in %0d cycles (%0.3f a cycle), %0d of them once all were due, %0.3f releases a cycle, the last %0.0f cycles after its departure",
+        crowd_count, crowd_last - crowd_first + 1, whole_rate, crowd_late_count, rate,
+        crowd_max_late);
+    if (crowd_count != count) fail($sformatf("%0d of %0d crowded releases seen", crowd_count, count));
+    if (rate < WALK_RATE_MIN)
+      fail($sformatf("walk rate %0.3f releases a cycle, target %0.1f", rate, WALK_RATE_MIN));
+  endtask
+
   // MAIN
   initial begin
     cycle = 0;
@@ -976,6 +1042,13 @@ module vtr_pacer_tb;
     for (int p = 0; p < WAKE_PORTS; p++) held_wait[p] = 0;
     worst_rate_error = 0.0;
     for (int k = 0; k < 7; k++) late_bins[k] = 0;
+    crowd_base = -1;
+    crowd_first = 0;
+    crowd_last = 0;
+    crowd_count = 0;
+    crowd_late_count = 0;
+    crowd_late_first = 0;
+    crowd_max_late = 0.0;
     if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
     if (!$value$plusargs("trace=%d", trace_conn)) trace_conn = -1;
     if (!$value$plusargs("weight_min=%d", weight_min)) weight_min = 10;
@@ -1028,6 +1101,10 @@ module vtr_pacer_tb;
         run_clear_service();
       end
       "reset": run_reset();
+      "walk": begin
+        check_tolerance = 0;
+        run_walk();
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
