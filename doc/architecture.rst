@@ -172,8 +172,10 @@ schedule by the excess, so catching up can never exceed the peak.
 The fine wheel has 4,096 slots of 8 cycles (98.3 us) and the coarse wheel
 4,096 slots of 2^15 cycles (403 ms). A coarse slot is moved into the fine
 wheel ahead of time, and an entry only enters a fine slot that the pointer
-has passed in the current turn, so entries never alias. Slots are linked
-lists with head and tail, so an insert or a splice is one access.
+has passed in the current turn, so entries never alias. Slots are singly
+linked lists, so an insert is one head access. A fine slot holds two chains
+that are walked in turn, one entry a cycle, and slots are read two ahead of
+the open one (see :doc:`arch/pacer`).
 
 Send side reliability
 ---------------------
@@ -305,7 +307,7 @@ final widths.
      - 1P
      - 18 ``fakeram7_2048x39``
    * - Pacer fine and coarse slots
-     - 4,096 x 25 each
+     - 4,096 x 29 and 4,096 x 13
      - 1P
      - 4 ``fakeram7_2048x39``
    * - Timer entries
@@ -583,14 +585,14 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - 448
      - ``make synth-units``
    * - ``vtr_pacer``
-     - 41,748
-     - 9,059
-     - 76,559
-     - 256 ``fakeregfile_128x64``
-     - 37
-     - -1,003
-     - 76
-     - ``make synth-units``
+     - 138,228
+     - 31,116
+     - 167,063
+     - 44 ``fakeram7_2048x39``
+     - 27
+     - -555
+     - not rerun
+     - ``make synth TOP=vtr_pacer``
    * - ``vtr_tx_builder``
      - 235,356
      - 58,046
@@ -724,11 +726,12 @@ cells after the start register.
      - 710
      - 32-bit rate plus increase step
    * - ``vtr_pacer``
-     - ``departure6_reg``
-     - ``add7_reg``
-     - 53
-     - 37
-     - 64-bit late excess, its sign and limit tests, and the operation mux
+     - ``u_insert_fifo.rd_ptr_reg``
+     - ``u_wheel.u_fine_head`` bank address
+     - 54
+     - 27
+     - insert slot against the cursor, the hold-off of a fine insert beside a
+       slot read, the issue mux and the live-value table's bank select
    * - ``vtr_tx_builder``
      - ``u_send.u_info_fifo.rd_ptr_reg``
      - ``u_send.port_late_reg``
@@ -769,9 +772,14 @@ is one change away from it, so we list what would give margin.
 - **Gap tracker** (34 ps). ``advance`` takes the lowest remaining range start
   with a chain of eight compares. A tree of compares cuts the chain to three
   levels.
-- **Pacer** (37 ps). The decision stage computes the late excess from
-  ``departure6_reg`` and then tests and muxes it. We would form the excess in
-  stage 6, so stage 7 only tests and selects.
+- **Pacer** (27 ps). The wheel classifies the insert at the head of the
+  insert queue against the cursor in the cycle that it reads the head RAM,
+  and the slot read beside the main pipeline makes a fine insert wait, so
+  the classification also steers the head RAM's address and bank select.
+  Classifying the queue's next entry one cycle ahead would cut it. The
+  figure is from the wheel that walks one entry a cycle, on the RAM wrapper
+  with two one-port banks and a live-value table. The earlier figure of
+  37 ps was on the previous RAM mapping, and the two are not comparable.
 - **Transmit builder** (20 ps). The worst path runs from the record
   update's write index into the data of its four-entry output queue,
   which came with the pipelined record update. Registering the queue's

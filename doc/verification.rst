@@ -260,7 +260,8 @@ Unit tests:
    * - ``vtr_pacer_tb``
      - 1,024 connections at up to 90% of line rate: release lateness, rate
        over 10,000 packets, peak conformance, late-release schedule shift,
-       mid-burst rate change.
+       mid-burst rate change, and the release rate from one crowded fine
+       slot (``pacer_walk``).
    * - ``vtr_rto_timer_tb``
      - all 4,096 connections armed, all in one tick, restarts racing
        deadlines, backoff, fire tick against deadline, exactly once per

@@ -171,25 +171,64 @@ same slot is forwarded from a one-entry write register.
 Fine wheel
 ~~~~~~~~~~
 
-A cursor names the last fine slot read out. The cursor reads slot *s* while
-slot *s - 1* is open, so each list is read one slot before it opens. An insert
-whose slot is at or before the cursor goes straight to the release queues,
-one up to 4,095 slots ahead goes to its fine slot, and a later one to its
-coarse slot.
+A cursor names the last fine slot read out. The cursor reads slot *s* once
+slot *s - 2* is open, so each list is read up to two slots before it opens.
+An insert whose slot is at or before the cursor goes straight to the release
+queues, one up to 4,095 slots ahead goes to its fine slot, and a later one to
+its coarse slot.
 
-The list entries go into eight release queues, one per cycle within a slot.
-In each cycle the pacer takes the queue head that is due in the next cycle,
-starting with the queue whose cycle passed longest ago, into the release
-register. The release is then offered in its due cycle.
+Each fine slot holds two chains, and inserts go to them in turn, so the first
+chain is never shorter than the second. The walk reads the two chains
+alternately. A chain's next pointer comes back from the link RAM in the
+cycle after its read, one cycle before that chain's next read is issued, so
+a slot is walked at one entry a cycle without a path from the RAM's output
+to its address. Each head and each link also records whether the entry after
+it has a successor. The walk therefore knows that a read is the last of its
+slot when it issues it.
 
-The release queues hold 32 entries and drain only as the builder takes
-releases. The builder in turn may stop taking releases until the pacer takes
-its reports, and a report needs room in the insert queue. An insert that is
-already due therefore never waits for room in the release queues. When they
-are full it goes to the fine slot after the cursor, and the list walk moves
-it to its release queue once the queues have drained. Without this, 33 or
-more connections that are due at once while the builder waits on a report
-stop both units for good.
+The slot read runs beside the main pipeline. It reads both chain heads of the
+slot after the cursor, clears the slot, and keeps the heads in a next-slot
+register while the current slot is still being walked. The walk takes the next
+slot in the cycle after the last read of the current one, so consecutive
+slots are walked without a gap. The slot read uses the fine head RAM's read
+port, so no fine insert or cascade move to a fine slot is issued beside it.
+Empty slots are not kept, and the cursor moves over them at one every two
+cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hazard
+     - Handling
+   * - insert into the slot that the slot read reads in the next cycle
+     - the insert's head write is forwarded to the slot read
+   * - insert into a slot already read or walked
+     - cannot happen, because such an insert goes to the release queues
+   * - slot read and fine insert on the head RAM's one read port
+     - the insert waits for the next cycle
+   * - slot clear and fine insert on the head RAM's one write port
+     - cannot meet, because the insert was held off in the read's cycle
+   * - chain read while the same chain's previous read is in execute
+     - the chain waits, and the other chain is read
+   * - a connection read by the walk and inserted again
+     - cannot meet, because a connection is inserted only after its release
+
+The list entries go into eight release queues of eight entries, one queue per
+cycle within a slot. Entries of one slot are pushed before those of the next,
+so each queue holds its entries in due order, apart from an insert that goes
+straight to a queue. In each cycle the pacer takes the due queue head that has
+waited longest into the release register, with waits compared saturated at 255
+cycles, and the release is offered in its due cycle.
+
+A walk read or a straight insert is issued only while every queue has two free
+places, because the operation in the execute stage may push in the same cycle.
+The queues drain only as the builder takes releases. The builder in turn may
+stop taking releases until the pacer takes its reports, and a report needs
+room in the insert queue. An insert that is already due therefore never waits
+for room in the release queues. When they are full it goes to the fine slot
+after the cursor, and the list walk moves it to its release queue once the
+queues have drained. Without this, 65 or more connections that are due at once
+while the builder waits on a report stop both units for good.
 
 Cascade
 ~~~~~~~
@@ -228,16 +267,18 @@ All RAMs are 1R1W and go through ``vtr_ram_1r1w``, which maps them to
      - 4,096 x 85
      - burst start (40.24), bytes in the burst, state, pending bit
    * - link
-     - 4,096 x 28
-     - next connection with its valid bit, fine slot, cycle within the slot
+     - 4,096 x 29
+     - next connection with its valid bit and successor bit, fine slot, cycle
+       within the slot
    * - fine heads
-     - 4,096 x 13
-     - head connection with its valid bit
+     - 4,096 x 29
+     - two chains (head connection, valid bit, successor bit) and the chain
+       of the next insert
    * - coarse heads
      - 4,096 x 13
      - head connection with its valid bit
 
-The release queues (8 x 4 entries) and the insert queue (32 entries) are
+The release queues (8 x 8 entries) and the insert queue (32 entries) are
 flops. After reset the pacer writes every rate and schedule record and every
 head (4,096 cycles) and asserts ``init_done``. The link RAM is read only
 through valid heads and is not cleared.
@@ -364,6 +405,10 @@ with 0.01 cycles of slack.
        late, each connection idle until its new rate is written and then
        woken. A connection cleared in service must be released within 64
        cycles of its report.
+   * - ``pacer_walk``
+     - 128 connections whose second departures all fall in one fine slot,
+       16 in each of its cycles. The releases from the slot's last cycle on
+       must come at one a cycle, the walk rate of a crowded slot.
    * - ``pacer_small_rates``, ``pacer_small_race``
      - the rates and race traffic with ``CONN_COUNT`` = 64
    * - ``pacer_rates_full``
@@ -372,7 +417,7 @@ with 0.01 cycles of slack.
 
 Every test in ``tests.tsv`` passes in both simulators, and the bound
 checkers are on in every run. The figures below are from seed 1 in the
-simulator used for coverage.
+simulator used for coverage, on the wheel that walks one entry a cycle.
 
 .. list-table::
    :header-rows: 1
@@ -384,13 +429,13 @@ simulator used for coverage.
      - 12,288 (11,264)
      - 662 (656)
    * - largest lateness of a release known in time
-     - 1.99 cycles
+     - 2.00 cycles
      - 1.00 cycle
    * - releases within 1 cycle of their departure
      - 99.4%
      - 92.2%
    * - largest time from acceptance to a release already due
-     - 0 cycles
+     - 9 cycles
      - 0 cycles
    * - worst rate error over whole bursts
      - 0.0037%
@@ -399,8 +444,32 @@ simulator used for coverage.
      - 41 cycles
      - 0 cycles
 
+The time from acceptance to a release already due was 0 cycles in
+``pacer_rates`` before the slots were read two ahead. It is now 9 cycles,
+because an insert that goes straight to a release queue can wait behind an
+entry of a later slot at the head of the same queue (see
+:doc:`../known_issues`). The bound for such a release is 40 cycles.
+
+In ``pacer_walk`` the 128 releases of the crowded slot came in 128
+consecutive cycles, one a cycle, in both simulators. Before the change the
+same test released them at 0.512 a cycle, in a copy of the bench with the
+previous wheel in the team simulator.
+
+At the top level, ``top_pacing`` (``make test T=top_pacing SIM=sim``, every
+checker bound) releases every packet within 9 cycles of its departure,
+which is the lateness that one release a cycle cannot avoid on that
+schedule. On the previous wheel, which walked one entry every two cycles
+and read one slot ahead, the same row had 413 releases more than 16 cycles
+late, the latest by 114. Intermediate builds, run in the team simulator
+without the bound checkers, show where the cycles went. Walking one entry a
+cycle but reading the next slot only after the last read of the current one,
+which lost three cycles at every slot change, left 24 releases more than 16
+cycles late (the latest by 23). Reading the heads into the next-slot register
+brought the latest to 15 cycles. Reading two slots ahead and picking the due
+head that has waited longest brought it to 9.
+
 In ``pacer_backpressure`` a wake-up of the connection held for release waited
-at most 4 cycles, and any wake-up at most 26 cycles, while the release port
+at most 9 cycles, and any wake-up at most 51 cycles, while the release port
 stalled for up to 2,000 cycles. Before wake-ups of the held connection were
 taken, the same test saw one wait 1,646 cycles.
 
@@ -408,11 +477,10 @@ The rates test runs 12 packets per connection, not 10,000, so its rate figure
 rests on spans of 0.4 to 2.3 million cycles.
 
 The 10,000-packet run (``make measure T=pacer_rates_full``, frames of 94 to
-600 bytes, so that it ends in 269 million cycles) passes. It was last run
-after wake-ups of the held connection were taken at once and a passed
-departure was moved at the wake-up, and took 44 minutes in the coverage
-simulator on a loaded machine. It has not been run in the team simulator. It
-made 10,240,000 releases, and every connection drained.
+600 bytes, so that it ends in 269 million cycles) has not been run on the
+wheel that walks one entry a cycle. Its last run, on the previous wheel,
+passed in 44 minutes in the coverage simulator on a loaded machine. It made
+10,240,000 releases, and every connection drained.
 
 - Largest lateness of a release known in time: 14.69 cycles (the bound is
   16 cycles, 48 ns). Lateness histogram in cycles: 9,550,374 releases within
