@@ -13,36 +13,6 @@ Failing tests
 The results are from ``make test`` in both simulators. Every top-level row
 runs in both (see :doc:`verification`, "Builds and runs").
 
-- ``top_pacing`` (1,024 connections at a 1 KiB MTU, averages of 0.0195 to
-  0.156 Gb/s, 90 Gb/s in all, peaks a quarter above): 413 releases are more
-  than 16 cycles late, the latest by 114 cycles (team simulator). Every
-  connection's rate at the release is within 0.1% of its average (largest
-  error 0.0045%), no release is ahead of the peak's leaky bucket, nothing
-  is resent and every byte matches the model. The ideal schedule of this
-  load, computed by the test from the programmed rates and each
-  connection's first release, brings up to 278 departures due in 1,000
-  cycles and 760 in 10,000, where the stream sends 55.6 and 555.6 frames.
-  In a few clusters dozens of connections fall due within a few wheel
-  slots. The test also reports how late one release a cycle alone makes
-  this schedule: at most 9 cycles, none more than 16. So the target holds
-  for this load at one release a cycle, and the fine wheel's walk of one
-  entry every two cycles (see Units) is what is left to fix.
-
-  Traces with monitors bound into the design found the first late release
-  in the first such cluster, about 50,000 cycles after the first release.
-  Before the builder held taken releases, it was 17 cycles late, with the
-  8-entry release queue and all 16 set-up entries full, the entries
-  waiting for descriptor lookups (about one answer every 10 cycles), and
-  the packet queue and staging empty. Later in that wave the packet queue
-  and all 32 staging slots were full and the stream carried a beat every
-  cycle, one frame every 18 cycles. With the builder's release queue the
-  first late release is 19 cycles late and the builder refused no release
-  up to it. Releases left one every two cycles, the rate at which the fine
-  wheel walks a slot list, and lateness grew by a cycle in two. Port
-  lateness reaches 6,834 cycles, because the released frames wait for the
-  stream, which sent at most 56 data frames in any 1,000 cycles. The same
-  test at 64 connections (``top_pacing_64``) passes, with every release
-  within 7 cycles.
 - ``top_rx_small_send`` (2,000 64-byte SENDs on one connection, offered one
   every 6 cycles, 100 cycles of host latency): every SEND is admitted, with
   no RNR, and the port takes one frame every 6.00 cycles, but the receive
@@ -72,14 +42,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
 Missed targets
 --------------
 
-- Pacing at the top level with 1,024 connections at 90% of the line rate
-  (``top_pacing``): releases up to 114 cycles late against 16. The rate
-  and peak targets are met at the release. With 64 connections
-  (``top_pacing_64``) every target is met at the top level. Holding taken
-  releases in the builder brought the worst release from 7,807 to 114
-  cycles late. The test's figure for one release a cycle is 9 cycles, so a
-  fine wheel that walks one entry a cycle, or reads its slots further
-  ahead, should meet it. Neither has been built.
 - Receive rate for 64-byte SENDs: no SEND is dropped any more, and one
   connection at 100 cycles of host latency takes one every 6.00 cycles, but
   its receive CQEs come one every 6.33 (``top_rx_small_send``), and 8
@@ -244,13 +206,29 @@ Units
   a connection whose next departure comes due before that report is then
   released late by the wait. In ``top_pacing`` the packets of one
   connection are at least 15,000 cycles apart and the wait stayed below the
-  port lateness of 6,834 cycles, so this did not happen there.
-- ``vtr_pacer`` releases one connection a cycle, and its fine wheel walks a
-  slot list at one entry every two cycles, starting one slot ahead of the
-  slot's opening. Each connection beyond about four due in one slot
-  therefore reaches the release queues two cycles after the one before it.
-  A schedule that brings more than one departure due per cycle for a while
-  is late at any wheel speed.
+  port lateness of 6,918 cycles, so this did not happen there.
+- ``vtr_pacer`` releases one connection a cycle, and its fine wheel walks
+  one entry a cycle (``pacer_walk``). A schedule that brings more than one
+  departure due per cycle for a while is late at any wheel speed.
+- The fine wheel walks a slot in list order, not in due order, and reads
+  it two slots before it opens. When a slot holds more than about 12
+  entries, an entry due early in the slot can reach its release queue
+  after its departure, although the walk keeps one entry a cycle.
+- An insert whose departure is at most two slots away goes straight to a
+  release queue, and can wait there behind an entry of a later slot at the
+  head of the same queue, up to 16 cycles. Such a departure is less than
+  24 cycles from the acceptance of its report or wake-up, so the bound for
+  it is 40 cycles from acceptance. ``pacer_rates`` shows 9 cycles, where the
+  wheel that read one slot ahead showed 0.
+- The due selection compares waits saturated at 255 cycles. Heads that
+  have all waited longer, which happens only while the builder holds
+  releases off, are taken by queue number, not by age.
+- ``vtr_pacer.v`` has about 714 lines of logic, past the rule of about
+  600, and has not been split. The wheel (``vtr_pacer_wheel.v``) has about
+  560.
+- ``pacer_rates_full`` (10,000 packets a connection) has not been run on the
+  wheel that walks one entry a cycle. Its figures in :doc:`arch/pacer` and
+  the README are from the previous wheel.
 - ``vtr_csr``: the default arm of the table sequencer's decode cannot be
   reached, because the dispatch finishes unknown opcodes itself, so its
   lines stay uncovered.
@@ -344,6 +322,14 @@ Verification
   instance A by hierarchical reference. These tests have been run in the
   team simulator only since, and the Verilator build of the top-level bench
   has not been run with them.
+- ``top_pacing`` passes in the team simulator with every checker bound on
+  the wheel that walks one entry a cycle (release lateness at most 9
+  cycles, the test's own figure for one release a cycle), and it has left
+  ``dv/known_failing.tsv``. Its Verilator run has not been made on this
+  wheel. ``top_pacing_64``, ``top_rate_change``, ``top_ecn_cc``,
+  ``top_smoke`` and ``top_traffic`` were run on this wheel in the team
+  simulator from a build without the bound checkers, and all passed
+  (``top_pacing_64`` with every release within 2 cycles).
 - The formal proofs are bounded (gap tracker at depth 34, timer wheel at
   depth 64), and the unbounded attempts did not finish. The same
   properties have not yet been run as concurrent SVA in the team simulator
