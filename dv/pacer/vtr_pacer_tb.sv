@@ -1014,15 +1014,15 @@ module vtr_pacer_tb;
     crowd_base = ((longint'(time_now) + 4000) / 8) * 8;
     for (int c = 0; c < count; c++) send_wake(c, time_now + $urandom_range(count / 2, 1));
     drain(100000);
-    whole_rate = (crowd_count > 1) ?
-        real'(crowd_count - 1) / real'(crowd_last - crowd_first) : 0.0;
+    whole_rate = (crowd_count > 1) ? real'(crowd_count - 1) / real'(crowd_last - crowd_first) : 0.0;
     rate = (crowd_late_count > 1) ?
         real'(crowd_late_count - 1) / real'(crowd_last - crowd_late_first) : 0.0;
     $display(
         "RESULT walk: %0d releases from one fine slot in %0d cycles (%0.3f a cycle), %0d of them once all were due, %0.3f releases a cycle, the last %0.0f cycles after its departure",
         crowd_count, crowd_last - crowd_first + 1, whole_rate, crowd_late_count, rate,
         crowd_max_late);
-    if (crowd_count != count) fail($sformatf("%0d of %0d crowded releases seen", crowd_count, count));
+    if (crowd_count != count)
+      fail($sformatf("%0d of %0d crowded releases seen", crowd_count, count));
     if (rate < WALK_RATE_MIN)
       fail($sformatf("walk rate %0.3f releases a cycle, target %0.1f", rate, WALK_RATE_MIN));
   endtask

@@ -555,12 +555,13 @@ module vtr_pacer_wheel #(
           end
         end
         OP_INS_COARSE: begin
-          coarse_we    = 1'b1;
+          coarse_we = 1'b1;
           coarse_waddr = x_slot_reg;
           coarse_wdata = {1'b1, x_conn_reg};
-          link_we      = 1'b1;
-          link_wdata   = {coarse_head[HEAD_W-1], 1'b0, coarse_head[CONN_W-1:0], x_sub_reg,
-                          x_offset_reg};
+          link_we = 1'b1;
+          link_wdata = {
+            coarse_head[HEAD_W-1], 1'b0, coarse_head[CONN_W-1:0], x_sub_reg, x_offset_reg
+          };
         end
         OP_INS_HOLD: begin
           link_we    = 1'b1;
@@ -628,8 +629,7 @@ module vtr_pacer_wheel #(
       if (walk_load) begin
         walk_valid_reg <= {next_chains_reg[2*CHAIN_W-1], next_chains_reg[CHAIN_W-1]};
         walk_more_reg  <= {next_chains_reg[2*CHAIN_W-2], next_chains_reg[CHAIN_W-2]};
-        walk_cur_reg   <= {next_chains_reg[CHAIN_W+CONN_W-1:CHAIN_W],
-                           next_chains_reg[CONN_W-1:0]};
+        walk_cur_reg   <= {next_chains_reg[CHAIN_W+CONN_W-1:CHAIN_W], next_chains_reg[CONN_W-1:0]};
         walk_due_reg   <= next_due_reg;
       end
 
