@@ -124,7 +124,7 @@ First review
        rejected, because it adds its lead to every packet and still cannot
        beat serialization.
      - ``pacer_rates_full`` for the release figure. ``top_pacing`` for the
-       port figure is written and not yet passing.
+       port figure, which it reports beside the release figure.
    * - 11
      - 64-byte packets every 6 cycles with ranges open cost about 19 pool
        accesses per packet.

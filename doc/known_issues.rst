@@ -226,6 +226,9 @@ Units
 - ``vtr_pacer.v`` has about 714 lines of logic, past the rule of about
   600, and has not been split. The wheel (``vtr_pacer_wheel.v``) has about
   560.
+- The fine wheel's two chains per slot, next-slot register and two-slot
+  lead change the pacer's design, and they have not had a design review of
+  their own. Their hazards are listed in :doc:`arch/pacer`.
 - ``pacer_rates_full`` (10,000 packets a connection) has not been run on the
   wheel that walks one entry a cycle. Its figures in :doc:`arch/pacer` and
   the README are from the previous wheel.
