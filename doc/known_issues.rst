@@ -214,12 +214,14 @@ Units
   it two slots before it opens. When a slot holds more than about 12
   entries, an entry due early in the slot can reach its release queue
   after its departure, although the walk keeps one entry a cycle.
-- An insert whose departure is at most two slots away goes straight to a
+- An insert whose departure lies in a slot already read goes straight to a
   release queue, and can wait there behind an entry of a later slot at the
-  head of the same queue, up to 16 cycles. Such a departure is less than
-  24 cycles from the acceptance of its report or wake-up, so the bound for
-  it is 40 cycles from acceptance. ``pacer_rates`` shows 9 cycles, where the
-  wheel that read one slot ahead showed 0.
+  head of the same queue, up to 16 cycles. Such a departure is less than 16
+  cycles after the insert. Unless the insert waited in the pacer's insert
+  queue (behind a long slot walk, for example), it is therefore less than
+  24 cycles after the acceptance of its report or wake-up, and its bound
+  is 40 cycles from acceptance. ``pacer_rates`` shows 9 cycles from
+  acceptance, where the wheel that read one slot ahead showed 0.
 - The due selection compares waits saturated at 255 cycles. Heads that
   have all waited longer, which happens only while the builder holds
   releases off, are taken by queue number, not by age.
