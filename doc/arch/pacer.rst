@@ -473,6 +473,10 @@ at most 9 cycles, and any wake-up at most 51 cycles, while the release port
 stalled for up to 2,000 cycles. Before wake-ups of the held connection were
 taken, the same test saw one wait 1,646 cycles.
 
+Seeds 1 to 20 of every row in ``tests.tsv`` (240 runs) pass on this wheel in
+the team simulator (``make regress T=^pacer_ REGRESS_SEEDS=20,1
+REGRESS_SIM=sim``), so no failing seed was added as a row.
+
 The rates test runs 12 packets per connection, not 10,000, so its rate figure
 rests on spans of 0.4 to 2.3 million cycles.
 
