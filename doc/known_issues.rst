@@ -331,12 +331,10 @@ Verification
   the wheel that walks one entry a cycle (release lateness at most 9
   cycles, the test's own figure for one release a cycle), and it has left
   ``dv/known_failing.tsv``. Its Verilator run has not been made on this
-  wheel. ``top_rate_change``, ``top_ecn_cc``, ``top_smoke`` and
-  ``top_traffic`` pass on this wheel in the team simulator with every
-  checker bound, and none of the top-level rows has been run on it in
-  Verilator. ``top_pacing_64`` was run on it in the team simulator only
-  from a build without the bound checkers, where it passed with every
-  release within 2 cycles.
+  wheel. ``top_pacing_64`` (every release within 2 cycles),
+  ``top_rate_change``, ``top_ecn_cc``, ``top_smoke`` and ``top_traffic``
+  pass on this wheel in the team simulator with every checker bound, and
+  none of the top-level rows has been run on it in Verilator.
 - The formal proofs are bounded (gap tracker at depth 34, timer wheel at
   depth 64), and the unbounded attempts did not finish. The same
   properties have not yet been run as concurrent SVA in the team simulator
