@@ -64,8 +64,7 @@ and the stop of a connection's queued frames for every cause of error
 or teardown.
 
 These rows fail on the design and are listed in `dv/known_failing.tsv`:
-pacing of 1,024 connections at 90% of the line rate (releases up to 114
-cycles late against 16), two ends that hold every responder slot for
+two ends that hold every responder slot for
 responses acknowledged only by SACK (`top_read_slot_deadlock`, which needs
 the work-queue fetch to free a slot at the SACK), the READ floods with
 checkers, whose lock-hold assertions in the ACK engine fail since takes are
@@ -73,7 +72,8 @@ one a cycle (`top_read_flood_small`, `top_read_flood_small_sva` and
 `top_read_flood_sva`), and the work-queue fetch's retire rate (one retired
 message every 2.51 cycles against one a cycle). The 64-byte SEND rows pass
 in the team simulator and are listed for Verilator, where they have not
-been run since admission changed. The work-queue fetch takes send work in a
+been run since admission changed, and the pacing row at 1,024 connections
+passes in the team simulator and is listed for Verilator. The work-queue fetch takes send work in a
 pipeline of its own, one take a cycle, but still retires in its engine, one
 request at a time, and its retire pipeline is planned and reviewed
 (`doc/arch/wq_fetch.rst`) but not built. Eight units are laid out clean at
@@ -104,11 +104,12 @@ every failing test, missed target and missing piece.
 
 | Target | Figure | Measured by |
 |---|---|---|
-| Pacing: every release within 48 ns (16 cycles) of its ideal departure, 1,024 connections at 90% of line rate | largest lateness 14.69 cycles over 10,240,000 releases, none early | `make measure T=pacer_rates_full` |
-| Pacing: each connection's rate within 0.1% over 10,000 packets | worst error 0.000006% | `make measure T=pacer_rates_full` |
-| Pacing: no burst above the peak | no leaky-bucket violation | `make measure T=pacer_rates_full` |
-| Pacing at the top level, 1,024 connections at 90% of line rate, 1 KiB MTU | releases up to 114 cycles late against 16, 413 more than 16 late (missed, known issue), where the test's own figure for one release a cycle is 9; every rate within 0.1% at the release (worst 0.0045%), no release ahead of the peak | `make test T=top_pacing SIM=sim` |
-| Pacing at the top level, 64 connections, 66.9 Gb/s, 1 KiB MTU | every release within 7 cycles, every rate within 0.1%, no peak excess | `make test T=top_pacing_64 SIM=sim` |
+| Pacing: every release within 48 ns (16 cycles) of its ideal departure, 1,024 connections at 90% of line rate | largest lateness 14.69 cycles over 10,240,000 releases, none early (on the previous fine wheel, not rerun) | `make measure T=pacer_rates_full` |
+| Pacing: each connection's rate within 0.1% over 10,000 packets | worst error 0.000006% (on the previous fine wheel, not rerun) | `make measure T=pacer_rates_full` |
+| Pacing: no burst above the peak | no leaky-bucket violation (on the previous fine wheel, not rerun) | `make measure T=pacer_rates_full` |
+| Pacing at the top level, 1,024 connections at 90% of line rate, 1 KiB MTU | every release within 9 cycles, the test's own figure for one release a cycle; every rate within 0.1% at the release (worst 0.0001%), no release ahead of the peak; port lateness up to 6,918 cycles, reported beside it | `make test T=top_pacing SIM=sim` |
+| Pacing at the top level, 64 connections, 66.9 Gb/s, 1 KiB MTU | every release within 2 cycles, every rate within 0.1%, no peak excess; port lateness up to 1,149 cycles | `make test T=top_pacing_64 SIM=sim` |
+| Fine wheel walk rate, 128 departures in one fine slot | one release a cycle once all are due, the 128 releases in 128 consecutive cycles | `make test T=pacer_walk` |
 | Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
 | Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 156.4 Gb/s A to B and 156.5 Gb/s B to A at once (before the latest merges) | `make test T=top_throughput SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, WRITEs | 6.00 cycles per packet end to end, the offered rate | `make test T='top_rx_small$' SIM=sim` |
@@ -129,7 +130,7 @@ every failing test, missed target and missing piece.
 | Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
-| 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the take pipeline +97.7 ps (its area doubled, known issue); with the doorbell and wake-up flag RAMs and own receive entries +109.3 ps (doorbell capture alone +34.8 ps, wake-up queue +217.6 ps, receive cache +205.4 ps); work-queue fetch before that change +28.6 ps, its receive fetch alone +5.4 ps, context store +212.8 ps, ACK engine +105.3 ps, builder +88.2 ps, each on its own branch before the merge | `make synth TOP=<unit>`, see `doc/architecture.rst` |
+| 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the take pipeline +97.7 ps (its area doubled, known issue); with the doorbell and wake-up flag RAMs and own receive entries +109.3 ps (doorbell capture alone +34.8 ps, wake-up queue +217.6 ps, receive cache +205.4 ps); work-queue fetch before that change +28.6 ps, its receive fetch alone +5.4 ps, context store +212.8 ps, ACK engine +105.3 ps, builder +88.2 ps, pacer +26.8 ps, each on its own branch before the merge | `make synth TOP=<unit>`, see `doc/architecture.rst` |
 | 333 MHz on ASAP7, whole design at full size | met by 90.5 ps before this round of changes; not rerun on the merged RTL | `make synth` |
 | Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by eight units (`vtr_cc`, `vtr_completion`, `vtr_host_port`, `vtr_csr`, `vtr_rx_parser`, `vtr_gap_tracker`, `vtr_rto_timer`, `vtr_ctx_store`), worst setup slack 72.9 ps (receive parser, WC), worst hold slack 6.1 ps (completion unit, BC); the ACK engine stops at synthesis, 10.8 ps short; the pacer, placement, work-queue fetch and builder not laid out (known issue); figures per unit in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
 | Whole design at 256 connections, synthesis | 1,026,296 cells (243,863 registers), 318 macros, layout estimate met by 40.2 ps | `make synth SYNTH_PARAMS=CONN_COUNT=256 SYNTH_DIR=build/pnr/synth` |
