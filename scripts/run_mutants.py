@@ -88,8 +88,8 @@ def prove_equivalent(row, copy_root):
         handle.write("[gate]\n" + side(os.path.join(copy_root, row["file"])) + "\n")
         handle.write("[strategy sat]\nuse sat\ndepth 5\n")
     log_path = os.path.join(proof_dir, "eqy.log")
-    code, _ = run_tests.run_process(["eqy", "-f", f"{row['id']}.eqy"], log_path, 1200,
-                                    proof_dir)
+    code, _, _ = run_tests.run_process(["eqy", "-f", f"{row['id']}.eqy"], log_path, 1200,
+                                       proof_dir)
     where = os.path.relpath(log_path, ROOT)
     if code == 0:
         return "equivalent", f"eqy proved {module} equal to the original ({where})"
@@ -113,13 +113,14 @@ def run_mutant(row, tests, out_dir, threads):
         return "error", f"no test named {row['test']!r} in the manifests"
 
     build_dir = os.path.join(copy_root, "build")
-    binary, reason = run_tests.verilator_build(test, copy_root, build_dir, threads, False)
+    binary, reason, _ = run_tests.verilator_build(test, copy_root, build_dir, threads, False)
     if binary is None:
         return "error", f"{reason} ({os.path.relpath(build_dir, ROOT)}/build.log)"
     for seed in test.seeds:
-        ok, reason, log_path, _ = run_tests.verilator_run(test, seed, copy_root, build_dir,
-                                                          binary, False)
-        if reason == "time-out":
+        ok, reason, log_path, _, cpu = run_tests.verilator_run(test, seed, copy_root, build_dir,
+                                                               binary, False)
+        # A run stopped by the wall clock before its CPU limit was starved, not caught
+        if reason == "time-out" and cpu < test.timeout - 1:
             return "error", f"wall-clock time-out, seed {seed} ({os.path.relpath(log_path, ROOT)})"
         if not ok:
             return "killed", f"{test.name} seed {seed}: {reason}"
@@ -170,12 +171,22 @@ def main():
     out_dir = os.path.abspath(args.out)
     os.makedirs(out_dir, exist_ok=True)
     threads = max(1, args.jobs // len(selected))
+
+    # Rows whose tests may run longest start first, to avoid one left alone at the end
+    def longest(row):
+        test = tests.get(row["test"])
+        return -(test.timeout * len(test.seeds)) if test else 0
+
+    selected.sort(key=longest)
     counts = {"killed": 0, "survived": 0, "waived": 0, "gone": 0, "error": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_mutant, row, tests, out_dir, threads): row for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            outcome, detail = future.result()
+            try:
+                outcome, detail = future.result()
+            except Exception as error:  # a fault of the runner fails its row, not the others
+                outcome, detail = "error", f"runner fault {error!r}"
             if outcome in ("survived", "equivalent") and row["enabled"] == "waived":
                 outcome = "waived"
             counts[outcome] += 1

@@ -2,6 +2,7 @@
 import argparse
 import glob
 import heapq
+import math
 import os
 import re
 import shutil
@@ -162,31 +163,59 @@ def read_known_failing(root):
 
 # PROCESSES
 
-def run_process(command, log_path, timeout, cwd, append=False):
-    """Runs a command in its own process group. Returns (exit code or None on time-out, seconds)."""
+def run_process(command, log_path, timeout, cwd, append=False, env=None, cpu_limit=None,
+                niceness=0):
+    """Runs a command in its own process group, stopped after timeout wall-clock seconds
+    or cpu_limit CPU seconds.
+
+    Returns the exit code (None on time-out), the wall-clock seconds and the CPU
+    seconds of the command and every process it waited for.
+    """
     start = time.time()
+    prefix = ["nice", "-n", str(niceness)] if niceness else []
+    if cpu_limit:
+        limit = math.ceil(cpu_limit)
+        prefix += ["prlimit", f"--cpu={limit}:{limit + CPU_GRACE}", "--"]
+    command = prefix + command
     with open(log_path, "a" if append else "w") as log:
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
         try:
             process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                       stdin=subprocess.DEVNULL, cwd=cwd, start_new_session=True)
+                                       stdin=subprocess.DEVNULL, cwd=cwd, env=env,
+                                       start_new_session=True)
         except OSError as error:
             log.write(f"cannot start: {error}\n")
-            return 127, time.time() - start
+            return 127, time.time() - start, 0.0
         with active_lock:
             active_groups.add(process.pid)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+
+        # The timer kills the whole group, and wait4 gives the group leader's CPU time
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
             kill_group(process.pid)
-            process.wait()
-            code = None
-            log.write(f"\nkilled after {timeout:.0f} s\n")
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        try:
+            _, status, usage = os.wait4(process.pid, 0)
         finally:
+            timer.cancel()
             with active_lock:
                 active_groups.discard(process.pid)
-    return code, time.time() - start
+        process.returncode = os.waitstatus_to_exitcode(status)
+        cpu = usage.ru_utime + usage.ru_stime
+        code = process.returncode
+        if expired.is_set():
+            code = None
+            log.write(f"\nkilled after {timeout:.0f} s\n")
+        elif (cpu_limit and os.WIFSIGNALED(status) and cpu >= cpu_limit - 1
+              and os.WTERMSIG(status) in (signal.SIGXCPU, signal.SIGKILL)):
+            code = None
+            log.write(f"\nstopped after {cpu:.0f} s of CPU\n")
+    return code, time.time() - start, cpu
 
 
 def kill_group(pid):
@@ -235,11 +264,10 @@ def judge(code, log_path, skip_lines=0):
 
 # VERILATOR
 
-def verilator_build(test, root, build_dir, threads, coverage):
+def verilator_build(test, root, build_dir, threads, coverage, niceness=0):
     os.makedirs(build_dir, exist_ok=True)
     log_path = os.path.join(build_dir, "build.log")
     object_dir = os.path.join(build_dir, "obj")
-    shutil.rmtree(object_dir, ignore_errors=True)
     command = VERILATOR_BUILD + ["-j", str(threads)]
     if coverage:
         command += VERILATOR_COVERAGE
@@ -251,24 +279,25 @@ def verilator_build(test, root, build_dir, threads, coverage):
     if test.c_sources:
         command += [os.path.join(root, source) for source in test.c_sources]
         command += ["-LDFLAGS", "-lz"]
-    code, seconds = run_process(command, log_path, BUILD_TIMEOUT, root)
+    code, seconds, cpu = run_process(command, log_path, BUILD_TIMEOUT, root, niceness=niceness)
     binary = os.path.join(object_dir, "V" + test.top)
     if code is None:
-        return None, "build time-out"
+        return None, "build time-out", cpu
     if code != 0 or not os.path.exists(binary):
-        return None, "build failed"
-    return binary, ""
+        return None, "build failed", cpu
+    return binary, "", cpu
 
 
-def verilator_run(test, seed, root, log_dir, binary, coverage):
+def verilator_run(test, seed, root, log_dir, binary, coverage, niceness=0):
     log_path = os.path.join(log_dir, f"seed{seed}.log")
     command = [binary, "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+seed={seed}"]
     command += test.plusargs
     if coverage:
         command.append("+verilator+coverage+file+" + os.path.join(log_dir, f"seed{seed}.dat"))
-    code, seconds = run_process(command, log_path, test.timeout, root)
+    code, seconds, cpu = run_process(command, log_path, test.timeout * WALL_FACTOR, root,
+                                     cpu_limit=test.timeout, niceness=niceness)
     ok, reason = judge(code, log_path, skip_lines=1)
-    return ok, reason, log_path, seconds
+    return ok, reason, log_path, seconds, cpu
 
 
 # TEAM SIMULATOR
@@ -282,29 +311,31 @@ def sim_command(test, root, hook):
     return command
 
 
-def sim_build(test, root, build_dir, hook):
+def sim_build(test, root, build_dir, hook, niceness=0):
     """Compiles a shared build once, so that a fault in it fails each of its tests at once."""
     os.makedirs(build_dir, exist_ok=True)
     log_path = os.path.join(build_dir, "build.log")
     command = sim_command(test, root, hook) + ["--compile-only"]
-    code, seconds = run_process(command, log_path, BUILD_TIMEOUT, root)
+    code, seconds, cpu = run_process(command, log_path, BUILD_TIMEOUT, root, niceness=niceness)
     if code is None:
-        return False, "build time-out"
+        return False, "build time-out", cpu
     if code != 0:
-        return False, "build failed"
-    return True, ""
+        return False, "build failed", cpu
+    return True, "", cpu
 
 
-def sim_run(test, seed, root, log_dir, hook):
+def sim_run(test, seed, root, log_dir, hook, niceness=0):
     os.makedirs(log_dir, exist_ok=True)
     log_path = os.path.join(log_dir, f"seed{seed}.log")
     command = sim_command(test, root, hook) + ["--seed", str(seed)]
     if test.dut:
         command += ["--dut", test.dut]
     command += ["--", f"+seed={seed}"] + test.plusargs
-    code, seconds = run_process(command, log_path, test.timeout + COMPILE_ALLOWANCE, root)
+    limit = test.timeout + COMPILE_ALLOWANCE
+    code, seconds, cpu = run_process(command, log_path, limit * WALL_FACTOR, root,
+                                     cpu_limit=limit, niceness=niceness)
     ok, reason = judge(code, log_path, skip_lines=1)
-    return ok, reason, log_path, seconds
+    return ok, reason, log_path, seconds, cpu
 
 
 # SCHEDULING
@@ -325,6 +356,8 @@ class Runner:
         self.groups = {}
         for test in tests:
             self.groups.setdefault(test.build_key(), []).append(test)
+        longest = max(test.timeout for test in tests)
+        self.first = {test.name for test in tests if test.timeout >= longest}
         # A small bench compiles as one file whatever it gets. The two-instance
         # builds take every job, one at a time, because each needs about 5 GB.
         self.build_threads = max(2, args.jobs // 2)
@@ -338,7 +371,10 @@ class Runner:
     def weight(tests):
         return sum(test.timeout * len(test.seeds) for test in tests)
 
-    def record(self, test, simulator, seed, ok, reason, log_path, seconds, listed=True):
+    def niceness(self, tests):
+        return 0 if any(test.name in self.first for test in tests) else LATER_NICENESS
+
+    def record(self, test, simulator, seed, ok, reason, log_path, seconds, cpu, listed=True):
         expected_fail = listed and simulator in self.known.get(test.name, ())
         if ok:
             status = "XPASS" if expected_fail else "PASS"
@@ -348,20 +384,21 @@ class Runner:
         if reason:
             line += f" ({reason}; {os.path.relpath(log_path, ROOT)})"
         else:
-            line += f" ({seconds:.1f} s)"
+            line += f" ({seconds:.1f} s, {cpu:.1f} s CPU)"
         with self.results_lock:
             self.results.append((test.name, simulator, seed, status, line))
         say(line)
 
-    def note_build(self, simulator, name, reason, seconds):
+    def note_build(self, simulator, name, reason, seconds, cpu):
         outcome = reason if reason else f"built in {seconds:.0f} s"
-        say(f"note: build {name} {simulator}: {outcome}")
+        say(f"note: build {name} {simulator}: {outcome} ({cpu:.0f} s CPU)")
 
     def build_failed(self, tests, simulator, reason, log_path):
         """A broken build fails every test of it, known failing or not."""
         for test in tests:
             for seed in test.seeds:
-                self.record(test, simulator, seed, False, reason, log_path, 0.0, listed=False)
+                self.record(test, simulator, seed, False, reason, log_path, 0.0, 0.0,
+                            listed=False)
 
     def verilator_job(self, key, tests):
         name = build_name(key)
@@ -370,13 +407,15 @@ class Runner:
         if tests[0].top in VERILATOR_SPLIT_BENCHES:
             with self.split_build_lock:
                 start = time.time()
-                binary, reason = verilator_build(tests[0], self.args.root, build_dir,
-                                                 max(2, self.args.jobs), self.args.coverage)
+                binary, reason, cpu = verilator_build(tests[0], self.args.root, build_dir,
+                                                      max(2, self.args.jobs), self.args.coverage,
+                                                      self.niceness(tests))
         else:
             start = time.time()
-            binary, reason = verilator_build(tests[0], self.args.root, build_dir,
-                                             self.build_threads, self.args.coverage)
-        self.note_build("verilator", name, reason, time.time() - start)
+            binary, reason, cpu = verilator_build(tests[0], self.args.root, build_dir,
+                                                  self.build_threads, self.args.coverage,
+                                                  self.niceness(tests))
+        self.note_build("verilator", name, reason, time.time() - start, cpu)
         if binary is None:
             self.build_failed(tests, "verilator", reason, os.path.join(build_dir, "build.log"))
             return []
@@ -389,17 +428,19 @@ class Runner:
         return jobs
 
     def verilator_seed_job(self, test, seed, log_dir, binary):
-        ok, reason, log_path, seconds = verilator_run(test, seed, self.args.root, log_dir,
-                                                      binary, self.args.coverage)
-        self.record(test, "verilator", seed, ok, reason, log_path, seconds)
+        ok, reason, log_path, seconds, cpu = verilator_run(test, seed, self.args.root, log_dir,
+                                                           binary, self.args.coverage,
+                                                           self.niceness([test]))
+        self.record(test, "verilator", seed, ok, reason, log_path, seconds, cpu)
         return []
 
     def sim_job(self, key, tests):
         name = build_name(key)
         build_dir = os.path.join(self.args.out, "sim", "_builds", name)
         start = time.time()
-        ok, reason = sim_build(tests[0], self.args.root, build_dir, self.args.sim_hook)
-        self.note_build("sim", name, reason, time.time() - start)
+        ok, reason, cpu = sim_build(tests[0], self.args.root, build_dir, self.args.sim_hook,
+                                    self.niceness(tests))
+        self.note_build("sim", name, reason, time.time() - start, cpu)
         if not ok:
             self.build_failed(tests, "sim", reason, os.path.join(build_dir, "build.log"))
             return []
@@ -408,9 +449,9 @@ class Runner:
 
     def sim_seed_job(self, test, seed):
         log_dir = os.path.join(self.args.out, "sim", test.name)
-        ok, reason, log_path, seconds = sim_run(test, seed, self.args.root, log_dir,
-                                                self.args.sim_hook)
-        self.record(test, "sim", seed, ok, reason, log_path, seconds)
+        ok, reason, log_path, seconds, cpu = sim_run(test, seed, self.args.root, log_dir,
+                                                     self.args.sim_hook, self.niceness([test]))
+        self.record(test, "sim", seed, ok, reason, log_path, seconds, cpu)
         return []
 
     def push(self, job):
@@ -466,6 +507,16 @@ class Runner:
 # The simulator compiles again in each run, so its runs get this much more time.
 BUILD_TIMEOUT = 3000
 COMPILE_ALLOWANCE = 120
+
+# A run's time-out counts the CPU seconds of its simulator, so that a loaded machine
+# cannot fail it. The wall clock stops it at WALL_FACTOR times its time-out, and the
+# kernel's hard limit CPU_GRACE seconds after the soft one.
+WALL_FACTOR = 3
+CPU_GRACE = 10
+
+# Every job off the longest path runs at this niceness, so that the builds and runs
+# of the rows with the longest time-out get a core whenever they want one.
+LATER_NICENESS = 10
 
 
 def main():
