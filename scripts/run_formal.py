@@ -4,11 +4,13 @@ import concurrent.futures
 import glob
 import os
 import re
-import subprocess
+import signal
 import sys
-import time
 
-ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
 MODES = ("bmc", "prove", "cover")
 DEFAULT_DEPTH = 20  # SymbiYosys's own default when a task sets none
 
@@ -93,20 +95,8 @@ def run_task(proof, task, out_dir, timeout):
     prefix = os.path.join(out_dir, name)
     log_path = os.path.join(out_dir, f"{name}_{task}.log" if task else f"{name}.log")
     command = ["sby", "-f", "--prefix", prefix, os.path.basename(proof)] + ([task] if task else [])
-    start = time.time()
-    with open(log_path, "w") as log:
-        log.write("$ " + " ".join(command) + "\n")
-        log.flush()
-        try:
-            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                  stdin=subprocess.DEVNULL, cwd=os.path.dirname(proof),
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            code = None
-        except OSError as error:
-            log.write(f"cannot start: {error}\n")
-            code = 127
-    seconds = time.time() - start
+    # A time-out kills the solvers with SymbiYosys, because they share its process group
+    code, seconds, cpu = run_tests.run_process(command, log_path, timeout, os.path.dirname(proof))
     where = os.path.relpath(log_path, ROOT)
     if code is None:
         return False, f"FAIL {label} (undecided: time-out after {timeout:.0f} s; {where})"
@@ -129,7 +119,7 @@ def run_task(proof, task, out_dir, timeout):
         claim = "unbounded: every assertion holds in every reachable state"
     else:
         claim = f"every cover statement reached within depth {depth}"
-    return True, f"PASS {label} ({claim}; {seconds:.0f} s)"
+    return True, f"PASS {label} ({claim}; {seconds:.0f} s, {cpu:.0f} s CPU)"
 
 
 def main():
@@ -140,6 +130,8 @@ def main():
     parser.add_argument("--tasks", choices=("default", "all"), default="all",
                         help="the tasks that run without a name, or every task of a file")
     args = parser.parse_args()
+    signal.signal(signal.SIGTERM, run_tests.stop_everything)
+    signal.signal(signal.SIGINT, run_tests.stop_everything)
 
     out_dir = os.path.abspath(args.out)
     os.makedirs(out_dir, exist_ok=True)
@@ -164,7 +156,10 @@ def main():
         futures = [pool.submit(run_task, proof, task, out_dir, args.timeout)
                    for proof, task in jobs]
         for future in concurrent.futures.as_completed(futures):
-            ok, line = future.result()
+            try:
+                ok, line = future.result()
+            except Exception as error:  # a fault of the runner fails its task, not the others
+                ok, line = False, f"FAIL formal runner fault {error!r}"
             print(line, flush=True)
             failed += 0 if ok else 1
     print(f"formal: {len(jobs)} tasks run, {failed} failed", flush=True)
