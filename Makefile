@@ -92,31 +92,40 @@ help:
 check = if $(3) >$(2) 2>&1; then echo "PASS $(1)"; \
 	else echo "FAIL $(1) (log $(2))"; tail -n 25 $(2) | sed 's/^/    /'; false; fi
 
-# Lint runs every configuration with both linters. A missing top fails every check.
+# Lint runs every configuration with both linters, JOBS checks at once, and prints each
+# check's lines together. A missing top fails every check.
 lint:
 	@mkdir -p $(BUILD)/lint; \
-	status=0; \
-	for config in $(LINT_CONFIGS); do \
-	  verilator_params=""; slang_params=""; \
+	lint_check() { \
+	  local linter=$$1 config=$$2 params="" name log command result code; \
+	  name="lint $$linter $$config"; \
+	  log=$(BUILD)/lint/$$linter-$${config//[=,]/_}.log; \
+	  if [ ! -f $(RTL_FILELIST) ] || [ ! -f $(RTL_TOP_FILE) ]; then \
+	    echo "FAIL $$name ($(RTL_FILELIST) or $(RTL_TOP_FILE) is missing)"; return 1; \
+	  fi; \
 	  if [ "$$config" != default ]; then \
 	    for param in $${config//,/ }; do \
-	      verilator_params+=" -G$$param"; slang_params+=" -G $$param"; \
+	      if [ $$linter = verilator ]; then params+=" -G$$param"; else params+=" -G $$param"; fi; \
 	    done; \
 	  fi; \
+	  if [ $$linter = verilator ]; then \
+	    command="timeout $(LINT_TIMEOUT) $(VERILATOR) --lint-only -Wall --top-module $(TOP) $$params $(LINT_WAIVERS) -f $(RTL_FILELIST)"; \
+	  else \
+	    command="timeout $(LINT_TIMEOUT) $(SLANG) --top $(TOP) $$params $(SLANG_OPTIONS) -f $(RTL_FILELIST)"; \
+	  fi; \
+	  result=$$( $(call check,$$name,$$log,$$command) ); \
+	  code=$$?; \
+	  ( flock 9; echo "$$result" ) 9>$(BUILD)/lint/.print; \
+	  return $$code; \
+	}; \
+	status=0; running=0; \
+	for config in $(LINT_CONFIGS); do \
 	  for linter in verilator slang; do \
-	    name="lint $$linter $$config"; \
-	    log=$(BUILD)/lint/$$linter-$${config//[=,]/_}.log; \
-	    if [ ! -f $(RTL_FILELIST) ] || [ ! -f $(RTL_TOP_FILE) ]; then \
-	      echo "FAIL $$name ($(RTL_FILELIST) or $(RTL_TOP_FILE) is missing)"; status=1; continue; \
-	    fi; \
-	    if [ $$linter = verilator ]; then \
-	      command="timeout $(LINT_TIMEOUT) $(VERILATOR) --lint-only -Wall --top-module $(TOP) $$verilator_params $(LINT_WAIVERS) -f $(RTL_FILELIST)"; \
-	    else \
-	      command="timeout $(LINT_TIMEOUT) $(SLANG) --top $(TOP) $$slang_params $(SLANG_OPTIONS) -f $(RTL_FILELIST)"; \
-	    fi; \
-	    $(call check,$$name,$$log,$$command) || status=1; \
+	    if [ $$running -ge $(JOBS) ]; then wait -n || status=1; running=$$((running - 1)); fi; \
+	    lint_check $$linter $$config & running=$$((running + 1)); \
 	  done; \
 	done; \
+	while [ $$running -gt 0 ]; do wait -n || status=1; running=$$((running - 1)); done; \
 	exit $$status
 
 test:
