@@ -21,6 +21,12 @@ COVERAGE ?= 1
 
 include tools/tools.mk
 
+# Verilator's makefiles compile through ccache where it is installed. The cache stays in
+# the build folder, so a fresh clone starts with an empty one.
+CCACHE            := $(shell command -v ccache)
+export OBJCACHE   ?= $(if $(CCACHE),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 # LINT
 # Each configuration is a comma-separated list of top parameters.
 LINT_CONFIGS  := default CONN_COUNT=256 CONN_COUNT=64,GAP_RANGES=2,READ_TAGS=32
