@@ -230,16 +230,19 @@ pnr-gate:
 
 # CI runs every step, whatever another gave, and prints each step's checks and its
 # STEP line together when it ends. The test step starts first, because its top-level
-# builds are the longest path. The other steps run beside it with three jobs each, and
+# builds are the longest path. The other steps run beside it with three jobs each at
+# niceness 5, between the test runner's longest path (0) and its other jobs (10), and
 # coverage merges what the test runs wrote once they are done.
-CI_SIDE_JOBS ?= 3
+CI_SIDE_JOBS     ?= 3
+CI_SIDE_NICENESS ?= 5
 
 ci:
 	@mkdir -p $(BUILD)/ci; \
+	ci_start=$$(date +%s); \
 	step() { \
-	  local target=$$1 limit=$$2 jobs=$$3 start code; \
+	  local target=$$1 limit=$$2 jobs=$$3 niceness=$$4 start code; \
 	  start=$$(date +%s); \
-	  timeout $$limit $(MAKE) --no-print-directory $$target JOBS=$$jobs \
+	  nice -n $$niceness timeout $$limit $(MAKE) --no-print-directory $$target JOBS=$$jobs \
 	    >$(BUILD)/ci/$$target.log 2>&1 </dev/null; \
 	  code=$$?; \
 	  ( flock 9; cat $(BUILD)/ci/$$target.log; \
@@ -247,14 +250,15 @@ ci:
 	  return $$code; \
 	}; \
 	status=0; \
-	step test $(CI_TEST_TIMEOUT) $(JOBS) & test_pid=$$!; \
-	step lint $(CI_LINT_TIMEOUT) $(CI_SIDE_JOBS) & lint_pid=$$!; \
-	step elab $(CI_ELAB_TIMEOUT) $(CI_SIDE_JOBS) & elab_pid=$$!; \
-	step formal $(CI_FORMAL_TIMEOUT) $(CI_SIDE_JOBS) & formal_pid=$$!; \
-	step mutants $(CI_MUTANTS_TIMEOUT) $(CI_SIDE_JOBS) & mutants_pid=$$!; \
+	step test $(CI_TEST_TIMEOUT) $(JOBS) 0 & test_pid=$$!; \
+	step lint $(CI_LINT_TIMEOUT) $(CI_SIDE_JOBS) $(CI_SIDE_NICENESS) & lint_pid=$$!; \
+	step elab $(CI_ELAB_TIMEOUT) $(CI_SIDE_JOBS) $(CI_SIDE_NICENESS) & elab_pid=$$!; \
+	step formal $(CI_FORMAL_TIMEOUT) $(CI_SIDE_JOBS) $(CI_SIDE_NICENESS) & formal_pid=$$!; \
+	step mutants $(CI_MUTANTS_TIMEOUT) $(CI_SIDE_JOBS) $(CI_SIDE_NICENESS) & mutants_pid=$$!; \
 	wait $$test_pid || status=1; \
-	step coverage $(CI_COVERAGE_TIMEOUT) $(JOBS) || status=1; \
+	step coverage $(CI_COVERAGE_TIMEOUT) $(JOBS) 0 || status=1; \
 	for pid in $$lint_pid $$elab_pid $$formal_pid $$mutants_pid; do wait $$pid || status=1; done; \
+	echo "ci: every step ended after $$(( $$(date +%s) - ci_start )) s"; \
 	exit $$status
 
 tool-versions:
