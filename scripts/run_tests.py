@@ -553,7 +553,11 @@ def main():
     for problem in problems:
         say(f"FAIL manifest {problem}")
     if args.filter:
-        pattern = re.compile(args.filter)
+        try:
+            pattern = re.compile(args.filter)
+        except re.error as error:
+            say(f"FAIL test filter {args.filter!r} unparsed ({error})")
+            return 1
         tests = [test for test in tests if pattern.search(test.name)]
     if args.seed_count:
         unit_count, _, top_count = args.seed_count.partition(",")
