@@ -465,7 +465,7 @@ Builds and runs
 
 ``make test`` runs ``scripts/run_tests.py`` over every ``dv/**/tests.tsv``,
 in Verilator and in the team simulator at once. A manifest row names the
-test, its top and file list, seeds, wall-clock time-out, DPI-C sources,
+test, its top and file list, seeds, time-out, DPI-C sources,
 plusargs, the module that starts from random two-state values, and the top
 parameters. Rows that agree on top, file list, C sources and parameters
 share one build:
@@ -475,6 +475,13 @@ share one build:
   lines and branches of the RTL, and every run writes its own
   ``seed<N>.dat`` under ``build/test/verilator``, which ``make coverage``
   merges. The bench files carry no coverage points (``dv/coverage.vlt``).
+- A Verilator build folder is kept from one call to the next, so Verilator
+  and make redo only what changed, and a call that changes only the seed or
+  the test builds nothing. Verilator's command line holds ``-j``, so a call
+  with another ``JOBS`` verilates again. Where ccache is installed, every
+  compile goes through it (``OBJCACHE``), with its cache in
+  ``build/ccache``, so benches and mutant copies share the objects that
+  did not change, such as Verilator's own library.
 - The team simulator's hook (``tools/sim_run.sh``) compiles each shared
   build once on its own (``--compile-only``) to check it, then compiles
   again in every run. Its batch mode compiles once for many runs, but not

@@ -35,11 +35,12 @@ VERILATOR_BENCH_OPTIONS = {
                    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0"],
 }
 
-# The two-instance bench is split into small C++ files, grouped into a few
-# units for each build job, so that its compile spreads over every job.
+# The two-instance bench is split into about 150 small C++ files, each compiled on
+# its own, so that its compile spreads over every job. They are not grouped
+# (--output-groups), because with few jobs Verilator then joins them into a few
+# large units that compile one after another.
 VERILATOR_SPLIT_BENCHES = {"vtr_top_tb"}
 VERILATOR_SPLIT = ["--output-split", "20000", "--output-split-cfuncs", "2000"]
-VERILATOR_GROUPS_A_JOB = 3
 
 FAIL_PATTERNS = re.compile(r"\bFAIL|%Error|Assertion failed|\$error")
 VERDICT_PASS = "TEST PASSED"
@@ -273,7 +274,7 @@ def verilator_build(test, root, build_dir, threads, coverage, niceness=0):
         command += VERILATOR_COVERAGE
     command += VERILATOR_BENCH_OPTIONS.get(test.top, [])
     if test.top in VERILATOR_SPLIT_BENCHES:
-        command += VERILATOR_SPLIT + ["--output-groups", str(threads * VERILATOR_GROUPS_A_JOB)]
+        command += VERILATOR_SPLIT
     command += ["-f", test.filelist, "--top-module", test.top, "--Mdir", object_dir]
     command += ["-G" + param for param in test.params]
     if test.c_sources:
