@@ -110,33 +110,30 @@ Missed targets
   flight, enough for 64.
 - Work-queue fetch take and retire rates (``wq_fetch_rate``), above.
 - Layout: ``make pnr`` has not routed clean (see below).
-- Coverage (``make coverage``, a CI step) was measured once on the merged
-  design, in a ``.ci/run`` on the shared machine whose test step reached its
-  limit after every top-level row but before most unit rows had run in
-  Verilator. On that data every unit and the whole RTL met 90% of lines and
-  branches except the completion unit (94.2%, 88.6%), the pacer (83.1%,
-  67.8%) and the work-queue fetch (91.3%, 89.3%), and seven checker cover
-  statements had no hit. These ten checks are listed in
-  ``dv/coverage_known.tsv`` with that reason, so ``make coverage`` reports
-  them as XFAIL, or XPASS once a complete run reaches them. Each unit's own
-  bench reached more than 90% in earlier runs. ``vtr_ram_1r1w.v``'s two row
-  guards, which the bound checker keeps from being false, are excluded with
-  their reason in ``dv/coverage_exclusions.tsv``.
+- Coverage (``make coverage``, a CI step) was last measured over every unit
+  row and 17 of the 47 default-corner top-level rows in Verilator. Every
+  unit and the whole RTL met 90% of lines and branches (the whole RTL 99.7%
+  and 98.8%, the lowest unit the completion unit at 98.1% and 96.5%). Three
+  checker cover statements had no hit: two of the ACK engine (a joined event
+  whose stage B record has another generation, and a receive and a send
+  write ending in one cycle) and one of the builder (two requester locks
+  held at once). They are listed in ``dv/coverage_known.tsv`` and reported
+  as XFAIL until a test reaches them. ``vtr_ram_1r1w.v``'s two row guards,
+  which the bound checker keeps from being false, are excluded with their
+  reason in ``dv/coverage_exclusions.tsv``.
 - The seed sweep (``make regress``, 3,247 seeds of 66 unit rows before it
   was stopped) failed ``ctx_store_random_few`` seed 24, ``csr_commands``
   seed 32 and ``gap_tracker_ranges2`` seeds 22, 32 and 37. Each was a fault
   of its bench's model or stimulus, and each is fixed with its seed as a row
   (see :doc:`verification`). No top-level row had been reached.
-- CI at half an hour: not met. On the merged design ``.ci/run`` on the
-  shared machine (other work loaded it for its first 48 minutes) took 687 s
-  for lint, 2,480 s for formal and 3,349 s for mutants beside the test step,
-  whose two Verilator builds of the two-instance bench took 2,380 s and
-  1,387 s. Its test step reached the limit of that time (4,800 s) with
-  ``top_pacing`` still running in Verilator, where it needs most of an hour
-  with coverage and every checker on. The limits are now 6,300 s for the
-  test step, 600 s for the coverage merge after it (8 s in that run) and
-  6,900 s for ``make ci``, inside the 120 minutes that CI allows, and the
-  run is expected to take about 100 minutes.
+- CI at half an hour: not met. The last ``.ci/run`` on main took 4,832 s on
+  the shared machine. Its two-instance builds took 2,380 s and 1,387 s
+  there, but the default corner's build needs about 700 s of CPU, so on a
+  machine of its own it takes three to four minutes. The run is bound by
+  its total work instead, which the parts measured since put at 24,000 to
+  32,000 CPU seconds, about an hour on 8 cores (see :doc:`verification`).
+  ``top_pacing`` alone needs more than 21 minutes of CPU in Verilator. The
+  limits stay at 6,300 s for the test step and 6,900 s for ``make ci``.
 
 Units
 -----
@@ -322,13 +319,10 @@ Units
 Verification
 ------------
 
-- A Verilator build of the top-level bench with every test module took
-  about 20 to 27 minutes on the shared machine before the split (1,311 s
-  for the default corner, 1,267 s for the small one and 1,646 s with every
-  unit's checker bound in, in a CI run at a load average of 20 to 40),
-  almost all of it in the C++ compiler. The split build with coverage and
-  every checker at ``-O1`` has not finished on the machine yet: at a load
-  average of 110 to 130 it had compiled 76 of its 141 files after 3,000 s.
+- The Verilator build of the top-level bench's default corner, with
+  coverage and every checker, needs about 700 s of CPU. It took 1,113 s of
+  wall time alone on the shared machine and 2,380 s in the last CI run,
+  the rest being the load around it.
   The build depends on three measures against the size of the inlined environment:
   ``no_inline_task`` on each environment task, ``-Wno-IMPURE``, and the C++
   compiler's ``-fno-access-control``, because Verilator emits the forked
@@ -336,14 +330,14 @@ Verification
   ``-fno-inline-funcs`` in their place, most top-level tests stopped in
   Verilator on the AXI4 memory model's protocol check (an ARID reused while
   its read was in flight). That was not traced, and the option is not used.
-- The pacing rows have an hour of wall time, because their Verilator runs
-  take 10 minutes or more on a loaded machine.
+- The pacing rows have a time-out of an hour of CPU, because their
+  Verilator runs take 20 minutes or more of it.
 - Lateness at the MAC port is measured (``PORT_LATE_*``) but has no bound
   in the specification. The release is not seen at the top's ports, so the
   pacing tests watch the pacer's release and the builder's report inside
-  instance A by hierarchical reference. These tests have been run in the
-  team simulator only since, and the Verilator build of the top-level bench
-  has not been run with them.
+  instance A by hierarchical reference. ``top_pacing_64`` passed in
+  Verilator in 1,182 s of CPU. ``top_pacing`` had not ended in Verilator
+  after 1,290 s of CPU, when we stopped it.
 - The formal proofs are bounded (gap tracker at depth 34, timer wheel at
   depth 64), and the unbounded attempts did not finish. The same
   properties have not yet been run as concurrent SVA in the team simulator

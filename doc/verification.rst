@@ -506,145 +506,190 @@ in the runner): ``-Wno-IMPURE``, because those tasks reach into the
 instances, and ``-fno-access-control`` for the C++ compiler, because
 Verilator emits the forked branches of such a task as private members.
 Most of the C++ is the design, shared by both instances. The runner splits
-it into small files (``--output-split``, ``--output-split-cfuncs``) and
-groups them into three units for each build job (``--output-groups``), so
-that the compile spreads over every job. Before, a build with two jobs was
-two compiler processes of about 20 MB of C++ each.
+it into about 150 small files (``--output-split``, ``--output-split-cfuncs``),
+and make compiles each on its own with ``JOBS`` jobs. We do not group them
+with ``--output-groups``. At ``-j 8`` with 24 groups Verilator left the
+files as they were, but at ``-j 3`` with 9 groups it joined them into 9
+units of several megabytes each, which then compiled three at a time. The
+C++ is compiled at ``-O1`` and the code that runs once at ``-O0``.
 
-Before the split and without coverage, we measured the Verilator builds of
-the bench with the runner in Verilator alone, one call for each parameter corner at ``JOBS=2``
-and 3 (so two builds at once, ``-j 2`` each), while other work kept the
-load average of the 8-core machine between 20 and 45. The first and last
-rows were built by hand with the same options. CPU time is that of the two
-largest compiler processes, sampled every 10 s:
+The build of the default corner, with coverage and every checker, took
+1,113 s of wall time and about 700 s of CPU on the shared 8-core machine at
+a load average of about 40, verilation included (``make test
+T='^top_smoke$' SIM=verilator JOBS=8``, timed with ``/usr/bin/time``, whose
+CPU figure also holds the two ``top_smoke`` runs of about 20 s each).
+Its largest process held 0.65 GB. The CPU time is what counts on a CI
+machine of its own: about a minute of verilation on one core, then about
+650 CPU seconds over 8 compile jobs, so between three and four minutes in
+all. The 2,380 s and 1,387 s of the last CI run, and the 1,154 to 1,513 s
+that builds without coverage took before the split, came from the load
+around them.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 12 12 14 14 14
-
-   * - Build
-     - C++
-     - Verilate, wall
-     - Compiler CPU
-     - Peak RSS of a process
-     - Wall
-   * - short set, inlined (before)
-     - 40.4 MB
-     - 39 s
-     - over 480 s
-     - 1.26 GB
-     - stopped after 1,500 s
-   * - every test, ``no_inline_task``
-     - 43.3 MB
-     - 75 s
-     - 740 s
-     - 1.35 GB
-     - 1,513 s
-   * - every test, 64 connections
-     - 41.8 MB
-     - 69 s
-     - 590 s
-     - 1.32 GB
-     - 1,269 s
-   * - every test, ``-fno-inline-funcs``
-     - 22.8 MB
-     - not kept
-     - 395 s
-     - 1.27 GB
-     - 1,154 s
-
-Verilator groups the C++ files into as many units as it has build jobs, so
-with ``-j 2`` each build is two compiler processes of about 20 MB of C++
-each, and their wall time depends on the load far more than on the
-options. On an idle machine the default build should take about seven
-minutes with ``-j 2``, the CPU time of its larger unit, but we have not
-timed one there. Of the other options we looked at, ``-O0`` compiled one
-1.6 MB design file in 7.3 s of CPU against 18.4 s at ``-O1``, at a cost in
-run time that we have not measured.
-
-The split build with coverage and every checker, at ``-O1``, has not yet
-finished on the shared machine, so we have no figure that compares it with
-the builds above. A first build by hand (``-j 6``, 24 groups) took about 12
-minutes to verilate at a load average of 15 to 60 and was stopped during its
-compile. In the CI run below, at a load average of 110 to 130, the default
-corner's build (``-j 8``, 24 groups) reached 76 of its 141 C++ files and was
-stopped by the runner's build limit of 3,000 s. We compile at ``-O1``
-because the coverage build of the whole bench at ``-O1`` took 1,137 s at a
-load average of about 23, against 1,311 s at ``-Os`` in a CI run at a
-similar load. Its effect on run time has not been measured.
-
-Jobs wait in one queue, largest first by their time-outs, so the two
-two-instance builds start first and their runs follow as soon as each build
-is done. ``JOBS`` sets how many jobs run at once. The two-instance builds
-run one at a time, each with ``JOBS`` compile jobs, because each holds
-several gigabytes, and a small bench gets half of ``JOBS``.
+Jobs wait in one queue, largest first by their time-outs, so the two-instance
+builds start first and their runs follow as soon as each build is done.
+``JOBS`` sets how many jobs run at once. The two-instance builds run one at
+a time, each with ``JOBS`` compile jobs, and a small bench gets half of
+``JOBS``. The builds and runs of the rows with the longest time-out
+(``top_pacing`` and ``top_pacing_64`` in a full call) keep the runner's own
+priority, and every other job starts at niceness 10. The longest path then
+gets a core whenever it wants one, and the other jobs fill the cores around
+it. Every result line and build note gives the job's CPU time beside its
+wall time.
 
 A run passes only with exit status 0, exactly one ``TEST PASSED`` and no
 failure message. Every top-level test has a cycle watchdog (``+max_cycles``,
-3,000,000 cycles unless its row sets more) that fails it, and a wall-clock
-time-out in its row, set so that the watchdog fires first in both
-simulators. The runner kills and fails a run that passes its time-out.
-``dv/known_failing.tsv`` lists the tests that fail on the design as it
-stands, per simulator where they differ, each with what it saw. They run and
-are reported as XFAIL, and a listed test that passes is reported as XPASS.
+3,000,000 cycles unless its row sets more) that fails it, and a time-out in
+its row, set so that the watchdog fires first in both simulators. The
+time-out counts the CPU seconds of the simulator, which the kernel enforces
+(``prlimit --cpu``), and the team simulator's runs get 120 s more for their
+compile. The wall clock stops a run at three times its time-out. Either
+fails the run. Counting CPU seconds keeps load and a lower priority from
+failing a run that passes alone, which is how earlier CI runs on the shared
+machine lost rows and mutants. ``dv/known_failing.tsv`` lists the tests that
+fail on the design as it stands, per simulator where they differ, each with
+what it saw. They run and are reported as XFAIL, and a listed test that
+passes is reported as XPASS.
 
 Continuous integration
 ----------------------
 
-``.ci/run`` installs its packages and calls ``make ci``, which runs six
-steps: lint, test, elab, coverage, formal and mutants. Every step runs
-whatever another gave, under a time-out of its own, and prints a PASS,
-FAIL or XFAIL line for each check and then one ``STEP`` line with its exit
-status and time. ``.ci/run`` counts the lines, fails a step that never
-printed its ``STEP`` line or that failed without naming a check, and closes
-with ``N passed, N failed``. It allows 110 minutes in all.
+``.ci/run`` installs its packages (zlib, ccache and scapy) and calls ``make
+ci``, which runs six steps: lint, test, elab, coverage, formal and mutants.
+Every step runs whatever another gave, under a time-out of its own, and
+prints a PASS, FAIL or XFAIL line for each check and then one ``STEP`` line
+with its exit status and wall time. ``.ci/run`` counts the lines, fails a
+step that never printed its ``STEP`` line or that failed without naming a
+check, prints how long ``make ci`` ran, and closes with ``N passed, N
+failed``. A check that times out, crashes or reads a line it cannot parse
+prints a FAIL line of its own, and a step stopped by its limit fails by its
+``STEP`` line. ``make ci`` itself has 6,900 s, inside the 120 minutes that
+CI allows.
 
-The test step starts first, with every job, because the Verilator builds of
-the two-instance bench are the longest path. Lint, elab, formal and
-mutants start beside it with three jobs each (``CI_SIDE_JOBS``). Coverage
-starts when the test step ends, and only merges and reports what the test
-runs wrote. Each step prints its lines together when it ends.
+The test step starts first, with every job, because the Verilator build of
+the two-instance bench and ``top_pacing`` after it are the longest path.
+Lint, elab, formal and mutants start beside it with three jobs each
+(``CI_SIDE_JOBS``) at niceness 5 (``CI_SIDE_NICENESS``), between the test
+runner's longest path (0) and its other jobs (10). Coverage starts when the
+test step ends, and only merges and reports what the test runs wrote. Each
+step prints its lines together when it ends.
 
 ========= ========================================= ==========
 Step      Checks                                    Time-out
 ========= ========================================= ==========
-lint      Verilator ``-Wall`` and slang, 3 builds   2,400 s
-test      every row in both simulators              4,800 s
+lint      Verilator ``-Wall`` and slang, 3 builds,  2,400 s
+          ``JOBS`` checks at once
+test      every row in both simulators              6,300 s
 elab      the elaboration rules of synthesis        600 s
-coverage  every unit and the whole RTL at 90%,      900 s
+coverage  every unit and the whole RTL at 90%,      600 s
           every cover statement reached
-formal    every default task of every proof         3,900 s
-mutants   every enabled row of the mutant table     3,600 s
+formal    every default task of every proof, in     5,400 s
+          parallel
+mutants   every enabled row of the mutant table,    5,400 s
+          longest test first
 ========= ========================================= ==========
 
-We ran ``.ci/run`` once on a fresh clone of these changes, with an empty
-``HOME``, while the whole team kept the shared 8-core machine at a load
-average of 100 to 130. It closed with ``10 passed, 71 failed``, and the
-failures came from the load and from two faults of the flow, which are
-fixed since:
+CI time
+~~~~~~~
 
-- elab passed in 93 s.
-- Lint, then run at a lower priority, had not finished its first check
-  after 900 s and failed on its time-out.
-- Mutants, also at a lower priority, reached the step's limit of 1,800 s
-  after six rows. ``m001`` and ``m002`` failed on the pacer bench's
-  wall-clock limit, and ``m003`` to ``m006`` were caught.
-- Formal failed both proofs on their limit of 2,400 s, with the timer
-  wheel at depth 59 of 64.
-- In the test step the Verilator build of the default corner reached 76 of
-  its 141 C++ files and was stopped by the build limit of 3,000 s, and so
-  was the ``tx_builder`` bench. The team simulator's runs passed where they
-  ended, apart from the read floods, which fail on the ACK request checker
-  (see :doc:`known_issues`), and ``top_pacing_64``, which ran past its
-  3,720 s limit. At the step's limit of 4,800 s the runner did not stop,
-  because its signal handler waited on a lock. It was stopped by hand, and
-  its handler now takes no lock.
-- Coverage found no data, because no Verilator run had finished, and
-  failed.
+The last ``.ci/run`` on main took 4,832 s on the shared machine, which
+other work loaded for its first 48 minutes. Its Verilator builds of the
+two-instance bench took 2,380 s and 1,387 s, ``top_pacing`` ran in
+Verilator for most of an hour after the first, and beside the test step
+lint took 687 s, formal 2,480 s and mutants 3,349 s. We then measured the
+parts below, each alone, on the same machine at a load average of 40 to 50
+from the rest of the team. Wall times on that machine mostly measure the
+load, so each part also gives its CPU time, read with ``/usr/bin/time`` or
+from the runner's own lines.
 
-The side steps now run at normal priority with the longer limits of the
-table above. A run that meets the half hour the requirements aim at has
-not been seen on this machine.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 22 26
+
+   * - Part
+     - Before
+     - After
+     - Measured by
+   * - Lint, 6 checks
+     - 687 s, one at a time (last CI run)
+     - 140 s wall with 3 at once, 45 s CPU in all
+     - ``make lint JOBS=3``
+   * - Default corner of the two-instance bench, coverage and every
+       checker
+     - 2,380 s (last CI run)
+     - 1,113 s wall and about 700 s CPU alone, with the same options
+     - ``make test T='^top_smoke$' SIM=verilator JOBS=8``
+   * - ``cc`` bench, called again with nothing changed
+     - a full build (64 s wall, 30 s CPU), because the runner cleared its
+       folder
+     - no build (0 s)
+     - ``make test T='^(lib_fifo|cc_floor)$'`` twice
+   * - ``cc`` bench into an empty folder
+     - 64 s wall, 30 s CPU
+     - 2 s with the cache warm
+     - the same, after removing ``build/test``
+   * - Seven mutants (``m005``, ``m006``, ``m015``, ``m016``, ``m025``,
+       ``m026``, ``m028``) over three benches, 3 at once
+     - 727 s wall, 822 s CPU, without ccache
+     - 653 s wall, 794 s CPU, ccache starting empty
+     - ``scripts/run_mutants.py --only ... --jobs 3``
+
+The cache saves little inside one CI run, which starts with it empty, because
+a mutant changes the bench's largest C++ file. Its gain is in the calls
+after the first. The CPU time of the rest of the work, which these changes
+do not alter, was:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 26 24
+
+   * - Work
+     - CPU
+     - Measured by
+   * - Every unit row in Verilator with coverage, 38 builds and 242 runs
+     - 2,931 s (2,681 s wall at ``JOBS=2``)
+     - ``make test T='^(?!top_)' SIM=verilator JOBS=2``
+   * - 17 of the 47 default-corner top-level rows in Verilator, one seed each
+     - 1,054 s in all, 8 to 321 s a run
+     - the runner's run function, on the build above
+   * - ``top_traffic``, two seeds, in the team simulator
+     - 56 and 59 s, against 19 and 18 s in Verilator
+     - ``make test T='^top_traffic$' SIM=sim``
+   * - 71 unit runs of the ``cc``, ``csr``, ``pacer``, ``completion`` and
+       ``tx_builder`` rows in the team simulator
+     - 150 s in all, 0.1 to 14 s a run
+     - ``make test T='^(cc|csr|pacer|completion|tx_builder)_' SIM=sim``
+   * - ``top_pacing`` and ``top_pacing_64`` in Verilator
+     - ``top_pacing_64`` passed in 1,182 s (2,584 s wall). ``top_pacing`` had
+       used 1,290 s and not ended after 63 minutes of wall time
+     - the runner's run command, by hand
+
+On a CI machine of its own, a run is bound by its total CPU time more than
+by its longest path. The longest path is the default corner's build (three
+to four minutes, see above) and then ``top_pacing`` in Verilator, which
+needs more than 21 minutes of CPU. The work beside it adds up, from the figures
+above, to about:
+
+- 10,000 CPU seconds in Verilator: the unit rows (2,900 s), the two builds
+  of the two-instance bench (1,400 s), the other 47 default-corner runs and
+  the 7 small-corner runs at the measured mean of 62 s (3,350 s), and the
+  two pacing rows (at least 2,470 s). The build and runs of ``top_init`` were
+  not measured.
+- 10,500 CPU seconds in the team simulator, taking its top-level runs at
+  three times their Verilator time, as for ``top_traffic``, and its 244
+  other runs at the sample's mean of 2.1 s. Its pacing rows were not measured.
+- 3,500 CPU seconds of mutants (31 rows at the 114 s of the sample).
+- Formal, not measured alone here. The 2,480 s that it took with three
+  jobs in the last CI run bounds it at about 7,400 CPU seconds.
+- Lint (45 s) and elab (93 s in an earlier CI run).
+
+That is 24,000 to 32,000 CPU seconds, or 50 to 67 minutes on 8 cores if
+the CPU times measured here hold on an idle machine. They were taken at a
+load average of 40 to 50, which inflates them, so we expect a run to take
+about an hour and not less than 45 minutes. The half hour that the
+requirements aim at needs less work, not only a better schedule. The
+largest blocks are the team simulator's top-level runs, the pacing rows,
+formal and the mutants. This estimate has not been checked by a run of
+``.ci/run`` on an idle machine.
 
 Measured targets
 ----------------
@@ -730,13 +775,33 @@ plan above are checked by the tests themselves (a counter or a model
 event that the test requires) and are not cover statements, so this report
 does not list them.
 
-No coverage figure has been taken with this flow on the current RTL. In
-the CI run below no Verilator run finished, so the step failed for want of
-data. A call on the ``cc`` and RAM benches alone (``make test
-T='^(cc_|lib_ram)'``, then ``make coverage``) gave ``vtr_cc`` 100% of lines
-and 96.4% of branches and the library 100% of both, with the four branch
-points of the two excluded guards left out. Earlier figures, taken before
-the top-level and unit data could be merged, are in :doc:`known_issues`.
+We merged every unit row and 17 of the 47 default-corner top-level rows in
+Verilator (``make test T='^(?!top_)' SIM=verilator``, top-level runs on the
+default corner's build, then ``make coverage``). Every unit passed:
+
+=========== ====== ========
+Unit        Lines  Branches
+=========== ====== ========
+ack_engine  100.0% 99.0%
+cc          100.0% 98.2%
+completion  98.1%  96.5%
+csr         99.6%  99.3%
+ctx_store   100.0% 100.0%
+gap_tracker 100.0% 100.0%
+host_port   100.0% 100.0%
+lib         100.0% 100.0%
+pacer       99.6%  99.5%
+placement   99.7%  97.3%
+rto_timer   100.0% 100.0%
+rx_parser   100.0% 98.4%
+tx_builder  99.3%  98.6%
+vtr_top     100.0% 100.0%
+wq_fetch    99.8%  98.5%
+all RTL     99.7%  98.8%
+=========== ====== ========
+
+Of the 39 cover statements, 36 were reached. The three that were not are
+in ``dv/coverage_known.tsv`` (see :doc:`known_issues`).
 
 Seed sweeps
 -----------
@@ -807,7 +872,11 @@ runs. ``scripts/draw_mutants.py`` draws lines with ``shuf`` from a unit's
 RTL and picks each fault from its fixed list of operators. Draws only add
 rows. ``make mutants`` applies each enabled row to a copy of ``rtl/`` and
 ``dv/`` under ``build/mutants`` and runs its test in Verilator, and a row
-passes when the test fails. A row whose old text is no longer on its line
+passes when the test fails. Rows run ``JOBS`` at a time, those whose test
+may run longest first. Each builds only the bench of its own test, without
+coverage, and runs the test's seeds in turn until one fails. A run stopped
+at its CPU time-out counts as a catch, and a run stopped by the wall clock
+before that is an error, because it was starved rather than caught. A row whose old text is no longer on its line
 fails by name, and the line says whether the text is now on another line
 of the file or gone.
 

@@ -152,7 +152,12 @@ The CI test command is `.ci/run`. It installs what it needs, runs `make ci`
 and prints `N passed, N failed`. Known failing tests
 (`dv/known_failing.tsv`) and known coverage shortfalls
 (`dv/coverage_known.tsv`) are reported as XFAIL and counted in neither
-number. The last run took about 100 minutes (see `doc/known_issues.rst`).
+number. Every step prints its wall time on its `STEP` line, and the run
+prints how long `make ci` took. The last run on main took 4,832 s on the
+shared machine. From the CPU time of its parts,
+measured one by one since, a run on an idle 8-core machine should take
+about an hour, which is still short of the half hour aimed at (see
+`doc/verification.rst`, CI time).
 
 The team's simulator, synthesis, router and equivalence tools are named only
 in `tools/`, and `tools/README.rst` gives their versions and which tool runs
