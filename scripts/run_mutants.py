@@ -15,6 +15,11 @@ ROOT = run_tests.ROOT
 COPIED = ("rtl", "dv")
 MAX_WAIVED = 2
 
+# A mutant's bench is compiled unoptimized, because its build costs far more than
+# the short run that catches it (the csr bench: 55 s of CPU at -O0 against 203 s
+# at -Os, and runs of 0.3 s against 0.1 s).
+MUTANT_BUILD_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0"]
+
 
 def read_table(path):
     """Returns the rows as dictionaries and a list of problems."""
@@ -113,7 +118,8 @@ def run_mutant(row, tests, out_dir, threads):
         return "error", f"no test named {row['test']!r} in the manifests"
 
     build_dir = os.path.join(copy_root, "build")
-    binary, reason, _ = run_tests.verilator_build(test, copy_root, build_dir, threads, False)
+    binary, reason, _ = run_tests.verilator_build(test, copy_root, build_dir, threads, False,
+                                                  options=MUTANT_BUILD_OPTIONS)
     if binary is None:
         return "error", f"{reason} ({os.path.relpath(build_dir, ROOT)}/build.log)"
     for seed in test.seeds:

@@ -265,14 +265,14 @@ def judge(code, log_path, skip_lines=0):
 
 # VERILATOR
 
-def verilator_build(test, root, build_dir, threads, coverage, niceness=0):
+def verilator_build(test, root, build_dir, threads, coverage, niceness=0, options=()):
     os.makedirs(build_dir, exist_ok=True)
     log_path = os.path.join(build_dir, "build.log")
     object_dir = os.path.join(build_dir, "obj")
     command = VERILATOR_BUILD + ["-j", str(threads)]
     if coverage:
         command += VERILATOR_COVERAGE
-    command += VERILATOR_BENCH_OPTIONS.get(test.top, [])
+    command += VERILATOR_BENCH_OPTIONS.get(test.top, []) + list(options)
     if test.top in VERILATOR_SPLIT_BENCHES:
         command += VERILATOR_SPLIT
     command += ["-f", test.filelist, "--top-module", test.top, "--Mdir", object_dir]
