@@ -130,8 +130,8 @@ Missed targets
   the shared machine. Its two-instance builds took 2,380 s and 1,387 s
   there, but the default corner's build needs about 700 s of CPU, so on a
   machine of its own it takes three to four minutes. The run is bound by
-  its total work instead, which the parts measured since put at 24,000 to
-  32,000 CPU seconds, about an hour on 8 cores (see :doc:`verification`).
+  its total work instead, which the parts measured since put at 22,000 to
+  29,000 CPU seconds, 40 to 60 minutes on 8 cores (see :doc:`verification`).
   ``top_pacing`` alone needs more than 21 minutes of CPU in Verilator. The
   limits stay at 6,300 s for the test step and 6,900 s for ``make ci``.
 

@@ -629,14 +629,18 @@ from the runner's own lines.
      - the same, after removing ``build/test``
    * - Seven mutants (``m005``, ``m006``, ``m015``, ``m016``, ``m025``,
        ``m026``, ``m028``) over three benches, 3 at once
-     - 727 s wall, 822 s CPU, without ccache
-     - 653 s wall, 794 s CPU, ccache starting empty
+     - 727 s wall, 822 s CPU, at ``-Os`` without ccache
+     - 184 s wall, 240 s CPU, at ``-O0`` with ccache starting empty, the
+       same seven caught (ccache alone: 653 s wall, 794 s CPU)
      - ``scripts/run_mutants.py --only ... --jobs 3``
 
-The cache saves little inside one CI run, which starts with it empty, because
-a mutant changes the bench's largest C++ file. Its gain is in the calls
-after the first. The CPU time of the rest of the work, which these changes
-do not alter, was:
+A mutant's run is short and its build is most of its cost. The ``csr``
+bench took 203 s of CPU to build at ``-Os`` and 55 s at ``-O0``, and its
+run 0.1 s against 0.3 s, so ``make mutants`` compiles unoptimized. The
+cache saves little inside one CI run, which starts with it empty, because a
+mutant changes the bench's largest C++ file. Its gain is in the calls after
+the first. The CPU time of the rest of the work, which these changes do not
+alter, was:
 
 .. list-table::
    :header-rows: 1
@@ -677,18 +681,18 @@ above, to about:
 - 10,500 CPU seconds in the team simulator, taking its top-level runs at
   three times their Verilator time, as for ``top_traffic``, and its 244
   other runs at the sample's mean of 2.1 s. Its pacing rows were not measured.
-- 3,500 CPU seconds of mutants (31 rows at the 114 s of the sample).
+- 1,100 CPU seconds of mutants (31 rows at the 34 s of the sample).
 - Formal, not measured alone here. The 2,480 s that it took with three
   jobs in the last CI run bounds it at about 7,400 CPU seconds.
 - Lint (45 s) and elab (93 s in an earlier CI run).
 
-That is 24,000 to 32,000 CPU seconds, or 50 to 67 minutes on 8 cores if
+That is 22,000 to 29,000 CPU seconds, or 45 to 61 minutes on 8 cores if
 the CPU times measured here hold on an idle machine. They were taken at a
 load average of 40 to 50, which inflates them, so we expect a run to take
-about an hour and not less than 45 minutes. The half hour that the
+40 to 60 minutes. The half hour that the
 requirements aim at needs less work, not only a better schedule. The
-largest blocks are the team simulator's top-level runs, the pacing rows,
-formal and the mutants. This estimate has not been checked by a run of
+largest blocks are the team simulator's top-level runs, the Verilator
+runs, the pacing rows and formal. This estimate has not been checked by a run of
 ``.ci/run`` on an idle machine.
 
 Measured targets
@@ -874,10 +878,11 @@ rows. ``make mutants`` applies each enabled row to a copy of ``rtl/`` and
 ``dv/`` under ``build/mutants`` and runs its test in Verilator, and a row
 passes when the test fails. Rows run ``JOBS`` at a time, those whose test
 may run longest first. Each builds only the bench of its own test, without
-coverage, and runs the test's seeds in turn until one fails. A run stopped
-at its CPU time-out counts as a catch, and a run stopped by the wall clock
-before that is an error, because it was starved rather than caught. A row whose old text is no longer on its line
-fails by name, and the line says whether the text is now on another line
+coverage and unoptimized, and runs the test's seeds in turn until one
+fails. A run stopped at its CPU time-out counts as a catch, and a run
+stopped by the wall clock before that is an error, because it was starved
+rather than caught. A row whose old text is no longer on its line fails by
+name, and the line says whether the text is now on another line
 of the file or gone.
 
 When a change moves or rewrites a drawn line, we handle its row as
