@@ -36,11 +36,12 @@ VERILATOR_BENCH_OPTIONS = {
 }
 
 # The two-instance bench is split into about 150 small C++ files, each compiled on
-# its own, so that its compile spreads over every job. They are not grouped
-# (--output-groups), because with few jobs Verilator then joins them into a few
-# large units that compile one after another.
+# its own, so that its compile spreads over every job. Grouping is turned off
+# explicitly, because left to itself Verilator joins the files into as many large
+# units as it has build jobs, and with 9 groups at -j 3 it did the same.
 VERILATOR_SPLIT_BENCHES = {"vtr_top_tb"}
-VERILATOR_SPLIT = ["--output-split", "20000", "--output-split-cfuncs", "2000"]
+VERILATOR_SPLIT = ["--output-split", "20000", "--output-split-cfuncs", "2000",
+                   "--output-groups", "0"]
 
 FAIL_PATTERNS = re.compile(r"\bFAIL|%Error|Assertion failed|\$error")
 VERDICT_PASS = "TEST PASSED"
