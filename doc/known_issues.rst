@@ -111,9 +111,10 @@ Missed targets
 - Work-queue fetch take and retire rates (``wq_fetch_rate``), above.
 - Layout: ``make pnr`` has not routed clean (see below).
 - Coverage (``make coverage``, a CI step) was last measured over every unit
-  row and 17 of the 47 default-corner top-level rows in Verilator. Every
-  unit and the whole RTL met 90% of lines and branches (the whole RTL 99.7%
-  and 98.8%, the lowest unit the completion unit at 98.1% and 96.5%). Three
+  row and every default-corner top-level run but ``top_pacing`` in
+  Verilator. Every unit and the whole RTL met 90% of lines and branches (the
+  whole RTL 99.8% and 99.0%, the lowest unit the completion unit at 99.6%
+  and 97.4%). Three
   checker cover statements had no hit: two of the ACK engine (a joined event
   whose stage B record has another generation, and a receive and a send
   write ending in one cycle) and one of the builder (two requester locks
@@ -130,10 +131,11 @@ Missed targets
   the shared machine. Its two-instance builds took 2,380 s and 1,387 s
   there, but the default corner's build needs about 700 s of CPU, so on a
   machine of its own it takes three to four minutes. The run is bound by
-  its total work instead, which the parts measured since put at 22,000 to
-  29,000 CPU seconds, 40 to 60 minutes on 8 cores (see :doc:`verification`).
-  ``top_pacing`` alone needs more than 21 minutes of CPU in Verilator. The
-  limits stay at 6,300 s for the test step and 6,900 s for ``make ci``.
+  ``top_pacing`` in Verilator after it, which needs more than 28 minutes of
+  CPU, and by its total work, which the parts measured since put at 17,600
+  to 25,000 CPU seconds, 35 to 50 minutes on 8 cores (see
+  :doc:`verification`). The limits stay at 6,300 s for the test step and
+  6,900 s for ``make ci``.
 
 Units
 -----
@@ -337,7 +339,7 @@ Verification
   pacing tests watch the pacer's release and the builder's report inside
   instance A by hierarchical reference. ``top_pacing_64`` passed in
   Verilator in 1,182 s of CPU. ``top_pacing`` had not ended in Verilator
-  after 1,290 s of CPU, when we stopped it.
+  after 1,681 s of CPU.
 - The formal proofs are bounded (gap tracker at depth 34, timer wheel at
   depth 64), and the unbounded attempts did not finish. The same
   properties have not yet been run as concurrent SVA in the team simulator

@@ -507,11 +507,12 @@ instances, and ``-fno-access-control`` for the C++ compiler, because
 Verilator emits the forked branches of such a task as private members.
 Most of the C++ is the design, shared by both instances. The runner splits
 it into about 150 small files (``--output-split``, ``--output-split-cfuncs``),
-and make compiles each on its own with ``JOBS`` jobs. We do not group them
-with ``--output-groups``. At ``-j 8`` with 24 groups Verilator left the
-files as they were, but at ``-j 3`` with 9 groups it joined them into 9
-units of several megabytes each, which then compiled three at a time. The
-C++ is compiled at ``-O1`` and the code that runs once at ``-O0``.
+and make compiles each on its own with ``JOBS`` jobs. Grouping is turned off
+(``--output-groups 0``). Left to itself, Verilator joined the files into one
+unit a build job (3 units at ``-j 3``), and asked for 9 groups at ``-j 3``
+it made 9. Only at ``-j 8`` with 24 groups did it leave them as they were.
+With grouping off, verilation gave 147 files at ``-j 3``. The C++ is
+compiled at ``-O1`` and the code that runs once at ``-O0``.
 
 The build of the default corner, with coverage and every checker, took
 1,113 s of wall time and about 700 s of CPU on the shared 8-core machine at
@@ -618,6 +619,11 @@ from the runner's own lines.
      - 2,380 s (last CI run)
      - 1,113 s wall and about 700 s CPU alone, with the same options
      - ``make test T='^top_smoke$' SIM=verilator JOBS=8``
+   * - Small corner of the two-instance bench, coverage and every checker
+     - 1,387 s (last CI run)
+     - 1,003 s wall and 616 s CPU, at ``-j 3`` in 3 groups, before grouping
+       was turned off
+     - ``make test T='...' SIM=verilator JOBS=3`` on the small-corner rows
    * - ``cc`` bench, called again with nothing changed
      - a full build (64 s wall, 30 s CPU), because the runner cleared its
        folder
@@ -652,8 +658,9 @@ alter, was:
    * - Every unit row in Verilator with coverage, 38 builds and 242 runs
      - 2,931 s (2,681 s wall at ``JOBS=2``)
      - ``make test T='^(?!top_)' SIM=verilator JOBS=2``
-   * - 17 of the 47 default-corner top-level rows in Verilator, one seed each
-     - 1,054 s in all, 8 to 321 s a run
+   * - The 47 default-corner top-level runs in Verilator other than the two
+       pacing rows
+     - 1,893 s in all, 4 to 321 s a run
      - the runner's run function, on the build above
    * - ``top_traffic``, two seeds, in the team simulator
      - 56 and 59 s, against 19 and 18 s in Verilator
@@ -664,36 +671,37 @@ alter, was:
      - ``make test T='^(cc|csr|pacer|completion|tx_builder)_' SIM=sim``
    * - ``top_pacing`` and ``top_pacing_64`` in Verilator
      - ``top_pacing_64`` passed in 1,182 s (2,584 s wall). ``top_pacing`` had
-       used 1,290 s and not ended after 63 minutes of wall time
+       used 1,681 s and not ended after 80 minutes of wall time
      - the runner's run command, by hand
 
-On a CI machine of its own, a run is bound by its total CPU time more than
-by its longest path. The longest path is the default corner's build (three
-to four minutes, see above) and then ``top_pacing`` in Verilator, which
-needs more than 21 minutes of CPU. The work beside it adds up, from the figures
-above, to about:
+On a CI machine of its own, the longest path is the default corner's build
+(three to four minutes, see above) and then ``top_pacing`` in Verilator,
+which needs more than 28 minutes of CPU, so a run takes at least 32
+minutes. The work beside it adds up, from the figures above, to about:
 
-- 10,000 CPU seconds in Verilator: the unit rows (2,900 s), the two builds
-  of the two-instance bench (1,400 s), the other 47 default-corner runs and
-  the 7 small-corner runs at the measured mean of 62 s (3,350 s), and the
-  two pacing rows (at least 2,470 s). The build and runs of ``top_init`` were
-  not measured.
-- 10,500 CPU seconds in the team simulator, taking its top-level runs at
+- 9,300 CPU seconds in Verilator: the unit rows (2,900 s), the two builds
+  of the two-instance bench (1,300 s), the 47 other default-corner runs
+  (1,900 s), the 7 small-corner runs at their mean of 40 s (300 s), and
+  the two pacing rows (at least 2,860 s). The build and runs of
+  ``top_init`` were not measured.
+- 7,100 CPU seconds in the team simulator, taking its top-level runs at
   three times their Verilator time, as for ``top_traffic``, and its 244
-  other runs at the sample's mean of 2.1 s. Its pacing rows were not measured.
+  other runs at the sample's mean of 2.1 s. Its pacing rows were not
+  measured.
 - 1,100 CPU seconds of mutants (31 rows at the 34 s of the sample).
-- Formal, not measured alone here. The 2,480 s that it took with three
-  jobs in the last CI run bounds it at about 7,400 CPU seconds.
+- Formal, not measured alone here apart from the host port's task (32 s).
+  The 2,480 s that it took with three jobs in the last CI run bounds it at
+  about 7,400 CPU seconds.
 - Lint (45 s) and elab (93 s in an earlier CI run).
 
-That is 22,000 to 29,000 CPU seconds, or 45 to 61 minutes on 8 cores if
-the CPU times measured here hold on an idle machine. They were taken at a
-load average of 40 to 50, which inflates them, so we expect a run to take
-40 to 60 minutes. The half hour that the
-requirements aim at needs less work, not only a better schedule. The
-largest blocks are the team simulator's top-level runs, the Verilator
-runs, the pacing rows and formal. This estimate has not been checked by a run of
-``.ci/run`` on an idle machine.
+That is 17,600 to 25,000 CPU seconds, or 37 to 52 minutes on 8 cores if the
+CPU times measured here hold on an idle machine. They were taken at a load
+average of 40 to 50, which inflates them, so we expect a run to take 35 to
+50 minutes, with ``top_pacing`` the longest path. The half hour that the
+requirements aim at needs a shorter ``top_pacing`` in Verilator and less
+work in all, not only a better schedule. The largest blocks are the team
+simulator's top-level runs, the pacing rows and formal. This estimate has
+not been checked by a run of ``.ci/run`` on an idle machine.
 
 Measured targets
 ----------------
@@ -779,29 +787,31 @@ plan above are checked by the tests themselves (a counter or a model
 event that the test requires) and are not cover statements, so this report
 does not list them.
 
-We merged every unit row and 17 of the 47 default-corner top-level rows in
-Verilator (``make test T='^(?!top_)' SIM=verilator``, top-level runs on the
-default corner's build, then ``make coverage``). Every unit passed:
+We merged every unit row and every default-corner top-level run but
+``top_pacing`` in Verilator, 290 runs (``make test T='^(?!top_)'
+SIM=verilator``, the top-level runs on the default corner's build, then
+``make coverage``). The small-corner rows were not in it. Every unit
+passed:
 
 =========== ====== ========
 Unit        Lines  Branches
 =========== ====== ========
-ack_engine  100.0% 99.0%
+ack_engine  100.0% 99.3%
 cc          100.0% 98.2%
-completion  98.1%  96.5%
+completion  99.6%  97.4%
 csr         99.6%  99.3%
 ctx_store   100.0% 100.0%
 gap_tracker 100.0% 100.0%
 host_port   100.0% 100.0%
 lib         100.0% 100.0%
 pacer       99.6%  99.5%
-placement   99.7%  97.3%
+placement   99.7%  98.1%
 rto_timer   100.0% 100.0%
 rx_parser   100.0% 98.4%
-tx_builder  99.3%  98.6%
+tx_builder  99.3%  98.8%
 vtr_top     100.0% 100.0%
 wq_fetch    99.8%  98.5%
-all RTL     99.7%  98.8%
+all RTL     99.8%  99.0%
 =========== ====== ========
 
 Of the 39 cover statements, 36 were reached. The three that were not are
