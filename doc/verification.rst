@@ -639,6 +639,11 @@ from the runner's own lines.
      - 184 s wall, 240 s CPU, at ``-O0`` with ccache starting empty, the
        same seven caught (ccache alone: 653 s wall, 794 s CPU)
      - ``scripts/run_mutants.py --only ... --jobs 3``
+   * - The mutant step, 32 rows
+     - 3,349 s (last CI run, beside the test step)
+     - 510 s wall and 1,082 s CPU alone, 31 caught and ``m033`` survived
+       as waived
+     - ``make mutants JOBS=3``
 
 A mutant's run is short and its build is most of its cost. The ``csr``
 bench took 203 s of CPU to build at ``-Os`` and 55 s at ``-O0``, and its
@@ -688,7 +693,7 @@ minutes. The work beside it adds up, from the figures above, to about:
   three times their Verilator time, as for ``top_traffic``, and its 244
   other runs at the sample's mean of 2.1 s. Its pacing rows were not
   measured.
-- 1,100 CPU seconds of mutants (31 rows at the 34 s of the sample).
+- 1,100 CPU seconds of mutants (``make mutants`` took 1,082 s).
 - Formal, not measured alone here apart from the host port's task (32 s).
   The 2,480 s that it took with three jobs in the last CI run bounds it at
   about 7,400 CPU seconds.
