@@ -111,15 +111,13 @@ Missed targets
 - Work-queue fetch take and retire rates (``wq_fetch_rate``), above.
 - Layout: ``make pnr`` has not routed clean (see below).
 - Coverage (``make coverage``, a CI step) was last measured over every unit
-  row and every default-corner top-level run but ``top_pacing`` in
-  Verilator. Every unit and the whole RTL met 90% of lines and branches (the
-  whole RTL 99.8% and 99.0%, the lowest unit the completion unit at 99.6%
-  and 97.4%). Three
-  checker cover statements had no hit: two of the ACK engine (a joined event
+  row and every run of the two-instance bench in Verilator. Every unit and
+  the whole RTL met 90% of lines and branches (the whole RTL 99.8% and
+  99.0%, the lowest unit the completion unit at 99.6% and 97.4%). Two
+  cover statements of the ACK engine's checker had no hit: a joined event
   whose stage B record has another generation, and a receive and a send
-  write ending in one cycle) and one of the builder (two requester locks
-  held at once). They are listed in ``dv/coverage_known.tsv`` and reported
-  as XFAIL until a test reaches them. ``vtr_ram_1r1w.v``'s two row guards,
+  write ending in one cycle. They are listed in ``dv/coverage_known.tsv``
+  and reported as XFAIL until a test reaches them. ``vtr_ram_1r1w.v``'s two row guards,
   which the bound checker keeps from being false, are excluded with their
   reason in ``dv/coverage_exclusions.tsv``.
 - The seed sweep (``make regress``, 3,247 seeds of 66 unit rows before it
@@ -131,9 +129,9 @@ Missed targets
   the shared machine. Its two-instance builds took 2,380 s and 1,387 s
   there, but the default corner's build needs about 700 s of CPU, so on a
   machine of its own it takes three to four minutes. The run is bound by
-  ``top_pacing`` in Verilator after it, which needs more than 28 minutes of
-  CPU, and by its total work, which the parts measured since put at 17,600
-  to 25,000 CPU seconds, 35 to 50 minutes on 8 cores (see
+  ``top_pacing`` in Verilator after it, which needed 33 minutes of CPU, and
+  by its total work, which the parts measured since put at 19,100 to 26,500
+  CPU seconds, 40 to 55 minutes on 8 cores (see
   :doc:`verification`). The limits stay at 6,300 s for the test step and
   6,900 s for ``make ci``.
 
@@ -338,8 +336,8 @@ Verification
   in the specification. The release is not seen at the top's ports, so the
   pacing tests watch the pacer's release and the builder's report inside
   instance A by hierarchical reference. ``top_pacing_64`` passed in
-  Verilator in 1,182 s of CPU. ``top_pacing`` had not ended in Verilator
-  after 1,681 s of CPU.
+  Verilator in 1,182 s of CPU. ``top_pacing`` failed in Verilator as listed,
+  after 1,968 s of CPU.
 - The formal proofs are bounded (gap tracker at depth 34, timer wheel at
   depth 64), and the unbounded attempts did not finish. The same
   properties have not yet been run as concurrent SVA in the team simulator

@@ -675,21 +675,20 @@ alter, was:
      - 150 s in all, 0.1 to 14 s a run
      - ``make test T='^(cc|csr|pacer|completion|tx_builder)_' SIM=sim``
    * - ``top_pacing`` and ``top_pacing_64`` in Verilator
-     - ``top_pacing_64`` passed in 1,182 s (2,584 s wall). ``top_pacing`` had
-       used 1,681 s and not ended after 80 minutes of wall time
+     - ``top_pacing_64`` passed in 1,182 s (2,584 s wall), and
+       ``top_pacing`` failed as listed in 1,968 s (5,155 s wall)
      - the runner's run command, by hand
 
 On a CI machine of its own, the longest path is the default corner's build
 (three to four minutes, see above) and then ``top_pacing`` in Verilator,
-which needs more than 28 minutes of CPU, so a run takes at least 32
-minutes. The work beside it adds up, from the figures above, to about:
+which needed 33 minutes of CPU, so a run takes at least 37 minutes. The work beside it adds up, from the figures above, to about:
 
-- 9,300 CPU seconds in Verilator: the unit rows (2,900 s), the two builds
+- 9,900 CPU seconds in Verilator: the unit rows (2,900 s), the two builds
   of the two-instance bench (1,300 s), the 47 other default-corner runs
-  (1,900 s), the 7 small-corner runs at their mean of 40 s (300 s), and
-  the two pacing rows (at least 2,860 s). The build and runs of
+  (1,900 s), the 7 small-corner runs (600 s), and the two pacing rows
+  (3,150 s). The build and runs of
   ``top_init`` were not measured.
-- 7,100 CPU seconds in the team simulator, taking its top-level runs at
+- 8,000 CPU seconds in the team simulator, taking its top-level runs at
   three times their Verilator time, as for ``top_traffic``, and its 244
   other runs at the sample's mean of 2.1 s. Its pacing rows were not
   measured.
@@ -699,10 +698,10 @@ minutes. The work beside it adds up, from the figures above, to about:
   about 7,400 CPU seconds.
 - Lint (45 s) and elab (93 s in an earlier CI run).
 
-That is 17,600 to 25,000 CPU seconds, or 37 to 52 minutes on 8 cores if the
-CPU times measured here hold on an idle machine. They were taken at a load
-average of 40 to 50, which inflates them, so we expect a run to take 35 to
-50 minutes, with ``top_pacing`` the longest path. The half hour that the
+That is 19,100 to 26,500 CPU seconds, or 40 to 55 minutes on 8 cores if
+the CPU times measured here hold on an idle machine. They were taken at a
+load average of 40 to 50, which inflates them somewhat, so we expect a run
+to take 40 to 55 minutes, with ``top_pacing`` close to the longest path. The half hour that the
 requirements aim at needs a shorter ``top_pacing`` in Verilator and less
 work in all, not only a better schedule. The largest blocks are the team
 simulator's top-level runs, the pacing rows and formal. This estimate has
@@ -792,11 +791,10 @@ plan above are checked by the tests themselves (a counter or a model
 event that the test requires) and are not cover statements, so this report
 does not list them.
 
-We merged every unit row and every default-corner top-level run but
-``top_pacing`` in Verilator, 290 runs (``make test T='^(?!top_)'
-SIM=verilator``, the top-level runs on the default corner's build, then
-``make coverage``). The small-corner rows were not in it. Every unit
-passed:
+We merged every unit row and every run of the two-instance bench in
+Verilator, 298 runs (``make test T='^(?!top_)' SIM=verilator``, the
+top-level runs on each corner's build, then ``make coverage``). Only
+``top_init`` was left out. Every unit passed:
 
 =========== ====== ========
 Unit        Lines  Branches
@@ -810,7 +808,7 @@ gap_tracker 100.0% 100.0%
 host_port   100.0% 100.0%
 lib         100.0% 100.0%
 pacer       99.6%  99.5%
-placement   99.7%  98.1%
+placement   99.7%  98.4%
 rto_timer   100.0% 100.0%
 rx_parser   100.0% 98.4%
 tx_builder  99.3%  98.8%
@@ -819,8 +817,8 @@ wq_fetch    99.8%  98.5%
 all RTL     99.8%  99.0%
 =========== ====== ========
 
-Of the 39 cover statements, 36 were reached. The three that were not are
-in ``dv/coverage_known.tsv`` (see :doc:`known_issues`).
+Of the 39 cover statements, 37 were reached. The two that were not are in
+``dv/coverage_known.tsv`` (see :doc:`known_issues`).
 
 Seed sweeps
 -----------

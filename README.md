@@ -156,7 +156,7 @@ number. Every step prints its wall time on its `STEP` line, and the run
 prints how long `make ci` took. The last run on main took 4,832 s on the
 shared machine. From the CPU time of its parts,
 measured one by one since, a run on an idle 8-core machine should take
-35 to 50 minutes, against the half hour aimed at (see
+40 to 55 minutes, against the half hour aimed at (see
 `doc/verification.rst`, CI time).
 
 The team's simulator, synthesis, router and equivalence tools are named only
