@@ -21,6 +21,12 @@ COVERAGE ?= 1
 
 include tools/tools.mk
 
+# Verilator's makefiles compile through ccache where it is installed. The cache stays in
+# the build folder, so a fresh clone starts with an empty one.
+CCACHE            := $(shell command -v ccache)
+export OBJCACHE   ?= $(if $(CCACHE),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 # LINT
 # Each configuration is a comma-separated list of top parameters.
 LINT_CONFIGS  := default CONN_COUNT=256 CONN_COUNT=64,GAP_RANGES=2,READ_TAGS=32
@@ -92,31 +98,40 @@ help:
 check = if $(3) >$(2) 2>&1; then echo "PASS $(1)"; \
 	else echo "FAIL $(1) (log $(2))"; tail -n 25 $(2) | sed 's/^/    /'; false; fi
 
-# Lint runs every configuration with both linters. A missing top fails every check.
+# Lint runs every configuration with both linters, JOBS checks at once, and prints each
+# check's lines together. A missing top fails every check.
 lint:
 	@mkdir -p $(BUILD)/lint; \
-	status=0; \
-	for config in $(LINT_CONFIGS); do \
-	  verilator_params=""; slang_params=""; \
+	lint_check() { \
+	  local linter=$$1 config=$$2 params="" name log command result code; \
+	  name="lint $$linter $$config"; \
+	  log=$(BUILD)/lint/$$linter-$${config//[=,]/_}.log; \
+	  if [ ! -f $(RTL_FILELIST) ] || [ ! -f $(RTL_TOP_FILE) ]; then \
+	    echo "FAIL $$name ($(RTL_FILELIST) or $(RTL_TOP_FILE) is missing)"; return 1; \
+	  fi; \
 	  if [ "$$config" != default ]; then \
 	    for param in $${config//,/ }; do \
-	      verilator_params+=" -G$$param"; slang_params+=" -G $$param"; \
+	      if [ $$linter = verilator ]; then params+=" -G$$param"; else params+=" -G $$param"; fi; \
 	    done; \
 	  fi; \
+	  if [ $$linter = verilator ]; then \
+	    command="timeout $(LINT_TIMEOUT) $(VERILATOR) --lint-only -Wall --top-module $(TOP) $$params $(LINT_WAIVERS) -f $(RTL_FILELIST)"; \
+	  else \
+	    command="timeout $(LINT_TIMEOUT) $(SLANG) --top $(TOP) $$params $(SLANG_OPTIONS) -f $(RTL_FILELIST)"; \
+	  fi; \
+	  result=$$( $(call check,$$name,$$log,$$command) ); \
+	  code=$$?; \
+	  ( flock 9; echo "$$result" ) 9>$(BUILD)/lint/.print; \
+	  return $$code; \
+	}; \
+	status=0; running=0; \
+	for config in $(LINT_CONFIGS); do \
 	  for linter in verilator slang; do \
-	    name="lint $$linter $$config"; \
-	    log=$(BUILD)/lint/$$linter-$${config//[=,]/_}.log; \
-	    if [ ! -f $(RTL_FILELIST) ] || [ ! -f $(RTL_TOP_FILE) ]; then \
-	      echo "FAIL $$name ($(RTL_FILELIST) or $(RTL_TOP_FILE) is missing)"; status=1; continue; \
-	    fi; \
-	    if [ $$linter = verilator ]; then \
-	      command="timeout $(LINT_TIMEOUT) $(VERILATOR) --lint-only -Wall --top-module $(TOP) $$verilator_params $(LINT_WAIVERS) -f $(RTL_FILELIST)"; \
-	    else \
-	      command="timeout $(LINT_TIMEOUT) $(SLANG) --top $(TOP) $$slang_params $(SLANG_OPTIONS) -f $(RTL_FILELIST)"; \
-	    fi; \
-	    $(call check,$$name,$$log,$$command) || status=1; \
+	    if [ $$running -ge $(JOBS) ]; then wait -n || status=1; running=$$((running - 1)); fi; \
+	    lint_check $$linter $$config & running=$$((running + 1)); \
 	  done; \
 	done; \
+	while [ $$running -gt 0 ]; do wait -n || status=1; running=$$((running - 1)); done; \
 	exit $$status
 
 test:
@@ -220,16 +235,19 @@ pnr-gate:
 
 # CI runs every step, whatever another gave, and prints each step's checks and its
 # STEP line together when it ends. The test step starts first, because its top-level
-# builds are the longest path. The other steps run beside it with three jobs each, and
+# builds are the longest path. The other steps run beside it with three jobs each at
+# niceness 5, between the test runner's longest path (0) and its other jobs (10), and
 # coverage merges what the test runs wrote once they are done.
-CI_SIDE_JOBS ?= 3
+CI_SIDE_JOBS     ?= 3
+CI_SIDE_NICENESS ?= 5
 
 ci:
 	@mkdir -p $(BUILD)/ci; \
+	ci_start=$$(date +%s); \
 	step() { \
-	  local target=$$1 limit=$$2 jobs=$$3 start code; \
+	  local target=$$1 limit=$$2 jobs=$$3 niceness=$$4 start code; \
 	  start=$$(date +%s); \
-	  timeout $$limit $(MAKE) --no-print-directory $$target JOBS=$$jobs \
+	  nice -n $$niceness timeout $$limit $(MAKE) --no-print-directory $$target JOBS=$$jobs \
 	    >$(BUILD)/ci/$$target.log 2>&1 </dev/null; \
 	  code=$$?; \
 	  ( flock 9; cat $(BUILD)/ci/$$target.log; \
@@ -237,14 +255,15 @@ ci:
 	  return $$code; \
 	}; \
 	status=0; \
-	step test $(CI_TEST_TIMEOUT) $(JOBS) & test_pid=$$!; \
-	step lint $(CI_LINT_TIMEOUT) $(CI_SIDE_JOBS) & lint_pid=$$!; \
-	step elab $(CI_ELAB_TIMEOUT) $(CI_SIDE_JOBS) & elab_pid=$$!; \
-	step formal $(CI_FORMAL_TIMEOUT) $(CI_SIDE_JOBS) & formal_pid=$$!; \
-	step mutants $(CI_MUTANTS_TIMEOUT) $(CI_SIDE_JOBS) & mutants_pid=$$!; \
+	step test $(CI_TEST_TIMEOUT) $(JOBS) 0 & test_pid=$$!; \
+	step lint $(CI_LINT_TIMEOUT) $(CI_SIDE_JOBS) $(CI_SIDE_NICENESS) & lint_pid=$$!; \
+	step elab $(CI_ELAB_TIMEOUT) $(CI_SIDE_JOBS) $(CI_SIDE_NICENESS) & elab_pid=$$!; \
+	step formal $(CI_FORMAL_TIMEOUT) $(CI_SIDE_JOBS) $(CI_SIDE_NICENESS) & formal_pid=$$!; \
+	step mutants $(CI_MUTANTS_TIMEOUT) $(CI_SIDE_JOBS) $(CI_SIDE_NICENESS) & mutants_pid=$$!; \
 	wait $$test_pid || status=1; \
-	step coverage $(CI_COVERAGE_TIMEOUT) $(JOBS) || status=1; \
+	step coverage $(CI_COVERAGE_TIMEOUT) $(JOBS) 0 || status=1; \
 	for pid in $$lint_pid $$elab_pid $$formal_pid $$mutants_pid; do wait $$pid || status=1; done; \
+	echo "ci: every step ended after $$(( $$(date +%s) - ci_start )) s"; \
 	exit $$status
 
 tool-versions:

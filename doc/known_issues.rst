@@ -103,33 +103,30 @@ Missed targets
 - Work-queue fetch retire rate (``wq_fetch_rate``), above.
 - Layout: five units are not laid out, and the gate-level smoke test fails
   (see below).
-- Coverage (``make coverage``, a CI step) was measured once on the merged
-  design, in a ``.ci/run`` on the shared machine whose test step reached its
-  limit after every top-level row but before most unit rows had run in
-  Verilator. On that data every unit and the whole RTL met 90% of lines and
-  branches except the completion unit (94.2%, 88.6%), the pacer (83.1%,
-  67.8%) and the work-queue fetch (91.3%, 89.3%), and seven checker cover
-  statements had no hit. These ten checks are listed in
-  ``dv/coverage_known.tsv`` with that reason, so ``make coverage`` reports
-  them as XFAIL, or XPASS once a complete run reaches them. Each unit's own
-  bench reached more than 90% in earlier runs. ``vtr_ram_1r1w.v``'s two row
-  guards, which the bound checker keeps from being false, are excluded with
-  their reason in ``dv/coverage_exclusions.tsv``.
+- Coverage (``make coverage``, a CI step) was last measured over every unit
+  row and every run of the two-instance bench in Verilator. Every unit and
+  the whole RTL met 90% of lines and branches (the whole RTL 99.8% and
+  99.0%, the lowest unit the completion unit at 99.6% and 97.4%). Two
+  cover statements of the ACK engine's checker had no hit: a joined event
+  whose stage B record has another generation, and a receive and a send
+  write ending in one cycle. They are listed in ``dv/coverage_known.tsv``
+  and reported as XFAIL until a test reaches them. ``vtr_ram_1r1w.v``'s two row guards,
+  which the bound checker keeps from being false, are excluded with their
+  reason in ``dv/coverage_exclusions.tsv``.
 - The seed sweep (``make regress``, 3,247 seeds of 66 unit rows before it
   was stopped) failed ``ctx_store_random_few`` seed 24, ``csr_commands``
   seed 32 and ``gap_tracker_ranges2`` seeds 22, 32 and 37. Each was a fault
   of its bench's model or stimulus, and each is fixed with its seed as a row
   (see :doc:`verification`). No top-level row had been reached.
-- CI at half an hour: not met. On the merged design ``.ci/run`` on the
-  shared machine (other work loaded it for its first 48 minutes) took 687 s
-  for lint, 2,480 s for formal and 3,349 s for mutants beside the test step,
-  whose two Verilator builds of the two-instance bench took 2,380 s and
-  1,387 s. Its test step reached the limit of that time (4,800 s) with
-  ``top_pacing`` still running in Verilator, where it needs most of an hour
-  with coverage and every checker on. The limits are now 6,300 s for the
-  test step, 600 s for the coverage merge after it (8 s in that run) and
-  6,900 s for ``make ci``, inside the 120 minutes that CI allows, and the
-  run is expected to take about 100 minutes.
+- CI at half an hour: not met. The last ``.ci/run`` on main took 4,832 s on
+  the shared machine. Its two-instance builds took 2,380 s and 1,387 s
+  there, but the default corner's build needs about 700 s of CPU, so on a
+  machine of its own it takes three to four minutes. The run is bound by
+  ``top_pacing`` in Verilator after it, which needed 33 minutes of CPU, and
+  by its total work, which the parts measured since put at 19,100 to 26,500
+  CPU seconds, 40 to 55 minutes on 8 cores (see
+  :doc:`verification`). The limits stay at 6,300 s for the test step and
+  6,900 s for ``make ci``.
 
 Units
 -----
@@ -423,14 +420,10 @@ Verification
   cycle after reset but gives no latency, so the tests check that an access
   presented in that cycle completes with the right response and data, not
   the cycle in which it is accepted.
-
-- A Verilator build of the top-level bench with every test module took
-  about 20 to 27 minutes on the shared machine before the split (1,311 s
-  for the default corner, 1,267 s for the small one and 1,646 s with every
-  unit's checker bound in, in a CI run at a load average of 20 to 40),
-  almost all of it in the C++ compiler. The split build with coverage and
-  every checker at ``-O1`` has not finished on the machine yet: at a load
-  average of 110 to 130 it had compiled 76 of its 141 files after 3,000 s.
+- The Verilator build of the top-level bench's default corner, with
+  coverage and every checker, needs about 700 s of CPU. It took 1,113 s of
+  wall time alone on the shared machine and 2,380 s in the last CI run,
+  the rest being the load around it.
   The build depends on three measures against the size of the inlined environment:
   ``no_inline_task`` on each environment task, ``-Wno-IMPURE``, and the C++
   compiler's ``-fno-access-control``, because Verilator emits the forked
@@ -438,19 +431,19 @@ Verification
   ``-fno-inline-funcs`` in their place, most top-level tests stopped in
   Verilator on the AXI4 memory model's protocol check (an ARID reused while
   its read was in flight). That was not traced, and the option is not used.
-- The pacing rows have an hour of wall time, because their Verilator runs
-  take 10 minutes or more on a loaded machine.
+- The pacing rows have a time-out of an hour of CPU, because their
+  Verilator runs take 20 minutes or more of it.
 - Lateness at the MAC port is measured (``PORT_LATE_*``) but has no bound
   in the specification. The release is not seen at the top's ports, so the
   pacing tests watch the pacer's release and the builder's report inside
-  instance A by hierarchical reference. These tests have been run in the
-  team simulator only since, and the Verilator build of the top-level bench
-  has not been run with them.
+  instance A by hierarchical reference. On the old wheel ``top_pacing_64``
+  passed in Verilator in 1,182 s of CPU and ``top_pacing`` failed in
+  Verilator after 1,968 s of CPU.
 - ``top_pacing`` passes in the team simulator with every checker bound on
   the wheel that walks one entry a cycle (release lateness at most 9
-  cycles, the test's own figure for one release a cycle), and it has left
-  ``dv/known_failing.tsv``. Its Verilator run has not been made on this
-  wheel. ``top_pacing_64`` (every release within 2 cycles),
+  cycles, the test's own figure for one release a cycle), and it stays in
+  ``dv/known_failing.tsv`` for Verilator alone until its Verilator run on
+  this wheel is made. ``top_pacing_64`` (every release within 2 cycles),
   ``top_rate_change``, ``top_ecn_cc``, ``top_smoke`` and ``top_traffic``
   pass on this wheel in the team simulator with every checker bound, and
   none of the top-level rows has been run on it in Verilator.

@@ -485,7 +485,7 @@ Builds and runs
 
 ``make test`` runs ``scripts/run_tests.py`` over every ``dv/**/tests.tsv``,
 in Verilator and in the team simulator at once. A manifest row names the
-test, its top and file list, seeds, wall-clock time-out, DPI-C sources,
+test, its top and file list, seeds, time-out, DPI-C sources,
 plusargs, the module that starts from random two-state values, and the top
 parameters. Rows that agree on top, file list, C sources and parameters
 share one build:
@@ -495,6 +495,13 @@ share one build:
   lines and branches of the RTL, and every run writes its own
   ``seed<N>.dat`` under ``build/test/verilator``, which ``make coverage``
   merges. The bench files carry no coverage points (``dv/coverage.vlt``).
+- A Verilator build folder is kept from one call to the next, so Verilator
+  and make redo only what changed, and a call that changes only the seed or
+  the test builds nothing. Verilator's command line holds ``-j``, so a call
+  with another ``JOBS`` verilates again. Where ccache is installed, every
+  compile goes through it (``OBJCACHE``), with its cache in
+  ``build/ccache``, so benches and mutant copies share the objects that
+  did not change, such as Verilator's own library.
 - The team simulator's hook (``tools/sim_run.sh``) compiles each shared
   build once on its own (``--compile-only``) to check it, then compiles
   again in every run. Its batch mode compiles once for many runs, but not
@@ -524,145 +531,206 @@ in the runner): ``-Wno-IMPURE``, because those tasks reach into the
 instances, and ``-fno-access-control`` for the C++ compiler, because
 Verilator emits the forked branches of such a task as private members.
 Most of the C++ is the design, shared by both instances. The runner splits
-it into small files (``--output-split``, ``--output-split-cfuncs``) and
-groups them into three units for each build job (``--output-groups``), so
-that the compile spreads over every job. Before, a build with two jobs was
-two compiler processes of about 20 MB of C++ each.
+it into about 150 small files (``--output-split``, ``--output-split-cfuncs``),
+and make compiles each on its own with ``JOBS`` jobs. Grouping is turned off
+(``--output-groups 0``). Left to itself, Verilator joined the files into one
+unit a build job (3 units at ``-j 3``), and asked for 9 groups at ``-j 3``
+it made 9. Only at ``-j 8`` with 24 groups did it leave them as they were.
+With grouping off, verilation gave 147 files at ``-j 3``. The C++ is
+compiled at ``-O1`` and the code that runs once at ``-O0``.
 
-Before the split and without coverage, we measured the Verilator builds of
-the bench with the runner in Verilator alone, one call for each parameter corner at ``JOBS=2``
-and 3 (so two builds at once, ``-j 2`` each), while other work kept the
-load average of the 8-core machine between 20 and 45. The first and last
-rows were built by hand with the same options. CPU time is that of the two
-largest compiler processes, sampled every 10 s:
+The build of the default corner, with coverage and every checker, took
+1,113 s of wall time and about 700 s of CPU on the shared 8-core machine at
+a load average of about 40, verilation included (``make test
+T='^top_smoke$' SIM=verilator JOBS=8``, timed with ``/usr/bin/time``, whose
+CPU figure also holds the two ``top_smoke`` runs of about 20 s each).
+Its largest process held 0.65 GB. The CPU time is what counts on a CI
+machine of its own: about a minute of verilation on one core, then about
+650 CPU seconds over 8 compile jobs, so between three and four minutes in
+all. The 2,380 s and 1,387 s of the last CI run, and the 1,154 to 1,513 s
+that builds without coverage took before the split, came from the load
+around them.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 12 12 14 14 14
-
-   * - Build
-     - C++
-     - Verilate, wall
-     - Compiler CPU
-     - Peak RSS of a process
-     - Wall
-   * - short set, inlined (before)
-     - 40.4 MB
-     - 39 s
-     - over 480 s
-     - 1.26 GB
-     - stopped after 1,500 s
-   * - every test, ``no_inline_task``
-     - 43.3 MB
-     - 75 s
-     - 740 s
-     - 1.35 GB
-     - 1,513 s
-   * - every test, 64 connections
-     - 41.8 MB
-     - 69 s
-     - 590 s
-     - 1.32 GB
-     - 1,269 s
-   * - every test, ``-fno-inline-funcs``
-     - 22.8 MB
-     - not kept
-     - 395 s
-     - 1.27 GB
-     - 1,154 s
-
-Verilator groups the C++ files into as many units as it has build jobs, so
-with ``-j 2`` each build is two compiler processes of about 20 MB of C++
-each, and their wall time depends on the load far more than on the
-options. On an idle machine the default build should take about seven
-minutes with ``-j 2``, the CPU time of its larger unit, but we have not
-timed one there. Of the other options we looked at, ``-O0`` compiled one
-1.6 MB design file in 7.3 s of CPU against 18.4 s at ``-O1``, at a cost in
-run time that we have not measured.
-
-The split build with coverage and every checker, at ``-O1``, has not yet
-finished on the shared machine, so we have no figure that compares it with
-the builds above. A first build by hand (``-j 6``, 24 groups) took about 12
-minutes to verilate at a load average of 15 to 60 and was stopped during its
-compile. In the CI run below, at a load average of 110 to 130, the default
-corner's build (``-j 8``, 24 groups) reached 76 of its 141 C++ files and was
-stopped by the runner's build limit of 3,000 s. We compile at ``-O1``
-because the coverage build of the whole bench at ``-O1`` took 1,137 s at a
-load average of about 23, against 1,311 s at ``-Os`` in a CI run at a
-similar load. Its effect on run time has not been measured.
-
-Jobs wait in one queue, largest first by their time-outs, so the two
-two-instance builds start first and their runs follow as soon as each build
-is done. ``JOBS`` sets how many jobs run at once. The two-instance builds
-run one at a time, each with ``JOBS`` compile jobs, because each holds
-several gigabytes, and a small bench gets half of ``JOBS``.
+Jobs wait in one queue, largest first by their time-outs, so the two-instance
+builds start first and their runs follow as soon as each build is done.
+``JOBS`` sets how many jobs run at once. The two-instance builds run one at
+a time, each with ``JOBS`` compile jobs, and a small bench gets half of
+``JOBS``. The builds and runs of the rows with the longest time-out
+(``top_pacing`` and ``top_pacing_64`` in a full call) keep the runner's own
+priority, and every other job starts at niceness 10. The longest path then
+gets a core whenever it wants one, and the other jobs fill the cores around
+it. Every result line and build note gives the job's CPU time beside its
+wall time.
 
 A run passes only with exit status 0, exactly one ``TEST PASSED`` and no
 failure message. Every top-level test has a cycle watchdog (``+max_cycles``,
-3,000,000 cycles unless its row sets more) that fails it, and a wall-clock
-time-out in its row, set so that the watchdog fires first in both
-simulators. The runner kills and fails a run that passes its time-out.
-``dv/known_failing.tsv`` lists the tests that fail on the design as it
-stands, per simulator where they differ, each with what it saw. They run and
-are reported as XFAIL, and a listed test that passes is reported as XPASS.
+3,000,000 cycles unless its row sets more) that fails it, and a time-out in
+its row, set so that the watchdog fires first in both simulators. The
+time-out counts the CPU seconds of the simulator, which the kernel enforces
+(``prlimit --cpu``), and the team simulator's runs get 120 s more for their
+compile. The wall clock stops a run at three times its time-out. Either
+fails the run. Counting CPU seconds keeps load and a lower priority from
+failing a run that passes alone, which is how earlier CI runs on the shared
+machine lost rows and mutants. ``dv/known_failing.tsv`` lists the tests that
+fail on the design as it stands, per simulator where they differ, each with
+what it saw. They run and are reported as XFAIL, and a listed test that
+passes is reported as XPASS.
 
 Continuous integration
 ----------------------
 
-``.ci/run`` installs its packages and calls ``make ci``, which runs six
-steps: lint, test, elab, coverage, formal and mutants. Every step runs
-whatever another gave, under a time-out of its own, and prints a PASS,
-FAIL or XFAIL line for each check and then one ``STEP`` line with its exit
-status and time. ``.ci/run`` counts the lines, fails a step that never
-printed its ``STEP`` line or that failed without naming a check, and closes
-with ``N passed, N failed``. It allows 110 minutes in all.
+``.ci/run`` installs its packages (zlib, ccache and scapy) and calls ``make
+ci``, which runs six steps: lint, test, elab, coverage, formal and mutants.
+Every step runs whatever another gave, under a time-out of its own, and
+prints a PASS, FAIL or XFAIL line for each check and then one ``STEP`` line
+with its exit status and wall time. ``.ci/run`` counts the lines, fails a
+step that never printed its ``STEP`` line or that failed without naming a
+check, prints how long ``make ci`` ran, and closes with ``N passed, N
+failed``. A check that times out, crashes or reads a line it cannot parse
+prints a FAIL line of its own, and a step stopped by its limit fails by its
+``STEP`` line. ``make ci`` itself has 6,900 s, inside the 120 minutes that
+CI allows.
 
-The test step starts first, with every job, because the Verilator builds of
-the two-instance bench are the longest path. Lint, elab, formal and
-mutants start beside it with three jobs each (``CI_SIDE_JOBS``). Coverage
-starts when the test step ends, and only merges and reports what the test
-runs wrote. Each step prints its lines together when it ends.
+The test step starts first, with every job, because the Verilator build of
+the two-instance bench and ``top_pacing`` after it are the longest path.
+Lint, elab, formal and mutants start beside it with three jobs each
+(``CI_SIDE_JOBS``) at niceness 5 (``CI_SIDE_NICENESS``), between the test
+runner's longest path (0) and its other jobs (10). Coverage starts when the
+test step ends, and only merges and reports what the test runs wrote. Each
+step prints its lines together when it ends.
 
 ========= ========================================= ==========
 Step      Checks                                    Time-out
 ========= ========================================= ==========
-lint      Verilator ``-Wall`` and slang, 3 builds   2,400 s
-test      every row in both simulators              4,800 s
+lint      Verilator ``-Wall`` and slang, 3 builds,  2,400 s
+          ``JOBS`` checks at once
+test      every row in both simulators              6,300 s
 elab      the elaboration rules of synthesis        600 s
-coverage  every unit and the whole RTL at 90%,      900 s
+coverage  every unit and the whole RTL at 90%,      600 s
           every cover statement reached
-formal    every default task of every proof         3,900 s
-mutants   every enabled row of the mutant table     3,600 s
+formal    every default task of every proof, in     5,400 s
+          parallel
+mutants   every enabled row of the mutant table,    5,400 s
+          longest test first
 ========= ========================================= ==========
 
-We ran ``.ci/run`` once on a fresh clone of these changes, with an empty
-``HOME``, while the whole team kept the shared 8-core machine at a load
-average of 100 to 130. It closed with ``10 passed, 71 failed``, and the
-failures came from the load and from two faults of the flow, which are
-fixed since:
+CI time
+~~~~~~~
 
-- elab passed in 93 s.
-- Lint, then run at a lower priority, had not finished its first check
-  after 900 s and failed on its time-out.
-- Mutants, also at a lower priority, reached the step's limit of 1,800 s
-  after six rows. ``m001`` and ``m002`` failed on the pacer bench's
-  wall-clock limit, and ``m003`` to ``m006`` were caught.
-- Formal failed both proofs on their limit of 2,400 s, with the timer
-  wheel at depth 59 of 64.
-- In the test step the Verilator build of the default corner reached 76 of
-  its 141 C++ files and was stopped by the build limit of 3,000 s, and so
-  was the ``tx_builder`` bench. The team simulator's runs passed where they
-  ended, apart from the read floods, which fail on the ACK request checker
-  (see :doc:`known_issues`), and ``top_pacing_64``, which ran past its
-  3,720 s limit. At the step's limit of 4,800 s the runner did not stop,
-  because its signal handler waited on a lock. It was stopped by hand, and
-  its handler now takes no lock.
-- Coverage found no data, because no Verilator run had finished, and
-  failed.
+The last ``.ci/run`` on main took 4,832 s on the shared machine, which
+other work loaded for its first 48 minutes. Its Verilator builds of the
+two-instance bench took 2,380 s and 1,387 s, ``top_pacing`` ran in
+Verilator for most of an hour after the first, and beside the test step
+lint took 687 s, formal 2,480 s and mutants 3,349 s. We then measured the
+parts below, each alone, on the same machine at a load average of 40 to 50
+from the rest of the team. Wall times on that machine mostly measure the
+load, so each part also gives its CPU time, read with ``/usr/bin/time`` or
+from the runner's own lines.
 
-The side steps now run at normal priority with the longer limits of the
-table above. A run that meets the half hour the requirements aim at has
-not been seen on this machine.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 22 26
+
+   * - Part
+     - Before
+     - After
+     - Measured by
+   * - Lint, 6 checks
+     - 687 s, one at a time (last CI run)
+     - 140 s wall with 3 at once, 45 s CPU in all
+     - ``make lint JOBS=3``
+   * - Default corner of the two-instance bench, coverage and every
+       checker
+     - 2,380 s (last CI run)
+     - 1,113 s wall and about 700 s CPU alone, with the same options
+     - ``make test T='^top_smoke$' SIM=verilator JOBS=8``
+   * - Small corner of the two-instance bench, coverage and every checker
+     - 1,387 s (last CI run)
+     - 1,003 s wall and 616 s CPU, at ``-j 3`` in 3 groups, before grouping
+       was turned off
+     - ``make test T='...' SIM=verilator JOBS=3`` on the small-corner rows
+   * - ``cc`` bench, called again with nothing changed
+     - a full build (64 s wall, 30 s CPU), because the runner cleared its
+       folder
+     - no build (0 s)
+     - ``make test T='^(lib_fifo|cc_floor)$'`` twice
+   * - ``cc`` bench into an empty folder
+     - 64 s wall, 30 s CPU
+     - 2 s with the cache warm
+     - the same, after removing ``build/test``
+   * - Seven mutants (``m005``, ``m006``, ``m015``, ``m016``, ``m025``,
+       ``m026``, ``m028``) over three benches, 3 at once
+     - 727 s wall, 822 s CPU, at ``-Os`` without ccache
+     - 184 s wall, 240 s CPU, at ``-O0`` with ccache starting empty, the
+       same seven caught (ccache alone: 653 s wall, 794 s CPU)
+     - ``scripts/run_mutants.py --only ... --jobs 3``
+   * - The mutant step, 32 rows
+     - 3,349 s (last CI run, beside the test step)
+     - 510 s wall and 1,082 s CPU alone, 31 caught and ``m033`` survived
+       as waived
+     - ``make mutants JOBS=3``
+
+A mutant's run is short and its build is most of its cost. The ``csr``
+bench took 203 s of CPU to build at ``-Os`` and 55 s at ``-O0``, and its
+run 0.1 s against 0.3 s, so ``make mutants`` compiles unoptimized. The
+cache saves little inside one CI run, which starts with it empty, because a
+mutant changes the bench's largest C++ file. Its gain is in the calls after
+the first. The CPU time of the rest of the work, which these changes do not
+alter, was:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 26 24
+
+   * - Work
+     - CPU
+     - Measured by
+   * - Every unit row in Verilator with coverage, 38 builds and 242 runs
+     - 2,931 s (2,681 s wall at ``JOBS=2``)
+     - ``make test T='^(?!top_)' SIM=verilator JOBS=2``
+   * - The 47 default-corner top-level runs in Verilator other than the two
+       pacing rows
+     - 1,893 s in all, 4 to 321 s a run
+     - the runner's run function, on the build above
+   * - ``top_traffic``, two seeds, in the team simulator
+     - 56 and 59 s, against 19 and 18 s in Verilator
+     - ``make test T='^top_traffic$' SIM=sim``
+   * - 71 unit runs of the ``cc``, ``csr``, ``pacer``, ``completion`` and
+       ``tx_builder`` rows in the team simulator
+     - 150 s in all, 0.1 to 14 s a run
+     - ``make test T='^(cc|csr|pacer|completion|tx_builder)_' SIM=sim``
+   * - ``top_pacing`` and ``top_pacing_64`` in Verilator
+     - ``top_pacing_64`` passed in 1,182 s (2,584 s wall), and
+       ``top_pacing`` failed as listed in 1,968 s (5,155 s wall)
+     - the runner's run command, by hand
+
+On a CI machine of its own, the longest path is the default corner's build
+(three to four minutes, see above) and then ``top_pacing`` in Verilator,
+which needed 33 minutes of CPU, so a run takes at least 37 minutes. The work beside it adds up, from the figures above, to about:
+
+- 9,900 CPU seconds in Verilator: the unit rows (2,900 s), the two builds
+  of the two-instance bench (1,300 s), the 47 other default-corner runs
+  (1,900 s), the 7 small-corner runs (600 s), and the two pacing rows
+  (3,150 s). The build and runs of
+  ``top_init`` were not measured.
+- 8,000 CPU seconds in the team simulator, taking its top-level runs at
+  three times their Verilator time, as for ``top_traffic``, and its 244
+  other runs at the sample's mean of 2.1 s. Its pacing rows were not
+  measured.
+- 1,100 CPU seconds of mutants (``make mutants`` took 1,082 s).
+- Formal, not measured alone here apart from the host port's task (32 s).
+  The 2,480 s that it took with three jobs in the last CI run bounds it at
+  about 7,400 CPU seconds.
+- Lint (45 s) and elab (93 s in an earlier CI run).
+
+That is 19,100 to 26,500 CPU seconds, or 40 to 55 minutes on 8 cores if
+the CPU times measured here hold on an idle machine. They were taken at a
+load average of 40 to 50, which inflates them somewhat, so we expect a run
+to take 40 to 55 minutes, with ``top_pacing`` close to the longest path. The half hour that the
+requirements aim at needs a shorter ``top_pacing`` in Verilator and less
+work in all, not only a better schedule. The largest blocks are the team
+simulator's top-level runs, the pacing rows and formal. This estimate has
+not been checked by a run of ``.ci/run`` on an idle machine.
 
 Measured targets
 ----------------
@@ -748,13 +816,34 @@ plan above are checked by the tests themselves (a counter or a model
 event that the test requires) and are not cover statements, so this report
 does not list them.
 
-No coverage figure has been taken with this flow on the current RTL. In
-the CI run below no Verilator run finished, so the step failed for want of
-data. A call on the ``cc`` and RAM benches alone (``make test
-T='^(cc_|lib_ram)'``, then ``make coverage``) gave ``vtr_cc`` 100% of lines
-and 96.4% of branches and the library 100% of both, with the four branch
-points of the two excluded guards left out. Earlier figures, taken before
-the top-level and unit data could be merged, are in :doc:`known_issues`.
+We merged every unit row and every run of the two-instance bench in
+Verilator, 298 runs (``make test T='^(?!top_)' SIM=verilator``, the
+top-level runs on each corner's build, then ``make coverage``). Only
+``top_init`` was left out. Every unit passed:
+
+=========== ====== ========
+Unit        Lines  Branches
+=========== ====== ========
+ack_engine  100.0% 99.3%
+cc          100.0% 98.2%
+completion  99.6%  97.4%
+csr         99.6%  99.3%
+ctx_store   100.0% 100.0%
+gap_tracker 100.0% 100.0%
+host_port   100.0% 100.0%
+lib         100.0% 100.0%
+pacer       99.6%  99.5%
+placement   99.7%  98.4%
+rto_timer   100.0% 100.0%
+rx_parser   100.0% 98.4%
+tx_builder  99.3%  98.8%
+vtr_top     100.0% 100.0%
+wq_fetch    99.8%  98.5%
+all RTL     99.8%  99.0%
+=========== ====== ========
+
+Of the 39 cover statements, 37 were reached. The two that were not are in
+``dv/coverage_known.tsv`` (see :doc:`known_issues`).
 
 Seed sweeps
 -----------
@@ -925,8 +1014,13 @@ runs. ``scripts/draw_mutants.py`` draws lines with ``shuf`` from a unit's
 RTL and picks each fault from its fixed list of operators. Draws only add
 rows. ``make mutants`` applies each enabled row to a copy of ``rtl/`` and
 ``dv/`` under ``build/mutants`` and runs its test in Verilator, and a row
-passes when the test fails. A row whose old text is no longer on its line
-fails by name, and the line says whether the text is now on another line
+passes when the test fails. Rows run ``JOBS`` at a time, those whose test
+may run longest first. Each builds only the bench of its own test, without
+coverage and unoptimized, and runs the test's seeds in turn until one
+fails. A run stopped at its CPU time-out counts as a catch, and a run
+stopped by the wall clock before that is an error, because it was starved
+rather than caught. A row whose old text is no longer on its line fails by
+name, and the line says whether the text is now on another line
 of the file or gone.
 
 When a change moves or rewrites a drawn line, we handle its row as
