@@ -319,9 +319,6 @@ Units
 - The due selection compares waits saturated at 255 cycles. Heads that
   have all waited longer, which happens only while the builder holds
   releases off, are taken by queue number, not by age.
-- ``vtr_pacer.v`` has about 714 lines of logic, past the rule of about
-  600, and has not been split. The wheel (``vtr_pacer_wheel.v``) has about
-  560.
 - The fine wheel's two chains per slot, next-slot register and two-slot
   lead change the pacer's design, and they have not had a design review of
   their own. Their hazards are listed in :doc:`arch/pacer`.

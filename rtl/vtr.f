@@ -61,6 +61,7 @@ rtl/cc/vtr_cc.v
 rtl/pacer/vtr_pacer_seed.v
 rtl/pacer/vtr_pacer_recip.v
 rtl/pacer/vtr_pacer_wheel.v
+rtl/pacer/vtr_pacer_departure.v
 rtl/pacer/vtr_pacer.v
 rtl/tx_builder/vtr_tx_header.v
 rtl/tx_builder/vtr_tx_sum.v

@@ -150,6 +150,11 @@ reciprocal path. A wake-up and a release need only the schedule record.
    * - 7
      - schedule record write, insert into the wheel queue, lateness output
 
+Stages 2 to 6, apart from the effective average, are placed in the departure
+unit (``vtr_pacer_departure``). It has no handshake and no reset of its own,
+and stage 7 in ``vtr_pacer`` registers its decision together with the
+connection carried in the pipeline occupancy.
+
 Rate changes also enter the reciprocal path from stage 2. The two reciprocal
 units take 15 cycles, and the rate record is written when they finish. The
 schedule write of stage 7 has already restarted the burst by then, using the
@@ -282,6 +287,26 @@ The release queues (8 x 8 entries) and the insert queue (32 entries) are
 flops. After reset the pacer writes every rate and schedule record and every
 head (4,096 cycles) and asserts ``init_done``. The link RAM is read only
 through valid heads and is not cleared.
+
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``vtr_pacer``
+     - time base, issue and hazard check, rate and schedule records, stage 1,
+       record writes, insert queue, release register
+   * - ``vtr_pacer_departure``
+     - departure product, scale and sum, lateness and lead tests, next state
+   * - ``vtr_pacer_recip``
+     - reciprocal of a rate in cycles per byte
+   * - ``vtr_pacer_seed``
+     - reciprocal seed table (generated)
+   * - ``vtr_pacer_wheel``
+     - fine and coarse wheels, cascade, release queues and due selection
 
 Ports
 -----

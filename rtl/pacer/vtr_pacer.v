@@ -58,10 +58,6 @@ module vtr_pacer #(
   localparam BYTES_W = 19;
   localparam MANT_W = 33;
   localparam [BURST_W-1:0] BURST_MAX = {BURST_W{1'b1}};
-  localparam [CYCLE_W-1:0] TOLERANCE = `VTR_RELEASE_TOL_CYCLES;
-  localparam [CYCLE_W-1:0] FUTURE_LIMIT = 40'h00_1000_0000;  // 2^28 cycles
-  localparam [TIME_W-1:0] STALE_LIMIT = 64'hFFC0_0000_0000_0000;  // -2^30 cycles
-  localparam [CYCLE_W-1:0] WAKE_LEAD = 40'd16;  // cycles from a wake-up to a passed departure
   localparam [MANT_W-1:0] MIN_MANTISSA = 33'h0_8555_1839;  // ceil(2^63 / (62915 << 16))
   localparam RECIP_LATENCY = 15;
   localparam SIDE_DEPTH = RECIP_LATENCY + 1;
@@ -73,10 +69,7 @@ module vtr_pacer #(
   // Schedule record: burst start, bytes in the burst, state, pending bit
   localparam SCH_W = TIME_W + BURST_W + 2 + 1;
 
-  localparam [1:0] STATE_IDLE = 2'd0;
-  localparam [1:0] STATE_SCHEDULED = 2'd1;
   localparam [1:0] STATE_SERVICE = 2'd2;
-  localparam [1:0] STATE_CLEARED = 2'd3;  // in service, cleared since the release
 
   localparam [2:0] OP_NOTIFY = 3'd0;
   localparam [2:0] OP_REPORT = 3'd1;
@@ -488,216 +481,49 @@ module vtr_pacer #(
     end
   end
 
-  // STAGE 3: PARTIAL PRODUCTS
-  // Departure offset = bytes * mantissa * 2 >> shift, in 2^-24 cycles.
-  reg [2:0] op3_reg;
-  reg more3_reg;
-  reg [CYCLE_W-1:0] cycle3_reg;
-  reg [BURST_W-1:0] total3_reg;
-  reg close3_reg;
-  reg [3:0] shift3_reg;
-  reg [TIME_W-1:0] start3_reg;
-  reg [1:0] state3_reg;
-  reg pending3_reg;
-  reg [35:0] low3_reg;
-  reg [34:0] high3_reg;
-
-  always @(posedge clk) begin
-    op3_reg      <= op2_reg;
-    more3_reg    <= more2_reg;
-    cycle3_reg   <= cycle2_reg;
-    total3_reg   <= total2_reg[BURST_W-1:0];
-    close3_reg   <= close2_reg;
-    shift3_reg   <= shift2_reg;
-    start3_reg   <= start2_reg;
-    state3_reg   <= state2_reg;
-    pending3_reg <= pending2_reg;
-    low3_reg     <= total2_reg * mant2_reg[16:0];
-    high3_reg    <= total2_reg * mant2_reg[32:17];
-  end
-
-  // STAGE 4: PRODUCT
-  reg [2:0] op4_reg;
-  reg more4_reg;
-  reg [CYCLE_W-1:0] cycle4_reg;
-  reg [BURST_W-1:0] total4_reg;
-  reg close4_reg;
-  reg [3:0] shift4_reg;
-  reg [TIME_W-1:0] start4_reg;
-  reg [1:0] state4_reg;
-  reg pending4_reg;
-  reg [52:0] doubled4_reg;
-
-  always @(posedge clk) begin
-    op4_reg      <= op3_reg;
-    more4_reg    <= more3_reg;
-    cycle4_reg   <= cycle3_reg;
-    total4_reg   <= total3_reg;
-    close4_reg   <= close3_reg;
-    shift4_reg   <= shift3_reg;
-    start4_reg   <= start3_reg;
-    state4_reg   <= state3_reg;
-    pending4_reg <= pending3_reg;
-    doubled4_reg <= {{high3_reg, 17'd0} + {16'd0, low3_reg}, 1'b0};
-  end
-
-  // STAGE 5: SCALE
-  // The bits shifted out are folded into a carry, so the offset is rounded
-  // up and a departure is never computed early.
-  reg [2:0] op5_reg;
-  reg more5_reg;
-  reg [CYCLE_W-1:0] cycle5_reg;
-  reg [BURST_W-1:0] total5_reg;
-  reg close5_reg;
-  reg [TIME_W-1:0] start5_reg;
-  reg [1:0] state5_reg;
-  reg pending5_reg;
-  reg [52:0] offset5_reg;
-  reg carry5_reg;
-  wire [52:0] dropped_mask;
-
-  assign dropped_mask = ~({53{1'b1}} << shift4_reg);
-
-  always @(posedge clk) begin
-    op5_reg      <= op4_reg;
-    more5_reg    <= more4_reg;
-    cycle5_reg   <= cycle4_reg;
-    total5_reg   <= total4_reg;
-    close5_reg   <= close4_reg;
-    start5_reg   <= start4_reg;
-    state5_reg   <= state4_reg;
-    pending5_reg <= pending4_reg;
-    offset5_reg  <= doubled4_reg >> shift4_reg;
-    carry5_reg   <= |(doubled4_reg & dropped_mask);
-  end
-
-  // STAGE 6: DEPARTURE
-  reg [2:0] op6_reg;
-  reg more6_reg;
-  reg [CYCLE_W-1:0] cycle6_reg;
-  reg [BURST_W-1:0] total6_reg;
-  reg close6_reg;
-  reg [TIME_W-1:0] start6_reg;
-  reg [1:0] state6_reg;
-  reg pending6_reg;
-  reg [TIME_W-1:0] departure6_reg;
-
-  always @(posedge clk) begin
-    op6_reg        <= op5_reg;
-    more6_reg      <= more5_reg;
-    cycle6_reg     <= cycle5_reg;
-    total6_reg     <= total5_reg;
-    close6_reg     <= close5_reg;
-    start6_reg     <= start5_reg;
-    state6_reg     <= state5_reg;
-    pending6_reg   <= pending5_reg;
-    departure6_reg <= start5_reg + {11'd0, offset5_reg} + {63'd0, carry5_reg};
-  end
-
-  // STAGE 7: DECISION
+  // STAGES 3 TO 7: DEPARTURE AND DECISION
+  wire [2:0] op6;
+  wire [TIME_W-1:0] start_next;
+  wire [TIME_W-1:0] start_add;
+  wire [BURST_W-1:0] bytes_next;
+  wire [1:0] state_next;
+  wire pending_next;
+  wire insert_next;
+  wire [CYCLE_W-1:0] insert_due_next;
   wire [CYCLE_W-1:0] departure_cycle;
-  wire [TIME_W-1:0] excess;
-  wire [CYCLE_W-1:0] lead;
   wire [CYCLE_W-1:0] late_cycles;
-  wire in_future;
-  wire late_shift;
-  wire [TIME_W-1:0] wake_excess;
-  wire wake_shift;
-  reg [TIME_W-1:0] start_next;
-  reg [TIME_W-1:0] start_add;
-  reg [BURST_W-1:0] bytes_next;
-  reg [1:0] state_next;
-  reg pending_next;
-  reg insert_next;
-  reg [CYCLE_W-1:0] insert_due_next;
 
-  assign departure_cycle = departure6_reg[TIME_W-1:TIME_FRAC_W] +
-      {39'd0, |departure6_reg[TIME_FRAC_W-1:0]};
-  assign excess = {cycle6_reg - TOLERANCE, {TIME_FRAC_W{1'b0}}} - departure6_reg;
-  assign late_shift = (!excess[TIME_W-1] && (excess != 0)) || (excess < STALE_LIMIT && excess[TIME_W-1]);
-  assign wake_excess = {cycle6_reg + WAKE_LEAD, {TIME_FRAC_W{1'b0}}} - departure6_reg;
-  assign wake_shift = (!wake_excess[TIME_W-1] && (wake_excess != 0)) ||
-      (wake_excess < STALE_LIMIT && wake_excess[TIME_W-1]);
-  assign lead = departure_cycle - now_reg;
-  assign in_future = !lead[CYCLE_W-1] && (lead != 0) && (lead < FUTURE_LIMIT);
-  assign late_cycles = cycle6_reg - departure_cycle;
-
-  // A connection that went idle long ago has a stale departure. Any lead
-  // beyond the longest gap the rates allow is taken as past, so the stale
-  // time is replaced by now.
-  always @* begin
-    start_next      = start6_reg;
-    start_add       = {TIME_W{1'b0}};
-    bytes_next      = total6_reg;
-    state_next      = state6_reg;
-    pending_next    = pending6_reg;
-    insert_next     = 1'b0;
-    insert_due_next = in_future ? departure_cycle : now_reg;
-    case (op6_reg)
-      OP_NOTIFY: begin
-        state_next = STATE_SERVICE;
-        if (late_shift) begin
-          start_add = excess;
-        end
-      end
-      // A connection woken after its departure, or too close to it, has its
-      // schedule moved to 16 cycles after the wake-up, so the release that
-      // follows is on time against the moved departure.
-      OP_WAKE: begin
-        if (state6_reg == STATE_IDLE) begin
-          state_next  = STATE_SCHEDULED;
-          insert_next = 1'b1;
-          if (wake_shift) begin
-            start_add       = wake_excess;
-            insert_due_next = cycle6_reg + WAKE_LEAD;
-          end
-        end else if (state6_reg == STATE_SERVICE || state6_reg == STATE_CLEARED) begin
-          pending_next = 1'b1;
-        end
-      end
-      OP_REPORT: begin
-        if (state6_reg == STATE_SERVICE) begin
-          if (close6_reg) begin
-            start_next = departure6_reg;
-            bytes_next = {BURST_W{1'b0}};
-          end
-          pending_next = 1'b0;
-          if (more6_reg || pending6_reg) begin
-            state_next  = STATE_SCHEDULED;
-            insert_next = 1'b1;
-          end else begin
-            state_next = STATE_IDLE;
-          end
-        end else if (state6_reg == STATE_CLEARED) begin
-          // The release belonged to the connection before its clear, so its
-          // bytes are not paced and the connection is due at once. Pacing
-          // them at the cleared rate would hold the next incarnation for
-          // milliseconds.
-          pending_next    = 1'b0;
-          insert_due_next = now_reg;
-          if (more6_reg || pending6_reg) begin
-            state_next  = STATE_SCHEDULED;
-            insert_next = 1'b1;
-          end else begin
-            state_next = STATE_IDLE;
-          end
-        end
-      end
-      OP_RATE, OP_CAP: begin
-        start_next = departure6_reg;
-        bytes_next = {BURST_W{1'b0}};
-      end
-      OP_CLEAR: begin
-        start_next = {cycle6_reg, {TIME_FRAC_W{1'b0}}};
-        bytes_next = {BURST_W{1'b0}};
-        if (state6_reg == STATE_SERVICE) begin
-          state_next = STATE_CLEARED;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
+  vtr_pacer_departure #(
+      .CYCLE_W    (CYCLE_W),
+      .TIME_W     (TIME_W),
+      .TIME_FRAC_W(TIME_FRAC_W),
+      .BURST_W    (BURST_W),
+      .BYTES_W    (BYTES_W),
+      .MANT_W     (MANT_W)
+  ) u_departure (
+      .clk         (clk),
+      .now         (now_reg),
+      .s_op        (op2_reg),
+      .s_more      (more2_reg),
+      .s_cycle     (cycle2_reg),
+      .s_total     (total2_reg),
+      .s_close     (close2_reg),
+      .s_mantissa  (mant2_reg),
+      .s_shift     (shift2_reg),
+      .s_start     (start2_reg),
+      .s_state     (state2_reg),
+      .s_pending   (pending2_reg),
+      .m_op        (op6),
+      .m_start     (start_next),
+      .m_start_add (start_add),
+      .m_bytes     (bytes_next),
+      .m_state     (state_next),
+      .m_pending   (pending_next),
+      .m_insert    (insert_next),
+      .m_insert_due(insert_due_next),
+      .m_ideal     (departure_cycle),
+      .m_late      (late_cycles)
+  );
 
   // STAGE 8: WRITE
   reg [2:0] op7_reg;
@@ -721,7 +547,7 @@ module vtr_pacer #(
   wire [CONN_W-1:0] due_conn;
 
   always @(posedge clk) begin
-    op7_reg      <= op6_reg;
+    op7_reg      <= op6;
     start7_reg   <= start_next;
     add7_reg     <= start_add;
     bytes7_reg   <= bytes_next;
