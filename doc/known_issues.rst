@@ -173,11 +173,6 @@ Units
   and have not had a design review. No formal proof or Murphi model covers
   the look index forwarding. It is checked only by the unit and top-level
   tests, in which lookups of one connection meet in consecutive cycles.
-- ``vtr_plc_admit.v`` holds about 685 lines of logic after its ports (939
-  lines in all), past the rule of about 600, although the header checks and
-  descriptor lookups moved into ``vtr_plc_admit_front.v``. The S5 decision
-  with its output registers, or the write plan and the page hints, would
-  make a module of their own. That split is not made.
 - The admission hints changed the timing of the placement bench and brought
   out four faults, each now fixed with its seed as a row: the deregister
   block rose three cycles after the handshake (``placement_dereg``,

@@ -29,6 +29,7 @@ rtl/placement/vtr_plc_xlat.v
 rtl/placement/vtr_plc_xpipe.v
 rtl/placement/vtr_plc_hint.v
 rtl/placement/vtr_plc_admit_front.v
+rtl/placement/vtr_plc_decide.v
 rtl/placement/vtr_plc_admit.v
 rtl/placement/vtr_plc_txck.v
 rtl/placement/vtr_plc_write.v

@@ -17,8 +17,10 @@ The unit is split into these files:
   last page of several accesses at once and answers them in order;
 * ``vtr_plc_hint``: look-ahead walks from parser hints;
 * ``vtr_plc_admit_front``: header checks and receive descriptor lookups;
-* ``vtr_plc_admit``: the rest of admission, the next-page hints and the gap
-  decision;
+* ``vtr_plc_admit``: region, key and bounds checks, the translation queue,
+  the next-page hints and the write plan;
+* ``vtr_plc_decide``: the S5 decision with the responder slot request, the
+  pending entry and the NAK, duplicate, drop, job and fence outputs;
 * ``vtr_plc_txck``: the transmit check;
 * ``vtr_plc_write``: realigned host writes and ingress frees;
 * ``vtr_plc_fence``: the write fence.

@@ -23,7 +23,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_xlat.v" -match "*s_walk_r
 // The beat count is bits 12:6 of the span; the sign of the distance to the
 // expected PSN is its top bit.
 lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_admit.v" -match "*span*"
-lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_admit.v" -match "*expected_distance*"
+lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_decide.v" -match "*expected_distance*"
 
 // The transmit check needs the protection domain only, not the MTU.
 lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_txck.v" -match "*conn_data*"
