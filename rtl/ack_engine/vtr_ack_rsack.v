@@ -43,9 +43,15 @@ module vtr_ack_rsack #(
   reg     [ MAP_W-1:0] sacked1_reg;
   reg                  open1_reg;
   reg     [ MAP_W-1:0] broken;
-  reg                  carry;
+  reg     [ MAP_W-1:0] scan_gen;
+  reg     [ MAP_W-1:0] scan_pass;
+  reg     [ MAP_W-1:0] next_gen;
+  reg     [ MAP_W-1:0] next_pass;
+  reg     [ MAP_W-1:0] carry_out;
+  reg                  carry_in;
   wire    [ MAP_W-1:0] covered;
   integer              position;
+  integer              level;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -65,19 +71,42 @@ module vtr_ack_rsack #(
     end
   end
 
+  // The scan runs as a parallel prefix over the positions, because a chain
+  // of MAP_W steps does not fit the clock. Each position maps the carry from
+  // above to the carry below it as gen | (pass & carry): a position outside
+  // the window restarts the scan at open1_reg, a message start ends it, and
+  // any other position adds its own gap.
   always @* begin
-    broken = {MAP_W{1'b0}};
-    carry  = open1_reg;
-    for (position = MAP_W - 1; position >= 0; position = position - 1) begin
+    for (position = 0; position < MAP_W; position = position + 1) begin
       if (!live1_reg[position]) begin
-        carry = open1_reg;
+        scan_gen[position]  = open1_reg;
+        scan_pass[position] = 1'b0;
       end else begin
-        carry = carry || !sacked1_reg[position];
-        broken[position] = carry;
-        if (starts1_reg[position]) begin
-          carry = 1'b0;
-        end
+        scan_gen[position]  = !starts1_reg[position] && !sacked1_reg[position];
+        scan_pass[position] = !starts1_reg[position];
       end
+    end
+
+    for (level = 1; level < MAP_W; level = level * 2) begin
+      next_gen  = scan_gen;
+      next_pass = scan_pass;
+      for (position = 0; position + level < MAP_W; position = position + 1) begin
+        next_gen[position]  = scan_gen[position] || (scan_pass[position] && scan_gen[position+level]);
+        next_pass[position] = scan_pass[position] && scan_pass[position+level];
+      end
+      scan_gen  = next_gen;
+      scan_pass = next_pass;
+    end
+
+    carry_out = scan_gen | (scan_pass & {MAP_W{open1_reg}});
+
+    for (position = 0; position < MAP_W; position = position + 1) begin
+      if (position == MAP_W - 1) begin
+        carry_in = open1_reg;
+      end else begin
+        carry_in = carry_out[position+1];
+      end
+      broken[position] = live1_reg[position] && (carry_in || !sacked1_reg[position]);
     end
   end
 
@@ -91,15 +120,26 @@ module vtr_ack_rsack #(
   reg     [       MAP_W-1:0] covered2_reg;
   reg     [MAP_W*RANK_W-1:0] rank2_reg;
   reg     [MAP_W*RANK_W-1:0] rank_next;
-  reg     [      RANK_W-1:0] rank_sum;
+  reg     [MAP_W*RANK_W-1:0] rank_sum_all;
   integer                    rank_position;
+  integer                    rank_level;
 
+  // Running count of starts, summed as a parallel prefix for the same reason
   always @* begin
     rank_next = {(MAP_W * RANK_W) {1'b0}};
-    rank_sum  = {RANK_W{1'b0}};
     for (rank_position = 1; rank_position < MAP_W; rank_position = rank_position + 1) begin
-      rank_sum = rank_sum + {{(RANK_W - 1) {1'b0}}, starts1_reg[rank_position]};
-      rank_next[rank_position*RANK_W+:RANK_W] = rank_sum;
+      rank_next[rank_position*RANK_W+:RANK_W] = {{(RANK_W - 1) {1'b0}}, starts1_reg[rank_position]};
+    end
+
+    for (rank_level = 1; rank_level < MAP_W; rank_level = rank_level * 2) begin
+      rank_sum_all = rank_next;
+      for (rank_position = rank_level + 1; rank_position < MAP_W;
+           rank_position = rank_position + 1) begin
+        rank_sum_all[rank_position*RANK_W+:RANK_W] =
+            rank_next[rank_position*RANK_W+:RANK_W] +
+            rank_next[(rank_position-rank_level)*RANK_W+:RANK_W];
+      end
+      rank_next = rank_sum_all;
     end
   end
 
