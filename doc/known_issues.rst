@@ -317,9 +317,11 @@ Units
 - The fine wheel's two chains per slot, next-slot register and two-slot
   lead change the pacer's design, and they have not had a design review of
   their own. Their hazards are listed in :doc:`arch/pacer`.
-- ``pacer_rates_full`` (10,000 packets a connection) has not been run on the
-  wheel that walks one entry a cycle. Its figures in :doc:`arch/pacer` and
-  the README are from the previous wheel.
+- On the wheel that walks one entry a cycle, the first release of a
+  connection, due when the connection is accepted, comes up to 17 cycles
+  after acceptance in ``pacer_rates_full`` (9 on the previous wheel),
+  inside the pacer's bound of 40 for such a release. Releases known in time
+  are at most 5.22 cycles late there.
 - ``vtr_csr``: the default arm of the table sequencer's decode cannot be
   reached, because the dispatch finishes unknown opcodes itself, so its
   lines stay uncovered.

@@ -506,18 +506,20 @@ The rates test runs 12 packets per connection, not 10,000, so its rate figure
 rests on spans of 0.4 to 2.3 million cycles.
 
 The 10,000-packet run (``make measure T=pacer_rates_full``, frames of 94 to
-600 bytes, so that it ends in 269 million cycles) has not been run on the
-wheel that walks one entry a cycle. Its last run, on the previous wheel,
-passed in 44 minutes in the coverage simulator on a loaded machine. It made
-10,240,000 releases, and every connection drained.
+600 bytes, so that it ends in 269 million cycles) passed on the wheel that
+walks one entry a cycle in 1,215 s in the coverage simulator, with the
+machine partly loaded. It made 10,240,000 releases, and every connection
+drained.
 
-- Largest lateness of a release known in time: 14.69 cycles (the bound is
-  16 cycles, 48 ns). Lateness histogram in cycles: 9,550,374 releases within
-  1, 619,141 within 2, 60,181 within 4, 8,654 within 8, 626 within 16, none
-  above.
-- Largest time from acceptance to a release already due: 9 cycles.
+- Largest lateness of a release known in time: 5.22 cycles (the bound is
+  16 cycles, 48 ns), against 14.69 on the previous wheel. Lateness
+  histogram in cycles: 9,672,582 releases within 1, 545,415 within 2,
+  20,953 within 4, 26 within 8, none above.
+- Largest time from acceptance to a release already due: 17 cycles (the
+  bound is 40), against 9 on the previous wheel. These are the 1,024 first
+  releases, each due when its connection is accepted.
 - Worst rate error over whole bursts: 0.000006% (the bound is 0.1%).
-- Largest wait of a wake-up at its port: 45 cycles.
+- Largest wait of a wake-up at its port: 47 cycles.
 - No release early and no peak-bucket violation.
 
 Not built
