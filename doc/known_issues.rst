@@ -321,7 +321,9 @@ Units
   connection, due when the connection is accepted, comes up to 17 cycles
   after acceptance in ``pacer_rates_full`` (9 on the previous wheel),
   inside the pacer's bound of 40 for such a release. Releases known in time
-  are at most 5.22 cycles late there.
+  are at most 5.22 cycles late there. Taken as lateness from an ideal
+  departure at acceptance, those first releases are up to a cycle past the
+  requirements' 16 cycles.
 - ``vtr_csr``: the default arm of the table sequencer's decode cannot be
   reached, because the dispatch finishes unknown opcodes itself, so its
   lines stay uncovered.
