@@ -75,9 +75,25 @@ runs in both (see :doc:`verification`, "Builds and runs").
   engine there: no activation or consume waited two cycles or more in that
   span. The same seed ran 70,000 cycles on the design before the take
   pipeline (to simulation time 700,000) with no such failure, where takes
-  were 21 times slower. The fix belongs in the
-  ACK engine or the context store (a writeback must not wait behind a lock
-  offer of the same port) and has not been made. ``top_read_flood``, which
+  were 21 times slower.
+
+  No fix in the ACK engine alone keeps its rate. The store's request
+  handshake requires valid and data to hold until ready, so a writeback
+  cannot take the port from an offered lock (``a_data_stable`` of the
+  store's checker fails in ``ack_engine_rx``, ``ack_engine_rx_small``,
+  ``ack_engine_reset`` and ``ack_engine_rate`` when it does). Offering no
+  lock while an earlier event is in flight removes the wait, and with that
+  change ``top_read_flood_small`` seed 1, ``top_read_flood_small_sva`` seed
+  2 and ``top_read_flood_sva`` seed 2 pass in the team simulator. But
+  ``ack_engine_rate`` then measures 6.04 cycles per event on four
+  connections and 6.71 with the store loaded, against 6, so the change was
+  not kept. Offering a lock only once every earlier lock is answered keeps
+  4.65 and 4.94 cycles, but a store busy with other clients' writebacks can
+  still leave that offer waiting. The store's request port must change as
+  well, so that a lock offer never blocks its own client's writeback, and
+  that change to the store's arbitration needs a design review first. The
+  requester side of the ACK engine (``vtr_ack_tx``) has the same port
+  structure and can meet the same wait. ``top_read_flood``, which
   runs without the checkers, passes. None of these rows has been run in
   Verilator on this design.
 - ``wq_fetch_rate``: the work-queue fetch retires one message every 2.51
