@@ -572,9 +572,22 @@ Timing and layout
   alone, and a 1R1W array is two one-port banks with a live-value table,
   because no layout with the register-file macros routed clean.
 - The ACK engine is not laid out. Its synthesis at 256 connections with
-  every port budgeted misses the clock by 10.8 ps by the layout estimate,
-  from the receive drain queue's read pointer to the ``s_expiry_ready``
-  output, and ``make pnr`` stops there. The fix belongs in the RTL.
+  every port budgeted (``make synth TOP=vtr_ack_engine
+  SYNTH_PARAMS=CONN_COUNT=256 SDC=syn/unit_ports.sdc``) misses the clock by
+  10.1 ps by the layout estimate, from the receive drain queue's read
+  pointer through the completed-read valid to ``s_ack_in_ready``. An
+  earlier run missed by 10.8 ps on the same path to ``s_expiry_ready``,
+  and ``make pnr`` stops there.
+  A completed read outranks expiries and ACK frames at the sender side's
+  intake, so its valid, decoded from the drain's head, gates both ready
+  outputs. We tried letting a completed read that first appears in the
+  cycle an expiry or ACK frame is taken go first one cycle later. The same
+  synthesis then met the clock by 58.1 ps, and every ``ack_engine_`` row in
+  both simulators, ``top_smoke`` and ``top_traffic`` (seeds 1 and 2, team
+  simulator) passed. But ``top_read_flood`` seed 1 then failed on the
+  builder's ``a_writeback_bounded`` (a writeback waited more than twelve
+  cycles for the store) in instance B, which was not traced, so the change
+  was not kept.
 - The pacer, placement, the work-queue fetch and the transmit builder are
   not laid out, for lack of time in this round. The last three are several
   times the size of any unit laid out so far.
