@@ -93,9 +93,18 @@ runs in both (see :doc:`verification`, "Builds and runs").
   well, so that a lock offer never blocks its own client's writeback, and
   that change to the store's arbitration needs a design review first. The
   requester side of the ACK engine (``vtr_ack_tx``) has the same port
-  structure and can meet the same wait. ``top_read_flood``, which
-  runs without the checkers, passes. None of these rows has been run in
-  Verilator on this design.
+  structure and can meet the same wait.
+
+  After the completed-read priority change (see Timing and layout),
+  ``top_read_flood_sva`` seed 2 and ``top_read_flood_small_sva`` seed 2
+  pass and ``top_read_flood_small`` seed 1 still fails. We take this as a
+  change of timing, not a fix, so all three stay listed. None of these rows
+  has been run in Verilator on this design.
+- ``top_read_flood`` seed 1 (team simulator) fails on the builder's
+  ``a_writeback_bounded`` in instance B, where a writeback waited more than
+  twelve cycles for the store. It fails the same way on the design as
+  merged, before the completed-read priority change, and has not been
+  traced.
 - ``wq_fetch_rate``: the work-queue fetch retires one message every 2.51
   cycles, against 1 (see Units). It takes one send descriptor every 1.00
   cycles, against 1, consumes one receive descriptor every 1.06 cycles and
@@ -293,7 +302,7 @@ Units
   open. The fetch must free the responder item of each READ_RESPONSE named
   there and ignore the other sequences. ``vtr_ack_rsack`` has not been
   synthesized, so its timing at 333 MHz is not known.
-- ``vtr_ack_tx.v`` holds about 606 lines of logic (non-blank, non-comment
+- ``vtr_ack_tx.v`` holds about 612 lines of logic (non-blank, non-comment
   lines less declarations), at the limit of about 600, after the probe and
   the SACK message port were added. Its record update of stage 2 is the part
   to move into a module of its own.
@@ -573,21 +582,14 @@ Timing and layout
   because no layout with the register-file macros routed clean.
 - The ACK engine is not laid out. Its synthesis at 256 connections with
   every port budgeted (``make synth TOP=vtr_ack_engine
-  SYNTH_PARAMS=CONN_COUNT=256 SDC=syn/unit_ports.sdc``) misses the clock by
+  SYNTH_PARAMS=CONN_COUNT=256 SDC=syn/unit_ports.sdc``) missed the clock by
   10.1 ps by the layout estimate, from the receive drain queue's read
-  pointer through the completed-read valid to ``s_ack_in_ready``. An
-  earlier run missed by 10.8 ps on the same path to ``s_expiry_ready``,
-  and ``make pnr`` stops there.
-  A completed read outranks expiries and ACK frames at the sender side's
-  intake, so its valid, decoded from the drain's head, gates both ready
-  outputs. We tried letting a completed read that first appears in the
-  cycle an expiry or ACK frame is taken go first one cycle later. The same
-  synthesis then met the clock by 58.1 ps, and every ``ack_engine_`` row in
-  both simulators, ``top_smoke`` and ``top_traffic`` (seeds 1 and 2, team
-  simulator) passed. But ``top_read_flood`` seed 1 then failed on the
-  builder's ``a_writeback_bounded`` (a writeback waited more than twelve
-  cycles for the store) in instance B, which was not traced, so the change
-  was not kept.
+  pointer through the completed-read valid to ``s_ack_in_ready`` (an
+  earlier run missed by 10.8 ps to ``s_expiry_ready``). That valid no
+  longer gates either ready output (see :doc:`arch/ack_engine`, "Sender
+  side"), and the same synthesis now meets the clock by 58.1 ps. ``make
+  pnr`` has not been rerun on the ACK engine, and its full-size synthesis
+  has not been rerun since this change.
 - The pacer, placement, the work-queue fetch and the transmit builder are
   not laid out, for lack of time in this round. The last three are several
   times the size of any unit laid out so far.

@@ -176,7 +176,10 @@ Sender side
 
 Each event locks the requester record through the same pipeline. The
 sources, highest first, are completed reads, ended RNR waits, timer
-expiries and ACK frames. An expiry waits until the pipeline is empty, takes
+expiries and ACK frames. A completed read that first appears in the cycle
+an expiry or ACK frame is taken goes first in the next cycle instead. Its
+valid is decoded from the receive drain's head, too late in the cycle to
+gate ``s_expiry_ready`` and ``s_ack_in_ready``. An expiry waits until the pipeline is empty, takes
 a configuration snapshot alone for the generation, and is dropped unless
 the connection is ``READY``. Expiries are rare, so this costs no rate. Every
 output queue keeps room for each event in flight, so nothing waits outside

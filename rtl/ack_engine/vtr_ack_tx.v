@@ -251,6 +251,7 @@ module vtr_ack_tx #(
   wire                 pipe_empty;
   wire                 take_open;
   wire                 take_rdone;
+  reg                  rdone_wait_reg;  // a completed read offered and not taken
   wire                 take_rnr;
   wire                 take_expiry;
   wire                 take_ack;
@@ -271,11 +272,23 @@ module vtr_ack_tx #(
   // Completed reads are still taken under a command, so the receive side's
   // drain, which waits for them, can empty.
   assign take_open = enable && !i_valid_reg && (x_state_reg == X_IDLE) && !s_restart_valid;
-  assign take_rdone = take_open && s_rdone_valid;
+  // The completed-read valid comes from the receive drain's head late in the
+  // cycle, so it is kept off s_expiry_ready and s_ack_in_ready. A completed
+  // read that loses its first cycle to an expiry or ACK frame goes first in
+  // the next one.
+  assign take_rdone = take_open && s_rdone_valid && !take_expiry && !take_ack;
   assign take_rnr = take_open && !hold && !s_rdone_valid && rnr_due;
-  assign take_expiry = take_open && !hold && !s_rdone_valid && !rnr_due && s_expiry_valid;
-  assign take_ack = take_open && !hold && !s_rdone_valid && !rnr_due && !s_expiry_valid &&
+  assign take_expiry = take_open && !hold && !rdone_wait_reg && !rnr_due && s_expiry_valid;
+  assign take_ack = take_open && !hold && !rdone_wait_reg && !rnr_due && !s_expiry_valid &&
       s_ack_in_valid && rnr_space;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rdone_wait_reg <= 1'b0;
+    end else begin
+      rdone_wait_reg <= s_rdone_valid && !take_rdone;
+    end
+  end
   assign s_rdone_ready = take_rdone;
   assign rnr_pop = take_rnr;
   assign s_expiry_ready = take_expiry;
