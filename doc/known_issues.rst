@@ -588,8 +588,9 @@ Timing and layout
   earlier run missed by 10.8 ps to ``s_expiry_ready``). That valid no
   longer gates either ready output (see :doc:`arch/ack_engine`, "Sender
   side"), and the same synthesis now meets the clock by 58.1 ps. ``make
-  pnr`` has not been rerun on the ACK engine, and its full-size synthesis
-  has not been rerun since this change.
+  pnr`` has not been rerun on the ACK engine. At full size it now meets the
+  clock by 56.4 ps (``make synth TOP=vtr_ack_engine``), against 105.3 ps in
+  the run quoted above, and the paths behind that change were not read.
 - The pacer, placement, the work-queue fetch and the transmit builder are
   not laid out, for lack of time in this round. The last three are several
   times the size of any unit laid out so far.
