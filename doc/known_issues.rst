@@ -49,11 +49,36 @@ runs in both (see :doc:`verification`, "Builds and runs").
   engine there: no activation or consume waited two cycles or more in that
   span. The same seed ran 70,000 cycles on the design before the take
   pipeline (to simulation time 700,000) with no such failure, where takes
-  were 21 times slower. The fix belongs in the
-  ACK engine or the context store (a writeback must not wait behind a lock
-  offer of the same port) and has not been made. ``top_read_flood``, which
-  runs without the checkers, passes. None of these rows has been run in
-  Verilator on this design.
+  were 21 times slower.
+
+  No fix in the ACK engine alone keeps its rate. The store's request
+  handshake requires valid and data to hold until ready, so a writeback
+  cannot take the port from an offered lock (``a_data_stable`` of the
+  store's checker fails in ``ack_engine_rx``, ``ack_engine_rx_small``,
+  ``ack_engine_reset`` and ``ack_engine_rate`` when it does). Offering no
+  lock while an earlier event is in flight removes the wait, and with that
+  change ``top_read_flood_small`` seed 1, ``top_read_flood_small_sva`` seed
+  2 and ``top_read_flood_sva`` seed 2 pass in the team simulator. But
+  ``ack_engine_rate`` then measures 6.04 cycles per event on four
+  connections and 6.71 with the store loaded, against 6, so the change was
+  not kept. Offering a lock only once every earlier lock is answered keeps
+  4.65 and 4.94 cycles, but a store busy with other clients' writebacks can
+  still leave that offer waiting. The store's request port must change as
+  well, so that a lock offer never blocks its own client's writeback, and
+  that change to the store's arbitration needs a design review first. The
+  requester side of the ACK engine (``vtr_ack_tx``) has the same port
+  structure and can meet the same wait.
+
+  After the completed-read priority change (see Timing and layout),
+  ``top_read_flood_sva`` seed 2 and ``top_read_flood_small_sva`` seed 2
+  pass and ``top_read_flood_small`` seed 1 still fails. We take this as a
+  change of timing, not a fix, so all three stay listed. None of these rows
+  has been run in Verilator on this design.
+- ``top_read_flood`` seed 1 (team simulator) fails on the builder's
+  ``a_writeback_bounded`` in instance B, where a writeback waited more than
+  twelve cycles for the store. It fails the same way on the design as
+  merged, before the completed-read priority change, and has not been
+  traced.
 - ``wq_fetch_rate``: the work-queue fetch retires one message every 2.51
   cycles, against 1 (see Units). It takes one send descriptor every 1.00
   cycles, against 1, consumes one receive descriptor every 1.06 cycles and
@@ -235,7 +260,7 @@ Units
   open. The fetch must free the responder item of each READ_RESPONSE named
   there and ignore the other sequences. ``vtr_ack_rsack`` has not been
   synthesized, so its timing at 333 MHz is not known.
-- ``vtr_ack_tx.v`` holds about 606 lines of logic (non-blank, non-comment
+- ``vtr_ack_tx.v`` holds about 612 lines of logic (non-blank, non-comment
   lines less declarations), at the limit of about 600, after the probe and
   the SACK message port were added. Its record update of stage 2 is the part
   to move into a module of its own.
@@ -540,9 +565,16 @@ Timing and layout
   alone, and a 1R1W array is two one-port banks with a live-value table,
   because no layout with the register-file macros routed clean.
 - The ACK engine is not laid out. Its synthesis at 256 connections with
-  every port budgeted misses the clock by 10.8 ps by the layout estimate,
-  from the receive drain queue's read pointer to the ``s_expiry_ready``
-  output, and ``make pnr`` stops there. The fix belongs in the RTL.
+  every port budgeted (``make synth TOP=vtr_ack_engine
+  SYNTH_PARAMS=CONN_COUNT=256 SDC=syn/unit_ports.sdc``) missed the clock by
+  10.1 ps by the layout estimate, from the receive drain queue's read
+  pointer through the completed-read valid to ``s_ack_in_ready`` (an
+  earlier run missed by 10.8 ps to ``s_expiry_ready``). That valid no
+  longer gates either ready output (see :doc:`arch/ack_engine`, "Sender
+  side"), and the same synthesis now meets the clock by 58.1 ps. ``make
+  pnr`` has not been rerun on the ACK engine. At full size it now meets the
+  clock by 56.4 ps (``make synth TOP=vtr_ack_engine``), against 105.3 ps in
+  the run quoted above, and the paths behind that change were not read.
 - The pacer, placement, the work-queue fetch and the transmit builder are
   not laid out, for lack of time in this round. The last three are several
   times the size of any unit laid out so far.
