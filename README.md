@@ -131,7 +131,7 @@ every failing test, missed target and missing piece.
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
 | 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the take pipeline +97.7 ps (its area doubled, known issue); with the doorbell and wake-up flag RAMs and own receive entries +109.3 ps (doorbell capture alone +34.8 ps, wake-up queue +217.6 ps, receive cache +205.4 ps); work-queue fetch before that change +28.6 ps, its receive fetch alone +5.4 ps, context store +212.8 ps, ACK engine +105.3 ps, builder +88.2 ps, pacer +26.8 ps, each on its own branch before the merge | `make synth TOP=<unit>`, see `doc/architecture.rst` |
-| 333 MHz on ASAP7, whole design at full size | met by 90.5 ps before this round of changes; not rerun on the merged RTL | `make synth` |
+| 333 MHz on ASAP7, whole design at full size | met by 37 ps by the layout estimate; 1,503,868 cells, 340,008 of them registers, 1,801,078 um2 (before the last ACK engine timing change) | `make synth` |
 | Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by eight units (`vtr_cc`, `vtr_completion`, `vtr_host_port`, `vtr_csr`, `vtr_rx_parser`, `vtr_gap_tracker`, `vtr_rto_timer`, `vtr_ctx_store`), worst setup slack 72.9 ps (receive parser, WC), worst hold slack 6.1 ps (completion unit, BC); the ACK engine stops at synthesis, 10.8 ps short; the pacer, placement, work-queue fetch and builder not laid out (known issue); figures per unit in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
 | Whole design at 256 connections, synthesis | 1,026,296 cells (243,863 registers), 318 macros, layout estimate met by 40.2 ps | `make synth SYNTH_PARAMS=CONN_COUNT=256 SYNTH_DIR=build/pnr/synth` |
 | Synthesized netlist of the whole design: `top_smoke` from X, every control output known after reset | every valid and ready known through reset and initialization, then `m_axi_arvalid` unknown from cycle 7,385, entering through placement's transmit check (fails, known issue) | `make pnr-gate` |
