@@ -977,12 +977,14 @@ time while the machine ran at a load average of 25 to 47. No seed failed:
      - 0
      - 191 s
 
-These have not been run over the sweep's seeds in either call:
+A third call, on the merged design with the take pipeline, the admission
+front and the new fine wheel, ran the rest of the unit rows
+(``make regress T='^(tx_builder_(reset|retransmit|small|stopped|stream|throughput)|placement_.*|rx_parser_.*|top_init)$' JOBS=3``):
+1,100 runs, every one passed, in 801 s. With it every unit row has run over
+seeds 1 to 50 in the team simulator, across the three calls.
 
-- the six other ``tx_builder_`` rows, the ``placement_`` and ``rx_parser_``
-  rows, and ``top_init``, which come after the first call's stop in the
-  runner's order. At the 3 to 6 minutes that a unit row of 50 seeds took
-  here they need about two hours of one job.
+These have not been run over the sweep's seeds:
+
 - every other top-level row. A top-level seed took 0.5 to 4 minutes here,
   so 10 seeds of the short rows alone would need about six hours of one
   job. The long rows (``top_pacing``, ``top_pacing_64``,
