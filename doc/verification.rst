@@ -981,7 +981,7 @@ A third call, on the merged design with the take pipeline, the admission
 front and the new fine wheel, ran the rest of the unit rows
 (``make regress T='^(tx_builder_(reset|retransmit|small|stopped|stream|throughput)|placement_.*|rx_parser_.*|top_init)$' JOBS=3``):
 1,100 runs, every one passed, in 801 s. With it every unit row has run over
-seeds 1 to 50 in the team simulator, across the three calls.
+seeds 1 to 50 in the team simulator, across the three calls, each on the design of its day. Units changed since the first two calls were swept again at 20 to 30 seeds by their own changes, as their notes say.
 
 These have not been run over the sweep's seeds:
 
