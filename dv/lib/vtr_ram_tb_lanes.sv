@@ -163,6 +163,7 @@ module vtr_ram_1r1w_tb_lane #(
       .MACRO(MACRO)
   ) u_dut (
       .clk  (clk),
+      .rst  (!start),
       .we   (we),
       .waddr(waddr),
       .wdata(wdata),

@@ -75,6 +75,7 @@ module vtr_cc #(
       .WIDTH(ENTRY_W)
   ) u_entry_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (ram_we),
       .waddr(ram_waddr),
       .wdata(ram_wdata),

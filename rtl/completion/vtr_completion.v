@@ -215,6 +215,7 @@ module vtr_completion #(
       .WIDTH(HINT_W)
   ) timer_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (timer_we),
       .waddr(timer_waddr),
       .wdata(timer_wdata),
@@ -388,6 +389,7 @@ module vtr_completion #(
       .WIDTH(REC_W)
   ) cq_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (rec_we),
       .waddr(rec_waddr),
       .wdata(rec_wdata),

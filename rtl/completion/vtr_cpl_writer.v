@@ -258,6 +258,7 @@ module vtr_cpl_writer #(
       .WIDTH(VECTOR_W_BITS)
   ) vector_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (vector_write),
       .waddr(vector_index),
       .wdata({vector_address[63:2], vector_data}),

@@ -285,6 +285,7 @@ module vtr_ctx_store #(
       .WIDTH(GEN_W)
   ) u_gen_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (!init_done_reg || (l_valid_reg && l_cfg_write)),
       .waddr(init_done_reg ? l_conn_reg : init_index_reg),
       .wdata(init_done_reg ? l_data_reg[`VTR_CFG_GEN] : {GEN_W{1'b0}}),
@@ -305,6 +306,7 @@ module vtr_ctx_store #(
       .WIDTH(REQ_W)
   ) u_req_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (!init_done_reg || (evict_write && !evict_rec_bit)),
       .waddr(init_done_reg ? evict_conn : init_index_reg),
       .wdata(init_done_reg ? evict_data[REQ_W-1:0] : {REQ_W{1'b0}}),
@@ -318,6 +320,7 @@ module vtr_ctx_store #(
       .WIDTH(RSP_W)
   ) u_rsp_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (!init_done_reg || (evict_write && evict_rec_bit)),
       .waddr(init_done_reg ? evict_conn : init_index_reg),
       .wdata(init_done_reg ? evict_data[RSP_W-1:0] : {RSP_W{1'b0}}),
@@ -335,6 +338,7 @@ module vtr_ctx_store #(
       .WIDTH(RECORD_W)
   ) u_cache_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (cache_write),
       .waddr(r_line_reg),
       .wdata(cache_wdata),

@@ -127,6 +127,7 @@ module vtr_fifo #(
           .WIDTH(WIDTH)
       ) u_ram (
           .clk  (clk),
+          .rst  (rst),
           .we   (push),
           .waddr(wr_ptr_reg),
           .wdata(s_data),

@@ -6,6 +6,7 @@ module vtr_ram_1r1w #(
     parameter ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1  // derived
 ) (
     input  wire                  clk,
+    input  wire                  rst,
     input  wire                  we,
     input  wire [ADDR_WIDTH-1:0] waddr,
     input  wire [     WIDTH-1:0] wdata,
@@ -76,8 +77,10 @@ module vtr_ram_1r1w #(
       // Two one-port banks each hold every row, because the register-file
       // macros do not route clean. A write goes to the bank that
       // the read of the same cycle leaves free, and the table keeps the bank of
-      // each row's last write. The table is memory content, so it has no
-      // reset, like the banks.
+      // each row's last write. The table is reset although the banks are
+      // not, because it picks the bank of every read and write. An unknown
+      // entry read in the cycle of a write would make that write's entry
+      // unknown too, and a later read of a written row would return X.
       localparam ROWS = 1 << ADDR_WIDTH;
       localparam BANKS = 2;
 
@@ -92,7 +95,9 @@ module vtr_ram_1r1w #(
       assign rdata      = bank_rdata[read_bank_reg*WIDTH+:WIDTH];
 
       always @(posedge clk) begin
-        if (we) begin
+        if (rst) begin
+          live_reg <= {ROWS{1'b0}};
+        end else if (we) begin
           live_reg[waddr] <= write_bank;
         end
         if (re) begin

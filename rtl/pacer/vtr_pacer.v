@@ -293,6 +293,7 @@ module vtr_pacer #(
       .WIDTH(CFG_W)
   ) u_cfg_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (cfg_we),
       .waddr(cfg_waddr),
       .wdata(cfg_wdata),
@@ -306,6 +307,7 @@ module vtr_pacer #(
       .WIDTH(SCH_W)
   ) u_sch_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (sch_we),
       .waddr(sch_waddr),
       .wdata(sch_wdata),

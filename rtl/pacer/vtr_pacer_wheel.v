@@ -109,6 +109,7 @@ module vtr_pacer_wheel #(
       .WIDTH(HEAD_W)
   ) u_fine_head (
       .clk  (clk),
+      .rst  (rst),
       .we   (fine_we),
       .waddr(fine_waddr),
       .wdata(fine_wdata),
@@ -122,6 +123,7 @@ module vtr_pacer_wheel #(
       .WIDTH(HEAD_W)
   ) u_coarse_head (
       .clk  (clk),
+      .rst  (rst),
       .we   (coarse_we),
       .waddr(coarse_waddr),
       .wdata(coarse_wdata),
@@ -135,6 +137,7 @@ module vtr_pacer_wheel #(
       .WIDTH(LINK_W)
   ) u_link (
       .clk  (clk),
+      .rst  (rst),
       .we   (link_we),
       .waddr(link_waddr),
       .wdata(link_wdata),

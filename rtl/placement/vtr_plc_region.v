@@ -267,6 +267,7 @@ module vtr_plc_region #(
       .WIDTH(`VTR_PLC_REG_W)
   ) admit_region_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (region_we),
       .waddr(region_waddr),
       .wdata(region_wdata),
@@ -280,6 +281,7 @@ module vtr_plc_region #(
       .WIDTH(`VTR_PLC_REG_W)
   ) tx_region_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (region_we),
       .waddr(region_waddr),
       .wdata(region_wdata),
@@ -293,6 +295,7 @@ module vtr_plc_region #(
       .WIDTH(`VTR_PLC_REG_W)
   ) hint_region_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (region_we),
       .waddr(region_waddr),
       .wdata(region_wdata),
@@ -307,6 +310,7 @@ module vtr_plc_region #(
       .WIDTH(`VTR_PLC_CONN_W)
   ) admit_conn_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (conn_we),
       .waddr(conn_waddr),
       .wdata(conn_wdata),
@@ -320,6 +324,7 @@ module vtr_plc_region #(
       .WIDTH(`VTR_PLC_CONN_W)
   ) tx_conn_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (conn_we),
       .waddr(conn_waddr),
       .wdata(conn_wdata),

@@ -256,6 +256,7 @@ module vtr_plc_xlat #(
           .WIDTH(ENTRY_W)
       ) way_ram (
           .clk  (clk),
+          .rst  (rst),
           .we   (fill_valid && fill_way[g]),
           .waddr(fill_set),
           .wdata({fill_region, fill_vpn, fill_frame}),

@@ -157,6 +157,7 @@ module vtr_rto_timer #(
       .WIDTH(LINK_W)
   ) u_next_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (next_we),
       .waddr(next_waddr),
       .wdata(next_wdata),
@@ -170,6 +171,7 @@ module vtr_rto_timer #(
       .WIDTH(LINK_W)
   ) u_prev_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (prev_we),
       .waddr(prev_waddr),
       .wdata(prev_wdata),
@@ -183,6 +185,7 @@ module vtr_rto_timer #(
       .WIDTH(INFO_W)
   ) u_info_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (info_we),
       .waddr(info_waddr),
       .wdata(info_wdata),
@@ -196,6 +199,7 @@ module vtr_rto_timer #(
       .WIDTH(LINK_W)
   ) u_head_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (head_we),
       .waddr(head_waddr),
       .wdata(head_wdata),
@@ -209,6 +213,7 @@ module vtr_rto_timer #(
       .WIDTH(LINK_W)
   ) u_tail_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (tail_we),
       .waddr(tail_waddr),
       .wdata(tail_wdata),

@@ -232,6 +232,7 @@ module vtr_rx_parser #(
       .WIDTH(DATA_W)
   ) u_buffer (
       .clk  (clk),
+      .rst  (rst),
       .we   (buf_we),
       .waddr(buf_waddr),
       .wdata(buf_wdata),

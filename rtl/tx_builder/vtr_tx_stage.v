@@ -161,6 +161,7 @@ module vtr_tx_stage #(
       .WIDTH(1024)
   ) u_sum_header (
       .clk  (clk),
+      .rst  (rst),
       .we   (accept),
       .waddr(alloc_slot_reg),
       .wdata(s_pkt_header),
@@ -174,6 +175,7 @@ module vtr_tx_stage #(
       .WIDTH(1024)
   ) u_send_header (
       .clk  (clk),
+      .rst  (rst),
       .we   (accept),
       .waddr(alloc_slot_reg),
       .wdata(s_pkt_header),
@@ -406,6 +408,7 @@ module vtr_tx_stage #(
           .WIDTH(512)
       ) u_bank (
           .clk  (clk),
+          .rst  (rst),
           .we   (bank_we[bank]),
           .waddr(bank_waddr[bank]),
           .wdata(bank_wdata[bank]),

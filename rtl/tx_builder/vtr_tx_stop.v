@@ -159,6 +159,7 @@ module vtr_tx_stop #(
       .WIDTH(ENTRY_W)
   ) u_table (
       .clk  (clk),
+      .rst  (rst),
       .we   (table_write),
       .waddr(table_waddr),
       .wdata(table_wdata),

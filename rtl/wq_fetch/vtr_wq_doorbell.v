@@ -335,6 +335,7 @@ module vtr_wq_doorbell #(
       .WIDTH(WORD_W)
   ) u_flags (
       .clk  (clk),
+      .rst  (rst),
       .we   (update_valid_reg),
       .waddr(update_row_reg),
       .wdata(new_word),
@@ -348,6 +349,7 @@ module vtr_wq_doorbell #(
       .WIDTH(WORD_W)
   ) u_peek (
       .clk  (clk),
+      .rst  (rst),
       .we   (update_valid_reg),
       .waddr(update_row_reg),
       .wdata(new_word),
@@ -389,6 +391,7 @@ module vtr_wq_doorbell #(
       .WIDTH(16)
   ) u_send_index (
       .clk  (clk),
+      .rst  (rst),
       .we   (capture && !s_db_recv),
       .waddr(s_db_conn),
       .wdata(s_db_index),
@@ -402,6 +405,7 @@ module vtr_wq_doorbell #(
       .WIDTH(16)
   ) u_recv_index (
       .clk  (clk),
+      .rst  (rst),
       .we   (capture && s_db_recv),
       .waddr(s_db_conn),
       .wdata(s_db_index),

@@ -216,6 +216,7 @@ module vtr_wq_map #(
       .WIDTH(WORD_W)
   ) u_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (clear_valid || write_reg),
       .waddr(clear_valid ? clear_set : write_set_reg),
       .wdata(clear_valid ? {WORD_W{1'b0}} : write_word_reg),

@@ -325,6 +325,7 @@ module vtr_wq_rcache #(
       .WIDTH(WORD_W)
   ) u_ram (
       .clk  (clk),
+      .rst  (rst),
       .we   (clear_valid || write_reg),
       .waddr(clear_valid ? clear_set : write_set_reg),
       .wdata(clear_valid ? {WORD_W{1'b0}} : write_word_reg),
@@ -342,6 +343,7 @@ module vtr_wq_rcache #(
       .WIDTH(PWORD_W)
   ) u_priv_tag (
       .clk  (clk),
+      .rst  (rst),
       .we   (priv_clear || priv_write_reg),
       .waddr(priv_clear ? clear_set[PRIV_ROW_W-1:0] : priv_write_row_reg),
       .wdata(priv_clear ? {PWORD_W{1'b0}} : priv_write_word_reg),
@@ -355,6 +357,7 @@ module vtr_wq_rcache #(
       .WIDTH(DATA_W)
   ) u_priv_data (
       .clk  (clk),
+      .rst  (rst),
       .we   (priv_insert),
       .waddr(read_conn),
       .wdata(read_data_reg),

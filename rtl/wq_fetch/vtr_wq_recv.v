@@ -603,6 +603,7 @@ module vtr_wq_recv #(
       .WIDTH(SEQ_W)
   ) u_done_read (
       .clk  (clk),
+      .rst  (rst),
       .we   (state_write),
       .waddr(state_waddr),
       .wdata(state_wvalue),
@@ -616,6 +617,7 @@ module vtr_wq_recv #(
       .WIDTH(SEQ_W)
   ) u_done_walk (
       .clk  (clk),
+      .rst  (rst),
       .we   (state_write),
       .waddr(state_waddr),
       .wdata(state_wvalue),
@@ -636,6 +638,7 @@ module vtr_wq_recv #(
       .WIDTH(SEQ_W)
   ) u_look_read (
       .clk  (clk),
+      .rst  (rst),
       .we   (look_write),
       .waddr(look_waddr),
       .wdata(look_wvalue),
@@ -649,6 +652,7 @@ module vtr_wq_recv #(
       .WIDTH(SEQ_W)
   ) u_look_update (
       .clk  (clk),
+      .rst  (rst),
       .we   (look_write),
       .waddr(look_waddr),
       .wdata(look_wvalue),

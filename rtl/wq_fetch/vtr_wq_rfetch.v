@@ -459,6 +459,7 @@ module vtr_wq_rfetch #(
       .WIDTH(RING_W)
   ) u_ring_state (
       .clk  (clk),
+      .rst  (rst),
       .we   (ram_clear || write_reg),
       .waddr(ram_clear ? clear_index[CONN_W-1:0] : write_conn_reg),
       .wdata(ram_clear ? {RING_W{1'b0}} : write_word_reg),
@@ -594,6 +595,7 @@ module vtr_wq_rfetch #(
       .WIDTH(384)
   ) u_beats (
       .clk  (clk),
+      .rst  (rst),
       .we   (beat_take),
       .waddr({s_r_cookie, ck_beats_reg[s_r_cookie]}),
       .wdata({s_r_data[447:256], s_r_data[191:0]}),

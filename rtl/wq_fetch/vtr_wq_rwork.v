@@ -121,6 +121,7 @@ module vtr_wq_rwork #(
       .WIDTH(`VTR_RWORK_W)
   ) u_store (
       .clk  (clk),
+      .rst  (rst),
       .we   (slot_write),
       .waddr(slot_waddr_reg),
       .wdata(slot_wdata_reg),

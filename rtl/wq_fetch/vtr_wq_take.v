@@ -308,6 +308,7 @@ module vtr_wq_take #(
       .WIDTH(TS_W)
   ) u_state (
       .clk  (clk),
+      .rst  (rst),
       .we   (clear_valid || w_en),
       .waddr(clear_valid ? clear_conn : d_conn),
       .wdata(clear_valid ? {TS_W{1'b0}} : w_word),
@@ -322,6 +323,7 @@ module vtr_wq_take #(
       .WIDTH(SEQ_W)
   ) u_bind_copy (
       .clk  (clk),
+      .rst  (rst),
       .we   (clear_valid || w_en),
       .waddr(clear_valid ? clear_conn : d_conn),
       .wdata(clear_valid ? {SEQ_W{1'b0}} : w_word[T_BIND+:SEQ_W]),
@@ -341,6 +343,7 @@ module vtr_wq_take #(
       .WIDTH(SEND_W + CLASS_W)
   ) u_send_link (
       .clk  (clk),
+      .rst  (rst),
       .we   (link_we),
       .waddr(link_waddr),
       .wdata(link_wdata),
@@ -360,6 +363,7 @@ module vtr_wq_take #(
       .WIDTH(READ_W)
   ) u_read_link (
       .clk  (clk),
+      .rst  (rst),
       .we   (act_we),
       .waddr(act_waddr),
       .wdata(act_wdata),
@@ -378,6 +382,7 @@ module vtr_wq_take #(
       .WIDTH(BODY_W)
   ) u_body (
       .clk(clk),
+      .rst(rst),
       .we(engine_go && s_eng_op == `VTR_TAKE_OP_APPEND),
       .waddr(s_eng_slot),
       .wdata({
@@ -413,6 +418,7 @@ module vtr_wq_take #(
       .WIDTH(BIND_W)
   ) u_send_binding (
       .clk  (clk),
+      .rst  (rst),
       .we   (bind_we && !bind_is_read),
       .waddr(bind_waddr[SEND_W-1:0]),
       .wdata(bind_wdata),
@@ -426,6 +432,7 @@ module vtr_wq_take #(
       .WIDTH(`VTR_PSN_W)
   ) u_read_binding (
       .clk  (clk),
+      .rst  (rst),
       .we   (bind_we && bind_is_read),
       .waddr(bind_waddr[READ_W-1:0]),
       .wdata(bind_wdata[0+:`VTR_PSN_W]),

@@ -160,6 +160,7 @@ module vtr_wq_wake #(
       .MACRO(FLAG_MACRO)
   ) u_flags (
       .clk  (clk),
+      .rst  (rst),
       .we   (update_valid_reg),
       .waddr(update_row),
       .wdata(new_word),
