@@ -262,8 +262,10 @@ holding every row, and a live-value table of one flop per row. The read
 takes the bank that the table names for its row, and the write of the same
 cycle goes to the other bank, or to bank 0 when there is no read. The table
 then records the written bank for that row. A read of the row being written
-therefore returns the old data, as the flop build does. The table is part
-of the array's contents and has no reset. The cost is twice the macro bits
+therefore returns the old data, as the flop build does. The table is
+reset to bank 0, unlike the banks, because it decides which bank every
+read and write takes. Left unknown, it turned the bank of a write unknown
+whenever the same cycle read a row never written. The cost is twice the macro bits
 of a 1R1W array and a table read in front of the bank address.
 
 The table is our estimate for the default build. The unit notes give the

@@ -211,11 +211,11 @@ The lasts (``m_axi_wlast``, ``m_axis_tx_tlast``) ride in their ports' data
 queues, which are not reset, and the AXI reset rules ask only for the
 valids to be driven low.
 
-Run on this branch, the netlist leaves reset with every valid and ready
-known in both instances, and keeps them known through the units'
+Run before the fix below, the netlist left reset with every valid and ready
+known in both instances, and kept them known through the units'
 initialization and the register setup of the test. At cycle 7,385 of the
-run (reset ends at cycle 7) ``m_axi_arvalid`` goes unknown in both
-instances, so ``make pnr-gate`` fails. We stopped the run about 680 cycles
+run (reset ends at cycle 7) ``m_axi_arvalid`` went unknown in both
+instances, so ``make pnr-gate`` failed. We stopped the run about 680 cycles
 later, so the smoke test's own checks were not reached.
 
 Two more runs printed the unknown registers of the host port and of
@@ -225,11 +225,44 @@ at cycle 7,377, then the translation pipeline's stage valids, the walker's
 valids and the transmit check queue's walk flags. At cycle 7,385 the host
 port's walk credit, walk tag queue, tag busy bits and the AR arbiter's held
 grant to the walker go unknown together, and ``m_axi_arvalid`` follows.
-The RTL tests start from random two-state values, so they cannot see this.
 ``c1_valid_reg`` goes unknown only when the transmit check request's valid
 (``s_txck_valid``, from the transmit builder) or placement's ``init_done``
-is unknown in the cycle before. The trace was not followed past that
-point.
+is unknown in the cycle before.
+
+The RTL tests start from random two-state values, so they cannot see this.
+A four-state RTL run of ``top_smoke`` does not show it either, because
+without ``VTR_MACROS`` every RAM is built in flops. With ``VTR_MACROS``
+defined, the macro models of ``dv/lib/macros``, 256 connections, seed 1
+and monitors bound into the builder and placement, the four-state RTL run
+goes wrong at about the same cycle (7,380). The
+requester snapshot that the context store answers to the builder's
+segmenter is unknown, so the entry's window, hole and send decisions are
+unknown, then its kind and payload, and ``m_txck_valid`` follows.
+
+The cause is the live-value table of the banked ``vtr_ram_1r1w``, which
+keeps the bank of each row's last write and had no reset. A read of a row
+never written took an unknown bank. A write in the same cycle goes to the
+bank that the read leaves free, so its bank and its own table entry became
+unknown, and every later read of the written row returned X. The context
+store's cache RAM was the first to do this, at cycle 4,696, followed by
+the receive cache's private data and the send and read work lists of the
+work-queue fetch. The table is now reset to bank 0, so ``vtr_ram_1r1w``
+has a reset input. The banks themselves are still not reset.
+
+After the fix, the same four-state run with the macro models reached the
+end of ``top_smoke`` and printed its pass line, with no unknown on the
+segmenter's ``m_txck_valid`` or on placement's ``s_txck_valid`` and
+``c1_valid_reg`` in either instance. The simulator still exits with an
+error, because bound checkers fire on unknown values that a two-state run
+never has. Reads of the work-queue doorbell's peek RAM at an unknown
+address are reported in most cycles (about 4,800 in each instance). That
+read is enabled in every cycle at the row of ``drop_conn``, which is only
+defined in the cycle before ``drop_valid``. Placement's fence entry queue
+returns 12 words with unknown bits in each instance, and the context
+store's first response queue one. These were also reported by the
+four-state run without the macros and were not traced, so whether one
+of them reaches a valid of the netlist is not known. ``make pnr-synth``
+and ``make pnr-gate`` were not run again after the fix.
 
 Macro trials
 ------------
