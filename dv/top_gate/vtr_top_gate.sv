@@ -4,7 +4,8 @@
 module vtr_top #(
     parameter CONN_COUNT = 256,
     parameter GAP_RANGES = `VTR_GAP_RANGES_MAX,
-    parameter READ_TAGS  = `VTR_TAG_MAX
+    parameter READ_TAGS  = `VTR_TAG_MAX,
+    parameter READ_SLOTS = `VTR_READ_WORK_COUNT
 ) (
     input wire clk,
     input wire rst,
@@ -161,8 +162,9 @@ module vtr_top #(
   // SIZE
   // The netlist is built at one size, so the bench must ask for that size.
   initial begin
-    if (CONN_COUNT != 256 || GAP_RANGES != `VTR_GAP_RANGES_MAX || READ_TAGS != `VTR_TAG_MAX) begin
-      $fatal(1, "%m: the netlist is built for 256 connections and the default gap ranges and tags");
+    if (CONN_COUNT != 256 || GAP_RANGES != `VTR_GAP_RANGES_MAX || READ_TAGS != `VTR_TAG_MAX ||
+        READ_SLOTS != `VTR_READ_WORK_COUNT) begin
+      $fatal(1, "%m: the netlist is built for 256 connections and the default gap ranges, tags and read slots");
     end
   end
 
