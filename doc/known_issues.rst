@@ -135,9 +135,7 @@ Missed targets
   raised from 32). The margin is small, and no top-level test offers SENDs
   of one connection at 1 us.
 - Work-queue fetch retire rate (``wq_fetch_rate``), above.
-- Layout: five units are not laid out, and the gate-level smoke test
-  failed when it was last run, before the fix of the RAM bank table (see
-  below).
+- Layout: five units are not laid out (see below).
 - Coverage (``make coverage``, a CI step) was measured once on the merged
   design, in a ``.ci/run`` on the shared machine whose test step reached its
   limit after every top-level row but before most unit rows had run in
@@ -566,29 +564,18 @@ Timing and layout
 - The whole design at 256 connections synthesizes to 1,026,296 cells and
   318 macros and meets the clock by 40.2 ps by the layout estimate. It is
   not laid out whole, because it is far past 40,000 cells.
-- The synthesized netlist of the whole design failed the gate-level smoke
-  test (``make pnr-gate``). Started from X, it left reset with every valid
-  and ready known, but at cycle 7,385 ``m_axi_arvalid`` went unknown in
-  both instances, after placement's transmit check stage valid
-  (``u_placement.txck.c1_valid_reg``). The cause was the live-value table
-  of the banked ``vtr_ram_1r1w``, which had no reset. A read of a row never
-  written made the bank of a write in the same cycle unknown, and later
-  reads of the written row returned X, first in the context store's cache
-  RAM and from there in the requester snapshots of the transmit builder.
-  The table is now reset (see :doc:`layout`, "Gate-level test"). A
-  four-state RTL run of ``top_smoke`` with the macro models now reaches
-  the test's pass line with the transmit check valids known throughout,
-  but ``make pnr-synth``
-  and ``make pnr-gate`` were not run again, so the netlist's result after
-  the fix is not known.
+- The gate-level smoke test (``make pnr-gate``) passes on the netlist of
+  the whole design at 256 connections since the live-value table of the
+  banked ``vtr_ram_1r1w`` is reset (see :doc:`layout`, "Gate-level
+  test"). It is one seed of one test, and it is not part of CI.
 - The four-state RTL run of ``top_smoke`` passes its own checks but exits
   with an error from bound checkers. The work-queue doorbell's peek RAM is
   read at an unknown address in most cycles, because the read is enabled
   in every cycle at ``drop_conn``, which is only defined in the cycle
   before ``drop_valid``. Placement's fence entry queue and the context
   store's first response queue return words with unknown bits. None of
-  these was traced, so whether one reaches a valid of the netlist is not
-  known.
+  these was traced. None reached a valid or ready of the netlist in the
+  gate-level smoke test.
 - A four-state run is not a test row. The RTL rows start from random
   two-state values, so only the gate-level test sees a register or RAM
   entry that decides control without a reset.

@@ -260,9 +260,16 @@ read is enabled in every cycle at the row of ``drop_conn``, which is only
 defined in the cycle before ``drop_valid``. Placement's fence entry queue
 returns 12 words with unknown bits in each instance, and the context
 store's first response queue one. These were also reported by the
-four-state run without the macros and were not traced, so whether one
-of them reaches a valid of the netlist is not known. ``make pnr-synth``
-and ``make pnr-gate`` were not run again after the fix.
+four-state run without the macros and were not traced.
+
+The whole design was then synthesized again at 256 connections by ``make
+synth SYNTH_PARAMS=CONN_COUNT=256 SYNTH_DIR=build/pnr/synth JOBS=2``, to
+1,070,359 cells (250,891 registers) with a worst slack of 13.2 ps by the
+layout estimate. These figures also include the work
+merged since the table under "Whole design". On that netlist ``make
+pnr-gate`` passed. Every valid and ready stayed known in both instances
+to the end of ``top_smoke`` (cycle 21,519), and the test's own checks
+passed.
 
 Macro trials
 ------------
