@@ -126,8 +126,7 @@ Missed targets
   raised from 32). The margin is small, and no top-level test offers SENDs
   of one connection at 1 us.
 - Work-queue fetch retire rate (``wq_fetch_rate``), above.
-- Layout: five units are not laid out, and the gate-level smoke test fails
-  (see below).
+- Layout: five units are not laid out (see below).
 - Coverage (``make coverage``, a CI step) was last measured over every unit
   row and every run of the two-instance bench in Verilator. Every unit and
   the whole RTL met 90% of lines and branches (the whole RTL 99.8% and
@@ -581,16 +580,21 @@ Timing and layout
 - The whole design at 256 connections synthesizes to 1,026,296 cells and
   318 macros and meets the clock by 40.2 ps by the layout estimate. It is
   not laid out whole, because it is far past 40,000 cells.
-- The synthesized netlist of the whole design fails the gate-level smoke
-  test (``make pnr-gate``). Started from X, it leaves reset with every
-  valid and ready known and keeps them known through initialization, but
-  at cycle 7,385 of the run ``m_axi_arvalid`` goes unknown in both
-  instances. The unknown first shows in placement's transmit check stage
-  valid (``u_placement.txck.c1_valid_reg``) eight cycles earlier and
-  reaches the host port through the page walker. Its source before that
-  register was not traced (see :doc:`layout`, "Gate-level test"). The run
-  was stopped after the first failures, so the smoke test's own checks
-  were not reached.
+- The gate-level smoke test (``make pnr-gate``) passes on the netlist of
+  the whole design at 256 connections since the live-value table of the
+  banked ``vtr_ram_1r1w`` is reset (see :doc:`layout`, "Gate-level
+  test"). It is one seed of one test, and it is not part of CI.
+- The four-state RTL run of ``top_smoke`` passes its own checks but exits
+  with an error from bound checkers. The work-queue doorbell's peek RAM is
+  read at an unknown address in most cycles, because the read is enabled
+  in every cycle at ``drop_conn``, which is only defined in the cycle
+  before ``drop_valid``. Placement's fence entry queue and the context
+  store's first response queue return words with unknown bits. None of
+  these was traced. None reached a valid or ready of the netlist in the
+  gate-level smoke test.
+- A four-state run is not a test row. The RTL rows start from random
+  two-state values, so only the gate-level test sees a register or RAM
+  entry that decides control without a reset.
 - The gate-level shell checks ``m_axi_wlast`` and ``m_axis_tx_tlast`` only
   while their valids are asserted. Both ride in data queues that are not
   reset and are unknown after reset while their valids are low, which the
