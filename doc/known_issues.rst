@@ -17,6 +17,17 @@ runs in both (see :doc:`verification`, "Builds and runs").
   one entry a cycle (latest release 9 cycles late against 16, see
   :doc:`arch/pacer`), but has not been run in Verilator on that wheel, so
   it stays listed for Verilator alone.
+- ``top_reset_ports`` and ``top_reset_ports_small`` pass in the team
+  simulator but fail in Verilator, where they first ran in the last
+  ``.ci/run``. There both ends answer a register write presented during
+  their own reset, a register read in the first cycle after reset gets
+  response 3 instead of the identification value, and ``INIT_DONE`` is
+  still clear 20,001 cycles after reset, while the receive ``tready`` is
+  already high. The other top-level rows, whose resets come only at the
+  start or in mid-traffic, pass in Verilator. Whether the bench's
+  per-instance reset reaches the design the same way in both simulators,
+  or the design leaves reset differently from a random start, has not been
+  traced, so both rows are listed for Verilator.
 - ``top_read_slot_deadlock`` (built with two responder slots at each end,
   team simulator only, because another parameter corner in Verilator would
   add a build of the whole bench to CI): both ends post three READs at once.
