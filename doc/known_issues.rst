@@ -443,10 +443,9 @@ Verification
   response can meet the first cycle. The bench checks instead that
   ``bready`` and ``rready`` are low in reset and that no request is issued
   before ``INIT_DONE``.
-- ``top_reset_ports`` and ``top_reset_ports_small``, and the check that
-  ``bready`` and ``rready`` are low in reset, have run only in the team
-  simulator. Their rows name both simulators, and the Verilator build of
-  the top-level bench has not been run with them.
+- ``top_reset_ports`` and ``top_reset_ports_small`` fail in Verilator (see
+  Failing tests). The check that ``bready`` and ``rready`` are low in reset
+  runs in every top-level row in both simulators.
 - The specification says that the register port answers from the first
   cycle after reset but gives no latency, so the tests check that an access
   presented in that cycle completes with the right response and data, not
