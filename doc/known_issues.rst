@@ -15,8 +15,12 @@ runs in both (see :doc:`verification`, "Builds and runs").
 
 - ``top_pacing`` passes in the team simulator since the fine wheel walks
   one entry a cycle (latest release 9 cycles late against 16, see
-  :doc:`arch/pacer`), but has not been run in Verilator on that wheel, so
-  it stays listed for Verilator alone.
+  :doc:`arch/pacer`). In its first Verilator run on that wheel, in the last
+  ``.ci/run``, every release was within 13 cycles and none was refused,
+  but the end check found one connection (996) with 113 data frames for
+  112 releases that reported bytes, with no retransmission. Either a
+  release left a frame without reporting its bytes or a frame was sent
+  twice; it has not been traced, so the row stays listed for Verilator.
 - ``top_reset_ports`` and ``top_reset_ports_small`` pass in the team
   simulator but fail in Verilator, where they first ran in the last
   ``.ci/run``. There both ends answer a register write presented during
@@ -469,14 +473,9 @@ Verification
   instance A by hierarchical reference. On the old wheel ``top_pacing_64``
   passed in Verilator in 1,182 s of CPU and ``top_pacing`` failed in
   Verilator after 1,968 s of CPU.
-- ``top_pacing`` passes in the team simulator with every checker bound on
-  the wheel that walks one entry a cycle (release lateness at most 9
-  cycles, the test's own figure for one release a cycle), and it stays in
-  ``dv/known_failing.tsv`` for Verilator alone until its Verilator run on
-  this wheel is made. ``top_pacing_64`` (every release within 2 cycles),
-  ``top_rate_change``, ``top_ecn_cc``, ``top_smoke`` and ``top_traffic``
-  pass on this wheel in the team simulator with every checker bound, and
-  none of the top-level rows has been run on it in Verilator.
+- On the wheel that walks one entry a cycle every top-level row ran in both
+  simulators in the last ``.ci/run``. ``top_pacing`` fails its end check in
+  Verilator (see Failing tests), and the other pacing rows pass in both.
 - The formal proofs are bounded (gap tracker at depth 34, timer wheel at
   depth 64), and the unbounded attempts did not finish. The same
   properties have not yet been run as concurrent SVA in the team simulator
