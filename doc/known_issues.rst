@@ -157,15 +157,17 @@ Missed targets
   seed 32 and ``gap_tracker_ranges2`` seeds 22, 32 and 37. Each was a fault
   of its bench's model or stimulus, and each is fixed with its seed as a row
   (see :doc:`verification`). No top-level row had been reached.
-- CI at half an hour: not met. The last ``.ci/run`` on main took 4,832 s on
-  the shared machine. Its two-instance builds took 2,380 s and 1,387 s
-  there, but the default corner's build needs about 700 s of CPU, so on a
-  machine of its own it takes three to four minutes. The run is bound by
-  ``top_pacing`` in Verilator after it, which needed 33 minutes of CPU, and
-  by its total work, which the parts measured since put at 19,100 to 26,500
-  CPU seconds, 40 to 55 minutes on 8 cores (see
-  :doc:`verification`). The limits stay at 6,300 s for the test step and
-  6,900 s for ``make ci``.
+- CI at half an hour: not met after two attempts. The last ``.ci/run``, on
+  a fresh clone with an empty HOME, took 60 minutes on the shared 8-core
+  machine while a top-level seed sweep ran beside it at the lowest
+  priority, against 4,832 s before the CPU-second time-outs, the compiler
+  cache, parallel lint and unoptimized mutant builds. Its test step took
+  3,604 s, with the two Verilator builds of the two-instance bench at
+  1,171 s and 1,047 s and ``top_pacing`` in Verilator after them, and its
+  total work, about 300 minutes of CPU, bounds the run at about 40 minutes
+  on 8 cores. Half an hour needs less work, most of it in the team
+  simulator's top-level runs, the pacing rows and formal. The limits stay
+  at 6,300 s for the test step and 6,900 s for ``make ci``.
 
 Units
 -----

@@ -167,11 +167,15 @@ and prints `N passed, N failed`. Known failing tests
 (`dv/known_failing.tsv`) and known coverage shortfalls
 (`dv/coverage_known.tsv`) are reported as XFAIL and counted in neither
 number. Every step prints its wall time on its `STEP` line, and the run
-prints how long `make ci` took. The last run on main took 4,832 s on the
-shared machine. From the CPU time of its parts,
-measured one by one since, a run on an idle 8-core machine should take
-40 to 55 minutes, against the half hour aimed at (see
-`doc/verification.rst`, CI time).
+prints how long `make ci` took. The last `.ci/run`, on a fresh clone with
+an empty HOME on the shared 8-core machine, took 60 minutes (test step
+3,604 s, mutants 739 s and formal 595 s beside it), while a top-level seed
+sweep ran beside it at the lowest priority. It ended 752 passed, 4 failed:
+two idle reset rows failed in Verilator, where they first ran, and two
+known coverage points had moved lines. All four are now listed (see
+`doc/known_issues.rst`), and the tree has not been through `.ci/run` again
+since. The half hour aimed at is not met (see `doc/verification.rst`, CI
+time).
 
 The team's simulator, synthesis, router and equivalence tools are named only
 in `tools/`, and `tools/README.rst` gives their versions and which tool runs
