@@ -983,15 +983,24 @@ front and the new fine wheel, ran the rest of the unit rows
 1,100 runs, every one passed, in 801 s. With it every unit row has run over
 seeds 1 to 50 in the team simulator, across the three calls, each on the design of its day. Units changed since the first two calls were swept again at 20 to 30 seeds by their own changes, as their notes say.
 
+A fourth call ran seeds 1 to 10 of the 19 other top-level rows with a
+600 s limit (``top_admission_refusal``, ``top_commands``,
+``top_completions``, ``top_deregister``, ``top_destroy_reads``,
+``top_ecn_cc``, ``top_invalid_nak``, ``top_late_duplicate``,
+``top_rate_change``, the two ``top_read_reorder`` rows,
+``top_read_then_write``, ``top_refusal_recreate``, ``top_reincarnation``,
+the three ``top_smoke`` rows, ``top_wait_lost_first`` and
+``top_wire_format``) in the team simulator, three at a time at the lowest
+priority beside a ``.ci/run``: 190 runs, every one passed.
+
 These have not been run over the sweep's seeds:
 
-- every other top-level row. A top-level seed took 0.5 to 4 minutes here,
-  so 10 seeds of the short rows alone would need about six hours of one
-  job. The long rows (``top_pacing``, ``top_pacing_64``,
-  ``top_throughput``, ``top_recovery``, ``top_recovery_tail``,
-  ``top_recovery_throughput``, the ``top_read_flood`` rows, the
-  ``top_traffic`` rows and ``top_gap_exhaustion``) run 10 to 60 minutes a
-  seed and were left out.
+- every top-level row with a limit of 1,500 s or more, about 30 rows. The
+  longest of them (``top_pacing``, ``top_pacing_64``, ``top_throughput``,
+  ``top_recovery_throughput``, the ``top_read_flood`` rows) run 10 to 60
+  minutes a seed. ``top_recovery`` ran seeds 1 to 6 in the team simulator
+  after the tail-loss probe and again after the take pipeline, every seed
+  above 95% of lossless.
 
 No failing seed was found, so no row was added.
 
