@@ -156,7 +156,9 @@ Missed targets
   was stopped) failed ``ctx_store_random_few`` seed 24, ``csr_commands``
   seed 32 and ``gap_tracker_ranges2`` seeds 22, 32 and 37. Each was a fault
   of its bench's model or stimulus, and each is fixed with its seed as a row
-  (see :doc:`verification`). No top-level row had been reached.
+  (see :doc:`verification`). Later calls ran every other unit row over 50
+  seeds and 26 top-level rows over 10, with no failure. About 30 top-level
+  rows, those with a limit of 1,500 s or more, have not been swept.
 - CI at half an hour: not met after two attempts. The last ``.ci/run``, on
   a fresh clone with an empty HOME, took 60 minutes on the shared 8-core
   machine while a top-level seed sweep ran beside it at the lowest
