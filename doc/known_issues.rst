@@ -557,16 +557,14 @@ Verification
 Timing and layout
 -----------------
 
-- Every unit meets 3,000 ps at full size by the synthesis layout
-  estimate, and so does the whole design, by 90.5 ps on a path from the
-  ACK engine's receive drain queue into the parser's field FIFO (``make
-  synth``). The ACK engine's receive
-  drain, which set the whole design's worst path (a miss of 76.2 ps into
-  the work-queue fetch's request key), now leaves through a two-entry
-  register slice. Of the units changed last, the work-queue fetch meets by
-  110.7 ps alone, placement by 21 ps, the builder by 88.2 ps and the ACK
-  engine by 105.3 ps (both rerun on the units as they stand). Figures in :doc:`architecture`, "Timing at full
-  size".
+- The whole design meets 3,000 ps at full size by 37 ps by the synthesis
+  layout estimate (``make synth``: 1,503,868 cells, 340,008 of them
+  registers), on a path in the receive fetch into its retry queue, once the
+  SACK message port's two 64-step chains became parallel prefixes. Before
+  that change the port missed by 705 ps. This run came before the ACK
+  engine's ready-path change and the reset of the banked RAM's bank table,
+  and it has not been repeated since. Unit figures are in
+  :doc:`architecture`, "Timing at full size".
 - ``make pnr`` has routed eight of the thirteen units at 256 connections
   with no router violation and no unrouted net, setup and hold met at WC
   and BC, and each routed netlist proved equal to its RTL: the congestion
@@ -589,7 +587,10 @@ Timing and layout
   the run quoted above, and the paths behind that change were not read.
 - The pacer, placement, the work-queue fetch and the transmit builder are
   not laid out, for lack of time in this round. The last three are several
-  times the size of any unit laid out so far.
+  times the size of any unit laid out so far. With the ACK engine, five of
+  the thirteen units have no layout after the second attempt with the
+  one-port macro approach, and this is recorded as the layout's miss. The
+  best figure is the eight clean units above.
 - The whole design at 256 connections synthesizes to 1,026,296 cells and
   318 macros and meets the clock by 40.2 ps by the layout estimate. It is
   not laid out whole, because it is far past 40,000 cells.
