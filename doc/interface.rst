@@ -399,8 +399,8 @@ Global registers
 
 - ``PARAMS`` reads the build's values, so 0x80081000 for the default build
   (4,096 connections, 8 ranges, 128 tags).
-- ``ENABLE`` clear stops the pacer's releases and drops every received frame
-  as ``NOT_READY``. Commands and doorbells work either way. Clearing it does
+- ``ENABLE`` clear stops the pacer's releases and drops as ``NOT_READY``
+  every received frame that passes the checks before that cause. Commands and doorbells work either way. Clearing it does
   not cut a frame already on the transmit stream.
 - ``INIT_DONE`` is set when the initialization sweep after reset ends.
   ``EVENT_PENDING`` is set while the event FIFO is not empty.
@@ -474,7 +474,8 @@ of the clear is lost.
 
 Receive drop counters sit at ``0x2000 + 8 * cause``. Each received frame is
 counted in ``RX_FRAMES`` and, when it is dropped, in exactly one drop
-counter, the lowest-numbered cause that applies.
+counter, the lowest-numbered cause that applies. For a frame dropped for its
+``tkeep``, the ``RX_BYTES`` count is free.
 
 ==== ================= ========== ============================================
 Code Cause             Offset     Frame dropped because
@@ -635,7 +636,7 @@ ARG20   31:0    burst size in bytes
 ======= ======= ================================================================
 
 Result: ``CMD_RES0`` bits 7:0 hold the new generation of the index, which is
-incremented by every create of it.
+incremented by every create of it. A reset sets every generation to zero.
 
 Create fails with ``BAD_ARGUMENT`` when the index is out of range, the MTU
 code is 3, a queue size is out of range, a queue base is not aligned to the
@@ -674,7 +675,9 @@ ARG21   3    move to error                    none
 - New rates apply to the next departure that the pacer computes after the
   command completes. The CC rate is reset to the new peak.
 - A new retransmit mode applies at the builder's next choice of packet.
-- A new RTO applies from the next arming of the timer.
+- A new RTO applies from the next arming of the timer. RES6 of
+  ``CONN_QUERY`` is the RTO of the next arming, so a modified RTO shows as
+  soon as the command completes.
 - Move to error puts the connection in ``ERROR`` with cause ``FLUSHED``
   (see `Errors`_). A connection already in error stays in it.
 
@@ -712,7 +715,7 @@ RES2     23:0    oldest unacknowledged PSN
 RES3     23:0    expected PSN (receive side, admission view)
 RES4     23:0    placed PSN (receive side)
 RES5     3:0     retries since the cumulative PSN last advanced
-RES6     19:0    current RTO in ticks
+RES6     19:0    RTO of the next arming in ticks
 RES7     15:0    send queue consumer index (descriptors completed)
 RES7     31:16   receive queue consumer index (descriptors completed)
 ======== ======= ===================================================
@@ -840,9 +843,9 @@ entry size`` and the ring is full when producer minus consumer is 2^n.
   wait this way as long as the other connections hold their descriptors, so
   the sum of the credits of the active connections should stay within the
   stores (2,048 send descriptors and 1,024 receive descriptors).
-- Every connection also has one receive descriptor entry of its own, which
-  a fetched receive descriptor takes when the shared entries it may use are
-  full. A receive descriptor is therefore refused only while its connection
+- Every connection also has one receive descriptor entry of its own. A
+  fetched receive descriptor takes any free shared entry, and its
+  connection's own entry only when all 1,024 are in use. A receive descriptor is therefore refused only while its connection
   holds a descriptor in that entry, and the SEND that consumes it frees the
   entry. Refused descriptors are read again in the order their rings
   stopped, one ring per freed entry of any connection, so a stopped receive
@@ -873,7 +876,9 @@ Doorbell rules:
   ignored and counted the same way.
 - Send and receive descriptors posted to a connection in error complete with
   ``FLUSHED``.
-- During initialization a doorbell answers SLVERR and is dropped.
+- During initialization a doorbell answers SLVERR and is dropped, without a
+  count in ``DOORBELL_ERRORS``.
+- A doorbell superseded before it is acted on is never judged or counted.
 
 Send descriptor
 ~~~~~~~~~~~~~~~
@@ -1139,6 +1144,9 @@ dropped and counted once, under the lowest-numbered cause that applies.
 7. For data: the PSN window and duplicates (see `Receive side`_), the gap
    range, the refusal mark, then admission.
 
+Received frames, ACK frames included, are handled in arrival order, so an
+ACK waits behind data frames whose placement waits for the host port.
+
 A frame longer than the ingress limit goes through steps 1 to 6 over every
 byte it had, and is counted under the lowest cause they find. When they find
 none it is counted as ``OVERFLOW``. It never reaches step 7, because its
@@ -1199,7 +1207,10 @@ A duplicate requests an ACK and is never admitted, so a late duplicate of a
 completed SEND is never taken for a new message, even after its buffer was
 reposted. A packet whose admission would need a missing range beyond
 ``GAP_RANGES``, or a range when the pool has none free for it, is dropped as
-``NO_RANGE`` and recovered by retransmission. A refused packet (NAKed or
+``NO_RANGE`` and recovered by retransmission. Slot ``k`` of connection ``c``
+takes its pool entry from bank ``(k + c) mod 8`` of ``CONN_COUNT``/8 entries.
+A new range takes the lowest empty slot whose bank has a free entry, and the
+packet is dropped as ``NO_RANGE`` when none has. A refused packet (NAKed or
 dropped) leaves ``E``, the highest PSN and the ranges unchanged.
 
 An access refusal of PSN ``r`` also sets the connection's refusal mark at
@@ -1246,7 +1257,8 @@ ACKs
 
 An ACK is requested by a packet with ACK_REQ, by the ``ACK_COALESCE``-th
 packet applied since the last ACK, by the placed bitmap turning non-zero or
-back to zero, by a duplicate, and by every NAK. A connection has at most one
+back to zero, by a packet that opens or closes a missing range, by a
+duplicate, and by every NAK. A connection has at most one
 ACK request queued, and the ACK is built from the newest placed PSN and
 bitmap when it is sent, so it can cover later packets than the one that asked
 for it. An ACK never covers a PSN whose bytes are not placed.
@@ -1357,7 +1369,7 @@ RTO recovers it.
 
 An RNR NAK for PSN ``p`` stops every packet of the connection, new ones and
 retransmissions alike, for ``RNR_DELAY`` ticks. Then every PSN in ``[p, N)``
-that is not selectively acknowledged is sent again. An RNR NAK does not
+at or above ``U`` that is not selectively acknowledged is sent again. An RNR NAK does not
 count as a retry, and the timer is stopped during the wait. An RNR NAK that
 arrives during the wait is ignored except for its cumulative PSN and SACK
 bitmap. A PSN that a SACK names loses its hole mark, so it is never sent
@@ -1473,7 +1485,8 @@ register master and the MAC are reset together with the block. The
 testbench's models abandon their transfers on it, and host memory keeps its
 contents.
 
-While ``rst`` is high every valid and ready output is low. A reset clears
+From the first rising edge of ``clk`` at which ``rst`` is high until ``rst``
+falls, every valid and ready output is low. A reset clears
 every register to its reset value, all connections, regions, CQs, vectors,
 events and statistics, and drops everything in flight. The peer sees a silent
 end, and its connections time out into error.
@@ -1487,8 +1500,8 @@ set. During it:
 - command opcodes and doorbells answer SLVERR and have no effect;
 - ``s_axis_rx_tready`` is low, and ``m_axis_tx`` and ``m_axi`` issue nothing.
 
-The register values written during the sweep are kept. ``ENABLE`` is still
-clear when the sweep ends.
+The register values written during the sweep are kept. ``ENABLE`` keeps a
+value written during the sweep and is otherwise clear when it ends.
 
 Errors
 ------
@@ -1518,7 +1531,11 @@ A connection that enters error raises event type 1 with its cause. The
 send descriptor the error belongs to, if there is one, completes with the
 cause: the one holding ``U`` for a timeout, the one holding the refused PSN
 for a NAK, the one being read for a local or host error on the transmit
-side. Every other outstanding or later-posted send or receive descriptor
+side. When no descriptor holds ``U``, every descriptor completes with
+``FLUSHED``, and the cause shows in the connection's state and event. The
+block reads a send descriptor whose read failed again at most once. When
+that read fails too, its ``HOST_ERROR`` CQE carries the ring index, with
+work id, byte count and opcode zero. Every other outstanding or later-posted send or receive descriptor
 completes with ``FLUSHED``, signaled or not, and send CQEs keep posting
 order. Packets for it are dropped as ``NOT_READY`` and no ACK is sent.
 The connection stays in error until it is destroyed.

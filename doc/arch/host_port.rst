@@ -48,5 +48,6 @@ Rules for verification
   most four beats.
 - ARIDs in flight are distinct, and a payload read never holds a reserved
   tag.
-- While ``rst`` has been high for two cycles every valid and ready output is
-  low, and nothing is accepted before ``init_done``.
+- From the first rising edge of ``clk`` at which ``rst`` is high until it
+  falls every valid and ready output is low, and nothing is accepted before
+  ``init_done``.
