@@ -803,9 +803,12 @@ else, case and condition arms, each counted once over every instance of its
 module. Each unit (a folder under ``rtl/``, the top file on its own) and the
 whole RTL must reach 90% of lines and of branches, and each is one check.
 
-``dv/coverage_exclusions.tsv`` lists what is left out, by file and line,
-each with its reason. A row with no reason, or one that names a file that
-does not exist or that no run covered, fails the step. It holds the two row
+``dv/coverage_exclusions.tsv`` lists what is left out, by file and the text
+of the line, each with its reason. The text is compared with white space
+folded and must match exactly one line of the file, so a row follows its
+line when the file changes and fails the step when the line is gone or
+repeated. A row with no reason, or one that names a file that does not
+exist or that no run covered, fails the step too. It holds the two row
 guards of ``vtr_ram_1r1w`` for a depth that is not a power of two, which
 are never false because the bound checker asserts every address below the
 depth.

@@ -18,7 +18,12 @@ def say(line):
 # EXCLUSIONS
 
 def read_exclusions(path):
-    """Returns {file: [(first, last, kinds, reason)]} and a list of problems."""
+    """Returns {file: [(first, last, kinds, reason)]} and a list of problems.
+
+    An exclusion names its line by the line's text, compared with white space
+    folded, so that it follows the line when others are added above it. The
+    text must match exactly one line of the file.
+    """
     exclusions = {}
     problems = []
     if not os.path.exists(path):
@@ -33,18 +38,25 @@ def read_exclusions(path):
             if len(fields) != 4:
                 problems.append(f"{where} has {len(fields)} tab-separated fields, not 4")
                 continue
-            file_name, lines, kinds, reason = fields
-            match = re.fullmatch(r"(\d+)(?:-(\d+))?", lines)
-            if not match or kinds not in POINT_KINDS or not reason:
-                problems.append(f"{where} unparsed (lines {lines!r}, points {kinds!r},"
-                                " or no reason)")
+            file_name, line_text, kinds, reason = fields
+            if not line_text or kinds not in POINT_KINDS or not reason:
+                problems.append(f"{where} unparsed (line text {line_text!r},"
+                                f" points {kinds!r}, or no reason)")
                 continue
-            if not os.path.exists(os.path.join(ROOT, file_name)):
+            source = os.path.join(ROOT, file_name)
+            if not os.path.exists(source):
                 problems.append(f"{where} names {file_name}, which does not exist")
                 continue
-            first = int(match.group(1))
-            last = int(match.group(2) or first)
-            exclusions.setdefault(file_name, []).append((first, last, kinds, reason))
+            wanted = " ".join(line_text.split())
+            with open(source) as rtl:
+                matches = [index for index, rtl_line in enumerate(rtl, 1)
+                           if " ".join(rtl_line.split()) == wanted]
+            if len(matches) != 1:
+                problems.append(f"{where} text {line_text!r} matches {len(matches)} lines"
+                                f" of {file_name}, not 1")
+                continue
+            exclusions.setdefault(file_name, []).append(
+                (matches[0], matches[0], kinds, reason))
     return exclusions, problems
 
 
