@@ -845,11 +845,13 @@ entry size`` and the ring is full when producer minus consumer is 2^n.
   stores (2,048 send descriptors and 1,024 receive descriptors).
 - Every connection also has one receive descriptor entry of its own. A
   fetched receive descriptor takes any free shared entry, and its
-  connection's own entry only when all 1,024 are in use. A receive descriptor is therefore refused only while its connection
-  holds a descriptor in that entry, and the SEND that consumes it frees the
-  entry. Refused descriptors are read again in the order their rings
-  stopped, one ring per freed entry of any connection, so a stopped receive
-  ring still waits its turn behind rings stopped before it.
+  connection's own entry only when all 1,024 are in use. A receive
+  descriptor is therefore refused only while the shared entries are full
+  and its connection holds a descriptor in its own entry, and the SEND that
+  consumes it frees the entry. Refused descriptors are read again in the
+  order their rings stopped, one ring per freed entry of any connection, and
+  a ring whose own entry is freed is read again at once. No descriptor is
+  read again while nothing is freed.
 - Fetched send descriptors and the messages being sent share one table,
   and every part of it keeps one place for a message being sent. A fetched
   descriptor that would take that place waits in host memory as above. A
