@@ -535,11 +535,16 @@ Every frame taken is admitted, accepted as an ACK, dropped under one cause,
 or still in flight, so once traffic stops ``RX_FRAMES`` equals
 ``RX_ADMITTED`` plus ``RX_ACKS`` plus the drop counters.
 
+``HOST_ERRORS`` adds one for every R and every B transfer on ``m_axi`` whose
+response is SLVERR or DECERR, so a read burst answered with errors on n
+beats adds n.
+
 Pacing lateness is kept as two histograms of eight bins and two maximums.
 Release lateness is the release cycle minus the ideal departure rounded up to
 a cycle. Port lateness is the cycle the frame's first beat is taken on
 ``m_axis_tx`` minus the same ideal departure. ACK frames are not paced and
-not counted here.
+not counted here. A release that finds nothing to send is not counted
+either, so the release histogram counts data packets.
 
 ========== ====================== ======================================
 Offset     Counter                Lateness in cycles
@@ -769,6 +774,8 @@ completes only after every placement write that was checked against the
 region has its B response. After completion no host access uses the region.
 A packet refused by the deregister is NAKed (``ACCESS``), and a transmit
 payload read refused by it completes its descriptor with ``LOCAL_ACCESS``.
+A READ_REQUEST counts as admitted, and so is not refused by a later
+deregister, once it has asked for its responder slot.
 
 Errors: ``NOT_FOUND`` when the region is not registered.
 
@@ -1175,6 +1182,13 @@ Admission refuses a packet with a NAK.
 - ``ACCESS``: a WRITE, READ_REQUEST or READ_RESPONSE that fails its region
   check, or a SEND whose message length exceeds its receive buffer or whose
   buffer fails its check.
+
+A packet that fails more than one of these is refused under the
+lowest-numbered cause. Two checks come last, after every other check has
+passed. A READ_REQUEST asks for a responder slot only then, so its slot
+``RNR`` applies only to a request that is otherwise admitted. A packet's
+pages are translated only then too, so an ``INVALID`` packet on a page that
+is not present stays ``INVALID``.
 
 Transport
 ---------
