@@ -119,6 +119,11 @@ module vtr_link_lane #(
     add_rule(opcode, 0, dconn, 0, psn, 0, RULE_DROP, 0, count);
   endfunction
 
+  function automatic void delay_packet(bit [7:0] opcode, bit [23:0] dconn, bit [23:0] psn,
+                                       int extra, int count);
+    add_rule(opcode, 0, dconn, 0, psn, 0, RULE_DELAY, extra, count);
+  endfunction
+
   function automatic void delay_opcode(bit [7:0] opcode, int extra, int count);
     add_rule(opcode, 0, 24'h0, 1, 24'h0, 1, RULE_DELAY, extra, count);
   endfunction

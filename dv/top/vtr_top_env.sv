@@ -120,6 +120,7 @@ module vtr_top_env #(
   bit model_frames = 1;  // feed transmitted frames to the model
   bit model_cqes = 1;  // feed CQE and interrupt writes to the model
   bit keep_frames = 0;  // keep a copy of every transmitted frame in sent
+  bit start_enabled[2] = '{1'b1, 1'b1};  // program_globals sets CONTROL.ENABLE
   vtr_frame sent[2][$];
   longint first_data[2];  // cycle of the first and last data frame sent by each end
   longint last_data[2];
@@ -547,7 +548,7 @@ module vtr_top_env #(
     reg_write(end_index, REG_IP4, here.ip4);
     for (int word = 0; word < 4; word++)
       reg_write(end_index, REG_IP6_0 + 16'(4 * word), here.ip6[32*word+:32]);
-    reg_write(end_index, REG_CONTROL, 32'h1);
+    if (start_enabled[end_index]) reg_write(end_index, REG_CONTROL, 32'h1);
   endtask
 
   // Both instances out of reset, initialized and enabled

@@ -212,6 +212,11 @@ module vtr_top_tb #(
     initial names.push_back("top_reset_ports");
   end
 
+  if (held(50, 0)) begin : g_enable
+    vtr_top_enable_test u_enable ();
+    initial names.push_back("top_enable");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin

@@ -1,0 +1,100 @@
+// CONTROL.ENABLE clear holds every release, from reset and in mid-traffic.
+module vtr_top_enable_test;
+  import vtr_dv_pkg::*;
+  import vtr_model_pkg::*;
+
+  localparam int IDLE_CONN = 70;
+  localparam int BUSY_CONN = 71;
+  localparam int HOLD = 20000;  // cycles watched with ENABLE clear
+  localparam int STARTED = 16;  // frames of the long WRITE sent before the clear
+
+  // Frames released before the clear may still be built and sent: one host
+  // read for the payload and the 48 KiB staging buffer at line rate take
+  // about 1,700 cycles, so the check starts after this many.
+  localparam int DRAIN = 3000;
+
+  // Data frames that end sent toward one connection number after a cycle
+  function automatic int data_after(bit [23:0] number, longint after);
+    int count;
+    count = 0;
+    foreach (env.sent[0][index]) begin
+      vtr_hdr_t header;
+      int payload_offset;
+      int payload_length;
+      if (env.sent[0][index].cycle <= after) continue;
+      if (parse_frame(env.sent[0][index], header, payload_offset, payload_length) != PARSE_OK)
+        continue;
+      if (header.opcode != OPC_ACK && header.dconn == number) count++;
+    end
+    return count;
+  endfunction
+
+  initial if (test_chosen("top_enable")) begin
+    conn_cfg_t cfg;
+    vtr_conn conn;
+    longint cleared;
+    int late;
+    int waited;
+
+    env.keep_frames = 1;
+    env.start_enabled[0] = 0;
+    env.start();
+    env.basic_setup(0, 64'h0040_0000);
+    env.reg_expect(0, REG_CONTROL, 32'h0, 32'h1);
+
+    // ENABLE NEVER WRITTEN
+    cfg = env.default_conn(IDLE_CONN, IDLE_CONN);
+    cfg.mtu_code = 0;
+    env.conn_pair(cfg);
+    conn = env.conn_at(0, IDLE_CONN);
+    void'(env.transfer(0, IDLE_CONN, DESC_WRITE, 3000, 1));
+    env.ring_both(0, IDLE_CONN);
+    repeat (HOLD) @(posedge env.clk);
+    late = data_after(conn.remote_number, 0);
+    if (late != 0)
+      env.fail($sformatf("%0d data frames left with ENABLE never written since reset", late));
+
+    // The WRITE posted meanwhile leaves once ENABLE is set
+    env.reg_write(0, REG_CONTROL, 32'h1);
+    env.wait_quiet(300000);
+    if (data_after(conn.remote_number, 0) == 0) env.fail("nothing was sent after ENABLE was set");
+
+    // CLEARED IN MID-TRAFFIC
+    cfg = env.default_conn(BUSY_CONN, BUSY_CONN);
+    cfg.mtu_code = 0;
+    env.conn_pair(cfg);
+    conn = env.conn_at(0, BUSY_CONN);
+    void'(env.transfer(0, BUSY_CONN, DESC_WRITE, 256 * 1024, 1));
+    env.ring_both(0, BUSY_CONN);
+    waited = 0;
+    while (data_after(conn.remote_number, 0) < STARTED && waited < 200000) begin
+      repeat (10) @(posedge env.clk);
+      waited += 10;
+    end
+    if (data_after(conn.remote_number, 0) < STARTED) env.fail("the long WRITE did not start");
+    env.reg_write(0, REG_CONTROL, 32'h0);
+    cleared = env.cycle;
+    env.note($sformatf("ENABLE cleared with %0d frames of the long WRITE sent",
+                       data_after(conn.remote_number, 0)));
+
+    // A second WRITE posted while ENABLE is clear
+    void'(env.transfer(0, BUSY_CONN, DESC_WRITE, 5000, 1));
+    env.ring_both(0, BUSY_CONN);
+    repeat (DRAIN + HOLD) @(posedge env.clk);
+    late = data_after(conn.remote_number, cleared + DRAIN);
+    if (late != 0)
+      env.fail($sformatf(
+               "%0d data frames left from %0d to %0d cycles after the B response that cleared ENABLE",
+               late,
+               DRAIN,
+               DRAIN + HOLD
+               ));
+
+    // Both WRITEs complete once it is set again
+    env.reg_write(0, REG_CONTROL, 32'h1);
+    env.wait_quiet(2000000);
+    env.end_checks();
+    env.finish();
+  end
+
+endmodule
