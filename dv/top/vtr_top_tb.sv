@@ -217,6 +217,12 @@ module vtr_top_tb #(
     initial names.push_back("top_enable");
   end
 
+  if (held(51, 0)) begin : g_desc_read_error
+    vtr_top_desc_read_error_test u_desc_read_error ();
+    initial names.push_back("top_desc_read_error");
+    initial names.push_back("top_desc_read_error_once");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
