@@ -114,6 +114,11 @@ runs in both (see :doc:`verification`, "Builds and runs").
   only the first read fails, every descriptor completes with ``FLUSHED``
   and none with ``HOST_ERROR``. One to four descriptors, seed 1 in the team
   simulator.
+- ``top_probe_first``: a new connection's first packet, lost when it is
+  the only one, gets no tail-loss probe. With an RTO of 40 ticks it is
+  sent again only at the RTO expiry, 41.2 ticks after it left, with
+  ``TIMEOUTS`` counting 1, against the probe's 10 to 11 ticks. Seen in the
+  team simulator, seed 1, for WRITEs of 700 and 1,024 bytes.
 
 Missed targets
 --------------

@@ -223,6 +223,11 @@ module vtr_top_tb #(
     initial names.push_back("top_desc_read_error_once");
   end
 
+  if (held(52, 0)) begin : g_probe_first
+    vtr_top_probe_first_test u_probe_first ();
+    initial names.push_back("top_probe_first");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
