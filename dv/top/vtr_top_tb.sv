@@ -228,6 +228,11 @@ module vtr_top_tb #(
     initial names.push_back("top_probe_first");
   end
 
+  if (held(53, 0)) begin : g_rnr_resend
+    vtr_top_rnr_resend_test u_rnr_resend ();
+    initial names.push_back("top_rnr_resend");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
