@@ -126,6 +126,12 @@ runs in both (see :doc:`verification`, "Builds and runs").
   and after the wait only the three PSNs before it went again. The last
   one followed only with the probe, about 18,000 cycles later. Seen in the
   team simulator, seed 1.
+- ``top_admission_causes``: a packet that fails two admission checks is
+  refused as ``INVALID``, the highest cause, with an invalid NAK. A WRITE
+  with a wrong key tag at offset 5 should be refused as ``ACCESS`` and a
+  SEND with no receive descriptor at offset 17 as ``RNR``. Both senders
+  enter error with ``REMOTE_INVALID`` instead. Seen in the team simulator,
+  seed 1.
 
 Missed targets
 --------------

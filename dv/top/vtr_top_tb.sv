@@ -233,6 +233,11 @@ module vtr_top_tb #(
     initial names.push_back("top_rnr_resend");
   end
 
+  if (held(54, 0)) begin : g_admission_causes
+    vtr_top_admission_causes_test u_admission_causes ();
+    initial names.push_back("top_admission_causes");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
