@@ -132,6 +132,10 @@ runs in both (see :doc:`verification`, "Builds and runs").
   SEND with no receive descriptor at offset 17 as ``RNR``. Both senders
   enter error with ``REMOTE_INVALID`` instead. Seen in the team simulator,
   seed 1.
+- ``top_host_errors``: ``HOST_ERRORS`` stays at zero after error responses
+  to a payload read, a send descriptor read, a page walk, a placement
+  write and a CQE write, although each moves its connection or CQ to error
+  as specified. Seen in the team simulator, seed 1.
 
 Missed targets
 --------------

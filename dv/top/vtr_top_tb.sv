@@ -238,6 +238,11 @@ module vtr_top_tb #(
     initial names.push_back("top_admission_causes");
   end
 
+  if (held(55, 0)) begin : g_host_errors
+    vtr_top_host_errors_test u_host_errors ();
+    initial names.push_back("top_host_errors");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
