@@ -136,6 +136,11 @@ runs in both (see :doc:`verification`, "Builds and runs").
   to a payload read, a send descriptor read, a page walk, a placement
   write and a CQE write, although each moves its connection or CQ to error
   as specified. Seen in the team simulator, seed 1.
+- ``top_release_count``: the release lateness histogram also counts
+  releases that send nothing. One connection sending three WRITEs (six
+  frames) and running out of work, four times over, ends with 30 counts
+  for 24 data frames (7 for 6 after the first round). Seen in the team
+  simulator, seed 1.
 
 Missed targets
 --------------

@@ -243,6 +243,11 @@ module vtr_top_tb #(
     initial names.push_back("top_host_errors");
   end
 
+  if (held(56, 0)) begin : g_release_count
+    vtr_top_release_count_test u_release_count ();
+    initial names.push_back("top_release_count");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
