@@ -141,6 +141,11 @@ runs in both (see :doc:`verification`, "Builds and runs").
   frames) and running out of work, four times over, ends with 30 counts
   for 24 data frames (7 for 6 after the first round). Seen in the team
   simulator, seed 1.
+- ``top_coalesce_duplicate``: the ACK of a duplicate does not start the
+  ``ACK_COALESCE`` count again. With ``ACK_COALESCE`` 2, a WRITE at E, a
+  duplicate of it (answered by an ACK) and a WRITE at E+1, none of them
+  with ACK_REQ, the receiver acknowledges E+1 although it is the only
+  packet applied since the last ACK. Seen in the team simulator, seed 1.
 
 Missed targets
 --------------

@@ -51,4 +51,5 @@ dv/top/vtr_top_rnr_resend_test.sv
 dv/top/vtr_top_admission_causes_test.sv
 dv/top/vtr_top_host_errors_test.sv
 dv/top/vtr_top_release_count_test.sv
+dv/top/vtr_top_coalesce_duplicate_test.sv
 dv/top/vtr_top_tb.sv

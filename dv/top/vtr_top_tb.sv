@@ -248,6 +248,11 @@ module vtr_top_tb #(
     initial names.push_back("top_release_count");
   end
 
+  if (held(57, 0)) begin : g_coalesce_duplicate
+    vtr_top_coalesce_duplicate_test u_coalesce_duplicate ();
+    initial names.push_back("top_coalesce_duplicate");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
