@@ -8,11 +8,12 @@ module vtr_top_probe_first_test;
   localparam int TICK = 333;
   localparam int LENGTHS[2] = '{700, 1024};
 
-  // The probe fires at the tick of its deadline (arming tick plus 11) or
-  // the one after, and the resent frame needs one more payload read, so it
-  // ends within 13 ticks of the lost one and never before 9.
+  // The probe fires in the tick of its deadline (arming tick plus 11) or
+  // the one after, up to 13 ticks after the arming, and the resent frame
+  // needs one more payload read. A tick of slack each way covers the time
+  // from the arming to the first frame's last beat.
   localparam int EARLIEST = 9 * TICK;
-  localparam int LATEST = 13 * TICK;
+  localparam int LATEST = 14 * TICK;
 
   initial if (test_chosen("top_probe_first")) begin
     conn_cfg_t cfg;
