@@ -260,6 +260,39 @@ the default build unless the table says otherwise:
    * - ``top_pacing_64``
      - ``top_pacing`` with 64 connections, averages from 0.1 to 1.99 Gb/s
        (66.9 Gb/s in all).
+   * - ``top_enable``
+     - ``ENABLE`` never written after reset, then cleared in the middle of
+       a long WRITE: no data frame while it is clear, apart from frames
+       released before the clear, and work posted meanwhile completes once
+       it is set.
+   * - ``top_desc_read_error``, ``top_desc_read_error_once``
+     - one to four send descriptors whose reads are answered SLVERR or
+       DECERR, on every read or on the first one only. Each descriptor
+       completes once in ring order, the first with ``HOST_ERROR`` and the
+       rest ``FLUSHED``, and is covered by at most two reads. CQEs of
+       descriptors never returned carry zero work id, byte count and opcode.
+   * - ``top_probe_first``
+     - the first and only packet of a new connection (RTO 40 ticks) lost on
+       the link. The probe sends it again 9 to 14 ticks after it left, with
+       no timeout.
+   * - ``top_rnr_resend``
+     - 4-packet SENDs refused with RNR at packet spacings of 40 to 220
+       cycles. Every PSN sent before the wait ends, and not selectively
+       acknowledged, is sent again right after it.
+   * - ``top_admission_causes``
+     - a WRITE with a wrong key tag at offset 5 and a SEND with no receive
+       descriptor at offset 17, each rebuilt on the link from the sender's
+       own packet, are refused as ``ACCESS`` and ``RNR``, not ``INVALID``.
+   * - ``top_host_errors``
+     - error responses to a payload read, a descriptor read, a page walk,
+       a placement write and a CQE write. ``HOST_ERRORS`` lies between the
+       error responses counted by burst and by beat on each host port.
+   * - ``top_release_count``
+     - one connection posting, draining and posting again, four times. The
+       release lateness bins add up to the data frames sent.
+   * - ``top_coalesce_duplicate``
+     - ``ACK_COALESCE`` 2, a packet, its duplicate and the next packet, none
+       with ACK_REQ. The duplicate gets an ACK and the next packet none.
 
 Unit tests:
 
