@@ -139,11 +139,16 @@ module vtr_top_admission_causes_test;
     if (drops[0] != 1 || drops[2] != 0 || naks[0] != 1 || naks[2] != 0)
       env.fail("SEND with no receive descriptor at offset 17 was not refused as RNR alone");
     check_first_nak("SEND", conn.local_number, conn.send_psn, 8'd1);
+
+    // A sender moved to error would leave the end checks waiting for it
+    env.query_state(0, SEND_CONN, state, cause);
+    if (state != 2'd1) begin
+      env.fail($sformatf("A after the refused SEND: state %0d cause %0d", state, cause));
+      env.finish();
+    end
     void'(env.post_recv(1, SEND_CONN, env.buffer(1, LENGTH + 32, 0), env.data_key[1], LENGTH + 32));
     env.ring_rq(1, SEND_CONN);
     env.wait_quiet(200000);
-    env.query_state(0, SEND_CONN, state, cause);
-    if (state != 2'd1) env.fail($sformatf("A after the RNR: state %0d cause %0d", state, cause));
     env.end_checks();
     env.finish();
   end
