@@ -5,10 +5,10 @@ module vtr_top_coalesce_duplicate_test;
 
   localparam int INDEX = 120;
   localparam int COALESCE = 2;
-  localparam int LINK_DELAY = 100;
-  localparam int DUPLICATE_AFTER = 1500;  // cycles from the arrival of E to its duplicate
-  localparam int SECOND_EXTRA = 3000;  // E+1 held back on the link
-  localparam int LAST_EXTRA = 8000;  // E+2, the packet with ACK_REQ, held back longer
+  localparam longint LINK_DELAY = 100;
+  localparam longint DUPLICATE_AFTER = 1500;  // cycles from the arrival of E to its duplicate
+  localparam longint SECOND_EXTRA = 3000;  // E+1 held back on the link
+  localparam longint LAST_EXTRA = 8000;  // E+2, the packet with ACK_REQ, held back longer
 
   // Frame of A with one PSN, or null
   function automatic vtr_frame frame_of(bit [23:0] number, bit [23:0] psn);
@@ -64,8 +64,8 @@ module vtr_top_coalesce_duplicate_test;
 
     // A three-packet WRITE: only E+2 carries ACK_REQ. E goes straight
     // through, E+1 and E+2 are held back on the link.
-    env.u_link.ab.delay_packet(OPC_WRITE, conn.remote_number, conn.send_psn + 24'd1, SECOND_EXTRA, 1);
-    env.u_link.ab.delay_packet(OPC_WRITE, conn.remote_number, conn.send_psn + 24'd2, LAST_EXTRA, 1);
+    env.u_link.ab.delay_packet(OPC_WRITE, conn.remote_number, conn.send_psn + 24'd1, int'(SECOND_EXTRA), 1);
+    env.u_link.ab.delay_packet(OPC_WRITE, conn.remote_number, conn.send_psn + 24'd2, int'(LAST_EXTRA), 1);
     void'(env.transfer(0, INDEX, DESC_WRITE, 3000, 1));
     env.ring_both(0, INDEX);
 

@@ -26,10 +26,10 @@ module vtr_top_desc_read_error_test;
         longint unsigned last;
         bit covered;
         first = env.u_a.axi_araddr;
-        last = first + 64'(64 * (int'(env.u_a.axi_arlen) + 1));
+        last = first + 64 * (64'(env.u_a.axi_arlen) + 1);
         covered = 0;
         for (int slot = 0; slot < ring_count; slot++)
-        if (first < ring_base + 64'(64 * (slot + 1)) && last > ring_base + 64'(64 * slot)) begin
+        if (first < ring_base + 64 * 64'(slot + 1) && last > ring_base + 64 * 64'(slot)) begin
           reads[slot]++;
           covered = 1;
         end

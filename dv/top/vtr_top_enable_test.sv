@@ -5,13 +5,13 @@ module vtr_top_enable_test;
 
   localparam int IDLE_CONN = 70;
   localparam int BUSY_CONN = 71;
-  localparam int HOLD = 20000;  // cycles watched with ENABLE clear
+  localparam longint HOLD = 20000;  // cycles watched with ENABLE clear
   localparam int STARTED = 16;  // frames of the long WRITE sent before the clear
 
   // Frames released before the clear may still be built and sent: one host
   // read for the payload and the 48 KiB staging buffer at line rate take
   // about 1,700 cycles, so the check starts after this many.
-  localparam int DRAIN = 3000;
+  localparam longint DRAIN = 3000;
 
   // Data frames that end sent toward one connection number after a cycle
   function automatic int data_after(bit [23:0] number, longint after);
@@ -49,7 +49,7 @@ module vtr_top_enable_test;
     conn = env.conn_at(0, IDLE_CONN);
     void'(env.transfer(0, IDLE_CONN, DESC_WRITE, 3000, 1));
     env.ring_both(0, IDLE_CONN);
-    repeat (HOLD) @(posedge env.clk);
+    repeat (int'(HOLD)) @(posedge env.clk);
     late = data_after(conn.remote_number, 0);
     if (late != 0)
       env.fail($sformatf("%0d data frames left with ENABLE never written since reset", late));
@@ -80,7 +80,7 @@ module vtr_top_enable_test;
     // A second WRITE posted while ENABLE is clear
     void'(env.transfer(0, BUSY_CONN, DESC_WRITE, 5000, 1));
     env.ring_both(0, BUSY_CONN);
-    repeat (DRAIN + HOLD) @(posedge env.clk);
+    repeat (int'(DRAIN + HOLD)) @(posedge env.clk);
     late = data_after(conn.remote_number, cleared + DRAIN);
     if (late != 0)
       env.fail($sformatf(

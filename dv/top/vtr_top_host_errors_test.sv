@@ -125,9 +125,9 @@ module vtr_top_host_errors_test;
     pair(DESCRIPTOR_CONN, 0);
     msg = env.transfer(0, DESCRIPTOR_CONN, DESC_WRITE, 500, 1);
     conn = env.conn_at(0, DESCRIPTOR_CONN);
-    env.u_a.u_mem.add_error(conn.sq_base + 64'(SDESC_BYTES * msg.ring_index),
-                            conn.sq_base + 64'(SDESC_BYTES * (msg.ring_index + 1)), RESP_DECERR, 1,
-                            0);
+    env.u_a.u_mem.add_error(conn.sq_base + 64'(SDESC_BYTES) * 64'(msg.ring_index),
+                            conn.sq_base + 64'(SDESC_BYTES) * 64'(msg.ring_index + 1), RESP_DECERR,
+                            1, 0);
     env.ring_both(0, DESCRIPTOR_CONN);
     wait_error("descriptor read", 0, DESCRIPTOR_CONN);
     check_counts("descriptor read");

@@ -12,8 +12,8 @@ module vtr_top_probe_first_test;
   // the one after, up to 13 ticks after the arming, and the resent frame
   // needs one more payload read. A tick of slack each way covers the time
   // from the arming to the first frame's last beat.
-  localparam int EARLIEST = 9 * TICK;
-  localparam int LATEST = 14 * TICK;
+  localparam longint EARLIEST = 9 * TICK;
+  localparam longint LATEST = 14 * TICK;
 
   initial if (test_chosen("top_probe_first")) begin
     conn_cfg_t cfg;

@@ -8,14 +8,14 @@ module vtr_top_rnr_resend_test;
   localparam int MTU_BYTES = 1024;
   localparam int FRAME_BYTES = MTU_BYTES + OVERHEAD4;
   localparam int RNR_TICKS = 8;
-  localparam int LINK_DELAY = 100;
+  localparam longint LINK_DELAY = 100;
   localparam int POST_AFTER = 800;  // cycles from the NAK on B's port to the receive descriptor
   localparam int SPACINGS[8] = '{40, 60, 80, 100, 120, 150, 180, 220};
 
   // The packets sent again after the wait are paced like the first ones. A
   // PSN left out is recovered only by the probe, a quarter of the 200-tick
   // RTO later, long after this.
-  localparam int RESEND_SLACK = 2000;
+  localparam longint RESEND_SLACK = 2000;
 
   typedef struct {
     bit [23:0] psn;
@@ -158,7 +158,7 @@ module vtr_top_rnr_resend_test;
       again = 0;
       foreach (sends[index])
       if (sends[index].psn == conn.send_psn + 24'(offset) && sends[index].cycle >= resent_at &&
-          sends[index].cycle <= resent_at + RESEND_SLACK + PACKETS * spacing)
+          sends[index].cycle <= resent_at + RESEND_SLACK + longint'(PACKETS * spacing))
         again = 1;
       if (!again)
         env.fail($sformatf("%s: PSN %h, sent before the wait ended, was not sent again within %0d cycles of it",
