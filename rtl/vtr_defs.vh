@@ -367,6 +367,7 @@
 `define VTR_REQ_CUR_RTX         382     // current packet is a retransmission
 `define VTR_REQ_RETIRE_SEQ      398:383 // sequence of the oldest unretired message
 `define VTR_REQ_FAULTED         399     // moved to error by the ACK engine
+`define VTR_REQ_HIGH_VALID      400     // HIGH_SACK was named by a SACK inside [una, next)
 
 // Responder record, owned by the receive path and the ACK engine
 `define VTR_RSP_W               320

@@ -988,7 +988,8 @@ module vtr_ack_engine_tb;
       if (rsack_map[0]) fail($sformatf("conn %0d: the message holding una named by SACK", c));
       if (rsack_gen != conn_gen[c]) fail($sformatf("conn %0d: SACK names of a stale generation", c));
       for (int k = 1; k < 64; k++) begin
-        if (rsack_map[k] && (scenario == "tx" || scenario == "tail_drop" || scenario == "probe")) begin
+        if (rsack_map[k] && (scenario == "tx" || scenario == "tail_drop" || scenario == "probe" ||
+                            scenario == "probe_first")) begin
           automatic int m = int'(16'(rsack_seq + k));
           rsack_named++;
           rsack_seen[c][m] = 1;
@@ -1466,6 +1467,77 @@ module vtr_ack_engine_tb;
     repeat (40) @(posedge clk);
     builder_step(0);
     if (rtx_packets != resent_before) fail("probe with nothing outstanding resent a packet");
+  endtask
+
+  // Requester record with a HIGH_SACK value that no SACK of this window
+  // named, as a create leaves it or a pass of the PSN space brings it back
+  task automatic stale_high(input int c, input int high);
+    logic [511:0] value;
+    client_take();
+    rec_lock(`VTR_CTX_REC_REQ, c, value);
+    value[`VTR_REQ_HIGH_SACK] = 24'(tx_init[c] + high);
+    value[`VTR_REQ_HIGH_VALID] = 1'b0;
+    rec_write(`VTR_CTX_REC_REQ, c, value);
+    client_busy = 0;
+  endtask
+
+  // Probe after one lost packet, and the probe and ACK of a window that a
+  // stale HIGH_SACK value falls into
+  task automatic probe_first_directed();
+    int sent_before, timeouts_before;
+
+    // one packet, lost, HIGH_SACK at its PSN
+    tx_msgs[0].delete();
+    tx_msgs[0].push_back('{first: 0, packets: 1, is_read: 0, read_seq: 0});
+    loss_pct = 100;
+    stale_high(0, 0);
+    builder_step(0);
+    sent_before = rtx_packets;
+    timeouts_before = timeout_pulses;
+    probe(0);
+    repeat (40) @(posedge clk);
+    loss_pct = 0;
+    builder_step(0);
+    if (rtx_packets - sent_before != 1)
+      fail($sformatf("conn 0: probe of the lone packet resent %0d packets, expected 1",
+                     rtx_packets - sent_before));
+    while (data_flight.size() != 0) begin
+      pkt_t p = data_flight.pop_front();
+      tx_got[0][p.offset] = 1;
+      tail_ack(0);
+    end
+    repeat (40) @(posedge clk);
+    if (tx_max_cum_in[0] != 1 || tx_retired[0] != 1)
+      fail($sformatf("conn 0: lone packet not acknowledged after the probe (%0d retired)",
+                     tx_retired[0]));
+    if (timeout_pulses != timeouts_before) fail("conn 0: probe counted as timeout");
+
+    // eight packets, the peer holds only the first, HIGH_SACK value at the last
+    tx_msgs[1].delete();
+    for (int m = 0; m < 8; m++)
+      tx_msgs[1].push_back('{first: m, packets: 1, is_read: 0, read_seq: 0});
+    stale_high(1, 7);
+    repeat (8) builder_step(1);
+    data_flight.delete();
+    tx_got[1][0] = 1;
+    tail_ack(1);
+    repeat (20) @(posedge clk);
+    sent_before = rtx_packets;
+    builder_step(1);
+    if (rtx_packets != sent_before) fail("conn 1: an ACK without SACK marked holes");
+    probe(1);
+    repeat (40) @(posedge clk);
+    builder_step(1);
+    if (rtx_packets - sent_before != 1)
+      fail($sformatf("conn 1: probe resent %0d packets, expected 1", rtx_packets - sent_before));
+    while (data_flight.size() != 0) begin
+      pkt_t p = data_flight.pop_front();
+      if (p.offset != 7) fail($sformatf("conn 1: probe resent offset %0d", p.offset));
+    end
+    for (int off = 0; off < 8; off++) tx_got[1][off] = 1;
+    tail_ack(1);
+    repeat (40) @(posedge clk);
+    if (tx_retired[1] != 8) fail($sformatf("conn 1: %0d of 8 retired", tx_retired[1]));
   endtask
 
   task automatic reset_bench(input int cycles);
@@ -2016,6 +2088,9 @@ module vtr_ack_engine_tb;
       stop_agent = 1;
     end else if (scenario == "probe") begin
       probe_directed();
+      stop_agent = 1;
+    end else if (scenario == "probe_first") begin
+      probe_first_directed();
       stop_agent = 1;
     end else if (scenario == "late_arm") begin
       late_arm_directed();

@@ -556,9 +556,12 @@ module vtr_ack_tx #(
     end
   end
 
-  // The stored highest SACK counts only while it is still inside [una, next).
+  // The stored highest SACK counts only while its valid bit is set, that is
+  // while a SACK of the current window named it and una has not passed it.
+  // Its value alone can lie in [una, next) again after a pass of the PSN space.
   assign high_full = rec_in[`VTR_REQ_HIGH_SACK] - r_psn;
-  assign old_high_ok = adv_ok && (high_full < {{(PSN_W - 7) {1'b0}}, out_new_in});
+  assign old_high_ok = adv_ok && rec_in[`VTR_REQ_HIGH_VALID] &&
+      (high_full < {{(PSN_W - 7) {1'b0}}, out_new_in});
   assign old_high_rel = high_full[6:0];
   assign have_high = (|sack_live) || old_high_ok;
   assign high_rel = (!old_high_ok || ((|sack_live) && sack_top > old_high_rel)) ?
@@ -566,7 +569,7 @@ module vtr_ack_tx #(
   // An expiry marks everything above the highest SACK, which no SACK can
   // mark, or everything when no SACK lies in [una, next).
   assign tail_full = rec_in[`VTR_REQ_HIGH_SACK] - una_in;
-  assign tail_high_ok = tail_full < out_full;
+  assign tail_high_ok = rec_in[`VTR_REQ_HIGH_VALID] && (tail_full < out_full);
   assign nak_full = r_nak_psn - una_in;
   assign rnr_full = r_nak_psn - r_psn;
   assign rsp_take = (x_state_reg != X_WAIT) && s_ctx_rsp_valid && (!a_valid_reg || a_move);
@@ -721,6 +724,7 @@ module vtr_ack_tx #(
           if (have_high_reg) begin
             rec_next[`VTR_REQ_HIGH_SACK] = a_psn + {{(PSN_W - 7) {1'b0}}, high_rel_reg};
           end
+          rec_next[`VTR_REQ_HIGH_VALID] = have_high_reg;
           if (adv_reg != 7'd0) begin
             rec_next[`VTR_REQ_RETRY] = 4'd0;
             arm_next = 1'b1;
