@@ -1540,6 +1540,34 @@ module vtr_ack_engine_tb;
     if (tx_retired[1] != 8) fail($sformatf("conn 1: %0d of 8 retired", tx_retired[1]));
   endtask
 
+  // ACK_COALESCE 2: a WRITE, its duplicate, then the next WRITE. The
+  // duplicate's ACK restarts the count, so only the third packet applied
+  // after it asks again.
+  task automatic coalesce_dup_directed();
+    int built;
+    cfg_ack_coalesce = 7'd2;
+    for (int m = 0; m < 3; m++)
+      rx_pkts[0].push_back('{opcode: `VTR_OPC_WRITE, first: 1, last: 1, ack_req: 0, msg_id: m,
+                             msg_len: 64, rslot: 0});
+    send_placed(0, 0);
+    repeat (60) @(posedge clk);
+    if (acks_built[0] != 0) fail($sformatf("%0d ACKs after one WRITE, expected 0", acks_built[0]));
+    send_dup(0);
+    repeat (60) @(posedge clk);
+    if (acks_built[0] != 1)
+      fail($sformatf("%0d ACKs after the duplicate, expected 1", acks_built[0]));
+    send_placed(0, 1);
+    repeat (60) @(posedge clk);
+    built = acks_built[0];
+    if (built != 1)
+      fail($sformatf("%0d ACKs after one WRITE since the last ACK, expected 1", built));
+    send_placed(0, 2);
+    repeat (60) @(posedge clk);
+    if (acks_built[0] != 2)
+      fail($sformatf("%0d ACKs after two WRITEs since the last ACK, expected 2", acks_built[0]));
+    $display("coalesce_dup: %0d ACKs built", acks_built[0]);
+  endtask
+
   task automatic reset_bench(input int cycles);
     rst = 1;
     placed_valid = 0;
@@ -2091,6 +2119,9 @@ module vtr_ack_engine_tb;
       stop_agent = 1;
     end else if (scenario == "probe_first") begin
       probe_first_directed();
+      stop_agent = 1;
+    end else if (scenario == "coalesce_dup") begin
+      coalesce_dup_directed();
       stop_agent = 1;
     end else if (scenario == "late_arm") begin
       late_arm_directed();

@@ -597,10 +597,13 @@ module vtr_ack_rx #(
       rec_next[`VTR_RSP_RECV_SEQ] = rec_reg[`VTR_RSP_RECV_SEQ] + {9'd0, send_count};
       rec_next[`VTR_RSP_READ_DONE] = rec_reg[`VTR_RSP_READ_DONE] + {9'd0, resp_count};
       rec_next[`VTR_RSP_ECN_SEEN] = rec_reg[`VTR_RSP_ECN_SEEN] | slot_ecn_reg[a_slot_reg];
-      rec_next[`VTR_RSP_COALESCE] = want_ack ? 8'd0 : coalesce_next;
+      rec_next[`VTR_RSP_COALESCE] = coalesce_next;
     end
+
+    // Every ACK asked for restarts the count, a duplicate's included
     if (want_ack) begin
       rec_next[`VTR_RSP_ACK_QUEUED] = 1'b1;
+      rec_next[`VTR_RSP_COALESCE]   = 8'd0;
     end
   end
 
