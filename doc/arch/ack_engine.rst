@@ -121,8 +121,10 @@ connection cannot keep it out.
   READ_RESPONSE ends passed, ``ECN_SEEN`` takes the packet's CE mark.
 - An ACK is wanted for ACK_REQ, a gap change, the placed bitmap turning zero
   or non-zero, a duplicate, or the ``ACK_COALESCE``-th packet since the last
-  request. A request is queued only when ``ACK_QUEUED`` is clear, and the
-  bit is then set. The builder clears it when it builds the ACK.
+  request. Every event that wants an ACK, a duplicate included, restarts the
+  ``COALESCE`` count (``ack_engine_coalesce_dup``). A request is queued only
+  when ``ACK_QUEUED`` is clear, and the bit is then set. The builder clears
+  it when it builds the ACK.
 
 The drain walks the passed bits in PSN order, one a cycle. A SEND end sends
 ``rdesc_consume`` with the receive sequence and the message length. A
@@ -195,7 +197,10 @@ when una reaches the next PSN it becomes ``TX_MSG_SEQ`` less one while a
 message is in progress.
 
 - Selectively acknowledged PSNs lose their hole bit. ``HIGH_SACK`` keeps the
-  highest one while it stays inside ``[U, N)``.
+  highest one, and ``HIGH_VALID`` is set while a SACK of the current window
+  has named it and una has not passed it. Create leaves the bit clear. The
+  stored value alone is never trusted, because after a pass of the 24-bit
+  PSN space an old value can lie in ``[U, N)`` again.
 - A PSN ``p`` becomes a hole when it is not acknowledged in this frame, not
   retransmitted, and ``p + 3`` is at or below the highest SACK. A new hole
   wakes the pacer with HOLE, and an advance out of a closed window wakes it
@@ -240,7 +245,7 @@ expiry and nothing else (``ack_engine_late_arm``).
 An expiry with work outstanding clears the retransmitted bitmap, counts a
 retry in the record, wakes the pacer with TIMEOUT and rearms the timer. It
 marks as holes una and every outstanding PSN above ``HIGH_SACK``, or every
-outstanding PSN when ``HIGH_SACK`` is not in ``[U, N)``. No SACK has named a
+outstanding PSN when ``HIGH_VALID`` is clear. No SACK has named a
 PSN above ``HIGH_SACK``, so none of them can be acknowledged already. The
 PSNs below it that are still missing become holes again at the next ACK
 frame, because their retransmitted bits are now clear. With
@@ -253,7 +258,7 @@ retransmitted bitmap, sends no timer command (the timer has already linked
 the arming again for the rest of its RTO) and is not counted in
 ``stat_timeout``. When work is outstanding and there is no RNR wait, it
 marks the top bit of the expiry's tail mask, which is ``N - 1`` unless
-``HIGH_SACK`` is ``N - 1``, and only if that bit is neither a hole nor
+``HIGH_SACK`` is valid and equal to ``N - 1``, and only if that bit is neither a hole nor
 retransmitted already. A new mark wakes the pacer with HOLE. The builder
 then resends ``N - 1`` with ACK_REQ, so the peer's ACK either closes a lost
 last packet or names ``N - 1`` in its SACK and lets the SACK rule mark the
@@ -266,7 +271,10 @@ nothing when a SACK names it, when it was already resent after an expiry or
 when nothing is outstanding, and that it sends no timer command and no
 timeout pulse. The random sender test (``ack_engine_tx``) also sends a
 probe to a connection that has been idle for 20 steps with packets
-outstanding, half of the time.
+outstanding, half of the time. ``ack_engine_probe_first`` probes a lone
+lost packet with ``HIGH_SACK`` at its PSN, and a window of eight packets
+whose top PSN holds a stale ``HIGH_SACK`` value. The probe must resend the
+last packet in both, and an ACK without SACK must mark no hole.
 
 The marks above ``HIGH_SACK`` are needed for a run of dropped packets at
 the end of the window. No later packet reaches the receiver to be
