@@ -34,5 +34,14 @@ bind vtr_rto_timer vtr_rto_timer_chk #(
     .placed_near        (placed_near),
     .prev_rdata         (prev_rdata),
     .expiry_head_reg    (expiry_head_reg),
-    .expiry_tail_reg    (expiry_tail_reg)
+    .expiry_tail_reg    (expiry_tail_reg),
+    .p1_valid_reg       (p1_valid_reg),
+    .p1_entry_reg       (p1_entry_reg),
+    .p2_valid_reg       (p2_valid_reg),
+    .p2_probe_reg       (p2_probe_reg),
+    .stream_deadline    (p2_info_reg[DEADLINE_LO+:TICK_W]),
+    .stream_near        (stream_near),
+    .stream_slot        (stream_slot),
+    .out_push           (out_push),
+    .out_push_ready     (u_out_queue.s_ready)
 );

@@ -34,7 +34,16 @@ module vtr_rto_timer_chk #(
     input logic              placed_near,
     input logic [  CONN_W:0] prev_rdata,
     input logic [  CONN_W:0] expiry_head_reg,
-    input logic [  CONN_W:0] expiry_tail_reg
+    input logic [  CONN_W:0] expiry_tail_reg,
+    input logic              p1_valid_reg,
+    input logic [CONN_W-1:0] p1_entry_reg,
+    input logic              p2_valid_reg,
+    input logic              p2_probe_reg,
+    input logic [TICK_W-1:0] stream_deadline,
+    input logic              stream_near,
+    input logic [SLOT_W-1:0] stream_slot,
+    input logic              out_push,
+    input logic              out_push_ready
 );
 
   localparam NEAR_W = $clog2(NEAR_SLOTS);
@@ -44,8 +53,8 @@ module vtr_rto_timer_chk #(
   localparam [2:0] ENG_UNLINK = 3'd2;
   localparam [2:0] ENG_PLACE = 3'd3;
   localparam [2:0] ENG_LINK = 3'd4;
+  localparam [2:0] ENG_STREAM = 3'd7;
   localparam [2:0] OP_ARM = 3'd0;
-  localparam [2:0] OP_POP = 3'd4;
   localparam [2:0] OP_CASCADE = 3'd5;
   localparam [1:0] STATE_FAR = 2'd3;
 
@@ -57,6 +66,9 @@ module vtr_rto_timer_chk #(
   logic                  pop_step;
   logic                  arm_step;
   logic                  cascade_step;
+  logic                  stream_place;
+  logic [    TICK_W-1:0] stream_near_lead;
+  logic [     FAR_W-1:0] stream_far_lead;
   logic [CONN_COUNT-1:0] popped;
 
   assign near_link = (engine_reg == ENG_LINK) && (slot_reg < NEAR_SLOTS);
@@ -64,7 +76,10 @@ module vtr_rto_timer_chk #(
   assign far_place = (engine_reg == ENG_PLACE) && !placed_near;
   assign near_lead = placed_deadline - spliced_tick_reg;
   assign far_lead = placed_deadline[TICK_W-2:FAR_LO] - now_reg[TICK_W-2:FAR_LO];
-  assign pop_step = (engine_reg == ENG_UNLINK) && (op_reg == OP_POP);
+  assign pop_step = (engine_reg == ENG_STREAM) && p1_valid_reg;
+  assign stream_place = (engine_reg == ENG_STREAM) && p2_valid_reg && p2_probe_reg;
+  assign stream_near_lead = stream_deadline - spliced_tick_reg;
+  assign stream_far_lead = stream_deadline[TICK_W-2:FAR_LO] - now_reg[TICK_W-2:FAR_LO];
   assign arm_step = (engine_reg == ENG_UNLINK) && (op_reg == OP_ARM);
   assign cascade_step = (engine_reg == ENG_UNLINK) && (op_reg == OP_CASCADE);
 
@@ -89,7 +104,7 @@ module vtr_rto_timer_chk #(
     if (rst) begin
       popped <= '0;
     end else begin
-      if (pop_step && !entry_probe) popped[entry_reg] <= 1'b1;
+      if (pop_step && !entry_probe) popped[p1_entry_reg] <= 1'b1;
       if (arm_step) popped[entry_reg] <= 1'b0;
     end
   end
@@ -171,7 +186,25 @@ module vtr_rto_timer_chk #(
   else $error("%m: expiry queue held an entry whose deadline has not passed");
 
   a_pop_once :
-  assert property (@(posedge clk) disable iff (rst) pop_step |-> !popped[entry_reg])
+  assert property (@(posedge clk) disable iff (rst) pop_step |-> !popped[p1_entry_reg])
   else $error("%m: one arming reached the expiry output twice");
+
+  // The stream issues a pop only with room for it in the output queue.
+  a_pop_has_room :
+  assert property (@(posedge clk) disable iff (rst) out_push |-> out_push_ready)
+  else $error("%m: the pop stream pushed an expiry into a full output queue");
+
+  // A probe linked again by the stream follows the wheel rules of an arm.
+  a_stream_near_slot :
+  assert property (@(posedge clk) disable iff (rst)
+      stream_place && stream_near |-> (stream_slot == stream_deadline[NEAR_W-1:0]) &&
+      (stream_near_lead != 0) && (stream_near_lead <= NEAR_SLOTS))
+  else $error("%m: probe linked again outside the next turn of the near wheel");
+
+  a_stream_far_slot :
+  assert property (@(posedge clk) disable iff (rst)
+      stream_place && !stream_near |-> ((stream_slot - NEAR_SLOTS) == stream_deadline[TICK_W-2:FAR_LO]) &&
+      (stream_far_lead >= 2))
+  else $error("%m: probe linked again into a far slot other than its deadline's, or too late");
 
 endmodule

@@ -11,6 +11,14 @@ module vtr_rto_timer_tb;
   localparam RTO_MIN = 1;
   localparam RTO_MAX = 40;
   localparam RTO_DRAW = 40;
+`elsif RTO_TB_PRODUCT_TICK
+  localparam CONN_COUNT = 4096;
+  localparam NEAR_SLOTS = 2048;
+  localparam FAR_SLOTS = 1024;
+  localparam TICK_CYCLES = `VTR_TICK_CYCLES;
+  localparam RTO_MIN = 8;
+  localparam RTO_MAX = 1001001;
+  localparam RTO_DRAW = 6000;
 `else
   localparam CONN_COUNT = 4096;
   localparam NEAR_SLOTS = 2048;
@@ -33,6 +41,7 @@ module vtr_rto_timer_tb;
   localparam RETRY_SATURATE = 31;
   localparam TICK_MASK = (1 << TICK_W) - 1;
   localparam SPLICE_SLACK = 9;  // one cycle of command latency and eight of splice latency
+  localparam SPLICE_TURN = 8;  // cycles a splice takes from the pop stream
 
   // DUT
   logic               clk;
@@ -127,7 +136,27 @@ module vtr_rto_timer_tb;
   longint live_limit[CONN_COUNT];  // last cycle the firing may come
 
   longint cycle;
-  int tick_before;  // tick of the previous cycle, when an offered expiry was popped
+
+  // Expiries taken into the output queue and not yet offered
+  typedef struct {
+    int conn;
+    int count;
+    bit exceeded;
+    int deadline;
+    bit probe;
+    bit timed;  // not resumed two ticks on after a late probe
+    longint due;
+  } expected_t;
+  expected_t expected_out[$];
+  bit offer_check;  // every expiry offered in the tick after its deadline's tick, at the latest
+  int offers_timed;
+  int offers_late;
+  longint max_offer_late;  // cycles after RTO x TICK_CYCLES from the command
+  longint max_offer_tick_late;  // cycles after the start of the deadline tick
+  int last_tick;
+  longint tick_start_cycle;
+  longint offers_first;
+  longint offers_last;
   int errors;
   int expiries;
   int exceeded_count;
@@ -138,6 +167,7 @@ module vtr_rto_timer_tb;
   int max_fire_late;
   int max_group;
   int cascades;
+  int tails_forwarded;
   bit offered_before;
   bit arm_pending;
   int arm_pending_conn;
@@ -165,6 +195,7 @@ module vtr_rto_timer_tb;
     end
     arm_pending    = 1'b0;
     offered_before = 1'b0;
+    expected_out.delete();
     query_pending  = 1'b0;
   endtask
 
@@ -177,8 +208,16 @@ module vtr_rto_timer_tb;
   always @(posedge clk) begin
     cycle++;
 
-    // Far entries moved to the near wheel, counted only to show coverage
+    // Far entries moved to the near wheel, and probes linked by the pop
+    // stream behind the probe just linked, counted only to show coverage
     if (!rst && dut.engine_reg == 3'd2 && dut.op_reg == 3'd5) cascades++;
+    if (!rst && dut.p3_valid_reg && dut.tail_fwd_valid_reg &&
+        dut.tail_fwd_slot_reg == dut.p3_slot_reg)
+      tails_forwarded++;
+    if (int'(tick_now) != last_tick) begin
+      last_tick = int'(tick_now);
+      tick_start_cycle = cycle;
+    end
     if (rst) begin
       model_reset();
     end else begin
@@ -216,30 +255,48 @@ module vtr_rto_timer_tb;
         if (group > max_group) max_group = group;
       end
 
-      // Expiry offered
-      if (m_expiry_valid && !offered_before) begin
+      // Expiry taken into the output queue, where the arming is settled:
+      // a later command no longer withdraws it.
+      if (dut.out_push) begin
         int conn;
-        conn = int'(m_expiry_conn);
+        int q_count;
+        bit q_exceeded;
+        int q_deadline;
+        bit q_probe;
+        logic [CONN_W-1:0] q_conn_bits;
+        logic [COUNT_W-1:0] q_count_bits;
+        logic [TICK_W-1:0] q_deadline_bits;
+        expected_t entry;
+        {q_conn_bits, q_count_bits, q_exceeded, q_deadline_bits, q_probe} = dut.out_push_data;
+        conn = int'(q_conn_bits);
+        q_count = int'(q_count_bits);
+        q_deadline = int'(q_deadline_bits);
+        entry.conn = conn;
+        entry.count = q_count;
+        entry.exceeded = q_exceeded;
+        entry.deadline = q_deadline;
+        entry.probe = q_probe;
+        entry.timed = 1'b0;
         if (!live[conn]) begin
           fail($sformatf("expiry of conn %0d with no live arming", conn));
         end else begin
           if (!live_fired[conn]) begin
             fail($sformatf("expiry of conn %0d before its tick fired", conn));
           end
-          if (int'(m_expiry_count) != live_number[conn]) begin
-            fail($sformatf(
-                 "conn %0d arming count %0d, expected %0d", conn, m_expiry_count, live_number[conn]
-                 ));
+          if (q_count != live_number[conn]) begin
+            fail($sformatf("conn %0d arming count %0d, expected %0d", conn, q_count,
+                           live_number[conn]));
           end
-          if (int'(m_expiry_deadline) != live_deadline[conn]) begin
-            fail($sformatf(
-                 "conn %0d deadline %0d, expected %0d", conn, m_expiry_deadline, live_deadline[conn]
-                 ));
+          if (q_deadline != live_deadline[conn]) begin
+            fail($sformatf("conn %0d deadline %0d, expected %0d", conn, q_deadline,
+                           live_deadline[conn]));
           end
-          if (m_expiry_probe != live_probe[conn]) begin
-            fail($sformatf(
-                 "conn %0d probe flag %0b, expected %0b", conn, m_expiry_probe, live_probe[conn]));
+          if (q_probe != live_probe[conn]) begin
+            fail($sformatf("conn %0d probe flag %0b, expected %0b", conn, q_probe,
+                           live_probe[conn]));
           end
+          entry.timed = !live_clamped[conn];
+          entry.due   = live_cycle[conn] + longint'(live_span[conn]) * TICK_CYCLES;
         end
         if (live[conn] && live_probe[conn]) begin
           // The arming goes on to the rest of its RTO, or two ticks on when
@@ -249,15 +306,14 @@ module vtr_rto_timer_tb;
           int lead;
           rest = rto[conn] - (rto[conn] >> PROBE_SHIFT);
           resumed = (live_deadline[conn] + rest) & TICK_MASK;
-          lead = (resumed - tick_before - 1) & TICK_MASK;
-          if (m_expiry_retry_exceeded)
-            fail($sformatf("conn %0d probe flagged retry exceeded", conn));
+          lead = (resumed - int'(tick_now) - 1) & TICK_MASK;
+          if (q_exceeded) fail($sformatf("conn %0d probe flagged retry exceeded", conn));
           live_probe[conn] = 1'b0;
           live_fired[conn] = 1'b0;
           live_span[conn] += rest;
           if ((lead == 0) || (lead >= (TICK_MASK + 1) / 2)) begin
             live_clamped[conn]  = 1'b1;
-            live_deadline[conn] = (tick_before + 2) & TICK_MASK;
+            live_deadline[conn] = (int'(tick_now) + 2) & TICK_MASK;
             late_resumes++;
             live_limit[conn] = cycle + 3 * TICK_CYCLES + SPLICE_SLACK;
           end else begin
@@ -269,21 +325,55 @@ module vtr_rto_timer_tb;
         end else if (live[conn]) begin
           rto[conn]   = (2 * rto[conn] > RTO_MAX) ? RTO_MAX : 2 * rto[conn];
           retry[conn] = (retry[conn] < RETRY_SATURATE) ? retry[conn] + 1 : retry[conn];
-          if (m_expiry_retry_exceeded != (retry[conn] > int'(retry_limit))) begin
-            fail($sformatf(
-                 "conn %0d retry exceeded %0b after %0d retries",
-                 conn,
-                 m_expiry_retry_exceeded,
-                 retry[conn]
-                 ));
+          if (q_exceeded != (retry[conn] > int'(retry_limit))) begin
+            fail($sformatf("conn %0d retry exceeded %0b after %0d retries", conn, q_exceeded,
+                           retry[conn]));
           end
-          if (m_expiry_retry_exceeded) exceeded_count++;
+          if (q_exceeded) exceeded_count++;
           live[conn] = 1'b0;
           expiries++;
         end
+        expected_out.push_back(entry);
+      end
+
+      // Expiry offered, in the order taken, and timed at the port
+      if (m_expiry_valid && !offered_before) begin
+        expected_t entry;
+        if (expected_out.size() == 0) begin
+          fail($sformatf("expiry of conn %0d offered but never taken", m_expiry_conn));
+        end else begin
+          entry = expected_out.pop_front();
+          if (int'(m_expiry_conn) != entry.conn || int'(m_expiry_count) != entry.count ||
+              m_expiry_retry_exceeded != entry.exceeded ||
+              int'(m_expiry_deadline) != entry.deadline || m_expiry_probe != entry.probe) begin
+            fail($sformatf("expiry of conn %0d offered, conn %0d taken", m_expiry_conn,
+                           entry.conn));
+          end
+          if (entry.timed) begin
+            longint late;
+            longint tick_late;
+            int ticks_after;
+            late = cycle - entry.due;
+            ticks_after = (int'(tick_now) - entry.deadline) & TICK_MASK;
+            tick_late = cycle - tick_start_cycle + longint'(ticks_after) * TICK_CYCLES;
+            if (tick_late > max_offer_tick_late) max_offer_tick_late = tick_late;
+            offers_timed++;
+            if (cycle < entry.due) begin
+              fail($sformatf("conn %0d offered %0d cycles before its deadline", entry.conn,
+                             entry.due - cycle));
+            end
+            if (late > max_offer_late) max_offer_late = late;
+            if (ticks_after != 0) offers_late++;
+            if (offer_check && ticks_after != 0) begin
+              fail($sformatf("conn %0d offered %0d cycles after its deadline, %0d ticks after its firing",
+                             entry.conn, late, ticks_after));
+            end
+          end
+          if (offers_first == 0) offers_first = cycle;
+          offers_last = cycle;
+        end
       end
       offered_before = m_expiry_valid && !m_expiry_ready;
-      tick_before = int'(tick_now);
 
       // Commands
       if (s_arm_valid && s_arm_ready) begin
@@ -563,6 +653,50 @@ module vtr_rto_timer_tb;
     if (max_group != CONN_COUNT) begin
       fail($sformatf("largest firing held %0d armings, expected %0d", max_group, CONN_COUNT));
     end
+
+    // With ready always high the port offers one expiry a cycle, apart from
+    // the splice of every tick the stream crosses.
+    if (ready_percent >= 100) begin
+      longint span;
+      longint limit;
+      span  = offers_last - offers_first + 1;
+      limit = CONN_COUNT + SPLICE_TURN * (span / TICK_CYCLES + 2);
+      $display("MEASURE %0d expiries offered in %0d cycles (at most %0d allowed)", CONN_COUNT,
+               span, limit);
+      if (span > limit) fail($sformatf("%0d expiries took %0d cycles at the port", CONN_COUNT, span));
+    end
+  endtask
+
+  // Every connection armed, with deadlines spread so that each tick has
+  // SPREAD_PER_TICK expiries due, fewer than its cycles.
+  localparam SPREAD_PER_TICK = TICK_CYCLES * 9 / 10;
+
+  task automatic run_expiry_spread();
+    int base;
+    base = (int'(tick_now) + ((CONN_COUNT * 12) / TICK_CYCLES) + 64) & TICK_MASK;
+    for (int conn = 0; conn < CONN_COUNT; conn++) begin
+      int target;
+      int tries;
+      target = (base + conn / SPREAD_PER_TICK) & TICK_MASK;
+      tries  = 0;
+      do begin
+        int lead;
+        lead = ((target - int'(tick_now)) & TICK_MASK) - 1;
+        setup(conn, 1'b0, lead);
+        arm(conn, 1'b0, 1'b1);
+        wait_cycles(1);
+        tries++;
+      end while ((live_deadline[conn] != target) && (tries < 4));
+      if (live_deadline[conn] != target) fail($sformatf("conn %0d could not be aimed", conn));
+    end
+    drain(longint'(CONN_COUNT) * 16 + 4096 * TICK_CYCLES);
+    if (max_group > SPREAD_PER_TICK) begin
+      fail($sformatf("largest firing held %0d armings, expected at most %0d", max_group,
+                     SPREAD_PER_TICK));
+    end
+    if (offers_timed != CONN_COUNT) begin
+      fail($sformatf("%0d expiries timed at the port, expected %0d", offers_timed, CONN_COUNT));
+    end
   endtask
 
   // Backoff doubling up to the cap, retry limit, and reset of backoff
@@ -633,8 +767,18 @@ module vtr_rto_timer_tb;
     late_resumes        = 0;
     firings             = 0;
     max_fire_late       = 0;
+    offers_timed        = 0;
+    offers_late         = 0;
+    max_offer_late      = 0;
+    max_offer_tick_late = 0;
+    last_tick           = -1;
+    tick_start_cycle    = 0;
+    offers_first        = 0;
+    offers_last         = 0;
+    offer_check         = $test$plusargs("offer_check");
     max_group           = 0;
     cascades            = 0;
+    tails_forwarded     = 0;
     rst                 = 1'b1;
     s_arm_valid         = 1'b0;
     s_arm_conn          = '0;
@@ -664,6 +808,7 @@ module vtr_rto_timer_tb;
       "spread":   run_spread(1'b0);
       "reset":    run_spread(1'b1);
       "one_tick": run_one_tick();
+      "expiry_spread": run_expiry_spread();
       "backoff":  run_backoff();
       "modify":   run_modify();
       default:    fail($sformatf("unknown scenario %s", scenario));
@@ -671,12 +816,18 @@ module vtr_rto_timer_tb;
 
     $display("scenario %s: %0d firings, %0d expiries, %0d withdrawn, %0d retry exceeded", scenario,
              firings, expiries, withdrawn, exceeded_count);
-    $display("%0d queries, %0d modifies, %0d probes, %0d resumed late", queries, modifies, probes,
-             late_resumes);
+    $display("%0d queries, %0d modifies, %0d probes, %0d resumed late, %0d linked behind the probe before",
+             queries, modifies, probes, late_resumes, tails_forwarded);
     if (PROBE_SHIFT != 0 && probes == 0) fail("no probe seen");
     $display(
         "largest firing %0d armings, latest firing %0d cycles after its deadline, %0d cascaded",
         max_group, max_fire_late, cascades);
+    $display("MEASURE %0d expiries timed at m_expiry with %0d-cycle ticks: %0d offered after the end of their deadline tick, the latest %0d cycles (%0.1f ticks) after its deadline tick started and %0d cycles (%0.1f ticks) after RTO ticks from its command",
+             offers_timed, TICK_CYCLES, offers_late, max_offer_tick_late,
+             real'(max_offer_tick_late) / TICK_CYCLES, max_offer_late,
+             real'(max_offer_late) / TICK_CYCLES);
+    $display("first expiry offered at cycle %0d, last at %0d", offers_first, offers_last);
+    if (expected_out.size() != 0) fail($sformatf("%0d expiries taken and never offered", expected_out.size()));
     if (scenario == "spread" && cascades == 0) fail("no far entry was cascaded");
     if (expiries == 0) fail("no expiry seen");
     if (errors == 0) $display("TEST PASSED");

@@ -89,13 +89,13 @@ module vtr_rto_timer #(
   localparam [2:0] ENG_LINK = 3'd4;
   localparam [2:0] ENG_SPLICE = 3'd5;
   localparam [2:0] ENG_CASCADE = 3'd6;
+  localparam [2:0] ENG_STREAM = 3'd7;  // expiry queue popped one entry a cycle
 
   // Entry operations
   localparam [2:0] OP_ARM = 3'd0;
   localparam [2:0] OP_CANCEL = 3'd1;
   localparam [2:0] OP_CREATE = 3'd2;
   localparam [2:0] OP_DESTROY = 3'd3;
-  localparam [2:0] OP_POP = 3'd4;
   localparam [2:0] OP_CASCADE = 3'd5;
   localparam [2:0] OP_QUERY = 3'd6;
   localparam [2:0] OP_MODIFY = 3'd7;
@@ -116,6 +116,19 @@ module vtr_rto_timer #(
   localparam [FAR_W-1:0] FAR_ONE = 1;
   localparam [SWEEP_W-1:0] SWEEP_LAST = SWEEP_COUNT - 1;
 
+  // Expiry output queue. A pop is issued only while the queue has room for
+  // it and for the pop before it, so the stream never stalls.
+  localparam OUT_DEPTH = 4;
+  localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam OUT_W = CONN_W + COUNT_W + 1 + TICK_W + 1;
+  localparam [OUT_COUNT_W:0] OUT_LIMIT = OUT_DEPTH;
+
+  // A stream of pops gives the engine back after this many pops when a
+  // command or a cascade step waits.
+  localparam STREAM_BURST = 16;
+  localparam BURST_W = $clog2(STREAM_BURST + 1);
+  localparam [BURST_W-1:0] BURST_LAST = STREAM_BURST;
+
   // ENTRY AND SLOT RAMS
   reg               next_we;
   reg  [CONN_W-1:0] next_waddr;
@@ -123,6 +136,9 @@ module vtr_rto_timer #(
   reg               next_re;
   reg  [CONN_W-1:0] next_raddr;
   wire [LINK_W-1:0] next_rdata;
+  wire [CONN_W-1:0] next_index_rdata;
+  reg               next_cut_we;  // clears one valid bit beside the write
+  reg  [CONN_W-1:0] next_cut_waddr;
 
   reg               prev_we;
   reg  [CONN_W-1:0] prev_waddr;
@@ -154,17 +170,42 @@ module vtr_rto_timer #(
 
   vtr_ram_1r1w #(
       .DEPTH(CONN_COUNT),
-      .WIDTH(LINK_W)
+      .WIDTH(CONN_W)
   ) u_next_ram (
       .clk  (clk),
       .rst  (rst),
       .we   (next_we),
       .waddr(next_waddr),
-      .wdata(next_wdata),
+      .wdata(next_wdata[CONN_W-1:0]),
       .re   (next_re),
       .raddr(next_raddr),
-      .rdata(next_rdata)
+      .rdata(next_index_rdata)
   );
+
+  // The valid bits of the next links sit in flops with a second write port.
+  // A probe linked again by the pop stream ends its new list, which clears
+  // its own bit in the cycle that the link of the probe before it is written.
+  reg [CONN_COUNT-1:0] next_live_reg;
+  reg                  next_live_rdata_reg;
+
+  assign next_rdata = {next_live_rdata_reg, next_index_rdata};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      next_live_reg       <= {CONN_COUNT{1'b0}};
+      next_live_rdata_reg <= 1'b0;
+    end else begin
+      if (next_cut_we) begin
+        next_live_reg[next_cut_waddr] <= 1'b0;
+      end
+      if (next_we) begin
+        next_live_reg[next_waddr] <= next_wdata[CONN_W];
+      end
+      if (next_re) begin
+        next_live_rdata_reg <= next_live_reg[next_raddr];
+      end
+    end
+  end
 
   vtr_ram_1r1w #(
       .DEPTH(CONN_COUNT),
@@ -268,18 +309,44 @@ module vtr_rto_timer #(
   reg                      setup_turn_reg;
   reg                      setup_turn_next;
 
-  reg                      out_valid_reg;
-  reg                      out_valid_next;
-  reg  [       CONN_W-1:0] out_conn_reg;
-  reg  [       CONN_W-1:0] out_conn_next;
-  reg  [      COUNT_W-1:0] out_count_reg;
-  reg  [      COUNT_W-1:0] out_count_next;
-  reg                      out_exceeded_reg;
-  reg                      out_exceeded_next;
-  reg  [       TICK_W-1:0] out_deadline_reg;
-  reg  [       TICK_W-1:0] out_deadline_next;
-  reg                      out_probe_reg;
-  reg                      out_probe_next;
+  // Pop stream. Stage 1 has the entry's record and next link, stage 2
+  // writes the record, stage 3 links a probe at the tail of its new slot.
+  reg                      stream_open_reg;
+  reg                      stream_open_next;
+  reg  [      BURST_W-1:0] burst_reg;
+  reg  [      BURST_W-1:0] burst_next;
+  reg                      p1_valid_reg;
+  reg                      p1_valid_next;
+  reg  [       CONN_W-1:0] p1_entry_reg;
+  reg  [       CONN_W-1:0] p1_entry_next;
+  reg                      p2_valid_reg;
+  reg                      p2_valid_next;
+  reg  [       CONN_W-1:0] p2_entry_reg;
+  reg  [       CONN_W-1:0] p2_entry_next;
+  reg                      p2_probe_reg;
+  reg                      p2_probe_next;
+  reg  [       INFO_W-1:0] p2_info_reg;
+  reg  [       INFO_W-1:0] p2_info_next;
+  reg                      p3_valid_reg;
+  reg                      p3_valid_next;
+  reg  [       CONN_W-1:0] p3_entry_reg;
+  reg  [       CONN_W-1:0] p3_entry_next;
+  reg  [       SLOT_W-1:0] p3_slot_reg;
+  reg  [       SLOT_W-1:0] p3_slot_next;
+  reg                      tail_fwd_valid_reg;  // tail written by stage 3 in the last cycle
+  reg                      tail_fwd_valid_next;
+  reg  [       SLOT_W-1:0] tail_fwd_slot_reg;
+  reg  [       SLOT_W-1:0] tail_fwd_slot_next;
+  reg  [       CONN_W-1:0] tail_fwd_entry_reg;
+  reg  [       CONN_W-1:0] tail_fwd_entry_next;
+
+  // Expiry output queue
+  wire                     out_push;
+  wire [        OUT_W-1:0] out_push_data;
+  wire [        OUT_W-1:0] out_data;
+  wire [  OUT_COUNT_W-1:0] out_count;
+  wire                     out_room;
+  wire                     p1_exceeded;
 
   reg                      fire_valid_reg;
   reg                      fire_valid_next;
@@ -310,6 +377,8 @@ module vtr_rto_timer #(
   wire                     entry_linked;
   wire                     entry_queued;
   wire                     entry_moves;
+  wire                     entry_first;
+  wire [       LINK_W-1:0] entry_prev;
   wire [       SLOT_W-1:0] entry_slot;
   wire [        RTO_W-1:0] armed_rto;
   wire [       TICK_W-1:0] armed_deadline;
@@ -326,6 +395,17 @@ module vtr_rto_timer #(
   wire [       TICK_W-1:0] rest_deadline;
   wire [       TICK_W-1:0] rest_lead;
   wire [       TICK_W-1:0] resumed_deadline;
+
+  // Pop stream
+  wire [       LINK_W-1:0] stream_candidate;
+  wire                     stream_yield;
+  wire                     stream_issue;
+  wire [       TICK_W-2:0] stream_deadline;
+  wire [        FAR_W-1:0] stream_far;
+  wire [        FAR_W-1:0] stream_far_distance;
+  wire                     stream_near;
+  wire [       SLOT_W-1:0] stream_slot;
+  wire [       LINK_W-1:0] stream_old_tail;
 
   // Placement of the new deadline
   wire [       TICK_W-2:0] placed_deadline;
@@ -351,6 +431,11 @@ module vtr_rto_timer #(
   assign entry_linked = (entry_state == STATE_NEAR) || (entry_state == STATE_FAR);
   assign entry_moves = (op_reg != OP_QUERY) && (op_reg != OP_MODIFY);
   assign entry_queued = (entry_state == STATE_NEAR) && !entry_age[TICK_W-1];
+
+  // The pop stream leaves the prev link of a new queue head pointing at the
+  // entry popped before it, so the queue head is told by the head register.
+  assign entry_first = entry_queued && (expiry_head_reg == {1'b1, entry_reg});
+  assign entry_prev = entry_first ? LINK_NULL : prev_rdata;
   assign entry_slot = (entry_state == STATE_FAR) ?
       (NEAR_BASE + {{(SLOT_W - FAR_W) {1'b0}}, entry_deadline[TICK_W-2:FAR_LO]}) : {{(SLOT_W - NEAR_W) {1'b0}}, entry_deadline[NEAR_W-1:0]};
 
@@ -380,17 +465,55 @@ module vtr_rto_timer #(
   assign placed_slot = placed_near ?
       {{(SLOT_W - NEAR_W) {1'b0}}, placed_deadline[NEAR_W-1:0]} : (NEAR_BASE + {{(SLOT_W - FAR_W) {1'b0}}, placed_far});
 
+  // POP STREAM
+  assign out_room = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, p1_valid_reg} + 1'b1) <= OUT_LIMIT;
+  assign stream_candidate = p1_valid_reg ? next_rdata : expiry_head_reg;
+  assign stream_yield = (burst_reg == BURST_LAST) && (want_cmd || cascade_pending_reg);
+  assign stream_issue = (engine_reg == ENG_STREAM) && stream_open_reg && stream_candidate[CONN_W] &&
+      out_room && !splice_pending_reg && !stream_yield;
+
+  assign stream_deadline = p2_info_reg[DEADLINE_LO+:TICK_W-1];
+  assign stream_far = stream_deadline[TICK_W-2:FAR_LO];
+  assign stream_far_distance = stream_far - now_reg[TICK_W-2:FAR_LO];
+  assign stream_near = (stream_far_distance <= FAR_ONE);
+  assign stream_slot = stream_near ?
+      {{(SLOT_W - NEAR_W) {1'b0}}, stream_deadline[NEAR_W-1:0]} : (NEAR_BASE + {{(SLOT_W - FAR_W) {1'b0}}, stream_far});
+
+  // The tail read of stage 2 cannot see the tail written by stage 3 in the
+  // same cycle, so that write is forwarded.
+  assign stream_old_tail = (tail_fwd_valid_reg && (tail_fwd_slot_reg == p3_slot_reg)) ?
+      {1'b1, tail_fwd_entry_reg} : tail_rdata;
+
+  // The RTO, retry count and exceeded flag change when the expiry enters the
+  // output queue, so a command taken while it waits there already sees them.
+  assign p1_exceeded = !entry_probe && (bumped_retry > {1'b0, retry_limit});
+  assign out_push = p1_valid_reg;
+  assign out_push_data = {p1_entry_reg, entry_count, p1_exceeded, entry_deadline, entry_probe};
+
+  vtr_fifo #(
+      .WIDTH  (OUT_W),
+      .DEPTH  (OUT_DEPTH),
+      .STORAGE("FLOP")
+  ) u_out_queue (
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (out_push),
+      .s_ready    (),
+      .s_data     (out_push_data),
+      .m_valid    (m_expiry_valid),
+      .m_ready    (m_expiry_ready),
+      .m_data     (out_data),
+      .count      (out_count),
+      .almost_full()
+  );
+
   assign s_arm_ready = take_arm;
   assign s_setup_ready = take_setup;
   assign s_query_ready = take_query;
   assign m_query_valid = query_valid_reg;
   assign m_query_rto = query_rto_reg;
-  assign m_expiry_valid = out_valid_reg;
-  assign m_expiry_conn = out_conn_reg;
-  assign m_expiry_count = out_count_reg;
-  assign m_expiry_retry_exceeded = out_exceeded_reg;
-  assign m_expiry_deadline = out_deadline_reg;
-  assign m_expiry_probe = out_probe_reg;
+  assign {m_expiry_conn, m_expiry_count, m_expiry_retry_exceeded, m_expiry_deadline,
+      m_expiry_probe} = out_data;
   assign init_done = init_done_reg;
   assign tick_now = now_reg;
   assign fire_valid = fire_valid_reg;
@@ -400,7 +523,7 @@ module vtr_rto_timer #(
   always @* begin
     want_cmd = s_arm_valid || s_setup_valid || s_query_valid;
     want_cascade = cascade_pending_reg;
-    want_pop = expiry_head_reg[CONN_W] && !out_valid_reg;
+    want_pop = expiry_head_reg[CONN_W] && out_room;
     grant_class = CLASS_CMD;
     grant_any = want_cmd || want_cascade || want_pop;
     if (want_cmd && ((streak_reg != STREAK_LIMIT) || !(want_cascade || want_pop))) begin
@@ -446,12 +569,20 @@ module vtr_rto_timer #(
     streak_next          = streak_reg;
     pop_turn_next        = pop_turn_reg;
     setup_turn_next      = setup_turn_reg;
-    out_valid_next       = out_valid_reg && !m_expiry_ready;
-    out_conn_next        = out_conn_reg;
-    out_count_next       = out_count_reg;
-    out_exceeded_next    = out_exceeded_reg;
-    out_deadline_next    = out_deadline_reg;
-    out_probe_next       = out_probe_reg;
+    stream_open_next     = stream_open_reg;
+    burst_next           = burst_reg;
+    p1_valid_next        = 1'b0;
+    p1_entry_next        = p1_entry_reg;
+    p2_valid_next        = 1'b0;
+    p2_entry_next        = p2_entry_reg;
+    p2_probe_next        = p2_probe_reg;
+    p2_info_next         = p2_info_reg;
+    p3_valid_next        = 1'b0;
+    p3_entry_next        = p3_entry_reg;
+    p3_slot_next         = p3_slot_reg;
+    tail_fwd_valid_next  = 1'b0;
+    tail_fwd_slot_next   = tail_fwd_slot_reg;
+    tail_fwd_entry_next  = tail_fwd_entry_reg;
     fire_valid_next      = 1'b0;
     query_valid_next     = 1'b0;
     query_rto_next       = query_rto_reg;
@@ -461,6 +592,8 @@ module vtr_rto_timer #(
     next_wdata           = LINK_NULL;
     next_re              = 1'b0;
     next_raddr           = entry_reg;
+    next_cut_we          = 1'b0;
+    next_cut_waddr       = p3_entry_reg;
     prev_we              = 1'b0;
     prev_waddr           = entry_reg;
     prev_wdata           = LINK_NULL;
@@ -523,9 +656,12 @@ module vtr_rto_timer #(
               engine_next = ENG_CASCADE;
             end
             CLASS_POP: begin
-              op_next     = OP_POP;
-              entry_next  = expiry_head_reg[CONN_W-1:0];
-              engine_next = ENG_UNLINK;
+              entry_next       = expiry_head_reg[CONN_W-1:0];
+              p1_valid_next    = 1'b1;
+              p1_entry_next    = expiry_head_reg[CONN_W-1:0];
+              stream_open_next = 1'b1;
+              burst_next       = {{(BURST_W - 1) {1'b0}}, 1'b1};
+              engine_next      = ENG_STREAM;
             end
             default: begin
               setup_turn_next = !(take_setup || take_query);
@@ -588,9 +724,9 @@ module vtr_rto_timer #(
       ENG_UNLINK: begin
         // Unlink
         if (entry_linked && entry_moves) begin
-          if (prev_rdata[CONN_W]) begin
+          if (entry_prev[CONN_W]) begin
             next_we    = 1'b1;
-            next_waddr = prev_rdata[CONN_W-1:0];
+            next_waddr = entry_prev[CONN_W-1:0];
             next_wdata = next_rdata;
           end else if (entry_queued) begin
             expiry_head_next = next_rdata;
@@ -602,13 +738,13 @@ module vtr_rto_timer #(
           if (next_rdata[CONN_W]) begin
             prev_we    = 1'b1;
             prev_waddr = next_rdata[CONN_W-1:0];
-            prev_wdata = prev_rdata;
+            prev_wdata = entry_prev;
           end else if (entry_queued) begin
-            expiry_tail_next = prev_rdata;
+            expiry_tail_next = entry_prev;
           end else begin
             tail_we    = 1'b1;
             tail_waddr = entry_slot;
-            tail_wdata = prev_rdata;
+            tail_wdata = entry_prev;
           end
         end
 
@@ -664,36 +800,13 @@ module vtr_rto_timer #(
             info_we    = 1'b1;
             info_wdata = placed_info_next;
           end
-          OP_CREATE: begin
+          default: begin
             placed_info_next = {INFO_W{1'b0}};
             placed_info_next[STATE_LO+:2] = STATE_IDLE;
             placed_info_next[RTO_LO+:RTO_W] = setup_rto_reg;
             placed_info_next[RTO_INIT_LO+:RTO_W] = setup_rto_reg;
             info_we    = 1'b1;
             info_wdata = placed_info_next;
-          end
-
-          // A probe keeps its RTO and retry count and is linked again for the
-          // rest of its RTO.
-          default: begin
-            out_valid_next    = 1'b1;
-            out_conn_next     = entry_reg;
-            out_count_next    = entry_count;
-            out_deadline_next = entry_deadline;
-            out_probe_next    = entry_probe;
-            if (entry_probe) begin
-              placed_info_next[DEADLINE_LO+:TICK_W] = resumed_deadline;
-              placed_info_next[PROBE_LO] = 1'b0;
-              out_exceeded_next = 1'b0;
-              engine_next = ENG_PLACE;
-            end else begin
-              placed_info_next[STATE_LO+:2]             = STATE_IDLE;
-              placed_info_next[RTO_LO+:RTO_W]           = backoff_rto;
-              placed_info_next[RETRY_LO+:RETRY_COUNT_W] = bumped_retry;
-              info_we                                   = 1'b1;
-              info_wdata                                = placed_info_next;
-              out_exceeded_next                         = (bumped_retry > {1'b0, retry_limit});
-            end
           end
         endcase
       end
@@ -733,6 +846,90 @@ module vtr_rto_timer #(
         engine_next = ENG_IDLE;
       end
 
+      // Pops overlap, one stage each: the queue head was read in the cycle
+      // before stage 1, and stage 1 reads its successor. No other update runs
+      // while the stream is open, so the stages see no other writes.
+      ENG_STREAM: begin
+
+        // Stage 1: unlink from the queue head and offer the expiry
+        if (p1_valid_reg) begin
+          expiry_head_next = next_rdata;
+          if (!next_rdata[CONN_W]) begin
+            expiry_tail_next = LINK_NULL;
+          end
+          p2_valid_next = 1'b1;
+          p2_entry_next = p1_entry_reg;
+          p2_probe_next = entry_probe;
+          p2_info_next  = info_rdata;
+          if (entry_probe) begin
+            // A probe keeps its RTO and retry count and goes on to the rest
+            // of its RTO.
+            p2_info_next[DEADLINE_LO+:TICK_W] = resumed_deadline;
+            p2_info_next[PROBE_LO]            = 1'b0;
+          end else begin
+            p2_info_next[STATE_LO+:2]             = STATE_IDLE;
+            p2_info_next[RTO_LO+:RTO_W]           = backoff_rto;
+            p2_info_next[RETRY_LO+:RETRY_COUNT_W] = bumped_retry;
+          end
+        end
+
+        // Stage 2: write the record, and read the tail of a probe's slot
+        if (p2_valid_reg) begin
+          info_we    = 1'b1;
+          info_waddr = p2_entry_reg;
+          info_wdata = p2_info_reg;
+          if (p2_probe_reg) begin
+            info_wdata[STATE_LO+:2] = stream_near ? STATE_NEAR : STATE_FAR;
+            tail_re                 = 1'b1;
+            tail_raddr              = stream_slot;
+            p3_valid_next           = 1'b1;
+            p3_entry_next           = p2_entry_reg;
+            p3_slot_next            = stream_slot;
+          end
+        end
+
+        // Stage 3: append the probe at the tail of its slot
+        if (p3_valid_reg) begin
+          if (stream_old_tail[CONN_W]) begin
+            next_we    = 1'b1;
+            next_waddr = stream_old_tail[CONN_W-1:0];
+            next_wdata = {1'b1, p3_entry_reg};
+          end else begin
+            head_we    = 1'b1;
+            head_waddr = p3_slot_reg;
+            head_wdata = {1'b1, p3_entry_reg};
+          end
+          tail_we             = 1'b1;
+          tail_waddr          = p3_slot_reg;
+          tail_wdata          = {1'b1, p3_entry_reg};
+          prev_we             = 1'b1;
+          prev_waddr          = p3_entry_reg;
+          prev_wdata          = stream_old_tail;
+          next_cut_we         = 1'b1;
+          next_cut_waddr      = p3_entry_reg;
+          tail_fwd_valid_next = 1'b1;
+          tail_fwd_slot_next  = p3_slot_reg;
+          tail_fwd_entry_next = p3_entry_reg;
+        end
+
+        // Next pop, or the end of the stream once the stages that write
+        // before a new read have drained
+        if (stream_issue) begin
+          info_re       = 1'b1;
+          info_raddr    = stream_candidate[CONN_W-1:0];
+          next_re       = 1'b1;
+          next_raddr    = stream_candidate[CONN_W-1:0];
+          p1_valid_next = 1'b1;
+          p1_entry_next = stream_candidate[CONN_W-1:0];
+          burst_next    = (burst_reg == BURST_LAST) ? burst_reg : burst_reg + 1'b1;
+        end else begin
+          stream_open_next = 1'b0;
+          if (!p1_valid_reg && !p2_valid_reg) begin
+            engine_next = ENG_IDLE;
+          end
+        end
+      end
+
       // The splice of the current near slot onto the expiry queue is the firing
       ENG_SPLICE: begin
         if (head_rdata[CONN_W]) begin
@@ -765,6 +962,7 @@ module vtr_rto_timer #(
     // known there.
     if (rst) begin
       next_we = 1'b0;
+      next_cut_we = 1'b0;
       prev_we = 1'b0;
       info_we = 1'b0;
       head_we = 1'b0;
@@ -805,12 +1003,20 @@ module vtr_rto_timer #(
       streak_reg          <= 2'd0;
       pop_turn_reg        <= 1'b0;
       setup_turn_reg      <= 1'b0;
-      out_valid_reg       <= 1'b0;
-      out_conn_reg        <= {CONN_W{1'b0}};
-      out_count_reg       <= {COUNT_W{1'b0}};
-      out_exceeded_reg    <= 1'b0;
-      out_deadline_reg    <= {TICK_W{1'b0}};
-      out_probe_reg       <= 1'b0;
+      stream_open_reg     <= 1'b0;
+      burst_reg           <= {BURST_W{1'b0}};
+      p1_valid_reg        <= 1'b0;
+      p1_entry_reg        <= {CONN_W{1'b0}};
+      p2_valid_reg        <= 1'b0;
+      p2_entry_reg        <= {CONN_W{1'b0}};
+      p2_probe_reg        <= 1'b0;
+      p2_info_reg         <= {INFO_W{1'b0}};
+      p3_valid_reg        <= 1'b0;
+      p3_entry_reg        <= {CONN_W{1'b0}};
+      p3_slot_reg         <= {SLOT_W{1'b0}};
+      tail_fwd_valid_reg  <= 1'b0;
+      tail_fwd_slot_reg   <= {SLOT_W{1'b0}};
+      tail_fwd_entry_reg  <= {CONN_W{1'b0}};
       fire_valid_reg      <= 1'b0;
       query_valid_reg     <= 1'b0;
       query_rto_reg       <= {RTO_W{1'b0}};
@@ -832,12 +1038,20 @@ module vtr_rto_timer #(
       streak_reg          <= streak_next;
       pop_turn_reg        <= pop_turn_next;
       setup_turn_reg      <= setup_turn_next;
-      out_valid_reg       <= out_valid_next;
-      out_conn_reg        <= out_conn_next;
-      out_count_reg       <= out_count_next;
-      out_exceeded_reg    <= out_exceeded_next;
-      out_deadline_reg    <= out_deadline_next;
-      out_probe_reg       <= out_probe_next;
+      stream_open_reg     <= stream_open_next;
+      burst_reg           <= burst_next;
+      p1_valid_reg        <= p1_valid_next;
+      p1_entry_reg        <= p1_entry_next;
+      p2_valid_reg        <= p2_valid_next;
+      p2_entry_reg        <= p2_entry_next;
+      p2_probe_reg        <= p2_probe_next;
+      p2_info_reg         <= p2_info_next;
+      p3_valid_reg        <= p3_valid_next;
+      p3_entry_reg        <= p3_entry_next;
+      p3_slot_reg         <= p3_slot_next;
+      tail_fwd_valid_reg  <= tail_fwd_valid_next;
+      tail_fwd_slot_reg   <= tail_fwd_slot_next;
+      tail_fwd_entry_reg  <= tail_fwd_entry_next;
       fire_valid_reg      <= fire_valid_next;
       query_valid_reg     <= query_valid_next;
       query_rto_reg       <= query_rto_next;

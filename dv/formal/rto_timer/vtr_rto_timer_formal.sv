@@ -118,7 +118,7 @@ module vtr_rto_timer_formal (
   localparam logic [2:0] ENG_UNLINK = 3'd2;
   localparam logic [2:0] ENG_PLACE = 3'd3;
   localparam logic [2:0] ENG_LINK = 3'd4;
-  localparam logic [2:0] OP_POP = 3'd4;
+  localparam logic [2:0] ENG_STREAM = 3'd7;
   localparam logic [2:0] OP_CASCADE = 3'd5;
   localparam logic [1:0] STATE_FAR = 2'd3;
 
@@ -271,7 +271,7 @@ module vtr_rto_timer_formal (
       if (dut.engine_reg == ENG_LINK && dut.slot_reg >= NEAR_SLOTS)
         assert (dut.slot_reg[1:0] == dut.placed_deadline[3:2]);
       if (dut.engine_reg == ENG_PLACE && !dut.placed_near) assert (far_lead >= 2);
-      if (dut.engine_reg == ENG_UNLINK && dut.op_reg == OP_POP) assert (dut.entry_queued);
+      if (dut.engine_reg == ENG_STREAM && dut.p1_valid_reg) assert (dut.entry_queued);
       if (dut.engine_reg == ENG_UNLINK && dut.op_reg == OP_CASCADE)
         assert (dut.entry_state == STATE_FAR && !dut.prev_rdata[1]);
       assert (dut.expiry_head_reg[1] == dut.expiry_tail_reg[1]);
