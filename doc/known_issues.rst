@@ -141,6 +141,12 @@ Missed targets
   raised from 32). The margin is small, and no top-level test offers SENDs
   of one connection at 1 us.
 - Work-queue fetch retire rate (``wq_fetch_rate``), above.
+- Timers with all 4,096 due in one tick, timed at ``m_expiry`` with the
+  333-cycle tick: the expiry queue is popped one expiry a cycle, so the last
+  one leaves 4,159 cycles (12.5 ticks) after its deadline tick starts and
+  4,465 cycles after ``RTO x 333`` from its command, against one tick
+  (``rto_timer_expiry_one_tick``). The target is met with 299 due in every
+  tick (``rto_timer_expiry_spread``).
 - Layout: five units are not laid out (see below).
 - Coverage (``make coverage``, a CI step) was last measured over every unit
   row and every run of the two-instance bench in Verilator. Every unit and
@@ -574,6 +580,9 @@ Timing and layout
   PNR_DIR=build/pnr-<unit>``, figures in :doc:`layout`). The RAM wrappers use the one-port ``fakeram7`` macros
   alone, and a 1R1W array is two one-port banks with a live-value table,
   because no layout with the register-file macros routed clean.
+- The timer wheel's layout and the equivalence proof of its routed netlist
+  were made before its expiry queue was popped by a pipeline. The unit has
+  not been synthesized or laid out since.
 - The ACK engine is not laid out. Its synthesis at 256 connections with
   every port budgeted (``make synth TOP=vtr_ack_engine
   SYNTH_PARAMS=CONN_COUNT=256 SDC=syn/unit_ports.sdc``) missed the clock by

@@ -696,7 +696,7 @@ Not built
   many lossy connections hold entries for a whole RTO. An admission that does
   not reserve brings back the old stall, which can hang the fence exit when
   the packet that fills the hole is behind the stalled one.
-- An expiry that was already in the timer's output register when the engine
+- An expiry that was already in the timer's output queue when the engine
   restarted the timer is acted on, which resends una once more.
 - A placed packet of a connection that waits at the fence exit, outside the
   engine, when a destroy or a move to error of that connection starts is

@@ -9,10 +9,13 @@ Every slot holds a doubly linked list of connections, so an entry can be
 unlinked and relinked at its new deadline in a fixed number of accesses.
 
 Each tick, the near slot of that tick is spliced onto the expiry queue in one
-access. That splice is the firing, so every entry in a near slot must be due at
-exactly that tick. We keep it so by moving each far slot into the near wheel
-one far period (1,024 ticks) before it opens, and by placing an entry in the
-near wheel only when its deadline falls in the current or the next far period.
+access, so every entry in a near slot must be due at exactly that tick. We
+keep it so by moving each far slot into the near wheel one far period (1,024
+ticks) before it opens, and by placing an entry in the near wheel only when
+its deadline falls in the current or the next far period. The splice fires
+the timers inside the wheel, but a timer has fired for the rest of the block
+only when its expiry leaves on ``m_expiry``. The queue is popped by a
+pipeline that offers one expiry a cycle, and the requirement is timed there.
 
 Operation
 ---------
@@ -42,17 +45,18 @@ instead, the nearest slot that has not been spliced. An RTO below ``1 <<
 PROBE_SHIFT`` ticks gets no probe. ``PROBE_SHIFT`` is 2 in the product, and 0
 turns probes off.
 
-The expiry queue is drained in order onto ``m_expiry``. Taking an entry
-without its probe bit off the queue doubles the connection's RTO up to 1,001,001 ticks, counts a retry
+The expiry queue is drained in order onto ``m_expiry`` through an output
+queue of four entries. Taking an entry without its probe bit off the expiry
+queue doubles the connection's RTO up to 1,001,001 ticks, counts a retry
 (saturating at 31) and flags ``retry_exceeded`` when the new retry count is
-above ``retry_limit``. These updates are made when the expiry is loaded into
-the output register, so a command accepted while the expiry waits for
+above ``retry_limit``. These updates are made when the expiry enters the
+output queue, so a command accepted while the expiry waits for
 ``m_expiry_ready`` already sees them. The timer is not rearmed by an expiry.
 The ACK engine rearms it after it has acted on the expiry.
 
-A command that reaches a connection whose expiry is still on the queue
-withdraws that expiry, because a restart or a cancel makes it obsolete. Once
-an expiry is in the output register it is delivered.
+A command that reaches a connection whose expiry is still on the expiry
+queue withdraws that expiry, because a restart or a cancel makes it
+obsolete. Once an expiry is in the output queue it is delivered.
 
 A cancel with the reset-backoff flag also returns the RTO to the initial RTO
 and clears the retry count, because the ACK engine cancels with that flag
@@ -72,9 +76,9 @@ last RTO.
 Engine
 ------
 
-All list updates go through one engine, so no two updates ever overlap and the
-RAM hazards reduce to one rule: a read issued in a cycle sees every write of
-the cycles before it. The engine steps are:
+Every list update apart from the pops goes through one engine, one at a time,
+so the RAM hazards of those updates reduce to one rule: a read issued in a
+cycle sees every write of the cycles before it. The engine steps are:
 
 .. list-table::
    :header-rows: 1
@@ -89,12 +93,9 @@ the cycles before it. The engine steps are:
    * - Cancel, create, destroy
      - 2
      - read the entry and its links, unlink and write the record
-   * - Expiry pop
-     - 2
-     - read the queue head, unlink it and load the output register
-   * - Probe pop
-     - 4
-     - the expiry pop, then the last two arm steps with the RTO deadline
+   * - Pop stream
+     - 1 per pop, and 2 to drain
+     - see `Pop stream`_
    * - Splice
      - 2
      - read the slot head and tail, append the list to the expiry queue
@@ -104,15 +105,66 @@ the cycles before it. The engine steps are:
 
 The splice has priority over everything and always runs within 8 cycles of
 the tick starting. Commands go next. When cascade or pop work waits, it gets
-one operation after every three commands, and cascade and pop alternate
-between themselves. A restart every 6 cycles therefore still leaves time for
-both. A cascade of a full far slot of 4,096 entries takes about 20,000 cycles
-against the 341,000 cycles of a far period.
+one turn after every three commands, and cascade and pop alternate between
+themselves. A cascade turn is one step, and a pop turn is a stream of pops.
+A restart every 6 cycles therefore still leaves time for both. A cascade of
+a full far slot of 4,096 entries takes about 20,000 cycles against the
+341,000 cycles of a far period.
 
 An entry on the expiry queue is told from one still in its near slot by its
 deadline: a near entry whose deadline is at or before the last spliced tick is
 on the queue. The comparison is modulo 2^21 ticks, so an expiry must leave the
 queue within 2^20 ticks (about 1 s) of its firing.
+
+Pop stream
+~~~~~~~~~~
+
+A pop turn opens a stream that takes the queue head off the expiry queue
+every cycle while ``m_expiry_ready`` is high. Each pop passes four stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - read the record and the next link of the queue head, or of the
+       successor that stage 1 has just read
+   * - 1
+     - move the head register to the next link, push the expiry into the
+       output queue, and compute the new record: the backoff, or for a
+       probe the RTO deadline it goes on to
+   * - 2
+     - write the record. For a probe, choose the slot of its deadline and
+       read that slot's tail
+   * - 3
+     - for a probe, link it at the tail of the slot
+
+The stages overlap without a hazard check of their own, for these reasons:
+
+- No engine operation runs while the stream is open. The stream closes and
+  the engine takes its next operation only once stages 1 and 2 are empty,
+  so the engine's reads see every write of the stream.
+- The entries of the queue are distinct, and a probe is linked into a wheel
+  slot that no queued entry is in, so the stages never touch one entry
+  between a read and its write.
+- Stage 2 reads a slot's tail in the cycle that stage 3 may write the tail
+  of the same slot for the probe before, and the RAM returns the old value.
+  That write is forwarded to the next cycle's link.
+- Two probes in a row need the link to the first written and the second's
+  own link ended in one cycle, which is two writes to the next array. The
+  valid bits of the next links are therefore kept in flops with a second
+  write port, and the array holds only the indices.
+- The prev link of a new queue head still names the entry popped before it,
+  because clearing it would be a second prev write in the cycle. An unlink
+  tells the queue head by the head register instead of by its prev link.
+
+A pop is issued only while the output queue has room for it and for the
+pop in stage 1, so no stage ever waits. The stream closes when the queue is
+empty, when the output queue is full, when a splice is pending, or after 16
+pops when a command or a cascade step waits. With ``m_expiry_ready`` high
+the port offers one expiry a cycle, apart from about five cycles for the
+splice of each tick that the stream crosses.
 
 RAMs
 ----
@@ -130,8 +182,9 @@ written when it is linked.
      - Depth x width
      - Contents
    * - next
-     - 4,096 x 13
-     - next entry in the list, with a valid bit
+     - 4,096 x 12
+     - next entry in the list. Its valid bits are 4,096 flops beside the
+       array
    * - prev
      - 4,096 x 13
      - previous entry in the list, with a valid bit
@@ -264,6 +317,14 @@ Rules for verification
 - An arming fires, that is, appears in a splice, at its deadline tick, which
   is no earlier than ``RTO x 333`` cycles after the command was accepted and no
   later than one tick plus 8 cycles after that.
+- An arming's expiry is offered on ``m_expiry`` no earlier than ``RTO x 333``
+  cycles after the command. With ``m_expiry_ready`` high and no tick holding
+  more expiries than 90% of a tick's cycles, it is offered before its
+  deadline tick ends. That is the interface's rule at the port: the deadline
+  tick is the tick after the one that holds ``RTO x 333`` cycles from the
+  command, so in cycles the expiry can leave up to two ticks after them.
+- With ``m_expiry_ready`` high, the expiries of one firing leave one a cycle,
+  apart from at most 8 cycles for the splice of every tick they span.
 - An arming fires at most once, and is delivered on ``m_expiry`` exactly once
   unless a later command on its connection withdraws it first.
 - ``m_expiry_deadline`` equals the deadline given above, and the expiries come
@@ -287,11 +348,37 @@ slot of its own deadline and ahead of the wheel pointer, that the queue holds
 only due entries, and that no arming is popped twice after its probe.
 
 The unit bench's reference model predicts the probe and the resumed deadline,
-including a resume two ticks on after a late pop. The ``rto_timer_probe_*``
-rows run the spread, slow-ready, backoff and modify scenarios with probes,
-and the other rows run the unit with ``PROBE_SHIFT`` 0 to check the plain RTO
-timing alone. The slow-ready and spread runs reach the late resume (10 to 33
-times a run in the team simulator).
+including a resume two ticks on after a late pop. It settles an expiry when
+the expiry enters the output queue, and checks the port against that order.
+The ``rto_timer_probe_*`` rows run the spread, slow-ready, backoff and modify
+scenarios with probes, and the other rows run the unit with ``PROBE_SHIFT``
+0 to check the plain RTO timing alone. The slow-ready and spread runs reach
+the late resume (10 to 33 times a run in the team simulator), and the races,
+slow-ready and spread runs link probes behind the probe just linked (140 to
+451 times a run).
+
+Two rows time every expiry at ``m_expiry`` with the product's tick of 333
+cycles, all 4,096 connections armed and ready always high
+(``make test T=rto_timer_expiry``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Deadlines
+     - Result in the team simulator
+   * - ``rto_timer_expiry_spread``
+     - 299 per tick over 14 ticks
+     - every expiry offered before its deadline tick ended, the latest 302
+       cycles after that tick started (628 after ``RTO x 333``)
+   * - ``rto_timer_expiry_one_tick``
+     - all in one tick
+     - 4,096 offered in 4,156 cycles, the last 4,159 cycles (12.5 ticks)
+       after its deadline tick started (4,465 after ``RTO x 333``), so the
+       one-tick target is missed
+
+The second row checks the rate and reports the lateness, because one expiry
+a cycle cannot empty 4,096 in one tick of 333 cycles.
 
 Formal proof
 ------------

@@ -111,7 +111,8 @@ every failing test, missed target and missing piece.
 | Pacing at the top level, 1,024 connections at 90% of line rate, 1 KiB MTU | every release within 9 cycles, the test's own figure for one release a cycle; every rate within 0.1% at the release (worst 0.0001%), no release ahead of the peak; port lateness up to 6,918 cycles, reported beside it | `make test T=top_pacing SIM=sim` |
 | Pacing at the top level, 64 connections, 66.9 Gb/s, 1 KiB MTU | every release within 2 cycles, every rate within 0.1%, no peak excess; port lateness up to 1,149 cycles | `make test T=top_pacing_64 SIM=sim` |
 | Fine wheel walk rate, 128 departures in one fine slot | one release a cycle once all are due, the 128 releases in 128 consecutive cycles | `make test T=pacer_walk` |
-| Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
+| Timers: all 4,096 armed, no early firing, at most one tick late, exactly once, at the splice that fires them | holds in every run | `make test T=rto_timer_` |
+| Timers at `m_expiry`, all 4,096 armed, 333-cycle tick, ready high: no early expiry, at most one tick late | met with 299 due in every tick, the latest offered 302 cycles into its deadline tick; missed with all 4,096 due in one tick, offered one a cycle, the last 4,159 cycles (12.5 ticks) into its deadline tick (known issue) | `make test T=rto_timer_expiry` |
 | Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 156.4 Gb/s A to B and 156.5 Gb/s B to A at once (before the latest merges) | `make test T=top_throughput SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, WRITEs | 6.00 cycles per packet end to end, the offered rate | `make test T='top_rx_small$' SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, SENDs, one connection at 100 cycles of host latency | port at 6.00 cycles, receive CQEs one every 5.94, no RNR | `make test T='top_rx_small_send$' SIM=sim` |
