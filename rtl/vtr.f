@@ -57,6 +57,7 @@ rtl/ack_engine/vtr_ack_rx.v
 rtl/ack_engine/vtr_ack_rsack.v
 rtl/ack_engine/vtr_ack_tx.v
 rtl/ack_engine/vtr_ack_engine.v
+rtl/rto_timer/vtr_rto_pop.v
 rtl/rto_timer/vtr_rto_timer.v
 rtl/cc/vtr_cc.v
 rtl/pacer/vtr_pacer_seed.v

@@ -120,7 +120,10 @@ Pop stream
 ~~~~~~~~~~
 
 A pop turn opens a stream that takes the queue head off the expiry queue
-every cycle while ``m_expiry_ready`` is high. Each pop passes four stages:
+every cycle while ``m_expiry_ready`` is high. The stream is built in
+``vtr_rto_pop``, which drives every RAM port while the engine is in its
+stream state, and the engine computes the record of the entry in stage 1.
+Each pop passes four stages:
 
 .. list-table::
    :header-rows: 1

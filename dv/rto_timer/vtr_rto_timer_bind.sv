@@ -35,13 +35,13 @@ bind vtr_rto_timer vtr_rto_timer_chk #(
     .prev_rdata         (prev_rdata),
     .expiry_head_reg    (expiry_head_reg),
     .expiry_tail_reg    (expiry_tail_reg),
-    .p1_valid_reg       (p1_valid_reg),
-    .p1_entry_reg       (p1_entry_reg),
-    .p2_valid_reg       (p2_valid_reg),
-    .p2_probe_reg       (p2_probe_reg),
-    .stream_deadline    (p2_info_reg[DEADLINE_LO+:TICK_W]),
-    .stream_near        (stream_near),
-    .stream_slot        (stream_slot),
-    .out_push           (out_push),
-    .out_push_ready     (u_out_queue.s_ready)
+    .p1_valid_reg       (u_pop.p1_valid_reg),
+    .p1_entry_reg       (u_pop.p1_entry_reg),
+    .p2_valid_reg       (u_pop.p2_valid_reg),
+    .p2_probe_reg       (u_pop.p2_probe_reg),
+    .stream_deadline    (u_pop.p2_info_reg[DEADLINE_LO+:TICK_W]),
+    .stream_near        (u_pop.placed_near),
+    .stream_slot        (u_pop.placed_slot),
+    .out_push           (u_pop.out_push),
+    .out_push_ready     (u_pop.u_out_queue.s_ready)
 );

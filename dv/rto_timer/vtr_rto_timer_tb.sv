@@ -211,8 +211,8 @@ module vtr_rto_timer_tb;
     // Far entries moved to the near wheel, and probes linked by the pop
     // stream behind the probe just linked, counted only to show coverage
     if (!rst && dut.engine_reg == 3'd2 && dut.op_reg == 3'd5) cascades++;
-    if (!rst && dut.p3_valid_reg && dut.tail_fwd_valid_reg &&
-        dut.tail_fwd_slot_reg == dut.p3_slot_reg)
+    if (!rst && dut.u_pop.p3_valid_reg && dut.u_pop.tail_fwd_valid_reg &&
+        dut.u_pop.tail_fwd_slot_reg == dut.u_pop.p3_slot_reg)
       tails_forwarded++;
     if (int'(tick_now) != last_tick) begin
       last_tick = int'(tick_now);
@@ -257,7 +257,7 @@ module vtr_rto_timer_tb;
 
       // Expiry taken into the output queue, where the arming is settled:
       // a later command no longer withdraws it.
-      if (dut.out_push) begin
+      if (dut.u_pop.out_push) begin
         int conn;
         int q_count;
         bit q_exceeded;
@@ -267,7 +267,7 @@ module vtr_rto_timer_tb;
         logic [COUNT_W-1:0] q_count_bits;
         logic [TICK_W-1:0] q_deadline_bits;
         expected_t entry;
-        {q_conn_bits, q_count_bits, q_exceeded, q_deadline_bits, q_probe} = dut.out_push_data;
+        {q_conn_bits, q_count_bits, q_exceeded, q_deadline_bits, q_probe} = dut.u_pop.out_push_data;
         conn = int'(q_conn_bits);
         q_count = int'(q_count_bits);
         q_deadline = int'(q_deadline_bits);

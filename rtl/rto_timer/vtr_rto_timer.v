@@ -116,19 +116,6 @@ module vtr_rto_timer #(
   localparam [FAR_W-1:0] FAR_ONE = 1;
   localparam [SWEEP_W-1:0] SWEEP_LAST = SWEEP_COUNT - 1;
 
-  // Expiry output queue. A pop is issued only while the queue has room for
-  // it and for the pop before it, so the stream never stalls.
-  localparam OUT_DEPTH = 4;
-  localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam OUT_W = CONN_W + COUNT_W + 1 + TICK_W + 1;
-  localparam [OUT_COUNT_W:0] OUT_LIMIT = OUT_DEPTH;
-
-  // A stream of pops gives the engine back after this many pops when a
-  // command or a cascade step waits.
-  localparam STREAM_BURST = 16;
-  localparam BURST_W = $clog2(STREAM_BURST + 1);
-  localparam [BURST_W-1:0] BURST_LAST = STREAM_BURST;
-
   // ENTRY AND SLOT RAMS
   reg               next_we;
   reg  [CONN_W-1:0] next_waddr;
@@ -309,44 +296,38 @@ module vtr_rto_timer #(
   reg                      setup_turn_reg;
   reg                      setup_turn_next;
 
-  // Pop stream. Stage 1 has the entry's record and next link, stage 2
-  // writes the record, stage 3 links a probe at the tail of its new slot.
-  reg                      stream_open_reg;
-  reg                      stream_open_next;
-  reg  [      BURST_W-1:0] burst_reg;
-  reg  [      BURST_W-1:0] burst_next;
-  reg                      p1_valid_reg;
-  reg                      p1_valid_next;
-  reg  [       CONN_W-1:0] p1_entry_reg;
-  reg  [       CONN_W-1:0] p1_entry_next;
-  reg                      p2_valid_reg;
-  reg                      p2_valid_next;
-  reg  [       CONN_W-1:0] p2_entry_reg;
-  reg  [       CONN_W-1:0] p2_entry_next;
-  reg                      p2_probe_reg;
-  reg                      p2_probe_next;
-  reg  [       INFO_W-1:0] p2_info_reg;
-  reg  [       INFO_W-1:0] p2_info_next;
-  reg                      p3_valid_reg;
-  reg                      p3_valid_next;
-  reg  [       CONN_W-1:0] p3_entry_reg;
-  reg  [       CONN_W-1:0] p3_entry_next;
-  reg  [       SLOT_W-1:0] p3_slot_reg;
-  reg  [       SLOT_W-1:0] p3_slot_next;
-  reg                      tail_fwd_valid_reg;  // tail written by stage 3 in the last cycle
-  reg                      tail_fwd_valid_next;
-  reg  [       SLOT_W-1:0] tail_fwd_slot_reg;
-  reg  [       SLOT_W-1:0] tail_fwd_slot_next;
-  reg  [       CONN_W-1:0] tail_fwd_entry_reg;
-  reg  [       CONN_W-1:0] tail_fwd_entry_next;
-
-  // Expiry output queue
-  wire                     out_push;
-  wire [        OUT_W-1:0] out_push_data;
-  wire [        OUT_W-1:0] out_data;
-  wire [  OUT_COUNT_W-1:0] out_count;
-  wire                     out_room;
-  wire                     p1_exceeded;
+  // Pop stream
+  wire                     pop_start;
+  wire                     pop_active;
+  wire                     pop_room;
+  wire                     pop_done;
+  wire                     pop_head_update;
+  wire                     pop_tail_clear;
+  reg  [       INFO_W-1:0] popped_info;
+  wire                     popped_exceeded;
+  wire                     pop_info_re;
+  wire [       CONN_W-1:0] pop_info_raddr;
+  wire                     pop_info_we;
+  wire [       CONN_W-1:0] pop_info_waddr;
+  wire [       INFO_W-1:0] pop_info_wdata;
+  wire                     pop_next_re;
+  wire [       CONN_W-1:0] pop_next_raddr;
+  wire                     pop_next_we;
+  wire [       CONN_W-1:0] pop_next_waddr;
+  wire [       LINK_W-1:0] pop_next_wdata;
+  wire                     pop_next_cut_we;
+  wire [       CONN_W-1:0] pop_next_cut_waddr;
+  wire                     pop_head_we;
+  wire [       SLOT_W-1:0] pop_head_waddr;
+  wire [       LINK_W-1:0] pop_head_wdata;
+  wire                     pop_tail_re;
+  wire [       SLOT_W-1:0] pop_tail_raddr;
+  wire                     pop_tail_we;
+  wire [       SLOT_W-1:0] pop_tail_waddr;
+  wire [       LINK_W-1:0] pop_tail_wdata;
+  wire                     pop_prev_we;
+  wire [       CONN_W-1:0] pop_prev_waddr;
+  wire [       LINK_W-1:0] pop_prev_wdata;
 
   reg                      fire_valid_reg;
   reg                      fire_valid_next;
@@ -395,17 +376,6 @@ module vtr_rto_timer #(
   wire [       TICK_W-1:0] rest_deadline;
   wire [       TICK_W-1:0] rest_lead;
   wire [       TICK_W-1:0] resumed_deadline;
-
-  // Pop stream
-  wire [       LINK_W-1:0] stream_candidate;
-  wire                     stream_yield;
-  wire                     stream_issue;
-  wire [       TICK_W-2:0] stream_deadline;
-  wire [        FAR_W-1:0] stream_far;
-  wire [        FAR_W-1:0] stream_far_distance;
-  wire                     stream_near;
-  wire [       SLOT_W-1:0] stream_slot;
-  wire [       LINK_W-1:0] stream_old_tail;
 
   // Placement of the new deadline
   wire [       TICK_W-2:0] placed_deadline;
@@ -466,45 +436,85 @@ module vtr_rto_timer #(
       {{(SLOT_W - NEAR_W) {1'b0}}, placed_deadline[NEAR_W-1:0]} : (NEAR_BASE + {{(SLOT_W - FAR_W) {1'b0}}, placed_far});
 
   // POP STREAM
-  assign out_room = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, p1_valid_reg} + 1'b1) <= OUT_LIMIT;
-  assign stream_candidate = p1_valid_reg ? next_rdata : expiry_head_reg;
-  assign stream_yield = (burst_reg == BURST_LAST) && (want_cmd || cascade_pending_reg);
-  assign stream_issue = (engine_reg == ENG_STREAM) && stream_open_reg && stream_candidate[CONN_W] &&
-      out_room && !splice_pending_reg && !stream_yield;
-
-  assign stream_deadline = p2_info_reg[DEADLINE_LO+:TICK_W-1];
-  assign stream_far = stream_deadline[TICK_W-2:FAR_LO];
-  assign stream_far_distance = stream_far - now_reg[TICK_W-2:FAR_LO];
-  assign stream_near = (stream_far_distance <= FAR_ONE);
-  assign stream_slot = stream_near ?
-      {{(SLOT_W - NEAR_W) {1'b0}}, stream_deadline[NEAR_W-1:0]} : (NEAR_BASE + {{(SLOT_W - FAR_W) {1'b0}}, stream_far});
-
-  // The tail read of stage 2 cannot see the tail written by stage 3 in the
-  // same cycle, so that write is forwarded.
-  assign stream_old_tail = (tail_fwd_valid_reg && (tail_fwd_slot_reg == p3_slot_reg)) ?
-      {1'b1, tail_fwd_entry_reg} : tail_rdata;
-
   // The RTO, retry count and exceeded flag change when the expiry enters the
   // output queue, so a command taken while it waits there already sees them.
-  assign p1_exceeded = !entry_probe && (bumped_retry > {1'b0, retry_limit});
-  assign out_push = p1_valid_reg;
-  assign out_push_data = {p1_entry_reg, entry_count, p1_exceeded, entry_deadline, entry_probe};
+  // A probe keeps its RTO and retry count and goes on to the rest of its RTO.
+  always @* begin
+    popped_info = info_rdata;
+    if (entry_probe) begin
+      popped_info[DEADLINE_LO+:TICK_W] = resumed_deadline;
+      popped_info[PROBE_LO]            = 1'b0;
+    end else begin
+      popped_info[STATE_LO+:2]             = STATE_IDLE;
+      popped_info[RTO_LO+:RTO_W]           = backoff_rto;
+      popped_info[RETRY_LO+:RETRY_COUNT_W] = bumped_retry;
+    end
+  end
 
-  vtr_fifo #(
-      .WIDTH  (OUT_W),
-      .DEPTH  (OUT_DEPTH),
-      .STORAGE("FLOP")
-  ) u_out_queue (
-      .clk        (clk),
-      .rst        (rst),
-      .s_valid    (out_push),
-      .s_ready    (),
-      .s_data     (out_push_data),
-      .m_valid    (m_expiry_valid),
-      .m_ready    (m_expiry_ready),
-      .m_data     (out_data),
-      .count      (out_count),
-      .almost_full()
+  assign popped_exceeded = !entry_probe && (bumped_retry > {1'b0, retry_limit});
+  assign pop_start = (engine_reg == ENG_IDLE) && !splice_pending_reg && grant_any &&
+      (grant_class == CLASS_POP);
+  assign pop_active = (engine_reg == ENG_STREAM);
+
+  vtr_rto_pop #(
+      .CONN_COUNT(CONN_COUNT),
+      .NEAR_SLOTS(NEAR_SLOTS),
+      .FAR_SLOTS (FAR_SLOTS),
+      .INFO_W    (INFO_W),
+      .STATE_LO  (STATE_LO),
+      .STATE_NEAR(STATE_NEAR),
+      .STATE_FAR (STATE_FAR)
+  ) u_pop (
+      .clk                    (clk),
+      .rst                    (rst),
+      .start                  (pop_start),
+      .active                 (pop_active),
+      .head                   (expiry_head_reg),
+      .splice_pending         (splice_pending_reg),
+      .yield_request          (want_cmd || cascade_pending_reg),
+      .now_far                (now_reg[TICK_W-2:FAR_LO]),
+      .room                   (pop_room),
+      .done                   (pop_done),
+      .s_record               (popped_info),
+      .s_probe                (entry_probe),
+      .s_deadline             (resumed_deadline[TICK_W-2:0]),
+      .s_count                (entry_count),
+      .s_exceeded             (popped_exceeded),
+      .s_fired                (entry_deadline),
+      .next_rdata             (next_rdata),
+      .tail_rdata             (tail_rdata),
+      .head_update            (pop_head_update),
+      .tail_clear             (pop_tail_clear),
+      .info_re                (pop_info_re),
+      .info_raddr             (pop_info_raddr),
+      .info_we                (pop_info_we),
+      .info_waddr             (pop_info_waddr),
+      .info_wdata             (pop_info_wdata),
+      .next_re                (pop_next_re),
+      .next_raddr             (pop_next_raddr),
+      .next_we                (pop_next_we),
+      .next_waddr             (pop_next_waddr),
+      .next_wdata             (pop_next_wdata),
+      .next_cut_we            (pop_next_cut_we),
+      .next_cut_waddr         (pop_next_cut_waddr),
+      .head_we                (pop_head_we),
+      .head_waddr             (pop_head_waddr),
+      .head_wdata             (pop_head_wdata),
+      .tail_re                (pop_tail_re),
+      .tail_raddr             (pop_tail_raddr),
+      .tail_we                (pop_tail_we),
+      .tail_waddr             (pop_tail_waddr),
+      .tail_wdata             (pop_tail_wdata),
+      .prev_we                (pop_prev_we),
+      .prev_waddr             (pop_prev_waddr),
+      .prev_wdata             (pop_prev_wdata),
+      .m_expiry_valid         (m_expiry_valid),
+      .m_expiry_ready         (m_expiry_ready),
+      .m_expiry_conn          (m_expiry_conn),
+      .m_expiry_count         (m_expiry_count),
+      .m_expiry_retry_exceeded(m_expiry_retry_exceeded),
+      .m_expiry_deadline      (m_expiry_deadline),
+      .m_expiry_probe         (m_expiry_probe)
   );
 
   assign s_arm_ready = take_arm;
@@ -512,8 +522,6 @@ module vtr_rto_timer #(
   assign s_query_ready = take_query;
   assign m_query_valid = query_valid_reg;
   assign m_query_rto = query_rto_reg;
-  assign {m_expiry_conn, m_expiry_count, m_expiry_retry_exceeded, m_expiry_deadline,
-      m_expiry_probe} = out_data;
   assign init_done = init_done_reg;
   assign tick_now = now_reg;
   assign fire_valid = fire_valid_reg;
@@ -523,7 +531,7 @@ module vtr_rto_timer #(
   always @* begin
     want_cmd = s_arm_valid || s_setup_valid || s_query_valid;
     want_cascade = cascade_pending_reg;
-    want_pop = expiry_head_reg[CONN_W] && out_room;
+    want_pop = expiry_head_reg[CONN_W] && pop_room;
     grant_class = CLASS_CMD;
     grant_any = want_cmd || want_cascade || want_pop;
     if (want_cmd && ((streak_reg != STREAK_LIMIT) || !(want_cascade || want_pop))) begin
@@ -569,20 +577,6 @@ module vtr_rto_timer #(
     streak_next          = streak_reg;
     pop_turn_next        = pop_turn_reg;
     setup_turn_next      = setup_turn_reg;
-    stream_open_next     = stream_open_reg;
-    burst_next           = burst_reg;
-    p1_valid_next        = 1'b0;
-    p1_entry_next        = p1_entry_reg;
-    p2_valid_next        = 1'b0;
-    p2_entry_next        = p2_entry_reg;
-    p2_probe_next        = p2_probe_reg;
-    p2_info_next         = p2_info_reg;
-    p3_valid_next        = 1'b0;
-    p3_entry_next        = p3_entry_reg;
-    p3_slot_next         = p3_slot_reg;
-    tail_fwd_valid_next  = 1'b0;
-    tail_fwd_slot_next   = tail_fwd_slot_reg;
-    tail_fwd_entry_next  = tail_fwd_entry_reg;
     fire_valid_next      = 1'b0;
     query_valid_next     = 1'b0;
     query_rto_next       = query_rto_reg;
@@ -593,7 +587,7 @@ module vtr_rto_timer #(
     next_re              = 1'b0;
     next_raddr           = entry_reg;
     next_cut_we          = 1'b0;
-    next_cut_waddr       = p3_entry_reg;
+    next_cut_waddr       = entry_reg;
     prev_we              = 1'b0;
     prev_waddr           = entry_reg;
     prev_wdata           = LINK_NULL;
@@ -656,12 +650,8 @@ module vtr_rto_timer #(
               engine_next = ENG_CASCADE;
             end
             CLASS_POP: begin
-              entry_next       = expiry_head_reg[CONN_W-1:0];
-              p1_valid_next    = 1'b1;
-              p1_entry_next    = expiry_head_reg[CONN_W-1:0];
-              stream_open_next = 1'b1;
-              burst_next       = {{(BURST_W - 1) {1'b0}}, 1'b1};
-              engine_next      = ENG_STREAM;
+              entry_next  = expiry_head_reg[CONN_W-1:0];
+              engine_next = ENG_STREAM;
             end
             default: begin
               setup_turn_next = !(take_setup || take_query);
@@ -846,87 +836,39 @@ module vtr_rto_timer #(
         engine_next = ENG_IDLE;
       end
 
-      // Pops overlap, one stage each: the queue head was read in the cycle
-      // before stage 1, and stage 1 reads its successor. No other update runs
-      // while the stream is open, so the stages see no other writes.
+      // The pop stream has every RAM port until it drains
       ENG_STREAM: begin
-
-        // Stage 1: unlink from the queue head and offer the expiry
-        if (p1_valid_reg) begin
+        info_re        = pop_info_re;
+        info_raddr     = pop_info_raddr;
+        info_we        = pop_info_we;
+        info_waddr     = pop_info_waddr;
+        info_wdata     = pop_info_wdata;
+        next_re        = pop_next_re;
+        next_raddr     = pop_next_raddr;
+        next_we        = pop_next_we;
+        next_waddr     = pop_next_waddr;
+        next_wdata     = pop_next_wdata;
+        next_cut_we    = pop_next_cut_we;
+        next_cut_waddr = pop_next_cut_waddr;
+        head_we        = pop_head_we;
+        head_waddr     = pop_head_waddr;
+        head_wdata     = pop_head_wdata;
+        tail_re        = pop_tail_re;
+        tail_raddr     = pop_tail_raddr;
+        tail_we        = pop_tail_we;
+        tail_waddr     = pop_tail_waddr;
+        tail_wdata     = pop_tail_wdata;
+        prev_we        = pop_prev_we;
+        prev_waddr     = pop_prev_waddr;
+        prev_wdata     = pop_prev_wdata;
+        if (pop_head_update) begin
           expiry_head_next = next_rdata;
-          if (!next_rdata[CONN_W]) begin
-            expiry_tail_next = LINK_NULL;
-          end
-          p2_valid_next = 1'b1;
-          p2_entry_next = p1_entry_reg;
-          p2_probe_next = entry_probe;
-          p2_info_next  = info_rdata;
-          if (entry_probe) begin
-            // A probe keeps its RTO and retry count and goes on to the rest
-            // of its RTO.
-            p2_info_next[DEADLINE_LO+:TICK_W] = resumed_deadline;
-            p2_info_next[PROBE_LO]            = 1'b0;
-          end else begin
-            p2_info_next[STATE_LO+:2]             = STATE_IDLE;
-            p2_info_next[RTO_LO+:RTO_W]           = backoff_rto;
-            p2_info_next[RETRY_LO+:RETRY_COUNT_W] = bumped_retry;
-          end
         end
-
-        // Stage 2: write the record, and read the tail of a probe's slot
-        if (p2_valid_reg) begin
-          info_we    = 1'b1;
-          info_waddr = p2_entry_reg;
-          info_wdata = p2_info_reg;
-          if (p2_probe_reg) begin
-            info_wdata[STATE_LO+:2] = stream_near ? STATE_NEAR : STATE_FAR;
-            tail_re                 = 1'b1;
-            tail_raddr              = stream_slot;
-            p3_valid_next           = 1'b1;
-            p3_entry_next           = p2_entry_reg;
-            p3_slot_next            = stream_slot;
-          end
+        if (pop_tail_clear) begin
+          expiry_tail_next = LINK_NULL;
         end
-
-        // Stage 3: append the probe at the tail of its slot
-        if (p3_valid_reg) begin
-          if (stream_old_tail[CONN_W]) begin
-            next_we    = 1'b1;
-            next_waddr = stream_old_tail[CONN_W-1:0];
-            next_wdata = {1'b1, p3_entry_reg};
-          end else begin
-            head_we    = 1'b1;
-            head_waddr = p3_slot_reg;
-            head_wdata = {1'b1, p3_entry_reg};
-          end
-          tail_we             = 1'b1;
-          tail_waddr          = p3_slot_reg;
-          tail_wdata          = {1'b1, p3_entry_reg};
-          prev_we             = 1'b1;
-          prev_waddr          = p3_entry_reg;
-          prev_wdata          = stream_old_tail;
-          next_cut_we         = 1'b1;
-          next_cut_waddr      = p3_entry_reg;
-          tail_fwd_valid_next = 1'b1;
-          tail_fwd_slot_next  = p3_slot_reg;
-          tail_fwd_entry_next = p3_entry_reg;
-        end
-
-        // Next pop, or the end of the stream once the stages that write
-        // before a new read have drained
-        if (stream_issue) begin
-          info_re       = 1'b1;
-          info_raddr    = stream_candidate[CONN_W-1:0];
-          next_re       = 1'b1;
-          next_raddr    = stream_candidate[CONN_W-1:0];
-          p1_valid_next = 1'b1;
-          p1_entry_next = stream_candidate[CONN_W-1:0];
-          burst_next    = (burst_reg == BURST_LAST) ? burst_reg : burst_reg + 1'b1;
-        end else begin
-          stream_open_next = 1'b0;
-          if (!p1_valid_reg && !p2_valid_reg) begin
-            engine_next = ENG_IDLE;
-          end
+        if (pop_done) begin
+          engine_next = ENG_IDLE;
         end
       end
 
@@ -1003,20 +945,6 @@ module vtr_rto_timer #(
       streak_reg          <= 2'd0;
       pop_turn_reg        <= 1'b0;
       setup_turn_reg      <= 1'b0;
-      stream_open_reg     <= 1'b0;
-      burst_reg           <= {BURST_W{1'b0}};
-      p1_valid_reg        <= 1'b0;
-      p1_entry_reg        <= {CONN_W{1'b0}};
-      p2_valid_reg        <= 1'b0;
-      p2_entry_reg        <= {CONN_W{1'b0}};
-      p2_probe_reg        <= 1'b0;
-      p2_info_reg         <= {INFO_W{1'b0}};
-      p3_valid_reg        <= 1'b0;
-      p3_entry_reg        <= {CONN_W{1'b0}};
-      p3_slot_reg         <= {SLOT_W{1'b0}};
-      tail_fwd_valid_reg  <= 1'b0;
-      tail_fwd_slot_reg   <= {SLOT_W{1'b0}};
-      tail_fwd_entry_reg  <= {CONN_W{1'b0}};
       fire_valid_reg      <= 1'b0;
       query_valid_reg     <= 1'b0;
       query_rto_reg       <= {RTO_W{1'b0}};
@@ -1038,20 +966,6 @@ module vtr_rto_timer #(
       streak_reg          <= streak_next;
       pop_turn_reg        <= pop_turn_next;
       setup_turn_reg      <= setup_turn_next;
-      stream_open_reg     <= stream_open_next;
-      burst_reg           <= burst_next;
-      p1_valid_reg        <= p1_valid_next;
-      p1_entry_reg        <= p1_entry_next;
-      p2_valid_reg        <= p2_valid_next;
-      p2_entry_reg        <= p2_entry_next;
-      p2_probe_reg        <= p2_probe_next;
-      p2_info_reg         <= p2_info_next;
-      p3_valid_reg        <= p3_valid_next;
-      p3_entry_reg        <= p3_entry_next;
-      p3_slot_reg         <= p3_slot_next;
-      tail_fwd_valid_reg  <= tail_fwd_valid_next;
-      tail_fwd_slot_reg   <= tail_fwd_slot_next;
-      tail_fwd_entry_reg  <= tail_fwd_entry_next;
       fire_valid_reg      <= fire_valid_next;
       query_valid_reg     <= query_valid_next;
       query_rto_reg       <= query_rto_next;

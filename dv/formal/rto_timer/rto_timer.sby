@@ -16,7 +16,7 @@ reach: smtbmc boolector
 prove: abc pdr
 
 [script]
-read_slang --top vtr_rto_timer_formal vtr_ram_1r1w.v vtr_fifo.v vtr_rto_timer.v vtr_rto_timer_formal.sv
+read_slang --top vtr_rto_timer_formal vtr_ram_1r1w.v vtr_fifo.v vtr_rto_pop.v vtr_rto_timer.v vtr_rto_timer_formal.sv
 prep -top vtr_rto_timer_formal
 setundef -anyseq
 
@@ -24,5 +24,6 @@ setundef -anyseq
 ../../../rtl/vtr_defs.vh
 ../../../rtl/lib/vtr_ram_1r1w.v
 ../../../rtl/lib/vtr_fifo.v
+../../../rtl/rto_timer/vtr_rto_pop.v
 ../../../rtl/rto_timer/vtr_rto_timer.v
 vtr_rto_timer_formal.sv

@@ -271,7 +271,7 @@ module vtr_rto_timer_formal (
       if (dut.engine_reg == ENG_LINK && dut.slot_reg >= NEAR_SLOTS)
         assert (dut.slot_reg[1:0] == dut.placed_deadline[3:2]);
       if (dut.engine_reg == ENG_PLACE && !dut.placed_near) assert (far_lead >= 2);
-      if (dut.engine_reg == ENG_STREAM && dut.p1_valid_reg) assert (dut.entry_queued);
+      if (dut.engine_reg == ENG_STREAM && dut.u_pop.p1_valid_reg) assert (dut.entry_queued);
       if (dut.engine_reg == ENG_UNLINK && dut.op_reg == OP_CASCADE)
         assert (dut.entry_state == STATE_FAR && !dut.prev_rdata[1]);
       assert (dut.expiry_head_reg[1] == dut.expiry_tail_reg[1]);
