@@ -114,11 +114,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   only the first read fails, every descriptor completes with ``FLUSHED``
   and none with ``HOST_ERROR``. One to four descriptors, seed 1 in the team
   simulator.
-- ``top_probe_first``: a new connection's first packet, lost when it is
-  the only one, gets no tail-loss probe. With an RTO of 40 ticks it is
-  sent again only at the RTO expiry, 41.2 ticks after it left, with
-  ``TIMEOUTS`` counting 1, against the probe's 10 to 11 ticks. Seen in the
-  team simulator, seed 1, for WRITEs of 700 and 1,024 bytes.
 - ``top_rnr_resend``: a packet that leaves just after the sender applies an
   RNR NAK is not sent again when the wait ends. Of eight 4-packet SENDs
   refused with RNR at different packet spacings, two (150 and 220 cycles
@@ -141,11 +136,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   frames) and running out of work, four times over, ends with 30 counts
   for 24 data frames (7 for 6 after the first round). Seen in the team
   simulator, seed 1.
-- ``top_coalesce_duplicate``: the ACK of a duplicate does not start the
-  ``ACK_COALESCE`` count again. With ``ACK_COALESCE`` 2, a WRITE at E, a
-  duplicate of it (answered by an ACK) and a WRITE at E+1, none of them
-  with ACK_REQ, the receiver acknowledges E+1 although it is the only
-  packet applied since the last ACK. Seen in the team simulator, seed 1.
 
 Missed targets
 --------------
