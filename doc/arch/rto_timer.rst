@@ -154,13 +154,14 @@ The stages overlap without a hazard check of their own, for these reasons:
 - Stage 2 reads a slot's tail in the cycle that stage 3 may write the tail
   of the same slot for the probe before, and the RAM returns the old value.
   That write is forwarded to the next cycle's link.
-- Two probes in a row need the link to the first written and the second's
-  own link ended in one cycle, which is two writes to the next array. The
-  valid bits of the next links are therefore kept in flops with a second
-  write port, and the array holds only the indices.
+- Linking a probe writes two next links in one cycle: the old tail's, which
+  now names the probe, and the probe's own, which ends the list. The valid
+  bits of the next links are therefore kept in flops with a second write
+  port, and the array holds only the indices.
 - The prev link of a new queue head still names the entry popped before it,
-  because clearing it would be a second prev write in the cycle. An unlink
-  tells the queue head by the head register instead of by its prev link.
+  because clearing it would meet the prev write of a probe's link in the
+  same cycle. An unlink tells the queue head by the head register instead
+  of by its prev link.
 
 A pop is issued only while the output queue has room for it and for the
 pop in stage 1, so no stage ever waits. The stream closes when the queue is

@@ -163,9 +163,9 @@ module vtr_rto_pop #(
       info_wdata[STATE_LO+:2] = placed_near ? STATE_NEAR : STATE_FAR;
     end
 
-    // Stage 3 appends the probe, and its own next link ends the list. That
-    // valid bit is cleared on the second port, because the link of the probe
-    // before it can take the first in the same cycle.
+    // Stage 3 appends the probe and ends the list at it. The old tail's link
+    // takes the next array's write port, so the probe's own valid bit is
+    // cleared on the second port.
     next_we        = p3_valid_reg && old_tail[CONN_W];
     next_waddr     = old_tail[CONN_W-1:0];
     next_wdata     = {1'b1, p3_entry_reg};

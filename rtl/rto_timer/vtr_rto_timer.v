@@ -171,7 +171,7 @@ module vtr_rto_timer #(
 
   // The valid bits of the next links sit in flops with a second write port.
   // A probe linked again by the pop stream ends its new list, which clears
-  // its own bit in the cycle that the link of the probe before it is written.
+  // its own bit in the cycle that the old tail's link to it is written.
   reg [CONN_COUNT-1:0] next_live_reg;
   reg                  next_live_rdata_reg;
 
