@@ -191,9 +191,10 @@ The timer wheel has 2,048 near slots of one tick and 1,024 far slots of
 1,024 ticks. Slot lists are doubly linked, so a restart unlinks the entry
 and inserts it at its new deadline at once. A far slot is cascaded at least
 1,024 ticks before it opens, so every entry of a near slot is due, and the
-slot is spliced onto the expiry queue at its tick in one access. That splice
-is the firing. Each arming carries a count, so an expiry of a replaced
-arming is dropped.
+slot is spliced onto the expiry queue at its tick in one access. A pipeline
+pops that queue onto ``m_expiry`` one expiry a cycle, and an arming has
+fired for the rest of the block when its expiry leaves there. Each arming
+carries a count, so an expiry of a replaced arming is dropped.
 
 State ownership
 ---------------
