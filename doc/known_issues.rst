@@ -114,11 +114,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   only the first read fails, every descriptor completes with ``FLUSHED``
   and none with ``HOST_ERROR``. One to four descriptors, seed 1 in the team
   simulator.
-- ``top_probe_first``: a new connection's first packet, lost when it is
-  the only one, gets no tail-loss probe. With an RTO of 40 ticks it is
-  sent again only at the RTO expiry, 41.2 ticks after it left, with
-  ``TIMEOUTS`` counting 1, against the probe's 10 to 11 ticks. Seen in the
-  team simulator, seed 1, for WRITEs of 700 and 1,024 bytes.
 - ``top_rnr_resend``: a packet that leaves just after the sender applies an
   RNR NAK is not sent again when the wait ends. Of eight 4-packet SENDs
   refused with RNR at different packet spacings, two (150 and 220 cycles
@@ -141,11 +136,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   frames) and running out of work, four times over, ends with 30 counts
   for 24 data frames (7 for 6 after the first round). Seen in the team
   simulator, seed 1.
-- ``top_coalesce_duplicate``: the ACK of a duplicate does not start the
-  ``ACK_COALESCE`` count again. With ``ACK_COALESCE`` 2, a WRITE at E, a
-  duplicate of it (answered by an ACK) and a WRITE at E+1, none of them
-  with ACK_REQ, the receiver acknowledges E+1 although it is the only
-  packet applied since the last ACK. Seen in the team simulator, seed 1.
 
 Missed targets
 --------------
@@ -188,6 +178,12 @@ Missed targets
   raised from 32). The margin is small, and no top-level test offers SENDs
   of one connection at 1 us.
 - Work-queue fetch retire rate (``wq_fetch_rate``), above.
+- Timers with all 4,096 due in one tick, timed at ``m_expiry`` with the
+  333-cycle tick: the expiry queue is popped one expiry a cycle, so the last
+  one leaves 4,159 cycles (12.5 ticks) after its deadline tick starts and
+  4,465 cycles after ``RTO x 333`` from its command, against one tick
+  (``rto_timer_expiry_one_tick``). The target is met with 299 due in every
+  tick (``rto_timer_expiry_spread``).
 - Layout: five units are not laid out (see below).
 - Coverage (``make coverage``, a CI step) was last measured over every unit
   row and every run of the two-instance bench in Verilator. Every unit and
@@ -621,6 +617,9 @@ Timing and layout
   PNR_DIR=build/pnr-<unit>``, figures in :doc:`layout`). The RAM wrappers use the one-port ``fakeram7`` macros
   alone, and a 1R1W array is two one-port banks with a live-value table,
   because no layout with the register-file macros routed clean.
+- The timer wheel's layout and the equivalence proof of its routed netlist
+  were made before its expiry queue was popped by a pipeline. The unit has
+  not been synthesized or laid out since.
 - The ACK engine is not laid out. Its synthesis at 256 connections with
   every port budgeted (``make synth TOP=vtr_ack_engine
   SYNTH_PARAMS=CONN_COUNT=256 SDC=syn/unit_ports.sdc``) missed the clock by

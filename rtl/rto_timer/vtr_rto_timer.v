@@ -89,13 +89,13 @@ module vtr_rto_timer #(
   localparam [2:0] ENG_LINK = 3'd4;
   localparam [2:0] ENG_SPLICE = 3'd5;
   localparam [2:0] ENG_CASCADE = 3'd6;
+  localparam [2:0] ENG_STREAM = 3'd7;  // expiry queue popped one entry a cycle
 
   // Entry operations
   localparam [2:0] OP_ARM = 3'd0;
   localparam [2:0] OP_CANCEL = 3'd1;
   localparam [2:0] OP_CREATE = 3'd2;
   localparam [2:0] OP_DESTROY = 3'd3;
-  localparam [2:0] OP_POP = 3'd4;
   localparam [2:0] OP_CASCADE = 3'd5;
   localparam [2:0] OP_QUERY = 3'd6;
   localparam [2:0] OP_MODIFY = 3'd7;
@@ -123,6 +123,9 @@ module vtr_rto_timer #(
   reg               next_re;
   reg  [CONN_W-1:0] next_raddr;
   wire [LINK_W-1:0] next_rdata;
+  wire [CONN_W-1:0] next_index_rdata;
+  reg               next_cut_we;  // clears one valid bit beside the write
+  reg  [CONN_W-1:0] next_cut_waddr;
 
   reg               prev_we;
   reg  [CONN_W-1:0] prev_waddr;
@@ -154,17 +157,42 @@ module vtr_rto_timer #(
 
   vtr_ram_1r1w #(
       .DEPTH(CONN_COUNT),
-      .WIDTH(LINK_W)
+      .WIDTH(CONN_W)
   ) u_next_ram (
       .clk  (clk),
       .rst  (rst),
       .we   (next_we),
       .waddr(next_waddr),
-      .wdata(next_wdata),
+      .wdata(next_wdata[CONN_W-1:0]),
       .re   (next_re),
       .raddr(next_raddr),
-      .rdata(next_rdata)
+      .rdata(next_index_rdata)
   );
+
+  // The valid bits of the next links sit in flops with a second write port.
+  // A probe linked again by the pop stream ends its new list, which clears
+  // its own bit in the cycle that the old tail's link to it is written.
+  reg [CONN_COUNT-1:0] next_live_reg;
+  reg                  next_live_rdata_reg;
+
+  assign next_rdata = {next_live_rdata_reg, next_index_rdata};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      next_live_reg       <= {CONN_COUNT{1'b0}};
+      next_live_rdata_reg <= 1'b0;
+    end else begin
+      if (next_cut_we) begin
+        next_live_reg[next_cut_waddr] <= 1'b0;
+      end
+      if (next_we) begin
+        next_live_reg[next_waddr] <= next_wdata[CONN_W];
+      end
+      if (next_re) begin
+        next_live_rdata_reg <= next_live_reg[next_raddr];
+      end
+    end
+  end
 
   vtr_ram_1r1w #(
       .DEPTH(CONN_COUNT),
@@ -268,18 +296,38 @@ module vtr_rto_timer #(
   reg                      setup_turn_reg;
   reg                      setup_turn_next;
 
-  reg                      out_valid_reg;
-  reg                      out_valid_next;
-  reg  [       CONN_W-1:0] out_conn_reg;
-  reg  [       CONN_W-1:0] out_conn_next;
-  reg  [      COUNT_W-1:0] out_count_reg;
-  reg  [      COUNT_W-1:0] out_count_next;
-  reg                      out_exceeded_reg;
-  reg                      out_exceeded_next;
-  reg  [       TICK_W-1:0] out_deadline_reg;
-  reg  [       TICK_W-1:0] out_deadline_next;
-  reg                      out_probe_reg;
-  reg                      out_probe_next;
+  // Pop stream
+  wire                     pop_start;
+  wire                     pop_active;
+  wire                     pop_room;
+  wire                     pop_done;
+  wire                     pop_head_update;
+  wire                     pop_tail_clear;
+  reg  [       INFO_W-1:0] popped_info;
+  wire                     popped_exceeded;
+  wire                     pop_info_re;
+  wire [       CONN_W-1:0] pop_info_raddr;
+  wire                     pop_info_we;
+  wire [       CONN_W-1:0] pop_info_waddr;
+  wire [       INFO_W-1:0] pop_info_wdata;
+  wire                     pop_next_re;
+  wire [       CONN_W-1:0] pop_next_raddr;
+  wire                     pop_next_we;
+  wire [       CONN_W-1:0] pop_next_waddr;
+  wire [       LINK_W-1:0] pop_next_wdata;
+  wire                     pop_next_cut_we;
+  wire [       CONN_W-1:0] pop_next_cut_waddr;
+  wire                     pop_head_we;
+  wire [       SLOT_W-1:0] pop_head_waddr;
+  wire [       LINK_W-1:0] pop_head_wdata;
+  wire                     pop_tail_re;
+  wire [       SLOT_W-1:0] pop_tail_raddr;
+  wire                     pop_tail_we;
+  wire [       SLOT_W-1:0] pop_tail_waddr;
+  wire [       LINK_W-1:0] pop_tail_wdata;
+  wire                     pop_prev_we;
+  wire [       CONN_W-1:0] pop_prev_waddr;
+  wire [       LINK_W-1:0] pop_prev_wdata;
 
   reg                      fire_valid_reg;
   reg                      fire_valid_next;
@@ -310,6 +358,8 @@ module vtr_rto_timer #(
   wire                     entry_linked;
   wire                     entry_queued;
   wire                     entry_moves;
+  wire                     entry_first;
+  wire [       LINK_W-1:0] entry_prev;
   wire [       SLOT_W-1:0] entry_slot;
   wire [        RTO_W-1:0] armed_rto;
   wire [       TICK_W-1:0] armed_deadline;
@@ -351,6 +401,11 @@ module vtr_rto_timer #(
   assign entry_linked = (entry_state == STATE_NEAR) || (entry_state == STATE_FAR);
   assign entry_moves = (op_reg != OP_QUERY) && (op_reg != OP_MODIFY);
   assign entry_queued = (entry_state == STATE_NEAR) && !entry_age[TICK_W-1];
+
+  // The pop stream leaves the prev link of a new queue head pointing at the
+  // entry popped before it, so the queue head is told by the head register.
+  assign entry_first = entry_queued && (expiry_head_reg == {1'b1, entry_reg});
+  assign entry_prev = entry_first ? LINK_NULL : prev_rdata;
   assign entry_slot = (entry_state == STATE_FAR) ?
       (NEAR_BASE + {{(SLOT_W - FAR_W) {1'b0}}, entry_deadline[TICK_W-2:FAR_LO]}) : {{(SLOT_W - NEAR_W) {1'b0}}, entry_deadline[NEAR_W-1:0]};
 
@@ -380,17 +435,93 @@ module vtr_rto_timer #(
   assign placed_slot = placed_near ?
       {{(SLOT_W - NEAR_W) {1'b0}}, placed_deadline[NEAR_W-1:0]} : (NEAR_BASE + {{(SLOT_W - FAR_W) {1'b0}}, placed_far});
 
+  // POP STREAM
+  // The RTO, retry count and exceeded flag change when the expiry enters the
+  // output queue, so a command taken while it waits there already sees them.
+  // A probe keeps its RTO and retry count and goes on to the rest of its RTO.
+  always @* begin
+    popped_info = info_rdata;
+    if (entry_probe) begin
+      popped_info[DEADLINE_LO+:TICK_W] = resumed_deadline;
+      popped_info[PROBE_LO]            = 1'b0;
+    end else begin
+      popped_info[STATE_LO+:2]             = STATE_IDLE;
+      popped_info[RTO_LO+:RTO_W]           = backoff_rto;
+      popped_info[RETRY_LO+:RETRY_COUNT_W] = bumped_retry;
+    end
+  end
+
+  assign popped_exceeded = !entry_probe && (bumped_retry > {1'b0, retry_limit});
+  assign pop_start = (engine_reg == ENG_IDLE) && !splice_pending_reg && grant_any &&
+      (grant_class == CLASS_POP);
+  assign pop_active = (engine_reg == ENG_STREAM);
+
+  vtr_rto_pop #(
+      .CONN_COUNT(CONN_COUNT),
+      .NEAR_SLOTS(NEAR_SLOTS),
+      .FAR_SLOTS (FAR_SLOTS),
+      .INFO_W    (INFO_W),
+      .STATE_LO  (STATE_LO),
+      .STATE_NEAR(STATE_NEAR),
+      .STATE_FAR (STATE_FAR)
+  ) u_pop (
+      .clk                    (clk),
+      .rst                    (rst),
+      .start                  (pop_start),
+      .active                 (pop_active),
+      .head                   (expiry_head_reg),
+      .splice_pending         (splice_pending_reg),
+      .yield_request          (want_cmd || cascade_pending_reg),
+      .now_far                (now_reg[TICK_W-2:FAR_LO]),
+      .room                   (pop_room),
+      .done                   (pop_done),
+      .s_record               (popped_info),
+      .s_probe                (entry_probe),
+      .s_deadline             (resumed_deadline[TICK_W-2:0]),
+      .s_count                (entry_count),
+      .s_exceeded             (popped_exceeded),
+      .s_fired                (entry_deadline),
+      .next_rdata             (next_rdata),
+      .tail_rdata             (tail_rdata),
+      .head_update            (pop_head_update),
+      .tail_clear             (pop_tail_clear),
+      .info_re                (pop_info_re),
+      .info_raddr             (pop_info_raddr),
+      .info_we                (pop_info_we),
+      .info_waddr             (pop_info_waddr),
+      .info_wdata             (pop_info_wdata),
+      .next_re                (pop_next_re),
+      .next_raddr             (pop_next_raddr),
+      .next_we                (pop_next_we),
+      .next_waddr             (pop_next_waddr),
+      .next_wdata             (pop_next_wdata),
+      .next_cut_we            (pop_next_cut_we),
+      .next_cut_waddr         (pop_next_cut_waddr),
+      .head_we                (pop_head_we),
+      .head_waddr             (pop_head_waddr),
+      .head_wdata             (pop_head_wdata),
+      .tail_re                (pop_tail_re),
+      .tail_raddr             (pop_tail_raddr),
+      .tail_we                (pop_tail_we),
+      .tail_waddr             (pop_tail_waddr),
+      .tail_wdata             (pop_tail_wdata),
+      .prev_we                (pop_prev_we),
+      .prev_waddr             (pop_prev_waddr),
+      .prev_wdata             (pop_prev_wdata),
+      .m_expiry_valid         (m_expiry_valid),
+      .m_expiry_ready         (m_expiry_ready),
+      .m_expiry_conn          (m_expiry_conn),
+      .m_expiry_count         (m_expiry_count),
+      .m_expiry_retry_exceeded(m_expiry_retry_exceeded),
+      .m_expiry_deadline      (m_expiry_deadline),
+      .m_expiry_probe         (m_expiry_probe)
+  );
+
   assign s_arm_ready = take_arm;
   assign s_setup_ready = take_setup;
   assign s_query_ready = take_query;
   assign m_query_valid = query_valid_reg;
   assign m_query_rto = query_rto_reg;
-  assign m_expiry_valid = out_valid_reg;
-  assign m_expiry_conn = out_conn_reg;
-  assign m_expiry_count = out_count_reg;
-  assign m_expiry_retry_exceeded = out_exceeded_reg;
-  assign m_expiry_deadline = out_deadline_reg;
-  assign m_expiry_probe = out_probe_reg;
   assign init_done = init_done_reg;
   assign tick_now = now_reg;
   assign fire_valid = fire_valid_reg;
@@ -400,7 +531,7 @@ module vtr_rto_timer #(
   always @* begin
     want_cmd = s_arm_valid || s_setup_valid || s_query_valid;
     want_cascade = cascade_pending_reg;
-    want_pop = expiry_head_reg[CONN_W] && !out_valid_reg;
+    want_pop = expiry_head_reg[CONN_W] && pop_room;
     grant_class = CLASS_CMD;
     grant_any = want_cmd || want_cascade || want_pop;
     if (want_cmd && ((streak_reg != STREAK_LIMIT) || !(want_cascade || want_pop))) begin
@@ -446,12 +577,6 @@ module vtr_rto_timer #(
     streak_next          = streak_reg;
     pop_turn_next        = pop_turn_reg;
     setup_turn_next      = setup_turn_reg;
-    out_valid_next       = out_valid_reg && !m_expiry_ready;
-    out_conn_next        = out_conn_reg;
-    out_count_next       = out_count_reg;
-    out_exceeded_next    = out_exceeded_reg;
-    out_deadline_next    = out_deadline_reg;
-    out_probe_next       = out_probe_reg;
     fire_valid_next      = 1'b0;
     query_valid_next     = 1'b0;
     query_rto_next       = query_rto_reg;
@@ -461,6 +586,8 @@ module vtr_rto_timer #(
     next_wdata           = LINK_NULL;
     next_re              = 1'b0;
     next_raddr           = entry_reg;
+    next_cut_we          = 1'b0;
+    next_cut_waddr       = entry_reg;
     prev_we              = 1'b0;
     prev_waddr           = entry_reg;
     prev_wdata           = LINK_NULL;
@@ -523,9 +650,8 @@ module vtr_rto_timer #(
               engine_next = ENG_CASCADE;
             end
             CLASS_POP: begin
-              op_next     = OP_POP;
               entry_next  = expiry_head_reg[CONN_W-1:0];
-              engine_next = ENG_UNLINK;
+              engine_next = ENG_STREAM;
             end
             default: begin
               setup_turn_next = !(take_setup || take_query);
@@ -588,9 +714,9 @@ module vtr_rto_timer #(
       ENG_UNLINK: begin
         // Unlink
         if (entry_linked && entry_moves) begin
-          if (prev_rdata[CONN_W]) begin
+          if (entry_prev[CONN_W]) begin
             next_we    = 1'b1;
-            next_waddr = prev_rdata[CONN_W-1:0];
+            next_waddr = entry_prev[CONN_W-1:0];
             next_wdata = next_rdata;
           end else if (entry_queued) begin
             expiry_head_next = next_rdata;
@@ -602,13 +728,13 @@ module vtr_rto_timer #(
           if (next_rdata[CONN_W]) begin
             prev_we    = 1'b1;
             prev_waddr = next_rdata[CONN_W-1:0];
-            prev_wdata = prev_rdata;
+            prev_wdata = entry_prev;
           end else if (entry_queued) begin
-            expiry_tail_next = prev_rdata;
+            expiry_tail_next = entry_prev;
           end else begin
             tail_we    = 1'b1;
             tail_waddr = entry_slot;
-            tail_wdata = prev_rdata;
+            tail_wdata = entry_prev;
           end
         end
 
@@ -664,36 +790,13 @@ module vtr_rto_timer #(
             info_we    = 1'b1;
             info_wdata = placed_info_next;
           end
-          OP_CREATE: begin
+          default: begin
             placed_info_next = {INFO_W{1'b0}};
             placed_info_next[STATE_LO+:2] = STATE_IDLE;
             placed_info_next[RTO_LO+:RTO_W] = setup_rto_reg;
             placed_info_next[RTO_INIT_LO+:RTO_W] = setup_rto_reg;
             info_we    = 1'b1;
             info_wdata = placed_info_next;
-          end
-
-          // A probe keeps its RTO and retry count and is linked again for the
-          // rest of its RTO.
-          default: begin
-            out_valid_next    = 1'b1;
-            out_conn_next     = entry_reg;
-            out_count_next    = entry_count;
-            out_deadline_next = entry_deadline;
-            out_probe_next    = entry_probe;
-            if (entry_probe) begin
-              placed_info_next[DEADLINE_LO+:TICK_W] = resumed_deadline;
-              placed_info_next[PROBE_LO] = 1'b0;
-              out_exceeded_next = 1'b0;
-              engine_next = ENG_PLACE;
-            end else begin
-              placed_info_next[STATE_LO+:2]             = STATE_IDLE;
-              placed_info_next[RTO_LO+:RTO_W]           = backoff_rto;
-              placed_info_next[RETRY_LO+:RETRY_COUNT_W] = bumped_retry;
-              info_we                                   = 1'b1;
-              info_wdata                                = placed_info_next;
-              out_exceeded_next                         = (bumped_retry > {1'b0, retry_limit});
-            end
           end
         endcase
       end
@@ -733,6 +836,42 @@ module vtr_rto_timer #(
         engine_next = ENG_IDLE;
       end
 
+      // The pop stream has every RAM port until it drains
+      ENG_STREAM: begin
+        info_re        = pop_info_re;
+        info_raddr     = pop_info_raddr;
+        info_we        = pop_info_we;
+        info_waddr     = pop_info_waddr;
+        info_wdata     = pop_info_wdata;
+        next_re        = pop_next_re;
+        next_raddr     = pop_next_raddr;
+        next_we        = pop_next_we;
+        next_waddr     = pop_next_waddr;
+        next_wdata     = pop_next_wdata;
+        next_cut_we    = pop_next_cut_we;
+        next_cut_waddr = pop_next_cut_waddr;
+        head_we        = pop_head_we;
+        head_waddr     = pop_head_waddr;
+        head_wdata     = pop_head_wdata;
+        tail_re        = pop_tail_re;
+        tail_raddr     = pop_tail_raddr;
+        tail_we        = pop_tail_we;
+        tail_waddr     = pop_tail_waddr;
+        tail_wdata     = pop_tail_wdata;
+        prev_we        = pop_prev_we;
+        prev_waddr     = pop_prev_waddr;
+        prev_wdata     = pop_prev_wdata;
+        if (pop_head_update) begin
+          expiry_head_next = next_rdata;
+        end
+        if (pop_tail_clear) begin
+          expiry_tail_next = LINK_NULL;
+        end
+        if (pop_done) begin
+          engine_next = ENG_IDLE;
+        end
+      end
+
       // The splice of the current near slot onto the expiry queue is the firing
       ENG_SPLICE: begin
         if (head_rdata[CONN_W]) begin
@@ -765,6 +904,7 @@ module vtr_rto_timer #(
     // known there.
     if (rst) begin
       next_we = 1'b0;
+      next_cut_we = 1'b0;
       prev_we = 1'b0;
       info_we = 1'b0;
       head_we = 1'b0;
@@ -805,12 +945,6 @@ module vtr_rto_timer #(
       streak_reg          <= 2'd0;
       pop_turn_reg        <= 1'b0;
       setup_turn_reg      <= 1'b0;
-      out_valid_reg       <= 1'b0;
-      out_conn_reg        <= {CONN_W{1'b0}};
-      out_count_reg       <= {COUNT_W{1'b0}};
-      out_exceeded_reg    <= 1'b0;
-      out_deadline_reg    <= {TICK_W{1'b0}};
-      out_probe_reg       <= 1'b0;
       fire_valid_reg      <= 1'b0;
       query_valid_reg     <= 1'b0;
       query_rto_reg       <= {RTO_W{1'b0}};
@@ -832,12 +966,6 @@ module vtr_rto_timer #(
       streak_reg          <= streak_next;
       pop_turn_reg        <= pop_turn_next;
       setup_turn_reg      <= setup_turn_next;
-      out_valid_reg       <= out_valid_next;
-      out_conn_reg        <= out_conn_next;
-      out_count_reg       <= out_count_next;
-      out_exceeded_reg    <= out_exceeded_next;
-      out_deadline_reg    <= out_deadline_next;
-      out_probe_reg       <= out_probe_next;
       fire_valid_reg      <= fire_valid_next;
       query_valid_reg     <= query_valid_next;
       query_rto_reg       <= query_rto_next;
