@@ -65,6 +65,7 @@ bind vtr_ram_1r1w vtr_ram_1r1w_chk #(
     .ADDR_WIDTH(ADDR_WIDTH)
 ) u_vtr_ram_1r1w_chk (
     .clk  (clk),
+    .rst  (rst),
     .we   (we),
     .waddr(waddr),
     .wdata(wdata),

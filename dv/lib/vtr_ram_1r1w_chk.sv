@@ -5,6 +5,7 @@ module vtr_ram_1r1w_chk #(
     parameter ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic                  clk,
+    input logic                  rst,
     input logic                  we,
     input logic [ADDR_WIDTH-1:0] waddr,
     input logic [     WIDTH-1:0] wdata,
@@ -38,18 +39,26 @@ module vtr_ram_1r1w_chk #(
 
   // SHADOW
   // The read samples the shadow before this edge's write lands, so a read of
-  // the address being written expects the old data.
+  // the address being written expects the old data. Reset forgets every row
+  // and writes made during reset are not recorded, because the banked build
+  // clears its live-value table then and may return the other bank's data.
   always @(posedge clk) begin
     check_reg     <= 1'b0;
     collision_reg <= 1'b0;
-    if (re && !$isunknown(raddr) && 32'(raddr) < DEPTH) begin
-      check_reg     <= written[raddr];
-      collision_reg <= written[raddr] && we && (waddr == raddr);
-      expected_reg  <= shadow[raddr];
-    end
-    if (we && !$isunknown(waddr) && 32'(waddr) < DEPTH) begin
-      shadow[waddr]  <= wdata;
-      written[waddr] <= 1'b1;
+    if (rst !== 1'b0) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        written[i] <= 1'b0;
+      end
+    end else begin
+      if (re && !$isunknown(raddr) && 32'(raddr) < DEPTH) begin
+        check_reg     <= written[raddr];
+        collision_reg <= written[raddr] && we && (waddr == raddr);
+        expected_reg  <= shadow[raddr];
+      end
+      if (we && !$isunknown(waddr) && 32'(waddr) < DEPTH) begin
+        shadow[waddr]  <= wdata;
+        written[waddr] <= 1'b1;
+      end
     end
   end
 
