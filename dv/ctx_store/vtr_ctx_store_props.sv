@@ -113,14 +113,16 @@ module vtr_ctx_store_props #(
           granted_client[queue[c][0].record] = c;
         if (m_rsp_valid[c] && m_rsp_ready[c] && owed[c]) void'(queue[c].pop_front());
       end
+
+      // Snapshots and locks first
+      // A configuration snapshot accepted in the cycle of a configuration
+      // write returns the old record, whichever client made the write.
       for (int c = 0; c < CLIENT_COUNT; c++) begin
         if (s_req_valid[c] && s_req_ready[c]) begin
           logic [OP_W-1:0] op;
-          logic [REC_W-1:0] rec;
           int key;
           op  = s_req_op[c*OP_W+:OP_W];
-          rec = s_req_rec[c*REC_W+:REC_W];
-          key = key_of(rec, s_req_conn[c*CONN_W+:CONN_W]);
+          key = key_of(s_req_rec[c*REC_W+:REC_W], s_req_conn[c*CONN_W+:CONN_W]);
           if (op == `VTR_CTX_OP_SNAPSHOT || op == `VTR_CTX_OP_LOCK) begin
             entry_t entry;
             entry.lock         = op == `VTR_CTX_OP_LOCK;
@@ -129,7 +131,20 @@ module vtr_ctx_store_props #(
             entry.ahead        = queue[c].size();
             entry.ready_cycles = 0;
             queue[c].push_back(entry);
-          end else begin
+          end
+        end
+      end
+
+      // Writebacks and releases
+      for (int c = 0; c < CLIENT_COUNT; c++) begin
+        if (s_req_valid[c] && s_req_ready[c]) begin
+          logic [OP_W-1:0] op;
+          logic [REC_W-1:0] rec;
+          int key;
+          op  = s_req_op[c*OP_W+:OP_W];
+          rec = s_req_rec[c*REC_W+:REC_W];
+          key = key_of(rec, s_req_conn[c*CONN_W+:CONN_W]);
+          if (op == `VTR_CTX_OP_WRITEBACK || op == `VTR_CTX_OP_RELEASE) begin
             if (op == `VTR_CTX_OP_WRITEBACK) model[key] = masked(rec, s_req_data[c*DATA_W+:DATA_W]);
             if (rec != `VTR_CTX_REC_CFG) granted_client.delete(key);
           end
