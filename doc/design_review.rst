@@ -457,3 +457,85 @@ built.
      - Built, eight entries. The builder model of the unit bench holds
        ready low at random, and the bound checker asserts at most eight
        lookups open.
+
+Review of the context store's writeback port
+--------------------------------------------
+
+The writeback port of the context store (:doc:`arch/ctx_store`, "Writeback
+port") was reviewed in the same way before its RTL was written. The ACK
+engine's receive side held a responder lock past 16 cycles in the READ
+floods, because the writeback of one event waited behind the next event's
+lock offer at the same request port. The rows below are the cases we worked
+through the new port. Every finding changed the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The ACK engine's receive side holds the lock of connection 7 and
+       offers the lock of connection 11, while clients 2 and 3 offer a
+       writeback every cycle. The writeback of 7 moves to the writeback port
+       and wins class 1. In that cycle the client's lock at the request
+       port still counts as class 3, so the credit logic takes a response
+       credit for a lock that was not accepted. After four such cycles the
+       client never enters class 3 again.
+     - high
+     - A credit is taken only in a cycle in which class 3 wins, or for a
+       configuration snapshot.
+     - ``ctx_store_overlap`` (a lost credit stalls its clients), the
+       checker's ``a_within_credit`` and ``a_fifo_room``.
+   * - 2
+     - A client offers the lock of record X at the request port while the
+       writeback of X is at its writeback port. The writeback wins class 1,
+       the lock enters stage L a cycle later or more, finds the line
+       unlocked and reads it through the cache bypass. Offered one cycle
+       before the writeback, the same lock would be accepted as a lock of
+       a record the client still holds, park, and be woken by its own
+       writeback.
+     - medium
+     - The lock of a record may be offered from the cycle in which its
+       writeback is at the writeback port, not earlier. The ACK engine and
+       the builder already wait for the writeback of a connection before
+       they lock it again.
+     - ``ctx_store_overlap`` (same record in one cycle), the checker's
+       ``a_no_relock``.
+   * - 3
+     - Every line is locked. A client's lock is parked for a full cache,
+       its next lock waits at the request port, and it holds two other
+       locks. Both writebacks go through the writeback port, which a parked
+       client keeps, and the first one wakes the parked slot. With every
+       response credit in use the lock at the request port is not a
+       candidate, and the writebacks still go.
+     - medium
+     - A writeback at the writeback port is in class 1 whatever the client
+       offers at its request port, parked lock or not.
+     - ``ctx_store_small_overlap`` (four lines, every line locked at
+       times).
+   * - 4
+     - Reset comes while a client offers a writeback at its writeback port
+       and a lock at its request port. The store resets its tags and
+       accepts nothing before ``init_done``, and the client drops both
+       offers in the same reset. The bound checker's rule on acceptance
+       before ``init_done`` covered only the request port.
+     - low
+     - The checker applies that rule, the handshake rule and the
+       writeback bound to the writeback port too.
+     - ``ctx_store_reset``, ``ack_engine_reset``, ``top_reset_traffic``.
+   * - 5
+     - One client's writeback port and request port are accepted in one
+       cycle, the first by the record pipeline and the second, a
+       configuration snapshot, by the configuration pipeline. The checker's
+       one-request-a-cycle rule counted request ports only, so a second
+       record acceptance from another client in that cycle would go unseen.
+     - low
+     - The checker counts the writeback port in the record pipeline's one
+       acceptance a cycle. The writeback pushes no answer, so the response
+       FIFO still takes one push a cycle.
+     - ``ctx_store_overlap`` (cover point ``c_config_and_write``), the
+       checker's ``a_one_accept``.

@@ -8,8 +8,8 @@ connection index. Requester and responder records that are in use also sit
 in a 64-line fully associative cache, and every locked read-modify-write goes
 through that cache. Configuration records never enter the cache.
 
-Several clients share the store, each with its own request port and its own
-response port. The store has two pipelines. The record pipeline serves
+Several clients share the store, each with its own request port, writeback
+port and response port. The store has two pipelines. The record pipeline serves
 requester and responder records and configuration writes, and the
 configuration pipeline serves configuration snapshots. Each takes one
 request per cycle from its own arbiter, so in one cycle the store can accept
@@ -122,7 +122,8 @@ Each client offers at most one candidate, from one of three classes. A
 single round-robin pointer serves every class, and the highest class with a
 candidate wins.
 
-1. A writeback or release at the client's request port.
+1. A writeback or release at the client's writeback port, or else one at
+   its request port.
 2. The client's parked lock, once it has been woken.
 3. A snapshot or lock of a requester or responder record at the request
    port, if the client has no parked lock, has a free response credit, and
@@ -133,8 +134,9 @@ is a candidate of the configuration pipeline under the same conditions as
 class 3 (see below).
 
 A request from the port is accepted (``s_req_ready``) in the cycle it wins
-in either pipeline.
-A parked lock that wins leaves its parking slot and enters stage L again.
+in either pipeline, and one from the writeback port (``s_write_ready``) in
+the cycle it wins class 1. A parked lock that wins leaves its parking slot
+and enters stage L again.
 
 Each client has ``RESP_DEPTH`` credits (default 4), one per entry of its
 response FIFO, shared by both pipelines. A credit is taken when a snapshot
@@ -145,6 +147,34 @@ A client with a lock in stage L is not offered in class 3 because that lock
 may park there, and a later snapshot or lock from the same client must not
 overtake it. Its writebacks and releases are still offered, since a parked
 client may hold other locks that it has to return.
+
+Writeback port
+~~~~~~~~~~~~~~
+
+A request must hold its valid and fields until it is accepted, so a lock
+offered at the request port cannot be withdrawn. A client that keeps several
+locks in flight would otherwise have to hold the writeback of an earlier
+lock behind its next lock offer, and that offer waits as long as other
+clients' writebacks and a full response credit keep class 3 out. The
+writeback port is a second request lane for writebacks and releases of
+requester and responder records, so a lock offer never blocks its own
+client's writeback.
+
+* A writeback at the writeback port is in class 1 whatever the client
+  offers at its request port, and is accepted within ``CLIENT_COUNT - 1``
+  cycles.
+* When a client offers a writeback at both ports, the writeback port is
+  taken first.
+* A lock or snapshot at the request port takes no response credit in a
+  cycle in which the store accepts the client's writeback port.
+* The configuration pipeline can accept a configuration snapshot from the
+  client's request port in the cycle that the record pipeline accepts its
+  writeback port. The writeback pushes no answer, so the response FIFO
+  still takes one push a cycle.
+
+Configuration writes stay on the request port. The register block, the
+receive parser and the builder's snapshot client tie their writeback ports
+off.
 
 Stage L
 ~~~~~~~
@@ -415,6 +445,30 @@ fields are packed with client 0 in the low bits.
      - 512N
      - in
      - writeback data, record in the low bits
+   * - ``s_write_valid``
+     - N
+     - in
+     - writeback port valid
+   * - ``s_write_ready``
+     - N
+     - out
+     - writeback accepted
+   * - ``s_write_op``
+     - 2N
+     - in
+     - ``VTR_CTX_OP_WRITEBACK`` or ``VTR_CTX_OP_RELEASE``
+   * - ``s_write_rec``
+     - 2N
+     - in
+     - ``VTR_CTX_REC_REQ`` or ``VTR_CTX_REC_RSP``
+   * - ``s_write_conn``
+     - W N
+     - in
+     - connection index
+   * - ``s_write_data``
+     - 512N
+     - in
+     - record in the low bits
    * - ``m_rsp_valid``
      - N
      - out
@@ -469,17 +523,22 @@ Rules for clients and verifiers
   should accept lock responses promptly, because the record stays locked
   meanwhile.
 * A client must not lock a record it already holds, and must not write back
-  or release a record it does not hold.
+  or release a record it does not hold. It may offer the lock of a record
+  from the cycle in which it offers that record's writeback at the
+  writeback port, because the writeback is then taken first.
+* A client that uses its writeback port sends every writeback and release
+  of a requester or responder record there.
 * A client must not wait for anything outside the store while it holds a
   lock, except the store's own responses.
 * Locks held together must be taken in one order by every client (requester
   record before responder record, lower index first), because a lock that
   waits for another client's lock would otherwise deadlock.
 * At most two requests are accepted in one cycle, a configuration snapshot
-  and one other request, from two clients. Acceptance order is the order in
-  which requests take effect, except that a parked lock takes effect when
-  it later passes stage L, and a configuration snapshot accepted in the
-  cycle of a configuration write takes effect before it.
+  and one other request. They come from two clients, or from one client's
+  request port and writeback port. Acceptance order is the order in which
+  requests take effect, except that a parked lock takes effect when it
+  later passes stage L, and a configuration snapshot accepted in the cycle
+  of a configuration write takes effect before it.
 
 Throughput
 ----------
@@ -520,7 +579,9 @@ macros (32 ``fakeram7_256x256``, 416 ``fakeregfile_128x64`` and 7
 The worst slack by the layout estimate is 212.8 ps at 3,000 ps, still on
 the path from the victim pointer through the victim choice and the cache
 bypass compare into the 512-bit forward register. The configuration
-pipeline is not among the worst paths.
+pipeline is not among the worst paths. These figures were taken before the
+writeback port was added, which widens the stage A selection from one to
+two sources per client.
 
 Verification
 ------------
@@ -533,8 +594,10 @@ acceptance, and answers a held lock with the record as it stands when the
 response is taken. A lock answered with the mismatch flag holds nothing, so
 the model takes any value the record held between the lock's acceptance
 and its response, because a lock that parked takes effect later than its
-acceptance. It also tracks the holder of every lock. The tests are
-listed below.
+acceptance. It also tracks the holder of every lock. Each client of the
+random tests sends its record writebacks and releases to the writeback
+port or the request port, chosen per client and seed. The tests are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -566,6 +629,11 @@ listed below.
    * - ``reset``
      - resets in mid-traffic, the sweep length, a request waiting from the
        first cycle after reset, every record zero after the sweep
+   * - ``overlap``
+     - clients that offer the next lock before writing back the last one
+       at the writeback port, a writeback and a lock of one record in one
+       cycle, against other clients' writebacks every cycle and a full
+       response credit
 
 The ``small`` variants run with 64 connections and 4 lines, so every line
 can be locked at once and misses are frequent.
