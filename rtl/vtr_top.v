@@ -190,6 +190,12 @@ module vtr_top #(
   wire [               CLIENT_COUNT-1:0] ctx_rsp_ready;
   wire [    CLIENT_COUNT*`VTR_CFG_W-1:0] ctx_rsp_data;
   wire [               CLIENT_COUNT-1:0] ctx_rsp_mismatch;
+  wire [               CLIENT_COUNT-1:0] ctx_write_valid;
+  wire [               CLIENT_COUNT-1:0] ctx_write_ready;
+  wire [ CLIENT_COUNT*`VTR_CTX_OP_W-1:0] ctx_write_op;
+  wire [CLIENT_COUNT*`VTR_CTX_REC_W-1:0] ctx_write_rec;
+  wire [        CLIENT_COUNT*CONN_W-1:0] ctx_write_conn;
+  wire [    CLIENT_COUNT*`VTR_CFG_W-1:0] ctx_write_data;
   wire [                      IDX_W-1:0] rx_ctx_conn_index;
 
   // The receive parser only reads snapshots, so its write data is zero.
@@ -200,6 +206,52 @@ module vtr_top #(
   assign ctx_req_op[CLIENT_TX_SNAP*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] = `VTR_CTX_OP_SNAPSHOT;
   assign ctx_req_gen[CLIENT_TX_SNAP*`VTR_GEN_W+:`VTR_GEN_W] = {`VTR_GEN_W{1'b0}};
   assign ctx_req_data[CLIENT_TX_SNAP*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
+
+  // Writeback ports
+  // The register block, the receive parser and the snapshot client hold one
+  // lock at a time or none, so they write back through their request ports.
+  wire [2:0] ctx_write_ready_unused = {
+    ctx_write_ready[CLIENT_TX_SNAP], ctx_write_ready[CLIENT_RX], ctx_write_ready[CLIENT_CSR]
+  };
+
+  assign ctx_write_valid[CLIENT_CSR] = 1'b0;
+  assign ctx_write_op[CLIENT_CSR*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] = `VTR_CTX_OP_WRITEBACK;
+  assign ctx_write_rec[CLIENT_CSR*`VTR_CTX_REC_W+:`VTR_CTX_REC_W] = `VTR_CTX_REC_REQ;
+  assign ctx_write_conn[CLIENT_CSR*CONN_W+:CONN_W] = {CONN_W{1'b0}};
+  assign ctx_write_data[CLIENT_CSR*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
+
+  assign ctx_write_valid[CLIENT_RX] = 1'b0;
+  assign ctx_write_op[CLIENT_RX*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] = `VTR_CTX_OP_WRITEBACK;
+  assign ctx_write_rec[CLIENT_RX*`VTR_CTX_REC_W+:`VTR_CTX_REC_W] = `VTR_CTX_REC_REQ;
+  assign ctx_write_conn[CLIENT_RX*CONN_W+:CONN_W] = {CONN_W{1'b0}};
+  assign ctx_write_data[CLIENT_RX*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
+
+  assign ctx_write_valid[CLIENT_TX_SNAP] = 1'b0;
+  assign ctx_write_op[CLIENT_TX_SNAP*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] = `VTR_CTX_OP_WRITEBACK;
+  assign ctx_write_rec[CLIENT_TX_SNAP*`VTR_CTX_REC_W+:`VTR_CTX_REC_W] = `VTR_CTX_REC_REQ;
+  assign ctx_write_conn[CLIENT_TX_SNAP*CONN_W+:CONN_W] = {CONN_W{1'b0}};
+  assign ctx_write_data[CLIENT_TX_SNAP*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
+
+  assign ctx_write_valid[CLIENT_TX_DATA] = 1'b0;
+  assign ctx_write_op[CLIENT_TX_DATA*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] = `VTR_CTX_OP_WRITEBACK;
+  assign ctx_write_rec[CLIENT_TX_DATA*`VTR_CTX_REC_W+:`VTR_CTX_REC_W] = `VTR_CTX_REC_REQ;
+  assign ctx_write_conn[CLIENT_TX_DATA*CONN_W+:CONN_W] = {CONN_W{1'b0}};
+  assign ctx_write_data[CLIENT_TX_DATA*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
+  assign ctx_write_valid[CLIENT_TX_ACK] = 1'b0;
+  assign ctx_write_op[CLIENT_TX_ACK*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] = `VTR_CTX_OP_WRITEBACK;
+  assign ctx_write_rec[CLIENT_TX_ACK*`VTR_CTX_REC_W+:`VTR_CTX_REC_W] = `VTR_CTX_REC_REQ;
+  assign ctx_write_conn[CLIENT_TX_ACK*CONN_W+:CONN_W] = {CONN_W{1'b0}};
+  assign ctx_write_data[CLIENT_TX_ACK*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
+  assign ctx_write_valid[CLIENT_ACK_RESP] = 1'b0;
+  assign ctx_write_op[CLIENT_ACK_RESP*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] = `VTR_CTX_OP_WRITEBACK;
+  assign ctx_write_rec[CLIENT_ACK_RESP*`VTR_CTX_REC_W+:`VTR_CTX_REC_W] = `VTR_CTX_REC_REQ;
+  assign ctx_write_conn[CLIENT_ACK_RESP*CONN_W+:CONN_W] = {CONN_W{1'b0}};
+  assign ctx_write_data[CLIENT_ACK_RESP*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
+  assign ctx_write_valid[CLIENT_ACK_REQ] = 1'b0;
+  assign ctx_write_op[CLIENT_ACK_REQ*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] = `VTR_CTX_OP_WRITEBACK;
+  assign ctx_write_rec[CLIENT_ACK_REQ*`VTR_CTX_REC_W+:`VTR_CTX_REC_W] = `VTR_CTX_REC_REQ;
+  assign ctx_write_conn[CLIENT_ACK_REQ*CONN_W+:CONN_W] = {CONN_W{1'b0}};
+  assign ctx_write_data[CLIENT_ACK_REQ*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
 
   // UNIT COMMANDS
   wire                                 hash_cmd_valid;
@@ -1060,6 +1112,12 @@ module vtr_top #(
       .s_req_conn    (ctx_req_conn),
       .s_req_gen     (ctx_req_gen),
       .s_req_data    (ctx_req_data),
+      .s_write_valid (ctx_write_valid),
+      .s_write_ready (ctx_write_ready),
+      .s_write_op    (ctx_write_op),
+      .s_write_rec   (ctx_write_rec),
+      .s_write_conn  (ctx_write_conn),
+      .s_write_data  (ctx_write_data),
       .m_rsp_valid   (ctx_rsp_valid),
       .m_rsp_ready   (ctx_rsp_ready),
       .m_rsp_data    (ctx_rsp_data),

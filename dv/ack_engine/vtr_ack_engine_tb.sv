@@ -118,6 +118,10 @@ module vtr_ack_engine_tb;
   logic [4*CONN_W-1:0] req_conn;
   logic [31:0] req_gen;
   logic [2047:0] req_data, rsp_data;
+  logic [3:0] write_valid, write_ready;
+  logic [7:0] write_op, write_rec;
+  logic [4*CONN_W-1:0] write_conn;
+  logic [2047:0] write_data;
 
   logic b_valid = 0, b_rsp_ready = 0;
   logic [1:0] b_op, b_rec;
@@ -145,6 +149,13 @@ module vtr_ack_engine_tb;
   assign req_data[1535:1024] = b_data;
   assign rsp_ready[2] = b_rsp_ready;
 
+  // The bench and load clients write back through their request ports.
+  assign write_valid = '0;
+  assign write_op = {4{`VTR_CTX_OP_WRITEBACK}};
+  assign write_rec = {4{`VTR_CTX_REC_RSP}};
+  assign write_conn = '0;
+  assign write_data = '0;
+
   vtr_ctx_store #(
       .CONN_COUNT  (CONN_COUNT),
       .CLIENT_COUNT(4),
@@ -160,6 +171,12 @@ module vtr_ack_engine_tb;
       .s_req_conn    (req_conn),
       .s_req_gen     (req_gen),
       .s_req_data    (req_data),
+      .s_write_valid (write_valid),
+      .s_write_ready (write_ready),
+      .s_write_op    (write_op),
+      .s_write_rec   (write_rec),
+      .s_write_conn  (write_conn),
+      .s_write_data  (write_data),
       .m_rsp_valid   (rsp_valid),
       .m_rsp_ready   (rsp_ready),
       .m_rsp_data    (rsp_data),

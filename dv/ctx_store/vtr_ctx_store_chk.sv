@@ -17,6 +17,12 @@ module vtr_ctx_store_chk #(
     input logic [        CLIENT_COUNT*CONN_W-1:0] s_req_conn,
     input logic [    CLIENT_COUNT*`VTR_GEN_W-1:0] s_req_gen,
     input logic [    CLIENT_COUNT*`VTR_CFG_W-1:0] s_req_data,
+    input logic [               CLIENT_COUNT-1:0] s_write_valid,
+    input logic [               CLIENT_COUNT-1:0] s_write_ready,
+    input logic [ CLIENT_COUNT*`VTR_CTX_OP_W-1:0] s_write_op,
+    input logic [CLIENT_COUNT*`VTR_CTX_REC_W-1:0] s_write_rec,
+    input logic [        CLIENT_COUNT*CONN_W-1:0] s_write_conn,
+    input logic [    CLIENT_COUNT*`VTR_CFG_W-1:0] s_write_data,
     input logic [               CLIENT_COUNT-1:0] m_rsp_valid,
     input logic [               CLIENT_COUNT-1:0] m_rsp_ready,
     input logic [    CLIENT_COUNT*`VTR_CFG_W-1:0] m_rsp_data,
@@ -88,7 +94,8 @@ module vtr_ctx_store_chk #(
   end
 
   a_no_accept_in_init :
-  assert property (@(posedge clk) started && !init_done |-> s_req_ready == '0)
+  assert property (@(posedge clk) started && !init_done |-> s_req_ready == '0 &&
+      s_write_ready == '0)
   else $error("%m: request accepted before init_done");
 
   a_no_response_in_init :
@@ -107,7 +114,8 @@ module vtr_ctx_store_chk #(
   end
 
   a_one_accept :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(s_req_ready & ~config_read))
+  assert property (@(posedge clk) disable iff (rst)
+      $onehot0({s_write_ready, s_req_ready & ~config_read}))
   else $error("%m: more than one record request accepted");
 
   a_one_config_accept :
@@ -129,12 +137,13 @@ module vtr_ctx_store_chk #(
   else $error("%m: record and configuration answers pushed together");
 
   a_ready_with_valid :
-  assert property (@(posedge clk) disable iff (rst) (s_req_ready & ~s_req_valid) == '0)
+  assert property (@(posedge clk) disable iff (rst) (s_req_ready & ~s_req_valid) == '0 &&
+      (s_write_ready & ~s_write_valid) == '0)
   else $error("%m: ready without valid");
 
   a_no_park_grant_with_accept :
   assert property (@(posedge clk) disable iff (rst) grant_parked |->
-      (s_req_ready & ~config_grant) == '0)
+      (s_req_ready & ~config_grant) == '0 && s_write_ready == '0)
   else $error("%m: port accepted while a parked lock was granted");
 
   // CLIENT RULES AND STREAMS
@@ -157,6 +166,23 @@ module vtr_ctx_store_chk #(
           .valid(s_req_valid[client]),
           .ready(s_req_ready[client]),
           .data (request_fields)
+      );
+
+      wire [OP_W+REC_W+CONN_W+`VTR_CFG_W-1:0] write_fields = {
+        s_write_op[client*OP_W+:OP_W],
+        s_write_rec[client*REC_W+:REC_W],
+        s_write_conn[client*CONN_W+:CONN_W],
+        s_write_data[client*`VTR_CFG_W+:`VTR_CFG_W]
+      };
+
+      vtr_handshake_chk #(
+          .WIDTH(OP_W + REC_W + CONN_W + `VTR_CFG_W)
+      ) u_write_chk (
+          .clk  (clk),
+          .rst  (rst),
+          .valid(s_write_valid[client]),
+          .ready(s_write_ready[client]),
+          .data (write_fields)
       );
 
       vtr_handshake_chk #(
@@ -186,6 +212,15 @@ module vtr_ctx_store_chk #(
           32'(s_req_conn[client*CONN_W+:CONN_W]) < CONN_COUNT)
       else $error("%m: connection index out of range");
 
+      a_write_kind :
+      assert property (@(posedge clk) disable iff (rst) s_write_valid[client] |->
+          (s_write_op[client*OP_W+:OP_W] == `VTR_CTX_OP_WRITEBACK ||
+           s_write_op[client*OP_W+:OP_W] == `VTR_CTX_OP_RELEASE) &&
+          (s_write_rec[client*REC_W+:REC_W] == `VTR_CTX_REC_REQ ||
+           s_write_rec[client*REC_W+:REC_W] == `VTR_CTX_REC_RSP) &&
+          32'(s_write_conn[client*CONN_W+:CONN_W]) < CONN_COUNT)
+      else $error("%m: writeback port carries another operation or a configuration record");
+
       // Writebacks win arbitration, so one waits at most one turn of the
       // round-robin among clients.
       a_writeback_progress :
@@ -194,6 +229,11 @@ module vtr_ctx_store_chk #(
            s_req_op[client*OP_W+:OP_W] == `VTR_CTX_OP_RELEASE) |->
           ##[0:CLIENT_COUNT-1] s_req_ready[client])
       else $error("%m: writeback waited more than %0d cycles", CLIENT_COUNT - 1);
+
+      a_write_progress :
+      assert property (@(posedge clk) disable iff (rst || !init_done) s_write_valid[client] |->
+          ##[0:CLIENT_COUNT-1] s_write_ready[client])
+      else $error("%m: writeback port waited more than %0d cycles", CLIENT_COUNT - 1);
     end
   endgenerate
 
@@ -273,6 +313,30 @@ module vtr_ctx_store_chk #(
           end
         end
 
+        // Writeback port
+        if (s_write_valid[c] && s_write_ready[c]) begin
+          int found;
+          found = -1;
+          for (int index = 0; index < held[c].size(); index++) begin
+            if (held[c][index].rec == s_write_rec[c*REC_W+:REC_W] &&
+                held[c][index].conn == s_write_conn[c*CONN_W+:CONN_W]) begin
+              found = index;
+            end
+          end
+          a_write_held :
+          assert (found >= 0)
+          else
+            $error(
+                "%m: client %0d writes back record %0d of %0d without its lock at the writeback port",
+                c,
+                s_write_rec[c*REC_W+:REC_W],
+                s_write_conn[c*CONN_W+:CONN_W]
+            );
+          if (found >= 0) begin
+            held[c].delete(found);
+          end
+        end
+
         // Hold time
         for (int index = 0; index < held[c].size(); index++) begin
           if (!held[c][index].reported && cycle - held[c][index].since >= LOCK_CYCLES) begin
@@ -333,5 +397,12 @@ module vtr_ctx_store_chk #(
 
   c_sram_bypass :
   cover property (@(posedge clk) disable iff (rst) r_sram_forward_reg);
+
+  c_config_and_write :
+  cover property (@(posedge clk) disable iff (rst) (config_grant & s_write_ready) != '0);
+
+  c_write_beside_lock :
+  cover property (@(posedge clk) disable iff (rst) (s_write_ready & s_req_valid & ~s_req_ready) !=
+      '0);
 
 endmodule

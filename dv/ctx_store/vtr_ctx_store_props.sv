@@ -16,6 +16,12 @@ module vtr_ctx_store_props #(
     input logic [CLIENT_COUNT*`VTR_CTX_REC_W-1:0] s_req_rec,
     input logic [        CLIENT_COUNT*CONN_W-1:0] s_req_conn,
     input logic [    CLIENT_COUNT*`VTR_CFG_W-1:0] s_req_data,
+    input logic [               CLIENT_COUNT-1:0] s_write_valid,
+    input logic [               CLIENT_COUNT-1:0] s_write_ready,
+    input logic [ CLIENT_COUNT*`VTR_CTX_OP_W-1:0] s_write_op,
+    input logic [CLIENT_COUNT*`VTR_CTX_REC_W-1:0] s_write_rec,
+    input logic [        CLIENT_COUNT*CONN_W-1:0] s_write_conn,
+    input logic [    CLIENT_COUNT*`VTR_CFG_W-1:0] s_write_data,
     input logic [               CLIENT_COUNT-1:0] m_rsp_valid,
     input logic [               CLIENT_COUNT-1:0] m_rsp_ready,
     input logic [    CLIENT_COUNT*`VTR_CFG_W-1:0] m_rsp_data,
@@ -149,6 +155,15 @@ module vtr_ctx_store_props #(
             if (rec != `VTR_CTX_REC_CFG) granted_client.delete(key);
           end
         end
+        if (s_write_valid[c] && s_write_ready[c]) begin
+          logic [REC_W-1:0] rec;
+          int key;
+          rec = s_write_rec[c*REC_W+:REC_W];
+          key = key_of(rec, s_write_conn[c*CONN_W+:CONN_W]);
+          if (s_write_op[c*OP_W+:OP_W] == `VTR_CTX_OP_WRITEBACK)
+            model[key] = masked(rec, s_write_data[c*DATA_W+:DATA_W]);
+          granted_client.delete(key);
+        end
       end
     end
   end
@@ -167,7 +182,8 @@ module vtr_ctx_store_props #(
       accept_config[c] = s_req_valid[c] && s_req_ready[c] &&
           s_req_op[c*OP_W+:OP_W] == `VTR_CTX_OP_SNAPSHOT &&
           s_req_rec[c*REC_W+:REC_W] == `VTR_CTX_REC_CFG;
-      accept_record[c] = s_req_valid[c] && s_req_ready[c] && !accept_config[c];
+      accept_record[c] = (s_req_valid[c] && s_req_ready[c] && !accept_config[c]) ||
+          (s_write_valid[c] && s_write_ready[c]);
     end
   end
 

@@ -56,6 +56,12 @@ module vtr_ctx_store_tb;
   logic [CONN_W-1:0] req_conn[CLIENT_COUNT];
   logic [GEN_W-1:0] req_gen[CLIENT_COUNT];
   logic [DATA_W-1:0] req_data[CLIENT_COUNT];
+  logic [CLIENT_COUNT-1:0] write_valid;
+  logic [CLIENT_COUNT-1:0] write_ready;
+  logic [OP_W-1:0] write_op[CLIENT_COUNT];
+  logic [REC_W-1:0] write_rec[CLIENT_COUNT];
+  logic [CONN_W-1:0] write_conn[CLIENT_COUNT];
+  logic [DATA_W-1:0] write_data[CLIENT_COUNT];
   logic [CLIENT_COUNT-1:0] rsp_valid;
   logic [CLIENT_COUNT-1:0] rsp_ready;
   logic [CLIENT_COUNT*DATA_W-1:0] rsp_data_flat;
@@ -66,14 +72,22 @@ module vtr_ctx_store_tb;
   logic [CLIENT_COUNT*CONN_W-1:0] req_conn_flat;
   logic [CLIENT_COUNT*GEN_W-1:0] req_gen_flat;
   logic [CLIENT_COUNT*DATA_W-1:0] req_data_flat;
+  logic [CLIENT_COUNT*OP_W-1:0] write_op_flat;
+  logic [CLIENT_COUNT*REC_W-1:0] write_rec_flat;
+  logic [CLIENT_COUNT*CONN_W-1:0] write_conn_flat;
+  logic [CLIENT_COUNT*DATA_W-1:0] write_data_flat;
 
   always_comb begin
     for (int c = 0; c < CLIENT_COUNT; c++) begin
-      req_op_flat[c*OP_W+:OP_W]       = req_op[c];
-      req_rec_flat[c*REC_W+:REC_W]    = req_rec[c];
-      req_conn_flat[c*CONN_W+:CONN_W] = req_conn[c];
-      req_gen_flat[c*GEN_W+:GEN_W]    = req_gen[c];
-      req_data_flat[c*DATA_W+:DATA_W] = req_data[c];
+      req_op_flat[c*OP_W+:OP_W]         = req_op[c];
+      req_rec_flat[c*REC_W+:REC_W]      = req_rec[c];
+      req_conn_flat[c*CONN_W+:CONN_W]   = req_conn[c];
+      req_gen_flat[c*GEN_W+:GEN_W]      = req_gen[c];
+      req_data_flat[c*DATA_W+:DATA_W]   = req_data[c];
+      write_op_flat[c*OP_W+:OP_W]       = write_op[c];
+      write_rec_flat[c*REC_W+:REC_W]    = write_rec[c];
+      write_conn_flat[c*CONN_W+:CONN_W] = write_conn[c];
+      write_data_flat[c*DATA_W+:DATA_W] = write_data[c];
     end
   end
 
@@ -93,6 +107,12 @@ module vtr_ctx_store_tb;
       .s_req_conn    (req_conn_flat),
       .s_req_gen     (req_gen_flat),
       .s_req_data    (req_data_flat),
+      .s_write_valid (write_valid),
+      .s_write_ready (write_ready),
+      .s_write_op    (write_op_flat),
+      .s_write_rec   (write_rec_flat),
+      .s_write_conn  (write_conn_flat),
+      .s_write_data  (write_data_flat),
       .m_rsp_valid   (rsp_valid),
       .m_rsp_ready   (rsp_ready),
       .m_rsp_data    (rsp_data_flat),
@@ -142,8 +162,13 @@ module vtr_ctx_store_tb;
   int config_count;  // configuration snapshots accepted
   int config_beside_write;  // snapshots accepted with a write of their record
 
+  int write_beside_lock;  // writeback port accepted while its client's lock waited
+  int longest_hold;  // cycles from a lock answer to its writeback, overlap clients
+
   // Handshake results, set at the clock edge and read by clients at the falling edge
   bit accepted_flag[CLIENT_COUNT];
+  bit write_accepted_flag[CLIENT_COUNT];
+  bit use_write_port[CLIENT_COUNT];
   bit lock_done_flag[CLIENT_COUNT];
   bit lock_held_flag[CLIENT_COUNT];
   longint lock_response_cycle[CLIENT_COUNT];
@@ -315,22 +340,24 @@ module vtr_ctx_store_tb;
             end
           end
         end else begin
-          if (holder[rec][conn] != c) begin
-            fail($sformatf("testbench: client %0d writes back rec %0d conn %0d unheld", c, rec, conn
-                 ));
-          end
-          model[rec][conn]  = req_data[c] & record_mask(rec);
-          holder[rec][conn] = -1;
-          held_count--;
-          write_count++;
-          write_log.push_back('{rec, conn, model[rec][conn], write_count});
+          apply_record_write(c, op, rec, conn, req_data[c]);
         end
       end
-      default: begin
-        holder[rec][conn] = -1;
-        held_count--;
-      end
+      default: apply_record_write(c, op, rec, conn, req_data[c]);
     endcase
+  endtask
+
+  task automatic apply_record_write(int c, int op, int rec, int conn, logic [DATA_W-1:0] data);
+    if (holder[rec][conn] != c) begin
+      fail($sformatf("testbench: client %0d writes back rec %0d conn %0d unheld", c, rec, conn));
+    end
+    holder[rec][conn] = -1;
+    held_count--;
+    if (op == OP_WRITEBACK) begin
+      model[rec][conn] = data & record_mask(rec);
+      write_count++;
+      write_log.push_back('{rec, conn, model[rec][conn], write_count});
+    end
   endtask
 
   // MONITOR
@@ -341,6 +368,7 @@ module vtr_ctx_store_tb;
     if (rst) begin
       for (int c = 0; c < CLIENT_COUNT; c++) begin
         accepted_flag[c] <= 0;
+        write_accepted_flag[c] <= 0;
       end
     end else begin
       for (int c = 0; c < CLIENT_COUNT; c++) begin
@@ -356,10 +384,14 @@ module vtr_ctx_store_tb;
               ((req_rec[c] == REC_CFG && req_op[c] != OP_WRITEBACK) == (pass == 0))) begin
             apply_request(c);
           end
+          if (pass == 1 && write_valid[c] && write_ready[c]) begin
+            apply_record_write(c, write_op[c], write_rec[c], write_conn[c], write_data[c]);
+          end
         end
       end
       for (int c = 0; c < CLIENT_COUNT; c++) begin
         accepted_flag[c] <= req_valid[c] && req_ready[c];
+        write_accepted_flag[c] <= write_valid[c] && write_ready[c];
       end
     end
   end
@@ -388,12 +420,17 @@ module vtr_ctx_store_tb;
   end
 
   task automatic idle(int c);
-    req_valid[c] = 1'b0;
-    req_op[c]    = '0;
-    req_rec[c]   = '0;
-    req_conn[c]  = '0;
-    req_gen[c]   = '0;
-    req_data[c]  = '0;
+    req_valid[c]   = 1'b0;
+    req_op[c]      = '0;
+    req_rec[c]     = '0;
+    req_conn[c]    = '0;
+    req_gen[c]     = '0;
+    req_data[c]    = '0;
+    write_valid[c] = 1'b0;
+    write_op[c]    = '0;
+    write_rec[c]   = '0;
+    write_conn[c]  = '0;
+    write_data[c]  = '0;
   endtask
 
   // Presents one request from the falling edge on and returns once it was
@@ -426,6 +463,36 @@ module vtr_ctx_store_tb;
       end
     end
     req_valid[c] = 1'b0;
+  endtask
+
+  // The same on the writeback port
+  task automatic send_write(int c, int op, int rec, int conn, logic [DATA_W-1:0] data,
+                            output bit ok);
+    int waited;
+    write_valid[c] = 1'b1;
+    write_op[c]    = op[OP_W-1:0];
+    write_rec[c]   = rec[REC_W-1:0];
+    write_conn[c]  = conn[CONN_W-1:0];
+    write_data[c]  = data;
+    waited         = 0;
+    ok             = 0;
+    forever begin
+      @(negedge clk);
+      if (rst) begin
+        break;
+      end
+      if (write_accepted_flag[c]) begin
+        ok = 1;
+        break;
+      end
+      waited++;
+      if (waited > WAIT_LIMIT) begin
+        fail($sformatf("client %0d writeback port op %0d rec %0d conn %0d not accepted", c, op,
+                       rec, conn));
+        break;
+      end
+    end
+    write_valid[c] = 1'b0;
   endtask
 
   // Waits for the answer to this client's lock; returns held and ok.
@@ -494,7 +561,9 @@ module vtr_ctx_store_tb;
     if (!ok || !held) return;
     wait_cycles(c, hold, ok);
     if (!ok) return;
-    if (release_lock) begin
+    if (use_write_port[c]) begin
+      send_write(c, release_lock ? OP_RELEASE : OP_WRITEBACK, rec, conn, random_data(), ok);
+    end else if (release_lock) begin
       send(c, OP_RELEASE, rec, conn, gen, '0, ok);
     end else begin
       send(c, OP_WRITEBACK, rec, conn, gen, random_data(), ok);
@@ -614,7 +683,7 @@ module vtr_ctx_store_tb;
     waited = 0;
     do begin
       @(negedge clk);
-      busy = (|req_valid) || (held_count != 0);
+      busy = (|req_valid) || (|write_valid) || (held_count != 0);
       for (int c = 0; c < CLIENT_COUNT; c++) begin
         busy |= (expected[c].size() != 0);
       end
@@ -972,13 +1041,113 @@ module vtr_ctx_store_tb;
     sweep_check();
   endtask
 
+  // Two clients keep two locks in flight. Each offers its next lock at the
+  // request port, often behind snapshots that use up its response credits,
+  // and writes the last record back at the writeback port while that lock
+  // waits. Now and then the next lock is of the record being written back,
+  // offered in the same cycle. The other clients write back every few cycles.
+  task automatic overlap_client(int c);
+    bit ok;
+    bit held;
+    int conn;
+    int next_conn;
+    longint answered;
+    conn = c;
+    forever begin
+      if (stop_traffic) break;
+      send(c, OP_LOCK, REC_RSP, conn, model_gen(conn), '0, ok);
+      if (!ok) continue;
+      wait_lock(c, held, ok);
+      if (!ok) continue;
+      answered = cycle;
+      while (held) begin
+        int delay;
+        int snapshots;
+        bit same;
+        same      = $urandom_range(7) == 0;
+        next_conn = same ? conn : (conn + 2) % conn_pool;
+        delay     = same ? 0 : $urandom_range(3);
+        snapshots = same ? 0 : $urandom_range(4);
+        fork
+          begin
+            bit lock_ok;
+            for (int index = 0; index < snapshots; index++) begin
+              send(c, OP_SNAPSHOT, REC_REQ, $urandom_range(conn_pool - 1), '0, '0, lock_ok);
+            end
+            send(c, OP_LOCK, REC_RSP, next_conn, model_gen(next_conn), '0, lock_ok);
+          end
+          begin
+            bit write_ok;
+            wait_cycles(c, delay, write_ok);
+            send_write(c, OP_WRITEBACK, REC_RSP, conn, random_data(), write_ok);
+            if (write_ok && int'(cycle - answered) > longest_hold) begin
+              longest_hold = int'(cycle - answered);
+            end
+          end
+        join
+        if (rst) begin
+          held = 0;
+        end else begin
+          wait_lock(c, held, ok);
+          answered = cycle;
+          conn     = next_conn;
+          if (!ok) held = 0;
+        end
+        if (held && stop_traffic) begin
+          send_write(c, OP_WRITEBACK, REC_RSP, conn, random_data(), ok);
+          held = 0;
+        end
+      end
+    end
+    idle(c);
+  endtask
+
+  task automatic scenario_overlap();
+    backpressure_percent = 30;
+    conn_pool            = (CONN_COUNT < 16) ? CONN_COUNT : 16;
+    hold_max             = 0;
+    snapshot_percent     = 0;
+    bad_gen_percent      = 0;
+    for (int c = 0; c < 2; c++) begin
+      automatic int client = c;
+      fork
+        overlap_client(client);
+      join_none
+    end
+    for (int c = 2; c < CLIENT_COUNT; c++) begin
+      automatic int client = c;
+      use_write_port[client] = client % 2;
+      fork
+        forever begin
+          bit ok;
+          if (stop_traffic) break;
+          locked_update(client, REC_REQ, $urandom_range(conn_pool - 1), 0, 0, 0, ok);
+        end
+      join_none
+    end
+    repeat (6000) @(negedge clk);
+    $display("overlap: %0d writebacks taken while their client's lock waited, longest hold %0d",
+             write_beside_lock, longest_hold);
+    if (write_beside_lock == 0) begin
+      fail("no writeback was taken beside its own client's waiting lock");
+    end
+    if (longest_hold >= `VTR_CTX_LOCK_CYCLES) begin
+      fail($sformatf("a lock was held %0d cycles", longest_hold));
+    end
+    drain();
+    sweep_check();
+  endtask
+
   // ==========================================================================
   // MAIN
   // ==========================================================================
 
   always @(posedge clk) begin
     if (!rst) begin
-      accepted_count    <= accepted_count + $countones(req_valid & req_ready);
+      accepted_count    <= accepted_count + $countones(req_valid & req_ready) +
+          $countones(write_valid & write_ready);
+      write_beside_lock <= write_beside_lock +
+          $countones(write_valid & write_ready & req_valid & ~req_ready);
       bypass_count      <= bypass_count + int'(dut.r_cache_forward_reg && dut.r_valid_reg);
       sram_bypass_count <= sram_bypass_count + int'(dut.r_sram_forward_reg && dut.r_valid_reg);
       park_count        <= park_count + int'(dut.l_park);
@@ -1026,6 +1195,8 @@ module vtr_ctx_store_tb;
     write_count          = 0;
     config_count         = 0;
     config_beside_write  = 0;
+    write_beside_lock    = 0;
+    longest_hold         = 0;
     creates              = 0;
     reset_count          = 0;
     stop_traffic         = 0;
@@ -1046,6 +1217,9 @@ module vtr_ctx_store_tb;
     end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    for (int c = 0; c < CLIENT_COUNT; c++) begin
+      use_write_port[c] = $urandom_range(1);
+    end
     if (!$value$plusargs("test=%s", test_name)) test_name = "random_few";
     $display("context store test %s, seed %0d, %0d connections, %0d lines, %0d clients", test_name,
              seed, CONN_COUNT, LINE_COUNT, CLIENT_COUNT);
@@ -1068,6 +1242,7 @@ module vtr_ctx_store_tb;
       "lock_timeout": scenario_lock_timeout();
       "throughput": scenario_throughput();
       "config": scenario_config();
+      "overlap": scenario_overlap();
       "reset": begin
         scenario_reset(4);
         // A request presented in the first cycle after reset waits for the sweep

@@ -64,6 +64,12 @@ module vtr_tx_builder_tb;
   logic [CLIENTS-1:0] ctx_rsp_ready;
   logic [CLIENTS*512-1:0] ctx_rsp_data;
   logic [CLIENTS-1:0] ctx_rsp_mismatch;
+  logic [CLIENTS-1:0] ctx_write_valid;
+  logic [CLIENTS-1:0] ctx_write_ready;
+  logic [CLIENTS*`VTR_CTX_OP_W-1:0] ctx_write_op;
+  logic [CLIENTS*`VTR_CTX_REC_W-1:0] ctx_write_rec;
+  logic [CLIENTS*CONN_W-1:0] ctx_write_conn;
+  logic [CLIENTS*512-1:0] ctx_write_data;
   logic ctx_init_done;
 
   logic tb_req_valid = 1'b0;
@@ -305,6 +311,13 @@ module vtr_tx_builder_tb;
   assign ctx_req_gen[24+:8] = '0;
   assign ctx_req_data[3*512+:512] = '0;
 
+  // The bench client writes back through its request port.
+  assign ctx_write_valid = '0;
+  assign ctx_write_op = {CLIENTS{`VTR_CTX_OP_WRITEBACK}};
+  assign ctx_write_rec = {CLIENTS{`VTR_CTX_REC_REQ}};
+  assign ctx_write_conn = '0;
+  assign ctx_write_data = '0;
+
   vtr_ctx_store #(
       .CONN_COUNT  (CONN_COUNT),
       .CLIENT_COUNT(CLIENTS),
@@ -320,6 +333,12 @@ module vtr_tx_builder_tb;
       .s_req_conn    (ctx_req_conn),
       .s_req_gen     (ctx_req_gen),
       .s_req_data    (ctx_req_data),
+      .s_write_valid (ctx_write_valid),
+      .s_write_ready (ctx_write_ready),
+      .s_write_op    (ctx_write_op),
+      .s_write_rec   (ctx_write_rec),
+      .s_write_conn  (ctx_write_conn),
+      .s_write_data  (ctx_write_data),
       .m_rsp_valid   (ctx_rsp_valid),
       .m_rsp_ready   (ctx_rsp_ready),
       .m_rsp_data    (ctx_rsp_data),

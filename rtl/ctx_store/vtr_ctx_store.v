@@ -21,6 +21,14 @@ module vtr_ctx_store #(
     input  wire [    CLIENT_COUNT*`VTR_GEN_W-1:0] s_req_gen,
     input  wire [    CLIENT_COUNT*`VTR_CFG_W-1:0] s_req_data,
 
+    // Writebacks
+    input  wire [               CLIENT_COUNT-1:0] s_write_valid,
+    output wire [               CLIENT_COUNT-1:0] s_write_ready,
+    input  wire [ CLIENT_COUNT*`VTR_CTX_OP_W-1:0] s_write_op,
+    input  wire [CLIENT_COUNT*`VTR_CTX_REC_W-1:0] s_write_rec,
+    input  wire [        CLIENT_COUNT*CONN_W-1:0] s_write_conn,
+    input  wire [    CLIENT_COUNT*`VTR_CFG_W-1:0] s_write_data,
+
     // Responses
     output wire [           CLIENT_COUNT-1:0] m_rsp_valid,
     input  wire [           CLIENT_COUNT-1:0] m_rsp_ready,
@@ -83,6 +91,7 @@ module vtr_ctx_store #(
   reg [CREDIT_W-1:0] credit_reg[0:CLIENT_COUNT-1];
 
   reg [CLIENT_COUNT-1:0] class_writeback;
+  reg [CLIENT_COUNT-1:0] write_lane;  // class 1 comes from the writeback port
   reg [CLIENT_COUNT-1:0] class_parked;
   reg [CLIENT_COUNT-1:0] class_new;
   reg [CLIENT_COUNT-1:0] class_config;
@@ -94,7 +103,9 @@ module vtr_ctx_store #(
   wire [CLIENT_COUNT-1:0] grant;
   wire [CLIENT_W-1:0] grant_index;
   wire grant_valid;
+  wire grant_writeback;
   wire grant_parked;
+  wire grant_new;
   wire [CLIENT_COUNT-1:0] rsp_pop;
 
   reg l_valid_reg;
@@ -104,8 +115,9 @@ module vtr_ctx_store #(
   always @* begin
     for (c = 0; c < CLIENT_COUNT; c = c + 1) begin
       lock_in_lookup[c] = l_valid_reg && (l_op_reg == OP_LOCK) && (l_client_reg == c[CLIENT_W-1:0]);
-      class_writeback[c] = init_done_reg && s_req_valid[c] &&
-          ((s_req_op[c*OP_W+:OP_W] == OP_WRITEBACK) || (s_req_op[c*OP_W+:OP_W] == OP_RELEASE));
+      write_lane[c] = init_done_reg && s_write_valid[c];
+      class_writeback[c] = write_lane[c] || (init_done_reg && s_req_valid[c] &&
+          ((s_req_op[c*OP_W+:OP_W] == OP_WRITEBACK) || (s_req_op[c*OP_W+:OP_W] == OP_RELEASE)));
       class_parked[c] = init_done_reg && park_valid_reg[c] && park_wake_reg[c];
       may_ask[c] = init_done_reg && s_req_valid[c] && !park_valid_reg[c] &&
           !lock_in_lookup[c] && (credit_reg[c] != CREDIT_LIMIT) &&
@@ -118,8 +130,14 @@ module vtr_ctx_store #(
 
   assign arb_request = (|class_writeback) ? class_writeback :
       ((|class_parked) ? class_parked : class_new);
-  assign grant_parked = !(|class_writeback) && (|class_parked);
-  assign s_req_ready = (grant_parked ? {CLIENT_COUNT{1'b0}} : grant) | config_grant;
+  assign grant_writeback = |class_writeback;
+  assign grant_parked = !grant_writeback && (|class_parked);
+  assign grant_new = !grant_writeback && !(|class_parked);
+
+  // The writeback port wins over the request port of its own client, so a
+  // lock held at the request port never delays that client's writebacks.
+  assign s_write_ready = grant & write_lane;
+  assign s_req_ready = (grant & ~write_lane & {CLIENT_COUNT{!grant_parked}}) | config_grant;
 
   vtr_rr_arb #(
       .N(CLIENT_COUNT)
@@ -154,6 +172,11 @@ module vtr_ctx_store #(
           a_rec  = a_rec | park_rec_reg[c];
           a_conn = a_conn | park_conn_reg[c];
           a_gen  = a_gen | park_gen_reg[c];
+        end else if (write_lane[c]) begin
+          a_op   = a_op | s_write_op[c*OP_W+:OP_W];
+          a_rec  = a_rec | s_write_rec[c*REC_W+:REC_W];
+          a_conn = a_conn | s_write_conn[c*CONN_W+:CONN_W];
+          a_data = a_data | s_write_data[c*DATA_W+:DATA_W];
         end else begin
           a_op   = a_op | s_req_op[c*OP_W+:OP_W];
           a_rec  = a_rec | s_req_rec[c*REC_W+:REC_W];
@@ -166,8 +189,9 @@ module vtr_ctx_store #(
   end
 
   // Credits
-  wire [CLIENT_COUNT-1:0] credit_take = (grant & class_new & {CLIENT_COUNT{!grant_parked}}) |
-      config_grant;
+  // A client whose writeback port wins may still offer a lock at its request
+  // port, so only a class 3 grant takes a credit.
+  wire [CLIENT_COUNT-1:0] credit_take = (grant & {CLIENT_COUNT{grant_new}}) | config_grant;
 
   always @(posedge clk) begin
     if (rst) begin
