@@ -53,6 +53,12 @@ module vtr_ack_rx #(
     output wire [        CONN_W-1:0] m_ctx_req_conn,
     output wire [    `VTR_GEN_W-1:0] m_ctx_req_gen,
     output wire [             511:0] m_ctx_req_data,
+    output wire                      m_ctx_write_valid,
+    input  wire                      m_ctx_write_ready,
+    output wire [ `VTR_CTX_OP_W-1:0] m_ctx_write_op,
+    output wire [`VTR_CTX_REC_W-1:0] m_ctx_write_rec,
+    output wire [        CONN_W-1:0] m_ctx_write_conn,
+    output wire [             511:0] m_ctx_write_data,
     input  wire                      s_ctx_rsp_valid,
     output wire                      s_ctx_rsp_ready,
     input  wire [             511:0] s_ctx_rsp_data,
@@ -278,11 +284,11 @@ module vtr_ack_rx #(
       !in_stall;
   assign intake_leave = lock_issue || join_issue;
 
-  // The writeback has the request port unless a lock is already offered.
-  assign m_ctx_req_valid = lock_hold_reg || wb_valid || lock_want;
-  wire req_is_lock = lock_hold_reg || !wb_valid;
-  assign lock_issue = req_is_lock && m_ctx_req_valid && m_ctx_req_ready;
-  assign wb_done = !req_is_lock && wb_valid && m_ctx_req_ready;
+  // Locks go to the request port and writebacks to the writeback port, so a
+  // lock offered and held there never delays the writeback of an earlier one.
+  assign m_ctx_req_valid = lock_hold_reg || lock_want;
+  assign lock_issue = m_ctx_req_valid && m_ctx_req_ready;
+  assign wb_done = wb_valid && m_ctx_write_ready;
   assign spend_reservation = intake_leave && i_keep && (reserved_reg != {PEND_CW{1'b0}});
 
   // A record written back with ACK_QUEUED set is wanted by the builder. Its
@@ -307,7 +313,7 @@ module vtr_ack_rx #(
     if (rst) begin
       lock_hold_reg <= 1'b0;
     end else begin
-      lock_hold_reg <= req_is_lock && m_ctx_req_valid && !m_ctx_req_ready;
+      lock_hold_reg <= m_ctx_req_valid && !m_ctx_req_ready;
     end
   end
 
@@ -667,11 +673,17 @@ module vtr_ack_rx #(
   assign b_dup = slot_dup_reg[b_slot_reg];
   assign b_keep = slot_keep_reg[b_slot_reg];
 
-  assign m_ctx_req_op = req_is_lock ? `VTR_CTX_OP_LOCK : `VTR_CTX_OP_WRITEBACK;
+  assign m_ctx_req_op = `VTR_CTX_OP_LOCK;
   assign m_ctx_req_rec = `VTR_CTX_REC_RSP;
-  assign m_ctx_req_conn = req_is_lock ? i_conn : slot_conn_reg[b_slot_reg];
-  assign m_ctx_req_gen = req_is_lock ? i_gen : slot_gen_reg[b_slot_reg];
-  assign m_ctx_req_data = req_is_lock ? 512'd0 : {{(512 - `VTR_RSP_W) {1'b0}}, write_reg};
+  assign m_ctx_req_conn = i_conn;
+  assign m_ctx_req_gen = i_gen;
+  assign m_ctx_req_data = 512'd0;
+
+  assign m_ctx_write_valid = wb_valid;
+  assign m_ctx_write_op = `VTR_CTX_OP_WRITEBACK;
+  assign m_ctx_write_rec = `VTR_CTX_REC_RSP;
+  assign m_ctx_write_conn = slot_conn_reg[b_slot_reg];
+  assign m_ctx_write_data = {{(512 - `VTR_RSP_W) {1'b0}}, write_reg};
 
   assign m_ack_valid = b_commit && push_ack_reg;
   assign m_ack_conn = slot_conn_reg[b_slot_reg];
