@@ -58,6 +58,12 @@ module vtr_ack_tx #(
     output wire [        CONN_W-1:0] m_ctx_req_conn,
     output wire [    `VTR_GEN_W-1:0] m_ctx_req_gen,
     output wire [             511:0] m_ctx_req_data,
+    output wire                      m_ctx_write_valid,
+    input  wire                      m_ctx_write_ready,
+    output wire [ `VTR_CTX_OP_W-1:0] m_ctx_write_op,
+    output wire [`VTR_CTX_REC_W-1:0] m_ctx_write_rec,
+    output wire [        CONN_W-1:0] m_ctx_write_conn,
+    output wire [             511:0] m_ctx_write_data,
     input  wire                      s_ctx_rsp_valid,
     output wire                      s_ctx_rsp_ready,
     input  wire [             511:0] s_ctx_rsp_data,
@@ -402,7 +408,6 @@ module vtr_ack_tx #(
   reg                   b_mismatch_reg;
   wire [     SLOTS-1:0] slot_hazard;
   wire                  lock_want;
-  wire                  req_is_lock;
   wire                  wb_valid;
   wire                  write_done;
   wire                  rsp_take;
@@ -420,19 +425,18 @@ module vtr_ack_tx #(
   assign lock_want = i_valid_reg && !hold && !(|slot_hazard) && (slots_used < SLOT_LIMIT) &&
       room_event;
 
-  // The expiry snapshot has the port alone. Otherwise the writeback has it
-  // unless a lock is already offered.
-  assign req_is_lock = lock_hold_reg || !wb_valid;
-  assign m_ctx_req_valid = (x_state_reg == X_SNAP) || lock_hold_reg || wb_valid || lock_want;
-  assign lock_issue = (x_state_reg != X_SNAP) && req_is_lock && m_ctx_req_valid && m_ctx_req_ready;
-  assign write_done = (x_state_reg != X_SNAP) && !req_is_lock && wb_valid && m_ctx_req_ready;
+  // The expiry snapshot has the request port alone, otherwise it carries
+  // locks. Writebacks go to the writeback port, so a lock held at the
+  // request port never delays the writeback of an earlier one.
+  assign m_ctx_req_valid = (x_state_reg == X_SNAP) || lock_hold_reg || lock_want;
+  assign lock_issue = (x_state_reg != X_SNAP) && m_ctx_req_valid && m_ctx_req_ready;
+  assign write_done = wb_valid && m_ctx_write_ready;
 
   always @(posedge clk) begin
     if (rst) begin
       lock_hold_reg <= 1'b0;
     end else begin
-      lock_hold_reg <= (x_state_reg != X_SNAP) && req_is_lock && m_ctx_req_valid &&
-          !m_ctx_req_ready;
+      lock_hold_reg <= (x_state_reg != X_SNAP) && m_ctx_req_valid && !m_ctx_req_ready;
     end
   end
 
@@ -873,13 +877,17 @@ module vtr_ack_tx #(
   assign wb_valid = b_valid_reg && !b_mismatch_reg;
   assign b_leave = b_valid_reg && (b_mismatch_reg || write_done);
 
-  assign m_ctx_req_op = (x_state_reg == X_SNAP) ? `VTR_CTX_OP_SNAPSHOT :
-      req_is_lock ? `VTR_CTX_OP_LOCK : `VTR_CTX_OP_WRITEBACK;
+  assign m_ctx_req_op = (x_state_reg == X_SNAP) ? `VTR_CTX_OP_SNAPSHOT : `VTR_CTX_OP_LOCK;
   assign m_ctx_req_rec = (x_state_reg == X_SNAP) ? `VTR_CTX_REC_CFG : `VTR_CTX_REC_REQ;
-  assign m_ctx_req_conn = (x_state_reg == X_SNAP) ? x_conn_reg : req_is_lock ? i_conn_reg : b_conn;
-  assign m_ctx_req_gen = req_is_lock ? i_gen_reg : b_gen;
-  assign m_ctx_req_data = ((x_state_reg == X_SNAP) || req_is_lock) ? 512'd0 :
-      {{(512 - `VTR_REQ_W) {1'b0}}, write_reg};
+  assign m_ctx_req_conn = (x_state_reg == X_SNAP) ? x_conn_reg : i_conn_reg;
+  assign m_ctx_req_gen = i_gen_reg;
+  assign m_ctx_req_data = 512'd0;
+
+  assign m_ctx_write_valid = wb_valid;
+  assign m_ctx_write_op = `VTR_CTX_OP_WRITEBACK;
+  assign m_ctx_write_rec = `VTR_CTX_REC_REQ;
+  assign m_ctx_write_conn = b_conn;
+  assign m_ctx_write_data = {{(512 - `VTR_REQ_W) {1'b0}}, write_reg};
 
   // STATISTICS
   reg [MAP_W-1:0] marked_reg;
