@@ -242,16 +242,6 @@ module vtr_top #(
   assign ctx_write_rec[CLIENT_TX_ACK*`VTR_CTX_REC_W+:`VTR_CTX_REC_W] = `VTR_CTX_REC_REQ;
   assign ctx_write_conn[CLIENT_TX_ACK*CONN_W+:CONN_W] = {CONN_W{1'b0}};
   assign ctx_write_data[CLIENT_TX_ACK*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
-  assign ctx_write_valid[CLIENT_ACK_RESP] = 1'b0;
-  assign ctx_write_op[CLIENT_ACK_RESP*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] = `VTR_CTX_OP_WRITEBACK;
-  assign ctx_write_rec[CLIENT_ACK_RESP*`VTR_CTX_REC_W+:`VTR_CTX_REC_W] = `VTR_CTX_REC_REQ;
-  assign ctx_write_conn[CLIENT_ACK_RESP*CONN_W+:CONN_W] = {CONN_W{1'b0}};
-  assign ctx_write_data[CLIENT_ACK_RESP*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
-  assign ctx_write_valid[CLIENT_ACK_REQ] = 1'b0;
-  assign ctx_write_op[CLIENT_ACK_REQ*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] = `VTR_CTX_OP_WRITEBACK;
-  assign ctx_write_rec[CLIENT_ACK_REQ*`VTR_CTX_REC_W+:`VTR_CTX_REC_W] = `VTR_CTX_REC_REQ;
-  assign ctx_write_conn[CLIENT_ACK_REQ*CONN_W+:CONN_W] = {CONN_W{1'b0}};
-  assign ctx_write_data[CLIENT_ACK_REQ*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
 
   // UNIT COMMANDS
   wire                                 hash_cmd_valid;
@@ -1813,6 +1803,12 @@ module vtr_top #(
       .m_rctx_req_conn           (ctx_req_conn[CLIENT_ACK_RESP*CONN_W+:CONN_W]),
       .m_rctx_req_gen            (ctx_req_gen[CLIENT_ACK_RESP*`VTR_GEN_W+:`VTR_GEN_W]),
       .m_rctx_req_data           (ctx_req_data[CLIENT_ACK_RESP*`VTR_CFG_W+:`VTR_CFG_W]),
+      .m_rctx_write_valid        (ctx_write_valid[CLIENT_ACK_RESP]),
+      .m_rctx_write_ready        (ctx_write_ready[CLIENT_ACK_RESP]),
+      .m_rctx_write_op           (ctx_write_op[CLIENT_ACK_RESP*`VTR_CTX_OP_W+:`VTR_CTX_OP_W]),
+      .m_rctx_write_rec          (ctx_write_rec[CLIENT_ACK_RESP*`VTR_CTX_REC_W+:`VTR_CTX_REC_W]),
+      .m_rctx_write_conn         (ctx_write_conn[CLIENT_ACK_RESP*CONN_W+:CONN_W]),
+      .m_rctx_write_data         (ctx_write_data[CLIENT_ACK_RESP*`VTR_CFG_W+:`VTR_CFG_W]),
       .s_rctx_rsp_valid          (ctx_rsp_valid[CLIENT_ACK_RESP]),
       .s_rctx_rsp_ready          (ctx_rsp_ready[CLIENT_ACK_RESP]),
       .s_rctx_rsp_data           (ctx_rsp_data[CLIENT_ACK_RESP*`VTR_CFG_W+:`VTR_CFG_W]),
@@ -1855,6 +1851,12 @@ module vtr_top #(
       .m_qctx_req_conn           (ctx_req_conn[CLIENT_ACK_REQ*CONN_W+:CONN_W]),
       .m_qctx_req_gen            (ctx_req_gen[CLIENT_ACK_REQ*`VTR_GEN_W+:`VTR_GEN_W]),
       .m_qctx_req_data           (ctx_req_data[CLIENT_ACK_REQ*`VTR_CFG_W+:`VTR_CFG_W]),
+      .m_qctx_write_valid        (ctx_write_valid[CLIENT_ACK_REQ]),
+      .m_qctx_write_ready        (ctx_write_ready[CLIENT_ACK_REQ]),
+      .m_qctx_write_op           (ctx_write_op[CLIENT_ACK_REQ*`VTR_CTX_OP_W+:`VTR_CTX_OP_W]),
+      .m_qctx_write_rec          (ctx_write_rec[CLIENT_ACK_REQ*`VTR_CTX_REC_W+:`VTR_CTX_REC_W]),
+      .m_qctx_write_conn         (ctx_write_conn[CLIENT_ACK_REQ*CONN_W+:CONN_W]),
+      .m_qctx_write_data         (ctx_write_data[CLIENT_ACK_REQ*`VTR_CFG_W+:`VTR_CFG_W]),
       .s_qctx_rsp_valid          (ctx_rsp_valid[CLIENT_ACK_REQ]),
       .s_qctx_rsp_ready          (ctx_rsp_ready[CLIENT_ACK_REQ]),
       .s_qctx_rsp_data           (ctx_rsp_data[CLIENT_ACK_REQ*`VTR_CFG_W+:`VTR_CFG_W]),

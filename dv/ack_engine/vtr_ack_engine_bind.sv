@@ -67,7 +67,7 @@ bind vtr_ack_engine vtr_ack_engine_chk #(
     .rx_b_handed(u_rx.b_handed),
     .rx_wb_valid(u_rx.wb_valid),
     .rx_rsp_conn(u_rx.slot_conn_reg[u_rx.rsp_ptr_reg]),
-    .rx_wb_conn(m_rctx_req_conn),
+    .rx_wb_conn(m_rctx_write_conn),
     .s_cmd_valid(s_cmd_valid),
     .s_cmd_ready(s_cmd_ready),
     .m_cmd_done(m_cmd_done),

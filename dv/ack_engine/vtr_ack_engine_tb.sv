@@ -150,11 +150,11 @@ module vtr_ack_engine_tb;
   assign rsp_ready[2] = b_rsp_ready;
 
   // The bench and load clients write back through their request ports.
-  assign write_valid = '0;
-  assign write_op = {4{`VTR_CTX_OP_WRITEBACK}};
-  assign write_rec = {4{`VTR_CTX_REC_RSP}};
-  assign write_conn = '0;
-  assign write_data = '0;
+  assign write_valid[3:2] = '0;
+  assign write_op[7:4] = {2{`VTR_CTX_OP_WRITEBACK}};
+  assign write_rec[7:4] = {2{`VTR_CTX_REC_RSP}};
+  assign write_conn[4*CONN_W-1:2*CONN_W] = '0;
+  assign write_data[2047:1024] = '0;
 
   vtr_ctx_store #(
       .CONN_COUNT  (CONN_COUNT),
@@ -225,6 +225,12 @@ module vtr_ack_engine_tb;
       .m_rctx_req_conn           (req_conn[CONN_W-1:0]),
       .m_rctx_req_gen            (req_gen[7:0]),
       .m_rctx_req_data           (req_data[511:0]),
+      .m_rctx_write_valid        (write_valid[0]),
+      .m_rctx_write_ready        (write_ready[0]),
+      .m_rctx_write_op           (write_op[1:0]),
+      .m_rctx_write_rec          (write_rec[1:0]),
+      .m_rctx_write_conn         (write_conn[CONN_W-1:0]),
+      .m_rctx_write_data         (write_data[511:0]),
       .s_rctx_rsp_valid          (rsp_valid[0]),
       .s_rctx_rsp_ready          (rsp_ready[0]),
       .s_rctx_rsp_data           (rsp_data[511:0]),
@@ -267,6 +273,12 @@ module vtr_ack_engine_tb;
       .m_qctx_req_conn           (req_conn[2*CONN_W-1:CONN_W]),
       .m_qctx_req_gen            (req_gen[15:8]),
       .m_qctx_req_data           (req_data[1023:512]),
+      .m_qctx_write_valid        (write_valid[1]),
+      .m_qctx_write_ready        (write_ready[1]),
+      .m_qctx_write_op           (write_op[3:2]),
+      .m_qctx_write_rec          (write_rec[3:2]),
+      .m_qctx_write_conn         (write_conn[2*CONN_W-1:CONN_W]),
+      .m_qctx_write_data         (write_data[1023:512]),
       .s_qctx_rsp_valid          (rsp_valid[1]),
       .s_qctx_rsp_ready          (rsp_ready[1]),
       .s_qctx_rsp_data           (rsp_data[1023:512]),
