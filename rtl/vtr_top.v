@@ -232,11 +232,6 @@ module vtr_top #(
   assign ctx_write_conn[CLIENT_TX_SNAP*CONN_W+:CONN_W] = {CONN_W{1'b0}};
   assign ctx_write_data[CLIENT_TX_SNAP*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
 
-  assign ctx_write_valid[CLIENT_TX_DATA] = 1'b0;
-  assign ctx_write_op[CLIENT_TX_DATA*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] = `VTR_CTX_OP_WRITEBACK;
-  assign ctx_write_rec[CLIENT_TX_DATA*`VTR_CTX_REC_W+:`VTR_CTX_REC_W] = `VTR_CTX_REC_REQ;
-  assign ctx_write_conn[CLIENT_TX_DATA*CONN_W+:CONN_W] = {CONN_W{1'b0}};
-  assign ctx_write_data[CLIENT_TX_DATA*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
   assign ctx_write_valid[CLIENT_TX_ACK] = 1'b0;
   assign ctx_write_op[CLIENT_TX_ACK*`VTR_CTX_OP_W+:`VTR_CTX_OP_W] = `VTR_CTX_OP_WRITEBACK;
   assign ctx_write_rec[CLIENT_TX_ACK*`VTR_CTX_REC_W+:`VTR_CTX_REC_W] = `VTR_CTX_REC_REQ;
@@ -2072,6 +2067,12 @@ module vtr_top #(
       .m_ctx_req_conn       (ctx_req_conn[CLIENT_TX_DATA*CONN_W+:CONN_W]),
       .m_ctx_req_gen        (ctx_req_gen[CLIENT_TX_DATA*`VTR_GEN_W+:`VTR_GEN_W]),
       .m_ctx_req_data       (ctx_req_data[CLIENT_TX_DATA*`VTR_CFG_W+:`VTR_CFG_W]),
+      .m_ctx_write_valid    (ctx_write_valid[CLIENT_TX_DATA]),
+      .m_ctx_write_ready    (ctx_write_ready[CLIENT_TX_DATA]),
+      .m_ctx_write_op       (ctx_write_op[CLIENT_TX_DATA*`VTR_CTX_OP_W+:`VTR_CTX_OP_W]),
+      .m_ctx_write_rec      (ctx_write_rec[CLIENT_TX_DATA*`VTR_CTX_REC_W+:`VTR_CTX_REC_W]),
+      .m_ctx_write_conn     (ctx_write_conn[CLIENT_TX_DATA*CONN_W+:CONN_W]),
+      .m_ctx_write_data     (ctx_write_data[CLIENT_TX_DATA*`VTR_CFG_W+:`VTR_CFG_W]),
       .s_ctx_rsp_valid      (ctx_rsp_valid[CLIENT_TX_DATA]),
       .s_ctx_rsp_ready      (ctx_rsp_ready[CLIENT_TX_DATA]),
       .s_ctx_rsp_data       (ctx_rsp_data[CLIENT_TX_DATA*`VTR_CFG_W+:`VTR_CFG_W]),

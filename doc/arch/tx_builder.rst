@@ -243,16 +243,17 @@ packet takes three turns of the store's record pipeline. The clients follow
 these rules.
 
 - A request offered to the store is held until it is taken.
-- On the record client a held lock goes first, then a writeback or release,
-  then a new lock.
+- The record client offers locks at its request port and writebacks and
+  releases at its writeback port, so a held lock never delays the writeback
+  of the packet ahead. A new lock waits while a writeback or release is due.
 - A new lock is offered only when no earlier lock is unanswered, or in the
   cycle that its predecessor's answer is taken. The lock loop then takes one
   packet every three cycles: the lock, the predecessor's writeback, and a
   free turn.
 - A requester snapshot is offered only in a cycle in which the record client
-  offers nothing, and is then held until taken. The free turn of the lock
-  loop is thus the snapshot's, and a snapshot never takes the turn that the
-  next lock needs. A configuration snapshot is offered at any time.
+  offers nothing at either port, and is then held until taken. The free turn
+  of the lock loop is thus the snapshot's, and a snapshot never takes the
+  turn that the next lock needs. A configuration snapshot is offered at any time.
 - Snapshots and locks count against the four response credits of each
   client, writebacks and releases do not.
 

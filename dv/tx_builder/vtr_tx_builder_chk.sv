@@ -19,6 +19,10 @@ module vtr_tx_builder_chk #(
     input logic [ `VTR_CTX_OP_W-1:0] m_ctx_req_op,
     input logic [`VTR_CTX_REC_W-1:0] m_ctx_req_rec,
     input logic [        CONN_W-1:0] m_ctx_req_conn,
+    input logic                      m_ctx_write_valid,
+    input logic                      m_ctx_write_ready,
+    input logic [ `VTR_CTX_OP_W-1:0] m_ctx_write_op,
+    input logic [        CONN_W-1:0] m_ctx_write_conn,
     input logic                      s_ctx_rsp_valid,
     input logic                      s_ctx_rsp_ready,
     input logic                      s_ctx_rsp_mismatch,
@@ -78,6 +82,16 @@ module vtr_tx_builder_chk #(
       .valid(m_ctx_req_valid),
       .ready(m_ctx_req_ready),
       .data ({m_ctx_req_op, m_ctx_req_rec, m_ctx_req_conn})
+  );
+
+  vtr_handshake_chk #(
+      .WIDTH(CONN_W + 2)
+  ) u_ctx_write (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(m_ctx_write_valid),
+      .ready(m_ctx_write_ready),
+      .data ({m_ctx_write_op, m_ctx_write_conn})
   );
 
   vtr_handshake_chk #(
@@ -252,9 +266,9 @@ module vtr_tx_builder_chk #(
           data_ask_conn.push_back(m_ctx_req_conn);
         end
       end
-      if (m_ctx_req_valid && m_ctx_req_ready &&
-          (m_ctx_req_op == `VTR_CTX_OP_WRITEBACK || m_ctx_req_op == `VTR_CTX_OP_RELEASE)) begin
-        if (data_lock_conn.size() != 0 && data_lock_conn[0] == m_ctx_req_conn) begin
+      if (m_ctx_write_valid && m_ctx_write_ready &&
+          (m_ctx_write_op == `VTR_CTX_OP_WRITEBACK || m_ctx_write_op == `VTR_CTX_OP_RELEASE)) begin
+        if (data_lock_conn.size() != 0 && data_lock_conn[0] == m_ctx_write_conn) begin
           void'(data_lock_age.pop_front());
           void'(data_lock_conn.pop_front());
           data_bad_return <= 1'b0;

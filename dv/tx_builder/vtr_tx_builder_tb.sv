@@ -193,6 +193,12 @@ module vtr_tx_builder_tb;
       .m_ctx_req_conn       (ctx_req_conn[0+:CONN_W]),
       .m_ctx_req_gen        (ctx_req_gen[0+:8]),
       .m_ctx_req_data       (ctx_req_data[0+:512]),
+      .m_ctx_write_valid    (ctx_write_valid[0]),
+      .m_ctx_write_ready    (ctx_write_ready[0]),
+      .m_ctx_write_op       (ctx_write_op[0+:2]),
+      .m_ctx_write_rec      (ctx_write_rec[0+:2]),
+      .m_ctx_write_conn     (ctx_write_conn[0+:CONN_W]),
+      .m_ctx_write_data     (ctx_write_data[0+:512]),
       .s_ctx_rsp_valid      (ctx_rsp_valid[0]),
       .s_ctx_rsp_ready      (ctx_rsp_ready[0]),
       .s_ctx_rsp_data       (ctx_rsp_data[0+:512]),
@@ -311,12 +317,12 @@ module vtr_tx_builder_tb;
   assign ctx_req_gen[24+:8] = '0;
   assign ctx_req_data[3*512+:512] = '0;
 
-  // The bench client writes back through its request port.
-  assign ctx_write_valid = '0;
-  assign ctx_write_op = {CLIENTS{`VTR_CTX_OP_WRITEBACK}};
-  assign ctx_write_rec = {CLIENTS{`VTR_CTX_REC_REQ}};
-  assign ctx_write_conn = '0;
-  assign ctx_write_data = '0;
+  // Only the builder's data client has a writeback port.
+  assign ctx_write_valid[CLIENTS-1:1] = '0;
+  assign ctx_write_op[CLIENTS*2-1:2] = {(CLIENTS - 1) {`VTR_CTX_OP_WRITEBACK}};
+  assign ctx_write_rec[CLIENTS*2-1:2] = {(CLIENTS - 1) {`VTR_CTX_REC_REQ}};
+  assign ctx_write_conn[CLIENTS*CONN_W-1:CONN_W] = '0;
+  assign ctx_write_data[CLIENTS*512-1:512] = '0;
 
   vtr_ctx_store #(
       .CONN_COUNT  (CONN_COUNT),

@@ -34,6 +34,12 @@ module vtr_tx_segment #(
     output wire [        CONN_W-1:0] m_ctx_conn,
     output wire [    `VTR_GEN_W-1:0] m_ctx_gen,
     output wire [             511:0] m_ctx_data,
+    output wire                      m_ctx_write_valid,
+    input  wire                      m_ctx_write_ready,
+    output wire [ `VTR_CTX_OP_W-1:0] m_ctx_write_op,
+    output wire [`VTR_CTX_REC_W-1:0] m_ctx_write_rec,
+    output wire [        CONN_W-1:0] m_ctx_write_conn,
+    output wire [             511:0] m_ctx_write_data,
     input  wire                      s_ctx_valid,
     output wire                      s_ctx_ready,
     input  wire [             511:0] s_ctx_data,
@@ -302,9 +308,9 @@ module vtr_tx_segment #(
   assign update_rsp_valid = s_ctx_valid;
   assign s_ctx_ready = update_rsp_ready;
 
-  // A requester snapshot is offered only while the update offers nothing,
-  // because the lock loop takes one packet every three cycles only if each
-  // lock is taken in the cycle it is offered. A configuration snapshot goes
+  // A requester snapshot is offered only while the update offers nothing at
+  // either port, because the lock loop takes one packet every three cycles
+  // only if each lock is taken in the cycle it is offered. A configuration snapshot goes
   // to the store's own configuration pipeline and is not held back. A
   // snapshot already offered stays offered.
   // A snapshot is answered whatever its generation, so it carries none.
@@ -319,7 +325,7 @@ module vtr_tx_segment #(
   end
 
   assign m_snap_valid = snap_ctx_valid && (snap_held_reg || !snap_ask_second_reg ||
-      !update_ctx_valid);
+      !(update_ctx_valid || m_ctx_write_valid));
   assign m_snap_rec = snap_ask_second_reg ? `VTR_CTX_REC_REQ : `VTR_CTX_REC_CFG;
   assign m_snap_conn = s_conn;
   assign snap_ctx_take = m_snap_valid && m_snap_ready;
@@ -780,6 +786,10 @@ module vtr_tx_segment #(
       .m_ctx_op            (update_ctx_op),
       .m_ctx_index         (update_ctx_index),
       .m_ctx_data          (update_ctx_data),
+      .m_write_valid       (m_ctx_write_valid),
+      .m_write_ready       (m_ctx_write_ready),
+      .m_write_op          (m_ctx_write_op),
+      .m_write_data        (m_ctx_write_data),
       .s_ctx_valid         (update_rsp_valid),
       .s_ctx_ready         (update_rsp_ready),
       .s_ctx_data          (s_ctx_data),
@@ -801,6 +811,9 @@ module vtr_tx_segment #(
       .m_pkt_header        (m_pkt_header),
       .m_pkt_header_bytes  (m_pkt_header_bytes)
   );
+
+  assign m_ctx_write_rec = `VTR_CTX_REC_REQ;
+  assign m_ctx_write_conn = conn_mem[write_index];
 
   // OLDEST ENTRY
   assign m_report_conn = conn_mem[oldest_index];

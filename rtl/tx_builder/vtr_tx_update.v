@@ -52,6 +52,10 @@ module vtr_tx_update #(
     output wire [`VTR_CTX_OP_W-1:0] m_ctx_op,
     output wire [      ENTRY_W-1:0] m_ctx_index,
     output wire [            511:0] m_ctx_data,
+    output wire                     m_write_valid,
+    input  wire                     m_write_ready,
+    output wire [`VTR_CTX_OP_W-1:0] m_write_op,
+    output wire [            511:0] m_write_data,
     input  wire                     s_ctx_valid,
     output wire                     s_ctx_ready,
     input  wire [            511:0] s_ctx_data,
@@ -149,12 +153,12 @@ module vtr_tx_update #(
   reg                      write_read_response_reg;
   reg  [              7:0] write_desc_opcode_reg;
 
-  // STORE PORT
-  // A lock offered to the store is held until taken. Otherwise the writeback
-  // stage has the port first. At most one lock is unanswered, so a lock held
-  // at the port never waits behind a parked lock of its own while a
-  // writeback is due. The next lock goes out in the cycle that the answer is
-  // taken, which sets one packet every three cycles.
+  // STORE PORTS
+  // Locks go to the request port and are held there until taken. Writebacks
+  // and releases go to the writeback port, so a held lock never delays the
+  // writeback of the packet ahead. A new lock waits while a writeback is due
+  // and goes out in the cycle that the answer is taken, which sets one packet
+  // every three cycles.
   wire                     write_take;
   wire                     write_ready;
   wire                     measure_ready;
@@ -166,13 +170,16 @@ module vtr_tx_update #(
   assign lock_waiting = lock_unanswered_reg && !lock_answer;
   assign lock_offer = lock_hold_reg || (!write_op_needed_reg && !lock_waiting &&
       s_valid && (s_kind == KIND_SEND) && credit_ok);
-  assign m_ctx_valid = write_op_needed_reg || lock_offer;
-  assign m_ctx_op = lock_offer ? `VTR_CTX_OP_LOCK : write_op_reg;
-  assign m_ctx_index = lock_offer ? issue_index : write_index_reg;
-  assign m_ctx_data = lock_offer ? 512'd0 : {{(512 - `VTR_REQ_W) {1'b0}}, write_record_reg};
+  assign m_ctx_valid = lock_offer;
+  assign m_ctx_op = `VTR_CTX_OP_LOCK;
+  assign m_ctx_index = issue_index;
+  assign m_ctx_data = 512'd0;
+  assign m_write_valid = write_op_needed_reg;
+  assign m_write_op = write_op_reg;
+  assign m_write_data = {{(512 - `VTR_REQ_W) {1'b0}}, write_record_reg};
 
   assign lock_take = lock_offer && m_ctx_ready;
-  assign write_take = !lock_offer && write_op_needed_reg && m_ctx_ready;
+  assign write_take = write_op_needed_reg && m_write_ready;
   assign issue_take = lock_take || (!lock_hold_reg && s_valid && (s_kind != KIND_SEND) &&
       credit_ok);
 
