@@ -72,11 +72,12 @@ Receiver side
 -------------
 
 Each event (a placed packet or a duplicate) is applied to the responder
-record under a lock. The request port carries locks and writebacks. The
-writeback has it unless a lock is already offered, and an offered request is
-held until it is taken. The limit of three locks in flight stays below the
+record under a lock. Locks go to the store's request port and writebacks to
+its writeback port, and an offered request is held until it is taken. A lock
+offered while an earlier event holds its lock therefore never delays that
+event's writeback. The limit of three locks in flight stays below the
 store's four response credits, so an offered lock is never refused for want
-of a credit while a writeback waits behind it.
+of a credit.
 
 One lock loop of the store takes six cycles (see the context store note,
 "Timing of one record's lock loop"), so events of one connection share
