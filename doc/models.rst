@@ -186,7 +186,9 @@ L and lands in the configuration SRAM in stage R. In each cycle one client
 offers a request at its port and one client a configuration snapshot at
 its own, and parked locks compete on their own. A second offer to either
 pipeline would only lose the arbitration or win it in place of the first,
-so every outcome of stage A is still reached.
+so every outcome of stage A is still reached. A writeback or release stands
+for one at the client's writeback port, so one client can offer it and a
+configuration snapshot in the same cycle.
 
 .. list-table::
    :header-rows: 1

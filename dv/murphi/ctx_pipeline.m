@@ -527,13 +527,17 @@ end;
 -- offer a configuration snapshot at its own port (ck < KEYS). A second offer
 -- to either pipeline could only lose the arbitration or win it in place of
 -- the first, so every outcome of stage A is still reached. Parked locks
--- compete on their own.
+-- compete on their own. A writeback or release stands for one at the
+-- client's writeback port, so the same client can offer a configuration
+-- snapshot beside it.
 ruleset offer: client_t; x: choice_t; cc: client_t; ck: cfg_choice_t;
         pop0: boolean; pop1: boolean do
   rule "clock"
     Legal(offer, x, offer = 0 & pop0 & LockAnswer()) &
     (x != 0 | offer = 0) &
-    (ck < KEYS -> CONFIG = 1 & !(cc = offer & x != 0)) & (ck = KEYS -> cc = 0) &
+    (ck < KEYS -> CONFIG = 1 & !(cc = offer & x != 0 & ChoiceOp(x) != WRITEBACK &
+                                  ChoiceOp(x) != RELEASE)) &
+    (ck = KEYS -> cc = 0) &
     (!pop0 | Pending(0)) & (!pop1 | Pending(1))
   ==>
   var undo: boolean;
