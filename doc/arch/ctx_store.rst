@@ -561,7 +561,8 @@ figures below in both simulators.
    * - two clients locking and writing back, two clients taking
        configuration snapshots, one client writing the configuration of the
        same four connections every 2 to 12 cycles
-     - 1.53 requests per cycle, 0.88 of them configuration snapshots
+     - 1.55 requests per cycle (1.53 in Verilator), 0.88 of them
+       configuration snapshots
      - ``make test T=ctx_store_config``
 
 The configuration snapshots stay below one per cycle because every
