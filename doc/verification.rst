@@ -271,7 +271,8 @@ Unit tests:
      - Checks
    * - ``vtr_ctx_store_tb``
      - snapshots, locks, forwarding of a second lock, eviction of dirty
-       lines, generation mismatch, against a record model.
+       lines, generation mismatch, writebacks at either port and a lock
+       waiting beside its own client's writeback, against a record model.
    * - ``vtr_gap_tracker_tb``
      - verdicts, ranges and SACK snapshots against a model, one packet per
        6 cycles with ranges open, pool exhaustion.
@@ -379,7 +380,9 @@ keep the rules of the design note: no lock of a record they hold or have
 asked for, writebacks and releases only of records they hold, and no lock or
 release of a configuration record. Writeback data is free in bits
 1:0 and zero above, the generation is free in bit 0, and requests hold
-until accepted.
+until accepted. The harness ties every writeback port off, so the proof
+covers writebacks at the request port only. The writeback port is checked
+in simulation (``ctx_store_overlap`` and the random rows).
 
 The host port proof asserts:
 
