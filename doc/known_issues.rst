@@ -48,52 +48,11 @@ runs in both (see :doc:`verification`, "Builds and runs").
 - ``top_rx_small_send`` and ``top_rx_small_send_conns`` pass in the team
   simulator (see Missed targets) but have not been run in Verilator on the
   current admission, so they stay listed for Verilator alone.
-- ``top_read_flood_small`` seed 1, ``top_read_flood_small_sva`` seed 2 and
-  ``top_read_flood_sva`` seed 2 (team simulator) end with ``TEST PASSED`` but fail on bound assertions of
-  other units since takes became one a cycle: the ACK engine's responder
-  lock of one connection (context store client 4) is held past 16 cycles,
-  and later a builder writeback waits more than twelve cycles for the store.
-  We traced seed 1 at the failing lock (instance B, the ten cycles before
-  simulation time 194,985). The ACK engine's receive path offered the lock
-  of the next event (connection 11) while the event ahead of it, still
-  holding its lock, had not yet asked for its writeback. The writeback then
-  became ready, but the request port holds a lock offer until the store
-  takes it, so the writeback waited behind its own lock offer for about ten
-  cycles while the store gave turns to clients 2 and 3, whose writebacks
-  come first. The receive path of the work-queue fetch never held the ACK
-  engine there: no activation or consume waited two cycles or more in that
-  span. The same seed ran 70,000 cycles on the design before the take
-  pipeline (to simulation time 700,000) with no such failure, where takes
-  were 21 times slower.
-
-  No fix in the ACK engine alone keeps its rate. The store's request
-  handshake requires valid and data to hold until ready, so a writeback
-  cannot take the port from an offered lock (``a_data_stable`` of the
-  store's checker fails in ``ack_engine_rx``, ``ack_engine_rx_small``,
-  ``ack_engine_reset`` and ``ack_engine_rate`` when it does). Offering no
-  lock while an earlier event is in flight removes the wait, and with that
-  change ``top_read_flood_small`` seed 1, ``top_read_flood_small_sva`` seed
-  2 and ``top_read_flood_sva`` seed 2 pass in the team simulator. But
-  ``ack_engine_rate`` then measures 6.04 cycles per event on four
-  connections and 6.71 with the store loaded, against 6, so the change was
-  not kept. Offering a lock only once every earlier lock is answered keeps
-  4.65 and 4.94 cycles, but a store busy with other clients' writebacks can
-  still leave that offer waiting. The store's request port must change as
-  well, so that a lock offer never blocks its own client's writeback, and
-  that change to the store's arbitration needs a design review first. The
-  requester side of the ACK engine (``vtr_ack_tx``) has the same port
-  structure and can meet the same wait.
-
-  After the completed-read priority change (see Timing and layout),
-  ``top_read_flood_sva`` seed 2 and ``top_read_flood_small_sva`` seed 2
-  pass and ``top_read_flood_small`` seed 1 still fails. We take this as a
-  change of timing, not a fix, so all three stay listed. None of these rows
-  has been run in Verilator on this design.
-- ``top_read_flood`` seed 1 (team simulator) fails on the builder's
-  ``a_writeback_bounded`` in instance B, where a writeback waited more than
-  twelve cycles for the store. It fails the same way on the design as
-  merged, before the completed-read priority change, and has not been
-  traced.
+- ``top_read_flood``, ``top_read_flood_small`` and their ``_sva`` rows
+  pass in the team simulator on seeds 1 to 5 since the ACK engine and the
+  builder's record client write back through the context store's writeback
+  port (see :doc:`arch/ctx_store`). They have not been run in Verilator on
+  that design, so they stay listed for Verilator.
 - ``wq_fetch_rate``: the work-queue fetch retires one message every 2.51
   cycles, against 1 (see Units). It takes one send descriptor every 1.00
   cycles, against 1, consumes one receive descriptor every 1.06 cycles and
