@@ -208,10 +208,14 @@ module vtr_top #(
   assign ctx_req_data[CLIENT_TX_SNAP*`VTR_CFG_W+:`VTR_CFG_W] = {`VTR_CFG_W{1'b0}};
 
   // Writeback ports
-  // The register block, the receive parser and the snapshot client hold one
-  // lock at a time or none, so they write back through their request ports.
-  wire [2:0] ctx_write_ready_unused = {
-    ctx_write_ready[CLIENT_TX_SNAP], ctx_write_ready[CLIENT_RX], ctx_write_ready[CLIENT_CSR]
+  // The register block, the receive parser and the builder's snapshot and ACK
+  // clients hold one lock at a time or none, so they write back through
+  // their request ports.
+  wire [3:0] ctx_write_ready_unused = {
+    ctx_write_ready[CLIENT_TX_ACK],
+    ctx_write_ready[CLIENT_TX_SNAP],
+    ctx_write_ready[CLIENT_RX],
+    ctx_write_ready[CLIENT_CSR]
   };
 
   assign ctx_write_valid[CLIENT_CSR] = 1'b0;

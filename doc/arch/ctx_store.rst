@@ -173,8 +173,8 @@ client's writeback.
   still takes one push a cycle.
 
 Configuration writes stay on the request port. The register block, the
-receive parser and the builder's snapshot client tie their writeback ports
-off.
+receive parser and the builder's snapshot and ACK clients hold at most one
+lock at a time and tie their writeback ports off.
 
 Stage L
 ~~~~~~~
