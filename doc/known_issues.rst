@@ -345,8 +345,14 @@ Units
   configuration write closes the configuration pipeline for one cycle.
 - At one ACK frame per 64-byte packet over 8 connections
   (``top_ack_rate_conns``) the ACK frame path sends all 2,000 frames, one
-  every 5.89 cycles (5.97 before the admission front), against one packet
-  every 6.00 cycles, so the margin is small. A trace with monitors on the context store showed what happens when
+  every 5.99 cycles, against one packet every 6.00 cycles, so the margin is
+  small. Before the ACK engine's writebacks moved to the context store's
+  writeback port it sent one every 5.89 cycles, and a packet waited 560.1
+  cycles on average for its covering ACK, against 712.7 now (731 and 730 at
+  most). At 5.89 the ACK path caught up on its early backlog, and at 5.99
+  it only keeps pace with the packets. Holding the receive side's writeback while its own lock
+  offer waits gives back 5.89, so the order of those two requests at the
+  store is what changed, but why it costs the ACK path has not been traced. A trace with monitors on the context store showed what happens when
   the path falls behind, as it did with a lock loop of five cycles (one
   frame every 6.49 cycles). Its lock of a connection's responder record then
   meets the receive side's lock of the next packet of the same connection,

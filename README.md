@@ -119,7 +119,7 @@ every failing test, missed target and missing piece.
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 147.0 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
 | Builder, 64-byte packets of 32 connections, against the stream's one every 3 cycles | one every 3.02 cycles (3.01 in Verilator) | `make test T=tx_builder_small` |
 | Builder ACK frames, 32 requests on 32 connections, against one every 6 cycles | one every 5.00 cycles | `make test T=tx_builder_ack_rate` |
-| ACK frames at `ACK_COALESCE` 1, 64-byte WRITEs one every 6 cycles over eight connections | all 2,000 frames, one every 5.89 cycles (5.97 before admission changed), port at 6.00 | `make test T=top_ack_rate_conns SIM=sim` |
+| ACK frames at `ACK_COALESCE` 1, 64-byte WRITEs one every 6 cycles over eight connections | all 2,000 frames, one every 5.99 cycles (5.89 before the context store's writeback port), port at 6.00 | `make test T=top_ack_rate_conns SIM=sim` |
 | Context store, both pipelines loaded | 1.55 requests a cycle, 0.88 of them configuration snapshots | `make test T=ctx_store_config` |
 | Work-queue fetch: one take and one retired message a cycle, one receive consume and one receive lookup every 6 cycles | take 1.00 cycles, retire 2.51 cycles (missed), consume 1.06 cycles, lookups back to back 1.01 cycles | `make test T=wq_fetch_rate SIM=sim` |
 | Work-queue fetch doorbell capture and wake-up queue alone, one a cycle, never refused | 4,000 taken in 4,000 cycles each; no connection offered to the engine during such a run (known issue) | `make test T='wq_fetch_(doorbell\|wake)'` |
