@@ -466,7 +466,8 @@ port") was reviewed in the same way before its RTL was written. The ACK
 engine's receive side held a responder lock past 16 cycles in the READ
 floods, because the writeback of one event waited behind the next event's
 lock offer at the same request port. The rows below are the cases we worked
-through the new port. Every finding changed the plan.
+through the new port. Every finding but the last changed the plan, and the
+last was found in a top-level run after the RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -539,3 +540,15 @@ through the new port. Every finding changed the plan.
        FIFO still takes one push a cycle.
      - ``ctx_store_overlap`` (cover point ``c_config_and_write``), the
        checker's ``a_one_accept``.
+   * - 6
+     - Over eight connections at one ACK frame per 64-byte packet, the
+       receive side's writeback now goes ahead of its own waiting lock.
+       Its locks park more often behind the builder's ACK locks and wait
+       at the request port about twice as many cycles, and the ACK path
+       sends one frame every 5.99 cycles against packets every 6.00
+       instead of 5.89, so it no longer catches up on an early backlog.
+     - medium
+     - Not found. A round-robin pointer of its own for class 1 left the
+       figure at 5.99, and holding the writeback behind its own lock offer
+       would bring back the wait that failed the READ floods.
+     - ``top_ack_rate_conns`` (see :doc:`known_issues`).
