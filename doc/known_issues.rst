@@ -100,6 +100,16 @@ runs in both (see :doc:`verification`, "Builds and runs").
   answers one receive lookup every 1.01, against 6, and refills one
   connection at 1 us with one receive descriptor every 5.84 cycles, against 6.
 
+- ``top_rx_small_send_pages`` and ``top_rx_small_send_pages_long`` (team
+  simulator) offer 64-byte SENDs round robin over eight connections at 1 us,
+  one every six cycles, into buffers that are consecutive for each
+  connection on 4 KiB pages. With 1,200 SENDs the port keeps up but receive
+  CQEs come one every 6.10 cycles, and with 4,000 the port takes one every
+  6.46 cycles and CQEs come one every 6.58, after 55 page-table reads. The
+  same load with the buffers of all connections interleaved runs at 6.00.
+  Placement's translation of the receive buffers is suspected (the next-page
+  hint remembers one page), and it has not been traced.
+
 Missed targets
 --------------
 

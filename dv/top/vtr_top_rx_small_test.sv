@@ -3,7 +3,7 @@ module vtr_top_rx_small_test;
   import vtr_dv_pkg::*;
   import vtr_model_pkg::*;
 
-  localparam int PACKETS = 2000;
+  localparam int DEFAULT_PACKETS = 2000;
   localparam int SPACING = 6;
   localparam int PAYLOAD_BYTES = 64;
   localparam int RECV_CREDIT = 64;  // largest receive read-ahead per connection
@@ -13,6 +13,16 @@ module vtr_top_rx_small_test;
   longint first_cqe;
   longint last_cqe;
   int cqes_seen;
+
+  // Page-table reads of instance A for the buffers' region
+  longint unsigned table_low;
+  longint unsigned table_high;
+  int walk_reads;
+
+  always @(posedge env.clk)
+    if (env.u_a.u_mem.s_axi_arvalid && env.u_a.u_mem.s_axi_arready &&
+        env.u_a.u_mem.s_axi_araddr >= table_low && env.u_a.u_mem.s_axi_araddr < table_high)
+      walk_reads++;
 
   initial if (test_chosen("top_rx_small")) begin
     conn_cfg_t cfg;
@@ -24,6 +34,10 @@ module vtr_top_rx_small_test;
     longint cycles;
     real spacing;
     bit send;
+    bit apart;
+    int packets;
+    int ahead;
+    int per_conn;
     int conn_count;
     int rq_log;
     int missing;
@@ -33,9 +47,18 @@ module vtr_top_rx_small_test;
     // WRITEs, and +rx_conns spreads the packets over connections in turn
     send = $test$plusargs("rx_send");
     if (!$value$plusargs("rx_conns=%d", conn_count)) conn_count = 1;
+    if (!$value$plusargs("rx_packets=%d", packets)) packets = DEFAULT_PACKETS;
+    if (!$value$plusargs("rx_ahead=%d", ahead)) ahead = 4000;
     name = {"top_rx_small", send ? "_send" : "", conn_count > 1 ? "_conns" : ""};
+    per_conn = (packets + conn_count - 1) / conn_count;
     rq_log = 1;
-    while ((1 << rq_log) < (PACKETS + conn_count - 1) / conn_count) rq_log++;
+    while ((1 << rq_log) < per_conn) rq_log++;
+
+    // +rx_apart gives each connection its own run of consecutive buffers in
+    // place of interleaving them, so that every connection walks pages of
+    // its own
+    apart = $test$plusargs("rx_apart");
+    if (apart) name = {name, "_apart"};
 
     // Instance A alone; the frames stand for a peer that sends nothing else.
     // Receive CQEs go to the model, which knows each SEND from the bench.
@@ -54,6 +77,8 @@ module vtr_top_rx_small_test;
       if (conn_count == 1) env.host_latency(NEAR_LATENCY, 0);
     end
     env.basic_setup_end(0, 0, 64'h0010_0000);
+    table_low  = env.model.ends[0].regions[1].table_pa;
+    table_high = table_low + 64'(8 * env.model.ends[0].regions[1].pages.size());
 
     for (int index = 0; index < conn_count; index++) begin
       vtr_conn conn;
@@ -74,7 +99,7 @@ module vtr_top_rx_small_test;
 
     // 64-byte messages to consecutive aligned addresses, taking the
     // connections in turn, at consecutive PSNs of each
-    for (int index = 0; index < PACKETS; index++) begin
+    for (int index = 0; index < packets; index++) begin
       vtr_hdr_t header;
       vtr_conn conn;
       byte unsigned payload[$];
@@ -82,7 +107,7 @@ module vtr_top_rx_small_test;
       int number;
       conn = conns[index%conn_count];
       number = index / conn_count;
-      va = env.data_va[0] + 64'(PAYLOAD_BYTES * index);
+      va = env.data_va[0] + 64'(PAYLOAD_BYTES * (apart ? (index % conn_count) * per_conn + number : index));
       targets.push_back(va);
       payload.delete();
       for (int offset = 0; offset < PAYLOAD_BYTES; offset++) payload.push_back(env.rng.byte_value());
@@ -125,7 +150,7 @@ module vtr_top_rx_small_test;
     end
     if (send) begin
       foreach (conns[index]) env.ring_rq(0, conns[index].index);
-      repeat (4000) @(posedge env.clk);
+      repeat (ahead) @(posedge env.clk);
     end
 
     // Offered one every six cycles
@@ -146,11 +171,11 @@ module vtr_top_rx_small_test;
     for (int wait_cycles = 0; wait_cycles < 100000 && !env.u_link.ba.idle(); wait_cycles++)
       @(posedge env.clk);
     if (!env.u_link.ba.idle())
-      env.fail($sformatf("the receive port took %0d of %0d frames", env.u_link.ba.frames_out, PACKETS));
+      env.fail($sformatf("the receive port took %0d of %0d frames", env.u_link.ba.frames_out, packets));
     // Waiting on the model's count alone, because its quiet check walks
     // every posted receive against every SEND
     if (send && env.u_link.ba.idle()) begin
-      for (int wait_cycles = 0; wait_cycles < 200000 && cqes_seen < PACKETS; wait_cycles++)
+      for (int wait_cycles = 0; wait_cycles < 200000 && cqes_seen < packets; wait_cycles++)
         @(posedge env.clk);
       env.wait_quiet(1000);
     end
@@ -160,8 +185,8 @@ module vtr_top_rx_small_test;
     spacing = real'(cycles) / real'(env.u_link.ba.frames_out > 0 ? env.u_link.ba.frames_out : 1);
     $display(
         "MEASURE %s: %0d of %0d packets of 64-byte payload on %0d connections taken in %0d cycles, one every %0.2f cycles (target 6, make test)",
-        name, env.u_link.ba.frames_out, PACKETS, conn_count, cycles, spacing);
-    if (env.u_link.ba.frames_out == PACKETS && cycles > longint'(SPACING * PACKETS + 64))
+        name, env.u_link.ba.frames_out, packets, conn_count, cycles, spacing);
+    if (env.u_link.ba.frames_out == packets && cycles > longint'(SPACING * packets + 64))
       env.fail($sformatf("receive path took one packet every %0.2f cycles", spacing));
     if (send) begin
       real cqe_spacing;
@@ -169,13 +194,15 @@ module vtr_top_rx_small_test;
       $display(
           "MEASURE %s: %0d receive CQEs written in %0d cycles, one every %0.2f cycles (target 6, make test)",
           name, cqes_seen, last_cqe - first_cqe + 1, cqe_spacing);
-      if (cqes_seen != PACKETS) env.fail($sformatf("%0d of %0d receive CQEs written", cqes_seen, PACKETS));
-      else if (last_cqe - first_cqe > longint'(SPACING * (PACKETS - 1) + 64))
+      if (cqes_seen != packets) env.fail($sformatf("%0d of %0d receive CQEs written", cqes_seen, packets));
+      else if (last_cqe - first_cqe > longint'(SPACING * (packets - 1) + 64))
         env.fail($sformatf("receive CQEs came one every %0.2f cycles", cqe_spacing));
     end
+    $display("MEASURE %s: %0d page-table reads for a region of %0d pages of 4 KiB (make test)", name,
+             walk_reads, env.model.ends[0].regions[1].pages.size());
     env.report_drops(0);
     env.counter(0, STAT_RX_ADMITTED, value);
-    if (value != PACKETS) env.fail($sformatf("%0d of %0d packets admitted", value, PACKETS));
+    if (value != packets) env.fail($sformatf("%0d of %0d packets admitted", value, packets));
 
     // Every payload in host memory, and for SENDs the whole image and every
     // CQE against the model
