@@ -212,6 +212,13 @@ module vtr_top_tb #(
     initial names.push_back("top_reset_ports");
   end
 
+  if (held(61, 0)) begin : g_rx_refill
+    vtr_top_rx_refill_test #(
+        .CONN_COUNT(CONN_COUNT)
+    ) u_rx_refill ();
+    initial names.push_back("top_rx_refill");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
