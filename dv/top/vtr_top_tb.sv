@@ -219,6 +219,11 @@ module vtr_top_tb #(
     initial names.push_back("top_rx_refill");
   end
 
+  if (held(62, 0)) begin : g_pace_pages
+    vtr_top_pace_pages_test u_pace_pages ();
+    initial names.push_back("top_pace_pages");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
