@@ -46,4 +46,5 @@ dv/top/vtr_top_read_slot_deadlock_test.sv
 dv/top/vtr_top_reset_ports_test.sv
 dv/top/vtr_top_rx_refill_test.sv
 dv/top/vtr_top_pace_pages_test.sv
+dv/top/vtr_top_checker_cases_test.sv
 dv/top/vtr_top_tb.sv

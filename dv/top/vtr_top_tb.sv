@@ -224,6 +224,11 @@ module vtr_top_tb #(
     initial names.push_back("top_pace_pages");
   end
 
+  if (held(63, 0)) begin : g_checker_cases
+    vtr_top_checker_cases_test u_checker_cases ();
+    initial names.push_back("top_checker_cases");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
