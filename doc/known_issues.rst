@@ -89,6 +89,11 @@ runs in both (see :doc:`verification`, "Builds and runs").
   pass and ``top_read_flood_small`` seed 1 still fails. We take this as a
   change of timing, not a fix, so all three stay listed. None of these rows
   has been run in Verilator on this design.
+- ``top_read_flood_eight_sva`` seed 1 (team simulator) floods eight
+  connections with 168 READs of 0 to 1,024 bytes each way at 80 to 300
+  cycles of host latency. It fails the same way as ``top_read_flood_small``:
+  the ACK engine's responder lock in instance A is held past 16 cycles
+  (``a_lock_hold`` for client 4 and ``a_rx_lock_short``). Seed 2 passes.
 - ``top_read_flood`` seed 1 (team simulator) fails on the builder's
   ``a_writeback_bounded`` in instance B, where a writeback waited more than
   twelve cycles for the store. It fails the same way on the design as
