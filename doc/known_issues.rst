@@ -53,11 +53,57 @@ runs in both (see :doc:`verification`, "Builds and runs").
   builder's record client write back through the context store's writeback
   port (see :doc:`arch/ctx_store`). They have not been run in Verilator on
   that design, so they stay listed for Verilator.
+- ``top_read_flood_eight_sva`` seed 1 (team simulator) floods eight
+  connections with 168 READs of 0 to 1,024 bytes each way at 80 to 300
+  cycles of host latency. It fails the same way as ``top_read_flood_small``:
+  the ACK engine's responder lock in instance A is held past 16 cycles
+  (``a_lock_hold`` for client 4 and ``a_rx_lock_short``). Seed 2 passes.
 - ``wq_fetch_rate``: the work-queue fetch retires one message every 2.51
   cycles, against 1 (see Units). It takes one send descriptor every 1.00
   cycles, against 1, consumes one receive descriptor every 1.06 cycles and
   answers one receive lookup every 1.01, against 6, and refills one
   connection at 1 us with one receive descriptor every 5.84 cycles, against 6.
+
+- ``top_rx_small_send_pages`` and ``top_rx_small_send_pages_long`` (team
+  simulator) offer 64-byte SENDs round robin over eight connections at 1 us,
+  one every six cycles, into buffers that are consecutive for each
+  connection on 4 KiB pages. With 1,200 SENDs the port keeps up but receive
+  CQEs come one every 6.10 cycles, and with 4,000 the port takes one every
+  6.46 cycles and CQEs come one every 6.58, after 55 page-table reads. The
+  same load with the buffers of all connections interleaved runs at 6.00.
+  Placement's translation of the receive buffers is suspected (the next-page
+  hint remembers one page), and it has not been traced.
+
+- ``top_rx_refill_6``, ``top_rx_refill_8`` and ``top_rx_refill_12`` (team
+  simulator) post 64 receive descriptors on each of six to twelve
+  connections at a read-ahead of 64, wait 8,000 cycles and then offer one
+  64-byte SEND every six cycles, in four rounds. The credits sum to 768 at
+  most, within the 1,024 shared entries, yet some rings stop short of their
+  credit in the first round and their SENDs get RNR NAKs. In later rounds
+  the stopped rings are read again hundreds of times while nothing is
+  freed. The first two rows place their connections 16 indices apart, the
+  third draws them at random. Not traced.
+
+- ``top_pace_pages_1`` and ``top_pace_pages_2`` (team simulator) pace one
+  connection whose WRITEs read their sources from 4 KiB pages. The bursty
+  case at 20 cycles of host latency has 49 of 448 releases 17 to 32 cycles
+  late and runs 0.85% slow on the wire. The 50 Gb/s case with 4 KiB packets
+  at 1 us has 97 of 192 releases more than 64 cycles late and carries 13.85
+  bytes a cycle against 18.75. With the sources in 2 MiB pages the second
+  case reaches its rate and the first has one release 28 cycles late.
+  The pacer's next departure is suspected to wait for the builder's
+  translation of the payload. Not traced.
+
+- ``top_checker_short_frame`` and ``top_checker_modify`` (team simulator)
+  end with ``TEST PASSED`` but fail on bound checkers that do not hold for
+  correct behaviour. One-beat frames shorter than their headers (14 to 41
+  bytes, 61 on IPv6) are dropped and counted once, yet the CRC checker's
+  ``a_range_order`` fires on each, because ingress gives the CRC unit a
+  start past the frame's end. Rate and RTO changes made while new
+  connections send make the context store checker's ``a_lock_value`` fire
+  for the builder (client 6), because the checker applies a configuration
+  writeback before a snapshot accepted in the same cycle. Both checkers are
+  to be mended, not relaxed.
 
 Missed targets
 --------------
