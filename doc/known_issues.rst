@@ -49,15 +49,13 @@ runs in both (see :doc:`verification`, "Builds and runs").
   simulator (see Missed targets) but have not been run in Verilator on the
   current admission, so they stay listed for Verilator alone.
 - ``top_read_flood``, ``top_read_flood_small`` and their ``_sva`` rows
-  pass in the team simulator on seeds 1 to 5 since the ACK engine and the
-  builder's record client write back through the context store's writeback
-  port (see :doc:`arch/ctx_store`). They have not been run in Verilator on
-  that design, so they stay listed for Verilator.
-- ``top_read_flood_eight_sva`` seed 1 (team simulator) floods eight
-  connections with 168 READs of 0 to 1,024 bytes each way at 80 to 300
-  cycles of host latency. It fails the same way as ``top_read_flood_small``:
-  the ACK engine's responder lock in instance A is held past 16 cycles
-  (``a_lock_hold`` for client 4 and ``a_rx_lock_short``). Seed 2 passes.
+  pass in the team simulator on seeds 1 to 5, and
+  ``top_read_flood_eight_sva`` (eight connections, 168 READs of 0 to 1,024
+  bytes each way at 80 to 300 cycles of host latency) on seeds 1 to 6,
+  since the ACK engine and the builder's record client write back through
+  the context store's writeback port (see :doc:`arch/ctx_store`). They have
+  not been run in Verilator on that design, so they stay listed for
+  Verilator.
 - ``wq_fetch_rate``: the work-queue fetch retires one message every 2.51
   cycles, against 1 (see Units). It takes one send descriptor every 1.00
   cycles, against 1, consumes one receive descriptor every 1.06 cycles and
@@ -94,16 +92,16 @@ runs in both (see :doc:`verification`, "Builds and runs").
   The pacer's next departure is suspected to wait for the builder's
   translation of the payload. Not traced.
 
-- ``top_checker_short_frame`` and ``top_checker_modify`` (team simulator)
-  end with ``TEST PASSED`` but fail on bound checkers that do not hold for
-  correct behaviour. One-beat frames shorter than their headers (14 to 41
-  bytes, 61 on IPv6) are dropped and counted once, yet the CRC checker's
-  ``a_range_order`` fires on each, because ingress gives the CRC unit a
-  start past the frame's end. Rate and RTO changes made while new
-  connections send make the context store checker's ``a_lock_value`` fire
-  for the builder (client 6), because the checker applies a configuration
-  writeback before a snapshot accepted in the same cycle. Both checkers are
-  to be mended, not relaxed.
+- ``top_checker_short_frame`` (team simulator) ends with ``TEST PASSED``
+  but fails on a bound checker that does not hold for correct behaviour.
+  One-beat frames shorter than their headers (14 to 41 bytes, 61 on IPv6)
+  are dropped and counted once, yet the CRC checker's ``a_range_order``
+  fires on each, because ingress gives the CRC unit a start past the
+  frame's end. The checker is to be mended, not relaxed.
+- ``top_checker_modify`` passes in the team simulator since the context
+  store's port model enters a cycle's snapshots before its configuration
+  writebacks. It has not been run in Verilator, so it stays listed for
+  Verilator.
 
 Missed targets
 --------------

@@ -63,17 +63,18 @@ and rate changes, pacing, 100 Gb/s both ways at once, recovery under loss,
 and the stop of a connection's queued frames for every cause of error
 or teardown.
 
-These rows fail on the design and are listed in `dv/known_failing.tsv`:
-two ends that hold every responder slot for responses acknowledged only by
-SACK (`top_read_slot_deadlock`, which needs the work-queue fetch to free a
-slot at the SACK), and the work-queue fetch's retire rate (one retired
-message every 2.51 cycles against one a cycle). The pacing row at 1,024
-connections, the 64-byte SEND rows, the tail-loss row and the four READ
-floods (`top_read_flood`, `top_read_flood_small` and their `_sva` rows)
-pass in the team simulator and are listed for Verilator, where they had not
-been run on the changed design before CI. The work-queue fetch takes send work in a
-pipeline of its own, one take a cycle, but still retires in its engine, one
-request at a time, and its retire pipeline is planned and reviewed
+These rows fail on the design and are listed in `dv/known_failing.tsv`: two
+ends that hold every responder slot for responses acknowledged only by SACK
+(`top_read_slot_deadlock`, which needs the work-queue fetch to free a slot
+at the SACK), and the work-queue fetch's retire rate (one retired message
+every 2.51 cycles against one a cycle). The pacing row at 1,024 connections,
+the 64-byte SEND rows, the tail-loss row and the READ floods
+(`top_read_flood`, `top_read_flood_small`, their `_sva` rows and
+`top_read_flood_eight_sva`) pass in the team simulator and are listed for
+Verilator, where they had not been run on the changed design before CI.
+The work-queue fetch takes send work in a pipeline of its own, one take a
+cycle, but still retires in its engine, one request at a time, and its
+retire pipeline is planned and reviewed
 (`doc/arch/wq_fetch.rst`) but not built. Eight units are laid out clean at
 256 connections with timing met at both corners, and the other five are
 not yet laid out. The synthesized netlist of the whole design fails the
