@@ -549,6 +549,8 @@ last was found in a top-level run after the RTL was written.
        instead of 5.89, so it no longer catches up on an early backlog.
      - medium
      - Not found. A round-robin pointer of its own for class 1 left the
-       figure at 5.99, and holding the writeback behind its own lock offer
-       would bring back the wait that failed the READ floods.
+       figure at 5.99, and so did holding the writeback for up to two
+       cycles of its own lock offer's wait. Holding it for the whole wait
+       gives back 5.89 but would bring back the wait that failed the READ
+       floods.
      - ``top_ack_rate_conns`` (see :doc:`known_issues`).

@@ -396,22 +396,24 @@ Units
   (731 and 730 at most). At 5.89 the ACK path caught up on its early
   backlog, and at 5.99 it only keeps pace with the packets. Holding the
   receive side's writeback while its own lock offer waits gives back 5.89,
-  so the order of those two requests at the store is what changed. The
-  receive side's locks then park about twice as often behind the builder's
-  ACK locks. A round-robin pointer of its own for writebacks in the store
-  did not change the figure, and the cause has not been traced further. A
-  trace with monitors on the context store showed what happens when the
-  path falls behind, as it did with a lock loop of five cycles (one frame
-  every 6.49 cycles). Its lock of a connection's responder record then
-  meets the receive side's lock of the next packet of the same connection,
-  and 1,985 of the 2,000 receive-side locks parked behind an ACK frame's
-  lock, which slowed the receive port to one packet every 6.06 cycles. The
-  lock loop now takes four cycles, but the two paths would fall into the
-  same lock step again if the ACK path lost more store turns than it does
-  in that test. On one connection (``top_ack_rate``, which reports the
-  figure and does not judge it) 344 ACK frames still leave for the 2,000
-  packets, one every 34.73 cycles, because a connection has at most one
-  ACK request queued and the requests merge while one is built.
+  so the order of those two requests at the store is what changed, and
+  holding it for at most two cycles of the lock's wait leaves 5.99. With
+  the new order the receive side's locks park about twice as often behind
+  the builder's ACK locks. A round-robin pointer of its own for writebacks
+  in the store did not change the figure, and the cause has not been
+  traced further. A trace with monitors on the context store showed what
+  happens when the path falls behind, as it did with a lock loop of five
+  cycles (one frame every 6.49 cycles). Its lock of a connection's
+  responder record then meets the receive side's lock of the next packet
+  of the same connection, and 1,985 of the 2,000 receive-side locks parked
+  behind an ACK frame's lock, which slowed the receive port to one packet
+  every 6.06 cycles. The lock loop now takes four cycles, but the two
+  paths would fall into the same lock step again if the ACK path lost more
+  store turns than it does in that test. On one connection
+  (``top_ack_rate``, which reports the figure and does not judge it) 344
+  ACK frames still leave for the 2,000 packets, one every 34.73 cycles,
+  because a connection has at most one ACK request queued and the requests
+  merge while one is built.
 - Placement's page walks take the host port's shared read tags once their
   two own tags are in use, up to 32 walks in all. With ``READ_TAGS`` at 32
   and every transmit check missing, walks can therefore hold most of the
