@@ -48,52 +48,14 @@ runs in both (see :doc:`verification`, "Builds and runs").
 - ``top_rx_small_send`` and ``top_rx_small_send_conns`` pass in the team
   simulator (see Missed targets) but have not been run in Verilator on the
   current admission, so they stay listed for Verilator alone.
-- ``top_read_flood_small`` seed 1, ``top_read_flood_small_sva`` seed 2 and
-  ``top_read_flood_sva`` seed 2 (team simulator) end with ``TEST PASSED`` but fail on bound assertions of
-  other units since takes became one a cycle: the ACK engine's responder
-  lock of one connection (context store client 4) is held past 16 cycles,
-  and later a builder writeback waits more than twelve cycles for the store.
-  We traced seed 1 at the failing lock (instance B, the ten cycles before
-  simulation time 194,985). The ACK engine's receive path offered the lock
-  of the next event (connection 11) while the event ahead of it, still
-  holding its lock, had not yet asked for its writeback. The writeback then
-  became ready, but the request port holds a lock offer until the store
-  takes it, so the writeback waited behind its own lock offer for about ten
-  cycles while the store gave turns to clients 2 and 3, whose writebacks
-  come first. The receive path of the work-queue fetch never held the ACK
-  engine there: no activation or consume waited two cycles or more in that
-  span. The same seed ran 70,000 cycles on the design before the take
-  pipeline (to simulation time 700,000) with no such failure, where takes
-  were 21 times slower.
-
-  No fix in the ACK engine alone keeps its rate. The store's request
-  handshake requires valid and data to hold until ready, so a writeback
-  cannot take the port from an offered lock (``a_data_stable`` of the
-  store's checker fails in ``ack_engine_rx``, ``ack_engine_rx_small``,
-  ``ack_engine_reset`` and ``ack_engine_rate`` when it does). Offering no
-  lock while an earlier event is in flight removes the wait, and with that
-  change ``top_read_flood_small`` seed 1, ``top_read_flood_small_sva`` seed
-  2 and ``top_read_flood_sva`` seed 2 pass in the team simulator. But
-  ``ack_engine_rate`` then measures 6.04 cycles per event on four
-  connections and 6.71 with the store loaded, against 6, so the change was
-  not kept. Offering a lock only once every earlier lock is answered keeps
-  4.65 and 4.94 cycles, but a store busy with other clients' writebacks can
-  still leave that offer waiting. The store's request port must change as
-  well, so that a lock offer never blocks its own client's writeback, and
-  that change to the store's arbitration needs a design review first. The
-  requester side of the ACK engine (``vtr_ack_tx``) has the same port
-  structure and can meet the same wait.
-
-  After the completed-read priority change (see Timing and layout),
-  ``top_read_flood_sva`` seed 2 and ``top_read_flood_small_sva`` seed 2
-  pass and ``top_read_flood_small`` seed 1 still fails. We take this as a
-  change of timing, not a fix, so all three stay listed. None of these rows
-  has been run in Verilator on this design.
-- ``top_read_flood`` seed 1 (team simulator) fails on the builder's
-  ``a_writeback_bounded`` in instance B, where a writeback waited more than
-  twelve cycles for the store. It fails the same way on the design as
-  merged, before the completed-read priority change, and has not been
-  traced.
+- ``top_read_flood``, ``top_read_flood_small`` and their ``_sva`` rows
+  pass in the team simulator on seeds 1 to 5, and
+  ``top_read_flood_eight_sva`` (eight connections, 168 READs of 0 to 1,024
+  bytes each way at 80 to 300 cycles of host latency) on seeds 1 to 6,
+  since the ACK engine and the builder's record client write back through
+  the context store's writeback port (see :doc:`arch/ctx_store`). They have
+  not been run in Verilator on that design, so they stay listed for
+  Verilator.
 - ``wq_fetch_rate``: the work-queue fetch retires one message every 2.51
   cycles, against 1 (see Units). It takes one send descriptor every 1.00
   cycles, against 1, consumes one receive descriptor every 1.06 cycles and
@@ -136,6 +98,47 @@ runs in both (see :doc:`verification`, "Builds and runs").
   frames) and running out of work, four times over, ends with 30 counts
   for 24 data frames (7 for 6 after the first round). Seen in the team
   simulator, seed 1.
+
+- ``top_rx_small_send_pages`` and ``top_rx_small_send_pages_long`` (team
+  simulator) offer 64-byte SENDs round robin over eight connections at 1 us,
+  one every six cycles, into buffers that are consecutive for each
+  connection on 4 KiB pages. With 1,200 SENDs the port keeps up but receive
+  CQEs come one every 6.10 cycles, and with 4,000 the port takes one every
+  6.46 cycles and CQEs come one every 6.58, after 55 page-table reads. The
+  same load with the buffers of all connections interleaved runs at 6.00.
+  Placement's translation of the receive buffers is suspected (the next-page
+  hint remembers one page), and it has not been traced.
+
+- ``top_rx_refill_6``, ``top_rx_refill_8`` and ``top_rx_refill_12`` (team
+  simulator) post 64 receive descriptors on each of six to twelve
+  connections at a read-ahead of 64, wait 8,000 cycles and then offer one
+  64-byte SEND every six cycles, in four rounds. The credits sum to 768 at
+  most, within the 1,024 shared entries, yet some rings stop short of their
+  credit in the first round and their SENDs get RNR NAKs. In later rounds
+  the stopped rings are read again hundreds of times while nothing is
+  freed. The first two rows place their connections 16 indices apart, the
+  third draws them at random. Not traced.
+
+- ``top_pace_pages_1`` and ``top_pace_pages_2`` (team simulator) pace one
+  connection whose WRITEs read their sources from 4 KiB pages. The bursty
+  case at 20 cycles of host latency has 49 of 448 releases 17 to 32 cycles
+  late and runs 0.85% slow on the wire. The 50 Gb/s case with 4 KiB packets
+  at 1 us has 97 of 192 releases more than 64 cycles late and carries 13.85
+  bytes a cycle against 18.75. With the sources in 2 MiB pages the second
+  case reaches its rate and the first has one release 28 cycles late.
+  The pacer's next departure is suspected to wait for the builder's
+  translation of the payload. Not traced.
+
+- ``top_checker_short_frame`` (team simulator) ends with ``TEST PASSED``
+  but fails on a bound checker that does not hold for correct behaviour.
+  One-beat frames shorter than their headers (14 to 41 bytes, 61 on IPv6)
+  are dropped and counted once, yet the CRC checker's ``a_range_order``
+  fires on each, because ingress gives the CRC unit a start past the
+  frame's end. The checker is to be mended, not relaxed.
+- ``top_checker_modify`` passes in the team simulator since the context
+  store's port model enters a cycle's snapshots before its configuration
+  writebacks. It has not been run in Verilator, so it stays listed for
+  Verilator.
 
 Missed targets
 --------------
@@ -429,19 +432,31 @@ Units
   configuration write closes the configuration pipeline for one cycle.
 - At one ACK frame per 64-byte packet over 8 connections
   (``top_ack_rate_conns``) the ACK frame path sends all 2,000 frames, one
-  every 5.89 cycles (5.97 before the admission front), against one packet
-  every 6.00 cycles, so the margin is small. A trace with monitors on the context store showed what happens when
-  the path falls behind, as it did with a lock loop of five cycles (one
-  frame every 6.49 cycles). Its lock of a connection's responder record then
-  meets the receive side's lock of the next packet of the same connection,
-  and 1,985 of the 2,000 receive-side locks parked behind an ACK frame's
-  lock, which slowed the receive port to one packet every 6.06 cycles. The
-  lock loop now takes four cycles, but the two paths would fall into the
-  same lock step again if the ACK path lost more store turns than it does
-  in that test. On one connection (``top_ack_rate``, which reports the
-  figure and does not judge it) 344 ACK frames still leave for the 2,000
-  packets, one every 34.73 cycles, because a connection has at most one ACK
-  request queued and the requests merge while one is built.
+  every 5.99 cycles, against one packet every 6.00 cycles, so the margin
+  is small. Before the ACK engine's writebacks moved to the context
+  store's writeback port it sent one every 5.89 cycles, and a packet
+  waited 560.1 cycles on average for its covering ACK, against 712.7 now
+  (731 and 730 at most). At 5.89 the ACK path caught up on its early
+  backlog, and at 5.99 it only keeps pace with the packets. Holding the
+  receive side's writeback while its own lock offer waits gives back 5.89,
+  so the order of those two requests at the store is what changed, and
+  holding it for at most two cycles of the lock's wait leaves 5.99. With
+  the new order the receive side's locks park about twice as often behind
+  the builder's ACK locks. A round-robin pointer of its own for writebacks
+  in the store did not change the figure, and the cause has not been
+  traced further. A trace with monitors on the context store showed what
+  happens when the path falls behind, as it did with a lock loop of five
+  cycles (one frame every 6.49 cycles). Its lock of a connection's
+  responder record then meets the receive side's lock of the next packet
+  of the same connection, and 1,985 of the 2,000 receive-side locks parked
+  behind an ACK frame's lock, which slowed the receive port to one packet
+  every 6.06 cycles. The lock loop now takes four cycles, but the two
+  paths would fall into the same lock step again if the ACK path lost more
+  store turns than it does in that test. On one connection
+  (``top_ack_rate``, which reports the figure and does not judge it) 344
+  ACK frames still leave for the 2,000 packets, one every 34.73 cycles,
+  because a connection has at most one ACK request queued and the requests
+  merge while one is built.
 - Placement's page walks take the host port's shared read tags once their
   two own tags are in use, up to 32 walks in all. With ``READ_TAGS`` at 32
   and every transmit check missing, walks can therefore hold most of the

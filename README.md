@@ -63,25 +63,18 @@ and rate changes, pacing, 100 Gb/s both ways at once, recovery under loss,
 and the stop of a connection's queued frames for every cause of error
 or teardown.
 
-These rows fail on the design and are listed in `dv/known_failing.tsv`:
-the four READ floods (`top_read_flood`, `top_read_flood_small` and their
-`_sva` rows), whose lock-hold checks in the ACK engine and the builder fire
-since the work-queue fetch takes one descriptor a cycle, because a client's
-writeback can wait behind its own lock offer at the context store's request
-port; two ends that hold every responder slot for responses acknowledged
-only by SACK (`top_read_slot_deadlock`, which needs the work-queue fetch to
-free a slot at the SACK); and the work-queue fetch's retire rate (one
-retired message every 2.51 cycles against one a cycle). Nine rows that
-check faults seen at the ports fail as well: `top_enable`,
-`top_desc_read_error`, `top_desc_read_error_once`, `top_probe_first`,
-`top_rnr_resend`, `top_admission_causes`, `top_host_errors`,
-`top_release_count` and `top_coalesce_duplicate` (see
-`doc/known_issues.rst`). The pacing row at
-1,024 connections, the 64-byte SEND rows and the tail-loss row pass in the
-team simulator and are listed for Verilator, where they had not been run on
-the changed design before CI. The work-queue fetch takes send work in a
-pipeline of its own, one take a cycle, but still retires in its engine, one
-request at a time, and its retire pipeline is planned and reviewed
+These rows fail on the design and are listed in `dv/known_failing.tsv`: two
+ends that hold every responder slot for responses acknowledged only by SACK
+(`top_read_slot_deadlock`, which needs the work-queue fetch to free a slot
+at the SACK), and the work-queue fetch's retire rate (one retired message
+every 2.51 cycles against one a cycle). The pacing row at 1,024 connections,
+the 64-byte SEND rows, the tail-loss row and the READ floods
+(`top_read_flood`, `top_read_flood_small`, their `_sva` rows and
+`top_read_flood_eight_sva`) pass in the team simulator and are listed for
+Verilator, where they had not been run on the changed design before CI.
+The work-queue fetch takes send work in a pipeline of its own, one take a
+cycle, but still retires in its engine, one request at a time, and its
+retire pipeline is planned and reviewed
 (`doc/arch/wq_fetch.rst`) but not built. Eight units are laid out clean at
 256 connections with timing met at both corners, and the other five are
 not yet laid out. The synthesized netlist of the whole design fails the
@@ -116,8 +109,7 @@ every failing test, missed target and missing piece.
 | Pacing at the top level, 1,024 connections at 90% of line rate, 1 KiB MTU | every release within 9 cycles, the test's own figure for one release a cycle; every rate within 0.1% at the release (worst 0.0001%), no release ahead of the peak; port lateness up to 6,918 cycles, reported beside it | `make test T=top_pacing SIM=sim` |
 | Pacing at the top level, 64 connections, 66.9 Gb/s, 1 KiB MTU | every release within 2 cycles, every rate within 0.1%, no peak excess; port lateness up to 1,149 cycles | `make test T=top_pacing_64 SIM=sim` |
 | Fine wheel walk rate, 128 departures in one fine slot | one release a cycle once all are due, the 128 releases in 128 consecutive cycles | `make test T=pacer_walk` |
-| Timers: all 4,096 armed, no early firing, at most one tick late, exactly once, at the splice that fires them | holds in every run | `make test T=rto_timer_` |
-| Timers at `m_expiry`, all 4,096 armed, 333-cycle tick, ready high: no early expiry, at most one tick late | met with 299 due in every tick, the latest offered 302 cycles into its deadline tick; missed with all 4,096 due in one tick, offered one a cycle, the last 4,159 cycles (12.5 ticks) into its deadline tick (known issue) | `make test T=rto_timer_expiry` |
+| Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
 | Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 156.4 Gb/s A to B and 156.5 Gb/s B to A at once (before the latest merges) | `make test T=top_throughput SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, WRITEs | 6.00 cycles per packet end to end, the offered rate | `make test T='top_rx_small$' SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, SENDs, one connection at 100 cycles of host latency | port at 6.00 cycles, receive CQEs one every 5.94, no RNR | `make test T='top_rx_small_send$' SIM=sim` |
@@ -128,8 +120,8 @@ every failing test, missed target and missing piece.
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 147.0 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
 | Builder, 64-byte packets of 32 connections, against the stream's one every 3 cycles | one every 3.02 cycles (3.01 in Verilator) | `make test T=tx_builder_small` |
 | Builder ACK frames, 32 requests on 32 connections, against one every 6 cycles | one every 5.00 cycles | `make test T=tx_builder_ack_rate` |
-| ACK frames at `ACK_COALESCE` 1, 64-byte WRITEs one every 6 cycles over eight connections | all 2,000 frames, one every 5.89 cycles (5.97 before admission changed), port at 6.00 | `make test T=top_ack_rate_conns SIM=sim` |
-| Context store, both pipelines loaded | 1.53 requests a cycle, 0.88 of them configuration snapshots | `make test T=ctx_store_config` |
+| ACK frames at `ACK_COALESCE` 1, 64-byte WRITEs one every 6 cycles over eight connections | all 2,000 frames, one every 5.99 cycles (5.89 before the context store's writeback port), port at 6.00 | `make test T=top_ack_rate_conns SIM=sim` |
+| Context store, both pipelines loaded | 1.55 requests a cycle, 0.88 of them configuration snapshots | `make test T=ctx_store_config` |
 | Work-queue fetch: one take and one retired message a cycle, one receive consume and one receive lookup every 6 cycles | take 1.00 cycles, retire 2.51 cycles (missed), consume 1.06 cycles, lookups back to back 1.01 cycles | `make test T=wq_fetch_rate SIM=sim` |
 | Work-queue fetch doorbell capture and wake-up queue alone, one a cycle, never refused | 4,000 taken in 4,000 cycles each; no connection offered to the engine during such a run (known issue) | `make test T='wq_fetch_(doorbell\|wake)'` |
 | Work-queue fetch receive refill, one connection at 1 us host latency, read-ahead of 64 | 57.0 descriptors a round trip, one every 5.84 cycles against one SEND every 6 | `make test T=wq_fetch_rate SIM=sim` |
