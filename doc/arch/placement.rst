@@ -71,8 +71,11 @@ cycles sets the rate.
 
 The right needed is remote write for a WRITE, local write for a
 READ_RESPONSE and a SEND buffer, and remote read for a READ_REQUEST source.
-An access of zero bytes is not checked. Refusals take the first cause in
-this order: ``INVALID``, ``RNR`` (no receive descriptor), ``ACCESS``. A
+An access of zero bytes is not checked. A packet that fails several checks
+is refused under the lowest-numbered cause: ``RNR`` (no receive
+descriptor), then ``ACCESS``, then ``INVALID``. Its pages are translated
+only when it passes every other check, so an ``INVALID`` packet whose page
+is absent stays ``INVALID``. A
 READ_REQUEST that passes every check asks the work-queue fetch for a
 responder slot in S5. The request carries whether the PSN is the expected
 one, which is the case exactly when the verdict's new expected PSN lies above

@@ -28,6 +28,7 @@ module vtr_placement_tb;
   bit do_dereg = 0;
   bit do_reset = 0;
   bit do_refusal = 0;
+  bit do_causes = 0;
   bit do_txck_miss = 0;
   int latency = 60;
   int errors = 0;
@@ -701,6 +702,8 @@ module vtr_placement_tb;
   bit rslot_grants[$];
   bit drop_stale_expected[$];  // per drop in order, whether its packet was stale
   bit drop_barred_expected[$];  // per drop in order, whether it lay above a refused PSN
+  int drop_cause_expected[$];  // per drop in order, the cause of a NAKed refusal or -1
+  int naks_by_syndrome[4];
   int barred_drops = 0;
   int marks_set = 0;
   int stale_drops = 0;
@@ -842,6 +845,11 @@ module vtr_placement_tb;
           nak_psn_expected.push_back(p.psn);
           nak_optional.push_back(optional_nak);
         end
+        if (!decide_commit) begin
+          if (code == `VTR_VERDICT_ACCEPT && !barred && !accept_ok && !pend_drop && !p.maybe)
+            drop_cause_expected.push_back(cause_of(syndrome));
+          else drop_cause_expected.push_back(-1);
+        end
         if (pend_drop) pend_drops++;
         if (!decide_commit && !p.stray && code != `VTR_VERDICT_DUPLICATE)
           resend.push_back(repair(p));
@@ -890,31 +898,43 @@ module vtr_placement_tb;
     return d > 0 && !map[d-1] && !map[d+1];
   endfunction
 
+  // Admission refuses under the lowest-numbered cause that applies: RNR,
+  // then ACCESS, then INVALID. Pages are translated only for a packet that
+  // passed every other check.
+  function automatic int cause_of(int syndrome);
+    case (syndrome)
+      `VTR_SYN_RNR:    return `VTR_DROP_RNR;
+      `VTR_SYN_ACCESS: return `VTR_DROP_ACCESS;
+      default:         return `VTR_DROP_INVALID;
+    endcase
+  endfunction
+
   function automatic int judge(packet_t p);
     int mtu;
     bit last;
     bit first;
+    bit invalid;
     longint unsigned va;
     mtu   = 1024 << conn_mtu[p.conn];
     last  = p.flags[`VTR_FLAG_LAST];
     first = p.flags[`VTR_FLAG_FIRST];
     if (p.opcode == `VTR_OPC_READ_REQ) begin
-      if (p.msg_len[31]) return `VTR_SYN_INVALID;
       if (!access_ok(p.key, p.conn, p.vaddr, p.msg_len, `VTR_ACC_REMOTE_READ, 0))
         return `VTR_SYN_ACCESS;
+      if (p.msg_len[31]) return `VTR_SYN_INVALID;
       return `VTR_SYN_OK;
     end
-    if (p.opcode == `VTR_OPC_READ_RESP && p.unmatched) return `VTR_SYN_INVALID;
-    if (p.len > mtu || (!last && p.len != mtu) || (p.offset % mtu) != 0 ||
+    invalid = (p.opcode == `VTR_OPC_READ_RESP && p.unmatched) || p.len > mtu ||
+        (!last && p.len != mtu) || (p.offset % mtu) != 0 ||
         longint'(p.offset) + p.len > longint'(p.msg_len) || first != (p.offset == 0) ||
-        last != (longint'(p.offset) + p.len == longint'(p.msg_len)))
-      return `VTR_SYN_INVALID;
+        last != (longint'(p.offset) + p.len == longint'(p.msg_len));
     if (p.opcode == `VTR_OPC_SEND) begin
       if (!rdesc_posted(p.conn, p.msg_id)) return `VTR_SYN_RNR;
       if (p.msg_len > 32'h800) return `VTR_SYN_ACCESS;
       va = rdesc_buffer(p.conn, p.msg_id) + p.offset;
       if (!access_ok({22'd0, 10'd1} | regions[1].key, p.conn, va, p.len, `VTR_ACC_LOCAL_WRITE, 0))
         return `VTR_SYN_ACCESS;
+      if (invalid) return `VTR_SYN_INVALID;
       return pages_syndrome(1, va, p.len);
     end
     va = p.vaddr + p.offset;
@@ -927,6 +947,7 @@ module vtr_placement_tb;
             0
         ))
       return `VTR_SYN_ACCESS;
+    if (invalid) return `VTR_SYN_INVALID;
     return pages_syndrome(p.key[9:0], va, p.len);
   endfunction
 
@@ -1102,6 +1123,7 @@ module vtr_placement_tb;
         syndrome = nak_expected.pop_front();
         psn = nak_psn_expected.pop_front();
         void'(nak_optional.pop_front());
+        if (nak_syndrome < 4) naks_by_syndrome[nak_syndrome]++;
         if (nak_syndrome != syndrome[7:0] || nak_psn != psn)
           fail(
               $sformatf(
@@ -1121,6 +1143,12 @@ module vtr_placement_tb;
       if (drop_barred_expected.size() != 0 && drop_barred_expected.pop_front() &&
           drop_cause != `VTR_DROP_ACCESS)
         fail($sformatf("drop cause %0d above a refused PSN, expected ACCESS", drop_cause));
+      if (drop_cause_expected.size() != 0) begin
+        int cause;
+        cause = drop_cause_expected.pop_front();
+        if (cause >= 0 && drop_cause != cause[`VTR_DROP_W-1:0])
+          fail($sformatf("drop cause %0d for a refusal, expected %0d", drop_cause, cause));
+      end
       if (drop_cause == `VTR_DROP_NOT_READY) stale_drops++;
     end
   end
@@ -1863,6 +1891,66 @@ module vtr_placement_tb;
     $display("refusal run: one NAK, 4 packets barred, all placed after the resends");
   endtask
 
+  // ADMISSION CAUSES
+  // Packets at the expected PSN of connection 0 that fail two admission
+  // checks each. A WRITE with a wrong key tag at offset 5 is an ACCESS
+  // refusal, and a SEND with no descriptor at offset 17 an RNR refusal.
+  task automatic causes_scenario();
+    packet_t p;
+    int start_naks[4];
+    drain();
+    while (resend.size() > 0) begin
+      send_packet(resend.pop_front());
+      drain();
+    end
+    if (expected[0] != next_psn[0])
+      fail("connection 0 has PSNs outstanding before the causes run");
+    start_naks = naks_by_syndrome;
+    for (int n = 0; n < 2; n++) begin
+      p.conn = 0;
+      p.psn = next_psn[0]++;
+      p.flags = 8'h18;
+      p.len = 64;
+      p.maybe = 0;
+      p.stray = 0;
+      p.host_error = 0;
+      p.unmatched = 0;
+      p.stale = 0;
+      p.data = new[64];
+      foreach (p.data[i]) p.data[i] = 8'(1 + rng.below(255));
+      if (n == 0) begin
+        p.opcode = `VTR_OPC_WRITE;
+        p.msg_id = 0;
+        p.offset = 5;
+        p.key = regions[1].key ^ 32'h0000_0400;
+        p.vaddr = regions[1].base;
+      end else begin
+        p.opcode = `VTR_OPC_SEND;
+        p.msg_id = 9;
+        p.offset = 17;
+        p.key = 0;
+        p.vaddr = 0;
+      end
+      p.msg_len = 64;
+      send_packet(p);
+      drain();
+      while (resend.size() > 0) begin
+        send_packet(resend.pop_front());
+        drain();
+      end
+    end
+    if (naks_by_syndrome[`VTR_SYN_ACCESS] - start_naks[`VTR_SYN_ACCESS] != 1 ||
+        naks_by_syndrome[`VTR_SYN_RNR] - start_naks[`VTR_SYN_RNR] != 1 ||
+        naks_by_syndrome[`VTR_SYN_INVALID] != start_naks[`VTR_SYN_INVALID])
+      fail($sformatf(
+           "causes run: %0d RNR, %0d ACCESS and %0d INVALID NAKs, expected 1, 1 and 0",
+           naks_by_syndrome[`VTR_SYN_RNR] - start_naks[`VTR_SYN_RNR],
+           naks_by_syndrome[`VTR_SYN_ACCESS] - start_naks[`VTR_SYN_ACCESS],
+           naks_by_syndrome[`VTR_SYN_INVALID] - start_naks[`VTR_SYN_INVALID]
+           ));
+    else $display("causes run: one ACCESS and one RNR NAK for two double faults");
+  endtask
+
   assign placed_ready = !rst && !placed_hold && (placed_ready_draw || placed_ready_always);
 
   // B HOLD
@@ -1998,6 +2086,7 @@ module vtr_placement_tb;
     do_dereg = $test$plusargs("dereg");
     do_reset = $test$plusargs("reset");
     do_refusal = $test$plusargs("refusal");
+    do_causes = $test$plusargs("causes");
     do_txck_miss = $test$plusargs("txck_miss");
     rng = new(seed, 64'h504C43);
     mem.set_latency(latency, latency / 2);
@@ -2074,6 +2163,7 @@ module vtr_placement_tb;
     else traffic(packets);
     b_hold_on = 0;
     if (do_refusal) refusal_scenario();
+    if (do_causes) causes_scenario();
     $display("traffic sent by cycle %0d", cycle);
     transmit_checks(60);
     transmit_checks(20, 0);

@@ -245,16 +245,15 @@ module vtr_plc_decide #(
       s5_job_reg <= s_job | {(s_write && s_resolve_ok), {(JOB_W - 1) {1'b0}}};
       s5_slot_sent_reg <= 1'b0;
       s5_slot_got_reg <= 1'b0;
+      // The lowest-numbered drop cause wins
       s5_syndrome_reg <= `VTR_SYN_OK;
       s5_cause_reg <= `VTR_DROP_ACCESS;
-      if (s_access || (s_write && !s_resolve_ok && !s_resolve_error)) begin
-        s5_syndrome_reg <= `VTR_SYN_ACCESS;
-      end
       if (s_rnr) begin
         s5_syndrome_reg <= `VTR_SYN_RNR;
         s5_cause_reg    <= `VTR_DROP_RNR;
-      end
-      if (s_invalid) begin
+      end else if (s_access || (s_write && !s_resolve_ok && !s_resolve_error)) begin
+        s5_syndrome_reg <= `VTR_SYN_ACCESS;
+      end else if (s_invalid) begin
         s5_syndrome_reg <= `VTR_SYN_INVALID;
         s5_cause_reg    <= `VTR_DROP_INVALID;
       end
