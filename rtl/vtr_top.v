@@ -350,7 +350,9 @@ module vtr_top #(
   reg     [                      15:0] tx_frame_sum_reg;
   reg     [                      15:0] tx_frame_bytes_reg;
   reg                                  tx_frame_done_reg;
-  wire                                 msix_error;
+  wire                                 msix_error_unused;  // counted on m_axi
+  wire                                 host_read_error;
+  wire                                 host_write_error;
   wire                                 nak_merged_unused;
 
   // HOST PORT CLIENTS
@@ -1004,10 +1006,14 @@ module vtr_top #(
   assign stat_inc[2*STAT_ECN_CE_RX+:2] = {1'b0, placed_valid && placed_ready && placed_ecn_ce};
   assign stat_inc[2*STAT_ECN_ECHO_RX+:2] = {1'b0, ack_in_take && ack_in_flags[`VTR_FLAG_ECN_ECHO]};
   assign stat_inc[2*STAT_CC_DECREASES+:2] = {1'b0, cc_decrease_stat};
-  assign stat_inc[2*STAT_HOST_ERRORS+:2] = {1'b0, msix_error};
+  assign stat_inc[2*STAT_HOST_ERRORS+:2] = {1'b0, host_read_error} + {1'b0, host_write_error};
   assign stat_inc[2*STAT_CQ_OVERFLOWS+:2] = {1'b0, cq_overflow};
   assign stat_inc[2*STAT_DOORBELL_ERRORS+:2] = 2'd0;  // counted in the register block
   assign stat_inc[2*STAT_CONN_ERRORS+:2] = 2'd0;  // counted in the register block
+
+  // Host errors, one per R or B transfer with SLVERR or DECERR
+  assign host_read_error = m_axi_rvalid && m_axi_rready && m_axi_rresp[1];
+  assign host_write_error = m_axi_bvalid && m_axi_bready && m_axi_bresp[1];
 
   // Transmit frame bytes
   assign tx_beat = m_axis_tx_tvalid && m_axis_tx_tready;
@@ -1685,7 +1691,7 @@ module vtr_top #(
       .s_event_irq_vector (event_irq_vector),
       .stat_cq_overflow   (cq_overflow),
       .stat_doorbell_error(cq_db_ignored),
-      .stat_msix_error    (msix_error),
+      .stat_msix_error    (msix_error_unused),
       .m_cqe_aw_valid     (cqe_aw_valid),
       .m_cqe_aw_ready     (cqe_aw_ready),
       .m_cqe_aw_addr      (cqe_aw_addr),
