@@ -216,6 +216,11 @@ leaves.
 
 The checksums of a frame whose length disagrees with its headers are taken
 over the bytes as they arrived, so a verifier must use the same bytes. A
+frame of one beat is always shorter than the overhead, so its CRC is never
+used. We give the CRC unit the range from the transport header to the end of
+that beat, because the frame's own last byte can lie below the transport
+header (a frame of 14 to 41 bytes on IPv4) and the unit takes no range that
+ends before it starts. A
 frame past 66 beats keeps flowing through the CRC and checksum, and its beats
 past the limit are taken and discarded. It is dropped as ``OVERFLOW`` only
 when none of the parser's own causes applies, the lookup and source causes

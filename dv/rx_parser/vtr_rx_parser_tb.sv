@@ -1057,6 +1057,16 @@ module vtr_rx_parser_tb;
     return f;
   endfunction
 
+  // A good frame cut to its first bytes, within one beat
+  function automatic Frame truncated(spec_t s, int length);
+    /*verilator no_inline_task*/
+    Frame f;
+    f = build(s);
+    while (f.bytes.size() > length) void'(f.bytes.pop_back());
+    set_keeps(f);
+    return f;
+  endfunction
+
   function automatic void fix_ip4(Frame f);
     /*verilator no_inline_task*/
     longint unsigned sum = 0;
@@ -1164,6 +1174,8 @@ module vtr_rx_parser_tb;
   always @(posedge clk) if (!rst && init_done && rx_tvalid && !rx_tready) stall_count++;
 
   // SCENARIOS
+  localparam int SHORT_LENGTHS[7] = '{14, 30, 38, 40, 41, 42, 61};
+
   task automatic run_directed();
     bit [1:0] status;
     create_connections(8);
@@ -1176,6 +1188,15 @@ module vtr_rx_parser_tb;
         s.src_ip = cfg_table[c].remote_ip;
         s.number = number_of(c);
         enqueue(corrupt(s, code));
+      end
+      // One-beat frames end below the CRC start of the transport header
+      foreach (SHORT_LENGTHS[i]) begin
+        spec_t s = random_spec(8, cfg_table);
+        s.ipv6 = cfg_table[v].ipv6;
+        s.src_ip = cfg_table[v].remote_ip;
+        s.number = number_of(v);
+        s.v4_zero_csum = 1;
+        enqueue(truncated(s, SHORT_LENGTHS[i]));
       end
       for (int op = 1; op <= 5; op++) begin
         spec_t s = random_spec(8, cfg_table);

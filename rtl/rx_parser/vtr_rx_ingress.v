@@ -237,11 +237,17 @@ module vtr_rx_ingress #(
   // CRC AND CHECKSUM
   wire        crc_valid;
   wire [31:0] crc_value;
+  wire [ 5:0] crc_end;
   wire        csum_valid;
   wire        csum_ok;
   wire [15:0] beat_udp_len;
 
   assign beat_udp_len = beat_ipv6 ? be16(beat_head, UDP6_LEN_OFS) : be16(beat_head, UDP4_LEN_OFS);
+
+  // A one-beat frame is shorter than its headers and trailer, so it is
+  // dropped and its CRC is never used. Its range runs to the end of the beat
+  // to avoid offering an end below the start.
+  assign crc_end = (s1_first && s1_last_reg) ? 6'd63 : last_byte;
 
   vtr_crc32_512 u_crc (
       .clk    (clk),
@@ -251,7 +257,7 @@ module vtr_rx_ingress #(
       .s_last (s1_last_reg),
       .s_data (s1_data_reg),
       .s_start(beat_ipv6 ? CRC_START6 : CRC_START4),
-      .s_end  (last_byte),
+      .s_end  (crc_end),
       .m_valid(crc_valid),
       .m_crc  (crc_value)
   );
