@@ -353,6 +353,7 @@ module vtr_top #(
   wire                                 msix_error_unused;  // counted on m_axi
   wire                                 host_read_error;
   wire                                 host_write_error;
+  wire                                 release_sent;
   wire                                 nak_merged_unused;
 
   // HOST PORT CLIENTS
@@ -642,6 +643,7 @@ module vtr_top #(
   wire    [                CONN_W-1:0] report_conn;
   wire    [                      15:0] report_bytes;
   wire                                 report_more;
+  wire    [                      15:0] report_late;
 
   wire    [            WAKE_PORTS-1:0] wake_valid;
   wire    [            WAKE_PORTS-1:0] wake_ready;
@@ -898,8 +900,8 @@ module vtr_top #(
       .stat_tx_frame_bytes         (tx_frame_bytes_reg),
       .stat_rx_frame_valid         (rx_frame_valid),
       .stat_rx_frame_bytes         (rx_frame_bytes),
-      .stat_release_valid          (release_stat_valid),
-      .stat_release_late           (release_stat_late),
+      .stat_release_valid          (release_sent),
+      .stat_release_late           (report_late),
       .stat_port_valid             (tx_stat_port_valid),
       .stat_port_late              (tx_stat_port_late)
   );
@@ -1014,6 +1016,9 @@ module vtr_top #(
   // Host errors, one per R or B transfer with SLVERR or DECERR
   assign host_read_error = m_axi_rvalid && m_axi_rready && m_axi_rresp[1];
   assign host_write_error = m_axi_bvalid && m_axi_bready && m_axi_bresp[1];
+
+  // A release answered by a report of zero bytes sent nothing
+  assign release_sent = report_valid && report_ready && (report_bytes != 16'd0);
 
   // Transmit frame bytes
   assign tx_beat = m_axis_tx_tvalid && m_axis_tx_tready;
@@ -2005,12 +2010,14 @@ module vtr_top #(
       .s_release_conn       (release_conn),
       .s_ideal_valid        (release_stat_valid),
       .s_ideal_cycle        (release_stat_ideal),
+      .s_ideal_late         (release_stat_late),
       .time_now             (pacer_time_now),
       .m_report_valid       (report_valid),
       .m_report_ready       (report_ready),
       .m_report_conn        (report_conn),
       .m_report_bytes       (report_bytes),
       .m_report_more        (report_more),
+      .m_report_late        (report_late),
       .m_ctx_req_valid      (ctx_req_valid[CLIENT_TX_DATA]),
       .m_ctx_req_ready      (ctx_req_ready[CLIENT_TX_DATA]),
       .m_ctx_req_op         (ctx_req_op[CLIENT_TX_DATA*`VTR_CTX_OP_W+:`VTR_CTX_OP_W]),

@@ -173,7 +173,9 @@ later on ``s_ideal_*``, in release order. Until then the release waits in a
 pairing queue of 16 entries (flops), and the two then enter the release
 queue together. The release queue holds 1,024 releases in a RAM, or
 ``CONN_COUNT`` when that is smaller, and a count of both queues keeps a
-departure from ever finding it full.
+departure from ever finding it full. The pacer's lateness of the release
+travels with its departure and leaves with the report, so the top level
+counts it in the release histogram only when the report has bytes.
 
 The release queue is deep because a schedule that meets every programmed
 rate can still bring more releases due in a short span than the stream can
@@ -476,19 +478,19 @@ holds while valid waits for ready.
      - in
      - conn W
      - release from the pacer
-   * - ``s_ideal_valid``, ``s_ideal_cycle``
+   * - ``s_ideal_valid``, ``s_ideal_cycle``, ``s_ideal_late``
      - in
-     - 1, 40
-     - ideal departure of each release, in release order, from the pacer's
-       ``stat_valid`` and ``stat_ideal``
+     - 1, 40, 16
+     - ideal departure and lateness of each release, in release order, from
+       the pacer's ``stat_valid``, ``stat_ideal`` and ``stat_late``
    * - ``time_now``
      - in
      - 40
      - the pacer's time base
    * - ``m_report_*``
      - out
-     - conn W, bytes 16, more 1
-     - one report per release, in release order
+     - conn W, bytes 16, more 1, late 16
+     - one report per release, in release order, with the release's lateness
    * - ``m_ctx_req_*``, ``s_ctx_rsp_*``
      - out, in
      - op, rec, conn, gen, data 512; data 512, mismatch
@@ -702,8 +704,9 @@ responder record in the store with the model. The fetch model keeps up to
 four lookups and the placement model up to eight checks in flight, and one
 check in fifty waits 100 to 400 cycles, as a page walk does, holding the
 answers behind it. Its pacer model hands over
-each release's ideal departure three to eight cycles after the release, and
-the bench checks every ``stat_port_late`` against the cycle the frame's first
+each release's ideal departure and a random lateness three to eight cycles
+after the release, and the bench checks every report's lateness against
+that of its release, every ``stat_port_late`` against the cycle the frame's first
 beat was taken, and counts the ``stat_retransmit`` and ``stat_ack`` pulses
 against the frames.
 

@@ -52,6 +52,7 @@ module vtr_tx_builder_tb;
   logic [CONN_W-1:0] report_conn;
   logic [15:0] report_bytes;
   logic report_more;
+  logic [15:0] report_late;
 
   logic [CLIENTS-1:0] ctx_req_valid;
   logic [CLIENTS-1:0] ctx_req_ready;
@@ -147,6 +148,7 @@ module vtr_tx_builder_tb;
 
   logic ideal_valid = 1'b0;
   logic [39:0] ideal_cycle = '0;
+  logic [15:0] ideal_late = '0;
   logic stat_port_valid;
   logic [31:0] stat_port_late;
   logic stat_retransmit;
@@ -174,12 +176,14 @@ module vtr_tx_builder_tb;
       .s_release_conn       (release_conn),
       .s_ideal_valid        (ideal_valid),
       .s_ideal_cycle        (ideal_cycle),
+      .s_ideal_late         (ideal_late),
       .time_now             (cycle[39:0]),
       .m_report_valid       (report_valid),
       .m_report_ready       (report_ready),
       .m_report_conn        (report_conn),
       .m_report_bytes       (report_bytes),
       .m_report_more        (report_more),
+      .m_report_late        (report_late),
       .m_ctx_req_valid      (ctx_req_valid[0]),
       .m_ctx_req_ready      (ctx_req_ready[0]),
       .m_ctx_req_op         (ctx_req_op[0+:2]),
@@ -787,16 +791,22 @@ module vtr_tx_builder_tb;
   longint unsigned ideal_due_q[$];
   longint unsigned ideal_value_q[$];
   longint unsigned ideal_last_due = 0;
+  bit [15:0] late_sent_q[$];  // release lateness handed over, reported back in order
 
   always @(posedge clk) begin
     if (rst) begin
       ideal_valid <= 1'b0;
       ideal_due_q.delete();
       ideal_value_q.delete();
+      late_sent_q.delete();
     end else if (ideal_due_q.size() != 0 && ideal_due_q[0] <= cycle) begin
+      bit [15:0] late;
+      late = 16'($urandom);
+      late_sent_q.push_back(late);
       void'(ideal_due_q.pop_front());
       ideal_valid <= 1'b1;
       ideal_cycle <= ideal_value_q.pop_front();
+      ideal_late  <= late;
     end else begin
       ideal_valid <= 1'b0;
     end
@@ -922,6 +932,11 @@ module vtr_tx_builder_tb;
                 report_more
             );
           reports_seen++;
+          if (late_sent_q.size() == 0) fail("report with no release lateness handed over");
+          else if (report_late != late_sent_q[0])
+            fail($sformatf("report lateness %0d, its release had %0d", report_late,
+                           late_sent_q[0]));
+          if (late_sent_q.size() != 0) void'(late_sent_q.pop_front());
           conn  = expect_report_conn.pop_front();
           bytes = expect_report_bytes.pop_front();
           more  = expect_report_more.pop_front();

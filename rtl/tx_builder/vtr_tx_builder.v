@@ -25,12 +25,14 @@ module vtr_tx_builder #(
     input  wire [CONN_W-1:0] s_release_conn,
     input  wire              s_ideal_valid,    // departure of each release, in release order
     input  wire [      39:0] s_ideal_cycle,
+    input  wire [      15:0] s_ideal_late,     // release lateness
     input  wire [      39:0] time_now,         // the pacer's time base
     output wire              m_report_valid,
     input  wire              m_report_ready,
     output wire [CONN_W-1:0] m_report_conn,
     output wire [      15:0] m_report_bytes,
     output wire              m_report_more,
+    output wire [      15:0] m_report_late,    // of the release reported
 
     // Context store, data client
     output wire                      m_ctx_req_valid,
@@ -238,11 +240,13 @@ module vtr_tx_builder #(
       .s_release_conn      (s_release_conn),
       .s_ideal_valid       (s_ideal_valid),
       .s_ideal_cycle       (s_ideal_cycle),
+      .s_ideal_late        (s_ideal_late),
       .m_report_valid      (m_report_valid),
       .m_report_ready      (m_report_ready),
       .m_report_conn       (m_report_conn),
       .m_report_bytes      (m_report_bytes),
       .m_report_more       (m_report_more),
+      .m_report_late       (m_report_late),
       .m_ctx_valid         (m_ctx_req_valid),
       .m_ctx_ready         (m_ctx_req_ready),
       .m_ctx_op            (m_ctx_req_op),

@@ -20,11 +20,13 @@ module vtr_tx_segment #(
     input  wire [CONN_W-1:0] s_release_conn,
     input  wire              s_ideal_valid,    // departure of each release, in release order
     input  wire [      39:0] s_ideal_cycle,
+    input  wire [      15:0] s_ideal_late,     // release lateness
     output wire              m_report_valid,
     input  wire              m_report_ready,
     output wire [CONN_W-1:0] m_report_conn,
     output wire [      15:0] m_report_bytes,
     output wire              m_report_more,
+    output wire [      15:0] m_report_late,
 
     // Context store client
     output wire                      m_ctx_valid,
@@ -156,6 +158,7 @@ module vtr_tx_segment #(
   wire                       queue_valid;
   wire    [      CONN_W-1:0] queue_conn;
   wire    [            39:0] ideal_cycle;
+  wire    [            15:0] release_late;
   wire                       queue_pop;
   reg     [    QUEUED_W-1:0] queued_reg;  // releases in both queues
 
@@ -194,7 +197,7 @@ module vtr_tx_segment #(
   // Releases with their departures wait here for a set-up entry. The count
   // of both queues keeps a departure from finding this one full.
   vtr_fifo #(
-      .WIDTH  (CONN_W + 40),
+      .WIDTH  (CONN_W + 40 + 16),
       .DEPTH  (RELEASE_DEPTH),
       .STORAGE("RAM")
   ) u_release_fifo (
@@ -202,10 +205,10 @@ module vtr_tx_segment #(
       .rst        (rst),
       .s_valid    (s_ideal_valid),
       .s_ready    (queue_ready_unused),
-      .s_data     ({pair_conn, s_ideal_cycle}),
+      .s_data     ({pair_conn, s_ideal_cycle, s_ideal_late}),
       .m_valid    (queue_valid),
       .m_ready    (queue_pop),
-      .m_data     ({queue_conn, ideal_cycle}),
+      .m_data     ({queue_conn, ideal_cycle, release_late}),
       .count      (),
       .almost_full()
   );
@@ -222,6 +225,7 @@ module vtr_tx_segment #(
 
   reg  [     CONN_W-1:0] conn_mem                                          [0:ENTRY_COUNT-1];
   reg  [           39:0] ideal_mem                                         [0:ENTRY_COUNT-1];
+  reg  [           15:0] late_mem                                          [0:ENTRY_COUNT-1];
   reg  [            1:0] kind_mem                                          [0:ENTRY_COUNT-1];
   reg                    host_error_mem                                    [0:ENTRY_COUNT-1];
   reg  [ENTRY_COUNT-1:0] miss_mem;  // descriptor lookup missed
@@ -479,6 +483,7 @@ module vtr_tx_segment #(
     if (queue_pop) begin
       conn_mem[alloc_index]  <= queue_conn;
       ideal_mem[alloc_index] <= ideal_cycle;
+      late_mem[alloc_index]  <= release_late;
     end
 
     // A connection that is not ready, has faulted or waits for RNR sends
@@ -804,6 +809,7 @@ module vtr_tx_segment #(
 
   // OLDEST ENTRY
   assign m_report_conn = conn_mem[oldest_index];
+  assign m_report_late = late_mem[oldest_index];
   assign m_arm_conn = conn_mem[oldest_index];
   assign m_fault_conn = conn_mem[oldest_index];
   assign m_fault_gen = gen_mem[oldest_index];
