@@ -100,16 +100,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   answers one receive lookup every 1.01, against 6, and refills one
   connection at 1 us with one receive descriptor every 5.84 cycles, against 6.
 
-- ``top_rx_small_send_pages`` and ``top_rx_small_send_pages_long`` (team
-  simulator) offer 64-byte SENDs round robin over eight connections at 1 us,
-  one every six cycles, into buffers that are consecutive for each
-  connection on 4 KiB pages. With 1,200 SENDs the port keeps up but receive
-  CQEs come one every 6.10 cycles, and with 4,000 the port takes one every
-  6.46 cycles and CQEs come one every 6.58, after 55 page-table reads. The
-  same load with the buffers of all connections interleaved runs at 6.00.
-  Placement's translation of the receive buffers is suspected (the next-page
-  hint remembers one page), and it has not been traced.
-
 Missed targets
 --------------
 
@@ -130,12 +120,10 @@ Missed targets
   trace in the team simulator, before the credit was raised), and the row
   now runs at a credit of 64. A lookup that waits for a posted descriptor
   instead of answering a miss would remove the case. It is not built.
-- Admission hints the second page after each written access, remembering
-  only the last page hinted. Streams that alternate between pages hint on
-  every packet and keep the hint path busy, which parser hints take first.
-  A run of 1 KiB SENDs on 4 KiB pages crosses a page every four packets,
-  about 110 cycles at line rate, so two pages ahead leave less than one
-  walk at 1 us. Neither case is measured by a test.
+- Admission hints the second page after each written access. A run of
+  1 KiB SENDs on 4 KiB pages crosses a page every four packets, about 110
+  cycles at line rate, so two pages ahead leave less than one walk at 1 us.
+  No test measures this case.
 - Recovery after a lost last packet of a connection's traffic, which shows
   no hole to the receiver, now takes the tail-loss probe, a quarter of the
   RTO (4 us in ``top_recovery``), instead of the whole RTO.

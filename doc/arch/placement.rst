@@ -150,13 +150,36 @@ A SEND's buffer is known only once its descriptor answer is back, so no
 parser hint names it, and every new page of a run of SENDs missed. At 1 us
 of host latency a walk holds the translation queue for about 350 cycles,
 which admission cannot win back at four cycles a packet before the next
-page. Admission therefore hints too. A written access that enters the
-translation queue asks for the second page after its last byte, and the
-walker's next-page prefetch brings the page between. A hint is sent once
-per page (the page hinted last is remembered), only in a cycle with no
-parser hint, and dropped when the hint path is busy. In
-``top_rx_small_send_conns`` the admission queue walked 24 times with a
-one-page hint and twice with the two-page hint.
+page. Admission therefore hints too, from two sources:
+
+* a written access that enters the translation queue asks for the second
+  page after its last byte, and the walker's next-page prefetch brings the
+  page between;
+* a SEND's descriptor answer asks for the page of its buffer, so that
+  connections whose buffers start on pages of their own walk them while
+  their packets still wait behind the gap tracker, which holds two lookups.
+
+A table of the last 16 pages hinted (region and 4 KiB page number) keeps a
+page from being hinted twice. Without it, eight connections whose buffers
+lie on pages of their own hinted on every packet, because each packet named
+another page than the last one hinted, and the busy hint path lost the hints
+that were needed. The table is cleared while a deregister is active. A
+buffer page goes ahead of a page ahead, admission hints only in a cycle with
+no parser hint, and a hint that waits keeps its place until a page not in
+the table replaces it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``top_rx_small_send_pages_long`` (team simulator, ``make test``)
+     - Page-table reads
+     - Receive CQEs
+   * - last page hinted only
+     - 55
+     - one every 6.58 cycles
+   * - table of 16 pages, buffer hints
+     - 39
+     - one every 5.91 cycles
 
 Transmit check
 --------------
