@@ -44,4 +44,12 @@ dv/top/vtr_top_rx_mixed_test.sv
 dv/top/vtr_top_stop_test.sv
 dv/top/vtr_top_read_slot_deadlock_test.sv
 dv/top/vtr_top_reset_ports_test.sv
+dv/top/vtr_top_enable_test.sv
+dv/top/vtr_top_desc_read_error_test.sv
+dv/top/vtr_top_probe_first_test.sv
+dv/top/vtr_top_rnr_resend_test.sv
+dv/top/vtr_top_admission_causes_test.sv
+dv/top/vtr_top_host_errors_test.sv
+dv/top/vtr_top_release_count_test.sv
+dv/top/vtr_top_coalesce_duplicate_test.sv
 dv/top/vtr_top_tb.sv
