@@ -126,21 +126,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   and after the wait only the three PSNs before it went again. The last
   one followed only with the probe, about 18,000 cycles later. Seen in the
   team simulator, seed 1.
-- ``top_admission_causes``: a packet that fails two admission checks is
-  refused as ``INVALID``, the highest cause, with an invalid NAK. A WRITE
-  with a wrong key tag at offset 5 should be refused as ``ACCESS`` and a
-  SEND with no receive descriptor at offset 17 as ``RNR``. Both senders
-  enter error with ``REMOTE_INVALID`` instead. Seen in the team simulator,
-  seed 1.
-- ``top_host_errors``: ``HOST_ERRORS`` stays at zero after error responses
-  to a payload read, a send descriptor read, a page walk, a placement
-  write and a CQE write, although each moves its connection or CQ to error
-  as specified. Seen in the team simulator, seed 1.
-- ``top_release_count``: the release lateness histogram also counts
-  releases that send nothing. One connection sending three WRITEs (six
-  frames) and running out of work, four times over, ends with 30 counts
-  for 24 data frames (7 for 6 after the first round). Seen in the team
-  simulator, seed 1.
 - ``top_coalesce_duplicate``: the ACK of a duplicate does not start the
   ``ACK_COALESCE`` count again. With ``ACK_COALESCE`` 2, a WRITE at E, a
   duplicate of it (answered by an ACK) and a WRITE at E+1, none of them
