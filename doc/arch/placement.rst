@@ -244,7 +244,9 @@ Deregister raises a block on the region in the cycle of its handshake and
 writes an invalid entry into every copy of the region table three cycles
 later. From the handshake on, a packet of the region that would write, or
 whose walk failed on the host, is refused at its decision (``ACCESS``), and a
-walk for it is answered at once as a fault. The block used to rise after the
+walk for it is answered at once as a fault. A READ_REQUEST of the region is
+refused in the same way until it asks for its responder slot, and admitted
+after that, because a granted slot is never given back. The block used to rise after the
 table write, and a packet that had read the region before the write could
 commit after the command was taken. With the SEND page hints the placement
 bench met that case (``placement_dereg`` in Verilator, seed 1). The cache is then swept: each of the 64 sets is read once and the
@@ -397,6 +399,16 @@ packet 3 leaves its region. It must give exactly one NAK and one mark, four
 barred drops, and three packets placed (2 among them, because it lies below
 the mark). The resends, again back to back, must clear the mark with packet
 3 and place the rest with none barred.
+
+With the ``causes`` plusarg (``placement_causes``) two packets at the
+expected PSN of one connection each fail two admission checks: a WRITE with
+a wrong key tag at offset 5 must be refused as ``ACCESS`` and a SEND with no
+receive descriptor at offset 17 as ``RNR``. The model checks the drop cause
+of every NAKed refusal in every run.
+
+Every run must meet a full pending table. When the traffic met none, the
+stand-in holds its entry while one-packet SENDs at ``E + 1`` and ``E + 2``
+arrive, so the second is dropped, and it is placed after ``E``.
 
 Every run ends with four phases: 200 transmit checks of cached pages
 offered back to back with every answer taken at once (measured), 100 checks

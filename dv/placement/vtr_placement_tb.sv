@@ -784,6 +784,11 @@ module vtr_placement_tb;
           drop_barred_expected.push_back(barred);
         end
         syndrome = judge(p);
+        // A READ_REQUEST whose slot was asked for before a deregister blocked
+        // its region is admitted, and its slot request is the only sign of it.
+        if (p.opcode == `VTR_OPC_READ_REQ && p.maybe && code == `VTR_VERDICT_ACCEPT && !barred &&
+            syndrome == `VTR_SYN_ACCESS && rslot_grants.size() != 0)
+          syndrome = `VTR_SYN_OK;
         accept_ok = (code == `VTR_VERDICT_ACCEPT) && !barred &&
             (syndrome == `VTR_SYN_OK || syndrome == SYN_HOST);
         pend_drop = accept_ok && d != 0 && !pend_free && (p.opcode == `VTR_OPC_READ_REQ ||
@@ -1166,12 +1171,13 @@ module vtr_placement_tb;
   // back at random, standing in for the placed PSN passing them.
   localparam int PEND_LIMIT = 1;
   int pend_taken = 0;
+  bit pend_hold = 0;  // keep every entry taken
   assign pend_free = !rst && (pend_taken < PEND_LIMIT);
   always @(posedge clk) begin
     if (!rst && pend_reserve) pend_reserves++;
     if (rst) pend_taken <= 0;
     else if (rng != null)
-      pend_taken <= pend_taken + (pend_reserve ? 1 : 0) - ((pend_taken > 0 && rng.percent(
+      pend_taken <= pend_taken + (pend_reserve ? 1 : 0) - ((pend_taken > 0 && !pend_hold && rng.percent(
           1
       )) ? 1 : 0);
   end
@@ -1951,6 +1957,53 @@ module vtr_placement_tb;
     else $display("causes run: one ACCESS and one RNR NAK for two double faults");
   endtask
 
+  // FULL PENDING TABLE
+  // Run when the traffic met no full pending table. With the ACK engine's
+  // entries held, one-packet SENDs at E + 1 and E + 2 take the last entry
+  // and find none, and the one dropped is placed after E.
+  task automatic pending_scenario();
+    packet_t list[3];
+    packet_t p;
+    drain();
+    while (resend.size() > 0) begin
+      send_packet(resend.pop_front());
+      drain();
+    end
+    if (expected[0] != next_psn[0])
+      fail("connection 0 has PSNs outstanding before the pending run");
+    for (int n = 0; n < 3; n++) begin
+      p.conn = 0;
+      p.opcode = `VTR_OPC_SEND;
+      p.flags = 8'h18;
+      p.psn = next_psn[0]++;
+      p.msg_id = 32'(n);
+      p.offset = 0;
+      p.msg_len = 64;
+      p.key = 0;
+      p.vaddr = 0;
+      p.len = 64;
+      p.maybe = 0;
+      p.stray = 0;
+      p.host_error = 0;
+      p.unmatched = 0;
+      p.stale = 0;
+      p.data = new[64];
+      foreach (p.data[i]) p.data[i] = 8'(1 + rng.below(255));
+      list[n] = p;
+    end
+    pend_hold = 1;
+    send_gapless = 1;
+    send_packet(list[1]);
+    send_packet(list[2]);
+    while (sent.size() != 0) @(posedge clk);
+    pend_hold = 0;
+    send_packet(list[0]);
+    while (resend.size() > 0) send_packet(resend.pop_front());
+    send_gapless = 0;
+    drain();
+    $display("pending run: %0d packets met a full pending table", pend_drops);
+  endtask
+
   assign placed_ready = !rst && !placed_hold && (placed_ready_draw || placed_ready_always);
 
   // B HOLD
@@ -2164,6 +2217,7 @@ module vtr_placement_tb;
     b_hold_on = 0;
     if (do_refusal) refusal_scenario();
     if (do_causes) causes_scenario();
+    if (pend_drops == 0) pending_scenario();
     $display("traffic sent by cycle %0d", cycle);
     transmit_checks(60);
     transmit_checks(20, 0);

@@ -154,8 +154,8 @@ module vtr_plc_decide #(
   assign s5_refused = (s5_syndrome_reg != `VTR_SYN_OK);
   // A packet whose walk failed on the host is refused too, because it would
   // otherwise take a fence entry that the deregister's drain does not count.
-  assign s5_dereg_hit = dereg_active && (s5_write_reg || s5_host_error_reg) &&
-      (s5_region_reg == dereg_region);
+  assign s5_dereg_hit = dereg_active && (s5_region_reg == dereg_region) && (s5_write_reg ||
+      s5_host_error_reg || (s5_read_req && (s5_msg_len_reg != 0) && !s5_slot_sent_reg));
 
   // The PSN is the expected one exactly when the commit moves the expected
   // PSN past it, which shows as the new expected PSN lying above the PSN.
@@ -173,8 +173,11 @@ module vtr_plc_decide #(
   assign pend_short = verdict_accept && !s_verdict_barred && !s5_refused && !s5_dereg_hit &&
       s5_pend_kind && s5_above && !pend_free && !s5_slot_sent_reg;
 
+  // A deregister refuses a READ_REQUEST only until its slot is asked for, so
+  // a granted slot is never thrown away.
   assign m_rslot_valid = !rst && s5_valid_reg && s_verdict_valid && verdict_accept &&
-      !s_verdict_barred && !s5_refused && s5_read_req && !s5_slot_sent_reg && !pend_short;
+      !s_verdict_barred && !s5_refused && s5_read_req && !s5_slot_sent_reg && !pend_short &&
+      !s5_dereg_hit;
   assign m_rslot_conn = s5_conn_reg;
   assign m_rslot_gen = s5_gen_reg;
   assign m_rslot_expected = expected_distance[`VTR_PSN_W-1];
@@ -188,7 +191,7 @@ module vtr_plc_decide #(
   assign s_rslot_ready = !rst && s5_valid_reg && s5_slot_sent_reg && !s5_slot_got_reg;
 
   assign slot_wait = verdict_accept && !s_verdict_barred && !s5_refused && s5_read_req &&
-      !s5_slot_got_reg && !pend_short;
+      !s5_slot_got_reg && !pend_short && !s5_dereg_hit;
   assign commit = verdict_accept && !s_verdict_barred && !s5_refused && !s5_dereg_hit &&
       !pend_short && (!s5_read_req || s5_slot_granted_reg);
   assign nak_syndrome = s5_refused ? s5_syndrome_reg :
