@@ -132,6 +132,37 @@ runs in both (see :doc:`verification`, "Builds and runs").
   with ACK_REQ, the receiver acknowledges E+1 although it is the only
   packet applied since the last ACK. Seen in the team simulator, seed 1.
 
+- ``top_rx_refill_6``, ``top_rx_refill_8`` and ``top_rx_refill_12`` (team
+  simulator) post 64 receive descriptors on each of six to twelve
+  connections at a read-ahead of 64, wait 8,000 cycles and then offer one
+  64-byte SEND every six cycles, in four rounds. The credits sum to 768 at
+  most, within the 1,024 shared entries, yet some rings stop short of their
+  credit in the first round and their SENDs get RNR NAKs. In later rounds
+  the stopped rings are read again hundreds of times while nothing is
+  freed. The first two rows place their connections 16 indices apart, the
+  third draws them at random. Not traced.
+
+- ``top_pace_pages_1`` and ``top_pace_pages_2`` (team simulator) pace one
+  connection whose WRITEs read their sources from 4 KiB pages. The bursty
+  case at 20 cycles of host latency has 49 of 448 releases 17 to 32 cycles
+  late and runs 0.85% slow on the wire. The 50 Gb/s case with 4 KiB packets
+  at 1 us has 97 of 192 releases more than 64 cycles late and carries 13.85
+  bytes a cycle against 18.75. With the sources in 2 MiB pages the second
+  case reaches its rate and the first has one release 28 cycles late.
+  The pacer's next departure is suspected to wait for the builder's
+  translation of the payload. Not traced.
+
+- ``top_checker_short_frame`` and ``top_checker_modify`` (team simulator)
+  end with ``TEST PASSED`` but fail on bound checkers that do not hold for
+  correct behaviour. One-beat frames shorter than their headers (14 to 41
+  bytes, 61 on IPv6) are dropped and counted once, yet the CRC checker's
+  ``a_range_order`` fires on each, because ingress gives the CRC unit a
+  start past the frame's end. Rate and RTO changes made while new
+  connections send make the context store checker's ``a_lock_value`` fire
+  for the builder (client 6), because the checker applies a configuration
+  writeback before a snapshot accepted in the same cycle. Both checkers are
+  to be mended, not relaxed.
+
 Missed targets
 --------------
 

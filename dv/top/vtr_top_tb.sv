@@ -253,6 +253,23 @@ module vtr_top_tb #(
     initial names.push_back("top_coalesce_duplicate");
   end
 
+  if (held(61, 0)) begin : g_rx_refill
+    vtr_top_rx_refill_test #(
+        .CONN_COUNT(CONN_COUNT)
+    ) u_rx_refill ();
+    initial names.push_back("top_rx_refill");
+  end
+
+  if (held(62, 0)) begin : g_pace_pages
+    vtr_top_pace_pages_test u_pace_pages ();
+    initial names.push_back("top_pace_pages");
+  end
+
+  if (held(63, 0)) begin : g_checker_cases
+    vtr_top_checker_cases_test u_checker_cases ();
+    initial names.push_back("top_checker_cases");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
