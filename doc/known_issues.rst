@@ -152,16 +152,12 @@ runs in both (see :doc:`verification`, "Builds and runs").
   The pacer's next departure is suspected to wait for the builder's
   translation of the payload. Not traced.
 
-- ``top_checker_short_frame`` and ``top_checker_modify`` (team simulator)
-  end with ``TEST PASSED`` but fail on bound checkers that do not hold for
-  correct behaviour. One-beat frames shorter than their headers (14 to 41
-  bytes, 61 on IPv6) are dropped and counted once, yet the CRC checker's
-  ``a_range_order`` fires on each, because ingress gives the CRC unit a
-  start past the frame's end. Rate and RTO changes made while new
-  connections send make the context store checker's ``a_lock_value`` fire
-  for the builder (client 6), because the checker applies a configuration
-  writeback before a snapshot accepted in the same cycle. Both checkers are
-  to be mended, not relaxed.
+- ``top_checker_modify`` (team simulator) ends with ``TEST PASSED`` but
+  fails on a bound checker that does not hold for correct behaviour. Rate
+  and RTO changes made while new connections send make the context store
+  checker's ``a_lock_value`` fire for the builder (client 6), because the
+  checker applies a configuration writeback before a snapshot accepted in
+  the same cycle. The checker is to be mended, not relaxed.
 
 Missed targets
 --------------
