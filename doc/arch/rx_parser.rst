@@ -497,8 +497,9 @@ bench's C++ several megabytes long and its build take minutes.
    * - Test
      - What it covers
    * - ``directed``
-     - every parser drop cause on IPv4 and IPv6, good frames of every
-       opcode, not ready, stale generation, ``ENABLE`` clear, overflow
+     - every parser drop cause on IPv4 and IPv6, one-beat frames of 14 to
+       61 bytes, good frames of every opcode, not ready, stale generation,
+       ``ENABLE`` clear, overflow
    * - ``random``
      - 400 frames, a quarter corrupted, backpressure on every output and on
        the context store, random free delays, READ_RESPONSE ids inside and
