@@ -98,16 +98,11 @@ runs in both (see :doc:`verification`, "Builds and runs").
   frames) and running out of work, four times over, ends with 30 counts
   for 24 data frames (7 for 6 after the first round). Seen in the team
   simulator, seed 1.
-
-- ``top_rx_small_send_pages`` and ``top_rx_small_send_pages_long`` (team
-  simulator) offer 64-byte SENDs round robin over eight connections at 1 us,
-  one every six cycles, into buffers that are consecutive for each
-  connection on 4 KiB pages. With 1,200 SENDs the port keeps up but receive
-  CQEs come one every 6.10 cycles, and with 4,000 the port takes one every
-  6.46 cycles and CQEs come one every 6.58, after 55 page-table reads. The
-  same load with the buffers of all connections interleaved runs at 6.00.
-  Placement's translation of the receive buffers is suspected (the next-page
-  hint remembers one page), and it has not been traced.
+- ``top_coalesce_duplicate``: the ACK of a duplicate does not start the
+  ``ACK_COALESCE`` count again. With ``ACK_COALESCE`` 2, a WRITE at E, a
+  duplicate of it (answered by an ACK) and a WRITE at E+1, none of them
+  with ACK_REQ, the receiver acknowledges E+1 although it is the only
+  packet applied since the last ACK. Seen in the team simulator, seed 1.
 
 - ``top_rx_refill_6``, ``top_rx_refill_8`` and ``top_rx_refill_12`` (team
   simulator) post 64 receive descriptors on each of six to twelve
@@ -139,6 +134,12 @@ runs in both (see :doc:`verification`, "Builds and runs").
   store's port model enters a cycle's snapshots before its configuration
   writebacks. It has not been run in Verilator, so it stays listed for
   Verilator.
+- ``top_checker_modify`` (team simulator) ends with ``TEST PASSED`` but
+  fails on a bound checker that does not hold for correct behaviour. Rate
+  and RTO changes made while new connections send make the context store
+  checker's ``a_lock_value`` fire for the builder (client 6), because the
+  checker applies a configuration writeback before a snapshot accepted in
+  the same cycle. The checker is to be mended, not relaxed.
 
 Missed targets
 --------------
@@ -160,12 +161,10 @@ Missed targets
   trace in the team simulator, before the credit was raised), and the row
   now runs at a credit of 64. A lookup that waits for a posted descriptor
   instead of answering a miss would remove the case. It is not built.
-- Admission hints the second page after each written access, remembering
-  only the last page hinted. Streams that alternate between pages hint on
-  every packet and keep the hint path busy, which parser hints take first.
-  A run of 1 KiB SENDs on 4 KiB pages crosses a page every four packets,
-  about 110 cycles at line rate, so two pages ahead leave less than one
-  walk at 1 us. Neither case is measured by a test.
+- Admission hints the second page after each written access. A run of
+  1 KiB SENDs on 4 KiB pages crosses a page every four packets, about 110
+  cycles at line rate, so two pages ahead leave less than one walk at 1 us.
+  No test measures this case.
 - Recovery after a lost last packet of a connection's traffic, which shows
   no hole to the receiver, now takes the tail-loss probe, a quarter of the
   RTO (4 us in ``top_recovery``), instead of the whole RTO.

@@ -391,7 +391,10 @@ module vtr_top #(
   reg     [                      15:0] tx_frame_sum_reg;
   reg     [                      15:0] tx_frame_bytes_reg;
   reg                                  tx_frame_done_reg;
-  wire                                 msix_error;
+  wire                                 msix_error_unused;  // counted on m_axi
+  wire                                 host_read_error;
+  wire                                 host_write_error;
+  wire                                 release_sent;
   wire                                 nak_merged_unused;
 
   // HOST PORT CLIENTS
@@ -681,6 +684,7 @@ module vtr_top #(
   wire    [                CONN_W-1:0] report_conn;
   wire    [                      15:0] report_bytes;
   wire                                 report_more;
+  wire    [                      15:0] report_late;
 
   wire    [            WAKE_PORTS-1:0] wake_valid;
   wire    [            WAKE_PORTS-1:0] wake_ready;
@@ -937,8 +941,8 @@ module vtr_top #(
       .stat_tx_frame_bytes         (tx_frame_bytes_reg),
       .stat_rx_frame_valid         (rx_frame_valid),
       .stat_rx_frame_bytes         (rx_frame_bytes),
-      .stat_release_valid          (release_stat_valid),
-      .stat_release_late           (release_stat_late),
+      .stat_release_valid          (release_sent),
+      .stat_release_late           (report_late),
       .stat_port_valid             (tx_stat_port_valid),
       .stat_port_late              (tx_stat_port_late)
   );
@@ -1045,10 +1049,17 @@ module vtr_top #(
   assign stat_inc[2*STAT_ECN_CE_RX+:2] = {1'b0, placed_valid && placed_ready && placed_ecn_ce};
   assign stat_inc[2*STAT_ECN_ECHO_RX+:2] = {1'b0, ack_in_take && ack_in_flags[`VTR_FLAG_ECN_ECHO]};
   assign stat_inc[2*STAT_CC_DECREASES+:2] = {1'b0, cc_decrease_stat};
-  assign stat_inc[2*STAT_HOST_ERRORS+:2] = {1'b0, msix_error};
+  assign stat_inc[2*STAT_HOST_ERRORS+:2] = {1'b0, host_read_error} + {1'b0, host_write_error};
   assign stat_inc[2*STAT_CQ_OVERFLOWS+:2] = {1'b0, cq_overflow};
   assign stat_inc[2*STAT_DOORBELL_ERRORS+:2] = 2'd0;  // counted in the register block
   assign stat_inc[2*STAT_CONN_ERRORS+:2] = 2'd0;  // counted in the register block
+
+  // Host errors, one per R or B transfer with SLVERR or DECERR
+  assign host_read_error = m_axi_rvalid && m_axi_rready && m_axi_rresp[1];
+  assign host_write_error = m_axi_bvalid && m_axi_bready && m_axi_bresp[1];
+
+  // A release answered by a report of zero bytes sent nothing
+  assign release_sent = report_valid && report_ready && (report_bytes != 16'd0);
 
   // Transmit frame bytes
   assign tx_beat = m_axis_tx_tvalid && m_axis_tx_tready;
@@ -1732,7 +1743,7 @@ module vtr_top #(
       .s_event_irq_vector (event_irq_vector),
       .stat_cq_overflow   (cq_overflow),
       .stat_doorbell_error(cq_db_ignored),
-      .stat_msix_error    (msix_error),
+      .stat_msix_error    (msix_error_unused),
       .m_cqe_aw_valid     (cqe_aw_valid),
       .m_cqe_aw_ready     (cqe_aw_ready),
       .m_cqe_aw_addr      (cqe_aw_addr),
@@ -2058,12 +2069,14 @@ module vtr_top #(
       .s_release_conn       (release_conn),
       .s_ideal_valid        (release_stat_valid),
       .s_ideal_cycle        (release_stat_ideal),
+      .s_ideal_late         (release_stat_late),
       .time_now             (pacer_time_now),
       .m_report_valid       (report_valid),
       .m_report_ready       (report_ready),
       .m_report_conn        (report_conn),
       .m_report_bytes       (report_bytes),
       .m_report_more        (report_more),
+      .m_report_late        (report_late),
       .m_ctx_req_valid      (ctx_req_valid[CLIENT_TX_DATA]),
       .m_ctx_req_ready      (ctx_req_ready[CLIENT_TX_DATA]),
       .m_ctx_req_op         (ctx_req_op[CLIENT_TX_DATA*`VTR_CTX_OP_W+:`VTR_CTX_OP_W]),

@@ -71,8 +71,11 @@ cycles sets the rate.
 
 The right needed is remote write for a WRITE, local write for a
 READ_RESPONSE and a SEND buffer, and remote read for a READ_REQUEST source.
-An access of zero bytes is not checked. Refusals take the first cause in
-this order: ``INVALID``, ``RNR`` (no receive descriptor), ``ACCESS``. A
+An access of zero bytes is not checked. A packet that fails several checks
+is refused under the lowest-numbered cause: ``RNR`` (no receive
+descriptor), then ``ACCESS``, then ``INVALID``. Its pages are translated
+only when it passes every other check, so an ``INVALID`` packet whose page
+is absent stays ``INVALID``. A
 READ_REQUEST that passes every check asks the work-queue fetch for a
 responder slot in S5. The request carries whether the PSN is the expected
 one, which is the case exactly when the verdict's new expected PSN lies above
@@ -147,13 +150,36 @@ A SEND's buffer is known only once its descriptor answer is back, so no
 parser hint names it, and every new page of a run of SENDs missed. At 1 us
 of host latency a walk holds the translation queue for about 350 cycles,
 which admission cannot win back at four cycles a packet before the next
-page. Admission therefore hints too. A written access that enters the
-translation queue asks for the second page after its last byte, and the
-walker's next-page prefetch brings the page between. A hint is sent once
-per page (the page hinted last is remembered), only in a cycle with no
-parser hint, and dropped when the hint path is busy. In
-``top_rx_small_send_conns`` the admission queue walked 24 times with a
-one-page hint and twice with the two-page hint.
+page. Admission therefore hints too, from two sources:
+
+* a written access that enters the translation queue asks for the second
+  page after its last byte, and the walker's next-page prefetch brings the
+  page between;
+* a SEND's descriptor answer asks for the page of its buffer, so that
+  connections whose buffers start on pages of their own walk them while
+  their packets still wait behind the gap tracker, which holds two lookups.
+
+A table of the last 16 pages hinted (region and 4 KiB page number) keeps a
+page from being hinted twice. Without it, eight connections whose buffers
+lie on pages of their own hinted on every packet, because each packet named
+another page than the last one hinted, and the busy hint path lost the hints
+that were needed. The table is cleared while a deregister is active. A
+buffer page goes ahead of a page ahead, admission hints only in a cycle with
+no parser hint, and a hint that waits keeps its place until a page not in
+the table replaces it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``top_rx_small_send_pages_long`` (team simulator, ``make test``)
+     - Page-table reads
+     - Receive CQEs
+   * - last page hinted only
+     - 55
+     - one every 6.58 cycles
+   * - table of 16 pages, buffer hints
+     - 39
+     - one every 5.91 cycles
 
 Transmit check
 --------------
@@ -218,7 +244,9 @@ Deregister raises a block on the region in the cycle of its handshake and
 writes an invalid entry into every copy of the region table three cycles
 later. From the handshake on, a packet of the region that would write, or
 whose walk failed on the host, is refused at its decision (``ACCESS``), and a
-walk for it is answered at once as a fault. The block used to rise after the
+walk for it is answered at once as a fault. A READ_REQUEST of the region is
+refused in the same way until it asks for its responder slot, and admitted
+after that, because a granted slot is never given back. The block used to rise after the
 table write, and a packet that had read the region before the write could
 commit after the command was taken. With the SEND page hints the placement
 bench met that case (``placement_dereg`` in Verilator, seed 1). The cache is then swept: each of the 64 sets is read once and the
@@ -371,6 +399,16 @@ packet 3 leaves its region. It must give exactly one NAK and one mark, four
 barred drops, and three packets placed (2 among them, because it lies below
 the mark). The resends, again back to back, must clear the mark with packet
 3 and place the rest with none barred.
+
+With the ``causes`` plusarg (``placement_causes``) two packets at the
+expected PSN of one connection each fail two admission checks: a WRITE with
+a wrong key tag at offset 5 must be refused as ``ACCESS`` and a SEND with no
+receive descriptor at offset 17 as ``RNR``. The model checks the drop cause
+of every NAKed refusal in every run.
+
+Every run must meet a full pending table. When the traffic met none, the
+stand-in holds its entry while one-packet SENDs at ``E + 1`` and ``E + 2``
+arrive, so the second is dropped, and it is placed after ``E``.
 
 Every run ends with four phases: 200 transmit checks of cached pages
 offered back to back with every answer taken at once (measured), 100 checks
