@@ -400,8 +400,11 @@ Global registers
 - ``PARAMS`` reads the build's values, so 0x80081000 for the default build
   (4,096 connections, 8 ranges, 128 tags).
 - ``ENABLE`` clear stops the pacer's releases and drops as ``NOT_READY``
-  every received frame that passes the checks before that cause. Commands and doorbells work either way. Clearing it does
-  not cut a frame already on the transmit stream.
+  every received frame that passes the checks before that cause. While it
+  is clear the pacer's schedule stands still, so a departure d cycles away
+  when it is cleared is d cycles after it is set. Packets released before
+  the clear are still sent, and a frame already on the transmit stream is
+  not cut. Commands and doorbells work either way.
 - ``INIT_DONE`` is set when the initialization sweep after reset ends.
   ``EVENT_PENDING`` is set while the event FIFO is not empty.
 - The CC step reset value is 10 Mb/s (0.00375 bytes per cycle). The decrease
@@ -1462,7 +1465,11 @@ connection's schedule runs as if the frame had been sent. The frame is not
 sent, its descriptor completes with ``HOST_ERROR`` and the connection enters
 error. No later frame of the same connection and generation is sent, although
 each is still reported and charged, so the peer never receives a PSN beyond
-the lost one.
+the lost one. The builder reports a packet before its transmit translation
+and before its lock, so the same holds for a refused or failed translation
+and for a packet found under the lock to have its hole acknowledged,
+``RNR_WAIT`` or a fault set, or its generation changed. Such a packet is
+charged at its frame's bytes and not sent.
 
 The pacing figures are taken at the release. At the MAC port a frame also
 waits behind the frames released before it, for its payload read and for
