@@ -1558,7 +1558,10 @@ side. When no descriptor holds ``U``, every descriptor completes with
 ``FLUSHED``, and the cause shows in the connection's state and event. The
 block reads a send descriptor whose read failed again at most once. When
 that read fails too, its ``HOST_ERROR`` CQE carries the ring index, with
-work id, byte count and opcode zero. Every other outstanding or later-posted send or receive descriptor
+work id, byte count and opcode zero. A receive descriptor whose read failed completes
+with ``FLUSHED``. The block reads it again at most once, and when no read of
+it succeeded, its CQE carries the ring index, with work id and byte count
+zero. Every other outstanding or later-posted send or receive descriptor
 completes with ``FLUSHED``, signaled or not, and send CQEs keep posting
 order. Packets for it are dropped as ``NOT_READY`` and no ACK is sent.
 The connection stays in error until it is destroyed.
