@@ -40,6 +40,12 @@ SYNTH_CMD = $(SYNTH_EXE) --run-record $(SYNTH_DIR)/record.json tools/synth.tcl \
 # The router takes OpenROAD's command line, so the stock flow runs it as its OpenROAD.
 OPENROAD_EXE := $(shell command -v $(ROUTER_EXE))
 
+# The clock tree's arguments replace the stock flow's. laypnr's tree builder
+# spends skew on data paths unless -max_skew bounds it, and left 286 ps between
+# a RAM macro's clock and that of its output register, more than hold repair
+# could make up within its buffer limit.
+ROUTER_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 50
+
 # EQUIVALENCE
 # Takes a job file written next to the netlist; exit 0 is the only pass.
 EQUIV_CMD = $(EQUIV_EXE) --config
