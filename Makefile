@@ -203,6 +203,7 @@ pnr: pnr-synth
 	  DESIGN_NAME=$(TOP) \
 	  SDC_FILE=$(CURDIR)/$(SDC) \
 	  OPENROAD_EXE=$(OPENROAD_EXE) \
+	  CTS_ARGS="$(ROUTER_CTS_ARGS)" \
 	  NUM_CORES=$(JOBS)
 	@$(MAKE) --no-print-directory pnr-check
 

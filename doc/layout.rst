@@ -23,7 +23,15 @@ stock OpenROAD flow, with the router as its OpenROAD and these settings of
 - both corners, WC and BC, with WC for the flow's own steps;
 - 35% core utilization and a placement density of 0.55;
 - every ``fakeram7`` macro of the platform, with a 2 um halo;
-- hold repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``).
+- hold repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``);
+- the clock tree's skew bounded to 50 ps, with the router's own argument
+  given to the flow's clock tree step from ``tools/``.
+
+Without the skew bound the tree builder spends skew on setup paths. In the
+host port it left 286 ps between the clock of a RAM macro and that of the
+register behind it, and hold repair stopped at its buffer limit with -74.7 ps
+of hold slack at WC. With the bound the same unit meets hold by 106.3 ps at
+WC and 15.5 ps at BC.
 
 ``make pnr`` then proves the routed netlist equal to the RTL and prints the
 layout's figures with ``syn/pnr/summary.py``. The summary fails on a
