@@ -97,6 +97,15 @@ the default build unless the table says otherwise:
      - ``top_read_flood`` on the default and the smallest build with every
        unit's bound checkers, on seed 2, on which the ACK request port's
        checker fired before its fix.
+   * - ``top_read_flood_eight_sva``
+     - ``top_read_flood`` on 8 connections with 168 READs each way, each of
+       0 to 1,024 bytes, at 80 to 300 cycles of host latency.
+   * - ``top_checker_short_frame``
+     - one-beat frames of 14 to 41 bytes (61 on IPv6), each taken and
+       dropped once, with no bound checker firing.
+   * - ``top_checker_modify``
+     - rates and RTO changed over and over while new connections send
+       their first WRITEs, with no bound checker firing.
    * - ``top_stop_error``, ``top_stop_destroy``, ``top_stop_payload``,
        ``top_stop_receive``, ``top_stop_nak``
      - 32 packets of one connection staged behind A's held stream, then a
@@ -219,6 +228,20 @@ the default build unless the table says otherwise:
        at this rate.
    * - ``top_rx_small_send_conns``
      - the same SENDs over 8 connections in turn, at the 1 us host latency.
+   * - ``top_rx_small_send_pages``
+     - 1,200 SENDs over 8 connections at 1 us, posted 3,000 cycles ahead,
+       each connection's receive buffers consecutive in 4 KiB pages of its
+       own. Reports the page-table reads.
+   * - ``top_rx_small_send_pages_long``
+     - the same with 4,000 SENDs.
+   * - ``top_rx_refill_6``, ``top_rx_refill_8``, ``top_rx_refill_12``
+     - 6, 8 or 12 connections at a read-ahead of 64, in four rounds of 64
+       posted receive descriptors each, 8,000 idle cycles and 64 SENDs each,
+       one every 6 cycles. Receive ring reads are counted per slot at host
+       memory. Every posted descriptor must be read in the idle cycles and
+       none read twice there, reads again must not outnumber the entries
+       freed, and no SEND may get an RNR NAK. The first two rows place the
+       connections 16 indices apart, the third draws them at random.
    * - ``top_rx_mixed``
      - 2,000 64-byte packets on one connection, one every 6 cycles, in
        groups of a WRITE, a READ_REQUEST of the bytes that WRITE wrote, a
@@ -260,6 +283,13 @@ the default build unless the table says otherwise:
    * - ``top_pacing_64``
      - ``top_pacing`` with 64 connections, averages from 0.1 to 1.99 Gb/s
        (66.9 Gb/s in all).
+   * - ``top_pace_pages_1``, ``top_pace_pages_2``
+     - one paced connection whose WRITEs read sources of their own from
+       4 KiB pages. The first is bursty with a 20-cycle host and every
+       packet acknowledged within about 30 cycles, the second runs 50 Gb/s
+       with 4 KiB packets at 1 us. Release lateness bins 5 to 7 must stay
+       empty, and the data frames on the wire must carry the average within
+       0.1% over whole bursts.
 
 Unit tests:
 
