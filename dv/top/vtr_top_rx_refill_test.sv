@@ -29,7 +29,7 @@ module vtr_top_rx_refill_test #(
       foreach (ring_low[conn])
       if (addr >= ring_low[conn] && addr < ring_high[conn]) begin
         int first;
-        first = int'((addr - ring_low[conn]) / RDESC_BYTES);
+        first = int'((addr - ring_low[conn]) / 64'(RDESC_BYTES));
         ring_reads[conn]++;
         if (slot_reads[conn].exists(first) && slot_reads[conn][first] != 0) again_reads[conn]++;
         for (int slot = first; slot < first + 2 * (int'(env.u_a.u_mem.s_axi_arlen) + 1); slot++)
