@@ -104,7 +104,6 @@ module vtr_top_rx_refill_test #(
     reread_total = 0;
     short_total = 0;
     for (int round = 0; round < ROUNDS; round++) begin
-      int idle_reads[int];
       int unread;
       int reread;
       int round_reads;
@@ -175,7 +174,6 @@ module vtr_top_rx_refill_test #(
           if (slot_reads[index][slot] != 0) read_count++;
           if (slot_reads[index][slot] > 1) extra += slot_reads[index][slot] - 1;
         end
-        idle_reads[index] = ring_reads[index];
         round_reads += ring_reads[index];
         if (read_count < PER_ROUND) begin
           if (unread == 0)
