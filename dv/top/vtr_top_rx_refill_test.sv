@@ -29,7 +29,7 @@ module vtr_top_rx_refill_test #(
       foreach (ring_low[conn])
       if (addr >= ring_low[conn] && addr < ring_high[conn]) begin
         int first;
-        first = int'((addr - ring_low[conn]) / RDESC_BYTES);
+        first = int'((addr - ring_low[conn]) / 64'(RDESC_BYTES));
         ring_reads[conn]++;
         if (slot_reads[conn].exists(first) && slot_reads[conn][first] != 0) again_reads[conn]++;
         for (int slot = first; slot < first + 2 * (int'(env.u_a.u_mem.s_axi_arlen) + 1); slot++)
@@ -104,7 +104,6 @@ module vtr_top_rx_refill_test #(
     reread_total = 0;
     short_total = 0;
     for (int round = 0; round < ROUNDS; round++) begin
-      int idle_reads[int];
       int unread;
       int reread;
       int round_reads;
@@ -175,7 +174,6 @@ module vtr_top_rx_refill_test #(
           if (slot_reads[index][slot] != 0) read_count++;
           if (slot_reads[index][slot] > 1) extra += slot_reads[index][slot] - 1;
         end
-        idle_reads[index] = ring_reads[index];
         round_reads += ring_reads[index];
         if (read_count < PER_ROUND) begin
           if (unread == 0)
