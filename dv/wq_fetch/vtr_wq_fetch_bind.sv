@@ -117,27 +117,32 @@ bind vtr_wq_recv vtr_wq_recv_chk #(
 );
 
 bind vtr_wq_rfetch vtr_wq_rfetch_chk #(
-    .COOKIES(COOKIES)
+    .COOKIES(COOKIES),
+    .STOP_W (STOP_W)
 ) u_vtr_wq_rfetch_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .m_ar_valid   (m_ar_valid),
-    .m_ar_ready   (m_ar_ready),
-    .m_ar_addr    (m_ar_addr),
-    .m_ar_bytes   (m_ar_bytes),
-    .m_ar_cookie  (m_ar_cookie),
-    .retry_push   (retry_push),
-    .retry_ready  (retry_ready),
-    .park_push    (park_push),
-    .park_ready   (park_ready),
-    .wind_push    (wind_push),
-    .wind_ready   (wind_ready),
-    .issue        (issue),
-    .order_ready  (order_ready),
-    .m_fill_valid (m_fill_valid),
-    .m_fill_ready (m_fill_ready),
-    .ck_busy_reg  (ck_busy_reg),
-    .ck_free_index(ck_free_index)
+    .clk              (clk),
+    .rst              (rst),
+    .m_ar_valid       (m_ar_valid),
+    .m_ar_ready       (m_ar_ready),
+    .m_ar_addr        (m_ar_addr),
+    .m_ar_bytes       (m_ar_bytes),
+    .m_ar_cookie      (m_ar_cookie),
+    .retry_push       (retry_push),
+    .retry_ready      (retry_ready),
+    .park_push        (park_push),
+    .park_ready       (park_ready),
+    .wind_push        (wind_push),
+    .wind_ready       (wind_ready),
+    .issue            (issue),
+    .order_ready      (order_ready),
+    .m_fill_valid     (m_fill_valid),
+    .m_fill_ready     (m_fill_ready),
+    .ck_busy_reg      (ck_busy_reg),
+    .ck_free_index    (ck_free_index),
+    .unpark_credit_reg(unpark_credit_reg),
+    .stopped_reg      (stopped_reg),
+    .own_push         (freed && freed_own),
+    .own_ready        (own_ready)
 );
 
 bind vtr_wq_take vtr_wq_take_chk #(

@@ -46,6 +46,7 @@ module vtr_wq_rcache_tb;
   logic [     CONTEXT_W-1:0] op_context = '0;
   logic                      res_valid;
   logic                      res_hit;
+  logic                      res_own;
   logic                      res_full;
   logic [        DATA_W-1:0] res_data;
   logic [     CONTEXT_W-1:0] res_context;
@@ -70,6 +71,7 @@ module vtr_wq_rcache_tb;
       .s_context  (op_context),
       .m_valid    (res_valid),
       .m_hit      (res_hit),
+      .m_own      (res_own),
       .m_full     (res_full),
       .m_data     (res_data),
       .m_context  (res_context)
@@ -98,6 +100,7 @@ module vtr_wq_rcache_tb;
   typedef struct {
     bit [1:0] code;
     bit hit;
+    bit own;
     bit full;
     bit [DATA_W-1:0] data;
     bit [CONTEXT_W-1:0] label;
@@ -142,12 +145,14 @@ module vtr_wq_rcache_tb;
       r.code = code;
       r.label = label;
       r.hit = 1'b0;
+      r.own = 1'b0;
       r.full = 1'b0;
       r.data = data;
       case (code)
         CODE_LOOK, CODE_REMOVE: begin
           if (cached.exists(key)) begin
             r.hit  = 1'b1;
+            r.own  = cached[key].owned;
             r.data = cached[key].data;
             if (code == CODE_LOOK) lookups_hit++;
             if (cached[key].owned) owned_hits++;
@@ -202,6 +207,9 @@ module vtr_wq_rcache_tb;
           fail($sformatf("context %h, expected %h", res_context, r.label));
         if (r.code != CODE_PASS && res_hit != r.hit)
           fail($sformatf("code %0d context %h hit %b, expected %b", r.code, r.label, res_hit, r.hit
+               ));
+        if (r.code != CODE_PASS && r.hit && res_own != r.own)
+          fail($sformatf("code %0d context %h own %b, expected %b", r.code, r.label, res_own, r.own
                ));
         if (r.code == CODE_INSERT && res_full != r.full)
           fail($sformatf("insert context %h full %b, expected %b", r.label, res_full, r.full));

@@ -2,7 +2,8 @@
 `include "vtr_defs.vh"
 
 module vtr_wq_rfetch_chk #(
-    parameter COOKIES = 16
+    parameter COOKIES = 16,
+    parameter STOP_W  = 14
 ) (
     input logic clk,
     input logic rst,
@@ -23,7 +24,11 @@ module vtr_wq_rfetch_chk #(
     input logic                       m_fill_valid,
     input logic                       m_fill_ready,
     input logic [        COOKIES-1:0] ck_busy_reg,
-    input logic [$clog2(COOKIES)-1:0] ck_free_index
+    input logic [$clog2(COOKIES)-1:0] ck_free_index,
+    input logic [         STOP_W-1:0] unpark_credit_reg,
+    input logic [         STOP_W-1:0] stopped_reg,
+    input logic                       own_push,
+    input logic                       own_ready
 );
 
   // HANDSHAKES
@@ -50,6 +55,10 @@ module vtr_wq_rfetch_chk #(
   assert property (@(posedge clk) disable iff (rst) !rst && wind_push |-> wind_ready)
   else $error("%m: wind queue refused a refusal");
 
+  a_own_room :
+  assert property (@(posedge clk) disable iff (rst) !rst && own_push |-> own_ready)
+  else $error("%m: own entry unpark refused");
+
   a_order_room :
   assert property (@(posedge clk) disable iff (rst) !rst && issue |-> order_ready)
   else $error("%m: read order queue refused a cookie");
@@ -58,5 +67,11 @@ module vtr_wq_rfetch_chk #(
   a_cookie_free :
   assert property (@(posedge clk) disable iff (rst) !rst && issue |-> !ck_busy_reg[ck_free_index])
   else $error("%m: read issued on a busy cookie");
+
+  // UNPARK CREDIT
+  // A credit is only ever held for a ring that stopped before it was earned.
+  a_credit_stopped :
+  assert property (@(posedge clk) disable iff (rst) !rst |-> unpark_credit_reg <= stopped_reg)
+  else $error("%m: %0d unpark credits for %0d stopped rings", unpark_credit_reg, stopped_reg);
 
 endmodule

@@ -31,6 +31,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_rfetch.v" -match "*retry_re
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_rfetch.v" -match "*park_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_rfetch.v" -match "*order_ready*"
 
+// The own-entry unpark queue holds each connection at most once and never
+// refuses. The bound checker asserts its ready.
+lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_rfetch.v" -match "*own_ready*"
+
 // The wake-up queue holds each connection at most once, so it never refuses.
 // The bound checker asserts its ready instead.
 lint_off -rule UNUSEDSIGNAL -file "*/wq_fetch/vtr_wq_fetch.v" -match "*wake_space*"

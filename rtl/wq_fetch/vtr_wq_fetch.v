@@ -2094,6 +2094,8 @@ module vtr_wq_fetch #(
   localparam RECV_COOKIE_W = $clog2(RECV_COOKIES);
 
   wire                     recv_freed;
+  wire                     recv_freed_own;
+  wire [       CONN_W-1:0] recv_freed_conn;
   wire                     recheck_valid;
   wire                     recheck_ready;
   wire [       CONN_W-1:0] recheck_conn;
@@ -2193,6 +2195,8 @@ module vtr_wq_fetch #(
       .m_cqe_ready         (recv_cqe_ready),
       .m_cqe_data          (recv_cqe_data),
       .m_freed             (recv_freed),
+      .m_freed_own         (recv_freed_own),
+      .m_freed_conn        (recv_freed_conn),
       .m_recheck_valid     (recheck_valid),
       .m_recheck_ready     (recheck_ready),
       .m_recheck_conn      (recheck_conn)
@@ -2222,6 +2226,8 @@ module vtr_wq_fetch #(
       .s_recheck_ready(recheck_ready),
       .s_recheck_conn (recheck_conn),
       .freed          (recv_freed),
+      .freed_own      (recv_freed_own),
+      .freed_conn     (recv_freed_conn),
       .m_look_read    (look_index_read),
       .m_look_conn    (look_index_conn),
       .s_look_index   (look_index),

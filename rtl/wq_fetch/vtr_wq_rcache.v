@@ -29,6 +29,7 @@ module vtr_wq_rcache #(
     // Result, two cycles after the operation
     output reg                 m_valid,
     output reg                 m_hit,
+    output reg                 m_own,  // the hit was in the connection's own entry
     output reg                 m_full,
     output reg [   DATA_W-1:0] m_data,
     output reg [CONTEXT_W-1:0] m_context
@@ -308,6 +309,7 @@ module vtr_wq_rcache #(
     priv_data_conn_reg    <= read_conn;
     priv_data_reg         <= read_data_reg;
     m_hit                 <= (read_code_reg != CODE_PASS) && (match_found || priv_match);
+    m_own                 <= !match_found && priv_match;
     m_full                <= set_full || insert_blocked;
     if (read_code_reg == CODE_PASS) begin
       m_data <= read_data_reg;

@@ -89,6 +89,8 @@ module vtr_wq_recv #(
 
     // Entries freed, and connections whose fetch credit came back
     output reg               m_freed,
+    output reg               m_freed_own,
+    output reg  [CONN_W-1:0] m_freed_conn,
     output wire              m_recheck_valid,
     input  wire              m_recheck_ready,
     output wire [CONN_W-1:0] m_recheck_conn
@@ -309,6 +311,7 @@ module vtr_wq_recv #(
 
   wire                 result_valid;
   wire                 result_hit;
+  wire                 result_own;
   wire                 result_full;
   wire [   DATA_W-1:0] result_data;
   wire [CONTEXT_W-1:0] result_context;
@@ -335,6 +338,7 @@ module vtr_wq_recv #(
       }),
       .m_valid(result_valid),
       .m_hit(result_hit),
+      .m_own(result_own),
       .m_full(result_full),
       .m_data(result_data),
       .m_context(result_context)
@@ -499,8 +503,10 @@ module vtr_wq_recv #(
   end
 
   always @(posedge clk) begin
-    m_op_done <= 1'b0;
-    m_freed   <= freed;
+    m_op_done    <= 1'b0;
+    m_freed      <= freed;
+    m_freed_own  <= result_own;
+    m_freed_conn <= result_conn;
     if (rst) begin
       last_client_reg  <= CLIENT_LOOK;
       look_flight_reg  <= {LOOK_COUNT_W{1'b0}};

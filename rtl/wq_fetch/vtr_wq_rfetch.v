@@ -33,8 +33,10 @@ module vtr_wq_rfetch #(
     output wire              s_recheck_ready,
     input  wire [CONN_W-1:0] s_recheck_conn,
 
-    // Entry freed in the receive cache
-    input wire freed,
+    // Entry freed in the receive cache, and whether it was a connection's own
+    input wire              freed,
+    input wire              freed_own,
+    input wire [CONN_W-1:0] freed_conn,
 
     // Look index read, one cycle latency
     output wire              m_look_read,
@@ -112,7 +114,7 @@ module vtr_wq_rfetch #(
   localparam WIND_DEPTH = 8;
   localparam WIND_COUNT_W = $clog2(WIND_DEPTH + 1);
   localparam [WIND_COUNT_W-1:0] WIND_ROOM = WIND_DEPTH - 4;  // three results in flight and a drop
-  localparam UNPARK_W = 8;
+  localparam STOP_W = CONN_W + 2;  // park queue and refusals on their way to it
   localparam RETIRE_DELAY = 3;
 
   integer                  k;
@@ -173,52 +175,66 @@ module vtr_wq_rfetch #(
   wire                  park_valid;
   wire                  park_pop;
   wire [    CONN_W-1:0] park_conn;
+  wire                  own_valid;
+  wire                  own_pop;
+  wire [    CONN_W-1:0] own_conn;
   wire                  retry_valid;
   wire                  retry_pop;
   wire [    CONN_W-1:0] retry_conn;
-  reg  [  UNPARK_W-1:0] unpark_credit_reg;
+  reg  [    STOP_W-1:0] unpark_credit_reg;
 
   wire                  take_wind;
+  wire                  take_own;
   wire                  take_recheck;
   wire                  take_unpark;
   wire                  take_retry;
 
   assign take_wind = init_done && !s_ring_valid && wind_valid;
-  assign take_recheck = init_done && !s_ring_valid && !wind_valid && s_recheck_valid;
-  assign take_unpark = init_done && !s_ring_valid && !wind_valid && !s_recheck_valid &&
-      park_valid && unpark_credit_reg != {UNPARK_W{1'b0}};
-  assign take_retry = init_done && !s_ring_valid && !wind_valid && !s_recheck_valid &&
-      !take_unpark && retry_valid && ck_free_found && !m_ar_valid;
+  assign take_own = init_done && !s_ring_valid && !wind_valid && own_valid;
+  assign take_recheck = init_done && !s_ring_valid && !wind_valid && !own_valid &&
+      s_recheck_valid;
+  assign take_unpark = init_done && !s_ring_valid && !wind_valid && !own_valid &&
+      !s_recheck_valid && park_valid && unpark_credit_reg != {STOP_W{1'b0}};
+  assign take_retry = init_done && !s_ring_valid && !wind_valid && !own_valid &&
+      !s_recheck_valid && !take_unpark && retry_valid && ck_free_found && !m_ar_valid;
 
   assign wind_pop = take_wind;
+  assign own_pop = take_own;
   assign s_recheck_ready = take_recheck;
   assign park_pop = take_unpark;
   assign retry_pop = take_retry;
 
   reg                  pick_valid;
   reg [           2:0] pick_op;
+  reg                  pick_queued;  // an unpark that spent a credit
   reg [    CONN_W-1:0] pick_conn;
   reg [`VTR_GEN_W-1:0] pick_gen;
   reg [     SEQ_W-1:0] pick_index;
 
   always @* begin
-    pick_valid = s_ring_valid || take_wind || take_recheck || take_unpark || take_retry;
-    pick_op    = {1'b0, s_ring_code};
-    pick_conn  = s_ring_conn;
-    pick_gen   = s_ring_gen;
-    pick_index = s_ring_index;
+    pick_valid  = s_ring_valid || take_wind || take_own || take_recheck || take_unpark ||
+        take_retry;
+    pick_op     = {1'b0, s_ring_code};
+    pick_queued = 1'b0;
+    pick_conn   = s_ring_conn;
+    pick_gen    = s_ring_gen;
+    pick_index  = s_ring_index;
     if (!s_ring_valid) begin
       if (take_wind) begin
         pick_op    = OP_WIND;
         pick_conn  = wind_conn;
         pick_gen   = wind_gen;
         pick_index = wind_index;
+      end else if (take_own) begin
+        pick_op   = OP_UNPARK;
+        pick_conn = own_conn;
       end else if (take_recheck) begin
         pick_op   = OP_CHECK;
         pick_conn = s_recheck_conn;
       end else if (take_unpark) begin
-        pick_op   = OP_UNPARK;
-        pick_conn = park_conn;
+        pick_op     = OP_UNPARK;
+        pick_queued = 1'b1;
+        pick_conn   = park_conn;
       end else begin
         pick_op   = OP_RETRY;
         pick_conn = retry_conn;
@@ -236,6 +252,7 @@ module vtr_wq_rfetch #(
   // last are forwarded by connection, the newer first.
   reg                   op_valid_reg;
   reg  [           2:0] op_code_reg;
+  reg                   op_queued_reg;
   reg  [    CONN_W-1:0] op_conn_reg;
   reg  [`VTR_GEN_W-1:0] op_gen_reg;
   reg  [     SEQ_W-1:0] op_index_reg;
@@ -258,13 +275,14 @@ module vtr_wq_rfetch #(
     end else begin
       op_valid_reg <= pick_valid;
     end
-    op_code_reg  <= pick_op;
-    op_conn_reg  <= pick_conn;
-    op_gen_reg   <= pick_gen;
-    op_index_reg <= pick_index;
-    op_base_reg  <= s_ring_base;
-    op_log_reg   <= s_ring_log;
-    op_cq_reg    <= s_ring_cq;
+    op_code_reg   <= pick_op;
+    op_queued_reg <= pick_queued;
+    op_conn_reg   <= pick_conn;
+    op_gen_reg    <= pick_gen;
+    op_index_reg  <= pick_index;
+    op_base_reg   <= s_ring_base;
+    op_log_reg    <= s_ring_log;
+    op_cq_reg     <= s_ring_cq;
   end
 
   assign m_look_read = pick_valid;
@@ -349,9 +367,13 @@ module vtr_wq_rfetch #(
             end
           end
         end
+        // A ring unparked for its own entry keeps its place in the park
+        // queue, and the credit it later spends there is given back.
         OP_UNPARK: begin
-          ring_parked      = 1'b0;
-          ring_park_queued = 1'b0;
+          ring_parked = 1'b0;
+          if (op_queued_reg) begin
+            ring_park_queued = 1'b0;
+          end
         end
         OP_RETRY: begin
           ring_queued = 1'b0;
@@ -509,17 +531,6 @@ module vtr_wq_rfetch #(
       .count      (),
       .almost_full()
   );
-
-  // Each entry freed lets one parked ring go.
-  always @(posedge clk) begin
-    if (rst) begin
-      unpark_credit_reg <= {UNPARK_W{1'b0}};
-    end else begin
-      unpark_credit_reg <= unpark_credit_reg +
-          {{(UNPARK_W - 1) {1'b0}}, freed && unpark_credit_reg != {UNPARK_W{1'b1}}} -
-          {{(UNPARK_W - 1) {1'b0}}, park_pop};
-    end
-  end
 
   // ==========================================================================
   // READ ISSUE
@@ -716,6 +727,55 @@ module vtr_wq_rfetch #(
       .m_data     ({wind_conn, wind_gen, wind_index}),
       .count      (wind_count),
       .almost_full()
+  );
+
+  // UNPARK CREDIT
+  // A shared entry freed lets the ring at the head of the park queue go, and
+  // an own entry freed lets its own ring go. The credit never exceeds the
+  // rings stopped when it was earned, counting refusals still on their way
+  // to the park queue, so a ring is read again only for an entry freed
+  // after it stopped. An unpark that finds its ring already going gives the
+  // credit back to the rings behind it.
+  reg  [STOP_W-1:0] stopped_reg;
+  wire [STOP_W-1:0] stopped_next;
+  wire [STOP_W-1:0] credit_sum;
+  wire              wind_lost;
+  wire              credit_back;
+
+  assign wind_lost = op_valid_reg && op_code_reg == OP_WIND && !park_push;
+  assign credit_back = op_valid_reg && op_code_reg == OP_UNPARK && op_queued_reg &&
+      !word[R_PARKED];
+  assign stopped_next = stopped_reg + {{(STOP_W - 1) {1'b0}}, wind_push} -
+      {{(STOP_W - 1) {1'b0}}, wind_lost} - {{(STOP_W - 1) {1'b0}}, park_pop};
+  assign credit_sum = unpark_credit_reg + {{(STOP_W - 1) {1'b0}}, freed && !freed_own} +
+      {{(STOP_W - 1) {1'b0}}, credit_back} - {{(STOP_W - 1) {1'b0}}, park_pop};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stopped_reg       <= {STOP_W{1'b0}};
+      unpark_credit_reg <= {STOP_W{1'b0}};
+    end else begin
+      stopped_reg       <= stopped_next;
+      unpark_credit_reg <= (credit_sum < stopped_next) ? credit_sum : stopped_next;
+    end
+  end
+
+  // Own entries freed, one entry per connection
+  wire own_ready;
+
+  vtr_wq_wake #(
+      .CONN_COUNT(CONN_COUNT)
+  ) u_own_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(freed && freed_own),
+      .s_ready(own_ready),
+      .s_conn (freed_conn),
+      .s_cause(`VTR_WAKE_DOORBELL),
+      .m_valid(own_valid),
+      .m_ready(own_pop),
+      .m_conn (own_conn),
+      .m_cause()
   );
 
   // RETIRE
