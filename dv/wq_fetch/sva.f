@@ -1,6 +1,7 @@
 dv/wq_fetch/vtr_wq_fetch_chk.sv
 dv/wq_fetch/vtr_wq_recv_chk.sv
 dv/wq_fetch/vtr_wq_rfetch_chk.sv
+dv/wq_fetch/vtr_wq_rcache_chk.sv
 dv/wq_fetch/vtr_wq_take_chk.sv
 dv/wq_fetch/vtr_wq_fetch_bind.sv
 dv/wq_fetch/vtr_wq_doorbell_chk.sv

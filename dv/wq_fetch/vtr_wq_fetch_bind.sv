@@ -116,6 +116,26 @@ bind vtr_wq_recv vtr_wq_recv_chk #(
     .engine_busy_reg(engine_busy_reg)
 );
 
+bind vtr_wq_rcache vtr_wq_rcache_chk #(
+    .ENTRIES(ENTRIES),
+    .LIVE_W (LIVE_W),
+    .ENTRY_W(ENTRY_W)
+) u_vtr_wq_rcache_chk (
+    .clk                (clk),
+    .rst                (rst),
+    .entry_free_reg     (entry_free_reg),
+    .page_free_reg      (page_free_reg),
+    .live_reg           (live_reg),
+    .w_shared_insert_reg(w_shared_insert_reg),
+    .w_shared_remove_reg(w_shared_remove_reg),
+    .entry              (entry),
+    .page_take          (page_take),
+    .own_insert         (own_insert),
+    .m_valid            (m_valid),
+    .m_hit              (m_hit),
+    .m_own              (m_own)
+);
+
 bind vtr_wq_rfetch vtr_wq_rfetch_chk #(
     .COOKIES(COOKIES),
     .STOP_W (STOP_W)

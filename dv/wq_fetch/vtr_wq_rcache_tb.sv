@@ -1,4 +1,4 @@
-// Random bench of the receive descriptor cache against a reference model, with full sets crossed by owned entries.
+// Random bench of the receive descriptor store against a reference model, with the store filled and own entries crossed.
 `timescale 1ns / 1ps
 `include "vtr_defs.vh"
 
@@ -6,12 +6,12 @@ module vtr_wq_rcache_tb;
 
   localparam CONN_W = 6;
   localparam CONN_COUNT = 1 << CONN_W;
-  localparam SETS = 16;
-  localparam SET_W = $clog2(SETS);
-  localparam WAYS = 2;
+  localparam ENTRIES = 32;
+  localparam PAGE = 4;
+  localparam PAGES = 4;
+  localparam int SPAN = (PAGES - 1) * PAGE + 1;
   localparam DATA_W = 40;
   localparam CONTEXT_W = 8;
-  localparam KEY_W = `VTR_GEN_W + `VTR_MSG_SEQ_W;
   localparam RANDOM_OPS = 40000;
 
   localparam [1:0] CODE_LOOK = 2'd0;
@@ -36,7 +36,7 @@ module vtr_wq_rcache_tb;
   // ==========================================================================
 
   logic                      clear_valid = 1'b0;
-  logic [         SET_W-1:0] clear_set = '0;
+  logic [        CONN_W-1:0] clear_conn = '0;
   logic                      op_valid = 1'b0;
   logic [               1:0] op_code = '0;
   logic [        CONN_W-1:0] op_conn = '0;
@@ -53,15 +53,16 @@ module vtr_wq_rcache_tb;
 
   vtr_wq_rcache #(
       .CONN_W   (CONN_W),
-      .SETS     (SETS),
-      .WAYS     (WAYS),
+      .ENTRIES  (ENTRIES),
+      .PAGE     (PAGE),
+      .PAGES    (PAGES),
       .DATA_W   (DATA_W),
       .CONTEXT_W(CONTEXT_W)
   ) dut (
       .clk        (clk),
       .rst        (rst),
       .clear_valid(clear_valid),
-      .clear_set  (clear_set),
+      .clear_conn (clear_conn),
       .s_valid    (op_valid),
       .s_code     (op_code),
       .s_conn     (op_conn),
@@ -81,21 +82,24 @@ module vtr_wq_rcache_tb;
   // REFERENCE
   // ==========================================================================
 
-  // The set of a descriptor is the low sequence bits XORed with the
-  // connection index folded onto them bit-reversed. A set holds WAYS
-  // descriptors and every connection one more of its own, used when its set
-  // is full. An insert within two cycles of a refused insert of its
-  // connection is refused too.
+  // Each connection caches a run of consecutive sequences of one
+  // generation. An insert extends the run at its end and takes a shared
+  // entry while any is free, else the connection's own entry, else it is
+  // refused. It is also refused out of ring order, for another generation
+  // while a run is cached, past SPAN descriptors, and in the three cycles
+  // after a refused insert of its connection. A removal takes the oldest.
   typedef struct {
-    bit [DATA_W-1:0] data;
-    bit owned;
-    int set;
-  } entry_t;
+    int gen;
+    int low;
+    int high;
+    bit own;
+    int own_seq;
+  } run_t;
 
-  entry_t cached[bit [CONN_W+KEY_W-1:0]];
-  int set_count[SETS];
-  bit owned_busy[CONN_COUNT];
-  int refused_conn[2] = '{-1, -1};
+  run_t run[CONN_COUNT];
+  bit [DATA_W-1:0] stored[bit [CONN_W+16-1:0]];
+  int live = 0;  // shared entries in use
+  int refused_conn[3] = '{-1, -1, -1};
 
   typedef struct {
     bit [1:0] code;
@@ -110,25 +114,27 @@ module vtr_wq_rcache_tb;
   result_t last_result;
 
   int inserts = 0;
-  int owned_inserts = 0;
+  int own_inserts = 0;
   int refusals = 0;
-  int owned_hits = 0;
+  int refusals_full = 0;
+  int refusals_span = 0;
+  int own_hits = 0;
   int lookups_hit = 0;
+  int store_full = 0;  // inserts that met every shared entry in use
 
-  function automatic int set_of(input int conn, input int seq);
-    int spread;
-    spread = 0;
-    for (int i = 0; i < CONN_W; i++) begin
-      if ((conn >> i) & 1) spread ^= 1 << (SET_W - 1 - (i % SET_W));
-    end
-    return (seq ^ spread) & (SETS - 1);
+  function automatic int dist16(input int a, input int b);
+    return (a - b) & 16'hFFFF;
+  endfunction
+
+  function automatic bit busy(input int conn);
+    return run[conn].low != run[conn].high;
   endfunction
 
   function automatic void ref_clear();
-    cached.delete();
-    for (int s = 0; s < SETS; s++) set_count[s] = 0;
-    for (int c = 0; c < CONN_COUNT; c++) owned_busy[c] = 1'b0;
-    refused_conn = '{-1, -1};
+    for (int c = 0; c < CONN_COUNT; c++) run[c] = '{gen: 0, low: 0, high: 0, own: 0, own_seq: 0};
+    stored.delete();
+    live = 0;
+    refused_conn = '{-1, -1, -1};
     expected.delete();
   endfunction
 
@@ -137,11 +143,12 @@ module vtr_wq_rcache_tb;
                                     input int gen, input int seq, input bit [DATA_W-1:0] data,
                                     input bit [CONTEXT_W-1:0] label);
     result_t r;
-    bit [CONN_W+KEY_W-1:0] key;
     int refused;
+    bit [CONN_W+16-1:0] key;
     refused = -1;
+    seq = seq & 16'hFFFF;
     if (valid) begin
-      key = {CONN_W'(conn), `VTR_GEN_W'(gen), `VTR_MSG_SEQ_W'(seq)};
+      key = {CONN_W'(conn), 16'(seq)};
       r.code = code;
       r.label = label;
       r.hit = 1'b0;
@@ -149,45 +156,70 @@ module vtr_wq_rcache_tb;
       r.full = 1'b0;
       r.data = data;
       case (code)
-        CODE_LOOK, CODE_REMOVE: begin
-          if (cached.exists(key)) begin
-            r.hit  = 1'b1;
-            r.own  = cached[key].owned;
-            r.data = cached[key].data;
-            if (code == CODE_LOOK) lookups_hit++;
-            if (cached[key].owned) owned_hits++;
-            if (code == CODE_REMOVE) begin
-              if (cached[key].owned) owned_busy[conn] = 1'b0;
-              else set_count[cached[key].set]--;
-              cached.delete(key);
+        CODE_LOOK: begin
+          if (busy(conn) && run[conn].gen == gen &&
+              dist16(seq, run[conn].low) < dist16(run[conn].high, run[conn].low)) begin
+            r.hit = 1'b1;
+            r.own = run[conn].own && run[conn].own_seq == seq;
+            r.data = stored[key];
+            lookups_hit++;
+            if (r.own) own_hits++;
+          end
+        end
+        CODE_REMOVE: begin
+          if (busy(conn) && run[conn].gen == gen && seq == run[conn].low) begin
+            r.hit = 1'b1;
+            r.own = run[conn].own && run[conn].own_seq == seq;
+            r.data = stored[key];
+            stored.delete(key);
+            if (r.own) begin
+              run[conn].own = 1'b0;
+              own_hits++;
+            end else begin
+              live--;
             end
+            run[conn].low = (seq + 1) & 16'hFFFF;
           end
         end
         CODE_INSERT: begin
-          int s;
-          s = set_of(conn, seq);
           inserts++;
-          if (refused_conn[0] == conn || refused_conn[1] == conn) begin
-            r.full  = 1'b1;
-            refused = conn;
-          end else if (set_count[s] < WAYS) begin
-            set_count[s]++;
-            cached[key] = '{data: data, owned: 1'b0, set: s};
-          end else if (!owned_busy[conn]) begin
-            owned_busy[conn] = 1'b1;
-            owned_inserts++;
-            cached[key] = '{data: data, owned: 1'b1, set: s};
+          if (live == ENTRIES) store_full++;
+          if (refused_conn[0] == conn || refused_conn[1] == conn || refused_conn[2] == conn) begin
+            r.full = 1'b1;
+          end else if (busy(conn) && (run[conn].gen != gen || seq != run[conn].high)) begin
+            r.full = 1'b1;
+          end else if (busy(conn) && dist16(seq, run[conn].low) >= SPAN) begin
+            r.full = 1'b1;
+            refusals_span++;
+          end else if (live == ENTRIES && run[conn].own) begin
+            r.full = 1'b1;
+            refusals_full++;
           end else begin
-            r.full  = 1'b1;
+            if (!busy(conn)) begin
+              run[conn].gen = gen;
+              run[conn].low = seq;
+            end
+            run[conn].high = (seq + 1) & 16'hFFFF;
+            stored[key] = data;
+            if (live < ENTRIES) begin
+              live++;
+            end else begin
+              run[conn].own = 1'b1;
+              run[conn].own_seq = seq;
+              own_inserts++;
+            end
+          end
+          if (r.full) begin
+            refusals++;
             refused = conn;
           end
-          if (r.full) refusals++;
         end
         default: begin
         end
       endcase
       expected.push_back(r);
     end
+    refused_conn[2] = refused_conn[1];
     refused_conn[1] = refused_conn[0];
     refused_conn[0] = refused;
   endfunction
@@ -202,10 +234,11 @@ module vtr_wq_rcache_tb;
         r = expected.pop_front();
         last_result.code = r.code;
         last_result.hit = res_hit;
+        last_result.own = res_own;
         last_result.full = res_full;
         if (res_context != r.label)
           fail($sformatf("context %h, expected %h", res_context, r.label));
-        if (r.code != CODE_PASS && res_hit != r.hit)
+        if (r.code != CODE_PASS && r.code != CODE_INSERT && res_hit != r.hit)
           fail($sformatf("code %0d context %h hit %b, expected %b", r.code, r.label, res_hit, r.hit
                ));
         if (r.code != CODE_PASS && r.hit && res_own != r.own)
@@ -250,14 +283,15 @@ module vtr_wq_rcache_tb;
     end
   endtask
 
-  task automatic expect_result(input bit hit, input bit full, input string what);
+  task automatic expect_result(input bit hit, input bit own, input bit full, input string what);
     result_t r;
-    idle(3);
+    idle(4);
     // The check above compares every result with the model. This one also
     // pins the outcome that the directed case is about.
     r = last_result;
-    if (r.hit != hit || (r.code == CODE_INSERT && r.full != full))
-      fail($sformatf("%s: hit %b full %b, expected %b %b", what, r.hit, r.full, hit, full));
+    if (r.hit != hit || (r.hit && r.own != own) || (r.code == CODE_INSERT && r.full != full))
+      fail($sformatf("%s: hit %b own %b full %b, expected %b %b %b", what, r.hit, r.own, r.full,
+                     hit, own, full));
   endtask
 
   task automatic reset_and_sweep();
@@ -267,21 +301,13 @@ module vtr_wq_rcache_tb;
     repeat (3) @(posedge clk);
     rst <= 1'b0;
     ref_clear();
-    for (int s = 0; s < SETS; s++) begin
+    for (int c = 0; c < CONN_COUNT; c++) begin
       clear_valid <= 1'b1;
-      clear_set   <= SET_W'(s);
+      clear_conn  <= CONN_W'(c);
       @(posedge clk);
     end
     clear_valid <= 1'b0;
   endtask
-
-  // Picks a sequence of the connection that falls in the set.
-  function automatic int seq_in_set(input int conn, input int set, input int from);
-    for (int seq = from; seq < from + SETS; seq++) begin
-      if (set_of(conn, seq) == set) return seq;
-    end
-    return from;
-  endfunction
 
   // ==========================================================================
   // PHASES
@@ -291,13 +317,23 @@ module vtr_wq_rcache_tb;
   int next_seq[CONN_COUNT];
   int oldest_seq[CONN_COUNT];
 
+  task automatic insert_next(input int conn);
+    int refusals_before;
+    refusals_before = refusals;
+    issue(CODE_INSERT, conn, gen_of[conn], next_seq[conn], DATA_W'({$urandom, $urandom}));
+    if (refusals == refusals_before) next_seq[conn] = (next_seq[conn] + 1) & 16'hFFFF;
+  endtask
+
+  task automatic remove_oldest(input int conn);
+    issue(CODE_REMOVE, conn, gen_of[conn], oldest_seq[conn], '0);
+    if (oldest_seq[conn] != next_seq[conn]) oldest_seq[conn] = (oldest_seq[conn] + 1) & 16'hFFFF;
+  endtask
+
   initial begin
     int unsigned seed;
     int a;
-    int full_set;
-    int other_set;
+    int b;
     int seq_a;
-    int seq_b;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     for (int c = 0; c < CONN_COUNT; c++) begin
@@ -308,80 +344,75 @@ module vtr_wq_rcache_tb;
 
     reset_and_sweep();
 
-    // Crossing a full set: connection a finds its set full of two other
-    // connections' descriptors and is taken into its own entry. A second
-    // descriptor into another full set is refused, because a holds its own
-    // entry, and is taken once a consumes the first.
+    // One connection takes every shared entry in pages of its own, up to
+    // its span, and the rest go to other connections. Connection a then
+    // finds the store full and is taken into its own entry, its next
+    // descriptor is refused, and it is taken into the shared entry that a
+    // consume of another connection frees.
     a = $urandom % CONN_COUNT;
-    full_set = $urandom % SETS;
-    other_set = (full_set + 1) % SETS;
-    for (int w = 0; w < WAYS; w++) begin
-      int c;
-      c = (a + 1 + w) % CONN_COUNT;
-      issue(CODE_INSERT, c, gen_of[c], seq_in_set(c, full_set, 0), DATA_W'($urandom));
-      c = (a + 1 + WAYS + w) % CONN_COUNT;
-      issue(CODE_INSERT, c, gen_of[c], seq_in_set(c, other_set, 0), DATA_W'($urandom));
-    end
-    seq_a = seq_in_set(a, full_set, 100);
-    seq_b = seq_in_set(a, other_set, 200);
-    issue(CODE_INSERT, a, gen_of[a], seq_a, DATA_W'($urandom));
-    expect_result(1'b0, 1'b0, "insert into a full set with the own entry free");
+    b = (a + 1) % CONN_COUNT;
+    for (int k = 0; k < SPAN; k++) insert_next(b);
+    issue(CODE_INSERT, b, gen_of[b], next_seq[b], '0);
+    expect_result(1'b0, 1'b0, 1'b1, "insert past the span");
+    for (int k = 0; live < ENTRIES; k++) insert_next((a + 2 + k % 5) % CONN_COUNT);
+    seq_a = next_seq[a];
+    insert_next(a);
+    expect_result(1'b0, 1'b0, 1'b0, "insert with the store full and the own entry free");
     issue(CODE_LOOK, a, gen_of[a], seq_a, '0);
-    expect_result(1'b1, 1'b0, "lookup of the own entry");
-    issue(CODE_INSERT, a, gen_of[a], seq_b, DATA_W'($urandom));
-    expect_result(1'b0, 1'b1, "insert into a full set with the own entry busy");
-    issue(CODE_REMOVE, a, gen_of[a], seq_a, '0);
-    expect_result(1'b1, 1'b0, "consume of the own entry");
-    issue(CODE_INSERT, a, gen_of[a], seq_b, DATA_W'($urandom));
-    expect_result(1'b0, 1'b0, "insert again after the consume");
-    issue(CODE_LOOK, a, gen_of[a], seq_b, '0);
-    expect_result(1'b1, 1'b0, "lookup after the insert again");
-    issue(CODE_REMOVE, a, gen_of[a], seq_b, '0);
-    idle(3);
+    expect_result(1'b1, 1'b1, 1'b0, "lookup of the own entry");
+    issue(CODE_INSERT, a, gen_of[a], next_seq[a], '0);
+    expect_result(1'b0, 1'b0, 1'b1, "insert with the store full and the own entry busy");
+    remove_oldest(b);
+    expect_result(1'b1, 1'b0, 1'b0, "consume of a shared entry");
+    insert_next(a);
+    expect_result(1'b0, 1'b0, 1'b0, "insert into the freed shared entry");
+    issue(CODE_LOOK, a, gen_of[a], next_seq[a] - 1, '0);
+    expect_result(1'b1, 1'b0, 1'b0, "lookup of the shared entry behind the own one");
+    remove_oldest(a);
+    expect_result(1'b1, 1'b1, 1'b0, "consume of the own entry");
+    idle(4);
 
-    // Random operations, back to back, on few connections so that sets fill
-    // and operations on one set and one owned-entry row follow each other.
+    // Random operations, back to back, on few connections so that the store
+    // fills and operations on one connection and one page follow each
+    // other. Stretches on two connections reach the span.
     reset_and_sweep();
     for (int c = 0; c < CONN_COUNT; c++) oldest_seq[c] = next_seq[c];
     for (int n = 0; n < RANDOM_OPS; n++) begin
       int c;
       int pick;
       if (n == RANDOM_OPS / 2) begin
-        idle(3);
+        idle(4);
         reset_and_sweep();
         for (int k = 0; k < CONN_COUNT; k++) oldest_seq[k] = next_seq[k];
       end
-      c = ($urandom % 4 == 0) ? $urandom % CONN_COUNT : $urandom % 8;
+      if ((n / 1000) % 3 == 0) c = $urandom % 2;
+      else c = ($urandom % 4 == 0) ? $urandom % CONN_COUNT : $urandom % 8;
       pick = $urandom % 100;
       if ($urandom % 5 == 0) begin
         idle(1);
-      end else if (pick < 40) begin
-        // Inserts in ring order; a refused one is offered again later.
-        bit [CONN_W+KEY_W-1:0] key;
-        int refusals_before;
-        refusals_before = refusals;
-        issue(CODE_INSERT, c, gen_of[c], next_seq[c], DATA_W'({$urandom, $urandom}));
-        if (refusals == refusals_before) next_seq[c]++;
+      end else if (pick < ((n / 1000) % 3 == 2 ? 25 : 40)) begin
+        insert_next(c);
       end else if (pick < 65) begin
-        // Consume the oldest descriptor, or a sequence not cached
-        issue(CODE_REMOVE, c, gen_of[c], oldest_seq[c], '0);
-        if (oldest_seq[c] != next_seq[c]) oldest_seq[c]++;
-      end else if (pick < 95) begin
-        int seq;
-        seq = oldest_seq[c] + $urandom % 4;
-        issue(CODE_LOOK, c, gen_of[c], seq, '0);
+        remove_oldest(c);
+      end else if (pick < 92) begin
+        issue(CODE_LOOK, c, gen_of[c], oldest_seq[c] + $urandom % 6 - 1, '0);
+      end else if (pick < 95 && busy(c)) begin
+        // Another generation while a run is cached
+        issue(pick < 94 ? CODE_INSERT : CODE_LOOK, c, gen_of[c] + 1, next_seq[c], '0);
       end else begin
         issue(CODE_PASS, c, gen_of[c], next_seq[c], DATA_W'($urandom));
       end
     end
-    idle(4);
+    idle(5);
 
-    $display("checks %0d, inserts %0d, into own entries %0d, refused %0d", checks, inserts,
-             owned_inserts, refusals);
-    $display("lookups that hit %0d, hits on own entries %0d", lookups_hit, owned_hits);
+    $display("checks %0d, inserts %0d, into own entries %0d, with the store full %0d", checks,
+             inserts, own_inserts, store_full);
+    $display("refused %0d, of them for the store %0d and the span %0d", refusals, refusals_full,
+             refusals_span);
+    $display("lookups that hit %0d, hits on own entries %0d", lookups_hit, own_hits);
     if (expected.size() != 0) fail($sformatf("%0d results missing", expected.size()));
-    if (owned_inserts < 10 || refusals < 10 || owned_hits < 10)
-      fail("full sets were not crossed often enough");
+    if (own_inserts < 10 || refusals_full < 10 || own_hits < 10 || refusals_span < 10)
+      fail("the full store and the span were not crossed often enough");
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -465,13 +465,14 @@ module vtr_wq_recv_store_tb;
     while (!cmd_done_valid) @(posedge clk);
   endtask
 
+  // The caller lowers the valid after its last doorbell, so that doorbells
+  // offered back to back never meet a lowering in the same time step.
   task automatic doorbell(input int conn, input int index);
     db_valid <= 1'b1;
     db_recv  <= 1'b1;
     db_conn  <= CONN_W'(conn);
     db_index <= 16'(index);
     do @(posedge clk); while (!(db_valid && db_ready));
-    db_valid <= 1'b0;
   endtask
 
   // One lookup, answered hit or miss
@@ -557,6 +558,7 @@ module vtr_wq_recv_store_tb;
       posted[conns[k]] += CREDIT;
       doorbell(conns[k], posted[conns[k]]);
     end
+    db_valid <= 1'b0;
     repeat (SETTLE) @(posedge clk);
     reads_at_settle = reads_seen;
     repeat (IDLE - SETTLE) @(posedge clk);
@@ -605,6 +607,12 @@ module vtr_wq_recv_store_tb;
     $display("test %s seed %0d host latency up to %0d, %0d connections of credit %0d", test_name,
              seed, latency_max, conns.size(), CREDIT);
 
+    for (int c = 0; c < CONN_COUNT; c++) begin
+      read_end[c] = 0;
+      cqe_next[c] = 0;
+      posted[c]   = 0;
+      done[c]     = 0;
+    end
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     while (!init_done) @(posedge clk);

@@ -1,21 +1,20 @@
-// Receive descriptor cache, set-associative on connection and receive sequence with one entry of its own per connection.
+// Receive descriptor store: shared entries taken in any order, found through per-connection pages, and one entry of its own per connection.
 `include "vtr_defs.vh"
 
 module vtr_wq_rcache #(
     parameter CONN_W = 12,
-    parameter SETS = 256,  // power of two
-    parameter WAYS = 4,
+    parameter ENTRIES = 1024,  // power of two
+    parameter PAGE = 32,  // sequences per page, power of two
+    parameter PAGES = 8,  // pages per connection, power of two, 2 or more
     parameter DATA_W = 202,  // completion queue, wr_id, addr, key, length
-    parameter CONTEXT_W = 8,  // carried from request to result
-    parameter SET_W = $clog2(SETS),  // derived
-    parameter WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1  // derived
+    parameter CONTEXT_W = 8  // carried from request to result
 ) (
     input wire clk,
     input wire rst,
 
     // Initialization sweep
-    input wire             clear_valid,
-    input wire [SET_W-1:0] clear_set,
+    input wire              clear_valid,
+    input wire [CONN_W-1:0] clear_conn,
 
     // Operation, taken in every cycle outside the sweep
     input wire                      s_valid,
@@ -26,346 +25,494 @@ module vtr_wq_rcache #(
     input wire [        DATA_W-1:0] s_data,
     input wire [     CONTEXT_W-1:0] s_context,
 
-    // Result, two cycles after the operation
-    output reg                 m_valid,
-    output reg                 m_hit,
-    output reg                 m_own,  // the hit was in the connection's own entry
-    output reg                 m_full,
-    output reg [   DATA_W-1:0] m_data,
-    output reg [CONTEXT_W-1:0] m_context
+    // Result, three cycles after the operation
+    output reg                  m_valid,
+    output reg                  m_hit,
+    output reg                  m_own,     // the hit was in the connection's own entry
+    output reg                  m_full,
+    output wire [   DATA_W-1:0] m_data,
+    output reg  [CONTEXT_W-1:0] m_context
 );
 
+  localparam CODE_LOOK = 2'd0;
   localparam CODE_INSERT = 2'd1;
   localparam CODE_REMOVE = 2'd2;
   localparam CODE_PASS = 2'd3;  // no access, the data comes back
 
-  localparam TAG_W = CONN_W + `VTR_GEN_W + `VTR_MSG_SEQ_W;
-  localparam ENTRY_W = 1 + TAG_W + DATA_W;
-  localparam WORD_W = WAYS * ENTRY_W;
-  localparam E_TAG = DATA_W;
-  localparam E_VALID = DATA_W + TAG_W;
-
-  // Each connection owns one entry beside the sets, taken by an insert that
-  // finds its set full. A connection is therefore refused only while it
-  // holds an entry of its own, which its own consume frees. The owned
-  // entries' tags sit PRIV_ROW_CONNS to a row in a RAM that the sweep
-  // clears, and their descriptors one to a row in a RAM of their own.
+  localparam SEQ_W = `VTR_MSG_SEQ_W;
   localparam CONN_COUNT = 1 << CONN_W;
-  localparam PRIV_SLOT_W = (CONN_W > SET_W) ? CONN_W - SET_W : 0;
-  localparam PRIV_ROW_CONNS = 1 << PRIV_SLOT_W;
-  localparam PRIV_ROWS = CONN_COUNT / PRIV_ROW_CONNS;
-  localparam PRIV_ROW_W = (PRIV_ROWS > 1) ? $clog2(PRIV_ROWS) : 1;
-  localparam PSLOT_W = (PRIV_SLOT_W > 0) ? PRIV_SLOT_W : 1;
-  localparam KEY_W = `VTR_GEN_W + `VTR_MSG_SEQ_W;
-  localparam PTAG_W = 1 + KEY_W;
-  localparam PWORD_W = PRIV_ROW_CONNS * PTAG_W;
+  localparam ENTRY_W = $clog2(ENTRIES);
+  localparam OFFSET_W = $clog2(PAGE);
+  localparam SLOT_W = $clog2(PAGES);
+  localparam COUNT_W = $clog2(PAGE + 1);
+  localparam LIVE_W = $clog2(ENTRIES + 1);
 
-  function [PRIV_ROW_W-1:0] priv_row_of;
-    input [CONN_W-1:0] conn;
-    integer i;
-    begin
-      priv_row_of = {PRIV_ROW_W{1'b0}};
-      for (i = PRIV_SLOT_W; i < CONN_W; i = i + 1) begin
-        priv_row_of[i-PRIV_SLOT_W] = conn[i];
-      end
-    end
-  endfunction
+  // A connection's descriptors are consecutive sequences [low, high), so
+  // the longest run whose pages never share a slot is this one.
+  localparam [SEQ_W-1:0] SPAN = (PAGES - 1) * PAGE + 1;
 
-  function [PSLOT_W-1:0] priv_slot_of;
-    input [CONN_W-1:0] conn;
-    integer i;
-    begin
-      priv_slot_of = {PSLOT_W{1'b0}};
-      for (i = 0; i < PRIV_SLOT_W; i = i + 1) begin
-        priv_slot_of[i] = conn[i];
-      end
-    end
-  endfunction
+  // Connection state word: generation, the run cached, the own entry and
+  // one slot per page (valid, page, shared entries in it)
+  localparam PSLOT_W = 1 + ENTRY_W + COUNT_W;
+  localparam S_GEN = 0;
+  localparam S_LOW = S_GEN + `VTR_GEN_W;
+  localparam S_HIGH = S_LOW + SEQ_W;
+  localparam S_OWN = S_HIGH + SEQ_W;
+  localparam S_OWN_SEQ = S_OWN + 1;
+  localparam S_SLOTS = S_OWN_SEQ + SEQ_W;
+  localparam STATE_W = S_SLOTS + PAGES * PSLOT_W;
 
-  function [SET_W-1:0] set_of;
-    input [CONN_W-1:0] conn;
-    input [SET_W-1:0] seq;
-    integer i;
-    reg [SET_W-1:0] spread;
-    begin
-      spread = {SET_W{1'b0}};
-      for (i = 0; i < CONN_W; i = i + 1) begin
-        spread[SET_W-1-(i%SET_W)] = spread[SET_W-1-(i%SET_W)] ^ conn[i];
-      end
-      set_of = seq ^ spread;
-    end
-  endfunction
+  // ==========================================================================
+  // TAKE
+  // ==========================================================================
 
-  // READ STAGE
-  reg                  read_valid_reg;
-  reg  [          1:0] read_code_reg;
-  reg  [    TAG_W-1:0] read_tag_reg;
-  reg  [   DATA_W-1:0] read_data_reg;
-  reg  [    SET_W-1:0] read_set_reg;
-  reg  [CONTEXT_W-1:0] read_context_reg;
+  reg                  c_valid_reg;
+  reg  [          1:0] c_code_reg;
+  reg  [   CONN_W-1:0] c_conn_reg;
+  reg  [`VTR_GEN_W-1:0] c_gen_reg;
+  reg  [    SEQ_W-1:0] c_seq_reg;
+  reg  [   DATA_W-1:0] c_data_reg;
+  reg  [CONTEXT_W-1:0] c_context_reg;
 
-  wire [    SET_W-1:0] request_set;
-  assign request_set = set_of(s_conn, s_seq[SET_W-1:0]);
+  wire                 take;
+
+  assign take = s_valid && !clear_valid;
 
   always @(posedge clk) begin
     if (rst) begin
-      read_valid_reg <= 1'b0;
+      c_valid_reg <= 1'b0;
     end else begin
-      read_valid_reg <= s_valid && !clear_valid;
+      c_valid_reg <= take;
     end
-    read_code_reg    <= s_code;
-    read_tag_reg     <= {s_conn, s_gen, s_seq};
-    read_data_reg    <= s_data;
-    read_set_reg     <= request_set;
-    read_context_reg <= s_context;
+    c_code_reg    <= s_code;
+    c_conn_reg    <= s_conn;
+    c_gen_reg     <= s_gen;
+    c_seq_reg     <= s_seq;
+    c_data_reg    <= s_data;
+    c_context_reg <= s_context;
   end
 
-  // FORWARDING
-  // The RAM returns the old word when a set is read in the cycle it is
-  // written, so the two words written last are forwarded, the newer first.
-  reg               write_reg;
-  reg  [ SET_W-1:0] write_set_reg;
-  reg  [WORD_W-1:0] write_word_reg;
-  reg               history_reg;
-  reg  [ SET_W-1:0] history_set_reg;
-  reg  [WORD_W-1:0] history_word_reg;
+  // ==========================================================================
+  // CONNECTION STATE
+  // ==========================================================================
 
-  wire [WORD_W-1:0] ram_rdata;
-  reg  [WORD_W-1:0] word;
+  // The state RAM returns the old word for a connection written in the
+  // cycle it is read, so the two words written last are forwarded, the
+  // newer first.
+  reg                write_reg;
+  reg [  CONN_W-1:0] write_conn_reg;
+  reg [ STATE_W-1:0] write_word_reg;
+  reg                history_reg;
+  reg [  CONN_W-1:0] history_conn_reg;
+  reg [ STATE_W-1:0] history_word_reg;
+
+  wire [STATE_W-1:0] state_rdata;
+  reg  [STATE_W-1:0] word;
 
   always @* begin
-    if (write_reg && write_set_reg == read_set_reg) begin
+    if (write_reg && write_conn_reg == c_conn_reg) begin
       word = write_word_reg;
-    end else if (history_reg && history_set_reg == read_set_reg) begin
+    end else if (history_reg && history_conn_reg == c_conn_reg) begin
       word = history_word_reg;
     end else begin
-      word = ram_rdata;
+      word = state_rdata;
     end
   end
 
-  // WAY MATCH
-  reg                  match_found;
-  reg     [ WAY_W-1:0] match_way;
-  reg     [DATA_W-1:0] match_data;
-  reg                  free_found;
-  reg     [ WAY_W-1:0] free_way;
-  integer              w;
+  wire [`VTR_GEN_W-1:0] state_gen;
+  wire [     SEQ_W-1:0] state_low;
+  wire [     SEQ_W-1:0] state_high;
+  wire                  state_own;
+  wire [     SEQ_W-1:0] state_own_seq;
+  wire                  state_busy;
+  wire                  state_live;
+  wire [     SEQ_W-1:0] ahead;  // sequence minus low
+  wire [    SLOT_W-1:0] slot;
+  wire [   PSLOT_W-1:0] slot_word;
+  wire                  slot_valid;
+  wire [   ENTRY_W-1:0] slot_page;
+  wire [   COUNT_W-1:0] slot_count;
+  wire [  OFFSET_W-1:0] offset;
 
-  always @* begin
-    match_found = 1'b0;
-    match_way   = {WAY_W{1'b0}};
-    match_data  = {DATA_W{1'b0}};
-    free_found  = 1'b0;
-    free_way    = {WAY_W{1'b0}};
-    for (w = WAYS - 1; w >= 0; w = w - 1) begin
-      if (word[w*ENTRY_W+E_VALID] && word[w*ENTRY_W+E_TAG+:TAG_W] == read_tag_reg) begin
-        match_found = 1'b1;
-        match_way   = w[WAY_W-1:0];
-        match_data  = word[w*ENTRY_W+:DATA_W];
-      end
-      if (!word[w*ENTRY_W+E_VALID]) begin
-        free_found = 1'b1;
-        free_way   = w[WAY_W-1:0];
-      end
-    end
-  end
+  assign state_gen = word[S_GEN+:`VTR_GEN_W];
+  assign state_low = word[S_LOW+:SEQ_W];
+  assign state_high = word[S_HIGH+:SEQ_W];
+  assign state_own = word[S_OWN];
+  assign state_own_seq = word[S_OWN_SEQ+:SEQ_W];
+  assign state_busy = state_low != state_high;
+  assign state_live = state_busy && state_gen == c_gen_reg;
+  assign ahead = c_seq_reg - state_low;
+  assign slot = c_seq_reg[OFFSET_W+:SLOT_W];
+  assign slot_word = word[S_SLOTS+slot*PSLOT_W+:PSLOT_W];
+  assign slot_valid = slot_word[PSLOT_W-1];
+  assign slot_page = slot_word[COUNT_W+:ENTRY_W];
+  assign slot_count = slot_word[COUNT_W-1:0];
+  assign offset = c_seq_reg[OFFSET_W-1:0];
 
+  // ==========================================================================
   // REFUSED INSERTS
-  // An insert right behind a refused one of its connection is refused too,
-  // although its set may have room. Inserts of a connection come in ring
-  // order and the client sees a refusal two cycles late, so this keeps a
-  // later descriptor from being cached while an earlier one is missing.
-  reg               refused;
-  reg               refuse_reg;
-  reg  [CONN_W-1:0] refuse_conn_reg;
-  reg               refuse_old_reg;
-  reg  [CONN_W-1:0] refuse_old_conn_reg;
-  wire [CONN_W-1:0] read_conn;
-  wire              insert_blocked;
+  // ==========================================================================
 
-  assign read_conn = read_tag_reg[TAG_W-1-:CONN_W];
-  assign insert_blocked = (refuse_reg && refuse_conn_reg == read_conn) ||
-      (refuse_old_reg && refuse_old_conn_reg == read_conn);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      refuse_reg     <= 1'b0;
-      refuse_old_reg <= 1'b0;
-    end else begin
-      refuse_reg     <= refused;
-      refuse_old_reg <= refuse_reg;
-    end
-    refuse_conn_reg     <= read_conn;
-    refuse_old_conn_reg <= refuse_conn_reg;
-  end
-
-  // OWNED ENTRY
-  // The tag RAM is forwarded like the set RAM. The descriptor RAM is written
-  // in the compare stage, so only the write of the operation just ahead is
-  // forwarded.
-  reg                   priv_write_reg;
-  reg  [PRIV_ROW_W-1:0] priv_write_row_reg;
-  reg  [   PWORD_W-1:0] priv_write_word_reg;
-  reg                   priv_history_reg;
-  reg  [PRIV_ROW_W-1:0] priv_history_row_reg;
-  reg  [   PWORD_W-1:0] priv_history_word_reg;
-  reg                   priv_data_write_reg;
-  reg  [    CONN_W-1:0] priv_data_conn_reg;
-  reg  [    DATA_W-1:0] priv_data_reg;
-
-  wire [   PWORD_W-1:0] priv_rdata;
-  wire [    DATA_W-1:0] priv_data_rdata;
-  wire [PRIV_ROW_W-1:0] read_priv_row;
-  wire [   PSLOT_W-1:0] read_priv_slot;
-  reg  [   PWORD_W-1:0] priv_word;
-  reg  [    PTAG_W-1:0] priv_tag;
-  reg                   priv_busy;
-  reg                   priv_match;
-  reg  [    DATA_W-1:0] priv_data;
-
-  assign read_priv_row  = priv_row_of(read_conn);
-  assign read_priv_slot = priv_slot_of(read_conn);
+  // An insert in the three cycles after a refused one of its connection is
+  // refused too, although there may be room. Inserts of a connection come
+  // in ring order and the client sees a refusal three cycles late, so this
+  // keeps a later descriptor from being cached while an earlier one is
+  // missing.
+  reg              refused;
+  reg [       2:0] refuse_reg;
+  reg [CONN_W-1:0] refuse_conn_reg[0:2];
+  reg              insert_blocked;
+  integer          r;
 
   always @* begin
-    if (priv_write_reg && priv_write_row_reg == read_priv_row) begin
-      priv_word = priv_write_word_reg;
-    end else if (priv_history_reg && priv_history_row_reg == read_priv_row) begin
-      priv_word = priv_history_word_reg;
-    end else begin
-      priv_word = priv_rdata;
-    end
-    priv_tag   = priv_word[read_priv_slot*PTAG_W+:PTAG_W];
-    priv_busy  = priv_tag[PTAG_W-1];
-    priv_match = priv_busy && (priv_tag[KEY_W-1:0] == read_tag_reg[KEY_W-1:0]);
-    if (priv_data_write_reg && priv_data_conn_reg == read_conn) begin
-      priv_data = priv_data_reg;
-    end else begin
-      priv_data = priv_data_rdata;
-    end
-  end
-
-  // UPDATE
-  reg [ WORD_W-1:0] new_word;
-  reg               new_write;
-  reg [PWORD_W-1:0] new_priv_word;
-  reg               new_priv_write;
-  reg               priv_insert;
-  reg               set_full;
-
-  always @* begin
-    new_word       = word;
-    new_write      = 1'b0;
-    new_priv_word  = priv_word;
-    new_priv_write = 1'b0;
-    priv_insert    = 1'b0;
-    set_full       = !free_found && priv_busy;
-    refused        = read_valid_reg && read_code_reg == CODE_INSERT && (set_full || insert_blocked);
-    if (read_valid_reg && read_code_reg == CODE_INSERT && !insert_blocked) begin
-      if (free_found) begin
-        new_word[free_way*ENTRY_W+:ENTRY_W] = {1'b1, read_tag_reg, read_data_reg};
-        new_write = 1'b1;
-      end else if (!priv_busy) begin
-        new_priv_word[read_priv_slot*PTAG_W+:PTAG_W] = {1'b1, read_tag_reg[KEY_W-1:0]};
-        new_priv_write = 1'b1;
-        priv_insert    = 1'b1;
-      end
-    end
-    if (read_valid_reg && read_code_reg == CODE_REMOVE) begin
-      if (match_found) begin
-        new_word[match_way*ENTRY_W+E_VALID] = 1'b0;
-        new_write = 1'b1;
-      end else if (priv_match) begin
-        new_priv_word[read_priv_slot*PTAG_W+PTAG_W-1] = 1'b0;
-        new_priv_write = 1'b1;
+    insert_blocked = 1'b0;
+    for (r = 0; r < 3; r = r + 1) begin
+      if (refuse_reg[r] && refuse_conn_reg[r] == c_conn_reg) begin
+        insert_blocked = 1'b1;
       end
     end
   end
 
-  // RESULT STAGE
   always @(posedge clk) begin
     if (rst) begin
-      m_valid             <= 1'b0;
+      refuse_reg <= 3'd0;
+    end else begin
+      refuse_reg <= {refuse_reg[1:0], refused};
+    end
+    refuse_conn_reg[0] <= c_conn_reg;
+    refuse_conn_reg[1] <= refuse_conn_reg[0];
+    refuse_conn_reg[2] <= refuse_conn_reg[1];
+  end
+
+  // ==========================================================================
+  // FREE ENTRIES AND PAGES
+  // ==========================================================================
+
+  // A page is never short while an entry is free, because every page in use
+  // holds at least one shared entry. Pages are taken and given back in the
+  // compare stage, entries in the write stage, where a removed entry's
+  // number is known. The live count, kept in the compare stage, decides
+  // between a shared and an own entry.
+  reg [ ENTRIES-1:0] entry_free_reg;
+  reg [ ENTRIES-1:0] page_free_reg;
+  reg [  LIVE_W-1:0] live_reg;
+  reg [ ENTRY_W-1:0] entry_first;
+  reg [ ENTRY_W-1:0] page_first;
+  integer            i;
+
+  always @* begin
+    entry_first = {ENTRY_W{1'b0}};
+    page_first  = {ENTRY_W{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (entry_free_reg[i]) begin
+        entry_first = i[ENTRY_W-1:0];
+      end
+      if (page_free_reg[i]) begin
+        page_first = i[ENTRY_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // COMPARE
+  // ==========================================================================
+
+  reg                 hit;
+  reg                 own_hit;
+  reg                 full;
+  reg                 shared_insert;
+  reg                 own_insert;
+  reg                 shared_remove;
+  reg                 page_take;
+  reg                 page_give;
+  reg [  ENTRY_W-1:0] page;
+  reg [ STATE_W-1:0] new_word;
+  reg                 new_write;
+  reg [  PSLOT_W-1:0] new_slot;
+
+  always @* begin
+    hit           = 1'b0;
+    own_hit       = 1'b0;
+    full          = 1'b0;
+    shared_insert = 1'b0;
+    own_insert    = 1'b0;
+    shared_remove = 1'b0;
+    page_take     = 1'b0;
+    page_give     = 1'b0;
+    page          = slot_page;
+    new_word      = word;
+    new_write     = 1'b0;
+    new_slot      = slot_word;
+    refused       = 1'b0;
+
+    if (c_code_reg == CODE_LOOK) begin
+      hit     = state_live && ahead < (state_high - state_low);
+      own_hit = hit && state_own && c_seq_reg == state_own_seq;
+    end
+
+    // A removal takes the oldest descriptor only, because consumes and the
+    // walk go in ring order.
+    if (c_code_reg == CODE_REMOVE) begin
+      hit     = state_live && c_seq_reg == state_low;
+      own_hit = hit && state_own && c_seq_reg == state_own_seq;
+      if (c_valid_reg && hit) begin
+        new_word[S_LOW+:SEQ_W] = c_seq_reg + 1'b1;
+        new_write = 1'b1;
+        if (own_hit) begin
+          new_word[S_OWN] = 1'b0;
+        end else begin
+          shared_remove = 1'b1;
+          new_slot[COUNT_W-1:0] = slot_count - 1'b1;
+          if (slot_count == {{(COUNT_W - 1) {1'b0}}, 1'b1}) begin
+            new_slot[PSLOT_W-1] = 1'b0;
+            page_give = 1'b1;
+          end
+        end
+      end
+    end
+
+    // An insert extends the run at its high end, or starts a new run. An
+    // insert of another generation, out of ring order or past the span is
+    // refused like one that finds the store full.
+    if (c_code_reg == CODE_INSERT) begin
+      full = insert_blocked || (state_busy && (state_gen != c_gen_reg ||
+          c_seq_reg != state_high || ahead >= SPAN)) ||
+          (live_reg == ENTRIES[LIVE_W-1:0] && state_own);
+      if (c_valid_reg) begin
+        refused = full;
+        if (!full) begin
+          new_write = 1'b1;
+          new_word[S_HIGH+:SEQ_W] = c_seq_reg + 1'b1;
+          if (!state_busy) begin
+            new_word[S_GEN+:`VTR_GEN_W] = c_gen_reg;
+            new_word[S_LOW+:SEQ_W] = c_seq_reg;
+          end
+          if (live_reg != ENTRIES[LIVE_W-1:0]) begin
+            shared_insert = 1'b1;
+            if (slot_valid) begin
+              new_slot[COUNT_W-1:0] = slot_count + 1'b1;
+            end else begin
+              page_take = 1'b1;
+              page      = page_first;
+              new_slot  = {1'b1, page_first, {{(COUNT_W - 1) {1'b0}}, 1'b1}};
+            end
+          end else begin
+            own_insert = 1'b1;
+            new_word[S_OWN] = 1'b1;
+            new_word[S_OWN_SEQ+:SEQ_W] = c_seq_reg;
+          end
+        end
+      end
+    end
+
+    new_word[S_SLOTS+slot*PSLOT_W+:PSLOT_W] = new_slot;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      live_reg      <= {LIVE_W{1'b0}};
+      page_free_reg <= {ENTRIES{1'b1}};
+    end else begin
+      live_reg <= live_reg + {{(LIVE_W - 1) {1'b0}}, shared_insert} -
+          {{(LIVE_W - 1) {1'b0}}, shared_remove};
+      if (page_take) begin
+        page_free_reg[page_first] <= 1'b0;
+      end
+      if (page_give) begin
+        page_free_reg[slot_page] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // OWN ENTRIES
+  // ==========================================================================
+
+  // The descriptor RAM is read at the take and written in the compare
+  // stage, so only the write of the operation just ahead is forwarded.
+  reg               own_write_reg;
+  reg  [CONN_W-1:0] own_write_conn_reg;
+  reg  [DATA_W-1:0] own_write_data_reg;
+  wire [DATA_W-1:0] own_rdata;
+  wire [DATA_W-1:0] own_data;
+
+  assign own_data = (own_write_reg && own_write_conn_reg == c_conn_reg) ? own_write_data_reg :
+      own_rdata;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      own_write_reg <= 1'b0;
+    end else begin
+      own_write_reg <= own_insert;
+    end
+    own_write_conn_reg <= c_conn_reg;
+    own_write_data_reg <= c_data_reg;
+  end
+
+  // ==========================================================================
+  // WRITE STAGE
+  // ==========================================================================
+
+  // The page RAM is read in the compare stage and written here, so the
+  // entry of the insert one stage ahead, whose write the read missed, is
+  // forwarded by page and offset.
+  reg                  w_valid_reg;
+  reg  [          1:0] w_code_reg;
+  reg                  w_hit_reg;
+  reg                  w_own_reg;
+  reg                  w_full_reg;
+  reg                  w_shared_insert_reg;
+  reg                  w_shared_remove_reg;
+  reg  [  ENTRY_W-1:0] w_page_reg;
+  reg  [ OFFSET_W-1:0] w_offset_reg;
+  reg  [   DATA_W-1:0] w_data_reg;
+  reg  [   DATA_W-1:0] w_own_data_reg;
+  reg  [CONTEXT_W-1:0] w_context_reg;
+
+  reg                  x_insert_reg;  // the insert whose write the page RAM read missed
+  reg  [  ENTRY_W-1:0] x_page_reg;
+  reg  [ OFFSET_W-1:0] x_offset_reg;
+  reg  [  ENTRY_W-1:0] x_entry_reg;
+
+  wire [  ENTRY_W-1:0] page_rdata;
+  wire [  ENTRY_W-1:0] entry;
+  wire                 entry_read;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      w_valid_reg         <= 1'b0;
+      w_shared_insert_reg <= 1'b0;
+      w_shared_remove_reg <= 1'b0;
       write_reg           <= 1'b0;
       history_reg         <= 1'b0;
-      priv_write_reg      <= 1'b0;
-      priv_history_reg    <= 1'b0;
-      priv_data_write_reg <= 1'b0;
     end else begin
-      m_valid             <= read_valid_reg;
+      w_valid_reg         <= c_valid_reg;
+      w_shared_insert_reg <= shared_insert;
+      w_shared_remove_reg <= shared_remove;
       write_reg           <= new_write;
       history_reg         <= write_reg;
-      priv_write_reg      <= new_priv_write;
-      priv_history_reg    <= priv_write_reg;
-      priv_data_write_reg <= priv_insert;
     end
-    write_set_reg         <= read_set_reg;
-    write_word_reg        <= new_word;
-    history_set_reg       <= write_set_reg;
-    history_word_reg      <= write_word_reg;
-    priv_write_row_reg    <= read_priv_row;
-    priv_write_word_reg   <= new_priv_word;
-    priv_history_row_reg  <= priv_write_row_reg;
-    priv_history_word_reg <= priv_write_word_reg;
-    priv_data_conn_reg    <= read_conn;
-    priv_data_reg         <= read_data_reg;
-    m_hit                 <= (read_code_reg != CODE_PASS) && (match_found || priv_match);
-    m_own                 <= !match_found && priv_match;
-    m_full                <= set_full || insert_blocked;
-    if (read_code_reg == CODE_PASS) begin
-      m_data <= read_data_reg;
-    end else if (match_found) begin
-      m_data <= match_data;
-    end else begin
-      m_data <= priv_data;
-    end
-    m_context <= read_context_reg;
+    w_code_reg       <= c_code_reg;
+    w_hit_reg        <= (c_code_reg == CODE_LOOK || c_code_reg == CODE_REMOVE) && hit;
+    w_own_reg        <= own_hit;
+    w_full_reg       <= full;
+    w_page_reg       <= page;
+    w_offset_reg     <= offset;
+    w_data_reg       <= c_data_reg;
+    w_own_data_reg   <= own_data;
+    w_context_reg    <= c_context_reg;
+    write_conn_reg   <= c_conn_reg;
+    write_word_reg   <= new_word;
+    history_conn_reg <= write_conn_reg;
+    history_word_reg <= write_word_reg;
   end
 
+  assign entry = (x_insert_reg && x_page_reg == w_page_reg && x_offset_reg == w_offset_reg) ?
+      x_entry_reg : page_rdata;
+  assign entry_read = w_valid_reg && w_hit_reg && !w_own_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      x_insert_reg   <= 1'b0;
+      entry_free_reg <= {ENTRIES{1'b1}};
+    end else begin
+      x_insert_reg <= w_shared_insert_reg;
+      if (w_shared_insert_reg) begin
+        entry_free_reg[entry_first] <= 1'b0;
+      end
+      if (w_shared_remove_reg) begin
+        entry_free_reg[entry] <= 1'b1;
+      end
+    end
+    x_page_reg   <= w_page_reg;
+    x_offset_reg <= w_offset_reg;
+    x_entry_reg  <= entry_first;
+  end
+
+  // ==========================================================================
+  // RESULT
+  // ==========================================================================
+
+  reg              r_pass_reg;
+  reg              r_own_reg;
+  reg [DATA_W-1:0] r_data_reg;
+  wire [DATA_W-1:0] entry_rdata;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_valid <= 1'b0;
+    end else begin
+      m_valid <= w_valid_reg;
+    end
+    m_hit      <= w_hit_reg;
+    m_own      <= w_hit_reg && w_own_reg;
+    m_full     <= w_full_reg;
+    m_context  <= w_context_reg;
+    r_pass_reg <= w_code_reg == CODE_PASS;
+    r_own_reg  <= w_own_reg;
+    r_data_reg <= (w_code_reg == CODE_PASS) ? w_data_reg : w_own_data_reg;
+  end
+
+  assign m_data = (r_pass_reg || r_own_reg) ? r_data_reg : entry_rdata;
+
+  // ==========================================================================
   // STORAGE
+  // ==========================================================================
+
   vtr_ram_1r1w #(
-      .DEPTH(SETS),
-      .WIDTH(WORD_W)
-  ) u_ram (
+      .DEPTH(CONN_COUNT),
+      .WIDTH(STATE_W)
+  ) u_state (
       .clk  (clk),
       .rst  (rst),
       .we   (clear_valid || write_reg),
-      .waddr(clear_valid ? clear_set : write_set_reg),
-      .wdata(clear_valid ? {WORD_W{1'b0}} : write_word_reg),
-      .re   (s_valid && !clear_valid),
-      .raddr(request_set),
-      .rdata(ram_rdata)
+      .waddr(clear_valid ? clear_conn : write_conn_reg),
+      .wdata(clear_valid ? {STATE_W{1'b0}} : write_word_reg),
+      .re   (take),
+      .raddr(s_conn),
+      .rdata(state_rdata)
   );
 
-  wire priv_clear;
-
-  assign priv_clear = clear_valid && ({1'b0, clear_set} < PRIV_ROWS[SET_W:0]);
-
   vtr_ram_1r1w #(
-      .DEPTH(PRIV_ROWS),
-      .WIDTH(PWORD_W)
-  ) u_priv_tag (
+      .DEPTH(ENTRIES * PAGE),
+      .WIDTH(ENTRY_W)
+  ) u_page (
       .clk  (clk),
       .rst  (rst),
-      .we   (priv_clear || priv_write_reg),
-      .waddr(priv_clear ? clear_set[PRIV_ROW_W-1:0] : priv_write_row_reg),
-      .wdata(priv_clear ? {PWORD_W{1'b0}} : priv_write_word_reg),
-      .re   (s_valid && !clear_valid),
-      .raddr(priv_row_of(s_conn)),
-      .rdata(priv_rdata)
+      .we   (w_shared_insert_reg),
+      .waddr({w_page_reg, w_offset_reg}),
+      .wdata(entry_first),
+      .re   (c_valid_reg && hit),
+      .raddr({page, offset}),
+      .rdata(page_rdata)
+  );
+
+  vtr_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(DATA_W)
+  ) u_entry (
+      .clk  (clk),
+      .rst  (rst),
+      .we   (w_shared_insert_reg),
+      .waddr(entry_first),
+      .wdata(w_data_reg),
+      .re   (entry_read),
+      .raddr(entry),
+      .rdata(entry_rdata)
   );
 
   vtr_ram_1r1w #(
       .DEPTH(CONN_COUNT),
       .WIDTH(DATA_W)
-  ) u_priv_data (
+  ) u_own (
       .clk  (clk),
       .rst  (rst),
-      .we   (priv_insert),
-      .waddr(read_conn),
-      .wdata(read_data_reg),
-      .re   (s_valid && !clear_valid),
+      .we   (own_insert),
+      .waddr(c_conn_reg),
+      .wdata(c_data_reg),
+      .re   (take),
       .raddr(s_conn),
-      .rdata(priv_data_rdata)
+      .rdata(own_rdata)
   );
 
 endmodule

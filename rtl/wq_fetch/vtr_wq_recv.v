@@ -97,7 +97,6 @@ module vtr_wq_recv #(
 );
 
   localparam SEQ_W = `VTR_MSG_SEQ_W;
-  localparam SET_W = $clog2(SETS);
   localparam DATA_W = `VTR_CQ_W + 192;
 
   localparam OP_WALK = 2'd2;  // else clear the done and look indices
@@ -126,7 +125,7 @@ module vtr_wq_recv #(
   localparam W_WAIT = 2'd3;
 
   localparam CQE_DEPTH = 4;
-  localparam LOOK_DEPTH = 4;  // lookups in the cache and answers waiting
+  localparam LOOK_DEPTH = 8;  // lookups in the cache and answers waiting
   localparam LOOK_COUNT_W = $clog2(LOOK_DEPTH + 1);
   localparam CQE_COUNT_W = $clog2(CQE_DEPTH + 1);
 
@@ -156,10 +155,13 @@ module vtr_wq_recv #(
   reg                    engine_busy_reg;  // an engine operation is in the pipeline
   reg                    stage1_cqe_reg;  // may write a completion
   reg                    stage2_cqe_reg;
+  reg                    stage3_cqe_reg;
   reg                    stage1_state_reg;  // may write the done index
   reg                    stage2_state_reg;
+  reg                    stage3_state_reg;
   reg                    stage1_fill_reg;  // an insert or flush of a fetched descriptor
   reg                    stage2_fill_reg;
+  reg                    stage3_fill_reg;
   wire [CQE_COUNT_W-1:0] cqe_count;
   wire                   cqe_room;
   wire                   look_held;
@@ -176,7 +178,8 @@ module vtr_wq_recv #(
   // A completion is written without a ready, so an operation that may write
   // one starts only when the queue has room for it and for those ahead.
   assign cqe_room = ({1'b0, cqe_count} + {{CQE_COUNT_W{1'b0}}, stage1_cqe_reg} +
-      {{CQE_COUNT_W{1'b0}}, stage2_cqe_reg}) < CQE_DEPTH[CQE_COUNT_W:0];
+      {{CQE_COUNT_W{1'b0}}, stage2_cqe_reg} + {{CQE_COUNT_W{1'b0}}, stage3_cqe_reg}) <
+      CQE_DEPTH[CQE_COUNT_W:0];
 
   function held_by;
     input [CONN_W-1:0] conn;
@@ -318,15 +321,14 @@ module vtr_wq_recv #(
 
   vtr_wq_rcache #(
       .CONN_W   (CONN_W),
-      .SETS     (SETS),
-      .WAYS     (WAYS),
+      .ENTRIES  (SETS * WAYS),
       .DATA_W   (DATA_W),
       .CONTEXT_W(CONTEXT_W)
   ) u_cache (
       .clk(clk),
       .rst(rst),
-      .clear_valid(clear_valid && ({1'b0, clear_index} < SETS[CLEAR_W:0])),
-      .clear_set(clear_index[SET_W-1:0]),
+      .clear_valid(clear_valid && ({1'b0, clear_index} < CONN_COUNT[CLEAR_W:0])),
+      .clear_conn(clear_index[CONN_W-1:0]),
       .s_valid(cache_valid),
       .s_code(cache_code),
       .s_conn(cache_conn),
@@ -404,9 +406,10 @@ module vtr_wq_recv #(
   // LOOK INDEX
   // The sequence after the newest descriptor a lookup has hit. It only moves
   // forward, because admission can look up a later SEND before an earlier
-  // one. The index is read at the take and compared at the result, two
-  // cycles later, so the writes of those two cycles, which the read missed,
-  // are forwarded from a history of the last two writes, the newer first.
+  // one. The index is read at the take and compared at the result, three
+  // cycles later, so the writes of those three cycles, which the read
+  // missed, are forwarded from a history of the last three writes, the
+  // newest first.
   reg                   look_read_reg;
   reg  [     SEQ_W-1:0] look_old_reg;
   wire [     SEQ_W-1:0] look_old;
@@ -422,6 +425,10 @@ module vtr_wq_recv #(
   reg                   look_older_reg;
   reg  [    CONN_W-1:0] look_older_conn_reg;
   reg  [     SEQ_W-1:0] look_older_value_reg;
+  reg                   look_oldest_reg;
+  reg  [    CONN_W-1:0] look_oldest_conn_reg;
+  reg  [     SEQ_W-1:0] look_oldest_value_reg;
+  reg  [     SEQ_W-1:0] look_read_value_reg;
   wire                  look_write;
   wire [    CONN_W-1:0] look_waddr;
   wire [     SEQ_W-1:0] look_wvalue;
@@ -429,7 +436,8 @@ module vtr_wq_recv #(
   assign look_base = (look_recent_reg && look_recent_conn_reg == result_conn) ?
       look_recent_value_reg :
       ((look_older_reg && look_older_conn_reg == result_conn) ? look_older_value_reg :
-       look_old_reg);
+       ((look_oldest_reg && look_oldest_conn_reg == result_conn) ? look_oldest_value_reg :
+        look_old_reg));
   assign look_new = result_seq + 1'b1;
   assign look_step = look_new - look_base;
   assign look_move = result_valid && result_kind == KIND_LOOK && result_hit &&
@@ -448,9 +456,23 @@ module vtr_wq_recv #(
   end
 
   // LOOKUP ANSWERS
-  wire look_result;
+  // An answer goes out in the cycle of the cache result when none waits
+  // ahead of it, and otherwise queues behind them.
+  wire                                 look_result;
+  wire                                 queue_valid;
+  wire [1+64+32+`VTR_LEN_W-1:0] queue_data;
+  wire [1+64+32+`VTR_LEN_W-1:0] result_answer;
 
   assign look_result = result_valid && result_kind == KIND_LOOK;
+  assign result_answer = {
+    result_hit,
+    result_data[`VTR_RDESC_ADDR],
+    result_data[`VTR_RDESC_KEY],
+    result_data[`VTR_RDESC_LENGTH]
+  };
+  assign m_look_valid = queue_valid || look_result;
+  assign {m_look_hit, m_look_addr, m_look_key, m_look_length} = queue_valid ? queue_data :
+      result_answer;
 
   vtr_fifo #(
       .WIDTH  (1 + 64 + 32 + `VTR_LEN_W),
@@ -459,25 +481,20 @@ module vtr_wq_recv #(
   ) u_look_answers (
       .clk        (clk),
       .rst        (rst),
-      .s_valid    (look_result),
+      .s_valid    (look_result && (queue_valid || !m_look_ready)),
       .s_ready    (),  // room is held by look_room
-      .s_data     ({
-        result_hit,
-        result_data[`VTR_RDESC_ADDR],
-        result_data[`VTR_RDESC_KEY],
-        result_data[`VTR_RDESC_LENGTH]
-      }),
-      .m_valid    (m_look_valid),
+      .s_data     (result_answer),
+      .m_valid    (queue_valid),
       .m_ready    (m_look_ready),
-      .m_data     ({m_look_hit, m_look_addr, m_look_key, m_look_length}),
+      .m_data     (queue_data),
       .count      (look_waiting),
       .almost_full()
   );
 
   // INSERT RESULT
   // A refusal goes back in the cycle of the cache result, because the cache
-  // refuses the connection's inserts only for the two cycles after it.
-  assign m_fill_valid = result_valid && stage2_fill_reg;
+  // refuses the connection's inserts only for the three cycles after it.
+  assign m_fill_valid = result_valid && stage3_fill_reg;
   assign m_fill_full  = result_kind == KIND_INSERT && result_full;
   assign m_fill_conn  = result_conn;
   assign m_fill_gen   = result_gen;
@@ -486,20 +503,25 @@ module vtr_wq_recv #(
 
   always @(posedge clk) begin
     look_read_reg <= take_look;
+    look_old_reg  <= look_read_value_reg;
     if (look_read_reg) begin
-      look_old_reg <= look_old;
+      look_read_value_reg <= look_old;
     end
     if (rst) begin
       look_recent_reg <= 1'b0;
       look_older_reg  <= 1'b0;
+      look_oldest_reg <= 1'b0;
     end else begin
       look_recent_reg <= look_write;
       look_older_reg  <= look_recent_reg;
+      look_oldest_reg <= look_older_reg;
     end
     look_recent_conn_reg  <= look_waddr;
     look_recent_value_reg <= look_wvalue;
     look_older_conn_reg   <= look_recent_conn_reg;
     look_older_value_reg  <= look_recent_value_reg;
+    look_oldest_conn_reg  <= look_older_conn_reg;
+    look_oldest_value_reg <= look_older_value_reg;
   end
 
   always @(posedge clk) begin
@@ -513,10 +535,13 @@ module vtr_wq_recv #(
       engine_busy_reg  <= 1'b0;
       stage1_cqe_reg   <= 1'b0;
       stage2_cqe_reg   <= 1'b0;
+      stage3_cqe_reg   <= 1'b0;
       stage1_state_reg <= 1'b0;
       stage2_state_reg <= 1'b0;
+      stage3_state_reg <= 1'b0;
       stage1_fill_reg  <= 1'b0;
       stage2_fill_reg  <= 1'b0;
+      stage3_fill_reg  <= 1'b0;
       m_freed          <= 1'b0;
       walk_state_reg   <= W_IDLE;
       walk_load_reg    <= 1'b0;
@@ -526,10 +551,13 @@ module vtr_wq_recv #(
       end
       stage1_cqe_reg   <= cache_valid && cache_cqe;
       stage2_cqe_reg   <= stage1_cqe_reg;
+      stage3_cqe_reg   <= stage2_cqe_reg;
       stage1_state_reg <= cache_valid && (cache_kind != KIND_LOOK && cache_kind != KIND_INSERT);
       stage2_state_reg <= stage1_state_reg;
+      stage3_state_reg <= stage2_state_reg;
       stage1_fill_reg  <= take_fill;
       stage2_fill_reg  <= stage1_fill_reg;
+      stage3_fill_reg  <= stage2_fill_reg;
 
       look_flight_reg <= look_flight_reg + {{(LOOK_COUNT_W - 1) {1'b0}}, take_look} -
           {{(LOOK_COUNT_W - 1) {1'b0}}, look_result};
@@ -561,7 +589,8 @@ module vtr_wq_recv #(
           if (walk_load_reg) begin
             walk_seq_reg   <= walk_rq_done;
             walk_state_reg <= W_STEP;
-          end else if (!stage1_state_reg && !stage2_state_reg && !state_we) begin
+          end else if (!stage1_state_reg && !stage2_state_reg && !stage3_state_reg &&
+                       !state_we) begin
             walk_load_reg <= 1'b1;
           end
         end
@@ -671,32 +700,41 @@ module vtr_wq_recv #(
   // COMPLETIONS
   // ==========================================================================
 
-  wire cqe_space;
+  // A completion goes out in the cycle of its result when none waits ahead
+  // of it, and otherwise queues behind them.
+  wire             cqe_space;
+  wire             cqe_queue_valid;
+  wire [CQE_W-1:0] cqe_queue_data;
+  wire [CQE_W-1:0] cqe_result;
+
+  assign cqe_result = {
+    result_conn,
+    result_gen,
+    result_data[192+:`VTR_CQ_W],
+    1'b1,
+    `VTR_CQE_OP_RECV,
+    cqe_status,
+    result_data[`VTR_RDESC_WR_ID],
+    cqe_bytes,
+    result_seq
+  };
+  assign m_cqe_valid = cqe_queue_valid || cqe_push;
+  assign m_cqe_data = cqe_queue_valid ? cqe_queue_data : cqe_result;
 
   vtr_fifo #(
       .WIDTH  (CQE_W),
       .DEPTH  (CQE_DEPTH),
       .STORAGE("FLOP")
   ) u_cqe_queue (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(cqe_push),
-      .s_ready(cqe_space),
-      .s_data({
-        result_conn,
-        result_gen,
-        result_data[192+:`VTR_CQ_W],
-        1'b1,
-        `VTR_CQE_OP_RECV,
-        cqe_status,
-        result_data[`VTR_RDESC_WR_ID],
-        cqe_bytes,
-        result_seq
-      }),
-      .m_valid(m_cqe_valid),
-      .m_ready(m_cqe_ready),
-      .m_data(m_cqe_data),
-      .count(cqe_count),
+      .clk        (clk),
+      .rst        (rst),
+      .s_valid    (cqe_push && (cqe_queue_valid || !m_cqe_ready)),
+      .s_ready    (cqe_space),
+      .s_data     (cqe_result),
+      .m_valid    (cqe_queue_valid),
+      .m_ready    (m_cqe_ready),
+      .m_data     (cqe_queue_data),
+      .count      (cqe_count),
       .almost_full()
   );
 

@@ -113,9 +113,9 @@ module vtr_wq_rfetch #(
   localparam WIND_W = CONN_W + `VTR_GEN_W + SEQ_W;
   localparam WIND_DEPTH = 8;
   localparam WIND_COUNT_W = $clog2(WIND_DEPTH + 1);
-  localparam [WIND_COUNT_W-1:0] WIND_ROOM = WIND_DEPTH - 4;  // three results in flight and a drop
+  localparam [WIND_COUNT_W-1:0] WIND_ROOM = WIND_DEPTH - 5;  // four results in flight and a drop
   localparam STOP_W = CONN_W + 2;  // park queue and refusals on their way to it
-  localparam RETIRE_DELAY = 3;
+  localparam RETIRE_DELAY = 4;
 
   integer                  k;
 

@@ -1,0 +1,52 @@
+// Bound assertions for the receive descriptor store of the work-queue fetch.
+module vtr_wq_rcache_chk #(
+    parameter ENTRIES = 1024,
+    parameter LIVE_W  = 11,
+    parameter ENTRY_W = 10
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [ENTRIES-1:0] entry_free_reg,
+    input logic [ENTRIES-1:0] page_free_reg,
+    input logic [ LIVE_W-1:0] live_reg,
+    input logic               w_shared_insert_reg,
+    input logic               w_shared_remove_reg,
+    input logic [ENTRY_W-1:0] entry,
+    input logic               page_take,
+    input logic               own_insert,
+    input logic               m_valid,
+    input logic               m_hit,
+    input logic               m_own
+);
+
+  // FREE ENTRIES AND PAGES
+  a_entry_free :
+  assert property (@(posedge clk) disable iff (rst) !rst && w_shared_insert_reg |->
+      entry_free_reg != '0)
+  else $error("%m: shared insert with no free entry");
+
+  a_entry_once :
+  assert property (@(posedge clk) disable iff (rst) !rst && w_shared_remove_reg |->
+      !entry_free_reg[entry])
+  else $error("%m: entry %0d given back twice", entry);
+
+  a_page_free :
+  assert property (@(posedge clk) disable iff (rst) !rst && page_take |-> page_free_reg != '0)
+  else $error("%m: new page with none free");
+
+  a_live_bound :
+  assert property (@(posedge clk) disable iff (rst) !rst |-> live_reg <= ENTRIES)
+  else $error("%m: %0d shared entries in use", live_reg);
+
+  // OWN ENTRIES
+  // An own entry is taken only with every shared entry in use.
+  a_own_last :
+  assert property (@(posedge clk) disable iff (rst) !rst && own_insert |-> live_reg == ENTRIES)
+  else $error("%m: own entry taken with %0d shared entries in use", live_reg);
+
+  a_own_hit :
+  assert property (@(posedge clk) disable iff (rst) !rst && m_valid && m_own |-> m_hit)
+  else $error("%m: own entry reported without a hit");
+
+endmodule
