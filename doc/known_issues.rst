@@ -233,9 +233,7 @@ Units
   acknowledgments with no bound. Fetched send descriptors no longer take
   map entries, so they never fill a set. No connection has map entries of
   its own and there is no overflow store, and no test builds the crossing
-  in the whole unit. The receive cache's wait is bounded by the entry each
-  connection owns, but the receive fetch's park queue can still hand a
-  freed entry's credit to other parked rings (see below).
+  in the whole unit.
 - Seed 26 of ``wq_fetch_read_errors`` and seed 13 of
   ``wq_fetch_retire_reads`` were reported failing on an earlier state of
   the retire stream. Neither fails on the design as it stands, nor on the
@@ -245,23 +243,18 @@ Units
   connections, so a read that the host answers late holds the inserts of
   every read issued after it. It has not been seen to cost a packet in a
   test.
-- Every connection has one receive cache entry of its own, so a receive
-  insert is refused only while its connection holds a descriptor there
-  (``wq_fetch_rcache``). The receive fetch still hands the credit of each
-  freed entry to the oldest parked ring. A parked ring whose own
-  descriptors are all consumed therefore waits until enough entries of
-  other connections are freed to bring it to the head of the park queue,
-  and rings of idle connections ahead of it can take those credits and
-  park again. Unparking a ring when its own entry is freed would bound the
-  wait, and needs the cache to name the connection of a freed own entry to
-  the receive fetch. The own entries cost a 4,096 x 202 descriptor RAM and
-  a 256 x 400 tag RAM at full size, which take the receive cache alone from
-  23,527 to 118,298 um2 in synthesis.
-- The receive cache refuses the inserts of a connection for the two cycles
-  after one is refused, which covers exactly the inserts that the receive
-  fetch can offer before it sees the refusal. A cookie is freed a fixed three
-  cycles after its last insert, the cache's answer latency. Both rest on
-  that latency, and no assertion ties them to it.
+- A connection caches at most 225 receive descriptors, the span of the
+  eight page slots in its state word, and a descriptor past that is
+  refused although shared entries may be free. With ``DESC_CREDIT`` at most
+  64 this needs more than 161 SENDs of the connection found and not yet
+  consumed. The rebuilt receive cache has not been synthesized, and its
+  lookup answers and receive CQEs now leave the unit from the descriptor
+  RAM's output through multiplexers.
+- The receive cache refuses the inserts of a connection for the three
+  cycles after one is refused, which covers exactly the inserts that the
+  receive fetch can offer before it sees the refusal. A cookie is freed a
+  fixed four cycles after its last insert, one more than the cache's answer
+  latency. Both rest on that latency, and no assertion ties them to it.
 - READ floods and responder slots. The retire walk frees a read
   response's slot once it is acknowledged cumulatively, without waiting for
   earlier READs, and both READ floods pass on seeds 1 to 3 in the team

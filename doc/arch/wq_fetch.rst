@@ -22,8 +22,9 @@ We keep five stores:
 * the message map, a set-associative table that finds a bound send
   descriptor or read work item by connection and transmit message sequence,
   with no search;
-* the receive cache, 1,024 receive descriptors, set-associative on
-  connection and receive sequence.
+* the receive cache, 1,024 shared receive descriptors that any connection
+  can take and one entry of each connection's own, found by connection and
+  receive sequence through per-connection pages.
 
 The receive cache, the receive done index and the receive consume belong to
 the receive side (``vtr_wq_recv``), which has its own pipeline beside the
@@ -301,15 +302,15 @@ Receive fetch
   order they were issued, which is ring order on each connection. Once all
   beats of the oldest read are in, its descriptors are offered to the
   receive side one a cycle, each as an insert, or as a completion with
-  ``FLUSHED`` when the connection is in error. A cookie is freed three cycles
+  ``FLUSHED`` when the connection is in error. A cookie is freed four cycles
   after its last descriptor is taken, when the cache has answered all its
   inserts.
 
-  An insert that finds its set full is refused, and the cache also refuses
-  the inserts of the same connection in the two cycles after it, because the
-  receive fetch learns of the refusal two cycles late and a later
-  descriptor must never be cached while an earlier one is missing. The
-  refusal winds the ring back to the refused descriptor, parks it and marks
+  An insert that finds the store full is refused, and the cache also
+  refuses the inserts of the same connection in the three cycles after it,
+  because the receive fetch learns of the refusal three cycles late and a
+  later descriptor must never be cached while an earlier one is missing.
+  The refusal winds the ring back to the refused descriptor, parks it and marks
   every read of the connection in flight as dropped. A beat with an error is
   taken only in the cycle in which the engine takes it as a fault of the
   connection, so the connection enters error at the beat, as it did when the
@@ -328,11 +329,9 @@ Receive fetch
 
 Parked rings
   A parked ring is not fetched. Its connection waits in the park queue, at
-  most once, with its parked bits and a queued bit in the queue state. A
-  parked receive ring waits the same way in the receive fetch, which keeps
-  its own park queue and credit of freed cache entries. A receive ring
-  parks only while its connection holds a descriptor in its own cache
-  entry (see Receive side). A send ring is parked only when the send slots
+  most once, with its parked bits and a queued bit in the queue state.
+  Receive rings park in the receive fetch instead (see Receive unpark). A
+  send ring is parked only when the send slots
   are used up. Each send slot freed adds one credit (saturating at 252), and each credit lets the connection at
   the head of the park queue go: its parked bits are cleared and it is
   queued for a fetch if it needs one. A descriptor is therefore read again
@@ -345,6 +344,28 @@ Parked rings
   ``crowd_errors`` seed 1, whose takes come every sixteen cycles on average,
   read 504 again in 2,109 (simulator). While fetched descriptors were kept in the
   map, ``crowd`` seed 2 read 313 again in 705 reads.
+
+Receive unpark
+  A receive ring parks only when its descriptor was refused, which needs
+  every shared entry in use and its own entry busy. It waits in the
+  receive fetch's park queue, at most once, and the receive side reports
+  every freed entry with its connection and whether it was an own entry.
+
+  * An own entry freed unparks its own ring at once, through a queue of
+    its own that holds each connection at most once. The ring keeps its
+    place in the park queue, and when that place comes up the credit it
+    spends there is given back.
+  * A shared entry freed adds one unpark credit, and each credit lets the
+    ring at the head of the park queue go.
+  * The credit never exceeds the rings stopped, which are the park queue
+    and the refusals still on their way to it (``stopped_reg``). A shared
+    entry freed while no ring is stopped adds nothing.
+
+  Every credit therefore comes from an entry freed after the ring that
+  spends it stopped. A ring is read again at most once per such entry, and
+  never while nothing is freed. A ring that is refused again parks again
+  and waits for a later free. The bound checker asserts that the credit
+  never exceeds ``stopped_reg``.
 
 Retire
   ``sdesc_retire`` carries a limit (``seq + count``, the end of the messages
@@ -439,45 +460,30 @@ Receive side
   requests (walk the ring, clear the done and look indices on create) take
   turns, and the receive fetch's descriptors (insert, or complete at once
   with ``FLUSHED``) take the cycles they leave. The cache
-  (``vtr_wq_rcache``) reads the set in the cycle it takes the operation,
-  matches the ways and builds the new word in the next cycle, and writes it
-  and gives the result in the third. A set read in the cycle it is written
-  returns the old word, so the two words written last are forwarded by set,
-  the newer first, and operations on one set follow each other with no
-  stall.
-
-  Every connection also owns one cache entry. An insert that finds its set
-  full takes the connection's own entry if it is free, so an insert is
-  refused only while the connection holds a descriptor there, and only its
-  own consume frees it. No connection is refused because other connections
-  fill the sets. A lookup and a consume check the set and the own entry in
-  the same compare stage. The own entries' tags (valid bit, generation and
-  sequence) are held ``CONN_COUNT / RECV_SETS`` to a row in a RAM of
-  ``RECV_SETS`` rows, which the sweep clears beside the sets, and are
-  forwarded like the sets. The descriptors are one connection to a row in
-  a RAM of ``CONN_COUNT`` rows, read at the take and written in the
-  compare stage, so only the write of the operation just ahead is
-  forwarded.
+  (``vtr_wq_rcache``, below) gives each result three cycles after it takes
+  the operation, in order.
 
   A lookup that hits writes the look index when its sequence plus one is
   ahead of it. The old value is read at the lookup's take from a second
   copy of the look index RAM, and the receive fetch reads the first copy
   beside its ring state. Lookups are taken back to back, so the read at a
-  take misses the writes of the two cycles before the result. The last two
-  writes (connection and value) are kept, and at the result the newer one
-  of the same connection replaces what was read. A create clears the look
-  index with the done index, and its write is forwarded the same way.
+  take misses the writes of the three cycles before the result. The last
+  three writes (connection and value) are kept, and at the result the
+  newest one of the same connection replaces what was read. A create
+  clears the look index with the done index, and its write is forwarded
+  the same way.
 
   A lookup is taken only while the lookups in the cache and the answers
-  not yet taken number fewer than four, so every result finds a place in
-  the four-entry answer queue. An answer leaves one cycle after the cache
-  result.
+  not yet taken number fewer than eight, so every result finds a place in
+  the eight-entry answer queue. An answer goes out in the cycle of the
+  cache result when no answer waits ahead of it, and otherwise queues.
 
-  A result that completes a descriptor pushes its CQE into the receive
-  side's own CQE queue (four entries) and writes the done index in the same
-  cycle. An operation that can complete one is taken only when the queue
-  has room for it and for the operations ahead of it, so the result never
-  waits. Each lookup that moves the look index queues its connection, at
+  A result that completes a descriptor offers its CQE and writes the done
+  index in the same cycle. The CQE goes out at once when none waits ahead
+  of it and ``m_cqe`` takes it, and otherwise enters the receive side's own
+  CQE queue (four entries). An operation that can complete one is taken
+  only when the queue has room for it and for the operations ahead of it,
+  so the result never waits. Each lookup that moves the look index queues its connection, at
   most once, for the receive fetch to look at again, because the lookup
   returned receive credit and a fetch may now be due. Send and receive CQEs are
   merged onto
@@ -493,6 +499,109 @@ Receive side
   the walk they cause. Those of other connections go on. A create
   completes (``m_cmd_done``) only after the receive side has cleared the
   done index.
+
+Receive cache
+  The rule the cache follows is that a fetched receive descriptor takes any
+  free shared entry, and its connection's own entry only when all shared
+  entries (``RECV_SETS`` x ``RECV_WAYS``, 1,024) are in use. A search of
+  1,024 entries is not possible at the rate, so the shared entries are
+  found through an index of their own. We rely on two facts of the
+  receive side:
+
+  * descriptors of a connection are inserted in ring order, and a refused
+    one is the next to be inserted again;
+  * consumes and the walk remove them in ring order, from the done index.
+
+  A connection's cached descriptors are therefore one run of consecutive
+  receive sequences ``[low, high)`` of one generation. The cache keeps one
+  state word per connection, and a page maps 32 consecutive sequences of a
+  connection to shared entries.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Field of the state word
+       - Bits
+       - Meaning
+     * - generation
+       - 8
+       - generation of the run
+     * - low, high
+       - 16, 16
+       - the run; empty when equal
+     * - own, own sequence
+       - 1, 16
+       - the own entry holds the descriptor of that sequence
+     * - page slots
+       - 8 x 17
+       - per slot: valid, page number, shared entries of the run in it
+
+  Sequence ``s`` uses slot ``(s / 32) mod 8``. A run is limited to
+  ``7 x 32 + 1`` (225) descriptors, so its pages never share a slot, and
+  an insert that would pass that is refused like one that finds the store
+  full. With ``DESC_CREDIT`` at most 64, a run passes 225 only while more
+  than 161 SENDs of the connection have been found and not yet consumed.
+
+  The operations:
+
+  * A lookup hits when the generation matches and ``s - low < high - low``
+    (modulo 2^16). The descriptor is in the own entry when ``s`` is the own
+    sequence, and otherwise in the shared entry that the page names.
+  * An insert extends the run at ``high``, or starts a run when it is
+    empty. It takes a shared entry while the live count is below 1,024,
+    with a new page when its slot is empty, and otherwise the own entry.
+    It is refused when the own entry is busy too, for another generation
+    while a run is cached, out of ring order, past the span, and in the
+    three cycles after a refused insert of the same connection.
+  * A consume or a walk step hits only at ``low`` and moves it by one. A
+    shared entry goes back to its free bitmap, and a page whose count
+    reaches zero goes back to its own.
+  * A flush is the walk, which removes from the done index to the
+    producer index and stops at the first miss. Since the run starts at
+    the done index, the walk empties it.
+
+  Entries and pages are taken from free bitmaps with a priority encoder,
+  not a RAM search. A page in use always holds at least one shared entry,
+  so pages never run out while an entry is free. The live count, not the
+  bitmap, decides between a shared and the own entry, so an entry being
+  given back is counted free from the cycle its removal is decided.
+
+  The cache is a pipeline of four stages, one operation a cycle:
+
+  #. take: the state RAM and the own descriptor RAM are read by
+     connection;
+  #. compare: the state word is forwarded, the operation decided and the
+     new state word built; a page is taken or given back, the live count
+     updated and an own descriptor written; the page RAM is read for a
+     lookup or removal that hits;
+  #. write: the state word is written; an insert takes a free entry and
+     writes it into the page and the descriptor RAM; a removal gives its
+     entry back; the descriptor RAM is read at the entry;
+  #. result: hit, own, refused, the context and the descriptor.
+
+  We checked the pipeline against back-to-back operations of one
+  connection, which admission sends for a run of SENDs:
+
+  * The state RAM returns the old word for a row written in the cycle it
+    is read, so the two words written last are forwarded by connection,
+    the newer first, as for the sets before.
+  * The page RAM is read in the compare stage and written in the write
+    stage, so a lookup right behind an insert of the same page and offset
+    takes the insert's entry number from a register instead of the RAM.
+  * The own descriptor is read at the take and written in the compare
+    stage, so only the write of the operation just ahead is forwarded.
+  * An entry given back is taken again at the earliest in the write stage
+    of the next operation, after the removal has read it for its CQE, and
+    a lookup never names a free entry, because the run says which
+    sequences are cached.
+  * Back-to-back lookups of one connection move the look index at the
+    result, three cycles after the take, and each reads the index at its
+    take, so the receive side forwards the last three writes (see Receive
+    side). A lookup behind a lookup changes no cache state.
+
+  The bound checker (``vtr_wq_rcache_chk``) asserts that an insert always
+  finds a free entry and page, that no entry is given back twice and that
+  an own entry is taken only with every shared entry in use.
 
 Done-index query
   ``s_query`` names a connection, and ``m_query`` answers with its send and
@@ -628,12 +737,18 @@ Storage
    * - Message map
      - 512 x 8 x 52
      - ``vtr_ram_1r1w``, SRAM
-   * - Receive cache
-     - 256 x 4 x 239
+   * - Receive cache state words
+     - ``CONN_COUNT`` x 193
      - ``vtr_ram_1r1w``, SRAM
-   * - Receive cache own entries, tags and descriptors
-     - 256 x (``CONN_COUNT`` / 256) x 25, ``CONN_COUNT`` x 202
+   * - Receive cache pages and shared descriptors
+     - 32,768 x 10, 1,024 x 202
      - ``vtr_ram_1r1w``, SRAM
+   * - Receive cache own descriptors
+     - ``CONN_COUNT`` x 202
+     - ``vtr_ram_1r1w``, SRAM
+   * - Receive cache free entries and pages
+     - 2 x 1,024
+     - flops
    * - Send and read free lists
      - 2,048 x 11, 1,024 x 10
      - ``vtr_fifo`` in RAM
@@ -673,8 +788,8 @@ Storage
 
 After reset the unit clears the queue state, the take state and its bind
 sequence copy, the receive ring state, the receive done index, the map and
-the receive cache, one address a cycle for ``max(CONN_COUNT, MAP_SETS,
-RECV_SETS)`` cycles, and fills both free lists beside it, one slot a
+the receive cache's state words, one address a cycle for ``max(CONN_COUNT,
+MAP_SETS, RECV_SETS)`` cycles, and fills both free lists beside it, one slot a
 cycle. It then raises
 ``init_done``. Every input is held off until then.
 
@@ -813,7 +928,7 @@ holds while valid waits for ready.
      - message map, at least two ways
    * - ``RECV_SETS``, ``RECV_WAYS``
      - 256, 4
-     - receive cache
+     - receive cache, whose shared entries number their product
    * - ``COOKIES``
      - 8
      - descriptor reads in flight, at most 16
@@ -855,6 +970,10 @@ Rules for verifiers
   request is at the expected PSN.
 - A destroy completes only when no descriptor read of the connection is in
   flight, and writes no completion.
+- A receive descriptor is refused only while every shared entry is in use
+  and its connection's own entry is busy, or when its connection would
+  cache more than 225. A refused ring is read again at most once per entry
+  freed after it stopped, and never while nothing is freed.
 - A query is answered within eight cycles of the request when ``m_query``
   is ready. Its send done index lies between the count of send completions
   seen on ``m_cqe`` before the request (unsignaled ones before them
@@ -871,8 +990,8 @@ ready and optional error beats), the builder, admission and the ACK engine.
 A reference model written from this note predicts every lookup answer,
 completion, wake-up, error report and slot decision, and checks every
 descriptor read against the posted rings and the credit. The build uses 64
-connections, 256 send slots, 32 responder slots, a 64 x 8 map and a 32 x 4
-receive cache, so the sets and the store fill.
+connections, 256 send slots, 32 responder slots, a 64 x 8 map and a
+receive cache of 128 shared entries, so the map sets and the store fill.
 
 .. list-table::
    :header-rows: 1
@@ -1002,19 +1121,64 @@ simulator (``make regress T='^wq_fetch_(doorbell|wake|rcache|queues)$'
 REGRESS_SEEDS=100,1 SIM=sim``).
 
 The receive cache bench (``vtr_wq_rcache_tb``, test ``wq_fetch_rcache``)
-drives the cache alone with 64 connections on 16 sets of 2 ways against a
-model of the sets and the own entries, including the rule that refuses an
-insert in the two cycles after a refused insert of its connection. It
-first builds the crossing: connection ``a`` finds its set full of two other
-connections' descriptors and is taken into its own entry, a second
-descriptor into another full set is refused while the own entry is busy,
-and is taken once ``a`` consumes the first. It then runs 40,000 random
-inserts in ring order, consumes, lookups and passes, mostly on 8
-connections, with a reset and sweep halfway. On seed 1 in the simulator it
-made 4,168 inserts into own entries, refused 7,067 and hit own entries
-5,565 times. With the tag RAM's older forwarded row removed from a copy,
-seed 1 reported 10,633 failures, and with the descriptor forwarding
-removed, 87.
+drives the cache alone with 64 connections, 32 shared entries and pages of
+4 sequences in 4 slots (a span of 13) against a model of the runs and the
+own entries, including the refusal of an insert in the three cycles after
+a refused insert of its connection. It first builds the crossing: one
+connection fills its span and is refused past it, other connections take
+the remaining shared entries, connection ``a`` is then taken into its own
+entry, its next descriptor is refused while the own entry is busy, and it
+is taken into the shared entry that another connection's consume frees. It
+then runs 40,000 random inserts in ring order, consumes, lookups, inserts
+of another generation and passes, in stretches of 1,000 on two
+connections, on eight, and on eight with fewer inserts, with a reset and
+sweep halfway. It fails unless own entries were taken, hit and refused
+and the span was reached at least ten times each. On seed 1 in the
+simulator it made 11,656 inserts, 3,250 of them into own entries, refused
+3,709 with the store full and 48 at the span, and hit own entries 3,894
+times. With the forwarding of the page RAM's entry number removed from a
+copy, seed 1 reported 395 failures, with the older forwarded state word
+removed 22,242, and with the own descriptor forwarding removed 141.
+
+A directed bench (``vtr_wq_recv_store_tb``) runs the unit on rounds of
+posts, idle time and SENDs, on 64 connections with a receive cache of 128
+shared entries, a credit of 16 and host latency of 20 cycles up to a
+random bound of 40 to 340. Each round posts 16 receive descriptors on
+every connection, waits 3,000 cycles with nothing freed, and then sends
+one SEND every six cycles, connections in turn, each a lookup and a
+consume. A SEND whose lookup misses is offered again 200 cycles later, as
+after an RNR NAK. The connections are even-numbered, so their first
+descriptors fell in the same half of the old cache's sets. It fails when
+a descriptor is read between 1,000 and 3,000 cycles into the idle time,
+when a round reads more descriptors again (reads that start below the end
+of an earlier read of the ring) than it frees entries, and when a receive
+completion is out of order or names the wrong descriptor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Connections
+     - Also fails when
+     - Before
+     - After, seeds 1 to 3
+   * - ``wq_fetch_recv_store``
+     - 8, credits summing to the 128 shared entries
+     - a SEND is refused, a descriptor is read again while idle, or a ring
+       is not read up to its posts
+     - 7 to 22 SENDs refused a round (seed 1)
+     - no SEND refused, no read again, 16 reads a round
+   * - ``wq_fetch_recv_unpark``
+     - 12, credits summing to 192, so rings stop
+     - no ring is read again
+     - 138 to 142 reads in 2,000 idle cycles in rounds 1 to 3, 224 to 235
+       reads again for 192 entries freed (seed 1)
+     - no read while idle, 42 to 69 reads again in four rounds for 768
+       entries freed
+
+The "before" column is of the design with the set-associative cache and
+the banked unpark credit. ``wq_fetch_recv_unpark`` passed on the unpark
+credit alone, before the cache was rebuilt.
 
 A small bench (``vtr_wq_map_tb``, test ``wq_fetch_map``) drives the message
 map alone, 16 sets of 4 ways, with 40,000 random finds, inserts, removes
@@ -1468,15 +1632,16 @@ Not built
   messages of other connections, so a connection can wait on their
   acknowledgments. Bounding the wait needs an overflow store or entries of
   each connection's own, and neither is built.
-- The receive cache gives every connection an entry of its own, so a
-  receive insert is refused only while its connection holds a descriptor
-  there. The receive fetch still hands each freed entry's credit to the
-  oldest parked ring, so a parked ring whose own descriptors are all
-  consumed waits for frees of other connections to reach it, and parked
-  rings of idle connections ahead of it can take those credits and park
-  again. Unparking a ring when its own entry is freed would bound the
-  wait. It needs the cache to report the connection of a freed own entry
-  to the receive fetch, and is not built.
+- The receive cache with shared entries found through pages has not been
+  synthesized. Its state words (``CONN_COUNT`` x 193) and page RAM
+  (32,768 x 10) replace the sets and the own entries' tags, and its free
+  entries and pages are found by priority encoders over 1,024 flops each.
+  The lookup answer and the receive CQE now leave in the cycle of the
+  cache result, so ``m_rdesc`` and ``m_cqe`` are driven from the
+  descriptor RAM's output through multiplexers.
+- A connection caches at most 225 receive descriptors, the span of its
+  eight page slots, and a descriptor past that is refused although shared
+  entries may be free.
 - Lookups of one connection are taken one every three cycles, because an
   operation waits while one of its connection is in stage B or C instead of
   taking the list head forwarded from it.

@@ -89,7 +89,7 @@ every failing test, missed target and missing piece.
 |---|---|---|
 | AXI4-Lite registers, command mailbox, doorbells, counters | `vtr_csr` | `make test T=csr_` |
 | 4,096 contexts, 64-line cache, locked read-modify-write with forwarding, a configuration snapshot pipeline of its own | `vtr_ctx_store` | `make test T=ctx_store_` |
-| Send and receive rings, prefetch with credit, several receive reads in flight inserted in ring order, per-connection send and read work lists with a take pipeline answering one lookup a cycle, pipelined message map with a streamed retire, receive cache with lookups back to back and one entry of its own per connection, doorbell and wake-up flags in RAM | `vtr_wq_fetch` | `make test T=wq_fetch_` |
+| Send and receive rings, prefetch with credit, several receive reads in flight inserted in ring order, per-connection send and read work lists with a take pipeline answering one lookup a cycle, pipelined message map with a streamed retire, receive cache whose shared entries any connection can take, with lookups back to back and one entry of its own per connection, doorbell and wake-up flags in RAM | `vtr_wq_fetch` | `make test T=wq_fetch_` |
 | Fine and coarse pacing wheels, reciprocal unit, peak/average/burst, CC cap | `vtr_pacer` | `make test T=pacer_` |
 | Release queue, segmentation, staged payload reads, headers, CRC-32, IPv6 UDP checksum, ACK frames, per-connection stop table | `vtr_tx_builder` | `make test T=tx_builder_` |
 | Ingress buffer, IPv4/IPv6/UDP checks, CRC check, connection hash | `vtr_rx_parser` | `make test T=rx_parser_` |
@@ -131,7 +131,7 @@ every failing test, missed target and missing piece.
 | Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
-| 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the take pipeline +97.7 ps (its area doubled, known issue); with the doorbell and wake-up flag RAMs and own receive entries +109.3 ps (doorbell capture alone +34.8 ps, wake-up queue +217.6 ps, receive cache +205.4 ps); work-queue fetch before that change +28.6 ps, its receive fetch alone +5.4 ps, context store +212.8 ps, ACK engine +105.3 ps, builder +88.2 ps, pacer +26.8 ps, each on its own branch before the merge | `make synth TOP=<unit>`, see `doc/architecture.rst` |
+| 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the take pipeline +97.7 ps (its area doubled, known issue); with the doorbell and wake-up flag RAMs and own receive entries +109.3 ps (doorbell capture alone +34.8 ps, wake-up queue +217.6 ps, receive cache +205.4 ps, before its shared entries were found through pages); work-queue fetch before that change +28.6 ps, its receive fetch alone +5.4 ps, context store +212.8 ps, ACK engine +105.3 ps, builder +88.2 ps, pacer +26.8 ps, each on its own branch before the merge | `make synth TOP=<unit>`, see `doc/architecture.rst` |
 | 333 MHz on ASAP7, whole design at full size | met by 37 ps by the layout estimate; 1,503,868 cells, 340,008 of them registers, 1,801,078 um2 (before the last ACK engine timing change) | `make synth` |
 | Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by eight units (`vtr_cc`, `vtr_completion`, `vtr_host_port`, `vtr_csr`, `vtr_rx_parser`, `vtr_gap_tracker`, `vtr_rto_timer`, `vtr_ctx_store`), worst setup slack 72.9 ps (receive parser, WC), worst hold slack 6.1 ps (completion unit, BC); the ACK engine stops at synthesis, 10.8 ps short; the pacer, placement, work-queue fetch and builder not laid out (known issue); figures per unit in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
 | Whole design at 256 connections, synthesis | 1,026,296 cells (243,863 registers), 318 macros, layout estimate met by 40.2 ps | `make synth SYNTH_PARAMS=CONN_COUNT=256 SYNTH_DIR=build/pnr/synth` |
