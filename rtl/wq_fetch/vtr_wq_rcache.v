@@ -66,15 +66,15 @@ module vtr_wq_rcache #(
   // TAKE
   // ==========================================================================
 
-  reg                  c_valid_reg;
-  reg  [          1:0] c_code_reg;
-  reg  [   CONN_W-1:0] c_conn_reg;
+  reg                   c_valid_reg;
+  reg  [           1:0] c_code_reg;
+  reg  [    CONN_W-1:0] c_conn_reg;
   reg  [`VTR_GEN_W-1:0] c_gen_reg;
-  reg  [    SEQ_W-1:0] c_seq_reg;
-  reg  [   DATA_W-1:0] c_data_reg;
-  reg  [CONTEXT_W-1:0] c_context_reg;
+  reg  [     SEQ_W-1:0] c_seq_reg;
+  reg  [    DATA_W-1:0] c_data_reg;
+  reg  [ CONTEXT_W-1:0] c_context_reg;
 
-  wire                 take;
+  wire                  take;
 
   assign take = s_valid && !clear_valid;
 
@@ -100,11 +100,11 @@ module vtr_wq_rcache #(
   // cycle it is read, so the two words written last are forwarded, the
   // newer first.
   reg                write_reg;
-  reg [  CONN_W-1:0] write_conn_reg;
-  reg [ STATE_W-1:0] write_word_reg;
+  reg  [ CONN_W-1:0] write_conn_reg;
+  reg  [STATE_W-1:0] write_word_reg;
   reg                history_reg;
-  reg [  CONN_W-1:0] history_conn_reg;
-  reg [ STATE_W-1:0] history_word_reg;
+  reg  [ CONN_W-1:0] history_conn_reg;
+  reg  [STATE_W-1:0] history_word_reg;
 
   wire [STATE_W-1:0] state_rdata;
   reg  [STATE_W-1:0] word;
@@ -158,11 +158,11 @@ module vtr_wq_rcache #(
   // in ring order and the client sees a refusal three cycles late, so this
   // keeps a later descriptor from being cached while an earlier one is
   // missing.
-  reg              refused;
-  reg [       2:0] refuse_reg;
-  reg [CONN_W-1:0] refuse_conn_reg[0:2];
-  reg              insert_blocked;
-  integer          r;
+  reg                  refused;
+  reg     [       2:0] refuse_reg;
+  reg     [CONN_W-1:0] refuse_conn_reg[0:2];
+  reg                  insert_blocked;
+  integer              r;
 
   always @* begin
     insert_blocked = 1'b0;
@@ -193,12 +193,12 @@ module vtr_wq_rcache #(
   // compare stage, entries in the write stage, where a removed entry's
   // number is known. The live count, kept in the compare stage, decides
   // between a shared and an own entry.
-  reg [ ENTRIES-1:0] entry_free_reg;
-  reg [ ENTRIES-1:0] page_free_reg;
-  reg [  LIVE_W-1:0] live_reg;
-  reg [ ENTRY_W-1:0] entry_first;
-  reg [ ENTRY_W-1:0] page_first;
-  integer            i;
+  reg     [ENTRIES-1:0] entry_free_reg;
+  reg     [ENTRIES-1:0] page_free_reg;
+  reg     [ LIVE_W-1:0] live_reg;
+  reg     [ENTRY_W-1:0] entry_first;
+  reg     [ENTRY_W-1:0] page_first;
+  integer               i;
 
   always @* begin
     entry_first = {ENTRY_W{1'b0}};
@@ -217,18 +217,18 @@ module vtr_wq_rcache #(
   // COMPARE
   // ==========================================================================
 
-  reg                 hit;
-  reg                 own_hit;
-  reg                 full;
-  reg                 shared_insert;
-  reg                 own_insert;
-  reg                 shared_remove;
-  reg                 page_take;
-  reg                 page_give;
-  reg [  ENTRY_W-1:0] page;
-  reg [ STATE_W-1:0] new_word;
-  reg                 new_write;
-  reg [  PSLOT_W-1:0] new_slot;
+  reg               hit;
+  reg               own_hit;
+  reg               full;
+  reg               shared_insert;
+  reg               own_insert;
+  reg               shared_remove;
+  reg               page_take;
+  reg               page_give;
+  reg [ENTRY_W-1:0] page;
+  reg [STATE_W-1:0] new_word;
+  reg               new_write;
+  reg [PSLOT_W-1:0] new_slot;
 
   always @* begin
     hit           = 1'b0;
@@ -433,9 +433,9 @@ module vtr_wq_rcache #(
   // RESULT
   // ==========================================================================
 
-  reg              r_pass_reg;
-  reg              r_own_reg;
-  reg [DATA_W-1:0] r_data_reg;
+  reg               r_pass_reg;
+  reg               r_own_reg;
+  reg  [DATA_W-1:0] r_data_reg;
   wire [DATA_W-1:0] entry_rdata;
 
   always @(posedge clk) begin

@@ -191,8 +191,7 @@ module vtr_wq_rfetch #(
 
   assign take_wind = init_done && !s_ring_valid && wind_valid;
   assign take_own = init_done && !s_ring_valid && !wind_valid && own_valid;
-  assign take_recheck = init_done && !s_ring_valid && !wind_valid && !own_valid &&
-      s_recheck_valid;
+  assign take_recheck = init_done && !s_ring_valid && !wind_valid && !own_valid && s_recheck_valid;
   assign take_unpark = init_done && !s_ring_valid && !wind_valid && !own_valid &&
       !s_recheck_valid && park_valid && unpark_credit_reg != {STOP_W{1'b0}};
   assign take_retry = init_done && !s_ring_valid && !wind_valid && !own_valid &&
@@ -212,13 +211,12 @@ module vtr_wq_rfetch #(
   reg [     SEQ_W-1:0] pick_index;
 
   always @* begin
-    pick_valid  = s_ring_valid || take_wind || take_own || take_recheck || take_unpark ||
-        take_retry;
-    pick_op     = {1'b0, s_ring_code};
+    pick_valid = s_ring_valid || take_wind || take_own || take_recheck || take_unpark || take_retry;
+    pick_op = {1'b0, s_ring_code};
     pick_queued = 1'b0;
-    pick_conn   = s_ring_conn;
-    pick_gen    = s_ring_gen;
-    pick_index  = s_ring_index;
+    pick_conn = s_ring_conn;
+    pick_gen = s_ring_gen;
+    pick_index = s_ring_index;
     if (!s_ring_valid) begin
       if (take_wind) begin
         pick_op    = OP_WIND;
@@ -743,8 +741,7 @@ module vtr_wq_rfetch #(
   wire              credit_back;
 
   assign wind_lost = op_valid_reg && op_code_reg == OP_WIND && !park_push;
-  assign credit_back = op_valid_reg && op_code_reg == OP_UNPARK && op_queued_reg &&
-      !word[R_PARKED];
+  assign credit_back = op_valid_reg && op_code_reg == OP_UNPARK && op_queued_reg && !word[R_PARKED];
   assign stopped_next = stopped_reg + {{(STOP_W - 1) {1'b0}}, wind_push} -
       {{(STOP_W - 1) {1'b0}}, wind_lost} - {{(STOP_W - 1) {1'b0}}, park_pop};
   assign credit_sum = unpark_credit_reg + {{(STOP_W - 1) {1'b0}}, freed && !freed_own} +
