@@ -105,7 +105,7 @@ Missed targets
 
 - Receive rate for 64-byte SENDs: met in the team simulator. One connection
   at 100 cycles of host latency takes one SEND every 6.00 cycles and
-  writes a receive CQE every 5.94 (``top_rx_small_send``), and 8
+  writes a receive CQE every 5.95 (``top_rx_small_send``), and 8
   connections at 1 us take one every 6.00 and write a CQE every 5.83
   (``top_rx_small_send_conns``). Both failed before (6.33 and 7.62
   cycles), because admission let only the two packets whose gap lookups

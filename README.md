@@ -114,7 +114,7 @@ every failing test, missed target and missing piece.
 | Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
 | Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 156.4 Gb/s A to B and 156.5 Gb/s B to A at once (before the latest merges) | `make test T=top_throughput SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, WRITEs | 6.00 cycles per packet end to end, the offered rate | `make test T='top_rx_small$' SIM=sim` |
-| Receive: one 64-byte-payload packet every 6 cycles, SENDs, one connection at 100 cycles of host latency | port at 6.00 cycles, receive CQEs one every 5.94, no RNR | `make test T='top_rx_small_send$' SIM=sim` |
+| Receive: one 64-byte-payload packet every 6 cycles, SENDs, one connection at 100 cycles of host latency | port at 6.00 cycles, receive CQEs one every 5.95, no RNR | `make test T='top_rx_small_send$' SIM=sim` |
 | Receive: the same over eight connections at 1 us | port at 6.00 cycles, receive CQEs one every 5.83, no RNR | `make test T=top_rx_small_send_conns SIM=sim` |
 | Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.2% with the tail-loss probe (team simulator) | `make test T=top_recovery_throughput SIM=sim` |
 | Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 6 with the tail-loss probe: 98.0%, 99.8%, 101.8%, 99.6%, 99.5%, 99.7% (team simulator, not rerun in Verilator) | `make regress T='^top_recovery$' REGRESS_SEEDS=50,6` |
