@@ -1030,6 +1030,11 @@ receive cache of 128 shared entries, so the map sets and the store fill.
      - the same on seeds 15 and 40, on which a receive lookup taken after a
        host read error hit a descriptor that the walk then removed, before
        lookups were held during the walk (team simulator)
+   * - ``errors_held_take``
+     - ``errors`` on seed 9, on which a take arrived while the engine served
+       a fault that named an older generation of its connection, and missed
+       as every builder lookup over that span does. The model now accepts
+       such a miss
    * - ``destroy``
      - destroy with descriptor reads outstanding (150 to 400 cycles of host
        latency), then create again; old data must not reach the new

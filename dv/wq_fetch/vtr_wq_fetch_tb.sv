@@ -449,6 +449,7 @@ module vtr_wq_fetch_tb;
   int reads_issued = 0;
   int rdesc_hits = 0;
   int rslot_refusals = 0;
+  int held_misses = 0;  // takes that missed over the span of a fault or command
   int send_rereads = 0;  // send reads that start below an earlier read's end
   int parked = 0;  // connections whose malformed descriptor is still open
 
@@ -964,6 +965,7 @@ module vtr_wq_fetch_tb;
   int lk_first_psn;
   int lk_act_size;  // state when the lookup was taken
   bit lk_error;
+  bit lk_held;  // taken while the engine served a fault or command of its connection
   bit lk_bound_now;
   bound_t lk_bound;
 
@@ -1004,6 +1006,8 @@ module vtr_wq_fetch_tb;
         sdesc_valid <= 1'b0;
         lk_act_size = act_queue[lk_conn].size();
         lk_error = in_error[lk_conn];
+        lk_held = (dut.hold_accept && dut.hold_accept_conn == CONN_W'(lk_conn)) ||
+            (dut.hold_engine && dut.conn_reg == CONN_W'(lk_conn));
         lk_bound_now = bound.exists(bkey(lk_conn, lk_seq));
         if (lk_bound_now) lk_bound = bound[bkey(lk_conn, lk_seq)];
         lookup_open[lk_conn] = 1'b1;
@@ -1076,6 +1080,13 @@ module vtr_wq_fetch_tb;
     if (!lk_take) begin
       if (sdesc_hit)
         fail($sformatf("lookup conn %0d seq %0d hit with nothing bound", conn, lk_seq));
+      return;
+    end
+
+    // A take over the span of a fault or command of its connection misses,
+    // also when the fault names an older generation.
+    if (lk_held && !sdesc_hit) begin
+      held_misses++;
       return;
     end
 

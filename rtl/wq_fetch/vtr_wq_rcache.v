@@ -1,4 +1,4 @@
-// Receive descriptor store: shared entries taken in any order, found through per-connection pages, and one entry of its own per connection.
+// Receive descriptor cache with shared entries found through per-connection pages and one own entry per connection.
 `include "vtr_defs.vh"
 
 module vtr_wq_rcache #(
@@ -369,10 +369,10 @@ module vtr_wq_rcache #(
   reg  [   DATA_W-1:0] w_own_data_reg;
   reg  [CONTEXT_W-1:0] w_context_reg;
 
-  reg                  x_insert_reg;  // the insert whose write the page RAM read missed
-  reg  [  ENTRY_W-1:0] x_page_reg;
-  reg  [ OFFSET_W-1:0] x_offset_reg;
-  reg  [  ENTRY_W-1:0] x_entry_reg;
+  reg                  last_insert_reg;  // the insert whose write the page RAM read missed
+  reg  [  ENTRY_W-1:0] last_page_reg;
+  reg  [ OFFSET_W-1:0] last_offset_reg;
+  reg  [  ENTRY_W-1:0] last_entry_reg;
 
   wire [  ENTRY_W-1:0] page_rdata;
   wire [  ENTRY_W-1:0] entry;
@@ -407,16 +407,16 @@ module vtr_wq_rcache #(
     history_word_reg <= write_word_reg;
   end
 
-  assign entry = (x_insert_reg && x_page_reg == w_page_reg && x_offset_reg == w_offset_reg) ?
-      x_entry_reg : page_rdata;
+  assign entry = (last_insert_reg && last_page_reg == w_page_reg && last_offset_reg == w_offset_reg) ?
+      last_entry_reg : page_rdata;
   assign entry_read = w_valid_reg && w_hit_reg && !w_own_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      x_insert_reg   <= 1'b0;
-      entry_free_reg <= {ENTRIES{1'b1}};
+      last_insert_reg <= 1'b0;
+      entry_free_reg  <= {ENTRIES{1'b1}};
     end else begin
-      x_insert_reg <= w_shared_insert_reg;
+      last_insert_reg <= w_shared_insert_reg;
       if (w_shared_insert_reg) begin
         entry_free_reg[entry_first] <= 1'b0;
       end
@@ -424,9 +424,9 @@ module vtr_wq_rcache #(
         entry_free_reg[entry] <= 1'b1;
       end
     end
-    x_page_reg   <= w_page_reg;
-    x_offset_reg <= w_offset_reg;
-    x_entry_reg  <= entry_first;
+    last_page_reg   <= w_page_reg;
+    last_offset_reg <= w_offset_reg;
+    last_entry_reg  <= entry_first;
   end
 
   // ==========================================================================
