@@ -110,15 +110,12 @@ runs in both (see :doc:`verification`, "Builds and runs").
   Placement's translation of the receive buffers is suspected (the next-page
   hint remembers one page), and it has not been traced.
 
-- ``top_rx_refill_6``, ``top_rx_refill_8`` and ``top_rx_refill_12`` (team
-  simulator) post 64 receive descriptors on each of six to twelve
-  connections at a read-ahead of 64, wait 8,000 cycles and then offer one
-  64-byte SEND every six cycles, in four rounds. The credits sum to 768 at
-  most, within the 1,024 shared entries, yet some rings stop short of their
-  credit in the first round and their SENDs get RNR NAKs. In later rounds
-  the stopped rings are read again hundreds of times while nothing is
-  freed. The first two rows place their connections 16 indices apart, the
-  third draws them at random. Not traced.
+- ``top_rx_refill_6``, ``top_rx_refill_8`` and ``top_rx_refill_12`` post
+  64 receive descriptors on each of six to twelve connections at a
+  read-ahead of 64, wait 8,000 cycles and then offer one 64-byte SEND every
+  six cycles, in four rounds. They pass in the team simulator with every
+  ring read to its credit, no ring read again and no RNR NAK, and have not
+  been run in Verilator.
 
 Missed targets
 --------------
