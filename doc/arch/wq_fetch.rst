@@ -1349,6 +1349,15 @@ doorbell's merge of two held drops of one row was reached only after its
 bench allowed two drops of one row with no doorbell-free cycle between
 them.
 
+With the receive cache rebuilt as a shared store and the receive unpark
+credit, every row of ``dv/wq_fetch/tests.tsv`` passed on seeds 1 to 30 in
+the simulator (``make regress T='^wq_fetch' REGRESS_SEEDS=30,0``) but
+``wq_fetch_rate``, which is listed, and ``errors`` seed 9, which passed
+once the model accepted a take missed over a fault's span (see
+``errors_held_take``). Every row then passed on its committed seeds in
+both simulators. At the end of every ``vtr_wq_fetch_tb`` run on the
+committed seeds, every shared entry and page of the cache was free again.
+
 Synthesis
 ---------
 
