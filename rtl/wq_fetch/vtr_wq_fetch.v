@@ -247,7 +247,10 @@ module vtr_wq_fetch #(
   localparam Q_ACKED = 275;
   localparam Q_READ_CREDIT = 291;
   localparam Q_SWEPT = 307;
-  localparam QS_W = 323;
+  localparam Q_SQ_FAIL_MASK = 323;
+  localparam Q_SQ_FAIL_INDEX = 327;
+  localparam Q_SQ_FAIL_HOST = 343;
+  localparam QS_W = 344;
 
   // Completion word of a send slot
   localparam SW_OPCODE = 0;
@@ -799,6 +802,9 @@ module vtr_wq_fetch #(
   reg  [      SEQ_W-1:0] q_acked;  // end of the newest retire request
   reg  [      SEQ_W-1:0] q_read_credit;  // READs answered, not yet retired
   reg  [      SEQ_W-1:0] q_swept;  // read work freed past a held READ up to here
+  reg  [            3:0] q_sq_fail_mask;  // descriptors of one block whose read failed once
+  reg  [      SEQ_W-1:0] q_sq_fail_index;  // that block, and the descriptor named below
+  reg                    q_sq_fail_host;  // the named descriptor completes with HOST_ERROR
 
   wire                   live;
   assign live = q_valid && (q_gen == gen_reg);
@@ -873,6 +879,17 @@ module vtr_wq_fetch #(
     beat_reg[`VTR_SDESC_FLAGS],
     beat_reg[`VTR_SDESC_OPCODE]
   };
+
+  // A descriptor whose read failed once is read again alone, and that read
+  // completes it whatever the host returns.
+  wire [3:0] beat_bit;
+  wire       beat_retried;
+  wire       beat_host;
+
+  assign beat_bit = 4'd1 << ck_index_work[1:0];
+  assign beat_retried = ((q_sq_fail_mask & beat_bit) != 4'd0) &&
+      (ck_index_work[SEQ_W-1:2] == q_sq_fail_index[SEQ_W-1:2]);
+  assign beat_host = q_sq_fail_host && (ck_index_work == q_sq_fail_index);
 
   wire signaled_or_error;
   assign signaled_or_error = (status_reg != `VTR_ST_SUCCESS) ||
@@ -1060,32 +1077,35 @@ module vtr_wq_fetch #(
 
         S_QGET: begin
           if (!qs_en) begin
-            q_valid       <= qs_rdata[Q_VALID];
-            q_error       <= qs_rdata[Q_ERROR];
-            q_gen         <= qs_rdata[Q_GEN+:8];
-            q_sq_log      <= qs_rdata[Q_SQ_LOG+:4];
-            q_rq_log      <= qs_rdata[Q_RQ_LOG+:4];
-            q_send_cq     <= qs_rdata[Q_SEND_CQ+:10];
-            q_recv_cq     <= qs_rdata[Q_RECV_CQ+:10];
-            q_sq_base     <= qs_rdata[Q_SQ_BASE+:64];
-            q_rq_base     <= qs_rdata[Q_RQ_BASE+:64];
-            q_sq_prod     <= qs_rdata[Q_SQ_PROD+:16];
-            q_sq_fetch    <= qs_rdata[Q_SQ_FETCH+:16];
-            q_sq_done     <= qs_rdata[Q_SQ_DONE+:16];
-            q_rq_prod     <= qs_rdata[Q_RQ_PROD+:16];
-            q_rq_done     <= recv_rq_done;
-            q_bind        <= bind_copy;
-            q_retire      <= qs_rdata[Q_RETIRE+:16];
-            q_sq_busy     <= qs_rdata[Q_SQ_BUSY];
-            q_queued      <= qs_rdata[Q_QUEUED];
-            q_err_named   <= qs_rdata[Q_ERR_NAMED];
-            q_err_seq     <= qs_rdata[Q_ERR_SEQ+:16];
-            q_err_status  <= qs_rdata[Q_ERR_STATUS+:8];
-            q_sq_parked   <= qs_rdata[Q_SQ_PARKED];
-            q_park_queued <= qs_rdata[Q_PARK_QUEUED];
-            q_acked       <= qs_rdata[Q_ACKED+:16];
-            q_read_credit <= qs_rdata[Q_READ_CREDIT+:16];
-            q_swept       <= qs_rdata[Q_SWEPT+:16];
+            q_valid         <= qs_rdata[Q_VALID];
+            q_error         <= qs_rdata[Q_ERROR];
+            q_gen           <= qs_rdata[Q_GEN+:8];
+            q_sq_log        <= qs_rdata[Q_SQ_LOG+:4];
+            q_rq_log        <= qs_rdata[Q_RQ_LOG+:4];
+            q_send_cq       <= qs_rdata[Q_SEND_CQ+:10];
+            q_recv_cq       <= qs_rdata[Q_RECV_CQ+:10];
+            q_sq_base       <= qs_rdata[Q_SQ_BASE+:64];
+            q_rq_base       <= qs_rdata[Q_RQ_BASE+:64];
+            q_sq_prod       <= qs_rdata[Q_SQ_PROD+:16];
+            q_sq_fetch      <= qs_rdata[Q_SQ_FETCH+:16];
+            q_sq_done       <= qs_rdata[Q_SQ_DONE+:16];
+            q_rq_prod       <= qs_rdata[Q_RQ_PROD+:16];
+            q_rq_done       <= recv_rq_done;
+            q_bind          <= bind_copy;
+            q_retire        <= qs_rdata[Q_RETIRE+:16];
+            q_sq_busy       <= qs_rdata[Q_SQ_BUSY];
+            q_queued        <= qs_rdata[Q_QUEUED];
+            q_err_named     <= qs_rdata[Q_ERR_NAMED];
+            q_err_seq       <= qs_rdata[Q_ERR_SEQ+:16];
+            q_err_status    <= qs_rdata[Q_ERR_STATUS+:8];
+            q_sq_parked     <= qs_rdata[Q_SQ_PARKED];
+            q_park_queued   <= qs_rdata[Q_PARK_QUEUED];
+            q_acked         <= qs_rdata[Q_ACKED+:16];
+            q_read_credit   <= qs_rdata[Q_READ_CREDIT+:16];
+            q_swept         <= qs_rdata[Q_SWEPT+:16];
+            q_sq_fail_mask  <= qs_rdata[Q_SQ_FAIL_MASK+:4];
+            q_sq_fail_index <= qs_rdata[Q_SQ_FAIL_INDEX+:16];
+            q_sq_fail_host  <= qs_rdata[Q_SQ_FAIL_HOST];
             case (op_reg)
               SRC_RDATA[SRC_W-1:0]:      state_reg <= S_RD_BEAT;
               SRC_RETIRE[SRC_W-1:0]:     state_reg <= S_RT_LIMIT;
@@ -1140,7 +1160,7 @@ module vtr_wq_fetch #(
           q_queued     <= 1'b0;
           is_avail_reg <= clip8({1'b0, is_avail});
           is_room_reg  <= q_error ? 4'd8 : clip8({1'b0, is_room});
-          is_align_reg <= is_per_read;
+          is_align_reg <= (q_sq_fail_mask != 4'd0) ? 4'd1 : is_per_read;
           is_end_reg   <= clip8(is_to_end);
           is_slot_reg  <= is_slot;
           state_reg    <= sq_need ? S_IS_ISSUE : S_QWR;
@@ -1167,32 +1187,57 @@ module vtr_wq_fetch #(
         // An error beat after a dropped descriptor still moves the connection
         // to error, although its data would have been dropped anyway.
         S_RD_BEAT: begin
-          if (!live || ck_fail_work || ck_count_work == 4'd0 ||
-              (ck_drop_work && !beat_error_reg)) begin
+          if (!live || ck_count_work == 4'd0) begin
             state_reg <= S_RD_END;
-          end else if (beat_error_reg) begin
+          end else if (ck_fail_work || (ck_drop_work && !beat_error_reg)) begin
+            if (ck_fail_work && beat_error_reg) begin
+              q_sq_fail_mask <= q_sq_fail_mask | beat_bit;
+            end
+            ck_index_work <= ck_index_work + 1'b1;
+            ck_count_work <= ck_count_work - 1'b1;
+            state_reg     <= S_RD_END;
+          end else if (beat_error_reg && !beat_retried) begin
             ck_fail_work <= 1'b1;
-            q_sq_fetch   <= ck_index_work;
+            if (!ck_drop_work) begin
+              q_sq_fetch <= ck_index_work;
+            end
+            if (!q_sq_fail_host) begin
+              q_sq_fail_index <= ck_index_work;
+            end
+            q_sq_fail_mask <= q_sq_fail_mask | beat_bit;
+            ck_index_work  <= ck_index_work + 1'b1;
+            ck_count_work  <= ck_count_work - 1'b1;
             if (q_error) begin
               state_reg <= S_RD_END;
             end else begin
-              status_reg   <= `VTR_ST_HOST_ERROR;
-              flag_reg     <= 1'b0;
-              report_reg   <= 1'b1;
-              cqe_mode_reg <= 1'b1;
-              walk_ret_reg <= S_RD_END;
-              state_reg    <= S_WK_HOLD;
+              q_sq_fail_host <= 1'b1;
+              status_reg     <= `VTR_ST_HOST_ERROR;
+              flag_reg       <= 1'b0;
+              report_reg     <= 1'b1;
+              cqe_mode_reg   <= 1'b1;
+              walk_ret_reg   <= S_RD_END;
+              state_reg      <= S_WK_HOLD;
             end
           end else if (q_error) begin
-            word_reg   <= beat_send_word;
-            status_reg <= `VTR_ST_FLUSHED;
-            state_reg  <= S_RD_FLUSH;
+            // A second failed read leaves only the ring index to report.
+            word_reg <= beat_error_reg ? {ck_index_work, {(SEND_WORD_W - SEQ_W) {1'b0}}} :
+                beat_send_word;
+            status_reg <= beat_host ? `VTR_ST_HOST_ERROR : `VTR_ST_FLUSHED;
+            if (beat_retried) begin
+              q_sq_fail_mask <= q_sq_fail_mask & ~beat_bit;
+            end
+            if (beat_host) begin
+              q_sq_fail_host <= 1'b0;
+            end
+            state_reg <= S_RD_FLUSH;
           end else if (!send_free_valid) begin
             ck_drop_work  <= 1'b1;
             q_sq_fetch    <= ck_index_work;
             q_sq_parked   <= 1'b1;
             q_park_queued <= 1'b1;
             park_push     <= !q_park_queued;
+            ck_index_work <= ck_index_work + 1'b1;
+            ck_count_work <= ck_count_work - 1'b1;
             state_reg     <= S_RD_END;
           end else if (!take_op_valid) begin
             take_op_valid <= 1'b1;
@@ -1219,7 +1264,7 @@ module vtr_wq_fetch #(
               q_send_cq,
               1'b0,
               word_reg[SW_OPCODE+:8],
-              `VTR_ST_FLUSHED,
+              status_reg,
               word_reg[SW_WR_ID+:64],
               word_reg[SW_LENGTH+:32],
               ck_index_work
@@ -1436,10 +1481,11 @@ module vtr_wq_fetch #(
           if (take_done_reg) begin
             q_bind <= take_bind;
             if (take_named) begin
-              flag_reg   <= 1'b1;
-              key_reg    <= take_named_seq;
-              status_reg <= `VTR_ST_LENGTH;
-              report_reg <= 1'b0;
+              flag_reg       <= 1'b1;
+              key_reg        <= take_named_seq;
+              status_reg     <= `VTR_ST_LENGTH;
+              report_reg     <= 1'b0;
+              q_sq_fail_host <= 1'b0;
             end
             state_reg <= S_ERROR;
           end
@@ -1493,6 +1539,9 @@ module vtr_wq_fetch #(
               q_acked          <= 16'd0;
               q_read_credit    <= 16'd0;
               q_swept          <= 16'd0;
+              q_sq_fail_mask   <= 4'd0;
+              q_sq_fail_index  <= 16'd0;
+              q_sq_fail_host   <= 1'b0;
               db_ignored       <= db_drop_send || db_drop_recv;
               ignore_extra_reg <= db_drop_send && db_drop_recv;
               recv_valid       <= 1'b1;
@@ -1680,6 +1729,9 @@ module vtr_wq_fetch #(
           qs_we <= 1'b1;
           qs_addr <= conn_reg;
           qs_wdata <= {
+            q_sq_fail_host,
+            q_sq_fail_index,
+            q_sq_fail_mask,
             q_swept,
             q_read_credit,
             q_acked,
