@@ -43,6 +43,7 @@ module vtr_wq_fetch_tb;
   bit cqe_stall = 1'b0;  // the completion unit takes no CQE
   int db_wait_limit = 2;  // cycles a doorbell may wait for ready
   int full_set_misses = 0;
+  bit directed_errors = 1'b0;  // error beats come from sq_bad, not error_beat_pct
 
   function automatic void fail(input string text);
     errors++;
@@ -436,6 +437,12 @@ module vtr_wq_fetch_tb;
   int act_queue[CONN_COUNT][$];  // activated read work slots
   bit lookup_open[CONN_COUNT];  // a lookup taken, its answer not yet applied
   bit error_after_lookup[CONN_COUNT];  // a host read error taken after it
+  int error_after_lookup_index[CONN_COUNT];  // send index of that error beat, or -1
+  int sq_fail_run[longint];  // failed reads at the end of a send descriptor's history
+  int sq_rereads[longint];  // reads of it since its first failed read
+  int sq_covers[longint];  // reads that covered it
+  int sq_bad[longint];  // directed error: 1 always, 2 first read, 3 every beat of its reads
+  int conn_reads[CONN_COUNT];  // send reads issued
   int alloc_queue[CONN_COUNT][$];  // granted, not yet activated: generation and slot
   work_t work[READ_SLOTS];
   bit slot_used[READ_SLOTS];
@@ -528,10 +535,12 @@ module vtr_wq_fetch_tb;
   // ==========================================================================
 
   // Every send descriptor from the oldest unretired one completes with
-  // FLUSHED, except the one the fault names. Receive descriptors likewise.
-  task automatic enter_error(input int conn, input bit named, input int seq, input int status);
+  // FLUSHED, except the one the fault names, or the one being read for a
+  // host read error. Receive descriptors likewise.
+  task automatic enter_error(input int conn, input bit named, input int seq, input int status,
+                             input int read_index = -1);
     int named_index;
-    named_index = -1;
+    named_index = read_index;
     if (named && bound.exists(bkey(conn, seq)) && !bound[bkey(conn, seq)].read) begin
       named_index = bound[bkey(conn, seq)].index;
     end
@@ -664,6 +673,15 @@ module vtr_wq_fetch_tb;
       stale.delete();
       foreach (stat_rq_status[k]) if ((k >> 20) == conn) stale.push_back(k);
       foreach (stale[k]) stat_rq_status.delete(stale[k]);
+      stale.delete();
+      foreach (sq_covers[k]) if ((k >> 20) == conn) stale.push_back(k);
+      foreach (sq_bad[k]) if ((k >> 20) == conn) stale.push_back(k);
+      foreach (stale[k]) begin
+        sq_covers.delete(stale[k]);
+        sq_fail_run.delete(stale[k]);
+        sq_rereads.delete(stale[k]);
+        sq_bad.delete(stale[k]);
+      end
     end
     command(0, conn);
     created[conn] = 1'b1;
@@ -754,6 +772,8 @@ module vtr_wq_fetch_tb;
     int conn;
     byte unsigned gen;
     bit error;
+    int index;  // first send descriptor, or -1
+    bit [3:0] fail_beats;  // directed error beats
   } hread_t;
 
   hread_t reads[$];
@@ -792,6 +812,8 @@ module vtr_wq_fetch_tb;
         hread_t r;
         r.conn = -1;
         r.gen  = 0;
+        r.index = -1;
+        r.fail_beats = '0;
         checks++;
         reads_issued++;
         conn  = find_ring(ar_addr, recv);
@@ -862,6 +884,35 @@ module vtr_wq_fetch_tb;
           end
           r.conn = conn;
           r.gen  = gen_of[conn];
+          if (!recv) begin
+            bit cover_bad;
+            r.index = index;
+            conn_reads[conn]++;
+            cover_bad = 1'b0;
+            for (int j = 0; j < count && j < 4; j++) begin
+              longint key;
+              key = skey(conn, index + j);
+              // A descriptor whose read failed is read again at most once.
+              if (sq_rereads.exists(key)) begin
+                sq_rereads[key]++;
+                if (sq_rereads[key] > 1) begin
+                  fail($sformatf(
+                       "conn %0d send index %0d read %0d times after a failed read",
+                       conn,
+                       (index + j) & 16'hFFFF,
+                       sq_rereads[key]
+                       ));
+                end
+              end
+              if (sq_bad.exists(key)) begin
+                if (sq_bad[key] == 1 || (sq_bad[key] == 2 && !sq_covers.exists(key)))
+                  r.fail_beats[j] = 1'b1;
+                if (sq_bad[key] == 3) cover_bad = 1'b1;
+              end
+              sq_covers[key] = sq_covers.exists(key) ? sq_covers[key] + 1 : 1;
+            end
+            if (cover_bad) r.fail_beats = '1;
+          end
         end
         r.addr = ar_addr & ~64'd63;
         r.beats = int'((((ar_addr + ar_bytes - 1) & ~64'd63) - (ar_addr & ~64'd63)) / 64) + 1;
@@ -903,16 +954,34 @@ module vtr_wq_fetch_tb;
       reads.delete();
     end else begin
       if (r_valid && r_ready) begin
+        int beat_index;
+        bit beat_live;
+        beat_live = reads[r_pick].conn >= 0 && created[reads[r_pick].conn] &&
+            gen_of[reads[r_pick].conn] == reads[r_pick].gen;
+        beat_index = -1;
+        if (reads[r_pick].index >= 0) begin
+          beat_index = (reads[r_pick].index + reads[r_pick].sent) & 16'hFFFF;
+          if (beat_live) begin
+            longint key;
+            key = skey(reads[r_pick].conn, beat_index);
+            if (r_error) begin
+              sq_fail_run[key] = sq_fail_run.exists(key) ? sq_fail_run[key] + 1 : 1;
+              if (!sq_rereads.exists(key)) sq_rereads[key] = 0;
+            end else begin
+              sq_fail_run[key] = 0;
+            end
+          end
+        end
         reads[r_pick].sent++;
-        if (r_error && reads[r_pick].conn >= 0 && created[reads[r_pick].conn] &&
-            gen_of[reads[r_pick].conn] == reads[r_pick].gen && !in_error[reads[r_pick].conn] &&
+        if (r_error && beat_live && !in_error[reads[r_pick].conn] &&
             !error_after_lookup[reads[r_pick].conn] && !reads[r_pick].error) begin
           // A lookup taken before the beat waits for its answer and is
           // served first, so the error is applied after it.
           if (lookup_open[reads[r_pick].conn]) begin
             error_after_lookup[reads[r_pick].conn] = 1'b1;
+            error_after_lookup_index[reads[r_pick].conn] = beat_index;
           end else begin
-            enter_error(reads[r_pick].conn, 1'b0, 0, `VTR_ST_HOST_ERROR);
+            enter_error(reads[r_pick].conn, 1'b0, 0, `VTR_ST_HOST_ERROR, beat_index);
           end
           errors_expected[reads[r_pick].conn]++;
         end
@@ -934,12 +1003,16 @@ module vtr_wq_fetch_tb;
           r_cookie <= 8'(reads[k].cookie);
           r_data <= host_mem.exists(line) ? host_mem[line] : {16{32'hDEAD_BEEF}};
           r_last <= reads[k].sent + 1 == reads[k].beats;
-          r_error <= (urand(
-              1, 1000
-          ) <= error_beat_pct) && (!error_late_only || reads[k].sent > 0) && reads[k].conn >= 0 &&
-              !busy_conn[reads[k].conn] && !held(
-              reads[k].conn
-          );
+          if (directed_errors) begin
+            r_error <= reads[k].sent < 4 && reads[k].fail_beats[reads[k].sent];
+          end else begin
+            r_error <= (urand(
+                1, 1000
+            ) <= error_beat_pct) && (!error_late_only || reads[k].sent > 0) &&
+                reads[k].conn >= 0 && !busy_conn[reads[k].conn] && !held(
+                reads[k].conn
+            );
+          end
         end
       end
     end
@@ -1014,7 +1087,7 @@ module vtr_wq_fetch_tb;
         lookup_open[lk_conn] = 1'b0;
         if (error_after_lookup[lk_conn]) begin
           error_after_lookup[lk_conn] = 1'b0;
-          enter_error(lk_conn, 1'b0, 0, `VTR_ST_HOST_ERROR);
+          enter_error(lk_conn, 1'b0, 0, `VTR_ST_HOST_ERROR, error_after_lookup_index[lk_conn]);
         end
       end else if (lk_state == 0 && traffic_on && ($urandom % lookup_gap) == 0) begin
         int conn;
@@ -1638,6 +1711,10 @@ module vtr_wq_fetch_tb;
     deferred = keep;
   endtask
 
+  int unread_cqes = 0;  // send completions of a descriptor never read
+  int unread_host_cqes = 0;
+  int reread_host_cqes = 0;  // HOST_ERROR with the fields of the read again
+
   task automatic check_cqe(input cqe_t e);
     int conn;
     longint k;
@@ -1699,6 +1776,18 @@ module vtr_wq_fetch_tb;
         return;
       end
       d = sdesc_copy[k];
+      // A descriptor whose read failed twice completes with its ring index
+      // alone, and one whose last read failed must have been read again.
+      if (sq_fail_run.exists(k) && sq_fail_run[k] >= 2) begin
+        d = '0;
+        unread_cqes++;
+        if (e.status == `VTR_ST_HOST_ERROR) unread_host_cqes++;
+      end else if (sq_fail_run.exists(k) && sq_fail_run[k] == 1) begin
+        fail($sformatf(
+             "send completion conn %0d index %0d after one failed read", conn, e.index));
+      end else if (sq_rereads.exists(k) && e.status == `VTR_ST_HOST_ERROR) begin
+        reread_host_cqes++;
+      end
       if (e.status != stat_sq_status[k] || e.wr_id != d[`VTR_SDESC_WR_ID] ||
           e.bytes != d[`VTR_SDESC_LENGTH] || e.opcode != d[`VTR_SDESC_OPCODE] ||
           e.cq != conn + 100) begin
@@ -1876,6 +1965,7 @@ module vtr_wq_fetch_tb;
       busy_conn[c] = 1'b0;
       lookup_open[c] = 1'b0;
       error_after_lookup[c] = 1'b0;
+      error_after_lookup_index[c] = -1;
       act_queue[c].delete();
       alloc_queue[c].delete();
       read_wakes_expected[c] = 0;
@@ -2125,6 +2215,80 @@ module vtr_wq_fetch_tb;
     busy_conn[conn] = 1'b0;
   endtask
 
+  // One connection posts 1 to 4 send descriptors behind one doorbell, and
+  // the host fails reads of some of them: every beat of those descriptors
+  // (mode 1), only the first read that covers each (mode 2), or every beat
+  // of every read that covers one of them (mode 3). Each descriptor must
+  // complete once, and then the ring must go quiet.
+  bit cmd_busy = 1'b0;
+  int read_error_reads = 0;
+  int read_error_posted = 0;
+
+  task automatic read_error_round(input int conn);
+    int count;
+    int mode;
+    int first;
+    int size;
+    int reads_before;
+    longint limit;
+    size = 1 << sq_log[conn];
+    if (($urandom % 2) == 0) begin
+      post(conn, 1'b0, urand(1, 3));
+      repeat (urand(0, 200)) @(posedge clk);
+    end
+    count = urand(1, 4);
+    if (count > size - dist16(sq_prod[conn], sq_seen[conn])) begin
+      count = size - dist16(sq_prod[conn], sq_seen[conn]);
+    end
+    if (count == 0) return;
+    mode  = urand(1, 3);
+    first = sq_prod[conn];
+    if (mode == 3) begin
+      sq_bad[skey(conn, first + urand(0, count - 1))] = 3;
+    end else begin
+      bit all;
+      all = ($urandom % 2) == 0;
+      for (int j = 0; j < count; j++) begin
+        if (all || ($urandom % 2) == 0 || j == count - 1) sq_bad[skey(conn, first + j)] = mode;
+      end
+    end
+    reads_before = conn_reads[conn];
+    post(conn, 1'b0, count);
+    read_error_posted += count;
+
+    limit = cycle + 20000;
+    while (sq_cqe_next[conn] != sq_prod[conn] && cycle < limit) @(posedge clk);
+    checks++;
+    if (sq_cqe_next[conn] != sq_prod[conn]) begin
+      fail($sformatf("conn %0d mode %0d: send completions stop at %0d of %0d after %0d reads",
+                     conn, mode, sq_cqe_next[conn], sq_prod[conn],
+                     conn_reads[conn] - reads_before));
+    end
+    if (!in_error[conn]) fail($sformatf("conn %0d mode %0d never entered error", conn, mode));
+
+    // Nothing is left to read, so the ring must stay quiet.
+    begin
+      int reads_done;
+      reads_done = conn_reads[conn];
+      repeat (2000) @(posedge clk);
+      checks++;
+      if (conn_reads[conn] != reads_done) begin
+        fail($sformatf("conn %0d mode %0d: %0d send reads after every descriptor completed",
+                       conn, mode, conn_reads[conn] - reads_done));
+      end
+      read_error_reads += conn_reads[conn] - reads_before;
+    end
+    if (errors_seen[conn] != errors_expected[conn]) begin
+      fail($sformatf("conn %0d errors reported %0d, expected %0d", conn, errors_seen[conn],
+                     errors_expected[conn]));
+    end
+
+    while (cmd_busy) @(posedge clk);
+    cmd_busy = 1'b1;
+    destroy_check(conn);
+    cmd_busy = 1'b0;
+  endtask
+
   // Destroy one connection while its traffic is quiet.
   task automatic quiet_destroy(input int conn);
     busy_conn[conn] = 1'b1;
@@ -2223,6 +2387,27 @@ module vtr_wq_fetch_tb;
         end
         error_beat_pct = 0;
         drain(4000);
+      end
+      "desc_read_error": begin
+        directed_errors = 1'b1;
+        traffic_on = 1'b1;
+        for (int round = 0; round < 8; round++) begin
+          fork
+            read_error_round(conns[0]);
+            read_error_round(conns[1]);
+            read_error_round(conns[2]);
+            read_error_round(conns[3]);
+          join
+        end
+        directed_errors = 1'b0;
+        drain(2000);
+        $display("read error rounds: %0d descriptors posted, %0d send reads", read_error_posted,
+                 read_error_reads);
+        $display("HOST_ERROR with the fields read again %0d, with the ring index alone %0d",
+                 reread_host_cqes, unread_host_cqes);
+        $display("completions of descriptors never read %0d", unread_cqes);
+        if (reread_host_cqes == 0 || unread_host_cqes == 0 || unread_cqes == unread_host_cqes)
+          fail("the read error cases were not all reached");
       end
       "retire_reads": begin
         // READ credit comes rarely, so READs are held with later messages
