@@ -443,6 +443,7 @@ module vtr_wq_fetch_tb;
   int sq_covers[longint];  // reads that covered it
   int sq_bad[longint];  // directed error: 1 always, 2 first read, 3 every beat of its reads
   int conn_reads[CONN_COUNT];  // send reads issued
+  longint error_settle[CONN_COUNT];  // no activation starts before this cycle
   int alloc_queue[CONN_COUNT][$];  // granted, not yet activated: generation and slot
   work_t work[READ_SLOTS];
   bit slot_used[READ_SLOTS];
@@ -984,6 +985,7 @@ module vtr_wq_fetch_tb;
             enter_error(reads[r_pick].conn, 1'b0, 0, `VTR_ST_HOST_ERROR, beat_index);
           end
           errors_expected[reads[r_pick].conn]++;
+          error_settle[reads[r_pick].conn] = cycle + 16;
         end
         if (r_error) reads[r_pick].error = 1'b1;
         if (reads[r_pick].sent == reads[r_pick].beats) reads.delete(r_pick);
@@ -1612,7 +1614,12 @@ module vtr_wq_fetch_tb;
       end else if (!activate_valid && traffic_on && ($urandom % 4) == 0) begin
         int conn;
         conn = pick_conn(1'b1);
-        if (conn >= 0 && !held(conn) && alloc_queue[conn].size() != 0) begin
+        // An activation taken before the engine's walk reaches the take
+        // pipeline is appended and wakes the pacer, and only then freed, so
+        // activations keep away from a connection for a while after its
+        // fault or error beat.
+        if (conn >= 0 && !held(conn) && alloc_queue[conn].size() != 0 &&
+            cycle >= error_settle[conn]) begin
           int entry;
           entry = alloc_queue[conn].pop_front();
           activate_valid <= 1'b1;
@@ -1632,6 +1639,7 @@ module vtr_wq_fetch_tb;
       int conn;
       conn = fault_conn;
       fault_valid <= 1'b0;
+      error_settle[conn] = cycle + 16;
       if (!in_error[conn] && fault_gen == gen_of[conn]) begin
         enter_error(conn, fault_port != 2'd2, fault_seq, fault_status);
       end
@@ -2273,7 +2281,7 @@ module vtr_wq_fetch_tb;
       repeat (2000) @(posedge clk);
       checks++;
       if (conn_reads[conn] != reads_done) begin
-        fail($sformatf("conn %0d mode %0d: %0d send reads after every descriptor completed",
+        fail($sformatf("conn %0d mode %0d: %0d more send reads in the next 2,000 cycles",
                        conn, mode, conn_reads[conn] - reads_done));
       end
       read_error_reads += conn_reads[conn] - reads_before;
