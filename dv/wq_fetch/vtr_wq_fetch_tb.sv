@@ -442,6 +442,10 @@ module vtr_wq_fetch_tb;
   int sq_rereads[longint];  // reads of it since its first failed read
   int sq_covers[longint];  // reads that covered it
   int sq_bad[longint];  // directed error: 1 always, 2 first read, 3 every beat of its reads
+  int rq_bad[longint];  // directed error on every read that covers it (1) or the first (2)
+  bit rq_covered[longint];
+  bit rq_fail_last[longint];  // the last read that covered it failed
+  int recv_reads[CONN_COUNT];
   int conn_reads[CONN_COUNT];  // send reads issued
   longint error_settle[CONN_COUNT];  // no activation starts before this cycle
   int alloc_queue[CONN_COUNT][$];  // granted, not yet activated: generation and slot
@@ -677,11 +681,16 @@ module vtr_wq_fetch_tb;
       stale.delete();
       foreach (sq_covers[k]) if ((k >> 20) == conn) stale.push_back(k);
       foreach (sq_bad[k]) if ((k >> 20) == conn) stale.push_back(k);
+      foreach (rq_covered[k]) if ((k >> 20) == conn) stale.push_back(k);
+      foreach (rq_bad[k]) if ((k >> 20) == conn) stale.push_back(k);
       foreach (stale[k]) begin
         sq_covers.delete(stale[k]);
         sq_fail_run.delete(stale[k]);
         sq_rereads.delete(stale[k]);
         sq_bad.delete(stale[k]);
+        rq_bad.delete(stale[k]);
+        rq_covered.delete(stale[k]);
+        rq_fail_last.delete(stale[k]);
       end
     end
     command(0, conn);
@@ -774,6 +783,9 @@ module vtr_wq_fetch_tb;
     byte unsigned gen;
     bit error;
     int index;  // first send descriptor, or -1
+    int rindex;  // first receive descriptor, or -1
+    int rcount;
+    bit rhalf;  // the first receive descriptor is in the upper half of its beat
     bit [3:0] fail_beats;  // directed error beats
   } hread_t;
 
@@ -814,6 +826,7 @@ module vtr_wq_fetch_tb;
         r.conn = -1;
         r.gen  = 0;
         r.index = -1;
+        r.rindex = -1;
         r.fail_beats = '0;
         checks++;
         reads_issued++;
@@ -885,7 +898,22 @@ module vtr_wq_fetch_tb;
           end
           r.conn = conn;
           r.gen  = gen_of[conn];
-          if (!recv) begin
+          if (recv) begin
+            bit cover_bad;
+            r.rindex = index;
+            r.rcount = count;
+            r.rhalf = ar_addr[5];
+            recv_reads[conn]++;
+            cover_bad = 1'b0;
+            for (int j = 0; j < count; j++) begin
+              longint key;
+              key = skey(conn, index + j);
+              if (rq_bad.exists(key) && (rq_bad[key] == 1 || !rq_covered.exists(key)))
+                cover_bad = 1'b1;
+              rq_covered[key] = 1'b1;
+            end
+            if (cover_bad) r.fail_beats = '1;
+          end else begin
             bit cover_bad;
             r.index = index;
             conn_reads[conn]++;
@@ -971,6 +999,12 @@ module vtr_wq_fetch_tb;
             end else begin
               sq_fail_run[key] = 0;
             end
+          end
+        end
+        if (reads[r_pick].rindex >= 0 && beat_live) begin
+          for (int j = 0; j < reads[r_pick].rcount; j++) begin
+            if (((int'(reads[r_pick].rhalf) + j) >> 1) == reads[r_pick].sent)
+              rq_fail_last[skey(reads[r_pick].conn, reads[r_pick].rindex + j)] = r_error;
           end
         end
         reads[r_pick].sent++;
@@ -1722,6 +1756,7 @@ module vtr_wq_fetch_tb;
   int unread_cqes = 0;  // send completions of a descriptor never read
   int unread_host_cqes = 0;
   int reread_host_cqes = 0;  // HOST_ERROR with the fields of the read again
+  int recv_unread_cqes = 0;
 
   task automatic check_cqe(input cqe_t e);
     int conn;
@@ -1746,6 +1781,12 @@ module vtr_wq_fetch_tb;
         return;
       end
       d = rdesc_copy[k];
+      // The specification gives no work id for a receive descriptor whose
+      // last read failed.
+      if (rq_fail_last.exists(k) && rq_fail_last[k]) begin
+        d[`VTR_RDESC_WR_ID] = e.wr_id;
+        recv_unread_cqes++;
+      end
       if (e.status != stat_rq_status[k] || e.bytes != stat_rq_bytes[k] ||
           e.wr_id != d[`VTR_RDESC_WR_ID] || e.opcode != `VTR_CQE_OP_RECV ||
           e.cq != conn + 200) begin
@@ -2297,6 +2338,59 @@ module vtr_wq_fetch_tb;
     cmd_busy = 1'b0;
   endtask
 
+  // The same for a receive ring: the host fails every read that covers the
+  // new descriptors (mode 1) or only the first (mode 2).
+  int recv_error_rounds[3];
+
+  task automatic recv_read_error_round(input int conn);
+    int count;
+    int mode;
+    int size;
+    int reads_before;
+    longint limit;
+    size  = 1 << rq_log[conn];
+    count = urand(1, 4);
+    if (count > size - dist16(rq_prod[conn], rq_seen[conn])) begin
+      count = size - dist16(rq_prod[conn], rq_seen[conn]);
+    end
+    if (count == 0) return;
+    mode = urand(1, 2);
+    for (int j = 0; j < count; j++) rq_bad[skey(conn, rq_prod[conn] + j)] = mode;
+    reads_before = recv_reads[conn];
+    post(conn, 1'b1, count);
+    recv_error_rounds[mode]++;
+
+    limit = cycle + 20000;
+    while (rq_cqe_next[conn] != rq_prod[conn] && cycle < limit) @(posedge clk);
+    checks++;
+    if (rq_cqe_next[conn] != rq_prod[conn]) begin
+      fail($sformatf("conn %0d mode %0d: receive completions stop at %0d of %0d after %0d reads",
+                     conn, mode, rq_cqe_next[conn], rq_prod[conn],
+                     recv_reads[conn] - reads_before));
+    end
+    if (!in_error[conn]) fail($sformatf("conn %0d mode %0d never entered error", conn, mode));
+
+    begin
+      int reads_done;
+      reads_done = recv_reads[conn];
+      repeat (2000) @(posedge clk);
+      checks++;
+      if (recv_reads[conn] != reads_done) begin
+        fail($sformatf("conn %0d mode %0d: %0d more receive reads in the next 2,000 cycles",
+                       conn, mode, recv_reads[conn] - reads_done));
+      end
+    end
+    if (errors_seen[conn] != errors_expected[conn]) begin
+      fail($sformatf("conn %0d errors reported %0d, expected %0d", conn, errors_seen[conn],
+                     errors_expected[conn]));
+    end
+
+    while (cmd_busy) @(posedge clk);
+    cmd_busy = 1'b1;
+    destroy_check(conn);
+    cmd_busy = 1'b0;
+  endtask
+
   // Destroy one connection while its traffic is quiet.
   task automatic quiet_destroy(input int conn);
     busy_conn[conn] = 1'b1;
@@ -2416,6 +2510,25 @@ module vtr_wq_fetch_tb;
         $display("completions of descriptors never read %0d", unread_cqes);
         if (reread_host_cqes == 0 || unread_host_cqes == 0 || unread_cqes == unread_host_cqes)
           fail("the read error cases were not all reached");
+      end
+      "recv_read_error": begin
+        directed_errors = 1'b1;
+        traffic_on = 1'b1;
+        for (int round = 0; round < 6; round++) begin
+          fork
+            recv_read_error_round(conns[0]);
+            recv_read_error_round(conns[1]);
+            recv_read_error_round(conns[2]);
+            recv_read_error_round(conns[3]);
+          join
+        end
+        directed_errors = 1'b0;
+        drain(2000);
+        $display("receive read error rounds: %0d with every read failing, %0d with the first",
+                 recv_error_rounds[1], recv_error_rounds[2]);
+        $display("receive completions after a failed last read %0d", recv_unread_cqes);
+        if (recv_error_rounds[1] == 0 || recv_error_rounds[2] == 0)
+          fail("the receive read error cases were not all reached");
       end
       "retire_reads": begin
         // READ credit comes rarely, so READs are held with later messages
