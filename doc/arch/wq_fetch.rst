@@ -202,8 +202,35 @@ Fetch data
   When the send slots are used up, the descriptor is dropped, the fetch
   index is wound back to it and the ring is parked (see below). Beats
   of a read whose connection was destroyed since (generation or state
-  differs) are discarded. A beat with an error moves the connection to error with
-  ``HOST_ERROR`` and discards the rest of the read.
+  differs) are discarded.
+
+Send read errors
+  The first error beat on a connection not in error moves it to error with
+  ``HOST_ERROR``, and its descriptor is the one the error names. The rest of
+  the read is discarded, and the fetch index is wound back to the failed
+  descriptor, or stays at an earlier one of the read that found no send
+  slot. The queue state keeps a mask of the descriptors of that 256-byte
+  block whose read failed (every error beat of the read sets its bit), the
+  ring index of the named descriptor and whether it still owes its
+  ``HOST_ERROR``.
+
+  While the mask is set every read covers one descriptor, and the read of
+  a masked descriptor completes it at once, whatever the host returns:
+
+  * a clean beat completes it with the fields it holds;
+  * an error beat completes it with its ring index and zero work id, byte
+    count and opcode.
+
+  The named descriptor completes with ``HOST_ERROR`` and every other with
+  ``FLUSHED``. An error beat on an unmasked descriptor of a connection
+  already in error sets its bit and winds the ring back to it, with no
+  report. A descriptor whose read failed is therefore read again exactly
+  once, and a block of four whose reads always fail takes five reads.
+  Reads are single while the mask is set because a later
+  masked descriptor of a longer read could otherwise be discarded behind an
+  unmasked one that failed, and be read a third time. When the walk finds
+  a malformed descriptor that the take pipeline had bound, ``LENGTH`` is the
+  cause and the failed descriptor completes with ``FLUSHED``.
 
 Send lookup and take
   A lookup finds the bound entry of (connection, sequence). When it misses
@@ -550,7 +577,8 @@ fault gets its status, every other ``FLUSHED``), the unbound send
 descriptors in ring order, the activated read items (freed with no
 completion) and the cached receive descriptors in ring order (``FLUSHED``).
 After the walk the rings keep being fetched with no credit limit, and every
-descriptor read completes at once with ``FLUSHED``. Send CQEs therefore keep
+descriptor read completes at once with ``FLUSHED``, except one whose read
+failed (see Send read errors). Send CQEs therefore keep
 posting order, and error CQEs are written whether signaled or not. Our own
 host read errors and malformed descriptors are also reported on
 ``m_error`` so the connection state and the event can be set elsewhere.
@@ -593,7 +621,7 @@ Storage
      - Size
      - Wrapper and macro class
    * - Queue state
-     - ``CONN_COUNT`` x 323
+     - ``CONN_COUNT`` x 344
      - ``vtr_ram_1p``, SRAM
    * - Take state
      - ``CONN_COUNT`` x 91
@@ -907,6 +935,24 @@ receive cache, so the sets and the store fill.
      - error beats in about one R beat in seven, often before clean beats
        of the same read, whose descriptors must be dropped and read again;
        connections in error are destroyed and created again
+   * - ``desc_read_error``
+     - 32 rounds of four connections at once, each posting 1 to 4 send
+       descriptors behind one doorbell while the host fails reads of some
+       of them: every beat of those descriptors, only the first read that
+       covers each, or every beat of every read that covers one. Each
+       round checks that every descriptor completes once, with
+       ``HOST_ERROR`` on the first that failed and the fields or the ring
+       index alone as above, that no descriptor is read more than once
+       after a failed read, and that the ring then stays quiet for 2,000
+       cycles. The random tests check the same rules for every error beat
+   * - ``recv_read_error``
+     - 24 rounds of the same on receive rings, whose reads the host fails
+       every time or only the first time. Every descriptor must complete
+       once with ``FLUSHED`` and the ring must then stay quiet. It fails on
+       the rings whose reads always fail (see :doc:`../known_issues`)
+   * - ``stale_fault``
+     - seeds 26, 53 and 60 of ``errors``, on which a take meets a transmit
+       fault of an old generation and misses (see :doc:`../known_issues`)
    * - ``read_errors_late_lookup``
      - the same on seeds 15 and 40, on which a receive lookup taken after a
        host read error hit a descriptor that the walk then removed, before
