@@ -119,6 +119,53 @@ runs in both (see :doc:`verification`, "Builds and runs").
   a take two to four cycles later misses. Waking the pacer for a held take
   that misses, or holding only lookups of the fault's generation, would
   close it. The seeds pass in Verilator, whose random sequence differs.
+- ``top_enable``: clearing ``CONTROL.ENABLE`` does not hold the pacer's
+  releases. With ``ENABLE`` never written after reset, a posted WRITE
+  leaves as soon as its doorbell is written (4 data frames in 20,000
+  cycles, and the peer's ACKs are dropped as ``NOT_READY``). Cleared in
+  mid-traffic, 25 frames still leave between 3,000 and 23,000 cycles after
+  the write's B response, until the window closes. Seen in the team
+  simulator, seed 1.
+- ``top_desc_read_error`` and ``top_desc_read_error_once``: a send
+  descriptor read answered SLVERR or DECERR moves the connection to error
+  with ``HOST_ERROR``, but when every read of the descriptors fails, the
+  block reads the same block of the ring again about every 350 cycles
+  without end (80 to 85 reads in 30,000 cycles) and writes no CQE. When
+  only the first read fails, every descriptor completes with ``FLUSHED``
+  and none with ``HOST_ERROR``. One to four descriptors, seed 1 in the team
+  simulator.
+- ``top_probe_first``: a new connection's first packet, lost when it is
+  the only one, gets no tail-loss probe. With an RTO of 40 ticks it is
+  sent again only at the RTO expiry, 41.2 ticks after it left, with
+  ``TIMEOUTS`` counting 1, against the probe's 10 to 11 ticks. Seen in the
+  team simulator, seed 1, for WRITEs of 700 and 1,024 bytes.
+- ``top_rnr_resend``: a packet that leaves just after the sender applies an
+  RNR NAK is not sent again when the wait ends. Of eight 4-packet SENDs
+  refused with RNR at different packet spacings, two (150 and 220 cycles
+  apart) sent their last PSN about 600 cycles after the NAK left the peer,
+  and after the wait only the three PSNs before it went again. The last
+  one followed only with the probe, about 18,000 cycles later. Seen in the
+  team simulator, seed 1.
+- ``top_admission_causes``: a packet that fails two admission checks is
+  refused as ``INVALID``, the highest cause, with an invalid NAK. A WRITE
+  with a wrong key tag at offset 5 should be refused as ``ACCESS`` and a
+  SEND with no receive descriptor at offset 17 as ``RNR``. Both senders
+  enter error with ``REMOTE_INVALID`` instead. Seen in the team simulator,
+  seed 1.
+- ``top_host_errors``: ``HOST_ERRORS`` stays at zero after error responses
+  to a payload read, a send descriptor read, a page walk, a placement
+  write and a CQE write, although each moves its connection or CQ to error
+  as specified. Seen in the team simulator, seed 1.
+- ``top_release_count``: the release lateness histogram also counts
+  releases that send nothing. One connection sending three WRITEs (six
+  frames) and running out of work, four times over, ends with 30 counts
+  for 24 data frames (7 for 6 after the first round). Seen in the team
+  simulator, seed 1.
+- ``top_coalesce_duplicate``: the ACK of a duplicate does not start the
+  ``ACK_COALESCE`` count again. With ``ACK_COALESCE`` 2, a WRITE at E, a
+  duplicate of it (answered by an ACK) and a WRITE at E+1, none of them
+  with ACK_REQ, the receiver acknowledges E+1 although it is the only
+  packet applied since the last ACK. Seen in the team simulator, seed 1.
 
 Missed targets
 --------------
