@@ -126,14 +126,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   mid-traffic, 25 frames still leave between 3,000 and 23,000 cycles after
   the write's B response, until the window closes. Seen in the team
   simulator, seed 1.
-- ``top_desc_read_error`` and ``top_desc_read_error_once``: a send
-  descriptor read answered SLVERR or DECERR moves the connection to error
-  with ``HOST_ERROR``, but when every read of the descriptors fails, the
-  block reads the same block of the ring again about every 350 cycles
-  without end (80 to 85 reads in 30,000 cycles) and writes no CQE. When
-  only the first read fails, every descriptor completes with ``FLUSHED``
-  and none with ``HOST_ERROR``. One to four descriptors, seed 1 in the team
-  simulator.
 - ``top_probe_first``: a new connection's first packet, lost when it is
   the only one, gets no tail-loss probe. With an RTO of 40 ticks it is
   sent again only at the RTO expiry, 41.2 ticks after it left, with
