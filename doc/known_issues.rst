@@ -99,6 +99,65 @@ runs in both (see :doc:`verification`, "Builds and runs").
   cycles, against 1, consumes one receive descriptor every 1.06 cycles and
   answers one receive lookup every 1.01, against 6, and refills one
   connection at 1 us with one receive descriptor every 5.84 cycles, against 6.
+- ``wq_fetch_recv_read_error`` (both simulators): a receive ring whose
+  descriptor reads the host keeps failing is read again every 31 to 40
+  cycles without end (496 to 648 reads in 20,000 cycles), and none of its
+  descriptors completes. The receive fetch winds a read with an error beat
+  back to its first descriptor when the read reaches the head of the
+  order, also once the connection is in error, and a ring in error is not
+  parked. Rounds in which only the first read fails pass, with every
+  descriptor completing once with ``FLUSHED``. The specification gives no
+  rule for a receive descriptor that cannot be read, so the test checks no
+  work id for a receive descriptor whose last read failed.
+- ``wq_fetch_stale_fault`` (seeds 26, 53 and 60 of the ``errors`` test,
+  team simulator): a builder lookup taken while the engine serves a fault
+  of its connection misses, also when the fault carries an old generation
+  and changes nothing, because the hold starts before the engine has read
+  the connection's generation. The take then answers a miss with read work
+  queued and wakes no one, so the work waits for the connection's next
+  wake-up. On each seed a transmit fault of an old generation is taken and
+  a take two to four cycles later misses. Waking the pacer for a held take
+  that misses, or holding only lookups of the fault's generation, would
+  close it. The seeds pass in Verilator, whose random sequence differs.
+- ``top_enable``: clearing ``CONTROL.ENABLE`` does not hold the pacer's
+  releases. With ``ENABLE`` never written after reset, a posted WRITE
+  leaves as soon as its doorbell is written (4 data frames in 20,000
+  cycles, and the peer's ACKs are dropped as ``NOT_READY``). Cleared in
+  mid-traffic, 25 frames still leave between 3,000 and 23,000 cycles after
+  the write's B response, until the window closes. Seen in the team
+  simulator, seed 1.
+- ``top_probe_first``: a new connection's first packet, lost when it is
+  the only one, gets no tail-loss probe. With an RTO of 40 ticks it is
+  sent again only at the RTO expiry, 41.2 ticks after it left, with
+  ``TIMEOUTS`` counting 1, against the probe's 10 to 11 ticks. Seen in the
+  team simulator, seed 1, for WRITEs of 700 and 1,024 bytes.
+- ``top_rnr_resend``: a packet that leaves just after the sender applies an
+  RNR NAK is not sent again when the wait ends. Of eight 4-packet SENDs
+  refused with RNR at different packet spacings, two (150 and 220 cycles
+  apart) sent their last PSN about 600 cycles after the NAK left the peer,
+  and after the wait only the three PSNs before it went again. The last
+  one followed only with the probe, about 18,000 cycles later. Seen in the
+  team simulator, seed 1.
+- ``top_admission_causes``: a packet that fails two admission checks is
+  refused as ``INVALID``, the highest cause, with an invalid NAK. A WRITE
+  with a wrong key tag at offset 5 should be refused as ``ACCESS`` and a
+  SEND with no receive descriptor at offset 17 as ``RNR``. Both senders
+  enter error with ``REMOTE_INVALID`` instead. Seen in the team simulator,
+  seed 1.
+- ``top_host_errors``: ``HOST_ERRORS`` stays at zero after error responses
+  to a payload read, a send descriptor read, a page walk, a placement
+  write and a CQE write, although each moves its connection or CQ to error
+  as specified. Seen in the team simulator, seed 1.
+- ``top_release_count``: the release lateness histogram also counts
+  releases that send nothing. One connection sending three WRITEs (six
+  frames) and running out of work, four times over, ends with 30 counts
+  for 24 data frames (7 for 6 after the first round). Seen in the team
+  simulator, seed 1.
+- ``top_coalesce_duplicate``: the ACK of a duplicate does not start the
+  ``ACK_COALESCE`` count again. With ``ACK_COALESCE`` 2, a WRITE at E, a
+  duplicate of it (answered by an ACK) and a WRITE at E+1, none of them
+  with ACK_REQ, the receiver acknowledges E+1 although it is the only
+  packet applied since the last ACK. Seen in the team simulator, seed 1.
 
 - ``top_rx_small_send_pages`` and ``top_rx_small_send_pages_long`` (team
   simulator) offer 64-byte SENDs round robin over eight connections at 1 us,

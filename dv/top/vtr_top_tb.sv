@@ -219,6 +219,47 @@ module vtr_top_tb #(
     initial names.push_back("top_rx_refill");
   end
 
+  if (held(50, 0)) begin : g_enable
+    vtr_top_enable_test u_enable ();
+    initial names.push_back("top_enable");
+  end
+
+  if (held(51, 0)) begin : g_desc_read_error
+    vtr_top_desc_read_error_test u_desc_read_error ();
+    initial names.push_back("top_desc_read_error");
+    initial names.push_back("top_desc_read_error_once");
+  end
+
+  if (held(52, 0)) begin : g_probe_first
+    vtr_top_probe_first_test u_probe_first ();
+    initial names.push_back("top_probe_first");
+  end
+
+  if (held(53, 0)) begin : g_rnr_resend
+    vtr_top_rnr_resend_test u_rnr_resend ();
+    initial names.push_back("top_rnr_resend");
+  end
+
+  if (held(54, 0)) begin : g_admission_causes
+    vtr_top_admission_causes_test u_admission_causes ();
+    initial names.push_back("top_admission_causes");
+  end
+
+  if (held(55, 0)) begin : g_host_errors
+    vtr_top_host_errors_test u_host_errors ();
+    initial names.push_back("top_host_errors");
+  end
+
+  if (held(56, 0)) begin : g_release_count
+    vtr_top_release_count_test u_release_count ();
+    initial names.push_back("top_release_count");
+  end
+
+  if (held(57, 0)) begin : g_coalesce_duplicate
+    vtr_top_coalesce_duplicate_test u_coalesce_duplicate ();
+    initial names.push_back("top_coalesce_duplicate");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
