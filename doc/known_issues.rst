@@ -109,16 +109,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   descriptor completing once with ``FLUSHED``. The specification gives no
   rule for a receive descriptor that cannot be read, so the test checks no
   work id for a receive descriptor whose last read failed.
-- ``wq_fetch_stale_fault`` (seeds 26, 53 and 60 of the ``errors`` test,
-  team simulator): a builder lookup taken while the engine serves a fault
-  of its connection misses, also when the fault carries an old generation
-  and changes nothing, because the hold starts before the engine has read
-  the connection's generation. The take then answers a miss with read work
-  queued and wakes no one, so the work waits for the connection's next
-  wake-up. On each seed a transmit fault of an old generation is taken and
-  a take two to four cycles later misses. Waking the pacer for a held take
-  that misses, or holding only lookups of the fault's generation, would
-  close it. The seeds pass in Verilator, whose random sequence differs.
 - ``top_enable``: clearing ``CONTROL.ENABLE`` does not hold the pacer's
   releases. With ``ENABLE`` never written after reset, a posted WRITE
   leaves as soon as its doorbell is written (4 data frames in 20,000

@@ -289,7 +289,9 @@ Take pipeline
   read work swept behind a held READ is gone before the next lookup. A
   lookup taken in or after the cycle the engine takes a fault, a command
   or an error beat of its connection misses, and its map operation is a
-  find. An activation of a stale generation or of a connection in error
+  find. When such a take finds work queued on a live connection, it wakes
+  the pacer (``DOORBELL``), because a fault of an older generation changes
+  nothing and no other wake-up would follow. An activation of a stale generation or of a connection in error
   gives its slot back through a small queue to the read free list.
 
   The engine's operations are a create (the state cleared with the new
@@ -1071,7 +1073,7 @@ receive cache of 128 shared entries, so the map sets and the store fill.
        the rings whose reads always fail (see :doc:`../known_issues`)
    * - ``stale_fault``
      - seeds 26, 53 and 60 of ``errors``, on which a take meets a transmit
-       fault of an old generation and misses (see :doc:`../known_issues`)
+       fault of an old generation and misses
    * - ``read_errors_late_lookup``
      - the same on seeds 15 and 40, on which a receive lookup taken after a
        host read error hit a descriptor that the walk then removed, before
@@ -1079,8 +1081,10 @@ receive cache of 128 shared entries, so the map sets and the store fill.
    * - ``errors_held_take``
      - ``errors`` on seed 9, on which a take arrived while the engine served
        a fault that named an older generation of its connection, and missed
-       as every builder lookup over that span does. The model now accepts
-       such a miss
+       as every builder lookup over that span does. The model accepts such
+       a miss, but when read work was queued a wake-up of the connection
+       must follow within 64 cycles of the end of the hold. Without the
+       take's own wake-up this seed fails that check
    * - ``destroy``
      - destroy with descriptor reads outstanding (150 to 400 cycles of host
        latency), then create again; old data must not reach the new

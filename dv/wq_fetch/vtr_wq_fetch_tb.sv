@@ -13,6 +13,7 @@ module vtr_wq_fetch_tb;
   localparam RECV_SETS = 32;
   localparam RECV_WAYS = 4;
   localparam COOKIES = 8;
+  localparam HELD_WAKE_CYCLES = 64;  // after the hold ends
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -425,6 +426,8 @@ module vtr_wq_fetch_tb;
   int read_wakes_seen[CONN_COUNT];
   bit doorbell_wake_owed[CONN_COUNT];
   bit read_wake_owed[CONN_COUNT];
+  bit held_wake_owed[CONN_COUNT];  // a take missed over a hold with read work queued
+  longint held_wake_due[CONN_COUNT];
   int sq_fetched[CONN_COUNT];  // end of the furthest send descriptor read
   int errors_expected[CONN_COUNT];
   int errors_seen[CONN_COUNT];
@@ -670,6 +673,7 @@ module vtr_wq_fetch_tb;
     last_read[conn] = 1'b0;
     doorbell_wake_owed[conn] = 1'b0;
     read_wake_owed[conn] = 1'b0;
+    held_wake_owed[conn] = 1'b0;
     sq_fetched[conn] = 0;
     act_queue[conn].delete();
     begin
@@ -1117,6 +1121,12 @@ module vtr_wq_fetch_tb;
         lk_error = in_error[lk_conn];
         lk_held = (dut.hold_accept && dut.hold_accept_conn == CONN_W'(lk_conn)) ||
             (dut.hold_engine && dut.conn_reg == CONN_W'(lk_conn));
+        // The take pipeline wakes the pacer after such a miss, because the
+        // hold may change nothing and no other wake-up would follow.
+        if (lk_held && lk_take && lk_act_size != 0 && !lk_error) begin
+          held_wake_owed[lk_conn] = 1'b1;
+          held_wake_due[lk_conn]  = cycle + HELD_WAKE_CYCLES;
+        end
         lk_bound_now = bound.exists(bkey(lk_conn, lk_seq));
         if (lk_bound_now) lk_bound = bound[bkey(lk_conn, lk_seq)];
         lookup_open[lk_conn] = 1'b1;
@@ -1741,6 +1751,20 @@ module vtr_wq_fetch_tb;
           fail($sformatf("wake-up cause %0d", wake_cause));
         doorbell_wake_owed[wake_conn] = 1'b0;
         read_wake_owed[wake_conn] = 1'b0;
+        held_wake_owed[wake_conn] = 1'b0;
+      end
+      for (int c = 0; c < CONN_COUNT; c++) begin
+        if (!held_wake_owed[c]) continue;
+        if (in_error[c] || !created[c]) begin
+          held_wake_owed[c] = 1'b0;
+        end else if (wake_stall || (dut.hold_accept && dut.hold_accept_conn == CONN_W'(c)) ||
+                     (dut.hold_engine && dut.conn_reg == CONN_W'(c))) begin
+          held_wake_due[c] = cycle + HELD_WAKE_CYCLES;
+        end else if (cycle > held_wake_due[c]) begin
+          fail($sformatf("conn %0d got no wake-up after a held take missed with read work queued",
+                         c));
+          held_wake_owed[c] = 1'b0;
+        end
       end
       if (error_valid && error_ready) begin
         checks++;
@@ -2034,6 +2058,7 @@ module vtr_wq_fetch_tb;
       errors_seen[c] = 0;
       doorbell_wake_owed[c] = 1'b0;
       read_wake_owed[c] = 1'b0;
+      held_wake_owed[c] = 1'b0;
     end
     bound.delete();
     for (int s = 0; s < READ_SLOTS; s++) slot_used[s] = 1'b0;

@@ -188,6 +188,7 @@ module vtr_wq_take #(
   reg  [         SEQ_W-1:0] c_seq;
   reg                       c_live;
   reg                       c_insert;
+  reg                       c_stalled;
   reg                       c_pick_act;
   reg  [    `VTR_PSN_W-1:0] c_first_psn;
   reg  [         SEQ_W-1:0] c_send_seq;
@@ -205,6 +206,7 @@ module vtr_wq_take #(
   reg  [         SEQ_W-1:0] d_seq;
   reg                       d_live;
   reg                       d_insert;
+  reg                       d_stalled;
   reg                       d_pick_act;
   reg  [    `VTR_PSN_W-1:0] d_first_psn;
   reg  [         SEQ_W-1:0] d_send_seq;
@@ -450,6 +452,7 @@ module vtr_wq_take #(
   wire            b_pick_act;
   wire            b_pick_send;
   wire            b_insert;
+  wire            b_stalled;
 
   assign b_state = (w_valid_reg && w_conn_reg == b_conn) ? w_word_reg : state_rdata;
   assign b_live = b_state[T_VALID] && !b_state[T_ERROR] && !b_dead &&
@@ -459,6 +462,12 @@ module vtr_wq_take #(
   assign b_pick_act = b_state[T_ACT_VALID] && (!b_state[T_LAST_READ] || !b_state[T_SEND_VALID]);
   assign b_pick_send = !b_pick_act && b_state[T_SEND_VALID];
   assign b_insert = b_take && b_live && (b_pick_act || b_pick_send);
+
+  // A take held by the engine misses with nothing else to wake the pacer
+  // when the hold ends, which an old generation's fault leaves unchanged.
+  // It therefore wakes the pacer itself while work is queued.
+  assign b_stalled = b_take && b_dead && b_state[T_VALID] && !b_state[T_ERROR] &&
+      (b_state[T_GEN+:`VTR_GEN_W] == b_gen) && (b_pick_act || b_pick_send);
 
   // Every lookup asks the map, live or not, so the answer stage always has
   // a map answer to take.
@@ -637,7 +646,8 @@ module vtr_wq_take #(
           (d_op == `VTR_TAKE_OP_CREATE || d_op == `VTR_TAKE_OP_HOLD ||
            d_op == `VTR_TAKE_OP_POP_SEND || d_op == `VTR_TAKE_OP_POP_READ);
       m_wake_valid <= (d_valid && d_engine && d_op == `VTR_TAKE_OP_APPEND) ||
-          (d_valid && d_engine && d_op == `VTR_TAKE_OP_ACTIVATE && d_live) || d_full;
+          (d_valid && d_engine && d_op == `VTR_TAKE_OP_ACTIVATE && d_live) || d_full ||
+          (d_valid && !d_engine && d_stalled);
     end
 
     // Stage B
@@ -662,6 +672,7 @@ module vtr_wq_take #(
     c_seq         <= b_seq;
     c_live        <= b_live;
     c_insert      <= b_insert;
+    c_stalled     <= b_stalled;
     c_pick_act    <= b_pick_act;
     c_first_psn   <= b_first_psn;
     c_send_seq    <= b_send_seq;
@@ -678,6 +689,7 @@ module vtr_wq_take #(
     d_seq         <= c_seq;
     d_live        <= c_live;
     d_insert      <= c_insert;
+    d_stalled     <= c_stalled;
     d_pick_act    <= c_pick_act;
     d_first_psn   <= c_first_psn;
     d_send_seq    <= c_send_seq;
