@@ -99,16 +99,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   cycles, against 1, consumes one receive descriptor every 1.06 cycles and
   answers one receive lookup every 1.01, against 6, and refills one
   connection at 1 us with one receive descriptor every 5.84 cycles, against 6.
-- ``wq_fetch_recv_read_error`` (both simulators): a receive ring whose
-  descriptor reads the host keeps failing is read again every 31 to 40
-  cycles without end (496 to 648 reads in 20,000 cycles), and none of its
-  descriptors completes. The receive fetch winds a read with an error beat
-  back to its first descriptor when the read reaches the head of the
-  order, also once the connection is in error, and a ring in error is not
-  parked. Rounds in which only the first read fails pass, with every
-  descriptor completing once with ``FLUSHED``. The specification gives no
-  rule for a receive descriptor that cannot be read, so the test checks no
-  work id for a receive descriptor whose last read failed.
 - ``top_enable``: clearing ``CONTROL.ENABLE`` does not hold the pacer's
   releases. With ``ENABLE`` never written after reset, a posted WRITE
   leaves as soon as its doorbell is written (4 data frames in 20,000

@@ -344,9 +344,17 @@ Receive fetch
   taken only in the cycle in which the engine takes it as a fault of the
   connection, so the connection enters error at the beat, as it did when the
   engine took every beat. The engine reports it on ``m_error`` with
-  ``HOST_ERROR``, also when the read's data had already been dropped. The
-  read is dropped, and when it reaches the head of the order the ring is
-  wound back to its first descriptor.
+  ``HOST_ERROR``, also when the read's data had already been dropped.
+
+  Each cookie keeps a mask of its beats that came with an error. When a
+  read with an error beat reaches the head of the order before its
+  connection is flushing, it is dropped and the ring is wound back to its
+  first descriptor, so its descriptors are read again once the connection
+  is in error. A read of a flushing connection is never wound back for an
+  error beat. Its descriptors complete with ``FLUSHED`` as they stand, and
+  those of a failed beat carry their ring index and a zero work id. A
+  receive descriptor whose read failed is therefore read again at most
+  once, and the ring is not read after its last descriptor completes.
 
   Flushing is applied by the engine's walk, which starts after the engine
   has passed the error to the receive fetch. The reads in flight are then
@@ -689,7 +697,7 @@ descriptors in ring order, the activated read items (freed with no
 completion) and the cached receive descriptors in ring order (``FLUSHED``).
 After the walk the rings keep being fetched with no credit limit, and every
 descriptor read completes at once with ``FLUSHED``, except one whose read
-failed (see Send read errors). Send CQEs therefore keep
+failed on the send ring (see Send read errors). Send CQEs therefore keep
 posting order, and error CQEs are written whether signaled or not. Our own
 host read errors and malformed descriptors are also reported on
 ``m_error`` so the connection state and the event can be set elsewhere.
@@ -1069,8 +1077,11 @@ receive cache of 128 shared entries, so the map sets and the store fill.
    * - ``recv_read_error``
      - 24 rounds of the same on receive rings, whose reads the host fails
        every time or only the first time. Every descriptor must complete
-       once with ``FLUSHED`` and the ring must then stay quiet. It fails on
-       the rings whose reads always fail (see :doc:`../known_issues`)
+       once with ``FLUSHED``, with a zero work id when its last read failed,
+       no descriptor may be read more than once after a failed read, and
+       the ring must then stay quiet. Before reads of a flushing ring kept
+       their descriptors, the rings whose reads always fail were read again
+       every 31 to 40 cycles without end
    * - ``stale_fault``
      - seeds 26, 53 and 60 of ``errors``, on which a take meets a transmit
        fault of an old generation and misses

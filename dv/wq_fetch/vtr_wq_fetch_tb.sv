@@ -443,6 +443,7 @@ module vtr_wq_fetch_tb;
   int error_after_lookup_index[CONN_COUNT];  // send index of that error beat, or -1
   int sq_fail_run[longint];  // failed reads at the end of a send descriptor's history
   int sq_rereads[longint];  // reads of it since its first failed read
+  int rq_rereads[longint];
   int sq_covers[longint];  // reads that covered it
   int sq_bad[longint];  // directed error: 1 always, 2 first read, 3 every beat of its reads
   int rq_bad[longint];  // directed error on every read that covers it (1) or the first (2)
@@ -692,6 +693,7 @@ module vtr_wq_fetch_tb;
         sq_covers.delete(stale[k]);
         sq_fail_run.delete(stale[k]);
         sq_rereads.delete(stale[k]);
+        rq_rereads.delete(stale[k]);
         sq_bad.delete(stale[k]);
         rq_bad.delete(stale[k]);
         rq_covered.delete(stale[k]);
@@ -915,6 +917,18 @@ module vtr_wq_fetch_tb;
               key = skey(conn, index + j);
               if (rq_bad.exists(key) && (rq_bad[key] == 1 || !rq_covered.exists(key)))
                 cover_bad = 1'b1;
+              // A receive descriptor whose read failed is read again at most once.
+              if (rq_rereads.exists(key)) begin
+                rq_rereads[key]++;
+                if (rq_rereads[key] > 1) begin
+                  fail($sformatf(
+                       "conn %0d receive index %0d read %0d times after a failed read",
+                       conn,
+                       (index + j) & 16'hFFFF,
+                       rq_rereads[key]
+                       ));
+                end
+              end
               rq_covered[key] = 1'b1;
             end
             if (cover_bad) r.fail_beats = '1;
@@ -1008,8 +1022,12 @@ module vtr_wq_fetch_tb;
         end
         if (reads[r_pick].rindex >= 0 && beat_live) begin
           for (int j = 0; j < reads[r_pick].rcount; j++) begin
-            if (((int'(reads[r_pick].rhalf) + j) >> 1) == reads[r_pick].sent)
-              rq_fail_last[skey(reads[r_pick].conn, reads[r_pick].rindex + j)] = r_error;
+            if (((int'(reads[r_pick].rhalf) + j) >> 1) == reads[r_pick].sent) begin
+              longint key;
+              key = skey(reads[r_pick].conn, reads[r_pick].rindex + j);
+              rq_fail_last[key] = r_error;
+              if (r_error && !rq_rereads.exists(key)) rq_rereads[key] = 0;
+            end
           end
         end
         reads[r_pick].sent++;
@@ -1816,10 +1834,10 @@ module vtr_wq_fetch_tb;
         return;
       end
       d = rdesc_copy[k];
-      // The specification gives no work id for a receive descriptor whose
-      // last read failed.
+      // A receive descriptor whose last read failed completes with a zero
+      // work id, as a send descriptor does.
       if (rq_fail_last.exists(k) && rq_fail_last[k]) begin
-        d[`VTR_RDESC_WR_ID] = e.wr_id;
+        d[`VTR_RDESC_WR_ID] = '0;
         recv_unread_cqes++;
       end
       if (e.status != stat_rq_status[k] || e.bytes != stat_rq_bytes[k] ||

@@ -138,6 +138,7 @@ module vtr_wq_rfetch #(
   reg     [     SEQ_W-1:0] ck_start_reg  [0:COOKIES-1];
   reg     [           3:0] ck_count_reg  [0:COOKIES-1];
   reg     [           1:0] ck_beats_reg  [0:COOKIES-1];
+  reg     [           3:0] ck_bad_reg    [0:COOKIES-1];  // beats that came with an error
 
   reg     [  COOKIE_W-1:0] ck_free_index;
   reg                      ck_free_found;
@@ -625,6 +626,7 @@ module vtr_wq_rfetch #(
   reg                     offer_valid_reg;
   reg                     offer_fresh_reg;
   reg                     offer_half_reg;
+  reg                     offer_bad_reg;
   reg                     offer_last_reg;
   reg  [    COOKIE_W-1:0] offer_tag_reg;
   reg  [       SEQ_W-1:0] offer_seq_reg;
@@ -646,8 +648,8 @@ module vtr_wq_rfetch #(
   wire                    wind_ready;
 
   assign wind_room = wind_count <= WIND_ROOM;
-  assign offer_desc = offer_fresh_reg ? (offer_half_reg ? buffer_rdata[383:192] :
-      buffer_rdata[191:0]) : offer_desc_reg;
+  assign offer_desc = !offer_fresh_reg ? offer_desc_reg : offer_bad_reg ? 192'd0 :
+      offer_half_reg ? buffer_rdata[383:192] : buffer_rdata[191:0];
   assign offer_drop = offer_valid_reg && ck_fail_reg[offer_tag_reg];
   assign offer_exit = offer_drop || (m_fill_valid && m_fill_ready);
 
@@ -663,11 +665,18 @@ module vtr_wq_rfetch #(
   // A refused insert of a read not yet dropped winds its ring back to it.
   assign result_wind = s_result_valid && s_result_full && !ck_fail_reg[s_result_tag];
 
+  // A read with an error beat is wound back only while its connection is
+  // not yet flushing. Once it is, the read completes its descriptors as it
+  // stands, with zeros for those of a failed beat, because a ring whose
+  // reads always fail would otherwise be read again without end.
+  wire head_error;
+
+  assign head_error = ck_error_reg[order_head] && !ck_flush_reg[order_head];
   assign head_ready = init_done && order_valid && ck_in_reg[order_head];
-  assign head_drop = head_ready && (ck_fail_reg[order_head] || ck_error_reg[order_head]) &&
+  assign head_drop = head_ready && (ck_fail_reg[order_head] || head_error) &&
       !offer_valid_reg && !result_wind && wind_room;
   assign head_wind = head_drop && !ck_fail_reg[order_head];
-  assign head_step = head_ready && !ck_fail_reg[order_head] && !ck_error_reg[order_head] &&
+  assign head_step = head_ready && !ck_fail_reg[order_head] && !head_error &&
       (!offer_valid_reg || offer_exit);
   assign head_last = head_index_reg == ck_count_reg[order_head] - 1'b1;
   assign head_position = {2'd0, ck_start_reg[order_head][0]} + head_index_reg[2:0];
@@ -701,6 +710,7 @@ module vtr_wq_rfetch #(
     end
     if (head_step) begin
       offer_half_reg <= head_position[0];
+      offer_bad_reg  <= ck_bad_reg[order_head][head_position[2:1]];
       offer_last_reg <= head_last;
       offer_tag_reg  <= order_head;
       offer_seq_reg  <= ck_start_reg[order_head] + {12'd0, head_index_reg};
@@ -843,6 +853,7 @@ module vtr_wq_rfetch #(
         end
         if (s_r_error) begin
           ck_error_reg[s_r_cookie] <= 1'b1;
+          ck_bad_reg[s_r_cookie][ck_beats_reg[s_r_cookie]] <= 1'b1;
         end
       end
       if (issue) begin
@@ -852,6 +863,7 @@ module vtr_wq_rfetch #(
         ck_error_reg[ck_free_index] <= 1'b0;
         ck_in_reg[ck_free_index]    <= 1'b0;
         ck_beats_reg[ck_free_index] <= 2'd0;
+        ck_bad_reg[ck_free_index]   <= 4'd0;
       end
     end
     if (issue) begin
