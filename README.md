@@ -75,10 +75,7 @@ retired message every 2.51 cycles against one a cycle). Seven rows that
 check faults seen at the ports fail as well: `top_enable`,
 `top_probe_first`, `top_rnr_resend`, `top_admission_causes`,
 `top_host_errors`, `top_release_count` and `top_coalesce_duplicate` (see
-`doc/known_issues.rst`). Two work-queue fetch rows fail too: a receive ring
-whose reads always fail is read again without end
-(`wq_fetch_recv_read_error`), and a take that meets a fault of an old
-generation misses with work queued (`wq_fetch_stale_fault`). The pacing row at
+`doc/known_issues.rst`). The pacing row at
 1,024 connections, the 64-byte SEND rows and the tail-loss row pass in the
 team simulator and are listed for Verilator, where they had not been run on
 the changed design before CI. The work-queue fetch takes send work in a
