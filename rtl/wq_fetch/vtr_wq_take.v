@@ -463,9 +463,9 @@ module vtr_wq_take #(
   assign b_pick_send = !b_pick_act && b_state[T_SEND_VALID];
   assign b_insert = b_take && b_live && (b_pick_act || b_pick_send);
 
-  // A take held by the engine misses with nothing else to wake the pacer
-  // when the hold ends, which an old generation's fault leaves unchanged.
-  // It therefore wakes the pacer itself while work is queued.
+  // A take that the engine's hold turns into a miss wakes the pacer while
+  // work is queued, because a fault of an older generation changes nothing
+  // and no other wake-up would follow.
   assign b_stalled = b_take && b_dead && b_state[T_VALID] && !b_state[T_ERROR] &&
       (b_state[T_GEN+:`VTR_GEN_W] == b_gen) && (b_pick_act || b_pick_send);
 
