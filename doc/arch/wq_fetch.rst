@@ -1063,7 +1063,9 @@ receive cache of 128 shared entries, so the map sets and the store fill.
    * - ``read_errors``
      - error beats in about one R beat in seven, often before clean beats
        of the same read, whose descriptors must be dropped and read again;
-       connections in error are destroyed and created again
+       connections in error are destroyed and created again. Seeds 115 and
+       132 have the error beat of a dropped receive read arrive after the
+       clean beats of the read that replaced it, which decides the work id
    * - ``desc_read_error``
      - 32 rounds of four connections at once, each posting 1 to 4 send
        descriptors behind one doorbell while the host fails reads of some
@@ -1095,7 +1097,9 @@ receive cache of 128 shared entries, so the map sets and the store fill.
        as every builder lookup over that span does. The model accepts such
        a miss, but when read work was queued a wake-up of the connection
        must follow within 64 cycles of the end of the hold. Without the
-       take's own wake-up this seed fails that check
+       take's own wake-up this seed fails that check. On seed 132 a lookup
+       of a bound message misses over such a span, which the model also
+       accepts
    * - ``destroy``
      - destroy with descriptor reads outstanding (150 to 400 cycles of host
        latency), then create again; old data must not reach the new

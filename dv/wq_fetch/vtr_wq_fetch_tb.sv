@@ -444,6 +444,8 @@ module vtr_wq_fetch_tb;
   int sq_fail_run[longint];  // failed reads at the end of a send descriptor's history
   int sq_rereads[longint];  // reads of it since its first failed read
   int rq_rereads[longint];
+  int rq_last_read[longint];  // the newest receive read that covers it
+  int recv_read_serial = 0;
   int sq_covers[longint];  // reads that covered it
   int sq_bad[longint];  // directed error: 1 always, 2 first read, 3 every beat of its reads
   int rq_bad[longint];  // directed error on every read that covers it (1) or the first (2)
@@ -694,6 +696,7 @@ module vtr_wq_fetch_tb;
         sq_fail_run.delete(stale[k]);
         sq_rereads.delete(stale[k]);
         rq_rereads.delete(stale[k]);
+        rq_last_read.delete(stale[k]);
         sq_bad.delete(stale[k]);
         rq_bad.delete(stale[k]);
         rq_covered.delete(stale[k]);
@@ -794,6 +797,7 @@ module vtr_wq_fetch_tb;
     int rcount;
     bit rhalf;  // the first receive descriptor is in the upper half of its beat
     bit [3:0] fail_beats;  // directed error beats
+    int serial;  // issue order of receive reads
   } hread_t;
 
   hread_t reads[$];
@@ -910,6 +914,7 @@ module vtr_wq_fetch_tb;
             r.rindex = index;
             r.rcount = count;
             r.rhalf = ar_addr[5];
+            r.serial = ++recv_read_serial;
             recv_reads[conn]++;
             cover_bad = 1'b0;
             for (int j = 0; j < count; j++) begin
@@ -930,6 +935,7 @@ module vtr_wq_fetch_tb;
                 end
               end
               rq_covered[key] = 1'b1;
+              rq_last_read[key] = r.serial;
             end
             if (cover_bad) r.fail_beats = '1;
           end else begin
@@ -1025,8 +1031,10 @@ module vtr_wq_fetch_tb;
             if (((int'(reads[r_pick].rhalf) + j) >> 1) == reads[r_pick].sent) begin
               longint key;
               key = skey(reads[r_pick].conn, reads[r_pick].rindex + j);
-              rq_fail_last[key] = r_error;
               if (r_error && !rq_rereads.exists(key)) rq_rereads[key] = 0;
+              // Beats of a dropped read can come after those of the read that
+              // replaced it, and only the newer read is inserted.
+              if (rq_last_read[key] == reads[r_pick].serial) rq_fail_last[key] = r_error;
             end
           end
         end
@@ -1207,6 +1215,12 @@ module vtr_wq_fetch_tb;
     if (bound_now) begin
       bound_t b;
       b = lk_bound;
+      // Every lookup over the span of a fault or command of its connection
+      // misses, a bound one as well.
+      if (lk_held && !sdesc_hit) begin
+        held_misses++;
+        return;
+      end
       if (!sdesc_hit) begin
         fail($sformatf("lookup conn %0d seq %0d missed a bound message", conn, lk_seq));
       end else begin
