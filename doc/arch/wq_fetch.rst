@@ -1428,6 +1428,17 @@ unit's lines and 98.2% of its branches. ``vtr_wq_rcache.v`` and
 ``vtr_wq_recv.v`` reached 100% of both, and ``vtr_wq_rfetch.v`` 100% of
 lines and 98.2% of branches.
 
+With reads of a flushing receive ring kept and the take's wake-up after a
+held miss, every row passed on seeds 1 to 30 in the simulator but
+``wq_fetch_rate``, which is listed. The random error rows (``errors``,
+``read_errors``, ``recv_read_error``, ``crowd_errors`` and
+``desc_read_error``) then failed three runs of seeds 1 to 150, each on the
+bench's model (see ``read_errors`` and ``errors_held_take``). Once the model
+was mended, all 750 runs passed (``make regress
+T='^wq_fetch_(errors|read_errors|recv_read_error|crowd_errors|desc_read_error)$'
+REGRESS_SEEDS=150,0``), and every row of the main bench and the receive
+store bench passed on its committed seeds in both simulators.
+
 Synthesis
 ---------
 
