@@ -76,6 +76,11 @@ runs in both (see :doc:`verification`, "Builds and runs").
   only the first read fails, every descriptor completes with ``FLUSHED``
   and none with ``HOST_ERROR``. One to four descriptors, seed 1 in the team
   simulator.
+- ``top_probe_first``: a new connection's first packet, lost when it is
+  the only one, gets no tail-loss probe. With an RTO of 40 ticks it is
+  sent again only at the RTO expiry, 41.2 ticks after it left, with
+  ``TIMEOUTS`` counting 1, against the probe's 10 to 11 ticks. Seen in the
+  team simulator, seed 1, for WRITEs of 700 and 1,024 bytes.
 - ``top_rnr_resend``: a packet that leaves just after the sender applies an
   RNR NAK is not sent again when the wait ends. Of eight 4-packet SENDs
   refused with RNR at different packet spacings, two (150 and 220 cycles
@@ -113,6 +118,22 @@ runs in both (see :doc:`verification`, "Builds and runs").
   the stopped rings are read again hundreds of times while nothing is
   freed. The first two rows place their connections 16 indices apart, the
   third draws them at random. Not traced.
+- ``top_rx_small_send_pages`` and ``top_rx_small_send_pages_long`` (team
+  simulator) offer 64-byte SENDs round robin over eight connections at 1 us,
+  one every six cycles, into buffers that are consecutive for each
+  connection on 4 KiB pages. With 1,200 SENDs the port keeps up but receive
+  CQEs come one every 6.10 cycles, and with 4,000 the port takes one every
+  6.46 cycles and CQEs come one every 6.58, after 55 page-table reads. The
+  same load with the buffers of all connections interleaved runs at 6.00.
+  Placement's translation of the receive buffers is suspected (the next-page
+  hint remembers one page), and it has not been traced.
+
+- ``top_rx_refill_6``, ``top_rx_refill_8`` and ``top_rx_refill_12`` post
+  64 receive descriptors on each of six to twelve connections at a
+  read-ahead of 64, wait 8,000 cycles and then offer one 64-byte SEND every
+  six cycles, in four rounds. They pass in the team simulator with every
+  ring read to its credit, no ring read again and no RNR NAK, and have not
+  been run in Verilator.
 
 - ``top_pace_pages_1`` and ``top_pace_pages_2`` (team simulator) pace one
   connection whose WRITEs read their sources from 4 KiB pages. The bursty
@@ -146,7 +167,7 @@ Missed targets
 
 - Receive rate for 64-byte SENDs: met in the team simulator. One connection
   at 100 cycles of host latency takes one SEND every 6.00 cycles and
-  writes a receive CQE every 5.94 (``top_rx_small_send``), and 8
+  writes a receive CQE every 5.95 (``top_rx_small_send``), and 8
   connections at 1 us take one every 6.00 and write a CQE every 5.83
   (``top_rx_small_send_conns``). Both failed before (6.33 and 7.62
   cycles), because admission let only the two packets whose gap lookups
@@ -278,9 +299,7 @@ Units
   acknowledgments with no bound. Fetched send descriptors no longer take
   map entries, so they never fill a set. No connection has map entries of
   its own and there is no overflow store, and no test builds the crossing
-  in the whole unit. The receive cache's wait is bounded by the entry each
-  connection owns, but the receive fetch's park queue can still hand a
-  freed entry's credit to other parked rings (see below).
+  in the whole unit.
 - Seed 26 of ``wq_fetch_read_errors`` and seed 13 of
   ``wq_fetch_retire_reads`` were reported failing on an earlier state of
   the retire stream. Neither fails on the design as it stands, nor on the
@@ -290,23 +309,18 @@ Units
   connections, so a read that the host answers late holds the inserts of
   every read issued after it. It has not been seen to cost a packet in a
   test.
-- Every connection has one receive cache entry of its own, so a receive
-  insert is refused only while its connection holds a descriptor there
-  (``wq_fetch_rcache``). The receive fetch still hands the credit of each
-  freed entry to the oldest parked ring. A parked ring whose own
-  descriptors are all consumed therefore waits until enough entries of
-  other connections are freed to bring it to the head of the park queue,
-  and rings of idle connections ahead of it can take those credits and
-  park again. Unparking a ring when its own entry is freed would bound the
-  wait, and needs the cache to name the connection of a freed own entry to
-  the receive fetch. The own entries cost a 4,096 x 202 descriptor RAM and
-  a 256 x 400 tag RAM at full size, which take the receive cache alone from
-  23,527 to 118,298 um2 in synthesis.
-- The receive cache refuses the inserts of a connection for the two cycles
-  after one is refused, which covers exactly the inserts that the receive
-  fetch can offer before it sees the refusal. A cookie is freed a fixed three
-  cycles after its last insert, the cache's answer latency. Both rest on
-  that latency, and no assertion ties them to it.
+- A connection caches at most 225 receive descriptors, the span of the
+  eight page slots in its state word, and a descriptor past that is
+  refused although shared entries may be free. With ``DESC_CREDIT`` at most
+  64 this needs more than 161 SENDs of the connection found and not yet
+  consumed. The rebuilt receive cache has not been synthesized, and its
+  lookup answers and receive CQEs now leave the unit from the descriptor
+  RAM's output through multiplexers.
+- The receive cache refuses the inserts of a connection for the three
+  cycles after one is refused, which covers exactly the inserts that the
+  receive fetch can offer before it sees the refusal. A cookie is freed a
+  fixed four cycles after its last insert, one more than the cache's answer
+  latency. Both rest on that latency, and no assertion ties them to it.
 - READ floods and responder slots. The retire walk frees a read
   response's slot once it is acknowledged cumulatively, without waiting for
   earlier READs, and both READ floods pass on seeds 1 to 3 in the team

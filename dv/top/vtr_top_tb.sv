@@ -212,6 +212,15 @@ module vtr_top_tb #(
     initial names.push_back("top_reset_ports");
   end
 
+  end
+
+  if (held(61, 0)) begin : g_rx_refill
+    vtr_top_rx_refill_test #(
+        .CONN_COUNT(CONN_COUNT)
+    ) u_rx_refill ();
+    initial names.push_back("top_rx_refill");
+  end
+
   if (held(50, 0)) begin : g_enable
     vtr_top_enable_test u_enable ();
     initial names.push_back("top_enable");
@@ -268,6 +277,8 @@ module vtr_top_tb #(
   if (held(63, 0)) begin : g_checker_cases
     vtr_top_checker_cases_test u_checker_cases ();
     initial names.push_back("top_checker_cases");
+  end
+
   end
 
   // A run that names no test of this build fails at once rather than idling

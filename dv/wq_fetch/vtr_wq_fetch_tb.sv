@@ -13,6 +13,7 @@ module vtr_wq_fetch_tb;
   localparam RECV_SETS = 32;
   localparam RECV_WAYS = 4;
   localparam COOKIES = 8;
+  localparam HELD_WAKE_CYCLES = 64;  // after the hold ends
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -43,6 +44,7 @@ module vtr_wq_fetch_tb;
   bit cqe_stall = 1'b0;  // the completion unit takes no CQE
   int db_wait_limit = 2;  // cycles a doorbell may wait for ready
   int full_set_misses = 0;
+  bit directed_errors = 1'b0;  // error beats come from sq_bad, not error_beat_pct
 
   function automatic void fail(input string text);
     errors++;
@@ -424,6 +426,8 @@ module vtr_wq_fetch_tb;
   int read_wakes_seen[CONN_COUNT];
   bit doorbell_wake_owed[CONN_COUNT];
   bit read_wake_owed[CONN_COUNT];
+  bit held_wake_owed[CONN_COUNT];  // a take missed over a hold with read work queued
+  longint held_wake_due[CONN_COUNT];
   int sq_fetched[CONN_COUNT];  // end of the furthest send descriptor read
   int errors_expected[CONN_COUNT];
   int errors_seen[CONN_COUNT];
@@ -436,6 +440,20 @@ module vtr_wq_fetch_tb;
   int act_queue[CONN_COUNT][$];  // activated read work slots
   bit lookup_open[CONN_COUNT];  // a lookup taken, its answer not yet applied
   bit error_after_lookup[CONN_COUNT];  // a host read error taken after it
+  int error_after_lookup_index[CONN_COUNT];  // send index of that error beat, or -1
+  int sq_fail_run[longint];  // failed reads at the end of a send descriptor's history
+  int sq_rereads[longint];  // reads of it since its first failed read
+  int rq_rereads[longint];
+  int rq_last_read[longint];  // the newest receive read that covers it
+  int recv_read_serial = 0;
+  int sq_covers[longint];  // reads that covered it
+  int sq_bad[longint];  // directed error: 1 always, 2 first read, 3 every beat of its reads
+  int rq_bad[longint];  // directed error on every read that covers it (1) or the first (2)
+  bit rq_covered[longint];
+  bit rq_fail_last[longint];  // the last read that covered it failed
+  int recv_reads[CONN_COUNT];
+  int conn_reads[CONN_COUNT];  // send reads issued
+  longint error_settle[CONN_COUNT];  // no activation starts before this cycle
   int alloc_queue[CONN_COUNT][$];  // granted, not yet activated: generation and slot
   work_t work[READ_SLOTS];
   bit slot_used[READ_SLOTS];
@@ -449,6 +467,7 @@ module vtr_wq_fetch_tb;
   int reads_issued = 0;
   int rdesc_hits = 0;
   int rslot_refusals = 0;
+  int held_misses = 0;  // takes that missed over the span of a fault or command
   int send_rereads = 0;  // send reads that start below an earlier read's end
   int parked = 0;  // connections whose malformed descriptor is still open
 
@@ -528,10 +547,12 @@ module vtr_wq_fetch_tb;
   // ==========================================================================
 
   // Every send descriptor from the oldest unretired one completes with
-  // FLUSHED, except the one the fault names. Receive descriptors likewise.
-  task automatic enter_error(input int conn, input bit named, input int seq, input int status);
+  // FLUSHED, except the one the fault names, or the one being read for a
+  // host read error. Receive descriptors likewise.
+  task automatic enter_error(input int conn, input bit named, input int seq, input int status,
+                             input int read_index = -1);
     int named_index;
-    named_index = -1;
+    named_index = read_index;
     if (named && bound.exists(bkey(conn, seq)) && !bound[bkey(conn, seq)].read) begin
       named_index = bound[bkey(conn, seq)].index;
     end
@@ -655,6 +676,7 @@ module vtr_wq_fetch_tb;
     last_read[conn] = 1'b0;
     doorbell_wake_owed[conn] = 1'b0;
     read_wake_owed[conn] = 1'b0;
+    held_wake_owed[conn] = 1'b0;
     sq_fetched[conn] = 0;
     act_queue[conn].delete();
     begin
@@ -664,6 +686,22 @@ module vtr_wq_fetch_tb;
       stale.delete();
       foreach (stat_rq_status[k]) if ((k >> 20) == conn) stale.push_back(k);
       foreach (stale[k]) stat_rq_status.delete(stale[k]);
+      stale.delete();
+      foreach (sq_covers[k]) if ((k >> 20) == conn) stale.push_back(k);
+      foreach (sq_bad[k]) if ((k >> 20) == conn) stale.push_back(k);
+      foreach (rq_covered[k]) if ((k >> 20) == conn) stale.push_back(k);
+      foreach (rq_bad[k]) if ((k >> 20) == conn) stale.push_back(k);
+      foreach (stale[k]) begin
+        sq_covers.delete(stale[k]);
+        sq_fail_run.delete(stale[k]);
+        sq_rereads.delete(stale[k]);
+        rq_rereads.delete(stale[k]);
+        rq_last_read.delete(stale[k]);
+        sq_bad.delete(stale[k]);
+        rq_bad.delete(stale[k]);
+        rq_covered.delete(stale[k]);
+        rq_fail_last.delete(stale[k]);
+      end
     end
     command(0, conn);
     created[conn] = 1'b1;
@@ -754,6 +792,12 @@ module vtr_wq_fetch_tb;
     int conn;
     byte unsigned gen;
     bit error;
+    int index;  // first send descriptor, or -1
+    int rindex;  // first receive descriptor, or -1
+    int rcount;
+    bit rhalf;  // the first receive descriptor is in the upper half of its beat
+    bit [3:0] fail_beats;  // directed error beats
+    int serial;  // issue order of receive reads
   } hread_t;
 
   hread_t reads[$];
@@ -792,6 +836,9 @@ module vtr_wq_fetch_tb;
         hread_t r;
         r.conn = -1;
         r.gen  = 0;
+        r.index = -1;
+        r.rindex = -1;
+        r.fail_beats = '0;
         checks++;
         reads_issued++;
         conn  = find_ring(ar_addr, recv);
@@ -862,6 +909,64 @@ module vtr_wq_fetch_tb;
           end
           r.conn = conn;
           r.gen  = gen_of[conn];
+          if (recv) begin
+            bit cover_bad;
+            r.rindex = index;
+            r.rcount = count;
+            r.rhalf = ar_addr[5];
+            r.serial = ++recv_read_serial;
+            recv_reads[conn]++;
+            cover_bad = 1'b0;
+            for (int j = 0; j < count; j++) begin
+              longint key;
+              key = skey(conn, index + j);
+              if (rq_bad.exists(key) && (rq_bad[key] == 1 || !rq_covered.exists(key)))
+                cover_bad = 1'b1;
+              // A receive descriptor whose read failed is read again at most once.
+              if (rq_rereads.exists(key)) begin
+                rq_rereads[key]++;
+                if (rq_rereads[key] > 1) begin
+                  fail($sformatf(
+                       "conn %0d receive index %0d read %0d times after a failed read",
+                       conn,
+                       (index + j) & 16'hFFFF,
+                       rq_rereads[key]
+                       ));
+                end
+              end
+              rq_covered[key] = 1'b1;
+              rq_last_read[key] = r.serial;
+            end
+            if (cover_bad) r.fail_beats = '1;
+          end else begin
+            bit cover_bad;
+            r.index = index;
+            conn_reads[conn]++;
+            cover_bad = 1'b0;
+            for (int j = 0; j < count && j < 4; j++) begin
+              longint key;
+              key = skey(conn, index + j);
+              // A descriptor whose read failed is read again at most once.
+              if (sq_rereads.exists(key)) begin
+                sq_rereads[key]++;
+                if (sq_rereads[key] > 1) begin
+                  fail($sformatf(
+                       "conn %0d send index %0d read %0d times after a failed read",
+                       conn,
+                       (index + j) & 16'hFFFF,
+                       sq_rereads[key]
+                       ));
+                end
+              end
+              if (sq_bad.exists(key)) begin
+                if (sq_bad[key] == 1 || (sq_bad[key] == 2 && !sq_covers.exists(key)))
+                  r.fail_beats[j] = 1'b1;
+                if (sq_bad[key] == 3) cover_bad = 1'b1;
+              end
+              sq_covers[key] = sq_covers.exists(key) ? sq_covers[key] + 1 : 1;
+            end
+            if (cover_bad) r.fail_beats = '1;
+          end
         end
         r.addr = ar_addr & ~64'd63;
         r.beats = int'((((ar_addr + ar_bytes - 1) & ~64'd63) - (ar_addr & ~64'd63)) / 64) + 1;
@@ -903,18 +1008,49 @@ module vtr_wq_fetch_tb;
       reads.delete();
     end else begin
       if (r_valid && r_ready) begin
+        int beat_index;
+        bit beat_live;
+        beat_live = reads[r_pick].conn >= 0 && created[reads[r_pick].conn] &&
+            gen_of[reads[r_pick].conn] == reads[r_pick].gen;
+        beat_index = -1;
+        if (reads[r_pick].index >= 0) begin
+          beat_index = (reads[r_pick].index + reads[r_pick].sent) & 16'hFFFF;
+          if (beat_live) begin
+            longint key;
+            key = skey(reads[r_pick].conn, beat_index);
+            if (r_error) begin
+              sq_fail_run[key] = sq_fail_run.exists(key) ? sq_fail_run[key] + 1 : 1;
+              if (!sq_rereads.exists(key)) sq_rereads[key] = 0;
+            end else begin
+              sq_fail_run[key] = 0;
+            end
+          end
+        end
+        if (reads[r_pick].rindex >= 0 && beat_live) begin
+          for (int j = 0; j < reads[r_pick].rcount; j++) begin
+            if (((int'(reads[r_pick].rhalf) + j) >> 1) == reads[r_pick].sent) begin
+              longint key;
+              key = skey(reads[r_pick].conn, reads[r_pick].rindex + j);
+              if (r_error && !rq_rereads.exists(key)) rq_rereads[key] = 0;
+              // Beats of a dropped read can come after those of the read that
+              // replaced it, and only the newer read is inserted.
+              if (rq_last_read[key] == reads[r_pick].serial) rq_fail_last[key] = r_error;
+            end
+          end
+        end
         reads[r_pick].sent++;
-        if (r_error && reads[r_pick].conn >= 0 && created[reads[r_pick].conn] &&
-            gen_of[reads[r_pick].conn] == reads[r_pick].gen && !in_error[reads[r_pick].conn] &&
+        if (r_error && beat_live && !in_error[reads[r_pick].conn] &&
             !error_after_lookup[reads[r_pick].conn] && !reads[r_pick].error) begin
           // A lookup taken before the beat waits for its answer and is
           // served first, so the error is applied after it.
           if (lookup_open[reads[r_pick].conn]) begin
             error_after_lookup[reads[r_pick].conn] = 1'b1;
+            error_after_lookup_index[reads[r_pick].conn] = beat_index;
           end else begin
-            enter_error(reads[r_pick].conn, 1'b0, 0, `VTR_ST_HOST_ERROR);
+            enter_error(reads[r_pick].conn, 1'b0, 0, `VTR_ST_HOST_ERROR, beat_index);
           end
           errors_expected[reads[r_pick].conn]++;
+          error_settle[reads[r_pick].conn] = cycle + 16;
         end
         if (r_error) reads[r_pick].error = 1'b1;
         if (reads[r_pick].sent == reads[r_pick].beats) reads.delete(r_pick);
@@ -934,12 +1070,16 @@ module vtr_wq_fetch_tb;
           r_cookie <= 8'(reads[k].cookie);
           r_data <= host_mem.exists(line) ? host_mem[line] : {16{32'hDEAD_BEEF}};
           r_last <= reads[k].sent + 1 == reads[k].beats;
-          r_error <= (urand(
-              1, 1000
-          ) <= error_beat_pct) && (!error_late_only || reads[k].sent > 0) && reads[k].conn >= 0 &&
-              !busy_conn[reads[k].conn] && !held(
-              reads[k].conn
-          );
+          if (directed_errors) begin
+            r_error <= reads[k].sent < 4 && reads[k].fail_beats[reads[k].sent];
+          end else begin
+            r_error <= (urand(
+                1, 1000
+            ) <= error_beat_pct) && (!error_late_only || reads[k].sent > 0) &&
+                reads[k].conn >= 0 && !busy_conn[reads[k].conn] && !held(
+                reads[k].conn
+            );
+          end
         end
       end
     end
@@ -964,6 +1104,7 @@ module vtr_wq_fetch_tb;
   int lk_first_psn;
   int lk_act_size;  // state when the lookup was taken
   bit lk_error;
+  bit lk_held;  // taken while the engine served a fault or command of its connection
   bit lk_bound_now;
   bound_t lk_bound;
 
@@ -1004,6 +1145,14 @@ module vtr_wq_fetch_tb;
         sdesc_valid <= 1'b0;
         lk_act_size = act_queue[lk_conn].size();
         lk_error = in_error[lk_conn];
+        lk_held = (dut.hold_accept && dut.hold_accept_conn == CONN_W'(lk_conn)) ||
+            (dut.hold_engine && dut.conn_reg == CONN_W'(lk_conn));
+        // The take pipeline wakes the pacer after such a miss, because the
+        // hold may change nothing and no other wake-up would follow.
+        if (lk_held && lk_take && lk_act_size != 0 && !lk_error) begin
+          held_wake_owed[lk_conn] = 1'b1;
+          held_wake_due[lk_conn]  = cycle + HELD_WAKE_CYCLES;
+        end
         lk_bound_now = bound.exists(bkey(lk_conn, lk_seq));
         if (lk_bound_now) lk_bound = bound[bkey(lk_conn, lk_seq)];
         lookup_open[lk_conn] = 1'b1;
@@ -1014,7 +1163,7 @@ module vtr_wq_fetch_tb;
         lookup_open[lk_conn] = 1'b0;
         if (error_after_lookup[lk_conn]) begin
           error_after_lookup[lk_conn] = 1'b0;
-          enter_error(lk_conn, 1'b0, 0, `VTR_ST_HOST_ERROR);
+          enter_error(lk_conn, 1'b0, 0, `VTR_ST_HOST_ERROR, error_after_lookup_index[lk_conn]);
         end
       end else if (lk_state == 0 && traffic_on && ($urandom % lookup_gap) == 0) begin
         int conn;
@@ -1066,6 +1215,12 @@ module vtr_wq_fetch_tb;
     if (bound_now) begin
       bound_t b;
       b = lk_bound;
+      // Every lookup over the span of a fault or command of its connection
+      // misses, a bound one as well.
+      if (lk_held && !sdesc_hit) begin
+        held_misses++;
+        return;
+      end
       if (!sdesc_hit) begin
         fail($sformatf("lookup conn %0d seq %0d missed a bound message", conn, lk_seq));
       end else begin
@@ -1076,6 +1231,13 @@ module vtr_wq_fetch_tb;
     if (!lk_take) begin
       if (sdesc_hit)
         fail($sformatf("lookup conn %0d seq %0d hit with nothing bound", conn, lk_seq));
+      return;
+    end
+
+    // A take over the span of a fault or command of its connection misses,
+    // also when the fault names an older generation.
+    if (lk_held && !sdesc_hit) begin
+      held_misses++;
       return;
     end
 
@@ -1539,7 +1701,12 @@ module vtr_wq_fetch_tb;
       end else if (!activate_valid && traffic_on && ($urandom % 4) == 0) begin
         int conn;
         conn = pick_conn(1'b1);
-        if (conn >= 0 && !held(conn) && alloc_queue[conn].size() != 0) begin
+        // An activation taken before the engine's walk reaches the take
+        // pipeline is appended and wakes the pacer, and only then freed, so
+        // activations keep away from a connection for a while after its
+        // fault or error beat.
+        if (conn >= 0 && !held(conn) && alloc_queue[conn].size() != 0 &&
+            cycle >= error_settle[conn]) begin
           int entry;
           entry = alloc_queue[conn].pop_front();
           activate_valid <= 1'b1;
@@ -1559,6 +1726,7 @@ module vtr_wq_fetch_tb;
       int conn;
       conn = fault_conn;
       fault_valid <= 1'b0;
+      error_settle[conn] = cycle + 16;
       if (!in_error[conn] && fault_gen == gen_of[conn]) begin
         enter_error(conn, fault_port != 2'd2, fault_seq, fault_status);
       end
@@ -1615,6 +1783,20 @@ module vtr_wq_fetch_tb;
           fail($sformatf("wake-up cause %0d", wake_cause));
         doorbell_wake_owed[wake_conn] = 1'b0;
         read_wake_owed[wake_conn] = 1'b0;
+        held_wake_owed[wake_conn] = 1'b0;
+      end
+      for (int c = 0; c < CONN_COUNT; c++) begin
+        if (!held_wake_owed[c]) continue;
+        if (in_error[c] || !created[c]) begin
+          held_wake_owed[c] = 1'b0;
+        end else if (wake_stall || (dut.hold_accept && dut.hold_accept_conn == CONN_W'(c)) ||
+                     (dut.hold_engine && dut.conn_reg == CONN_W'(c))) begin
+          held_wake_due[c] = cycle + HELD_WAKE_CYCLES;
+        end else if (cycle > held_wake_due[c]) begin
+          fail($sformatf("conn %0d got no wake-up after a held take missed with read work queued",
+                         c));
+          held_wake_owed[c] = 1'b0;
+        end
       end
       if (error_valid && error_ready) begin
         checks++;
@@ -1637,6 +1819,11 @@ module vtr_wq_fetch_tb;
     end
     deferred = keep;
   endtask
+
+  int unread_cqes = 0;  // send completions of a descriptor never read
+  int unread_host_cqes = 0;
+  int reread_host_cqes = 0;  // HOST_ERROR with the fields of the read again
+  int recv_unread_cqes = 0;
 
   task automatic check_cqe(input cqe_t e);
     int conn;
@@ -1661,6 +1848,12 @@ module vtr_wq_fetch_tb;
         return;
       end
       d = rdesc_copy[k];
+      // A receive descriptor whose last read failed completes with a zero
+      // work id, as a send descriptor does.
+      if (rq_fail_last.exists(k) && rq_fail_last[k]) begin
+        d[`VTR_RDESC_WR_ID] = '0;
+        recv_unread_cqes++;
+      end
       if (e.status != stat_rq_status[k] || e.bytes != stat_rq_bytes[k] ||
           e.wr_id != d[`VTR_RDESC_WR_ID] || e.opcode != `VTR_CQE_OP_RECV ||
           e.cq != conn + 200) begin
@@ -1699,6 +1892,18 @@ module vtr_wq_fetch_tb;
         return;
       end
       d = sdesc_copy[k];
+      // A descriptor whose read failed twice completes with its ring index
+      // alone, and one whose last read failed must have been read again.
+      if (sq_fail_run.exists(k) && sq_fail_run[k] >= 2) begin
+        d = '0;
+        unread_cqes++;
+        if (e.status == `VTR_ST_HOST_ERROR) unread_host_cqes++;
+      end else if (sq_fail_run.exists(k) && sq_fail_run[k] == 1) begin
+        fail($sformatf(
+             "send completion conn %0d index %0d after one failed read", conn, e.index));
+      end else if (sq_rereads.exists(k) && e.status == `VTR_ST_HOST_ERROR) begin
+        reread_host_cqes++;
+      end
       if (e.status != stat_sq_status[k] || e.wr_id != d[`VTR_SDESC_WR_ID] ||
           e.bytes != d[`VTR_SDESC_LENGTH] || e.opcode != d[`VTR_SDESC_OPCODE] ||
           e.cq != conn + 100) begin
@@ -1876,6 +2081,7 @@ module vtr_wq_fetch_tb;
       busy_conn[c] = 1'b0;
       lookup_open[c] = 1'b0;
       error_after_lookup[c] = 1'b0;
+      error_after_lookup_index[c] = -1;
       act_queue[c].delete();
       alloc_queue[c].delete();
       read_wakes_expected[c] = 0;
@@ -1884,6 +2090,7 @@ module vtr_wq_fetch_tb;
       errors_seen[c] = 0;
       doorbell_wake_owed[c] = 1'b0;
       read_wake_owed[c] = 1'b0;
+      held_wake_owed[c] = 1'b0;
     end
     bound.delete();
     for (int s = 0; s < READ_SLOTS; s++) slot_used[s] = 1'b0;
@@ -2125,6 +2332,133 @@ module vtr_wq_fetch_tb;
     busy_conn[conn] = 1'b0;
   endtask
 
+  // One connection posts 1 to 4 send descriptors behind one doorbell, and
+  // the host fails reads of some of them: every beat of those descriptors
+  // (mode 1), only the first read that covers each (mode 2), or every beat
+  // of every read that covers one of them (mode 3). Each descriptor must
+  // complete once, and then the ring must go quiet.
+  bit cmd_busy = 1'b0;
+  int read_error_reads = 0;
+  int read_error_posted = 0;
+
+  task automatic read_error_round(input int conn);
+    int count;
+    int mode;
+    int first;
+    int size;
+    int reads_before;
+    longint limit;
+    size = 1 << sq_log[conn];
+    if (($urandom % 2) == 0) begin
+      post(conn, 1'b0, urand(1, 3));
+      repeat (urand(0, 200)) @(posedge clk);
+    end
+    count = urand(1, 4);
+    if (count > size - dist16(sq_prod[conn], sq_seen[conn])) begin
+      count = size - dist16(sq_prod[conn], sq_seen[conn]);
+    end
+    if (count == 0) return;
+    mode  = urand(1, 3);
+    first = sq_prod[conn];
+    if (mode == 3) begin
+      sq_bad[skey(conn, first + urand(0, count - 1))] = 3;
+    end else begin
+      bit all;
+      all = ($urandom % 2) == 0;
+      for (int j = 0; j < count; j++) begin
+        if (all || ($urandom % 2) == 0 || j == count - 1) sq_bad[skey(conn, first + j)] = mode;
+      end
+    end
+    reads_before = conn_reads[conn];
+    post(conn, 1'b0, count);
+    read_error_posted += count;
+
+    limit = cycle + 20000;
+    while (sq_cqe_next[conn] != sq_prod[conn] && cycle < limit) @(posedge clk);
+    checks++;
+    if (sq_cqe_next[conn] != sq_prod[conn]) begin
+      fail($sformatf("conn %0d mode %0d: send completions stop at %0d of %0d after %0d reads",
+                     conn, mode, sq_cqe_next[conn], sq_prod[conn],
+                     conn_reads[conn] - reads_before));
+    end
+    if (!in_error[conn]) fail($sformatf("conn %0d mode %0d never entered error", conn, mode));
+
+    // Nothing is left to read, so the ring must stay quiet.
+    begin
+      int reads_done;
+      reads_done = conn_reads[conn];
+      repeat (2000) @(posedge clk);
+      checks++;
+      if (conn_reads[conn] != reads_done) begin
+        fail($sformatf("conn %0d mode %0d: %0d more send reads in the next 2,000 cycles",
+                       conn, mode, conn_reads[conn] - reads_done));
+      end
+      read_error_reads += conn_reads[conn] - reads_before;
+    end
+    if (errors_seen[conn] != errors_expected[conn]) begin
+      fail($sformatf("conn %0d errors reported %0d, expected %0d", conn, errors_seen[conn],
+                     errors_expected[conn]));
+    end
+
+    while (cmd_busy) @(posedge clk);
+    cmd_busy = 1'b1;
+    destroy_check(conn);
+    cmd_busy = 1'b0;
+  endtask
+
+  // The same for a receive ring: the host fails every read that covers the
+  // new descriptors (mode 1) or only the first (mode 2).
+  int recv_error_rounds[3];
+
+  task automatic recv_read_error_round(input int conn);
+    int count;
+    int mode;
+    int size;
+    int reads_before;
+    longint limit;
+    size  = 1 << rq_log[conn];
+    count = urand(1, 4);
+    if (count > size - dist16(rq_prod[conn], rq_seen[conn])) begin
+      count = size - dist16(rq_prod[conn], rq_seen[conn]);
+    end
+    if (count == 0) return;
+    mode = urand(1, 2);
+    for (int j = 0; j < count; j++) rq_bad[skey(conn, rq_prod[conn] + j)] = mode;
+    reads_before = recv_reads[conn];
+    post(conn, 1'b1, count);
+    recv_error_rounds[mode]++;
+
+    limit = cycle + 20000;
+    while (rq_cqe_next[conn] != rq_prod[conn] && cycle < limit) @(posedge clk);
+    checks++;
+    if (rq_cqe_next[conn] != rq_prod[conn]) begin
+      fail($sformatf("conn %0d mode %0d: receive completions stop at %0d of %0d after %0d reads",
+                     conn, mode, rq_cqe_next[conn], rq_prod[conn],
+                     recv_reads[conn] - reads_before));
+    end
+    if (!in_error[conn]) fail($sformatf("conn %0d mode %0d never entered error", conn, mode));
+
+    begin
+      int reads_done;
+      reads_done = recv_reads[conn];
+      repeat (2000) @(posedge clk);
+      checks++;
+      if (recv_reads[conn] != reads_done) begin
+        fail($sformatf("conn %0d mode %0d: %0d more receive reads in the next 2,000 cycles",
+                       conn, mode, recv_reads[conn] - reads_done));
+      end
+    end
+    if (errors_seen[conn] != errors_expected[conn]) begin
+      fail($sformatf("conn %0d errors reported %0d, expected %0d", conn, errors_seen[conn],
+                     errors_expected[conn]));
+    end
+
+    while (cmd_busy) @(posedge clk);
+    cmd_busy = 1'b1;
+    destroy_check(conn);
+    cmd_busy = 1'b0;
+  endtask
+
   // Destroy one connection while its traffic is quiet.
   task automatic quiet_destroy(input int conn);
     busy_conn[conn] = 1'b1;
@@ -2223,6 +2557,46 @@ module vtr_wq_fetch_tb;
         end
         error_beat_pct = 0;
         drain(4000);
+      end
+      "desc_read_error": begin
+        directed_errors = 1'b1;
+        traffic_on = 1'b1;
+        for (int round = 0; round < 8; round++) begin
+          fork
+            read_error_round(conns[0]);
+            read_error_round(conns[1]);
+            read_error_round(conns[2]);
+            read_error_round(conns[3]);
+          join
+        end
+        directed_errors = 1'b0;
+        drain(2000);
+        $display("read error rounds: %0d descriptors posted, %0d send reads", read_error_posted,
+                 read_error_reads);
+        $display("HOST_ERROR with the fields read again %0d, with the ring index alone %0d",
+                 reread_host_cqes, unread_host_cqes);
+        $display("completions of descriptors never read %0d", unread_cqes);
+        if (reread_host_cqes == 0 || unread_host_cqes == 0 || unread_cqes == unread_host_cqes)
+          fail("the read error cases were not all reached");
+      end
+      "recv_read_error": begin
+        directed_errors = 1'b1;
+        traffic_on = 1'b1;
+        for (int round = 0; round < 6; round++) begin
+          fork
+            recv_read_error_round(conns[0]);
+            recv_read_error_round(conns[1]);
+            recv_read_error_round(conns[2]);
+            recv_read_error_round(conns[3]);
+          join
+        end
+        directed_errors = 1'b0;
+        drain(2000);
+        $display("receive read error rounds: %0d with every read failing, %0d with the first",
+                 recv_error_rounds[1], recv_error_rounds[2]);
+        $display("receive completions after a failed last read %0d", recv_unread_cqes);
+        if (recv_error_rounds[1] == 0 || recv_error_rounds[2] == 0)
+          fail("the receive read error cases were not all reached");
       end
       "retire_reads": begin
         // READ credit comes rarely, so READs are held with later messages

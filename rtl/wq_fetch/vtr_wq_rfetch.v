@@ -33,8 +33,10 @@ module vtr_wq_rfetch #(
     output wire              s_recheck_ready,
     input  wire [CONN_W-1:0] s_recheck_conn,
 
-    // Entry freed in the receive cache
-    input wire freed,
+    // Entry freed in the receive cache, and whether it was a connection's own
+    input wire              freed,
+    input wire              freed_own,
+    input wire [CONN_W-1:0] freed_conn,
 
     // Look index read, one cycle latency
     output wire              m_look_read,
@@ -111,9 +113,9 @@ module vtr_wq_rfetch #(
   localparam WIND_W = CONN_W + `VTR_GEN_W + SEQ_W;
   localparam WIND_DEPTH = 8;
   localparam WIND_COUNT_W = $clog2(WIND_DEPTH + 1);
-  localparam [WIND_COUNT_W-1:0] WIND_ROOM = WIND_DEPTH - 4;  // three results in flight and a drop
-  localparam UNPARK_W = 8;
-  localparam RETIRE_DELAY = 3;
+  localparam [WIND_COUNT_W-1:0] WIND_ROOM = WIND_DEPTH - 5;  // four results in flight and a drop
+  localparam STOP_W = CONN_W + 2;  // park queue and refusals on their way to it
+  localparam RETIRE_DELAY = 4;
 
   integer                  k;
 
@@ -136,6 +138,7 @@ module vtr_wq_rfetch #(
   reg     [     SEQ_W-1:0] ck_start_reg  [0:COOKIES-1];
   reg     [           3:0] ck_count_reg  [0:COOKIES-1];
   reg     [           1:0] ck_beats_reg  [0:COOKIES-1];
+  reg     [           3:0] ck_bad_reg    [0:COOKIES-1];  // beats that came with an error
 
   reg     [  COOKIE_W-1:0] ck_free_index;
   reg                      ck_free_found;
@@ -173,39 +176,47 @@ module vtr_wq_rfetch #(
   wire                  park_valid;
   wire                  park_pop;
   wire [    CONN_W-1:0] park_conn;
+  wire                  own_valid;
+  wire                  own_pop;
+  wire [    CONN_W-1:0] own_conn;
   wire                  retry_valid;
   wire                  retry_pop;
   wire [    CONN_W-1:0] retry_conn;
-  reg  [  UNPARK_W-1:0] unpark_credit_reg;
+  reg  [    STOP_W-1:0] unpark_credit_reg;
 
   wire                  take_wind;
+  wire                  take_own;
   wire                  take_recheck;
   wire                  take_unpark;
   wire                  take_retry;
 
   assign take_wind = init_done && !s_ring_valid && wind_valid;
-  assign take_recheck = init_done && !s_ring_valid && !wind_valid && s_recheck_valid;
-  assign take_unpark = init_done && !s_ring_valid && !wind_valid && !s_recheck_valid &&
-      park_valid && unpark_credit_reg != {UNPARK_W{1'b0}};
-  assign take_retry = init_done && !s_ring_valid && !wind_valid && !s_recheck_valid &&
-      !take_unpark && retry_valid && ck_free_found && !m_ar_valid;
+  assign take_own = init_done && !s_ring_valid && !wind_valid && own_valid;
+  assign take_recheck = init_done && !s_ring_valid && !wind_valid && !own_valid && s_recheck_valid;
+  assign take_unpark = init_done && !s_ring_valid && !wind_valid && !own_valid &&
+      !s_recheck_valid && park_valid && unpark_credit_reg != {STOP_W{1'b0}};
+  assign take_retry = init_done && !s_ring_valid && !wind_valid && !own_valid &&
+      !s_recheck_valid && !take_unpark && retry_valid && ck_free_found && !m_ar_valid;
 
   assign wind_pop = take_wind;
+  assign own_pop = take_own;
   assign s_recheck_ready = take_recheck;
   assign park_pop = take_unpark;
   assign retry_pop = take_retry;
 
   reg                  pick_valid;
   reg [           2:0] pick_op;
+  reg                  pick_queued;  // an unpark that spent a credit
   reg [    CONN_W-1:0] pick_conn;
   reg [`VTR_GEN_W-1:0] pick_gen;
   reg [     SEQ_W-1:0] pick_index;
 
   always @* begin
-    pick_valid = s_ring_valid || take_wind || take_recheck || take_unpark || take_retry;
-    pick_op    = {1'b0, s_ring_code};
-    pick_conn  = s_ring_conn;
-    pick_gen   = s_ring_gen;
+    pick_valid = s_ring_valid || take_wind || take_own || take_recheck || take_unpark || take_retry;
+    pick_op = {1'b0, s_ring_code};
+    pick_queued = 1'b0;
+    pick_conn = s_ring_conn;
+    pick_gen = s_ring_gen;
     pick_index = s_ring_index;
     if (!s_ring_valid) begin
       if (take_wind) begin
@@ -213,12 +224,16 @@ module vtr_wq_rfetch #(
         pick_conn  = wind_conn;
         pick_gen   = wind_gen;
         pick_index = wind_index;
+      end else if (take_own) begin
+        pick_op   = OP_UNPARK;
+        pick_conn = own_conn;
       end else if (take_recheck) begin
         pick_op   = OP_CHECK;
         pick_conn = s_recheck_conn;
       end else if (take_unpark) begin
-        pick_op   = OP_UNPARK;
-        pick_conn = park_conn;
+        pick_op     = OP_UNPARK;
+        pick_queued = 1'b1;
+        pick_conn   = park_conn;
       end else begin
         pick_op   = OP_RETRY;
         pick_conn = retry_conn;
@@ -236,6 +251,7 @@ module vtr_wq_rfetch #(
   // last are forwarded by connection, the newer first.
   reg                   op_valid_reg;
   reg  [           2:0] op_code_reg;
+  reg                   op_queued_reg;
   reg  [    CONN_W-1:0] op_conn_reg;
   reg  [`VTR_GEN_W-1:0] op_gen_reg;
   reg  [     SEQ_W-1:0] op_index_reg;
@@ -258,13 +274,14 @@ module vtr_wq_rfetch #(
     end else begin
       op_valid_reg <= pick_valid;
     end
-    op_code_reg  <= pick_op;
-    op_conn_reg  <= pick_conn;
-    op_gen_reg   <= pick_gen;
-    op_index_reg <= pick_index;
-    op_base_reg  <= s_ring_base;
-    op_log_reg   <= s_ring_log;
-    op_cq_reg    <= s_ring_cq;
+    op_code_reg   <= pick_op;
+    op_queued_reg <= pick_queued;
+    op_conn_reg   <= pick_conn;
+    op_gen_reg    <= pick_gen;
+    op_index_reg  <= pick_index;
+    op_base_reg   <= s_ring_base;
+    op_log_reg    <= s_ring_log;
+    op_cq_reg     <= s_ring_cq;
   end
 
   assign m_look_read = pick_valid;
@@ -349,9 +366,13 @@ module vtr_wq_rfetch #(
             end
           end
         end
+        // A ring unparked for its own entry keeps its place in the park
+        // queue, and the credit it later spends there is given back.
         OP_UNPARK: begin
-          ring_parked      = 1'b0;
-          ring_park_queued = 1'b0;
+          ring_parked = 1'b0;
+          if (op_queued_reg) begin
+            ring_park_queued = 1'b0;
+          end
         end
         OP_RETRY: begin
           ring_queued = 1'b0;
@@ -510,17 +531,6 @@ module vtr_wq_rfetch #(
       .almost_full()
   );
 
-  // Each entry freed lets one parked ring go.
-  always @(posedge clk) begin
-    if (rst) begin
-      unpark_credit_reg <= {UNPARK_W{1'b0}};
-    end else begin
-      unpark_credit_reg <= unpark_credit_reg +
-          {{(UNPARK_W - 1) {1'b0}}, freed && unpark_credit_reg != {UNPARK_W{1'b1}}} -
-          {{(UNPARK_W - 1) {1'b0}}, park_pop};
-    end
-  end
-
   // ==========================================================================
   // READ ISSUE
   // ==========================================================================
@@ -616,6 +626,7 @@ module vtr_wq_rfetch #(
   reg                     offer_valid_reg;
   reg                     offer_fresh_reg;
   reg                     offer_half_reg;
+  reg                     offer_bad_reg;
   reg                     offer_last_reg;
   reg  [    COOKIE_W-1:0] offer_tag_reg;
   reg  [       SEQ_W-1:0] offer_seq_reg;
@@ -637,8 +648,8 @@ module vtr_wq_rfetch #(
   wire                    wind_ready;
 
   assign wind_room = wind_count <= WIND_ROOM;
-  assign offer_desc = offer_fresh_reg ? (offer_half_reg ? buffer_rdata[383:192] :
-      buffer_rdata[191:0]) : offer_desc_reg;
+  assign offer_desc = !offer_fresh_reg ? offer_desc_reg : offer_bad_reg ? 192'd0 :
+      offer_half_reg ? buffer_rdata[383:192] : buffer_rdata[191:0];
   assign offer_drop = offer_valid_reg && ck_fail_reg[offer_tag_reg];
   assign offer_exit = offer_drop || (m_fill_valid && m_fill_ready);
 
@@ -654,11 +665,18 @@ module vtr_wq_rfetch #(
   // A refused insert of a read not yet dropped winds its ring back to it.
   assign result_wind = s_result_valid && s_result_full && !ck_fail_reg[s_result_tag];
 
+  // A read with an error beat is wound back only while its connection is
+  // not yet flushing. Once it is, the read completes its descriptors as it
+  // stands, with zeros for those of a failed beat, because a ring whose
+  // reads always fail would otherwise be read again without end.
+  wire head_error;
+
+  assign head_error = ck_error_reg[order_head] && !ck_flush_reg[order_head];
   assign head_ready = init_done && order_valid && ck_in_reg[order_head];
-  assign head_drop = head_ready && (ck_fail_reg[order_head] || ck_error_reg[order_head]) &&
+  assign head_drop = head_ready && (ck_fail_reg[order_head] || head_error) &&
       !offer_valid_reg && !result_wind && wind_room;
   assign head_wind = head_drop && !ck_fail_reg[order_head];
-  assign head_step = head_ready && !ck_fail_reg[order_head] && !ck_error_reg[order_head] &&
+  assign head_step = head_ready && !ck_fail_reg[order_head] && !head_error &&
       (!offer_valid_reg || offer_exit);
   assign head_last = head_index_reg == ck_count_reg[order_head] - 1'b1;
   assign head_position = {2'd0, ck_start_reg[order_head][0]} + head_index_reg[2:0];
@@ -692,6 +710,7 @@ module vtr_wq_rfetch #(
     end
     if (head_step) begin
       offer_half_reg <= head_position[0];
+      offer_bad_reg  <= ck_bad_reg[order_head][head_position[2:1]];
       offer_last_reg <= head_last;
       offer_tag_reg  <= order_head;
       offer_seq_reg  <= ck_start_reg[order_head] + {12'd0, head_index_reg};
@@ -716,6 +735,54 @@ module vtr_wq_rfetch #(
       .m_data     ({wind_conn, wind_gen, wind_index}),
       .count      (wind_count),
       .almost_full()
+  );
+
+  // UNPARK CREDIT
+  // A shared entry freed lets the ring at the head of the park queue go, and
+  // an own entry freed lets its own ring go. The credit never exceeds the
+  // rings stopped when it was earned, counting refusals still on their way
+  // to the park queue, so a ring is read again only for an entry freed
+  // after it stopped. An unpark that finds its ring already going gives the
+  // credit back to the rings behind it.
+  reg  [STOP_W-1:0] stopped_reg;
+  wire [STOP_W-1:0] stopped_next;
+  wire [STOP_W-1:0] credit_sum;
+  wire              wind_lost;
+  wire              credit_back;
+
+  assign wind_lost = op_valid_reg && op_code_reg == OP_WIND && !park_push;
+  assign credit_back = op_valid_reg && op_code_reg == OP_UNPARK && op_queued_reg && !word[R_PARKED];
+  assign stopped_next = stopped_reg + {{(STOP_W - 1) {1'b0}}, wind_push} -
+      {{(STOP_W - 1) {1'b0}}, wind_lost} - {{(STOP_W - 1) {1'b0}}, park_pop};
+  assign credit_sum = unpark_credit_reg + {{(STOP_W - 1) {1'b0}}, freed && !freed_own} +
+      {{(STOP_W - 1) {1'b0}}, credit_back} - {{(STOP_W - 1) {1'b0}}, park_pop};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stopped_reg       <= {STOP_W{1'b0}};
+      unpark_credit_reg <= {STOP_W{1'b0}};
+    end else begin
+      stopped_reg       <= stopped_next;
+      unpark_credit_reg <= (credit_sum < stopped_next) ? credit_sum : stopped_next;
+    end
+  end
+
+  // Own entries freed, one entry per connection
+  wire own_ready;
+
+  vtr_wq_wake #(
+      .CONN_COUNT(CONN_COUNT)
+  ) u_own_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(freed && freed_own),
+      .s_ready(own_ready),
+      .s_conn (freed_conn),
+      .s_cause(`VTR_WAKE_DOORBELL),
+      .m_valid(own_valid),
+      .m_ready(own_pop),
+      .m_conn (own_conn),
+      .m_cause()
   );
 
   // RETIRE
@@ -786,6 +853,7 @@ module vtr_wq_rfetch #(
         end
         if (s_r_error) begin
           ck_error_reg[s_r_cookie] <= 1'b1;
+          ck_bad_reg[s_r_cookie][ck_beats_reg[s_r_cookie]] <= 1'b1;
         end
       end
       if (issue) begin
@@ -795,6 +863,7 @@ module vtr_wq_rfetch #(
         ck_error_reg[ck_free_index] <= 1'b0;
         ck_in_reg[ck_free_index]    <= 1'b0;
         ck_beats_reg[ck_free_index] <= 2'd0;
+        ck_bad_reg[ck_free_index]   <= 4'd0;
       end
     end
     if (issue) begin
