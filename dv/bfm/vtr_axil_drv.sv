@@ -70,6 +70,15 @@ module vtr_axil_drv #(
   // queue the access and wait for their ticket. Verilator copies a task into
   // every place that calls it, and with every top-level test in one bench the
   // copies of the handshake made the compile several times larger.
+  //
+  // A caller waits on the served count alone and compares its ticket in the
+  // loop. Verilator keeps a local named in a wait condition as one static
+  // copy, so concurrent callers took each other's tickets and responses.
+  //
+  // A server drops its outputs at the top of its loop, before the next access
+  // drives them in the same cycle. Verilator applies one process's
+  // nonblocking assignments to a signal in source order, not in the order
+  // they ran, so a drop placed after the access overrode the next drive.
   typedef struct {
     bit [15:0] addr;
     bit [31:0] data;
@@ -98,7 +107,7 @@ module vtr_axil_drv #(
     ticket = write_tickets;
     write_queue.push_back(access);
     write_tickets++;
-    wait (write_served > ticket);
+    while (write_served <= ticket) @(write_served);
     resp = write_resp[ticket];
     aborted = write_aborted[ticket];
     write_resp.delete(ticket);
@@ -114,7 +123,7 @@ module vtr_axil_drv #(
     ticket = read_tickets;
     read_queue.push_back(access);
     read_tickets++;
-    wait (read_served > ticket);
+    while (read_served <= ticket) @(read_served);
     data = read_data[ticket];
     resp = read_resp[ticket];
     aborted = read_aborted[ticket];
@@ -133,6 +142,9 @@ module vtr_axil_drv #(
       bit w_done;
       bit cut;
       bit [1:0] resp;
+      m_axil_awvalid <= 1'b0;
+      m_axil_wvalid  <= 1'b0;
+      m_axil_bready  <= 1'b0;
       wait (write_tickets > write_served);
       access = write_queue.pop_front();
       cut = 0;
@@ -186,9 +198,6 @@ module vtr_axil_drv #(
         end while (!(m_axil_bvalid && m_axil_bready));
         resp = m_axil_bresp;
       end
-      m_axil_awvalid <= 1'b0;
-      m_axil_wvalid  <= 1'b0;
-      m_axil_bready  <= 1'b0;
       if (cut) resp = RESP_DECERR;
       writes++;
       write_resp[write_served] = resp;
@@ -205,6 +214,8 @@ module vtr_axil_drv #(
       bit cut;
       bit [31:0] data;
       bit [1:0] resp;
+      m_axil_arvalid <= 1'b0;
+      m_axil_rready  <= 1'b0;
       wait (read_tickets > read_served);
       access = read_queue.pop_front();
       cut = 0;
@@ -225,8 +236,8 @@ module vtr_axil_drv #(
           break;
         end
       end while (!(m_axil_arvalid && m_axil_arready));
-      m_axil_arvalid <= 1'b0;
       if (!cut) begin
+        m_axil_arvalid <= 1'b0;
         if (rng.percent(50)) idle_cycles();
         m_axil_rready <= 1'b1;
         waited = 0;
@@ -245,7 +256,6 @@ module vtr_axil_drv #(
         data = m_axil_rdata;
         resp = m_axil_rresp;
       end
-      m_axil_rready <= 1'b0;
       if (cut) resp = RESP_DECERR;
       reads++;
       read_data[read_served] = data;

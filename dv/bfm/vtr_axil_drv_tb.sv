@@ -78,6 +78,8 @@ module vtr_axil_drv_tb;
   bit [31:0] w_data_held;
   bit [3:0] w_strb_held;
   longint first_access_cycle;
+  longint first_write_cycle;
+  longint first_read_cycle;
   longint reset_end_cycle;
 
   function automatic void fail(string message);
@@ -128,9 +130,13 @@ module vtr_axil_drv_tb;
       cmd_countdown = 0;
       init_countdown = INIT_CYCLES;
       first_access_cycle = -1;
+      first_write_cycle = -1;
+      first_read_cycle = -1;
       reset_end_cycle = cycle + 1;
     end else begin
       if (first_access_cycle < 0 && (awvalid || wvalid || arvalid)) first_access_cycle = cycle;
+      if (first_write_cycle < 0 && (awvalid || wvalid)) first_write_cycle = cycle;
+      if (first_read_cycle < 0 && arvalid) first_read_cycle = cycle;
       if (cmd_countdown != 0) cmd_countdown--;
       if (init_countdown != 0) init_countdown--;
 
@@ -188,6 +194,7 @@ module vtr_axil_drv_tb;
     bit [7:0] status;
     cmd_args_t command_args;
     cmd_results_t command_results;
+    int answered;
 
     rng = new(plusarg_seed(), 64'h77);
     repeat (4) @(posedge clk);
@@ -264,6 +271,58 @@ module vtr_axil_drv_tb;
     if (first_access_cycle != reset_end_cycle)
       fail("read after the second reset was not in its first cycle");
     if (value != 32'h5654524E) fail("read after the second reset returned the wrong value");
+
+    // Concurrent callers from one call site, each with its own response
+    answered = 0;
+    for (int index = 0; index < 4; index++) begin
+      fork
+        automatic int caller = index;
+        begin
+          bit [1:0] answer;
+          u_drv.write(16'h0040 + 16'(4 * caller), 32'(caller + 1), caller % 2 == 0 ? 4'hF : 4'h3,
+                      answer);
+          if (answer != (caller % 2 == 0 ? RESP_OKAY : RESP_SLVERR))
+            fail($sformatf("concurrent write %0d answered %0d", caller, answer));
+          answered++;
+        end
+      join_none
+    end
+    wait (answered == 4);
+    u_drv.read_expect(16'h0040, 32'h1, '1);
+    u_drv.read_expect(16'h0048, 32'h3, '1);
+
+    // A write and a read cut at the end of a reset, then a write and a read
+    // queued in the same cycle, which must be on the port in the first cycle
+    // after it
+    rst <= 1'b1;
+    repeat (3) @(posedge clk);
+    fork
+      begin
+        bit [1:0] answer;
+        u_drv.write(16'h0050, 32'h0000_00C7, 4'hF, answer);
+        if (answer != RESP_DECERR) fail($sformatf("write cut by reset answered %0d", answer));
+      end
+      begin
+        bit [31:0] data;
+        bit [ 1:0] answer;
+        u_drv.read(16'h0040, data, answer);
+        if (answer != RESP_DECERR) fail($sformatf("read cut by reset answered %0d", answer));
+      end
+    join_none
+    @(posedge clk);
+    rst <= 1'b0;
+    fork
+      u_drv.write(16'h0054, 32'h0000_00D5, 4'hF, resp);
+      u_drv.read(16'h00F0, value, status[1:0]);
+    join
+    if (first_write_cycle != reset_end_cycle || first_read_cycle != reset_end_cycle)
+      fail($sformatf("write in cycle %0d and read in cycle %0d after a reset that ended in %0d",
+                     first_write_cycle, first_read_cycle, reset_end_cycle));
+    if (resp != RESP_OKAY) fail($sformatf("write after the third reset answered %0d", resp));
+    if (status[1:0] != RESP_OKAY || value != 32'h5654524E)
+      fail($sformatf("read after the third reset gave %h, response %0d", value, status[1:0]));
+    u_drv.read_expect(16'h0050, shadow[20], '1);
+    u_drv.read_expect(16'h0054, 32'hD5, '1);
     finish("");
   end
 
