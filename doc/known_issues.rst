@@ -21,17 +21,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   112 releases that reported bytes, with no retransmission. Either a
   release left a frame without reporting its bytes or a frame was sent
   twice; it has not been traced, so the row stays listed for Verilator.
-- ``top_reset_ports`` and ``top_reset_ports_small`` pass in the team
-  simulator but fail in Verilator, where they first ran in the last
-  ``.ci/run``. There both ends answer a register write presented during
-  their own reset, a register read in the first cycle after reset gets
-  response 3 instead of the identification value, and ``INIT_DONE`` is
-  still clear 20,001 cycles after reset, while the receive ``tready`` is
-  already high. The other top-level rows, whose resets come only at the
-  start or in mid-traffic, pass in Verilator. Whether the bench's
-  per-instance reset reaches the design the same way in both simulators,
-  or the design leaves reset differently from a random start, has not been
-  traced, so both rows are listed for Verilator.
 - ``top_read_slot_deadlock`` (built with two responder slots at each end,
   team simulator only, because another parameter corner in Verilator would
   add a build of the whole bench to CI): both ends post three READs at once.
@@ -451,9 +440,8 @@ Verification
   response can meet the first cycle. The bench checks instead that
   ``bready`` and ``rready`` are low in reset and that no request is issued
   before ``INIT_DONE``.
-- ``top_reset_ports`` and ``top_reset_ports_small`` fail in Verilator (see
-  Failing tests). The check that ``bready`` and ``rready`` are low in reset
-  runs in every top-level row in both simulators.
+- The check that ``bready`` and ``rready`` are low in reset runs in every
+  top-level row in both simulators.
 - The specification says that the register port answers from the first
   cycle after reset but gives no latency, so the tests check that an access
   presented in that cycle completes with the right response and data, not

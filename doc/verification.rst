@@ -539,6 +539,18 @@ it made 9. Only at ``-j 8`` with 24 groups did it leave them as they were.
 With grouping off, verilation gave 147 files at ``-j 3``. The C++ is
 compiled at ``-O1`` and the code that runs once at ``-O0``.
 
+Two Verilator behaviours constrain how bench processes are written:
+
+- Verilator applies one process's nonblocking assignments to a signal in
+  source order, not in the order they ran. Where a process can assign a
+  signal twice in one time step, the assignment that must win is placed
+  below the other in the source. The AXI4-Lite driver drops its outputs at
+  the top of its server loops for this reason.
+- A local named in a ``wait`` condition is kept as one static copy, which
+  concurrent calls of the task share. A task that can run more than once at
+  a time waits on module variables alone and tests its locals in a loop
+  around the wait.
+
 The build of the default corner, with coverage and every checker, took
 1,113 s of wall time and about 700 s of CPU on the shared 8-core machine at
 a load average of about 40, verilation included (``make test

@@ -172,9 +172,10 @@ an empty HOME on the shared 8-core machine, took 60 minutes (test step
 3,604 s, mutants 739 s and formal 595 s beside it), while a top-level seed
 sweep ran beside it at the lowest priority. It ended 752 passed, 4 failed:
 two idle reset rows failed in Verilator, where they first ran, and two
-known coverage points had moved lines. All four are now listed (see
-`doc/known_issues.rst`), and the tree has not been through `.ci/run` again
-since. The half hour aimed at is not met (see `doc/verification.rst`, CI
+known coverage points had moved lines. The reset rows failed on the
+bench's register driver, which is now mended, and the coverage points are
+listed (see `doc/known_issues.rst`). The tree has not been through
+`.ci/run` again since. The half hour aimed at is not met (see `doc/verification.rst`, CI
 time).
 
 The team's simulator, synthesis, router and equivalence tools are named only
