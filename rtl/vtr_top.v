@@ -1952,6 +1952,7 @@ module vtr_top #(
       .rst            (rst),
       .init_done      (pacer_init_done),
       .time_now       (pacer_time_now),
+      .cfg_enable     (cfg_enable),
       .s_rate_valid   (pacer_rate_valid),
       .s_rate_ready   (pacer_rate_ready),
       .s_rate_conn    (pacer_rate_conn),

@@ -94,6 +94,27 @@ would pace that packet at the cleared rate of 10 Mb/s, and the re-created
 connection would wait milliseconds for its first release, because a wake-up
 of a scheduled connection changes nothing.
 
+Enable
+~~~~~~
+
+The pacer's time base counts only the cycles in which ``CONTROL.ENABLE`` is
+set (``cfg_enable``, registered once). While it is clear no release is
+offered, no entry is taken from the release queues, and the time base and
+the wheel cursor stand still. Every schedule therefore resumes where it
+stopped. A departure that was due in *d* cycles when ENABLE was cleared is
+due *d* cycles after it is set, and a departure that fell due just before
+the stop goes as soon as ENABLE is set. Wake-ups, reports, rate writes,
+cap updates and clears are taken as usual, so work posted meanwhile is
+scheduled against the stopped time and leaves once ENABLE is set.
+
+An offer already made when ENABLE is cleared stays up until the builder
+takes it, because the release port is a valid/ready stream. The builder
+takes a release in the cycle it is offered, so at most one release follows
+the clear. While the held connection is not offered, operations on it enter
+the pipeline as on any other connection, and no command waits for ENABLE.
+
+ACK frames are not released by the pacer and are sent whatever ENABLE holds.
+
 Arithmetic
 ----------
 
@@ -332,7 +353,12 @@ Every input stream is valid/ready and is accepted only after ``init_done``.
    * - ``time_now``
      - out
      - 40
-     - cycles since ``init_done``, the pacer's time base
+     - cycles with ``cfg_enable`` set since ``init_done``, the pacer's time
+       base
+   * - ``cfg_enable``
+     - in
+     - 1
+     - ``CONTROL.ENABLE``
    * - ``s_rate_*``
      - in
      - conn, peak 32, average 32, burst 32
@@ -365,6 +391,12 @@ Every input stream is valid/ready and is accepted only after ``init_done``.
 
 Rules for verification
 ----------------------
+
+Times below are pacer time (``time_now``), which stands still while
+``cfg_enable`` is clear.
+
+- No release is taken from the second cycle with ``cfg_enable`` clear on,
+  except an offer made before it that is still waiting.
 
 - A release is never before its departure and, when the pacer knew the
   departure at least 24 cycles ahead, at most 16 cycles after it with the
@@ -434,6 +466,12 @@ with 0.01 cycles of slack.
      - 128 connections whose second departures all fall in one fine slot,
        16 in each of its cycles. The releases from the slot's last cycle on
        must come at one a cycle, the walk rate of a crowded slot.
+   * - ``pacer_enable``
+     - 64 connections woken with enable clear, then enable cleared twelve
+       times in mid-traffic for 500 to 40,000 cycles and once for 300,000,
+       with clears and rate writes that must complete meanwhile. No release
+       with enable clear, pacer time standing still, and every release
+       checked against the schedule in pacer time.
    * - ``pacer_small_rates``, ``pacer_small_race``
      - the rates and race traffic with ``CONN_COUNT`` = 64
    * - ``pacer_rates_full``

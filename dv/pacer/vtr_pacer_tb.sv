@@ -37,6 +37,7 @@ module vtr_pacer_tb;
   // DUT
   reg clk = 1'b0;
   reg rst = 1'b1;
+  reg enable = 1'b1;
   wire init_done;
   wire [39:0] time_now;
   reg s_rate_valid;
@@ -79,6 +80,7 @@ module vtr_pacer_tb;
       .rst            (rst),
       .init_done      (init_done),
       .time_now       (time_now),
+      .cfg_enable     (enable),
       .s_rate_valid   (s_rate_valid),
       .s_rate_ready   (s_rate_ready),
       .s_rate_conn    (s_rate_conn),
@@ -525,7 +527,7 @@ module vtr_pacer_tb;
         item.bytes = dead[c] ? 0 : frame_bytes[c];
         if (packets_left[c] > 0) packets_left[c]--;
         item.more = (packets_left[c] > 0) && !stalled[c] && ($urandom_range(99, 0) < more_percent);
-        item.due  = now + $urandom_range(report_delay_max, 1);
+        item.due  = cycle + $urandom_range(report_delay_max, 1);
         report_queue.push_back(item);
         if (packets_left[c] > 0 && !stalled[c] && !item.more) begin
           send_wake(c, now + $urandom_range(400, 1));
@@ -562,7 +564,7 @@ module vtr_pacer_tb;
 
       // Next requests
       s_report_valid <= 1'b0;
-      if (report_queue.size() > 0 && report_queue[0].due <= now + 1) begin
+      if (report_queue.size() > 0 && report_queue[0].due <= cycle + 1) begin
         s_report_valid <= 1'b1;
         s_report_conn  <= report_queue[0].conn;
         s_report_bytes <= report_queue[0].bytes;
@@ -630,6 +632,29 @@ module vtr_pacer_tb;
            stat_late,
            stat_expected[stat_conn]
            ));
+    end
+  end
+
+  // ENABLE
+  // A release may be taken while enable is low only in the first cycle, or
+  // when it was offered before enable fell and has waited since.
+  integer enable_low;
+  bit offer_kept;
+  longint disabled_releases;
+
+  always @(posedge clk) begin
+    if (rst || enable) begin
+      enable_low <= 0;
+      offer_kept <= 1'b0;
+    end else begin
+      enable_low <= enable_low + 1;
+      if (enable_low == 0) offer_kept <= m_release_valid && !m_release_ready;
+      else if (!m_release_valid || m_release_ready) offer_kept <= 1'b0;
+      if (m_release_valid && m_release_ready) begin
+        disabled_releases++;
+        if (enable_low >= 1 && !offer_kept)
+          fail($sformatf("connection %0d released with enable clear", m_release_conn));
+      end
     end
   end
 
@@ -1027,6 +1052,52 @@ module vtr_pacer_tb;
       fail($sformatf("walk rate %0.3f releases a cycle, target %0.1f", rate, WALK_RATE_MIN));
   endtask
 
+  // Enable is clear while the population is woken, then cleared in
+  // mid-traffic for 500 to 40,000 cycles and once for 300,000, with clears
+  // and rate writes that must complete meanwhile. The pacer's time must
+  // stand still, so the model checks every release against the same
+  // schedule in pacer time.
+  task automatic disable_for(input integer cycles);
+    longint time_before;
+    enable <= 1'b0;
+    repeat (2) @(posedge clk);
+    time_before = time_now;
+    for (int k = 0; k < 3; k++) begin
+      integer c;
+      c = $urandom_range(63, 0);
+      rates_fixed[c] = 0;
+      clear_queue.push_back(c);
+      program_rate(c, 3.0, 6.0, frame_bytes[c]);
+    end
+    repeat (cycles) @(posedge clk);
+    if (rate_queue.size() != 0 || clear_queue.size() != 0)
+      fail("a clear or rate write waited for enable");
+    if (time_now != time_before)
+      fail($sformatf("pacer time moved by %0d with enable clear", time_now - time_before));
+    enable <= 1'b1;
+  endtask
+
+  task automatic run_enable();
+    longint released_before;
+    enable <= 1'b0;
+    setup_population(64, 0.9, 200, 0);
+    wait_programmed();
+    start_population(64, 0, 2000);
+    repeat (20000) @(posedge clk);
+    if (total_releases != 0) fail($sformatf("%0d releases before enable was set", total_releases));
+    enable <= 1'b1;
+    for (int k = 0; k < 12; k++) begin
+      repeat ($urandom_range(20000, 3000)) @(posedge clk);
+      released_before = total_releases;
+      disable_for((k == 6) ? 300000 : $urandom_range(40000, 500));
+      if (total_releases - released_before > 1)
+        fail($sformatf("%0d releases while enable was clear", total_releases - released_before));
+    end
+    drain(6000000);
+    $display("RESULT enable: %0d releases in the first cycle of a stop, %0d enabled cycles",
+             disabled_releases, time_now);
+  endtask
+
   // MAIN
   initial begin
     cycle = 0;
@@ -1043,6 +1114,7 @@ module vtr_pacer_tb;
     worst_rate_error = 0.0;
     for (int k = 0; k < 7; k++) late_bins[k] = 0;
     crowd_base = -1;
+    disabled_releases = 0;
     crowd_first = 0;
     crowd_last = 0;
     crowd_count = 0;
@@ -1104,6 +1176,11 @@ module vtr_pacer_tb;
       "walk": begin
         check_tolerance = 0;
         run_walk();
+      end
+      "enable": begin
+        more_percent = 80;
+        echo_wake_percent = 30;
+        run_enable();
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -9,7 +9,8 @@ module vtr_pacer #(
     input  wire                              clk,
     input  wire                              rst,
     output wire                              init_done,
-    output wire [                      39:0] time_now,         // cycles since init_done
+    output wire [                      39:0] time_now,         // enabled cycles since init_done
+    input  wire                              cfg_enable,       // CONTROL.ENABLE
     // Rate programming
     input  wire                              s_rate_valid,
     output wire                              s_rate_ready,
@@ -84,6 +85,8 @@ module vtr_pacer #(
   reg [CONN_W:0] sweep_reg;
   reg sweep_done_reg;
   reg [CYCLE_W-1:0] now_reg;
+  reg enable_reg;
+  reg offered_reg;
   wire wheel_init_done;
   wire running;
 
@@ -103,10 +106,13 @@ module vtr_pacer #(
   assign init_done = running;
   assign time_now  = now_reg;
 
+  // The time base stops while ENABLE is clear, so every schedule stands
+  // still and resumes where it stopped. The due selection stops with it,
+  // because an entry taken at the edge of a stop would be offered early.
   always @(posedge clk) begin
     if (rst || !running) begin
       now_reg <= {CYCLE_W{1'b0}};
-    end else begin
+    end else if (enable_reg) begin
       now_reg <= now_reg + 1'b1;
     end
   end
@@ -146,6 +152,7 @@ module vtr_pacer #(
   reg [CONN_W-1:0] side_conn_reg[0:SIDE_DEPTH-1];
   reg candidate_valid_reg;
   reg [CONN_W-1:0] candidate_conn_reg;
+  wire candidate_held;
   wire [$clog2(INSERT_DEPTH+1)-1:0] insert_count;
   wire insert_credit;
   wire release_fire;
@@ -206,7 +213,7 @@ module vtr_pacer #(
       s_report_conn, pipe_valid_reg, pipe_conn_flat
   ) && !busy_side(
       s_report_conn, side_valid_reg, side_conn_flat
-  ) && !(candidate_valid_reg && candidate_conn_reg == s_report_conn);
+  ) && !(candidate_held && candidate_conn_reg == s_report_conn);
   assign wake_ok = wake_grant_valid && insert_credit && !busy_short(
       wake_conn, pipe_valid_reg, pipe_conn_flat
   ) && !(candidate_valid_reg && candidate_conn_reg == wake_conn);
@@ -220,17 +227,17 @@ module vtr_pacer #(
       s_clear_conn, pipe_valid_reg, pipe_conn_flat
   ) && !busy_side(
       s_clear_conn, side_valid_reg, side_conn_flat
-  ) && !(candidate_valid_reg && candidate_conn_reg == s_clear_conn);
+  ) && !(candidate_held && candidate_conn_reg == s_clear_conn);
   assign rate_ok = s_rate_valid && !busy_short(
       s_rate_conn, pipe_valid_reg, pipe_conn_flat
   ) && !busy_side(
       s_rate_conn, side_valid_reg, side_conn_flat
-  ) && !(candidate_valid_reg && candidate_conn_reg == s_rate_conn);
+  ) && !(candidate_held && candidate_conn_reg == s_rate_conn);
   assign cap_ok = s_cap_valid && !busy_short(
       s_cap_conn, pipe_valid_reg, pipe_conn_flat
   ) && !busy_side(
       s_cap_conn, side_valid_reg, side_conn_flat
-  ) && !(candidate_valid_reg && candidate_conn_reg == s_cap_conn);
+  ) && !(candidate_held && candidate_conn_reg == s_cap_conn);
 
   always @* begin
     issue_valid = running;
@@ -642,13 +649,29 @@ module vtr_pacer #(
       .m_due_conn    (due_conn)
   );
 
+  // RELEASE ENABLE
+  // With ENABLE clear the candidate is not offered, and operations on its
+  // connection are let into the pipeline so that a command never waits for
+  // ENABLE. An offer already made stays up until it is taken.
+  always @(posedge clk) begin
+    if (rst) begin
+      enable_reg  <= 1'b0;
+      offered_reg <= 1'b0;
+    end else begin
+      enable_reg  <= cfg_enable;
+      offered_reg <= m_release_valid && !m_release_ready;
+    end
+  end
+
+  assign candidate_held = candidate_valid_reg && (enable_reg || offered_reg);
+
   // RELEASE
   // The candidate is offered only when no operation on its connection is in
   // flight. Operations on it are held back while it waits, so the offer is
   // never withdrawn.
   assign release_fire = m_release_valid && m_release_ready;
-  assign due_ready = !candidate_valid_reg || release_fire;
-  assign m_release_valid = candidate_valid_reg && !busy_short(
+  assign due_ready = enable_reg && (!candidate_valid_reg || release_fire);
+  assign m_release_valid = candidate_held && !busy_short(
       candidate_conn_reg, pipe_valid_reg, pipe_conn_flat
   );
   assign m_release_conn = candidate_conn_reg;
@@ -658,6 +681,8 @@ module vtr_pacer #(
       candidate_valid_reg <= 1'b0;
     end else if (due_ready) begin
       candidate_valid_reg <= due_valid;
+    end else if (release_fire) begin
+      candidate_valid_reg <= 1'b0;
     end
     if (due_ready) begin
       candidate_conn_reg <= due_conn;
