@@ -1073,6 +1073,7 @@ module vtr_tx_builder_tb;
   } txck_req_t;
   txck_req_t txck_queue[$];
   int        walk_one_in = 50;  // 0 for no walks
+  int        check_delay = 0;  // cycles added to every check
 
   always @(posedge clk) begin
     if (rst) begin
@@ -1102,7 +1103,7 @@ module vtr_tx_builder_tb;
         request.key = txck_key;
         request.vaddr = txck_vaddr;
         request.due = model_cycle + 1 + ((walk_one_in != 0 && $urandom % walk_one_in == 0) ?
-            100 + $urandom % 300 : $urandom % 5);
+            100 + $urandom % 300 : $urandom % 5) + check_delay;
         if (txck_queue.size() != 0 && txck_queue[$].due > request.due)
           request.due = txck_queue[$].due;
         txck_queue.push_back(request);
@@ -1714,6 +1715,58 @@ module vtr_tx_builder_tb;
     end
   endtask
 
+  // RNR NAK BETWEEN SNAPSHOT AND LOCK
+  // The bench sets RNR_WAIT under its own lock as soon as the builder's
+  // requester snapshot of the watched connection is taken, while the
+  // packet's check is held back, so the builder's lock finds the bit set.
+  int  snap_watch = -1;
+  bit  snap_seen = 0;
+  int  rnr_refused = 0;
+
+  always @(posedge clk) begin
+    if (!rst && snap_watch >= 0 && ctx_req_valid[3] && ctx_req_ready[3] &&
+        ctx_req_rec[6+:2] == `VTR_CTX_REC_REQ && ctx_req_conn[3*CONN_W+:CONN_W] == snap_watch) begin
+      snap_seen  = 1'b1;
+      snap_watch = -1;
+    end
+  end
+
+  task automatic rnr_after_snapshot(input int conn);
+    bit [`VTR_REQ_W-1:0] req;
+    bit [511:0] locked;
+    bit [7:0] gen;
+    work_t saved[$];
+    int data_count, arm_count;
+    gen = cfg_model[conn][`VTR_CFG_GEN];
+    req = req_model[conn];
+    saved = posted[conn];
+    data_count = expect_data.size();
+    arm_count = expect_arm.size();
+    snap_seen = 1'b0;
+    snap_watch = conn;
+    release_conn_now(conn);
+    while (!snap_seen) @(posedge clk);
+    req[`VTR_REQ_RNR_WAIT] = 1'b1;
+    ctx_request(`VTR_CTX_OP_LOCK, `VTR_CTX_REC_REQ, conn, gen, '0, locked);
+    ctx_request(`VTR_CTX_OP_WRITEBACK, `VTR_CTX_REC_REQ, conn, gen, 512'(req), locked);
+
+    // The packet predicted at the release keeps its PSN and is not sent.
+    // Its lookup and check were asked before the lock.
+    req_model[conn] = req;
+    posted[conn] = saved;
+    if (expect_data.size() > data_count) void'(expect_data.pop_back());
+    if (expect_arm.size() > arm_count) void'(expect_arm.pop_back());
+    void'(expect_report_conn.pop_back());
+    void'(expect_report_bytes.pop_back());
+    void'(expect_report_more.pop_back());
+    push_report(conn, 0, 0);
+    wait_idle(20000);
+    rnr_refused++;
+
+    // End of the wait, as the ACK engine clears it
+    set_mode(conn, cfg_model[conn][`VTR_CFG_RTX_MODE], 1'b0);
+  endtask
+
   // WATCHDOG
   longint unsigned watchdog_limit = 400000;
   initial begin
@@ -1977,6 +2030,38 @@ module vtr_tx_builder_tb;
           end
         join
         wait_idle(60000);
+      end
+      "rnr_lock": begin
+        force_mtu = `VTR_MTU_1K;
+        check_delay = 60;
+        walk_one_in = 0;
+        for (int conn = 0; conn < 4; conn++) begin
+          create_conn(conn);
+          for (int i = 0; i < 2; i++) begin
+            work_t w;
+            w = random_work(conn);
+            w.read_response = 0;
+            w.opcode = `VTR_SDESC_OP_WRITE;
+            w.length = 4000 + $urandom % 5000;
+            w.lkey = 0;
+            posted[conn].push_back(w);
+          end
+        end
+        for (int step = 0; step < 36; step++) begin
+          int conn;
+          conn = step % 4;
+          if (!has_work(conn) || window_full(conn)) continue;
+          if ($urandom % 2 == 0) begin
+            rnr_after_snapshot(conn);
+          end else begin
+            release_conn_now(conn);
+            wait_idle(20000);
+          end
+        end
+        wait_idle(60000);
+        $display("RESULT rnr_lock: %0d releases met an RNR wait set after the snapshot",
+                 rnr_refused);
+        if (rnr_refused == 0) fail("no RNR wait was set between a snapshot and its lock");
       end
       "absorb": begin
         // Every connection released back to back with the stream held off,

@@ -279,6 +279,7 @@ module vtr_tx_update #(
   wire [  BITMAP_W-1:0] position_bit;
   wire                  still_hole;
   wire                  faulted;
+  wire                  rnr_wait;
   wire                  read_request;
   wire [     PSN_W-1:0] next_after;
   wire [  BITMAP_W-1:0] holes_after;
@@ -287,6 +288,7 @@ module vtr_tx_update #(
   reg  [`VTR_REQ_W-1:0] record_next;
 
   assign faulted = measure_record_reg[`VTR_REQ_FAULTED];
+  assign rnr_wait = measure_record_reg[`VTR_REQ_RNR_WAIT];
   assign read_request = !measure_read_response_reg &&
       (measure_desc_opcode_reg == `VTR_SDESC_OP_READ);
   assign locked_holes = measure_record_reg[`VTR_REQ_HOLES];
@@ -303,8 +305,12 @@ module vtr_tx_update #(
   // The work-queue fetch flushes its messages as soon as the fault is
   // raised, which can be long before the register block writes the error
   // state that the snapshot checks.
+  // An RNR NAK applied after the snapshot is seen here. The ACK engine marks
+  // [p, N) only when it applies the NAK, so a packet that took its PSN now
+  // would never be sent again. It is released unsent and keeps its place,
+  // and the wake-up at the end of the wait releases the connection again.
   assign send_packet = (measure_kind_reg == KIND_SEND) && !measure_mismatch_reg && !faulted &&
-      (!measure_rtx_reg || still_hole);
+      !rnr_wait && (!measure_rtx_reg || still_hole);
 
   always @* begin
     record_next = measure_record_reg;
@@ -362,10 +368,9 @@ module vtr_tx_update #(
       end else if (measure_mismatch_reg) begin
         write_more_reg <= 1'b0;
       end else if (send_packet) begin
-        write_more_reg <= !measure_record_reg[`VTR_REQ_RNR_WAIT] &&
-            ((|(holes_after & mask_after)) || (outstanding_after_reg < `VTR_WINDOW));
+        write_more_reg <= (|(holes_after & mask_after)) || (outstanding_after_reg < `VTR_WINDOW);
       end else begin
-        write_more_reg <= !faulted;
+        write_more_reg <= !faulted && !rnr_wait;
       end
       write_psn_reg           <= measure_psn_reg;
       write_first_reg         <= measure_first_reg;
