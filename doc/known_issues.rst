@@ -99,13 +99,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   cycles, against 1, consumes one receive descriptor every 1.06 cycles and
   answers one receive lookup every 1.01, against 6, and refills one
   connection at 1 us with one receive descriptor every 5.84 cycles, against 6.
-- ``top_enable``: clearing ``CONTROL.ENABLE`` does not hold the pacer's
-  releases. With ``ENABLE`` never written after reset, a posted WRITE
-  leaves as soon as its doorbell is written (4 data frames in 20,000
-  cycles, and the peer's ACKs are dropped as ``NOT_READY``). Cleared in
-  mid-traffic, 25 frames still leave between 3,000 and 23,000 cycles after
-  the write's B response, until the window closes. Seen in the team
-  simulator, seed 1.
 
 Missed targets
 --------------
