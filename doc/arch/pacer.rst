@@ -45,6 +45,21 @@ off releases. A connection woken after its next departure has its schedule
 moved at the wake-up instead (see below). A connection never catches up with a
 burst above its peak.
 
+Release loop
+~~~~~~~~~~~~
+
+A connection's next departure is computed from the builder's report of its
+previous release, so a connection paced at its peak goes round a loop: the
+release, the builder's set-up up to the packet's size, the report, and the
+schedule pipeline and wheel insert. The release stays within 16 cycles of
+its departure when the report is accepted at least 24 cycles before that
+departure. The builder reports once it knows the packet's size from the
+snapshots and the descriptor, before the packet's transmit check and its
+record lock, so no page walk and no lock held by the ACK engine is in the
+loop. With 1,118-byte frames at 19.1 bytes a cycle the departures are 58
+cycles apart, and the builder's share of the loop is 34 cycles at most (see
+:doc:`tx_builder`).
+
 Connection states
 ~~~~~~~~~~~~~~~~~
 

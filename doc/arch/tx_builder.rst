@@ -21,11 +21,11 @@ The unit is split into these blocks.
    * - Release intake and set-up front
      - ``vtr_tx_segment``
      - release queue, snapshots and packet choice, descriptor lookup and
-       sizes, translation, context store port
+       sizes, report, translation, context store port
    * - Record update
      - ``vtr_tx_update``
-     - pipelined lock and requester record update, header bytes, report,
-       timer arming and hand-off to the packet queue
+     - pipelined lock and requester record update, header bytes, timer
+       arming and hand-off to the packet queue
    * - Staging and read engine
      - ``vtr_tx_stage``
      - staging banks, packet slots, payload reads of at most 256 bytes
@@ -70,16 +70,19 @@ message of the hole at ``U + h`` is therefore ``UNA_MSG_SEQ`` plus the number
 of start bits in positions 1 to ``h``. The descriptor store returns the
 message's first PSN, so the packet's offset is ``(PSN - first PSN) x MTU``.
 
-The snapshots and the descriptor lookup and translation all happen before
-the requester record is locked, because a client must not wait outside the
-store while it holds a lock. Only the builder writes ``N``, the message
-cursor and the sequences, so a primary choice cannot go stale. A hole can be
-acknowledged in the meantime. After the lock the builder checks that the
-hole bit is still set, and otherwise releases the lock and reports zero
-bytes with work remaining, so the pacer releases the connection again.
+The snapshots and the descriptor lookup happen before the requester record
+is locked, because a client must not wait outside the store while it holds
+a lock. Only the builder writes ``N``, the message cursor and the sequences,
+so a primary choice cannot go stale. A hole can be acknowledged in the
+meantime. After the lock the builder checks that the hole bit is still set,
+and otherwise releases the lock and sends nothing.
 
-A requester record with ``FAULTED`` set sends nothing, at the snapshot and
-again after the lock, and the report has zero bytes and no work remaining.
+A requester record with ``FAULTED`` or ``RNR_WAIT`` set sends nothing, at
+the snapshot and again after the lock. At the snapshot the report has zero
+bytes and no work remaining. The ACK engine marks ``[p, N)`` for
+retransmission only when it applies an RNR NAK, so a primary packet that
+the lock finds in the wait keeps its place and goes after the wait, when
+the ACK engine wakes the connection.
 The ACK engine sets the bit under its lock before it raises the fault, and
 the work-queue fetch flushes the connection's messages as soon as it takes
 the fault, a few cycles before the register block writes the error state.
@@ -125,6 +128,25 @@ The send pass also keeps the last four connections with a payload read
 error and drops their later frames at once, before the fault reaches the
 table.
 
+Report
+~~~~~~
+
+Every release gets its report as soon as its payload size is known, before
+its transmit check and its lock. The report carries the frame bytes of the
+packet chosen from the snapshots (header, payload and trailer, zero when
+nothing is sent) and ``more``. For a packet that is sent, ``more`` is set
+unless the window is closed after it with no hole left. For a release that
+sends nothing it is clear, except for a retransmission whose message was
+not found. After a message ends ``more`` stays set, so the next release
+finds out whether another work item is queued.
+
+The pacer computes the connection's next departure from the report, so the
+loop from a release to its report holds only the intake, the snapshots, the
+choice, the lookup and the size. No host read is in it. A packet that the
+lock or the check then stops keeps its charge, as a payload read error
+does. These are a hole acknowledged after the snapshot, ``FAULTED`` or
+``RNR_WAIT`` set after it, a generation that changed, and a refused check.
+
 Record update
 ~~~~~~~~~~~~~
 
@@ -151,15 +173,12 @@ limit.
    * - both
      - ``CUR_RTX`` shows the kind of the packet just built
 
-The timer arm request goes out after the writeback, together with the
-report and the hand-off of the packet, when a primary packet is sent with
-``N`` equal to ``U``. A packet leaves the update for a four-entry output
-queue when its writeback is taken, and the report, the hand-off and the arm
-are offered from the head of that queue. The report carries the frame bytes
-(Ethernet header through the trailer) and ``more``, which is set unless the
-RNR wait is on or the window is now closed with no hole left. After a
-message ends ``more`` stays set, so the next release finds out whether
-another work item is queued.
+The timer arm request goes out with the hand-off of the packet, when a
+primary packet is sent with ``N`` equal to ``U``. A packet leaves the update
+for a four-entry output queue when its writeback is taken. The hand-off and
+the arm are offered from the head of that queue once the entry has been
+reported and its check answered. A packet whose check was refused is not
+handed off and raises its fault instead.
 
 ACK_REQ is set on the last packet of a message, on every retransmission and
 on the packet that fills the window. FIRST and LAST follow the offset.
@@ -168,10 +187,11 @@ Pipeline
 --------
 
 A release is taken in the cycle it is offered whenever the release queue
-has room. The pacer's ideal departure of the release arrives a few cycles
-later on ``s_ideal_*``, in release order. Until then the release waits in a
-pairing queue of 16 entries (flops), and the two then enter the release
-queue together. The release queue holds 1,024 releases in a RAM, or
+has room. When no earlier release waits and a set-up entry is free, it goes
+straight to that entry. The pacer's ideal departure of the release arrives
+a few cycles later on ``s_ideal_*``, in release order, and is written to the
+entry. Otherwise the release waits in a pairing queue of 16 entries (flops)
+for its departure, and the two then enter the release queue together. The release queue holds 1,024 releases in a RAM, or
 ``CONN_COUNT`` when that is smaller, and a count of both queues keeps a
 departure from ever finding it full.
 
@@ -213,25 +233,28 @@ answer to an earlier request before it asks the next one.
        order
    * - Payload size
      - two stages after the answer: offset, remaining bytes and buffer
-       address, then payload size and LAST
+       address, then payload size and LAST, then the report
    * - Translation
      - transmit check of the payload buffer, asked in order, answered in
        order
    * - Record update
      - lock, answer and distances, update, writeback and header, then
-       report, timer arm and hand-off together from the output queue
+       timer arm and hand-off from the output queue once the check is
+       answered
 
 The lookup and the check are asked only for an entry that still has a packet
 to send. Any other entry passes the step in one cycle, so reports and faults
 stay in release order. Because answers return in order, a page walk for one
-check holds the entries behind it at the translation step. Their lookups
-and checks have been asked by then, so their own walks overlap it.
+check holds the hand-off of the entries behind it, but not their reports or
+locks. Their checks have been asked by then, so their own walks overlap it.
 
-The record update takes entries in order once their checks are answered.
-Each entry takes one of four credits, which it returns when its report and
-hand-off are done. The output queue has four places, so a locked record
-never waits for the pacer or the packet queue before its writeback. An
-entry that sends nothing, or whose check was refused, passes the lock step
+The record update takes entries in order once their payload size is known,
+without waiting for the check. Each entry takes one of four credits, which
+it returns at its hand-off. The output queue has four places, so a locked
+record never waits for the pacer or the packet queue before its writeback.
+Four packets can therefore be written back behind a page walk before the
+next lock waits for it, which covers one connection at 50 Gb/s with 4 KiB
+frames and 1 us walks. An entry that sends nothing passes the lock step
 without a store request and keeps its place in order.
 
 The snapshot and update steps use two context store clients. The update
@@ -610,8 +633,12 @@ Rules for verifiers
   may fall between any two data frames, at most four in a row while a data
   frame is queued.
 - A release whose translation is refused, or whose payload read fails, sends
-  no frame, raises one fault and reports zero bytes (translation) or the
-  frame bytes (read error, found after the report).
+  no frame, raises one fault and reports the frame bytes. Both are found
+  after the report.
+- A release is reported at most 34 cycles after it is taken when the
+  context store and the descriptor store answer at once, whatever the
+  transmit checks take. This leaves the pacer its 24 cycles of notice at
+  one 1,118-byte frame every 58 cycles (19.1 bytes a cycle).
 - After a read error no later data frame of that connection and generation
   is sent. Each is reported with its frame bytes, and each read error raises
   its own fault.
@@ -694,6 +721,16 @@ Frames are compared byte for byte, with the trailer from zlib's crc32.
        queued and then offered as fast as the driver can. Cycles per ACK
        frame printed for frames 4 to 31 and checked against the receive
        path's budget of 6
+   * - ``rnr_lock``
+     - ``RNR_WAIT`` set under the bench's own lock as soon as the builder's
+       requester snapshot is taken, with the lookup held back, so the
+       builder's lock finds it set. The packet must not be sent and must
+       keep its PSN for the release after the wait
+   * - ``report_loop``
+     - one connection released as a pacer would, with every check waiting
+       for a page walk: 4 KiB frames every 225 cycles with walks of 340 to
+       380 cycles, then 1 KiB frames every 58 cycles with walks of 25 to 65.
+       Every report within 34 cycles of its release
 
 The bench also checks every descriptor lookup (connection, sequence, take)
 and every translation request (connection, key, address, length, remote
