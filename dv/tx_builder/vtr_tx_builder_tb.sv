@@ -390,6 +390,10 @@ module vtr_tx_builder_tb;
   work_t bound[longint];
   int psn_seq[longint];
   bit busy[CONN_COUNT];
+  // The report goes out before the lock, so a connection stays busy until
+  // its writeback or release is taken as well
+  bit lock_due[CONN_COUNT];
+  bit reported[CONN_COUNT];
   bit ack_busy[CONN_COUNT];
   bit created[CONN_COUNT];
 
@@ -556,6 +560,7 @@ module vtr_tx_builder_tb;
     int unsigned out_after;
     bit [63:0] holes_after;
     bit more;
+    bit refused;
 
     cfg = cfg_model[conn];
     req = req_model[conn];
@@ -605,6 +610,9 @@ module vtr_tx_builder_tb;
         push_report(conn, 0, 0);
         return;
       end
+    end
+    lock_due[conn] = 1'b1;
+    if (take) begin
       w = posted[conn].pop_front();
       w.first_psn = psn;
       if (w.read_response) begin
@@ -636,14 +644,10 @@ module vtr_tx_builder_tb;
           (longint'(conn) << 48) | (longint'(w.lkey) << 16) | (payload << 1) | w.read_response);
     end
 
-    // Local access fault
-    if (payload != 0 && (w.lkey == FAULT_KEY || w.lkey == WALK_ERROR_KEY)) begin
-      expect_fault_conn.push_back(conn);
-      expect_fault_status.push_back(w.lkey == FAULT_KEY ? `VTR_ST_LOCAL_ACCESS :
-                                                          `VTR_ST_HOST_ERROR);
-      push_report(conn, 0, 0);
-      return;
-    end
+    // A refused check is found after the report and the writeback, so the
+    // packet is charged and written back, and raises its fault instead of
+    // being sent
+    refused = payload != 0 && (w.lkey == FAULT_KEY || w.lkey == WALK_ERROR_KEY);
 
     // Record update
     position = ((rtx ? psn : next) - una) & 24'hFFFFFF;
@@ -652,7 +656,7 @@ module vtr_tx_builder_tb;
       req[`VTR_REQ_RETRANSMITTED] = req[`VTR_REQ_RETRANSMITTED] | (64'd1 << position);
       retransmissions++;
     end else begin
-      if (outstanding == 0) expect_arm.push_back(conn);
+      if (outstanding == 0 && !refused) expect_arm.push_back(conn);
       req[`VTR_REQ_NEXT_PSN] = next + 1;
       if (first) req[`VTR_REQ_MSG_START] = req[`VTR_REQ_MSG_START] | (64'd1 << position);
       if (take) begin
@@ -701,7 +705,11 @@ module vtr_tx_builder_tb;
     f.ideal = current_ideal;
     // After a read error, later frames of the connection and generation
     // are dropped, and the pacer keeps the charge for every one of them.
-    if (is_error_address(translate(conn, w.laddr + offset), payload)) begin
+    if (refused) begin
+      expect_fault_conn.push_back(conn);
+      expect_fault_status.push_back(w.lkey == FAULT_KEY ? `VTR_ST_LOCAL_ACCESS :
+                                                          `VTR_ST_HOST_ERROR);
+    end else if (is_error_address(translate(conn, w.laddr + offset), payload)) begin
       expect_fault_conn.push_back(conn);
       expect_fault_status.push_back(`VTR_ST_HOST_ERROR);
       if (!is_failed(conn)) begin
@@ -781,6 +789,8 @@ module vtr_tx_builder_tb;
   longint unsigned release_offered = 0;  // cycles a release was offered
   longint unsigned releases_taken = 0;
   longint unsigned reports_seen = 0;
+  longint unsigned release_cycles[$];  // releases not yet reported
+  longint unsigned report_latency_max = 0;
   // Each release's ideal departure is up to five cycles before it and is
   // handed over three to eight cycles after it, in release order.
   int release_queue[$];
@@ -885,6 +895,7 @@ module vtr_tx_builder_tb;
         predict_release(release_conn);
         release_offered++;
         releases_taken++;
+        release_cycles.push_back(cycle);
         if (back_to_back && release_queue.size() != 0) begin
           release_conn <= release_queue.pop_front();
         end else begin
@@ -922,6 +933,11 @@ module vtr_tx_builder_tb;
                 report_more
             );
           reports_seen++;
+          if (release_cycles.size() != 0) begin
+            longint unsigned latency;
+            latency = cycle - release_cycles.pop_front();
+            if (latency > report_latency_max) report_latency_max = latency;
+          end
           conn  = expect_report_conn.pop_front();
           bytes = expect_report_bytes.pop_front();
           more  = expect_report_more.pop_front();
@@ -936,8 +952,25 @@ module vtr_tx_builder_tb;
                  more
                  ));
           end
-          busy[report_conn] = 1'b0;
+          reported[report_conn] = 1'b1;
+          if (!lock_due[report_conn]) begin
+            busy[report_conn] = 1'b0;
+            reported[report_conn] = 1'b0;
+          end
         end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && ctx_req_valid[0] && ctx_req_ready[0] && ctx_req_op[0+:2] != `VTR_CTX_OP_LOCK &&
+        lock_due[ctx_req_conn[0+:CONN_W]]) begin
+      int conn;
+      conn = ctx_req_conn[0+:CONN_W];
+      lock_due[conn] = 1'b0;
+      if (reported[conn]) begin
+        busy[conn] = 1'b0;
+        reported[conn] = 1'b0;
       end
     end
   end
@@ -996,6 +1029,8 @@ module vtr_tx_builder_tb;
 
   always @(posedge clk) model_cycle++;
 
+  int lookup_delay = 0;  // cycles added to every lookup
+
   always @(posedge clk) begin
     if (rst) begin
       sdesc_ready     <= 1'b0;
@@ -1021,7 +1056,7 @@ module vtr_tx_builder_tb;
         request.conn = sdesc_conn;
         request.seq = sdesc_seq;
         request.first_psn = sdesc_first_psn;
-        request.due = model_cycle + 1 + $urandom % 4;
+        request.due = model_cycle + 1 + $urandom % 4 + lookup_delay;
         if (sdesc_queue.size() != 0 && sdesc_queue[$].due > request.due)
           request.due = sdesc_queue[$].due;
         sdesc_queue.push_back(request);
@@ -1073,7 +1108,8 @@ module vtr_tx_builder_tb;
   } txck_req_t;
   txck_req_t txck_queue[$];
   int        walk_one_in = 50;  // 0 for no walks
-  int        check_delay = 0;  // cycles added to every check
+  int        walk_min = 100;
+  int        walk_span = 300;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -1103,7 +1139,7 @@ module vtr_tx_builder_tb;
         request.key = txck_key;
         request.vaddr = txck_vaddr;
         request.due = model_cycle + 1 + ((walk_one_in != 0 && $urandom % walk_one_in == 0) ?
-            100 + $urandom % 300 : $urandom % 5) + check_delay;
+            walk_min + $urandom % walk_span : $urandom % 5);
         if (txck_queue.size() != 0 && txck_queue[$].due > request.due)
           request.due = txck_queue[$].due;
         txck_queue.push_back(request);
@@ -1647,6 +1683,7 @@ module vtr_tx_builder_tb;
     rst <= 1'b1;
     repeat (cycles) @(posedge clk);
     release_queue.delete();
+    release_cycles.delete();
     ackreq_conn_q.delete();
     ackreq_gen_q.delete();
     ackreq_syn_q.delete();
@@ -1673,6 +1710,8 @@ module vtr_tx_builder_tb;
     psn_seq.delete();
     foreach (busy[i]) begin
       busy[i] = 0;
+      lock_due[i] = 0;
+      reported[i] = 0;
       ack_busy[i] = 0;
       created[i] = 0;
       cfg_model[i] = '0;
@@ -1718,7 +1757,7 @@ module vtr_tx_builder_tb;
   // RNR NAK BETWEEN SNAPSHOT AND LOCK
   // The bench sets RNR_WAIT under its own lock as soon as the builder's
   // requester snapshot of the watched connection is taken, while the
-  // packet's check is held back, so the builder's lock finds the bit set.
+  // packet's lookup is held back, so the builder's lock finds the bit set.
   int  snap_watch = -1;
   bit  snap_seen = 0;
   int  rnr_refused = 0;
@@ -1750,16 +1789,13 @@ module vtr_tx_builder_tb;
     ctx_request(`VTR_CTX_OP_LOCK, `VTR_CTX_REC_REQ, conn, gen, '0, locked);
     ctx_request(`VTR_CTX_OP_WRITEBACK, `VTR_CTX_REC_REQ, conn, gen, 512'(req), locked);
 
-    // The packet predicted at the release keeps its PSN and is not sent.
-    // Its lookup and check were asked before the lock.
+    // The packet predicted at the release keeps its PSN and is not sent. Its
+    // report, lookup and check went out before the lock, so it keeps its
+    // charge.
     req_model[conn] = req;
     posted[conn] = saved;
     if (expect_data.size() > data_count) void'(expect_data.pop_back());
     if (expect_arm.size() > arm_count) void'(expect_arm.pop_back());
-    void'(expect_report_conn.pop_back());
-    void'(expect_report_bytes.pop_back());
-    void'(expect_report_more.pop_back());
-    push_report(conn, 0, 0);
     wait_idle(20000);
     rnr_refused++;
 
@@ -2033,7 +2069,7 @@ module vtr_tx_builder_tb;
       end
       "rnr_lock": begin
         force_mtu = `VTR_MTU_1K;
-        check_delay = 60;
+        lookup_delay = 60;
         walk_one_in = 0;
         for (int conn = 0; conn < 4; conn++) begin
           create_conn(conn);
@@ -2062,6 +2098,51 @@ module vtr_tx_builder_tb;
         $display("RESULT rnr_lock: %0d releases met an RNR wait set after the snapshot",
                  rnr_refused);
         if (rnr_refused == 0) fail("no RNR wait was set between a snapshot and its lock");
+      end
+      "report_loop": begin
+        // One connection released as a pacer would, again after its report
+        // and no sooner than a departure interval after its last release,
+        // while every transmit check waits for a page walk: 4 KiB frames
+        // every 225 cycles (50 Gb/s) with walks of a 1 us host read, then
+        // 1 KiB frames every 58 cycles (19.1 bytes a cycle) with walks of a
+        // 20-cycle host read. Each report must come within the cycles that
+        // leave the pacer its 24 cycles of notice at the second rate.
+        int intervals[2] = '{225, 58};
+        int mtus[2] = '{`VTR_MTU_4K, `VTR_MTU_1K};
+        int walk_mins[2] = '{340, 25};
+        walk_one_in = 1;
+        for (int phase = 0; phase < 2; phase++) begin
+          longint unsigned last_release;
+          longint unsigned reported_before;
+          force_mtu = mtus[phase];
+          walk_min = walk_mins[phase];
+          walk_span = 40;
+          create_conn(0);
+          for (int i = 0; i < 12; i++) begin
+            work_t w;
+            w = random_work(0);
+            w.read_response = 0;
+            w.opcode = `VTR_SDESC_OP_WRITE;
+            w.length = (phase == 0) ? 20000 : 5000;
+            w.lkey = 0;
+            posted[0].push_back(w);
+          end
+          report_latency_max = 0;
+          last_release = 0;
+          while (has_work(0) && !window_full(0)) begin
+            reported_before = reports_seen;
+            while (cycle < last_release + intervals[phase]) @(posedge clk);
+            last_release = cycle;
+            release_queue.push_back(0);
+            while (reports_seen == reported_before) @(posedge clk);
+          end
+          wait_idle(60000);
+          $display("RESULT report_loop: %0d-cycle interval, walks of %0d to %0d cycles, largest release to report %0d cycles",
+                   intervals[phase], walk_min, walk_min + walk_span, report_latency_max);
+          if (report_latency_max > intervals[1] - 24)
+            fail($sformatf("a report came %0d cycles after its release, limit %0d",
+                           report_latency_max, intervals[1] - 24));
+        end
       end
       "absorb": begin
         // Every connection released back to back with the stream held off,

@@ -9,6 +9,8 @@ module vtr_tx_segment_chk #(
     input logic       ideal_ready,
     input logic       queue_pop,
     input logic       hazard,
+    input logic       release_direct,
+    input logic       direct_hazard,
     input logic [PTR_W-1:0] entries_used_reg,
     input logic [PTR_W-1:0] alloc_ptr_reg,
     input logic [PTR_W-1:0] snapped_ptr_reg,
@@ -18,6 +20,7 @@ module vtr_tx_segment_chk #(
     input logic [PTR_W-1:0] check_ask_ptr_reg,
     input logic [PTR_W-1:0] check_answer_ptr_reg,
     input logic [PTR_W-1:0] oldest_ptr_reg,
+    input logic [PTR_W-1:0] report_ptr_reg,
     input logic [PTR_W-1:0] issue_ptr,
     input logic m_desc_valid,
     input logic m_desc_ready,
@@ -47,6 +50,9 @@ module vtr_tx_segment_chk #(
   assert property (@(posedge clk) disable iff (rst) queue_pop |-> !hazard)
   else $error("%m: a release left the queue while its connection had a packet to write back");
 
+  a_no_direct_on_hazard :
+  assert property (@(posedge clk) disable iff (rst) release_direct |-> !direct_hazard && !queue_pop)
+  else $error("%m: a release went straight to an entry while its connection had a packet to write back");
   a_entries_bounded :
   assert property (@(posedge clk) disable iff (rst) entries_used_reg <= ENTRY_COUNT)
   else $error("%m: more packet entries in use than exist");
@@ -58,8 +64,9 @@ module vtr_tx_segment_chk #(
 
   a_pointers_ordered :
   assert property (@(posedge clk) disable iff (rst)
-      behind(oldest_ptr_reg, issue_ptr) && behind(issue_ptr, check_answer_ptr_reg) &&
-      behind(check_answer_ptr_reg, check_ask_ptr_reg) &&
+      behind(oldest_ptr_reg, issue_ptr) && behind(oldest_ptr_reg, check_answer_ptr_reg) &&
+      behind(oldest_ptr_reg, report_ptr_reg) && behind(issue_ptr, sized_ptr_reg) &&
+      behind(report_ptr_reg, sized_ptr_reg) && behind(check_answer_ptr_reg, check_ask_ptr_reg) &&
       behind(check_ask_ptr_reg, sized_ptr_reg) && behind(sized_ptr_reg, desc_answer_ptr_reg) &&
       behind(desc_answer_ptr_reg, desc_ask_ptr_reg) && behind(desc_ask_ptr_reg, snapped_ptr_reg) &&
       behind(snapped_ptr_reg, alloc_ptr_reg) &&

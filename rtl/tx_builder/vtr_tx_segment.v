@@ -138,7 +138,6 @@ module vtr_tx_segment #(
 
   localparam [1:0] KIND_SEND = 2'd0;
   localparam [1:0] KIND_FINISH = 2'd1;
-  localparam [1:0] KIND_FAULT = 2'd2;
 
 
   integer                    k;
@@ -148,8 +147,11 @@ module vtr_tx_segment #(
   // set up wait for staging space in the packet queue, so the pacer gets its
   // report without waiting for payload or for the stream.
   wire                       release_take;
+  wire                       release_direct;  // taken straight into a set-up entry
   wire                       pair_ready_unused;
   wire                       pair_valid_unused;
+  wire                       pair_direct;
+  wire    [     ENTRY_W-1:0] pair_entry;
   wire    [      CONN_W-1:0] pair_conn;
   wire    [PAIR_COUNT_W-1:0] pair_count;
   wire                       queue_ready_unused;
@@ -157,17 +159,27 @@ module vtr_tx_segment #(
   wire    [      CONN_W-1:0] queue_conn;
   wire    [            39:0] ideal_cycle;
   wire                       queue_pop;
+  wire                       alloc_take;
+  wire                       direct_hazard;
+  wire                       entry_free;
+  wire    [     ENTRY_W-1:0] alloc_index;
   reg     [    QUEUED_W-1:0] queued_reg;  // releases in both queues
 
   assign s_release_ready = ready_to_run && (pair_count < PAIR_LIMIT) &&
       (queued_reg < RELEASE_LIMIT);
   assign release_take = s_release_valid && s_release_ready;
 
+  // A release goes straight to a set-up entry when no earlier release
+  // waits, so its report does not wait for its departure or for the
+  // release queue. Its departure is written to the entry when it arrives.
+  assign release_direct = release_take && (queued_reg == {QUEUED_W{1'b0}}) && entry_free &&
+      !direct_hazard;
+
   always @(posedge clk) begin
     if (rst) begin
       queued_reg <= {QUEUED_W{1'b0}};
     end else begin
-      queued_reg <= queued_reg + {{(QUEUED_W - 1) {1'b0}}, release_take} -
+      queued_reg <= queued_reg + {{(QUEUED_W - 1) {1'b0}}, release_take && !release_direct} -
           {{(QUEUED_W - 1) {1'b0}}, queue_pop};
     end
   end
@@ -175,7 +187,7 @@ module vtr_tx_segment #(
   // The pacer reports each departure a few cycles after its release, in
   // release order, so each departure pairs with the oldest waiting release.
   vtr_fifo #(
-      .WIDTH  (CONN_W),
+      .WIDTH  (1 + ENTRY_W + CONN_W),
       .DEPTH  (PAIR_DEPTH),
       .STORAGE("FLOP")
   ) u_pair_fifo (
@@ -183,10 +195,10 @@ module vtr_tx_segment #(
       .rst        (rst),
       .s_valid    (release_take),
       .s_ready    (pair_ready_unused),
-      .s_data     (s_release_conn),
+      .s_data     ({release_direct, alloc_index, s_release_conn}),
       .m_valid    (pair_valid_unused),
       .m_ready    (s_ideal_valid),
-      .m_data     (pair_conn),
+      .m_data     ({pair_direct, pair_entry, pair_conn}),
       .count      (pair_count),
       .almost_full()
   );
@@ -200,7 +212,7 @@ module vtr_tx_segment #(
   ) u_release_fifo (
       .clk        (clk),
       .rst        (rst),
-      .s_valid    (s_ideal_valid),
+      .s_valid    (s_ideal_valid && !pair_direct),
       .s_ready    (queue_ready_unused),
       .s_data     ({pair_conn, s_ideal_cycle}),
       .m_valid    (queue_valid),
@@ -215,16 +227,17 @@ module vtr_tx_segment #(
   // stages fill its fields in turn and hand on the entry index, in order.
   reg  [      PTR_W-1:0] alloc_ptr_reg;
   reg  [      PTR_W-1:0] oldest_ptr_reg;
-  wire [    ENTRY_W-1:0] alloc_index;
   wire [    ENTRY_W-1:0] oldest_index;
   reg  [      ENTRY_W:0] entries_used_reg;
   reg  [ENTRY_COUNT-1:0] live_reg;  // writeback of the entry still to come
+  reg  [ENTRY_COUNT-1:0] ideal_known_reg;
 
   reg  [     CONN_W-1:0] conn_mem                                          [0:ENTRY_COUNT-1];
   reg  [           39:0] ideal_mem                                         [0:ENTRY_COUNT-1];
   reg  [            1:0] kind_mem                                          [0:ENTRY_COUNT-1];
   reg                    host_error_mem                                    [0:ENTRY_COUNT-1];
   reg  [ENTRY_COUNT-1:0] miss_mem;  // descriptor lookup missed
+  reg  [ENTRY_COUNT-1:0] more_mem;  // work remains after the packet
   reg  [ENTRY_COUNT-1:0] refused_mem;  // transmit check refused
   reg  [ `VTR_GEN_W-1:0] gen_mem                                           [0:ENTRY_COUNT-1];
   reg  [ `VTR_MTU_W-1:0] mtu_mem                                           [0:ENTRY_COUNT-1];
@@ -264,14 +277,21 @@ module vtr_tx_segment #(
   // A release waits until every earlier packet of its connection has
   // written back, so its requester snapshot sees that packet's update.
   reg hazard;
+  reg direct_hazard_any;
   always @* begin
     hazard = 1'b0;
+    direct_hazard_any = 1'b0;
     for (k = 0; k < ENTRY_COUNT; k = k + 1) begin
       if (live_reg[k] && conn_mem[k] == queue_conn) begin
         hazard = 1'b1;
       end
+      if (live_reg[k] && conn_mem[k] == s_release_conn) begin
+        direct_hazard_any = 1'b1;
+      end
     end
   end
+
+  assign direct_hazard = direct_hazard_any;
 
   // CONTEXT STORE PORTS
   // The record update has the record port to itself, so a lock that parks
@@ -415,6 +435,7 @@ module vtr_tx_segment #(
   reg  [   SEQ_W-1:0] locate_tx_seq_reg;
   reg  [   SEQ_W-1:0] locate_una_seq_reg;
   reg                 locate_window_open_reg;
+  reg                 locate_window_room_reg;  // open after one more packet
   reg  [BITMAP_W-1:0] live_holes_reg;
 
   reg                 choose_valid_reg;
@@ -427,7 +448,9 @@ module vtr_tx_segment #(
   reg  [   SEQ_W-1:0] choose_tx_seq_reg;
   reg  [   SEQ_W-1:0] choose_una_seq_reg;
   reg                 choose_window_open_reg;
+  reg                 choose_window_room_reg;
   reg                 has_hole_reg;
+  reg                 more_holes_reg;  // a live hole besides the lowest
   reg  [         5:0] hole_index_reg;
   reg  [BITMAP_W-1:0] start_below_reg;  // message starts in (0, hole]
 
@@ -436,7 +459,6 @@ module vtr_tx_segment #(
   reg  [         5:0] lowest_hole;
   reg  [         6:0] start_count;
   wire                choose_rtx;
-  wire                entry_free;
   wire                s_done;
 
   assign outstanding = window_next_psn_reg - window_una_psn_reg;
@@ -463,6 +485,7 @@ module vtr_tx_segment #(
       !choose_window_open_reg);
   assign entry_free = entries_used_reg < ENTRY_COUNT;
   assign queue_pop = queue_valid && entry_free && !hazard;
+  assign alloc_take = queue_pop || release_direct;
   assign s_done = choose_valid_reg;
 
   always @(posedge clk) begin
@@ -479,6 +502,12 @@ module vtr_tx_segment #(
     if (queue_pop) begin
       conn_mem[alloc_index]  <= queue_conn;
       ideal_mem[alloc_index] <= ideal_cycle;
+    end
+    if (release_direct) begin
+      conn_mem[alloc_index] <= s_release_conn;
+    end
+    if (s_ideal_valid && pair_direct) begin
+      ideal_mem[pair_entry] <= s_ideal_cycle;
     end
 
     // A connection that is not ready, has faulted or waits for RNR sends
@@ -505,6 +534,7 @@ module vtr_tx_segment #(
     locate_tx_seq_reg <= window_tx_seq_reg;
     locate_una_seq_reg <= window_una_seq_reg;
     locate_window_open_reg <= outstanding < `VTR_WINDOW;
+    locate_window_room_reg <= outstanding < `VTR_WINDOW - 1;
     live_holes_reg <= window_holes_reg & in_flight_mask;
 
     choose_index_reg <= locate_index_reg;
@@ -516,7 +546,9 @@ module vtr_tx_segment #(
     choose_tx_seq_reg <= locate_tx_seq_reg;
     choose_una_seq_reg <= locate_una_seq_reg;
     choose_window_open_reg <= locate_window_open_reg;
+    choose_window_room_reg <= locate_window_room_reg;
     has_hole_reg <= |live_holes_reg;
+    more_holes_reg <= |(live_holes_reg & (live_holes_reg - 1'b1));
     hole_index_reg <= lowest_hole;
     start_below_reg        <= locate_msg_start_reg & ~{{(BITMAP_W - 1) {1'b0}}, 1'b1} &
         (~({BITMAP_W{1'b1}} << lowest_hole) | ({{(BITMAP_W - 1) {1'b0}}, 1'b1} << lowest_hole));
@@ -527,6 +559,8 @@ module vtr_tx_segment #(
           !choose_window_open_reg)) ? KIND_FINISH : KIND_SEND;
       rtx_mem[choose_index_reg] <= choose_rtx;
       take_mem[choose_index_reg] <= !choose_rtx && !choose_cur_valid_reg;
+      more_mem[choose_index_reg] <= choose_rtx ? (more_holes_reg || choose_window_open_reg) :
+          (has_hole_reg || choose_window_room_reg);
       if (choose_rtx) begin
         psn_mem[choose_index_reg] <= choose_una_psn_reg + {18'd0, hole_index_reg};
         seq_mem[choose_index_reg] <= choose_una_seq_reg + {9'd0, start_count};
@@ -681,6 +715,7 @@ module vtr_tx_segment #(
   wire [      PTR_W-1:0] issue_ptr;
   wire [    ENTRY_W-1:0] issue_index;
   wire [            1:0] update_kind;
+  wire                   update_send;
 
   assign check_ask_index = check_ask_ptr_reg[ENTRY_W-1:0];
   assign check_answer_index = check_answer_ptr_reg[ENTRY_W-1:0];
@@ -728,10 +763,44 @@ module vtr_tx_segment #(
     end
   end
 
-  // The choice, the lookup and the check each settle the packet's kind.
+  // The choice and the lookup settle the packet's kind. The check is not
+  // awaited here, so a page walk never holds a lock or a report. A refused
+  // check is found at the hand-off.
   assign issue_index = issue_ptr[ENTRY_W-1:0];
-  assign update_kind = refused_mem[issue_index] ? KIND_FAULT :
-      (kind_mem[issue_index] != KIND_SEND || miss_mem[issue_index]) ? KIND_FINISH : KIND_SEND;
+  assign update_send = (kind_mem[issue_index] == KIND_SEND) && !miss_mem[issue_index];
+  assign update_kind = update_send ? KIND_SEND : KIND_FINISH;
+
+  // REPORT
+  // Each entry is reported once its size is known, before its check and its
+  // lock. Its bytes are those of the frame it will send unless the lock or
+  // the check stops it, and the pacer then keeps the charge.
+  reg  [PTR_W-1:0] report_ptr_reg;
+  wire [ENTRY_W-1:0] report_index;
+  wire report_send;
+  wire report_read_request;
+  wire [6:0] report_header_bytes;
+
+  assign report_index = report_ptr_reg[ENTRY_W-1:0];
+  assign report_send = (kind_mem[report_index] == KIND_SEND) && !miss_mem[report_index];
+  assign report_read_request = !read_response_mem[report_index] &&
+      (desc_opcode_mem[report_index] == `VTR_SDESC_OP_READ);
+  assign report_header_bytes = (ipv6_mem[report_index] ? 7'd110 : 7'd90) +
+      (report_read_request ? 7'd16 : 7'd0);
+
+  assign m_report_valid = report_ptr_reg != sized_ptr_reg;
+  assign m_report_conn = conn_mem[report_index];
+  assign m_report_bytes = report_send ?
+      {9'd0, report_header_bytes} + {3'd0, payload_mem[report_index]} + 16'd4 : 16'd0;
+  assign m_report_more = report_send ? more_mem[report_index] :
+      miss_mem[report_index] && rtx_mem[report_index];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      report_ptr_reg <= {PTR_W{1'b0}};
+    end else if (m_report_valid && m_report_ready) begin
+      report_ptr_reg <= report_ptr_reg + 1'b1;
+    end
+  end
 
   // RECORD UPDATE AND OUTPUT
   wire               update_written;  // writeback or release taken
@@ -749,10 +818,12 @@ module vtr_tx_segment #(
       .local_ip4           (local_ip4),
       .local_ip6           (local_ip6),
       .udp_port            (udp_port),
-      .s_valid             (check_answer_ptr_reg != issue_ptr),
+      .s_valid             (sized_ptr_reg != issue_ptr),
       .s_kind              (update_kind),
-      .s_more              (miss_mem[issue_index] && rtx_mem[issue_index]),
       .issue_ptr           (issue_ptr),
+      .hand_checked        (check_answer_ptr_reg != oldest_ptr_reg && ideal_known_reg[oldest_index]),
+      .hand_reported       (report_ptr_reg != oldest_ptr_reg),
+      .hand_refused        (refused_mem[oldest_index]),
       .answer_index        (answer_index),
       .answer_rtx          (rtx_mem[answer_index]),
       .answer_take         (take_mem[answer_index]),
@@ -788,10 +859,6 @@ module vtr_tx_segment #(
       .written_index       (update_written_index),
       .held_count          (pkt_held_count),
       .done                (update_done),
-      .m_report_valid      (m_report_valid),
-      .m_report_ready      (m_report_ready),
-      .m_report_bytes      (m_report_bytes),
-      .m_report_more       (m_report_more),
       .m_arm_valid         (m_arm_valid),
       .m_arm_ready         (m_arm_ready),
       .m_fault_valid       (m_fault_valid),
@@ -803,7 +870,6 @@ module vtr_tx_segment #(
   );
 
   // OLDEST ENTRY
-  assign m_report_conn = conn_mem[oldest_index];
   assign m_arm_conn = conn_mem[oldest_index];
   assign m_fault_conn = conn_mem[oldest_index];
   assign m_fault_gen = gen_mem[oldest_index];
@@ -826,21 +892,27 @@ module vtr_tx_segment #(
       oldest_ptr_reg   <= {PTR_W{1'b0}};
       entries_used_reg <= {(ENTRY_W + 1) {1'b0}};
       live_reg         <= {ENTRY_COUNT{1'b0}};
+      ideal_known_reg  <= {ENTRY_COUNT{1'b0}};
     end else begin
-      if (queue_pop) begin
+      if (alloc_take) begin
         alloc_ptr_reg <= alloc_ptr_reg + 1'b1;
       end
       if (update_done) begin
         oldest_ptr_reg <= oldest_ptr_reg + 1'b1;
       end
-      entries_used_reg <= entries_used_reg + {{ENTRY_W{1'b0}}, queue_pop} -
+      entries_used_reg <= entries_used_reg + {{ENTRY_W{1'b0}}, alloc_take} -
           {{ENTRY_W{1'b0}}, update_done};
       for (k = 0; k < ENTRY_COUNT; k = k + 1) begin
-        if (queue_pop && alloc_index == k[ENTRY_W-1:0]) begin
+        if (alloc_take && alloc_index == k[ENTRY_W-1:0]) begin
           live_reg[k] <= 1'b1;
         end else if ((update_written && update_written_index == k[ENTRY_W-1:0]) ||
                      (update_done && oldest_index == k[ENTRY_W-1:0])) begin
           live_reg[k] <= 1'b0;
+        end
+        if (alloc_take && alloc_index == k[ENTRY_W-1:0]) begin
+          ideal_known_reg[k] <= !release_direct;
+        end else if (s_ideal_valid && pair_direct && pair_entry == k[ENTRY_W-1:0]) begin
+          ideal_known_reg[k] <= 1'b1;
         end
       end
     end

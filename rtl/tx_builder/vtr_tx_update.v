@@ -14,11 +14,15 @@ module vtr_tx_update #(
     input wire [127:0] local_ip6,
     input wire [ 15:0] udp_port,
 
-    // Entry at the issue pointer, its transmit check answered
+    // Entry at the issue pointer, its size known
     input  wire             s_valid,
     input  wire [      1:0] s_kind,
-    input  wire             s_more,
     output wire [PTR_W-1:0] issue_ptr,
+
+    // Oldest entry
+    input wire hand_checked,   // transmit check answered
+    input wire hand_reported,
+    input wire hand_refused,
 
     // Entry whose lock answer is taken next
     output wire [   ENTRY_W-1:0] answer_index,
@@ -63,11 +67,6 @@ module vtr_tx_update #(
     output wire               done,           // oldest entry finished
 
     // Outputs of the oldest entry
-    output wire        m_report_valid,
-    input  wire        m_report_ready,
-    output wire [15:0] m_report_bytes,
-    output wire        m_report_more,
-
     output wire m_arm_valid,
     input  wire m_arm_ready,
 
@@ -81,12 +80,11 @@ module vtr_tx_update #(
 );
 
   localparam [1:0] KIND_SEND = 2'd0;
-  localparam [1:0] KIND_FAULT = 2'd2;
 
   localparam ENTRY_COUNT = 1 << ENTRY_W;
   localparam OUT_DEPTH = 4;  // entries between issue and hand-off
   localparam [2:0] CREDIT_LIMIT = OUT_DEPTH;
-  localparam OUT_W = 1024 + 7 + 16 + 4;
+  localparam OUT_W = 1024 + 7 + 2;
 
   localparam BITMAP_W = `VTR_BITMAP_W;
   localparam PSN_W = `VTR_PSN_W;
@@ -99,7 +97,6 @@ module vtr_tx_update #(
   reg  [  PTR_W-1:0] answer_ptr_reg;
   reg  [        2:0] credit_used_reg;
   reg  [        1:0] kind_mem        [0:ENTRY_COUNT-1];
-  reg                more_mem        [0:ENTRY_COUNT-1];
   wire [ENTRY_W-1:0] issue_index;
   wire               credit_ok;
   wire               lock_offer;
@@ -115,7 +112,6 @@ module vtr_tx_update #(
   reg                      measure_valid_reg;
   reg  [      ENTRY_W-1:0] measure_index_reg;
   reg  [              1:0] measure_kind_reg;
-  reg                      measure_more_reg;
   reg                      measure_mismatch_reg;
   reg  [   `VTR_REQ_W-1:0] measure_record_reg;
   reg                      measure_rtx_reg;
@@ -138,8 +134,6 @@ module vtr_tx_update #(
   reg  [   `VTR_REQ_W-1:0] write_record_reg;
   reg                      write_pkt_reg;
   reg                      write_arm_reg;
-  reg                      write_fault_reg;
-  reg                      write_more_reg;
   reg                      write_ack_req_reg;
   reg  [        PSN_W-1:0] write_psn_reg;
   reg                      write_first_reg;
@@ -229,7 +223,6 @@ module vtr_tx_update #(
 
     if (issue_take) begin
       kind_mem[issue_index] <= s_kind;
-      more_mem[issue_index] <= s_more;
     end
   end
 
@@ -256,7 +249,6 @@ module vtr_tx_update #(
     if (answer_move) begin
       measure_index_reg         <= answer_index;
       measure_kind_reg          <= answer_kind;
-      measure_more_reg          <= more_mem[answer_index];
       measure_mismatch_reg      <= (answer_kind == KIND_SEND) && s_ctx_mismatch;
       measure_record_reg        <= answer_record;
       measure_rtx_reg           <= answer_rtx;
@@ -283,7 +275,6 @@ module vtr_tx_update #(
   wire                  read_request;
   wire [     PSN_W-1:0] next_after;
   wire [  BITMAP_W-1:0] holes_after;
-  wire [  BITMAP_W-1:0] mask_after;
   wire                  send_packet;
   reg  [`VTR_REQ_W-1:0] record_next;
 
@@ -298,8 +289,6 @@ module vtr_tx_update #(
   assign next_after = measure_record_reg[`VTR_REQ_NEXT_PSN] +
       {{(PSN_W - 1) {1'b0}}, !measure_rtx_reg};
   assign holes_after = measure_rtx_reg ? (locked_holes & ~position_bit) : locked_holes;
-  assign mask_after = (outstanding_after_reg >= `VTR_WINDOW) ? {BITMAP_W{1'b1}} :
-      ~({BITMAP_W{1'b1}} << outstanding_after_reg[5:0]);
 
   // A connection that the ACK engine has moved to error sends nothing more.
   // The work-queue fetch flushes its messages as soon as the fault is
@@ -358,20 +347,8 @@ module vtr_tx_update #(
       write_record_reg <= record_next;
       write_pkt_reg <= send_packet;
       write_arm_reg <= send_packet && !measure_rtx_reg && (locked_outstanding_reg == {PSN_W{1'b0}});
-      write_fault_reg <= measure_kind_reg == KIND_FAULT;
       write_ack_req_reg <= measure_last_reg || measure_rtx_reg ||
           (outstanding_after_reg == `VTR_WINDOW);
-      if (measure_kind_reg == KIND_FAULT) begin
-        write_more_reg <= 1'b0;
-      end else if (measure_kind_reg != KIND_SEND) begin
-        write_more_reg <= measure_more_reg;
-      end else if (measure_mismatch_reg) begin
-        write_more_reg <= 1'b0;
-      end else if (send_packet) begin
-        write_more_reg <= (|(holes_after & mask_after)) || (outstanding_after_reg < `VTR_WINDOW);
-      end else begin
-        write_more_reg <= !faulted && !rnr_wait;
-      end
       write_psn_reg           <= measure_psn_reg;
       write_first_reg         <= measure_first_reg;
       write_last_reg          <= measure_last_reg;
@@ -392,7 +369,6 @@ module vtr_tx_update #(
   wire                  keyed;
   wire [        1023:0] header_beats;
   wire [           6:0] header_bytes;
-  wire [          15:0] frame_bytes;
 
   assign write_read_request = !write_read_response_reg &&
       (write_desc_opcode_reg == `VTR_SDESC_OP_READ);
@@ -439,8 +415,6 @@ module vtr_tx_update #(
       .udp_length   ()
   );
 
-  assign frame_bytes = write_pkt_reg ?
-      {9'd0, header_bytes} + {3'd0, write_payload_reg} + 16'd4 : 16'd0;
 
   // OUTPUT QUEUE
   wire             write_leave;
@@ -448,9 +422,6 @@ module vtr_tx_update #(
   wire [OUT_W-1:0] out_data;
   wire             out_pkt;
   wire             out_arm;
-  wire             out_fault;
-  wire             out_more;
-  wire [     15:0] out_bytes;
   wire [      6:0] out_header_bytes;
   wire [   1023:0] out_header;
   wire             out_room;
@@ -466,15 +437,7 @@ module vtr_tx_update #(
       .rst(rst),
       .s_valid(write_leave),
       .s_ready(out_room),
-      .s_data({
-        write_pkt_reg,
-        write_arm_reg,
-        write_fault_reg,
-        write_more_reg,
-        frame_bytes,
-        header_bytes,
-        header_beats
-      }),
+      .s_data({write_pkt_reg, write_arm_reg, header_bytes, header_beats}),
       .m_valid(out_valid),
       .m_ready(out_pop),
       .m_data(out_data),
@@ -482,60 +445,59 @@ module vtr_tx_update #(
       .almost_full()
   );
 
-  assign {out_pkt, out_arm, out_fault, out_more, out_bytes, out_header_bytes, out_header} = out_data;
+  assign {out_pkt, out_arm, out_header_bytes, out_header} = out_data;
 
   // HAND-OFF
-  // The report, the packet and the timer arm of one entry go out together;
-  // a fault goes ahead of its report.
+  // The packet and its timer arm go out once the entry is reported and its
+  // check answered. A packet whose check was refused raises a fault instead.
   reg arm_sent_reg;
   reg pkt_sent_reg;
   reg fault_sent_reg;
-  reg report_sent_reg;
   reg [2:0] held_count_reg;
+  wire hand_ready;
+  wire hand_send;
+  wire hand_fault;
   wire arm_take;
   wire pkt_take;
   wire fault_take;
-  wire report_take;
 
-  assign m_arm_valid = out_valid && out_arm && !arm_sent_reg;
-  assign m_pkt_valid = out_valid && out_pkt && !pkt_sent_reg;
-  assign m_fault_valid = out_valid && out_fault && !fault_sent_reg;
-  assign m_report_valid = out_valid && !report_sent_reg && (!out_fault || fault_sent_reg);
+  assign hand_ready = out_valid && hand_checked && hand_reported;
+  assign hand_send = out_pkt && !hand_refused;
+  assign hand_fault = out_pkt && hand_refused;
+
+  assign m_arm_valid = hand_ready && hand_send && out_arm && !arm_sent_reg;
+  assign m_pkt_valid = hand_ready && hand_send && !pkt_sent_reg;
+  assign m_fault_valid = hand_ready && hand_fault && !fault_sent_reg;
   assign m_pkt_header = out_header;
   assign m_pkt_header_bytes = out_header_bytes;
-  assign m_report_bytes = out_bytes;
-  assign m_report_more = out_more;
 
   assign arm_take = m_arm_valid && m_arm_ready;
   assign pkt_take = m_pkt_valid && m_pkt_ready;
   assign fault_take = m_fault_valid && m_fault_ready;
-  assign report_take = m_report_valid && m_report_ready;
 
-  assign out_pop = out_valid && (!out_arm || arm_sent_reg || arm_take) &&
-      (!out_pkt || pkt_sent_reg || pkt_take) && (report_sent_reg || report_take);
+  assign out_pop = hand_ready && (!hand_send || !out_arm || arm_sent_reg || arm_take) &&
+      (!hand_send || pkt_sent_reg || pkt_take) && (!hand_fault || fault_sent_reg || fault_take);
   assign done = out_pop;
   assign held_count = held_count_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      arm_sent_reg    <= 1'b0;
-      pkt_sent_reg    <= 1'b0;
-      fault_sent_reg  <= 1'b0;
-      report_sent_reg <= 1'b0;
-      held_count_reg  <= 3'd0;
+      arm_sent_reg   <= 1'b0;
+      pkt_sent_reg   <= 1'b0;
+      fault_sent_reg <= 1'b0;
+      held_count_reg <= 3'd0;
     end else begin
       if (out_pop) begin
-        arm_sent_reg    <= 1'b0;
-        pkt_sent_reg    <= 1'b0;
-        fault_sent_reg  <= 1'b0;
-        report_sent_reg <= 1'b0;
+        arm_sent_reg   <= 1'b0;
+        pkt_sent_reg   <= 1'b0;
+        fault_sent_reg <= 1'b0;
       end else begin
-        arm_sent_reg    <= arm_sent_reg || arm_take;
-        pkt_sent_reg    <= pkt_sent_reg || pkt_take;
-        fault_sent_reg  <= fault_sent_reg || fault_take;
-        report_sent_reg <= report_sent_reg || report_take;
+        arm_sent_reg   <= arm_sent_reg || arm_take;
+        pkt_sent_reg   <= pkt_sent_reg || pkt_take;
+        fault_sent_reg <= fault_sent_reg || fault_take;
       end
-      held_count_reg <= held_count_reg + {2'd0, write_leave && write_pkt_reg} - {2'd0, pkt_take};
+      held_count_reg <= held_count_reg + {2'd0, write_leave && write_pkt_reg} -
+          {2'd0, pkt_take || (out_pop && hand_fault)};
     end
   end
 
