@@ -160,7 +160,7 @@ module vtr_tx_segment #(
   wire    [            39:0] ideal_cycle;
   wire                       queue_pop;
   wire                       alloc_take;
-  wire                       direct_hazard;
+  reg                        direct_hazard;
   wire                       entry_free;
   wire    [     ENTRY_W-1:0] alloc_index;
   reg     [    QUEUED_W-1:0] queued_reg;  // releases in both queues
@@ -277,21 +277,18 @@ module vtr_tx_segment #(
   // A release waits until every earlier packet of its connection has
   // written back, so its requester snapshot sees that packet's update.
   reg hazard;
-  reg direct_hazard_any;
   always @* begin
     hazard = 1'b0;
-    direct_hazard_any = 1'b0;
+    direct_hazard = 1'b0;
     for (k = 0; k < ENTRY_COUNT; k = k + 1) begin
       if (live_reg[k] && conn_mem[k] == queue_conn) begin
         hazard = 1'b1;
       end
       if (live_reg[k] && conn_mem[k] == s_release_conn) begin
-        direct_hazard_any = 1'b1;
+        direct_hazard = 1'b1;
       end
     end
   end
-
-  assign direct_hazard = direct_hazard_any;
 
   // CONTEXT STORE PORTS
   // The record update has the record port to itself, so a lock that parks
