@@ -99,6 +99,32 @@ runs in both (see :doc:`verification`, "Builds and runs").
   cycles, against 1, consumes one receive descriptor every 1.06 cycles and
   answers one receive lookup every 1.01, against 6, and refills one
   connection at 1 us with one receive descriptor every 5.84 cycles, against 6.
+- ``top_desc_read_error`` and ``top_desc_read_error_once``: a send
+  descriptor read answered SLVERR or DECERR moves the connection to error
+  with ``HOST_ERROR``, but when every read of the descriptors fails, the
+  block reads the same block of the ring again about every 350 cycles
+  without end (80 to 85 reads in 30,000 cycles) and writes no CQE. When
+  only the first read fails, every descriptor completes with ``FLUSHED``
+  and none with ``HOST_ERROR``. One to four descriptors, seed 1 in the team
+  simulator.
+- ``top_probe_first``: a new connection's first packet, lost when it is
+  the only one, gets no tail-loss probe. With an RTO of 40 ticks it is
+  sent again only at the RTO expiry, 41.2 ticks after it left, with
+  ``TIMEOUTS`` counting 1, against the probe's 10 to 11 ticks. Seen in the
+  team simulator, seed 1, for WRITEs of 700 and 1,024 bytes.
+- ``top_rnr_resend``: a packet that leaves just after the sender applies an
+  RNR NAK is not sent again when the wait ends. Of eight 4-packet SENDs
+  refused with RNR at different packet spacings, two (150 and 220 cycles
+  apart) sent their last PSN about 600 cycles after the NAK left the peer,
+  and after the wait only the three PSNs before it went again. The last
+  one followed only with the probe, about 18,000 cycles later. Seen in the
+  team simulator, seed 1.
+- ``top_admission_causes``: a packet that fails two admission checks is
+  refused as ``INVALID``, the highest cause, with an invalid NAK. A WRITE
+  with a wrong key tag at offset 5 should be refused as ``ACCESS`` and a
+  SEND with no receive descriptor at offset 17 as ``RNR``. Both senders
+  enter error with ``REMOTE_INVALID`` instead. Seen in the team simulator,
+  seed 1.
 
 Missed targets
 --------------

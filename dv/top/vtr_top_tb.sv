@@ -217,6 +217,27 @@ module vtr_top_tb #(
     initial names.push_back("top_enable");
   end
 
+  if (held(51, 0)) begin : g_desc_read_error
+    vtr_top_desc_read_error_test u_desc_read_error ();
+    initial names.push_back("top_desc_read_error");
+    initial names.push_back("top_desc_read_error_once");
+  end
+
+  if (held(52, 0)) begin : g_probe_first
+    vtr_top_probe_first_test u_probe_first ();
+    initial names.push_back("top_probe_first");
+  end
+
+  if (held(53, 0)) begin : g_rnr_resend
+    vtr_top_rnr_resend_test u_rnr_resend ();
+    initial names.push_back("top_rnr_resend");
+  end
+
+  if (held(54, 0)) begin : g_admission_causes
+    vtr_top_admission_causes_test u_admission_causes ();
+    initial names.push_back("top_admission_causes");
+  end
+
   // A run that names no test of this build fails at once rather than idling
   // into the watchdog
   initial begin
