@@ -112,13 +112,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   sent again only at the RTO expiry, 41.2 ticks after it left, with
   ``TIMEOUTS`` counting 1, against the probe's 10 to 11 ticks. Seen in the
   team simulator, seed 1, for WRITEs of 700 and 1,024 bytes.
-- ``top_rnr_resend``: a packet that leaves just after the sender applies an
-  RNR NAK is not sent again when the wait ends. Of eight 4-packet SENDs
-  refused with RNR at different packet spacings, two (150 and 220 cycles
-  apart) sent their last PSN about 600 cycles after the NAK left the peer,
-  and after the wait only the three PSNs before it went again. The last
-  one followed only with the probe, about 18,000 cycles later. Seen in the
-  team simulator, seed 1.
 - ``top_admission_causes``: a packet that fails two admission checks is
   refused as ``INVALID``, the highest cause, with an invalid NAK. A WRITE
   with a wrong key tag at offset 5 should be refused as ``ACCESS`` and a
