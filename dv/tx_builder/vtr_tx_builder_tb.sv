@@ -2107,9 +2107,12 @@ module vtr_tx_builder_tb;
         // 1 KiB frames every 58 cycles (19.1 bytes a cycle) with walks of a
         // 20-cycle host read. Each report must come within the cycles that
         // leave the pacer its 24 cycles of notice at the second rate.
-        int intervals[2] = '{225, 58};
-        int mtus[2] = '{`VTR_MTU_4K, `VTR_MTU_1K};
-        int walk_mins[2] = '{340, 25};
+        int intervals[2];
+        int mtus[2];
+        int walk_mins[2];
+        intervals = '{225, 58};
+        mtus = '{`VTR_MTU_4K, `VTR_MTU_1K};
+        walk_mins = '{340, 25};
         walk_one_in = 1;
         for (int phase = 0; phase < 2; phase++) begin
           longint unsigned last_release;
