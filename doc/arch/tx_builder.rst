@@ -755,7 +755,12 @@ of the test list (``make test T=tx_builder_``):
    * - Releases of different connections taken back to back (``intake``)
      - 96 of 96 in the cycle they were offered, 8 in 8 cycles per burst
    * - Packets reported with the stream held off (``backlog``)
-     - 49 reported and 65 releases taken, then all 256 frames sent
+     - 64 reported and 68 releases taken (team simulator), then all 256
+       frames sent
+   * - Release to report with every check waiting for a page walk
+       (``report_loop``)
+     - at most 25 cycles at 4 KiB every 225 cycles and 21 at 1 KiB every
+       58 cycles (team simulator), against 34
    * - 1 KiB frames on the stream (``stream``)
      - 18.00 cycles per frame of 18 beats (165 Gb/s of frames) in the team
        simulator and 18.57 in the coverage simulator, no idle cycle while
