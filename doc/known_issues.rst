@@ -328,7 +328,7 @@ Units
   sent by the ACK of its own packet still starts a timer with nothing
   outstanding. Its expiry now sends a cancel with reset-backoff, so it costs
   one expiry and no lasting backoff or retry (``ack_engine_late_arm``).
-- ``vtr_tx_builder`` meets the small-packet rate in its unit bench (3.02
+- ``vtr_tx_builder`` meets the small-packet rate in its unit bench (3.01
   cycles per 64-byte frame in ``tx_builder_small``, team simulator) with no
   slack. Each packet takes three turns of the context store's record
   pipeline (requester snapshot, lock and writeback), and the lock loop

@@ -773,7 +773,7 @@ of the test list (``make test T=tx_builder_``):
        (``throughput``)
      - 147.0 to 147.6 Gb/s (55.2 to 55.4 bytes a cycle), target 100 Gb/s
    * - 64-byte frames of different connections (``small``)
-     - 3.02 cycles per frame of 3 beats against the stream's 3, limit 3.15
+     - 3.01 cycles per frame of 3 beats against the stream's 3, limit 3.15
        (3.99 to 4.01 on one store client)
    * - ACK frames of different connections (``ack_rate``)
      - 5.00 cycles per frame against 6. 7.50 with one store answer
@@ -804,7 +804,7 @@ the path to watch when entries or header logic are added.
 Not built
 ---------
 
-- Small packets leave at one every 3.02 cycles in ``small``, where the
+- Small packets leave at one every 3.01 cycles in ``small``, where the
   stream takes 3. A packet takes three turns of the store's record pipeline
   (requester snapshot, lock and writeback), so at the stream's rate the
   builder alone fills that pipeline, and the lock loop of three cycles

@@ -120,7 +120,7 @@ every failing test, missed target and missing piece.
 | Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 6 with the tail-loss probe: 98.0%, 99.8%, 101.8%, 99.6%, 99.5%, 99.7% (team simulator, not rerun in Verilator) | `make regress T='^top_recovery$' REGRESS_SEEDS=50,6` |
 | Recovery after one lost tail packet | 98.6% of lossless with the tail-loss probe and no timeout (team simulator; 94.7% before the probe; not rerun in Verilator) | `make test T=top_recovery_tail SIM=sim` |
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 147.0 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
-| Builder, 64-byte packets of 32 connections, against the stream's one every 3 cycles | one every 3.02 cycles (3.01 in Verilator) | `make test T=tx_builder_small` |
+| Builder, 64-byte packets of 32 connections, against the stream's one every 3 cycles | one every 3.01 cycles (3.00 in Verilator) | `make test T=tx_builder_small` |
 | Builder ACK frames, 32 requests on 32 connections, against one every 6 cycles | one every 5.00 cycles | `make test T=tx_builder_ack_rate` |
 | ACK frames at `ACK_COALESCE` 1, 64-byte WRITEs one every 6 cycles over eight connections | all 2,000 frames, one every 5.89 cycles (5.97 before admission changed), port at 6.00 | `make test T=top_ack_rate_conns SIM=sim` |
 | Context store, both pipelines loaded | 1.53 requests a cycle, 0.88 of them configuration snapshots | `make test T=ctx_store_config` |
