@@ -31,7 +31,11 @@ bind vtr_pacer vtr_pacer_chk #(
     .cfg_we           (cfg_we),
     .cfg_waddr        (cfg_waddr),
     .insert_push      (insert_push),
-    .insert_fifo_ready(insert_ready_unused)
+    .insert_fifo_ready(insert_ready_unused),
+    .enable_reg       (enable_reg),
+    .offered_reg      (offered_reg),
+    .now_reg          (now_reg),
+    .due_ready        (due_ready)
 );
 
 bind vtr_pacer_wheel vtr_pacer_wheel_chk #(

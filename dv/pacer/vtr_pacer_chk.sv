@@ -31,7 +31,11 @@ module vtr_pacer_chk #(
     input logic                  cfg_we,
     input logic [    CONN_W-1:0] cfg_waddr,
     input logic                  insert_push,
-    input logic                  insert_fifo_ready
+    input logic                  insert_fifo_ready,
+    input logic                  enable_reg,
+    input logic                  offered_reg,
+    input logic [          39:0] now_reg,
+    input logic                  due_ready
 );
 
   localparam [2:0] OP_NOTIFY = 3'd0;
@@ -90,6 +94,21 @@ module vtr_pacer_chk #(
       sweep_done_reg && cfg_we && issue_valid && issue_op != OP_NOTIFY && issue_op != OP_WAKE
       |-> cfg_waddr != issue_conn)
   else $error("%m: rates read while they are written");
+
+  // ENABLE CLEAR
+  // Only an offer made before ENABLE fell stays up, and the time base and
+  // the due selection stand still.
+  a_no_offer_disabled :
+  assert property (@(posedge clk) disable iff (rst) m_release_valid && !enable_reg |-> offered_reg)
+  else $error("%m: a release offered with ENABLE clear");
+
+  a_time_still :
+  assert property (@(posedge clk) disable iff (rst) !enable_reg |=> $stable(now_reg))
+  else $error("%m: the time base moved with ENABLE clear");
+
+  a_no_due_disabled :
+  assert property (@(posedge clk) disable iff (rst) !enable_reg |-> !due_ready)
+  else $error("%m: a due entry taken with ENABLE clear");
 
   // NEVER EARLY
   a_never_early :
