@@ -357,7 +357,7 @@ Units
   a connection whose next departure comes due before that report is then
   released late by the wait. In ``top_pacing`` the packets of one
   connection are at least 15,000 cycles apart and the wait stayed below the
-  port lateness of 6,918 cycles, so this did not happen there.
+  port lateness of 6,798 cycles, so this did not happen there.
 - ``vtr_pacer`` releases one connection a cycle, and its fine wheel walks
   one entry a cycle (``pacer_walk``). A schedule that brings more than one
   departure due per cycle for a while is late at any wheel speed.

@@ -534,7 +534,7 @@ same test released them at 0.512 a cycle, in a copy of the bench with the
 previous wheel in the team simulator.
 
 At the top level, ``top_pacing`` (``make test T=top_pacing SIM=sim``, every
-checker bound) releases every packet within 9 cycles of its departure,
+checker bound) releases every packet within 7 cycles of its departure,
 which is the lateness that one release a cycle cannot avoid on that
 schedule. On the previous wheel, which walked one entry every two cycles
 and read one slot ahead, the same row had 413 releases more than 16 cycles
@@ -544,7 +544,9 @@ cycle but reading the next slot only after the last read of the current one,
 which lost three cycles at every slot change, left 24 releases more than 16
 cycles late (the latest by 23). Reading the heads into the next-slot register
 brought the latest to 15 cycles. Reading two slots ahead and picking the due
-head that has waited longest brought it to 9.
+head that has waited longest brought it to the figure for one release a
+cycle, 9 cycles on the schedule of that time. The schedule now starts when
+ENABLE is set, and its figure for one release a cycle is 7.
 
 In ``pacer_backpressure`` a wake-up of the connection held for release waited
 at most 9 cycles, and any wake-up at most 51 cycles, while the release port

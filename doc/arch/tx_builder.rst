@@ -205,11 +205,11 @@ connection's next departure only when that departure comes due before the
 report. The staging slots, the packet queue and the set-up entries hold
 about 64 packets, and the rest of a burst waits in the release queue. Its
 frames leave the port correspondingly later, which the port lateness shows.
-In ``top_pacing`` (``make test``) the ideal schedule brings up to 760
+In ``top_pacing`` (``make test``) the ideal schedule brings up to 793
 departures due in 10,000 cycles, where the stream sends 556 frames of 1,118
-bytes, and at that drain up to 344 released frames wait at once. The port
+bytes, and at that drain up to 337 released frames wait at once. The port
 sent at most 56 data frames in any 1,000 cycles, one every 18 beats, and
-port lateness reached 6,834 cycles.
+port lateness reached 6,798 cycles.
 
 A release leaves the queue for one of 16 set-up entries, one a cycle, and
 keeps that entry until the record update has handed it on. Entries move
