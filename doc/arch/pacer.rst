@@ -545,8 +545,7 @@ which lost three cycles at every slot change, left 24 releases more than 16
 cycles late (the latest by 23). Reading the heads into the next-slot register
 brought the latest to 15 cycles. Reading two slots ahead and picking the due
 head that has waited longest brought it to the figure for one release a
-cycle, 9 cycles on the schedule of that time. The schedule now starts when
-ENABLE is set, and its figure for one release a cycle is 7.
+cycle on that schedule.
 
 In ``pacer_backpressure`` a wake-up of the connection held for release waited
 at most 9 cycles, and any wake-up at most 51 cycles, while the release port
