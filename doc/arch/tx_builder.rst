@@ -175,7 +175,7 @@ limit.
 
 The timer arm request goes out with the hand-off of the packet, when a
 primary packet is sent with ``N`` equal to ``U``. A packet leaves the update
-for a four-entry output queue when its writeback is taken. The hand-off and
+for an eight-entry output queue when its writeback is taken. The hand-off and
 the arm are offered from the head of that queue once the entry has been
 reported and its check answered. A packet whose check was refused is not
 handed off and raises its fault instead.
@@ -249,12 +249,12 @@ check holds the hand-off of the entries behind it, but not their reports or
 locks. Their checks have been asked by then, so their own walks overlap it.
 
 The record update takes entries in order once their payload size is known,
-without waiting for the check. Each entry takes one of four credits, which
-it returns at its hand-off. The output queue has four places, so a locked
+without waiting for the check. Each entry takes one of eight credits, which
+it returns at its hand-off. The output queue has eight places, so a locked
 record never waits for the pacer or the packet queue before its writeback.
-Four packets can therefore be written back behind a page walk before the
-next lock waits for it, which covers one connection at 50 Gb/s with 4 KiB
-frames and 1 us walks. An entry that sends nothing passes the lock step
+Eight packets can therefore be written back behind a page walk before the
+next lock waits for it, which covers one connection sending 1 KiB frames
+at 62.5 Gb/s through a walk at 1 us host latency. An entry that sends nothing passes the lock step
 without a store request and keeps its place in order.
 
 The snapshot and update steps use two context store clients. The update
@@ -462,6 +462,9 @@ Storage
    * - Set-up entries
      - 16 x about 800 bits
      - flops
+   * - Record update output queue
+     - 8 x 1,033 bits (header and flags)
+     - ``vtr_fifo`` in flops
    * - Stop table
      - ``CONN_COUNT`` x 9 bits
      - ``vtr_ram_1r1w``

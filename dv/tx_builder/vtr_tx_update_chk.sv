@@ -2,7 +2,7 @@
 module vtr_tx_update_chk (
     input logic       clk,
     input logic       rst,
-    input logic [2:0] credit_used_reg,
+    input logic [3:0] credit_used_reg,
     input logic       lock_unanswered_reg,
     input logic       lock_take,
     input logic       lock_answer,
@@ -14,10 +14,10 @@ module vtr_tx_update_chk (
     input logic       out_room,
     input logic       out_valid,
     input logic       out_pop,
-    input logic [2:0] held_count_reg);
+    input logic [3:0] held_count_reg);
 
   a_credit_bounded :
-  assert property (@(posedge clk) disable iff (rst) credit_used_reg <= 3'd4)
+  assert property (@(posedge clk) disable iff (rst) credit_used_reg <= 4'd8)
   else $error("%m: more entries between issue and hand-off than the output queue holds");
 
   // A writeback never waits for the output queue
@@ -30,7 +30,7 @@ module vtr_tx_update_chk (
   else $error("%m: output queue popped while empty");
 
   a_held_bounded :
-  assert property (@(posedge clk) disable iff (rst) held_count_reg <= 3'd4)
+  assert property (@(posedge clk) disable iff (rst) held_count_reg <= 4'd8)
   else $error("%m: more written-back packets held than the output queue holds");
 
   a_one_lock_unanswered :

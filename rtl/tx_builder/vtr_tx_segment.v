@@ -116,7 +116,7 @@ module vtr_tx_segment #(
     output wire [`VTR_MSG_SEQ_W-1:0] m_pkt_seq,
     output wire                      m_pkt_rtx,
     output wire [              39:0] m_pkt_ideal,
-    output wire [               2:0] pkt_held_count        // written back, not yet taken
+    output wire [               3:0] pkt_held_count        // written back, not yet taken
 );
 
   localparam BITMAP_W = `VTR_BITMAP_W;

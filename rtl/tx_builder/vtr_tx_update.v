@@ -63,7 +63,7 @@ module vtr_tx_update #(
 
     output wire               written,        // writeback or release taken
     output wire [ENTRY_W-1:0] written_index,
-    output wire [        2:0] held_count,     // written back, not yet handed off
+    output wire [        3:0] held_count,     // written back, not yet handed off
     output wire               done,           // oldest entry finished
 
     // Outputs of the oldest entry
@@ -82,8 +82,11 @@ module vtr_tx_update #(
   localparam [1:0] KIND_SEND = 2'd0;
 
   localparam ENTRY_COUNT = 1 << ENTRY_W;
-  localparam OUT_DEPTH = 4;  // entries between issue and hand-off
-  localparam [2:0] CREDIT_LIMIT = OUT_DEPTH;
+  // Eight packets can be written back behind a page walk before a lock
+  // waits for a credit, which covers 1 KiB frames at 62.5 Gb/s of one
+  // connection through a walk at 1 us host latency.
+  localparam OUT_DEPTH = 8;  // entries between issue and hand-off
+  localparam [3:0] CREDIT_LIMIT = OUT_DEPTH;
   localparam OUT_W = 1024 + 7 + 2;
 
   localparam BITMAP_W = `VTR_BITMAP_W;
@@ -95,7 +98,7 @@ module vtr_tx_update #(
   // the pacer or the packet queue before its writeback.
   reg  [  PTR_W-1:0] issue_ptr_reg;
   reg  [  PTR_W-1:0] answer_ptr_reg;
-  reg  [        2:0] credit_used_reg;
+  reg  [        3:0] credit_used_reg;
   reg  [        1:0] kind_mem        [0:ENTRY_COUNT-1];
   wire [ENTRY_W-1:0] issue_index;
   wire               credit_ok;
@@ -210,7 +213,7 @@ module vtr_tx_update #(
     if (rst) begin
       issue_ptr_reg   <= {PTR_W{1'b0}};
       answer_ptr_reg  <= {PTR_W{1'b0}};
-      credit_used_reg <= 3'd0;
+      credit_used_reg <= 4'd0;
     end else begin
       if (issue_take) begin
         issue_ptr_reg <= issue_ptr_reg + 1'b1;
@@ -218,7 +221,7 @@ module vtr_tx_update #(
       if (answer_move) begin
         answer_ptr_reg <= answer_ptr_reg + 1'b1;
       end
-      credit_used_reg <= credit_used_reg + {2'd0, issue_take} - {2'd0, out_pop};
+      credit_used_reg <= credit_used_reg + {3'd0, issue_take} - {3'd0, out_pop};
     end
 
     if (issue_take) begin
@@ -453,7 +456,7 @@ module vtr_tx_update #(
   reg arm_sent_reg;
   reg pkt_sent_reg;
   reg fault_sent_reg;
-  reg [2:0] held_count_reg;
+  reg [3:0] held_count_reg;
   wire hand_ready;
   wire hand_send;
   wire hand_fault;
@@ -485,7 +488,7 @@ module vtr_tx_update #(
       arm_sent_reg   <= 1'b0;
       pkt_sent_reg   <= 1'b0;
       fault_sent_reg <= 1'b0;
-      held_count_reg <= 3'd0;
+      held_count_reg <= 4'd0;
     end else begin
       if (out_pop) begin
         arm_sent_reg   <= 1'b0;
@@ -496,8 +499,8 @@ module vtr_tx_update #(
         pkt_sent_reg   <= pkt_sent_reg || pkt_take;
         fault_sent_reg <= fault_sent_reg || fault_take;
       end
-      held_count_reg <= held_count_reg + {2'd0, write_leave && write_pkt_reg} -
-          {2'd0, pkt_take || (out_pop && hand_fault)};
+      held_count_reg <= held_count_reg + {3'd0, write_leave && write_pkt_reg} -
+          {3'd0, pkt_take || (out_pop && hand_fault)};
     end
   end
 
