@@ -49,4 +49,7 @@ dv/top/vtr_top_desc_read_error_test.sv
 dv/top/vtr_top_probe_first_test.sv
 dv/top/vtr_top_rnr_resend_test.sv
 dv/top/vtr_top_admission_causes_test.sv
+dv/top/vtr_top_rx_refill_test.sv
+dv/top/vtr_top_pace_pages_test.sv
+dv/top/vtr_top_checker_cases_test.sv
 dv/top/vtr_top_tb.sv
