@@ -236,6 +236,8 @@ module vtr_top_tb #(
   if (held(54, 0)) begin : g_admission_causes
     vtr_top_admission_causes_test u_admission_causes ();
     initial names.push_back("top_admission_causes");
+  end
+
   if (held(61, 0)) begin : g_rx_refill
     vtr_top_rx_refill_test #(
         .CONN_COUNT(CONN_COUNT)
