@@ -109,7 +109,7 @@ every failing test, missed target and missing piece.
 | Pacing: each connection's rate within 0.1% over 10,000 packets | worst error 0.000006% | `make measure T=pacer_rates_full` |
 | Pacing: no burst above the peak | no leaky-bucket violation | `make measure T=pacer_rates_full` |
 | Pacing at the top level, 1,024 connections at 90% of line rate, 1 KiB MTU | every release within 7 cycles, the test's own figure for one release a cycle; every rate within 0.1% at the release (worst 0.0001%), no release ahead of the peak; port lateness up to 6,798 cycles, reported beside it | `make test T=top_pacing SIM=sim` |
-| Pacing at the top level, 64 connections, 66.9 Gb/s, 1 KiB MTU | every release within 1 cycle, every rate within 0.1%, no peak excess; port lateness up to 1,197 cycles | `make test T=top_pacing_64 SIM=sim` |
+| Pacing at the top level, 64 connections, 66.9 Gb/s, 1 KiB MTU | every release within 3 cycles, every rate within 0.1%, no peak excess; port lateness up to 1,124 cycles | `make test T=top_pacing_64 SIM=sim` |
 | Fine wheel walk rate, 128 departures in one fine slot | one release a cycle once all are due, the 128 releases in 128 consecutive cycles | `make test T=pacer_walk` |
 | Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
 | Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 156.4 Gb/s A to B and 156.5 Gb/s B to A at once (before the latest merges) | `make test T=top_throughput SIM=sim` |
