@@ -144,16 +144,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   freed. The first two rows place their connections 16 indices apart, the
   third draws them at random. Not traced.
 
-- ``top_pace_pages_1`` and ``top_pace_pages_2`` (team simulator) pace one
-  connection whose WRITEs read their sources from 4 KiB pages. The bursty
-  case at 20 cycles of host latency has 49 of 448 releases 17 to 32 cycles
-  late and runs 0.85% slow on the wire. The 50 Gb/s case with 4 KiB packets
-  at 1 us has 97 of 192 releases more than 64 cycles late and carries 13.85
-  bytes a cycle against 18.75. With the sources in 2 MiB pages the second
-  case reaches its rate and the first has one release 28 cycles late.
-  The pacer's next departure is suspected to wait for the builder's
-  translation of the payload. Not traced.
-
 - ``top_checker_short_frame`` and ``top_checker_modify`` (team simulator)
   end with ``TEST PASSED`` but fail on bound checkers that do not hold for
   correct behaviour. One-beat frames shorter than their headers (14 to 41
