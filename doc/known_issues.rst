@@ -61,6 +61,25 @@ runs in both (see :doc:`verification`, "Builds and runs").
   cycles, against 1, consumes one receive descriptor every 1.06 cycles and
   answers one receive lookup every 1.01, against 6, and refills one
   connection at 1 us with one receive descriptor every 5.84 cycles, against 6.
+- ``top_desc_read_error`` and ``top_desc_read_error_once``: a send
+  descriptor read answered SLVERR or DECERR moves the connection to error
+  with ``HOST_ERROR``, but when every read of the descriptors fails, the
+  block reads the same block of the ring again about every 350 cycles
+  without end (80 to 85 reads in 30,000 cycles) and writes no CQE. When
+  only the first read fails, every descriptor completes with ``FLUSHED``
+  and none with ``HOST_ERROR``. One to four descriptors, seed 1 in the team
+  simulator.
+- ``top_probe_first``: a new connection's first packet, lost when it is
+  the only one, gets no tail-loss probe. With an RTO of 40 ticks it is
+  sent again only at the RTO expiry, 41.2 ticks after it left, with
+  ``TIMEOUTS`` counting 1, against the probe's 10 to 11 ticks. Seen in the
+  team simulator, seed 1, for WRITEs of 700 and 1,024 bytes.
+- ``top_admission_causes``: a packet that fails two admission checks is
+  refused as ``INVALID``, the highest cause, with an invalid NAK. A WRITE
+  with a wrong key tag at offset 5 should be refused as ``ACCESS`` and a
+  SEND with no receive descriptor at offset 17 as ``RNR``. Both senders
+  enter error with ``REMOTE_INVALID`` instead. Seen in the team simulator,
+  seed 1.
 
 - ``top_rx_small_send_pages`` and ``top_rx_small_send_pages_long`` (team
   simulator) offer 64-byte SENDs round robin over eight connections at 1 us,
@@ -102,6 +121,16 @@ runs in both (see :doc:`verification`, "Builds and runs").
   store's port model enters a cycle's snapshots before its configuration
   writebacks. It has not been run in Verilator, so it stays listed for
   Verilator.
+- ``top_checker_short_frame`` and ``top_checker_modify`` (team simulator)
+  end with ``TEST PASSED`` but fail on bound checkers that do not hold for
+  correct behaviour. One-beat frames shorter than their headers (14 to 41
+  bytes, 61 on IPv6) are dropped and counted once, yet the CRC checker's
+  ``a_range_order`` fires on each, because ingress gives the CRC unit a
+  start past the frame's end. Rate and RTO changes made while new
+  connections send make the context store checker's ``a_lock_value`` fire
+  for the builder (client 6), because the checker applies a configuration
+  writeback before a snapshot accepted in the same cycle. Both checkers are
+  to be mended, not relaxed.
 
 Missed targets
 --------------
@@ -312,7 +341,7 @@ Units
   sent by the ACK of its own packet still starts a timer with nothing
   outstanding. Its expiry now sends a cancel with reset-backoff, so it costs
   one expiry and no lasting backoff or retry (``ack_engine_late_arm``).
-- ``vtr_tx_builder`` meets the small-packet rate in its unit bench (3.02
+- ``vtr_tx_builder`` meets the small-packet rate in its unit bench (3.01
   cycles per 64-byte frame in ``tx_builder_small``, team simulator) with no
   slack. Each packet takes three turns of the context store's record
   pipeline (requester snapshot, lock and writeback), and the lock loop
@@ -341,7 +370,7 @@ Units
   a connection whose next departure comes due before that report is then
   released late by the wait. In ``top_pacing`` the packets of one
   connection are at least 15,000 cycles apart and the wait stayed below the
-  port lateness of 6,918 cycles, so this did not happen there.
+  port lateness of 6,798 cycles, so this did not happen there.
 - ``vtr_pacer`` releases one connection a cycle, and its fine wheel walks
   one entry a cycle (``pacer_walk``). A schedule that brings more than one
   departure due per cycle for a while is late at any wheel speed.

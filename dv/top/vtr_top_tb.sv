@@ -212,6 +212,32 @@ module vtr_top_tb #(
     initial names.push_back("top_reset_ports");
   end
 
+  if (held(50, 0)) begin : g_enable
+    vtr_top_enable_test u_enable ();
+    initial names.push_back("top_enable");
+  end
+
+  if (held(51, 0)) begin : g_desc_read_error
+    vtr_top_desc_read_error_test u_desc_read_error ();
+    initial names.push_back("top_desc_read_error");
+    initial names.push_back("top_desc_read_error_once");
+  end
+
+  if (held(52, 0)) begin : g_probe_first
+    vtr_top_probe_first_test u_probe_first ();
+    initial names.push_back("top_probe_first");
+  end
+
+  if (held(53, 0)) begin : g_rnr_resend
+    vtr_top_rnr_resend_test u_rnr_resend ();
+    initial names.push_back("top_rnr_resend");
+  end
+
+  if (held(54, 0)) begin : g_admission_causes
+    vtr_top_admission_causes_test u_admission_causes ();
+    initial names.push_back("top_admission_causes");
+  end
+
   if (held(61, 0)) begin : g_rx_refill
     vtr_top_rx_refill_test #(
         .CONN_COUNT(CONN_COUNT)
