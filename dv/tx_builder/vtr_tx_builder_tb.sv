@@ -988,10 +988,9 @@ module vtr_tx_builder_tb;
   end
 
   always @(posedge clk) begin
-    if (!rst && ctx_req_valid[0] && ctx_req_ready[0] && ctx_req_op[0+:2] != `VTR_CTX_OP_LOCK &&
-        lock_due[ctx_req_conn[0+:CONN_W]]) begin
+    if (!rst && ctx_write_valid[0] && ctx_write_ready[0] && lock_due[ctx_write_conn[0+:CONN_W]]) begin
       int conn;
-      conn = ctx_req_conn[0+:CONN_W];
+      conn = ctx_write_conn[0+:CONN_W];
       lock_due[conn] = 1'b0;
       if (reported[conn]) begin
         busy[conn] = 1'b0;
