@@ -50,13 +50,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   cycles, against 1, consumes one receive descriptor every 1.06 cycles and
   answers one receive lookup every 1.01, against 6, and refills one
   connection at 1 us with one receive descriptor every 5.84 cycles, against 6.
-- ``top_enable``: clearing ``CONTROL.ENABLE`` does not hold the pacer's
-  releases. With ``ENABLE`` never written after reset, a posted WRITE
-  leaves as soon as its doorbell is written (4 data frames in 20,000
-  cycles, and the peer's ACKs are dropped as ``NOT_READY``). Cleared in
-  mid-traffic, 25 frames still leave between 3,000 and 23,000 cycles after
-  the write's B response, until the window closes. Seen in the team
-  simulator, seed 1.
 - ``top_desc_read_error`` and ``top_desc_read_error_once``: a send
   descriptor read answered SLVERR or DECERR moves the connection to error
   with ``HOST_ERROR``, but when every read of the descriptors fails, the
@@ -70,13 +63,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   sent again only at the RTO expiry, 41.2 ticks after it left, with
   ``TIMEOUTS`` counting 1, against the probe's 10 to 11 ticks. Seen in the
   team simulator, seed 1, for WRITEs of 700 and 1,024 bytes.
-- ``top_rnr_resend``: a packet that leaves just after the sender applies an
-  RNR NAK is not sent again when the wait ends. Of eight 4-packet SENDs
-  refused with RNR at different packet spacings, two (150 and 220 cycles
-  apart) sent their last PSN about 600 cycles after the NAK left the peer,
-  and after the wait only the three PSNs before it went again. The last
-  one followed only with the probe, about 18,000 cycles later. Seen in the
-  team simulator, seed 1.
 - ``top_admission_causes``: a packet that fails two admission checks is
   refused as ``INVALID``, the highest cause, with an invalid NAK. A WRITE
   with a wrong key tag at offset 5 should be refused as ``ACCESS`` and a
@@ -150,6 +136,16 @@ runs in both (see :doc:`verification`, "Builds and runs").
   checker's ``a_lock_value`` fire for the builder (client 6), because the
   checker applies a configuration writeback before a snapshot accepted in
   the same cycle. The checker is to be mended, not relaxed.
+- ``top_checker_short_frame`` and ``top_checker_modify`` (team simulator)
+  end with ``TEST PASSED`` but fail on bound checkers that do not hold for
+  correct behaviour. One-beat frames shorter than their headers (14 to 41
+  bytes, 61 on IPv6) are dropped and counted once, yet the CRC checker's
+  ``a_range_order`` fires on each, because ingress gives the CRC unit a
+  start past the frame's end. Rate and RTO changes made while new
+  connections send make the context store checker's ``a_lock_value`` fire
+  for the builder (client 6), because the checker applies a configuration
+  writeback before a snapshot accepted in the same cycle. Both checkers are
+  to be mended, not relaxed.
 
 Missed targets
 --------------
@@ -357,7 +353,7 @@ Units
   sent by the ACK of its own packet still starts a timer with nothing
   outstanding. Its expiry now sends a cancel with reset-backoff, so it costs
   one expiry and no lasting backoff or retry (``ack_engine_late_arm``).
-- ``vtr_tx_builder`` meets the small-packet rate in its unit bench (3.02
+- ``vtr_tx_builder`` meets the small-packet rate in its unit bench (3.01
   cycles per 64-byte frame in ``tx_builder_small``, team simulator) with no
   slack. Each packet takes three turns of the context store's record
   pipeline (requester snapshot, lock and writeback), and the lock loop
@@ -386,7 +382,7 @@ Units
   a connection whose next departure comes due before that report is then
   released late by the wait. In ``top_pacing`` the packets of one
   connection are at least 15,000 cycles apart and the wait stayed below the
-  port lateness of 6,918 cycles, so this did not happen there.
+  port lateness of 6,798 cycles, so this did not happen there.
 - ``vtr_pacer`` releases one connection a cycle, and its fine wheel walks
   one entry a cycle (``pacer_walk``). A schedule that brings more than one
   departure due per cycle for a while is late at any wheel speed.

@@ -221,6 +221,8 @@ module vtr_top_tb #(
     initial names.push_back("top_rx_refill");
   end
 
+  end
+
   if (held(50, 0)) begin : g_enable
     vtr_top_enable_test u_enable ();
     initial names.push_back("top_enable");
@@ -262,6 +264,8 @@ module vtr_top_tb #(
     initial names.push_back("top_coalesce_duplicate");
   end
 
+  end
+
   if (held(61, 0)) begin : g_rx_refill
     vtr_top_rx_refill_test #(
         .CONN_COUNT(CONN_COUNT)
@@ -277,6 +281,8 @@ module vtr_top_tb #(
   if (held(63, 0)) begin : g_checker_cases
     vtr_top_checker_cases_test u_checker_cases ();
     initial names.push_back("top_checker_cases");
+  end
+
   end
 
   end

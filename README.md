@@ -127,8 +127,8 @@ every failing test, missed target and missing piece.
 | Pacing: every release within 48 ns (16 cycles) of its ideal departure, 1,024 connections at 90% of line rate | largest lateness 5.22 cycles over the 10,238,976 releases known in time, none early; the 1,024 first releases, due at acceptance, within 17 cycles of it | `make measure T=pacer_rates_full` |
 | Pacing: each connection's rate within 0.1% over 10,000 packets | worst error 0.000006% | `make measure T=pacer_rates_full` |
 | Pacing: no burst above the peak | no leaky-bucket violation | `make measure T=pacer_rates_full` |
-| Pacing at the top level, 1,024 connections at 90% of line rate, 1 KiB MTU | every release within 9 cycles, the test's own figure for one release a cycle; every rate within 0.1% at the release (worst 0.0001%), no release ahead of the peak; port lateness up to 6,918 cycles, reported beside it | `make test T=top_pacing SIM=sim` |
-| Pacing at the top level, 64 connections, 66.9 Gb/s, 1 KiB MTU | every release within 2 cycles, every rate within 0.1%, no peak excess; port lateness up to 1,149 cycles | `make test T=top_pacing_64 SIM=sim` |
+| Pacing at the top level, 1,024 connections at 90% of line rate, 1 KiB MTU | every release within 7 cycles, the test's own figure for one release a cycle; every rate within 0.1% at the release (worst 0.0001%), no release ahead of the peak; port lateness up to 6,798 cycles, reported beside it | `make test T=top_pacing SIM=sim` |
+| Pacing at the top level, 64 connections, 66.9 Gb/s, 1 KiB MTU | every release within 3 cycles, every rate within 0.1%, no peak excess; port lateness up to 1,124 cycles | `make test T=top_pacing_64 SIM=sim` |
 | Fine wheel walk rate, 128 departures in one fine slot | one release a cycle once all are due, the 128 releases in 128 consecutive cycles | `make test T=pacer_walk` |
 | Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
 | Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 156.4 Gb/s A to B and 156.5 Gb/s B to A at once (before the latest merges) | `make test T=top_throughput SIM=sim` |
@@ -139,7 +139,7 @@ every failing test, missed target and missing piece.
 | Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 6 with the tail-loss probe: 98.0%, 99.8%, 101.8%, 99.6%, 99.5%, 99.7% (team simulator, not rerun in Verilator) | `make regress T='^top_recovery$' REGRESS_SEEDS=50,6` |
 | Recovery after one lost tail packet | 98.6% of lossless with the tail-loss probe and no timeout (team simulator; 94.7% before the probe; not rerun in Verilator) | `make test T=top_recovery_tail SIM=sim` |
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 147.0 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
-| Builder, 64-byte packets of 32 connections, against the stream's one every 3 cycles | one every 3.02 cycles (3.01 in Verilator) | `make test T=tx_builder_small` |
+| Builder, 64-byte packets of 32 connections, against the stream's one every 3 cycles | one every 3.01 cycles (3.00 in Verilator) | `make test T=tx_builder_small` |
 | Builder ACK frames, 32 requests on 32 connections, against one every 6 cycles | one every 5.00 cycles | `make test T=tx_builder_ack_rate` |
 | ACK frames at `ACK_COALESCE` 1, 64-byte WRITEs one every 6 cycles over eight connections | all 2,000 frames, one every 5.99 cycles (5.89 before the context store's writeback port), port at 6.00 | `make test T=top_ack_rate_conns SIM=sim` |
 | Context store, both pipelines loaded | 1.55 requests a cycle, 0.88 of them configuration snapshots | `make test T=ctx_store_config` |
