@@ -53,7 +53,6 @@ dv/top/vtr_top_admission_causes_test.sv
 dv/top/vtr_top_host_errors_test.sv
 dv/top/vtr_top_release_count_test.sv
 dv/top/vtr_top_coalesce_duplicate_test.sv
-dv/top/vtr_top_rx_refill_test.sv
 dv/top/vtr_top_pace_pages_test.sv
 dv/top/vtr_top_checker_cases_test.sv
 dv/top/vtr_top_tb.sv

@@ -212,15 +212,11 @@ module vtr_top_tb #(
     initial names.push_back("top_reset_ports");
   end
 
-  end
-
   if (held(61, 0)) begin : g_rx_refill
     vtr_top_rx_refill_test #(
         .CONN_COUNT(CONN_COUNT)
     ) u_rx_refill ();
     initial names.push_back("top_rx_refill");
-  end
-
   end
 
   if (held(50, 0)) begin : g_enable
@@ -264,15 +260,6 @@ module vtr_top_tb #(
     initial names.push_back("top_coalesce_duplicate");
   end
 
-  end
-
-  if (held(61, 0)) begin : g_rx_refill
-    vtr_top_rx_refill_test #(
-        .CONN_COUNT(CONN_COUNT)
-    ) u_rx_refill ();
-    initial names.push_back("top_rx_refill");
-  end
-
   if (held(62, 0)) begin : g_pace_pages
     vtr_top_pace_pages_test u_pace_pages ();
     initial names.push_back("top_pace_pages");
@@ -281,10 +268,6 @@ module vtr_top_tb #(
   if (held(63, 0)) begin : g_checker_cases
     vtr_top_checker_cases_test u_checker_cases ();
     initial names.push_back("top_checker_cases");
-  end
-
-  end
-
   end
 
   // A run that names no test of this build fails at once rather than idling
