@@ -10,6 +10,32 @@ without failing.
 Failing tests
 -------------
 
+The entries below this list were written as each change landed. This list
+gives what the last CI run showed on the merged design, and it overrides
+any entry below that says otherwise.
+
+- ``top_read_flood``, ``top_read_flood_small`` and their ``_sva`` rows fail
+  in both simulators. Three to sixteen READs of a run never complete and
+  their connections end with five retries. In ``top_read_flood_small`` seed
+  1 the responder's releases of READ_RESPONSEs were reported with
+  ``more`` clear, and after its last response the responder connection was
+  never released again, although READs were still outstanding. The rows
+  passed with the context store's writeback port alone and fail since the
+  builder reports each release before its transmit check and its lock. A
+  wake-up that lands between the early report and the writeback is
+  suspected to be lost. This is a hang and blocks a release.
+- ``top_recovery`` seed 1 fails in both simulators on the merged design.
+  It was first seen in the last CI run and has not been traced.
+- ``top_pace_pages_1`` passes in the team simulator and fails its end
+  checks in its first Verilator run. Not traced.
+- ``ctx_store_overlap`` and ``ctx_store_small_overlap`` pass in the team
+  simulator, and in Verilator the context store checker's assertion at
+  line 351 of ``vtr_ctx_store_chk.sv`` fires within 600 cycles. Not traced,
+  so the writeback port is checked only in the team simulator.
+- The cover statement ``c_config_and_write`` of the context store checker
+  has no hit.
+
+
 The results are from ``make test`` in both simulators. Every top-level row
 runs in both (see :doc:`verification`, "Builds and runs").
 
@@ -190,8 +216,13 @@ Missed targets
   333-cycle tick: the expiry queue is popped one expiry a cycle, so the last
   one leaves 4,159 cycles (12.5 ticks) after its deadline tick starts and
   4,465 cycles after ``RTO x 333`` from its command, against one tick
-  (``rto_timer_expiry_one_tick``). The target is met with 299 due in every
-  tick (``rto_timer_expiry_spread``).
+  (``rto_timer_expiry_one_tick``). With 299 due in every tick
+  (``rto_timer_expiry_spread``) every expiry leaves within the tick after
+  its deadline tick, as the interface states the firing, but counted in
+  cycles from the arming command the latest leaves 628 cycles (1.9 ticks)
+  after ``RTO x 333``, because the deadline is first rounded up to a tick
+  boundary and the expiry then waits in the queue. One tick counted in
+  cycles is therefore missed too.
 - Layout: five units are not laid out (see below).
 - Coverage (``make coverage``, a CI step) was last measured over every unit
   row and every run of the two-instance bench in Verilator. Every unit and
@@ -611,6 +642,31 @@ Verification
 
 Timing and layout
 -----------------
+
+The last layout round used the skew-bounded clock tree on the merged design
+(see :doc:`layout`). It overrides the entries below where they differ.
+
+- ``make synth`` at full size stops on the merged design: the builder's
+  record update output queue grew from four to eight entries of 1,033 bits
+  to keep releases on time behind page walks, and its 8,264 bits in flops
+  pass the 4,096-bit limit for an array outside the RAM wrapper. The queue
+  must move to RAM storage. ``make pnr-synth`` and ``make pnr-gate`` stop
+  for the same reason, so neither the whole design nor its gate-level smoke
+  test has been run on this design.
+- Eight units meet every layout check at 256 connections: ``vtr_cc``,
+  ``vtr_gap_tracker``, ``vtr_completion``, ``vtr_csr`` and
+  ``vtr_host_port`` (RTL unchanged by the last merge), and ``vtr_ack_engine``,
+  ``vtr_pacer`` and ``vtr_rx_parser`` on the merged RTL.
+- ``vtr_ctx_store`` routes clean and is proved equal to its RTL, but misses
+  hold at BC by 1.1 ps.
+- ``vtr_rto_timer`` routes, but the equivalence check of its routed netlist
+  ended with no answer (exit 2), which counts as a failure.
+- ``vtr_placement``, ``vtr_wq_fetch`` and ``vtr_tx_builder`` did not finish
+  on the merged RTL: the disk filled during the placement run, and the
+  builder's netlist could not be made (see above). An earlier trial of the
+  placement unit without the skew bound ended with -71.1 ps of setup and
+  -412.4 ps of hold slack at WC.
+
 
 - The whole design meets 3,000 ps at full size by 37 ps by the synthesis
   layout estimate (``make synth``: 1,503,868 cells, 340,008 of them

@@ -66,6 +66,31 @@ none has ended below zero.
 Units
 -----
 
+The last round ran every unit with the skew-bounded clock tree. Its figures
+are below, and the table after them holds the round before, made without
+the bound on earlier RTL.
+
+=================== ================= ========== =============== ===============
+Unit                Cells (synthesis) Cells      Setup WC, BC    Hold WC, BC
+=================== ================= ========== =============== ===============
+``vtr_cc``          5,811             11,952     503.6, 1,271.9  105.1, 17.8
+``vtr_gap_tracker`` 42,211            76,197     380.1, 1,592.1  96.7, 17.9
+``vtr_completion``  23,956            58,284     65.7, 1,262.6   83.0, 13.3
+``vtr_csr``         40,270            81,902     470.0, 1,343.7  105.2, 12.5
+``vtr_host_port``   26,241            94,638     189.3, 1,112.3  106.3, 15.5
+``vtr_ack_engine``  59,796            121,143    82.7, 1,012.3   100.9, 17.0
+``vtr_pacer``       93,723            171,321    153.4, 1,185.2  95.7, 16.0
+``vtr_rx_parser``   41,281            102,324    271.3, 1,036.8  93.9, 13.8
+``vtr_ctx_store``   routed            routed     224.6, 1,097.8  BC -1.1
+=================== ================= ========== =============== ===============
+
+Every unit in this table routed with no router violation and no unrouted
+net, and every one but the context store passed all checks, its routed
+netlist proved equal to its RTL. The timer wheel routed but its equivalence
+check gave no answer, and placement, the work-queue fetch and the builder
+did not finish (see :doc:`known_issues`).
+
+
 Each row is one run of ``make pnr TOP=vtr_<unit> SDC=syn/unit_ports.sdc
 PNR_DIR=build/pnr-<unit>`` on the RTL of this branch, with the figures
 that ``syn/pnr/summary.py`` printed. ``JOBS`` was 1 to 3, which sets only

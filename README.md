@@ -49,58 +49,38 @@ The RTL is Verilog-2005 under `rtl/`, the testbenches are SystemVerilog under
 Every one of the thirteen units is built with a bound SystemVerilog checker
 and its own tests, and `rtl/vtr_top.v` connects all of them with no port
 tied off except the ACK engine's port of messages acknowledged by SACK,
-which the work-queue fetch does not take yet. Two instances exchange SEND, WRITE and READ traffic back to back
-through the link model, and every top-level test runs in CI in both
-Verilator and the team simulator, with every unit's checker bound into both
-instances (`make test`). The top-level rows cover traffic at both parameter
-corners and under 1% loss, the small-packet receive rate for WRITEs and for
-mixed opcodes, READ floods with more READs than responder slots at both
-ends, a bounds fault in mid-message, gap-pool exhaustion, PSN wrap, late
-duplicates, the write fence, reordered reads, wait mode, destroy and
-re-create with old packets in flight, reset of either peer in mid-traffic
-and alone with an access on every port in the first cycle after it, ECN
-and rate changes, pacing, 100 Gb/s both ways at once, recovery under loss,
-and the stop of a connection's queued frames for every cause of error
-or teardown.
+which the work-queue fetch does not take yet. Two instances exchange SEND,
+WRITE and READ traffic back to back through the link model, and every
+top-level test runs in CI in both Verilator and the team simulator, with
+every unit's checker bound into both instances (`make test`). The top-level
+rows cover traffic at both parameter corners and under 1% loss, the
+small-packet receive rate for WRITEs and SENDs, READ floods with more READs
+than responder slots at both ends, a bounds fault in mid-message, gap-pool
+exhaustion, PSN wrap, late duplicates, the write fence, reordered reads,
+wait mode, destroy and re-create with old packets in flight, reset of either
+peer in mid-traffic and alone with an access on every port in the first
+cycle after it, ENABLE, host errors on every kind of access, the tail-loss
+probe, RNR waits, admission causes, ECN and rate changes, pacing from host
+pages that miss the translation cache, 100 Gb/s both ways at once, recovery
+under loss, and the stop of a connection's queued frames for every cause of
+error or teardown.
 
-These rows fail on the design and are listed in `dv/known_failing.tsv`: two
-ends that hold every responder slot for responses acknowledged only by SACK
-(`top_read_slot_deadlock`, which needs the work-queue fetch to free a slot
-at the SACK), and the work-queue fetch's retire rate (one retired message
-every 2.51 cycles against one a cycle). The pacing row at 1,024 connections,
-the 64-byte SEND rows, the tail-loss row and the READ floods
-(`top_read_flood`, `top_read_flood_small`, their `_sva` rows and
-`top_read_flood_eight_sva`) pass in the team simulator and are listed for
-Verilator, where they had not been run on the changed design before CI.
-The work-queue fetch takes send work in a pipeline of its own, one take a
-cycle, but still retires in its engine, one request at a time, and its
-retire pipeline is planned and reviewed
 These rows fail on the design and are listed in `dv/known_failing.tsv`:
-the four READ floods (`top_read_flood`, `top_read_flood_small` and their
-`_sva` rows), whose lock-hold checks in the ACK engine and the builder fire
-since the work-queue fetch takes one descriptor a cycle, because a client's
-writeback can wait behind its own lock offer at the context store's request
-port; two ends that hold every responder slot for responses acknowledged
-only by SACK (`top_read_slot_deadlock`, which needs the work-queue fetch to
-free a slot at the SACK); and the work-queue fetch's retire rate (one
-retired message every 2.51 cycles against one a cycle). Six rows that
-check faults seen at the ports fail as well: `top_enable`,
-`top_desc_read_error`, `top_desc_read_error_once`, `top_probe_first`,
-`top_rnr_resend` and `top_coalesce_duplicate` (see
-retired message every 2.51 cycles against one a cycle). Seven rows that
-`top_probe_first`, `top_rnr_resend`, `top_admission_causes`,
-`top_host_errors`, `top_release_count` and `top_coalesce_duplicate` (see
-`doc/known_issues.rst`). The pacing row at
-1,024 connections, the 64-byte SEND rows and the tail-loss row pass in the
-team simulator and are listed for Verilator, where they had not been run on
-the changed design before CI. The work-queue fetch takes send work in a
-pipeline of its own, one take a cycle, but still retires in its engine, one
-request at a time, and its retire pipeline is planned and reviewed
-(`doc/arch/wq_fetch.rst`) but not built. Eight units are laid out clean at
-256 connections with timing met at both corners, and the other five are
-not yet laid out. The synthesized netlist of the whole design fails the
-gate-level smoke test on an unknown valid. `doc/known_issues.rst` lists
-every failing test, missed target and missing piece.
+
+- the READ floods (`top_read_flood`, `top_read_flood_small` and their
+  `_sva` rows), where a few READs never complete since the builder reports
+  each release to the pacer before its transmit check and its lock;
+- `top_read_slot_deadlock`, two ends that hold every responder slot for
+  responses acknowledged only by SACK, which needs the work-queue fetch to
+  free a slot at the SACK;
+- `wq_fetch_rate`, whose retire runs at one message every 2.51 cycles
+  against one a cycle, because the work-queue fetch still retires in its
+  engine, one request at a time.
+
+Rows that pass in the team simulator but had not yet run in Verilator when
+they were changed are listed for Verilator alone, each with that reason.
+`doc/known_issues.rst` lists every failing test, missed target and missing
+piece, and `doc/layout.rst` the layout of every unit.
 
 ## Features, with the unit tests that show them
 
@@ -130,14 +110,15 @@ every failing test, missed target and missing piece.
 | Pacing at the top level, 1,024 connections at 90% of line rate, 1 KiB MTU | every release within 7 cycles, the test's own figure for one release a cycle; every rate within 0.1% at the release (worst 0.0001%), no release ahead of the peak; port lateness up to 6,798 cycles, reported beside it | `make test T=top_pacing SIM=sim` |
 | Pacing at the top level, 64 connections, 66.9 Gb/s, 1 KiB MTU | every release within 3 cycles, every rate within 0.1%, no peak excess; port lateness up to 1,124 cycles | `make test T=top_pacing_64 SIM=sim` |
 | Fine wheel walk rate, 128 departures in one fine slot | one release a cycle once all are due, the 128 releases in 128 consecutive cycles | `make test T=pacer_walk` |
-| Timers: all 4,096 armed, no early firing, at most one tick late, exactly once | holds in every run | `make test T=rto_timer_` |
-| Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | 156.4 Gb/s A to B and 156.5 Gb/s B to A at once (before the latest merges) | `make test T=top_throughput SIM=sim` |
+| Timers: all 4,096 armed, no early firing, at most one tick late, exactly once, at the splice that fires them | holds in every run | `make test T=rto_timer_` |
+| Timers at `m_expiry`, all 4,096 armed, 333-cycle tick, ready high: no early expiry, at most one tick late | with 299 due in every tick, none early and each offered within the tick after its deadline tick, the latest 302 cycles into it, which is up to 628 cycles (1.9 ticks) after the deadline counted in cycles from the arming (missed, known issue); with all 4,096 due in one tick, offered one a cycle, the last 4,159 cycles (12.5 ticks) into its deadline tick (missed, known issue) | `make test T=rto_timer_expiry` |
+| Throughput: 100 Gb/s of payload in both directions at once, 4 KiB MTU, 64 KiB writes over 64 connections, 1 us host latency, random backpressure | passes in both simulators in the last CI run; 156.4 Gb/s A to B and 156.5 Gb/s B to A were measured on an earlier design and not read again from this run | `make test T=top_throughput SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, WRITEs | 6.00 cycles per packet end to end, the offered rate | `make test T='top_rx_small$' SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, SENDs, one connection at 100 cycles of host latency | port at 6.00 cycles, receive CQEs one every 5.95, no RNR | `make test T='top_rx_small_send$' SIM=sim` |
 | Receive: the same over eight connections at 1 us | port at 6.00 cycles, receive CQEs one every 5.83, no RNR | `make test T=top_rx_small_send_conns SIM=sim` |
 | Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.2% with the tail-loss probe (team simulator) | `make test T=top_recovery_throughput SIM=sim` |
-| Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 6 with the tail-loss probe: 98.0%, 99.8%, 101.8%, 99.6%, 99.5%, 99.7% (team simulator, not rerun in Verilator) | `make regress T='^top_recovery$' REGRESS_SEEDS=50,6` |
-| Recovery after one lost tail packet | 98.6% of lossless with the tail-loss probe and no timeout (team simulator; 94.7% before the probe; not rerun in Verilator) | `make test T=top_recovery_tail SIM=sim` |
+| Recovery on 8 pairs at 1 KiB MTU | fails seed 1 in both simulators on the merged design (known issue); seeds 1 to 6 reached 98.0% to 101.8% before the builder change | `make test T='^top_recovery$'` |
+| Recovery after one lost tail packet | passes (95% of lossless or more) in both simulators in the last CI run; 97.8% in the team simulator before the merge | `make test T=top_recovery_tail SIM=sim` |
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 147.0 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
 | Builder, 64-byte packets of 32 connections, against the stream's one every 3 cycles | one every 3.01 cycles (3.00 in Verilator) | `make test T=tx_builder_small` |
 | Builder ACK frames, 32 requests on 32 connections, against one every 6 cycles | one every 5.00 cycles | `make test T=tx_builder_ack_rate` |
@@ -150,11 +131,11 @@ every failing test, missed target and missing piece.
 | Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
-| 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the take pipeline +97.7 ps (its area doubled, known issue); with the doorbell and wake-up flag RAMs and own receive entries +109.3 ps (doorbell capture alone +34.8 ps, wake-up queue +217.6 ps, receive cache +205.4 ps, before its shared entries were found through pages); work-queue fetch before that change +28.6 ps, its receive fetch alone +5.4 ps, context store +212.8 ps, ACK engine +105.3 ps, builder +88.2 ps, pacer +26.8 ps, each on its own branch before the merge | `make synth TOP=<unit>`, see `doc/architecture.rst` |
-| 333 MHz on ASAP7, whole design at full size | met by 37 ps by the layout estimate; 1,503,868 cells, 340,008 of them registers, 1,801,078 um2 (before the last ACK engine timing change) | `make synth` |
-| Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by eight units (`vtr_cc`, `vtr_completion`, `vtr_host_port`, `vtr_csr`, `vtr_rx_parser`, `vtr_gap_tracker`, `vtr_rto_timer`, `vtr_ctx_store`), worst setup slack 72.9 ps (receive parser, WC), worst hold slack 6.1 ps (completion unit, BC); the ACK engine stops at synthesis, 10.8 ps short; the pacer, placement, work-queue fetch and builder not laid out (known issue); figures per unit in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
-| Whole design at 256 connections, synthesis | 1,026,296 cells (243,863 registers), 318 macros, layout estimate met by 40.2 ps | `make synth SYNTH_PARAMS=CONN_COUNT=256 SYNTH_DIR=build/pnr/synth` |
-| Synthesized netlist of the whole design: `top_smoke` from X, every control output known after reset | every valid and ready known through reset and initialization, then `m_axi_arvalid` unknown from cycle 7,385, entering through placement's transmit check (fails, known issue) | `make pnr-gate` |
+| 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the shared receive store, before its read error mends were merged: met by 104.6 ps by the layout estimate, 732,876 cells (141,932 registers), 867,842 um2; earlier unit figures are in `doc/architecture.rst` and rest on earlier RTL | `make synth TOP=vtr_wq_fetch` |
+| 333 MHz on ASAP7, whole design at full size | not measured on this design: synthesis stops because the builder's update output queue holds 8,264 bits in flops, over the 4,096-bit limit for an array outside the RAM wrapper (known issue) | `make synth` |
+| Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by `vtr_cc`, `vtr_gap_tracker`, `vtr_completion`, `vtr_csr`, `vtr_host_port`, `vtr_ack_engine`, `vtr_pacer` and `vtr_rx_parser` with the skew-bounded clock tree, worst setup slack 65.7 ps (completion unit, WC), worst hold slack 12.5 ps (register block, BC); `vtr_ctx_store` misses hold at BC by 1.1 ps, `vtr_rto_timer` routes but its equivalence check gave no answer (exit 2), and `vtr_placement`, `vtr_wq_fetch` and `vtr_tx_builder` did not finish (known issue); figures in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
+| Whole design at 256 connections, synthesis | not measured on this design, for the same queue as the full-size run | `make pnr-synth` |
+| Synthesized netlist of the whole design: `top_smoke` from X, every control output known after reset | not run on this design, because its synthesis stops (known issue) | `make pnr-gate` |
 
 The pacing figures of the unit bench are at the scheduler's release, as the
 specification defines the departure. Lateness at the MAC port, where a
