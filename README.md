@@ -73,6 +73,9 @@ These rows fail on the design and are listed in `dv/known_failing.tsv`:
 - `top_read_slot_deadlock`, two ends that hold every responder slot for
   responses acknowledged only by SACK, which needs the work-queue fetch to
   free a slot at the SACK;
+- `top_recovery` seed 1 in both simulators, and `top_pace_pages_1`,
+  `ctx_store_overlap` and `ctx_store_small_overlap` in Verilator, first
+  seen in the last CI run and not traced;
 - `wq_fetch_rate`, whose retire runs at one message every 2.51 cycles
   against one a cycle, because the work-queue fetch still retires in its
   engine, one request at a time.
@@ -80,7 +83,10 @@ These rows fail on the design and are listed in `dv/known_failing.tsv`:
 Rows that pass in the team simulator but had not yet run in Verilator when
 they were changed are listed for Verilator alone, each with that reason.
 `doc/known_issues.rst` lists every failing test, missed target and missing
-piece, and `doc/layout.rst` the layout of every unit.
+piece, and `doc/layout.rst` the layout of every unit. The full-size
+synthesis stops on the merged design, because one builder queue holds more
+bits in flops than the flow allows outside the RAM wrapper, so no timing
+figure of the whole design and no gate-level run exists for it.
 
 ## Features, with the unit tests that show them
 
