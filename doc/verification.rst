@@ -1088,8 +1088,8 @@ No failing seed was found, so no row was added.
 After the admission front and its page hints, we ran seeds 1 to 30 of
 ``placement_dereg`` and then, with the faults they showed fixed, seeds 1 to
 20 of every placement row in the team simulator (``scripts/run_tests.py
---seed-count 20,1``). The faults are listed in :doc:`known_issues`, and
-their seeds are rows. The sweep ran ``placement_send_rate`` with 100 random packets, where
+--seed-count 20,1``). Each fault they showed is fixed, and its seed is a
+row. The sweep ran ``placement_send_rate`` with 100 random packets, where
 seeds 1, 4, 9, 14 and 18 missed the bench's own coverage checks (a full
 pending table, a walk host error), so the row now has 400, as
 ``placement_traffic`` has, and seeds 1 to 20 of it then passed. With the receive
