@@ -538,8 +538,8 @@ last was found in a top-level run after the RTL was written.
      - The checker counts the writeback port in the record pipeline's one
        acceptance a cycle. The writeback pushes no answer, so the response
        FIFO still takes one push a cycle.
-     - ``ctx_store_overlap`` (cover point ``c_config_and_write``), the
-       checker's ``a_one_accept``.
+     - ``ctx_store_overlap_config`` (cover point ``c_config_and_write``),
+       the checker's ``a_one_accept``.
    * - 6
      - Over eight connections at one ACK frame per 64-byte packet, the
        receive side's writeback now goes ahead of its own waiting lock.

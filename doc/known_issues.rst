@@ -28,12 +28,6 @@ any entry below that says otherwise.
   It was first seen in the last CI run and has not been traced.
 - ``top_pace_pages_1`` passes in the team simulator and fails its end
   checks in its first Verilator run. Not traced.
-- ``ctx_store_overlap`` and ``ctx_store_small_overlap`` pass in the team
-  simulator, and in Verilator the context store checker's assertion at
-  line 351 of ``vtr_ctx_store_chk.sv`` fires within 600 cycles. Not traced,
-  so the writeback port is checked only in the team simulator.
-- The cover statement ``c_config_and_write`` of the context store checker
-  has no hit.
 
 
 The results are from ``make test`` in both simulators. Every top-level row

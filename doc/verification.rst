@@ -334,8 +334,9 @@ Unit tests:
      - Checks
    * - ``vtr_ctx_store_tb``
      - snapshots, locks, forwarding of a second lock, eviction of dirty
-       lines, generation mismatch, writebacks at either port and a lock
-       waiting beside its own client's writeback, against a record model.
+       lines, generation mismatch, writebacks at either port, a lock
+       waiting beside its own client's writeback and a configuration
+       snapshot taken with it, against a record model.
    * - ``vtr_gap_tracker_tb``
      - verdicts, ranges and SACK snapshots against a model, one packet per
        6 cycles with ranges open, pool exhaustion.
@@ -445,7 +446,8 @@ release of a configuration record. Writeback data is free in bits
 1:0 and zero above, the generation is free in bit 0, and requests hold
 until accepted. The harness ties every writeback port off, so the proof
 covers writebacks at the request port only. The writeback port is checked
-in simulation (``ctx_store_overlap`` and the random rows).
+in simulation (``ctx_store_overlap``, ``ctx_store_overlap_config`` and the
+random rows).
 
 The host port proof asserts:
 
@@ -616,6 +618,11 @@ Two Verilator behaviours constrain how bench processes are written:
   concurrent calls of the task share. A task that can run more than once at
   a time waits on module variables alone and tests its locals in a loop
   around the wait.
+- An argument or local that the branches of a fork inside a task read is
+  kept as one copy too, so a second call of the task running at the same
+  time overwrites the first call's copy. A client that runs two streams at
+  once, such as an overlap client of the context store bench, runs them as
+  two processes in a generate scope of its own, not as a task that forks.
 
 The build of the default corner, with coverage and every checker, took
 1,113 s of wall time and about 700 s of CPU on the shared 8-core machine at

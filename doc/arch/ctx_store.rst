@@ -635,6 +635,10 @@ below.
        at the writeback port, a writeback and a lock of one record in one
        cycle, against other clients' writebacks every cycle and a full
        response credit
+   * - ``overlap_config``
+     - as ``overlap``, with configuration snapshots that are accepted in
+       the cycle of their own client's writeback and configuration writes
+       of the same connections
 
 The ``small`` variants run with 64 connections and 4 lines, so every line
 can be locked at once and misses are frequent.

@@ -163,6 +163,7 @@ module vtr_ctx_store_tb;
   int config_beside_write;  // snapshots accepted with a write of their record
 
   int write_beside_lock;  // writeback port accepted while its client's lock waited
+  int config_beside_own_write;  // configuration snapshots accepted with their client's writeback
   int longest_hold;  // cycles from a lock answer to its writeback, overlap clients
 
   // Handshake results, set at the clock edge and read by clients at the falling edge
@@ -409,6 +410,8 @@ module vtr_ctx_store_tb;
   bit rotate_conns;
   int rotate_index[CLIENT_COUNT];
   bit command_active;
+  bit overlap_start;  // starts the overlap clients
+  bit overlap_config;  // overlap clients also take configuration snapshots
   int creates;
   longint reset_count;
 
@@ -1046,82 +1049,35 @@ module vtr_ctx_store_tb;
   // and writes the last record back at the writeback port while that lock
   // waits. Now and then the next lock is of the record being written back,
   // offered in the same cycle. The other clients write back every few cycles.
-  task automatic overlap_client(int c);
-    bit ok;
-    bit held;
-    int conn;
-    int next_conn;
-    longint answered;
-    conn = c;
-    forever begin
-      if (stop_traffic) break;
-      send(c, OP_LOCK, REC_RSP, conn, model_gen(conn), '0, ok);
-      if (!ok) continue;
-      wait_lock(c, held, ok);
-      if (!ok) continue;
-      answered = cycle;
-      while (held) begin
-        int delay;
-        int snapshots;
-        bit same;
-        same      = $urandom_range(7) == 0;
-        next_conn = same ? conn : (conn + 2) % conn_pool;
-        delay     = same ? 0 : $urandom_range(3);
-        snapshots = same ? 0 : $urandom_range(4);
-        fork
-          begin
-            bit lock_ok;
-            for (int index = 0; index < snapshots; index++) begin
-              send(c, OP_SNAPSHOT, REC_REQ, $urandom_range(conn_pool - 1), '0, '0, lock_ok);
-            end
-            send(c, OP_LOCK, REC_RSP, next_conn, model_gen(next_conn), '0, lock_ok);
-          end
-          begin
-            bit write_ok;
-            wait_cycles(c, delay, write_ok);
-            send_write(c, OP_WRITEBACK, REC_RSP, conn, random_data(), write_ok);
-            if (write_ok && int'(cycle - answered) > longest_hold) begin
-              longest_hold = int'(cycle - answered);
-            end
-          end
-        join
-        if (rst) begin
-          held = 0;
-        end else begin
-          wait_lock(c, held, ok);
-          answered = cycle;
-          conn     = next_conn;
-          if (!ok) held = 0;
-        end
-        if (held && stop_traffic) begin
-          send_write(c, OP_WRITEBACK, REC_RSP, conn, random_data(), ok);
-          held = 0;
-        end
-      end
-    end
-    idle(c);
-  endtask
-
-  task automatic scenario_overlap();
+  // In the configuration variant half the snapshots are configuration
+  // snapshots, which can be accepted in the cycle of their own client's
+  // writeback, and the command client also rewrites configurations under
+  // their current generation.
+  task automatic scenario_overlap(bit with_config);
     backpressure_percent = 30;
     conn_pool            = (CONN_COUNT < 16) ? CONN_COUNT : 16;
     hold_max             = 0;
     snapshot_percent     = 0;
     bad_gen_percent      = 0;
-    for (int c = 0; c < 2; c++) begin
-      automatic int client = c;
-      fork
-        overlap_client(client);
-      join_none
-    end
+    overlap_config       = with_config;
+    overlap_start        = 1;
     for (int c = 2; c < CLIENT_COUNT; c++) begin
       automatic int client = c;
       use_write_port[client] = client % 2;
       fork
         forever begin
           bit ok;
+          int conn;
           if (stop_traffic) break;
-          locked_update(client, REC_REQ, $urandom_range(conn_pool - 1), 0, 0, 0, ok);
+          conn = $urandom_range(conn_pool - 1);
+          if (with_config && client == COMMAND_CLIENT && $urandom_range(3) == 0) begin
+            logic [DATA_W-1:0] config_data;
+            config_data = random_data();
+            config_data[`VTR_CFG_GEN] = model_gen(conn);
+            send(client, OP_WRITEBACK, REC_CFG, conn, '0, config_data, ok);
+          end else begin
+            locked_update(client, REC_REQ, conn, 0, 0, 0, ok);
+          end
         end
       join_none
     end
@@ -1134,9 +1090,99 @@ module vtr_ctx_store_tb;
     if (longest_hold >= `VTR_CTX_LOCK_CYCLES) begin
       fail($sformatf("a lock was held %0d cycles", longest_hold));
     end
+    if (with_config) begin
+      $display("overlap: %0d configuration snapshots taken with their client's writeback",
+               config_beside_own_write);
+      if (config_beside_own_write == 0) begin
+        fail("no configuration snapshot was taken with its own client's writeback");
+      end
+    end
     drain();
     sweep_check();
   endtask
+
+  // OVERLAP CLIENTS
+  // Clients 0 and 1 run a lock stream and a writeback stream each, in a
+  // generate scope of their own. Verilator lets concurrent activations of a
+  // task that forks share its arguments, so the two streams are processes
+  // here rather than branches of a forked task.
+  for (genvar g = 0; g < 2; g++) begin : g_overlap
+    localparam int C = g;
+    bit     write_due;  // the lock stream has handed a writeback over
+    int     write_conn;
+    int     write_delay;
+    longint answered;
+
+    initial begin : writeback_stream
+      bit ok;
+      write_due = 0;
+      wait (overlap_start);
+      forever begin
+        wait (write_due);
+        wait_cycles(C, write_delay, ok);
+        if (ok) begin
+          send_write(C, OP_WRITEBACK, REC_RSP, write_conn, random_data(), ok);
+        end
+        if (ok && int'(cycle - answered) > longest_hold) begin
+          longest_hold = int'(cycle - answered);
+        end
+        write_due = 0;
+      end
+    end
+
+    initial begin : lock_stream
+      bit ok;
+      bit held;
+      int conn;
+      int next_conn;
+      wait (overlap_start);
+      conn = C;
+      while (!stop_traffic) begin
+        send(C, OP_LOCK, REC_RSP, conn, model_gen(conn), '0, ok);
+        if (!ok) continue;
+        wait_lock(C, held, ok);
+        if (!ok) continue;
+        answered = cycle;
+        while (held) begin
+          bit same;
+          int snapshots;
+          same        = $urandom_range(7) == 0;
+          next_conn   = same ? conn : (conn + 2) % conn_pool;
+          snapshots   = same ? 0 : $urandom_range(4);
+          write_conn  = conn;
+          write_delay = same ? 0 : $urandom_range(3);
+          write_due   = 1;
+
+          // Snapshots and the next lock, while the writeback goes
+          for (int index = 0; index < snapshots; index++) begin
+            int snapshot_conn;
+            snapshot_conn = $urandom_range(conn_pool - 1);
+            if (overlap_config && $urandom_range(1) == 0) begin
+              send(C, OP_SNAPSHOT, REC_CFG, snapshot_conn, model_gen(snapshot_conn), '0, ok);
+            end else begin
+              send(C, OP_SNAPSHOT, REC_REQ, snapshot_conn, '0, '0, ok);
+            end
+          end
+          send(C, OP_LOCK, REC_RSP, next_conn, model_gen(next_conn), '0, ok);
+          wait (!write_due);
+
+          if (rst) begin
+            held = 0;
+          end else begin
+            wait_lock(C, held, ok);
+            answered = cycle;
+            conn     = next_conn;
+            if (!ok) held = 0;
+          end
+          if (held && stop_traffic) begin
+            send_write(C, OP_WRITEBACK, REC_RSP, conn, random_data(), ok);
+            held = 0;
+          end
+        end
+      end
+      idle(C);
+    end
+  end
 
   // ==========================================================================
   // MAIN
@@ -1148,6 +1194,8 @@ module vtr_ctx_store_tb;
           $countones(write_valid & write_ready);
       write_beside_lock <= write_beside_lock +
           $countones(write_valid & write_ready & req_valid & ~req_ready);
+      config_beside_own_write <= config_beside_own_write +
+          $countones(write_valid & write_ready & req_valid & req_ready);
       bypass_count      <= bypass_count + int'(dut.r_cache_forward_reg && dut.r_valid_reg);
       sram_bypass_count <= sram_bypass_count + int'(dut.r_sram_forward_reg && dut.r_valid_reg);
       park_count        <= park_count + int'(dut.l_park);
@@ -1196,7 +1244,10 @@ module vtr_ctx_store_tb;
     config_count         = 0;
     config_beside_write  = 0;
     write_beside_lock    = 0;
+    config_beside_own_write = 0;
     longest_hold         = 0;
+    overlap_start        = 0;
+    overlap_config       = 0;
     creates              = 0;
     reset_count          = 0;
     stop_traffic         = 0;
@@ -1242,7 +1293,8 @@ module vtr_ctx_store_tb;
       "lock_timeout": scenario_lock_timeout();
       "throughput": scenario_throughput();
       "config": scenario_config();
-      "overlap": scenario_overlap();
+      "overlap": scenario_overlap(0);
+      "overlap_config": scenario_overlap(1);
       "reset": begin
         scenario_reset(4);
         // A request presented in the first cycle after reset waits for the sweep
