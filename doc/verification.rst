@@ -1104,6 +1104,13 @@ lookups back to back, seeds 1 to 10 of every work-queue fetch row passed in
 the team simulator, but ``wq_fetch_rate``, which failed on each seed only
 for its take and retire rates, as listed.
 
+With the context store's overlap clients run as processes of their own and
+the ``overlap_config`` rows added, seeds 1 to 50 of all 19 ``ctx_store_``
+rows passed in both simulators (``make regress T='^ctx_store_' SIM=sim
+JOBS=2`` and the same with ``SIM=verilator``): 950 runs each, in 671 s and
+327 s. The ``overlap_config`` rows hit the checker's ``c_config_and_write``
+99 to 117 times a seed in Verilator with coverage on.
+
 Mutants
 -------
 

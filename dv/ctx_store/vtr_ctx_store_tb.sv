@@ -1070,7 +1070,7 @@ module vtr_ctx_store_tb;
           int conn;
           if (stop_traffic) break;
           conn = $urandom_range(conn_pool - 1);
-          if (with_config && client == COMMAND_CLIENT && $urandom_range(3) == 0) begin
+          if (overlap_config && client == COMMAND_CLIENT && $urandom_range(3) == 0) begin
             logic [DATA_W-1:0] config_data;
             config_data = random_data();
             config_data[`VTR_CFG_GEN] = model_gen(conn);
