@@ -73,9 +73,8 @@ These rows fail on the design and are listed in `dv/known_failing.tsv`:
 - `top_read_slot_deadlock`, two ends that hold every responder slot for
   responses acknowledged only by SACK, which needs the work-queue fetch to
   free a slot at the SACK;
-- `top_recovery` seed 1 in both simulators, and `top_pace_pages_1`,
-  `ctx_store_overlap` and `ctx_store_small_overlap` in Verilator, first
-  seen in the last CI run and not traced;
+- `top_recovery` seed 1 in both simulators, and `top_pace_pages_1` in
+  Verilator, first seen in the last CI run and not traced;
 - `wq_fetch_rate`, whose retire runs at one message every 2.51 cycles
   against one a cycle, because the work-queue fetch still retires in its
   engine, one request at a time.
