@@ -45,16 +45,6 @@ and runs").
   reporting its bytes or a frame is sent twice. Not traced.
 - ``top_pace_pages_1`` (Verilator) passes in the team simulator and fails
   its end checks in Verilator on seed 1. Not traced.
-- ``ctx_store_overlap`` and ``ctx_store_small_overlap`` (Verilator) pass in
-  the team simulator. In Verilator the context store checker's lock hold
-  assertion (line 351 of ``vtr_ctx_store_chk.sv``) fires near cycle 561 on
-  seeds 1 to 3, and near cycle 178 at the small corner, with two locks in
-  flight per client. Not traced. The writeback port is therefore checked
-  clean only in the team simulator.
-
-Missed targets
---------------
-
 - Work-queue fetch retire rate (``wq_fetch_rate``, above).
 - Timers at ``m_expiry`` with the 333-cycle tick. With all 4,096 due in one
   tick, expiries leave one a cycle, so the last leaves 4,159 cycles (12.5
@@ -71,13 +61,11 @@ Missed targets
   (``make measure T=pacer_rates_full``). That is inside the specification's
   bound of 40 cycles for such a release, and one cycle past the 16-cycle
   target if the ideal departure is taken at acceptance.
-- Coverage. Three cover statements have no hit over every unit row and
-  every run of the two-instance bench in Verilator (``make coverage``), and
-  are listed in ``dv/coverage_known.tsv``: a received event of the ACK
-  engine joined with a stage B record of another generation, a receive and
-  a send write of the ACK engine ending in one cycle, and a configuration
-  snapshot of the context store granted in the cycle that a writeback is
-  taken on its writeback port (``c_config_and_write``).
+- Coverage. Two cover statements of the ACK engine's checker have no hit
+  over every unit row and every run of the two-instance bench in Verilator
+  (``make coverage``), and are listed in ``dv/coverage_known.tsv``: a
+  received event joined with a stage B record of another generation, and a
+  receive and a send write ending in one cycle.
 - CI in half an hour. The last ``.ci/run`` took 60 minutes on the shared
   8-core machine, with a top-level seed sweep beside it at the lowest
   priority. Its test step took 3,604 s, of which the two Verilator builds of

@@ -78,9 +78,8 @@ These rows fail and are listed in `dv/known_failing.tsv`:
 - `wq_fetch_rate`, whose retire runs at one message every 2.51 cycles
   against one a cycle, because the work-queue fetch still retires in its
   engine, one request at a time;
-- in Verilator alone, `top_pacing`, `top_pace_pages_1`, `ctx_store_overlap`
-  and `ctx_store_small_overlap`, which pass in the team simulator, not
-  traced.
+- in Verilator alone, `top_pacing` and `top_pace_pages_1`, which pass in
+  the team simulator, not traced.
 
 The full-size synthesis, the whole-design synthesis at 256 connections and
 the gate-level run stop on one builder queue that holds more bits in flops
