@@ -45,6 +45,10 @@ and runs").
   reporting its bytes or a frame is sent twice. Not traced.
 - ``top_pace_pages_1`` (Verilator) passes in the team simulator and fails
   its end checks in Verilator on seed 1. Not traced.
+
+Missed targets
+--------------
+
 - Work-queue fetch retire rate (``wq_fetch_rate``, above).
 - Timers at ``m_expiry`` with the 333-cycle tick. With all 4,096 due in one
   tick, expiries leave one a cycle, so the last leaves 4,159 cycles (12.5
