@@ -23,21 +23,28 @@ module vtr_top_pace_pages_test;
     return count;
   endfunction
 
+  // Handshakes seen at the first edge of reset are dropped, because the port
+  // only drives valid low from that edge and Verilator starts both sides
+  // from random values.
   always @(posedge env.clk) begin
     now++;
-    if (env.a_tx_tvalid && env.a_tx_tready) begin
-      if (!in_frame) begin
-        int header;
-        header = {env.a_tx_tdata[8*12+:8], env.a_tx_tdata[8*13+:8]} == 16'h86DD ? 62 : 42;
-        data_frame = env.a_tx_tdata[8*header+:8] != OPC_ACK;
-        frame_start = now;
-        frame_bytes = 0;
-      end
-      frame_bytes += keep_count(env.a_tx_tkeep);
-      in_frame = !env.a_tx_tlast;
-      if (env.a_tx_tlast && data_frame) begin
-        starts.push_back(frame_start);
-        sizes.push_back(frame_bytes);
+    if (env.rst_a) begin
+      in_frame = 1'b0;
+    end else begin
+      if (env.a_tx_tvalid && env.a_tx_tready) begin
+        if (!in_frame) begin
+          int header;
+          header = {env.a_tx_tdata[8*12+:8], env.a_tx_tdata[8*13+:8]} == 16'h86DD ? 62 : 42;
+          data_frame = env.a_tx_tdata[8*header+:8] != OPC_ACK;
+          frame_start = now;
+          frame_bytes = 0;
+        end
+        frame_bytes += keep_count(env.a_tx_tkeep);
+        in_frame = !env.a_tx_tlast;
+        if (env.a_tx_tlast && data_frame) begin
+          starts.push_back(frame_start);
+          sizes.push_back(frame_bytes);
+        end
       end
     end
   end

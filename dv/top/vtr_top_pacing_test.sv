@@ -40,31 +40,37 @@ module vtr_top_pacing_test;
 
   // The transport header follows a 14-byte Ethernet header and a 20-byte
   // IPv4 or 40-byte IPv6 header and an 8-byte UDP header, so its opcode
-  // and connection number are in the first beat
+  // and connection number are in the first beat. Handshakes seen at the
+  // first edge of reset are dropped, because the ports only drive valid low
+  // from that edge and Verilator starts both sides from random values.
   always @(posedge env.clk) begin
     now++;
-    if (env.u_a.u_dut.release_valid && env.u_a.u_dut.release_ready)
-      waiting_release[int'(env.u_a.u_dut.release_conn)] = now;
-    if (env.u_a.u_dut.release_valid && !env.u_a.u_dut.release_ready) refused++;
-    if (env.u_a.u_dut.report_valid && env.u_a.u_dut.report_ready && env.u_a.u_dut.report_bytes != 0 &&
-        waiting_release.exists(int'(env.u_a.u_dut.report_conn))) begin
-      release_at[int'(env.u_a.u_dut.report_conn)].push_back(waiting_release[int'(env.u_a.u_dut.report_conn)]);
-      release_bytes[int'(env.u_a.u_dut.report_conn)].push_back(int'(env.u_a.u_dut.report_bytes));
-    end
-    if (env.a_tx_tvalid && env.a_tx_tready) begin
-      if (!in_frame) begin
-        int header;
-        header = {env.a_tx_tdata[8*12+:8], env.a_tx_tdata[8*13+:8]} == 16'h86DD ? 62 : 42;
-        data_frame = env.a_tx_tdata[8*header+:8] != OPC_ACK;
-        frame_conn = int'({env.a_tx_tdata[8*(header+6)+:4], env.a_tx_tdata[8*(header+7)+:8]});
-        frame_start = now;
-        frame_bytes = 0;
+    if (env.rst_a) begin
+      in_frame = 1'b0;
+    end else begin
+      if (env.u_a.u_dut.release_valid && env.u_a.u_dut.release_ready)
+        waiting_release[int'(env.u_a.u_dut.release_conn)] = now;
+      if (env.u_a.u_dut.release_valid && !env.u_a.u_dut.release_ready) refused++;
+      if (env.u_a.u_dut.report_valid && env.u_a.u_dut.report_ready && env.u_a.u_dut.report_bytes != 0 &&
+          waiting_release.exists(int'(env.u_a.u_dut.report_conn))) begin
+        release_at[int'(env.u_a.u_dut.report_conn)].push_back(waiting_release[int'(env.u_a.u_dut.report_conn)]);
+        release_bytes[int'(env.u_a.u_dut.report_conn)].push_back(int'(env.u_a.u_dut.report_bytes));
       end
-      frame_bytes += keep_count(env.a_tx_tkeep);
-      in_frame = !env.a_tx_tlast;
-      if (env.a_tx_tlast && data_frame) begin
-        beats[frame_conn].push_back(frame_start);
-        sizes[frame_conn].push_back(frame_bytes);
+      if (env.a_tx_tvalid && env.a_tx_tready) begin
+        if (!in_frame) begin
+          int header;
+          header = {env.a_tx_tdata[8*12+:8], env.a_tx_tdata[8*13+:8]} == 16'h86DD ? 62 : 42;
+          data_frame = env.a_tx_tdata[8*header+:8] != OPC_ACK;
+          frame_conn = int'({env.a_tx_tdata[8*(header+6)+:4], env.a_tx_tdata[8*(header+7)+:8]});
+          frame_start = now;
+          frame_bytes = 0;
+        end
+        frame_bytes += keep_count(env.a_tx_tkeep);
+        in_frame = !env.a_tx_tlast;
+        if (env.a_tx_tlast && data_frame) begin
+          beats[frame_conn].push_back(frame_start);
+          sizes[frame_conn].push_back(frame_bytes);
+        end
       end
     end
   end
