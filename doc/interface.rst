@@ -1373,10 +1373,13 @@ completes.
 
 When the probe fires and ``[U, N)`` is not empty, the sender marks ``N - 1``
 as a hole, unless it is selectively acknowledged (that is, ``H`` is ``N -
-1``), already a hole, or retransmitted since the last timeout. Nothing else
-changes. The resent packet carries ACK_REQ like every retransmission, so the
+1``), already a hole, or retransmitted since the last timeout. When ``H``
+is in ``(U, N)`` it also marks ``U`` under the same two exceptions. Nothing
+else changes. The resent packet carries ACK_REQ like every retransmission, so the
 receiver's ACK closes a lost tail, or its SACK names ``N - 1`` and shows the
-hole below it, whichever happened. The probe is ignored during an RNR wait,
+hole below it, whichever happened. The mark at ``U`` serves a loss within
+two PSNs of ``H``, which the SACK rule never marks. Without it a lost ``N -
+2`` whose ``N - 1`` arrived waits for the full RTO. The probe is ignored during an RNR wait,
 with ``[U, N)`` empty, and after the connection has moved to error. A
 probe that a restart has overtaken can still mark ``N - 1``, which costs one
 packet sent again. ``TIMEOUTS`` does not count probes. The resent packet

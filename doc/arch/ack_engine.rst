@@ -260,17 +260,20 @@ the arming again for the rest of its RTO) and is not counted in
 ``stat_timeout``. When work is outstanding and there is no RNR wait, it
 marks the top bit of the expiry's tail mask, which is ``N - 1`` unless
 ``HIGH_SACK`` is valid and equal to ``N - 1``, and only if that bit is neither a hole nor
-retransmitted already. A new mark wakes the pacer with HOLE. The builder
+retransmitted already. While ``HIGH_SACK`` is valid and above una, the probe
+marks una under the same condition, because the SACK rule leaves the two
+PSNs just below ``HIGH_SACK`` alone and no later packet may come to move it.
+A new mark wakes the pacer with HOLE. The builder
 then resends ``N - 1`` with ACK_REQ, so the peer's ACK either closes a lost
 last packet or names ``N - 1`` in its SACK and lets the SACK rule mark the
 holes below it. Without the probe such a loss at the end of a connection's
 traffic waits for the full RTO (16 us in ``top_recovery_tail``).
 
 The unit test ``ack_engine_probe`` sends twelve one-packet messages and
-checks that a probe resends exactly the last one when the peer lacks it and
-nothing when a SACK names it, when it was already resent after an expiry or
-when nothing is outstanding, and that it sends no timer command and no
-timeout pulse. The random sender test (``ack_engine_tx``) also sends a
+checks that a probe resends exactly the last one when the peer lacks it,
+una when a SACK names the last one, and nothing when it was already resent
+after an expiry or when nothing is outstanding, and that it sends no timer
+command and no timeout pulse. The random sender test (``ack_engine_tx``) also sends a
 probe to a connection that has been idle for 20 steps with packets
 outstanding, half of the time. ``ack_engine_probe_first`` probes a lone
 lost packet with ``HIGH_SACK`` at its PSN, and a window of eight packets
@@ -283,9 +286,10 @@ selectively acknowledged above them, so the SACK rule never marks them,
 and marking una alone brings them back at one packet per timeout. Traces
 of the READ flood showed that pattern after admission had dropped
 READ_REQUEST and READ_RESPONSE packets as ``NO_RANGE`` while the pending
-table was full. The two PSNs just below ``HIGH_SACK``
-are still only marked by a later SACK or at una by an expiry, so they can
-take up to two more timeouts at the end of a stream.
+table was full. The two PSNs just below ``HIGH_SACK`` are marked by a later
+SACK, at una by a probe, or at una by an expiry. At the end of a stream each
+costs a quarter of the RTO while the probe is armed, and a full RTO once
+the connection has timed out.
 
 The unit test ``ack_engine_tail_drop`` fills the pending table with
 READ_REQUESTs above a hole, checks that admission would drop the next seven
@@ -648,7 +652,8 @@ Rules for verifiers
   no request has both count and reads zero.
 - A hole is marked only at least three PSNs below the highest SACK, by an
   expiry at una and above the highest SACK, by a probe at ``N - 1`` when it
-  is above the highest SACK and not yet retransmitted, or from the refused
+  is above the highest SACK and at una when the highest SACK is above it
+  (either only when not yet retransmitted), or from the refused
   PSN by an RNR NAK, and never for a PSN that the same frame selectively
   acknowledges. A probe changes nothing else in the record and sends no
   timer command.

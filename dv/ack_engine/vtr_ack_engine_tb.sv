@@ -926,9 +926,14 @@ module vtr_ack_engine_tb;
     expiry_probe = 0;
   endtask
 
-  // A probe may mark only the highest PSN sent
+  // A probe may mark the highest PSN sent, and una once a SACK has named a
+  // PSN above it
   task automatic probe(input int conn);
-    if (tx_sent[conn] > tx_max_cum_in[conn]) tx_exp_allow[conn][tx_sent[conn]-1] = 1;
+    int u = tx_max_cum_in[conn];
+    if (tx_sent[conn] > u) begin
+      tx_exp_allow[conn][tx_sent[conn]-1] = 1;
+      if (tx_high_sent_ack[conn] > u) tx_exp_allow[conn][u] = 1;
+    end
     send_expiry(conn, 0, 1);
   endtask
 
@@ -1427,11 +1432,11 @@ module vtr_ack_engine_tb;
   endtask
 
   // Tail-loss probes on twelve one-packet messages. The probe must resend
-  // exactly the highest PSN when the peer lacks it, and nothing when a SACK
-  // names it, when it was resent already or when nothing is outstanding. It
-  // never arms or cancels the timer.
+  // exactly the highest PSN when the peer lacks it, una instead when a SACK
+  // names the highest PSN, and nothing when both were resent already or
+  // when nothing is outstanding. It never arms or cancels the timer.
   task automatic probe_case(input int c, input int got[$], input bit resend_first,
-                            input int expected);
+                            input int expected, input int offset = 11);
     int sent_before, arms_before, timeouts_before;
     tx_msgs[c].delete();
     for (int m = 0; m < 12; m++)
@@ -1466,7 +1471,7 @@ module vtr_ack_engine_tb;
     if (timeout_pulses != timeouts_before) fail($sformatf("conn %0d: probe counted as timeout", c));
     while (data_flight.size() != 0) begin
       pkt_t p = data_flight.pop_front();
-      if (p.offset != 11) fail($sformatf("conn %0d: probe resent offset %0d", c, p.offset));
+      if (p.offset != offset) fail($sformatf("conn %0d: probe resent offset %0d", c, p.offset));
       tx_got[c][p.offset] = 1;
       tail_ack(c);
     end
@@ -1483,8 +1488,9 @@ module vtr_ack_engine_tb;
       fail($sformatf("conn 0: %0d of 12 acknowledged after the probe", tx_max_cum_in[0]));
     // the last four lost: only the highest is resent
     probe_case(2, '{0, 1, 2, 3, 4, 5, 6, 7}, 0, 1);
-    // the highest PSN selectively acknowledged
-    probe_case(1, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 11}, 0, 0);
+    // the highest PSN selectively acknowledged, una and the next missing
+    // within three of it: una is resent
+    probe_case(1, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 11}, 0, 1, 9);
     if (!rsack_seen[1].exists(11)) fail("conn 1: the last message, acknowledged by SACK, not named");
     if (rsack_seen[1].exists(9) || rsack_seen[1].exists(10))
       fail("conn 1: a message not yet received named by SACK");

@@ -713,14 +713,33 @@ begin
   end;
 end;
 
+-- The probe marks N - 1, and una while the highest SACK is above it
+function ProbeTop(): boolean;
+begin
+  return !s_sacked[s_next - 1] & !s_hole[s_next - 1] & !s_rtx[s_next - 1];
+end;
+
+function ProbeUna(): boolean;
+begin
+  if isundefined(s_high_sack) then
+    return false;
+  end;
+  return s_una < s_high_sack & !s_hole[s_una] & !s_rtx[s_una];
+end;
+
 -- The probe fires at most once per arming in the design. Letting it fire at
 -- any time covers every timing of that one probe.
 rule "tail-loss probe fires"
   PROBE = 1 & SenderActive() & s_una < s_next & s_retry = 0 &
-  !s_sacked[s_next - 1] & !s_hole[s_next - 1] & !s_rtx[s_next - 1]
+  (ProbeTop() | ProbeUna())
 ==>
 begin
-  s_hole[s_next - 1] := true;
+  if ProbeUna() then
+    s_hole[s_una] := true;
+  end;
+  if ProbeTop() then
+    s_hole[s_next - 1] := true;
+  end;
 end;
 
 rule "receiver-not-ready delay ends"

@@ -591,6 +591,7 @@ module vtr_ack_tx #(
   reg [     MAP_W-1:0] nak_mask_reg;  // start bits at positions 1 to the refused PSN
   reg [     MAP_W-1:0] rnr_mask_reg;  // positions from the refused PSN up, after the advance
   reg [     MAP_W-1:0] tail_mask_reg;  // positions an expiry marks
+  reg                  tail_high_reg;  // a SACK named a PSN in (una, next)
   reg                  have_high_reg;
   reg [           6:0] high_rel_reg;
   reg                  mismatch_reg;
@@ -620,6 +621,7 @@ module vtr_ack_tx #(
           (rnr_full < MAP_SIZE) ? ({MAP_W{1'b1}} << rnr_full[5:0]) : {MAP_W{1'b0}};
       tail_mask_reg <= live_new_in & (tail_high_ok ?
           ({MAP_W{1'b1}} << ({1'b0, tail_full[5:0]} + 7'd1)) : {MAP_W{1'b1}});
+      tail_high_reg <= tail_high_ok && (tail_full != {PSN_W{1'b0}});
     end
   end
 
@@ -689,9 +691,12 @@ module vtr_ack_tx #(
   assign expiry_act = (a_kind == E_EXPIRY) && !a_probe && !rec_reg[`VTR_REQ_RNR_WAIT] &&
       (any_out || reads_out);
   // A probe marks next - 1, the top bit of the tail mask, unless a SACK
-  // named it, which leaves the tail mask empty.
+  // named it, which leaves the tail mask empty. It also marks una when a
+  // SACK named a PSN above it, because the SACK rule never marks the two
+  // PSNs just below the highest SACK and the last packets may have arrived.
   assign probe_act = (a_kind == E_EXPIRY) && a_probe && !rec_reg[`VTR_REQ_RNR_WAIT] && any_out;
-  assign probe_marks = tail_mask_reg & ~(live_new_reg >> 1) & ~rec_reg[`VTR_REQ_HOLES] &
+  assign probe_marks = ((tail_mask_reg & ~(live_new_reg >> 1)) |
+      {{(MAP_W - 1) {1'b0}}, tail_high_reg}) & ~rec_reg[`VTR_REQ_HOLES] &
       ~rec_reg[`VTR_REQ_RETRANSMITTED];
 
   reg [ `VTR_REQ_W-1:0] rec_next;
