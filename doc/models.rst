@@ -50,7 +50,8 @@ Requester
 - The tail-loss probe may fire at any time while ``[U, N)`` is not empty and
   the retry count is zero. It marks ``N - 1`` as a hole unless that PSN is
   selectively acknowledged, a hole already or retransmitted since the last
-  expiry, and changes nothing else. The design fires one probe per arming,
+  expiry. While the highest SACK is above ``U``, it marks ``U`` under the
+  same two last conditions. It changes nothing else. The design fires one probe per arming,
   which is one of these timings. A copy of ``retransmit_w1`` with an
   assertion in the probe rule that the responder had already admitted ``N -
   1`` failed at once, so the probe is reached for a lost last packet.
@@ -337,6 +338,16 @@ the other jobs leave free.
      - 266,306
      - 2,781,188
      - 14 (1 thread)
+   * - ``retransmit_reorder_preempt``
+     - as ``retransmit_preempt`` with a reordering allowance of 2
+     - 2,900,035
+     - 30,878,677
+     - 125
+   * - ``retransmit_reorder_wait``
+     - as ``retransmit_wait`` with a reordering allowance of 2
+     - 3,113,081
+     - 33,187,552
+     - 214
    * - ``retransmit_progress``
      - both modes, W 2, 2 messages, link of 1 packet and 1 ACK, retries not
        counted
@@ -389,7 +400,7 @@ the other jobs leave free.
      - 93,705
      - 16 (earlier run)
 
-Every retransmission run has a reordering allowance of 1, a late-duplicate
+Every retransmission run but the ``_reorder`` runs has a reordering allowance of 1, a late-duplicate
 range of 4, a fence of 2 packets and a retry limit of 1, and every one but
 the wrap runs has the tail-loss probe. Every pipeline run but
 ``ctx_pipeline_order`` has response FIFOs one entry deep, and in every
@@ -409,6 +420,15 @@ probe out, which gives back the states of the earlier wrap runs.
 ``retransmit_wrap_wait`` was stopped at the limit with 14,683 states still
 queued of about 2,778,000, so it needs a further split or a quieter machine.
 The READ slot runs were not rerun, because that model did not change.
+
+When the probe began to mark ``U``, ``retransmit_preempt``,
+``retransmit_wait`` and ``retransmit_w1`` were run again with two threads
+at a load average of 45 to 75. They found no error in exactly the state
+counts of the table (153 s, 179 s and 30 s), because at a reordering
+allowance of 1 the SACK rule has already marked every missing PSN below
+the highest SACK, so the new mark never applies. The ``_reorder`` runs
+reach it: a copy of ``retransmit_reorder_preempt`` with an assertion in
+that branch failed after 27,628 states.
 
 None of the context store pipeline runs finished inside the limit at that
 load, where each thread explored only about 600 states a second. Each was

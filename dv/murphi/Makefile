@@ -11,6 +11,7 @@ RUNS := retransmit_preempt retransmit_wait \
         retransmit_acks_wait_1 retransmit_acks_wait_2 \
         retransmit_wrap_preempt retransmit_wrap_wait \
         retransmit_w1 retransmit_progress \
+        retransmit_reorder_preempt retransmit_reorder_wait \
         ctx_pipeline_lines ctx_pipeline_evict ctx_pipeline_one ctx_pipeline_three \
         ctx_pipeline_three_config \
         ctx_pipeline_order read_slots_cumulative read_slots_sack
@@ -39,6 +40,12 @@ retransmit_wrap_preempt_MODEL  := retransmit.m
 retransmit_wrap_preempt_SET    := $(WRAP_SET) FIRST_MODE=0
 retransmit_wrap_wait_MODEL     := retransmit.m
 retransmit_wrap_wait_SET       := $(WRAP_SET) FIRST_MODE=1
+# A reordering allowance of 2 leaves the SACK rule unused in a window of 2,
+# so the probe's mark at una is reached.
+retransmit_reorder_preempt_MODEL := retransmit.m
+retransmit_reorder_preempt_SET   := NMSG=2 MAXP=4 CAP_DATA=2 CAP_ACK=1 LIVE_CHECK=0 MODES=1 FIRST_MODE=0 REORDER=2
+retransmit_reorder_wait_MODEL    := retransmit.m
+retransmit_reorder_wait_SET      := NMSG=2 MAXP=4 CAP_DATA=2 CAP_ACK=1 LIVE_CHECK=0 MODES=1 FIRST_MODE=1 REORDER=2
 retransmit_w1_MODEL            := retransmit.m
 retransmit_w1_SET              := W=1 DATA_LIFE=7 NMSG=2 MAXP=4 CAP_DATA=2 CAP_ACK=1
 retransmit_progress_MODEL      := retransmit.m
