@@ -24,10 +24,9 @@ any entry below that says otherwise.
   builder reports each release before its transmit check and its lock. A
   wake-up that lands between the early report and the writeback is
   suspected to be lost. This is a hang and blocks a release.
-- ``top_recovery`` seed 1 fails in both simulators on the merged design.
-  It was first seen in the last CI run and has not been traced.
-- ``top_pace_pages_1`` passes in the team simulator and fails its end
-  checks in its first Verilator run. Not traced.
+- ``top_recovery`` is listed for Verilator, where it has not run since
+  the tail-loss probe began to resend ``U`` (see Missed targets). Seeds 1
+  to 8 pass in the team simulator.
 - ``ctx_store_overlap`` and ``ctx_store_small_overlap`` pass in the team
   simulator, and in Verilator the context store checker's assertion at
   line 351 of ``vtr_ctx_store_chk.sv`` fires within 600 cycles. Not traced,
@@ -136,16 +135,6 @@ runs in both (see :doc:`verification`, "Builds and runs").
   ring read to its credit, no ring read again and no RNR NAK, and have not
   been run in Verilator.
 
-- ``top_pace_pages_1`` and ``top_pace_pages_2`` (team simulator) pace one
-  connection whose WRITEs read their sources from 4 KiB pages. The bursty
-  case at 20 cycles of host latency has 49 of 448 releases 17 to 32 cycles
-  late and runs 0.85% slow on the wire. The 50 Gb/s case with 4 KiB packets
-  at 1 us has 97 of 192 releases more than 64 cycles late and carries 13.85
-  bytes a cycle against 18.75. With the sources in 2 MiB pages the second
-  case reaches its rate and the first has one release 28 cycles late.
-  The pacer's next departure is suspected to wait for the builder's
-  translation of the payload. Not traced.
-
 - ``top_checker_short_frame`` (team simulator) ends with ``TEST PASSED``
   but fails on a bound checker that does not hold for correct behaviour.
   One-beat frames shorter than their headers (14 to 41 bytes, 61 on IPv6)
@@ -200,12 +189,14 @@ Missed targets
 - Recovery after a lost last packet of a connection's traffic, which shows
   no hole to the receiver, now takes the tail-loss probe, a quarter of the
   RTO (4 us in ``top_recovery``), instead of the whole RTO.
-  ``top_recovery_tail`` reaches 98.6% of lossless with no timeout, against
-  94.7% before, and seeds 1 to 6 of ``top_recovery`` reach 98.0%, 99.8%,
-  101.8%, 99.6%, 99.5% and 99.7% (team simulator). Neither has been rerun in
-  Verilator since the probe. The probe also fires where nothing was lost: at
-  end 0 the lossless runs of seeds 5 and 6 resent 94 and 66 of their 4,096
-  packets (see Units).
+  While a SACK names a PSN above ``U``, the probe also resends ``U``, so a
+  lost ``N - 2`` or ``N - 3`` whose later packets arrived no longer waits for
+  the RTO. ``top_recovery_tail`` reaches 98.0% of lossless with no timeout,
+  and seeds 1 to 8 of ``top_recovery`` reach 97.6%, 99.3%, 96.8%, 98.9%,
+  100.0%, 98.9%, 100.0% and 98.7% (team simulator). Neither has been rerun
+  in Verilator since the probe. The probe also fires where nothing was
+  lost: at end 0 the lossless runs of seeds 1 to 8 resent 8 to 10 of their
+  4,096 packets (see Units).
 - One connection at 1 us of host latency gets 57.0 receive descriptors per
   host round trip, one every 5.84 cycles against one SEND every 6
   (``wq_fetch_rate``), at the ``DESC_CREDIT`` read-ahead of 64 (bits 22:16,
@@ -363,14 +354,15 @@ Units
   the link with the 16 us RTO of the recovery tests, resends ``N - 1`` once
   per arming for nothing. Each such probe costs one packet and a duplicate
   at the receiver. The lossless runs of ``top_recovery`` (8 connections of
-  one end sharing the link, 16 us RTO) resent 66 to 94 of 4,096 packets this
-  way, which no test judges. A probe timeout taken from a measured round
+  one end sharing the link, 16 us RTO) resent 8 to 10 of 4,096 packets this
+  way (seeds 1 to 8), which no test judges. A probe timeout taken from a measured round
   trip, or half the RTO, would send fewer.
 - ``vtr_ack_engine``: an expiry marks ``U`` and every outstanding PSN above
   the highest SACK, so a run of dropped packets at the end of the window
   comes back after one timeout (``ack_engine_tail_drop``). The two PSNs
-  just below the highest SACK can still take a timeout each at the end of
-  a stream.
+  just below the highest SACK are resent at ``U`` by the probe, one per
+  arming, and once the connection has timed out, when it has no probe,
+  each can still take a timeout at the end of a stream.
 - ``vtr_ack_engine``: a placed packet of a connection that still waits at
   the fence exit, outside the engine, when a destroy or a move to error of
   that connection starts is applied after the command and can leave a

@@ -1079,9 +1079,9 @@ These have not been run over the sweep's seeds:
 - every top-level row with a limit of 1,500 s or more, about 30 rows. The
   longest of them (``top_pacing``, ``top_pacing_64``, ``top_throughput``,
   ``top_recovery_throughput``, the ``top_read_flood`` rows) run 10 to 60
-  minutes a seed. ``top_recovery`` ran seeds 1 to 6 in the team simulator
-  after the tail-loss probe and again after the take pipeline, every seed
-  above 95% of lossless.
+  minutes a seed. ``top_recovery`` ran seeds 1 to 8 in the team simulator
+  after the probe began to resend ``U``, every seed above 95% of lossless
+  (96.8% at the lowest, seed 3).
 
 No failing seed was found, so no row was added.
 
