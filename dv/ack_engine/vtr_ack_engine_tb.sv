@@ -1488,8 +1488,8 @@ module vtr_ack_engine_tb;
       fail($sformatf("conn 0: %0d of 12 acknowledged after the probe", tx_max_cum_in[0]));
     // the last four lost: only the highest is resent
     probe_case(2, '{0, 1, 2, 3, 4, 5, 6, 7}, 0, 1);
-    // the highest PSN selectively acknowledged, una and the next missing
-    // within three of it: una is resent
+    // the highest PSN selectively acknowledged and the two below it
+    // missing: una alone is resent
     probe_case(1, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 11}, 0, 1, 9);
     if (!rsack_seen[1].exists(11)) fail("conn 1: the last message, acknowledged by SACK, not named");
     if (rsack_seen[1].exists(9) || rsack_seen[1].exists(10))
