@@ -38,14 +38,6 @@ any entry below that says otherwise.
 The results are from ``make test`` in both simulators. Every top-level row
 runs in both (see :doc:`verification`, "Builds and runs").
 
-- ``top_pacing`` passes in the team simulator since the fine wheel walks
-  one entry a cycle (latest release 9 cycles late against 16, see
-  :doc:`arch/pacer`). In its first Verilator run on that wheel, in the last
-  ``.ci/run``, every release was within 13 cycles and none was refused,
-  but the end check found one connection (996) with 113 data frames for
-  112 releases that reported bytes, with no retransmission. Either a
-  release left a frame without reporting its bytes or a frame was sent
-  twice; it has not been traced, so the row stays listed for Verilator.
 - ``top_read_slot_deadlock`` (built with two responder slots at each end,
   team simulator only, because another parameter corner in Verilator would
   add a build of the whole bench to CI): both ends post three READs at once.
@@ -556,8 +548,11 @@ Verification
   passed in Verilator in 1,182 s of CPU and ``top_pacing`` failed in
   Verilator after 1,968 s of CPU.
 - On the wheel that walks one entry a cycle every top-level row ran in both
-  simulators in the last ``.ci/run``. ``top_pacing`` fails its end check in
-  Verilator (see Failing tests), and the other pacing rows pass in both.
+  simulators in the last ``.ci/run``. ``top_pacing`` passes in Verilator in
+  1,350 s of CPU (2,103 s wall), with every release within 7 cycles, and
+  the other pacing rows pass in both. That Verilator run, and the one of
+  ``top_pace_pages_1``, came before the probe began to mark ``U``, which
+  needs a SACK and so a loss or a reordering that neither row has.
 - The formal proofs are bounded (gap tracker at depth 34, timer wheel at
   depth 64), and the unbounded attempts did not finish. The same
   properties have not yet been run as concurrent SVA in the team simulator
