@@ -26,7 +26,7 @@ any entry below that says otherwise.
   suspected to be lost. This is a hang and blocks a release.
 - ``top_recovery`` is listed for Verilator, where it has not run since
   the tail-loss probe began to resend ``U`` (see Missed targets). Seeds 1
-  to 8 pass in the team simulator.
+  to 14 pass in the team simulator.
 - ``ctx_store_overlap`` and ``ctx_store_small_overlap`` pass in the team
   simulator, and in Verilator the context store checker's assertion at
   line 351 of ``vtr_ctx_store_chk.sv`` fires within 600 cycles. Not traced,
@@ -184,11 +184,12 @@ Missed targets
   While a SACK names a PSN above ``U``, the probe also resends ``U``, so a
   lost ``N - 2`` or ``N - 3`` whose later packets arrived no longer waits for
   the RTO. ``top_recovery_tail`` reaches 98.0% of lossless with no timeout,
-  and seeds 1 to 8 of ``top_recovery`` reach 97.6%, 99.3%, 96.8%, 98.9%,
-  100.0%, 98.9%, 100.0% and 98.7% (team simulator). Neither has been rerun
-  in Verilator since the probe. The probe also fires where nothing was
-  lost: at end 0 the lossless runs of seeds 1 to 8 resent 8 to 10 of their
-  4,096 packets (see Units).
+  and seeds 1 to 14 of ``top_recovery`` reach 97.6%, 99.3%, 96.8%, 98.9%,
+  100.0%, 98.9%, 100.0%, 98.7%, 99.9%, 99.2%, 100.0%, 99.3%, 98.7% and
+  100.1% (team simulator). Seeds 2 to 4 of ``top_recovery_tail`` reach
+  97.4% to 97.6%. Neither row has been rerun in Verilator since the probe.
+  The probe also fires where nothing was lost: at end 0 the lossless runs
+  of seeds 1 to 14 resent 8 to 10 of their 4,096 packets (see Units).
 - One connection at 1 us of host latency gets 57.0 receive descriptors per
   host round trip, one every 5.84 cycles against one SEND every 6
   (``wq_fetch_rate``), at the ``DESC_CREDIT`` read-ahead of 64 (bits 22:16,
@@ -347,7 +348,7 @@ Units
   per arming for nothing. Each such probe costs one packet and a duplicate
   at the receiver. The lossless runs of ``top_recovery`` (8 connections of
   one end sharing the link, 16 us RTO) resent 8 to 10 of 4,096 packets this
-  way (seeds 1 to 8), which no test judges. A probe timeout taken from a measured round
+  way (seeds 1 to 14), which no test judges. A probe timeout taken from a measured round
   trip, or half the RTO, would send fewer.
 - ``vtr_ack_engine``: an expiry marks ``U`` and every outstanding PSN above
   the highest SACK, so a run of dropped packets at the end of the window

@@ -1079,9 +1079,11 @@ These have not been run over the sweep's seeds:
 - every top-level row with a limit of 1,500 s or more, about 30 rows. The
   longest of them (``top_pacing``, ``top_pacing_64``, ``top_throughput``,
   ``top_recovery_throughput``, the ``top_read_flood`` rows) run 10 to 60
-  minutes a seed. ``top_recovery`` ran seeds 1 to 8 in the team simulator
+  minutes a seed. ``top_recovery`` ran seeds 1 to 14 in the team simulator
   after the probe began to resend ``U``, every seed above 95% of lossless
-  (96.8% at the lowest, seed 3).
+  (96.8% at the lowest, seed 3). ``top_recovery_tail``,
+  ``top_traffic_loss``, ``top_probe_first`` and ``top_wait_lost_first``
+  ran seeds 1 to 4 then, and every run passed.
 
 No failing seed was found, so no row was added.
 

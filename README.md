@@ -122,7 +122,7 @@ figure of the whole design and no gate-level run exists for it.
 | Receive: one 64-byte-payload packet every 6 cycles, SENDs, one connection at 100 cycles of host latency | port at 6.00 cycles, receive CQEs one every 5.95, no RNR | `make test T='top_rx_small_send$' SIM=sim` |
 | Receive: the same over eight connections at 1 us | port at 6.00 cycles, receive CQEs one every 5.83, no RNR | `make test T=top_rx_small_send_conns SIM=sim` |
 | Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.3% (team simulator) | `make test T=top_recovery_throughput SIM=sim` |
-| Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 8 reach 96.8% to 100.0% in the team simulator; not run in Verilator since the probe began to resend una (known issue) | `make test T='^top_recovery$'` |
+| Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 14 reach 96.8% to 100.1% in the team simulator; not run in Verilator since the probe began to resend una (known issue) | `make test T='^top_recovery$'` |
 | Recovery after one lost tail packet | 98.0% in the team simulator; passed in both simulators in the last CI run | `make test T=top_recovery_tail SIM=sim` |
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 147.0 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
 | Builder, 64-byte packets of 32 connections, against the stream's one every 3 cycles | one every 3.01 cycles (3.00 in Verilator) | `make test T=tx_builder_small` |
