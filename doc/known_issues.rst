@@ -24,8 +24,9 @@ and runs").
   transmit check and its lock, and we suspect that a wake-up arriving
   between that report and the writeback is lost. Not traced. This is a
   hang and blocks a release.
-- ``top_recovery`` (both simulators) fails seed 1. Not traced. It is
-  suspected to share the cause of the READ flood failure.
+- ``top_recovery`` (Verilator). Seeds 1 to 14 pass in the team simulator,
+  and the row has not run in Verilator since the tail-loss probe began to
+  resend ``U``.
 - ``top_read_slot_deadlock`` (team simulator, built with two responder
   slots at each end). Both ends post three READs at once. Each end admits
   the peer's first two READ_REQUESTs, refuses the third with RNR and sends
@@ -38,13 +39,6 @@ and runs").
   runs in its engine. Its other figures meet their targets: one take every
   1.00 cycles, one receive consume every 1.06 and one receive lookup every
   1.01.
-- ``top_pacing`` (Verilator) passes in the team simulator. In Verilator
-  every release is within 13 cycles of its departure, but the end check
-  finds connection 996 with 113 data frames for 112 releases that reported
-  bytes, with no retransmission. Either a release sends a frame without
-  reporting its bytes or a frame is sent twice. Not traced.
-- ``top_pace_pages_1`` (Verilator) passes in the team simulator and fails
-  its end checks in Verilator on seed 1. Not traced.
 
 Missed targets
 --------------
@@ -190,15 +184,16 @@ ACK engine and timers
   apart than that while data is outstanding resends ``N - 1`` once per
   arming for nothing, at the cost of one packet and a duplicate at the
   receiver. In the lossless runs of ``top_recovery`` (8 connections of one
-  end sharing the link, 16 us RTO) seeds 5 and 6 resent 94 and 66 of their
-  4,096 packets this way, which no test judges. These figures rest on
-  ``make test T='^top_recovery$' SIM=sim`` at those seeds, which have not
-  been run with the builder that reports a release ahead of its transmit
-  check.
+  end sharing the link, 16 us RTO) seeds 1 to 14 resent 8 to 10 of their
+  4,096 packets this way (``make test T='^top_recovery$' SIM=sim``), which
+  no test judges.
 - An expiry marks ``U`` and every outstanding PSN above the highest SACK,
   so a run of dropped packets at the end of the window comes back after one
-  timeout (``ack_engine_tail_drop``). The two PSNs just below the highest
-  SACK can still take a timeout each at the end of a stream.
+  timeout (``ack_engine_tail_drop``). While a SACK names a PSN above ``U``
+  the probe also resends ``U``, one per arming, but once the connection has
+  timed out it has no probe, and the two PSNs just below the highest SACK
+  can then still take a timeout each at the end of a stream. The lossy runs
+  of ``top_recovery`` show 2 to 4 timeouts at end 0 per seed, not traced.
 - A placed packet of a connection that waits at the fence exit, outside
   the engine, when a destroy or a move to error of that connection starts
   is applied after the command and can leave a pending entry. The entry

@@ -71,15 +71,14 @@ These rows fail and are listed in `dv/known_failing.tsv`:
 - the READ floods (`top_read_flood`, `top_read_flood_small` and their
   `_sva` rows), where a few READs never complete, a hang that is not yet
   traced;
-- `top_recovery` seed 1, not traced;
 - `top_read_slot_deadlock`, two ends that hold every responder slot for
   responses acknowledged only by SACK, because the work-queue fetch does
   not yet free a slot at the SACK;
 - `wq_fetch_rate`, whose retire runs at one message every 2.51 cycles
   against one a cycle, because the work-queue fetch still retires in its
   engine, one request at a time;
-- in Verilator alone, `top_pacing` and `top_pace_pages_1`, which pass in
-  the team simulator, not traced.
+- `top_recovery` in Verilator alone, which passes in the team simulator
+  and has not run in Verilator since its last change.
 
 The full-size synthesis, the whole-design synthesis at 256 connections and
 the gate-level run stop on one builder queue that holds more bits in flops
@@ -123,9 +122,9 @@ lists every failing test, missed target and open weakness, and
 | Receive: one 64-byte-payload packet every 6 cycles, WRITEs | 6.00 cycles per packet end to end, the offered rate | `make test T='top_rx_small$' SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, SENDs, one connection at 100 cycles of host latency | port at 6.00 cycles, receive CQEs one every 5.95, no RNR | `make test T='top_rx_small_send$' SIM=sim` |
 | Receive: the same over eight connections at 1 us | port at 6.00 cycles, receive CQEs one every 5.83, no RNR | `make test T=top_rx_small_send_conns SIM=sim` |
-| Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.2% with the tail-loss probe (team simulator) | `make test T=top_recovery_throughput SIM=sim` |
-| Recovery on 8 pairs at 1 KiB MTU | fails seed 1 in both simulators (known issue) | `make test T='^top_recovery$'` |
-| Recovery after one lost tail packet | passes (95% of lossless or more) in both simulators | `make test T=top_recovery_tail SIM=sim` |
+| Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.3% (team simulator) | `make test T=top_recovery_throughput SIM=sim` |
+| Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 14 reach 96.8% to 100.1% in the team simulator; not run in Verilator since the probe began to resend una (known issue) | `make test T='^top_recovery$'` |
+| Recovery after one lost tail packet | 98.0% in the team simulator; passed in both simulators in the last CI run | `make test T=top_recovery_tail SIM=sim` |
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 147.0 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
 | Builder, 64-byte packets of 32 connections, against the stream's one every 3 cycles | one every 3.01 cycles (3.00 in Verilator) | `make test T=tx_builder_small` |
 | Builder ACK frames, 32 requests on 32 connections, against one every 6 cycles | one every 5.00 cycles | `make test T=tx_builder_ack_rate` |
