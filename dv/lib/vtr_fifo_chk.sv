@@ -3,6 +3,7 @@ module vtr_fifo_chk #(
     parameter WIDTH       = 32,
     parameter DEPTH       = 16,
     parameter ALMOST_FULL = DEPTH - 1,
+    parameter BYPASS      = 0,
     parameter COUNT_WIDTH = $clog2(DEPTH + 1)
 ) (
     input logic                   clk,
@@ -76,6 +77,14 @@ module vtr_fifo_chk #(
   a_output_progress :
   assert property (@(posedge clk) disable iff (rst) !rst && ghost_count != 0 |-> ##[0:2] m_valid)
   else $error("%m: entries held but no valid");
+
+  // A bypassed RAM queue must show its head as the flop queue does, in the
+  // cycle after the push, because users pair it with a flop queue.
+  if (BYPASS != 0) begin : g_bypass
+    a_valid_when_held :
+    assert property (@(posedge clk) disable iff (rst) m_valid == (ghost_count != 0))
+    else $error("%m: valid %0d with %0d held", m_valid, ghost_count);
+  end
 
   a_almost_full :
   assert property (@(posedge clk) disable iff (rst) almost_full == (ghost_count >= ALMOST_FULL))

@@ -5,7 +5,7 @@ module vtr_fifo_tb;
   localparam int PHASE_COUNT = 24;
   localparam int SETTLE_CYCLES = 8;
   localparam int WATCHDOG_CYCLES = 20000;
-  localparam int LANES = 5;
+  localparam int LANES = 7;
 
   logic        clk;
   logic        rst;
@@ -95,6 +95,40 @@ module vtr_fifo_tb;
       .phase_settled(phase_settled),
       .errors       (errors[4]),
       .transfers    (transfers[4])
+  );
+
+  vtr_fifo_tb_lane #(
+      .WIDTH      (8),
+      .DEPTH      (4),
+      .ALMOST_FULL(3),
+      .STORAGE    ("RAM"),
+      .BYPASS     (1),
+      .LANE       (5)
+  ) u_bypass_small (
+      .clk          (clk),
+      .rst          (rst),
+      .seed         (seed),
+      .phase        (phase),
+      .phase_settled(phase_settled),
+      .errors       (errors[5]),
+      .transfers    (transfers[5])
+  );
+
+  vtr_fifo_tb_lane #(
+      .WIDTH      (1024),
+      .DEPTH      (8),
+      .ALMOST_FULL(7),
+      .STORAGE    ("RAM"),
+      .BYPASS     (1),
+      .LANE       (6)
+  ) u_bypass_wide (
+      .clk          (clk),
+      .rst          (rst),
+      .seed         (seed),
+      .phase        (phase),
+      .phase_settled(phase_settled),
+      .errors       (errors[6]),
+      .transfers    (transfers[6])
   );
 
   // CLOCK AND WATCHDOG

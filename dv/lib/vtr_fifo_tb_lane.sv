@@ -4,6 +4,7 @@ module vtr_fifo_tb_lane #(
     parameter               DEPTH       = 8,
     parameter               ALMOST_FULL = DEPTH - 1,
     parameter     [8*8-1:0] STORAGE     = "AUTO",
+    parameter               BYPASS      = 0,
     parameter int           LANE        = 0
 ) (
     input  logic        clk,
@@ -41,7 +42,8 @@ module vtr_fifo_tb_lane #(
       .WIDTH      (WIDTH),
       .DEPTH      (DEPTH),
       .ALMOST_FULL(ALMOST_FULL),
-      .STORAGE    (STORAGE)
+      .STORAGE    (STORAGE),
+      .BYPASS     (BYPASS)
   ) u_dut (
       .clk        (clk),
       .rst        (rst),

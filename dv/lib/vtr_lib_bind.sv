@@ -3,6 +3,7 @@ bind vtr_fifo vtr_fifo_chk #(
     .WIDTH      (WIDTH),
     .DEPTH      (DEPTH),
     .ALMOST_FULL(ALMOST_FULL),
+    .BYPASS     (BYPASS),
     .COUNT_WIDTH(COUNT_WIDTH)
 ) u_vtr_fifo_chk (
     .clk        (clk),

@@ -4,6 +4,7 @@ module vtr_fifo #(
     parameter DEPTH = 16,  // power of two, 2 or more
     parameter ALMOST_FULL = DEPTH - 1,  // almost_full when count >= this
     parameter [8*4-1:0] STORAGE = "AUTO",  // AUTO, FLOP or RAM
+    parameter BYPASS = 0,  // RAM storage: entries skip an empty RAM
     parameter ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1,  // derived
     parameter COUNT_WIDTH = $clog2(DEPTH + 1)  // derived
 ) (
@@ -104,7 +105,12 @@ module vtr_fifo #(
       // buffer, so m_data comes from a flop and a read is issued each cycle
       // while the consumer keeps up. An entry is readable in the cycle after
       // its write, which keeps reads clear of the same-cycle write hazard.
+      // With BYPASS an entry that finds the RAM empty and a free place in the
+      // buffer is written there directly. The head is then valid in the cycle
+      // after its push, as in the flop build, instead of two cycles later.
       wire                   ram_read;
+      wire                   ram_write;
+      wire                   bypass;
       wire [      WIDTH-1:0] ram_rdata;
       reg  [COUNT_WIDTH-1:0] ram_count_reg;
       reg  [COUNT_WIDTH-1:0] ram_count_next;
@@ -112,6 +118,7 @@ module vtr_fifo #(
       reg  [            1:0] out_count_reg;
       reg  [            1:0] out_count_next;
       reg  [            1:0] out_level;
+      reg  [            1:0] out_filled;
       reg  [      WIDTH-1:0] out0_reg;
       reg  [      WIDTH-1:0] out0_next;
       reg  [      WIDTH-1:0] out1_reg;
@@ -121,6 +128,9 @@ module vtr_fifo #(
       assign m_data = out0_reg;
       assign ram_read = (ram_count_reg != {COUNT_WIDTH{1'b0}}) &&
           (((out_count_reg + {1'b0, inflight_reg}) != 2'd2) || pop);
+      assign bypass = (BYPASS != 0) && push && (ram_count_reg == {COUNT_WIDTH{1'b0}}) &&
+          (out_filled != 2'd2);
+      assign ram_write = push && !bypass;
 
       vtr_ram_1r1w #(
           .DEPTH(DEPTH),
@@ -128,7 +138,7 @@ module vtr_fifo #(
       ) u_ram (
           .clk  (clk),
           .rst  (rst),
-          .we   (push),
+          .we   (ram_write),
           .waddr(wr_ptr_reg),
           .wdata(s_data),
           .re   (ram_read),
@@ -139,7 +149,8 @@ module vtr_fifo #(
       // OUTPUT BUFFER
       always @* begin
         out_level      = out_count_reg - {1'b0, pop};
-        out_count_next = out_level + {1'b0, inflight_reg};
+        out_filled     = out_level + {1'b0, inflight_reg};
+        out_count_next = out_filled + {1'b0, bypass};
         out0_next      = out0_reg;
         out1_next      = out1_reg;
         if (pop) begin
@@ -152,13 +163,20 @@ module vtr_fifo #(
             out1_next = ram_rdata;
           end
         end
+        if (bypass) begin
+          if (out_filled == 2'd0) begin
+            out0_next = s_data;
+          end else begin
+            out1_next = s_data;
+          end
+        end
       end
 
       always @* begin
         ram_count_next = ram_count_reg;
-        if (push && !ram_read) begin
+        if (ram_write && !ram_read) begin
           ram_count_next = ram_count_reg + 1'b1;
-        end else if (ram_read && !push) begin
+        end else if (ram_read && !ram_write) begin
           ram_count_next = ram_count_reg - 1'b1;
         end
       end
@@ -171,7 +189,7 @@ module vtr_fifo #(
           inflight_reg  <= 1'b0;
           out_count_reg <= 2'd0;
         end else begin
-          if (push) begin
+          if (ram_write) begin
             wr_ptr_reg <= wr_ptr_reg + 1'b1;
           end
           if (ram_read) begin

@@ -91,7 +91,7 @@ module vtr_tx_update #(
   // connection through a walk at 1 us host latency.
   localparam OUT_DEPTH = 8;  // entries between issue and hand-off
   localparam [3:0] CREDIT_LIMIT = OUT_DEPTH;
-  localparam OUT_W = 1024 + 7 + 2;
+  localparam OUT_FLAG_W = 7 + 2;
 
   localparam BITMAP_W = `VTR_BITMAP_W;
   localparam PSN_W = `VTR_PSN_W;
@@ -427,19 +427,22 @@ module vtr_tx_update #(
 
 
   // OUTPUT QUEUE
-  wire             write_leave;
-  wire             out_valid;
-  wire [OUT_W-1:0] out_data;
-  wire             out_pkt;
-  wire             out_arm;
-  wire [      6:0] out_header_bytes;
-  wire [   1023:0] out_header;
-  wire             out_room;
+  // Headers wait in a RAM queue and their flags in a flop queue beside it.
+  // Both take and pop every entry together. The RAM queue's bypass gives it
+  // the flop queue's valid timing, which keeps the two in step.
+  wire                  write_leave;
+  wire                  out_valid;
+  wire [OUT_FLAG_W-1:0] out_flags;
+  wire                  out_pkt;
+  wire                  out_arm;
+  wire [           6:0] out_header_bytes;
+  wire [        1023:0] out_header;
+  wire                  out_room;
 
   assign write_leave = write_valid_reg && (!write_op_needed_reg || write_take);
 
   vtr_fifo #(
-      .WIDTH  (OUT_W),
+      .WIDTH  (OUT_FLAG_W),
       .DEPTH  (OUT_DEPTH),
       .STORAGE("FLOP")
   ) u_out_fifo (
@@ -447,15 +450,33 @@ module vtr_tx_update #(
       .rst(rst),
       .s_valid(write_leave),
       .s_ready(out_room),
-      .s_data({write_pkt_reg, write_arm_reg, header_bytes, header_beats}),
+      .s_data({write_pkt_reg, write_arm_reg, header_bytes}),
       .m_valid(out_valid),
       .m_ready(out_pop),
-      .m_data(out_data),
+      .m_data(out_flags),
       .count(),
       .almost_full()
   );
 
-  assign {out_pkt, out_arm, out_header_bytes, out_header} = out_data;
+  vtr_fifo #(
+      .WIDTH  (1024),
+      .DEPTH  (OUT_DEPTH),
+      .STORAGE("RAM"),
+      .BYPASS (1)
+  ) u_header_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(write_leave),
+      .s_ready(),
+      .s_data(header_beats),
+      .m_valid(),
+      .m_ready(out_pop),
+      .m_data(out_header),
+      .count(),
+      .almost_full()
+  );
+
+  assign {out_pkt, out_arm, out_header_bytes} = out_flags;
 
   // HAND-OFF
   // The packet and its timer arm go out once the entry is reported and its
