@@ -460,7 +460,7 @@ corner with a 3,000 ps clock. ``make synth`` runs the whole design into
 ``build/synth``. ``make synth-units`` runs ``make synth TOP=<unit>`` once for
 each unit, into ``build/synth/<unit>``. Both read ``rtl/vtr.f`` and
 ``syn/vtr.sdc``. With four threads (``JOBS=4``) a unit takes one to three
-minutes and the whole design about seven.
+minutes and the whole design about 14, with 6.3 GB at its peak.
 
 The synthesis step gives two slacks. The layout estimate times the netlist
 with the buffers, clock tree and wires that layout will add, and the step
@@ -607,18 +607,18 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - not rerun
      - ``make synth TOP=vtr_tx_builder``
    * - ``vtr_top``
-     - 808,668
-     - 180,887
-     - 833,979
-     - 1,892 (24 ``fakeram7_128x64``, 40 ``fakeram7_2048x39``, 36 ``fakeram7_256x256``, 24 ``fakeram7_256x32``, 1,650 ``fakeregfile_128x64``, 97 ``fakeregfile_32x46``, 21 ``fakeregfile_64x64``)
-     - 91
-     - -6,997
+     - 1,821,149
+     - 378,356
+     - 2,028,716
+     - 706 (34 ``fakeram7_128x64``, 392 ``fakeram7_2048x39``, 120 ``fakeram7_256x256``, 88 ``fakeram7_256x32``, 16 ``fakeram7_256x34``, 56 ``fakeram7_64x256``)
+     - 74
+     - -1,165
      - see Estimate
      - ``make synth``
 
 Area counts the macros. Every unit meets the clock by the estimate, and so
-does the whole design, by 91 ps on a path from the ACK engine's receive
-drain queue into the parser's field FIFO. The whole design used to miss by 76 ps on a path from the ACK
+does the whole design, by 74 ps on a path from the ACK engine's receive
+drain queue's read pointer to its own ready. The whole design used to miss by 76 ps on a path from the ACK
 engine's receive drain queue through the receive descriptor consume into
 the work-queue fetch's request key. The drain outputs now leave the engine
 through a two-entry register slice, which cut it. The rows of the
@@ -636,15 +636,19 @@ Placement forms the sum of a region's base and length in two halves over
 two cycles of the region command, because synthesis built it as a 65-bit
 ripple chain from the register block's command arguments into the region
 table, and the page walker's entry index is a carry select of two halves
-for the same reason. The whole design holds one ``fakeregfile_32x46``
-fewer than the units together, because the host port's unit run keeps a
-tag RAM that the top level leaves unused.
+for the same reason.
 
-Most macros are 1R1W arrays of 4,096 entries, which tile into 32 rows of
-``fakeregfile_128x64`` because no deeper 1R1W macro exists. Those tiles also
-make the 32- and 64-pin nets that dominate the plain report (the whole
-design's worst plain slack is placement's ``read_index_reg`` into the 32
-rows and 8 columns of the receive buffer).
+The ``vtr_top`` row is on the RAM mapping that the layout uses. Every RAM is
+built from the one-port ``fakeram7`` macros, and a 1R1W array is two such
+banks with a live-value table (see :doc:`layout`). Its worst plain path
+ends on the receive cache's entry free mask in the work-queue fetch
+(``u_wq_fetch.u_recv.u_cache.entry_free_reg``), and it has not been read
+out.
+
+The unit rows are on the earlier mapping. Most of their macros are 1R1W
+arrays of 4,096 entries, which tile into 32 rows of ``fakeregfile_128x64``
+because no deeper 1R1W macro exists, and those tiles make the 32- and
+64-pin nets that dominate their plain reports.
 
 Worst paths
 ~~~~~~~~~~~
@@ -744,10 +748,10 @@ cells after the start register.
      - From the send pass's frame information queue to the port lateness; the gates of this path have not been read out
    * - ``vtr_top``
      - ``u_ack_engine.u_rx.u_drain_fifo.rd_ptr_reg``
-     - ``u_rx_parser.u_field_fifo.s_ready_reg``
-     - 68
-     - 91
-     - From the ACK engine's drain queue to the ready of the parser's field FIFO; the gates of this path have not been read out
+     - ``u_ack_engine.u_rx.u_drain_fifo.s_ready_reg``
+     - 63
+     - 74
+     - From the ACK engine's drain queue's read pointer back to its own ready; the gates of this path have not been read out
 
 Paths close to the clock
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -646,13 +646,13 @@ Timing and layout
 The last layout round used the skew-bounded clock tree on the merged design
 (see :doc:`layout`). It overrides the entries below where they differ.
 
-- ``make synth`` at full size stops on the merged design: the builder's
-  record update output queue grew from four to eight entries of 1,033 bits
-  to keep releases on time behind page walks, and its 8,264 bits in flops
-  pass the 4,096-bit limit for an array outside the RAM wrapper. The queue
-  must move to RAM storage. ``make pnr-synth`` and ``make pnr-gate`` stop
-  for the same reason, so neither the whole design nor its gate-level smoke
-  test has been run on this design.
+- The whole design meets 3,000 ps at full size by 74.5 ps by the synthesis
+  layout estimate (``make synth``: 1,821,149 cells, 378,356 of them
+  registers, 2,028,716 um2 with 706 one-port macros). The worst path runs
+  from the ACK engine's receive drain queue's read pointer back to its own
+  ready. The plain path report, which times the netlist before layout
+  buffers it, misses by 1,165 ps on the receive cache's entry free mask in
+  the work-queue fetch, and that path has not been read out.
 - Eight units meet every layout check at 256 connections: ``vtr_cc``,
   ``vtr_gap_tracker``, ``vtr_completion``, ``vtr_csr`` and
   ``vtr_host_port`` (RTL unchanged by the last merge), and ``vtr_ack_engine``,
@@ -663,19 +663,11 @@ The last layout round used the skew-bounded clock tree on the merged design
   ended with no answer (exit 2), which counts as a failure.
 - ``vtr_placement``, ``vtr_wq_fetch`` and ``vtr_tx_builder`` did not finish
   on the merged RTL: the disk filled during the placement run, and the
-  builder's netlist could not be made (see above). An earlier trial of the
+  builder was not laid out in that round. An earlier trial of the
   placement unit without the skew bound ended with -71.1 ps of setup and
   -412.4 ps of hold slack at WC.
 
 
-- The whole design meets 3,000 ps at full size by 37 ps by the synthesis
-  layout estimate (``make synth``: 1,503,868 cells, 340,008 of them
-  registers), on a path in the receive fetch into its retry queue, once the
-  SACK message port's two 64-step chains became parallel prefixes. Before
-  that change the port missed by 705 ps. This run came before the ACK
-  engine's ready-path change and the reset of the banked RAM's bank table,
-  and it has not been repeated since. Unit figures are in
-  :doc:`architecture`, "Timing at full size".
 - ``make pnr`` has routed eight of the thirteen units at 256 connections
   with no router violation and no unrouted net, setup and hold met at WC
   and BC, and each routed netlist proved equal to its RTL: the congestion

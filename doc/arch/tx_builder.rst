@@ -177,7 +177,10 @@ The timer arm request goes out with the hand-off of the packet, when a
 primary packet is sent with ``N`` equal to ``U``. A packet leaves the update
 for an eight-entry output queue when its writeback is taken. The hand-off and
 the arm are offered from the head of that queue once the entry has been
-reported and its check answered. A packet whose check was refused is not
+reported and its check answered. The queue keeps its headers in RAM and
+their flags in flops. An entry that finds the RAM part empty is written
+straight to its output register, so its head is valid in the cycle after
+the writeback, as it would be in flops. A packet whose check was refused is not
 handed off and raises its fault instead.
 
 ACK_REQ is set on the last packet of a message, on every retransmission and
@@ -465,8 +468,11 @@ Storage
    * - Set-up entries
      - 16 x about 800 bits
      - flops
-   * - Record update output queue
-     - 8 x 1,033 bits (header and flags)
+   * - Record update output queue, headers
+     - 8 x 1,024 bits
+     - ``vtr_fifo`` with bypass in a ``vtr_ram_1r1w`` (``fakeram7_64x256``)
+   * - Record update output queue, flags
+     - 8 x 9 bits (packet, arm and header length)
      - ``vtr_fifo`` in flops
    * - Stop table
      - ``CONN_COUNT`` x 9 bits
