@@ -653,6 +653,16 @@ The last layout round used the skew-bounded clock tree on the merged design
   ready. The plain path report, which times the netlist before layout
   buffers it, misses by 1,165 ps on the receive cache's entry free mask in
   the work-queue fetch, and that path has not been read out.
+- The whole design at 256 connections (``make pnr-synth TOP=vtr_top``)
+  misses the clock by 6,125.6 ps by the layout estimate, so the step fails
+  although its netlist is written. Synthesis built the receive cache's
+  two first-free searches over its 1,024-bit page and entry free masks
+  (``vtr_wq_rcache``) as chains of up to 286 cells, which feed the
+  live-value tables of the page and entry RAMs. The cache alone misses by
+  5,406 ps at 256 connections and by 7,723 ps at full size. Paths from
+  ``rst`` into the ACK engine's receive registers miss by up to 2,246 ps in
+  the same run. The gate-level smoke test passes on this netlist (see
+  :doc:`layout`, "Whole design").
 - Eight units meet every layout check at 256 connections: ``vtr_cc``,
   ``vtr_gap_tracker``, ``vtr_completion``, ``vtr_csr`` and
   ``vtr_host_port`` (RTL unchanged by the last merge), and ``vtr_ack_engine``,
@@ -697,13 +707,9 @@ The last layout round used the skew-bounded clock tree on the merged design
   the thirteen units have no layout after the second attempt with the
   one-port macro approach, and this is recorded as the layout's miss. The
   best figure is the eight clean units above.
-- The whole design at 256 connections synthesizes to 1,026,296 cells and
-  318 macros and meets the clock by 40.2 ps by the layout estimate. It is
-  not laid out whole, because it is far past 40,000 cells.
-- The gate-level smoke test (``make pnr-gate``) passes on the netlist of
-  the whole design at 256 connections since the live-value table of the
-  banked ``vtr_ram_1r1w`` is reset (see :doc:`layout`, "Gate-level
-  test"). It is one seed of one test, and it is not part of CI.
+- The whole design is not laid out whole, because it is far past 40,000
+  cells. Its gate-level smoke test (``make pnr-gate``) is one seed of one
+  test, and it is not part of CI.
 - The four-state RTL run of ``top_smoke`` passes its own checks but exits
   with an error from bound checkers. The work-queue doorbell's peek RAM is
   read at an unknown address in most cycles, because the read is enabled

@@ -204,10 +204,11 @@ Whole design
 ------------
 
 The whole design was synthesized at 256 connections with the chip
-constraints (``syn/vtr.sdc``) by ``make synth SYNTH_PARAMS=CONN_COUNT=256
-SYNTH_DIR=build/pnr/synth JOBS=2``, which is ``make pnr-synth`` without the
-synthesis stages. The run took about 16 minutes and 3.4 GB. The whole
-design is not laid out, because it is far past 40,000 cells.
+constraints (``syn/vtr.sdc``) by ``make pnr-synth TOP=vtr_top JOBS=1``. The
+run took about 11 minutes and 7.2 GB at its peak. The netlist is written,
+but the step fails, because the layout estimate misses the clock by
+6,125.6 ps. The whole design is not laid out, because it is far past 40,000
+cells.
 
 .. list-table::
    :header-rows: 1
@@ -215,20 +216,41 @@ design is not laid out, because it is far past 40,000 cells.
    * - Figure
      - Value
    * - Cells
-     - 1,026,296 (243,863 registers)
+     - 1,308,668 (300,615 registers)
    * - Area
-     - 617,373.6 um2
+     - 831,628.5 um2
    * - Worst slack, layout estimate
-     - 40.2 ps
+     - -6,125.6 ps
    * - Worst slack, nets unbuffered
-     - -412.1 ps (wide nets before the buffers that layout adds)
+     - -7,271.0 ps
    * - Macros
-     - 318: 90 ``fakeram7_256x256``, 64 ``fakeram7_256x34``, 55
-       ``fakeram7_256x32``, 49 ``fakeram7_64x256``, 32 ``fakeram7_128x64``,
-       28 ``fakeram7_2048x39``
+     - 336: 102 ``fakeram7_256x256``, 73 ``fakeram7_256x32``, 72
+       ``fakeram7_2048x39``, 57 ``fakeram7_64x256``, 32 ``fakeram7_128x64``
 
-The macro count is read from the netlist. The estimate of about 300 made
-earlier from the RAM sizes and the wrapper's tiling rule was close.
+The macro count is read from the netlist. Eight of the ``fakeram7_64x256``
+are the header queue of the builder's record update.
+
+Every path that misses by more than 100 ps starts in the receive cache of
+the work-queue fetch or at ``rst``:
+
+- The worst runs from the cache's page free mask
+  (``u_wq_fetch.u_recv.u_cache.page_free_reg``, 1,024 bits) through the
+  search for the first free page, built as a chain of 286 cells, into the
+  live-value table of the page RAM (``u_page``, 32,768 rows). It misses by
+  6,125.6 ps. Every one of the 1,000 worst endpoints of the plain report
+  starts in this mask or in the entry free mask beside it.
+- Paths from ``rst`` into the ACK engine's receive registers
+  (``u_ack_engine.u_rx.rreq_m_reg``) miss by up to 2,246 ps, and paths from
+  ``rst`` to three ready outputs by up to 66 ps.
+
+The receive cache synthesized alone (``make synth TOP=vtr_wq_rcache
+SDC=syn/unit_ports.sdc``) misses by 5,406 ps with ``SYNTH_PARAMS=CONN_W=8``,
+with and without the synthesis stages, and by 7,723 ps at full size, each on
+one of the two first-free searches. The whole design at full size builds the
+same searches in about 50 cells and meets the clock (see
+:doc:`architecture`, "Timing at full size"). Searches written as trees in
+the RTL would not depend on what synthesis makes of the loop, and they have
+not been tried.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -295,14 +317,9 @@ returns 12 words with unknown bits in each instance, and the context
 store's first response queue one. These were also reported by the
 four-state run without the macros and were not traced.
 
-The whole design was then synthesized again at 256 connections by ``make
-synth SYNTH_PARAMS=CONN_COUNT=256 SYNTH_DIR=build/pnr/synth JOBS=2``, to
-1,070,359 cells (250,891 registers) with a worst slack of 13.2 ps by the
-layout estimate. These figures also include the work
-merged since the table under "Whole design". On that netlist ``make
-pnr-gate`` passed. Every valid and ready stayed known in both instances
-to the end of ``top_smoke`` (cycle 21,519), and the test's own checks
-passed.
+On the netlist of ``make pnr-synth`` above, ``make pnr-gate`` passed.
+Every valid and ready stayed known in both instances to the end of
+``top_smoke`` (cycle 20,559), and the test's own checks passed.
 
 Macro trials
 ------------
