@@ -364,12 +364,18 @@ Verification
 Timing and layout
 -----------------
 
-- The full-size synthesis (``make synth``), the whole-design synthesis at
-  256 connections (``make pnr-synth``) and the gate-level run (``make
-  pnr-gate``) have not been run on this design. All three stop at
-  synthesis, because the builder's record update output queue holds eight
-  entries of 1,033 bits, 8,264 bits in flops, past the 4,096-bit limit for
-  an array outside the RAM wrapper. The queue must move to RAM storage.
+- The whole design meets 3,000 ps at full size by 74.5 ps by the synthesis
+  layout estimate (``make synth``). The plain path report, which times the
+  netlist before layout buffers it, misses by 1,165 ps on the receive
+  cache's entry free mask in the work-queue fetch.
+- The whole design at 256 connections (``make pnr-synth TOP=vtr_top``)
+  misses the clock by 6,125.6 ps by the layout estimate, so the step fails
+  although its netlist is written. Synthesis built the receive cache's two
+  first-free searches over its 1,024-bit page and entry free masks
+  (``vtr_wq_rcache``) as chains of up to 286 cells, which feed the
+  live-value tables of the page and entry RAMs. Paths from ``rst`` into the
+  ACK engine's receive registers miss by up to 2,246 ps in the same run.
+  The gate-level smoke test passes on this netlist (``make pnr-gate``).
 - Unit by unit at 256 connections (``make pnr TOP=<unit>
   SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>``, figures in
   :doc:`layout`):
