@@ -134,11 +134,24 @@ Report
 Every release gets its report as soon as its payload size is known, before
 its transmit check and its lock. The report carries the frame bytes of the
 packet chosen from the snapshots (header, payload and trailer, zero when
-nothing is sent) and ``more``. For a packet that is sent, ``more`` is set
-unless the window is closed after it with no hole left. For a release that
-sends nothing it is clear, except for a retransmission whose message was
-not found. After a message ends ``more`` stays set, so the next release
-finds out whether another work item is queued.
+nothing is sent) and ``more``. ``more`` is set for every primary packet,
+and for a retransmission unless the window is closed and no other hole is
+left. For a release that sends nothing it is clear, except for a
+retransmission whose message was not found. After a message ends ``more``
+stays set, so the next release finds out whether another work item is
+queued.
+
+A primary packet that fills the window still reports ``more``, and the
+next release, which sends nothing while the window stays closed, reports
+it clear. The ACK engine wakes a connection whose window it opens only when
+its locked record shows the window closed. An ACK applied between the
+packet's snapshot and the writeback of its ``NEXT_PSN`` finds the window
+one packet short of closed and sends no wake-up, so a report that cleared
+``more`` from the snapshot would leave the connection idle with its window
+open. The next release is snapped after the writeback, and an ACK that
+opens the window after that snapshot finds it closed and wakes the
+connection. A retransmission does not move ``NEXT_PSN``, and every new
+hole wakes the connection, so its report can be taken from the snapshot.
 
 The pacer computes the connection's next departure from the report, so the
 loop from a release to its report holds only the intake, the snapshots, the
@@ -732,6 +745,13 @@ Frames are compared byte for byte, with the trailer from zlib's crc32.
        requester snapshot is taken, with the lookup held back, so the
        builder's lock finds it set. The packet must not be sent and must
        keep its PSN for the release after the wait
+   * - ``window_race``
+     - four connections, two of them sending READ_RESPONSEs, filled to one
+       packet short of the window. The bench advances una under its own
+       lock after the snapshot of the packet that fills the window and,
+       like the ACK engine, wakes nothing, because its locked record shows
+       the window one short. The report must set ``more``, so that the
+       connection is released again with work left and the window open
    * - ``report_loop``
      - one connection released as a pacer would, with every check waiting
        for a page walk: 4 KiB frames every 225 cycles with walks of 340 to

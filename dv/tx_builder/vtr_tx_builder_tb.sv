@@ -419,6 +419,7 @@ module vtr_tx_builder_tb;
   work_t bound[longint];
   int psn_seq[longint];
   bit busy[CONN_COUNT];
+  bit last_more[CONN_COUNT];  // more of the connection's last report
   // The report goes out before the lock, so a connection stays busy until
   // its writeback or release is taken as well
   bit lock_due[CONN_COUNT];
@@ -587,9 +588,9 @@ module vtr_tx_builder_tb;
     byte unsigned tail[$];
     frame_c f;
     int unsigned out_after;
-    bit [63:0] holes_after;
     bit more;
     bit refused;
+    int unsigned lock_una, advance, starts;
 
     cfg = cfg_model[conn];
     req = req_model[conn];
@@ -678,14 +679,33 @@ module vtr_tx_builder_tb;
     // being sent
     refused = payload != 0 && (w.lkey == FAULT_KEY || w.lkey == WALK_ERROR_KEY);
 
+    // The report is taken from the snapshot. A primary packet reports more
+    // even when it closes the window.
+    more = rtx ? (((holes & ~(64'd1 << hole)) != 0) || window_open) : 1'b1;
+
+    // An ACK that the bench applies between the snapshot and the lock
+    lock_una = una;
+    advance = race_advance[conn];
+    if (advance != 0) begin
+      starts = 0;
+      for (int i = 1; i <= advance; i++) if (req[`VTR_REQ_MSG_START][i]) starts++;
+      lock_una = (una + advance) & 24'hFFFFFF;
+      req[`VTR_REQ_UNA_PSN] = lock_una;
+      req[`VTR_REQ_MSG_START] = req[`VTR_REQ_MSG_START] >> advance;
+      req[`VTR_REQ_HOLES] = req[`VTR_REQ_HOLES] >> advance;
+      req[`VTR_REQ_RETRANSMITTED] = req[`VTR_REQ_RETRANSMITTED] >> advance;
+      req[`VTR_REQ_UNA_MSG_SEQ] = req[`VTR_REQ_UNA_MSG_SEQ] + starts;
+      race_record[conn] = req;
+    end
+
     // Record update
-    position = ((rtx ? psn : next) - una) & 24'hFFFFFF;
+    position = ((rtx ? psn : next) - lock_una) & 24'hFFFFFF;
     if (rtx) begin
       req[`VTR_REQ_HOLES] = req[`VTR_REQ_HOLES] & ~(64'd1 << position);
       req[`VTR_REQ_RETRANSMITTED] = req[`VTR_REQ_RETRANSMITTED] | (64'd1 << position);
       retransmissions++;
     end else begin
-      if (outstanding == 0 && !refused) expect_arm.push_back(conn);
+      if (((next - lock_una) & 24'hFFFFFF) == 0 && !refused) expect_arm.push_back(conn);
       req[`VTR_REQ_NEXT_PSN] = next + 1;
       if (first) req[`VTR_REQ_MSG_START] = req[`VTR_REQ_MSG_START] | (64'd1 << position);
       if (take) begin
@@ -701,10 +721,7 @@ module vtr_tx_builder_tb;
     req[`VTR_REQ_CUR_RTX] = rtx;
     req_model[conn] = req;
 
-    out_after = (req[`VTR_REQ_NEXT_PSN] - una) & 24'hFFFFFF;
-    holes_after = req[`VTR_REQ_HOLES];
-    if (out_after < 64) holes_after &= (64'd1 << out_after) - 1;
-    more = (holes_after != 0) || (out_after < 64);
+    out_after = (req[`VTR_REQ_NEXT_PSN] - lock_una) & 24'hFFFFFF;
     ack_req = last || rtx || (!rtx && out_after == 64);
 
     // Transport header
@@ -992,6 +1009,7 @@ module vtr_tx_builder_tb;
                  more
                  ));
           end
+          last_more[report_conn] = report_more;
           reported[report_conn] = 1'b1;
           if (!lock_due[report_conn]) begin
             busy[report_conn] = 1'b0;
@@ -1842,6 +1860,38 @@ module vtr_tx_builder_tb;
     set_mode(conn, cfg_model[conn][`VTR_CFG_RTX_MODE], 1'b0);
   endtask
 
+  // ACK BETWEEN SNAPSHOT AND LOCK
+  // The bench advances una under its own lock as soon as the builder's
+  // requester snapshot of a packet that closes the window is taken, while
+  // the packet's lookup is held back, so the ACK meets the record before the
+  // packet's NEXT_PSN is written. Like the ACK engine, it wakes the
+  // connection only when its locked record shows the window closed.
+  int race_advance[CONN_COUNT];  // una advance applied after the next snapshot
+  bit [`VTR_REQ_W-1:0] race_record[CONN_COUNT];  // record the ACK writes back
+  int window_races = 0;
+
+  task automatic ack_after_snapshot(input int conn, input int advance, output bit woken);
+    bit [511:0] locked;
+    bit [7:0] gen;
+    int unsigned before_next;
+    gen = cfg_model[conn][`VTR_CFG_GEN];
+    before_next = req_model[conn][`VTR_REQ_NEXT_PSN];
+    race_advance[conn] = advance;
+    snap_seen = 1'b0;
+    snap_watch = conn;
+    release_conn_now(conn);
+    while (!snap_seen) @(posedge clk);
+    ctx_request(`VTR_CTX_OP_LOCK, `VTR_CTX_REC_REQ, conn, gen, '0, locked);
+    if (locked[`VTR_REQ_NEXT_PSN] != before_next)
+      fail($sformatf("conn %0d: the packet wrote back before the ACK's lock", conn));
+    woken = ((locked[`VTR_REQ_NEXT_PSN] - locked[`VTR_REQ_UNA_PSN]) & 24'hFFFFFF) == 64;
+    ctx_request(`VTR_CTX_OP_WRITEBACK, `VTR_CTX_REC_REQ, conn, gen, 512'(race_record[conn]),
+                locked);
+    race_advance[conn] = 0;
+    wait_idle(20000);
+    window_races++;
+  endtask
+
   // WATCHDOG
   longint unsigned watchdog_limit = 400000;
   initial begin
@@ -2137,6 +2187,55 @@ module vtr_tx_builder_tb;
         $display("RESULT rnr_lock: %0d releases met an RNR wait set after the snapshot",
                  rnr_refused);
         if (rnr_refused == 0) fail("no RNR wait was set between a snapshot and its lock");
+      end
+      "window_race": begin
+        // Four connections are filled to one packet short of the window, and
+        // the ACK that opens it lands after the snapshot of the packet that
+        // closes it. The connection must then be released again, as the pacer
+        // releases only a connection whose report set more or that was woken.
+        force_mtu = `VTR_MTU_1K;
+        lookup_delay = 60;
+        walk_one_in = 0;
+        for (int conn = 0; conn < 4; conn++) begin
+          create_conn(conn);
+          for (int i = 0; i < 3; i++) begin
+            work_t w;
+            w = random_work(conn);
+            // READ_RESPONSEs on the odd connections, as a responder sends them
+            w.read_response = (conn % 2 == 1);
+            w.opcode = w.read_response ? 8'd0 : `VTR_SDESC_OP_WRITE;
+            w.length = 30000 + $urandom % 4000;
+            w.lkey = 0;
+            posted[conn].push_back(w);
+          end
+        end
+        for (int round = 0; round < 2; round++) begin
+          for (int conn = 0; conn < 4; conn++) begin
+            bit woken;
+            while (has_work(conn) && ((req_model[conn][`VTR_REQ_NEXT_PSN] -
+                                       req_model[conn][`VTR_REQ_UNA_PSN]) & 24'hFFFFFF) < 63) begin
+              release_conn_now(conn);
+              while (busy[conn]) @(posedge clk);
+            end
+            wait_idle(20000);
+            if (!has_work(conn)) continue;
+            ack_after_snapshot(conn, 1 + $urandom % 8, woken);
+            if (!woken && !last_more[conn] && has_work(conn) && !window_full(conn))
+              fail($sformatf({"conn %0d has work and an open window, but its report cleared ",
+                              "more and the ACK that opened the window woke nothing"}, conn));
+          end
+        end
+        for (int conn = 0; conn < 4; conn++) begin
+          while (has_work(conn)) begin
+            if (window_full(conn)) ack_update_all(conn);
+            release_conn_now(conn);
+            while (busy[conn]) @(posedge clk);
+          end
+        end
+        wait_idle(60000);
+        $display("RESULT window_race: %0d ACKs met a window-closing packet between its snapshot and its lock",
+                 window_races);
+        if (window_races < 8) fail("too few ACKs between a snapshot and its lock");
       end
       "report_loop": begin
         // One connection released as a pacer would, again after its report

@@ -442,7 +442,6 @@ module vtr_tx_segment #(
   reg  [   SEQ_W-1:0] locate_tx_seq_reg;
   reg  [   SEQ_W-1:0] locate_una_seq_reg;
   reg                 locate_window_open_reg;
-  reg                 locate_window_room_reg;  // open after one more packet
   reg  [BITMAP_W-1:0] live_holes_reg;
 
   reg                 choose_valid_reg;
@@ -455,7 +454,6 @@ module vtr_tx_segment #(
   reg  [   SEQ_W-1:0] choose_tx_seq_reg;
   reg  [   SEQ_W-1:0] choose_una_seq_reg;
   reg                 choose_window_open_reg;
-  reg                 choose_window_room_reg;
   reg                 has_hole_reg;
   reg                 more_holes_reg;  // a live hole besides the lowest
   reg  [         5:0] hole_index_reg;
@@ -543,7 +541,6 @@ module vtr_tx_segment #(
     locate_tx_seq_reg <= window_tx_seq_reg;
     locate_una_seq_reg <= window_una_seq_reg;
     locate_window_open_reg <= outstanding < `VTR_WINDOW;
-    locate_window_room_reg <= outstanding < `VTR_WINDOW - 1;
     live_holes_reg <= window_holes_reg & in_flight_mask;
 
     choose_index_reg <= locate_index_reg;
@@ -555,7 +552,6 @@ module vtr_tx_segment #(
     choose_tx_seq_reg <= locate_tx_seq_reg;
     choose_una_seq_reg <= locate_una_seq_reg;
     choose_window_open_reg <= locate_window_open_reg;
-    choose_window_room_reg <= locate_window_room_reg;
     has_hole_reg <= |live_holes_reg;
     more_holes_reg <= |(live_holes_reg & (live_holes_reg - 1'b1));
     hole_index_reg <= lowest_hole;
@@ -568,8 +564,12 @@ module vtr_tx_segment #(
           !choose_window_open_reg)) ? KIND_FINISH : KIND_SEND;
       rtx_mem[choose_index_reg] <= choose_rtx;
       take_mem[choose_index_reg] <= !choose_rtx && !choose_cur_valid_reg;
-      more_mem[choose_index_reg] <= choose_rtx ? (more_holes_reg || choose_window_open_reg) :
-          (has_hole_reg || choose_window_room_reg);
+      // A primary packet reports more even when it closes the window. The
+      // ACK engine wakes a connection only for a window that its locked
+      // record shows closed, and an ACK applied between this snapshot and
+      // the writeback of NEXT_PSN finds it one short. The next release then
+      // sees the closed window in a record that holds this packet.
+      more_mem[choose_index_reg] <= choose_rtx ? (more_holes_reg || choose_window_open_reg) : 1'b1;
       if (choose_rtx) begin
         psn_mem[choose_index_reg] <= choose_una_psn_reg + {18'd0, hole_index_reg};
         seq_mem[choose_index_reg] <= choose_una_seq_reg + {9'd0, start_count};
