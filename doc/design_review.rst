@@ -113,7 +113,7 @@ First review
      - Responder read work has its own partition of 1,024, and a
        READ_REQUEST is admitted only with a free slot, else RNR NAK not
        counted as a retry.
-     - ``top_read_flood``. Written; not yet passing.
+     - ``top_read_flood``.
    * - 10
      - The 48 ns bound cannot hold at the MAC port, because a payload read
        follows the release and about 40% of 4 KiB frames meet a frame
@@ -178,7 +178,7 @@ Second review
      - high
      - One slot is held back for a READ_REQUEST whose PSN is the expected
        PSN, and that request is served at once.
-     - ``top_read_flood`` (written; not yet passing) and
+     - ``top_read_flood`` and
        ``wq_fetch_basic`` (the held-back slot rule, also asserted in the
        unit's checker).
    * - 4

@@ -14,18 +14,17 @@ The entries below this list were written as each change landed. This list
 gives what the last CI run showed on the merged design, and it overrides
 any entry below that says otherwise.
 
-- ``top_read_flood``, ``top_read_flood_small`` and their ``_sva`` rows fail
-  in both simulators. Three to sixteen READs of a run never complete and
-  their connections end with five retries. In ``top_read_flood_small`` seed
-  1 the responder's releases of READ_RESPONSEs were reported with
-  ``more`` clear, and after its last response the responder connection was
-  never released again, although READs were still outstanding. The rows
-  passed with the context store's writeback port alone and fail since the
-  builder reports each release before its transmit check and its lock. A
-  wake-up that lands between the early report and the writeback is
-  suspected to be lost. This is a hang and blocks a release.
 - ``top_recovery`` seed 1 fails in both simulators on the merged design.
-  It was first seen in the last CI run and has not been traced.
+  In the team simulator its goodput is 93.1% of lossless (86,703 against
+  80,739 cycles) against 95%. One connection of end B loses the
+  second-to-last packet of its last message, and the last packet arrives.
+  Its SACK leaves the tail-loss probe nothing to mark, and no hole is
+  marked without three selectively acknowledged PSNs above it, so the
+  packet is sent again only at the RTO expiry, about 10,000 cycles after
+  its first copy and 5,700 cycles after every other connection had sent its
+  last packet. This follows the probe rule of the specification. The design
+  from before the builder reported releases ahead of its lock gives the
+  same cycle counts.
 - ``top_pace_pages_1`` passes in the team simulator and fails its end
   checks in its first Verilator run. Not traced.
 - ``ctx_store_overlap`` and ``ctx_store_small_overlap`` pass in the team
@@ -64,13 +63,14 @@ runs in both (see :doc:`verification`, "Builds and runs").
   simulator (see Missed targets) but have not been run in Verilator on the
   current admission, so they stay listed for Verilator alone.
 - ``top_read_flood``, ``top_read_flood_small`` and their ``_sva`` rows
-  pass in the team simulator on seeds 1 to 5, and
+  pass in the team simulator on seeds 1 to 8, and
   ``top_read_flood_eight_sva`` (eight connections, 168 READs of 0 to 1,024
-  bytes each way at 80 to 300 cycles of host latency) on seeds 1 to 6,
-  since the ACK engine and the builder's record client write back through
-  the context store's writeback port (see :doc:`arch/ctx_store`). They have
-  not been run in Verilator on that design, so they stay listed for
-  Verilator.
+  bytes each way at 80 to 300 cycles of host latency) on seed 1, with the
+  builder reporting ``more`` for every primary packet (see
+  :doc:`arch/tx_builder`, "Report"). ``top_read_flood_small`` (seed 1) and
+  ``top_read_flood_small_sva`` (seed 2) also pass in Verilator.
+  ``top_read_flood`` and ``top_read_flood_sva`` have not been run in
+  Verilator on this design, so they stay listed for Verilator.
 - ``wq_fetch_rate``: the work-queue fetch retires one message every 2.51
   cycles, against 1 (see Units). It takes one send descriptor every 1.00
   cycles, against 1, consumes one receive descriptor every 1.06 cycles and

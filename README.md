@@ -67,15 +67,14 @@ error or teardown.
 
 These rows fail on the design and are listed in `dv/known_failing.tsv`:
 
-- the READ floods (`top_read_flood`, `top_read_flood_small` and their
-  `_sva` rows), where a few READs never complete since the builder reports
-  each release to the pacer before its transmit check and its lock;
 - `top_read_slot_deadlock`, two ends that hold every responder slot for
   responses acknowledged only by SACK, which needs the work-queue fetch to
   free a slot at the SACK;
-- `top_recovery` seed 1 in both simulators, and `top_pace_pages_1`,
-  `ctx_store_overlap` and `ctx_store_small_overlap` in Verilator, first
-  seen in the last CI run and not traced;
+- `top_recovery` seed 1 in both simulators, 93.1% of lossless goodput
+  against 95%, because a lost second-to-last packet whose successor was
+  acknowledged by SACK is recovered only at the RTO expiry;
+- `top_pace_pages_1`, `ctx_store_overlap` and `ctx_store_small_overlap` in
+  Verilator, first seen in the last CI run and not traced;
 - `wq_fetch_rate`, whose retire runs at one message every 2.51 cycles
   against one a cycle, because the work-queue fetch still retires in its
   engine, one request at a time.
@@ -123,7 +122,7 @@ figure of the whole design and no gate-level run exists for it.
 | Receive: one 64-byte-payload packet every 6 cycles, SENDs, one connection at 100 cycles of host latency | port at 6.00 cycles, receive CQEs one every 5.95, no RNR | `make test T='top_rx_small_send$' SIM=sim` |
 | Receive: the same over eight connections at 1 us | port at 6.00 cycles, receive CQEs one every 5.83, no RNR | `make test T=top_rx_small_send_conns SIM=sim` |
 | Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.2% with the tail-loss probe (team simulator) | `make test T=top_recovery_throughput SIM=sim` |
-| Recovery on 8 pairs at 1 KiB MTU | fails seed 1 in both simulators on the merged design (known issue); seeds 1 to 6 reached 98.0% to 101.8% before the builder change | `make test T='^top_recovery$'` |
+| Recovery on 8 pairs at 1 KiB MTU | fails seed 1 in both simulators, 93.1% of lossless in the team simulator (known issue) | `make test T='^top_recovery$'` |
 | Recovery after one lost tail packet | passes (95% of lossless or more) in both simulators in the last CI run; 97.8% in the team simulator before the merge | `make test T=top_recovery_tail SIM=sim` |
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 147.0 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
 | Builder, 64-byte packets of 32 connections, against the stream's one every 3 cycles | one every 3.01 cycles (3.00 in Verilator) | `make test T=tx_builder_small` |
