@@ -14,16 +14,11 @@ These are the rows of ``dv/known_failing.tsv``. Every top-level row runs in
 both simulators unless it says otherwise (see :doc:`verification`, "Builds
 and runs").
 
-- ``top_read_flood``, ``top_read_flood_small``, ``top_read_flood_sva`` and
-  ``top_read_flood_small_sva`` (both simulators). Three to sixteen READs of
-  a run never complete, and their connections end with five retries. In
-  ``top_read_flood_small`` seed 1 the responder's releases of READ_RESPONSEs
-  are reported with ``more`` clear, and after its last response the
-  responder connection is not released again, although READs are still
-  outstanding. The builder reports each release to the pacer before its
-  transmit check and its lock, and we suspect that a wake-up arriving
-  between that report and the writeback is lost. Not traced. This is a
-  hang and blocks a release.
+- ``top_read_flood`` and ``top_read_flood_sva`` (Verilator). Both pass in
+  the team simulator on seeds 1 to 8, as do the small build's rows, which
+  also pass in Verilator. The two rows of the default build have not been
+  run in Verilator since the builder reports ``more`` for every primary
+  packet (see :doc:`arch/tx_builder`, "Report").
 - ``top_recovery`` (Verilator). Seeds 1 to 14 pass in the team simulator,
   and the row has not run in Verilator since the tail-loss probe began to
   resend ``U``.

@@ -68,17 +68,15 @@ error or teardown.
 
 These rows fail and are listed in `dv/known_failing.tsv`:
 
-- the READ floods (`top_read_flood`, `top_read_flood_small` and their
-  `_sva` rows), where a few READs never complete, a hang that is not yet
-  traced;
 - `top_read_slot_deadlock`, two ends that hold every responder slot for
   responses acknowledged only by SACK, because the work-queue fetch does
   not yet free a slot at the SACK;
 - `wq_fetch_rate`, whose retire runs at one message every 2.51 cycles
   against one a cycle, because the work-queue fetch still retires in its
   engine, one request at a time;
-- `top_recovery` in Verilator alone, which passes in the team simulator
-  and has not run in Verilator since its last change.
+- in Verilator alone, `top_recovery`, `top_read_flood` and
+  `top_read_flood_sva`, which pass in the team simulator and have not run
+  in Verilator since their last change.
 
 The full-size synthesis meets the clock by its layout estimate, and the
 whole-design synthesis at 256 connections misses it in the work-queue
