@@ -106,6 +106,8 @@ the default build unless the table says otherwise:
    * - ``top_checker_modify``
      - rates and RTO changed over and over while new connections send
        their first WRITEs, with no bound checker firing.
+   * - ``top_checker_short_frame_small``, ``top_checker_modify_small``
+     - the two checker cases on the smallest build.
    * - ``top_stop_error``, ``top_stop_destroy``, ``top_stop_payload``,
        ``top_stop_receive``, ``top_stop_nak``
      - 32 packets of one connection staged behind A's held stream, then a
@@ -234,14 +236,17 @@ the default build unless the table says otherwise:
        own. Reports the page-table reads.
    * - ``top_rx_small_send_pages_long``
      - the same with 4,000 SENDs.
-   * - ``top_rx_refill_6``, ``top_rx_refill_8``, ``top_rx_refill_12``
-     - 6, 8 or 12 connections at a read-ahead of 64, in four rounds of 64
+   * - ``top_rx_refill_6``, ``top_rx_refill_8``, ``top_rx_refill_12``,
+       ``top_rx_refill_16``
+     - 6, 8, 12 or 16 connections at a read-ahead of 64, in four rounds of 64
        posted receive descriptors each, 8,000 idle cycles and 64 SENDs each,
        one every 6 cycles. Receive ring reads are counted per slot at host
        memory. Every posted descriptor must be read in the idle cycles and
        none read twice there, reads again must not outnumber the entries
-       freed, and no SEND may get an RNR NAK. The first two rows place the
-       connections 16 indices apart, the third draws them at random.
+       freed, no slot outside the posted ones may be read, and no SEND may
+       get an RNR NAK. With 16 connections the credits fill the 1,024
+       shared entries exactly. The first two rows place the connections 16
+       indices apart, the others draw them at random.
    * - ``top_rx_mixed``
      - 2,000 64-byte packets on one connection, one every 6 cycles, in
        groups of a WRITE, a READ_REQUEST of the bytes that WRITE wrote, a
@@ -293,13 +298,14 @@ the default build unless the table says otherwise:
        DECERR, on every read or on the first one only. Each descriptor
        completes once in ring order, the first with ``HOST_ERROR`` and the
        rest ``FLUSHED``, and is covered by at most two reads. CQEs of
-       descriptors never returned carry zero work id, byte count and opcode.
+       descriptors never returned carry zero work id, byte count and opcode,
+       and no further CQE comes in the next 10,000 cycles.
    * - ``top_probe_first``
-     - the first and only packet of a new connection (RTO 40 ticks) lost on
-       the link. The probe sends it again 9 to 14 ticks after it left, with
-       no timeout.
-   * - ``top_rnr_resend``
-     - 4-packet SENDs refused with RNR at packet spacings of 40 to 220
+     - the first and only packet of a new connection (RTO 40 ticks), a
+       WRITE of 0, 1, 700 or 1,024 bytes, lost on the link. The probe sends
+       it again 9 to 14 ticks after it left, with no timeout.
+   * - ``top_rnr_resend``, ``top_rnr_resend_8``
+     - 4-packet (8-packet) SENDs refused with RNR at packet spacings of 40 to 220
        cycles. Every PSN sent before the wait ends, and not selectively
        acknowledged, is sent again right after it.
    * - ``top_admission_causes``
@@ -308,8 +314,8 @@ the default build unless the table says otherwise:
        own packet, are refused as ``ACCESS`` and ``RNR``, not ``INVALID``.
    * - ``top_host_errors``
      - error responses to a payload read, a descriptor read, a page walk,
-       a placement write and a CQE write. ``HOST_ERRORS`` lies between the
-       error responses counted by burst and by beat on each host port.
+       a placement write and a CQE write. ``HOST_ERRORS`` equals the error
+       beats of R and the error B responses on each host port.
    * - ``top_release_count``
      - one connection posting, draining and posting again, four times. The
        release lateness bins add up to the data frames sent.
@@ -318,7 +324,8 @@ the default build unless the table says otherwise:
        with ACK_REQ. The duplicate gets an ACK and the next packet none.
    * - ``top_pace_pages_1``, ``top_pace_pages_2``
      - one paced connection whose WRITEs read sources of their own from
-       4 KiB pages. The first is bursty with a 20-cycle host and every
+       4 KiB pages (2 MiB pages in ``top_pace_pages_1_large`` and
+       ``top_pace_pages_2_large``). The first is bursty with a 20-cycle host and every
        packet acknowledged within about 30 cycles, the second runs 50 Gb/s
        with 4 KiB packets at 1 us. Release lateness bins 5 to 7 must stay
        empty, and the data frames on the wire must carry the average within

@@ -130,9 +130,20 @@ module vtr_top_desc_read_error_test;
     if (found < count)
       env.fail($sformatf("%s: %0d CQEs written for %0d descriptors", name, found, count));
 
-    // A descriptor whose read failed is read again at most once
+    // A descriptor whose read failed is read again at most once, and no
+    // CQE follows those checked above
     repeat (QUIET) @(posedge env.clk);
     watching = 0;
+    for (int slot = found; slot < 64; slot++) begin
+      bit [255:0] raw;
+      vtr_cqe seen;
+      for (int index = 0; index < CQE_BYTES; index++)
+      raw[8*index+:8] = env.host_read8(0, cq.base + 64'(CQE_BYTES * slot + index));
+      seen = decode_cqe(raw);
+      if (!seen.phase) break;
+      env.fail($sformatf("%s: CQE %0d written after the first %0d cycles: %s", name, slot, WATCH,
+                         seen.image()));
+    end
     for (int slot = 0; slot < count; slot++)
     if (reads[slot] > 2)
       env.fail($sformatf("%s: descriptor %0d covered by %0d reads in %0d cycles", name, slot,

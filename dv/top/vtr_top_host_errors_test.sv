@@ -34,22 +34,19 @@ module vtr_top_host_errors_test;
     end
   end
 
-  // Whether a read response counts once per beat or once per burst is left
-  // open, so the counter must lie between the two
+  // A read burst answered with errors counts once per error beat
   task automatic check_counts(string step);
     longint unsigned value;
     for (int end_index = 0; end_index < 2; end_index++) begin
-      int low;
-      int high;
-      low = write_errors[end_index] + read_error_bursts[end_index];
-      high = write_errors[end_index] + read_error_beats[end_index];
+      int expected;
+      expected = write_errors[end_index] + read_error_beats[end_index];
       env.counter(end_index, STAT_HOST_ERRORS, value);
       env.note($sformatf("after the %s error, end %0d: HOST_ERRORS %0d, %0d write and %0d read (%0d beats) error responses",
                          step, end_index, value, write_errors[end_index],
                          read_error_bursts[end_index], read_error_beats[end_index]));
-      if (value < longint'(low) || value > longint'(high))
-        env.fail($sformatf("after the %s error, end %0d: HOST_ERRORS %0d, expected %0d to %0d",
-                           step, end_index, value, low, high));
+      if (value != longint'(expected))
+        env.fail($sformatf("after the %s error, end %0d: HOST_ERRORS %0d, expected %0d", step,
+                           end_index, value, expected));
     end
   endtask
 

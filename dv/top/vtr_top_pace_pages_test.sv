@@ -65,7 +65,7 @@ module vtr_top_pace_pages_test;
     // a steady 50 Gb/s with 4 KiB packets at 1 us
     if (!$value$plusargs("pace_case=%d", pace_case)) pace_case = 1;
     if (!$value$plusargs("pace_page_code=%d", page_code)) page_code = 0;
-    name = $sformatf("top_pace_pages_%0d", pace_case);
+    name = $sformatf("top_pace_pages_%0d%s", pace_case, page_code == 2 ? "_large" : "");
     cfg = env.default_conn(CONN, CONN);
     cfg.rto = 1000000;
     if (pace_case == 1) begin

@@ -6,7 +6,7 @@ module vtr_top_probe_first_test;
   localparam int FIRST_CONN = 30;
   localparam int RTO_TICKS = 40;
   localparam int TICK = 333;
-  localparam int LENGTHS[2] = '{700, 1024};
+  localparam int LENGTHS[4] = '{0, 1, 700, 1024};
 
   // The probe fires in the tick of its deadline (arming tick plus 11) or
   // the one after, up to 13 ticks after the arming, and the resent frame

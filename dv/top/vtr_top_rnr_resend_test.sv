@@ -4,13 +4,14 @@ module vtr_top_rnr_resend_test;
   import vtr_model_pkg::*;
 
   localparam int FIRST_CONN = 80;
-  localparam int PACKETS = 4;
   localparam int MTU_BYTES = 1024;
   localparam int FRAME_BYTES = MTU_BYTES + OVERHEAD4;
   localparam int RNR_TICKS = 8;
   localparam longint LINK_DELAY = 100;
   localparam int POST_AFTER = 800;  // cycles from the NAK on B's port to the receive descriptor
   localparam int SPACINGS[8] = '{40, 60, 80, 100, 120, 150, 180, 220};
+
+  int packets;  // packets of each SEND, 4 unless +rnr_packets gives 4 to 8
 
   // The packets sent again after the wait are paced like the first ones. A
   // PSN left out is recovered only by the probe, a quarter of the 200-tick
@@ -73,11 +74,11 @@ module vtr_top_rnr_resend_test;
     cfg.burst = FRAME_BYTES;
     env.conn_pair(cfg);
     conn = env.conn_at(0, FIRST_CONN + number);
-    name = $sformatf("connection %0d (a packet every %0d cycles)", conn.index, spacing);
+    name = $sformatf("connection %0d (%0d packets, one every %0d cycles)", conn.index, packets, spacing);
 
     // A SEND with no receive descriptor at B, which refuses it with RNR
-    void'(env.post(0, conn.index, DESC_SEND, env.buffer(0, PACKETS * MTU_BYTES, 1), env.data_key[0],
-                   64'h0, 32'h0, PACKETS * MTU_BYTES, 1));
+    void'(env.post(0, conn.index, DESC_SEND, env.buffer(0, packets * MTU_BYTES, 1), env.data_key[0],
+                   64'h0, 32'h0, packets * MTU_BYTES, 1));
     env.ring_sq(0, conn.index);
     waited = 0;
     nak_frame = null;
@@ -97,8 +98,8 @@ module vtr_top_rnr_resend_test;
 
     // The descriptor arrives during the wait, so the PSNs sent again are taken
     repeat (POST_AFTER) @(posedge env.clk);
-    void'(env.post_recv(1, conn.peer.index, env.buffer(1, PACKETS * MTU_BYTES + 32, 0),
-                        env.data_key[1], PACKETS * MTU_BYTES + 32));
+    void'(env.post_recv(1, conn.peer.index, env.buffer(1, packets * MTU_BYTES + 32, 0),
+                        env.data_key[1], packets * MTU_BYTES + 32));
     env.ring_rq(1, conn.peer.index);
     env.wait_quiet(400000);
 
@@ -158,15 +159,16 @@ module vtr_top_rnr_resend_test;
       again = 0;
       foreach (sends[index])
       if (sends[index].psn == conn.send_psn + 24'(offset) && sends[index].cycle >= resent_at &&
-          sends[index].cycle <= resent_at + RESEND_SLACK + longint'(PACKETS * spacing))
+          sends[index].cycle <= resent_at + RESEND_SLACK + longint'(packets * spacing))
         again = 1;
       if (!again)
         env.fail($sformatf("%s: PSN %h, sent before the wait ended, was not sent again within %0d cycles of it",
-                           name, conn.send_psn + 24'(offset), RESEND_SLACK + PACKETS * spacing));
+                           name, conn.send_psn + 24'(offset), RESEND_SLACK + packets * spacing));
     end
   endtask
 
   initial if (test_chosen("top_rnr_resend")) begin
+    if (!$value$plusargs("rnr_packets=%d", packets)) packets = 4;
     env.keep_frames = 1;
     env.start();
     for (int end_index = 0; end_index < 2; end_index++)

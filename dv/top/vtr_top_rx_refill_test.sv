@@ -247,7 +247,7 @@ module vtr_top_rx_refill_test #(
         name, conn_count, ROUNDS, short_total, reread_total, refused_total);
     foreach (conns[index])
     if (outside_reads[index] != 0)
-      env.note($sformatf("connection %0d: %0d descriptor reads outside the posted slots", conns[index].index,
+      env.fail($sformatf("connection %0d: %0d descriptors read outside the posted slots", conns[index].index,
                          outside_reads[index]));
     env.report_drops(0);
     env.check_memory();
