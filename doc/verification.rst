@@ -290,9 +290,9 @@ the default build unless the table says otherwise:
        (66.9 Gb/s in all).
    * - ``top_enable``
      - ``ENABLE`` never written after reset, then cleared in the middle of
-       a long WRITE: no data frame while it is clear, apart from frames
-       released before the clear, and work posted meanwhile completes once
-       it is set.
+       a long WRITE: the release lateness histogram does not move while it
+       is clear, no data frame leaves apart from frames released before the
+       clear, and work posted meanwhile completes once it is set.
    * - ``top_desc_read_error``, ``top_desc_read_error_once``
      - one to four send descriptors whose reads are answered SLVERR or
        DECERR, on every read or on the first one only. Each descriptor

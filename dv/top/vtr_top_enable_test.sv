@@ -29,10 +29,22 @@ module vtr_top_enable_test;
     return count;
   endfunction
 
+  // Releases that sent data, from the lateness histogram of instance A
+  task automatic releases(output longint unsigned total);
+    longint unsigned value;
+    total = 0;
+    for (int bin = 0; bin < 8; bin++) begin
+      env.counter(0, STAT_RELEASE_LATE_BIN0 + 16'(8 * bin), value);
+      total += value;
+    end
+  endtask
+
   initial if (test_chosen("top_enable")) begin
     conn_cfg_t cfg;
     vtr_conn conn;
     longint cleared;
+    longint unsigned at_clear;
+    longint unsigned at_end;
     int late;
     int waited;
 
@@ -53,6 +65,8 @@ module vtr_top_enable_test;
     late = data_after(conn.remote_number, 0);
     if (late != 0)
       env.fail($sformatf("%0d data frames left with ENABLE never written since reset", late));
+    releases(at_end);
+    if (at_end != 0) env.fail($sformatf("%0d releases with ENABLE never written since reset", at_end));
 
     // The WRITE posted meanwhile leaves once ENABLE is set
     env.reg_write(0, REG_CONTROL, 32'h1);
@@ -74,6 +88,7 @@ module vtr_top_enable_test;
     if (data_after(conn.remote_number, 0) < STARTED) env.fail("the long WRITE did not start");
     env.reg_write(0, REG_CONTROL, 32'h0);
     cleared = env.cycle;
+    releases(at_clear);
     env.note($sformatf("ENABLE cleared with %0d frames of the long WRITE sent",
                        data_after(conn.remote_number, 0)));
 
@@ -81,6 +96,13 @@ module vtr_top_enable_test;
     void'(env.transfer(0, BUSY_CONN, DESC_WRITE, 5000, 1));
     env.ring_both(0, BUSY_CONN);
     repeat (int'(DRAIN + HOLD)) @(posedge env.clk);
+
+    // The histogram counts every release that sends data within a few
+    // cycles, so it must not move after the read just behind the clear,
+    // although frames released before the clear may still leave
+    releases(at_end);
+    if (at_end != at_clear)
+      env.fail($sformatf("%0d releases counted while ENABLE was clear", at_end - at_clear));
     late = data_after(conn.remote_number, cleared + DRAIN);
     if (late != 0)
       env.fail($sformatf(
