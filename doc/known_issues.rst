@@ -35,6 +35,16 @@ any entry below that says otherwise.
 - The cover statement ``c_config_and_write`` of the context store checker
   has no hit.
 
+The seed sweep of the top-level rows in the team simulator (``make
+regress``, seeds 1 to 6) found these failures beyond the rows above:
+
+- ``top_read_flood_eight_sva`` seed 4, kept as the row
+  ``top_read_flood_eight_sva_seed4``. Nine READs of connection 200 at end 1
+  never complete and their bytes are never placed. The connection ends
+  with five retries and an RTO of 6,400 ticks, its send queue consumer at
+  159 of 168 posted, and no bound checker fires. This is the failure of
+  ``top_read_flood`` above.
+
 
 The results are from ``make test`` in both simulators. Every top-level row
 runs in both (see :doc:`verification`, "Builds and runs").
