@@ -97,9 +97,10 @@ the default build unless the table says otherwise:
      - ``top_read_flood`` on the default and the smallest build with every
        unit's bound checkers, on seed 2, on which the ACK request port's
        checker fired before its fix.
-   * - ``top_read_flood_eight_sva``
+   * - ``top_read_flood_eight_sva``, ``top_read_flood_eight_sva_seed4``
      - ``top_read_flood`` on 8 connections with 168 READs each way, each of
-       0 to 1,024 bytes, at 80 to 300 cycles of host latency.
+       0 to 1,024 bytes, at 80 to 300 cycles of host latency, on seed 1 and
+       on seed 4.
    * - ``top_checker_short_frame``
      - one-beat frames of 14 to 41 bytes (61 on IPv6), each taken and
        dropped once, with no bound checker firing.
