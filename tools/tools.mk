@@ -46,6 +46,10 @@ OPENROAD_EXE := $(shell command -v $(ROUTER_EXE))
 # could make up within its buffer limit.
 ROUTER_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 50
 
+# The flow's detailed routing step gets this hook, which repairs hold and setup
+# again on extracted parasitics and routes the changed nets.
+ROUTER_POST_ROUTE_TCL := $(CURDIR)/tools/route_repair.tcl
+
 # EQUIVALENCE
 # Takes a job file written next to the netlist; exit 0 is the only pass.
 EQUIV_CMD = $(EQUIV_EXE) --config
