@@ -82,7 +82,7 @@ foreach define $defines { lappend read_options -define $define }
 foreach param $option(-params) { lappend read_options -parameter $param }
 read_rtl {*}$read_options $sources
 
-set_design_rules -same_polarity
+set_design_rules -same_polarity -keep_macros
 set_reset_inputs rst
 set_thread_count $option(-threads)
 read_sdc $option(-sdc)
