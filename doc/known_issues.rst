@@ -223,7 +223,8 @@ Missed targets
   after ``RTO x 333``, because the deadline is first rounded up to a tick
   boundary and the expiry then waits in the queue. One tick counted in
   cycles is therefore missed too.
-- Layout: five units are not laid out (see below).
+- Layout: placement misses hold, and the work-queue fetch and the builder
+  are not laid out (see below).
 - Coverage (``make coverage``, a CI step) was last measured over every unit
   row and every run of the two-instance bench in Verilator. Every unit and
   the whole RTL met 90% of lines and branches (the whole RTL 99.8% and
@@ -643,8 +644,9 @@ Verification
 Timing and layout
 -----------------
 
-The last layout round used the skew-bounded clock tree on the merged design
-(see :doc:`layout`). It overrides the entries below where they differ.
+The last layout round added a hold and setup repair on extracted
+parasitics after detailed routing (see :doc:`layout`). It overrides the
+entries below where they differ.
 
 - ``make synth`` at full size stops on the merged design: the builder's
   record update output queue grew from four to eight entries of 1,033 bits
@@ -653,19 +655,19 @@ The last layout round used the skew-bounded clock tree on the merged design
   must move to RAM storage. ``make pnr-synth`` and ``make pnr-gate`` stop
   for the same reason, so neither the whole design nor its gate-level smoke
   test has been run on this design.
-- Eight units meet every layout check at 256 connections: ``vtr_cc``,
-  ``vtr_gap_tracker``, ``vtr_completion``, ``vtr_csr`` and
-  ``vtr_host_port`` (RTL unchanged by the last merge), and ``vtr_ack_engine``,
-  ``vtr_pacer`` and ``vtr_rx_parser`` on the merged RTL.
-- ``vtr_ctx_store`` routes clean and is proved equal to its RTL, but misses
-  hold at BC by 1.1 ps.
-- ``vtr_rto_timer`` routes, but the equivalence check of its routed netlist
-  ended with no answer (exit 2), which counts as a failure.
-- ``vtr_placement``, ``vtr_wq_fetch`` and ``vtr_tx_builder`` did not finish
-  on the merged RTL: the disk filled during the placement run, and the
-  builder's netlist could not be made (see above). An earlier trial of the
-  placement unit without the skew bound ended with -71.1 ps of setup and
-  -412.4 ps of hold slack at WC.
+- Ten units meet every layout check at 256 connections: ``vtr_cc``,
+  ``vtr_gap_tracker``, ``vtr_completion``, ``vtr_csr``, ``vtr_host_port``,
+  ``vtr_rx_parser``, ``vtr_rto_timer`` and ``vtr_ctx_store`` in the last
+  round, and ``vtr_ack_engine`` and ``vtr_pacer`` in the round before it.
+- ``vtr_placement`` misses hold by about 600 ps at WC after the clock tree
+  and by 676.1 ps after global routing, with over 100,000 hold buffers,
+  because its 2,193 input bits are timed from the ideal clock edge against
+  a clock tree of about 600 ps. Its layout was stopped in global routing.
+- ``vtr_wq_fetch`` and ``vtr_tx_builder`` are not laid out.
+- The timer wheel's head RAM is never read and written in one cycle, so the
+  second bank of its two-bank RAM is never written and holds two
+  ``fakeram7_2048x39`` macros to no use. Synthesis keeps them, so that the
+  equivalence check has a partner for every macro of the RTL.
 
 
 - The whole design meets 3,000 ps at full size by 37 ps by the synthesis
@@ -685,9 +687,6 @@ The last layout round used the skew-bounded clock tree on the merged design
   PNR_DIR=build/pnr-<unit>``, figures in :doc:`layout`). The RAM wrappers use the one-port ``fakeram7`` macros
   alone, and a 1R1W array is two one-port banks with a live-value table,
   because no layout with the register-file macros routed clean.
-- The timer wheel's layout and the equivalence proof of its routed netlist
-  were made before its expiry queue was popped by a pipeline. The unit has
-  not been synthesized or laid out since.
 - The ACK engine is not laid out. Its synthesis at 256 connections with
   every port budgeted (``make synth TOP=vtr_ack_engine
   SYNTH_PARAMS=CONN_COUNT=256 SDC=syn/unit_ports.sdc``) missed the clock by

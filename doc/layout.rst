@@ -16,9 +16,11 @@ Flow
 
 ``make pnr-synth`` synthesizes ``TOP`` at ``PNR_PARAMS`` (256 connections)
 with the constraints ``SDC`` and keeps the synthesis stages for the
-equivalence check. ``make pnr`` runs it, then hands the netlist to the
-stock OpenROAD flow, with the router as its OpenROAD and these settings of
-``syn/pnr/config.mk``:
+equivalence check. Synthesis keeps a RAM macro that nothing reads, because
+the equivalence check compares macros at their pins and gives no answer for
+a macro of the RTL that the netlist lacks. ``make pnr`` runs it, then hands
+the netlist to the stock OpenROAD flow, with the router as its OpenROAD and
+these settings of ``syn/pnr/config.mk``:
 
 - both corners, WC and BC, with WC for the flow's own steps;
 - 35% core utilization and a placement density of 0.55;
@@ -26,6 +28,9 @@ stock OpenROAD flow, with the router as its OpenROAD and these settings of
 - hold repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``);
 - the clock tree's skew bounded to 50 ps, with the router's own argument
   given to the flow's clock tree step from ``tools/``.
+- hold and setup repaired once more after detailed routing, on extracted
+  parasitics, by the router's own command, which ``tools/`` gives to the
+  flow's detailed routing step as its hook.
 
 Without the skew bound the tree builder spends skew on setup paths. In the
 host port it left 286 ps between the clock of a RAM macro and that of the
@@ -55,20 +60,31 @@ and hold slack of each corner and the count of unrouted signal nets to
 ``6_corners.rpt``, because the flow's own report gives one slack over both
 corners.
 
-Hold is repaired to 20 ps rather than to zero, because in the
-``fakeram7_2048x39`` trial below the routed parasitics took 1.7 ps back
-from a path repaired to zero. The resizer's repair after the clock tree,
-its repair after global routing and the second repair in ``hold.tcl`` all
-take the margin. The worst hold slack at BC still ends below 20 ps in
-every unit, because detailed routing adds wire after the last repair, but
-none has ended below zero.
+Hold is repaired to 20 ps rather than to zero by the resizer's repair after
+the clock tree, its repair after global routing and the second repair in
+``hold.tcl``. These repairs time the wires by the global routing estimate,
+which gives short nets more capacitance than the extraction of the routed
+design, so a short path can lose more than the margin once it is routed.
+In the context store a path from ``l_data_reg[263]`` through one inverter to
+``r_data_reg[263]`` had 22.1 ps of hold slack at BC after global routing
+and -1.05 ps after extraction. Its data arrived 12.4 ps earlier, the clock
+skew against it grew by 7.7 ps and the reconvergence credit fell by 3.1 ps.
+Eight endpoints of that unit lost 20 to 24 ps this way, against a median of
+0.1 ps over all endpoints. The repair after detailed routing therefore
+works on extracted parasitics, repairs hold to 5 ps and routes the nets it
+changed again. In the context store it added 190 hold buffers, and the
+unit ended with 15.3 ps of hold slack at BC.
 
 Units
 -----
 
-The last round ran every unit with the skew-bounded clock tree. Its figures
-are below, and the table after them holds the round before, made without
-the bound on earlier RTL.
+The last round laid out nine units with the repair after detailed routing,
+each by one run of ``make pnr TOP=vtr_<unit> SDC=syn/unit_ports.sdc
+PNR_DIR=build/pnr-<unit> JOBS=3`` (``PNR_PARAMS=`` empty for the completion
+unit and the host port) on commit ``d20c965`` of the layout branch. The
+table gives the figures that ``syn/pnr/summary.py`` printed. The ACK engine
+and the pacer were laid out in the round before, without that repair, and
+were not run again.
 
 =================== ================= ========== =============== ===============
 Unit                Cells (synthesis) Cells      Setup WC, BC    Hold WC, BC
@@ -77,21 +93,58 @@ Unit                Cells (synthesis) Cells      Setup WC, BC    Hold WC, BC
 ``vtr_gap_tracker`` 42,211            76,197     380.1, 1,592.1  96.7, 17.9
 ``vtr_completion``  23,956            58,284     65.7, 1,262.6   83.0, 13.3
 ``vtr_csr``         40,270            81,902     470.0, 1,343.7  105.2, 12.5
-``vtr_host_port``   26,241            94,638     189.3, 1,112.3  106.3, 15.5
+``vtr_host_port``   26,241            94,641     189.3, 1,112.3  106.3, 15.5
+``vtr_rx_parser``   41,281            102,336    271.3, 1,036.8  95.4, 14.2
+``vtr_rto_timer``   43,328            87,023     587.1, 1,428.8  105.3, 15.8
+``vtr_ctx_store``   69,575            164,939    224.5, 1,097.8  84.8, 15.3
 ``vtr_ack_engine``  59,796            121,143    82.7, 1,012.3   100.9, 17.0
 ``vtr_pacer``       93,723            171,321    153.4, 1,185.2  95.7, 16.0
-``vtr_rx_parser``   41,281            102,324    271.3, 1,036.8  93.9, 13.8
-``vtr_ctx_store``   routed            routed     224.6, 1,097.8  BC -1.1
 =================== ================= ========== =============== ===============
 
-Every unit in this table routed with no router violation and no unrouted
-net, and every one but the context store passed all checks, its routed
-netlist proved equal to its RTL. The timer wheel routed but its equivalence
-check gave no answer, and placement, the work-queue fetch and the builder
-did not finish (see :doc:`known_issues`).
+Every unit in this table routed with no router violation, no antenna
+violation and no unrouted net, met setup and hold at both corners, and had
+its routed netlist proved equal to its RTL. The first seven rows give the
+same figures as the round before, or within 12 cells, because the repair
+after detailed routing found nothing to mend in them but slew and load
+limits (four pins in the receive parser, nine in the host port) and 8 hold
+buffers in the receive parser. The context store needed it: before that
+repair its extracted hold slack at BC was -2.6 ps. The timer wheel's
+synthesized netlist now keeps the two macros of its head RAM's second
+bank. That bank is never written, because the head RAM is never read and
+written in one cycle, and without the macros the equivalence check gave no
+answer. Placement does not close (see below), and the work-queue fetch and
+the builder were not run.
 
+Placement
+~~~~~~~~~
 
-Each row is one run of ``make pnr TOP=vtr_<unit> SDC=syn/unit_ports.sdc
+``make pnr TOP=vtr_placement SDC=syn/unit_ports.sdc
+PNR_DIR=build/pnr-placement JOBS=3`` on commit ``2ce7d9b`` was stopped in
+global routing, because hold could not be met. Synthesis gave 160,393 cells
+(37,088 registers) and met the clock by 69.2 ps by the layout estimate. The
+clock tree has 37,134 sinks in 11 levels, with an insertion delay of 598 ps
+to 612 ps at WC, against about 400 ps in the context store. The port
+constraints time every input from the ideal clock edge, so a port that
+feeds a register directly needs about 630 ps of delay at WC to meet hold.
+The unit has 2,193 input bits.
+
+After the clock tree the two hold repairs inserted 114,652 buffers and left
+-605.4 ps of hold slack at WC (``ingress_rd_data`` into
+``write_engine.prev_reg[266]``), with 23,246 endpoints that the resizer
+would not pad further because the padding took their setup slack. The
+worst setup path then ran from ``s_walk_r_valid`` through about 1,070 ps of
+hold buffers and 1,830 ps of logic to ``txck.queue.error_reg[4]``, with
+2.3 ps to spare. After global routing 30,358 endpoints missed hold, the
+worst by 676.1 ps. The ports that feed deep logic (the walk response
+``s_walk_r_*`` into the translation RAMs, ``s_cmd_region`` into the
+translation and the verdict) share their nets with direct captures, so
+their hold padding and their setup paths compete. A change in the RTL does
+not remove the padding, which every captured input bit needs.
+
+Earlier round
+~~~~~~~~~~~~~
+
+This round was made before the skew bound, on earlier RTL. Each row is one run of ``make pnr TOP=vtr_<unit> SDC=syn/unit_ports.sdc
 PNR_DIR=build/pnr-<unit>`` on the RTL of this branch, with the figures
 that ``syn/pnr/summary.py`` printed. ``JOBS`` was 1 to 3, which sets only
 the thread count. Every routed netlist in the table was proved equal to
@@ -181,7 +234,7 @@ path of a few gates between two registers misses hold without a buffer,
 and every input port needs buffers to cover its 30 ps minimum delay
 against the clock tree's insertion delay.
 
-These units were not laid out:
+In that round these units were not laid out:
 
 - ``vtr_ack_engine``. Its synthesis at 256 connections misses the clock by
   10.8 ps by the layout estimate, on a path from the receive drain queue's
