@@ -139,7 +139,7 @@ figure of the whole design and no gate-level run exists for it.
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
 | 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the shared receive store, before its read error mends were merged: met by 104.6 ps by the layout estimate, 732,876 cells (141,932 registers), 867,842 um2; earlier unit figures are in `doc/architecture.rst` and rest on earlier RTL | `make synth TOP=vtr_wq_fetch` |
 | 333 MHz on ASAP7, whole design at full size | not measured on this design: synthesis stops because the builder's update output queue holds 8,264 bits in flops, over the 4,096-bit limit for an array outside the RAM wrapper (known issue) | `make synth` |
-| Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by `vtr_cc`, `vtr_gap_tracker`, `vtr_completion`, `vtr_csr`, `vtr_host_port`, `vtr_ack_engine`, `vtr_pacer` and `vtr_rx_parser` with the skew-bounded clock tree, worst setup slack 65.7 ps (completion unit, WC), worst hold slack 12.5 ps (register block, BC); `vtr_ctx_store` misses hold at BC by 1.1 ps, `vtr_rto_timer` routes but its equivalence check gave no answer (exit 2), and `vtr_placement`, `vtr_wq_fetch` and `vtr_tx_builder` did not finish (known issue); figures in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
+| Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by `vtr_cc`, `vtr_gap_tracker`, `vtr_completion`, `vtr_csr`, `vtr_host_port`, `vtr_rx_parser`, `vtr_rto_timer` and `vtr_ctx_store` with the repair after detailed routing, and by `vtr_ack_engine` and `vtr_pacer` in the round before, worst setup slack 65.7 ps (completion unit, WC), worst hold slack 12.5 ps (register block, BC); `vtr_placement` misses hold at its input ports by about 600 ps at WC, and `vtr_wq_fetch` and `vtr_tx_builder` are not laid out (known issue); figures in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
 | Whole design at 256 connections, synthesis | not measured on this design, for the same queue as the full-size run | `make pnr-synth` |
 | Synthesized netlist of the whole design: `top_smoke` from X, every control output known after reset | not run on this design, because its synthesis stops (known issue) | `make pnr-gate` |
 
