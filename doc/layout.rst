@@ -141,6 +141,23 @@ translation and the verdict) share their nets with direct captures, so
 their hold padding and their setup paths compete. A change in the RTL does
 not remove the padding, which every captured input bit needs.
 
+In the chip, the register that drives a port of placement sits behind a
+clock tree of its own, so the ideal edge is the wrong reference for the
+port budgets. We ran one trial of ``make pnr`` on the same RTL and flow
+(commit ``d20c965``) with a copy of ``syn/unit_ports.sdc`` that puts every
+port delay on a virtual clock of the same period and uncertainty, and a
+hook before the clock tree that has the router give that virtual clock the
+tree's arrival at the registers (340 ps early, 591 ps late). The trial
+passed every check: 161,084 cells after synthesis and 348,705 after
+layout, 46 macros, no router or antenna violation, no unrouted net, 77.2 ps
+and 779.7 ps of setup slack and 32.3 ps and 13.2 ps of hold slack at WC and
+BC, and the routed netlist proved equal to its RTL. Its worst setup path
+runs from port to port (``s_verdict_expected[4]`` to ``pend_reserve``).
+The repair after detailed routing mended -3.5 ps of hold at BC with 760
+buffers. These constraints are not the flow's, so the trial is not a row
+of the table. Taken into ``syn/unit_ports.sdc``, they would change every
+unit's layout, and every unit would have to be laid out again.
+
 Earlier round
 ~~~~~~~~~~~~~
 
