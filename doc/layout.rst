@@ -103,10 +103,10 @@ Unit                Cells (synthesis) Cells      Setup WC, BC    Hold WC, BC
 
 Every unit in this table routed with no router violation, no antenna
 violation and no unrouted net, met setup and hold at both corners, and had
-its routed netlist proved equal to its RTL. The first seven rows give the
-same figures as the round before, or within 12 cells, because the repair
-after detailed routing found nothing to mend in them but slew and load
-limits (four pins in the receive parser, nine in the host port) and 8 hold
+its routed netlist proved equal to its RTL. The first six rows match the
+round before to within 12 cells and 1.5 ps, because the repair after
+detailed routing found nothing to mend in them but slew and load limits
+(four pins in the receive parser, nine in the host port) and 8 hold
 buffers in the receive parser. The context store needed it: before that
 repair its extracted hold slack at BC was -2.6 ps. The timer wheel's
 synthesized netlist now keeps the two macros of its head RAM's second
