@@ -121,19 +121,23 @@ bind vtr_wq_rcache vtr_wq_rcache_chk #(
     .LIVE_W (LIVE_W),
     .ENTRY_W(ENTRY_W)
 ) u_vtr_wq_rcache_chk (
-    .clk                (clk),
-    .rst                (rst),
-    .entry_free_reg     (entry_free_reg),
-    .page_free_reg      (page_free_reg),
-    .live_reg           (live_reg),
-    .w_shared_insert_reg(w_shared_insert_reg),
-    .w_shared_remove_reg(w_shared_remove_reg),
-    .entry              (entry),
-    .page_take          (page_take),
-    .own_insert         (own_insert),
-    .m_valid            (m_valid),
-    .m_hit              (m_hit),
-    .m_own              (m_own)
+    .clk                  (clk),
+    .rst                  (rst),
+    .entry_free_reg       (entry_free_reg),
+    .page_free_reg        (page_free_reg),
+    .entry_first_reg      (entry_first_reg),
+    .entry_first_valid_reg(entry_first_valid_reg),
+    .page_first_reg       (page_first_reg),
+    .page_first_valid_reg (page_first_valid_reg),
+    .live_reg             (live_reg),
+    .w_shared_insert_reg  (w_shared_insert_reg),
+    .w_shared_remove_reg  (w_shared_remove_reg),
+    .entry                (entry),
+    .page_take            (page_take),
+    .own_insert           (own_insert),
+    .m_valid              (m_valid),
+    .m_hit                (m_hit),
+    .m_own                (m_own)
 );
 
 bind vtr_wq_rfetch vtr_wq_rfetch_chk #(

@@ -9,6 +9,10 @@ module vtr_wq_rcache_chk #(
 
     input logic [ENTRIES-1:0] entry_free_reg,
     input logic [ENTRIES-1:0] page_free_reg,
+    input logic [ENTRY_W-1:0] entry_first_reg,
+    input logic               entry_first_valid_reg,
+    input logic [ENTRY_W-1:0] page_first_reg,
+    input logic               page_first_valid_reg,
     input logic [ LIVE_W-1:0] live_reg,
     input logic               w_shared_insert_reg,
     input logic               w_shared_remove_reg,
@@ -34,6 +38,19 @@ module vtr_wq_rcache_chk #(
   a_page_free :
   assert property (@(posedge clk) disable iff (rst) !rst && page_take |-> page_free_reg != '0)
   else $error("%m: new page with none free");
+
+  // The next entry and page are held free and are empty only when none is.
+  a_entry_first_free :
+  assert property (@(posedge clk) disable iff (rst) !rst |->
+      entry_first_valid_reg == (entry_free_reg != '0) &&
+      (!entry_first_valid_reg || entry_free_reg[entry_first_reg]))
+  else $error("%m: next entry %0d is not free", entry_first_reg);
+
+  a_page_first_free :
+  assert property (@(posedge clk) disable iff (rst) !rst |->
+      page_first_valid_reg == (page_free_reg != '0) &&
+      (!page_first_valid_reg || page_free_reg[page_first_reg]))
+  else $error("%m: next page %0d is not free", page_first_reg);
 
   a_live_bound :
   assert property (@(posedge clk) disable iff (rst) !rst |-> live_reg <= ENTRIES)

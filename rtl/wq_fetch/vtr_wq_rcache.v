@@ -105,14 +105,23 @@ module vtr_wq_rcache #(
   reg                history_reg;
   reg  [ CONN_W-1:0] history_conn_reg;
   reg  [STATE_W-1:0] history_word_reg;
+  reg  [        2:0] match_reg;  // same connection as the operation 1, 2 or 3 ahead
 
   wire [STATE_W-1:0] state_rdata;
   reg  [STATE_W-1:0] word;
 
+  // The connection compares of the forwarding and refusal checks are made
+  // at the take, to keep them off the compare stage's paths.
+  always @(posedge clk) begin
+    match_reg[0] <= s_conn == c_conn_reg;
+    match_reg[1] <= s_conn == write_conn_reg;
+    match_reg[2] <= s_conn == history_conn_reg;
+  end
+
   always @* begin
-    if (write_reg && write_conn_reg == c_conn_reg) begin
+    if (write_reg && match_reg[0]) begin
       word = write_word_reg;
-    end else if (history_reg && history_conn_reg == c_conn_reg) begin
+    end else if (history_reg && match_reg[1]) begin
       word = history_word_reg;
     end else begin
       word = state_rdata;
@@ -160,14 +169,13 @@ module vtr_wq_rcache #(
   // missing.
   reg                  refused;
   reg     [       2:0] refuse_reg;
-  reg     [CONN_W-1:0] refuse_conn_reg[0:2];
   reg                  insert_blocked;
   integer              r;
 
   always @* begin
     insert_blocked = 1'b0;
     for (r = 0; r < 3; r = r + 1) begin
-      if (refuse_reg[r] && refuse_conn_reg[r] == c_conn_reg) begin
+      if (refuse_reg[r] && match_reg[r]) begin
         insert_blocked = 1'b1;
       end
     end
@@ -179,9 +187,6 @@ module vtr_wq_rcache #(
     end else begin
       refuse_reg <= {refuse_reg[1:0], refused};
     end
-    refuse_conn_reg[0] <= c_conn_reg;
-    refuse_conn_reg[1] <= refuse_conn_reg[0];
-    refuse_conn_reg[2] <= refuse_conn_reg[1];
   end
 
   // ==========================================================================
@@ -193,25 +198,66 @@ module vtr_wq_rcache #(
   // compare stage, entries in the write stage, where a removed entry's
   // number is known. The live count, kept in the compare stage, decides
   // between a shared and an own entry.
-  reg     [ENTRIES-1:0] entry_free_reg;
-  reg     [ENTRIES-1:0] page_free_reg;
-  reg     [ LIVE_W-1:0] live_reg;
-  reg     [ENTRY_W-1:0] entry_first;
-  reg     [ENTRY_W-1:0] page_first;
-  integer               i;
+  reg  [ENTRIES-1:0] entry_free_reg;
+  reg  [ENTRIES-1:0] page_free_reg;
+  reg  [ LIVE_W-1:0] live_reg;
 
-  always @* begin
-    entry_first = {ENTRY_W{1'b0}};
-    page_first  = {ENTRY_W{1'b0}};
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (entry_free_reg[i]) begin
-        entry_first = i[ENTRY_W-1:0];
-      end
-      if (page_free_reg[i]) begin
-        page_first = i[ENTRY_W-1:0];
+  // The next page and entry to take are chosen a cycle ahead and held in
+  // registers, so no search lies before the RAM addresses. A take and a give
+  // never meet in one cycle. On a take the register loads a search that
+  // skips the index being taken, and a give refills an empty register
+  // directly, because its search would see the given index a cycle late.
+  reg  [ENTRY_W-1:0] entry_first_reg;
+  reg                entry_first_valid_reg;
+  reg  [ENTRY_W-1:0] page_first_reg;
+  reg                page_first_valid_reg;
+  wire [ENTRIES-1:0] entry_skip;
+  wire [ENTRIES-1:0] page_skip;
+
+  assign entry_skip = entry_first_valid_reg ? {{(ENTRIES - 1) {1'b0}}, 1'b1} << entry_first_reg :
+      {ENTRIES{1'b0}};
+  assign page_skip = page_first_valid_reg ? {{(ENTRIES - 1) {1'b0}}, 1'b1} << page_first_reg :
+      {ENTRIES{1'b0}};
+
+  // FIRST FREE SEARCH
+  // Two balanced trees in heap order. Node n joins nodes 2n and 2n+1, the
+  // leaves are nodes ENTRIES to 2*ENTRIES-1, and a node's index holds the
+  // bits below its height.
+  localparam NODES = 2 * ENTRIES;
+
+  wire [                NODES-1:1] entry_any;
+  wire [                NODES-1:1] page_any;
+  wire [ENTRIES*ENTRY_W-1:ENTRY_W] entry_index;
+  wire [ENTRIES*ENTRY_W-1:ENTRY_W] page_index;
+  wire [              ENTRY_W-1:0] entry_search;
+  wire [              ENTRY_W-1:0] page_search;
+
+  assign entry_any[NODES-1:ENTRIES] = entry_free_reg & ~entry_skip;
+  assign page_any[NODES-1:ENTRIES] = page_free_reg & ~page_skip;
+
+  genvar node;
+  generate
+    for (node = 1; node < ENTRIES; node = node + 1) begin : g_search
+      localparam HEIGHT = ENTRY_W + 1 - $clog2(node + 1);
+      localparam [ENTRY_W-1:0] HIGH_BIT = 1 << (HEIGHT - 1);
+
+      assign entry_any[node] = entry_any[2*node] || entry_any[2*node+1];
+      assign page_any[node] = page_any[2*node] || page_any[2*node+1];
+
+      if (HEIGHT == 1) begin : g_last
+        assign entry_index[node*ENTRY_W+:ENTRY_W] = entry_any[2*node] ? {ENTRY_W{1'b0}} : HIGH_BIT;
+        assign page_index[node*ENTRY_W+:ENTRY_W] = page_any[2*node] ? {ENTRY_W{1'b0}} : HIGH_BIT;
+      end else begin : g_inner
+        assign entry_index[node*ENTRY_W+:ENTRY_W] = entry_any[2*node] ?
+            entry_index[2*node*ENTRY_W+:ENTRY_W] : HIGH_BIT | entry_index[(2*node+1)*ENTRY_W+:ENTRY_W];
+        assign page_index[node*ENTRY_W+:ENTRY_W] = page_any[2*node] ?
+            page_index[2*node*ENTRY_W+:ENTRY_W] : HIGH_BIT | page_index[(2*node+1)*ENTRY_W+:ENTRY_W];
       end
     end
-  end
+  endgenerate
+
+  assign entry_search = entry_index[ENTRY_W+:ENTRY_W];
+  assign page_search  = page_index[ENTRY_W+:ENTRY_W];
 
   // ==========================================================================
   // COMPARE
@@ -293,8 +339,8 @@ module vtr_wq_rcache #(
               new_slot[COUNT_W-1:0] = slot_count + 1'b1;
             end else begin
               page_take = 1'b1;
-              page      = page_first;
-              new_slot  = {1'b1, page_first, {{(COUNT_W - 1) {1'b0}}, 1'b1}};
+              page      = page_first_reg;
+              new_slot  = {1'b1, page_first_reg, {{(COUNT_W - 1) {1'b0}}, 1'b1}};
             end
           end else begin
             own_insert = 1'b1;
@@ -316,11 +362,27 @@ module vtr_wq_rcache #(
       live_reg <= live_reg + {{(LIVE_W - 1) {1'b0}}, shared_insert} -
           {{(LIVE_W - 1) {1'b0}}, shared_remove};
       if (page_take) begin
-        page_free_reg[page_first] <= 1'b0;
+        page_free_reg[page_first_reg] <= 1'b0;
       end
       if (page_give) begin
         page_free_reg[slot_page] <= 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      page_first_reg       <= {ENTRY_W{1'b0}};
+      page_first_valid_reg <= 1'b1;
+    end else if (page_take) begin
+      page_first_reg       <= page_search;
+      page_first_valid_reg <= page_any[1];
+    end else if (page_give && !page_first_valid_reg) begin
+      page_first_reg       <= slot_page;
+      page_first_valid_reg <= 1'b1;
+    end else if (!page_first_valid_reg) begin
+      page_first_reg       <= page_search;
+      page_first_valid_reg <= page_any[1];
     end
   end
 
@@ -331,12 +393,11 @@ module vtr_wq_rcache #(
   // The descriptor RAM is read at the take and written in the compare
   // stage, so only the write of the operation just ahead is forwarded.
   reg               own_write_reg;
-  reg  [CONN_W-1:0] own_write_conn_reg;
   reg  [DATA_W-1:0] own_write_data_reg;
   wire [DATA_W-1:0] own_rdata;
   wire [DATA_W-1:0] own_data;
 
-  assign own_data = (own_write_reg && own_write_conn_reg == c_conn_reg) ? own_write_data_reg :
+  assign own_data = (own_write_reg && match_reg[0]) ? own_write_data_reg :
       own_rdata;
 
   always @(posedge clk) begin
@@ -345,7 +406,6 @@ module vtr_wq_rcache #(
     end else begin
       own_write_reg <= own_insert;
     end
-    own_write_conn_reg <= c_conn_reg;
     own_write_data_reg <= c_data_reg;
   end
 
@@ -418,7 +478,7 @@ module vtr_wq_rcache #(
     end else begin
       last_insert_reg <= w_shared_insert_reg;
       if (w_shared_insert_reg) begin
-        entry_free_reg[entry_first] <= 1'b0;
+        entry_free_reg[entry_first_reg] <= 1'b0;
       end
       if (w_shared_remove_reg) begin
         entry_free_reg[entry] <= 1'b1;
@@ -426,7 +486,23 @@ module vtr_wq_rcache #(
     end
     last_page_reg   <= w_page_reg;
     last_offset_reg <= w_offset_reg;
-    last_entry_reg  <= entry_first;
+    last_entry_reg  <= entry_first_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      entry_first_reg       <= {ENTRY_W{1'b0}};
+      entry_first_valid_reg <= 1'b1;
+    end else if (w_shared_insert_reg) begin
+      entry_first_reg       <= entry_search;
+      entry_first_valid_reg <= entry_any[1];
+    end else if (w_shared_remove_reg && !entry_first_valid_reg) begin
+      entry_first_reg       <= entry;
+      entry_first_valid_reg <= 1'b1;
+    end else if (!entry_first_valid_reg) begin
+      entry_first_reg       <= entry_search;
+      entry_first_valid_reg <= entry_any[1];
+    end
   end
 
   // ==========================================================================
@@ -473,6 +549,8 @@ module vtr_wq_rcache #(
       .rdata(state_rdata)
   );
 
+  // Inserts never read, so the read address takes the slot's page and keeps
+  // the compare decision out of the live-value table's read.
   vtr_ram_1r1w #(
       .DEPTH(ENTRIES * PAGE),
       .WIDTH(ENTRY_W)
@@ -481,9 +559,9 @@ module vtr_wq_rcache #(
       .rst  (rst),
       .we   (w_shared_insert_reg),
       .waddr({w_page_reg, w_offset_reg}),
-      .wdata(entry_first),
+      .wdata(entry_first_reg),
       .re   (c_valid_reg && hit),
-      .raddr({page, offset}),
+      .raddr({slot_page, offset}),
       .rdata(page_rdata)
   );
 
@@ -494,7 +572,7 @@ module vtr_wq_rcache #(
       .clk  (clk),
       .rst  (rst),
       .we   (w_shared_insert_reg),
-      .waddr(entry_first),
+      .waddr(entry_first_reg),
       .wdata(w_data_reg),
       .re   (entry_read),
       .raddr(entry),
