@@ -552,6 +552,15 @@ gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
      - -4,188
      - not rerun
      - ``make synth TOP=vtr_wq_fetch``
+   * - ``vtr_wq_rcache``
+     - 224,740
+     - 45,430
+     - 308,051
+     - 84 (76 ``fakeram7_2048x39``, 8 ``fakeram7_256x256``)
+     - not run
+     - not run
+     - 155
+     - ``make synth TOP=vtr_wq_rcache SDC=syn/unit_ports.sdc``
    * - ``vtr_completion``
      - 13,220
      - 3,360
@@ -631,6 +640,14 @@ TOP=vtr_placement SDC=syn/unit_ports.sdc``). The other unit rows were
 measured before the pipelining of those units was merged. The
 ``vtr_top`` row is on the current RTL. Synthesis spends spare time on area, so a figure close to zero
 moves by tens of picoseconds between runs.
+
+The receive cache of the work-queue fetch (``vtr_wq_rcache``) has its own
+row because its first-free searches decided the whole design's timing.
+With every port timed it keeps 155 ps at full size and 20.7 ps at 256
+connections (``SYNTH_PARAMS=CONN_W=8``), where its worst path runs through
+the state word forwarding into the live count. Its run with the chip
+constraints alone was not made. The ``vtr_wq_fetch`` row was measured
+before the searches became trees.
 
 Placement forms the sum of a region's base and length in two halves over
 two cycles of the region command, because synthesis built it as a 65-bit

@@ -243,14 +243,13 @@ the work-queue fetch or at ``rst``:
   (``u_ack_engine.u_rx.rreq_m_reg``) miss by up to 2,246 ps, and paths from
   ``rst`` to three ready outputs by up to 66 ps.
 
-The receive cache synthesized alone (``make synth TOP=vtr_wq_rcache
-SDC=syn/unit_ports.sdc``) misses by 5,406 ps with ``SYNTH_PARAMS=CONN_W=8``,
-with and without the synthesis stages, and by 7,723 ps at full size, each on
-one of the two first-free searches. The whole design at full size builds the
-same searches in about 50 cells and meets the clock (see
-:doc:`architecture`, "Timing at full size"). Searches written as trees in
-the RTL would not depend on what synthesis makes of the loop, and they have
-not been tried.
+The receive cache now holds its next free entry and page in registers,
+loaded from first-free searches written as balanced trees (see
+:doc:`arch/wq_fetch`), so neither search reaches a RAM address. Synthesized
+alone with every port timed (``make synth TOP=vtr_wq_rcache
+SDC=syn/unit_ports.sdc``) it meets the clock by 20.7 ps with
+``SYNTH_PARAMS=CONN_W=8`` and by 155.1 ps at full size by the layout
+estimate.
 
 Gate-level test
 ~~~~~~~~~~~~~~~

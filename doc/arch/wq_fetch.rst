@@ -597,11 +597,39 @@ Receive cache
     producer index and stops at the first miss. Since the run starts at
     the done index, the walk empties it.
 
-  Entries and pages are taken from free bitmaps with a priority encoder,
-  not a RAM search. A page in use always holds at least one shared entry,
-  so pages never run out while an entry is free. The live count, not the
-  bitmap, decides between a shared and the own entry, so an entry being
-  given back is counted free from the cycle its removal is decided.
+  Entries and pages are taken from free bitmaps, not by a RAM search. A
+  page in use always holds at least one shared entry, so pages never run
+  out while an entry is free. The live count, not the bitmap, decides
+  between a shared and the own entry, so an entry being given back is
+  counted free from the cycle its removal is decided.
+
+  The next entry and the next page to take are held in registers, each
+  with a valid bit that is clear only while its bitmap is empty. An
+  operation takes the held index, so no search lies in front of the RAM
+  addresses. Each bitmap has a first-free search written as a balanced
+  tree of 2:1 nodes (ten levels for 1,024 bits), and the register is
+  loaded as follows:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Cycle
+       - Held index next cycle
+     * - take
+       - the first free index other than the one taken
+     * - give, register empty
+       - the index given back
+     * - neither, register empty
+       - the first free index
+     * - otherwise
+       - unchanged
+
+  A take and a give of the same bitmap never fall in one cycle, because
+  each is made by one stage for its one operation. The search on a take
+  skips the held index, so the index taken is never held again, and an
+  empty register takes a given index directly because the search sees the
+  bitmap a cycle late. The index chosen is not always the lowest free
+  one, and nothing outside the cache depends on which one it is.
 
   The cache is a pipeline of four stages, one operation a cycle:
 
@@ -609,8 +637,8 @@ Receive cache
      connection;
   #. compare: the state word is forwarded, the operation decided and the
      new state word built; a page is taken or given back, the live count
-     updated and an own descriptor written; the page RAM is read for a
-     lookup or removal that hits;
+     updated and an own descriptor written; the page RAM is read at the
+     slot's page for a lookup or removal that hits (inserts never read it);
   #. write: the state word is written; an insert takes a free entry and
      writes it into the page and the descriptor RAM; a removal gives its
      entry back; the descriptor RAM is read at the entry;
@@ -621,7 +649,10 @@ Receive cache
 
   * The state RAM returns the old word for a row written in the cycle it
     is read, so the two words written last are forwarded by connection,
-    the newer first, as for the sets before.
+    the newer first, as for the sets before. The connection is compared
+    with those of the three operations ahead at the take, and the compare
+    stage uses the registered match bits for this forwarding, the own
+    descriptor's and the refusal window.
   * The page RAM is read in the compare stage and written in the write
     stage, so a lookup right behind an insert of the same page and offset
     takes the insert's entry number from a register instead of the RAM.
@@ -637,8 +668,10 @@ Receive cache
     side). A lookup behind a lookup changes no cache state.
 
   The bound checker (``vtr_wq_rcache_chk``) asserts that an insert always
-  finds a free entry and page, that no entry is given back twice and that
-  an own entry is taken only with every shared entry in use.
+  finds a free entry and page, that each held index is free and its valid
+  bit set exactly while its bitmap has a free bit, that no entry is given
+  back twice and that an own entry is taken only with every shared entry
+  in use.
 
 Done-index query
   ``s_query`` names a connection, and ``m_query`` answers with its send and
