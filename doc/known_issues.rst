@@ -369,13 +369,12 @@ Timing and layout
   netlist before layout buffers it, misses by 1,165 ps on the receive
   cache's entry free mask in the work-queue fetch.
 - The whole design at 256 connections (``make pnr-synth TOP=vtr_top``)
-  misses the clock by 6,125.6 ps by the layout estimate, so the step fails
-  although its netlist is written. Synthesis built the receive cache's two
-  first-free searches over its 1,024-bit page and entry free masks
-  (``vtr_wq_rcache``) as chains of up to 286 cells, which feed the
-  live-value tables of the page and entry RAMs. Paths from ``rst`` into the
-  ACK engine's receive registers miss by up to 2,246 ps in the same run.
-  The gate-level smoke test passes on this netlist (``make pnr-gate``).
+  meets the clock by 27.7 ps by the layout estimate. Its plain path report
+  misses by 408.6 ps on the ACK engine's receive drain queue, and paths from
+  ``rst``, which several units use as data, keep 291.8 ps (see
+  :doc:`layout`). The gate-level smoke test (``make pnr-gate``) passed on
+  the netlist of the previous run, which missed by 6,125.6 ps, and has not
+  been rerun on this one.
 - Unit by unit at 256 connections (``make pnr TOP=<unit>
   SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>``, figures in
   :doc:`layout`):

@@ -205,9 +205,8 @@ Whole design
 
 The whole design was synthesized at 256 connections with the chip
 constraints (``syn/vtr.sdc``) by ``make pnr-synth TOP=vtr_top JOBS=1``. The
-run took about 11 minutes and 7.2 GB at its peak. The netlist is written,
-but the step fails, because the layout estimate misses the clock by
-6,125.6 ps. The whole design is not laid out, because it is far past 40,000
+run took about 7 minutes. It meets the clock by 27.7 ps by the layout
+estimate. The whole design is not laid out, because it is far past 40,000
 cells.
 
 .. list-table::
@@ -216,40 +215,45 @@ cells.
    * - Figure
      - Value
    * - Cells
-     - 1,308,668 (300,615 registers)
+     - 1,298,948 (298,451 registers)
    * - Area
-     - 831,628.5 um2
+     - 829,303.6 um2
    * - Worst slack, layout estimate
-     - -6,125.6 ps
+     - 27.7 ps
    * - Worst slack, nets unbuffered
-     - -7,271.0 ps
+     - -408.6 ps
    * - Macros
      - 336: 102 ``fakeram7_256x256``, 73 ``fakeram7_256x32``, 72
        ``fakeram7_2048x39``, 57 ``fakeram7_64x256``, 32 ``fakeram7_128x64``
 
-The macro count is read from the netlist. Eight of the ``fakeram7_64x256``
-are the header queue of the builder's record update.
+The macro count is read from the synthesis cell report. Eight of the
+``fakeram7_64x256`` are the header queue of the builder's record update.
 
-Every path that misses by more than 100 ps starts in the receive cache of
-the work-queue fetch or at ``rst``:
+The worst path by the estimate runs from the read pointer of the ACK
+engine's receive drain queue (``u_ack_engine.u_rx.u_drain_fifo``) into the
+engine's read step count, and the plain report's worst endpoints are on
+the same path. The receive cache of the work-queue fetch decided the
+previous run, which missed by 6,125.6 ps, because synthesis built its two
+first-free searches over the 1,024-bit page and entry free masks as chains
+of up to 286 cells into the live-value table of the page RAM. The cache now
+holds its next free entry and page in registers, loaded from searches
+written as balanced trees (see :doc:`arch/wq_fetch`). Synthesized alone
+with every port timed (``make synth TOP=vtr_wq_rcache
+SDC=syn/unit_ports.sdc``), it meets the clock by 20.7 ps with
+``SYNTH_PARAMS=CONN_W=8`` and by 155.1 ps at full size.
 
-- The worst runs from the cache's page free mask
-  (``u_wq_fetch.u_recv.u_cache.page_free_reg``, 1,024 bits) through the
-  search for the first free page, built as a chain of 286 cells, into the
-  live-value table of the page RAM (``u_page``, 32,768 rows). It misses by
-  6,125.6 ps. Every one of the 1,000 worst endpoints of the plain report
-  starts in this mask or in the entry free mask beside it.
-- Paths from ``rst`` into the ACK engine's receive registers
-  (``u_ack_engine.u_rx.rreq_m_reg``) miss by up to 2,246 ps, and paths from
-  ``rst`` to three ready outputs by up to 66 ps.
-
-The receive cache now holds its next free entry and page in registers,
-loaded from first-free searches written as balanced trees (see
-:doc:`arch/wq_fetch`), so neither search reaches a RAM address. Synthesized
-alone with every port timed (``make synth TOP=vtr_wq_rcache
-SDC=syn/unit_ports.sdc``) it meets the clock by 20.7 ps with
-``SYNTH_PARAMS=CONN_W=8`` and by 155.1 ps at full size by the layout
-estimate.
+The reset is timed as a data input, 300 ps after the clock in
+``syn/vtr.sdc`` and 600 ps in ``syn/unit_ports.sdc``, with no false path.
+Several units use it as data (for example the ACK engine's receive side
+takes ``init_done && !rst`` as its enable, and the receive parser and
+placement gate valid outputs with ``!rst``), so real paths run from
+``rst`` through a few logic levels and several enables of 100 to 285
+pins into wide registers. In the previous run they missed by up to
+2,246 ps into the ACK engine's receive registers
+(``u_ack_engine.u_rx.rreq_m_reg``). In this run the worst of them ends on
+the engine's receive intake registers with 291.8 ps to spare, and most of
+its delay is the fan-out of the reset tree and of those enables, which the
+resizer buffers after placement.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -316,7 +320,7 @@ returns 12 words with unknown bits in each instance, and the context
 store's first response queue one. These were also reported by the
 four-state run without the macros and were not traced.
 
-On the netlist of ``make pnr-synth`` above, ``make pnr-gate`` passed.
+On the netlist of the previous ``make pnr-synth`` run, ``make pnr-gate`` passed.
 Every valid and ready stayed known in both instances to the end of
 ``top_smoke`` (cycle 20,559), and the test's own checks passed.
 
