@@ -1760,11 +1760,14 @@ Not built
   messages of other connections, so a connection can wait on their
   acknowledgments. Bounding the wait needs an overflow store or entries of
   each connection's own, and neither is built.
-- The receive cache with shared entries found through pages has not been
-  synthesized. Its state words (``CONN_COUNT`` x 193) and page RAM
-  (32,768 x 10) replace the sets and the own entries' tags, and its free
-  entries and pages are found by priority encoders over 1,024 flops each.
-  The lookup answer and the receive CQE now leave in the cycle of the
+- The receive cache with shared entries found through pages meets the
+  clock alone (``make synth TOP=vtr_wq_rcache SDC=syn/unit_ports.sdc``)
+  and within the whole design at 256 connections (``make pnr-synth
+  TOP=vtr_top``). The work-queue fetch alone at full size has not been
+  synthesized since the cache's free searches became trees. Its state words (``CONN_COUNT`` x 193) and page
+  RAM (32,768 x 10) replace the sets and the own entries' tags, and its
+  next free entry and page are held in registers loaded from search trees
+  over 1,024 flops each. The lookup answer and the receive CQE now leave in the cycle of the
   cache result, so ``m_rdesc`` and ``m_cqe`` are driven from the
   descriptor RAM's output through multiplexers.
 - A connection caches at most 225 receive descriptors, the span of its
