@@ -320,7 +320,7 @@ returns 12 words with unknown bits in each instance, and the context
 store's first response queue one. These were also reported by the
 four-state run without the macros and were not traced.
 
-On the netlist of the previous ``make pnr-synth`` run, ``make pnr-gate`` passed.
+On the netlist of ``make pnr-synth`` above, ``make pnr-gate`` passed.
 Every valid and ready stayed known in both instances to the end of
 ``top_smoke`` (cycle 20,559), and the test's own checks passed.
 
