@@ -46,6 +46,11 @@ OPENROAD_EXE := $(shell command -v $(ROUTER_EXE))
 # could make up within its buffer limit.
 ROUTER_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 50
 
+# The clock tree step gets this hook first. The port constraints put every port
+# delay on a virtual clock, which laypnr then aligns with the tree's arrival at
+# the registers in this and every later step.
+ROUTER_PRE_CTS_TCL := $(CURDIR)/tools/pre_cts.tcl
+
 # The flow's detailed routing step gets this hook, which repairs hold and setup
 # again on extracted parasitics and routes the changed nets.
 ROUTER_POST_ROUTE_TCL := $(CURDIR)/tools/route_repair.tcl
