@@ -204,6 +204,7 @@ pnr: pnr-synth
 	  SDC_FILE=$(CURDIR)/$(SDC) \
 	  OPENROAD_EXE=$(OPENROAD_EXE) \
 	  CTS_ARGS="$(ROUTER_CTS_ARGS)" \
+	  PRE_CTS_TCL=$(ROUTER_PRE_CTS_TCL) \
 	  POST_DETAIL_ROUTE_TCL=$(ROUTER_POST_ROUTE_TCL) \
 	  NUM_CORES=$(JOBS)
 	@$(MAKE) --no-print-directory pnr-check
