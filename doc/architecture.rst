@@ -474,7 +474,11 @@ The chip constraints name only the chip's ports, so a unit's own ports carry
 no delay and their paths are not timed in the standard run. A second run
 gives every port of the unit the chip's budget (600 ps in, 600 ps out) from
 ``syn/unit_ports.sdc``. Its slack is in the column "All ports", measured by
-``make synth-units SDC=syn/unit_ports.sdc SYNTH_UNITS_DIR=build/synth-ports``.
+``make synth-units SDC=syn/unit_ports.sdc SYNTH_UNITS_DIR=build/synth-ports``,
+when the port delays were still on the unit's clock. The file now puts them
+on a virtual clock (see :doc:`layout`), which synthesis gives no latency, so
+an input path starts later by the clock tree that synthesis expects, and
+the column was not rerun.
 
 .. list-table::
    :header-rows: 1

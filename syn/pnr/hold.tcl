@@ -1,8 +1,7 @@
 # HOLD REPAIR
-# The clock tree delays every capture flop past the 30 ps minimum input
-# delay, so each input port needs hold buffers. The resizer stops at a buffer
-# limit of a fifth of the instances, which a block with many ports reaches
-# first, so hold is repaired again here with a higher limit. Reaching that
+# The 60 ps clock uncertainty applies to hold as well, so a short path between
+# two registers needs buffers. The resizer stops at a buffer limit of a fifth
+# of the instances, so hold is repaired again here with a higher limit. Reaching that
 # limit too is not an error here, because the final report still fails a
 # layout that misses hold.
 set hold_margin 0
