@@ -174,6 +174,16 @@ Placement
 ACK engine and timers
 ~~~~~~~~~~~~~~~~~~~~~
 
+- The timer wheel's head RAM (``u_head_ram``) is a one-read, one-write
+  RAM, but the wheel never reads and writes it in the same cycle. The
+  two-bank wrapper therefore never writes its second bank, whose two
+  ``fakeram7_2048x39`` macros at 256 connections hold nothing. Synthesis
+  keeps them because unread macros are kept for the equivalence check. A
+  one-port RAM would do.
+- The ACK engine gives its receive side ``init_done && !rst`` as an enable,
+  and several units gate valid outputs with ``!rst``, so the reset input is
+  timed as data into wide enables. It meets the clock in every run today,
+  and a registered enable would take reset out of those paths.
 - The tail-loss probe fires a fixed quarter of the RTO after the arming,
   and nothing measures the round trip. A connection whose ACKs come further
   apart than that while data is outstanding resends ``N - 1`` once per
