@@ -67,7 +67,8 @@ Missed targets
   needs less work, most of it in the team simulator's top-level runs, the
   pacing rows and formal. The limits stay at 6,300 s for the test step and
   6,900 s for ``make ci``.
-- Full-size timing and the layout of five units (see Timing and layout).
+- Full-size timing and the layout of the work-queue fetch (see Timing and
+  layout).
 
 Units
 -----
@@ -373,15 +374,8 @@ Timing and layout
   The gate-level smoke test passes on this netlist (``make pnr-gate``).
 - Unit by unit at 256 connections (``make pnr TOP=<unit>
   SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>``, figures in
-  :doc:`layout`):
-
-  - ``vtr_cc``, ``vtr_gap_tracker``, ``vtr_completion``, ``vtr_csr``,
-    ``vtr_host_port``, ``vtr_ack_engine``, ``vtr_pacer`` and
-    ``vtr_rx_parser`` meet every check;
-  - ``vtr_ctx_store`` routes with no violation but misses hold at BC by
-    1.1 ps;
-  - ``vtr_rto_timer`` routes, but the equivalence check of its routed
-    netlist gave no answer, which counts as a failure;
-  - ``vtr_placement``, ``vtr_wq_fetch`` and ``vtr_tx_builder`` have no
-    layout. The builder stops at synthesis on the queue above, and the
-    runs of the other two did not finish.
+  :doc:`layout`), every unit but ``vtr_wq_fetch`` meets every check.
+  ``vtr_wq_fetch`` has not been laid out on its current RTL. The builder
+  meets setup at WC by 2.1 ps, after about 206,000 hold buffers, because
+  the port clock's one latency range spans both corners and asks about
+  260 ps more of hold at its ports than either corner does.

@@ -5,11 +5,8 @@ The block is laid out at 256 connections (``CONN_COUNT`` = 256), unit by
 unit, because the whole design at that size is over a million cells after
 synthesis, far past the 40,000 at which a block is laid out whole. Every
 unit is laid out from the same flow settings (``syn/pnr/config.mk``) and the
-same port constraints (``syn/unit_ports.sdc``). The port constraints give
-every port of a unit the chip's budgets: 600 ps of the cycle outside the
-unit on each side, and minimum delays of 30 ps on inputs and -20 ps on
-outputs. Every figure below is at the 3,000 ps clock with 60 ps of
-uncertainty.
+same port constraints (``syn/unit_ports.sdc``). Every figure below is at the
+3,000 ps clock with 60 ps of uncertainty.
 
 Flow
 ----
@@ -27,7 +24,10 @@ these settings of ``syn/pnr/config.mk``:
 - every ``fakeram7`` macro of the platform, with a 2 um halo;
 - hold repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``);
 - the clock tree's skew bounded to 50 ps, with the router's own argument
-  given to the flow's clock tree step from ``tools/``.
+  given to the flow's clock tree step from ``tools/``;
+- the virtual clock of the port constraints aligned to the clock tree by
+  the router's own command, which ``tools/`` gives to the flow's clock tree
+  step as its hook (``PRE_CTS_TCL``);
 - hold and setup repaired once more after detailed routing, on extracted
   parasitics, by the router's own command, which ``tools/`` gives to the
   flow's detailed routing step as its hook.
@@ -35,8 +35,7 @@ these settings of ``syn/pnr/config.mk``:
 Without the skew bound the tree builder spends skew on setup paths. In the
 host port it left 286 ps between the clock of a RAM macro and that of the
 register behind it, and hold repair stopped at its buffer limit with -74.7 ps
-of hold slack at WC. With the bound the same unit meets hold by 106.3 ps at
-WC and 15.5 ps at BC.
+of hold slack at WC.
 
 ``make pnr`` then proves the routed netlist equal to the RTL and prints the
 layout's figures with ``syn/pnr/summary.py``. The summary fails on a
@@ -51,12 +50,43 @@ The completion unit and the host port have no connection parameter, and
 the top level instantiates them the same way at every size, so they are
 laid out at their defaults with ``PNR_PARAMS=`` given empty.
 
-The flow gets two hooks of ours. After the clock tree, hold is repaired a
-second time with a buffer limit of 60% of the instances (``hold.tcl``),
-because the 60 ps clock uncertainty applies to hold too and the resizer's
-default limit of a fifth of the instances stopped short on every block we
-laid out. After the final report, ``corners.tcl`` writes the worst setup
-and hold slack of each corner and the count of unrouted signal nets to
+Port constraints
+~~~~~~~~~~~~~~~~
+
+The port constraints give every port of a unit the chip's budgets: 600 ps
+of the cycle outside the unit on each side, and minimum delays of 30 ps on
+inputs and -20 ps on outputs. The delays are set on a virtual clock
+(``port_clk``) of the same period and the same 60 ps uncertainty, not on
+the unit's clock. The registers on the far side of each port sit on the
+same chip clock tree as the unit's own, so a port's budget starts at the
+clock as it reaches the unit's registers, not at the ideal edge. The hook
+before the clock tree has the router set the virtual clock's source
+latency to the tree's earliest and latest arrival at the unit's registers,
+and every later step follows the tree as it is repaired and routed. The
+router takes one latency range over both corners, so the port paths are
+timed somewhat worse than at either corner alone.
+
+Timed from the ideal edge, the 30 ps minimum input delay lies far below the
+tree's insertion delay, so every input bit that reaches a register needed
+hold buffers for the whole depth of the tree. Placement, with 2,193 input
+bits and a tree of about 600 ps at WC, could not meet hold that way: after
+114,652 hold buffers it still missed by 605.4 ps at WC.
+
+Synthesis reads the same file. It has no clock tree, so the virtual clock
+has no latency there, and the synthesis estimate starts a port path at the
+registers' clock edge plus the budget. With the delays on the unit's clock
+the estimate started it earlier by the tree it expected (in the congestion
+control unit 455 ps after the edge, now 607 ps).
+
+Hooks and hold margin
+~~~~~~~~~~~~~~~~~~~~~
+
+The flow gets two hooks of ours besides those in ``tools/``. After the
+clock tree, hold is repaired a second time with a buffer limit of 60% of
+the instances (``hold.tcl``), because the 60 ps clock uncertainty applies
+to hold too and the resizer's default limit is a fifth of the instances.
+After the final report, ``corners.tcl`` writes the worst setup and hold
+slack of each corner and the count of unrouted signal nets to
 ``6_corners.rpt``, because the flow's own report gives one slack over both
 corners.
 
@@ -72,203 +102,146 @@ skew against it grew by 7.7 ps and the reconvergence credit fell by 3.1 ps.
 Eight endpoints of that unit lost 20 to 24 ps this way, against a median of
 0.1 ps over all endpoints. The repair after detailed routing therefore
 works on extracted parasitics, repairs hold to 5 ps and routes the nets it
-changed again. In the context store it added 190 hold buffers, and the
-unit ended with 15.3 ps of hold slack at BC.
+changed again.
 
 Units
 -----
 
-The last round laid out nine units with the repair after detailed routing,
-each by one run of ``make pnr TOP=vtr_<unit> SDC=syn/unit_ports.sdc
-PNR_DIR=build/pnr-<unit> JOBS=3`` (``PNR_PARAMS=`` empty for the completion
-unit and the host port) on commit ``d20c965`` of the layout branch. The
-table gives the figures that ``syn/pnr/summary.py`` printed. The ACK engine
-and the pacer were laid out in the round before, without that repair, and
-were not run again.
-
-=================== ================= ========== =============== ===============
-Unit                Cells (synthesis) Cells      Setup WC, BC    Hold WC, BC
-=================== ================= ========== =============== ===============
-``vtr_cc``          5,811             11,952     503.6, 1,271.9  105.1, 17.8
-``vtr_gap_tracker`` 42,211            76,197     380.1, 1,592.1  96.7, 17.9
-``vtr_completion``  23,956            58,284     65.7, 1,262.6   83.0, 13.3
-``vtr_csr``         40,270            81,902     470.0, 1,343.7  105.2, 12.5
-``vtr_host_port``   26,241            94,641     189.3, 1,112.3  106.3, 15.5
-``vtr_rx_parser``   41,281            102,336    271.3, 1,036.8  95.4, 14.2
-``vtr_rto_timer``   43,328            87,023     587.1, 1,428.8  105.3, 15.8
-``vtr_ctx_store``   69,575            164,939    224.5, 1,097.8  84.8, 15.3
-``vtr_ack_engine``  59,796            121,143    82.7, 1,012.3   100.9, 17.0
-``vtr_pacer``       93,723            171,321    153.4, 1,185.2  95.7, 16.0
-=================== ================= ========== =============== ===============
-
-Every unit in this table routed with no router violation, no antenna
-violation and no unrouted net, met setup and hold at both corners, and had
-its routed netlist proved equal to its RTL. The first six rows match the
-round before to within 12 cells and 1.5 ps, because the repair after
-detailed routing found nothing to mend in them but slew and load limits
-(four pins in the receive parser, nine in the host port) and 8 hold
-buffers in the receive parser. The context store needed it: before that
-repair its extracted hold slack at BC was -2.6 ps. The timer wheel's
-synthesized netlist now keeps the two macros of its head RAM's second
-bank. That bank is never written, because the head RAM is never read and
-written in one cycle, and without the macros the equivalence check gave no
-answer. Placement does not close (see below), and the work-queue fetch and
-the builder were not run.
-
-Placement
-~~~~~~~~~
-
-``make pnr TOP=vtr_placement SDC=syn/unit_ports.sdc
-PNR_DIR=build/pnr-placement JOBS=3`` on commit ``2ce7d9b`` was stopped in
-global routing, because hold could not be met. Synthesis gave 160,393 cells
-(37,088 registers) and met the clock by 69.2 ps by the layout estimate. The
-clock tree has 37,134 sinks in 11 levels, with an insertion delay of 598 ps
-to 612 ps at WC, against about 400 ps in the context store. The port
-constraints time every input from the ideal clock edge, so a port that
-feeds a register directly needs about 630 ps of delay at WC to meet hold.
-The unit has 2,193 input bits.
-
-After the clock tree the two hold repairs inserted 114,652 buffers and left
--605.4 ps of hold slack at WC (``ingress_rd_data`` into
-``write_engine.prev_reg[266]``), with 23,246 endpoints that the resizer
-would not pad further because the padding took their setup slack. The
-worst setup path then ran from ``s_walk_r_valid`` through about 1,070 ps of
-hold buffers and 1,830 ps of logic to ``txck.queue.error_reg[4]``, with
-2.3 ps to spare. After global routing 30,358 endpoints missed hold, the
-worst by 676.1 ps. The ports that feed deep logic (the walk response
-``s_walk_r_*`` into the translation RAMs, ``s_cmd_region`` into the
-translation and the verdict) share their nets with direct captures, so
-their hold padding and their setup paths compete. A change in the RTL does
-not remove the padding, which every captured input bit needs.
-
-In the chip, the register that drives a port of placement sits behind a
-clock tree of its own, so the ideal edge is the wrong reference for the
-port budgets. We ran one trial of ``make pnr`` on the same RTL and flow
-(commit ``d20c965``) with a copy of ``syn/unit_ports.sdc`` that puts every
-port delay on a virtual clock of the same period and uncertainty, and a
-hook before the clock tree that has the router give that virtual clock the
-tree's arrival at the registers (340 ps early, 591 ps late). The trial
-passed every check: 161,084 cells after synthesis and 348,705 after
-layout, 46 macros, no router or antenna violation, no unrouted net, 77.2 ps
-and 779.7 ps of setup slack and 32.3 ps and 13.2 ps of hold slack at WC and
-BC, and the routed netlist proved equal to its RTL. Its worst setup path
-runs from port to port (``s_verdict_expected[4]`` to ``pend_reserve``).
-The repair after detailed routing mended -3.5 ps of hold at BC with 760
-buffers. These constraints are not the flow's, so the trial is not a row
-of the table. Taken into ``syn/unit_ports.sdc``, they would change every
-unit's layout, and every unit would have to be laid out again.
-
-Earlier round
-~~~~~~~~~~~~~
-
-This round was made before the skew bound, on earlier RTL. Each row is one run of ``make pnr TOP=vtr_<unit> SDC=syn/unit_ports.sdc
-PNR_DIR=build/pnr-<unit>`` on the RTL of this branch, with the figures
-that ``syn/pnr/summary.py`` printed. ``JOBS`` was 1 to 3, which sets only
-the thread count. Every routed netlist in the table was proved equal to
-its RTL, and none has an antenna violation.
+Every unit but the work-queue fetch was laid out in this round, each by
+one run of the make target in its row, on commit ``301520c`` or ``0e31a91``.
+The two commits differ only in comments, so every row ran the same RTL,
+flow settings and constraints. The figures are those that
+``syn/pnr/summary.py`` printed. The work-queue fetch was not laid out,
+because its RTL is still being changed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 13 11 22 10 10 10 10
+   :widths: 12 12 9 20 11 10 26
 
    * - Unit
      - Cells after synthesis (registers)
      - Cells after layout
      - Macros
-     - Area, cells and macros (um2)
-     - Violations, unrouted nets
      - Setup slack WC, BC (ps)
      - Hold slack WC, BC (ps)
-   * - ``vtr_cc``
-     - 5,407 (1,350)
-     - 11,584
-     - 6 ``fakeram7_256x32``
-     - 1,289 and 2,107
-     - 0, 0
-     - 165.7, 1,095.6
-     - 45.8, 17.0
-   * - ``vtr_completion``
-     - 23,369 (5,481)
-     - 56,493
-     - 4 ``fakeram7_128x64``, 8 ``fakeram7_256x256``, 8 ``fakeram7_256x32``
-     - 5,803 and 26,598
-     - 0, 0
-     - 341.1, 1,396.2
-     - 53.8, 6.1
-   * - ``vtr_host_port``
-     - 26,241 (7,167)
-     - 88,821
-     - 12 ``fakeram7_64x256``
-     - 9,189 and 18,673
-     - 0, 0
-     - 110.7, 1,006.4
-     - 21.4, 16.0
-   * - ``vtr_csr``
-     - 40,086 (8,883)
-     - 80,270
-     - 4 ``fakeram7_256x32``
-     - 9,083 and 1,404
-     - 0, 0
-     - 612.0, 1,261.2
-     - 97.1, 15.7
-   * - ``vtr_rx_parser``
-     - 40,577 (8,781)
-     - 120,786
-     - 12 ``fakeram7_256x256``, 4 ``fakeram7_256x32``, 1 ``fakeram7_64x256``
-     - 11,988 and 36,477
-     - 0, 0
-     - 72.9, 949.9
-     - 34.0, 13.3
-   * - ``vtr_gap_tracker``
-     - 42,211 (10,245)
-     - 80,380
-     - 3 ``fakeram7_256x32``
-     - 8,961 and 1,053
-     - 0, 0
-     - 376.9, 1,588.3
-     - 72.4, 16.6
-   * - ``vtr_rto_timer``
-     - 44,683 (13,378)
-     - 98,468
-     - 8 ``fakeram7_2048x39``, 6 ``fakeram7_256x32``
-     - 10,712 and 29,202
-     - 0, 0
-     - 455.5, 1,264.7
-     - 107.8, 16.3
+     - Measured by
+   * - ``vtr_tx_builder``
+     - 253,585 (59,874)
+     - 489,326
+     - 4 ``fakeram7_128x64``, 16 ``fakeram7_256x256``, 34 ``fakeram7_64x256``
+     - 2.1, 752.2
+     - 6.4, 5.0
+     - ``make pnr TOP=vtr_tx_builder SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-tx_builder JOBS=3`` on ``301520c``
+   * - ``vtr_placement``
+     - 161,084 (37,088)
+     - 348,705
+     - 16 ``fakeram7_128x64``, 24 ``fakeram7_256x256``, 4 ``fakeram7_256x32``, 2 ``fakeram7_64x256``
+     - 77.2, 779.7
+     - 32.3, 13.2
+     - ``make pnr TOP=vtr_placement SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-placement JOBS=3`` on ``301520c``
+   * - ``vtr_pacer``
+     - 91,409 (19,088)
+     - 163,815
+     - 8 ``fakeram7_2048x39``, 2 ``fakeram7_256x256``, 8 ``fakeram7_256x32``
+     - 165.3, 918.6
+     - 43.3, 14.6
+     - ``make pnr TOP=vtr_pacer SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-pacer JOBS=3`` on ``301520c``
    * - ``vtr_ctx_store``
-     - 65,469 (15,878)
-     - 147,170
+     - 70,270 (15,878)
+     - 187,188
      - 10 ``fakeram7_256x256``, 4 ``fakeram7_64x256``
-     - 15,470 and 34,154
-     - 0, 0
-     - 581.9, 1,273.7
-     - 87.1, 14.5
+     - 239.2, 896.1
+     - 45.6, 14.8
+     - ``make pnr TOP=vtr_ctx_store SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-ctx_store JOBS=3`` on ``0e31a91``
+   * - ``vtr_rto_timer``
+     - 43,317 (9,555)
+     - 84,625
+     - 8 ``fakeram7_2048x39``, 6 ``fakeram7_256x32``
+     - 759.4, 1,269.7
+     - 49.2, 12.5
+     - ``make pnr TOP=vtr_rto_timer SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-rto_timer JOBS=3`` on ``0e31a91``
+   * - ``vtr_ack_engine``
+     - 60,173 (12,444)
+     - 112,688
+     - none
+     - 304.2, 1,100.0
+     - 21.1, 15.6
+     - ``make pnr TOP=vtr_ack_engine SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-ack_engine JOBS=3`` on ``0e31a91``
+   * - ``vtr_cc``
+     - 5,819 (1,350)
+     - 11,817
+     - 6 ``fakeram7_256x32``
+     - 501.1, 1,153.8
+     - 40.9, 15.7
+     - ``make pnr TOP=vtr_cc SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-cc JOBS=3`` on ``0e31a91``
+   * - ``vtr_gap_tracker``
+     - 41,626 (10,245)
+     - 76,231
+     - 3 ``fakeram7_256x32``
+     - 347.8, 1,405.8
+     - 26.6, 16.4
+     - ``make pnr TOP=vtr_gap_tracker SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-gap_tracker JOBS=3`` on ``0e31a91``
+   * - ``vtr_csr``
+     - 40,212 (8,884)
+     - 82,703
+     - 4 ``fakeram7_256x32``
+     - 517.2, 1,222.0
+     - 29.2, 14.0
+     - ``make pnr TOP=vtr_csr SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-csr JOBS=3`` on ``0e31a91``
+   * - ``vtr_completion``
+     - 25,361 (5,481)
+     - 55,405
+     - 4 ``fakeram7_128x64``, 8 ``fakeram7_256x256``, 8 ``fakeram7_256x32``
+     - 366.1, 1,255.4
+     - 39.0, 15.2
+     - ``make pnr TOP=vtr_completion SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-completion JOBS=3 PNR_PARAMS=`` on ``0e31a91``
+   * - ``vtr_host_port``
+     - 26,225 (7,167)
+     - 92,622
+     - 12 ``fakeram7_64x256``
+     - 292.1, 971.2
+     - 29.6, 13.4
+     - ``make pnr TOP=vtr_host_port SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-host_port JOBS=3 PNR_PARAMS=`` on ``0e31a91``
+   * - ``vtr_rx_parser``
+     - 41,336 (8,781)
+     - 93,970
+     - 12 ``fakeram7_256x256``, 4 ``fakeram7_256x32``, 1 ``fakeram7_64x256``
+     - 432.2, 1,022.8
+     - 26.1, 7.3
+     - ``make pnr TOP=vtr_rx_parser SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-rx_parser JOBS=3`` on ``0e31a91``
 
-Most of the cells added in layout are hold buffers. The resizer's timing
-repair buffers, nearly all of them for hold, make up 40% to 60% of the
-cells after layout. The 60 ps uncertainty applies to hold as well, so a
-path of a few gates between two registers misses hold without a buffer,
-and every input port needs buffers to cover its 30 ps minimum delay
-against the clock tree's insertion delay.
+Every unit in the table routed with no router violation, no antenna
+violation and no unrouted net, met setup and hold at both corners, and had
+its routed netlist proved equal to its RTL (exit 0). In every unit the
+resizer's hold repair after the clock tree stopped at its limit of a fifth
+of the instances, and the second repair in ``hold.tcl`` went on from there.
 
-In that round these units were not laid out:
+The builder closed only in the repair after detailed routing, and with
+2.1 ps of setup slack at WC. After the clock tree its worst hold slack was
+-285.9 ps at WC, from the input ``s_sctx_rsp_data[284]`` through one buffer
+into ``u_segment.window_una_seq_reg[4]``, and 66,965 endpoints missed hold.
+The repairs before routing added 107,613 hold buffers and stopped where
+more padding would have taken setup slack from paths through the ports.
+After detailed routing the worst hold slack was -208.3 ps, and the repair
+on extracted parasitics took six rounds and 98,984 more hold buffers to
+reach 5.0 ps. Its cells grew from 253,585 to 489,326, and those of
+placement from 161,084 to 348,705, mostly by hold buffers at the ports (see
+below).
 
-- ``vtr_ack_engine``. Its synthesis at 256 connections misses the clock by
-  10.8 ps by the layout estimate, on a path from the receive drain queue's
-  read pointer to the ``s_expiry_ready`` output, so ``make pnr`` stops
-  after synthesis. The path is to be mended in the RTL, which is being
-  changed on another branch.
-- ``vtr_pacer``, ``vtr_placement``, ``vtr_wq_fetch`` and
-  ``vtr_tx_builder``. Not reached in this round. In the whole design's
-  netlist they hold 17,660, 33,674, 49,620 and 61,090 registers, against
-  16,164 for the context store, so the last three are several times the
-  size of any unit above. The pacer, placement and the work-queue fetch are
-  being changed on other branches, and their layouts would be of RTL that
-  is about to change.
+Port hold at two corners
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The congestion control unit was laid out once before the hold margin was
-added, with 329.1 ps and 1,191.4 ps of setup slack and 50.0 ps and 6.1 ps
-of hold slack at WC and BC. The row above is the run with the margin.
+The router gives the virtual clock one latency range for both corners. The
+early end is the soonest arrival at the unit's registers, which is at BC,
+and the late end is an arrival at WC. Hold at WC therefore launches an
+input at the BC arrival of the tree and captures it at the WC arrival, and
+hold at BC captures an output at the WC arrival. In the builder, after the
+clock tree, the virtual clock had 350.5 ps early and 602.9 ps late, while
+the tree reached its registers in 607.4 ps to 623.9 ps at WC, so an input
+bit needed about 260 ps more of hold buffers at WC than either corner
+alone asks for. A mode for each corner, with its own copy of the
+constraints, would give each corner its own latency. The flow defines one
+mode with two corners, and a mode for each corner has not been tried.
 
 Whole design
 ------------
@@ -499,8 +472,10 @@ misses hold at its input ports. The ``fakeram7_2048x39`` trial misses hold
 at BC by 1.7 ps on a path from a register into the macro's write data,
 whose hold time is 50 ps. The trials repaired hold to zero, and the routed
 parasitics took the last picoseconds back, which is why hold is now
-repaired to a 20 ps margin. The trials were not rerun with the margin. The
-two smaller register files were not laid out alone.
+repaired to a 20 ps margin. The trials ran with the port delays on the
+harness's own clock, and were not rerun with the margin or with the
+virtual port clock. The two smaller register files were not laid out
+alone.
 
 The RAM wrappers therefore use the ``fakeram7`` macros alone (see "RAMs"
 in :doc:`architecture`).

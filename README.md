@@ -135,7 +135,7 @@ weakness, and `doc/layout.rst` gives the layout of every unit.
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
 | 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the shared receive store, before its read error mends were merged: met by 104.6 ps by the layout estimate, 732,876 cells (141,932 registers), 867,842 um2; earlier unit figures are in `doc/architecture.rst` and rest on earlier RTL | `make synth TOP=vtr_wq_fetch` |
 | 333 MHz on ASAP7, whole design at full size | met by 74.5 ps by the layout estimate, 1,821,149 cells (378,356 registers), 2,028,716 um2 with 706 one-port macros | `make synth` |
-| Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by `vtr_cc`, `vtr_gap_tracker`, `vtr_completion`, `vtr_csr`, `vtr_host_port`, `vtr_ack_engine`, `vtr_pacer` and `vtr_rx_parser` with the skew-bounded clock tree, worst setup slack 65.7 ps (completion unit, WC), worst hold slack 12.5 ps (register block, BC); `vtr_ctx_store` misses hold at BC by 1.1 ps, `vtr_rto_timer` routes but its equivalence check gave no answer (exit 2), and `vtr_placement`, `vtr_wq_fetch` and `vtr_tx_builder` did not finish (known issue); figures in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
+| Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by every unit but `vtr_wq_fetch` (not laid out on its current RTL), with port delays on a virtual clock that follows the clock tree; worst setup slack 2.1 ps (`vtr_tx_builder`, WC), worst hold slack 5.0 ps (`vtr_tx_builder`, BC); figures in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
 | Whole design at 256 connections, synthesis | missed by 6,125.6 ps by the layout estimate, on the work-queue fetch's receive cache, whose two 1,024-bit first-free searches were built as chains (known issue); 1,308,668 cells (300,615 registers), 831,628 um2, 336 macros | `make pnr-synth TOP=vtr_top` |
 | Synthesized netlist of the whole design: `top_smoke` from X, every control output known after reset | passes on the netlist of the row above, seed 1, to cycle 20,559 | `make pnr-gate` |
 
