@@ -14,14 +14,6 @@ These are the rows of ``dv/known_failing.tsv``. Every top-level row runs in
 both simulators unless it says otherwise (see :doc:`verification`, "Builds
 and runs").
 
-- ``top_read_flood`` and ``top_read_flood_sva`` (Verilator). Both pass in
-  the team simulator on seeds 1 to 8, as do the small build's rows, which
-  also pass in Verilator. The two rows of the default build have not been
-  run in Verilator since the builder reports ``more`` for every primary
-  packet (see :doc:`arch/tx_builder`, "Report").
-- ``top_recovery`` (Verilator). Seeds 1 to 14 pass in the team simulator,
-  and the row has not run in Verilator since the tail-loss probe began to
-  resend ``U``.
 - ``top_read_slot_deadlock`` (team simulator, built with two responder
   slots at each end). Both ends post three READs at once. Each end admits
   the peer's first two READ_REQUESTs, refuses the third with RNR and sends
@@ -59,15 +51,15 @@ Missed targets
   (``make coverage``), and are listed in ``dv/coverage_known.tsv``: a
   received event joined with a stage B record of another generation, and a
   receive and a send write ending in one cycle.
-- CI in half an hour. The last ``.ci/run`` took 60 minutes on the shared
-  8-core machine, with a top-level seed sweep beside it at the lowest
-  priority. Its test step took 3,604 s, of which the two Verilator builds of
-  the two-instance bench took 1,171 s and 1,047 s. Its total work of about
-  300 CPU minutes bounds it at about 40 minutes on 8 cores, so half an hour
-  needs less work, most of it in the team simulator's top-level runs, the
-  pacing rows and formal. The limits stay at 6,300 s for the test step and
-  6,900 s for ``make ci``.
-- Full-size timing and the layout of five units (see Timing and layout).
+- CI in half an hour. The last ``.ci/run``, on a fresh clone with an empty
+  HOME, took 2,803 s (47 minutes) on the shared 8-core machine while unit
+  layouts and a whole-design synthesis ran beside it, and its test step
+  took 2,798 s, most of it the two Verilator builds of the two-instance
+  bench and the pacing rows in Verilator. Half an hour needs less work in
+  the test step. The limits stay at 6,300 s for the test step and 6,900 s
+  for ``make ci``.
+- Full-size timing and the layout of the work-queue fetch (see Timing and
+  layout).
 
 Units
 -----
@@ -369,27 +361,23 @@ Verification
 Timing and layout
 -----------------
 
-- The whole design meets 3,000 ps at full size by 74.5 ps by the synthesis
-  layout estimate (``make synth``). The plain path report, which times the
-  netlist before layout buffers it, misses by 1,165 ps on the receive
-  cache's entry free mask in the work-queue fetch.
-- The whole design at 256 connections (``make pnr-synth TOP=vtr_top``)
-  meets the clock by 27.7 ps by the layout estimate. Its plain path report
-  misses by 408.6 ps on the ACK engine's receive drain queue, and paths from
-  ``rst``, which several units use as data, keep 291.8 ps (see
-  :doc:`layout`). The gate-level smoke test passes on its netlist (``make
-  pnr-gate``).
+- The whole design meets 3,000 ps at full size by 99.0 ps by the synthesis
+  layout estimate (``make synth``, commit 1634a0f), from the ACK engine's
+  receive drain queue read pointer to its own valid. The plain path report,
+  which times the netlist before layout buffers it, misses by 770.7 ps from
+  the context store's lock connection register, a fan-out of 79, into the
+  address of its request RAM's macros. A layout of the full size has not
+  been made, so whether buffering closes that path is not known.
+- The whole design at 256 connections (``make pnr-synth TOP=vtr_top
+  SDC=syn/vtr.sdc``, commit 1634a0f) meets the clock by 117.0 ps by the
+  layout estimate. Its plain path report misses by 306.8 ps into the ACK
+  engine's send-side ``allow_reg``. The gate-level smoke test passes on its
+  netlist (``make pnr-gate``).
 - Unit by unit at 256 connections (``make pnr TOP=<unit>
   SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>``, figures in
-  :doc:`layout`):
-
-  - ``vtr_cc``, ``vtr_gap_tracker``, ``vtr_completion``, ``vtr_csr``,
-    ``vtr_host_port``, ``vtr_ack_engine``, ``vtr_pacer`` and
-    ``vtr_rx_parser`` meet every check;
-  - ``vtr_ctx_store`` routes with no violation but misses hold at BC by
-    1.1 ps;
-  - ``vtr_rto_timer`` routes, but the equivalence check of its routed
-    netlist gave no answer, which counts as a failure;
-  - ``vtr_placement``, ``vtr_wq_fetch`` and ``vtr_tx_builder`` have no
-    layout. The builder stops at synthesis on the queue above, and the
-    runs of the other two did not finish.
+  :doc:`layout`), every unit but ``vtr_wq_fetch`` meets every check, each
+  on RTL identical to commit 1634a0f in that unit. ``vtr_wq_fetch`` has no
+  finished layout on its current RTL. The builder
+  meets setup at WC by 2.1 ps, after about 206,000 hold buffers, because
+  the port clock's one latency range spans both corners and asks about
+  260 ps more of hold at its ports than either corner does.

@@ -73,16 +73,15 @@ These rows fail and are listed in `dv/known_failing.tsv`:
   not yet free a slot at the SACK;
 - `wq_fetch_rate`, whose retire runs at one message every 2.51 cycles
   against one a cycle, because the work-queue fetch still retires in its
-  engine, one request at a time;
-- in Verilator alone, `top_recovery`, `top_read_flood` and
-  `top_read_flood_sva`, which pass in the team simulator and have not run
-  in Verilator since their last change.
+  engine, one request at a time.
 
-The full-size synthesis meets the clock by its layout estimate, and the
-whole-design synthesis at 256 connections misses it in the work-queue
-fetch's receive cache. The gate-level smoke test passes on that netlist.
-`doc/known_issues.rst` lists every failing test, missed target and open
-weakness, and `doc/layout.rst` gives the layout of every unit.
+The whole design meets the clock by the synthesis layout estimate at full
+size and at 256 connections, and the gate-level smoke test passes on the
+256-connection netlist. Twelve of the thirteen units are laid out clean at
+256 connections; the work-queue fetch is not. `doc/known_issues.rst` lists
+every failing test, missed target and open weakness, and `doc/layout.rst`
+gives the layout of every unit. No ECO or metal-change script exists, so
+every layout comes from `make pnr` alone.
 
 ## Features, with the unit tests that show them
 
@@ -119,8 +118,8 @@ weakness, and `doc/layout.rst` gives the layout of every unit.
 | Receive: one 64-byte-payload packet every 6 cycles, SENDs, one connection at 100 cycles of host latency | port at 6.00 cycles, receive CQEs one every 5.95, no RNR | `make test T='top_rx_small_send$' SIM=sim` |
 | Receive: the same over eight connections at 1 us | port at 6.00 cycles, receive CQEs one every 5.83, no RNR | `make test T=top_rx_small_send_conns SIM=sim` |
 | Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.3% (team simulator) | `make test T=top_recovery_throughput SIM=sim` |
-| Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 14 reach 96.8% to 100.1% in the team simulator; not run in Verilator since the probe began to resend una (known issue) | `make test T='^top_recovery$'` |
-| Recovery after one lost tail packet | 98.0% in the team simulator; passed in both simulators in the last CI run | `make test T=top_recovery_tail SIM=sim` |
+| Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 14 reach 96.8% to 100.1% in the team simulator; seed 1 reaches 97.6% in Verilator | `make test T='^top_recovery$'` |
+| Recovery after one lost tail packet | 98.0% in both simulators, seed 1 | `make test T=top_recovery_tail SIM=sim` |
 | Builder alone: 100 Gb/s of payload, 4 KiB MTU, 1 us host latency | 147.0 to 147.6 Gb/s | `make test T=tx_builder_throughput` |
 | Builder, 64-byte packets of 32 connections, against the stream's one every 3 cycles | one every 3.01 cycles (3.00 in Verilator) | `make test T=tx_builder_small` |
 | Builder ACK frames, 32 requests on 32 connections, against one every 6 cycles | one every 5.00 cycles | `make test T=tx_builder_ack_rate` |
@@ -134,10 +133,10 @@ weakness, and `doc/layout.rst` gives the layout of every unit.
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
 | 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the shared receive store, before its read error mends were merged: met by 104.6 ps by the layout estimate, 732,876 cells (141,932 registers), 867,842 um2; earlier unit figures are in `doc/architecture.rst` and rest on earlier RTL | `make synth TOP=vtr_wq_fetch` |
-| 333 MHz on ASAP7, whole design at full size | met by 74.5 ps by the layout estimate, 1,821,149 cells (378,356 registers), 2,028,716 um2 with 706 one-port macros | `make synth` |
-| Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by `vtr_cc`, `vtr_gap_tracker`, `vtr_completion`, `vtr_csr`, `vtr_host_port`, `vtr_ack_engine`, `vtr_pacer` and `vtr_rx_parser` with the skew-bounded clock tree, worst setup slack 65.7 ps (completion unit, WC), worst hold slack 12.5 ps (register block, BC); `vtr_ctx_store` misses hold at BC by 1.1 ps, `vtr_rto_timer` routes but its equivalence check gave no answer (exit 2), and `vtr_placement`, `vtr_wq_fetch` and `vtr_tx_builder` did not finish (known issue); figures in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
-| Whole design at 256 connections, synthesis | met by 27.7 ps by the layout estimate; 1,298,948 cells (298,451 registers), 829,304 um2, 336 macros | `make pnr-synth TOP=vtr_top` |
-| Synthesized netlist of the whole design: `top_smoke` from X, every control output known after reset | passes on the netlist of the row above, seed 1, to cycle 20,559 | `make pnr-gate` |
+| 333 MHz on ASAP7, whole design at full size | met by 99.0 ps by the layout estimate, 1,820,527 cells (379,484 registers), 2,035,816 um2 with 708 one-port macros; commit 1634a0f | `make synth` |
+| Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by the twelve units other than `vtr_wq_fetch`, on RTL identical to commit 1634a0f in each of them; worst setup slack 2.1 ps (`vtr_tx_builder`, WC), worst hold slack 5.0 ps (`vtr_tx_builder`, BC); `vtr_wq_fetch` has no finished layout (known issue); figures in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
+| Whole design at 256 connections, synthesis | met by 117.0 ps by the layout estimate; 1,302,983 cells (298,393 registers), 829,554 um2, 336 macros; commit 1634a0f | `make pnr-synth TOP=vtr_top SDC=syn/vtr.sdc` |
+| Synthesized netlist of the whole design: `top_smoke` from X, every control output known after reset | passes on the netlist of the row above, seed 1; commit 1634a0f | `make pnr-gate` |
 
 The pacing figures of the unit bench are at the scheduler's release, as the
 specification defines the departure. Lateness at the MAC port, where a
