@@ -30,8 +30,7 @@ First review
        accepted and admitted is committed. A refused packet leaves the gap
        state alone and gets a NAK naming its PSN.
      - ``top_admission_refusal`` (SEND before its descriptor, bounds fault
-       mid-message, CQE order and contents). Written; not yet
-       passing (see :doc:`known_issues`). Admission is
+       mid-message, CQE order and contents). Admission is
        also checked in ``placement_traffic``.
    * - 2
      - Two READs are swapped on the link. The responder serves the second
