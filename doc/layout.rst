@@ -111,8 +111,10 @@ Every unit but the work-queue fetch was laid out in this round, each by
 one run of the make target in its row, on commit ``301520c`` or ``0e31a91``.
 The two commits differ only in comments, so every row ran the same RTL,
 flow settings and constraints. The figures are those that
-``syn/pnr/summary.py`` printed. The work-queue fetch was not laid out,
-because its RTL is still being changed.
+``syn/pnr/summary.py`` printed. Each unit's RTL on those commits is the
+same as on ``1634a0f``, where only the work-queue fetch differs. The
+work-queue fetch has no finished layout on ``1634a0f`` (see
+:doc:`known_issues`, "Timing and layout").
 
 .. list-table::
    :header-rows: 1
