@@ -1553,21 +1553,24 @@ CQ overflow                                CQ enters error, CQEs for it are coun
 Bad command                                command status has the error, nothing changes
 ========================================== =======================================================
 
-A connection that enters error raises event type 1 with its cause. The
-send descriptor the error belongs to, if there is one, completes with the
-cause: the one holding ``U`` for a timeout, the one holding the refused PSN
-for a NAK, the one being read for a local or host error on the transmit
-side. When no descriptor holds ``U``, every descriptor completes with
-``FLUSHED``, and the cause shows in the connection's state and event. The
-block reads a send descriptor whose read failed again at most once. When
-that read fails too, its ``HOST_ERROR`` CQE carries the ring index, with
-work id, byte count and opcode zero. A receive descriptor whose read failed completes
-with ``FLUSHED``. The block reads it again at most once, and when no read of
-it succeeded, its CQE carries the ring index, with work id and byte count
-zero. Every other outstanding or later-posted send or receive descriptor
-completes with ``FLUSHED``, signaled or not, and send CQEs keep posting
-order. Packets for it are dropped as ``NOT_READY`` and no ACK is sent.
-The connection stays in error until it is destroyed.
+A connection that enters error raises event type 1 with its cause. The send
+descriptor the error belongs to, if there is one, completes with the cause:
+the one holding ``U`` for a timeout, the one holding the refused PSN for a
+NAK, the one being read for a local or host error on the transmit side. When
+no descriptor holds ``U``, every descriptor completes with ``FLUSHED``, and
+the cause shows in the connection's state and event. The block reads a send
+descriptor whose read failed again at most once. When that read fails too,
+its ``HOST_ERROR`` CQE carries the ring index, with work id, byte count and
+opcode zero. When one read covers several send descriptors, the first of
+them is the one being read. A send descriptor that completes with
+``FLUSHED`` when no read of it succeeded carries the ring index, with work
+id, byte count and opcode zero. A receive descriptor whose read failed
+completes with ``FLUSHED``. The block reads it again at most once, and when
+no read of it succeeded, its CQE carries the ring index, with work id and
+byte count zero. Every other outstanding or later-posted send or receive
+descriptor completes with ``FLUSHED``, signaled or not, and send CQEs keep
+posting order. Packets for it are dropped as ``NOT_READY`` and no ACK is
+sent. The connection stays in error until it is destroyed.
 
 Stopping a connection's frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
