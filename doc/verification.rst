@@ -237,6 +237,17 @@ the default build unless the table says otherwise:
        own. Reports the page-table reads.
    * - ``top_rx_small_send_pages_long``
      - the same with 4,000 SENDs.
+   * - ``top_rx_small_send_layout``, ``top_rx_small_send_layout_small``
+     - 1,200 SENDs over 8 connections at 1 us, posted 3,000 cycles ahead,
+       at the default build and the smallest. Each connection's buffers
+       follow one another from the region's start, connection 0's first,
+       and each starts at a random byte of a line with one free line
+       after it, so a run spans about seven 4 KiB pages. The seed draws the
+       layout and IPv4 or IPv6. The port must take one SEND every 6 cycles
+       after the first 120, with 6 cycles to spare in all. Every SEND must
+       be admitted with no RNR NAK, and the receive CQEs must keep the
+       pace of ``top_rx_small_send``. A failing run prints the page-table
+       reads and the stalls of ``s_axis_rx_tready``.
    * - ``top_rx_refill_6``, ``top_rx_refill_8``, ``top_rx_refill_12``,
        ``top_rx_refill_16``
      - 6, 8, 12 or 16 connections at a read-ahead of 64, in four rounds of 64
@@ -874,6 +885,7 @@ timers fire at deadline or one tick later, once     ``vtr_rto_timer_tb``, proof 
 one 64-byte packet every 6 cycles                   ``top_rx_small``,             ``make test``
                                                     ``top_rx_small_send``,
                                                     ``top_rx_small_send_conns``,
+                                                    ``top_rx_small_send_layout``,
                                                     ``top_rx_mixed``
 ACK frames at one request per packet                ``top_ack_rate``,             ``make test``
                                                     ``top_ack_rate_conns``

@@ -8,21 +8,79 @@ module vtr_top_rx_small_test;
   localparam int PAYLOAD_BYTES = 64;
   localparam int RECV_CREDIT = 64;  // largest receive read-ahead per connection
   localparam int NEAR_LATENCY = 100;  // host latency in cycles for one connection of SENDs
+  localparam int FAR_LATENCY = 333;
+  localparam int SETTLE_PACKETS = 120;  // packets left out of the rate after the start
+  localparam int END_SLACK = 6;  // cycles allowed over the offered spacing after the start
+  localparam int ROUND_GAP = 100;  // cycles between page-table reads that start a new round
+  localparam int LONG_STALL = 16;
 
   // Cycles of the first and last CQE instance A writes
   longint first_cqe;
   longint last_cqe;
   int cqes_seen;
+  longint cqe_gap;  // longest wait between two receive CQEs, and its end
+  longint cqe_gap_end;
 
   // Page-table reads of instance A for the buffers' region
   longint unsigned table_low;
   longint unsigned table_high;
   int walk_reads;
+  longint walk_cycles[$];
 
   always @(posedge env.clk)
     if (env.u_a.u_mem.s_axi_arvalid && env.u_a.u_mem.s_axi_arready &&
-        env.u_a.u_mem.s_axi_araddr >= table_low && env.u_a.u_mem.s_axi_araddr < table_high)
+        env.u_a.u_mem.s_axi_araddr >= table_low && env.u_a.u_mem.s_axi_araddr < table_high) begin
       walk_reads++;
+      walk_cycles.push_back(env.cycle);
+    end
+
+  // Frames taken at instance A's receive port, and the cycles in which a beat
+  // waits there with tready low
+  longint taken_cycles[$];
+  longint stall_first[$];
+  longint stall_last[$];
+  bit stalled;
+
+  always @(posedge env.clk) begin
+    if (env.a_rx_tvalid && env.a_rx_tready && env.a_rx_tlast) taken_cycles.push_back(env.cycle);
+    if (env.a_rx_tvalid && !env.a_rx_tready) begin
+      if (!stalled) stall_first.push_back(env.cycle);
+      stalled = 1;
+    end else begin
+      if (stalled) stall_last.push_back(env.cycle - 1);
+      stalled = 0;
+    end
+  end
+
+  // Page-table reads in rounds, and the stall windows, for triage. A stall
+  // shorter than LONG_STALL cycles is only counted, because the port takes a
+  // beat now and then while the ingress buffer drains.
+  function automatic void report_walks_and_stalls(string name);
+    int first;
+    int short_stalls;
+    longint short_cycles;
+    first = 0;
+    for (int index = 1; index <= walk_cycles.size(); index++)
+    if (index == walk_cycles.size() || walk_cycles[index] - walk_cycles[index-1] > ROUND_GAP) begin
+      $display("%s: %0d page-table reads at cycles %0d to %0d", name, index - first,
+               walk_cycles[first], walk_cycles[index-1]);
+      first = index;
+    end
+    short_stalls = 0;
+    short_cycles = 0;
+    foreach (stall_first[index]) begin
+      longint last;
+      last = index < stall_last.size() ? stall_last[index] : env.cycle;
+      if (last - stall_first[index] + 1 >= LONG_STALL)
+        $display("%s: tready low with a beat offered from cycle %0d to %0d", name, stall_first[index],
+                 last);
+      else begin
+        short_stalls++;
+        short_cycles += last - stall_first[index] + 1;
+      end
+    end
+    $display("%s: %0d shorter stalls, %0d cycles in all", name, short_stalls, short_cycles);
+  endfunction
 
   initial if (test_chosen("top_rx_small")) begin
     conn_cfg_t cfg;
@@ -30,11 +88,17 @@ module vtr_top_rx_small_test;
     vtr_region region;
     vtr_frame frames[$];
     longint unsigned targets[$];
+    longint unsigned buffers[$];
     longint unsigned value;
     longint cycles;
     real spacing;
     bit send;
     bit apart;
+    bit layout;
+    bit ipv6;
+    int ipv6_choice;
+    int layout_salt;
+    vtr_rng layout_rng;
     int packets;
     int ahead;
     int per_conn;
@@ -60,6 +124,22 @@ module vtr_top_rx_small_test;
     apart = $test$plusargs("rx_apart");
     if (apart) name = {name, "_apart"};
 
+    // +rx_layout also gives each connection its own run, connection 0's
+    // first, but starts each buffer at a random byte of a line and leaves one
+    // free line after it. IPv4 or IPv6 is drawn by the seed unless
+    // +rx_ipv6= chooses. +rx_layout_salt= draws both from a generator of
+    // their own, so that rows at other builds see other layouts for a seed.
+    layout = $test$plusargs("rx_layout");
+    ipv6 = 0;
+    layout_rng = env.rng;
+    if ($value$plusargs("rx_layout_salt=%d", layout_salt))
+      layout_rng = new(plusarg_seed(), 64'(layout_salt));
+    if (layout) begin
+      name = {name, "_layout"};
+      if (!$value$plusargs("rx_ipv6=%d", ipv6_choice)) ipv6_choice = layout_rng.range(0, 1);
+      ipv6 = ipv6_choice != 0;
+    end
+
     // Instance A alone; the frames stand for a peer that sends nothing else.
     // Receive CQEs go to the model, which knows each SEND from the bench.
     env.model_frames = 0;
@@ -76,6 +156,7 @@ module vtr_top_rx_small_test;
       env.reg_write(0, REG_DESC_CREDIT, 32'(RECV_CREDIT) << 16 | 32'h10);
       if (conn_count == 1) env.host_latency(NEAR_LATENCY, 0);
     end
+    if (layout) env.host_latency(FAR_LATENCY, 0);
     env.basic_setup_end(0, 0, 64'h0010_0000);
     table_low  = env.model.ends[0].regions[1].table_pa;
     table_high = table_low + 64'(8 * env.model.ends[0].regions[1].pages.size());
@@ -86,6 +167,7 @@ module vtr_top_rx_small_test;
       cfg = env.default_conn(1 + index, 1 + index);
       cfg.mtu_code = 0;
       cfg.rq_log = rq_log;
+      cfg.ipv6 = ipv6;
       conn = env.conn_object(0, 1 + index, cfg);
       peer = env.conn_object(1, 1 + index, cfg);
       conn.local_number = 24'h001000 + 24'(1 + index);
@@ -95,6 +177,18 @@ module vtr_top_rx_small_test;
       env.conn_create(conn, cfg, ERR_OK);
       env.model.add_conn(conn, peer);
       conns.push_back(conn);
+    end
+
+    // Buffers of the random layout, by connection and then by message
+    if (layout) begin
+      longint unsigned cursor;
+      cursor = env.data_va[0];
+      for (int index = 0; index < conn_count * per_conn; index++) begin
+        longint unsigned va;
+        va = cursor + 64'(layout_rng.range(0, 63));
+        buffers.push_back(va);
+        cursor = ((va + 64'(PAYLOAD_BYTES) - 1) & ~64'h3F) + 64'd128;
+      end
     end
 
     // 64-byte messages to consecutive aligned addresses, taking the
@@ -108,14 +202,16 @@ module vtr_top_rx_small_test;
       conn = conns[index%conn_count];
       number = index / conn_count;
       va = env.data_va[0] + 64'(PAYLOAD_BYTES * (apart ? (index % conn_count) * per_conn + number : index));
+      if (layout) va = buffers[(index%conn_count)*per_conn+number];
       targets.push_back(va);
       payload.delete();
       for (int offset = 0; offset < PAYLOAD_BYTES; offset++) payload.push_back(env.rng.byte_value());
       header = '0;
+      header.ipv6 = ipv6;
       header.dst_mac = env.end_mac(0);
       header.src_mac = env.end_mac(1);
-      header.src_ip = {96'h0, env.end_ip4(1)};
-      header.dst_ip = {96'h0, env.end_ip4(0)};
+      header.src_ip = ipv6 ? env.end_ip6(1) : {96'h0, env.end_ip4(1)};
+      header.dst_ip = ipv6 ? env.end_ip6(0) : {96'h0, env.end_ip4(0)};
       header.ecn = ECN_ECT0;
       header.sport = conn.sport;
       header.dport = 16'h12B8;
@@ -145,6 +241,7 @@ module vtr_top_rx_small_test;
         msg.data = payload;
         conn.sends_in.push_back(msg);
         env.fill(0, env.data_key[0], va, PAYLOAD_BYTES, 0, 8'h5A);
+        if (layout) env.fill(0, env.data_key[0], va + 64'(PAYLOAD_BYTES), 16, 0, 8'hA5);
         void'(env.post_recv(0, conn.index, va, env.data_key[0], PAYLOAD_BYTES));
       end
     end
@@ -159,6 +256,10 @@ module vtr_top_rx_small_test;
         @(posedge env.clk);
         if (send && env.model.ends[0].cqs[0].produced != cqes_seen) begin
           if (cqes_seen == 0) first_cqe = env.cycle;
+          else if (env.cycle - last_cqe > cqe_gap) begin
+            cqe_gap = env.cycle - last_cqe;
+            cqe_gap_end = env.cycle;
+          end
           last_cqe  = env.cycle;
           cqes_seen = env.model.ends[0].cqs[0].produced;
         end
@@ -200,9 +301,45 @@ module vtr_top_rx_small_test;
     end
     $display("MEASURE %s: %0d page-table reads for a region of %0d pages of 4 KiB (make test)", name,
              walk_reads, env.model.ends[0].regions[1].pages.size());
+    // Rate from the last of the first SETTLE_PACKETS frames taken to the last
+    // frame. The frames are offered exactly SPACING apart, so END_SLACK only
+    // covers where each end falls among the beats.
+    if (layout) begin
+      longint span;
+      longint longest;
+      real settled;
+      bit slow;
+      span = 0;
+      settled = 0.0;
+      longest = 0;
+      foreach (stall_first[index])
+      if (index < stall_last.size() && stall_last[index] - stall_first[index] + 1 > longest)
+        longest = stall_last[index] - stall_first[index] + 1;
+      if (taken_cycles.size() == packets) begin
+        span = taken_cycles[packets-1] - taken_cycles[SETTLE_PACKETS-1];
+        settled = real'(span) / real'(packets - SETTLE_PACKETS);
+      end
+      $display(
+          "MEASURE %s: %s, seed %0d: %0d packets after the first %0d taken in %0d cycles, one every %0.2f cycles, longest tready stall %0d cycles (target 6, make test T=top_rx_small_send_layout SIM=sim)",
+          name, ipv6 ? "IPv6" : "IPv4", plusarg_seed(), packets - SETTLE_PACKETS, SETTLE_PACKETS,
+          span, settled, longest);
+      slow = taken_cycles.size() != packets ||
+          span > longint'(SPACING * (packets - SETTLE_PACKETS) + END_SLACK);
+      if (slow)
+        env.fail($sformatf("receive port took one SEND every %0.2f cycles after the first %0d",
+                           settled, SETTLE_PACKETS));
+      env.counter(0, STAT_NAK_TX_RNR, value);
+      if (value != 0) env.fail($sformatf("%0d RNR NAKs sent", value));
+    end
+
     env.report_drops(0);
     env.counter(0, STAT_RX_ADMITTED, value);
     if (value != packets) env.fail($sformatf("%0d of %0d packets admitted", value, packets));
+    if (layout && env.errors != 0) begin
+      report_walks_and_stalls(name);
+      $display("%s: first receive CQE at cycle %0d, longest wait between two %0d cycles to cycle %0d",
+               name, first_cqe, cqe_gap, cqe_gap_end);
+    end
 
     // Every payload in host memory, and for SENDs the whole image and every
     // CQE against the model
@@ -213,7 +350,7 @@ module vtr_top_rx_small_test;
     if (env.host_read8(
             0, region.translate(targets[index] + 64'(offset))
         ) != frames[index].get8(
-            90 + offset
+            transport_offset(ipv6) + TH_BYTES + offset
         )) begin
       if (missing++ < 4) env.fail($sformatf("packet %0d byte %0d not in host memory", index, offset));
       break;
