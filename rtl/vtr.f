@@ -27,6 +27,7 @@ rtl/rx_parser/vtr_rx_parser.v
 rtl/placement/vtr_plc_region.v
 rtl/placement/vtr_plc_xlat.v
 rtl/placement/vtr_plc_xpipe.v
+rtl/placement/vtr_plc_ahead.v
 rtl/placement/vtr_plc_hint.v
 rtl/placement/vtr_plc_admit_front.v
 rtl/placement/vtr_plc_decide.v

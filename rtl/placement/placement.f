@@ -6,6 +6,7 @@ rtl/lib/vtr_ram_1r1w.v
 rtl/placement/vtr_plc_region.v
 rtl/placement/vtr_plc_xlat.v
 rtl/placement/vtr_plc_xpipe.v
+rtl/placement/vtr_plc_ahead.v
 rtl/placement/vtr_plc_hint.v
 rtl/placement/vtr_plc_admit_front.v
 rtl/placement/vtr_plc_decide.v

@@ -343,30 +343,47 @@ module vtr_placement #(
   );
 
   // HINTS
-  // Parser hints come first, and an admission hint takes the path only in a
-  // cycle that has none.
-  wire                   admit_hint_valid;
-  wire                   admit_hint_ready;
-  wire [ `VTR_KEY_W-1:0] admit_hint_key;
-  wire [`VTR_ADDR_W-1:0] admit_hint_vaddr;
-  wire                   hint_ready;
+  // Candidates come from parser hints, receive buffers as their descriptor
+  // answers arrive, and the page after each written access.
+  wire                   ahead_valid;
+  wire [ `VTR_KEY_W-1:0] ahead_key;
+  wire [`VTR_ADDR_W-1:0] ahead_vaddr;
+  wire                   candidate_valid;
+  wire                   candidate_ready;
+  wire [ `VTR_KEY_W-1:0] candidate_key;
+  wire [`VTR_ADDR_W-1:0] candidate_vaddr;
+  wire                   parser_ready;
 
-  assign s_xlat_hint_ready = hint_ready;
-  assign admit_hint_ready  = hint_ready && !s_xlat_hint_valid;
+  assign s_xlat_hint_ready = init_done && parser_ready;
 
-  vtr_plc_hint #(
-      .CONN_W(CONN_W)
-  ) hint_path (
+  vtr_plc_ahead ahead (
+      .clk           (clk),
+      .rst           (rst),
+      .s_parser_valid(s_xlat_hint_valid && init_done),
+      .s_parser_ready(parser_ready),
+      .s_parser_key  (s_xlat_hint_key),
+      .s_parser_vaddr(s_xlat_hint_vaddr),
+      .s_buffer_valid(s_rdesc_valid && s_rdesc_ready && s_rdesc_hit),
+      .s_buffer_key  (s_rdesc_key),
+      .s_buffer_vaddr(s_rdesc_addr),
+      .s_access_valid(ahead_valid),
+      .s_access_key  (ahead_key),
+      .s_access_vaddr(ahead_vaddr),
+      .m_valid       (candidate_valid),
+      .m_ready       (candidate_ready),
+      .m_key         (candidate_key),
+      .m_vaddr       (candidate_vaddr),
+      .dereg_active  (dereg_active)
+  );
+
+  vtr_plc_hint hint_path (
       .clk          (clk),
       .rst          (rst),
       .enable       (init_done),
-      .s_hint_valid (s_xlat_hint_valid || admit_hint_valid),
-      .s_hint_ready (hint_ready),
-      .s_hint_conn  (s_xlat_hint_conn),
-      .s_hint_gen   (s_xlat_hint_gen),
-      .s_hint_key   (s_xlat_hint_valid ? s_xlat_hint_key : admit_hint_key),
-      .s_hint_vaddr (s_xlat_hint_valid ? s_xlat_hint_vaddr : admit_hint_vaddr),
-      .s_hint_len   (s_xlat_hint_len),
+      .s_hint_valid (candidate_valid),
+      .s_hint_ready (candidate_ready),
+      .s_hint_key   (candidate_key),
+      .s_hint_vaddr (candidate_vaddr),
       .region_re    (hint_region_re),
       .region_addr  (hint_region_addr),
       .region_data  (hint_region_data),
@@ -386,6 +403,9 @@ module vtr_placement #(
       .dereg_active (dereg_active),
       .dereg_region (dereg_region)
   );
+
+  wire [CONN_W+`VTR_GEN_W+13-1:0] unused_hint;
+  assign unused_hint = {s_xlat_hint_conn, s_xlat_hint_gen, s_xlat_hint_len};
 
   // ADMISSION
   wire               job_valid;
@@ -513,10 +533,9 @@ module vtr_placement #(
       .m_fence_valid       (fence_valid),
       .m_fence_ready       (fence_ready),
       .m_fence_data        (fence_data),
-      .m_hint_valid        (admit_hint_valid),
-      .m_hint_ready        (admit_hint_ready),
-      .m_hint_key          (admit_hint_key),
-      .m_hint_vaddr        (admit_hint_vaddr),
+      .m_ahead_valid       (ahead_valid),
+      .m_ahead_key         (ahead_key),
+      .m_ahead_vaddr       (ahead_vaddr),
       .dereg_active        (dereg_active),
       .dereg_region        (dereg_region),
       .admit_busy          (admit_busy)

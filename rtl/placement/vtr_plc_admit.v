@@ -145,11 +145,10 @@ module vtr_plc_admit #(
     input  wire               m_fence_ready,
     output wire [FENCE_W-1:0] m_fence_data,
 
-    // NEXT-PAGE HINTS
-    output wire                   m_hint_valid,
-    input  wire                   m_hint_ready,
-    output wire [ `VTR_KEY_W-1:0] m_hint_key,
-    output wire [`VTR_ADDR_W-1:0] m_hint_vaddr,
+    // PAGE AFTER EACH WRITTEN ACCESS
+    output wire                   m_ahead_valid,
+    output wire [ `VTR_KEY_W-1:0] m_ahead_key,
+    output wire [`VTR_ADDR_W-1:0] m_ahead_vaddr,
 
     // DEREGISTER
     input  wire                     dereg_active,
@@ -587,126 +586,13 @@ module vtr_plc_admit #(
       .count        ()
   );
 
-  // NEXT-PAGE HINTS
-  // A written access asks the hint path to translate the second page after
-  // its last byte, so a stream of SENDs, whose buffers no parser hint can
-  // name, finds its pages cached. The walker's own prefetch brings the page
-  // between. One page ahead left too little time for a walk at 1 us of host
-  // latency once admission caught up after a stall. A SEND's buffer is hinted
-  // as its descriptor answer arrives, so streams that start on pages of their
-  // own walk them while their packets wait for the gap tracker.
-  //
-  // A table of the last pages hinted keeps interleaved streams from hinting
-  // the same pages on every packet, which kept the hint path busy and lost
-  // the hints that mattered. The candidates are compared a cycle after they
-  // are formed, off the address adds. A buffer goes ahead of a page ahead,
-  // and an untaken hint waits until a page not yet hinted replaces it.
-  localparam HINT_PAGES = 16;
-  localparam HINT_INDEX_W = 4;
-  localparam HINT_PAGE_W = `VTR_ADDR_W - 12;
+  // PAGE AFTER EACH WRITTEN ACCESS
+  wire [`VTR_ADDR_W-1:0] s3_page_mask;
 
-  reg                                 ahead_valid_reg;
-  reg  [              `VTR_KEY_W-1:0] ahead_key_reg;
-  reg  [             `VTR_ADDR_W-1:0] ahead_vaddr_reg;
-  reg                                 buffer_valid_reg;
-  reg  [              `VTR_KEY_W-1:0] buffer_key_reg;
-  reg  [             `VTR_ADDR_W-1:0] buffer_vaddr_reg;
-  reg                                 hint_valid_reg;
-  reg  [              `VTR_KEY_W-1:0] hint_key_reg;
-  reg  [             `VTR_ADDR_W-1:0] hint_vaddr_reg;
-  reg  [              HINT_PAGES-1:0] hinted_valid_reg;
-  reg  [HINT_PAGES*`VTR_REGION_W-1:0] hinted_region_reg;
-  reg  [  HINT_PAGES*HINT_PAGE_W-1:0] hinted_page_reg;
-  reg  [            HINT_INDEX_W-1:0] hinted_next_reg;  // entry replaced next
-
-  wire [             `VTR_ADDR_W-1:0] s3_page_mask;
-  wire [             `VTR_ADDR_W-1:0] s3_ahead_page;
-  wire                                hint_take;
-  wire [              HINT_PAGES-1:0] ahead_match;
-  wire [              HINT_PAGES-1:0] buffer_match;
-  wire                                offer_ahead;
-  wire                                offer_buffer;
-
-  assign s3_page_mask = mask_of(s3_entry_reg[`VTR_PLC_REG_PAGE]);
-  assign s3_ahead_page = (s3_last_byte | s3_page_mask) + s3_page_mask + 64'd2;
-  assign hint_take = hint_valid_reg && m_hint_ready;
-
-  // Table entries and the hint on offer, which enters the table once taken
-  genvar hinted;
-  generate
-    for (hinted = 0; hinted < HINT_PAGES; hinted = hinted + 1) begin : g_hinted
-      wire [`VTR_REGION_W-1:0] entry_region;
-      wire [  HINT_PAGE_W-1:0] entry_page;
-      assign entry_region = hinted_region_reg[hinted*`VTR_REGION_W+:`VTR_REGION_W];
-      assign entry_page = hinted_page_reg[hinted*HINT_PAGE_W+:HINT_PAGE_W];
-      assign ahead_match[hinted] = hinted_valid_reg[hinted] &&
-          (entry_region == ahead_key_reg[`VTR_KEY_INDEX]) &&
-          (entry_page == ahead_vaddr_reg[`VTR_ADDR_W-1:12]);
-      assign buffer_match[hinted] = hinted_valid_reg[hinted] &&
-          (entry_region == buffer_key_reg[`VTR_KEY_INDEX]) &&
-          (entry_page == buffer_vaddr_reg[`VTR_ADDR_W-1:12]);
-    end
-  endgenerate
-
-  assign offer_buffer = buffer_valid_reg && !(|buffer_match) && !(hint_valid_reg &&
-      (hint_key_reg[`VTR_KEY_INDEX] == buffer_key_reg[`VTR_KEY_INDEX]) &&
-      (hint_vaddr_reg[`VTR_ADDR_W-1:12] == buffer_vaddr_reg[`VTR_ADDR_W-1:12]));
-  assign offer_ahead = ahead_valid_reg && !offer_buffer && !(|ahead_match) && !(hint_valid_reg &&
-      (hint_key_reg[`VTR_KEY_INDEX] == ahead_key_reg[`VTR_KEY_INDEX]) &&
-      (hint_vaddr_reg[`VTR_ADDR_W-1:12] == ahead_vaddr_reg[`VTR_ADDR_W-1:12]));
-
-  always @(posedge clk) begin
-    if (rst) begin
-      ahead_valid_reg  <= 1'b0;
-      buffer_valid_reg <= 1'b0;
-      hint_valid_reg   <= 1'b0;
-      hinted_next_reg  <= {HINT_INDEX_W{1'b0}};
-    end else begin
-      ahead_valid_reg  <= s3_advance && s3_write;
-      buffer_valid_reg <= s_rdesc_valid && s_rdesc_ready && s_rdesc_hit;
-      if (offer_buffer || offer_ahead) begin
-        hint_valid_reg <= 1'b1;
-      end else if (hint_take || dereg_active) begin
-        hint_valid_reg <= 1'b0;
-      end
-      if (hint_take) begin
-        hinted_next_reg <= hinted_next_reg + 1'b1;
-      end
-    end
-
-    // A deregister forgets every page, so a region registered again is hinted anew
-    if (rst || dereg_active) begin
-      hinted_valid_reg <= {HINT_PAGES{1'b0}};
-    end else if (hint_take) begin
-      hinted_valid_reg[hinted_next_reg] <= 1'b1;
-    end
-    if (hint_take) begin
-      hinted_region_reg[hinted_next_reg*`VTR_REGION_W+:`VTR_REGION_W] <=
-          hint_key_reg[`VTR_KEY_INDEX];
-      hinted_page_reg[hinted_next_reg*HINT_PAGE_W+:HINT_PAGE_W] <=
-          hint_vaddr_reg[`VTR_ADDR_W-1:12];
-    end
-
-    if (s3_advance) begin
-      ahead_key_reg   <= s3_check_key_reg;
-      ahead_vaddr_reg <= s3_ahead_page;
-    end
-    if (s_rdesc_valid && s_rdesc_ready) begin
-      buffer_key_reg   <= s_rdesc_key;
-      buffer_vaddr_reg <= s_rdesc_addr;
-    end
-    if (offer_buffer) begin
-      hint_key_reg   <= buffer_key_reg;
-      hint_vaddr_reg <= buffer_vaddr_reg;
-    end else if (offer_ahead) begin
-      hint_key_reg   <= ahead_key_reg;
-      hint_vaddr_reg <= ahead_vaddr_reg;
-    end
-  end
-
-  assign m_hint_valid = hint_valid_reg;
-  assign m_hint_key   = hint_key_reg;
-  assign m_hint_vaddr = hint_vaddr_reg;
+  assign s3_page_mask  = mask_of(s3_entry_reg[`VTR_PLC_REG_PAGE]);
+  assign m_ahead_valid = s3_advance && s3_write;
+  assign m_ahead_key   = s3_check_key_reg;
+  assign m_ahead_vaddr = (s3_last_byte | s3_page_mask) + 64'd1;
 
   // WRITE PLAN
   // Physical addresses of the access start and of the next 4 KiB boundary,

@@ -1,9 +1,10 @@
-// Look-ahead translation from parser hints: probe the cache and start a walk on a miss.
+// Look-ahead translation: each hint looks up a window of pages and walks the ones missed.
 `include "vtr_defs.vh"
 `include "vtr_plc_defs.vh"
 
 module vtr_plc_hint #(
-    parameter CONN_W = 12
+    parameter WINDOW = 4,  // pages looked up from each hint, 2 to 4
+    parameter WALK_DEPTH = 4  // missed pages waiting for the walker, power of two
 ) (
     input wire clk,
     input wire rst,
@@ -11,11 +12,8 @@ module vtr_plc_hint #(
 
     input  wire                   s_hint_valid,
     output wire                   s_hint_ready,
-    input  wire [     CONN_W-1:0] s_hint_conn,
-    input  wire [ `VTR_GEN_W-1:0] s_hint_gen,
     input  wire [ `VTR_KEY_W-1:0] s_hint_key,
     input  wire [`VTR_ADDR_W-1:0] s_hint_vaddr,
-    input  wire [           12:0] s_hint_len,
 
     output wire                      region_re,
     output wire [ `VTR_REGION_W-1:0] region_addr,
@@ -40,7 +38,17 @@ module vtr_plc_hint #(
     input wire [`VTR_REGION_W-1:0] dereg_region
 );
 
-  function [`VTR_PLC_VPN_W-1:0] vpn_of(input [63:0] address, input [`VTR_PAGE_W-1:0] page);
+  // SIZES
+  localparam RW = `VTR_REGION_W;
+  localparam VW = `VTR_PLC_VPN_W;
+  localparam PW = `VTR_PAGE_W;
+  localparam FIELD_W = RW + VW + PW + 64 + 58;  // one page to walk
+  localparam PTR_W = $clog2(WALK_DEPTH);
+  localparam [PTR_W:0] WALK_SLOTS = WALK_DEPTH;
+  localparam [2:0] WINDOW_PAGES = WINDOW[2:0];
+  localparam [1:0] LAST_PAGE = WINDOW_PAGES[1:0] - 2'd1;
+
+  function [VW-1:0] vpn_of(input [63:0] address, input [PW-1:0] page);
     case (page)
       `VTR_PAGE_64K: vpn_of = {4'd0, address[63:16]};
       `VTR_PAGE_2M:  vpn_of = {9'd0, address[63:21]};
@@ -48,84 +56,235 @@ module vtr_plc_hint #(
     endcase
   endfunction
 
-  // STATES
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_READ = 3'd1;
-  localparam [2:0] ST_LOOK = 3'd2;
-  localparam [2:0] ST_HIT = 3'd3;
-  localparam [2:0] ST_WALK = 3'd4;
+  function [63:0] page_mask(input [PW-1:0] page);
+    case (page)
+      `VTR_PAGE_64K: page_mask = 64'h0000_0000_0000_FFFF;
+      `VTR_PAGE_2M:  page_mask = 64'h0000_0000_001F_FFFF;
+      default:       page_mask = 64'h0000_0000_0000_0FFF;
+    endcase
+  endfunction
 
-  reg  [               2:0] state_reg;
-  reg  [    `VTR_KEY_W-1:0] key_reg;
-  reg  [   `VTR_ADDR_W-1:0] vaddr_reg;
-  reg  [`VTR_PLC_REG_W-1:0] entry_reg;
-  wire                      hint_fire;
+  // H1: REGION ENTRY
+  reg                       read_valid_reg;
+  reg                       read_fresh_reg;
+  reg  [    `VTR_KEY_W-1:0] read_key_reg;
+  reg  [   `VTR_ADDR_W-1:0] read_vaddr_reg;
+  reg  [`VTR_PLC_REG_W-1:0] read_entry_reg;
+  wire [`VTR_PLC_REG_W-1:0] read_entry;
+  wire [            PW-1:0] read_page;
+  wire [  `VTR_ADDR_W:0] read_end;
+  wire                      read_take;
+  wire                      read_advance;
   wire                      usable;
+  wire                      hint_fire;
+  wire                      check_take;
 
-  assign s_hint_ready = enable && (state_reg == ST_IDLE);
+  assign read_take = !read_valid_reg || read_advance;
+  assign read_advance = read_valid_reg && check_take;
+  assign s_hint_ready = enable && read_take;
   assign hint_fire = s_hint_valid && s_hint_ready;
   assign region_re = hint_fire;
   assign region_addr = s_hint_key[`VTR_KEY_INDEX];
+  assign read_entry = read_fresh_reg ? region_data : read_entry_reg;
+  assign read_page = read_entry[`VTR_PLC_REG_PAGE];
+  assign read_end = read_entry[`VTR_PLC_REG_END];
 
   // A hint only starts work; every access is checked again at admission.
-  assign usable = region_data[`VTR_PLC_REG_VALID] && (region_data[`VTR_PLC_REG_KEY] == key_reg) &&
-      !(dereg_active && (key_reg[`VTR_KEY_INDEX] == dereg_region)) &&
-      (vaddr_reg >= region_data[`VTR_PLC_REG_BASE]) &&
-      ({1'b0, vaddr_reg} < region_data[`VTR_PLC_REG_END]);
+  assign usable = read_entry[`VTR_PLC_REG_VALID] &&
+      (read_entry[`VTR_PLC_REG_KEY] == read_key_reg) &&
+      !(dereg_active && (read_key_reg[`VTR_KEY_INDEX] == dereg_region)) &&
+      (read_vaddr_reg >= read_entry[`VTR_PLC_REG_BASE]) &&
+      ({1'b0, read_vaddr_reg} < read_entry[`VTR_PLC_REG_END]);
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg <= ST_IDLE;
+      read_valid_reg <= 1'b0;
+      read_fresh_reg <= 1'b0;
     end else begin
-      case (state_reg)
-        ST_IDLE: begin
-          if (hint_fire) begin
-            state_reg <= ST_READ;
-          end
-        end
-        ST_READ: begin
-          state_reg <= usable ? ST_LOOK : ST_IDLE;
-        end
-        ST_LOOK: begin
-          if (m_look_ready) begin
-            state_reg <= ST_HIT;
-          end
-        end
-        ST_HIT: begin
-          if (s_hit_valid) begin
-            state_reg <= s_hit ? ST_IDLE : ST_WALK;
-          end
-        end
-        default: begin
-          if (m_walk_ready) begin
-            state_reg <= ST_IDLE;
-          end
-        end
-      endcase
+      if (read_take) begin
+        read_valid_reg <= hint_fire;
+      end
+      read_fresh_reg <= hint_fire;
+    end
+    read_entry_reg <= read_entry;
+    if (hint_fire) begin
+      read_key_reg   <= s_hint_key;
+      read_vaddr_reg <= s_hint_vaddr;
+    end
+  end
+
+  // H2: WINDOW SIZE
+  // The window stops at the last page of the region, so no walk reads past
+  // the end of its page table.
+  reg           check_valid_reg;
+  reg  [RW-1:0] check_region_reg;
+  reg  [VW-1:0] check_vpn_reg;
+  reg  [VW-1:0] check_end_vpn_reg;
+  reg           check_end_part_reg;  // the region ends inside a page
+  reg           check_end_far_reg;  // the region ends above 2^64
+  reg  [PW-1:0] check_page_reg;
+  reg  [  63:0] check_base_reg;
+  reg  [  57:0] check_table_reg;
+  wire [VW-1:0] check_span;
+  reg  [   1:0] check_last_step;
+  wire          check_advance;
+  wire          check_killed;
+  wire          window_take;
+
+  assign check_take = !check_valid_reg || check_advance;
+  assign check_advance = check_valid_reg && window_take;
+  assign check_killed = dereg_active && (check_region_reg == dereg_region);
+  assign check_span = check_end_vpn_reg - check_vpn_reg;
+
+  always @* begin
+    check_last_step = LAST_PAGE;
+    if (!check_end_far_reg && (check_span < {{(VW - 3) {1'b0}}, WINDOW_PAGES}) &&
+        (({1'b0, check_span[1:0]} + {2'd0, check_end_part_reg}) < WINDOW_PAGES)) begin
+      check_last_step = check_span[1:0] + {1'b0, check_end_part_reg} - 2'd1;
     end
   end
 
   always @(posedge clk) begin
-    if (hint_fire) begin
-      key_reg   <= s_hint_key;
-      vaddr_reg <= s_hint_vaddr;
+    if (rst) begin
+      check_valid_reg <= 1'b0;
+    end else if (check_take) begin
+      check_valid_reg <= read_advance && usable;
     end
-    if (state_reg == ST_READ) begin
-      entry_reg <= region_data;
+    if (check_take) begin
+      check_region_reg   <= read_key_reg[`VTR_KEY_INDEX];
+      check_vpn_reg      <= vpn_of(read_vaddr_reg, read_page);
+      check_end_vpn_reg  <= vpn_of(read_end[63:0], read_page);
+      check_end_part_reg <= |(read_end[63:0] & page_mask(read_page));
+      check_end_far_reg  <= read_end[64];
+      check_page_reg     <= read_page;
+      check_base_reg     <= read_entry[`VTR_PLC_REG_BASE];
+      check_table_reg    <= read_entry[`VTR_PLC_REG_TABLE];
     end
   end
 
-  assign m_look_valid  = (state_reg == ST_LOOK);
-  assign m_look_region = key_reg[`VTR_KEY_INDEX];
-  assign m_look_vpn    = vpn_of(vaddr_reg, entry_reg[`VTR_PLC_REG_PAGE]);
-  assign m_walk_valid  = (state_reg == ST_WALK);
-  assign m_walk_region = key_reg[`VTR_KEY_INDEX];
-  assign m_walk_vpn    = m_look_vpn;
-  assign m_walk_page   = entry_reg[`VTR_PLC_REG_PAGE];
-  assign m_walk_base   = entry_reg[`VTR_PLC_REG_BASE];
-  assign m_walk_table  = entry_reg[`VTR_PLC_REG_TABLE];
+  // H3: WINDOW LOOKUPS
+  // The pages of a window are looked up one a cycle. A lookup leaves only
+  // while the walk queue has a place for every lookup still unanswered, so
+  // a miss never waits for room.
+  reg            window_valid_reg;
+  reg  [ RW-1:0] window_region_reg;
+  reg  [ VW-1:0] window_vpn_reg;
+  reg  [ PW-1:0] window_page_reg;
+  reg  [   63:0] window_base_reg;
+  reg  [   57:0] window_table_reg;
+  reg  [    1:0] window_step_reg;  // page of the window looked up next
+  reg  [    1:0] window_last_reg;
+  reg            window_dead_reg;  // its region is being deregistered
+  wire           look_fire;
+  wire [PTR_W:0] walk_count;
+  reg            tag1_valid_reg;
+  reg            tag2_valid_reg;
+  wire           room;
 
-  wire [CONN_W+`VTR_GEN_W+13-1:0] unused_hint;
-  assign unused_hint = {s_hint_conn, s_hint_gen, s_hint_len};
+  assign room = ({1'b0, walk_count} + {{PTR_W{1'b0}}, tag1_valid_reg} +
+      {{PTR_W{1'b0}}, tag2_valid_reg}) < {1'b0, WALK_SLOTS};
+  assign m_look_valid = !rst && window_valid_reg && !window_dead_reg && room;
+  assign m_look_region = window_region_reg;
+  assign m_look_vpn = window_vpn_reg;
+  assign look_fire = m_look_valid && m_look_ready;
+  assign window_take = !window_valid_reg || window_dead_reg ||
+      (look_fire && (window_step_reg == window_last_reg));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      window_valid_reg <= 1'b0;
+      window_dead_reg  <= 1'b0;
+    end else begin
+      if (window_take) begin
+        window_valid_reg <= check_advance && !check_killed;
+      end
+      window_dead_reg <= !window_take && dereg_active && (window_region_reg == dereg_region);
+    end
+    if (window_take) begin
+      window_region_reg <= check_region_reg;
+      window_vpn_reg    <= check_vpn_reg;
+      window_page_reg   <= check_page_reg;
+      window_base_reg   <= check_base_reg;
+      window_table_reg  <= check_table_reg;
+      window_step_reg   <= 2'd0;
+      window_last_reg   <= check_last_step;
+    end else if (look_fire) begin
+      window_vpn_reg  <= window_vpn_reg + 1'b1;
+      window_step_reg <= window_step_reg + 1'b1;
+    end
+  end
+
+  // H3, H4: CACHE ANSWER, two cycles after the grant
+  reg  [FIELD_W-1:0] tag1_reg;
+  reg  [FIELD_W-1:0] tag2_reg;
+  wire               tag2_killed;
+  wire               miss;
+
+  assign tag2_killed = dereg_active && (tag2_reg[FIELD_W-1-:RW] == dereg_region);
+  assign miss = tag2_valid_reg && s_hit_valid && !s_hit && !tag2_killed;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tag1_valid_reg <= 1'b0;
+      tag2_valid_reg <= 1'b0;
+    end else begin
+      tag1_valid_reg <= look_fire;
+      tag2_valid_reg <= tag1_valid_reg;
+    end
+    tag1_reg <= {
+      window_region_reg, window_vpn_reg, window_page_reg, window_base_reg, window_table_reg
+    };
+    tag2_reg <= tag1_reg;
+  end
+
+  // WALK QUEUE
+  // Entries of a region under deregister are dropped, because the region
+  // may be registered again with another table once the drain ends. The
+  // drop is registered to keep the deregister command out of the lookup and
+  // walk requests, and the walker itself refuses a walk of that region in
+  // the cycle between.
+  reg  [   FIELD_W-1:0] walk_mem     [0:WALK_DEPTH-1];
+  reg  [WALK_DEPTH-1:0] walk_dead_reg;
+  reg  [       PTR_W:0] walk_head_reg;
+  reg  [       PTR_W:0] walk_tail_reg;
+  wire [   PTR_W-1:0] walk_head;
+  wire [   FIELD_W-1:0] walk_entry;
+  wire                  walk_held;
+  wire                  walk_pop;
+  integer               q;
+
+  assign walk_count = walk_tail_reg - walk_head_reg;
+  assign walk_head = walk_head_reg[PTR_W-1:0];
+  assign walk_entry = walk_mem[walk_head];
+  assign walk_held = (walk_count != {(PTR_W + 1) {1'b0}});
+  assign m_walk_valid = !rst && walk_held && !walk_dead_reg[walk_head];
+  assign walk_pop = walk_held && (walk_dead_reg[walk_head] || m_walk_ready);
+  assign {m_walk_region, m_walk_vpn, m_walk_page, m_walk_base, m_walk_table} = walk_entry;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      walk_head_reg <= {(PTR_W + 1) {1'b0}};
+      walk_tail_reg <= {(PTR_W + 1) {1'b0}};
+      walk_dead_reg <= {WALK_DEPTH{1'b0}};
+    end else begin
+      if (miss) begin
+        walk_tail_reg <= walk_tail_reg + 1'b1;
+      end
+      if (walk_pop) begin
+        walk_head_reg <= walk_head_reg + 1'b1;
+      end
+      for (q = 0; q < WALK_DEPTH; q = q + 1) begin
+        if (dereg_active && (walk_mem[q][FIELD_W-1-:RW] == dereg_region)) begin
+          walk_dead_reg[q] <= 1'b1;
+        end
+      end
+      if (miss) begin
+        walk_dead_reg[walk_tail_reg[PTR_W-1:0]] <= 1'b0;
+      end
+    end
+    if (miss) begin
+      walk_mem[walk_tail_reg[PTR_W-1:0]] <= tag2_reg;
+    end
+  end
 
 endmodule

@@ -1,0 +1,176 @@
+// Candidate pages for look-ahead translation, filtered by the pages hinted last.
+`include "vtr_defs.vh"
+`include "vtr_plc_defs.vh"
+
+module vtr_plc_ahead #(
+    parameter PAGES = 32,  // pages hinted last, power of two
+    parameter DEPTH = 4    // candidates waiting for the hint path, power of two
+) (
+    input wire clk,
+    input wire rst,
+
+    // PARSER HINTS
+    input  wire                   s_parser_valid,
+    output wire                   s_parser_ready,
+    input  wire [ `VTR_KEY_W-1:0] s_parser_key,
+    input  wire [`VTR_ADDR_W-1:0] s_parser_vaddr,
+
+    // RECEIVE BUFFERS, as their descriptor answers arrive
+    input  wire                   s_buffer_valid,
+    input  wire [ `VTR_KEY_W-1:0] s_buffer_key,
+    input  wire [`VTR_ADDR_W-1:0] s_buffer_vaddr,
+
+    // PAGES AFTER WRITTEN ACCESSES
+    input  wire                   s_access_valid,
+    input  wire [ `VTR_KEY_W-1:0] s_access_key,
+    input  wire [`VTR_ADDR_W-1:0] s_access_vaddr,
+
+    // CANDIDATES
+    output wire                   m_valid,
+    input  wire                   m_ready,
+    output wire [ `VTR_KEY_W-1:0] m_key,
+    output wire [`VTR_ADDR_W-1:0] m_vaddr,
+
+    input wire dereg_active
+);
+
+  // SIZES
+  localparam SOURCES = 3;  // 0 buffer, 1 access, 2 parser
+  localparam INDEX_W = $clog2(PAGES);
+  localparam PTR_W = $clog2(DEPTH);
+  localparam PAGE_W = 16;  // low bits of the 4 KiB page compared
+  localparam RW = `VTR_REGION_W;
+  localparam KW = `VTR_KEY_W;
+  localparam AW = `VTR_ADDR_W;
+  localparam [PTR_W:0] FULL_COUNT = DEPTH;
+
+  // SOURCE REGISTERS
+  // A buffer or access candidate that arrives while the last one of its
+  // source still waits replaces it, because the newer page is the one its
+  // stream needs next. Parser hints wait for room instead.
+  reg  [   SOURCES-1:0] source_valid_reg;
+  reg  [SOURCES*KW-1:0] source_key_reg;
+  reg  [SOURCES*AW-1:0] source_vaddr_reg;
+  wire [   SOURCES-1:0] source_known;
+  wire [   SOURCES-1:0] source_new;
+  wire [   SOURCES-1:0] source_done;
+  wire                  parser_fire;
+
+  // PAGES HINTED LAST
+  reg  [     PAGES-1:0] page_valid_reg;
+  reg  [  PAGES*RW-1:0] page_region_reg;
+  reg  [PAGES*PAGE_W-1:0] page_number_reg;
+  reg  [   INDEX_W-1:0] page_next_reg;  // entry replaced next
+
+  genvar s;
+  genvar e;
+  generate
+    for (s = 0; s < SOURCES; s = s + 1) begin : g_source
+      wire [  RW-1:0] region;
+      wire [PAGE_W-1:0] number;
+      wire [PAGES-1:0] match;
+      assign region = source_key_reg[s*KW+:RW];
+      assign number = source_vaddr_reg[s*AW+12+:PAGE_W];
+      for (e = 0; e < PAGES; e = e + 1) begin : g_entry
+        assign match[e] = page_valid_reg[e] && (page_region_reg[e*RW+:RW] == region) &&
+            (page_number_reg[e*PAGE_W+:PAGE_W] == number);
+      end
+      assign source_known[s] = |match;
+    end
+  endgenerate
+
+  // CHOICE
+  // One new candidate a cycle enters the queue and the table together, so a
+  // candidate of the same page in the next cycle already finds it there.
+  wire [PTR_W:0] count;
+  wire           push;
+  wire           pop;
+  reg  [ 1:0] chosen;
+
+  assign source_new = source_valid_reg & ~source_known;
+
+  always @* begin
+    chosen = 2'd2;
+    if (source_new[1]) begin
+      chosen = 2'd1;
+    end
+    if (source_new[0]) begin
+      chosen = 2'd0;
+    end
+  end
+
+  assign push = (|source_new) && (count != FULL_COUNT);
+  assign source_done = (source_valid_reg & source_known) |
+      ({SOURCES{push}} & (3'b001 << chosen));
+  assign s_parser_ready = !rst && (!source_valid_reg[2] || source_done[2]);
+  assign parser_fire = s_parser_valid && s_parser_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      source_valid_reg <= {SOURCES{1'b0}};
+    end else begin
+      source_valid_reg[0] <= s_buffer_valid || (source_valid_reg[0] && !source_done[0]);
+      source_valid_reg[1] <= s_access_valid || (source_valid_reg[1] && !source_done[1]);
+      source_valid_reg[2] <= parser_fire || (source_valid_reg[2] && !source_done[2]);
+    end
+    if (s_buffer_valid) begin
+      source_key_reg[0+:KW]   <= s_buffer_key;
+      source_vaddr_reg[0+:AW] <= s_buffer_vaddr;
+    end
+    if (s_access_valid) begin
+      source_key_reg[KW+:KW]   <= s_access_key;
+      source_vaddr_reg[AW+:AW] <= s_access_vaddr;
+    end
+    if (parser_fire) begin
+      source_key_reg[2*KW+:KW]   <= s_parser_key;
+      source_vaddr_reg[2*AW+:AW] <= s_parser_vaddr;
+    end
+  end
+
+  // A deregister forgets every page, so a region registered again is hinted anew
+  always @(posedge clk) begin
+    if (rst || dereg_active) begin
+      page_valid_reg <= {PAGES{1'b0}};
+      page_next_reg  <= {INDEX_W{1'b0}};
+    end else if (push) begin
+      page_valid_reg[page_next_reg] <= 1'b1;
+      page_next_reg <= page_next_reg + 1'b1;
+    end
+    if (push) begin
+      page_region_reg[page_next_reg*RW+:RW] <= source_key_reg[chosen*KW+:RW];
+      page_number_reg[page_next_reg*PAGE_W+:PAGE_W] <= source_vaddr_reg[chosen*AW+12+:PAGE_W];
+    end
+  end
+
+  // CANDIDATE QUEUE
+  reg [   KW-1:0] key_mem  [0:DEPTH-1];
+  reg [   AW-1:0] vaddr_mem[0:DEPTH-1];
+  reg [  PTR_W:0] head_reg;
+  reg [  PTR_W:0] tail_reg;
+
+  assign count = tail_reg - head_reg;
+  assign pop = m_valid && m_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_reg <= {(PTR_W + 1) {1'b0}};
+      tail_reg <= {(PTR_W + 1) {1'b0}};
+    end else begin
+      if (push) begin
+        tail_reg <= tail_reg + 1'b1;
+      end
+      if (pop) begin
+        head_reg <= head_reg + 1'b1;
+      end
+    end
+    if (push) begin
+      key_mem[tail_reg[PTR_W-1:0]]   <= source_key_reg[chosen*KW+:KW];
+      vaddr_mem[tail_reg[PTR_W-1:0]] <= source_vaddr_reg[chosen*AW+:AW];
+    end
+  end
+
+  assign m_valid = !rst && (count != {(PTR_W + 1) {1'b0}});
+  assign m_key   = key_mem[head_reg[PTR_W-1:0]];
+  assign m_vaddr = vaddr_mem[head_reg[PTR_W-1:0]];
+
+endmodule
