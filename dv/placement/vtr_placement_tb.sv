@@ -16,6 +16,7 @@ module vtr_placement_tb;
   localparam int MISS_PAGES = 1024;
   localparam int GAP_RANGES = 8;
   localparam int CONNS_USED = 4;
+  localparam int CONNS_MADE = 16;  // connections of the SEND stream run
   localparam longint PHYS_BASE = 64'h0000_0040_0000_0000;
 
   // CLOCK, RESET AND SETTINGS
@@ -576,8 +577,8 @@ module vtr_placement_tb;
   } region_t;
 
   region_t regions[MISS_REGION+1];
-  bit [15:0] conn_pd[CONNS_USED];
-  bit [1:0] conn_mtu[CONNS_USED];
+  bit [15:0] conn_pd[CONNS_MADE];
+  bit [1:0] conn_mtu[CONNS_MADE];
   bit dereg_pending[REGIONS_USED];
 
   function automatic int shift_of(bit [1:0] page);
@@ -645,19 +646,26 @@ module vtr_placement_tb;
   endfunction
 
   // Gap state per connection: expected PSN and received PSNs above it.
-  bit [23:0] expected[CONNS_USED];
-  bit [63:0] received[CONNS_USED];
+  bit [23:0] expected[CONNS_MADE];
+  bit [63:0] received[CONNS_MADE];
 
   // Refusal mark per connection: the PSN of its last access refusal, above
   // which packets are dropped with no NAK until that PSN is admitted.
-  bit mark_valid[CONNS_USED];
-  bit [23:0] mark_psn[CONNS_USED];
+  bit mark_valid[CONNS_MADE];
+  bit [23:0] mark_psn[CONNS_MADE];
 
-  // Receive descriptors: fixed table, sequence below 8 posted.
+  // Receive descriptors: fixed table in region 1, sequence below 8 posted,
+  // or the buffer streams of the SEND stream run.
+  int send_region = 1;
+  bit stream_on = 0;
+  longint unsigned stream_buffer[CONNS_MADE][$];
+
   function automatic bit rdesc_posted(int conn, int seq);
+    if (stream_on) return seq < stream_buffer[conn].size();
     return seq < 8;
   endfunction
   function automatic longint unsigned rdesc_buffer(int conn, int seq);
+    if (stream_on) return stream_buffer[conn][seq];
     return regions[1].base + 64'h4000 * conn + 64'h800 * seq;
   endfunction
 
@@ -863,6 +871,7 @@ module vtr_placement_tb;
           fail($sformatf("conn %0d psn %0h pending reservation %0d", p.conn, p.psn, pend_reserve));
         if (decide_commit) begin
           commits++;
+          if (stream_timing) stream_commits.push_back(cycle);
           received[p.conn][d] = 1'b1;
           while (received[p.conn][0] || d == 0) begin
             received[p.conn] = received[p.conn] >> 1;
@@ -937,10 +946,10 @@ module vtr_placement_tb;
       if (!rdesc_posted(p.conn, p.msg_id)) return `VTR_SYN_RNR;
       if (p.msg_len > 32'h800) return `VTR_SYN_ACCESS;
       va = rdesc_buffer(p.conn, p.msg_id) + p.offset;
-      if (!access_ok({22'd0, 10'd1} | regions[1].key, p.conn, va, p.len, `VTR_ACC_LOCAL_WRITE, 0))
+      if (!access_ok(regions[send_region].key, p.conn, va, p.len, `VTR_ACC_LOCAL_WRITE, 0))
         return `VTR_SYN_ACCESS;
       if (invalid) return `VTR_SYN_INVALID;
-      return pages_syndrome(1, va, p.len);
+      return pages_syndrome(send_region, va, p.len);
     end
     va = p.vaddr + p.offset;
     if (!access_ok(
@@ -998,7 +1007,7 @@ module vtr_placement_tb;
     if (p.opcode == `VTR_OPC_READ_REQ) return;
     if (p.opcode == `VTR_OPC_SEND) begin
       va = rdesc_buffer(p.conn, p.msg_id) + p.offset;
-      index = 1;
+      index = send_region;
     end else begin
       va = p.vaddr + p.offset;
       index = p.key[9:0];
@@ -1097,7 +1106,7 @@ module vtr_placement_tb;
     if (p.opcode == `VTR_OPC_READ_REQ || p.len == 0) return;
     if (p.opcode == `VTR_OPC_SEND) begin
       va = rdesc_buffer(p.conn, p.msg_id) + p.offset;
-      index = 1;
+      index = send_region;
     end else begin
       va = p.vaddr + p.offset;
       index = p.key[9:0];
@@ -1211,7 +1220,7 @@ module vtr_placement_tb;
         rdesc_hit  <= rdesc_queue[0].hit;
         rdesc_addr <= rdesc_queue[0].addr;
       end
-      rdesc_key    <= regions[1].key;
+      rdesc_key    <= regions[send_region].key;
       rdesc_length <= 32'h800;
     end
   end
@@ -1257,8 +1266,8 @@ module vtr_placement_tb;
       cmd_length <= regions[index].length;
       cmd_table  <= regions[index].table_base;
     end else begin
-      cmd_pd  <= conn < CONNS_USED ? conn_pd[conn] : 16'd0;
-      cmd_mtu <= conn < CONNS_USED ? conn_mtu[conn] : 2'd0;
+      cmd_pd  <= conn < CONNS_MADE ? conn_pd[conn] : 16'd0;
+      cmd_mtu <= conn < CONNS_MADE ? conn_mtu[conn] : 2'd0;
     end
     do @(negedge clk); while (!cmd_fired);
     cmd_valid <= 1'b0;
@@ -1357,10 +1366,10 @@ module vtr_placement_tb;
     if (!send_gapless) repeat (rng.below(4)) @(negedge clk);
   endtask
 
-  bit [23:0] next_psn[CONNS_USED];
+  bit [23:0] next_psn[CONNS_MADE];
   int stale_made = 0;
   int packets_made = 0;
-  bit [15:0] next_seq[CONNS_USED];
+  bit [15:0] next_seq[CONNS_MADE];
 
   // A message of random kind and size, cut into packets; some packets are
   // faulted, swapped with the next, repeated or thrown out of the window.
@@ -1655,28 +1664,12 @@ module vtr_placement_tb;
   // because a walk also fills the next page of its line.
   task automatic transmit_miss_rate(int count);
     longint unsigned va;
-    longint unsigned frame;
     longint first_cycle;
     longint span;
     real per_check;
     bit remote;
 
-    regions[MISS_REGION].valid = 1;
-    regions[MISS_REGION].key = {22'h2C5A3, 10'(MISS_REGION)};
-    regions[MISS_REGION].pd = 16'h10;
-    regions[MISS_REGION].page = `VTR_PAGE_4K;
-    regions[MISS_REGION].base = 64'h0000_1000_0000_0000 + 64'h0100_0000 * MISS_REGION;
-    regions[MISS_REGION].length = 64'(MISS_PAGES) << 12;
-    regions[MISS_REGION].rights = 4'b1111;
-    regions[MISS_REGION].table_base = 64'h0000_0020_0000_0000 + 64'h10_0000 * MISS_REGION;
-    frame = PHYS_BASE + 64'h1_0000_0000;
-    for (int p = 0; p < MISS_PAGES; p++) begin
-      bit [63:0] entry;
-      entry = frame + 64'(MISS_PAGES - 1 - p) * 64'h1000;
-      entry[0] = 1'b1;
-      mem.write64(regions[MISS_REGION].table_base + 8 * p, entry);
-    end
-    command(`VTR_PLC_CMD_REGISTER, MISS_REGION, 0);
+    miss_region_setup();
     mem.set_latency(333, 0);
 
     rate_expected = {};
@@ -1713,6 +1706,138 @@ module vtr_placement_tb;
     rate_active = 0;
     txck_ready_always = 0;
     mem.set_latency(latency, latency / 2);
+  endtask
+
+  // A region of 4 MiB in 4 KiB pages, every page present.
+  task automatic miss_region_setup();
+    longint unsigned frame;
+    if (regions[MISS_REGION].valid) return;
+    regions[MISS_REGION].valid = 1;
+    regions[MISS_REGION].key = {22'h2C5A3, 10'(MISS_REGION)};
+    regions[MISS_REGION].pd = 16'h10;
+    regions[MISS_REGION].page = `VTR_PAGE_4K;
+    regions[MISS_REGION].base = 64'h0000_1000_0000_0000 + 64'h0100_0000 * MISS_REGION;
+    regions[MISS_REGION].length = 64'(MISS_PAGES) << 12;
+    regions[MISS_REGION].rights = 4'b1111;
+    regions[MISS_REGION].table_base = 64'h0000_0020_0000_0000 + 64'h10_0000 * MISS_REGION;
+    frame = PHYS_BASE + 64'h1_0000_0000;
+    for (int p = 0; p < MISS_PAGES; p++) begin
+      bit [63:0] entry;
+      entry = frame + 64'(MISS_PAGES - 1 - p) * 64'h1000;
+      entry[0] = 1'b1;
+      mem.write64(regions[MISS_REGION].table_base + 8 * p, entry);
+    end
+    command(`VTR_PLC_CMD_REGISTER, MISS_REGION, 0);
+  endtask
+
+  // SEND STREAMS OVER PAGES
+  // Each connection's receive buffers follow one another in the 4 MiB
+  // region, each at a random byte of a 64-byte line with one free line after
+  // it, and the connections' runs follow one another. Connection 0 starts on
+  // the last line of page 7, whose entry ends its line of the page table.
+  // After one SEND of each connection, the rest are offered round robin one
+  // every six cycles at 333 cycles of host latency, and each must be
+  // admitted within a bound of its offer, so none waits for a walk.
+  bit stream_timing = 0;
+  longint stream_commits[$];
+
+  task automatic send_streams(int conns, int per_conn);
+    localparam int LAG_LIMIT = 40;
+    longint unsigned line;
+    longint unsigned start;
+    longint first_cycle;
+    longint lag;
+    longint lag_most;
+    int lag_at;
+    int admit_walks;
+    int count;
+    miss_region_setup();
+    for (int c = CONNS_USED; c < conns; c++) begin
+      expected[c]   = 24'd0;
+      received[c]   = 64'd0;
+      mark_valid[c] = 1'b0;
+      next_psn[c]   = 24'd0;
+      command(`VTR_PLC_CMD_CONN, 0, c);
+    end
+    drain();
+    line = (regions[MISS_REGION].base >> 6) + 8 * 64 - 1;
+    for (int c = 0; c < conns; c++) begin
+      stream_buffer[c] = {};
+      for (int n = 0; n < per_conn; n++) begin
+        start = (line << 6) + 64'(c == 0 && n == 0 ? 1 + rng.below(63) : rng.below(64));
+        stream_buffer[c].push_back(start);
+        line = ((start + 63) >> 6) + 2;
+      end
+    end
+    stream_on = 1;
+    send_region = MISS_REGION;
+    mem.set_latency(333, 0);
+    send_gapless = 1;
+    placed_ready_always = 1;
+
+    for (int c = 0; c < conns; c++) send_stream_packet(c, 0);
+    drain();
+
+    stream_commits = {};
+    stream_timing = 1;
+    admit_walks = 0;
+    count = (per_conn - 1) * conns;
+    @(negedge clk);
+    first_cycle = cycle;
+    fork
+      begin : count_walks
+        forever begin
+          @(posedge clk);
+          if (dut.admit.m_walk_valid && dut.admit.m_walk_ready) admit_walks++;
+        end
+      end
+    join_none
+    for (int k = 0; k < count; k++) begin
+      while (cycle < first_cycle + 6 * k) @(negedge clk);
+      send_stream_packet(k % conns, 1 + k / conns);
+    end
+    while (stream_commits.size() < count) @(negedge clk);
+    disable count_walks;
+    stream_timing = 0;
+    lag_most = 0;
+    lag_at = 0;
+    foreach (stream_commits[k]) begin
+      lag = stream_commits[k] - (first_cycle + 6 * k);
+      if (lag > lag_most) begin
+        lag_most = lag;
+        lag_at   = k;
+      end
+    end
+    $display(
+        "MEASURE placement_send_streams: %0d 64-byte SENDs over %0d buffer streams offered one every 6 cycles at 333 cycles of host latency, admitted at most %0d cycles after the offer (SEND %0d), %0d admission walks (target 40 cycles, make test)",
+        count, conns, lag_most, lag_at, admit_walks);
+    if (lag_most > LAG_LIMIT)
+      fail($sformatf("SEND %0d admitted %0d cycles after its offer", lag_at, lag_most));
+    send_gapless = 0;
+    placed_ready_always = 0;
+    mem.set_latency(latency, latency / 2);
+  endtask
+
+  task automatic send_stream_packet(int conn, int number);
+    packet_t p;
+    p.conn = conn;
+    p.opcode = `VTR_OPC_SEND;
+    p.flags = 8'h18;
+    p.psn = next_psn[conn]++;
+    p.msg_id = 32'(number);
+    p.offset = 0;
+    p.msg_len = 64;
+    p.key = 0;
+    p.vaddr = 0;
+    p.len = 64;
+    p.maybe = 0;
+    p.stray = 0;
+    p.host_error = 0;
+    p.unmatched = 0;
+    p.stale = 0;
+    p.data = new[64];
+    foreach (p.data[i]) p.data[i] = 8'(1 + rng.below(255));
+    send_packet(p);
   endtask
 
   // ADMISSION RATE
@@ -2132,10 +2257,13 @@ module vtr_placement_tb;
 
   initial begin
     longint watchdog_limit;
+    int stream_conns;
+    int stream_per_conn;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("packets=%d", packets));
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("rdesc_latency=%d", rdesc_latency));
+    if (!$value$plusargs("stream_sends=%d", stream_per_conn)) stream_per_conn = 64;
     do_dereg = $test$plusargs("dereg");
     do_reset = $test$plusargs("reset");
     do_refusal = $test$plusargs("refusal");
@@ -2150,7 +2278,7 @@ module vtr_placement_tb;
     pkt_gen = 8'd0;
     hint_valid = 0;
     txck_valid = 0;
-    for (int c = 0; c < CONNS_USED; c++) begin
+    for (int c = 0; c < CONNS_MADE; c++) begin
       conn_pd[c]  = 16'h10;
       conn_mtu[c] = 2'(c % 3);
       next_psn[c] = 24'd0;
@@ -2210,6 +2338,14 @@ module vtr_placement_tb;
       expected_image.delete();
       for (int c = 0; c < CONNS_USED; c++) next_psn[c] = 24'd0;
       setup();
+    end
+    if ($value$plusargs("streams=%d", stream_conns)) begin
+      send_streams(stream_conns, stream_per_conn);
+      drain();
+      check_image();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
     end
     b_hold_on = $test$plusargs("b_hold");
     if (do_dereg) dereg_scenario();
