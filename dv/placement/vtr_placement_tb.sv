@@ -2319,6 +2319,7 @@ module vtr_placement_tb;
       rslot_grants = {};
       drop_stale_expected = {};
       drop_barred_expected = {};
+      drop_cause_expected = {};
       dup_expected = 0;
       ingress_used = 0;
       ingress_head = 0;
