@@ -129,14 +129,29 @@ Placement
 ~~~~~~~~~
 
 - The admission front (overlapped descriptor lookups, the gap lookup at
-  S2), the next-page hints and the receive cache's back-to-back lookups
+  S2), the look-ahead hint path and the receive cache's back-to-back lookups
   with look index forwarding have had no design review. No proof or Murphi
   model covers the look index forwarding, which is checked only by the unit
   and top-level tests.
-- Admission hints the second page after each written access. A run of
-  1 KiB SENDs on 4 KiB pages crosses a page every four packets, about 110
-  cycles at line rate, so two pages ahead leave less than one walk at 1 us.
-  No test measures this case.
+- Admission hints reach four pages past each written access. One
+  connection's run of 1 KiB SENDs on 4 KiB pages crosses a page every four
+  packets, about 110 cycles at line rate, so four pages ahead leave about
+  440 cycles, one walk at 1 us with little margin. A run of 4 KiB SENDs of
+  one connection crosses a page every packet and outruns the hints. No test
+  measures these cases.
+- A SEND's buffer is first hinted when its descriptor answer arrives, and
+  admission holds about eleven packets, so while the first walk is out
+  only the connections among those packets have their first pages walked.
+  With 64 connections of 64-byte SENDs at 1 us the first pages go out in
+  rounds of one host latency, and the windows of four pages of 64 streams
+  exceed the 256-entry translation cache, whose victim counter is shared
+  by all sets. The load of ``top_rx_small_send_pages`` on 64 connections
+  with a read-ahead of 16 and random buffer layouts took one SEND every
+  9.7 cycles after the first 120 in a bench variant that is not in the
+  suite, and two of its connections lost every SEND to drops that are not
+  yet explained. Hints from the
+  work-queue fetch as it stores each descriptor would give the walks the
+  read-ahead's lead, and are not built.
 - Page walks take the host port's shared read tags once their two own tags
   are in use, up to 32 walks in all. With ``READ_TAGS`` at 32 and every
   transmit check missing, walks can hold most of the 28 shared tags for a

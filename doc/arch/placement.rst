@@ -15,10 +15,12 @@ The unit is split into these files:
 * ``vtr_plc_xlat``: translation cache and page walker;
 * ``vtr_plc_xpipe``: the translation queue, which translates the first and
   last page of several accesses at once and answers them in order;
-* ``vtr_plc_hint``: look-ahead walks from parser hints;
+* ``vtr_plc_ahead``: hint candidates and the table of pages hinted last;
+* ``vtr_plc_hint``: the hint path, which looks up a window of pages from
+  each candidate and walks the pages missed;
 * ``vtr_plc_admit_front``: header checks and receive descriptor lookups;
-* ``vtr_plc_admit``: region, key and bounds checks, the translation queue,
-  the next-page hints and the write plan;
+* ``vtr_plc_admit``: region, key and bounds checks, the translation queue
+  and the write plan;
 * ``vtr_plc_decide``: the S5 decision with the responder slot request, the
   pending entry and the NAK, duplicate, drop, job and fence outputs;
 * ``vtr_plc_txck``: the transmit check;
@@ -142,44 +144,67 @@ once its pages are done, or at once when the first page failed. An entry
 released while one of its lookups is in flight drops that answer, because the
 slot may already hold a new access.
 
-Hints from the parser probe the cache and start a walk on a miss. The hint
-path handles one hint at a time and its ready is low while it works, so the
-parser drops hints rather than waiting.
+Look-ahead translation starts the walks of pages before the packets that
+need them reach the translation queue. A SEND's buffer is known only once
+its descriptor answer is back, so no parser hint names it, and at 1 us of
+host latency a walk holds the translation queue for about 350 cycles.
+Candidates come from three sources:
 
-A SEND's buffer is known only once its descriptor answer is back, so no
-parser hint names it, and every new page of a run of SENDs missed. At 1 us
-of host latency a walk holds the translation queue for about 350 cycles,
-which admission cannot win back at four cycles a packet before the next
-page. Admission therefore hints too, from two sources:
+* a parser hint names the first byte of a WRITE or READ_RESPONSE;
+* a SEND's descriptor answer names the start of its receive buffer, as the
+  answer arrives;
+* a written access that enters the translation queue names the page after
+  its last byte.
 
-* a written access that enters the translation queue asks for the second
-  page after its last byte, and the walker's next-page prefetch brings the
-  page between;
-* a SEND's descriptor answer asks for the page of its buffer, so that
-  connections whose buffers start on pages of their own walk them while
-  their packets still wait behind the gap tracker, which holds two lookups.
+``vtr_plc_ahead`` compares each candidate with a table of the last 32 pages
+hinted (region and the low 16 bits of the 4 KiB page number). A candidate
+that is found is dropped. One new candidate a cycle enters the table and a
+queue of four together, a descriptor answer first, then a written access,
+then a parser hint. A buffer or access candidate that must wait keeps a
+register of its own, where the next candidate of its source replaces it.
+A parser hint waits there too, and the parser drops the hints behind it. A
+false match of the table only loses a hint. The table is cleared while a
+deregister is active.
 
-A table of the last 16 pages hinted (region and 4 KiB page number) keeps a
-page from being hinted twice. Without it, eight connections whose buffers
-lie on pages of their own hinted on every packet, because each packet named
-another page than the last one hinted, and the busy hint path lost the hints
-that were needed. The table is cleared while a deregister is active. A
-buffer page goes ahead of a page ahead, admission hints only in a cycle with
-no parser hint, and a hint that waits keeps its place until a page not in
-the table replaces it.
+``vtr_plc_hint`` is a pipeline that takes a candidate a cycle. It reads the
+region entry, checks the key and bounds, and sizes a window of four pages
+from the candidate's page, cut at the region's last page so that no walk
+reads past the page table. It looks up the window one page a cycle, at the
+lowest priority of the cache, and each miss joins a queue of four walks. A
+lookup leaves only while that queue has a place for every lookup still
+unanswered, so a miss never waits for room. Work for a region being
+deregistered is dropped at every stage, because the region may be
+registered again with another table.
+
+A stream of SENDs therefore has the four pages from its first buffer on
+asked for when its first descriptor answer arrives, which covers a buffer
+that ends on the next page and pages whose table entry starts a new 64-byte
+line, where the walker's prefetch stops. Each later page is asked for when
+the stream's accesses first reach the page four before it. The candidates
+do not wait for the translation queue, so the first walks of all the
+connections whose first SENDs are inside admission (about eleven packets
+from S1 to the translation queue) leave together.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``top_rx_small_send_pages_long`` (team simulator, ``make test``)
-     - Page-table reads
-     - Receive CQEs
-   * - last page hinted only
-     - 55
-     - one every 6.58 cycles
-   * - table of 16 pages, buffer hints
-     - 39
-     - one every 5.91 cycles
+   * - Measure (team simulator)
+     - Result
+     - Measured by
+   * - 64-byte SENDs over 8 and 16 buffer streams at random bytes of their
+       lines, one every 6 cycles, 333 cycles of host latency, after one
+       SEND of each stream
+     - every SEND admitted within 13 cycles of its offer, no walk by
+       admission
+     - ``make test T=placement_send_streams``
+   * - ``top_rx_small_send_layout`` and ``_small``, seeds 1 to 64 at each
+       corner
+     - port at 6.00 cycles after the first 120 SENDs on every seed,
+       receive CQEs one every 5.72 (5.90 on two seeds)
+     - ``make regress T=top_rx_small_send_layout REGRESS_SEEDS=1,64 SIM=sim``
+   * - ``top_rx_small_send_pages_long``
+     - 53 page-table reads, receive CQEs one every 5.91 cycles, port at 6.00
+     - ``make test T=top_rx_small_send_pages_long SIM=sim``
 
 Transmit check
 --------------
@@ -405,6 +430,15 @@ expected PSN of one connection each fail two admission checks: a WRITE with
 a wrong key tag at offset 5 must be refused as ``ACCESS`` and a SEND with no
 receive descriptor at offset 17 as ``RNR``. The model checks the drop cause
 of every NAKed refusal in every run.
+
+With the ``streams`` plusarg (``placement_send_streams`` with 8 streams,
+``placement_send_streams_16`` with 16) the run is a SEND stream test alone.
+Each connection's receive buffers follow one another in the 4 MiB region,
+each at a random byte of a 64-byte line with one free line after it, and
+connection 0 starts on the last line of page 7, whose table entry ends its
+line. After one SEND of each connection the rest are offered round robin
+one every 6 cycles at 333 cycles of host latency, and every SEND must be
+admitted within 40 cycles of its offer.
 
 Every run must meet a full pending table. When the traffic met none, the
 stand-in holds its entry while one-packet SENDs at ``E + 1`` and ``E + 2``

@@ -93,7 +93,7 @@ every layout comes from `make pnr` alone.
 | Fine and coarse pacing wheels, reciprocal unit, peak/average/burst, CC cap | `vtr_pacer` | `make test T=pacer_` |
 | Release queue, segmentation, staged payload reads, headers, CRC-32, IPv6 UDP checksum, ACK frames, per-connection stop table | `vtr_tx_builder` | `make test T=tx_builder_` |
 | Ingress buffer, IPv4/IPv6/UDP checks, CRC check, connection hash | `vtr_rx_parser` | `make test T=rx_parser_` |
-| Regions, translation cache, page walker, admission with overlapped descriptor lookups, next-page hints, realigned writes, write fence | `vtr_placement` | `make test T=placement_` |
+| Regions, translation cache, page walker, admission with overlapped descriptor lookups, look-ahead page hints, realigned writes, write fence | `vtr_placement` | `make test T=placement_` |
 | Expected PSN, missing ranges from a banked pool, window and duplicate verdicts | `vtr_gap_tracker` | `make test T=gap_tracker_` |
 | Responder update, ACK requests, cumulative and SACK processing, retirement, NAKs | `vtr_ack_engine` | `make test T=ack_engine_` |
 | Two-level retransmission wheel, backoff, retry limit | `vtr_rto_timer` | `make test T=rto_timer_` |
@@ -117,6 +117,7 @@ every layout comes from `make pnr` alone.
 | Receive: one 64-byte-payload packet every 6 cycles, WRITEs | 6.00 cycles per packet end to end, the offered rate | `make test T='top_rx_small$' SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, SENDs, one connection at 100 cycles of host latency | port at 6.00 cycles, receive CQEs one every 5.95, no RNR | `make test T='top_rx_small_send$' SIM=sim` |
 | Receive: the same over eight connections at 1 us | port at 6.00 cycles, receive CQEs one every 5.83, no RNR | `make test T=top_rx_small_send_conns SIM=sim` |
+| Receive: the same with each buffer at a random byte of its line, seeds 1 to 64 at the default build and at 64/2/32 | port at 6.00 cycles after the first 120 on every seed, receive CQEs one every 5.72 (5.90 on two seeds), no RNR | `make regress T=top_rx_small_send_layout REGRESS_SEEDS=1,64 SIM=sim` |
 | Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.3% (team simulator) | `make test T=top_recovery_throughput SIM=sim` |
 | Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 14 reach 96.8% to 100.1% in the team simulator; seed 1 reaches 97.6% in Verilator | `make test T='^top_recovery$'` |
 | Recovery after one lost tail packet | 98.0% in both simulators, seed 1 | `make test T=top_recovery_tail SIM=sim` |
