@@ -16,14 +16,14 @@ module vtr_plc_ahead #(
     input  wire [`VTR_ADDR_W-1:0] s_parser_vaddr,
 
     // RECEIVE BUFFERS, as their descriptor answers arrive
-    input  wire                   s_buffer_valid,
-    input  wire [ `VTR_KEY_W-1:0] s_buffer_key,
-    input  wire [`VTR_ADDR_W-1:0] s_buffer_vaddr,
+    input wire                   s_buffer_valid,
+    input wire [ `VTR_KEY_W-1:0] s_buffer_key,
+    input wire [`VTR_ADDR_W-1:0] s_buffer_vaddr,
 
     // PAGES AFTER WRITTEN ACCESSES
-    input  wire                   s_access_valid,
-    input  wire [ `VTR_KEY_W-1:0] s_access_key,
-    input  wire [`VTR_ADDR_W-1:0] s_access_vaddr,
+    input wire                   s_access_valid,
+    input wire [ `VTR_KEY_W-1:0] s_access_key,
+    input wire [`VTR_ADDR_W-1:0] s_access_vaddr,
 
     // CANDIDATES
     output wire                   m_valid,
@@ -48,25 +48,25 @@ module vtr_plc_ahead #(
   // A buffer or access candidate that arrives while the last one of its
   // source still waits replaces it, because the newer page is the one its
   // stream needs next. Parser hints wait for room instead.
-  reg  [   SOURCES-1:0] source_valid_reg;
-  reg  [SOURCES*KW-1:0] source_key_reg;
-  reg  [SOURCES*AW-1:0] source_vaddr_reg;
-  wire [   SOURCES-1:0] source_known;
-  wire [   SOURCES-1:0] source_new;
-  wire [   SOURCES-1:0] source_done;
-  wire                  parser_fire;
+  reg  [     SOURCES-1:0] source_valid_reg;
+  reg  [  SOURCES*KW-1:0] source_key_reg;
+  reg  [  SOURCES*AW-1:0] source_vaddr_reg;
+  wire [     SOURCES-1:0] source_known;
+  wire [     SOURCES-1:0] source_new;
+  wire [     SOURCES-1:0] source_done;
+  wire                    parser_fire;
 
   // PAGES HINTED LAST
-  reg  [     PAGES-1:0] page_valid_reg;
-  reg  [  PAGES*RW-1:0] page_region_reg;
+  reg  [       PAGES-1:0] page_valid_reg;
+  reg  [    PAGES*RW-1:0] page_region_reg;
   reg  [PAGES*PAGE_W-1:0] page_number_reg;
-  reg  [   INDEX_W-1:0] page_next_reg;  // entry replaced next
+  reg  [     INDEX_W-1:0] page_next_reg;  // entry replaced next
 
   genvar s;
   genvar e;
   generate
     for (s = 0; s < SOURCES; s = s + 1) begin : g_source
-      wire [  RW-1:0] region;
+      wire [RW-1:0] region;
       wire [PAGE_W-1:0] number;
       wire [PAGES-1:0] match;
       assign region = source_key_reg[s*KW+:RW];
@@ -85,7 +85,7 @@ module vtr_plc_ahead #(
   wire [PTR_W:0] count;
   wire           push;
   wire           pop;
-  reg  [ 1:0] chosen;
+  reg  [    1:0] chosen;
 
   assign source_new = source_valid_reg & ~source_known;
 
@@ -100,8 +100,7 @@ module vtr_plc_ahead #(
   end
 
   assign push = (|source_new) && (count != FULL_COUNT);
-  assign source_done = (source_valid_reg & source_known) |
-      ({SOURCES{push}} & (3'b001 << chosen));
+  assign source_done = (source_valid_reg & source_known) | ({SOURCES{push}} & (3'b001 << chosen));
   assign s_parser_ready = !rst && (!source_valid_reg[2] || source_done[2]);
   assign parser_fire = s_parser_valid && s_parser_ready;
 
@@ -143,13 +142,13 @@ module vtr_plc_ahead #(
   end
 
   // CANDIDATE QUEUE
-  reg [   KW-1:0] key_mem  [0:DEPTH-1];
-  reg [   AW-1:0] vaddr_mem[0:DEPTH-1];
-  reg [  PTR_W:0] head_reg;
-  reg [  PTR_W:0] tail_reg;
+  reg [ KW-1:0] key_mem  [0:DEPTH-1];
+  reg [ AW-1:0] vaddr_mem[0:DEPTH-1];
+  reg [PTR_W:0] head_reg;
+  reg [PTR_W:0] tail_reg;
 
   assign count = tail_reg - head_reg;
-  assign pop = m_valid && m_ready;
+  assign pop   = m_valid && m_ready;
 
   always @(posedge clk) begin
     if (rst) begin

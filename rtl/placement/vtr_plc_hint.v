@@ -72,7 +72,7 @@ module vtr_plc_hint #(
   reg  [`VTR_PLC_REG_W-1:0] read_entry_reg;
   wire [`VTR_PLC_REG_W-1:0] read_entry;
   wire [            PW-1:0] read_page;
-  wire [  `VTR_ADDR_W:0] read_end;
+  wire [     `VTR_ADDR_W:0] read_end;
   wire                      read_take;
   wire                      read_advance;
   wire                      usable;
@@ -243,15 +243,15 @@ module vtr_plc_hint #(
   // drop is registered to keep the deregister command out of the lookup and
   // walk requests, and the walker itself refuses a walk of that region in
   // the cycle between.
-  reg  [   FIELD_W-1:0] walk_mem     [0:WALK_DEPTH-1];
-  reg  [WALK_DEPTH-1:0] walk_dead_reg;
-  reg  [       PTR_W:0] walk_head_reg;
-  reg  [       PTR_W:0] walk_tail_reg;
-  wire [   PTR_W-1:0] walk_head;
-  wire [   FIELD_W-1:0] walk_entry;
-  wire                  walk_held;
-  wire                  walk_pop;
-  integer               q;
+  reg     [   FIELD_W-1:0] walk_mem      [0:WALK_DEPTH-1];
+  reg     [WALK_DEPTH-1:0] walk_dead_reg;
+  reg     [       PTR_W:0] walk_head_reg;
+  reg     [       PTR_W:0] walk_tail_reg;
+  wire    [     PTR_W-1:0] walk_head;
+  wire    [   FIELD_W-1:0] walk_entry;
+  wire                     walk_held;
+  wire                     walk_pop;
+  integer                  q;
 
   assign walk_count = walk_tail_reg - walk_head_reg;
   assign walk_head = walk_head_reg[PTR_W-1:0];
