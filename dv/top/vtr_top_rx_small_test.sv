@@ -8,6 +8,9 @@ module vtr_top_rx_small_test;
   localparam int PAYLOAD_BYTES = 64;
   localparam int RECV_CREDIT = 64;  // largest receive read-ahead per connection
   localparam int NEAR_LATENCY = 100;  // host latency in cycles for one connection of SENDs
+  localparam int ROUND_GAP = 100;
+  localparam int STALL_WINDOW = 16;  // shortest wait of an offered beat that is reported
+  localparam int SETTLE_SENDS = 120;  // SENDs left out of the steady rate
 
   // Cycles of the first and last CQE instance A writes
   longint first_cqe;
@@ -18,11 +21,112 @@ module vtr_top_rx_small_test;
   longint unsigned table_low;
   longint unsigned table_high;
   int walk_reads;
+  longint round_start[$];  // a read more than ROUND_GAP cycles after the one before starts a round
+  int round_reads[$];
+  longint last_walk;
 
   always @(posedge env.clk)
     if (env.u_a.u_mem.s_axi_arvalid && env.u_a.u_mem.s_axi_arready &&
-        env.u_a.u_mem.s_axi_araddr >= table_low && env.u_a.u_mem.s_axi_araddr < table_high)
+        env.u_a.u_mem.s_axi_araddr >= table_low && env.u_a.u_mem.s_axi_araddr < table_high) begin
       walk_reads++;
+      if (walk_reads == 1 || env.cycle - last_walk > ROUND_GAP) begin
+        round_start.push_back(env.cycle);
+        round_reads.push_back(0);
+      end
+      round_reads[round_reads.size()-1]++;
+      last_walk = env.cycle;
+    end
+
+  // Frames taken at the receive port, and windows in which a beat waits
+  longint taken_at[$];
+  int taken_seen;
+  int stall_length;
+  int stall_windows;
+  int stall_longest;
+  longint stall_cycles;
+  string stall_list;
+
+  always @(posedge env.clk) begin
+    if (env.u_link.ba.frames_out != taken_seen) begin
+      taken_seen = env.u_link.ba.frames_out;
+      taken_at.push_back(env.cycle);
+    end
+    if (env.a_rx_tvalid && !env.a_rx_tready) stall_length++;
+    else begin
+      if (stall_length >= STALL_WINDOW) begin
+        stall_windows++;
+        stall_cycles += stall_length;
+        if (stall_length > stall_longest) stall_longest = stall_length;
+        if (stall_windows <= 6)
+          stall_list = {stall_list, $sformatf(" %0d-%0d", env.cycle - stall_length, env.cycle - 1)};
+      end
+      stall_length = 0;
+    end
+  end
+
+  // BUFFER LAYOUT
+
+  // Each buffer starts at a random byte of a 64-byte line and one free line
+  // follows it. A connection's buffers form one run, and the runs follow one
+  // another in the region in the order asked for, or with interleave the
+  // buffers follow in SEND order. With straddle, a buffer that reaches into
+  // a new page is moved back to start in the last 1 to 63 bytes of the page
+  // before. With first_tail, each run starts in the last 63 bytes of a page.
+  function automatic void lay_out(int conn_count, int per_conn, int packets, int length, string order,
+                                  bit straddle, bit first_tail, longint unsigned page_bytes,
+                                  ref longint unsigned buffer_va[$]);
+    int runs[$];
+    int placing[$];
+    longint unsigned cursor;
+    longint unsigned previous_end;
+
+    for (int conn = 0; conn < conn_count; conn++) runs.push_back(conn);
+    if (order == "reverse") runs.reverse();
+    else if (order == "shuffle")
+      for (int slot = conn_count - 1; slot > 0; slot--) begin
+        int other;
+        int value;
+        other = int'(env.rng.below(unsigned'(slot + 1)));
+        value = runs[slot];
+        runs[slot] = runs[other];
+        runs[other] = value;
+      end
+    else if (order != "forward" && order != "interleave") env.fail({"unknown buffer order ", order});
+
+    if (order == "interleave") for (int index = 0; index < packets; index++) placing.push_back(index);
+    else
+      foreach (runs[slot])
+      for (int number = 0; number < per_conn; number++)
+      if (number * conn_count + runs[slot] < packets) placing.push_back(number * conn_count + runs[slot]);
+
+    buffer_va.delete();
+    for (int index = 0; index < packets; index++) buffer_va.push_back(0);
+    cursor = env.data_va[0];
+    previous_end = cursor;
+    foreach (placing[position]) begin
+      longint unsigned start;
+      longint unsigned boundary;
+      bit run_start;
+      run_start = order == "interleave" ? position < conn_count : placing[position] < conn_count;
+
+      if (first_tail && run_start) begin
+        boundary = (cursor + 64 + page_bytes - 1) & ~(page_bytes - 1);
+        start = boundary - 64'(env.rng.range(1, 63));
+      end else begin
+        start = ((cursor + 63) & ~64'd63) + 64'(env.rng.range(0, 63));
+        boundary = (start + 64'(length) - 1) & ~(page_bytes - 1);
+        if (straddle && boundary > previous_end && boundary > ((previous_end - 1) & ~(page_bytes - 1))) begin
+          start = boundary - 64'(env.rng.range(1, 63));
+          if (start < previous_end) start = previous_end;
+        end
+      end
+
+      buffer_va[placing[position]] = start;
+      previous_end = start + 64'(length);
+      cursor = ((previous_end + 63) & ~64'd63) + 64;
+    end
+    if (cursor > env.data_end[0]) env.fail("the buffer layout passes the end of the region");
+  endfunction
 
   initial if (test_chosen("top_rx_small")) begin
     conn_cfg_t cfg;
@@ -35,13 +139,28 @@ module vtr_top_rx_small_test;
     real spacing;
     bit send;
     bit apart;
+    bit ipv6;
     int packets;
     int ahead;
     int per_conn;
     int conn_count;
     int rq_log;
     int missing;
+    int payload_bytes;
+    int spacing_cycles;
+    int credit;
+    int page_code;
+    longint unsigned region_bytes;
+    string layout;
+    string order;
     string name;
+    longint unsigned buffer_va[$];
+    longint injected_at[$];
+    longint largest_lag;
+    int late_frames;
+    longint steady_cycles;
+    real steady_spacing;
+    string round_list;
 
     // +rx_send offers SENDs into posted receive descriptors in place of
     // WRITEs, and +rx_conns spreads the packets over connections in turn
@@ -60,6 +179,20 @@ module vtr_top_rx_small_test;
     apart = $test$plusargs("rx_apart");
     if (apart) name = {name, "_apart"};
 
+    // Loads of the receive buffer stream: payload size and offered spacing,
+    // read-ahead, page size, region size, IPv6, and a buffer layout drawn
+    // from the seed (+rx_layout=random or straddle, +rx_order=forward,
+    // reverse, shuffle or interleave, +rx_first_tail)
+    if (!$value$plusargs("rx_payload=%d", payload_bytes)) payload_bytes = PAYLOAD_BYTES;
+    if (!$value$plusargs("rx_spacing=%d", spacing_cycles)) spacing_cycles = 0;
+    if (!$value$plusargs("rx_credit=%d", credit)) credit = RECV_CREDIT;
+    if (!$value$plusargs("rx_page=%d", page_code)) page_code = 0;
+    if (!$value$plusargs("rx_region=%d", region_bytes)) region_bytes = 64'h0010_0000;
+    if (!$value$plusargs("rx_layout=%s", layout)) layout = "";
+    if (!$value$plusargs("rx_order=%s", order)) order = "forward";
+    ipv6 = $test$plusargs("rx_ipv6");
+    if (layout != "") name = {name, "_", layout};
+
     // Instance A alone; the frames stand for a peer that sends nothing else.
     // Receive CQEs go to the model, which knows each SEND from the bench.
     env.model_frames = 0;
@@ -73,10 +206,10 @@ module vtr_top_rx_small_test;
     // against a nearer host. Spread over connections the default 1 us
     // latency stays.
     if (send) begin
-      env.reg_write(0, REG_DESC_CREDIT, 32'(RECV_CREDIT) << 16 | 32'h10);
-      if (conn_count == 1) env.host_latency(NEAR_LATENCY, 0);
+      env.reg_write(0, REG_DESC_CREDIT, 32'(credit) << 16 | 32'h10);
+      if (conn_count == 1 && payload_bytes == PAYLOAD_BYTES) env.host_latency(NEAR_LATENCY, 0);
     end
-    env.basic_setup_end(0, 0, 64'h0010_0000);
+    env.basic_setup_end(0, page_code, region_bytes);
     table_low  = env.model.ends[0].regions[1].table_pa;
     table_high = table_low + 64'(8 * env.model.ends[0].regions[1].pages.size());
 
@@ -86,6 +219,7 @@ module vtr_top_rx_small_test;
       cfg = env.default_conn(1 + index, 1 + index);
       cfg.mtu_code = 0;
       cfg.rq_log = rq_log;
+      cfg.ipv6 = ipv6;
       conn = env.conn_object(0, 1 + index, cfg);
       peer = env.conn_object(1, 1 + index, cfg);
       conn.local_number = 24'h001000 + 24'(1 + index);
@@ -97,8 +231,12 @@ module vtr_top_rx_small_test;
       conns.push_back(conn);
     end
 
-    // 64-byte messages to consecutive aligned addresses, taking the
-    // connections in turn, at consecutive PSNs of each
+    if (layout != "") lay_out(conn_count, per_conn, packets, payload_bytes, order, layout == "straddle",
+                              $test$plusargs("rx_first_tail"), 64'h1 << page_shift(page_code),
+                              buffer_va);
+
+    // Messages to consecutive aligned addresses, or to the drawn layout,
+    // taking the connections in turn, at consecutive PSNs of each
     for (int index = 0; index < packets; index++) begin
       vtr_hdr_t header;
       vtr_conn conn;
@@ -107,15 +245,17 @@ module vtr_top_rx_small_test;
       int number;
       conn = conns[index%conn_count];
       number = index / conn_count;
-      va = env.data_va[0] + 64'(PAYLOAD_BYTES * (apart ? (index % conn_count) * per_conn + number : index));
+      if (layout != "") va = buffer_va[index];
+      else va = env.data_va[0] + 64'(PAYLOAD_BYTES * (apart ? (index % conn_count) * per_conn + number : index));
       targets.push_back(va);
       payload.delete();
-      for (int offset = 0; offset < PAYLOAD_BYTES; offset++) payload.push_back(env.rng.byte_value());
+      for (int offset = 0; offset < payload_bytes; offset++) payload.push_back(env.rng.byte_value());
       header = '0;
+      header.ipv6 = ipv6;
       header.dst_mac = env.end_mac(0);
       header.src_mac = env.end_mac(1);
-      header.src_ip = {96'h0, env.end_ip4(1)};
-      header.dst_ip = {96'h0, env.end_ip4(0)};
+      header.src_ip = ipv6 ? env.end_ip6(1) : {96'h0, env.end_ip4(1)};
+      header.dst_ip = ipv6 ? env.end_ip6(0) : {96'h0, env.end_ip4(0)};
       header.ecn = ECN_ECT0;
       header.sport = conn.sport;
       header.dport = 16'h12B8;
@@ -124,7 +264,7 @@ module vtr_top_rx_small_test;
       header.dconn = conn.local_number;
       header.psn = conn.recv_psn + 24'(number);
       header.msg_id = 32'(number);
-      header.msg_len = 32'(PAYLOAD_BYTES);
+      header.msg_len = 32'(payload_bytes);
       if (!send) begin
         header.key = env.data_key[0];
         header.vaddr = va;
@@ -138,14 +278,14 @@ module vtr_top_rx_small_test;
         msg.end_index = 1;
         msg.conn = conn.index;
         msg.opcode = DESC_SEND;
-        msg.length = PAYLOAD_BYTES;
+        msg.length = payload_bytes;
         msg.seq_number = number;
         msg.status = ST_SUCCESS;
         msg.transfers = 1;
         msg.data = payload;
         conn.sends_in.push_back(msg);
-        env.fill(0, env.data_key[0], va, PAYLOAD_BYTES, 0, 8'h5A);
-        void'(env.post_recv(0, conn.index, va, env.data_key[0], PAYLOAD_BYTES));
+        env.fill(0, env.data_key[0], va, payload_bytes, 0, 8'h5A);
+        void'(env.post_recv(0, conn.index, va, env.data_key[0], payload_bytes));
       end
     end
     if (send) begin
@@ -153,7 +293,10 @@ module vtr_top_rx_small_test;
       repeat (ahead) @(posedge env.clk);
     end
 
-    // Offered one every six cycles
+    // Offered one every six cycles, or for larger payloads at the line rate
+    // of 300 bits a cycle with 24 bytes of FCS, preamble and gap per frame
+    if (spacing_cycles == 0)
+      spacing_cycles = payload_bytes == PAYLOAD_BYTES ? SPACING : (8 * (frames[0].size() + 24) + 299) / 300;
     fork
       forever begin
         @(posedge env.clk);
@@ -166,7 +309,8 @@ module vtr_top_rx_small_test;
     join_none
     foreach (frames[index]) begin
       env.u_link.ba.inject(frames[index]);
-      repeat (SPACING) @(posedge env.clk);
+      injected_at.push_back(env.cycle);
+      repeat (spacing_cycles) @(posedge env.clk);
     end
     for (int wait_cycles = 0; wait_cycles < 100000 && !env.u_link.ba.idle(); wait_cycles++)
       @(posedge env.clk);
@@ -184,22 +328,49 @@ module vtr_top_rx_small_test;
     cycles  = env.u_link.ba.last_out - env.u_link.ba.first_out + 1;
     spacing = real'(cycles) / real'(env.u_link.ba.frames_out > 0 ? env.u_link.ba.frames_out : 1);
     $display(
-        "MEASURE %s: %0d of %0d packets of 64-byte payload on %0d connections taken in %0d cycles, one every %0.2f cycles (target 6, make test)",
-        name, env.u_link.ba.frames_out, packets, conn_count, cycles, spacing);
-    if (env.u_link.ba.frames_out == packets && cycles > longint'(SPACING * packets + 64))
+        "MEASURE %s: %0d of %0d packets of %0d-byte payload on %0d connections taken in %0d cycles, one every %0.2f cycles (target %0d, make test)",
+        name, env.u_link.ba.frames_out, packets, payload_bytes, conn_count, cycles, spacing, spacing_cycles);
+    if (layout == "" && env.u_link.ba.frames_out == packets && cycles > longint'(SPACING * packets + 64))
       env.fail($sformatf("receive path took one packet every %0.2f cycles", spacing));
+
+    // Steady rate after the first SENDs, which may wait for the first walks
+    largest_lag = 0;
+    late_frames = 0;
+    foreach (taken_at[index])
+    if (index < injected_at.size()) begin
+      if (taken_at[index] - injected_at[index] > largest_lag) largest_lag = taken_at[index] - injected_at[index];
+      if (taken_at[index] - injected_at[index] > 64) late_frames++;
+    end
+    if (taken_at.size() == packets && packets > SETTLE_SENDS + 1) begin
+      steady_cycles  = taken_at[packets-1] - taken_at[SETTLE_SENDS-1];
+      steady_spacing = real'(steady_cycles) / real'(packets - SETTLE_SENDS);
+      $display(
+          "MEASURE %s: after the first %0d, one packet every %0.2f cycles (target %0d); largest wait at the port %0d cycles, %0d packets waited over 64 (make test)",
+          name, SETTLE_SENDS, steady_spacing, spacing_cycles, largest_lag, late_frames);
+      if (layout != "" && steady_cycles > longint'(spacing_cycles * (packets - SETTLE_SENDS) + 64))
+        env.fail($sformatf("after the first %0d, receive path took one packet every %0.2f cycles against %0d",
+                           SETTLE_SENDS, steady_spacing, spacing_cycles));
+    end
+    $display("MEASURE %s: %0d windows of %0d cycles or more with a beat offered and tready low, %0d cycles in all, longest %0d:%s (make test)",
+             name, stall_windows, STALL_WINDOW, stall_cycles, stall_longest, stall_list);
     if (send) begin
       real cqe_spacing;
       cqe_spacing = cqes_seen > 1 ? real'(last_cqe - first_cqe) / real'(cqes_seen - 1) : 0.0;
       $display(
-          "MEASURE %s: %0d receive CQEs written in %0d cycles, one every %0.2f cycles (target 6, make test)",
-          name, cqes_seen, last_cqe - first_cqe + 1, cqe_spacing);
+          "MEASURE %s: %0d receive CQEs written in %0d cycles, one every %0.2f cycles (target %0d, make test)",
+          name, cqes_seen, last_cqe - first_cqe + 1, cqe_spacing, spacing_cycles);
       if (cqes_seen != packets) env.fail($sformatf("%0d of %0d receive CQEs written", cqes_seen, packets));
-      else if (last_cqe - first_cqe > longint'(SPACING * (packets - 1) + 64))
+      else if (layout == "" && last_cqe - first_cqe > longint'(SPACING * (packets - 1) + 64))
         env.fail($sformatf("receive CQEs came one every %0.2f cycles", cqe_spacing));
     end
-    $display("MEASURE %s: %0d page-table reads for a region of %0d pages of 4 KiB (make test)", name,
-             walk_reads, env.model.ends[0].regions[1].pages.size());
+    round_list = "";
+    foreach (round_start[round])
+    if (round < 12) round_list = {round_list, $sformatf(" %0d@%0d", round_reads[round], round_start[round])};
+    $display("MEASURE %s: %0d page-table reads in %0d rounds (reads@cycle:%s) for a region of %0d pages of %0d KiB (make test)", name,
+             walk_reads, round_start.size(), round_list, env.model.ends[0].regions[1].pages.size(),
+             (1 << page_shift(page_code)) / 1024);
+    env.counter(0, STAT_NAK_TX_RNR, value);
+    $display("MEASURE %s: %0d RNR NAKs sent (make test)", name, value);
     env.report_drops(0);
     env.counter(0, STAT_RX_ADMITTED, value);
     if (value != packets) env.fail($sformatf("%0d of %0d packets admitted", value, packets));
@@ -209,11 +380,11 @@ module vtr_top_rx_small_test;
     region = env.model.ends[0].regions[1];
     missing = 0;
     foreach (frames[index])
-    for (int offset = 0; offset < PAYLOAD_BYTES; offset++)
+    for (int offset = 0; offset < payload_bytes; offset++)
     if (env.host_read8(
             0, region.translate(targets[index] + 64'(offset))
         ) != frames[index].get8(
-            90 + offset
+            transport_offset(ipv6) + TH_BYTES + offset
         )) begin
       if (missing++ < 4) env.fail($sformatf("packet %0d byte %0d not in host memory", index, offset));
       break;
