@@ -248,6 +248,31 @@ the default build unless the table says otherwise:
        be admitted with no RNR NAK, and the receive CQEs must keep the
        pace of ``top_rx_small_send``. A failing run prints the page-table
        reads and the stalls of ``s_axis_rx_tready``.
+   * - ``top_rx_small_send_layout_conns16``,
+       ``top_rx_small_send_layout_conns32``,
+       ``top_rx_small_send_layout_conns32_small``,
+       ``top_rx_small_send_layout_conns64``
+     - the same layout and judgement over 16, 32 or 64 connections with
+       150 SENDs each, IPv4. The read-ahead is 32, 16 or 16 and the region
+       1, 2 or 4 MiB, so the credits of all connections stay within the
+       1,024 shared receive entries.
+   * - ``top_rx_small_send_layout_256``
+     - 1,200 SENDs of 256 bytes on one connection at line rate, one every
+       10 cycles, into the same layout, so the stream crosses a page about
+       every 107 cycles.
+   * - ``top_rx_small_send_layout_kib``
+     - 1,200 SENDs of 1 KiB over 8 connections at line rate, one every 31
+       cycles, in a 2 MiB region. Each stream crosses a page every four of
+       its SENDs.
+   * - ``top_rx_small_send_layout_tail``
+     - the layout rows' load with each connection's first buffer in the
+       last 63 bytes of a page, and every buffer that reaches into a new
+       page moved back to start in the last 63 bytes of the page before.
+   * - ``top_rx_small_send_layout_reverse``
+     - the layout rows' load with the connections' runs in reverse order.
+       The eight rows from ``top_rx_small_send_layout_conns16`` on run in
+       the team simulator alone. Line rate here is 300 bits a cycle,
+       counting 24 bytes of FCS, preamble and gap with each frame.
    * - ``top_rx_refill_6``, ``top_rx_refill_8``, ``top_rx_refill_12``,
        ``top_rx_refill_16``
      - 6, 8, 12 or 16 connections at a read-ahead of 64, in four rounds of 64
