@@ -97,9 +97,8 @@ module vtr_top_rx_small_test;
     longint unsigned cursor;
     longint unsigned previous_end;
 
-    for (int conn = 0; conn < conn_count; conn++) runs.push_back(conn);
-    if (order == "reverse") runs.reverse();
-    else if (order == "shuffle")
+    for (int conn = 0; conn < conn_count; conn++) runs.push_back(order == "reverse" ? conn_count - 1 - conn : conn);
+    if (order == "shuffle")
       for (int slot = conn_count - 1; slot > 0; slot--) begin
         int other;
         int value;
@@ -108,7 +107,8 @@ module vtr_top_rx_small_test;
         runs[slot] = runs[other];
         runs[other] = value;
       end
-    else if (order != "forward" && order != "interleave") env.fail({"unknown buffer order ", order});
+    else if (order != "forward" && order != "reverse" && order != "interleave")
+      env.fail({"unknown buffer order ", order});
 
     if (order == "interleave") for (int index = 0; index < packets; index++) placing.push_back(index);
     else
@@ -407,7 +407,7 @@ module vtr_top_rx_small_test;
       foreach (taken_cycles[index])
       if (index < injected.size() && taken_cycles[index] - injected[index] > waited)
         waited = taken_cycles[index] - injected[index];
-      rounds = walk_cycles.size() > 0;
+      rounds = walk_cycles.size() > 0 ? 1 : 0;
       for (int index = 1; index < walk_cycles.size(); index++)
       if (walk_cycles[index] - walk_cycles[index-1] > ROUND_GAP) rounds++;
       if (taken_cycles.size() == packets) begin
