@@ -82,6 +82,69 @@ module vtr_top_rx_small_test;
     $display("%s: %0d shorter stalls, %0d cycles in all", name, short_stalls, short_cycles);
   endfunction
 
+  // Buffers of the random layout, indexed by packet. Each starts at a random
+  // byte of a line and one free line follows it. A connection's buffers form
+  // one run, and the runs follow one another in the region in the order asked
+  // for, or with interleave the buffers follow in packet order. With
+  // straddle, a buffer that reaches into a new page is moved back to start in
+  // the last 1 to 63 bytes of the page before. With first_tail, each run
+  // starts in the last 63 bytes of a page.
+  function automatic void lay_out(vtr_rng layout_rng, int conn_count, int per_conn, int packets,
+                                  int length, string order, bit straddle, bit first_tail,
+                                  longint unsigned page_bytes, ref longint unsigned buffers[$]);
+    int runs[$];
+    int placing[$];
+    longint unsigned cursor;
+    longint unsigned previous_end;
+
+    for (int conn = 0; conn < conn_count; conn++) runs.push_back(order == "reverse" ? conn_count - 1 - conn : conn);
+    if (order == "shuffle")
+      for (int slot = conn_count - 1; slot > 0; slot--) begin
+        int other;
+        int value;
+        other = int'(layout_rng.below(unsigned'(slot + 1)));
+        value = runs[slot];
+        runs[slot] = runs[other];
+        runs[other] = value;
+      end
+    else if (order != "forward" && order != "reverse" && order != "interleave")
+      env.fail({"unknown buffer order ", order});
+
+    if (order == "interleave") for (int index = 0; index < packets; index++) placing.push_back(index);
+    else
+      foreach (runs[slot])
+      for (int number = 0; number < per_conn; number++)
+      if (number * conn_count + runs[slot] < packets) placing.push_back(number * conn_count + runs[slot]);
+
+    buffers.delete();
+    for (int index = 0; index < packets; index++) buffers.push_back(0);
+    cursor = env.data_va[0];
+    previous_end = cursor;
+    foreach (placing[position]) begin
+      longint unsigned start;
+      longint unsigned boundary;
+      bit run_start;
+      run_start = order == "interleave" ? position < conn_count : placing[position] < conn_count;
+
+      if (first_tail && run_start) begin
+        boundary = (cursor + 64 + page_bytes - 1) & ~(page_bytes - 1);
+        start = boundary - 64'(layout_rng.range(1, 63));
+      end else begin
+        start = ((cursor + 63) & ~64'h3F) + 64'(layout_rng.range(0, 63));
+        boundary = (start + 64'(length) - 1) & ~(page_bytes - 1);
+        if (straddle && boundary > previous_end && boundary > ((previous_end - 1) & ~(page_bytes - 1))) begin
+          start = boundary - 64'(layout_rng.range(1, 63));
+          if (start < previous_end) start = previous_end;
+        end
+      end
+
+      buffers[placing[position]] = start;
+      previous_end = start + 64'(length);
+      cursor = ((previous_end + 63) & ~64'h3F) + 64;
+    end
+    if (cursor > env.data_end[0]) env.fail("the buffer layout passes the end of the region");
+  endfunction
+
   initial if (test_chosen("top_rx_small")) begin
     conn_cfg_t cfg;
     vtr_conn conns[$];
@@ -105,6 +168,13 @@ module vtr_top_rx_small_test;
     int conn_count;
     int rq_log;
     int missing;
+    int payload_bytes;
+    int spacing_cycles;
+    int credit;
+    int page_code;
+    longint unsigned region_bytes;
+    string order;
+    longint injected[$];
     string name;
 
     // +rx_send offers SENDs into posted receive descriptors in place of
@@ -140,6 +210,17 @@ module vtr_top_rx_small_test;
       ipv6 = ipv6_choice != 0;
     end
 
+    // Other loads of the receive buffer stream: +rx_payload bytes a SEND,
+    // offered every +rx_spacing cycles, +rx_credit descriptors read ahead,
+    // +rx_page page size code, +rx_region bytes, and for the layout the
+    // +rx_order of the runs, +rx_straddle and +rx_first_tail
+    if (!$value$plusargs("rx_payload=%d", payload_bytes)) payload_bytes = PAYLOAD_BYTES;
+    if (!$value$plusargs("rx_spacing=%d", spacing_cycles)) spacing_cycles = 0;
+    if (!$value$plusargs("rx_credit=%d", credit)) credit = RECV_CREDIT;
+    if (!$value$plusargs("rx_page=%d", page_code)) page_code = 0;
+    if (!$value$plusargs("rx_region=%d", region_bytes)) region_bytes = 64'h0010_0000;
+    if (!$value$plusargs("rx_order=%s", order)) order = "forward";
+
     // Instance A alone; the frames stand for a peer that sends nothing else.
     // Receive CQEs go to the model, which knows each SEND from the bench.
     env.model_frames = 0;
@@ -153,11 +234,11 @@ module vtr_top_rx_small_test;
     // against a nearer host. Spread over connections the default 1 us
     // latency stays.
     if (send) begin
-      env.reg_write(0, REG_DESC_CREDIT, 32'(RECV_CREDIT) << 16 | 32'h10);
+      env.reg_write(0, REG_DESC_CREDIT, 32'(credit) << 16 | 32'h10);
       if (conn_count == 1) env.host_latency(NEAR_LATENCY, 0);
     end
     if (layout) env.host_latency(FAR_LATENCY, 0);
-    env.basic_setup_end(0, 0, 64'h0010_0000);
+    env.basic_setup_end(0, page_code, region_bytes);
     table_low  = env.model.ends[0].regions[1].table_pa;
     table_high = table_low + 64'(8 * env.model.ends[0].regions[1].pages.size());
 
@@ -179,17 +260,10 @@ module vtr_top_rx_small_test;
       conns.push_back(conn);
     end
 
-    // Buffers of the random layout, by connection and then by message
-    if (layout) begin
-      longint unsigned cursor;
-      cursor = env.data_va[0];
-      for (int index = 0; index < conn_count * per_conn; index++) begin
-        longint unsigned va;
-        va = cursor + 64'(layout_rng.range(0, 63));
-        buffers.push_back(va);
-        cursor = ((va + 64'(PAYLOAD_BYTES) - 1) & ~64'h3F) + 64'd128;
-      end
-    end
+    if (layout)
+      lay_out(layout_rng, conn_count, per_conn, packets, payload_bytes, order,
+              $test$plusargs("rx_straddle"), $test$plusargs("rx_first_tail"),
+              64'h1 << page_shift(page_code), buffers);
 
     // 64-byte messages to consecutive aligned addresses, taking the
     // connections in turn, at consecutive PSNs of each
@@ -202,10 +276,10 @@ module vtr_top_rx_small_test;
       conn = conns[index%conn_count];
       number = index / conn_count;
       va = env.data_va[0] + 64'(PAYLOAD_BYTES * (apart ? (index % conn_count) * per_conn + number : index));
-      if (layout) va = buffers[(index%conn_count)*per_conn+number];
+      if (layout) va = buffers[index];
       targets.push_back(va);
       payload.delete();
-      for (int offset = 0; offset < PAYLOAD_BYTES; offset++) payload.push_back(env.rng.byte_value());
+      for (int offset = 0; offset < payload_bytes; offset++) payload.push_back(env.rng.byte_value());
       header = '0;
       header.ipv6 = ipv6;
       header.dst_mac = env.end_mac(0);
@@ -220,7 +294,7 @@ module vtr_top_rx_small_test;
       header.dconn = conn.local_number;
       header.psn = conn.recv_psn + 24'(number);
       header.msg_id = 32'(number);
-      header.msg_len = 32'(PAYLOAD_BYTES);
+      header.msg_len = 32'(payload_bytes);
       if (!send) begin
         header.key = env.data_key[0];
         header.vaddr = va;
@@ -234,15 +308,15 @@ module vtr_top_rx_small_test;
         msg.end_index = 1;
         msg.conn = conn.index;
         msg.opcode = DESC_SEND;
-        msg.length = PAYLOAD_BYTES;
+        msg.length = payload_bytes;
         msg.seq_number = number;
         msg.status = ST_SUCCESS;
         msg.transfers = 1;
         msg.data = payload;
         conn.sends_in.push_back(msg);
-        env.fill(0, env.data_key[0], va, PAYLOAD_BYTES, 0, 8'h5A);
-        if (layout) env.fill(0, env.data_key[0], va + 64'(PAYLOAD_BYTES), 16, 0, 8'hA5);
-        void'(env.post_recv(0, conn.index, va, env.data_key[0], PAYLOAD_BYTES));
+        env.fill(0, env.data_key[0], va, payload_bytes, 0, 8'h5A);
+        if (layout) env.fill(0, env.data_key[0], va + 64'(payload_bytes), 16, 0, 8'hA5);
+        void'(env.post_recv(0, conn.index, va, env.data_key[0], payload_bytes));
       end
     end
     if (send) begin
@@ -250,7 +324,10 @@ module vtr_top_rx_small_test;
       repeat (ahead) @(posedge env.clk);
     end
 
-    // Offered one every six cycles
+    // Offered one every six cycles, or larger payloads at the line rate of
+    // 300 bits a cycle with 24 bytes of FCS, preamble and gap a frame
+    if (spacing_cycles == 0)
+      spacing_cycles = payload_bytes == PAYLOAD_BYTES ? SPACING : (8 * (frames[0].size() + 24) + 299) / 300;
     fork
       forever begin
         @(posedge env.clk);
@@ -267,7 +344,8 @@ module vtr_top_rx_small_test;
     join_none
     foreach (frames[index]) begin
       env.u_link.ba.inject(frames[index]);
-      repeat (SPACING) @(posedge env.clk);
+      injected.push_back(env.cycle);
+      repeat (spacing_cycles) @(posedge env.clk);
     end
     for (int wait_cycles = 0; wait_cycles < 100000 && !env.u_link.ba.idle(); wait_cycles++)
       @(posedge env.clk);
@@ -285,50 +363,70 @@ module vtr_top_rx_small_test;
     cycles  = env.u_link.ba.last_out - env.u_link.ba.first_out + 1;
     spacing = real'(cycles) / real'(env.u_link.ba.frames_out > 0 ? env.u_link.ba.frames_out : 1);
     $display(
-        "MEASURE %s: %0d of %0d packets of 64-byte payload on %0d connections taken in %0d cycles, one every %0.2f cycles (target 6, make test)",
-        name, env.u_link.ba.frames_out, packets, conn_count, cycles, spacing);
-    if (env.u_link.ba.frames_out == packets && cycles > longint'(SPACING * packets + 64))
+        "MEASURE %s: %0d of %0d packets of %0d-byte payload on %0d connections taken in %0d cycles, one every %0.2f cycles (target %0d, make test)",
+        name, env.u_link.ba.frames_out, packets, payload_bytes, conn_count, cycles, spacing, spacing_cycles);
+    if (env.u_link.ba.frames_out == packets && cycles > longint'(spacing_cycles * packets + 64))
       env.fail($sformatf("receive path took one packet every %0.2f cycles", spacing));
     if (send) begin
       real cqe_spacing;
       cqe_spacing = cqes_seen > 1 ? real'(last_cqe - first_cqe) / real'(cqes_seen - 1) : 0.0;
       $display(
-          "MEASURE %s: %0d receive CQEs written in %0d cycles, one every %0.2f cycles (target 6, make test)",
-          name, cqes_seen, last_cqe - first_cqe + 1, cqe_spacing);
+          "MEASURE %s: %0d receive CQEs written in %0d cycles, one every %0.2f cycles (target %0d, make test)",
+          name, cqes_seen, last_cqe - first_cqe + 1, cqe_spacing, spacing_cycles);
       if (cqes_seen != packets) env.fail($sformatf("%0d of %0d receive CQEs written", cqes_seen, packets));
-      else if (last_cqe - first_cqe > longint'(SPACING * (packets - 1) + 64))
+      else if (last_cqe - first_cqe > longint'(spacing_cycles * (packets - 1) + 64))
         env.fail($sformatf("receive CQEs came one every %0.2f cycles", cqe_spacing));
     end
-    $display("MEASURE %s: %0d page-table reads for a region of %0d pages of 4 KiB (make test)", name,
-             walk_reads, env.model.ends[0].regions[1].pages.size());
+    $display("MEASURE %s: %0d page-table reads for a region of %0d pages of %0d KiB (make test)", name,
+             walk_reads, env.model.ends[0].regions[1].pages.size(), (1 << page_shift(page_code)) / 1024);
     // Rate from the last of the first SETTLE_PACKETS frames taken to the last
-    // frame. The frames are offered exactly SPACING apart, so END_SLACK only
-    // covers where each end falls among the beats.
+    // frame. The frames are offered exactly spacing_cycles apart, so
+    // END_SLACK only covers where each end falls among the beats.
     if (layout) begin
       longint span;
       longint longest;
+      longint waited;
+      longint stall_cycles;
+      int stalls;
+      int rounds;
       real settled;
       bit slow;
       span = 0;
       settled = 0.0;
       longest = 0;
+      stalls = 0;
+      stall_cycles = 0;
       foreach (stall_first[index])
-      if (index < stall_last.size() && stall_last[index] - stall_first[index] + 1 > longest)
-        longest = stall_last[index] - stall_first[index] + 1;
+      if (index < stall_last.size() && stall_last[index] - stall_first[index] + 1 >= LONG_STALL) begin
+        stalls++;
+        stall_cycles += stall_last[index] - stall_first[index] + 1;
+        if (stall_last[index] - stall_first[index] + 1 > longest)
+          longest = stall_last[index] - stall_first[index] + 1;
+      end
+      waited = 0;
+      foreach (taken_cycles[index])
+      if (index < injected.size() && taken_cycles[index] - injected[index] > waited)
+        waited = taken_cycles[index] - injected[index];
+      rounds = walk_cycles.size() > 0 ? 1 : 0;
+      for (int index = 1; index < walk_cycles.size(); index++)
+      if (walk_cycles[index] - walk_cycles[index-1] > ROUND_GAP) rounds++;
       if (taken_cycles.size() == packets) begin
         span = taken_cycles[packets-1] - taken_cycles[SETTLE_PACKETS-1];
         settled = real'(span) / real'(packets - SETTLE_PACKETS);
       end
       $display(
-          "MEASURE %s: %s, seed %0d: %0d packets after the first %0d taken in %0d cycles, one every %0.2f cycles, longest tready stall %0d cycles (target 6, make test T=top_rx_small_send_layout SIM=sim)",
+          "MEASURE %s: %s, seed %0d: %0d packets after the first %0d taken in %0d cycles, one every %0.2f cycles, longest tready stall %0d cycles (target %0d, make test T=top_rx_small_send_layout SIM=sim)",
           name, ipv6 ? "IPv6" : "IPv4", plusarg_seed(), packets - SETTLE_PACKETS, SETTLE_PACKETS,
-          span, settled, longest);
+          span, settled, longest, spacing_cycles);
+      env.counter(0, STAT_NAK_TX_RNR, value);
+      $display(
+          "MEASURE %s: %0d stalls of %0d cycles or more, %0d cycles in all; longest wait of a frame at the port %0d cycles; %0d page-table reads in %0d rounds; %0d RNR NAKs (make test)",
+          name, stalls, LONG_STALL, stall_cycles, waited, walk_cycles.size(), rounds, value);
       slow = taken_cycles.size() != packets ||
-          span > longint'(SPACING * (packets - SETTLE_PACKETS) + END_SLACK);
+          span > longint'(spacing_cycles * (packets - SETTLE_PACKETS) + END_SLACK);
       if (slow)
         env.fail($sformatf("receive port took one SEND every %0.2f cycles after the first %0d",
                            settled, SETTLE_PACKETS));
-      env.counter(0, STAT_NAK_TX_RNR, value);
       if (value != 0) env.fail($sformatf("%0d RNR NAKs sent", value));
     end
 
@@ -346,7 +444,7 @@ module vtr_top_rx_small_test;
     region = env.model.ends[0].regions[1];
     missing = 0;
     foreach (frames[index])
-    for (int offset = 0; offset < PAYLOAD_BYTES; offset++)
+    for (int offset = 0; offset < payload_bytes; offset++)
     if (env.host_read8(
             0, region.translate(targets[index] + 64'(offset))
         ) != frames[index].get8(
