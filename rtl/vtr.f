@@ -25,6 +25,8 @@ rtl/rx_parser/vtr_rx_ingress.v
 rtl/rx_parser/vtr_rx_hash.v
 rtl/rx_parser/vtr_rx_parser.v
 rtl/placement/vtr_plc_region.v
+rtl/placement/vtr_plc_xlat_lru.v
+rtl/placement/vtr_plc_walk.v
 rtl/placement/vtr_plc_xlat.v
 rtl/placement/vtr_plc_xpipe.v
 rtl/placement/vtr_plc_ahead.v

@@ -12,13 +12,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_*.v" -match "*entry_reg*"
 // addresses, the page-table base and the walk entry address are dropped.
 lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_admit.v" -match "*phys_*"
 lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_region.v" -match "*s_cmd_table*"
-lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_xlat.v" -match "*w2_addr_reg*"
+lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_walk.v" -match "*w2_addr_reg*"
 
 // Page-table entries keep flags in bits 11:1 that placement does not use.
-lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_xlat.v" -match "*r_*entry*"
+lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_walk.v" -match "*r_*entry*"
 
 // Walk cookies carry only the miss-table index.
-lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_xlat.v" -match "*s_walk_r_cookie*"
+lint_off -rule UNUSEDSIGNAL -file "*/placement/vtr_plc_walk.v" -match "*s_walk_r_cookie*"
 
 // The beat count is bits 12:6 of the span; the sign of the distance to the
 // expected PSN is its top bit.

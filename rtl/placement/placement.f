@@ -4,6 +4,8 @@ rtl/lib/vtr_fifo.v
 rtl/lib/vtr_ram_1p.v
 rtl/lib/vtr_ram_1r1w.v
 rtl/placement/vtr_plc_region.v
+rtl/placement/vtr_plc_xlat_lru.v
+rtl/placement/vtr_plc_walk.v
 rtl/placement/vtr_plc_xlat.v
 rtl/placement/vtr_plc_xpipe.v
 rtl/placement/vtr_plc_ahead.v

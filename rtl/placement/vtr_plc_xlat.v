@@ -67,7 +67,6 @@ module vtr_plc_xlat #(
   localparam FW = `VTR_PLC_FRAME_W;
   localparam TAG_W = RW + VW;
   localparam ENTRY_W = TAG_W + FW;
-  localparam WALK_W = (WALKS > 1) ? $clog2(WALKS) : 1;
   localparam CLIENT_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
   localparam SLOTS = 1 << CLIENT_W;  // client fields padded to a power of two
 
@@ -75,72 +74,80 @@ module vtr_plc_xlat #(
     set_of = vpn[SET_W-1:0] ^ region[SET_W-1:0];
   endfunction
 
-  function [VW-1:0] vpn_of(input [63:0] address, input [`VTR_PAGE_W-1:0] page);
-    case (page)
-      `VTR_PAGE_64K: vpn_of = {4'd0, address[63:16]};
-      `VTR_PAGE_2M:  vpn_of = {9'd0, address[63:21]};
-      default:       vpn_of = address[63:12];
-    endcase
-  endfunction
-
   // CLIENT FIELDS
   // The request fields are padded with idle clients up to SLOTS, so a grant
   // index of CLIENT_W bits always reads inside them. The padding is never
   // granted, because its valid bits are zero.
-  wire [   SLOTS*RW-1:0] look_region_all;
-  wire [   SLOTS*VW-1:0] look_vpn_all;
-  wire [   SLOTS*RW-1:0] walk_region_all;
-  wire [   SLOTS*VW-1:0] walk_vpn_all;
-  wire [SLOTS*`VTR_PAGE_W-1:0] walk_page_all;
-  wire [   SLOTS*64-1:0] walk_base_all;
-  wire [   SLOTS*58-1:0] walk_table_all;
+  wire [SLOTS*RW-1:0] look_region_all;
+  wire [SLOTS*VW-1:0] look_vpn_all;
 
   generate
     if (SLOTS > CLIENTS) begin : gen_pad
       assign look_region_all = {{((SLOTS - CLIENTS) * RW) {1'b0}}, s_look_region};
       assign look_vpn_all    = {{((SLOTS - CLIENTS) * VW) {1'b0}}, s_look_vpn};
-      assign walk_region_all = {{((SLOTS - CLIENTS) * RW) {1'b0}}, s_walk_region};
-      assign walk_vpn_all    = {{((SLOTS - CLIENTS) * VW) {1'b0}}, s_walk_vpn};
-      assign walk_page_all   = {{((SLOTS - CLIENTS) * `VTR_PAGE_W) {1'b0}}, s_walk_page};
-      assign walk_base_all   = {{((SLOTS - CLIENTS) * 64) {1'b0}}, s_walk_base};
-      assign walk_table_all  = {{((SLOTS - CLIENTS) * 58) {1'b0}}, s_walk_table};
     end else begin : gen_exact
       assign look_region_all = s_look_region;
       assign look_vpn_all    = s_look_vpn;
-      assign walk_region_all = s_walk_region;
-      assign walk_vpn_all    = s_walk_vpn;
-      assign walk_page_all   = s_walk_page;
-      assign walk_base_all   = s_walk_base;
-      assign walk_table_all  = s_walk_table;
     end
   endgenerate
 
   // ==========================================================================
   // TRANSLATION CACHE
   // ==========================================================================
+  // One read port serves, in this order, a fill, the deregister sweep and a
+  // lookup. Every one reads its set at the grant and acts on it one cycle
+  // later at L1, so a fill sees the tags of its set before it writes.
+
+  // FILL REQUEST
+  wire          fill_valid;
+  wire [RW-1:0] fill_region;
+  wire [VW-1:0] fill_vpn;
+  wire [FW-1:0] fill_frame;
+  wire          walk_region_busy;  // a walk of the region is outstanding
+  reg           fq_valid_reg;
+  reg  [RW-1:0] fq_region_reg;
+  reg  [VW-1:0] fq_vpn_reg;
+  reg  [FW-1:0] fq_frame_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fq_valid_reg <= 1'b0;
+    end else begin
+      fq_valid_reg <= fill_valid;
+    end
+    fq_region_reg <= fill_region;
+    fq_vpn_reg    <= fill_vpn;
+    fq_frame_reg  <= fill_frame;
+  end
 
   // DEREGISTER SWEEP
   // A deregister reads every set once and clears the ways that hold the
-  // region, so other regions keep their entries. Lookups wait the 64 cycles.
+  // region, so other regions keep their entries. Lookups wait for it, and a
+  // fill delays it by a cycle.
   reg             sweep_active_reg;
   reg [SET_W-1:0] sweep_set_reg;
   reg             sweep_check_reg;
-  reg [SET_W-1:0] sweep_check_set_reg;
+  wire            sweep_read;
+
+  assign sweep_read = sweep_active_reg && !fq_valid_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       sweep_active_reg <= 1'b0;
       sweep_check_reg  <= 1'b0;
     end else begin
-      sweep_check_reg <= sweep_active_reg;
+      sweep_check_reg <= sweep_read;
       if (flush) begin
         sweep_active_reg <= 1'b1;
-      end else if (sweep_active_reg && (&sweep_set_reg)) begin
+      end else if (sweep_read && (&sweep_set_reg)) begin
         sweep_active_reg <= 1'b0;
       end
     end
-    sweep_set_reg       <= flush ? {SET_W{1'b0}} : sweep_set_reg + {{(SET_W - 1) {1'b0}}, 1'b1};
-    sweep_check_set_reg <= sweep_set_reg;
+    if (flush) begin
+      sweep_set_reg <= {SET_W{1'b0}};
+    end else if (sweep_read) begin
+      sweep_set_reg <= sweep_set_reg + {{(SET_W - 1) {1'b0}}, 1'b1};
+    end
   end
 
   // LOOKUP ARBITER
@@ -158,93 +165,139 @@ module vtr_plc_xlat #(
         look_client = c[CLIENT_W-1:0];
       end
     end
-    if (!enable || sweep_active_reg) begin
+    if (!enable || sweep_active_reg || fq_valid_reg) begin
       look_grant = {CLIENTS{1'b0}};
     end
   end
 
   assign s_look_ready = look_grant;
 
-  wire          look_fire;
-  wire [RW-1:0] look_region;
-  wire [VW-1:0] look_vpn;
+  wire             look_fire;
+  wire [   RW-1:0] look_region;
+  wire [   VW-1:0] look_vpn;
+  wire             port_held;
+  wire [SET_W-1:0] port_held_set;
 
-  assign look_fire   = |look_grant;
-  assign look_region = look_region_all[look_client*RW+:RW];
-  assign look_vpn    = look_vpn_all[look_client*VW+:VW];
+  assign look_fire     = |look_grant;
+  assign look_region   = look_region_all[look_client*RW+:RW];
+  assign look_vpn      = look_vpn_all[look_client*VW+:VW];
+
+  // The held set comes from flops only, so the lookup's set stays the last
+  // input of the read address mux.
+  assign port_held     = fq_valid_reg || sweep_active_reg;
+  assign port_held_set = fq_valid_reg ? set_of(fq_region_reg, fq_vpn_reg) : sweep_set_reg;
 
   // L1: ways read
-  wire                fill_valid;
-  wire [      RW-1:0] fill_region;
-  wire [      VW-1:0] fill_vpn;
-  wire [      FW-1:0] fill_frame;
-  wire [   SET_W-1:0] fill_set;
-  reg                 l1_valid_reg;
-  reg  [CLIENT_W-1:0] l1_client_reg;
-  reg  [      RW-1:0] l1_region_reg;
-  reg  [      VW-1:0] l1_vpn_reg;
-  reg  [   SET_W-1:0] l1_set_reg;
-  reg                 l1_clash_reg;  // a fill wrote the set while it was read
+  reg                l1_valid_reg;
+  reg                l1_fill_reg;
+  reg [CLIENT_W-1:0] l1_client_reg;
+  reg [      RW-1:0] l1_region_reg;
+  reg [      VW-1:0] l1_vpn_reg;
+  reg [      FW-1:0] l1_frame_reg;
+  reg [   SET_W-1:0] l1_set_reg;
 
+  // A fill in the flush cycle is dropped, since it may belong to the region.
   always @(posedge clk) begin
     if (rst) begin
       l1_valid_reg <= 1'b0;
+      l1_fill_reg  <= 1'b0;
     end else begin
       l1_valid_reg <= look_fire;
+      l1_fill_reg  <= fq_valid_reg && !flush;
     end
     l1_client_reg <= look_client;
-    l1_region_reg <= look_region;
-    l1_vpn_reg    <= look_vpn;
-    l1_set_reg    <= set_of(look_region, look_vpn);
-    l1_clash_reg  <= fill_valid && (fill_set == set_of(look_region, look_vpn));
+    l1_region_reg <= fq_valid_reg ? fq_region_reg : look_region;
+    l1_vpn_reg    <= fq_valid_reg ? fq_vpn_reg : look_vpn;
+    l1_frame_reg  <= fq_frame_reg;
+    l1_set_reg    <= port_held ? port_held_set : set_of(look_region, look_vpn);
   end
 
-  // Valid bits stay in flops, so a flush clears the cache in one cycle.
-  reg     [`VTR_TLB_ENTRIES-1:0] way_valid_reg;
-  wire    [    WAYS*ENTRY_W-1:0] way_rdata;
-  reg     [            WAYS-1:0] fill_way;
-  reg     [                 1:0] victim_reg;
-  integer                        w;
+  // Valid bits stay in flops, so the sweep clears a set in one cycle.
+  reg  [`VTR_TLB_ENTRIES-1:0] way_valid_reg;
+  wire [    WAYS*ENTRY_W-1:0] way_rdata;
+  wire [            WAYS-1:0] set_valid;
+  wire                        fill_write;
+  integer                     w;
 
-  assign fill_set = set_of(fill_region, fill_vpn);
+  assign set_valid  = way_valid_reg[l1_set_reg*WAYS+:WAYS];
+  assign fill_write = l1_fill_reg && !flush;
+
+  // WRITE FORWARD
+  // The ways return the old entry when the set is written in the read cycle,
+  // so the entry written then replaces the way's data at L1.
+  reg               wf_valid_reg;
+  reg [  SET_W-1:0] wf_set_reg;
+  reg [   WAYS-1:0] wf_way_reg;
+  reg [ENTRY_W-1:0] wf_entry_reg;
+  reg [WAYS*ENTRY_W-1:0] entry;
+  reg [        WAYS-1:0] match;
 
   always @* begin
-    fill_way = {WAYS{1'b0}};
-    fill_way[victim_reg] = 1'b1;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      entry[w*ENTRY_W+:ENTRY_W] = (wf_valid_reg && wf_way_reg[w] && (wf_set_reg == l1_set_reg)) ?
+          wf_entry_reg : way_rdata[w*ENTRY_W+:ENTRY_W];
+      match[w] = set_valid[w] &&
+          (entry[w*ENTRY_W+FW+:TAG_W] == {l1_region_reg, l1_vpn_reg});
+    end
+  end
+
+  // FILL WAY
+  // A fill rewrites the way that holds its tag, else takes an invalid way,
+  // else the set's least recently used way.
+  wire [WAYS-1:0] victim_way;
+  reg  [WAYS-1:0] fill_way;
+
+  always @* begin
+    fill_way = victim_way;
     for (w = WAYS - 1; w >= 0; w = w - 1) begin
-      if (!way_valid_reg[fill_set*WAYS+w]) begin
+      if (!set_valid[w]) begin
         fill_way    = {WAYS{1'b0}};
         fill_way[w] = 1'b1;
       end
     end
+    if (|match) begin
+      fill_way = match;
+    end
   end
 
-  // A fill and a sweep clear of one set in the same cycle both apply, so the
-  // fill may be lost, which only costs a later walk.
+  vtr_plc_xlat_lru #(
+      .SETS(SETS)
+  ) lru (
+      .clk       (clk),
+      .rst       (rst),
+      .set       (l1_set_reg),
+      .touch     ((l1_valid_reg && (|match)) || fill_write),
+      .touch_way (fill_write ? fill_way : match),
+      .victim_way(victim_way)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wf_valid_reg <= 1'b0;
+    end else begin
+      wf_valid_reg <= fill_write;
+    end
+    wf_set_reg   <= l1_set_reg;
+    wf_way_reg   <= fill_way;
+    wf_entry_reg <= {l1_region_reg, l1_vpn_reg, l1_frame_reg};
+  end
+
+  // SWEEP CLEAR
   reg [WAYS-1:0] sweep_clear;
 
   always @* begin
-    sweep_clear = {WAYS{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
-      sweep_clear[w] = sweep_check_reg && (way_rdata[w*ENTRY_W+FW+VW+:RW] == dereg_region);
+      sweep_clear[w] = entry[w*ENTRY_W+FW+VW+:RW] == dereg_region;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       way_valid_reg <= {`VTR_TLB_ENTRIES{1'b0}};
-      victim_reg    <= 2'd0;
-    end else begin
-      if (fill_valid) begin
-        way_valid_reg[fill_set*WAYS+:WAYS] <= way_valid_reg[fill_set*WAYS+:WAYS] | fill_way;
-        victim_reg <= victim_reg + 1'b1;
-      end
-      if (sweep_check_reg) begin
-        way_valid_reg[sweep_check_set_reg*WAYS+:WAYS] <=
-            (way_valid_reg[sweep_check_set_reg*WAYS+:WAYS] |
-             ((fill_valid && (fill_set == sweep_check_set_reg)) ? fill_way : {WAYS{1'b0}})) &
-            ~sweep_clear;
-      end
+    end else if (fill_write) begin
+      way_valid_reg[l1_set_reg*WAYS+:WAYS] <= set_valid | fill_way;
+    end else if (sweep_check_reg) begin
+      way_valid_reg[l1_set_reg*WAYS+:WAYS] <= set_valid & ~sweep_clear;
     end
   end
 
@@ -257,17 +310,17 @@ module vtr_plc_xlat #(
       ) way_ram (
           .clk  (clk),
           .rst  (rst),
-          .we   (fill_valid && fill_way[g]),
-          .waddr(fill_set),
-          .wdata({fill_region, fill_vpn, fill_frame}),
-          .re   (look_fire || sweep_active_reg),
-          .raddr(sweep_active_reg ? sweep_set_reg : set_of(look_region, look_vpn)),
+          .we   (fill_write && fill_way[g]),
+          .waddr(l1_set_reg),
+          .wdata({l1_region_reg, l1_vpn_reg, l1_frame_reg}),
+          .re   (look_fire || port_held),
+          .raddr(port_held ? port_held_set : set_of(look_region, look_vpn)),
           .rdata(way_rdata[g*ENTRY_W+:ENTRY_W])
       );
     end
   endgenerate
 
-  // L2: compare and answer
+  // L2: answer
   reg                hit_comb;
   reg [      FW-1:0] frame_comb;
   reg                l2_valid_reg;
@@ -276,13 +329,11 @@ module vtr_plc_xlat #(
   reg [      FW-1:0] l2_frame_reg;
 
   always @* begin
-    hit_comb   = 1'b0;
+    hit_comb   = |match;
     frame_comb = {FW{1'b0}};
     for (w = 0; w < WAYS; w = w + 1) begin
-      if (way_valid_reg[l1_set_reg*WAYS+w] &&
-          (way_rdata[w*ENTRY_W+FW+:TAG_W] == {l1_region_reg, l1_vpn_reg})) begin
-        hit_comb   = 1'b1;
-        frame_comb = way_rdata[w*ENTRY_W+:FW];
+      if (match[w]) begin
+        frame_comb = entry[w*ENTRY_W+:FW];
       end
     end
   end
@@ -294,7 +345,7 @@ module vtr_plc_xlat #(
       l2_valid_reg <= l1_valid_reg;
     end
     l2_client_reg <= l1_client_reg;
-    l2_hit_reg    <= hit_comb && !flush && !l1_clash_reg;
+    l2_hit_reg    <= hit_comb && !flush;
     l2_frame_reg  <= frame_comb;
   end
 
@@ -310,241 +361,48 @@ module vtr_plc_xlat #(
   // PAGE WALKER
   // ==========================================================================
 
-  // REQUEST ARBITER
-  reg  [ CLIENTS-1:0] walk_grant;
-  reg  [CLIENT_W-1:0] walk_client;
-  wire                w0_take;
+  vtr_plc_walk #(
+      .WALKS  (WALKS),
+      .CLIENTS(CLIENTS)
+  ) walk (
+      .clk             (clk),
+      .rst             (rst),
+      .enable          (enable),
+      .s_walk_valid    (s_walk_valid),
+      .s_walk_ready    (s_walk_ready),
+      .s_walk_region   (s_walk_region),
+      .s_walk_vpn      (s_walk_vpn),
+      .s_walk_page     (s_walk_page),
+      .s_walk_base     (s_walk_base),
+      .s_walk_table    (s_walk_table),
+      .m_done_valid    (m_done_valid),
+      .m_done_region   (m_done_region),
+      .m_done_vpn      (m_done_vpn),
+      .m_done_ok       (m_done_ok),
+      .m_done_error    (m_done_error),
+      .m_done_frame    (m_done_frame),
+      .m_fill_valid    (fill_valid),
+      .m_fill_region   (fill_region),
+      .m_fill_vpn      (fill_vpn),
+      .m_fill_frame    (fill_frame),
+      .m_walk_ar_valid (m_walk_ar_valid),
+      .m_walk_ar_ready (m_walk_ar_ready),
+      .m_walk_ar_addr  (m_walk_ar_addr),
+      .m_walk_ar_bytes (m_walk_ar_bytes),
+      .m_walk_ar_cookie(m_walk_ar_cookie),
+      .s_walk_r_valid  (s_walk_r_valid),
+      .s_walk_r_ready  (s_walk_r_ready),
+      .s_walk_r_cookie (s_walk_r_cookie),
+      .s_walk_r_data   (s_walk_r_data),
+      .s_walk_r_last   (s_walk_r_last),
+      .s_walk_r_error  (s_walk_r_error),
+      .dereg_active    (dereg_active),
+      .dereg_region    (dereg_region),
+      .flush           (flush),
+      .walk_busy       (walk_region_busy),
+      .walk_pending    (walk_pending)
+  );
 
-  always @* begin
-    walk_grant  = {CLIENTS{1'b0}};
-    walk_client = {CLIENT_W{1'b0}};
-    for (c = CLIENTS - 1; c >= 0; c = c - 1) begin
-      if (s_walk_valid[c]) begin
-        walk_grant    = {CLIENTS{1'b0}};
-        walk_grant[c] = 1'b1;
-        walk_client   = c[CLIENT_W-1:0];
-      end
-    end
-    if (!w0_take) begin
-      walk_grant = {CLIENTS{1'b0}};
-    end
-  end
-
-  assign s_walk_ready = walk_grant;
-
-  // W0: entry index, W1: entry address, W2: issue
-  reg           w0_valid_reg;
-  reg  [RW-1:0] w0_region_reg;
-  reg  [VW-1:0] w0_vpn_reg;
-  reg  [VW-1:0] w0_base_vpn_reg;
-  reg  [  57:0] w0_table_reg;
-  reg           w1_valid_reg;
-  reg  [RW-1:0] w1_region_reg;
-  reg  [VW-1:0] w1_vpn_reg;
-  reg  [VW-1:0] w1_index_reg;
-  reg  [  57:0] w1_table_reg;
-  reg           w2_valid_reg;
-  reg  [RW-1:0] w2_region_reg;
-  reg  [VW-1:0] w2_vpn_reg;
-  reg  [  63:0] w2_addr_reg;
-  wire          w2_done;
-  wire          w1_take;
-  wire          walk_fire;
-  assign w1_take   = !w1_valid_reg || !w2_valid_reg || w2_done;
-  assign w0_take   = enable && (!w0_valid_reg || w1_take);
-  assign walk_fire = |walk_grant;
-
-  // ENTRY INDEX
-  // The index is formed as a carry select, with the upper half ready for
-  // either borrow of the lower half. Synthesis builds the whole 52-bit
-  // subtract as one ripple chain, which fills the cycle.
-  localparam INDEX_LOW_W = VW / 2;
-  localparam INDEX_HIGH_W = VW - INDEX_LOW_W;
-  wire [INDEX_LOW_W:0] index_low;  // top bit is the borrow
-  wire [INDEX_HIGH_W-1:0] index_high;
-  wire [INDEX_HIGH_W-1:0] index_high_borrowed;
-  wire [VW-1:0] index_next;
-  assign index_low = {1'b0, w0_vpn_reg[INDEX_LOW_W-1:0]} - {1'b0, w0_base_vpn_reg[INDEX_LOW_W-1:0]};
-  assign index_high = w0_vpn_reg[VW-1:INDEX_LOW_W] - w0_base_vpn_reg[VW-1:INDEX_LOW_W];
-  assign index_high_borrowed = w0_vpn_reg[VW-1:INDEX_LOW_W] + ~w0_base_vpn_reg[VW-1:INDEX_LOW_W];
-  assign index_next = {
-    index_low[INDEX_LOW_W] ? index_high_borrowed : index_high, index_low[INDEX_LOW_W-1:0]
-  };
-
-  // ENTRY ADDRESS
-  // The table base is 64-byte aligned, so the entry's bits 5:0 are the low
-  // index bits and only bits 63:6 are added. The add is a carry select for
-  // the same reason as the index.
-  localparam TABLE_LOW_W = 29;
-  localparam TABLE_HIGH_W = 58 - TABLE_LOW_W;
-  wire [57:0] index_lines;
-  wire [TABLE_LOW_W:0] entry_low;  // top bit is the carry
-  wire [TABLE_HIGH_W-1:0] entry_high;
-  wire [TABLE_HIGH_W-1:0] entry_high_carried;
-  wire [63:0] entry_next;
-  assign index_lines = {9'd0, w1_index_reg[VW-1:3]};
-  assign entry_low = {1'b0, w1_table_reg[TABLE_LOW_W-1:0]} + {1'b0, index_lines[TABLE_LOW_W-1:0]};
-  assign entry_high = w1_table_reg[57:TABLE_LOW_W] + index_lines[57:TABLE_LOW_W];
-  assign entry_high_carried = w1_table_reg[57:TABLE_LOW_W] + index_lines[57:TABLE_LOW_W] +
-      {{(TABLE_HIGH_W - 1) {1'b0}}, 1'b1};
-  assign entry_next = {
-    entry_low[TABLE_LOW_W] ? entry_high_carried : entry_high,
-    entry_low[TABLE_LOW_W-1:0],
-    w1_index_reg[2:0],
-    3'd0
-  };
-
-  always @(posedge clk) begin
-    if (rst) begin
-      w0_valid_reg <= 1'b0;
-      w1_valid_reg <= 1'b0;
-      w2_valid_reg <= 1'b0;
-    end else begin
-      if (w0_take) begin
-        w0_valid_reg <= walk_fire;
-      end
-      if (w1_take) begin
-        w1_valid_reg <= w0_valid_reg;
-      end
-      if (!w2_valid_reg || w2_done) begin
-        w2_valid_reg <= w1_valid_reg;
-      end
-    end
-    if (w0_take) begin
-      w0_region_reg <= walk_region_all[walk_client*RW+:RW];
-      w0_vpn_reg <= walk_vpn_all[walk_client*VW+:VW];
-      w0_base_vpn_reg <= vpn_of(
-          walk_base_all[walk_client*64+:64], walk_page_all[walk_client*`VTR_PAGE_W+:`VTR_PAGE_W]
-      );
-      w0_table_reg <= walk_table_all[walk_client*58+:58];
-    end
-    if (w1_take) begin
-      w1_region_reg <= w0_region_reg;
-      w1_vpn_reg    <= w0_vpn_reg;
-      w1_index_reg  <= index_next;
-      w1_table_reg  <= w0_table_reg;
-    end
-    if (!w2_valid_reg || w2_done) begin
-      w2_region_reg <= w1_region_reg;
-      w2_vpn_reg    <= w1_vpn_reg;
-      w2_addr_reg   <= entry_next;
-    end
-  end
-
-  // MISS TABLE
-  reg     [   WALKS-1:0] mshr_valid_reg;
-  reg     [   WALKS-1:0] mshr_discard_reg;
-  reg     [WALKS*RW-1:0] mshr_region_reg;
-  reg     [WALKS*VW-1:0] mshr_vpn_reg;
-  reg     [ WALKS*3-1:0] mshr_slot_reg;
-  reg                    duplicate;
-  reg                    free_found;
-  reg     [  WALK_W-1:0] free_index;
-  reg                    busy_comb;
-  integer                m;
-
-  always @* begin
-    duplicate  = 1'b0;
-    free_found = 1'b0;
-    free_index = {WALK_W{1'b0}};
-    busy_comb  = 1'b0;
-    for (m = WALKS - 1; m >= 0; m = m - 1) begin
-      if (mshr_valid_reg[m] && (mshr_region_reg[m*RW+:RW] == w2_region_reg) &&
-          (mshr_vpn_reg[m*VW+:VW] == w2_vpn_reg)) begin
-        duplicate = 1'b1;
-      end
-      if (!mshr_valid_reg[m]) begin
-        free_found = 1'b1;
-        free_index = m[WALK_W-1:0];
-      end
-      if (mshr_valid_reg[m] && (mshr_region_reg[m*RW+:RW] == dereg_region)) begin
-        busy_comb = 1'b1;
-      end
-    end
-  end
-
-  // A walk for a region being deregistered is answered at once as a fault,
-  // because its requester waits for a result.
-  wire w2_refused;
-  wire refuse_fire;
-  wire r_fire;
-
-  assign w2_refused = dereg_active && (w2_region_reg == dereg_region);
-  assign refuse_fire = w2_valid_reg && w2_refused && !r_fire;
-  assign m_walk_ar_valid = !rst && w2_valid_reg && !w2_refused && !duplicate && free_found;
-  assign m_walk_ar_addr = {w2_addr_reg[63:6], 6'd0};
-  assign m_walk_ar_bytes = 9'd64;
-  assign m_walk_ar_cookie = {{(8 - WALK_W) {1'b0}}, free_index};
-  assign w2_done = (w2_refused ? refuse_fire : (duplicate || (m_walk_ar_valid && m_walk_ar_ready)));
-  assign walk_busy = busy_comb || sweep_active_reg || sweep_check_reg;
-  assign walk_pending = mshr_valid_reg;
-
-  // RESULTS
-  reg               prefetch_valid_reg;
-  reg  [    RW-1:0] prefetch_region_reg;
-  reg  [    VW-1:0] prefetch_vpn_reg;
-  reg  [    FW-1:0] prefetch_frame_reg;
-  wire [WALK_W-1:0] r_index;
-  wire [       2:0] r_slot;
-  wire [       2:0] r_next_slot;
-  wire [      63:0] r_entry;
-  wire [      63:0] r_next_entry;
-  wire              r_ok;
-
-  assign s_walk_r_ready = !rst && !prefetch_valid_reg;
-  assign r_fire = s_walk_r_valid && s_walk_r_ready;
-  assign r_index = s_walk_r_cookie[WALK_W-1:0];
-  assign r_slot = mshr_slot_reg[r_index*3+:3];
-  assign r_next_slot = r_slot + 3'd1;
-  assign r_entry = s_walk_r_data[r_slot*64+:64];
-  assign r_next_entry = s_walk_r_data[r_next_slot*64+:64];
-  assign r_ok = !s_walk_r_error && !mshr_discard_reg[r_index] && r_entry[`VTR_PTE_PRESENT];
-
-  always @(posedge clk) begin
-    if (rst) begin
-      mshr_valid_reg     <= {WALKS{1'b0}};
-      mshr_discard_reg   <= {WALKS{1'b0}};
-      prefetch_valid_reg <= 1'b0;
-    end else begin
-      if (m_walk_ar_valid && m_walk_ar_ready) begin
-        mshr_valid_reg[free_index]   <= 1'b1;
-        mshr_discard_reg[free_index] <= 1'b0;
-      end
-      if (r_fire) begin
-        mshr_valid_reg[r_index] <= 1'b0;
-      end
-      for (m = 0; m < WALKS; m = m + 1) begin
-        if (flush && (mshr_region_reg[m*RW+:RW] == dereg_region)) begin
-          mshr_discard_reg[m] <= 1'b1;
-        end
-      end
-      prefetch_valid_reg <= r_fire && r_ok && (r_slot != 3'd7) &&
-          r_next_entry[`VTR_PTE_PRESENT] && !flush;
-    end
-    if (m_walk_ar_valid && m_walk_ar_ready) begin
-      mshr_region_reg[free_index*RW+:RW] <= w2_region_reg;
-      mshr_vpn_reg[free_index*VW+:VW]    <= w2_vpn_reg;
-      mshr_slot_reg[free_index*3+:3]     <= w2_addr_reg[5:3];
-    end
-    prefetch_region_reg <= mshr_region_reg[r_index*RW+:RW];
-    prefetch_vpn_reg    <= mshr_vpn_reg[r_index*VW+:VW] + 1'b1;
-    prefetch_frame_reg  <= r_next_entry[63:12];
-  end
-
-  // A fill in the flush cycle is dropped, since it may belong to the region.
-  assign fill_valid    = !flush && ((r_fire && r_ok) || prefetch_valid_reg);
-  assign fill_region   = prefetch_valid_reg ? prefetch_region_reg : mshr_region_reg[r_index*RW+:RW];
-  assign fill_vpn      = prefetch_valid_reg ? prefetch_vpn_reg : mshr_vpn_reg[r_index*VW+:VW];
-  assign fill_frame    = prefetch_valid_reg ? prefetch_frame_reg : r_entry[63:12];
-
-  assign m_done_valid  = r_fire || refuse_fire;
-  assign m_done_region = r_fire ? mshr_region_reg[r_index*RW+:RW] : w2_region_reg;
-  assign m_done_vpn    = r_fire ? mshr_vpn_reg[r_index*VW+:VW] : w2_vpn_reg;
-  assign m_done_ok     = r_fire && r_ok;
-  assign m_done_error  = r_fire && s_walk_r_error && !mshr_discard_reg[r_index];
-  assign m_done_frame  = r_entry[63:12];
-
-  wire unused_last;
-  assign unused_last = s_walk_r_last;
+  assign walk_busy = walk_region_busy || sweep_active_reg || sweep_check_reg;
 
 endmodule
