@@ -1750,6 +1750,8 @@ module vtr_placement_tb;
     longint lag_most;
     int lag_at;
     int admit_walks;
+    int rewalks;
+    bit filled[longint unsigned];
     int count;
     miss_region_setup();
     for (int c = CONNS_USED; c < conns; c++) begin
@@ -1781,14 +1783,22 @@ module vtr_placement_tb;
     stream_commits = {};
     stream_timing = 1;
     admit_walks = 0;
+    rewalks = 0;
     count = (per_conn - 1) * conns;
     @(negedge clk);
     first_cycle = cycle;
+    // A walk that admission asks for a page the cache was filled with before
+    // means the page was evicted while live or the fill was not seen.
     fork
       begin : count_walks
         forever begin
           @(posedge clk);
-          if (dut.admit.m_walk_valid && dut.admit.m_walk_ready) admit_walks++;
+          if (dut.admit.m_walk_valid && dut.admit.m_walk_ready) begin
+            admit_walks++;
+            if (filled.exists(dut.admit.m_walk_vpn)) rewalks++;
+          end
+          if (dut.xlat.fill_valid && dut.xlat.fill_region == MISS_REGION)
+            filled[dut.xlat.fill_vpn] = 1'b1;
         end
       end
     join_none
@@ -1809,10 +1819,11 @@ module vtr_placement_tb;
       end
     end
     $display(
-        "MEASURE placement_send_streams: %0d 64-byte SENDs over %0d buffer streams offered one every 6 cycles at 333 cycles of host latency, admitted at most %0d cycles after the offer (SEND %0d), %0d admission walks (target 40 cycles, make test)",
-        count, conns, lag_most, lag_at, admit_walks);
+        "MEASURE placement_send_streams: %0d 64-byte SENDs over %0d buffer streams offered one every 6 cycles at 333 cycles of host latency, admitted at most %0d cycles after the offer (SEND %0d), %0d admission walks, %0d of pages filled before (target 40 cycles, make test)",
+        count, conns, lag_most, lag_at, admit_walks, rewalks);
     if (lag_most > LAG_LIMIT)
       fail($sformatf("SEND %0d admitted %0d cycles after its offer", lag_at, lag_most));
+    if (rewalks > 0) fail($sformatf("admission walked %0d pages that had been filled", rewalks));
     send_gapless = 0;
     placed_ready_always = 0;
     mem.set_latency(latency, latency / 2);
