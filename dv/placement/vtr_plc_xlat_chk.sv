@@ -12,8 +12,10 @@ module vtr_plc_xlat_chk #(
     input logic                   l1_valid_reg,
     input logic [      SET_W-1:0] l1_set_reg,
     input logic [      TAG_W-1:0] l1_tag,
-    input logic [         FW-1:0] l1_frame_reg,
     input logic                   fill_write,
+    input logic [      SET_W-1:0] fill_set,
+    input logic [      TAG_W-1:0] fill_tag,
+    input logic [         FW-1:0] fill_frame,
     input logic [            3:0] fill_way,
     input logic                   hit_comb,
     input logic [         FW-1:0] frame_comb,
@@ -35,41 +37,46 @@ module vtr_plc_xlat_chk #(
     if (fill_write) begin
       for (int w = 0; w < 4; w++) begin
         if (fill_way[w]) begin
-          shadow_tag[l1_set_reg*4+w]   <= l1_tag;
-          shadow_frame[l1_set_reg*4+w] <= l1_frame_reg;
+          shadow_tag[fill_set*4+w]   <= fill_tag;
+          shadow_frame[fill_set*4+w] <= fill_frame;
         end
       end
     end
   end
 
+  function automatic logic twin_in(logic [SET_W-1:0] set);
+    twin_in = 1'b0;
+    for (int w = 0; w < 4; w++) begin
+      for (int v = 0; v < w; v++) begin
+        if (way_valid_reg[set*4+w] && way_valid_reg[set*4+v] &&
+            shadow_tag[set*4+w] == shadow_tag[set*4+v]) begin
+          twin_in = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   logic [3:0] present;
-  logic       twin;
   logic       shadow_hit;
   logic [FW-1:0] shadow_frame_now;
 
   always_comb begin
-    twin             = 1'b0;
     shadow_hit       = 1'b0;
     shadow_frame_now = '0;
     for (int w = 0; w < 4; w++) begin
-      present[w] = way_valid_reg[l1_set_reg*4+w] && (shadow_tag[l1_set_reg*4+w] == l1_tag);
-      if (present[w]) begin
+      present[w] = way_valid_reg[fill_set*4+w] && (shadow_tag[fill_set*4+w] == fill_tag);
+      if (way_valid_reg[l1_set_reg*4+w] && (shadow_tag[l1_set_reg*4+w] == l1_tag)) begin
         shadow_hit       = 1'b1;
         shadow_frame_now = shadow_frame[l1_set_reg*4+w];
-      end
-      for (int v = 0; v < w; v++) begin
-        if (way_valid_reg[l1_set_reg*4+w] && way_valid_reg[l1_set_reg*4+v] &&
-            shadow_tag[l1_set_reg*4+w] == shadow_tag[l1_set_reg*4+v]) begin
-          twin = 1'b1;
-        end
       end
     end
   end
 
   // DISTINCT TAGS
   a_ways_distinct :
-  assert property (@(posedge clk) disable iff (rst) (l1_valid_reg || fill_write) |-> !twin)
-  else $error("%m: two valid ways of set %0d hold one tag", l1_set_reg);
+  assert property (@(posedge clk) disable iff (rst)
+      !(l1_valid_reg && twin_in(l1_set_reg)) && !(fill_write && twin_in(fill_set)))
+  else $error("%m: two valid ways of a set hold one tag");
 
   // FILLS
   a_fill_rewrites :
@@ -118,8 +125,10 @@ bind vtr_plc_xlat vtr_plc_xlat_chk #(
     .l1_valid_reg (l1_valid_reg),
     .l1_set_reg   (l1_set_reg),
     .l1_tag       ({l1_region_reg, l1_vpn_reg}),
-    .l1_frame_reg (l1_frame_reg),
     .fill_write   (fill_write),
+    .fill_set     (fill_set),
+    .fill_tag     ({fq_region_reg, fq_vpn_reg}),
+    .fill_frame   (fq_frame_reg),
     .fill_way     (fill_way),
     .hit_comb     (hit_comb),
     .frame_comb   (frame_comb),

@@ -398,16 +398,51 @@ module vtr_plc_walk #(
 
   // BROADCAST
   // The prefetch result is broadcast too, so a page that missed just before
-  // it lands completes there rather than at its own walk.
-  assign m_done_valid  = r_fire || prefetch_fill || local_fire;
-  assign m_done_region = r_fire ? mshr_region_reg[r_index*RW+:RW] :
-                         prefetch_valid_reg ? prefetch_region_reg : w2_region_reg;
-  assign m_done_vpn    = r_fire ? mshr_vpn_reg[r_index*VW+:VW] :
-                         prefetch_valid_reg ? prefetch_vpn_reg : w2_vpn_reg;
-  assign m_done_ok     = r_fire ? r_ok : (prefetch_valid_reg || !w2_refused);
-  assign m_done_error  = r_fire && s_walk_r_error && !mshr_discard_reg[r_index];
-  assign m_done_frame  = r_fire ? r_entry[63:12] :
-                         prefetch_valid_reg ? prefetch_frame_reg : w2_known_frame_reg;
+  // it lands completes there rather than at its own walk. Every result is
+  // held a cycle, so it goes out in the cycle its fill writes the cache, and
+  // a lookup granted from then on sees the entry.
+  wire          done_valid;
+  wire [RW-1:0] done_region;
+  wire [VW-1:0] done_vpn;
+  wire          done_ok;
+  wire          done_error;
+  wire [FW-1:0] done_frame;
+  reg           out_valid_reg;
+  reg  [RW-1:0] out_region_reg;
+  reg  [VW-1:0] out_vpn_reg;
+  reg           out_ok_reg;
+  reg           out_error_reg;
+  reg  [FW-1:0] out_frame_reg;
+
+  assign done_valid  = r_fire || prefetch_fill || local_fire;
+  assign done_region = r_fire ? mshr_region_reg[r_index*RW+:RW] :
+                       prefetch_valid_reg ? prefetch_region_reg : w2_region_reg;
+  assign done_vpn    = r_fire ? mshr_vpn_reg[r_index*VW+:VW] :
+                       prefetch_valid_reg ? prefetch_vpn_reg : w2_vpn_reg;
+  assign done_ok     = r_fire ? r_ok : (prefetch_valid_reg || !w2_refused);
+  assign done_error  = r_fire && s_walk_r_error && !mshr_discard_reg[r_index];
+  assign done_frame  = r_fire ? r_entry[63:12] :
+                       prefetch_valid_reg ? prefetch_frame_reg : w2_known_frame_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid_reg <= 1'b0;
+    end else begin
+      out_valid_reg <= done_valid;
+    end
+    out_region_reg <= done_region;
+    out_vpn_reg    <= done_vpn;
+    out_ok_reg     <= done_ok;
+    out_error_reg  <= done_error;
+    out_frame_reg  <= done_frame;
+  end
+
+  assign m_done_valid  = out_valid_reg;
+  assign m_done_region = out_region_reg;
+  assign m_done_vpn    = out_vpn_reg;
+  assign m_done_ok     = out_ok_reg;
+  assign m_done_error  = out_error_reg;
+  assign m_done_frame  = out_frame_reg;
 
   wire unused_last;
   assign unused_last = s_walk_r_last;

@@ -94,11 +94,15 @@ module vtr_plc_xlat #(
   // ==========================================================================
   // TRANSLATION CACHE
   // ==========================================================================
-  // One read port serves, in this order, a fill, the deregister sweep and a
-  // lookup. Every one reads its set at the grant and acts on it one cycle
-  // later at L1, so a fill sees the tags of its set before it writes.
 
-  // FILL REQUEST
+  // FILL STAGE
+  // A fill is written one cycle after the walker gives it. The way is chosen
+  // from a short tag of each way kept in flops, so the fill does not need the
+  // read port. Valid ways of a set never share a short tag, so a fill whose
+  // short tag matches a way rewrites it, and a cached page is never filled
+  // twice. A fill that matches a different page evicts it.
+  localparam SHORT_W = 8;
+
   wire          fill_valid;
   wire [RW-1:0] fill_region;
   wire [VW-1:0] fill_vpn;
@@ -120,34 +124,68 @@ module vtr_plc_xlat #(
     fq_frame_reg  <= fill_frame;
   end
 
+  reg  [`VTR_TLB_ENTRIES-1:0] way_valid_reg;
+  reg  [ `VTR_TLB_ENTRIES*SHORT_W-1:0] short_reg;
+  wire [   SET_W-1:0] fill_set;
+  wire [ SHORT_W-1:0] fill_short;
+  wire [    WAYS-1:0] fill_set_valid;
+  wire [    WAYS-1:0] victim_way;
+  wire                fill_write;
+  reg  [    WAYS-1:0] short_match;
+  reg  [    WAYS-1:0] fill_way;
+  integer             w;
+
+  // A fill in the flush cycle is dropped, since it may belong to the region.
+  assign fill_set       = set_of(fq_region_reg, fq_vpn_reg);
+  assign fill_short     = fq_vpn_reg[SET_W+:SHORT_W] ^ fq_region_reg[SHORT_W-1:0];
+  assign fill_set_valid = way_valid_reg[fill_set*WAYS+:WAYS];
+  assign fill_write     = fq_valid_reg && !flush;
+
+  always @* begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      short_match[w] = fill_set_valid[w] &&
+          (short_reg[(fill_set*WAYS+w)*SHORT_W+:SHORT_W] == fill_short);
+    end
+    fill_way = victim_way;
+    for (w = WAYS - 1; w >= 0; w = w - 1) begin
+      if (!fill_set_valid[w]) begin
+        fill_way    = {WAYS{1'b0}};
+        fill_way[w] = 1'b1;
+      end
+    end
+    if (|short_match) begin
+      fill_way = short_match;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      if (fill_write && fill_way[w]) begin
+        short_reg[(fill_set*WAYS+w)*SHORT_W+:SHORT_W] <= fill_short;
+      end
+    end
+  end
+
   // DEREGISTER SWEEP
   // A deregister reads every set once and clears the ways that hold the
-  // region, so other regions keep their entries. Lookups wait for it, and a
-  // fill delays it by a cycle.
+  // region, so other regions keep their entries. Lookups wait the 64 cycles.
   reg             sweep_active_reg;
   reg [SET_W-1:0] sweep_set_reg;
-  reg             sweep_check_reg;
-  wire            sweep_read;
-
-  assign sweep_read = sweep_active_reg && !fq_valid_reg;
+  reg             sweep_check_reg;  // the set read is at L1
 
   always @(posedge clk) begin
     if (rst) begin
       sweep_active_reg <= 1'b0;
       sweep_check_reg  <= 1'b0;
     end else begin
-      sweep_check_reg <= sweep_read;
+      sweep_check_reg <= sweep_active_reg;
       if (flush) begin
         sweep_active_reg <= 1'b1;
-      end else if (sweep_read && (&sweep_set_reg)) begin
+      end else if (sweep_active_reg && (&sweep_set_reg)) begin
         sweep_active_reg <= 1'b0;
       end
     end
-    if (flush) begin
-      sweep_set_reg <= {SET_W{1'b0}};
-    end else if (sweep_read) begin
-      sweep_set_reg <= sweep_set_reg + {{(SET_W - 1) {1'b0}}, 1'b1};
-    end
+    sweep_set_reg <= flush ? {SET_W{1'b0}} : sweep_set_reg + {{(SET_W - 1) {1'b0}}, 1'b1};
   end
 
   // LOOKUP ARBITER
@@ -165,62 +203,44 @@ module vtr_plc_xlat #(
         look_client = c[CLIENT_W-1:0];
       end
     end
-    if (!enable || sweep_active_reg || fq_valid_reg) begin
+    if (!enable || sweep_active_reg) begin
       look_grant = {CLIENTS{1'b0}};
     end
   end
 
   assign s_look_ready = look_grant;
 
-  wire             look_fire;
-  wire [   RW-1:0] look_region;
-  wire [   VW-1:0] look_vpn;
-  wire             port_held;
-  wire [SET_W-1:0] port_held_set;
+  wire          look_fire;
+  wire [RW-1:0] look_region;
+  wire [VW-1:0] look_vpn;
 
-  assign look_fire     = |look_grant;
-  assign look_region   = look_region_all[look_client*RW+:RW];
-  assign look_vpn      = look_vpn_all[look_client*VW+:VW];
-
-  // The held set comes from flops only, so the lookup's set stays the last
-  // input of the read address mux.
-  assign port_held     = fq_valid_reg || sweep_active_reg;
-  assign port_held_set = fq_valid_reg ? set_of(fq_region_reg, fq_vpn_reg) : sweep_set_reg;
+  assign look_fire   = |look_grant;
+  assign look_region = look_region_all[look_client*RW+:RW];
+  assign look_vpn    = look_vpn_all[look_client*VW+:VW];
 
   // L1: ways read
   reg                l1_valid_reg;
-  reg                l1_fill_reg;
   reg [CLIENT_W-1:0] l1_client_reg;
   reg [      RW-1:0] l1_region_reg;
   reg [      VW-1:0] l1_vpn_reg;
-  reg [      FW-1:0] l1_frame_reg;
   reg [   SET_W-1:0] l1_set_reg;
 
-  // A fill in the flush cycle is dropped, since it may belong to the region.
   always @(posedge clk) begin
     if (rst) begin
       l1_valid_reg <= 1'b0;
-      l1_fill_reg  <= 1'b0;
     end else begin
       l1_valid_reg <= look_fire;
-      l1_fill_reg  <= fq_valid_reg && !flush;
     end
     l1_client_reg <= look_client;
-    l1_region_reg <= fq_valid_reg ? fq_region_reg : look_region;
-    l1_vpn_reg    <= fq_valid_reg ? fq_vpn_reg : look_vpn;
-    l1_frame_reg  <= fq_frame_reg;
-    l1_set_reg    <= port_held ? port_held_set : set_of(look_region, look_vpn);
+    l1_region_reg <= look_region;
+    l1_vpn_reg    <= look_vpn;
+    l1_set_reg    <= sweep_active_reg ? sweep_set_reg : set_of(look_region, look_vpn);
   end
 
-  // Valid bits stay in flops, so the sweep clears a set in one cycle.
-  reg  [`VTR_TLB_ENTRIES-1:0] way_valid_reg;
-  wire [    WAYS*ENTRY_W-1:0] way_rdata;
-  wire [            WAYS-1:0] set_valid;
-  wire                        fill_write;
-  integer                     w;
+  wire [WAYS*ENTRY_W-1:0] way_rdata;
+  wire [        WAYS-1:0] set_valid;
 
-  assign set_valid  = way_valid_reg[l1_set_reg*WAYS+:WAYS];
-  assign fill_write = l1_fill_reg && !flush;
+  assign set_valid = way_valid_reg[l1_set_reg*WAYS+:WAYS];
 
   // WRITE FORWARD
   // The ways return the old entry when the set is written in the read cycle,
@@ -232,6 +252,17 @@ module vtr_plc_xlat #(
   reg [WAYS*ENTRY_W-1:0] entry;
   reg [        WAYS-1:0] match;
 
+  always @(posedge clk) begin
+    if (rst) begin
+      wf_valid_reg <= 1'b0;
+    end else begin
+      wf_valid_reg <= fill_write;
+    end
+    wf_set_reg   <= fill_set;
+    wf_way_reg   <= fill_way;
+    wf_entry_reg <= {fq_region_reg, fq_vpn_reg, fq_frame_reg};
+  end
+
   always @* begin
     for (w = 0; w < WAYS; w = w + 1) begin
       entry[w*ENTRY_W+:ENTRY_W] = (wf_valid_reg && wf_way_reg[w] && (wf_set_reg == l1_set_reg)) ?
@@ -241,63 +272,45 @@ module vtr_plc_xlat #(
     end
   end
 
-  // FILL WAY
-  // A fill rewrites the way that holds its tag, else takes an invalid way,
-  // else the set's least recently used way.
-  wire [WAYS-1:0] victim_way;
-  reg  [WAYS-1:0] fill_way;
-
-  always @* begin
-    fill_way = victim_way;
-    for (w = WAYS - 1; w >= 0; w = w - 1) begin
-      if (!set_valid[w]) begin
-        fill_way    = {WAYS{1'b0}};
-        fill_way[w] = 1'b1;
-      end
-    end
-    if (|match) begin
-      fill_way = match;
-    end
-  end
-
+  // VICTIM ORDER
+  // Hits and fills both count as uses.
   vtr_plc_xlat_lru #(
       .SETS(SETS)
   ) lru (
-      .clk       (clk),
-      .rst       (rst),
-      .set       (l1_set_reg),
-      .touch     ((l1_valid_reg && (|match)) || fill_write),
-      .touch_way (fill_write ? fill_way : match),
-      .victim_way(victim_way)
+      .clk        (clk),
+      .rst        (rst),
+      .fill       (fill_write),
+      .fill_set   (fill_set),
+      .fill_way   (fill_way),
+      .hit        (l1_valid_reg && (|match)),
+      .hit_set    (l1_set_reg),
+      .hit_way    (match),
+      .victim_way (victim_way)
   );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      wf_valid_reg <= 1'b0;
-    end else begin
-      wf_valid_reg <= fill_write;
-    end
-    wf_set_reg   <= l1_set_reg;
-    wf_way_reg   <= fill_way;
-    wf_entry_reg <= {l1_region_reg, l1_vpn_reg, l1_frame_reg};
-  end
-
-  // SWEEP CLEAR
+  // VALID BITS
+  // A fill and a sweep clear of one set in the same cycle both apply, so the
+  // fill may be lost, which only costs a later walk.
   reg [WAYS-1:0] sweep_clear;
 
   always @* begin
     for (w = 0; w < WAYS; w = w + 1) begin
-      sweep_clear[w] = entry[w*ENTRY_W+FW+VW+:RW] == dereg_region;
+      sweep_clear[w] = sweep_check_reg && (entry[w*ENTRY_W+FW+VW+:RW] == dereg_region);
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       way_valid_reg <= {`VTR_TLB_ENTRIES{1'b0}};
-    end else if (fill_write) begin
-      way_valid_reg[l1_set_reg*WAYS+:WAYS] <= set_valid | fill_way;
-    end else if (sweep_check_reg) begin
-      way_valid_reg[l1_set_reg*WAYS+:WAYS] <= set_valid & ~sweep_clear;
+    end else begin
+      if (fill_write) begin
+        way_valid_reg[fill_set*WAYS+:WAYS] <= fill_set_valid | fill_way;
+      end
+      if (sweep_check_reg) begin
+        way_valid_reg[l1_set_reg*WAYS+:WAYS] <=
+            (set_valid | ((fill_write && (fill_set == l1_set_reg)) ? fill_way : {WAYS{1'b0}})) &
+            ~sweep_clear;
+      end
     end
   end
 
@@ -311,10 +324,10 @@ module vtr_plc_xlat #(
           .clk  (clk),
           .rst  (rst),
           .we   (fill_write && fill_way[g]),
-          .waddr(l1_set_reg),
-          .wdata({l1_region_reg, l1_vpn_reg, l1_frame_reg}),
-          .re   (look_fire || port_held),
-          .raddr(port_held ? port_held_set : set_of(look_region, look_vpn)),
+          .waddr(fill_set),
+          .wdata({fq_region_reg, fq_vpn_reg, fq_frame_reg}),
+          .re   (look_fire || sweep_active_reg),
+          .raddr(sweep_active_reg ? sweep_set_reg : set_of(look_region, look_vpn)),
           .rdata(way_rdata[g*ENTRY_W+:ENTRY_W])
       );
     end
