@@ -780,17 +780,17 @@ Paths close to the clock
 Several units keep less than 50 ps by the estimate. None misses, but each
 is one change away from it, so we list what would give margin.
 
-- **Placement** (21 ps alone). The walker forms its 52-bit entry index
+- **Placement** (18 ps alone, ``make pnr-synth TOP=vtr_placement
+  SDC=syn/unit_ports.sdc``). The walker forms its 52-bit entry index
   (``w0_vpn_reg - w0_base_vpn_reg``) and its 58-bit entry address as carry
   selects. Each half is added in parallel, the upper one for both carries
   of the lower. With 32 walks and a 32-entry transmit translation queue the
   entry address had kept only 2 ps as one chain. The unit's worst path is
-  now the transmit check's bounds compare in C2, which decides whether the
-  lookup is issued straight from the request, and goes on through the
-  cache arbiter into the way RAMs' read address. Registering the skip
-  decision would cut it at the cost of a cycle of hit latency. With every
-  port timed, the worst path is the transmit check's last-byte address
-  (96 ps).
+  the transmit check's last-byte sum from C1 into C2. Its bounds compare in
+  C2 goes on through the cache arbiter into the way RAMs' read address,
+  which keeps 105 ps before buffering. Translation cache fills choose their
+  way from short tags in flops and do not use the read port, so they add no
+  input to that arbiter.
 - **ACK engine** (102 ps, from 8 ps). The drain walk picks, looks up,
   matches and hands over to the transmit half in one cycle. Its consumes,
   activations and read-sequence results now leave through a two-entry

@@ -12,7 +12,9 @@ The unit is split into these files:
 
 * ``vtr_plc_region``: region table, per-connection domain and MTU, commands
   and the deregister drain;
-* ``vtr_plc_xlat``: translation cache and page walker;
+* ``vtr_plc_xlat``: translation cache, with ``vtr_plc_xlat_lru`` for the
+  victim order of its sets;
+* ``vtr_plc_walk``: page walker, its miss table and next-page prefetch;
 * ``vtr_plc_xpipe``: the translation queue, which translates the first and
   last page of several accesses at once and answers them in order;
 * ``vtr_plc_hint``: look-ahead walks from parser hints;
@@ -114,8 +116,16 @@ The cache has 64 sets of 4 ways. An entry is tagged with the region index
 and the virtual page number at the region's page size, and holds the frame
 address (bits 63:12). The set index is the low six bits of the page number
 XORed with the region index. Valid bits are flops. A lookup is granted by fixed priority (admission,
-transmit check, hints) and answered two cycles later. A fill that writes a set in the cycle
-it is read turns that lookup into a miss, because the RAM returns old data.
+transmit check, hints) and answered two cycles later. The RAMs return the old entry when a set
+is written in the cycle it is read, so the entry written then is forwarded into that lookup's
+compare.
+
+A fill is written one cycle after the walker gives it, without the read port. Each way also
+keeps an 8-bit short tag in flops (page number bits 13:6 XORed with the region index), and
+valid ways of a set never share one. A fill whose short tag matches a way rewrites that way,
+so a page is never held twice. Otherwise it takes an invalid way, else the set's pseudo least
+recently used way (a 3-bit tree a set, moved by hits and fills). A fill that matches the short
+tag of another page evicts that page, which costs at most a later walk.
 
 The walker takes a walk request by the same priority, forms the entry
 address ``table + 8 x (vpn - base vpn)`` over two stages, and drops a request
@@ -125,9 +135,14 @@ a walk read buffer of 32 beats to match, so every walk read finds room for
 its line. The entry address is formed in two halves (carry select), like
 the entry index, because a single 58-bit add left no slack. A returning line fills the
 cache with the requested entry and, one cycle later, with the next entry of
-the same line when it is present (next-page prefetch). Every walk end is
-broadcast with its page and result, and a waiting requester takes the frame
-from the broadcast, so a fill lost to a replacement never repeats a walk.
+the same line when it is present (next-page prefetch). Every walk end and
+every prefetch is broadcast with its page and result in the cycle its fill is
+written, and a waiting requester takes the frame from the broadcast, so a
+page that missed just before its prefetch landed does not wait for its own
+walk. The walker remembers its last four fills. A walk request for one of
+those pages is answered from it at issue, with no host read, because a
+lookup granted just before the fill was written answers miss. A flush
+forgets them.
 
 Admission and the transmit check each own a translation queue. A queue
 entry holds one access, its first and last page and the requester's own
