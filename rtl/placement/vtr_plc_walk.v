@@ -50,7 +50,7 @@ module vtr_plc_walk #(
     input  wire                     dereg_active,
     input  wire [`VTR_REGION_W-1:0] dereg_region,
     input  wire                     flush,
-    output wire                     walk_busy,  // a walk of dereg_region is outstanding
+    output wire                     walk_busy,     // a walk of dereg_region is outstanding
 
     output wire [WALKS-1:0] walk_pending
 );
@@ -99,10 +99,10 @@ module vtr_plc_walk #(
   endgenerate
 
   // REQUEST ARBITER
-  reg  [ CLIENTS-1:0] walk_grant;
-  reg  [CLIENT_W-1:0] walk_client;
-  wire                w0_take;
-  integer             c;
+  reg     [ CLIENTS-1:0] walk_grant;
+  reg     [CLIENT_W-1:0] walk_client;
+  wire                   w0_take;
+  integer                c;
 
   always @* begin
     walk_grant  = {CLIENTS{1'b0}};
@@ -261,6 +261,7 @@ module vtr_plc_walk #(
   wire w2_local;
   wire local_fire;
   wire r_fire;
+  reg  prefetch_valid_reg;
 
   assign w2_refused = dereg_active && (w2_region_reg == dereg_region);
   assign w2_local = w2_refused || w2_known_reg;
@@ -274,7 +275,6 @@ module vtr_plc_walk #(
   assign walk_pending = mshr_valid_reg;
 
   // RESULTS
-  reg               prefetch_valid_reg;
   reg  [    RW-1:0] prefetch_region_reg;
   reg  [    VW-1:0] prefetch_vpn_reg;
   reg  [    FW-1:0] prefetch_frame_reg;
@@ -348,13 +348,13 @@ module vtr_plc_walk #(
   // A walk asked for after its lookup missed may find the page filled or
   // prefetched meanwhile. It is answered from the last fills at W2 without a
   // host read. A flush forgets them, since they may belong to the region.
-  reg [  RECENT-1:0] recent_valid_reg;
-  reg [RECENT*TAG_W-1:0] recent_tag_reg;
-  reg [ RECENT*FW-1:0] recent_frame_reg;
-  reg [  RECENT_W-1:0] recent_next_reg;
-  reg                  recent_hit;
-  reg [        FW-1:0] recent_frame;
-  integer              r;
+  reg     [      RECENT-1:0] recent_valid_reg;
+  reg     [RECENT*TAG_W-1:0] recent_tag_reg;
+  reg     [   RECENT*FW-1:0] recent_frame_reg;
+  reg     [    RECENT_W-1:0] recent_next_reg;
+  reg                        recent_hit;
+  reg     [          FW-1:0] recent_frame;
+  integer                    r;
 
   always @(posedge clk) begin
     if (rst || flush) begin
@@ -414,13 +414,13 @@ module vtr_plc_walk #(
   reg           out_error_reg;
   reg  [FW-1:0] out_frame_reg;
 
-  assign done_valid  = r_fire || prefetch_fill || local_fire;
+  assign done_valid = r_fire || prefetch_fill || local_fire;
   assign done_region = r_fire ? mshr_region_reg[r_index*RW+:RW] :
                        prefetch_valid_reg ? prefetch_region_reg : w2_region_reg;
   assign done_vpn    = r_fire ? mshr_vpn_reg[r_index*VW+:VW] :
                        prefetch_valid_reg ? prefetch_vpn_reg : w2_vpn_reg;
-  assign done_ok     = r_fire ? r_ok : (prefetch_valid_reg || !w2_refused);
-  assign done_error  = r_fire && s_walk_r_error && !mshr_discard_reg[r_index];
+  assign done_ok = r_fire ? r_ok : (prefetch_valid_reg || !w2_refused);
+  assign done_error = r_fire && s_walk_r_error && !mshr_discard_reg[r_index];
   assign done_frame  = r_fire ? r_entry[63:12] :
                        prefetch_valid_reg ? prefetch_frame_reg : w2_known_frame_reg;
 

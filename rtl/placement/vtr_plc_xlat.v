@@ -124,16 +124,16 @@ module vtr_plc_xlat #(
     fq_frame_reg  <= fill_frame;
   end
 
-  reg  [`VTR_TLB_ENTRIES-1:0] way_valid_reg;
-  reg  [ `VTR_TLB_ENTRIES*SHORT_W-1:0] short_reg;
-  wire [   SET_W-1:0] fill_set;
-  wire [ SHORT_W-1:0] fill_short;
-  wire [    WAYS-1:0] fill_set_valid;
-  wire [    WAYS-1:0] victim_way;
-  wire                fill_write;
-  reg  [    WAYS-1:0] short_match;
-  reg  [    WAYS-1:0] fill_way;
-  integer             w;
+  reg     [        `VTR_TLB_ENTRIES-1:0] way_valid_reg;
+  reg     [`VTR_TLB_ENTRIES*SHORT_W-1:0] short_reg;
+  wire    [                   SET_W-1:0] fill_set;
+  wire    [                 SHORT_W-1:0] fill_short;
+  wire    [                    WAYS-1:0] fill_set_valid;
+  wire    [                    WAYS-1:0] victim_way;
+  wire                                   fill_write;
+  reg     [                    WAYS-1:0] short_match;
+  reg     [                    WAYS-1:0] fill_way;
+  integer                                w;
 
   // A fill in the flush cycle is dropped, since it may belong to the region.
   assign fill_set       = set_of(fq_region_reg, fq_vpn_reg);
@@ -245,10 +245,10 @@ module vtr_plc_xlat #(
   // WRITE FORWARD
   // The ways return the old entry when the set is written in the read cycle,
   // so the entry written then replaces the way's data at L1.
-  reg               wf_valid_reg;
-  reg [  SET_W-1:0] wf_set_reg;
-  reg [   WAYS-1:0] wf_way_reg;
-  reg [ENTRY_W-1:0] wf_entry_reg;
+  reg                    wf_valid_reg;
+  reg [       SET_W-1:0] wf_set_reg;
+  reg [        WAYS-1:0] wf_way_reg;
+  reg [     ENTRY_W-1:0] wf_entry_reg;
   reg [WAYS*ENTRY_W-1:0] entry;
   reg [        WAYS-1:0] match;
 
@@ -267,8 +267,7 @@ module vtr_plc_xlat #(
     for (w = 0; w < WAYS; w = w + 1) begin
       entry[w*ENTRY_W+:ENTRY_W] = (wf_valid_reg && wf_way_reg[w] && (wf_set_reg == l1_set_reg)) ?
           wf_entry_reg : way_rdata[w*ENTRY_W+:ENTRY_W];
-      match[w] = set_valid[w] &&
-          (entry[w*ENTRY_W+FW+:TAG_W] == {l1_region_reg, l1_vpn_reg});
+      match[w] = set_valid[w] && (entry[w*ENTRY_W+FW+:TAG_W] == {l1_region_reg, l1_vpn_reg});
     end
   end
 
@@ -277,15 +276,15 @@ module vtr_plc_xlat #(
   vtr_plc_xlat_lru #(
       .SETS(SETS)
   ) lru (
-      .clk        (clk),
-      .rst        (rst),
-      .fill       (fill_write),
-      .fill_set   (fill_set),
-      .fill_way   (fill_way),
-      .hit        (l1_valid_reg && (|match)),
-      .hit_set    (l1_set_reg),
-      .hit_way    (match),
-      .victim_way (victim_way)
+      .clk       (clk),
+      .rst       (rst),
+      .fill      (fill_write),
+      .fill_set  (fill_set),
+      .fill_way  (fill_way),
+      .hit       (l1_valid_reg && (|match)),
+      .hit_set   (l1_set_reg),
+      .hit_way   (match),
+      .victim_way(victim_way)
   );
 
   // VALID BITS

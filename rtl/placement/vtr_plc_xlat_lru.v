@@ -1,17 +1,17 @@
 // Pseudo least recently used way of each translation cache set.
 module vtr_plc_xlat_lru #(
-    parameter SETS = 64,
+    parameter SETS  = 64,
     parameter SET_W = (SETS > 1) ? $clog2(SETS) : 1  // derived
 ) (
     input  wire             clk,
     input  wire             rst,
     input  wire             fill,
     input  wire [SET_W-1:0] fill_set,
-    input  wire [      3:0] fill_way,    // one-hot
+    input  wire [      3:0] fill_way,   // one-hot
     input  wire             hit,
     input  wire [SET_W-1:0] hit_set,
-    input  wire [      3:0] hit_way,     // one-hot
-    output reg  [      3:0] victim_way   // one-hot, of fill_set
+    input  wire [      3:0] hit_way,    // one-hot
+    output reg  [      3:0] victim_way  // one-hot, of fill_set
 );
 
   // TREE BITS
