@@ -1,7 +1,8 @@
 // Bound checker for the hint candidates: queue room and pages hinted once.
 module vtr_plc_ahead_chk #(
     parameter int DEPTH = 4,
-    parameter int PTR_W = 2
+    parameter int PTR_W = 2,
+    parameter int ACCESS_BYTES = 8192
 ) (
     input logic           clk,
     input logic           rst,
@@ -15,7 +16,10 @@ module vtr_plc_ahead_chk #(
     input logic [2:0]     source_done,
     input logic [1:0]     chosen,
     input logic           push,
-    input logic [PTR_W:0] count
+    input logic [PTR_W:0] count,
+    input logic [31:0]    s_buffer_length,
+    input logic [47:0]    source_span_reg,
+    input logic [15:0]    m_span
 );
 
   // QUEUE
@@ -41,7 +45,23 @@ module vtr_plc_ahead_chk #(
       (source_done & source_valid_reg & source_known) == (source_valid_reg & source_known))
   else $error("%m: candidate of a page already hinted kept waiting");
 
+  // BYTE RANGES
+  a_access_span :
+  assert property (@(posedge clk) disable iff (rst)
+      push && chosen == 2'd1 |-> source_span_reg[16+:16] == 16'(ACCESS_BYTES - 1))
+  else $error("%m: access candidate with another span than the access bytes");
+
+  a_buffer_span :
+  assert property (@(posedge clk) disable iff (rst)
+      s_buffer_valid |=> source_span_reg[0+:16] ==
+      ($past(s_buffer_length) == 0 ? 16'd0 :
+       $past(s_buffer_length) > 32'h10000 ? 16'hFFFF : 16'($past(s_buffer_length) - 1)))
+  else $error("%m: buffer candidate does not cover its buffer");
+
   // COVERAGE
+  c_buffer_two_pages :
+  cover property (@(posedge clk) disable iff (rst)
+      m_valid && m_ready && (17'(m_vaddr[11:0]) + 17'(m_span) >= 17'h1000) && m_span < 16'd4096);
   c_queue_full :
   cover property (@(posedge clk) disable iff (rst) count == (PTR_W + 1)'(DEPTH));
   c_buffer_replaced :
@@ -53,7 +73,8 @@ endmodule
 
 bind vtr_plc_ahead vtr_plc_ahead_chk #(
     .DEPTH(DEPTH),
-    .PTR_W(PTR_W)
+    .PTR_W(PTR_W),
+    .ACCESS_BYTES(ACCESS_BYTES)
 ) u_vtr_plc_ahead_chk (
     .clk             (clk),
     .rst             (rst),
@@ -67,5 +88,8 @@ bind vtr_plc_ahead vtr_plc_ahead_chk #(
     .source_done     (source_done),
     .chosen          (chosen),
     .push            (push),
-    .count           (count)
+    .count           (count),
+    .s_buffer_length (s_buffer_length),
+    .source_span_reg (source_span_reg),
+    .m_span          (m_span)
 );

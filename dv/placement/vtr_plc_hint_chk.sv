@@ -22,7 +22,11 @@ module vtr_plc_hint_chk #(
     input logic [PTR_W:0] walk_count,
     input logic           window_valid_reg,
     input logic [1:0]     window_step_reg,
-    input logic [1:0]     window_last_reg
+    input logic [1:0]     window_last_reg,
+    input logic           check_valid_reg,
+    input logic [1:0]     check_last_step,
+    input logic [1:0]     check_bytes_step,
+    input logic [1:0]     check_region_step
 );
 
   // CACHE ANSWERS
@@ -47,6 +51,12 @@ module vtr_plc_hint_chk #(
   assert property (@(posedge clk) disable iff (rst)
       window_valid_reg |-> window_step_reg <= window_last_reg)
   else $error("%m: lookup past the last page of the window");
+
+  // A window covers no page past the hint's bytes or its region
+  a_window_in_bytes :
+  assert property (@(posedge clk) disable iff (rst)
+      check_valid_reg |-> check_last_step <= check_bytes_step && check_last_step <= check_region_step)
+  else $error("%m: window reaches past the hint's bytes or the region");
 
   // DEREGISTER
   // Work of the region is dropped one cycle into the command, and the walker
@@ -80,6 +90,11 @@ module vtr_plc_hint_chk #(
       m_look_valid && m_look_ready ##1 m_look_valid && m_look_ready ##1 m_look_valid && m_look_ready);
   c_walk_queue_full :
   cover property (@(posedge clk) disable iff (rst) walk_count == (PTR_W + 1)'(WALK_DEPTH));
+  c_window_one_page :
+  cover property (@(posedge clk) disable iff (rst) check_valid_reg && check_last_step == 2'd0);
+  c_window_bytes_cut :
+  cover property (@(posedge clk) disable iff (rst)
+      check_valid_reg && check_bytes_step < check_region_step && check_bytes_step != 2'd0);
   c_walk :
   cover property (@(posedge clk) disable iff (rst) m_walk_valid && m_walk_ready);
 
@@ -108,5 +123,9 @@ bind vtr_plc_hint vtr_plc_hint_chk #(
     .walk_count      (walk_count),
     .window_valid_reg(window_valid_reg),
     .window_step_reg (window_step_reg),
-    .window_last_reg (window_last_reg)
+    .window_last_reg (window_last_reg),
+    .check_valid_reg (check_valid_reg),
+    .check_last_step (check_last_step),
+    .check_bytes_step(check_bytes_step),
+    .check_region_step(check_region_step)
 );

@@ -343,8 +343,9 @@ module vtr_placement #(
   );
 
   // HINTS
-  // Candidates come from parser hints, receive buffers as their descriptor
-  // answers arrive, and the page after each written access.
+  // Candidates are the bytes of each parser hint's packet, of each receive
+  // buffer as its descriptor answer arrives, and two pages after each
+  // written access.
   wire                   ahead_valid;
   wire [ `VTR_KEY_W-1:0] ahead_key;
   wire [`VTR_ADDR_W-1:0] ahead_vaddr;
@@ -352,6 +353,7 @@ module vtr_placement #(
   wire                   candidate_ready;
   wire [ `VTR_KEY_W-1:0] candidate_key;
   wire [`VTR_ADDR_W-1:0] candidate_vaddr;
+  wire [             15:0] candidate_span;
   wire                   parser_ready;
 
   assign s_xlat_hint_ready = init_done && parser_ready;
@@ -363,9 +365,11 @@ module vtr_placement #(
       .s_parser_ready(parser_ready),
       .s_parser_key  (s_xlat_hint_key),
       .s_parser_vaddr(s_xlat_hint_vaddr),
+      .s_parser_len  (s_xlat_hint_len),
       .s_buffer_valid(s_rdesc_valid && s_rdesc_ready && s_rdesc_hit),
       .s_buffer_key  (s_rdesc_key),
       .s_buffer_vaddr(s_rdesc_addr),
+      .s_buffer_length(s_rdesc_length),
       .s_access_valid(ahead_valid),
       .s_access_key  (ahead_key),
       .s_access_vaddr(ahead_vaddr),
@@ -373,6 +377,7 @@ module vtr_placement #(
       .m_ready       (candidate_ready),
       .m_key         (candidate_key),
       .m_vaddr       (candidate_vaddr),
+      .m_span        (candidate_span),
       .dereg_active  (dereg_active)
   );
 
@@ -384,6 +389,7 @@ module vtr_placement #(
       .s_hint_ready (candidate_ready),
       .s_hint_key   (candidate_key),
       .s_hint_vaddr (candidate_vaddr),
+      .s_hint_span  (candidate_span),
       .region_re    (hint_region_re),
       .region_addr  (hint_region_addr),
       .region_data  (hint_region_data),
@@ -404,8 +410,8 @@ module vtr_placement #(
       .dereg_region (dereg_region)
   );
 
-  wire [CONN_W+`VTR_GEN_W+13-1:0] unused_hint;
-  assign unused_hint = {s_xlat_hint_conn, s_xlat_hint_gen, s_xlat_hint_len};
+  wire [CONN_W+`VTR_GEN_W-1:0] unused_hint;
+  assign unused_hint = {s_xlat_hint_conn, s_xlat_hint_gen};
 
   // ADMISSION
   wire               job_valid;

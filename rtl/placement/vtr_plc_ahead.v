@@ -1,10 +1,11 @@
-// Candidate pages for look-ahead translation, filtered by the pages hinted last.
+// Candidate byte ranges for look-ahead translation, filtered by the pages hinted last.
 `include "vtr_defs.vh"
 `include "vtr_plc_defs.vh"
 
 module vtr_plc_ahead #(
-    parameter PAGES = 32,  // pages hinted last, power of two
-    parameter DEPTH = 4    // candidates waiting for the hint path, power of two
+    parameter PAGES        = 32,    // pages hinted last, power of two
+    parameter DEPTH        = 4,     // candidates waiting for the hint path, power of two
+    parameter ACCESS_BYTES = 8192   // bytes hinted past each written access, 1 to 65536
 ) (
     input wire clk,
     input wire rst,
@@ -14,11 +15,13 @@ module vtr_plc_ahead #(
     output wire                   s_parser_ready,
     input  wire [ `VTR_KEY_W-1:0] s_parser_key,
     input  wire [`VTR_ADDR_W-1:0] s_parser_vaddr,
+    input  wire [             12:0] s_parser_len,
 
     // RECEIVE BUFFERS, as their descriptor answers arrive
     input wire                   s_buffer_valid,
     input wire [ `VTR_KEY_W-1:0] s_buffer_key,
     input wire [`VTR_ADDR_W-1:0] s_buffer_vaddr,
+    input wire [ `VTR_LEN_W-1:0] s_buffer_length,
 
     // PAGES AFTER WRITTEN ACCESSES
     input wire                   s_access_valid,
@@ -30,6 +33,7 @@ module vtr_plc_ahead #(
     input  wire                   m_ready,
     output wire [ `VTR_KEY_W-1:0] m_key,
     output wire [`VTR_ADDR_W-1:0] m_vaddr,
+    output wire [             15:0] m_span,  // bytes after m_vaddr, clipped
 
     input wire dereg_active
 );
@@ -42,6 +46,8 @@ module vtr_plc_ahead #(
   localparam RW = `VTR_REGION_W;
   localparam KW = `VTR_KEY_W;
   localparam AW = `VTR_ADDR_W;
+  localparam SW = 16;
+  localparam [SW-1:0] ACCESS_SPAN = ACCESS_BYTES - 1;
   localparam [PTR_W:0] FULL_COUNT = DEPTH;
 
   // SOURCE REGISTERS
@@ -51,6 +57,7 @@ module vtr_plc_ahead #(
   reg  [     SOURCES-1:0] source_valid_reg;
   reg  [  SOURCES*KW-1:0] source_key_reg;
   reg  [  SOURCES*AW-1:0] source_vaddr_reg;
+  reg  [  SOURCES*SW-1:0] source_span_reg;
   wire [     SOURCES-1:0] source_known;
   wire [     SOURCES-1:0] source_new;
   wire [     SOURCES-1:0] source_done;
@@ -61,6 +68,17 @@ module vtr_plc_ahead #(
   reg  [    PAGES*RW-1:0] page_region_reg;
   reg  [PAGES*PAGE_W-1:0] page_number_reg;
   reg  [     INDEX_W-1:0] page_next_reg;  // entry replaced next
+
+  // Bytes after the first byte, clipped, so a zero length names one byte
+  function [SW-1:0] span_of(input [`VTR_LEN_W-1:0] length);
+    if (length == {`VTR_LEN_W{1'b0}}) begin
+      span_of = {SW{1'b0}};
+    end else if (length > (1 << SW)) begin
+      span_of = {SW{1'b1}};
+    end else begin
+      span_of = length[SW-1:0] - 1'b1;
+    end
+  endfunction
 
   genvar s;
   genvar e;
@@ -115,14 +133,17 @@ module vtr_plc_ahead #(
     if (s_buffer_valid) begin
       source_key_reg[0+:KW]   <= s_buffer_key;
       source_vaddr_reg[0+:AW] <= s_buffer_vaddr;
+      source_span_reg[0+:SW]  <= span_of(s_buffer_length);
     end
     if (s_access_valid) begin
       source_key_reg[KW+:KW]   <= s_access_key;
       source_vaddr_reg[AW+:AW] <= s_access_vaddr;
+      source_span_reg[SW+:SW]  <= ACCESS_SPAN;
     end
     if (parser_fire) begin
       source_key_reg[2*KW+:KW]   <= s_parser_key;
       source_vaddr_reg[2*AW+:AW] <= s_parser_vaddr;
+      source_span_reg[2*SW+:SW]  <= span_of({{(`VTR_LEN_W - 13) {1'b0}}, s_parser_len});
     end
   end
 
@@ -144,6 +165,7 @@ module vtr_plc_ahead #(
   // CANDIDATE QUEUE
   reg [ KW-1:0] key_mem  [0:DEPTH-1];
   reg [ AW-1:0] vaddr_mem[0:DEPTH-1];
+  reg [ SW-1:0] span_mem [0:DEPTH-1];
   reg [PTR_W:0] head_reg;
   reg [PTR_W:0] tail_reg;
 
@@ -165,11 +187,13 @@ module vtr_plc_ahead #(
     if (push) begin
       key_mem[tail_reg[PTR_W-1:0]]   <= source_key_reg[chosen*KW+:KW];
       vaddr_mem[tail_reg[PTR_W-1:0]] <= source_vaddr_reg[chosen*AW+:AW];
+      span_mem[tail_reg[PTR_W-1:0]]  <= source_span_reg[chosen*SW+:SW];
     end
   end
 
   assign m_valid = !rst && (count != {(PTR_W + 1) {1'b0}});
   assign m_key   = key_mem[head_reg[PTR_W-1:0]];
   assign m_vaddr = vaddr_mem[head_reg[PTR_W-1:0]];
+  assign m_span  = span_mem[head_reg[PTR_W-1:0]];
 
 endmodule

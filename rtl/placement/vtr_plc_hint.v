@@ -1,9 +1,9 @@
-// Look-ahead translation: each hint looks up a window of pages and walks the ones missed.
+// Look-ahead translation: each hint looks up the pages of its byte range and walks the ones missed.
 `include "vtr_defs.vh"
 `include "vtr_plc_defs.vh"
 
 module vtr_plc_hint #(
-    parameter WINDOW = 4,  // pages looked up from each hint, 2 to 4
+    parameter WINDOW = 4,  // most pages looked up from one hint, 2 to 4
     parameter WALK_DEPTH = 4  // missed pages waiting for the walker, power of two
 ) (
     input wire clk,
@@ -14,6 +14,7 @@ module vtr_plc_hint #(
     output wire                   s_hint_ready,
     input  wire [ `VTR_KEY_W-1:0] s_hint_key,
     input  wire [`VTR_ADDR_W-1:0] s_hint_vaddr,
+    input  wire [             15:0] s_hint_span,  // bytes after s_hint_vaddr
 
     output wire                      region_re,
     output wire [ `VTR_REGION_W-1:0] region_addr,
@@ -69,6 +70,8 @@ module vtr_plc_hint #(
   reg                       read_fresh_reg;
   reg  [    `VTR_KEY_W-1:0] read_key_reg;
   reg  [   `VTR_ADDR_W-1:0] read_vaddr_reg;
+  reg  [                15:0] read_span_reg;
+  wire [   `VTR_ADDR_W-1:0] read_last;
   reg  [`VTR_PLC_REG_W-1:0] read_entry_reg;
   wire [`VTR_PLC_REG_W-1:0] read_entry;
   wire [            PW-1:0] read_page;
@@ -88,6 +91,7 @@ module vtr_plc_hint #(
   assign read_entry = read_fresh_reg ? region_data : read_entry_reg;
   assign read_page = read_entry[`VTR_PLC_REG_PAGE];
   assign read_end = read_entry[`VTR_PLC_REG_END];
+  assign read_last = read_vaddr_reg + {48'd0, read_span_reg};
 
   // A hint only starts work; every access is checked again at admission.
   assign usable = read_entry[`VTR_PLC_REG_VALID] &&
@@ -110,22 +114,28 @@ module vtr_plc_hint #(
     if (hint_fire) begin
       read_key_reg   <= s_hint_key;
       read_vaddr_reg <= s_hint_vaddr;
+      read_span_reg  <= s_hint_span;
     end
   end
 
   // H2: WINDOW SIZE
-  // The window stops at the last page of the region, so no walk reads past
-  // the end of its page table.
+  // The window ends at the last page of the hint's bytes, at WINDOW pages,
+  // or at the last page of the region, so no walk reads past the end of its
+  // page table. A range that wraps past 2^64 is cut by the region end.
   reg           check_valid_reg;
   reg  [RW-1:0] check_region_reg;
   reg  [VW-1:0] check_vpn_reg;
   reg  [VW-1:0] check_end_vpn_reg;
+  reg  [VW-1:0] check_last_vpn_reg;
   reg           check_end_part_reg;  // the region ends inside a page
   reg           check_end_far_reg;  // the region ends above 2^64
   reg  [PW-1:0] check_page_reg;
   reg  [  63:0] check_base_reg;
   reg  [  57:0] check_table_reg;
   wire [VW-1:0] check_span;
+  wire [VW-1:0] check_bytes_span;
+  reg  [   1:0] check_region_step;
+  reg  [   1:0] check_bytes_step;
   reg  [   1:0] check_last_step;
   wire          check_advance;
   wire          check_killed;
@@ -135,13 +145,19 @@ module vtr_plc_hint #(
   assign check_advance = check_valid_reg && window_take;
   assign check_killed = dereg_active && (check_region_reg == dereg_region);
   assign check_span = check_end_vpn_reg - check_vpn_reg;
+  assign check_bytes_span = check_last_vpn_reg - check_vpn_reg;
 
   always @* begin
-    check_last_step = LAST_PAGE;
+    check_region_step = LAST_PAGE;
     if (!check_end_far_reg && (check_span < {{(VW - 3) {1'b0}}, WINDOW_PAGES}) &&
         (({1'b0, check_span[1:0]} + {2'd0, check_end_part_reg}) < WINDOW_PAGES)) begin
-      check_last_step = check_span[1:0] + {1'b0, check_end_part_reg} - 2'd1;
+      check_region_step = check_span[1:0] + {1'b0, check_end_part_reg} - 2'd1;
     end
+    check_bytes_step = LAST_PAGE;
+    if (check_bytes_span < {{(VW - 3) {1'b0}}, WINDOW_PAGES}) begin
+      check_bytes_step = check_bytes_span[1:0];
+    end
+    check_last_step = (check_bytes_step < check_region_step) ? check_bytes_step : check_region_step;
   end
 
   always @(posedge clk) begin
@@ -154,6 +170,7 @@ module vtr_plc_hint #(
       check_region_reg   <= read_key_reg[`VTR_KEY_INDEX];
       check_vpn_reg      <= vpn_of(read_vaddr_reg, read_page);
       check_end_vpn_reg  <= vpn_of(read_end[63:0], read_page);
+      check_last_vpn_reg <= vpn_of(read_last, read_page);
       check_end_part_reg <= |(read_end[63:0] & page_mask(read_page));
       check_end_far_reg  <= read_end[64];
       check_page_reg     <= read_page;
