@@ -2,7 +2,7 @@
 module vtr_plc_ahead_chk #(
     parameter int DEPTH = 4,
     parameter int PTR_W = 2,
-    parameter int ACCESS_BYTES = 8192
+    parameter int ACCESS_BYTES = 4096
 ) (
     input logic           clk,
     input logic           rst,
@@ -19,7 +19,10 @@ module vtr_plc_ahead_chk #(
     input logic [PTR_W:0] count,
     input logic [31:0]    s_buffer_length,
     input logic [47:0]    source_span_reg,
-    input logic [15:0]    m_span
+    input logic [15:0]    m_span,
+    input logic           access_step,
+    input logic           access_stepped_reg,
+    input logic           access_fresh
 );
 
   // QUEUE
@@ -42,8 +45,15 @@ module vtr_plc_ahead_chk #(
 
   a_known_dropped :
   assert property (@(posedge clk) disable iff (rst) (source_valid_reg & source_known) != 3'd0 |->
-      (source_done & source_valid_reg & source_known) == (source_valid_reg & source_known))
+      (source_done & source_valid_reg & source_known) ==
+      (source_valid_reg & source_known & {1'b1, !access_step, 1'b1}))
   else $error("%m: candidate of a page already hinted kept waiting");
+
+  // An access moves on at most one page, and only from a fresh page
+  a_step_once :
+  assert property (@(posedge clk) disable iff (rst)
+      access_step |-> access_fresh && source_known[1] && !access_stepped_reg && !source_done[1])
+  else $error("%m: access candidate moved on twice or from a stale page");
 
   // BYTE RANGES
   a_access_span :
@@ -59,6 +69,8 @@ module vtr_plc_ahead_chk #(
   else $error("%m: buffer candidate does not cover its buffer");
 
   // COVERAGE
+  c_access_step :
+  cover property (@(posedge clk) disable iff (rst) access_step);
   c_buffer_two_pages :
   cover property (@(posedge clk) disable iff (rst)
       m_valid && m_ready && (17'(m_vaddr[11:0]) + 17'(m_span) >= 17'h1000) && m_span < 16'd4096);
@@ -91,5 +103,8 @@ bind vtr_plc_ahead vtr_plc_ahead_chk #(
     .count           (count),
     .s_buffer_length (s_buffer_length),
     .source_span_reg (source_span_reg),
-    .m_span          (m_span)
+    .m_span          (m_span),
+    .access_step     (access_step),
+    .access_stepped_reg(access_stepped_reg),
+    .access_fresh    (access_fresh)
 );

@@ -5,7 +5,8 @@
 module vtr_plc_ahead #(
     parameter PAGES        = 32,    // pages hinted last, power of two
     parameter DEPTH        = 4,     // candidates waiting for the hint path, power of two
-    parameter ACCESS_BYTES = 8192   // bytes hinted past each written access, 1 to 65536
+    parameter ACCESS_BYTES = 4096,  // bytes hinted past each written access, 1 to 65536
+    parameter FRESH_TICKS  = 4      // ticks of 64 cycles that a hinted page counts as fresh
 ) (
     input wire clk,
     input wire rst,
@@ -47,6 +48,9 @@ module vtr_plc_ahead #(
   localparam KW = `VTR_KEY_W;
   localparam AW = `VTR_ADDR_W;
   localparam SW = 16;
+  localparam AGE_W = 3;
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+  localparam [AGE_W-1:0] FRESH_AGE = FRESH_TICKS;
   localparam [SW-1:0] ACCESS_SPAN = ACCESS_BYTES - 1;
   localparam [PTR_W:0] FULL_COUNT = DEPTH;
 
@@ -59,6 +63,10 @@ module vtr_plc_ahead #(
   reg  [  SOURCES*AW-1:0] source_vaddr_reg;
   reg  [  SOURCES*SW-1:0] source_span_reg;
   wire [     SOURCES-1:0] source_known;
+  wire [SOURCES*PAGES-1:0] source_match;
+  wire                    access_fresh;  // found, and hinted within FRESH_TICKS
+  wire                    access_step;
+  reg                     access_stepped_reg;
   wire [     SOURCES-1:0] source_new;
   wire [     SOURCES-1:0] source_done;
   wire                    parser_fire;
@@ -68,6 +76,9 @@ module vtr_plc_ahead #(
   reg  [    PAGES*RW-1:0] page_region_reg;
   reg  [PAGES*PAGE_W-1:0] page_number_reg;
   reg  [     INDEX_W-1:0] page_next_reg;  // entry replaced next
+  reg  [   PAGES*AGE_W-1:0] page_age_reg;  // ticks since hinted or named, saturating
+  reg  [               5:0] tick_reg;
+  wire [       PAGES-1:0] page_fresh;
 
   // Bytes after the first byte, clipped, so a zero length names one byte
   function [SW-1:0] span_of(input [`VTR_LEN_W-1:0] length);
@@ -86,16 +97,28 @@ module vtr_plc_ahead #(
     for (s = 0; s < SOURCES; s = s + 1) begin : g_source
       wire [RW-1:0] region;
       wire [PAGE_W-1:0] number;
-      wire [PAGES-1:0] match;
       assign region = source_key_reg[s*KW+:RW];
       assign number = source_vaddr_reg[s*AW+12+:PAGE_W];
       for (e = 0; e < PAGES; e = e + 1) begin : g_entry
-        assign match[e] = page_valid_reg[e] && (page_region_reg[e*RW+:RW] == region) &&
+        assign source_match[s*PAGES+e] = page_valid_reg[e] && (page_region_reg[e*RW+:RW] == region) &&
             (page_number_reg[e*PAGE_W+:PAGE_W] == number);
       end
-      assign source_known[s] = |match;
+      assign source_known[s] = |source_match[s*PAGES+:PAGES];
+    end
+    for (e = 0; e < PAGES; e = e + 1) begin : g_age
+      assign page_fresh[e] = page_age_reg[e*AGE_W+:AGE_W] < FRESH_AGE;
     end
   endgenerate
+
+  // SECOND PAGE OF A FAST STREAM
+  // Every access that names a page of the table makes it fresh again. An
+  // access that finds its next page fresh comes from a stream that returned
+  // to its page within about 256 cycles, so it is moved on once to the page
+  // after. At one packet every 6 cycles only about 256 / 6 streams can do
+  // so, which bounds the cache entries held ahead whatever the number of
+  // connections. Slower streams get their next page only.
+  assign access_fresh = |(source_match[PAGES+:PAGES] & page_fresh);
+  assign access_step = source_valid_reg[1] && access_fresh && !access_stepped_reg;
 
   // CHOICE
   // One new candidate a cycle enters the queue and the table together, so a
@@ -106,6 +129,7 @@ module vtr_plc_ahead #(
   reg  [    1:0] chosen;
 
   assign source_new = source_valid_reg & ~source_known;
+
 
   always @* begin
     chosen = 2'd2;
@@ -118,7 +142,8 @@ module vtr_plc_ahead #(
   end
 
   assign push = (|source_new) && (count != FULL_COUNT);
-  assign source_done = (source_valid_reg & source_known) | ({SOURCES{push}} & (3'b001 << chosen));
+  assign source_done = (source_valid_reg & source_known & {1'b1, !access_step, 1'b1}) |
+      ({SOURCES{push}} & (3'b001 << chosen));
   assign s_parser_ready = !rst && (!source_valid_reg[2] || source_done[2]);
   assign parser_fire = s_parser_valid && s_parser_ready;
 
@@ -139,6 +164,10 @@ module vtr_plc_ahead #(
       source_key_reg[KW+:KW]   <= s_access_key;
       source_vaddr_reg[AW+:AW] <= s_access_vaddr;
       source_span_reg[SW+:SW]  <= ACCESS_SPAN;
+      access_stepped_reg       <= 1'b0;
+    end else if (access_step) begin
+      source_vaddr_reg[AW+12+:AW-12] <= source_vaddr_reg[AW+12+:AW-12] + 1'b1;
+      access_stepped_reg <= 1'b1;
     end
     if (parser_fire) begin
       source_key_reg[2*KW+:KW]   <= s_parser_key;
@@ -148,6 +177,24 @@ module vtr_plc_ahead #(
   end
 
   // A deregister forgets every page, so a region registered again is hinted anew
+  integer a;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tick_reg <= 6'd0;
+    end else begin
+      tick_reg <= tick_reg + 1'b1;
+    end
+    for (a = 0; a < PAGES; a = a + 1) begin
+      if ((push && (page_next_reg == a[INDEX_W-1:0])) ||
+          (source_valid_reg[1] && source_match[PAGES+a])) begin
+        page_age_reg[a*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+      end else if ((tick_reg == 6'd63) && (page_age_reg[a*AGE_W+:AGE_W] != AGE_MAX)) begin
+        page_age_reg[a*AGE_W+:AGE_W] <= page_age_reg[a*AGE_W+:AGE_W] + 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst || dereg_active) begin
       page_valid_reg <= {PAGES{1'b0}};
