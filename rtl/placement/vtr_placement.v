@@ -353,32 +353,32 @@ module vtr_placement #(
   wire                   candidate_ready;
   wire [ `VTR_KEY_W-1:0] candidate_key;
   wire [`VTR_ADDR_W-1:0] candidate_vaddr;
-  wire [             15:0] candidate_span;
+  wire [           15:0] candidate_span;
   wire                   parser_ready;
 
   assign s_xlat_hint_ready = init_done && parser_ready;
 
   vtr_plc_ahead ahead (
-      .clk           (clk),
-      .rst           (rst),
-      .s_parser_valid(s_xlat_hint_valid && init_done),
-      .s_parser_ready(parser_ready),
-      .s_parser_key  (s_xlat_hint_key),
-      .s_parser_vaddr(s_xlat_hint_vaddr),
-      .s_parser_len  (s_xlat_hint_len),
-      .s_buffer_valid(s_rdesc_valid && s_rdesc_ready && s_rdesc_hit),
-      .s_buffer_key  (s_rdesc_key),
-      .s_buffer_vaddr(s_rdesc_addr),
+      .clk            (clk),
+      .rst            (rst),
+      .s_parser_valid (s_xlat_hint_valid && init_done),
+      .s_parser_ready (parser_ready),
+      .s_parser_key   (s_xlat_hint_key),
+      .s_parser_vaddr (s_xlat_hint_vaddr),
+      .s_parser_len   (s_xlat_hint_len),
+      .s_buffer_valid (s_rdesc_valid && s_rdesc_ready && s_rdesc_hit),
+      .s_buffer_key   (s_rdesc_key),
+      .s_buffer_vaddr (s_rdesc_addr),
       .s_buffer_length(s_rdesc_length),
-      .s_access_valid(ahead_valid),
-      .s_access_key  (ahead_key),
-      .s_access_vaddr(ahead_vaddr),
-      .m_valid       (candidate_valid),
-      .m_ready       (candidate_ready),
-      .m_key         (candidate_key),
-      .m_vaddr       (candidate_vaddr),
-      .m_span        (candidate_span),
-      .dereg_active  (dereg_active)
+      .s_access_valid (ahead_valid),
+      .s_access_key   (ahead_key),
+      .s_access_vaddr (ahead_vaddr),
+      .m_valid        (candidate_valid),
+      .m_ready        (candidate_ready),
+      .m_key          (candidate_key),
+      .m_vaddr        (candidate_vaddr),
+      .m_span         (candidate_span),
+      .dereg_active   (dereg_active)
   );
 
   vtr_plc_hint hint_path (

@@ -16,7 +16,7 @@ module vtr_plc_ahead #(
     output wire                   s_parser_ready,
     input  wire [ `VTR_KEY_W-1:0] s_parser_key,
     input  wire [`VTR_ADDR_W-1:0] s_parser_vaddr,
-    input  wire [             12:0] s_parser_len,
+    input  wire [           12:0] s_parser_len,
 
     // RECEIVE BUFFERS, as their descriptor answers arrive
     input wire                   s_buffer_valid,
@@ -34,7 +34,7 @@ module vtr_plc_ahead #(
     input  wire                   m_ready,
     output wire [ `VTR_KEY_W-1:0] m_key,
     output wire [`VTR_ADDR_W-1:0] m_vaddr,
-    output wire [             15:0] m_span,  // bytes after m_vaddr, clipped
+    output wire [           15:0] m_span,   // bytes after m_vaddr, clipped
 
     input wire dereg_active
 );
@@ -58,27 +58,27 @@ module vtr_plc_ahead #(
   // A buffer or access candidate that arrives while the last one of its
   // source still waits replaces it, because the newer page is the one its
   // stream needs next. Parser hints wait for room instead.
-  reg  [     SOURCES-1:0] source_valid_reg;
-  reg  [  SOURCES*KW-1:0] source_key_reg;
-  reg  [  SOURCES*AW-1:0] source_vaddr_reg;
-  reg  [  SOURCES*SW-1:0] source_span_reg;
-  wire [     SOURCES-1:0] source_known;
+  reg  [      SOURCES-1:0] source_valid_reg;
+  reg  [   SOURCES*KW-1:0] source_key_reg;
+  reg  [   SOURCES*AW-1:0] source_vaddr_reg;
+  reg  [   SOURCES*SW-1:0] source_span_reg;
+  wire [      SOURCES-1:0] source_known;
   wire [SOURCES*PAGES-1:0] source_match;
-  wire                    access_fresh;  // found, and hinted within FRESH_TICKS
-  wire                    access_step;
-  reg                     access_stepped_reg;
-  wire [     SOURCES-1:0] source_new;
-  wire [     SOURCES-1:0] source_done;
-  wire                    parser_fire;
+  wire                     access_fresh;  // found, and hinted within FRESH_TICKS
+  wire                     access_step;
+  reg                      access_stepped_reg;
+  wire [      SOURCES-1:0] source_new;
+  wire [      SOURCES-1:0] source_done;
+  wire                     parser_fire;
 
   // PAGES HINTED LAST
-  reg  [       PAGES-1:0] page_valid_reg;
-  reg  [    PAGES*RW-1:0] page_region_reg;
-  reg  [PAGES*PAGE_W-1:0] page_number_reg;
-  reg  [     INDEX_W-1:0] page_next_reg;  // entry replaced next
-  reg  [   PAGES*AGE_W-1:0] page_age_reg;  // ticks since hinted or named, saturating
-  reg  [               5:0] tick_reg;
-  wire [       PAGES-1:0] page_fresh;
+  reg  [        PAGES-1:0] page_valid_reg;
+  reg  [     PAGES*RW-1:0] page_region_reg;
+  reg  [ PAGES*PAGE_W-1:0] page_number_reg;
+  reg  [      INDEX_W-1:0] page_next_reg;  // entry replaced next
+  reg  [  PAGES*AGE_W-1:0] page_age_reg;  // ticks since hinted or named, saturating
+  reg  [              5:0] tick_reg;
+  wire [        PAGES-1:0] page_fresh;
 
   // Bytes after the first byte, clipped, so a zero length names one byte
   function [SW-1:0] span_of(input [`VTR_LEN_W-1:0] length);
@@ -118,7 +118,7 @@ module vtr_plc_ahead #(
   // so, which bounds the cache entries held ahead whatever the number of
   // connections. Slower streams get their next page only.
   assign access_fresh = |(source_match[PAGES+:PAGES] & page_fresh);
-  assign access_step = source_valid_reg[1] && access_fresh && !access_stepped_reg;
+  assign access_step  = source_valid_reg[1] && access_fresh && !access_stepped_reg;
 
   // CHOICE
   // One new candidate a cycle enters the queue and the table together, so a
@@ -129,7 +129,6 @@ module vtr_plc_ahead #(
   reg  [    1:0] chosen;
 
   assign source_new = source_valid_reg & ~source_known;
-
 
   always @* begin
     chosen = 2'd2;

@@ -14,7 +14,7 @@ module vtr_plc_hint #(
     output wire                   s_hint_ready,
     input  wire [ `VTR_KEY_W-1:0] s_hint_key,
     input  wire [`VTR_ADDR_W-1:0] s_hint_vaddr,
-    input  wire [             15:0] s_hint_span,  // bytes after s_hint_vaddr
+    input  wire [           15:0] s_hint_span,   // bytes after s_hint_vaddr
 
     output wire                      region_re,
     output wire [ `VTR_REGION_W-1:0] region_addr,
@@ -70,7 +70,7 @@ module vtr_plc_hint #(
   reg                       read_fresh_reg;
   reg  [    `VTR_KEY_W-1:0] read_key_reg;
   reg  [   `VTR_ADDR_W-1:0] read_vaddr_reg;
-  reg  [                15:0] read_span_reg;
+  reg  [              15:0] read_span_reg;
   wire [   `VTR_ADDR_W-1:0] read_last;
   reg  [`VTR_PLC_REG_W-1:0] read_entry_reg;
   wire [`VTR_PLC_REG_W-1:0] read_entry;
