@@ -20,8 +20,9 @@ module vtr_plc_ahead_chk #(
     input logic [31:0]    s_buffer_length,
     input logic [47:0]    source_span_reg,
     input logic [15:0]    m_span,
-    input logic           access_fast,
-    input logic [15:0]    chosen_span
+    input logic           access_step,
+    input logic           access_stepped_reg,
+    input logic           access_fresh
 );
 
   // QUEUE
@@ -45,14 +46,19 @@ module vtr_plc_ahead_chk #(
   a_known_dropped :
   assert property (@(posedge clk) disable iff (rst) (source_valid_reg & source_known) != 3'd0 |->
       (source_done & source_valid_reg & source_known) ==
-      (source_valid_reg & source_known))
+      (source_valid_reg & source_known & {1'b1, !access_step, 1'b1}))
   else $error("%m: candidate of a page already hinted kept waiting");
+
+  // An access moves on at most one page, and only from a fresh page
+  a_step_once :
+  assert property (@(posedge clk) disable iff (rst)
+      access_step |-> access_fresh && source_known[1] && !access_stepped_reg && !source_done[1])
+  else $error("%m: access candidate moved on twice or from a stale page");
 
   // BYTE RANGES
   a_access_span :
   assert property (@(posedge clk) disable iff (rst)
-      push && chosen == 2'd1 |->
-      chosen_span == (access_fast ? 16'(2 * ACCESS_BYTES - 1) : 16'(ACCESS_BYTES - 1)))
+      push && chosen == 2'd1 |-> source_span_reg[16+:16] == 16'(ACCESS_BYTES - 1))
   else $error("%m: access candidate with another span than the access bytes");
 
   a_buffer_span :
@@ -63,10 +69,8 @@ module vtr_plc_ahead_chk #(
   else $error("%m: buffer candidate does not cover its buffer");
 
   // COVERAGE
-  c_access_fast :
-  cover property (@(posedge clk) disable iff (rst) push && chosen == 2'd1 && access_fast);
-  c_access_slow :
-  cover property (@(posedge clk) disable iff (rst) push && chosen == 2'd1 && !access_fast);
+  c_access_step :
+  cover property (@(posedge clk) disable iff (rst) access_step);
   c_buffer_two_pages :
   cover property (@(posedge clk) disable iff (rst)
       m_valid && m_ready && (17'(m_vaddr[11:0]) + 17'(m_span) >= 17'h1000) && m_span < 16'd4096);
@@ -100,6 +104,7 @@ bind vtr_plc_ahead vtr_plc_ahead_chk #(
     .s_buffer_length (s_buffer_length),
     .source_span_reg (source_span_reg),
     .m_span          (m_span),
-    .access_fast     (access_fast),
-    .chosen_span     (chosen_span)
+    .access_step     (access_step),
+    .access_stepped_reg(access_stepped_reg),
+    .access_fresh    (access_fresh)
 );

@@ -6,7 +6,7 @@ module vtr_plc_ahead #(
     parameter PAGES        = 32,    // pages hinted last, power of two
     parameter DEPTH        = 4,     // candidates waiting for the hint path, power of two
     parameter ACCESS_BYTES = 4096,  // bytes hinted past each written access, 1 to 65536
-    parameter FAST_TICKS   = 6      // ticks of 64 cycles within which a page crossing is fast
+    parameter FRESH_TICKS  = 4      // ticks of 64 cycles that a hinted page counts as fresh
 ) (
     input wire clk,
     input wire rst,
@@ -50,9 +50,8 @@ module vtr_plc_ahead #(
   localparam SW = 16;
   localparam AGE_W = 3;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
-  localparam [AGE_W-1:0] FAST_AGE = FAST_TICKS;
+  localparam [AGE_W-1:0] FRESH_AGE = FRESH_TICKS;
   localparam [SW-1:0] ACCESS_SPAN = ACCESS_BYTES - 1;
-  localparam [SW-1:0] FAST_SPAN = 2 * ACCESS_BYTES - 1;
   localparam [PTR_W:0] FULL_COUNT = DEPTH;
 
   // SOURCE REGISTERS
@@ -65,9 +64,9 @@ module vtr_plc_ahead #(
   reg  [   SOURCES*SW-1:0] source_span_reg;
   wire [      SOURCES-1:0] source_known;
   wire [SOURCES*PAGES-1:0] source_match;
-  wire [        PAGES-1:0] access_before;  // entries of the page before the access candidate
-  wire                     access_fast;
-  wire [           SW-1:0] chosen_span;
+  wire                     access_fresh;  // found, and hinted within FRESH_TICKS
+  wire                     access_step;
+  reg                      access_stepped_reg;
   wire [      SOURCES-1:0] source_new;
   wire [      SOURCES-1:0] source_done;
   wire                     parser_fire;
@@ -77,9 +76,9 @@ module vtr_plc_ahead #(
   reg  [     PAGES*RW-1:0] page_region_reg;
   reg  [ PAGES*PAGE_W-1:0] page_number_reg;
   reg  [      INDEX_W-1:0] page_next_reg;  // entry replaced next
-  reg  [  PAGES*AGE_W-1:0] page_age_reg;  // ticks since hinted, saturating
+  reg  [  PAGES*AGE_W-1:0] page_age_reg;  // ticks since hinted or named, saturating
   reg  [              5:0] tick_reg;
-  wire [        PAGES-1:0] page_recent;
+  wire [        PAGES-1:0] page_fresh;
 
   // Bytes after the first byte, clipped, so a zero length names one byte
   function [SW-1:0] span_of(input [`VTR_LEN_W-1:0] length);
@@ -106,22 +105,20 @@ module vtr_plc_ahead #(
       end
       assign source_known[s] = |source_match[s*PAGES+:PAGES];
     end
-    for (e = 0; e < PAGES; e = e + 1) begin : g_before
-      assign access_before[e] = page_valid_reg[e] &&
-          (page_region_reg[e*RW+:RW] == source_key_reg[KW+:RW]) &&
-          (page_number_reg[e*PAGE_W+:PAGE_W] == source_vaddr_reg[AW+12+:PAGE_W] - 1'b1);
-      assign page_recent[e] = page_age_reg[e*AGE_W+:AGE_W] < FAST_AGE;
+    for (e = 0; e < PAGES; e = e + 1) begin : g_age
+      assign page_fresh[e] = page_age_reg[e*AGE_W+:AGE_W] < FRESH_AGE;
     end
   endgenerate
 
   // SECOND PAGE OF A FAST STREAM
-  // An access candidate names the page after the one its stream is in. When
-  // the stream's own page was hinted less than about 350 cycles before, the
-  // stream crossed its last page faster than a walk, or its buffers are
-  // hinted with less lead than a walk, so the candidate covers two pages.
-  // Other streams get one page. The streams that cross a page within a walk
-  // are bounded by the line rate, not by the number of connections.
-  assign access_fast = |(access_before & page_recent);
+  // Every access that names a page of the table makes it fresh again. An
+  // access that finds its next page fresh comes from a stream that returned
+  // to its page within about 256 cycles, so it is moved on once to the page
+  // after. At one packet every 6 cycles only about 256 / 6 streams can do
+  // so, which bounds the cache entries held ahead whatever the number of
+  // connections. Slower streams get their next page only.
+  assign access_fresh = |(source_match[PAGES+:PAGES] & page_fresh);
+  assign access_step  = source_valid_reg[1] && access_fresh && !access_stepped_reg;
 
   // CHOICE
   // One new candidate a cycle enters the queue and the table together, so a
@@ -144,8 +141,8 @@ module vtr_plc_ahead #(
   end
 
   assign push = (|source_new) && (count != FULL_COUNT);
-  assign chosen_span = ((chosen == 2'd1) && access_fast) ? FAST_SPAN : source_span_reg[chosen*SW+:SW];
-  assign source_done = (source_valid_reg & source_known) | ({SOURCES{push}} & (3'b001 << chosen));
+  assign source_done = (source_valid_reg & source_known & {1'b1, !access_step, 1'b1}) |
+      ({SOURCES{push}} & (3'b001 << chosen));
   assign s_parser_ready = !rst && (!source_valid_reg[2] || source_done[2]);
   assign parser_fire = s_parser_valid && s_parser_ready;
 
@@ -166,6 +163,10 @@ module vtr_plc_ahead #(
       source_key_reg[KW+:KW]   <= s_access_key;
       source_vaddr_reg[AW+:AW] <= s_access_vaddr;
       source_span_reg[SW+:SW]  <= ACCESS_SPAN;
+      access_stepped_reg       <= 1'b0;
+    end else if (access_step) begin
+      source_vaddr_reg[AW+12+:AW-12] <= source_vaddr_reg[AW+12+:AW-12] + 1'b1;
+      access_stepped_reg <= 1'b1;
     end
     if (parser_fire) begin
       source_key_reg[2*KW+:KW]   <= s_parser_key;
@@ -184,7 +185,8 @@ module vtr_plc_ahead #(
       tick_reg <= tick_reg + 1'b1;
     end
     for (a = 0; a < PAGES; a = a + 1) begin
-      if (push && (page_next_reg == a[INDEX_W-1:0])) begin
+      if ((push && (page_next_reg == a[INDEX_W-1:0])) ||
+          (source_valid_reg[1] && source_match[PAGES+a])) begin
         page_age_reg[a*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
       end else if ((tick_reg == 6'd63) && (page_age_reg[a*AGE_W+:AGE_W] != AGE_MAX)) begin
         page_age_reg[a*AGE_W+:AGE_W] <= page_age_reg[a*AGE_W+:AGE_W] + 1'b1;
@@ -231,7 +233,7 @@ module vtr_plc_ahead #(
     if (push) begin
       key_mem[tail_reg[PTR_W-1:0]]   <= source_key_reg[chosen*KW+:KW];
       vaddr_mem[tail_reg[PTR_W-1:0]] <= source_vaddr_reg[chosen*AW+:AW];
-      span_mem[tail_reg[PTR_W-1:0]]  <= chosen_span;
+      span_mem[tail_reg[PTR_W-1:0]]  <= source_span_reg[chosen*SW+:SW];
     end
   end
 
