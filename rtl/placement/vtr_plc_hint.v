@@ -57,6 +57,27 @@ module vtr_plc_hint #(
     endcase
   endfunction
 
+  // Pages that the span reaches past the page of the address
+  function [4:0] pages_after(input [63:0] address, input [15:0] span, input [PW-1:0] page);
+    reg [21:0] sum;
+    begin
+      case (page)
+        `VTR_PAGE_64K: begin
+          sum = {6'd0, address[15:0]} + {6'd0, span};
+          pages_after = {4'd0, sum[16]};
+        end
+        `VTR_PAGE_2M: begin
+          sum = {1'b0, address[20:0]} + {6'd0, span};
+          pages_after = {4'd0, sum[21]};
+        end
+        default: begin
+          sum = {10'd0, address[11:0]} + {6'd0, span};
+          pages_after = sum[16:12];
+        end
+      endcase
+    end
+  endfunction
+
   function [63:0] page_mask(input [PW-1:0] page);
     case (page)
       `VTR_PAGE_64K: page_mask = 64'h0000_0000_0000_FFFF;
@@ -71,7 +92,7 @@ module vtr_plc_hint #(
   reg  [    `VTR_KEY_W-1:0] read_key_reg;
   reg  [   `VTR_ADDR_W-1:0] read_vaddr_reg;
   reg  [              15:0] read_span_reg;
-  wire [   `VTR_ADDR_W-1:0] read_last;
+  wire [               4:0] read_more;  // pages of the hint's bytes after its first
   reg  [`VTR_PLC_REG_W-1:0] read_entry_reg;
   wire [`VTR_PLC_REG_W-1:0] read_entry;
   wire [            PW-1:0] read_page;
@@ -91,7 +112,10 @@ module vtr_plc_hint #(
   assign read_entry = read_fresh_reg ? region_data : read_entry_reg;
   assign read_page = read_entry[`VTR_PLC_REG_PAGE];
   assign read_end = read_entry[`VTR_PLC_REG_END];
-  assign read_last = read_vaddr_reg + {48'd0, read_span_reg};
+
+  // Only the offset in the page and the span are added, so the page count
+  // stays off the wide compares of H2
+  assign read_more = pages_after(read_vaddr_reg, read_span_reg, read_page);
 
   // A hint only starts work; every access is checked again at admission.
   assign usable = read_entry[`VTR_PLC_REG_VALID] &&
@@ -126,14 +150,13 @@ module vtr_plc_hint #(
   reg  [RW-1:0] check_region_reg;
   reg  [VW-1:0] check_vpn_reg;
   reg  [VW-1:0] check_end_vpn_reg;
-  reg  [VW-1:0] check_last_vpn_reg;
+  reg  [   4:0] check_more_reg;  // pages of the hint's bytes after its first
   reg           check_end_part_reg;  // the region ends inside a page
   reg           check_end_far_reg;  // the region ends above 2^64
   reg  [PW-1:0] check_page_reg;
   reg  [  63:0] check_base_reg;
   reg  [  57:0] check_table_reg;
   wire [VW-1:0] check_span;
-  wire [VW-1:0] check_bytes_span;
   reg  [   1:0] check_region_step;
   reg  [   1:0] check_bytes_step;
   reg  [   1:0] check_last_step;
@@ -145,7 +168,6 @@ module vtr_plc_hint #(
   assign check_advance = check_valid_reg && window_take;
   assign check_killed = dereg_active && (check_region_reg == dereg_region);
   assign check_span = check_end_vpn_reg - check_vpn_reg;
-  assign check_bytes_span = check_last_vpn_reg - check_vpn_reg;
 
   always @* begin
     check_region_step = LAST_PAGE;
@@ -154,8 +176,8 @@ module vtr_plc_hint #(
       check_region_step = check_span[1:0] + {1'b0, check_end_part_reg} - 2'd1;
     end
     check_bytes_step = LAST_PAGE;
-    if (check_bytes_span < {{(VW - 3) {1'b0}}, WINDOW_PAGES}) begin
-      check_bytes_step = check_bytes_span[1:0];
+    if (check_more_reg < {2'd0, WINDOW_PAGES}) begin
+      check_bytes_step = check_more_reg[1:0];
     end
     check_last_step = (check_bytes_step < check_region_step) ? check_bytes_step : check_region_step;
   end
@@ -170,7 +192,7 @@ module vtr_plc_hint #(
       check_region_reg   <= read_key_reg[`VTR_KEY_INDEX];
       check_vpn_reg      <= vpn_of(read_vaddr_reg, read_page);
       check_end_vpn_reg  <= vpn_of(read_end[63:0], read_page);
-      check_last_vpn_reg <= vpn_of(read_last, read_page);
+      check_more_reg     <= read_more;
       check_end_part_reg <= |(read_end[63:0] & page_mask(read_page));
       check_end_far_reg  <= read_end[64];
       check_page_reg     <= read_page;
