@@ -23,8 +23,8 @@ module vtr_plc_hint_chk #(
     input logic           window_valid_reg,
     input logic [1:0]     window_step_reg,
     input logic [1:0]     window_last_reg,
+    input logic [1:0]     window_bytes_reg,
     input logic           check_valid_reg,
-    input logic [1:0]     check_last_step,
     input logic [1:0]     check_bytes_step,
     input logic [1:0]     check_region_step
 );
@@ -49,14 +49,8 @@ module vtr_plc_hint_chk #(
   // WINDOW
   a_step_inside :
   assert property (@(posedge clk) disable iff (rst)
-      window_valid_reg |-> window_step_reg <= window_last_reg)
+      window_valid_reg |-> window_step_reg <= window_last_reg && window_step_reg <= window_bytes_reg)
   else $error("%m: lookup past the last page of the window");
-
-  // A window covers no page past the hint's bytes or its region
-  a_window_in_bytes :
-  assert property (@(posedge clk) disable iff (rst)
-      check_valid_reg |-> check_last_step <= check_bytes_step && check_last_step <= check_region_step)
-  else $error("%m: window reaches past the hint's bytes or the region");
 
   // DEREGISTER
   // Work of the region is dropped one cycle into the command, and the walker
@@ -91,7 +85,7 @@ module vtr_plc_hint_chk #(
   c_walk_queue_full :
   cover property (@(posedge clk) disable iff (rst) walk_count == (PTR_W + 1)'(WALK_DEPTH));
   c_window_one_page :
-  cover property (@(posedge clk) disable iff (rst) check_valid_reg && check_last_step == 2'd0);
+  cover property (@(posedge clk) disable iff (rst) check_valid_reg && check_bytes_step == 2'd0);
   c_window_bytes_cut :
   cover property (@(posedge clk) disable iff (rst)
       check_valid_reg && check_bytes_step < check_region_step && check_bytes_step != 2'd0);
@@ -124,8 +118,8 @@ bind vtr_plc_hint vtr_plc_hint_chk #(
     .window_valid_reg(window_valid_reg),
     .window_step_reg (window_step_reg),
     .window_last_reg (window_last_reg),
+    .window_bytes_reg(window_bytes_reg),
     .check_valid_reg (check_valid_reg),
-    .check_last_step (check_last_step),
     .check_bytes_step(check_bytes_step),
     .check_region_step(check_region_step)
 );

@@ -145,7 +145,7 @@ module vtr_plc_hint #(
   // H2: WINDOW SIZE
   // The window ends at the last page of the hint's bytes, at WINDOW pages,
   // or at the last page of the region, so no walk reads past the end of its
-  // page table. A range that wraps past 2^64 is cut by the region end.
+  // page table.
   reg           check_valid_reg;
   reg  [RW-1:0] check_region_reg;
   reg  [VW-1:0] check_vpn_reg;
@@ -159,7 +159,6 @@ module vtr_plc_hint #(
   wire [VW-1:0] check_span;
   reg  [   1:0] check_region_step;
   reg  [   1:0] check_bytes_step;
-  reg  [   1:0] check_last_step;
   wire          check_advance;
   wire          check_killed;
   wire          window_take;
@@ -179,7 +178,6 @@ module vtr_plc_hint #(
     if (check_more_reg < {2'd0, WINDOW_PAGES}) begin
       check_bytes_step = check_more_reg[1:0];
     end
-    check_last_step = (check_bytes_step < check_region_step) ? check_bytes_step : check_region_step;
   end
 
   always @(posedge clk) begin
@@ -204,7 +202,9 @@ module vtr_plc_hint #(
   // H3: WINDOW LOOKUPS
   // The pages of a window are looked up one a cycle. A lookup leaves only
   // while the walk queue has a place for every lookup still unanswered, so
-  // a miss never waits for room.
+  // a miss never waits for room. Both last pages are kept and the window
+  // ends at the first one reached, so the region end's wide compare meets
+  // no other compare before the register.
   reg            window_valid_reg;
   reg  [ RW-1:0] window_region_reg;
   reg  [ VW-1:0] window_vpn_reg;
@@ -212,7 +212,8 @@ module vtr_plc_hint #(
   reg  [   63:0] window_base_reg;
   reg  [   57:0] window_table_reg;
   reg  [    1:0] window_step_reg;  // page of the window looked up next
-  reg  [    1:0] window_last_reg;
+  reg  [    1:0] window_last_reg;  // last page before the region ends
+  reg  [    1:0] window_bytes_reg;  // last page of the hint's bytes
   reg            window_dead_reg;  // its region is being deregistered
   wire           look_fire;
   wire [PTR_W:0] walk_count;
@@ -227,7 +228,7 @@ module vtr_plc_hint #(
   assign m_look_vpn = window_vpn_reg;
   assign look_fire = m_look_valid && m_look_ready;
   assign window_take = !window_valid_reg || window_dead_reg ||
-      (look_fire && (window_step_reg == window_last_reg));
+      (look_fire && ((window_step_reg == window_last_reg) || (window_step_reg == window_bytes_reg)));
 
   always @(posedge clk) begin
     if (rst) begin
@@ -246,7 +247,8 @@ module vtr_plc_hint #(
       window_base_reg   <= check_base_reg;
       window_table_reg  <= check_table_reg;
       window_step_reg   <= 2'd0;
-      window_last_reg   <= check_last_step;
+      window_last_reg   <= check_region_step;
+      window_bytes_reg  <= check_bytes_step;
     end else if (look_fire) begin
       window_vpn_reg  <= window_vpn_reg + 1'b1;
       window_step_reg <= window_step_reg + 1'b1;
