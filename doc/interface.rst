@@ -999,6 +999,11 @@ physical address of the page, whose bits below the page size must be zero.
 The translation of ``v`` is that page address plus ``v mod 2^s``. Walks read
 64 bytes (eight entries) at a time.
 
+Placement can read a registered region's page table at any time, for posted
+receive buffers and for pages near recent accesses, ahead of any packet that
+needs them. These reads change nothing that software sees, and a read error
+is charged only to a packet that needs that entry.
+
 Wire format
 -----------
 

@@ -26,32 +26,25 @@ and runs").
   runs in its engine. Its other figures meet their targets: one take every
   1.00 cycles, one receive consume every 1.06 and one receive lookup every
   1.01.
-- ``top_rx_small_send_layout_conns32`` and
-  ``top_rx_small_send_layout_conns32_small`` (team simulator). 32
-  connections of 64-byte SENDs into the random buffer layout take one SEND
-  every 7.79 cycles after the first 120 at the default build and 7.55 at
-  the smallest, against 6. Each page-table entry is read two to four times,
-  in rounds of up to 32 walks one host latency apart, and ``tready`` drops
-  for about a host latency in most rounds. The cause is under Placement.
-- ``top_rx_small_send_layout_conns64`` (team simulator). With 64
-  connections each page-table entry is read about 27 times, one SEND is
-  admitted about every 50 cycles, and the port takes 3,312 of the 9,600
-  SENDs before the test gives up. Two RNR NAKs are sent. The cause is under
-  Placement.
+- ``top_rx_small_send_layout_conns64`` (team simulator). 64 connections
+  of 64-byte SENDs into the random buffer layout take one SEND every 6.00
+  cycles at the port after the first 120, with 370 to 382 page-table reads
+  for about 448 pages, but RNR NAKs are sent: 6, 51 and 10 on seeds 1 to 3,
+  and 9,318, 8,892 and 9,304 of the 9,600 SENDs are admitted. Two
+  connections are refused at the start on every seed. The later refusals
+  are not traced.
 - ``top_rx_small_send_layout_256`` (team simulator). One connection of
-  256-byte SENDs at line rate, one every 10 cycles, crosses a page about
-  every 107 cycles. Seed 2 takes one SEND every 10.48 cycles after the
-  first 120, and seed 1 keeps 10.00 at the port but writes its CQEs one
-  every 10.11 cycles, because ``tready`` still drops for up to 312 cycles
-  while pages are walked on demand. Eight connections of the same SENDs
-  keep 10.00 cycles with no such drop.
+  256-byte SENDs at line rate, one every 10 cycles, keeps 10.00 cycles at
+  the port with no ``tready`` drop on seeds 1 to 3, but writes its receive
+  CQEs one every 10.10 to 10.13 cycles, against 10.
 
 Missed targets
 --------------
 
 - Work-queue fetch retire rate (``wq_fetch_rate``, above).
-- Receive rate of SENDs over 32 or 64 connections, and of one connection's
-  256-byte SENDs at line rate (the ``top_rx_small_send_layout`` rows above).
+- Receive SENDs over 64 connections without RNR NAKs, and the receive CQE
+  rate of one connection's 256-byte SENDs at line rate (the
+  ``top_rx_small_send_layout`` rows above).
 - Timers at ``m_expiry`` with the 333-cycle tick. With all 4,096 due in one
   tick, expiries leave one a cycle, so the last leaves 4,159 cycles (12.5
   ticks) after its deadline tick starts (``make test
@@ -154,27 +147,26 @@ Placement
   with look index forwarding have had no design review. No proof or Murphi
   model covers the look index forwarding, which is checked only by the unit
   and top-level tests.
-- Admission hints reach four pages past each written access. One
-  connection's run of 1 KiB SENDs on 4 KiB pages crosses a page every four
-  packets, about 110 cycles at line rate, so four pages ahead leave about
-  440 cycles, one walk at 1 us with little margin. Eight connections of
-  such SENDs keep the line rate (``top_rx_small_send_layout_kib``), and so
-  did one connection on seeds 1 to 4 in a run that is not a row
-  (``+rx_conns=1 +rx_payload=1024`` on that test). A run of 4 KiB SENDs of
-  one connection crosses a page every packet and outruns the hints. No test
-  measures that case.
+- Hints reach at most two pages past each written access, and the second
+  only for a stream that comes back to its page within about 250 cycles.
+  A WRITE stream at line rate on 4 KiB pages crosses a page about every
+  110 cycles, so two pages leave about 220 cycles against a walk of about
+  350, and a stream of WRITEs of a page or more names a new page with
+  every packet, so it gets one page ahead. SEND streams are covered by
+  their descriptor answers, so one connection of 1 KiB SENDs keeps 31.00
+  cycles (``top_rx_small_send_layout_kib1``), but no test measures one
+  WRITE stream at line rate. A run of 4 KiB SENDs of one connection
+  crosses a page every packet and is not measured either.
 - A SEND's buffer is first hinted when its descriptor answer arrives, and
   admission holds about eleven packets, so while the first walk is out
   only the connections among those packets have their first pages walked.
-  With 64 connections of 64-byte SENDs at 1 us the first pages go out in
-  rounds of one host latency, and the windows of four pages of 64 streams
-  exceed the 256-entry translation cache, whose victim counter is shared
-  by all sets. ``top_rx_small_send_layout_conns64`` (64 connections,
-  read-ahead 16) reads each page-table entry about 27 times and admits one
-  SEND about every 50 cycles, and ``top_rx_small_send_layout_conns32``
-  reads each two to four times at 7.79 cycles a SEND. Hints from the
-  work-queue fetch as it stores each descriptor would give the walks the
-  read-ahead's lead, and are not built.
+  With 64 connections of 64-byte SENDs at 1 us some pages are still walked
+  on demand all through the run, and ``tready`` drops for up to a host
+  latency (94 drops of 16 cycles or more on seed 1 of
+  ``top_rx_small_send_layout_conns64``), which the ingress buffer absorbs
+  at 6.00 cycles a SEND. Hints from the work-queue fetch as it stores each
+  descriptor would give every walk the read-ahead's lead, and are not
+  built.
 - Page walks take the host port's shared read tags once their two own tags
   are in use, up to 32 walks in all. With ``READ_TAGS`` at 32 and every
   transmit check missing, walks can hold most of the 28 shared tags for a

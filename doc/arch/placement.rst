@@ -18,8 +18,8 @@ The unit is split into these files:
 * ``vtr_plc_xpipe``: the translation queue, which translates the first and
   last page of several accesses at once and answers them in order;
 * ``vtr_plc_ahead``: hint candidates and the table of pages hinted last;
-* ``vtr_plc_hint``: the hint path, which looks up a window of pages from
-  each candidate and walks the pages missed;
+* ``vtr_plc_hint``: the hint path, which looks up the pages of each
+  candidate's bytes and walks the pages missed;
 * ``vtr_plc_admit_front``: header checks and receive descriptor lookups;
 * ``vtr_plc_admit``: region, key and bounds checks, the translation queue
   and the write plan;
@@ -163,13 +163,13 @@ Look-ahead translation starts the walks of pages before the packets that
 need them reach the translation queue. A SEND's buffer is known only once
 its descriptor answer is back, so no parser hint names it, and at 1 us of
 host latency a walk holds the translation queue for about 350 cycles.
-Candidates come from three sources:
+Each candidate names a range of bytes, and comes from one of three sources:
 
-* a parser hint names the first byte of a WRITE or READ_RESPONSE;
-* a SEND's descriptor answer names the start of its receive buffer, as the
+* a parser hint names the bytes of a WRITE or READ_RESPONSE packet;
+* a SEND's descriptor answer names the bytes of its receive buffer, as the
   answer arrives;
 * a written access that enters the translation queue names the page after
-  its last byte.
+  its last byte, and the page after that for a fast stream (below).
 
 ``vtr_plc_ahead`` compares each candidate with a table of the last 32 pages
 hinted (region and the low 16 bits of the 4 KiB page number). A candidate
@@ -182,23 +182,39 @@ false match of the table only loses a hint. The table is cleared while a
 deregister is active.
 
 ``vtr_plc_hint`` is a pipeline that takes a candidate a cycle. It reads the
-region entry, checks the key and bounds, and sizes a window of four pages
-from the candidate's page, cut at the region's last page so that no walk
-reads past the page table. It looks up the window one page a cycle, at the
-lowest priority of the cache, and each miss joins a queue of four walks. A
-lookup leaves only while that queue has a place for every lookup still
-unanswered, so a miss never waits for room. Work for a region being
-deregistered is dropped at every stage, because the region may be
-registered again with another table.
+region entry, checks the key and bounds, and sizes a window from the
+candidate's first page to the page of its last byte, at most four pages and
+cut at the region's last page so that no walk reads past the page table. It
+looks up the window one page a cycle, at the lowest priority of the cache,
+and each miss joins a queue of four walks. A lookup leaves only while that
+queue has a place for every lookup still unanswered, so a miss never waits
+for room. Work for a region being deregistered is dropped at every stage,
+because the region may be registered again with another table.
 
-A stream of SENDs therefore has the four pages from its first buffer on
-asked for when its first descriptor answer arrives, which covers a buffer
-that ends on the next page and pages whose table entry starts a new 64-byte
-line, where the walker's prefetch stops. Each later page is asked for when
-the stream's accesses first reach the page four before it. The candidates
-do not wait for the translation queue, so the first walks of all the
-connections whose first SENDs are inside admission (about eleven packets
-from S1 to the translation queue) leave together.
+A stream of SENDs has each buffer's first and last page asked for when its
+descriptor answer arrives, which is the receive read-ahead ahead of its
+SEND, less one descriptor read. Pages past the buffers are not hinted from
+the descriptors, because each later buffer is hinted by its own answer.
+The accesses add the next page, which serves WRITE streams and one fast
+SEND stream whose read-ahead is short. The look-ahead is kept small
+because the translation cache holds 256 pages. Four pages ahead of every
+stream would need 320 entries at 64 connections, so hinted pages would
+evict live ones and each page would be walked many times.
+
+A stream at line rate crosses a 4 KiB page about every 110 cycles, a third
+of a walk, so it needs a second page ahead. Each table entry keeps its age
+in ticks of 64 cycles, and an access that names a page of the table makes
+it fresh again. An access whose next page is already in the table and
+fresh comes from a stream that came back to its page within about 250
+cycles, so it moves on once to the page after, which is hinted if new. At
+one packet every 6 cycles at most about 42 streams come back that soon,
+so the second pages are bounded by the packet rate, not by the number of
+connections. At 64 connections of 64-byte SENDs each stream comes back
+every 384 cycles and gets one page ahead.
+
+The candidates do not wait for the translation queue, so the first walks
+of all the connections whose first SENDs are inside admission (about
+eleven packets from S1 to the translation queue) leave together.
 
 .. list-table::
    :header-rows: 1
@@ -217,6 +233,18 @@ from S1 to the translation queue) leave together.
      - port at 6.00 cycles after the first 120 SENDs on every seed,
        receive CQEs one every 5.72 (5.90 on two seeds)
      - ``make regress T=top_rx_small_send_layout REGRESS_SEEDS=1,64 SIM=sim``
+   * - ``top_rx_small_send_layout_conns16``, ``_conns32`` and
+       ``_conns32_small``, seeds 1 to 3
+     - port at 6.00 cycles, no RNR NAK, 70 to 77 page-table reads at 16
+       connections and 132 to 142 at 32
+     - ``make regress T=top_rx_small_send_layout_conns REGRESS_SEEDS=1,3 SIM=sim``
+   * - ``top_rx_small_send_layout_conns64``, seeds 1 to 3
+     - port at 6.00 cycles with 370 to 382 page-table reads, but 6, 51 and
+       10 RNR NAKs (missed)
+     - ``make regress T=top_rx_small_send_layout_conns64 REGRESS_SEEDS=1,3 SIM=sim``
+   * - ``top_rx_small_send_layout_kib1``, seeds 1 to 3
+     - 31.00 cycles a SEND, no stall, 171 page-table reads
+     - ``make regress T=top_rx_small_send_layout_kib1 REGRESS_SEEDS=1,3 SIM=sim``
    * - ``top_rx_small_send_pages_long``
      - 53 page-table reads, receive CQEs one every 5.91 cycles, port at 6.00
      - ``make test T=top_rx_small_send_pages_long SIM=sim``
