@@ -231,7 +231,7 @@ eleven packets from S1 to the translation queue) leave together.
    * - ``top_rx_small_send_layout`` and ``_small``, seeds 1 to 64 at each
        corner
      - port at 6.00 cycles after the first 120 SENDs on every seed,
-       receive CQEs one every 5.72 (5.90 on two seeds)
+       receive CQEs one every 5.71 or 5.72
      - ``make regress T=top_rx_small_send_layout REGRESS_SEEDS=1,64 SIM=sim``
    * - ``top_rx_small_send_layout_conns16``, ``_conns32`` and
        ``_conns32_small``, seeds 1 to 3

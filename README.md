@@ -118,9 +118,9 @@ every layout comes from `make pnr` alone.
 | Receive: one 64-byte-payload packet every 6 cycles, WRITEs | 6.00 cycles per packet end to end, the offered rate | `make test T='top_rx_small$' SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, SENDs, one connection at 100 cycles of host latency | port at 6.00 cycles, receive CQEs one every 5.95, no RNR | `make test T='top_rx_small_send$' SIM=sim` |
 | Receive: the same over eight connections at 1 us | port at 6.00 cycles, receive CQEs one every 5.83, no RNR | `make test T=top_rx_small_send_conns SIM=sim` |
-| Receive: 64-byte SENDs over eight connections at 1 us into buffers that each start at a random byte of a line with one free line after it, so that each connection's run crosses about seven 4 KiB pages | port at 6.00 cycles after the first 120 on all 64 layouts at the default build and all 64 at the 64/2/32 corner, no `tready` stall longer than 6 cycles, receive CQEs one every 5.72 (5.90 on two layouts), every SEND admitted, no RNR; team simulator, commit 3d4b3df | `make regress T=top_rx_small_send_layout REGRESS_SEEDS=1,64 SIM=sim` |
-| Receive: the same layout over 16, 32 and 64 connections (read-ahead 32, 16 and 16), with runs in reverse order, and with every run starting in the last bytes of a page | 16 and 32 connections at both corners, reverse order and page-end starts: port at 6.00 cycles after the first 120, no RNR, 70 to 77 page-table reads at 16 connections and 132 to 142 at 32 (seeds 1 to 3); 64 connections 6.00 at the port with 370 to 382 reads, but 6, 51 and 10 RNR NAKs on seeds 1 to 3 (missed, known issue); team simulator, commit 5f46d03 | `make regress T='top_rx_small_send_layout_(conns\|reverse\|tail)' REGRESS_SEEDS=1,3 SIM=sim` |
-| Receive: SENDs of 256 bytes and 1 KiB at line rate (one every 10 and 31 cycles) into the same layout | 1 KiB over eight connections and over one at 31.00 cycles, no stall, 171 page-table reads on one; 256 bytes on one connection 10.00 at the port with no stall, but receive CQEs one every 10.10 to 10.13 (missed, known issue); team simulator, commit 5f46d03 | `make regress T='top_rx_small_send_layout_(256\|kib)' REGRESS_SEEDS=1,3 SIM=sim` |
+| Receive: 64-byte SENDs over eight connections at 1 us into buffers that each start at a random byte of a line with one free line after it, so that each connection's run crosses about seven 4 KiB pages | port at 6.00 cycles after the first 120 on all 64 layouts at the default build and all 64 at the 64/2/32 corner, no `tready` stall, receive CQEs one every 5.71 or 5.72, every SEND admitted, no RNR; team simulator, commit 5f46d03 | `make regress T=top_rx_small_send_layout REGRESS_SEEDS=1,64 SIM=sim` |
+| Receive: the same layout over 16, 32 and 64 connections (read-ahead 32, 16 and 16), with runs in reverse order, and with every run starting in the last bytes of a page | 16 and 32 connections at both corners, reverse order and page-end starts: port at 6.00 cycles after the first 120, no RNR, 70 to 77 page-table reads at 16 connections and 132 to 142 at 32 (seeds 1 to 3); 64 connections 6.00 at the port with 370 to 382 reads, but 6, 51 and 10 RNR NAKs on seeds 1 to 3 (missed, known issue); team simulator, commit 867595d | `make regress T='top_rx_small_send_layout_(conns\|reverse\|tail)' REGRESS_SEEDS=1,3 SIM=sim` |
+| Receive: SENDs of 256 bytes and 1 KiB at line rate (one every 10 and 31 cycles) into the same layout | 1 KiB over eight connections and over one at 31.00 cycles, no stall, 171 page-table reads on one; 256 bytes on one connection 10.00 at the port with no stall, but receive CQEs one every 10.10 to 10.13 (missed, known issue); team simulator, commit 867595d | `make regress T='top_rx_small_send_layout_(256\|kib)' REGRESS_SEEDS=1,3 SIM=sim` |
 | Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.3% (team simulator) | `make test T=top_recovery_throughput SIM=sim` |
 | Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 14 reach 96.8% to 100.1% in the team simulator; seed 1 reaches 97.6% in Verilator | `make test T='^top_recovery$'` |
 | Recovery after one lost tail packet | 98.0% in both simulators, seed 1 | `make test T=top_recovery_tail SIM=sim` |
