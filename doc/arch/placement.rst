@@ -12,12 +12,14 @@ The unit is split into these files:
 
 * ``vtr_plc_region``: region table, per-connection domain and MTU, commands
   and the deregister drain;
-* ``vtr_plc_xlat``: translation cache and page walker;
+* ``vtr_plc_xlat``: translation cache, with ``vtr_plc_xlat_lru`` for the
+  victim order of its sets;
+* ``vtr_plc_walk``: page walker, its miss table and next-page prefetch;
 * ``vtr_plc_xpipe``: the translation queue, which translates the first and
   last page of several accesses at once and answers them in order;
 * ``vtr_plc_ahead``: hint candidates and the table of pages hinted last;
-* ``vtr_plc_hint``: the hint path, which looks up a window of pages from
-  each candidate and walks the pages missed;
+* ``vtr_plc_hint``: the hint path, which looks up the pages of each
+  candidate's bytes and walks the pages missed;
 * ``vtr_plc_admit_front``: header checks and receive descriptor lookups;
 * ``vtr_plc_admit``: region, key and bounds checks, the translation queue
   and the write plan;
@@ -116,8 +118,16 @@ The cache has 64 sets of 4 ways. An entry is tagged with the region index
 and the virtual page number at the region's page size, and holds the frame
 address (bits 63:12). The set index is the low six bits of the page number
 XORed with the region index. Valid bits are flops. A lookup is granted by fixed priority (admission,
-transmit check, hints) and answered two cycles later. A fill that writes a set in the cycle
-it is read turns that lookup into a miss, because the RAM returns old data.
+transmit check, hints) and answered two cycles later. The RAMs return the old entry when a set
+is written in the cycle it is read, so the entry written then is forwarded into that lookup's
+compare.
+
+A fill is written one cycle after the walker gives it, without the read port. Each way also
+keeps an 8-bit short tag in flops (page number bits 13:6 XORed with the region index), and
+valid ways of a set never share one. A fill whose short tag matches a way rewrites that way,
+so a page is never held twice. Otherwise it takes an invalid way, else the set's pseudo least
+recently used way (a 3-bit tree a set, moved by hits and fills). A fill that matches the short
+tag of another page evicts that page, which costs at most a later walk.
 
 The walker takes a walk request by the same priority, forms the entry
 address ``table + 8 x (vpn - base vpn)`` over two stages, and drops a request
@@ -127,9 +137,14 @@ a walk read buffer of 32 beats to match, so every walk read finds room for
 its line. The entry address is formed in two halves (carry select), like
 the entry index, because a single 58-bit add left no slack. A returning line fills the
 cache with the requested entry and, one cycle later, with the next entry of
-the same line when it is present (next-page prefetch). Every walk end is
-broadcast with its page and result, and a waiting requester takes the frame
-from the broadcast, so a fill lost to a replacement never repeats a walk.
+the same line when it is present (next-page prefetch). Every walk end and
+every prefetch is broadcast with its page and result in the cycle its fill is
+written, and a waiting requester takes the frame from the broadcast, so a
+page that missed just before its prefetch landed does not wait for its own
+walk. The walker remembers its last four fills. A walk request for one of
+those pages is answered from it at issue, with no host read, because a
+lookup granted just before the fill was written answers miss. A flush
+forgets them.
 
 Admission and the transmit check each own a translation queue. A queue
 entry holds one access, its first and last page and the requester's own
@@ -148,13 +163,13 @@ Look-ahead translation starts the walks of pages before the packets that
 need them reach the translation queue. A SEND's buffer is known only once
 its descriptor answer is back, so no parser hint names it, and at 1 us of
 host latency a walk holds the translation queue for about 350 cycles.
-Candidates come from three sources:
+Each candidate names a range of bytes, and comes from one of three sources:
 
-* a parser hint names the first byte of a WRITE or READ_RESPONSE;
-* a SEND's descriptor answer names the start of its receive buffer, as the
+* a parser hint names the bytes of a WRITE or READ_RESPONSE packet;
+* a SEND's descriptor answer names the bytes of its receive buffer, as the
   answer arrives;
 * a written access that enters the translation queue names the page after
-  its last byte.
+  its last byte, and the page after that for a fast stream (below).
 
 ``vtr_plc_ahead`` compares each candidate with a table of the last 32 pages
 hinted (region and the low 16 bits of the 4 KiB page number). A candidate
@@ -167,23 +182,39 @@ false match of the table only loses a hint. The table is cleared while a
 deregister is active.
 
 ``vtr_plc_hint`` is a pipeline that takes a candidate a cycle. It reads the
-region entry, checks the key and bounds, and sizes a window of four pages
-from the candidate's page, cut at the region's last page so that no walk
-reads past the page table. It looks up the window one page a cycle, at the
-lowest priority of the cache, and each miss joins a queue of four walks. A
-lookup leaves only while that queue has a place for every lookup still
-unanswered, so a miss never waits for room. Work for a region being
-deregistered is dropped at every stage, because the region may be
-registered again with another table.
+region entry, checks the key and bounds, and sizes a window from the
+candidate's first page to the page of its last byte, at most four pages and
+cut at the region's last page so that no walk reads past the page table. It
+looks up the window one page a cycle, at the lowest priority of the cache,
+and each miss joins a queue of four walks. A lookup leaves only while that
+queue has a place for every lookup still unanswered, so a miss never waits
+for room. Work for a region being deregistered is dropped at every stage,
+because the region may be registered again with another table.
 
-A stream of SENDs therefore has the four pages from its first buffer on
-asked for when its first descriptor answer arrives, which covers a buffer
-that ends on the next page and pages whose table entry starts a new 64-byte
-line, where the walker's prefetch stops. Each later page is asked for when
-the stream's accesses first reach the page four before it. The candidates
-do not wait for the translation queue, so the first walks of all the
-connections whose first SENDs are inside admission (about eleven packets
-from S1 to the translation queue) leave together.
+A stream of SENDs has each buffer's first and last page asked for when its
+descriptor answer arrives, which is the receive read-ahead ahead of its
+SEND, less one descriptor read. Pages past the buffers are not hinted from
+the descriptors, because each later buffer is hinted by its own answer.
+The accesses add the next page, which serves WRITE streams and one fast
+SEND stream whose read-ahead is short. The look-ahead is kept small
+because the translation cache holds 256 pages. Four pages ahead of every
+stream would need 320 entries at 64 connections, so hinted pages would
+evict live ones and each page would be walked many times.
+
+A stream at line rate crosses a 4 KiB page about every 110 cycles, a third
+of a walk, so it needs a second page ahead. Each table entry keeps its age
+in ticks of 64 cycles, and an access that names a page of the table makes
+it fresh again. An access whose next page is already in the table and
+fresh comes from a stream that came back to its page within about 250
+cycles, so it moves on once to the page after, which is hinted if new. At
+one packet every 6 cycles at most about 42 streams come back that soon,
+so the second pages are bounded by the packet rate, not by the number of
+connections. At 64 connections of 64-byte SENDs each stream comes back
+every 384 cycles and gets one page ahead.
+
+The candidates do not wait for the translation queue, so the first walks
+of all the connections whose first SENDs are inside admission (about
+eleven packets from S1 to the translation queue) leave together.
 
 .. list-table::
    :header-rows: 1
@@ -200,8 +231,20 @@ from S1 to the translation queue) leave together.
    * - ``top_rx_small_send_layout`` and ``_small``, seeds 1 to 64 at each
        corner
      - port at 6.00 cycles after the first 120 SENDs on every seed,
-       receive CQEs one every 5.72 (5.90 on two seeds)
+       receive CQEs one every 5.71 or 5.72
      - ``make regress T=top_rx_small_send_layout REGRESS_SEEDS=1,64 SIM=sim``
+   * - ``top_rx_small_send_layout_conns16``, ``_conns32`` and
+       ``_conns32_small``, seeds 1 to 3
+     - port at 6.00 cycles, no RNR NAK, 70 to 77 page-table reads at 16
+       connections and 132 to 142 at 32
+     - ``make regress T=top_rx_small_send_layout_conns REGRESS_SEEDS=1,3 SIM=sim``
+   * - ``top_rx_small_send_layout_conns64``, seeds 1 to 3
+     - port at 6.00 cycles with 370 to 382 page-table reads, but 6, 51 and
+       10 RNR NAKs (missed)
+     - ``make regress T=top_rx_small_send_layout_conns64 REGRESS_SEEDS=1,3 SIM=sim``
+   * - ``top_rx_small_send_layout_kib1``, seeds 1 to 3
+     - 31.00 cycles a SEND, no stall, 171 page-table reads
+     - ``make regress T=top_rx_small_send_layout_kib1 REGRESS_SEEDS=1,3 SIM=sim``
    * - ``top_rx_small_send_pages_long``
      - 53 page-table reads, receive CQEs one every 5.91 cycles, port at 6.00
      - ``make test T=top_rx_small_send_pages_long SIM=sim``

@@ -22,7 +22,11 @@ module vtr_plc_hint_chk #(
     input logic [PTR_W:0] walk_count,
     input logic           window_valid_reg,
     input logic [1:0]     window_step_reg,
-    input logic [1:0]     window_last_reg
+    input logic [1:0]     window_last_reg,
+    input logic [1:0]     window_bytes_reg,
+    input logic           check_valid_reg,
+    input logic [1:0]     check_bytes_step,
+    input logic [1:0]     check_region_step
 );
 
   // CACHE ANSWERS
@@ -45,7 +49,7 @@ module vtr_plc_hint_chk #(
   // WINDOW
   a_step_inside :
   assert property (@(posedge clk) disable iff (rst)
-      window_valid_reg |-> window_step_reg <= window_last_reg)
+      window_valid_reg |-> window_step_reg <= window_last_reg && window_step_reg <= window_bytes_reg)
   else $error("%m: lookup past the last page of the window");
 
   // DEREGISTER
@@ -80,6 +84,11 @@ module vtr_plc_hint_chk #(
       m_look_valid && m_look_ready ##1 m_look_valid && m_look_ready ##1 m_look_valid && m_look_ready);
   c_walk_queue_full :
   cover property (@(posedge clk) disable iff (rst) walk_count == (PTR_W + 1)'(WALK_DEPTH));
+  c_window_one_page :
+  cover property (@(posedge clk) disable iff (rst) check_valid_reg && check_bytes_step == 2'd0);
+  c_window_bytes_cut :
+  cover property (@(posedge clk) disable iff (rst)
+      check_valid_reg && check_bytes_step < check_region_step && check_bytes_step != 2'd0);
   c_walk :
   cover property (@(posedge clk) disable iff (rst) m_walk_valid && m_walk_ready);
 
@@ -108,5 +117,9 @@ bind vtr_plc_hint vtr_plc_hint_chk #(
     .walk_count      (walk_count),
     .window_valid_reg(window_valid_reg),
     .window_step_reg (window_step_reg),
-    .window_last_reg (window_last_reg)
+    .window_last_reg (window_last_reg),
+    .window_bytes_reg(window_bytes_reg),
+    .check_valid_reg (check_valid_reg),
+    .check_bytes_step(check_bytes_step),
+    .check_region_step(check_region_step)
 );

@@ -1,9 +1,9 @@
-// Look-ahead translation: each hint looks up a window of pages and walks the ones missed.
+// Look-ahead translation: each hint looks up the pages of its byte range and walks the ones missed.
 `include "vtr_defs.vh"
 `include "vtr_plc_defs.vh"
 
 module vtr_plc_hint #(
-    parameter WINDOW = 4,  // pages looked up from each hint, 2 to 4
+    parameter WINDOW = 4,  // most pages looked up from one hint, 2 to 4
     parameter WALK_DEPTH = 4  // missed pages waiting for the walker, power of two
 ) (
     input wire clk,
@@ -14,6 +14,7 @@ module vtr_plc_hint #(
     output wire                   s_hint_ready,
     input  wire [ `VTR_KEY_W-1:0] s_hint_key,
     input  wire [`VTR_ADDR_W-1:0] s_hint_vaddr,
+    input  wire [           15:0] s_hint_span,   // bytes after s_hint_vaddr
 
     output wire                      region_re,
     output wire [ `VTR_REGION_W-1:0] region_addr,
@@ -56,6 +57,27 @@ module vtr_plc_hint #(
     endcase
   endfunction
 
+  // Pages that the span reaches past the page of the address
+  function [4:0] pages_after(input [63:0] address, input [15:0] span, input [PW-1:0] page);
+    reg [21:0] sum;
+    begin
+      case (page)
+        `VTR_PAGE_64K: begin
+          sum = {6'd0, address[15:0]} + {6'd0, span};
+          pages_after = {4'd0, sum[16]};
+        end
+        `VTR_PAGE_2M: begin
+          sum = {1'b0, address[20:0]} + {6'd0, span};
+          pages_after = {4'd0, sum[21]};
+        end
+        default: begin
+          sum = {10'd0, address[11:0]} + {6'd0, span};
+          pages_after = sum[16:12];
+        end
+      endcase
+    end
+  endfunction
+
   function [63:0] page_mask(input [PW-1:0] page);
     case (page)
       `VTR_PAGE_64K: page_mask = 64'h0000_0000_0000_FFFF;
@@ -69,6 +91,8 @@ module vtr_plc_hint #(
   reg                       read_fresh_reg;
   reg  [    `VTR_KEY_W-1:0] read_key_reg;
   reg  [   `VTR_ADDR_W-1:0] read_vaddr_reg;
+  reg  [              15:0] read_span_reg;
+  wire [               4:0] read_more;  // pages of the hint's bytes after its first
   reg  [`VTR_PLC_REG_W-1:0] read_entry_reg;
   wire [`VTR_PLC_REG_W-1:0] read_entry;
   wire [            PW-1:0] read_page;
@@ -88,6 +112,10 @@ module vtr_plc_hint #(
   assign read_entry = read_fresh_reg ? region_data : read_entry_reg;
   assign read_page = read_entry[`VTR_PLC_REG_PAGE];
   assign read_end = read_entry[`VTR_PLC_REG_END];
+
+  // Only the offset in the page and the span are added, so the page count
+  // stays off the wide compares of H2
+  assign read_more = pages_after(read_vaddr_reg, read_span_reg, read_page);
 
   // A hint only starts work; every access is checked again at admission.
   assign usable = read_entry[`VTR_PLC_REG_VALID] &&
@@ -110,23 +138,27 @@ module vtr_plc_hint #(
     if (hint_fire) begin
       read_key_reg   <= s_hint_key;
       read_vaddr_reg <= s_hint_vaddr;
+      read_span_reg  <= s_hint_span;
     end
   end
 
   // H2: WINDOW SIZE
-  // The window stops at the last page of the region, so no walk reads past
-  // the end of its page table.
+  // The window ends at the last page of the hint's bytes, at WINDOW pages,
+  // or at the last page of the region, so no walk reads past the end of its
+  // page table.
   reg           check_valid_reg;
   reg  [RW-1:0] check_region_reg;
   reg  [VW-1:0] check_vpn_reg;
   reg  [VW-1:0] check_end_vpn_reg;
+  reg  [   4:0] check_more_reg;  // pages of the hint's bytes after its first
   reg           check_end_part_reg;  // the region ends inside a page
   reg           check_end_far_reg;  // the region ends above 2^64
   reg  [PW-1:0] check_page_reg;
   reg  [  63:0] check_base_reg;
   reg  [  57:0] check_table_reg;
   wire [VW-1:0] check_span;
-  reg  [   1:0] check_last_step;
+  reg  [   1:0] check_region_step;
+  reg  [   1:0] check_bytes_step;
   wire          check_advance;
   wire          check_killed;
   wire          window_take;
@@ -137,10 +169,14 @@ module vtr_plc_hint #(
   assign check_span = check_end_vpn_reg - check_vpn_reg;
 
   always @* begin
-    check_last_step = LAST_PAGE;
+    check_region_step = LAST_PAGE;
     if (!check_end_far_reg && (check_span < {{(VW - 3) {1'b0}}, WINDOW_PAGES}) &&
         (({1'b0, check_span[1:0]} + {2'd0, check_end_part_reg}) < WINDOW_PAGES)) begin
-      check_last_step = check_span[1:0] + {1'b0, check_end_part_reg} - 2'd1;
+      check_region_step = check_span[1:0] + {1'b0, check_end_part_reg} - 2'd1;
+    end
+    check_bytes_step = LAST_PAGE;
+    if (check_more_reg < {2'd0, WINDOW_PAGES}) begin
+      check_bytes_step = check_more_reg[1:0];
     end
   end
 
@@ -154,6 +190,7 @@ module vtr_plc_hint #(
       check_region_reg   <= read_key_reg[`VTR_KEY_INDEX];
       check_vpn_reg      <= vpn_of(read_vaddr_reg, read_page);
       check_end_vpn_reg  <= vpn_of(read_end[63:0], read_page);
+      check_more_reg     <= read_more;
       check_end_part_reg <= |(read_end[63:0] & page_mask(read_page));
       check_end_far_reg  <= read_end[64];
       check_page_reg     <= read_page;
@@ -165,7 +202,9 @@ module vtr_plc_hint #(
   // H3: WINDOW LOOKUPS
   // The pages of a window are looked up one a cycle. A lookup leaves only
   // while the walk queue has a place for every lookup still unanswered, so
-  // a miss never waits for room.
+  // a miss never waits for room. Both last pages are kept and the window
+  // ends at the first one reached, so the region end's wide compare meets
+  // no other compare before the register.
   reg            window_valid_reg;
   reg  [ RW-1:0] window_region_reg;
   reg  [ VW-1:0] window_vpn_reg;
@@ -173,7 +212,8 @@ module vtr_plc_hint #(
   reg  [   63:0] window_base_reg;
   reg  [   57:0] window_table_reg;
   reg  [    1:0] window_step_reg;  // page of the window looked up next
-  reg  [    1:0] window_last_reg;
+  reg  [    1:0] window_last_reg;  // last page before the region ends
+  reg  [    1:0] window_bytes_reg;  // last page of the hint's bytes
   reg            window_dead_reg;  // its region is being deregistered
   wire           look_fire;
   wire [PTR_W:0] walk_count;
@@ -188,7 +228,7 @@ module vtr_plc_hint #(
   assign m_look_vpn = window_vpn_reg;
   assign look_fire = m_look_valid && m_look_ready;
   assign window_take = !window_valid_reg || window_dead_reg ||
-      (look_fire && (window_step_reg == window_last_reg));
+      (look_fire && ((window_step_reg == window_last_reg) || (window_step_reg == window_bytes_reg)));
 
   always @(posedge clk) begin
     if (rst) begin
@@ -207,7 +247,8 @@ module vtr_plc_hint #(
       window_base_reg   <= check_base_reg;
       window_table_reg  <= check_table_reg;
       window_step_reg   <= 2'd0;
-      window_last_reg   <= check_last_step;
+      window_last_reg   <= check_region_step;
+      window_bytes_reg  <= check_bytes_step;
     end else if (look_fire) begin
       window_vpn_reg  <= window_vpn_reg + 1'b1;
       window_step_reg <= window_step_reg + 1'b1;
