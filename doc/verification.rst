@@ -270,9 +270,8 @@ the default build unless the table says otherwise:
        page moved back to start in the last 63 bytes of the page before.
    * - ``top_rx_small_send_layout_reverse``
      - the layout rows' load with the connections' runs in reverse order.
-       The eight rows from ``top_rx_small_send_layout_conns16`` on run in
-       the team simulator alone. Line rate here is 300 bits a cycle,
-       counting 24 bytes of FCS, preamble and gap with each frame.
+       Line rate here is 300 bits a cycle, counting 24 bytes of FCS,
+       preamble and gap with each frame.
    * - ``top_rx_refill_6``, ``top_rx_refill_8``, ``top_rx_refill_12``,
        ``top_rx_refill_16``
      - 6, 8, 12 or 16 connections at a read-ahead of 64, in four rounds of 64
