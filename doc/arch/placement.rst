@@ -163,13 +163,25 @@ Look-ahead translation starts the walks of pages before the packets that
 need them reach the translation queue. A SEND's buffer is known only once
 its descriptor answer is back, so no parser hint names it, and at 1 us of
 host latency a walk holds the translation queue for about 350 cycles.
-Each candidate names a range of bytes, and comes from one of three sources:
+Each candidate names a range of bytes, and comes from one of four sources:
 
 * a parser hint names the bytes of a WRITE or READ_RESPONSE packet;
 * a SEND's descriptor answer names the bytes of its receive buffer, as the
   answer arrives;
 * a written access that enters the translation queue names the page after
-  its last byte, and the page after that for a fast stream (below).
+  its last byte, and the page after that for a fast stream (below);
+* a transmit check that enters its translation queue names the second page
+  after its last byte.
+
+The transmit candidate shares the written-access source of ``vtr_plc_ahead``.
+It waits in a register of its own while admission gives a candidate, and
+the next transmit candidate replaces it. A paced stream of 4 KiB packets
+needs it because the walker's prefetch stops at the end of a page-table
+line. Without it, the check whose last page opens a line waits a whole walk
+(about 350 cycles) while the checks around it hit, and its packet leaves
+late and bunches the packets behind it on the wire. The second page is
+asked for a packet earlier than the next page would be, so its walk ends
+before the check that needs it at 50 Gb/s.
 
 ``vtr_plc_ahead`` compares each candidate with a table of the last 32 pages
 hinted (region and the low 16 bits of the 4 KiB page number). A candidate
@@ -495,6 +507,13 @@ always taken (measured), and 200 one-packet 64-byte SENDs of that
 connection into posted descriptors on the same pages (measured). The
 figures are from the team simulator.
 
+With the ``txck_stream`` plusarg (``placement_txck_stream``) a fifth phase
+offers 64 checks of 4 KiB, one every 223 cycles at 333 cycles of host
+latency, each starting 65 bytes into its page of the 1,024-page region from
+page 900 on, so every eighth check ends on a page that opens a line of the
+page table. After the first four, every check must be answered within 20
+cycles of its offer.
+
 With the ``txck_miss`` plusarg (``placement_txck_miss``) a fifth phase
 registers a region of 1,024 pages of 4 KiB and offers 400 checks back to
 back, each on an even page of its own, with answers always taken and the
@@ -518,8 +537,13 @@ every 42.77 cycles.
      - ``make test T=placement_traffic``
    * - Transmit checks, every one a miss, 1 us host latency
      - one every 20 cycles
-     - one every 11.12 cycles
+     - one every 11.13 cycles
      - ``make test T=placement_txck_miss``
+   * - Transmit checks of a 4 KiB stream at 50 Gb/s, 1 us host latency,
+       after the first four
+     - within 20 cycles of the offer
+     - 6 cycles each
+     - ``make test T=placement_txck_stream``
    * - 64-byte WRITEs of one connection
      - one every 6 cycles
      - one every 4.03 cycles

@@ -31,6 +31,7 @@ module vtr_placement_tb;
   bit do_refusal = 0;
   bit do_causes = 0;
   bit do_txck_miss = 0;
+  bit do_txck_stream = 0;
   int latency = 60;
   int errors = 0;
   longint cycle = 0;
@@ -1563,6 +1564,7 @@ module vtr_placement_tb;
   int txck_host_errors = 0;
   longint rate_first_answer;
   longint rate_last_answer;
+  longint rate_answer_cycles[$];
   int walks_most = 0;
 
   always @(posedge clk) begin
@@ -1591,6 +1593,7 @@ module vtr_placement_tb;
       if (rate_answers == 0) rate_first_answer = cycle;
       rate_answers++;
       rate_last_answer = cycle;
+      rate_answer_cycles.push_back(cycle);
     end
   end
 
@@ -1703,6 +1706,70 @@ module vtr_placement_tb;
     $display("at most %0d walks outstanding", walks_most);
     if (span > 64'(20 * (count - 1)))
       fail($sformatf("transmit checks on misses took %0.2f cycles each", per_check));
+    rate_active = 0;
+    txck_ready_always = 0;
+    mem.set_latency(latency, latency / 2);
+  endtask
+
+  // TRANSMIT PAGE STREAM
+  // One stream of 4 KiB checks, each starting 65 bytes into its page, so
+  // it ends in the next page. They are offered one every 223 cycles at 333
+  // cycles of host latency, the pace of 50 Gb/s, over pages 900 on, and a
+  // page opens a line of the page table at every eighth check. After the
+  // first checks, each must be answered within a bound of its offer.
+  task automatic transmit_page_stream(int count);
+    localparam int START_PAGE = 900;
+    localparam int INTERVAL = 223;
+    localparam int SETTLE = 4;  // checks whose pages were not walked ahead
+    localparam int WAIT_LIMIT = 20;
+    longint unsigned va;
+    longint offers[$];
+    longint wait_cycles;
+    longint wait_most;
+    longint wait_least;
+    int wait_most_at;
+
+    miss_region_setup();
+    mem.set_latency(333, 0);
+    rate_expected = {};
+    rate_answer_cycles = {};
+    rate_answers = 0;
+    rate_active = 1;
+    txck_ready_always = 1;
+    @(negedge clk);
+    for (int n = 0; n < count; n++) begin
+      va = regions[MISS_REGION].base + (64'(START_PAGE + n) << 12) + 64'h41;
+      txck_valid  <= 1'b1;
+      txck_conn   <= CONN_W'(0);
+      txck_key    <= regions[MISS_REGION].key;
+      txck_vaddr  <= va;
+      txck_len    <= 13'd4096;
+      txck_remote <= 1'b0;
+      rate_expected.push_back('{1'b1, 1'b0, longint'(translate(MISS_REGION, va))});
+      do @(negedge clk); while (!txck_fired);
+      offers.push_back(cycle - 1);
+      txck_valid <= 1'b0;
+      repeat (INTERVAL - 1) @(negedge clk);
+    end
+    while (rate_answers < count) @(negedge clk);
+
+    wait_most = 0;
+    wait_least = 64'h7FFF_FFFF;
+    wait_most_at = 0;
+    for (int n = SETTLE; n < count; n++) begin
+      wait_cycles = rate_answer_cycles[n] - offers[n];
+      if (wait_cycles > wait_most) begin
+        wait_most = wait_cycles;
+        wait_most_at = n;
+      end
+      if (wait_cycles < wait_least) wait_least = wait_cycles;
+    end
+    $display(
+        "MEASURE placement_txck_stream: %0d transmit checks of 4 KiB over consecutive pages, one every %0d cycles at 333 cycles of host latency, answered %0d to %0d cycles after their offer after the first %0d, the latest at page %0d (target %0d, make test)",
+        count, INTERVAL, wait_least, wait_most, SETTLE, START_PAGE + wait_most_at + 1, WAIT_LIMIT);
+    if (wait_most > WAIT_LIMIT)
+      fail($sformatf("the check of pages %0d and %0d was answered %0d cycles after its offer",
+                     START_PAGE + wait_most_at, START_PAGE + wait_most_at + 1, wait_most));
     rate_active = 0;
     txck_ready_always = 0;
     mem.set_latency(latency, latency / 2);
@@ -2280,6 +2347,7 @@ module vtr_placement_tb;
     do_refusal = $test$plusargs("refusal");
     do_causes = $test$plusargs("causes");
     do_txck_miss = $test$plusargs("txck_miss");
+    do_txck_stream = $test$plusargs("txck_stream");
     rng = new(seed, 64'h504C43);
     mem.set_latency(latency, latency / 2);
     mem.set_backpressure(80, 80, 90, 70, 80);
@@ -2375,6 +2443,7 @@ module vtr_placement_tb;
     admit_rate(200);
     admit_send_rate(200);
     if (do_txck_miss) transmit_miss_rate(400);
+    if (do_txck_stream) transmit_page_stream(64);
     drain();
     if (!do_reset) check_image();
     if (dup_expected != 0) fail($sformatf("%0d duplicate ACK requests missing", dup_expected));

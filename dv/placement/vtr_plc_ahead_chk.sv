@@ -22,7 +22,11 @@ module vtr_plc_ahead_chk #(
     input logic [15:0]    m_span,
     input logic           access_step,
     input logic           access_stepped_reg,
-    input logic           access_fresh
+    input logic           access_fresh,
+    input logic           s_access_valid,
+    input logic           transmit_valid_reg,
+    input logic [63:0]    transmit_vaddr_reg,
+    input logic [63:0]    source_vaddr_reg_access
 );
 
   // QUEUE
@@ -55,6 +59,19 @@ module vtr_plc_ahead_chk #(
       access_step |-> access_fresh && source_known[1] && !access_stepped_reg && !source_done[1])
   else $error("%m: access candidate moved on twice or from a stale page");
 
+  // TRANSMIT CANDIDATES
+  // A held transmit candidate enters the access source in the first cycle
+  // without an access, and names a page start.
+  a_transmit_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      transmit_valid_reg && !s_access_valid |=> source_valid_reg[1] &&
+      source_vaddr_reg_access == $past(transmit_vaddr_reg))
+  else $error("%m: transmit candidate held while the access source was free");
+
+  a_transmit_page :
+  assert property (@(posedge clk) disable iff (rst) transmit_valid_reg |-> transmit_vaddr_reg[11:0] == 12'd0)
+  else $error("%m: transmit candidate not at a page start");
+
   // BYTE RANGES
   a_access_span :
   assert property (@(posedge clk) disable iff (rst)
@@ -78,6 +95,8 @@ module vtr_plc_ahead_chk #(
   cover property (@(posedge clk) disable iff (rst) count == (PTR_W + 1)'(DEPTH));
   c_buffer_replaced :
   cover property (@(posedge clk) disable iff (rst) s_buffer_valid && source_valid_reg[0] && !source_done[0]);
+  c_transmit_waits :
+  cover property (@(posedge clk) disable iff (rst) transmit_valid_reg && s_access_valid);
   c_two_new :
   cover property (@(posedge clk) disable iff (rst) $countones(source_new) > 1);
 
@@ -106,5 +125,9 @@ bind vtr_plc_ahead vtr_plc_ahead_chk #(
     .m_span          (m_span),
     .access_step     (access_step),
     .access_stepped_reg(access_stepped_reg),
-    .access_fresh    (access_fresh)
+    .access_fresh    (access_fresh),
+    .s_access_valid  (s_access_valid),
+    .transmit_valid_reg(transmit_valid_reg),
+    .transmit_vaddr_reg(transmit_vaddr_reg),
+    .source_vaddr_reg_access(source_vaddr_reg[64+:64])
 );

@@ -344,11 +344,14 @@ module vtr_placement #(
 
   // HINTS
   // Candidates are the bytes of each parser hint's packet, of each receive
-  // buffer as its descriptor answer arrives, and two pages after each
-  // written access.
+  // buffer as its descriptor answer arrives, the pages after each written
+  // access and the second page after each transmit check.
   wire                   ahead_valid;
   wire [ `VTR_KEY_W-1:0] ahead_key;
   wire [`VTR_ADDR_W-1:0] ahead_vaddr;
+  wire                   tx_ahead_valid;
+  wire [ `VTR_KEY_W-1:0] tx_ahead_key;
+  wire [`VTR_ADDR_W-1:0] tx_ahead_vaddr;
   wire                   candidate_valid;
   wire                   candidate_ready;
   wire [ `VTR_KEY_W-1:0] candidate_key;
@@ -373,6 +376,9 @@ module vtr_placement #(
       .s_access_valid (ahead_valid),
       .s_access_key   (ahead_key),
       .s_access_vaddr (ahead_vaddr),
+      .s_transmit_valid(tx_ahead_valid),
+      .s_transmit_key (tx_ahead_key),
+      .s_transmit_vaddr(tx_ahead_vaddr),
       .m_valid        (candidate_valid),
       .m_ready        (candidate_ready),
       .m_key          (candidate_key),
@@ -569,6 +575,9 @@ module vtr_placement #(
       .m_txck_paddr     (m_txck_paddr),
       .m_txck_paddr_next(m_txck_paddr_next),
       .m_txck_page      (m_txck_page),
+      .m_ahead_valid    (tx_ahead_valid),
+      .m_ahead_key      (tx_ahead_key),
+      .m_ahead_vaddr    (tx_ahead_vaddr),
       .conn_re          (tx_conn_re),
       .conn_addr        (tx_conn_addr),
       .conn_data        (tx_conn_data),

@@ -29,6 +29,11 @@ module vtr_plc_ahead #(
     input wire [ `VTR_KEY_W-1:0] s_access_key,
     input wire [`VTR_ADDR_W-1:0] s_access_vaddr,
 
+    // PAGES AHEAD OF TRANSMIT CHECKS
+    input wire                   s_transmit_valid,
+    input wire [ `VTR_KEY_W-1:0] s_transmit_key,
+    input wire [`VTR_ADDR_W-1:0] s_transmit_vaddr,
+
     // CANDIDATES
     output wire                   m_valid,
     input  wire                   m_ready,
@@ -110,6 +115,33 @@ module vtr_plc_ahead #(
     end
   endgenerate
 
+  // TRANSMIT CANDIDATES
+  // A transmit candidate shares the access source. It waits in a register
+  // of its own while admission gives an access, and the next transmit
+  // candidate replaces it.
+  reg           transmit_valid_reg;
+  reg  [KW-1:0] transmit_key_reg;
+  reg  [AW-1:0] transmit_vaddr_reg;
+  wire          access_valid;
+  wire [KW-1:0] access_key;
+  wire [AW-1:0] access_vaddr;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      transmit_valid_reg <= 1'b0;
+    end else begin
+      transmit_valid_reg <= s_transmit_valid || (transmit_valid_reg && s_access_valid);
+    end
+    if (s_transmit_valid) begin
+      transmit_key_reg   <= s_transmit_key;
+      transmit_vaddr_reg <= s_transmit_vaddr;
+    end
+  end
+
+  assign access_valid = s_access_valid || transmit_valid_reg;
+  assign access_key   = s_access_valid ? s_access_key : transmit_key_reg;
+  assign access_vaddr = s_access_valid ? s_access_vaddr : transmit_vaddr_reg;
+
   // SECOND PAGE OF A FAST STREAM
   // Every access that names a page of the table makes it fresh again. An
   // access that finds its next page fresh comes from a stream that returned
@@ -151,7 +183,7 @@ module vtr_plc_ahead #(
       source_valid_reg <= {SOURCES{1'b0}};
     end else begin
       source_valid_reg[0] <= s_buffer_valid || (source_valid_reg[0] && !source_done[0]);
-      source_valid_reg[1] <= s_access_valid || (source_valid_reg[1] && !source_done[1]);
+      source_valid_reg[1] <= access_valid || (source_valid_reg[1] && !source_done[1]);
       source_valid_reg[2] <= parser_fire || (source_valid_reg[2] && !source_done[2]);
     end
     if (s_buffer_valid) begin
@@ -159,9 +191,9 @@ module vtr_plc_ahead #(
       source_vaddr_reg[0+:AW] <= s_buffer_vaddr;
       source_span_reg[0+:SW]  <= span_of(s_buffer_length);
     end
-    if (s_access_valid) begin
-      source_key_reg[KW+:KW]   <= s_access_key;
-      source_vaddr_reg[AW+:AW] <= s_access_vaddr;
+    if (access_valid) begin
+      source_key_reg[KW+:KW]   <= access_key;
+      source_vaddr_reg[AW+:AW] <= access_vaddr;
       source_span_reg[SW+:SW]  <= ACCESS_SPAN;
       access_stepped_reg       <= 1'b0;
     end else if (access_step) begin

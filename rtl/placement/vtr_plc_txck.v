@@ -28,6 +28,11 @@ module vtr_plc_txck #(
     output wire [`VTR_ADDR_W-1:0] m_txck_paddr_next,
     output wire [`VTR_PAGE_W-1:0] m_txck_page,
 
+    // PAGE AFTER EACH CHECKED ACCESS
+    output wire                   m_ahead_valid,
+    output wire [ `VTR_KEY_W-1:0] m_ahead_key,
+    output wire [`VTR_ADDR_W-1:0] m_ahead_vaddr,
+
     // TABLES
     output wire                       conn_re,
     output wire [         CONN_W-1:0] conn_addr,
@@ -145,6 +150,7 @@ module vtr_plc_txck #(
   reg                       c2_empty_reg;
   reg                       c2_fault_reg;
   reg  [ `VTR_REGION_W-1:0] c2_region_reg;
+  reg  [    `VTR_KEY_W-1:0] c2_key_reg;
   reg  [`VTR_PLC_REG_W-1:0] c2_entry_reg;
   wire                      c2_advance;
   wire                      c2_bounds_fault;
@@ -173,6 +179,7 @@ module vtr_plc_txck #(
       c2_last_reg <= c1_vaddr_reg + {51'd0, c1_len_reg} - 64'd1;
       c2_empty_reg <= (c1_len_reg == 13'd0);
       c2_region_reg <= c1_key_reg[`VTR_KEY_INDEX];
+      c2_key_reg <= c1_key_reg;
       c2_entry_reg <= c1_region;
       c2_fault_reg  <= !c1_region[`VTR_PLC_REG_VALID] ||
           (c1_region[`VTR_PLC_REG_KEY] != c1_key_reg) ||
@@ -181,6 +188,20 @@ module vtr_plc_txck #(
           (dereg_active && (c1_key_reg[`VTR_KEY_INDEX] == dereg_region));
     end
   end
+
+  // LOOK-AHEAD
+  // Each check names the second page after its last byte. The walker's
+  // prefetch answers the next page only inside its page-table line, so a
+  // check whose last page opens a line would otherwise wait a whole walk
+  // while its neighbours hit, and its packet would leave that much late.
+  // The second page is walked a packet earlier than the next page would be,
+  // which covers a walk at one 4 KiB packet per page.
+  wire [63:0] c2_page_mask;
+
+  assign c2_page_mask  = mask_of(c2_entry_reg[`VTR_PLC_REG_PAGE]);
+  assign m_ahead_valid = c2_advance && !c2_skip;
+  assign m_ahead_key   = c2_key_reg;
+  assign m_ahead_vaddr = (c2_last_reg | c2_page_mask) + c2_page_mask + 64'd2;
 
   // ==========================================================================
   // TRANSLATION QUEUE AND ANSWER
