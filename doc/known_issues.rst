@@ -26,14 +26,14 @@ and runs").
   runs in its engine. Its other figures meet their targets: one take every
   1.00 cycles, one receive consume every 1.06 and one receive lookup every
   1.01.
-- ``top_rx_small_send_layout_conns64`` (team simulator). 64 connections
+- ``top_rx_small_send_layout_conns64`` (both simulators). 64 connections
   of 64-byte SENDs into the random buffer layout take one SEND every 6.00
   cycles at the port after the first 120, with 370 to 382 page-table reads
   for about 448 pages, but RNR NAKs are sent: 6, 51 and 10 on seeds 1 to 3,
   and 9,318, 8,892 and 9,304 of the 9,600 SENDs are admitted. Two
   connections are refused at the start on every seed. The later refusals
   are not traced.
-- ``top_rx_small_send_layout_256`` (team simulator). One connection of
+- ``top_rx_small_send_layout_256`` (both simulators). One connection of
   256-byte SENDs at line rate, one every 10 cycles, keeps 10.00 cycles at
   the port with no ``tready`` drop on seeds 1 to 3, but writes its receive
   CQEs one every 10.10 to 10.13 cycles, against 10.
@@ -173,12 +173,14 @@ Placement
   walk latency, and payload and descriptor reads wait for them. Nothing
   waits in a loop, because a walk read always finds room in its R buffer,
   but no run has measured the payload rate in that case.
-- The walker prefetches one page ahead, so on 4 KiB pages every other page
-  misses the translation cache, and transmit checks are answered in order.
-  In ``top_invalid_nak`` (team simulator, seed 1, traced with monitors on
-  A's transmit checks and walks) A sends 1 KiB packets in bursts of eight
-  with pauses of about 400 cycles, each the page-table read behind the
-  eighth check.
+- Each transmit check names the second page after its last byte as a
+  look-ahead candidate, which covers one 4 KiB packet a page at about
+  50 Gb/s. A faster transmit stream over 4 KiB pages relies on the walker's
+  prefetch of the next entry in the same 64-byte line of the page table,
+  so a check whose page opens a new line can still wait a walk. Transmit
+  candidates share one source register with admission's accesses, and the
+  newer replaces the older, so under heavy receive and transmit traffic on
+  one instance some candidates are dropped. No test measures either case.
 - At one 64-byte WRITE every 6 cycles the 64-entry write fence averages
   52.6 entries and is full 44% of the time, because each entry waits out
   the 333-cycle host write latency. The rate holds at 6.00 cycles, with

@@ -53,10 +53,10 @@ the work-queue fetch does not take yet. Two instances exchange SEND, WRITE
 and READ traffic back to back through the link model. Every top-level test
 runs in CI in both Verilator and the team simulator, with every unit's
 checker bound into both instances (`make test`), except
-`top_read_slot_deadlock` and the nine receive layout rows from
-`top_rx_small_send_layout_conns16` on, which run in the team simulator
-alone. The rows cover traffic at both parameter corners and under 1% loss,
-the small-packet receive rate for WRITEs and SENDs, READ floods with more READs
+`top_read_slot_deadlock`, which runs in the team simulator alone. The rows
+cover traffic at both parameter corners and under 1% loss, the small-packet
+receive rate for WRITEs and SENDs, SENDs into receive buffers laid out at
+random over 4 KiB pages, READ floods with more READs
 than responder slots at both ends, a bounds fault in mid-message, gap-pool
 exhaustion, PSN wrap, late duplicates, the write fence, reordered reads,
 wait mode, destroy and re-create with old packets in flight, reset of either
@@ -75,6 +75,11 @@ These rows fail and are listed in `dv/known_failing.tsv`:
 - `wq_fetch_rate`, whose retire runs at one message every 2.51 cycles
   against one a cycle, because the work-queue fetch still retires in its
   engine, one request at a time.
+- `top_rx_small_send_layout_conns64`, 64 connections of 64-byte SENDs,
+  where the port keeps one SEND every 6 cycles but RNR NAKs follow the
+  stalls of the first walks;
+- `top_rx_small_send_layout_256`, one connection of 256-byte SENDs at line
+  rate, whose receive CQEs come one every 10.10 cycles against 10.
 
 The whole design meets the clock by the synthesis layout estimate at full
 size and at 256 connections, and the gate-level smoke test passes on the
