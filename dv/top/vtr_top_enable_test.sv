@@ -13,6 +13,34 @@ module vtr_top_enable_test;
   // about 1,700 cycles, so the check starts after this many.
   localparam longint DRAIN = 3000;
 
+  // Releases of instance A, watched at the pacer's release and report
+  // handshakes inside the design. The pacer samples ENABLE into a register,
+  // so an offer first raised in the cycle after ENABLE is seen clear is a
+  // release made while it was clear. An offer raised before stays up until
+  // it is taken, and that release counts as made before the clear.
+  bit enable_seen;
+  bit offer_held;
+  int unreported;  // releases made and not yet reported
+  int made_while_clear;
+  longint first_while_clear;
+
+  always @(posedge env.clk) begin
+    if (env.rst_a) begin
+      enable_seen = 1'b0;
+      offer_held = 1'b0;
+      unreported = 0;
+    end else begin
+      if (env.u_a.u_dut.release_valid && !offer_held && !enable_seen) begin
+        if (made_while_clear == 0) first_while_clear = env.cycle;
+        made_while_clear++;
+      end
+      if (env.u_a.u_dut.release_valid && env.u_a.u_dut.release_ready) unreported++;
+      if (env.u_a.u_dut.report_valid && env.u_a.u_dut.report_ready) unreported--;
+      offer_held = env.u_a.u_dut.release_valid && !env.u_a.u_dut.release_ready;
+      enable_seen = env.u_a.u_dut.cfg_enable;
+    end
+  end
+
   // Data frames that end sent toward one connection number after a cycle
   function automatic int data_after(bit [23:0] number, longint after);
     int count;
@@ -47,6 +75,7 @@ module vtr_top_enable_test;
     longint unsigned at_end;
     int late;
     int waited;
+    int waiting;
 
     env.keep_frames = 1;
     env.start_enabled[0] = 0;
@@ -88,18 +117,35 @@ module vtr_top_enable_test;
     if (data_after(conn.remote_number, 0) < STARTED) env.fail("the long WRITE did not start");
     env.reg_write(0, REG_CONTROL, 32'h0);
     cleared = env.cycle;
+    waiting = unreported;
+    env.note($sformatf("ENABLE cleared with %0d frames of the long WRITE sent, %0d releases unreported",
+                       data_after(conn.remote_number, 0), waiting));
+
+    // Releases made before the clear are counted when they are reported,
+    // which can wait for a page walk of an earlier packet, so the histogram
+    // is read once all of them are reported and the count has settled
+    waited = 0;
+    while (unreported > 0 && waited < DRAIN) begin
+      @(posedge env.clk);
+      waited++;
+    end
+    if (unreported > 0)
+      env.fail($sformatf("%0d releases still unreported %0d cycles after the clear", unreported, waited));
+    repeat (4) @(posedge env.clk);
     releases(at_clear);
-    env.note($sformatf("ENABLE cleared with %0d frames of the long WRITE sent",
-                       data_after(conn.remote_number, 0)));
+    env.note($sformatf("%0d releases made before the clear reported in %0d cycles after it",
+                       waiting, waited));
 
     // A second WRITE posted while ENABLE is clear
     void'(env.transfer(0, BUSY_CONN, DESC_WRITE, 5000, 1));
     env.ring_both(0, BUSY_CONN);
     repeat (int'(DRAIN + HOLD)) @(posedge env.clk);
 
-    // The histogram counts every release that sends data within a few
-    // cycles, so it must not move after the read just behind the clear,
+    // No release while ENABLE is clear, and none counted after the read
     // although frames released before the clear may still leave
+    if (made_while_clear != 0)
+      env.fail($sformatf("%0d releases made while ENABLE was clear, the first in cycle %0d",
+                         made_while_clear, first_while_clear));
     releases(at_end);
     if (at_end != at_clear)
       env.fail($sformatf("%0d releases counted while ENABLE was clear", at_end - at_clear));
