@@ -1807,6 +1807,7 @@ module vtr_placement_tb;
   // admitted within a bound of its offer, so none waits for a walk.
   bit stream_timing = 0;
   longint stream_commits[$];
+  bit stream_filled[longint unsigned];  // module scope, so forks may write it in Verilator
 
   task automatic send_streams(int conns, int per_conn);
     localparam int LAG_LIMIT = 40;
@@ -1818,7 +1819,6 @@ module vtr_placement_tb;
     int lag_at;
     int admit_walks;
     int rewalks;
-    bit filled[longint unsigned];
     int count;
     miss_region_setup();
     for (int c = CONNS_USED; c < conns; c++) begin
@@ -1851,6 +1851,7 @@ module vtr_placement_tb;
     stream_timing = 1;
     admit_walks = 0;
     rewalks = 0;
+    stream_filled.delete();
     count = (per_conn - 1) * conns;
     @(negedge clk);
     first_cycle = cycle;
@@ -1862,10 +1863,10 @@ module vtr_placement_tb;
           @(posedge clk);
           if (dut.admit.m_walk_valid && dut.admit.m_walk_ready) begin
             admit_walks++;
-            if (filled.exists(dut.admit.m_walk_vpn)) rewalks++;
+            if (stream_filled.exists(dut.admit.m_walk_vpn)) rewalks++;
           end
           if (dut.xlat.fill_valid && dut.xlat.fill_region == MISS_REGION)
-            filled[dut.xlat.fill_vpn] = 1'b1;
+            stream_filled[dut.xlat.fill_vpn] = 1'b1;
         end
       end
     join_none
