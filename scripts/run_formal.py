@@ -91,8 +91,12 @@ def run_task(proof, task, out_dir, timeout):
     if not depth.isdigit():
         return False, f"FAIL {label} (depth {depth!r} unparsed)"
 
-    # SymbiYosys names the task's folder after the prefix and the task
-    prefix = os.path.join(out_dir, name)
+    # SymbiYosys names the task's folder after the prefix and the task, and
+    # keeps a status database in a folder named by the prefix alone. Tasks of
+    # one proof file run at once, so each task gets a prefix of its own, or
+    # they race on that database.
+    prefix = os.path.join(out_dir, task or "default", name)
+    os.makedirs(os.path.dirname(prefix), exist_ok=True)
     log_path = os.path.join(out_dir, f"{name}_{task}.log" if task else f"{name}.log")
     command = ["sby", "-f", "--prefix", prefix, os.path.basename(proof)] + ([task] if task else [])
     # A time-out kills the solvers with SymbiYosys, because they share its process group
