@@ -107,14 +107,12 @@ changed again.
 Units
 -----
 
-Every unit but the work-queue fetch was laid out in this round, each by
-one run of the make target in its row, on commit ``301520c`` or ``0e31a91``.
-The two commits differ only in comments, so every row ran the same RTL,
-flow settings and constraints. The figures are those that
-``syn/pnr/summary.py`` printed. Each unit's RTL on those commits is the
-same as on ``1634a0f``, where only the work-queue fetch differs. The
-work-queue fetch has no finished layout on ``1634a0f`` (see
-:doc:`known_issues`, "Timing and layout").
+Every unit but the work-queue fetch was laid out by one run of the make
+target in its row. Placement ran on commit ``5757247``, and the other
+eleven on commit ``301520c`` or ``0e31a91``, which differ only in comments.
+Each of those eleven units has the same RTL on ``5757247``. The figures are
+those that ``syn/pnr/summary.py`` printed. The work-queue fetch has no
+finished layout (see :doc:`known_issues`, "Timing and layout").
 
 .. list-table::
    :header-rows: 1
@@ -135,12 +133,12 @@ work-queue fetch has no finished layout on ``1634a0f`` (see
      - 6.4, 5.0
      - ``make pnr TOP=vtr_tx_builder SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-tx_builder JOBS=3`` on ``301520c``
    * - ``vtr_placement``
-     - 161,084 (37,088)
-     - 348,705
+     - 179,276 (42,338)
+     - 386,295
      - 16 ``fakeram7_128x64``, 24 ``fakeram7_256x256``, 4 ``fakeram7_256x32``, 2 ``fakeram7_64x256``
-     - 77.2, 779.7
-     - 32.3, 13.2
-     - ``make pnr TOP=vtr_placement SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-placement JOBS=3`` on ``301520c``
+     - 142.1, 801.7
+     - 27.1, 14.8
+     - ``make pnr TOP=vtr_placement SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-placement JOBS=3`` on ``5757247``
    * - ``vtr_pacer``
      - 91,409 (19,088)
      - 163,815
@@ -227,7 +225,7 @@ more padding would have taken setup slack from paths through the ports.
 After detailed routing the worst hold slack was -208.3 ps, and the repair
 on extracted parasitics took six rounds and 98,984 more hold buffers to
 reach 5.0 ps. Its cells grew from 253,585 to 489,326, and those of
-placement from 161,084 to 348,705, mostly by hold buffers at the ports (see
+placement from 179,276 to 386,295, mostly by hold buffers at the ports (see
 below).
 
 Port hold at two corners
@@ -249,10 +247,10 @@ Whole design
 ------------
 
 The whole design was synthesized at 256 connections with the chip
-constraints (``syn/vtr.sdc``) by ``make pnr-synth TOP=vtr_top JOBS=1``. The
-run took about 7 minutes. It meets the clock by 27.7 ps by the layout
-estimate. The whole design is not laid out, because it is far past 40,000
-cells.
+constraints (``syn/vtr.sdc``) by ``make pnr-synth TOP=vtr_top
+SDC=syn/vtr.sdc JOBS=1`` on commit ``5757247``. The run took about
+7 minutes. It meets the clock by 14.1 ps by the layout estimate. The whole
+design is not laid out, because it is far past 40,000 cells.
 
 .. list-table::
    :header-rows: 1
@@ -260,13 +258,13 @@ cells.
    * - Figure
      - Value
    * - Cells
-     - 1,298,948 (298,451 registers)
+     - 1,328,305 (305,915 registers)
    * - Area
-     - 829,303.6 um2
+     - 833,863.2 um2
    * - Worst slack, layout estimate
-     - 27.7 ps
+     - 14.1 ps
    * - Worst slack, nets unbuffered
-     - -408.6 ps
+     - -371.3 ps
    * - Macros
      - 336: 102 ``fakeram7_256x256``, 73 ``fakeram7_256x32``, 72
        ``fakeram7_2048x39``, 57 ``fakeram7_64x256``, 32 ``fakeram7_128x64``
@@ -274,18 +272,17 @@ cells.
 The macro count is read from the synthesis cell report. Eight of the
 ``fakeram7_64x256`` are the header queue of the builder's record update.
 
-The worst path by the estimate runs from the read pointer of the ACK
-engine's receive drain queue (``u_ack_engine.u_rx.u_drain_fifo``) into the
-engine's read step count, and the plain report's worst endpoints are on
-the same path. The receive cache of the work-queue fetch decided the
-previous run, which missed by 6,125.6 ps, because synthesis built its two
-first-free searches over the 1,024-bit page and entry free masks as chains
-of up to 286 cells into the live-value table of the page RAM. The cache now
-holds its next free entry and page in registers, loaded from searches
-written as balanced trees (see :doc:`arch/wq_fetch`). Synthesized alone
-with every port timed (``make synth TOP=vtr_wq_rcache
-SDC=syn/unit_ports.sdc``), it meets the clock by 20.7 ps with
-``SYNTH_PARAMS=CONN_W=8`` and by 155.1 ps at full size.
+The worst path by the estimate runs inside the work-queue fetch's receive
+fetch, from its operation's connection register (``u_wq_fetch.u_rfetch.op_conn_reg``)
+to the ready of its retry queue. The plain report's worst endpoint is the
+ACK engine's receive bits (``u_ack_engine.u_rx.done_bits_reg``), from the
+read pointer of its drain queue. The receive cache of the work-queue fetch
+holds its next free entry and page in registers, loaded from first-free
+searches over the 1,024-bit page and entry free masks written as balanced
+trees (see :doc:`arch/wq_fetch`). Synthesized alone with every port timed
+(``make synth TOP=vtr_wq_rcache SDC=syn/unit_ports.sdc``), it meets the
+clock by 20.7 ps with ``SYNTH_PARAMS=CONN_W=8`` and by 155.1 ps at full
+size.
 
 The reset is timed as a data input, 300 ps after the clock in
 ``syn/vtr.sdc`` and 600 ps in ``syn/unit_ports.sdc``, with no false path.
@@ -293,12 +290,11 @@ Several units use it as data (for example the ACK engine's receive side
 takes ``init_done && !rst`` as its enable, and the receive parser and
 placement gate valid outputs with ``!rst``), so real paths run from
 ``rst`` through a few logic levels and several enables of 100 to 285
-pins into wide registers. In the previous run they missed by up to
-2,246 ps into the ACK engine's receive registers
-(``u_ack_engine.u_rx.rreq_m_reg``). In this run the worst of them ends on
-the engine's receive intake registers with 291.8 ps to spare, and most of
-its delay is the fan-out of the reset tree and of those enables, which the
-resizer buffers after placement.
+pins into wide registers. Most of their delay is the fan-out of the reset
+tree and of those enables, which the resizer buffers after placement. In
+an earlier round they missed by up to 2,246 ps into the ACK engine's
+receive registers (``u_ack_engine.u_rx.rreq_m_reg``). The reset paths of
+the run above were not read apart from the worst paths named above.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
