@@ -143,8 +143,11 @@ written, and a waiting requester takes the frame from the broadcast, so a
 page that missed just before its prefetch landed does not wait for its own
 walk. The walker remembers its last four fills. A walk request for one of
 those pages is answered from it at issue, with no host read, because a
-lookup granted just before the fill was written answers miss. A flush
-forgets them.
+lookup granted just before the fill was written answers miss. The list is
+compared at W1. At W2 the newest entry, in the cycle after it is written,
+and the prefetch being given are compared again. A match there holds the
+read and answers the request from the list a cycle later, so no host read
+is made of a page among the last four filled. A flush forgets them.
 
 Admission and the transmit check each own a translation queue. A queue
 entry holds one access, its first and last page and the requester's own

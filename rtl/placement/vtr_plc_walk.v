@@ -259,6 +259,8 @@ module vtr_plc_walk #(
   // cycle with no result on the broadcast.
   wire w2_refused;
   wire w2_local;
+  wire w2_late_hit;
+  wire w2_prefetch_hit;
   wire local_fire;
   wire r_fire;
   reg  prefetch_valid_reg;
@@ -266,7 +268,8 @@ module vtr_plc_walk #(
   assign w2_refused = dereg_active && (w2_region_reg == dereg_region);
   assign w2_local = w2_refused || w2_known_reg;
   assign local_fire = w2_valid_reg && w2_local && !r_fire && !prefetch_valid_reg;
-  assign m_walk_ar_valid = !rst && w2_valid_reg && !w2_local && !duplicate && free_found;
+  assign m_walk_ar_valid = !rst && w2_valid_reg && !w2_local && !duplicate && free_found &&
+      !w2_late_hit && !w2_prefetch_hit;
   assign m_walk_ar_addr = {w2_addr_reg[63:6], 6'd0};
   assign m_walk_ar_bytes = 9'd64;
   assign m_walk_ar_cookie = {{(8 - WALK_W) {1'b0}}, free_index};
@@ -373,6 +376,31 @@ module vtr_plc_walk #(
     end
   end
 
+  // A fill given while a request is at W1 or waits at W2 is not in the list
+  // it was compared with, and a returned walk has left the miss table. The
+  // newest entry and the prefetch are therefore compared at W2 as well. A
+  // match holds the read and is kept, so the request is answered from the
+  // list a cycle later, which keeps these compares off the dereg path.
+  reg                 recent_new_reg;  // newest entry written last cycle
+  wire [RECENT_W-1:0] recent_newest;
+  wire [   TAG_W-1:0] recent_newest_tag;
+  wire [      FW-1:0] recent_newest_frame;
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      recent_new_reg <= 1'b0;
+    end else begin
+      recent_new_reg <= fill_valid;
+    end
+  end
+
+  assign recent_newest = recent_next_reg - 1'b1;
+  assign recent_newest_tag = recent_tag_reg[recent_newest*TAG_W+:TAG_W];
+  assign recent_newest_frame = recent_frame_reg[recent_newest*FW+:FW];
+  assign w2_late_hit = recent_new_reg && (recent_newest_tag == {w2_region_reg, w2_vpn_reg});
+  assign w2_prefetch_hit = prefetch_valid_reg &&
+      ({prefetch_region_reg, prefetch_vpn_reg} == {w2_region_reg, w2_vpn_reg});
+
   always @* begin
     recent_hit   = 1'b0;
     recent_frame = {FW{1'b0}};
@@ -390,9 +418,15 @@ module vtr_plc_walk #(
       w2_known_reg <= 1'b0;
     end else if (!w2_valid_reg || w2_done) begin
       w2_known_reg <= recent_hit;
+    end else if (w2_late_hit || w2_prefetch_hit) begin
+      w2_known_reg <= 1'b1;
     end
     if (!w2_valid_reg || w2_done) begin
       w2_known_frame_reg <= recent_frame;
+    end else if (w2_prefetch_hit) begin
+      w2_known_frame_reg <= prefetch_frame_reg;
+    end else if (w2_late_hit) begin
+      w2_known_frame_reg <= recent_newest_frame;
     end
   end
 
