@@ -517,6 +517,10 @@ page 900 on, so every eighth check ends on a page that opens a line of the
 page table. After the first four, every check must be answered within 20
 cycles of its offer.
 
+The same phase on seeds 2, 10, 14 and 20 (``placement_walk_after_fill``)
+gives walk requests that meet a fill of their own page in the walker. The
+walker's checker fails any host read of a page among its last four fills.
+
 With the ``txck_miss`` plusarg (``placement_txck_miss``) a fifth phase
 registers a region of 1,024 pages of 4 KiB and offers 400 checks back to
 back, each on an even page of its own, with answers always taken and the

@@ -139,3 +139,70 @@ bind vtr_plc_xlat vtr_plc_xlat_chk #(
     .l2_hit_reg   (l2_hit_reg),
     .l2_frame_reg (l2_frame_reg)
 );
+
+// Bound checker for the page walker: no host read of a page it has just filled.
+module vtr_plc_walk_chk #(
+    parameter int TAG_W = 62
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             flush,
+    input logic             fill_valid,
+    input logic [TAG_W-1:0] fill_tag,
+    input logic             issue,
+    input logic [TAG_W-1:0] issue_tag
+);
+
+  // LAST FOUR FILLS
+  logic [TAG_W-1:0] last_tag  [4];
+  logic [      3:0] last_valid;
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      last_valid <= '0;
+    end else if (fill_valid) begin
+      last_valid <= {last_valid[2:0], 1'b1};
+    end
+    if (fill_valid) begin
+      last_tag[0] <= fill_tag;
+      for (int k = 1; k < 4; k++) begin
+        last_tag[k] <= last_tag[k-1];
+      end
+    end
+  end
+
+  // The match is a signal rather than a function of the property, so the
+  // assertion samples the list as it stood in the issue cycle.
+  logic filled_lately;
+
+  always_comb begin
+    filled_lately = fill_valid && (fill_tag == issue_tag);
+    for (int k = 0; k < 4; k++) begin
+      if (last_valid[k] && (last_tag[k] == issue_tag)) begin
+        filled_lately = 1'b1;
+      end
+    end
+  end
+
+  // A request for one of these pages is answered from the walker's own list
+  // or by the fill's broadcast, so a host read of it is wasted.
+  a_no_read_of_filled :
+  assert property (@(posedge clk) disable iff (rst) issue |-> !filled_lately)
+  else $error("%m: walk read of page %h, one of the last four filled", $sampled(issue_tag));
+
+  c_read_after_fills :
+  cover property (@(posedge clk) disable iff (rst) issue && fill_valid);
+
+endmodule
+
+bind vtr_plc_walk vtr_plc_walk_chk #(
+    .TAG_W(TAG_W)
+) u_vtr_plc_walk_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .flush     (flush),
+    .fill_valid(fill_valid),
+    .fill_tag  ({fill_region, fill_vpn}),
+    .issue     (m_walk_ar_valid && m_walk_ar_ready),
+    .issue_tag ({w2_region_reg, w2_vpn_reg})
+);
