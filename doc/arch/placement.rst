@@ -143,8 +143,11 @@ written, and a waiting requester takes the frame from the broadcast, so a
 page that missed just before its prefetch landed does not wait for its own
 walk. The walker remembers its last four fills. A walk request for one of
 those pages is answered from it at issue, with no host read, because a
-lookup granted just before the fill was written answers miss. A flush
-forgets them.
+lookup granted just before the fill was written answers miss. The list is
+compared at W1. At W2 the newest entry, in the cycle after it is written,
+and the prefetch being given are compared again. A match there holds the
+read and answers the request from the list a cycle later, so no host read
+is made of a page among the last four filled. A flush forgets them.
 
 Admission and the transmit check each own a translation queue. A queue
 entry holds one access, its first and last page and the requester's own
@@ -513,6 +516,10 @@ latency, each starting 65 bytes into its page of the 1,024-page region from
 page 900 on, so every eighth check ends on a page that opens a line of the
 page table. After the first four, every check must be answered within 20
 cycles of its offer.
+
+The same phase on seeds 2, 10, 14 and 20 (``placement_walk_after_fill``)
+gives walk requests that meet a fill of their own page in the walker. The
+walker's checker fails any host read of a page among its last four fills.
 
 With the ``txck_miss`` plusarg (``placement_txck_miss``) a fifth phase
 registers a region of 1,024 pages of 4 KiB and offers 400 checks back to
