@@ -149,9 +149,21 @@ module vtr_plc_walk_chk #(
     input logic             flush,
     input logic             fill_valid,
     input logic [TAG_W-1:0] fill_tag,
-    input logic             issue,
+    input logic             ar_valid,
+    input logic             ar_ready,
     input logic [TAG_W-1:0] issue_tag
 );
+
+  // A read offered and not taken must stay up, so only its first cycle is judged
+  logic ar_waited;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ar_waited <= 1'b0;
+    end else begin
+      ar_waited <= ar_valid && !ar_ready;
+    end
+  end
 
   // LAST FOUR FILLS
   logic [TAG_W-1:0] last_tag  [4];
@@ -187,11 +199,11 @@ module vtr_plc_walk_chk #(
   // A request for one of these pages is answered from the walker's own list
   // or by the fill's broadcast, so a host read of it is wasted.
   a_no_read_of_filled :
-  assert property (@(posedge clk) disable iff (rst) issue |-> !filled_lately)
+  assert property (@(posedge clk) disable iff (rst) ar_valid && !ar_waited |-> !filled_lately)
   else $error("%m: walk read of page %h, one of the last four filled", $sampled(issue_tag));
 
   c_read_after_fills :
-  cover property (@(posedge clk) disable iff (rst) issue && fill_valid);
+  cover property (@(posedge clk) disable iff (rst) ar_valid && ar_ready && fill_valid);
 
 endmodule
 
@@ -203,6 +215,7 @@ bind vtr_plc_walk vtr_plc_walk_chk #(
     .flush     (flush),
     .fill_valid(fill_valid),
     .fill_tag  ({fill_region, fill_vpn}),
-    .issue     (m_walk_ar_valid && m_walk_ar_ready),
+    .ar_valid  (m_walk_ar_valid),
+    .ar_ready  (m_walk_ar_ready),
     .issue_tag ({w2_region_reg, w2_vpn_reg})
 );

@@ -382,6 +382,7 @@ module vtr_plc_walk #(
   // match holds the read and is kept, so the request is answered from the
   // list a cycle later, which keeps these compares off the dereg path.
   reg                 recent_new_reg;  // newest entry written last cycle
+  reg                 ar_wait_reg;  // read offered last cycle and not taken
   wire [RECENT_W-1:0] recent_newest;
   wire [   TAG_W-1:0] recent_newest_tag;
   wire [      FW-1:0] recent_newest_frame;
@@ -392,13 +393,21 @@ module vtr_plc_walk #(
     end else begin
       recent_new_reg <= fill_valid;
     end
+    if (rst) begin
+      ar_wait_reg <= 1'b0;
+    end else begin
+      ar_wait_reg <= m_walk_ar_valid && !m_walk_ar_ready;
+    end
   end
 
   assign recent_newest = recent_next_reg - 1'b1;
   assign recent_newest_tag = recent_tag_reg[recent_newest*TAG_W+:TAG_W];
   assign recent_newest_frame = recent_frame_reg[recent_newest*FW+:FW];
-  assign w2_late_hit = recent_new_reg && (recent_newest_tag == {w2_region_reg, w2_vpn_reg});
-  assign w2_prefetch_hit = prefetch_valid_reg &&
+  // A read already offered stays up until it is taken, as the read channel
+  // requires, so a fill that lands while it waits only costs that read.
+  assign w2_late_hit = !ar_wait_reg && recent_new_reg &&
+      (recent_newest_tag == {w2_region_reg, w2_vpn_reg});
+  assign w2_prefetch_hit = !ar_wait_reg && prefetch_valid_reg &&
       ({prefetch_region_reg, prefetch_vpn_reg} == {w2_region_reg, w2_vpn_reg});
 
   always @* begin
