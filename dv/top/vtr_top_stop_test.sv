@@ -7,6 +7,7 @@ module vtr_top_stop_test;
   localparam int OTHER = 21;
   localparam int MESSAGES = 6;
   localparam int LENGTH = 16 * 1024;
+  localparam int PACKET = 1024;  // payload bytes of a packet at the victim's MTU
   localparam int STALL = 6000;  // cycles the stream is held with packets queued
   localparam int IN_FLIGHT = 2;  // frames whose first beats may already sit in the output queue
   localparam int VICTIM_PAIR[2] = '{VICTIM, OTHER};
@@ -66,9 +67,9 @@ module vtr_top_stop_test;
     other = env.conn_at(0, OTHER);
 
     // Long WRITEs from A on both connections. For a payload read error the
-    // source of the second victim message answers reads with SLVERR, and for a
-    // receive fault a WRITE from B lands in memory of A that answers writes
-    // with SLVERR.
+    // ninth packet of the first victim message reads a source that answers
+    // SLVERR, and for a receive fault a WRITE from B lands in memory of A that
+    // answers writes with SLVERR.
     for (int step = 0; step < MESSAGES; step++) begin
       vtr_msg posted;
       // For an access NAK the first victim message names a key that B does
@@ -77,12 +78,17 @@ module vtr_top_stop_test;
         posted = env.post(0, VICTIM, DESC_WRITE, env.buffer(0, LENGTH, 1), env.data_key[0],
                           env.buffer(1, LENGTH, 0), env.data_key[1] ^ 32'h0000_0100, LENGTH, 1);
       else posted = env.transfer(0, VICTIM, DESC_WRITE, LENGTH, 1);
-      if (step == 1) msg = posted;
+      if (step == 0) msg = posted;
       void'(env.transfer(0, OTHER, DESC_WRITE, LENGTH, 1));
     end
+    // The payload reads run up to a staging buffer ahead of the stream, so a
+    // read error is found whenever its packet is staged. The stream is held
+    // before the rings, and the error is found with the victim's first eight
+    // packets queued ahead of it.
     if (cause_name == "payload") begin
-      pa = data_pa(0, msg.lva);
-      env.u_a.u_mem.add_error(pa, pa + 64'(LENGTH), 2'b10, 1, 0);
+      pa = data_pa(0, msg.lva + 64'(8 * PACKET));
+      env.u_a.u_mem.add_error(pa, pa + 64'd64, 2'b10, 1, 0);
+      env.u_link.ab.tx_ready_percent = 0;
     end
     env.ring_both(0, VICTIM);
     env.ring_both(0, OTHER);
@@ -91,7 +97,8 @@ module vtr_top_stop_test;
     // an access NAK it is held right after the refused packet, so the NAK
     // comes back while the rest are queued.
     waited = 0;
-    while (frames_after(0, victim.remote_number, 0) < (cause_name == "nak" ? 1 : 8) &&
+    while (cause_name != "payload" &&
+           frames_after(0, victim.remote_number, 0) < (cause_name == "nak" ? 1 : 8) &&
            waited < 200000) begin
       @(posedge env.clk);
       waited++;
