@@ -483,6 +483,12 @@ barred drops, and three packets placed (2 among them, because it lies below
 the mark). The resends, again back to back, must clear the mark with packet
 3 and place the rest with none barred.
 
+With the ``txck_traffic`` plusarg (``placement_txck_traffic``) random
+transmit checks are offered one after another for as long as the random
+traffic runs. A transmit look-ahead page then meets the page after a
+written access at the look-ahead path, and must wait in its own register
+until the access has entered.
+
 With the ``causes`` plusarg (``placement_causes``) two packets at the
 expected PSN of one connection each fail two admission checks: a WRITE with
 a wrong key tag at offset 5 must be refused as ``ACCESS`` and a SEND with no

@@ -32,6 +32,7 @@ module vtr_placement_tb;
   bit do_causes = 0;
   bit do_txck_miss = 0;
   bit do_txck_stream = 0;
+  bit do_txck_traffic = 0;
   int latency = 60;
   int errors = 0;
   longint cycle = 0;
@@ -2349,6 +2350,7 @@ module vtr_placement_tb;
     do_causes = $test$plusargs("causes");
     do_txck_miss = $test$plusargs("txck_miss");
     do_txck_stream = $test$plusargs("txck_stream");
+    do_txck_traffic = $test$plusargs("txck_traffic");
     rng = new(seed, 64'h504C43);
     mem.set_latency(latency, latency / 2);
     mem.set_backpressure(80, 80, 90, 70, 80);
@@ -2430,7 +2432,19 @@ module vtr_placement_tb;
     end
     b_hold_on = $test$plusargs("b_hold");
     if (do_dereg) dereg_scenario();
-    else traffic(packets);
+    else if (do_txck_traffic) begin
+      // Transmit checks beside the traffic, so a transmit look-ahead page
+      // meets the page after a written access at the look-ahead path
+      bit traffic_done;
+      traffic_done = 0;
+      fork
+        begin
+          traffic(packets);
+          traffic_done = 1;
+        end
+        while (!traffic_done) transmit_checks(1);
+      join
+    end else traffic(packets);
     b_hold_on = 0;
     if (do_refusal) refusal_scenario();
     if (do_causes) causes_scenario();
