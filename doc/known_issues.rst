@@ -60,15 +60,18 @@ Missed targets
   (``make measure T=pacer_rates_full``). That is inside the specification's
   bound of 40 cycles for such a release, and one cycle past the 16-cycle
   target if the ideal departure is taken at acceptance.
-- Coverage. Two cover statements of the ACK engine's checker have no hit
-  over every unit row and every run of the two-instance bench in Verilator
-  (``make coverage``), and are listed in ``dv/coverage_known.tsv``: a
-  received event joined with a stage B record of another generation, and a
-  receive and a send write ending in one cycle.
+- Coverage. Three cover statements have no hit over every unit row and
+  every run of the two-instance bench in Verilator (``make coverage``), and
+  are listed in ``dv/coverage_known.tsv``. Two are of the ACK engine's
+  checker: a received event joined with a stage B record of another
+  generation, and a receive and a send write ending in one cycle. One is of
+  placement's hint candidates: a receive descriptor answer that replaces
+  a buffer candidate still waiting, which needs the candidate queue full
+  while the walker holds the hint path.
 - CI in half an hour. The last ``.ci/run``, on a fresh clone with an empty
-  HOME, took 2,803 s (47 minutes) on the shared 8-core machine while unit
-  layouts and a whole-design synthesis ran beside it, and its test step
-  took 2,798 s, most of it the two Verilator builds of the two-instance
+  HOME, took 2,842 s (47 minutes) on the shared 8-core machine while a unit
+  layout and a whole-design synthesis ran beside it, and its test step
+  took 2,831 s, most of it the two Verilator builds of the two-instance
   bench and the pacing rows in Verilator. Half an hour needs less work in
   the test step. The limits stay at 6,300 s for the test step and 6,900 s
   for ``make ci``.
@@ -173,6 +176,14 @@ Placement
   walk latency, and payload and descriptor reads wait for them. Nothing
   waits in a loop, because a walk read always finds room in its R buffer,
   but no run has measured the payload rate in that case.
+- The walker merges requests by page, not by page-table line, and takes
+  only the requested entry and the next one in the same line from each
+  read. In ``top_enable`` (team simulator, seed 1, traced with monitors on
+  the walker) 53 of instance A's 64 walk reads read a line that was
+  already being read. A read of a page that is filled while the read waits
+  on the host port, or whose line returns as a prefetch in its issue
+  cycle, still goes out, because an offered read must stay up. Either
+  costs a walk slot and a host read, not a wait.
 - Each transmit check names the second page after its last byte as a
   look-ahead candidate, which covers one 4 KiB packet a page at about
   50 Gb/s. A faster transmit stream over 4 KiB pages relies on the walker's
@@ -393,18 +404,20 @@ Verification
 Timing and layout
 -----------------
 
-- The whole design meets 3,000 ps at full size by 99.0 ps by the synthesis
-  layout estimate (``make synth``, commit 1634a0f), from the ACK engine's
-  receive drain queue read pointer to its own valid. The plain path report,
-  which times the netlist before layout buffers it, misses by 770.7 ps from
-  the context store's lock connection register, a fan-out of 79, into the
-  address of its request RAM's macros. A layout of the full size has not
-  been made, so whether buffering closes that path is not known.
+- The whole design meets 3,000 ps at full size by 20.1 ps by the synthesis
+  layout estimate (``make synth``, commit 7f79616), from the register
+  block's command argument into a free list count of the gap tracker. The
+  plain path report, which times the netlist before layout buffers it,
+  misses by 874.8 ps from the builder segmenter's oldest pointer into the
+  address of the work-queue fetch's receive cache RAM. A layout of the
+  full size has not been made, so whether buffering closes that path is
+  not known.
 - The whole design at 256 connections (``make pnr-synth TOP=vtr_top
-  SDC=syn/vtr.sdc``, commit 1634a0f) meets the clock by 117.0 ps by the
-  layout estimate. Its plain path report misses by 306.8 ps into the ACK
-  engine's send-side ``allow_reg``. The gate-level smoke test passes on its
-  netlist (``make pnr-gate``).
+  SDC=syn/vtr.sdc``, commit 7f79616) meets the clock by 63.8 ps by the
+  layout estimate. Its plain path report misses by 303.5 ps on the receive
+  cache's first-entry register of the work-queue fetch
+  (``u_wq_fetch.u_recv.u_cache.entry_first_reg``). The gate-level smoke
+  test passes on its netlist (``make pnr-gate``).
 - Unit by unit at 256 connections (``make pnr TOP=<unit>
   SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>``, figures in
   :doc:`layout`), every unit but ``vtr_wq_fetch`` meets every check, each

@@ -248,8 +248,9 @@ Whole design
 
 The whole design was synthesized at 256 connections with the chip
 constraints (``syn/vtr.sdc``) by ``make pnr-synth TOP=vtr_top
-SDC=syn/vtr.sdc JOBS=1`` on commit ``5757247``. The run took about
-7 minutes. It meets the clock by 14.1 ps by the layout estimate. The whole
+SDC=syn/vtr.sdc JOBS=1`` on commit ``7f79616``. The run took about
+20 minutes beside other runs. It meets the clock by 63.8 ps by the layout
+estimate. The whole
 design is not laid out, because it is far past 40,000 cells.
 
 .. list-table::
@@ -258,13 +259,13 @@ design is not laid out, because it is far past 40,000 cells.
    * - Figure
      - Value
    * - Cells
-     - 1,328,305 (305,915 registers)
+     - 1,323,401 (303,790 registers)
    * - Area
-     - 833,863.2 um2
+     - 832,425.5 um2
    * - Worst slack, layout estimate
-     - 14.1 ps
+     - 63.8 ps
    * - Worst slack, nets unbuffered
-     - -371.3 ps
+     - -303.5 ps
    * - Macros
      - 336: 102 ``fakeram7_256x256``, 73 ``fakeram7_256x32``, 72
        ``fakeram7_2048x39``, 57 ``fakeram7_64x256``, 32 ``fakeram7_128x64``
@@ -272,17 +273,17 @@ design is not laid out, because it is far past 40,000 cells.
 The macro count is read from the synthesis cell report. Eight of the
 ``fakeram7_64x256`` are the header queue of the builder's record update.
 
-The worst path by the estimate runs inside the work-queue fetch's receive
-fetch, from its operation's connection register (``u_wq_fetch.u_rfetch.op_conn_reg``)
-to the ready of its retry queue. The plain report's worst endpoint is the
-ACK engine's receive bits (``u_ack_engine.u_rx.done_bits_reg``), from the
-read pointer of its drain queue. The receive cache of the work-queue fetch
-holds its next free entry and page in registers, loaded from first-free
-searches over the 1,024-bit page and entry free masks written as balanced
-trees (see :doc:`arch/wq_fetch`). Synthesized alone with every port timed
-(``make synth TOP=vtr_wq_rcache SDC=syn/unit_ports.sdc``), it meets the
-clock by 20.7 ps with ``SYNTH_PARAMS=CONN_W=8`` and by 155.1 ps at full
-size.
+The worst path by the estimate runs from the read pointer of the pacer's
+insert queue (``u_pacer.u_insert_fifo``) into the live-value table of its
+fine wheel's head RAM. The plain report's worst path runs from the
+work-queue fetch's receive cache first-entry register back into itself
+(``u_wq_fetch.u_recv.u_cache.entry_first_reg``). The receive cache of the
+work-queue fetch holds its next free entry and page in registers, loaded
+from first-free searches over the 1,024-bit page and entry free masks
+written as balanced trees (see :doc:`arch/wq_fetch`). Synthesized alone with
+every port timed (``make synth TOP=vtr_wq_rcache SDC=syn/unit_ports.sdc``),
+it meets the clock by 20.7 ps with ``SYNTH_PARAMS=CONN_W=8`` and by 155.1 ps
+at full size.
 
 The reset is timed as a data input, 300 ps after the clock in
 ``syn/vtr.sdc`` and 600 ps in ``syn/unit_ports.sdc``, with no false path.

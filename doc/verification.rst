@@ -397,7 +397,9 @@ Unit tests:
      - region checks, page walks, splits at page and 4 KiB boundaries,
        deregister with walks in flight, transmit check and admission rates,
        the transmit check rate when every check misses, walk host errors on
-       transmit checks.
+       transmit checks, SEND buffer streams over more pages than the
+       translation cache holds, a transmit stream over 4 KiB pages, and
+       transmit checks beside receive traffic.
    * - library benches
      - FIFO, skid buffer and arbiter handshakes and ordering.
 

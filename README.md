@@ -138,14 +138,14 @@ every layout comes from `make pnr` alone.
 | Work-queue fetch doorbell capture and wake-up queue alone, one a cycle, never refused | 4,000 taken in 4,000 cycles each; no connection offered to the engine during such a run (known issue) | `make test T='wq_fetch_(doorbell\|wake)'` |
 | Work-queue fetch receive refill, one connection at 1 us host latency, read-ahead of 64 | 57.0 descriptors a round trip, one every 5.84 cycles against one SEND every 6 | `make test T=wq_fetch_rate SIM=sim` |
 | Placement admission, 64-byte SENDs of one connection, against one every 6 cycles | one every 4.04 cycles (4.06 with descriptor answers 6 cycles after the request) | `make test T='placement_(traffic\|send_rate)' SIM=sim` |
-| Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.12 cycles | `make test T=placement_txck_miss` |
+| Placement transmit checks that all miss the translation cache, 1 us host latency, against one every 20 cycles | one every 11.13 cycles | `make test T=placement_txck_miss` |
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
 | 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the shared receive store, before its read error mends were merged: met by 104.6 ps by the layout estimate, 732,876 cells (141,932 registers), 867,842 um2; earlier unit figures are in `doc/architecture.rst` and rest on earlier RTL | `make synth TOP=vtr_wq_fetch` |
-| 333 MHz on ASAP7, whole design at full size | met by 99.0 ps by the layout estimate, 1,820,527 cells (379,484 registers), 2,035,816 um2 with 708 one-port macros; commit 1634a0f | `make synth` |
+| 333 MHz on ASAP7, whole design at full size | met by 20.1 ps by the layout estimate, 1,846,068 cells (381,425 registers), 2,038,097 um2 with 708 one-port macros; commit 7f79616 | `make synth` |
 | Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by the twelve units other than `vtr_wq_fetch`, on RTL identical to commit 1634a0f in each of them; worst setup slack 2.1 ps (`vtr_tx_builder`, WC), worst hold slack 5.0 ps (`vtr_tx_builder`, BC); `vtr_wq_fetch` has no finished layout (known issue); figures in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
-| Whole design at 256 connections, synthesis | met by 117.0 ps by the layout estimate; 1,302,983 cells (298,393 registers), 829,554 um2, 336 macros; commit 1634a0f | `make pnr-synth TOP=vtr_top SDC=syn/vtr.sdc` |
-| Synthesized netlist of the whole design: `top_smoke` from X, every control output known after reset | passes on the netlist of the row above, seed 1; commit 1634a0f | `make pnr-gate` |
+| Whole design at 256 connections, synthesis | met by 63.8 ps by the layout estimate; 1,323,401 cells (303,790 registers), 832,426 um2, 336 macros; commit 7f79616 | `make pnr-synth TOP=vtr_top SDC=syn/vtr.sdc` |
+| Synthesized netlist of the whole design: `top_smoke` from X, every control output known after reset | passes on the netlist of the row above, seed 1; commit 7f79616 | `make pnr-gate` |
 
 The pacing figures of the unit bench are at the scheduler's release, as the
 specification defines the departure. Lateness at the MAC port, where a
