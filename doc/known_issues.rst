@@ -421,7 +421,10 @@ Timing and layout
 - Unit by unit at 256 connections (``make pnr TOP=<unit>
   SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>``, figures in
   :doc:`layout`), every unit but ``vtr_wq_fetch`` meets every check, each
-  on RTL identical to commit 1634a0f in that unit. ``vtr_wq_fetch`` has no
+  on RTL identical to commit 35e459d in that unit. Placement meets them at
+  a placement density of 0.50 only. At the flow's 0.55 it left 57 router
+  violations, mostly shorts on M6 over the write fence's entry RAM macro,
+  in two detailed routes with different router seeds. ``vtr_wq_fetch`` has no
   finished layout on its current RTL. Its run at commit 1634a0f still had
   96,105 endpoints missing hold after the repairs that follow the clock
   tree, the worst at -562.5 ps into the responder work list's write data,

@@ -20,7 +20,8 @@ the netlist to the stock OpenROAD flow, with the router as its OpenROAD and
 these settings of ``syn/pnr/config.mk``:
 
 - both corners, WC and BC, with WC for the flow's own steps;
-- 35% core utilization and a placement density of 0.55;
+- 35% core utilization and a placement density of 0.55 (0.50 for
+  placement, see Units);
 - every ``fakeram7`` macro of the platform, with a 2 um halo;
 - hold repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``);
 - the clock tree's skew bounded to 50 ps, with the router's own argument
@@ -108,11 +109,18 @@ Units
 -----
 
 Every unit but the work-queue fetch was laid out by one run of the make
-target in its row. Placement ran on commit ``5757247``, and the other
+target in its row. Placement ran on commit ``35e459d``, and the other
 eleven on commit ``301520c`` or ``0e31a91``, which differ only in comments.
-Each of those eleven units has the same RTL on ``5757247``. The figures are
+Each of those eleven units has the same RTL on ``35e459d``. The figures are
 those that ``syn/pnr/summary.py`` printed. The work-queue fetch has no
 finished layout (see :doc:`known_issues`, "Timing and layout").
+
+Placement is laid out at a placement density of 0.50. At the default of
+0.55 its current RTL left 57 router violations after detailed routing, 46
+after the repair that follows it, nearly all shorts on M6 over the write
+fence's entry RAM macro, and a second detailed route with another router
+seed (``OR_SEED=2``) left 57 again. At 0.50 it routes clean. At 0.55 with a
+macro halo of 4 um it routed clean too, with less hold slack at BC (8.2 ps).
 
 .. list-table::
    :header-rows: 1
@@ -133,12 +141,12 @@ finished layout (see :doc:`known_issues`, "Timing and layout").
      - 6.4, 5.0
      - ``make pnr TOP=vtr_tx_builder SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-tx_builder JOBS=3`` on ``301520c``
    * - ``vtr_placement``
-     - 179,276 (42,338)
-     - 386,295
+     - 179,863 (42,339)
+     - 389,810
      - 16 ``fakeram7_128x64``, 24 ``fakeram7_256x256``, 4 ``fakeram7_256x32``, 2 ``fakeram7_64x256``
-     - 142.1, 801.7
-     - 27.1, 14.8
-     - ``make pnr TOP=vtr_placement SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-placement JOBS=3`` on ``5757247``
+     - 98.4, 755.6
+     - 27.3, 14.9
+     - ``make pnr TOP=vtr_placement SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-placement-d50 JOBS=4 PLACE_DENSITY=0.50`` on ``35e459d``
    * - ``vtr_pacer``
      - 91,409 (19,088)
      - 163,815
@@ -225,7 +233,7 @@ more padding would have taken setup slack from paths through the ports.
 After detailed routing the worst hold slack was -208.3 ps, and the repair
 on extracted parasitics took six rounds and 98,984 more hold buffers to
 reach 5.0 ps. Its cells grew from 253,585 to 489,326, and those of
-placement from 179,276 to 386,295, mostly by hold buffers at the ports (see
+placement from 179,863 to 389,810, mostly by hold buffers at the ports (see
 below).
 
 Port hold at two corners

@@ -123,9 +123,9 @@ every layout comes from `make pnr` alone.
 | Receive: one 64-byte-payload packet every 6 cycles, WRITEs | 6.00 cycles per packet end to end, the offered rate | `make test T='top_rx_small$' SIM=sim` |
 | Receive: one 64-byte-payload packet every 6 cycles, SENDs, one connection at 100 cycles of host latency | port at 6.00 cycles, receive CQEs one every 5.95, no RNR | `make test T='top_rx_small_send$' SIM=sim` |
 | Receive: the same over eight connections at 1 us | port at 6.00 cycles, receive CQEs one every 5.83, no RNR | `make test T=top_rx_small_send_conns SIM=sim` |
-| Receive: 64-byte SENDs over eight connections at 1 us into buffers that each start at a random byte of a line with one free line after it, so that each connection's run crosses about seven 4 KiB pages | port at 6.00 cycles after the first 120 on all 64 layouts at the default build and all 64 at the 64/2/32 corner, no `tready` stall, receive CQEs one every 5.71 or 5.72, every SEND admitted, no RNR; team simulator, commit 5f46d03 | `make regress T=top_rx_small_send_layout REGRESS_SEEDS=1,64 SIM=sim` |
-| Receive: the same layout over 16, 32 and 64 connections (read-ahead 32, 16 and 16), with runs in reverse order, and with every run starting in the last bytes of a page | 16 and 32 connections at both corners, reverse order and page-end starts: port at 6.00 cycles after the first 120, no RNR, 70 to 77 page-table reads at 16 connections and 132 to 142 at 32 (seeds 1 to 3); 64 connections 6.00 at the port with 370 to 382 reads, but 6, 51 and 10 RNR NAKs on seeds 1 to 3 (missed, known issue); team simulator, commit 867595d | `make regress T='top_rx_small_send_layout_(conns\|reverse\|tail)' REGRESS_SEEDS=1,3 SIM=sim` |
-| Receive: SENDs of 256 bytes and 1 KiB at line rate (one every 10 and 31 cycles) into the same layout | 1 KiB over eight connections and over one at 31.00 cycles, no stall, 171 page-table reads on one; 256 bytes on one connection 10.00 at the port with no stall, but receive CQEs one every 10.10 to 10.13 (missed, known issue); team simulator, commit 867595d | `make regress T='top_rx_small_send_layout_(256\|kib)' REGRESS_SEEDS=1,3 SIM=sim` |
+| Receive: 64-byte SENDs over eight connections at 1 us into buffers that each start at a random byte of a line with one free line after it, so that each connection's run crosses about seven 4 KiB pages | port at 6.00 cycles after the first 120 on all 64 layouts at the default build and all 64 at the 64/2/32 corner, no `tready` stall, receive CQEs one every 5.71 or 5.72, every SEND admitted, no RNR; team simulator, commit 35e459d | `make regress T='^top_rx_small_send_layout(_small)?$' REGRESS_SEEDS=1,64 SIM=sim` |
+| Receive: the same layout over 16, 32 and 64 connections (read-ahead 32, 16 and 16), with runs in reverse order, and with every run starting in the last bytes of a page | 16 connections, 32 at both corners, reverse order and page-end starts: port at 6.00 cycles after the first 120, no RNR, 70 to 72 page-table reads at 16 connections and 132 at 32; 64 connections 6.00 at the port with 380 reads, but 6 RNR NAKs and receive CQEs one every 6.17 (missed, known issue); both simulators, the rows' seeds, commit 7f79616 | `make test T='top_rx_small_send_layout_(conns\|reverse\|tail)'` |
+| Receive: SENDs of 256 bytes and 1 KiB at line rate (one every 10 and 31 cycles) into the same layout | 1 KiB over eight connections and over one at 31.00 cycles, no stall, 171 page-table reads on one; 256 bytes on one connection 10.00 at the port with no stall, but receive CQEs one every 10.10 and 10.12 on seeds 1 and 2 (missed, known issue); both simulators, commit 7f79616 | `make test T='top_rx_small_send_layout_(256\|kib)'` |
 | Recovery: goodput at 0.1% loss and 1% reordering at least 95% of lossless, on the throughput load | 99.3% (team simulator) | `make test T=top_recovery_throughput SIM=sim` |
 | Recovery on 8 pairs at 1 KiB MTU | seeds 1 to 14 reach 96.8% to 100.1% in the team simulator; seed 1 reaches 97.6% in Verilator | `make test T='^top_recovery$'` |
 | Recovery after one lost tail packet | 98.0% in both simulators, seed 1 | `make test T=top_recovery_tail SIM=sim` |
@@ -143,7 +143,7 @@ every layout comes from `make pnr` alone.
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
 | 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the shared receive store, before its read error mends were merged: met by 104.6 ps by the layout estimate, 732,876 cells (141,932 registers), 867,842 um2; earlier unit figures are in `doc/architecture.rst` and rest on earlier RTL | `make synth TOP=vtr_wq_fetch` |
 | 333 MHz on ASAP7, whole design at full size | met by 20.1 ps by the layout estimate, 1,846,068 cells (381,425 registers), 2,038,097 um2 with 708 one-port macros; commit 7f79616 | `make synth` |
-| Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by the twelve units other than `vtr_wq_fetch`, on RTL identical to commit 1634a0f in each of them; worst setup slack 2.1 ps (`vtr_tx_builder`, WC), worst hold slack 5.0 ps (`vtr_tx_builder`, BC); `vtr_wq_fetch` has no finished layout (known issue); figures in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
+| Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by the twelve units other than `vtr_wq_fetch`: placement on commit 35e459d at a placement density of 0.50 (setup 98.4 ps, hold 14.9 ps), the other eleven on RTL identical to that commit in each of them; worst setup slack 2.1 ps (`vtr_tx_builder`, WC), worst hold slack 5.0 ps (`vtr_tx_builder`, BC); `vtr_wq_fetch` has no finished layout (known issue); figures in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
 | Whole design at 256 connections, synthesis | met by 63.8 ps by the layout estimate; 1,323,401 cells (303,790 registers), 832,426 um2, 336 macros; commit 7f79616 | `make pnr-synth TOP=vtr_top SDC=syn/vtr.sdc` |
 | Synthesized netlist of the whole design: `top_smoke` from X, every control output known after reset | passes on the netlist of the row above, seed 1; commit 7f79616 | `make pnr-gate` |
 
