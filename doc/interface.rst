@@ -1001,8 +1001,8 @@ The translation of ``v`` is that page address plus ``v mod 2^s``. Walks read
 
 Placement can read a registered region's page table at any time, for posted
 receive buffers and for pages near recent accesses, ahead of any packet that
-needs them. These reads change nothing that software sees, and a read error
-is charged only to a packet that needs that entry.
+needs them. These reads change nothing that software sees but ``HOST_ERRORS``,
+and a read error is charged only to a packet that needs that entry.
 
 Wire format
 -----------
