@@ -23,6 +23,11 @@ while [ $# -gt 0 ]; do
   esac
   shift 2
 done
+# An earlier verdict must never outlive this run, whatever stops it.
+if [ -n "$dir" ]; then
+  rm -rf "$dir"
+fi
+
 for name in top filelist libs netlist dir; do
   if [ -z "${!name}" ]; then
     echo "equiv.sh: --$name is required" >&2
@@ -36,7 +41,6 @@ fi
 
 # eqcheck refuses inputs in its working folder and paths through symbolic
 # links, so every input is copied one folder below --dir.
-rm -rf "$dir"
 mkdir -p "$dir/in"
 dir=$(realpath "$dir")
 
