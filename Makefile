@@ -61,11 +61,36 @@ SYNTH_UNITS     ?= vtr_ctx_store vtr_host_port vtr_csr vtr_rx_parser vtr_placeme
 SYNTH_UNITS_DIR ?= $(BUILD)/synth
 
 # LAYOUT
+# make pnr lays out every unit alone at 256 connections, with the parameters that
+# the top gives it there, from syn/pnr/config.mk and the port constraints
+# PNR_UNIT_SDC, PNR_PARALLEL units at a time. It then synthesizes the whole
+# design at 256 connections for the gate-level test. make pnr-unit lays out TOP
+# with SDC and PNR_PARAMS.
 PNR_DIR         ?= $(BUILD)/pnr
-PNR_PARAMS      ?= CONN_COUNT=256
+PNR_CONN_COUNT  ?= 256
+PNR_PARAMS      ?= CONN_COUNT=$(PNR_CONN_COUNT)
+PNR_UNITS       ?= $(SYNTH_UNITS)
+PNR_UNIT_SDC    ?= syn/unit_ports.sdc
+PNR_PARALLEL    ?= 1
+PNR_PERIOD      := 3000
 PNR_TIMEOUT     ?= 7200
 PNR_RESULTS      = $(PNR_DIR)/flow/results/asap7/vtr/base
 SYNTH_STAGES    ?=
+
+# Each unit's parameters as rtl/vtr_top.v sets them at PNR_CONN_COUNT
+PNR_PARAMS_vtr_ctx_store   = CONN_COUNT=$(PNR_CONN_COUNT) CLIENT_COUNT=7
+PNR_PARAMS_vtr_host_port   = READ_TAGS=128
+PNR_PARAMS_vtr_csr         = CONN_COUNT=$(PNR_CONN_COUNT) GAP_RANGES=8 READ_TAGS=128 ERROR_PORTS=3
+PNR_PARAMS_vtr_rx_parser   = CONN_COUNT=$(PNR_CONN_COUNT)
+PNR_PARAMS_vtr_placement   = CONN_COUNT=$(PNR_CONN_COUNT)
+PNR_PARAMS_vtr_gap_tracker = CONN_COUNT=$(PNR_CONN_COUNT) GAP_RANGES=8
+PNR_PARAMS_vtr_wq_fetch    = CONN_COUNT=$(PNR_CONN_COUNT) READ_SLOTS=1024
+PNR_PARAMS_vtr_completion  =
+PNR_PARAMS_vtr_ack_engine  = CONN_COUNT=$(PNR_CONN_COUNT) TICK_W=21
+PNR_PARAMS_vtr_rto_timer   = CONN_COUNT=$(PNR_CONN_COUNT)
+PNR_PARAMS_vtr_cc          = CONN_COUNT=$(PNR_CONN_COUNT)
+PNR_PARAMS_vtr_pacer       = CONN_COUNT=$(PNR_CONN_COUNT) WAKE_PORTS=2
+PNR_PARAMS_vtr_tx_builder  = CONN_COUNT=$(PNR_CONN_COUNT)
 
 # MUTANTS AND PROOFS
 MUTANT_TABLE    ?= dv/mutants/mutants.tsv
@@ -87,10 +112,10 @@ CI_COVERAGE_TIMEOUT ?= 600
 CI_FORMAL_TIMEOUT   ?= 5400
 CI_MUTANTS_TIMEOUT  ?= 5400
 
-.PHONY: help lint test measure coverage elab synth synth-units mutants model formal regress pnr-synth pnr pnr-check pnr-gate ci clean tool-versions
+.PHONY: help lint test measure coverage elab synth synth-units mutants model formal regress pnr-synth pnr pnr-unit pnr-check pnr-gate ci clean tool-versions
 
 help:
-	@echo "targets: lint test measure coverage elab synth synth-units mutants model formal regress pnr-synth pnr pnr-check pnr-gate ci clean"
+	@echo "targets: lint test measure coverage elab synth synth-units mutants model formal regress pnr-synth pnr pnr-unit pnr-check pnr-gate ci clean"
 	@echo "options: T=<test regex> SIM=verilator|sim|all JOBS=<n> COVERAGE=0|1"
 
 # A check prints exactly one PASS or FAIL line, and on failure the end of its log.
@@ -194,7 +219,56 @@ pnr-synth:
 	@$(MAKE) --no-print-directory synth SYNTH_DIR=$(PNR_DIR)/synth SYNTH_PARAMS="$(PNR_PARAMS)" \
 	  SYNTH_STAGES=$(PNR_DIR)/synth/stages
 
-pnr: pnr-synth
+# Every unit, then the whole design's synthesis and gate-level test. Each job
+# writes its own log, whose PASS and FAIL lines are printed when it ends, and
+# make pnr fails if any job fails or does not finish.
+pnr:
+	@mkdir -p $(PNR_DIR); \
+	if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "FAIL pnr (FLOW_HOME must point at OpenROAD-flow-scripts)"; exit 1; \
+	fi; \
+	params_of() { \
+	  case $$1 in \
+	  $(foreach unit,$(SYNTH_UNITS),$(unit)) echo "$(PNR_PARAMS_$(unit))" ;;) \
+	  *) return 1 ;; \
+	  esac; \
+	}; \
+	job() { \
+	  local name=$$1 start code params; \
+	  start=$$(date +%s); \
+	  if [ $$name = gate ]; then \
+	    { $(MAKE) --no-print-directory pnr-synth TOP=vtr_top SDC=syn/vtr.sdc \
+	        PNR_DIR=$(PNR_DIR)/vtr_top PNR_PARAMS=CONN_COUNT=256 JOBS=$(JOBS) && \
+	      $(MAKE) --no-print-directory pnr-gate TOP=vtr_top PNR_DIR=$(PNR_DIR)/vtr_top \
+	        PNR_PARAMS=CONN_COUNT=256; } >$(PNR_DIR)/gate.log 2>&1 </dev/null; \
+	  elif params=$$(params_of $$name); then \
+	    $(MAKE) --no-print-directory pnr-unit TOP=$$name SDC=$(PNR_UNIT_SDC) \
+	      PNR_DIR=$(PNR_DIR)/$$name PNR_PARAMS="$$params" JOBS=$(JOBS) \
+	      >$(PNR_DIR)/$$name.log 2>&1 </dev/null; \
+	  else \
+	    echo "FAIL layout $$name (not a unit of the top)" >$(PNR_DIR)/$$name.log; false; \
+	  fi; \
+	  code=$$?; \
+	  ( flock 9; echo "== $$name: exit $$code after $$(( $$(date +%s) - start )) s"; \
+	    grep -E '^(PASS|FAIL) |^[a-z][a-z /-]+: ' $(PNR_DIR)/$$name.log; \
+	    [ $$code -eq 0 ] || tail -n 25 $(PNR_DIR)/$$name.log | sed 's/^/    /' ) 9>$(PNR_DIR)/.print; \
+	  return $$code; \
+	}; \
+	status=0; running=0; failed=""; \
+	for name in $(PNR_UNITS) gate; do \
+	  if [ $$running -ge $(PNR_PARALLEL) ]; then wait -n || status=1; running=$$((running - 1)); fi; \
+	  job $$name & running=$$((running + 1)); \
+	done; \
+	while [ $$running -gt 0 ]; do wait -n || status=1; running=$$((running - 1)); done; \
+	for name in $(PNR_UNITS); do \
+	  if grep -q '^PASS pnr summary' $(PNR_DIR)/$$name.log 2>/dev/null; then echo "PASS layout $$name"; \
+	  else echo "FAIL layout $$name (log $(PNR_DIR)/$$name.log)"; status=1; fi; \
+	done; \
+	if grep -q '^PASS gate-level top_smoke' $(PNR_DIR)/gate.log 2>/dev/null; then echo "PASS gate-level top_smoke"; \
+	else echo "FAIL gate-level top_smoke (log $(PNR_DIR)/gate.log)"; status=1; fi; \
+	exit $$status
+
+pnr-unit: pnr-synth
 	timeout $(PNR_TIMEOUT) $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow \
@@ -209,13 +283,16 @@ pnr: pnr-synth
 	  NUM_CORES=$(JOBS)
 	@$(MAKE) --no-print-directory pnr-check
 
-# The routed netlist against the RTL, then the figures of the layout
+# The routed netlist against the RTL, then the figures of the layout. Either
+# failing fails the check.
 pnr-check:
-	@$(call check,equivalence $(TOP) $(PNR_PARAMS),$(PNR_DIR)/equiv.log,$(EQUIV_HOOK) \
+	@status=0; \
+	$(call check,equivalence $(TOP) $(PNR_PARAMS),$(PNR_DIR)/equiv.log,$(EQUIV_HOOK) \
 	  --top $(TOP) --filelist $(RTL_FILELIST) --defines "$(SYNTH_DEFINES)" --params "$(PNR_PARAMS)" \
 	  --libs "$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" --netlist $(PNR_RESULTS)/6_final.v \
-	  --stages $(PNR_DIR)/synth/stages --dir $(PNR_DIR)/equiv); \
-	$(PYTHON) syn/pnr/summary.py $(PNR_DIR)
+	  --stages $(PNR_DIR)/synth/stages --dir $(PNR_DIR)/equiv) || status=1; \
+	$(PYTHON) syn/pnr/summary.py $(PNR_DIR) --period $(PNR_PERIOD) || status=1; \
+	exit $$status
 
 # The whole design's netlist of make pnr-synth runs the smoke test from X, under
 # a shell that keeps the RTL's parameters and asserts that every control output
@@ -224,17 +301,40 @@ pnr-check:
 # RTL's hierarchy, which the netlist does not keep.
 GATE_DIR      ?= $(PNR_DIR)/gate
 GATE_TEST_SET ?= 24
+GATE_TIMEOUT  ?= 3600
+GATE_NETLIST   = $(PNR_DIR)/synth/vtr_top.v
+GATE_LOG       = $(GATE_DIR)/top_smoke.log
 GATE_CELLS  = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
               $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
+# The simulator exits 0 after the bench prints TEST FAILED, so a pass also needs
+# exactly one TEST PASSED line and no failure line in the log, as in make test.
+GATE_FAILURES = ^TEST FAILED|\bFAIL|%Error|Assertion failed|\$$error
+
 pnr-gate:
 	@mkdir -p $(GATE_DIR); \
-	sed 's/^module vtr_top *(/module vtr_top_netlist (/' $(PNR_DIR)/synth/vtr_top.v > $(GATE_DIR)/netlist.v; \
+	rm -f $(GATE_DIR)/netlist.v $(GATE_DIR)/gate.f $(GATE_LOG); \
+	if [ "$(TOP)" != vtr_top ] || [ "$(PNR_PARAMS)" != CONN_COUNT=256 ]; then \
+	  echo "FAIL gate-level top_smoke (the shell takes vtr_top at CONN_COUNT=256, not $(TOP) $(PNR_PARAMS))"; exit 1; \
+	fi; \
+	if [ ! -s $(GATE_NETLIST) ]; then \
+	  echo "FAIL gate-level top_smoke ($(GATE_NETLIST) is missing or empty)"; exit 1; \
+	fi; \
+	sed 's/^module vtr_top *(/module vtr_top_netlist (/' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v || exit 1; \
 	{ grep -v 'rtl/vtr.f' dv/top/vtr_top_tb.f; echo "-f dv/top_gate/vtr_top_gate.f"; \
 	  echo "$(GATE_DIR)/netlist.v"; for cells in $(GATE_CELLS); do echo "-v $$cells"; done; } \
-	  > $(GATE_DIR)/gate.f; \
-	$(call check,gate-level top_smoke,$(GATE_DIR)/top_smoke.log,$(SIM_HOOK) --filelist $(GATE_DIR)/gate.f \
-	  --top vtr_top_tb --seed 1 --param CONN_COUNT=256 --param TEST_SET=$(GATE_TEST_SET) --c dv/dpi/vtr_crc_dpi.c --netlist -- +test=top_smoke)
+	  > $(GATE_DIR)/gate.f || exit 1; \
+	timeout $(GATE_TIMEOUT) $(SIM_HOOK) --filelist $(GATE_DIR)/gate.f --top vtr_top_tb --seed 1 \
+	  --param CONN_COUNT=256 --param TEST_SET=$(GATE_TEST_SET) --c dv/dpi/vtr_crc_dpi.c --netlist \
+	  -- +test=top_smoke >$(GATE_LOG) 2>&1; \
+	code=$$?; \
+	passed=$$(grep -cx 'TEST PASSED' $(GATE_LOG)); \
+	if [ $$code -eq 0 ] && [ "$$passed" = 1 ] && ! grep -qE '$(GATE_FAILURES)' $(GATE_LOG); then \
+	  echo "PASS gate-level top_smoke"; \
+	else \
+	  echo "FAIL gate-level top_smoke (exit $$code, $$passed lines TEST PASSED, log $(GATE_LOG))"; \
+	  tail -n 25 $(GATE_LOG) | sed 's/^/    /'; exit 1; \
+	fi
 
 # CI runs every step, whatever another gave, and prints each step's checks and its
 # STEP line together when it ends. The test step starts first, because its top-level

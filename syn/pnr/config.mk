@@ -27,8 +27,13 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # FLOORPLAN
+# At 0.55 placement left router shorts on M6 over the write fence's entry RAM
+# macro, in two detailed routes with different seeds.
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.55
+ifeq ($(DESIGN_NAME),vtr_placement)
+export PLACE_DENSITY    = 0.50
+endif
 
 # TIMING REPAIR
 # Hold is repaired to 20 ps above zero, because the routed parasitics took a

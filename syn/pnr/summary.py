@@ -31,10 +31,27 @@ def figure(metrics, key, path):
     return metrics[key]
 
 
+def count(metrics, key, path):
+    value = figure(metrics, key, path)
+    if type(value) is not int or value < 0:
+        fail(f"{path} gives {key} as {value!r}, not a count")
+    return value
+
+
+def slack_value(text):
+    # A slack that prints as -0.000 is still below zero.
+    value = float(text)
+    if text.startswith("-"):
+        return min(value, -0.0005)
+    return value
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("pnr_dir", help="the PNR_DIR of the layout")
     parser.add_argument("--flow-subdir", default="asap7/vtr/base")
+    parser.add_argument("--period", type=float, required=True, help="the stated clock period in ps")
+    parser.add_argument("--corners", default="WC BC", help="the slow and fast corners")
     args = parser.parse_args()
 
     pnr_dir = Path(args.pnr_dir)
@@ -52,8 +69,8 @@ def main():
     # ROUTE
     route_path = logs / "5_2_route.json"
     route = read_metrics(route_path)
-    violations = figure(route, "detailedroute__route__drc_errors", route_path)
-    antenna_nets = figure(route, "detailedroute__antenna__violating__nets", route_path)
+    violations = count(route, "detailedroute__route__drc_errors", route_path)
+    antenna_nets = count(route, "detailedroute__antenna__violating__nets", route_path)
 
     # FINISH
     finish_path = logs / "6_report.json"
@@ -66,16 +83,37 @@ def main():
     die_area = figure(finish, "finish__design__die__area", finish_path)
 
     # CORNERS
+    # Exactly one setup and one hold slack at each stated corner, every clock
+    # at the stated period, no unconstrained endpoint or port, and every net
+    # routed.
     corners_path = reports / "6_corners.rpt"
     corners_text = read_text(corners_path)
-    slacks = re.findall(r"^corner (\S+) (setup|hold) (-?[0-9.]+)$", corners_text, re.M)
-    corners = sorted({corner for corner, _, _ in slacks})
-    if len(corners) < 2 or len(slacks) != 2 * len(corners):
-        fail(f"{corners_path} lacks a setup or hold slack at a corner")
+    clocks = re.findall(r"^clock (\S+) period (\S+)$", corners_text, re.M)
+    if "clk" not in [name for name, _ in clocks]:
+        fail(f"{corners_path} names no clock clk")
+    for name, period in clocks:
+        if abs(float(period) - args.period) > 0.0005:
+            fail(f"clock {name} has a period of {period} ps, not {args.period:g} ps")
+    slacks = re.findall(r"^corner (\S+) (setup|hold) (\S+)$", corners_text, re.M)
+    wanted = [(corner, check) for corner in args.corners.split() for check in ("setup", "hold")]
+    found = [(corner, check) for corner, check, _ in slacks]
+    if sorted(found) != sorted(wanted):
+        fail(f"{corners_path} gives slacks for {found}, not exactly {wanted}")
+    for corner, check, slack in slacks:
+        if not re.fullmatch(r"-?[0-9]+\.[0-9]+", slack) or abs(float(slack)) >= 1e29:
+            fail(f"the {check} slack at {corner} is {slack}, so no path was timed")
+    match = re.search(r"^constraint findings (\d+)$", corners_text, re.M)
+    if not match:
+        fail(f"{corners_path} gives no count of constraint findings")
+    findings = int(match.group(1))
     match = re.search(r"^unrouted nets (\d+)$", corners_text, re.M)
     if not match:
         fail(f"{corners_path} gives no unrouted net count")
     unrouted = int(match.group(1))
+    match = re.search(r"^design routed ([01])$", corners_text, re.M)
+    if not match:
+        fail(f"{corners_path} does not say whether the design is routed")
+    routed = match.group(1) == "1"
 
     # EQUIVALENCE
     equiv_path = pnr_dir / "equiv" / "result.txt"
@@ -93,9 +131,13 @@ def main():
         ("router violations", f"{violations}"),
         ("antenna violating nets", f"{antenna_nets}"),
         ("unrouted nets", f"{unrouted}"),
+        ("design routed", "yes" if routed else "no"),
+        ("constraint findings", f"{findings}"),
     ]
+    for name, period in clocks:
+        rows.append((f"clock {name} period", f"{float(period):.1f} ps"))
     for corner, check, slack in slacks:
-        rows.append((f"worst {check} slack {corner}", f"{float(slack):.1f} ps"))
+        rows.append((f"worst {check} slack {corner}", f"{float(slack):.3f} ps"))
     rows.append(("equivalence", verdict))
     for name, value in rows:
         print(f"{name + ':':30s} {value}")
@@ -108,8 +150,12 @@ def main():
         problems.append(f"{antenna_nets} antenna violating nets")
     if unrouted:
         problems.append(f"{unrouted} unrouted nets")
+    if not routed:
+        problems.append("the router does not call the design routed")
+    if findings:
+        problems.append(f"{findings} constraint findings")
     for corner, check, slack in slacks:
-        if float(slack) < 0:
+        if slack_value(slack) < 0:
             problems.append(f"negative {check} slack at {corner}")
     if verdict != "equivalent":
         problems.append(f"equivalence {verdict}")
