@@ -77,6 +77,8 @@ PNR_TIMEOUT     ?= 7200
 PNR_RESULTS      = $(PNR_DIR)/flow/results/asap7/vtr/base
 SYNTH_STAGES    ?=
 
+PAREN := )
+
 # Each unit's parameters as rtl/vtr_top.v sets them at PNR_CONN_COUNT
 PNR_PARAMS_vtr_ctx_store   = CONN_COUNT=$(PNR_CONN_COUNT) CLIENT_COUNT=7
 PNR_PARAMS_vtr_host_port   = READ_TAGS=128
@@ -229,7 +231,7 @@ pnr:
 	fi; \
 	params_of() { \
 	  case $$1 in \
-	  $(foreach unit,$(SYNTH_UNITS),$(unit)) echo "$(PNR_PARAMS_$(unit))" ;;) \
+	  $(foreach unit,$(SYNTH_UNITS),$(unit)$(PAREN) echo "$(PNR_PARAMS_$(unit))" ;;) \
 	  *) return 1 ;; \
 	  esac; \
 	}; \
