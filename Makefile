@@ -252,7 +252,7 @@ pnr:
 	  fi; \
 	  code=$$?; \
 	  ( flock 9; echo "== $$name: exit $$code after $$(( $$(date +%s) - start )) s"; \
-	    grep -E '^(PASS|FAIL) |^[a-z][a-z_ /-]+: ' $(PNR_DIR)/$$name.log; \
+	    sed -n -e '/^cells after synthesis:/,/^equivalence:/p' -e '/^\(PASS\|FAIL\) /p' $(PNR_DIR)/$$name.log; \
 	    [ $$code -eq 0 ] || tail -n 25 $(PNR_DIR)/$$name.log | sed 's/^/    /' ) 9>$(PNR_DIR)/.print; \
 	  return $$code; \
 	}; \
