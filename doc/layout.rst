@@ -4,9 +4,19 @@ Layout
 The block is laid out at 256 connections (``CONN_COUNT`` = 256), unit by
 unit, because the whole design at that size is over a million cells after
 synthesis, far past the 40,000 at which a block is laid out whole. Every
-unit is laid out from the same flow settings (``syn/pnr/config.mk``) and the
-same port constraints (``syn/unit_ports.sdc``). Every figure below is at the
+unit is laid out with the parameters that the top gives it at that size,
+from the same flow settings (``syn/pnr/config.mk``) and the same port
+constraints (``syn/unit_ports.sdc``). Every figure below is at the
 3,000 ps clock with 60 ps of uncertainty.
+
+Plain ``make pnr`` does all of it. It lays out each of the thirteen units
+in turn, then synthesizes the whole design at 256 connections and runs the
+gate-level test on that netlist (see "Whole design"). It prints one PASS or
+FAIL line for each unit and for the gate-level test, and fails if any of
+them fails. ``PNR_UNITS`` names a subset of the units, and
+``PNR_PARALLEL`` runs that many at once with ``JOBS`` threads each. On the
+8-core machine three at a time with three threads each took about
+FIGURE_TOTAL (see "Units").
 
 Flow
 ----
@@ -15,13 +25,13 @@ Flow
 with the constraints ``SDC`` and keeps the synthesis stages for the
 equivalence check. Synthesis keeps a RAM macro that nothing reads, because
 the equivalence check compares macros at their pins and gives no answer for
-a macro of the RTL that the netlist lacks. ``make pnr`` runs it, then hands
+a macro of the RTL that the netlist lacks. ``make pnr-unit`` runs it, then hands
 the netlist to the stock OpenROAD flow, with the router as its OpenROAD and
 these settings of ``syn/pnr/config.mk``:
 
 - both corners, WC and BC, with WC for the flow's own steps;
 - 35% core utilization and a placement density of 0.55 (0.50 for
-  placement, see Units);
+  placement, set in the same file, see Units);
 - every ``fakeram7`` macro of the platform, with a 2 um halo;
 - hold repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``);
 - the clock tree's skew bounded to 50 ps, with the router's own argument
@@ -38,18 +48,34 @@ host port it left 286 ps between the clock of a RAM macro and that of the
 register behind it, and hold repair stopped at its buffer limit with -74.7 ps
 of hold slack at WC.
 
-``make pnr`` then proves the routed netlist equal to the RTL and prints the
-layout's figures with ``syn/pnr/summary.py``. The summary fails on a
-missing report, a router violation, an antenna violation, an unrouted net,
-negative setup or hold slack at either corner, or an equivalence check that
-did not pass. ``make pnr-check`` repeats those two steps on a finished
-layout. A unit is laid out with::
+Each unit's layout then proves the routed netlist equal to the RTL and
+prints the layout's figures with ``syn/pnr/summary.py``. ``make pnr-check``
+repeats those two steps on a finished layout, and fails if either fails.
+The summary fails on any of these:
 
-  make pnr TOP=vtr_<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>
+- a missing report, or a figure that is missing or not a whole count;
+- a router violation, an antenna violation, or a net other than power and
+  ground with two or more pins and no wire, clock nets included;
+- a design that the router does not call routed;
+- a setup or hold slack other than exactly one of each at WC and at BC, a
+  negative one (a slack that prints as -0.000 counts as negative), or one
+  that shows no path was timed;
+- a clock other than ``clk`` and the virtual port clock, or any clock
+  whose period is not 3,000 ps;
+- a finding of the timer's constraint check (an unconstrained endpoint, an
+  input or output without its delays, an unclocked register, a loop);
+- an equivalence check that did not pass.
 
-The completion unit and the host port have no connection parameter, and
-the top level instantiates them the same way at every size, so they are
-laid out at their defaults with ``PNR_PARAMS=`` given empty.
+The corner report (``6_corners.rpt``) is written after the final
+extraction, so both corners are timed on the routed parasitics.
+
+``make pnr`` gives each unit the parameters of its instance in
+``rtl/vtr_top.v`` (``PNR_PARAMS_<unit>`` in the Makefile). These differ
+from a unit's own defaults in three units: the context store has seven
+clients, the register block three error ports, and the pacer two wake-up
+ports. The completion unit has no parameter. One unit is laid out with::
+
+  make pnr-unit TOP=vtr_<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit> PNR_PARAMS="<its parameters>"
 
 Port constraints
 ~~~~~~~~~~~~~~~~
@@ -382,7 +408,7 @@ out one macro of each type alone, between input and output registers, in
 ``syn/harness/vtr_macro_harness.v``. The harness takes the macro type as
 ``MACRO_TYPE`` and a core utilization that leaves room around the macro::
 
-  make pnr TOP=vtr_macro_harness RTL_FILELIST=syn/harness/harness.f \
+  make pnr-unit TOP=vtr_macro_harness RTL_FILELIST=syn/harness/harness.f \
     RTL_TOP_FILE=syn/harness/vtr_macro_harness.v PNR_PARAMS=MACRO_TYPE=<n> \
     SDC=syn/unit_ports.sdc CORE_UTILIZATION=<u> PNR_DIR=build/pnr-h<n>
 
