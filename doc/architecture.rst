@@ -271,6 +271,10 @@ read and write takes. Left unknown, it turned the bank of a write unknown
 whenever the same cycle read a row never written. The cost is twice the macro bits
 of a 1R1W array and a table read in front of the bank address.
 
+The receive cache's page RAM of 32,768 rows is one port instead, with a
+held write and no table, because its user never writes in two cycles
+that both read (see :doc:`arch/wq_fetch`).
+
 The table is our estimate for the default build. The unit notes give the
 final widths.
 

@@ -656,6 +656,13 @@ Receive cache
   * The page RAM is read in the compare stage and written in the write
     stage, so a lookup right behind an insert of the same page and offset
     takes the insert's entry number from a register instead of the RAM.
+  * The page RAM has one port. A read has it first, and an insert's write
+    that meets a read is held in a register and written in the next cycle
+    without a read. An insert never reads the page RAM, so that cycle
+    comes at the latest in the compare stage of the next insert, before
+    its write, and one held write is enough. A read of the held row takes
+    the held entry number. Two banks with a live-value table would have
+    needed 32,768 registers for the table at this depth.
   * The own descriptor is read at the take and written in the compare
     stage, so only the write of the operation just ahead is forwarded.
   * An entry given back is taken again at the earliest in the write stage
@@ -670,8 +677,8 @@ Receive cache
   The bound checker (``vtr_wq_rcache_chk``) asserts that an insert always
   finds a free entry and page, that each held index is free and its valid
   bit set exactly while its bitmap has a free bit, that no entry is given
-  back twice and that an own entry is taken only with every shared entry
-  in use.
+  back twice, that an own entry is taken only with every shared entry
+  in use, and that no page write comes while another is held.
 
 Done-index query
   ``s_query`` names a connection, and ``m_query`` answers with its send and
@@ -811,8 +818,11 @@ Storage
    * - Receive cache state words
      - ``CONN_COUNT`` x 193
      - ``vtr_ram_1r1w``, SRAM
-   * - Receive cache pages and shared descriptors
-     - 32,768 x 10, 1,024 x 202
+   * - Receive cache pages
+     - 32,768 x 10
+     - ``vtr_ram_1p``, SRAM
+   * - Receive cache shared descriptors
+     - 1,024 x 202
      - ``vtr_ram_1r1w``, SRAM
    * - Receive cache own descriptors
      - ``CONN_COUNT`` x 202
@@ -1241,7 +1251,8 @@ simulator it made 11,656 inserts, 3,250 of them into own entries, refused
 3,709 with the store full and 48 at the span, and hit own entries 3,894
 times. With the forwarding of the page RAM's entry number removed from a
 copy, seed 1 reported 395 failures, with the older forwarded state word
-removed 22,242, and with the own descriptor forwarding removed 141.
+removed 22,242, with the own descriptor forwarding removed 141, and with
+the held page write no longer forwarded to a read of its row 95.
 
 A directed bench (``vtr_wq_recv_store_tb``) runs the unit on rounds of
 posts, idle time and SENDs, on 64 connections with a receive cache of 128

@@ -135,6 +135,7 @@ bind vtr_wq_rcache vtr_wq_rcache_chk #(
     .entry                (entry),
     .page_take            (page_take),
     .own_insert           (own_insert),
+    .held_reg             (held_reg),
     .m_valid              (m_valid),
     .m_hit                (m_hit),
     .m_own                (m_own)

@@ -19,6 +19,7 @@ module vtr_wq_rcache_chk #(
     input logic [ENTRY_W-1:0] entry,
     input logic               page_take,
     input logic               own_insert,
+    input logic               held_reg,
     input logic               m_valid,
     input logic               m_hit,
     input logic               m_own
@@ -55,6 +56,16 @@ module vtr_wq_rcache_chk #(
   a_live_bound :
   assert property (@(posedge clk) disable iff (rst) !rst |-> live_reg <= ENTRIES)
   else $error("%m: %0d shared entries in use", live_reg);
+
+  // PAGE RAM
+  // A held page write is written in the next cycle without a read, which
+  // always comes before the next insert's write.
+  a_held_alone :
+  assert property (@(posedge clk) disable iff (rst) !rst && held_reg |-> !w_shared_insert_reg)
+  else $error("%m: page write while another is held");
+
+  c_held :
+  cover property (@(posedge clk) disable iff (rst) held_reg);
 
   // OWN ENTRIES
   // An own entry is taken only with every shared entry in use.

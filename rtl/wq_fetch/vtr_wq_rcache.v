@@ -549,20 +549,60 @@ module vtr_wq_rcache #(
       .rdata(state_rdata)
   );
 
-  // Inserts never read, so the read address takes the slot's page and keeps
-  // the compare decision out of the live-value table's read.
-  vtr_ram_1r1w #(
+  // PAGE RAM
+  // The page RAM has one port, because a two-bank RAM of this depth needs a
+  // live-value table of 32,768 registers. A read in the compare stage has
+  // the port first, and an insert's write that meets it is held. An insert
+  // never reads, so the cycle before every write leaves the port free, and
+  // the held write goes there, before the next write comes. A read that
+  // finds its row held takes the held entry.
+  localparam PAGE_ADDR_W = ENTRY_W + OFFSET_W;
+
+  reg                    held_reg;
+  reg  [PAGE_ADDR_W-1:0] held_addr_reg;
+  reg  [    ENTRY_W-1:0] held_entry_reg;
+  reg                    held_hit_reg;
+  reg  [    ENTRY_W-1:0] held_hit_entry_reg;
+  wire                   page_read;
+  wire                   page_write;
+  wire [PAGE_ADDR_W-1:0] page_raddr;
+  wire [PAGE_ADDR_W-1:0] page_waddr;
+  wire [PAGE_ADDR_W-1:0] page_addr;
+  wire [    ENTRY_W-1:0] page_wdata;
+  wire [    ENTRY_W-1:0] page_ram_rdata;
+
+  assign page_read  = c_valid_reg && hit;
+  assign page_write = !page_read && (held_reg || w_shared_insert_reg);
+  assign page_raddr = {slot_page, offset};
+  assign page_waddr = {w_page_reg, w_offset_reg};
+  assign page_addr  = page_read ? page_raddr : held_reg ? held_addr_reg : page_waddr;
+  assign page_wdata = held_reg ? held_entry_reg : entry_first_reg;
+  assign page_rdata = held_hit_reg ? held_hit_entry_reg : page_ram_rdata;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held_reg <= 1'b0;
+    end else begin
+      held_reg <= page_read && (held_reg || w_shared_insert_reg);
+    end
+    if (page_read && w_shared_insert_reg) begin
+      held_addr_reg  <= page_waddr;
+      held_entry_reg <= entry_first_reg;
+    end
+    held_hit_reg       <= held_reg && held_addr_reg == page_raddr;
+    held_hit_entry_reg <= held_entry_reg;
+  end
+
+  vtr_ram_1p #(
       .DEPTH(ENTRIES * PAGE),
       .WIDTH(ENTRY_W)
   ) u_page (
       .clk  (clk),
-      .rst  (rst),
-      .we   (w_shared_insert_reg),
-      .waddr({w_page_reg, w_offset_reg}),
-      .wdata(entry_first_reg),
-      .re   (c_valid_reg && hit),
-      .raddr({slot_page, offset}),
-      .rdata(page_rdata)
+      .en   (page_read || page_write),
+      .we   (page_write),
+      .addr (page_addr),
+      .wdata(page_wdata),
+      .rdata(page_ram_rdata)
   );
 
   vtr_ram_1r1w #(
