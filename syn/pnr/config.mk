@@ -30,9 +30,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.55
 
-# The work-queue fetch holds 100,000 registers, nearly all with an enable
-# that feeds the register back, and at BC each of those loops needs 20 to
-# 50 ps of hold buffers against the clock uncertainty. At 0.55 the rows
+# The work-queue fetch holds 67,000 registers, most of them in flop arrays
+# whose enable feeds each register back, and at BC every such loop needs 20
+# to 50 ps of hold buffers against the clock uncertainty. At 0.55 the rows
 # around these registers filled before hold was met, so the unit is placed
 # more loosely, with room for the buffers beside the registers.
 ifeq ($(DESIGN_NAME),vtr_wq_fetch)
