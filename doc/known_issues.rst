@@ -420,17 +420,12 @@ Timing and layout
   test passes on its netlist (``make pnr-gate``).
 - Unit by unit at 256 connections (``make pnr TOP=<unit>
   SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>``, figures in
-  :doc:`layout`), every unit but ``vtr_wq_fetch`` meets every check, each
-  on RTL identical to commit 35e459d in that unit. Placement meets them at
+  :doc:`layout`), every unit meets every check. The work-queue fetch does
+  so on commit 291fa3c at a placement density of 0.35, and every other
+  unit on RTL identical to commit 35e459d in that unit. Placement meets them at
   a placement density of 0.50 only. At the flow's 0.55 it left 57 router
   violations, mostly shorts on M6 over the write fence's entry RAM macro,
-  in two detailed routes with different router seeds. ``vtr_wq_fetch`` has no
-  finished layout on its current RTL. Its run at commit 1634a0f still had
-  96,105 endpoints missing hold after the repairs that follow the clock
-  tree, the worst at -562.5 ps into the responder work list's write data,
-  because the rows where the hold buffers belong were full. A lower
-  placement density for this unit, or less skew between those registers
-  and their sources, is the next step, and it has not been tried. The builder
+  in two detailed routes with different router seeds. The builder
   meets setup at WC by 2.1 ps, after about 206,000 hold buffers, because
   the port clock's one latency range spans both corners and asks about
   260 ps more of hold at its ports than either corner does.

@@ -21,7 +21,7 @@ these settings of ``syn/pnr/config.mk``:
 
 - both corners, WC and BC, with WC for the flow's own steps;
 - 35% core utilization and a placement density of 0.55 (0.50 for
-  placement, see Units);
+  placement and 0.35 for the work-queue fetch, see Units);
 - every ``fakeram7`` macro of the platform, with a 2 um halo;
 - hold repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``);
 - the clock tree's skew bounded to 50 ps, with the router's own argument
@@ -108,12 +108,11 @@ changed again.
 Units
 -----
 
-Every unit but the work-queue fetch was laid out by one run of the make
-target in its row. Placement ran on commit ``35e459d``, and the other
-eleven on commit ``301520c`` or ``0e31a91``, which differ only in comments.
-Each of those eleven units has the same RTL on ``35e459d``. The figures are
-those that ``syn/pnr/summary.py`` printed. The work-queue fetch has no
-finished layout (see :doc:`known_issues`, "Timing and layout").
+Every unit was laid out by one run of the make target in its row. The
+work-queue fetch ran on commit ``291fa3c``, placement on commit
+``35e459d``, and the other eleven on commit ``301520c`` or ``0e31a91``,
+which differ only in comments. Each of those eleven units has the same RTL
+on ``35e459d``. The figures are those that ``syn/pnr/summary.py`` printed.
 
 Placement is laid out at a placement density of 0.50. At the default of
 0.55 its current RTL left 57 router violations after detailed routing, 46
@@ -210,6 +209,13 @@ macro halo of 4 um it routed clean too, with less hold slack at BC (8.2 ps).
      - 292.1, 971.2
      - 29.6, 13.4
      - ``make pnr TOP=vtr_host_port SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-host_port JOBS=3 PNR_PARAMS=`` on ``0e31a91``
+   * - ``vtr_wq_fetch``
+     - 290,648 (67,354)
+     - 608,546
+     - 8 ``fakeram7_128x64``, 40 ``fakeram7_2048x39``, 30 ``fakeram7_256x256``, 30 ``fakeram7_256x32``, 4 ``fakeram7_64x256``
+     - 81.2, 739.4
+     - 22.4, 5.6
+     - ``make pnr TOP=vtr_wq_fetch SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-wq_fetch JOBS=3`` on ``291fa3c``
    * - ``vtr_rx_parser``
      - 41,336 (8,781)
      - 93,970
@@ -235,6 +241,40 @@ on extracted parasitics took six rounds and 98,984 more hold buffers to
 reach 5.0 ps. Its cells grew from 253,585 to 489,326, and those of
 placement from 179,863 to 389,810, mostly by hold buffers at the ports (see
 below).
+
+Work-queue fetch
+~~~~~~~~~~~~~~~~
+
+The work-queue fetch is placed at a density of 0.35, set for it alone in
+``syn/pnr/config.mk``, because its hold buffers need room beside its
+registers. Its last layout at 0.55 (commit ``1634a0f``) still had 96,105
+endpoints missing hold after the repairs that follow the clock tree, the
+worst at -562.5 ps, because the rows around those registers were full.
+
+Most of that hold need is not at the ports. We timed the netlist of
+``make pnr-synth`` before the change with ideal clocks. At BC, 103,926
+endpoints missed hold, 93,875 of them registers whose enable feeds them
+back through a multiplexer. Such a loop runs 40 to 67 ps from the clock
+edge, against the 60 ps uncertainty and about 9 ps of hold time, so each
+needs 20 to 50 ps of buffers once the 20 ps margin is added. The largest
+group was the live-value table of the receive cache's page RAM, 32,760 of
+the unit's 100,100 registers. At WC 1,542 endpoints missed, 1,414 of
+them behind 1,029 input bits, most of these ``s_desc_r_data`` into the
+receive beat buffer and its registers, and the responder slot fields
+into ``u_rwork.slot_wdata_reg``.
+
+The page RAM now has one port and a held write instead of two banks and
+the table (see :doc:`arch/wq_fetch`). That took the unit from 444,384
+cells, 100,100 registers and 128 macros to 290,648 cells, 67,354 registers
+and 112 macros. After the clock tree the virtual clock had 356.0 ps early
+and 640.4 ps late, and 70,082 endpoints missed hold, the worst at
+-310.6 ps from the responder slot inputs into ``u_rwork.slot_wdata_reg``.
+The resizer's repair stopped at its buffer limit with 81,121 buffers, and
+the second repair in ``hold.tcl`` met the 20 ps margin with 111,234 more.
+After global routing the late end had grown to 805.3 ps and 8,031 more
+hold buffers were added. After detailed routing the worst hold slack was
+-100.5 ps on extracted parasitics, and the repair took three rounds and
+1,943 buffers to reach 5.5 ps. The flow after synthesis took 23 minutes.
 
 Port hold at two corners
 ~~~~~~~~~~~~~~~~~~~~~~~~
