@@ -35,6 +35,15 @@ ifeq ($(DESIGN_NAME),vtr_placement)
 export PLACE_DENSITY    = 0.50
 endif
 
+# The work-queue fetch holds 67,000 registers, most of them in flop arrays
+# whose enable feeds each register back, and at BC every such loop needs 20
+# to 50 ps of hold buffers against the clock uncertainty. At 0.55 the rows
+# around these registers filled before hold was met, so the unit is placed
+# more loosely, with room for the buffers beside the registers.
+ifeq ($(DESIGN_NAME),vtr_wq_fetch)
+export PLACE_DENSITY    = 0.35
+endif
+
 # TIMING REPAIR
 # Hold is repaired to 20 ps above zero, because the routed parasitics took a
 # few picoseconds back from a repair to zero at BC.
