@@ -14,9 +14,9 @@ in turn, then synthesizes the whole design at 256 connections and runs the
 gate-level test on that netlist (see "Whole design"). It prints one PASS or
 FAIL line for each unit and for the gate-level test, and fails if any of
 them fails. ``PNR_UNITS`` names a subset of the units, and
-``PNR_PARALLEL`` runs that many at once with ``JOBS`` threads each. On the
-8-core machine three at a time with three threads each took about
-FIGURE_TOTAL (see "Units").
+``PNR_PARALLEL`` runs that many at once with ``JOBS`` threads each. The
+plain call runs one at a time with every core. Each unit needs a few GB,
+and the builder the most time (see "Units").
 
 Flow
 ----
@@ -135,14 +135,20 @@ changed again.
 Units
 -----
 
-Every unit was laid out by one run of the make target in its row. The
-work-queue fetch ran on commit ``291fa3c``, placement on commit
-``35e459d``, and the other eleven on commit ``301520c`` or ``0e31a91``,
-which differ only in comments. Each of those eleven units has the same RTL
-on ``35e459d``. The figures are those that ``syn/pnr/summary.py`` printed.
+Every unit but the work-queue fetch was laid out by one run of ``make pnr
+PNR_PARALLEL=3 JOBS=3`` on commit ``37fa4d4``, which took 1 hour 55
+minutes on the 8-core machine beside other runs, the builder alone 55
+minutes of it. The work-queue fetch was laid out by ``make pnr
+PNR_UNITS=vtr_wq_fetch PNR_PARALLEL=2 JOBS=4`` on commit WQ_COMMIT, after its
+receive cache changed. The RTL of the other twelve units is the same on
+both commits. The figures are those that ``syn/pnr/summary.py`` printed.
+The context store, the register block and the pacer were laid out here for
+the first time with their parameters in the top. Their earlier layouts
+took the units' own defaults, which give the context store five clients
+rather than seven.
 
-Placement is laid out at a placement density of 0.50. At the default of
-0.55 its current RTL left 57 router violations after detailed routing, 46
+Placement is laid out at a placement density of 0.50, set for it alone in
+``syn/pnr/config.mk``. At the default of 0.55 its RTL left 57 router violations after detailed routing, 46
 after the repair that follows it, nearly all shorts on M6 over the write
 fence's entry RAM macro, and a second detailed route with another router
 seed (``OR_SEED=2``) left 57 again. At 0.50 it routes clean. At 0.55 with a
@@ -163,79 +169,79 @@ macro halo of 4 um it routed clean too, with less hold slack at BC (8.2 ps).
      - 253,585 (59,874)
      - 489,326
      - 4 ``fakeram7_128x64``, 16 ``fakeram7_256x256``, 34 ``fakeram7_64x256``
-     - 2.1, 752.2
+     - 2.2, 752.2
      - 6.4, 5.0
-     - ``make pnr TOP=vtr_tx_builder SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-tx_builder JOBS=3`` on ``301520c``
+     - ``make pnr`` on ``37fa4d4``
    * - ``vtr_placement``
      - 179,863 (42,339)
      - 389,810
      - 16 ``fakeram7_128x64``, 24 ``fakeram7_256x256``, 4 ``fakeram7_256x32``, 2 ``fakeram7_64x256``
      - 98.4, 755.6
      - 27.3, 14.9
-     - ``make pnr TOP=vtr_placement SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-placement-d50 JOBS=4 PLACE_DENSITY=0.50`` on ``35e459d``
+     - ``make pnr`` on ``37fa4d4``
    * - ``vtr_pacer``
-     - 91,409 (19,088)
-     - 163,815
+     - 94,093 (19,084)
+     - 168,393
      - 8 ``fakeram7_2048x39``, 2 ``fakeram7_256x256``, 8 ``fakeram7_256x32``
-     - 165.3, 918.6
-     - 43.3, 14.6
-     - ``make pnr TOP=vtr_pacer SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-pacer JOBS=3`` on ``301520c``
+     - 210.7, 1,025.3
+     - 71.7, 14.8
+     - ``make pnr`` on ``37fa4d4``
    * - ``vtr_ctx_store``
-     - 70,270 (15,878)
-     - 187,188
+     - 90,914 (20,052)
+     - 273,571
      - 10 ``fakeram7_256x256``, 4 ``fakeram7_64x256``
-     - 239.2, 896.1
-     - 45.6, 14.8
-     - ``make pnr TOP=vtr_ctx_store SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-ctx_store JOBS=3`` on ``0e31a91``
+     - 79.6, 769.4
+     - 29.3, 13.6
+     - ``make pnr`` on ``37fa4d4``
    * - ``vtr_rto_timer``
      - 43,317 (9,555)
      - 84,625
      - 8 ``fakeram7_2048x39``, 6 ``fakeram7_256x32``
      - 759.4, 1,269.7
      - 49.2, 12.5
-     - ``make pnr TOP=vtr_rto_timer SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-rto_timer JOBS=3`` on ``0e31a91``
+     - ``make pnr`` on ``37fa4d4``
    * - ``vtr_ack_engine``
      - 60,173 (12,444)
      - 112,688
      - none
      - 304.2, 1,100.0
      - 21.1, 15.6
-     - ``make pnr TOP=vtr_ack_engine SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-ack_engine JOBS=3`` on ``0e31a91``
+     - ``make pnr`` on ``37fa4d4``
    * - ``vtr_cc``
      - 5,819 (1,350)
      - 11,817
      - 6 ``fakeram7_256x32``
      - 501.1, 1,153.8
      - 40.9, 15.7
-     - ``make pnr TOP=vtr_cc SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-cc JOBS=3`` on ``0e31a91``
+     - ``make pnr`` on ``37fa4d4``
    * - ``vtr_gap_tracker``
      - 41,626 (10,245)
      - 76,231
      - 3 ``fakeram7_256x32``
      - 347.8, 1,405.8
      - 26.6, 16.4
-     - ``make pnr TOP=vtr_gap_tracker SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-gap_tracker JOBS=3`` on ``0e31a91``
+     - ``make pnr`` on ``37fa4d4``
    * - ``vtr_csr``
-     - 40,212 (8,884)
-     - 82,703
+     - 40,438 (8,882)
+     - 84,395
      - 4 ``fakeram7_256x32``
-     - 517.2, 1,222.0
-     - 29.2, 14.0
-     - ``make pnr TOP=vtr_csr SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-csr JOBS=3`` on ``0e31a91``
+     - 534.2, 1,227.9
+     - 36.7, 16.8
+     - ``make pnr`` on ``37fa4d4``
    * - ``vtr_completion``
      - 25,361 (5,481)
      - 55,405
      - 4 ``fakeram7_128x64``, 8 ``fakeram7_256x256``, 8 ``fakeram7_256x32``
      - 366.1, 1,255.4
      - 39.0, 15.2
-     - ``make pnr TOP=vtr_completion SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-completion JOBS=3 PNR_PARAMS=`` on ``0e31a91``
+     - ``make pnr`` on ``37fa4d4``
    * - ``vtr_host_port``
      - 26,225 (7,167)
      - 92,622
      - 12 ``fakeram7_64x256``
      - 292.1, 971.2
      - 29.6, 13.4
-     - ``make pnr TOP=vtr_host_port SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-host_port JOBS=3 PNR_PARAMS=`` on ``0e31a91``
+     - ``make pnr`` on ``37fa4d4``
    * - ``vtr_wq_fetch``
      - 290,648 (67,354)
      - 608,546
@@ -249,7 +255,7 @@ macro halo of 4 um it routed clean too, with less hold slack at BC (8.2 ps).
      - 12 ``fakeram7_256x256``, 4 ``fakeram7_256x32``, 1 ``fakeram7_64x256``
      - 432.2, 1,022.8
      - 26.1, 7.3
-     - ``make pnr TOP=vtr_rx_parser SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-rx_parser JOBS=3`` on ``0e31a91``
+     - ``make pnr`` on ``37fa4d4``
 
 Every unit in the table routed with no router violation, no antenna
 violation and no unrouted net, met setup and hold at both corners, and had
@@ -258,8 +264,10 @@ resizer's hold repair after the clock tree stopped at its limit of a fifth
 of the instances, and the second repair in ``hold.tcl`` went on from there.
 
 The builder closed only in the repair after detailed routing, and with
-2.1 ps of setup slack at WC. After the clock tree its worst hold slack was
--285.9 ps at WC, from the input ``s_sctx_rsp_data[284]`` through one buffer
+2.2 ps of setup slack at WC (2.151 ps in the corner report). The repair
+figures below were read from its earlier run on commit ``301520c``, which
+ended with the same cell count and slacks. After the clock tree its worst
+hold slack was -285.9 ps at WC, from the input ``s_sctx_rsp_data[284]`` through one buffer
 into ``u_segment.window_una_seq_reg[4]``, and 66,965 endpoints missed hold.
 The repairs before routing added 107,613 hold buffers and stopped where
 more padding would have taken setup slack from paths through the ports.
