@@ -75,8 +75,8 @@ Missed targets
   bench and the pacing rows in Verilator. Half an hour needs less work in
   the test step. The limits stay at 6,300 s for the test step and 6,900 s
   for ``make ci``.
-- Full-size timing and the layout of the work-queue fetch (see Timing and
-  layout).
+- A layout of the full size and of the whole design in one piece (see
+  Timing and layout).
 
 Units
 -----
@@ -404,28 +404,38 @@ Verification
 Timing and layout
 -----------------
 
-- The whole design meets 3,000 ps at full size by 20.1 ps by the synthesis
-  layout estimate (``make synth``, commit 7f79616), from the register
-  block's command argument into a free list count of the gap tracker. The
-  plain path report, which times the netlist before layout buffers it,
-  misses by 874.8 ps from the builder segmenter's oldest pointer into the
-  address of the work-queue fetch's receive cache RAM. A layout of the
-  full size has not been made, so whether buffering closes that path is
-  not known.
-- The whole design at 256 connections (``make pnr-synth TOP=vtr_top
-  SDC=syn/vtr.sdc``, commit 7f79616) meets the clock by 63.8 ps by the
-  layout estimate. Its plain path report misses by 303.5 ps on the receive
-  cache's first-entry register of the work-queue fetch
-  (``u_wq_fetch.u_recv.u_cache.entry_first_reg``). The gate-level smoke
-  test passes on its netlist (``make pnr-gate``).
-- Unit by unit at 256 connections (``make pnr TOP=<unit>
-  SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>``, figures in
-  :doc:`layout`), every unit meets every check. The work-queue fetch does
-  so on commit 291fa3c at a placement density of 0.35, and every other
-  unit on RTL identical to commit 35e459d in that unit. Placement meets them at
-  a placement density of 0.50 only. At the flow's 0.55 it left 57 router
-  violations, mostly shorts on M6 over the write fence's entry RAM macro,
-  in two detailed routes with different router seeds. The builder
-  meets setup at WC by 2.1 ps, after about 206,000 hold buffers, because
-  the port clock's one latency range spans both corners and asks about
-  260 ps more of hold at its ports than either corner does.
+- The whole design meets 3,000 ps at full size by 62.7 ps by the synthesis
+  layout estimate (``make synth``, commit 1ff4ee1), from a response queue
+  pointer of the context store into the ACK engine's transmit allowance
+  register. The plain path report, which times the netlist before layout
+  buffers it, misses by 559.6 ps from the context store's request
+  connection register into the address of its request RAM macro. A layout
+  of the full size has not been made, so whether buffering closes that
+  path is not known.
+- The whole design is laid out unit by unit, not whole. ``make pnr`` lays
+  out each of the thirteen units at 256 connections with the top's
+  parameters and the port constraints ``syn/unit_ports.sdc``, and every
+  one meets every check (figures in :doc:`layout`). The paths between
+  units are timed only against the port budgets of those constraints, 600
+  ps on each side, never as one routed path. We tried the whole design at
+  256 connections with the chip constraints (``make pnr`` at commit
+  b7d97db, whose plain call laid out ``vtr_top`` with ``syn/vtr.sdc``).
+  Its clock tree step reached 18.4 GB
+  and was ended by the machine's out-of-memory killer while other runs
+  shared the machine, so we have no routed figures of our own. One flat
+  equivalence check of its synthesized netlist against the RTL gave no
+  answer in 47 minutes, when we stopped it, and the check of a routed
+  netlist of this size is larger still.
+- Each unit's layout parameters are written out in the Makefile
+  (``PNR_PARAMS_<unit>``) as copies of its instance in ``rtl/vtr_top.v``.
+  Nothing checks that the two agree, so a change of the top must be
+  carried into the Makefile by hand.
+- The builder meets setup at WC by 2.2 ps, after about 206,000 hold
+  buffers, because the port clock's one latency range spans both corners
+  and asks about 260 ps more of hold at its ports than either corner
+  does. Placement needs a placement density of 0.50 and the work-queue
+  fetch 0.35, both set for them alone in ``syn/pnr/config.mk``. At the
+  flow's 0.55 placement left 57 router violations, mostly shorts on M6
+  over the write fence's entry RAM macro, in two detailed routes with
+  different router seeds, and the work-queue fetch ran out of room for
+  hold buffers.

@@ -329,12 +329,12 @@ mode with two corners, and a mode for each corner has not been tried.
 Whole design
 ------------
 
-The whole design was synthesized at 256 connections with the chip
-constraints (``syn/vtr.sdc``) by ``make pnr-synth TOP=vtr_top
-SDC=syn/vtr.sdc JOBS=1`` on commit ``7f79616``. The run took about
-20 minutes beside other runs. It meets the clock by 63.8 ps by the layout
-estimate. The whole
-design is not laid out, because it is far past 40,000 cells.
+``make pnr`` synthesizes the whole design at 256 connections with the
+chip constraints (``syn/vtr.sdc``), by ``make pnr-synth TOP=vtr_top
+SDC=syn/vtr.sdc``, for the gate-level test below. On commit ``1ff4ee1`` it
+meets the clock by 13.9 ps by the layout estimate. The whole design is not
+laid out in one piece, because it is far past 40,000 cells (see
+:doc:`known_issues`, "Timing and layout").
 
 .. list-table::
    :header-rows: 1
@@ -342,31 +342,30 @@ design is not laid out, because it is far past 40,000 cells.
    * - Figure
      - Value
    * - Cells
-     - 1,323,401 (303,790 registers)
+     - 1,151,821 (267,453 registers)
    * - Area
-     - 832,425.5 um2
+     - 755,913.1 um2
    * - Worst slack, layout estimate
-     - 63.8 ps
+     - 13.9 ps
    * - Worst slack, nets unbuffered
-     - -303.5 ps
+     - -235.6 ps
    * - Macros
-     - 336: 102 ``fakeram7_256x256``, 73 ``fakeram7_256x32``, 72
+     - 320: 102 ``fakeram7_256x256``, 73 ``fakeram7_256x32``, 56
        ``fakeram7_2048x39``, 57 ``fakeram7_64x256``, 32 ``fakeram7_128x64``
 
 The macro count is read from the synthesis cell report. Eight of the
 ``fakeram7_64x256`` are the header queue of the builder's record update.
+Since the receive cache's page RAM has one port, the design takes 56
+``fakeram7_2048x39`` where it took 72.
 
-The worst path by the estimate runs from the read pointer of the pacer's
-insert queue (``u_pacer.u_insert_fifo``) into the live-value table of its
-fine wheel's head RAM. The plain report's worst path runs from the
-work-queue fetch's receive cache first-entry register back into itself
-(``u_wq_fetch.u_recv.u_cache.entry_first_reg``). The receive cache of the
-work-queue fetch holds its next free entry and page in registers, loaded
-from first-free searches over the 1,024-bit page and entry free masks
-written as balanced trees (see :doc:`arch/wq_fetch`). Synthesized alone with
-every port timed (``make synth TOP=vtr_wq_rcache SDC=syn/unit_ports.sdc``),
-it meets the clock by 20.7 ps with ``SYNTH_PARAMS=CONN_W=8`` and by 155.1 ps
-at full size.
+The worst path by the estimate runs from a connection register of the
+work-queue fetch's receive fetch (``u_wq_fetch.u_rfetch.op_conn_reg``)
+into the count of its retry queue. The plain report's worst path runs
+between two queues of the pacer's timing wheel
+(``u_pacer.u_wheel.g_queue``). The paths behind the earlier figure of
+63.8 ps, from the pacer's insert queue into the live-value table of its
+wheel's head RAM and the receive cache's first-entry register, were not
+read again in this run.
 
 The reset is timed as a data input, 300 ps after the clock in
 ``syn/vtr.sdc`` and 600 ps in ``syn/unit_ports.sdc``, with no false path.
@@ -445,9 +444,14 @@ returns 12 words with unknown bits in each instance, and the context
 store's first response queue one. These were also reported by the
 four-state run without the macros and were not traced.
 
-On the netlist of ``make pnr-synth`` above, ``make pnr-gate`` passed.
-Every valid and ready stayed known in both instances to the end of
-``top_smoke`` (cycle 20,559), and the test's own checks passed.
+On the netlist of ``make pnr-synth`` above (commit ``1ff4ee1``), the
+gate-level test of ``make pnr`` passed. The shell's checks held in both
+instances to the end of ``top_smoke`` (cycle 20,047), and the test's own
+checks passed, 538,736 host bytes compared with the model. The target
+passes only on the simulator's exit status together with exactly one
+``TEST PASSED`` line and no failure line in the log, because the simulator
+exits 0 after the bench prints ``TEST FAILED``. It runs under a one-hour
+limit.
 
 Macro trials
 ------------

@@ -83,11 +83,11 @@ These rows fail and are listed in `dv/known_failing.tsv`:
 
 The whole design meets the clock by the synthesis layout estimate at full
 size and at 256 connections, and the gate-level smoke test passes on the
-256-connection netlist. Twelve of the thirteen units are laid out clean at
-256 connections; the work-queue fetch is not. `doc/known_issues.rst` lists
-every failing test, missed target and open weakness, and `doc/layout.rst`
-gives the layout of every unit. No ECO or metal-change script exists, so
-every layout comes from `make pnr` alone.
+256-connection netlist. All thirteen units are laid out clean at 256
+connections by `make pnr`. `doc/known_issues.rst` lists every failing
+test, missed target and open weakness, and `doc/layout.rst` gives the
+layout of every unit. No ECO or metal-change script exists, so every
+layout comes from `make pnr` alone.
 
 ## Features, with the unit tests that show them
 
@@ -142,10 +142,10 @@ every layout comes from `make pnr` alone.
 | ACK engine, one event every 6 cycles | 2.58 cycles per event on one connection, 3.50 on four | `make test T=ack_engine_rate` |
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
 | 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the shared receive store, before its read error mends were merged: met by 104.6 ps by the layout estimate, 732,876 cells (141,932 registers), 867,842 um2; earlier unit figures are in `doc/architecture.rst` and rest on earlier RTL | `make synth TOP=vtr_wq_fetch` |
-| 333 MHz on ASAP7, whole design at full size | met by 20.1 ps by the layout estimate, 1,846,068 cells (381,425 registers), 2,038,097 um2 with 708 one-port macros; commit 7f79616 | `make synth` |
-| Layout at 256 connections, unit by unit: every net routed, no router violation, no negative setup or hold slack at WC and BC, routed netlist equal to the RTL | met by the twelve units other than `vtr_wq_fetch`: placement on commit 35e459d at a placement density of 0.50 (setup 98.4 ps, hold 14.9 ps), the other eleven on RTL identical to that commit in each of them; worst setup slack 2.1 ps (`vtr_tx_builder`, WC), worst hold slack 5.0 ps (`vtr_tx_builder`, BC); `vtr_wq_fetch` has no finished layout (known issue); figures in `doc/layout.rst` | `make pnr TOP=<unit> SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-<unit>` |
-| Whole design at 256 connections, synthesis | met by 63.8 ps by the layout estimate; 1,323,401 cells (303,790 registers), 832,426 um2, 336 macros; commit 7f79616 | `make pnr-synth TOP=vtr_top SDC=syn/vtr.sdc` |
-| Synthesized netlist of the whole design: `top_smoke` from X, every control output known after reset | passes on the netlist of the row above, seed 1; commit 7f79616 | `make pnr-gate` |
+| 333 MHz on ASAP7, whole design at full size | met by 62.7 ps by the layout estimate, 1,673,002 cells (349,280 registers), 1,961,414 um2 with 692 one-port macros; commit 1ff4ee1 | `make synth` |
+| Layout at 256 connections, unit by unit at the top's parameters: every net routed, no router violation, no negative setup or hold slack at WC and BC, no unconstrained endpoint, routed netlist equal to the RTL | met by all thirteen units: twelve on commit 37fa4d4 and the work-queue fetch on commit WQ_COMMIT, with the same RTL in the other twelve; worst setup slack 2.2 ps (`vtr_tx_builder`, WC), worst hold slack 5.0 ps (`vtr_tx_builder`, BC); figures in `doc/layout.rst` | `make pnr` |
+| Whole design at 256 connections, synthesis | met by 13.9 ps by the layout estimate; 1,151,821 cells (267,453 registers), 755,913 um2, 320 macros; commit 1ff4ee1 | `make pnr` (`make pnr-synth TOP=vtr_top SDC=syn/vtr.sdc`) |
+| Synthesized netlist of the whole design: `top_smoke` from X, every control output known after reset | passes on the netlist of the row above, seed 1; commit 1ff4ee1 | `make pnr` (`make pnr-gate`) |
 
 The pacing figures of the unit bench are at the scheduler's release, as the
 specification defines the departure. Lateness at the MAC port, where a
@@ -167,7 +167,8 @@ make model       # Murphi models of the retransmission protocol, the READ slots 
 make synth       # full-size synthesis on ASAP7 at 333 MHz
 make synth-units # every unit alone at full size
 make pnr-synth   # synthesis of TOP at CONN_COUNT = 256, the layout's netlist
-make pnr         # layout of one unit at CONN_COUNT = 256 (TOP=<unit> SDC=syn/unit_ports.sdc), then its checks
+make pnr         # every unit laid out at CONN_COUNT = 256 with its checks, then the gate-level test
+make pnr-unit    # layout of one TOP with SDC and PNR_PARAMS, then its checks
 make pnr-gate    # the gate-level top-level test of a synthesized netlist
 ```
 
@@ -185,11 +186,16 @@ sweep beside it at the lowest priority. The half hour aimed at is not met
 
 The team's simulator, synthesis, router and equivalence tools are named only
 in `tools/`, and `tools/README.rst` gives their versions and which tool runs
-each step. Layout runs the stock OpenROAD flow scripts with the router, unit
-by unit at `CONN_COUNT` = 256 from the same `syn/pnr/config.mk` and the
-port constraints `syn/unit_ports.sdc`, because the whole block is past
-40,000 cells. Each layout is proved equal to its RTL and its figures are
-read from the flow's reports.
+each step. `make pnr` runs the stock OpenROAD flow scripts with the
+router unit by unit, because the whole block is past 40,000 cells. Each
+unit is laid out at `CONN_COUNT` = 256 with the parameters that the top
+gives it, from the same `syn/pnr/config.mk` and the port constraints
+`syn/unit_ports.sdc`. Each layout is proved equal to its RTL and its
+figures are read from the flow's reports. `make pnr` then synthesizes the
+whole design at 256 connections and runs `top_smoke` on that netlist from
+X. It prints a PASS or FAIL line for each unit and for that test, and
+fails if any fails. Run one unit at a time with every core, it needs a few
+GB of memory.
 
 ## Parameters
 
