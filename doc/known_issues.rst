@@ -68,13 +68,14 @@ Missed targets
   placement's hint candidates: a receive descriptor answer that replaces
   a buffer candidate still waiting, which needs the candidate queue full
   while the walker holds the hint path.
-- CI in half an hour. The last ``.ci/run``, on a fresh clone with an empty
-  HOME, took 2,842 s (47 minutes) on the shared 8-core machine while a unit
-  layout and a whole-design synthesis ran beside it, and its test step
-  took 2,831 s, most of it the two Verilator builds of the two-instance
-  bench and the pacing rows in Verilator. Half an hour needs less work in
-  the test step. The limits stay at 6,300 s for the test step and 6,900 s
-  for ``make ci``.
+- CI in half an hour. The last ``.ci/run``, on a fresh clone of commit
+  ce1fdf1 with an empty HOME, took 3,864 s (64 minutes) on the shared
+  8-core machine while unit layouts, the full-size synthesis and the whole
+  design's gate-level test ran beside it, and its test step took 3,854 s.
+  The run before it, on commit b7d97db with the machine otherwise idle,
+  took 1,886 s (31 minutes). Most of the test step is the two Verilator
+  builds of the two-instance bench and the pacing rows in Verilator. The
+  limits stay at 6,300 s for the test step and 6,900 s for ``make ci``.
 - A layout of the full size and of the whole design in one piece (see
   Timing and layout).
 

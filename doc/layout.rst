@@ -138,9 +138,12 @@ Units
 Every unit but the work-queue fetch was laid out by one run of ``make pnr
 PNR_PARALLEL=3 JOBS=3`` on commit ``37fa4d4``, which took 1 hour 55
 minutes on the 8-core machine beside other runs, the builder alone 55
-minutes of it. The work-queue fetch was laid out by ``make pnr
-PNR_UNITS=vtr_wq_fetch PNR_PARALLEL=2 JOBS=4`` on commit WQ_COMMIT, after its
-receive cache changed. The RTL of the other twelve units is the same on
+minutes of it. The work-queue fetch was laid out after its receive
+cache changed, on commit ``ce1fdf1``, by the step that ``make pnr`` runs
+for it (``make pnr-unit TOP=vtr_wq_fetch SDC=syn/unit_ports.sdc
+PNR_DIR=build/pnr/vtr_wq_fetch PNR_PARAMS="CONN_COUNT=256 READ_SLOTS=1024"
+JOBS=4``). Its run under ``make pnr`` on commit ``1ff4ee1`` stopped at the
+final report when the disk filled. The RTL of the other twelve units is the same on
 both commits. The figures are those that ``syn/pnr/summary.py`` printed.
 The context store, the register block and the pacer were laid out here for
 the first time with their parameters in the top. Their earlier layouts

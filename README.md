@@ -143,7 +143,7 @@ layout comes from `make pnr` alone.
 | Completion unit at 1 us host latency | one CQE every 5.21 cycles | `make test T=completion_rate` |
 | 333 MHz on ASAP7, changed units alone at full size | work-queue fetch with the shared receive store, before its read error mends were merged: met by 104.6 ps by the layout estimate, 732,876 cells (141,932 registers), 867,842 um2; earlier unit figures are in `doc/architecture.rst` and rest on earlier RTL | `make synth TOP=vtr_wq_fetch` |
 | 333 MHz on ASAP7, whole design at full size | met by 62.7 ps by the layout estimate, 1,673,002 cells (349,280 registers), 1,961,414 um2 with 692 one-port macros; commit 1ff4ee1 | `make synth` |
-| Layout at 256 connections, unit by unit at the top's parameters: every net routed, no router violation, no negative setup or hold slack at WC and BC, no unconstrained endpoint, routed netlist equal to the RTL | met by all thirteen units: twelve on commit 37fa4d4 and the work-queue fetch on commit WQ_COMMIT, with the same RTL in the other twelve; worst setup slack 2.2 ps (`vtr_tx_builder`, WC), worst hold slack 5.0 ps (`vtr_tx_builder`, BC); figures in `doc/layout.rst` | `make pnr` |
+| Layout at 256 connections, unit by unit at the top's parameters: every net routed, no router violation, no negative setup or hold slack at WC and BC, no unconstrained endpoint, routed netlist equal to the RTL | met by all thirteen units: twelve on commit 37fa4d4 and the work-queue fetch on commit ce1fdf1, with the same RTL in the other twelve; worst setup slack 2.2 ps (`vtr_tx_builder`, WC), worst hold slack 5.0 ps (`vtr_tx_builder`, BC); figures in `doc/layout.rst` | `make pnr` |
 | Whole design at 256 connections, synthesis | met by 13.9 ps by the layout estimate; 1,151,821 cells (267,453 registers), 755,913 um2, 320 macros; commit 1ff4ee1 | `make pnr` (`make pnr-synth TOP=vtr_top SDC=syn/vtr.sdc`) |
 | Synthesized netlist of the whole design: `top_smoke` from X, every control output known after reset | passes on the netlist of the row above, seed 1; commit 1ff4ee1 | `make pnr` (`make pnr-gate`) |
 
@@ -178,10 +178,11 @@ and prints `N passed, N failed`. Known failing tests
 (`dv/known_failing.tsv`) and known coverage shortfalls
 (`dv/coverage_known.tsv`) are reported as XFAIL and counted in neither
 number. Every step prints its wall time on its `STEP` line, and the run
-prints how long `make ci` took. The last `.ci/run`, on a fresh clone with
-an empty HOME on the shared 8-core machine, took 60 minutes (test step
-3,604 s, mutants 739 s and formal 595 s beside it), with a top-level seed
-sweep beside it at the lowest priority. The half hour aimed at is not met
+prints how long `make ci` took. The last `.ci/run`, on a fresh clone of
+commit ce1fdf1 with an empty HOME on the shared 8-core machine, took 64
+minutes (test step 3,854 s, mutants 756 s and formal 513 s beside it),
+with unit layouts and synthesis runs beside it. The run before it, on an
+otherwise idle machine, took 31 minutes. The half hour aimed at is not met
 (see `doc/verification.rst`, CI time).
 
 The team's simulator, synthesis, router and equivalence tools are named only
