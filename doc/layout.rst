@@ -251,7 +251,7 @@ macro halo of 4 um it routed clean too, with less hold slack at BC (8.2 ps).
      - 8 ``fakeram7_128x64``, 40 ``fakeram7_2048x39``, 30 ``fakeram7_256x256``, 30 ``fakeram7_256x32``, 4 ``fakeram7_64x256``
      - 81.2, 739.4
      - 22.4, 5.6
-     - ``make pnr TOP=vtr_wq_fetch SDC=syn/unit_ports.sdc PNR_DIR=build/pnr-wq_fetch JOBS=3`` on ``291fa3c``
+     - the step of ``make pnr`` for it, on ``ce1fdf1`` (see above)
    * - ``vtr_rx_parser``
      - 41,336 (8,781)
      - 93,970
