@@ -312,7 +312,8 @@ the second repair in ``hold.tcl`` met the 20 ps margin with 111,234 more.
 After global routing the late end had grown to 805.3 ps and 8,031 more
 hold buffers were added. After detailed routing the worst hold slack was
 -100.5 ps on extracted parasitics, and the repair took three rounds and
-1,943 buffers to reach 5.5 ps. The flow after synthesis took 23 minutes.
+1,943 buffers to reach 5.5 ps. The flow after synthesis took 23 minutes
+in its first run on ``291fa3c`` and 32 minutes beside CI on ``ce1fdf1``.
 
 Port hold at two corners
 ~~~~~~~~~~~~~~~~~~~~~~~~
